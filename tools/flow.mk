@@ -1,0 +1,33 @@
+# ============================================================================
+# tools/flow.mk
+# Commands of the team's simulator, synthesis and equivalence tools
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Simulator
+# ----------------------------------------------------------------------------
+
+SIM_CMD      ?= poppy sim
+SIM_THREADS  ?= 1
+
+# $(call sim_run,FILELIST,TOP,SEED,LOG,EXTRA)
+# Compiles and runs in four states with assertions on. Exit status 1 on
+# $error, $fatal or a failed assertion.
+sim_run = $(SIM_CMD) -Irtl -Idv --threads $(SIM_THREADS) --build-threads 2 \
+          -f $(1) --top $(2) --seed $(3) $(5) > $(4) 2>&1
+
+# Random two-state start of every register of the named module
+sim_random_init = --two-state=random:$(1) --two-state-module $(2)
+
+# ----------------------------------------------------------------------------
+# Synthesis read of the whole design (elab)
+# ----------------------------------------------------------------------------
+
+ELAB_CMD     ?= gatesyn lint
+
+# $(call elab_run,TOP,FILELIST,LOG)
+# The chip rules refuse latches, combinational loops, undriven and multiply
+# driven nets. The macro simulation models are read as trusted cells.
+ELAB_MACROS  := $(wildcard dv/macros/*.sv)
+elab_run = $(ELAB_CMD) --top $(1) --rules chip --no-latches -I rtl \
+           $(addprefix --ours ,$(ELAB_MACROS)) -f $(2) > $(3) 2>&1
