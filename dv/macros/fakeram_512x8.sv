@@ -1,0 +1,30 @@
+// ============================================================================
+// fakeram_512x8.sv
+// Simulation model of the 512 x 8 ASAP7 fakeram
+// ============================================================================
+
+// Synchronous read, no write mask. The read output holds between reads and
+// goes unknown in a write cycle, so that no user can depend on it then.
+module fakeram_512x8 (
+  input  logic             clk,
+  input  logic             ce_in,
+  input  logic             we_in,
+  input  logic [8:0]       addr_in,
+  input  logic [7:0]     wd_in,
+  output logic [7:0]     rd_out
+);
+
+  logic [7:0] mem [512];
+
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out       <= 'x;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule
