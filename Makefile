@@ -43,7 +43,7 @@ test: $(UNIT_TARGETS)
 # Each unit testbench directory holds tb_<unit>.sv and files.f, and an
 # optional seeds file. A run passes only if the simulator exits 0 and the
 # log ends with the testbench's pass line.
-unit-%:
+unit-%: check-tools
 	@mkdir -p $(BUILD)/unit/$*
 	@seeds="$$(cat dv/unit/$*/seeds 2>/dev/null || echo $(SEED))"; \
 	for seed in $$seeds; do \
@@ -59,7 +59,7 @@ unit-%:
 # Elaboration by synthesis
 # ----------------------------------------------------------------------------
 
-elab:
+elab: check-tools
 	@mkdir -p $(BUILD)/elab
 	$(call elab_run,flu_top,$(RTL_FILES),$(BUILD)/elab/elab.log) || { cat $(BUILD)/elab/elab.log; exit 1; }
 	@echo "PASS elab"

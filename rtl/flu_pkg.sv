@@ -272,6 +272,7 @@ package flu_pkg;
     logic [63:0]  pc;
     logic         pred_taken;
     logic [63:0]  pred_target;
+    logic         entry_end;
     vstate_t      vstate;
     sp_delta_t    sp_delta;
   } rename_uop_t;
@@ -547,6 +548,9 @@ package flu_pkg;
     vaddr_t     pc;
     logic       carried;
     logic       redirect;
+    // Set when the redirect target's bits above the virtual address do not
+    // extend it in the new translation mode, so the fetch faults
+    logic       noncanonical;
   } fetch_req_t;
 
   typedef enum logic [1:0] {

@@ -1,0 +1,425 @@
+.. ============================================================================
+.. fetch.rst
+.. ITLB, I-cache, miss buffers and prefetch
+.. ============================================================================
+
+========================================
+ITLB, I-cache, miss buffers and prefetch
+========================================
+
+1 Design
+========
+
+The fetch side turns FTQ fetch requests into 32-byte windows. It translates
+the request PC in a 48-entry ITLB, reads a 32 KiB, 8-way, virtually indexed
+and physically tagged I-cache, and returns one window per transfer in
+request order. Misses are filled from the L2 through eight miss buffers and
+an AXI4 read master, walks go to the external page-table walker, and a
+prefetcher fills lines for FTQ entries ahead of fetch.
+
+The unit is made of the modules listed in the following table. Internal
+types, the pseudo-LRU functions and the word parity function are in
+``flu_fetch_pkg``.
+
+====================  ===========================================================================
+module                content
+====================  ===========================================================================
+``flu_icache``        fetch pipeline, replay queue, invalidation events and broadcast, top of
+                      the unit
+``flu_icache_store``  tag, valid, pseudo-LRU, data and parity arrays
+``flu_itlb``          48 entries, two lookup ports, walk request and response, sfence.vma
+``flu_icache_miss``   eight miss buffers, victim choice, AXI4 AR and R channels
+``flu_prefetch``      prefetch translate and probe stages
+====================  ===========================================================================
+
+2 Fetch pipeline
+================
+
+2.1 Stages
+----------
+
+A request is accepted in the cycle in which ``fetch_req_valid_i`` and
+``fetch_req_ready_o`` are high. The stages are listed in the following
+table, counted from that cycle.
+
+=====  =========================================================================================
+stage  work
+=====  =========================================================================================
+F1     request select (new request or replay), ITLB CAM on both ports, tag and valid read,
+       data macro address for the fetch half and, for a straddling redirect, the other half
+F2     macro read, tag compare, tag and data parity, way select, next-parcel select, outcome
+F3     window register, ``fetch_resp_valid_o``
+=====  =========================================================================================
+
+A redirect accepted in cycle 1 that hits in the ITLB and the I-cache is
+valid at ``fetch_resp_o`` in cycle 3. Hits stream at one window per cycle
+while ``fetch_resp_ready_i`` is high.
+
+2.2 Replay queue
+----------------
+
+Every accepted request enters a four-entry replay queue and leaves it when
+its window transfers. The queue keeps three pointers: head (oldest entry
+not yet delivered), issue (next entry to send through F1) and tail.
+``fetch_req_ready_o`` is high while fewer than four entries are held. A new
+request goes straight into F1 when no older entry waits to be issued.
+
+F2 ends each request in one of two ways. It completes, and the window (or
+a fault window) is written into F3, or it fails, and the issue pointer
+goes back to the failing entry, which records what it waits for. Requests
+younger than it that were already in F1 are not delivered, so windows stay
+in request order. The waits are listed in the following table.
+
+===============  ==========================================================  ==============================
+wait             cause in F2                                                 released by
+===============  ==========================================================  ==============================
+none             lost macro read, F3 full, sfence.vma or fence.i in the      at once
+                 read cycle, parity error, line installed a cycle ago
+walk             ITLB miss                                                   walk response
+miss buffer      cache miss, buffer allocated or matching buffer joined      install, error or kill of the
+                                                                             buffer
+any buffer       cache miss with all eight buffers busy                      any buffer becoming free
+===============  ==========================================================  ==============================
+
+The request that was in F1 when an older one failed still passes F2 once.
+It starts its own miss or walk there and records the wait, but is not
+delivered. Two demand misses therefore overlap.
+
+A walk that ends with a fault, or a burst with an error response, writes
+the fault into the waiting entries. The entry is then issued again and
+completes as a fault window without a lookup.
+
+2.3 Fault windows
+-----------------
+
+A fault window has ``fault`` set and no data. The faults that fetch
+reports are listed in the following table.
+
+===================================================  ===================
+condition                                            ``fault``
+===================================================  ===================
+``noncanonical`` request under Sv39 or Sv48          ``FF_PAGE_FAULT``
+``noncanonical`` request in M mode or Bare           ``FF_ACCESS_FAULT``
+Sv39 address whose bits [47:38] are not all equal    ``FF_PAGE_FAULT``
+walker ``page_fault``, misaligned superpage          ``FF_PAGE_FAULT``
+walker ``access_fault``                              ``FF_ACCESS_FAULT``
+leaf PPN with any of bits [43:36] set                ``FF_ACCESS_FAULT``
+leaf with X or A clear                               ``FF_PAGE_FAULT``
+U clear in U mode, U set in S mode                   ``FF_PAGE_FAULT``
+RRESP SLVERR or DECERR on either beat of the line    ``FF_ACCESS_FAULT``
+===================================================  ===================
+
+After a fault window fetch stops. Younger requests in the queue are
+dropped, and later requests are accepted and dropped without a window,
+until a request with ``redirect`` set, a flush with ``all`` set, or a
+flush whose ``from`` is not younger than the faulting entry.
+
+2.4 Straddling redirects
+------------------------
+
+A request with ``redirect`` set whose PC is the last parcel of its window
+also reads the first parcel of the next window. When the next window is the
+second half of the same line, the other-half macros are read at the same
+set. Otherwise the next line is read through the second tag port and the
+other-half macros at the next set, and a next line on the next page is
+translated through the second ITLB port. The outcome is given in the
+following table.
+
+======================================================  ==============  =================
+next window                                             ``next_valid``  ``next_fault``
+======================================================  ==============  =================
+hit, parity clean                                       1               ``FF_NONE``
+next page faults in the ITLB (U mismatch, Sv39          1               fault of the page
+non-canonical)
+miss, ITLB miss, parity error, lost read, second port   0               ``FF_NONE``
+taken by an invalidation
+======================================================  ==============  =================
+
+A zero ``next_valid`` costs nothing but the saved cycle, because the next
+request of the FTQ reads the next window in the usual way. The second ITLB
+port never starts a walk, so a fault that only the walker reports is
+delivered with the next window.
+
+2.5 Flush
+---------
+
+``fetch_flush_i`` with ``all`` set drops every request accepted before the
+flush cycle, in every stage and in the queue. A request accepted in the
+flush cycle is kept, because the FTQ presents the restart request in that
+cycle. With ``all`` clear, every request whose FTQ pointer is equal to or
+younger than ``from`` is dropped, including one accepted in the flush
+cycle. ``fetch_resp_valid_o`` is low in a cycle in which the window in F3
+is flushed. Walks and bursts in flight are not stopped and still install.
+
+2.6 Backpressure
+----------------
+
+F3 is the only window register. A window that completes in F2 while F3 is
+full and not leaving fails with no wait and is read again. While the output
+stalls, F2 therefore holds the next window in every other cycle, and the
+first window after the stall can come one cycle late. The macros are read
+in every other cycle of a stall.
+
+3 ITLB
+======
+
+The ITLB holds 48 entries in flops, each with a virtual page number, leaf
+level (4 KiB, 2 MiB or 1 GiB), ASID, global bit, U bit and a 36-bit
+physical page number. A 512 GiB Sv48 leaf is kept as the 1 GiB part that
+holds the requested page. A lookup hits when the entry is valid, the page
+number matches down to the entry level, and the entry is global or its ASID
+equals ``context_i.satp.asid``. In M mode and in Bare mode the address is
+not translated and both ports return the virtual page.
+
+Port 0 serves F1. Port 1 serves the next window of a straddling redirect
+and otherwise the prefetcher. Both ports return a valid translation, a
+fault, or a miss in the lookup cycle.
+
+Only an F2 miss on port 0 starts a walk, one at a time.
+``walk_req_o.satp`` is the context of the fetch. A leaf without fault is
+installed into an entry that already maps the page, else into the lowest
+free entry, else into the entry named by a round-robin pointer. A faulting
+leaf is not installed. ``walk_resp_ready_o`` is high outside reset.
+
+``sfence_valid_i`` clears every entry whose page matches ``sfence_i.addr``
+(when ``addr_valid`` is set) and whose ASID matches ``sfence_i.asid``
+(when ``asid_valid`` is set). Global entries match an ASID-specific flush
+only when ``asid_valid`` is clear. A walk in flight in the sfence.vma cycle
+is discarded when its response arrives, and its waiting fetch walks again.
+A request whose lookup was made in the sfence.vma cycle is retried, so the
+restart request always sees the flushed ITLB.
+
+4 Cache organization
+====================
+
+The I-cache has 64 sets of 8 ways of 64 bytes. The set index is physical
+address bits [11:6], which lie inside the page offset, so the virtual
+address indexes the cache and no alias can arise. The arrays are listed in
+the following table.
+
+====================  ===========================  ==================================================
+array                 form                         content
+====================  ===========================  ==================================================
+tag, per way          64 x 37 flops, 2 read ports  physical address bits [47:12] and even parity
+valid                 64 x 8 flops, reset          one bit per way
+pseudo-LRU            64 x 7 flops, reset          tree bits per set
+data, per way, half   64 x 256 macro (16 macros)   one 32-byte half line per set
+parity, per macro     64 x 8 flops                 one parity bit per 32-bit word of the half line
+====================  ===========================  ==================================================
+
+The parity bit of each 32-bit word is the XOR of its bits and is written
+with the half line in the same fill cycle. The tag parity bit is the XOR of
+the 36 tag bits.
+
+The tree pseudo-LRU is touched on every delivered hit and on every victim
+choice. The victim of a fill is the lowest invalid way not promised to
+another fill of the same set, else the tree choice among ways not
+promised.
+
+A fill beat writes its macro in the cycle it arrives, because ``RREADY`` is
+never low. A fetch read of that macro in the same cycle is lost and the
+fetch retries if it needed that way. The filled way is invalid from victim
+choice to install, so no hit can see a half-written line.
+
+5 Miss buffers and AXI reads
+============================
+
+A miss buffer holds one line address, the half that missed, the victim way,
+a beat count and the error and kill flags. A demand miss joins a live
+buffer of the same line or takes the lowest free buffer. The prefetcher
+takes a buffer only while more than two are free, which leaves two for
+demand misses. At most one buffer is allocated per cycle, demand first.
+
+A buffer sends its read address when the AR register is free, lowest index
+first. In that cycle its victim way is chosen, invalidated and broadcast if
+valid, and recorded in the buffer. The read address fields are listed in
+the following table.
+
+==========  ==========================================================
+field       value
+==========  ==========================================================
+ARADDR      line address, bit 5 set to the missing half, bits [4:0] zero
+ARID        buffer index
+ARLEN       1 (two beats)
+ARSIZE      5 (32 bytes)
+ARBURST     WRAP
+ARCACHE     4'b0010
+ARPROT      3'b100
+==========  ==========================================================
+
+``axi_r_ready_o`` is high outside reset. Beats of different IDs may come in
+any order and may interleave. The first beat of a burst is written to the
+missing half, the second to the other half. The second beat installs the
+tag and sets the valid bit, and the waiting fetches are released. An error
+response on either beat stops the writes of the burst, installs nothing,
+and gives the waiting fetches an access fault.
+
+6 Prefetch
+==========
+
+The prefetcher takes FTQ PCs through ``prefetch_valid_i``,
+``prefetch_pc_i`` and ``prefetch_ready_o``. A PC is translated through
+ITLB port 1 in one cycle and probed through tag port 1 in the next. A miss,
+a fault or a line equal to the last one prefetched drops the PC. A probe
+that misses in the cache and in every live buffer takes a buffer when one
+is allowed, else it is dropped. A line is therefore never requested twice
+while a buffer for it is live. With ``cfg_i.prefetch_off`` set, PCs are
+accepted and dropped. The second port serves an invalidation first, then a
+straddling redirect, then the prefetcher.
+
+7 Invalidation and parity
+=========================
+
+7.1 Events
+----------
+
+The valid bit of a way is cleared by one event per cycle, chosen in the
+order of the following table. The same cycle raises ``ic_evict_valid_o``
+with the way in ``ic_evict_o``.
+
+========  ==============================  =========================================================
+priority  event                           when
+========  ==============================  =========================================================
+1         line invalidation               the cycle after ``inval_valid_i`` transfers
+2         fill victim                     the cycle the buffer loads its read address, if valid
+3         parity repair                   the cycle after F2 found the error
+========  ==============================  =========================================================
+
+``fence_i_i`` clears every valid bit in its own cycle and raises
+``ic_flush_all_o`` in that cycle.
+
+7.2 Line invalidation
+---------------------
+
+``inval_ready_o`` is high while no invalidation is held, so one can be
+taken every other cycle. The held line is looked up through tag port 1 in
+the next cycle, which has priority on that port. A matching way is cleared
+and broadcast. A live miss buffer of the line is killed in the same cycle,
+and an install by that buffer in the same cycle is suppressed. The killed
+buffer takes its remaining beats, writes none of them and frees itself.
+Fetches that waited on it are released and make a new request. A fetch
+whose tags were read in the transfer cycle or earlier can still deliver the
+old bytes. A fetch read in any later cycle misses.
+
+``fence_i_i`` kills every live buffer in the same way.
+
+7.3 Windows in flight
+---------------------
+
+A window carries its (set, way) in ``fetch_resp_o.ic`` and, for a next
+parcel, in ``next_ic``. A window never leaves F3 in a cycle in which, or
+after which, its way was broadcast: F2 drops the way broadcast in its read
+cycle, F3 is read again when its way is broadcast in the current or the
+previous cycle, and a broadcast of the next line clears ``next_valid``.
+Downstream units therefore see every window before the broadcast of its
+way.
+
+7.4 Parity
+----------
+
+A tag parity error on any valid way of the read set makes the access a
+miss. The way is invalidated by a repair event, which also pulses
+``tag_parity_error_o``. A data parity error on the hit way fails the access,
+the line is invalidated by a repair event with a pulse on
+``data_parity_error_o``, and the retry misses and reads the line again from
+the L2. One repair is held at a time; an access that finds another error
+meanwhile retries until its repair has been made. A parity error in a next
+parcel only clears ``next_valid``.
+
+8 Requests that meet
+====================
+
+The outcomes where two requests meet on one line, buffer, way or entry are
+given in the following table.
+
+=============================================  ===============================================================
+case                                           outcome
+=============================================  ===============================================================
+invalidation and fetch of the line             Read in the transfer cycle or earlier: old bytes may be
+                                               delivered. Read later: miss and refetch.
+invalidation and busy buffer of the line       Buffer killed, beats drained and discarded, waiting fetch
+                                               makes a new request.
+invalidation and install in one cycle          Install suppressed, buffer killed.
+invalidation and fence.i in one cycle          Same as fence.i alone.
+fence.i and fill of the same line              Buffer killed; the restart fetch makes a new request, so its
+                                               bytes come from a burst sent after fence.i.
+victim eviction and hit on the victim way      Window in F2 or F3 is read again, then misses.
+fill beat and fetch read of the same macro     Beat written, read lost, fetch retries.
+two fills of one set                           Different victim ways, because a way promised to a fill is
+                                               never chosen again.
+install and F2 miss of the same line           F2 read the tags a cycle before the install, so it retries
+                                               instead of allocating a second buffer.
+demand miss and prefetch of the same line      Demand allocates; the prefetch finds the buffer and is
+                                               dropped.
+sfence.vma and walk in flight                  Response accepted and discarded, fetch walks again.
+walk response and F2 miss of the same page     F2 retries instead of walking again; an install of a page
+                                               already held replaces that entry.
+ASID change without sfence.vma                 Entries of other ASIDs do not hit, global entries do.
+=============================================  ===============================================================
+
+9 Assertions
+============
+
+Each module checks its handshakes and invariants with the project assertion
+macros. The main ones are listed in the following table.
+
+===========================  ==============================================================================
+assertion                    property
+===========================  ==============================================================================
+``RespHasRequest_A``         no walk response without an outstanding walk
+``BeatHasRequest_A``         no R beat for an ID without a sent burst
+``BeatLast_A``               RLAST exactly on the second beat
+``ReqStable_A``              walk request held stable until ready
+``ArStable_A``               read address held stable until ready
+``OneHit_A``                 at most one ITLB entry hits per port
+``LineOnce_A``               at most one live buffer per line
+``FillWayFree_A``            a victim way is never promised to two fills
+``NoDuplicateLine_A``        an install never creates a second valid way of the same line
+``InstallIntoEmpty_A``       fills and installs only touch invalid ways
+``F3IsHead_A``               the window in F3 is the oldest open request
+``RespStable_A``             the window held under backpressure does not change
+===========================  ==============================================================================
+
+10 Unit test
+============
+
+``dv/unit/icache/tb_icache.sv`` drives ``flu_icache`` alone. Its L2 model
+returns bursts after a random latency, picks any due burst per beat (so IDs
+complete out of order and interleave), returns SLVERR on chosen lines and
+reads the memory image when each beat is sent. Its walker model walks
+Sv39 and Sv48 page tables that the testbench builds in a PTE memory, and
+answers from the tables as they were when the request transferred. Expected
+windows come from the testbench's own translation of the request PC and
+from the memory image, never from the design. A window may hold any version
+of its line from the one current when its request was accepted to the
+current one. The checker also keeps the line last delivered from each
+(set, way) and flags a way that changes its line without a broadcast, and a
+window delivered in the cycle its way is broadcast. It measures the
+shortest time from the acceptance of a redirect to its window, which must
+be two cycles (accepted in cycle 1, valid in cycle 3), and the hit pass of
+the first case, which must stream one window per cycle.
+
+The cases are listed in the following table.
+
+==================================  =====================================================================
+case                                check
+==================================  =====================================================================
+hits and misses                     64 windows miss then hit; the hit pass streams one window per cycle
+straddling redirects                next parcel from the same line and from the next line
+random Sv39 traffic                 4 KiB, 2 MiB and 1 GiB pages, redirects, partial flushes, prefetch,
+                                    invalidations with stores, output backpressure
+Sv48                                512 GiB leaf
+ITLB faults                         unmapped, X clear, U page from S, S page from U, A clear, walker
+                                    access fault, PPN beyond 48 bits, Sv39 non-canonical, non-canonical
+                                    request in S and M mode, second-page faults with a straddle
+sfence.vma during a walk            page remapped during the walk; new mapping delivered
+ASID switch                         one virtual page mapped to two physical pages under two ASIDs
+fence.i during a fill               store and fence.i at three points of a fill of the same line
+invalidation racing a fill          store and invalidation 0 to 15 cycles after the read address
+eviction with both beats in flight  full set, ninth line with slow beats, hits on the other ways
+eight busy buffers and a ninth      six prefetches, two demand misses, a kill, then a ninth miss
+AXI error                           access fault, then a clean refetch
+tag and data parity                 bit flipped in the tag array and in a data macro model
+reset in traffic                    reset with a walk and a fill outstanding, access in the first
+                                    cycle after reset
+==================================  =====================================================================

@@ -1,0 +1,1133 @@
+// ============================================================================
+// tb_icache.sv
+// Unit testbench of the fetch side
+// ============================================================================
+
+
+
+module tb_icache;
+
+  import flu_pkg::*;
+  import tb_icache_pkg::*;
+  import flu_fetch_pkg::ic_set_t;
+
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned StallCycles = 3000;
+  localparam int unsigned IcSetLsbTb = LineLsb;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and DUT signals
+  // --------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  logic                            fetch_req_valid;
+  logic                            fetch_req_ready;
+  fetch_req_t                      fetch_req;
+  logic                            fetch_resp_valid;
+  logic                            fetch_resp_ready;
+  fetch_resp_t                     fetch_resp;
+  fetch_flush_t                    fetch_flush;
+  context_t                        ctx;
+  logic                            fence_i;
+  logic                            sfence_valid;
+  sfence_t                         sfence;
+  cfg_t                            cfg;
+  logic                            prefetch_valid;
+  vaddr_t                          prefetch_pc;
+  logic                            prefetch_ready;
+  logic                            walk_req_valid;
+  logic                            walk_req_ready;
+  walk_req_t                       walk_req;
+  logic                            walk_resp_valid;
+  logic                            walk_resp_ready;
+  walk_resp_t                      walk_resp;
+  logic                            ar_valid;
+  logic                            ar_ready;
+  logic         [     PaWidth-1:0] ar_addr;
+  logic         [ MissIdWidth-1:0] ar_id;
+  logic         [             7:0] ar_len;
+  logic         [             2:0] ar_size;
+  logic         [             1:0] ar_burst;
+  logic         [             3:0] ar_cache;
+  logic         [             2:0] ar_prot;
+  logic                            r_valid;
+  logic                            r_ready;
+  logic         [AxiDataWidth-1:0] r_data;
+  logic         [ MissIdWidth-1:0] r_id;
+  logic         [             1:0] r_resp;
+  logic                            r_last;
+  logic                            inval_valid;
+  logic                            inval_ready;
+  line_addr_t                      inval_line;
+  logic                            evict_valid;
+  ic_ref_t                         evict;
+  logic                            flush_all_event;
+  logic                            icache_miss;
+  logic                            itlb_miss;
+  logic                            tag_parity_error;
+  logic                            data_parity_error;
+
+  flu_icache dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .fetch_req_valid_i  (fetch_req_valid),
+      .fetch_req_ready_o  (fetch_req_ready),
+      .fetch_req_i        (fetch_req),
+      .fetch_resp_valid_o (fetch_resp_valid),
+      .fetch_resp_ready_i (fetch_resp_ready),
+      .fetch_resp_o       (fetch_resp),
+      .fetch_flush_i      (fetch_flush),
+      .context_i          (ctx),
+      .fence_i_i          (fence_i),
+      .sfence_valid_i     (sfence_valid),
+      .sfence_i           (sfence),
+      .cfg_i              (cfg),
+      .prefetch_valid_i   (prefetch_valid),
+      .prefetch_pc_i      (prefetch_pc),
+      .prefetch_ready_o   (prefetch_ready),
+      .walk_req_valid_o   (walk_req_valid),
+      .walk_req_ready_i   (walk_req_ready),
+      .walk_req_o         (walk_req),
+      .walk_resp_valid_i  (walk_resp_valid),
+      .walk_resp_ready_o  (walk_resp_ready),
+      .walk_resp_i        (walk_resp),
+      .axi_ar_valid_o     (ar_valid),
+      .axi_ar_ready_i     (ar_ready),
+      .axi_ar_addr_o      (ar_addr),
+      .axi_ar_id_o        (ar_id),
+      .axi_ar_len_o       (ar_len),
+      .axi_ar_size_o      (ar_size),
+      .axi_ar_burst_o     (ar_burst),
+      .axi_ar_cache_o     (ar_cache),
+      .axi_ar_prot_o      (ar_prot),
+      .axi_r_valid_i      (r_valid),
+      .axi_r_ready_o      (r_ready),
+      .axi_r_data_i       (r_data),
+      .axi_r_id_i         (r_id),
+      .axi_r_resp_i       (r_resp),
+      .axi_r_last_i       (r_last),
+      .inval_valid_i      (inval_valid),
+      .inval_ready_o      (inval_ready),
+      .inval_line_i       (inval_line),
+      .ic_evict_valid_o   (evict_valid),
+      .ic_evict_o         (evict),
+      .ic_flush_all_o     (flush_all_event),
+      .icache_miss_o      (icache_miss),
+      .itlb_miss_o        (itlb_miss),
+      .tag_parity_error_o (tag_parity_error),
+      .data_parity_error_o(data_parity_error)
+  );
+
+  tb_icache_walker u_walker (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .walk_req_valid_i (walk_req_valid),
+      .walk_req_ready_o (walk_req_ready),
+      .walk_req_i       (walk_req),
+      .walk_resp_valid_o(walk_resp_valid),
+      .walk_resp_ready_i(walk_resp_ready),
+      .walk_resp_o      (walk_resp)
+  );
+
+  tb_icache_l2 u_l2 (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .axi_ar_valid_i(ar_valid),
+      .axi_ar_ready_o(ar_ready),
+      .axi_ar_addr_i (ar_addr),
+      .axi_ar_id_i   (ar_id),
+      .axi_ar_len_i  (ar_len),
+      .axi_ar_size_i (ar_size),
+      .axi_ar_burst_i(ar_burst),
+      .axi_r_valid_o (r_valid),
+      .axi_r_ready_i (r_ready),
+      .axi_r_data_o  (r_data),
+      .axi_r_id_o    (r_id),
+      .axi_r_resp_o  (r_resp),
+      .axi_r_last_o  (r_last)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stimulus state
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    vaddr_t pc;
+    logic   redirect;
+    logic   noncanonical;
+  } tb_req_t;
+
+  typedef struct {
+    ftq_ptr_t        ftq;
+    vaddr_t          pc;
+    logic            redirect;
+    logic            noncanonical;
+    context_t        ctx;
+    int unsigned     version_main;
+    int unsigned     version_next;
+    longint unsigned accepted;
+  } expect_t;
+
+  tb_req_t         req_queue                   [     $];
+  vaddr_t          prefetch_queue              [     $];
+  line_addr_t      inval_queue                 [     $];
+  bit              inval_store                 [     $];
+  expect_t         expected                    [     $];
+
+  bit              redirect_pending;
+  tb_req_t         redirect_req;
+  bit              redirect_partial;
+  ftq_ptr_t        redirect_from;
+  bit              fence_pending;
+  bit              sfence_pending;
+  sfence_t         sfence_value;
+  context_t        ctx_next;
+  ftq_ptr_t        ftq_next;
+  int unsigned     req_rate = 100;
+  int unsigned     ready_rate = 100;
+  bit              stopped;
+
+  longint unsigned cycle;
+  longint unsigned last_progress;
+  int unsigned     responses;
+  int unsigned     errors;
+  int unsigned     next_valid_seen;
+  int unsigned     next_fault_seen;
+  int unsigned     fault_seen;
+  int unsigned     evicts_seen;
+  int unsigned     tag_errors_seen;
+  int unsigned     data_errors_seen;
+  int unsigned     misses_seen;
+  int unsigned     itlb_misses_seen;
+  int unsigned     ar_seen;
+  int unsigned     min_redirect_latency = 1000;
+  int unsigned     evict_count                 [IcSets] [IcWays];
+
+  // Line last delivered from each (set, way), cleared by a broadcast
+  bit              owner_valid                 [IcSets] [IcWays];
+  line_addr_t      owner_line                  [IcSets] [IcWays];
+
+  // --------------------------------------------------------------------------
+  // Checks
+  // --------------------------------------------------------------------------
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic vaddr_t next_window(vaddr_t pc);
+    return {pc[VaWidth-1:WindowLsb] + 1'b1, {WindowLsb{1'b0}}};
+  endfunction
+
+  function automatic bit data_ok(logic [PaWidth-1:0] pa, int unsigned low, logic [255:0] data,
+                                 int unsigned width);
+    int unsigned high;
+    high = version_of(pa[PaWidth-1:6]);
+    for (int unsigned v = low; v <= high; v++) begin
+      logic [255:0] image;
+      image = half_data(pa[PaWidth-1:5], v);
+      if ((width == 256) ? (image == data) : (image[15:0] == data[15:0])) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic check_response(fetch_resp_t resp);
+    expect_t      entry;
+    translation_t main;
+    translation_t next;
+    fetch_fault_e want;
+
+    if (expected.size() == 0) begin
+      fail("response with no request");
+      return;
+    end
+    entry = expected.pop_front();
+    responses++;
+    if (entry.redirect && (cycle - entry.accepted < 64'(min_redirect_latency))) begin
+      min_redirect_latency = int'(cycle - entry.accepted);
+    end
+
+    if ((resp.ftq != entry.ftq) || (resp.window != entry.pc[VaWidth-1:WindowLsb]) ||
+        (resp.start != entry.pc[WindowLsb-1:1]) || (resp.redirect != entry.redirect)) begin
+      fail($sformatf(
+           "response order: ftq %h window %h, expected ftq %h pc %h",
+           resp.ftq,
+           resp.window,
+           entry.ftq,
+           entry.pc
+           ));
+      return;
+    end
+
+    main = translate(entry.ctx, entry.pc, entry.noncanonical);
+    want = main.fault;
+    if ((want == FF_NONE) && error_line.exists(main.pa[PaWidth-1:6])) begin
+      want = FF_ACCESS_FAULT;
+    end
+    if (resp.fault != want) begin
+      fail($sformatf("pc %h fault %s, expected %s", entry.pc, resp.fault.name(), want.name()));
+      return;
+    end
+
+    if (resp.fault != FF_NONE) begin
+      fault_seen++;
+      // Fetch stops after a fault window until a redirect
+      expected.delete();
+      stopped = 1;
+      return;
+    end
+
+    if (!data_ok(main.pa, entry.version_main, resp.data, 256)) begin
+      fail($sformatf("pc %h pa %h data mismatch", entry.pc, main.pa));
+    end
+    if (resp.ic.set != main.pa[IcSetLsbTb+:IcSetWidth]) begin
+      fail($sformatf("pc %h reported set %0d", entry.pc, resp.ic.set));
+    end
+    if (owner_valid[resp.ic.set][resp.ic.way] &&
+        (owner_line[resp.ic.set][resp.ic.way] != main.pa[PaWidth-1:6])) begin
+      fail($sformatf("way %0d/%0d changed line without a broadcast", resp.ic.set, resp.ic.way));
+    end
+    owner_valid[resp.ic.set][resp.ic.way] = 1;
+    owner_line[resp.ic.set][resp.ic.way]  = main.pa[PaWidth-1:6];
+
+    if (resp.next_valid) begin
+      if (!entry.redirect || (entry.pc[WindowLsb-1:1] != parcel_t'(Parcels - 1))) begin
+        fail("next parcel on a request that does not straddle");
+      end
+      next = translate(entry.ctx, next_window(entry.pc), 1'b0);
+      if (resp.next_fault != next.fault) begin
+        fail($sformatf(
+             "pc %h next fault %s, expected %s", entry.pc, resp.next_fault.name(), next.fault.name()
+             ));
+      end else if (resp.next_fault != FF_NONE) begin
+        next_fault_seen++;
+      end else begin
+        next_valid_seen++;
+        if (!data_ok(next.pa, entry.version_next, {240'b0, resp.next_parcel}, 16)) begin
+          fail($sformatf("pc %h next parcel mismatch", entry.pc));
+        end
+        if (resp.next_ic.set != next.pa[IcSetLsbTb+:IcSetWidth]) begin
+          fail("next parcel set");
+        end
+      end
+    end
+  endtask
+
+  function automatic expect_t make_expect(fetch_req_t req);
+    expect_t      entry;
+    translation_t main;
+    translation_t next;
+    entry.ftq          = req.ftq;
+    entry.pc           = req.pc;
+    entry.redirect     = req.redirect;
+    entry.noncanonical = req.noncanonical;
+    entry.ctx          = ctx;
+    main               = translate(ctx, req.pc, req.noncanonical);
+    next               = translate(ctx, next_window(req.pc), 1'b0);
+    entry.version_main = version_of(main.pa[PaWidth-1:6]);
+    entry.version_next = version_of(next.pa[PaWidth-1:6]);
+    entry.accepted     = cycle;
+    return entry;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Monitor
+  // --------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+
+      if (fetch_resp_valid && fetch_resp_ready) begin
+        if (evict_valid && (fetch_resp.fault == FF_NONE) && (evict == fetch_resp.ic)) begin
+          fail("window delivered in the cycle its way was invalidated");
+        end
+        check_response(fetch_resp);
+        last_progress = cycle;
+      end
+
+      if (fetch_flush.valid) begin
+        if (fetch_flush.all) begin
+          expected.delete();
+          stopped = 0;
+        end else begin
+          while ((expected.size() > 0) &&
+                 !ftq_older(expected[$].ftq, fetch_flush.from)) begin void'(expected.pop_back());
+              end
+        end
+      end
+
+      if (fetch_req_valid && fetch_req_ready) begin
+        if (fetch_req.redirect) begin
+          stopped = 0;
+        end
+        if (!stopped && !(fetch_flush.valid && !fetch_flush.all && !ftq_older(
+                fetch_req.ftq, fetch_flush.from
+            ))) begin
+          expected.push_back(make_expect(fetch_req));
+        end
+      end
+
+      if (evict_valid) begin
+        evicts_seen++;
+        evict_count[evict.set][evict.way]++;
+        owner_valid[evict.set][evict.way] = 0;
+      end
+      if (flush_all_event) begin
+        foreach (owner_valid[s, w]) begin
+          owner_valid[s][w] = 0;
+        end
+      end
+      if (tag_parity_error) tag_errors_seen++;
+      if (data_parity_error) data_errors_seen++;
+      if (icache_miss) misses_seen++;
+      if (itlb_miss) itlb_misses_seen++;
+      if (ar_valid && ar_ready) ar_seen++;
+
+      if ((expected.size() > 0) && (cycle - last_progress > 64'(StallCycles))) begin
+        $fatal(1, "no response for %0d cycles, %0d requests open", StallCycles, expected.size());
+      end
+      if (expected.size() == 0) begin
+        last_progress = cycle;
+      end
+    end
+  end
+
+  // Design events counted to show that the cases reach them
+  int unsigned cover_prefetch_alloc;
+  int unsigned cover_shadow_miss;
+  int unsigned cover_wait_buffer;
+  int unsigned cover_lost_read;
+  int unsigned cover_kill;
+  int unsigned cover_rewind;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.prefetch_alloc) cover_prefetch_alloc++;
+      if (dut.f2_valid_q && dut.f2_shadow_q && dut.f2_miss_alloc) cover_shadow_miss++;
+      if (dut.f2_set_wait && (dut.f2_wait == flu_fetch_pkg::WAIT_BUFFER)) cover_wait_buffer++;
+      if (|{dut.f1_lost[0], dut.f1_lost[1]}) cover_lost_read++;
+      if (dut.miss_kill && |dut.u_miss.kill_now) cover_kill++;
+      if (dut.f3_kill) cover_rewind++;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Drivers
+  // --------------------------------------------------------------------------
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_req_valid  <= 1'b0;
+      fetch_req        <= '0;
+      fetch_flush      <= '0;
+      fence_i          <= 1'b0;
+      sfence_valid     <= 1'b0;
+      sfence           <= '0;
+      fetch_resp_ready <= 1'b0;
+    end else begin
+      fetch_flush      <= '0;
+      fence_i          <= 1'b0;
+      sfence_valid     <= 1'b0;
+      fetch_resp_ready <= ($urandom % 100) < ready_rate;
+
+      if (redirect_pending) begin
+        redirect_pending = 0;
+        req_queue.delete();
+        fetch_flush.valid <= 1'b1;
+        fetch_flush.all   <= !redirect_partial;
+        fetch_flush.from  <= redirect_from;
+        fence_i           <= fence_pending;
+        sfence_valid      <= sfence_pending;
+        sfence            <= sfence_value;
+        if (fence_pending) begin
+          fence_pending = 0;
+        end
+        sfence_pending = 0;
+        ctx <= ctx_next;
+        if (redirect_partial) begin
+          ftq_next = redirect_from;
+        end
+        fetch_req_valid        <= 1'b1;
+        fetch_req.ftq          <= ftq_next;
+        fetch_req.pc           <= redirect_req.pc;
+        fetch_req.carried      <= 1'b0;
+        fetch_req.redirect     <= redirect_req.redirect;
+        fetch_req.noncanonical <= redirect_req.noncanonical;
+        ftq_next = ftq_inc(ftq_next, 1);
+      end else if (!fetch_req_valid || fetch_req_ready) begin
+        if ((req_queue.size() > 0) && (($urandom % 100) < req_rate)) begin
+          tb_req_t next;
+          next = req_queue.pop_front();
+          fetch_req_valid        <= 1'b1;
+          fetch_req.ftq          <= ftq_next;
+          fetch_req.pc           <= next.pc;
+          fetch_req.carried      <= 1'b0;
+          fetch_req.redirect     <= next.redirect;
+          fetch_req.noncanonical <= next.noncanonical;
+          ftq_next = ftq_inc(ftq_next, 1);
+        end else begin
+          fetch_req_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_valid <= 1'b0;
+      prefetch_pc    <= '0;
+      inval_valid    <= 1'b0;
+      inval_line     <= '0;
+    end else begin
+      if (!prefetch_valid || prefetch_ready) begin
+        prefetch_valid <= prefetch_queue.size() > 0;
+        if (prefetch_queue.size() > 0) begin
+          prefetch_pc <= prefetch_queue.pop_front();
+        end
+      end
+
+      // A store becomes visible in the image when its invalidation transfers
+      if (inval_valid && inval_ready) begin
+        if (inval_store.pop_front()) begin
+          store_line(inval_line);
+        end
+      end
+      if (!inval_valid || inval_ready) begin
+        inval_valid <= inval_queue.size() > 0;
+        if (inval_queue.size() > 0) begin
+          inval_line <= inval_queue.pop_front();
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Test steps
+  // --------------------------------------------------------------------------
+
+  task automatic tick(int unsigned n = 1);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic redirect(vaddr_t pc, logic noncanonical = 1'b0);
+    redirect_req.pc           = pc;
+    redirect_req.redirect     = 1'b1;
+    redirect_req.noncanonical = noncanonical;
+    redirect_partial          = 0;
+    redirect_pending          = 1;
+    tick();
+  endtask
+
+  task automatic partial_flush(int unsigned back, vaddr_t pc);
+    redirect_req.pc           = pc;
+    redirect_req.redirect     = 1'b0;
+    redirect_req.noncanonical = 1'b0;
+    redirect_partial          = 1;
+    redirect_from             = ftq_ptr_t'(32'({ftq_next.wrap, ftq_next.idx}) - back);
+    redirect_pending          = 1;
+    tick();
+  endtask
+
+  task automatic fetch_run(vaddr_t pc, int unsigned windows);
+    vaddr_t window;
+    window = pc;
+    for (int unsigned i = 0; i < windows; i++) begin
+      window = next_window(window);
+      req_queue.push_back('{pc: window, redirect: 1'b0, noncanonical: 1'b0});
+    end
+  endtask
+
+  task automatic wait_idle(int unsigned limit = 20000);
+    int unsigned count;
+    count = 0;
+    while ((redirect_pending || (req_queue.size() > 0) || fetch_req_valid ||
+            (expected.size() > 0) || (prefetch_queue.size() > 0) || (inval_queue.size() > 0)) &&
+           (count < limit)) begin
+      tick();
+      count++;
+    end
+    if (count >= limit) begin
+      $fatal(1, "not idle after %0d cycles", limit);
+    end
+    tick(4);
+  endtask
+
+  task automatic set_context(priv_e priv, satp_mode_e mode, asid_t asid, logic [43:0] root);
+    ctx_next.priv        = priv;
+    ctx_next.satp.mode   = mode;
+    ctx_next.satp.asid   = asid;
+    ctx_next.satp.ppn    = root;
+    ctx_next.single_step = 1'b0;
+  endtask
+
+  // Fetches one window after a redirect and waits for its response
+  task automatic fetch_one(vaddr_t pc, logic noncanonical = 1'b0);
+    redirect(pc, noncanonical);
+    wait_idle();
+  endtask
+
+  // Test access to the tag arrays, used only to place injected errors
+  function automatic logic [36:0] tag_word(int way, ic_set_t set);
+    case (way)
+      0:       return dut.u_store.g_tag[0].u_tag.mem_q[set];
+      1:       return dut.u_store.g_tag[1].u_tag.mem_q[set];
+      2:       return dut.u_store.g_tag[2].u_tag.mem_q[set];
+      3:       return dut.u_store.g_tag[3].u_tag.mem_q[set];
+      4:       return dut.u_store.g_tag[4].u_tag.mem_q[set];
+      5:       return dut.u_store.g_tag[5].u_tag.mem_q[set];
+      6:       return dut.u_store.g_tag[6].u_tag.mem_q[set];
+      default: return dut.u_store.g_tag[7].u_tag.mem_q[set];
+    endcase
+  endfunction
+
+  task automatic flip_tag_bit(int way, ic_set_t set, int bit_index);
+    case (way)
+      0:       dut.u_store.g_tag[0].u_tag.mem_q[set][bit_index] ^= 1'b1;
+      1:       dut.u_store.g_tag[1].u_tag.mem_q[set][bit_index] ^= 1'b1;
+      2:       dut.u_store.g_tag[2].u_tag.mem_q[set][bit_index] ^= 1'b1;
+      3:       dut.u_store.g_tag[3].u_tag.mem_q[set][bit_index] ^= 1'b1;
+      4:       dut.u_store.g_tag[4].u_tag.mem_q[set][bit_index] ^= 1'b1;
+      5:       dut.u_store.g_tag[5].u_tag.mem_q[set][bit_index] ^= 1'b1;
+      6:       dut.u_store.g_tag[6].u_tag.mem_q[set][bit_index] ^= 1'b1;
+      default: dut.u_store.g_tag[7].u_tag.mem_q[set][bit_index] ^= 1'b1;
+    endcase
+  endtask
+
+  function automatic int find_way(logic [PaWidth-1:0] pa);
+    ic_set_t set;
+    set = pa[LineLsb+:IcSetWidth];
+    for (int w = 0; w < IcWays; w++) begin
+      if (dut.u_store.valid_q[set][w] && (tag_word(
+              w, set
+          ) [35:0] == pa[PaWidth-1:LineLsb+IcSetWidth])) begin
+        return w;
+      end
+    end
+    return -1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Directed cases
+  // --------------------------------------------------------------------------
+
+  localparam logic [43:0] RootA = 44'h00100;
+  localparam logic [43:0] RootB = 44'h00200;
+  localparam logic [43:0] RootC = 44'h00300;
+
+  task automatic case_hits_and_misses();
+    int unsigned     misses_before;
+    int unsigned     first_response;
+    longint unsigned start_cycle;
+    $display("case: hits and misses");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    redirect(48'h0000_1000_0000);
+    fetch_run(48'h0000_1000_0000, 63);
+    wait_idle();
+    misses_before = misses_seen;
+    first_response = responses;
+    start_cycle    = cycle;
+    redirect(48'h0000_1000_0000);
+    fetch_run(48'h0000_1000_0000, 63);
+    while (responses - first_response < 64) tick();
+    $display("64 hit windows in %0d cycles from the redirect", cycle - start_cycle);
+    if (cycle - start_cycle > 64 + 4) begin
+      fail("hits did not stream at one window per cycle");
+    end
+    wait_idle();
+    if (misses_seen != misses_before) begin
+      fail($sformatf("second pass missed %0d times", misses_seen - misses_before));
+    end
+  endtask
+
+  task automatic case_straddle();
+    int unsigned earlier;
+    $display("case: straddling redirects");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    earlier = next_valid_seen;
+    fetch_one(48'h0000_1000_001e);
+    fetch_one(48'h0000_1000_003e);
+    fetch_one(48'h0000_1000_07be);
+    if (next_valid_seen - earlier < 3) begin
+      fail("cached straddling redirects gave no next parcel");
+    end
+  endtask
+
+  task automatic map_region(satp_t satp, logic u);
+    logic [7:0] flags;
+    flags = u ? FlagsRxU : FlagsRx;
+    for (int i = 0; i < 16; i++) begin
+      map_page(satp, 48'h0000_4000_0000 + 48'(i) * 4096, 44'h20000 + 44'((i * 7) % 16), 0, flags);
+    end
+    map_page(satp, 48'h0000_4020_0000, 44'h30000, 1, flags);
+    map_page(satp, 48'h0000_8000_0000, 44'h40000, 2, flags);
+  endtask
+
+  function automatic vaddr_t random_pc();
+    int unsigned offset;
+    int unsigned block;
+    offset = ($urandom % 32768) * 2;
+    block  = $urandom % 8;
+    case ($urandom % 3)
+      0:       return 48'h0000_4000_0000 + 48'(offset);
+      1:       return 48'h0000_4020_0000 + 48'(offset) + 48'(block[1:0]) * 48'h4_0000;
+      default: return 48'h0000_8000_0000 + 48'(offset) + 48'(block << 24);
+    endcase
+  endfunction
+
+  task automatic case_random(int unsigned steps);
+    satp_t satp;
+    $display("case: random Sv39 traffic with prefetch and invalidations");
+    satp = '{mode: SATP_SV39, asid: 16'd5, ppn: RootA};
+    map_region(satp, 1'b0);
+    set_context(PRIV_S, SATP_SV39, 16'd5, RootA);
+    ready_rate = 80;
+    req_rate   = 90;
+    for (int unsigned step = 0; step < steps; step++) begin
+      vaddr_t pc;
+      pc = random_pc();
+      case ($urandom % 10)
+        0, 1, 2: begin
+          redirect(pc);
+          fetch_run(pc, $urandom % 8);
+        end
+        3: begin
+          partial_flush(1 + $urandom % 3, pc);
+          fetch_run(pc, $urandom % 4);
+        end
+        4: begin
+          for (int k = 0; k < 4; k++) begin
+            prefetch_queue.push_back(next_window(pc) + 48'(k * 64));
+          end
+          fetch_run(pc, 4);
+        end
+        5: begin
+          translation_t t;
+          t = translate(ctx, pc, 1'b0);
+          if (t.fault == FF_NONE) begin
+            inval_queue.push_back(t.pa[PaWidth-1:6]);
+            inval_store.push_back(1'b1);
+          end
+        end
+        default: fetch_run(pc, 1 + $urandom % 6);
+      endcase
+      tick($urandom % 12);
+    end
+    wait_idle();
+    ready_rate = 100;
+    req_rate   = 100;
+  endtask
+
+  task automatic case_sv48();
+    satp_t satp;
+    $display("case: Sv48 with a 512 GiB leaf");
+    satp = '{mode: SATP_SV48, asid: 16'd6, ppn: RootB};
+    map_page(satp, 48'h0080_0000_0000, 44'h0_8000_0000, 3, FlagsRx);
+    map_page(satp, 48'h7fff_0000_0000, 44'h0_0050_0, 0, FlagsRx);
+    set_context(PRIV_S, SATP_SV48, 16'd6, RootB);
+    redirect(48'h0080_1234_5600);
+    fetch_run(48'h0080_1234_5600, 20);
+    wait_idle();
+    redirect(48'h00bf_ffff_ff00);
+    fetch_run(48'h00bf_ffff_ff00, 4);
+    wait_idle();
+    fetch_one(48'h7fff_0000_0040);
+  endtask
+
+  task automatic expect_fault(vaddr_t pc, string what, logic noncanonical = 1'b0);
+    int unsigned earlier;
+    earlier = fault_seen;
+    redirect(pc, noncanonical);
+    fetch_run(pc, 3);
+    wait_idle();
+    if (fault_seen != earlier + 1) begin
+      fail($sformatf("%s: no fault window", what));
+    end
+  endtask
+
+  task automatic case_itlb_faults();
+    satp_t        satp;
+    walk_result_t walk;
+    int unsigned  earlier;
+    $display("case: ITLB faults");
+    satp = '{mode: SATP_SV39, asid: 16'd7, ppn: RootC};
+    map_page(satp, 48'h0000_5000_0000, 44'h21000, 0, FlagsRx);
+    map_page(satp, 48'h0000_5000_1000, 44'h21001, 0, 8'b0100_0011);
+    map_page(satp, 48'h0000_5000_2000, 44'h21002, 0, FlagsRxU);
+    map_page(satp, 48'h0000_5000_3000, 44'h21003, 0, 8'b0000_1011);
+    map_page(satp, 48'h0000_5000_4000, 44'h21004, 0, FlagsRx);
+    map_page(satp, 48'h0000_5000_5000, 44'h100_0000_0021, 0, FlagsRx);
+    map_page(satp, 48'h0000_5000_7000, 44'h21007, 0, FlagsRx);
+    map_page(satp, 48'h0000_5000_8000, 44'h21008, 0, FlagsRxU);
+    map_page(satp, 48'h003f_ffff_f000, 44'h21009, 0, FlagsRx);
+    walk = table_walk(satp, 48'h0000_5000_4000);
+    pte_bad[pte_address(44'(walk.ppn), 48'h0000_5000_4000, 0)] = 1;
+    // The leaf itself cannot be read: mark the last-level table entry
+    begin
+      logic [43:0] table_ppn;
+      logic [PaWidth-1:0] address;
+      table_ppn = RootC;
+      for (int lvl = 2; lvl > 0; lvl--) begin
+        address   = pte_address(table_ppn, 48'h0000_5000_4000, lvl);
+        table_ppn = pte_mem[address][53:10];
+      end
+      pte_bad[pte_address(table_ppn, 48'h0000_5000_4000, 0)] = 1;
+    end
+
+    set_context(PRIV_S, SATP_SV39, 16'd7, RootC);
+    fetch_one(48'h0000_5000_0000);
+    expect_fault(48'h0000_5000_6000, "unmapped page");
+    expect_fault(48'h0000_5000_1000, "X clear");
+    expect_fault(48'h0000_5000_2000, "U page from S");
+    expect_fault(48'h0000_5000_3000, "A clear");
+    expect_fault(48'h0000_5000_4000, "walker access fault");
+    expect_fault(48'h0000_5000_5000, "PPN beyond 48 bits");
+    expect_fault(48'h0080_0000_0000, "Sv39 non-canonical");
+    expect_fault(48'h0000_5000_0040, "non-canonical redirect", 1'b1);
+
+    set_context(PRIV_U, SATP_SV39, 16'd7, RootC);
+    expect_fault(48'h0000_5000_7000, "S page from U");
+    fetch_one(48'h0000_5000_8000);
+
+    set_context(PRIV_M, SATP_SV39, 16'd7, RootC);
+    expect_fault(48'h0000_5000_0040, "non-canonical redirect in M-mode", 1'b1);
+
+    // Straddles into a faulting second page, known to the ITLB
+    set_context(PRIV_S, SATP_SV39, 16'd7, RootC);
+    map_page(satp, 48'h0000_5000_7000, 44'h21007, 0, FlagsRx);
+    earlier = next_fault_seen;
+    fetch_one(48'h0000_5000_7fde);
+    fetch_one(48'h0000_5000_7ffe);
+    fetch_one(48'h003f_ffff_ffde);
+    fetch_one(48'h003f_ffff_fffe);
+    if (next_fault_seen - earlier < 2) begin
+      fail("second-page faults were not reported with the straddling window");
+    end
+  endtask
+
+  task automatic case_sfence_during_walk();
+    satp_t       satp;
+    int unsigned walks;
+    $display("case: sfence.vma during a walk");
+    satp = '{mode: SATP_SV39, asid: 16'd9, ppn: RootA};
+    map_page(satp, 48'h0000_6000_0000, 44'h22000, 0, FlagsRx);
+    set_context(PRIV_S, SATP_SV39, 16'd9, RootA);
+    u_walker.min_latency = 30;
+    u_walker.max_latency = 30;
+    walks = u_walker.walks;
+    redirect(48'h0000_6000_0100);
+    while (u_walker.walks == walks) tick();
+    tick(5);
+    map_page(satp, 48'h0000_6000_0000, 44'h22001, 0, FlagsRx);
+    sfence_value   = '{addr_valid: 1'b1, addr: 48'h0000_6000_0000, asid_valid: 1'b1, asid: 16'd9};
+    sfence_pending = 1;
+    redirect(48'h0000_6000_0100);
+    wait_idle();
+    u_walker.min_latency = 2;
+    u_walker.max_latency = 10;
+  endtask
+
+  task automatic case_asid_alias();
+    satp_t one;
+    satp_t two;
+    $display("case: ASID switch with aliased addresses");
+    one = '{mode: SATP_SV39, asid: 16'd1, ppn: RootB + 44'h10};
+    two = '{mode: SATP_SV39, asid: 16'd2, ppn: RootC + 44'h10};
+    map_page(one, 48'h0000_7000_0000, 44'h23000, 0, FlagsRx);
+    map_page(two, 48'h0000_7000_0000, 44'h23100, 0, FlagsRx);
+    for (int round = 0; round < 2; round++) begin
+      set_context(PRIV_S, SATP_SV39, 16'd1, one.ppn);
+      redirect(48'h0000_7000_0200);
+      fetch_run(48'h0000_7000_0200, 3);
+      wait_idle();
+      set_context(PRIV_S, SATP_SV39, 16'd2, two.ppn);
+      redirect(48'h0000_7000_0200);
+      fetch_run(48'h0000_7000_0200, 3);
+      wait_idle();
+    end
+  endtask
+
+  task automatic wait_read(logic [PaWidth-1:6] line);
+    int unsigned count;
+    count = 0;
+    while (!(ar_valid && ar_ready && (ar_addr[PaWidth-1:6] == line)) && (count < 2000)) begin
+      tick();
+      count++;
+    end
+  endtask
+
+  task automatic case_fence_i_during_fill();
+    $display("case: fence.i during a fill of the same line");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    u_l2.min_latency = 25;
+    u_l2.max_latency = 25;
+    for (int lat = 0; lat < 3; lat++) begin
+      vaddr_t pc;
+      pc = 48'h0000_1100_0000 + 48'(lat) * 64;
+      redirect(pc);
+      wait_read(pc[PaWidth-1:6]);
+      tick(lat * 10);
+      store_line(pc[PaWidth-1:6]);
+      fence_pending = 1;
+      redirect(pc);
+      wait_idle();
+    end
+    u_l2.min_latency = 3;
+    u_l2.max_latency = 20;
+  endtask
+
+  task automatic case_invalidation_race();
+    $display("case: invalidation racing a fill in every cycle");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    u_l2.min_latency = 4;
+    u_l2.max_latency = 4;
+    for (int delay = 0; delay < 16; delay++) begin
+      vaddr_t pc;
+      pc = 48'h0000_1200_0000 + 48'(delay) * 64 + 48'(delay % 2) * 32;
+      redirect(pc);
+      wait_read(pc[PaWidth-1:6]);
+      tick(delay);
+      inval_queue.push_back(pc[PaWidth-1:6]);
+      inval_store.push_back(1'b1);
+      wait_idle();
+      fetch_one(pc);
+    end
+    u_l2.min_latency = 3;
+    u_l2.max_latency = 20;
+  endtask
+
+  task automatic case_eviction_in_flight();
+    int unsigned earlier;
+    $display("case: eviction with both beats in flight");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    for (int k = 0; k < 8; k++) begin
+      fetch_one(48'h0000_1300_0140 + 48'(k) * 4096);
+    end
+    earlier = evicts_seen;
+    u_l2.min_latency = 30;
+    u_l2.max_latency = 30;
+    redirect(48'h0000_1300_8140);
+    for (int round = 0; round < 4; round++) begin
+      for (int k = 0; k < 8; k++) begin
+        req_queue.push_back('{pc: 48'h0000_1300_0140 + 48'(k) * 4096, redirect: 1'b0,
+                            noncanonical: 1'b0});
+      end
+    end
+    wait_idle();
+    u_l2.min_latency = 3;
+    u_l2.max_latency = 20;
+    if (evicts_seen == earlier) begin
+      fail("a full set was filled without an eviction broadcast");
+    end
+  endtask
+
+  task automatic case_buffers_full();
+    int unsigned count;
+    $display("case: eight busy miss buffers and a ninth miss");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    u_l2.hold = 1;
+    for (int k = 0; k < 8; k++) begin
+      prefetch_queue.push_back(48'h0000_1400_0000 + 48'(k) * 64);
+    end
+    tick(40);
+    redirect(48'h0000_1500_0000);
+    req_queue.push_back('{pc: 48'h0000_1600_0000, redirect: 1'b0, noncanonical: 1'b0});
+    tick(20);
+    inval_queue.push_back(line_addr_t'(48'h0000_1500_0000 >> 6));
+    inval_store.push_back(1'b1);
+    count = 0;
+    while ((dut.u_miss.busy_q != '1) && (count < 100)) begin
+      tick();
+      count++;
+    end
+    tick(20);
+    if (dut.u_miss.busy_q != '1) begin
+      fail("the miss buffers never filled up");
+    end
+    u_l2.hold = 0;
+    wait_idle();
+  endtask
+
+  task automatic case_axi_error();
+    $display("case: AXI error response");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    error_line[line_addr_t'(48'h0000_1700_0000>>6)] = 1;
+    expect_fault(48'h0000_1700_0000, "RRESP error");
+    error_line.delete(line_addr_t'(48'h0000_1700_0000 >> 6));
+    fetch_one(48'h0000_1700_0000);
+  endtask
+
+  task automatic case_parity();
+    logic        [PaWidth-1:0] pa;
+    int                        way;
+    ic_set_t                   set;
+    int unsigned               tag_before;
+    int unsigned               data_before;
+    $display("case: tag and data parity");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+
+    pa  = 48'h0000_1800_0280;
+    set = pa[LineLsb+:IcSetWidth];
+    fetch_one(pa);
+    way = find_way(pa);
+    if (way < 0) begin
+      fail("line not cached for the tag parity case");
+    end else begin
+      tag_before = tag_errors_seen;
+      flip_tag_bit(way, set, 3);
+      fetch_one(pa);
+      if (tag_errors_seen != tag_before + 1) begin
+        fail("tag parity error not reported");
+      end
+    end
+
+    pa  = 48'h0000_1800_02c0;
+    set = pa[LineLsb+:IcSetWidth];
+    fetch_one(pa);
+    way = find_way(pa);
+    if (way < 0) begin
+      fail("line not cached for the data parity case");
+    end else begin
+      data_before = data_errors_seen;
+      case (way)
+        0: dut.u_store.g_way[0].g_half[0].u_data.g_64x256.g_column[0].u_macro.mem[set][77] ^= 1'b1;
+        1: dut.u_store.g_way[1].g_half[0].u_data.g_64x256.g_column[0].u_macro.mem[set][77] ^= 1'b1;
+        2: dut.u_store.g_way[2].g_half[0].u_data.g_64x256.g_column[0].u_macro.mem[set][77] ^= 1'b1;
+        3: dut.u_store.g_way[3].g_half[0].u_data.g_64x256.g_column[0].u_macro.mem[set][77] ^= 1'b1;
+        4: dut.u_store.g_way[4].g_half[0].u_data.g_64x256.g_column[0].u_macro.mem[set][77] ^= 1'b1;
+        5: dut.u_store.g_way[5].g_half[0].u_data.g_64x256.g_column[0].u_macro.mem[set][77] ^= 1'b1;
+        6: dut.u_store.g_way[6].g_half[0].u_data.g_64x256.g_column[0].u_macro.mem[set][77] ^= 1'b1;
+        default:
+        dut.u_store.g_way[7].g_half[0].u_data.g_64x256.g_column[0].u_macro.mem[set][77] ^= 1'b1;
+      endcase
+      fetch_one(pa);
+      if (data_errors_seen != data_before + 1) begin
+        fail("data parity error not reported");
+      end
+    end
+  endtask
+
+  task automatic case_reset_in_traffic();
+    satp_t satp;
+    $display("case: reset with a walk and a fill outstanding");
+    satp = '{mode: SATP_SV39, asid: 16'd11, ppn: RootA + 44'h20};
+    map_page(satp, 48'h0000_6100_0000, 44'h24000, 0, FlagsRx);
+    map_page(satp, 48'h0000_6100_1000, 44'h24001, 0, FlagsRx);
+    set_context(PRIV_S, SATP_SV39, 16'd11, satp.ppn);
+    fetch_one(48'h0000_6100_0000);
+    u_walker.min_latency = 40;
+    u_walker.max_latency = 40;
+    u_l2.min_latency     = 40;
+    u_l2.max_latency     = 40;
+    redirect(48'h0000_6100_0800);
+    req_queue.push_back('{pc: 48'h0000_6100_1000, redirect: 1'b0, noncanonical: 1'b0});
+    tick(15);
+    if (!(dut.u_miss.busy_q != '0 && dut.u_itlb.busy_q)) begin
+      fail("reset case did not reach a walk and a fill in flight");
+    end
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    expected.delete();
+    req_queue.delete();
+    prefetch_queue.delete();
+    redirect_pending     = 0;
+    stopped              = 0;
+    u_walker.min_latency = 2;
+    u_walker.max_latency = 10;
+    u_l2.min_latency     = 3;
+    u_l2.max_latency     = 20;
+    tick(3);
+    @(negedge clk);
+    rst_n                  = 1'b1;
+
+    // Access in the first cycle after reset
+    ctx                    = ctx_next;
+    fetch_req_valid        = 1'b1;
+    fetch_req.ftq          = ftq_next;
+    fetch_req.pc           = 48'h0000_6100_1040;
+    fetch_req.carried      = 1'b0;
+    fetch_req.redirect     = 1'b1;
+    fetch_req.noncanonical = 1'b0;
+    ftq_next               = ftq_inc(ftq_next, 1);
+    wait_idle();
+    fetch_one(48'h0000_6100_0840);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    cfg              = '0;
+    ctx              = '0;
+    ctx_next         = '0;
+    ftq_next         = '0;
+    redirect_pending = 0;
+    fence_pending    = 0;
+    sfence_pending   = 0;
+    stopped          = 0;
+    cycle            = 0;
+    last_progress    = 0;
+    foreach (owner_valid[s, w]) begin
+      owner_valid[s][w] = 0;
+      evict_count[s][w] = 0;
+    end
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    tick(2);
+
+    case_hits_and_misses();
+    case_straddle();
+    case_random(300);
+    case_sv48();
+    case_itlb_faults();
+    case_sfence_during_walk();
+    case_asid_alias();
+    case_fence_i_during_fill();
+    case_invalidation_race();
+    case_eviction_in_flight();
+    case_buffers_full();
+    case_axi_error();
+    case_parity();
+    case_reset_in_traffic();
+
+    $display("responses %0d, faults %0d, next parcels %0d, next faults %0d, evictions %0d",
+             responses, fault_seen, next_valid_seen, next_fault_seen, evicts_seen);
+    $display("misses %0d, walks %0d, reads %0d, tag errors %0d, data errors %0d", misses_seen,
+             itlb_misses_seen, ar_seen, tag_errors_seen, data_errors_seen);
+    // Accepted in cycle 1, valid in cycle 3, transferred at the end of it
+    $display("shortest redirect to window: %0d cycles after acceptance", min_redirect_latency);
+    if (min_redirect_latency != 2) begin
+      fail("a redirect that hits did not return its window in cycle 3");
+    end
+    $display("prefetch buffers %0d, overlapped demand misses %0d, waits for a buffer %0d",
+             cover_prefetch_alloc, cover_shadow_miss, cover_wait_buffer);
+    $display("lost reads %0d, killed buffers %0d, windows read again from F3 %0d", cover_lost_read,
+             cover_kill, cover_rewind);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(2 * WatchdogCycles);
+    $fatal(1, "watchdog: %0d cycles", WatchdogCycles);
+  end
+
+endmodule

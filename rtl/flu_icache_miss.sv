@@ -1,0 +1,378 @@
+// ============================================================================
+// flu_icache_miss.sv
+// Eight I-cache miss buffers and the AXI4 read master
+// ============================================================================
+
+module flu_icache_miss
+  import flu_pkg::*;
+  import flu_fetch_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocation, one per cycle
+    input  logic       alloc_valid_i,
+    input  line_addr_t alloc_line_i,
+    input  logic       alloc_half_i,
+    output logic       free_valid_o,
+    output miss_id_t   free_id_o,
+    output logic       prefetch_room_o,
+
+    // Line lookups (demand, prefetch)
+    input  line_addr_t lookup_line_i[2],
+    output logic       lookup_hit_o [2],
+    output miss_id_t   lookup_id_o  [2],
+
+    // Invalidation
+    input logic       kill_valid_i,
+    input line_addr_t kill_line_i,
+    input logic       kill_all_i,
+
+    // Victim choice for the next read address
+    output ic_set_t              victim_set_o,
+    input  logic    [IcWays-1:0] victim_valid_i,
+    input  plru_t                victim_plru_i,
+    input  logic                 evict_ready_i,
+    output logic                 evict_valid_o,
+    output logic                 victim_take_o,
+    output ic_way_t              victim_way_o,
+
+    // Fill writes and install
+    output logic                     fill_valid_o,
+    output ic_set_t                  fill_set_o,
+    output ic_way_t                  fill_way_o,
+    output logic                     fill_half_o,
+    output logic    [WindowBits-1:0] fill_data_o,
+    output logic                     install_valid_o,
+    output ic_set_t                  install_set_o,
+    output ic_way_t                  install_way_o,
+    output ic_tag_t                  install_tag_o,
+
+    // Completion
+    output logic [MissBuffers-1:0] wake_o,
+    output logic [MissBuffers-1:0] wake_error_o,
+    output logic                   release_o,
+
+    // AXI4 read master
+    output logic                   axi_ar_valid_o,
+    input  logic                   axi_ar_ready_i,
+    output logic [    PaWidth-1:0] axi_ar_addr_o,
+    output logic [MissIdWidth-1:0] axi_ar_id_o,
+    output logic [            7:0] axi_ar_len_o,
+    output logic [            2:0] axi_ar_size_o,
+    output logic [            1:0] axi_ar_burst_o,
+    output logic [            3:0] axi_ar_cache_o,
+    output logic [            2:0] axi_ar_prot_o,
+
+    input  logic                    axi_r_valid_i,
+    output logic                    axi_r_ready_o,
+    input  logic [AxiDataWidth-1:0] axi_r_data_i,
+    input  logic [ MissIdWidth-1:0] axi_r_id_i,
+    input  logic [             1:0] axi_r_resp_i,
+    input  logic                    axi_r_last_i
+);
+
+  `include "flu_assert.svh"
+
+  localparam logic [1:0] BurstWrap = 2'b10;
+  localparam int unsigned FreeWidth = $clog2(MissBuffers + 1);
+
+  // --------------------------------------------------------------------------
+  // Buffer state
+  // --------------------------------------------------------------------------
+
+  logic [MissBuffers-1:0] busy_q;
+
+  logic [MissBuffers-1:0] busy_d;
+  logic [MissBuffers-1:0] loaded_q;
+  logic [MissBuffers-1:0] loaded_d;
+  logic [MissBuffers-1:0] sent_q;
+  logic [MissBuffers-1:0] sent_d;
+  logic [MissBuffers-1:0] beat_q;
+  logic [MissBuffers-1:0] beat_d;
+  logic [MissBuffers-1:0] error_q;
+  logic [MissBuffers-1:0] error_d;
+  logic [MissBuffers-1:0] killed_q;
+  logic [MissBuffers-1:0] killed_d;
+  logic [MissBuffers-1:0] half_q;
+  logic [MissBuffers-1:0] half_d;
+  line_addr_t line_q[MissBuffers];
+  line_addr_t line_d[MissBuffers];
+  ic_way_t    way_q [MissBuffers];
+  ic_way_t    way_d [MissBuffers];
+
+  ic_set_t    buffer_set [MissBuffers];
+
+  for (genvar b = 0; b < MissBuffers; b++) begin : g_set
+    assign buffer_set[b] = line_q[b][IcSetWidth-1:0];
+  end
+
+  // --------------------------------------------------------------------------
+  // Free buffers
+  // --------------------------------------------------------------------------
+
+  logic [FreeWidth-1:0] free_count;
+
+  always_comb begin
+    free_valid_o = 1'b0;
+    free_id_o    = '0;
+    free_count   = '0;
+    for (int b = MissBuffers - 1; b >= 0; b--) begin
+      if (!busy_q[b]) begin
+        free_valid_o = 1'b1;
+        free_id_o    = miss_id_t'(b);
+        free_count   = free_count + 1'b1;
+      end
+    end
+  end
+
+  assign prefetch_room_o = free_count > FreeWidth'(DemandReserve);
+
+  // --------------------------------------------------------------------------
+  // Lookups and kills
+  // --------------------------------------------------------------------------
+
+  logic [MissBuffers-1:0] live;
+  logic [MissBuffers-1:0] kill_now;
+
+  assign live = busy_q & ~killed_q;
+
+  for (genvar port = 0; port < 2; port++) begin : g_lookup
+    logic [MissBuffers-1:0] match;
+
+    always_comb begin
+      lookup_id_o[port] = '0;
+      for (int b = 0; b < MissBuffers; b++) begin
+        match[b] = live[b] && (line_q[b] == lookup_line_i[port]);
+        if (match[b]) begin
+          lookup_id_o[port] = miss_id_t'(b);
+        end
+      end
+    end
+
+    assign lookup_hit_o[port] = |match;
+
+    `FLU_ASSERT(LineOnce_A, $onehot0(match))
+  end
+
+  always_comb begin
+    for (int b = 0; b < MissBuffers; b++) begin
+      kill_now[b] = live[b] && (kill_all_i || (kill_valid_i && (line_q[b] == kill_line_i)));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Read address and victim way
+  // --------------------------------------------------------------------------
+
+  logic                   ar_valid_q;
+  logic     [PaWidth-1:0] ar_addr_q;
+  miss_id_t               ar_id_q;
+  logic                   candidate_valid;
+  miss_id_t               candidate;
+  logic                   load;
+  logic     [ IcWays-1:0] reserved;
+  logic     [ IcWays-1:0] open_ways;
+  logic     [ IcWays-1:0] empty_ways;
+
+  always_comb begin
+    candidate_valid = 1'b0;
+    candidate       = '0;
+    for (int b = MissBuffers - 1; b >= 0; b--) begin
+      if (live[b] && !loaded_q[b]) begin
+        candidate_valid = 1'b1;
+        candidate       = miss_id_t'(b);
+      end
+    end
+  end
+
+  assign victim_set_o = buffer_set[candidate];
+
+  // Ways already promised to other fills of the same set
+  always_comb begin
+    reserved = '0;
+    for (int b = 0; b < MissBuffers; b++) begin
+      if (busy_q[b] && loaded_q[b] && (buffer_set[b] == victim_set_o)) begin
+        reserved[way_q[b]] = 1'b1;
+      end
+    end
+  end
+
+  assign open_ways  = ~reserved;
+  assign empty_ways = open_ways & ~victim_valid_i;
+
+  always_comb begin
+    victim_way_o = plru_victim(victim_plru_i, open_ways);
+    for (int w = IcWays - 1; w >= 0; w--) begin
+      if (empty_ways[w]) begin
+        victim_way_o = ic_way_t'(w);
+      end
+    end
+  end
+
+  assign load          = candidate_valid && (!ar_valid_q || axi_ar_ready_i) && evict_ready_i;
+  assign victim_take_o = load;
+  assign evict_valid_o = load && victim_valid_i[victim_way_o];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_addr_q  <= '0;
+      ar_id_q    <= '0;
+    end else if (load) begin
+      ar_valid_q <= 1'b1;
+      ar_addr_q  <= {line_q[candidate], half_q[candidate], {WindowLsb{1'b0}}};
+      ar_id_q    <= candidate;
+    end else if (axi_ar_ready_i) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  assign axi_ar_valid_o = ar_valid_q;
+  assign axi_ar_addr_o  = ar_addr_q;
+  assign axi_ar_id_o    = ar_id_q;
+  assign axi_ar_len_o   = 8'd1;
+  assign axi_ar_size_o  = 3'($clog2(AxiDataWidth / 8));
+  assign axi_ar_burst_o = BurstWrap;
+  assign axi_ar_cache_o = 4'b0010;
+  assign axi_ar_prot_o  = 3'b100;
+
+  // --------------------------------------------------------------------------
+  // Read data
+  // --------------------------------------------------------------------------
+
+  logic     beat_take;
+  miss_id_t beat_id;
+  logic     beat_error;
+  logic     beat_last;
+  logic     beat_drop;
+
+  assign axi_r_ready_o   = rst_ni;
+  assign beat_take       = axi_r_valid_i && axi_r_ready_o;
+  assign beat_id         = axi_r_id_i;
+  assign beat_error      = axi_r_resp_i[1];
+  assign beat_last       = beat_q[beat_id];
+  assign beat_drop       = killed_q[beat_id] || kill_now[beat_id] || error_q[beat_id] || beat_error;
+
+  assign fill_valid_o    = beat_take && !beat_drop;
+  assign fill_set_o      = buffer_set[beat_id];
+  assign fill_way_o      = way_q[beat_id];
+  assign fill_half_o     = half_q[beat_id] ^ beat_q[beat_id];
+  assign fill_data_o     = axi_r_data_i;
+
+  assign install_valid_o = fill_valid_o && beat_last;
+  assign install_set_o   = fill_set_o;
+  assign install_way_o   = fill_way_o;
+  assign install_tag_o   = line_q[beat_id][LineAddrWidth-1:IcSetWidth];
+
+  // --------------------------------------------------------------------------
+  // Next state
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    busy_d       = busy_q;
+    loaded_d     = loaded_q;
+    sent_d       = sent_q;
+    beat_d       = beat_q;
+    error_d      = error_q;
+    killed_d     = killed_q;
+    half_d       = half_q;
+    line_d       = line_q;
+    way_d        = way_q;
+    wake_o       = '0;
+    wake_error_o = '0;
+    release_o    = 1'b0;
+
+    if (load) begin
+      loaded_d[candidate] = 1'b1;
+      way_d[candidate]    = victim_way_o;
+    end
+
+    if (ar_valid_q && axi_ar_ready_i) begin
+      sent_d[ar_id_q] = 1'b1;
+    end
+
+    if (beat_take) begin
+      beat_d[beat_id] = 1'b1;
+      if (beat_error) begin
+        error_d[beat_id] = 1'b1;
+      end
+      if (beat_last) begin
+        busy_d[beat_id] = 1'b0;
+        release_o       = 1'b1;
+        if (!killed_q[beat_id] && !kill_now[beat_id]) begin
+          wake_o[beat_id]       = 1'b1;
+          wake_error_o[beat_id] = error_q[beat_id] || beat_error;
+        end
+      end
+    end
+
+    // A killed buffer keeps its read in flight and drops the beats
+    for (int b = 0; b < MissBuffers; b++) begin
+      if (kill_now[b]) begin
+        wake_o[b] = 1'b1;
+        if (loaded_d[b]) begin
+          killed_d[b] = 1'b1;
+        end else begin
+          busy_d[b] = 1'b0;
+          release_o = 1'b1;
+        end
+      end
+    end
+
+    if (alloc_valid_i) begin
+      busy_d[free_id_o]   = 1'b1;
+      loaded_d[free_id_o] = 1'b0;
+      sent_d[free_id_o]   = 1'b0;
+      beat_d[free_id_o]   = 1'b0;
+      error_d[free_id_o]  = 1'b0;
+      killed_d[free_id_o] = 1'b0;
+      half_d[free_id_o]   = alloc_half_i;
+      line_d[free_id_o]   = alloc_line_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q   <= '0;
+      loaded_q <= '0;
+      sent_q   <= '0;
+      beat_q   <= '0;
+      error_q  <= '0;
+      killed_q <= '0;
+      half_q   <= '0;
+      for (int b = 0; b < MissBuffers; b++) begin
+        line_q[b] <= '0;
+        way_q[b]  <= '0;
+      end
+    end else begin
+      busy_q   <= busy_d;
+      loaded_q <= loaded_d;
+      sent_q   <= sent_d;
+      beat_q   <= beat_d;
+      error_q  <= error_d;
+      killed_q <= killed_d;
+      half_q   <= half_d;
+      line_q   <= line_d;
+      way_q    <= way_d;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  logic unused_resp;
+  assign unused_resp = axi_r_resp_i[0];
+
+  `FLU_ASSERT_INIT(WindowIsBeat_A, WindowBits == AxiDataWidth)
+  `FLU_ASSERT(AllocFree_A, alloc_valid_i |-> free_valid_o)
+  `FLU_ASSERT(BeatHasRequest_A, axi_r_valid_i |-> busy_q[axi_r_id_i] && sent_q[axi_r_id_i])
+  `FLU_ASSERT(BeatLast_A, axi_r_valid_i |-> (axi_r_last_i == beat_q[axi_r_id_i]))
+  `FLU_ASSERT(ArStable_A, axi_ar_valid_o && !axi_ar_ready_i |=> axi_ar_valid_o && $stable
+                          (axi_ar_addr_o) && $stable(axi_ar_id_o))
+  `FLU_ASSERT(FillWayFree_A, load |-> !reserved[victim_way_o])
+  `FLU_ASSERT_KNOWN(RValidKnown_A, axi_r_valid_i)
+  `FLU_ASSERT_KNOWN(ArValidKnown_A, axi_ar_valid_o)
+
+endmodule
