@@ -31,3 +31,14 @@ ELAB_CMD     ?= gatesyn lint
 ELAB_MACROS  := $(wildcard dv/macros/*.sv)
 elab_run = $(ELAB_CMD) --top $(1) --rules chip --no-latches -I rtl \
            $(addprefix --ours ,$(ELAB_MACROS)) -f $(2) > $(3) 2>&1
+
+# ----------------------------------------------------------------------------
+# Presence check
+# ----------------------------------------------------------------------------
+
+# A missing tool fails the run instead of skipping a step.
+.PHONY: check-tools
+check-tools:
+	@for command in poppy gatesyn; do \
+	  command -v $$command > /dev/null || { echo "missing tool: $$command"; exit 1; }; \
+	done
