@@ -1,0 +1,370 @@
+.. ============================================================================
+.. ftq.rst
+.. Fetch target queue and redirect control
+.. ============================================================================
+
+=======================================
+Fetch target queue and redirect control
+=======================================
+
+1 Design
+========
+
+The fetch target queue (``flu_ftq``) holds the 64 windows that the
+predictor has chosen and that have not yet retired. The predictor writes up
+to three entries per cycle at the tail, fetch and prefetch read them in
+order, the aligner and the uop-queue output read them for entry bounds and
+PC rebuild, and retirement frees them from the head after training the
+predictor. The queue also owns every flush. It takes the back-end
+resolution, retire and trap-and-redirect ports and the decode redirect,
+picks one flush per cycle, cuts and truncates the queue, restarts the
+predictor and fetch at the new target and drives the flush and restore
+outputs of the other units.
+
+The unit is made of three modules. ``flu_ftq`` holds the pointers, the
+flush select, training and the registered outputs. ``flu_ftq_store`` holds
+the entry fields in flops with per-slot write enables, since up to eight
+writers can land in one cycle, and provides the combinational read ports.
+``flu_ftq_fetch`` holds the fetch and prefetch request registers. Internal
+types and pointer helpers are in ``flu_ftq_pkg``.
+
+Every output to another unit comes from a register, except the read ports,
+``bp_alloc_ready_o`` and ``bp_alloc_ftq_o``. A flush accepted in cycle 0
+changes the queue at the edge that ends cycle 0 and shows at the outputs in
+cycle 1.
+
+2 Entries
+=========
+
+Each entry describes one 32-byte window from its start parcel to its end
+parcel. Its fields, and the writers of each, are listed in the following
+table.
+
+==================  ======  =====================================  =========================================
+field               bits    written by                             meaning
+==================  ======  =====================================  =========================================
+window              43      allocation                             window address (pc[47:5])
+start               4       allocation                             first parcel of the entry (pc[4:1])
+end_parcel          4       allocation, BP1, BP2, cut              last parcel that belongs to the entry
+taken               1       allocation, BP1, BP2, cut              entry ends in a taken control transfer
+cf                  3       allocation, BP1, BP2, cut              type of the transfer at ``end_parcel``
+target              48      allocation, BP1, BP2, cut              predicted next PC
+final               1       allocation (0), BP2 (1), cut (1)       end is final, reset flop
+ckpt                117     BP1, BP2                               history and RAS checkpoint (``bp_ckpt_t``)
+meta                64      BP1, BP2                               predictor meta for training
+vstate, sp_delta    25      sequencer checkpoint                   vtype state and stack delta at entry start
+branch mask         16      allocation (0), decode                 parcels where decode found a transfer end
+mispredict          1       allocation (0), resolution             entry was cut by a mispredict
+mispredict parcel   4       resolution                             last parcel of the mispredicted branch
+train               1       see section 4.3                        entry has something to train, reset flop
+==================  ======  =====================================  =========================================
+
+A cut is the rewrite of an entry at a control transfer by a decode redirect
+or a mispredict resolution. Every write names its entry by pointer and is
+dropped when the entry is not live, that is, not between the head and the
+tail. The data fields are not reset. Only ``final`` and ``train`` are reset.
+
+3 Pointers
+==========
+
+Pointers are ``ftq_ptr_t``, a 6-bit slot index and a wrap bit. The queue
+keeps the pointers in the following table.
+
+==========  =========================================================================
+pointer     position
+==========  =========================================================================
+head        oldest entry not yet freed
+retire      one past the youngest retired entry
+tail        next entry to allocate, given to the predictor as ``bp_alloc_ftq_o``
+fetch       next entry to load into the fetch request register
+prefetch    next entry to load into the prefetch register, never behind fetch
+==========  =========================================================================
+
+The queue holds tail - head entries, 0 to 64, with head <= retire <= tail.
+Pointer order is always taken as the distance from the head. The package
+function ``ftq_older`` cannot order two pointers a whole depth apart, which
+head and tail are when the queue is full.
+
+4 Operation
+===========
+
+4.1 Allocation and corrections
+------------------------------
+
+``bp_alloc_ready_o`` is high when the first trap-and-redirect has been
+taken, at least three entries are free and no flush request is present in
+the cycle. Any valid resolution of kind ``RES_MISPREDICT``, trap-and-redirect,
+decode redirect (outside the cycle given in section 5.2) or overriding BP1
+or BP2 update counts as a flush request, whether or not it takes effect. An
+allocation writes the entries at tail, tail + 1 and tail + 2 for the valid
+bits of ``bp_alloc_valid_i``, which must be contiguous from bit 0.
+
+A BP1 update rewrites the prediction, checkpoint and meta of its entry. A
+BP2 update does the same and sets ``final``. An overriding update also
+truncates the queue after its entry (section 5). The aligner and the output
+stage see ``final_end`` = 1 only for a live entry whose final flag is set.
+The check uses the whole pointer, because a stale pointer can name the slot
+of a live entry with the other wrap bit.
+
+4.2 Fetch and prefetch
+----------------------
+
+The fetch request register presents one entry per transfer, in order, with
+``pc`` = window and start parcel. When fetch has caught up with the tail,
+the register loads straight from the first allocation of the cycle, so the
+request appears in the cycle after the allocation. In the cycle after a
+back-end or decode flush is accepted, the register holds the restart
+request: ``pc`` = target, ``redirect`` = 1, ``ftq`` = the new tail, which
+the predictor's first allocation of that cycle will take. This is the same
+cycle in which ``bp_restart_valid_o`` is high, so the restart adds no stage
+to the redirect path. The restart request is made even when the queue is
+full. Its entry is written once room is free, and ``final_end`` stays 0
+until then.
+
+``noncanonical`` is set on a restart request whose 64-bit target does not
+extend bits [47:0] in the translation mode of the new context. That is the
+case when bits [63:48] are not zero in M mode or Bare, bits [63:38] are not
+all equal under Sv39, or bits [63:47] are not all equal under Sv48. ``pc`` still carries bits [47:0], and the
+ITLB turns the request into a fault. ``carried`` is always 0.
+
+The prefetch register presents the start PC of entries at or after the
+fetch pointer, one per transfer. A truncation withdraws a fetch or prefetch
+request for a dropped entry without a transfer. A back-end or decode flush
+replaces the fetch request with the restart request and withdraws the
+prefetch request.
+
+4.3 Retire and training
+-----------------------
+
+``retire_ftq_i`` moves the retire pointer to one past the named entry. The
+named entry must lie between the retire pointer and the tail and must have
+been sent to fetch. Retired entries are freed from the head in order.
+
+An entry has something to train when any prediction written to it had a
+control transfer or a taken end, decode found a transfer in it or it was
+cut. Each cycle the oldest retired entry with something to train is copied
+into the training register, which drives ``bp_train_o``, and is freed at
+that edge. Retired entries older than it, which have nothing to train, are
+freed at the same edge. While the training register waits for
+``bp_train_ready_i``, the head stops at the next entry with something to
+train. ``retire_ready_o`` does not depend on the training port.
+
+A trap-and-redirect of kind ``RDR_TRAP``, ``RDR_FENCE_I`` or
+``RDR_SFENCE_VMA`` that names a live entry clears its train flag, in the
+same cycle that the entry is considered for the training register. An entry
+named this way that was copied into the training register in an earlier
+cycle is still trained.
+
+The training record is built as follows.
+
+=================  ==============================================================
+field              source
+=================  ==============================================================
+pc                 window and start parcel
+end_parcel         entry end after all corrections and cuts
+taken, cf, target  entry prediction after all corrections and cuts
+branch_mask        parcels where decode reported a transfer end
+mispredict         entry was cut by a mispredict resolution
+mispredict_parcel  last parcel of the mispredicted branch
+ghist, meta        from the last BP1 or BP2 update
+=================  ==============================================================
+
+4.4 Read ports
+--------------
+
+``align_info_o`` (4 ports) and ``out_info_o`` (6 ports) return
+``ftq_info_t`` for their pointer in the same cycle. ``start`` is the start
+parcel as a non-negative offset. ``refetch_vstate_o`` and
+``refetch_sp_delta_o`` return the sequencer checkpoint of the entry named by
+``refetch_ptr_i`` for a legacy refetch from the entry start. Writes become
+visible at the read ports in the cycle after the write.
+
+5 Flushes
+=========
+
+5.1 Priority
+------------
+
+One flush takes effect per cycle. The sources, from highest to lowest
+priority, and their effect are given in the following table.
+
+=================  =====================  ============  =====================================================
+source             new tail               restart       outputs in the next cycle
+=================  =====================  ============  =====================================================
+trap-and-redirect  retire pointer after   target,       ``flush_all_o``, ``fetch_flush_o`` all,
+                   a retire in the same   apply = 0     ``restore_valid_o``, ``context_o``, ``fence_i_o`` or
+                   cycle                                ``sfence_valid_o`` by kind, ``backend_redirect_o``
+resolution,        entry + 1              target,       ``flush_all_o``, ``fetch_flush_o`` all,
+mispredict                                apply = 1     ``restore_valid_o``, ``backend_redirect_o``
+decode redirect    entry + 1              target,       ``fetch_flush_o`` all, ``decode_redirect_o``
+                                          apply = 1
+BP2 override       entry + 1              none          ``fetch_flush_o`` with ``from`` = entry + 1
+BP1 override       entry + 1              none          ``fetch_flush_o`` with ``from`` = entry + 1
+=================  =====================  ============  =====================================================
+
+A flush source whose entry is not live is ignored and does not count in
+the priority. An override of the youngest entry drops nothing and raises no
+``fetch_flush_o``. In a full queue its ``from`` pointer would lie a whole
+depth from the head, where ``ftq_older`` cannot order it. In a cycle with a flush, BP1 and BP2 updates are applied only
+to entries older than the cut entry (older than or equal to it for an
+override), allocation is refused, and decode transfer reports are applied
+unless the flush is a trap-and-redirect. The predictor restarts itself after
+its own override, so the queue sends no restart for it.
+
+``restore_vstate_o`` and ``restore_sp_delta_o`` echo the redirect's or the
+resolution's ``vstate`` and ``sp_delta``. ``context_o`` takes ``priv``,
+``satp`` and ``single_step`` of every trap-and-redirect and holds them.
+``sfence_o`` holds the address bits [47:0], ASID and both valid flags of the
+last ``RDR_SFENCE_VMA``. A ``RES_VTYPE`` resolution is never a flush. It is
+forwarded as ``vtype_return_valid_o`` with its ``vstate.tag`` and
+``vstate.vtype`` in the next cycle, also when a flush takes effect in its
+cycle, because the vsetvl's entry may already be freed. The sequencer
+applies a restore before a return of the same cycle.
+
+5.2 Cycles
+----------
+
+The cycles of a back-end redirect are given in the following table. Cycle
+0 is the cycle in which the port transfers.
+
+=====  ===================================================================================
+cycle  action
+=====  ===================================================================================
+0      The flush source is selected and the checkpoint and branch mask of the named
+       entry are read. The queue is cut and truncated at the closing edge, and
+       allocation is refused.
+1      ``bp_restart_valid_o``, ``flush_all_o``, ``fetch_flush_o``, ``restore_valid_o``
+       and the restart fetch request are presented. The predictor runs BP0 on
+       ``bp_restart_o.pc`` and may allocate at ``bp_restart_o.next_ftq``.
+2      The fetch of the restart request reads the I-cache. The next entry can be
+       requested.
+=====  ===================================================================================
+
+A decode redirect follows the same cycles without ``flush_all_o``. A unit
+that sees ``fetch_flush_o`` with ``all`` = 1 and the restart request in the
+same cycle applies the flush first. Decode redirects and decode transfer
+reports that arrive in cycle 1, while ``fetch_flush_o.all`` is high, come
+from the flushed path and are ignored.
+
+5.3 Cut and restart content
+---------------------------
+
+A mispredict resolution names the first parcel of the branch. Its last
+parcel is 0 for an offset of -1, the offset itself when decode reported a
+transfer ending there or the offset is 15, and the offset + 1 otherwise. The
+entry takes this end, ``taken``, ``cf`` and bits [47:0] of ``target``, and
+is marked mispredicted. The restart return address is the PC after that
+parcel, window + 2 x (end + 1). A decode redirect gives its end, taken, cf,
+target and return address directly.
+
+The restart checkpoint is the one of the entry named by the flush. A
+trap-and-redirect without ``ftq_valid`` takes the checkpoint of the youngest
+live entry, and zero when the queue is empty, as after reset.
+``next_ftq`` is the new tail.
+
+6 Requests that meet
+====================
+
+The outcomes where requests meet in one cycle are listed in the following
+table.
+
+========================================  ===================================================================
+case                                      outcome
+========================================  ===================================================================
+trap-and-redirect and resolution          The redirect takes effect. The resolution is dropped and raises no
+                                          event.
+resolution for an entry that is not       Protocol violation, asserted. The resolution is dropped and raises
+live                                      no event.
+trap-and-redirect and retire              The retire is applied first. Retired entries stay for training and
+                                          the new tail is the retire pointer after the retire.
+resolution and decode redirect            The resolution takes effect. The decode redirect is dropped.
+decode redirect and override              The decode redirect takes effect. Updates to entries older than the
+                                          cut entry are applied.
+BP2 and BP1 override                      The BP2 override takes effect. The BP1 update, which names a younger
+                                          entry, is dropped.
+allocation and any flush request          The allocation is refused by ``bp_alloc_ready_o``.
+retire and a read of the retired entry    The read returns the entry until it is freed.
+resolution naming a retired entry         Protocol violation. The tail and the retire pointer both move back
+                                          to the cut.
+========================================  ===================================================================
+
+7 Reset
+=======
+
+In reset every entry is free, all pointers are zero, the request and
+training registers are empty and all pulses are low. ``resolve_ready_o``,
+``retire_ready_o`` and ``redirect_ready_o`` follow ``rst_ni``, so they are
+low in reset and high in every cycle after it. After reset the unit is idle
+and ``bp_alloc_ready_o`` is low until the first trap-and-redirect. A
+resolution or retire before it is a protocol violation. ``context_o`` resets
+to M mode, Bare translation and single-step off.
+
+8 Assertions
+============
+
+The unit checks the rules in the following table with concurrent
+assertions.
+
+==========================  ================================================================
+assertion                   rule
+==========================  ================================================================
+ResolveInQueue_A            a mispredict resolution without a trap-and-redirect in its cycle
+                            names a live entry
+RetireAllocated_A           a retire names an entry between the retire pointer and the tail
+                            that has been sent to fetch
+RedirectAfterRetire_A       a trap-and-redirect that names an entry comes after the retire
+                            of every older entry, counting a retire in the same cycle
+StartedBeforeBackEnd_A      no resolution or retire before the first trap-and-redirect
+RetireInQueue_A             head <= retire <= tail
+UsedInDepth_A, AllocRoom_A  occupancy within the depth, room for three on allocation ready
+TrainStable_A               a training record holds until it is taken
+FetchReqStable_A,           a request holds until taken, unless a flush withdraws it
+PrefetchStable_A
+RestartWithFetch_A          the restart and its fetch request appear in the same cycle
+OneWriterPerSlot_A          at most one allocation, correction or cut per slot and cycle
+AllocContiguous_A           allocation valid bits are contiguous from bit 0
+==========================  ================================================================
+
+9 Unit test
+===========
+
+The testbench (``dv/unit/ftq/tb_ftq.sv``) drives the queue from small
+models of the predictor, the fetch consumer, decode, the sequencer and the
+back end, and checks every output against a queue model kept in the
+testbench. The model is written from the rules of this chapter and numbers
+entries by sequence number, not by DUT pointer. The predictor model
+allocates zero to three windows per cycle, sends BP1 corrections one cycle
+and BP2 updates two cycles after allocation, overrides at random and
+restarts itself after an override. The back-end model retires, resolves,
+returns vtypes and redirects, within the protocol, with rates that change
+every 1,000 cycles. Ready inputs are random.
+
+The model checks, in every cycle, the input readies, ``bp_alloc_ready_o``
+and ``bp_alloc_ftq_o``, every registered flush, restart, restore, context,
+fence, sfence, vtype and event output, the order and PC of every fetch
+request taken, the content of every training record taken, all ten info
+read ports (live entries field by field, free pointers for ``final_end`` =
+0) and the refetch port. Prefetch is checked more loosely, since each
+prefetch PC taken need only be the start PC of an entry the model holds. Fetch and training
+must make progress within six cycles while they have work and their ready
+is high.
+
+Each run lasts 20,000 cycles with a reset in mid-traffic, a redirect in the
+first cycle after each reset and a drain at the end. The run fails unless
+each of the following was reached at least once: a resolution and a
+trap-and-redirect in one cycle, a retire and a trap-and-redirect in one
+cycle, a resolution for an entry that is not live (with its assertion
+switched off for that cycle, since it breaks the protocol), a full queue,
+three allocations in one cycle, a BP2 override, a BP1 override, a BP2 and a
+BP1 override in one cycle, a decode redirect, a decode redirect for an entry
+that is not live, a resolution and a decode redirect in one cycle, a decode
+redirect beside a predictor update, a retired fence.i or sfence.vma entry
+left untrained, a reset in mid-traffic and a redirect in the first cycle
+after reset. The counts of these and of ignored decode redirects,
+non-canonical restarts, vtype returns, trained entries and restarts into a
+full queue are printed.
+
+The test runs on seeds 1, 2 and 3 (``dv/unit/ftq/seeds``) in the simulator
+with four-state values and assertions on, and builds and runs under
+Verilator with ``--binary --timing --assert``. The seed reaches the
+testbench through the simulator's seed option or the ``+seed=N`` argument.

@@ -1,0 +1,6 @@
+rtl/flu_pkg.sv
+rtl/flu_ftq_pkg.sv
+rtl/flu_ftq_store.sv
+rtl/flu_ftq_fetch.sv
+rtl/flu_ftq.sv
+dv/unit/ftq/tb_ftq.sv

@@ -1,0 +1,1332 @@
+// ============================================================================
+// tb_ftq.sv
+// Fetch target queue unit testbench with queue model
+// ============================================================================
+
+module tb_ftq;
+
+  import flu_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+
+  localparam int Cycles        = 20000;
+  localparam int DrainCycles   = 400;
+  localparam int Watchdog      = Cycles + 4000;
+  localparam int StallLimit    = 6;
+  localparam int SeqMask       = 127;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // --------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  bit   trace;
+
+  always #5 clk = !clk;
+
+  logic                    resolve_valid;
+  logic                    resolve_ready;
+  resolve_t                resolve;
+  logic                    retire_valid;
+  logic                    retire_ready;
+  ftq_ptr_t                retire_ftq;
+  logic                    redirect_valid;
+  logic                    redirect_ready;
+  redirect_t               redirect;
+
+  logic [PredWindows-1:0]  alloc_valid;
+  bp_window_t              alloc          [PredWindows];
+  logic                    alloc_ready;
+  ftq_ptr_t                alloc_ftq;
+  logic                    bp1_valid;
+  bp_update_t              bp1;
+  logic [PredWindows-1:0]  bp2_valid;
+  bp_update_t              bp2            [PredWindows];
+  logic                    restart_valid;
+  bp_restart_t             restart;
+  logic                    train_valid;
+  bp_train_t               train;
+  logic                    train_ready;
+
+  logic                    fetch_valid;
+  fetch_req_t              fetch;
+  logic                    fetch_ready;
+  logic                    prefetch_valid;
+  vaddr_t                  prefetch_pc;
+  logic                    prefetch_ready;
+  fetch_flush_t            fetch_flush;
+  logic                    flush_all;
+  context_t                context_out;
+  logic                    fence_i;
+  logic                    sfence_valid;
+  sfence_t                 sfence;
+
+  ftq_ptr_t                align_ptr      [FetchBufWindows];
+  ftq_info_t               align_info     [FetchBufWindows];
+  ftq_ptr_t                out_ptr        [RenameWidth];
+  ftq_info_t               out_info       [RenameWidth];
+
+  logic                    dec_redirect_valid;
+  dec_redirect_t           dec_redirect;
+  logic [DecodeWidth-1:0]  dec_cf_valid;
+  dec_cf_t                 dec_cf         [DecodeWidth];
+
+  logic                    seq_valid;
+  ftq_ptr_t                seq_ftq;
+  vstate_t                 seq_vstate;
+  sp_delta_t               seq_sp_delta;
+  logic                    restore_valid;
+  vstate_t                 restore_vstate;
+  sp_delta_t               restore_sp_delta;
+  logic                    vtype_valid;
+  vset_tag_t               vtype_tag;
+  vtype_t                  vtype;
+  ftq_ptr_t                refetch_ptr;
+  vstate_t                 refetch_vstate;
+  sp_delta_t               refetch_sp_delta;
+
+  logic                    decode_redirect_event;
+  logic                    backend_redirect_event;
+
+  flu_ftq u_dut (
+    .clk_i                (clk),
+    .rst_ni               (rst_n),
+    .resolve_valid_i      (resolve_valid),
+    .resolve_ready_o      (resolve_ready),
+    .resolve_i            (resolve),
+    .retire_valid_i       (retire_valid),
+    .retire_ready_o       (retire_ready),
+    .retire_ftq_i         (retire_ftq),
+    .redirect_valid_i     (redirect_valid),
+    .redirect_ready_o     (redirect_ready),
+    .redirect_i           (redirect),
+    .bp_alloc_valid_i     (alloc_valid),
+    .bp_alloc_i           (alloc),
+    .bp_alloc_ready_o     (alloc_ready),
+    .bp_alloc_ftq_o       (alloc_ftq),
+    .bp1_update_valid_i   (bp1_valid),
+    .bp1_update_i         (bp1),
+    .bp2_update_valid_i   (bp2_valid),
+    .bp2_update_i         (bp2),
+    .bp_restart_valid_o   (restart_valid),
+    .bp_restart_o         (restart),
+    .bp_train_valid_o     (train_valid),
+    .bp_train_o           (train),
+    .bp_train_ready_i     (train_ready),
+    .fetch_req_valid_o    (fetch_valid),
+    .fetch_req_o          (fetch),
+    .fetch_req_ready_i    (fetch_ready),
+    .prefetch_valid_o     (prefetch_valid),
+    .prefetch_pc_o        (prefetch_pc),
+    .prefetch_ready_i     (prefetch_ready),
+    .fetch_flush_o        (fetch_flush),
+    .flush_all_o          (flush_all),
+    .context_o            (context_out),
+    .fence_i_o            (fence_i),
+    .sfence_valid_o       (sfence_valid),
+    .sfence_o             (sfence),
+    .align_info_ptr_i     (align_ptr),
+    .align_info_o         (align_info),
+    .out_info_ptr_i       (out_ptr),
+    .out_info_o           (out_info),
+    .dec_redirect_valid_i (dec_redirect_valid),
+    .dec_redirect_i       (dec_redirect),
+    .dec_cf_valid_i       (dec_cf_valid),
+    .dec_cf_i             (dec_cf),
+    .seq_ckpt_valid_i     (seq_valid),
+    .seq_ckpt_ftq_i       (seq_ftq),
+    .seq_ckpt_vstate_i    (seq_vstate),
+    .seq_ckpt_sp_delta_i  (seq_sp_delta),
+    .restore_valid_o      (restore_valid),
+    .restore_vstate_o     (restore_vstate),
+    .restore_sp_delta_o   (restore_sp_delta),
+    .vtype_return_valid_o (vtype_valid),
+    .vtype_return_tag_o   (vtype_tag),
+    .vtype_return_o       (vtype),
+    .refetch_ptr_i        (refetch_ptr),
+    .refetch_vstate_o     (refetch_vstate),
+    .refetch_sp_delta_o   (refetch_sp_delta),
+    .decode_redirect_o    (decode_redirect_event),
+    .backend_redirect_o   (backend_redirect_event)
+  );
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+
+  int errors = 0;
+  int cycle  = 0;
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic ftq_ptr_t ptr_of(int seq);
+    return ftq_ptr_t'(seq & SeqMask);
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+    if (errors > 20) begin
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  // Sign-extension rules of the privileged spec, written out by mode
+  function automatic bit expect_noncanonical(logic [63:0] target, priv_e priv, satp_mode_e mode);
+    logic [63:0] extended;
+    if ((priv == PRIV_M) || (mode == SATP_BARE)) begin
+      return target[63:48] != 16'h0;
+    end
+    if (mode == SATP_SV39) begin
+      extended = {{25{target[38]}}, target[38:0]};
+    end else begin
+      extended = {{16{target[47]}}, target[47:0]};
+    end
+    return extended != target;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Queue model
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    logic [47:0]   pc;
+    int            end_parcel;
+    bit            taken;
+    logic [2:0]    cf;
+    logic [47:0]   target;
+    bit            final_end;
+    bit            ckpt_written;
+    bp_ckpt_t      ckpt;
+    bp_meta_t      meta;
+    logic [15:0]   mask;
+    bit            mispredict;
+    int            mis_parcel;
+    bit            need_train;
+    bit            seq_written;
+    vstate_t       vstate;
+    sp_delta_t     sp_delta;
+  } entry_t;
+
+  typedef enum int {
+    SRC_NONE,
+    SRC_REDIRECT,
+    SRC_RESOLVE,
+    SRC_DECODE,
+    SRC_BP2,
+    SRC_BP1
+  } source_e;
+
+  // Registered outputs expected in the next cycle
+  typedef struct {
+    bit            flush_all;
+    bit            flush_valid;
+    bit            flush_whole;
+    int            flush_from;
+    bit            restart_valid;
+    logic [47:0]   restart_pc;
+    int            restart_next;
+    bit            restart_ckpt_known;
+    bp_ckpt_t      restart_ckpt;
+    bit            restart_apply;
+    logic [2:0]    restart_cf;
+    bit            restart_taken;
+    logic [47:0]   restart_return;
+    bit            restart_noncanonical;
+    bit            restore_valid;
+    vstate_t       restore_vstate;
+    sp_delta_t     restore_sp_delta;
+    bit            fence_i;
+    bit            sfence_valid;
+    sfence_t       sfence;
+    bit            vtype_valid;
+    vset_tag_t     vtype_tag;
+    vtype_t        vtype;
+    bit            decode_event;
+    bit            backend_event;
+  } expect_t;
+
+  entry_t    entries [128];
+  bit        m_active;
+  bit        m_started;
+  int        m_head;
+  int        m_retire;
+  int        m_tail;
+  int        m_fetch_next;
+  bit        m_bypass;
+  int        m_bypass_seq;
+  bit        m_train_valid;
+  entry_t    m_train;
+  int        m_train_seq;
+  context_t  m_context;
+  expect_t   m_expect;
+
+  int        fetch_stall;
+  int        train_stall;
+
+  function automatic int seq_of(ftq_ptr_t ptr);
+    return m_head + ((int'(ptr) - m_head) & SeqMask);
+  endfunction
+
+  function automatic bit live_seq(int seq);
+    return (seq >= m_head) && (seq < m_tail);
+  endfunction
+
+  function automatic bit live_ptr(ftq_ptr_t ptr);
+    return live_seq(seq_of(ptr));
+  endfunction
+
+  task automatic model_reset();
+    m_active      = 1'b0;
+    m_started     = 1'b0;
+    m_head        = 0;
+    m_retire      = 0;
+    m_tail        = 0;
+    m_fetch_next  = 0;
+    m_bypass      = 1'b0;
+    m_bypass_seq  = 0;
+    m_train_valid = 1'b0;
+    m_train_seq   = 0;
+    m_context     = '{priv: PRIV_M, satp: '0, single_step: 1'b0};
+    m_expect      = '{default: '0};
+    fetch_stall   = 0;
+    train_stall   = 0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Coverage counts
+  // --------------------------------------------------------------------------
+
+  int cov_redirect_resolve;
+  int cov_redirect_retire;
+  int cov_stale_resolve;
+  int cov_queue_full;
+  int cov_triple_alloc;
+  int cov_bp2_override;
+  int cov_bp1_override;
+  int cov_decode_redirect;
+  int cov_decode_ignored;
+  int cov_reset_mid;
+  int cov_redirect_first;
+  int cov_noncanonical;
+  int cov_vtype;
+  int cov_trained;
+  int cov_fetches;
+  int cov_resolve;
+  int cov_bypass_full;
+  int cov_untrained;
+  int cov_decode_dropped;
+  int cov_resolve_decode;
+  int cov_decode_bp;
+  int cov_bp2_bp1;
+  int cov_override_youngest;
+
+  // --------------------------------------------------------------------------
+  // Stimulus state
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    int          seq;
+    bp_window_t  window;
+  } pending_t;
+
+  bit          bpu_active;
+  logic [47:0] bpu_pc;
+  pending_t    bpu_stage1 [$];
+  pending_t    bpu_stage2 [$];
+  pending_t    bpu_alloc [$];
+  bit          bpu_override_driven;
+  logic [47:0] bpu_override_pc;
+  int          bpu_override_seq;
+
+  int          phase_retire;
+  int          phase_flush;
+  int          phase_train_ready;
+  bit          first_after_reset;
+  int          reset_at;
+  bit          reset_done;
+  bit          stale_driven;
+
+  // --------------------------------------------------------------------------
+  // Drive
+  // --------------------------------------------------------------------------
+
+  function automatic logic [47:0] random_pc();
+    logic [47:0] pc;
+    pc        = '0;
+    pc[16:5]  = 12'($urandom_range(4095, 0));
+    pc[4:1]   = 4'($urandom_range(15, 0));
+    pc[47:20] = chance(20) ? 28'hFFFFFFF : 28'h0000100;
+    return pc;
+  endfunction
+
+  function automatic logic [63:0] random_target();
+    logic [47:0] pc;
+    pc = random_pc();
+    if (chance(8)) begin
+      return {16'hBEEF, pc};
+    end
+    return {{16{pc[47]}}, pc};
+  endfunction
+
+  function automatic bp_window_t make_window(logic [47:0] pc);
+    bp_window_t window;
+    int         start;
+    start          = int'(pc[4:1]);
+    window.pc      = pc;
+    window.taken   = chance(30);
+    window.cf      = window.taken ? cf_type_e'($urandom_range(6, 1))
+                                  : (chance(20) ? CF_BRANCH : CF_NONE);
+    window.end_parcel = window.taken ? parcel_t'($urandom_range(15, start)) : parcel_t'(15);
+    window.target  = window.taken ? random_pc() : {pc[47:5] + 43'd1, 5'd0};
+    return window;
+  endfunction
+
+  function automatic bp_ckpt_t random_ckpt();
+    bp_ckpt_t ckpt;
+    ckpt.ghist   = {$urandom(), $urandom()};
+    ckpt.ras_ptr = RasPtrWidth'($urandom());
+    ckpt.ras_top = 48'({$urandom(), $urandom()});
+    return ckpt;
+  endfunction
+
+  // Youngest entry that has been sent to fetch and is not retired
+  function automatic int fetched_limit();
+    return (m_fetch_next < m_tail) ? m_fetch_next : m_tail;
+  endfunction
+
+  function automatic int pick_final(int low, int high);
+    int candidates [$];
+    for (int seq = low; seq < high; seq++) begin
+      if (entries[seq & SeqMask].final_end) begin
+        candidates.push_back(seq);
+      end
+    end
+    if (candidates.size() == 0) begin
+      return -1;
+    end
+    return candidates[$urandom_range(candidates.size() - 1, 0)];
+  endfunction
+
+  task automatic drive_idle();
+    resolve_valid      = 1'b0;
+    retire_valid       = 1'b0;
+    redirect_valid     = 1'b0;
+    alloc_valid        = '0;
+    bp1_valid          = 1'b0;
+    bp2_valid          = '0;
+    dec_redirect_valid = 1'b0;
+    dec_cf_valid       = '0;
+    seq_valid          = 1'b0;
+  endtask
+
+  task automatic drive_redirect(int retire_seq);
+    redirect_valid               = 1'b1;
+    redirect                     = '0;
+    redirect.kind                = redirect_kind_e'($urandom_range(6, 0));
+    redirect.target              = random_target();
+    redirect.priv                = chance(50) ? PRIV_S : (chance(50) ? PRIV_U : PRIV_M);
+    redirect.satp.mode           = chance(40) ? SATP_SV39 : (chance(50) ? SATP_SV48 : SATP_BARE);
+    redirect.satp.asid           = asid_t'($urandom());
+    redirect.satp.ppn            = PpnWidth'({$urandom(), $urandom()});
+    redirect.single_step         = chance(10);
+    redirect.sfence_addr_valid   = chance(50);
+    redirect.sfence_addr         = {$urandom(), $urandom()};
+    redirect.sfence_asid_valid   = chance(50);
+    redirect.sfence_asid         = asid_t'($urandom());
+    redirect.vstate              = vstate_t'($urandom());
+    redirect.sp_delta            = sp_delta_t'($urandom());
+    redirect.offset              = offset_t'($urandom_range(15, 0));
+    // Traps and refetches name the oldest instruction not retired, the other
+    // kinds the youngest retired one, whose entry may have retired with it
+    if (m_started && chance(70)) begin
+      if ((redirect.kind inside {RDR_XRET, RDR_FENCE_I, RDR_SFENCE_VMA, RDR_CSR_REFETCH})
+          && (retire_seq > 0) && chance(60)) begin
+        redirect.ftq_valid = 1'b1;
+        redirect.ftq       = ptr_of(retire_seq - 1);
+      end else if (retire_seq < m_tail) begin
+        redirect.ftq_valid = 1'b1;
+        redirect.ftq       = ptr_of(retire_seq);
+      end
+    end
+  endtask
+
+  task automatic drive_resolve(int seq);
+    resolve_valid     = 1'b1;
+    resolve           = '0;
+    resolve.kind      = RES_MISPREDICT;
+    resolve.ftq       = ptr_of(seq);
+    resolve.offset    = offset_t'($urandom_range(16, 0) - 1);
+    resolve.cf        = cf_type_e'($urandom_range(6, 1));
+    resolve.taken     = chance(60);
+    resolve.target    = random_target();
+    resolve.vstate    = vstate_t'($urandom());
+    resolve.sp_delta  = sp_delta_t'($urandom());
+  endtask
+
+  // Predictor restart, allocations and corrections
+  task automatic drive_bpu();
+    logic [47:0] pc;
+    int          count;
+    int          pick;
+
+    if (restart_valid) begin
+      bpu_active = 1'b1;
+      bpu_pc     = restart.pc;
+      bpu_stage1.delete();
+      bpu_stage2.delete();
+    end
+
+    bpu_alloc.delete();
+    bpu_override_driven = 1'b0;
+    if (!bpu_active) begin
+      return;
+    end
+
+    count = chance(60) ? 3 : $urandom_range(2, 0);
+    pc    = bpu_pc;
+    for (int k = 0; k < PredWindows; k++) begin
+      alloc[k] = make_window(pc);
+      if (k < count) begin
+        pending_t item;
+        item.seq    = -1;
+        item.window = alloc[k];
+        bpu_alloc.push_back(item);
+      end
+      pc = alloc[k].taken ? alloc[k].target : {pc[47:5] + 43'd1, 5'd0};
+    end
+    alloc_valid = PredWindows'((1 << count) - 1);
+
+    // Final content of the entries allocated two cycles ago
+    for (int k = 0; k < bpu_stage2.size(); k++) begin
+      bp2_valid[k]     = 1'b1;
+      bp2[k].ftq       = ptr_of(bpu_stage2[k].seq);
+      bp2[k].window    = bpu_stage2[k].window;
+      bp2[k].overrides = 1'b0;
+      bp2[k].ckpt      = random_ckpt();
+      bp2[k].meta      = {$urandom(), $urandom()};
+      if (!bp2[k].window.taken && chance(10)) begin
+        bp2[k].window.cf = CF_BRANCH;
+      end
+    end
+    if ((bpu_stage2.size() > 0) && chance(8)) begin
+      pick = $urandom_range(bpu_stage2.size() - 1, 0);
+      bp2[pick].overrides         = 1'b1;
+      bp2[pick].window.taken      = 1'b1;
+      bp2[pick].window.cf         = CF_JUMP;
+      bp2[pick].window.end_parcel = parcel_t'($urandom_range(15, int'(bp2[pick].window.pc[4:1])));
+      bp2[pick].window.target     = random_pc();
+      bpu_override_driven         = 1'b1;
+      bpu_override_pc             = bp2[pick].window.target;
+      bpu_override_seq            = bpu_stage2[pick].seq;
+    end
+
+    // One main-BTB correction of an entry allocated last cycle
+    if ((bpu_stage1.size() > 0) && chance(25)) begin
+      pick = $urandom_range(bpu_stage1.size() - 1, 0);
+      bp1_valid      = 1'b1;
+      bp1.ftq        = ptr_of(bpu_stage1[pick].seq);
+      bp1.window     = bpu_stage1[pick].window;
+      bp1.overrides  = 1'b0;
+      bp1.ckpt       = random_ckpt();
+      bp1.meta       = {$urandom(), $urandom()};
+      // A BP1 override beside a BP2 one loses, since it names a younger entry
+      if (chance(bpu_override_driven ? 50 : 35)) begin
+        bp1.overrides         = 1'b1;
+        bp1.window.taken      = 1'b1;
+        bp1.window.cf         = CF_CALL;
+        bp1.window.end_parcel = parcel_t'($urandom_range(15, int'(bp1.window.pc[4:1])));
+        bp1.window.target     = random_pc();
+        if (!bpu_override_driven) begin
+          bpu_override_driven = 1'b1;
+          bpu_override_pc     = bp1.window.target;
+          bpu_override_seq    = bpu_stage1[pick].seq;
+        end
+      end
+    end
+  endtask
+
+  task automatic drive_decode();
+    int low;
+    int high;
+    int seq;
+
+    low  = (m_retire > m_head) ? m_retire : m_head;
+    high = fetched_limit();
+
+    for (int k = 0; k < DecodeWidth; k++) begin
+      if ((high > low) && chance(25)) begin
+        dec_cf_valid[k]       = 1'b1;
+        dec_cf[k].ftq         = ptr_of($urandom_range(high - 1, low));
+        dec_cf[k].end_parcel  = parcel_t'($urandom());
+        dec_cf[k].cf          = cf_type_e'($urandom_range(6, 1));
+      end
+    end
+
+    if (chance(phase_flush)) begin
+      seq = pick_final(low, high);
+      if (seq >= 0) begin
+        dec_redirect_valid          = 1'b1;
+        dec_redirect.kind           = dec_redirect_kind_e'($urandom_range(2, 0));
+        dec_redirect.ftq            = ptr_of(seq);
+        dec_redirect.offset         = offset_t'($urandom_range(15, 0));
+        dec_redirect.end_parcel     = parcel_t'($urandom());
+        dec_redirect.taken          = chance(70);
+        dec_redirect.cf             = cf_type_e'($urandom_range(6, 0));
+        dec_redirect.target         = random_pc();
+        dec_redirect.return_addr    = random_pc();
+      end
+    end
+
+    // A redirect from an instruction of an entry that an override has just
+    // dropped, which decode can still hold in that cycle
+    if (!dec_redirect_valid && chance(phase_flush)) begin
+      dec_redirect_valid       = 1'b1;
+      dec_redirect             = '0;
+      dec_redirect.ftq         = ptr_of(m_tail + $urandom_range(2, 0));
+      dec_redirect.end_parcel  = parcel_t'($urandom());
+      dec_redirect.taken       = 1'b1;
+      dec_redirect.cf          = CF_JUMP;
+      dec_redirect.target      = random_pc();
+      dec_redirect.return_addr = random_pc();
+    end
+
+    if ((m_tail > m_head) && chance(30)) begin
+      seq_valid    = 1'b1;
+      seq_ftq      = ptr_of($urandom_range(m_tail - 1, m_head));
+      seq_vstate   = vstate_t'($urandom());
+      seq_sp_delta = sp_delta_t'($urandom());
+    end
+  endtask
+
+  // Back end retire, resolution and redirect
+  task automatic drive_backend();
+    int retire_seq;
+    int high;
+    int seq;
+
+    retire_seq = m_retire;
+    high       = fetched_limit();
+
+    if ((high > m_retire) && chance(phase_retire)) begin
+      seq          = $urandom_range((high - 1 < m_retire + 3) ? high - 1 : m_retire + 3, m_retire);
+      retire_valid = 1'b1;
+      retire_ftq   = ptr_of(seq);
+      retire_seq   = seq + 1;
+    end
+
+    if (!m_started || chance(phase_flush / 3)) begin
+      drive_redirect(retire_seq);
+    end
+
+    if (m_started && chance(phase_flush)) begin
+      seq = pick_final(retire_seq, high);
+      if (seq >= 0) begin
+        drive_resolve(seq);
+      end
+    end else if (m_started && (m_tail > m_retire) && chance(3)) begin
+      resolve_valid          = 1'b1;
+      resolve                = '0;
+      resolve.kind           = RES_VTYPE;
+      resolve.ftq            = ptr_of($urandom_range(m_tail - 1, m_retire));
+      resolve.vstate         = vstate_t'($urandom());
+    end
+
+    // A resolution for entries that the last flush dropped breaks the
+    // protocol. Its assertion is off for that cycle to show that it is ignored.
+    if (flush_all && !resolve_valid && chance(30)) begin
+      drive_resolve(m_tail + $urandom_range(3, 0));
+      $assertoff(0, tb_ftq.u_dut.ResolveInQueue_A);
+      stale_driven = 1'b1;
+    end
+  endtask
+
+  task automatic drive_reads();
+    for (int port = 0; port < FetchBufWindows + RenameWidth; port++) begin
+      ftq_ptr_t ptr;
+      if ((m_tail > m_head) && chance(80)) begin
+        ptr = ptr_of($urandom_range(m_tail - 1, m_head));
+      end else begin
+        ptr = ptr_of($urandom_range(m_retire + FtqDepth - 1, m_tail));
+      end
+      if (port < FetchBufWindows) begin
+        align_ptr[port] = ptr;
+      end else begin
+        out_ptr[port-FetchBufWindows] = ptr;
+      end
+    end
+    refetch_ptr = (m_tail > m_head) ? ptr_of($urandom_range(m_tail - 1, m_head)) : '0;
+  endtask
+
+  always @(negedge clk) begin
+    // Held transfers keep their values until taken
+    automatic bit hold_redirect = redirect_valid && !redirect_ready;
+    automatic bit hold_resolve  = resolve_valid && !resolve_ready;
+    automatic bit hold_retire   = retire_valid && !retire_ready;
+
+    if (stale_driven) begin
+      $asserton(0, tb_ftq.u_dut.ResolveInQueue_A);
+      stale_driven = 1'b0;
+    end
+
+    if (!hold_redirect) redirect_valid = 1'b0;
+    if (!hold_resolve) resolve_valid = 1'b0;
+    if (!hold_retire) retire_valid = 1'b0;
+    alloc_valid        = '0;
+    bp1_valid          = 1'b0;
+    bp2_valid          = '0;
+    dec_redirect_valid = 1'b0;
+    dec_cf_valid       = '0;
+    seq_valid          = 1'b0;
+
+    fetch_ready    = chance(70);
+    prefetch_ready = chance(50);
+    train_ready    = chance(phase_train_ready);
+
+    if (!rst_n) begin
+      // Inputs toggle during reset and no port may take them
+      redirect_valid = chance(50);
+      resolve_valid  = chance(50);
+      retire_valid   = chance(50);
+    end else if (first_after_reset) begin
+      first_after_reset = 1'b0;
+      resolve_valid     = 1'b0;
+      retire_valid      = 1'b0;
+      drive_redirect(m_retire);
+      cov_redirect_first++;
+    end else if (cycle < Cycles) begin
+      drive_bpu();
+      drive_decode();
+      if (!hold_redirect && !hold_resolve && !hold_retire) begin
+        drive_backend();
+      end
+    end else begin
+      if (fetched_limit() > m_retire) begin
+        retire_valid = 1'b1;
+        retire_ftq   = ptr_of(fetched_limit() - 1);
+      end
+      train_ready = 1'b1;
+    end
+    drive_reads();
+  end
+
+  // --------------------------------------------------------------------------
+  // Checks of the cycle, before the edge applies it
+  // --------------------------------------------------------------------------
+
+  task automatic check_info(ftq_ptr_t ptr, ftq_info_t info, string port);
+    int     seq;
+    entry_t e;
+    seq = seq_of(ptr);
+    if (!live_seq(seq)) begin
+      if (info.final_end !== 1'b0) fail($sformatf("%s: final_end set for free entry %0d", port, seq));
+      return;
+    end
+    e = entries[seq & SeqMask];
+    if (info.final_end !== e.final_end) begin
+      fail($sformatf("%s: final_end of %0d is %b, model %b", port, seq, info.final_end, e.final_end));
+    end
+    if (info.window !== e.pc[47:5]) fail($sformatf("%s: window of %0d", port, seq));
+    if (info.start !== offset_t'(e.pc[4:1])) fail($sformatf("%s: start of %0d", port, seq));
+    if (info.end_parcel !== parcel_t'(e.end_parcel)) fail($sformatf("%s: end of %0d", port, seq));
+    if (info.taken !== e.taken) fail($sformatf("%s: taken of %0d", port, seq));
+    if (info.cf !== e.cf) fail($sformatf("%s: cf of %0d", port, seq));
+    if (info.target !== e.target) fail($sformatf("%s: target of %0d", port, seq));
+  endtask
+
+  task automatic check_outputs(bit alloc_expected);
+    // Readiness
+    if ((resolve_ready !== m_active) || (retire_ready !== m_active) || (redirect_ready !== m_active)) begin
+      fail("input ready differs from the reset state");
+    end
+    if (alloc_ready !== alloc_expected) fail($sformatf("bp_alloc_ready %b, model %b", alloc_ready, alloc_expected));
+    if (m_started && (alloc_ftq !== ptr_of(m_tail))) fail("bp_alloc_ftq is not the tail");
+
+    // Registered flush outputs
+    if (flush_all !== m_expect.flush_all) fail("flush_all");
+    if (fetch_flush.valid !== m_expect.flush_valid) fail("fetch_flush.valid");
+    if (m_expect.flush_valid && (fetch_flush.all !== m_expect.flush_whole)) fail("fetch_flush.all");
+    if (m_expect.flush_valid && !m_expect.flush_whole && (fetch_flush.from !== ptr_of(m_expect.flush_from))) begin
+      fail("fetch_flush.from");
+    end
+    if (decode_redirect_event !== m_expect.decode_event) fail("decode_redirect event");
+    if (backend_redirect_event !== m_expect.backend_event) fail("backend_redirect event");
+
+    if (restart_valid !== m_expect.restart_valid) fail("bp_restart_valid");
+    if (m_expect.restart_valid) begin
+      if (restart.pc !== m_expect.restart_pc) fail("bp_restart.pc");
+      if (restart.next_ftq !== ptr_of(m_expect.restart_next)) fail("bp_restart.next_ftq");
+      if (m_expect.restart_ckpt_known && (restart.ckpt !== m_expect.restart_ckpt)) fail("bp_restart.ckpt");
+      if (restart.apply !== m_expect.restart_apply) fail("bp_restart.apply");
+      if (m_expect.restart_apply) begin
+        if (restart.cf !== m_expect.restart_cf) fail("bp_restart.cf");
+        if (restart.taken !== m_expect.restart_taken) fail("bp_restart.taken");
+        if (restart.return_addr !== m_expect.restart_return) fail("bp_restart.return_addr");
+      end
+      // Bypass request in the same cycle
+      if (!(fetch_valid === 1'b1 && fetch.redirect === 1'b1 && fetch.pc === m_expect.restart_pc
+            && fetch.ftq === ptr_of(m_expect.restart_next)
+            && fetch.noncanonical === m_expect.restart_noncanonical)) begin
+        fail("fetch request does not carry the restart");
+      end
+    end
+
+    if (restore_valid !== m_expect.restore_valid) fail("restore_valid");
+    if (m_expect.restore_valid && ((restore_vstate !== m_expect.restore_vstate)
+                                   || (restore_sp_delta !== m_expect.restore_sp_delta))) begin
+      fail("restore state");
+    end
+    if (context_out !== m_context) fail("context");
+    if (fence_i !== m_expect.fence_i) fail("fence_i");
+    if (sfence_valid !== m_expect.sfence_valid) fail("sfence_valid");
+    if (m_expect.sfence_valid && (sfence !== m_expect.sfence)) fail("sfence fields");
+    if (vtype_valid !== m_expect.vtype_valid) fail("vtype_return_valid");
+    if (m_expect.vtype_valid && ((vtype_tag !== m_expect.vtype_tag) || (vtype !== m_expect.vtype))) begin
+      fail("vtype return fields");
+    end
+
+    // Fetch order
+    if (fetch_valid && fetch_ready) begin
+      cov_fetches++;
+      if (fetch.carried !== 1'b0) fail("carried set on a fetch request");
+      if (!m_bypass && (fetch.noncanonical !== 1'b0)) fail("noncanonical set on an ordinary request");
+      if (m_bypass) begin
+        if (!(fetch.redirect && (fetch.ftq === ptr_of(m_bypass_seq)))) fail("restart request expected first");
+        m_fetch_next = m_bypass_seq + 1;
+        m_bypass     = 1'b0;
+      end else if (fetch.redirect !== 1'b0) begin
+        fail("redirect flag on an ordinary request");
+      end else if (!live_seq(m_fetch_next) || (fetch.ftq !== ptr_of(m_fetch_next))) begin
+        fail($sformatf("fetch of %0d out of order, model %0d", seq_of(fetch.ftq), m_fetch_next));
+      end else begin
+        if (fetch.pc !== entries[m_fetch_next & SeqMask].pc) fail("fetch pc");
+        m_fetch_next++;
+      end
+    end
+
+    if ((m_bypass || live_seq(m_fetch_next)) && fetch_ready && !(fetch_valid && fetch_ready)) begin
+      fetch_stall++;
+      if (fetch_stall > StallLimit) fail("fetch stalls with entries waiting");
+    end else begin
+      fetch_stall = 0;
+    end
+
+    // Prefetch names an entry start PC
+    if (prefetch_valid && prefetch_ready) begin
+      bit found;
+      found = 1'b0;
+      for (int slot = 0; slot <= SeqMask; slot++) begin
+        if (entries[slot].pc === prefetch_pc) found = 1'b1;
+      end
+      if (!found) fail("prefetch of a pc never allocated");
+    end
+
+    // Training
+    if (train_valid && train_ready) begin
+      cov_trained++;
+      if (!m_train_valid) begin
+        fail("unexpected training record");
+      end else begin
+        if (train.pc !== m_train.pc) fail("train pc");
+        if (train.end_parcel !== parcel_t'(m_train.end_parcel)) fail("train end");
+        if (train.taken !== m_train.taken) fail("train taken");
+        if (train.cf !== m_train.cf) fail("train cf");
+        if (train.target !== m_train.target) fail("train target");
+        if (train.branch_mask !== m_train.mask) fail("train branch mask");
+        if (train.mispredict !== m_train.mispredict) fail("train mispredict");
+        if (m_train.mispredict && (train.mispredict_parcel !== parcel_t'(m_train.mis_parcel))) begin
+          fail("train mispredict parcel");
+        end
+        if (m_train.ckpt_written && ((train.ghist !== m_train.ckpt.ghist) || (train.meta !== m_train.meta))) begin
+          fail("train history or meta");
+        end
+      end
+    end
+    if (train_valid !== m_train_valid) fail("bp_train_valid");
+
+    // Read ports
+    for (int port = 0; port < FetchBufWindows; port++) begin
+      check_info(align_ptr[port], align_info[port], "align_info");
+    end
+    for (int port = 0; port < RenameWidth; port++) begin
+      check_info(out_ptr[port], out_info[port], "out_info");
+    end
+    if (live_ptr(refetch_ptr) && entries[seq_of(refetch_ptr) & SeqMask].seq_written) begin
+      if ((refetch_vstate !== entries[seq_of(refetch_ptr) & SeqMask].vstate)
+          || (refetch_sp_delta !== entries[seq_of(refetch_ptr) & SeqMask].sp_delta)) begin
+        fail("refetch state");
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Model step
+  // --------------------------------------------------------------------------
+
+  task automatic apply_update(bp_update_t update, bit is_final);
+    int seq;
+    seq = seq_of(update.ftq);
+    entries[seq & SeqMask].end_parcel   = int'(update.window.end_parcel);
+    entries[seq & SeqMask].taken        = update.window.taken;
+    entries[seq & SeqMask].cf           = update.window.cf;
+    entries[seq & SeqMask].target       = update.window.target;
+    entries[seq & SeqMask].ckpt         = update.ckpt;
+    entries[seq & SeqMask].meta         = update.meta;
+    entries[seq & SeqMask].ckpt_written = 1'b1;
+    entries[seq & SeqMask].final_end   |= is_final;
+    entries[seq & SeqMask].need_train  |= update.window.taken || (update.window.cf != CF_NONE);
+  endtask
+
+  task automatic model_step();
+    bit          quiet;
+    bit          redirect_fire;
+    bit          resolve_fire;
+    bit          retire_fire;
+    bit          block;
+    bit          alloc_expected;
+    source_e     source;
+    int          cut_seq;
+    int          retire_step;
+    int          new_tail;
+    int          update_limit;
+    int          first;
+    bit          train_free;
+    bit          res_live;
+    bit          dec_live;
+    entry_t      snapshot [128];
+    expect_t     next;
+    int          end_parcel;
+    int          start;
+
+    m_active      = 1'b1;
+    quiet         = m_expect.flush_valid && m_expect.flush_whole;
+    redirect_fire = redirect_valid && m_active;
+    resolve_fire  = resolve_valid && m_active;
+    retire_fire   = retire_valid && m_active;
+
+    block = redirect_valid || (resolve_valid && (resolve.kind == RES_MISPREDICT))
+            || (dec_redirect_valid && !quiet) || (bp1_valid && bp1.overrides);
+    for (int k = 0; k < PredWindows; k++) begin
+      block |= bp2_valid[k] && bp2[k].overrides;
+    end
+    alloc_expected = m_active && m_started && ((m_tail - m_head) <= FtqDepth - PredWindows) && !block;
+
+    check_outputs(alloc_expected);
+
+    snapshot = entries;
+    next     = '{default: '0};
+
+
+    // Flush source by priority
+    source  = SRC_NONE;
+    cut_seq = m_tail;
+    res_live = resolve_fire && (resolve.kind == RES_MISPREDICT) && live_ptr(resolve.ftq);
+    dec_live = dec_redirect_valid && !quiet && live_ptr(dec_redirect.ftq);
+    if (bp1_valid && bp1.overrides && live_ptr(bp1.ftq)) begin
+      source  = SRC_BP1;
+      cut_seq = seq_of(bp1.ftq);
+    end
+    for (int k = PredWindows - 1; k >= 0; k--) begin
+      if (bp2_valid[k] && bp2[k].overrides && live_ptr(bp2[k].ftq)) begin
+        source  = SRC_BP2;
+        cut_seq = seq_of(bp2[k].ftq);
+      end
+    end
+    if (dec_live) begin
+      source  = SRC_DECODE;
+      cut_seq = seq_of(dec_redirect.ftq);
+    end
+    if (res_live) begin
+      source  = SRC_RESOLVE;
+      cut_seq = seq_of(resolve.ftq);
+    end
+    if (redirect_fire) begin
+      source = SRC_REDIRECT;
+    end
+
+    if (dec_redirect_valid && quiet) cov_decode_ignored++;
+    if (res_live && dec_live) cov_resolve_decode++;
+    if (dec_live && ((bp1_valid && bp1.overrides) || (bp2_valid != '0))) cov_decode_bp++;
+    if ((bp1_valid && bp1.overrides && live_ptr(bp1.ftq)) && (source == SRC_BP2)) cov_bp2_bp1++;
+    if (dec_redirect_valid && !quiet && !live_ptr(dec_redirect.ftq)) cov_decode_dropped++;
+    if (resolve_fire && (resolve.kind == RES_MISPREDICT) && !res_live && !redirect_fire) cov_stale_resolve++;
+
+    // Trap, fence.i and sfence.vma entries are not trained
+    if (redirect_fire && redirect.ftq_valid && live_ptr(redirect.ftq)
+        && (redirect.kind inside {RDR_TRAP, RDR_FENCE_I, RDR_SFENCE_VMA})) begin
+      if (seq_of(redirect.ftq) < m_retire) cov_untrained++;
+      snapshot[seq_of(redirect.ftq) & SeqMask].need_train = 1'b0;
+      entries[seq_of(redirect.ftq) & SeqMask].need_train  = 1'b0;
+    end
+    if (redirect_fire && resolve_fire && (resolve.kind == RES_MISPREDICT)) cov_redirect_resolve++;
+    if (res_live && !redirect_fire) cov_resolve++;
+    if (source == SRC_BP2) cov_bp2_override++;
+    if (source == SRC_BP1) cov_bp1_override++;
+    if (source == SRC_DECODE) cov_decode_redirect++;
+
+    // Retire
+    retire_step = m_retire;
+    if (retire_fire) begin
+      int seq;
+      seq = seq_of(retire_ftq);
+      if ((seq >= m_retire) && (seq < m_tail)) begin
+        retire_step = seq + 1;
+        if (redirect_fire) cov_redirect_retire++;
+      end
+    end
+
+    // New tail
+    unique case (source)
+      SRC_NONE:     new_tail = m_tail;
+      SRC_REDIRECT: new_tail = retire_step;
+      default:      new_tail = cut_seq + 1;
+    endcase
+
+    // Corrections below the cut
+    unique case (source)
+      SRC_NONE:                 update_limit = m_tail;
+      SRC_REDIRECT:             update_limit = -1;
+      SRC_RESOLVE, SRC_DECODE:  update_limit = cut_seq;
+      default:                  update_limit = cut_seq + 1;
+    endcase
+    if (bp1_valid && live_ptr(bp1.ftq) && (seq_of(bp1.ftq) < update_limit)) begin
+      apply_update(bp1, 1'b0);
+    end
+    for (int k = 0; k < PredWindows; k++) begin
+      if (bp2_valid[k] && live_ptr(bp2[k].ftq) && (seq_of(bp2[k].ftq) < update_limit)) begin
+        apply_update(bp2[k], 1'b1);
+      end
+    end
+
+    // Decode and sequencer writes
+    for (int k = 0; k < DecodeWidth; k++) begin
+      if (dec_cf_valid[k] && !quiet && (source != SRC_REDIRECT) && live_ptr(dec_cf[k].ftq)) begin
+        entries[seq_of(dec_cf[k].ftq) & SeqMask].mask[dec_cf[k].end_parcel] = 1'b1;
+        entries[seq_of(dec_cf[k].ftq) & SeqMask].need_train = 1'b1;
+      end
+    end
+    if (seq_valid && live_ptr(seq_ftq)) begin
+      entries[seq_of(seq_ftq) & SeqMask].vstate      = seq_vstate;
+      entries[seq_of(seq_ftq) & SeqMask].sp_delta    = seq_sp_delta;
+      entries[seq_of(seq_ftq) & SeqMask].seq_written = 1'b1;
+    end
+
+    // Cut of the redirecting entry
+    if (source == SRC_RESOLVE) begin
+      start = int'(resolve.offset);
+      if (start < 0) begin
+        end_parcel = 0;
+      end else if (snapshot[cut_seq & SeqMask].mask[start] || (start == 15)) begin
+        end_parcel = start;
+      end else begin
+        end_parcel = start + 1;
+      end
+      entries[cut_seq & SeqMask].end_parcel = end_parcel;
+      entries[cut_seq & SeqMask].taken      = resolve.taken;
+      entries[cut_seq & SeqMask].cf         = resolve.cf;
+      entries[cut_seq & SeqMask].target     = resolve.target[47:0];
+      entries[cut_seq & SeqMask].mispredict = 1'b1;
+      entries[cut_seq & SeqMask].mis_parcel = end_parcel;
+      entries[cut_seq & SeqMask].final_end  = 1'b1;
+      entries[cut_seq & SeqMask].need_train = 1'b1;
+      next.restart_return = {snapshot[cut_seq & SeqMask].pc[47:5], 5'd0} + {42'd0, 6'(2 * end_parcel + 2)};
+    end
+    if (source == SRC_DECODE) begin
+      entries[cut_seq & SeqMask].end_parcel = int'(dec_redirect.end_parcel);
+      entries[cut_seq & SeqMask].taken      = dec_redirect.taken;
+      entries[cut_seq & SeqMask].cf         = dec_redirect.cf;
+      entries[cut_seq & SeqMask].target     = dec_redirect.target;
+      entries[cut_seq & SeqMask].final_end  = 1'b1;
+      entries[cut_seq & SeqMask].need_train = 1'b1;
+      next.restart_return = dec_redirect.return_addr;
+    end
+
+    // Allocation
+    if ((source == SRC_NONE) && alloc_expected) begin
+      int count;
+      count = 0;
+      for (int k = 0; k < PredWindows; k++) begin
+        if (alloc_valid[k]) begin
+          entry_t e;
+          e            = '{default: '0};
+          e.pc         = alloc[k].pc;
+          e.end_parcel = int'(alloc[k].end_parcel);
+          e.taken      = alloc[k].taken;
+          e.cf         = alloc[k].cf;
+          e.target     = alloc[k].target;
+          e.need_train = alloc[k].taken || (alloc[k].cf != CF_NONE);
+          entries[(m_tail + k) & SeqMask] = e;
+          count++;
+        end
+      end
+      if (count == PredWindows) cov_triple_alloc++;
+      new_tail = m_tail + count;
+    end
+
+    // Registered outputs of the next cycle
+    next.flush_all     = (source == SRC_REDIRECT) || (source == SRC_RESOLVE);
+    next.flush_valid   = (source != SRC_NONE) && !(((source == SRC_BP1) || (source == SRC_BP2))
+                                                   && (new_tail == m_tail));
+    if (((source == SRC_BP1) || (source == SRC_BP2)) && (new_tail == m_tail)) cov_override_youngest++;
+    next.flush_whole   = (source == SRC_REDIRECT) || (source == SRC_RESOLVE) || (source == SRC_DECODE);
+    next.flush_from    = new_tail;
+    next.decode_event  = (source == SRC_DECODE);
+    next.backend_event = next.flush_all;
+    next.restart_valid = next.flush_whole;
+    next.restart_next  = new_tail;
+    next.restart_apply = (source == SRC_RESOLVE) || (source == SRC_DECODE);
+    next.restore_valid = next.flush_all;
+    if (source == SRC_REDIRECT) begin
+      int named;
+      named                     = redirect.ftq_valid ? seq_of(redirect.ftq) : m_tail - 1;
+      next.restart_pc           = redirect.target[47:0];
+      next.restart_noncanonical = expect_noncanonical(redirect.target, redirect.priv, redirect.satp.mode);
+      next.restore_vstate       = redirect.vstate;
+      next.restore_sp_delta     = redirect.sp_delta;
+      if (live_seq(named)) begin
+        next.restart_ckpt_known = snapshot[named & SeqMask].ckpt_written;
+        next.restart_ckpt       = snapshot[named & SeqMask].ckpt;
+      end else begin
+        next.restart_ckpt_known = 1'b1;
+        next.restart_ckpt       = '0;
+      end
+      if (expect_noncanonical(redirect.target, redirect.priv, redirect.satp.mode)) cov_noncanonical++;
+    end else if (source == SRC_RESOLVE) begin
+      next.restart_pc           = resolve.target[47:0];
+      next.restart_noncanonical = expect_noncanonical(resolve.target, m_context.priv, m_context.satp.mode);
+      next.restore_vstate       = resolve.vstate;
+      next.restore_sp_delta     = resolve.sp_delta;
+      next.restart_cf           = resolve.cf;
+      next.restart_taken        = resolve.taken;
+      next.restart_ckpt_known   = snapshot[cut_seq & SeqMask].ckpt_written;
+      next.restart_ckpt         = snapshot[cut_seq & SeqMask].ckpt;
+    end else if (source == SRC_DECODE) begin
+      next.restart_pc           = dec_redirect.target;
+      next.restart_cf           = dec_redirect.cf;
+      next.restart_taken        = dec_redirect.taken;
+      next.restart_ckpt_known   = snapshot[cut_seq & SeqMask].ckpt_written;
+      next.restart_ckpt         = snapshot[cut_seq & SeqMask].ckpt;
+    end
+    next.fence_i      = redirect_fire && (redirect.kind == RDR_FENCE_I);
+    next.sfence_valid = redirect_fire && (redirect.kind == RDR_SFENCE_VMA);
+    next.sfence       = '{
+      addr_valid: redirect.sfence_addr_valid,
+      addr:       redirect.sfence_addr[47:0],
+      asid_valid: redirect.sfence_asid_valid,
+      asid:       redirect.sfence_asid
+    };
+    next.vtype_valid  = resolve_fire && (resolve.kind == RES_VTYPE);
+    next.vtype_tag    = resolve.vstate.tag;
+    next.vtype        = resolve.vstate.vtype;
+    if (next.vtype_valid) cov_vtype++;
+
+    if (redirect_fire) begin
+      m_context = '{priv: redirect.priv, satp: redirect.satp, single_step: redirect.single_step};
+      m_started = 1'b1;
+    end
+
+    // Training register and freeing, on the state before the edge
+    first = -1;
+    for (int seq = m_head; seq < m_retire; seq++) begin
+      if ((first < 0) && snapshot[seq & SeqMask].need_train) first = seq;
+    end
+    train_free = !m_train_valid || train_ready;
+    if (first < 0) begin
+      m_head = m_retire;
+      if (train_free) m_train_valid = 1'b0;
+    end else if (train_free) begin
+      m_train       = snapshot[first & SeqMask];
+      m_train_seq   = first;
+      m_train_valid = 1'b1;
+      m_head        = first + 1;
+    end else begin
+      m_head = first;
+    end
+
+    // Pointers
+    if (source != SRC_NONE) begin
+      if (m_fetch_next > new_tail) m_fetch_next = new_tail;
+    end
+    if (next.flush_whole) begin
+      m_bypass     = 1'b1;
+      m_bypass_seq = new_tail;
+      if ((new_tail - m_head) >= FtqDepth) cov_bypass_full++;
+    end
+    m_tail   = new_tail;
+    m_retire = (retire_step > m_tail) ? m_tail : retire_step;
+    if (m_head > m_tail) m_head = m_tail;
+    if ((m_tail - m_head) == FtqDepth) cov_queue_full++;
+
+    if (trace) begin
+      $display("%0d: source %s cut %0d head %0d retire %0d tail %0d fetch %0d bypass %b alloc %b/%b bp1 %b bp2 %b",
+               cycle, source.name(), cut_seq, m_head, m_retire, m_tail, m_fetch_next, m_bypass,
+               alloc_valid, alloc_expected, bp1_valid, bp2_valid);
+    end
+
+    m_expect = next;
+    m_active = 1'b1;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Predictor bookkeeping after the edge
+  // --------------------------------------------------------------------------
+
+  task automatic bpu_step(int alloc_base, bit alloc_taken, source_e source_unused);
+    if (alloc_taken) begin
+      for (int k = 0; k < bpu_alloc.size(); k++) begin
+        bpu_alloc[k].seq = alloc_base + k;
+      end
+      bpu_pc = bpu_alloc[$].window.taken ? bpu_alloc[$].window.target
+                                         : {bpu_alloc[$].window.pc[47:5] + 43'd1, 5'd0};
+    end else begin
+      bpu_alloc.delete();
+    end
+
+    if (bpu_override_driven) begin
+      // Drop what the override cut, restart at its target
+      while ((bpu_stage2.size() > 0) && (bpu_stage2[$].seq > bpu_override_seq)) void'(bpu_stage2.pop_back());
+      while ((bpu_stage1.size() > 0) && (bpu_stage1[$].seq > bpu_override_seq)) void'(bpu_stage1.pop_back());
+      bpu_alloc.delete();
+      bpu_pc = bpu_override_pc;
+    end
+
+    bpu_stage2 = bpu_stage1;
+    bpu_stage1 = bpu_alloc;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if ((resolve_ready !== 1'b0) || (retire_ready !== 1'b0) || (redirect_ready !== 1'b0)) begin
+        fail("input ready high in reset");
+      end
+      model_reset();
+      bpu_active = 1'b0;
+      bpu_stage1.delete();
+      bpu_stage2.delete();
+      bpu_alloc.delete();
+    end else begin
+      int  base;
+      bit  taken;
+      base  = m_tail;
+      taken = m_started && (alloc_valid != '0) && alloc_ready;
+      model_step();
+      bpu_step(base, taken, SRC_NONE);
+    end
+    cycle++;
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("seed=%d", seed)) begin
+      process::self().srandom(seed);
+    end
+
+    trace = $test$plusargs("trace");
+    #1 rst_n = 1'b0;
+    drive_idle();
+    fetch_ready       = 1'b0;
+    prefetch_ready    = 1'b0;
+    train_ready       = 1'b0;
+    redirect          = '0;
+    resolve           = '0;
+    retire_ftq        = '0;
+    dec_redirect      = '0;
+    seq_ftq           = '0;
+    seq_vstate        = '0;
+    seq_sp_delta      = '0;
+    refetch_ptr       = '0;
+    for (int k = 0; k < PredWindows; k++) begin
+      alloc[k] = '0;
+      bp2[k]   = '0;
+    end
+    bp1 = '0;
+    for (int k = 0; k < DecodeWidth; k++) begin
+      dec_cf[k] = '0;
+    end
+    for (int k = 0; k < FetchBufWindows; k++) align_ptr[k] = '0;
+    for (int k = 0; k < RenameWidth; k++) out_ptr[k] = '0;
+    phase_retire      = 30;
+    phase_flush       = 3;
+    phase_train_ready = 70;
+    first_after_reset = 1'b0;
+    reset_done        = 1'b0;
+    stale_driven      = 1'b0;
+    reset_at          = Cycles / 2 + $urandom_range(999, 0);
+    model_reset();
+
+    repeat (4) @(posedge clk);
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    first_after_reset = 1'b1;
+
+    while (cycle < Cycles) begin
+      @(posedge clk);
+
+      // Slow retire phases fill the queue and busy ones stress the priority
+      if ((cycle % 1000) == 0) begin
+        phase_retire      = chance(30) ? 2 : $urandom_range(60, 15);
+        phase_flush       = chance(30) ? 12 : $urandom_range(4, 1);
+        phase_train_ready = chance(30) ? 10 : 80;
+      end
+
+      if ((cycle >= reset_at) && !reset_done) begin
+        reset_done = 1'b1;
+        @(negedge clk);
+        rst_n = 1'b0;
+        cov_reset_mid++;
+        repeat (3) @(posedge clk);
+        #1 rst_n = 1'b1;
+        first_after_reset = 1'b1;
+      end
+    end
+
+    repeat (DrainCycles) @(posedge clk);
+
+    if (m_retire != fetched_limit()) fail("retire did not drain");
+    if (m_train_valid || (m_head != m_retire)) fail("training did not drain");
+
+    $display("coverage: redirect+resolve %0d, redirect+retire %0d, stale resolve %0d, queue full %0d",
+             cov_redirect_resolve, cov_redirect_retire, cov_stale_resolve, cov_queue_full);
+    $display("coverage: triple alloc %0d, bp2 override %0d, bp1 override %0d, decode redirect %0d",
+             cov_triple_alloc, cov_bp2_override, cov_bp1_override, cov_decode_redirect);
+    $display("coverage: decode ignored %0d, reset %0d, redirect after reset %0d, noncanonical %0d",
+             cov_decode_ignored, cov_reset_mid, cov_redirect_first, cov_noncanonical);
+    $display("coverage: vtype %0d, resolve %0d, trained %0d, fetches %0d, restart into full queue %0d",
+             cov_vtype, cov_resolve, cov_trained, cov_fetches, cov_bypass_full);
+    $display("coverage: retired fence or sfence entry left untrained %0d, decode redirect for a dropped entry %0d",
+             cov_untrained, cov_decode_dropped);
+    $display("coverage: resolve+decode %0d, decode+predictor update %0d, bp2+bp1 override %0d",
+             cov_resolve_decode, cov_decode_bp, cov_bp2_bp1);
+    $display("coverage: override of the youngest entry %0d", cov_override_youngest);
+
+    if ((cov_redirect_resolve == 0) || (cov_redirect_retire == 0) || (cov_stale_resolve == 0)
+        || (cov_queue_full == 0) || (cov_triple_alloc == 0) || (cov_bp2_override == 0)
+        || (cov_reset_mid == 0) || (cov_redirect_first < 2) || (cov_bp1_override == 0)
+        || (cov_decode_redirect == 0) || (cov_decode_dropped == 0) || (cov_untrained == 0)
+        || (cov_resolve_decode == 0) || (cov_decode_bp == 0) || (cov_bp2_bp1 == 0)) begin
+      fail("a required case was not reached");
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(Watchdog * 10);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,766 @@
+// ============================================================================
+// flu_ftq.sv
+// Fetch target queue, redirect and flush control
+// ============================================================================
+
+module flu_ftq
+  import flu_pkg::*;
+  import flu_ftq_pkg::*;
+(
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+
+  // --------------------------------------------------------------------------
+  // Resolution, retire, trap and redirect
+  // --------------------------------------------------------------------------
+  input  logic                         resolve_valid_i,
+  output logic                         resolve_ready_o,
+  input  resolve_t                     resolve_i,
+
+  input  logic                         retire_valid_i,
+  output logic                         retire_ready_o,
+  input  ftq_ptr_t                     retire_ftq_i,
+
+  input  logic                         redirect_valid_i,
+  output logic                         redirect_ready_o,
+  input  redirect_t                    redirect_i,
+
+  // --------------------------------------------------------------------------
+  // Predictor
+  // --------------------------------------------------------------------------
+  input  logic [PredWindows-1:0]       bp_alloc_valid_i,
+  input  bp_window_t                   bp_alloc_i          [PredWindows],
+  output logic                         bp_alloc_ready_o,
+  output ftq_ptr_t                     bp_alloc_ftq_o,
+
+  input  logic                         bp1_update_valid_i,
+  input  bp_update_t                   bp1_update_i,
+  input  logic [PredWindows-1:0]       bp2_update_valid_i,
+  input  bp_update_t                   bp2_update_i        [PredWindows],
+
+  output logic                         bp_restart_valid_o,
+  output bp_restart_t                  bp_restart_o,
+
+  output logic                         bp_train_valid_o,
+  output bp_train_t                    bp_train_o,
+  input  logic                         bp_train_ready_i,
+
+  // --------------------------------------------------------------------------
+  // Fetch side
+  // --------------------------------------------------------------------------
+  output logic                         fetch_req_valid_o,
+  output fetch_req_t                   fetch_req_o,
+  input  logic                         fetch_req_ready_i,
+
+  output logic                         prefetch_valid_o,
+  output vaddr_t                       prefetch_pc_o,
+  input  logic                         prefetch_ready_i,
+
+  output fetch_flush_t                 fetch_flush_o,
+  output logic                         flush_all_o,
+
+  output context_t                     context_o,
+  output logic                         fence_i_o,
+  output logic                         sfence_valid_o,
+  output sfence_t                      sfence_o,
+
+  // --------------------------------------------------------------------------
+  // Entry read ports
+  // --------------------------------------------------------------------------
+  input  ftq_ptr_t                     align_info_ptr_i    [FetchBufWindows],
+  output ftq_info_t                    align_info_o        [FetchBufWindows],
+  input  ftq_ptr_t                     out_info_ptr_i      [RenameWidth],
+  output ftq_info_t                    out_info_o          [RenameWidth],
+
+  // --------------------------------------------------------------------------
+  // Decode
+  // --------------------------------------------------------------------------
+  input  logic                         dec_redirect_valid_i,
+  input  dec_redirect_t                dec_redirect_i,
+  input  logic [DecodeWidth-1:0]       dec_cf_valid_i,
+  input  dec_cf_t                      dec_cf_i            [DecodeWidth],
+
+  // --------------------------------------------------------------------------
+  // Sequencer
+  // --------------------------------------------------------------------------
+  input  logic                         seq_ckpt_valid_i,
+  input  ftq_ptr_t                     seq_ckpt_ftq_i,
+  input  vstate_t                      seq_ckpt_vstate_i,
+  input  sp_delta_t                    seq_ckpt_sp_delta_i,
+
+  output logic                         restore_valid_o,
+  output vstate_t                      restore_vstate_o,
+  output sp_delta_t                    restore_sp_delta_o,
+
+  output logic                         vtype_return_valid_o,
+  output vset_tag_t                    vtype_return_tag_o,
+  output vtype_t                       vtype_return_o,
+
+  input  ftq_ptr_t                     refetch_ptr_i,
+  output vstate_t                      refetch_vstate_o,
+  output sp_delta_t                    refetch_sp_delta_o,
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+  output logic                         decode_redirect_o,
+  output logic                         backend_redirect_o
+);
+
+`include "flu_assert.svh"
+
+  localparam int unsigned InfoPorts    = FetchBufWindows + RenameWidth + 2;
+  localparam int unsigned OutPort      = FetchBufWindows;
+  localparam int unsigned FetchPort    = FetchBufWindows + RenameWidth;
+  localparam int unsigned PrefetchPort = FetchPort + 1;
+  localparam int unsigned AllocLimit   = FtqDepth - PredWindows;
+
+  localparam logic [FtqIdxWidth:0] One = (FtqIdxWidth + 1)'(1);
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+
+  logic          started_q;
+
+  ftq_ptr_t      head_q;
+  ftq_ptr_t      head_d;
+  ftq_ptr_t      retire_q;
+  ftq_ptr_t      retire_d;
+  ftq_ptr_t      tail_q;
+  ftq_ptr_t      tail_d;
+  logic          train_valid_q;
+  logic          train_valid_d;
+  bp_train_t     train_q;
+
+  ftq_count_t    used;
+
+  assign used = ftq_distance(head_q, tail_q);
+
+  // --------------------------------------------------------------------------
+  // Port handshakes
+  // --------------------------------------------------------------------------
+
+  logic redirect_fire;
+  logic resolve_fire;
+  logic retire_fire;
+
+  // The back-end ports never stall outside reset
+  assign resolve_ready_o  = rst_ni;
+  assign retire_ready_o   = rst_ni;
+  assign redirect_ready_o = rst_ni;
+
+  assign redirect_fire = redirect_valid_i && redirect_ready_o;
+  assign resolve_fire  = resolve_valid_i && resolve_ready_o;
+  assign retire_fire   = retire_valid_i && retire_ready_o;
+
+  // --------------------------------------------------------------------------
+  // Entry storage
+  // --------------------------------------------------------------------------
+
+  logic [PredWindows-1:0]  alloc_fire;
+  logic [UpdatePorts-1:0]  update_take;
+  bp_update_t              update_data    [UpdatePorts];
+  logic                    cut_valid;
+  ftq_cut_t                cut;
+  logic [DecodeWidth-1:0]  branch_take;
+  logic                    seq_take;
+  logic                    untrain_valid;
+
+  ftq_ptr_t                info_ptr       [InfoPorts];
+  ftq_info_t               info           [InfoPorts];
+  ftq_mask_t               train_flags;
+  ftq_ptr_t                train_ptr;
+  bp_train_t               train_record;
+  ftq_ptr_t                ckpt_ptr;
+  bp_ckpt_t                ckpt_read;
+  window_addr_t            branch_window;
+  logic [Parcels-1:0]      branch_mask;
+  ftq_ptr_t                fetch_ptr;
+  ftq_ptr_t                prefetch_ptr;
+
+  assign update_data[0] = bp1_update_i;
+  for (genvar k = 0; k < PredWindows; k++) begin : g_bp2
+    assign update_data[k+1] = bp2_update_i[k];
+  end
+
+  for (genvar port = 0; port < FetchBufWindows; port++) begin : g_align
+    assign info_ptr[port]     = align_info_ptr_i[port];
+    assign align_info_o[port] = info[port];
+  end
+
+  for (genvar port = 0; port < RenameWidth; port++) begin : g_out
+    assign info_ptr[OutPort+port] = out_info_ptr_i[port];
+    assign out_info_o[port]       = info[OutPort+port];
+  end
+
+  assign info_ptr[FetchPort]    = fetch_ptr;
+  assign info_ptr[PrefetchPort] = prefetch_ptr;
+
+  flu_ftq_store #(
+    .InfoPorts (InfoPorts)
+  ) u_store (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .alloc_valid_i      (alloc_fire),
+    .alloc_ftq_i        (tail_q.idx),
+    .alloc_i            (bp_alloc_i),
+    .update_valid_i     (update_take),
+    .update_i           (update_data),
+    .cut_valid_i        (cut_valid),
+    .cut_i              (cut),
+    .branch_valid_i     (branch_take),
+    .branch_i           (dec_cf_i),
+    .seq_valid_i        (seq_take),
+    .seq_ftq_i          (seq_ckpt_ftq_i.idx),
+    .seq_vstate_i       (seq_ckpt_vstate_i),
+    .seq_sp_delta_i     (seq_ckpt_sp_delta_i),
+    .untrain_valid_i    (untrain_valid),
+    .untrain_ftq_i      (redirect_i.ftq.idx),
+    .head_i             (head_q),
+    .tail_i             (tail_q),
+    .info_ptr_i         (info_ptr),
+    .info_o             (info),
+    .train_o            (train_flags),
+    .train_ftq_i        (train_ptr.idx),
+    .train_record_o     (train_record),
+    .ckpt_ftq_i         (ckpt_ptr.idx),
+    .ckpt_o             (ckpt_read),
+    .branch_ftq_i       (resolve_i.ftq.idx),
+    .branch_window_o    (branch_window),
+    .branch_mask_o      (branch_mask),
+    .refetch_ftq_i      (refetch_ptr_i.idx),
+    .refetch_vstate_o   (refetch_vstate_o),
+    .refetch_sp_delta_o (refetch_sp_delta_o)
+  );
+
+  // --------------------------------------------------------------------------
+  // Flush select
+  // --------------------------------------------------------------------------
+
+  logic                    flush_all_q;
+  fetch_flush_t            fetch_flush_q;
+  logic                    decode_quiet;
+  logic                    resolve_cut;
+  logic                    decode_cut;
+  logic [PredWindows-1:0]  bp2_live;
+  logic                    bp1_live;
+  flush_source_e           flush_source;
+  ftq_ptr_t                flush_ftq;
+
+  // Ignore decode output while a full fetch-side flush is on the wires,
+  // because it belongs to the flushed path.
+  assign decode_quiet = fetch_flush_q.valid && fetch_flush_q.all;
+
+  assign resolve_cut = resolve_fire && (resolve_i.kind == RES_MISPREDICT)
+                       && ftq_in_range(resolve_i.ftq, head_q, tail_q);
+  assign decode_cut  = dec_redirect_valid_i && !decode_quiet
+                       && ftq_in_range(dec_redirect_i.ftq, head_q, tail_q);
+
+  for (genvar k = 0; k < PredWindows; k++) begin : g_bp2_live
+    assign bp2_live[k] = bp2_update_valid_i[k]
+                         && ftq_in_range(bp2_update_i[k].ftq, head_q, tail_q);
+  end
+  assign bp1_live = bp1_update_valid_i && ftq_in_range(bp1_update_i.ftq, head_q, tail_q);
+
+  always_comb begin
+    flush_source = FLUSH_NONE;
+    flush_ftq    = tail_q;
+
+    if (bp1_live && bp1_update_i.overrides) begin
+      flush_source = FLUSH_BP1;
+      flush_ftq    = bp1_update_i.ftq;
+    end
+
+    for (int k = PredWindows - 1; k >= 0; k--) begin
+      if (bp2_live[k] && bp2_update_i[k].overrides) begin
+        flush_source = FLUSH_BP2;
+        flush_ftq    = bp2_update_i[k].ftq;
+      end
+    end
+
+    if (decode_cut) begin
+      flush_source = FLUSH_DECODE;
+      flush_ftq    = dec_redirect_i.ftq;
+    end
+
+    if (resolve_cut) begin
+      flush_source = FLUSH_RESOLVE;
+      flush_ftq    = resolve_i.ftq;
+    end
+
+    if (redirect_fire) begin
+      flush_source = FLUSH_REDIRECT;
+      flush_ftq    = redirect_i.ftq;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Corrections and cuts
+  // --------------------------------------------------------------------------
+
+  ftq_ptr_t  update_limit;
+  parcel_t   resolve_end;
+  vaddr_t    resolve_return;
+
+  // Corrections land only on entries older than the cut. A cut by decode or
+  // the back end replaces any correction of its own entry.
+  always_comb begin
+    unique case (flush_source)
+      FLUSH_NONE:                  update_limit = tail_q;
+      FLUSH_REDIRECT:              update_limit = head_q;
+      FLUSH_RESOLVE, FLUSH_DECODE: update_limit = flush_ftq;
+      default:                     update_limit = ftq_inc(flush_ftq, One);
+    endcase
+
+    update_take[0] = bp1_live && ftq_before(bp1_update_i.ftq, update_limit, head_q);
+    for (int k = 0; k < PredWindows; k++) begin
+      update_take[k+1] = bp2_live[k] && ftq_before(bp2_update_i[k].ftq, update_limit, head_q);
+    end
+  end
+
+  // Take the branch's last parcel from the decode mask, because the
+  // resolution names only its first parcel. A transfer that ends at its first
+  // parcel, or starts at parcel 15, is compressed.
+  always_comb begin
+    parcel_t first;
+
+    first = parcel_t'(resolve_i.offset);
+    if (resolve_i.offset < 0) begin
+      resolve_end = '0;
+    end else if (branch_mask[first] || (first == parcel_t'(Parcels - 1))) begin
+      resolve_end = first;
+    end else begin
+      resolve_end = first + parcel_t'(1);
+    end
+    resolve_return = vaddr_t'({branch_window, resolve_end, 1'b0}) + vaddr_t'(2);
+  end
+
+  always_comb begin
+    cut_valid = (flush_source == FLUSH_RESOLVE) || (flush_source == FLUSH_DECODE);
+    if (flush_source == FLUSH_RESOLVE) begin
+      cut = '{
+        ftq:        resolve_i.ftq,
+        pred:       '{
+          end_parcel: resolve_end,
+          taken:      resolve_i.taken,
+          cf:         resolve_i.cf,
+          target:     resolve_i.target[VaWidth-1:0]
+        },
+        mispredict: 1'b1
+      };
+    end else begin
+      cut = '{
+        ftq:        dec_redirect_i.ftq,
+        pred:       '{
+          end_parcel: dec_redirect_i.end_parcel,
+          taken:      dec_redirect_i.taken,
+          cf:         dec_redirect_i.cf,
+          target:     dec_redirect_i.target
+        },
+        mispredict: 1'b0
+      };
+    end
+  end
+
+  // Decode-side writes stop with the flush that drops their path
+  always_comb begin
+    for (int k = 0; k < DecodeWidth; k++) begin
+      branch_take[k] = dec_cf_valid_i[k] && !decode_quiet
+                       && (flush_source != FLUSH_REDIRECT)
+                       && ftq_in_range(dec_cf_i[k].ftq, head_q, tail_q);
+    end
+  end
+
+  assign seq_take = seq_ckpt_valid_i && ftq_in_range(seq_ckpt_ftq_i, head_q, tail_q);
+
+  // Trap, fence.i and sfence.vma entries free without training
+  assign untrain_valid = redirect_fire && redirect_i.ftq_valid
+                         && ((redirect_i.kind == RDR_TRAP)
+                             || (redirect_i.kind == RDR_FENCE_I)
+                             || (redirect_i.kind == RDR_SFENCE_VMA))
+                         && ftq_in_range(redirect_i.ftq, head_q, tail_q);
+
+  // --------------------------------------------------------------------------
+  // Allocation
+  // --------------------------------------------------------------------------
+
+  logic        alloc_block;
+  ftq_count_t  alloc_count;
+
+  // Any flush request blocks allocation, checked or not, to keep the
+  // inputs' range compare out of the ready path.
+  always_comb begin
+    alloc_block = redirect_valid_i
+                  || (resolve_valid_i && (resolve_i.kind == RES_MISPREDICT))
+                  || (dec_redirect_valid_i && !decode_quiet)
+                  || (bp1_update_valid_i && bp1_update_i.overrides);
+    for (int k = 0; k < PredWindows; k++) begin
+      alloc_block = alloc_block || (bp2_update_valid_i[k] && bp2_update_i[k].overrides);
+    end
+  end
+
+  assign bp_alloc_ready_o = started_q && (used <= ftq_count_t'(AllocLimit))
+                            && !alloc_block;
+  assign bp_alloc_ftq_o   = tail_q;
+  assign alloc_fire       = bp_alloc_valid_i & {PredWindows{bp_alloc_ready_o}};
+
+  always_comb begin
+    alloc_count = '0;
+    for (int k = 0; k < PredWindows; k++) begin
+      alloc_count = alloc_count + ftq_count_t'(alloc_fire[k]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Tail and retire pointers
+  // --------------------------------------------------------------------------
+
+  logic      retire_take;
+  ftq_ptr_t  retire_step;
+
+  assign retire_take = retire_fire && ftq_in_range(retire_ftq_i, retire_q, tail_q);
+  assign retire_step = retire_take ? ftq_inc(retire_ftq_i, One) : retire_q;
+
+  always_comb begin
+    unique case (flush_source)
+      FLUSH_NONE:     tail_d = ftq_inc(tail_q, alloc_count);
+      FLUSH_REDIRECT: tail_d = retire_step;
+      default:        tail_d = ftq_inc(flush_ftq, One);
+    endcase
+
+    retire_d = ftq_before(tail_d, retire_step, head_q) ? tail_d : retire_step;
+  end
+
+  // --------------------------------------------------------------------------
+  // Training and freeing
+  // --------------------------------------------------------------------------
+
+  ftq_mask_t  train_pending;
+  logic       train_free;
+  ftq_ptr_t   head_step;
+
+  // Retired entries with nothing to train free at once. The oldest one with
+  // something to train waits for the training register.
+  assign train_pending = train_flags & ftq_range_mask(head_q, retire_q)
+                         & ~ftq_onehot(untrain_valid, redirect_i.ftq.idx);
+  assign train_ptr     = ftq_first(train_pending, head_q);
+  assign train_free    = !train_valid_q || bp_train_ready_i;
+
+  always_comb begin
+    train_valid_d = train_valid_q && !bp_train_ready_i;
+    if (train_pending == '0) begin
+      head_step = retire_q;
+    end else if (train_free) begin
+      head_step     = ftq_inc(train_ptr, One);
+      train_valid_d = 1'b1;
+    end else begin
+      head_step = train_ptr;
+    end
+
+    head_d = ftq_before(tail_d, head_step, head_q) ? tail_d : head_step;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_valid_q <= 1'b0;
+    end else begin
+      train_valid_q <= train_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (train_free && (train_pending != '0)) begin
+      train_q <= train_record;
+    end
+  end
+
+  assign bp_train_valid_o = train_valid_q;
+  assign bp_train_o       = train_q;
+
+  // --------------------------------------------------------------------------
+  // Restart target
+  // --------------------------------------------------------------------------
+
+  logic        restart_take;
+  vaddr_t      restart_pc;
+  logic        restart_noncanonical;
+  logic        ckpt_live;
+  bp_restart_t restart_d;
+
+  assign restart_take = (flush_source == FLUSH_REDIRECT) || (flush_source == FLUSH_RESOLVE)
+                        || (flush_source == FLUSH_DECODE);
+
+  // An override of the youngest entry drops nothing and sends no flush. In a
+  // full queue its flush pointer would sit a whole depth from the head, which
+  // ftq_older cannot order in the units downstream.
+  logic override_drops;
+
+  assign override_drops = ((flush_source == FLUSH_BP1) || (flush_source == FLUSH_BP2))
+                          && (tail_d != tail_q);
+
+  // A trap that names no entry restarts from the youngest entry's history
+  always_comb begin
+    if ((flush_source == FLUSH_REDIRECT) && !redirect_i.ftq_valid) begin
+      ckpt_ptr = ftq_inc(tail_q, '1);
+    end else begin
+      ckpt_ptr = flush_ftq;
+    end
+    ckpt_live = ftq_in_range(ckpt_ptr, head_q, tail_q);
+  end
+
+  always_comb begin
+    unique case (flush_source)
+      FLUSH_REDIRECT: begin
+        restart_pc           = redirect_i.target[VaWidth-1:0];
+        restart_noncanonical = target_noncanonical(redirect_i.target[63:38], redirect_i.priv,
+                                                   redirect_i.satp.mode);
+      end
+      FLUSH_RESOLVE: begin
+        restart_pc           = resolve_i.target[VaWidth-1:0];
+        restart_noncanonical = target_noncanonical(resolve_i.target[63:38], context_o.priv,
+                                                   context_o.satp.mode);
+      end
+      default: begin
+        restart_pc           = dec_redirect_i.target;
+        restart_noncanonical = 1'b0;
+      end
+    endcase
+
+    restart_d.pc          = restart_pc;
+    restart_d.next_ftq    = tail_d;
+    restart_d.ckpt        = ckpt_live ? ckpt_read : '0;
+    restart_d.apply       = (flush_source != FLUSH_REDIRECT);
+    restart_d.cf          = CF_NONE;
+    restart_d.taken       = 1'b0;
+    restart_d.return_addr = '0;
+    if (flush_source == FLUSH_RESOLVE) begin
+      restart_d.cf          = resolve_i.cf;
+      restart_d.taken       = resolve_i.taken;
+      restart_d.return_addr = resolve_return;
+    end else if (flush_source == FLUSH_DECODE) begin
+      restart_d.cf          = dec_redirect_i.cf;
+      restart_d.taken       = dec_redirect_i.taken;
+      restart_d.return_addr = dec_redirect_i.return_addr;
+    end
+  end
+
+  // Bits above the virtual address must extend it under translation and be
+  // zero without it (machine mode or Bare)
+  function automatic logic target_noncanonical(logic [63:38] upper, priv_e priv,
+                                               satp_mode_e mode);
+    if ((priv == PRIV_M) || (mode == SATP_BARE)) begin
+      return upper[63:VaWidth] != '0;
+    end else if (mode == SATP_SV39) begin
+      return (upper != '0) && (upper != '1);
+    end
+    return (upper[63:VaWidth-1] != '0) && (upper[63:VaWidth-1] != '1);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Fetch and prefetch requests
+  // --------------------------------------------------------------------------
+
+  ftq_ptr_t fetch_unsent;
+  logic     flush_any;
+  vaddr_t   fetch_pc;
+  vaddr_t   prefetch_pc;
+
+  assign flush_any   = (flush_source != FLUSH_NONE);
+  assign fetch_pc    = {info[FetchPort].window, parcel_t'(info[FetchPort].start), 1'b0};
+  assign prefetch_pc = {info[PrefetchPort].window, parcel_t'(info[PrefetchPort].start), 1'b0};
+
+  flu_ftq_fetch u_fetch (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .head_i                 (head_q),
+    .tail_i                 (tail_q),
+    .flush_i                (flush_any),
+    .restart_i              (restart_take),
+    .new_tail_i             (tail_d),
+    .restart_pc_i           (restart_pc),
+    .restart_noncanonical_i (restart_noncanonical),
+    .alloc_i                (alloc_fire[0]),
+    .alloc_pc_i             (bp_alloc_i[0].pc),
+    .fetch_ptr_o            (fetch_ptr),
+    .fetch_pc_i             (fetch_pc),
+    .prefetch_ptr_o         (prefetch_ptr),
+    .prefetch_pc_i          (prefetch_pc),
+    .fetch_req_valid_o      (fetch_req_valid_o),
+    .fetch_req_o            (fetch_req_o),
+    .fetch_req_ready_i      (fetch_req_ready_i),
+    .prefetch_valid_o       (prefetch_valid_o),
+    .prefetch_pc_o          (prefetch_pc_o),
+    .prefetch_ready_i       (prefetch_ready_i),
+    .unsent_o               (fetch_unsent)
+  );
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+
+  logic         restart_valid_q;
+  bp_restart_t  restart_q;
+  logic         restore_valid_q;
+  vstate_t      restore_vstate_q;
+  sp_delta_t    restore_sp_delta_q;
+  context_t     context_q;
+  logic         fence_i_q;
+  logic         sfence_valid_q;
+  sfence_t      sfence_q;
+  logic         vtype_valid_q;
+  vset_tag_t    vtype_tag_q;
+  vtype_t       vtype_q;
+  logic         decode_redirect_q;
+  logic         backend_redirect_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q          <= 1'b0;
+      head_q             <= '0;
+      retire_q           <= '0;
+      tail_q             <= '0;
+      restart_valid_q    <= 1'b0;
+      flush_all_q        <= 1'b0;
+      fetch_flush_q      <= '0;
+      restore_valid_q    <= 1'b0;
+      context_q          <= '{priv: PRIV_M, satp: '0, single_step: 1'b0};
+      fence_i_q          <= 1'b0;
+      sfence_valid_q     <= 1'b0;
+      vtype_valid_q      <= 1'b0;
+      decode_redirect_q  <= 1'b0;
+      backend_redirect_q <= 1'b0;
+    end else begin
+      started_q          <= started_q || redirect_fire;
+      head_q             <= head_d;
+      retire_q           <= retire_d;
+      tail_q             <= tail_d;
+      restart_valid_q    <= restart_take;
+      flush_all_q        <= (flush_source == FLUSH_REDIRECT) || (flush_source == FLUSH_RESOLVE);
+      fetch_flush_q      <= '{
+        valid: restart_take || override_drops,
+        all:   restart_take,
+        from:  tail_d
+      };
+      restore_valid_q    <= (flush_source == FLUSH_REDIRECT) || (flush_source == FLUSH_RESOLVE);
+      if (flush_source == FLUSH_REDIRECT) begin
+        context_q <= '{
+          priv:        redirect_i.priv,
+          satp:        redirect_i.satp,
+          single_step: redirect_i.single_step
+        };
+      end
+      fence_i_q          <= redirect_fire && (redirect_i.kind == RDR_FENCE_I);
+      sfence_valid_q     <= redirect_fire && (redirect_i.kind == RDR_SFENCE_VMA);
+      vtype_valid_q      <= resolve_fire && (resolve_i.kind == RES_VTYPE);
+      decode_redirect_q  <= (flush_source == FLUSH_DECODE);
+      backend_redirect_q <= (flush_source == FLUSH_REDIRECT) || (flush_source == FLUSH_RESOLVE);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (restart_take) begin
+      restart_q <= restart_d;
+    end
+    if (flush_source == FLUSH_REDIRECT) begin
+      restore_vstate_q   <= redirect_i.vstate;
+      restore_sp_delta_q <= redirect_i.sp_delta;
+    end else if (flush_source == FLUSH_RESOLVE) begin
+      restore_vstate_q   <= resolve_i.vstate;
+      restore_sp_delta_q <= resolve_i.sp_delta;
+    end
+    if (redirect_fire && (redirect_i.kind == RDR_SFENCE_VMA)) begin
+      sfence_q <= '{
+        addr_valid: redirect_i.sfence_addr_valid,
+        addr:       redirect_i.sfence_addr[VaWidth-1:0],
+        asid_valid: redirect_i.sfence_asid_valid,
+        asid:       redirect_i.sfence_asid
+      };
+    end
+    if (resolve_fire && (resolve_i.kind == RES_VTYPE)) begin
+      vtype_tag_q <= resolve_i.vstate.tag;
+      vtype_q     <= resolve_i.vstate.vtype;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+
+  assign bp_restart_valid_o   = restart_valid_q;
+  assign bp_restart_o         = restart_q;
+  assign flush_all_o          = flush_all_q;
+  assign fetch_flush_o        = fetch_flush_q;
+  assign restore_valid_o      = restore_valid_q;
+  assign restore_vstate_o     = restore_vstate_q;
+  assign restore_sp_delta_o   = restore_sp_delta_q;
+  assign context_o            = context_q;
+  assign fence_i_o            = fence_i_q;
+  assign sfence_valid_o       = sfence_valid_q;
+  assign sfence_o             = sfence_q;
+  assign vtype_return_valid_o = vtype_valid_q;
+  assign vtype_return_tag_o   = vtype_tag_q;
+  assign vtype_return_o       = vtype_q;
+  assign decode_redirect_o    = decode_redirect_q;
+  assign backend_redirect_o   = backend_redirect_q;
+
+  // Fields the queue does not use
+  logic unused_fields;
+
+  assign unused_fields = ^{redirect_i.offset, dec_redirect_i.kind, dec_redirect_i.offset,
+                          refetch_ptr_i.wrap};
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  // Pointer order
+  `FLU_ASSERT(RetireInQueue_A, ftq_distance(head_q, retire_q) <= used)
+  `FLU_ASSERT(UsedInDepth_A, used <= ftq_count_t'(FtqDepth))
+  `FLU_ASSERT(AllocRoom_A, bp_alloc_ready_o |-> (used <= ftq_count_t'(AllocLimit)))
+
+  // Back-end contract
+  `FLU_ASSERT(StartedBeforeBackEnd_A, (resolve_fire || retire_fire) |-> started_q)
+  `FLU_ASSERT(ResolveInQueue_A,
+              (resolve_fire && (resolve_i.kind == RES_MISPREDICT) && !redirect_fire)
+              |-> ftq_in_range(resolve_i.ftq, head_q, tail_q))
+  `FLU_ASSERT(RetireAllocated_A,
+              retire_fire
+              |-> (ftq_in_range(retire_ftq_i, retire_q, tail_q)
+                   && ftq_before(retire_ftq_i, fetch_unsent, head_q)))
+  `FLU_ASSERT(RedirectAfterRetire_A,
+              (redirect_fire && redirect_i.ftq_valid && started_q)
+              |-> ((ftq_distance(head_q, redirect_i.ftq) <= ftq_distance(head_q, retire_step))
+                   || (ftq_distance(head_q, redirect_i.ftq) > ftq_count_t'(FtqDepth))))
+
+  // Handshakes
+  `FLU_ASSERT(TrainStable_A,
+              (bp_train_valid_o && !bp_train_ready_i)
+              |=> (bp_train_valid_o && $stable(bp_train_o)))
+  `FLU_ASSERT(RestartWithFetch_A,
+              bp_restart_valid_o
+              |-> (fetch_req_valid_o && fetch_req_o.redirect
+                   && (fetch_req_o.ftq == bp_restart_o.next_ftq)
+                   && (fetch_req_o.pc == bp_restart_o.pc)))
+
+  // Flush outputs
+  `FLU_ASSERT(RestoreWithFlush_A, restore_valid_o == flush_all_o)
+  `FLU_ASSERT(FlushAllIsWhole_A, flush_all_o |-> (fetch_flush_o.valid && fetch_flush_o.all))
+  `FLU_ASSERT(FenceWithFlush_A, (fence_i_o || sfence_valid_o) |-> flush_all_o)
+  `FLU_ASSERT(RestartWithWholeFlush_A,
+              bp_restart_valid_o == (fetch_flush_o.valid && fetch_flush_o.all))
+
+  `FLU_ASSERT_KNOWN(RedirectValidKnown_A, redirect_valid_i)
+  `FLU_ASSERT_KNOWN(ResolveValidKnown_A, resolve_valid_i)
+  `FLU_ASSERT_KNOWN(RetireValidKnown_A, retire_valid_i)
+  `FLU_ASSERT_KNOWN(AllocValidKnown_A, bp_alloc_valid_i)
+
+  `FLU_COVER(QueueFull_C, used == ftq_count_t'(FtqDepth))
+  `FLU_COVER(TripleAlloc_C, alloc_fire == '1)
+  `FLU_COVER(ResolveDropped_C,
+             resolve_fire && (resolve_i.kind == RES_MISPREDICT) && !resolve_cut)
+  `FLU_COVER(RedirectWithResolve_C, redirect_fire && resolve_cut)
+  `FLU_COVER(RedirectWithRetire_C, redirect_fire && retire_take)
+  `FLU_COVER(Bp2Override_C, flush_source == FLUSH_BP2)
+
+endmodule

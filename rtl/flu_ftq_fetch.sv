@@ -1,0 +1,190 @@
+// ============================================================================
+// flu_ftq_fetch.sv
+// Fetch and prefetch request registers of the queue
+// ============================================================================
+
+module flu_ftq_fetch
+  import flu_pkg::*;
+  import flu_ftq_pkg::*;
+(
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+
+  // --------------------------------------------------------------------------
+  // Queue state
+  // --------------------------------------------------------------------------
+  input  ftq_ptr_t                     head_i,
+  input  ftq_ptr_t                     tail_i,
+  input  logic                         flush_i,
+  input  logic                         restart_i,
+  input  ftq_ptr_t                     new_tail_i,
+  input  vaddr_t                       restart_pc_i,
+  input  logic                         restart_noncanonical_i,
+  input  logic                         alloc_i,
+  input  vaddr_t                       alloc_pc_i,
+
+  // --------------------------------------------------------------------------
+  // Entry reads
+  // --------------------------------------------------------------------------
+  output ftq_ptr_t                     fetch_ptr_o,
+  input  vaddr_t                       fetch_pc_i,
+  output ftq_ptr_t                     prefetch_ptr_o,
+  input  vaddr_t                       prefetch_pc_i,
+
+  // --------------------------------------------------------------------------
+  // Requests
+  // --------------------------------------------------------------------------
+  output logic                         fetch_req_valid_o,
+  output fetch_req_t                   fetch_req_o,
+  input  logic                         fetch_req_ready_i,
+
+  output logic                         prefetch_valid_o,
+  output vaddr_t                       prefetch_pc_o,
+  input  logic                         prefetch_ready_i,
+
+  output ftq_ptr_t                     unsent_o
+);
+
+`include "flu_assert.svh"
+
+  localparam logic [FtqIdxWidth:0] One = (FtqIdxWidth + 1)'(1);
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+
+  ftq_ptr_t    fetch_q;
+  ftq_ptr_t    fetch_d;
+  ftq_ptr_t    prefetch_q;
+  ftq_ptr_t    prefetch_d;
+  logic        fetch_valid_q;
+  logic        fetch_valid_d;
+  fetch_req_t  fetch_req_q;
+  fetch_req_t  fetch_req_d;
+  logic        prefetch_valid_q;
+  logic        prefetch_valid_d;
+  vaddr_t      prefetch_pc_q;
+  vaddr_t      prefetch_pc_d;
+
+  logic        fetch_free;
+  logic        prefetch_free;
+  ftq_ptr_t    prefetch_ptr;
+
+  assign fetch_free    = !fetch_valid_q || fetch_req_ready_i;
+  assign prefetch_free = !prefetch_valid_q || prefetch_ready_i;
+
+  // A prefetch pointer left behind the fetch pointer restarts from it
+  assign prefetch_ptr  = (ftq_distance(fetch_q, prefetch_q) <= ftq_distance(fetch_q, tail_i))
+                         ? prefetch_q : fetch_q;
+
+  assign fetch_ptr_o    = fetch_q;
+  assign prefetch_ptr_o = prefetch_ptr;
+
+  // --------------------------------------------------------------------------
+  // Next requests
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    fetch_valid_d    = fetch_valid_q;
+    fetch_req_d      = fetch_req_q;
+    fetch_d          = fetch_q;
+    prefetch_valid_d = prefetch_valid_q;
+    prefetch_pc_d    = prefetch_pc_q;
+    prefetch_d       = prefetch_q;
+
+    // Next entry in order, or the one being allocated when fetch caught up
+    if (fetch_free) begin
+      fetch_valid_d   = 1'b0;
+      fetch_req_d     = '0;
+      fetch_req_d.ftq = fetch_q;
+      fetch_req_d.pc  = fetch_pc_i;
+      if (ftq_before(fetch_q, tail_i, head_i)) begin
+        fetch_valid_d = 1'b1;
+        fetch_d       = ftq_inc(fetch_q, One);
+      end else if (alloc_i && (fetch_q == tail_i)) begin
+        fetch_valid_d  = 1'b1;
+        fetch_req_d.pc = alloc_pc_i;
+        fetch_d        = ftq_inc(fetch_q, One);
+      end
+    end
+
+    if (prefetch_free) begin
+      prefetch_valid_d = ftq_before(prefetch_ptr, tail_i, head_i);
+      prefetch_pc_d    = prefetch_pc_i;
+      prefetch_d       = prefetch_valid_d ? ftq_inc(prefetch_ptr, One) : prefetch_ptr;
+    end
+
+    // Restart straight from the target, before the predictor writes the entry
+    if (restart_i) begin
+      fetch_valid_d            = 1'b1;
+      fetch_req_d              = '0;
+      fetch_req_d.ftq          = new_tail_i;
+      fetch_req_d.pc           = restart_pc_i;
+      fetch_req_d.redirect     = 1'b1;
+      fetch_req_d.noncanonical = restart_noncanonical_i;
+      fetch_d                  = ftq_inc(new_tail_i, One);
+      prefetch_valid_d         = 1'b0;
+      prefetch_d               = ftq_inc(new_tail_i, One);
+
+    // Truncation withdraws requests for dropped entries
+    end else if (flush_i) begin
+      if (!ftq_before(fetch_req_d.ftq, new_tail_i, head_i)) begin
+        fetch_valid_d = 1'b0;
+      end
+      if (ftq_before(new_tail_i, fetch_d, head_i)) begin
+        fetch_d = new_tail_i;
+      end
+      if (ftq_before(new_tail_i, prefetch_d, head_i)) begin
+        prefetch_valid_d = 1'b0;
+        prefetch_d       = new_tail_i;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_q          <= '0;
+      prefetch_q       <= '0;
+      fetch_valid_q    <= 1'b0;
+      prefetch_valid_q <= 1'b0;
+    end else begin
+      fetch_q          <= fetch_d;
+      prefetch_q       <= prefetch_d;
+      fetch_valid_q    <= fetch_valid_d;
+      prefetch_valid_q <= prefetch_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fetch_req_q   <= fetch_req_d;
+    prefetch_pc_q <= prefetch_pc_d;
+  end
+
+  assign fetch_req_valid_o = fetch_valid_q;
+  assign fetch_req_o       = fetch_req_q;
+  assign prefetch_valid_o  = prefetch_valid_q;
+  assign prefetch_pc_o     = prefetch_pc_q;
+  assign unsent_o          = fetch_valid_q ? fetch_req_q.ftq : fetch_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `FLU_ASSERT(FetchReqStable_A,
+              (fetch_req_valid_o && !fetch_req_ready_i && !flush_i)
+              |=> (fetch_req_valid_o && $stable(fetch_req_o)))
+  `FLU_ASSERT(PrefetchStable_A,
+              (prefetch_valid_o && !prefetch_ready_i && !flush_i)
+              |=> (prefetch_valid_o && $stable(prefetch_pc_o)))
+  `FLU_ASSERT(FetchNotPastTail_A,
+              ftq_distance(head_i, fetch_q) <= (ftq_distance(head_i, tail_i) + One))
+  `FLU_ASSERT(RestartRequest_A,
+              restart_i |=> (fetch_req_valid_o && fetch_req_o.redirect))
+  `FLU_ASSERT_KNOWN(FetchValidKnown_A, fetch_req_valid_o)
+  `FLU_ASSERT_KNOWN(PrefetchValidKnown_A, prefetch_valid_o)
+
+endmodule

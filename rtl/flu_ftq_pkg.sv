@@ -1,0 +1,108 @@
+// ============================================================================
+// flu_ftq_pkg.sv
+// Fetch target queue internal types and pointer helpers
+// ============================================================================
+
+package flu_ftq_pkg;
+
+  import flu_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+
+  // Port 0 carries the BP1 correction, ports 1 to PredWindows the BP2 ones
+  localparam int unsigned UpdatePorts = 1 + PredWindows;
+
+  typedef logic [FtqDepth-1:0]    ftq_mask_t;
+  typedef logic [FtqIdxWidth:0]   ftq_count_t;
+  typedef logic [FtqIdxWidth-1:0] ftq_slot_t;
+
+  // --------------------------------------------------------------------------
+  // Entry fields
+  // --------------------------------------------------------------------------
+
+  // Prediction part of an entry, rewritten by corrections and cuts
+  typedef struct packed {
+    parcel_t    end_parcel;
+    logic       taken;
+    cf_type_e   cf;
+    vaddr_t     target;
+  } ftq_pred_t;
+
+  // Cut of one entry at a control transfer by decode or by a resolution
+  typedef struct packed {
+    ftq_ptr_t   ftq;
+    ftq_pred_t  pred;
+    logic       mispredict;
+  } ftq_cut_t;
+
+  // Flush sources in falling priority
+  typedef enum logic [2:0] {
+    FLUSH_NONE     = 3'd0,
+    FLUSH_REDIRECT = 3'd1,
+    FLUSH_RESOLVE  = 3'd2,
+    FLUSH_DECODE   = 3'd3,
+    FLUSH_BP2      = 3'd4,
+    FLUSH_BP1      = 3'd5
+  } flush_source_e;
+
+  // --------------------------------------------------------------------------
+  // Pointer helpers
+  // --------------------------------------------------------------------------
+
+  function automatic ftq_count_t ftq_distance(ftq_ptr_t from, ftq_ptr_t to);
+    return ftq_count_t'({to.wrap, to.idx} - {from.wrap, from.idx});
+  endfunction
+
+  // Order of two pointers counted from base. Unlike ftq_older this holds
+  // for a full queue, where head and tail are a whole depth apart.
+  function automatic logic ftq_before(ftq_ptr_t ptr, ftq_ptr_t limit, ftq_ptr_t base);
+    return ftq_distance(base, ptr) < ftq_distance(base, limit);
+  endfunction
+
+  function automatic logic ftq_in_range(ftq_ptr_t ptr, ftq_ptr_t head, ftq_ptr_t tail);
+    return ftq_before(ptr, tail, head);
+  endfunction
+
+  // Slots from head up to but not including tail
+  function automatic ftq_mask_t ftq_range_mask(ftq_ptr_t head, ftq_ptr_t tail);
+    ftq_mask_t from_head;
+    ftq_mask_t below_tail;
+    for (int i = 0; i < FtqDepth; i++) begin
+      from_head[i]  = (i >= int'(head.idx));
+      below_tail[i] = (i < int'(tail.idx));
+    end
+    return (head.wrap == tail.wrap) ? (from_head & below_tail) : (from_head | below_tail);
+  endfunction
+
+  function automatic ftq_mask_t ftq_onehot(logic valid, ftq_slot_t slot);
+    ftq_mask_t onehot;
+    onehot = '0;
+    onehot[slot] = valid;
+    return onehot;
+  endfunction
+
+  // First set slot of mask in queue order from head. The mask must lie inside
+  // the occupied range for the wrap bit to follow from head.
+  function automatic ftq_ptr_t ftq_first(ftq_mask_t mask, ftq_ptr_t head);
+    ftq_mask_t                upper;
+    ftq_mask_t                search;
+    logic [FtqIdxWidth-1:0]   idx;
+    ftq_ptr_t                 first;
+    for (int i = 0; i < FtqDepth; i++) begin
+      upper[i] = mask[i] && (i >= int'(head.idx));
+    end
+    search = (upper != '0) ? upper : mask;
+    idx    = '0;
+    for (int i = FtqDepth - 1; i >= 0; i--) begin
+      if (search[i]) begin
+        idx = FtqIdxWidth'(i);
+      end
+    end
+    first.idx  = idx;
+    first.wrap = (idx >= head.idx) ? head.wrap : !head.wrap;
+    return first;
+  endfunction
+
+endpackage
