@@ -1,0 +1,775 @@
+// ============================================================================
+// flu_bpu.sv
+// Three-window branch predictor, BP0 to BP2
+// ============================================================================
+
+module flu_bpu
+  import flu_pkg::*;
+  import flu_bpu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // Provisional entries in BP0
+    output logic       [PredWindows-1:0] bp_alloc_valid_o,
+    output bp_window_t                   bp_alloc_o      [PredWindows],
+    input  logic                         bp_alloc_ready_i,
+    input  ftq_ptr_t                     bp_alloc_ftq_i,
+
+    // Corrections
+    output logic                         bp1_update_valid_o,
+    output bp_update_t                   bp1_update_o,
+    output logic       [PredWindows-1:0] bp2_update_valid_o,
+    output bp_update_t                   bp2_update_o      [PredWindows],
+
+    // Restart after a flush
+    input logic        bp_restart_valid_i,
+    input bp_restart_t bp_restart_i,
+
+    // Training at retire
+    input  logic      bp_train_valid_i,
+    input  bp_train_t bp_train_i,
+    output logic      bp_train_ready_o,
+
+    // Events and status
+    output logic bp1_override_o,
+    output logic bp2_override_o,
+    output logic sweep_busy_o
+);
+
+  `include "flu_assert.svh"
+
+  localparam logic [WinIdxWidth-1:0] LastWindow = WinIdxWidth'(PredWindows - 1);
+  localparam parcel_t LastParcel = parcel_t'(Parcels - 1);
+
+  // --------------------------------------------------------------------------
+  // Declarations
+  // --------------------------------------------------------------------------
+
+  logic                           alive_q;
+  logic                           active_q;
+  logic                           active_d;
+  vaddr_t                         pc_q;
+  vaddr_t                         pc_d;
+  ghist_t                         ghist_q;
+  ghist_t                         ghist_d;
+  bp_group_t                      bp1_q;
+  bp_group_t                      bp1_d;
+  bp_group_t                      bp2_q;
+  bp_group_t                      bp2_d;
+
+  logic                           sweep_busy_q;
+  logic         [ SweepWidth-1:0] sweep_row_q;
+
+  logic                           restart;
+  logic                           fire;
+  logic                           table_read;
+  logic                           steal;
+  logic                           bp1_override;
+  logic                           bp2_override;
+
+  logic                           l0_inval_q;
+  window_addr_t                   l0_inval_window_q;
+  parcel_t                        l0_inval_parcel_q;
+  logic                           l0_install_q;
+  window_addr_t                   l0_install_window_q;
+  bp_end_t                        l0_install_end_q;
+  logic                           l0_inval_d;
+  logic                           l0_install_d;
+
+  logic         [RasPtrWidth-1:0] ras_ptr;
+  vaddr_t                         ras_top;
+  vaddr_t                         ras_next_top;
+  logic                           ras_push;
+  logic                           ras_pop;
+  vaddr_t                         ras_push_addr;
+
+  assign restart      = bp_restart_valid_i;
+  assign sweep_busy_o = sweep_busy_q;
+
+  // --------------------------------------------------------------------------
+  // Table sweep after reset
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q      <= 1'b0;
+      sweep_busy_q <= 1'b1;
+      sweep_row_q  <= '0;
+    end else begin
+      alive_q <= 1'b1;
+      if (sweep_busy_q) begin
+        sweep_row_q <= sweep_row_q + 1'b1;
+        if (sweep_row_q == '1) begin
+          sweep_busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Update buffer
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned TrainPtrWidth = $clog2(TrainDepth);
+
+  bp_train_t                           train_q        [TrainDepth];
+  logic            [TrainPtrWidth-1:0] train_head_q;
+  logic            [TrainPtrWidth-1:0] train_tail_q;
+  logic            [  TrainPtrWidth:0] train_count_q;
+  upd_phase_e                          phase_q;
+  upd_phase_e                          phase_d;
+
+  bp_train_t                           head;
+  bp_meta_fields_t                     head_meta;
+  bp_meta_fields_t                     train_meta;
+  logic                                train_full;
+  logic                                train_needed;
+  logic                                train_push;
+  logic                                train_pop;
+  logic                                head_valid;
+  logic            [    BankWidth-1:0] head_bank;
+  logic                                head_needs_ind;
+  logic                                bank_conflict;
+  logic                                bank_free;
+  logic                                ind_read;
+  logic                                ind_steal;
+  logic                                upd_read;
+  logic                                upd_write;
+
+  assign train_full = (train_count_q == (TrainPtrWidth + 1)'(TrainDepth));
+  assign bp_train_ready_o = alive_q && !train_full;
+  assign train_meta = bp_meta_fields_t'(bp_train_i.meta);
+
+  // Entries predicted right by saturated counters change no table. The
+  // prediction is compared with the record because decode cuts an entry
+  // without marking it mispredicted.
+  always_comb begin
+    logic end_changed;
+    end_changed = (bp_train_i.taken != train_meta.pred_taken)
+        || (bp_train_i.taken && ((bp_train_i.end_parcel != train_meta.pred_end)
+                                 || (bp_train_i.target[PredTargetBits:1]
+                                     != train_meta.pred_target)));
+    train_needed = bp_train_i.mispredict || end_changed ||
+        |(conditional_mask(bp_train_i) & ~train_meta.confident) ||
+        (bp_train_i.taken && (bp_train_i.cf != CF_NONE) && !train_meta.btb_hit) ||
+        (bp_train_i.taken && is_indirect(bp_train_i.cf) && !train_meta.ind_hit);
+  end
+
+  assign train_push = bp_train_valid_i && bp_train_ready_o && train_needed;
+
+  assign head = train_q[train_head_q];
+  assign head_meta = bp_meta_fields_t'(head.meta);
+  assign head_valid = (train_count_q != '0) && !sweep_busy_q;
+  assign head_bank = window_bank(head.pc[VaWidth-1:WindowLsb]);
+  assign head_needs_ind = head.taken && is_indirect(
+      head.cf
+  ) && (head.mispredict || !head_meta.ind_hit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_head_q  <= '0;
+      train_tail_q  <= '0;
+      train_count_q <= '0;
+      phase_q       <= UPD_READ;
+    end else begin
+      phase_q <= phase_d;
+      if (train_push) begin
+        train_tail_q <= train_tail_q + 1'b1;
+      end
+      if (train_pop) begin
+        train_head_q <= train_head_q + 1'b1;
+      end
+      train_count_q <= train_count_q + (TrainPtrWidth + 1)'(train_push)
+          - (TrainPtrWidth + 1)'(train_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (train_push) begin
+      train_q[train_tail_q] <= bp_train_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Update engine
+  // --------------------------------------------------------------------------
+
+  // The engine reads the rows of one bank, merges the record in the next
+  // cycle, and writes them back in a later cycle. Both steps use a cycle in
+  // which BP0 does not read that bank. A full buffer takes the cycle from BP0.
+  logic                 bp0_wants_read;
+  logic [BankWidth-1:0] bp0_bank;
+
+  assign bank_conflict = bp0_wants_read && ((head_bank - bp0_bank) < BankWidth'(PredWindows));
+  assign steal = train_full && head_valid && (phase_q != UPD_CALC) && bank_conflict;
+  assign bank_free = !bank_conflict || steal;
+  assign ind_steal = train_full && head_valid && (phase_q == UPD_WRITE) && head_needs_ind;
+
+  assign upd_read = head_valid && (phase_q == UPD_READ) && bank_free;
+  assign upd_write = head_valid && (phase_q == UPD_WRITE) && bank_free
+      && (!head_needs_ind || !ind_read);
+  assign train_pop = upd_write;
+
+  always_comb begin
+    phase_d = phase_q;
+    unique case (phase_q)
+      UPD_READ:  if (upd_read) phase_d = UPD_CALC;
+      UPD_CALC:  phase_d = UPD_WRITE;
+      UPD_WRITE: if (upd_write) phase_d = UPD_READ;
+      default:   phase_d = UPD_READ;
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // BP0: next PC, L0 lookup, provisional entries
+  // --------------------------------------------------------------------------
+
+  logic                           bp0_valid;
+  vaddr_t                         bp0_pc;
+  ghist_t                         bp0_ghist;
+  ghist_t                         restart_ghist;
+  window_addr_t                   bp0_window    [PredWindows];
+  window_addr_t                   bp0_after;
+  parcel_t                        bp0_start;
+  logic         [WinIdxWidth-1:0] bp0_last;
+  bp_end_t                        bp0_end;
+  logic                           l0_on;
+  logic                           l0_hit;
+  logic         [WinIdxWidth-1:0] l0_window;
+  parcel_t                        l0_parcel;
+  cf_type_e                       l0_cf;
+  vaddr_t                         l0_target;
+
+  assign restart_ghist = bp_restart_i.apply ? {bp_restart_i.ckpt.ghist[GhistWidth-2:0],
+                                               bp_restart_i.taken}
+                                            : bp_restart_i.ckpt.ghist;
+
+  assign bp0_valid = active_q || restart;
+  assign bp0_pc = restart ? bp_restart_i.pc : pc_q;
+  assign bp0_ghist = restart ? restart_ghist : ghist_q;
+  assign bp0_start = bp0_pc[WindowLsb-1:1];
+  assign bp0_bank = window_bank(bp0_window[0]);
+  assign bp0_wants_read = bp0_valid && bp_alloc_ready_i && !sweep_busy_q;
+  assign table_read = bp0_wants_read && !steal;
+  assign l0_on = !cfg_i.l0_btb_off;
+
+  for (genvar window = 0; window < PredWindows; window++) begin : g_bp0_window
+    assign bp0_window[window] = bp0_pc[VaWidth-1:WindowLsb] + WindowAddrWidth'(window);
+  end
+  assign bp0_after = bp0_pc[VaWidth-1:WindowLsb] + WindowAddrWidth'(PredWindows);
+
+  flu_l0_btb u_l0_btb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lookup_enable_i (l0_on),
+      .lookup_window_i (bp0_window[0]),
+      .lookup_start_i  (bp0_start),
+      .hit_o           (l0_hit),
+      .hit_window_o    (l0_window),
+      .hit_parcel_o    (l0_parcel),
+      .hit_cf_o        (l0_cf),
+      .hit_target_o    (l0_target),
+      .inval_valid_i   (l0_inval_q),
+      .inval_window_i  (l0_inval_window_q),
+      .inval_parcel_i  (l0_inval_parcel_q),
+      .install_valid_i (l0_install_q),
+      .install_window_i(l0_install_window_q),
+      .install_parcel_i(l0_install_end_q.parcel),
+      .install_cf_i    (l0_install_end_q.cf),
+      .install_target_i(l0_install_end_q.target)
+  );
+
+  always_comb begin
+    if (l0_hit) begin
+      bp0_end = '{
+          taken: 1'b1,
+          window: l0_window,
+          parcel: l0_parcel,
+          cf: l0_cf,
+          target: l0_target
+      };
+    end else begin
+      bp0_end = '{
+          taken: 1'b0,
+          window: LastWindow,
+          parcel: LastParcel,
+          cf: CF_NONE,
+          target: window_base(bp0_after)
+      };
+    end
+  end
+
+  assign bp0_last = bp0_end.window;
+  assign fire = bp0_valid && bp_alloc_ready_i && !steal && !bp1_override && !bp2_override;
+
+  assign bp_alloc_valid_o = {PredWindows{fire}} & group_mask(bp0_last);
+
+  for (genvar window = 0; window < PredWindows; window++) begin : g_alloc
+    logic is_last;
+
+    assign is_last = (WinIdxWidth'(window) == bp0_last);
+
+    always_comb begin
+      bp_alloc_o[window].pc = (window == 0) ? bp0_pc : window_base(bp0_window[window]);
+      bp_alloc_o[window].end_parcel = is_last ? bp0_end.parcel : LastParcel;
+      bp_alloc_o[window].taken = is_last && bp0_end.taken;
+      bp_alloc_o[window].cf = is_last ? bp0_end.cf : CF_NONE;
+      bp_alloc_o[window].target = (is_last && bp0_end.taken) ? bp0_end.target :
+          window_base(bp0_window[window] + 1'b1);
+    end
+  end
+
+  always_comb begin
+    bp1_d              = '0;
+    bp1_d.valid        = fire;
+    bp1_d.tables_valid = table_read;
+    bp1_d.pc           = bp0_pc;
+    bp1_d.ftq          = bp_alloc_ftq_i;
+    bp1_d.last         = bp0_last;
+    bp1_d.pred         = bp0_end;
+    bp1_d.l0           = bp0_end;
+    bp1_d.ghist        = bp0_ghist;
+    bp1_d.l0_on        = l0_on;
+    bp1_d.tage_on      = !cfg_i.tage_off;
+    bp1_d.ind_on       = !cfg_i.ind_off;
+    bp1_d.ras_on       = !cfg_i.ras_off;
+  end
+
+  // --------------------------------------------------------------------------
+  // Tables
+  // --------------------------------------------------------------------------
+
+  btb_set_t                   btb_set    [PredWindows];
+  logic         [BtbWays-1:0] btb_hit    [PredWindows];
+  logic         [Parcels-1:0] bim_taken  [PredWindows];
+  logic         [Parcels-1:0] tage_taken [PredWindows];
+  logic         [Parcels-1:0] tage_hit   [PredWindows];
+  logic         [Parcels-1:0] bim_strong [PredWindows];
+  logic         [Parcels-1:0] tage_strong[PredWindows];
+  window_addr_t               ind_window;
+  parcel_t                    ind_parcel;
+  ghist_t                     ind_ghist;
+  logic                       ind_hit;
+  vaddr_t                     ind_target;
+
+  flu_btb u_btb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_i       (table_read),
+      .read_window_i(bp0_window),
+      .set_o        (btb_set),
+      .hit_o        (btb_hit),
+      .upd_read_i   (upd_read),
+      .upd_write_i  (upd_write),
+      .upd_train_i  (head),
+      .sweep_i      (sweep_busy_q),
+      .sweep_row_i  (sweep_row_q)
+  );
+
+  flu_tage u_tage (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_i       (table_read),
+      .read_window_i(bp0_window),
+      .read_ghist_i (bp0_ghist),
+      .bim_taken_o  (bim_taken),
+      .tage_taken_o (tage_taken),
+      .tage_hit_o   (tage_hit),
+      .bim_strong_o (bim_strong),
+      .tage_strong_o(tage_strong),
+      .upd_read_i   (upd_read),
+      .upd_write_i  (upd_write),
+      .upd_train_i  (head),
+      .sweep_i      (sweep_busy_q),
+      .sweep_row_i  (sweep_row_q)
+  );
+
+  flu_ind_pred u_ind_pred (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_i       (ind_read),
+      .read_window_i(ind_window),
+      .read_parcel_i(ind_parcel),
+      .read_ghist_i (ind_ghist),
+      .hit_o        (ind_hit),
+      .target_o     (ind_target),
+      .write_i      (upd_write && head_needs_ind),
+      .write_train_i(head),
+      .sweep_i      (sweep_busy_q),
+      .sweep_row_i  (sweep_row_q)
+  );
+
+  flu_ras u_ras (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .push_i             (ras_push),
+      .push_addr_i        (ras_push_addr),
+      .pop_i              (ras_pop),
+      .ptr_o              (ras_ptr),
+      .top_o              (ras_top),
+      .next_top_o         (ras_next_top),
+      .restore_i          (restart),
+      .restore_ptr_i      (bp_restart_i.ckpt.ras_ptr),
+      .restore_top_i      (bp_restart_i.ckpt.ras_top),
+      .restore_push_i     (bp_restart_i.apply && bp_restart_i.taken && is_call(bp_restart_i.cf)),
+      .restore_push_addr_i(bp_restart_i.return_addr),
+      .restore_pop_i      (bp_restart_i.apply && (bp_restart_i.cf == CF_RET))
+  );
+
+  // --------------------------------------------------------------------------
+  // BP1: main BTB and bimodal
+  // --------------------------------------------------------------------------
+
+  window_addr_t                   bp1_window     [PredWindows];
+  window_addr_t                   bp1_after;
+  logic         [    BtbWays-1:0] bp1_way_valid  [PredWindows];
+  way_pick_t                      bp1_pick       [PredWindows];
+  bp_end_t                        bp1_end;
+  ghist_t                         bp1_next_ghist;
+
+  logic         [PredWindows-1:0] bp1_group;
+
+  assign bp1_group = group_mask(bp1_q.last);
+
+  for (genvar window = 0; window < PredWindows; window++) begin : g_bp1_window
+    assign bp1_window[window] = bp1_q.pc[VaWidth-1:WindowLsb] + WindowAddrWidth'(window);
+
+    for (genvar way = 0; way < BtbWays; way++) begin : g_way
+      assign bp1_way_valid[window][way] = bp1_q.tables_valid && btb_hit[window][way]
+          && bp1_group[window]
+          && ((window != 0) || (btb_set[window][way].parcel >= bp1_q.pc[WindowLsb-1:1]));
+    end
+
+    assign bp1_pick[window] = first_taken(
+        btb_set[window], bp1_way_valid[window], bim_taken[window]
+    );
+  end
+
+  assign bp1_after = bp1_window[bp1_q.last] + 1'b1;
+
+  always_comb begin
+    parcel_t  parcel;
+    cf_type_e cf;
+    target_t  target;
+    parcel = '0;
+    cf = CF_NONE;
+    target = '0;
+    bp1_end = '{
+        taken: 1'b0,
+        window: bp1_q.last,
+        parcel: LastParcel,
+        cf: CF_NONE,
+        target: window_base(bp1_after)
+    };
+    for (int window = PredWindows - 1; window >= 0; window--) begin
+      if (bp1_pick[window].found) begin
+        parcel         = btb_set[window][bp1_pick[window].way].parcel;
+        cf             = btb_set[window][bp1_pick[window].way].cf;
+        target         = btb_set[window][bp1_pick[window].way].target;
+        bp1_end.taken  = 1'b1;
+        bp1_end.window = WinIdxWidth'(window);
+        bp1_end.parcel = parcel;
+        bp1_end.cf     = cf;
+        bp1_end.target = ((cf == CF_RET) && bp1_q.ras_on) ? ras_next_top : target_to_vaddr(target);
+      end
+    end
+    if (!bp1_q.tables_valid) begin
+      bp1_end = bp1_q.pred;
+    end
+  end
+
+  assign bp1_override = bp1_q.valid && !restart && !bp2_override && end_differs(
+      bp1_end, bp1_q.pred
+  );
+  assign bp1_next_ghist = (bp1_q.ghist << (bp1_end.window + 1'b1)) | GhistWidth'(bp1_end.taken);
+
+  // Indirect lookup for the end found here
+  assign ind_read   = bp1_q.valid && bp1_q.tables_valid && bp1_q.ind_on && !restart && !ind_steal
+      && bp1_end.taken && is_indirect(
+      bp1_end.cf
+  );
+  assign ind_window = bp1_window[bp1_end.window];
+  assign ind_parcel = bp1_end.parcel;
+  assign ind_ghist = bp1_q.ghist << bp1_end.window;
+
+  always_comb begin
+    bp1_update_valid_o = bp1_override;
+    bp1_update_o = '0;
+    bp1_update_o.ftq = ftq_inc(bp1_q.ftq, (FtqIdxWidth + 1)'(bp1_end.window));
+    bp1_update_o.window.pc = (bp1_end.window == '0) ? bp1_q.pc :
+        window_base(bp1_window[bp1_end.window]);
+    bp1_update_o.window.end_parcel = bp1_end.parcel;
+    bp1_update_o.window.taken = bp1_end.taken;
+    bp1_update_o.window.cf = bp1_end.cf;
+    bp1_update_o.window.target = bp1_end.target;
+    bp1_update_o.overrides = 1'b1;
+    bp1_update_o.ckpt.ghist = bp1_q.ghist << bp1_end.window;
+    bp1_update_o.ckpt.ras_ptr = ras_ptr;
+    bp1_update_o.ckpt.ras_top = ras_top;
+  end
+
+  // BP2 keeps the BP1 view of the group, cut after its end
+  logic     [    BtbWays-1:0] bp2_way_valid_q  [PredWindows];
+  btb_set_t                   bp2_set_q        [PredWindows];
+  logic     [    Parcels-1:0] bp2_bim_q        [PredWindows];
+  logic     [    Parcels-1:0] bp2_tage_q       [PredWindows];
+  logic     [    Parcels-1:0] bp2_tage_hit_q   [PredWindows];
+  logic     [    Parcels-1:0] bp2_strong_q     [PredWindows];
+  logic                       bp2_ind_read_q;
+  logic     [WinIdxWidth-1:0] bp2_ind_window_q;
+  parcel_t                    bp2_ind_parcel_q;
+
+  always_comb begin
+    bp2_d       = bp1_q;
+    bp2_d.valid = bp1_q.valid && !restart && !bp2_override;
+    bp2_d.last  = bp1_end.window;
+    bp2_d.pred  = bp1_end;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bp1_q.valid) begin
+      bp2_set_q       <= btb_set;
+      bp2_way_valid_q <= bp1_way_valid;
+      bp2_bim_q       <= bim_taken;
+      bp2_tage_q      <= tage_taken;
+      bp2_tage_hit_q  <= tage_hit;
+      for (int unsigned window = 0; window < PredWindows; window++) begin
+        bp2_strong_q[window] <= bp1_q.tage_on ? tage_strong[window] : bim_strong[window];
+      end
+      bp2_ind_window_q <= bp1_end.window;
+      bp2_ind_parcel_q <= bp1_end.parcel;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // BP2: TAGE, indirect target, final entries
+  // --------------------------------------------------------------------------
+
+  window_addr_t                      bp2_window     [PredWindows];
+  window_addr_t                      bp2_after;
+  way_pick_t                         bp2_pick       [PredWindows];
+  bp_end_t                           bp2_end;
+  logic                              bp2_end_ind;
+  ghist_t                            bp2_next_ghist;
+  bp_meta_fields_t                   bp2_meta       [PredWindows];
+
+  logic            [PredWindows-1:0] bp2_group;
+  logic            [PredWindows-1:0] bp2_final;
+
+  assign bp2_group = group_mask(bp2_q.last);
+
+  for (genvar window = 0; window < PredWindows; window++) begin : g_bp2_window
+    logic [BtbWays-1:0] way_valid;
+
+    assign bp2_window[window] = bp2_q.pc[VaWidth-1:WindowLsb] + WindowAddrWidth'(window);
+    assign way_valid = bp2_way_valid_q[window] & {BtbWays{bp2_group[window]}};
+    assign bp2_pick[window] = first_taken(
+        bp2_set_q[window], way_valid, bp2_q.tage_on ? bp2_tage_q[window] : bp2_bim_q[window]
+    );
+  end
+
+  assign bp2_after = bp2_window[bp2_q.last] + 1'b1;
+
+  always_comb begin
+    parcel_t  parcel;
+    cf_type_e cf;
+    target_t  target;
+    parcel = '0;
+    cf = CF_NONE;
+    target = '0;
+    bp2_end = '{
+        taken: 1'b0,
+        window: bp2_q.last,
+        parcel: LastParcel,
+        cf: CF_NONE,
+        target: window_base(bp2_after)
+    };
+    bp2_end_ind = 1'b0;
+    for (int window = PredWindows - 1; window >= 0; window--) begin
+      if (bp2_pick[window].found) begin
+        parcel         = bp2_set_q[window][bp2_pick[window].way].parcel;
+        cf             = bp2_set_q[window][bp2_pick[window].way].cf;
+        target         = bp2_set_q[window][bp2_pick[window].way].target;
+        bp2_end.taken  = 1'b1;
+        bp2_end.window = WinIdxWidth'(window);
+        bp2_end.parcel = parcel;
+        bp2_end.cf     = cf;
+        bp2_end.target = target_to_vaddr(target);
+        bp2_end_ind    = 1'b0;
+        if ((cf == CF_RET) && bp2_q.ras_on) begin
+          bp2_end.target = ras_top;
+        end else if (is_indirect(
+                cf
+            ) && bp2_q.ind_on && bp2_ind_read_q && ind_hit &&
+                (bp2_ind_window_q == WinIdxWidth'(window)) && (bp2_ind_parcel_q == parcel)) begin
+          bp2_end.target = ind_target;
+          bp2_end_ind    = 1'b1;
+        end
+      end
+    end
+    if (!bp2_q.tables_valid) begin
+      bp2_end     = bp2_q.pred;
+      bp2_end_ind = 1'b0;
+    end
+  end
+
+  assign bp2_override       = bp2_q.valid && !restart && end_differs(bp2_end, bp2_q.pred);
+  assign bp2_next_ghist     = (bp2_q.ghist << (bp2_end.window + 1'b1)) | GhistWidth'(bp2_end.taken);
+
+  assign bp2_final          = group_mask(bp2_end.window);
+  assign bp2_update_valid_o = {PredWindows{bp2_q.valid && !restart}} & bp2_final;
+
+  for (genvar window = 0; window < PredWindows; window++) begin : g_bp2_update
+    logic is_end;
+
+    assign is_end = (WinIdxWidth'(window) == bp2_end.window);
+
+    always_comb begin
+      bp2_meta[window] = '0;
+      bp2_meta[window].tables_valid = bp2_q.tables_valid;
+      bp2_meta[window].l0_hit       = is_end && bp2_q.l0.taken
+          && (bp2_q.l0.window == WinIdxWidth'(window));
+      bp2_meta[window].btb_hit = is_end && bp2_q.tables_valid && bp2_end.taken;
+      bp2_meta[window].tage_on = bp2_q.tage_on;
+      bp2_meta[window].tage_hit     = is_end && bp2_q.tables_valid
+          && bp2_tage_hit_q[window][bp2_end.parcel];
+      bp2_meta[window].ind_on = bp2_q.ind_on;
+      bp2_meta[window].ind_hit = is_end && bp2_end_ind;
+      bp2_meta[window].ras_on = bp2_q.ras_on;
+      bp2_meta[window].confident = bp2_q.tables_valid ? bp2_strong_q[window] : '0;
+      bp2_meta[window].pred_end = is_end ? bp2_end.parcel : LastParcel;
+      bp2_meta[window].pred_taken = is_end && bp2_end.taken;
+      bp2_meta[window].pred_target = is_end ? bp2_end.target[PredTargetBits:1] :
+          window_base(bp2_window[window] + 1'b1) [PredTargetBits:1];
+
+      bp2_update_o[window].ftq = ftq_inc(bp2_q.ftq, (FtqIdxWidth + 1)'(window));
+      bp2_update_o[window].window.pc = (window == 0) ? bp2_q.pc : window_base(bp2_window[window]);
+      bp2_update_o[window].window.end_parcel = is_end ? bp2_end.parcel : LastParcel;
+      bp2_update_o[window].window.taken = is_end && bp2_end.taken;
+      bp2_update_o[window].window.cf = is_end ? bp2_end.cf : CF_NONE;
+      bp2_update_o[window].window.target = is_end ? bp2_end.target :
+          window_base(bp2_window[window] + 1'b1);
+      bp2_update_o[window].overrides = is_end && bp2_override;
+      bp2_update_o[window].ckpt.ghist = bp2_q.ghist << window;
+      bp2_update_o[window].ckpt.ras_ptr = ras_ptr;
+      bp2_update_o[window].ckpt.ras_top = ras_top;
+      bp2_update_o[window].meta = bp_meta_t'(bp2_meta[window]);
+    end
+  end
+
+  // Return address stack follows the final prediction
+  assign ras_push = bp2_q.valid && !restart && bp2_q.ras_on && bp2_end.taken && is_call(bp2_end.cf);
+  assign ras_pop = bp2_q.valid && !restart && bp2_q.ras_on && bp2_end.taken
+      && (bp2_end.cf == CF_RET);
+  assign ras_push_addr = window_base(
+      bp2_window[bp2_end.window]
+  ) + vaddr_t'({bp2_end.parcel, 1'b0}) + vaddr_t'(2);
+
+  // --------------------------------------------------------------------------
+  // L0 BTB refresh from BP2
+  // --------------------------------------------------------------------------
+
+  // Drop an L0 branch that BP2 found not taken. A branch beyond an earlier
+  // taken end was never evaluated and stays.
+  assign l0_inval_d = bp2_q.valid && !restart && bp2_q.tables_valid && bp2_q.l0.taken
+      && (bp2_end.window == bp2_q.l0.window)
+      && (!bp2_end.taken || (bp2_end.parcel > bp2_q.l0.parcel));
+  assign l0_install_d = bp2_q.valid && !restart && bp2_q.tables_valid && bp2_q.l0_on
+      && bp2_end.taken && (!bp2_q.l0.taken || end_differs(
+      bp2_end, bp2_q.l0
+  ));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l0_inval_q   <= 1'b0;
+      l0_install_q <= 1'b0;
+    end else begin
+      l0_inval_q   <= l0_inval_d;
+      l0_install_q <= l0_install_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (l0_inval_d) begin
+      l0_inval_window_q <= bp2_window[bp2_q.l0.window];
+      l0_inval_parcel_q <= bp2_q.l0.parcel;
+    end
+    if (l0_install_d) begin
+      l0_install_window_q <= bp2_window[bp2_end.window];
+      l0_install_end_q    <= bp2_end;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pipeline state
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    active_d = active_q || restart;
+    pc_d     = bp0_pc;
+    ghist_d  = bp0_ghist;
+    if (bp2_override) begin
+      pc_d    = bp2_end.target;
+      ghist_d = bp2_next_ghist;
+    end else if (bp1_override) begin
+      pc_d    = bp1_end.target;
+      ghist_d = bp1_next_ghist;
+    end else if (fire) begin
+      pc_d    = bp0_end.target;
+      ghist_d = (bp0_ghist << (bp0_last + 1'b1)) | GhistWidth'(bp0_end.taken);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q       <= 1'b0;
+      pc_q           <= '0;
+      ghist_q        <= '0;
+      bp1_q          <= '0;
+      bp2_q          <= '0;
+      bp2_ind_read_q <= 1'b0;
+    end else begin
+      active_q       <= active_d;
+      pc_q           <= pc_d;
+      ghist_q        <= ghist_d;
+      bp1_q          <= bp1_d;
+      bp2_q          <= bp2_d;
+      bp2_ind_read_q <= ind_read;
+    end
+  end
+
+  assign bp1_override_o = bp1_override;
+  assign bp2_override_o = bp2_override;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_i.uop_cache_off, cfg_i.loop_buffer_off, cfg_i.fusion_off,
+                           cfg_i.sp_tracker_off, cfg_i.prefetch_off, cfg_i.fuse_pair_off,
+                           bp_restart_i.next_ftq, head_meta, train_meta, l0_install_end_q.window,
+                           l0_install_end_q.taken};
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `FLU_ASSERT(AllocContiguous_A, ((bp_alloc_valid_o + 1'b1) & bp_alloc_valid_o) == '0)
+  `FLU_ASSERT(AllocNeedsReady_A, |bp_alloc_valid_o |-> bp_alloc_ready_i)
+  `FLU_ASSERT(Bp2Contiguous_A, ((bp2_update_valid_o + 1'b1) & bp2_update_valid_o) == '0)
+  `FLU_ASSERT(Bp1OverridesOnly_A, bp1_update_valid_o |-> bp1_update_o.overrides)
+  `FLU_ASSERT(NoAllocWhileOverride_A, (bp1_override || bp2_override) |-> !(|bp_alloc_valid_o))
+  `FLU_ASSERT(IdleUntilRestart_A, !active_q |-> !(|bp_alloc_valid_o) || restart)
+  `FLU_ASSERT(TrainCountInRange_A, train_count_q <= (TrainPtrWidth + 1)'(TrainDepth))
+  `FLU_ASSERT(TrainPopNeedsEntry_A, train_pop |-> (train_count_q != '0))
+  `FLU_ASSERT(StealOnlyWhenFull_A, steal |-> train_full)
+  `FLU_ASSERT(EndWithinGroup_A, bp2_q.valid |-> (bp2_end.window <= bp2_q.last))
+  `FLU_ASSERT(AllocKnown_A, |bp_alloc_valid_o |-> !$isunknown(bp_alloc_o[0]))
+  `FLU_ASSERT(Bp2Known_A, bp2_update_valid_o[0] |-> !$isunknown(bp2_update_o[0]))
+  `FLU_ASSERT(RestartKnown_A, restart |-> !$isunknown(bp_restart_i.pc))
+  `FLU_ASSERT(RestartPointer_A,
+              (restart && |bp_alloc_valid_o) |-> (bp_alloc_ftq_i == bp_restart_i.next_ftq))
+  `FLU_COVER(Bp1Override_C, bp1_override)
+  `FLU_COVER(Bp2Override_C, bp2_override)
+  `FLU_COVER(Steal_C, steal)
+
+endmodule

@@ -1,0 +1,208 @@
+// ============================================================================
+// flu_l0_btb.sv
+// Fully associative taken-branch buffer for zero-bubble prediction
+// ============================================================================
+
+module flu_l0_btb
+  import flu_pkg::*;
+  import flu_bpu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Lookup of three consecutive windows
+    input  logic                           lookup_enable_i,
+    input  window_addr_t                   lookup_window_i,
+    input  parcel_t                        lookup_start_i,
+    output logic                           hit_o,
+    output logic         [WinIdxWidth-1:0] hit_window_o,
+    output parcel_t                        hit_parcel_o,
+    output cf_type_e                       hit_cf_o,
+    output vaddr_t                         hit_target_o,
+
+    // Removal of a branch no longer predicted taken
+    input logic         inval_valid_i,
+    input window_addr_t inval_window_i,
+    input parcel_t      inval_parcel_i,
+
+    // Install or refresh of a taken branch
+    input logic         install_valid_i,
+    input window_addr_t install_window_i,
+    input parcel_t      install_parcel_i,
+    input cf_type_e     install_cf_i,
+    input vaddr_t       install_target_i
+);
+
+  `include "flu_assert.svh"
+
+  localparam int unsigned Entries = L0BtbEntries;
+
+  logic      [    Entries-1:0] valid_q;
+  logic      [    Entries-1:0] valid_d;
+  l0_entry_t                   entry_q     [    Entries];
+  logic      [ L0IdxWidth-1:0] victim_q;
+  logic      [ L0IdxWidth-1:0] victim_d;
+
+  // --------------------------------------------------------------------------
+  // Lookup
+  // --------------------------------------------------------------------------
+
+  logic      [ L0TagWidth-1:0] lookup_tag  [PredWindows];
+  logic      [    Entries-1:0] match       [PredWindows];
+  logic      [    Parcels-1:0] parcel_hits [PredWindows];
+  logic      [PredWindows-1:0] window_hit;
+  logic      [    Entries-1:0] select;
+  parcel_t                     first_parcel[PredWindows];
+
+  for (genvar window = 0; window < PredWindows; window++) begin : g_lookup
+    assign lookup_tag[window] = lookup_window_i[L0TagWidth-1:0] + L0TagWidth'(window);
+
+    for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
+      assign match[window][entry] = valid_q[entry] && lookup_enable_i
+          && (entry_q[entry].tag == lookup_tag[window])
+          && ((window != 0) || (entry_q[entry].parcel >= lookup_start_i));
+    end
+
+    always_comb begin
+      parcel_hits[window] = '0;
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (match[window][entry]) begin
+          parcel_hits[window][entry_q[entry].parcel] = 1'b1;
+        end
+      end
+    end
+
+    assign window_hit[window] = |parcel_hits[window];
+
+    always_comb begin
+      first_parcel[window] = '0;
+      for (int parcel = Parcels - 1; parcel >= 0; parcel--) begin
+        if (parcel_hits[window][parcel]) begin
+          first_parcel[window] = parcel_t'(parcel);
+        end
+      end
+    end
+  end
+
+  // First window with a hit, then the entry at its first parcel
+  always_comb begin
+    hit_window_o = '0;
+    for (int window = PredWindows - 1; window >= 0; window--) begin
+      if (window_hit[window]) begin
+        hit_window_o = WinIdxWidth'(window);
+      end
+    end
+  end
+
+  assign hit_o        = |window_hit;
+  assign hit_parcel_o = first_parcel[hit_window_o];
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_select
+    assign select[entry] = match[hit_window_o][entry] && (entry_q[entry].parcel == hit_parcel_o);
+  end
+
+  always_comb begin
+    logic [TargetWidth-1:0] target;
+    logic [            2:0] cf;
+    target = '0;
+    cf     = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      target = target | ({TargetWidth{select[entry]}} & entry_q[entry].target);
+      cf     = cf | ({3{select[entry]}} & entry_q[entry].cf);
+    end
+    hit_target_o = target_to_vaddr(target);
+    hit_cf_o     = cf_type_e'(cf);
+  end
+
+  // --------------------------------------------------------------------------
+  // Write
+  // --------------------------------------------------------------------------
+
+  logic [   Entries-1:0] inval_match;
+  logic [   Entries-1:0] install_match;
+  logic [L0IdxWidth-1:0] install_index;
+  logic                  install_hit;
+  logic                  free_found;
+  logic [L0IdxWidth-1:0] free_index;
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_cam
+    assign inval_match[entry] = valid_q[entry]
+        && (entry_q[entry].tag == inval_window_i[L0TagWidth-1:0])
+        && (entry_q[entry].parcel == inval_parcel_i);
+    assign install_match[entry] = valid_q[entry]
+        && (entry_q[entry].tag == install_window_i[L0TagWidth-1:0])
+        && (entry_q[entry].parcel == install_parcel_i);
+  end
+
+  always_comb begin
+    install_hit   = 1'b0;
+    install_index = '0;
+    free_found    = 1'b0;
+    free_index    = '0;
+    for (int entry = Entries - 1; entry >= 0; entry--) begin
+      if (install_match[entry]) begin
+        install_hit   = 1'b1;
+        install_index = L0IdxWidth'(entry);
+      end
+      if (!valid_q[entry]) begin
+        free_found = 1'b1;
+        free_index = L0IdxWidth'(entry);
+      end
+    end
+    if (!install_hit) begin
+      install_index = free_found ? free_index : victim_q;
+    end
+  end
+
+  always_comb begin
+    valid_d  = valid_q;
+    victim_d = victim_q;
+    if (inval_valid_i) begin
+      valid_d = valid_q & ~inval_match;
+    end
+    if (install_valid_i) begin
+      valid_d[install_index] = 1'b1;
+      if (!install_hit && !free_found) begin
+        victim_d = victim_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      victim_q <= '0;
+    end else begin
+      valid_q  <= valid_d;
+      victim_q <= victim_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (install_valid_i) begin
+      entry_q[install_index] <= '{
+          tag: install_window_i[L0TagWidth-1:0],
+          parcel: install_parcel_i,
+          cf: install_cf_i,
+          target: install_target_i[VaWidth-1:1]
+      };
+    end
+  end
+
+  // Tags hold only the low window bits, and BP1 corrects an alias
+  logic unused_window;
+  assign unused_window = ^{lookup_window_i[WindowAddrWidth-1:L0TagWidth],
+                           inval_window_i[WindowAddrWidth-1:L0TagWidth],
+                           install_window_i[WindowAddrWidth-1:L0TagWidth],
+                           install_target_i[0]};
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `FLU_ASSERT(SelectOneHot_A, $onehot0(select))
+  `FLU_ASSERT(NoDuplicate_A, $onehot0(install_match))
+  `FLU_ASSERT(InstallKnown_A, install_valid_i |-> !$isunknown({install_window_i, install_parcel_i,
+                                                               install_target_i}))
+
+endmodule
