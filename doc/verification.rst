@@ -1,0 +1,280 @@
+.. ============================================================================
+.. verification.rst
+.. Top-level testbench, reference model and test plan
+.. ============================================================================
+
+=======================
+Fluela-IFU verification
+=======================
+
+1 Design
+========
+
+The top-level testbench (``tb_top``) drives every port of ``flu_top`` from
+models of the blocks around it. Test programs are assembled from
+dv/tests/cases/, run on the reference instruction-set simulator, and the
+commit log of that run is the expected instruction stream. The back-end
+model takes the uop groups at the rename port, matches every instruction
+in order against the commit log, checks its uops against the
+transaction-level reference model and answers with resolutions, retires
+and redirects as a back end would. Expected values come only from the
+commit log and the reference model, which were written from the
+specification without reference to the RTL.
+
+The testbench runs on the simulator, in four states with assertions on and
+a random two-state start of the design, and also compiles under Verilator
+5.052 with ``--timing --assert`` for line and branch coverage. Under
+Verilator a run needs ``+verilator+error+limit+1000`` so that the first
+reported error does not end the run before its summary.
+
+2 Components
+============
+
+The testbench components are listed in the following table. All are in
+dv/top/ except the reference model, which is in dv/model/.
+
+====================  ==============================================================
+component             function
+====================  ==============================================================
+tb_top                clock, reset, test selection by ``+test=NAME``, cycle
+                      watchdog, reset rules of the ports, result checks
+tb_backend            rename and back-end model: readiness, program-order match,
+                      uop check, mispredict resolutions, vtype returns, retires,
+                      trap-and-redirect transfers, delivery counts and latency
+tb_l2                 AXI4 L2: random AR readiness and latency, completion out of
+                      order across IDs, interleaved beats, error responses on
+                      chosen lines, request checks
+tb_walker             page-table walker: Sv39 and Sv48 walks over the testbench
+                      memory, random latency, forced page and access faults
+tb_inval              line-invalidate driver
+tb_cfg                configuration register reads and writes
+tb_events             totals of every event field
+tb_pkg                sparse memory, commit-log records, symbols, page-table
+                      builder, settings
+flu_ref_model         decode, RVC expansion, sequencer ROM, vector cracking,
+                      vtype tracking, fusion and stack tracking
+====================  ==============================================================
+
+2.1 Back-end model
+------------------
+
+The back end takes a group whenever ``rename_ready_i`` was high, either in
+every cycle or in a random share of cycles set by the test. The uops of an
+instruction are collected up to the uop with ``last``. The first uop must
+carry the PC of the next commit-log record, and the reference model's uops
+for that encoding and vtype must match field by field. A fused uop must
+stand for the next two records and match the fused form of the pair. A
+sync uop is matched against the stack-tracker model.
+
+After each instruction the next record decides what happens. A trap record
+gives a ``RDR_TRAP`` redirect to the handler. An mret or sret gives
+``RDR_XRET``, fence.i ``RDR_FENCE_I``, sfence.vma ``RDR_SFENCE_VMA`` with
+the register values taken from the log, and a write of satp
+``RDR_CSR_REFETCH`` with the new satp. A trap on either instruction of a
+fused pair gives ``RDR_FUSE_SUPPRESS`` to the first of them instead. Each
+redirect waits until every older FTQ entry has retired, naming the entry
+just older than its own so that an entry holding only a carried first half
+retires too, and until every queued vtype return has been sent. Otherwise, where the predicted next PC
+(``pred_target`` with ``pred_taken``, else the next sequential instruction)
+differs from the next record, a ``RES_MISPREDICT`` resolution is sent with
+the uop's ``vstate`` and ``sp_delta``. Every vsetvl gets a ``RES_VTYPE``
+return with the vtype from the log, 4 to 12 cycles later.
+
+Uops that transfer in the cycle of a redirect's transfer or earlier, and
+later uops until then, are the old path and are dropped. The first uop
+valid after the transfer must carry the redirect's target. The number of
+cycles from the transfer to that uop is the redirect latency. An FTQ entry
+is retired 4 to 16 cycles after a uop of a younger entry has been taken,
+in order, and never before a resolution or vtype return that names it. Stores in the commit log are written into the testbench memory
+when their instruction is taken, so that code patched by a program is seen
+by fills requested after the store.
+
+2.2 Memory and page tables
+--------------------------
+
+The memory image is loaded into a sparse memory shared by the L2 and the
+walker. The L2 copies the two beats of a burst when it accepts the
+request, so a burst requested before a store to its line returns the old
+bytes. Page tables are either part of a program, at fixed addresses, so
+that the reference simulator and the walker read the same tables, or built
+by the testbench with ``tb_page_tables``.
+
+3 Reference simulator and programs
+==================================
+
+The programs are built with riscv64-unknown-elf-gcc (GCC 14) for
+``-march=rv64gcv`` and run on Spike, from the PyPI package ``spike``
+(0.0.5.dev20), with ``--log-commits``. Spike prints each instruction with
+its privilege, PC and encoding, every register and CSR write (vtype and
+satp included), every store and every exception with its cause and tval,
+which is all the back-end model needs, so QEMU is not used. Spike needs
+the device-tree compiler (Debian package ``device-tree-compiler``) at run
+time.
+
+dv/tests/iss_trace.py turns the Spike log into one record per instruction,
+ending at the program's store to ``tohost``, and the ELF file into a memory
+image. dv/tests/programs.mk builds the programs into ``$(BUILD)/programs``
+with the target ``programs``. The programs are listed below.
+
+============  ================================================================
+program       content
+============  ================================================================
+hotloop       10,000 iterations of a 12-instruction loop that starts at byte
+              20 of a window
+straight      640 mixed 16-bit and 32-bit ALU instructions, run three times
+latency       branches on a xorshift sequence to a window start and to a
+              32-bit instruction in the last parcel of a window
+taken         a loop of nine taken jumps, one per 32-byte window
+straddle      Sv39 in S mode, a 32-bit instruction across a window and one
+              across the end of the only mapped page
+illegal       illegal 16-bit and 32-bit encodings and reserved 48-bit and
+              longer lengths
+system        every CSR access form, ecall, ebreak, c.ebreak, fence,
+              fence.i, sfence.vma, mret, sret and a trapping wfi
+vector        vsetvli, vsetivli, vsetvl, masked and unmasked arithmetic,
+              widening, compare, reduction, slide, gather, unit-stride,
+              whole-register accesses and moves under LMUL 1/2 to 8
+ras           ten nested calls whose deepest branch flips in the last pass
+fencei        an instruction patched by a store and fetched after fence.i
+asid          one virtual page mapped to different code under ASID 1 and 2
+============  ================================================================
+
+4 Reference model
+=================
+
+The model (package ``flu_ref_model_pkg``) gives, for an encoding, its PC
+and the vtype in force, the uops that must reach rename. It decodes as the
+decode table of doc/uop.rst states, expands compressed encodings, builds
+the fault uops of illegal encodings and fetch faults, replaces serializing
+instructions by their ROM sequences and cracks vector instructions by the
+groups, element parts, four-source rule, reductions, permutations and
+whole-register rules of doc/sequencer.rst. It computes the vtype that
+vsetvli and vsetivli set, including the illegal cases.
+
+Fusion and the stack-pointer tracker are modelled behind switches
+(``+fusion=1``, ``+sp_tracker=1``). With a switch off, the tests write the
+matching disable bit and the back end refuses fused uops or a nonzero
+``sp_delta``. Where the specification leaves a detail open, the model
+makes the following choices.
+
+* A fused uop has the class, operation and immediate of the fusion table,
+  the shared destination, the lengths of both instructions and no other
+  check.
+* A sync uop is expected only when the delta is not zero. An adjustment
+  that would overflow the delta is absorbed after its sync uop.
+* The ``OP_DRAIN`` uop of a ROM sequence has ``imm`` = 0 and the
+  ``OP_FENCE`` uop ``imm`` = 0x0FF.
+
+Every top-level run first checks the model against the commit log (no
+committed encoding may decode as illegal, and no illegal-instruction trap
+may decode as a legal non-system, non-vector encoding) and against the
+count table of doc/sequencer.rst, section Counts, and checks the walker
+model on Sv39 and Sv48 tables built by the testbench with 4 KiB, 2 MiB,
+1 GiB and 512 GiB leaves, a misaligned superpage, an unmapped page and a
+root outside memory.
+
+5 Test plan
+===========
+
+5.1 Top-level tests
+-------------------
+
+Each test is a run of ``tb_top`` with ``+test=NAME`` and the program named
+below, on a fixed seed. The make target ``top-tests`` (dv/top/top.mk) builds
+the programs and runs every test, and passes only when each run exits with
+status 0 and prints the pass line. A test prints ``TEST PASSED`` only when the whole
+program has been matched at rename, every check has held and no error was
+reported. A watchdog ends it after 20,000 cycles without a delivered
+instruction, or after 20,000 cycles plus 20 per program instruction.
+Targets are those of doc/interface.rst, section Latency and throughput.
+
+============================  ============  ==============================================  ===============================
+test                          program       checks                                          cover points
+============================  ============  ==============================================  ===============================
+straight_ipc                  straight      program order and uops; uop cache and loop      second pass from the I-cache
+                                            buffer off; 4.5 or more instructions per
+                                            cycle over the second pass
+mispredict_latency            latency       first correct-path uop within 9 cycles of the   at least 4 warm redirects;
+                                            resolution for every warm mispredict to the     straddling first instruction
+                                            two marked targets, uop cache off
+mispredict_latency_uop_cache  latency       first correct-path uop within 5 cycles of the   at least 4 redirects after 32
+                                            resolution for every warm mispredict to the     iterations
+                                            window-start target, uop cache on
+hot_loop                      hotloop       5.6 or more of 6 rename slots filled per        loop head at byte 20, three
+                                            cycle over 20,000 cycles from the 500th         windows per iteration
+                                            iteration, loop buffer off
+taken_l0                      taken         at most 1.0 cycle per taken jump over 50        L0 BTB hits
+                                            warm iterations (no bubble)
+taken_main_btb                taken         L0 BTB off, at most 2.0 cycles per taken jump   main BTB hits
+                                            (one bubble)
+straddle_fault                straddle      offset -1 of a window straddle; fetch page      fault uop with TVAL_NEXT_PAGE
+                                            fault uop at the page straddle, epc at its
+                                            start, tval at the next page
+illegal                       illegal       fault uop with the encoding for each illegal    16-bit, 32-bit, 48-bit and
+                                            form, reserved long lengths taken as 32 bits    longer codes
+system_rom                    system        ROM sequence of every serializing               CSR forms, ecall, ebreak,
+                                            instruction; trap, xret, fence.i and            mret, sret, wfi, fence.i,
+                                            sfence.vma redirects                            sfence.vma with operands
+vector_crack                  vector        crack of every vector form against the model;   vsetvl return, LMUL 1 to 8,
+                                            vtype state on every uop                        fractional LMUL
+backpressure                  latency       program order with rename ready in 40 % of      group held while ready is low
+                                            cycles, random L2 and walker timing
+reset_traffic                 latency       reset with a burst or walk in flight, no        redirect and invalidation in
+                                            ready while in reset, clean rerun               the first cycle after reset
+ras_repair                    ras           no return mispredict after the mispredict of    repair ten calls deep
+                                            the deepest branch
+fence_i_fill                  fencei        patched instruction executed after fence.i,     fence.i with a burst in flight
+                                            L2 latency 60 to 120 cycles
+asid_switch                   asid          the code of the current ASID at an aliased      five ASID switches without
+                                            address after each switch                       sfence.vma
+============================  ============  ==============================================  ===============================
+
+Every test also checks the following at the ports: a contiguous rename
+valid mask, a held group while ``rename_ready_i`` is low, no ready or valid
+output and no event in reset or in the two cycles of the reset
+synchronizer, the AXI request form (WRAP, two beats of 32 bytes, fixed
+ARCACHE and ARPROT, a half-line address), no reuse of a busy ARID, no
+second burst of a line whose burst is neither complete nor killed, one walk
+at a time, the configuration registers read back and the identification
+register, and event totals (the four uop counts add up to the uops
+transferred, and the empty-slot count matches the port).
+
+5.2 Status
+----------
+
+The top level of the design does not deliver uops yet, because its units
+are being connected. Every top-level test therefore ends at the watchdog
+or at the configuration checks, and none passes. The testbench itself was
+run against a behavioural stand-in for the design (not part of the
+project) that delivers every instruction at once. There the back-end
+model matched all eleven programs, including traps, ROM sequences, vector
+cracks and the restart after a reset, and the checks that a stand-in
+cannot meet (throughput, events, L2 traffic) failed as expected.
+
+5.3 Unit test of the decoders
+-----------------------------
+
+dv/unit/decode_ref drives the six decoder slots of ``flu_decode`` with
+directed encodings (illegal forms of every length, HINTs, system, vector,
+jumps and fetch faults on the first and second page) and 4,000 random
+groups of one to six encodings biased towards legal opcodes, under random
+back-pressure, and compares every decoded uop and its ``rom``,
+``vec_crack``, ``vset``, ``ftq`` and ``entry_end`` flags with the
+reference model. Every jal is predicted taken with its target, so no early
+redirect is expected. The test does not build yet, because the decoder
+instantiates ``flu_rvc_expand``, which is not in the RTL.
+
+5.4 Not yet covered
+-------------------
+
+The following cases have models or drivers in the testbench but no test
+yet.
+
+* The hot loop at the other seven 4-byte offsets of the loop head.
+* AXI error responses and the access-fault uop that follows, and data and
+  tag parity errors.
+* Line invalidation against a fetch, a miss and a uop-cache fill of the
+  same line.
+* A fusion pair split by a redirect, and the fusion-suppress refetch.
+* sfence.vma during a walk, and forced walker page and access faults in a
+  program run.

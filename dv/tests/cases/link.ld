@@ -1,0 +1,33 @@
+/* ============================================================================
+ * link.ld
+ * Memory layout of the test programs
+ * ============================================================================ */
+
+OUTPUT_ARCH(riscv)
+ENTRY(_start)
+
+SECTIONS
+{
+  . = 0x80000000;
+  .text.init : { *(.text.init) }
+  .text      : { *(.text) }
+
+  . = ALIGN(0x1000);
+  .tohost    : { *(.tohost) }
+  .data      : { *(.data) *(.sdata) *(.bss) }
+
+  /* Code run under translation, placed by physical address */
+  . = 0x80010000;
+  .text.page0 : { *(.text.page0) }
+  . = 0x80011000;
+  .text.page1 : { *(.text.page1) }
+  . = 0x80012000;
+  .text.page2 : { *(.text.page2) }
+
+  /* Page tables, 4 KiB each */
+  . = 0x80020000;
+  .pagetable : { *(.pagetable) }
+
+  . = 0x80030000;
+  .stack     : { *(.stack) }
+}

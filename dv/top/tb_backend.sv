@@ -1,0 +1,724 @@
+// ============================================================================
+// tb_backend.sv
+// Rename and back-end model driven by the program trace
+// ============================================================================
+
+module tb_backend
+  import flu_pkg::*;
+  import tb_pkg::*;
+  import flu_ref_model_pkg::*;
+(
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+
+  input  logic [RenameWidth-1:0] rename_valid_i,
+  input  rename_uop_t            rename_uop_i [RenameWidth],
+  output logic                   rename_ready_o,
+
+  output logic                   resolve_valid_o,
+  input  logic                   resolve_ready_i,
+  output resolve_t               resolve_o,
+
+  output logic                   retire_valid_o,
+  input  logic                   retire_ready_i,
+  output ftq_ptr_t               retire_ftq_o,
+
+  output logic                   redirect_valid_o,
+  input  logic                   redirect_ready_i,
+  output redirect_t              redirect_o
+);
+
+  // --------------------------------------------------------------------------
+  // Outgoing transfers
+  // --------------------------------------------------------------------------
+
+  class tb_resolve_item;
+    resolve_t        payload;
+    longint unsigned not_before;
+    bit              mispredict;
+  endclass
+
+  class tb_retire_item;
+    ftq_ptr_t        ftq;
+    longint unsigned not_before;
+  endclass
+
+  tb_resolve_item  resolve_queue[$];
+  tb_retire_item   retire_queue[$];
+  redirect_t       redirect_queue[$];
+
+  // --------------------------------------------------------------------------
+  // Program position and statistics
+  // --------------------------------------------------------------------------
+
+  flu_ref_model    model;
+  bit              enabled;
+  longint unsigned cycle;
+  longint unsigned reset_release_cycle;
+  longint unsigned reset_first_offer_cycle;
+  bit              in_reset;
+  int unsigned     next_index;
+  bit              started;
+  bit              done;
+  bit              discarding;
+  longint unsigned discard_end_cycle;
+  bit              waiting_first_uop;
+  longint unsigned redirect_first_valid;
+  longint unsigned redirect_target;
+
+  rename_uop_t     current_uops[$];
+  rename_uop_t     pending_sync;
+  bit              hold_expected;
+  bit              retire_blocked;
+  logic [RenameWidth-1:0] held_valid;
+  rename_uop_t     held_first;
+  bit              sync_pending;
+  int              model_sp_delta;
+  bit              entry_valid;
+  ftq_ptr_t        entry_ftq;
+  bit              base_valid;
+  ftq_ptr_t        base_ftq;
+  bit              retired_valid;
+  ftq_ptr_t        retired_ftq;
+  satp_t           current_satp;
+  vstate_t         model_vstate;
+  sp_delta_t       retired_sp_delta;
+
+  int unsigned     error_count;
+  longint unsigned instructions;
+  longint unsigned uops_delivered;
+  longint unsigned uops_wrong_path;
+  longint unsigned sync_uops;
+  longint unsigned fused_pairs;
+  longint unsigned rename_slots_filled;
+  longint unsigned resolutions_sent;
+  longint unsigned redirects_sent;
+  longint unsigned retires_sent;
+  longint unsigned vtype_returns_sent;
+  int unsigned     latency[$];
+  longint unsigned latency_target[$];
+  longint unsigned latency_instructions[$];
+  longint unsigned empty_slots;
+  longint unsigned first_uop_cycle;
+  longint unsigned last_uop_cycle;
+
+  // Mispredicts sent, by instruction
+  longint unsigned resolution_pc[$];
+  cf_type_e        resolution_cf[$];
+
+  // Instruction counts at each delivery of a marked PC, for rate windows
+  longint unsigned mark_pc[$];
+  longint unsigned mark_hit_pc[$];
+  longint unsigned mark_cycle[$];
+  longint unsigned mark_count[$];
+  longint unsigned mark_slots[$];
+
+  function automatic void reset_state();
+    resolve_queue.delete();
+    retire_queue.delete();
+    redirect_queue.delete();
+    current_uops.delete();
+    sync_pending      = 0;
+    hold_expected     = 0;
+    model_sp_delta    = 0;
+    discarding        = 1;
+    discard_end_cycle = '1;
+    waiting_first_uop = 0;
+    entry_valid       = 0;
+    base_valid        = 0;
+    retired_valid     = 0;
+    started           = 0;
+    next_index        = 0;
+    model_vstate      = '0;
+    retired_sp_delta  = '0;
+    current_satp      = '0;
+  endfunction
+
+  initial begin
+    model               = new();
+    enabled             = 0;
+    in_reset            = 1;
+    reset_release_cycle = 0;
+    reset_first_offer_cycle = 0;
+    cycle               = 0;
+    done                = 0;
+    error_count         = 0;
+    instructions        = 0;
+    uops_delivered      = 0;
+    uops_wrong_path     = 0;
+    sync_uops           = 0;
+    fused_pairs         = 0;
+    rename_slots_filled = 0;
+    resolutions_sent    = 0;
+    redirects_sent      = 0;
+    retires_sent        = 0;
+    vtype_returns_sent  = 0;
+    first_uop_cycle     = 0;
+    last_uop_cycle      = 0;
+    empty_slots         = 0;
+    reset_state();
+  end
+
+  // Runs the program again from its start, after a reset of the block
+  function automatic void restart();
+    reset_state();
+    done = 0;
+    latency.delete();
+    latency_target.delete();
+    latency_instructions.delete();
+  endfunction
+
+  function automatic void fail(string message);
+    error_count++;
+    $error("backend: cycle %0d: %s", cycle, message);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Instruction classes seen in the trace
+  // --------------------------------------------------------------------------
+
+  function automatic bit is_xret(logic [31:0] encoding);
+    return encoding == 32'h3020_0073 || encoding == 32'h1020_0073;
+  endfunction
+
+  function automatic bit is_fence_i(logic [31:0] encoding);
+    return encoding[6:0] == 7'h0F && encoding[14:12] == 3'b001;
+  endfunction
+
+  function automatic bit is_sfence_vma(logic [31:0] encoding);
+    return encoding[6:0] == 7'h73 && encoding[14:12] == 3'b000 && encoding[31:25] == 7'b0001001;
+  endfunction
+
+  function automatic bit is_vsetvl(logic [31:0] encoding);
+    return encoding[6:0] == 7'h57 && encoding[14:12] == 3'b111 && encoding[31:25] == 7'b1000000;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Outgoing requests
+  // --------------------------------------------------------------------------
+
+  function automatic void start_discard();
+    discarding = 1;
+    discard_end_cycle = '1;
+  endfunction
+
+  function automatic void send_redirect(redirect_kind_e kind, longint unsigned target,
+                                        rename_uop_t at, bit at_valid, int unsigned priv,
+                                        tb_record record);
+    redirect_t redirect;
+    redirect                   = '0;
+    redirect.kind              = kind;
+    redirect.target            = target;
+    redirect.ftq_valid         = at_valid;
+    redirect.ftq               = at.ftq;
+    redirect.offset            = at.uop.offset;
+    redirect.priv              = priv_e'(priv[1:0]);
+    redirect.satp              = current_satp;
+    redirect.vstate            = '0;
+    redirect.vstate.vtype      = model_vstate.vtype;
+    redirect.sp_delta          = retired_sp_delta;
+    model_sp_delta             = int'($signed(retired_sp_delta));
+    if (kind == RDR_SFENCE_VMA && record != null) begin
+      redirect.sfence_addr_valid = record.encoding[19:15] != 5'd0;
+      redirect.sfence_addr       = record.rs1_value;
+      redirect.sfence_asid_valid = record.encoding[24:20] != 5'd0;
+      redirect.sfence_asid       = record.rs2_value[AsidWidth-1:0];
+    end
+    if (at_valid) retire_before(at.ftq);
+    redirect_queue.push_back(redirect);
+    redirect_target = target;
+    entry_valid = 0;
+    base_valid  = 0;
+    start_discard();
+  endfunction
+
+  function automatic void send_mispredict(rename_uop_t at, longint unsigned fall_through,
+                                          longint unsigned target);
+    tb_resolve_item item;
+    item                    = new();
+    item.payload            = '0;
+    item.payload.kind       = RES_MISPREDICT;
+    item.payload.ftq        = at.ftq;
+    item.payload.offset     = (at.uop.fuse != FUSE_NONE) ? at.uop.offset2 : at.uop.offset;
+    item.payload.cf         = at.uop.cf;
+    item.payload.taken      = target != fall_through;
+    item.payload.target     = target;
+    item.payload.vstate     = at.vstate;
+    item.payload.sp_delta   = at.sp_delta;
+    model_sp_delta          = int'($signed(at.sp_delta));
+    item.mispredict         = 1;
+    resolution_pc.push_back(at.pc);
+    resolution_cf.push_back(at.uop.cf);
+    item.not_before         = cycle + config_h.pick(config_h.resolve_delay_min, config_h.resolve_delay_max);
+    resolve_queue.push_back(item);
+    redirect_target = target;
+    start_discard();
+  endfunction
+
+  function automatic void send_vtype_return(rename_uop_t at, logic [63:0] vtype_value);
+    tb_resolve_item item;
+    item                      = new();
+    item.payload              = '0;
+    item.payload.kind         = RES_VTYPE;
+    item.payload.ftq          = at.ftq;
+    item.payload.offset       = at.uop.offset;
+    item.payload.vstate.tag   = at.vstate.tag;
+    item.payload.vstate.vtype = model.vtype_from_csr(vtype_value);
+    item.mispredict           = 0;
+    item.not_before           = cycle + config_h.pick(config_h.vtype_delay_min, config_h.vtype_delay_max);
+    resolve_queue.push_back(item);
+  endfunction
+
+  function automatic void push_retire(ftq_ptr_t ftq, int unsigned delay);
+    tb_retire_item item;
+    item            = new();
+    item.ftq        = ftq;
+    item.not_before = cycle + delay;
+    retire_queue.push_back(item);
+    retired_valid = 1;
+    retired_ftq   = ftq;
+  endfunction
+
+  // The first entry seen after a trap-and-redirect is the oldest live one,
+  // because the redirect frees every entry
+  function automatic void entry_seen(ftq_ptr_t ftq);
+    if (!base_valid) begin
+      base_valid = 1;
+      base_ftq   = ftq;
+    end
+    if (entry_valid && ftq != entry_ftq) begin
+      push_retire(entry_ftq, config_h.pick(config_h.retire_delay_min, config_h.retire_delay_max));
+    end
+    entry_valid = 1;
+    entry_ftq   = ftq;
+  endfunction
+
+  // Entries older than a redirecting instruction must retire first. Naming
+  // the entry just older than it also retires entries that hold only the
+  // first half of a straddling instruction and so carry no uop.
+  function automatic void retire_before(ftq_ptr_t ftq);
+    ftq_ptr_t older;
+    older = ftq_ptr_t'({ftq.wrap, ftq.idx} - 1'b1);
+    if (base_valid && ftq != base_ftq && !(retired_valid && retired_ftq == older)) push_retire(older, 0);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Instruction check
+  // --------------------------------------------------------------------------
+
+  function automatic void compare_instruction(tb_record record, rename_uop_t uops[$]);
+    uop_t  expected[$];
+    string difference;
+
+    // Fetch faults: the bytes are unknown, so the length comes from the uop
+    if (record.trap && (record.cause == 1 || record.cause == 12)) begin
+      uop_t fault;
+      fault = flu_ref_model::fetch_fault_uop(record.pc, uops[0].uop.len32, record.cause == 12, record.tval != record.pc);
+      expected.push_back(fault);
+    end else begin
+      uop_t sync;
+      bit   sync_expected;
+      model.expand(record.encoding, record.pc, model_vstate.vtype, expected);
+      sync_expected = model.track_sp(expected, model_sp_delta, sync);
+      if (sync_expected != sync_pending) begin
+        fail($sformatf("pc %h: sync uop %s, the stack tracker model %s one", record.pc,
+                       sync_pending ? "delivered" : "missing", sync_expected ? "expects" : "expects no"));
+      end else if (sync_expected && (pending_sync.uop.imm != sync.imm || pending_sync.uop.dst != sync.dst ||
+                                     pending_sync.uop.src[0] != sync.src[0] || pending_sync.pc != record.pc)) begin
+        fail($sformatf("pc %h: sync uop imm %h pc %h, expected imm %h", record.pc, pending_sync.uop.imm,
+                       pending_sync.pc, sync.imm));
+      end
+    end
+    sync_pending = 0;
+
+    if (expected.size() != uops.size()) begin
+      fail($sformatf("pc %h encoding %h: %0d uops, reference model expects %0d",
+                     record.pc, record.encoding, uops.size(), expected.size()));
+      foreach (uops[i]) $display("backend:   delivered %0d: %s", i, flu_ref_model::describe(uops[i].uop));
+      foreach (expected[i]) $display("backend:   expected  %0d: %s", i, flu_ref_model::describe(expected[i]));
+      return;
+    end
+    foreach (uops[i]) begin
+      difference = flu_ref_model::compare(expected[i], uops[i].uop);
+      if (difference != "") fail($sformatf("pc %h encoding %h uop %0d: %s", record.pc, record.encoding, i, difference));
+    end
+  endfunction
+
+  // Vtype state and stack delta carried by each uop of an instruction
+  function automatic void check_state(tb_record record, rename_uop_t uops[$]);
+    vstate_t previous;
+    vstate_t after;
+    previous = model_vstate;
+    foreach (uops[i]) begin
+      after = previous;
+      if (uops[i].uop.cls == CLS_VSET) after = flu_ref_model::vset_state(uops[i].uop, previous);
+      if (after.unknown) begin
+        // Known again once the return arrives, with the returned value
+        if (uops[i].uop.cls == CLS_VSET && !uops[i].vstate.unknown) begin
+          fail($sformatf("pc %h: vsetvl uop with a known vstate", record.pc));
+        end else if (!uops[i].vstate.unknown && uops[i].vstate.vtype != after.vtype) begin
+          fail($sformatf("pc %h uop %0d: vstate %h while the vtype awaits a return of %h",
+                         record.pc, i, uops[i].vstate, after.vtype));
+        end
+      end else if (uops[i].vstate.unknown || uops[i].vstate.vtype != after.vtype) begin
+        fail($sformatf("pc %h uop %0d: vstate %h, expected known vtype %h", record.pc, i,
+                       uops[i].vstate, after.vtype));
+      end
+      if (!config_h.sp_tracker_on && uops[i].sp_delta != '0) begin
+        fail($sformatf("pc %h uop %0d: sp_delta %0d with the stack tracker off", record.pc, i,
+                       $signed(uops[i].sp_delta)));
+      end
+      if (uops[i].pred_taken && i != uops.size() - 1) begin
+        fail($sformatf("pc %h uop %0d: pred_taken on a uop that is not the last", record.pc, i));
+      end
+      previous = after;
+    end
+  endfunction
+
+  // Called with the uops of one instruction, or one fused uop
+  function automatic void finish_instruction();
+    tb_record        record;
+    tb_record        second;
+    tb_record        following;
+    rename_uop_t     last;
+    int unsigned     consumed;
+    longint unsigned fall_through;
+    longint unsigned next_pc;
+    longint unsigned predicted;
+    sp_delta_t       delta_before;
+
+    last         = current_uops[$];
+    record       = trace_h.records[next_index];
+    consumed     = 1;
+    delta_before = retired_sp_delta;
+
+    // Fused pair
+    if (last.uop.fuse != FUSE_NONE) begin
+      fused_pairs++;
+      if (current_uops.size() != 1) begin
+        fail($sformatf("pc %h: fused uop is not alone in its instruction", record.pc));
+      end
+      if (next_index + 1 >= trace_h.records.size()) begin
+        fail($sformatf("pc %h: fused uop at the end of the program", record.pc));
+        return;
+      end
+      second = trace_h.records[next_index+1];
+
+      // A fault in a fused pair is taken again with the pair unfused
+      if (record.trap || second.trap) begin
+        current_uops.delete();
+        send_redirect(RDR_FUSE_SUPPRESS, record.pc, last, 1, record.priv, record);
+        return;
+      end
+      if (second.pc != record.pc + record.length()) begin
+        fail($sformatf("pc %h: fused uop does not match two consecutive instructions", record.pc));
+      end else if (config_h.check_uops) begin
+        string difference;
+        difference = model.check_fused(record.encoding, second.encoding, record.pc, last.uop);
+        if (difference != "") fail($sformatf("pc %h fused: %s", record.pc, difference));
+      end
+      consumed = 2;
+    end else begin
+      if (config_h.check_uops) compare_instruction(record, current_uops);
+    end
+    check_state(record, current_uops);
+    retired_sp_delta = last.sp_delta;
+
+    entry_seen(last.ftq);
+    instructions += consumed;
+    for (int i = 0; i < int'(consumed); i++) begin
+      following = trace_h.records[next_index+i];
+      if ((following.flags & TraceStore) != 0) begin
+        memory_h.write(following.store_address, following.store_data, following.store_size);
+      end
+      if ((following.flags & TraceVtype) != 0) begin
+        model_vstate.vtype   = model.vtype_from_csr(following.vtype);
+        model_vstate.unknown = is_vsetvl(following.encoding);
+      end
+    end
+    foreach (mark_pc[i]) begin
+      if (mark_pc[i] == record.pc) begin
+        mark_hit_pc.push_back(record.pc);
+        mark_cycle.push_back(cycle);
+        mark_count.push_back(instructions);
+        mark_slots.push_back(rename_slots_filled);
+      end
+    end
+
+    record = trace_h.records[next_index+consumed-1];
+    next_index += consumed;
+    current_uops.delete();
+    if (next_index >= trace_h.records.size()) begin
+      done = 1;
+      return;
+    end
+    following = trace_h.records[next_index];
+    next_pc   = following.pc;
+    fall_through = record.pc + record.length();
+
+    // Traps and serializing instructions. A trapped instruction did not
+    // retire, so the echoed delta is the one before it.
+    if (record.trap) begin
+      retired_sp_delta = delta_before;
+      send_redirect(RDR_TRAP, next_pc, last, 1, following.priv, record);
+      return;
+    end
+    if ((record.flags & TraceSatp) != 0) begin
+      current_satp = satp_t'(record.satp);
+      send_redirect(RDR_CSR_REFETCH, next_pc, last, 1, following.priv, record);
+      return;
+    end
+    if (is_xret(record.encoding)) begin
+      send_redirect(RDR_XRET, next_pc, last, 1, following.priv, record);
+      return;
+    end
+    if (is_fence_i(record.encoding)) begin
+      send_redirect(RDR_FENCE_I, next_pc, last, 1, following.priv, record);
+      return;
+    end
+    if (is_sfence_vma(record.encoding)) begin
+      send_redirect(RDR_SFENCE_VMA, next_pc, last, 1, following.priv, record);
+      return;
+    end
+    if (is_vsetvl(record.encoding)) send_vtype_return(last, record.vtype);
+
+    // Predicted path. Decode redirects guarantee that pred_taken sits on
+    // control transfers only and that a jal carries its target.
+    if (last.pred_taken && last.uop.cf == CF_NONE) begin
+      fail($sformatf("pc %h: pred_taken on an instruction that is not a control transfer", record.pc));
+    end
+    if ((last.uop.cf == CF_JUMP || last.uop.cf == CF_CALL) && last.uop.cls == CLS_JUMP &&
+        last.uop.op == OP_JAL && (!last.pred_taken || last.pred_target != next_pc)) begin
+      fail($sformatf("pc %h: jal delivered without its target %h", record.pc, next_pc));
+    end
+    predicted = last.pred_taken ? last.pred_target : fall_through;
+    if (predicted != next_pc) send_mispredict(last, fall_through, next_pc);
+  endfunction
+
+  function automatic void take_uop(rename_uop_t r);
+    tb_record record;
+    uops_delivered++;
+
+    if (discarding) begin
+      uops_wrong_path++;
+      return;
+    end
+    if (done) return;
+    // Sync uop of the stack tracker
+    if (r.uop.cls == CLS_ALU && r.uop.op == OP_SP_SYNC) begin
+      sync_uops++;
+      if (!config_h.sp_tracker_on) fail($sformatf("sync uop at pc %h with the tracker off", r.pc));
+      retired_sp_delta = r.sp_delta;
+      pending_sync     = r;
+      sync_pending     = 1;
+      return;
+    end
+
+    record = trace_h.records[next_index];
+    if (current_uops.size() == 0 && r.pc != record.pc) begin
+      fail($sformatf("uop pc %h, expected %h (trace record %0d)", r.pc, record.pc, next_index));
+      start_discard();
+      return;
+    end
+    if (current_uops.size() != 0 && r.pc != current_uops[0].pc) begin
+      fail($sformatf("uop pc %h inside the instruction at %h", r.pc, current_uops[0].pc));
+    end
+    current_uops.push_back(r);
+    if (r.uop.last) finish_instruction();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Cycle process
+  // --------------------------------------------------------------------------
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_state();
+      in_reset = 1;
+      rename_ready_o   <= 1'b0;
+      resolve_valid_o  <= 1'b0;
+      resolve_o        <= '0;
+      retire_valid_o   <= 1'b0;
+      retire_ftq_o     <= '0;
+      redirect_valid_o <= 1'b0;
+      redirect_o       <= '0;
+    end else begin
+      cycle++;
+
+      if (in_reset) begin
+        in_reset = 0;
+        reset_release_cycle = cycle;
+      end
+
+      // First transfer after reset
+      if (!started && enabled) begin
+        tb_record first;
+        rename_uop_t none;
+        started = 1;
+        first   = trace_h.records[0];
+        none    = '0;
+        send_redirect(RDR_TRAP, first.pc, none, 0, first.priv, null);
+      end
+
+      // Accepted transfers
+      if (redirect_valid_o && redirect_ready_i) begin
+        void'(redirect_queue.pop_front());
+        redirects_sent++;
+        discard_end_cycle    = cycle + config_h.flush_shadow_cycles;
+        redirect_first_valid = cycle;
+      end
+      if (resolve_valid_o && resolve_ready_i) begin
+        tb_resolve_item item;
+        item = resolve_queue.pop_front();
+        if (item.mispredict) begin
+          resolutions_sent++;
+          discard_end_cycle    = cycle + config_h.flush_shadow_cycles;
+          redirect_first_valid = cycle;
+        end else begin
+          vtype_returns_sent++;
+        end
+      end
+      if (retire_valid_o && retire_ready_i) begin
+        void'(retire_queue.pop_front());
+        retires_sent++;
+      end
+
+      if (rename_ready_o) empty_slots += RenameWidth - $countones(rename_valid_i);
+
+      // A group held while ready is low keeps its mask and uops, unless a
+      // redirect or mispredict transferred in that cycle
+      if (hold_expected && (rename_valid_i != held_valid || rename_uop_i[0] != held_first)) begin
+        fail("rename group changed while ready was low");
+      end
+      hold_expected = rename_valid_i != '0 && !rename_ready_o && !(redirect_valid_o && redirect_ready_i) &&
+                      !(resolve_valid_o && resolve_ready_i && resolve_o.kind == RES_MISPREDICT);
+      held_valid    = rename_valid_i;
+      held_first    = rename_uop_i[0];
+
+      // Rename group, valid mask contiguous from slot 0
+      if (rst_ni && rename_valid_i != '0) begin
+        if (((rename_valid_i + 1'b1) & rename_valid_i) != '0) begin
+          fail($sformatf("rename valid mask %b is not contiguous from slot 0", rename_valid_i));
+        end
+        if (discarding && cycle > discard_end_cycle) begin
+          discarding = 0;
+          waiting_first_uop = 1;
+        end
+        if (waiting_first_uop) begin
+          latency.push_back(int'(cycle - redirect_first_valid));
+          latency_target.push_back(redirect_target);
+          latency_instructions.push_back(instructions);
+          waiting_first_uop = 0;
+          if (rename_uop_i[0].pc != redirect_target) begin
+            fail($sformatf("first uop after a redirect at pc %h, expected %h",
+                           rename_uop_i[0].pc, redirect_target));
+          end
+        end
+        if (rename_ready_o) begin
+          if (first_uop_cycle == 0) first_uop_cycle = cycle;
+          last_uop_cycle = cycle;
+          for (int slot = 0; slot < RenameWidth; slot++) begin
+            if (rename_valid_i[slot]) begin
+              rename_slots_filled++;
+              take_uop(rename_uop_i[slot]);
+            end
+          end
+        end
+      end else if (discarding && cycle > discard_end_cycle) begin
+        discarding = 0;
+        waiting_first_uop = 1;
+      end
+
+      // Drive the ports
+      // A redirect goes after the retires and vtype returns queued before
+      // it, because it frees the entries that they name
+      if (redirect_queue.size() > 0 && retire_queue.size() == 0 && resolve_queue.size() == 0) begin
+        if ((!redirect_valid_o || redirect_ready_i) && reset_first_offer_cycle <= reset_release_cycle) begin
+          reset_first_offer_cycle = cycle + 1;
+        end
+        redirect_valid_o <= 1'b1;
+        redirect_o       <= redirect_queue[0];
+      end else begin
+        redirect_valid_o <= 1'b0;
+      end
+      if (resolve_queue.size() > 0 && resolve_queue[0].not_before <= cycle) begin
+        resolve_valid_o <= 1'b1;
+        resolve_o       <= resolve_queue[0].payload;
+      end else begin
+        resolve_valid_o <= 1'b0;
+      end
+      // A uop resolves, and a vsetvl gets its return, before its entry retires
+      retire_blocked = 0;
+      foreach (resolve_queue[i]) begin
+        if (retire_queue.size() > 0 && !ftq_older(retire_queue[0].ftq, resolve_queue[i].payload.ftq)) begin
+          retire_blocked = 1;
+        end
+      end
+      if (retire_queue.size() > 0 && retire_queue[0].not_before <= cycle && !retire_blocked) begin
+        retire_valid_o <= 1'b1;
+        retire_ftq_o   <= retire_queue[0].ftq;
+      end else begin
+        retire_valid_o <= 1'b0;
+      end
+      rename_ready_o <= config_h.chance(config_h.rename_ready_percent);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Results
+  // --------------------------------------------------------------------------
+
+  function automatic real instructions_per_cycle();
+    if (last_uop_cycle <= first_uop_cycle) return 0.0;
+    return real'(instructions) / real'(last_uop_cycle - first_uop_cycle + 1);
+  endfunction
+
+  function automatic int unsigned max_latency();
+    int unsigned worst;
+    worst = 0;
+    foreach (latency[i]) if (latency[i] > worst) worst = latency[i];
+    return worst;
+  endfunction
+
+  // Mispredicts of one kind sent after the last mispredict of an instruction
+  function automatic int unsigned mispredicts_after(longint unsigned pc, cf_type_e cf);
+    int last;
+    int unsigned count;
+    last  = -1;
+    count = 0;
+    foreach (resolution_pc[i]) if (resolution_pc[i] == pc) last = i;
+    if (last < 0) return 0;
+    for (int i = last + 1; i < resolution_pc.size(); i++) if (resolution_cf[i] == cf) count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned mispredicts_of(longint unsigned pc);
+    int unsigned count;
+    count = 0;
+    foreach (resolution_pc[i]) if (resolution_pc[i] == pc) count++;
+    return count;
+  endfunction
+
+  function automatic void report();
+    $display("backend: instructions %0d of %0d, uops %0d, wrong-path uops %0d, fused %0d, sync %0d",
+             instructions, trace_h.records.size(), uops_delivered, uops_wrong_path, fused_pairs, sync_uops);
+    $display("backend: resolutions %0d, redirects %0d, retires %0d, vtype returns %0d",
+             resolutions_sent, redirects_sent, retires_sent, vtype_returns_sent);
+    $display("backend: rename slots filled %0d over %0d cycles from the first uop",
+             rename_slots_filled, (last_uop_cycle >= first_uop_cycle && first_uop_cycle != 0) ?
+             last_uop_cycle - first_uop_cycle + 1 : 0);
+    $display("backend: %0d redirects reached rename, worst %0d cycles", latency.size(), max_latency());
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Port rules
+  // --------------------------------------------------------------------------
+
+  rename_known: assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(rename_valid_i))
+    else begin
+      error_count++;
+      $error("backend: rename valid unknown");
+    end
+
+
+endmodule

@@ -1,0 +1,818 @@
+// ============================================================================
+// tb_top.sv
+// Top-level testbench of the instruction front end
+// ============================================================================
+
+module tb_top;
+
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  import flu_pkg::*;
+  import tb_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Signals
+  // --------------------------------------------------------------------------
+
+  logic                    clk;
+  logic                    rst_n;
+
+  logic [RenameWidth-1:0]  rename_valid;
+  rename_uop_t             rename_uop [RenameWidth];
+  logic                    rename_ready;
+
+  logic                    resolve_valid;
+  logic                    resolve_ready;
+  resolve_t                resolve;
+  logic                    retire_valid;
+  logic                    retire_ready;
+  ftq_ptr_t                retire_ftq;
+  logic                    redirect_valid;
+  logic                    redirect_ready;
+  redirect_t               redirect;
+
+  logic                    walk_req_valid;
+  logic                    walk_req_ready;
+  walk_req_t               walk_req;
+  logic                    walk_resp_valid;
+  logic                    walk_resp_ready;
+  walk_resp_t              walk_resp;
+
+  logic                    axi_ar_valid;
+  logic                    axi_ar_ready;
+  logic [PaWidth-1:0]      axi_ar_addr;
+  logic [MissIdWidth-1:0]  axi_ar_id;
+  logic [7:0]              axi_ar_len;
+  logic [2:0]              axi_ar_size;
+  logic [1:0]              axi_ar_burst;
+  logic [3:0]              axi_ar_cache;
+  logic [2:0]              axi_ar_prot;
+  logic                    axi_r_valid;
+  logic                    axi_r_ready;
+  logic [AxiDataWidth-1:0] axi_r_data;
+  logic [MissIdWidth-1:0]  axi_r_id;
+  logic [1:0]              axi_r_resp;
+  logic                    axi_r_last;
+
+  logic                    inval_valid;
+  logic                    inval_ready;
+  line_addr_t              inval_line;
+
+  logic                    cfg_valid;
+  logic                    cfg_ready;
+  logic                    cfg_write;
+  logic [CfgAddrWidth-1:0] cfg_addr;
+  logic [CfgDataWidth-1:0] cfg_wdata;
+  logic                    cfg_rvalid;
+  logic [CfgDataWidth-1:0] cfg_rdata;
+
+  event_t                  events;
+  logic                    count_events;
+
+  // --------------------------------------------------------------------------
+  // Design
+  // --------------------------------------------------------------------------
+
+  flu_top dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .rename_valid_o   (rename_valid),
+    .rename_uop_o     (rename_uop),
+    .rename_ready_i   (rename_ready),
+    .resolve_valid_i  (resolve_valid),
+    .resolve_ready_o  (resolve_ready),
+    .resolve_i        (resolve),
+    .retire_valid_i   (retire_valid),
+    .retire_ready_o   (retire_ready),
+    .retire_ftq_i     (retire_ftq),
+    .redirect_valid_i (redirect_valid),
+    .redirect_ready_o (redirect_ready),
+    .redirect_i       (redirect),
+    .walk_req_valid_o (walk_req_valid),
+    .walk_req_ready_i (walk_req_ready),
+    .walk_req_o       (walk_req),
+    .walk_resp_valid_i(walk_resp_valid),
+    .walk_resp_ready_o(walk_resp_ready),
+    .walk_resp_i      (walk_resp),
+    .axi_ar_valid_o   (axi_ar_valid),
+    .axi_ar_ready_i   (axi_ar_ready),
+    .axi_ar_addr_o    (axi_ar_addr),
+    .axi_ar_id_o      (axi_ar_id),
+    .axi_ar_len_o     (axi_ar_len),
+    .axi_ar_size_o    (axi_ar_size),
+    .axi_ar_burst_o   (axi_ar_burst),
+    .axi_ar_cache_o   (axi_ar_cache),
+    .axi_ar_prot_o    (axi_ar_prot),
+    .axi_r_valid_i    (axi_r_valid),
+    .axi_r_ready_o    (axi_r_ready),
+    .axi_r_data_i     (axi_r_data),
+    .axi_r_id_i       (axi_r_id),
+    .axi_r_resp_i     (axi_r_resp),
+    .axi_r_last_i     (axi_r_last),
+    .inval_valid_i    (inval_valid),
+    .inval_ready_o    (inval_ready),
+    .inval_line_i     (inval_line),
+    .cfg_valid_i      (cfg_valid),
+    .cfg_ready_o      (cfg_ready),
+    .cfg_write_i      (cfg_write),
+    .cfg_addr_i       (cfg_addr),
+    .cfg_wdata_i      (cfg_wdata),
+    .cfg_rvalid_o     (cfg_rvalid),
+    .cfg_rdata_o      (cfg_rdata),
+    .events_o         (events)
+  );
+
+  // --------------------------------------------------------------------------
+  // Models and drivers
+  // --------------------------------------------------------------------------
+
+  tb_backend backend (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .rename_valid_i  (rename_valid),
+    .rename_uop_i    (rename_uop),
+    .rename_ready_o  (rename_ready),
+    .resolve_valid_o (resolve_valid),
+    .resolve_ready_i (resolve_ready),
+    .resolve_o       (resolve),
+    .retire_valid_o  (retire_valid),
+    .retire_ready_i  (retire_ready),
+    .retire_ftq_o    (retire_ftq),
+    .redirect_valid_o(redirect_valid),
+    .redirect_ready_i(redirect_ready),
+    .redirect_o      (redirect)
+  );
+
+  tb_l2 l2 (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .ar_valid_i (axi_ar_valid),
+    .ar_ready_o (axi_ar_ready),
+    .ar_addr_i  (axi_ar_addr),
+    .ar_id_i    (axi_ar_id),
+    .ar_len_i   (axi_ar_len),
+    .ar_size_i  (axi_ar_size),
+    .ar_burst_i (axi_ar_burst),
+    .ar_cache_i (axi_ar_cache),
+    .ar_prot_i  (axi_ar_prot),
+    .r_valid_o  (axi_r_valid),
+    .r_ready_i  (axi_r_ready),
+    .r_data_o   (axi_r_data),
+    .r_id_o     (axi_r_id),
+    .r_resp_o   (axi_r_resp),
+    .r_last_o   (axi_r_last)
+  );
+
+  tb_walker walker (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .req_valid_i  (walk_req_valid),
+    .req_ready_o  (walk_req_ready),
+    .req_i        (walk_req),
+    .resp_valid_o (walk_resp_valid),
+    .resp_ready_i (walk_resp_ready),
+    .resp_o       (walk_resp)
+  );
+
+  tb_inval inval (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .valid_o (inval_valid),
+    .ready_i (inval_ready),
+    .line_o  (inval_line)
+  );
+
+  tb_cfg cfg (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .valid_o  (cfg_valid),
+    .ready_i  (cfg_ready),
+    .write_o  (cfg_write),
+    .addr_o   (cfg_addr),
+    .wdata_o  (cfg_wdata),
+    .rvalid_i (cfg_rvalid),
+    .rdata_i  (cfg_rdata)
+  );
+
+  tb_events event_counters (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .enable_i (count_events),
+    .events_i (events)
+  );
+
+  // --------------------------------------------------------------------------
+  // Clock, cycle count and watchdog
+  // --------------------------------------------------------------------------
+
+  longint unsigned cycle;
+  int unsigned     check_failures;
+
+  initial clk = 1'b0;
+  always #1.25 clk = ~clk;
+
+  longint unsigned progress_instructions;
+  longint unsigned progress_cycle;
+
+  initial begin
+    cycle                 = 0;
+    progress_instructions = 0;
+    progress_cycle        = 0;
+  end
+
+  // A run ends after 20,000 cycles without a delivered instruction, or at
+  // the cycle limit of the test
+  always @(posedge clk) begin
+    cycle++;
+    if (backend.instructions != progress_instructions || !backend.enabled) begin
+      progress_instructions = backend.instructions;
+      progress_cycle        = cycle;
+    end
+    if (config_h != null && cycle > progress_cycle + 20000) begin
+      backend.report();
+      $fatal(1, "watchdog: test %s delivered no instruction for 20000 cycles, %0d of %0d delivered",
+             config_h.test_name, backend.instructions, trace_h.records.size());
+    end
+    if (config_h != null && cycle > config_h.watchdog_cycles) begin
+      backend.report();
+      $fatal(1, "watchdog: test %s stopped after %0d cycles with %0d of %0d instructions delivered",
+             config_h.test_name, cycle, backend.instructions, trace_h.records.size());
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Port rules in and out of reset
+  // --------------------------------------------------------------------------
+
+  // The block leaves reset at the second rising edge after rst_n rises.
+  // Until then no ready or valid output is high and the events are zero.
+  int unsigned edges_since_release;
+  int unsigned fence_fills_killed;
+
+  initial begin
+    edges_since_release = 0;
+    fence_fills_killed  = 0;
+  end
+
+  function automatic void check_in_reset();
+    if (redirect_ready === 1'b1 || resolve_ready === 1'b1 || retire_ready === 1'b1 || inval_ready === 1'b1 ||
+        cfg_ready === 1'b1 || walk_resp_ready === 1'b1 || axi_r_ready === 1'b1) begin
+      check_failures++;
+      $error("a ready output is high while the block is in reset");
+    end
+    if (rename_valid !== '0 || walk_req_valid !== 1'b0 || axi_ar_valid !== 1'b0 || cfg_rvalid !== 1'b0 ||
+        events !== '0) begin
+      check_failures++;
+      $error("a valid output or an event is not zero while the block is in reset");
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) check_in_reset();
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edges_since_release = 0;
+    end else begin
+      if (edges_since_release < 1000) edges_since_release++;
+      if (edges_since_release <= 2) check_in_reset();
+    end
+  end
+
+  // Bursts killed by invalidations and fence.i may be requested again
+  always @(posedge clk) begin
+    if (rst_n && inval_valid && inval_ready) l2.kill_line({inval_line, {LineLsb{1'b0}}});
+    if (rst_n && redirect_valid && redirect_ready && redirect.kind == RDR_FENCE_I) begin
+      if (l2.outstanding.size() > 0) fence_fills_killed++;
+      l2.kill_all();
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Test helpers
+  // --------------------------------------------------------------------------
+
+  function automatic void expect_true(bit condition, string message);
+    if (!condition) begin
+      check_failures++;
+      $error("check failed: %s", message);
+    end else begin
+      $display("check passed: %s", message);
+    end
+  endfunction
+
+  // Disable bits of the configuration register
+  function automatic logic [CfgDataWidth-1:0] disable_word(cfg_t value);
+    logic [CfgDataWidth-1:0] word;
+    word    = '0;
+    word[0] = value.l0_btb_off;
+    word[1] = value.tage_off;
+    word[2] = value.ind_off;
+    word[3] = value.ras_off;
+    word[4] = value.uop_cache_off;
+    word[5] = value.loop_buffer_off;
+    word[6] = value.fusion_off;
+    word[7] = value.sp_tracker_off;
+    word[8] = value.prefetch_off;
+    return word;
+  endfunction
+
+  task automatic configure(cfg_t value);
+    bit ok;
+    logic [CfgDataWidth-1:0] readback;
+    cfg.write(CFG_DISABLE, disable_word(value), ok);
+    expect_true(ok, "configuration write accepted");
+    cfg.write(CFG_FUSE_DISABLE, {{(CfgDataWidth-7){1'b0}}, value.fuse_pair_off}, ok);
+    expect_true(ok, "fusion configuration write accepted");
+    cfg.read(CFG_DISABLE, readback, ok);
+    expect_true(ok && readback == disable_word(value), "configuration reads back");
+    cfg.read(CFG_ID, readback, ok);
+    expect_true(ok && readback == 32'h464C_5501, "identification register reads 0x464C5501");
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_done();
+    while (!backend.done) @(posedge clk);
+  endtask
+
+  // Instruction rate between the n-th deliveries of two marked PCs
+  function automatic real mark_rate(longint unsigned begin_pc, longint unsigned end_pc, int unsigned n);
+    int begin_index;
+    int end_index;
+    int seen_begin;
+    int seen_end;
+    begin_index = -1;
+    end_index   = -1;
+    seen_begin  = 0;
+    seen_end    = 0;
+    foreach (backend.mark_hit_pc[i]) begin
+      if (backend.mark_hit_pc[i] == begin_pc && ++seen_begin == int'(n) && begin_index < 0) begin_index = i;
+      if (backend.mark_hit_pc[i] == end_pc && ++seen_end == int'(n) && end_index < 0) end_index = i;
+    end
+    if (begin_index < 0 || end_index < 0 || backend.mark_cycle[end_index] <= backend.mark_cycle[begin_index]) begin
+      return 0.0;
+    end
+    return real'(backend.mark_count[end_index] - backend.mark_count[begin_index]) /
+           real'(backend.mark_cycle[end_index] - backend.mark_cycle[begin_index]);
+  endfunction
+
+  function automatic void load_program();
+    string base;
+    int    count;
+    base  = config_h.program_base;
+    count = memory_h.load({base, ".img"});
+    expect_true(count > 0, $sformatf("memory image %s.img loaded (%0d words)", base, count));
+    count = trace_h.load({base, ".trace"});
+    expect_true(count > 0, $sformatf("trace %s.trace loaded (%0d records)", base, count));
+    count = symbols_h.load({base, ".sym"});
+    expect_true(count > 0, $sformatf("symbols %s.sym loaded (%0d)", base, count));
+  endfunction
+
+  // The reference model and the instruction-set simulator must agree on
+  // which encodings are legal. Traps that depend on machine state (CSR
+  // access, wfi with TW, ecall, ebreak) are left out.
+  function automatic void model_against_trace();
+    flu_ref_model_pkg::flu_ref_model model;
+    int unsigned disagreements;
+    model = new();
+    disagreements = 0;
+    foreach (trace_h.records[i]) begin
+      tb_record record;
+      flu_pkg::uop_t decoded;
+      record = trace_h.records[i];
+      if (record.trap && record.cause != 2) continue;
+      decoded = flu_ref_model_pkg::flu_ref_model::decode(record.encoding, record.pc);
+      if (!record.trap && decoded.cls == CLS_FAULT) begin
+        disagreements++;
+        $error("model: pc %h encoding %h commits in the trace but decodes as illegal", record.pc, record.encoding);
+      end
+      if (!record.trap && record.written_register != 0 && decoded.cls != CLS_FAULT && decoded.cls != CLS_VSET &&
+          decoded.dst != {(record.written_register >= 'h80) ? RC_FP : RC_INT, 6'(record.written_register & 'h1F)}) begin
+        disagreements++;
+        $error("model: pc %h encoding %h writes register %h in the trace, the model's destination is %h",
+               record.pc, record.encoding, record.written_register, decoded.dst);
+      end
+      if (record.trap && decoded.cls != CLS_FAULT && decoded.cls != CLS_SYSTEM && decoded.cls != CLS_VALU &&
+          decoded.cls != CLS_VMEM) begin
+        disagreements++;
+        $error("model: pc %h encoding %h traps as illegal in the trace but decodes as legal",
+               record.pc, record.encoding);
+      end
+    end
+    expect_true(disagreements == 0, "reference model agrees with the trace on legality and destinations");
+  endfunction
+
+  function automatic logic [31:0] vector_encoding(logic [5:0] funct6, bit vm, logic [4:0] vs2,
+                                                  logic [4:0] vs1, logic [2:0] funct3, logic [4:0] vd);
+    return {funct6, vm, vs2, vs1, funct3, vd, 7'b1010111};
+  endfunction
+
+  // Crack counts of the common cases against the table of the
+  // specification, at LMUL 1, 2, 4 and 8 and SEW 32
+  function automatic void model_counts();
+    flu_ref_model_pkg::flu_ref_model model;
+    flu_pkg::uop_t uops[$];
+    int unsigned   mismatches;
+    string         names  [11] = '{"plain", "plain masked", "macc masked", "widen", "narrow", "cmp",
+                                   "red", "gather", "slideup", "slide1up", "compress"};
+    int            counts [11][4] = '{'{1, 2, 4, 8}, '{2, 4, 8, 16}, '{2, 4, 8, 16}, '{2, 4, 8, -1},
+                                      '{2, 4, 8, -1}, '{1, 2, 4, 8}, '{1, 2, 4, 8}, '{2, 6, 20, 72},
+                                      '{2, 5, 14, 44}, '{2, 5, 11, 23}, '{2, 5, 14, 44}};
+    logic [31:0]   encodings [11];
+    model      = new();
+    mismatches = 0;
+    encodings[0]  = vector_encoding(6'b000000, 1, 5'd16, 5'd24, 3'b000, 5'd8);
+    encodings[1]  = vector_encoding(6'b000000, 0, 5'd16, 5'd24, 3'b000, 5'd8);
+    encodings[2]  = vector_encoding(6'b101101, 0, 5'd16, 5'd24, 3'b010, 5'd8);
+    encodings[3]  = vector_encoding(6'b110001, 1, 5'd8, 5'd24, 3'b010, 5'd16);
+    encodings[4]  = vector_encoding(6'b101100, 1, 5'd16, 5'd24, 3'b000, 5'd8);
+    encodings[5]  = vector_encoding(6'b011000, 1, 5'd16, 5'd24, 3'b000, 5'd1);
+    encodings[6]  = vector_encoding(6'b000000, 1, 5'd16, 5'd2, 3'b010, 5'd1);
+    encodings[7]  = vector_encoding(6'b001100, 1, 5'd16, 5'd24, 3'b000, 5'd8);
+    encodings[8]  = vector_encoding(6'b001110, 1, 5'd16, 5'd5, 3'b100, 5'd8);
+    encodings[9]  = vector_encoding(6'b001110, 1, 5'd16, 5'd5, 3'b110, 5'd8);
+    encodings[10] = vector_encoding(6'b010111, 1, 5'd16, 5'd1, 3'b010, 5'd8);
+    foreach (encodings[c]) begin
+      for (int lmul = 0; lmul < 4; lmul++) begin
+        vtype_t vtype;
+        int     expected;
+        vtype       = '0;
+        vtype.vsew  = 3'd2;
+        vtype.vlmul = 3'(lmul);
+        vtype.vta   = (c != 1);
+        vtype.vma   = (c != 1);
+        model.expand(encodings[c], 64'h8000_0000, vtype, uops);
+        expected = counts[c][lmul];
+        if (expected < 0 ? !(uops.size() == 1 && uops[0].cls == CLS_FAULT) : uops.size() != expected) begin
+          mismatches++;
+          $error("model: %s at LMUL %0d gives %0d uops, the specification %0d", names[c], 1 << lmul,
+                 uops.size(), expected);
+        end
+      end
+    end
+    expect_true(mismatches == 0, "reference model crack counts match the specification's table");
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+
+  cfg_t settings;
+
+  task automatic start_and_finish();
+    backend.enabled = 1;
+    wait_done();
+  endtask
+
+  // Straight-line code from the decoders at 4.5 instructions per cycle
+  task automatic test_straight_ipc();
+    real rate;
+    settings.uop_cache_off   = 1'b1;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.mark_pc.push_back(symbols_h.get("measure_begin"));
+    backend.mark_pc.push_back(symbols_h.get("measure_end"));
+    start_and_finish();
+    rate = mark_rate(symbols_h.get("measure_begin"), symbols_h.get("measure_end"), 2);
+    $display("result: straight_ipc %0.3f instructions per cycle (target 4.5)", rate);
+    expect_true(rate >= 4.5, "legacy decode delivers at least 4.5 instructions per cycle");
+  endtask
+
+  // Mispredict to first correct-path uop on an I-cache hit
+  task automatic test_mispredict_latency();
+    int unsigned measured;
+    int unsigned worst;
+    longint unsigned warm_count;
+    settings.uop_cache_off   = 1'b1;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.mark_pc.push_back(symbols_h.get("warm_done"));
+    start_and_finish();
+
+    // Redirects of the first eight iterations may miss in the I-cache
+    warm_count = mark_count_of(symbols_h.get("warm_done"), 8);
+    measured   = 0;
+    worst      = 0;
+    foreach (backend.latency_target[i]) begin
+      if (warm_count != 0 && backend.latency_instructions[i] > warm_count &&
+          (backend.latency_target[i] == symbols_h.get("hit_target") ||
+           backend.latency_target[i] == symbols_h.get("straddle_target"))) begin
+        measured++;
+        if (backend.latency[i] > worst) worst = backend.latency[i];
+      end
+    end
+    $display("result: %0d warm mispredicts to the marked targets, worst %0d cycles (limit 9)",
+             measured, worst);
+    expect_true(measured >= 4, $sformatf("%0d measured redirects to marked targets", measured));
+    expect_true(worst <= 9 && measured > 0, "mispredict reaches rename within 9 cycles on an I-cache hit");
+  endtask
+
+  function automatic longint unsigned mark_cycle_of(longint unsigned pc, int unsigned n);
+    int unsigned seen;
+    seen = 0;
+    foreach (backend.mark_hit_pc[i]) begin
+      if (backend.mark_hit_pc[i] == pc && ++seen == n) return backend.mark_cycle[i];
+    end
+    return 0;
+  endfunction
+
+  function automatic longint unsigned mark_count_of(longint unsigned pc, int unsigned n);
+    int unsigned seen;
+    seen = 0;
+    foreach (backend.mark_hit_pc[i]) begin
+      if (backend.mark_hit_pc[i] == pc && ++seen == n) return backend.mark_count[i];
+    end
+    return 0;
+  endfunction
+
+  // Cycles per taken jump in a warm chain of jumps, over 50 iterations
+  task automatic test_taken_branch(bit main_btb);
+    real             per_jump;
+    longint unsigned first;
+    longint unsigned final_cycle;
+    settings.l0_btb_off      = main_btb;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.mark_pc.push_back(symbols_h.get("chain_begin"));
+    start_and_finish();
+    first       = mark_cycle_of(symbols_h.get("chain_begin"), 11);
+    final_cycle = mark_cycle_of(symbols_h.get("chain_begin"), 61);
+    per_jump    = 0.0;
+    if (first != 0 && final_cycle > first) begin
+      per_jump = real'(final_cycle - first) / real'(50 * symbols_h.get("chain_taken"));
+    end
+    $display("result: %s %0.3f cycles per taken jump (limit %0d)", main_btb ? "main BTB" : "L0 BTB",
+             per_jump, main_btb ? 2 : 1);
+    expect_true(per_jump > 0.0 && per_jump <= (main_btb ? 2.0 : 1.0),
+                main_btb ? "taken branch costs one bubble on a main BTB hit"
+                         : "taken branch costs no bubble on an L0 hit");
+  endtask
+
+  // Rename slots filled by a hot loop from the uop cache over 20,000 cycles
+  task automatic test_hot_loop();
+    longint unsigned head;
+    int              first;
+    int              final_index;
+    real             fill;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    head = symbols_h.get("loop_head");
+    backend.mark_pc.push_back(head);
+    start_and_finish();
+
+    // Window from the 500th iteration, warm in the uop cache
+    first       = -1;
+    final_index = -1;
+    foreach (backend.mark_hit_pc[i]) begin
+      if (first < 0 && i >= 499) first = i;
+      if (first >= 0 && final_index < 0 && backend.mark_cycle[i] >= backend.mark_cycle[first] + 20000) begin
+        final_index = i;
+      end
+    end
+    fill = 0.0;
+    if (first >= 0 && final_index > first) begin
+      fill = real'(backend.mark_slots[final_index] - backend.mark_slots[first]) /
+             real'(backend.mark_cycle[final_index] - backend.mark_cycle[first]);
+    end
+    $display("result: hot loop fills %0.3f of 6 rename slots per cycle (target 5.6)", fill);
+    expect_true(final_index > first && first >= 0, "measurement window of 20,000 cycles reached");
+    expect_true(fill >= 5.6, "hot loop fills at least 5.6 of 6 rename slots per cycle");
+  endtask
+
+  // Mispredict to first correct-path uop on a uop-cache hit
+  task automatic test_mispredict_latency_uop_cache();
+    int unsigned     measured;
+    int unsigned     worst;
+    longint unsigned warm_count;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.mark_pc.push_back(symbols_h.get("warm_done"));
+    start_and_finish();
+    warm_count = mark_count_of(symbols_h.get("warm_done"), 32);
+    measured   = 0;
+    worst      = 0;
+    foreach (backend.latency_target[i]) begin
+      if (warm_count != 0 && backend.latency_instructions[i] > warm_count &&
+          backend.latency_target[i] == symbols_h.get("hit_target")) begin
+        measured++;
+        if (backend.latency[i] > worst) worst = backend.latency[i];
+      end
+    end
+    $display("result: %0d warm mispredicts to the uop-cache target, worst %0d cycles (limit 5)",
+             measured, worst);
+    expect_true(measured >= 4, $sformatf("%0d measured redirects to the marked target", measured));
+    expect_true(worst <= 5 && measured > 0, "mispredict reaches rename within 5 cycles on a uop-cache hit");
+  endtask
+
+  // Fault uops and traps checked by the back end against the trace
+  task automatic test_program_only();
+    configure(settings);
+    start_and_finish();
+  endtask
+
+  // Fill outstanding at fence.i of the same line
+  task automatic test_fence_i();
+    config_h.l2_latency_min = 60;
+    config_h.l2_latency_max = 120;
+    configure(settings);
+    start_and_finish();
+    expect_true(backend.redirects_sent >= 4, "fence.i redirects sent");
+    $display("result: %0d fence.i redirects met an outstanding burst", fence_fills_killed);
+    expect_true(fence_fills_killed > 0, "a fence.i met a fill in flight");
+  endtask
+
+  // Return mispredicts after the deep repair
+  task automatic test_ras_repair();
+    int unsigned return_mispredicts;
+    configure(settings);
+    start_and_finish();
+    return_mispredicts = backend.mispredicts_after(symbols_h.get("deep_branch"), CF_RET);
+    $display("result: %0d return mispredicts after the repaired branch", return_mispredicts);
+    expect_true(backend.mispredicts_of(symbols_h.get("deep_branch")) >= 1, "deep branch was mispredicted");
+    expect_true(return_mispredicts == 0, "returns predicted correctly after RAS repair");
+  endtask
+
+  // Reset while fills are outstanding, an access in the first cycle after
+  // it, then a clean run of the program from its start
+  task automatic test_reset_traffic();
+    int unsigned waited;
+    int unsigned sent_before;
+    bit          busy_at_reset;
+    config_h.l2_latency_min = 20;
+    config_h.l2_latency_max = 60;
+    configure(settings);
+    backend.enabled = 1;
+    repeat (150 + ($urandom % 200)) @(posedge clk);
+    waited = 0;
+    while (l2.outstanding.size() == 0 && !walker.busy && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    busy_at_reset = l2.outstanding.size() > 0 || walker.busy;
+    $display("reset at cycle %0d with %0d bursts outstanding and walker busy %0d", cycle,
+             l2.outstanding.size(), walker.busy);
+    expect_true(busy_at_reset, "reset met a burst or a walk in flight");
+
+    backend.enabled = 0;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    backend.restart();
+    backend.enabled = 1;
+    sent_before = inval.sent;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    inval.push(symbols_h.get("_start") + 64'h400);
+    wait_done();
+    expect_true(backend.reset_first_offer_cycle == backend.reset_release_cycle + 1,
+                "redirect offered in the first cycle after reset");
+    expect_true(inval.sent == sent_before + 1, "invalidation offered in the first cycle after reset taken");
+  endtask
+
+  // Walker model on tables built here, Sv39 and Sv48, every leaf size
+  function automatic void walker_selfcheck();
+    tb_page_tables sv39;
+    tb_page_tables sv48;
+    walk_req_t     request;
+    walk_resp_t    response;
+    int unsigned   failures;
+    failures = 0;
+    sv39 = new(memory_h, SATP_SV39, 64'h8f00_0000);
+    sv39.map(64'h4000_0000, 64'h8001_0000, 0, PteV | PteR | PteX | PteA);
+    sv39.map(64'h4020_0000, 64'h8020_0000, 1, PteV | PteX | PteA | PteU);
+    sv39.map(64'h8000_0000, 64'h8000_0000, 2, PteV | PteX | PteG);
+    request      = '0;
+    request.satp = sv39.satp(16'd5);
+
+    request.vpn = 36'h4_0000;
+    response = walker.walk(request);
+    if (response.ppn != 44'h80010 || response.level != 0 || !response.x || !response.a ||
+        response.page_fault || response.access_fault) failures++;
+    request.vpn = 36'h4_0213;
+    response = walker.walk(request);
+    if (response.ppn != 44'h80200 || response.level != 1 || !response.u || response.page_fault) failures++;
+    request.vpn = 36'h8_0123;
+    response = walker.walk(request);
+    if (response.ppn != 44'h80000 || response.level != 2 || !response.g || response.a) failures++;
+    request.vpn = 36'h4_0001;
+    response = walker.walk(request);
+    if (!response.page_fault) failures++;
+
+    // Misaligned 2 MiB leaf
+    sv39.map(64'h4040_0000, 64'h8030_1000, 1, PteV | PteX | PteA);
+    request.vpn = 36'h4_0400;
+    response = walker.walk(request);
+    if (!response.page_fault) failures++;
+
+    // Root outside memory
+    request.satp.ppn = 44'h1000;
+    response = walker.walk(request);
+    if (!response.access_fault) failures++;
+
+    sv48 = new(memory_h, SATP_SV48, 64'h8f10_0000);
+    sv48.map(64'h7000_0000_0000, 64'h8001_0000, 0, PteV | PteX | PteA);
+    sv48.map(64'h0080_0000_0000, 64'h0, 3, PteV | PteX | PteA);
+    request.satp = sv48.satp(16'd9);
+    request.vpn = 36'h7_0000_0000;
+    response = walker.walk(request);
+    if (response.ppn != 44'h80010 || response.level != 0 || response.page_fault) failures++;
+    request.vpn = 36'h0_0801_2345;
+    response = walker.walk(request);
+    if (response.ppn != 44'h0 || response.level != 3 || response.page_fault) failures++;
+    request.vpn = 36'h1_0000_0000;
+    response = walker.walk(request);
+    if (!response.page_fault) failures++;
+
+    expect_true(failures == 0, $sformatf("walker model on testbench-built tables (%0d failures)", failures));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Main sequence
+  // --------------------------------------------------------------------------
+
+  initial begin : main
+    string       name;
+    int unsigned value;
+
+    config_h       = new();
+    memory_h       = new();
+    trace_h        = new();
+    symbols_h      = new();
+    check_failures = 0;
+    settings       = '0;
+    count_events   = 1'b1;
+    rst_n          = 1'b0;
+
+    if (!$value$plusargs("test=%s", name)) name = "straight_ipc";
+    config_h.test_name = name;
+    if ($value$plusargs("program=%s", name)) config_h.program_base = name;
+    if ($value$plusargs("seed=%d", value)) config_h.seed = value;
+    if ($value$plusargs("watchdog=%d", value)) config_h.watchdog_cycles = value;
+    if ($value$plusargs("fusion=%d", value)) config_h.fusion_on = value != 0;
+    if ($value$plusargs("sp_tracker=%d", value)) config_h.sp_tracker_on = value != 0;
+    void'($urandom(config_h.seed));
+    $display("test %s, program %s, seed %0d", config_h.test_name, config_h.program_base, config_h.seed);
+
+    load_program();
+    model_against_trace();
+    model_counts();
+    walker_selfcheck();
+    if (!$value$plusargs("watchdog=%d", value)) config_h.watchdog_cycles = 20000 + 20 * trace_h.records.size();
+    if (config_h.test_name == "backpressure") config_h.rename_ready_percent = 40;
+    if (config_h.test_name == "reset_traffic") config_h.rename_ready_percent = 70;
+    settings.fusion_off         = !config_h.fusion_on;
+    settings.sp_tracker_off     = !config_h.sp_tracker_on;
+    repeat (5) @(posedge clk);
+    backend.model.fusion_on     = config_h.fusion_on;
+    backend.model.sp_tracker_on = config_h.sp_tracker_on;
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    case (config_h.test_name)
+      "straight_ipc":       test_straight_ipc();
+      "mispredict_latency": test_mispredict_latency();
+      "mispredict_latency_uop_cache": test_mispredict_latency_uop_cache();
+      "hot_loop":           test_hot_loop();
+      "taken_l0":           test_taken_branch(0);
+      "taken_main_btb":     test_taken_branch(1);
+      "straddle_fault",
+      "illegal",
+      "system_rom",
+      "vector_crack",
+      "backpressure",
+      "asid_switch":        test_program_only();
+      "fence_i_fill":       test_fence_i();
+      "ras_repair":         test_ras_repair();
+      "reset_traffic":      test_reset_traffic();
+      default: begin
+        check_failures++;
+        $error("unknown test %s", config_h.test_name);
+      end
+    endcase
+
+    repeat (20) @(posedge clk);
+    backend.report();
+    event_counters.report();
+    expect_true(event_counters.uops_uop_cache + event_counters.uops_decoder + event_counters.uops_rom +
+                event_counters.uops_loop == backend.uops_delivered,
+                "event uop counts add up to the uops transferred to rename");
+    expect_true(event_counters.rename_empty_slots == backend.empty_slots,
+                "event count of empty rename slots matches the port");
+    $display("l2: %0d reads, %0d error beats, at most %0d outstanding; walker: %0d walks",
+             l2.requests, l2.error_responses, l2.max_outstanding, walker.walks);
+    if (backend.error_count + l2.error_count + walker.error_count + check_failures == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED: %0d back-end errors, %0d L2 errors, %0d walker errors, %0d checks",
+           backend.error_count, l2.error_count, walker.error_count, check_failures);
+    end
+  end
+
+endmodule

@@ -1,0 +1,42 @@
+# ============================================================================
+# top.mk
+# Top-level tests of the front end
+# ============================================================================
+
+include dv/tests/programs.mk
+
+TOP_DIR   := $(BUILD)/top
+TOP_FILES := dv/top/files.f
+
+# Test name and the program it runs
+TOP_TESTS := straight_ipc:straight \
+             mispredict_latency:latency \
+             mispredict_latency_uop_cache:latency \
+             hot_loop:hotloop \
+             taken_l0:taken \
+             taken_main_btb:taken \
+             straddle_fault:straddle \
+             illegal:illegal \
+             system_rom:system \
+             vector_crack:vector \
+             backpressure:latency \
+             reset_traffic:latency \
+             ras_repair:ras \
+             fence_i_fill:fencei \
+             asid_switch:asid
+
+.PHONY: top-tests
+top-tests: programs
+	@mkdir -p $(TOP_DIR)
+	@passed=0; failed=0; \
+	for entry in $(TOP_TESTS); do \
+	  test=$${entry%%:*}; program=$${entry##*:}; log=$(TOP_DIR)/$$test.log; \
+	  if $(call sim_run,$(TOP_FILES),tb_top,$(SEED),$$log,+test=$$test +program=$(PROGRAM_DIR)/$$program \
+	       +seed=$(SEED) $(call sim_random_init,$(SEED),flu_top)) && grep -q "^TEST PASSED" $$log; then \
+	    echo "PASS top $$test"; passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL top $$test (see $$log)"; tail -5 $$log; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
