@@ -20,3 +20,5 @@ lint_off -rule SYNCASYNCNET -file "*/flu_decode.sv"
 lint_off -rule SYNCASYNCNET -file "*/flu_seq*.sv"
 lint_off -rule SYNCASYNCNET -file "*/flu_uop_queue.sv"
 lint_off -rule SYNCASYNCNET -file "*/flu_csr.sv"
+lint_off -rule SYNCASYNCNET -file "*/flu_fusion.sv"
+lint_off -rule SYNCASYNCNET -file "*/flu_sp_tracker.sv"

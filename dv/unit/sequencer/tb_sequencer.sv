@@ -1,0 +1,1037 @@
+// ============================================================================
+// tb_sequencer.sv
+// Sequencer testbench with crack model and back-end model
+// ============================================================================
+
+module tb_sequencer;
+
+  import flu_pkg::*;
+  import seq_model_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+
+  localparam int Instructions = 4000;
+  localparam int VsetTags = 1 << VsetTagWidth;
+  localparam int Watchdog = 200000;
+  localparam int StallCycles = 40;
+  localparam int PerfScalars = 1200;
+  localparam int PerfVectors = 300;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // --------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = !clk;
+
+  logic      [ DecodeWidth-1:0] dec_valid;
+  dec_uop_t                     dec              [ DecodeWidth];
+  logic                         dec_ready;
+  logic      [DeliverWidth-1:0] uq_valid;
+  uq_uop_t                      uq               [DeliverWidth];
+  logic                         uq_ready;
+  logic                         flush_all;
+  logic                         restore_valid;
+  vstate_t                      restore_vstate;
+  sp_delta_t                    restore_sp_delta;
+  ftq_ptr_t                     restore_ftq;
+  logic                         return_valid;
+  vset_tag_t                    return_tag;
+  vtype_t                       return_vtype;
+  logic                         retire_valid;
+  ftq_ptr_t                     retire_ftq;
+  logic                         ckpt_valid;
+  ftq_ptr_t                     ckpt_ftq;
+  vstate_t                      ckpt_vstate;
+  sp_delta_t                    ckpt_sp_delta;
+  logic      [             3:0] uops_rom;
+
+`ifdef SEQ_NO_OUTPUT_STAGE
+  localparam bit OutputStage = 1'b0;
+`else
+  localparam bit OutputStage = 1'b1;
+`endif
+
+  flu_sequencer #(
+      .OutputStage(OutputStage)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .dec_valid_i         (dec_valid),
+      .dec_i               (dec),
+      .dec_ready_o         (dec_ready),
+      .uq_valid_o          (uq_valid),
+      .uq_o                (uq),
+      .uq_ready_i          (uq_ready),
+      .flush_all_i         (flush_all),
+      .restore_valid_i     (restore_valid),
+      .restore_vstate_i    (restore_vstate),
+      .restore_sp_delta_i  (restore_sp_delta),
+      .restore_ftq_i       (restore_ftq),
+      .vtype_return_valid_i(return_valid),
+      .vtype_return_tag_i  (return_tag),
+      .vtype_return_i      (return_vtype),
+      .retire_valid_i      (retire_valid),
+      .retire_ftq_i        (retire_ftq),
+      .seq_ckpt_valid_o    (ckpt_valid),
+      .seq_ckpt_ftq_o      (ckpt_ftq),
+      .seq_ckpt_vstate_o   (ckpt_vstate),
+      .seq_ckpt_sp_delta_o (ckpt_sp_delta),
+      .uops_rom_o          (uops_rom)
+  );
+
+  // --------------------------------------------------------------------------
+  // Program
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    dec_uop_t d;
+    vtype_t   ret;
+  } inst_t;
+
+  inst_t    stream             [            $];
+  ftq_ptr_t next_ftq;
+  int       entry_length;
+  bit       reset_done;
+  bit       perf_mode;
+  int       segment_cracks;
+  int       long_cracks;
+  int       masked_macc_cracks;
+  int       group_seen         [model_group_e];
+  int       main_size;
+  int       done_cycle         [           ];
+
+  // Expected uops of every instruction, flattened
+  uop_t     flat               [            $];
+  int       first_of           [            $];
+  int       count_of           [            $];
+  vtype_t   after              [            $];
+  int       setter             [            $];
+
+  function automatic reg_t int_reg();
+    reg_t r;
+    int   number;
+    number   = $urandom_range(0, 31);
+    r.rclass = (number == 0) ? RC_NONE : RC_INT;
+    r.idx    = (number == 0) ? '0 : RegIdxWidth'(number);
+    return r;
+  endfunction
+
+  function automatic reg_t fp_reg();
+    reg_t r;
+    r.rclass = RC_FP;
+    r.idx    = RegIdxWidth'($urandom_range(0, 31));
+    return r;
+  endfunction
+
+  function automatic reg_t vec_reg();
+    int align;
+    align = 1 << $urandom_range(0, 3);
+    if ($urandom_range(0, 9) < 7) begin
+      align = 8;
+    end
+    return vreg(($urandom_range(0, 31) / align) * align);
+  endfunction
+
+  function automatic dec_uop_t base_inst();
+    dec_uop_t d;
+    d               = '0;
+    d.uop.offset    = offset_t'($urandom_range(0, Parcels) - 1);
+    d.uop.len32     = 1'b1;
+    d.uop.crack_cnt = 5'd1;
+    d.uop.last      = 1'b1;
+    d.ftq           = next_ftq;
+    // A 32-byte window holds at most eight 32-bit instructions
+    d.entry_end     = ($urandom_range(0, 4) == 0) || (entry_length == 7);
+    return d;
+  endfunction
+
+  function automatic void add(dec_uop_t d, vtype_t ret);
+    inst_t item;
+    item.d   = d;
+    item.ret = ret;
+    stream.push_back(item);
+    entry_length++;
+    if (d.entry_end) begin
+      next_ftq     = ftq_inc(next_ftq, 1);
+      entry_length = 0;
+    end
+  endfunction
+
+  function automatic vtype_t random_vtype();
+    vtype_t v;
+    v       = '0;
+    v.vlmul = 3'($urandom_range(0, 7));
+    if (v.vlmul == 3'b100) v.vlmul = 3'b000;
+    v.vsew = 3'($urandom_range(0, 3));
+    v.vta  = 1'($urandom_range(0, 1));
+    v.vma  = 1'($urandom_range(0, 1));
+    if ((lmul_of(v) < 0) && (int'(v.vsew) > 3 + lmul_of(v))) v.vsew = '0;
+    if ($urandom_range(0, 19) == 0) begin
+      v      = '0;
+      v.vill = 1'b1;
+    end
+    return v;
+  endfunction
+
+  function automatic void add_scalar();
+    dec_uop_t d;
+    d            = base_inst();
+    d.uop.cls    = CLS_ALU;
+    d.uop.op     = OpWidth'($urandom_range(0, 19));
+    d.uop.dst    = int_reg();
+    d.uop.src[0] = int_reg();
+    d.uop.src[1] = ($urandom_range(0, 1) == 0) ? int_reg() : '0;
+    d.uop.imm    = $urandom();
+    add(d, '0);
+  endfunction
+
+  function automatic void add_vset(int kind);
+    dec_uop_t d;
+    logic [10:0] zimm;
+    d = base_inst();
+    d.uop.cls = CLS_VSET;
+    d.vset = 1'b1;
+    d.uop.dst = int_reg();
+    zimm = {
+      3'b000,
+      1'($urandom_range(0, 1)),
+      1'($urandom_range(0, 1)),
+      3'($urandom_range(0, 3)),
+      3'($urandom_range(0, 7))
+    };
+    if ($urandom_range(0, 15) == 0) zimm[5:3] = 3'($urandom_range(4, 7));
+    if ($urandom_range(0, 15) == 0) zimm[10:8] = 3'($urandom_range(1, 7));
+    unique case (kind)
+      0: begin
+        d.uop.op     = OP_VSETVLI;
+        d.uop.src[0] = int_reg();
+        d.uop.imm    = {21'b0, zimm};
+      end
+      1: begin
+        d.uop.op  = OP_VSETIVLI;
+        d.uop.imm = {17'b0, 5'($urandom_range(0, 31)), zimm[9:0]};
+      end
+      default: begin
+        d.uop.op     = OP_VSETVL;
+        d.uop.src[0] = int_reg();
+        d.uop.src[1] = int_reg();
+      end
+    endcase
+    add(d, random_vtype());
+  endfunction
+
+  function automatic void add_rom(logic [OpWidth-1:0] op);
+    dec_uop_t d;
+    d         = base_inst();
+    d.uop.cls = CLS_SYSTEM;
+    d.uop.op  = op;
+    d.rom     = 1'b1;
+    if (op <= OP_CSRRCI) begin
+      d.uop.dst    = int_reg();
+      d.uop.src[0] = (op < OP_CSRRWI) ? int_reg() : '0;
+      d.uop.imm    = {15'b0, 5'($urandom()), 12'($urandom())};
+    end else if (op == OP_SFENCE_VMA) begin
+      d.uop.src[0] = int_reg();
+      d.uop.src[1] = int_reg();
+    end
+    add(d, '0);
+  endfunction
+
+  // Arithmetic encodings with the operand rules of the decoders
+  function automatic void add_valu(int cat, int f6, int field, int vm);
+    dec_uop_t d;
+    reg_t     vd;
+    bit       unary;
+    d = base_inst();
+    d.vec_crack = 1'b1;
+    d.uop.cls = CLS_VALU;
+    d.uop.op = {1'b0, 3'(cat), 6'(f6)};
+    d.uop.imm = 32'(field);
+    d.uop.vec.vm = (vm < 0) ? 1'($urandom_range(0, 1)) : 1'(vm);
+    vd = vec_reg();
+    unary = ((cat == 2) && in_list(f6, '{'o20, 'o22, 'o24})) ||
+        ((cat == 1) && in_list(f6, '{'o20, 'o22, 'o23}));
+    d.uop.dst = vd;
+    d.uop.src[2] = vd;
+    unique case (cat)
+      0, 1, 2: d.uop.src[0] = unary ? '0 : vec_reg();
+      3:       d.uop.src[0] = '0;
+      5:       d.uop.src[0] = fp_reg();
+      default: d.uop.src[0] = int_reg();
+    endcase
+    d.uop.src[1] = vec_reg();
+    if (((f6 == 'o27) && d.uop.vec.vm && (cat != 2)) || (in_list(
+            cat, '{5, 6}
+        ) && (f6 == 'o20)) || ((cat == 2) && (f6 == 'o24) && (field == 17))) begin
+      d.uop.src[1] = '0;
+    end
+    if ((cat == 2) && (f6 == 'o20)) begin
+      d.uop.dst    = int_reg();
+      d.uop.src[2] = '0;
+    end
+    if ((cat == 1) && (f6 == 'o20)) begin
+      d.uop.dst    = fp_reg();
+      d.uop.src[2] = '0;
+    end
+    add(d, '0);
+  endfunction
+
+  function automatic void add_vmem(int mop, bit store, int umop, int nf, int vm);
+    dec_uop_t d;
+    logic [2:0] widths[4] = '{3'b000, 3'b101, 3'b110, 3'b111};
+    d             = base_inst();
+    d.vec_crack   = 1'b1;
+    d.uop.cls     = CLS_VMEM;
+    d.uop.op      = {2'b00, store, 2'(mop), (mop == 0) ? 5'(umop) : 5'b0};
+    d.uop.vec.vm  = (vm < 0) ? 1'($urandom_range(0, 1)) : 1'(vm);
+    d.uop.vec.nf  = 3'(nf);
+    d.uop.vec.eew = (umop == 'b01011) ? 3'b000 : widths[$urandom_range(0, 3)];
+    d.uop.src[0]  = int_reg();
+    if (mop == 2) d.uop.src[1] = int_reg();
+    if ((mop == 1) || (mop == 3)) d.uop.src[1] = vec_reg();
+    if (store) begin
+      d.uop.src[2] = vec_reg();
+    end else begin
+      d.uop.dst    = vec_reg();
+      d.uop.src[2] = d.uop.dst;
+    end
+    add(d, '0);
+  endfunction
+
+  function automatic void add_vector();
+    int pick;
+    int nf;
+    pick = $urandom_range(0, 52);
+    nf   = ($urandom_range(0, 2) == 0) ? $urandom_range(0, 7) : 0;
+    unique case (pick)
+      0: add_valu(0, 'o00, $urandom_range(0, 31), -1);
+      1: add_valu(4, 'o00, $urandom_range(0, 31), -1);
+      2: add_valu(3, 'o00, $urandom_range(0, 31), -1);
+      3: add_valu(1, 'o00, $urandom_range(0, 31), -1);
+      4: add_valu(5, 'o00, $urandom_range(0, 31), -1);
+      5: add_valu(0, 'o20, $urandom_range(0, 31), 0);
+      6: add_valu(0, 'o27, $urandom_range(0, 31), 0);
+      7: add_valu(4, 'o27, $urandom_range(0, 31), 1);
+      8: add_valu(2, 'o55, $urandom_range(0, 31), -1);
+      9: add_valu(1, 'o54, $urandom_range(0, 31), -1);
+      10: add_valu(5, 'o54, $urandom_range(0, 31), -1);
+      11: add_valu(2, 'o60, $urandom_range(0, 31), -1);
+      12: add_valu(6, 'o73, $urandom_range(0, 31), -1);
+      13: add_valu(1, 'o60, $urandom_range(0, 31), -1);
+      14: add_valu(1, 'o22, $urandom_range(8, 15), -1);
+      15: add_valu(2, 'o65, $urandom_range(0, 31), -1);
+      16: add_valu(2, 'o75, $urandom_range(0, 31), -1);
+      17: add_valu(1, 'o74, $urandom_range(0, 31), -1);
+      18: add_valu(0, 'o54, $urandom_range(0, 31), -1);
+      19: add_valu(3, 'o56, $urandom_range(0, 31), -1);
+      20: add_valu(1, 'o22, $urandom_range(16, 23), -1);
+      21: add_valu(2, 'o22, $urandom_range(2, 7), -1);
+      22: add_valu(0, 'o30, $urandom_range(0, 31), -1);
+      23: add_valu(4, 'o33, $urandom_range(0, 31), -1);
+      24: add_valu(1, 'o30, $urandom_range(0, 31), -1);
+      25: add_valu(0, 'o21, $urandom_range(0, 31), -1);
+      26: add_valu(2, 'o00, $urandom_range(0, 31), -1);
+      27: add_valu(1, 'o01, $urandom_range(0, 31), -1);
+      28: add_valu(0, 'o60, $urandom_range(0, 31), -1);
+      29: add_valu(1, 'o61, $urandom_range(0, 31), -1);
+      30: add_valu(2, 'o31, $urandom_range(0, 31), 1);
+      31: add_valu(2, 'o20, ($urandom_range(0, 1) == 0) ? 16 : 17, -1);
+      32: add_valu(1, 'o20, 0, 1);
+      33: add_valu(6, 'o20, $urandom_range(0, 31), 1);
+      34: add_valu(5, 'o20, $urandom_range(0, 31), 1);
+      35: add_valu(2, 'o24, $urandom_range(1, 3), -1);
+      36: add_valu(2, 'o24, $urandom_range(16, 17), -1);
+      37: add_valu(0, 'o14, $urandom_range(0, 31), -1);
+      38: add_valu(4, 'o14, $urandom_range(0, 31), -1);
+      39: add_valu(3, 'o14, $urandom_range(0, 31), -1);
+      40: add_valu(0, 'o16, $urandom_range(0, 31), -1);
+      41: add_valu(4, 'o16, $urandom_range(0, 31), -1);
+      42: add_valu(3, 'o17, $urandom_range(0, 31), -1);
+      43: add_valu(6, 'o16, $urandom_range(0, 31), -1);
+      44: add_valu(5, 'o17, $urandom_range(0, 31), -1);
+      45: add_valu(2, 'o27, $urandom_range(0, 31), 1);
+      46: add_valu(3, 'o47, ($urandom_range(0, 7) == 0) ? 2 : (1 << $urandom_range(0, 3)) - 1, 1);
+      47: add_vmem(0, 1'($urandom_range(0, 1)), 0, nf, -1);
+      48: add_vmem(0, 1'b0, 'b10000, nf, -1);
+      49: add_vmem(2, 1'($urandom_range(0, 1)), 0, nf, -1);
+      50: add_vmem(($urandom_range(0, 1) == 0) ? 1 : 3, 1'($urandom_range(0, 1)), 0, nf, -1);
+      51:
+      add_vmem(0, 1'($urandom_range(0, 1)), 'b01000, ($urandom_range(0, 7
+               ) == 0) ? 2 : (1 << $urandom_range(0, 3)) - 1, 1);
+      default: add_vmem(0, 1'($urandom_range(0, 1)), 'b01011, 0, 1);
+    endcase
+  endfunction
+
+  function automatic void build_program();
+    logic [OpWidth-1:0] rom_ops[13] = '{
+        OP_CSRRW,
+        OP_CSRRS,
+        OP_CSRRC,
+        OP_CSRRWI,
+        OP_CSRRSI,
+        OP_CSRRCI,
+        OP_ECALL,
+        OP_EBREAK,
+        OP_MRET,
+        OP_SRET,
+        OP_WFI,
+        OP_FENCE_I,
+        OP_SFENCE_VMA
+    };
+    int pick;
+    vtype_t vt;
+
+    next_ftq     = '0;
+    entry_length = 0;
+
+    // Every ROM sequence
+    foreach (rom_ops[index]) begin
+      add_scalar();
+      add_rom(rom_ops[index]);
+    end
+
+    // vsetvl, scalars that may be restored to, then a vector instruction
+    for (int round = 0; round < 12; round++) begin
+      add_vset(2);
+      repeat ($urandom_range(2, 5)) add_scalar();
+      add_vector();
+    end
+
+    while (stream.size() < Instructions) begin
+      pick = $urandom_range(0, 99);
+      if (pick < 35) begin
+        add_scalar();
+      end else if (pick < 43) begin
+        add_vset($urandom_range(0, 1));
+      end else if (pick < 47) begin
+        add_vset(2);
+        repeat ($urandom_range(0, 3)) add_scalar();
+      end else if (pick < 52) begin
+        add_rom(rom_ops[$urandom_range(0, 12)]);
+      end else begin
+        add_vector();
+      end
+    end
+
+    compute_expected();
+  endfunction
+
+  function automatic void compute_expected();
+    int     pick;
+    vtype_t vt;
+    flat.delete();
+    first_of.delete();
+    count_of.delete();
+    after.delete();
+    setter.delete();
+    vt      = '0;
+    vt.vill = 1'b1;
+    pick    = -1;
+    foreach (stream[index]) begin
+      uop_t list[$];
+      dec_uop_t d;
+      d = stream[index].d;
+      if (d.uop.cls == CLS_VSET) begin
+        vt   = (d.uop.op == OP_VSETVL) ? stream[index].ret : vtype_of_zimm(d.uop);
+        pick = index;
+      end
+      if (d.rom || (d.uop.cls == CLS_VALU) || (d.uop.cls == CLS_VMEM)) begin
+        crack(d.uop, d.rom, vt, list);
+      end else begin
+        list.push_back(d.uop);
+      end
+      first_of.push_back(flat.size());
+      count_of.push_back(list.size());
+      foreach (list[item]) flat.push_back(list[item]);
+      after.push_back(vt);
+      setter.push_back(pick);
+    end
+  endfunction
+
+  // Full entries of scalars, then unmasked vadd.vv at LMUL 1 and 4
+  function automatic void build_perf_program();
+    dec_uop_t d;
+    stream.delete();
+    next_ftq     = '0;
+    entry_length = 0;
+    for (int index = 0; index < PerfScalars + 2 * PerfVectors + 2; index++) begin
+      d           = base_inst();
+      d.entry_end = (entry_length == 7);
+      if ((index == 0) || (index == PerfScalars + 1 + PerfVectors)) begin
+        d.uop.cls    = CLS_VSET;
+        d.vset       = 1'b1;
+        d.uop.op     = OP_VSETVLI;
+        d.uop.dst    = int_reg();
+        d.uop.src[0] = int_reg();
+        d.uop.imm    = (index == 0) ? 32'h0D0 : 32'h0D2;
+      end else if (index <= PerfScalars) begin
+        d.uop.cls    = CLS_ALU;
+        d.uop.dst    = int_reg();
+        d.uop.src[0] = int_reg();
+      end else begin
+        d.vec_crack  = 1'b1;
+        d.uop.cls    = CLS_VALU;
+        d.uop.vec.vm = 1'b1;
+        d.uop.dst    = vreg(4 * $urandom_range(0, 7));
+        d.uop.src[0] = vreg(4 * $urandom_range(0, 7));
+        d.uop.src[1] = vreg(4 * $urandom_range(0, 7));
+        d.uop.src[2] = d.uop.dst;
+      end
+      add(d, '0);
+    end
+    compute_expected();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Back-end state
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    int        due;
+    int        inst;
+    vset_tag_t tag;
+  } return_t;
+
+  int        cycle;
+  int        errors;
+  int        expect_inst;
+  int        expect_pos;
+  int        fetch_inst;
+  int        ckpt_inst;
+  int        ckpt_force;
+  int        group_size;
+  bit        group_active;
+  int        tag_of                    [];
+  vstate_t   delivered_vstate          [];
+  bit        returned                  [];
+  return_t   returns                   [$       ];
+  sp_delta_t sp_delta;
+  ftq_ptr_t  retired;
+  bit        retired_any;
+  bit        tag_pending               [VsetTags];
+  ftq_ptr_t  tag_last                  [VsetTags];
+  ftq_ptr_t  tag_first                 [VsetTags];
+  int        last_progress;
+  int        delivered_uops;
+  int        restores;
+  int        restores_unknown_returned;
+  int        vector_insts;
+  int        ckpts;
+  int        fault_uops;
+  int        merge_uops;
+
+  task automatic fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  function automatic bit is_vsetvl(int inst);
+    return (stream[inst].d.uop.cls == CLS_VSET) && (stream[inst].d.uop.op == OP_VSETVL);
+  endfunction
+
+  // The vtype of a uop may be unknown while its vsetvl has not returned
+  function automatic string vstate_error(vstate_t got, int inst);
+    vtype_t want;
+    int     source;
+    if (inst < 0) begin
+      want      = '0;
+      want.vill = 1'b1;
+      source    = -1;
+    end else begin
+      want   = after[inst];
+      source = setter[inst];
+    end
+    if (got.unknown) begin
+      if ((source < 0) || !is_vsetvl(source)) return "unknown vtype without a vsetvl";
+      if ((tag_of[source] >= 0) && (got.tag != vset_tag_t'(tag_of[source]))) begin
+        return $sformatf("tag %0d, expected %0d", got.tag, tag_of[source]);
+      end
+      return "";
+    end
+    if (got.vtype != want) return $sformatf("vtype %h, expected %h", got.vtype, want);
+    return "";
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Checker
+  // --------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n && (dec_ready !== 1'b0)) fail("decode ready in reset");
+    if (rst_n) begin
+      // Checkpoints
+      if (ckpt_valid) begin
+        int    inst;
+        string problem;
+        inst = ckpt_inst;
+        while ((inst < stream.size()) && (inst != ckpt_force) && (inst != 0) &&
+               !stream[inst-1].d.entry_end) begin
+          inst++;
+        end
+        ckpts++;
+        if (inst >= stream.size()) begin
+          fail("checkpoint past the stream");
+        end else begin
+          if (ckpt_ftq != stream[inst].d.ftq) begin
+            fail($sformatf(
+                 "checkpoint of inst %0d: ftq %h, expected %h", inst, ckpt_ftq, stream[inst].d.ftq
+                 ));
+          end
+          problem = vstate_error(ckpt_vstate, inst - 1);
+          if (problem != "") begin
+            fail($sformatf("checkpoint of inst %0d: %s", inst, problem));
+          end
+          if (ckpt_sp_delta != sp_delta) begin
+            fail("checkpoint stack delta");
+          end
+          ckpt_inst = inst + 1;
+        end
+      end
+
+      // Delivered uops; the queue takes nothing in a flush cycle
+      if (uq_ready && !flush_all) begin
+        int rom_count;
+        rom_count = 0;
+        for (int slot = 0; slot < DeliverWidth; slot++) begin
+          if (uq_valid[slot]) begin
+            uop_t  want;
+            string problem;
+            last_progress = cycle;
+            delivered_uops++;
+            if (uq[slot].uop.cls == CLS_FAULT) fault_uops++;
+            if (uq[slot].uop.op == 10'h200 && uq[slot].uop.cls == CLS_VALU) merge_uops++;
+            if (uq[slot].from_rom) rom_count++;
+            if (expect_inst >= stream.size()) begin
+              fail("uop past the end of the stream");
+            end else begin
+              want = flat[first_of[expect_inst]+expect_pos];
+              if (uq[slot].uop !== want) begin
+                fail($sformatf(
+                     "inst %0d uop %0d: got %p\n expected %p",
+                     expect_inst,
+                     expect_pos,
+                     uq[slot].uop,
+                     want
+                     ));
+              end
+              if (uq[slot].ftq != stream[expect_inst].d.ftq) fail("uop ftq");
+              if (uq[slot].from_rom != stream[expect_inst].d.rom) fail("from_rom flag");
+              if (uq[slot].sp_delta != sp_delta) fail("uop stack delta");
+              if (is_vsetvl(expect_inst)) begin
+                if (!uq[slot].vstate.unknown) fail("vsetvl with a known vtype");
+                if (tag_pending[uq[slot].vstate.tag]) begin
+                  fail($sformatf("tag %0d reused while live", uq[slot].vstate.tag));
+                end
+                tag_of[expect_inst] = int'(uq[slot].vstate.tag);
+                tag_first[uq[slot].vstate.tag] = uq[slot].ftq;
+                returned[expect_inst] = 1'b0;
+                returns.push_back('{cycle + $urandom_range(1, 30), expect_inst, uq[slot].vstate.tag
+                                  });
+              end
+              problem = vstate_error(uq[slot].vstate, expect_inst);
+              if (problem != "") fail($sformatf("inst %0d: %s", expect_inst, problem));
+              if (uq[slot].vstate.unknown) begin
+                tag_pending[uq[slot].vstate.tag] = 1'b1;
+                tag_last[uq[slot].vstate.tag]    = uq[slot].ftq;
+              end
+              delivered_vstate[expect_inst] = uq[slot].vstate;
+              expect_pos++;
+              if (expect_pos == count_of[expect_inst]) begin
+                done_cycle[expect_inst] = cycle;
+                if (stream[expect_inst].d.vec_crack && (uq[slot].uop.cls != CLS_FAULT)) begin
+                  group_seen[group_of(stream[expect_inst].d.uop)]++;
+                  if ((stream[expect_inst].d.uop.cls == CLS_VMEM) &&
+                      (stream[expect_inst].d.uop.vec.nf != 0) &&
+                      (group_of(
+                          stream[expect_inst].d.uop
+                      ) != M_WHOLE)) begin
+                    segment_cracks++;
+                  end
+                  if (count_of[expect_inst] > 31) long_cracks++;
+                  if (in_list(
+                          group_of(stream[expect_inst].d.uop), '{M_MACC, M_WMACC}
+                      ) && !stream[expect_inst].d.uop.vec.vm) begin
+                    masked_macc_cracks++;
+                  end
+                end
+                if (stream[expect_inst].d.vec_crack) vector_insts++;
+                expect_inst++;
+                expect_pos = 0;
+              end
+            end
+          end
+        end
+        if (uops_rom != 4'(rom_count)) begin
+          fail($sformatf("ROM event %0d, expected %0d", uops_rom, rom_count));
+        end
+      end
+
+      // Decode transfer
+      if (group_active && dec_ready && !flush_all) begin
+        fetch_inst += group_size;
+        group_active = 1'b0;
+      end
+
+      // Retire
+      if (retire_valid) begin
+        for (int tag = 0; tag < VsetTags; tag++) begin
+          if (tag_pending[tag] && !ftq_older(retire_ftq, tag_last[tag])) tag_pending[tag] = 1'b0;
+        end
+      end
+
+      if (flush_all) apply_flush();
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stimulus
+  // --------------------------------------------------------------------------
+
+  task automatic drive_group();
+    dec_valid = '0;
+    for (int slot = 0; slot < DecodeWidth; slot++) dec[slot] = '0;
+    if (!group_active && (fetch_inst < stream.size()) && (perf_mode || ($urandom_range(
+            0, 9
+        ) != 0))) begin
+      group_size = perf_mode ? DecodeWidth : $urandom_range(1, DecodeWidth);
+      if (group_size > stream.size() - fetch_inst) group_size = stream.size() - fetch_inst;
+      group_active = 1'b1;
+    end
+    if (group_active) begin
+      for (int slot = 0; slot < group_size; slot++) begin
+        dec_valid[slot] = 1'b1;
+        dec[slot]       = stream[fetch_inst+slot].d;
+      end
+    end
+  endtask
+
+  task automatic drive_return();
+    int found;
+    return_valid = 1'b0;
+    found        = -1;
+    foreach (returns[index]) begin
+      if ((found < 0) && (returns[index].due <= cycle)) found = index;
+    end
+    if (found >= 0) begin
+      return_valid = 1'b1;
+      return_tag = returns[found].tag;
+      return_vtype = stream[returns[found].inst].ret;
+      returned[returns[found].inst] = 1'b1;
+      returns.delete(found);
+    end
+  endtask
+
+  // Retire lags delivery and never passes a vsetvl that has not returned
+  task automatic drive_retire();
+    int limit;
+    retire_valid = 1'b0;
+    if ($urandom_range(0, 3) != 0) return;
+    limit = expect_inst - 1 - $urandom_range(2, 8);
+    if (cycle - last_progress > StallCycles / 2) limit = expect_inst - 1;
+    foreach (returns[index]) begin
+      if (returns[index].inst - 1 < limit) limit = returns[index].inst - 1;
+    end
+    while ((limit >= 0) && !stream[limit].d.entry_end) limit--;
+    if (limit < 0) return;
+    if (retired_any && !ftq_older(retired, stream[limit].d.ftq)) return;
+    retire_valid = 1'b1;
+    retire_ftq   = stream[limit].d.ftq;
+    retired      = retire_ftq;
+    retired_any  = 1'b1;
+  endtask
+
+  // Mispredict after the last delivered instruction when it is a scalar
+  task automatic drive_flush();
+    int restore;
+    bit unknown_returned;
+    int percent;
+    flush_all     = 1'b0;
+    restore_valid = 1'b0;
+    if (perf_mode) return;
+    restore = expect_inst - 1;
+    if ((expect_pos != 0) || (restore < 0)) return;
+    if (stream[restore].d.uop.cls != CLS_ALU) return;
+    if (retired_any && !ftq_older(retired, stream[restore].d.ftq)) return;
+    unknown_returned = delivered_vstate[restore].unknown && (setter[restore] >= 0) &&
+                       returned[setter[restore]];
+    percent = unknown_returned ? 50 : 2;
+    if ($urandom_range(0, 99) >= percent) return;
+
+    flush_all        = 1'b1;
+    restore_valid    = 1'b1;
+    restore_vstate   = delivered_vstate[restore];
+    restore_sp_delta = sp_delta_t'($urandom());
+    restore_ftq      = stream[restore].d.ftq;
+    restores++;
+    if (unknown_returned) restores_unknown_returned++;
+  endtask
+
+  // Applied at the clock edge that samples the flush
+  task automatic apply_flush();
+    return_t kept[$];
+    fetch_inst   = expect_inst;
+    group_active = 1'b0;
+    ckpt_inst    = expect_inst;
+    ckpt_force   = expect_inst;
+    sp_delta     = restore_sp_delta;
+    foreach (returns[index]) begin
+      if (returns[index].inst < expect_inst) kept.push_back(returns[index]);
+    end
+    returns = kept;
+    for (int tag = 0; tag < VsetTags; tag++) begin
+      if (tag_pending[tag] && ftq_older(restore_ftq, tag_first[tag])) begin
+        tag_pending[tag] = 1'b0;
+      end else if (tag_pending[tag] && ftq_older(restore_ftq, tag_last[tag])) begin
+        tag_last[tag] = restore_ftq;
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Model against the count table of the specification
+  // --------------------------------------------------------------------------
+
+  function automatic int model_count(int cat, int f6, int field, bit vm, int lmul, bit policy);
+    uop_t   u;
+    uop_t   list[$];
+    vtype_t v;
+    u        = '0;
+    u.cls    = CLS_VALU;
+    u.op     = {1'b0, 3'(cat), 6'(f6)};
+    u.imm    = 32'(field);
+    u.vec.vm = vm;
+    u.dst    = vreg(8);
+    u.src[0] = (cat == 3) ? reg_t'('0) : (cat == 4) ? '{RC_INT, 6'd5} : vreg(16);
+    u.src[1] = vreg(24);
+    u.src[2] = vreg(8);
+    v        = '0;
+    v.vlmul  = 3'(lmul);
+    v.vta    = policy;
+    v.vma    = policy;
+    crack(u, 1'b0, v, list);
+    if (list[0].cls == CLS_FAULT) return -1;
+    return list.size();
+  endfunction
+
+  task automatic check_count_table();
+    // category, funct6, vm, tail and mask agnostic, uops at LMUL 1, 2, 4, 8
+    int rows[10][8] = '{
+        '{0, 'o00, 1, 1, 1, 2, 4, 8},
+        '{0, 'o00, 0, 0, 2, 4, 8, 16},
+        '{2, 'o55, 0, 1, 2, 4, 8, 16},
+        '{2, 'o60, 1, 1, 2, 4, 8, -1},
+        '{0, 'o54, 1, 1, 2, 4, 8, -1},
+        '{0, 'o30, 1, 1, 1, 2, 4, 8},
+        '{2, 'o00, 1, 1, 1, 2, 4, 8},
+        '{0, 'o14, 1, 1, 2, 6, 20, 72},
+        '{4, 'o16, 1, 1, 2, 5, 14, 44},
+        '{6, 'o16, 1, 1, 2, 5, 11, 23}
+    };
+    for (int row = 0; row < 10; row++) begin
+      for (int lmul = 0; lmul < 4; lmul++) begin
+        int got;
+        got = model_count(rows[row][0], rows[row][1], 0, 1'(rows[row][2]), lmul, 1'(rows[row][3]));
+        if (got != rows[row][4+lmul]) begin
+          fail($sformatf(
+               "model count of table row %0d at LMUL %0d: %0d, table %0d",
+               row,
+               1 << lmul,
+               got,
+               rows[row][4+lmul]
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Back-end state after a reset of the block
+  task automatic restart();
+    expect_inst  = 0;
+    expect_pos   = 0;
+    fetch_inst   = 0;
+    ckpt_inst    = 0;
+    ckpt_force   = 0;
+    group_active = 1'b0;
+    sp_delta     = '0;
+    retired_any  = 1'b0;
+    returns.delete();
+    foreach (tag_of[index]) begin
+      tag_of[index]   = -1;
+      returned[index] = 1'b0;
+    end
+    for (int tag = 0; tag < VsetTags; tag++) tag_pending[tag] = 1'b0;
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    errors = 0;
+    check_count_table();
+    perf_mode          = 1'b0;
+    segment_cracks     = 0;
+    long_cracks        = 0;
+    masked_macc_cracks = 0;
+    build_program();
+    main_size        = stream.size();
+    done_cycle       = new[stream.size()];
+    tag_of           = new[stream.size()];
+    delivered_vstate = new[stream.size()];
+    returned         = new[stream.size()];
+    foreach (tag_of[index]) tag_of[index] = -1;
+
+    cycle                     = 0;
+    expect_inst               = 0;
+    expect_pos                = 0;
+    fetch_inst                = 0;
+    ckpt_inst                 = 0;
+    ckpt_force                = 0;
+    group_active              = 1'b0;
+    sp_delta                  = '0;
+    retired_any               = 1'b0;
+    last_progress             = 0;
+    delivered_uops            = 0;
+    restores                  = 0;
+    restores_unknown_returned = 0;
+    vector_insts              = 0;
+    ckpts                     = 0;
+    reset_done                = 1'b0;
+    fault_uops                = 0;
+    merge_uops                = 0;
+    for (int tag = 0; tag < VsetTags; tag++) tag_pending[tag] = 1'b0;
+    dec_valid     = '0;
+    uq_ready      = 1'b0;
+    flush_all     = 1'b0;
+    restore_valid = 1'b0;
+    return_valid  = 1'b0;
+    retire_valid  = 1'b0;
+
+    #2 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    while ((expect_inst < stream.size()) && (cycle < Watchdog)) begin
+      // Reset in the middle of traffic; the program then runs again from
+      // its start, presented in the first cycle after the reset
+      if (!reset_done && (expect_inst >= Instructions / 3)) begin
+        reset_done    = 1'b1;
+        rst_n         = 1'b0;
+        dec_valid     = '0;
+        flush_all     = 1'b0;
+        restore_valid = 1'b0;
+        return_valid  = 1'b0;
+        retire_valid  = 1'b0;
+        repeat (3) @(negedge clk);
+        restart();
+        rst_n = 1'b1;
+      end
+
+      drive_group();
+      drive_return();
+      drive_retire();
+      drive_flush();
+      unique case ((cycle / 3000) % 3)
+        0:       uq_ready = 1'b1;
+        1:       uq_ready = ($urandom_range(0, 9) < 7);
+        default: uq_ready = ($urandom_range(0, 9) < 2);
+      endcase
+      @(negedge clk);
+      if (cycle - last_progress > StallCycles * 50) begin
+        fail($sformatf(
+             "no progress at inst %0d (fetch %0d, %0d returns due)",
+             expect_inst,
+             fetch_inst,
+             returns.size()
+             ));
+        break;
+      end
+    end
+
+    if (expect_inst < stream.size()) fail("stream not delivered");
+    if (restores_unknown_returned == 0) fail("no restore of an unknown vtype with its return");
+    if ((segment_cracks == 0) || (long_cracks == 0) || (masked_macc_cracks == 0)) begin
+      fail($sformatf(
+           "missing cases: %0d segment, %0d over 31 uops, %0d masked multiply-add",
+           segment_cracks,
+           long_cracks,
+           masked_macc_cracks
+           ));
+    end
+    $display("cases: %0d segment accesses, %0d cracks over 31 uops, %0d masked multiply-adds",
+             segment_cracks, long_cracks, masked_macc_cracks);
+    begin
+      model_group_e group;
+      group = group.first();
+      forever begin
+        if (!group_seen.exists(group)) fail($sformatf("group %s never cracked", group.name()));
+        if (group == group.last()) break;
+        group = group.next();
+      end
+    end
+
+    // Throughput with full groups, no flush and the queue always ready
+    perf_mode     = 1'b1;
+    rst_n         = 1'b0;
+    dec_valid     = '0;
+    flush_all     = 1'b0;
+    restore_valid = 1'b0;
+    return_valid  = 1'b0;
+    retire_valid  = 1'b0;
+    build_perf_program();
+    tag_of           = new[stream.size()];
+    delivered_vstate = new[stream.size()];
+    returned         = new[stream.size()];
+    done_cycle       = new[stream.size()];
+    repeat (3) @(negedge clk);
+    restart();
+    rst_n    = 1'b1;
+    uq_ready = 1'b1;
+    while ((expect_inst < stream.size()) && (cycle - last_progress < StallCycles * 50)) begin
+      drive_group();
+      drive_retire();
+      @(negedge clk);
+    end
+    if (expect_inst < stream.size()) begin
+      fail("throughput program not delivered");
+    end else begin
+      real scalar_rate;
+      real lmul1_rate;
+      real lmul4_rate;
+      scalar_rate = real'(PerfScalars) / real'(done_cycle[PerfScalars] - done_cycle[0]);
+      lmul1_rate  = real'(PerfVectors) /
+                    real'(done_cycle[PerfScalars+PerfVectors] - done_cycle[PerfScalars]);
+      lmul4_rate  = real'(PerfVectors) /
+                    real'(done_cycle[PerfScalars+2*PerfVectors+1] - done_cycle[PerfScalars+PerfVectors+1]);
+      $display(
+          "throughput: %0.2f scalar uops per cycle, %0.2f vector instructions per cycle at LMUL 1, %0.2f at LMUL 4",
+          scalar_rate, lmul1_rate, lmul4_rate);
+      // Six scalars per cycle; one four-uop crack per cycle with one lost
+      // cycle per decode group
+      if (scalar_rate < 5.5) fail("scalar throughput below 5.5 uops per cycle");
+      if ((lmul1_rate < 0.8) || (lmul4_rate < 0.8)) fail("vector throughput below 0.8 per cycle");
+    end
+    if (errors == 0) begin
+      $display(
+          "TEST PASSED (%0d instructions, %0d vector, %0d uops, %0d faults, %0d merges, %0d checkpoints, %0d restores, %0d of them unknown with return)",
+          main_size, vector_insts, delivered_uops, fault_uops, merge_uops, ckpts, restores,
+          restores_unknown_returned);
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (Watchdog + 100) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule

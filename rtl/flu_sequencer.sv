@@ -1,0 +1,551 @@
+// ============================================================================
+// flu_sequencer.sv
+// Uop sequencer, vtype tracker and vector cracker
+// ============================================================================
+
+module flu_sequencer
+  import flu_pkg::*;
+  import flu_seq_pkg::*;
+#(
+    // Register in place of the stack-pointer tracker; clear it when the
+    // tracker is placed between the sequencer and the queue
+    parameter bit OutputStage = 1'b1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // --------------------------------------------------------------------------
+    // Decode
+    // --------------------------------------------------------------------------
+    input  logic     [DecodeWidth-1:0] dec_valid_i,
+    input  dec_uop_t                   dec_i      [DecodeWidth],
+    output logic                       dec_ready_o,
+
+    // --------------------------------------------------------------------------
+    // Uop queue
+    // --------------------------------------------------------------------------
+    output logic    [DeliverWidth-1:0] uq_valid_o,
+    output uq_uop_t                    uq_o      [DeliverWidth],
+    input  logic                       uq_ready_i,
+
+    // --------------------------------------------------------------------------
+    // Flush, restore, vtype return and retire
+    // --------------------------------------------------------------------------
+    input logic      flush_all_i,
+    input logic      restore_valid_i,
+    input vstate_t   restore_vstate_i,
+    input sp_delta_t restore_sp_delta_i,
+    input ftq_ptr_t  restore_ftq_i,
+
+    input logic      vtype_return_valid_i,
+    input vset_tag_t vtype_return_tag_i,
+    input vtype_t    vtype_return_i,
+
+    input logic     retire_valid_i,
+    input ftq_ptr_t retire_ftq_i,
+
+    // --------------------------------------------------------------------------
+    // FTQ-entry checkpoints and events
+    // --------------------------------------------------------------------------
+    output logic      seq_ckpt_valid_o,
+    output ftq_ptr_t  seq_ckpt_ftq_o,
+    output vstate_t   seq_ckpt_vstate_o,
+    output sp_delta_t seq_ckpt_sp_delta_o,
+
+    output logic [3:0] uops_rom_o
+);
+
+  `include "flu_assert.svh"
+
+  localparam int unsigned SlotWidth = $clog2(DecodeWidth + 1);
+
+  typedef logic [SlotWidth-1:0] slot_t;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+
+  slot_t                        head_q;
+  slot_t                        head_d;
+  logic                         entry_start_q;
+  logic                         entry_start_d;
+  slot_t                        engine_slot_q;
+  logic                         engine_start_q;
+  sp_delta_t                    sp_delta_q;
+  logic                         active_q;
+
+  vstate_t                      vstate;
+  logic                         tag_free;
+  vset_tag_t                    tag_next;
+
+  // --------------------------------------------------------------------------
+  // Register stages
+  // --------------------------------------------------------------------------
+
+  logic      [DeliverWidth-1:0] stage1_valid_q;
+  uq_uop_t                      stage1_q       [DeliverWidth];
+  logic      [DeliverWidth-1:0] out_valid;
+  uq_uop_t                      out_uop        [DeliverWidth];
+
+  logic                         stage2_ready;
+  logic                         stage1_ready;
+  logic                         advance;
+
+  assign stage1_ready = !(|stage1_valid_q) || stage2_ready;
+  assign advance      = active_q && stage1_ready && !flush_all_i;
+
+  // --------------------------------------------------------------------------
+  // Slot properties
+  // --------------------------------------------------------------------------
+
+  logic [DecodeWidth-1:0] live;
+  logic [DecodeWidth-1:0] special;
+  logic [DecodeWidth-1:0] vsetvl;
+  logic [DecodeWidth-1:0] start;
+
+  for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_slot
+    assign live[slot]    = dec_valid_i[slot] && (slot_t'(slot) >= head_q);
+    assign special[slot] = dec_i[slot].rom || is_vector(dec_i[slot].uop);
+    assign vsetvl[slot]  = (dec_i[slot].uop.cls == CLS_VSET) && (dec_i[slot].uop.op == OP_VSETVL);
+    if (slot == 0) begin : g_first
+      assign start[slot] = entry_start_q;
+    end else begin : g_next
+      assign start[slot] = (slot_t'(slot) == head_q) ? entry_start_q : dec_i[slot-1].entry_end;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Scalar run
+  // --------------------------------------------------------------------------
+
+  logic     [DecodeWidth-1:0] take;
+  slot_t                      run_end;
+  vstate_t                    after           [DecodeWidth];
+  vstate_t                    run_vstate;
+  logic                       run_alloc;
+  ftq_ptr_t                   run_alloc_ftq;
+  logic                       run_ckpt;
+  ftq_ptr_t                   run_ckpt_ftq;
+  vstate_t                    run_ckpt_vstate;
+
+  always_comb begin
+    logic    stop;
+    logic    seen_start;
+    vstate_t state;
+
+    stop            = 1'b0;
+    seen_start      = 1'b0;
+    run_alloc       = 1'b0;
+    run_alloc_ftq   = dec_i[0].ftq;
+    run_end         = slot_t'(DecodeWidth);
+    run_ckpt        = 1'b0;
+    run_ckpt_ftq    = dec_i[0].ftq;
+    run_ckpt_vstate = vstate;
+    state           = vstate;
+    take            = '0;
+
+    for (int slot = 0; slot < DecodeWidth; slot++) begin
+      if ((slot_t'(slot) >= head_q) && !stop) begin
+        if (!live[slot] || special[slot] || (start[slot] && seen_start) ||
+            (vsetvl[slot] && (run_alloc || !tag_free))) begin
+          stop    = 1'b1;
+          run_end = slot_t'(slot);
+        end else begin
+          take[slot] = 1'b1;
+          if (start[slot]) begin
+            seen_start      = 1'b1;
+            run_ckpt        = 1'b1;
+            run_ckpt_ftq    = dec_i[slot].ftq;
+            run_ckpt_vstate = state;
+          end
+          if (vsetvl[slot]) begin
+            run_alloc     = 1'b1;
+            run_alloc_ftq = dec_i[slot].ftq;
+            state.unknown = 1'b1;
+            state.tag     = tag_next;
+          end else if (dec_i[slot].uop.cls == CLS_VSET) begin
+            state.unknown = 1'b0;
+            state.vtype   = vtype_from_imm(dec_i[slot].uop);
+          end
+        end
+      end
+      after[slot] = state;
+    end
+    run_vstate = state;
+  end
+
+  // --------------------------------------------------------------------------
+  // Engine load and control
+  // --------------------------------------------------------------------------
+
+  logic                    engine_busy;
+  logic                    engine_first;
+  logic                    engine_done;
+  logic     [SeqWidth-1:0] engine_valid;
+  uop_t                    engine_uop        [SeqWidth];
+
+  logic                    next_live;
+  logic                    next_special;
+  logic                    engine_next_valid;
+  ftq_ptr_t                engine_ftq;
+  logic                    engine_rom;
+  logic                    engine_entry_end;
+  uop_t                    next_uop;
+  logic                    next_rom;
+  logic                    next_start;
+  logic                    load;
+  logic                    group_done;
+  slot_t                   engine_next;
+
+  // The next ROM or vector instruction follows the scalar run, or the one
+  // that the engine finishes, so that back-to-back sequences lose no cycle
+  slot_t                   next_slot;
+  logic                    next_unknown;
+  vtype_t                  next_vtype;
+
+  assign next_slot = engine_busy ? engine_next : run_end;
+  assign next_unknown = engine_busy ? vstate.unknown : run_vstate.unknown;
+  assign next_vtype = engine_busy ? vstate.vtype : run_vstate.vtype;
+
+  always_comb begin
+    next_live  = 1'b0;
+    next_uop   = dec_i[0].uop;
+    next_rom   = dec_i[0].rom;
+    next_start = entry_start_q;
+    for (int slot = 0; slot < DecodeWidth; slot++) begin
+      if (slot_t'(slot) == next_slot) begin
+        next_live  = live[slot];
+        next_uop   = dec_i[slot].uop;
+        next_rom   = dec_i[slot].rom;
+        next_start = engine_busy ? engine_entry_end : start[slot];
+      end
+    end
+  end
+
+  // A vector instruction is loaded only under a known vtype; a ROM one at
+  // any time
+  assign next_special = next_live && (next_rom || is_vector(next_uop));
+  assign load = advance && (!engine_busy || engine_done) && next_special &&
+                (next_rom || !next_unknown);
+
+  assign engine_next = engine_slot_q + 1'b1;
+
+  // Instruction held by the engine and the slot after it
+  always_comb begin
+    engine_next_valid = 1'b0;
+    engine_ftq        = dec_i[0].ftq;
+    engine_rom        = dec_i[0].rom;
+    engine_entry_end  = dec_i[0].entry_end;
+    for (int slot = 0; slot < DecodeWidth; slot++) begin
+      if (slot_t'(slot) == engine_slot_q) begin
+        engine_ftq       = dec_i[slot].ftq;
+        engine_rom       = dec_i[slot].rom;
+        engine_entry_end = dec_i[slot].entry_end;
+      end
+      if (slot_t'(slot) == engine_next) begin
+        engine_next_valid = dec_valid_i[slot];
+      end
+    end
+  end
+
+  always_comb begin
+    group_done = 1'b0;
+    if (engine_busy) begin
+      group_done = engine_done && !engine_next_valid;
+    end else begin
+      group_done = !next_live;
+    end
+  end
+
+  assign dec_ready_o = advance && group_done;
+
+  flu_seq_crack u_crack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_all_i),
+      .load_i      (load),
+      .load_rom_i  (next_rom),
+      .load_uop_i  (next_uop),
+      .load_vtype_i(next_vtype),
+      .busy_o      (engine_busy),
+      .first_o     (engine_first),
+      .out_valid_o (engine_valid),
+      .out_uop_o   (engine_uop),
+      .advance_i   (advance),
+      .done_o      (engine_done)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stage 1 contents
+  // --------------------------------------------------------------------------
+
+  logic     [DeliverWidth-1:0] new_valid;
+  uq_uop_t                     new_uop         [DeliverWidth];
+  logic                        new_ckpt;
+  ftq_ptr_t                    new_ckpt_ftq;
+  vstate_t                     new_ckpt_vstate;
+  logic     [    VsetTags-1:0] new_use;
+  ftq_ptr_t                    new_use_ftq;
+
+  always_comb begin
+    new_valid       = '0;
+    new_ckpt        = 1'b0;
+    new_ckpt_ftq    = run_ckpt_ftq;
+    new_ckpt_vstate = run_ckpt_vstate;
+    for (int out = 0; out < DeliverWidth; out++) begin
+      new_uop[out] = '0;
+    end
+
+    if (engine_busy) begin
+      for (int out = 0; out < SeqWidth; out++) begin
+        new_valid[out]        = engine_valid[out];
+        new_uop[out].uop      = engine_uop[out];
+        new_uop[out].ftq      = engine_ftq;
+        new_uop[out].vstate   = vstate;
+        new_uop[out].sp_delta = sp_delta_q;
+        new_uop[out].from_rom = engine_rom;
+      end
+      new_ckpt        = engine_first && engine_start_q;
+      new_ckpt_ftq    = engine_ftq;
+      new_ckpt_vstate = vstate;
+    end else begin
+      // Taken slots are contiguous from the head
+      for (int out = 0; out < DecodeWidth; out++) begin
+        for (int slot = 0; slot < DecodeWidth; slot++) begin
+          if (slot == int'(head_q) + out) begin
+            new_valid[out]        = take[slot];
+            new_uop[out].uop      = dec_i[slot].uop;
+            new_uop[out].ftq      = dec_i[slot].ftq;
+            new_uop[out].vstate   = after[slot];
+            new_uop[out].sp_delta = sp_delta_q;
+            new_uop[out].from_rom = 1'b0;
+          end
+        end
+      end
+      new_ckpt = run_ckpt;
+    end
+  end
+
+  // Youngest FTQ entry given a uop this cycle; older ones are covered by it
+  always_comb begin
+    new_use     = '0;
+    new_use_ftq = new_uop[0].ftq;
+    for (int out = 0; out < DeliverWidth; out++) begin
+      if (new_valid[out]) begin
+        new_use_ftq = new_uop[out].ftq;
+        if (new_uop[out].vstate.unknown) begin
+          new_use[new_uop[out].vstate.tag] = 1'b1;
+        end
+      end
+    end
+    if (new_ckpt && new_ckpt_vstate.unknown) begin
+      new_use[new_ckpt_vstate.tag] = 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Vtype tracker
+  // --------------------------------------------------------------------------
+
+  logic [VsetTags-1:0] delivered_vsetvl;
+
+  always_comb begin
+    delivered_vsetvl = '0;
+    for (int out = 0; out < DeliverWidth; out++) begin
+      if (out_valid[out] && uq_ready_i && !flush_all_i && out_uop[out].vstate.unknown &&
+          (out_uop[out].uop.cls == CLS_VSET) && (out_uop[out].uop.op == OP_VSETVL)) begin
+        delivered_vsetvl[out_uop[out].vstate.tag] = 1'b1;
+      end
+    end
+  end
+
+  flu_seq_vtype u_vtype (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_all_i),
+      .restore_valid_i (flush_all_i && restore_valid_i),
+      .restore_vstate_i(restore_vstate_i),
+      .restore_ftq_i   (restore_ftq_i),
+      .return_valid_i  (vtype_return_valid_i),
+      .return_tag_i    (vtype_return_tag_i),
+      .return_vtype_i  (vtype_return_i),
+      .retire_valid_i  (retire_valid_i),
+      .retire_ftq_i    (retire_ftq_i),
+      .set_valid_i     (advance && !engine_busy && (|take)),
+      .set_vstate_i    (run_vstate),
+      .alloc_valid_i   (advance && !engine_busy && run_alloc),
+      .alloc_ftq_i     (run_alloc_ftq),
+      .use_i           (advance ? new_use : '0),
+      .use_ftq_i       (new_use_ftq),
+      .delivered_i     (delivered_vsetvl),
+      .vstate_o        (vstate),
+      .free_valid_o    (tag_free),
+      .free_tag_o      (tag_next)
+  );
+
+  // --------------------------------------------------------------------------
+  // Decode position
+  // --------------------------------------------------------------------------
+
+  logic last_entry_end;
+
+  always_comb begin
+    last_entry_end = entry_start_q;
+    for (int slot = 0; slot < DecodeWidth; slot++) begin
+      if (take[slot]) begin
+        last_entry_end = dec_i[slot].entry_end;
+      end
+    end
+  end
+
+  always_comb begin
+    head_d        = head_q;
+    entry_start_d = entry_start_q;
+    if (flush_all_i) begin
+      head_d        = '0;
+      entry_start_d = 1'b1;
+    end else if (advance) begin
+      if (engine_busy) begin
+        if (engine_done) begin
+          head_d        = group_done ? '0 : engine_next;
+          entry_start_d = engine_entry_end;
+        end
+      end else begin
+        head_d        = group_done ? '0 : run_end;
+        entry_start_d = last_entry_end;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q         <= '0;
+      entry_start_q  <= 1'b1;
+      engine_slot_q  <= '0;
+      engine_start_q <= 1'b0;
+      sp_delta_q     <= '0;
+    end else begin
+      head_q        <= head_d;
+      entry_start_q <= entry_start_d;
+      if (load) begin
+        engine_slot_q  <= next_slot;
+        engine_start_q <= next_start;
+      end
+      if (flush_all_i && restore_valid_i) begin
+        sp_delta_q <= restore_sp_delta_i;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pipeline registers
+  // --------------------------------------------------------------------------
+
+  // Nothing is taken while the block is in reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  logic      ckpt_valid_q;
+  ftq_ptr_t  ckpt_ftq_q;
+  vstate_t   ckpt_vstate_q;
+  sp_delta_t ckpt_sp_delta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_valid_q <= '0;
+      ckpt_valid_q   <= 1'b0;
+    end else begin
+      ckpt_valid_q <= advance && new_ckpt;
+      if (flush_all_i) begin
+        stage1_valid_q <= '0;
+      end else if (stage1_ready) begin
+        stage1_valid_q <= advance ? new_valid : '0;
+      end
+    end
+  end
+
+  // Payload registers are qualified by their valid bits
+  always_ff @(posedge clk_i) begin
+    if (stage1_ready) begin
+      stage1_q <= new_uop;
+    end
+    if (advance && new_ckpt) begin
+      ckpt_ftq_q      <= new_ckpt_ftq;
+      ckpt_vstate_q   <= new_ckpt_vstate;
+      ckpt_sp_delta_q <= sp_delta_q;
+    end
+  end
+
+  if (OutputStage) begin : g_output_stage
+    logic    [DeliverWidth-1:0] stage2_valid_q;
+    uq_uop_t                    stage2_q       [DeliverWidth];
+
+    assign stage2_ready = !(|stage2_valid_q) || uq_ready_i;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stage2_valid_q <= '0;
+      end else if (flush_all_i) begin
+        stage2_valid_q <= '0;
+      end else if (stage2_ready) begin
+        stage2_valid_q <= stage1_valid_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (stage2_ready) begin
+        stage2_q <= stage1_q;
+      end
+    end
+
+    assign out_valid = stage2_valid_q;
+    assign out_uop   = stage2_q;
+  end else begin : g_no_output_stage
+    assign stage2_ready = uq_ready_i;
+    assign out_valid    = stage1_valid_q;
+    assign out_uop      = stage1_q;
+  end
+
+  assign uq_valid_o          = out_valid;
+  assign uq_o                = out_uop;
+  assign seq_ckpt_valid_o    = ckpt_valid_q;
+  assign seq_ckpt_ftq_o      = ckpt_ftq_q;
+  assign seq_ckpt_vstate_o   = ckpt_vstate_q;
+  assign seq_ckpt_sp_delta_o = ckpt_sp_delta_q;
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    uops_rom_o = '0;
+    for (int out = 0; out < DeliverWidth; out++) begin
+      if (out_valid[out] && out_uop[out].from_rom && uq_ready_i) begin
+        uops_rom_o = uops_rom_o + 4'd1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `FLU_ASSERT(DecValidContiguous_A, ((dec_valid_i + DecodeWidth'(1)) & dec_valid_i) == '0)
+  `FLU_ASSERT(UqValidContiguous_A, ((uq_valid_o + DeliverWidth'(1)) & uq_valid_o) == '0)
+  `FLU_ASSERT(UqHeldWhileStalled_A,
+              ((|uq_valid_o) && !uq_ready_i && !flush_all_i) |=> (uq_valid_o == $past(uq_valid_o)))
+  `FLU_ASSERT(DecStableWhileHeld_A,
+              ((|dec_valid_i) && !dec_ready_o && !flush_all_i) |=> (flush_all_i || ($past
+              (dec_valid_i) == dec_valid_i)))
+  `FLU_ASSERT(HeadInGroup_A, (head_q != '0) |-> dec_valid_i[head_q[2:0]] || flush_all_i)
+  `FLU_ASSERT(EngineSlotValid_A, engine_busy |-> dec_valid_i[engine_slot_q[2:0]] || flush_all_i)
+  `FLU_ASSERT(RestoreWithFlush_A, restore_valid_i |-> flush_all_i)
+  `FLU_ASSERT_KNOWN(UqValidKnown_A, uq_valid_o)
+  `FLU_ASSERT_KNOWN(DecReadyKnown_A, dec_ready_o)
+
+endmodule

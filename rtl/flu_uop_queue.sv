@@ -1,0 +1,340 @@
+// ============================================================================
+// flu_uop_queue.sv
+// Banked uop queue and rename output stage
+// ============================================================================
+
+module flu_uop_queue
+  import flu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // --------------------------------------------------------------------------
+    // Write side
+    // --------------------------------------------------------------------------
+    input  logic    [DeliverWidth-1:0] uq_valid_i,
+    input  uq_uop_t                    uq_i      [DeliverWidth],
+    output logic                       uq_ready_o,
+
+    input logic     flush_all_i,
+    input context_t context_i,
+    input cfg_t     cfg_i,
+
+    // --------------------------------------------------------------------------
+    // Rename
+    // --------------------------------------------------------------------------
+    output logic        [RenameWidth-1:0] rename_valid_o,
+    output rename_uop_t                   rename_uop_o  [RenameWidth],
+    input  logic                          rename_ready_i,
+
+    // --------------------------------------------------------------------------
+    // FTQ read for the PC rebuild
+    // --------------------------------------------------------------------------
+    output ftq_ptr_t  out_info_ptr_o[RenameWidth],
+    input  ftq_info_t out_info_i    [RenameWidth],
+
+    // --------------------------------------------------------------------------
+    // Events
+    // --------------------------------------------------------------------------
+    output logic [3:0] uops_decoder_o,
+    output logic [3:0] uops_rom_o,
+    output logic [3:0] uops_uop_cache_o,
+    output logic [3:0] uops_loop_o,
+    output logic [2:0] rename_empty_slots_o
+);
+
+  `include "flu_assert.svh"
+
+  localparam int unsigned Banks = DeliverWidth;
+  localparam int unsigned BankLog = $clog2(Banks);
+  localparam int unsigned Rows = UqDepth / Banks;
+  localparam int unsigned RowWidth = $clog2(Rows);
+  localparam int unsigned PtrWidth = $clog2(UqDepth);
+  localparam int unsigned CountWidth = PtrWidth + 1;
+  localparam int unsigned EntryWidth = $bits(uq_uop_t);
+
+  typedef logic [PtrWidth-1:0] ptr_t;
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [BankLog-1:0] bank_t;
+  typedef logic [RowWidth-1:0] row_t;
+
+  // --------------------------------------------------------------------------
+  // Pointers
+  // --------------------------------------------------------------------------
+
+  ptr_t   read_ptr_q;
+  ptr_t   read_ptr_d;
+  ptr_t   write_ptr_q;
+  ptr_t   write_ptr_d;
+  count_t count_q;
+  count_t count_d;
+  logic   active_q;
+
+  logic   accept;
+  count_t write_count;
+
+  assign uq_ready_o = active_q && (count_q <= count_t'(UqDepth - DeliverWidth));
+  assign accept     = uq_ready_o && !flush_all_i && uq_valid_i[0];
+
+  always_comb begin
+    write_count = '0;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (accept && uq_valid_i[slot]) begin
+        write_count = write_count + 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Storage
+  // --------------------------------------------------------------------------
+
+  // Input slot k goes to position write_ptr + k, so the eight slots of one
+  // cycle always land in eight different banks.
+  logic [EntryWidth-1:0] bank_rdata[Banks];
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    bank_t                  write_slot;
+    row_t                   write_row;
+    row_t                   read_row;
+    logic  [  RowWidth-1:0] read_addr      [1];
+    logic  [EntryWidth-1:0] read_data      [1];
+
+    bank_t                  read_slot;
+    ptr_t                   write_position;
+    ptr_t                   read_position;
+
+    assign write_slot     = bank_t'(bank) - write_ptr_q[BankLog-1:0];
+    assign read_slot      = bank_t'(bank) - read_ptr_q[BankLog-1:0];
+    assign write_position = write_ptr_q + ptr_t'(write_slot);
+    assign read_position  = read_ptr_q + ptr_t'(read_slot);
+    assign write_row      = write_position[PtrWidth-1:BankLog];
+    assign read_row       = read_position[PtrWidth-1:BankLog];
+    assign read_addr[0]   = read_row;
+
+    `FLU_ASSERT(WriteBankMatches_A, write_position[BankLog-1:0] == bank_t'(bank))
+    `FLU_ASSERT(ReadBankMatches_A, read_position[BankLog-1:0] == bank_t'(bank))
+    assign bank_rdata[bank] = read_data[0];
+
+    flu_ram_flop #(
+        .Depth    (Rows),
+        .Width    (EntryWidth),
+        .ReadPorts(1)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (accept && uq_valid_i[write_slot]),
+        .waddr_i(write_row),
+        .wdata_i(uq_i[write_slot]),
+        .raddr_i(read_addr),
+        .rdata_o(read_data)
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Output candidates
+  // --------------------------------------------------------------------------
+
+  // The first count_q uops come from storage and the rest straight from the
+  // write port, which is the bypass of an empty queue.
+  uq_uop_t                   candidate       [RenameWidth];
+  logic                      candidate_rom   [RenameWidth];
+  logic    [RenameWidth-1:0] candidate_valid;
+  logic                      load;
+  count_t                    load_count;
+
+  always_comb begin
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      bank_t bank;
+      bank                  = read_ptr_q[BankLog-1:0] + bank_t'(slot);
+      candidate[slot]       = bank_rdata[bank];
+      candidate_valid[slot] = count_q > count_t'(slot);
+      for (int input_slot = 0; input_slot < RenameWidth; input_slot++) begin
+        if (count_t'(slot) == count_q + count_t'(input_slot)) begin
+          candidate[slot]       = uq_i[input_slot];
+          candidate_valid[slot] = accept && uq_valid_i[input_slot];
+        end
+      end
+      candidate_rom[slot] = candidate[slot].from_rom;
+    end
+  end
+
+  assign load = !(|rename_valid_o) || rename_ready_i;
+
+  always_comb begin
+    load_count = '0;
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      if (load && candidate_valid[slot]) begin
+        load_count = load_count + 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // PC and prediction rebuild
+  // --------------------------------------------------------------------------
+
+  function automatic logic [63:0] extend(vaddr_t addr, logic bare);
+    return bare ? {{(64 - VaWidth) {1'b0}}, addr} : {{(64 - VaWidth) {addr[VaWidth-1]}}, addr};
+  endfunction
+
+  rename_uop_t built[RenameWidth];
+  logic        bare;
+
+  assign bare = (context_i.satp.mode == SATP_BARE);
+
+  for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_build
+    vaddr_t  window_base;
+    vaddr_t  pc;
+    parcel_t end_parcel;
+
+    assign out_info_ptr_o[slot] = candidate[slot].ftq;
+    assign window_base = {out_info_i[slot].window, {WindowLsb{1'b0}}};
+    assign pc = window_base + vaddr_t'(signed'({candidate[slot].uop.offset, 1'b0}));
+    assign end_parcel           = (candidate[slot].uop.fuse != FUSE_NONE) ?
+                                  parcel_t'(candidate[slot].uop.offset2) +
+                                  parcel_t'(candidate[slot].uop.len32_2) :
+                                  parcel_t'(candidate[slot].uop.offset) +
+                                  parcel_t'(candidate[slot].uop.len32);
+
+    always_comb begin
+      built[slot] = '0;
+      built[slot].uop = candidate[slot].uop;
+      built[slot].ftq = candidate[slot].ftq;
+      built[slot].pc = extend(pc, bare);
+      built[slot].pred_taken  = candidate[slot].uop.last && out_info_i[slot].taken &&
+                                (end_parcel == out_info_i[slot].end_parcel);
+      built[slot].pred_target = extend(out_info_i[slot].target, bare);
+      built[slot].vstate = candidate[slot].vstate;
+      built[slot].sp_delta = candidate[slot].sp_delta;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output register
+  // --------------------------------------------------------------------------
+
+  logic        [RenameWidth-1:0] out_valid_q;
+  logic        [RenameWidth-1:0] out_rom_q;
+  rename_uop_t                   out_q       [RenameWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= '0;
+    end else if (flush_all_i) begin
+      out_valid_q <= '0;
+    end else if (load) begin
+      for (int slot = 0; slot < RenameWidth; slot++) begin
+        out_valid_q[slot] <= count_t'(slot) < load_count;
+      end
+    end
+  end
+
+  // Payload is qualified by out_valid_q
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      out_q <= built;
+      for (int slot = 0; slot < RenameWidth; slot++) begin
+        out_rom_q[slot] <= candidate_rom[slot];
+      end
+    end
+  end
+
+  assign rename_valid_o = out_valid_q;
+  assign rename_uop_o   = out_q;
+
+  // --------------------------------------------------------------------------
+  // Pointer update
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    read_ptr_d  = read_ptr_q + ptr_t'(load_count);
+    write_ptr_d = write_ptr_q + ptr_t'(write_count);
+    count_d     = count_q + write_count - load_count;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ptr_q  <= '0;
+      write_ptr_q <= '0;
+      count_q     <= '0;
+      active_q    <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+      if (flush_all_i) begin
+        read_ptr_q  <= '0;
+        write_ptr_q <= '0;
+        count_q     <= '0;
+      end else begin
+        read_ptr_q  <= read_ptr_d;
+        write_ptr_q <= write_ptr_d;
+        count_q     <= count_d;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+
+  logic [3:0] events_rom_q;
+  logic [3:0] events_decoder_q;
+  logic [2:0] events_empty_q;
+  logic [3:0] delivered_rom;
+  logic [3:0] delivered_decoder;
+  logic [2:0] empty_slots;
+
+  always_comb begin
+    delivered_rom     = '0;
+    delivered_decoder = '0;
+    empty_slots       = 3'(RenameWidth);
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      if (out_valid_q[slot]) begin
+        empty_slots = empty_slots - 3'd1;
+        if (out_rom_q[slot]) begin
+          delivered_rom = delivered_rom + 4'd1;
+        end else begin
+          delivered_decoder = delivered_decoder + 4'd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_rom_q     <= '0;
+      events_decoder_q <= '0;
+      events_empty_q   <= '0;
+    end else begin
+      events_rom_q     <= rename_ready_i ? delivered_rom : '0;
+      events_decoder_q <= rename_ready_i ? delivered_decoder : '0;
+      events_empty_q   <= rename_ready_i ? empty_slots : '0;
+    end
+  end
+
+  assign uops_rom_o           = events_rom_q;
+  assign uops_decoder_o       = events_decoder_q;
+  assign uops_uop_cache_o     = '0;
+  assign uops_loop_o          = '0;
+  assign rename_empty_slots_o = events_empty_q;
+
+  // The loop buffer and per-context features are not built yet
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_i, context_i.priv, context_i.satp.asid, context_i.satp.ppn,
+                           context_i.single_step};
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `FLU_ASSERT(WriteValidContiguous_A, ((uq_valid_i + DeliverWidth'(1)) & uq_valid_i) == '0)
+  `FLU_ASSERT(RenameValidContiguous_A, ((rename_valid_o + RenameWidth'(1)) & rename_valid_o) == '0)
+  `FLU_ASSERT(CountInRange_A, count_q <= count_t'(UqDepth))
+  `FLU_ASSERT(CountMatchesPointers_A, ptr_t'(write_ptr_q - read_ptr_q) == ptr_t'(count_q))
+  `FLU_ASSERT(RenameHeld_A,
+              ((|rename_valid_o) && !rename_ready_i && !flush_all_i) |=> (rename_valid_o == $past
+              (rename_valid_o)))
+  `FLU_ASSERT(NotReadyInReset_A, !active_q |-> !uq_ready_o)
+  `FLU_ASSERT_KNOWN(RenameValidKnown_A, rename_valid_o)
+
+endmodule
