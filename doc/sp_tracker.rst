@@ -1,0 +1,234 @@
+.. ============================================================================
+.. sp_tracker.rst
+.. Stack-pointer tracker datasheet
+.. ============================================================================
+
+======================
+Stack-pointer tracker
+======================
+
+1 Design
+========
+
+``flu_sp_tracker`` keeps a speculative stack delta, a signed 12-bit value
+that must be added to the renamed sp (x2) to give the architectural sp. It
+absorbs ``addi sp, sp, imm`` into the delta, rebases sp-based accesses and
+address computations by adding the delta to their immediate, and inserts a
+sync uop that writes the delta into sp before any other use of sp. The
+unit sits between ``flu_sequencer`` and ``flu_uop_queue`` and is the
+register stage of cycle 7 on the legacy path. A uop taken in cycle 7 is
+valid at the queue in cycle 8.
+
+Each cycle the unit takes a group of up to eight uops (``DeliverWidth``),
+classifies every slot, forms the delta before and after every slot with a
+prefix sum over the group, places each uop and its sync uop in the output
+register and keeps the delta after the last uop it placed.
+
+2 Rules
+=======
+
+The uops are classified as in the following table, in this order. A
+single uop is one with ``crack_idx`` = 0 and ``last`` = 1, which includes
+every fused uop. sp is ``RC_INT`` register 2.
+
+=========  ====================================================  ======================================
+kind       condition                                             action
+=========  ====================================================  ======================================
+adjust     single ``CLS_ALU`` ``OP_ADD`` with dst sp, src[0]     delta += imm. The uop becomes
+           sp and src[1] ``RC_NONE``                             ``OP_SP_ADJUST`` with dst and src[0]
+                                                                 ``RC_NONE`` and keeps imm.
+rebase     single ``CLS_LOAD`` or ``CLS_STORE`` (integer or      imm += delta, delta unchanged
+           floating point), or ``CLS_ALU`` ``OP_ADD`` with
+           src[1] ``RC_NONE``, with src[0] sp and no other
+           operand sp
+other      any other uop that names sp in dst or src[0..2]       sync uop first when the delta is not
+                                                                 zero, then delta = 0, uop unchanged
+none       any other uop                                         unchanged
+=========  ====================================================  ======================================
+
+An adjustment whose sum does not fit in 12 signed bits is overflow. A sync
+uop carrying the delta before it goes first, the delta restarts from zero,
+and the adjustment is absorbed, so the delta after it is its own
+immediate. A sync uop is never emitted for a delta of zero.
+
+Every output uop carries in ``sp_delta`` the delta in force after it. A
+sync uop carries 0. The incoming ``sp_delta`` field is replaced.
+
+The first uop of a multi-uop instruction (a ROM sequence or a vector crack)
+is treated as "other" when any uop of that instruction within the same
+input group names sp. Its sync uop then precedes the whole instruction.
+For example, ``csrrw x0, mscratch, sp`` is ``OP_DRAIN`` followed by
+``OP_CSRRW``, and the sync goes ahead of ``OP_DRAIN``.
+
+3 Sync uop
+==========
+
+A sync uop is a separate uop that retires on its own, before the
+instruction that it precedes. A fault on that instruction leaves the sync
+uop retired, and the delta echoed at the redirect is the one after the
+sync, which is zero. The back end tells a sync uop from the instruction by
+its ``op``. Its fields are given below. Fields not listed are zero.
+
+==========  ================================================================
+field       value
+==========  ================================================================
+cls         ``CLS_ALU``
+op          ``OP_SP_SYNC`` (addi sp, sp, delta)
+dst         sp
+src[0]      sp
+src[1]      ``RC_NONE``, so the immediate is read
+imm         the delta before the sync, sign-extended to 32 bits
+offset      ``offset`` of the uop it precedes
+len32       ``len32`` of the uop it precedes
+crack_cnt   1
+last        1
+ftq         ``ftq`` of the uop it precedes
+vstate      ``vstate`` of the uop it precedes, or for a ``CLS_VSET`` uop the
+            vstate before it (that of the previous uop, or the restored
+            value after a flush)
+sp_delta    0
+from_rom    0
+==========  ================================================================
+
+Because the sync uop has ``last`` set and the offset and length of the
+instruction it precedes, the uop queue must not set ``pred_taken`` on a
+uop whose op is ``OP_SP_SYNC``.
+
+4 Stage
+=======
+
+The ports are listed in the following table.
+
+==================  ===  ======================  ===============================================
+port                dir  type                    meaning
+==================  ===  ======================  ===============================================
+uq_valid_i          in   logic [8]               sequencer slots, contiguous from slot 0
+uq_i                in   uq_uop_t [8]            sequencer uops
+uq_ready_o          out  logic                   the whole group is consumed this cycle
+uq_valid_o          out  logic [8]               registered slots, contiguous from slot 0
+uq_o                out  uq_uop_t [8]            registered uops with ``sp_delta``
+uq_ready_i          in   logic                   the queue takes all valid slots
+flush_all_i         in   logic                   back-end redirect
+restore_valid_i     in   logic                   pulse with ``flush_all_i``
+restore_sp_delta_i  in   sp_delta_t              delta after the flush
+restore_vstate_i    in   vstate_t                vstate after the flush, used for sync uops
+cfg_i               in   cfg_t                   ``sp_tracker_off``
+sp_ckpt_valid_o     out  logic                   an FTQ entry started in the group placed
+sp_ckpt_ftq_o       out  ftq_ptr_t               FTQ pointer of that entry
+sp_ckpt_delta_o     out  sp_delta_t              delta before its first uop and before its sync
+==================  ===  ======================  ===============================================
+
+The output register advances when it is empty or ``uq_ready_i`` is high.
+A uop and its sync are placed in consecutive output slots and never split.
+When the uops of a group and their syncs need more than eight slots, the
+unit places what fits, holds ``uq_ready_o`` low, and places the rest from
+the first unplaced slot in the next cycle. The sequencer keeps the group
+unchanged meanwhile. The unit also stops after an overflowing adjustment,
+because the prefix sum of the later slots assumed no overflow. Note that
+``uq_ready_o`` therefore depends on the content of ``uq_i`` in the same
+cycle.
+
+An FTQ entry starts at the first uop after reset, after ``flush_all_i`` and
+at every uop whose ``ftq`` differs from that of the uop before it. The
+sequencer delivers at most one entry start per group. The checkpoint
+outputs give the delta before the first uop of each entry, one cycle after
+the entry's first uop is placed, for the FTQ's refetch state.
+
+5 Immediates
+============
+
+The rebased immediate is the 12-bit immediate plus the 12-bit delta, a
+13-bit value that is sign-extended to 32 bits. Adjusted and rebased uops
+carry I- or S-type immediates, so imm[31:12] repeats imm[11] and the sum
+cannot overflow. The delta values that the unit forms are listed below.
+
+=====================  ======================================================
+value                  definition
+=====================  ======================================================
+delta before slot i    the delta after the last uop placed, plus the adjust
+                       immediates of slots ahead of i, counted from the last
+                       "other" slot ahead of i if there is one (from zero)
+delta after slot i     0 for "other", the own immediate on overflow, delta
+                       before plus the immediate for adjust, else delta
+                       before
+sync immediate         delta before slot i
+=====================  ======================================================
+
+Each delta is a sum of up to nine 12-bit terms, formed as one multi-operand
+add per slot in 16 bits. Nothing in the group depends on the order in which
+earlier slots were processed, so the stage has no serial chain through the
+eight slots.
+
+6 Disable bit
+=============
+
+``cfg.sp_tracker_off`` is taken at every FTQ-entry start and holds for the
+whole entry. While the tracker is disabled, every uop is treated as
+"other". The first uop then gets a sync uop when the current or restored
+delta is not zero, and the delta stays zero after it. No uop is adjusted or
+rebased. With the tracker enabled again, the delta starts from zero.
+
+7 Flush, restore and reset
+==========================
+
+The actions are given in the following table.
+
+==============================  =============================================================
+event                           action
+==============================  =============================================================
+``flush_all_i``                 output register and partly placed group dropped, the next
+                                uop starts an FTQ entry
+with ``restore_valid_i``        delta = ``restore_sp_delta_i``, previous vstate =
+                                ``restore_vstate_i``
+without ``restore_valid_i``     delta and previous vstate kept as left by the last uop
+                                placed
+reset                           delta 0, disable bit clear until the first entry start,
+                                output empty
+==============================  =============================================================
+
+8 Corner cases
+==============
+
+The special cases are listed below.
+
+==============================================  ============================================
+case                                            outcome
+==============================================  ============================================
+``sd sp, 0(sp)``                                sp is also store data, so "other"
+``ld sp, 8(sp)``                                writes sp, so "other", no rebase
+fused add and ld with rs1 sp                    rebased, the address is rs1 + rs2 + imm
+lui and addi fused into sp                      "other"
+vector crack whose later uops read sp in a      the sync goes before the first uop of that
+later group                                     crack that reads sp, inside the instruction
+delta of zero at an "other" uop                 no sync uop
+eight uops that need a sync                     placed over two cycles
+==============================================  ============================================
+
+9 What the test checks
+======================
+
+The unit testbench ``dv/unit/sp_tracker`` sends groups of up to eight uops
+and compares every output uop, field by field, and every checkpoint with a
+transaction-level model written from this datasheet. The model applies
+sections 2, 3 and 6 one uop at a time with a plain running delta. The
+queue side applies random backpressure (70 % ready). Uops that leave a
+partly placed group before a flush are dropped with the model's queue. The
+checks are listed below.
+
+* Rebasing of integer and floating-point loads and stores and of
+  ``addi rd, sp, imm`` under an absorbed delta.
+* Sync uops before an other read of sp, a write of sp, a store of sp and a
+  load into sp, and before a ROM sequence whose second uop reads sp.
+* Delta overflow at -2048 - 16.
+* A group that needs nine or more slots is placed over two cycles, and a
+  full group of eight uops without sync in one cycle.
+* The tracker disabled with a nonzero delta (one sync uop, then no
+  adjustment or rebase and a zero delta), restore of a nonzero delta while
+  disabled and while enabled.
+* Random groups of sp uses, vector cracks across groups, ROM sequences,
+  vsetvli with rs1 sp and fused uops, with flushes and restores in
+  mid-traffic, disable changes between groups, and a reset in mid-traffic
+  with a group shown in the first cycle after it.
+
+Flushes in the test always carry ``restore_valid_i``. The testbench runs
+with seeds 1, 2 and 3.

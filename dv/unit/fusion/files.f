@@ -1,0 +1,3 @@
+rtl/flu_pkg.sv
+rtl/flu_fusion.sv
+dv/unit/fusion/tb_fusion.sv

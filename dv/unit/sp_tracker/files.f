@@ -1,0 +1,3 @@
+rtl/flu_pkg.sv
+rtl/flu_sp_tracker.sv
+dv/unit/sp_tracker/tb_sp_tracker.sv

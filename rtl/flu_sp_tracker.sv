@@ -1,0 +1,449 @@
+// ============================================================================
+// flu_sp_tracker.sv
+// Speculative stack-pointer delta and sync uops
+// ============================================================================
+
+module flu_sp_tracker
+  import flu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // --------------------------------------------------------------------------
+    // Sequencer
+    // --------------------------------------------------------------------------
+    input  logic    [DeliverWidth-1:0] uq_valid_i,
+    input  uq_uop_t                    uq_i      [DeliverWidth],
+    output logic                       uq_ready_o,
+
+    // --------------------------------------------------------------------------
+    // Uop queue
+    // --------------------------------------------------------------------------
+    output logic    [DeliverWidth-1:0] uq_valid_o,
+    output uq_uop_t                    uq_o      [DeliverWidth],
+    input  logic                       uq_ready_i,
+
+    // --------------------------------------------------------------------------
+    // Flush, restore and configuration
+    // --------------------------------------------------------------------------
+    input logic      flush_all_i,
+    input logic      restore_valid_i,
+    input sp_delta_t restore_sp_delta_i,
+    input vstate_t   restore_vstate_i,
+    input cfg_t      cfg_i,
+
+    // --------------------------------------------------------------------------
+    // FTQ-entry checkpoint
+    // --------------------------------------------------------------------------
+    output logic      sp_ckpt_valid_o,
+    output ftq_ptr_t  sp_ckpt_ftq_o,
+    output sp_delta_t sp_ckpt_delta_o
+);
+
+  `include "flu_assert.svh"
+
+  localparam int unsigned SlotWidth = $clog2(DeliverWidth);
+  localparam int unsigned PosWidth = $clog2(2 * DeliverWidth + 1);
+  localparam int unsigned SumWidth = SpDeltaWidth + $clog2(DeliverWidth + 2);
+
+  localparam reg_t StackReg = '{rclass: RC_INT, idx: RegIdxWidth'(2)};
+
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [PosWidth-1:0] pos_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+
+  sp_delta_t                    delta_q;
+  logic                         off_q;
+  logic                         first_q;
+  ftq_ptr_t                     last_ftq_q;
+  vstate_t                      last_vstate_q;
+  slot_t                        head_q;
+  logic      [DeliverWidth-1:0] out_valid_q;
+  uq_uop_t                      out_q         [DeliverWidth];
+  logic                         ckpt_valid_q;
+  ftq_ptr_t                     ckpt_ftq_q;
+  sp_delta_t                    ckpt_delta_q;
+
+  // --------------------------------------------------------------------------
+  // Classification
+  // --------------------------------------------------------------------------
+
+  logic      [DeliverWidth-1:0] active;
+  logic      [DeliverWidth-1:0] touch;
+  logic      [DeliverWidth-1:0] inst_touch;
+  logic      [DeliverWidth-1:0] adjust_form;
+  logic      [DeliverWidth-1:0] rebase_form;
+  logic      [DeliverWidth-1:0] entry_start;
+  logic      [DeliverWidth-1:0] off;
+  logic      [DeliverWidth-1:0] reset_point;
+  logic      [DeliverWidth-1:0] absorb;
+  logic      [DeliverWidth-1:0] rebase;
+
+  function automatic logic is_sp(reg_t operand);
+    return operand == StackReg;
+  endfunction
+
+  always_comb begin
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      ftq_ptr_t                 previous_ftq;
+      uop_class_e               cls;
+      logic       [OpWidth-1:0] op;
+      logic                     single;
+      logic                     immediate_add;
+      logic                     memory;
+      logic                     base_sp;
+      logic                     other_sp;
+
+      cls = uq_i[slot].uop.cls;
+      op = uq_i[slot].uop.op;
+      single = (uq_i[slot].uop.crack_idx == '0) && uq_i[slot].uop.last;
+
+      immediate_add = (cls == CLS_ALU) && (op == OP_ADD) && (uq_i[slot].uop.src[1].rclass == RC_NONE);
+      memory = (cls == CLS_LOAD) || (cls == CLS_STORE);
+      base_sp = is_sp(uq_i[slot].uop.src[0]);
+      other_sp = is_sp(uq_i[slot].uop.src[1]) || is_sp(uq_i[slot].uop.src[2]);
+
+      active[slot] = uq_valid_i[slot] && (slot_t'(slot) >= head_q);
+      touch[slot] = is_sp(uq_i[slot].uop.dst) || base_sp || other_sp;
+      adjust_form[slot] = single && immediate_add && is_sp(uq_i[slot].uop.dst) && base_sp;
+      rebase_form[slot] = single && (memory || immediate_add) && base_sp && !other_sp &&
+          !is_sp(uq_i[slot].uop.dst);
+
+      previous_ftq = (slot == 0) ? last_ftq_q : uq_i[(slot==0)?0 : slot-1].ftq;
+      entry_start[slot] = active[slot] &&
+          ((first_q && (slot_t'(slot) == head_q)) || (uq_i[slot].ftq != previous_ftq));
+    end
+  end
+
+  // A multi-uop instruction syncs ahead of its first uop when any of its uops
+  // in this group touches sp, so that the sync retires before the whole
+  // instruction and not between two of its uops.
+  always_comb begin
+    logic later;
+    later = 1'b0;
+    for (int slot = DeliverWidth - 1; slot >= 0; slot--) begin
+      inst_touch[slot] = touch[slot] || (!uq_i[slot].uop.last && later);
+      later            = uq_valid_i[slot] && inst_touch[slot];
+    end
+  end
+
+  // The disable bit switches at the first uop of an FTQ entry
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      seen = seen || entry_start[slot];
+      off[slot] = seen ? cfg_i.sp_tracker_off : off_q;
+      absorb[slot] = active[slot] && !off[slot] && adjust_form[slot];
+      rebase[slot] = active[slot] && !off[slot] && rebase_form[slot];
+      reset_point[slot] = active[slot] && (off[slot] || (inst_touch[slot] && !adjust_form[slot] &&
+                                                         !rebase_form[slot]));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Delta prefix sums
+  // --------------------------------------------------------------------------
+
+  // Each slot sums the adjustments since the last reset point ahead of it,
+  // plus the current delta when there is none. The sums are written flat so
+  // that synthesis builds each one as a single carry-save tree.
+  sum_t incoming  [DeliverWidth];
+  sum_t total     [DeliverWidth];
+  sum_t adjustment[DeliverWidth];
+  sum_t own       [DeliverWidth];
+
+  always_comb begin
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      sum_t immediate;
+      immediate        = sum_t'($signed(uq_i[slot].uop.imm[SpDeltaWidth-1:0]));
+      adjustment[slot] = absorb[slot] ? immediate : '0;
+      own[slot]        = (absorb[slot] || rebase[slot]) ? immediate : '0;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      logic live;
+      sum_t sum;
+      live = 1'b1;
+      sum  = '0;
+      for (int earlier = slot - 1; earlier >= 0; earlier--) begin
+        if (live) begin
+          sum = sum + adjustment[earlier];
+        end
+        live = live && !reset_point[earlier];
+      end
+      if (live) begin
+        sum = sum + sum_t'(delta_q);
+      end
+      incoming[slot] = sum;
+      total[slot]    = sum + own[slot];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sync uops and overflow
+  // --------------------------------------------------------------------------
+
+  logic      [DeliverWidth-1:0] overflow;
+  logic      [DeliverWidth-1:0] sync;
+  logic      [DeliverWidth-1:0] past_overflow;
+  sp_delta_t                    sync_delta    [DeliverWidth];
+  sp_delta_t                    delta_after   [DeliverWidth];
+
+  function automatic logic fits_delta(logic [SumWidth-SpDeltaWidth:0] upper);
+    return (upper == '0) || (upper == '1);
+  endfunction
+
+  // An overflowing adjustment syncs the delta it found and then starts from
+  // its own immediate
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      overflow[slot]      = absorb[slot] && !fits_delta(total[slot][SumWidth-1:SpDeltaWidth-1]);
+      sync[slot]          = (reset_point[slot] && (incoming[slot] != '0)) || overflow[slot];
+      sync_delta[slot]    = incoming[slot][SpDeltaWidth-1:0];
+      past_overflow[slot] = seen;
+      seen                = seen || overflow[slot];
+
+      if (reset_point[slot]) begin
+        delta_after[slot] = '0;
+      end else if (overflow[slot]) begin
+        delta_after[slot] = uq_i[slot].uop.imm[SpDeltaWidth-1:0];
+      end else if (absorb[slot]) begin
+        delta_after[slot] = total[slot][SpDeltaWidth-1:0];
+      end else begin
+        delta_after[slot] = incoming[slot][SpDeltaWidth-1:0];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output placement
+  // --------------------------------------------------------------------------
+
+  // Slot i's uop goes to output (i - head) + syncs up to i, its sync just
+  // ahead of it. A uop and its sync never split, and nothing after an
+  // overflow leaves in the same cycle because its delta was not summed.
+  pos_t                     position[DeliverWidth];
+  logic  [DeliverWidth-1:0] emit;
+  logic                     done;
+  slot_t                    head_d;
+
+  always_comb begin
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      pos_t syncs;
+      syncs = '0;
+      for (int earlier = 0; earlier <= slot; earlier++) begin
+        syncs = syncs + pos_t'(sync[earlier]);
+      end
+      position[slot] = pos_t'(slot) - pos_t'(head_q) + syncs;
+      emit[slot] = active[slot] && (position[slot] < pos_t'(DeliverWidth)) && !past_overflow[slot];
+    end
+  end
+
+  always_comb begin
+    done   = 1'b1;
+    head_d = '0;
+    for (int slot = DeliverWidth - 1; slot >= 0; slot--) begin
+      if (active[slot] && !emit[slot]) begin
+        done   = 1'b0;
+        head_d = slot_t'(slot);
+      end
+    end
+  end
+
+  // Rewritten uop and sync uop of each slot
+  uq_uop_t rewritten[DeliverWidth];
+  uq_uop_t sync_uop [DeliverWidth];
+
+  always_comb begin
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      vstate_t previous_vstate;
+
+      rewritten[slot]          = uq_i[slot];
+      rewritten[slot].sp_delta = delta_after[slot];
+      if (absorb[slot]) begin
+        rewritten[slot].uop.op     = OP_SP_ADJUST;
+        rewritten[slot].uop.dst    = '0;
+        rewritten[slot].uop.src[0] = '0;
+      end
+      if (rebase[slot]) begin
+        rewritten[slot].uop.imm = 32'($signed(total[slot][SpDeltaWidth:0]));
+      end
+
+      // A vtype setter's own vstate is the one after it
+      previous_vstate = (slot == 0) ? last_vstate_q : uq_i[(slot==0)?0 : slot-1].vstate;
+
+      sync_uop[slot] = '0;
+      sync_uop[slot].uop.cls = CLS_ALU;
+      sync_uop[slot].uop.op = OP_SP_SYNC;
+      sync_uop[slot].uop.dst = StackReg;
+      sync_uop[slot].uop.src[0] = StackReg;
+      sync_uop[slot].uop.imm = 32'($signed(sync_delta[slot]));
+      sync_uop[slot].uop.offset = uq_i[slot].uop.offset;
+      sync_uop[slot].uop.len32 = uq_i[slot].uop.len32;
+      sync_uop[slot].uop.crack_cnt = CrackWidth'(1);
+      sync_uop[slot].uop.last = 1'b1;
+      sync_uop[slot].ftq = uq_i[slot].ftq;
+      sync_uop[slot].vstate        = (uq_i[slot].uop.cls == CLS_VSET) ? previous_vstate :
+                                                                         uq_i[slot].vstate;
+      sync_uop[slot].sp_delta = '0;
+    end
+  end
+
+  logic    [DeliverWidth-1:0] out_valid_d;
+  uq_uop_t                    out_d       [DeliverWidth];
+
+  always_comb begin
+    for (int out = 0; out < DeliverWidth; out++) begin
+      out_valid_d[out] = 1'b0;
+      out_d[out]       = rewritten[out];
+      for (int slot = 0; slot < DeliverWidth; slot++) begin
+        if (emit[slot] && (position[slot] == pos_t'(out))) begin
+          out_valid_d[out] = 1'b1;
+          out_d[out]       = rewritten[slot];
+        end
+        if (emit[slot] && sync[slot] && (position[slot] == pos_t'(out + 1))) begin
+          out_valid_d[out] = 1'b1;
+          out_d[out]       = sync_uop[slot];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Next state
+  // --------------------------------------------------------------------------
+
+  logic      advance;
+  logic      take;
+  sp_delta_t delta_d;
+  logic      off_d;
+  ftq_ptr_t  last_ftq_d;
+  vstate_t   last_vstate_d;
+  logic      ckpt_valid_d;
+  ftq_ptr_t  ckpt_ftq_d;
+  sp_delta_t ckpt_delta_d;
+
+  assign advance    = !(|out_valid_q) || uq_ready_i;
+  assign take       = advance && !flush_all_i && (|active);
+  assign uq_ready_o = advance && done;
+
+  always_comb begin
+    delta_d       = delta_q;
+    off_d         = off_q;
+    last_ftq_d    = last_ftq_q;
+    last_vstate_d = last_vstate_q;
+    ckpt_valid_d  = 1'b0;
+    ckpt_ftq_d    = ckpt_ftq_q;
+    ckpt_delta_d  = ckpt_delta_q;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (emit[slot]) begin
+        delta_d       = delta_after[slot];
+        off_d         = off[slot];
+        last_ftq_d    = uq_i[slot].ftq;
+        last_vstate_d = uq_i[slot].vstate;
+      end
+      if (emit[slot] && entry_start[slot] && !ckpt_valid_d) begin
+        ckpt_valid_d = 1'b1;
+        ckpt_ftq_d   = uq_i[slot].ftq;
+        ckpt_delta_d = sync_delta[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delta_q       <= '0;
+      off_q         <= 1'b0;
+      first_q       <= 1'b1;
+      last_ftq_q    <= '0;
+      last_vstate_q <= '0;
+      head_q        <= '0;
+      out_valid_q   <= '0;
+      ckpt_valid_q  <= 1'b0;
+      ckpt_ftq_q    <= '0;
+      ckpt_delta_q  <= '0;
+    end else if (flush_all_i) begin
+      out_valid_q  <= '0;
+      head_q       <= '0;
+      first_q      <= 1'b1;
+      ckpt_valid_q <= 1'b0;
+      if (restore_valid_i) begin
+        delta_q       <= restore_sp_delta_i;
+        last_vstate_q <= restore_vstate_i;
+      end
+    end else begin
+      ckpt_valid_q <= take && ckpt_valid_d;
+      ckpt_ftq_q   <= ckpt_ftq_d;
+      ckpt_delta_q <= ckpt_delta_d;
+      if (advance) begin
+        out_valid_q <= out_valid_d;
+      end
+      if (take) begin
+        delta_q       <= delta_d;
+        off_q         <= off_d;
+        first_q       <= 1'b0;
+        last_ftq_q    <= last_ftq_d;
+        last_vstate_q <= last_vstate_d;
+        head_q        <= head_d;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      out_q <= out_d;
+    end
+  end
+
+  assign uq_valid_o      = out_valid_q;
+  assign uq_o            = out_q;
+  assign sp_ckpt_valid_o = ckpt_valid_q;
+  assign sp_ckpt_ftq_o   = ckpt_ftq_q;
+  assign sp_ckpt_delta_o = ckpt_delta_q;
+
+  // The incoming delta is replaced by the tracked one
+  logic unused_inputs;
+  always_comb begin
+    unused_inputs = ^cfg_i;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      unused_inputs = unused_inputs ^ (^uq_i[slot].sp_delta) ^ (^uq_i[slot].uop.imm[31:SpDeltaWidth]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `FLU_ASSERT(InValidContiguous_A, ((uq_valid_i + DeliverWidth'(1)) & uq_valid_i) == '0)
+  `FLU_ASSERT(OutValidContiguous_A, ((uq_valid_o + DeliverWidth'(1)) & uq_valid_o) == '0)
+  `FLU_ASSERT(OutHeld_A, ((|uq_valid_o) && !uq_ready_i && !flush_all_i) |=> (uq_valid_o == $past
+                         (uq_valid_o)))
+  `FLU_ASSERT(HeadInGroup_A, (head_q != '0) |-> uq_valid_i[head_q] || flush_all_i)
+  `FLU_ASSERT(RestoreWithFlush_A, restore_valid_i |-> flush_all_i)
+  `FLU_ASSERT(ProgressMade_A, take |-> emit[head_q])
+  `FLU_ASSERT(OneEntryStart_A, take |-> $countones(emit & entry_start) <= 1)
+  `FLU_ASSERT(OffHoldsZero_A, (take && off_d) |=> (delta_q == '0))
+
+  // Adjusted and rebased immediates are 12-bit I or S immediates
+  for (genvar slot = 0; slot < DeliverWidth; slot++) begin : g_check
+    `FLU_ASSERT(ShortImmediate_A,
+                (take && (absorb[slot] || rebase[slot])) |-> (uq_i[slot].uop.imm == 32'($signed(
+                    uq_i[slot].uop.imm[SpDeltaWidth-1:0]
+                ))))
+  end
+
+  `FLU_ASSERT_KNOWN(OutValidKnown_A, uq_valid_o)
+  `FLU_COVER(SplitGroup_C, take && !done)
+  `FLU_COVER(Overflow_C, take && (|(overflow & emit)))
+  `FLU_COVER(SyncEmitted_C, take && (|(sync & emit)))
+
+endmodule
