@@ -592,6 +592,10 @@ package flu_pkg;
     vaddr_t       pred_target;
     fetch_fault_e fault;
     logic         fault_next_page;
+    // The entry's predicted-taken end lies on the first parcel of this 32-bit
+    // instruction (a false hit). With offset 15 the slot holds only that
+    // first half and is not an instruction.
+    logic         end_split;
   } inst_slot_t;
 
   typedef struct packed {

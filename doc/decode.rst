@@ -1,0 +1,405 @@
+.. ============================================================================
+.. decode.rst
+.. Legacy decode path: predecode, aligner, decoders
+.. ============================================================================
+
+===================
+Legacy decode path
+===================
+
+1 Design
+========
+
+The legacy decode path turns fetched 32-byte windows into decoded uops. It
+has three blocks. ``flu_predecode`` finds the instruction boundaries of each
+window as it arrives from the I-cache. ``flu_aligner`` keeps up to four
+predecoded windows (``FetchBufWindows``) and steers up to six instructions
+per cycle across window and FTQ-entry boundaries. ``flu_decode`` holds six
+``flu_decoder`` instances (each with a ``flu_rvc_expand``), the decode stage
+register and the early-redirect select. The uop format and the decode table
+are given in the uop and decode specification.
+
+The path adds no stage to the budget of the delivery pipeline. The cycles
+below count from a back-end redirect that is valid at the top port in
+cycle 0.
+
+=====  =====================================================================
+cycle  work
+=====  =====================================================================
+3      fetch response registered by the I-cache, predecode, buffer write
+4      aligner: entry read, steering, slot register
+5      decode: RVC expansion, decode, redirect select, stage register
+6      ``dec_o`` and ``dec_redirect_o`` valid for the sequencer and the FTQ
+=====  =====================================================================
+
+2 Ports
+=======
+
+2.1 flu_predecode
+-----------------
+
+The predecode block is combinational. Its ports are listed below.
+
+=====================  ===  ===============  ========================================
+port                   dir  type             use
+=====================  ===  ===============  ========================================
+fetch_resp_valid_i     in   logic            window from the I-cache
+fetch_resp_i           in   fetch_resp_t
+fetch_resp_ready_o     out  logic            equal to ``win_ready_i``
+fetch_flush_i          in   fetch_flush_t    drops a window that the flush covers
+win_valid_o            out  logic            predecoded window to the aligner
+win_o                  out  pd_window_t      (``flu_decode_pkg``)
+win_ready_i            in   logic            fetch buffer has room
+=====================  ===  ===============  ========================================
+
+2.2 flu_aligner
+---------------
+
+The aligner ports are listed below.
+
+=====================  ===  ===============================  ==============================
+port                   dir  type                             use
+=====================  ===  ===============================  ==============================
+win_valid_i            in   logic                            from ``flu_predecode``
+win_i                  in   pd_window_t
+win_ready_o            out  logic                            fewer than four windows held
+align_info_ptr_o       out  ftq_ptr_t [FetchBufWindows]      registered FTQ read pointers
+align_info_i           in   ftq_info_t [FetchBufWindows]     read in the same cycle
+slot_valid_o           out  logic [DecodeWidth]              contiguous from slot 0
+slot_o                 out  inst_slot_t [DecodeWidth]        registered
+slot_ready_i           in   logic                            whole group
+carry_out_valid_o      out  logic                            pulse, see section 4.2
+carry_out_ftq_o        out  ftq_ptr_t                        entry ending in an open half
+fetch_flush_i          in   fetch_flush_t
+=====================  ===  ===============================  ==============================
+
+2.3 flu_decode
+--------------
+
+The decode stage ports are listed below. All outputs come from registers.
+
+=====================  ===  ===============================  ==============================
+port                   dir  type                             use
+=====================  ===  ===============================  ==============================
+slot_valid_i           in   logic [DecodeWidth]              from the aligner
+slot_i                 in   inst_slot_t [DecodeWidth]
+slot_ready_o           out  logic                            stage register free or drained
+dec_valid_o            out  logic [DecodeWidth]              contiguous from slot 0
+dec_o                  out  dec_uop_t [DecodeWidth]
+dec_ready_i            in   logic                            whole group
+dec_redirect_valid_o   out  logic                            pulse
+dec_redirect_o         out  dec_redirect_t
+dec_cf_valid_o         out  logic [DecodeWidth]              pulse per control transfer
+dec_cf_o               out  dec_cf_t [DecodeWidth]
+flush_all_i            in   logic                            clears the stage register
+fetch_flush_i          in   fetch_flush_t
+context_i              in   context_t                        not used by decode
+cfg_i                  in   cfg_t                            not used by decode
+=====================  ===  ===============================  ==============================
+
+3 Predecode
+===========
+
+A parcel whose bits [1:0] are 11 starts a 32-bit instruction. Each parcel
+maps the state before it (instruction start or second half) to the state
+after it, and a parcel ahead of the window's start parcel forces a start.
+These maps are composed by a parallel prefix of four levels, so all 16
+boundaries are known without a ripple through the window. Two masks leave
+the block: ``mask_start`` for a window entered at its start parcel and
+``mask_carry`` for a window whose parcel 0 is the second half of an
+instruction carried in from the window before. The aligner picks one of the
+two when it enters the window.
+
+The response fields ``ic``, ``next_ic`` and ``redirect`` are not used.
+
+4 Aligner
+=========
+
+4.1 Steering
+------------
+
+Each fetch response holds one window of one FTQ entry. The aligner steers
+from the head window of the fetch buffer and the window after it. Per
+cycle it takes the first six instruction starts, in order, from the head
+window from its current position up to the entry's end, the carried
+instruction between the two windows, and the second window up to its
+entry's end. Both windows are retired in one cycle when all of their
+instructions have been steered. The output is registered and moves only when
+the decode stage takes the whole group.
+
+The aligner steers an instruction only when its entry reads
+``final_end`` = 1, so a BP1 or BP2 correction can never move an end past an
+instruction that has already left. An instruction belongs to the entry whose
+window holds its last parcel. Each slot is filled as follows.
+
+================  =========================================================
+field             value
+================  =========================================================
+inst              the encoding, a 16-bit one in bits [15:0] with [31:16] = 0
+rvc               1 for a 16-bit instruction
+ftq               pointer of the owning entry
+offset            parcel of the first half in the owning entry's window, or
+                  -1 for an instruction carried in from the window before
+pc                address of the first parcel
+entry_end         the instruction's last parcel is at or past the entry's end
+pred_taken        ``entry_end`` and the entry is predicted taken
+pred_target       the entry's target
+fault             fetch fault of the window that failed, else ``FF_NONE``
+fault_next_page   the fault belongs to the second half on the next page
+end_split         see section 4.3
+================  =========================================================
+
+4.2 Carried instructions
+------------------------
+
+When an entry ends at parcel 15 without a taken prediction and parcel 15
+starts a 32-bit instruction, that instruction is carried. Its second parcel
+comes from the next window in the buffer, which must belong to the next FTQ
+entry, or from ``next_parcel`` of the same response. It is steered as part
+of the next entry with offset -1 and ``pc`` at parcel 15 of the first
+window, and the next window is then entered through ``mask_carry``. Read
+port 1 points at the entry after the head when no second window is held, so
+the instruction can leave before the next window arrives.
+
+A redirect to parcel 15 therefore costs no extra cycle when the I-cache sends
+``next_parcel``. The carried instruction leaves the aligner in the cycle
+after its window, as the first instruction of any other redirect does.
+
+Every window whose entry ends with an open first half is reported on
+``carry_out_valid_o`` with its entry's pointer, in the cycle in which the
+carried instruction appears at the aligner's output, for the carry-out flag
+of that window.
+
+4.3 Predicted ends that split an instruction
+--------------------------------------------
+
+A predicted-taken end on the first parcel of a 32-bit instruction can only be
+a false BTB hit, because the BTB records a branch at its last parcel. The
+aligner then marks the slot with ``end_split`` and ends the entry there.
+
+* Below parcel 15 the whole instruction is in the window and is steered
+  with ``end_split`` = 1, ``entry_end`` = 1 and ``pred_taken`` = 1.
+* At parcel 15 only the first half exists on the predicted path. The slot
+  holds that half (``inst`` = {16'b0, parcel}, ``rvc`` = 0, offset 15) and is
+  not an instruction. The decode stage drops it and redirects.
+
+4.4 Faults
+----------
+
+A window with a fetch fault gives one fault slot at its first instruction
+position (``rvc`` = 1, ``inst`` = 0, ``entry_end`` = 1, ``pred_taken`` = 0).
+A carried instruction whose second window failed gets the second window's
+fault, ``rvc`` = 0 and ``fault_next_page`` = 1 when that window starts a new
+4 KiB page. The aligner steers nothing after a fault slot until a flush
+removes the faulting entry.
+
+4.5 Flushes
+-----------
+
+A flush with ``all`` = 1 empties the buffer and the output register and
+clears the steering state. A flush with ``all`` = 0 keeps the buffered
+windows and slots older than ``from``. A carry that belongs to an entry older
+than ``from`` survives, even with an empty buffer, because its window may
+still be on the way.
+
+4.6 Requirements on the FTQ and the I-cache
+-------------------------------------------
+
+The aligner relies on the rules below, and assertions check those that it can
+see.
+
+* ``align_info`` of a free entry reads ``final_end`` = 0.
+* Consecutive responses are consecutive FTQ entries, except where the other
+  delivery path took entries in between.
+* A response with ``next_valid`` has start parcel 15, and the next entry is
+  fetched on the legacy path.
+* An entry that follows a carried instruction starts at parcel 0, and its
+  ``start`` reads 0.
+* A not-taken entry end below parcel 15 is an instruction boundary.
+* ``align_info.window`` and ``start`` match the response of the same entry.
+
+Entries whose ``start`` reads -1 (a refetch that begins with a carried half)
+are not handled, and the assertion on ``start`` fires for them.
+
+5 Decode stage
+==============
+
+The six decoders are combinational. Their results are written into the stage
+register when the aligner's group is taken, which happens when the register
+is empty or the sequencer takes the group in the same cycle. A slot is
+dropped on ``flush_all_i``, on a fetch flush with ``all`` = 1 and, for a
+flush with ``all`` = 0, when its pointer is not older than ``from``. The same
+partial flush clears matching uops already in the stage register.
+
+``dec_cf_valid_o`` reports every kept uop with ``cf`` other than ``CF_NONE``
+in the cycle after its group was taken, with its FTQ pointer, end parcel
+(offset plus one for a 32-bit instruction, modulo 16) and type.
+
+6 Early redirect
+================
+
+6.1 Conditions
+--------------
+
+A slot is predicted when ``entry_end`` and ``pred_taken`` are set and
+``end_split`` is clear. The oldest slot in the group that meets one of the
+conditions below redirects. Younger slots are dropped and the redirecting
+uop gets ``entry_end`` = 1.
+
+======================================================  ================
+condition                                               kind
+======================================================  ================
+slot is a split first half (``end_split``, offset 15,   DRD_FALSE_HIT
+``rvc`` = 0)
+jal or c.j, not predicted                               DRD_MISSED_JUMP
+branch or jal, predicted, pc + offset differs from      DRD_WRONG_TARGET
+``pred_target``
+predicted, not a control transfer and not a fault uop   DRD_FALSE_HIT
+``end_split`` on an instruction that is not a jal and   DRD_FALSE_HIT
+not a fault uop
+======================================================  ================
+
+A jalr is never redirected at decode. Fault uops never redirect.
+
+6.2 Redirect record
+-------------------
+
+The record sent with the pulse is given below. ``end`` is the slot's offset
+plus one for a 32-bit instruction, modulo 16.
+
+====================  =================================  ===================  ====================
+field                 missed jump, wrong target          false hit            split first half
+====================  =================================  ===================  ====================
+ftq, offset           the slot's                         the slot's           the slot's (15)
+end_parcel            end                                end                  14
+taken                 1                                  0                    0
+cf                    the uop's cf                       CF_NONE              CF_NONE
+target                pc + offset                        pc + length          pc
+return_addr           pc + length                        pc + length          pc + 4
+====================  =================================  ===================  ====================
+
+A split first half cuts the entry ahead of it and refetches from its own
+address, so the instruction is fetched again as a redirect to parcel 15. When
+the entry started at parcel 15 the cut leaves it with no instruction. The
+split half is not delivered, and the uop before it in the same group, if it
+belongs to the same entry, gets ``entry_end`` = 1.
+
+6.3 Wrong-path slots
+--------------------
+
+After a redirect the decode stage drops every slot until a fetch flush with
+``all`` = 1 or ``flush_all_i`` arrives, because the aligner keeps steering the
+predicted path until the FTQ flushes it. A fetch flush does not clear the
+stage register, so the redirecting group still reaches the sequencer.
+
+7 Assertions
+============
+
+Each module carries assertions. The main ones are listed below.
+
+=======================================  ==================================================
+assertion                                checks
+=======================================  ==================================================
+SlotValidContiguous_A                    valid masks contiguous from slot 0 (both stages)
+SlotHeldUntilReady_A                     aligner group stays until taken or flushed
+DecHeldUntilReady_A                      decode group stays until taken or flushed
+BufferCountBound_A, NoWriteWhenFull_A    fetch buffer occupancy
+HeadPointer_A, NextPointer_A             registered read pointers match the buffer
+HeadMatchesEntry_A, NextMatchesEntry_A   window and start agree with the FTQ entry
+NotTakenEndIsBoundary_A                  not-taken ends fall on instruction ends
+FollowingWindowIsSequential_A            a carry continues into the next window
+FaultEndsGroup_A                         no slot follows a fault slot in a group
+RedirectPulse_A, RedirectOneHot_A        one redirect per group, one cycle long
+StartIsBoundary_A and others             predecode masks are consistent
+=======================================  ==================================================
+
+8 Verification
+==============
+
+8.1 Unit tests
+--------------
+
+Two unit testbenches were run in the simulator (four-state, assertions on)
+and built and run under Verilator 5.052 with ``--binary --timing --assert``.
+
+``dv/unit/decode`` sends directed encodings of every instruction group of
+the uop and decode specification (integer, M, A, F, D, system and fences,
+vector configuration, arithmetic and memory, every compressed form) and
+illegal encodings of 16-bit, 32-bit and 48-bit and longer forms, with
+expected uops written from that specification. It also runs fetch faults,
+each early-redirect condition, split ends, the squash after a redirect,
+backpressure and both flush kinds. A final part sends 3,000 groups of random
+encodings and checks only the rules that hold for every encoding (operand
+encoding, fault contents, flags of each class).
+
+``dv/unit/aligner`` builds a random 64 KiB stream of 16- and 32-bit
+instructions and plays FTQ entries over it, with taken branches, false hits
+on first halves, late final ends, BP2-style overrides with partial flushes,
+redirects that reuse FTQ pointers, response gaps, stale responses in flush
+cycles, decode backpressure, responses with ``next_parcel`` and pages that
+fault. The expected slots are computed by the testbench from the stream and
+the entries, and every carry-out report is checked against the stream. A
+directed check times a straddle after a redirect to parcel 15, with and
+without ``next_parcel``.
+
+The results below are those of the seeds in each unit's ``seeds`` file.
+
+=======  =====  ===========================================================  ======
+unit     seed   content                                                      result
+=======  =====  ===========================================================  ======
+decode   1      314 directed checks, 3,000 random groups                     pass
+decode   2      314 directed checks, 3,000 random groups                     pass
+decode   3      314 directed checks, 3,000 random groups                     pass
+aligner  1      192,408 slots, 6,220 carried, 212 faults, 1,111 split ends   pass
+aligner  2      199,592 slots, 5,935 carried, 57 faults, 1,054 split ends    pass
+aligner  3      198,188 slots, 6,009 carried, 71 faults, 1,079 split ends    pass
+=======  =====  ===========================================================  ======
+
+The aligner testbench also passed with seeds 1 to 60 and the decode
+testbench with seeds 1 to 12 in the simulator, and both with seeds 1 to 3
+under Verilator.
+
+8.2 Throughput
+--------------
+
+The aligner testbench measures straight-line code of 50% 16-bit and 50%
+32-bit instructions, with every window final at once, no fetch gaps and the
+decode stage always ready. It steered 6.00 instructions per cycle on each
+seed (18,065 to 18,073 instructions in 3,011 to 3,013 cycles), against the
+target of 4.5. This is the aligner alone. The decode stage takes a group in
+every cycle in which the sequencer is ready, so it adds no bubble.
+
+8.3 Timing estimate
+-------------------
+
+Each block was synthesized alone for the slow corner with the ASAP7 RVT
+cells at 2.5 ns. Port budgets were assumed as below. All three met the clock
+by the synthesis estimate of the layout, the aligner with little margin
+(its latest path runs from the entry read data to the slot register). It
+also met with the entry read data at 0.9 ns. No layout was run.
+
+===============  ===============================================================
+block            assumed budget
+===============  ===============================================================
+flu_predecode    response at 0.1 ns, window due at 1.2 ns
+flu_aligner      window at 1.2 ns, entry read data at 0.7 ns, decode ready at
+                 1.5 ns, read pointers due at 0.5 ns
+flu_decode       slots at 0.1 ns, sequencer ready at 0.6 ns, own ready due at
+                 1.5 ns
+===============  ===============================================================
+
+9 Known limitations
+===================
+
+* Entries whose ``start`` reads -1 are not handled (section 4.6).
+* The instruction cache way of each window (``ic``, ``next_ic``) is not
+  carried to the uop-cache fill, because ``inst_slot_t`` has no field for it.
+* When a split first half ends an entry and the entry's last instruction left
+  in an earlier group, no uop of that entry carries ``entry_end``.
+* Decode does not check privilege. mret, sret, wfi and CSR accesses that are
+  illegal in the current mode reach the sequencer ROM as legal uops.
+* The aligner clears output slots that a flush with ``all`` = 0 covers, but
+  no test reaches that case, because only final entries are steered and a
+  BP1 or BP2 correction never covers a final entry.
+* The aligner's timing rests on the FTQ entry read arriving early in the
+  cycle (section 8.3), and the margin of the synthesis estimate is small.

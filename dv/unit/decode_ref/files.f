@@ -1,0 +1,8 @@
+rtl/flu_pkg.sv
+rtl/flu_decode_pkg.sv
+rtl/flu_rvc_expand.sv
+rtl/flu_decoder_vec.sv
+rtl/flu_decoder.sv
+rtl/flu_decode.sv
+dv/model/flu_ref_model.sv
+dv/unit/decode_ref/tb_decode_ref.sv

@@ -1,0 +1,605 @@
+// ============================================================================
+// flu_aligner.sv
+// Fetch buffer and six-wide instruction steering
+// ============================================================================
+
+module flu_aligner
+  import flu_pkg::*;
+  import flu_decode_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Predecode
+    input  logic       win_valid_i,
+    input  pd_window_t win_i,
+    output logic       win_ready_o,
+
+    // FTQ entry read
+    output ftq_ptr_t  align_info_ptr_o[FetchBufWindows],
+    input  ftq_info_t align_info_i    [FetchBufWindows],
+
+    // Decode
+    output logic       [DecodeWidth-1:0] slot_valid_o,
+    output inst_slot_t                   slot_o      [DecodeWidth],
+    input  logic                         slot_ready_i,
+
+    // Window that ends with an open first half, for the carry-out flag
+    output logic     carry_out_valid_o,
+    output ftq_ptr_t carry_out_ftq_o,
+
+    input fetch_flush_t fetch_flush_i
+);
+
+  `include "flu_assert.svh"
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+
+  // Steering looks at the head window and the one after it. Fetch delivers
+  // one window per cycle, so two windows a cycle keep up with it. Read ports
+  // 2 and 3 follow the buffer but are not used.
+  localparam int unsigned ViewWindows = 2;
+  localparam int unsigned Candidates = 2 * Parcels + 1;
+  localparam int unsigned Carried = Parcels;
+  localparam int unsigned CountWidth = $clog2(DecodeWidth + 1);
+  localparam int unsigned BufIdxWidth = $clog2(FetchBufWindows);
+  localparam int unsigned PosWidth = ParcelWidth + 1;
+
+  localparam logic [CountWidth-1:0] CountMax = CountWidth'(DecodeWidth);
+
+  ftq_info_t unused_info[FetchBufWindows-ViewWindows];
+  cf_type_e unused_head_cf;
+  cf_type_e unused_next_cf;
+
+  for (genvar i = ViewWindows; i < FetchBufWindows; i++) begin : g_unused_info
+    assign unused_info[i-ViewWindows] = align_info_i[i];
+  end
+
+  // --------------------------------------------------------------------------
+  // Fetch buffer
+  // --------------------------------------------------------------------------
+
+  pd_window_t                   buffer_q   [FetchBufWindows];
+  logic       [BufIdxWidth-1:0] head_q;
+  logic       [BufIdxWidth-1:0] head_d;
+  logic       [  BufIdxWidth:0] count_q;
+  logic       [  BufIdxWidth:0] count_d;
+  logic                         write;
+  logic       [BufIdxWidth-1:0] write_idx;
+
+  pd_window_t                   head_win;
+  pd_window_t                   next_win;
+  logic                         head_valid;
+  logic                         next_valid;
+
+  assign head_win    = buffer_q[head_q];
+  assign next_win    = buffer_q[head_q+1'b1];
+  assign head_valid  = (count_q != '0);
+  assign next_valid  = (count_q > 1);
+
+  assign win_ready_o = (count_q < (BufIdxWidth + 1)'(FetchBufWindows));
+  assign write       = win_valid_i && win_ready_o;
+
+  // --------------------------------------------------------------------------
+  // Entry information
+  // --------------------------------------------------------------------------
+
+  ftq_ptr_t  head_ftq_next;
+  ftq_info_t head_info;
+  ftq_info_t next_info;
+  logic      next_follows;
+
+  assign head_ftq_next = ftq_inc(head_win.ftq, (FtqIdxWidth + 1)'(1));
+  assign next_follows  = next_valid && (next_win.ftq == head_ftq_next);
+
+  // The read pointers are registered from the next buffer state so that the
+  // FTQ read starts at a flop. Without a second window, port 1 reads the
+  // entry after the head for a carried instruction.
+  ftq_ptr_t info_ptr_q[FetchBufWindows];
+  ftq_ptr_t info_ptr_d[FetchBufWindows];
+
+  assign align_info_ptr_o = info_ptr_q;
+
+  assign head_info        = align_info_i[0];
+  assign next_info        = align_info_i[1];
+  assign unused_head_cf   = head_info.cf;
+  assign unused_next_cf   = next_info.cf;
+
+  // --------------------------------------------------------------------------
+  // Steering state
+  // --------------------------------------------------------------------------
+
+  logic     [   PosWidth-1:0] pos_q;
+  logic     [   PosWidth-1:0] pos_d;
+  logic                       carry_q;
+  logic                       carry_d;
+  ftq_ptr_t                   carry_ftq_q;
+  ftq_ptr_t                   carry_ftq_d;
+  logic                       halt_q;
+  logic                       halt_d;
+  ftq_ptr_t                   halt_ftq_q;
+  ftq_ptr_t                   halt_ftq_d;
+
+  logic     [DecodeWidth-1:0] slot_valid_q;
+  logic                       out_ready;
+  logic     [FetchBufWindows-1:0] survives;
+  logic                       head_survives;
+  logic                       next_survives;
+
+  assign out_ready = !slot_valid_q[0] || slot_ready_i;
+
+  // A partial flush keeps steering the windows older than its first dropped
+  // entry, so that a BP2 override right after a redirect costs no cycle
+  always_comb begin
+    for (int i = 0; i < FetchBufWindows; i++) begin
+      survives[i] = ftq_older(buffer_q[head_q+BufIdxWidth'(i)].ftq, fetch_flush_i.from);
+    end
+  end
+
+  assign head_survives = !fetch_flush_i.valid || (!fetch_flush_i.all && survives[0]);
+  assign next_survives = !fetch_flush_i.valid || (!fetch_flush_i.all && survives[1]);
+
+  // --------------------------------------------------------------------------
+  // Head window candidates
+  // --------------------------------------------------------------------------
+
+  function automatic logic [Parcels-1:0] lowest(logic [Parcels-1:0] mask);
+    return mask & (~mask + 1'b1);
+  endfunction
+
+  function automatic logic [Parcels-1:0] up_to(parcel_t last);
+    return {Parcels{1'b1}} >> (Parcels - 1 - int'(last));
+  endfunction
+
+  logic               head_final;
+  logic               head_carry;
+  logic [Parcels-1:0] head_all;
+  logic               head_open;
+  logic               head_straddle;
+  logic               head_faulted;
+  logic [Parcels-1:0] head_cand;
+
+  assign head_final   = head_valid && head_info.final_end && !halt_q && head_survives;
+  assign head_carry   = carry_q && (head_win.ftq == carry_ftq_q);
+  assign head_faulted = (head_win.fault != FF_NONE);
+
+  always_comb begin
+    head_all = head_carry ? head_win.mask_carry : head_win.mask_start;
+    head_all &= up_to(head_info.end_parcel);
+    head_all &= ~((Parcels'(1) << pos_q) - 1'b1);
+    if (!head_final) head_all = '0;
+  end
+
+  // An open first half at a predicted-taken end has no second half on the
+  // predicted path. It stays a candidate, marked end_split, so that decode
+  // cuts the entry ahead of it and refetches from its address.
+  assign head_open = head_all[Parcels-1] && head_win.is32[Parcels-1];
+  assign head_straddle = head_open && !head_info.taken && !head_faulted &&
+                         (head_win.next_valid || next_follows || !next_valid);
+
+  assign head_cand = head_faulted ? lowest(
+      head_all
+  ) : (head_all & ~(Parcels'(head_open && !head_info.taken) << (Parcels - 1)));
+
+  // --------------------------------------------------------------------------
+  // Carried instruction
+  // --------------------------------------------------------------------------
+
+  logic                carried_ready;
+  logic         [15:0] carried_high;
+  fetch_fault_e        carried_fault;
+  logic                carried_next_page;
+  logic                carried_end;
+
+  assign carried_ready = head_straddle && (head_win.next_valid || next_follows) &&
+                         next_info.final_end;
+  assign carried_high = head_win.next_valid ? head_win.next_parcel : next_win.parcels[0];
+  assign carried_fault = head_win.next_valid ? head_win.next_fault : next_win.fault;
+  assign carried_next_page = (carried_fault != FF_NONE) && (&head_win.window[PageWindowBits-1:0]);
+  assign carried_end = (next_info.end_parcel == '0);
+
+  // --------------------------------------------------------------------------
+  // Next window candidates
+  // --------------------------------------------------------------------------
+
+  logic               next_enter;
+  logic [Parcels-1:0] next_all;
+  logic               next_open;
+  logic               next_faulted;
+  logic [Parcels-1:0] next_cand;
+
+  assign next_faulted = (next_win.fault != FF_NONE);
+  assign next_enter   = head_final && !head_faulted && next_valid && next_survives &&
+                        next_info.final_end &&
+                        (!head_straddle || (carried_ready && next_follows &&
+                                            carried_fault == FF_NONE));
+
+  always_comb begin
+    next_all = head_straddle ? next_win.mask_carry : next_win.mask_start;
+    next_all &= up_to(next_info.end_parcel);
+    if (!next_enter) next_all = '0;
+  end
+
+  assign next_open = next_all[Parcels-1] && next_win.is32[Parcels-1];
+  assign next_cand = next_faulted ? lowest(
+      next_all
+  ) : (next_all & ~(Parcels'(next_open && !next_info.taken) << (Parcels - 1)));
+
+  // --------------------------------------------------------------------------
+  // Candidate slots
+  // --------------------------------------------------------------------------
+
+  logic       [Candidates-1:0] cand;
+  inst_slot_t                  cand_slot[Candidates];
+
+  assign cand = {next_cand, carried_ready, head_cand};
+
+  // Masks and the next-parcel fields of the window are not read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic inst_slot_t window_slot(pd_window_t win, parcel_t end_parcel, logic taken,
+                                             vaddr_t target, int unsigned i);
+    inst_slot_t slot;
+    logic       long_inst;
+    long_inst       = win.is32[i];
+    slot            = '0;
+    slot.rvc        = !long_inst;
+    slot.inst[15:0] = win.parcels[i];
+    if (long_inst && i < Parcels - 1) slot.inst[31:16] = win.parcels[i+1];
+    slot.ftq         = win.ftq;
+    slot.offset      = offset_t'(i);
+    slot.pc          = {win.window, parcel_t'(i), 1'b0};
+    slot.entry_end   = (i + int'(long_inst)) >= int'(end_parcel);
+    slot.pred_taken  = slot.entry_end && taken;
+    slot.pred_target = target;
+    slot.end_split   = long_inst && taken && (i == int'(end_parcel));
+    if (win.fault != FF_NONE) begin
+      slot.fault      = win.fault;
+      slot.rvc        = 1'b1;
+      slot.inst       = '0;
+      slot.entry_end  = 1'b1;
+      slot.pred_taken = 1'b0;
+      slot.end_split  = 1'b0;
+    end
+    return slot;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int i = 0; i < Parcels; i++) begin
+      cand_slot[i] =
+          window_slot(head_win, head_info.end_parcel, head_info.taken, head_info.target, i);
+      cand_slot[Carried+1+i] =
+          window_slot(next_win, next_info.end_parcel, next_info.taken, next_info.target, i);
+    end
+
+    cand_slot[Carried]                 = '0;
+    cand_slot[Carried].inst            = {carried_high, head_win.parcels[Parcels-1]};
+    cand_slot[Carried].ftq             = head_ftq_next;
+    cand_slot[Carried].offset          = '1;
+    cand_slot[Carried].pc              = {head_win.window, parcel_t'(Parcels - 1), 1'b0};
+    cand_slot[Carried].entry_end       = carried_end;
+    cand_slot[Carried].pred_taken      = carried_end && next_info.taken;
+    cand_slot[Carried].pred_target     = next_info.target;
+    cand_slot[Carried].fault           = carried_fault;
+    cand_slot[Carried].fault_next_page = carried_next_page;
+    if (carried_fault != FF_NONE) begin
+      cand_slot[Carried].inst       = '0;
+      cand_slot[Carried].entry_end  = 1'b1;
+      cand_slot[Carried].pred_taken = 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Selection
+  // --------------------------------------------------------------------------
+
+  // Exclusive prefix count of candidates, saturating, as a parallel prefix
+  localparam int unsigned CandLevels = $clog2(Candidates);
+
+  function automatic logic [CountWidth-1:0] sat_add(logic [CountWidth-1:0] a,
+                                                    logic [CountWidth-1:0] b);
+    logic [CountWidth:0] sum;
+    sum = a + b;
+    return (sum > (CountWidth + 1)'(CountMax)) ? CountMax : sum[CountWidth-1:0];
+  endfunction
+
+  for (genvar level = 0; level <= CandLevels; level++) begin : g_level
+    logic [Candidates-1:0][CountWidth-1:0] prefix;
+
+    for (genvar i = 0; i < Candidates; i++) begin : g_cand
+      if (level == 0) begin : g_leaf
+        assign prefix[i] = CountWidth'(cand[i]);
+      end else if (i >= ((1 << level) >> 1)) begin : g_add
+        assign prefix[i] = sat_add(
+            g_level[level-1].prefix[i], g_level[level-1].prefix[i-((1<<level)>>1)]
+        );
+      end else begin : g_pass
+        assign prefix[i] = g_level[level-1].prefix[i];
+      end
+    end
+  end
+
+  logic [Candidates-1:0][CountWidth-1:0] prior;
+  logic [CountWidth-1:0]                 unused_total;
+
+  assign unused_total = g_level[CandLevels].prefix[Candidates-1];
+
+  assign prior[0] = '0;
+  for (genvar i = 1; i < Candidates; i++) begin : g_prior
+    assign prior[i] = g_level[CandLevels].prefix[i-1];
+  end
+
+  logic [DecodeWidth-1:0][Candidates-1:0] pick;
+  logic [ Candidates-1:0]                 chosen;
+
+  always_comb begin
+    for (int k = 0; k < DecodeWidth; k++) begin
+      for (int i = 0; i < Candidates; i++) begin
+        pick[k][i] = cand[i] && (prior[i] == CountWidth'(k)) && out_ready;
+      end
+    end
+    chosen = '0;
+    for (int k = 0; k < DecodeWidth; k++) begin
+      chosen |= pick[k];
+    end
+  end
+
+  inst_slot_t                   slot_d     [DecodeWidth];
+  logic       [DecodeWidth-1:0] slot_fill;
+  logic       [DecodeWidth-1:0] slot_fault;
+
+  always_comb begin
+    for (int k = 0; k < DecodeWidth; k++) begin
+      logic [$bits(inst_slot_t)-1:0] bits;
+      bits = '0;
+      for (int i = 0; i < Candidates; i++) begin
+        bits |= {$bits(inst_slot_t) {pick[k][i]}} & cand_slot[i];
+      end
+      slot_d[k]     = inst_slot_t'(bits);
+      slot_fill[k]  = |pick[k];
+      slot_fault[k] = slot_fill[k] && (slot_d[k].fault != FF_NONE);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Window retirement
+  // --------------------------------------------------------------------------
+
+  function automatic logic [PosWidth-1:0] after_last(
+      logic [Parcels-1:0] taken, logic [Parcels-1:0] is32, logic [PosWidth-1:0] fallback);
+    logic [PosWidth-1:0] result;
+    result = fallback;
+    for (int i = 0; i < Parcels; i++) begin
+      if (taken[i]) result = PosWidth'(i) + PosWidth'(1) + PosWidth'(is32[i]);
+    end
+    return result;
+  endfunction
+
+  logic [Parcels-1:0] head_chosen;
+  logic [Parcels-1:0] next_chosen;
+  logic               head_done;
+  logic               next_done;
+  logic               any_fault;
+
+  assign head_chosen = chosen[Parcels-1:0];
+  assign next_chosen = chosen[Candidates-1:Carried+1];
+  assign any_fault = |slot_fault;
+
+  assign head_done = head_final && out_ready && !head_faulted &&
+                     ((head_cand & ~head_chosen) == '0) &&
+                     (!head_straddle || chosen[Carried]);
+  assign next_done = head_done && next_enter && !next_faulted &&
+                     ((next_cand & ~next_chosen) == '0) &&
+                     !(next_open && !next_info.taken);
+
+  // --------------------------------------------------------------------------
+  // State update
+  // --------------------------------------------------------------------------
+
+  logic     [      BufIdxWidth:0] pops;
+  logic     [      BufIdxWidth:0] kept;
+  logic     [      BufIdxWidth:0] held;
+  logic                           carry_survives;
+  ftq_ptr_t                       ptr_base;
+
+  // Survival of a carry set in this cycle, ahead of the head_done select
+  assign carry_survives = ftq_older(head_ftq_next, fetch_flush_i.from);
+
+  always_comb begin
+    pops = '0;
+    if (head_done) pops = next_done ? (BufIdxWidth + 1)'(2) : (BufIdxWidth + 1)'(1);
+
+    pos_d       = pos_q;
+    carry_d     = carry_q;
+    carry_ftq_d = carry_ftq_q;
+    if (next_done) begin
+      pos_d   = '0;
+      carry_d = 1'b0;
+    end else if (head_done) begin
+      pos_d       = after_last(next_chosen, next_win.is32, '0);
+      carry_d     = head_straddle;
+      carry_ftq_d = head_ftq_next;
+    end else begin
+      pos_d = after_last(head_chosen, head_win.is32, pos_q);
+    end
+
+    halt_d     = halt_q;
+    halt_ftq_d = halt_ftq_q;
+    for (int k = DecodeWidth - 1; k >= 0; k--) begin
+      if (slot_fault[k]) halt_ftq_d = slot_d[k].ftq;
+    end
+    if (any_fault) halt_d = 1'b1;
+
+    // Partial flush keeps the windows older than the flush point. Steered
+    // windows are among them, because steering needs the window to survive.
+    held = count_q;
+    if (fetch_flush_i.valid) begin
+      held = '0;
+      if (!fetch_flush_i.all) begin
+        for (int i = 0; i < FetchBufWindows; i++) begin
+          if ((BufIdxWidth + 1)'(i) < count_q && survives[i]) held = held + 1'b1;
+        end
+      end
+    end
+    kept = held - pops;
+    if (fetch_flush_i.valid) begin
+      // A carry survives an empty buffer because its window may still come
+      if (kept == '0) pos_d = '0;
+      if (fetch_flush_i.all || (halt_q && !ftq_older(halt_ftq_q, fetch_flush_i.from))) begin
+        halt_d = 1'b0;
+      end
+      if (fetch_flush_i.all) begin
+        carry_d = 1'b0;
+      end else if (head_done && !next_done) begin
+        carry_d = head_straddle && carry_survives;
+      end else if (!ftq_older(carry_ftq_q, fetch_flush_i.from)) begin
+        carry_d = 1'b0;
+      end
+    end
+
+    head_d    = head_q + BufIdxWidth'(pops);
+    write_idx = head_d + BufIdxWidth'(kept);
+    count_d   = kept + (BufIdxWidth+1)'(write);
+
+    // Ports past the held windows read the entries that follow, so that no
+    // pointer comes from an empty buffer slot
+    ptr_base = (count_d == '0) ? info_ptr_q[0] : buffer_q[head_d].ftq;
+    if (write && write_idx == head_d) ptr_base = win_i.ftq;
+    for (int i = 0; i < FetchBufWindows; i++) begin
+      if ((BufIdxWidth + 1)'(i) >= count_d) begin
+        info_ptr_d[i] = ftq_inc(ptr_base, (FtqIdxWidth + 1)'(i));
+      end else if (write && write_idx == head_d + BufIdxWidth'(i)) begin
+        info_ptr_d[i] = win_i.ftq;
+      end else begin
+        info_ptr_d[i] = buffer_q[head_d+BufIdxWidth'(i)].ftq;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q      <= '0;
+      count_q     <= '0;
+      pos_q       <= '0;
+      carry_q     <= 1'b0;
+      carry_ftq_q <= '0;
+      halt_q      <= 1'b0;
+      halt_ftq_q  <= '0;
+      for (int i = 0; i < FetchBufWindows; i++) info_ptr_q[i] <= '0;
+    end else begin
+      head_q      <= head_d;
+      count_q     <= count_d;
+      pos_q       <= pos_d;
+      carry_q     <= carry_d;
+      carry_ftq_q <= carry_ftq_d;
+      halt_q      <= halt_d;
+      halt_ftq_q  <= halt_ftq_d;
+      info_ptr_q  <= info_ptr_d;
+    end
+  end
+
+  // Window storage without reset, qualified by count
+  always_ff @(posedge clk_i) begin
+    if (write) buffer_q[write_idx] <= win_i;
+  end
+
+  // --------------------------------------------------------------------------
+  // Output register
+  // --------------------------------------------------------------------------
+
+  inst_slot_t                   slot_q       [DecodeWidth];
+  logic       [DecodeWidth-1:0] slot_valid_d;
+
+  always_comb begin
+    slot_valid_d = slot_valid_q;
+    if (fetch_flush_i.valid && !fetch_flush_i.all) begin
+      for (int k = 0; k < DecodeWidth; k++) begin
+        if (!ftq_older(slot_q[k].ftq, fetch_flush_i.from)) slot_valid_d[k] = 1'b0;
+      end
+    end
+    if (out_ready) slot_valid_d = slot_fill;
+    if (fetch_flush_i.valid && fetch_flush_i.all) slot_valid_d = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+    end else begin
+      slot_valid_q <= slot_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_ready) slot_q <= slot_d;
+  end
+
+  assign slot_valid_o = slot_valid_q;
+  assign slot_o       = slot_q;
+
+  // --------------------------------------------------------------------------
+  // Carry-out report
+  // --------------------------------------------------------------------------
+
+  logic     carry_out_q;
+  ftq_ptr_t carry_out_ftq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_out_q     <= 1'b0;
+      carry_out_ftq_q <= '0;
+    end else begin
+      carry_out_q <= head_done && head_straddle;
+      if (head_done && head_straddle) carry_out_ftq_q <= head_win.ftq;
+    end
+  end
+
+  assign carry_out_valid_o = carry_out_q;
+  assign carry_out_ftq_o   = carry_out_ftq_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  logic end_on_first_half;
+  logic inner_not_taken_end;
+  logic head_matches;
+  logic next_matches;
+  logic next_sequential;
+  logic slot_stall;
+
+  assign end_on_first_half = head_all[head_info.end_parcel] && head_win.is32[head_info.end_parcel];
+  assign inner_not_taken_end = head_final && !head_faulted && !head_info.taken &&
+                               (head_info.end_parcel != parcel_t'(Parcels - 1));
+  assign head_matches = (head_info.window == head_win.window) &&
+                        (head_info.start == offset_t'(head_win.start));
+  assign next_matches = (next_info.window == next_win.window) &&
+                        (next_info.start == offset_t'(next_win.start));
+  assign next_sequential = (next_win.window == head_win.window + 1'b1) && (next_win.start == '0);
+  assign slot_stall = (slot_valid_o != '0) && !slot_ready_i && !fetch_flush_i.valid;
+
+  `FLU_ASSERT(SlotValidContiguous_A, ((slot_valid_o + 1'b1) & slot_valid_o) == '0)
+  `FLU_ASSERT(SlotHeldUntilReady_A, slot_stall |=> $stable(slot_valid_o))
+  `FLU_ASSERT(BufferCountBound_A, count_q <= (BufIdxWidth + 1)'(FetchBufWindows))
+  `FLU_ASSERT(NoWriteWhenFull_A, write |-> (count_q < (BufIdxWidth + 1)'(FetchBufWindows)))
+  `FLU_ASSERT(PopOnlyBuffered_A, pops <= count_q)
+  `FLU_ASSERT(NotTakenEndIsBoundary_A, inner_not_taken_end |-> !end_on_first_half)
+  `FLU_ASSERT_KNOWN(HeadPointerKnown_A, info_ptr_q[0])
+  `FLU_ASSERT_KNOWN(NextPointerKnown_A, info_ptr_q[1])
+  `FLU_ASSERT(HeadPointer_A, head_valid |-> (info_ptr_q[0] == head_win.ftq))
+  `FLU_ASSERT(NextPointer_A,
+              head_valid |-> (info_ptr_q[1] == (next_valid ? next_win.ftq : head_ftq_next)))
+  `FLU_ASSERT(HeadMatchesEntry_A, head_final |-> head_matches)
+  `FLU_ASSERT(NextMatchesEntry_A, next_enter |-> next_matches)
+  `FLU_ASSERT(NextParcelMeansFollow_A,
+              head_straddle && head_win.next_valid && next_valid |-> next_follows)
+  `FLU_ASSERT(FollowingWindowIsSequential_A, carried_ready && next_follows |-> next_sequential)
+  `FLU_ASSERT(FaultEndsGroup_A,
+              any_fault |-> ((slot_fill & ~((slot_fault - 1'b1) | slot_fault)) == '0))
+  `FLU_COVER(CarriedInstruction_C, chosen[Carried])
+  `FLU_COVER(TwoWindowsRetired_C, next_done)
+  `FLU_COVER(FullGroup_C, slot_fill[DecodeWidth-1])
+  `FLU_COVER(SplitEnd_C, slot_fill[0] && slot_d[0].end_split)
+
+endmodule

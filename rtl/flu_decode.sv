@@ -1,0 +1,269 @@
+// ============================================================================
+// flu_decode.sv
+// Decode stage with six decoders and early redirect
+// ============================================================================
+
+module flu_decode
+  import flu_pkg::*;
+  import flu_decode_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Aligner
+    input  logic       [DecodeWidth-1:0] slot_valid_i,
+    input  inst_slot_t                   slot_i      [DecodeWidth],
+    output logic                         slot_ready_o,
+
+    // Sequencer
+    output logic     [DecodeWidth-1:0] dec_valid_o,
+    output dec_uop_t                   dec_o      [DecodeWidth],
+    input  logic                       dec_ready_i,
+
+    // FTQ
+    output logic                            dec_redirect_valid_o,
+    output dec_redirect_t                   dec_redirect_o,
+    output logic          [DecodeWidth-1:0] dec_cf_valid_o,
+    output dec_cf_t                         dec_cf_o            [DecodeWidth],
+
+    // Flush and state
+    input logic         flush_all_i,
+    input fetch_flush_t fetch_flush_i,
+    input context_t     context_i,
+    input cfg_t         cfg_i
+);
+
+  `include "flu_assert.svh"
+
+  // Legality does not depend on privilege or configuration. Privileged
+  // instructions go to the sequencer ROM, which checks them.
+  logic unused_state;
+
+  assign unused_state = ^{context_i, cfg_i};
+
+  // --------------------------------------------------------------------------
+  // Decoders
+  // --------------------------------------------------------------------------
+
+  dec_uop_t     decoded[DecodeWidth];
+  dec_cf_info_t cf_info[DecodeWidth];
+
+  for (genvar i = 0; i < DecodeWidth; i++) begin : g_decoder
+    flu_decoder u_decoder (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .slot_i   (slot_i[i]),
+        .dec_o    (decoded[i]),
+        .cf_info_o(cf_info[i])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Input filter
+  // --------------------------------------------------------------------------
+
+  logic                   squash_q;
+  logic                   squash_d;
+  logic [DecodeWidth-1:0] keep;
+
+  // A partial flush drops a suffix of the group, because slots are in FTQ
+  // order.
+  always_comb begin
+    for (int i = 0; i < DecodeWidth; i++) begin
+      keep[i] = slot_valid_i[i] && !squash_q && !flush_all_i;
+      if (fetch_flush_i.valid) begin
+        if (fetch_flush_i.all || !ftq_older(slot_i[i].ftq, fetch_flush_i.from)) begin
+          keep[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Early redirect
+  // --------------------------------------------------------------------------
+
+  logic [DecodeWidth-1:0] missed_jump;
+  logic [DecodeWidth-1:0] wrong_target;
+  logic [DecodeWidth-1:0] false_hit;
+  logic [DecodeWidth-1:0] open_half;
+  logic [DecodeWidth-1:0] redirect;
+  logic [DecodeWidth-1:0] redirect_first;
+  logic [DecodeWidth-1:0] older_redirect;
+
+  // A predicted end on the first half of a 32-bit instruction is a false
+  // hit whatever the instruction is. A slot at offset 15 with that mark is
+  // only the first half. It is dropped, and the entry is cut ahead of it.
+  always_comb begin
+    for (int i = 0; i < DecodeWidth; i++) begin
+      logic predicted;
+      logic split;
+      logic faulted;
+      split = slot_i[i].end_split;
+      predicted = slot_i[i].entry_end && slot_i[i].pred_taken && !split;
+      faulted = (decoded[i].uop.cls == CLS_FAULT);
+      open_half[i] = split && !slot_i[i].rvc && (slot_i[i].offset == offset_t'(Parcels - 1));
+      missed_jump[i] = cf_info[i].jump && !predicted && !open_half[i];
+      wrong_target[i] = cf_info[i].direct && predicted && !cf_info[i].target_match;
+      false_hit[i]    = open_half[i] ||
+                        (predicted && (decoded[i].uop.cf == CF_NONE) && !faulted) ||
+                        (split && !cf_info[i].jump && !faulted);
+      redirect[i] = keep[i] && (missed_jump[i] || wrong_target[i] || false_hit[i]);
+    end
+
+    for (int i = 0; i < DecodeWidth; i++) begin
+      older_redirect[i] = |(redirect & DecodeWidth'((1 << i) - 1));
+    end
+    redirect_first = redirect & ~older_redirect;
+  end
+
+  dec_redirect_t redirect_next;
+
+  always_comb begin
+    redirect_next = '0;
+    for (int i = 0; i < DecodeWidth; i++) begin
+      if (redirect_first[i]) begin
+        redirect_next.ftq         = slot_i[i].ftq;
+        redirect_next.offset      = slot_i[i].offset;
+        redirect_next.end_parcel  = cf_info[i].end_parcel;
+        redirect_next.return_addr = cf_info[i].next_pc;
+        if (open_half[i]) begin
+          redirect_next.kind       = DRD_FALSE_HIT;
+          redirect_next.end_parcel = parcel_t'(Parcels - 2);
+          redirect_next.taken      = 1'b0;
+          redirect_next.cf         = CF_NONE;
+          redirect_next.target     = slot_i[i].pc;
+        end else if (false_hit[i]) begin
+          redirect_next.kind   = DRD_FALSE_HIT;
+          redirect_next.taken  = 1'b0;
+          redirect_next.cf     = CF_NONE;
+          redirect_next.target = cf_info[i].next_pc;
+        end else begin
+          redirect_next.kind   = missed_jump[i] ? DRD_MISSED_JUMP : DRD_WRONG_TARGET;
+          redirect_next.taken  = 1'b1;
+          redirect_next.cf     = decoded[i].uop.cf;
+          redirect_next.target = cf_info[i].target;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage register
+  // --------------------------------------------------------------------------
+
+  logic     [DecodeWidth-1:0] dec_valid_q;
+  logic     [DecodeWidth-1:0] dec_valid_d;
+  dec_uop_t                   dec_q       [DecodeWidth];
+  logic                       capture;
+  logic     [DecodeWidth-1:0] accepted;
+
+  assign slot_ready_o = !dec_valid_q[0] || dec_ready_i;
+  assign capture      = slot_ready_o && slot_valid_i[0];
+  assign accepted     = keep & ~older_redirect & ~open_half;
+
+  always_comb begin
+    dec_valid_d = dec_valid_q;
+    if (fetch_flush_i.valid && !fetch_flush_i.all) begin
+      for (int i = 0; i < DecodeWidth; i++) begin
+        if (!ftq_older(dec_q[i].ftq, fetch_flush_i.from)) dec_valid_d[i] = 1'b0;
+      end
+    end
+
+    if (dec_ready_i) dec_valid_d = '0;
+    if (capture) dec_valid_d = accepted;
+    if (flush_all_i) dec_valid_d = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_valid_q <= '0;
+    end else begin
+      dec_valid_q <= dec_valid_d;
+    end
+  end
+
+  // Datapath without reset
+  always_ff @(posedge clk_i) begin
+    if (capture) begin
+      for (int i = 0; i < DecodeWidth; i++) begin
+        dec_q[i] <= decoded[i];
+        if (redirect_first[i]) dec_q[i].entry_end <= 1'b1;
+      end
+
+      // An open-half cut ends the entry at the instruction before it
+      for (int i = 0; i < DecodeWidth - 1; i++) begin
+        if (redirect_first[i+1] && open_half[i+1] && slot_i[i].ftq == slot_i[i+1].ftq) begin
+          dec_q[i].entry_end <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign dec_valid_o = dec_valid_q;
+  assign dec_o       = dec_q;
+
+  // --------------------------------------------------------------------------
+  // FTQ reports
+  // --------------------------------------------------------------------------
+
+  logic                            redirect_valid_q;
+  dec_redirect_t                   redirect_q;
+  logic          [DecodeWidth-1:0] cf_valid_q;
+  dec_cf_t                         cf_q             [DecodeWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      redirect_valid_q <= 1'b0;
+      cf_valid_q       <= '0;
+      squash_q         <= 1'b0;
+    end else begin
+      redirect_valid_q <= capture && (|redirect_first);
+      for (int i = 0; i < DecodeWidth; i++) begin
+        cf_valid_q[i] <= capture && accepted[i] && (decoded[i].uop.cf != CF_NONE);
+      end
+      squash_q <= squash_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (capture) begin
+      redirect_q <= redirect_next;
+      for (int i = 0; i < DecodeWidth; i++) begin
+        cf_q[i].ftq        <= slot_i[i].ftq;
+        cf_q[i].end_parcel <= cf_info[i].end_parcel;
+        cf_q[i].cf         <= decoded[i].uop.cf;
+      end
+    end
+  end
+
+  // Slots that arrive after a redirect and before the FTQ's flush are on the
+  // wrong path and are dropped here.
+  always_comb begin
+    squash_d = squash_q;
+    if (capture && (|redirect_first)) squash_d = 1'b1;
+    if (flush_all_i || (fetch_flush_i.valid && fetch_flush_i.all)) squash_d = 1'b0;
+  end
+
+  assign dec_redirect_valid_o = redirect_valid_q;
+  assign dec_redirect_o       = redirect_q;
+  assign dec_cf_valid_o       = cf_valid_q;
+  assign dec_cf_o             = cf_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  logic dec_stall;
+
+  assign dec_stall = (dec_valid_o != '0) && !dec_ready_i && !flush_all_i && !fetch_flush_i.valid;
+
+  `FLU_ASSERT(SlotValidContiguous_A, ((slot_valid_i + 1'b1) & slot_valid_i) == '0)
+  `FLU_ASSERT(DecValidContiguous_A, ((dec_valid_o + 1'b1) & dec_valid_o) == '0)
+  `FLU_ASSERT(DecHeldUntilReady_A, dec_stall |=> $stable(dec_valid_o))
+  `FLU_ASSERT(RedirectPulse_A, dec_redirect_valid_o |=> !dec_redirect_valid_o)
+  `FLU_ASSERT(CfOnlyWithGroup_A, (dec_cf_valid_o != '0) |-> $past(capture))
+  `FLU_ASSERT(RedirectOneHot_A, $onehot0(redirect_first))
+  `FLU_ASSERT_KNOWN(DecValidKnown_A, dec_valid_o)
+
+endmodule
