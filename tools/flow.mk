@@ -16,6 +16,9 @@ SIM_THREADS  ?= 1
 sim_run = $(SIM_CMD) -Irtl -Idv --threads $(SIM_THREADS) --build-threads 2 \
           -f $(1) --top $(2) --seed $(3) $(5) > $(4) 2>&1
 
+# $(call sim_compile,FILELIST,TOP,LOG) compiles and elaborates without a run
+sim_compile = $(SIM_CMD) -Irtl -Idv --build-threads 2 -f $(1) --top $(2) --lint-only > $(3) 2>&1
+
 # Random two-state start of every register of the named module
 sim_random_init = --two-state=random:$(1) --two-state-module $(2)
 
