@@ -9,8 +9,12 @@ BUILD        ?= build
 SEED         ?= 1
 
 include tools/flow.mk
+include dv/top/top.mk
+-include dv/murphi/model.mk
+-include tools/synth.mk
 
 RTL_FILES    := rtl/flu.f
+MACRO_MODELS := $(wildcard dv/macros/*.sv)
 UNITS        := $(sort $(notdir $(wildcard dv/unit/*)))
 
 .PHONY: all lint test elab model clean
@@ -24,12 +28,12 @@ lint: $(BUILD)/lint/verilator.ok $(BUILD)/lint/slang.ok
 
 $(BUILD)/lint/verilator.ok: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) rtl/lint.vlt
 	@mkdir -p $(@D)
-	verilator --lint-only -Wall -Irtl rtl/lint.vlt -f $(RTL_FILES) --top-module flu_top
+	verilator --lint-only -Wall -Irtl rtl/lint.vlt $(MACRO_MODELS) -f $(RTL_FILES) --top-module flu_top
 	@touch $@
 
 $(BUILD)/lint/slang.ok: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 	@mkdir -p $(@D)
-	slang -Irtl --top flu_top -f $(RTL_FILES)
+	slang -Irtl --top flu_top $(MACRO_MODELS) -f $(RTL_FILES)
 	@touch $@
 
 # ----------------------------------------------------------------------------
@@ -38,14 +42,14 @@ $(BUILD)/lint/slang.ok: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 
 UNIT_TARGETS := $(addprefix unit-,$(UNITS))
 
-test: $(UNIT_TARGETS)
+test: $(UNIT_TARGETS) top-tests
 
 # Each unit testbench directory holds tb_<unit>.sv and files.f, and an
 # optional seeds file. A run passes only if the simulator exits 0 and the
 # log ends with the testbench's pass line.
 unit-%: check-tools
 	@mkdir -p $(BUILD)/unit/$*
-	@seeds="$$(cat dv/unit/$*/seeds 2>/dev/null || echo $(SEED))"; \
+	@seeds="$(or $(UNIT_SEEDS),$$(cat dv/unit/$*/seeds 2>/dev/null || echo $(SEED)))"; \
 	for seed in $$seeds; do \
 	  log=$(BUILD)/unit/$*/seed$$seed.log; \
 	  if $(call sim_run,dv/unit/$*/files.f,tb_$*,$$seed,$$log) && grep -q "TEST PASSED" $$log; then \
@@ -54,6 +58,20 @@ unit-%: check-tools
 	    echo "FAIL unit $* seed $$seed (see $$log)"; tail -20 $$log; exit 1; \
 	  fi; \
 	done
+
+# Compile only, used by the mutant runs to tell a build error from a kill
+compile-unit-%: check-tools
+	@mkdir -p $(BUILD)/unit/$*
+	@$(call sim_compile,dv/unit/$*/files.f,tb_$*,$(BUILD)/unit/$*/compile.log) || \
+	  { echo "BUILD ERROR unit $*"; tail -5 $(BUILD)/unit/$*/compile.log; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+
+.PHONY: mutants
+mutants:
+	dv/mutants/run.sh
 
 # ----------------------------------------------------------------------------
 # Elaboration by synthesis

@@ -1,5 +1,38 @@
 rtl/flu_pkg.sv
+rtl/flu_fetch_pkg.sv
+rtl/flu_ftq_pkg.sv
+rtl/flu_bpu_pkg.sv
+rtl/flu_decode_pkg.sv
+rtl/flu_seq_pkg.sv
 rtl/flu_reset_sync.sv
 rtl/flu_ram_sp.sv
 rtl/flu_ram_flop.sv
+rtl/flu_csr.sv
+rtl/flu_ftq_store.sv
+rtl/flu_ftq_fetch.sv
+rtl/flu_ftq.sv
+rtl/flu_l0_btb.sv
+rtl/flu_btb.sv
+rtl/flu_tage.sv
+rtl/flu_ind_pred.sv
+rtl/flu_ras.sv
+rtl/flu_bpu.sv
+rtl/flu_itlb.sv
+rtl/flu_icache_miss.sv
+rtl/flu_prefetch.sv
+rtl/flu_icache_store.sv
+rtl/flu_icache.sv
+rtl/flu_predecode.sv
+rtl/flu_aligner.sv
+rtl/flu_rvc_expand.sv
+rtl/flu_decoder_vec.sv
+rtl/flu_decoder.sv
+rtl/flu_decode.sv
+rtl/flu_fusion.sv
+rtl/flu_seq_rom.sv
+rtl/flu_seq_crack.sv
+rtl/flu_seq_vtype.sv
+rtl/flu_sequencer.sv
+rtl/flu_sp_tracker.sv
+rtl/flu_uop_queue.sv
 rtl/flu_top.sv

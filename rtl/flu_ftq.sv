@@ -91,6 +91,7 @@ module flu_ftq
   output logic                         restore_valid_o,
   output vstate_t                      restore_vstate_o,
   output sp_delta_t                    restore_sp_delta_o,
+  output ftq_ptr_t                     restore_ftq_o,
 
   output logic                         vtype_return_valid_o,
   output vset_tag_t                    vtype_return_tag_o,
@@ -604,6 +605,7 @@ module flu_ftq
   logic         restore_valid_q;
   vstate_t      restore_vstate_q;
   sp_delta_t    restore_sp_delta_q;
+  ftq_ptr_t     restore_ftq_q;
   context_t     context_q;
   logic         fence_i_q;
   logic         sfence_valid_q;
@@ -665,9 +667,11 @@ module flu_ftq
     if (flush_source == FLUSH_REDIRECT) begin
       restore_vstate_q   <= redirect_i.vstate;
       restore_sp_delta_q <= redirect_i.sp_delta;
+      restore_ftq_q      <= redirect_i.ftq_valid ? redirect_i.ftq : head_q;
     end else if (flush_source == FLUSH_RESOLVE) begin
       restore_vstate_q   <= resolve_i.vstate;
       restore_sp_delta_q <= resolve_i.sp_delta;
+      restore_ftq_q      <= resolve_i.ftq;
     end
     if (redirect_fire && (redirect_i.kind == RDR_SFENCE_VMA)) begin
       sfence_q <= '{
@@ -694,6 +698,7 @@ module flu_ftq
   assign restore_valid_o      = restore_valid_q;
   assign restore_vstate_o     = restore_vstate_q;
   assign restore_sp_delta_o   = restore_sp_delta_q;
+  assign restore_ftq_o        = restore_ftq_q;
   assign context_o            = context_q;
   assign fence_i_o            = fence_i_q;
   assign sfence_valid_o       = sfence_valid_q;

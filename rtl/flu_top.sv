@@ -101,39 +101,474 @@ module flu_top
   );
 
   // --------------------------------------------------------------------------
-  // Ports not yet driven by a unit
+  // Internal nets
   // --------------------------------------------------------------------------
 
-  assign rename_valid_o = '0;
-  for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_rename_slot
-    assign rename_uop_o[slot] = '0;
+  cfg_t                    cfg;
+  context_t                context_now;
+  logic                    fence_i;
+  logic                    sfence_valid;
+  sfence_t                 sfence;
+  fetch_flush_t            fetch_flush;
+  logic                    flush_all;
+
+  logic [PredWindows-1:0]  bp_alloc_valid;
+  bp_window_t              bp_alloc [PredWindows];
+  logic                    bp_alloc_ready;
+  ftq_ptr_t                bp_alloc_ftq;
+  logic                    bp1_update_valid;
+  bp_update_t              bp1_update;
+  logic [PredWindows-1:0]  bp2_update_valid;
+  bp_update_t              bp2_update [PredWindows];
+  logic                    bp_restart_valid;
+  bp_restart_t             bp_restart;
+  logic                    bp_train_valid;
+  bp_train_t               bp_train;
+  logic                    bp_train_ready;
+  logic                    bp1_override;
+  logic                    bp2_override;
+  logic                    sweep_busy;
+
+  logic                    fetch_req_valid;
+  fetch_req_t              fetch_req;
+  logic                    fetch_req_ready;
+  logic                    prefetch_valid;
+  vaddr_t                  prefetch_pc;
+  logic                    prefetch_ready;
+  logic                    fetch_resp_valid;
+  fetch_resp_t             fetch_resp;
+  logic                    fetch_resp_ready;
+
+  logic                    ic_evict_valid;
+  ic_ref_t                 ic_evict;
+  logic                    ic_flush_all;
+  logic                    icache_miss;
+  logic                    itlb_miss;
+  logic                    tag_parity_error;
+  logic                    data_parity_error;
+
+  logic                    window_valid;
+  flu_decode_pkg::pd_window_t window;
+  logic                    window_ready;
+  ftq_ptr_t                align_info_ptr [FetchBufWindows];
+  ftq_info_t               align_info [FetchBufWindows];
+
+  logic [DecodeWidth-1:0]  slot_valid;
+  inst_slot_t              slot [DecodeWidth];
+  logic                    slot_ready;
+
+  logic [DecodeWidth-1:0]  dec_valid;
+  dec_uop_t                dec [DecodeWidth];
+  logic                    dec_ready;
+  logic                    dec_redirect_valid;
+  dec_redirect_t           dec_redirect;
+  logic [DecodeWidth-1:0]  dec_cf_valid;
+  dec_cf_t                 dec_cf [DecodeWidth];
+
+  logic [DecodeWidth-1:0]  fused_valid;
+  dec_uop_t                fused [DecodeWidth];
+  logic                    fused_ready;
+  logic                    fuse_suppress_q;
+
+  logic [DeliverWidth-1:0] seq_valid;
+  uq_uop_t                 seq [DeliverWidth];
+  logic                    seq_ready;
+
+  logic                    restore_valid;
+  vstate_t                 restore_vstate;
+  sp_delta_t               restore_sp_delta;
+  ftq_ptr_t                restore_ftq;
+  logic                    vtype_return_valid;
+  vset_tag_t               vtype_return_tag;
+  vtype_t                  vtype_return;
+  logic                    seq_ckpt_valid;
+  ftq_ptr_t                seq_ckpt_ftq;
+  vstate_t                 seq_ckpt_vstate;
+  sp_delta_t               seq_ckpt_sp_delta;
+
+  logic [DeliverWidth-1:0] uq_valid;
+  uq_uop_t                 uq [DeliverWidth];
+  logic                    uq_ready;
+  ftq_ptr_t                out_info_ptr [RenameWidth];
+  ftq_info_t               out_info [RenameWidth];
+
+  logic                    decode_redirect;
+  logic                    backend_redirect;
+  logic [3:0]              seq_uops_rom;
+  logic [3:0]              uops_decoder;
+  logic [3:0]              uops_rom;
+  logic [3:0]              uops_uop_cache;
+  logic [3:0]              uops_loop;
+  logic [2:0]              rename_empty_slots;
+
+  // --------------------------------------------------------------------------
+  // Configuration registers
+  // --------------------------------------------------------------------------
+
+  // Started once the first trap-and-redirect transfer is taken
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      started_q <= 1'b0;
+    end else if (redirect_valid_i && redirect_ready_o) begin
+      started_q <= 1'b1;
+    end
   end
 
-  assign resolve_ready_o   = 1'b0;
-  assign retire_ready_o    = 1'b0;
-  assign redirect_ready_o  = 1'b0;
+  flu_csr u_csr (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_sync_n),
+    .cfg_valid_i       (cfg_valid_i),
+    .cfg_ready_o       (cfg_ready_o),
+    .cfg_write_i       (cfg_write_i),
+    .cfg_addr_i        (cfg_addr_i),
+    .cfg_wdata_i       (cfg_wdata_i),
+    .cfg_rvalid_o      (cfg_rvalid_o),
+    .cfg_rdata_o       (cfg_rdata_o),
+    .cfg_o             (cfg),
+    .status_started_i  (started_q),
+    .status_bp_ready_i (!sweep_busy)
+  );
 
-  assign walk_req_valid_o  = 1'b0;
-  assign walk_req_o        = '0;
-  assign walk_resp_ready_o = 1'b0;
+  // --------------------------------------------------------------------------
+  // Fetch target queue
+  // --------------------------------------------------------------------------
 
-  assign axi_ar_valid_o    = 1'b0;
-  assign axi_ar_addr_o     = '0;
-  assign axi_ar_id_o       = '0;
-  assign axi_ar_len_o      = 8'd1;
-  assign axi_ar_size_o     = 3'd5;
-  assign axi_ar_burst_o    = 2'b10;
-  assign axi_ar_cache_o    = 4'b0010;
-  assign axi_ar_prot_o     = 3'b100;
-  assign axi_r_ready_o     = rst_sync_n;
+  flu_ftq u_ftq (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_sync_n),
+    .resolve_valid_i      (resolve_valid_i),
+    .resolve_ready_o      (resolve_ready_o),
+    .resolve_i            (resolve_i),
+    .retire_valid_i       (retire_valid_i),
+    .retire_ready_o       (retire_ready_o),
+    .retire_ftq_i         (retire_ftq_i),
+    .redirect_valid_i     (redirect_valid_i),
+    .redirect_ready_o     (redirect_ready_o),
+    .redirect_i           (redirect_i),
+    .bp_alloc_valid_i     (bp_alloc_valid),
+    .bp_alloc_i           (bp_alloc),
+    .bp_alloc_ready_o     (bp_alloc_ready),
+    .bp_alloc_ftq_o       (bp_alloc_ftq),
+    .bp1_update_valid_i   (bp1_update_valid),
+    .bp1_update_i         (bp1_update),
+    .bp2_update_valid_i   (bp2_update_valid),
+    .bp2_update_i         (bp2_update),
+    .bp_restart_valid_o   (bp_restart_valid),
+    .bp_restart_o         (bp_restart),
+    .bp_train_valid_o     (bp_train_valid),
+    .bp_train_o           (bp_train),
+    .bp_train_ready_i     (bp_train_ready),
+    .fetch_req_valid_o    (fetch_req_valid),
+    .fetch_req_o          (fetch_req),
+    .fetch_req_ready_i    (fetch_req_ready),
+    .prefetch_valid_o     (prefetch_valid),
+    .prefetch_pc_o        (prefetch_pc),
+    .prefetch_ready_i     (prefetch_ready),
+    .fetch_flush_o        (fetch_flush),
+    .flush_all_o          (flush_all),
+    .context_o            (context_now),
+    .fence_i_o            (fence_i),
+    .sfence_valid_o       (sfence_valid),
+    .sfence_o             (sfence),
+    .align_info_ptr_i     (align_info_ptr),
+    .align_info_o         (align_info),
+    .out_info_ptr_i       (out_info_ptr),
+    .out_info_o           (out_info),
+    .dec_redirect_valid_i (dec_redirect_valid),
+    .dec_redirect_i       (dec_redirect),
+    .dec_cf_valid_i       (dec_cf_valid),
+    .dec_cf_i             (dec_cf),
+    .seq_ckpt_valid_i     (seq_ckpt_valid),
+    .seq_ckpt_ftq_i       (seq_ckpt_ftq),
+    .seq_ckpt_vstate_i    (seq_ckpt_vstate),
+    .seq_ckpt_sp_delta_i  (seq_ckpt_sp_delta),
+    .restore_valid_o      (restore_valid),
+    .restore_vstate_o     (restore_vstate),
+    .restore_sp_delta_o   (restore_sp_delta),
+    .restore_ftq_o        (restore_ftq),
+    .vtype_return_valid_o (vtype_return_valid),
+    .vtype_return_tag_o   (vtype_return_tag),
+    .vtype_return_o       (vtype_return),
+    .refetch_ptr_i        (bp_alloc_ftq),
+    .refetch_vstate_o     (),
+    .refetch_sp_delta_o   (),
+    .decode_redirect_o    (decode_redirect),
+    .backend_redirect_o   (backend_redirect)
+  );
 
-  assign inval_ready_o     = 1'b0;
+  // --------------------------------------------------------------------------
+  // Branch prediction
+  // --------------------------------------------------------------------------
 
-  assign cfg_ready_o       = 1'b0;
-  assign cfg_rvalid_o      = 1'b0;
-  assign cfg_rdata_o       = '0;
+  flu_bpu u_bpu (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_sync_n),
+    .cfg_i              (cfg),
+    .bp_alloc_valid_o   (bp_alloc_valid),
+    .bp_alloc_o         (bp_alloc),
+    .bp_alloc_ready_i   (bp_alloc_ready),
+    .bp_alloc_ftq_i     (bp_alloc_ftq),
+    .bp1_update_valid_o (bp1_update_valid),
+    .bp1_update_o       (bp1_update),
+    .bp2_update_valid_o (bp2_update_valid),
+    .bp2_update_o       (bp2_update),
+    .bp_restart_valid_i (bp_restart_valid),
+    .bp_restart_i       (bp_restart),
+    .bp_train_valid_i   (bp_train_valid),
+    .bp_train_i         (bp_train),
+    .bp_train_ready_o   (bp_train_ready),
+    .bp1_override_o     (bp1_override),
+    .bp2_override_o     (bp2_override),
+    .sweep_busy_o       (sweep_busy)
+  );
 
-  assign events_o          = '0;
+  // --------------------------------------------------------------------------
+  // ITLB, I-cache, miss buffers and prefetch
+  // --------------------------------------------------------------------------
+
+  flu_icache u_icache (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_sync_n),
+    .fetch_req_valid_i   (fetch_req_valid),
+    .fetch_req_ready_o   (fetch_req_ready),
+    .fetch_req_i         (fetch_req),
+    .fetch_resp_valid_o  (fetch_resp_valid),
+    .fetch_resp_ready_i  (fetch_resp_ready),
+    .fetch_resp_o        (fetch_resp),
+    .fetch_flush_i       (fetch_flush),
+    .context_i           (context_now),
+    .fence_i_i           (fence_i),
+    .sfence_valid_i      (sfence_valid),
+    .sfence_i            (sfence),
+    .cfg_i               (cfg),
+    .prefetch_valid_i    (prefetch_valid),
+    .prefetch_pc_i       (prefetch_pc),
+    .prefetch_ready_o    (prefetch_ready),
+    .walk_req_valid_o    (walk_req_valid_o),
+    .walk_req_ready_i    (walk_req_ready_i),
+    .walk_req_o          (walk_req_o),
+    .walk_resp_valid_i   (walk_resp_valid_i),
+    .walk_resp_ready_o   (walk_resp_ready_o),
+    .walk_resp_i         (walk_resp_i),
+    .axi_ar_valid_o      (axi_ar_valid_o),
+    .axi_ar_ready_i      (axi_ar_ready_i),
+    .axi_ar_addr_o       (axi_ar_addr_o),
+    .axi_ar_id_o         (axi_ar_id_o),
+    .axi_ar_len_o        (axi_ar_len_o),
+    .axi_ar_size_o       (axi_ar_size_o),
+    .axi_ar_burst_o      (axi_ar_burst_o),
+    .axi_ar_cache_o      (axi_ar_cache_o),
+    .axi_ar_prot_o       (axi_ar_prot_o),
+    .axi_r_valid_i       (axi_r_valid_i),
+    .axi_r_ready_o       (axi_r_ready_o),
+    .axi_r_data_i        (axi_r_data_i),
+    .axi_r_id_i          (axi_r_id_i),
+    .axi_r_resp_i        (axi_r_resp_i),
+    .axi_r_last_i        (axi_r_last_i),
+    .inval_valid_i       (inval_valid_i),
+    .inval_ready_o       (inval_ready_o),
+    .inval_line_i        (inval_line_i),
+    .ic_evict_valid_o    (ic_evict_valid),
+    .ic_evict_o          (ic_evict),
+    .ic_flush_all_o      (ic_flush_all),
+    .icache_miss_o       (icache_miss),
+    .itlb_miss_o         (itlb_miss),
+    .tag_parity_error_o  (tag_parity_error),
+    .data_parity_error_o (data_parity_error)
+  );
+
+  // --------------------------------------------------------------------------
+  // Predecode and aligner
+  // --------------------------------------------------------------------------
+
+  flu_predecode u_predecode (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_sync_n),
+    .fetch_resp_valid_i (fetch_resp_valid),
+    .fetch_resp_i       (fetch_resp),
+    .fetch_resp_ready_o (fetch_resp_ready),
+    .fetch_flush_i      (fetch_flush),
+    .win_valid_o        (window_valid),
+    .win_o              (window),
+    .win_ready_i        (window_ready)
+  );
+
+  flu_aligner u_aligner (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_sync_n),
+    .win_valid_i      (window_valid),
+    .win_i            (window),
+    .win_ready_o      (window_ready),
+    .align_info_ptr_o (align_info_ptr),
+    .align_info_i     (align_info),
+    .slot_valid_o     (slot_valid),
+    .slot_o           (slot),
+    .slot_ready_i     (slot_ready),
+    .fetch_flush_i    (fetch_flush),
+    .carry_out_valid_o(),
+    .carry_out_ftq_o  ()
+  );
+
+  // --------------------------------------------------------------------------
+  // Decoders
+  // --------------------------------------------------------------------------
+
+  flu_decode u_decode (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_sync_n),
+    .slot_valid_i         (slot_valid),
+    .slot_i               (slot),
+    .slot_ready_o         (slot_ready),
+    .dec_valid_o          (dec_valid),
+    .dec_o                (dec),
+    .dec_ready_i          (dec_ready),
+    .dec_redirect_valid_o (dec_redirect_valid),
+    .dec_redirect_o       (dec_redirect),
+    .dec_cf_valid_o       (dec_cf_valid),
+    .dec_cf_o             (dec_cf),
+    .flush_all_i          (flush_all),
+    .fetch_flush_i        (fetch_flush),
+    .context_i            (context_now),
+    .cfg_i                (cfg)
+  );
+
+  // --------------------------------------------------------------------------
+  // Macro-op fusion
+  // --------------------------------------------------------------------------
+
+  // Armed by a fusion-suppress refetch, in step with its flush
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      fuse_suppress_q <= 1'b0;
+    end else begin
+      fuse_suppress_q <= redirect_valid_i && redirect_ready_o
+                         && (redirect_i.kind == RDR_FUSE_SUPPRESS);
+    end
+  end
+
+  flu_fusion u_fusion (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_sync_n),
+    .dec_valid_i     (dec_valid),
+    .dec_i           (dec),
+    .dec_ready_o     (dec_ready),
+    .dec_valid_o     (fused_valid),
+    .dec_o           (fused),
+    .dec_ready_i     (fused_ready),
+    .cfg_i           (cfg),
+    .context_i       (context_now),
+    .fuse_suppress_i (fuse_suppress_q),
+    .flush_all_i     (flush_all)
+  );
+
+  // --------------------------------------------------------------------------
+  // Sequencer
+  // --------------------------------------------------------------------------
+
+  flu_sequencer #(
+    .OutputStage (1'b0)
+  ) u_sequencer (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_sync_n),
+    .dec_valid_i          (fused_valid),
+    .dec_i                (fused),
+    .dec_ready_o          (fused_ready),
+    .uq_valid_o           (seq_valid),
+    .uq_o                 (seq),
+    .uq_ready_i           (seq_ready),
+    .flush_all_i          (flush_all),
+    .restore_valid_i      (restore_valid),
+    .restore_vstate_i     (restore_vstate),
+    .restore_sp_delta_i   (restore_sp_delta),
+    .restore_ftq_i        (restore_ftq),
+    .vtype_return_valid_i (vtype_return_valid),
+    .vtype_return_tag_i   (vtype_return_tag),
+    .vtype_return_i       (vtype_return),
+    .retire_valid_i       (retire_valid_i && retire_ready_o),
+    .retire_ftq_i         (retire_ftq_i),
+    .seq_ckpt_valid_o     (seq_ckpt_valid),
+    .seq_ckpt_ftq_o       (seq_ckpt_ftq),
+    .seq_ckpt_vstate_o    (seq_ckpt_vstate),
+    .seq_ckpt_sp_delta_o  (seq_ckpt_sp_delta),
+    .uops_rom_o           (seq_uops_rom)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stack-pointer tracker
+  // --------------------------------------------------------------------------
+
+  flu_sp_tracker u_sp_tracker (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_sync_n),
+    .uq_valid_i         (seq_valid),
+    .uq_i               (seq),
+    .uq_ready_o         (seq_ready),
+    .uq_valid_o         (uq_valid),
+    .uq_o               (uq),
+    .uq_ready_i         (uq_ready),
+    .flush_all_i        (flush_all),
+    .restore_valid_i    (restore_valid),
+    .restore_sp_delta_i (restore_sp_delta),
+    .restore_vstate_i   (restore_vstate),
+    .cfg_i              (cfg),
+    .sp_ckpt_valid_o    (),
+    .sp_ckpt_ftq_o      (),
+    .sp_ckpt_delta_o    ()
+  );
+
+  // --------------------------------------------------------------------------
+  // Uop queue and rename output
+  // --------------------------------------------------------------------------
+
+  flu_uop_queue u_uop_queue (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_sync_n),
+    .uq_valid_i           (uq_valid),
+    .uq_i                 (uq),
+    .uq_ready_o           (uq_ready),
+    .flush_all_i          (flush_all),
+    .context_i            (context_now),
+    .cfg_i                (cfg),
+    .rename_valid_o       (rename_valid_o),
+    .rename_uop_o         (rename_uop_o),
+    .rename_ready_i       (rename_ready_i),
+    .out_info_ptr_o       (out_info_ptr),
+    .out_info_i           (out_info),
+    .uops_decoder_o       (uops_decoder),
+    .uops_rom_o           (uops_rom),
+    .uops_uop_cache_o     (uops_uop_cache),
+    .uops_loop_o          (uops_loop),
+    .rename_empty_slots_o (rename_empty_slots)
+  );
+
+  // Inclusion broadcasts wait for the uop cache, and ROM uops are counted
+  // at the rename transfer instead of at the sequencer
+  logic unused_inclusion;
+
+  assign unused_inclusion = ^{ic_evict_valid, ic_evict, ic_flush_all, seq_uops_rom};
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    events_o                    = '0;
+    events_o.uops_uop_cache     = uops_uop_cache;
+    events_o.uops_decoder       = uops_decoder;
+    events_o.uops_rom           = uops_rom;
+    events_o.uops_loop          = uops_loop;
+    events_o.rename_empty_slots = rename_empty_slots;
+    events_o.icache_miss        = icache_miss;
+    events_o.itlb_miss          = itlb_miss;
+    events_o.tag_parity_error   = tag_parity_error;
+    events_o.data_parity_error  = data_parity_error;
+    events_o.bp1_override       = bp1_override;
+    events_o.bp2_override       = bp2_override;
+    events_o.decode_redirect    = decode_redirect;
+    events_o.backend_redirect   = backend_redirect;
+  end
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -159,7 +159,7 @@ module flu_uop_queue
     end
   end
 
-  assign load = !(|rename_valid_o) || rename_ready_i;
+  assign load = !(|out_valid_q) || rename_ready_i;
 
   always_comb begin
     load_count = '0;
@@ -174,6 +174,11 @@ module flu_uop_queue
   // PC and prediction rebuild
   // --------------------------------------------------------------------------
 
+  // A stack-pointer sync uop carries the offset of the instruction after it
+  function automatic logic is_sync(uop_class_e cls, logic [OpWidth-1:0] op);
+    return (cls == CLS_ALU) && (op == OP_SP_SYNC);
+  endfunction
+
   function automatic logic [63:0] extend(vaddr_t addr, logic bare);
     return bare ? {{(64 - VaWidth) {1'b0}}, addr} : {{(64 - VaWidth) {addr[VaWidth-1]}}, addr};
   endfunction
@@ -181,7 +186,8 @@ module flu_uop_queue
   rename_uop_t built[RenameWidth];
   logic        bare;
 
-  assign bare = (context_i.satp.mode == SATP_BARE);
+  // Fetch is untranslated under Bare and in M mode
+  assign bare = (context_i.satp.mode == SATP_BARE) || (context_i.priv == PRIV_M);
 
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_build
     vaddr_t  window_base;
@@ -202,8 +208,9 @@ module flu_uop_queue
       built[slot].uop = candidate[slot].uop;
       built[slot].ftq = candidate[slot].ftq;
       built[slot].pc = extend(pc, bare);
-      built[slot].pred_taken  = candidate[slot].uop.last && out_info_i[slot].taken &&
+      built[slot].entry_end   = candidate[slot].uop.last && !is_sync(candidate[slot].uop.cls, candidate[slot].uop.op) &&
                                 (end_parcel == out_info_i[slot].end_parcel);
+      built[slot].pred_taken  = built[slot].entry_end && out_info_i[slot].taken;
       built[slot].pred_target = extend(out_info_i[slot].target, bare);
       built[slot].vstate = candidate[slot].vstate;
       built[slot].sp_delta = candidate[slot].sp_delta;
@@ -240,7 +247,9 @@ module flu_uop_queue
     end
   end
 
-  assign rename_valid_o = out_valid_q;
+  // The flush arrives one cycle after the back end's redirect transfer, and
+  // from that cycle on only new-path uops may be shown
+  assign rename_valid_o = flush_all_i ? '0 : out_valid_q;
   assign rename_uop_o   = out_q;
 
   // --------------------------------------------------------------------------
@@ -289,7 +298,7 @@ module flu_uop_queue
     delivered_decoder = '0;
     empty_slots       = 3'(RenameWidth);
     for (int slot = 0; slot < RenameWidth; slot++) begin
-      if (out_valid_q[slot]) begin
+      if (rename_valid_o[slot]) begin
         empty_slots = empty_slots - 3'd1;
         if (out_rom_q[slot]) begin
           delivered_rom = delivered_rom + 4'd1;
@@ -320,7 +329,7 @@ module flu_uop_queue
 
   // The loop buffer and per-context features are not built yet
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, context_i.priv, context_i.satp.asid, context_i.satp.ppn,
+  assign unused_inputs = ^{cfg_i, context_i.satp.asid, context_i.satp.ppn,
                            context_i.single_step};
 
   // --------------------------------------------------------------------------
@@ -332,8 +341,8 @@ module flu_uop_queue
   `FLU_ASSERT(CountInRange_A, count_q <= count_t'(UqDepth))
   `FLU_ASSERT(CountMatchesPointers_A, ptr_t'(write_ptr_q - read_ptr_q) == ptr_t'(count_q))
   `FLU_ASSERT(RenameHeld_A,
-              ((|rename_valid_o) && !rename_ready_i && !flush_all_i) |=> (rename_valid_o == $past
-              (rename_valid_o)))
+              ((|rename_valid_o) && !rename_ready_i && !flush_all_i) |=>
+              (flush_all_i || (rename_valid_o == $past(rename_valid_o))))
   `FLU_ASSERT(NotReadyInReset_A, !active_q |-> !uq_ready_o)
   `FLU_ASSERT_KNOWN(RenameValidKnown_A, rename_valid_o)
 

@@ -583,7 +583,11 @@ module tb_backend
         retires_sent++;
       end
 
-      if (rename_ready_o) empty_slots += RenameWidth - $countones(rename_valid_i);
+      // The block leaves reset two edges after rst_ni rises, and its events
+      // are zero until then; its redirect ready tells when it is out
+      if (rename_ready_o && redirect_ready_i) begin
+        empty_slots += RenameWidth - $countones(rename_valid_i);
+      end
 
       // A group held while ready is low keeps its mask and uops, unless a
       // redirect or mispredict transferred in that cycle

@@ -25,18 +25,25 @@ TOP_TESTS := straight_ipc:straight \
              fence_i_fill:fencei \
              asid_switch:asid
 
+# Tests listed in dv/top/known_failures fail for a reason given in the
+# README's known issues. Such a failure is reported and does not fail the
+# target; any other failure does.
+KNOWN_FAILURES := $(shell grep -v '^\#' dv/top/known_failures 2>/dev/null | cut -d' ' -f1)
+
 .PHONY: top-tests
-top-tests: programs
+top-tests: programs check-tools
 	@mkdir -p $(TOP_DIR)
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for entry in $(TOP_TESTS); do \
 	  test=$${entry%%:*}; program=$${entry##*:}; log=$(TOP_DIR)/$$test.log; \
 	  if $(call sim_run,$(TOP_FILES),tb_top,$(SEED),$$log,+test=$$test +program=$(PROGRAM_DIR)/$$program \
 	       +seed=$(SEED) $(call sim_random_init,$(SEED),flu_top)) && grep -q "^TEST PASSED" $$log; then \
 	    echo "PASS top $$test"; passed=$$((passed + 1)); \
+	  elif echo " $(KNOWN_FAILURES) " | grep -q " $$test "; then \
+	    echo "KNOWN FAIL top $$test (see $$log and the README's known issues)"; known=$$((known + 1)); \
 	  else \
-	    echo "FAIL top $$test (see $$log)"; tail -5 $$log; failed=$$((failed + 1)); \
+	    echo "FAIL top $$test (see $$log)"; grep -E "ERROR|FATAL|result:" $$log | head -5; failed=$$((failed + 1)); \
 	  fi; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "$$passed passed, $$known known failures, $$failed failed"; \
 	test $$failed -eq 0

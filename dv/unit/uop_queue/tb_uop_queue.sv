@@ -103,7 +103,7 @@ module tb_uop_queue;
   logic   check_latency;
 
   function automatic logic [63:0] widen(logic [VaWidth-1:0] addr);
-    if (context_value.satp.mode == SATP_BARE) begin
+    if ((context_value.satp.mode == SATP_BARE) || (context_value.priv == PRIV_M)) begin
       return {16'b0, addr};
     end
     return {{16{addr[VaWidth-1]}}, addr};
@@ -129,7 +129,9 @@ module tb_uop_queue;
     end else begin
       last_parcel = int'(u.uop.offset) + int'(u.uop.len32);
     end
-    r.pred_taken = u.uop.last && e.taken && ((last_parcel & (Parcels - 1)) == int'(e.end_parcel));
+    r.entry_end  = u.uop.last && !((u.uop.cls == CLS_ALU) && (u.uop.op == OP_SP_SYNC)) &&
+                   ((last_parcel & (Parcels - 1)) == int'(e.end_parcel));
+    r.pred_taken = r.entry_end && e.taken;
     return r;
   endfunction
 

@@ -1,0 +1,35 @@
+#!/usr/bin/env bash
+# ============================================================================
+# draw.sh
+# Draw mutant lines with shuf and append them to the table
+# ============================================================================
+#
+# usage: dv/mutants/draw.sh UNIT TEST COUNT FILE...
+# Draws COUNT lines from the FILEs of one unit, half from control lines and
+# half from the others, and appends one row a line to mutants.tsv with the
+# fault chosen by mutate.py. Rows already in the table are never redrawn.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+unit=$1
+test=$2
+count=$3
+shift 3
+table=dv/mutants/mutants.tsv
+seed_file=$(mktemp)
+trap 'rm -f "$seed_file"' EXIT
+
+# Fixed random source, so that a draw can be repeated from the same tree
+yes "fluela-$unit" | head -c 65536 > "$seed_file"
+
+control_count=$(( (count + 1) / 2 ))
+data_count=$(( count - control_count ))
+
+{
+  python3 dv/mutants/mutate.py candidates control "$@" \
+    | shuf --random-source="$seed_file" -n "$control_count"
+  python3 dv/mutants/mutate.py candidates data "$@" \
+    | shuf --random-source="$seed_file" -n "$data_count"
+} | while IFS=$'\t' read -r file line kind; do
+  python3 dv/mutants/mutate.py row "$unit" "$test" "$file" "$line" "$kind" >> "$table"
+done
