@@ -20,7 +20,7 @@ seed_file=$(mktemp)
 trap 'rm -f "$seed_file"' EXIT
 
 # Fixed random source, so that a draw can be repeated from the same tree
-yes "fluela-$unit" | head -c 65536 > "$seed_file"
+python3 -c "import sys; sys.stdout.write(('fluela-$unit' * 8192)[:65536])" > "$seed_file"
 
 control_count=$(( (count + 1) / 2 ))
 data_count=$(( count - control_count ))

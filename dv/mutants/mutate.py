@@ -49,15 +49,30 @@ def mutation(text, line_number):
     return None
 
 
-def in_assertion(lines, index):
-    return "FLU_ASSERT" in lines[index] or "assert" in lines[index]
+def assertion_lines(lines):
+    """Indexes of lines that belong to an assertion macro or statement."""
+    inside = set()
+    depth = 0
+    active = False
+    for index, text in enumerate(lines):
+        code = code_part(text)
+        if not active and re.search(r"`FLU_(ASSERT|ASSUME|COVER)|\bassert\b|\bcover\b", code):
+            active = True
+            depth = 0
+        if active:
+            inside.add(index)
+            depth += code.count("(") - code.count(")")
+            if depth <= 0 and (")" in code or ";" in code):
+                active = False
+    return inside
 
 
 def candidates(kind, files):
     for file in files:
         lines = Path(file).read_text().splitlines()
+        checks = assertion_lines(lines)
         for index, text in enumerate(lines):
-            if SKIP.match(text) or in_assertion(lines, index):
+            if SKIP.match(text) or index in checks:
                 continue
             if mutation(text, index + 1) is None:
                 continue
@@ -68,7 +83,7 @@ def candidates(kind, files):
 
 def row(unit, test, file, line, kind):
     rows = TABLE.read_text().splitlines() if TABLE.exists() else []
-    number = len([r for r in rows if r and not r.startswith("id")]) + 1
+    number = len([r for r in rows if r and not r.startswith(("id", "#"))]) + 1
     text = Path(file).read_text().splitlines()[int(line) - 1]
     name, new = mutation(text, int(line))
     print("\t".join([f"M{number:02d}", unit, file, line, kind, name,
@@ -78,7 +93,7 @@ def row(unit, test, file, line, kind):
 def apply(identifier, tree):
     for text in TABLE.read_text().splitlines():
         fields = text.split("\t")
-        if fields[0] != identifier:
+        if text.startswith("#") or fields[0] != identifier:
             continue
         _, _, file, line, _, _, old, new, _ = fields
         path = Path(tree) / file

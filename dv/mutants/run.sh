@@ -16,7 +16,7 @@ work=build/mutants
 mkdir -p "$work"
 ids=("$@")
 if [ "${#ids[@]}" -eq 0 ]; then
-  mapfile -t ids < <(grep -v '^id' "$table" | cut -f1)
+  mapfile -t ids < <(grep -v -e '^id' -e '^#' "$table" | cut -f1)
 fi
 
 survivors=0
