@@ -211,7 +211,8 @@ that bank, and the indirect write also needs a cycle without an indirect
 lookup. When the buffer is full and the engine waits for its bank, BP0
 gives up one prediction cycle, and the indirect lookup of that cycle is
 skipped. Records for the same row are therefore applied in order, and
-predictions between the read and the write see the old row.
+predictions between the read and the write see the old row. A restart cycle
+is never given up, because it lies on the mispredict path.
 
 6.2 Table rules
 ---------------

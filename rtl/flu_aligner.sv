@@ -111,22 +111,22 @@ module flu_aligner
   // Steering state
   // --------------------------------------------------------------------------
 
-  logic     [   PosWidth-1:0] pos_q;
-  logic     [   PosWidth-1:0] pos_d;
-  logic                       carry_q;
-  logic                       carry_d;
-  ftq_ptr_t                   carry_ftq_q;
-  ftq_ptr_t                   carry_ftq_d;
-  logic                       halt_q;
-  logic                       halt_d;
-  ftq_ptr_t                   halt_ftq_q;
-  ftq_ptr_t                   halt_ftq_d;
+  logic     [       PosWidth-1:0] pos_q;
+  logic     [       PosWidth-1:0] pos_d;
+  logic                           carry_q;
+  logic                           carry_d;
+  ftq_ptr_t                       carry_ftq_q;
+  ftq_ptr_t                       carry_ftq_d;
+  logic                           halt_q;
+  logic                           halt_d;
+  ftq_ptr_t                       halt_ftq_q;
+  ftq_ptr_t                       halt_ftq_d;
 
-  logic     [DecodeWidth-1:0] slot_valid_q;
-  logic                       out_ready;
+  logic     [    DecodeWidth-1:0] slot_valid_q;
+  logic                           out_ready;
   logic     [FetchBufWindows-1:0] survives;
-  logic                       head_survives;
-  logic                       next_survives;
+  logic                           head_survives;
+  logic                           next_survives;
 
   assign out_ready = !slot_valid_q[0] || slot_ready_i;
 
@@ -398,11 +398,11 @@ module flu_aligner
   // State update
   // --------------------------------------------------------------------------
 
-  logic     [      BufIdxWidth:0] pops;
-  logic     [      BufIdxWidth:0] kept;
-  logic     [      BufIdxWidth:0] held;
-  logic                           carry_survives;
-  ftq_ptr_t                       ptr_base;
+  logic     [BufIdxWidth:0] pops;
+  logic     [BufIdxWidth:0] kept;
+  logic     [BufIdxWidth:0] held;
+  logic                     carry_survives;
+  ftq_ptr_t                 ptr_base;
 
   // Survival of a carry set in this cycle, ahead of the head_done select
   assign carry_survives = ftq_older(head_ftq_next, fetch_flush_i.from);

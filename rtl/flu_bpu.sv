@@ -198,12 +198,14 @@ module flu_bpu
 
   // The engine reads the rows of one bank, merges the record in the next
   // cycle, and writes them back in a later cycle. Both steps use a cycle in
-  // which BP0 does not read that bank. A full buffer takes the cycle from BP0.
+  // which BP0 does not read that bank. A full buffer takes the cycle from BP0,
+  // but never a restart cycle, because that would add a cycle to the
+  // mispredict path.
   logic                 bp0_wants_read;
   logic [BankWidth-1:0] bp0_bank;
 
   assign bank_conflict = bp0_wants_read && ((head_bank - bp0_bank) < BankWidth'(PredWindows));
-  assign steal = train_full && head_valid && (phase_q != UPD_CALC) && bank_conflict;
+  assign steal = train_full && head_valid && (phase_q != UPD_CALC) && bank_conflict && !restart;
   assign bank_free = !bank_conflict || steal;
   assign ind_steal = train_full && head_valid && (phase_q == UPD_WRITE) && head_needs_ind;
 
