@@ -830,6 +830,7 @@ module flu_icache
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_i),
       .sfence_valid_i  (sfence_valid_i),
+      .flush_i         (flush_all),
       .prefetch_valid_i(prefetch_valid_i),
       .prefetch_pc_i   (prefetch_pc_i),
       .prefetch_ready_o(prefetch_ready_o),

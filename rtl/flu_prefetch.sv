@@ -11,6 +11,7 @@ module flu_prefetch
     input logic rst_ni,
     input cfg_t cfg_i,
     input logic sfence_valid_i,
+    input logic flush_i,
 
     input  logic   prefetch_valid_i,
     input  vaddr_t prefetch_pc_i,
@@ -61,12 +62,14 @@ module flu_prefetch
   assign translate_done = translate_valid_q && itlb_grant_i && probe_free;
   assign paddr = {itlb_result_i.page, translate_pc_q[PageLsb-1:0]};
 
-  // Only clean translations go on; a miss or fault drops the entry
+  // Only clean translations go on; a miss or fault drops the entry. A PC
+  // taken before a whole flush belongs to the old context and must not be
+  // translated under the new one, which may be M mode.
   assign translate_pass = translate_done && itlb_result_i.valid &&
-                          (itlb_result_i.fault == FF_NONE) && !sfence_valid_i &&
+                          (itlb_result_i.fault == FF_NONE) && !sfence_valid_i && !flush_i &&
                           !(last_valid_q && (last_line_q == paddr[PaWidth-1:LineLsb]));
 
-  assign prefetch_ready_o = rst_ni && (!translate_valid_q || translate_done);
+  assign prefetch_ready_o = rst_ni && (!translate_valid_q || translate_done || flush_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,7 +99,7 @@ module flu_prefetch
 
   assign cached = |tag_hit;
   assign alloc_valid_o = probe_valid_q && tag_grant_i && !cached && !lookup_hit_i && room_i &&
-                         alloc_grant_i && !sfence_valid_i;
+                         alloc_grant_i && !sfence_valid_i && !flush_i;
   assign alloc_line_o = lookup_line_o;
   assign alloc_half_o = probe_addr_q[WindowLsb];
 
@@ -112,7 +115,7 @@ module flu_prefetch
       last_valid_q  <= 1'b0;
       last_line_q   <= '0;
     end else begin
-      if (sfence_valid_i) begin
+      if (sfence_valid_i || flush_i) begin
         probe_valid_q <= 1'b0;
       end else if (translate_pass) begin
         probe_valid_q <= 1'b1;
@@ -143,6 +146,7 @@ module flu_prefetch
 
   `FLU_ASSERT(AllocOnlyOnMiss_A, alloc_valid_o |-> !cached && !lookup_hit_i)
   `FLU_ASSERT(AllocHasRoom_A, alloc_valid_o |-> room_i)
+  `FLU_ASSERT(NoPassInFlush_A, flush_i |-> !translate_pass && !alloc_valid_o)
   `FLU_ASSERT_KNOWN(ReadyKnown_A, prefetch_ready_o)
 
 endmodule
