@@ -203,10 +203,11 @@ mispredict_latency_uop_cache  latency       first correct-path uop within 5 cycl
 hot_loop                      hotloop       5.6 or more of 6 rename slots filled per        loop head at byte 20, three
                                             cycle over 20,000 cycles from the 500th         windows per iteration
                                             iteration, loop buffer off
-taken_l0                      taken         at most 1.0 cycle per taken jump over 50        L0 BTB hits
-                                            warm iterations (no bubble)
-taken_main_btb                taken         L0 BTB off, at most 2.0 cycles per taken jump   main BTB hits
-                                            (one bubble)
+taken_l0                      taken         at most 1.0 cycle per taken jump over           L0 BTB hits
+                                            iterations 11 to 61 of a program started
+                                            after BP_READY (no bubble)
+taken_main_btb                taken         as taken_l0 with the L0 BTB off, at most 2.0    main BTB hits
+                                            cycles per taken jump (one bubble)
 straddle_fault                straddle      offset -1 of a window straddle; fetch page      fault uop with TVAL_NEXT_PAGE
                                             fault uop at the page straddle, epc at its
                                             start, tval at the next page
@@ -237,7 +238,10 @@ ARCACHE and ARPROT, a half-line address), no reuse of a busy ARID, no
 second burst of a line whose burst is neither complete nor killed, one walk
 at a time, the configuration registers read back and the identification
 register, and event totals (the four uop counts add up to the uops
-transferred, and the empty-slot count matches the port).
+transferred, and the empty-slot count matches the port). The event lines may
+lag the port by one cycle, so the totals may differ by one cycle's worth of
+slots at the end of a run and by the counts of the cycle in which a reset is
+asserted, which the reset clears.
 
 5.2 Status
 ----------

@@ -99,8 +99,33 @@ module tb_backend
   longint unsigned latency_target[$];
   longint unsigned latency_instructions[$];
   longint unsigned empty_slots;
+  // Port counts of the last cycle, and of the cycles whose registered
+  // events a reset cleared before they were seen
+  longint unsigned cycle_uops;
+  longint unsigned cycle_empty_slots;
+  longint unsigned reset_uops;
+  longint unsigned reset_empty_slots;
   longint unsigned first_uop_cycle;
   longint unsigned last_uop_cycle;
+
+  // Test controls. Redirects of the kinds in hold_kinds wait for a
+  // release, stores into the deferred range wait for apply_deferred_stores,
+  // refetch_after_pc sends a refetch after the instruction at each PC, and
+  // refetch_at_pc restarts the first refetch_at_limit instructions at each
+  // PC once with RDR_REFETCH.
+  bit              hold_kinds [8];
+  int unsigned     redirect_releases;
+  longint unsigned defer_low;
+  longint unsigned defer_high;
+  tb_record        deferred_stores[$];
+  int unsigned     deferred_taken;
+  longint unsigned refetch_after_pc[$];
+  longint unsigned refetch_at_pc[$];
+  int unsigned     refetch_at_limit;
+  int unsigned     refetches_injected;
+  bit              injected_index [int unsigned];
+  longint unsigned fused_kinds [8];
+  longint unsigned sp_delta_checks;
 
   // Mispredicts sent, by instruction
   longint unsigned resolution_pc[$];
@@ -156,8 +181,33 @@ module tb_backend
     first_uop_cycle     = 0;
     last_uop_cycle      = 0;
     empty_slots         = 0;
+    cycle_uops          = 0;
+    cycle_empty_slots   = 0;
+    reset_uops          = 0;
+    reset_empty_slots   = 0;
+    redirect_releases   = 0;
+    defer_low           = 0;
+    defer_high          = 0;
+    deferred_taken      = 0;
+    refetch_at_limit    = 0;
+    refetches_injected  = 0;
+    sp_delta_checks     = 0;
+    foreach (hold_kinds[i]) hold_kinds[i] = 0;
+    foreach (fused_kinds[i]) fused_kinds[i] = 0;
     reset_state();
   end
+
+  function automatic void apply_deferred_stores();
+    while (deferred_stores.size() > 0) begin
+      tb_record store;
+      store = deferred_stores.pop_front();
+      memory_h.write(store.store_address, store.store_data, store.store_size);
+    end
+  endfunction
+
+  function automatic bit redirect_held();
+    return redirect_queue.size() > 0 && hold_kinds[redirect_queue[0].kind] && redirect_releases == 0;
+  endfunction
 
   // Runs the program again from its start, after a reset of the block
   function automatic void restart();
@@ -310,10 +360,12 @@ module tb_backend
     uop_t  expected[$];
     string difference;
 
-    // Fetch faults: the bytes are unknown, so the length comes from the uop
+    // Fetch faults. Only a fault on the second half of a straddling
+    // instruction has its tval past the pc, and only that one is 32 bits.
     if (record.trap && (record.cause == 1 || record.cause == 12)) begin
       uop_t fault;
-      fault = flu_ref_model::fetch_fault_uop(record.pc, uops[0].uop.len32, record.cause == 12, record.tval != record.pc);
+      fault = flu_ref_model::fetch_fault_uop(record.pc, record.tval != record.pc, record.cause == 12,
+                                             record.tval != record.pc);
       expected.push_back(fault);
     end else begin
       uop_t sync;
@@ -331,6 +383,8 @@ module tb_backend
     end
     sync_pending = 0;
 
+    check_sp_delta(record, uops);
+
     if (expected.size() != uops.size()) begin
       fail($sformatf("pc %h encoding %h: %0d uops, reference model expects %0d",
                      record.pc, record.encoding, uops.size(), expected.size()));
@@ -342,6 +396,46 @@ module tb_backend
       difference = flu_ref_model::compare(expected[i], uops[i].uop);
       if (difference != "") fail($sformatf("pc %h encoding %h uop %0d: %s", record.pc, record.encoding, i, difference));
     end
+  endfunction
+
+  // Every uop carries the delta in force after it, which the stack
+  // tracker model gives after the whole instruction
+  function automatic void check_sp_delta(tb_record record, rename_uop_t uops[$]);
+    if (!config_h.sp_tracker_on) return;
+    foreach (uops[i]) begin
+      sp_delta_checks++;
+      if (int'($signed(uops[i].sp_delta)) != model_sp_delta) begin
+        fail($sformatf("pc %h uop %0d: sp_delta %0d, the stack tracker model %0d", record.pc, i,
+                       $signed(uops[i].sp_delta), model_sp_delta));
+      end
+    end
+  endfunction
+
+  // Stack tracking of a fused uop. The model rebases or syncs the pair
+  // as one uop with the immediate of the fusion table.
+  function automatic void track_fused(tb_record record, tb_record second, rename_uop_t fused);
+    uop_t        candidate[$];
+    uop_t        sync;
+    bit          sync_expected;
+    rename_uop_t single[$];
+    candidate.push_back(fused.uop);
+    if (fused.uop.fuse == FUSE_ADD_LD) begin
+      candidate[0].imm = flu_ref_model::decode(second.encoding, second.pc).imm;
+    end
+    sync_expected = model.track_sp(candidate, model_sp_delta, sync);
+    if (sync_expected != sync_pending) begin
+      fail($sformatf("pc %h fused: sync uop %s, the stack tracker model %s one", record.pc,
+                     sync_pending ? "delivered" : "missing", sync_expected ? "expects" : "expects no"));
+    end else if (sync_expected && pending_sync.uop.imm != sync.imm) begin
+      fail($sformatf("pc %h fused: sync uop imm %h, expected %h", record.pc, pending_sync.uop.imm, sync.imm));
+    end
+    sync_pending = 0;
+    if (fused.uop.fuse == FUSE_ADD_LD && fused.uop.imm != candidate[0].imm) begin
+      fail($sformatf("pc %h fused: indexed load imm %h, expected %h after rebasing", record.pc, fused.uop.imm,
+                     candidate[0].imm));
+    end
+    single.push_back(fused);
+    check_sp_delta(record, single);
   endfunction
 
   // Vtype state and stack delta carried by each uop of an instruction
@@ -392,6 +486,22 @@ module tb_backend
     consumed     = 1;
     delta_before = retired_sp_delta;
 
+    // Restart of a chosen instruction, as a trap or refetch taken at it
+    // would do. The delta echoed is the one retired before it.
+    if (last.uop.fuse == FUSE_NONE && !record.trap && refetches_injected < refetch_at_limit &&
+        !injected_index.exists(next_index)) begin
+      foreach (refetch_at_pc[i]) begin
+        if (refetch_at_pc[i] == record.pc) begin
+          injected_index[next_index] = 1;
+          refetches_injected++;
+          sync_pending = 0;
+          send_redirect(RDR_REFETCH, record.pc, current_uops[0], 1, record.priv, record);
+          current_uops.delete();
+          return;
+        end
+      end
+    end
+
     // Fused pair
     if (last.uop.fuse != FUSE_NONE) begin
       fused_pairs++;
@@ -416,7 +526,9 @@ module tb_backend
         string difference;
         difference = model.check_fused(record.encoding, second.encoding, record.pc, last.uop);
         if (difference != "") fail($sformatf("pc %h fused: %s", record.pc, difference));
+        track_fused(record, second, last);
       end
+      fused_kinds[last.uop.fuse]++;
       consumed = 2;
     end else begin
       if (config_h.check_uops) compare_instruction(record, current_uops);
@@ -429,7 +541,12 @@ module tb_backend
     for (int i = 0; i < int'(consumed); i++) begin
       following = trace_h.records[next_index+i];
       if ((following.flags & TraceStore) != 0) begin
-        memory_h.write(following.store_address, following.store_data, following.store_size);
+        if (following.store_address >= defer_low && following.store_address < defer_high) begin
+          deferred_stores.push_back(following);
+          deferred_taken++;
+        end else begin
+          memory_h.write(following.store_address, following.store_data, following.store_size);
+        end
       end
       if ((following.flags & TraceVtype) != 0) begin
         model_vstate.vtype   = model.vtype_from_csr(following.vtype);
@@ -479,6 +596,12 @@ module tb_backend
     if (is_sfence_vma(record.encoding)) begin
       send_redirect(RDR_SFENCE_VMA, next_pc, last, 1, following.priv, record);
       return;
+    end
+    foreach (refetch_after_pc[i]) begin
+      if (refetch_after_pc[i] == record.pc) begin
+        send_redirect(RDR_CSR_REFETCH, next_pc, last, 1, following.priv, record);
+        return;
+      end
     end
     if (is_vsetvl(record.encoding)) send_vtype_return(last, record.vtype);
 
@@ -533,6 +656,12 @@ module tb_backend
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      if (!in_reset) begin
+        reset_uops        += cycle_uops;
+        reset_empty_slots += cycle_empty_slots;
+      end
+      cycle_uops        = 0;
+      cycle_empty_slots = 0;
       reset_state();
       in_reset = 1;
       rename_ready_o   <= 1'b0;
@@ -562,6 +691,7 @@ module tb_backend
 
       // Accepted transfers
       if (redirect_valid_o && redirect_ready_i) begin
+        if (hold_kinds[redirect_queue[0].kind] && redirect_releases > 0) redirect_releases--;
         void'(redirect_queue.pop_front());
         redirects_sent++;
         discard_end_cycle    = cycle + config_h.flush_shadow_cycles;
@@ -585,9 +715,13 @@ module tb_backend
 
       // The block leaves reset two edges after rst_ni rises, and its events
       // are zero until then; its redirect ready tells when it is out
+      cycle_uops        = 0;
+      cycle_empty_slots = 0;
       if (rename_ready_o && redirect_ready_i) begin
-        empty_slots += RenameWidth - $countones(rename_valid_i);
+        cycle_empty_slots = RenameWidth - $countones(rename_valid_i);
+        empty_slots += cycle_empty_slots;
       end
+      if (rename_ready_o && rename_valid_i != '0) cycle_uops = $countones(rename_valid_i);
 
       // A group held while ready is low keeps its mask and uops, unless a
       // redirect or mispredict transferred in that cycle
@@ -636,7 +770,8 @@ module tb_backend
       // Drive the ports
       // A redirect goes after the retires and vtype returns queued before
       // it, because it frees the entries that they name
-      if (redirect_queue.size() > 0 && retire_queue.size() == 0 && resolve_queue.size() == 0) begin
+      if (redirect_queue.size() > 0 && retire_queue.size() == 0 && resolve_queue.size() == 0 &&
+          !redirect_held()) begin
         if ((!redirect_valid_o || redirect_ready_i) && reset_first_offer_cycle <= reset_release_cycle) begin
           reset_first_offer_cycle = cycle + 1;
         end
@@ -712,6 +847,9 @@ module tb_backend
              rename_slots_filled, (last_uop_cycle >= first_uop_cycle && first_uop_cycle != 0) ?
              last_uop_cycle - first_uop_cycle + 1 : 0);
     $display("backend: %0d redirects reached rename, worst %0d cycles", latency.size(), max_latency());
+    $display("backend: fused pairs by kind %0d %0d %0d %0d %0d %0d %0d, %0d sp_delta checks, %0d injected refetches",
+             fused_kinds[1], fused_kinds[2], fused_kinds[3], fused_kinds[4], fused_kinds[5], fused_kinds[6],
+             fused_kinds[7], sp_delta_checks, refetches_injected);
   endfunction
 
   // --------------------------------------------------------------------------

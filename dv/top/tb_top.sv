@@ -543,6 +543,22 @@ module tb_top;
     return 0;
   endfunction
 
+  // The predictor learns nothing during its table sweep after reset, and the
+  // entries it holds back then are trained only once the sweep ends. A
+  // program started before BP_READY is still cold at its tenth iteration.
+  task automatic wait_bp_ready();
+    bit                      ok;
+    logic [CfgDataWidth-1:0] status;
+    int unsigned             polls;
+    status = '0;
+    polls  = 0;
+    do begin
+      cfg.read(CFG_STATUS, status, ok);
+      polls++;
+    end while (ok && !status[1] && polls < 1000);
+    expect_true(ok && status[1], "predictor reports BP_READY before the program starts");
+  endtask
+
   // Cycles per taken jump in a warm chain of jumps, over 50 iterations
   task automatic test_taken_branch(bit main_btb);
     real             per_jump;
@@ -551,6 +567,7 @@ module tb_top;
     settings.l0_btb_off      = main_btb;
     settings.loop_buffer_off = 1'b1;
     configure(settings);
+    wait_bp_ready();
     backend.mark_pc.push_back(symbols_h.get("chain_begin"));
     start_and_finish();
     first       = mark_cycle_of(symbols_h.get("chain_begin"), 11);
@@ -628,6 +645,62 @@ module tb_top;
     start_and_finish();
   endtask
 
+  // The trace must hold a 32-bit instruction across a window boundary and a
+  // fetch page fault of one across a page boundary, tval on the second page
+  task automatic test_straddle_fault();
+    int unsigned window_straddles;
+    int unsigned page_straddles;
+    configure(settings);
+    start_and_finish();
+    window_straddles = 0;
+    page_straddles   = 0;
+    foreach (trace_h.records[i]) begin
+      tb_record record;
+      record = trace_h.records[i];
+      if (!record.trap && record.length() == 4 && record.pc[4:1] == 4'hF && record.pc[11:5] != 7'h7F) begin
+        window_straddles++;
+      end
+      if (record.trap && record.cause == 12 && record.pc[11:0] == 12'hFFE && record.tval == record.pc + 2) begin
+        page_straddles++;
+      end
+    end
+    expect_true(window_straddles > 0, "a 32-bit instruction straddling two windows was delivered");
+    expect_true(page_straddles == 1, "one fetch page fault at a page straddle, tval on the second page");
+    expect_true(backend.instructions == trace_h.records.size(), "every record of the trace delivered");
+  endtask
+
+  // The same virtual PC must run different code under two ASIDs
+  task automatic test_asid_switch();
+    int unsigned     first_asid     [longint unsigned];
+    logic [31:0]     first_encoding [longint unsigned];
+    int unsigned     aliased;
+    int unsigned     switches;
+    int unsigned     asid;
+    configure(settings);
+    start_and_finish();
+    aliased  = 0;
+    switches = 0;
+    asid     = 0;
+    foreach (trace_h.records[i]) begin
+      tb_record record;
+      record = trace_h.records[i];
+      if ((record.flags & TraceSatp) != 0) begin
+        switches++;
+        asid = int'(record.satp[59:44]);
+      end
+      if (record.priv == 3 || record.trap) continue;
+      if (!first_asid.exists(record.pc)) begin
+        first_asid[record.pc]     = asid;
+        first_encoding[record.pc] = record.encoding;
+      end else if (first_asid[record.pc] != asid && first_encoding[record.pc] != record.encoding) begin
+        aliased++;
+      end
+    end
+    expect_true(switches >= 6, $sformatf("%0d satp writes in the trace", switches));
+    expect_true(aliased > 0, $sformatf("%0d deliveries of other code at a virtual PC under another ASID", aliased));
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   // Fill outstanding at fence.i of the same line
   task automatic test_fence_i();
     config_h.l2_latency_min = 60;
@@ -667,9 +740,17 @@ module tb_top;
     backend.model.sp_tracker_on = 1'b1;
     configure(settings);
     backend.enabled = 1;
+    // The program stays in the I-cache, so its lines are invalidated until
+    // a refill is in flight
     repeat (150 + ($urandom % 200)) @(posedge clk);
     waited = 0;
     while (l2.outstanding.size() == 0 && !walker.busy && waited < 2000) begin
+      if (waited % 32 == 0 && inval.idle()) begin
+        for (longint unsigned address = symbols_h.get("_start"); address <= symbols_h.get("trap_vector");
+             address += 64) begin
+          inval.push(address);
+        end
+      end
       @(posedge clk);
       waited++;
     end
@@ -755,8 +836,9 @@ module tb_top;
   // --------------------------------------------------------------------------
 
   initial begin : main
-    string       name;
-    int unsigned value;
+    string           name;
+    int unsigned     value;
+    longint unsigned event_uops;
 
     config_h       = new();
     memory_h       = new();
@@ -804,12 +886,12 @@ module tb_top;
       "hot_loop":           test_hot_loop();
       "taken_l0":           test_taken_branch(0);
       "taken_main_btb":     test_taken_branch(1);
-      "straddle_fault",
+      "straddle_fault":     test_straddle_fault();
       "illegal",
       "system_rom",
       "vector_crack",
-      "backpressure",
-      "asid_switch":        test_program_only();
+      "backpressure":       test_program_only();
+      "asid_switch":        test_asid_switch();
       "fence_i_fill":       test_fence_i();
       "ras_repair":         test_ras_repair();
       "reset_traffic":      test_reset_traffic();
@@ -822,14 +904,21 @@ module tb_top;
     repeat (20) @(posedge clk);
     backend.report();
     event_counters.report();
-    expect_true(event_counters.uops_uop_cache + event_counters.uops_decoder + event_counters.uops_rom +
-                event_counters.uops_loop == backend.uops_delivered,
+    // The event lines may lag the port by one cycle. The totals may then
+    // differ by one cycle's worth at the end of the run, and a reset clears
+    // the counts of the cycle in which it was asserted.
+    event_uops = event_counters.uops_uop_cache + event_counters.uops_decoder + event_counters.uops_rom +
+                 event_counters.uops_loop;
+    $display("uops: events %0d, port %0d, %0d in reset cycles", event_uops, backend.uops_delivered,
+             backend.reset_uops);
+    expect_true(event_uops <= backend.uops_delivered &&
+                event_uops + backend.reset_uops + RenameWidth >= backend.uops_delivered,
                 "event uop counts add up to the uops transferred to rename");
-    // The event lines may lag the port by one cycle, so the totals may differ
-    // by at most one cycle's worth of slots
-    $display("empty slots: events %0d, port %0d", event_counters.rename_empty_slots, backend.empty_slots);
+    $display("empty slots: events %0d, port %0d, %0d in reset cycles", event_counters.rename_empty_slots,
+             backend.empty_slots, backend.reset_empty_slots);
     expect_true((event_counters.rename_empty_slots <= backend.empty_slots + RenameWidth) &&
-                (backend.empty_slots <= event_counters.rename_empty_slots + RenameWidth),
+                (backend.empty_slots <= event_counters.rename_empty_slots + backend.reset_empty_slots +
+                                        RenameWidth),
                 "event count of empty rename slots matches the port");
     $display("l2: %0d reads, %0d error beats, at most %0d outstanding; walker: %0d walks",
              l2.requests, l2.error_responses, l2.max_outstanding, walker.walks);

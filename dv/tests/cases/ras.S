@@ -38,7 +38,8 @@ outer:
   level level8, level9
   level level9, level10
 
-  /* Taken only in the last pass, after three passes not taken */
+  /* Taken only in the last pass. Both paths leave through one ret, so the
+     return after the repair is one that the predictor has already seen. */
   .balign 16
 level10:
   li    t0, 1
@@ -46,10 +47,11 @@ level10:
 deep_branch:
   beq   s0, t0, deep_taken
   addi  a0, a0, 1
-  ret
+  j     deep_return
 deep_taken:
   addi  a0, a0, 2
   addi  a1, a1, 3
+deep_return:
   ret
 
   skip_handler
