@@ -106,12 +106,10 @@ mechanism                    status          behaviour while missing
 ===========================  ==============  ======================================================
 FTQ, predictor, ITLB and     in the RTL      none
 I-cache, predecode,
-aligner, decoders,
-sequencer, uop queue,
+aligner, decoders, fusion,
+sequencer, stack-pointer
+tracker, uop queue,
 configuration
-fusion                       not built yet   no pair is fused
-stack-pointer tracker        not built yet   cycle 7 is a pipeline register, sync and adjust uops
-                                             do not appear, ``sp_delta`` passes the restored value
 uop cache                    not built yet   all entries are delivered by the legacy path
 loop buffer                  not built yet   the queue delivers each uop once
 ===========================  ==============  ======================================================

@@ -24,10 +24,13 @@ interface.rst       ports, port types, transfer rules, requests that meet, reset
 registers.rst       configuration registers and event lines
 ftq.rst             fetch target queue and redirect control
 bpu.rst             branch prediction
-fetch.rst           ITLB, I-cache, miss buffers, prefetch, predecode and aligner
+fetch.rst           ITLB, I-cache, miss buffers and prefetch
 uop.rst             uop format and instruction decode table
-decode.rst          decode stage and early redirects
-sequencer.rst       sequencer ROM, vtype tracking and vector cracking
+decode.rst          predecode, aligner, decode stage and early redirects
+sequencer.rst       sequencer ROM, vtype tracking, vector cracking and uop queue
+fusion.rst          macro-op fusion
+sp_tracker.rst      stack-pointer tracker
+verification.rst    test plan, testbench and results
 protocol_model.rst  model of the I-cache and uop-cache invalidation protocol
 design_review.rst   failing cases found in the plan and their fixes
 ==================  ===============================================================

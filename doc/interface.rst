@@ -226,18 +226,19 @@ are given in doc/uop.rst.
 ============  =========  ======  ===============================================================
 field         bits       type    meaning
 ============  =========  ======  ===============================================================
-uop           [280:161]  uop_t   class, operation, registers, immediate, offsets, fusion,
+uop           [281:162]  uop_t   class, operation, registers, immediate, offsets, fusion,
                                  crack index and count, ``last``, fault selection
-ftq           [160:154]  7       FTQ entry of the instruction. A straddling instruction belongs
+ftq           [161:155]  7       FTQ entry of the instruction. A straddling instruction belongs
                                  to the entry of the window that holds its last parcel.
-pc            [153:90]   64      address of the instruction, or of the first instruction of a
+pc            [154:91]   64      address of the instruction, or of the first instruction of a
                                  fused pair, extended from bit 47. The extension is a sign
                                  extension under Sv39 and Sv48 and a zero extension under Bare
                                  and in M mode. The second instruction of a fused pair is at
                                  pc + 2 x (``offset2`` - ``offset``).
-pred_taken    [89]       1       the uop is the last uop of the instruction that ends a
-                                 predicted-taken FTQ entry
-pred_target   [88:25]    64      predicted next PC, meaningful only with ``pred_taken``
+pred_taken    [90]       1       ``entry_end`` is set and the FTQ entry is predicted taken
+pred_target   [89:26]    64      predicted next PC, meaningful only with ``pred_taken``
+entry_end     [25]       1       the uop is the last uop of the instruction that ends its FTQ
+                                 entry. A stack-pointer sync uop never carries it.
 vstate        [24:12]    13      vtype state in force after the uop
 sp_delta      [11:0]     12      stack delta in force after the uop
 ============  =========  ======  ===============================================================
