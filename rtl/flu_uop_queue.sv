@@ -159,7 +159,7 @@ module flu_uop_queue
     end
   end
 
-  assign load = !(|out_valid_q) || rename_ready_i;
+  assign load = !(|rename_valid_o) || flush_all_i || rename_ready_i;
 
   always_comb begin
     load_count = '0;
