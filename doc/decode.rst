@@ -83,7 +83,7 @@ port                   dir  type                             use
 =====================  ===  ===============================  ==============================
 slot_valid_i           in   logic [DecodeWidth]              from the aligner
 slot_i                 in   inst_slot_t [DecodeWidth]
-slot_ready_o           out  logic                            stage register free or drained
+slot_ready_o           out  logic                            skid register empty (registered)
 dec_valid_o            out  logic [DecodeWidth]              contiguous from slot 0
 dec_o                  out  dec_uop_t [DecodeWidth]
 dec_ready_i            in   logic                            whole group
@@ -198,9 +198,11 @@ removes the faulting entry.
 
 A flush with ``all`` = 1 empties the buffer and the output register and
 clears the steering state. A flush with ``all`` = 0 keeps the buffered
-windows and slots older than ``from``. A carry that belongs to an entry older
-than ``from`` survives, even with an empty buffer, because its window may
-still be on the way.
+windows and slots older than ``from``, and the aligner goes on steering the
+kept windows in the same cycle. A BP2 override of the first entry after a
+redirect therefore costs no cycle on the mispredict path. A carry that
+belongs to an entry older than ``from`` survives, even with an empty buffer,
+because its window may still be on the way.
 
 4.6 Requirements on the FTQ and the I-cache
 -------------------------------------------
@@ -224,12 +226,20 @@ are not handled, and the assertion on ``start`` fires for them.
 5 Decode stage
 ==============
 
-The six decoders are combinational. Their results are written into the stage
-register when the aligner's group is taken, which happens when the register
-is empty or the sequencer takes the group in the same cycle. A slot is
-dropped on ``flush_all_i``, on a fetch flush with ``all`` = 1 and, for a
-flush with ``all`` = 0, when its pointer is not older than ``from``. The same
-partial flush clears matching uops already in the stage register.
+The six decoders are combinational. The aligner's group is taken whenever
+the skid register is empty, so ``slot_ready_o`` comes from a register and
+does not depend on ``dec_ready_i``. The results are written into the stage
+register when it is empty or the sequencer takes its group in the same
+cycle, and into the skid register otherwise. When the stage register is
+freed while the skid holds a group, that group moves into the stage register
+and the skid is empty again in the next cycle. A group therefore reaches the
+sequencer with no added cycle when nothing is held, and the aligner is
+stopped only while two groups wait.
+
+A slot is dropped on ``flush_all_i``, on a fetch flush with ``all`` = 1 and,
+for a flush with ``all`` = 0, when its pointer is not older than ``from``.
+The same partial flush clears matching uops already in the stage and skid
+registers.
 
 ``dec_cf_valid_o`` reports every kept uop with ``cf`` other than ``CF_NONE``
 in the cycle after its group was taken, with its FTQ pointer, end parcel

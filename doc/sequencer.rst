@@ -491,8 +491,12 @@ every stored uop, the output group and the write of that cycle.
 -----------------------------
 
 The FTQ entry of each uop loaded into the output register is read through
-``out_info_ptr_o`` and ``out_info_i`` in the same cycle. The fields of the
-rename form are given in the following table.
+``out_info_ptr_o`` and ``out_info_i`` in the same cycle. Because an offset is
+never below -16 parcels, the pc needs no add. The window and the offset's low
+bits are registered with the sign of the offset, and the window before the
+entry is selected for a negative offset after the output register, so
+``rename_uop_o.pc`` passes through a decrement and a select. The fields of
+the rename form are given in the following table.
 
 ============  ==============================================================
 field         value

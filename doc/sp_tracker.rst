@@ -104,7 +104,7 @@ port                dir  type                    meaning
 ==================  ===  ======================  ===============================================
 uq_valid_i          in   logic [8]               sequencer slots, contiguous from slot 0
 uq_i                in   uq_uop_t [8]            sequencer uops
-uq_ready_o          out  logic                   the whole group is consumed this cycle
+uq_ready_o          out  logic                   the input skid is empty (registered)
 uq_valid_o          out  logic [8]               registered slots, contiguous from slot 0
 uq_o                out  uq_uop_t [8]            registered uops with ``sp_delta``
 uq_ready_i          in   logic                   the queue takes all valid slots
@@ -120,13 +120,16 @@ sp_ckpt_delta_o     out  sp_delta_t              delta before its first uop and 
 
 The output register advances when it is empty or ``uq_ready_i`` is high.
 A uop and its sync are placed in consecutive output slots and never split.
-When the uops of a group and their syncs need more than eight slots, the
-unit places what fits, holds ``uq_ready_o`` low, and places the rest from
-the first unplaced slot in the next cycle. The sequencer keeps the group
-unchanged meanwhile. The unit also stops after an overflowing adjustment,
-because the prefix sum of the later slots assumed no overflow. Note that
-``uq_ready_o`` therefore depends on the content of ``uq_i`` in the same
-cycle.
+``uq_ready_o`` is high while the input skid register is empty, so it does
+not depend on ``uq_i`` or ``uq_ready_i``. A group taken in that state is
+placed at once when the output register advances and the group fits. When
+the uops of a group and their syncs need more than eight slots, the unit
+places what fits, keeps the group in the skid register, and places the rest
+from the first unplaced slot in the next cycle, with ``uq_ready_o`` low. A
+group taken while the output register is held also waits in the skid. The
+unit also stops after an overflowing adjustment, because the prefix sum of
+the later slots assumed no overflow. The skid adds no cycle when the unit
+is empty.
 
 An FTQ entry starts at the first uop after reset, after ``flush_all_i`` and
 at every uop whose ``ftq`` differs from that of the uop before it. The
@@ -220,8 +223,9 @@ checks are listed below.
 * Sync uops before an other read of sp, a write of sp, a store of sp and a
   load into sp, and before a ROM sequence whose second uop reads sp.
 * Delta overflow at -2048 - 16.
-* A group that needs nine or more slots is placed over two cycles, and a
-  full group of eight uops without sync in one cycle.
+* A group that needs nine or more slots is taken in one cycle and placed
+  over two, with ``uq_ready_o`` low for exactly one cycle, and a full group
+  of eight uops without sync in one cycle with ``uq_ready_o`` kept high.
 * The tracker disabled with a nonzero delta (one sync uop, then no
   adjustment or rebase and a zero delta), restore of a nonzero delta while
   disabled and while enabled.

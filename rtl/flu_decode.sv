@@ -149,54 +149,93 @@ module flu_decode
   end
 
   // --------------------------------------------------------------------------
-  // Stage register
+  // Stage register and skid
   // --------------------------------------------------------------------------
 
+  // The aligner sees a ready taken from the skid register alone, so the
+  // sequencer's group logic never reaches it in the same cycle. A group that
+  // arrives while the stage register is held waits in the skid.
   logic     [DecodeWidth-1:0] dec_valid_q;
   logic     [DecodeWidth-1:0] dec_valid_d;
   dec_uop_t                   dec_q       [DecodeWidth];
+  logic     [DecodeWidth-1:0] skid_valid_q;
+  logic     [DecodeWidth-1:0] skid_valid_d;
+  dec_uop_t                   skid_q      [DecodeWidth];
+  dec_uop_t                   incoming    [DecodeWidth];
+  logic                       stage_free;
+  logic                       skid_full;
   logic                       capture;
   logic     [DecodeWidth-1:0] accepted;
 
-  assign slot_ready_o = !dec_valid_q[0] || dec_ready_i;
+  assign skid_full    = |skid_valid_q;
+  assign slot_ready_o = !skid_full;
+  assign stage_free   = !dec_valid_q[0] || dec_ready_i;
   assign capture      = slot_ready_o && slot_valid_i[0];
   assign accepted     = keep & ~older_redirect & ~open_half;
 
+  // Entry ends added by the redirect
   always_comb begin
-    dec_valid_d = dec_valid_q;
+    for (int i = 0; i < DecodeWidth; i++) begin
+      incoming[i] = decoded[i];
+      if (redirect_first[i]) incoming[i].entry_end = 1'b1;
+    end
+
+    // An open-half cut ends the entry at the instruction before it
+    for (int i = 0; i < DecodeWidth - 1; i++) begin
+      if (redirect_first[i+1] && open_half[i+1] && slot_i[i].ftq == slot_i[i+1].ftq) begin
+        incoming[i].entry_end = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    dec_valid_d  = dec_valid_q;
+    skid_valid_d = skid_valid_q;
     if (fetch_flush_i.valid && !fetch_flush_i.all) begin
       for (int i = 0; i < DecodeWidth; i++) begin
         if (!ftq_older(dec_q[i].ftq, fetch_flush_i.from)) dec_valid_d[i] = 1'b0;
+        if (!ftq_older(skid_q[i].ftq, fetch_flush_i.from)) skid_valid_d[i] = 1'b0;
       end
     end
 
-    if (dec_ready_i) dec_valid_d = '0;
-    if (capture) dec_valid_d = accepted;
-    if (flush_all_i) dec_valid_d = '0;
+    if (stage_free) begin
+      if (skid_full) begin
+        dec_valid_d  = skid_valid_d;
+        skid_valid_d = '0;
+      end else if (capture) begin
+        dec_valid_d = accepted;
+      end else begin
+        dec_valid_d = '0;
+      end
+    end else if (capture) begin
+      skid_valid_d = accepted;
+    end
+
+    if (flush_all_i) begin
+      dec_valid_d  = '0;
+      skid_valid_d = '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dec_valid_q <= '0;
+      dec_valid_q  <= '0;
+      skid_valid_q <= '0;
     end else begin
-      dec_valid_q <= dec_valid_d;
+      dec_valid_q  <= dec_valid_d;
+      skid_valid_q <= skid_valid_d;
     end
   end
 
   // Datapath without reset
   always_ff @(posedge clk_i) begin
-    if (capture) begin
-      for (int i = 0; i < DecodeWidth; i++) begin
-        dec_q[i] <= decoded[i];
-        if (redirect_first[i]) dec_q[i].entry_end <= 1'b1;
-      end
-
-      // An open-half cut ends the entry at the instruction before it
-      for (int i = 0; i < DecodeWidth - 1; i++) begin
-        if (redirect_first[i+1] && open_half[i+1] && slot_i[i].ftq == slot_i[i+1].ftq) begin
-          dec_q[i].entry_end <= 1'b1;
-        end
-      end
+    if (stage_free && skid_full) begin
+      dec_q <= skid_q;
+    end else if (stage_free && capture) begin
+      dec_q <= incoming;
+    end
+    if (!stage_free && capture) begin
+      skid_q <= incoming;
     end
   end
 
@@ -264,6 +303,8 @@ module flu_decode
   `FLU_ASSERT(RedirectPulse_A, dec_redirect_valid_o |=> !dec_redirect_valid_o)
   `FLU_ASSERT(CfOnlyWithGroup_A, (dec_cf_valid_o != '0) |-> $past(capture))
   `FLU_ASSERT(RedirectOneHot_A, $onehot0(redirect_first))
+  `FLU_ASSERT(SkidValidContiguous_A, ((skid_valid_q + 1'b1) & skid_valid_q) == '0)
+  `FLU_ASSERT(SkidBehindStage_A, skid_full |-> dec_valid_q[0])
   `FLU_ASSERT_KNOWN(DecValidKnown_A, dec_valid_o)
 
 endmodule

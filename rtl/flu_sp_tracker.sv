@@ -69,6 +69,30 @@ module flu_sp_tracker
   sp_delta_t                    ckpt_delta_q;
 
   // --------------------------------------------------------------------------
+  // Input skid
+  // --------------------------------------------------------------------------
+
+  // Ready comes from the skid register alone. A group that cannot be placed
+  // whole in the cycle it arrives waits in the skid, and the rest of it is
+  // placed from there.
+  logic    [DeliverWidth-1:0] skid_valid_q;
+  logic    [DeliverWidth-1:0] skid_valid_d;
+  uq_uop_t                    skid_q      [DeliverWidth];
+  logic                       skid_full;
+  logic    [DeliverWidth-1:0] in_valid;
+  uq_uop_t                    in_uop      [DeliverWidth];
+
+  assign skid_full  = |skid_valid_q;
+  assign uq_ready_o = !skid_full;
+  assign in_valid   = skid_full ? skid_valid_q : uq_valid_i;
+
+  always_comb begin
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      in_uop[slot] = skid_full ? skid_q[slot] : uq_i[slot];
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Classification
   // --------------------------------------------------------------------------
 
@@ -98,24 +122,24 @@ module flu_sp_tracker
       logic                     base_sp;
       logic                     other_sp;
 
-      cls = uq_i[slot].uop.cls;
-      op = uq_i[slot].uop.op;
-      single = (uq_i[slot].uop.crack_idx == '0) && uq_i[slot].uop.last;
+      cls = in_uop[slot].uop.cls;
+      op = in_uop[slot].uop.op;
+      single = (in_uop[slot].uop.crack_idx == '0) && in_uop[slot].uop.last;
 
-      immediate_add = (cls == CLS_ALU) && (op == OP_ADD) && (uq_i[slot].uop.src[1].rclass == RC_NONE);
+      immediate_add = (cls == CLS_ALU) && (op == OP_ADD) && (in_uop[slot].uop.src[1].rclass == RC_NONE);
       memory = (cls == CLS_LOAD) || (cls == CLS_STORE);
-      base_sp = is_sp(uq_i[slot].uop.src[0]);
-      other_sp = is_sp(uq_i[slot].uop.src[1]) || is_sp(uq_i[slot].uop.src[2]);
+      base_sp = is_sp(in_uop[slot].uop.src[0]);
+      other_sp = is_sp(in_uop[slot].uop.src[1]) || is_sp(in_uop[slot].uop.src[2]);
 
-      active[slot] = uq_valid_i[slot] && (slot_t'(slot) >= head_q);
-      touch[slot] = is_sp(uq_i[slot].uop.dst) || base_sp || other_sp;
-      adjust_form[slot] = single && immediate_add && is_sp(uq_i[slot].uop.dst) && base_sp;
+      active[slot] = in_valid[slot] && (slot_t'(slot) >= head_q);
+      touch[slot] = is_sp(in_uop[slot].uop.dst) || base_sp || other_sp;
+      adjust_form[slot] = single && immediate_add && is_sp(in_uop[slot].uop.dst) && base_sp;
       rebase_form[slot] = single && (memory || immediate_add) && base_sp && !other_sp &&
-          !is_sp(uq_i[slot].uop.dst);
+          !is_sp(in_uop[slot].uop.dst);
 
-      previous_ftq = (slot == 0) ? last_ftq_q : uq_i[(slot==0)?0 : slot-1].ftq;
+      previous_ftq = (slot == 0) ? last_ftq_q : in_uop[(slot==0)?0 : slot-1].ftq;
       entry_start[slot] = active[slot] &&
-          ((first_q && (slot_t'(slot) == head_q)) || (uq_i[slot].ftq != previous_ftq));
+          ((first_q && (slot_t'(slot) == head_q)) || (in_uop[slot].ftq != previous_ftq));
     end
   end
 
@@ -126,8 +150,8 @@ module flu_sp_tracker
     logic later;
     later = 1'b0;
     for (int slot = DeliverWidth - 1; slot >= 0; slot--) begin
-      inst_touch[slot] = touch[slot] || (!uq_i[slot].uop.last && later);
-      later            = uq_valid_i[slot] && inst_touch[slot];
+      inst_touch[slot] = touch[slot] || (!in_uop[slot].uop.last && later);
+      later            = in_valid[slot] && inst_touch[slot];
     end
   end
 
@@ -160,7 +184,7 @@ module flu_sp_tracker
   always_comb begin
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       sum_t immediate;
-      immediate        = sum_t'($signed(uq_i[slot].uop.imm[SpDeltaWidth-1:0]));
+      immediate        = sum_t'($signed(in_uop[slot].uop.imm[SpDeltaWidth-1:0]));
       adjustment[slot] = absorb[slot] ? immediate : '0;
       own[slot]        = (absorb[slot] || rebase[slot]) ? immediate : '0;
     end
@@ -215,7 +239,7 @@ module flu_sp_tracker
       if (reset_point[slot]) begin
         delta_after[slot] = '0;
       end else if (overflow[slot]) begin
-        delta_after[slot] = uq_i[slot].uop.imm[SpDeltaWidth-1:0];
+        delta_after[slot] = in_uop[slot].uop.imm[SpDeltaWidth-1:0];
       end else if (absorb[slot]) begin
         delta_after[slot] = total[slot][SpDeltaWidth-1:0];
       end else begin
@@ -267,7 +291,7 @@ module flu_sp_tracker
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       vstate_t previous_vstate;
 
-      rewritten[slot]          = uq_i[slot];
+      rewritten[slot]          = in_uop[slot];
       rewritten[slot].sp_delta = delta_after[slot];
       if (absorb[slot]) begin
         rewritten[slot].uop.op     = OP_SP_ADJUST;
@@ -279,7 +303,7 @@ module flu_sp_tracker
       end
 
       // A vtype setter's own vstate is the one after it
-      previous_vstate = (slot == 0) ? last_vstate_q : uq_i[(slot==0)?0 : slot-1].vstate;
+      previous_vstate = (slot == 0) ? last_vstate_q : in_uop[(slot==0)?0 : slot-1].vstate;
 
       sync_uop[slot] = '0;
       sync_uop[slot].uop.cls = CLS_ALU;
@@ -287,13 +311,13 @@ module flu_sp_tracker
       sync_uop[slot].uop.dst = StackReg;
       sync_uop[slot].uop.src[0] = StackReg;
       sync_uop[slot].uop.imm = 32'($signed(sync_delta[slot]));
-      sync_uop[slot].uop.offset = uq_i[slot].uop.offset;
-      sync_uop[slot].uop.len32 = uq_i[slot].uop.len32;
+      sync_uop[slot].uop.offset = in_uop[slot].uop.offset;
+      sync_uop[slot].uop.len32 = in_uop[slot].uop.len32;
       sync_uop[slot].uop.crack_cnt = CrackWidth'(1);
       sync_uop[slot].uop.last = 1'b1;
-      sync_uop[slot].ftq = uq_i[slot].ftq;
-      sync_uop[slot].vstate        = (uq_i[slot].uop.cls == CLS_VSET) ? previous_vstate :
-                                                                         uq_i[slot].vstate;
+      sync_uop[slot].ftq = in_uop[slot].ftq;
+      sync_uop[slot].vstate        = (in_uop[slot].uop.cls == CLS_VSET) ? previous_vstate :
+                                                                         in_uop[slot].vstate;
       sync_uop[slot].sp_delta = '0;
     end
   end
@@ -333,8 +357,16 @@ module flu_sp_tracker
   sp_delta_t ckpt_delta_d;
 
   assign advance    = !(|out_valid_q) || uq_ready_i;
-  assign take       = advance && !flush_all_i && (|active);
-  assign uq_ready_o = advance && done;
+  assign take    = advance && !flush_all_i && (|active);
+
+  always_comb begin
+    skid_valid_d = skid_valid_q;
+    if (flush_all_i || (take && done)) begin
+      skid_valid_d = '0;
+    end else if (!skid_full) begin
+      skid_valid_d = uq_valid_i;
+    end
+  end
 
   always_comb begin
     delta_d       = delta_q;
@@ -348,12 +380,12 @@ module flu_sp_tracker
       if (emit[slot]) begin
         delta_d       = delta_after[slot];
         off_d         = off[slot];
-        last_ftq_d    = uq_i[slot].ftq;
-        last_vstate_d = uq_i[slot].vstate;
+        last_ftq_d    = in_uop[slot].ftq;
+        last_vstate_d = in_uop[slot].vstate;
       end
       if (emit[slot] && entry_start[slot] && !ckpt_valid_d) begin
         ckpt_valid_d = 1'b1;
-        ckpt_ftq_d   = uq_i[slot].ftq;
+        ckpt_ftq_d   = in_uop[slot].ftq;
         ckpt_delta_d = sync_delta[slot];
       end
     end
@@ -368,11 +400,13 @@ module flu_sp_tracker
       last_vstate_q <= '0;
       head_q        <= '0;
       out_valid_q   <= '0;
+      skid_valid_q  <= '0;
       ckpt_valid_q  <= 1'b0;
       ckpt_ftq_q    <= '0;
       ckpt_delta_q  <= '0;
     end else if (flush_all_i) begin
       out_valid_q  <= '0;
+      skid_valid_q <= '0;
       head_q       <= '0;
       first_q      <= 1'b1;
       ckpt_valid_q <= 1'b0;
@@ -381,6 +415,7 @@ module flu_sp_tracker
         last_vstate_q <= restore_vstate_i;
       end
     end else begin
+      skid_valid_q <= skid_valid_d;
       ckpt_valid_q <= take && ckpt_valid_d;
       ckpt_ftq_q   <= ckpt_ftq_d;
       ckpt_delta_q <= ckpt_delta_d;
@@ -402,6 +437,9 @@ module flu_sp_tracker
     if (advance) begin
       out_q <= out_d;
     end
+    if (!skid_full) begin
+      skid_q <= uq_i;
+    end
   end
 
   assign uq_valid_o      = out_valid_q;
@@ -415,7 +453,7 @@ module flu_sp_tracker
   always_comb begin
     unused_inputs = ^cfg_i;
     for (int slot = 0; slot < DeliverWidth; slot++) begin
-      unused_inputs = unused_inputs ^ (^uq_i[slot].sp_delta) ^ (^uq_i[slot].uop.imm[31:SpDeltaWidth]);
+      unused_inputs = unused_inputs ^ (^in_uop[slot].sp_delta) ^ (^in_uop[slot].uop.imm[31:SpDeltaWidth]);
     end
   end
 
@@ -427,7 +465,9 @@ module flu_sp_tracker
   `FLU_ASSERT(OutValidContiguous_A, ((uq_valid_o + DeliverWidth'(1)) & uq_valid_o) == '0)
   `FLU_ASSERT(OutHeld_A, ((|uq_valid_o) && !uq_ready_i && !flush_all_i) |=> (uq_valid_o == $past
                          (uq_valid_o)))
-  `FLU_ASSERT(HeadInGroup_A, (head_q != '0) |-> uq_valid_i[head_q] || flush_all_i)
+  `FLU_ASSERT(SkidValidContiguous_A, ((skid_valid_q + DeliverWidth'(1)) & skid_valid_q) == '0)
+  `FLU_ASSERT(HeadOnlyInSkid_A, (head_q != '0) |-> skid_full)
+  `FLU_ASSERT(HeadInGroup_A, (head_q != '0) |-> in_valid[head_q] || flush_all_i)
   `FLU_ASSERT(RestoreWithFlush_A, restore_valid_i |-> flush_all_i)
   `FLU_ASSERT(ProgressMade_A, take |-> emit[head_q])
   `FLU_ASSERT(OneEntryStart_A, take |-> $countones(emit & entry_start) <= 1)
@@ -436,8 +476,8 @@ module flu_sp_tracker
   // Adjusted and rebased immediates are 12-bit I or S immediates
   for (genvar slot = 0; slot < DeliverWidth; slot++) begin : g_check
     `FLU_ASSERT(ShortImmediate_A,
-                (take && (absorb[slot] || rebase[slot])) |-> (uq_i[slot].uop.imm == 32'($signed(
-                    uq_i[slot].uop.imm[SpDeltaWidth-1:0]
+                (take && (absorb[slot] || rebase[slot])) |-> (in_uop[slot].uop.imm == 32'($signed(
+                    in_uop[slot].uop.imm[SpDeltaWidth-1:0]
                 ))))
   end
 

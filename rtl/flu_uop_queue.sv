@@ -189,14 +189,18 @@ module flu_uop_queue
   // Fetch is untranslated under Bare and in M mode
   assign bare = (context_i.satp.mode == SATP_BARE) || (context_i.priv == PRIV_M);
 
+  // An offset is at least minus one window, so the PC is the window or the
+  // one before it with the offset's low bits. The window before it is taken
+  // after the output register, which keeps the FTQ read free of any add.
+  logic [RenameWidth-1:0] borrow;
+
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_build
-    vaddr_t  window_base;
     vaddr_t  pc;
     parcel_t end_parcel;
 
     assign out_info_ptr_o[slot] = candidate[slot].ftq;
-    assign window_base = {out_info_i[slot].window, {WindowLsb{1'b0}}};
-    assign pc = window_base + vaddr_t'(signed'({candidate[slot].uop.offset, 1'b0}));
+    assign borrow[slot] = candidate[slot].uop.offset[OffsetWidth-1];
+    assign pc = {out_info_i[slot].window, candidate[slot].uop.offset[ParcelWidth-1:0], 1'b0};
     assign end_parcel           = (candidate[slot].uop.fuse != FUSE_NONE) ?
                                   parcel_t'(candidate[slot].uop.offset2) +
                                   parcel_t'(candidate[slot].uop.len32_2) :
@@ -207,7 +211,7 @@ module flu_uop_queue
       built[slot] = '0;
       built[slot].uop = candidate[slot].uop;
       built[slot].ftq = candidate[slot].ftq;
-      built[slot].pc = extend(pc, bare);
+      built[slot].pc = {{(64 - VaWidth) {1'b0}}, pc};
       built[slot].entry_end   = candidate[slot].uop.last && !is_sync(candidate[slot].uop.cls, candidate[slot].uop.op) &&
                                 (end_parcel == out_info_i[slot].end_parcel);
       built[slot].pred_taken  = built[slot].entry_end && out_info_i[slot].taken;
@@ -223,6 +227,8 @@ module flu_uop_queue
 
   logic        [RenameWidth-1:0] out_valid_q;
   logic        [RenameWidth-1:0] out_rom_q;
+  logic        [RenameWidth-1:0] out_borrow_q;
+  logic                          out_bare_q;
   rename_uop_t                   out_q       [RenameWidth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -240,7 +246,9 @@ module flu_uop_queue
   // Payload is qualified by out_valid_q
   always_ff @(posedge clk_i) begin
     if (load) begin
-      out_q <= built;
+      out_q        <= built;
+      out_borrow_q <= borrow;
+      out_bare_q   <= bare;
       for (int slot = 0; slot < RenameWidth; slot++) begin
         out_rom_q[slot] <= candidate_rom[slot];
       end
@@ -250,7 +258,20 @@ module flu_uop_queue
   // The flush arrives one cycle after the back end's redirect transfer, and
   // from that cycle on only new-path uops may be shown
   assign rename_valid_o = flush_all_i ? '0 : out_valid_q;
-  assign rename_uop_o   = out_q;
+
+  // PC of an offset into the window before the entry
+  for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_pc
+    window_addr_t window;
+    vaddr_t       pc;
+
+    assign window = out_q[slot].pc[VaWidth-1:WindowLsb] - window_addr_t'(out_borrow_q[slot]);
+    assign pc = {window, out_q[slot].pc[WindowLsb-1:0]};
+
+    always_comb begin
+      rename_uop_o[slot]    = out_q[slot];
+      rename_uop_o[slot].pc = extend(pc, out_bare_q);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Pointer update

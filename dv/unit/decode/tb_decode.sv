@@ -1174,13 +1174,20 @@ module tb_decode;
       slot[i]       = group[i];
       slot_valid[i] = 1'b1;
     end
+    // The first held group leaves the skid free, the second fills it
+    @(negedge clk);
+    checks++;
+    if (dec_valid !== 6'b111111 || !slot_ready) begin
+      errors++;
+      $error("backpressure, skid free: valid %b ready %b", dec_valid, slot_ready);
+    end
     @(negedge clk);
     checks++;
     if (dec_valid !== 6'b111111 || slot_ready) begin
       errors++;
-      $error("backpressure: valid %b ready %b", dec_valid, slot_ready);
+      $error("backpressure, skid full: valid %b ready %b", dec_valid, slot_ready);
     end
-    repeat (3) @(negedge clk);
+    repeat (2) @(negedge clk);
     if (dec_valid !== 6'b111111) begin
       errors++;
       $error("backpressure: group not held");

@@ -19,7 +19,10 @@ module tb_sp_tracker;
   // --------------------------------------------------------------------------
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Reset asserted with an edge at start
+  initial #1 rst_n = 1'b0;
 
   always #5 clk = !clk;
 
@@ -336,6 +339,7 @@ module tb_sp_tracker;
   int       groups_taken;
   int       show_cycles;
   int       last_show_cycles;
+  int       held_cycles;
 
   always @(posedge clk) begin
     cycle++;
@@ -358,6 +362,7 @@ module tb_sp_tracker;
       took = 1'b0;
     end else begin
       if (showing) show_cycles++;
+      if (!in_ready && !flush_all) held_cycles++;
 
       // Input transfer
       if (in_valid[0] && in_ready && !flush_all) begin
@@ -365,6 +370,7 @@ module tb_sp_tracker;
         model_group(shown);
         groups_taken++;
         last_show_cycles = show_cycles;
+        held_cycles      = 0;
       end
 
       // Output transfer
@@ -747,8 +753,12 @@ module tb_sp_tracker;
     imms = '{-16, -16, 0, -16, -16, 0, -16, -16, 0, 0, 0};
     deltas = '{-16, 0, 0, -16, 0, 0, -16, 0, 0, 0, 0};
     directed(g, ops, imms, deltas);
-    if (last_show_cycles != 2)
-      fail($sformatf("split group shown %0d cycles, expected 2", last_show_cycles));
+    // Taken at once into the skid, which holds ready low while the rest
+    // is placed
+    if (last_show_cycles != 1)
+      fail($sformatf("split group shown %0d cycles, expected 1", last_show_cycles));
+    if (held_cycles != 1)
+      fail($sformatf("ready low %0d cycles after a split group, expected 1", held_cycles));
     g = in_entry(
         '{
             add(8, 9, 10),
@@ -765,6 +775,8 @@ module tb_sp_tracker;
     run_until_empty();
     if (last_show_cycles != 1)
       fail($sformatf("full group shown %0d cycles, expected 1", last_show_cycles));
+    if (held_cycles != 0)
+      fail($sformatf("ready low %0d cycles after a full group, expected 0", held_cycles));
 
     // Disabled with a nonzero delta: one sync, then the delta stays zero
     g = in_entry('{addi(Sp, Sp, -64)});
