@@ -89,6 +89,14 @@ in order, and never before a resolution or vtype return that names it. Stores in
 when their instruction is taken, so that code patched by a program is seen
 by fills requested after the store.
 
+A test can also steer the back end. Redirects of chosen kinds wait until
+the test releases them. Stores into a chosen range wait until the test
+writes them to memory. A refetch (``RDR_CSR_REFETCH``) can follow the
+instruction at a chosen PC, and the first few instructions at chosen PCs
+can be restarted once with ``RDR_REFETCH``, echoing the delta and vtype
+retired before them, as a trap taken at them would. The L2 model can hold
+back the bursts of one line until the test releases them.
+
 2.2 Memory and page tables
 --------------------------
 
@@ -137,7 +145,22 @@ vector        vsetvli, vsetivli, vsetvl, masked and unmasked arithmetic,
 ras           ten nested calls whose deepest branch flips in the last pass
 fencei        an instruction patched by a store and fetched after fence.i
 asid          one virtual page mapped to different code under ASID 1 and 2
+fusesp        the seven fusion pairs, ``lui 0x80000`` with ``addi -1``, a branch
+              into the second instruction of a pair, a pair across a window
+              end, faulting loads in pairs, frames with sp loads, stores,
+              ``addi sp`` and other sp reads, fused sp accesses and two
+              adjustments of -2000 that overflow the delta
+smc           32 patches of one instruction in its own line, each followed by
+              a CSR write after which the back end refetches
+smcfence      as smc with fence.i in place of the CSR write
+axierr        calls into two lines that the testbench answers with SLVERR,
+              one at a 32-bit instruction in the second line, three times
+sv48          code under Sv48 at 0x7F00_0000_0000, seven passes over aliased
+              pages, each flushed by sfence.vma before a jump to the next page
 ============  ================================================================
+
+dv/tests/iss_trace.py also takes load and store access and misalignment
+traps, which fusesp raises on the second instruction of a fused pair.
 
 4 Reference model
 =================
@@ -165,6 +188,10 @@ makes the following choices.
 * The ``OP_DRAIN`` uop of a ROM sequence has ``imm`` = 0 and the
   ``OP_FENCE`` uop ``imm`` = 0x0FF.
 
+With the stack tracker on, the ``sp_delta`` of every uop must equal the
+model's delta after its instruction. A fused uop is tracked as one uop with
+the immediate of the fusion table, so a fused indexed load from sp is
+rebased and a fused shift-add of sp is preceded by a sync uop.
 Every top-level run first checks the model against the commit log (no
 committed encoding may decode as illegal, and no illegal-instruction trap
 may decode as a legal non-system, non-vector encoding) and against the
@@ -228,7 +255,48 @@ fence_i_fill                  fencei        patched instruction executed after f
                                             L2 latency 60 to 120 cycles
 asid_switch                   asid          the code of the current ASID at an aliased      five ASID switches without
                                             address after each switch                       sfence.vma
+fusion_sp                     fusesp        fused uops and syncs against the model, every   each of the seven pairs fused,
+                                            uop's ``sp_delta``, fusion and tracker on,      the 33-bit lui pair, split and
+                                            no request outside memory                       straddling pairs, overflow
+sp_adjust_trap                fusesp        as fusion_sp with six adjustments restarted     restart after a sync uop
+                                            by ``RDR_REFETCH``; each applies once
+inval_fetch                   smc           patched code after the refetch; the line is     invalidation 0 to 23 cycles
+                                            written and invalidated 0 to 23 cycles after    after the store, the line
+                                            the store reaches rename, the refetch waits     fetched ahead from the I-cache
+                                            for the invalidation
+inval_fill                    smc           as inval_fetch with the line invalidated and    invalidation before, between
+                                            refetched ahead while its burst of old bytes    and after the two beats
+                                            is held, then invalidated 0 to 7 cycles after
+                                            the burst is released
+inval_retry                   smc           the correct-path fetch waits on a held burst    a second request of the line
+                                            of old bytes that the invalidation kills; it    after every kill
+                                            requests the line again and gets the new code
+fence_i_line                  smcfence      fence.i sent while a burst of the old bytes of  fence.i with the burst of its
+                                            the patched line is held; new code after it     own line outstanding
+axi_error                     axierr        access-fault uop at the called instruction of   SLVERR on both beats, fault at
+                                            an SLVERR line, trap to the handler per the     a 32-bit instruction, prefetch
+                                            trace, three times                              of an error line
+parity                        straight      a data bit and a tag bit flipped in every way   data and tag parity events
+                                            of two sets after the first pass; the second
+                                            pass matches the trace, both events counted
+sfence_walk                   sv48          program under Sv48; each sfence.vma redirect    sfence.vma during a walk
+                                            is held until a walk is outstanding
+<program>_fused               each          the program of that name (straight, latency,    syncs and fused ``la`` in
+                                            hotloop, taken, straddle, illegal, system,      every program
+                                            vector, ras, fencei, asid) with the reset
+                                            configuration, fusion and tracker on
 ============================  ============  ==============================================  ===============================
+
+The patch tests take expected code from the trace, in which Spike runs
+every patch at once. The back end discards everything delivered between
+the store and the refetch, so only fetches after the invalidation reach the
+check, as section 4.9 of doc/interface.rst requires. The parity test flips
+the bits through hierarchical references into the data macro models and
+the tag flop arrays, which is the only place where the testbench reaches
+into the design. Trap-and-redirect at an adjustment is made with
+``RDR_REFETCH``, whose echoed state follows the same rule as a trap and
+which restarts at the adjustment, because a trap would need a handler that
+the trace does not contain.
 
 Every test also checks the following at the ports: a contiguous rename
 valid mask, a held group while ``rename_ready_i`` is low, no ready or valid
@@ -246,14 +314,29 @@ asserted, which the reset clears.
 5.2 Status
 ----------
 
-The top level of the design does not deliver uops yet, because its units
-are being connected. Every top-level test therefore ends at the watchdog
-or at the configuration checks, and none passes. The testbench itself was
-run against a behavioural stand-in for the design (not part of the
-project) that delivers every instruction at once. There the back-end
-model matched all eleven programs, including traps, ROM sequences, vector
-cracks and the restart after a reset, and the checks that a stand-in
-cannot meet (throughput, events, L2 traffic) failed as expected.
+The following results were measured at seed 1 with ``make top-tests`` on a
+copy of the RTL taken while it compiled. The whole target ran in 86 s.
+
+=============================  =======  ==================================================
+test                           result   note
+=============================  =======  ==================================================
+straight_ipc to asid_switch    pass     13 tests
+hot_loop,                      known    need the uop cache, which is not built
+mispredict_latency_uop_cache   failure
+fusion_sp, sp_adjust_trap      fail     all 1,020 instructions match the model and the
+                                        trace, but the front end requests physical lines
+                                        0x0 and 0x40, outside memory, after the mispredicted
+                                        return to ``andi`` at 0x8000_0084
+inval_fetch, inval_fill,       pass     32 patches each, every fill of the old line held
+inval_retry, fence_i_line
+axi_error                      pass     18 error beats, six fetch faults
+parity                         pass     one data and one tag parity event
+sfence_walk                    pass     six sfence.vma, each during a walk
+eleven ``_fused`` variants     pass
+=============================  =======  ==================================================
+
+The failure of fusion_sp also occurs with fusion and the tracker off, so it
+does not come from either of them.
 
 5.3 Unit test of the decoders
 -----------------------------
@@ -275,10 +358,18 @@ The following cases have models or drivers in the testbench but no test
 yet.
 
 * The hot loop at the other seven 4-byte offsets of the loop head.
-* AXI error responses and the access-fault uop that follows, and data and
-  tag parity errors.
-* Line invalidation against a fetch, a miss and a uop-cache fill of the
-  same line.
-* A fusion pair split by a redirect, and the fusion-suppress refetch.
-* sfence.vma during a walk, and forced walker page and access faults in a
-  program run.
+* Line invalidation against a uop-cache fill, and the directed tests M1,
+  C3, A4 to A8, A11 to A14, A16 and A18 of doc/protocol_model.rst, which
+  need the uop cache.
+* A miss in the exact cycle in which the fill of its line installs (C1, C2,
+  A9). The patch tests refetch the line while its burst is held and
+  released, but the cycle of the miss is not steered, and a second install
+  is seen only through the L2 request check and the stale code that would
+  follow an invalidation that removed one copy.
+* An invalidation in the exact cycle of a data read (A10) or of the second
+  beat (A15). inval_fill places invalidations before, between and after the
+  beats, and inval_fetch sweeps 24 cycles while the line is fetched ahead,
+  without knowing the cycle of each read.
+* An SLVERR on a line that ends in the first half of a straddling
+  instruction, and a prefetch error checked by itself.
+* Forced walker page and access faults in a program run.

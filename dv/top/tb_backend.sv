@@ -268,6 +268,7 @@ module tb_backend
     redirect.vstate.vtype      = model_vstate.vtype;
     redirect.sp_delta          = retired_sp_delta;
     model_sp_delta             = int'($signed(retired_sp_delta));
+    sync_pending               = 0;
     if (kind == RDR_SFENCE_VMA && record != null) begin
       redirect.sfence_addr_valid = record.encoding[19:15] != 5'd0;
       redirect.sfence_addr       = record.rs1_value;

@@ -57,7 +57,12 @@ module tb_l2
   int unsigned     requests;
   int unsigned     error_count;
   int unsigned     error_responses;
+  int unsigned     outside_reads;
   int unsigned     max_outstanding;
+
+  // A test can hold back the bursts of one line
+  bit              hold_valid;
+  longint unsigned hold_address;
 
   initial begin
     active          = null;
@@ -65,9 +70,16 @@ module tb_l2
     requests        = 0;
     error_count     = 0;
     error_responses = 0;
+    outside_reads   = 0;
     max_outstanding = 0;
     duplicate_requests = 0;
+    hold_valid      = 0;
+    hold_address    = 0;
   end
+
+  function automatic bit same_line(longint unsigned a, longint unsigned b);
+    return (a >> LineLsb) == (b >> LineLsb);
+  endfunction
 
   // An invalidation or fence.i kills the bursts of the lines it names, so a
   // second request of such a line is allowed
@@ -113,9 +125,10 @@ module tb_l2
       $error("l2: ARID %0d reused while its read is outstanding", ar_id_i);
       error_count++;
     end
+    // A read outside memory is legal on a wrong path (a predicted target of
+    // zero, for example); it gets a decode error, which is counted
     if (!memory_h.backed(ar_addr_i)) begin
-      $error("l2: ARADDR %h outside memory", ar_addr_i);
-      error_count++;
+      outside_reads++;
     end
     if (ar_cache_i != 4'b0010 || ar_prot_i != 3'b100) begin
       $error("l2: ARCACHE %b ARPROT %b, expected 0010 and 100", ar_cache_i, ar_prot_i);
@@ -139,7 +152,9 @@ module tb_l2
   function automatic int pick_ready();
     int candidates[$];
     foreach (pending[i]) begin
-      if (pending[i].ready_cycle <= cycle) candidates.push_back(i);
+      if (pending[i].ready_cycle <= cycle && !(hold_valid && same_line(pending[i].address, hold_address))) begin
+        candidates.push_back(i);
+      end
     end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom % candidates.size()];
@@ -178,7 +193,7 @@ module tb_l2
           longint unsigned beat_address;
           beat_address     = 64'(ar_addr_i) ^ (64'(beat) << 5);
           read.data[beat]  = memory_h.read_half_line(beat_address);
-          read.error[beat] = memory_h.line_error(beat_address);
+          read.error[beat] = memory_h.line_error(beat_address) || !memory_h.backed(beat_address);
         end
         busy_id[ar_id_i] = 1;
         pending.push_back(read);

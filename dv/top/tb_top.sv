@@ -302,6 +302,70 @@ module tb_top;
   end
 
   // --------------------------------------------------------------------------
+  // Line monitor and fault injection
+  // --------------------------------------------------------------------------
+
+  // Requests and beats of one watched line, and accepted invalidations, in
+  // cycles of this monitor
+  longint unsigned monitor_cycle;
+  bit              watch_on;
+  longint unsigned watch_address;
+  bit              watch_id [MissBuffers];
+  longint unsigned watch_requests[$];
+  longint unsigned watch_beats[$];
+  longint unsigned inval_accepted[$];
+
+  initial begin
+    monitor_cycle = 0;
+    watch_on      = 0;
+    watch_address = 0;
+    foreach (watch_id[i]) watch_id[i] = 0;
+  end
+
+  always @(posedge clk) begin
+    monitor_cycle++;
+    if (rst_n) begin
+      if (axi_ar_valid && axi_ar_ready && watch_on &&
+          (64'(axi_ar_addr) >> LineLsb) == (watch_address >> LineLsb)) begin
+        watch_requests.push_back(monitor_cycle);
+        watch_id[axi_ar_id] = 1;
+      end
+      if (axi_r_valid && axi_r_ready && watch_id[axi_r_id]) begin
+        watch_beats.push_back(monitor_cycle);
+        if (axi_r_last) watch_id[axi_r_id] = 0;
+      end
+      if (inval_valid && inval_ready) inval_accepted.push_back(monitor_cycle);
+    end
+  end
+
+  // One bit of the stored data or tag of every way of a set is flipped at
+  // a falling edge, away from the array's own writes
+  bit          inject_data;
+  bit          inject_tag;
+  int unsigned inject_set;
+  int unsigned inject_bit;
+
+  initial begin
+    inject_data = 0;
+    inject_tag  = 0;
+    inject_set  = 0;
+    inject_bit  = 0;
+  end
+
+  for (genvar way = 0; way < 8; way++) begin : g_inject
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      always @(negedge clk) begin
+        if (inject_data) begin
+          dut.u_icache.u_store.g_way[way].g_half[half].u_data.g_64x256.g_column[0].u_macro.mem[inject_set][inject_bit] ^= 1'b1;
+        end
+      end
+    end
+    always @(negedge clk) begin
+      if (inject_tag) dut.u_icache.u_store.g_tag[way].u_tag.mem_q[inject_set][inject_bit] ^= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Test helpers
   // --------------------------------------------------------------------------
 
@@ -774,6 +838,243 @@ module tb_top;
     expect_true(inval.sent == sent_before + 1, "invalidation offered in the first cycle after reset taken");
   endtask
 
+  // Every fusion pair, stack adjustments, rebased accesses, sync uops and a
+  // delta overflow. With restart set, the first adjustments at the two
+  // marked sites are restarted once by a refetch taken at them.
+  task automatic test_fusion_sp(bit restart);
+    int unsigned kinds;
+    if (restart) begin
+      backend.refetch_at_pc.push_back(symbols_h.get("adjust_site"));
+      backend.refetch_at_pc.push_back(symbols_h.get("overflow_site"));
+      backend.refetch_at_limit = 6;
+    end
+    configure(settings);
+    start_and_finish();
+    kinds = 0;
+    for (int kind = 1; kind < 8; kind++) if (backend.fused_kinds[kind] > 0) kinds++;
+    $display("result: %0d fused pairs of %0d kinds, %0d sync uops, %0d refetches at adjustments",
+             backend.fused_pairs, kinds, backend.sync_uops, backend.refetches_injected);
+    expect_true(kinds == 7, $sformatf("all seven fusion pairs delivered fused (%0d kinds)", kinds));
+    expect_true(backend.sync_uops > 0, "sync uops delivered");
+    expect_true(backend.sp_delta_checks > 0, "stack delta of every uop compared with the model");
+    if (restart) expect_true(backend.refetches_injected == 6, "six adjustments restarted by a refetch");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Code patched by the program. The store's bytes reach the L2 model when
+  // the test applies them, and the refetch after the CSR write or fence.i
+  // waits until the test releases it.
+  //   0  write and invalidation 0 to 23 cycles after the store reaches
+  //      rename, while the line is fetched ahead from the I-cache
+  //   1  line invalidated and refetched with its old bytes held in the L2,
+  //      then written, released and invalidated 0 to 7 cycles later
+  //   2  as 1 with the refetch sent first, so that the correct-path fetch
+  //      waits on the killed buffer and retries
+  //   3  fence.i sent while a burst of the old bytes of the line is held
+  task automatic test_patch(int unsigned mode);
+    longint unsigned site;
+    int unsigned     iteration;
+    int unsigned     handled;
+    int unsigned     fills_met;
+    int unsigned     retried;
+    int unsigned     met_fence;
+    int unsigned     placement [3];
+    site = symbols_h.get("patch_site");
+    backend.defer_low  = site;
+    backend.defer_high = site + 4;
+    if (mode == 3) begin
+      backend.hold_kinds[RDR_FENCE_I] = 1;
+    end else begin
+      backend.hold_kinds[RDR_CSR_REFETCH] = 1;
+      backend.refetch_after_pc.push_back(symbols_h.get("refetch_site"));
+    end
+    if (mode != 0) begin
+      config_h.l2_latency_min = 4;
+      config_h.l2_latency_max = 4;
+    end
+    watch_address = site;
+    watch_on      = 1;
+    settings.uop_cache_off   = 1'b1;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.enabled = 1;
+    iteration = 0;
+    handled   = 0;
+    fills_met = 0;
+    retried   = 0;
+    met_fence = 0;
+    foreach (placement[i]) placement[i] = 0;
+    while (!backend.done) begin
+      if (backend.deferred_taken > handled) begin
+        int unsigned     requests;
+        int unsigned     sent;
+        int unsigned     waited;
+        longint unsigned request_cycle;
+        handled++;
+        case (mode)
+          0: begin
+            backend.apply_deferred_stores();
+            repeat (iteration % 24) @(posedge clk);
+            invalidate(site);
+            backend.redirect_releases++;
+          end
+          1, 2, 3: begin
+            l2.hold_valid   = 1;
+            l2.hold_address = site;
+            requests = watch_requests.size();
+            invalidate(site);
+            if (mode == 2) backend.redirect_releases++;
+            waited = 0;
+            while (watch_requests.size() == requests && waited < 400) begin
+              @(posedge clk);
+              waited++;
+            end
+            if (watch_requests.size() > requests) fills_met++;
+            request_cycle = monitor_cycle;
+            backend.apply_deferred_stores();
+            requests = watch_requests.size();
+            if (mode == 1) begin
+              repeat (iteration % 3) @(posedge clk);
+              l2.hold_valid = 0;
+              repeat ((iteration / 3) % 8) @(posedge clk);
+              invalidate(site);
+              // Beats of the held burst before the invalidation
+              begin
+                int unsigned beats;
+                beats = 0;
+                foreach (watch_beats[i]) if (watch_beats[i] >= request_cycle && watch_beats[i] < inval_accepted[$]) beats++;
+                placement[beats > 2 ? 2 : beats]++;
+              end
+              backend.redirect_releases++;
+            end else if (mode == 2) begin
+              invalidate(site);
+              repeat (iteration % 6) @(posedge clk);
+              l2.hold_valid = 0;
+              waited = 0;
+              while (watch_requests.size() == requests && waited < 400) begin
+                @(posedge clk);
+                waited++;
+              end
+              if (watch_requests.size() > requests) retried++;
+            end else begin
+              if (l2.line_outstanding(site)) met_fence++;
+              sent = backend.redirects_sent;
+              backend.redirect_releases++;
+              while (backend.redirects_sent == sent && !backend.done) @(posedge clk);
+              repeat (iteration % 6) @(posedge clk);
+              l2.hold_valid = 0;
+            end
+          end
+          default: ;
+        endcase
+        iteration++;
+      end
+      @(posedge clk);
+    end
+    l2.hold_valid = 0;
+    $display("result: %0d patches, %0d fills of the old line held, %0d retried requests, %0d fence.i with the burst outstanding",
+             handled, fills_met, retried, met_fence);
+    if (mode == 1) begin
+      $display("result: invalidations after 0, 1 and 2 beats of the held burst: %0d %0d %0d", placement[0],
+               placement[1], placement[2]);
+    end
+    expect_true(handled >= 32, $sformatf("%0d code patches handled", handled));
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+    if (mode != 0) expect_true(fills_met * 2 >= handled, "a fill of the old line was in flight in half of the patches");
+    if (mode == 1) expect_true(placement[0] > 0 && placement[1] > 0 && placement[2] > 0,
+                               "invalidations before, between and after the beats of the fill");
+    if (mode == 2) expect_true(retried * 2 >= handled, "the killed fetch requested the line again");
+    if (mode == 3) expect_true(met_fence * 2 >= handled, "fence.i met the burst of its own line");
+  endtask
+
+  task automatic invalidate(longint unsigned address);
+    int unsigned sent;
+    sent = inval.sent;
+    inval.push(address);
+    while (inval.sent == sent) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  // A demand fetch of a line that the L2 answers with SLVERR gets an
+  // access-fault uop, taken by the back end as the trace's trap
+  task automatic test_axi_error();
+    memory_h.add_region(64'h4000_0000, 64'h1000);
+    memory_h.set_line_error(64'h4000_0000);
+    memory_h.set_line_error(64'h4000_0040);
+    configure(settings);
+    start_and_finish();
+    $display("result: %0d error beats", l2.error_responses);
+    expect_true(l2.error_responses > 0, "the L2 answered with error beats");
+    expect_true(backend.instructions == trace_h.records.size(), "every record, the fetch faults included, delivered");
+  endtask
+
+  // Parity errors injected into the data and the tags of two lines of the
+  // second pass; the block must read them again and count the events
+  task automatic test_parity();
+    longint unsigned data_line;
+    longint unsigned tag_line;
+    settings.uop_cache_off   = 1'b1;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.mark_pc.push_back(symbols_h.get("measure_end"));
+    data_line = symbols_h.get("measure_begin") + 64'h500;
+    tag_line  = symbols_h.get("measure_begin") + 64'h600;
+    backend.enabled = 1;
+    while (backend.mark_hit_pc.size() < 1 && !backend.done) @(posedge clk);
+    @(negedge clk);
+    inject_set  = int'((data_line >> LineLsb) & 63);
+    inject_bit  = 2;
+    inject_data = 1;
+    @(negedge clk);
+    inject_data = 0;
+    inject_set  = int'((tag_line >> LineLsb) & 63);
+    inject_bit  = 3;
+    inject_tag  = 1;
+    @(negedge clk);
+    inject_tag  = 0;
+    wait_done();
+    repeat (10) @(posedge clk);
+    $display("result: %0d data and %0d tag parity events", event_counters.data_parity_error,
+             event_counters.tag_parity_error);
+    expect_true(event_counters.data_parity_error > 0, "data parity error counted");
+    expect_true(event_counters.tag_parity_error > 0, "tag parity error counted");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered after the parity errors");
+  endtask
+
+  // Code under Sv48; each sfence.vma is sent while a walk is outstanding
+  task automatic test_sfence_walk();
+    int unsigned met_walk;
+    int unsigned handled;
+    config_h.walk_latency_min = 40;
+    config_h.walk_latency_max = 60;
+    backend.hold_kinds[RDR_SFENCE_VMA] = 1;
+    configure(settings);
+    backend.enabled = 1;
+    met_walk = 0;
+    handled  = 0;
+    while (!backend.done) begin
+      if (backend.redirect_held()) begin
+        int unsigned waited;
+        int unsigned sent;
+        waited = 0;
+        while (!walker.busy && waited < 300) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (walker.busy) met_walk++;
+        handled++;
+        sent = backend.redirects_sent;
+        backend.redirect_releases++;
+        while (backend.redirects_sent == sent) @(posedge clk);
+      end
+      @(posedge clk);
+    end
+    $display("result: %0d sfence.vma, %0d sent during a walk, %0d walks", handled, met_walk, walker.walks);
+    expect_true(handled >= 6, "six sfence.vma redirects");
+    expect_true(met_walk * 2 >= handled, "sfence.vma met an outstanding walk in half of the cases");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   // Walker model on tables built here, Sv39 and Sv48, every leaf size
   function automatic void walker_selfcheck();
     tb_page_tables sv39;
@@ -835,6 +1136,13 @@ module tb_top;
   // Main sequence
   // --------------------------------------------------------------------------
 
+  bit fused_variant;
+
+  function automatic bit name_ends_with(string name, string suffix);
+    if (name.len() < suffix.len()) return 0;
+    return name.substr(name.len() - suffix.len(), name.len() - 1) == suffix;
+  endfunction
+
   initial begin : main
     string           name;
     int unsigned     value;
@@ -861,6 +1169,13 @@ module tb_top;
     if ($value$plusargs("watchdog=%d", value)) config_h.watchdog_cycles = value;
     if ($value$plusargs("fusion=%d", value)) config_h.fusion_on = value != 0;
     if ($value$plusargs("sp_tracker=%d", value)) config_h.sp_tracker_on = value != 0;
+    // A name ending in _fused runs its program with the reset configuration,
+    // fusion and the stack tracker on
+    fused_variant = name_ends_with(config_h.test_name, "_fused");
+    if (fused_variant || config_h.test_name inside {"fusion_sp", "sp_adjust_trap"}) begin
+      config_h.fusion_on     = 1;
+      config_h.sp_tracker_on = 1;
+    end
     void'($urandom(config_h.seed));
     $display("test %s, program %s, seed %0d", config_h.test_name, config_h.program_base, config_h.seed);
 
@@ -892,12 +1207,25 @@ module tb_top;
       "vector_crack",
       "backpressure":       test_program_only();
       "asid_switch":        test_asid_switch();
+      "fusion_sp":          test_fusion_sp(0);
+      "sp_adjust_trap":     test_fusion_sp(1);
+      "inval_fetch":        test_patch(0);
+      "inval_fill":         test_patch(1);
+      "inval_retry":        test_patch(2);
+      "fence_i_line":       test_patch(3);
+      "axi_error":          test_axi_error();
+      "parity":             test_parity();
+      "sfence_walk":        test_sfence_walk();
       "fence_i_fill":       test_fence_i();
       "ras_repair":         test_ras_repair();
       "reset_traffic":      test_reset_traffic();
       default: begin
-        check_failures++;
-        $error("unknown test %s", config_h.test_name);
+        if (fused_variant) begin
+          test_program_only();
+        end else begin
+          check_failures++;
+          $error("unknown test %s", config_h.test_name);
+        end
       end
     endcase
 

@@ -23,7 +23,27 @@ TOP_TESTS := straight_ipc:straight \
              reset_traffic:latency \
              ras_repair:ras \
              fence_i_fill:fencei \
-             asid_switch:asid
+             asid_switch:asid \
+             fusion_sp:fusesp \
+             sp_adjust_trap:fusesp \
+             inval_fetch:smc \
+             inval_fill:smc \
+             inval_retry:smc \
+             fence_i_line:smcfence \
+             axi_error:axierr \
+             parity:straight \
+             sfence_walk:sv48 \
+             straight_fused:straight \
+             latency_fused:latency \
+             hotloop_fused:hotloop \
+             taken_fused:taken \
+             straddle_fused:straddle \
+             illegal_fused:illegal \
+             system_fused:system \
+             vector_fused:vector \
+             ras_fused:ras \
+             fencei_fused:fencei \
+             asid_fused:asid
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
