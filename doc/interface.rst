@@ -611,7 +611,7 @@ Fetch and prefetch are speculative, so a request can name any physical
 address, including one outside memory, on a predicted path that later
 proves wrong (a predicted target of zero, for example). The L2 answers such
 a request with DECERR. The access-fault uop that results is flushed with
-the wrong path and never reaches the back end as a trap.
+the wrong path, like every other uop of that path.
 
 A parity error is not reported to the back end. A data parity error on a
 hit invalidates the line, which is then read again from the L2. A tag
