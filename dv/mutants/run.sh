@@ -6,54 +6,75 @@
 #
 # usage: dv/mutants/run.sh [ID...]
 # A mutant is killed when its test fails, its assertion fires or the
-# testbench's cycle watchdog ends the run. A mutant that does not build is
-# reported as such and is never counted as killed.
+# testbench's cycle watchdog ends the run. A build error, a wall-clock
+# time-out or a run that ends without a test verdict is never a kill.
+# MUTANT_JOBS (4) mutants run at once, each for at most MUTANT_TIMEOUT (300) s.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers
 work=build/mutants
-mkdir -p "$work"
-ids=("$@")
-if [ "${#ids[@]}" -eq 0 ]; then
-  mapfile -t ids < <(grep -v -e '^id' -e '^#' "$table" | cut -f1)
-fi
 
-survivors=0
-for id in "${ids[@]}"; do
+# ----------------------------------------------------------------------------
+# One mutant in its own copy
+# ----------------------------------------------------------------------------
+
+if [ "${1:-}" = "--one" ]; then
+  id=$2
   test=$(awk -F'\t' -v id="$id" '$1 == id {print $9}' "$table")
   tree=$work/$id
   rm -rf "$tree"
   mkdir -p "$tree"
   cp -r rtl dv tools Makefile "$tree"/
-  if ! python3 dv/mutants/mutate.py apply "$id" "$tree"; then
-    echo "ERROR $id could not be applied"
-    survivors=$((survivors + 1))
-    continue
+  if ! python3 dv/mutants/mutate.py apply "$id" "$tree" > "$tree/apply.log" 2>&1; then
+    echo "$id  ERROR     $test  $(head -1 "$tree/apply.log")"
+    exit 0
   fi
-  unit=${test#unit-}
-  if ! make -C "$tree" BUILD=build "compile-unit-$unit" > "$tree/compile.log" 2>&1; then
-    echo "BUILD ERROR $id ($test): not a kill, the row leaves the table"
-    survivors=$((survivors + 1))
-    continue
+  if ! make -C "$tree" BUILD=build "compile-$test" > "$tree/compile.log" 2>&1; then
+    echo "$id  BUILD     $test  does not build, see $tree/compile.log"
+    exit 0
   fi
-  # First seed of the unit's list; a wall-clock time-out is never a kill
-  seed=$(awk 'NR == 1 {print $1}' "dv/unit/$unit/seeds" 2>/dev/null)
-  timeout 600 make -C "$tree" BUILD=build UNIT_SEEDS="${seed:-1}" "$test" > "$tree/run.log" 2>&1
+
+  # Every seed of the unit's list
+  timeout "${MUTANT_TIMEOUT:-300}" make -C "$tree" BUILD=build "$test" > "$tree/run.log" 2>&1
   status=$?
   if [ "$status" -eq 0 ]; then
-    if grep -q "^$id[[:space:]]" dv/mutants/waivers 2>/dev/null; then
-      echo "WAIVED $id ($test): $(grep "^$id[[:space:]]" dv/mutants/waivers | cut -f2-)"
+    reason=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$waivers" 2>/dev/null)
+    if [ -n "$reason" ]; then
+      echo "$id  WAIVED    $test  $reason"
     else
-      echo "SURVIVED $id ($test)"
-      survivors=$((survivors + 1))
+      echo "$id  SURVIVED  $test"
     fi
   elif [ "$status" -eq 124 ]; then
-    echo "TIMEOUT $id ($test): not a kill"
-    survivors=$((survivors + 1))
+    echo "$id  TIMEOUT   $test"
+  elif grep -q "^FAIL unit" "$tree/run.log"; then
+    echo "$id  KILLED    $test  $(grep -m1 '^FAIL unit' "$tree/run.log" | cut -d' ' -f3-5)"
   else
-    echo "KILLED $id ($test)"
+    echo "$id  ERROR     $test  no test verdict, see $tree/run.log"
   fi
-done
+  exit 0
+fi
 
-[ "$survivors" -eq 0 ]
+# ----------------------------------------------------------------------------
+# All mutants in parallel
+# ----------------------------------------------------------------------------
+
+mkdir -p "$work"
+ids=("$@")
+if [ "${#ids[@]}" -eq 0 ]; then
+  mapfile -t ids < <(grep -v -e '^id' -e '^#' "$table" | cut -f1)
+fi
+results=$work/results.txt
+
+start=$SECONDS
+printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-4}" -n 1 "$0" --one | tee "$results"
+elapsed=$((SECONDS - start))
+
+count() { grep -c "^M[0-9]*  $1 " "$results"; }
+killed=$(count KILLED)
+waived=$(count WAIVED)
+failed=$(( ${#ids[@]} - killed - waived ))
+waiver_rows=$(grep -c . "$waivers" 2>/dev/null)
+echo "mutants ${#ids[@]}: killed $killed, waived $waived, not killed $failed; waivers listed ${waiver_rows:-0} (at most 2); wall time ${elapsed} s"
+[ "$failed" -eq 0 ] && [ "${waiver_rows:-0}" -le 2 ]

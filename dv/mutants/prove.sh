@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# ============================================================================
+# prove.sh
+# Equivalence proof of one mutant against the design
+# ============================================================================
+#
+# usage: dv/mutants/prove.sh ID MODULE
+# Applies mutant ID to a copy and runs eqy on MODULE, the design as gold and
+# the copy as gate, in one partition with every output port compared. Exits 0 only when eqy
+# proves every partition equivalent.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+id=$1
+module=$2
+root=$PWD
+tree=$root/build/mutants/$id-eqy
+rm -rf "$tree"
+mkdir -p "$tree"
+cp -r rtl "$tree"/
+python3 dv/mutants/mutate.py apply "$id" "$tree"
+
+read_design() {
+  echo "read_slang -D SYNTHESIS -I $1/rtl --top $module $(sed "s|^|$1/|" rtl/flu.f | tr '\n' ' ')"
+  echo "prep -top $module"
+  echo "async2sync"
+}
+
+{
+  echo ""
+  echo "[gold]"
+  read_design "$root"
+  echo ""
+  echo "[gate]"
+  read_design "$tree"
+  echo ""
+  echo "[partition *]"
+  echo "merge *"
+  echo ""
+  echo "[strategy sat]"
+  echo "use sat"
+  echo "depth 10"
+} > "$tree/$id.eqy"
+
+cd "$tree"
+eqy -f -j 2 ${EQY_OPTIONS:-} "$id.eqy" > eqy.log 2>&1 || true
+tail -3 eqy.log
+grep -q "Successfully proved designs equivalent" eqy.log
