@@ -89,6 +89,11 @@ BP2    final direction (tagged provider or bimodal), indirect and return targets
 
 The next PC is chosen in the priority order restart, BP2 override, BP1
 override, BP0 prediction. A restart is used in the cycle it is valid. The
+L0 BTB compares both the running PC and the restart PC, and the restart
+valid selects the result, so that it does not wait for the tag compare. BP0
+reads the tables in every cycle in which it has a PC and the sweep is done,
+whether or not the FTQ takes the group, because the FTQ ready depends on
+the overrides of the same cycle and would hold back the macro enables. The
 other sources come from registers written in the previous cycle. BP0 never
 allocates in a cycle with a BP1 or BP2 override, and a BP2 override also
 drops the group in BP1.
@@ -123,6 +128,10 @@ is the end. When there is none, the last window of the group ends not taken
 at parcel 15. BP1 compares its end with the BP0 end and BP2 compares with
 the BP1 end. A difference in end window, taken flag or, for a taken end, in
 parcel, type or target is an override of the entry at the new end.
+BP2 compares every candidate way with the BP1 end and with the L0 end in
+parallel with the search and selects the result of the chosen way, so that
+the override does not wait for the target select. The history after a BP2
+override is selected from three shifted copies by the end window.
 
 4 Tables
 ========
@@ -207,8 +216,9 @@ Rows are read, merged and written whole, because the macros have no write
 mask. The engine reads every table row of the record's bank in one cycle,
 merges the record in the next cycle and writes the rows back in a later
 cycle. The read and the write each need a cycle in which BP0 does not read
-that bank, and the indirect write also needs a cycle without an indirect
-lookup. When the buffer is full and the engine waits for its bank, BP0
+that bank, and the indirect write also needs a cycle in which BP1 has no
+valid indirect way, since the BP1 end is found too late to gate the table
+enables. When the buffer is full and the engine waits for its bank, BP0
 gives up one prediction cycle, and the indirect lookup of that cycle is
 skipped. Records for the same row are therefore applied in order, and
 predictions between the read and the write see the old row. A restart cycle
@@ -360,13 +370,16 @@ count came with TAGE off and the most branch-dense program.
 11 Limitations
 ==============
 
-- The design has not been synthesized. The longest paths expected are the
-  BP0 loop through the L0 search to the next PC, and the BP1 override, which
-  gates the allocation valid bits and, through the FTQ ready, the table
-  read enables.
-- A record waits in the update buffer until its bank is free. When BP0 reads
-  that bank in every cycle and no further record fills the buffer, the
-  record waits until the FTQ fills.
+- Synthesized alone at 2.5 ns with inputs at 500 ps, the unit misses the
+  clock on the BP0 path through the L0 search of three windows: by 121 ps
+  from the restart PC to the allocation outputs, by 60 ps from the restart
+  valid to the next PC and by 48 ps from the running PC to the allocation
+  outputs. In the whole design the BP1 and BP2 overrides still reach the
+  FTQ flush select too late.
+- A record waits in the update buffer until its bank is free. BP0 reads its
+  banks also while the FTQ is full, so when BP0 reads that bank in every
+  cycle, the record waits until the buffer fills and takes a prediction
+  cycle.
 - Branch-dense code with many unsaturated counters fills the update buffer
   often. Each record needs two free bank cycles.
 - Two conditional branches of one entry that share a tagged-table slot

@@ -100,7 +100,10 @@ allocation writes the entries at tail, tail + 1 and tail + 2 for the valid
 bits of ``bp_alloc_valid_i``, which must be contiguous from bit 0.
 
 A BP1 update rewrites the prediction, checkpoint and meta of its entry. A
-BP2 update does the same and sets ``final``. An overriding update also
+BP2 update does the same and sets ``final``. The slot and data select of
+each update port are decoded from its pointer and from the cuts of the
+cycle, and the port's valid bit gates only the final write enable, because
+the predictor's valid bits and overrides arrive late in the cycle. An overriding update also
 truncates the queue after its entry (section 5). The aligner and the output
 stage see ``final_end`` = 1 only for a live entry whose final flag is set.
 The check uses the whole pointer, because a stale pointer can name the slot
@@ -142,18 +145,21 @@ been sent to fetch. Retired entries are freed from the head in order.
 
 An entry has something to train when any prediction written to it had a
 control transfer or a taken end, decode found a transfer in it or it was
-cut. Each cycle the oldest retired entry with something to train is copied
-into the training register, which drives ``bp_train_o``, and is freed at
-that edge. Retired entries older than it, which have nothing to train, are
-freed at the same edge. While the training register waits for
-``bp_train_ready_i``, the head stops at the next entry with something to
-train. ``retire_ready_o`` does not depend on the training port.
+cut. Training takes two cycles per entry, pipelined at one entry per
+cycle. In the pick cycle the oldest retired entry with something to train
+is chosen from the registered train flags, and the retired entries older
+than it, which have nothing to train, are freed. The picked entry becomes
+the head. In the read cycle its record is copied into the training
+register, which drives ``bp_train_o``, and the entry is freed, while the
+next entry is picked. The record holds the entry as written up to the
+start of the read cycle. While the training register waits for
+``bp_train_ready_i``, the picked entry stays at the head and no other entry
+is picked. ``retire_ready_o`` does not depend on the training port.
 
 A trap-and-redirect of kind ``RDR_TRAP``, ``RDR_FENCE_I`` or
-``RDR_SFENCE_VMA`` that names a live entry clears its train flag, in the
-same cycle that the entry is considered for the training register. An entry
-named this way that was copied into the training register in an earlier
-cycle is still trained.
+``RDR_SFENCE_VMA`` that names a live entry clears its train flag. When the
+entry is picked in that same cycle, the read cycle frees it without
+training. An entry named this way after its pick cycle is still trained.
 
 The training record is built as follows.
 
@@ -205,9 +211,13 @@ BP1 override       entry + 1              none          ``fetch_flush_o`` with `
 A flush source whose entry is not live is ignored and does not count in
 the priority. An override of the youngest entry drops nothing and raises no
 ``fetch_flush_o``. In a full queue its ``from`` pointer would lie a whole
-depth from the head, where ``ftq_older`` cannot order it. In a cycle with a flush, BP1 and BP2 updates are applied only
-to entries older than the cut entry (older than or equal to it for an
-override), allocation is refused, and decode transfer reports are applied
+depth from the head, where ``ftq_older`` cannot order it. In a cycle with a trap-and-redirect, no BP1 or BP2 update is
+applied. With a resolution or decode cut, only updates to entries older
+than the cut entry are applied. An override does not limit the updates of
+its cycle, because BP2 sends valid updates only up to its overriding entry
+and a BP1 update beside a BP2 override names an entry that the override
+drops, where the write is never read. In a cycle with any flush, allocation
+is refused, and decode transfer reports are applied
 unless the flush is a trap-and-redirect. The predictor restarts itself after
 its own override, so the queue sends no restart for it.
 
@@ -280,8 +290,8 @@ trap-and-redirect and retire              The retire is applied first. Retired e
 resolution and decode redirect            The resolution takes effect. The decode redirect is dropped.
 decode redirect and override              The decode redirect takes effect. Updates to entries older than the
                                           cut entry are applied.
-BP2 and BP1 override                      The BP2 override takes effect. The BP1 update, which names a younger
-                                          entry, is dropped.
+BP2 and BP1 override                      The BP2 override takes effect. The BP1 update names a younger entry,
+                                          which the override drops.
 allocation and any flush request          The allocation is refused by ``bp_alloc_ready_o``.
 retire and a read of the retired entry    The read returns the entry until it is freed.
 resolution naming a retired entry         Protocol violation. The tail and the retire pointer both move back

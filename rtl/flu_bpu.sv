@@ -134,6 +134,7 @@ module flu_bpu
   logic                                bank_conflict;
   logic                                bank_free;
   logic                                ind_read;
+  logic                                ind_may_read;
   logic                                ind_steal;
   logic                                upd_read;
   logic                                upd_write;
@@ -211,7 +212,7 @@ module flu_bpu
 
   assign upd_read = head_valid && (phase_q == UPD_READ) && bank_free;
   assign upd_write = head_valid && (phase_q == UPD_WRITE) && bank_free
-      && (!head_needs_ind || !ind_read);
+      && (!head_needs_ind || !ind_may_read);
   assign train_pop = upd_write;
 
   always_comb begin
@@ -234,7 +235,6 @@ module flu_bpu
   ghist_t                         restart_ghist;
   window_addr_t                   bp0_window    [PredWindows];
   window_addr_t                   bp0_after;
-  parcel_t                        bp0_start;
   logic         [WinIdxWidth-1:0] bp0_last;
   bp_end_t                        bp0_end;
   logic                           l0_on;
@@ -251,9 +251,11 @@ module flu_bpu
   assign bp0_valid = active_q || restart;
   assign bp0_pc = restart ? bp_restart_i.pc : pc_q;
   assign bp0_ghist = restart ? restart_ghist : ghist_q;
-  assign bp0_start = bp0_pc[WindowLsb-1:1];
   assign bp0_bank = window_bank(bp0_window[0]);
-  assign bp0_wants_read = bp0_valid && bp_alloc_ready_i && !sweep_busy_q;
+  // The tables are read whether or not the queue takes the group, because
+  // the queue's ready waits for this cycle's overrides and would hold back
+  // the macro enables.
+  assign bp0_wants_read = bp0_valid && !sweep_busy_q;
   assign table_read = bp0_wants_read && !steal;
   assign l0_on = !cfg_i.l0_btb_off;
 
@@ -266,8 +268,11 @@ module flu_bpu
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .lookup_enable_i (l0_on),
-      .lookup_window_i (bp0_window[0]),
-      .lookup_start_i  (bp0_start),
+      .lookup_window_i (pc_q[VaWidth-1:WindowLsb]),
+      .lookup_start_i  (pc_q[WindowLsb-1:1]),
+      .restart_i       (restart),
+      .restart_window_i(bp_restart_i.pc[VaWidth-1:WindowLsb]),
+      .restart_start_i (bp_restart_i.pc[WindowLsb-1:1]),
       .hit_o           (l0_hit),
       .hit_window_o    (l0_window),
       .hit_parcel_o    (l0_parcel),
@@ -487,6 +492,20 @@ module flu_bpu
   );
   assign bp1_next_ghist = (bp1_q.ghist << (bp1_end.window + 1'b1)) | GhistWidth'(bp1_end.taken);
 
+  // The engine's indirect write waits for a cycle in which BP1 has no
+  // indirect way, because the end itself is found too late to gate the
+  // table enables.
+  always_comb begin
+    ind_may_read = 1'b0;
+    for (int window = 0; window < PredWindows; window++) begin
+      for (int way = 0; way < BtbWays; way++) begin
+        ind_may_read = ind_may_read || (bp1_way_valid[window][way]
+                                        && is_indirect(btb_set[window][way].cf));
+      end
+    end
+    ind_may_read = ind_may_read && bp1_q.valid && bp1_q.ind_on && !restart && !ind_steal;
+  end
+
   // Indirect lookup for the end found here
   assign ind_read   = bp1_q.valid && bp1_q.tables_valid && bp1_q.ind_on && !restart && !ind_steal
       && bp1_end.taken && is_indirect(
@@ -617,8 +636,102 @@ module flu_bpu
     end
   end
 
-  assign bp2_override       = bp2_q.valid && !restart && end_differs(bp2_end, bp2_q.pred);
-  assign bp2_next_ghist     = (bp2_q.ghist << (bp2_end.window + 1'b1)) | GhistWidth'(bp2_end.taken);
+  // Each way is compared with the BP1 end and the L0 end in parallel with
+  // the search, and the picked way's result is selected one-hot, because
+  // the compare after the target select is too slow for the override.
+  logic [PredWindows-1:0] bp2_found_each;
+  logic [PredWindows-1:0] bp2_end_onehot;
+  logic [    BtbWays-1:0] bp2_way_onehot     [PredWindows];
+  logic [    BtbWays-1:0] bp2_way_differs    [PredWindows];
+  logic [    BtbWays-1:0] bp2_way_differs_l0 [PredWindows];
+  logic                   bp2_found;
+  logic                   bp2_taken_differs;
+  logic                   bp2_taken_differs_l0;
+  logic                   ras_equals_pred;
+  logic                   ras_equals_l0;
+  logic                   ind_equals_pred;
+  logic                   ind_equals_l0;
+  ghist_t                 bp2_shifted        [PredWindows];
+
+  assign ras_equals_pred = (ras_top == bp2_q.pred.target);
+  assign ras_equals_l0   = (ras_top == bp2_q.l0.target);
+  assign ind_equals_pred = (ind_target == bp2_q.pred.target);
+  assign ind_equals_l0   = (ind_target == bp2_q.l0.target);
+
+  for (genvar window = 0; window < PredWindows; window++) begin : g_bp2_compare
+    logic [WinIdxWidth-1:0] window_id;
+
+    assign window_id = WinIdxWidth'(window);
+    assign bp2_found_each[window] = bp2_pick[window].found;
+    assign bp2_end_onehot[window] = bp2_found_each[window]
+        && ((bp2_found_each & PredWindows'((1 << window) - 1)) == '0);
+    assign bp2_shifted[window] = bp2_q.ghist << (window + 1);
+
+    for (genvar way = 0; way < BtbWays; way++) begin : g_way
+      parcel_t  way_parcel;
+      cf_type_e way_cf;
+      vaddr_t   way_target;
+      logic     from_ras;
+      logic     from_ind;
+      logic     target_equals_pred;
+      logic     target_equals_l0;
+
+      assign way_parcel = bp2_set_q[window][way].parcel;
+      assign way_cf     = bp2_set_q[window][way].cf;
+      assign way_target = target_to_vaddr(bp2_set_q[window][way].target);
+      assign bp2_way_onehot[window][way] = (bp2_pick[window].way == BtbWayWidth'(way));
+      assign from_ras = (way_cf == CF_RET) && bp2_q.ras_on;
+      assign from_ind = is_indirect(way_cf) && bp2_q.ind_on && bp2_ind_read_q && ind_hit
+          && (bp2_ind_window_q == window_id) && (bp2_ind_parcel_q == way_parcel);
+
+      always_comb begin
+        if (from_ras) begin
+          target_equals_pred = ras_equals_pred;
+          target_equals_l0   = ras_equals_l0;
+        end else if (from_ind) begin
+          target_equals_pred = ind_equals_pred;
+          target_equals_l0   = ind_equals_l0;
+        end else begin
+          target_equals_pred = (way_target == bp2_q.pred.target);
+          target_equals_l0   = (way_target == bp2_q.l0.target);
+        end
+      end
+
+      assign bp2_way_differs[window][way] = (window_id != bp2_q.pred.window)
+          || !bp2_q.pred.taken || (way_parcel != bp2_q.pred.parcel)
+          || (way_cf != bp2_q.pred.cf) || !target_equals_pred;
+      assign bp2_way_differs_l0[window][way] = (window_id != bp2_q.l0.window)
+          || !bp2_q.l0.taken || (way_parcel != bp2_q.l0.parcel)
+          || (way_cf != bp2_q.l0.cf) || !target_equals_l0;
+    end
+  end
+
+  always_comb begin
+    bp2_found            = 1'b0;
+    bp2_taken_differs    = 1'b0;
+    bp2_taken_differs_l0 = 1'b0;
+    for (int window = 0; window < PredWindows; window++) begin
+      bp2_found = bp2_found || bp2_found_each[window];
+      bp2_taken_differs = bp2_taken_differs || (bp2_end_onehot[window]
+          && |(bp2_way_onehot[window] & bp2_way_differs[window]));
+      bp2_taken_differs_l0 = bp2_taken_differs_l0 || (bp2_end_onehot[window]
+          && |(bp2_way_onehot[window] & bp2_way_differs_l0[window]));
+    end
+  end
+
+  assign bp2_override = bp2_q.valid && !restart && bp2_q.tables_valid
+      && (bp2_found ? bp2_taken_differs
+                    : (bp2_q.pred.taken || (bp2_q.pred.window != bp2_q.last)));
+
+  // History after an override, which always has the tables
+  always_comb begin
+    bp2_next_ghist = GhistWidth'(bp2_found);
+    for (int window = 0; window < PredWindows; window++) begin
+      if (bp2_found ? bp2_end_onehot[window] : (bp2_q.last == WinIdxWidth'(window))) begin
+        bp2_next_ghist = bp2_next_ghist | bp2_shifted[window];
+      end
+    end
+  end
 
   assign bp2_final          = group_mask(bp2_end.window);
   assign bp2_update_valid_o = {PredWindows{bp2_q.valid && !restart}} & bp2_final;
@@ -679,9 +792,7 @@ module flu_bpu
       && (bp2_end.window == bp2_q.l0.window)
       && (!bp2_end.taken || (bp2_end.parcel > bp2_q.l0.parcel));
   assign l0_install_d = bp2_q.valid && !restart && bp2_q.tables_valid && bp2_q.l0_on
-      && bp2_end.taken && (!bp2_q.l0.taken || end_differs(
-      bp2_end, bp2_q.l0
-  ));
+      && bp2_found && (!bp2_q.l0.taken || bp2_taken_differs_l0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -693,15 +804,12 @@ module flu_bpu
     end
   end
 
+  // The data is loaded every cycle and used only with its valid
   always_ff @(posedge clk_i) begin
-    if (l0_inval_d) begin
-      l0_inval_window_q <= bp2_window[bp2_q.l0.window];
-      l0_inval_parcel_q <= bp2_q.l0.parcel;
-    end
-    if (l0_install_d) begin
-      l0_install_window_q <= bp2_window[bp2_end.window];
-      l0_install_end_q    <= bp2_end;
-    end
+    l0_inval_window_q   <= bp2_window[bp2_q.l0.window];
+    l0_inval_parcel_q   <= bp2_q.l0.parcel;
+    l0_install_window_q <= bp2_window[bp2_end.window];
+    l0_install_end_q    <= bp2_end;
   end
 
   // --------------------------------------------------------------------------

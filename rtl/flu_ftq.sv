@@ -130,6 +130,9 @@ module flu_ftq
   ftq_ptr_t      retire_d;
   ftq_ptr_t      tail_q;
   ftq_ptr_t      tail_d;
+  logic          pick_valid_q;
+  logic          pick_valid_d;
+  ftq_slot_t     pick_q;
   logic          train_valid_q;
   logic          train_valid_d;
   bp_train_t     train_q;
@@ -161,6 +164,7 @@ module flu_ftq
 
   logic [PredWindows-1:0]  alloc_fire;
   logic [UpdatePorts-1:0]  update_take;
+  logic [UpdatePorts-1:0]  update_valid;
   bp_update_t              update_data    [UpdatePorts];
   logic                    cut_valid;
   ftq_cut_t                cut;
@@ -180,9 +184,11 @@ module flu_ftq
   ftq_ptr_t                fetch_ptr;
   ftq_ptr_t                prefetch_ptr;
 
-  assign update_data[0] = bp1_update_i;
+  assign update_data[0]  = bp1_update_i;
+  assign update_valid[0] = bp1_update_valid_i;
   for (genvar k = 0; k < PredWindows; k++) begin : g_bp2
-    assign update_data[k+1] = bp2_update_i[k];
+    assign update_data[k+1]  = bp2_update_i[k];
+    assign update_valid[k+1] = bp2_update_valid_i[k];
   end
 
   for (genvar port = 0; port < FetchBufWindows; port++) begin : g_align
@@ -206,7 +212,8 @@ module flu_ftq
     .alloc_valid_i      (alloc_fire),
     .alloc_ftq_i        (tail_q.idx),
     .alloc_i            (bp_alloc_i),
-    .update_valid_i     (update_take),
+    .update_take_i      (update_take),
+    .update_valid_i     (update_valid),
     .update_i           (update_data),
     .cut_valid_i        (cut_valid),
     .cut_i              (cut),
@@ -223,7 +230,7 @@ module flu_ftq
     .info_ptr_i         (info_ptr),
     .info_o             (info),
     .train_o            (train_flags),
-    .train_ftq_i        (train_ptr.idx),
+    .train_ftq_i        (pick_q),
     .train_record_o     (train_record),
     .ckpt_ftq_i         (ckpt_ptr.idx),
     .ckpt_o             (ckpt_read),
@@ -300,23 +307,42 @@ module flu_ftq
   // Corrections and cuts
   // --------------------------------------------------------------------------
 
-  ftq_ptr_t  update_limit;
-  parcel_t   resolve_end;
-  vaddr_t    resolve_return;
+  parcel_t       resolve_end;
+  vaddr_t        resolve_return;
+  window_addr_t  branch_window_next;
+
+  // Kept off the parcel path, which waits for the branch mask
+  assign branch_window_next = branch_window + window_addr_t'(1);
 
   // Corrections land only on entries older than the cut. A cut by decode or
-  // the back end replaces any correction of its own entry.
-  always_comb begin
-    unique case (flush_source)
-      FLUSH_NONE:                  update_limit = tail_q;
-      FLUSH_REDIRECT:              update_limit = head_q;
-      FLUSH_RESOLVE, FLUSH_DECODE: update_limit = flush_ftq;
-      default:                     update_limit = ftq_inc(flush_ftq, One);
-    endcase
+  // the back end replaces any correction of its own entry. The take ignores
+  // the predictor's valid bits and overrides, which arrive late. Every valid
+  // update lies at or before its own override, and a BP1 update beside a BP2
+  // override names an entry that the override drops, where the write is
+  // never read.
+  // Each pointer is compared with every cut in parallel, and the cut found
+  // picks the result.
+  function automatic logic update_below_cut(ftq_ptr_t ptr);
+    logic below_resolve;
+    logic below_decode;
+    below_resolve = ftq_before(ptr, resolve_i.ftq, head_q);
+    below_decode  = ftq_before(ptr, dec_redirect_i.ftq, head_q);
+    if (redirect_fire) begin
+      return 1'b0;
+    end else if (resolve_cut) begin
+      return below_resolve;
+    end else if (decode_cut) begin
+      return below_decode;
+    end
+    return 1'b1;
+  endfunction
 
-    update_take[0] = bp1_live && ftq_before(bp1_update_i.ftq, update_limit, head_q);
+  always_comb begin
+    update_take[0] = ftq_in_range(bp1_update_i.ftq, head_q, tail_q)
+                     && update_below_cut(bp1_update_i.ftq);
     for (int k = 0; k < PredWindows; k++) begin
-      update_take[k+1] = bp2_live[k] && ftq_before(bp2_update_i[k].ftq, update_limit, head_q);
+      update_take[k+1] = ftq_in_range(bp2_update_i[k].ftq, head_q, tail_q)
+                         && update_below_cut(bp2_update_i[k].ftq);
     end
   end
 
@@ -334,7 +360,11 @@ module flu_ftq
     end else begin
       resolve_end = first + parcel_t'(1);
     end
-    resolve_return = vaddr_t'({branch_window, resolve_end, 1'b0}) + vaddr_t'(2);
+    if (resolve_end == parcel_t'(Parcels - 1)) begin
+      resolve_return = {branch_window_next, {WindowLsb{1'b0}}};
+    end else begin
+      resolve_return = {branch_window, resolve_end + parcel_t'(1), 1'b0};
+    end
   end
 
   always_comb begin
@@ -438,25 +468,39 @@ module flu_ftq
   // --------------------------------------------------------------------------
 
   ftq_mask_t  train_pending;
+  logic       pick_wanted;
+  logic       pick_free;
   logic       train_free;
   ftq_ptr_t   head_step;
 
-  // Retired entries with nothing to train free at once. The oldest one with
-  // something to train waits for the training register.
+  // The oldest retired entry with something to train is picked in one cycle
+  // and its record is read in the next, so the search sees only registers.
+  // The picked entry stays at the head until the read, so that its slot
+  // cannot be allocated while it waits for the training register. A trap
+  // that names it in the pick cycle clears its train flag, and the read
+  // cycle then frees it without training.
   assign train_pending = train_flags & ftq_range_mask(head_q, retire_q)
-                         & ~ftq_onehot(untrain_valid, redirect_i.ftq.idx);
+                         & ~ftq_onehot(pick_valid_q, head_q.idx);
   assign train_ptr     = ftq_first(train_pending, head_q);
+  assign pick_wanted   = train_flags[pick_q];
   assign train_free    = !train_valid_q || bp_train_ready_i;
+  assign pick_free     = !pick_valid_q || train_free || !pick_wanted;
 
   always_comb begin
     train_valid_d = train_valid_q && !bp_train_ready_i;
-    if (train_pending == '0) begin
-      head_step = retire_q;
-    end else if (train_free) begin
-      head_step     = ftq_inc(train_ptr, One);
+    if (pick_valid_q && pick_wanted && train_free) begin
       train_valid_d = 1'b1;
+    end
+
+    pick_valid_d = 1'b0;
+    if (!pick_free) begin
+      head_step    = head_q;
+      pick_valid_d = 1'b1;
+    end else if (train_pending != '0) begin
+      head_step    = train_ptr;
+      pick_valid_d = 1'b1;
     end else begin
-      head_step = train_ptr;
+      head_step = retire_q;
     end
 
     head_d = ftq_before(tail_d, head_step, head_q) ? tail_d : head_step;
@@ -464,14 +508,24 @@ module flu_ftq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pick_valid_q  <= 1'b0;
       train_valid_q <= 1'b0;
     end else begin
+      pick_valid_q  <= pick_valid_d;
       train_valid_q <= train_valid_d;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= '0;
+    end else if (pick_free && (train_pending != '0)) begin
+      pick_q <= train_ptr.idx;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (train_free && (train_pending != '0)) begin
+    if (pick_valid_q && pick_wanted && train_free) begin
       train_q <= train_record;
     end
   end
@@ -500,12 +554,21 @@ module flu_ftq
   assign override_drops = ((flush_source == FLUSH_BP1) || (flush_source == FLUSH_BP2))
                           && (tail_d != tail_q);
 
-  // A trap that names no entry restarts from the youngest entry's history
+  // A trap that names no entry restarts from the youngest entry's history.
+  // The restart fields leave out the predictor's overrides, which never
+  // restart and arrive late.
+  ftq_ptr_t restart_tail;
+
   always_comb begin
-    if ((flush_source == FLUSH_REDIRECT) && !redirect_i.ftq_valid) begin
-      ckpt_ptr = ftq_inc(tail_q, '1);
+    if (redirect_fire) begin
+      ckpt_ptr     = redirect_i.ftq_valid ? redirect_i.ftq : ftq_inc(tail_q, '1);
+      restart_tail = retire_step;
+    end else if (resolve_cut) begin
+      ckpt_ptr     = resolve_i.ftq;
+      restart_tail = ftq_inc(resolve_i.ftq, One);
     end else begin
-      ckpt_ptr = flush_ftq;
+      ckpt_ptr     = dec_redirect_i.ftq;
+      restart_tail = ftq_inc(dec_redirect_i.ftq, One);
     end
     ckpt_live = ftq_in_range(ckpt_ptr, head_q, tail_q);
   end
@@ -529,7 +592,7 @@ module flu_ftq
     endcase
 
     restart_d.pc          = restart_pc;
-    restart_d.next_ftq    = tail_d;
+    restart_d.next_ftq    = restart_tail;
     restart_d.ckpt        = ckpt_live ? ckpt_read : '0;
     restart_d.apply       = (flush_source != FLUSH_REDIRECT);
     restart_d.cf          = CF_NONE;

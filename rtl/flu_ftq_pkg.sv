@@ -83,25 +83,38 @@ package flu_ftq_pkg;
     return onehot;
   endfunction
 
+  // Lowest set bit as a binary tree, so that the depth grows with the log
+  // of the queue depth and not with the depth
+  function automatic ftq_slot_t ftq_lowest(ftq_mask_t mask);
+    logic      [FtqDepth-1:0] found;
+    ftq_slot_t                slot [FtqDepth];
+    for (int i = 0; i < FtqDepth; i++) begin
+      found[i] = mask[i];
+      slot[i]  = '0;
+    end
+    for (int level = 0; level < FtqIdxWidth; level++) begin
+      for (int i = 0; i < (FtqDepth >> (level + 1)); i++) begin
+        slot[i]  = found[2*i] ? slot[2*i] : (slot[2*i+1] | ftq_slot_t'(1 << level));
+        found[i] = found[2*i] || found[2*i+1];
+      end
+    end
+    return slot[0];
+  endfunction
+
   // First set slot of mask in queue order from head. The mask must lie inside
   // the occupied range for the wrap bit to follow from head.
   function automatic ftq_ptr_t ftq_first(ftq_mask_t mask, ftq_ptr_t head);
-    ftq_mask_t                upper;
-    ftq_mask_t                search;
-    logic [FtqIdxWidth-1:0]   idx;
-    ftq_ptr_t                 first;
+    ftq_mask_t  upper;
+    ftq_slot_t  upper_slot;
+    ftq_slot_t  any_slot;
+    ftq_ptr_t   first;
     for (int i = 0; i < FtqDepth; i++) begin
       upper[i] = mask[i] && (i >= int'(head.idx));
     end
-    search = (upper != '0) ? upper : mask;
-    idx    = '0;
-    for (int i = FtqDepth - 1; i >= 0; i--) begin
-      if (search[i]) begin
-        idx = FtqIdxWidth'(i);
-      end
-    end
-    first.idx  = idx;
-    first.wrap = (idx >= head.idx) ? head.wrap : !head.wrap;
+    upper_slot = ftq_lowest(upper);
+    any_slot   = ftq_lowest(mask);
+    first.idx  = (upper != '0) ? upper_slot : any_slot;
+    first.wrap = (upper != '0) ? head.wrap : !head.wrap;
     return first;
   endfunction
 

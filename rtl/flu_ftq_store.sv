@@ -25,6 +25,7 @@ module flu_ftq_store
   input  ftq_slot_t                    alloc_ftq_i,
   input  bp_window_t                   alloc_i          [PredWindows],
 
+  input  logic [UpdatePorts-1:0]       update_take_i,
   input  logic [UpdatePorts-1:0]       update_valid_i,
   input  bp_update_t                   update_i         [UpdatePorts],
 
@@ -92,6 +93,7 @@ module flu_ftq_store
 
   logic                alloc_we      [FtqDepth];
   bp_window_t          alloc_data    [FtqDepth];
+  logic [UpdatePorts-1:0] update_match [FtqDepth];
   logic                update_we     [FtqDepth];
   logic                update_final  [FtqDepth];
   bp_update_t          update_data   [FtqDepth];
@@ -115,17 +117,19 @@ module flu_ftq_store
         end
       end
 
-      // Corrections name distinct entries
-      update_we[e]    = 1'b0;
+      // The slot match comes from the early take, so that the predictor's
+      // late valid bits enter only at the last gates. Valid updates name
+      // distinct entries.
       update_final[e] = 1'b0;
-      update_data[e]  = update_i[0];
+      update_data[e]  = '0;
       for (int k = 0; k < UpdatePorts; k++) begin
-        if (update_valid_i[k] && (update_i[k].ftq.idx == ftq_slot_t'(e))) begin
-          update_we[e]    = 1'b1;
-          update_final[e] = (k != 0);
-          update_data[e]  = update_i[k];
-        end
+        update_match[e][k] = update_take_i[k] && (update_i[k].ftq.idx == ftq_slot_t'(e))
+                             && update_valid_i[k];
+        update_final[e] = update_final[e] || (update_match[e][k] && (k != 0));
+        update_data[e]  = update_data[e] | ({$bits(bp_update_t){update_match[e][k]}}
+                                            & update_i[k]);
       end
+      update_we[e] = |update_match[e];
 
       cut_we[e] = cut_valid_i && (cut_i.ftq.idx == ftq_slot_t'(e));
 
@@ -297,6 +301,7 @@ module flu_ftq_store
   for (genvar e = 0; e < FtqDepth; e++) begin : g_check
     `FLU_ASSERT(OneWriterPerSlot_A,
                 $onehot0({alloc_we[e], update_we[e], cut_we[e]}))
+    `FLU_ASSERT(OneCorrectionPerSlot_A, $onehot0(update_match[e]))
   end
 
   `FLU_ASSERT(AllocContiguous_A,

@@ -10,10 +10,13 @@ module flu_l0_btb
     input logic clk_i,
     input logic rst_ni,
 
-    // Lookup of three consecutive windows
+    // Lookup of three consecutive windows, from the running or restart PC
     input  logic                           lookup_enable_i,
     input  window_addr_t                   lookup_window_i,
     input  parcel_t                        lookup_start_i,
+    input  logic                           restart_i,
+    input  window_addr_t                   restart_window_i,
+    input  parcel_t                        restart_start_i,
     output logic                           hit_o,
     output logic         [WinIdxWidth-1:0] hit_window_o,
     output parcel_t                        hit_parcel_o,
@@ -48,19 +51,29 @@ module flu_l0_btb
   // --------------------------------------------------------------------------
 
   logic      [ L0TagWidth-1:0] lookup_tag  [PredWindows];
+  logic      [ L0TagWidth-1:0] restart_tag [PredWindows];
   logic      [    Entries-1:0] match       [PredWindows];
   logic      [    Parcels-1:0] parcel_hits [PredWindows];
   logic      [PredWindows-1:0] window_hit;
   logic      [    Entries-1:0] select;
   parcel_t                     first_parcel[PredWindows];
 
+  // Both PCs are compared and the restart picks the result, so that the
+  // restart valid, a late input, skips the tag compare.
   for (genvar window = 0; window < PredWindows; window++) begin : g_lookup
-    assign lookup_tag[window] = lookup_window_i[L0TagWidth-1:0] + L0TagWidth'(window);
+    assign lookup_tag[window]  = lookup_window_i[L0TagWidth-1:0] + L0TagWidth'(window);
+    assign restart_tag[window] = restart_window_i[L0TagWidth-1:0] + L0TagWidth'(window);
 
     for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
-      assign match[window][entry] = valid_q[entry] && lookup_enable_i
-          && (entry_q[entry].tag == lookup_tag[window])
+      logic run_match;
+      logic restart_match;
+
+      assign run_match = (entry_q[entry].tag == lookup_tag[window])
           && ((window != 0) || (entry_q[entry].parcel >= lookup_start_i));
+      assign restart_match = (entry_q[entry].tag == restart_tag[window])
+          && ((window != 0) || (entry_q[entry].parcel >= restart_start_i));
+      assign match[window][entry] = valid_q[entry] && lookup_enable_i
+          && (restart_i ? restart_match : run_match);
     end
 
     always_comb begin
@@ -192,6 +205,7 @@ module flu_l0_btb
   // Tags hold only the low window bits, and BP1 corrects an alias
   logic unused_window;
   assign unused_window = ^{lookup_window_i[WindowAddrWidth-1:L0TagWidth],
+                           restart_window_i[WindowAddrWidth-1:L0TagWidth],
                            inval_window_i[WindowAddrWidth-1:L0TagWidth],
                            install_window_i[WindowAddrWidth-1:L0TagWidth],
                            install_target_i[0]};

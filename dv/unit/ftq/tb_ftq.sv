@@ -260,6 +260,8 @@ module tb_ftq;
   int        m_fetch_next;
   bit        m_bypass;
   int        m_bypass_seq;
+  bit        m_pick_valid;
+  int        m_pick_seq;
   bit        m_train_valid;
   entry_t    m_train;
   int        m_train_seq;
@@ -290,6 +292,8 @@ module tb_ftq;
     m_fetch_next  = 0;
     m_bypass      = 1'b0;
     m_bypass_seq  = 0;
+    m_pick_valid  = 1'b0;
+    m_pick_seq    = 0;
     m_train_valid = 1'b0;
     m_train_seq   = 0;
     m_context     = '{priv: PRIV_M, satp: '0, single_step: 1'b0};
@@ -896,6 +900,9 @@ module tb_ftq;
     int          update_limit;
     int          first;
     bit          train_free;
+    bit          pick_wanted;
+    bit          pick_free;
+    entry_t      start_state [128];
     bit          res_live;
     bit          dec_live;
     entry_t      snapshot [128];
@@ -918,7 +925,8 @@ module tb_ftq;
 
     check_outputs(alloc_expected);
 
-    snapshot = entries;
+    snapshot    = entries;
+    start_state = entries;
     next     = '{default: '0};
 
 
@@ -1130,22 +1138,35 @@ module tb_ftq;
       m_started = 1'b1;
     end
 
-    // Training register and freeing, on the state before the edge
+    // Training pick and record read, on the state before the edge. The
+    // oldest retired entry to train is picked in one cycle, stays at the
+    // head, and its record is read in the next cycle. A trap in the pick
+    // cycle that names it makes the read cycle free it untrained.
+    train_free  = !m_train_valid || train_ready;
+    pick_wanted = m_pick_valid && start_state[m_pick_seq & SeqMask].need_train;
+    pick_free   = !m_pick_valid || train_free || !pick_wanted;
+    if (train_free) m_train_valid = 1'b0;
+    if (m_pick_valid && pick_wanted && train_free) begin
+      m_train       = start_state[m_pick_seq & SeqMask];
+      m_train_seq   = m_pick_seq;
+      m_train_valid = 1'b1;
+    end
     first = -1;
     for (int seq = m_head; seq < m_retire; seq++) begin
-      if ((first < 0) && snapshot[seq & SeqMask].need_train) first = seq;
+      if ((first < 0) && start_state[seq & SeqMask].need_train
+          && !(m_pick_valid && (seq == m_pick_seq))) begin
+        first = seq;
+      end
     end
-    train_free = !m_train_valid || train_ready;
-    if (first < 0) begin
-      m_head = m_retire;
-      if (train_free) m_train_valid = 1'b0;
-    end else if (train_free) begin
-      m_train       = snapshot[first & SeqMask];
-      m_train_seq   = first;
-      m_train_valid = 1'b1;
-      m_head        = first + 1;
+    if (!pick_free) begin
+      m_pick_valid = 1'b1;
+    end else if (first >= 0) begin
+      m_pick_valid = 1'b1;
+      m_pick_seq   = first;
+      m_head       = first;
     end else begin
-      m_head = first;
+      m_pick_valid = 1'b0;
+      m_head       = m_retire;
     end
 
     // Pointers
@@ -1292,7 +1313,7 @@ module tb_ftq;
     repeat (DrainCycles) @(posedge clk);
 
     if (m_retire != fetched_limit()) fail("retire did not drain");
-    if (m_train_valid || (m_head != m_retire)) fail("training did not drain");
+    if (m_train_valid || m_pick_valid || (m_head != m_retire)) fail("training did not drain");
 
     $display("coverage: redirect+resolve %0d, redirect+retire %0d, stale resolve %0d, queue full %0d",
              cov_redirect_resolve, cov_redirect_retire, cov_stale_resolve, cov_queue_full);
