@@ -14,7 +14,8 @@ module flu_seq_crack
 
     input logic   load_i,
     input logic   load_rom_i,
-    input uop_t   load_uop_i,
+    input uop_t    load_uop_i,
+    input vgroup_e load_group_i,
     input vtype_t load_vtype_i,
 
     output logic                busy_o,
@@ -88,32 +89,25 @@ module flu_seq_crack
   // --------------------------------------------------------------------------
 
   crack_desc_t load_desc;
-  logic [2:0] rom_count;
 
   always_comb begin
-    uop_t                     u;
-    vgroup_e                  group;
-    int                       lmul;
-    int                       sew;
-    int                       width;
-    int                       dst_exp;
-    int                       src0_exp;
-    int                       src1_exp;
-    int                       fields;
-    int                       whole_regs;
-    int                       parts;
-    int                       regs_dst;
-    int                       lmul_regs;
-    int                       per_field;
-    logic    [CountWidth-1:0] total;
-    logic                     illegal;
-    logic                     v0_data;
-    logic                     mask_dst;
-    logic                     whole;
-    logic    [           4:0] data_base;
+    uop_t    u;
+    vgroup_e group;
+    int      lmul;
+    int      sew;
+    int      width;
+    int      dst_exp;
+    int      src0_exp;
+    int      src1_exp;
+    int      fields;
+    int      whole_regs;
+    logic    illegal;
+    logic    v0_data;
+    logic    mask_dst;
+    logic    whole;
 
     u                   = load_uop_i;
-    group               = vgroup_of(u);
+    group               = load_group_i;
     lmul                = lmul_exp(load_vtype_i.vlmul);
     sew                 = int'(load_vtype_i.vsew);
     width               = eew_exp(u.vec.eew);
@@ -126,7 +120,6 @@ module flu_seq_crack
     mask_dst            = 1'b0;
     illegal             = load_vtype_i.vill;
     v0_data             = v0_is_data(u);
-    data_base           = (u.cls == CLS_VMEM && u.op[7]) ? u.src[2].idx[4:0] : u.dst.idx[4:0];
 
     load_desc           = '0;
     load_desc.shape     = SH_GRID;
@@ -266,28 +259,6 @@ module flu_seq_crack
       end
     end
 
-    // Segment and alignment checks
-    regs_dst  = 1 << load_desc.dst_log;
-    parts     = 1 << load_desc.part_log;
-    lmul_regs = 1 << load_desc.lmul_log;
-    if (fields * regs_dst > 8) begin
-      illegal = 1'b1;
-    end
-    if ((u.cls == CLS_VMEM) && (int'(data_base) + fields * regs_dst > 32)) begin
-      illegal = 1'b1;
-    end
-    if (!aligned(
-            u.dst, load_desc.dst_log
-        ) || !aligned(
-            u.src[0], load_desc.src0_log
-        ) || !aligned(
-            u.src[1], load_desc.src1_log
-        )) begin
-      illegal = 1'b1;
-    end
-    if (load_desc.store && !aligned(u.src[2], load_desc.dst_log)) begin
-      illegal = 1'b1;
-    end
 
     // Old destination and four-source split
     if (whole || load_desc.store || (group == VG_SCALAR_OUT)) begin
@@ -305,39 +276,13 @@ module flu_seq_crack
                          (u.src[1].rclass != RC_NONE);
     load_desc.merge_vm = v0_data || (load_desc.shape == SH_RED);
 
-    // Sequence length
-    unique case (load_desc.shape)
-      SH_RED: begin
-        total = CountWidth'(lmul_regs + ((!u.vec.vm && load_desc.need_old) ? 1 : 0));
-      end
-      SH_PERM: begin
-        unique case (group)
-          VG_GATHER, VG_GATHER16: total = CountWidth'(parts * lmul_regs + parts);
-          VG_SLIDE1UP, VG_SLIDE1DOWN: total = CountWidth'(2 * lmul_regs - 1 + parts);
-          default: total = CountWidth'(int'(Triangle[load_desc.lmul_log]) + parts);
-        endcase
-      end
-      default: begin
-        per_field = parts;
-        if (load_desc.split_ok) begin
-          if (load_desc.accumulate || load_desc.need_old) begin
-            per_field = 2 * parts;
-          end else if (parts > regs_dst) begin
-            per_field = 2 * parts - regs_dst;
-          end
-        end
-        total = CountWidth'(fields * per_field);
-      end
-    endcase
-
+    // An illegal crack is one fault uop, which replaces the fields of the
+    // first step on the way out
     if (load_rom_i) begin
       load_desc.shape = SH_ROM;
-      total           = CountWidth'(rom_count);
-    end else if (illegal) begin
-      load_desc.shape = SH_FAULT;
-      total           = CountWidth'(1);
+    end else begin
+      load_desc.illegal = illegal;
     end
-    load_desc.total = total;
   end
 
   // --------------------------------------------------------------------------
@@ -345,6 +290,7 @@ module flu_seq_crack
   // --------------------------------------------------------------------------
 
   crack_desc_t  desc_q;
+  logic         desc_load;
   crack_state_t state_q;
   crack_state_t state_d;
   logic         busy_q;
@@ -358,7 +304,7 @@ module flu_seq_crack
     end else begin
       busy_q  <= busy_d;
       state_q <= state_d;
-      if (load_i) begin
+      if (desc_load) begin
         desc_q <= load_desc;
       end
     end
@@ -368,25 +314,13 @@ module flu_seq_crack
   // ROM
   // --------------------------------------------------------------------------
 
-  logic [2:0] rom_index [SeqWidth];
-  rom_uop_t   rom_uop   [SeqWidth];
-  logic [2:0] rom_count_unused;
-  rom_uop_t   rom_load_unused [SeqWidth];
+  logic [2:0] rom_index[SeqWidth];
+  rom_uop_t rom_uop[SeqWidth];
+  logic [2:0] rom_count;
 
   for (genvar slot = 0; slot < SeqWidth; slot++) begin : g_rom_index
     assign rom_index[slot] = 3'(state_q.pos) + 3'(slot);
   end
-
-  flu_seq_rom #(
-      .ReadPorts(SeqWidth)
-  ) u_rom_load (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .op_i   (load_uop_i.op),
-      .index_i(rom_index),
-      .count_o(rom_count),
-      .uop_o  (rom_load_unused)
-  );
 
   flu_seq_rom #(
       .ReadPorts(SeqWidth)
@@ -395,9 +329,89 @@ module flu_seq_crack
       .rst_ni (rst_ni),
       .op_i   (desc_q.base.op),
       .index_i(rom_index),
-      .count_o(rom_count_unused),
+      .count_o(rom_count),
       .uop_o  (rom_uop)
   );
+
+  // --------------------------------------------------------------------------
+  // Segment and alignment checks
+  // --------------------------------------------------------------------------
+
+  // These checks need only the registered register numbers and group sizes,
+  // so they are made after the load, beside the sequence length
+  logic fault;
+
+  always_comb begin
+    logic [3:0] fields;
+    logic [4:0] data_base;
+    logic [5:0] data_end;
+    logic       misfit;
+
+    fields = 4'(desc_q.fields_m1) + 4'd1;
+    data_base = desc_q.store ? desc_q.base.src[2].idx[4:0] : desc_q.base.dst.idx[4:0];
+    data_end = {1'b0, data_base} + (6'(fields) << desc_q.dst_log);
+    misfit    = (fields > (4'd8 >> desc_q.dst_log)) ||
+                ((desc_q.base.cls == CLS_VMEM) && (data_end > 6'd32));
+    misfit = misfit || !aligned(desc_q.base.dst, desc_q.dst_log) || !aligned(
+        desc_q.base.src[0], desc_q.src0_log) || !aligned(desc_q.base.src[1], desc_q.src1_log) ||
+        (desc_q.store && !aligned(desc_q.base.src[2], desc_q.dst_log));
+    fault = desc_q.illegal || ((desc_q.shape != SH_ROM) && misfit);
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequence length
+  // --------------------------------------------------------------------------
+
+  // The length is found from the registered descriptor in every cycle of the
+  // sequence, which keeps it off the path from the decode slots to the
+  // descriptor. Only narrow fields take part.
+  logic [CountWidth-1:0] total;
+
+  always_comb begin
+    logic [CountWidth-1:0] parts;
+    logic [CountWidth-1:0] lmul_regs;
+    logic [CountWidth-1:0] regs_dst;
+    logic [CountWidth-1:0] per_field;
+    logic [CountWidth-1:0] grid;
+
+    parts     = CountWidth'(1) << desc_q.part_log;
+    lmul_regs = CountWidth'(1) << desc_q.lmul_log;
+    regs_dst  = CountWidth'(1) << desc_q.dst_log;
+
+    // Per field: one uop per part, a merge after each split part
+    per_field = parts;
+    if (desc_q.split_ok) begin
+      if (desc_q.accumulate || desc_q.need_old) begin
+        per_field = parts << 1;
+      end else begin
+        per_field = (parts << 1) - regs_dst;
+      end
+    end
+    grid = per_field;
+    for (int bit_index = 0; bit_index < 3; bit_index++) begin
+      if (desc_q.fields_m1[bit_index]) begin
+        grid = grid + (per_field << bit_index);
+      end
+    end
+
+    unique case (desc_q.shape)
+      SH_ROM:  total = CountWidth'(rom_count);
+      SH_RED: begin
+        total = lmul_regs + CountWidth'(!desc_q.base.vec.vm && desc_q.need_old);
+      end
+      SH_PERM: begin
+        unique case (desc_q.group)
+          VG_GATHER, VG_GATHER16:     total = (parts << desc_q.lmul_log) + parts;
+          VG_SLIDE1UP, VG_SLIDE1DOWN: total = (lmul_regs << 1) - CountWidth'(1) + parts;
+          default:                    total = CountWidth'(Triangle[desc_q.lmul_log]) + parts;
+        endcase
+      end
+      default: total = grid;
+    endcase
+    if (fault) begin
+      total = CountWidth'(1);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // One uop of the sequence
@@ -424,7 +438,8 @@ module flu_seq_crack
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic step_t step(crack_desc_t d, crack_state_t s, rom_uop_t rom);
+  function automatic step_t step(crack_desc_t d, logic illegal, logic [CountWidth-1:0] count,
+                                 crack_state_t s, rom_uop_t rom);
     step_t              result;
     uop_t               u;
     crack_state_t       n;
@@ -452,23 +467,10 @@ module flu_seq_crack
     top         = low_mask(d.lmul_log);
 
     u.crack_idx = s.pos[CrackWidth-1:0];
-    u.crack_cnt = (d.total < CountWidth'(32)) ? d.total[CrackWidth-1:0] : '0;
-    u.last      = (s.pos == d.total - 1'b1);
+    u.crack_cnt = (count < CountWidth'(32)) ? count[CrackWidth-1:0] : '0;
+    u.last      = (s.pos == count - 1'b1);
 
     unique case (d.shape)
-      // ----------------------------------------------------------------------
-      SH_FAULT: begin
-        u.cls       = CLS_FAULT;
-        u.op        = OP_FAULT_ILLEGAL;
-        u.dst       = '0;
-        u.src       = '0;
-        u.imm       = '0;
-        u.tval_sel  = TVAL_ZERO;
-        u.crack_idx = '0;
-        u.crack_cnt = CrackWidth'(1);
-        u.last      = 1'b1;
-      end
-
       // ----------------------------------------------------------------------
       SH_ROM: begin
         u.cls = CLS_SYSTEM;
@@ -603,6 +605,19 @@ module flu_seq_crack
       end
     endcase
 
+    if (illegal) begin
+      u           = d.base;
+      u.cls       = CLS_FAULT;
+      u.op        = OP_FAULT_ILLEGAL;
+      u.dst       = '0;
+      u.src       = '0;
+      u.imm       = '0;
+      u.tval_sel  = TVAL_ZERO;
+      u.crack_idx = '0;
+      u.crack_cnt = CrackWidth'(1);
+      u.last      = 1'b1;
+    end
+
     result.uop  = u;
     result.next = n;
     return result;
@@ -619,7 +634,7 @@ module flu_seq_crack
     crack_state_t state;
     state = state_q;
     for (int slot = 0; slot < SeqWidth; slot++) begin
-      steps[slot] = step(desc_q, state, rom_uop[slot]);
+      steps[slot] = step(desc_q, fault, total, state, rom_uop[slot]);
       state       = steps[slot].next;
     end
     state_next = state;
@@ -627,12 +642,17 @@ module flu_seq_crack
 
   for (genvar slot = 0; slot < SeqWidth; slot++) begin : g_step
     assign out_uop_o[slot]   = steps[slot].uop;
-    assign out_valid_o[slot] = busy_q && ((state_q.pos + CountWidth'(slot)) < desc_q.total);
+    assign out_valid_o[slot] = busy_q && ((state_q.pos + CountWidth'(slot)) < total);
   end
 
-  assign busy_o  = busy_q;
+  // The descriptor is written whenever the engine can take a new one, not
+  // only on a load, because the load decision comes late in the cycle. A
+  // descriptor written without a load is never used.
+  assign desc_load = !busy_q || done_o;
+
+  assign busy_o = busy_q;
   assign first_o = busy_q && (state_q.pos == '0);
-  assign done_o  = busy_q && advance_i && ((state_q.pos + CountWidth'(SeqWidth)) >= desc_q.total);
+  assign done_o = busy_q && advance_i && ((state_q.pos + CountWidth'(SeqWidth)) >= total);
 
   always_comb begin
     busy_d  = busy_q;
@@ -656,7 +676,7 @@ module flu_seq_crack
 
   `FLU_ASSERT(LoadWhenIdle_A, load_i |-> (!busy_q || done_o))
   `FLU_ASSERT(OutValidContiguous_A, ((out_valid_o + SeqWidth'(1)) & out_valid_o) == '0)
-  `FLU_ASSERT(TotalNonZero_A, busy_q |-> (desc_q.total != '0))
+  `FLU_ASSERT(TotalNonZero_A, busy_q |-> (total != '0))
   `FLU_ASSERT(FirstHasOutput_A, first_o |-> out_valid_o[0])
 
 endmodule

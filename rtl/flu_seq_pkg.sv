@@ -56,12 +56,11 @@ package flu_seq_pkg;
     VG_MEM_MASK    = 5'd27
   } vgroup_e;
 
-  typedef enum logic [2:0] {
-    SH_FAULT = 3'd0,
-    SH_ROM   = 3'd1,
-    SH_GRID  = 3'd2,
-    SH_RED   = 3'd3,
-    SH_PERM  = 3'd4
+  typedef enum logic [1:0] {
+    SH_ROM  = 2'd0,
+    SH_GRID = 2'd1,
+    SH_RED  = 2'd2,
+    SH_PERM = 2'd3
   } shape_e;
 
   typedef enum logic [1:0] {
@@ -71,25 +70,26 @@ package flu_seq_pkg;
   } layout_e;
 
   // Everything the crack engine needs, computed once when an instruction
-  // is loaded
+  // is loaded. The sequence length is not held here, because it is found
+  // from these fields after the load.
   typedef struct packed {
-    shape_e                shape;
-    vgroup_e               group;
-    uop_t                  base;
-    logic [CountWidth-1:0] total;
-    logic [2:0]            fields_m1;
-    logic [1:0]            part_log;
-    logic [1:0]            lmul_log;
-    logic [1:0]            dst_log;
-    logic [1:0]            src0_log;
-    logic [1:0]            src1_log;
-    logic                  accumulate;
-    logic                  need_old;
-    logic                  store;
-    logic                  split_ok;
-    logic                  merge_vm;
-    logic [1:0]            merge_eew;
-    layout_e               layout;
+    shape_e     shape;
+    logic       illegal;
+    vgroup_e    group;
+    uop_t       base;
+    logic [2:0] fields_m1;
+    logic [1:0] part_log;
+    logic [1:0] lmul_log;
+    logic [1:0] dst_log;
+    logic [1:0] src0_log;
+    logic [1:0] src1_log;
+    logic       accumulate;
+    logic       need_old;
+    logic       store;
+    logic       split_ok;
+    logic       merge_vm;
+    logic [1:0] merge_eew;
+    layout_e    layout;
   } crack_desc_t;
 
   typedef struct packed {

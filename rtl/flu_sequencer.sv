@@ -98,15 +98,19 @@ module flu_sequencer
   // Slot properties
   // --------------------------------------------------------------------------
 
-  logic [DecodeWidth-1:0] live;
-  logic [DecodeWidth-1:0] special;
-  logic [DecodeWidth-1:0] vsetvl;
-  logic [DecodeWidth-1:0] start;
+  logic    [DecodeWidth-1:0] live;
+  logic    [DecodeWidth-1:0] special;
+  logic    [DecodeWidth-1:0] vsetvl;
+  logic    [DecodeWidth-1:0] start;
+
+  // Vector group of every slot, found ahead of the selection
+  vgroup_e                   slot_group[DecodeWidth];
 
   for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_slot
-    assign live[slot]    = dec_valid_i[slot] && (slot_t'(slot) >= head_q);
+    assign slot_group[slot] = vgroup_of(dec_i[slot].uop);
+    assign live[slot] = dec_valid_i[slot] && (slot_t'(slot) >= head_q);
     assign special[slot] = dec_i[slot].rom || is_vector(dec_i[slot].uop);
-    assign vsetvl[slot]  = (dec_i[slot].uop.cls == CLS_VSET) && (dec_i[slot].uop.op == OP_VSETVL);
+    assign vsetvl[slot] = (dec_i[slot].uop.cls == CLS_VSET) && (dec_i[slot].uop.op == OP_VSETVL);
     if (slot == 0) begin : g_first
       assign start[slot] = entry_start_q;
     end else begin : g_next
@@ -191,6 +195,7 @@ module flu_sequencer
   logic                    engine_rom;
   logic                    engine_entry_end;
   uop_t                    next_uop;
+  vgroup_e                 next_group;
   logic                    next_rom;
   logic                    next_start;
   logic                    load;
@@ -210,12 +215,14 @@ module flu_sequencer
   always_comb begin
     next_live  = 1'b0;
     next_uop   = dec_i[0].uop;
+    next_group = slot_group[0];
     next_rom   = dec_i[0].rom;
     next_start = entry_start_q;
     for (int slot = 0; slot < DecodeWidth; slot++) begin
       if (slot_t'(slot) == next_slot) begin
         next_live  = live[slot];
         next_uop   = dec_i[slot].uop;
+        next_group = slot_group[slot];
         next_rom   = dec_i[slot].rom;
         next_start = engine_busy ? engine_entry_end : start[slot];
       end
@@ -266,6 +273,7 @@ module flu_sequencer
       .load_i      (load),
       .load_rom_i  (next_rom),
       .load_uop_i  (next_uop),
+      .load_group_i(next_group),
       .load_vtype_i(next_vtype),
       .busy_o      (engine_busy),
       .first_o     (engine_first),

@@ -75,37 +75,61 @@ module flu_sp_tracker
   // Ready comes from the skid register alone. A group that cannot be placed
   // whole in the cycle it arrives waits in the skid, and the rest of it is
   // placed from there.
+  localparam int unsigned UopBits = $bits(uq_uop_t);
+  localparam int unsigned PickCopies = 4;
+  localparam int unsigned PickBits = (UopBits + PickCopies - 1) / PickCopies;
+
+  typedef logic [UopBits-1:0] uop_bits_t;
+
   logic    [DeliverWidth-1:0] skid_valid_q;
   logic    [DeliverWidth-1:0] skid_valid_d;
-  uq_uop_t                    skid_q      [DeliverWidth];
+  uq_uop_t                    skid_q       [DeliverWidth];
   logic                       skid_full;
   logic    [DeliverWidth-1:0] in_valid;
-  uq_uop_t                    in_uop      [DeliverWidth];
+  uq_uop_t                    in_uop       [DeliverWidth];
 
   assign skid_full  = |skid_valid_q;
   assign uq_ready_o = !skid_full;
   assign in_valid   = skid_full ? skid_valid_q : uq_valid_i;
 
-  always_comb begin
-    for (int slot = 0; slot < DeliverWidth; slot++) begin
-      in_uop[slot] = skid_full ? skid_q[slot] : uq_i[slot];
+  // Each slot picks its uop with copies of its own skid valid bit, one copy
+  // for every quarter of the uop, because a shared select would drive every
+  // input bit through one buffer tree. A slot that is empty in a full skid
+  // takes the input uop, which is never used because that slot is not valid.
+  logic [PickCopies-1:0] pick_q[DeliverWidth];
+
+  for (genvar slot = 0; slot < DeliverWidth; slot++) begin : g_pick
+    uop_bits_t skid_bits;
+    uop_bits_t input_bits;
+    uop_bits_t picked_bits;
+
+    assign skid_bits  = skid_q[slot];
+    assign input_bits = uq_i[slot];
+
+    for (genvar copy = 0; copy < PickCopies; copy++) begin : g_copy
+      localparam int unsigned Low = copy * PickBits;
+      localparam int unsigned High = (Low + PickBits > UopBits) ? UopBits - 1 : Low + PickBits - 1;
+
+      assign picked_bits[High:Low] = pick_q[slot][copy] ? skid_bits[High:Low] : input_bits[High:Low];
     end
+
+    assign in_uop[slot] = picked_bits;
   end
 
   // --------------------------------------------------------------------------
   // Classification
   // --------------------------------------------------------------------------
 
-  logic      [DeliverWidth-1:0] active;
-  logic      [DeliverWidth-1:0] touch;
-  logic      [DeliverWidth-1:0] inst_touch;
-  logic      [DeliverWidth-1:0] adjust_form;
-  logic      [DeliverWidth-1:0] rebase_form;
-  logic      [DeliverWidth-1:0] entry_start;
-  logic      [DeliverWidth-1:0] off;
-  logic      [DeliverWidth-1:0] reset_point;
-  logic      [DeliverWidth-1:0] absorb;
-  logic      [DeliverWidth-1:0] rebase;
+  logic [DeliverWidth-1:0] active;
+  logic [DeliverWidth-1:0] touch;
+  logic [DeliverWidth-1:0] inst_touch;
+  logic [DeliverWidth-1:0] adjust_form;
+  logic [DeliverWidth-1:0] rebase_form;
+  logic [DeliverWidth-1:0] entry_start;
+  logic [DeliverWidth-1:0] off;
+  logic [DeliverWidth-1:0] reset_point;
+  logic [DeliverWidth-1:0] absorb;
+  logic [DeliverWidth-1:0] rebase;
 
   function automatic logic is_sp(reg_t operand);
     return operand == StackReg;
@@ -401,12 +425,14 @@ module flu_sp_tracker
       head_q        <= '0;
       out_valid_q   <= '0;
       skid_valid_q  <= '0;
+      pick_q        <= '{default: '0};
       ckpt_valid_q  <= 1'b0;
       ckpt_ftq_q    <= '0;
       ckpt_delta_q  <= '0;
     end else if (flush_all_i) begin
       out_valid_q  <= '0;
       skid_valid_q <= '0;
+      pick_q       <= '{default: '0};
       head_q       <= '0;
       first_q      <= 1'b1;
       ckpt_valid_q <= 1'b0;
@@ -416,6 +442,9 @@ module flu_sp_tracker
       end
     end else begin
       skid_valid_q <= skid_valid_d;
+      for (int slot = 0; slot < DeliverWidth; slot++) begin
+        pick_q[slot] <= {PickCopies{skid_valid_d[slot]}};
+      end
       ckpt_valid_q <= take && ckpt_valid_d;
       ckpt_ftq_q   <= ckpt_ftq_d;
       ckpt_delta_q <= ckpt_delta_d;
@@ -467,6 +496,9 @@ module flu_sp_tracker
                          (uq_valid_o)))
   `FLU_ASSERT(SkidValidContiguous_A, ((skid_valid_q + DeliverWidth'(1)) & skid_valid_q) == '0)
   `FLU_ASSERT(HeadOnlyInSkid_A, (head_q != '0) |-> skid_full)
+  for (genvar slot = 0; slot < DeliverWidth; slot++) begin : g_pick_check
+    `FLU_ASSERT(PickCopiesAgree_A, pick_q[slot] == {PickCopies{skid_valid_q[slot]}})
+  end
   `FLU_ASSERT(HeadInGroup_A, (head_q != '0) |-> in_valid[head_q] || flush_all_i)
   `FLU_ASSERT(RestoreWithFlush_A, restore_valid_i |-> flush_all_i)
   `FLU_ASSERT(ProgressMade_A, take |-> emit[head_q])
