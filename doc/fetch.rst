@@ -62,7 +62,12 @@ Every accepted request enters a four-entry replay queue and leaves it when
 its window transfers. The queue keeps three pointers: head (oldest entry
 not yet delivered), issue (next entry to send through F1) and tail.
 ``fetch_req_ready_o`` is high while fewer than four entries are held. A new
-request goes straight into F1 when no older entry waits to be issued.
+request goes straight into F1 when no older entry waits to be issued. It is
+always written at the slot named by the tail register, and a flush moves
+only the pointers. The arrays are addressed before the flush compares are
+known, so a request flushed in its F1 cycle reads them and is dropped at
+the F2 register. A request with ``redirect`` set must come with a flush
+with ``all`` set or to an empty queue, which an assumption checks.
 
 F2 ends each request in one of two ways. It completes, and the window (or
 a fault window) is written into F3, or it fails, and the issue pointer
@@ -211,7 +216,7 @@ The parity bit of each 32-bit word is the XOR of its bits and is written
 with the half line in the same fill cycle. The tag parity bit is the XOR of
 the 36 tag bits.
 
-The tree pseudo-LRU is touched on every delivered hit and on every victim
+The tree pseudo-LRU is touched on every hit in F2 and on every victim
 choice. The victim of a fill is the lowest invalid way not promised to
 another fill of the same set, else the tree choice among ways not
 promised.
@@ -219,7 +224,11 @@ promised.
 A fill beat writes its macro in the cycle it arrives, because ``RREADY`` is
 never low. A fetch read of that macro in the same cycle is lost and the
 fetch retries if it needed that way. The filled way is invalid from victim
-choice to install, so no hit can see a half-written line.
+choice to install, so no hit can see a half-written line. A tag read in
+the install cycle sees the installed line, because F2 compares the
+registered install with its own set and tag. The second tag port has no
+such path, so a next window read in the install cycle gets ``next_valid``
+low.
 
 5 Miss buffers and AXI reads
 ============================
@@ -258,12 +267,15 @@ and gives the waiting fetches an access fault.
 ==========
 
 The prefetcher takes FTQ PCs through ``prefetch_valid_i``,
-``prefetch_pc_i`` and ``prefetch_ready_o``. A PC is translated through
-ITLB port 1 in one cycle and probed through tag port 1 in the next. A miss,
-a fault or a line equal to the last one prefetched drops the PC. A probe
-that misses in the cache and in every live buffer takes a buffer when one
-is allowed, else it is dropped. A line is therefore never requested twice
-while a buffer for it is live. With ``cfg_i.prefetch_off`` set, PCs are
+``prefetch_pc_i`` and ``prefetch_ready_o``. ``prefetch_ready_o`` is high
+while a one-entry skid register is empty, so it does not depend on the
+ITLB port grant. A PC is translated through ITLB port 1 when the port is
+free and probed through tag port 1 in the next cycle. A miss or a fault
+drops the PC in translation, and a line equal to the last one probed is
+dropped in the probe stage. A probe that misses in the cache and in every
+live buffer takes a buffer when one is allowed and no demand miss allocates
+in that cycle, else it is dropped. A line is therefore never requested
+twice while a buffer for it is live. With ``cfg_i.prefetch_off`` set, PCs are
 accepted and dropped. The second port serves an invalidation first, then a
 straddling redirect, then the prefetcher.
 
@@ -275,7 +287,10 @@ straddling redirect, then the prefetcher.
 
 The valid bit of a way is cleared by one event per cycle, chosen in the
 order of the following table. The same cycle raises ``ic_evict_valid_o``
-with the way in ``ic_evict_o``.
+with the way in ``ic_evict_o``. The victim is cleared and broadcast when its
+read address is loaded rather than at install, which is equivalent, because
+the way stays invalid and reserved until the install, so no read hits it
+and nothing downstream can refer to it.
 
 ========  ==============================  =========================================================
 priority  event                           when
@@ -292,7 +307,9 @@ priority  event                           when
 ---------------------
 
 ``inval_ready_o`` is high while no invalidation is held, so one can be
-taken every other cycle. The held line is looked up through tag port 1 in
+taken every other cycle. Applying the invalidation in the cycle after its
+transfer is equivalent to applying it at once behind one input register,
+and the interface states the order from that cycle on. The held line is looked up through tag port 1 in
 the next cycle, which has priority on that port. A matching way is cleared
 and broadcast. A live miss buffer of the line is killed in the same cycle,
 and an install by that buffer in the same cycle is suppressed. The killed
@@ -308,11 +325,17 @@ old bytes. A fetch read in any later cycle misses.
 
 A window carries its (set, way) in ``fetch_resp_o.ic`` and, for a next
 parcel, in ``next_ic``. A window never leaves F3 in a cycle in which, or
-after which, its way was broadcast: F2 drops the way broadcast in its read
-cycle, F3 is read again when its way is broadcast in the current or the
+after which, its way was broadcast: F2 drops the way broadcast in its tag
+read cycle, F3 is read again when its way is broadcast in the current or the
 previous cycle, and a broadcast of the next line clears ``next_valid``.
 Downstream units therefore see every window before the broadcast of its
-way.
+way. A broadcast in the F2 cycle is caught in F3 one cycle later, and the
+window is read again and misses, which has the outcome of a miss in F2. F3
+matches an invalidation by the line it holds instead of through the tag
+read, which is the same test, because the way of a window in F3 still
+holds its line. F3 is also read again when a fill victim is chosen in its
+set or a parity repair of its way may be made in the same cycle, so the
+victim choice stays off the output path at the cost of some extra reads.
 
 7.4 Parity
 ----------
@@ -347,8 +370,9 @@ victim eviction and hit on the victim way      Window in F2 or F3 is read again,
 fill beat and fetch read of the same macro     Beat written, read lost, fetch retries.
 two fills of one set                           Different victim ways, because a way promised to a fill is
                                                never chosen again.
-install and F2 miss of the same line           F2 read the tags a cycle before the install, so it retries
+install and F2 miss of the same line           F2 joins the installing buffer, which wakes it, so it retries
                                                instead of allocating a second buffer.
+install and tag read of the same line          The read hits the installed line.
 demand miss and prefetch of the same line      Demand allocates; the prefetch finds the buffer and is
                                                dropped.
 sfence.vma and walk in flight                  Response accepted and discarded, fetch walks again.
@@ -376,6 +400,9 @@ assertion                    property
 ``FillWayFree_A``            a victim way is never promised to two fills
 ``NoDuplicateLine_A``        an install never creates a second valid way of the same line
 ``InstallIntoEmpty_A``       fills and installs only touch invalid ways
+``UniqueTags_A``             no two valid ways of a set hold the same tag
+``RedirectRestarts_A``       a redirect request comes with a whole flush or to an empty queue (assumption)
+``SkidHoldsOne_A``           the prefetch skid register is full only behind a busy translate stage
 ``F3IsHead_A``               the window in F3 is the oldest open request
 ``RespStable_A``             the window held under backpressure does not change
 ===========================  ==============================================================================
@@ -397,7 +424,11 @@ current one. The checker also keeps the line last delivered from each
 window delivered in the cycle its way is broadcast. It measures the
 shortest time from the acceptance of a redirect to its window, which must
 be two cycles (accepted in cycle 1, valid in cycle 3), and the hit pass of
-the first case, which must stream one window per cycle.
+the first case, which must stream one window per cycle. It fails when a
+swept race never reaches its cycle: a miss in F2 or a tag read in the
+install cycle of the line, an invalidation in the last-beat cycle of its
+line, an invalidation in the data read of its line, and an eviction in
+the tag read of its way.
 
 The cases are listed in the following table.
 
@@ -422,4 +453,14 @@ AXI error                           access fault, then a clean refetch
 tag and data parity                 bit flipped in the tag array and in a data macro model
 reset in traffic                    reset with a walk and a fill outstanding, access in the first
                                     cycle after reset
+fetch meeting an install            prefetch of a line, fetch of it swept so that it misses in F2 in
+                                    the install cycle and reads its tags in it; one read address and
+                                    one valid way per line
+kill before the first beat          invalidation of a line a demand fetch waits for; a second read
+                                    address, the retried window returns the stored bytes; the
+                                    invalidation swept over the last beat, one valid way afterwards
+fence.i during a prefetch           store and fence.i while a prefetch of the line is in flight; a
+                                    second read address, new bytes after fence.i
+invalidation in a data read         invalidation of a cached line swept around the data read of a
+                                    fetch of it
 ==================================  =====================================================================

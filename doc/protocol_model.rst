@@ -237,6 +237,40 @@ P16   fence.i clears every I-cache and uop-cache valid bit, drops the fill buffe
       its own cycle.
 ====  ===============================================================================
 
+5.1 Fetch-side RTL
+------------------
+
+The uop cache is not built, so rules P11 to P15 have no RTL yet, and P10
+applies to F3 only. The fetch side keeps ``ic_evict_valid_o``,
+``ic_evict_o`` and ``ic_flush_all_o`` as these rules need them. The state of
+the other rules in the RTL is given in the following table. Each difference
+has the outcome of the rule in every case that can be observed.
+
+====  ========  ===================================================================
+rule  state     difference
+====  ========  ===================================================================
+P1    differs   The invalidation is applied in the cycle after its transfer, which
+                is the rule behind one input register, and the interface states
+                the order from that cycle.
+P2    differs   ``inval_ready_o`` stays high in an install cycle and a kill in that
+                cycle suppresses the install, which is the alternative of section
+                6.2, with the victim already cleared when its read was sent.
+P3    follows
+P4    follows
+P5    follows   No window is served from a buffer, so none lacks its way.
+P6    differs   The victim is cleared and broadcast when its read address is
+                loaded, and stays invalid and reserved until the install, so no
+                read can hit it and no broadcast at install is needed.
+P7    follows   F2 compares the install of the tag-read cycle with its tag. The
+                next-window port has no such path and reports no next parcel.
+P8    differs   A broadcast in the F2 cycle kills the window in F3 one cycle later,
+                and the window is read again and misses.
+P9    follows   The miss joins the installing buffer, which wakes it in that cycle.
+P10   differs   A window in F3 whose way is broadcast is read again instead of
+                marked, so it never leaves in or after the broadcast cycle.
+P16   follows
+====  ========  ===================================================================
+
 6 Counterexamples and tests
 ===========================
 

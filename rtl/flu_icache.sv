@@ -114,10 +114,12 @@ module flu_icache
   replay_wait_e                     issue_wait;
   fetch_fault_e                     issue_fault;
   logic                             issue_ok;
+  logic                             issue_go;
   logic                             bypass;
 
   // F1
   logic                             f1_valid;
+  logic                             f1_go;
   fetch_req_t                       f1_req;
   fetch_fault_e                     f1_fault;
   replay_ptr_t                      f1_ptr;
@@ -153,7 +155,6 @@ module flu_icache
   logic                             f2_fail;
   replay_wait_e                     f2_wait;
   miss_id_t                         f2_wait_id;
-  fetch_fault_e                     f2_out_fault;
   fetch_resp_t                      f2_resp;
 
   // F3
@@ -161,6 +162,9 @@ module flu_icache
   replay_ptr_t                      f3_ptr_q;
   fetch_resp_t                      f3_resp_q;
   logic                             f3_line_q;
+  line_addr_t                       f3_pline_q;
+  line_addr_t                       f3_next_line_q;
+  logic                             f3_load;
   logic                             f3_kill;
   logic                             f3_flushed;
   logic                             f3_transfer;
@@ -230,7 +234,9 @@ module flu_icache
   logic          [ MissBuffers-1:0] wake_error;
   logic                             miss_release;
   logic                             install_valid_q;
-  line_addr_t                       install_line_q;
+  ic_set_t                          install_set_q;
+  ic_way_t                          install_way_q;
+  ic_tag_t                          install_tag_q;
 
   // Prefetch
   logic                             prefetch_alloc;
@@ -281,12 +287,15 @@ module flu_icache
   assign issue_req = rq_q[issue_q[ReplayIdxWidth-1:0]].req;
   assign issue_wait = rq_q[issue_q[ReplayIdxWidth-1:0]].wait_kind;
   assign issue_fault = rq_q[issue_q[ReplayIdxWidth-1:0]].fault;
-  assign issue_ok = rq_pending && (issue_wait == WAIT_NONE) && !is_flushed(
-      issue_req.ftq, fetch_flush_i
-  );
   assign bypass = new_keep && (!rq_pending || flush_all);
 
-  assign f1_valid = issue_ok || bypass;
+  // The arrays are addressed before the flush compares are known. A request
+  // that turns out flushed reads them and is dropped at the F2 register.
+  assign issue_ok = rq_pending && (issue_wait == WAIT_NONE) && !flush_all;
+  assign issue_go = issue_ok && !(flush_part && !ftq_older(issue_req.ftq, fetch_flush_i.from));
+
+  assign f1_valid = issue_ok || fetch_req_valid_i;
+  assign f1_go = issue_ok ? issue_go : bypass;
   assign f1_req = issue_ok ? issue_req : fetch_req_i;
   assign f1_fault = issue_ok ? issue_fault : FF_NONE;
   assign f1_ptr = issue_ok ? issue_q : tail_q;
@@ -295,16 +304,36 @@ module flu_icache
   assign f1_set = f1_req.pc[IcTagLsb-1:IcSetLsb];
   assign f1_half = f1_req.pc[WindowLsb];
   assign f1_straddle = f1_valid && f1_req.redirect && (f1_req.pc[WindowLsb-1:1] == parcel_t'(LastParcel));
-  assign f1_next_pc = {f1_req.pc[VaWidth-1:WindowLsb] + 1'b1, {WindowLsb{1'b0}}};
+
+  // The next window is worked out for both sources ahead of the select
+  vaddr_t issue_next_pc;
+  vaddr_t new_next_pc;
+  logic   straddle_any;
+
+  assign issue_next_pc = {
+    rq_q[issue_q[ReplayIdxWidth-1:0]].next_vpn,
+    issue_req.pc[PageLsb-1:WindowLsb] + 1'b1,
+    {WindowLsb{1'b0}}
+  };
+  assign new_next_pc = {fetch_req_i.pc[VaWidth-1:WindowLsb] + 1'b1, {WindowLsb{1'b0}}};
+  assign f1_next_pc = issue_ok ? issue_next_pc : new_next_pc;
   assign f1_next_set = f1_next_pc[IcTagLsb-1:IcSetLsb];
 
-  assign f1_proceed = f1_valid && !rewind && !stop_now;
+  // The second port is taken when either source could straddle, so that
+  // its grant does not wait for the flush compare of the select
+  assign straddle_any =
+      (rq_pending && (issue_wait == WAIT_NONE) && issue_req.redirect &&
+       (issue_req.pc[WindowLsb-1:1] == parcel_t'(LastParcel))) ||
+      (fetch_req_valid_i && fetch_req_i.redirect &&
+       (fetch_req_i.pc[WindowLsb-1:1] == parcel_t'(LastParcel)));
+
+  assign f1_proceed = f1_go && !rewind && !stop_now;
 
   // Second port: invalidation, then straddling redirect, then prefetch. An
   // invalidation is never delayed, because reads from the cycle after its
   // transfer must miss.
   assign inval_lookup = inval_valid_q;
-  assign port2_straddle = f1_straddle && !inval_valid_q;
+  assign port2_straddle = straddle_any && !inval_valid_q;
   assign prefetch_itlb_grant = !port2_straddle;
   assign prefetch_tag_grant = !port2_straddle && !inval_valid_q;
 
@@ -420,7 +449,7 @@ module flu_icache
         f2_lost_q[h] <= '0;
       end
     end else begin
-      f2_valid_q  <= f1_proceed || (f1_valid && f2_fail && !f3_kill);
+      f2_valid_q  <= f1_proceed || (f1_go && f2_fail && !f3_kill);
       f2_shadow_q <= !f1_proceed;
       fence_q     <= fence_i_i || sfence_valid_i;
       walk_done_q <= walk_done;
@@ -429,7 +458,7 @@ module flu_icache
         f2_req_q <= f1_req;
         f2_fault_q <= f1_fault;
         f2_ptr_q <= f1_ptr;
-        f2_straddle_q <= port2_straddle;
+        f2_straddle_q <= f1_straddle && !inval_valid_q;
         f2_noncanon_q <= f1_req.noncanonical ? (translate ? FF_PAGE_FAULT : FF_ACCESS_FAULT) :
                                                FF_NONE;
         f2_tlb_q <= itlb_result[0];
@@ -482,13 +511,21 @@ module flu_icache
     end
   end
 
+  // A tag read in the install cycle sees the installed line
+  logic [IcWays-1:0] installed;
+  logic              installed_hit;
+
+  assign installed_hit = install_valid_q && (install_set_q == f2_set) && (install_tag_q == f2_tag);
+
   always_comb begin
     hit_data      = '0;
     hit_way       = '0;
     tag_error_way = '0;
     for (int w = 0; w < IcWays; w++) begin
-      tag_error[w]  = f2_vld[w] && (^f2_tag_q[w]);
-      hit_vec[w]    = f2_vld[w] && !tag_error[w] && (f2_tag_q[w].tag == f2_tag);
+      installed[w] = installed_hit && (install_way_q == ic_way_t'(w)) &&
+                     !(evict_valid_q && (evict_q.set == f2_set) && (evict_q.way == ic_way_t'(w)));
+      tag_error[w] = f2_vld[w] && (^f2_tag_q[w]);
+      hit_vec[w] = (f2_vld[w] && !tag_error[w] && (f2_tag_q[w].tag == f2_tag)) || installed[w];
       data_error[w] = word_parity(data_rd[w][f2_half]) != parity_rd[w][f2_half];
       hit_data |= hit_vec[w] ? data_rd[w][f2_half] : '0;
       if (hit_vec[w]) begin
@@ -568,12 +605,33 @@ module flu_icache
 
   logic f2_miss_merge;
   logic f2_miss_alloc;
-  logic recent_install;
+  logic f2_alloc;
 
-  assign f2_live        = f2_valid_q && !is_flushed(f2_req_q.ftq, fetch_flush_i) && !f3_kill;
+  assign f2_live = f2_valid_q && !is_flushed(f2_req_q.ftq, fetch_flush_i) && !f3_kill;
 
-  assign recent_install = install_valid_q && (install_line_q == f2_line);
-  assign f3_free        = !f3_valid_q || f3_transfer || f3_flushed;
+  // A window younger than F3 is flushed whenever F3 is, and F2 is not live
+  // while F3 is killed, so only the output handshake frees F3 for it
+  assign f3_free = !f3_valid_q || fetch_resp_ready_i;
+
+  // A miss starts its buffer whether or not the request is flushed in this
+  // cycle, which keeps the flush compare off the allocation
+  assign f2_alloc = f2_valid_q && !fence_q && (f2_fault_q == FF_NONE) &&
+                    (f2_noncanon_q == FF_NONE) && f2_tlb_q.valid && (f2_tlb_q.fault == FF_NONE) &&
+                    !(|tag_error) && !hit && !miss_lookup_hit[0] && miss_free_valid;
+
+  // Fault of a window that completes, from registers only
+  fetch_fault_e f2_fault_sel;
+
+  always_comb begin
+    f2_fault_sel = FF_NONE;
+    if (f2_fault_q != FF_NONE) begin
+      f2_fault_sel = f2_fault_q;
+    end else if (f2_noncanon_q != FF_NONE) begin
+      f2_fault_sel = f2_noncanon_q;
+    end else if (f2_tlb_q.valid) begin
+      f2_fault_sel = f2_tlb_q.fault;
+    end
+  end
 
   always_comb begin
     f2_complete        = 1'b0;
@@ -581,7 +639,6 @@ module flu_icache
     f2_set_wait        = 1'b0;
     f2_wait            = WAIT_NONE;
     f2_wait_id         = '0;
-    f2_out_fault       = FF_NONE;
     f2_event           = 1'b0;
     f2_event_ref       = '0;
     f2_tag_error_event = 1'b0;
@@ -593,14 +650,11 @@ module flu_icache
       if (fence_q) begin
         f2_fail = 1'b1;
       end else if (f2_fault_q != FF_NONE) begin
-        f2_complete  = 1'b1;
-        f2_out_fault = f2_fault_q;
+        f2_complete = 1'b1;
       end else if (f2_noncanon_q != FF_NONE) begin
-        f2_complete  = 1'b1;
-        f2_out_fault = f2_noncanon_q;
+        f2_complete = 1'b1;
       end else if (f2_tlb_q.valid && (f2_tlb_q.fault != FF_NONE)) begin
-        f2_complete  = 1'b1;
-        f2_out_fault = f2_tlb_q.fault;
+        f2_complete = 1'b1;
       end else if (!f2_tlb_q.valid) begin
         // The lookup is a cycle old; a walk that just ended may have filled it
         f2_fail    = 1'b1;
@@ -621,8 +675,6 @@ module flu_icache
         f2_event_ref.way = hit_way;
       end else if (hit) begin
         f2_complete = 1'b1;
-      end else if (recent_install) begin
-        f2_fail = 1'b1;
       end else if (miss_lookup_hit[0]) begin
         f2_fail       = 1'b1;
         f2_miss_merge = 1'b1;
@@ -654,8 +706,8 @@ module flu_icache
     end
   end
 
-  assign stop_now  = f2_complete && (f2_out_fault != FF_NONE);
-  assign hit_touch = f2_complete && (f2_out_fault == FF_NONE);
+  assign stop_now  = f2_complete && (f2_fault_sel != FF_NONE);
+  assign hit_touch = f2_valid_q && hit;
 
   always_comb begin
     f2_resp          = '0;
@@ -663,8 +715,8 @@ module flu_icache
     f2_resp.window   = f2_req_q.pc[VaWidth-1:WindowLsb];
     f2_resp.start    = f2_req_q.pc[WindowLsb-1:1];
     f2_resp.redirect = f2_req_q.redirect;
-    f2_resp.fault    = f2_out_fault;
-    if (f2_out_fault == FF_NONE) begin
+    f2_resp.fault    = f2_fault_sel;
+    if (f2_fault_sel == FF_NONE) begin
       f2_resp.data       = hit_data;
       f2_resp.ic.set     = f2_set;
       f2_resp.ic.way     = hit_way;
@@ -756,9 +808,9 @@ module flu_icache
   assign miss_lookup_line[0] = f2_line;
   assign miss_lookup_line[1] = prefetch_lookup_line;
 
-  assign miss_alloc          = f2_miss_alloc || prefetch_alloc;
-  assign miss_alloc_line     = f2_miss_alloc ? f2_line : prefetch_alloc_line;
-  assign miss_alloc_half     = f2_miss_alloc ? f2_half : prefetch_alloc_half;
+  assign miss_alloc          = f2_alloc || prefetch_alloc;
+  assign miss_alloc_line     = f2_alloc ? f2_line : prefetch_alloc_line;
+  assign miss_alloc_half     = f2_alloc ? f2_half : prefetch_alloc_half;
 
   flu_icache_miss u_miss (
       .clk_i          (clk_i),
@@ -814,10 +866,14 @@ module flu_icache
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       install_valid_q <= 1'b0;
-      install_line_q  <= '0;
+      install_set_q   <= '0;
+      install_way_q   <= '0;
+      install_tag_q   <= '0;
     end else begin
       install_valid_q <= install_valid;
-      install_line_q  <= {install_tag, install_set};
+      install_set_q   <= install_set;
+      install_way_q   <= install_way;
+      install_tag_q   <= install_tag;
     end
   end
 
@@ -844,7 +900,7 @@ module flu_icache
       .lookup_line_o   (prefetch_lookup_line),
       .lookup_hit_i    (miss_lookup_hit[1]),
       .room_i          (miss_room),
-      .alloc_grant_i   (!f2_miss_alloc),
+      .alloc_grant_i   (!f2_alloc),
       .alloc_valid_o   (prefetch_alloc),
       .alloc_line_o    (prefetch_alloc_line),
       .alloc_half_o    (prefetch_alloc_half)
@@ -855,16 +911,31 @@ module flu_icache
   // --------------------------------------------------------------------------
 
   assign f3_flushed = f3_valid_q && is_flushed(f3_resp_q.ftq, fetch_flush_i);
+
   // A window leaves only if its way was not invalidated since the read,
-  // counting the event of this cycle
+  // counting the event of this cycle. The way still holds the window's
+  // line, so an invalidation is matched by line, not through the tag read.
+  // A fill victim is matched by set alone and a repair whenever it may be
+  // made, which reads some windows again but keeps the victim choice and
+  // the tag read off this path.
+  logic f3_event_now;
+  logic f3_next_event_now;
+
+  assign f3_event_now = (inval_lookup && (inval_line_q == f3_pline_q)) ||
+                        (victim_take && (victim_set == f3_resp_q.ic.set)) ||
+                        (repair_valid_q && !inval_lookup && (repair_ref_q == f3_resp_q.ic));
+  assign f3_next_event_now = (inval_lookup && (inval_line_q == f3_next_line_q)) ||
+                             (victim_take && (victim_set == f3_resp_q.next_ic.set)) ||
+                             (repair_valid_q && !inval_lookup &&
+                              (repair_ref_q == f3_resp_q.next_ic));
+
   assign f3_kill = f3_valid_q && !f3_flushed &&
                    (fence_i_i || flush_all_q ||
                     (f3_line_q && evict_valid_q && (evict_q == f3_resp_q.ic)) ||
-                    (f3_line_q && event_valid && (event_ref == f3_resp_q.ic)));
+                    (f3_line_q && f3_event_now));
 
   assign f3_next_clear = f3_resp_q.next_valid && (f3_resp_q.next_fault == FF_NONE) &&
-                         ((evict_valid_q && (evict_q == f3_resp_q.next_ic)) ||
-                          (event_valid && (event_ref == f3_resp_q.next_ic)));
+                         ((evict_valid_q && (evict_q == f3_resp_q.next_ic)) || f3_next_event_now);
 
   assign fetch_resp_valid_o = f3_valid_q && !f3_kill && !f3_flushed;
   assign f3_transfer = fetch_resp_valid_o && fetch_resp_ready_i;
@@ -876,20 +947,30 @@ module flu_icache
     end
   end
 
+  // The window is loaded whenever F3 can take it; f3_valid_q alone says
+  // whether F2 completed
+  assign f3_load = f2_valid_q && f3_free;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f3_valid_q <= 1'b0;
-      f3_ptr_q   <= '0;
-      f3_resp_q  <= '0;
-      f3_line_q  <= 1'b0;
+      f3_valid_q     <= 1'b0;
+      f3_ptr_q       <= '0;
+      f3_resp_q      <= '0;
+      f3_line_q      <= 1'b0;
+      f3_pline_q     <= '0;
+      f3_next_line_q <= '0;
     end else begin
       if (f2_complete) begin
         f3_valid_q <= 1'b1;
-        f3_ptr_q   <= f2_ptr_q;
-        f3_resp_q  <= f2_resp;
-        f3_line_q  <= f2_out_fault == FF_NONE;
       end else if (f3_transfer || f3_kill || f3_flushed) begin
         f3_valid_q <= 1'b0;
+      end
+      if (f3_load) begin
+        f3_ptr_q       <= f2_ptr_q;
+        f3_resp_q      <= f2_resp;
+        f3_line_q      <= f2_fault_sel == FF_NONE;
+        f3_pline_q     <= f2_line;
+        f3_next_line_q <= next_line;
       end else if (f3_next_clear) begin
         f3_resp_q.next_valid <= 1'b0;
       end
@@ -903,24 +984,25 @@ module flu_icache
   assign rewind     = f3_kill || f2_fail;
   assign rewind_ptr = f3_kill ? f3_ptr_q : f2_ptr_q;
 
-  logic [ReplayIdxWidth:0] kept;
+  // Entries are held in FTQ order, so the ones older than the flush point
+  // are exactly the first 'kept' of them
+  logic        [   ReplayDepth-1:0] held;
+  logic        [   ReplayDepth-1:0] survives;
+  logic        [ReplayIdxWidth-1:0] slot_offset[ReplayDepth];
+  replay_ptr_t                      kept;
+  replay_ptr_t                      flush_tail;
 
   always_comb begin
-    logic run;
     kept = '0;
-    run  = 1'b1;
     for (int i = 0; i < ReplayDepth; i++) begin
-      logic [ReplayIdxWidth-1:0] slot;
-      slot = head_q[ReplayIdxWidth-1:0] + ReplayIdxWidth'(i);
-      if (run && (replay_ptr_t'(i) < count) && ftq_older(
-              rq_q[slot].req.ftq, fetch_flush_i.from
-          )) begin
-        kept = kept + 1'b1;
-      end else begin
-        run = 1'b0;
-      end
+      slot_offset[i] = ReplayIdxWidth'(i) - head_q[ReplayIdxWidth-1:0];
+      held[i] = {1'b0, slot_offset[i]} < count;
+      survives[i] = held[i] && ftq_older(rq_q[i].req.ftq, fetch_flush_i.from);
+      kept = kept + replay_ptr_t'(survives[i]);
     end
   end
+
+  assign flush_tail = head_q + kept;
 
   always_comb begin
     rq_d       = rq_q;
@@ -966,6 +1048,15 @@ module flu_icache
       issue_d = issue_q + 1'b1;
     end
 
+    // New request, written at the free slot at the tail
+    if (accept) begin
+      rq_d[tail_q[ReplayIdxWidth-1:0]].req       = fetch_req_i;
+      rq_d[tail_q[ReplayIdxWidth-1:0]].next_vpn  = new_next_pc[VaWidth-1:PageLsb];
+      rq_d[tail_q[ReplayIdxWidth-1:0]].wait_kind = WAIT_NONE;
+      rq_d[tail_q[ReplayIdxWidth-1:0]].wait_id   = '0;
+      rq_d[tail_q[ReplayIdxWidth-1:0]].fault     = FF_NONE;
+    end
+
     if (rewind) begin
       issue_d = rewind_ptr;
     end
@@ -985,10 +1076,10 @@ module flu_icache
 
     if (flush_part) begin
       if (replay_ptr_t'(tail_d - head_q) > kept) begin
-        tail_d = head_q + kept;
+        tail_d = flush_tail;
       end
       if (replay_ptr_t'(issue_d - head_q) > kept) begin
-        issue_d = head_q + kept;
+        issue_d = flush_tail;
       end
       if (stopped_q && !ftq_older(stop_ftq_q, fetch_flush_i.from)) begin
         stopped_d = 1'b0;
@@ -1002,12 +1093,11 @@ module flu_icache
       stopped_d = 1'b0;
     end
 
+    // A kept request always finds the tail at tail_q: a partial flush that
+    // keeps it keeps every older entry, and a redirect comes with a whole
+    // flush or to an empty queue
     if (new_keep && (fetch_req_i.redirect || !stop_now)) begin
-      rq_d[tail_d[ReplayIdxWidth-1:0]].req       = fetch_req_i;
-      rq_d[tail_d[ReplayIdxWidth-1:0]].wait_kind = WAIT_NONE;
-      rq_d[tail_d[ReplayIdxWidth-1:0]].wait_id   = '0;
-      rq_d[tail_d[ReplayIdxWidth-1:0]].fault     = FF_NONE;
-      tail_d                                     = tail_d + 1'b1;
+      tail_d = tail_q + 1'b1;
       if (bypass && f1_proceed) begin
         issue_d = tail_d;
       end
@@ -1075,6 +1165,7 @@ module flu_icache
               fetch_resp_valid_o && !fetch_resp_ready_i |=> !f3_valid_q || (f3_resp_q.data == $past
               (f3_resp_q.data)))
   `FLU_ASSERT(CountInRange_A, count <= replay_ptr_t'(ReplayDepth))
+  `FLU_ASSUME(RedirectRestarts_A, accept && fetch_req_i.redirect |-> flush_all || (count == '0))
   `FLU_ASSERT(IssueInRange_A, replay_ptr_t'(issue_q - head_q) <= count)
   `FLU_ASSERT(OneHitWay_A, f2_valid_q |-> $onehot0(hit_vec))
   `FLU_ASSERT(F2IsOldestOpen_A, f2_valid_q && !f2_shadow_q && !f3_valid_q |-> f2_ptr_q == head_q)

@@ -202,4 +202,31 @@ module flu_icache_store
                 g_tag[w].u_tag.mem_q[install_set_i][IcTagWidth-1:0] != install_tag_i)
   end
 
+`ifndef SYNTHESIS
+  // No two valid ways of any set hold the same tag
+  ic_tag_t stored_tag[IcWays][IcSets];
+  logic    duplicate_tag;
+
+  for (genvar w = 0; w < IcWays; w++) begin : g_stored
+    for (genvar set = 0; set < IcSets; set++) begin : g_set
+      assign stored_tag[w][set] = g_tag[w].u_tag.mem_q[set][IcTagWidth-1:0];
+    end
+  end
+
+  always_comb begin
+    duplicate_tag = 1'b0;
+    for (int set = 0; set < IcSets; set++) begin
+      for (int a = 0; a < IcWays; a++) begin
+        for (int b = a + 1; b < IcWays; b++) begin
+          if (valid_q[set][a] && valid_q[set][b] && (stored_tag[a][set] == stored_tag[b][set])) begin
+            duplicate_tag = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  `FLU_ASSERT(UniqueTags_A, !duplicate_tag)
+`endif
+
 endmodule

@@ -44,10 +44,14 @@ module flu_prefetch
   // Translate stage
   // --------------------------------------------------------------------------
 
+  logic       skid_valid_q;
+  vaddr_t     skid_pc_q;
+  logic       take;
   logic       translate_valid_q;
   vaddr_t     translate_pc_q;
   logic       last_valid_q;
   line_addr_t last_line_q;
+  logic       translate_free;
   logic       translate_done;
   logic       translate_pass;
   paddr_t     paddr;
@@ -56,28 +60,41 @@ module flu_prefetch
   paddr_t     probe_addr_q;
   logic       probe_done;
   logic       probe_free;
+  logic       probe_repeat;
 
   assign itlb_vaddr_o = translate_pc_q;
   assign probe_free = !probe_valid_q || probe_done;
   assign translate_done = translate_valid_q && itlb_grant_i && probe_free;
+  assign translate_free = !translate_valid_q || translate_done;
   assign paddr = {itlb_result_i.page, translate_pc_q[PageLsb-1:0]};
 
   // Only clean translations go on; a miss or fault drops the entry. A PC
   // taken before a whole flush belongs to the old context and must not be
   // translated under the new one, which may be M mode.
   assign translate_pass = translate_done && itlb_result_i.valid &&
-                          (itlb_result_i.fault == FF_NONE) && !sfence_valid_i && !flush_i &&
-                          !(last_valid_q && (last_line_q == paddr[PaWidth-1:LineLsb]));
+                          (itlb_result_i.fault == FF_NONE) && !sfence_valid_i && !flush_i;
 
-  assign prefetch_ready_o = rst_ni && (!translate_valid_q || translate_done || flush_i);
+  // Ready comes from the skid register alone, so it does not wait for the
+  // ITLB port, which the fetch pipeline grants late in the cycle
+  assign prefetch_ready_o = rst_ni && !skid_valid_q;
+  assign take = prefetch_valid_i && prefetch_ready_o && !cfg_i.prefetch_off && !flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      skid_valid_q      <= 1'b0;
+      skid_pc_q         <= '0;
       translate_valid_q <= 1'b0;
       translate_pc_q    <= '0;
-    end else if (prefetch_ready_o) begin
-      translate_valid_q <= prefetch_valid_i && !cfg_i.prefetch_off;
-      translate_pc_q    <= prefetch_pc_i;
+    end else if (flush_i) begin
+      skid_valid_q      <= 1'b0;
+      translate_valid_q <= 1'b0;
+    end else if (translate_free) begin
+      skid_valid_q      <= 1'b0;
+      translate_valid_q <= skid_valid_q || take;
+      translate_pc_q    <= skid_valid_q ? skid_pc_q : prefetch_pc_i;
+    end else if (take) begin
+      skid_valid_q <= 1'b1;
+      skid_pc_q    <= prefetch_pc_i;
     end
   end
 
@@ -98,15 +115,15 @@ module flu_prefetch
   end
 
   assign cached = |tag_hit;
-  assign alloc_valid_o = probe_valid_q && tag_grant_i && !cached && !lookup_hit_i && room_i &&
-                         alloc_grant_i && !sfence_valid_i && !flush_i;
+  assign probe_repeat = last_valid_q && (last_line_q == lookup_line_o);
+  assign alloc_valid_o = probe_valid_q && tag_grant_i && !probe_repeat && !cached &&
+                         !lookup_hit_i && room_i && alloc_grant_i && !sfence_valid_i && !flush_i;
   assign alloc_line_o = lookup_line_o;
   assign alloc_half_o = probe_addr_q[WindowLsb];
 
-  // A probe waits only for the tag port and the allocation slot; with no
-  // buffer to spare it is dropped
-  assign probe_done = probe_valid_q && tag_grant_i &&
-                      (cached || lookup_hit_i || !room_i || alloc_grant_i || sfence_valid_i);
+  // A probe waits only for the tag port. It is dropped with no buffer to
+  // spare, on the line probed last, or when a demand miss takes the slot.
+  assign probe_done = probe_valid_q && (probe_repeat || tag_grant_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -119,13 +136,15 @@ module flu_prefetch
         probe_valid_q <= 1'b0;
       end else if (translate_pass) begin
         probe_valid_q <= 1'b1;
-        probe_addr_q  <= paddr;
       end else if (probe_done) begin
         probe_valid_q <= 1'b0;
       end
-      if (translate_pass) begin
+      if (translate_done) begin
+        probe_addr_q <= paddr;
+      end
+      if (probe_done && !probe_repeat) begin
         last_valid_q <= 1'b1;
-        last_line_q  <= paddr[PaWidth-1:LineLsb];
+        last_line_q  <= lookup_line_o;
       end
     end
   end
@@ -147,6 +166,7 @@ module flu_prefetch
   `FLU_ASSERT(AllocOnlyOnMiss_A, alloc_valid_o |-> !cached && !lookup_hit_i)
   `FLU_ASSERT(AllocHasRoom_A, alloc_valid_o |-> room_i)
   `FLU_ASSERT(NoPassInFlush_A, flush_i |-> !translate_pass && !alloc_valid_o)
+  `FLU_ASSERT(SkidHoldsOne_A, skid_valid_q |-> translate_valid_q)
   `FLU_ASSERT_KNOWN(ReadyKnown_A, prefetch_ready_o)
 
 endmodule

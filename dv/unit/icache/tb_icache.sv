@@ -190,6 +190,7 @@ module tb_icache;
   int unsigned     req_rate = 100;
   int unsigned     ready_rate = 100;
   bit              stopped;
+  bit              strict_after_inval;
 
   longint unsigned cycle;
   longint unsigned last_progress;
@@ -205,6 +206,7 @@ module tb_icache;
   int unsigned     itlb_misses_seen;
   int unsigned     ar_seen;
   int unsigned     min_redirect_latency = 1000;
+  int unsigned     reads_of_line               [line_addr_t];
   int unsigned     evict_count                 [IcSets] [IcWays];
 
   // Line last delivered from each (set, way), cleared by a broadcast
@@ -389,7 +391,14 @@ module tb_icache;
       if (data_parity_error) data_errors_seen++;
       if (icache_miss) misses_seen++;
       if (itlb_miss) itlb_misses_seen++;
-      if (ar_valid && ar_ready) ar_seen++;
+      if (ar_valid && ar_ready) begin
+        ar_seen++;
+        if (reads_of_line.exists(ar_addr[PaWidth-1:6])) begin
+          reads_of_line[ar_addr[PaWidth-1:6]]++;
+        end else begin
+          reads_of_line[ar_addr[PaWidth-1:6]] = 1;
+        end
+      end
 
       if ((expected.size() > 0) && (cycle - last_progress > 64'(StallCycles))) begin
         $fatal(1, "no response for %0d cycles, %0d requests open", StallCycles, expected.size());
@@ -407,6 +416,41 @@ module tb_icache;
   int unsigned cover_lost_read;
   int unsigned cover_kill;
   int unsigned cover_rewind;
+  int unsigned cover_miss_at_install;
+  int unsigned cover_read_at_install;
+  int unsigned cover_kill_at_install;
+  int unsigned cover_inval_at_data_read;
+  int unsigned cover_evict_at_tag_read;
+  bit          install_seen;
+  line_addr_t  install_line_seen;
+
+  // A window in F2 whose line is being installed (tags read a cycle before
+  // the install), or was installed a cycle ago (tags read in the install cycle)
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.f2_valid_q && !dut.f2_shadow_q && dut.install_valid &&
+          ({dut.install_tag, dut.install_set} == dut.f2_line)) begin
+        cover_miss_at_install++;
+      end
+      if (dut.f2_valid_q && !dut.f2_shadow_q && install_seen &&
+          (install_line_seen == dut.f2_line)) begin
+        cover_read_at_install++;
+      end
+      if (dut.u_miss.beat_take && dut.u_miss.beat_last && dut.u_miss.kill_now[dut.u_miss.beat_id]
+          && !dut.u_miss.killed_q[dut.u_miss.beat_id]) begin
+        cover_kill_at_install++;
+      end
+      if (dut.inval_lookup && dut.f2_valid_q && (dut.inval_line_q == dut.f2_line)) begin
+        cover_inval_at_data_read++;
+      end
+      if (dut.f2_valid_q && dut.evict_valid_q && (dut.evict_q.set == dut.f2_set) &&
+          dut.f2_vld_q[dut.evict_q.way]) begin
+        cover_evict_at_tag_read++;
+      end
+      install_seen      <= dut.install_valid;
+      install_line_seen <= {dut.install_tag, dut.install_set};
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -451,7 +495,10 @@ module tb_icache;
           fence_pending = 0;
         end
         sfence_pending = 0;
-        ctx <= ctx_next;
+        // The context changes only with a whole flush, as at the FTQ
+        if (!redirect_partial) begin
+          ctx <= ctx_next;
+        end
         if (redirect_partial) begin
           ftq_next = redirect_from;
         end
@@ -498,6 +545,15 @@ module tb_icache;
       if (inval_valid && inval_ready) begin
         if (inval_store.pop_front()) begin
           store_line(inval_line);
+        end
+        // A request waiting on a killed buffer reads the line again, so it
+        // must return the bytes of the store
+        if (strict_after_inval) begin
+          foreach (expected[i]) begin
+            if (translate(expected[i].ctx, expected[i].pc, 1'b0).pa[PaWidth-1:6] == inval_line) begin
+              expected[i].version_main = version_of(inval_line);
+            end
+          end
         end
       end
       if (!inval_valid || inval_ready) begin
@@ -792,6 +848,15 @@ module tb_icache;
     expect_fault(48'h0080_0000_0000, "Sv39 non-canonical");
     expect_fault(48'h0000_5000_0040, "non-canonical redirect", 1'b1);
 
+    // Walker answers that only the fault flag or the leaf alignment condemns
+    walk_override[36'h0_0005_0009] = '{found: 1'b1, page_fault: 1'b1, access_fault: 1'b0,
+                                       ppn: 44'h21009, level: 2'd0, flags: FlagsRx};
+    walk_override[36'h0_0005_0400] = '{found: 1'b1, page_fault: 1'b0, access_fault: 1'b0,
+                                       ppn: 44'h21201, level: 2'd1, flags: FlagsRx};
+    expect_fault(48'h0000_5000_9000, "walker page fault on an executable leaf");
+    expect_fault(48'h0000_5040_0000, "misaligned 2 MiB leaf");
+    walk_override.delete();
+
     set_context(PRIV_U, SATP_SV39, 16'd7, RootC);
     expect_fault(48'h0000_5000_7000, "S page from U");
     fetch_one(48'h0000_5000_8000);
@@ -809,6 +874,32 @@ module tb_icache;
     fetch_one(48'h003f_ffff_fffe);
     if (next_fault_seen - earlier < 2) begin
       fail("second-page faults were not reported with the straddling window");
+    end
+  endtask
+
+  // After the ITLB has filled, each install replaces the entry after the
+  // previous one, so the last 48 pages installed are all still held
+  task automatic case_itlb_replacement();
+    satp_t       satp;
+    int unsigned walks;
+    $display("case: ITLB round-robin replacement");
+    satp = '{mode: SATP_SV39, asid: 16'd12, ppn: RootB + 44'h20};
+    for (int page = 0; page < 2 * ItlbEntries; page++) begin
+      map_page(satp, 48'h0000_4800_0000 + 48'(page) * 4096, 44'h26000 + 44'(page), 0, FlagsRx);
+    end
+    set_context(PRIV_S, SATP_SV39, 16'd12, satp.ppn);
+    sfence_value   = '0;
+    sfence_pending = 1;
+    for (int page = 0; page < 2 * ItlbEntries; page++) begin
+      fetch_one(48'h0000_4800_0000 + 48'(page) * 4096);
+    end
+    walks = u_walker.walks;
+    for (int page = ItlbEntries; page < 2 * ItlbEntries; page++) begin
+      fetch_one(48'h0000_4800_0000 + 48'(page) * 4096);
+    end
+    if (u_walker.walks != walks) begin
+      fail($sformatf("%0d of the last %0d pages installed walked again", u_walker.walks - walks,
+                     ItlbEntries));
     end
   endtask
 
@@ -955,6 +1046,164 @@ module tb_icache;
     wait_idle();
   endtask
 
+  function automatic int reads_of(logic [PaWidth-1:6] line);
+    return reads_of_line.exists(line) ? reads_of_line[line] : 0;
+  endfunction
+
+  function automatic int ways_holding(logic [PaWidth-1:0] pa);
+    ic_set_t set;
+    int      count;
+    set   = pa[LineLsb+:IcSetWidth];
+    count = 0;
+    for (int w = 0; w < IcWays; w++) begin
+      if (dut.u_store.valid_q[set][w] && (tag_word(
+              w, set
+          ) [35:0] == pa[PaWidth-1:LineLsb+IcSetWidth])) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // A prefetch fills the line while a fetch of it misses in F2 in the
+  // install cycle, or reads its tags in that cycle; every offset is swept
+  task automatic case_install_races();
+    int unsigned miss_before;
+    int unsigned read_before;
+    $display("case: fetch meeting the install of its line");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    u_l2.min_latency = 8;
+    u_l2.max_latency = 8;
+    miss_before      = cover_miss_at_install;
+    read_before      = cover_read_at_install;
+    // The beats come with random gaps, so every offset is tried three times
+    for (int half = 0; half < 6; half++) begin
+      for (int delay = 0; delay < 24; delay++) begin
+        vaddr_t pc;
+        pc = 48'h0000_1900_0000 + 48'(half * 24 + delay) * 64;
+        prefetch_queue.push_back(pc);
+        wait_read(pc[PaWidth-1:6]);
+        tick(delay);
+        redirect(pc + 48'(half % 2 * 32));
+        wait_idle();
+        if (reads_of(pc[PaWidth-1:6]) != 1) begin
+          fail($sformatf("line %h read %0d times", pc[PaWidth-1:6], reads_of(pc[PaWidth-1:6])));
+        end
+        if (ways_holding(pc) != 1) begin
+          fail($sformatf("line %h held in %0d ways", pc[PaWidth-1:6], ways_holding(pc)));
+        end
+      end
+    end
+    u_l2.min_latency = 3;
+    u_l2.max_latency = 20;
+    if (cover_miss_at_install == miss_before) begin
+      fail("no fetch missed in F2 in the install cycle of its line");
+    end
+    if (cover_read_at_install == read_before) begin
+      fail("no fetch read its tags in the install cycle of its line");
+    end
+  endtask
+
+  // The demand fetch waits for its first beat when the line is invalidated
+  task automatic case_kill_before_beat();
+    $display("case: invalidation between the read address and the first beat");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    u_l2.min_latency   = 30;
+    u_l2.max_latency   = 30;
+    strict_after_inval = 1;
+    for (int k = 0; k < 4; k++) begin
+      vaddr_t pc;
+      pc = 48'h0000_1a00_0000 + 48'(k) * 64 + 48'(k % 2) * 32;
+      redirect(pc);
+      wait_read(pc[PaWidth-1:6]);
+      tick(2 + k * 5);
+      inval_queue.push_back(pc[PaWidth-1:6]);
+      inval_store.push_back(1'b1);
+      wait_idle();
+      if (reads_of(pc[PaWidth-1:6]) != 2) begin
+        fail($sformatf("killed line %h read %0d times, expected 2", pc[PaWidth-1:6],
+                       reads_of(pc[PaWidth-1:6])));
+      end
+    end
+
+    // The invalidation swept across the last beat
+    u_l2.min_latency = 6;
+    u_l2.max_latency = 6;
+    for (int delay = 0; delay < 16; delay++) begin
+      vaddr_t pc;
+      pc = 48'h0000_1a01_0000 + 48'(delay) * 64;
+      redirect(pc);
+      wait_read(pc[PaWidth-1:6]);
+      tick(delay);
+      inval_queue.push_back(pc[PaWidth-1:6]);
+      inval_store.push_back(1'b1);
+      wait_idle();
+      fetch_one(pc);
+      if (ways_holding(pc) != 1) begin
+        fail($sformatf("line %h held in %0d ways", pc[PaWidth-1:6], ways_holding(pc)));
+      end
+    end
+    strict_after_inval = 0;
+    u_l2.min_latency   = 3;
+    u_l2.max_latency   = 20;
+  endtask
+
+  // fence.i while a prefetch of the stored line is between its read
+  // address and its last beat
+  task automatic case_fence_i_during_prefetch();
+    $display("case: fence.i during a prefetch of the stored line");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    u_l2.min_latency = 12;
+    u_l2.max_latency = 12;
+    for (int k = 0; k < 3; k++) begin
+      vaddr_t pc;
+      pc = 48'h0000_1b00_0000 + 48'(k) * 64;
+      prefetch_queue.push_back(pc);
+      wait_read(pc[PaWidth-1:6]);
+      tick(k * 5);
+      store_line(pc[PaWidth-1:6]);
+      fence_pending = 1;
+      redirect(pc);
+      wait_idle();
+      if (reads_of(pc[PaWidth-1:6]) != 2) begin
+        fail($sformatf("line %h read %0d times around fence.i, expected 2", pc[PaWidth-1:6],
+                       reads_of(pc[PaWidth-1:6])));
+      end
+    end
+    u_l2.min_latency = 3;
+    u_l2.max_latency = 20;
+  endtask
+
+  // Invalidation of a cached line around the data read of a fetch of it
+  task automatic case_inval_at_data_read();
+    int unsigned earlier;
+    $display("case: invalidation in the data read of a window");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    earlier = cover_inval_at_data_read;
+    for (int offset = 0; offset < 8; offset++) begin
+      vaddr_t pc;
+      pc = 48'h0000_1c00_0000 + 48'(offset) * 64;
+      fetch_one(pc);
+      if (offset < 4) begin
+        inval_queue.push_back(pc[PaWidth-1:6]);
+        inval_store.push_back(1'b1);
+        tick(offset);
+        redirect(pc);
+      end else begin
+        redirect(pc);
+        tick(offset - 4);
+        inval_queue.push_back(pc[PaWidth-1:6]);
+        inval_store.push_back(1'b1);
+      end
+      fetch_run(pc, 2);
+      wait_idle();
+      fetch_one(pc);
+    end
+    if (cover_inval_at_data_read == earlier) begin
+      fail("no invalidation met the data read of its line");
+    end
+  endtask
+
   task automatic case_axi_error();
     $display("case: AXI error response");
     set_context(PRIV_M, SATP_BARE, '0, '0);
@@ -1040,6 +1289,10 @@ module tb_icache;
     prefetch_queue.delete();
     redirect_pending     = 0;
     stopped              = 0;
+    // Reset clears every valid bit without a broadcast
+    foreach (owner_valid[s, w]) begin
+      owner_valid[s][w] = 0;
+    end
     u_walker.min_latency = 2;
     u_walker.max_latency = 10;
     u_l2.min_latency     = 3;
@@ -1070,16 +1323,17 @@ module tb_icache;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
-    cfg              = '0;
-    ctx              = '0;
-    ctx_next         = '0;
-    ftq_next         = '0;
-    redirect_pending = 0;
-    fence_pending    = 0;
-    sfence_pending   = 0;
-    stopped          = 0;
-    cycle            = 0;
-    last_progress    = 0;
+    cfg                = '0;
+    ctx                = '0;
+    ctx_next           = '0;
+    ftq_next           = '0;
+    redirect_pending   = 0;
+    fence_pending      = 0;
+    sfence_pending     = 0;
+    stopped            = 0;
+    strict_after_inval = 0;
+    cycle              = 0;
+    last_progress      = 0;
     foreach (owner_valid[s, w]) begin
       owner_valid[s][w] = 0;
       evict_count[s][w] = 0;
@@ -1094,10 +1348,15 @@ module tb_icache;
     case_random(300);
     case_sv48();
     case_itlb_faults();
+    case_itlb_replacement();
     case_sfence_during_walk();
     case_asid_alias();
     case_fence_i_during_fill();
     case_invalidation_race();
+    case_install_races();
+    case_kill_before_beat();
+    case_fence_i_during_prefetch();
+    case_inval_at_data_read();
     case_eviction_in_flight();
     case_buffers_full();
     case_axi_error();
@@ -1117,6 +1376,16 @@ module tb_icache;
              cover_prefetch_alloc, cover_shadow_miss, cover_wait_buffer);
     $display("lost reads %0d, killed buffers %0d, windows read again from F3 %0d", cover_lost_read,
              cover_kill, cover_rewind);
+    $display("F2 misses in an install cycle %0d, tag reads in an install cycle %0d",
+             cover_miss_at_install, cover_read_at_install);
+    $display("kills in an install cycle %0d, invalidations in a data read %0d, evictions in a tag read %0d",
+             cover_kill_at_install, cover_inval_at_data_read, cover_evict_at_tag_read);
+    if (cover_kill_at_install == 0) begin
+      fail("no invalidation met the last beat of its line");
+    end
+    if (cover_evict_at_tag_read == 0) begin
+      fail("no eviction met the tag read of its way");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -113,12 +113,18 @@ package tb_icache_pkg;
     logic [7:0]  flags;
   } walk_result_t;
 
+  // Walker answers set by a case for one virtual page, in place of the tables
+  walk_result_t walk_override[logic [VaWidth-1:12]];
+
   // Table walk as a walker does it, without the leaf permission checks
   function automatic walk_result_t table_walk(satp_t satp, vaddr_t va);
     walk_result_t               result;
     logic         [       43:0] table_ppn;
     logic         [PaWidth-1:0] address;
     logic         [       63:0] pte;
+    if (walk_override.exists(va[VaWidth-1:12])) begin
+      return walk_override[va[VaWidth-1:12]];
+    end
     result    = '0;
     table_ppn = satp.ppn;
     for (int lvl = int'(levels_of(satp.mode)) - 1; lvl >= 0; lvl--) begin
@@ -183,6 +189,10 @@ package tb_icache_pkg;
     if (walk.access_fault) begin
       result.fault = FF_ACCESS_FAULT;
     end else if (walk.page_fault) begin
+      result.fault = FF_PAGE_FAULT;
+    end else if ((walk.level != 0) &&
+                 ((walk.ppn[26:0] & ((27'h1 << (9 * walk.level)) - 1)) != 0)) begin
+      // Misaligned superpage
       result.fault = FF_PAGE_FAULT;
     end else if (|walk.ppn[43:36]) begin
       result.fault = FF_ACCESS_FAULT;
