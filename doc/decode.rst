@@ -168,7 +168,9 @@ after its window, as the first instruction of any other redirect does.
 Every window whose entry ends with an open first half is reported on
 ``carry_out_valid_o`` with its entry's pointer, in the cycle in which the
 carried instruction appears at the aligner's output, for the carry-out flag
-of that window.
+of that window. ``carry_out_ftq_o`` holds the pointer of the last report
+until the next one (zero after reset), so that a consumer can sample it
+later than the pulse.
 
 4.3 Predicted ends that split an instruction
 --------------------------------------------

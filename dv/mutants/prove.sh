@@ -7,7 +7,8 @@
 # usage: dv/mutants/prove.sh ID MODULE
 # Applies mutant ID to a copy and runs eqy on MODULE, the design as gold and
 # the copy as gate, in one partition with every output port compared. Exits 0 only when eqy
-# proves every partition equivalent.
+# proves every partition equivalent. EQY_DEPTH (10) sets the sequential depth
+# of the local proofs, and the induction that follows them is unbounded.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -39,7 +40,7 @@ read_design() {
   echo ""
   echo "[strategy sat]"
   echo "use sat"
-  echo "depth 10"
+  echo "depth ${EQY_DEPTH:-10}"
 } > "$tree/$id.eqy"
 
 cd "$tree"

@@ -14,6 +14,7 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers
+equivalent=dv/mutants/equivalent
 work=build/mutants
 
 # ----------------------------------------------------------------------------
@@ -41,7 +42,10 @@ if [ "${1:-}" = "--one" ]; then
   status=$?
   if [ "$status" -eq 0 ]; then
     reason=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$waivers" 2>/dev/null)
-    if [ -n "$reason" ]; then
+    proof=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$equivalent" 2>/dev/null)
+    if [ -n "$proof" ]; then
+      echo "$id  PROVED    $test  equivalent: $proof"
+    elif [ -n "$reason" ]; then
       echo "$id  WAIVED    $test  $reason"
     else
       echo "$id  SURVIVED  $test"
@@ -73,8 +77,9 @@ elapsed=$((SECONDS - start))
 
 count() { grep -c "^M[0-9]*  $1 " "$results"; }
 killed=$(count KILLED)
+proved=$(count PROVED)
 waived=$(count WAIVED)
-failed=$(( ${#ids[@]} - killed - waived ))
+failed=$(( ${#ids[@]} - killed - proved - waived ))
 waiver_rows=$(grep -c . "$waivers" 2>/dev/null)
-echo "mutants ${#ids[@]}: killed $killed, waived $waived, not killed $failed; waivers listed ${waiver_rows:-0} (at most 2); wall time ${elapsed} s"
+echo "mutants ${#ids[@]}: killed $killed, proved equivalent $proved, waived $waived, not killed $failed; waivers listed ${waiver_rows:-0} (at most 2); wall time ${elapsed} s"
 [ "$failed" -eq 0 ] && [ "${waiver_rows:-0}" -le 2 ]

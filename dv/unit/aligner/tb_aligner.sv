@@ -382,6 +382,25 @@ module tb_aligner;
     return 1'b0;
   endfunction
 
+  // The pointer holds the last report until the next one
+  ftq_ptr_t last_carry_ftq;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_carry_ftq <= '0;
+    end else if (carry_out_valid) begin
+      last_carry_ftq <= carry_out_ftq;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !carry_out_valid && (carry_out_ftq !== last_carry_ftq)) begin
+      errors++;
+      $error("cycle %0d: carry-out pointer %0d changed without a report, last report %0d", cycle,
+             carry_out_ftq.idx, last_carry_ftq.idx);
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && carry_out_valid) begin

@@ -973,6 +973,100 @@ module tb_bpu;
              repairs_not_taken);
   endtask
 
+  // Bimodal training rule. Records are written by hand with the meta of
+  // real predictions, one taken with TAGE on and one with TAGE off, and the
+  // counters are then read back through TAGE-off predictions without
+  // training. B1 is trained taken with TAGE on (bimodal to weakly taken and a
+  // tagged entry allocated), then not taken with TAGE on, which must leave
+  // its counter alone because it now has a provider. B2 is trained taken with
+  // TAGE on, then twice not taken with TAGE off, which must move its counter
+  // to strongly not taken although it has a provider.
+  task automatic test_bimodal_rule();
+    localparam longint unsigned Branch1 = Code + 64'h14;
+    localparam longint unsigned Branch2 = Code + 64'h08;
+    bp_meta_t  meta_on;
+    bp_meta_t  meta_off;
+    bp_train_t record;
+
+    $display("test: bimodal training with and without a tagged provider");
+    default_knobs();
+    train_on = 1'b0;
+    prog_clear();
+    add_branch(Branch2, Code + 64'h40, 1, 0);
+    add_branch(Branch1, Code, 1, 1);
+    loop_exit_addr = Branch2;
+
+    // Meta of predictions with TAGE on and off
+    reset_and_start(Code, 1'b1);
+    run(200);
+    if (executed == 0) fail("no entry executed before the meta capture");
+    meta_on = ftq[ptr_add(exec_ptr, PtrSpan - 1)].meta;
+    cfg.tage_off = 1'b1;
+    run(200);
+    meta_off = ftq[ptr_add(exec_ptr, PtrSpan - 1)].meta;
+
+    // Training on clean tables, before the first restart
+    rst_ni = 1'b0;
+    bp_restart_valid = 1'b0;
+    bp_train_valid = 1'b0;
+    bp_alloc_ready = 1'b0;
+    repeat (3) @(posedge clk_i);
+    #1;
+    model_reset();
+    arch_pc = Code;
+    rst_ni  = 1'b1;
+    drive_cycle();
+    run(SweepCycles + 8);
+
+    record                   = '0;
+    record.cf                = CF_BRANCH;
+    record.mispredict        = 1'b1;
+    record.pc                = vaddr_t'(Branch2 + 4);
+    record.end_parcel        = parcel_t'(parcel_of(Branch1));
+    record.mispredict_parcel = record.end_parcel;
+    record.branch_mask       = '0;
+    record.branch_mask[parcel_of(Branch1)] = 1'b1;
+    record.meta              = meta_on;
+    record.taken             = 1'b1;
+    record.target            = vaddr_t'(Code);
+    retire_q.push_back(record);
+    record.taken             = 1'b0;
+    record.target            = vaddr_t'(Branch1 + 4);
+    retire_q.push_back(record);
+
+    record.pc                = vaddr_t'(Code);
+    record.end_parcel        = parcel_t'(parcel_of(Branch2));
+    record.mispredict_parcel = record.end_parcel;
+    record.branch_mask       = '0;
+    record.branch_mask[parcel_of(Branch2)] = 1'b1;
+    record.taken             = 1'b1;
+    record.target            = vaddr_t'(Code + 64'h40);
+    retire_q.push_back(record);
+    record.meta              = meta_off;
+    record.taken             = 1'b0;
+    record.target            = vaddr_t'(Branch2 + 4);
+    retire_q.push_back(record);
+    retire_q.push_back(record);
+
+    train_on = 1'b1;
+    drive_cycle();
+    run(100);
+    expect_value("training records left", retire_q.size(), 0);
+    // The hand-written records belong to no FTQ entry
+    head = tail;
+
+    // Read back through TAGE-off predictions
+    train_on = 1'b0;
+    request_restart(Code, '0, 1'b0, CF_NONE, 1'b0, 0);
+    drive_cycle();
+    clear_stats();
+    run(600);
+    expect_at_least("entries executed", executed, 100);
+    expect_value("B1 mispredicts (weakly taken kept with a provider, TAGE on)",
+                 mp_branch - mp_loop_exit, 0);
+    expect_value("B2 mispredicts (strongly not taken, TAGE off)", mp_loop_exit, 0);
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -1009,6 +1103,7 @@ module tb_bpu;
     if (only == "all" || only == "ind") test_indirect();
     if (only == "all" || only == "full") test_update_full();
     if (only == "all" || only == "reset") test_reset_mid_traffic();
+    if (only == "all" || only == "bimodal") test_bimodal_rule();
     if (only == "all" || only == "random") test_random(6000);
 
     if (errors != 0) begin
