@@ -1,0 +1,416 @@
+.. ============================================================================
+.. uop_cache.rst
+.. Decoded uop cache datasheet
+.. ============================================================================
+
+=========
+Uop cache
+=========
+
+1 Ports
+=======
+
+``flu_uop_cache`` holds 4,096 decoded uops in 64 sets of 8 ways with 8 uops
+per way, and a window takes one to three ways of one set. The FTQ looks up
+entries ahead of delivery, asks for the delivery of an entry that hit, and
+receives its uops in beats of up to eight. The legacy path fills the cache
+with the post-fusion uops of whole entries. The unit has the ports of the
+following table. Types are those of ``flu_pkg`` and ``flu_uop_cache_pkg``.
+
+=====================  ===  ===============================  ================================================
+port                   dir  type                             use
+=====================  ===  ===============================  ================================================
+``clk_i``              in   logic                            clock
+``rst_ni``             in   logic                            active-low reset, asynchronous assertion
+``cfg_i``              in   ``cfg_t``                        ``uop_cache_off`` stops lookups and fills
+``context_i``          in   ``context_t``                    privilege, satp mode and ASID of lookups and
+                                                             deliveries. ``single_step`` makes lookups miss.
+``lookup_valid_i``     in   logic [3]                        one lookup per port and cycle, no ready
+``lookup_i``           in   ``uc_lookup_t`` [3]              FTQ pointer, window, start (-1 for a carried-in
+                                                             start), end parcel, taken, vtype state
+``lookup_resp_valid_o`` out logic [3]                        response in the cycle after the lookup
+``lookup_resp_o``      out  ``uc_lookup_resp_t`` [3]         FTQ pointer, hit, ways of parts 0 to 2 and the
+                                                             last part
+``dlv_req_valid_i``    in   logic                            delivery request, valid/ready
+``dlv_req_i``          in   ``uc_dlv_req_t``                 lookup fields without vtype, plus the way list
+                                                             of the lookup response
+``dlv_req_ready_o``    out  logic                            from registers only
+``dlv_valid_o``        out  logic                            delivery beat, valid/ready
+``dlv_o``              out  ``uc_dlv_t``                     one beat, see section 4
+``dlv_ready_i``        in   logic                            the beat transfers when both are high
+``fill_valid_i``       in   logic                            one chunk of one entry per cycle, no ready. The
+                                                             cache may drop any fill.
+``fill_i``             in   ``uc_fill_t``                    see section 5
+``ic_evict_valid_i``   in   logic                            pulse, I-cache ``ic_evict_valid_o``
+``ic_evict_i``         in   ``ic_ref_t``                     I-cache (set, way) cleared in that cycle
+``ic_flush_all_i``     in   logic                            pulse, I-cache ``ic_flush_all_o``
+``fence_i_i``          in   logic                            pulse, FTQ ``fence_i_o``
+``sfence_valid_i``     in   logic                            pulse, FTQ ``sfence_valid_o``
+``flush_all_i``        in   logic                            back-end redirect, drops deliveries and lookup
+                                                             responses in flight
+``fetch_flush_i``      in   ``fetch_flush_t``                drops deliveries of the covered entries
+``uop_cache_miss_o``   out  logic                            pulse, a delivery request failed its check
+=====================  ===  ===============================  ================================================
+
+The fields of a delivery beat are given in the following table.
+
+===============  ==========================================================================
+field            content
+===============  ==========================================================================
+ftq              FTQ pointer of the request
+hit              the delivery check passed. A failed check gives exactly one beat with
+                 ``first``, ``last`` and no valid uop.
+first, last      first and last beat of the entry
+valid [8]        uops kept, contiguous from slot 0
+entry_end [8]    the last kept uop of the entry, on the last beat
+uops [8]         ``uop_t``, each with its parcel offset and ``last`` flag
+start            cached entry parcel (-1 for a carried-in start), last beat
+vec              the window holds vector uops or vector configuration, last beat
+entry_vtype      vtype at the entry start, last beat, compared only when ``vec`` is set
+exit_vtype       vtype after the kept uops, last beat
+carry_out        the entry ends with the first half of a straddling instruction, last beat
+===============  ==========================================================================
+
+2 Storage
+=========
+
+The set index is window address bits [10:5] (window bits [5:0]). Tags,
+valid bits, I-cache references, parcel masks and carry flags are flops. Only
+the valid bits are reset, and every tag read is gated by its valid bit. The
+fields kept for each way are listed below.
+
+===================  =========================================================================
+field                content
+===================  =========================================================================
+addr                 window address bits above the set index
+start                entry parcel, -1 when the entry begins with a carried-in instruction
+ctx, global_page     privilege, satp mode, ASID and the global bit of the page
+vec, entry_vtype,    vector flag and the vtype at both ends of the window
+exit_vtype
+end_parcel           last parcel of the cached entry
+carry_out            the entry ends with the first half of a straddling instruction
+cf_mask              parcels where a control transfer ends
+jump_mask            parcels where a direct jump (``CF_JUMP``, ``CF_CALL``) ends
+iend_mask            parcels where an instruction ends
+ic, carried,         I-cache (set, way) of the window's line and, for a carried-in
+carried_ic           start, of the previous line
+last_part            ways of the window minus one
+part, count          place of this way in the window and its uop count (0 to 8)
+first_end            last parcel of the instruction of the way's first uop
+===================  =========================================================================
+
+Data sits in eight banks, one per way. A bank is a ``flu_ram_sp`` of 64
+rows by 1,024 bits, which the wrapper builds from four 64 x 256 macros, and
+one row holds the 8 uops of one set in 128-bit slots (120 bits of
+``uop_t``, the rest zero). Part k of a window holds its uops 8k to 8k+7.
+
+3 Lookup
+========
+
+Each of the three ports compares the 8 ways of its set in flops and
+registers its response. A way matches when it is valid, is not cleared by a
+broadcast, fence.i or sfence.vma in the same cycle, and its address, start,
+privilege and satp mode equal the request's, with the ASID equal or the
+global bit set. A vector window matches only when the request's vtype is
+known and equals the entry vtype. A lookup hits when the ways of parts 0 to
+``last_part`` all match and the entry's end passes the rules of the
+following table, which are checked on part 0.
+
+===========================================  ===============================================
+condition                                    outcome
+===========================================  ===============================================
+end equals the cached end                    full hit
+end below the cached end, on an              shortened hit
+instruction end
+end above the cached end, or inside an       miss
+instruction
+taken, and no control transfer ends there    miss, so that decode issues its redirect
+a direct jump ends at or before the end,     miss, so that decode issues its redirect
+other than a taken end
+``uop_cache_off`` or ``single_step``         miss
+===========================================  ===============================================
+
+Lookup results are hints. Only the delivery check decides.
+
+4 Delivery
+==========
+
+4.1 Pipeline
+------------
+
+A request transfers in cycle 1, and its tags are checked in that cycle
+against the hinted ways. The check repeats the lookup rules, requires each
+hinted way to hold its part, and sees the broadcasts, fence.i and
+sfence.vma of the same cycle. The parts holding kept uops are found from
+``first_end``, and the banks of parts 0 and 1 are read in cycle 1. A third
+part is read in cycle 2 from a pending register, and no request is taken in
+that cycle. In cycle 2 the uops that end at or before the requested end are
+kept and up to two beats are written into a four-beat buffer, whose head
+drives ``dlv_o`` from cycle 3. A request is taken only while at least two
+beats are free, counting the beats of cycle 2, so a window of one way
+delivers one beat per cycle and a window of 12 uops gives 8 and 4 uops in
+two beats from one read cycle. The cycle numbers are those of the uop-cache
+path in doc/architecture.rst.
+
+4.2 Checks left to the consumer
+-------------------------------
+
+The unit checks tags, context, parts and the requested end. The stage in
+cycle 4 must also compare ``entry_vtype`` with the tracked vtype when
+``vec`` is set, and ``start`` with the carry state left by the previous
+entry (-1 after a carry-out, else 0 or the entry's own start). A mismatch
+sends the entry and every younger entry to the legacy path.
+
+4.3 Shortened hits
+------------------
+
+A delivery whose end lies below the cached end keeps the uops up to it.
+Its ``carry_out`` is 0, and its ``exit_vtype`` is the vtype set by the last
+kept vsetvli or vsetivli, or the entry vtype when none is kept. A full hit
+returns the stored carry-out and exit vtype. The vtype of a setter follows
+the vtype rules of doc/sequencer.rst (``vill`` for a reserved SEW, LMUL or
+zimm bit). When the end final after BP2 lies below the requested end, the
+trim stage in cycle 4 cuts again with the same rule.
+
+4.4 Commit against a read
+-------------------------
+
+A commit never writes a bank that is read in its cycle. The victim ways
+exclude every way of a request taken in that cycle and the pending way,
+so the commit is placed elsewhere and never waits. A commit that replaces
+the window being read clears the old ways in that cycle, and the read
+returns the old decoding of the same bytes, which passed its check in the
+same cycle.
+
+5 Fill
+======
+
+5.1 Chunks
+----------
+
+The fill port takes the uops of one entry in one or more chunks, one chunk
+per cycle, with the fields of the following table.
+
+==================  ============  ================================================================
+field               valid with    content
+==================  ============  ================================================================
+ftq                 every chunk   FTQ pointer of the entry
+first, last         every chunk   first and last chunk of the entry (both for a one-chunk entry)
+count, uops [8]     every chunk   post-fusion uops, 0 to 8, in program order
+rom [8]             every chunk   the uop came from the sequencer ROM
+vec_returned [8]    every chunk   the uop was cracked under a vtype returned by the back end
+fault               every chunk   the entry has a fetch fault
+window, start       first         window address and entry parcel (-1 for a carried-in start)
+ctx, global_page    first         context of the entry and the page's global bit
+ic_valid, ic        first         the window was read from an I-cache way, and that way
+carried,            first         the entry starts with a carried half, and the (set, way) of
+carried_ic                        the previous line
+entry_vstate        first         vtype state at the entry start
+end_parcel          last          entry end
+carry_out           last          the entry ends with the first half of a straddling instruction
+exit_vstate         last          vtype state after the entry
+==================  ============  ================================================================
+
+A first chunk always starts a new entry and drops any entry being
+collected. A later chunk of another FTQ pointer drops the entry being
+collected. An entry with only the first half of a straddling instruction
+is one chunk with ``count`` 0, ``first``, ``last`` and ``carry_out`` set,
+and is cached as one way with no uops.
+
+5.2 Commit rules
+----------------
+
+The entry is committed in the cycle after its last chunk unless one of the
+conditions of the following table held on any of its chunks or in the
+commit cycle.
+
+===================================================  ======================================
+condition                                            reason
+===================================================  ======================================
+``fault``, a ``CLS_FAULT`` uop, a ROM uop or a       not cached by rule
+``vec_returned`` uop
+more than 24 uops                                    three ways at most
+``ic_valid`` = 0                                     bytes from a miss buffer have no way
+vector window with an unknown entry or exit vtype    the tag needs both (an entry with a
+                                                     vsetvl is never cached)
+``uop_cache_off`` on any chunk                       disabled
+broadcast of ``ic`` or ``carried_ic``                inclusion (P10, P11)
+fence.i or sfence.vma                                dropped fill buffer (P11, P16)
+===================================================  ======================================
+
+A mispredict or a flush does not drop the entry. A new entry may start
+loading in the commit cycle.
+
+5.3 Victims
+-----------
+
+A commit of k ways clears every valid way of the set that holds the same
+window, entry parcel and context (DR-7) and picks k distinct ways. Among
+the ways not read in the cycle, it takes free ways (invalid, or holding the
+same window) outside the ways of the last two commits first, then any free
+way, then any way outside the last two commits, then any way, starting
+from a pointer that turns at each commit (DR-2). When a victim held part
+of another window, the other parts of that window stay valid but never hit
+again, because a lookup needs every part, until they are replaced or
+cleared.
+
+6 Invalidation
+==============
+
+The rules of doc/protocol_model.rst apply as in the following table.
+
+====  ==========================================================================================
+rule  implementation
+====  ==========================================================================================
+P10   A chunk whose own or carried (set, way) is broadcast in its cycle is dropped. Windows
+      earlier in the legacy path are outside the unit (section 9).
+P11   A broadcast of the fill buffer's references drops it and cancels a commit in the same
+      cycle. fence.i and sfence.vma do the same. A mispredict leaves it.
+P12   Every way compares both its own and its carried reference with every broadcast.
+P13   A commit clears the ways holding the same window and entry parcel.
+P14   A commit never writes a bank read in its cycle (section 4.4).
+P15   A delivery checks the current tags of its hinted ways.
+P16   fence.i, ``ic_flush_all_i`` and sfence.vma clear every valid bit in their cycle.
+====  ==========================================================================================
+
+7 Configuration and events
+==========================
+
+``cfg_i.uop_cache_off`` makes every lookup miss and drops fills, and
+broadcasts, fence.i and sfence.vma still clear ways. A delivery request is
+served whatever the bit, because its entry was looked up under one value.
+``uop_cache_miss_o`` pulses for each delivery request that fails its
+check. The ``uop_cache_miss`` event of doc/interface.rst counts every entry
+delivered by the legacy path and is formed where the path is chosen, and
+so is ``path_switch``.
+
+8 Assertions
+============
+
+The module carries the assertions of the following table.
+
+==========================  ================================================================
+assertion                   property
+==========================  ================================================================
+ReadWriteApart_A            no bank is read and written in one cycle
+CommitAvoidsReads_A         no victim is a bank read in the commit cycle
+CommitWaysDistinct_A        a commit writes last_part + 1 distinct ways
+UniqueWindowPart_A          after a commit, one valid way per window, entry parcel, context
+                            and part in that set
+CommitNoClear_A,            no commit in a fence.i or sfence.vma cycle
+ClearNoCommit_A
+DlvStable_A                 a beat held by ``dlv_ready_i`` low stays unchanged
+ReqStable_A                 a request held by ``dlv_req_ready_o`` low stays valid (input rule)
+ValidContiguous_A           kept uops are contiguous from slot 0
+BufferNoOverflow_A          at most four beats buffered
+DlvBeatKnown_A              a valid beat has no unknown bit
+CommitOneCycle_A            a commit is not held past its cycle
+==========================  ================================================================
+
+9 Connection
+============
+
+The unit is not yet in ``flu_top``. Its connection needs the items of the
+following table from the other units.
+
+=====================  ===========================================================================
+unit                   needs
+=====================  ===========================================================================
+FTQ                    Look up entries ahead of delivery with the start that the carry state
+                       predicts, store the hit and way list in the entry, and request
+                       delivery in order. Choose the path per entry and switch only at entry
+                       boundaries, after the other path has delivered every older entry. On a
+                       failed check, or a failed vtype or carry compare in cycle 4, refetch
+                       that entry and every younger one through the legacy path from the
+                       entry start, at parcel -1 after a carry-out, with the entry's stored
+                       vstate and stack delta. Raise ``uop_cache_miss`` and ``path_switch``.
+                       Skip lookups for a fusion-suppress refetch.
+aligner and decode     Carry each window's (set, way) and carried (set, way) with its
+                       instructions to the fill port, mark them when a broadcast matches on
+                       the way (P10), and report the entry start of -1 for a carried-in
+                       instruction. A one-chunk fill with no uops must be formed from the
+                       aligner's ``carry_out_valid_o`` for an entry that gave no uop.
+sequencer and fusion   Post-fusion uops with the ROM and returned-vtype flags, the entry
+                       vstate at its first uop and the exit vstate at its last, cut into
+                       one chunk per entry per cycle.
+top                    The trim stage of cycle 4 after BP2 cuts the beats to the final end
+                       (section 4.3), checks vtype and carry (section 4.2) and writes the
+                       queue or its output register. The stack tracker runs on the beats in
+                       cycle 3 and keeps the delta after every uop, and cycle 4 forwards the
+                       delta after the last kept uop, or the starting delta when none is
+                       kept, before the tracker takes its next group (R2-4).
+=====================  ===========================================================================
+
+10 Verification
+===============
+
+``dv/unit/uop_cache/tb_uop_cache.sv`` holds a window-level model of the
+cache written from this datasheet. The model keeps each committed window
+with its uops and marks a window uncertain when a later commit into its set
+could have evicted it, because the replacement choice belongs to the
+design. A certain window must hit and deliver the model's uops, an
+uncertain one may miss, and an absent one must miss. The directed cases are
+a cold loop of two windows filled twice, a window cached with two ends, a
+broadcast in every cycle from lookup to delivery, a 12-uop window in two
+ways, a shortened hit after a vsetvli, a window with only a carried first
+half, a commit in the cycle of a delivery read of the same window, the fill
+rules, and a reset in mid-traffic followed by an access in the first cycle.
+Random traffic of 30,000 cycles then mixes fills, lookups on three ports,
+deliveries with right and wrong hints, broadcasts, fence.i, sfence.vma,
+flushes, ASID changes and disable toggles, with the delivery output ready in
+70 % of the cycles.
+
+The results of ``make unit-uop_cache`` with the simulator are given in the
+following table.
+
+====  ================  ============  ========  ================  ===============  ======
+seed  checks            lookup hits   commits   hits delivered    failed checks    result
+====  ================  ============  ========  ================  ===============  ======
+1     35,350            3,934         2,463     3,352             435              pass
+2     36,267            4,748         2,769     4,087             492              pass
+3     35,846            4,217         2,428     3,597             467              pass
+====  ================  ============  ========  ================  ===============  ======
+
+The testbench also builds and passes under Verilator 5.052 with
+``--binary --timing --assert``. Seven faults were put into copies of the
+RTL one at a time (stored exit vtype on a shortened hit, carry-out kept on a
+shortened hit, carried reference not compared, same-window ways not
+cleared, commit not cancelled by fence.i, jump rule off, victims in read
+banks), and each run of seed 1, made before the random phase held the
+delivery output back, failed.
+
+The synthesis estimate of ``make synth-unit UNIT=flu_uop_cache`` is given
+in the following table. It was run with ``SYNTH_MEMORY_MAX_BITS=90000``,
+because the tag flops form one array of 86,016 bits, over the default limit
+of 8,192 bits, which stops the run.
+
+=============================  =================================================
+item                           result
+=============================  =================================================
+cells                          540,837, of them 93,840 registers
+area                           127,656 um2
+worst slack, ideal clock       -1,126 ps, from ``dlv_req_i`` to a bank write
+worst slack, layout estimate   -692 ps
+worst path from registers      -937 ps, fill entry register through the victim
+                               choice to the bank write data
+=============================  =================================================
+
+11 Known limitations
+====================
+
+* The unit misses the 2.5 ns clock. The victim choice of a commit (set read,
+  same-window compare, three chained picks) and the exclusion of the banks
+  read in the same cycle lie in one cycle with the tag and bank writes. The
+  fix is to pick the victims during collection, once the set is known, and
+  register them, and to let the commit wait one cycle when a chosen bank is
+  read, which P14 allows. The testbench model must then accept a later
+  commit.
+
+* A fill chunk holds one entry, so a legacy group that ends one entry and
+  starts the next can fill only one of them. The other entry is filled on
+  a later pass, when the uop cache delivers its predecessor.
+* The unit reads at most one entry per cycle, so two short windows cannot
+  share a read cycle. The DR-2 victim rule is in place for such a read.
+* Partial windows left by an eviction take ways until they are replaced.
+* No test runs a partial ``fetch_flush_i``, and the per-beat vtype needed to
+  cut again in cycle 4 is derived there from the kept uops.

@@ -1,0 +1,273 @@
+// ============================================================================
+// flu_uop_cache_pkg.sv
+// Uop cache sizes, port types and tag rules
+// ============================================================================
+
+package flu_uop_cache_pkg;
+
+  import flu_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned UcLookupPorts = PredWindows;
+  localparam int unsigned UcSlotBits = 128;
+  localparam int unsigned UcRowBits = UcUopsPerWay * UcSlotBits;
+  localparam int unsigned UcWindowUops = UcMaxWays * UcUopsPerWay;
+  localparam int unsigned UcTagAddrWidth = WindowAddrWidth - UcSetWidth;
+  localparam int unsigned UcPartWidth = $clog2(UcMaxWays);
+  localparam int unsigned UcCountWidth = $clog2(UcUopsPerWay + 1);
+  localparam int unsigned UcTotalWidth = $clog2(UcWindowUops + 1);
+  localparam int unsigned UcBeats = 4;
+  localparam int unsigned UcBeatWidth = $clog2(UcBeats + 1);
+
+  typedef logic [UcSetWidth-1:0] uc_set_t;
+  typedef logic [UcWayWidth-1:0] uc_way_t;
+  typedef logic [UcWays-1:0] uc_way_mask_t;
+  typedef logic [UcPartWidth-1:0] uc_part_t;
+  typedef logic [UcCountWidth-1:0] uc_count_t;
+  typedef logic [UcTotalWidth-1:0] uc_total_t;
+  typedef logic [Parcels-1:0] parcel_mask_t;
+  typedef logic [UcTagAddrWidth-1:0] uc_tag_addr_t;
+  typedef logic [UcRowBits-1:0] uc_row_t;
+
+  // --------------------------------------------------------------------------
+  // Tags
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    priv_e      priv;
+    satp_mode_e mode;
+    asid_t      asid;
+  } uc_ctx_t;
+
+  // Window fields, the same in every way of one window
+  typedef struct packed {
+    uc_tag_addr_t addr;
+    offset_t      start;
+    uc_ctx_t      ctx;
+    logic         global_page;
+    logic         vec;
+    vtype_t       entry_vtype;
+    vtype_t       exit_vtype;
+    parcel_t      end_parcel;
+    logic         carry_out;
+    parcel_mask_t cf_mask;
+    parcel_mask_t jump_mask;
+    parcel_mask_t iend_mask;
+    ic_ref_t      ic;
+    logic         carried;
+    ic_ref_t      carried_ic;
+    uc_part_t     last_part;
+  } uc_window_t;
+
+  // One way: its part of the window, uop count and first instruction end
+  typedef struct packed {
+    uc_window_t win;
+    uc_part_t   part;
+    uc_count_t  count;
+    parcel_t    first_end;
+  } uc_tag_t;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    ftq_ptr_t     ftq;
+    window_addr_t window;
+    offset_t      start;
+    parcel_t      end_parcel;
+    logic         taken;
+    vstate_t      vstate;
+  } uc_lookup_t;
+
+  typedef struct packed {
+    ftq_ptr_t                ftq;
+    logic                    hit;
+    uc_part_t                last_part;
+    uc_way_t [UcMaxWays-1:0] ways;
+  } uc_lookup_resp_t;
+
+  typedef struct packed {
+    ftq_ptr_t                ftq;
+    window_addr_t            window;
+    offset_t                 start;
+    parcel_t                 end_parcel;
+    logic                    taken;
+    uc_part_t                last_part;
+    uc_way_t [UcMaxWays-1:0] ways;
+  } uc_dlv_req_t;
+
+  // One delivery beat. Window fields are valid on the last beat.
+  typedef struct packed {
+    ftq_ptr_t                ftq;
+    logic                    hit;
+    logic                    first;
+    logic                    last;
+    logic [UcUopsPerWay-1:0] valid;
+    logic [UcUopsPerWay-1:0] entry_end;
+    uop_t [UcUopsPerWay-1:0] uops;
+    offset_t                 start;
+    logic                    vec;
+    vtype_t                  entry_vtype;
+    vtype_t                  exit_vtype;
+    logic                    carry_out;
+  } uc_dlv_t;
+
+  // Uops of one FTQ entry. Entry fields are valid with first, the end
+  // fields with last.
+  typedef struct packed {
+    ftq_ptr_t                ftq;
+    logic                    first;
+    logic                    last;
+    uc_count_t               count;
+    uop_t [UcUopsPerWay-1:0] uops;
+    logic [UcUopsPerWay-1:0] rom;
+    logic [UcUopsPerWay-1:0] vec_returned;
+    logic                    fault;
+    window_addr_t            window;
+    offset_t                 start;
+    uc_ctx_t                 ctx;
+    logic                    global_page;
+    logic                    ic_valid;
+    ic_ref_t                 ic;
+    logic                    carried;
+    ic_ref_t                 carried_ic;
+    vstate_t                 entry_vstate;
+    parcel_t                 end_parcel;
+    logic                    carry_out;
+    vstate_t                 exit_vstate;
+  } uc_fill_t;
+
+  // Commit of a collected window into one set
+  typedef struct packed {
+    uc_set_t                   set;
+    uc_window_t                win;
+    uc_count_t [UcMaxWays-1:0] count;
+    parcel_t [UcMaxWays-1:0]   first_end;
+  } uc_commit_t;
+
+  // --------------------------------------------------------------------------
+  // Rules
+  // --------------------------------------------------------------------------
+
+  // Each rule reads a few fields of a whole uop, context or tag
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  function automatic uc_ctx_t uc_ctx_of(context_t ctx);
+    uc_ctx_t result;
+    result.priv = ctx.priv;
+    result.mode = ctx.satp.mode;
+    result.asid = ctx.satp.asid;
+    return result;
+  endfunction
+
+  // Last parcel of the instruction, or of the second one of a fused pair
+  function automatic parcel_t uc_inst_end(uop_t u);
+    logic signed [OffsetWidth:0] last;
+    if (u.fuse != FUSE_NONE) begin
+      last = OffsetWidth'(u.offset2) + (OffsetWidth + 1)'(u.len32_2);
+    end else begin
+      last = OffsetWidth'(u.offset) + (OffsetWidth + 1)'(u.len32);
+    end
+    return (last < 0) ? '0 : parcel_t'(last);
+  endfunction
+
+  function automatic logic uc_is_vec(uop_t u);
+    return (u.cls == CLS_VSET) || (u.cls == CLS_VALU) || (u.cls == CLS_VMEM);
+  endfunction
+
+  function automatic logic uc_is_jump(uop_t u);
+    return (u.cf == CF_JUMP) || (u.cf == CF_CALL);
+  endfunction
+
+  function automatic logic uc_sets_vtype(uop_t u);
+    return (u.cls == CLS_VSET) && ((u.op == OP_VSETVLI) || (u.op == OP_VSETIVLI));
+  endfunction
+
+  // vtype written by vsetvli or vsetivli, vill for a reserved setting
+  function automatic vtype_t uc_vtype_of(uop_t u);
+    vtype_t       vtype;
+    logic   [2:0] vlmul;
+    logic   [2:0] vsew;
+    logic         illegal;
+
+    vlmul   = u.imm[2:0];
+    vsew    = u.imm[5:3];
+    illegal = (vsew[2] == 1'b1) || (vlmul == 3'b100);
+    if ((u.op == OP_VSETVLI) && (u.imm[10:8] != 3'b000)) begin
+      illegal = 1'b1;
+    end
+
+    // Fractional LMUL needs SEW <= ELEN * LMUL
+    if ((vlmul == 3'b101) && (vsew > 3'd0)) begin
+      illegal = 1'b1;
+    end
+    if ((vlmul == 3'b110) && (vsew > 3'd1)) begin
+      illegal = 1'b1;
+    end
+    if ((vlmul == 3'b111) && (vsew > 3'd2)) begin
+      illegal = 1'b1;
+    end
+
+    vtype = '0;
+    if (illegal) begin
+      vtype.vill = 1'b1;
+    end else begin
+      vtype.vma   = u.imm[7];
+      vtype.vta   = u.imm[6];
+      vtype.vsew  = vsew;
+      vtype.vlmul = vlmul;
+    end
+    return vtype;
+  endfunction
+
+  // Window, entry parcel and context
+  function automatic logic uc_same_window(uc_window_t way, uc_tag_addr_t addr, offset_t start,
+                                          uc_ctx_t ctx, logic global_page);
+    return (way.addr == addr) && (way.start == start) && (way.ctx.priv == ctx.priv) &&
+        (way.ctx.mode == ctx.mode) && (way.global_page || global_page || (way.ctx.asid == ctx.asid));
+  endfunction
+
+  // Entry end in_range the cached range, on an instruction end, with every
+  // control transfer up to it predicted
+  function automatic logic uc_range_hit(uc_window_t way, parcel_t end_parcel, logic taken);
+    parcel_mask_t upto;
+    parcel_mask_t at_end;
+    logic         in_range;
+
+    for (int parcel = 0; parcel < Parcels; parcel++) begin
+      upto[parcel]   = (parcel_t'(parcel) <= end_parcel);
+      at_end[parcel] = (parcel_t'(parcel) == end_parcel);
+    end
+
+    in_range = (end_parcel == way.end_parcel) ||
+        ((end_parcel < way.end_parcel) && ((way.iend_mask & at_end) != '0));
+    if (taken && ((way.cf_mask & at_end) == '0)) begin
+      in_range = 1'b0;
+    end
+    if ((way.jump_mask & upto & ~(taken ? at_end : '0)) != '0) begin
+      in_range = 1'b0;
+    end
+    return in_range;
+  endfunction
+
+  // Ways 0 to last part needed for an entry that ends at end_parcel
+  function automatic uc_part_t uc_parts_needed(uc_tag_t [UcMaxWays-1:0] tags, uc_part_t last_part,
+                                               parcel_t end_parcel);
+    uc_part_t needed;
+    needed = '0;
+    for (int part = 1; part < UcMaxWays; part++) begin
+      if ((uc_part_t'(part) <= last_part) && (tags[part].count != '0) &&
+          (tags[part].first_end <= end_parcel)) begin
+        needed = uc_part_t'(part);
+      end
+    end
+    return needed;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
