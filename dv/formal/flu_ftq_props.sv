@@ -1,0 +1,325 @@
+// ============================================================================
+// flu_ftq_props.sv
+// Fetch order and restart properties of the FTQ
+// ============================================================================
+
+module flu_ftq_props
+  import flu_pkg::*;
+#(
+    // Cycles a pending entry may wait for its fetch request while fetch is ready
+    parameter int unsigned FetchBound = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic     resolve_valid_i,
+    input logic     resolve_ready_o,
+    input resolve_t resolve_i,
+    input logic     retire_valid_i,
+    input logic     retire_ready_o,
+    input ftq_ptr_t retire_ftq_i,
+    input logic     redirect_valid_i,
+    input logic     redirect_ready_o,
+
+    input logic        [PredWindows-1:0] bp_alloc_valid_i,
+    input bp_window_t                    bp_alloc_i        [PredWindows],
+    input logic                          bp_alloc_ready_o,
+    input ftq_ptr_t                      bp_alloc_ftq_o,
+    input logic                          bp1_update_valid_i,
+    input bp_update_t                    bp1_update_i,
+    input logic        [PredWindows-1:0] bp2_update_valid_i,
+    input bp_update_t                    bp2_update_i      [PredWindows],
+    input logic                          bp_restart_valid_o,
+    input bp_restart_t                   bp_restart_o,
+
+    input logic         fetch_req_valid_o,
+    input fetch_req_t   fetch_req_o,
+    input logic         fetch_req_ready_i,
+    input fetch_flush_t fetch_flush_o,
+
+    input logic          dec_redirect_valid_i,
+    input dec_redirect_t dec_redirect_i,
+
+    // Queue pointers, read for the pointer-order property
+    input ftq_ptr_t head_q,
+    input ftq_ptr_t retire_q,
+    input ftq_ptr_t tail_q
+);
+
+  `include "flu_formal.svh"
+
+  localparam int unsigned CountWidth = FtqIdxWidth + 1;
+
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [VaWidth-2:0] parcel_addr_t;
+
+  function automatic count_t distance(ftq_ptr_t from, ftq_ptr_t to);
+    return count_t'({to.wrap, to.idx} - {from.wrap, from.idx});
+  endfunction
+
+  function automatic ftq_ptr_t advance(ftq_ptr_t ptr, count_t step);
+    return ftq_ptr_t'({ptr.wrap, ptr.idx} + step);
+  endfunction
+
+  // ptr lies in [low, high) counted from low
+  function automatic logic in_span(ftq_ptr_t ptr, ftq_ptr_t low, ftq_ptr_t high);
+    return distance(low, ptr) < distance(low, high);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Transfers
+  // --------------------------------------------------------------------------
+
+  logic   fetch_take;
+  logic   retire_take;
+  logic   redirect_take;
+  logic   resolve_cut;
+  logic   flush_all;
+  logic   flush_part;
+  count_t alloc_count;
+
+  assign fetch_take    = fetch_req_valid_o && fetch_req_ready_i;
+  assign retire_take   = retire_valid_i && retire_ready_o;
+  assign redirect_take = redirect_valid_i && redirect_ready_o;
+  assign resolve_cut   = resolve_valid_i && resolve_ready_o && (resolve_i.kind == RES_MISPREDICT);
+  assign flush_all     = fetch_flush_o.valid && fetch_flush_o.all;
+  assign flush_part    = fetch_flush_o.valid && !fetch_flush_o.all;
+
+  always_comb begin
+    alloc_count = '0;
+    for (int k = 0; k < PredWindows; k++) begin
+      if (bp_alloc_valid_i[k] && bp_alloc_ready_o) begin
+        alloc_count = alloc_count + count_t'(1);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reference pointers
+  // --------------------------------------------------------------------------
+
+  // The model keeps the allocation order as the predictor sees it. A whole
+  // flush restarts it at the restart pointer, and a partial flush drops the
+  // entries from its pointer on. The flush outputs of a cycle apply before
+  // the transfers of that cycle, as they do for every unit behind the queue.
+  logic         started_q;
+  logic         restart_pending_q;
+  ftq_ptr_t     tail_model_q;
+  ftq_ptr_t     fetch_model_q;
+  ftq_ptr_t     retire_model_q;
+  ftq_ptr_t     base_q;
+  vaddr_t       restart_pc_q;
+  parcel_addr_t entry_pc_q        [FtqDepth];
+
+  logic         restart_pending;
+  ftq_ptr_t     tail_now;
+  ftq_ptr_t     fetch_now;
+  ftq_ptr_t     base_now;
+  vaddr_t       restart_pc;
+  ftq_ptr_t     sent_end;
+
+  always_comb begin
+    restart_pending = restart_pending_q;
+    tail_now        = tail_model_q;
+    fetch_now       = fetch_model_q;
+    base_now        = base_q;
+    restart_pc      = restart_pc_q;
+    if (flush_all) begin
+      restart_pending = 1'b1;
+      tail_now        = bp_restart_o.next_ftq;
+      fetch_now       = bp_restart_o.next_ftq;
+      base_now        = bp_restart_o.next_ftq;
+      restart_pc      = bp_restart_o.pc;
+    end else if (flush_part) begin
+      tail_now = fetch_flush_o.from;
+      if (distance(base_q, fetch_flush_o.from) < distance(base_q, fetch_model_q)) begin
+        fetch_now = fetch_flush_o.from;
+      end
+    end
+  end
+
+  // Oldest entry not retired, counting a retire of this cycle
+  ftq_ptr_t unretired;
+
+  assign unretired = retire_take ? advance(retire_ftq_i, count_t'(1)) : retire_model_q;
+
+  // Entries both allocated and sent to fetch end here
+  assign sent_end = (distance(
+      retire_model_q, fetch_now
+  ) < distance(
+      retire_model_q, tail_now
+  )) ? fetch_now : tail_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q         <= 1'b0;
+      restart_pending_q <= 1'b0;
+      tail_model_q      <= '0;
+      fetch_model_q     <= '0;
+      retire_model_q    <= '0;
+      base_q            <= '0;
+      restart_pc_q      <= '0;
+    end else begin
+      started_q         <= started_q || redirect_take;
+      restart_pending_q <= restart_pending && !fetch_take;
+      tail_model_q      <= advance(tail_now, alloc_count);
+      fetch_model_q     <= fetch_take ? advance(fetch_now, count_t'(1)) : fetch_now;
+      restart_pc_q      <= restart_pc;
+      if (retire_take) begin
+        retire_model_q <= advance(retire_ftq_i, count_t'(1));
+        base_q <= (distance(
+            retire_model_q, base_now
+        ) < distance(
+            retire_model_q, advance(retire_ftq_i, count_t'(1))
+        )) ? advance(
+            retire_ftq_i, count_t'(1)
+        ) : base_now;
+      end else begin
+        base_q <= base_now;
+      end
+    end
+  end
+
+  // Window PCs in allocation order; data only, so not reset
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < PredWindows; k++) begin
+      if (bp_alloc_valid_i[k] && bp_alloc_ready_o) begin
+        entry_pc_q[advance(tail_now, count_t'(k)).idx] <= bp_alloc_i[k].pc[VaWidth-1:1];
+      end
+    end
+  end
+
+  parcel_addr_t fetch_entry_pc;
+
+  assign fetch_entry_pc = entry_pc_q[fetch_now.idx];
+
+  // --------------------------------------------------------------------------
+  // Input assumptions
+  // --------------------------------------------------------------------------
+
+  logic override_in_range;
+  logic alloc_contiguous;
+
+  // An override keeps every retired entry, counting a retire of its cycle
+  function automatic logic override_ok(ftq_ptr_t ftq, ftq_ptr_t base, ftq_ptr_t tail, logic retire,
+                                       ftq_ptr_t retired);
+    return in_span(ftq, base, tail) && (!retire || in_span(ftq, retired, tail));
+  endfunction
+
+  always_comb begin
+    override_in_range = 1'b1;
+    if (bp1_update_valid_i && bp1_update_i.overrides && !override_ok(
+            bp1_update_i.ftq, base_now, tail_now, retire_take, retire_ftq_i
+        )) begin
+      override_in_range = 1'b0;
+    end
+    for (int k = 0; k < PredWindows; k++) begin
+      if (bp2_update_valid_i[k] && bp2_update_i[k].overrides && !override_ok(
+              bp2_update_i[k].ftq, base_now, tail_now, retire_take, retire_ftq_i
+          )) begin
+        override_in_range = 1'b0;
+      end
+    end
+    alloc_contiguous = 1'b1;
+    for (int k = 1; k < PredWindows; k++) begin
+      if (bp_alloc_valid_i[k] && !bp_alloc_valid_i[k-1]) begin
+        alloc_contiguous = 1'b0;
+      end
+    end
+  end
+
+  // The back end retires and resolves only entries it has received and never
+  // resolves a retired one, and decode redirects only entries it has decoded
+  // and not retired, except in the cycle of a
+  // whole flush, whose stale decode redirect the queue ignores. The predictor
+  // overrides only entries it allocated since its last restart.
+  `FLU_REQUIRE(StartFirst_M, (retire_valid_i || resolve_valid_i) -> started_q)
+  `FLU_REQUIRE(RetireSent_M, retire_valid_i -> in_span(retire_ftq_i, retire_model_q, sent_end))
+  `FLU_REQUIRE(ResolveSent_M, (resolve_valid_i && (resolve_i.kind == RES_MISPREDICT)) -> in_span(
+               resolve_i.ftq, unretired, sent_end))
+  `FLU_REQUIRE(DecodeRedirectSent_M, (dec_redirect_valid_i && !flush_all) -> in_span(
+               dec_redirect_i.ftq, unretired, sent_end))
+  `FLU_REQUIRE(OverrideOwnEntry_M, override_in_range)
+  `FLU_REQUIRE(AllocContiguous_M, alloc_contiguous)
+
+  // --------------------------------------------------------------------------
+  // Ordering, none lost or duplicated
+  // --------------------------------------------------------------------------
+
+  // Every request taken names the next entry in allocation order, a restart
+  // request exactly when a whole flush asked for one, and an ordinary request
+  // only an allocated entry with the PC that the predictor gave it.
+  `FLU_PROVE(FetchInOrder_P, fetch_take -> (fetch_req_o.ftq == fetch_now))
+  `FLU_PROVE(FetchRestartOnce_P, fetch_take -> (fetch_req_o.redirect == restart_pending))
+  `FLU_PROVE(FetchRestartPc_P, (fetch_take && restart_pending) -> (fetch_req_o.pc == restart_pc))
+  `FLU_PROVE(FetchAllocated_P, (fetch_take && !restart_pending) -> ((distance(fetch_now, tail_now
+             ) != '0) && (distance(fetch_now, tail_now) <= count_t'(FtqDepth))))
+  `FLU_PROVE(FetchPc_P,
+             (fetch_take && !restart_pending) -> (fetch_req_o.pc[VaWidth-1:1] == fetch_entry_pc))
+
+  // Allocation continues at the model's tail, so no entry is skipped
+  `FLU_PROVE(AllocAtTail_P, bp_alloc_ready_o -> (bp_alloc_ftq_o == tail_now))
+
+  // Retire never passes allocation, and head never passes retire
+  `FLU_PROVE(RetireBehindTail_P, (distance(head_q, retire_q) <= distance(head_q, tail_q
+             )) && (distance(head_q, tail_q) <= count_t'(FtqDepth)))
+  `FLU_PROVE(TailMatchesModel_P, tail_q == tail_now)
+  `FLU_PROVE(RetireMatchesModel_P, retire_q == retire_model_q)
+
+  // --------------------------------------------------------------------------
+  // Progress
+  // --------------------------------------------------------------------------
+
+  // A trap-and-redirect, a mispredict resolution or a decode redirect that is
+  // not stale shows the restart request in the next cycle.
+  logic redirect_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      redirect_seen_q <= 1'b0;
+    end else begin
+      redirect_seen_q <= redirect_take || resolve_cut || (dec_redirect_valid_i && !flush_all);
+    end
+  end
+
+  `FLU_PROVE_SVA(
+      RestartNextCycle_P,
+      !redirect_seen_q || (bp_restart_valid_o && fetch_req_valid_o && fetch_req_o.redirect),
+      (redirect_take || resolve_cut || (dec_redirect_valid_i && !flush_all)) |=> (bp_restart_valid_o && fetch_req_valid_o && fetch_req_o.redirect))
+
+  // With an entry or a restart waiting and fetch ready, a request is taken
+  // within FetchBound cycles.
+  localparam int unsigned WaitWidth = $clog2(FetchBound + 2);
+
+  logic                 fetch_waiting;
+  logic [WaitWidth-1:0] wait_q;
+
+  assign fetch_waiting = (restart_pending || ((distance(
+      fetch_now, tail_now
+  ) != '0) && (distance(
+      fetch_now, tail_now
+  ) <= count_t'(FtqDepth)))) && fetch_req_ready_i && !fetch_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (!fetch_waiting || fetch_flush_o.valid) begin
+      wait_q <= '0;
+    end else if (wait_q <= WaitWidth'(FetchBound)) begin
+      wait_q <= wait_q + WaitWidth'(1);
+    end
+  end
+
+  `FLU_PROVE_SVA(FetchWithinBound_P, wait_q < WaitWidth'(FetchBound),
+                 fetch_waiting [* FetchBound + 1] |-> 0)
+
+  // --------------------------------------------------------------------------
+  // Reachability
+  // --------------------------------------------------------------------------
+
+  `FLU_REACH(FullQueue_R, distance(head_q, tail_q) == count_t'(FtqDepth))
+  `FLU_REACH(RestartTaken_R, fetch_take && restart_pending)
+  `FLU_REACH(PartialFlush_R, flush_part && (fetch_now != fetch_model_q))
+  `FLU_REACH(TripleAlloc_R, alloc_count == count_t'(PredWindows))
+
+endmodule

@@ -1,0 +1,8 @@
+rtl/flu_pkg.sv
+rtl/flu_ftq_pkg.sv
+rtl/flu_ftq_store.sv
+rtl/flu_ftq_fetch.sv
+rtl/flu_ftq.sv
+dv/formal/flu_ftq_props.sv
+dv/formal/flu_ftq_bind.sv
+dv/unit/ftq/tb_ftq.sv
