@@ -11,6 +11,7 @@ SEED         ?= 1
 include tools/flow.mk
 include dv/top/top.mk
 -include dv/murphi/model.mk
+-include dv/formal/formal.mk
 -include tools/synth.mk
 
 RTL_FILES    := rtl/flu.f

@@ -31,6 +31,8 @@ sequencer.rst       sequencer ROM, vtype tracking, vector cracking and uop queue
 fusion.rst          macro-op fusion
 sp_tracker.rst      stack-pointer tracker
 verification.rst    test plan, testbench and results
+uop_cache.rst       uop cache (built as a unit, not yet connected)
 protocol_model.rst  model of the I-cache and uop-cache invalidation protocol
+formal.rst          proofs at the reduced sizes
 design_review.rst   failing cases found in the plan and their fixes
 ==================  ===============================================================

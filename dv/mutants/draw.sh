@@ -8,6 +8,7 @@
 # Draws COUNT lines from the FILEs of one unit, half from control lines and
 # half from the others, and appends one row a line to mutants.tsv with the
 # fault chosen by mutate.py. Rows already in the table are never redrawn.
+# DRAW_SALT changes the random source for a later draw of the same unit.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -20,7 +21,7 @@ seed_file=$(mktemp)
 trap 'rm -f "$seed_file"' EXIT
 
 # Fixed random source, so that a draw can be repeated from the same tree
-python3 -c "import sys; sys.stdout.write(('fluela-$unit' * 8192)[:65536])" > "$seed_file"
+python3 -c "import sys; sys.stdout.write(('fluela-$unit${DRAW_SALT:-}' * 8192)[:65536])" > "$seed_file"
 
 control_count=$(( (count + 1) / 2 ))
 data_count=$(( count - control_count ))

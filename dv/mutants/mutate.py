@@ -83,7 +83,8 @@ def candidates(kind, files):
 
 def row(unit, test, file, line, kind):
     rows = TABLE.read_text().splitlines() if TABLE.exists() else []
-    number = len([r for r in rows if r and not r.startswith(("id", "#"))]) + 1
+    numbers = [int(r.split("\t")[0][1:]) for r in rows if r.startswith("M")]
+    number = max(numbers, default=0) + 1
     text = Path(file).read_text().splitlines()[int(line) - 1]
     name, new = mutation(text, int(line))
     print("\t".join([f"M{number:02d}", unit, file, line, kind, name,
