@@ -90,7 +90,10 @@ BP2    final direction (tagged provider or bimodal), indirect and return targets
 The next PC is chosen in the priority order restart, BP2 override, BP1
 override, BP0 prediction. A restart is used in the cycle it is valid. The
 L0 BTB compares both the running PC and the restart PC, and the restart
-valid selects the result, so that it does not wait for the tag compare. BP0
+valid selects the result, so that it does not wait for the tag compare.
+Each entry's tag is moved back by the window number before the compare, so
+the PC passes no adder, and the first hit of a window is picked with an
+order of the entries by parcel that is formed from the entries alone. BP0
 reads the tables in every cycle in which it has a PC and the sweep is done,
 whether or not the FTQ takes the group, because the FTQ ready depends on
 the overrides of the same cycle and would hold back the macro enables. The
@@ -128,9 +131,10 @@ is the end. When there is none, the last window of the group ends not taken
 at parcel 15. BP1 compares its end with the BP0 end and BP2 compares with
 the BP1 end. A difference in end window, taken flag or, for a taken end, in
 parcel, type or target is an override of the entry at the new end.
-BP2 compares every candidate way with the BP1 end and with the L0 end in
-parallel with the search and selects the result of the chosen way, so that
-the override does not wait for the target select. The history after a BP2
+BP1 compares every candidate way with the BP0 end, and BP2 every candidate
+way with the BP1 end and with the L0 end, in parallel with the search. Each
+selects the result of the chosen way, so that the override does not wait
+for the target select. The history after a BP2
 override is selected from three shifted copies by the end window.
 
 4 Tables
@@ -198,7 +202,9 @@ back at the checkpointed pointer, which repairs a wrong-path pop followed by
 a push. Deeper wrong-path damage is not repaired.
 
 The RAS is pushed and popped only by BP2 final predictions. BP1 reads the
-top after the operation of the BP2 group in the same cycle.
+top after the operation of the BP2 group in the same cycle. The top entry
+and the one below it are also held in registers of their own, so that the
+target compares do not wait for a read by pointer.
 
 6 Update policy
 ===============
@@ -370,12 +376,9 @@ count came with TAGE off and the most branch-dense program.
 11 Limitations
 ==============
 
-- Synthesized alone at 2.5 ns with inputs at 500 ps, the unit misses the
-  clock on the BP0 path through the L0 search of three windows: by 121 ps
-  from the restart PC to the allocation outputs, by 60 ps from the restart
-  valid to the next PC and by 48 ps from the running PC to the allocation
-  outputs. In the whole design the BP1 and BP2 overrides still reach the
-  FTQ flush select too late.
+- In the whole design the L0 BTB search still reaches the FTQ entry store
+  at about the clock period. Synthesized alone at 2.5 ns with inputs and
+  outputs at 500 ps, the unit meets the clock with 3 ps to spare.
 - A record waits in the update buffer until its bank is free. BP0 reads its
   banks also while the FTQ is full, so when BP0 reads that bank in every
   cycle, the record waits until the buffer fills and takes a prediction

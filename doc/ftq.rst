@@ -96,8 +96,12 @@ taken, at least three entries are free and no flush request is present in
 the cycle. Any valid resolution of kind ``RES_MISPREDICT``, trap-and-redirect,
 decode redirect (outside the cycle given in section 5.2) or overriding BP1
 or BP2 update counts as a flush request, whether or not it takes effect. An
-allocation writes the entries at tail, tail + 1 and tail + 2 for the valid
-bits of ``bp_alloc_valid_i``, which must be contiguous from bit 0.
+allocation takes the entries at tail, tail + 1 and tail + 2 for the valid
+bits of ``bp_alloc_valid_i``, which must be contiguous from bit 0. The
+three slots past the tail are written with the allocation data in every
+cycle with room for three entries, whether or not the allocation is taken,
+because the valid bits wait for the overrides. Only the tail decides which
+of them become live.
 
 A BP1 update rewrites the prediction, checkpoint and meta of its entry. A
 BP2 update does the same and sets ``final``. The slot and data select of
@@ -221,6 +225,12 @@ is refused, and decode transfer reports are applied
 unless the flush is a trap-and-redirect. The predictor restarts itself after
 its own override, so the queue sends no restart for it.
 
+The predictor's valid bits and overrides arrive late in the cycle. The new
+tail of every update port, its clamp of the retire and head pointers and
+its truncation of the fetch and prefetch requests are therefore formed in
+parallel, and a one-hot pick of the winning override selects them at the
+end. The back-end and decode sources are selected without the overrides.
+
 ``restore_vstate_o`` and ``restore_sp_delta_o`` echo the redirect's or the
 resolution's ``vstate`` and ``sp_delta``. ``context_o`` takes ``priv``,
 ``satp`` and ``single_step`` of every trap-and-redirect and holds them.
@@ -294,7 +304,7 @@ BP2 and BP1 override                      The BP2 override takes effect. The BP1
                                           which the override drops.
 allocation and any flush request          The allocation is refused by ``bp_alloc_ready_o``.
 retire and a read of the retired entry    The read returns the entry until it is freed.
-resolution naming a retired entry         Protocol violation. The tail and the retire pointer both move back
+resolution naming a retired entry         Protocol violation, asserted. The retire pointer is not moved back
                                           to the cut.
 ========================================  ===================================================================
 
@@ -320,6 +330,8 @@ assertion                   rule
 ==========================  ================================================================
 ResolveInQueue_A            a mispredict resolution without a trap-and-redirect in its cycle
                             names a live entry
+ResolveNotRetired_A         a mispredict resolution that cuts names an entry not retired,
+                            counting a retire in the same cycle
 RetireAllocated_A           a retire names an entry between the retire pointer and the tail
                             that has been sent to fetch
 RedirectAfterRetire_A       a trap-and-redirect that names an entry comes after the retire
@@ -331,6 +343,8 @@ TrainStable_A               a training record holds until it is taken
 FetchReqStable_A,           a request holds until taken, unless a flush withdraws it
 PrefetchStable_A
 RestartWithFetch_A          the restart and its fetch request appear in the same cycle
+CutWithoutAlloc_A,          an override cut never meets an allocation, and at most one
+CutOneHot_A                 override cut is picked
 OneWriterPerSlot_A          at most one allocation, correction or cut per slot and cycle
 AllocContiguous_A           allocation valid bits are contiguous from bit 0
 ==========================  ================================================================

@@ -234,7 +234,10 @@ module flu_bpu
   ghist_t                         bp0_ghist;
   ghist_t                         restart_ghist;
   window_addr_t                   bp0_window    [PredWindows];
+  window_addr_t                   bp0_next      [PredWindows];
   window_addr_t                   bp0_after;
+  window_addr_t                   run_window    [PredWindows+1];
+  window_addr_t                   restart_window[PredWindows+1];
   logic         [WinIdxWidth-1:0] bp0_last;
   bp_end_t                        bp0_end;
   logic                           l0_on;
@@ -259,10 +262,18 @@ module flu_bpu
   assign table_read = bp0_wants_read && !steal;
   assign l0_on = !cfg_i.l0_btb_off;
 
-  for (genvar window = 0; window < PredWindows; window++) begin : g_bp0_window
-    assign bp0_window[window] = bp0_pc[VaWidth-1:WindowLsb] + WindowAddrWidth'(window);
+  // Window addresses of both PCs, picked after the adders, because the
+  // restart valid arrives late
+  for (genvar window = 0; window <= PredWindows; window++) begin : g_bp0_window
+    assign run_window[window]     = pc_q[VaWidth-1:WindowLsb] + WindowAddrWidth'(window);
+    assign restart_window[window] = bp_restart_i.pc[VaWidth-1:WindowLsb]
+                                    + WindowAddrWidth'(window);
+    if (window < PredWindows) begin : g_group
+      assign bp0_window[window] = restart ? restart_window[window] : run_window[window];
+      assign bp0_next[window]   = restart ? restart_window[window+1] : run_window[window+1];
+    end
   end
-  assign bp0_after = bp0_pc[VaWidth-1:WindowLsb] + WindowAddrWidth'(PredWindows);
+  assign bp0_after = bp0_next[PredWindows-1];
 
   flu_l0_btb u_l0_btb (
       .clk_i           (clk_i),
@@ -324,7 +335,7 @@ module flu_bpu
       bp_alloc_o[window].taken = is_last && bp0_end.taken;
       bp_alloc_o[window].cf = is_last ? bp0_end.cf : CF_NONE;
       bp_alloc_o[window].target = (is_last && bp0_end.taken) ? bp0_end.target :
-          window_base(bp0_window[window] + 1'b1);
+          window_base(bp0_next[window]);
     end
   end
 
@@ -472,9 +483,9 @@ module flu_bpu
     };
     for (int window = PredWindows - 1; window >= 0; window--) begin
       if (bp1_pick[window].found) begin
-        parcel         = btb_set[window][bp1_pick[window].way].parcel;
-        cf             = btb_set[window][bp1_pick[window].way].cf;
-        target         = btb_set[window][bp1_pick[window].way].target;
+        parcel         = bp1_pick[window].parcel;
+        cf             = onehot_way(btb_set[window], bp1_pick[window].onehot).cf;
+        target         = onehot_way(btb_set[window], bp1_pick[window].onehot).target;
         bp1_end.taken  = 1'b1;
         bp1_end.window = WinIdxWidth'(window);
         bp1_end.parcel = parcel;
@@ -487,9 +498,48 @@ module flu_bpu
     end
   end
 
-  assign bp1_override = bp1_q.valid && !restart && !bp2_override && end_differs(
-      bp1_end, bp1_q.pred
-  );
+  // Each way is compared with the BP0 end in parallel with the search, and
+  // the picked way's result is selected one-hot, as in BP2.
+  logic [PredWindows-1:0] bp1_found_each;
+  logic [PredWindows-1:0] bp1_end_onehot;
+  logic [    BtbWays-1:0] bp1_way_differs [PredWindows];
+  logic                   bp1_differs;
+  logic                   next_top_equals_pred;
+
+  assign next_top_equals_pred = (ras_next_top == bp1_q.pred.target);
+
+  for (genvar window = 0; window < PredWindows; window++) begin : g_bp1_compare
+    assign bp1_found_each[window] = bp1_pick[window].found;
+    assign bp1_end_onehot[window] = bp1_found_each[window]
+        && ((bp1_found_each & PredWindows'((1 << window) - 1)) == '0);
+
+    for (genvar way = 0; way < BtbWays; way++) begin : g_way
+      logic target_equals;
+
+      assign target_equals = ((btb_set[window][way].cf == CF_RET) && bp1_q.ras_on)
+          ? next_top_equals_pred
+          : (target_to_vaddr(btb_set[window][way].target) == bp1_q.pred.target);
+      assign bp1_way_differs[window][way] = (WinIdxWidth'(window) != bp1_q.pred.window)
+          || !bp1_q.pred.taken || (btb_set[window][way].parcel != bp1_q.pred.parcel)
+          || (btb_set[window][way].cf != bp1_q.pred.cf) || !target_equals;
+    end
+  end
+
+  always_comb begin
+    bp1_differs = bp1_q.pred.taken || (bp1_q.pred.window != bp1_q.last);
+    if (bp1_found_each != '0) begin
+      bp1_differs = 1'b0;
+      for (int window = 0; window < PredWindows; window++) begin
+        bp1_differs = bp1_differs || (bp1_end_onehot[window]
+            && |(bp1_pick[window].onehot & bp1_way_differs[window]));
+      end
+    end
+    if (!bp1_q.tables_valid) begin
+      bp1_differs = 1'b0;
+    end
+  end
+
+  assign bp1_override = bp1_q.valid && !restart && !bp2_override && bp1_differs;
   assign bp1_next_ghist = (bp1_q.ghist << (bp1_end.window + 1'b1)) | GhistWidth'(bp1_end.taken);
 
   // The engine's indirect write waits for a cycle in which BP1 has no
@@ -610,9 +660,9 @@ module flu_bpu
     bp2_end_ind = 1'b0;
     for (int window = PredWindows - 1; window >= 0; window--) begin
       if (bp2_pick[window].found) begin
-        parcel         = bp2_set_q[window][bp2_pick[window].way].parcel;
-        cf             = bp2_set_q[window][bp2_pick[window].way].cf;
-        target         = bp2_set_q[window][bp2_pick[window].way].target;
+        parcel         = bp2_pick[window].parcel;
+        cf             = onehot_way(bp2_set_q[window], bp2_pick[window].onehot).cf;
+        target         = onehot_way(bp2_set_q[window], bp2_pick[window].onehot).target;
         bp2_end.taken  = 1'b1;
         bp2_end.window = WinIdxWidth'(window);
         bp2_end.parcel = parcel;
@@ -679,7 +729,7 @@ module flu_bpu
       assign way_parcel = bp2_set_q[window][way].parcel;
       assign way_cf     = bp2_set_q[window][way].cf;
       assign way_target = target_to_vaddr(bp2_set_q[window][way].target);
-      assign bp2_way_onehot[window][way] = (bp2_pick[window].way == BtbWayWidth'(way));
+      assign bp2_way_onehot[window][way] = bp2_pick[window].onehot[way];
       assign from_ras = (way_cf == CF_RET) && bp2_q.ras_on;
       assign from_ind = is_indirect(way_cf) && bp2_q.ind_on && bp2_ind_read_q && ind_hit
           && (bp2_ind_window_q == window_id) && (bp2_ind_parcel_q == way_parcel);
@@ -878,6 +928,7 @@ module flu_bpu
   `FLU_ASSERT(RestartKnown_A, restart |-> !$isunknown(bp_restart_i.pc))
   `FLU_ASSERT(RestartPointer_A,
               (restart && |bp_alloc_valid_o) |-> (bp_alloc_ftq_i == bp_restart_i.next_ftq))
+  `FLU_ASSERT(Bp1CompareMatches_A, bp1_q.valid |-> (bp1_differs == end_differs(bp1_end, bp1_q.pred)))
   `FLU_COVER(Bp1Override_C, bp1_override)
   `FLU_COVER(Bp2Override_C, bp2_override)
   `FLU_COVER(Steal_C, steal)

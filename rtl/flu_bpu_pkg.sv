@@ -134,7 +134,7 @@ package flu_bpu_pkg;
   typedef struct packed {
     logic                   found;
     parcel_t                parcel;
-    logic [BtbWayWidth-1:0] way;
+    logic [    BtbWays-1:0] onehot;
   } way_pick_t;
 
   typedef enum logic [1:0] {
@@ -147,33 +147,42 @@ package flu_bpu_pkg;
   // Helpers
   // --------------------------------------------------------------------------
 
-  // First way, by parcel, that ends the window taken
+  // First way, by parcel, that ends the window taken. Every pair of ways is
+  // ordered by parcel, and equal parcels by way, so that the pick needs no
+  // priority encoder over the parcels.
   function automatic way_pick_t first_taken(btb_set_t set, logic [BtbWays-1:0] valid,
                                             logic [Parcels-1:0] taken);
     way_pick_t               pick;
-    logic      [Parcels-1:0] candidates;
     logic      [BtbWays-1:0] ways;
-    candidates = '0;
+    logic                    beaten;
     for (int unsigned way = 0; way < BtbWays; way++) begin
       ways[way] = valid[way] && ((set[way].cf != CF_BRANCH) || taken[set[way].parcel]);
-      if (ways[way]) begin
-        candidates[set[way].parcel] = 1'b1;
-      end
     end
-    pick.found  = |candidates;
+    pick.found  = |ways;
     pick.parcel = '0;
-    for (int parcel = Parcels - 1; parcel >= 0; parcel--) begin
-      if (candidates[parcel]) begin
-        pick.parcel = parcel_t'(parcel);
+    for (int unsigned way = 0; way < BtbWays; way++) begin
+      beaten = 1'b0;
+      for (int unsigned other = 0; other < BtbWays; other++) begin
+        if (other < way) begin
+          beaten = beaten || (ways[other] && (set[other].parcel <= set[way].parcel));
+        end else if (other > way) begin
+          beaten = beaten || (ways[other] && (set[other].parcel < set[way].parcel));
+        end
       end
-    end
-    pick.way = '0;
-    for (int way = BtbWays - 1; way >= 0; way--) begin
-      if (ways[way] && (set[way].parcel == pick.parcel)) begin
-        pick.way = BtbWayWidth'(way);
-      end
+      pick.onehot[way] = ways[way] && !beaten;
+      pick.parcel      = pick.parcel | ({ParcelWidth{pick.onehot[way]}} & set[way].parcel);
     end
     return pick;
+  endfunction
+
+  // Way of a set picked one-hot
+  function automatic btb_way_t onehot_way(btb_set_t set, logic [BtbWays-1:0] onehot);
+    btb_way_t way_data;
+    way_data = '0;
+    for (int unsigned way = 0; way < BtbWays; way++) begin
+      way_data = way_data | ({$bits(btb_way_t){onehot[way]}} & set[way]);
+    end
+    return way_data;
   endfunction
 
   function automatic logic end_differs(bp_end_t a, bp_end_t b);

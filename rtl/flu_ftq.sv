@@ -138,8 +138,10 @@ module flu_ftq
   bp_train_t     train_q;
 
   ftq_count_t    used;
+  logic          alloc_space;
 
-  assign used = ftq_distance(head_q, tail_q);
+  assign used        = ftq_distance(head_q, tail_q);
+  assign alloc_space = (used <= ftq_count_t'(AllocLimit));
 
   // --------------------------------------------------------------------------
   // Port handshakes
@@ -209,7 +211,7 @@ module flu_ftq
   ) u_store (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
-    .alloc_valid_i      (alloc_fire),
+    .alloc_write_i      (alloc_space),
     .alloc_ftq_i        (tail_q.idx),
     .alloc_i            (bp_alloc_i),
     .update_take_i      (update_take),
@@ -251,10 +253,16 @@ module flu_ftq
   logic                    decode_quiet;
   logic                    resolve_cut;
   logic                    decode_cut;
-  logic [PredWindows-1:0]  bp2_live;
-  logic                    bp1_live;
-  flush_source_e           flush_source;
-  ftq_ptr_t                flush_ftq;
+  logic                    src_redirect;
+  logic                    src_resolve;
+  logic                    src_decode;
+  logic                    restart_take;
+  logic                    flush_back;
+  logic [UpdatePorts-1:0]  override_live;
+  logic [UpdatePorts-1:0]  override_pick;
+  logic                    override_any;
+  ftq_ptr_t                override_tail  [UpdatePorts];
+  ftq_ptr_t                restart_tail;
 
   // Ignore decode output while a full fetch-side flush is on the wires,
   // because it belongs to the flushed path.
@@ -265,43 +273,33 @@ module flu_ftq
   assign decode_cut  = dec_redirect_valid_i && !decode_quiet
                        && ftq_in_range(dec_redirect_i.ftq, head_q, tail_q);
 
-  for (genvar k = 0; k < PredWindows; k++) begin : g_bp2_live
-    assign bp2_live[k] = bp2_update_valid_i[k]
-                         && ftq_in_range(bp2_update_i[k].ftq, head_q, tail_q);
+  // Back-end and decode sources
+  assign src_redirect = redirect_fire;
+  assign src_resolve  = resolve_cut && !redirect_fire;
+  assign src_decode   = decode_cut && !resolve_cut && !redirect_fire;
+  assign restart_take = redirect_fire || resolve_cut || decode_cut;
+  assign flush_back   = redirect_fire || resolve_cut;
+
+  // The predictor's overrides arrive last, so each one's new tail and its
+  // effects are formed in parallel and a one-hot pick selects them at the end.
+  // BP2 wins over BP1, and the BP2 windows in order.
+  for (genvar port = 0; port < UpdatePorts; port++) begin : g_override
+    assign override_live[port] = update_valid[port] && update_data[port].overrides
+                                 && ftq_in_range(update_data[port].ftq, head_q, tail_q);
+    assign override_tail[port] = ftq_inc(update_data[port].ftq, One);
   end
-  assign bp1_live = bp1_update_valid_i && ftq_in_range(bp1_update_i.ftq, head_q, tail_q);
 
   always_comb begin
-    flush_source = FLUSH_NONE;
-    flush_ftq    = tail_q;
-
-    if (bp1_live && bp1_update_i.overrides) begin
-      flush_source = FLUSH_BP1;
-      flush_ftq    = bp1_update_i.ftq;
+    logic earlier;
+    earlier = restart_take;
+    for (int port = 1; port < UpdatePorts; port++) begin
+      override_pick[port] = override_live[port] && !earlier;
+      earlier             = earlier || override_live[port];
     end
-
-    for (int k = PredWindows - 1; k >= 0; k--) begin
-      if (bp2_live[k] && bp2_update_i[k].overrides) begin
-        flush_source = FLUSH_BP2;
-        flush_ftq    = bp2_update_i[k].ftq;
-      end
-    end
-
-    if (decode_cut) begin
-      flush_source = FLUSH_DECODE;
-      flush_ftq    = dec_redirect_i.ftq;
-    end
-
-    if (resolve_cut) begin
-      flush_source = FLUSH_RESOLVE;
-      flush_ftq    = resolve_i.ftq;
-    end
-
-    if (redirect_fire) begin
-      flush_source = FLUSH_REDIRECT;
-      flush_ftq    = redirect_i.ftq;
-    end
+    override_pick[0] = override_live[0] && !earlier;
   end
+
+  assign override_any = |override_pick;
 
   // --------------------------------------------------------------------------
   // Corrections and cuts
@@ -368,8 +366,8 @@ module flu_ftq
   end
 
   always_comb begin
-    cut_valid = (flush_source == FLUSH_RESOLVE) || (flush_source == FLUSH_DECODE);
-    if (flush_source == FLUSH_RESOLVE) begin
+    cut_valid = src_resolve || src_decode;
+    if (src_resolve) begin
       cut = '{
         ftq:        resolve_i.ftq,
         pred:       '{
@@ -398,7 +396,7 @@ module flu_ftq
   always_comb begin
     for (int k = 0; k < DecodeWidth; k++) begin
       branch_take[k] = dec_cf_valid_i[k] && !decode_quiet
-                       && (flush_source != FLUSH_REDIRECT)
+                       && !redirect_fire
                        && ftq_in_range(dec_cf_i[k].ftq, head_q, tail_q);
     end
   end
@@ -416,30 +414,35 @@ module flu_ftq
   // Allocation
   // --------------------------------------------------------------------------
 
-  logic        alloc_block;
-  ftq_count_t  alloc_count;
+  logic                    strong_block;
+  logic                    override_block;
+  logic                    alloc_room;
+  ftq_ptr_t                alloc_tail;
 
   // Any flush request blocks allocation, checked or not, to keep the
   // inputs' range compare out of the ready path.
   always_comb begin
-    alloc_block = redirect_valid_i
-                  || (resolve_valid_i && (resolve_i.kind == RES_MISPREDICT))
-                  || (dec_redirect_valid_i && !decode_quiet)
-                  || (bp1_update_valid_i && bp1_update_i.overrides);
+    strong_block   = redirect_valid_i
+                     || (resolve_valid_i && (resolve_i.kind == RES_MISPREDICT))
+                     || (dec_redirect_valid_i && !decode_quiet);
+    override_block = bp1_update_valid_i && bp1_update_i.overrides;
     for (int k = 0; k < PredWindows; k++) begin
-      alloc_block = alloc_block || (bp2_update_valid_i[k] && bp2_update_i[k].overrides);
+      override_block = override_block || (bp2_update_valid_i[k] && bp2_update_i[k].overrides);
     end
   end
 
-  assign bp_alloc_ready_o = started_q && (used <= ftq_count_t'(AllocLimit))
-                            && !alloc_block;
+  assign alloc_room       = started_q && alloc_space && !strong_block;
+  assign bp_alloc_ready_o = alloc_room && !override_block;
   assign bp_alloc_ftq_o   = tail_q;
   assign alloc_fire       = bp_alloc_valid_i & {PredWindows{bp_alloc_ready_o}};
 
+  // Tail after this cycle's allocation, from the contiguous valid bits
   always_comb begin
-    alloc_count = '0;
+    alloc_tail = tail_q;
     for (int k = 0; k < PredWindows; k++) begin
-      alloc_count = alloc_count + ftq_count_t'(alloc_fire[k]);
+      if (bp_alloc_valid_i[k]) begin
+        alloc_tail = ftq_inc(tail_q, (FtqIdxWidth + 1)'(k + 1));
+      end
     end
   end
 
@@ -449,18 +452,59 @@ module flu_ftq
 
   logic      retire_take;
   ftq_ptr_t  retire_step;
+  ftq_ptr_t  decode_tail;
+  ftq_ptr_t  decode_retire;
+  ftq_ptr_t  override_retire [UpdatePorts];
+  ftq_ptr_t  override_pick_tail;
+  ftq_ptr_t  override_pick_retire;
 
   assign retire_take = retire_fire && ftq_in_range(retire_ftq_i, retire_q, tail_q);
   assign retire_step = retire_take ? ftq_inc(retire_ftq_i, One) : retire_q;
+  assign decode_tail = ftq_inc(dec_redirect_i.ftq, One);
+
+  // A decode redirect or an override can name an entry that retires in the
+  // same cycle, so the retire pointer is clamped to its new tail. A
+  // resolution cannot (asserted), and a trap-and-redirect cuts at the retire
+  // pointer itself.
+  assign decode_retire = ftq_before(decode_tail, retire_step, head_q) ? decode_tail : retire_step;
+
+  for (genvar port = 0; port < UpdatePorts; port++) begin : g_override_retire
+    assign override_retire[port] = ftq_before(override_tail[port], retire_step, head_q)
+                                   ? override_tail[port] : retire_step;
+  end
 
   always_comb begin
-    unique case (flush_source)
-      FLUSH_NONE:     tail_d = ftq_inc(tail_q, alloc_count);
-      FLUSH_REDIRECT: tail_d = retire_step;
-      default:        tail_d = ftq_inc(flush_ftq, One);
-    endcase
+    override_pick_tail   = '0;
+    override_pick_retire = '0;
+    for (int port = 0; port < UpdatePorts; port++) begin
+      override_pick_tail   = override_pick_tail | ({$bits(ftq_ptr_t){override_pick[port]}}
+                                                   & override_tail[port]);
+      override_pick_retire = override_pick_retire | ({$bits(ftq_ptr_t){override_pick[port]}}
+                                                     & override_retire[port]);
+    end
+  end
 
-    retire_d = ftq_before(tail_d, retire_step, head_q) ? tail_d : retire_step;
+  // An override request that is not live still holds back allocation
+  always_comb begin
+    if (restart_take) begin
+      tail_d = restart_tail;
+    end else if (override_any) begin
+      tail_d = override_pick_tail;
+    end else if (override_block) begin
+      tail_d = tail_q;
+    end else if (alloc_room) begin
+      tail_d = alloc_tail;
+    end else begin
+      tail_d = tail_q;
+    end
+
+    if (src_decode) begin
+      retire_d = decode_retire;
+    end else if (override_any) begin
+      retire_d = override_pick_retire;
+    end else begin
+      retire_d = retire_step;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -502,8 +546,35 @@ module flu_ftq
     end else begin
       head_step = retire_q;
     end
+  end
 
-    head_d = ftq_before(tail_d, head_step, head_q) ? tail_d : head_step;
+  // Head clamped to the new tail of a cut among retired entries. Whether a
+  // cut lies before the step is found from the pending mask in parallel with
+  // the search, so that the clamp does not wait for the picked pointer.
+  function automatic logic head_cut(ftq_ptr_t cut_tail);
+    if (!pick_free) begin
+      return 1'b0;
+    end else if (train_pending != '0) begin
+      return (train_pending & ftq_range_mask(head_q, cut_tail)) == '0;
+    end
+    return ftq_before(cut_tail, retire_q, head_q);
+  endfunction
+
+  logic [UpdatePorts-1:0]  override_clamp;
+  logic                    head_clamp;
+
+  for (genvar port = 0; port < UpdatePorts; port++) begin : g_override_head
+    assign override_clamp[port] = head_cut(override_tail[port]);
+  end
+
+  always_comb begin
+    if (src_decode) begin
+      head_clamp = head_cut(decode_tail);
+      head_d     = head_clamp ? decode_tail : head_step;
+    end else begin
+      head_clamp = |(override_pick & override_clamp);
+      head_d     = head_clamp ? override_pick_tail : head_step;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -537,28 +608,26 @@ module flu_ftq
   // Restart target
   // --------------------------------------------------------------------------
 
-  logic        restart_take;
   vaddr_t      restart_pc;
   logic        restart_noncanonical;
   logic        ckpt_live;
   bp_restart_t restart_d;
 
-  assign restart_take = (flush_source == FLUSH_REDIRECT) || (flush_source == FLUSH_RESOLVE)
-                        || (flush_source == FLUSH_DECODE);
-
   // An override of the youngest entry drops nothing and sends no flush. In a
   // full queue its flush pointer would sit a whole depth from the head, which
   // ftq_older cannot order in the units downstream.
-  logic override_drops;
+  logic [UpdatePorts-1:0] override_cuts;
+  logic                   override_drops;
 
-  assign override_drops = ((flush_source == FLUSH_BP1) || (flush_source == FLUSH_BP2))
-                          && (tail_d != tail_q);
+  for (genvar port = 0; port < UpdatePorts; port++) begin : g_override_cuts
+    assign override_cuts[port] = (override_tail[port] != tail_q);
+  end
+
+  assign override_drops = |(override_pick & override_cuts);
 
   // A trap that names no entry restarts from the youngest entry's history.
   // The restart fields leave out the predictor's overrides, which never
   // restart and arrive late.
-  ftq_ptr_t restart_tail;
-
   always_comb begin
     if (redirect_fire) begin
       ckpt_ptr     = redirect_i.ftq_valid ? redirect_i.ftq : ftq_inc(tail_q, '1);
@@ -568,41 +637,37 @@ module flu_ftq
       restart_tail = ftq_inc(resolve_i.ftq, One);
     end else begin
       ckpt_ptr     = dec_redirect_i.ftq;
-      restart_tail = ftq_inc(dec_redirect_i.ftq, One);
+      restart_tail = decode_tail;
     end
     ckpt_live = ftq_in_range(ckpt_ptr, head_q, tail_q);
   end
 
   always_comb begin
-    unique case (flush_source)
-      FLUSH_REDIRECT: begin
-        restart_pc           = redirect_i.target[VaWidth-1:0];
-        restart_noncanonical = target_noncanonical(redirect_i.target[63:38], redirect_i.priv,
-                                                   redirect_i.satp.mode);
-      end
-      FLUSH_RESOLVE: begin
-        restart_pc           = resolve_i.target[VaWidth-1:0];
-        restart_noncanonical = target_noncanonical(resolve_i.target[63:38], context_o.priv,
-                                                   context_o.satp.mode);
-      end
-      default: begin
-        restart_pc           = dec_redirect_i.target;
-        restart_noncanonical = 1'b0;
-      end
-    endcase
+    if (src_redirect) begin
+      restart_pc           = redirect_i.target[VaWidth-1:0];
+      restart_noncanonical = target_noncanonical(redirect_i.target[63:38], redirect_i.priv,
+                                                 redirect_i.satp.mode);
+    end else if (src_resolve) begin
+      restart_pc           = resolve_i.target[VaWidth-1:0];
+      restart_noncanonical = target_noncanonical(resolve_i.target[63:38], context_o.priv,
+                                                 context_o.satp.mode);
+    end else begin
+      restart_pc           = dec_redirect_i.target;
+      restart_noncanonical = 1'b0;
+    end
 
     restart_d.pc          = restart_pc;
     restart_d.next_ftq    = restart_tail;
     restart_d.ckpt        = ckpt_live ? ckpt_read : '0;
-    restart_d.apply       = (flush_source != FLUSH_REDIRECT);
+    restart_d.apply       = !src_redirect;
     restart_d.cf          = CF_NONE;
     restart_d.taken       = 1'b0;
     restart_d.return_addr = '0;
-    if (flush_source == FLUSH_RESOLVE) begin
+    if (src_resolve) begin
       restart_d.cf          = resolve_i.cf;
       restart_d.taken       = resolve_i.taken;
       restart_d.return_addr = resolve_return;
-    end else if (flush_source == FLUSH_DECODE) begin
+    end else if (src_decode) begin
       restart_d.cf          = dec_redirect_i.cf;
       restart_d.taken       = dec_redirect_i.taken;
       restart_d.return_addr = dec_redirect_i.return_addr;
@@ -626,11 +691,9 @@ module flu_ftq
   // --------------------------------------------------------------------------
 
   ftq_ptr_t fetch_unsent;
-  logic     flush_any;
   vaddr_t   fetch_pc;
   vaddr_t   prefetch_pc;
 
-  assign flush_any   = (flush_source != FLUSH_NONE);
   assign fetch_pc    = {info[FetchPort].window, parcel_t'(info[FetchPort].start), 1'b0};
   assign prefetch_pc = {info[PrefetchPort].window, parcel_t'(info[PrefetchPort].start), 1'b0};
 
@@ -639,9 +702,10 @@ module flu_ftq
     .rst_ni                 (rst_ni),
     .head_i                 (head_q),
     .tail_i                 (tail_q),
-    .flush_i                (flush_any),
     .restart_i              (restart_take),
-    .new_tail_i             (tail_d),
+    .restart_tail_i         (restart_tail),
+    .cut_i                  (override_pick),
+    .cut_tail_i             (override_tail),
     .restart_pc_i           (restart_pc),
     .restart_noncanonical_i (restart_noncanonical),
     .alloc_i                (alloc_fire[0]),
@@ -701,14 +765,14 @@ module flu_ftq
       retire_q           <= retire_d;
       tail_q             <= tail_d;
       restart_valid_q    <= restart_take;
-      flush_all_q        <= (flush_source == FLUSH_REDIRECT) || (flush_source == FLUSH_RESOLVE);
+      flush_all_q        <= flush_back;
       fetch_flush_q      <= '{
         valid: restart_take || override_drops,
         all:   restart_take,
         from:  tail_d
       };
-      restore_valid_q    <= (flush_source == FLUSH_REDIRECT) || (flush_source == FLUSH_RESOLVE);
-      if (flush_source == FLUSH_REDIRECT) begin
+      restore_valid_q    <= flush_back;
+      if (src_redirect) begin
         context_q <= '{
           priv:        redirect_i.priv,
           satp:        redirect_i.satp,
@@ -718,8 +782,8 @@ module flu_ftq
       fence_i_q          <= redirect_fire && (redirect_i.kind == RDR_FENCE_I);
       sfence_valid_q     <= redirect_fire && (redirect_i.kind == RDR_SFENCE_VMA);
       vtype_valid_q      <= resolve_fire && (resolve_i.kind == RES_VTYPE);
-      decode_redirect_q  <= (flush_source == FLUSH_DECODE);
-      backend_redirect_q <= (flush_source == FLUSH_REDIRECT) || (flush_source == FLUSH_RESOLVE);
+      decode_redirect_q  <= src_decode;
+      backend_redirect_q <= flush_back;
     end
   end
 
@@ -727,11 +791,11 @@ module flu_ftq
     if (restart_take) begin
       restart_q <= restart_d;
     end
-    if (flush_source == FLUSH_REDIRECT) begin
+    if (src_redirect) begin
       restore_vstate_q   <= redirect_i.vstate;
       restore_sp_delta_q <= redirect_i.sp_delta;
       restore_ftq_q      <= redirect_i.ftq_valid ? redirect_i.ftq : head_q;
-    end else if (flush_source == FLUSH_RESOLVE) begin
+    end else if (src_resolve) begin
       restore_vstate_q   <= resolve_i.vstate;
       restore_sp_delta_q <= resolve_i.sp_delta;
       restore_ftq_q      <= resolve_i.ftq;
@@ -792,6 +856,11 @@ module flu_ftq
   `FLU_ASSERT(ResolveInQueue_A,
               (resolve_fire && (resolve_i.kind == RES_MISPREDICT) && !redirect_fire)
               |-> ftq_in_range(resolve_i.ftq, head_q, tail_q))
+  `FLU_ASSERT(HeadClamp_A,
+              head_d == ((restart_take || override_any) && ftq_before(tail_d, head_step, head_q)
+                         ? tail_d : head_step))
+  `FLU_ASSERT(ResolveNotRetired_A,
+              src_resolve |-> !ftq_before(resolve_i.ftq, retire_step, head_q))
   `FLU_ASSERT(RetireAllocated_A,
               retire_fire
               |-> (ftq_in_range(retire_ftq_i, retire_q, tail_q)
@@ -822,6 +891,8 @@ module flu_ftq
   `FLU_ASSERT_KNOWN(ResolveValidKnown_A, resolve_valid_i)
   `FLU_ASSERT_KNOWN(RetireValidKnown_A, retire_valid_i)
   `FLU_ASSERT_KNOWN(AllocValidKnown_A, bp_alloc_valid_i)
+  `FLU_ASSERT(AllocContiguous_A,
+              ((bp_alloc_valid_i + PredWindows'(1)) & bp_alloc_valid_i) == '0)
 
   `FLU_COVER(QueueFull_C, used == ftq_count_t'(FtqDepth))
   `FLU_COVER(TripleAlloc_C, alloc_fire == '1)
@@ -829,6 +900,6 @@ module flu_ftq
              resolve_fire && (resolve_i.kind == RES_MISPREDICT) && !resolve_cut)
   `FLU_COVER(RedirectWithResolve_C, redirect_fire && resolve_cut)
   `FLU_COVER(RedirectWithRetire_C, redirect_fire && retire_take)
-  `FLU_COVER(Bp2Override_C, flush_source == FLUSH_BP2)
+  `FLU_COVER(Bp2Override_C, |override_pick[UpdatePorts-1:1])
 
 endmodule

@@ -15,9 +15,10 @@ module flu_ftq_fetch
   // --------------------------------------------------------------------------
   input  ftq_ptr_t                     head_i,
   input  ftq_ptr_t                     tail_i,
-  input  logic                         flush_i,
   input  logic                         restart_i,
-  input  ftq_ptr_t                     new_tail_i,
+  input  ftq_ptr_t                     restart_tail_i,
+  input  logic [UpdatePorts-1:0]       cut_i,
+  input  ftq_ptr_t                     cut_tail_i          [UpdatePorts],
   input  vaddr_t                       restart_pc_i,
   input  logic                         restart_noncanonical_i,
   input  logic                         alloc_i,
@@ -84,60 +85,106 @@ module flu_ftq_fetch
   // Next requests
   // --------------------------------------------------------------------------
 
-  always_comb begin
-    fetch_valid_d    = fetch_valid_q;
-    fetch_req_d      = fetch_req_q;
-    fetch_d          = fetch_q;
-    prefetch_valid_d = prefetch_valid_q;
-    prefetch_pc_d    = prefetch_pc_q;
-    prefetch_d       = prefetch_q;
+  logic        step_valid;
+  logic        step_req;
+  logic        prefetch_step_valid;
+  ftq_ptr_t    prefetch_step;
+  ftq_ptr_t    step_ftq;
+  ftq_ptr_t    step_fetch;
+  logic        cut_any;
+  logic        cut_keep;
+  ftq_ptr_t    cut_fetch;
+  logic        cut_prefetch;
+  ftq_ptr_t    cut_tail;
 
-    // Next entry in order, or the one being allocated when fetch caught up
+  // Next entry in order without the allocation bypass, which a cut never
+  // meets because the queue refuses allocation in its cycle
+  always_comb begin
+    step_req   = fetch_free && ftq_before(fetch_q, tail_i, head_i);
+    step_valid = fetch_free ? step_req : fetch_valid_q;
+    step_ftq   = fetch_free ? fetch_q : fetch_req_q.ftq;
+    step_fetch = step_req ? ftq_inc(fetch_q, One) : fetch_q;
+  end
+
+  always_comb begin
+    prefetch_step_valid = prefetch_valid_q;
+    prefetch_step       = prefetch_q;
+    prefetch_pc_d       = prefetch_pc_q;
+    if (prefetch_free) begin
+      prefetch_step_valid = ftq_before(prefetch_ptr, tail_i, head_i);
+      prefetch_step       = prefetch_step_valid ? ftq_inc(prefetch_ptr, One) : prefetch_ptr;
+      prefetch_pc_d       = prefetch_pc_i;
+    end
+  end
+
+  // Each cut's effect on the requests is formed in parallel, and the one-hot
+  // cut selects it late
+  logic      [UpdatePorts-1:0] cut_keeps;
+  logic      [UpdatePorts-1:0] cut_drops_prefetch;
+  ftq_ptr_t                    cut_fetches [UpdatePorts];
+
+  for (genvar port = 0; port < UpdatePorts; port++) begin : g_cut
+    assign cut_keeps[port]          = ftq_before(step_ftq, cut_tail_i[port], head_i);
+    assign cut_fetches[port]        = ftq_before(cut_tail_i[port], step_fetch, head_i)
+                                      ? cut_tail_i[port] : step_fetch;
+    assign cut_drops_prefetch[port] = ftq_before(cut_tail_i[port], prefetch_step, head_i);
+  end
+
+  always_comb begin
+    cut_fetch = '0;
+    cut_tail  = '0;
+    for (int port = 0; port < UpdatePorts; port++) begin
+      cut_fetch = cut_fetch | ({$bits(ftq_ptr_t){cut_i[port]}} & cut_fetches[port]);
+      cut_tail  = cut_tail | ({$bits(ftq_ptr_t){cut_i[port]}} & cut_tail_i[port]);
+    end
+    cut_any      = |cut_i;
+    cut_keep     = |(cut_i & cut_keeps);
+    cut_prefetch = |(cut_i & cut_drops_prefetch);
+  end
+
+  always_comb begin
+    fetch_valid_d = step_valid;
+    fetch_req_d   = fetch_req_q;
+    fetch_d       = step_fetch;
     if (fetch_free) begin
-      fetch_valid_d   = 1'b0;
       fetch_req_d     = '0;
       fetch_req_d.ftq = fetch_q;
       fetch_req_d.pc  = fetch_pc_i;
-      if (ftq_before(fetch_q, tail_i, head_i)) begin
-        fetch_valid_d = 1'b1;
-        fetch_d       = ftq_inc(fetch_q, One);
-      end else if (alloc_i && (fetch_q == tail_i)) begin
+
+      // The entry being allocated when fetch caught up
+      if (!step_req && alloc_i && (fetch_q == tail_i)) begin
         fetch_valid_d  = 1'b1;
         fetch_req_d.pc = alloc_pc_i;
         fetch_d        = ftq_inc(fetch_q, One);
       end
     end
 
-    if (prefetch_free) begin
-      prefetch_valid_d = ftq_before(prefetch_ptr, tail_i, head_i);
-      prefetch_pc_d    = prefetch_pc_i;
-      prefetch_d       = prefetch_valid_d ? ftq_inc(prefetch_ptr, One) : prefetch_ptr;
-    end
-
     // Restart straight from the target, before the predictor writes the entry
     if (restart_i) begin
       fetch_valid_d            = 1'b1;
       fetch_req_d              = '0;
-      fetch_req_d.ftq          = new_tail_i;
+      fetch_req_d.ftq          = restart_tail_i;
       fetch_req_d.pc           = restart_pc_i;
       fetch_req_d.redirect     = 1'b1;
       fetch_req_d.noncanonical = restart_noncanonical_i;
-      fetch_d                  = ftq_inc(new_tail_i, One);
-      prefetch_valid_d         = 1'b0;
-      prefetch_d               = ftq_inc(new_tail_i, One);
+      fetch_d                  = ftq_inc(restart_tail_i, One);
 
     // Truncation withdraws requests for dropped entries
-    end else if (flush_i) begin
-      if (!ftq_before(fetch_req_d.ftq, new_tail_i, head_i)) begin
-        fetch_valid_d = 1'b0;
-      end
-      if (ftq_before(new_tail_i, fetch_d, head_i)) begin
-        fetch_d = new_tail_i;
-      end
-      if (ftq_before(new_tail_i, prefetch_d, head_i)) begin
-        prefetch_valid_d = 1'b0;
-        prefetch_d       = new_tail_i;
-      end
+    end else if (cut_any) begin
+      fetch_valid_d = step_valid && cut_keep;
+      fetch_d       = cut_fetch;
+    end
+  end
+
+  always_comb begin
+    prefetch_valid_d = prefetch_step_valid;
+    prefetch_d       = prefetch_step;
+    if (restart_i) begin
+      prefetch_valid_d = 1'b0;
+      prefetch_d       = ftq_inc(restart_tail_i, One);
+    end else if (cut_prefetch) begin
+      prefetch_valid_d = 1'b0;
+      prefetch_d       = cut_tail;
     end
   end
 
@@ -175,13 +222,15 @@ module flu_ftq_fetch
   // --------------------------------------------------------------------------
 
   `FLU_ASSERT(FetchReqStable_A,
-              (fetch_req_valid_o && !fetch_req_ready_i && !flush_i)
+              (fetch_req_valid_o && !fetch_req_ready_i && !restart_i && !cut_any)
               |=> (fetch_req_valid_o && $stable(fetch_req_o)))
   `FLU_ASSERT(PrefetchStable_A,
-              (prefetch_valid_o && !prefetch_ready_i && !flush_i)
+              (prefetch_valid_o && !prefetch_ready_i && !restart_i && !cut_any)
               |=> (prefetch_valid_o && $stable(prefetch_pc_o)))
   `FLU_ASSERT(FetchNotPastTail_A,
               ftq_distance(head_i, fetch_q) <= (ftq_distance(head_i, tail_i) + One))
+  `FLU_ASSERT(CutWithoutAlloc_A, cut_any |-> !alloc_i)
+  `FLU_ASSERT(CutOneHot_A, $onehot0(cut_i))
   `FLU_ASSERT(RestartRequest_A,
               restart_i |=> (fetch_req_valid_o && fetch_req_o.redirect))
   `FLU_ASSERT_KNOWN(FetchValidKnown_A, fetch_req_valid_o)

@@ -21,7 +21,7 @@ module flu_ftq_store
   // --------------------------------------------------------------------------
   // Writes
   // --------------------------------------------------------------------------
-  input  logic [PredWindows-1:0]       alloc_valid_i,
+  input  logic                         alloc_write_i,
   input  ftq_slot_t                    alloc_ftq_i,
   input  bp_window_t                   alloc_i          [PredWindows],
 
@@ -106,12 +106,15 @@ module flu_ftq_store
     for (int e = 0; e < FtqDepth; e++) begin
       ftq_slot_t alloc_rank;
 
-      // Allocation rank of this slot counted from the tail
+      // Allocation rank of this slot counted from the tail. The slots past
+      // the tail are free, so they are written whenever there is room for a
+      // whole group, because the allocation valid bits wait for the
+      // overrides. A slot written without an allocation is never read as live.
       alloc_rank    = ftq_slot_t'(e) - alloc_ftq_i;
       alloc_we[e]   = 1'b0;
       alloc_data[e] = alloc_i[0];
       for (int k = 0; k < PredWindows; k++) begin
-        if (alloc_valid_i[k] && (alloc_rank == ftq_slot_t'(k))) begin
+        if (alloc_write_i && (alloc_rank == ftq_slot_t'(k))) begin
           alloc_we[e]   = 1'b1;
           alloc_data[e] = alloc_i[k];
         end
@@ -156,7 +159,16 @@ module flu_ftq_store
         start_q[e]  <= alloc_data[e].pc[WindowLsb-1:1];
       end
 
-      if (cut_we[e]) begin
+      // An allocation never meets a cut or correction in its slot, so its
+      // late data takes the last select.
+      if (alloc_we[e]) begin
+        pred_q[e] <= '{
+          end_parcel: alloc_data[e].end_parcel,
+          taken:      alloc_data[e].taken,
+          cf:         alloc_data[e].cf,
+          target:     alloc_data[e].target
+        };
+      end else if (cut_we[e]) begin
         pred_q[e] <= cut_i.pred;
       end else if (update_we[e]) begin
         pred_q[e] <= '{
@@ -164,13 +176,6 @@ module flu_ftq_store
           taken:      update_data[e].window.taken,
           cf:         update_data[e].window.cf,
           target:     update_data[e].window.target
-        };
-      end else if (alloc_we[e]) begin
-        pred_q[e] <= '{
-          end_parcel: alloc_data[e].end_parcel,
-          taken:      alloc_data[e].taken,
-          cf:         alloc_data[e].cf,
-          target:     alloc_data[e].target
         };
       end
 
@@ -211,11 +216,6 @@ module flu_ftq_store
       final_d[e] = final_q[e];
       train_d[e] = train_q[e];
 
-      if (alloc_we[e]) begin
-        final_d[e] = 1'b0;
-        train_d[e] = alloc_data[e].taken || (alloc_data[e].cf != CF_NONE);
-      end
-
       if (update_we[e]) begin
         final_d[e] = final_d[e] || update_final[e];
         train_d[e] = train_d[e] || update_data[e].window.taken
@@ -233,6 +233,11 @@ module flu_ftq_store
 
       if (untrain_we[e]) begin
         train_d[e] = 1'b0;
+      end
+
+      if (alloc_we[e]) begin
+        final_d[e] = 1'b0;
+        train_d[e] = alloc_data[e].taken || (alloc_data[e].cf != CF_NONE);
       end
     end
   end
@@ -302,9 +307,7 @@ module flu_ftq_store
     `FLU_ASSERT(OneWriterPerSlot_A,
                 $onehot0({alloc_we[e], update_we[e], cut_we[e]}))
     `FLU_ASSERT(OneCorrectionPerSlot_A, $onehot0(update_match[e]))
+    `FLU_ASSERT(AllocSlotFree_A, alloc_we[e] |-> ((branch_set[e] == '0) && !untrain_we[e]))
   end
-
-  `FLU_ASSERT(AllocContiguous_A,
-              ((alloc_valid_i + PredWindows'(1)) & alloc_valid_i) == '0)
 
 endmodule

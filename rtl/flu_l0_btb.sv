@@ -50,81 +50,91 @@ module flu_l0_btb
   // Lookup
   // --------------------------------------------------------------------------
 
-  logic      [ L0TagWidth-1:0] lookup_tag  [PredWindows];
-  logic      [ L0TagWidth-1:0] restart_tag [PredWindows];
+  logic      [ L0TagWidth-1:0] entry_tag   [PredWindows][Entries];
   logic      [    Entries-1:0] match       [PredWindows];
-  logic      [    Parcels-1:0] parcel_hits [PredWindows];
+  logic      [    Entries-1:0] first       [PredWindows];
+  logic      [    Entries-1:0] earlier     [Entries];
   logic      [PredWindows-1:0] window_hit;
+  logic      [PredWindows-1:0] window_pick;
   logic      [    Entries-1:0] select;
-  parcel_t                     first_parcel[PredWindows];
+
+  // Each entry's tag is moved back by the window number, so that the
+  // looked-up PC reaches the compare without an adder.
+  for (genvar window = 0; window < PredWindows; window++) begin : g_entry_tag
+    for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
+      assign entry_tag[window][entry] = entry_q[entry].tag - L0TagWidth'(window);
+    end
+  end
+
+  // Parcel order of every pair of entries, from registers alone, so that the
+  // first hit of a window is found by one AND-OR after the match. Equal
+  // parcels are ordered by index.
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_order
+    for (genvar other = 0; other < Entries; other++) begin : g_other
+      if (other < entry) begin : g_below
+        assign earlier[entry][other] = (entry_q[other].parcel <= entry_q[entry].parcel);
+      end else begin : g_above
+        assign earlier[entry][other] = (entry_q[other].parcel < entry_q[entry].parcel);
+      end
+    end
+  end
 
   // Both PCs are compared and the restart picks the result, so that the
   // restart valid, a late input, skips the tag compare.
   for (genvar window = 0; window < PredWindows; window++) begin : g_lookup
-    assign lookup_tag[window]  = lookup_window_i[L0TagWidth-1:0] + L0TagWidth'(window);
-    assign restart_tag[window] = restart_window_i[L0TagWidth-1:0] + L0TagWidth'(window);
-
     for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
       logic run_match;
       logic restart_match;
 
-      assign run_match = (entry_q[entry].tag == lookup_tag[window])
+      assign run_match = (entry_tag[window][entry] == lookup_window_i[L0TagWidth-1:0])
           && ((window != 0) || (entry_q[entry].parcel >= lookup_start_i));
-      assign restart_match = (entry_q[entry].tag == restart_tag[window])
+      assign restart_match = (entry_tag[window][entry] == restart_window_i[L0TagWidth-1:0])
           && ((window != 0) || (entry_q[entry].parcel >= restart_start_i));
       assign match[window][entry] = valid_q[entry] && lookup_enable_i
           && (restart_i ? restart_match : run_match);
+      assign first[window][entry] = match[window][entry]
+          && !(|(match[window] & earlier[entry]));
     end
 
-    always_comb begin
-      parcel_hits[window] = '0;
-      for (int unsigned entry = 0; entry < Entries; entry++) begin
-        if (match[window][entry]) begin
-          parcel_hits[window][entry_q[entry].parcel] = 1'b1;
-        end
-      end
-    end
+    assign window_hit[window] = |match[window];
+  end
 
-    assign window_hit[window] = |parcel_hits[window];
-
-    always_comb begin
-      first_parcel[window] = '0;
-      for (int parcel = Parcels - 1; parcel >= 0; parcel--) begin
-        if (parcel_hits[window][parcel]) begin
-          first_parcel[window] = parcel_t'(parcel);
-        end
-      end
+  // First window with a hit, then its first entry
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    for (int window = 0; window < PredWindows; window++) begin
+      window_pick[window] = window_hit[window] && !found;
+      found               = found || window_hit[window];
     end
   end
 
-  // First window with a hit, then the entry at its first parcel
   always_comb begin
     hit_window_o = '0;
-    for (int window = PredWindows - 1; window >= 0; window--) begin
-      if (window_hit[window]) begin
-        hit_window_o = WinIdxWidth'(window);
-      end
+    select       = '0;
+    for (int window = 0; window < PredWindows; window++) begin
+      hit_window_o = hit_window_o | ({WinIdxWidth{window_pick[window]}} & WinIdxWidth'(window));
+      select       = select | ({Entries{window_pick[window]}} & first[window]);
     end
   end
 
-  assign hit_o        = |window_hit;
-  assign hit_parcel_o = first_parcel[hit_window_o];
-
-  for (genvar entry = 0; entry < Entries; entry++) begin : g_select
-    assign select[entry] = match[hit_window_o][entry] && (entry_q[entry].parcel == hit_parcel_o);
-  end
+  assign hit_o = |window_hit;
 
   always_comb begin
     logic [TargetWidth-1:0] target;
     logic [            2:0] cf;
+    parcel_t                parcel;
     target = '0;
     cf     = '0;
+    parcel = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       target = target | ({TargetWidth{select[entry]}} & entry_q[entry].target);
       cf     = cf | ({3{select[entry]}} & entry_q[entry].cf);
+      parcel = parcel | ({ParcelWidth{select[entry]}} & entry_q[entry].parcel);
     end
     hit_target_o = target_to_vaddr(target);
     hit_cf_o     = cf_type_e'(cf);
+    hit_parcel_o = parcel;
   end
 
   // --------------------------------------------------------------------------
@@ -215,6 +225,7 @@ module flu_l0_btb
   // --------------------------------------------------------------------------
 
   `FLU_ASSERT(SelectOneHot_A, $onehot0(select))
+  `FLU_ASSERT(HitSelects_A, hit_o == (select != '0))
   `FLU_ASSERT(NoDuplicate_A, $onehot0(install_match))
   `FLU_ASSERT(InstallKnown_A, install_valid_i |-> !$isunknown({install_window_i, install_parcel_i,
                                                                install_target_i}))

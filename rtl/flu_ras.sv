@@ -35,8 +35,15 @@ module flu_ras
   vaddr_t                   stack_q[RasDepth];
   vaddr_t                   stack_d[RasDepth];
 
+  vaddr_t                   top_q;
+  vaddr_t                   top_d;
+  vaddr_t                   below_q;
+  vaddr_t                   below_d;
+
+  // The top and the entry below it are kept in registers of their own, so
+  // that the predictor's target compares do not wait for a read by pointer.
   assign ptr_o = ptr_q;
-  assign top_o = stack_q[ptr_q];
+  assign top_o = top_q;
 
   // --------------------------------------------------------------------------
   // Next state
@@ -45,36 +52,52 @@ module flu_ras
   always_comb begin
     stack_d = stack_q;
     ptr_d   = ptr_q;
+    top_d   = top_q;
+    below_d = below_q;
 
     if (restore_i) begin
       stack_d[restore_ptr_i] = restore_top_i;
       ptr_d                  = restore_ptr_i;
+      top_d                  = restore_top_i;
+      below_d                = stack_q[restore_ptr_i-1'b1];
       if (restore_push_i) begin
         ptr_d          = restore_ptr_i + 1'b1;
         stack_d[ptr_d] = restore_push_addr_i;
+        top_d          = restore_push_addr_i;
+        below_d        = restore_top_i;
       end else if (restore_pop_i) begin
-        ptr_d = restore_ptr_i - 1'b1;
+        ptr_d   = restore_ptr_i - 1'b1;
+        top_d   = stack_q[restore_ptr_i-1'b1];
+        below_d = stack_q[restore_ptr_i-RasPtrWidth'(2)];
       end
     end else if (push_i) begin
       ptr_d          = ptr_q + 1'b1;
       stack_d[ptr_d] = push_addr_i;
+      top_d          = push_addr_i;
+      below_d        = top_q;
     end else if (pop_i) begin
-      ptr_d = ptr_q - 1'b1;
+      ptr_d   = ptr_q - 1'b1;
+      top_d   = below_q;
+      below_d = stack_q[ptr_q-RasPtrWidth'(2)];
     end
   end
 
-  assign next_top_o = push_i ? push_addr_i : pop_i ? stack_q[ptr_q-1'b1] : stack_q[ptr_q];
+  assign next_top_o = push_i ? push_addr_i : pop_i ? below_q : top_q;
 
   // Entries are reset as well, so that a return before any call predicts a
   // known address.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ptr_q <= '0;
+      ptr_q   <= '0;
+      top_q   <= '0;
+      below_q <= '0;
       for (int unsigned entry = 0; entry < RasDepth; entry++) begin
         stack_q[entry] <= '0;
       end
     end else begin
       ptr_q   <= ptr_d;
+      top_q   <= top_d;
+      below_q <= below_d;
       stack_q <= stack_d;
     end
   end
@@ -86,5 +109,6 @@ module flu_ras
   `FLU_ASSERT(PushPopExclusive_A, !(push_i && pop_i))
   `FLU_ASSERT(RestorePushPopExclusive_A, restore_i |-> !(restore_push_i && restore_pop_i))
   `FLU_ASSERT(PtrKnown_A, !$isunknown(ptr_q))
+  `FLU_ASSERT(TopCopy_A, (top_q == stack_q[ptr_q]) && (below_q == stack_q[ptr_q-1'b1]))
 
 endmodule
