@@ -23,14 +23,24 @@ trap 'rm -f "$seed_file"' EXIT
 # Fixed random source, so that a draw can be repeated from the same tree
 python3 -c "import sys; sys.stdout.write(('fluela-$unit${DRAW_SALT:-}' * 8192)[:65536])" > "$seed_file"
 
-control_count=$(( (count + 1) / 2 ))
+# DRAW_KIND=control or data draws every line of that kind, to replace a row
+# of that kind that left the table
+case "${DRAW_KIND:-}" in
+  control) control_count=$count ;;
+  data)    control_count=0 ;;
+  *)       control_count=$(( (count + 1) / 2 )) ;;
+esac
 data_count=$(( count - control_count ))
 
 {
-  python3 dv/mutants/mutate.py candidates control "$@" \
-    | shuf --random-source="$seed_file" -n "$control_count"
-  python3 dv/mutants/mutate.py candidates data "$@" \
-    | shuf --random-source="$seed_file" -n "$data_count"
+  if [ "$control_count" -gt 0 ]; then
+    python3 dv/mutants/mutate.py candidates control "$@" \
+      | shuf --random-source="$seed_file" -n "$control_count"
+  fi
+  if [ "$data_count" -gt 0 ]; then
+    python3 dv/mutants/mutate.py candidates data "$@" \
+      | shuf --random-source="$seed_file" -n "$data_count"
+  fi
 } | while IFS=$'\t' read -r file line kind; do
   python3 dv/mutants/mutate.py row "$unit" "$test" "$file" "$line" "$kind" >> "$table"
 done
