@@ -110,7 +110,8 @@ aligner, decoders, fusion,
 sequencer, stack-pointer
 tracker, uop queue,
 configuration
-uop cache                    not built yet   all entries are delivered by the legacy path
+uop cache                    unit only       built and unit-tested but not connected, so all
+                                             entries are delivered by the legacy path
 loop buffer                  not built yet   the queue delivers each uop once
 ===========================  ==============  ======================================================
 

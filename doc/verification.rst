@@ -314,19 +314,17 @@ asserted, which the reset clears.
 5.2 Status
 ----------
 
-The following results were measured at seed 1 with ``make top-tests`` on a
-copy of the RTL taken while it compiled. The whole target ran in 86 s.
+The following results were measured at seed 1 with ``make top-tests``. The
+whole target ran in about 80 s.
 
 =============================  =======  ==================================================
 test                           result   note
 =============================  =======  ==================================================
 straight_ipc to asid_switch    pass     13 tests
-hot_loop,                      known    need the uop cache, which is not built
+hot_loop,                      known    need the uop cache, which is not connected
 mispredict_latency_uop_cache   failure
-fusion_sp, sp_adjust_trap      fail     all 1,020 instructions match the model and the
-                                        trace, but the front end requests physical lines
-                                        0x0 and 0x40, outside memory, after the mispredicted
-                                        return to ``andi`` at 0x8000_0084
+fusion_sp, sp_adjust_trap      pass     a wrong-path read outside memory is answered
+                                        with DECERR (doc/interface.rst, section 4.8)
 inval_fetch, inval_fill,       pass     32 patches each, every fill of the old line held
 inval_retry, fence_i_line
 axi_error                      pass     18 error beats, six fetch faults
@@ -334,9 +332,6 @@ parity                         pass     one data and one tag parity event
 sfence_walk                    pass     six sfence.vma, each during a walk
 eleven ``_fused`` variants     pass
 =============================  =======  ==================================================
-
-The failure of fusion_sp also occurs with fusion and the tracker off, so it
-does not come from either of them.
 
 5.3 Unit test of the decoders
 -----------------------------
@@ -348,8 +343,7 @@ groups of one to six encodings biased towards legal opcodes, under random
 back-pressure, and compares every decoded uop and its ``rom``,
 ``vec_crack``, ``vset``, ``ftq`` and ``entry_end`` flags with the
 reference model. Every jal is predicted taken with its target, so no early
-redirect is expected. The test does not build yet, because the decoder
-instantiates ``flu_rvc_expand``, which is not in the RTL.
+redirect is expected. It runs in ``make test`` on seeds 1 and 2.
 
 5.4 Not yet covered
 -------------------
