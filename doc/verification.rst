@@ -94,8 +94,13 @@ the test releases them. Stores into a chosen range wait until the test
 writes them to memory. A refetch (``RDR_CSR_REFETCH``) can follow the
 instruction at a chosen PC, and the first few instructions at chosen PCs
 can be restarted once with ``RDR_REFETCH``, echoing the delta and vtype
-retired before them, as a trap taken at them would. The L2 model can hold
-back the bursts of one line until the test releases them.
+retired before them, as a trap taken at them would. The first few
+instructions at other chosen PCs can instead take ``RDR_TRAP`` to a handler
+label of the program, as an interrupt would. The handler is straight code
+up to its xret, so its records are read from the memory image and placed in
+the expected stream ahead of the trapped instruction, and the xret returns
+to that instruction. The L2 model can hold back the bursts of one line
+until the test releases them.
 
 2.2 Memory and page tables
 --------------------------
@@ -105,7 +110,9 @@ walker. The L2 copies the two beats of a burst when it accepts the
 request, so a burst requested before a store to its line returns the old
 bytes. Page tables are either part of a program, at fixed addresses, so
 that the reference simulator and the walker read the same tables, or built
-by the testbench with ``tb_page_tables``.
+by the testbench with ``tb_page_tables``. A store is written at the address
+in the commit log, which is the virtual address under translation, so a
+program that rewrites its page tables maps them at their physical address.
 
 3 Reference simulator and programs
 ==================================
@@ -157,6 +164,14 @@ axierr        calls into two lines that the testbench answers with SLVERR,
               one at a 32-bit instruction in the second line, three times
 sv48          code under Sv48 at 0x7F00_0000_0000, seven passes over aliased
               pages, each flushed by sfence.vma before a jump to the next page
+sfremap       Sv39 in S mode, eight passes that call one virtual page, point
+              its leaf at the other of two code pages and flush with each of
+              the four sfence.vma operand forms in turn
+trapsp        a vsetvli to LMUL 2, then eight passes over a 32-byte frame
+              with a vector add, entered with a delta of -16, and a frame
+              whose second adjustment of -2000 overflows the delta, and a
+              straight handler at ``trap_vector`` that moves sp, runs a
+              vector move and returns with mret
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -281,6 +296,22 @@ parity                        straight      a data bit and a tag bit flipped in 
                                             pass matches the trace, both events counted
 sfence_walk                   sv48          program under Sv48; each sfence.vma redirect    sfence.vma during a walk
                                             is held until a walk is outstanding
+reset_walk                    sv48          reset while a walk and a burst are both in      walk and burst outstanding at
+                                            flight (the refill of the invalidated code      reset; redirect in the first
+                                            line is held, walker latency 60 to 100          cycle after reset
+                                            cycles), then the program from its start; the
+                                            first redirect transfers at the third edge
+                                            after the reset rises; no walk response or R
+                                            beat without a request since the reset, no
+                                            request before the first redirect
+trap_sp_adjust                trapsp        ``RDR_TRAP`` to the program's handler at six    trap at a nonzero delta; trap
+                                            unretired adjustments, echoing the delta and    after a sync uop
+                                            vtype retired before them; the handler's uops
+                                            and delta, and after its xret the adjustment
+                                            applied once, against the model
+sfence_remap                  sfremap       the new code at the remapped page after each    old code fetched ahead behind
+                                            sfence.vma, never the old; each flush is held   the held sfence.vma; all four
+                                            40 cycles so that fetch runs ahead              operand forms
 <program>_fused               each          the program of that name (straight, latency,    syncs and fused ``la`` in
                                             hotloop, taken, straddle, illegal, system,      every program
                                             vector, ras, fencei, asid) with the reset
@@ -293,10 +324,15 @@ the store and the refetch, so only fetches after the invalidation reach the
 check, as section 4.9 of doc/interface.rst requires. The parity test flips
 the bits through hierarchical references into the data macro models and
 the tag flop arrays, which is the only place where the testbench reaches
-into the design. Trap-and-redirect at an adjustment is made with
-``RDR_REFETCH``, whose echoed state follows the same rule as a trap and
-which restarts at the adjustment, because a trap would need a handler that
-the trace does not contain.
+into the design. In sp_adjust_trap a trap-and-redirect at an adjustment
+is made with ``RDR_REFETCH``, whose echoed state follows the same rule as a
+trap and which restarts at the adjustment. In trap_sp_adjust it is a real
+``RDR_TRAP`` into a handler that the program contains but the reference
+simulator never runs. That test shows that the front end starts the
+handler with the echoed delta and vtype and resumes after the xret with the
+adjustment applied once. It does not show that an architectural interrupt
+leaves the program's results intact, which is the back end's part, and the
+echoed values themselves come from the back-end model.
 
 Every test also checks the following at the ports: a contiguous rename
 valid mask, a held group while ``rename_ready_i`` is low, no ready or valid
@@ -330,6 +366,12 @@ inval_retry, fence_i_line
 axi_error                      pass     18 error beats, six fetch faults
 parity                         pass     one data and one tag parity event
 sfence_walk                    pass     six sfence.vma, each during a walk
+reset_walk                     pass     reset after 31 of 67 records with one walk and one
+                                        burst outstanding, redirect taken at the third edge
+trap_sp_adjust                 pass     six traps, 42 handler instructions, one trap after
+                                        a sync uop
+sfence_remap                   pass     eight sfence.vma, old code fetched ahead behind six
+                                        of them
 eleven ``_fused`` variants     pass
 =============================  =======  ==================================================
 

@@ -124,6 +124,16 @@ module tb_backend
   int unsigned     refetch_at_limit;
   int unsigned     refetches_injected;
   bit              injected_index [int unsigned];
+  // trap_at_pc takes RDR_TRAP to trap_handler_pc at the first trap_at_limit
+  // instructions at each PC, as an interrupt would. The handler is straight
+  // code up to its xret, read from memory into the trace ahead of the
+  // trapped instruction, which the xret then restarts.
+  longint unsigned trap_at_pc[$];
+  int unsigned     trap_at_limit;
+  longint unsigned trap_handler_pc;
+  int unsigned     traps_injected;
+  longint unsigned handler_records;
+  bit              trapped_index [int unsigned];
   longint unsigned fused_kinds [8];
   longint unsigned sp_delta_checks;
 
@@ -191,6 +201,10 @@ module tb_backend
     deferred_taken      = 0;
     refetch_at_limit    = 0;
     refetches_injected  = 0;
+    trap_at_limit       = 0;
+    trap_handler_pc     = 0;
+    traps_injected      = 0;
+    handler_records     = 0;
     sp_delta_checks     = 0;
     foreach (hold_kinds[i]) hold_kinds[i] = 0;
     foreach (fused_kinds[i]) fused_kinds[i] = 0;
@@ -207,6 +221,37 @@ module tb_backend
 
   function automatic bit redirect_held();
     return redirect_queue.size() > 0 && hold_kinds[redirect_queue[0].kind] && redirect_releases == 0;
+  endfunction
+
+  function automatic logic [15:0] parcel(longint unsigned pc);
+    logic [63:0] word;
+    word = memory_h.read64(pc);
+    return word[int'(8 * (pc & 6))+:16];
+  endfunction
+
+  // Records of the handler's instructions, from trap_handler_pc to the
+  // first xret, inserted at a trace index. Returns their number.
+  function automatic int unsigned insert_handler(int unsigned at, int unsigned priv);
+    longint unsigned pc;
+    int unsigned     count;
+    tb_record        record;
+    pc    = trap_handler_pc;
+    count = 0;
+    do begin
+      record          = new();
+      record.trap     = 0;
+      record.pc       = pc;
+      record.encoding = {16'h0, parcel(pc)};
+      if (record.encoding[1:0] == 2'b11) record.encoding[31:16] = parcel(pc + 2);
+      record.priv     = priv;
+      record.flags    = 0;
+      trace_h.records.insert(at + count, record);
+      count++;
+      pc += record.length();
+    end while (!is_xret(record.encoding) && count < 64);
+    if (!is_xret(record.encoding)) fail($sformatf("no xret in 64 instructions of the handler at %h", trap_handler_pc));
+    handler_records += count;
+    return count;
   endfunction
 
   // Runs the program again from its start, after a reset of the block
@@ -497,6 +542,24 @@ module tb_backend
           refetches_injected++;
           sync_pending = 0;
           send_redirect(RDR_REFETCH, record.pc, current_uops[0], 1, record.priv, record);
+          current_uops.delete();
+          return;
+        end
+      end
+    end
+
+    // Trap taken at a chosen instruction before it retires. The handler
+    // starts with the delta and vtype retired before the instruction.
+    if (last.uop.fuse == FUSE_NONE && !record.trap && traps_injected < trap_at_limit &&
+        !trapped_index.exists(next_index)) begin
+      foreach (trap_at_pc[i]) begin
+        if (trap_at_pc[i] == record.pc) begin
+          int unsigned count;
+          count = insert_handler(next_index, 3);
+          trapped_index[next_index+count] = 1;
+          traps_injected++;
+          sync_pending = 0;
+          send_redirect(RDR_TRAP, trap_handler_pc, current_uops[0], 1, 3, record);
           current_uops.delete();
           return;
         end
@@ -851,6 +914,7 @@ module tb_backend
     $display("backend: fused pairs by kind %0d %0d %0d %0d %0d %0d %0d, %0d sp_delta checks, %0d injected refetches",
              fused_kinds[1], fused_kinds[2], fused_kinds[3], fused_kinds[4], fused_kinds[5], fused_kinds[6],
              fused_kinds[7], sp_delta_checks, refetches_injected);
+    $display("backend: %0d injected traps, %0d handler records", traps_injected, handler_records);
   endfunction
 
   // --------------------------------------------------------------------------

@@ -302,6 +302,59 @@ module tb_top;
   end
 
   // --------------------------------------------------------------------------
+  // Transfers since the last reset
+  // --------------------------------------------------------------------------
+
+  // A walk response or R beat must answer a request made since the last
+  // reset, and no request may come before the first redirect after it
+  int unsigned edges_out_of_reset;
+  bit          redirect_since_reset;
+  int unsigned first_redirect_edge;
+  bit          walk_since_reset;
+  bit          burst_since_reset [MissBuffers];
+  int unsigned stale_walk_responses;
+  int unsigned stale_beats;
+  int unsigned early_requests;
+
+  initial begin
+    stale_walk_responses = 0;
+    stale_beats          = 0;
+    early_requests       = 0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edges_out_of_reset   = 0;
+      redirect_since_reset = 0;
+      first_redirect_edge  = 0;
+      walk_since_reset     = 0;
+      foreach (burst_since_reset[i]) burst_since_reset[i] = 0;
+    end else begin
+      if (edges_out_of_reset < 1000) edges_out_of_reset++;
+      if (redirect_valid && redirect_ready && !redirect_since_reset) begin
+        redirect_since_reset = 1;
+        first_redirect_edge  = edges_out_of_reset;
+      end
+      if (walk_resp_valid && walk_resp_ready) begin
+        if (!walk_since_reset) stale_walk_responses++;
+        walk_since_reset = 0;
+      end
+      if (walk_req_valid && walk_req_ready) begin
+        if (!redirect_since_reset) early_requests++;
+        walk_since_reset = 1;
+      end
+      if (axi_r_valid && axi_r_ready) begin
+        if (!burst_since_reset[axi_r_id]) stale_beats++;
+        else if (axi_r_last) burst_since_reset[axi_r_id] = 0;
+      end
+      if (axi_ar_valid && axi_ar_ready) begin
+        if (!redirect_since_reset) early_requests++;
+        burst_since_reset[axi_ar_id] = 1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Line monitor and fault injection
   // --------------------------------------------------------------------------
 
@@ -838,6 +891,169 @@ module tb_top;
     expect_true(inval.sent == sent_before + 1, "invalidation offered in the first cycle after reset taken");
   endtask
 
+  // Reset under Sv48 while a walk and a burst are both in flight, a
+  // redirect in the first cycle after reset, then a clean run from the start
+  task automatic test_reset_walk();
+    int unsigned waited;
+    int unsigned walks_before;
+    int unsigned bursts_at_reset;
+    bit          walk_at_reset;
+    longint unsigned code_line;
+    config_h.walk_latency_min = 60;
+    config_h.walk_latency_max = 100;
+    config_h.l2_latency_min   = 40;
+    config_h.l2_latency_max   = 120;
+
+    // The block comes out of reset with every mechanism enabled, so the
+    // whole test runs with the reset configuration
+    settings                    = '0;
+    config_h.fusion_on          = 1'b1;
+    config_h.sp_tracker_on      = 1'b1;
+    backend.model.fusion_on     = 1'b1;
+    backend.model.sp_tracker_on = 1'b1;
+    backend.hold_kinds[RDR_SFENCE_VMA] = 1;
+    configure(settings);
+    backend.enabled = 1;
+
+    // At each sfence.vma the translated line is invalidated and its refill
+    // held in the L2, so that the walk after the flush meets the burst
+    code_line = symbols_h.get("page_code");
+    while (!backend.done) begin
+      if (backend.redirect_held()) begin
+        int unsigned sent;
+        l2.hold_address = code_line;
+        l2.hold_valid   = 1;
+        invalidate(code_line);
+        waited = 0;
+        while (!l2.line_outstanding(code_line) && waited < 200) begin
+          @(posedge clk);
+          waited++;
+        end
+        sent = backend.redirects_sent;
+        backend.redirect_releases++;
+        while (backend.redirects_sent == sent) @(posedge clk);
+        waited = 0;
+        while (!(walker.busy && l2.outstanding.size() > 0) && waited < 400) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (walker.busy && l2.outstanding.size() > 0) break;
+        l2.hold_valid = 0;
+      end
+      @(posedge clk);
+    end
+    walk_at_reset   = walker.busy;
+    bursts_at_reset = l2.outstanding.size();
+    walks_before    = walker.walks;
+    $display("result: reset at cycle %0d after %0d of %0d records, walker busy %0d, %0d bursts outstanding",
+             cycle, backend.instructions, trace_h.records.size(), walk_at_reset, bursts_at_reset);
+    expect_true(walk_at_reset && bursts_at_reset > 0, "reset met a walk and a burst in flight");
+
+    backend.enabled = 0;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    l2.hold_valid = 0;
+    backend.hold_kinds[RDR_SFENCE_VMA] = 0;
+    backend.restart();
+    backend.instructions = 0;
+    void'(memory_h.load({config_h.program_base, ".img"}));
+    backend.enabled = 1;
+    rst_n <= 1'b1;
+    wait_done();
+    $display("result: first redirect after reset taken at edge %0d, %0d walks after reset", first_redirect_edge,
+             walker.walks - walks_before);
+    expect_true(first_redirect_edge == 3, "redirect offered in the first cycle after reset taken at its end");
+    expect_true(stale_walk_responses == 0 && stale_beats == 0,
+                $sformatf("no walk response (%0d) or R beat (%0d) from before the reset taken",
+                          stale_walk_responses, stale_beats));
+    expect_true(early_requests == 0, "no walk or AR request before the first redirect after reset");
+    expect_true(walker.walks > walks_before, "the program walked again after reset");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered after reset");
+  endtask
+
+  // Traps at stack adjustments that have not retired. The handler in the
+  // program moves sp and runs a vector instruction, and its xret restarts
+  // the adjustment, which must apply once.
+  task automatic test_trap_sp_adjust();
+    backend.trap_at_pc.push_back(symbols_h.get("trap_site"));
+    backend.trap_at_pc.push_back(symbols_h.get("overflow_trap_site"));
+    backend.trap_at_limit   = 6;
+    backend.trap_handler_pc = symbols_h.get("trap_vector");
+    configure(settings);
+    start_and_finish();
+    $display("result: %0d traps at adjustments, %0d handler instructions, %0d sync uops",
+             backend.traps_injected, backend.handler_records, backend.sync_uops);
+    expect_true(backend.traps_injected == 6, "six traps taken at unretired adjustments");
+    // The handler holds seven instructions up to its mret
+    expect_true(backend.handler_records == 6 * 7, "the handler ran in full after every trap");
+    expect_true(backend.sync_uops > 0, "sync uops delivered");
+    expect_true(backend.sp_delta_checks > 0, "stack delta of every uop compared with the model");
+    expect_true(backend.instructions == trace_h.records.size(), "every record and handler instruction delivered");
+  endtask
+
+  // A page remapped to other code by the program, then sfence.vma. Each
+  // flush is held so that fetch runs ahead into the old code first.
+  task automatic test_sfence_remap();
+    longint unsigned remap_page;
+    logic [31:0]     seen [longint unsigned];
+    int unsigned     changes;
+    int unsigned     flushes;
+    int unsigned     forms [4];
+    int unsigned     ran_ahead;
+    int unsigned     held;
+    remap_page = symbols_h.get("remap_va") >> 12;
+    backend.hold_kinds[RDR_SFENCE_VMA] = 1;
+    configure(settings);
+    backend.enabled = 1;
+    ran_ahead = 0;
+    held      = 0;
+    while (!backend.done) begin
+      if (backend.redirect_held()) begin
+        int unsigned sent;
+        bit          old_code;
+        held++;
+        old_code = 0;
+        repeat (40) begin
+          @(posedge clk);
+          for (int slot = 0; slot < RenameWidth; slot++) begin
+            if (rename_valid[slot] && (64'(rename_uop[slot].pc) >> 12) == remap_page) old_code = 1;
+          end
+        end
+        if (old_code) ran_ahead++;
+        sent = backend.redirects_sent;
+        backend.redirect_releases++;
+        while (backend.redirects_sent == sent) @(posedge clk);
+      end
+      @(posedge clk);
+    end
+
+    // Code at the remapped page changes after every flush
+    changes = 0;
+    flushes = 0;
+    foreach (forms[i]) forms[i] = 0;
+    foreach (trace_h.records[i]) begin
+      tb_record record;
+      record = trace_h.records[i];
+      if (record.trap) continue;
+      if (record.encoding[6:0] == 7'h73 && record.encoding[14:12] == 3'b000 &&
+          record.encoding[31:25] == 7'b0001001) begin
+        flushes++;
+        forms[{record.encoding[19:15] != 5'd0, record.encoding[24:20] != 5'd0}]++;
+      end
+      if ((record.pc >> 12) == remap_page) begin
+        if (seen.exists(record.pc) && seen[record.pc] != record.encoding) changes++;
+        seen[record.pc] = record.encoding;
+      end
+    end
+    $display("result: %0d sfence.vma (forms %0d %0d %0d %0d), %0d code changes at the remapped page, %0d flushes with the old code fetched ahead",
+             flushes, forms[0], forms[1], forms[2], forms[3], changes, ran_ahead);
+    expect_true(flushes >= 8 && held == flushes, "eight sfence.vma redirects, each held");
+    expect_true(forms[0] > 0 && forms[1] > 0 && forms[2] > 0 && forms[3] > 0, "every sfence.vma operand form");
+    expect_true(changes >= 7, "the code at the remapped page changed after each remap");
+    expect_true(ran_ahead > 0, "old code of the remapped page reached rename behind a held sfence.vma");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   // Every fusion pair, stack adjustments, rebased accesses, sync uops and a
   // delta overflow. With restart set, the first adjustments at the two
   // marked sites are restarted once by a refetch taken at them.
@@ -1172,7 +1388,7 @@ module tb_top;
     // A name ending in _fused runs its program with the reset configuration,
     // fusion and the stack tracker on
     fused_variant = name_ends_with(config_h.test_name, "_fused");
-    if (fused_variant || config_h.test_name inside {"fusion_sp", "sp_adjust_trap"}) begin
+    if (fused_variant || config_h.test_name inside {"fusion_sp", "sp_adjust_trap", "trap_sp_adjust"}) begin
       config_h.fusion_on     = 1;
       config_h.sp_tracker_on = 1;
     end
@@ -1219,6 +1435,9 @@ module tb_top;
       "fence_i_fill":       test_fence_i();
       "ras_repair":         test_ras_repair();
       "reset_traffic":      test_reset_traffic();
+      "reset_walk":         test_reset_walk();
+      "trap_sp_adjust":     test_trap_sp_adjust();
+      "sfence_remap":       test_sfence_remap();
       default: begin
         if (fused_variant) begin
           test_program_only();

@@ -43,7 +43,10 @@ TOP_TESTS := straight_ipc:straight \
              vector_fused:vector \
              ras_fused:ras \
              fencei_fused:fencei \
-             asid_fused:asid
+             asid_fused:asid \
+             reset_walk:sv48 \
+             trap_sp_adjust:trapsp \
+             sfence_remap:sfremap
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
