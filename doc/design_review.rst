@@ -70,21 +70,20 @@ DR-10  An entry cracked under a returned       high, wrong   Such entries are no
        overwrites a younger vtype setter.                    youngest setter.
 DR-11  A window read from a line that is       high, stale   (set, way) travels with each window,  Fetch unit test (invalidation racing a
        invalidated before its fill commits is  instructions  broadcasts mark windows in flight,    fill), top tests inval_fetch, inval_fill,
-       cached anyway, and a fill in flight at                and the fill buffer is dropped on     inval_retry and fence_i_line, and the
-       sfence.vma caches code of the old                     fence.i and sfence.vma.               protocol models (make model). sfence.vma
-       translation.                                                                                with a remapped page is not yet written.
+       cached anyway, and a fill in flight at                and the fill buffer is dropped on     inval_retry, fence_i_line and sfence_remap,
+       sfence.vma caches code of the old                     fence.i and sfence.vma.               and the protocol models (make model).
+       translation.
 DR-12  With the stack tracker disabled while   high, wrong   A disabled tracker still emits one    Stack-tracker unit test (disable with a
        the delta is not zero, later sp-based   address       sync uop for a nonzero delta and      nonzero delta).
        stores are no longer rebased.                         then holds zero.
-DR-13  After a reset of the block alone, a     high, wrong   The walker and the L2 port are reset  Fetch unit test (reset with a walk and a
-       walk response or R burst from before    instructions  with the block, and a response        fill outstanding, access in the first cycle
-       the reset answers the first request                   without a request is asserted.        after reset) and top test reset_traffic (a
-       after it.                                                                                   fill outstanding; no walk, because the
-                                                                                                   program runs untranslated).
-R2-1   An interrupt or breakpoint at an        high, wrong   Traps and refetches echo the delta    Top test sp_adjust_trap (refetch at stack
-       unretired ``addi sp, sp, -32`` echoes   sp            and vtype after the last retired      adjustments with the echoed delta). A trap
-       the delta after it, and the addi runs                 uop. A sync uop retires separately,   or interrupt at the adjustment is not yet
-       again after xret. A squashed sync uop                 before its instruction.               written.
+DR-13  After a reset of the block alone, a     high, wrong   The walker and the L2 port are reset  Fetch unit test and top tests reset_traffic
+       walk response or R burst from before    instructions  with the block, and a response        (a fill outstanding) and reset_walk (a walk
+       the reset answers the first request                   without a request is asserted.        and a fill outstanding, redirect in the
+       after it.                                                                                   first cycle after reset).
+R2-1   An interrupt or breakpoint at an        high, wrong   Traps and refetches echo the delta    Top tests sp_adjust_trap (refetch at stack
+       unretired ``addi sp, sp, -32`` echoes   sp            and vtype after the last retired      adjustments) and trap_sp_adjust (trap at an
+       the delta after it, and the addi runs                 uop. A sync uop retires separately,   unretired addi sp with a handler and xret),
+       again after xret. A squashed sync uop                 before its instruction.               both with the echoed delta.
        loses an adjustment.
 R2-2   A mispredict after a vsetvl whose       high, hang    Unknown vtype carries the vsetvl's    Sequencer unit test (restore of an unknown
        return was already used restores an                   tag, returns are kept while a live    vtype whose return has arrived).
