@@ -12,6 +12,7 @@ include tools/flow.mk
 include dv/top/top.mk
 -include dv/murphi/model.mk
 -include dv/formal/formal.mk
+-include dv/coverage/coverage.mk
 -include tools/synth.mk
 
 RTL_FILES    := rtl/flu.f

@@ -34,5 +34,6 @@ verification.rst    test plan, testbench and results
 uop_cache.rst       uop cache (built as a unit, not yet connected)
 protocol_model.rst  model of the I-cache and uop-cache invalidation protocol
 formal.rst          proofs at the reduced sizes
+coverage.rst        line and branch coverage
 design_review.rst   failing cases found in the plan and their fixes
 ==================  ===============================================================

@@ -1,0 +1,267 @@
+#!/usr/bin/env python3
+# ============================================================================
+# summary.py
+# Line and branch coverage summary of the RTL
+# ============================================================================
+
+"""Summarize a merged Verilator coverage file per RTL source file.
+
+Usage: summary.py MERGED_DAT EXCLUSIONS TARGET_PERCENT MISSING_LIST OUTPUT
+"""
+
+import collections
+import glob
+import re
+import sys
+
+# ----------------------------------------------------------------------------
+# Input
+# ----------------------------------------------------------------------------
+
+POINT = re.compile(r"^C '(?P<keys>.*)' (?P<count>\d+)$")
+RTL_MODULE = re.compile(r"^\s*module\s+\w+", re.MULTILINE)
+
+
+def fail(message):
+    print(f"coverage: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+def read_points(path):
+    points = []
+    try:
+        lines = open(path, encoding="utf-8").read().splitlines()
+    except OSError as error:
+        fail(f"cannot read {path}: {error}")
+    if not lines or not lines[0].startswith("# SystemC::Coverage"):
+        fail(f"{path} is not a coverage file")
+    for number, line in enumerate(lines[1:], start=2):
+        match = POINT.match(line)
+        if not match:
+            fail(f"{path}:{number}: unparsed line: {line[:80]}")
+        fields = {}
+        for part in match.group("keys").split("\001")[1:]:
+            if "\002" not in part:
+                fail(f"{path}:{number}: unparsed field: {part[:40]}")
+            key, value = part.split("\002", 1)
+            fields[key] = value
+        for key in ("f", "l", "n", "t"):
+            if key not in fields:
+                fail(f"{path}:{number}: point without field {key}")
+        points.append((fields, int(match.group("count"))))
+    return points
+
+
+def expand_lines(spec, default):
+    lines = set()
+    if not spec:
+        return {default}
+    for part in spec.split(","):
+        if "-" in part:
+            first, last = part.split("-", 1)
+            lines.update(range(int(first), int(last) + 1))
+        else:
+            lines.add(int(part))
+    return lines
+
+
+def read_exclusions(path):
+    exclusions = []
+    try:
+        text = open(path, encoding="utf-8").read().splitlines()
+    except OSError as error:
+        fail(f"cannot read {path}: {error}")
+    for number, line in enumerate(text, start=1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        words = line.split(None, 3)
+        if len(words) == 4 and words[1] == "*" and words[2] == "none":
+            exclusions.append({"file": words[0], "first": 0, "last": 0, "kind": "none",
+                               "reason": words[3].strip(), "where": f"{path}:{number}",
+                               "used": 0})
+            continue
+        if len(words) < 4 or words[2] not in ("line", "branch", "all"):
+            fail(f"{path}:{number}: expected FILE FIRST[-LAST] line|branch|all REASON")
+        first, _, last = words[1].partition("-")
+        if not first.isdigit() or (last and not last.isdigit()):
+            fail(f"{path}:{number}: bad line range {words[1]}")
+        exclusions.append({
+            "file": words[0],
+            "first": int(first),
+            "last": int(last or first),
+            "kind": words[2],
+            "reason": words[3].strip(),
+            "where": f"{path}:{number}",
+            "used": 0,
+        })
+    return exclusions
+
+
+# ----------------------------------------------------------------------------
+# Merge across instances
+# ----------------------------------------------------------------------------
+
+def collect(points, exclusions):
+    # A point is identified by file, line, column, type and comment, so that
+    # every instance of a module and every testbench count towards one point.
+    merged = collections.defaultdict(int)
+    spans = {}
+    user = collections.defaultdict(int)
+    for fields, count in points:
+        source = fields["f"]
+        if fields["t"] == "user" or fields.get("page", "").startswith("v_user"):
+            user[(source, int(fields["l"]), fields.get("o", ""))] += count
+            continue
+        if fields["t"] not in ("line", "branch"):
+            fail(f"point of unknown type {fields['t']} in {source}")
+        if not source.startswith("rtl/"):
+            continue
+        key = (source, int(fields["l"]), int(fields["n"]), fields["t"], fields.get("o", ""))
+        merged[key] += count
+        spans[key] = expand_lines(fields.get("S", ""), int(fields["l"]))
+
+    excluded = set()
+    for key in merged:
+        source, line, _, kind, _ = key
+        for exclusion in exclusions:
+            if exclusion["file"] == source and exclusion["kind"] in (kind, "all") \
+                    and exclusion["first"] <= line <= exclusion["last"]:
+                excluded.add(key)
+                exclusion["used"] += 1
+    return merged, spans, excluded, user
+
+
+# ----------------------------------------------------------------------------
+# Figures
+# ----------------------------------------------------------------------------
+
+def figures(merged, spans, excluded):
+    # A source line counts as hit only when every line point naming it was hit.
+    line_state = collections.defaultdict(dict)
+    branches = collections.defaultdict(lambda: [0, 0])
+    excluded_count = collections.defaultdict(lambda: [0, 0])
+    for key, count in merged.items():
+        source, _, _, kind, _ = key
+        if key in excluded:
+            excluded_count[source][0 if kind == "line" else 1] += 1
+            continue
+        if kind == "line":
+            for line in spans[key]:
+                line_state[source][line] = line_state[source].get(line, True) and count > 0
+        else:
+            branches[source][0] += count > 0
+            branches[source][1] += 1
+    table = {}
+    for source in set(line_state) | set(branches) | set(excluded_count):
+        lines = line_state.get(source, {})
+        table[source] = {
+            "lines_hit": sum(lines.values()),
+            "lines": len(lines),
+            "branches_hit": branches[source][0],
+            "branches": branches[source][1],
+            "excluded": excluded_count[source],
+        }
+    return table
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    if len(sys.argv) != 6:
+        fail("usage: summary.py MERGED_DAT EXCLUSIONS TARGET_PERCENT MISSING_LIST OUTPUT")
+    merged_path, exclusion_path, target_text, missing_path, output_path = sys.argv[1:]
+    target = float(target_text)
+
+    points = read_points(merged_path)
+    exclusions = read_exclusions(exclusion_path)
+    merged, spans, excluded, user = collect(points, exclusions)
+    table = figures(merged, spans, excluded)
+
+    # Every RTL file that holds a module must have points
+    module_files = sorted(path for path in glob.glob("rtl/*.sv")
+                          if RTL_MODULE.search(open(path, encoding="utf-8").read()))
+    # A file declared to hold no points must have none
+    pointless = {exclusion["file"]: exclusion for exclusion in exclusions
+                 if exclusion["kind"] == "none"}
+    for source, exclusion in pointless.items():
+        if source in table:
+            fail(f"{exclusion['where']}: {source} has coverage points")
+        exclusion["used"] = 1
+    missing = [path for path in module_files if path not in table and path not in pointless]
+    stale = [exclusion for exclusion in exclusions if not exclusion["used"]]
+
+    try:
+        missing_runs = open(missing_path, encoding="utf-8").read().split()
+    except OSError as error:
+        fail(f"cannot read {missing_path}: {error}")
+
+    out = []
+    if missing_runs:
+        out.append(f"INCOMPLETE: no data from {len(missing_runs)} runs, which failed or did not run")
+        out.extend(f"  {path}" for path in missing_runs)
+        out.append("")
+    out.append(f"{'file':<28} {'lines':>13} {'line %':>7} {'branches':>13} {'branch %':>8}  excluded")
+    totals = [0, 0, 0, 0]
+    below = []
+    for source in sorted(table):
+        row = table[source]
+        line_pct = percent(row["lines_hit"], row["lines"])
+        branch_pct = percent(row["branches_hit"], row["branches"])
+        flag = ""
+        if line_pct < target or branch_pct < target:
+            below.append(source)
+            flag = "  below target"
+        out.append(f"{source:<28} {row['lines_hit']:>6}/{row['lines']:<6} {line_pct:>6.1f}% "
+                   f"{row['branches_hit']:>6}/{row['branches']:<6} {branch_pct:>7.1f}%  "
+                   f"{row['excluded'][0]}/{row['excluded'][1]}{flag}")
+        totals[0] += row["lines_hit"]
+        totals[1] += row["lines"]
+        totals[2] += row["branches_hit"]
+        totals[3] += row["branches"]
+    line_total = percent(totals[0], totals[1])
+    branch_total = percent(totals[2], totals[3])
+    out.append(f"{'total':<28} {totals[0]:>6}/{totals[1]:<6} {line_total:>6.1f}% "
+               f"{totals[2]:>6}/{totals[3]:<6} {branch_total:>7.1f}%")
+    out.append("")
+    out.append(f"target {target:.0f}% of lines and of branches: "
+               f"lines {'met' if line_total >= target else 'not met'}, "
+               f"branches {'met' if branch_total >= target else 'not met'}")
+    out.append(f"files below target: {len(below)}")
+
+    out.append("")
+    out.append("cover properties (hits summed over every run)")
+    rtl_user = sorted(key for key in user if key[0].startswith("rtl/"))
+    for key in rtl_user:
+        out.append(f"  {key[0]}:{key[1]} {key[2]:<40} {user[key]:>10}"
+                   f"{'' if user[key] else '  never hit'}")
+    if not rtl_user:
+        out.append("  none in the data")
+
+    out.append("")
+    out.append("exclusions")
+    for exclusion in exclusions:
+        if exclusion["kind"] == "none":
+            out.append(f"  {exclusion['file']}: no points, {exclusion['reason']}")
+        else:
+            out.append(f"  {exclusion['file']} {exclusion['first']}-{exclusion['last']} "
+                       f"{exclusion['kind']}: {exclusion['used']} points, {exclusion['reason']}")
+    if not exclusions:
+        out.append("  none")
+
+    text = "\n".join(out) + "\n"
+    open(output_path, "w", encoding="utf-8").write(text)
+    print(text, end="")
+
+    # Missing data and stale exclusions fail the check; the target is reported
+    if missing_runs:
+        fail(f"data missing from {len(missing_runs)} runs")
+    if missing:
+        fail("no coverage points for " + ", ".join(missing))
+    for exclusion in stale:
+        fail(f"{exclusion['where']}: exclusion matches no coverage point")
+
+
+if __name__ == "__main__":
+    main()
