@@ -7,6 +7,7 @@ SHELL        := /bin/bash
 .SHELLFLAGS  := -o pipefail -c
 BUILD        ?= build
 SEED         ?= 1
+.DEFAULT_GOAL := all
 
 include tools/flow.mk
 include dv/top/top.mk
