@@ -146,8 +146,8 @@ RetireMatchesModel_P     proved unbounded
 TailMatchesModel_P       proved unbounded
 =======================  ===============================================
 
-The proof took 1,299 s of wall time (1,077 s of process time) on one core of
-a shared machine. A bounded run of all eleven properties found no failure in
+The proof of the queue as shipped took 1,720 s of wall time on one core of a
+shared machine (``make formal FORMAL_RUNS=ftq:prove``). A bounded run of all eleven properties found no failure in
 the first 15 cycles before it was stopped.
 
 4 Predecode and aligner
