@@ -86,7 +86,7 @@ port              dir  type        meaning
 ================  ===  ==========  ============================================
 resolve_valid_i   in   logic       resolution valid
 resolve_ready_o   out  logic       resolution accepted
-resolve_i         in   resolve_t   mispredict or vtype return (106 bits)
+resolve_i         in   resolve_t   mispredict or vtype return (107 bits)
 retire_valid_i    in   logic       retire valid
 retire_ready_o    out  logic       retire accepted
 retire_ftq_i      in   ftq_ptr_t   youngest FTQ entry to retire (7 bits)
@@ -253,11 +253,14 @@ return.
 ==========  ========  =====  ====================================================================
 field       bits      width  meaning
 ==========  ========  =====  ====================================================================
-kind        [105]     1      0 ``RES_MISPREDICT``, 1 ``RES_VTYPE``
-ftq         [104:98]  7      ``ftq`` of the resolved uop
-offset      [97:93]   5      parcel offset of the resolved instruction, ``uop.offset`` or
+kind        [106]     1      0 ``RES_MISPREDICT``, 1 ``RES_VTYPE``
+ftq         [105:99]  7      ``ftq`` of the resolved uop
+offset      [98:94]   5      parcel offset of the resolved instruction, ``uop.offset`` or
                              ``uop.offset2`` when the control transfer is the second
                              instruction of a fused pair
+len32       [93]      1      mispredict: ``uop.len32``, or ``uop.len32_2`` for the second
+                             instruction of a fused pair. The FTQ cuts the entry at parcel
+                             ``offset + len32`` (parcel 0 for offset -1).
 cf          [92:90]   3      mispredict: ``uop.cf`` of the resolved uop
 taken       [89]      1      mispredict: actual direction, 1 for a jump
 target      [88:25]   64     mispredict: correct next PC, the transfer target when taken and

@@ -182,7 +182,6 @@ module flu_ftq
   ftq_ptr_t                ckpt_ptr;
   bp_ckpt_t                ckpt_read;
   window_addr_t            branch_window;
-  logic [Parcels-1:0]      branch_mask;
   ftq_ptr_t                fetch_ptr;
   ftq_ptr_t                prefetch_ptr;
 
@@ -238,7 +237,6 @@ module flu_ftq
     .ckpt_o             (ckpt_read),
     .branch_ftq_i       (resolve_i.ftq.idx),
     .branch_window_o    (branch_window),
-    .branch_mask_o      (branch_mask),
     .refetch_ftq_i      (refetch_ptr_i.idx),
     .refetch_vstate_o   (refetch_vstate_o),
     .refetch_sp_delta_o (refetch_sp_delta_o)
@@ -344,20 +342,13 @@ module flu_ftq
     end
   end
 
-  // Take the branch's last parcel from the decode mask, because the
-  // resolution names only its first parcel. A transfer that ends at its first
-  // parcel, or starts at parcel 15, is compressed.
+  // The branch's last parcel follows from its echoed offset and length. A
+  // 32-bit transfer at offset -1 ends on parcel 0.
   always_comb begin
-    parcel_t first;
+    logic signed [OffsetWidth:0] last;
 
-    first = parcel_t'(resolve_i.offset);
-    if (resolve_i.offset < 0) begin
-      resolve_end = '0;
-    end else if (branch_mask[first] || (first == parcel_t'(Parcels - 1))) begin
-      resolve_end = first;
-    end else begin
-      resolve_end = first + parcel_t'(1);
-    end
+    last = (OffsetWidth + 1)'(resolve_i.offset) + (OffsetWidth + 1)'(resolve_i.len32);
+    resolve_end = (last < 0) ? '0 : parcel_t'(last);
     if (resolve_end == parcel_t'(Parcels - 1)) begin
       resolve_return = {branch_window_next, {WindowLsb{1'b0}}};
     end else begin

@@ -61,7 +61,6 @@ module flu_ftq_store
 
   input  ftq_slot_t                    branch_ftq_i,
   output window_addr_t                 branch_window_o,
-  output logic [Parcels-1:0]           branch_mask_o,
 
   input  ftq_slot_t                    refetch_ftq_i,
   output vstate_t                      refetch_vstate_o,
@@ -294,7 +293,6 @@ module flu_ftq_store
 
   assign ckpt_o             = ckpt_q[ckpt_ftq_i];
   assign branch_window_o    = window_q[branch_ftq_i];
-  assign branch_mask_o      = branch_q[branch_ftq_i];
   assign refetch_vstate_o   = vstate_q[refetch_ftq_i];
   assign refetch_sp_delta_o = sp_delta_q[refetch_ftq_i];
 

@@ -379,6 +379,7 @@ package flu_pkg;
     resolve_kind_e  kind;
     ftq_ptr_t       ftq;
     offset_t        offset;
+    logic           len32;
     cf_type_e       cf;
     logic           taken;
     logic [63:0]    target;

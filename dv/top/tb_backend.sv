@@ -336,6 +336,7 @@ module tb_backend
     item.payload.kind       = RES_MISPREDICT;
     item.payload.ftq        = at.ftq;
     item.payload.offset     = (at.uop.fuse != FUSE_NONE) ? at.uop.offset2 : at.uop.offset;
+    item.payload.len32      = (at.uop.fuse != FUSE_NONE) ? at.uop.len32_2 : at.uop.len32;
     item.payload.cf         = at.uop.cf;
     item.payload.taken      = target != fall_through;
     item.payload.target     = target;

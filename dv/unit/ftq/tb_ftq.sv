@@ -466,6 +466,7 @@ module tb_ftq;
     resolve.kind      = RES_MISPREDICT;
     resolve.ftq       = ptr_of(seq);
     resolve.offset    = offset_t'($urandom_range(16, 0) - 1);
+    resolve.len32     = (resolve.offset < 0) || ((resolve.offset < 15) && chance(50));
     resolve.cf        = cf_type_e'($urandom_range(6, 1));
     resolve.taken     = chance(60);
     resolve.target    = random_target();
@@ -1029,10 +1030,8 @@ module tb_ftq;
       start = int'(resolve.offset);
       if (start < 0) begin
         end_parcel = 0;
-      end else if (snapshot[cut_seq & SeqMask].mask[start] || (start == 15)) begin
-        end_parcel = start;
       end else begin
-        end_parcel = start + 1;
+        end_parcel = start + int'(resolve.len32);
       end
       entries[cut_seq & SeqMask].end_parcel = end_parcel;
       entries[cut_seq & SeqMask].taken      = resolve.taken;
