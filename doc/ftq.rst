@@ -269,9 +269,9 @@ from the flushed path and are ignored.
 5.3 Cut and restart content
 ---------------------------
 
-A mispredict resolution names the first parcel of the branch. Its last
-parcel is 0 for an offset of -1, the offset itself when decode reported a
-transfer ending there or the offset is 15, and the offset + 1 otherwise. The
+A mispredict resolution names the first parcel of the branch and its
+length. Its last parcel is ``offset + len32``, which is 0 for a 32-bit
+transfer at offset -1. The
 entry takes this end, ``taken``, ``cf`` and bits [47:0] of ``target``, and
 is marked mispredicted. The restart return address is the PC after that
 parcel, window + 2 x (end + 1). A decode redirect gives its end, taken, cf,
