@@ -21,7 +21,7 @@ timed_bmc: smtbmc bitwuzla
 
 [script]
 free: read_slang -DFLU_FORMAL -Irtl -Idv/formal --top flu_align_formal rtl/flu_pkg.sv rtl/flu_decode_pkg.sv rtl/flu_predecode.sv rtl/flu_aligner.sv dv/formal/flu_formal_reset.sv dv/formal/flu_align_formal.sv
-timed: read_slang -G OverrideBeforeResponse=1 -DFLU_FORMAL -Irtl -Idv/formal --top flu_align_formal rtl/flu_pkg.sv rtl/flu_decode_pkg.sv rtl/flu_predecode.sv rtl/flu_aligner.sv dv/formal/flu_formal_reset.sv dv/formal/flu_align_formal.sv
+timed: read_slang -G FinalKept=1 -DFLU_FORMAL -Irtl -Idv/formal --top flu_align_formal rtl/flu_pkg.sv rtl/flu_decode_pkg.sv rtl/flu_predecode.sv rtl/flu_aligner.sv dv/formal/flu_formal_reset.sv dv/formal/flu_align_formal.sv
 prep -top flu_align_formal
 memory_map
 opt -fast

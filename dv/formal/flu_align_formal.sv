@@ -9,8 +9,8 @@ module flu_align_formal
 #(
     // Cycles from a window that closes its entry to the first slot
     parameter int unsigned SlotBound              = 3,
-    // Partial flushes only ahead of the responses of the entries they drop
-    parameter bit          OverrideBeforeResponse = 1'b0
+    // Partial flushes drop no entry that has been final
+    parameter bit          FinalKept = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,6 +22,7 @@ module flu_align_formal
     input logic     alloc_taken_i,
     input vaddr_t   alloc_target_i,
     input ftq_ptr_t restart_ftq_i,
+    input logic     [FtqDepth-1:0] final_set_i,
 
     // Fetch response choices
     input logic                          fetch_resp_valid_i,
@@ -61,8 +62,11 @@ module flu_align_formal
 
   // Entries are allocated on the predicted path: each starts at the next PC
   // of the entry before it, and only the first after a whole flush starts
-  // anywhere. Every live entry is final. A partial flush drops the entries
-  // from its pointer on and the allocation continues after the kept ones.
+  // anywhere. A live entry becomes final at any later cycle and stays final.
+  // Its fields are the final ones from allocation on, because the aligner
+  // reads no field of an entry that is not final. A partial flush drops the
+  // entries from its pointer on and the allocation continues after the kept
+  // ones.
   typedef struct packed {
     window_addr_t window;
     parcel_t      start;
@@ -77,6 +81,7 @@ module flu_align_formal
   logic     anchored_q;
   vaddr_t   next_pc_q;
   entry_t   entry_q      [FtqDepth];
+  logic     [FtqDepth-1:0] final_q;
 
   logic     flush_all;
   logic     flush_part;
@@ -236,6 +241,21 @@ module flu_align_formal
     end
   end
 
+  // Final flags, cleared when a slot is allocated
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      final_q <= '0;
+    end else begin
+      for (int i = 0; i < FtqDepth; i++) begin
+        if (alloc_take && (tail_now.idx == FtqIdxWidth'(i))) begin
+          final_q[i] <= 1'b0;
+        end else if (final_set_i[i]) begin
+          final_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
   flu_formal_reset u_formal_reset (
       .clk_i,
       .rst_ni
@@ -283,8 +303,8 @@ module flu_align_formal
       .fetch_flush_i
   );
 
-  // Read ports: a live entry reads its fields with final_end set, a free one
-  // reads final_end clear
+  // Read ports: a live entry reads its fields, with final_end set once it is
+  // final, and a free one reads final_end clear
   for (genvar port = 0; port < FetchBufWindows; port++) begin : g_info
     entry_t read_entry;
     logic   read_live;
@@ -297,7 +317,7 @@ module flu_align_formal
       info[port].window     = read_entry.window;
       info[port].start      = offset_t'(read_entry.start);
       info[port].end_parcel = read_entry.end_parcel;
-      info[port].final_end  = read_live;
+      info[port].final_end  = read_live && final_q[info_ptr[port].idx];
       info[port].taken      = read_entry.taken;
       info[port].target     = read_entry.target;
       info[port].cf         = read_entry.taken ? CF_JUMP : CF_NONE;
@@ -328,12 +348,23 @@ module flu_align_formal
                ) != '0) && in_span(fetch_flush_i.from, head_q, tail_q)))
   `FLU_REQUIRE(NoTakeInFlush_M, fetch_flush_i.valid -> !slot_ready_i)
 
-  // With the predictor's override latency, a partial flush drops no entry
-  // whose window has already been answered. The free form of the proof
-  // leaves this out.
-  if (OverrideBeforeResponse) begin : g_override_timing
-    `FLU_REQUIRE(OverrideBeforeResponse_M, flush_part -> !in_span(fetch_flush_i.from, head_q, resp_q
-                 ))
+  // A partial flush drops no entry that is final. The FTQ proves this as
+  // PartialFlushKeepsFinal_P from the predictor's timing. The free form of
+  // the proof leaves it out.
+  logic drops_final;
+
+  always_comb begin
+    drops_final = 1'b0;
+    for (int k = 0; k < FtqDepth; k++) begin
+      if ((count_t'(k) < distance(fetch_flush_i.from, tail_q))
+          && final_q[advance(fetch_flush_i.from, count_t'(k)).idx]) begin
+        drops_final = 1'b1;
+      end
+    end
+  end
+
+  if (FinalKept) begin : g_final_kept
+    `FLU_REQUIRE(FinalKept_M, flush_part -> !drops_final)
   end
 
   // --------------------------------------------------------------------------
@@ -457,17 +488,28 @@ module flu_align_formal
   // --------------------------------------------------------------------------
 
   // A window that closes its entry (no open half at its end) leads to a slot
-  // within SlotBound cycles while decode is ready and nothing is flushed.
+  // within SlotBound cycles while decode is ready, nothing is flushed and
+  // every answered entry is final.
   localparam int unsigned WaitWidth = $clog2(SlotBound + 2);
 
   logic                 owed_q;
   logic [WaitWidth-1:0] wait_q;
+  logic                 answered_final;
+
+  always_comb begin
+    answered_final = 1'b1;
+    for (int k = 0; k < FtqDepth; k++) begin
+      if ((count_t'(k) < distance(head_q, resp_q)) && !final_q[advance(head_q, count_t'(k)).idx]) begin
+        answered_final = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= 1'b0;
       wait_q <= '0;
-    end else if (fetch_flush_i.valid || group_take || !slot_ready_i) begin
+    end else if (fetch_flush_i.valid || group_take || !slot_ready_i || !answered_final) begin
       owed_q <= resp_take && !carry_out && !fetch_flush_i.valid;
       wait_q <= '0;
     end else begin

@@ -40,6 +40,9 @@ module flu_ftq_props
     input logic          dec_redirect_valid_i,
     input dec_redirect_t dec_redirect_i,
 
+    input ftq_ptr_t  align_info_ptr_i[FetchBufWindows],
+    input ftq_info_t align_info_o    [FetchBufWindows],
+
     // Queue pointers, read for the pointer-order property
     input ftq_ptr_t head_q,
     input ftq_ptr_t retire_q,
@@ -243,6 +246,61 @@ module flu_ftq_props
   `FLU_REQUIRE(AllocContiguous_M, alloc_contiguous)
 
   // --------------------------------------------------------------------------
+  // Predictor timing
+  // --------------------------------------------------------------------------
+
+  // A group allocated in one cycle is in BP1 in the next and in BP2 in the
+  // one after. A restart empties both stages, and a BP2 override drops the
+  // group in BP1. BP1 sends only overrides, for an entry of its group, and
+  // BP2 sends window k of its group on port k.
+  logic     bp1_group_q;
+  ftq_ptr_t bp1_base_q;
+  count_t   bp1_count_q;
+  logic     bp2_group_q;
+  ftq_ptr_t bp2_base_q;
+  count_t   bp2_count_q;
+  logic     bp2_overrides;
+  logic     bp1_in_group;
+  logic     bp2_in_group;
+
+  always_comb begin
+    bp2_overrides = 1'b0;
+    bp2_in_group  = 1'b1;
+    for (int k = 0; k < PredWindows; k++) begin
+      if (bp2_update_valid_i[k] && bp2_update_i[k].overrides) begin
+        bp2_overrides = 1'b1;
+      end
+      if (bp2_update_valid_i[k] && !(bp2_group_q && (count_t'(k) < bp2_count_q)
+                                     && (bp2_update_i[k].ftq == advance(bp2_base_q, count_t'(k))))) begin
+        bp2_in_group = 1'b0;
+      end
+    end
+  end
+
+  assign bp1_in_group = bp1_group_q && bp1_update_i.overrides
+                        && in_span(bp1_update_i.ftq, bp1_base_q, advance(bp1_base_q, bp1_count_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bp1_group_q <= 1'b0;
+      bp2_group_q <= 1'b0;
+    end else begin
+      bp1_group_q <= (alloc_count != '0);
+      bp2_group_q <= bp1_group_q && !bp_restart_valid_o && !bp2_overrides;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bp1_base_q  <= tail_now;
+    bp1_count_q <= alloc_count;
+    bp2_base_q  <= bp1_base_q;
+    bp2_count_q <= bp1_count_q;
+  end
+
+  `FLU_REQUIRE(Bp1OwnGroup_M, bp1_update_valid_i -> (bp1_in_group && !bp_restart_valid_o))
+  `FLU_REQUIRE(Bp2OwnGroup_M, (bp2_update_valid_i != '0) -> (bp2_in_group && !bp_restart_valid_o))
+
+  // --------------------------------------------------------------------------
   // Ordering, none lost or duplicated
   // --------------------------------------------------------------------------
 
@@ -265,6 +323,51 @@ module flu_ftq_props
              )) && (distance(head_q, tail_q) <= count_t'(FtqDepth)))
   `FLU_PROVE(TailMatchesModel_P, tail_q == tail_now)
   `FLU_PROVE(RetireMatchesModel_P, retire_q == retire_model_q)
+
+  // --------------------------------------------------------------------------
+  // Final entries kept
+  // --------------------------------------------------------------------------
+
+  // The aligner steers only entries that its read ports return as final, so
+  // a partial flush must drop none of them. An entry counts as read final
+  // from the first such read until its slot is allocated again. A read in
+  // the flush cycle itself counts.
+  logic [FtqDepth-1:0] read_final_q;
+  logic [FtqDepth-1:0] read_final_now;
+  logic [FtqDepth-1:0] alloc_slots;
+  logic                drops_read_final;
+
+  always_comb begin
+    read_final_now = read_final_q;
+    for (int port = 0; port < FetchBufWindows; port++) begin
+      if (align_info_o[port].final_end) begin
+        read_final_now[align_info_ptr_i[port].idx] = 1'b1;
+      end
+    end
+    alloc_slots = '0;
+    for (int k = 0; k < PredWindows; k++) begin
+      if (bp_alloc_valid_i[k] && bp_alloc_ready_o) begin
+        alloc_slots[advance(tail_now, count_t'(k)).idx] = 1'b1;
+      end
+    end
+    drops_read_final = 1'b0;
+    for (int k = 0; k < FtqDepth; k++) begin
+      if ((count_t'(k) < distance(fetch_flush_o.from, tail_model_q))
+          && read_final_now[advance(fetch_flush_o.from, count_t'(k)).idx]) begin
+        drops_read_final = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_final_q <= '0;
+    end else begin
+      read_final_q <= read_final_now & ~alloc_slots;
+    end
+  end
+
+  `FLU_PROVE(PartialFlushKeepsFinal_P, flush_part -> !drops_read_final)
 
   // --------------------------------------------------------------------------
   // Progress
