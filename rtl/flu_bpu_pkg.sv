@@ -283,7 +283,7 @@ package flu_bpu_pkg;
 
   function automatic logic [TageTagWidth-1:0] tage_slot_tag(logic [TageTagWidth-1:0] tag,
                                                             parcel_t parcel);
-    return tag ^ TageTagWidth'(parcel[ParcelWidth-1:TageSlotWidth]);
+    return tag ^ TageTagWidth'(parcel >> TageSlotWidth);
   endfunction
 
   function automatic logic [IndRowWidth-1:0] ind_index(window_addr_t window, parcel_t parcel,
