@@ -5,7 +5,7 @@
 
 # Each entry is <sby file>:<task>. Every run is kept, failing or not, and the
 # target fails unless all of them pass.
-FORMAL_RUNS    ?= ftq:prove align:bmc align:timed_bmc
+FORMAL_RUNS    ?= ftq:prove bpu:prove align:kept_bmc
 FORMAL_TIMEOUT ?= 1800
 FORMAL_DIR     := $(BUILD)/formal
 
