@@ -30,3 +30,42 @@ formal:
 	  fi; \
 	done; \
 	exit $$status
+
+# ----------------------------------------------------------------------------
+# Concurrent properties in the simulator
+# ----------------------------------------------------------------------------
+
+# The predictor unit test with the predictor properties bound in, and the
+# top-level tests with the FTQ and predictor properties bound in. A run
+# fails on any property or assumption report. A top-level test in the known
+# failures may fail its own checks, but not a property.
+FORMAL_SIM_DIR := $(BUILD)/formal-sim
+
+.PHONY: formal-sim
+formal-sim: programs check-tools
+	@mkdir -p $(FORMAL_SIM_DIR)
+	@status=0; \
+	for seed in $$(cat dv/unit/bpu/seeds); do \
+	  log=$(FORMAL_SIM_DIR)/bpu-seed$$seed.log; \
+	  if $(call sim_run,dv/formal/bpu_sim.f,tb_bpu,$$seed,$$log,-Idv/formal) \
+	     && grep -q "TEST PASSED" $$log && ! grep -q "property .* failed" $$log; then \
+	    echo "PASS formal-sim bpu seed $$seed"; \
+	  else \
+	    echo "FAIL formal-sim bpu seed $$seed (see $$log)"; status=1; \
+	  fi; \
+	done; \
+	for entry in $(TOP_TESTS); do \
+	  test=$${entry%%:*}; program=$${entry##*:}; log=$(FORMAL_SIM_DIR)/$$test.log; \
+	  $(call sim_run,dv/formal/top_sim.f,tb_top,$(SEED),$$log,-Idv/formal +test=$$test \
+	    +program=$(PROGRAM_DIR)/$$program +seed=$(SEED) $(call sim_random_init,$(SEED),flu_top)); \
+	  if grep -q -E "(property|assumption) .* failed" $$log; then \
+	    echo "FAIL formal-sim top $$test (see $$log)"; status=1; \
+	  elif grep -q "^TEST PASSED" $$log; then \
+	    echo "PASS formal-sim top $$test"; \
+	  elif echo " $(KNOWN_FAILURES) " | grep -q " $$test "; then \
+	    echo "PASS formal-sim top $$test (known failure of the test, no property failed)"; \
+	  else \
+	    echo "FAIL formal-sim top $$test (see $$log)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
