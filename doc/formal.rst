@@ -43,26 +43,41 @@ UcSets, UcWays         2, 2    64, 8
 Reset is low in the first cycle of every proof and free after it. Registers
 start from any value.
 
+An assumption of one proof is either an interface rule or a property that
+another proof proves. Section 6 gives the chain for the partial flushes
+that the predictor's overrides cause.
+
 2 Runs
 ======
 
 ``make formal`` runs the proofs in the following table. Each run has a
 time-out of 30 minutes, and a run that times out or ends undecided fails.
 
-============  =====================  =============================  ==========================
-run           cut                    engine                         mode
-============  =====================  =============================  ==========================
-ftq prove     ``flu_ftq``            abc pdr                        unbounded
-align bmc     ``flu_predecode`` and  smtbmc, bitwuzla               bounded, 10 cycles
-              ``flu_aligner``
-align         the same, with the     smtbmc, bitwuzla               bounded, 9 cycles
-timed_bmc     override timing
-              assumption
-============  =====================  =============================  ==========================
+============  =========================  =================  ==========================
+run           cut                        engine             mode
+============  =========================  =================  ==========================
+ftq prove     ``flu_ftq``                abc pdr            unbounded
+bpu prove     ``flu_bpu``, tables cut    abc pdr            unbounded
+align         ``flu_predecode`` and      smtbmc, bitwuzla   bounded, 9 cycles
+kept_bmc      ``flu_aligner``, final
+              entries kept
+============  =========================  =================  ==========================
 
-The FTQ file also holds a bounded task (``ftq.sby bmc``, depth 24), and the
-aligner file unbounded tasks (``prove``, ``timed_prove``). They are not part
-of ``make formal``.
+The other tasks of the same files are not part of ``make formal``. They
+are listed in the following table.
+
+===================  ===============================================================
+task                 purpose
+===================  ===============================================================
+``ftq.sby bmc``      bounded run of the FTQ properties, depth 24
+``bpu.sby cover``    reachability of the predictor covers, depth 8
+``align.sby bmc``    the aligner cut without FinalKept_M, depth 10. It shows the
+                     case of section 5.4 and is expected to fail.
+``align.sby prove``  unbounded forms of the two aligner runs. Neither has finished.
+``kept_prove``
+===================  ===============================================================
+
+``make formal-sim`` runs the concurrent forms in the simulator (section 7).
 
 3 FTQ
 =====
@@ -89,7 +104,15 @@ DecodeRedirectSent_M       the same for a decode redirect, except in the cycle o
 OverrideOwnEntry_M         a BP1 or BP2 override names an entry allocated since the last whole
                            flush, not retired, counting a retire in its cycle
 AllocContiguous_M          allocation valid bits are contiguous from bit 0
+Bp1OwnGroup_M              a BP1 update overrides an entry of the group allocated in the cycle
+                           before and never comes in a restart cycle
+Bp2OwnGroup_M              BP2 port k names entry k of the group allocated two cycles before,
+                           which no restart and no BP2 override has dropped since, and never
+                           comes in a restart cycle
 =========================  ==================================================================
+
+The group model of Bp1OwnGroup_M and Bp2OwnGroup_M is the one of the
+predictor properties of section 4, kept from the same ports.
 
 3.2 Properties
 --------------
@@ -119,51 +142,118 @@ RestartNextCycle_P       a trap-and-redirect, a mispredict resolution or a decod
                          ``bp_restart_valid_o`` in the next cycle
 FetchWithinBound_P       with an allocated entry or a restart waiting and fetch ready, a
                          request is taken within 2 cycles
+PartialFlushKeepsFinal_P a partial flush drops no entry that an ``align_info`` port has
+                         returned with ``final_end`` = 1 since the entry was allocated,
+                         counting the reads of the flush cycle
 =======================  =====================================================================
 
 FetchInOrder_P, FetchAllocated_P and AllocAtTail_P together state that
 entries leave to fetch in allocation order with none lost or duplicated
-between flushes.
+between flushes. PartialFlushKeepsFinal_P reads only ports. The read
+pointers are free, so it covers every entry that the aligner could read.
 
 3.3 Results
 -----------
 
 The results of the last run are given in the following table.
 
-=======================  ===============================================
-property                 result
-=======================  ===============================================
-AllocAtTail_P            proved unbounded
-FetchAllocated_P         proved unbounded
-FetchInOrder_P           proved unbounded
-FetchPc_P                proved unbounded
-FetchRestartOnce_P       proved unbounded
-FetchRestartPc_P         proved unbounded
-FetchWithinBound_P       proved unbounded
-RestartNextCycle_P       proved unbounded
-RetireBehindTail_P       proved unbounded
-RetireMatchesModel_P     proved unbounded
-TailMatchesModel_P       proved unbounded
-=======================  ===============================================
+========================  ===============================================
+property                  result
+========================  ===============================================
+AllocAtTail_P             @FTQ@
+FetchAllocated_P          @FTQ@
+FetchInOrder_P            @FTQ@
+FetchPc_P                 @FTQ@
+FetchRestartOnce_P        @FTQ@
+FetchRestartPc_P          @FTQ@
+FetchWithinBound_P        @FTQ@
+PartialFlushKeepsFinal_P  @FTQ@
+RestartNextCycle_P        @FTQ@
+RetireBehindTail_P        @FTQ@
+RetireMatchesModel_P      @FTQ@
+TailMatchesModel_P        @FTQ@
+========================  ===============================================
 
-The proof of the queue as shipped took 1,720 s of wall time on one core of a
-shared machine (``make formal FORMAL_RUNS=ftq:prove``). A bounded run of all eleven properties found no failure in
-the first 15 cycles before it was stopped.
+@FTQTIME@
 
-4 Predecode and aligner
+4 Predictor
+===========
+
+4.1 Cut
+-------
+
+The proof takes ``flu_bpu`` whole with its table macros and flop arrays.
+After the read, every memory of the design is removed and its read data
+becomes a free value in each cycle. This takes in the BTB, the bimodal and
+tagged tables, the indirect table, the L0 BTB, the RAS, the update buffer
+and the BP2 stage arrays, so the proof holds for any table contents and any
+BP2 stage data. The control registers of the three stages, the sweep and
+the update engine are kept. The inputs are free, and there is no
+assumption other than reset in the first cycle.
+
+``tage_slot_tag`` in ``flu_bpu_pkg`` takes the parcel's upper bits by a
+shift, so that the function also elaborates with the 2-bit parcel of the
+formal build.
+
+4.2 Properties
+--------------
+
+The properties keep a model of the groups in BP1 and BP2 from the ports.
+A group is the set of entries that one cycle allocates. It enters BP1 in the
+next cycle, and it enters BP2 one cycle later unless a restart or a BP2
+override comes in its BP1 cycle. The properties are listed in the following
+table.
+
+==================  ==========================================================================
+property            rule
+==================  ==========================================================================
+Bp1OwnGroup_P       a BP1 update has ``overrides`` set, names an entry of the group in BP1
+                    and is not sent in a restart cycle
+Bp2OwnGroup_P       BP2 port k names entry k of the group in BP2, only for a group of more
+                    than k entries, and is not sent in a restart cycle
+==================  ==========================================================================
+
+They are the FTQ assumptions Bp1OwnGroup_M and Bp2OwnGroup_M, stated on the
+predictor's side of the same ports.
+
+4.3 Results
+-----------
+
+The results of the last run are given in the following table.
+
+==================  ===============================================
+property            result
+==================  ===============================================
+Bp1OwnGroup_P       @BPU@
+Bp2OwnGroup_P       @BPU@
+==================  ===============================================
+
+@BPUTIME@
+
+5 Predecode and aligner
 =======================
 
-4.1 Cut and assumptions
+5.1 Cut and assumptions
 -----------------------
 
 The wrapper ``flu_align_formal`` holds ``flu_predecode`` and ``flu_aligner``,
 a model of the FTQ entries and a model of the I-cache responses. Entries are
 allocated on the predicted path: each starts at the next PC of the entry
 before it (its target when taken, else the parcel after its end), and only
-the first entry after a whole flush starts at a free PC. Every live entry is
-final, and its read port returns the fields it was allocated with. A free
-entry reads ``final_end`` = 0. Window contents and faults are free. The
-assumptions are listed in the following table.
+the first entry after a whole flush starts at a free PC. A live entry
+becomes final in any later cycle that a free input chooses and then stays
+final, until its slot is allocated again. Its read port returns
+``final_end`` = 1 only then, and a free entry reads ``final_end`` = 0.
+Window contents and faults are free.
+
+The model gives every entry its final fields from allocation on. In the
+RTL, a BP1 or BP2 override can still change the fields of an entry that is
+not final. The aligner reads no field of an entry whose ``final_end`` is 0
+(all such reads are gated by ``head_final``, ``next_enter`` or
+``carried_ready``), so the model covers those cases. This was found by
+reading the RTL and is not itself proved.
+
+The assumptions are listed in the following table.
 
 =========================  ==================================================================
 assumption                 rule
@@ -175,14 +265,15 @@ RespEndBoundary_M          a not-taken end below the last parcel is an instructi
 CarryStartsWindow_M        the entry after a carried first half starts at parcel 0
 PartialFlushInside_M       a partial flush keeps at least one entry and drops at least one
 NoTakeInFlush_M            decode takes no group in a flush cycle
-OverrideBeforeResponse_M   (timed runs only) a partial flush drops no entry whose window has
-                           been answered, as the predictor's override latency ensures
+FinalKept_M                (``kept`` runs only) a partial flush drops no entry that is
+                           final, counting from the flush pointer to the tail before the
+                           flush
 =========================  ==================================================================
 
 ``next_valid`` is always 0 in responses, so the parcel of the next window is
 never supplied with a response.
 
-4.2 Properties
+5.2 Properties
 --------------
 
 The wrapper keeps the last slot taken. The properties are listed in the
@@ -200,44 +291,108 @@ SlotPcAtOffset_P    a slot's PC is its entry's window at its offset, or the last
                     the window before for offset -1
 SlotsContiguous_P   ``slot_valid_o`` is contiguous from slot 0
 SlotWithinBound_P   a window that ends its entry (no open half at its end) leads to a slot
-                    within 3 cycles while decode is ready and nothing is flushed
+                    within 3 cycles while decode is ready, nothing is flushed and every
+                    answered entry is final
 ==================  ========================================================================
 
-4.3 Results
+5.3 Results
 -----------
 
 The results of the last runs are given in the following table.
 
 ==================  ===============================  ===============================
-property            align bmc                        align timed_bmc
+property            align bmc (not in the target)    align kept_bmc
 ==================  ===============================  ===============================
-SlotInOrder_P       fails at cycle 8                 no failure in cycles 0 to 8
-SlotPcAtOffset_P    no failure before cycle 8        no failure in cycles 0 to 8
-SlotsContiguous_P   no failure before cycle 8        no failure in cycles 0 to 8
-SlotWithinBound_P   no failure before cycle 8        no failure in cycles 0 to 8
+SlotInOrder_P       @FREE_ORDER@  @KEPT@
+SlotPcAtOffset_P    @FREE@  @KEPT@
+SlotsContiguous_P   @FREE@  @KEPT@
+SlotWithinBound_P   @FREE@  @KEPT@
 ==================  ===============================  ===============================
 
-The free run took 149 s to find its failure. The timed run checked
-cycles 0 to 8 in 48 s and had not finished cycle 9 after 9 minutes, so
-``make formal`` runs it to a depth of 9 cycles.
+@ALIGNTIME@
 
-The failure of SlotInOrder_P in the free run is the following case. Entry 0
-starts at parcel 3 and falls through, and parcel 3 opens a 32-bit
-instruction, so the instruction is carried into entry 1. The windows of
-entries 0 and 1 are both in the fetch buffer when a partial flush with
-``from`` = 1 arrives. The carried instruction leaves with the second half
-from the dropped window, and the refetched window of entry 1 is then entered
-at its start parcel instead of after the carried half. The parcel at the
-start of entry 1 therefore leaves twice, once as the upper half of the
-carried instruction and once as an instruction of its own. The order
-expected after the carried instruction at PC p (4 bytes) is p + 4, and p + 2
-was seen. Section 4.5 of the decode path chapter keeps a carry only for an
-entry older than ``from``, so the carry should have been dropped and formed
-again from the kept window. With the override latency of the predictor the
-case needs a BP1 or BP2 override that arrives after the next entry's window,
-which the timed runs exclude.
+5.4 Case without the assumption
+-------------------------------
 
-5 Properties not yet proved
+The failure of SlotInOrder_P without FinalKept_M is the following case.
+Entry 0 starts at parcel 3 and falls through, and parcel 3 opens a 32-bit
+instruction, so the instruction is carried into entry 1. Both entries are
+final, and the windows of entries 0 and 1 are both in the fetch buffer when
+a partial flush with ``from`` = 1 arrives. The carried instruction leaves
+with the second half from the dropped window, and the refetched window of
+entry 1 is then entered at its start parcel instead of after the carried
+half. The parcel at the start of entry 1 therefore leaves twice, once as the
+upper half of the carried instruction and once as an instruction of its
+own. Section 4.5 of the decode path chapter keeps a carry only for an entry
+older than ``from``, so the carry should have been dropped and formed again
+from the kept window.
+
+The case needs a partial flush that drops a final entry. In the integrated
+design that cannot happen, as section 6 shows, so the aligner does not lose
+or duplicate instructions this way.
+
+6 Override timing
+=================
+
+A partial flush comes from a BP1 or BP2 override of entry e and drops the
+entries from e + 1 on. The aligner steers only entries whose read port
+returns ``final_end`` = 1, and BP2 sets ``final``. The predictor corrects a
+group in BP1 one cycle after its allocation and writes it final in BP2 one
+cycle later, in allocation order, and BP2 sends valid updates only up to its
+own override. Entry e + 1 is allocated with e or after it, so its BP2
+update comes no earlier than that of e, and in the same cycle only when e
+is not overridden. An override of e therefore always comes before e + 1
+is final. The queue cuts its tail at the edge that ends the override cycle,
+and the flush shows one cycle later, so in the flush cycle the dropped
+entries are no longer live and read ``final_end`` = 0 (TailMatchesModel_P
+gives the tail equal to ``from`` in that cycle).
+
+The assumptions of this argument are discharged as given in the following
+table.
+
+=======================  ==========================================  ===============================
+assumption               discharged by                               status
+=======================  ==========================================  ===============================
+FinalKept_M (aligner)    PartialFlushKeepsFinal_P (FTQ)              @FTQSHORT@
+Bp1OwnGroup_M (FTQ)      Bp1OwnGroup_P (predictor, tables cut)       @BPUSHORT@
+Bp2OwnGroup_M (FTQ)      Bp2OwnGroup_P (predictor, tables cut)       @BPUSHORT@
+=======================  ==========================================  ===============================
+
+The chain does not need the I-cache latency. With the latencies of the
+RTL the dropped windows are in any case not yet answered: a request for
+e + 1 is taken one cycle after that of e at the earliest, its window is
+valid two cycles after that, and the I-cache drops a window in F3 in the
+cycle that its flush shows. After a restart, whose request is taken in the
+allocation cycle of e, the response of e + 1 and the flush of a BP2
+override of e fall in the same cycle, so there is no margin in that case.
+
+The other assumptions of the aligner cut are not discharged by a proof.
+RespNotInFlush_M is stronger than the I-cache, which can return a window
+of a surviving entry in the cycle of a partial flush.
+
+7 Simulation
+============
+
+``make formal-sim`` runs the concurrent forms of the properties in the
+simulator. The predictor properties are bound into the predictor unit test
+on its eight seeds, and the FTQ and predictor properties are bound into
+every top-level test (``dv/formal/top_sim.f``). There every FTQ assumption
+is checked as an assertion against the real predictor, decode and back-end
+model. A run fails on any property or assumption report. A top-level test
+of the known failures may fail its own measurement, but not a property.
+
+In the last run no property or assumption failed in the eight predictor
+runs or the 38 top-level tests, and all of them passed their own checks
+except the two known failures, hot_loop and
+mispredict_latency_uop_cache.
+
+The FTQ unit test with the properties bound (``dv/formal/ftq_sim.f``) is
+not part of the target. Its models drive inputs outside the assumptions on
+purpose (resolutions and decode redirects for entries that are not live,
+BP1 updates without an override), so assumption checks fail there and the
+reference pointers lose track.
+
+8 Properties not yet proved
 ===========================
 
 The three properties of the specification are covered as follows.
@@ -253,6 +408,3 @@ The three properties of the specification are covered as follows.
   a window that ends its entry yields a slot within 3 cycles (bounded). The
   I-cache, and so the whole path from redirect to a uop or a fault, is not
   in a cut.
-
-The predictor does not build at the formal size. ``flu_bpu_pkg`` selects
-parcel bits [1:2] in ``tage_slot_tag``, which the proof reader refuses.

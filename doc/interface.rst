@@ -647,6 +647,114 @@ A write takes effect in the units from the cycle after its transfer. Each
 mechanism switches at an FTQ-entry boundary, so one entry is predicted and
 delivered under one value of each bit.
 
+4.11 Second ITLB port
+---------------------
+
+The ITLB has two lookup ports. Port 0 translates demand fetches and alone
+starts walks (section 4.7). Port 1 translates the next window of a
+straddling restart and, when that is not needed, the prefetcher's
+addresses. It never starts a walk. A port 1 lookup gives a translation, a
+fault, or a miss. The only faults it can give are an instruction page
+fault for a U-bit mismatch and for an Sv39 address whose bits [47:38] are
+not all equal, because leaves that fail the other checks of section 4.7 are
+never kept in the ITLB.
+
+A straddling restart is a restart request whose target is the last parcel
+of a window. When that parcel opens a 32-bit instruction and the next
+window lies on the next page, the second half is translated through port 1.
+The uops that rename receives for that instruction are given in the
+following table. In every row the instruction is the first of the new path.
+
+=============================  =======================================================================
+port 1 result for the next     uops at rename
+page
+=============================  =======================================================================
+translation, line present      the instruction's own uops, with the second half read beside the first
+fault                          one fault uop (doc/uop.rst, section 12): ``cls`` ``CLS_FAULT``, ``op``
+                               ``OP_FAULT_FETCH_PAGE``, ``tval_sel`` ``TVAL_NEXT_PAGE``, ``len32`` 1,
+                               ``offset`` -1, ``ftq`` the entry of the next window, ``pc`` the target
+miss, or the line or port not  the instruction waits for the window of the next FTQ entry, which fetch
+available                      translates through port 0 and walks on a miss. It is then delivered
+                               with its own uops, or as the fault uop above, with ``op``
+                               ``OP_FAULT_FETCH_PAGE`` or ``OP_FAULT_FETCH_ACCESS`` as the walk or the
+                               leaf check of section 4.7 gives.
+=============================  =======================================================================
+
+The fault uop is the same whichever row produced it, except that the last
+row can also give an access fault, and it arrives later. No uop follows it
+until the next back-end redirect. Its entry's window holds only the second
+half, and the restart's own entry holds only the first half, has no uops
+and retires with the next entry named (section 4.4). The back end raises
+the fault when the uop is the oldest: an instruction page fault or an
+instruction access fault by ``op``, with the uop's ``pc`` as the exception
+PC and the first address of the next page as tval, and sends
+``RDR_TRAP`` naming the uop's ``ftq`` and offset -1.
+
+A prefetch address that misses or faults on port 1 is dropped. The
+prefetcher makes no walk request, gives no uop and no fault, and counts in
+no event. It reads from the L2 only lines of pages that translate without
+a fault, and a read error on such a line raises nothing (section 4.8). The
+back end therefore never sees a prefetch. A fault of a prefetched page is
+raised only when a demand fetch reaches the page and delivers the fault
+uop of section 4.7.
+
+4.12 Privilege of system instructions
+-------------------------------------
+
+Decode and the sequencer do not look at the privilege, ``mstatus`` or the
+CSR address map. Every encoding that doc/uop.rst, section 7, lists as legal
+reaches rename as the ROM sequence of doc/sequencer.rst, section 4, in any
+privilege. The front end raises an illegal-instruction fault uop
+(``OP_FAULT_ILLEGAL``) only for encodings that doc/uop.rst does not list,
+for example SYSTEM with funct3 100 or an sfence.vma with rd not x0.
+
+The uops of the sequences concerned are given in the following table. Both
+uops of a pair carry the instruction's ``pc``, ``ftq``, ``offset`` and
+``len32``, ``cls`` ``CLS_SYSTEM``, ``crack_cnt`` 2 and ``tval_sel``
+``TVAL_ZERO``. The first has ``crack_idx`` 0, ``last`` 0, no register
+operands and the ``imm`` shown. The second has ``crack_idx`` 1, ``last`` 1
+and the decoded fields of doc/uop.rst, section 7.
+
+=====================  ==========================  ==========================================
+instruction            first uop                   second uop
+=====================  ==========================  ==========================================
+csrrw .. csrrci        ``OP_DRAIN``, imm 0         ``OP_CSRRW`` .. ``OP_CSRRCI``, ``dst`` rd,
+                                                   ``src[0]`` rs1 for the register forms,
+                                                   ``imm`` CSR number and rs1 or zimm
+mret, sret, wfi        ``OP_DRAIN``, imm 0         ``OP_MRET``, ``OP_SRET``, ``OP_WFI``, no
+                                                   registers, ``imm`` 0
+ecall, ebreak,         ``OP_DRAIN``, imm 0         ``OP_ECALL``, ``OP_EBREAK``, no registers,
+c.ebreak                                           ``imm`` 0
+sfence.vma             ``OP_FENCE``, imm 0x0FF     ``OP_SFENCE_VMA``, ``src[0]`` rs1, ``src[1]``
+                                                   rs2
+=====================  ==========================  ==========================================
+
+A register named x0 reads as ``RC_NONE``, so a CSR access with rd x0 has no
+``dst``, and the uops do not hold the encoding. A back end that writes the
+encoding into tval on an illegal-instruction exception must rebuild it from
+``op``, the register fields and ``imm``, or keep it itself. When the CSR
+access names sp, a sync uop can come before the pair (doc/sp_tracker.rst).
+
+The front end never raises the exceptions that depend on privilege or
+machine state, and the back end must raise them, at the second uop of the
+pair, from the state in force when that uop executes. These are every
+illegal-instruction exception of the privileged architecture that depends on
+the privilege, on ``mstatus`` TSR, TW, TVM, FS or VS, or on whether a CSR
+exists and may be read or written at that privilege. Among them are mret
+below M mode, sret in U mode or with TSR set in S mode, wfi in U mode or
+with TW set in S mode, sfence.vma in U mode or with TVM set in S mode, and
+satp accesses with TVM set in S mode. ecall and ebreak always raise their
+own exceptions in the back end.
+
+Because ``OP_DRAIN`` and ``OP_FENCE`` wait for every older uop, the
+exception is precise. The back end sends ``RDR_TRAP`` naming the pair's
+``ftq`` and ``offset``, and the echoed ``vstate`` and ``sp_delta`` are those
+after the last retired uop (section 4.6). The front end goes on delivering
+the uops after the pair until that redirect, and the back end discards
+them. An instruction that the back end finds legal ends with ``RDR_XRET``,
+``RDR_SFENCE_VMA``, ``RDR_CSR_REFETCH`` or no redirect, as section 3.4
+gives.
+
 5 Requests that meet
 ====================
 
