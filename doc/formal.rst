@@ -43,9 +43,10 @@ UcSets, UcWays         2, 2    64, 8
 Reset is low in the first cycle of every proof and free after it. Registers
 start from any value.
 
-An assumption of one proof is either an interface rule or a property that
-another proof proves. Section 6 gives the chain for the partial flushes
-that the predictor's overrides cause.
+An assumption of one proof should be an interface rule or a property that
+another proof proves. Section 6 gives that chain for the partial flushes
+that the predictor's overrides cause, and names the assumptions that are
+not yet discharged.
 
 2 Runs
 ======
@@ -73,7 +74,7 @@ task                 purpose
 ``bpu.sby cover``    reachability of the predictor covers, depth 8
 ``align.sby bmc``    the aligner cut without FinalKept_M, depth 10. It shows the
                      case of section 5.4 and is expected to fail.
-``align.sby prove``  unbounded forms of the two aligner runs. Neither has finished.
+``align.sby prove``  unbounded forms of the two aligner runs
 ``kept_prove``
 ===================  ===============================================================
 
@@ -88,8 +89,8 @@ task                 purpose
 The proof takes ``flu_ftq`` whole. The properties are bound into the queue
 and read ``head_q``, ``retire_q`` and ``tail_q``. The inputs follow the
 assumptions in the following table. All other inputs are free, including the
-non-overriding predictor updates, decode transfer reports, sequencer
-checkpoints, read pointers and every ready.
+prediction fields of the predictor updates, decode transfer reports,
+sequencer checkpoints, read pointers and every ready.
 
 =========================  ==================================================================
 assumption                 rule
