@@ -499,7 +499,8 @@ module flu_align_formal
   always_comb begin
     answered_final = 1'b1;
     for (int k = 0; k < FtqDepth; k++) begin
-      if ((count_t'(k) < distance(head_q, resp_q)) && !final_q[advance(head_q, count_t'(k)).idx]) begin
+      if ((count_t'(k) < distance(head_q, resp_q))
+          && !final_q[advance(head_q, count_t'(k)).idx]) begin
         answered_final = 1'b0;
       end
     end
@@ -509,8 +510,11 @@ module flu_align_formal
     if (!rst_ni) begin
       owed_q <= 1'b0;
       wait_q <= '0;
-    end else if (fetch_flush_i.valid || group_take || !slot_ready_i || !answered_final) begin
+    end else if (fetch_flush_i.valid || group_take || !slot_ready_i) begin
       owed_q <= resp_take && !carry_out && !fetch_flush_i.valid;
+      wait_q <= '0;
+    end else if (!answered_final) begin
+      owed_q <= owed_q || (resp_take && !carry_out);
       wait_q <= '0;
     end else begin
       owed_q <= owed_q || (resp_take && !carry_out);
