@@ -682,9 +682,9 @@ available                      translates through port 0 and walks on a miss. It
 
 The fault uop is the same whichever row produced it, except that the last
 row can also give an access fault, and it arrives later. No uop follows it
-until the next back-end redirect. Its entry's window holds only the second
-half, and the restart's own entry holds only the first half, has no uops
-and retires with the next entry named (section 4.4). The back end raises
+until the next back-end redirect. The uop belongs to the entry of the next
+window. The restart's own entry holds only the first half, has no uops and
+retires with the next entry named (section 4.4). The back end raises
 the fault when the uop is the oldest: an instruction page fault or an
 instruction access fault by ``op``, with the uop's ``pc`` as the exception
 PC and the first address of the next page as tval, and sends
