@@ -489,12 +489,34 @@ module flu_align_formal
 
   // A window that closes its entry (no open half at its end) leads to a slot
   // within SlotBound cycles while decode is ready, nothing is flushed and
-  // every answered entry is final.
+  // every answered entry is final. After a fault slot the aligner delivers
+  // nothing until a whole flush, so no window is owed a slot in that time.
   localparam int unsigned WaitWidth = $clog2(SlotBound + 2);
 
   logic                 owed_q;
   logic [WaitWidth-1:0] wait_q;
   logic                 answered_final;
+  logic                 fault_taken;
+  logic                 halted_q;
+
+  always_comb begin
+    fault_taken = 1'b0;
+    for (int s = 0; s < DecodeWidth; s++) begin
+      if (group_take && slot_valid[s] && (slot[s].fault != FF_NONE)) begin
+        fault_taken = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halted_q <= 1'b0;
+    end else if (flush_all) begin
+      halted_q <= 1'b0;
+    end else if (fault_taken) begin
+      halted_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     answered_final = 1'b1;
@@ -508,6 +530,9 @@ module flu_align_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      owed_q <= 1'b0;
+      wait_q <= '0;
+    end else if (halted_q || fault_taken) begin
       owed_q <= 1'b0;
       wait_q <= '0;
     end else if (fetch_flush_i.valid || group_take || !slot_ready_i) begin
