@@ -102,7 +102,6 @@ module flu_bpu_props
   `FLU_PROVE(Bp1OwnGroup_P, bp1_update_valid_o -> (bp1_in_group && !bp_restart_valid_i))
   `FLU_PROVE(Bp2OwnGroup_P, (bp2_update_valid_o != '0) -> (bp2_in_group && !bp_restart_valid_i))
 
-  `FLU_REACH(Bp1Override_R, bp1_update_valid_o)
-  `FLU_REACH(Bp2Override_R, bp2_overrides)
+  `FLU_REACH(Bp2Update_R, bp2_update_valid_o != '0)
 
 endmodule

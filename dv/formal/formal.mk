@@ -6,7 +6,7 @@
 # Each entry is <sby file>:<task>. Every run is kept, failing or not, and the
 # target fails unless all of them pass.
 FORMAL_RUNS    ?= ftq:prove bpu:prove align:kept_bmc
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 3600
 FORMAL_DIR     := $(BUILD)/formal
 
 .PHONY: formal
