@@ -52,7 +52,7 @@ not yet discharged.
 ======
 
 ``make formal`` runs the proofs in the following table. Each run has a
-time-out of 30 minutes, and a run that times out or ends undecided fails.
+time-out of one hour, and a run that times out or ends undecided fails.
 
 ============  =========================  =================  ==========================
 run           cut                        engine             mode
@@ -161,21 +161,24 @@ The results of the last run are given in the following table.
 ========================  ===============================================
 property                  result
 ========================  ===============================================
-AllocAtTail_P             @FTQ@
-FetchAllocated_P          @FTQ@
-FetchInOrder_P            @FTQ@
-FetchPc_P                 @FTQ@
-FetchRestartOnce_P        @FTQ@
-FetchRestartPc_P          @FTQ@
-FetchWithinBound_P        @FTQ@
-PartialFlushKeepsFinal_P  @FTQ@
-RestartNextCycle_P        @FTQ@
-RetireBehindTail_P        @FTQ@
-RetireMatchesModel_P      @FTQ@
-TailMatchesModel_P        @FTQ@
+AllocAtTail_P             proved unbounded
+FetchAllocated_P          proved unbounded
+FetchInOrder_P            proved unbounded
+FetchPc_P                 proved unbounded
+FetchRestartOnce_P        proved unbounded
+FetchRestartPc_P          proved unbounded
+FetchWithinBound_P        proved unbounded
+PartialFlushKeepsFinal_P  proved unbounded
+RestartNextCycle_P        proved unbounded
+RetireBehindTail_P        proved unbounded
+RetireMatchesModel_P      proved unbounded
+TailMatchesModel_P        proved unbounded
 ========================  ===============================================
 
-@FTQTIME@
+The proof took 2,452 s of wall time in the last ``make formal`` run,
+while other proofs shared the machine, and 2,918 s in an earlier run of the
+same task under a heavier load. A bounded run of all twelve properties
+(``ftq.sby bmc``) found no failure in steps 0 to 13 before it was stopped.
 
 4 Predictor
 ===========
@@ -225,11 +228,14 @@ The results of the last run are given in the following table.
 ==================  ===============================================
 property            result
 ==================  ===============================================
-Bp1OwnGroup_P       @BPU@
-Bp2OwnGroup_P       @BPU@
+Bp1OwnGroup_P       proved unbounded
+Bp2OwnGroup_P       proved unbounded
 ==================  ===============================================
 
-@BPUTIME@
+The proof took 52 s in the last ``make formal`` run. The cover task reaches
+a BP2 update at step 4. A BP1 override needs the 512-cycle table sweep
+first, which the cover task does not reach, so the overrides are shown
+reachable by simulation only (section 7).
 
 5 Predecode and aligner
 =======================
@@ -293,7 +299,8 @@ SlotPcAtOffset_P    a slot's PC is its entry's window at its offset, or the last
 SlotsContiguous_P   ``slot_valid_o`` is contiguous from slot 0
 SlotWithinBound_P   a window that ends its entry (no open half at its end) leads to a slot
                     within 3 cycles while decode is ready, nothing is flushed and every
-                    answered entry is final
+                    answered entry is final. No window is owed a slot from a fault slot
+                    to the next whole flush, because the aligner stops there.
 ==================  ========================================================================
 
 5.3 Results
@@ -304,19 +311,32 @@ The results of the last runs are given in the following table.
 ==================  ===============================  ===============================
 property            align bmc (not in the target)    align kept_bmc
 ==================  ===============================  ===============================
-SlotInOrder_P       @FREE_ORDER@  @KEPT@
-SlotPcAtOffset_P    @FREE@  @KEPT@
-SlotsContiguous_P   @FREE@  @KEPT@
-SlotWithinBound_P   @FREE@  @KEPT@
+SlotInOrder_P       fails at step 8                  no failure in steps 0 to 8
+SlotPcAtOffset_P    no failure in steps 0 to 7       no failure in steps 0 to 8
+SlotsContiguous_P   no failure in steps 0 to 7       no failure in steps 0 to 8
+SlotWithinBound_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 ==================  ===============================  ===============================
 
-@ALIGNTIME@
+The kept run checked steps 0 to 8 in 293 s in the last ``make formal``
+run, which therefore runs it to a depth of 9 cycles. A longer run of the
+same task found no failure in steps 0 to 9 and had not finished step 10
+after 20 minutes, when it was stopped. The free run found its failure in
+481 s.
+
+The unbounded task ``kept_prove`` found a failure of an earlier form of
+SlotWithinBound_P at step 10, beyond the bounded depth. That form owed a
+slot to a window answered after a fault slot, which the aligner never
+delivers, as SlotInOrder_P requires. The property was wrong and now
+excludes that time. With
+the corrected property ``kept_prove`` ended undecided after 50 minutes.
 
 5.4 Case without the assumption
 -------------------------------
 
-The failure of SlotInOrder_P without FinalKept_M is the following case.
-Entry 0 starts at parcel 3 and falls through, and parcel 3 opens a 32-bit
+Without FinalKept_M, SlotInOrder_P fails. In the trace of the last free run
+a partial flush at step 4 drops final entries whose windows have been
+answered, and a later slot breaks the order. An earlier run recorded the
+following instance of the case. Entry 0 starts at parcel 3 and falls through, and parcel 3 opens a 32-bit
 instruction, so the instruction is carried into entry 1. Both entries are
 final, and the windows of entries 0 and 1 are both in the fetch buffer when
 a partial flush with ``from`` = 1 arrives. The carried instruction leaves
@@ -329,8 +349,7 @@ older than ``from``, so the carry should have been dropped and formed again
 from the kept window.
 
 The case needs a partial flush that drops a final entry. In the integrated
-design that cannot happen, as section 6 shows, so the aligner does not lose
-or duplicate instructions this way.
+design that cannot happen, as section 6 shows.
 
 6 Override timing
 =================
@@ -354,10 +373,17 @@ table.
 =======================  ==========================================  ===============================
 assumption               discharged by                               status
 =======================  ==========================================  ===============================
-FinalKept_M (aligner)    PartialFlushKeepsFinal_P (FTQ)              @FTQSHORT@
-Bp1OwnGroup_M (FTQ)      Bp1OwnGroup_P (predictor, tables cut)       @BPUSHORT@
-Bp2OwnGroup_M (FTQ)      Bp2OwnGroup_P (predictor, tables cut)       @BPUSHORT@
+FinalKept_M (aligner)    PartialFlushKeepsFinal_P (FTQ)              proved unbounded
+Bp1OwnGroup_M (FTQ)      Bp1OwnGroup_P (predictor, tables cut)       proved unbounded
+Bp2OwnGroup_M (FTQ)      Bp2OwnGroup_P (predictor, tables cut)       proved unbounded
 =======================  ==========================================  ===============================
+
+OverrideOwnEntry_M of the FTQ follows from Bp1OwnGroup_M and Bp2OwnGroup_M
+except for its retire part, which rests on the interface rule that an entry
+retires only after its instructions have reached rename and retired
+(doc/interface.rst, section 4.4), many cycles after BP2. AllocContiguous_M
+is the predictor's assertion AllocContiguous_A, which is checked in
+simulation only.
 
 The chain does not need the I-cache latency. With the latencies of the
 RTL the dropped windows are in any case not yet answered: a request for
