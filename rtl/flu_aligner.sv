@@ -385,7 +385,18 @@ module flu_aligner
 
   assign head_chosen = chosen[Parcels-1:0];
   assign next_chosen = chosen[Candidates-1:Carried+1];
-  assign any_fault = |slot_fault;
+
+  // A fault halts at the first chosen candidate that carries one. It is
+  // found from the chosen bits and not from the slots, which sit behind
+  // the wide slot select.
+  logic head_fault_chosen;
+  logic carried_fault_chosen;
+  logic next_fault_chosen;
+
+  assign head_fault_chosen    = head_faulted && (head_chosen != '0);
+  assign carried_fault_chosen = chosen[Carried] && (carried_fault != FF_NONE);
+  assign next_fault_chosen    = next_faulted && (next_chosen != '0);
+  assign any_fault = head_fault_chosen || carried_fault_chosen || next_fault_chosen;
 
   assign head_done = head_final && out_ready && !head_faulted &&
                      ((head_cand & ~head_chosen) == '0) &&
@@ -402,7 +413,6 @@ module flu_aligner
   logic     [BufIdxWidth:0] kept;
   logic     [BufIdxWidth:0] held;
   logic                     carry_survives;
-  ftq_ptr_t                 ptr_base;
 
   // Survival of a carry set in this cycle, ahead of the head_done select
   assign carry_survives = ftq_older(head_ftq_next, fetch_flush_i.from);
@@ -427,8 +437,12 @@ module flu_aligner
 
     halt_d     = halt_q;
     halt_ftq_d = halt_ftq_q;
-    for (int k = DecodeWidth - 1; k >= 0; k--) begin
-      if (slot_fault[k]) halt_ftq_d = slot_d[k].ftq;
+    if (head_fault_chosen) begin
+      halt_ftq_d = head_win.ftq;
+    end else if (carried_fault_chosen) begin
+      halt_ftq_d = head_ftq_next;
+    end else if (next_fault_chosen) begin
+      halt_ftq_d = next_win.ftq;
     end
     if (any_fault) halt_d = 1'b1;
 
@@ -459,21 +473,46 @@ module flu_aligner
       end
     end
 
-    head_d    = head_q + BufIdxWidth'(pops);
-    write_idx = head_d + BufIdxWidth'(kept);
-    count_d   = kept + (BufIdxWidth+1)'(write);
+    head_d  = head_q + BufIdxWidth'(pops);
+    count_d = kept + (BufIdxWidth+1)'(write);
+    info_ptr_d = pop_ptr[0];
+    if (pops == (BufIdxWidth + 1)'(1)) info_ptr_d = pop_ptr[1];
+    if (pops == (BufIdxWidth + 1)'(2)) info_ptr_d = pop_ptr[2];
+  end
 
-    // Ports past the held windows read the entries that follow, so that no
-    // pointer comes from an empty buffer slot
-    ptr_base = (count_d == '0) ? info_ptr_q[0] : buffer_q[head_d].ftq;
-    if (write && write_idx == head_d) ptr_base = win_i.ftq;
-    for (int i = 0; i < FetchBufWindows; i++) begin
-      if ((BufIdxWidth + 1)'(i) >= count_d) begin
-        info_ptr_d[i] = ftq_inc(ptr_base, (FtqIdxWidth + 1)'(i));
-      end else if (write && write_idx == head_d + BufIdxWidth'(i)) begin
-        info_ptr_d[i] = win_i.ftq;
-      end else begin
-        info_ptr_d[i] = buffer_q[head_d+BufIdxWidth'(i)].ftq;
+  // --------------------------------------------------------------------------
+  // Entry-read pointers
+  // --------------------------------------------------------------------------
+
+  // The pointers are formed for zero, one and two retired windows, and the
+  // retirement only selects among them, because the steering that decides
+  // it already starts at the entry read. Ports past the held windows read
+  // the entries that follow, so that no pointer comes from an empty slot.
+  localparam int unsigned PopChoices = 3;
+
+  ftq_ptr_t pop_ptr[PopChoices][FetchBufWindows];
+
+  assign write_idx = head_q + BufIdxWidth'(held);
+
+  always_comb begin
+    for (int p = 0; p < PopChoices; p++) begin
+      logic     [BufIdxWidth-1:0] pop_head;
+      logic     [  BufIdxWidth:0] pop_count;
+      ftq_ptr_t                   pop_base;
+
+      pop_head  = head_q + BufIdxWidth'(p);
+      pop_count = held - (BufIdxWidth + 1)'(p) + (BufIdxWidth + 1)'(write);
+      pop_base  = (pop_count == '0) ? info_ptr_q[0] : buffer_q[pop_head].ftq;
+      if (write && (write_idx == pop_head)) pop_base = win_i.ftq;
+
+      for (int i = 0; i < FetchBufWindows; i++) begin
+        if ((BufIdxWidth + 1)'(i) >= pop_count) begin
+          pop_ptr[p][i] = ftq_inc(pop_base, (FtqIdxWidth + 1)'(i));
+        end else if (write && (write_idx == pop_head + BufIdxWidth'(i))) begin
+          pop_ptr[p][i] = win_i.ftq;
+        end else begin
+          pop_ptr[p][i] = buffer_q[pop_head+BufIdxWidth'(i)].ftq;
+        end
       end
     end
   end
@@ -562,6 +601,15 @@ module flu_aligner
   // Assertions
   // --------------------------------------------------------------------------
 
+  ftq_ptr_t slot_halt_ftq;
+
+  always_comb begin
+    slot_halt_ftq = halt_ftq_q;
+    for (int k = DecodeWidth - 1; k >= 0; k--) begin
+      if (slot_fault[k]) slot_halt_ftq = slot_d[k].ftq;
+    end
+  end
+
   logic end_on_first_half;
   logic inner_not_taken_end;
   logic head_matches;
@@ -595,6 +643,8 @@ module flu_aligner
   `FLU_ASSERT(NextParcelMeansFollow_A,
               head_straddle && head_win.next_valid && next_valid |-> next_follows)
   `FLU_ASSERT(FollowingWindowIsSequential_A, carried_ready && next_follows |-> next_sequential)
+  `FLU_ASSERT(HaltMatchesSlots_A,
+              (any_fault == (slot_fault != '0)) && (!any_fault || (halt_ftq_d == slot_halt_ftq)))
   `FLU_ASSERT(FaultEndsGroup_A,
               any_fault |-> ((slot_fill & ~((slot_fault - 1'b1) | slot_fault)) == '0))
   `FLU_COVER(CarriedInstruction_C, chosen[Carried])
