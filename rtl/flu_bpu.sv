@@ -581,11 +581,22 @@ module flu_bpu
     bp1_update_o.ckpt.ras_top = ras_top;
   end
 
+  // The final direction is known here, so the first taken way of every
+  // window under it is found in BP1 and only masked by the group in BP2.
+  // This keeps the search off the BP2 override.
+  way_pick_t                  final_pick       [PredWindows];
+
+  for (genvar window = 0; window < PredWindows; window++) begin : g_final_pick
+    assign final_pick[window] = first_taken(
+        btb_set[window],
+        bp1_way_valid[window],
+        bp1_q.tage_on ? tage_taken[window] : bim_taken[window]
+    );
+  end
+
   // BP2 keeps the BP1 view of the group, cut after its end
-  logic     [    BtbWays-1:0] bp2_way_valid_q  [PredWindows];
+  way_pick_t                  bp2_pick_q       [PredWindows];
   btb_set_t                   bp2_set_q        [PredWindows];
-  logic     [    Parcels-1:0] bp2_bim_q        [PredWindows];
-  logic     [    Parcels-1:0] bp2_tage_q       [PredWindows];
   logic     [    Parcels-1:0] bp2_tage_hit_q   [PredWindows];
   logic     [    Parcels-1:0] bp2_strong_q     [PredWindows];
   logic                       bp2_ind_read_q;
@@ -602,9 +613,7 @@ module flu_bpu
   always_ff @(posedge clk_i) begin
     if (bp1_q.valid) begin
       bp2_set_q       <= btb_set;
-      bp2_way_valid_q <= bp1_way_valid;
-      bp2_bim_q       <= bim_taken;
-      bp2_tage_q      <= tage_taken;
+      bp2_pick_q      <= final_pick;
       bp2_tage_hit_q  <= tage_hit;
       for (int unsigned window = 0; window < PredWindows; window++) begin
         bp2_strong_q[window] <= bp1_q.tage_on ? tage_strong[window] : bim_strong[window];
@@ -632,13 +641,12 @@ module flu_bpu
   assign bp2_group = group_mask(bp2_q.last);
 
   for (genvar window = 0; window < PredWindows; window++) begin : g_bp2_window
-    logic [BtbWays-1:0] way_valid;
-
     assign bp2_window[window] = bp2_q.pc[VaWidth-1:WindowLsb] + WindowAddrWidth'(window);
-    assign way_valid = bp2_way_valid_q[window] & {BtbWays{bp2_group[window]}};
-    assign bp2_pick[window] = first_taken(
-        bp2_set_q[window], way_valid, bp2_q.tage_on ? bp2_tage_q[window] : bp2_bim_q[window]
-    );
+
+    always_comb begin
+      bp2_pick[window]       = bp2_pick_q[window];
+      bp2_pick[window].found = bp2_pick_q[window].found && bp2_group[window];
+    end
   end
 
   assign bp2_after = bp2_window[bp2_q.last] + 1'b1;

@@ -327,6 +327,15 @@ module flu_icache
       (fetch_req_valid_i && fetch_req_i.redirect &&
        (fetch_req_i.pc[WindowLsb-1:1] == parcel_t'(LastParcel)));
 
+  // Next page for the second ITLB port, chosen without the flush compare of
+  // the select. A redirect request comes with a whole flush or to an empty
+  // queue, so it is the F1 source whenever it is presented.
+  logic   new_redirect;
+  vaddr_t straddle_next_pc;
+
+  assign new_redirect     = fetch_req_valid_i && fetch_req_i.redirect;
+  assign straddle_next_pc = new_redirect ? new_next_pc : issue_next_pc;
+
   assign f1_proceed = f1_go && !rewind && !stop_now;
 
   // Second port: invalidation, then straddling redirect, then prefetch. An
@@ -338,7 +347,7 @@ module flu_icache
   assign prefetch_tag_grant = !port2_straddle && !inval_valid_q;
 
   assign itlb_vaddr[0] = f1_req.pc;
-  assign itlb_vaddr[1] = port2_straddle ? f1_next_pc : prefetch_itlb_vaddr;
+  assign itlb_vaddr[1] = port2_straddle ? straddle_next_pc : prefetch_itlb_vaddr;
 
   assign tag_addr[0] = f1_set;
   assign tag_addr[1] = inval_valid_q  ? inval_line_q[IcSetWidth-1:0] :
@@ -1164,6 +1173,7 @@ module flu_icache
   `FLU_ASSERT(RespStable_A,
               fetch_resp_valid_o && !fetch_resp_ready_i |=> !f3_valid_q || (f3_resp_q.data == $past
               (f3_resp_q.data)))
+  `FLU_ASSERT(StraddlePage_A, f1_straddle |-> (straddle_next_pc == f1_next_pc))
   `FLU_ASSERT(CountInRange_A, count <= replay_ptr_t'(ReplayDepth))
   `FLU_ASSUME(RedirectRestarts_A, accept && fetch_req_i.redirect |-> flush_all || (count == '0))
   `FLU_ASSERT(IssueInRange_A, replay_ptr_t'(issue_q - head_q) <= count)

@@ -175,18 +175,50 @@ module flu_icache_miss
   logic     [ IcWays-1:0] open_ways;
   logic     [ IcWays-1:0] empty_ways;
 
+  // The next buffer to send and its set are registered from the next state,
+  // so that the victim read starts at a flop. Only the allocation arrives
+  // late, and it picks between two precomputed choices.
+  logic     [MissBuffers-1:0] waiting_base;
+  logic                       base_valid;
+  miss_id_t                   base_id;
+  logic                       candidate_valid_d;
+  miss_id_t                   candidate_d;
+  ic_set_t                    victim_set_d;
+  ic_set_t                    victim_set_q;
+
   always_comb begin
-    candidate_valid = 1'b0;
-    candidate       = '0;
+    base_valid = 1'b0;
+    base_id    = '0;
     for (int b = MissBuffers - 1; b >= 0; b--) begin
-      if (live[b] && !loaded_q[b]) begin
-        candidate_valid = 1'b1;
-        candidate       = miss_id_t'(b);
+      if (waiting_base[b]) begin
+        base_valid = 1'b1;
+        base_id    = miss_id_t'(b);
       end
+    end
+
+    candidate_valid_d = base_valid;
+    candidate_d       = base_id;
+    victim_set_d      = buffer_set[base_id];
+    if (alloc_valid_i && (!base_valid || (free_id_o < base_id))) begin
+      candidate_valid_d = 1'b1;
+      candidate_d       = free_id_o;
+      victim_set_d      = alloc_line_i[IcSetWidth-1:0];
     end
   end
 
-  assign victim_set_o = buffer_set[candidate];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      candidate_valid <= 1'b0;
+      candidate       <= '0;
+      victim_set_q    <= '0;
+    end else begin
+      candidate_valid <= candidate_valid_d;
+      candidate       <= candidate_d;
+      victim_set_q    <= victim_set_d;
+    end
+  end
+
+  assign victim_set_o = victim_set_q;
 
   // Ways already promised to other fills of the same set
   always_comb begin
@@ -320,6 +352,9 @@ module flu_icache_miss
       end
     end
 
+    // Buffers that wait to send, before this cycle's allocation
+    waiting_base = busy_d & ~killed_d & ~loaded_d;
+
     if (alloc_valid_i) begin
       busy_d[free_id_o]   = 1'b1;
       loaded_d[free_id_o] = 1'b0;
@@ -372,6 +407,10 @@ module flu_icache_miss
   `FLU_ASSERT(ArStable_A, axi_ar_valid_o && !axi_ar_ready_i |=> axi_ar_valid_o && $stable
                           (axi_ar_addr_o) && $stable(axi_ar_id_o))
   `FLU_ASSERT(FillWayFree_A, load |-> !reserved[victim_way_o])
+  `FLU_ASSERT(CandidateValid_A, candidate_valid == |(live & ~loaded_q))
+  `FLU_ASSERT(CandidateLowest_A, candidate_valid |-> (live[candidate] && !loaded_q[candidate] &&
+                                 ((live & ~loaded_q & ((MissBuffers'(1) << candidate) - 1'b1)) == '0)))
+  `FLU_ASSERT(CandidateSet_A, candidate_valid |-> (victim_set_q == buffer_set[candidate]))
   `FLU_ASSERT_KNOWN(RValidKnown_A, axi_r_valid_i)
   `FLU_ASSERT_KNOWN(ArValidKnown_A, axi_ar_valid_o)
 

@@ -58,11 +58,18 @@ module flu_l0_btb
   logic      [PredWindows-1:0] window_pick;
   logic      [    Entries-1:0] select;
 
-  // Each entry's tag is moved back by the window number, so that the
-  // looked-up PC reaches the compare without an adder.
+  // Each entry's tag is kept moved back by each window number, written at
+  // install, so that neither the looked-up PC nor the entry passes an adder
+  // before the compare.
+  logic [L0TagWidth-1:0] moved_tag_q[PredWindows-1][Entries];
+
   for (genvar window = 0; window < PredWindows; window++) begin : g_entry_tag
     for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
-      assign entry_tag[window][entry] = entry_q[entry].tag - L0TagWidth'(window);
+      if (window == 0) begin : g_own
+        assign entry_tag[window][entry] = entry_q[entry].tag;
+      end else begin : g_moved
+        assign entry_tag[window][entry] = moved_tag_q[window-1][entry];
+      end
     end
   end
 
@@ -209,6 +216,10 @@ module flu_l0_btb
           cf: install_cf_i,
           target: install_target_i[VaWidth-1:1]
       };
+      for (int window = 1; window < PredWindows; window++) begin
+        moved_tag_q[window-1][install_index] <= install_window_i[L0TagWidth-1:0]
+            - L0TagWidth'(window);
+      end
     end
   end
 
@@ -223,6 +234,13 @@ module flu_l0_btb
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+
+  for (genvar window = 1; window < PredWindows; window++) begin : g_moved_check
+    for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
+      `FLU_ASSERT(MovedTag_A, valid_q[entry] |->
+                  (entry_tag[window][entry] == entry_q[entry].tag - L0TagWidth'(window)))
+    end
+  end
 
   `FLU_ASSERT(SelectOneHot_A, $onehot0(select))
   `FLU_ASSERT(HitSelects_A, hit_o == (select != '0))
