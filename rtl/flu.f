@@ -21,6 +21,10 @@ rtl/flu_itlb.sv
 rtl/flu_icache_miss.sv
 rtl/flu_prefetch.sv
 rtl/flu_icache_store.sv
+rtl/flu_icache_replay.sv
+rtl/flu_icache_f2.sv
+rtl/flu_icache_inval.sv
+rtl/flu_icache_f3.sv
 rtl/flu_icache.sv
 rtl/flu_predecode.sv
 rtl/flu_aligner.sv

@@ -165,10 +165,15 @@ module flu_aligner
   assign head_carry   = carry_q && (head_win.ftq == carry_ftq_q);
   assign head_faulted = (head_win.fault != FF_NONE);
 
+  // Candidates of the head window before the entry information, from
+  // registers alone
+  logic [Parcels-1:0] head_base;
+
+  assign head_base = (head_carry ? head_win.mask_carry : head_win.mask_start) &
+                     ~((Parcels'(1) << pos_q) - 1'b1);
+
   always_comb begin
-    head_all = head_carry ? head_win.mask_carry : head_win.mask_start;
-    head_all &= up_to(head_info.end_parcel);
-    head_all &= ~((Parcels'(1) << pos_q) - 1'b1);
+    head_all = head_base & up_to(head_info.end_parcel);
     if (!head_final) head_all = '0;
   end
 
@@ -295,9 +300,6 @@ module flu_aligner
   // Selection
   // --------------------------------------------------------------------------
 
-  // Exclusive prefix count of candidates, saturating, as a parallel prefix
-  localparam int unsigned CandLevels = $clog2(Candidates);
-
   function automatic logic [CountWidth-1:0] sat_add(logic [CountWidth-1:0] a,
                                                     logic [CountWidth-1:0] b);
     logic [CountWidth:0] sum;
@@ -305,31 +307,83 @@ module flu_aligner
     return (sum > (CountWidth + 1)'(CountMax)) ? CountMax : sum[CountWidth-1:0];
   endfunction
 
-  for (genvar level = 0; level <= CandLevels; level++) begin : g_level
-    logic [Candidates-1:0][CountWidth-1:0] prefix;
+  // A candidate's place is the number of candidates before it, capped at the
+  // decode width. The entry information only drops candidates after the
+  // entry end, the last one, or all but the first of a faulted window, so
+  // within a window the count is taken from the buffer masks before the
+  // entry read. The read then only picks a window total and adds it.
+  localparam int unsigned MaskLevels = $clog2(Parcels);
+  localparam int unsigned BaseMasks = 3;
+  localparam int unsigned HeadMask = 0;
+  localparam int unsigned NextCarryMask = 1;
+  localparam int unsigned NextStartMask = 2;
 
-    for (genvar i = 0; i < Candidates; i++) begin : g_cand
-      if (level == 0) begin : g_leaf
-        assign prefix[i] = CountWidth'(cand[i]);
-      end else if (i >= ((1 << level) >> 1)) begin : g_add
-        assign prefix[i] = sat_add(
-            g_level[level-1].prefix[i], g_level[level-1].prefix[i-((1<<level)>>1)]
-        );
-      end else begin : g_pass
-        assign prefix[i] = g_level[level-1].prefix[i];
+  logic [Parcels-1:0]                 base_mask[BaseMasks];
+  logic [Parcels-1:0][CountWidth-1:0] base_incl[BaseMasks];
+
+  assign base_mask[HeadMask]      = head_base;
+  assign base_mask[NextCarryMask] = next_win.mask_carry;
+  assign base_mask[NextStartMask] = next_win.mask_start;
+
+  for (genvar m = 0; m < BaseMasks; m++) begin : g_mask
+    for (genvar level = 0; level <= MaskLevels; level++) begin : g_level
+      logic [Parcels-1:0][CountWidth-1:0] prefix;
+
+      for (genvar i = 0; i < Parcels; i++) begin : g_bit
+        if (level == 0) begin : g_leaf
+          assign prefix[i] = CountWidth'(base_mask[m][i]);
+        end else if (i >= ((1 << level) >> 1)) begin : g_add
+          assign prefix[i] = sat_add(
+              g_level[level-1].prefix[i], g_level[level-1].prefix[i-((1<<level)>>1)]
+          );
+        end else begin : g_pass
+          assign prefix[i] = g_level[level-1].prefix[i];
+        end
       end
     end
+
+    assign base_incl[m] = g_level[MaskLevels].prefix;
+  end
+
+  logic [CountWidth-1:0] head_total;
+  logic [CountWidth-1:0] next_offset;
+  logic [CountWidth-1:0] next_before[Parcels];
+
+  always_comb begin
+    head_total = base_incl[HeadMask][head_info.end_parcel];
+    if (head_open && !head_info.taken) head_total = base_incl[HeadMask][Parcels-2];
+    if (head_faulted) head_total = CountWidth'(head_all != '0);
+    if (!head_final) head_total = '0;
+  end
+
+  assign next_offset = sat_add(head_total, CountWidth'(carried_ready));
+
+  for (genvar i = 0; i < Parcels; i++) begin : g_next_before
+    logic [CountWidth-1:0] carry_before;
+    logic [CountWidth-1:0] start_before;
+
+    if (i == 0) begin : g_first
+      assign carry_before = '0;
+      assign start_before = '0;
+    end else begin : g_rest
+      assign carry_before = base_incl[NextCarryMask][i-1];
+      assign start_before = base_incl[NextStartMask][i-1];
+    end
+
+    assign next_before[i] = sat_add(next_offset, head_straddle ? carry_before : start_before);
   end
 
   logic [Candidates-1:0][CountWidth-1:0] prior;
-  logic [CountWidth-1:0]                 unused_total;
 
-  assign unused_total = g_level[CandLevels].prefix[Candidates-1];
-
-  assign prior[0] = '0;
-  for (genvar i = 1; i < Candidates; i++) begin : g_prior
-    assign prior[i] = g_level[CandLevels].prefix[i-1];
+  for (genvar i = 0; i < Parcels; i++) begin : g_prior
+    if (i == 0) begin : g_first
+      assign prior[i] = '0;
+    end else begin : g_rest
+      assign prior[i] = base_incl[HeadMask][i-1];
+    end
+    assign prior[Carried+1+i] = next_before[i];
   end
+  assign prior[Carried] = head_total;
 
   logic [DecodeWidth-1:0][Candidates-1:0] pick;
   logic [ Candidates-1:0]                 chosen;
@@ -475,9 +529,6 @@ module flu_aligner
 
     head_d  = head_q + BufIdxWidth'(pops);
     count_d = kept + (BufIdxWidth+1)'(write);
-    info_ptr_d = pop_ptr[0];
-    if (pops == (BufIdxWidth + 1)'(1)) info_ptr_d = pop_ptr[1];
-    if (pops == (BufIdxWidth + 1)'(2)) info_ptr_d = pop_ptr[2];
   end
 
   // --------------------------------------------------------------------------
@@ -493,6 +544,15 @@ module flu_aligner
   ftq_ptr_t pop_ptr[PopChoices][FetchBufWindows];
 
   assign write_idx = head_q + BufIdxWidth'(held);
+
+  always_comb begin
+    info_ptr_d = pop_ptr[0];
+    if (next_done) begin
+      info_ptr_d = pop_ptr[2];
+    end else if (head_done) begin
+      info_ptr_d = pop_ptr[1];
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < PopChoices; p++) begin
@@ -601,6 +661,18 @@ module flu_aligner
   // Assertions
   // --------------------------------------------------------------------------
 
+  // Plain prefix count of the candidates, compared with the split count
+  logic [CountWidth-1:0] count_check[Candidates+1];
+  logic [Candidates-1:0] prior_matches;
+
+  always_comb begin
+    count_check[0] = '0;
+    for (int i = 0; i < Candidates; i++) begin
+      count_check[i+1] = sat_add(count_check[i], CountWidth'(cand[i]));
+      prior_matches[i] = !cand[i] || (prior[i] == count_check[i]);
+    end
+  end
+
   ftq_ptr_t slot_halt_ftq;
 
   always_comb begin
@@ -643,6 +715,7 @@ module flu_aligner
   `FLU_ASSERT(NextParcelMeansFollow_A,
               head_straddle && head_win.next_valid && next_valid |-> next_follows)
   `FLU_ASSERT(FollowingWindowIsSequential_A, carried_ready && next_follows |-> next_sequential)
+  `FLU_ASSERT(PriorMatchesCount_A, &prior_matches)
   `FLU_ASSERT(HaltMatchesSlots_A,
               (any_fault == (slot_fault != '0)) && (!any_fault || (halt_ftq_d == slot_halt_ftq)))
   `FLU_ASSERT(FaultEndsGroup_A,

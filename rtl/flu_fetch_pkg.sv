@@ -83,6 +83,14 @@ package flu_fetch_pkg;
   typedef logic [ReplayIdxWidth:0] replay_ptr_t;
 
   // --------------------------------------------------------------------------
+  // Flush match
+  // --------------------------------------------------------------------------
+
+  function automatic logic is_flushed(ftq_ptr_t ftq, fetch_flush_t flush);
+    return flush.valid && (flush.all || !ftq_older(ftq, flush.from));
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Pseudo-LRU tree
   // --------------------------------------------------------------------------
 

@@ -84,31 +84,16 @@ module flu_icache
   // --------------------------------------------------------------------------
 
   // Replay queue
-  replay_entry_t                    rq_q                 [ReplayDepth];
-  replay_entry_t                    rq_d                 [ReplayDepth];
   replay_ptr_t                      head_q;
-  replay_ptr_t                      head_d;
   replay_ptr_t                      issue_q;
-  replay_ptr_t                      issue_d;
   replay_ptr_t                      tail_q;
-  replay_ptr_t                      tail_d;
-  replay_ptr_t                      count;
+  replay_entry_t                    issue_entry;
 
   // Flush and stop
   logic                             flush_all;
-  logic                             flush_part;
-  logic                             stopped_q;
-  logic                             stopped_d;
-  ftq_ptr_t                         stop_ftq_q;
-  ftq_ptr_t                         stop_ftq_d;
-  logic                             stop_hold;
-  logic                             stop_flushed;
-  logic                             new_flushed;
   logic                             stop_now;
 
   // Request side
-  logic                             accept;
-  logic                             new_keep;
   logic                             rq_pending;
   fetch_req_t                       issue_req;
   replay_wait_e                     issue_wait;
@@ -150,7 +135,6 @@ module flu_icache
   logic                             fence_q;
   logic                             flush_all_q;
 
-  logic                             f2_live;
   logic                             f2_complete;
   logic                             f2_fail;
   replay_wait_e                     f2_wait;
@@ -160,16 +144,9 @@ module flu_icache
   // F3
   logic                             f3_valid_q;
   replay_ptr_t                      f3_ptr_q;
-  fetch_resp_t                      f3_resp_q;
-  logic                             f3_line_q;
-  line_addr_t                       f3_pline_q;
-  line_addr_t                       f3_next_line_q;
-  logic                             f3_load;
   logic                             f3_kill;
-  logic                             f3_flushed;
   logic                             f3_transfer;
   logic                             f3_free;
-  logic                             f3_next_clear;
 
   // Rewind
   logic                             rewind;
@@ -187,7 +164,6 @@ module flu_icache
 
   // Second port users
   logic                             port2_straddle;
-  logic                             inval_valid_q;
   line_addr_t                       inval_line_q;
   logic                             inval_lookup;
   logic                             prefetch_itlb_grant;
@@ -249,50 +225,65 @@ module flu_icache
   ic_ref_t                          event_ref;
   logic                             f2_event;
   logic                             repair_valid_q;
-  logic                             repair_tag_q;
   ic_ref_t                          repair_ref_q;
-  logic                             repair_done;
   ic_ref_t                          f2_event_ref;
   logic                             f2_tag_error_event;
   logic                             evict_valid_q;
   ic_ref_t                          evict_q;
 
-  function automatic logic is_flushed(ftq_ptr_t ftq, fetch_flush_t flush);
-    return flush.valid && (flush.all || !ftq_older(ftq, flush.from));
-  endfunction
-
-  // --------------------------------------------------------------------------
-  // Request acceptance
-  // --------------------------------------------------------------------------
-
-  assign count = tail_q - head_q;
   assign flush_all = fetch_flush_i.valid && fetch_flush_i.all;
-  assign flush_part = fetch_flush_i.valid && !fetch_flush_i.all;
 
-  assign fetch_req_ready_o = rst_ni && (count < replay_ptr_t'(ReplayDepth));
-  assign accept = fetch_req_valid_i && fetch_req_ready_o;
+  // --------------------------------------------------------------------------
+  // Replay queue
+  // --------------------------------------------------------------------------
 
-  // After a fault window only a redirect restarts fetch. A fault found in
-  // this cycle drops the new request in the queue update, off the F1 path.
-  assign stop_flushed = is_flushed(stop_ftq_q, fetch_flush_i);
-  assign new_flushed = flush_part && !ftq_older(fetch_req_i.ftq, fetch_flush_i.from);
-  assign stop_hold = stopped_q && !stop_flushed;
-  assign new_keep = accept && !new_flushed && (fetch_req_i.redirect || !stop_hold);
+  vaddr_t issue_next_pc;
+  vaddr_t new_next_pc;
+
+  assign rewind     = f3_kill || f2_fail;
+  assign rewind_ptr = f3_kill ? f3_ptr_q : f2_ptr_q;
+
+  flu_icache_replay u_replay (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .fetch_req_valid_i(fetch_req_valid_i),
+      .fetch_req_ready_o(fetch_req_ready_o),
+      .fetch_req_i      (fetch_req_i),
+      .new_next_vpn_i   (new_next_pc[VaWidth-1:PageLsb]),
+      .fetch_flush_i    (fetch_flush_i),
+      .rq_pending_o     (rq_pending),
+      .issue_entry_o    (issue_entry),
+      .issue_ok_o       (issue_ok),
+      .issue_go_o       (issue_go),
+      .bypass_o         (bypass),
+      .head_o           (head_q),
+      .issue_o          (issue_q),
+      .tail_o           (tail_q),
+      .f1_proceed_i     (f1_proceed),
+      .rewind_i         (rewind),
+      .rewind_ptr_i     (rewind_ptr),
+      .f2_set_wait_i    (f2_set_wait),
+      .f2_ptr_i         (f2_ptr_q),
+      .f2_wait_i        (f2_wait),
+      .f2_wait_id_i     (f2_wait_id),
+      .stop_now_i       (stop_now),
+      .stop_ftq_i       (f2_req_q.ftq),
+      .f3_transfer_i    (f3_transfer),
+      .walk_done_i      (walk_done),
+      .walk_done_vpn_i  (walk_done_vpn),
+      .walk_done_fault_i(walk_done_fault),
+      .wake_i           (wake),
+      .wake_error_i     (wake_error),
+      .miss_release_i   (miss_release)
+  );
 
   // --------------------------------------------------------------------------
   // F1: select, translate, tag read, data address
   // --------------------------------------------------------------------------
 
-  assign rq_pending = issue_q != tail_q;
-  assign issue_req = rq_q[issue_q[ReplayIdxWidth-1:0]].req;
-  assign issue_wait = rq_q[issue_q[ReplayIdxWidth-1:0]].wait_kind;
-  assign issue_fault = rq_q[issue_q[ReplayIdxWidth-1:0]].fault;
-  assign bypass = new_keep && (!rq_pending || flush_all);
-
-  // The arrays are addressed before the flush compares are known. A request
-  // that turns out flushed reads them and is dropped at the F2 register.
-  assign issue_ok = rq_pending && (issue_wait == WAIT_NONE) && !flush_all;
-  assign issue_go = issue_ok && !(flush_part && !ftq_older(issue_req.ftq, fetch_flush_i.from));
+  assign issue_req   = issue_entry.req;
+  assign issue_wait  = issue_entry.wait_kind;
+  assign issue_fault = issue_entry.fault;
 
   assign f1_valid = issue_ok || fetch_req_valid_i;
   assign f1_go = issue_ok ? issue_go : bypass;
@@ -306,12 +297,10 @@ module flu_icache
   assign f1_straddle = f1_valid && f1_req.redirect && (f1_req.pc[WindowLsb-1:1] == parcel_t'(LastParcel));
 
   // The next window is worked out for both sources ahead of the select
-  vaddr_t issue_next_pc;
-  vaddr_t new_next_pc;
-  logic   straddle_any;
+  logic straddle_any;
 
   assign issue_next_pc = {
-    rq_q[issue_q[ReplayIdxWidth-1:0]].next_vpn,
+    issue_entry.next_vpn,
     issue_req.pc[PageLsb-1:WindowLsb] + 1'b1,
     {WindowLsb{1'b0}}
   };
@@ -341,16 +330,15 @@ module flu_icache
   // Second port: invalidation, then straddling redirect, then prefetch. An
   // invalidation is never delayed, because reads from the cycle after its
   // transfer must miss.
-  assign inval_lookup = inval_valid_q;
-  assign port2_straddle = straddle_any && !inval_valid_q;
+  assign port2_straddle = straddle_any && !inval_lookup;
   assign prefetch_itlb_grant = !port2_straddle;
-  assign prefetch_tag_grant = !port2_straddle && !inval_valid_q;
+  assign prefetch_tag_grant = !port2_straddle && !inval_lookup;
 
   assign itlb_vaddr[0] = f1_req.pc;
   assign itlb_vaddr[1] = port2_straddle ? straddle_next_pc : prefetch_itlb_vaddr;
 
   assign tag_addr[0] = f1_set;
-  assign tag_addr[1] = inval_valid_q  ? inval_line_q[IcSetWidth-1:0] :
+  assign tag_addr[1] = inval_lookup   ? inval_line_q[IcSetWidth-1:0] :
                        port2_straddle ? f1_next_set : prefetch_tag_set;
 
   // --------------------------------------------------------------------------
@@ -467,7 +455,7 @@ module flu_icache
         f2_req_q <= f1_req;
         f2_fault_q <= f1_fault;
         f2_ptr_q <= f1_ptr;
-        f2_straddle_q <= f1_straddle && !inval_valid_q;
+        f2_straddle_q <= f1_straddle && !inval_lookup;
         f2_noncanon_q <= f1_req.noncanonical ? (translate ? FF_PAGE_FAULT : FF_ACCESS_FAULT) :
                                                FF_NONE;
         f2_tlb_q <= itlb_result[0];
@@ -486,329 +474,117 @@ module flu_icache
   end
 
   // --------------------------------------------------------------------------
-  // F2: tag compare, way select, parity
+  // F2: tag compare, way select, outcome
   // --------------------------------------------------------------------------
 
-  ic_tag_t                     f2_tag;
-  logic       [    IcWays-1:0] tag_error;
-  logic       [    IcWays-1:0] hit_vec;
-  logic                        hit;
-  ic_way_t                     tag_error_way;
-  logic       [    IcWays-1:0] data_error;
-  logic       [WindowBits-1:0] hit_data;
-  logic                        f2_data_error;
-  logic                        hit_lost;
-  line_addr_t                  f2_line;
+  line_addr_t   f2_line;
+  line_addr_t   next_line;
+  logic         hit;
+  logic         f2_miss_merge;
+  logic         f2_miss_alloc;
+  logic         f2_alloc;
+  fetch_fault_e f2_fault_sel;
 
   assign f2_line = {f2_tlb_q.page, f2_req_q.pc[PageLsb-1:LineLsb]};
-  assign f2_tag  = f2_line[LineAddrWidth-1:IcSetWidth];
   assign f2_set  = f2_req_q.pc[IcTagLsb-1:IcSetLsb];
   assign f2_half = f2_req_q.pc[WindowLsb];
 
-  // Valid bits were read a cycle ago; drop the way invalidated since
-  logic [IcWays-1:0] f2_vld;
-  logic [IcWays-1:0] f2_vld2;
+  flu_icache_f2 u_f2 (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .valid_i          (f2_valid_q),
+      .shadow_i         (f2_shadow_q),
+      .req_i            (f2_req_q),
+      .fault_i          (f2_fault_q),
+      .noncanon_i       (f2_noncanon_q),
+      .straddle_i       (f2_straddle_q),
+      .fence_i          (fence_q),
+      .tlb_i            (f2_tlb_q),
+      .tlb2_i           (f2_tlb2_q),
+      .tag_i            (f2_line[LineAddrWidth-1:IcSetWidth]),
+      .set_i            (f2_set),
+      .half_i           (f2_half),
+      .fetch_flush_i    (fetch_flush_i),
+      .tag_word_i       (f2_tag_q),
+      .tag2_word_i      (f2_tag2_q),
+      .way_valid_i      (f2_vld_q),
+      .way_valid2_i     (f2_vld2_q),
+      .lost_i           (f2_lost_q),
+      .data_i           (data_rd),
+      .parity_i         (parity_rd),
+      .evict_valid_i    (evict_valid_q),
+      .evict_i          (evict_q),
+      .install_valid_i  (install_valid_q),
+      .install_set_i    (install_set_q),
+      .install_way_i    (install_way_q),
+      .install_tag_i    (install_tag_q),
+      .walk_busy_i      (walk_busy),
+      .walk_done_i      (walk_done),
+      .walk_done_q_i    (walk_done_q),
+      .miss_hit_i       (miss_lookup_hit[0]),
+      .miss_hit_id_i    (miss_lookup_id[0]),
+      .miss_free_valid_i(miss_free_valid),
+      .miss_free_id_i   (miss_free_id),
+      .miss_release_i   (miss_release),
+      .wake_i           (wake),
+      .repair_valid_i   (repair_valid_q),
+      .f3_kill_i        (f3_kill),
+      .f3_free_i        (f3_free),
+      .hit_o            (hit),
+      .hit_way_o        (hit_way),
+      .next_line_o      (next_line),
+      .next_set_o       (f2_next_set),
+      .complete_o       (f2_complete),
+      .fail_o           (f2_fail),
+      .set_wait_o       (f2_set_wait),
+      .wait_o           (f2_wait),
+      .wait_id_o        (f2_wait_id),
+      .miss_merge_o     (f2_miss_merge),
+      .miss_alloc_o     (f2_miss_alloc),
+      .alloc_o          (f2_alloc),
+      .walk_start_o     (walk_start),
+      .stop_now_o       (stop_now),
+      .event_o          (f2_event),
+      .tag_error_event_o(f2_tag_error_event),
+      .event_ref_o      (f2_event_ref),
+      .fault_sel_o      (f2_fault_sel),
+      .resp_o           (f2_resp)
+  );
 
-  always_comb begin
-    f2_vld  = f2_vld_q;
-    f2_vld2 = f2_vld2_q;
-    if (evict_valid_q && (evict_q.set == f2_set)) begin
-      f2_vld[evict_q.way] = 1'b0;
-    end
-    if (evict_valid_q && (evict_q.set == f2_next_set)) begin
-      f2_vld2[evict_q.way] = 1'b0;
-    end
-  end
-
-  // A tag read in the install cycle sees the installed line
-  logic [IcWays-1:0] installed;
-  logic              installed_hit;
-
-  assign installed_hit = install_valid_q && (install_set_q == f2_set) && (install_tag_q == f2_tag);
-
-  always_comb begin
-    hit_data      = '0;
-    hit_way       = '0;
-    tag_error_way = '0;
-    for (int w = 0; w < IcWays; w++) begin
-      installed[w] = installed_hit && (install_way_q == ic_way_t'(w)) &&
-                     !(evict_valid_q && (evict_q.set == f2_set) && (evict_q.way == ic_way_t'(w)));
-      tag_error[w] = f2_vld[w] && (^f2_tag_q[w]);
-      hit_vec[w] = (f2_vld[w] && !tag_error[w] && (f2_tag_q[w].tag == f2_tag)) || installed[w];
-      data_error[w] = word_parity(data_rd[w][f2_half]) != parity_rd[w][f2_half];
-      hit_data |= hit_vec[w] ? data_rd[w][f2_half] : '0;
-      if (hit_vec[w]) begin
-        hit_way = ic_way_t'(w);
-      end
-    end
-    for (int w = IcWays - 1; w >= 0; w--) begin
-      if (tag_error[w]) begin
-        tag_error_way = ic_way_t'(w);
-      end
-    end
-  end
-
-  assign hit           = |hit_vec;
-  assign f2_data_error = |(hit_vec & data_error);
-  assign hit_lost      = |(hit_vec & f2_lost_q[f2_half]);
-
-  // --------------------------------------------------------------------------
-  // F2: next window of a straddling redirect
-  // --------------------------------------------------------------------------
-
-  logic                                 next_cross;
-  logic         [PageLsb-WindowLsb-1:0] next_offset;
-  page_num_t                            next_page;
-  line_addr_t                           next_line;
-  ic_tag_t                              next_tag;
-  logic         [           IcWays-1:0] next_hit_vec;
-  logic                                 next_hit;
-  ic_way_t                              next_way;
-  logic         [                 15:0] next_parcel;
-  logic                                 next_parity_ok;
-  logic                                 next_lost;
-  logic                                 next_valid;
-  fetch_fault_e                         next_fault;
-
-  assign next_cross  = &f2_req_q.pc[PageLsb-1:WindowLsb];
-  assign next_offset = f2_req_q.pc[PageLsb-1:WindowLsb] + 1'b1;
-  assign next_page   = next_cross ? f2_tlb2_q.page : f2_tlb_q.page;
-  assign next_line   = {next_page, next_offset[PageLsb-WindowLsb-1:1]};
-  assign next_tag    = next_line[LineAddrWidth-1:IcSetWidth];
-
-  always_comb begin
-    next_parcel    = '0;
-    next_way       = '0;
-    next_parity_ok = 1'b1;
-    for (int w = 0; w < IcWays; w++) begin
-      next_hit_vec[w] = f2_vld2[w] && !(^f2_tag2_q[w]) && (f2_tag2_q[w].tag == next_tag);
-      if (next_hit_vec[w]) begin
-        next_way       = ic_way_t'(w);
-        next_parcel    = data_rd[w][!f2_half][15:0];
-        next_parity_ok = (^data_rd[w][!f2_half][31:0]) == parity_rd[w][!f2_half][0];
-      end
-    end
-  end
-
-  assign next_hit    = |next_hit_vec;
-  assign next_lost   = |(next_hit_vec & f2_lost_q[!f2_half]);
-  assign f2_next_set = next_line[IcSetWidth-1:0];
-
-  always_comb begin
-    next_valid = 1'b0;
-    next_fault = FF_NONE;
-    if (f2_straddle_q) begin
-      if (next_cross && f2_tlb2_q.valid && (f2_tlb2_q.fault != FF_NONE)) begin
-        next_valid = 1'b1;
-        next_fault = f2_tlb2_q.fault;
-      end else if ((!next_cross || f2_tlb2_q.valid) && next_hit && next_parity_ok &&
-                   !next_lost) begin
-        next_valid = 1'b1;
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // F2: outcome
-  // --------------------------------------------------------------------------
-
-  logic f2_miss_merge;
-  logic f2_miss_alloc;
-  logic f2_alloc;
-
-  assign f2_live = f2_valid_q && !is_flushed(f2_req_q.ftq, fetch_flush_i) && !f3_kill;
-
-  // A window younger than F3 is flushed whenever F3 is, and F2 is not live
-  // while F3 is killed, so only the output handshake frees F3 for it
-  assign f3_free = !f3_valid_q || fetch_resp_ready_i;
-
-  // A miss starts its buffer whether or not the request is flushed in this
-  // cycle, which keeps the flush compare off the allocation
-  assign f2_alloc = f2_valid_q && !fence_q && (f2_fault_q == FF_NONE) &&
-                    (f2_noncanon_q == FF_NONE) && f2_tlb_q.valid && (f2_tlb_q.fault == FF_NONE) &&
-                    !(|tag_error) && !hit && !miss_lookup_hit[0] && miss_free_valid;
-
-  // Fault of a window that completes, from registers only
-  fetch_fault_e f2_fault_sel;
-
-  always_comb begin
-    f2_fault_sel = FF_NONE;
-    if (f2_fault_q != FF_NONE) begin
-      f2_fault_sel = f2_fault_q;
-    end else if (f2_noncanon_q != FF_NONE) begin
-      f2_fault_sel = f2_noncanon_q;
-    end else if (f2_tlb_q.valid) begin
-      f2_fault_sel = f2_tlb_q.fault;
-    end
-  end
-
-  always_comb begin
-    f2_complete        = 1'b0;
-    f2_fail            = 1'b0;
-    f2_set_wait        = 1'b0;
-    f2_wait            = WAIT_NONE;
-    f2_wait_id         = '0;
-    f2_event           = 1'b0;
-    f2_event_ref       = '0;
-    f2_tag_error_event = 1'b0;
-    f2_miss_merge      = 1'b0;
-    f2_miss_alloc      = 1'b0;
-    walk_start         = 1'b0;
-
-    if (f2_live) begin
-      if (fence_q) begin
-        f2_fail = 1'b1;
-      end else if (f2_fault_q != FF_NONE) begin
-        f2_complete = 1'b1;
-      end else if (f2_noncanon_q != FF_NONE) begin
-        f2_complete = 1'b1;
-      end else if (f2_tlb_q.valid && (f2_tlb_q.fault != FF_NONE)) begin
-        f2_complete = 1'b1;
-      end else if (!f2_tlb_q.valid) begin
-        // The lookup is a cycle old; a walk that just ended may have filled it
-        f2_fail    = 1'b1;
-        f2_wait    = (walk_done || walk_done_q) ? WAIT_NONE : WAIT_WALK;
-        walk_start = !walk_busy && !walk_done_q;
-      end else if (|tag_error) begin
-        f2_fail            = 1'b1;
-        f2_event           = !repair_valid_q;
-        f2_event_ref.set   = f2_set;
-        f2_event_ref.way   = tag_error_way;
-        f2_tag_error_event = 1'b1;
-      end else if (hit && hit_lost) begin
-        f2_fail = 1'b1;
-      end else if (hit && f2_data_error) begin
-        f2_fail          = 1'b1;
-        f2_event         = !repair_valid_q;
-        f2_event_ref.set = f2_set;
-        f2_event_ref.way = hit_way;
-      end else if (hit) begin
-        f2_complete = 1'b1;
-      end else if (miss_lookup_hit[0]) begin
-        f2_fail       = 1'b1;
-        f2_miss_merge = 1'b1;
-        f2_wait       = wake[miss_lookup_id[0]] ? WAIT_NONE : WAIT_MISS;
-        f2_wait_id    = miss_lookup_id[0];
-      end else if (miss_free_valid) begin
-        f2_fail       = 1'b1;
-        f2_miss_alloc = 1'b1;
-        f2_wait       = WAIT_MISS;
-        f2_wait_id    = miss_free_id;
-      end else begin
-        f2_fail = 1'b1;
-        f2_wait = miss_release ? WAIT_NONE : WAIT_BUFFER;
-      end
-
-      // A finished window needs the output register
-      if (f2_complete && !f3_free) begin
-        f2_complete = 1'b0;
-        f2_fail     = 1'b1;
-      end
-    end
-
-    // A request that follows a failed one in the pipeline only starts its
-    // miss or walk, so that two demand misses overlap
-    f2_set_wait = f2_fail;
-    if (f2_shadow_q) begin
-      f2_complete = 1'b0;
-      f2_fail     = 1'b0;
-    end
-  end
-
-  assign stop_now  = f2_complete && (f2_fault_sel != FF_NONE);
   assign hit_touch = f2_valid_q && hit;
-
-  always_comb begin
-    f2_resp          = '0;
-    f2_resp.ftq      = f2_req_q.ftq;
-    f2_resp.window   = f2_req_q.pc[VaWidth-1:WindowLsb];
-    f2_resp.start    = f2_req_q.pc[WindowLsb-1:1];
-    f2_resp.redirect = f2_req_q.redirect;
-    f2_resp.fault    = f2_fault_sel;
-    if (f2_fault_sel == FF_NONE) begin
-      f2_resp.data       = hit_data;
-      f2_resp.ic.set     = f2_set;
-      f2_resp.ic.way     = hit_way;
-      f2_resp.next_valid = next_valid;
-      f2_resp.next_fault = next_fault;
-      if (next_valid && (next_fault == FF_NONE)) begin
-        f2_resp.next_parcel = next_parcel;
-        f2_resp.next_ic.set = f2_next_set;
-        f2_resp.next_ic.way = next_way;
-      end
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Invalidation events, one per cycle
   // --------------------------------------------------------------------------
 
-  logic    [IcWays-1:0] inval_match;
-  ic_way_t              inval_way;
-  ic_tag_t              inval_tag;
+  flu_icache_inval u_inval (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .inval_valid_i      (inval_valid_i),
+      .inval_ready_o      (inval_ready_o),
+      .inval_line_i       (inval_line_i),
+      .inval_lookup_o     (inval_lookup),
+      .inval_line_o       (inval_line_q),
+      .tag_i              (tag_rd[1]),
+      .valid_i            (vld_rd[1]),
+      .victim_evict_i     (victim_evict),
+      .victim_set_i       (victim_set),
+      .victim_way_i       (victim_way),
+      .evict_ready_o      (evict_ready),
+      .f2_event_i         (f2_event),
+      .f2_tag_error_i     (f2_tag_error_event),
+      .f2_event_ref_i     (f2_event_ref),
+      .repair_valid_o     (repair_valid_q),
+      .repair_ref_o       (repair_ref_q),
+      .event_valid_o      (event_valid),
+      .event_ref_o        (event_ref),
+      .evict_valid_o      (evict_valid_q),
+      .evict_o            (evict_q),
+      .tag_parity_error_o (tag_parity_error_o),
+      .data_parity_error_o(data_parity_error_o)
+  );
 
-  assign inval_tag = inval_line_q[LineAddrWidth-1:IcSetWidth];
-
-  always_comb begin
-    inval_way = '0;
-    for (int w = IcWays - 1; w >= 0; w--) begin
-      inval_match[w] = vld_rd[1][w] && (tag_rd[1][w].tag == inval_tag);
-      if (inval_match[w]) begin
-        inval_way = ic_way_t'(w);
-      end
-    end
-  end
-
-  // The fill victim waits for an invalidation lookup, and a parity repair
-  // waits for both
-  assign evict_ready = !inval_lookup;
-  assign repair_done = repair_valid_q && !inval_lookup && !victim_evict;
-  assign miss_kill   = inval_lookup;
-
-  always_comb begin
-    event_valid = 1'b0;
-    event_ref   = '0;
-    if (inval_lookup && |inval_match) begin
-      event_valid   = 1'b1;
-      event_ref.set = inval_line_q[IcSetWidth-1:0];
-      event_ref.way = inval_way;
-    end else if (victim_evict) begin
-      event_valid   = 1'b1;
-      event_ref.set = victim_set;
-      event_ref.way = victim_way;
-    end else if (repair_done) begin
-      event_valid = 1'b1;
-      event_ref   = repair_ref_q;
-    end
-  end
-
-  // Parity repairs are taken one at a time; a fetch that finds another error
-  // meanwhile retries until the first repair is done
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      repair_valid_q <= 1'b0;
-      repair_tag_q   <= 1'b0;
-      repair_ref_q   <= '0;
-    end else if (repair_done || !repair_valid_q) begin
-      repair_valid_q <= f2_event;
-      repair_tag_q   <= f2_tag_error_event;
-      repair_ref_q   <= f2_event_ref;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inval_valid_q <= 1'b0;
-      inval_line_q  <= '0;
-    end else if (inval_valid_i && inval_ready_o) begin
-      inval_valid_q <= 1'b1;
-      inval_line_q  <= inval_line_i;
-    end else if (inval_lookup) begin
-      inval_valid_q <= 1'b0;
-    end
-  end
-
-  assign inval_ready_o       = rst_ni && !inval_valid_q;
+  assign miss_kill = inval_lookup;
 
   // --------------------------------------------------------------------------
   // Miss buffers
@@ -919,222 +695,36 @@ module flu_icache
   // F3: window register
   // --------------------------------------------------------------------------
 
-  assign f3_flushed = f3_valid_q && is_flushed(f3_resp_q.ftq, fetch_flush_i);
-
-  // A window leaves only if its way was not invalidated since the read,
-  // counting the event of this cycle. The way still holds the window's
-  // line, so an invalidation is matched by line, not through the tag read.
-  // A fill victim is matched by set alone and a repair whenever it may be
-  // made, which reads some windows again but keeps the victim choice and
-  // the tag read off this path.
-  logic f3_event_now;
-  logic f3_next_event_now;
-
-  assign f3_event_now = (inval_lookup && (inval_line_q == f3_pline_q)) ||
-                        (victim_take && (victim_set == f3_resp_q.ic.set)) ||
-                        (repair_valid_q && !inval_lookup && (repair_ref_q == f3_resp_q.ic));
-  assign f3_next_event_now = (inval_lookup && (inval_line_q == f3_next_line_q)) ||
-                             (victim_take && (victim_set == f3_resp_q.next_ic.set)) ||
-                             (repair_valid_q && !inval_lookup &&
-                              (repair_ref_q == f3_resp_q.next_ic));
-
-  assign f3_kill = f3_valid_q && !f3_flushed &&
-                   (fence_i_i || flush_all_q ||
-                    (f3_line_q && evict_valid_q && (evict_q == f3_resp_q.ic)) ||
-                    (f3_line_q && f3_event_now));
-
-  assign f3_next_clear = f3_resp_q.next_valid && (f3_resp_q.next_fault == FF_NONE) &&
-                         ((evict_valid_q && (evict_q == f3_resp_q.next_ic)) || f3_next_event_now);
-
-  assign fetch_resp_valid_o = f3_valid_q && !f3_kill && !f3_flushed;
-  assign f3_transfer = fetch_resp_valid_o && fetch_resp_ready_i;
-
-  always_comb begin
-    fetch_resp_o = f3_resp_q;
-    if (f3_next_clear) begin
-      fetch_resp_o.next_valid = 1'b0;
-    end
-  end
-
-  // The window is loaded whenever F3 can take it; f3_valid_q alone says
-  // whether F2 completed
-  assign f3_load = f2_valid_q && f3_free;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f3_valid_q     <= 1'b0;
-      f3_ptr_q       <= '0;
-      f3_resp_q      <= '0;
-      f3_line_q      <= 1'b0;
-      f3_pline_q     <= '0;
-      f3_next_line_q <= '0;
-    end else begin
-      if (f2_complete) begin
-        f3_valid_q <= 1'b1;
-      end else if (f3_transfer || f3_kill || f3_flushed) begin
-        f3_valid_q <= 1'b0;
-      end
-      if (f3_load) begin
-        f3_ptr_q       <= f2_ptr_q;
-        f3_resp_q      <= f2_resp;
-        f3_line_q      <= f2_fault_sel == FF_NONE;
-        f3_pline_q     <= f2_line;
-        f3_next_line_q <= next_line;
-      end else if (f3_next_clear) begin
-        f3_resp_q.next_valid <= 1'b0;
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Replay queue
-  // --------------------------------------------------------------------------
-
-  assign rewind     = f3_kill || f2_fail;
-  assign rewind_ptr = f3_kill ? f3_ptr_q : f2_ptr_q;
-
-  // Entries are held in FTQ order, so the ones older than the flush point
-  // are exactly the first 'kept' of them
-  logic        [   ReplayDepth-1:0] held;
-  logic        [   ReplayDepth-1:0] survives;
-  logic        [ReplayIdxWidth-1:0] slot_offset[ReplayDepth];
-  replay_ptr_t                      kept;
-  replay_ptr_t                      flush_tail;
-
-  always_comb begin
-    kept = '0;
-    for (int i = 0; i < ReplayDepth; i++) begin
-      slot_offset[i] = ReplayIdxWidth'(i) - head_q[ReplayIdxWidth-1:0];
-      held[i] = {1'b0, slot_offset[i]} < count;
-      survives[i] = held[i] && ftq_older(rq_q[i].req.ftq, fetch_flush_i.from);
-      kept = kept + replay_ptr_t'(survives[i]);
-    end
-  end
-
-  assign flush_tail = head_q + kept;
-
-  always_comb begin
-    rq_d       = rq_q;
-    head_d     = head_q;
-    issue_d    = issue_q;
-    tail_d     = tail_q;
-    stopped_d  = stopped_q;
-    stop_ftq_d = stop_ftq_q;
-
-    // Completion wake-ups
-    for (int i = 0; i < ReplayDepth; i++) begin
-      case (rq_q[i].wait_kind)
-        WAIT_MISS: begin
-          if (wake[rq_q[i].wait_id]) begin
-            rq_d[i].wait_kind = WAIT_NONE;
-            if (wake_error[rq_q[i].wait_id]) begin
-              rq_d[i].fault = FF_ACCESS_FAULT;
-            end
-          end
-        end
-        WAIT_WALK: begin
-          if (walk_done) begin
-            rq_d[i].wait_kind = WAIT_NONE;
-            if (rq_q[i].req.pc[VaWidth-1:PageLsb] == walk_done_vpn) begin
-              rq_d[i].fault = walk_done_fault;
-            end
-          end
-        end
-        WAIT_BUFFER: begin
-          if (miss_release) begin
-            rq_d[i].wait_kind = WAIT_NONE;
-          end
-        end
-        default: ;
-      endcase
-    end
-
-    if (f3_transfer) begin
-      head_d = head_q + 1'b1;
-    end
-
-    if (issue_ok) begin
-      issue_d = issue_q + 1'b1;
-    end
-
-    // New request, written at the free slot at the tail
-    if (accept) begin
-      rq_d[tail_q[ReplayIdxWidth-1:0]].req       = fetch_req_i;
-      rq_d[tail_q[ReplayIdxWidth-1:0]].next_vpn  = new_next_pc[VaWidth-1:PageLsb];
-      rq_d[tail_q[ReplayIdxWidth-1:0]].wait_kind = WAIT_NONE;
-      rq_d[tail_q[ReplayIdxWidth-1:0]].wait_id   = '0;
-      rq_d[tail_q[ReplayIdxWidth-1:0]].fault     = FF_NONE;
-    end
-
-    if (rewind) begin
-      issue_d = rewind_ptr;
-    end
-
-    if (f2_set_wait) begin
-      rq_d[f2_ptr_q[ReplayIdxWidth-1:0]].wait_kind = f2_wait;
-      rq_d[f2_ptr_q[ReplayIdxWidth-1:0]].wait_id   = f2_wait_id;
-    end
-
-    // A fault window ends the stream; younger requests are dropped
-    if (stop_now) begin
-      tail_d     = f2_ptr_q + 1'b1;
-      issue_d    = f2_ptr_q + 1'b1;
-      stopped_d  = 1'b1;
-      stop_ftq_d = f2_req_q.ftq;
-    end
-
-    if (flush_part) begin
-      if (replay_ptr_t'(tail_d - head_q) > kept) begin
-        tail_d = flush_tail;
-      end
-      if (replay_ptr_t'(issue_d - head_q) > kept) begin
-        issue_d = flush_tail;
-      end
-      if (stopped_q && !ftq_older(stop_ftq_q, fetch_flush_i.from)) begin
-        stopped_d = 1'b0;
-      end
-    end
-
-    if (flush_all) begin
-      head_d    = tail_q;
-      issue_d   = tail_q;
-      tail_d    = tail_q;
-      stopped_d = 1'b0;
-    end
-
-    // A kept request always finds the tail at tail_q: a partial flush that
-    // keeps it keeps every older entry, and a redirect comes with a whole
-    // flush or to an empty queue
-    if (new_keep && (fetch_req_i.redirect || !stop_now)) begin
-      tail_d = tail_q + 1'b1;
-      if (bypass && f1_proceed) begin
-        issue_d = tail_d;
-      end
-      if (fetch_req_i.redirect) begin
-        stopped_d = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q     <= '0;
-      issue_q    <= '0;
-      tail_q     <= '0;
-      stopped_q  <= 1'b0;
-      stop_ftq_q <= '0;
-      for (int i = 0; i < ReplayDepth; i++) begin
-        rq_q[i] <= '0;
-      end
-    end else begin
-      head_q     <= head_d;
-      issue_q    <= issue_d;
-      tail_q     <= tail_d;
-      stopped_q  <= stopped_d;
-      stop_ftq_q <= stop_ftq_d;
-      rq_q       <= rq_d;
-    end
-  end
+  flu_icache_f3 u_f3 (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .f2_valid_i        (f2_valid_q),
+      .f2_complete_i     (f2_complete),
+      .f2_ptr_i          (f2_ptr_q),
+      .f2_resp_i         (f2_resp),
+      .f2_has_line_i     (f2_fault_sel == FF_NONE),
+      .f2_line_i         (f2_line),
+      .f2_next_line_i    (next_line),
+      .fetch_resp_valid_o(fetch_resp_valid_o),
+      .fetch_resp_ready_i(fetch_resp_ready_i),
+      .fetch_resp_o      (fetch_resp_o),
+      .fetch_flush_i     (fetch_flush_i),
+      .fence_i_i         (fence_i_i),
+      .fence_i_q_i       (flush_all_q),
+      .evict_valid_i     (evict_valid_q),
+      .evict_i           (evict_q),
+      .inval_lookup_i    (inval_lookup),
+      .inval_line_i      (inval_line_q),
+      .victim_take_i     (victim_take),
+      .victim_set_i      (victim_set),
+      .repair_valid_i    (repair_valid_q),
+      .repair_ref_i      (repair_ref_q),
+      .f3_valid_o        (f3_valid_q),
+      .f3_ptr_o          (f3_ptr_q),
+      .f3_kill_o         (f3_kill),
+      .f3_free_o         (f3_free),
+      .f3_transfer_o     (f3_transfer)
+  );
 
   // --------------------------------------------------------------------------
   // Broadcast and events
@@ -1142,19 +732,11 @@ module flu_icache
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evict_valid_q       <= 1'b0;
-      evict_q             <= '0;
-      icache_miss_o       <= 1'b0;
-      itlb_miss_o         <= 1'b0;
-      tag_parity_error_o  <= 1'b0;
-      data_parity_error_o <= 1'b0;
+      icache_miss_o <= 1'b0;
+      itlb_miss_o   <= 1'b0;
     end else begin
-      evict_valid_q       <= event_valid;
-      evict_q             <= event_ref;
-      icache_miss_o       <= f2_miss_alloc || f2_miss_merge;
-      itlb_miss_o         <= walk_req_valid_o && walk_req_ready_i;
-      tag_parity_error_o  <= repair_done && repair_tag_q;
-      data_parity_error_o <= repair_done && !repair_tag_q;
+      icache_miss_o <= f2_miss_alloc || f2_miss_merge;
+      itlb_miss_o   <= walk_req_valid_o && walk_req_ready_i;
     end
   end
 
@@ -1167,25 +749,11 @@ module flu_icache
   // --------------------------------------------------------------------------
 
   logic unused_request_bits;
-  assign unused_request_bits = ^{f2_req_q.carried, f2_req_q.noncanonical, f2_req_q.pc[0],
-                           next_offset[0]};
+  assign unused_request_bits = ^{f2_req_q.carried, f2_req_q.noncanonical, issue_entry.wait_id};
 
-  `FLU_ASSERT(RespStable_A,
-              fetch_resp_valid_o && !fetch_resp_ready_i |=> !f3_valid_q || (f3_resp_q.data == $past
-              (f3_resp_q.data)))
   `FLU_ASSERT(StraddlePage_A, f1_straddle |-> (straddle_next_pc == f1_next_pc))
-  `FLU_ASSERT(CountInRange_A, count <= replay_ptr_t'(ReplayDepth))
-  `FLU_ASSUME(RedirectRestarts_A, accept && fetch_req_i.redirect |-> flush_all || (count == '0))
-  `FLU_ASSERT(IssueInRange_A, replay_ptr_t'(issue_q - head_q) <= count)
-  `FLU_ASSERT(OneHitWay_A, f2_valid_q |-> $onehot0(hit_vec))
   `FLU_ASSERT(F2IsOldestOpen_A, f2_valid_q && !f2_shadow_q && !f3_valid_q |-> f2_ptr_q == head_q)
   `FLU_ASSERT(ShadowIsYounger_A, f2_valid_q && f2_shadow_q |-> f2_ptr_q != issue_q)
   `FLU_ASSERT(F3IsHead_A, f3_valid_q |-> f3_ptr_q == head_q)
-  `FLU_ASSERT(WindowKnown_A, fetch_resp_valid_o && (fetch_resp_o.fault == FF_NONE) |-> !$isunknown
-                             (fetch_resp_o.data))
-  `FLU_ASSERT_KNOWN(RespValidKnown_A, fetch_resp_valid_o)
-  `FLU_ASSERT_KNOWN(ReqReadyKnown_A, fetch_req_ready_o)
-  `FLU_ASSERT_KNOWN(EvictValidKnown_A, ic_evict_valid_o)
-  `FLU_COVER(StraddleNext_C, fetch_resp_valid_o && fetch_resp_o.next_valid)
 
 endmodule

@@ -6,6 +6,10 @@ rtl/flu_itlb.sv
 rtl/flu_icache_miss.sv
 rtl/flu_prefetch.sv
 rtl/flu_icache_store.sv
+rtl/flu_icache_replay.sv
+rtl/flu_icache_f2.sv
+rtl/flu_icache_inval.sv
+rtl/flu_icache_f3.sv
 rtl/flu_icache.sv
 dv/macros/fakeram7_64x256.sv
 dv/unit/icache/tb_icache_pkg.sv
