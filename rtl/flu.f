@@ -16,6 +16,7 @@ rtl/flu_btb.sv
 rtl/flu_tage.sv
 rtl/flu_ind_pred.sv
 rtl/flu_ras.sv
+rtl/flu_bpu_bp2.sv
 rtl/flu_bpu.sv
 rtl/flu_itlb.sv
 rtl/flu_icache_miss.sv

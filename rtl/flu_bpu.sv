@@ -56,7 +56,6 @@ module flu_bpu
   ghist_t                         ghist_d;
   bp_group_t                      bp1_q;
   bp_group_t                      bp1_d;
-  bp_group_t                      bp2_q;
   bp_group_t                      bp2_d;
 
   logic                           sweep_busy_q;
@@ -75,8 +74,6 @@ module flu_bpu
   logic                           l0_install_q;
   window_addr_t                   l0_install_window_q;
   bp_end_t                        l0_install_end_q;
-  logic                           l0_inval_d;
-  logic                           l0_install_d;
 
   logic         [RasPtrWidth-1:0] ras_ptr;
   vaddr_t                         ras_top;
@@ -594,14 +591,13 @@ module flu_bpu
     );
   end
 
-  // BP2 keeps the BP1 view of the group, cut after its end
-  way_pick_t                  bp2_pick_q       [PredWindows];
-  btb_set_t                   bp2_set_q        [PredWindows];
-  logic     [    Parcels-1:0] bp2_tage_hit_q   [PredWindows];
-  logic     [    Parcels-1:0] bp2_strong_q     [PredWindows];
-  logic                       bp2_ind_read_q;
-  logic     [WinIdxWidth-1:0] bp2_ind_window_q;
-  parcel_t                    bp2_ind_parcel_q;
+  // --------------------------------------------------------------------------
+  // BP2: TAGE, indirect target, final entries
+  // --------------------------------------------------------------------------
+
+  logic [Parcels-1:0] bp1_strong[PredWindows];
+  bp_end_t            bp2_end;
+  ghist_t             bp2_next_ghist;
 
   always_comb begin
     bp2_d       = bp1_q;
@@ -610,265 +606,42 @@ module flu_bpu
     bp2_d.pred  = bp1_end;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (bp1_q.valid) begin
-      bp2_set_q       <= btb_set;
-      bp2_pick_q      <= final_pick;
-      bp2_tage_hit_q  <= tage_hit;
-      for (int unsigned window = 0; window < PredWindows; window++) begin
-        bp2_strong_q[window] <= bp1_q.tage_on ? tage_strong[window] : bim_strong[window];
-      end
-      bp2_ind_window_q <= bp1_end.window;
-      bp2_ind_parcel_q <= bp1_end.parcel;
-    end
+  for (genvar window = 0; window < PredWindows; window++) begin : g_strong
+    assign bp1_strong[window] = bp1_q.tage_on ? tage_strong[window] : bim_strong[window];
   end
 
-  // --------------------------------------------------------------------------
-  // BP2: TAGE, indirect target, final entries
-  // --------------------------------------------------------------------------
-
-  window_addr_t                      bp2_window     [PredWindows];
-  window_addr_t                      bp2_after;
-  way_pick_t                         bp2_pick       [PredWindows];
-  bp_end_t                           bp2_end;
-  logic                              bp2_end_ind;
-  ghist_t                            bp2_next_ghist;
-  bp_meta_fields_t                   bp2_meta       [PredWindows];
-
-  logic            [PredWindows-1:0] bp2_group;
-  logic            [PredWindows-1:0] bp2_final;
-
-  assign bp2_group = group_mask(bp2_q.last);
-
-  for (genvar window = 0; window < PredWindows; window++) begin : g_bp2_window
-    assign bp2_window[window] = bp2_q.pc[VaWidth-1:WindowLsb] + WindowAddrWidth'(window);
-
-    always_comb begin
-      bp2_pick[window]       = bp2_pick_q[window];
-      bp2_pick[window].found = bp2_pick_q[window].found && bp2_group[window];
-    end
-  end
-
-  assign bp2_after = bp2_window[bp2_q.last] + 1'b1;
-
-  always_comb begin
-    parcel_t  parcel;
-    cf_type_e cf;
-    target_t  target;
-    parcel = '0;
-    cf = CF_NONE;
-    target = '0;
-    bp2_end = '{
-        taken: 1'b0,
-        window: bp2_q.last,
-        parcel: LastParcel,
-        cf: CF_NONE,
-        target: window_base(bp2_after)
-    };
-    bp2_end_ind = 1'b0;
-    for (int window = PredWindows - 1; window >= 0; window--) begin
-      if (bp2_pick[window].found) begin
-        parcel         = bp2_pick[window].parcel;
-        cf             = onehot_way(bp2_set_q[window], bp2_pick[window].onehot).cf;
-        target         = onehot_way(bp2_set_q[window], bp2_pick[window].onehot).target;
-        bp2_end.taken  = 1'b1;
-        bp2_end.window = WinIdxWidth'(window);
-        bp2_end.parcel = parcel;
-        bp2_end.cf     = cf;
-        bp2_end.target = target_to_vaddr(target);
-        bp2_end_ind    = 1'b0;
-        if ((cf == CF_RET) && bp2_q.ras_on) begin
-          bp2_end.target = ras_top;
-        end else if (is_indirect(
-                cf
-            ) && bp2_q.ind_on && bp2_ind_read_q && ind_hit &&
-                (bp2_ind_window_q == WinIdxWidth'(window)) && (bp2_ind_parcel_q == parcel)) begin
-          bp2_end.target = ind_target;
-          bp2_end_ind    = 1'b1;
-        end
-      end
-    end
-    if (!bp2_q.tables_valid) begin
-      bp2_end     = bp2_q.pred;
-      bp2_end_ind = 1'b0;
-    end
-  end
-
-  // Each way is compared with the BP1 end and the L0 end in parallel with
-  // the search, and the picked way's result is selected one-hot, because
-  // the compare after the target select is too slow for the override.
-  logic [PredWindows-1:0] bp2_found_each;
-  logic [PredWindows-1:0] bp2_end_onehot;
-  logic [    BtbWays-1:0] bp2_way_onehot     [PredWindows];
-  logic [    BtbWays-1:0] bp2_way_differs    [PredWindows];
-  logic [    BtbWays-1:0] bp2_way_differs_l0 [PredWindows];
-  logic                   bp2_found;
-  logic                   bp2_taken_differs;
-  logic                   bp2_taken_differs_l0;
-  logic                   ras_equals_pred;
-  logic                   ras_equals_l0;
-  logic                   ind_equals_pred;
-  logic                   ind_equals_l0;
-  ghist_t                 bp2_shifted        [PredWindows];
-
-  assign ras_equals_pred = (ras_top == bp2_q.pred.target);
-  assign ras_equals_l0   = (ras_top == bp2_q.l0.target);
-  assign ind_equals_pred = (ind_target == bp2_q.pred.target);
-  assign ind_equals_l0   = (ind_target == bp2_q.l0.target);
-
-  for (genvar window = 0; window < PredWindows; window++) begin : g_bp2_compare
-    logic [WinIdxWidth-1:0] window_id;
-
-    assign window_id = WinIdxWidth'(window);
-    assign bp2_found_each[window] = bp2_pick[window].found;
-    assign bp2_end_onehot[window] = bp2_found_each[window]
-        && ((bp2_found_each & PredWindows'((1 << window) - 1)) == '0);
-    assign bp2_shifted[window] = bp2_q.ghist << (window + 1);
-
-    for (genvar way = 0; way < BtbWays; way++) begin : g_way
-      parcel_t  way_parcel;
-      cf_type_e way_cf;
-      vaddr_t   way_target;
-      logic     from_ras;
-      logic     from_ind;
-      logic     target_equals_pred;
-      logic     target_equals_l0;
-
-      assign way_parcel = bp2_set_q[window][way].parcel;
-      assign way_cf     = bp2_set_q[window][way].cf;
-      assign way_target = target_to_vaddr(bp2_set_q[window][way].target);
-      assign bp2_way_onehot[window][way] = bp2_pick[window].onehot[way];
-      assign from_ras = (way_cf == CF_RET) && bp2_q.ras_on;
-      assign from_ind = is_indirect(way_cf) && bp2_q.ind_on && bp2_ind_read_q && ind_hit
-          && (bp2_ind_window_q == window_id) && (bp2_ind_parcel_q == way_parcel);
-
-      always_comb begin
-        if (from_ras) begin
-          target_equals_pred = ras_equals_pred;
-          target_equals_l0   = ras_equals_l0;
-        end else if (from_ind) begin
-          target_equals_pred = ind_equals_pred;
-          target_equals_l0   = ind_equals_l0;
-        end else begin
-          target_equals_pred = (way_target == bp2_q.pred.target);
-          target_equals_l0   = (way_target == bp2_q.l0.target);
-        end
-      end
-
-      assign bp2_way_differs[window][way] = (window_id != bp2_q.pred.window)
-          || !bp2_q.pred.taken || (way_parcel != bp2_q.pred.parcel)
-          || (way_cf != bp2_q.pred.cf) || !target_equals_pred;
-      assign bp2_way_differs_l0[window][way] = (window_id != bp2_q.l0.window)
-          || !bp2_q.l0.taken || (way_parcel != bp2_q.l0.parcel)
-          || (way_cf != bp2_q.l0.cf) || !target_equals_l0;
-    end
-  end
-
-  always_comb begin
-    bp2_found            = 1'b0;
-    bp2_taken_differs    = 1'b0;
-    bp2_taken_differs_l0 = 1'b0;
-    for (int window = 0; window < PredWindows; window++) begin
-      bp2_found = bp2_found || bp2_found_each[window];
-      bp2_taken_differs = bp2_taken_differs || (bp2_end_onehot[window]
-          && |(bp2_way_onehot[window] & bp2_way_differs[window]));
-      bp2_taken_differs_l0 = bp2_taken_differs_l0 || (bp2_end_onehot[window]
-          && |(bp2_way_onehot[window] & bp2_way_differs_l0[window]));
-    end
-  end
-
-  assign bp2_override = bp2_q.valid && !restart && bp2_q.tables_valid
-      && (bp2_found ? bp2_taken_differs
-                    : (bp2_q.pred.taken || (bp2_q.pred.window != bp2_q.last)));
-
-  // History after an override, which always has the tables
-  always_comb begin
-    bp2_next_ghist = GhistWidth'(bp2_found);
-    for (int window = 0; window < PredWindows; window++) begin
-      if (bp2_found ? bp2_end_onehot[window] : (bp2_q.last == WinIdxWidth'(window))) begin
-        bp2_next_ghist = bp2_next_ghist | bp2_shifted[window];
-      end
-    end
-  end
-
-  assign bp2_final          = group_mask(bp2_end.window);
-  assign bp2_update_valid_o = {PredWindows{bp2_q.valid && !restart}} & bp2_final;
-
-  for (genvar window = 0; window < PredWindows; window++) begin : g_bp2_update
-    logic is_end;
-
-    assign is_end = (WinIdxWidth'(window) == bp2_end.window);
-
-    always_comb begin
-      bp2_meta[window] = '0;
-      bp2_meta[window].tables_valid = bp2_q.tables_valid;
-      bp2_meta[window].l0_hit       = is_end && bp2_q.l0.taken
-          && (bp2_q.l0.window == WinIdxWidth'(window));
-      bp2_meta[window].btb_hit = is_end && bp2_q.tables_valid && bp2_end.taken;
-      bp2_meta[window].tage_on = bp2_q.tage_on;
-      bp2_meta[window].tage_hit     = is_end && bp2_q.tables_valid
-          && bp2_tage_hit_q[window][bp2_end.parcel];
-      bp2_meta[window].ind_on = bp2_q.ind_on;
-      bp2_meta[window].ind_hit = is_end && bp2_end_ind;
-      bp2_meta[window].ras_on = bp2_q.ras_on;
-      bp2_meta[window].confident = bp2_q.tables_valid ? bp2_strong_q[window] : '0;
-      bp2_meta[window].pred_end = is_end ? bp2_end.parcel : LastParcel;
-      bp2_meta[window].pred_taken = is_end && bp2_end.taken;
-      bp2_meta[window].pred_target = is_end ? bp2_end.target[PredTargetBits:1] :
-          window_base(bp2_window[window] + 1'b1) [PredTargetBits:1];
-
-      bp2_update_o[window].ftq = ftq_inc(bp2_q.ftq, (FtqIdxWidth + 1)'(window));
-      bp2_update_o[window].window.pc = (window == 0) ? bp2_q.pc : window_base(bp2_window[window]);
-      bp2_update_o[window].window.end_parcel = is_end ? bp2_end.parcel : LastParcel;
-      bp2_update_o[window].window.taken = is_end && bp2_end.taken;
-      bp2_update_o[window].window.cf = is_end ? bp2_end.cf : CF_NONE;
-      bp2_update_o[window].window.target = is_end ? bp2_end.target :
-          window_base(bp2_window[window] + 1'b1);
-      bp2_update_o[window].overrides = is_end && bp2_override;
-      bp2_update_o[window].ckpt.ghist = bp2_q.ghist << window;
-      bp2_update_o[window].ckpt.ras_ptr = ras_ptr;
-      bp2_update_o[window].ckpt.ras_top = ras_top;
-      bp2_update_o[window].meta = bp_meta_t'(bp2_meta[window]);
-    end
-  end
-
-  // Return address stack follows the final prediction
-  assign ras_push = bp2_q.valid && !restart && bp2_q.ras_on && bp2_end.taken && is_call(bp2_end.cf);
-  assign ras_pop = bp2_q.valid && !restart && bp2_q.ras_on && bp2_end.taken
-      && (bp2_end.cf == CF_RET);
-  assign ras_push_addr = window_base(
-      bp2_window[bp2_end.window]
-  ) + vaddr_t'({bp2_end.parcel, 1'b0}) + vaddr_t'(2);
-
-  // --------------------------------------------------------------------------
-  // L0 BTB refresh from BP2
-  // --------------------------------------------------------------------------
-
-  // Drop an L0 branch that BP2 found not taken. A branch beyond an earlier
-  // taken end was never evaluated and stays.
-  assign l0_inval_d = bp2_q.valid && !restart && bp2_q.tables_valid && bp2_q.l0.taken
-      && (bp2_end.window == bp2_q.l0.window)
-      && (!bp2_end.taken || (bp2_end.parcel > bp2_q.l0.parcel));
-  assign l0_install_d = bp2_q.valid && !restart && bp2_q.tables_valid && bp2_q.l0_on
-      && bp2_found && (!bp2_q.l0.taken || bp2_taken_differs_l0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      l0_inval_q   <= 1'b0;
-      l0_install_q <= 1'b0;
-    end else begin
-      l0_inval_q   <= l0_inval_d;
-      l0_install_q <= l0_install_d;
-    end
-  end
-
-  // The data is loaded every cycle and used only with its valid
-  always_ff @(posedge clk_i) begin
-    l0_inval_window_q   <= bp2_window[bp2_q.l0.window];
-    l0_inval_parcel_q   <= bp2_q.l0.parcel;
-    l0_install_window_q <= bp2_window[bp2_end.window];
-    l0_install_end_q    <= bp2_end;
-  end
+  flu_bpu_bp2 u_bp2 (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .bp1_valid_i        (bp1_q.valid),
+      .group_i            (bp2_d),
+      .set_i              (btb_set),
+      .pick_i             (final_pick),
+      .tage_hit_i         (tage_hit),
+      .strong_i           (bp1_strong),
+      .ind_window_i       (bp1_end.window),
+      .ind_parcel_i       (bp1_end.parcel),
+      .ind_read_i         (ind_read),
+      .restart_i          (restart),
+      .ras_ptr_i          (ras_ptr),
+      .ras_top_i          (ras_top),
+      .ind_hit_i          (ind_hit),
+      .ind_target_i       (ind_target),
+      .bp2_update_valid_o (bp2_update_valid_o),
+      .bp2_update_o       (bp2_update_o),
+      .override_o         (bp2_override),
+      .end_o              (bp2_end),
+      .next_ghist_o       (bp2_next_ghist),
+      .ras_push_o         (ras_push),
+      .ras_pop_o          (ras_pop),
+      .ras_push_addr_o    (ras_push_addr),
+      .l0_inval_valid_o   (l0_inval_q),
+      .l0_inval_window_o  (l0_inval_window_q),
+      .l0_inval_parcel_o  (l0_inval_parcel_q),
+      .l0_install_valid_o (l0_install_q),
+      .l0_install_window_o(l0_install_window_q),
+      .l0_install_end_o   (l0_install_end_q)
+  );
 
   // --------------------------------------------------------------------------
   // Pipeline state
@@ -896,15 +669,11 @@ module flu_bpu
       pc_q           <= '0;
       ghist_q        <= '0;
       bp1_q          <= '0;
-      bp2_q          <= '0;
-      bp2_ind_read_q <= 1'b0;
     end else begin
       active_q       <= active_d;
       pc_q           <= pc_d;
       ghist_q        <= ghist_d;
       bp1_q          <= bp1_d;
-      bp2_q          <= bp2_d;
-      bp2_ind_read_q <= ind_read;
     end
   end
 
@@ -923,16 +692,13 @@ module flu_bpu
 
   `FLU_ASSERT(AllocContiguous_A, ((bp_alloc_valid_o + 1'b1) & bp_alloc_valid_o) == '0)
   `FLU_ASSERT(AllocNeedsReady_A, |bp_alloc_valid_o |-> bp_alloc_ready_i)
-  `FLU_ASSERT(Bp2Contiguous_A, ((bp2_update_valid_o + 1'b1) & bp2_update_valid_o) == '0)
   `FLU_ASSERT(Bp1OverridesOnly_A, bp1_update_valid_o |-> bp1_update_o.overrides)
   `FLU_ASSERT(NoAllocWhileOverride_A, (bp1_override || bp2_override) |-> !(|bp_alloc_valid_o))
   `FLU_ASSERT(IdleUntilRestart_A, !active_q |-> !(|bp_alloc_valid_o) || restart)
   `FLU_ASSERT(TrainCountInRange_A, train_count_q <= (TrainPtrWidth + 1)'(TrainDepth))
   `FLU_ASSERT(TrainPopNeedsEntry_A, train_pop |-> (train_count_q != '0))
   `FLU_ASSERT(StealOnlyWhenFull_A, steal |-> train_full)
-  `FLU_ASSERT(EndWithinGroup_A, bp2_q.valid |-> (bp2_end.window <= bp2_q.last))
   `FLU_ASSERT(AllocKnown_A, |bp_alloc_valid_o |-> !$isunknown(bp_alloc_o[0]))
-  `FLU_ASSERT(Bp2Known_A, bp2_update_valid_o[0] |-> !$isunknown(bp2_update_o[0]))
   `FLU_ASSERT(RestartKnown_A, restart |-> !$isunknown(bp_restart_i.pc))
   `FLU_ASSERT(RestartPointer_A,
               (restart && |bp_alloc_valid_o) |-> (bp_alloc_ftq_i == bp_restart_i.next_ftq))

@@ -10,5 +10,6 @@ rtl/flu_btb.sv
 rtl/flu_tage.sv
 rtl/flu_ind_pred.sv
 rtl/flu_ras.sv
+rtl/flu_bpu_bp2.sv
 rtl/flu_bpu.sv
 dv/unit/bpu/tb_bpu.sv
