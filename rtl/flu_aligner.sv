@@ -311,19 +311,30 @@ module flu_aligner
   // decode width. The entry information only drops candidates after the
   // entry end, the last one, or all but the first of a faulted window, so
   // within a window the count is taken from the buffer masks before the
-  // entry read. The read then only picks a window total and adds it.
+  // entry read. The read then only picks a window total and adds it. The
+  // head counts are formed for every buffer slot and picked by the head
+  // pointer afterwards, which keeps the window select off the count.
   localparam int unsigned MaskLevels = $clog2(Parcels);
-  localparam int unsigned BaseMasks = 3;
-  localparam int unsigned HeadMask = 0;
-  localparam int unsigned NextCarryMask = 1;
-  localparam int unsigned NextStartMask = 2;
+  localparam int unsigned NextCarryMask = FetchBufWindows;
+  localparam int unsigned NextStartMask = FetchBufWindows + 1;
+  localparam int unsigned BaseMasks = FetchBufWindows + 2;
 
   logic [Parcels-1:0]                 base_mask[BaseMasks];
   logic [Parcels-1:0][CountWidth-1:0] base_incl[BaseMasks];
+  logic [Parcels-1:0][CountWidth-1:0] head_incl;
 
-  assign base_mask[HeadMask]      = head_base;
+  for (genvar slot = 0; slot < FetchBufWindows; slot++) begin : g_slot_mask
+    logic slot_carry;
+
+    assign slot_carry = carry_q && (buffer_q[slot].ftq == carry_ftq_q);
+    assign base_mask[slot] =
+        (slot_carry ? buffer_q[slot].mask_carry : buffer_q[slot].mask_start) &
+        ~((Parcels'(1) << pos_q) - 1'b1);
+  end
+
   assign base_mask[NextCarryMask] = next_win.mask_carry;
   assign base_mask[NextStartMask] = next_win.mask_start;
+  assign head_incl                = base_incl[head_q];
 
   for (genvar m = 0; m < BaseMasks; m++) begin : g_mask
     for (genvar level = 0; level <= MaskLevels; level++) begin : g_level
@@ -350,8 +361,8 @@ module flu_aligner
   logic [CountWidth-1:0] next_before[Parcels];
 
   always_comb begin
-    head_total = base_incl[HeadMask][head_info.end_parcel];
-    if (head_open && !head_info.taken) head_total = base_incl[HeadMask][Parcels-2];
+    head_total = head_incl[head_info.end_parcel];
+    if (head_open && !head_info.taken) head_total = head_incl[Parcels-2];
     if (head_faulted) head_total = CountWidth'(head_all != '0);
     if (!head_final) head_total = '0;
   end
@@ -379,7 +390,7 @@ module flu_aligner
     if (i == 0) begin : g_first
       assign prior[i] = '0;
     end else begin : g_rest
-      assign prior[i] = base_incl[HeadMask][i-1];
+      assign prior[i] = head_incl[i-1];
     end
     assign prior[Carried+1+i] = next_before[i];
   end
@@ -716,6 +727,7 @@ module flu_aligner
               head_straddle && head_win.next_valid && next_valid |-> next_follows)
   `FLU_ASSERT(FollowingWindowIsSequential_A, carried_ready && next_follows |-> next_sequential)
   `FLU_ASSERT(PriorMatchesCount_A, &prior_matches)
+  `FLU_ASSERT(HeadMaskMatches_A, head_valid |-> (base_mask[head_q] == head_base))
   `FLU_ASSERT(HaltMatchesSlots_A,
               (any_fault == (slot_fault != '0)) && (!any_fault || (halt_ftq_d == slot_halt_ftq)))
   `FLU_ASSERT(FaultEndsGroup_A,

@@ -318,12 +318,16 @@ module flu_icache
 
   // Next page for the second ITLB port, chosen without the flush compare of
   // the select. A redirect request comes with a whole flush or to an empty
-  // queue, so it is the F1 source whenever it is presented.
+  // queue, so it is the F1 source whenever it is presented. Only a next
+  // window on the next page reads that port's result, so a new request
+  // takes the next page without the window carry.
   logic   new_redirect;
+  vaddr_t new_next_page_pc;
   vaddr_t straddle_next_pc;
 
   assign new_redirect     = fetch_req_valid_i && fetch_req_i.redirect;
-  assign straddle_next_pc = new_redirect ? new_next_pc : issue_next_pc;
+  assign new_next_page_pc = {fetch_req_i.pc[VaWidth-1:PageLsb] + 1'b1, {PageLsb{1'b0}}};
+  assign straddle_next_pc = new_redirect ? new_next_page_pc : issue_next_pc;
 
   assign f1_proceed = f1_go && !rewind && !stop_now;
 
@@ -751,7 +755,8 @@ module flu_icache
   logic unused_request_bits;
   assign unused_request_bits = ^{f2_req_q.carried, f2_req_q.noncanonical, issue_entry.wait_id};
 
-  `FLU_ASSERT(StraddlePage_A, f1_straddle |-> (straddle_next_pc == f1_next_pc))
+  `FLU_ASSERT(StraddlePage_A, f1_straddle && (&f1_req.pc[PageLsb-1:WindowLsb]) |->
+                              (straddle_next_pc[VaWidth-1:PageLsb] == f1_next_pc[VaWidth-1:PageLsb]))
   `FLU_ASSERT(F2IsOldestOpen_A, f2_valid_q && !f2_shadow_q && !f3_valid_q |-> f2_ptr_q == head_q)
   `FLU_ASSERT(ShadowIsYounger_A, f2_valid_q && f2_shadow_q |-> f2_ptr_q != issue_q)
   `FLU_ASSERT(F3IsHead_A, f3_valid_q |-> f3_ptr_q == head_q)

@@ -330,8 +330,13 @@ module flu_icache_miss
         error_d[beat_id] = 1'b1;
       end
       if (beat_last) begin
-        busy_d[beat_id] = 1'b0;
-        release_o       = 1'b1;
+        busy_d[beat_id]   = 1'b0;
+        loaded_d[beat_id] = 1'b0;
+        sent_d[beat_id]   = 1'b0;
+        beat_d[beat_id]   = 1'b0;
+        error_d[beat_id]  = 1'b0;
+        killed_d[beat_id] = 1'b0;
+        release_o         = 1'b1;
         if (!killed_q[beat_id] && !kill_now[beat_id]) begin
           wake_o[beat_id]       = 1'b1;
           wake_error_o[beat_id] = error_q[beat_id] || beat_error;
@@ -355,15 +360,12 @@ module flu_icache_miss
     // Buffers that wait to send, before this cycle's allocation
     waiting_base = busy_d & ~killed_d & ~loaded_d;
 
+    // A buffer's flags are cleared when it frees, so the allocation, which
+    // arrives late, sets only its address
     if (alloc_valid_i) begin
-      busy_d[free_id_o]   = 1'b1;
-      loaded_d[free_id_o] = 1'b0;
-      sent_d[free_id_o]   = 1'b0;
-      beat_d[free_id_o]   = 1'b0;
-      error_d[free_id_o]  = 1'b0;
-      killed_d[free_id_o] = 1'b0;
-      half_d[free_id_o]   = alloc_half_i;
-      line_d[free_id_o]   = alloc_line_i;
+      busy_d[free_id_o] = 1'b1;
+      half_d[free_id_o] = alloc_half_i;
+      line_d[free_id_o] = alloc_line_i;
     end
   end
 
@@ -407,6 +409,7 @@ module flu_icache_miss
   `FLU_ASSERT(ArStable_A, axi_ar_valid_o && !axi_ar_ready_i |=> axi_ar_valid_o && $stable
                           (axi_ar_addr_o) && $stable(axi_ar_id_o))
   `FLU_ASSERT(FillWayFree_A, load |-> !reserved[victim_way_o])
+  `FLU_ASSERT(FreeIsClear_A, ((loaded_q | sent_q | beat_q | error_q | killed_q) & ~busy_q) == '0)
   `FLU_ASSERT(CandidateValid_A, candidate_valid == |(live & ~loaded_q))
   `FLU_ASSERT(CandidateLowest_A, candidate_valid |-> (live[candidate] && !loaded_q[candidate] &&
                                  ((live & ~loaded_q & ((MissBuffers'(1) << candidate) - 1'b1)) == '0)))
