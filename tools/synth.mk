@@ -15,11 +15,10 @@ SYNTH_TOP      ?= flu_top
 SYNTH_FILES    ?= rtl/flu.f
 SYNTH_DIR      := $(BUILD)/synth
 
-# Largest register array built from flops. RAMs over 4,096 bits reach the
-# macros through the RAM wrapper. The ITLB's 48 entries (4,416 bits) are
-# compared in parallel, so they stay flops, and every array over 4,096 bits
-# is listed after the run.
-SYNTH_MEMORY_MAX_BITS ?= 8192
+# Largest register array built from flops, the uop cache's tag array. The
+# value and its reason are given in syn/README.rst, and every array over
+# 4,096 bits is listed after the run.
+SYNTH_MEMORY_MAX_BITS ?= 86016
 
 # ----------------------------------------------------------------------------
 # ASAP7 libraries, slow corner
