@@ -25,8 +25,10 @@ hash functions and pipeline records are in ``flu_bpu_pkg``.
 ==================  ==============================================================
 module              content
 ==================  ==============================================================
-``flu_bpu``         next-PC select, stage registers, history, update buffer and
-                    engine, table sweep, L0 refresh
+``flu_bpu``         next-PC select, BP0 and BP1, history, update buffer and
+                    engine, table sweep
+``flu_bpu_bp2``     BP2 registers, final end, final entries, RAS operation, L0
+                    refresh
 ``flu_l0_btb``      32 taken branches in flops, fully associative
 ``flu_btb``         main BTB, four banks of one 256 x 256 macro each
 ``flu_tage``        bimodal counters and six tagged tables, four banks each
@@ -82,18 +84,19 @@ BP0    next PC select, L0 BTB search of three windows, provisional entries, laun
        bimodal and tagged-table reads of the three windows
 BP1    BTB tag compare, bimodal direction, first taken transfer, return target from the RAS top,
        compare with BP0, indirect table read for an indirect end, tagged-table compare and
-       provider select per parcel
-BP2    final direction (tagged provider or bimodal), indirect and return targets, compare with
-       BP1, final entries with checkpoint and meta, RAS push or pop, L0 refresh request
+       provider select per parcel, first taken way of each window under the final direction
+BP2    group mask on that way, indirect and return targets, compare with BP1, final entries
+       with checkpoint and meta, RAS push or pop, L0 refresh request
 =====  ===========================================================================================
 
 The next PC is chosen in the priority order restart, BP2 override, BP1
 override, BP0 prediction. A restart is used in the cycle it is valid. The
 L0 BTB compares both the running PC and the restart PC, and the restart
 valid selects the result, so that it does not wait for the tag compare.
-Each entry's tag is moved back by the window number before the compare, so
-the PC passes no adder, and the first hit of a window is picked with an
-order of the entries by parcel that is formed from the entries alone. BP0
+Each entry keeps its tag moved back by one and by two windows in flops,
+written at install, so neither the PC nor the entry passes an adder before
+the compare. The first hit of a window is picked with an order of the
+entries by parcel that is formed from the entries alone. BP0
 reads the tables in every cycle in which it has a PC and the sweep is done,
 whether or not the FTQ takes the group, because the FTQ ready depends on
 the overrides of the same cycle and would hold back the macro enables. The
@@ -134,7 +137,10 @@ parcel, type or target is an override of the entry at the new end.
 BP1 compares every candidate way with the BP0 end, and BP2 every candidate
 way with the BP1 end and with the L0 end, in parallel with the search. Each
 selects the result of the chosen way, so that the override does not wait
-for the target select. The history after a BP2
+for the target select. The final direction is known at the end of BP1, so
+BP1 also finds the first taken way of each window under it, and BP2 only
+clears the windows after the BP1 end. The BP2 override therefore starts
+from registers and does not wait for a search. The history after a BP2
 override is selected from three shifted copies by the end window.
 
 4 Tables
@@ -148,7 +154,8 @@ The tables and their storage are given in the following table.
 ===============  =================  ============================  ======================================
 table            entries            storage                       entry
 ===============  =================  ============================  ======================================
-L0 BTB           32                 flops                         20-bit window tag, parcel, type, target
+L0 BTB           32                 flops                         20-bit window tag and two moved
+                                                                  copies, parcel, type, target
 main BTB         4 x 256 x 4 ways   4 macros of 256 x 256         valid, 9-bit tag, parcel, type, target
 bimodal          4 x 256 x 32       4 macros of 256 x 64          2-bit counter
 tagged, each     4 x 256 x 4 slots  4 macros of 256 x 64          valid, 10-bit tag, 3-bit counter,

@@ -21,16 +21,19 @@ The unit is made of the modules listed in the following table. Internal
 types, the pseudo-LRU functions and the word parity function are in
 ``flu_fetch_pkg``.
 
-====================  ===========================================================================
-module                content
-====================  ===========================================================================
-``flu_icache``        fetch pipeline, replay queue, invalidation events and broadcast, top of
-                      the unit
-``flu_icache_store``  tag, valid, pseudo-LRU, data and parity arrays
-``flu_itlb``          48 entries, two lookup ports, walk request and response, sfence.vma
-``flu_icache_miss``   eight miss buffers, victim choice, AXI4 AR and R channels
-``flu_prefetch``      prefetch translate and probe stages
-====================  ===========================================================================
+=====================  ===========================================================================
+module                 content
+=====================  ===========================================================================
+``flu_icache``         F1 select, F2 registers, events, top of the unit
+``flu_icache_replay``  replay queue, request acceptance, stop after a fault window
+``flu_icache_f2``      F2 tag compare, way select, parity, next window, outcome
+``flu_icache_f3``      F3 window register and its invalidation checks
+``flu_icache_inval``   held line invalidation, event select, parity repair, broadcast register
+``flu_icache_store``   tag, valid, pseudo-LRU, data and parity arrays
+``flu_itlb``           48 entries, two lookup ports, walk request and response, sfence.vma
+``flu_icache_miss``    eight miss buffers, victim choice, AXI4 AR and R channels
+``flu_prefetch``       prefetch translate and probe stages
+=====================  ===========================================================================
 
 2 Fetch pipeline
 ================
@@ -143,7 +146,10 @@ taken by an invalidation
 A zero ``next_valid`` costs nothing but the saved cycle, because the next
 request of the FTQ reads the next window in the usual way. The second ITLB
 port never starts a walk, so a fault that only the walker reports is
-delivered with the next window.
+delivered with the next window. The port is addressed without the flush
+compare of the F1 select. A new redirect request takes it whenever it is
+presented, because it comes with a whole flush or to an empty queue, and a
+queued request uses the next page stored with it.
 
 2.5 Flush
 ---------
@@ -241,7 +247,10 @@ demand misses. At most one buffer is allocated per cycle, demand first.
 
 A buffer sends its read address when the AR register is free, lowest index
 first. In that cycle its victim way is chosen, invalidated and broadcast if
-valid, and recorded in the buffer. The read address fields are listed in
+valid, and recorded in the buffer. The next buffer to send and its set are
+registered from the next state of the buffers, so the victim read starts
+at a register. A buffer's flags are cleared when it frees, so that an
+allocation only sets its address. The read address fields are listed in
 the following table.
 
 ==========  ==========================================================
@@ -398,6 +407,9 @@ assertion                    property
 ``OneHit_A``                 at most one ITLB entry hits per port
 ``LineOnce_A``               at most one live buffer per line
 ``FillWayFree_A``            a victim way is never promised to two fills
+``CandidateLowest_A``        the registered next buffer to send is the lowest waiting one
+``FreeIsClear_A``            a free miss buffer holds no flags
+``StraddlePage_A``           the second ITLB port holds the next page of a straddling request
 ``NoDuplicateLine_A``        an install never creates a second valid way of the same line
 ``InstallIntoEmpty_A``       fills and installs only touch invalid ways
 ``UniqueTags_A``             no two valid ways of a set hold the same tag
