@@ -47,7 +47,7 @@ module flu_aligner
   localparam int unsigned BufIdxWidth = $clog2(FetchBufWindows);
   localparam int unsigned PosWidth = ParcelWidth + 1;
 
-  localparam logic [CountWidth-1:0] CountMax = CountWidth'(DecodeWidth);
+  localparam logic [CountWidth-1:0] SlotCount = CountWidth'(DecodeWidth);
 
   ftq_info_t unused_info[FetchBufWindows-ViewWindows];
   cf_type_e unused_head_cf;
@@ -300,11 +300,13 @@ module flu_aligner
   // Selection
   // --------------------------------------------------------------------------
 
+  // Counts saturate one above the decode width, so that a count also tells
+  // whether every candidate it covers fits
   function automatic logic [CountWidth-1:0] sat_add(logic [CountWidth-1:0] a,
                                                     logic [CountWidth-1:0] b);
     logic [CountWidth:0] sum;
     sum = a + b;
-    return (sum > (CountWidth + 1)'(CountMax)) ? CountMax : sum[CountWidth-1:0];
+    return sum[CountWidth] ? '1 : sum[CountWidth-1:0];
   endfunction
 
   // A candidate's place is the number of candidates before it, capped at the
@@ -463,11 +465,18 @@ module flu_aligner
   assign next_fault_chosen    = next_faulted && (next_chosen != '0);
   assign any_fault = head_fault_chosen || carried_fault_chosen || next_fault_chosen;
 
-  assign head_done = head_final && out_ready && !head_faulted &&
-                     ((head_cand & ~head_chosen) == '0) &&
-                     (!head_straddle || chosen[Carried]);
-  assign next_done = head_done && next_enter && !next_faulted &&
-                     ((next_cand & ~next_chosen) == '0) &&
+  // A window is done when its candidate count fits the decode width, which
+  // is known from the counts before the candidates are picked
+  logic [CountWidth-1:0] next_count;
+  logic [CountWidth-1:0] next_total;
+
+  assign next_count = head_straddle ? base_incl[NextCarryMask][next_info.end_parcel] :
+                                      base_incl[NextStartMask][next_info.end_parcel];
+  assign next_total = sat_add(next_offset, next_count);
+
+  assign head_done = head_final && out_ready && !head_faulted && (head_total <= SlotCount) &&
+                     (!head_straddle || (carried_ready && (head_total < SlotCount)));
+  assign next_done = head_done && next_enter && !next_faulted && (next_total <= SlotCount) &&
                      !(next_open && !next_info.taken);
 
   // --------------------------------------------------------------------------
@@ -727,6 +736,14 @@ module flu_aligner
               head_straddle && head_win.next_valid && next_valid |-> next_follows)
   `FLU_ASSERT(FollowingWindowIsSequential_A, carried_ready && next_follows |-> next_sequential)
   `FLU_ASSERT(PriorMatchesCount_A, &prior_matches)
+  `FLU_ASSERT(HeadDoneMatches_A,
+              head_done == (head_final && out_ready && !head_faulted &&
+                            ((head_cand & ~head_chosen) == '0) &&
+                            (!head_straddle || chosen[Carried])))
+  `FLU_ASSERT(NextDoneMatches_A,
+              next_done == (head_done && next_enter && !next_faulted &&
+                            ((next_cand & ~next_chosen) == '0) &&
+                            !(next_open && !next_info.taken)))
   `FLU_ASSERT(HeadMaskMatches_A, head_valid |-> (base_mask[head_q] == head_base))
   `FLU_ASSERT(HaltMatchesSlots_A,
               (any_fault == (slot_fault != '0)) && (!any_fault || (halt_ftq_d == slot_halt_ftq)))

@@ -562,10 +562,17 @@ module flu_bpu
   assign ind_parcel = bp1_end.parcel;
   assign ind_ghist = bp1_q.ghist << bp1_end.window;
 
+  // Entry pointers of the three windows, ahead of the late end select
+  ftq_ptr_t bp1_window_ftq[PredWindows];
+
+  for (genvar window = 0; window < PredWindows; window++) begin : g_bp1_ftq
+    assign bp1_window_ftq[window] = ftq_inc(bp1_q.ftq, (FtqIdxWidth + 1)'(window));
+  end
+
   always_comb begin
     bp1_update_valid_o = bp1_override;
     bp1_update_o = '0;
-    bp1_update_o.ftq = ftq_inc(bp1_q.ftq, (FtqIdxWidth + 1)'(bp1_end.window));
+    bp1_update_o.ftq = bp1_window_ftq[bp1_end.window];
     bp1_update_o.window.pc = (bp1_end.window == '0) ? bp1_q.pc :
         window_base(bp1_window[bp1_end.window]);
     bp1_update_o.window.end_parcel = bp1_end.parcel;

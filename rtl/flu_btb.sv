@@ -89,25 +89,27 @@ module flu_btb
   // Tag compare in BP1
   // --------------------------------------------------------------------------
 
-  logic [  BankWidth-1:0] base_q;
+  // The bank of each window is registered on its own, so that each select
+  // of the read data has a register of its own and no adder
+  logic [  BankWidth-1:0] bank_q [PredWindows];
   logic [BtbTagWidth-1:0] tag_q  [PredWindows];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      base_q <= '0;
       for (int unsigned window = 0; window < PredWindows; window++) begin
-        tag_q[window] <= '0;
+        bank_q[window] <= '0;
+        tag_q[window]  <= '0;
       end
     end else if (read_i) begin
-      base_q <= read_base;
       for (int unsigned window = 0; window < PredWindows; window++) begin
-        tag_q[window] <= btb_tag(read_window_i[window]);
+        bank_q[window] <= read_base + BankWidth'(window);
+        tag_q[window]  <= btb_tag(read_window_i[window]);
       end
     end
   end
 
   for (genvar window = 0; window < PredWindows; window++) begin : g_window
-    assign set_o[window] = bank_rdata[base_q+BankWidth'(window)];
+    assign set_o[window] = bank_rdata[bank_q[window]];
     for (genvar way = 0; way < BtbWays; way++) begin : g_way
       assign hit_o[window][way] = set_o[window][way].valid
           && (set_o[window][way].tag == tag_q[window]);

@@ -153,22 +153,24 @@ module flu_tage
   // Lookup in BP1
   // --------------------------------------------------------------------------
 
-  logic [BankWidth-1:0] base_q;
+  // The bank of each window is registered on its own, so that each select
+  // of the read data has a register of its own and no adder
+  logic [BankWidth-1:0] bank_q    [PredWindows];
   tag_t                 tag_q     [PredWindows] [TageTables];
   logic                 bim_high_q[PredWindows];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      base_q <= '0;
       for (int unsigned window = 0; window < PredWindows; window++) begin
+        bank_q[window]     <= '0;
         bim_high_q[window] <= 1'b0;
         for (int unsigned table_id = 0; table_id < TageTables; table_id++) begin
           tag_q[window][table_id] <= '0;
         end
       end
     end else if (read_i) begin
-      base_q <= read_base;
       for (int unsigned window = 0; window < PredWindows; window++) begin
+        bank_q[window]     <= read_base + BankWidth'(window);
         bim_high_q[window] <= read_window_i[window][BankWidth+TageRowWidth];
         for (int unsigned table_id = 0; table_id < TageTables; table_id++) begin
           tag_q[window][table_id] <= read_tag[window][table_id];
@@ -180,7 +182,7 @@ module flu_tage
   for (genvar window = 0; window < PredWindows; window++) begin : g_lookup
     logic [BankWidth-1:0] bank;
 
-    assign bank = base_q + BankWidth'(window);
+    assign bank = bank_q[window];
 
     for (genvar parcel = 0; parcel < Parcels; parcel++) begin : g_parcel
       always_comb begin
