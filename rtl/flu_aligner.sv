@@ -336,7 +336,7 @@ module flu_aligner
 
   assign base_mask[NextCarryMask] = next_win.mask_carry;
   assign base_mask[NextStartMask] = next_win.mask_start;
-  assign head_incl                = base_incl[head_q];
+  assign head_incl                = base_incl[{1'b0, head_q}];
 
   for (genvar m = 0; m < BaseMasks; m++) begin : g_mask
     for (genvar level = 0; level <= MaskLevels; level++) begin : g_level
@@ -744,7 +744,7 @@ module flu_aligner
               next_done == (head_done && next_enter && !next_faulted &&
                             ((next_cand & ~next_chosen) == '0) &&
                             !(next_open && !next_info.taken)))
-  `FLU_ASSERT(HeadMaskMatches_A, head_valid |-> (base_mask[head_q] == head_base))
+  `FLU_ASSERT(HeadMaskMatches_A, head_valid |-> (base_mask[{1'b0, head_q}] == head_base))
   `FLU_ASSERT(HaltMatchesSlots_A,
               (any_fault == (slot_fault != '0)) && (!any_fault || (halt_ftq_d == slot_halt_ftq)))
   `FLU_ASSERT(FaultEndsGroup_A,

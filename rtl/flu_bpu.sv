@@ -603,7 +603,7 @@ module flu_bpu
   // --------------------------------------------------------------------------
 
   logic [Parcels-1:0] bp1_strong[PredWindows];
-  bp_end_t            bp2_end;
+  vaddr_t             bp2_target;
   ghist_t             bp2_next_ghist;
 
   always_comb begin
@@ -637,7 +637,7 @@ module flu_bpu
       .bp2_update_valid_o (bp2_update_valid_o),
       .bp2_update_o       (bp2_update_o),
       .override_o         (bp2_override),
-      .end_o              (bp2_end),
+      .target_o           (bp2_target),
       .next_ghist_o       (bp2_next_ghist),
       .ras_push_o         (ras_push),
       .ras_pop_o          (ras_pop),
@@ -659,7 +659,7 @@ module flu_bpu
     pc_d     = bp0_pc;
     ghist_d  = bp0_ghist;
     if (bp2_override) begin
-      pc_d    = bp2_end.target;
+      pc_d    = bp2_target;
       ghist_d = bp2_next_ghist;
     end else if (bp1_override) begin
       pc_d    = bp1_end.target;

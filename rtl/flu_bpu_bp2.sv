@@ -32,7 +32,7 @@ module flu_bpu_bp2
     output logic       [PredWindows-1:0] bp2_update_valid_o,
     output bp_update_t                   bp2_update_o      [PredWindows],
     output logic                         override_o,
-    output bp_end_t                      end_o,
+    output vaddr_t                       target_o,
     output ghist_t                       next_ghist_o,
 
     // RAS operation
@@ -96,6 +96,7 @@ module flu_bpu_bp2
   window_addr_t                      bp2_after;
   way_pick_t                         bp2_pick       [PredWindows];
   bp_end_t                           bp2_end;
+  logic                              bp2_override;
   logic                              bp2_end_ind;
   ghist_t                            bp2_next_ghist;
   bp_meta_fields_t                   bp2_meta       [PredWindows];
@@ -339,7 +340,7 @@ module flu_bpu_bp2
   end
 
   assign override_o   = bp2_override;
-  assign end_o        = bp2_end;
+  assign target_o     = bp2_end.target;
   assign next_ghist_o = bp2_next_ghist;
 
   // --------------------------------------------------------------------------

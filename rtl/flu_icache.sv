@@ -753,7 +753,8 @@ module flu_icache
   // --------------------------------------------------------------------------
 
   logic unused_request_bits;
-  assign unused_request_bits = ^{f2_req_q.carried, f2_req_q.noncanonical, issue_entry.wait_id};
+  assign unused_request_bits = ^{f2_req_q.carried, f2_req_q.noncanonical, issue_entry.wait_id,
+                                 f1_next_pc[IcSetLsb-1:0]};
 
   `FLU_ASSERT(StraddlePage_A, f1_straddle && (&f1_req.pc[PageLsb-1:WindowLsb]) |->
                               (straddle_next_pc[VaWidth-1:PageLsb] == f1_next_pc[VaWidth-1:PageLsb]))
