@@ -325,12 +325,35 @@ module flu_aligner
   logic [Parcels-1:0][CountWidth-1:0] base_incl[BaseMasks];
   logic [Parcels-1:0][CountWidth-1:0] head_incl;
 
-  for (genvar slot = 0; slot < FetchBufWindows; slot++) begin : g_slot_mask
-    logic slot_carry;
+  // Carry match of every buffer slot, registered from the next state. The
+  // carry pointer can only move to the entry after the head, so both
+  // compares are made before the retirement picks one.
+  logic [FetchBufWindows-1:0] slot_carry_q;
+  logic [FetchBufWindows-1:0] slot_carry_d;
+  logic                       carry_moves;
 
-    assign slot_carry = carry_q && (buffer_q[slot].ftq == carry_ftq_q);
+  assign carry_moves = head_done && !next_done;
+
+  always_comb begin
+    for (int slot = 0; slot < FetchBufWindows; slot++) begin
+      ftq_ptr_t slot_ftq;
+      slot_ftq = (write && (write_idx == BufIdxWidth'(slot))) ? win_i.ftq : buffer_q[slot].ftq;
+      slot_carry_d[slot] = carry_d && (carry_moves ? (slot_ftq == head_ftq_next) :
+                                                     (slot_ftq == carry_ftq_q));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_carry_q <= '0;
+    end else begin
+      slot_carry_q <= slot_carry_d;
+    end
+  end
+
+  for (genvar slot = 0; slot < FetchBufWindows; slot++) begin : g_slot_mask
     assign base_mask[slot] =
-        (slot_carry ? buffer_q[slot].mask_carry : buffer_q[slot].mask_start) &
+        (slot_carry_q[slot] ? buffer_q[slot].mask_carry : buffer_q[slot].mask_start) &
         ~((Parcels'(1) << pos_q) - 1'b1);
   end
 
@@ -453,16 +476,18 @@ module flu_aligner
   assign head_chosen = chosen[Parcels-1:0];
   assign next_chosen = chosen[Candidates-1:Carried+1];
 
-  // A fault halts at the first chosen candidate that carries one. It is
-  // found from the chosen bits and not from the slots, which sit behind
-  // the wide slot select.
+  // A fault halts at the first chosen candidate that carries one. A faulted
+  // window has one candidate, so whether it is chosen follows from the
+  // counts before it, without the picks or the slot select.
   logic head_fault_chosen;
   logic carried_fault_chosen;
   logic next_fault_chosen;
 
-  assign head_fault_chosen    = head_faulted && (head_chosen != '0);
-  assign carried_fault_chosen = chosen[Carried] && (carried_fault != FF_NONE);
-  assign next_fault_chosen    = next_faulted && (next_chosen != '0);
+  assign head_fault_chosen    = out_ready && head_faulted && (head_all != '0);
+  assign carried_fault_chosen = out_ready && carried_ready && (head_total < SlotCount) &&
+                                (carried_fault != FF_NONE);
+  assign next_fault_chosen    = out_ready && next_faulted && (next_all != '0) &&
+                                (next_offset < SlotCount);
   assign any_fault = head_fault_chosen || carried_fault_chosen || next_fault_chosen;
 
   // A window is done when its candidate count fits the decode width, which
@@ -735,6 +760,17 @@ module flu_aligner
   `FLU_ASSERT(NextParcelMeansFollow_A,
               head_straddle && head_win.next_valid && next_valid |-> next_follows)
   `FLU_ASSERT(FollowingWindowIsSequential_A, carried_ready && next_follows |-> next_sequential)
+  logic [FetchBufWindows-1:0] slot_carry_ok;
+
+  always_comb begin
+    for (int i = 0; i < FetchBufWindows; i++) begin
+      slot_carry_ok[i] = ((BufIdxWidth + 1)'(i) >= count_q) ||
+          (slot_carry_q[head_q+BufIdxWidth'(i)] ==
+           (carry_q && (buffer_q[head_q+BufIdxWidth'(i)].ftq == carry_ftq_q)));
+    end
+  end
+
+  `FLU_ASSERT(SlotCarryMatches_A, &slot_carry_ok)
   `FLU_ASSERT(PriorMatchesCount_A, &prior_matches)
   `FLU_ASSERT(HeadDoneMatches_A,
               head_done == (head_final && out_ready && !head_faulted &&
