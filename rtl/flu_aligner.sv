@@ -331,6 +331,8 @@ module flu_aligner
   logic [FetchBufWindows-1:0] slot_carry_q;
   logic [FetchBufWindows-1:0] slot_carry_d;
   logic                       carry_moves;
+  logic                       head_done;
+  logic                       next_done;
 
   assign carry_moves = head_done && !next_done;
 
@@ -469,8 +471,6 @@ module flu_aligner
 
   logic [Parcels-1:0] head_chosen;
   logic [Parcels-1:0] next_chosen;
-  logic               head_done;
-  logic               next_done;
   logic               any_fault;
 
   assign head_chosen = chosen[Parcels-1:0];
