@@ -74,8 +74,30 @@ module flu_aligner
   logic                         head_valid;
   logic                         next_valid;
 
-  assign head_win    = buffer_q[head_q];
-  assign next_win    = buffer_q[head_q+1'b1];
+  // The head pointer is also kept one-hot, so that the windows and counts it
+  // selects come through an AND-OR from a register instead of a decoded mux
+  logic [FetchBufWindows-1:0] head_sel_q;
+  logic [FetchBufWindows-1:0] head_sel_d;
+  logic [FetchBufWindows-1:0] view_sel  [FetchBufWindows];
+
+  function automatic logic [FetchBufWindows-1:0] rotate(logic [FetchBufWindows-1:0] sel,
+                                                        int unsigned by);
+    return (sel << by) | (sel >> (FetchBufWindows - by));
+  endfunction
+
+  for (genvar i = 0; i < FetchBufWindows; i++) begin : g_view_sel
+    assign view_sel[i] = rotate(head_sel_q, i);
+  end
+
+  always_comb begin
+    head_win = '0;
+    next_win = '0;
+    for (int slot = 0; slot < FetchBufWindows; slot++) begin
+      head_win |= {$bits(pd_window_t) {view_sel[0][slot]}} & buffer_q[slot];
+      next_win |= {$bits(pd_window_t) {view_sel[1][slot]}} & buffer_q[slot];
+    end
+  end
+
   assign head_valid  = (count_q != '0);
   assign next_valid  = (count_q > 1);
 
@@ -134,7 +156,12 @@ module flu_aligner
   // entry, so that a BP2 override right after a redirect costs no cycle
   always_comb begin
     for (int i = 0; i < FetchBufWindows; i++) begin
-      survives[i] = ftq_older(buffer_q[head_q+BufIdxWidth'(i)].ftq, fetch_flush_i.from);
+      ftq_ptr_t view_ftq;
+      view_ftq = '0;
+      for (int slot = 0; slot < FetchBufWindows; slot++) begin
+        view_ftq |= {$bits(ftq_ptr_t) {view_sel[i][slot]}} & buffer_q[slot].ftq;
+      end
+      survives[i] = ftq_older(view_ftq, fetch_flush_i.from);
     end
   end
 
@@ -361,7 +388,12 @@ module flu_aligner
 
   assign base_mask[NextCarryMask] = next_win.mask_carry;
   assign base_mask[NextStartMask] = next_win.mask_start;
-  assign head_incl                = base_incl[{1'b0, head_q}];
+  always_comb begin
+    head_incl = '0;
+    for (int slot = 0; slot < FetchBufWindows; slot++) begin
+      head_incl |= {$bits(head_incl) {view_sel[0][slot]}} & base_incl[slot];
+    end
+  end
 
   for (genvar m = 0; m < BaseMasks; m++) begin : g_mask
     for (genvar level = 0; level <= MaskLevels; level++) begin : g_level
@@ -573,6 +605,8 @@ module flu_aligner
     end
 
     head_d  = head_q + BufIdxWidth'(pops);
+    head_sel_d = next_done ? rotate(head_sel_q, 2) :
+                 head_done ? rotate(head_sel_q, 1) : head_sel_q;
     count_d = kept + (BufIdxWidth+1)'(write);
   end
 
@@ -625,6 +659,7 @@ module flu_aligner
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q      <= '0;
+      head_sel_q  <= FetchBufWindows'(1);
       count_q     <= '0;
       pos_q       <= '0;
       carry_q     <= 1'b0;
@@ -634,6 +669,7 @@ module flu_aligner
       for (int i = 0; i < FetchBufWindows; i++) info_ptr_q[i] <= '0;
     end else begin
       head_q      <= head_d;
+      head_sel_q  <= head_sel_d;
       count_q     <= count_d;
       pos_q       <= pos_d;
       carry_q     <= carry_d;
@@ -771,6 +807,7 @@ module flu_aligner
   end
 
   `FLU_ASSERT(SlotCarryMatches_A, &slot_carry_ok)
+  `FLU_ASSERT(HeadSelMatches_A, head_sel_q == (FetchBufWindows'(1) << head_q))
   `FLU_ASSERT(PriorMatchesCount_A, &prior_matches)
   `FLU_ASSERT(HeadDoneMatches_A,
               head_done == (head_final && out_ready && !head_faulted &&
