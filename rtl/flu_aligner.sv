@@ -61,24 +61,24 @@ module flu_aligner
   // Fetch buffer
   // --------------------------------------------------------------------------
 
-  pd_window_t                   buffer_q   [FetchBufWindows];
-  logic       [BufIdxWidth-1:0] head_q;
-  logic       [BufIdxWidth-1:0] head_d;
-  logic       [  BufIdxWidth:0] count_q;
-  logic       [  BufIdxWidth:0] count_d;
-  logic                         write;
-  logic       [BufIdxWidth-1:0] write_idx;
+  pd_window_t                       buffer_q   [FetchBufWindows];
+  logic       [    BufIdxWidth-1:0] head_q;
+  logic       [    BufIdxWidth-1:0] head_d;
+  logic       [      BufIdxWidth:0] count_q;
+  logic       [      BufIdxWidth:0] count_d;
+  logic                             write;
+  logic       [    BufIdxWidth-1:0] write_idx;
 
-  pd_window_t                   head_win;
-  pd_window_t                   next_win;
-  logic                         head_valid;
-  logic                         next_valid;
+  pd_window_t                       head_win;
+  pd_window_t                       next_win;
+  logic                             head_valid;
+  logic                             next_valid;
 
   // The head pointer is also kept one-hot, so that the windows and counts it
   // selects come through an AND-OR from a register instead of a decoded mux
-  logic [FetchBufWindows-1:0] head_sel_q;
-  logic [FetchBufWindows-1:0] head_sel_d;
-  logic [FetchBufWindows-1:0] view_sel  [FetchBufWindows];
+  logic       [FetchBufWindows-1:0] head_sel_q;
+  logic       [FetchBufWindows-1:0] head_sel_d;
+  logic       [FetchBufWindows-1:0] view_sel   [FetchBufWindows];
 
   function automatic logic [FetchBufWindows-1:0] rotate(logic [FetchBufWindows-1:0] sel,
                                                         int unsigned by);
@@ -348,18 +348,18 @@ module flu_aligner
   localparam int unsigned NextStartMask = FetchBufWindows + 1;
   localparam int unsigned BaseMasks = FetchBufWindows + 2;
 
-  logic [Parcels-1:0]                 base_mask[BaseMasks];
-  logic [Parcels-1:0][CountWidth-1:0] base_incl[BaseMasks];
-  logic [Parcels-1:0][CountWidth-1:0] head_incl;
+  logic [        Parcels-1:0]                 base_mask    [BaseMasks];
+  logic [        Parcels-1:0][CountWidth-1:0] base_incl    [BaseMasks];
+  logic [        Parcels-1:0][CountWidth-1:0] head_incl;
 
   // Carry match of every buffer slot, registered from the next state. The
   // carry pointer can only move to the entry after the head, so both
   // compares are made before the retirement picks one.
-  logic [FetchBufWindows-1:0] slot_carry_q;
-  logic [FetchBufWindows-1:0] slot_carry_d;
-  logic                       carry_moves;
-  logic                       head_done;
-  logic                       next_done;
+  logic [FetchBufWindows-1:0]                 slot_carry_q;
+  logic [FetchBufWindows-1:0]                 slot_carry_d;
+  logic                                       carry_moves;
+  logic                                       head_done;
+  logic                                       next_done;
 
   assign carry_moves = head_done && !next_done;
 
@@ -417,7 +417,7 @@ module flu_aligner
 
   logic [CountWidth-1:0] head_total;
   logic [CountWidth-1:0] next_offset;
-  logic [CountWidth-1:0] next_before[Parcels];
+  logic [CountWidth-1:0] next_before [Parcels];
 
   always_comb begin
     head_total = head_incl[head_info.end_parcel];
@@ -515,7 +515,7 @@ module flu_aligner
   logic carried_fault_chosen;
   logic next_fault_chosen;
 
-  assign head_fault_chosen    = out_ready && head_faulted && (head_all != '0);
+  assign head_fault_chosen = out_ready && head_faulted && (head_all != '0);
   assign carried_fault_chosen = out_ready && carried_ready && (head_total < SlotCount) &&
                                 (carried_fault != FF_NONE);
   assign next_fault_chosen    = out_ready && next_faulted && (next_all != '0) &&
@@ -540,10 +540,10 @@ module flu_aligner
   // State update
   // --------------------------------------------------------------------------
 
-  logic     [BufIdxWidth:0] pops;
-  logic     [BufIdxWidth:0] kept;
-  logic     [BufIdxWidth:0] held;
-  logic                     carry_survives;
+  logic [BufIdxWidth:0] pops;
+  logic [BufIdxWidth:0] kept;
+  logic [BufIdxWidth:0] held;
+  logic                 carry_survives;
 
   // Survival of a carry set in this cycle, ahead of the head_done select
   assign carry_survives = ftq_older(head_ftq_next, fetch_flush_i.from);
@@ -604,10 +604,9 @@ module flu_aligner
       end
     end
 
-    head_d  = head_q + BufIdxWidth'(pops);
-    head_sel_d = next_done ? rotate(head_sel_q, 2) :
-                 head_done ? rotate(head_sel_q, 1) : head_sel_q;
-    count_d = kept + (BufIdxWidth+1)'(write);
+    head_d = head_q + BufIdxWidth'(pops);
+    head_sel_d = next_done ? rotate(head_sel_q, 2) : head_done ? rotate(head_sel_q, 1) : head_sel_q;
+    count_d = kept + (BufIdxWidth + 1)'(write);
   end
 
   // --------------------------------------------------------------------------
@@ -809,14 +808,12 @@ module flu_aligner
   `FLU_ASSERT(SlotCarryMatches_A, &slot_carry_ok)
   `FLU_ASSERT(HeadSelMatches_A, head_sel_q == (FetchBufWindows'(1) << head_q))
   `FLU_ASSERT(PriorMatchesCount_A, &prior_matches)
-  `FLU_ASSERT(HeadDoneMatches_A,
-              head_done == (head_final && out_ready && !head_faulted &&
-                            ((head_cand & ~head_chosen) == '0) &&
-                            (!head_straddle || chosen[Carried])))
-  `FLU_ASSERT(NextDoneMatches_A,
-              next_done == (head_done && next_enter && !next_faulted &&
-                            ((next_cand & ~next_chosen) == '0) &&
-                            !(next_open && !next_info.taken)))
+  `FLU_ASSERT(
+      HeadDoneMatches_A,
+      head_done == (head_final && out_ready && !head_faulted && ((head_cand & ~head_chosen) == '0) && (!head_straddle || chosen[Carried])))
+  `FLU_ASSERT(
+      NextDoneMatches_A,
+      next_done == (head_done && next_enter && !next_faulted && ((next_cand & ~next_chosen) == '0) && !(next_open && !next_info.taken)))
   `FLU_ASSERT(HeadMaskMatches_A, head_valid |-> (base_mask[{1'b0, head_q}] == head_base))
   `FLU_ASSERT(HaltMatchesSlots_A,
               (any_fault == (slot_fault != '0)) && (!any_fault || (halt_ftq_d == slot_halt_ftq)))

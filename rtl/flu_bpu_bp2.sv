@@ -11,22 +11,22 @@ module flu_bpu_bp2
     input logic rst_ni,
 
     // Group and tables from BP1
-    input logic                         bp1_valid_i,
-    input bp_group_t                    group_i,
-    input btb_set_t                     set_i        [PredWindows],
-    input way_pick_t                    pick_i       [PredWindows],
-    input logic         [Parcels-1:0]   tage_hit_i   [PredWindows],
-    input logic         [Parcels-1:0]   strong_i     [PredWindows],
-    input logic         [WinIdxWidth-1:0] ind_window_i,
-    input parcel_t                      ind_parcel_i,
-    input logic                         ind_read_i,
+    input logic                        bp1_valid_i,
+    input bp_group_t                   group_i,
+    input btb_set_t                    set_i       [PredWindows],
+    input way_pick_t                   pick_i      [PredWindows],
+    input logic      [    Parcels-1:0] tage_hit_i  [PredWindows],
+    input logic      [    Parcels-1:0] strong_i    [PredWindows],
+    input logic      [WinIdxWidth-1:0] ind_window_i,
+    input parcel_t                     ind_parcel_i,
+    input logic                        ind_read_i,
 
     // Restart, RAS top and indirect target
-    input logic                   restart_i,
-    input logic [RasPtrWidth-1:0] ras_ptr_i,
-    input vaddr_t                 ras_top_i,
-    input logic                   ind_hit_i,
-    input vaddr_t                 ind_target_i,
+    input logic                     restart_i,
+    input logic   [RasPtrWidth-1:0] ras_ptr_i,
+    input vaddr_t                   ras_top_i,
+    input logic                     ind_hit_i,
+    input vaddr_t                   ind_target_i,
 
     // Final entries
     output logic       [PredWindows-1:0] bp2_update_valid_o,
@@ -58,14 +58,14 @@ module flu_bpu_bp2
   // --------------------------------------------------------------------------
 
   // BP2 keeps the BP1 view of the group, cut after its end
-  bp_group_t                  bp2_q;
-  way_pick_t                  bp2_pick_q       [PredWindows];
-  btb_set_t                   bp2_set_q        [PredWindows];
-  logic     [    Parcels-1:0] bp2_tage_hit_q   [PredWindows];
-  logic     [    Parcels-1:0] bp2_strong_q     [PredWindows];
-  logic                       bp2_ind_read_q;
-  logic     [WinIdxWidth-1:0] bp2_ind_window_q;
-  parcel_t                    bp2_ind_parcel_q;
+  bp_group_t                   bp2_q;
+  way_pick_t                   bp2_pick_q       [PredWindows];
+  btb_set_t                    bp2_set_q        [PredWindows];
+  logic      [    Parcels-1:0] bp2_tage_hit_q   [PredWindows];
+  logic      [    Parcels-1:0] bp2_strong_q     [PredWindows];
+  logic                        bp2_ind_read_q;
+  logic      [WinIdxWidth-1:0] bp2_ind_window_q;
+  parcel_t                     bp2_ind_parcel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -163,19 +163,19 @@ module flu_bpu_bp2
   // Each way is compared with the BP1 end and the L0 end in parallel with
   // the search, and the picked way's result is selected one-hot, because
   // the compare after the target select is too slow for the override.
-  logic [PredWindows-1:0] bp2_found_each;
-  logic [PredWindows-1:0] bp2_end_onehot;
-  logic [    BtbWays-1:0] bp2_way_onehot     [PredWindows];
-  logic [    BtbWays-1:0] bp2_way_differs    [PredWindows];
-  logic [    BtbWays-1:0] bp2_way_differs_l0 [PredWindows];
-  logic                   bp2_found;
-  logic                   bp2_taken_differs;
-  logic                   bp2_taken_differs_l0;
-  logic                   ras_equals_pred;
-  logic                   ras_equals_l0;
-  logic                   ind_equals_pred;
-  logic                   ind_equals_l0;
-  ghist_t                 bp2_shifted        [PredWindows];
+  logic   [PredWindows-1:0] bp2_found_each;
+  logic   [PredWindows-1:0] bp2_end_onehot;
+  logic   [    BtbWays-1:0] bp2_way_onehot       [PredWindows];
+  logic   [    BtbWays-1:0] bp2_way_differs      [PredWindows];
+  logic   [    BtbWays-1:0] bp2_way_differs_l0   [PredWindows];
+  logic                     bp2_found;
+  logic                     bp2_taken_differs;
+  logic                     bp2_taken_differs_l0;
+  logic                     ras_equals_pred;
+  logic                     ras_equals_l0;
+  logic                     ind_equals_pred;
+  logic                     ind_equals_l0;
+  ghist_t                   bp2_shifted          [PredWindows];
 
   assign ras_equals_pred = (ras_top_i == bp2_q.pred.target);
   assign ras_equals_l0   = (ras_top_i == bp2_q.l0.target);
@@ -201,12 +201,14 @@ module flu_bpu_bp2
       logic     target_equals_l0;
 
       assign way_parcel = bp2_set_q[window][way].parcel;
-      assign way_cf     = bp2_set_q[window][way].cf;
+      assign way_cf = bp2_set_q[window][way].cf;
       assign way_target = target_to_vaddr(bp2_set_q[window][way].target);
       assign bp2_way_onehot[window][way] = bp2_pick[window].onehot[way];
       assign from_ras = (way_cf == CF_RET) && bp2_q.ras_on;
-      assign from_ind = is_indirect(way_cf) && bp2_q.ind_on && bp2_ind_read_q && ind_hit_i
-          && (bp2_ind_window_q == window_id) && (bp2_ind_parcel_q == way_parcel);
+      assign from_ind = is_indirect(
+          way_cf
+      ) && bp2_q.ind_on && bp2_ind_read_q && ind_hit_i && (bp2_ind_window_q == window_id) &&
+          (bp2_ind_parcel_q == way_parcel);
 
       always_comb begin
         if (from_ras) begin
@@ -299,7 +301,9 @@ module flu_bpu_bp2
   end
 
   // Return address stack follows the final prediction
-  assign ras_push_o = bp2_q.valid && !restart_i && bp2_q.ras_on && bp2_end.taken && is_call(bp2_end.cf);
+  assign ras_push_o = bp2_q.valid && !restart_i && bp2_q.ras_on && bp2_end.taken && is_call(
+      bp2_end.cf
+  );
   assign ras_pop_o = bp2_q.valid && !restart_i && bp2_q.ras_on && bp2_end.taken
       && (bp2_end.cf == CF_RET);
   assign ras_push_addr_o = window_base(

@@ -91,8 +91,8 @@ module flu_btb
 
   // The bank of each window is registered on its own, so that each select
   // of the read data has a register of its own and no adder
-  logic [  BankWidth-1:0] bank_q [PredWindows];
-  logic [BtbTagWidth-1:0] tag_q  [PredWindows];
+  logic [  BankWidth-1:0] bank_q[PredWindows];
+  logic [BtbTagWidth-1:0] tag_q [PredWindows];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -127,11 +127,11 @@ module flu_icache
   logic                             translate;
   itlb_result_t                     f2_tlb_q;
   itlb_result_t                     f2_tlb2_q;
-  ic_tag_word_t                     f2_tag_q             [     IcWays];
-  ic_tag_word_t                     f2_tag2_q            [     IcWays];
+  ic_tag_word_t                     f2_tag_q             [   IcWays];
+  ic_tag_word_t                     f2_tag2_q            [   IcWays];
   logic          [      IcWays-1:0] f2_vld_q;
   logic          [      IcWays-1:0] f2_vld2_q;
-  logic          [      IcWays-1:0] f2_lost_q            [   IcHalves];
+  logic          [      IcWays-1:0] f2_lost_q            [ IcHalves];
   logic                             fence_q;
   logic                             flush_all_q;
 
@@ -153,14 +153,14 @@ module flu_icache
   replay_ptr_t                      rewind_ptr;
 
   // Arrays
-  ic_set_t                          tag_addr             [          2];
-  ic_tag_word_t                     tag_rd               [          2] [  IcWays];
-  logic          [      IcWays-1:0] vld_rd               [          2];
-  logic          [      IcWays-1:0] f1_lost              [   IcHalves];
+  ic_set_t                          tag_addr             [        2];
+  ic_tag_word_t                     tag_rd               [        2] [  IcWays];
+  logic          [      IcWays-1:0] vld_rd               [        2];
+  logic          [      IcWays-1:0] f1_lost              [ IcHalves];
   logic          [      IcWays-1:0] victim_valid;
   plru_t                            victim_plru;
-  logic          [  WindowBits-1:0] data_rd              [     IcWays] [IcHalves];
-  logic          [WordsPerHalf-1:0] parity_rd            [     IcWays] [IcHalves];
+  logic          [  WindowBits-1:0] data_rd              [   IcWays] [IcHalves];
+  logic          [WordsPerHalf-1:0] parity_rd            [   IcWays] [IcHalves];
 
   // Second port users
   logic                             port2_straddle;
@@ -172,8 +172,8 @@ module flu_icache
   ic_set_t                          prefetch_tag_set;
 
   // ITLB
-  vaddr_t                           itlb_vaddr           [  ItlbPorts];
-  itlb_result_t                     itlb_result          [  ItlbPorts];
+  vaddr_t                           itlb_vaddr           [ItlbPorts];
+  itlb_result_t                     itlb_result          [ItlbPorts];
   logic                             walk_start;
   logic                             walk_busy;
   logic                             walk_done;
@@ -188,9 +188,9 @@ module flu_icache
   logic                             miss_free_valid;
   miss_id_t                         miss_free_id;
   logic                             miss_room;
-  line_addr_t                       miss_lookup_line     [          2];
-  logic                             miss_lookup_hit      [          2];
-  miss_id_t                         miss_lookup_id       [          2];
+  line_addr_t                       miss_lookup_line     [        2];
+  logic                             miss_lookup_hit      [        2];
+  miss_id_t                         miss_lookup_id       [        2];
   logic                             miss_kill;
   ic_set_t                          victim_set;
   logic                             evict_ready;
@@ -281,8 +281,8 @@ module flu_icache
   // F1: select, translate, tag read, data address
   // --------------------------------------------------------------------------
 
-  assign issue_req   = issue_entry.req;
-  assign issue_wait  = issue_entry.wait_kind;
+  assign issue_req = issue_entry.req;
+  assign issue_wait = issue_entry.wait_kind;
   assign issue_fault = issue_entry.fault;
 
   assign f1_valid = issue_ok || fetch_req_valid_i;
@@ -300,9 +300,7 @@ module flu_icache
   logic straddle_any;
 
   assign issue_next_pc = {
-    issue_entry.next_vpn,
-    issue_req.pc[PageLsb-1:WindowLsb] + 1'b1,
-    {WindowLsb{1'b0}}
+    issue_entry.next_vpn, issue_req.pc[PageLsb-1:WindowLsb] + 1'b1, {WindowLsb{1'b0}}
   };
   assign new_next_pc = {fetch_req_i.pc[VaWidth-1:WindowLsb] + 1'b1, {WindowLsb{1'b0}}};
   assign f1_next_pc = issue_ok ? issue_next_pc : new_next_pc;
@@ -325,7 +323,7 @@ module flu_icache
   vaddr_t new_next_page_pc;
   vaddr_t straddle_next_pc;
 
-  assign new_redirect     = fetch_req_valid_i && fetch_req_i.redirect;
+  assign new_redirect = fetch_req_valid_i && fetch_req_i.redirect;
   assign new_next_page_pc = {fetch_req_i.pc[VaWidth-1:PageLsb] + 1'b1, {PageLsb{1'b0}}};
   assign straddle_next_pc = new_redirect ? new_next_page_pc : issue_next_pc;
 
@@ -588,7 +586,7 @@ module flu_icache
       .data_parity_error_o(data_parity_error_o)
   );
 
-  assign miss_kill = inval_lookup;
+  assign miss_kill           = inval_lookup;
 
   // --------------------------------------------------------------------------
   // Miss buffers
@@ -756,8 +754,9 @@ module flu_icache
   assign unused_request_bits = ^{f2_req_q.carried, f2_req_q.noncanonical, issue_entry.wait_id,
                                  f1_next_pc[IcSetLsb-1:0]};
 
-  `FLU_ASSERT(StraddlePage_A, f1_straddle && (&f1_req.pc[PageLsb-1:WindowLsb]) |->
-                              (straddle_next_pc[VaWidth-1:PageLsb] == f1_next_pc[VaWidth-1:PageLsb]))
+  `FLU_ASSERT(
+      StraddlePage_A,
+      f1_straddle && (&f1_req.pc[PageLsb-1:WindowLsb]) |-> (straddle_next_pc[VaWidth-1:PageLsb] == f1_next_pc[VaWidth-1:PageLsb]))
   `FLU_ASSERT(F2IsOldestOpen_A, f2_valid_q && !f2_shadow_q && !f3_valid_q |-> f2_ptr_q == head_q)
   `FLU_ASSERT(ShadowIsYounger_A, f2_valid_q && f2_shadow_q |-> f2_ptr_q != issue_q)
   `FLU_ASSERT(F3IsHead_A, f3_valid_q |-> f3_ptr_q == head_q)

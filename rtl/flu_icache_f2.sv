@@ -26,11 +26,11 @@ module flu_icache_f2
     input fetch_flush_t fetch_flush_i,
 
     // Tags, valid bits and lost reads registered from F1
-    input ic_tag_word_t              tag_word_i [IcWays],
-    input ic_tag_word_t              tag2_word_i[IcWays],
+    input ic_tag_word_t              tag_word_i  [  IcWays],
+    input ic_tag_word_t              tag2_word_i [  IcWays],
     input logic         [IcWays-1:0] way_valid_i,
     input logic         [IcWays-1:0] way_valid2_i,
-    input logic         [IcWays-1:0] lost_i     [IcHalves],
+    input logic         [IcWays-1:0] lost_i      [IcHalves],
 
     // Macro read
     input logic [  WindowBits-1:0] data_i  [IcWays][IcHalves],
@@ -45,18 +45,18 @@ module flu_icache_f2
     input ic_tag_t install_tag_i,
 
     // Walk, miss buffers, repair and F3
-    input logic     walk_busy_i,
-    input logic     walk_done_i,
-    input logic     walk_done_q_i,
-    input logic     miss_hit_i,
-    input miss_id_t miss_hit_id_i,
-    input logic     miss_free_valid_i,
-    input miss_id_t miss_free_id_i,
-    input logic     miss_release_i,
+    input logic                       walk_busy_i,
+    input logic                       walk_done_i,
+    input logic                       walk_done_q_i,
+    input logic                       miss_hit_i,
+    input miss_id_t                   miss_hit_id_i,
+    input logic                       miss_free_valid_i,
+    input miss_id_t                   miss_free_id_i,
+    input logic                       miss_release_i,
     input logic     [MissBuffers-1:0] wake_i,
-    input logic     repair_valid_i,
-    input logic     f3_kill_i,
-    input logic     f3_free_i,
+    input logic                       repair_valid_i,
+    input logic                       f3_kill_i,
+    input logic                       f3_free_i,
 
     // Lookup
     output logic       hit_o,
@@ -88,19 +88,19 @@ module flu_icache_f2
   // Fetch half
   // --------------------------------------------------------------------------
 
-  logic [    IcWays-1:0] tag_error;
-  logic [    IcWays-1:0] hit_vec;
-  logic [    IcWays-1:0] data_error;
-  logic                  hit;
-  ic_way_t               hit_way;
-  logic [WindowBits-1:0] hit_data;
-  ic_way_t               tag_error_way;
-  logic                  data_error_hit;
-  logic                  hit_lost;
+  logic    [    IcWays-1:0] tag_error;
+  logic    [    IcWays-1:0] hit_vec;
+  logic    [    IcWays-1:0] data_error;
+  logic                     hit;
+  ic_way_t                  hit_way;
+  logic    [WindowBits-1:0] hit_data;
+  ic_way_t                  tag_error_way;
+  logic                     data_error_hit;
+  logic                     hit_lost;
 
   // Valid bits were read a cycle ago; drop the way invalidated since
-  logic [IcWays-1:0] valid;
-  logic [IcWays-1:0] valid2;
+  logic    [    IcWays-1:0] valid;
+  logic    [    IcWays-1:0] valid2;
 
   always_comb begin
     valid  = way_valid_i;
@@ -195,8 +195,7 @@ module flu_icache_f2
       if (next_cross && tlb2_i.valid && (tlb2_i.fault != FF_NONE)) begin
         next_valid = 1'b1;
         next_fault = tlb2_i.fault;
-      end else if ((!next_cross || tlb2_i.valid) && next_hit && next_parity_ok &&
-                   !next_lost) begin
+      end else if ((!next_cross || tlb2_i.valid) && next_hit && next_parity_ok && !next_lost) begin
         next_valid = 1'b1;
       end
     end

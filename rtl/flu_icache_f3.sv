@@ -114,7 +114,7 @@ module flu_icache_f3
 
   // The window is loaded whenever F3 can take it; f3_valid_q alone says
   // whether F2 completed
-  assign f3_load = f2_valid_i && f3_free_o;
+  assign f3_load   = f2_valid_i && f3_free_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

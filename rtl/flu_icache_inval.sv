@@ -47,18 +47,18 @@ module flu_icache_inval
 
   `include "flu_assert.svh"
 
-  logic                 inval_valid_q;
-  line_addr_t           inval_line_q;
-  logic                 inval_lookup;
-  logic                 repair_valid_q;
-  logic                 repair_tag_q;
-  ic_ref_t              repair_ref_q;
-  logic                 repair_done;
-  logic                 event_valid;
-  ic_ref_t              event_ref;
-  logic    [IcWays-1:0] inval_match;
-  ic_way_t              inval_way;
-  ic_tag_t              inval_tag;
+  logic                    inval_valid_q;
+  line_addr_t              inval_line_q;
+  logic                    inval_lookup;
+  logic                    repair_valid_q;
+  logic                    repair_tag_q;
+  ic_ref_t                 repair_ref_q;
+  logic                    repair_done;
+  logic                    event_valid;
+  ic_ref_t                 event_ref;
+  logic       [IcWays-1:0] inval_match;
+  ic_way_t                 inval_way;
+  ic_tag_t                 inval_tag;
 
   assign inval_lookup = inval_valid_q;
   assign inval_tag    = inval_line_q[LineAddrWidth-1:IcSetWidth];

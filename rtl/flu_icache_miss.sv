@@ -165,15 +165,15 @@ module flu_icache_miss
   // Read address and victim way
   // --------------------------------------------------------------------------
 
-  logic                   ar_valid_q;
-  logic     [PaWidth-1:0] ar_addr_q;
-  miss_id_t               ar_id_q;
-  logic                   candidate_valid;
-  miss_id_t               candidate;
-  logic                   load;
-  logic     [ IcWays-1:0] reserved;
-  logic     [ IcWays-1:0] open_ways;
-  logic     [ IcWays-1:0] empty_ways;
+  logic                       ar_valid_q;
+  logic     [    PaWidth-1:0] ar_addr_q;
+  miss_id_t                   ar_id_q;
+  logic                       candidate_valid;
+  miss_id_t                   candidate;
+  logic                       load;
+  logic     [     IcWays-1:0] reserved;
+  logic     [     IcWays-1:0] open_ways;
+  logic     [     IcWays-1:0] empty_ways;
 
   // The next buffer to send and its set are registered from the next state,
   // so that the victim read starts at a flop. Only the allocation arrives
@@ -411,8 +411,9 @@ module flu_icache_miss
   `FLU_ASSERT(FillWayFree_A, load |-> !reserved[victim_way_o])
   `FLU_ASSERT(FreeIsClear_A, ((loaded_q | sent_q | beat_q | error_q | killed_q) & ~busy_q) == '0)
   `FLU_ASSERT(CandidateValid_A, candidate_valid == |(live & ~loaded_q))
-  `FLU_ASSERT(CandidateLowest_A, candidate_valid |-> (live[candidate] && !loaded_q[candidate] &&
-                                 ((live & ~loaded_q & ((MissBuffers'(1) << candidate) - 1'b1)) == '0)))
+  `FLU_ASSERT(
+      CandidateLowest_A,
+      candidate_valid |-> (live[candidate] && !loaded_q[candidate] && ((live & ~loaded_q & ((MissBuffers'(1) << candidate) - 1'b1)) == '0)))
   `FLU_ASSERT(CandidateSet_A, candidate_valid |-> (victim_set_q == buffer_set[candidate]))
   `FLU_ASSERT_KNOWN(RValidKnown_A, axi_r_valid_i)
   `FLU_ASSERT_KNOWN(ArValidKnown_A, axi_ar_valid_o)

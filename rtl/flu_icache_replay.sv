@@ -40,12 +40,12 @@ module flu_icache_replay
     input logic         f3_transfer_i,
 
     // Wake-ups
-    input logic                   walk_done_i,
-    input vpn_t                   walk_done_vpn_i,
-    input fetch_fault_e           walk_done_fault_i,
-    input logic [MissBuffers-1:0] wake_i,
-    input logic [MissBuffers-1:0] wake_error_i,
-    input logic                   miss_release_i
+    input logic                           walk_done_i,
+    input vpn_t                           walk_done_vpn_i,
+    input fetch_fault_e                   walk_done_fault_i,
+    input logic         [MissBuffers-1:0] wake_i,
+    input logic         [MissBuffers-1:0] wake_error_i,
+    input logic                           miss_release_i
 );
 
   `include "flu_assert.svh"
@@ -54,8 +54,8 @@ module flu_icache_replay
   // Declarations
   // --------------------------------------------------------------------------
 
-  replay_entry_t rq_q      [ReplayDepth];
-  replay_entry_t rq_d      [ReplayDepth];
+  replay_entry_t rq_q         [ReplayDepth];
+  replay_entry_t rq_d         [ReplayDepth];
   replay_ptr_t   head_q;
   replay_ptr_t   head_d;
   replay_ptr_t   issue_q;
@@ -102,23 +102,24 @@ module flu_icache_replay
   // Issue
   // --------------------------------------------------------------------------
 
-  assign rq_pending  = issue_q != tail_q;
+  assign rq_pending = issue_q != tail_q;
   assign issue_entry = rq_q[issue_q[ReplayIdxWidth-1:0]];
-  assign bypass      = new_keep && (!rq_pending || flush_all);
+  assign bypass = new_keep && (!rq_pending || flush_all);
 
   // The arrays are addressed before the flush compares are known. A request
   // that turns out flushed reads them and is dropped at the F2 register.
   assign issue_ok = rq_pending && (issue_entry.wait_kind == WAIT_NONE) && !flush_all;
-  assign issue_go_o = issue_ok &&
-                      !(flush_part && !ftq_older(issue_entry.req.ftq, fetch_flush_i.from));
+  assign issue_go_o = issue_ok && !(flush_part && !ftq_older(
+      issue_entry.req.ftq, fetch_flush_i.from
+  ));
 
-  assign rq_pending_o  = rq_pending;
+  assign rq_pending_o = rq_pending;
   assign issue_entry_o = issue_entry;
-  assign issue_ok_o    = issue_ok;
-  assign bypass_o      = bypass;
-  assign head_o        = head_q;
-  assign issue_o       = issue_q;
-  assign tail_o        = tail_q;
+  assign issue_ok_o = issue_ok;
+  assign bypass_o = bypass;
+  assign head_o = head_q;
+  assign issue_o = issue_q;
+  assign tail_o = tail_q;
 
   // --------------------------------------------------------------------------
   // Queue update
