@@ -45,7 +45,6 @@ module flu_aligner
   localparam int unsigned Carried = Parcels;
   localparam int unsigned CountWidth = $clog2(DecodeWidth + 1);
   localparam int unsigned BufIdxWidth = $clog2(FetchBufWindows);
-  localparam int unsigned PosWidth = ParcelWidth + 1;
 
   localparam logic [CountWidth-1:0] SlotCount = CountWidth'(DecodeWidth);
 
@@ -133,8 +132,8 @@ module flu_aligner
   // Steering state
   // --------------------------------------------------------------------------
 
-  logic     [       PosWidth-1:0] pos_q;
-  logic     [       PosWidth-1:0] pos_d;
+  logic     [        Parcels-1:0] used_q;
+  logic     [        Parcels-1:0] used_d;
   logic                           carry_q;
   logic                           carry_d;
   ftq_ptr_t                       carry_ftq_q;
@@ -196,8 +195,7 @@ module flu_aligner
   // registers alone
   logic [Parcels-1:0] head_base;
 
-  assign head_base = (head_carry ? head_win.mask_carry : head_win.mask_start) &
-                     ~((Parcels'(1) << pos_q) - 1'b1);
+  assign head_base = (head_carry ? head_win.mask_carry : head_win.mask_start) & ~used_q;
 
   always_comb begin
     head_all = head_base & up_to(head_info.end_parcel);
@@ -383,7 +381,7 @@ module flu_aligner
   for (genvar slot = 0; slot < FetchBufWindows; slot++) begin : g_slot_mask
     assign base_mask[slot] =
         (slot_carry_q[slot] ? buffer_q[slot].mask_carry : buffer_q[slot].mask_start) &
-        ~((Parcels'(1) << pos_q) - 1'b1);
+        ~used_q;
   end
 
   assign base_mask[NextCarryMask] = next_win.mask_carry;
@@ -491,14 +489,17 @@ module flu_aligner
   // Window retirement
   // --------------------------------------------------------------------------
 
-  function automatic logic [PosWidth-1:0] after_last(
-      logic [Parcels-1:0] taken, logic [Parcels-1:0] is32, logic [PosWidth-1:0] fallback);
-    logic [PosWidth-1:0] result;
-    result = fallback;
+  // Parcels up to the end of the last taken instruction, as a mask that is
+  // set from the bottom, so that the next cycle masks without a decoder
+  function automatic logic [Parcels-1:0] used_up_to(
+      logic [Parcels-1:0] taken, logic [Parcels-1:0] is32, logic [Parcels-1:0] fallback);
+    logic [Parcels-1:0] span;
+    logic [Parcels-1:0] result;
+    span = taken | ((taken & is32) << 1);
     for (int i = 0; i < Parcels; i++) begin
-      if (taken[i]) result = PosWidth'(i) + PosWidth'(1) + PosWidth'(is32[i]);
+      result[i] = |(span >> i);
     end
-    return result;
+    return (taken != '0) ? result : fallback;
   endfunction
 
   logic [Parcels-1:0] head_chosen;
@@ -552,18 +553,18 @@ module flu_aligner
     pops = '0;
     if (head_done) pops = next_done ? (BufIdxWidth + 1)'(2) : (BufIdxWidth + 1)'(1);
 
-    pos_d       = pos_q;
+    used_d      = used_q;
     carry_d     = carry_q;
     carry_ftq_d = carry_ftq_q;
     if (next_done) begin
-      pos_d   = '0;
+      used_d  = '0;
       carry_d = 1'b0;
     end else if (head_done) begin
-      pos_d       = after_last(next_chosen, next_win.is32, '0);
+      used_d      = used_up_to(next_chosen, next_win.is32, '0);
       carry_d     = head_straddle;
       carry_ftq_d = head_ftq_next;
     end else begin
-      pos_d = after_last(head_chosen, head_win.is32, pos_q);
+      used_d = used_up_to(head_chosen, head_win.is32, used_q);
     end
 
     halt_d     = halt_q;
@@ -591,7 +592,7 @@ module flu_aligner
     kept = held - pops;
     if (fetch_flush_i.valid) begin
       // A carry survives an empty buffer because its window may still come
-      if (kept == '0) pos_d = '0;
+      if (kept == '0) used_d = '0;
       if (fetch_flush_i.all || (halt_q && !ftq_older(halt_ftq_q, fetch_flush_i.from))) begin
         halt_d = 1'b0;
       end
@@ -660,7 +661,7 @@ module flu_aligner
       head_q      <= '0;
       head_sel_q  <= FetchBufWindows'(1);
       count_q     <= '0;
-      pos_q       <= '0;
+      used_q      <= '0;
       carry_q     <= 1'b0;
       carry_ftq_q <= '0;
       halt_q      <= 1'b0;
@@ -670,7 +671,7 @@ module flu_aligner
       head_q      <= head_d;
       head_sel_q  <= head_sel_d;
       count_q     <= count_d;
-      pos_q       <= pos_d;
+      used_q      <= used_d;
       carry_q     <= carry_d;
       carry_ftq_q <= carry_ftq_d;
       halt_q      <= halt_d;
@@ -806,6 +807,7 @@ module flu_aligner
   end
 
   `FLU_ASSERT(SlotCarryMatches_A, &slot_carry_ok)
+  `FLU_ASSERT(UsedFromBottom_A, ((used_q + 1'b1) & used_q) == '0)
   `FLU_ASSERT(HeadSelMatches_A, head_sel_q == (FetchBufWindows'(1) << head_q))
   `FLU_ASSERT(PriorMatchesCount_A, &prior_matches)
   `FLU_ASSERT(
