@@ -266,7 +266,7 @@ group          op                                  data e      index e     field
 unit           mop 00, umop 00000 or 10000         w-s+l                   NF
 strided        mop 10                              w-s+l                   NF
 indexed        mop 01, 11                          l           w-s+l       NF
-whole          mop 00, umop 01000                  5.6                     1
+whole          mop 00, umop 01000                  5.7                     1
 mask           mop 00, umop 01011                  0                       1
 =============  ==================================  ==========  ==========  ======
 
@@ -361,11 +361,95 @@ imm bits    content
 
 Stores never split, because the back end issues the address part
 (``src[0]``, ``src[1]``, v0) and the data part (``src[2]``) of a store
-separately. Note that the compute uop of a masked acc instruction runs
-unmasked, so floating-point exception flags of inactive elements are raised
-as well.
+separately. The masked floating-point multiply-adds are not split by this
+rule but cracked as in section 5.6. The masked integer multiply-adds (OPM
+group macc and wmacc) are split by it, and their compute runs unmasked.
 
-5.6 Whole registers
+5.6 Masked floating-point multiply-add
+--------------------------------------
+
+The floating-point multiply-adds are OPF funct6 101000 to 101111 (vfmadd,
+vfnmadd, vfmsub, vfnmsub, vfmacc, vfnmacc, vfmsac, vfnmsac, group macc) and
+OPF funct6 111100 to 111111 (vfwmacc, vfwnmacc, vfwmsac, vfwnmsac, group
+wmacc), in their .vv (category 001) and .vf (category 101) forms. With
+``vm`` = 1 they follow section 5.4. With ``vm`` = 0 the compute must not see
+the values of inactive elements, because RVV raises no floating-point flag
+for them. Each part p (p = 0 to P-1, with P = r(d) from section 5.4) is
+therefore cracked into five uops, in the order of the following table. The
+parts follow each other in increasing p.
+
+====  =================  =======  ==========  ==========  ==========  ==  =============
+uop   op                 ``dst``  ``src[0]``  ``src[1]``  ``src[2]``  vm  ``imm``
+====  =================  =======  ==========  ==========  ==========  ==  =============
+5p    ``OP_VSEQ_ZERO``   32       A           none        none        0   g = ga, w = s
+5p+1  ``OP_VSEQ_ZERO``   33       B           none        none        0   g = gb, w = s
+5p+2  ``OP_VSEQ_ZERO``   34       D           none        none        0   g = p, w = wd
+5p+3  decoded op         34       32          33          34          1   as decoded
+5p+4  ``OP_VSEQ_MERGE``  D        34          D           none        0   g = p, w = wd
+====  =================  =======  ==========  ==========  ==========  ==  =============
+
+Here 32, 33 and 34 are the temporaries (``RC_VEC``, index 32, 33 and 34),
+used by every part, and "none" is ``RC_NONE`` with index 0. The operands of
+part p are the following.
+
+* A is the decoded ``src[0]``: vs1 + ga for .vv, and the scalar register
+  rs1 (``RC_FP``) as decoded for .vf.
+* B is the decoded ``src[1]`` plus its offset, vs2 + gb.
+* D is the destination register of the part, vd + p.
+* ga = gb = p >> (log2 P - max(0, l)), the register of the part within a
+  source group of SEW elements. For the single-width forms this is p, and for
+  the widening forms at l of 0 or above it is p >> 1.
+* wd is the destination element width exponent, s for vfmadd to vfnmsac and
+  s+1 for the widening forms.
+
+The zero uops and the compute have ``cls`` = ``CLS_VALU``. The merge is the
+one of section 5.5 (``cls`` = ``CLS_VALU``, ``op`` = ``OP_VSEQ_MERGE``) with
+the ``imm`` layout of its table, here with k = 0, q = 0 and layout 0. The
+compute keeps the decoded ``cls``, ``op``, ``rm`` and every field not named
+in the table. Every uop of the crack copies the decoded fields not named
+here, takes ``crack_idx`` and ``crack_cnt`` by section 5.1, and the last
+merge has ``last`` set.
+
+``OP_VSEQ_ZERO`` (0x201) is a sequencer-internal operation. It writes every
+element of its destination register. Element i of the register is element
+g x VLEN / 2^(3+w) + i of its operand group, with the element width 8 x 2^w
+given by ``imm``. The element is active when its index is below vl and its
+bit of v0 is set. An active element takes element i of ``src[0]`` (or, for
+a scalar ``src[0]``, the scalar value at the element width as the
+instruction would read it), and every other element, tail elements
+included, is written with +0. The ``imm`` of a zero uop is given in the
+following table.
+
+==========  ==============================================================
+imm bits    content
+==========  ==============================================================
+2:0         register within the operand group, g
+7:3         0
+9:8         element width exponent, w
+31:10       0
+==========  ==============================================================
+
+The compute therefore reads +0 for every operand of an inactive element,
+and 0 x 0 + 0 is exact and raises no flag, whatever the sign of the
+operation. No uop reads more than three registers: a zero uop reads its
+source and v0, the compute reads three temporaries with ``vm`` = 1, and the
+merge reads temporary 34, D and v0. The crack has 5 x P uops, with P = r(l)
+(1 for fractional LMUL) for the single-width forms and P = r(l+1) for the
+widening forms, as given in the following table (l = -3 to 3). The
+illegal cases of section 5.3 apply unchanged and give one fault uop, so a
+widening form at LMUL 8 gives one uop.
+
+======================  =====  =====  =====  =====  =====  =====  =====
+form                    1/8    1/4    1/2    1      2      4      8
+======================  =====  =====  =====  =====  =====  =====  =====
+single width, vm = 0    5      5      5      5      10     20     40
+widening, vm = 0        5      5      5      10     20     40     1
+======================  =====  =====  =====  =====  =====  =====  =====
+
+A crack of 40 uops has ``crack_cnt`` = 0 by section 5.1, and ``crack_idx``
+runs 0 to 31 and then 0 to 7.
+
+5.7 Whole registers
 -------------------
 
 whole_move (vmv<nr>r.v, nr = ``imm[2:0]`` + 1) and whole loads and stores
@@ -374,7 +458,7 @@ vd + p (loads, moves), ``src[0]`` = rs1 (loads, stores) or ``RC_NONE``
 (moves), ``src[1]`` = vs2 + p (moves) or ``RC_NONE``, ``src[2]`` = vs3 + p
 (stores, with ``mf_store`` = 1) or ``RC_NONE``, and ``vm`` = 1.
 
-5.7 Reductions
+5.8 Reductions
 --------------
 
 A red instruction with L = r(l) is a chain of L logical uops. Uop j has
@@ -384,7 +468,7 @@ A red instruction with L = r(l) is a chain of L logical uops. Uop j has
 has ``src[2]`` = ``RC_NONE``. The last uop is split by section 5.5 when it
 reads four registers (merge layout 2, g = q = k = 0).
 
-5.8 Permutations
+5.9 Permutations
 ----------------
 
 The perm groups produce, for each destination part p, a chain into
@@ -412,8 +496,8 @@ register when the part is partial or the old value is needed, else
 destination register of part p is vd + (p >> (log2 P - max(0, l))) and the
 index register is vs1 + (p >> (log2 P - max(0, 1-s+l))).
 
-5.9 Counts
-----------
+5.10 Counts
+-----------
 
 The uop counts of the common cases follow from the rules above and are
 given in the following table, with L = r(l) and 1 for fractional LMUL.
@@ -423,7 +507,9 @@ case                                  L = 1     L = 2      L = 4      L = 8
 ====================================  ========  =========  =========  =========
 plain, unmasked or old not needed     1         2          4          8
 plain .vv or .vx, masked, old needed  2         4          8          16
-macc, masked                          2         4          8          16
+integer macc, masked                  2         4          8          16
+floating-point macc, masked           5         10         20         40
+floating-point wmacc, masked          10        20         40         illegal
 widen                                 2         4          8          illegal
 narrow                                2         4          8          illegal
 cmp, unmasked                         1         2          4          8
