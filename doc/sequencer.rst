@@ -134,6 +134,23 @@ redirecting instruction.
 * Any other busy tag whose youngest entry is younger than ``restore_ftq_i``
   now waits for the retire of ``restore_ftq_i`` instead.
 
+A mispredict refetches from the entry after ``restore_ftq_i``, and a
+trap-and-redirect from the retire pointer, which is never younger than
+``restore_ftq_i``. When the first decode group after a restore has an FTQ
+pointer in slot 0 that is not younger than ``restore_ftq_i``, the restored
+entry and every younger one have been dropped, and no uop or checkpoint
+that carried a tag is left. In that cycle every busy tag becomes free,
+except the tag of a current state that is still unknown. Without this rule
+the tags of vsetvls that sat in the uop queue at repeated traps into one
+entry would wait for the retire of that entry, which is refetched behind
+the vsetvl that waits for a tag, and decode would stop.
+
+A vsetvl that finds no free tag ends the scalar run before it (section
+2.1), so ``dec_ready_o`` stays low and decode holds its group. It is taken
+once a retire, a return or the rule above frees a tag. After a
+trap-and-redirect the back end must not send a return for a vsetvl older
+than the trap after the redirect, because such a vsetvl has completed.
+
 3.4 Restore of an unknown state
 -------------------------------
 

@@ -29,6 +29,7 @@ module flu_seq_vtype
     input logic     [VsetTags-1:0] use_i,
     input ftq_ptr_t                use_ftq_i,
     input logic     [VsetTags-1:0] delivered_i,
+    input logic                    drop_valid_i,
 
     output vstate_t   vstate_o,
     output logic      free_valid_o,
@@ -131,6 +132,13 @@ module flu_seq_vtype
         end
       end
 
+      // The restored entry was refetched from the retire pointer, so no uop
+      // or entry that carried a tag is left. Only the current state keeps its
+      // tag, because its return can still arrive.
+      if (drop_valid_i && !(current_q.unknown && (current_q.tag == vset_tag_t'(tag)))) begin
+        pending_d[tag] = 1'b0;
+      end
+
       // A vsetvl still inside the sequencer at a flush takes every use of its
       // tag with it
       if (flush_i && held_q[tag]) begin
@@ -185,6 +193,7 @@ module flu_seq_vtype
 
   `FLU_ASSERT(AllocOnlyFree_A, alloc_valid_i |-> free_valid_o)
   `FLU_ASSERT(SetNotWithRestore_A, restore_valid_i |-> !set_valid_i)
+  `FLU_ASSERT(DropNotWithFlush_A, drop_valid_i |-> !flush_i)
   `FLU_ASSERT(ReturnForLiveTag_A, return_valid_i |-> pending_q[return_tag_i])
   `FLU_ASSERT(StateKnown_A, !$isunknown(current_q))
 

@@ -356,6 +356,28 @@ module flu_sequencer
   // --------------------------------------------------------------------------
 
   logic [VsetTags-1:0] delivered_vsetvl;
+  logic                restore_check_q;
+  ftq_ptr_t            restore_entry_q;
+  logic                tag_drop;
+
+  // A mispredict refetches from the entry after the restored one, and a trap
+  // from the retire pointer, which is never younger than the restored entry.
+  // After a trap the busy tags of the dropped entries would otherwise wait
+  // for the retire of an entry that is refetched behind the stalled vsetvl.
+  assign tag_drop = restore_check_q && !flush_all_i && dec_valid_i[0] &&
+                    !ftq_older(restore_entry_q, dec_i[0].ftq);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_check_q <= 1'b0;
+      restore_entry_q <= '0;
+    end else if (flush_all_i) begin
+      restore_check_q <= restore_valid_i;
+      restore_entry_q <= restore_ftq_i;
+    end else if (dec_valid_i[0]) begin
+      restore_check_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     delivered_vsetvl = '0;
@@ -386,6 +408,7 @@ module flu_sequencer
       .use_i           (advance ? new_use : '0),
       .use_ftq_i       (new_use_ftq),
       .delivered_i     (delivered_vsetvl),
+      .drop_valid_i    (tag_drop),
       .vstate_o        (vstate),
       .free_valid_o    (tag_free),
       .free_tag_o      (tag_next)

@@ -18,6 +18,9 @@ module tb_sequencer;
   localparam int StallCycles = 40;
   localparam int PerfScalars = 1200;
   localparam int PerfVectors = 300;
+  localparam int TrapRounds = 3;
+  localparam int TrapVsetvls = 4;
+  localparam int TrapCycles = 2000;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -98,6 +101,7 @@ module tb_sequencer;
   int       entry_length;
   bit       reset_done;
   bit       perf_mode;
+  bit       trap_mode;
   int       segment_cracks;
   int       long_cracks;
   int       masked_macc_cracks;
@@ -487,6 +491,23 @@ module tb_sequencer;
     compute_expected();
   endfunction
 
+  // Rounds of vsetvls and a scalar, every round in one FTQ entry, as the
+  // path refetched after each trap-and-redirect into that entry
+  function automatic void build_trap_program();
+    stream.delete();
+    next_ftq     = ftq_ptr_t'(5);
+    entry_length = 0;
+    for (int round = 0; round < TrapRounds; round++) begin
+      repeat (TrapVsetvls) add_vset(2);
+      add_scalar();
+    end
+    foreach (stream[index]) begin
+      stream[index].d.ftq       = ftq_ptr_t'(5);
+      stream[index].d.entry_end = (index == stream.size() - 1);
+    end
+    compute_expected();
+  endfunction
+
   // --------------------------------------------------------------------------
   // Back-end state
   // --------------------------------------------------------------------------
@@ -524,6 +545,9 @@ module tb_sequencer;
   int        ckpts;
   int        fault_uops;
   int        merge_uops;
+  bit        tag_returned              [VsetTags];
+  int        traps;
+  int        round_end;
 
   task automatic fail(string what);
     errors++;
@@ -630,6 +654,7 @@ module tb_sequencer;
                   fail($sformatf("tag %0d reused while live", uq[slot].vstate.tag));
                 end
                 tag_of[expect_inst] = int'(uq[slot].vstate.tag);
+                tag_returned[uq[slot].vstate.tag] = 1'b0;
                 tag_first[uq[slot].vstate.tag] = uq[slot].ftq;
                 returned[expect_inst] = 1'b0;
                 returns.push_back('{cycle + $urandom_range(1, 30), expect_inst, uq[slot].vstate.tag
@@ -686,6 +711,7 @@ module tb_sequencer;
         end
       end
 
+      if (flush_all && !trap_mode) cut_entry();
       if (flush_all) apply_flush();
     end
   end
@@ -697,11 +723,11 @@ module tb_sequencer;
   task automatic drive_group();
     dec_valid = '0;
     for (int slot = 0; slot < DecodeWidth; slot++) dec[slot] = '0;
-    if (!group_active && (fetch_inst < stream.size()) && (perf_mode || ($urandom_range(
-            0, 9
-        ) != 0))) begin
+    if (!group_active && (fetch_inst < stream.size()) && (!trap_mode || (fetch_inst < round_end)) &&
+        (perf_mode || ($urandom_range(0, 9) != 0))) begin
       group_size = perf_mode ? DecodeWidth : $urandom_range(1, DecodeWidth);
       if (group_size > stream.size() - fetch_inst) group_size = stream.size() - fetch_inst;
+      if (trap_mode && (group_size > round_end - fetch_inst)) group_size = round_end - fetch_inst;
       group_active = 1'b1;
     end
     if (group_active) begin
@@ -724,6 +750,7 @@ module tb_sequencer;
       return_tag = returns[found].tag;
       return_vtype = stream[returns[found].inst].ret;
       returned[returns[found].inst] = 1'b1;
+      tag_returned[returns[found].tag] = 1'b1;
       returns.delete(found);
     end
   endtask
@@ -790,6 +817,29 @@ module tb_sequencer;
         tag_pending[tag] = 1'b0;
       end else if (tag_pending[tag] && ftq_older(restore_ftq, tag_last[tag])) begin
         tag_last[tag] = restore_ftq;
+      end
+    end
+    if (fetch_inst >= stream.size()) return;
+
+    // A trap refetches from the retire pointer, which is not younger than the
+    // restored entry. Only the tag of a restored state still waiting for its
+    // return stays busy.
+    if (!ftq_older(restore_ftq, stream[fetch_inst].d.ftq)) begin
+      for (int tag = 0; tag < VsetTags; tag++) begin
+        if (!(restore_vstate.unknown && (restore_vstate.tag == vset_tag_t'(tag)) &&
+              !tag_returned[tag])) begin
+          tag_pending[tag] = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // A mispredict cuts its entry after the restored instruction, so the
+  // refetched path starts in the next entry
+  task automatic cut_entry();
+    if ((expect_inst < stream.size()) && (stream[expect_inst].d.ftq == restore_ftq)) begin
+      for (int index = expect_inst; index < stream.size(); index++) begin
+        stream[index].d.ftq = ftq_inc(stream[index].d.ftq, 1);
       end
     end
   endtask
@@ -866,7 +916,68 @@ module tb_sequencer;
       tag_of[index]   = -1;
       returned[index] = 1'b0;
     end
-    for (int tag = 0; tag < VsetTags; tag++) tag_pending[tag] = 1'b0;
+    for (int tag = 0; tag < VsetTags; tag++) begin
+      tag_pending[tag]  = 1'b0;
+      tag_returned[tag] = 1'b0;
+    end
+  endtask
+
+  // Each round is delivered and its vsetvls return, then a trap-and-redirect
+  // names the entry and the next round is fetched into it again. Every round
+  // must be delivered.
+  task automatic run_trap_rounds();
+    trap_mode     = 1'b1;
+    traps         = 0;
+    rst_n         = 1'b0;
+    dec_valid     = '0;
+    flush_all     = 1'b0;
+    restore_valid = 1'b0;
+    return_valid  = 1'b0;
+    retire_valid  = 1'b0;
+    build_trap_program();
+    tag_of           = new[stream.size()];
+    delivered_vstate = new[stream.size()];
+    returned         = new[stream.size()];
+    done_cycle       = new[stream.size()];
+    foreach (tag_of[index]) tag_of[index] = -1;
+    repeat (3) @(negedge clk);
+    restart();
+    rst_n         = 1'b1;
+    uq_ready      = 1'b1;
+    last_progress = cycle;
+    round_end     = TrapVsetvls + 1;
+    while ((expect_inst < stream.size()) && (cycle - last_progress < TrapCycles)) begin
+      drive_group();
+      drive_return();
+      flush_all     = 1'b0;
+      restore_valid = 1'b0;
+      if ((expect_inst == round_end) && (expect_pos == 0) && (returns.size() == 0) &&
+          (round_end < stream.size())) begin
+        flush_all        = 1'b1;
+        restore_valid    = 1'b1;
+        restore_vstate   = delivered_vstate[round_end-1];
+        restore_sp_delta = sp_delta;
+        restore_ftq      = stream[round_end-1].d.ftq;
+        round_end        = round_end + TrapVsetvls + 1;
+        if (round_end > stream.size()) round_end = stream.size();
+        traps++;
+      end
+      @(negedge clk);
+    end
+    flush_all     = 1'b0;
+    restore_valid = 1'b0;
+    if (expect_inst < stream.size()) begin
+      fail($sformatf(
+           "vsetvl tags not freed: %0d of %0d instructions delivered after %0d traps into one entry",
+           expect_inst,
+           stream.size(),
+           traps
+           ));
+    end else begin
+      $display("trap rounds: %0d traps into one entry, %0d vsetvls delivered", traps,
+               TrapRounds * TrapVsetvls);
+    end
+    trap_mode = 1'b0;
   endtask
 
   initial begin
@@ -877,6 +988,7 @@ module tb_sequencer;
     errors = 0;
     check_count_table();
     perf_mode          = 1'b0;
+    trap_mode          = 1'b0;
     segment_cracks     = 0;
     long_cracks        = 0;
     masked_macc_cracks = 0;
@@ -977,6 +1089,8 @@ module tb_sequencer;
       end
     end
 
+    run_trap_rounds();
+
     // Throughput with full groups, no flush and the queue always ready
     perf_mode     = 1'b1;
     rst_n         = 1'b0;
@@ -992,8 +1106,9 @@ module tb_sequencer;
     done_cycle       = new[stream.size()];
     repeat (3) @(negedge clk);
     restart();
-    rst_n    = 1'b1;
-    uq_ready = 1'b1;
+    rst_n         = 1'b1;
+    uq_ready      = 1'b1;
+    last_progress = cycle;
     while ((expect_inst < stream.size()) && (cycle - last_progress < StallCycles * 50)) begin
       drive_group();
       drive_retire();
