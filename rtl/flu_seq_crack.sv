@@ -61,6 +61,10 @@ module flu_seq_crack
     return 3'((4'd1 << bits) - 4'd1);
   endfunction
 
+  function automatic logic [31:0] zero_imm(logic [2:0] group_reg, logic [1:0] eew);
+    return {22'b0, eew, 5'b0, group_reg};
+  endfunction
+
   function automatic logic [31:0] merge_imm(logic [2:0] part, logic [1:0] split_log,
                                             logic [1:0] eew, layout_e layout);
     logic [2:0] group_reg;
@@ -274,6 +278,13 @@ module flu_seq_crack
     end
     load_desc.split_ok = !load_desc.store && !u.vec.vm && (u.src[0].rclass != RC_NONE) &&
                          (u.src[1].rclass != RC_NONE);
+
+    // Masked floating-point multiply-adds zero their inactive operands first
+    load_desc.source_eew = load_vtype_i.vsew[1:0];
+    if (load_desc.accumulate && !u.vec.vm && (u.op[7:6] == 2'b01)) begin
+      load_desc.zero_split = 1'b1;
+      load_desc.split_ok   = 1'b0;
+    end
     load_desc.merge_vm = v0_data || (load_desc.shape == SH_RED);
 
     // An illegal crack is one fault uop, which replaces the fields of the
@@ -380,7 +391,9 @@ module flu_seq_crack
 
     // Per field: one uop per part, a merge after each split part
     per_field = parts;
-    if (desc_q.split_ok) begin
+    if (desc_q.zero_split) begin
+      per_field = (parts << 2) + parts;
+    end else if (desc_q.split_ok) begin
       if (desc_q.accumulate || desc_q.need_old) begin
         per_field = parts << 1;
       end else begin
@@ -497,7 +510,47 @@ module flu_seq_crack
         end
         split = d.split_ok && old;
 
-        if (s.merge) begin
+        if (d.zero_split) begin
+          u.cls    = CLS_VALU;
+          u.op     = OP_VSEQ_ZERO;
+          u.src[1] = '0;
+          u.src[2] = '0;
+          u.vec.vm = 1'b0;
+          unique case (s.stage)
+            3'd0: begin
+              u.dst    = temp_reg(3'd0);
+              u.src[0] = src0;
+              u.imm    = zero_imm(s.part >> shift_src0, d.source_eew);
+            end
+            3'd1: begin
+              u.dst    = temp_reg(3'd1);
+              u.src[0] = src1;
+              u.imm    = zero_imm(s.part >> shift_src1, d.source_eew);
+            end
+            3'd2: begin
+              u.dst    = temp_reg(3'd2);
+              u.src[0] = dst;
+              u.imm    = zero_imm(s.part, d.merge_eew);
+            end
+            3'd3: begin
+              u.cls    = d.base.cls;
+              u.op     = d.base.op;
+              u.dst    = temp_reg(3'd2);
+              u.src[0] = temp_reg(3'd0);
+              u.src[1] = temp_reg(3'd1);
+              u.src[2] = temp_reg(3'd2);
+              u.vec.vm = 1'b1;
+              u.imm    = d.base.imm;
+            end
+            default: begin
+              u.op     = OP_VSEQ_MERGE;
+              u.dst    = dst;
+              u.src[0] = temp_reg(3'd2);
+              u.src[1] = dst;
+              u.imm    = merge_imm(s.part, 2'd0, d.merge_eew, LAYOUT_ELEMENT);
+            end
+          endcase
+        end else if (s.merge) begin
           u.cls    = CLS_VALU;
           u.op     = OP_VSEQ_MERGE;
           u.dst    = dst;
@@ -522,10 +575,13 @@ module flu_seq_crack
           u.mf_store = 1'b1;
         end
 
-        if (!s.merge && split) begin
+        if (d.zero_split && (s.stage != 3'(ZeroSplitUops - 1))) begin
+          n.stage = s.stage + 1'b1;
+        end else if (!d.zero_split && !s.merge && split) begin
           n.merge = 1'b1;
         end else begin
           n.merge = 1'b0;
+          n.stage = '0;
           if (s.part == last_part) begin
             n.part  = '0;
             n.field = s.field + 1'b1;

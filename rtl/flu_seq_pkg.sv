@@ -18,6 +18,10 @@ package flu_seq_pkg;
 
   // Sequencer-internal merge, outside the {funct3, funct6} space
   localparam logic [OpWidth-1:0] OP_VSEQ_MERGE = 10'h200;
+  localparam logic [OpWidth-1:0] OP_VSEQ_ZERO = 10'h201;
+
+  // Uops of one part of a masked floating-point multiply-add
+  localparam int unsigned ZeroSplitUops = 5;
 
   localparam logic [11:0] FenceAllImm = 12'h0FF;
 
@@ -87,6 +91,8 @@ package flu_seq_pkg;
     logic       need_old;
     logic       store;
     logic       split_ok;
+    logic       zero_split;
+    logic [1:0] source_eew;
     logic       merge_vm;
     logic [1:0] merge_eew;
     layout_e    layout;
@@ -98,6 +104,7 @@ package flu_seq_pkg;
     logic [2:0]            part;
     logic [2:0]            source;
     logic                  merge;
+    logic [2:0]            stage;
   } crack_state_t;
 
   typedef struct packed {

@@ -43,6 +43,7 @@ package seq_model_pkg;
   } model_group_e;
 
   localparam logic [OpWidth-1:0] MergeOp = 10'h200;
+  localparam logic [OpWidth-1:0] ZeroOp = 10'h201;
   localparam int NoExp = -99;
 
   function automatic bit in_list(int value, int list[$]);
@@ -249,6 +250,66 @@ package seq_model_pkg;
     merge.imm    = imm_of_merge;
     out.push_back(compute);
     out.push_back(merge);
+  endfunction
+
+  function automatic logic [31:0] zero_imm(int group_reg, int width);
+    logic [31:0] imm;
+    imm      = '0;
+    imm[2:0] = 3'(group_reg);
+    imm[9:8] = 2'(width);
+    return imm;
+  endfunction
+
+  // Masked floating-point multiply-add: three zero uops, the compute and the
+  // merge for each destination register
+  function automatic void zero_crack(ref uop_t out[$], input uop_t u, input int parts,
+                                     input int source_log, input int s, input int wd);
+    uop_t x;
+    reg_t operand[3];
+    int   group_reg[3];
+    int   width[3];
+    for (int p = 0; p < parts; p++) begin
+      int g;
+      g            = p >> ($clog2(parts) - source_log);
+      operand[0]   = plus(u.src[0], g);
+      operand[1]   = plus(u.src[1], g);
+      operand[2]   = plus(u.dst, p);
+      group_reg[0] = g;
+      group_reg[1] = g;
+      group_reg[2] = p;
+      width[0]     = s;
+      width[1]     = s;
+      width[2]     = wd;
+      for (int t = 0; t < 3; t++) begin
+        x          = u;
+        x.cls      = CLS_VALU;
+        x.op       = ZeroOp;
+        x.dst      = vreg(32 + t);
+        x.src[0]   = operand[t];
+        x.src[1]   = '0;
+        x.src[2]   = '0;
+        x.vec.vm   = 1'b0;
+        x.imm      = zero_imm(group_reg[t], width[t]);
+        out.push_back(x);
+      end
+      x        = u;
+      x.dst    = vreg(34);
+      x.src[0] = vreg(32);
+      x.src[1] = vreg(33);
+      x.src[2] = vreg(34);
+      x.vec.vm = 1'b1;
+      out.push_back(x);
+      x        = u;
+      x.cls    = CLS_VALU;
+      x.op     = MergeOp;
+      x.dst    = plus(u.dst, p);
+      x.src[0] = vreg(34);
+      x.src[1] = plus(u.dst, p);
+      x.src[2] = '0;
+      x.vec.vm = 1'b0;
+      x.imm    = merge_imm(p, 0, wd, 0);
+      out.push_back(x);
+    end
   endfunction
 
   function automatic void rom_sequence(uop_t u, ref uop_t out[$]);
@@ -518,6 +579,9 @@ package seq_model_pkg;
             x.imm    = merge_imm(p, part_log - dst_log, eew, 0);
             out.push_back(x);
           end
+        end else if (in_list(group, '{M_MACC, M_WMACC}) && in_list(int'(u.op[8:6]), '{1, 5}) &&
+                     !u.vec.vm) begin
+          zero_crack(out, u, parts, log_of(l), s, eew);
         end else begin
           int dst_log;
           int dst_regs;

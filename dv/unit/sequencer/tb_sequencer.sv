@@ -491,6 +491,57 @@ module tb_sequencer;
     compute_expected();
   endfunction
 
+  // Every masked floating-point multiply-add, .vv and .vf, at LMUL 1 and 8
+  // and SEW 16 and 32, with the counts of the count table
+  function automatic void build_fma_program();
+    int forms[12] = '{'o50, 'o51, 'o52, 'o53, 'o54, 'o55, 'o56, 'o57, 'o74, 'o75, 'o76, 'o77};
+    dec_uop_t d;
+    stream.delete();
+    fma_want.delete();
+    next_ftq     = '0;
+    entry_length = 0;
+    foreach (forms[form]) begin
+      for (int cat = 1; cat <= 5; cat += 4) begin
+        for (int lmul = 0; lmul <= 3; lmul += 3) begin
+          for (int sew = 1; sew <= 2; sew++) begin
+            d            = base_inst();
+            d.uop.cls    = CLS_VSET;
+            d.vset       = 1'b1;
+            d.uop.op     = OP_VSETIVLI;
+            d.uop.imm    = {22'b0, 1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)),
+                            3'(sew), 3'(lmul)};
+            add(d, '0);
+            fma_want.push_back(-1);
+            d              = base_inst();
+            d.vec_crack    = 1'b1;
+            d.uop.cls      = CLS_VALU;
+            d.uop.op       = {1'b0, 3'(cat), 6'(forms[form])};
+            d.uop.rm       = 3'($urandom_range(0, 4));
+            d.uop.imm      = 32'($urandom_range(0, 31));
+            d.uop.vec.vm   = 1'b0;
+            d.uop.dst      = vreg(8);
+            d.uop.src[0]   = (cat == 1) ? vreg(16) : fp_reg();
+            d.uop.src[1]   = vreg(24);
+            d.uop.src[2]   = vreg(8);
+            add(d, '0);
+            if (forms[form] < 'o70) begin
+              fma_want.push_back((lmul == 0) ? 5 : 40);
+            end else begin
+              fma_want.push_back((lmul == 0) ? 10 : 1);
+            end
+          end
+        end
+      end
+    end
+    compute_expected();
+    foreach (stream[index]) begin
+      if ((fma_want[index] >= 0) && (count_of[index] != fma_want[index])) begin
+        fail($sformatf("model count of %s at %0d: %0d, table %0d", (stream[index].d.uop.op[8:6] == 1) ?
+                       "vv" : "vf", index, count_of[index], fma_want[index]));
+      end
+    end
+  endfunction
+
   // Rounds of vsetvls and a scalar, every round in one FTQ entry, as the
   // path refetched after each trap-and-redirect into that entry
   function automatic void build_trap_program();
@@ -548,6 +599,7 @@ module tb_sequencer;
   bit        tag_returned              [VsetTags];
   int        traps;
   int        round_end;
+  int        fma_want                  [$       ];
 
   task automatic fail(string what);
     errors++;
@@ -872,7 +924,7 @@ module tb_sequencer;
 
   task automatic check_count_table();
     // category, funct6, vm, tail and mask agnostic, uops at LMUL 1, 2, 4, 8
-    int rows[10][8] = '{
+    int rows[13][8] = '{
         '{0, 'o00, 1, 1, 1, 2, 4, 8},
         '{0, 'o00, 0, 0, 2, 4, 8, 16},
         '{2, 'o55, 0, 1, 2, 4, 8, 16},
@@ -882,9 +934,12 @@ module tb_sequencer;
         '{2, 'o00, 1, 1, 1, 2, 4, 8},
         '{0, 'o14, 1, 1, 2, 6, 20, 72},
         '{4, 'o16, 1, 1, 2, 5, 14, 44},
-        '{6, 'o16, 1, 1, 2, 5, 11, 23}
+        '{6, 'o16, 1, 1, 2, 5, 11, 23},
+        '{1, 'o54, 0, 0, 5, 10, 20, 40},
+        '{5, 'o50, 0, 1, 5, 10, 20, 40},
+        '{1, 'o74, 0, 0, 10, 20, 40, -1}
     };
-    for (int row = 0; row < 10; row++) begin
+    for (int row = 0; row < 13; row++) begin
       for (int lmul = 0; lmul < 4; lmul++) begin
         int got;
         got = model_count(rows[row][0], rows[row][1], 0, 1'(rows[row][2]), lmul, 1'(rows[row][3]));
@@ -920,6 +975,42 @@ module tb_sequencer;
       tag_pending[tag]  = 1'b0;
       tag_returned[tag] = 1'b0;
     end
+  endtask
+
+  // Delivered uops are checked against the model by the checker
+  task automatic run_fma_forms();
+    int cracks;
+    rst_n         = 1'b0;
+    dec_valid     = '0;
+    flush_all     = 1'b0;
+    restore_valid = 1'b0;
+    return_valid  = 1'b0;
+    retire_valid  = 1'b0;
+    build_fma_program();
+    tag_of           = new[stream.size()];
+    delivered_vstate = new[stream.size()];
+    returned         = new[stream.size()];
+    done_cycle       = new[stream.size()];
+    foreach (tag_of[index]) tag_of[index] = -1;
+    repeat (3) @(negedge clk);
+    restart();
+    rst_n         = 1'b1;
+    last_progress = cycle;
+    while ((expect_inst < stream.size()) && (cycle - last_progress < StallCycles * 50)) begin
+      drive_group();
+      drive_retire();
+      uq_ready = ($urandom_range(0, 9) < 8);
+      @(negedge clk);
+    end
+    cracks = 0;
+    foreach (fma_want[index]) begin
+      if ((fma_want[index] >= 0) && (index < expect_inst)) cracks++;
+    end
+    if (expect_inst < stream.size()) begin
+      fail($sformatf("multiply-add forms: %0d of %0d instructions delivered", expect_inst,
+                     stream.size()));
+    end
+    $display("multiply-add forms: %0d masked cracks checked, %0d uops", cracks, delivered_uops);
   endtask
 
   // Each round is delivered and its vsetvls return, then a trap-and-redirect
@@ -1090,6 +1181,7 @@ module tb_sequencer;
     end
 
     run_trap_rounds();
+    run_fma_forms();
 
     // Throughput with full groups, no flush and the queue always ready
     perf_mode     = 1'b1;
