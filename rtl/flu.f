@@ -26,10 +26,13 @@ rtl/flu_predecode.sv
 rtl/flu_aligner.sv
 rtl/flu_rvc_expand.sv
 rtl/flu_decoder_vec.sv
+rtl/flu_seq_class.sv
 rtl/flu_decoder.sv
 rtl/flu_decode.sv
 rtl/flu_fusion.sv
 rtl/flu_seq_rom.sv
+rtl/flu_seq_desc.sv
+rtl/flu_seq_step.sv
 rtl/flu_seq_crack.sv
 rtl/flu_seq_vtype.sv
 rtl/flu_sequencer.sv

@@ -6,6 +6,7 @@
 module flu_decoder
   import flu_pkg::*;
   import flu_decode_pkg::*;
+  import flu_seq_pkg::*;
 (
     input  logic         clk_i,
     input  logic         rst_ni,
@@ -493,6 +494,22 @@ module flu_decoder
     uop.mf_store = (uop.cls == CLS_STORE);
   end
 
+  // --------------------------------------------------------------------------
+  // Crack class
+  // --------------------------------------------------------------------------
+
+  // Found from the vector decoder's uop in parallel with the result select,
+  // and zero for every uop that is neither cracked nor a vector configuration
+  crack_class_t crack_class;
+
+  flu_seq_class u_class (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .uop_i  (vec_uop),
+      .rom_i  (!vec_match && rom),
+      .class_o(crack_class)
+  );
+
   logic good;
 
   assign good            = (slot_i.fault == FF_NONE) && legal;
@@ -503,6 +520,7 @@ module flu_decoder
   assign dec_o.rom       = good && !vec_match && rom;
   assign dec_o.vec_crack = good && vec_match && !vec_set;
   assign dec_o.vset      = good && vec_match && vec_set;
+  assign dec_o.crack     = (dec_o.rom || dec_o.vec_crack || dec_o.vset) ? crack_class : '0;
 
   // --------------------------------------------------------------------------
   // Direct target

@@ -139,8 +139,9 @@ module flu_fusion
     assign second = tail.uop;
     assign rd = first.dst;
 
-    // Only some fields of the second instruction take part in the match
-    assign unused_fields = ^{tail, second};
+    // Only some fields of the second instruction take part in the match, and
+    // the crack class of neither
+    assign unused_fields = ^{tail, second, head.crack};
 
     // Both from one FTQ entry, neither a fault, ROM or vector uop
     assign plain = dec_valid_i[pair] && dec_valid_i[pair+1] && (head.ftq == tail.ftq) &&

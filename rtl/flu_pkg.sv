@@ -81,6 +81,7 @@ package flu_pkg;
   localparam int unsigned CrackWidth    = 5;
   localparam int unsigned RegIdxWidth   = 6;
   localparam int unsigned OpWidth       = 10;
+  localparam int unsigned CrackClassWidth = 58;
 
   localparam int unsigned CfgAddrWidth  = 12;
   localparam int unsigned CfgDataWidth  = 32;
@@ -606,6 +607,8 @@ package flu_pkg;
     logic         rom;
     logic         vec_crack;
     logic         vset;
+    // Crack class found by the decoder (crack_class_t of flu_seq_pkg)
+    logic [CrackClassWidth-1:0] crack;
   } dec_uop_t;
 
   typedef enum logic [1:0] {

@@ -73,29 +73,76 @@ package flu_seq_pkg;
     LAYOUT_SCALAR  = 2'd2
   } layout_e;
 
-  // Everything the crack engine needs, computed once when an instruction
-  // is loaded. The sequence length is not held here, because it is found
-  // from these fields after the load.
+  typedef enum logic [1:0] {
+    EEW_SEW   = 2'd0,
+    EEW_WIDE  = 2'd1,
+    EEW_WIDTH = 2'd2
+  } eew_rule_e;
+
+  // EMUL exponent of an operand: the LMUL exponent when lmul is set, minus
+  // the SEW exponent when sew is set, plus offset
   typedef struct packed {
-    shape_e     shape;
-    logic       illegal;
+    logic              lmul;
+    logic              sew;
+    logic signed [2:0] offset;
+  } exp_rule_t;
+
+  localparam exp_rule_t ExpLmul = '{lmul: 1'b1, sew: 1'b0, offset: 3'sd0};
+  localparam exp_rule_t ExpOne = '{lmul: 1'b0, sew: 1'b0, offset: 3'sd0};
+
+  // Crack class of a decoded uop, everything about its crack that does not
+  // depend on the vtype, and the vtype that a vsetvli or vsetivli sets. The
+  // decoders produce it, so that the sequencer only adds the vtype in each
+  // slot and selects. field_uops is NF times the uops of one split part.
+  typedef struct packed {
     vgroup_e    group;
-    uop_t       base;
-    logic [2:0] fields_m1;
-    logic [1:0] part_log;
-    logic [1:0] lmul_log;
-    logic [1:0] dst_log;
-    logic [1:0] src0_log;
-    logic [1:0] src1_log;
+    shape_e     shape;
+    layout_e    layout;
+    eew_rule_e  eew_rule;
+    exp_rule_t  dst;
+    exp_rule_t  src0;
+    exp_rule_t  src1;
+    logic [2:0] sew_min;
+    logic       whole;
+    logic       bad_regs;
     logic       accumulate;
-    logic       need_old;
     logic       store;
+    logic       mask_dst;
+    logic       no_old;
+    logic       v0_data;
     logic       split_ok;
     logic       zero_split;
-    logic [1:0] source_eew;
     logic       merge_vm;
-    logic [1:0] merge_eew;
-    layout_e    layout;
+    logic [2:0] fields_m1;
+    logic [4:0] field_uops;
+    logic       vsetvl;
+    logic       sets_vtype;
+    vtype_t     set_vtype;
+  } crack_class_t;
+
+  // Everything the crack engine needs, found for each decode slot under the
+  // vtype that the slot would be loaded with, and selected at the load
+  typedef struct packed {
+    shape_e                shape;
+    logic                  fault;
+    logic [CountWidth-1:0] total;
+    vgroup_e               group;
+    uop_t                  base;
+    logic [2:0]            fields_m1;
+    logic [1:0]            part_log;
+    logic [1:0]            lmul_log;
+    logic [1:0]            dst_log;
+    logic                  accumulate;
+    logic                  need_old;
+    logic                  store;
+    logic                  split_ok;
+    logic                  zero_split;
+    logic [1:0]            source_eew;
+    logic [1:0]            shift_src0;
+    logic [1:0]            shift_src1;
+    logic                  merge_vm;
+    logic [1:0]            merge_eew;
+    layout_e               layout;
   } crack_desc_t;
 
   typedef struct packed {

@@ -103,14 +103,14 @@ module flu_sequencer
   logic    [DecodeWidth-1:0] vsetvl;
   logic    [DecodeWidth-1:0] start;
 
-  // Vector group of every slot, found ahead of the selection
-  vgroup_e                   slot_group[DecodeWidth];
+  // Crack class and configuration facts of every slot, from the decoders
+  crack_class_t              slot_class[DecodeWidth];
 
   for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_slot
-    assign slot_group[slot] = vgroup_of(dec_i[slot].uop);
     assign live[slot] = dec_valid_i[slot] && (slot_t'(slot) >= head_q);
     assign special[slot] = dec_i[slot].rom || is_vector(dec_i[slot].uop);
-    assign vsetvl[slot] = (dec_i[slot].uop.cls == CLS_VSET) && (dec_i[slot].uop.op == OP_VSETVL);
+    assign slot_class[slot] = crack_class_t'(dec_i[slot].crack);
+    assign vsetvl[slot] = slot_class[slot].vsetvl;
     if (slot == 0) begin : g_first
       assign start[slot] = entry_start_q;
     end else begin : g_next
@@ -126,6 +126,7 @@ module flu_sequencer
   slot_t                      run_end;
   vstate_t                    after           [DecodeWidth];
   vstate_t                    run_vstate;
+  logic                       run_set;
   logic                       run_alloc;
   ftq_ptr_t                   run_alloc_ftq;
   logic                       run_ckpt;
@@ -140,6 +141,7 @@ module flu_sequencer
     stop            = 1'b0;
     seen_start      = 1'b0;
     run_alloc       = 1'b0;
+    run_set         = 1'b0;
     run_alloc_ftq   = dec_i[0].ftq;
     run_end         = slot_t'(DecodeWidth);
     run_ckpt        = 1'b0;
@@ -167,9 +169,10 @@ module flu_sequencer
             run_alloc_ftq = dec_i[slot].ftq;
             state.unknown = 1'b1;
             state.tag     = tag_next;
-          end else if (dec_i[slot].uop.cls == CLS_VSET) begin
+          end else if (slot_class[slot].sets_vtype) begin
+            run_set       = 1'b1;
             state.unknown = 1'b0;
-            state.vtype   = vtype_from_imm(dec_i[slot].uop);
+            state.vtype   = slot_class[slot].set_vtype;
           end
         end
       end
@@ -195,7 +198,7 @@ module flu_sequencer
   logic                    engine_rom;
   logic                    engine_entry_end;
   uop_t                    next_uop;
-  vgroup_e                 next_group;
+  crack_desc_t             next_desc;
   logic                    next_rom;
   logic                    next_start;
   logic                    load;
@@ -206,34 +209,59 @@ module flu_sequencer
   // that the engine finishes, so that back-to-back sequences lose no cycle
   slot_t                   next_slot;
   logic                    next_unknown;
-  vtype_t                  next_vtype;
 
   assign next_slot = engine_busy ? engine_next : run_end;
   assign next_unknown = engine_busy ? vstate.unknown : run_vstate.unknown;
-  assign next_vtype = engine_busy ? vstate.vtype : run_vstate.vtype;
+
+  // Each slot's descriptor is found under the current vtype, in parallel
+  // with the run that picks the slot. A vector instruction behind a
+  // vsetvli or vsetivli of the run is therefore loaded in the next cycle.
+  crack_desc_t slot_desc[DecodeWidth];
+
+  for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_desc
+    flu_seq_desc u_desc (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .uop_i  (dec_i[slot].uop),
+        .class_i(slot_class[slot]),
+        .vtype_i(vstate.vtype),
+        .desc_o (slot_desc[slot])
+    );
+  end
+
+  // The descriptor is selected by an AND-OR of the slot decode, so that the
+  // lengths of the slots stay in front of the select in synthesis instead
+  // of being shared behind it
+  always_comb begin
+    next_desc = '0;
+    for (int slot = 0; slot < DecodeWidth; slot++) begin
+      next_desc = next_desc | (slot_desc[slot] & {$bits(crack_desc_t){slot_t'(slot) == next_slot}});
+    end
+    if (next_slot >= slot_t'(DecodeWidth)) begin
+      next_desc = slot_desc[0];
+    end
+  end
 
   always_comb begin
     next_live  = 1'b0;
     next_uop   = dec_i[0].uop;
-    next_group = slot_group[0];
     next_rom   = dec_i[0].rom;
     next_start = entry_start_q;
     for (int slot = 0; slot < DecodeWidth; slot++) begin
       if (slot_t'(slot) == next_slot) begin
         next_live  = live[slot];
         next_uop   = dec_i[slot].uop;
-        next_group = slot_group[slot];
         next_rom   = dec_i[slot].rom;
         next_start = engine_busy ? engine_entry_end : start[slot];
       end
     end
   end
 
-  // A vector instruction is loaded only under a known vtype; a ROM one at
-  // any time
+  // A vector instruction is loaded only under a known vtype that is already
+  // current; a ROM one at any time
   assign next_special = next_live && (next_rom || is_vector(next_uop));
   assign load = advance && (!engine_busy || engine_done) && next_special &&
-                (next_rom || !next_unknown);
+                (next_rom || (!next_unknown && (engine_busy || !run_set)));
 
   assign engine_next = engine_slot_q + 1'b1;
 
@@ -271,10 +299,7 @@ module flu_sequencer
       .rst_ni      (rst_ni),
       .flush_i     (flush_all_i),
       .load_i      (load),
-      .load_rom_i  (next_rom),
-      .load_uop_i  (next_uop),
-      .load_group_i(next_group),
-      .load_vtype_i(next_vtype),
+      .load_desc_i (next_desc),
       .busy_o      (engine_busy),
       .first_o     (engine_first),
       .out_valid_o (engine_valid),

@@ -50,6 +50,20 @@ module tb_decode;
     .cfg_i                (cfg)
   );
 
+  // The crack class of a ROM or vector uop is the sequencer's function of
+  // the expected uop, which the sequencer test checks against its crack model
+  uop_t                       class_uop;
+  logic                       class_rom;
+  flu_seq_pkg::crack_class_t  want_class;
+
+  flu_seq_class u_want_class (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .uop_i   (class_uop),
+    .rom_i   (class_rom),
+    .class_o (want_class)
+  );
+
   // --------------------------------------------------------------------------
   // Watchdog
   // --------------------------------------------------------------------------
@@ -215,11 +229,14 @@ module tb_decode;
     logic [DecodeWidth-1:0] result_valid;
     dec_uop_t        want;
     for (int i = 0; i < DecodeWidth; i++) group[i] = '0;
-    group[0] = make_slot(inst, rvc, 3);
+    group[0]  = make_slot(inst, rvc, 3);
+    class_uop = expected;
+    class_rom = rom;
     send_group(group, 1, result, result_valid);
 
     want           = '0;
     want.uop       = expected;
+    want.crack     = (vec_crack || rom || vset) ? want_class : '0;
     want.uop.offset = offset_t'(3);
     want.uop.len32 = !rvc;
     want.ftq       = group[0].ftq;

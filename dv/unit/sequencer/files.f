@@ -1,6 +1,9 @@
 rtl/flu_pkg.sv
 rtl/flu_seq_pkg.sv
 rtl/flu_seq_rom.sv
+rtl/flu_seq_class.sv
+rtl/flu_seq_desc.sv
+rtl/flu_seq_step.sv
 rtl/flu_seq_crack.sv
 rtl/flu_seq_vtype.sv
 rtl/flu_sequencer.sv

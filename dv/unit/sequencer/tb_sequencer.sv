@@ -6,6 +6,7 @@
 module tb_sequencer;
 
   import flu_pkg::*;
+  import flu_seq_pkg::crack_class_t;
   import seq_model_pkg::*;
 
   // --------------------------------------------------------------------------
@@ -52,6 +53,25 @@ module tb_sequencer;
   vstate_t                      ckpt_vstate;
   sp_delta_t                    ckpt_sp_delta;
   logic      [             3:0] uops_rom;
+
+  // The crack class comes with each uop from the decoders
+  dec_uop_t                     dec_stim         [ DecodeWidth];
+  crack_class_t                 stim_class       [ DecodeWidth];
+
+  for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_class
+    flu_seq_class u_class (
+        .clk_i  (clk),
+        .rst_ni (rst_n),
+        .uop_i  (dec_stim[slot].uop),
+        .rom_i  (dec_stim[slot].rom),
+        .class_o(stim_class[slot])
+    );
+
+    always_comb begin
+      dec[slot]       = dec_stim[slot];
+      dec[slot].crack = stim_class[slot];
+    end
+  end
 
 `ifdef SEQ_NO_OUTPUT_STAGE
   localparam bit OutputStage = 1'b0;
@@ -774,7 +794,7 @@ module tb_sequencer;
 
   task automatic drive_group();
     dec_valid = '0;
-    for (int slot = 0; slot < DecodeWidth; slot++) dec[slot] = '0;
+    for (int slot = 0; slot < DecodeWidth; slot++) dec_stim[slot] = '0;
     if (!group_active && (fetch_inst < stream.size()) && (!trap_mode || (fetch_inst < round_end)) &&
         (perf_mode || ($urandom_range(0, 9) != 0))) begin
       group_size = perf_mode ? DecodeWidth : $urandom_range(1, DecodeWidth);
@@ -785,7 +805,7 @@ module tb_sequencer;
     if (group_active) begin
       for (int slot = 0; slot < group_size; slot++) begin
         dec_valid[slot] = 1'b1;
-        dec[slot]       = stream[fetch_inst+slot].d;
+        dec_stim[slot]  = stream[fetch_inst+slot].d;
       end
     end
   endtask

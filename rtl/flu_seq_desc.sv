@@ -1,0 +1,209 @@
+// ============================================================================
+// flu_seq_desc.sv
+// Crack descriptor and length of one decode slot
+// ============================================================================
+
+module flu_seq_desc
+  import flu_pkg::*;
+  import flu_seq_pkg::*;
+(
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  uop_t         uop_i,
+    input  crack_class_t class_i,
+    input  vtype_t       vtype_i,
+    output crack_desc_t  desc_o
+);
+
+  `include "flu_assert.svh"
+
+  // Chain uops of the triangular permutations for 1, 2, 4 and 8 registers
+  localparam logic [5:0] Triangle[4] = '{6'd1, 6'd3, 6'd10, 6'd36};
+
+  typedef logic signed [4:0] exponent_t;
+
+  function automatic exponent_t exponent(exp_rule_t rule, exponent_t lmul, exponent_t sew);
+    exponent_t result;
+    result = exponent_t'(rule.offset);
+    if (rule.lmul) begin
+      result = result + lmul;
+    end
+    if (rule.sew) begin
+      result = result - sew;
+    end
+    return result;
+  endfunction
+
+  function automatic logic out_of_range(exponent_t value);
+    return (value > 5'sd3) || (value < -5'sd3);
+  endfunction
+
+  function automatic logic [1:0] exp_to_log(exponent_t value);
+    return (value > 5'sd0) ? value[1:0] : 2'd0;
+  endfunction
+
+  function automatic logic [2:0] low_mask(logic [1:0] bits);
+    return 3'((4'd1 << bits) - 4'd1);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the low index bits decide the alignment
+  function automatic logic aligned(reg_t operand, logic [1:0] log_regs);
+    if (operand.rclass != RC_VEC) begin
+      return 1'b1;
+    end
+    return (operand.idx[2:0] & low_mask(log_regs)) == 3'd0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Descriptor
+  // --------------------------------------------------------------------------
+
+  crack_desc_t desc;
+  logic        illegal;
+  logic [1:0]  src0_log;
+  logic [1:0]  src1_log;
+
+  always_comb begin
+    exponent_t lmul;
+    exponent_t sew;
+    exponent_t dst_exp;
+    exponent_t src0_exp;
+    exponent_t src1_exp;
+
+    lmul     = exponent_t'(lmul_exp(vtype_i.vlmul));
+    sew      = exponent_t'({2'b00, vtype_i.vsew});
+    dst_exp  = exponent(class_i.dst, lmul, sew);
+    src0_exp = exponent(class_i.src0, lmul, sew);
+    src1_exp = exponent(class_i.src1, lmul, sew);
+
+    if (class_i.whole) begin
+      illegal = class_i.bad_regs;
+    end else begin
+      illegal = vtype_i.vill || ({1'b0, vtype_i.vsew} < {1'b0, class_i.sew_min});
+    end
+    if (out_of_range(dst_exp) || out_of_range(src0_exp) || out_of_range(src1_exp)) begin
+      illegal = 1'b1;
+    end
+
+    desc            = '0;
+    desc.shape      = class_i.shape;
+    desc.group      = class_i.group;
+    desc.base       = uop_i;
+    desc.fields_m1  = class_i.fields_m1;
+    desc.accumulate = class_i.accumulate;
+    desc.store      = class_i.store;
+    desc.split_ok   = class_i.split_ok;
+    desc.zero_split = class_i.zero_split;
+    desc.merge_vm   = class_i.merge_vm;
+    desc.layout     = class_i.layout;
+    desc.source_eew = vtype_i.vsew[1:0];
+    unique case (class_i.eew_rule)
+      EEW_WIDE:  desc.merge_eew = 2'(vtype_i.vsew + 3'd1);
+      EEW_WIDTH: desc.merge_eew = 2'(eew_exp(uop_i.vec.eew));
+      default:   desc.merge_eew = vtype_i.vsew[1:0];
+    endcase
+
+    desc.lmul_log = exp_to_log(lmul);
+    desc.dst_log  = exp_to_log(dst_exp);
+    src0_log      = exp_to_log(src0_exp);
+    src1_log      = exp_to_log(src1_exp);
+    if (class_i.shape == SH_RED) begin
+      desc.part_log = src1_log;
+      desc.lmul_log = src1_log;
+    end else if (class_i.shape == SH_PERM) begin
+      desc.part_log = (src0_log > desc.lmul_log) ? src0_log : desc.lmul_log;
+    end else begin
+      desc.part_log = desc.dst_log;
+      if (src0_log > desc.part_log) begin
+        desc.part_log = src0_log;
+      end
+      if (src1_log > desc.part_log) begin
+        desc.part_log = src1_log;
+      end
+    end
+    desc.shift_src0 = desc.part_log - src0_log;
+    desc.shift_src1 = desc.part_log - src1_log;
+
+    // Old destination
+    if (class_i.no_old) begin
+      desc.need_old = 1'b0;
+    end else if (class_i.shape == SH_RED) begin
+      desc.need_old = !vtype_i.vta;
+    end else begin
+      desc.need_old = (!uop_i.vec.vm && !vtype_i.vma && !class_i.v0_data) ||
+                      (!class_i.mask_dst && !vtype_i.vta);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Segment and alignment checks
+  // --------------------------------------------------------------------------
+
+  logic misfit;
+
+  always_comb begin
+    logic [3:0] fields;
+    logic [4:0] data_base;
+    logic [5:0] data_end;
+
+    fields    = 4'(class_i.fields_m1) + 4'd1;
+    data_base = class_i.store ? uop_i.src[2].idx[4:0] : uop_i.dst.idx[4:0];
+    data_end  = {1'b0, data_base} + (6'(fields) << desc.dst_log);
+    misfit    = (fields > (4'd8 >> desc.dst_log)) ||
+                ((uop_i.cls == CLS_VMEM) && (data_end > 6'd32));
+    misfit    = misfit || !aligned(uop_i.dst, desc.dst_log) || !aligned(uop_i.src[0], src0_log) ||
+                !aligned(uop_i.src[1], src1_log) ||
+                (class_i.store && !aligned(uop_i.src[2], desc.dst_log));
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequence length
+  // --------------------------------------------------------------------------
+
+  // The ROM length is found by the engine from the op
+  always_comb begin
+    logic [CountWidth-1:0] parts;
+    logic [CountWidth-1:0] lmul_regs;
+    logic [CountWidth-1:0] fields_regs;
+    logic [CountWidth-1:0] grid;
+    logic [CountWidth-1:0] total;
+
+    parts     = CountWidth'(1) << desc.part_log;
+    lmul_regs = CountWidth'(1) << desc.lmul_log;
+
+    // Every part of every field with the uops of its split. A split grid
+    // part that starts its destination register is not split when no old
+    // value is needed.
+    fields_regs = (CountWidth'(class_i.fields_m1) + CountWidth'(1)) << desc.dst_log;
+    grid        = CountWidth'(class_i.field_uops) << desc.part_log;
+    if (desc.split_ok && !desc.accumulate && !desc.need_old) begin
+      grid = grid - fields_regs;
+    end
+
+    unique case (class_i.shape)
+      SH_ROM:  total = '0;
+      SH_RED: begin
+        total = lmul_regs + CountWidth'(!uop_i.vec.vm && desc.need_old);
+      end
+      SH_PERM: begin
+        unique case (class_i.group)
+          VG_GATHER, VG_GATHER16:     total = (parts << desc.lmul_log) + parts;
+          VG_SLIDE1UP, VG_SLIDE1DOWN: total = (lmul_regs << 1) - CountWidth'(1) + parts;
+          default:                    total = CountWidth'(Triangle[desc.lmul_log]) + parts;
+        endcase
+      end
+      default: total = grid;
+    endcase
+
+    // An illegal crack is one fault uop, which replaces the fields of the
+    // first step on the way out
+    desc_o       = desc;
+    desc_o.fault = (class_i.shape != SH_ROM) && (illegal || misfit);
+    desc_o.total = desc_o.fault ? CountWidth'(1) : total;
+  end
+
+  `FLU_ASSERT(RomNeverFaults_A, (class_i.shape == SH_ROM) |-> !desc_o.fault)
+
+endmodule
