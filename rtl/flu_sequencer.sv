@@ -133,52 +133,113 @@ module flu_sequencer
   ftq_ptr_t                   run_ckpt_ftq;
   vstate_t                    run_ckpt_vstate;
 
-  always_comb begin
-    logic    stop;
-    logic    seen_start;
-    vstate_t state;
+  // Every slot is judged from the slots between the head and it, not by a
+  // chain through the slots, because the run decides the load and the
+  // checkpoint late in the cycle. The state before and after each slot
+  // assumes that every slot from the head up to it is taken, which holds for
+  // the taken slots that use it.
+  logic    [DecodeWidth-1:0] in_run;
+  logic    [DecodeWidth-1:0] block;
+  logic    [DecodeWidth-1:0] run_start;
+  vstate_t                   prior           [DecodeWidth];
 
-    stop            = 1'b0;
-    seen_start      = 1'b0;
-    run_alloc       = 1'b0;
-    run_set         = 1'b0;
-    run_alloc_ftq   = dec_i[0].ftq;
-    run_end         = slot_t'(DecodeWidth);
-    run_ckpt        = 1'b0;
-    run_ckpt_ftq    = dec_i[0].ftq;
-    run_ckpt_vstate = vstate;
-    state           = vstate;
-    take            = '0;
+  for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_run
+    logic    start_ahead;
+    logic    vsetvl_ahead;
+    logic    blocked_ahead;
+    logic    set_seen;
+    logic    set_last_seen;
+    vtype_t  set_last;
 
-    for (int slot = 0; slot < DecodeWidth; slot++) begin
-      if ((slot_t'(slot) >= head_q) && !stop) begin
-        if (!live[slot] || special[slot] || (start[slot] && seen_start) ||
-            (vsetvl[slot] && (run_alloc || !tag_free))) begin
-          stop    = 1'b1;
-          run_end = slot_t'(slot);
-        end else begin
-          take[slot] = 1'b1;
-          if (start[slot]) begin
-            seen_start      = 1'b1;
-            run_ckpt        = 1'b1;
-            run_ckpt_ftq    = dec_i[slot].ftq;
-            run_ckpt_vstate = state;
-          end
-          if (vsetvl[slot]) begin
-            run_alloc     = 1'b1;
-            run_alloc_ftq = dec_i[slot].ftq;
-            state.unknown = 1'b1;
-            state.tag     = tag_next;
-          end else if (slot_class[slot].sets_vtype) begin
-            run_set       = 1'b1;
-            state.unknown = 1'b0;
-            state.vtype   = slot_class[slot].set_vtype;
-          end
+    always_comb begin
+      start_ahead   = 1'b0;
+      vsetvl_ahead  = 1'b0;
+      blocked_ahead = 1'b0;
+      for (int ahead = 0; ahead < slot; ahead++) begin
+        if (slot_t'(ahead) >= head_q) begin
+          start_ahead   = start_ahead || start[ahead];
+          vsetvl_ahead  = vsetvl_ahead || vsetvl[ahead];
+          blocked_ahead = blocked_ahead || block[ahead];
         end
       end
-      after[slot] = state;
     end
-    run_vstate = state;
+
+    assign in_run[slot] = slot_t'(slot) >= head_q;
+    assign block[slot] = !live[slot] || special[slot] || (start[slot] && start_ahead) ||
+                         (vsetvl[slot] && (vsetvl_ahead || !tag_free));
+    assign take[slot] = in_run[slot] && !block[slot] && !blocked_ahead;
+    assign run_start[slot] = take[slot] && start[slot];
+
+    // State before the slot: the last setter ahead of it, else the current
+    // state. A vsetvl keeps the vtype field and a vsetvli keeps the tag.
+    always_comb begin
+      set_seen      = 1'b0;
+      set_last_seen = 1'b0;
+      set_last      = vstate.vtype;
+      prior[slot]  = vstate;
+      for (int ahead = slot - 1; ahead >= 0; ahead--) begin
+        if ((slot_t'(ahead) >= head_q) && !set_last_seen && slot_class[ahead].sets_vtype) begin
+          set_last_seen = 1'b1;
+          set_last      = slot_class[ahead].set_vtype;
+        end
+        if ((slot_t'(ahead) >= head_q) && !set_seen &&
+            (slot_class[ahead].sets_vtype || vsetvl[ahead])) begin
+          set_seen             = 1'b1;
+          prior[slot].unknown = vsetvl[ahead];
+        end
+      end
+      prior[slot].vtype = set_last;
+      if (vsetvl_ahead) begin
+        prior[slot].tag = tag_next;
+      end
+    end
+
+    always_comb begin
+      after[slot] = prior[slot];
+      if (vsetvl[slot]) begin
+        after[slot].unknown = 1'b1;
+        after[slot].tag     = tag_next;
+      end else if (slot_class[slot].sets_vtype) begin
+        after[slot].unknown = 1'b0;
+        after[slot].vtype   = slot_class[slot].set_vtype;
+      end
+    end
+  end
+
+  // Run results by AND-OR over the taken slots; at most one taken slot
+  // starts an entry and at most one is a vsetvl
+  always_comb begin
+    run_end         = slot_t'(DecodeWidth);
+    run_set         = 1'b0;
+    run_alloc       = |(take & vsetvl);
+    run_alloc_ftq   = '0;
+    run_ckpt        = |run_start;
+    run_ckpt_ftq    = '0;
+    run_ckpt_vstate = '0;
+    run_vstate      = '0;
+    for (int slot = DecodeWidth - 1; slot >= 0; slot--) begin
+      if (in_run[slot] && block[slot]) begin
+        run_end = slot_t'(slot);
+      end
+    end
+    for (int slot = 0; slot < DecodeWidth; slot++) begin
+      run_set         = run_set || (take[slot] && slot_class[slot].sets_vtype);
+      run_alloc_ftq   = run_alloc_ftq | (dec_i[slot].ftq & {$bits(ftq_ptr_t){take[slot] && vsetvl[slot]}});
+      run_ckpt_ftq    = run_ckpt_ftq | (dec_i[slot].ftq & {$bits(ftq_ptr_t){run_start[slot]}});
+      run_ckpt_vstate = run_ckpt_vstate | (prior[slot] & {$bits(vstate_t){run_start[slot]}});
+      run_vstate      = run_vstate | (after[slot] & {$bits(vstate_t){take[slot] &&
+                        ((slot == DecodeWidth - 1) || !take[(slot+1)%DecodeWidth])}});
+    end
+    if (!run_alloc) begin
+      run_alloc_ftq = dec_i[0].ftq;
+    end
+    if (!run_ckpt) begin
+      run_ckpt_ftq    = dec_i[0].ftq;
+      run_ckpt_vstate = vstate;
+    end
+    if (!(|take)) begin
+      run_vstate = vstate;
+    end
   end
 
   // --------------------------------------------------------------------------
