@@ -17,8 +17,10 @@ module flu_seq_desc
 
   `include "flu_assert.svh"
 
-  // Chain uops of the triangular permutations for 1, 2, 4 and 8 registers
-  localparam logic [5:0] Triangle[4] = '{6'd1, 6'd3, 6'd10, 6'd36};
+  // Uops of the triangular permutations (chain and merges) and of slide1up
+  // and slide1down for 1, 2, 4 and 8 registers
+  localparam logic [5:0] TriangleUops[4] = '{6'd2, 6'd5, 6'd14, 6'd44};
+  localparam logic [5:0] Slide1Uops[4] = '{6'd2, 6'd5, 6'd11, 6'd23};
 
   typedef logic signed [4:0] exponent_t;
 
@@ -162,36 +164,65 @@ module flu_seq_desc
   // Sequence length
   // --------------------------------------------------------------------------
 
-  // The ROM length is found by the engine from the op
+  // The ROM length is found by the engine from the op. The lengths avoid
+  // adders behind the part counts: a sum of two powers of two is an OR, and
+  // the field multiples of an unsplit first part come from the field count
+  // alone, in parallel with the exponents.
+  logic [CountWidth-1:0] field_multiple[4];
+
+  always_comb begin
+    logic [CountWidth-1:0] fields;
+    fields            = CountWidth'(class_i.fields_m1) + CountWidth'(1);
+    field_multiple[0] = fields;
+    field_multiple[1] = (fields << 1) + fields;
+    field_multiple[2] = (fields << 3) - fields;
+    field_multiple[3] = (fields << 4) - fields;
+  end
+
   always_comb begin
     logic [CountWidth-1:0] parts;
     logic [CountWidth-1:0] lmul_regs;
-    logic [CountWidth-1:0] fields_regs;
     logic [CountWidth-1:0] grid;
     logic [CountWidth-1:0] total;
+    logic [1:0]            split_log;
+    logic                  merge_extra;
 
     parts     = CountWidth'(1) << desc.part_log;
     lmul_regs = CountWidth'(1) << desc.lmul_log;
 
-    // Every part of every field with the uops of its split. A split grid
-    // part that starts its destination register is not split when no old
-    // value is needed.
-    fields_regs = (CountWidth'(class_i.fields_m1) + CountWidth'(1)) << desc.dst_log;
-    grid        = CountWidth'(class_i.field_uops) << desc.part_log;
+    // Every part of every field with the uops of its split. When no old
+    // value is needed, the part that starts each destination register is not
+    // split, which gives NF x r(d) x (2^(k+1) - 1) uops with k = log2 of the
+    // parts per destination register.
+    split_log = desc.part_log - desc.dst_log;
     if (desc.split_ok && !desc.accumulate && !desc.need_old) begin
-      grid = grid - fields_regs;
+      grid = field_multiple[split_log] << desc.dst_log;
+    end else begin
+      grid = CountWidth'(class_i.field_uops) << desc.part_log;
     end
+
+    merge_extra = !uop_i.vec.vm && desc.need_old;
 
     unique case (class_i.shape)
       SH_ROM:  total = '0;
       SH_RED: begin
-        total = lmul_regs + CountWidth'(!uop_i.vec.vm && desc.need_old);
+        if (desc.lmul_log == 2'd0) begin
+          total = merge_extra ? CountWidth'(2) : CountWidth'(1);
+        end else begin
+          total = lmul_regs | CountWidth'(merge_extra);
+        end
       end
       SH_PERM: begin
         unique case (class_i.group)
-          VG_GATHER, VG_GATHER16:     total = (parts << desc.lmul_log) + parts;
-          VG_SLIDE1UP, VG_SLIDE1DOWN: total = (lmul_regs << 1) - CountWidth'(1) + parts;
-          default:                    total = CountWidth'(Triangle[desc.lmul_log]) + parts;
+          VG_GATHER, VG_GATHER16: begin
+            if (desc.lmul_log == 2'd0) begin
+              total = parts << 1;
+            end else begin
+              total = (parts << desc.lmul_log) | parts;
+            end
+          end
+          VG_SLIDE1UP, VG_SLIDE1DOWN: total = CountWidth'(Slide1Uops[desc.lmul_log]);
+          default:                    total = CountWidth'(TriangleUops[desc.lmul_log]);
         endcase
       end
       default: total = grid;
