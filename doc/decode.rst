@@ -243,6 +243,12 @@ for a flush with ``all`` = 0, when its pointer is not older than ``from``.
 The same partial flush clears matching uops already in the stage and skid
 registers.
 
+Each decoder also produces the crack class of its uop (``dec_uop_t.crack``,
+doc/sequencer.rst, section Design) with ``flu_seq_class``. The class is
+found from the vector decoder's uop in parallel with the result select and
+is 0 unless ``rom``, ``vec_crack`` or ``vset`` is set, so the sequencer
+does no crack decoding behind its own slot selection.
+
 ``dec_cf_valid_o`` reports every kept uop with ``cf`` other than ``CF_NONE``
 in the cycle after its group was taken, with its FTQ pointer, end parcel
 (offset plus one for a 32-bit instruction, modulo 16) and type.
@@ -399,6 +405,20 @@ flu_aligner      window at 1.2 ns, entry read data at 0.7 ns, decode ready at
 flu_decode       slots at 0.1 ns, sequencer ready at 0.6 ns, own ready due at
                  1.5 ns
 ===============  ===============================================================
+
+``make synth-unit UNIT=flu_decode`` times every input at 0.5 ns, later
+than the budgets above. It gives 17,055 cells and the worst setup slacks in
+the following table, measured with the crack class in the decoders.
+Without it, the same target gave -177.5 ps on the redirect path and
++275.8 ps to the stage register.
+
+=====================================================  ============
+path                                                   slack (ps)
+=====================================================  ============
+``slot_i`` to ``redirect_q`` (early redirect record)   -129.4
+``slot_i`` to ``skid_q``                               +22.4
+``slot_i`` to ``dec_q`` (stage register)               +43.3
+=====================================================  ============
 
 9 Known limitations
 ===================

@@ -28,6 +28,30 @@ second stage is full. The parameter ``OutputStage`` (default 1) selects the
 second stage. With the tracker placed behind the sequencer it is set to 0,
 and ``uq_o`` then comes from the first stage in cycle 7.
 
+The sequencer is built from the modules in the following table.
+
+==================  ==========================================================
+module              function
+==================  ==========================================================
+flu_sequencer       selection, decode position, checkpoints, register stages
+flu_seq_class       crack class of one uop, instantiated in each decoder
+flu_seq_desc        descriptor and length of one decode slot, six instances
+flu_seq_crack       sequence engine: descriptor register, position, ROM
+flu_seq_step        one uop of a sequence, four instances in a chain
+flu_seq_rom         ROM sequences
+flu_seq_vtype       vtype state, vsetvl tags and kept returns
+==================  ==========================================================
+
+Each decoder attaches to its uop the crack class (``dec_uop_t.crack``, type
+``crack_class_t`` of ``flu_seq_pkg``). The class holds everything about the
+crack that does not depend on the vtype: the group and shape, the EMUL
+rule of each operand as an offset to the LMUL exponent, the split flags,
+the field count and, for vsetvli and vsetivli, the vtype they set. In the
+sequencer every slot turns its class into a descriptor with its length
+under the current vtype, in parallel with the scalar run that picks the
+slot, and the engine loads the descriptor of the picked slot. No crack
+arithmetic lies between the selection and the descriptor register.
+
 2 Operation
 ===========
 
@@ -49,8 +73,10 @@ A ROM or vector instruction is loaded into the sequence engine in the cycle
 before its first uops leave. That is the cycle of the scalar run ahead of
 it, or the last cycle of the sequence ahead of it in the same group, so
 only a ROM or vector instruction at the head of a group costs one cycle
-without output. A vector instruction is loaded only while
-the vtype is known. ``dec_ready_o`` is high in the cycle that consumes the
+without output. A vector instruction is loaded only while the vtype is
+known and current. A vector instruction behind a vsetvli or vsetivli that
+the scalar run takes in the same cycle is therefore loaded in the next
+cycle, which costs one cycle without output. ``dec_ready_o`` is high in the cycle that consumes the
 last uop of the group. Because the group may be consumed over several
 cycles, ``dec_ready_o`` depends on ``dec_valid_i`` of the same cycle (it
 tells where the group ends) and the decode group must stay unchanged until
@@ -540,7 +566,26 @@ For widen and narrow the fractional case with l = -1 or below gives 1. A
 unit-stride segment load with NF fields and data exponent e gives NF x
 r(e) uops, doubled where section 5.5 splits them.
 
-6 Interface
+6 Timing
+========
+
+``make synth-unit UNIT=flu_sequencer`` (ASAP7 slow corner, 2.5 ns, every
+input at 0.5 ns) gives 13,387 cells and a worst setup slack of +69.2 ps.
+The worst paths are given in the following table.
+
+========================================================  ============
+path                                                      slack (ps)
+========================================================  ============
+``u_crack.state_q`` to ``stage1_q`` (four steps)          +69.2
+``u_crack.state_q`` to ``u_crack.state_q``                +96.7
+``dec_i`` to ``u_crack.desc_q`` (slot descriptor)         +113.0
+``dec_i`` to ``dec_ready_o``                              +279.6
+========================================================  ============
+
+Before the crack class moved into the decoders, the same target gave
+-72.0 ps on ``dec_i`` to ``u_crack.desc_q``.
+
+7 Interface
 ===========
 
 The ports of ``flu_sequencer`` are listed in the following table.
@@ -573,10 +618,10 @@ seq_ckpt_sp_delta_o        out   stack delta before it
 uops_rom_o                 out   ROM uops taken by the queue this cycle
 =========================  ====  ===========================================
 
-7 Uop queue
+8 Uop queue
 ===========
 
-7.1 Operation
+8.1 Operation
 -------------
 
 ``flu_uop_queue`` holds 128 uops in flops, in eight banks of 16 by the low
@@ -590,7 +635,7 @@ then, in the same cycle, the uops being written, so a uop written into an
 empty queue in cycle 8 is valid at rename in cycle 9. ``flush_all_i`` drops
 every stored uop, the output group and the write of that cycle.
 
-7.2 PC and prediction rebuild
+8.2 PC and prediction rebuild
 -----------------------------
 
 The FTQ entry of each uop loaded into the output register is read through
@@ -616,7 +661,7 @@ vstate        from the queue entry
 sp_delta      from the queue entry
 ============  ==============================================================
 
-7.3 Events
+8.3 Events
 ----------
 
 The event outputs are registered and refer to the previous cycle. They are

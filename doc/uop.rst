@@ -59,10 +59,10 @@ last           1      1
 tval_sel       2      TVAL_ZERO, except for fault uops (section 12)
 =============  =====  ============================================================
 
-``dec_uop_t`` adds the flags below to each uop.
+``dec_uop_t`` adds the fields below to each uop.
 
 ==========  ==================================================================
-flag        value
+field       value
 ==========  ==================================================================
 ftq         FTQ pointer of the instruction's entry
 entry_end   the instruction ends its FTQ entry (from the aligner, or set on
@@ -70,6 +70,9 @@ entry_end   the instruction ends its FTQ entry (from the aligner, or set on
 rom         CSR access, ecall, ebreak, mret, sret, wfi, fence.i, sfence.vma
 vec_crack   every CLS_VALU and CLS_VMEM uop
 vset        every CLS_VSET uop
+crack       crack class (``crack_class_t``, doc/sequencer.rst, section
+            Design) for uops with ``rom``, ``vec_crack`` or ``vset`` set,
+            else 0
 ==========  ==================================================================
 
 3 Operand rules
@@ -505,6 +508,7 @@ tval_sel               TVAL_ENCODING
 dst, src               ``RC_NONE``, index 0
 cf                     CF_NONE
 rom, vec_crack, vset   0
+crack                  0
 =====================  =====================================================
 
 12 Fetch faults
