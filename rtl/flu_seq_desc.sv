@@ -17,6 +17,11 @@ module flu_seq_desc
 
   `include "flu_assert.svh"
 
+  // The configuration fields of the class serve the scalar run
+  logic unused_class;
+
+  assign unused_class = ^{class_i.vsetvl, class_i.sets_vtype, class_i.set_vtype};
+
   // Uops of the triangular permutations (chain and merges) and of slide1up
   // and slide1down for 1, 2, 4 and 8 registers
   localparam logic [5:0] TriangleUops[4] = '{6'd2, 6'd5, 6'd14, 6'd44};
@@ -62,30 +67,57 @@ module flu_seq_desc
   // Descriptor
   // --------------------------------------------------------------------------
 
+  // Every exponent rule is judged under the vtype alone, which comes from a
+  // register, and each operand's rule from the class only selects its entry
+  typedef struct packed {
+    logic       bad;
+    logic [1:0] log;
+  } exp_fact_t;
+
+  exp_fact_t   fact[2][2][8];
+  exponent_t   lmul;
+
+  always_comb begin
+    exponent_t sew;
+    exponent_t value;
+    exp_rule_t rule;
+
+    lmul = exponent_t'(lmul_exp(vtype_i.vlmul));
+    sew  = exponent_t'({2'b00, vtype_i.vsew});
+    for (int use_lmul = 0; use_lmul < 2; use_lmul++) begin
+      for (int use_sew = 0; use_sew < 2; use_sew++) begin
+        for (int offset = 0; offset < 8; offset++) begin
+          rule.lmul   = 1'(use_lmul);
+          rule.sew    = 1'(use_sew);
+          rule.offset = 3'(offset);
+          value       = exponent(rule, lmul, sew);
+          fact[use_lmul][use_sew][offset].bad = out_of_range(value);
+          fact[use_lmul][use_sew][offset].log = exp_to_log(value);
+        end
+      end
+    end
+  end
+
   crack_desc_t desc;
   logic        illegal;
   logic [1:0]  src0_log;
   logic [1:0]  src1_log;
 
   always_comb begin
-    exponent_t lmul;
-    exponent_t sew;
-    exponent_t dst_exp;
-    exponent_t src0_exp;
-    exponent_t src1_exp;
+    exp_fact_t dst_fact;
+    exp_fact_t src0_fact;
+    exp_fact_t src1_fact;
 
-    lmul     = exponent_t'(lmul_exp(vtype_i.vlmul));
-    sew      = exponent_t'({2'b00, vtype_i.vsew});
-    dst_exp  = exponent(class_i.dst, lmul, sew);
-    src0_exp = exponent(class_i.src0, lmul, sew);
-    src1_exp = exponent(class_i.src1, lmul, sew);
+    dst_fact  = fact[class_i.dst.lmul][class_i.dst.sew][class_i.dst.offset[2:0]];
+    src0_fact = fact[class_i.src0.lmul][class_i.src0.sew][class_i.src0.offset[2:0]];
+    src1_fact = fact[class_i.src1.lmul][class_i.src1.sew][class_i.src1.offset[2:0]];
 
     if (class_i.whole) begin
       illegal = class_i.bad_regs;
     end else begin
       illegal = vtype_i.vill || ({1'b0, vtype_i.vsew} < {1'b0, class_i.sew_min});
     end
-    if (out_of_range(dst_exp) || out_of_range(src0_exp) || out_of_range(src1_exp)) begin
+    if (dst_fact.bad || src0_fact.bad || src1_fact.bad) begin
       illegal = 1'b1;
     end
 
@@ -108,9 +140,9 @@ module flu_seq_desc
     endcase
 
     desc.lmul_log = exp_to_log(lmul);
-    desc.dst_log  = exp_to_log(dst_exp);
-    src0_log      = exp_to_log(src0_exp);
-    src1_log      = exp_to_log(src1_exp);
+    desc.dst_log  = dst_fact.log;
+    src0_log      = src0_fact.log;
+    src1_log      = src1_fact.log;
     if (class_i.shape == SH_RED) begin
       desc.part_log = src1_log;
       desc.lmul_log = src1_log;

@@ -176,7 +176,7 @@ module flu_sequencer
       set_seen      = 1'b0;
       set_last_seen = 1'b0;
       set_last      = vstate.vtype;
-      prior[slot]  = vstate;
+      prior[slot]   = vstate;
       for (int ahead = slot - 1; ahead >= 0; ahead--) begin
         if ((slot_t'(ahead) >= head_q) && !set_last_seen && slot_class[ahead].sets_vtype) begin
           set_last_seen = 1'b1;
