@@ -570,20 +570,27 @@ r(e) uops, doubled where section 5.5 splits them.
 ========
 
 ``make synth-unit UNIT=flu_sequencer`` (ASAP7 slow corner, 2.5 ns, every
-input at 0.5 ns) gives 13,387 cells and a worst setup slack of +69.2 ps.
+input at 0.5 ns) gives 14,325 cells and a worst setup slack of +17.7 ps.
 The worst paths are given in the following table.
 
 ========================================================  ============
 path                                                      slack (ps)
 ========================================================  ============
-``u_crack.state_q`` to ``stage1_q`` (four steps)          +69.2
-``u_crack.state_q`` to ``u_crack.state_q``                +96.7
-``dec_i`` to ``u_crack.desc_q`` (slot descriptor)         +113.0
-``dec_i`` to ``dec_ready_o``                              +279.6
+``u_crack.state_q`` to ``u_crack.state_q`` (four steps)   +17.7
+``u_crack.state_q`` to ``stage1_q``                       +32.7
+``dec_i`` to ``u_crack.desc_q`` (slot descriptor)         +128.2
+``dec_i`` to ``dec_ready_o``                              +183.9
 ========================================================  ============
 
 Before the crack class moved into the decoders, the same target gave
 -72.0 ps on ``dec_i`` to ``u_crack.desc_q``.
+
+In ``make synth`` of the whole block, ``dec_i`` comes through fusion late
+in the cycle. The path from the decode stage register to
+``u_crack.desc_q`` gave -111.1 ps, against -372.9 ps for the design before
+these changes in a run of the same day, and the clock is still missed
+there. Runs of the whole block differ by up to about 150 ps on one path
+from run to run.
 
 7 Interface
 ===========
