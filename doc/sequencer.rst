@@ -589,8 +589,10 @@ In ``make synth`` of the whole block, ``dec_i`` comes through fusion late
 in the cycle. The path from the decode stage register to
 ``u_crack.desc_q`` gave -111.1 ps, against -372.9 ps for the design before
 these changes in a run of the same day, and the clock is still missed
-there. Runs of the whole block differ by up to about 150 ps on one path
-from run to run.
+there. The whole-block figures move with changes elsewhere in the design:
+the path from the aligner to the early redirect record of decode gave
+-132.4 ps and -297.4 ps in two runs with the same aligner and decode RTL,
+the second being the worst path of that run.
 
 7 Interface
 ===========
