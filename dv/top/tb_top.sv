@@ -818,15 +818,50 @@ module tb_top;
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
-  // Fill outstanding at fence.i of the same line
+  // Fill outstanding at fence.i of the same line. On the first pass the
+  // cold predictor runs fetch past the fence.i into the patched line, whose
+  // burst the L2 holds until the fence.i redirect has been sent, so the
+  // case does not depend on the L2 latency drawn.
   task automatic test_fence_i();
+    longint unsigned site;
+    int unsigned     held;
+    int unsigned     met_line;
     config_h.l2_latency_min = 60;
     config_h.l2_latency_max = 120;
+    site = symbols_h.get("patch_site");
+    backend.hold_kinds[RDR_FENCE_I] = 1;
+    l2.hold_address = site;
+    l2.hold_valid   = 1;
     configure(settings);
-    start_and_finish();
+    backend.enabled = 1;
+    held     = 0;
+    met_line = 0;
+    while (!backend.done) begin
+      if (backend.redirect_held()) begin
+        int unsigned sent;
+        int unsigned waited;
+        held++;
+        waited = 0;
+        while (l2.hold_valid && !l2.line_outstanding(site) && waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (l2.hold_valid && l2.line_outstanding(site)) met_line++;
+        sent = backend.redirects_sent;
+        backend.redirect_releases++;
+        while (backend.redirects_sent == sent) @(posedge clk);
+        l2.hold_valid = 0;
+      end
+      @(posedge clk);
+    end
+    l2.hold_valid = 0;
     expect_true(backend.redirects_sent >= 4, "fence.i redirects sent");
-    $display("result: %0d fence.i redirects met an outstanding burst", fence_fills_killed);
+    $display("result: %0d fence.i redirects, %0d with the patched line's burst held, %0d met an outstanding burst",
+             held, met_line, fence_fills_killed);
+    expect_true(held == 3, "three fence.i redirects, each held");
+    expect_true(met_line == 1, "the first fence.i was sent with the burst of the patched line outstanding");
     expect_true(fence_fills_killed > 0, "a fence.i met a fill in flight");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
   // Return mispredicts after the deep repair

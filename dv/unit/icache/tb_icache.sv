@@ -1148,6 +1148,88 @@ module tb_icache;
     u_l2.max_latency   = 20;
   endtask
 
+  // Burst of one line, found at a falling edge so that both the request
+  // and the beat are seen in the cycle before the edge that takes them
+  task automatic wait_burst_id(logic [PaWidth-1:6] line, output logic [MissIdWidth-1:0] id,
+                               output bit found);
+    int unsigned count;
+    found = 0;
+    count = 0;
+    while (!found && (count < 2000)) begin
+      @(negedge clk);
+      if (ar_valid && ar_ready && (ar_addr[PaWidth-1:6] == line)) begin
+        id    = ar_id;
+        found = 1;
+      end
+      count++;
+    end
+  endtask
+
+  task automatic wait_first_beat(logic [MissIdWidth-1:0] id, output bit found);
+    int unsigned count;
+    found = 0;
+    count = 0;
+    while (!found && (count < 2000)) begin
+      @(negedge clk);
+      found = r_valid && r_ready && (r_id == id) && !r_last;
+      count++;
+    end
+  endtask
+
+  // The last beat of each fill is held in the L2 and released from six
+  // cycles before to six cycles after the invalidation of its line is
+  // offered. Both are placed at falling edges counted from the first beat,
+  // so the sweep meets the kill cycle whatever the random stream.
+  task automatic case_inval_at_last_beat();
+    int unsigned earlier;
+    $display("case: invalidation in the cycle of the last beat");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    u_l2.min_latency   = 6;
+    u_l2.max_latency   = 6;
+    u_l2.steady        = 1;
+    strict_after_inval = 1;
+    earlier            = cover_kill_at_install;
+    for (int lead = -6; lead <= 6; lead++) begin
+      vaddr_t                 pc;
+      logic [MissIdWidth-1:0] id;
+      bit                     found;
+      pc = 48'h0000_1a03_0000 + 48'(lead + 6) * 64;
+      u_l2.hold_last = 1;
+      redirect(pc);
+      wait_burst_id(pc[PaWidth-1:6], id, found);
+      if (found) wait_first_beat(id, found);
+      if (!found) begin
+        fail($sformatf("no first beat of line %h", pc[PaWidth-1:6]));
+        u_l2.hold_last = 0;
+        wait_idle();
+        continue;
+      end
+
+      for (int step = 0; step <= 12; step++) begin
+        @(negedge clk);
+        if (step == 6) begin
+          inval_queue.push_back(pc[PaWidth-1:6]);
+          inval_store.push_back(1'b1);
+        end
+        if (step == 6 + lead) u_l2.hold_last = 0;
+      end
+      wait_idle();
+      fetch_one(pc);
+      if (ways_holding(pc) != 1) begin
+        fail($sformatf("line %h held in %0d ways", pc[PaWidth-1:6], ways_holding(pc)));
+      end
+    end
+    u_l2.hold_last     = 0;
+    u_l2.steady        = 0;
+    strict_after_inval = 0;
+    u_l2.min_latency   = 3;
+    u_l2.max_latency   = 20;
+    $display("kills in the install cycle in the sweep: %0d", cover_kill_at_install - earlier);
+    if (cover_kill_at_install == earlier) begin
+      fail("no invalidation met the last beat of its line in the sweep");
+    end
+  endtask
+
   // fence.i while a prefetch of the stored line is between its read
   // address and its last beat
   task automatic case_fence_i_during_prefetch();
@@ -1361,6 +1443,7 @@ module tb_icache;
     case_buffers_full();
     case_axi_error();
     case_parity();
+    case_inval_at_last_beat();
     case_reset_in_traffic();
 
     $display("responses %0d, faults %0d, next parcels %0d, next faults %0d, evictions %0d",

@@ -35,6 +35,8 @@ module tb_icache_l2
   int unsigned     min_latency = 3;
   int unsigned     max_latency = 20;
   bit              hold = 0;
+  bit              hold_last = 0;
+  bit              steady = 0;
   int unsigned     bursts = 0;
   longint unsigned now = 0;
   burst_t          pending          [$];
@@ -80,11 +82,13 @@ module tb_icache_l2
         ready_list.delete();
         axi_r_valid_o <= 1'b0;
         foreach (pending[i]) begin
-          if (pending[i].due <= now) begin
+          if ((pending[i].due <= now) && !(hold_last && (pending[i].beat == 1))) begin
             ready_list.push_back(i);
           end
         end
-        if (!hold && (ready_list.size() > 0) && ($urandom % 8 != 0)) begin
+        // A steady L2 leaves no random gap between beats, so that a case can
+        // place an event against a released beat to the cycle
+        if (!hold && (ready_list.size() > 0) && (steady || ($urandom % 8 != 0))) begin
           int         pick;
           half_addr_t half;
           pick = ready_list[$urandom%ready_list.size()];
