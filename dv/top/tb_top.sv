@@ -1326,6 +1326,79 @@ module tb_top;
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // --------------------------------------------------------------------------
+  // Vtype tags
+  // --------------------------------------------------------------------------
+
+  // Repeated restarts of one instruction at the head of an FTQ entry whose
+  // four vsetvl wait in the uop queue. Each restart names the same entry,
+  // because a trap-and-redirect rewinds the tail to the retire pointer. While
+  // a restart is held, rename takes nothing until a vsetvl of that entry
+  // shows at the port, so the vsetvl have left the sequencer when the flush
+  // drops them. The run must still deliver the whole program.
+  localparam int unsigned TagRestarts = 8;
+
+  task automatic test_vsetvl_tags();
+    int unsigned held;
+    int unsigned queued;
+    int unsigned same_entry;
+    ftq_ptr_t    first_ftq;
+    backend.refetch_at_pc.push_back(symbols_h.get("tag_site"));
+    backend.refetch_at_limit        = TagRestarts;
+    backend.hold_kinds[RDR_REFETCH] = 1;
+    configure(settings);
+    backend.enabled = 1;
+    held       = 0;
+    queued     = 0;
+    same_entry = 0;
+    first_ftq  = '0;
+    while (!backend.done) begin
+      if (backend.redirect_held()) begin
+        ftq_ptr_t    entry;
+        bit          seen;
+        int unsigned waited;
+        int unsigned sent;
+        entry = backend.redirect_queue[0].ftq;
+        if (held == 0) first_ftq = entry;
+        if (entry == first_ftq) same_entry++;
+        held++;
+
+        // The same trace record may be restarted again
+        backend.injected_index.delete();
+
+        // Groups without a vsetvl of the entry are taken by one-cycle ready
+        // pulses, and the first one with it is held at the port
+        config_h.rename_ready_percent = 0;
+        seen   = 0;
+        waited = 0;
+        while (!seen && waited < 400) begin
+          @(negedge clk);
+          config_h.rename_ready_percent = 0;
+          for (int slot = 0; slot < RenameWidth; slot++) begin
+            if (rename_valid[slot] && rename_uop[slot].uop.cls == CLS_VSET && rename_uop[slot].ftq == entry) begin
+              seen = 1;
+            end
+          end
+          if (!seen && rename_valid != '0 && !rename_ready) config_h.rename_ready_percent = 100;
+          waited++;
+        end
+        if (seen) queued++;
+        config_h.rename_ready_percent = 100;
+        sent = backend.redirects_sent;
+        backend.redirect_releases++;
+        while (backend.redirects_sent == sent) @(posedge clk);
+      end
+      @(posedge clk);
+    end
+    $display("result: %0d restarts, %0d into the first entry, %0d with a vsetvl of the entry queued, %0d vtype returns",
+             held, same_entry, queued, backend.vtype_returns_sent);
+    expect_true(held == TagRestarts && backend.refetches_injected == TagRestarts,
+                $sformatf("%0d restarts of the instruction at tag_site", TagRestarts));
+    expect_true(same_entry == held, "every restart named the same FTQ entry");
+    expect_true(queued == held, "a vsetvl of the restarted entry was queued at every restart");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   // Walker model on tables built here, Sv39 and Sv48, every leaf size
   function automatic void walker_selfcheck();
     tb_page_tables sv39;
@@ -1473,6 +1546,7 @@ module tb_top;
       "reset_walk":         test_reset_walk();
       "trap_sp_adjust":     test_trap_sp_adjust();
       "sfence_remap":       test_sfence_remap();
+      "vsetvl_tags":        test_vsetvl_tags();
       default: begin
         if (fused_variant) begin
           test_program_only();

@@ -46,7 +46,8 @@ TOP_TESTS := straight_ipc:straight \
              asid_fused:asid \
              reset_walk:sv48 \
              trap_sp_adjust:trapsp \
-             sfence_remap:sfremap
+             sfence_remap:sfremap \
+             vsetvl_tags:vtags
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
