@@ -35,6 +35,9 @@ package flu_ref_model_pkg;
   // Merge uop of a split vector operation
   localparam logic [OpWidth-1:0] OpVseqMerge = 10'h200;
 
+  // Zero uop of a masked floating-point multiply-add
+  localparam logic [OpWidth-1:0] OpVseqZero  = 10'h201;
+
   typedef enum int {
     VG_PLAIN,
     VG_MACC,
@@ -1023,6 +1026,64 @@ package flu_ref_model_pkg;
       uops.push_back(merge);
     endfunction
 
+    // Temporary with the elements of one operand register where the element
+    // is active, and +0 elsewhere
+    static function uop_t zero_uop(uop_t decoded, int temporary, reg_t source, int g, int width);
+      uop_t z;
+      z        = decoded;
+      z.cls    = CLS_VALU;
+      z.op     = OpVseqZero;
+      z.dst    = temp_reg(temporary);
+      z.src[0] = source;
+      z.src[1] = '0;
+      z.src[2] = '0;
+      z.vec.vm = 1'b0;
+      z.imm    = {22'h0, 2'(width), 5'h0, 3'(g)};
+      return z;
+    endfunction
+
+    // Masked floating-point multiply-add. Every part zeroes the inactive
+    // elements of both sources and the destination into temporaries 32 to
+    // 34, computes unmasked from them and merges the result under v0, so no
+    // inactive element can raise a flag.
+    static function void crack_masked_fp_macc(uop_t u, int parts, int l, int s, int width, ref uop_t uops[$]);
+      int log_parts;
+      log_parts = log2_of(parts);
+      for (int p = 0; p < parts; p++) begin
+        int   g;
+        reg_t part_dst;
+        reg_t source_a;
+        uop_t compute;
+        uop_t merge;
+        g        = p >> (log_parts - ((l > 0) ? l : 0));
+        part_dst = offset_reg(u.dst, p);
+        source_a = (u.src[0].rclass == RC_VEC) ? offset_reg(u.src[0], g) : u.src[0];
+        uops.push_back(zero_uop(u, 0, source_a, g, s));
+        uops.push_back(zero_uop(u, 1, offset_reg(u.src[1], g), g, s));
+        uops.push_back(zero_uop(u, 2, part_dst, p, width));
+
+        compute        = u;
+        compute.dst    = temp_reg(2);
+        compute.src[0] = temp_reg(0);
+        compute.src[1] = temp_reg(1);
+        compute.src[2] = temp_reg(2);
+        compute.vec.vm = 1'b1;
+        uops.push_back(compute);
+
+        merge          = u;
+        merge.cls      = CLS_VALU;
+        merge.op       = OpVseqMerge;
+        merge.dst      = part_dst;
+        merge.src[0]   = temp_reg(2);
+        merge.src[1]   = part_dst;
+        merge.src[2]   = '0;
+        merge.vec.vm   = 1'b0;
+        merge.imm      = merge_imm(p, 0, 0, width, 0);
+        merge.mf_store = 1'b0;
+        uops.push_back(merge);
+      end
+    endfunction
+
     // Logical and split uops of one vector instruction under a known vtype
     static function void crack_vector(uop_t u, vtype_t vt, ref uop_t uops[$]);
       vgroup_e group;
@@ -1328,6 +1389,11 @@ package flu_ref_model_pkg;
           merge.imm    = merge_imm(p >> k, p % (1 << k), k, s, 0);
           uops.push_back(merge);
         end
+        return;
+      end
+
+      if (acc && (u.op[8:6] == 3'b001 || u.op[8:6] == 3'b101) && !u.vec.vm) begin
+        crack_masked_fp_macc(u, parts, l, s, width, uops);
         return;
       end
 

@@ -1399,6 +1399,91 @@ module tb_top;
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // --------------------------------------------------------------------------
+  // Masked floating-point multiply-add
+  // --------------------------------------------------------------------------
+
+  // Crack lengths of the masked floating-point multiply-adds at LMUL 1/8 to
+  // 8 against the specification's table, with no uop reading more than
+  // three registers (v0 counted when vm is 0)
+  function automatic void model_fma_counts();
+    flu_ref_model_pkg::flu_ref_model model;
+    flu_pkg::uop_t uops[$];
+    int unsigned   mismatches;
+    logic [2:0]    lmul_codes [7] = '{3'b101, 3'b110, 3'b111, 3'b000, 3'b001, 3'b010, 3'b011};
+    int            counts     [2][7] = '{'{5, 5, 5, 5, 10, 20, 40}, '{5, 5, 5, 10, 20, 40, -1}};
+    logic [31:0]   encodings  [2];
+    model      = new();
+    mismatches = 0;
+    encodings[0] = vector_encoding(6'b101100, 0, 5'd24, 5'd16, 3'b001, 5'd8);
+    encodings[1] = vector_encoding(6'b111100, 0, 5'd24, 5'd16, 3'b001, 5'd8);
+    foreach (encodings[form]) begin
+      foreach (lmul_codes[index]) begin
+        vtype_t vtype;
+        vtype       = '0;
+        vtype.vlmul = lmul_codes[index];
+        vtype.vsew  = (index < 3) ? 3'd0 : 3'd2;
+        model.expand(encodings[form], 64'h8000_0000, vtype, uops);
+        if (counts[form][index] < 0 ? !(uops.size() == 1 && uops[0].cls == CLS_FAULT)
+                                    : uops.size() != counts[form][index]) begin
+          mismatches++;
+          $error("model: masked %s multiply-add at vlmul %b gives %0d uops, the specification %0d",
+                 form == 0 ? "single-width" : "widening", lmul_codes[index], uops.size(), counts[form][index]);
+        end
+        foreach (uops[i]) begin
+          int reads;
+          reads = 0;
+          for (int source = 0; source < 3; source++) if (uops[i].src[source].rclass != RC_NONE) reads++;
+          if (uops[i].cls != CLS_FAULT && !uops[i].vec.vm) reads++;
+          if (reads > 3) begin
+            mismatches++;
+            $error("model: uop %0d of a masked multiply-add reads %0d registers", i, reads);
+          end
+        end
+      end
+    end
+    expect_true(mismatches == 0, "reference model cracks masked floating-point multiply-adds by the specification");
+  endfunction
+
+  // Every masked floating-point multiply-add, .vv and .vf, at LMUL 1 and 8,
+  // and the widening ones at LMUL 1/2 to 4, each checked uop by uop
+  // against the model by the back end
+  task automatic test_masked_fma();
+    int unsigned seen [64][8];
+    int unsigned missing;
+    int unsigned masked;
+    vtype_t      vtype;
+    model_fma_counts();
+    configure(settings);
+    start_and_finish();
+
+    foreach (seen[f, l]) seen[f][l] = 0;
+    masked = 0;
+    vtype  = '0;
+    foreach (trace_h.records[i]) begin
+      tb_record    record;
+      logic [31:0] encoding;
+      record   = trace_h.records[i];
+      encoding = record.encoding;
+      if (!record.trap && encoding[6:0] == 7'h57 && (encoding[14:12] == 3'b001 || encoding[14:12] == 3'b101) &&
+          (encoding[31:29] == 3'b101 || encoding[31:28] == 4'b1111) && !encoding[25]) begin
+        seen[encoding[31:26]][vtype.vlmul]++;
+        masked++;
+      end
+      if ((record.flags & TraceVtype) != 0) vtype = flu_ref_model_pkg::flu_ref_model::vtype_from_csr(record.vtype);
+    end
+    missing = 0;
+    for (int f = 6'b101000; f <= 6'b101111; f++) begin
+      if (seen[f][3'b000] < 2 || seen[f][3'b011] < 2) missing++;
+    end
+    for (int f = 6'b111100; f <= 6'b111111; f++) begin
+      if (seen[f][3'b111] < 2 || seen[f][3'b000] < 2 || seen[f][3'b001] < 2 || seen[f][3'b010] < 2) missing++;
+    end
+    $display("result: %0d masked floating-point multiply-adds, %0d forms missing an LMUL", masked, missing);
+    expect_true(missing == 0, "each masked form in .vv and .vf at every LMUL of the plan");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   // Walker model on tables built here, Sv39 and Sv48, every leaf size
   function automatic void walker_selfcheck();
     tb_page_tables sv39;
@@ -1547,6 +1632,7 @@ module tb_top;
       "trap_sp_adjust":     test_trap_sp_adjust();
       "sfence_remap":       test_sfence_remap();
       "vsetvl_tags":        test_vsetvl_tags();
+      "masked_fma":         test_masked_fma();
       default: begin
         if (fused_variant) begin
           test_program_only();

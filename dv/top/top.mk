@@ -47,7 +47,8 @@ TOP_TESTS := straight_ipc:straight \
              reset_walk:sv48 \
              trap_sp_adjust:trapsp \
              sfence_remap:sfremap \
-             vsetvl_tags:vtags
+             vsetvl_tags:vtags \
+             masked_fma:vfma
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
