@@ -463,4 +463,7 @@ fence.i during a prefetch           store and fence.i while a prefetch of the li
                                     second read address, new bytes after fence.i
 invalidation in a data read         invalidation of a cached line swept around the data read of a
                                     fetch of it
+invalidation at the last beat       last beat held in the L2 and released 6 cycles before to 6 cycles
+                                    after the invalidation is offered, both counted from the first
+                                    beat; a kill in the install cycle, one valid way afterwards
 ==================================  =====================================================================

@@ -172,6 +172,11 @@ trapsp        a vsetvli to LMUL 2, then eight passes over a 32-byte frame
               whose second adjustment of -2000 overflows the delta, and a
               straight handler at ``trap_vector`` that moves sp, runs a
               vector move and returns with mret
+vtags         three passes over one window that holds a 32-bit addi at
+              ``tag_site``, five compressed addi and four vsetvl
+vfma          the twelve masked floating-point multiply-adds, .vv and .vf,
+              at LMUL 1 and 8, the widening ones at LMUL 1/2 to 4, and two
+              unmasked ones
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -185,9 +190,10 @@ and the vtype in force, the uops that must reach rename. It decodes as the
 decode table of doc/uop.rst states, expands compressed encodings, builds
 the fault uops of illegal encodings and fetch faults, replaces serializing
 instructions by their ROM sequences and cracks vector instructions by the
-groups, element parts, four-source rule, reductions, permutations and
-whole-register rules of doc/sequencer.rst. It computes the vtype that
-vsetvli and vsetivli set, including the illegal cases.
+groups, element parts, four-source rule, masked floating-point
+multiply-add, reductions, permutations and whole-register rules of
+doc/sequencer.rst. It computes the vtype that vsetvli and vsetivli set,
+including the illegal cases.
 
 Fusion and the stack-pointer tracker are modelled behind switches
 (``+fusion=1``, ``+sp_tracker=1``). With a switch off, the tests write the
@@ -267,7 +273,9 @@ reset_traffic                 latency       reset with a burst or walk in flight
 ras_repair                    ras           no return mispredict after the mispredict of    repair ten calls deep
                                             the deepest branch
 fence_i_fill                  fencei        patched instruction executed after fence.i,     fence.i with a burst in flight
-                                            L2 latency 60 to 120 cycles
+                                            L2 latency 60 to 120 cycles; the first fence.i
+                                            is held until the burst of the patched line,
+                                            held in the L2, is outstanding
 asid_switch                   asid          the code of the current ASID at an aliased      five ASID switches without
                                             address after each switch                       sfence.vma
 fusion_sp                     fusesp        fused uops and syncs against the model, every   each of the seven pairs fused,
@@ -312,6 +320,14 @@ trap_sp_adjust                trapsp        ``RDR_TRAP`` to the program's handle
 sfence_remap                  sfremap       the new code at the remapped page after each    old code fetched ahead behind
                                             sfence.vma, never the old; each flush is held   the held sfence.vma; all four
                                             40 cycles so that fetch runs ahead              operand forms
+vsetvl_tags                   vtags         eight ``RDR_REFETCH`` at ``tag_site`` before    vsetvl of the restarted entry
+                                            it retires, all into one FTQ entry; each is     queued at every restart
+                                            held until a vsetvl of that entry waits at the
+                                            rename port; the whole program delivered
+masked_fma                    vfma          crack of every masked floating-point            each masked form at LMUL 1
+                                            multiply-add against the model, five uops per   and 8, widening at 1/2 to 4
+                                            part; the model's counts against the table
+                                            of doc/sequencer.rst
 <program>_fused               each          the program of that name (straight, latency,    syncs and fused ``la`` in
                                             hotloop, taken, straddle, illegal, system,      every program
                                             vector, ras, fencei, asid) with the reset
