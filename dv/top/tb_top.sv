@@ -1449,7 +1449,7 @@ module tb_top;
   // and the widening ones at LMUL 1/2 to 4, each checked uop by uop
   // against the model by the back end
   task automatic test_masked_fma();
-    int unsigned seen [64][8];
+    int unsigned seen [64][8][2];
     int unsigned missing;
     int unsigned masked;
     vtype_t      vtype;
@@ -1457,7 +1457,7 @@ module tb_top;
     configure(settings);
     start_and_finish();
 
-    foreach (seen[f, l]) seen[f][l] = 0;
+    foreach (seen[f, l, scalar]) seen[f][l][scalar] = 0;
     masked = 0;
     vtype  = '0;
     foreach (trace_h.records[i]) begin
@@ -1467,17 +1467,22 @@ module tb_top;
       encoding = record.encoding;
       if (!record.trap && encoding[6:0] == 7'h57 && (encoding[14:12] == 3'b001 || encoding[14:12] == 3'b101) &&
           (encoding[31:29] == 3'b101 || encoding[31:28] == 4'b1111) && !encoding[25]) begin
-        seen[encoding[31:26]][vtype.vlmul]++;
+        seen[encoding[31:26]][vtype.vlmul][encoding[14]]++;
         masked++;
       end
       if ((record.flags & TraceVtype) != 0) vtype = flu_ref_model_pkg::flu_ref_model::vtype_from_csr(record.vtype);
     end
     missing = 0;
     for (int f = 6'b101000; f <= 6'b101111; f++) begin
-      if (seen[f][3'b000] < 2 || seen[f][3'b011] < 2) missing++;
+      for (int scalar = 0; scalar < 2; scalar++) begin
+        if (seen[f][3'b000][scalar] == 0 || seen[f][3'b011][scalar] == 0) missing++;
+      end
     end
     for (int f = 6'b111100; f <= 6'b111111; f++) begin
-      if (seen[f][3'b111] < 2 || seen[f][3'b000] < 2 || seen[f][3'b001] < 2 || seen[f][3'b010] < 2) missing++;
+      for (int scalar = 0; scalar < 2; scalar++) begin
+        if (seen[f][3'b111][scalar] == 0 || seen[f][3'b000][scalar] == 0 || seen[f][3'b001][scalar] == 0 ||
+            seen[f][3'b010][scalar] == 0) missing++;
+      end
     end
     $display("result: %0d masked floating-point multiply-adds, %0d forms missing an LMUL", masked, missing);
     expect_true(missing == 0, "each masked form in .vv and .vf at every LMUL of the plan");

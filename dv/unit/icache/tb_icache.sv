@@ -1148,8 +1148,8 @@ module tb_icache;
     u_l2.max_latency   = 20;
   endtask
 
-  // Burst of one line, found at a falling edge so that both the request
-  // and the beat are seen in the cycle before the edge that takes them
+  // Handshakes are sampled at falling edges, where the signals that the
+  // next rising edge takes are already stable
   task automatic wait_burst_id(logic [PaWidth-1:6] line, output logic [MissIdWidth-1:0] id,
                                output bit found);
     int unsigned count;
