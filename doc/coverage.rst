@@ -53,10 +53,11 @@ the exclusions of section 3.
 2 Results
 =========
 
-The following figures were measured with ``make coverage``. The target
-failed, because two runs failed under Verilator (see section 2.1). Their data is missing from the figures. The known failures
-``hot_loop`` and ``mispredict_latency_uop_cache`` failed as they do on the
-simulator and are left out as well.
+The following figures were measured with ``make coverage``. The target was
+met. Every run passed except the four known failures of dv/top/known_failures
+(``hot_loop``, ``mispredict_latency_uop_cache``, ``vsetvl_tags`` and
+``masked_fma``), which failed as they do on the simulator and are left out
+of the figures.
 
 The per-file figures are given in the following table. The last column
 gives the excluded line points.
@@ -71,7 +72,7 @@ rtl/flu_csr.sv                23/23      100.0%  10/10      100.0%  0
 rtl/flu_decode.sv             69/69      100.0%  36/36      100.0%  0
 rtl/flu_decoder.sv            278/278    100.0%  42/42      100.0%  0
 rtl/flu_decoder_vec.sv        61/61      100.0%  54/54      100.0%  62
-rtl/flu_ftq.sv                127/135    94.1%   47/52      90.4%   0
+rtl/flu_ftq.sv                122/130    93.8%   48/54      88.9%   0
 rtl/flu_ftq_fetch.sv          40/40      100.0%  26/26      100.0%  0
 rtl/flu_ftq_store.sv          51/51      100.0%  28/28      100.0%  0
 rtl/flu_fusion.sv             79/79      100.0%  20/20      100.0%  0
@@ -99,15 +100,17 @@ rtl/flu_uop_cache_fill.sv     29/29      100.0%  48/50      96.0%   0
 rtl/flu_uop_cache_tags.sv     67/67      100.0%  40/40      100.0%  0
 rtl/flu_uop_queue.sv          54/54      100.0%  32/32      100.0%  0
 rtl/flu_ram_sp.sv             no points  -       -          -       all
-total                         2433/2450  99.3%   1156/1176  98.3%   62
+total                         2428/2445  99.3%   1157/1178  98.2%   62
 ============================  =========  ======  =========  ======  ========
 
-Without the exclusions of section 3 the line figure is 96.9 % (2435 of
-2513 lines), with flu_decoder_vec.sv at 50.8 %. No file is below 90 % after
-the exclusions. The lowest are flu_ftq.sv at 94.1 % of lines and 90.4 % of
-branches, and flu_prefetch.sv at 91.7 % and flu_icache_store.sv at 92.9 %
-of branches. The uop cache files are measured by their unit testbench
-only, because the uop cache is not connected in ``flu_top``.
+Without the exclusions of section 3 the line figure is 96.9 % (2430 of
+2508 lines), with flu_decoder_vec.sv at 50.8 %. After the exclusions one
+file is below 90 % on its own: flu_ftq.sv at 88.9 % of branches (48 of 54),
+with its unhit points at lines 326 to 330, 351, 546 to 548, 564, 567 and
+672 to 674. The next lowest are flu_prefetch.sv at 91.7 % and
+flu_icache_store.sv at 92.9 % of branches. The uop cache files are measured
+by their unit testbench only, because the uop cache is not connected in
+``flu_top``.
 
 The cover properties of the RTL were all hit except
 ``ResolveDropped_C`` of flu_ftq.sv, which no run reached. The cover points
@@ -117,10 +120,10 @@ properties in ``tb_top``, so this target does not measure them.
 2.1 Runs
 --------
 
-Nearly all of the time goes into the C++ builds. Each build takes 15 s
-(csr) to 290 s (``tb_top``) on one thread, except the uop cache testbench,
-which takes 810 s to 950 s and sets the length of a run from an empty
-folder. The runs themselves take at most 6 s each.
+Nearly all of the time goes into the C++ builds, and the uop cache
+testbench takes the longest of them. A run that built every testbench took
+1,048 s, and a run after a change of ``tb_top`` alone 202 s. The runs
+themselves take a few seconds each.
 
 Every testbench built under Verilator. The runs are listed in the
 following table.
@@ -135,21 +138,25 @@ decode                seeds 1 to 3           pass
 decode_ref            seeds 1 and 2          pass
 ftq                   seeds 1 to 3           pass
 fusion                seeds 1 to 3           pass
-icache                seeds 1 to 8           seed 4 fails, the others pass
+icache                seeds 1 to 8           pass
 sequencer             seeds 1 to 3           pass
 sp_tracker            seeds 1 to 3           pass
 uop_cache             seeds 1 to 3           pass
 uop_queue             seeds 1 to 3           pass
-tb_top                every test of          ``fence_i_fill`` fails, the two known
-                      ``TOP_TESTS``          failures fail, the others pass
+tb_top                every test of          36 pass, the four known failures fail
+                      ``TOP_TESTS``
 ====================  =====================  ==========================================
 
-The icache testbench at seed 4 ends with ``no invalidation met the last
-beat of its line``, a check that the testbench reached the case, and
-``fence_i_fill`` ends with ``a fence.i met a fill in flight``. Both checks
-ask for a timing that comes from the random stream, and Verilator draws a
-different stream than the simulator from the same seed. The design was not
-shown to be at fault.
+Two checks that a timing case was reached are placed by handshake rather
+than by the random stream, because Verilator draws a different stream than
+the simulator from the same seed. The icache testbench holds the last beat
+of a fill in the L2 model and releases it from 6 cycles before to 6 cycles
+after the invalidation of its line is offered, both counted from the first
+beat, and fails with ``no invalidation met the last beat of its line in the
+sweep`` if no kill falls in the install cycle. On every seed, in both
+simulators, exactly one point of the sweep meets it. ``fence_i_fill`` holds
+the bursts of the patched line in the L2 and the first fence.i redirect
+until that burst is outstanding, and fails if it is not.
 
 3 Exclusions
 ============
