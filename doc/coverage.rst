@@ -147,8 +147,8 @@ tb_top                every test of          36 pass, the four known failures fa
                       ``TOP_TESTS``
 ====================  =====================  ==========================================
 
-Two checks that a timing case was reached are placed by handshake rather
-than by the random stream, because Verilator draws a different stream than
+The two timing cases that each run must reach are steered by handshake,
+not by the random stream, because Verilator draws a different stream than
 the simulator from the same seed. The icache testbench holds the last beat
 of a fill in the L2 model and releases it from 6 cycles before to 6 cycles
 after the invalidation of its line is offered, both counted from the first
