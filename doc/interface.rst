@@ -444,7 +444,9 @@ set and is not an instruction of the program. An absorbed
 register operands so that it retires.
 
 Vector crack sequences use temporary registers, ``RC_VEC`` with indices 32
-to 39, and a merge operation (doc/sequencer.rst, section Four-source rule).
+to 39, and two internal ``CLS_VALU`` operations, the merge ``OP_VSEQ_MERGE``
+(0x200) and the masked zeroing copy ``OP_VSEQ_ZERO`` (0x201), whose element
+rules are given in doc/sequencer.rst.
 The back end renames the temporaries like architectural registers. Their
 values do not live past the instruction that writes them.
 

@@ -389,10 +389,9 @@ trap_sp_adjust                 pass     six traps, 42 handler instructions, one 
 sfence_remap                   pass     eight sfence.vma, old code fetched ahead behind six
                                         of them
 eleven ``_fused`` variants     pass
-vsetvl_tags                    known    decode waits for a vtype tag after the restarts,
-                               failure  watchdog with 25 of 68 records delivered
-masked_fma                     known    the design still cracks a masked multiply-add
-                               failure  into compute and merge, 64 instructions differ
+vsetvl_tags                    pass     eight restarts into one entry, a vsetvl queued at
+                                        each, 68 of 68 records delivered
+masked_fma                     pass     64 masked multiply-adds cracked into five-uop parts
 =============================  =======  ==================================================
 
 5.3 Unit test of the decoders
