@@ -6,6 +6,7 @@
 module tb_sequencer;
 
   import flu_pkg::*;
+  import flu_seq_pkg::crack_class_t;
   import seq_model_pkg::*;
 
   // --------------------------------------------------------------------------
@@ -18,6 +19,9 @@ module tb_sequencer;
   localparam int StallCycles = 40;
   localparam int PerfScalars = 1200;
   localparam int PerfVectors = 300;
+  localparam int TrapRounds = 3;
+  localparam int TrapVsetvls = 4;
+  localparam int TrapCycles = 2000;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -49,6 +53,25 @@ module tb_sequencer;
   vstate_t                      ckpt_vstate;
   sp_delta_t                    ckpt_sp_delta;
   logic      [             3:0] uops_rom;
+
+  // The crack class comes with each uop from the decoders
+  dec_uop_t                     dec_stim         [ DecodeWidth];
+  crack_class_t                 stim_class       [ DecodeWidth];
+
+  for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_class
+    flu_seq_class u_class (
+        .clk_i  (clk),
+        .rst_ni (rst_n),
+        .uop_i  (dec_stim[slot].uop),
+        .rom_i  (dec_stim[slot].rom),
+        .class_o(stim_class[slot])
+    );
+
+    always_comb begin
+      dec[slot]       = dec_stim[slot];
+      dec[slot].crack = stim_class[slot];
+    end
+  end
 
 `ifdef SEQ_NO_OUTPUT_STAGE
   localparam bit OutputStage = 1'b0;
@@ -98,6 +121,7 @@ module tb_sequencer;
   int       entry_length;
   bit       reset_done;
   bit       perf_mode;
+  bit       trap_mode;
   int       segment_cracks;
   int       long_cracks;
   int       masked_macc_cracks;
@@ -487,6 +511,74 @@ module tb_sequencer;
     compute_expected();
   endfunction
 
+  // Every masked floating-point multiply-add, .vv and .vf, at LMUL 1 and 8
+  // and SEW 16 and 32, with the counts of the count table
+  function automatic void build_fma_program();
+    int forms[12] = '{'o50, 'o51, 'o52, 'o53, 'o54, 'o55, 'o56, 'o57, 'o74, 'o75, 'o76, 'o77};
+    dec_uop_t d;
+    stream.delete();
+    fma_want.delete();
+    next_ftq     = '0;
+    entry_length = 0;
+    foreach (forms[form]) begin
+      for (int cat = 1; cat <= 5; cat += 4) begin
+        for (int lmul = 0; lmul <= 3; lmul += 3) begin
+          for (int sew = 1; sew <= 2; sew++) begin
+            d            = base_inst();
+            d.uop.cls    = CLS_VSET;
+            d.vset       = 1'b1;
+            d.uop.op     = OP_VSETIVLI;
+            d.uop.imm    = {22'b0, 1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)),
+                            3'(sew), 3'(lmul)};
+            add(d, '0);
+            fma_want.push_back(-1);
+            d              = base_inst();
+            d.vec_crack    = 1'b1;
+            d.uop.cls      = CLS_VALU;
+            d.uop.op       = {1'b0, 3'(cat), 6'(forms[form])};
+            d.uop.rm       = 3'($urandom_range(0, 4));
+            d.uop.imm      = 32'($urandom_range(0, 31));
+            d.uop.vec.vm   = 1'b0;
+            d.uop.dst      = vreg(8);
+            d.uop.src[0]   = (cat == 1) ? vreg(16) : fp_reg();
+            d.uop.src[1]   = vreg(24);
+            d.uop.src[2]   = vreg(8);
+            add(d, '0);
+            if (forms[form] < 'o70) begin
+              fma_want.push_back((lmul == 0) ? 5 : 40);
+            end else begin
+              fma_want.push_back((lmul == 0) ? 10 : 1);
+            end
+          end
+        end
+      end
+    end
+    compute_expected();
+    foreach (stream[index]) begin
+      if ((fma_want[index] >= 0) && (count_of[index] != fma_want[index])) begin
+        fail($sformatf("model count of %s at %0d: %0d, table %0d", (stream[index].d.uop.op[8:6] == 1) ?
+                       "vv" : "vf", index, count_of[index], fma_want[index]));
+      end
+    end
+  endfunction
+
+  // Rounds of vsetvls and a scalar, every round in one FTQ entry, as the
+  // path refetched after each trap-and-redirect into that entry
+  function automatic void build_trap_program();
+    stream.delete();
+    next_ftq     = ftq_ptr_t'(5);
+    entry_length = 0;
+    for (int round = 0; round < TrapRounds; round++) begin
+      repeat (TrapVsetvls) add_vset(2);
+      add_scalar();
+    end
+    foreach (stream[index]) begin
+      stream[index].d.ftq       = ftq_ptr_t'(5);
+      stream[index].d.entry_end = (index == stream.size() - 1);
+    end
+    compute_expected();
+  endfunction
+
   // --------------------------------------------------------------------------
   // Back-end state
   // --------------------------------------------------------------------------
@@ -524,6 +616,10 @@ module tb_sequencer;
   int        ckpts;
   int        fault_uops;
   int        merge_uops;
+  bit        tag_returned              [VsetTags];
+  int        traps;
+  int        round_end;
+  int        fma_want                  [$       ];
 
   task automatic fail(string what);
     errors++;
@@ -630,6 +726,7 @@ module tb_sequencer;
                   fail($sformatf("tag %0d reused while live", uq[slot].vstate.tag));
                 end
                 tag_of[expect_inst] = int'(uq[slot].vstate.tag);
+                tag_returned[uq[slot].vstate.tag] = 1'b0;
                 tag_first[uq[slot].vstate.tag] = uq[slot].ftq;
                 returned[expect_inst] = 1'b0;
                 returns.push_back('{cycle + $urandom_range(1, 30), expect_inst, uq[slot].vstate.tag
@@ -686,6 +783,7 @@ module tb_sequencer;
         end
       end
 
+      if (flush_all && !trap_mode) cut_entry();
       if (flush_all) apply_flush();
     end
   end
@@ -696,18 +794,18 @@ module tb_sequencer;
 
   task automatic drive_group();
     dec_valid = '0;
-    for (int slot = 0; slot < DecodeWidth; slot++) dec[slot] = '0;
-    if (!group_active && (fetch_inst < stream.size()) && (perf_mode || ($urandom_range(
-            0, 9
-        ) != 0))) begin
+    for (int slot = 0; slot < DecodeWidth; slot++) dec_stim[slot] = '0;
+    if (!group_active && (fetch_inst < stream.size()) && (!trap_mode || (fetch_inst < round_end)) &&
+        (perf_mode || ($urandom_range(0, 9) != 0))) begin
       group_size = perf_mode ? DecodeWidth : $urandom_range(1, DecodeWidth);
       if (group_size > stream.size() - fetch_inst) group_size = stream.size() - fetch_inst;
+      if (trap_mode && (group_size > round_end - fetch_inst)) group_size = round_end - fetch_inst;
       group_active = 1'b1;
     end
     if (group_active) begin
       for (int slot = 0; slot < group_size; slot++) begin
         dec_valid[slot] = 1'b1;
-        dec[slot]       = stream[fetch_inst+slot].d;
+        dec_stim[slot]  = stream[fetch_inst+slot].d;
       end
     end
   endtask
@@ -724,6 +822,7 @@ module tb_sequencer;
       return_tag = returns[found].tag;
       return_vtype = stream[returns[found].inst].ret;
       returned[returns[found].inst] = 1'b1;
+      tag_returned[returns[found].tag] = 1'b1;
       returns.delete(found);
     end
   endtask
@@ -792,6 +891,29 @@ module tb_sequencer;
         tag_last[tag] = restore_ftq;
       end
     end
+    if (fetch_inst >= stream.size()) return;
+
+    // A trap refetches from the retire pointer, which is not younger than the
+    // restored entry. Only the tag of a restored state still waiting for its
+    // return stays busy.
+    if (!ftq_older(restore_ftq, stream[fetch_inst].d.ftq)) begin
+      for (int tag = 0; tag < VsetTags; tag++) begin
+        if (!(restore_vstate.unknown && (restore_vstate.tag == vset_tag_t'(tag)) &&
+              !tag_returned[tag])) begin
+          tag_pending[tag] = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // A mispredict cuts its entry after the restored instruction, so the
+  // refetched path starts in the next entry
+  task automatic cut_entry();
+    if ((expect_inst < stream.size()) && (stream[expect_inst].d.ftq == restore_ftq)) begin
+      for (int index = expect_inst; index < stream.size(); index++) begin
+        stream[index].d.ftq = ftq_inc(stream[index].d.ftq, 1);
+      end
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -822,7 +944,7 @@ module tb_sequencer;
 
   task automatic check_count_table();
     // category, funct6, vm, tail and mask agnostic, uops at LMUL 1, 2, 4, 8
-    int rows[10][8] = '{
+    int rows[13][8] = '{
         '{0, 'o00, 1, 1, 1, 2, 4, 8},
         '{0, 'o00, 0, 0, 2, 4, 8, 16},
         '{2, 'o55, 0, 1, 2, 4, 8, 16},
@@ -832,9 +954,12 @@ module tb_sequencer;
         '{2, 'o00, 1, 1, 1, 2, 4, 8},
         '{0, 'o14, 1, 1, 2, 6, 20, 72},
         '{4, 'o16, 1, 1, 2, 5, 14, 44},
-        '{6, 'o16, 1, 1, 2, 5, 11, 23}
+        '{6, 'o16, 1, 1, 2, 5, 11, 23},
+        '{1, 'o54, 0, 0, 5, 10, 20, 40},
+        '{5, 'o50, 0, 1, 5, 10, 20, 40},
+        '{1, 'o74, 0, 0, 10, 20, 40, -1}
     };
-    for (int row = 0; row < 10; row++) begin
+    for (int row = 0; row < 13; row++) begin
       for (int lmul = 0; lmul < 4; lmul++) begin
         int got;
         got = model_count(rows[row][0], rows[row][1], 0, 1'(rows[row][2]), lmul, 1'(rows[row][3]));
@@ -866,7 +991,104 @@ module tb_sequencer;
       tag_of[index]   = -1;
       returned[index] = 1'b0;
     end
-    for (int tag = 0; tag < VsetTags; tag++) tag_pending[tag] = 1'b0;
+    for (int tag = 0; tag < VsetTags; tag++) begin
+      tag_pending[tag]  = 1'b0;
+      tag_returned[tag] = 1'b0;
+    end
+  endtask
+
+  // Delivered uops are checked against the model by the checker
+  task automatic run_fma_forms();
+    int cracks;
+    rst_n         = 1'b0;
+    dec_valid     = '0;
+    flush_all     = 1'b0;
+    restore_valid = 1'b0;
+    return_valid  = 1'b0;
+    retire_valid  = 1'b0;
+    build_fma_program();
+    tag_of           = new[stream.size()];
+    delivered_vstate = new[stream.size()];
+    returned         = new[stream.size()];
+    done_cycle       = new[stream.size()];
+    foreach (tag_of[index]) tag_of[index] = -1;
+    repeat (3) @(negedge clk);
+    restart();
+    rst_n         = 1'b1;
+    last_progress = cycle;
+    while ((expect_inst < stream.size()) && (cycle - last_progress < StallCycles * 50)) begin
+      drive_group();
+      drive_retire();
+      uq_ready = ($urandom_range(0, 9) < 8);
+      @(negedge clk);
+    end
+    cracks = 0;
+    foreach (fma_want[index]) begin
+      if ((fma_want[index] >= 0) && (index < expect_inst)) cracks++;
+    end
+    if (expect_inst < stream.size()) begin
+      fail($sformatf("multiply-add forms: %0d of %0d instructions delivered", expect_inst,
+                     stream.size()));
+    end
+    $display("multiply-add forms: %0d masked cracks checked, %0d uops", cracks, delivered_uops);
+  endtask
+
+  // Each round is delivered and its vsetvls return, then a trap-and-redirect
+  // names the entry and the next round is fetched into it again. Every round
+  // must be delivered.
+  task automatic run_trap_rounds();
+    trap_mode     = 1'b1;
+    traps         = 0;
+    rst_n         = 1'b0;
+    dec_valid     = '0;
+    flush_all     = 1'b0;
+    restore_valid = 1'b0;
+    return_valid  = 1'b0;
+    retire_valid  = 1'b0;
+    build_trap_program();
+    tag_of           = new[stream.size()];
+    delivered_vstate = new[stream.size()];
+    returned         = new[stream.size()];
+    done_cycle       = new[stream.size()];
+    foreach (tag_of[index]) tag_of[index] = -1;
+    repeat (3) @(negedge clk);
+    restart();
+    rst_n         = 1'b1;
+    uq_ready      = 1'b1;
+    last_progress = cycle;
+    round_end     = TrapVsetvls + 1;
+    while ((expect_inst < stream.size()) && (cycle - last_progress < TrapCycles)) begin
+      drive_group();
+      drive_return();
+      flush_all     = 1'b0;
+      restore_valid = 1'b0;
+      if ((expect_inst == round_end) && (expect_pos == 0) && (returns.size() == 0) &&
+          (round_end < stream.size())) begin
+        flush_all        = 1'b1;
+        restore_valid    = 1'b1;
+        restore_vstate   = delivered_vstate[round_end-1];
+        restore_sp_delta = sp_delta;
+        restore_ftq      = stream[round_end-1].d.ftq;
+        round_end        = round_end + TrapVsetvls + 1;
+        if (round_end > stream.size()) round_end = stream.size();
+        traps++;
+      end
+      @(negedge clk);
+    end
+    flush_all     = 1'b0;
+    restore_valid = 1'b0;
+    if (expect_inst < stream.size()) begin
+      fail($sformatf(
+           "vsetvl tags not freed: %0d of %0d instructions delivered after %0d traps into one entry",
+           expect_inst,
+           stream.size(),
+           traps
+           ));
+    end else begin
+      $display("trap rounds: %0d traps into one entry, %0d vsetvls delivered", traps,
+               TrapRounds * TrapVsetvls);
+    end
+    trap_mode = 1'b0;
   endtask
 
   initial begin
@@ -877,6 +1099,7 @@ module tb_sequencer;
     errors = 0;
     check_count_table();
     perf_mode          = 1'b0;
+    trap_mode          = 1'b0;
     segment_cracks     = 0;
     long_cracks        = 0;
     masked_macc_cracks = 0;
@@ -977,6 +1200,9 @@ module tb_sequencer;
       end
     end
 
+    run_trap_rounds();
+    run_fma_forms();
+
     // Throughput with full groups, no flush and the queue always ready
     perf_mode     = 1'b1;
     rst_n         = 1'b0;
@@ -992,8 +1218,9 @@ module tb_sequencer;
     done_cycle       = new[stream.size()];
     repeat (3) @(negedge clk);
     restart();
-    rst_n    = 1'b1;
-    uq_ready = 1'b1;
+    rst_n         = 1'b1;
+    uq_ready      = 1'b1;
+    last_progress = cycle;
     while ((expect_inst < stream.size()) && (cycle - last_progress < StallCycles * 50)) begin
       drive_group();
       drive_retire();
