@@ -89,9 +89,9 @@ module flu_btb
   // Tag compare in BP1
   // --------------------------------------------------------------------------
 
-  // The bank of each window is registered on its own, so that each select
-  // of the read data has a register of its own and no adder
-  logic [  BankWidth-1:0] bank_q[PredWindows];
+  // The bank of each window is registered one-hot and on its own, so that
+  // the read data is selected by an AND-OR from a register of its own
+  logic [   BtbBanks-1:0] bank_q[PredWindows];
   logic [BtbTagWidth-1:0] tag_q [PredWindows];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -102,14 +102,20 @@ module flu_btb
       end
     end else if (read_i) begin
       for (int unsigned window = 0; window < PredWindows; window++) begin
-        bank_q[window] <= read_base + BankWidth'(window);
+        bank_q[window] <= BtbBanks'(1) << (read_base + BankWidth'(window));
         tag_q[window]  <= btb_tag(read_window_i[window]);
       end
     end
   end
 
   for (genvar window = 0; window < PredWindows; window++) begin : g_window
-    assign set_o[window] = bank_rdata[bank_q[window]];
+    always_comb begin
+      set_o[window] = '0;
+      for (int bank = 0; bank < BtbBanks; bank++) begin
+        set_o[window] |= {$bits(btb_set_t) {bank_q[window][bank]}} & bank_rdata[bank];
+      end
+    end
+
     for (genvar way = 0; way < BtbWays; way++) begin : g_way
       assign hit_o[window][way] = set_o[window][way].valid
           && (set_o[window][way].tag == tag_q[window]);

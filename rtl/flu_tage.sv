@@ -153,11 +153,11 @@ module flu_tage
   // Lookup in BP1
   // --------------------------------------------------------------------------
 
-  // The bank of each window is registered on its own, so that each select
-  // of the read data has a register of its own and no adder
-  logic [BankWidth-1:0] bank_q    [PredWindows];
-  tag_t                 tag_q     [PredWindows] [TageTables];
-  logic                 bim_high_q[PredWindows];
+  // The bank of each window is registered one-hot and on its own, so that
+  // the read data is selected by an AND-OR from a register of its own
+  logic [BtbBanks-1:0] bank_q    [PredWindows];
+  tag_t                tag_q     [PredWindows] [TageTables];
+  logic                bim_high_q[PredWindows];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,7 +170,7 @@ module flu_tage
       end
     end else if (read_i) begin
       for (int unsigned window = 0; window < PredWindows; window++) begin
-        bank_q[window]     <= read_base + BankWidth'(window);
+        bank_q[window]     <= BtbBanks'(1) << (read_base + BankWidth'(window));
         bim_high_q[window] <= read_window_i[window][BankWidth+TageRowWidth];
         for (int unsigned table_id = 0; table_id < TageTables; table_id++) begin
           tag_q[window][table_id] <= read_tag[window][table_id];
@@ -180,9 +180,22 @@ module flu_tage
   end
 
   for (genvar window = 0; window < PredWindows; window++) begin : g_lookup
-    logic [BankWidth-1:0] bank;
+    bim_row_t  bim_row;
+    tage_row_t tage_row[TageTables];
 
-    assign bank = bank_q[window];
+    always_comb begin
+      bim_row = '0;
+      for (int bank = 0; bank < BtbBanks; bank++) begin
+        bim_row |= {$bits(bim_row_t) {bank_q[window][bank]}} & bim_rdata[bank];
+      end
+      for (int table_id = 0; table_id < TageTables; table_id++) begin
+        tage_row[table_id] = '0;
+        for (int bank = 0; bank < BtbBanks; bank++) begin
+          tage_row[table_id] |= {$bits(tage_row_t) {bank_q[window][bank]}} &
+              tage_rdata[bank][table_id];
+        end
+      end
+    end
 
     for (genvar parcel = 0; parcel < Parcels; parcel++) begin : g_parcel
       always_comb begin
@@ -190,16 +203,16 @@ module flu_tage
         logic [TageCtrWidth-1:0] ctr;
         logic                    hit;
 
-        counter = bim_rdata[bank][{bim_high_q[window], ParcelWidth'(parcel)}];
+        counter = bim_row[{bim_high_q[window], ParcelWidth'(parcel)}];
         ctr     = {counter[1], {(TageCtrWidth - 1) {counter[0]}}};
         hit     = 1'b0;
         for (int unsigned table_id = 0; table_id < TageTables; table_id++) begin
-          if (tage_rdata[bank][table_id][parcel%TageSlots].valid
-              && (tage_rdata[bank][table_id][parcel%TageSlots].tag
+          if (tage_row[table_id][parcel%TageSlots].valid
+              && (tage_row[table_id][parcel%TageSlots].tag
                   == tage_slot_tag(
                   tag_q[window][table_id], parcel_t'(parcel)
               ))) begin
-            ctr = tage_rdata[bank][table_id][parcel%TageSlots].ctr;
+            ctr = tage_row[table_id][parcel%TageSlots].ctr;
             hit = 1'b1;
           end
         end
