@@ -479,3 +479,22 @@ invalidation at the last beat       last beat held in the L2 and released 6 cycl
                                     after the invalidation is offered, both counted from the first
                                     beat; a kill in the install cycle, one valid way afterwards
 ==================================  =====================================================================
+
+11 Timing
+=========
+
+The fetch pipeline is timed at 2.5 ns with the constraints of
+``syn/flu.sdc``. The results are given in the following table.
+
+======================================  ===========  ==================================================
+run                                     worst slack  path
+======================================  ===========  ==================================================
+``make synth``, paths ending in         6.1 ps       replay issue pointer through the second tag port
+``u_icache``                                         to the valid bits
+``make synth-unit UNIT=flu_icache``     -34.1 ps     new request's straddle check through the second
+                                                     ITLB and tag port
+======================================  ===========  ==================================================
+
+The unit alone sees the request at its 500 ps input budget. In the whole
+block the request comes from an FTQ register, so the second row does not
+arise there.
