@@ -46,7 +46,13 @@ module flu_aligner
   localparam int unsigned CountWidth = $clog2(DecodeWidth + 1);
   localparam int unsigned BufIdxWidth = $clog2(FetchBufWindows);
 
-  localparam logic [CountWidth-1:0] SlotCount = CountWidth'(DecodeWidth);
+
+  // Candidate counts are kept one-hot, one bit per value up to the decode
+  // width and one for more, so that sums are AND-OR terms and a place is a
+  // single bit
+  localparam int unsigned CountStates = DecodeWidth + 2;
+  localparam logic [CountStates-1:0] CountZero = CountStates'(1);
+  localparam logic [CountStates-1:0] CountOne = CountStates'(2);
 
   ftq_info_t unused_info[FetchBufWindows-ViewWindows];
   cf_type_e unused_head_cf;
@@ -327,6 +333,31 @@ module flu_aligner
 
   // Counts saturate one above the decode width, so that a count also tells
   // whether every candidate it covers fits
+  function automatic logic [CountStates-1:0] count_add(logic [CountStates-1:0] a,
+                                                       logic [CountStates-1:0] b);
+    logic [CountStates-1:0] sum;
+    sum = '0;
+    for (int i = 0; i < CountStates; i++) begin
+      for (int j = 0; j < CountStates; j++) begin
+        if (i + j >= CountStates - 1) begin
+          sum[CountStates-1] |= a[i] & b[j];
+        end else begin
+          sum[i+j] |= a[i] & b[j];
+        end
+      end
+    end
+    return sum;
+  endfunction
+
+  // Fewer candidates than the decode width, and no more than it
+  function automatic logic count_below(logic [CountStates-1:0] count);
+    return (count[CountStates-1:DecodeWidth] == '0) && (count[DecodeWidth-1:0] != '0);
+  endfunction
+
+  function automatic logic count_fits(logic [CountStates-1:0] count);
+    return !count[CountStates-1] && (count[CountStates-2:0] != '0);
+  endfunction
+
   function automatic logic [CountWidth-1:0] sat_add(logic [CountWidth-1:0] a,
                                                     logic [CountWidth-1:0] b);
     logic [CountWidth:0] sum;
@@ -346,18 +377,18 @@ module flu_aligner
   localparam int unsigned NextStartMask = FetchBufWindows + 1;
   localparam int unsigned BaseMasks = FetchBufWindows + 2;
 
-  logic [        Parcels-1:0]                 base_mask    [BaseMasks];
-  logic [        Parcels-1:0][CountWidth-1:0] base_incl    [BaseMasks];
-  logic [        Parcels-1:0][CountWidth-1:0] head_incl;
+  logic [        Parcels-1:0]                  base_mask    [BaseMasks];
+  logic [        Parcels-1:0][CountStates-1:0] base_incl    [BaseMasks];
+  logic [        Parcels-1:0][CountStates-1:0] head_incl;
 
   // Carry match of every buffer slot, registered from the next state. The
   // carry pointer can only move to the entry after the head, so both
   // compares are made before the retirement picks one.
-  logic [FetchBufWindows-1:0]                 slot_carry_q;
-  logic [FetchBufWindows-1:0]                 slot_carry_d;
-  logic                                       carry_moves;
-  logic                                       head_done;
-  logic                                       next_done;
+  logic [FetchBufWindows-1:0]                  slot_carry_q;
+  logic [FetchBufWindows-1:0]                  slot_carry_d;
+  logic                                        carry_moves;
+  logic                                        head_done;
+  logic                                        next_done;
 
   assign carry_moves = head_done && !next_done;
 
@@ -395,13 +426,13 @@ module flu_aligner
 
   for (genvar m = 0; m < BaseMasks; m++) begin : g_mask
     for (genvar level = 0; level <= MaskLevels; level++) begin : g_level
-      logic [Parcels-1:0][CountWidth-1:0] prefix;
+      logic [Parcels-1:0][CountStates-1:0] prefix;
 
       for (genvar i = 0; i < Parcels; i++) begin : g_bit
         if (level == 0) begin : g_leaf
-          assign prefix[i] = CountWidth'(base_mask[m][i]);
+          assign prefix[i] = base_mask[m][i] ? CountOne : CountZero;
         end else if (i >= ((1 << level) >> 1)) begin : g_add
-          assign prefix[i] = sat_add(
+          assign prefix[i] = count_add(
               g_level[level-1].prefix[i], g_level[level-1].prefix[i-((1<<level)>>1)]
           );
         end else begin : g_pass
@@ -413,39 +444,39 @@ module flu_aligner
     assign base_incl[m] = g_level[MaskLevels].prefix;
   end
 
-  logic [CountWidth-1:0] head_total;
-  logic [CountWidth-1:0] next_offset;
-  logic [CountWidth-1:0] next_before [Parcels];
+  logic [CountStates-1:0] head_total;
+  logic [CountStates-1:0] next_offset;
+  logic [CountStates-1:0] next_before [Parcels];
 
   always_comb begin
     head_total = head_incl[head_info.end_parcel];
     if (head_open && !head_info.taken) head_total = head_incl[Parcels-2];
-    if (head_faulted) head_total = CountWidth'(head_all != '0);
-    if (!head_final) head_total = '0;
+    if (head_faulted) head_total = (head_all != '0) ? CountOne : CountZero;
+    if (!head_final) head_total = CountZero;
   end
 
-  assign next_offset = sat_add(head_total, CountWidth'(carried_ready));
+  assign next_offset = carried_ready ? count_add(head_total, CountOne) : head_total;
 
   for (genvar i = 0; i < Parcels; i++) begin : g_next_before
-    logic [CountWidth-1:0] carry_before;
-    logic [CountWidth-1:0] start_before;
+    logic [CountStates-1:0] carry_before;
+    logic [CountStates-1:0] start_before;
 
     if (i == 0) begin : g_first
-      assign carry_before = '0;
-      assign start_before = '0;
+      assign carry_before = CountZero;
+      assign start_before = CountZero;
     end else begin : g_rest
       assign carry_before = base_incl[NextCarryMask][i-1];
       assign start_before = base_incl[NextStartMask][i-1];
     end
 
-    assign next_before[i] = sat_add(next_offset, head_straddle ? carry_before : start_before);
+    assign next_before[i] = count_add(next_offset, head_straddle ? carry_before : start_before);
   end
 
-  logic [Candidates-1:0][CountWidth-1:0] prior;
+  logic [Candidates-1:0][CountStates-1:0] prior;
 
   for (genvar i = 0; i < Parcels; i++) begin : g_prior
     if (i == 0) begin : g_first
-      assign prior[i] = '0;
+      assign prior[i] = CountZero;
     end else begin : g_rest
       assign prior[i] = head_incl[i-1];
     end
@@ -459,7 +490,7 @@ module flu_aligner
   always_comb begin
     for (int k = 0; k < DecodeWidth; k++) begin
       for (int i = 0; i < Candidates; i++) begin
-        pick[k][i] = cand[i] && (prior[i] == CountWidth'(k)) && out_ready;
+        pick[k][i] = cand[i] && prior[i][k] && out_ready;
       end
     end
     chosen = '0;
@@ -517,25 +548,31 @@ module flu_aligner
   logic next_fault_chosen;
 
   assign head_fault_chosen = out_ready && head_faulted && (head_all != '0);
-  assign carried_fault_chosen = out_ready && carried_ready && (head_total < SlotCount) &&
-                                (carried_fault != FF_NONE);
-  assign next_fault_chosen    = out_ready && next_faulted && (next_all != '0) &&
-                                (next_offset < SlotCount);
+  assign carried_fault_chosen = out_ready && carried_ready && count_below(
+      head_total
+  ) && (carried_fault != FF_NONE);
+  assign next_fault_chosen = out_ready && next_faulted && (next_all != '0) && count_below(
+      next_offset
+  );
   assign any_fault = head_fault_chosen || carried_fault_chosen || next_fault_chosen;
 
   // A window is done when its candidate count fits the decode width, which
   // is known from the counts before the candidates are picked
-  logic [CountWidth-1:0] next_count;
-  logic [CountWidth-1:0] next_total;
+  logic [CountStates-1:0] next_count;
+  logic [CountStates-1:0] next_total;
 
   assign next_count = head_straddle ? base_incl[NextCarryMask][next_info.end_parcel] :
                                       base_incl[NextStartMask][next_info.end_parcel];
-  assign next_total = sat_add(next_offset, next_count);
+  assign next_total = count_add(next_offset, next_count);
 
-  assign head_done = head_final && out_ready && !head_faulted && (head_total <= SlotCount) &&
-                     (!head_straddle || (carried_ready && (head_total < SlotCount)));
-  assign next_done = head_done && next_enter && !next_faulted && (next_total <= SlotCount) &&
-                     !(next_open && !next_info.taken);
+  assign head_done = head_final && out_ready && !head_faulted && count_fits(
+      head_total
+  ) && (!head_straddle || (carried_ready && count_below(
+      head_total
+  )));
+  assign next_done = head_done && next_enter && !next_faulted && count_fits(
+      next_total
+  ) && !(next_open && !next_info.taken);
 
   // --------------------------------------------------------------------------
   // State update
@@ -750,7 +787,7 @@ module flu_aligner
     count_check[0] = '0;
     for (int i = 0; i < Candidates; i++) begin
       count_check[i+1] = sat_add(count_check[i], CountWidth'(cand[i]));
-      prior_matches[i] = !cand[i] || (prior[i] == count_check[i]);
+      prior_matches[i] = !cand[i] || (prior[i] == (CountStates'(1) << count_check[i]));
     end
   end
 
