@@ -385,9 +385,9 @@ count came with TAGE off and the most branch-dense program.
 
 - The L0 BTB search and the BP1 override still reach the FTQ entry store
   late in the cycle. In ``make synth`` of the whole block the worst path
-  from the unit into the FTQ gave 42.2 ps in the last run and -129.2 ps in
-  the run before the bank select was made one-hot (the
-  figures move from run to run, see ``syn/README.rst``).
+  from the unit into the FTQ gave 69.2 ps in the last run and -129.2 ps in
+  the run before the bank select was made one-hot. The figures move from
+  run to run (``syn/README.rst``).
 - A record waits in the update buffer until its bank is free. BP0 reads its
   banks also while the FTQ is full, so when BP0 reads that bank in every
   cycle, the record waits until the buffer fills and takes a prediction

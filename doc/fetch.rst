@@ -489,7 +489,7 @@ The fetch pipeline is timed at 2.5 ns with the constraints of
 ======================================  ===========  ==================================================
 run                                     worst slack  path
 ======================================  ===========  ==================================================
-``make synth``, paths ending in         6.1 ps       replay issue pointer through the second tag port
+``make synth``, paths ending in         -58.0 ps     replay issue pointer through the second tag port
 ``u_icache``                                         to the valid bits
 ``make synth-unit UNIT=flu_icache``     -34.1 ps     new request's straddle check through the second
                                                      ITLB and tag port
@@ -497,4 +497,7 @@ run                                     worst slack  path
 
 The unit alone sees the request at its 500 ps input budget. In the whole
 block the request comes from an FTQ register, so the second row does not
-arise there.
+arise there. The first path runs through the select of the second tag port
+to the invalidation compare, which reads that port only when the held
+invalidation owns it. The same RTL gave +72.4 ps in an earlier run of the
+day, because the whole-block figures move from run to run.
