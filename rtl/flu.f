@@ -16,20 +16,28 @@ rtl/flu_btb.sv
 rtl/flu_tage.sv
 rtl/flu_ind_pred.sv
 rtl/flu_ras.sv
+rtl/flu_bpu_bp2.sv
 rtl/flu_bpu.sv
 rtl/flu_itlb.sv
 rtl/flu_icache_miss.sv
 rtl/flu_prefetch.sv
 rtl/flu_icache_store.sv
+rtl/flu_icache_replay.sv
+rtl/flu_icache_f2.sv
+rtl/flu_icache_inval.sv
+rtl/flu_icache_f3.sv
 rtl/flu_icache.sv
 rtl/flu_predecode.sv
 rtl/flu_aligner.sv
 rtl/flu_rvc_expand.sv
 rtl/flu_decoder_vec.sv
+rtl/flu_seq_class.sv
 rtl/flu_decoder.sv
 rtl/flu_decode.sv
 rtl/flu_fusion.sv
 rtl/flu_seq_rom.sv
+rtl/flu_seq_desc.sv
+rtl/flu_seq_step.sv
 rtl/flu_seq_crack.sv
 rtl/flu_seq_vtype.sv
 rtl/flu_sequencer.sv
