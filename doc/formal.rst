@@ -232,7 +232,7 @@ Bp1OwnGroup_P       proved unbounded
 Bp2OwnGroup_P       proved unbounded
 ==================  ===============================================
 
-The proof took 52 s in the last ``make formal`` run. The cover task reaches
+The proof took 59 s in the last run. The cover task reaches
 a BP2 update at step 4. A BP1 override needs the 512-cycle table sweep
 first, which the cover task does not reach, so the overrides are shown
 reachable by simulation only (section 7).
@@ -317,11 +317,11 @@ SlotsContiguous_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 SlotWithinBound_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 ==================  ===============================  ===============================
 
-The kept run checked steps 0 to 8 in 293 s in the last ``make formal``
-run, which therefore runs it to a depth of 9 cycles. A longer run of the
-same task found no failure in steps 0 to 9 and had not finished step 10
-after 20 minutes, when it was stopped. The free run found its failure in
-481 s.
+The kept run checked steps 0 to 8 in 218 s in the last run, and
+``make formal`` runs it to that depth of 9 cycles. A longer run of the
+same task on the aligner before its steering position became a parcel
+mask found no failure in steps 0 to 9 and had not finished step 10 after
+20 minutes, when it was stopped. The free run found its failure in 145 s.
 
 The unbounded task ``kept_prove`` found a failure of an earlier form of
 SlotWithinBound_P at step 10, beyond the bounded depth. That form owed a
@@ -409,7 +409,7 @@ model. A run fails on any property or assumption report. A top-level test
 of the known failures may fail its own measurement, but not a property.
 
 In the last run no property or assumption failed in the eight predictor
-runs or the 38 top-level tests, and all of them passed their own checks
+runs or the 40 top-level tests, and all of them passed their own checks
 except the two known failures, hot_loop and
 mispredict_latency_uop_cache.
 
