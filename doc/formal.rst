@@ -327,8 +327,8 @@ The unbounded task ``kept_prove`` found a failure of an earlier form of
 SlotWithinBound_P at step 10, beyond the bounded depth. That form owed a
 slot to a window answered after a fault slot, which the aligner never
 delivers, as SlotInOrder_P requires. The property was wrong and now
-excludes that time. With
-the corrected property ``kept_prove`` ended undecided after 50 minutes.
+excludes that time. With the corrected property, on the aligner before
+its parcel-mask change, ``kept_prove`` ended undecided after 50 minutes.
 
 5.4 Case without the assumption
 -------------------------------
