@@ -125,28 +125,28 @@ retire pointer from the transfers at the ports. A whole flush restarts it at
 which the flush output shows. The properties are listed in the following
 table.
 
-=======================  =====================================================================
-property                 rule
-=======================  =====================================================================
-FetchInOrder_P           every fetch request taken names the model's next entry
-FetchRestartOnce_P       a request taken is a restart request exactly when a whole flush has
-                         asked for one that has not yet been taken
-FetchRestartPc_P         the restart request carries the restart PC
-FetchAllocated_P         an ordinary request names an allocated entry
-FetchPc_P                an ordinary request carries the PC that allocation gave its entry
-AllocAtTail_P            ``bp_alloc_ftq_o`` is the model's tail while allocation is ready
-RetireBehindTail_P       head <= retire <= tail and tail - head <= depth
-TailMatchesModel_P       the queue tail equals the model's
-RetireMatchesModel_P     the retire pointer equals the model's
-RestartNextCycle_P       a trap-and-redirect, a mispredict resolution or a decode redirect
-                         outside a whole-flush cycle shows the restart request and
-                         ``bp_restart_valid_o`` in the next cycle
-FetchWithinBound_P       with an allocated entry or a restart waiting and fetch ready, a
-                         request is taken within 2 cycles
-PartialFlushKeepsFinal_P a partial flush drops no entry that an ``align_info`` port has
-                         returned with ``final_end`` = 1 since the entry was allocated,
-                         counting the reads of the flush cycle
-=======================  =====================================================================
+=========================  =====================================================================
+property                   rule
+=========================  =====================================================================
+FetchInOrder_P             every fetch request taken names the model's next entry
+FetchRestartOnce_P         a request taken is a restart request exactly when a whole flush has
+                           asked for one that has not yet been taken
+FetchRestartPc_P           the restart request carries the restart PC
+FetchAllocated_P           an ordinary request names an allocated entry
+FetchPc_P                  an ordinary request carries the PC that allocation gave its entry
+AllocAtTail_P              ``bp_alloc_ftq_o`` is the model's tail while allocation is ready
+RetireBehindTail_P         head <= retire <= tail and tail - head <= depth
+TailMatchesModel_P         the queue tail equals the model's
+RetireMatchesModel_P       the retire pointer equals the model's
+RestartNextCycle_P         a trap-and-redirect, a mispredict resolution or a decode redirect
+                           outside a whole-flush cycle shows the restart request and
+                           ``bp_restart_valid_o`` in the next cycle
+FetchWithinBound_P         with an allocated entry or a restart waiting and fetch ready, a
+                           request is taken within 2 cycles
+PartialFlushKeepsFinal_P   a partial flush drops no entry that an ``align_info`` port has
+                           returned with ``final_end`` = 1 since the entry was allocated,
+                           counting the reads of the flush cycle
+=========================  =====================================================================
 
 FetchInOrder_P, FetchAllocated_P and AllocAtTail_P together state that
 entries leave to fetch in allocation order with none lost or duplicated
