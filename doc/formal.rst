@@ -318,10 +318,9 @@ SlotWithinBound_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 ==================  ===============================  ===============================
 
 The kept run checked steps 0 to 8 in 218 s in the last run, and
-``make formal`` runs it to that depth of 9 cycles. A longer run of the
-same task on the aligner before its steering position became a parcel
-mask found no failure in steps 0 to 9 and had not finished step 10 after
-20 minutes, when it was stopped. The free run found its failure in 145 s.
+``make formal`` runs it to that depth of 9 cycles. The same task run alone
+to a depth of 10 cycles found no failure in steps 0 to 9 in 1,218 s. The
+free run found its failure in 145 s.
 
 The unbounded task ``kept_prove`` found a failure of an earlier form of
 SlotWithinBound_P at step 10, beyond the bounded depth. That form owed a
