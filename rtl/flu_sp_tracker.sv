@@ -126,7 +126,6 @@ module flu_sp_tracker
   logic [DeliverWidth-1:0] adjust_form;
   logic [DeliverWidth-1:0] rebase_form;
   logic [DeliverWidth-1:0] entry_start;
-  logic [DeliverWidth-1:0] off;
   logic [DeliverWidth-1:0] reset_point;
   logic [DeliverWidth-1:0] absorb;
   logic [DeliverWidth-1:0] rebase;
@@ -179,17 +178,25 @@ module flu_sp_tracker
     end
   end
 
-  // The disable bit switches at the first uop of an FTQ entry
+  // The disable bit switches at the first uop of an FTQ entry. A change
+  // stops the group at that uop and loads the bit in a cycle of its own, so
+  // that the sums below read the registered bit and never wait for the
+  // entry compare.
+  logic                    toggle;
+  logic [DeliverWidth-1:0] stop;
+
+  assign toggle = cfg_i.sp_tracker_off != off_q;
+
   always_comb begin
     logic seen;
     seen = 1'b0;
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       seen = seen || entry_start[slot];
-      off[slot] = seen ? cfg_i.sp_tracker_off : off_q;
-      absorb[slot] = active[slot] && !off[slot] && adjust_form[slot];
-      rebase[slot] = active[slot] && !off[slot] && rebase_form[slot];
-      reset_point[slot] = active[slot] && (off[slot] || (inst_touch[slot] && !adjust_form[slot] &&
-                                                         !rebase_form[slot]));
+      stop[slot] = toggle && seen;
+      absorb[slot] = active[slot] && !off_q && adjust_form[slot];
+      rebase[slot] = active[slot] && !off_q && rebase_form[slot];
+      reset_point[slot] = active[slot] && (off_q || (inst_touch[slot] && !adjust_form[slot] &&
+                                                     !rebase_form[slot]));
     end
   end
 
@@ -200,10 +207,18 @@ module flu_sp_tracker
   // Each slot sums the adjustments since the last reset point ahead of it,
   // plus the current delta when there is none. The sums are written flat so
   // that synthesis builds each one as a single carry-save tree.
+  localparam int unsigned Terms = DeliverWidth + 1;
+
+  // The carry-save tree below is laid out for nine terms
+  if (Terms != 9) begin : g_terms_check
+    $error("flu_sp_tracker: the zero test needs DeliverWidth = 8");
+  end
+
   sum_t incoming  [DeliverWidth];
   sum_t total     [DeliverWidth];
   sum_t adjustment[DeliverWidth];
   sum_t own       [DeliverWidth];
+  sum_t term      [DeliverWidth][Terms];
 
   always_comb begin
     for (int slot = 0; slot < DeliverWidth; slot++) begin
@@ -220,25 +235,58 @@ module flu_sp_tracker
       sum_t sum;
       live = 1'b1;
       sum  = '0;
+      for (int earlier = 0; earlier < Terms; earlier++) begin
+        term[slot][earlier] = '0;
+      end
       for (int earlier = slot - 1; earlier >= 0; earlier--) begin
         if (live) begin
-          sum = sum + adjustment[earlier];
+          sum                 = sum + adjustment[earlier];
+          term[slot][earlier] = adjustment[earlier];
         end
         live = live && !reset_point[earlier];
       end
       if (live) begin
-        sum = sum + sum_t'(delta_q);
+        sum                          = sum + sum_t'(delta_q);
+        term[slot][DeliverWidth]     = sum_t'(delta_q);
       end
       incoming[slot] = sum;
       total[slot]    = sum + own[slot];
     end
   end
 
+  // The sync decision tests the incoming sum for zero on its carry-save form,
+  // because the carry-propagate add would sit in front of the output select.
+  // A + B is zero exactly when A ^ B equals (A | B) shifted left by one.
+  function automatic void carry_save(input sum_t x, input sum_t y, input sum_t z, output sum_t sum,
+                                     output sum_t carry);
+    sum   = x ^ y ^ z;
+    carry = ((x & y) | (x & z) | (y & z)) << 1;
+  endfunction
+
+  function automatic logic sum_nonzero(sum_t terms[Terms]);
+    sum_t left;
+    sum_t right;
+    sum_t level1[6];
+    sum_t level2[4];
+    sum_t level3[3];
+    for (int k = 0; k < 3; k++) begin
+      carry_save(terms[3*k], terms[3*k+1], terms[3*k+2], level1[2*k], level1[2*k+1]);
+    end
+    for (int k = 0; k < 2; k++) begin
+      carry_save(level1[3*k], level1[3*k+1], level1[3*k+2], level2[2*k], level2[2*k+1]);
+    end
+    carry_save(level2[0], level2[1], level2[2], level3[0], level3[1]);
+    level3[2] = level2[3];
+    carry_save(level3[0], level3[1], level3[2], left, right);
+    return (left ^ right) != ((left | right) << 1);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Sync uops and overflow
   // --------------------------------------------------------------------------
 
   logic      [DeliverWidth-1:0] overflow;
+  logic      [DeliverWidth-1:0] reset_sync;
   logic      [DeliverWidth-1:0] sync;
   logic      [DeliverWidth-1:0] past_overflow;
   sp_delta_t                    sync_delta    [DeliverWidth];
@@ -255,7 +303,8 @@ module flu_sp_tracker
     seen = 1'b0;
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       overflow[slot]      = absorb[slot] && !fits_delta(total[slot][SumWidth-1:SpDeltaWidth-1]);
-      sync[slot]          = (reset_point[slot] && (incoming[slot] != '0)) || overflow[slot];
+      reset_sync[slot]    = reset_point[slot] && sum_nonzero(term[slot]);
+      sync[slot]          = reset_sync[slot] || overflow[slot];
       sync_delta[slot]    = incoming[slot][SpDeltaWidth-1:0];
       past_overflow[slot] = seen;
       seen                = seen || overflow[slot];
@@ -276,9 +325,11 @@ module flu_sp_tracker
   // Output placement
   // --------------------------------------------------------------------------
 
-  // Slot i's uop goes to output (i - head) + syncs up to i, its sync just
-  // ahead of it. A uop and its sync never split, and nothing after an
-  // overflow leaves in the same cycle because its delta was not summed.
+  // Slot i's sync goes to output base(i) = (i - head) + reset syncs before i,
+  // and its uop to base(i) plus its own sync. Overflow syncs are left out of
+  // the base, because nothing after an overflow leaves in the same cycle,
+  // so the late overflow decision only picks between two outputs.
+  pos_t                     base    [DeliverWidth];
   pos_t                     position[DeliverWidth];
   logic  [DeliverWidth-1:0] emit;
   logic                     done;
@@ -288,11 +339,13 @@ module flu_sp_tracker
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       pos_t syncs;
       syncs = '0;
-      for (int earlier = 0; earlier <= slot; earlier++) begin
-        syncs = syncs + pos_t'(sync[earlier]);
+      for (int earlier = 0; earlier < slot; earlier++) begin
+        syncs = syncs + pos_t'(reset_sync[earlier]);
       end
-      position[slot] = pos_t'(slot) - pos_t'(head_q) + syncs;
-      emit[slot] = active[slot] && (position[slot] < pos_t'(DeliverWidth)) && !past_overflow[slot];
+      base[slot]     = pos_t'(slot) - pos_t'(head_q) + syncs;
+      position[slot] = base[slot] + pos_t'(sync[slot]);
+      emit[slot] = active[slot] && (position[slot] < pos_t'(DeliverWidth)) && !past_overflow[slot] &&
+          !stop[slot];
     end
   end
 
@@ -354,11 +407,11 @@ module flu_sp_tracker
       out_valid_d[out] = 1'b0;
       out_d[out]       = rewritten[out];
       for (int slot = 0; slot < DeliverWidth; slot++) begin
-        if (emit[slot] && (position[slot] == pos_t'(out))) begin
+        if (emit[slot] && (sync[slot] ? (base[slot] == pos_t'(out - 1)) : (base[slot] == pos_t'(out)))) begin
           out_valid_d[out] = 1'b1;
           out_d[out]       = rewritten[slot];
         end
-        if (emit[slot] && sync[slot] && (position[slot] == pos_t'(out + 1))) begin
+        if (emit[slot] && sync[slot] && (base[slot] == pos_t'(out))) begin
           out_valid_d[out] = 1'b1;
           out_d[out]       = sync_uop[slot];
         end
@@ -381,7 +434,7 @@ module flu_sp_tracker
   sp_delta_t ckpt_delta_d;
 
   assign advance    = !(|out_valid_q) || uq_ready_i;
-  assign take    = advance && !flush_all_i && (|active);
+  assign take    = advance && !flush_all_i && (|(active & ~stop));
 
   always_comb begin
     skid_valid_d = skid_valid_q;
@@ -400,10 +453,12 @@ module flu_sp_tracker
     ckpt_valid_d  = 1'b0;
     ckpt_ftq_d    = ckpt_ftq_q;
     ckpt_delta_d  = ckpt_delta_q;
+    if (toggle && (|(active & stop))) begin
+      off_d = cfg_i.sp_tracker_off;
+    end
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       if (emit[slot]) begin
         delta_d       = delta_after[slot];
-        off_d         = off[slot];
         last_ftq_d    = in_uop[slot].ftq;
         last_vstate_d = in_uop[slot].vstate;
       end
@@ -451,9 +506,11 @@ module flu_sp_tracker
       if (advance) begin
         out_valid_q <= out_valid_d;
       end
+      if (advance) begin
+        off_q <= off_d;
+      end
       if (take) begin
         delta_q       <= delta_d;
-        off_q         <= off_d;
         first_q       <= 1'b0;
         last_ftq_q    <= last_ftq_d;
         last_vstate_q <= last_vstate_d;
@@ -502,8 +559,13 @@ module flu_sp_tracker
   `FLU_ASSERT(HeadInGroup_A, (head_q != '0) |-> in_valid[head_q] || flush_all_i)
   `FLU_ASSERT(RestoreWithFlush_A, restore_valid_i |-> flush_all_i)
   `FLU_ASSERT(ProgressMade_A, take |-> emit[head_q])
+  for (genvar slot = 0; slot < DeliverWidth; slot++) begin : g_zero_check
+    `FLU_ASSERT(ZeroTestAgrees_A,
+                (|active) |-> (reset_sync[slot] == (reset_point[slot] && (incoming[slot] != '0))))
+  end
   `FLU_ASSERT(OneEntryStart_A, take |-> $countones(emit & entry_start) <= 1)
-  `FLU_ASSERT(OffHoldsZero_A, (take && off_d) |=> (delta_q == '0))
+  `FLU_ASSERT(OffHoldsZero_A, (take && off_q) |=> (delta_q == '0))
+  `FLU_ASSERT(OffSwitchAtEntry_A, (off_d != off_q) |-> (toggle && (|(active & stop))))
 
   // Adjusted and rebased immediates are 12-bit I or S immediates
   for (genvar slot = 0; slot < DeliverWidth; slot++) begin : g_check
