@@ -12,64 +12,51 @@ Uop cache
 
 ``flu_uop_cache`` holds 4,096 decoded uops in 64 sets of 8 ways with 8 uops
 per way, and a window takes one to three ways of one set. The FTQ looks up
-entries ahead of delivery, asks for the delivery of an entry that hit, and
-receives its uops in beats of up to eight. The legacy path fills the cache
+entries ahead of delivery and requests the delivery of up to three
+consecutive entries per cycle. Each request is checked against the current
+tags, and the uops of the taken requests are packed into beats of up to
+eight uops that may span entry boundaries. The legacy path fills the cache
 with the post-fusion uops of whole entries. The unit has the ports of the
-following table. Types are those of ``flu_pkg`` and ``flu_uop_cache_pkg``.
+following table. Types are those of ``flu_pkg`` and ``flu_uop_cache_pkg``,
+and cycles are those of the uop-cache path in doc/architecture.rst.
 
-=====================  ===  ===============================  ================================================
-port                   dir  type                             use
-=====================  ===  ===============================  ================================================
-``clk_i``              in   logic                            clock
-``rst_ni``             in   logic                            active-low reset, asynchronous assertion
-``cfg_i``              in   ``cfg_t``                        ``uop_cache_off`` stops lookups and fills
-``context_i``          in   ``context_t``                    privilege, satp mode and ASID of lookups and
-                                                             deliveries. ``single_step`` makes lookups miss.
-``lookup_valid_i``     in   logic [3]                        one lookup per port and cycle, no ready
-``lookup_i``           in   ``uc_lookup_t`` [3]              FTQ pointer, window, start (-1 for a carried-in
-                                                             start), end parcel, taken, vtype state
-``lookup_resp_valid_o`` out logic [3]                        response in the cycle after the lookup
-``lookup_resp_o``      out  ``uc_lookup_resp_t`` [3]         FTQ pointer, hit, ways of parts 0 to 2 and the
-                                                             last part
-``dlv_req_valid_i``    in   logic                            delivery request, valid/ready
-``dlv_req_i``          in   ``uc_dlv_req_t``                 lookup fields without vtype, plus the way list
-                                                             of the lookup response
-``dlv_req_ready_o``    out  logic                            from registers only
-``dlv_valid_o``        out  logic                            delivery beat, valid/ready
-``dlv_o``              out  ``uc_dlv_t``                     one beat, see section 4
-``dlv_ready_i``        in   logic                            the beat transfers when both are high
-``fill_valid_i``       in   logic                            one chunk of one entry per cycle, no ready. The
-                                                             cache may drop any fill.
-``fill_i``             in   ``uc_fill_t``                    see section 5
-``ic_evict_valid_i``   in   logic                            pulse, I-cache ``ic_evict_valid_o``
-``ic_evict_i``         in   ``ic_ref_t``                     I-cache (set, way) cleared in that cycle
-``ic_flush_all_i``     in   logic                            pulse, I-cache ``ic_flush_all_o``
-``fence_i_i``          in   logic                            pulse, FTQ ``fence_i_o``
-``sfence_valid_i``     in   logic                            pulse, FTQ ``sfence_valid_o``
-``flush_all_i``        in   logic                            back-end redirect, drops deliveries and lookup
-                                                             responses in flight
-``fetch_flush_i``      in   ``fetch_flush_t``                drops deliveries of the covered entries
-``uop_cache_miss_o``   out  logic                            pulse, a delivery request failed its check
-=====================  ===  ===============================  ================================================
-
-The fields of a delivery beat are given in the following table.
-
-===============  ==========================================================================
-field            content
-===============  ==========================================================================
-ftq              FTQ pointer of the request
-hit              the delivery check passed. A failed check gives exactly one beat with
-                 ``first``, ``last`` and no valid uop.
-first, last      first and last beat of the entry
-valid [8]        uops kept, contiguous from slot 0
-entry_end [8]    the last kept uop of the entry, on the last beat
-uops [8]         ``uop_t``, each with its parcel offset and ``last`` flag
-start            cached entry parcel (-1 for a carried-in start), last beat
-vec              the window holds vector uops or vector configuration, last beat
-entry_vtype      vtype at the entry start, last beat, compared only when ``vec`` is set
-exit_vtype       vtype after the kept uops, last beat
-carry_out        the entry ends with the first half of a straddling instruction, last beat
-===============  ==========================================================================
+=======================  ===  ===============================  ================================================
+port                     dir  type                             use
+=======================  ===  ===============================  ================================================
+``clk_i``                in   logic                            clock
+``rst_ni``               in   logic                            active-low reset, asynchronous assertion
+``cfg_i``                in   ``cfg_t``                        ``uop_cache_off`` stops lookups, delivery hits
+                                                               and fills
+``context_i``            in   ``context_t``                    privilege, satp mode and ASID of lookups and
+                                                               requests. ``single_step`` makes both miss.
+``lookup_valid_i``       in   logic [3]                        one lookup per port and cycle, no ready
+``lookup_i``             in   ``uc_lookup_t`` [3]              FTQ pointer, window, start (-1 for a carried-in
+                                                               start), end parcel, taken, vtype state
+``lookup_resp_valid_o``  out  logic [3]                        response in the cycle after the lookup
+``lookup_resp_o``        out  ``uc_lookup_resp_t`` [3]         FTQ pointer, hit, ways of parts 0 to 2 and the
+                                                               last part, a hint only
+``req_valid_i``          in   logic [3]                        cycle 1, delivery requests in FTQ order,
+                                                               contiguous from bit 0, independent of
+                                                               ``req_take_o``
+``req_i``                in   ``uc_req_t`` [3]                 cycle 1, see section 4.1
+``req_take_o``           out  logic [2]                        cycle 1, number of requests taken in order,
+                                                               after the tag compare
+``dlv_valid_o``          out  logic                            beat valid, from registers
+``dlv_o``                out  ``uc_beat_t``                    one beat, see section 4.3, from registers
+``dlv_ready_i``          in   logic                            the beat transfers when both are high
+``fill_valid_i``         in   logic                            one chunk of one entry per cycle, no ready. The
+                                                               cache may drop any fill.
+``fill_i``               in   ``uc_fill_t``                    see section 5
+``ic_evict_valid_i``     in   logic                            pulse, I-cache ``ic_evict_valid_o``
+``ic_evict_i``           in   ``ic_ref_t``                     I-cache (set, way) cleared in that cycle
+``ic_flush_all_i``       in   logic                            pulse, I-cache ``ic_flush_all_o``
+``fence_i_i``            in   logic                            pulse, FTQ ``fence_i_o``
+``sfence_valid_i``       in   logic                            pulse, FTQ ``sfence_valid_o``
+``flush_all_i``          in   logic                            back-end redirect, drops requests in flight,
+                                                               buffered uops and lookup responses
+``fetch_flush_i``        in   ``fetch_flush_t``                drops the deliveries of the covered entries
+``uop_cache_miss_o``     out  logic                            cycle 1 pulse, a taken request failed its check
+=======================  ===  ===============================  ================================================
 
 2 Storage
 =========

@@ -19,8 +19,16 @@ package flu_uop_cache_pkg;
   localparam int unsigned UcPartWidth = $clog2(UcMaxWays);
   localparam int unsigned UcCountWidth = $clog2(UcUopsPerWay + 1);
   localparam int unsigned UcTotalWidth = $clog2(UcWindowUops + 1);
-  localparam int unsigned UcBeats = 4;
-  localparam int unsigned UcBeatWidth = $clog2(UcBeats + 1);
+  localparam int unsigned UcReqPorts = UcMaxWays;
+  localparam int unsigned UcReqCountWidth = $clog2(UcReqPorts + 1);
+  localparam int unsigned UcReadLanes = UcMaxWays;
+  localparam int unsigned UcBeatSlots = DeliverWidth;
+  localparam int unsigned UcBeatEntries = 3;
+  localparam int unsigned UcBeatEntryWidth = $clog2(UcBeatEntries);
+  localparam int unsigned UcPackSlots = 40;
+  localparam int unsigned UcPackWidth = $clog2(UcPackSlots + 1);
+  localparam int unsigned UcPackEntries = 8;
+  localparam int unsigned UcPackEntryWidth = $clog2(UcPackEntries + 1);
 
   typedef logic [UcSetWidth-1:0] uc_set_t;
   typedef logic [UcWayWidth-1:0] uc_way_t;
@@ -90,31 +98,42 @@ package flu_uop_cache_pkg;
     uc_way_t [UcMaxWays-1:0] ways;
   } uc_lookup_resp_t;
 
+  // Delivery request of one FTQ entry
   typedef struct packed {
-    ftq_ptr_t                ftq;
-    window_addr_t            window;
-    offset_t                 start;
-    parcel_t                 end_parcel;
-    logic                    taken;
-    uc_part_t                last_part;
-    uc_way_t [UcMaxWays-1:0] ways;
-  } uc_dlv_req_t;
+    ftq_ptr_t     ftq;
+    window_addr_t window;
+    offset_t      start;
+    parcel_t      end_parcel;
+    logic         end_final;
+    logic         taken;
+  } uc_req_t;
 
-  // One delivery beat. Window fields are valid on the last beat.
+  // Entry record of a delivery beat
   typedef struct packed {
-    ftq_ptr_t                ftq;
-    logic                    hit;
-    logic                    first;
-    logic                    last;
-    logic [UcUopsPerWay-1:0] valid;
-    logic [UcUopsPerWay-1:0] entry_end;
-    uop_t [UcUopsPerWay-1:0] uops;
-    offset_t                 start;
-    logic                    vec;
-    vtype_t                  entry_vtype;
-    vtype_t                  exit_vtype;
-    logic                    carry_out;
-  } uc_dlv_t;
+    ftq_ptr_t     ftq;
+    logic         hit;
+    offset_t      start;
+    logic         vec;
+    vtype_t       entry_vtype;
+    vtype_t       exit_vtype;
+    logic         carry_out;
+    parcel_t      end_parcel;
+    parcel_mask_t cf_mask;
+    parcel_mask_t jump_mask;
+    parcel_mask_t iend_mask;
+  } uc_record_t;
+
+  typedef logic [UcBeatEntryWidth-1:0] uc_beat_entry_t;
+
+  // Delivery beat of up to three entries
+  typedef struct packed {
+    logic           [UcBeatSlots-1:0]   valid;
+    uop_t           [UcBeatSlots-1:0]   uops;
+    uc_beat_entry_t [UcBeatSlots-1:0]   entry;
+    logic           [UcBeatSlots-1:0]   entry_end;
+    logic           [UcBeatEntries-1:0] record_valid;
+    uc_record_t     [UcBeatEntries-1:0] records;
+  } uc_beat_t;
 
   // Uops of one FTQ entry. Entry fields are valid with first, the end
   // fields with last.
