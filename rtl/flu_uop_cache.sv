@@ -35,12 +35,309 @@ module flu_uop_cache
 
   `include "flu_assert.svh"
 
-  // Port stub until the delivery pipeline lands
-  assign lookup_resp_valid_o = '0;
-  assign lookup_resp_o       = '{default: '0};
-  assign req_take_o          = '0;
-  assign dlv_valid_o         = 1'b0;
-  assign dlv_o               = '0;
-  assign uop_cache_miss_o    = 1'b0;
+  // --------------------------------------------------------------------------
+  // Flush helpers
+  // --------------------------------------------------------------------------
+
+  logic clear_all;
+  logic any_flush;
+
+  assign clear_all = ic_flush_all_i || fence_i_i || sfence_valid_i;
+  assign any_flush = flush_all_i || fetch_flush_i.valid;
+
+  // --------------------------------------------------------------------------
+  // Fill buffer and tags
+  // --------------------------------------------------------------------------
+
+  logic                           victim_valid;
+  uc_window_id_t                  victim;
+  uc_way_t       [UcMaxWays-1:0] victims;
+  logic                           commit_pending;
+  logic                           commit_valid;
+  uc_commit_t                     commit;
+  uc_row_t       [UcMaxWays-1:0] commit_rows;
+  uc_check_t                      check        [UcReqPorts];
+
+  flu_uop_cache_fill u_fill (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fill_enable_i   (!cfg_i.uop_cache_off),
+      .fill_valid_i    (fill_valid_i),
+      .fill_i          (fill_i),
+      .bcast_valid_i   (ic_evict_valid_i),
+      .bcast_i         (ic_evict_i),
+      .clear_all_i     (clear_all),
+      .victim_valid_o  (victim_valid),
+      .victim_o        (victim),
+      .commit_pending_o(commit_pending),
+      .commit_valid_o  (commit_valid),
+      .commit_o        (commit),
+      .commit_rows_o   (commit_rows)
+  );
+
+  flu_uop_cache_tags u_tags (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .context_i          (context_i),
+      .lookup_enable_i    (!cfg_i.uop_cache_off),
+      .lookup_valid_i     (lookup_valid_i),
+      .lookup_i           (lookup_i),
+      .lookup_resp_valid_o(lookup_resp_valid_o),
+      .lookup_resp_o      (lookup_resp_o),
+      .check_enable_i     (!cfg_i.uop_cache_off && !context_i.single_step),
+      .check_i            (req_i),
+      .check_o            (check),
+      .bcast_valid_i      (ic_evict_valid_i),
+      .bcast_i            (ic_evict_i),
+      .clear_all_i        (clear_all),
+      .victim_valid_i     (victim_valid),
+      .victim_i           (victim),
+      .victims_o          (victims),
+      .commit_valid_i     (commit_valid),
+      .commit_i           (commit),
+      .drop_i             (flush_all_i)
+  );
+
+  // --------------------------------------------------------------------------
+  // Take
+  // --------------------------------------------------------------------------
+
+  // Requests are taken in order while their ways fit in three lanes, their
+  // banks are not read by an older request of the cycle nor written by the
+  // commit, and the pack buffer has room. A failed check is taken alone at
+  // the end of the cycle's group, and no request is taken after it until a
+  // flush covers it.
+  logic           [    UcPackWidth-1:0] room_uops;
+  logic           [UcPackEntryWidth-1:0] room_entries;
+  uc_way_mask_t                         commit_banks;
+  logic           [     UcReqPorts-1:0] take;
+  logic                                 take_failed;
+  uc_read_entry_t                       read_entries [ UcReqPorts];
+  uc_lane_t                             read_lanes   [UcReadLanes];
+  logic           [    UcPackWidth-1:0] read_uops;
+  uc_set_t        [    UcReadLanes-1:0] lane_sets;
+  logic                                 poisoned_q;
+  logic                                 poisoned_d;
+  ftq_ptr_t                             poison_ftq_q;
+
+  always_comb begin
+    commit_banks = '0;
+    if (commit_pending) begin
+      for (int part = 0; part < UcMaxWays; part++) begin
+        if (uc_part_t'(part) <= commit.win.last_part) begin
+          commit_banks[victims[part]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    uc_way_mask_t banks;
+    uc_way_mask_t own_banks;
+    int unsigned  lanes;
+    int unsigned  own_lanes;
+    int unsigned  uops;
+    int unsigned  own_uops;
+    logic         open;
+
+    banks       = commit_banks;
+    lanes       = 0;
+    uops        = 0;
+    open        = !poisoned_q && !any_flush;
+    take        = '0;
+    take_failed = 1'b0;
+    read_uops   = '0;
+    lane_sets   = '0;
+    for (int lane = 0; lane < UcReadLanes; lane++) begin
+      read_lanes[lane] = '0;
+    end
+
+    for (int port = 0; port < UcReqPorts; port++) begin
+      read_entries[port]            = '0;
+      read_entries[port].ftq        = req_i[port].ftq;
+      read_entries[port].hit        = check[port].hit;
+      read_entries[port].win        = check[port].win;
+      read_entries[port].end_parcel = check[port].end_parcel;
+
+      own_banks = '0;
+      own_lanes = 0;
+      own_uops  = 0;
+      if (check[port].hit) begin
+        for (int part = 0; part < UcMaxWays; part++) begin
+          if (uc_part_t'(part) <= check[port].last) begin
+            own_lanes++;
+            own_uops = own_uops + int'(check[port].count[part]);
+            if (check[port].count[part] != '0) begin
+              own_banks[check[port].ways[part]] = 1'b1;
+            end
+          end
+        end
+      end
+
+      if (open && req_valid_i[port] && (lanes + own_lanes <= UcReadLanes) &&
+          ((banks & own_banks) == '0) && (uops + own_uops <= int'(room_uops)) &&
+          (port < int'(room_entries))) begin
+        take[port] = 1'b1;
+        read_entries[port].valid = 1'b1;
+        if (check[port].hit) begin
+          for (int part = 0; part < UcMaxWays; part++) begin
+            if (uc_part_t'(part) <= check[port].last) begin
+              read_lanes[lanes+part].valid = 1'b1;
+              read_lanes[lanes+part].way   = check[port].ways[part];
+              read_lanes[lanes+part].count = check[port].count[part];
+              read_lanes[lanes+part].entry = uc_req_idx_t'(port);
+              lane_sets[lanes+part]        = req_i[port].window[UcSetWidth-1:0];
+            end
+          end
+        end else begin
+          take_failed = 1'b1;
+        end
+        banks = banks | own_banks;
+        lanes = lanes + own_lanes;
+        uops  = uops + own_uops;
+        open  = check[port].hit;
+      end else begin
+        open = 1'b0;
+      end
+    end
+    read_uops = (UcPackWidth)'(uops);
+  end
+
+  always_comb begin
+    req_take_o = '0;
+    for (int port = 0; port < UcReqPorts; port++) begin
+      if (take[port]) begin
+        req_take_o = (UcReqCountWidth)'(port + 1);
+      end
+    end
+  end
+
+  assign uop_cache_miss_o = take_failed;
+
+  // A failed check stops delivery until a flush covers the failed entry
+  always_comb begin
+    poisoned_d = poisoned_q;
+    if (poisoned_q && (flush_all_i || (fetch_flush_i.valid &&
+        (fetch_flush_i.all || !ftq_older(poison_ftq_q, fetch_flush_i.from))))) begin
+      poisoned_d = 1'b0;
+    end
+    if (take_failed) begin
+      poisoned_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poisoned_q <= 1'b0;
+    end else begin
+      poisoned_q <= poisoned_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < UcReqPorts; port++) begin
+      if (take[port] && !check[port].hit) begin
+        poison_ftq_q <= req_i[port].ftq;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Way banks
+  // --------------------------------------------------------------------------
+
+  // The commit owns its banks in its cycle, and the take above keeps reads
+  // out of them.
+  uc_row_t      bank_rdata [UcWays];
+  uc_way_mask_t bank_read;
+  uc_way_mask_t bank_write;
+  uc_set_t      bank_set   [UcWays];
+
+  always_comb begin
+    bank_read  = '0;
+    bank_write = '0;
+    for (int way = 0; way < UcWays; way++) begin
+      bank_set[way] = commit.set;
+    end
+    for (int lane = 0; lane < UcReadLanes; lane++) begin
+      if (read_lanes[lane].valid && (read_lanes[lane].count != '0)) begin
+        bank_read[read_lanes[lane].way] = 1'b1;
+        bank_set[read_lanes[lane].way]  = lane_sets[lane];
+      end
+    end
+    if (commit_valid) begin
+      for (int part = 0; part < UcMaxWays; part++) begin
+        if (uc_part_t'(part) <= commit.win.last_part) begin
+          bank_write[victims[part]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar way = 0; way < UcWays; way++) begin : g_bank
+    uc_row_t bank_wdata;
+
+    always_comb begin
+      bank_wdata = '0;
+      for (int part = 0; part < UcMaxWays; part++) begin
+        if (victims[part] == uc_way_t'(way)) begin
+          bank_wdata = commit_rows[part];
+        end
+      end
+    end
+
+    flu_ram_sp #(
+        .Depth(UcSets),
+        .Width(UcRowBits)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (bank_read[way] || bank_write[way]),
+        .we_i   (!bank_read[way]),
+        .addr_i (bank_set[way]),
+        .wdata_i(bank_wdata),
+        .rdata_o(bank_rdata[way])
+    );
+
+    `FLU_ASSERT(ReadWriteApart_A, !(bank_read[way] && bank_write[way]))
+  end
+
+  // --------------------------------------------------------------------------
+  // Pack and delivery
+  // --------------------------------------------------------------------------
+
+  flu_uop_cache_pack u_pack (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .read_entries_i(read_entries),
+      .read_lanes_i  (read_lanes),
+      .read_uops_i   (read_uops),
+      .bank_rdata_i  (bank_rdata),
+      .flush_all_i   (flush_all_i),
+      .fetch_flush_i (fetch_flush_i),
+      .room_uops_o   (room_uops),
+      .room_entries_o(room_entries),
+      .dlv_valid_o   (dlv_valid_o),
+      .dlv_o         (dlv_o),
+      .dlv_ready_i   (dlv_ready_i)
+  );
+
+  // Only the disable bit of the configuration applies here
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.l0_btb_off, cfg_i.tage_off, cfg_i.ind_off, cfg_i.ras_off,
+                        cfg_i.loop_buffer_off, cfg_i.fusion_off, cfg_i.sp_tracker_off,
+                        cfg_i.prefetch_off, cfg_i.fuse_pair_off};
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `FLU_ASSERT_KNOWN(ReqValidKnown_A, req_valid_i)
+  `FLU_ASSERT(ReqContiguous_A, (req_valid_i & (req_valid_i + 1'b1)) == '0)
+  `FLU_ASSERT(TakeWithinValid_A, (take & ~req_valid_i) == '0)
+  `FLU_ASSERT(TakeInOrder_A, (take & (take + 1'b1)) == '0)
+  `FLU_ASSERT(CommitAvoidsReads_A, (bank_read & commit_banks) == '0)
+  `FLU_ASSERT(NoTakeWhilePoisoned_A, poisoned_q |-> (take == '0))
+  `FLU_ASSERT(ClearNoCommit_A, clear_all |-> !commit_valid)
 
 endmodule

@@ -15,6 +15,9 @@ module flu_uop_cache_fill
     input  logic                       bcast_valid_i,
     input  ic_ref_t                    bcast_i,
     input  logic                       clear_all_i,
+    output logic                       victim_valid_o,
+    output uc_window_id_t              victim_o,
+    output logic                       commit_pending_o,
     output logic                       commit_valid_o,
     output uc_commit_t                 commit_o,
     output uc_row_t    [UcMaxWays-1:0] commit_rows_o
@@ -196,8 +199,23 @@ module flu_uop_cache_fill
   end
 
   // --------------------------------------------------------------------------
+  // Victim request
+  // --------------------------------------------------------------------------
+
+  // The first chunk names the set, so the victims are picked in its cycle
+  // and the commit finds them registered.
+  assign victim_valid_o          = take_first;
+  assign victim_o.set            = fill_i.window[UcSetWidth-1:0];
+  assign victim_o.addr           = fill_i.window[WindowAddrWidth-1:UcSetWidth];
+  assign victim_o.start          = fill_i.start;
+  assign victim_o.ctx            = fill_i.ctx;
+  assign victim_o.global_page    = fill_i.global_page;
+
+  // --------------------------------------------------------------------------
   // Commit
   // --------------------------------------------------------------------------
+
+  assign commit_pending_o = (state_q == FILL_COMMIT);
 
   always_comb begin
     commit_valid_o = (state_q == FILL_COMMIT) && !clear_all_i &&

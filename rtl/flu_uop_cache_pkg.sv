@@ -169,6 +169,48 @@ package flu_uop_cache_pkg;
   } uc_commit_t;
 
   // --------------------------------------------------------------------------
+  // Internal stages
+  // --------------------------------------------------------------------------
+
+  typedef logic [$clog2(UcReqPorts)-1:0] uc_req_idx_t;
+
+  // Delivery check of one request against the tags of its set
+  typedef struct packed {
+    logic                      hit;
+    uc_part_t                  last;
+    uc_way_t   [UcMaxWays-1:0] ways;
+    uc_count_t [UcMaxWays-1:0] count;
+    uc_window_t                win;
+    parcel_t                   end_parcel;
+  } uc_check_t;
+
+  // Window identity of a fill, known from its first chunk
+  typedef struct packed {
+    uc_set_t      set;
+    uc_tag_addr_t addr;
+    offset_t      start;
+    uc_ctx_t      ctx;
+    logic         global_page;
+  } uc_window_id_t;
+
+  // One way read in cycle 1 and packed in cycle 2
+  typedef struct packed {
+    logic        valid;
+    uc_way_t     way;
+    uc_count_t   count;
+    uc_req_idx_t entry;
+  } uc_lane_t;
+
+  // One taken request on its way to the pack stage
+  typedef struct packed {
+    logic       valid;
+    ftq_ptr_t   ftq;
+    logic       hit;
+    uc_window_t win;
+    parcel_t    end_parcel;
+  } uc_read_entry_t;
+
+  // --------------------------------------------------------------------------
   // Rules
   // --------------------------------------------------------------------------
 

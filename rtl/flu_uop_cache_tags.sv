@@ -1,6 +1,6 @@
 // ============================================================================
 // flu_uop_cache_tags.sv
-// Uop cache tags, lookups, delivery check and victims
+// Uop cache tags, lookups, delivery checks and victims
 // ============================================================================
 
 module flu_uop_cache_tags
@@ -15,18 +15,17 @@ module flu_uop_cache_tags
     input  uc_lookup_t                          lookup_i           [UcLookupPorts],
     output logic            [UcLookupPorts-1:0] lookup_resp_valid_o,
     output uc_lookup_resp_t                     lookup_resp_o      [UcLookupPorts],
-    input  logic                                check_valid_i,
-    input  uc_dlv_req_t                         check_i,
-    output logic                                check_hit_o,
-    output uc_part_t                            check_needed_o,
-    output uc_tag_t         [    UcMaxWays-1:0] check_tags_o,
+    input  logic                                check_enable_i,
+    input  uc_req_t                             check_i            [   UcReqPorts],
+    output uc_check_t                           check_o            [   UcReqPorts],
     input  logic                                bcast_valid_i,
     input  ic_ref_t                             bcast_i,
     input  logic                                clear_all_i,
+    input  logic                                victim_valid_i,
+    input  uc_window_id_t                       victim_i,
+    output uc_way_t         [    UcMaxWays-1:0] victims_o,
     input  logic                                commit_valid_i,
     input  uc_commit_t                          commit_i,
-    input  uc_way_mask_t                        commit_avoid_i,
-    output uc_way_t         [    UcMaxWays-1:0] commit_ways_o,
     input  logic                                drop_i
 );
 
@@ -37,16 +36,21 @@ module flu_uop_cache_tags
   // --------------------------------------------------------------------------
 
   // Only the valid bits are reset; a tag is read only behind its valid bit.
-  uc_way_mask_t valid_q  [UcSets];
-  uc_way_mask_t valid_d  [UcSets];
-  uc_tag_t      tag_q    [UcSets] [UcWays];
+  uc_way_mask_t                 valid_q  [UcSets];
+  uc_way_mask_t                 valid_d  [UcSets];
+  uc_tag_t                      tag_q    [UcSets] [UcWays];
 
-  uc_way_mask_t recent_q;
-  uc_way_mask_t recent_d;
-  uc_way_mask_t last_q;
-  uc_way_mask_t last_d;
-  uc_way_t      rotate_q;
-  uc_way_t      rotate_d;
+  uc_way_mask_t                 recent_q;
+  uc_way_mask_t                 recent_d;
+  uc_way_mask_t                 last_q;
+  uc_way_mask_t                 last_d;
+  uc_way_t                      rotate_q;
+  uc_way_t                      rotate_d;
+
+  uc_way_t      [UcMaxWays-1:0] victims_q;
+  uc_way_t      [UcMaxWays-1:0] victims_d;
+  uc_way_mask_t                 same_q;
+  uc_way_mask_t                 same_d;
 
   // --------------------------------------------------------------------------
   // Broadcast match
@@ -64,6 +68,23 @@ module flu_uop_cache_tags
       end
       live[set] = clear_all_i ? '0 : (valid_q[set] & ~bcast_hit[set]);
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Commit ways
+  // --------------------------------------------------------------------------
+
+  uc_way_mask_t chosen;
+  uc_way_mask_t clear_same;
+
+  always_comb begin
+    chosen = '0;
+    for (int part = 0; part < UcMaxWays; part++) begin
+      if (uc_part_t'(part) <= commit_i.win.last_part) begin
+        chosen[victims_q[part]] = 1'b1;
+      end
+    end
+    clear_same = same_q & ~chosen;
   end
 
   // --------------------------------------------------------------------------
@@ -158,100 +179,152 @@ module flu_uop_cache_tags
   assign lookup_resp_o       = resp_q;
 
   // --------------------------------------------------------------------------
-  // Delivery check
+  // Delivery checks
   // --------------------------------------------------------------------------
 
-  // The hinted ways are checked against the tags of this cycle, after its
-  // broadcast, so a way cleared in the read cycle fails the check.
-  uc_set_t      check_set;
-  uc_tag_addr_t check_addr;
-  logic         check_ok;
+  // Each request finds its ways among the tags of this cycle. A way cleared
+  // by a broadcast, fence.i or sfence.vma in the cycle, and a way that the
+  // commit of the cycle writes or clears, do not count.
+  for (genvar port = 0; port < UcReqPorts; port++) begin : g_check
+    uc_set_t                      set;
+    uc_tag_addr_t                 addr;
+    uc_way_mask_t                 usable;
+    uc_way_mask_t                 match;
+    uc_way_mask_t                 part_hit [UcMaxWays];
+    logic         [UcMaxWays-1:0] found;
+    uc_tag_t      [UcMaxWays-1:0] tags;
+    logic                         complete;
+    parcel_t                      end_parcel;
+    logic                         taken;
 
-  logic         unused_check_ftq;
+    assign set  = check_i[port].window[UcSetWidth-1:0];
+    assign addr = check_i[port].window[WindowAddrWidth-1:UcSetWidth];
 
-  assign unused_check_ftq = ^check_i.ftq;
-  assign check_set = check_i.window[UcSetWidth-1:0];
-  assign check_addr = check_i.window[WindowAddrWidth-1:UcSetWidth];
+    always_comb begin
+      usable = live[set];
+      if (commit_valid_i && (commit_i.set == set)) begin
+        usable = usable & ~(chosen | same_q);
+      end
+      for (int way = 0; way < UcWays; way++) begin
+        match[way] = usable[way] &&
+            uc_same_window(tag_q[set][way].win, addr, check_i[port].start, ctx, 1'b0);
+      end
 
-  always_comb begin
-    check_ok = check_valid_i;
-    for (int part = 0; part < UcMaxWays; part++) begin
-      check_tags_o[part] = tag_q[check_set][check_i.ways[part]];
-      if (uc_part_t'(part) <= check_i.last_part) begin
-        if (!live[check_set][check_i.ways[part]]) begin
-          check_ok = 1'b0;
-        end else if (!uc_same_window(
-                check_tags_o[part].win, check_addr, check_i.start, ctx, 1'b0
-            ) || (check_tags_o[part].part != uc_part_t'(part)) ||
-                (check_tags_o[part].win.last_part != check_i.last_part)) begin
-          check_ok = 1'b0;
+      tags = '0;
+      check_o[port] = '0;
+      for (int part = 0; part < UcMaxWays; part++) begin
+        for (int way = 0; way < UcWays; way++) begin
+          part_hit[part][way] = match[way] && (tag_q[set][way].part == uc_part_t'(part));
+        end
+        found[part] = (part_hit[part] != '0);
+        for (int way = 0; way < UcWays; way++) begin
+          if (part_hit[part][way]) begin
+            check_o[port].ways[part] = uc_way_t'(way);
+            tags[part] = tag_q[set][way];
+          end
         end
       end
+
+      complete = found[0];
+      for (int part = 1; part < UcMaxWays; part++) begin
+        if ((uc_part_t'(part) <= tags[0].win.last_part) && !found[part]) begin
+          complete = 1'b0;
+        end
+      end
+
+      // An end that is not final is an upper bound, cut to the cached end
+      if (check_i[port].end_final) begin
+        end_parcel = check_i[port].end_parcel;
+        taken      = check_i[port].taken;
+      end else begin
+        end_parcel = (check_i[port].end_parcel < tags[0].win.end_parcel) ?
+            check_i[port].end_parcel : tags[0].win.end_parcel;
+        taken = (end_parcel == tags[0].win.end_parcel) && tags[0].win.cf_mask[end_parcel];
+      end
+
+      check_o[port].hit = check_enable_i && complete &&
+          uc_range_hit(tags[0].win, end_parcel, taken);
+      check_o[port].win = tags[0].win;
+      check_o[port].end_parcel = end_parcel;
+      check_o[port].last = uc_parts_needed(tags, tags[0].win.last_part, end_parcel);
+      for (int part = 0; part < UcMaxWays; part++) begin
+        check_o[port].count[part] = tags[part].count;
+      end
     end
-    if (check_ok && !uc_range_hit(check_tags_o[0].win, check_i.end_parcel, check_i.taken)) begin
-      check_ok = 1'b0;
-    end
-    check_hit_o = check_ok;
-    check_needed_o = check_ok ?
-        uc_parts_needed(check_tags_o, check_i.last_part, check_i.end_parcel) : '0;
   end
 
   // --------------------------------------------------------------------------
   // Victims
   // --------------------------------------------------------------------------
 
-  // Free ways (invalid, or holding the same window) come first, then ways
-  // not written by the last two commits. Banks read by delivery in this
-  // cycle are never chosen, so a commit never meets a read.
-  uc_way_mask_t same;
-  uc_way_mask_t chosen;
+  // Victims are picked when a fill's first chunk names its set, and are
+  // registered for its commit. Free ways (invalid, or holding the same
+  // window) come first, then ways outside the last two commits, so three
+  // consecutive windows sit in different banks. A commit of this cycle is
+  // taken into account through the next-state valid bits and history.
   uc_way_mask_t classes[4];
   uc_way_mask_t rotated;
-  uc_way_mask_t clear_same;
 
   always_comb begin
-    uc_way_mask_t open_ways;
+    uc_way_mask_t free_ways;
+    uc_way_mask_t picked_ways;
     logic         picked;
 
     for (int way = 0; way < UcWays; way++) begin
-      same[way] = valid_q[commit_i.set][way] && uc_same_window(
-        tag_q[commit_i.set][way].win,
-        commit_i.win.addr,
-        commit_i.win.start,
-        commit_i.win.ctx,
-        commit_i.win.global_page
+      same_d[way] = valid_q[victim_i.set][way] && uc_same_window(
+        tag_q[victim_i.set][way].win,
+        victim_i.addr,
+        victim_i.start,
+        victim_i.ctx,
+        victim_i.global_page
       );
     end
-    open_ways = ~commit_avoid_i;
-    classes[0] = (~live[commit_i.set] | same) & open_ways & ~recent_q;
-    classes[1] = (~live[commit_i.set] | same) & open_ways;
-    classes[2] = open_ways & ~recent_q;
-    classes[3] = open_ways;
+    if (commit_valid_i && (commit_i.set == victim_i.set)) begin
+      same_d = same_d & ~(chosen | clear_same);
+      if (uc_same_window(
+              commit_i.win, victim_i.addr, victim_i.start, victim_i.ctx, victim_i.global_page
+          )) begin
+        same_d = same_d | chosen;
+      end
+    end
+    same_d = same_d & valid_d[victim_i.set];
 
-    chosen = '0;
-    commit_ways_o = '0;
+    free_ways  = ~valid_d[victim_i.set] | same_d;
+    classes[0] = free_ways & ~recent_d;
+    classes[1] = free_ways;
+    classes[2] = ~recent_d;
+    classes[3] = '1;
+
+    picked_ways = '0;
+    victims_d = '0;
     for (int part = 0; part < UcMaxWays; part++) begin
       picked = 1'b0;
       for (int level = 0; level < 4; level++) begin
         for (int step = 0; step < UcWays; step++) begin
-          rotated[step] = classes[level][uc_way_t'(step + int'(rotate_q))] &&
-              !chosen[uc_way_t'(step + int'(rotate_q))];
+          rotated[step] = classes[level][uc_way_t'(step + int'(rotate_d))] &&
+              !picked_ways[uc_way_t'(step + int'(rotate_d))];
         end
         for (int step = UcWays - 1; step >= 0; step--) begin
           if (!picked && rotated[step]) begin
-            commit_ways_o[part] = uc_way_t'(step + int'(rotate_q));
+            victims_d[part] = uc_way_t'(step + int'(rotate_d));
           end
         end
         if (!picked && (rotated != '0)) begin
           picked = 1'b1;
         end
       end
-      if (uc_part_t'(part) <= commit_i.win.last_part) begin
-        chosen[commit_ways_o[part]] = 1'b1;
-      end
+      picked_ways[victims_d[part]] = 1'b1;
     end
-    clear_same = same & ~chosen;
   end
+
+  always_ff @(posedge clk_i) begin
+    if (victim_valid_i) begin
+      victims_q <= victims_d;
+      same_q    <= same_d;
+    end
+  end
+
+  assign victims_o = victims_q;
 
   // --------------------------------------------------------------------------
   // Update
@@ -292,7 +365,7 @@ module flu_uop_cache_tags
     if (commit_valid_i) begin
       for (int part = 0; part < UcMaxWays; part++) begin
         if (uc_part_t'(part) <= commit_i.win.last_part) begin
-          tag_q[commit_i.set][commit_ways_o[part]] <= '{
+          tag_q[commit_i.set][victims_q[part]] <= '{
               win: commit_i.win,
               part: uc_part_t'(part),
               count: commit_i.count[part],
@@ -310,10 +383,8 @@ module flu_uop_cache_tags
   `FLU_ASSERT_KNOWN(LookupValidKnown_A, lookup_valid_i)
   `FLU_ASSERT_KNOWN(CommitValidKnown_A, commit_valid_i)
   `FLU_ASSERT(CommitNoClear_A, commit_valid_i |-> !clear_all_i)
-  `FLU_ASSERT(CommitAvoidsReads_A, commit_valid_i |-> ((chosen & commit_avoid_i) == '0))
   `FLU_ASSERT(CommitWaysDistinct_A, commit_valid_i |-> ($countones(chosen)
                                     == int'(commit_i.win.last_part) + 1))
-  `FLU_ASSERT(CheckPartsInRange_A, check_valid_i |-> (int'(check_i.last_part) < UcMaxWays))
 
   // One valid way per window, entry parcel and part in the last set written
   uc_set_t last_set_q;

@@ -1,0 +1,417 @@
+// ============================================================================
+// flu_uop_cache_pack.sv
+// Uop cache pack stage, uop buffer and delivery beats
+// ============================================================================
+
+module flu_uop_cache_pack
+  import flu_pkg::*;
+  import flu_uop_cache_pkg::*;
+(
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  uc_read_entry_t                         read_entries_i[ UcReqPorts],
+    input  uc_lane_t                               read_lanes_i  [UcReadLanes],
+    input  logic            [       UcPackWidth-1:0] read_uops_i,
+    input  uc_row_t                                bank_rdata_i  [     UcWays],
+    input  logic                                   flush_all_i,
+    input  fetch_flush_t                           fetch_flush_i,
+    output logic            [       UcPackWidth-1:0] room_uops_o,
+    output logic            [  UcPackEntryWidth-1:0] room_entries_o,
+    output logic                                   dlv_valid_o,
+    output uc_beat_t                               dlv_o,
+    input  logic                                   dlv_ready_i
+);
+
+  `include "flu_assert.svh"
+
+  localparam int unsigned SlotIdxWidth = $clog2(UcPackSlots);
+  localparam int unsigned EntryIdxWidth = $clog2(UcPackEntries);
+  localparam int unsigned CumWidth = $clog2(UcWindowUops * UcBeatEntries + 1);
+
+  typedef logic [SlotIdxWidth-1:0] slot_idx_t;
+  typedef logic [EntryIdxWidth-1:0] entry_idx_t;
+  typedef logic [UcPackWidth-1:0] uop_total_t;
+  typedef logic [UcPackEntryWidth-1:0] entry_total_t;
+  typedef logic [CumWidth-1:0] cum_t;
+
+  typedef struct packed {
+    uc_record_t record;
+    uc_total_t  count;
+    slot_idx_t  base;
+  } pack_entry_t;
+
+  function automatic logic flushed(ftq_ptr_t ftq);
+    return flush_all_i ||
+        (fetch_flush_i.valid && (fetch_flush_i.all || !ftq_older(ftq, fetch_flush_i.from)));
+  endfunction
+
+  // Ring index arithmetic over the 40 uop slots
+  function automatic slot_idx_t slot_add(slot_idx_t index, int unsigned step);
+    int unsigned sum;
+    sum = int'(index) + step;
+    if (sum >= UcPackSlots) begin
+      sum = sum - UcPackSlots;
+    end
+    return slot_idx_t'(sum);
+  endfunction
+
+  function automatic int unsigned slot_distance(slot_idx_t from, slot_idx_t to);
+    return (to >= from) ? int'(to) - int'(from) : int'(to) + UcPackSlots - int'(from);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Read stage registers
+  // --------------------------------------------------------------------------
+
+  uc_read_entry_t             entries_q     [ UcReqPorts];
+  logic           [UcReqPorts-1:0] entries_valid_q;
+  uc_lane_t                   lanes_q       [UcReadLanes];
+  logic           [UcReadLanes-1:0] lanes_valid_q;
+  uop_total_t                 inflight_uops_q;
+  entry_total_t               inflight_entries_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entries_valid_q    <= '0;
+      lanes_valid_q      <= '0;
+      inflight_uops_q    <= '0;
+      inflight_entries_q <= '0;
+    end else begin
+      inflight_entries_q <= '0;
+      for (int entry = 0; entry < UcReqPorts; entry++) begin
+        entries_valid_q[entry] <= read_entries_i[entry].valid;
+        if (read_entries_i[entry].valid) begin
+          inflight_entries_q <= entry_total_t'(entry + 1);
+        end
+      end
+      for (int lane = 0; lane < UcReadLanes; lane++) begin
+        lanes_valid_q[lane] <= read_lanes_i[lane].valid;
+      end
+      inflight_uops_q <= read_uops_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      if (read_entries_i[entry].valid) begin
+        entries_q[entry] <= read_entries_i[entry];
+      end
+    end
+    for (int lane = 0; lane < UcReadLanes; lane++) begin
+      if (read_lanes_i[lane].valid) begin
+        lanes_q[lane] <= read_lanes_i[lane];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Keep and count
+  // --------------------------------------------------------------------------
+
+  // Kept uops of a way form a prefix, because instruction ends rise in
+  // program order.
+  logic       [UcReqPorts-1:0]                      entry_live;
+  uop_t       [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_uops;
+  logic       [UcReadLanes-1:0][UcUopsPerWay-1:0] keep;
+  uc_count_t  [UcReadLanes-1:0]                     lane_kept;
+  uc_total_t  [UcReqPorts-1:0]                      entry_kept;
+  uop_total_t [UcReadLanes-1:0]                     lane_base;
+  uop_total_t                                       stream_total;
+  vtype_t     [UcReqPorts-1:0]                      setter_vtype;
+
+  always_comb begin
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      entry_live[entry] = entries_valid_q[entry] && !flushed(entries_q[entry].ftq);
+      entry_kept[entry] = '0;
+      setter_vtype[entry] = entries_q[entry].win.entry_vtype;
+    end
+
+    stream_total = '0;
+    for (int lane = 0; lane < UcReadLanes; lane++) begin
+      lane_kept[lane] = '0;
+      lane_base[lane] = stream_total;
+      for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+        lane_uops[lane][slot] =
+            uop_t'(bank_rdata_i[lanes_q[lane].way][slot*UcSlotBits+:$bits(uop_t)]);
+        keep[lane][slot] = lanes_valid_q[lane] && entry_live[lanes_q[lane].entry] &&
+            (uc_count_t'(slot) < lanes_q[lane].count) &&
+            (uc_inst_end(lane_uops[lane][slot]) <= entries_q[lanes_q[lane].entry].end_parcel);
+        if (keep[lane][slot]) begin
+          lane_kept[lane] = lane_kept[lane] + uc_count_t'(1);
+        end
+        if (keep[lane][slot] && uc_sets_vtype(lane_uops[lane][slot])) begin
+          setter_vtype[lanes_q[lane].entry] = uc_vtype_of(lane_uops[lane][slot]);
+        end
+      end
+      entry_kept[lanes_q[lane].entry] =
+          entry_kept[lanes_q[lane].entry] + uc_total_t'(lane_kept[lane]);
+      stream_total = stream_total + uop_total_t'(lane_kept[lane]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Entry records
+  // --------------------------------------------------------------------------
+
+  // A shortened hit clears carry-out and takes the exit vtype from the last
+  // kept vtype setter, or the entry vtype when none is kept.
+  pack_entry_t [UcReqPorts-1:0] new_entries;
+
+  always_comb begin
+    uop_total_t offset;
+    logic       shortened;
+
+    offset = '0;
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      shortened = (entries_q[entry].end_parcel != entries_q[entry].win.end_parcel);
+      new_entries[entry] = '0;
+      new_entries[entry].record.ftq = entries_q[entry].ftq;
+      new_entries[entry].record.hit = entries_q[entry].hit;
+      if (entries_q[entry].hit) begin
+        new_entries[entry].record.start       = entries_q[entry].win.start;
+        new_entries[entry].record.vec         = entries_q[entry].win.vec;
+        new_entries[entry].record.entry_vtype = entries_q[entry].win.entry_vtype;
+        new_entries[entry].record.exit_vtype  = shortened ?
+            setter_vtype[entry] : entries_q[entry].win.exit_vtype;
+        new_entries[entry].record.carry_out   = entries_q[entry].win.carry_out && !shortened;
+        new_entries[entry].record.end_parcel  = entries_q[entry].win.end_parcel;
+        new_entries[entry].record.cf_mask     = entries_q[entry].win.cf_mask;
+        new_entries[entry].record.jump_mask   = entries_q[entry].win.jump_mask;
+        new_entries[entry].record.iend_mask   = entries_q[entry].win.iend_mask;
+      end
+      new_entries[entry].count = entry_kept[entry];
+      new_entries[entry].base  = slot_idx_t'(offset);
+      offset = offset + uop_total_t'(entry_kept[entry]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Buffers
+  // --------------------------------------------------------------------------
+
+  uop_t         uops_q        [UcPackSlots];
+  pack_entry_t  ring_q        [UcPackEntries];
+  slot_idx_t    uop_head_q;
+  slot_idx_t    uop_head_d;
+  uop_total_t   uop_count_q;
+  uop_total_t   uop_count_d;
+  entry_idx_t   entry_head_q;
+  entry_idx_t   entry_head_d;
+  entry_total_t entry_count_q;
+  entry_total_t entry_count_d;
+  uc_total_t    done_q;
+  uc_total_t    done_d;
+  logic         held_q;
+  logic         held_d;
+  logic [1:0]   held_entries_q;
+  logic [1:0]   held_entries_d;
+  slot_idx_t    uop_tail;
+  entry_idx_t   entry_tail;
+
+  assign uop_tail       = slot_add(uop_head_q, int'(uop_count_q));
+  assign entry_tail     = entry_head_q + entry_idx_t'(entry_count_q);
+  assign room_uops_o    = uop_total_t'(UcPackSlots) - uop_count_q - inflight_uops_q;
+  assign room_entries_o = entry_total_t'(UcPackEntries) - entry_count_q - inflight_entries_q;
+
+  // --------------------------------------------------------------------------
+  // Beat
+  // --------------------------------------------------------------------------
+
+  // A beat takes up to three entries from the head. An entry ends in the
+  // beat when its last uop fits, and an entry without uops ends as soon as
+  // the entries before it have ended. While a beat waits for ready, the
+  // number of entries it may show is frozen so that it cannot grow.
+  pack_entry_t [UcBeatEntries-1:0] beat_entries;
+  logic        [UcBeatEntries-1:0] present;
+  logic        [UcBeatEntries-1:0] ends;
+  cum_t        [UcBeatEntries-1:0] cum;
+  int unsigned                     avail;
+  int unsigned                     slots;
+  int unsigned                     ended;
+
+  always_comb begin
+    cum_t reach;
+    logic older_ends;
+
+    avail = (int'(entry_count_q) < UcBeatEntries) ? int'(entry_count_q) : UcBeatEntries;
+    if (held_q) begin
+      avail = int'(held_entries_q);
+    end
+
+    reach = '0;
+    older_ends = 1'b1;
+    for (int entry = 0; entry < UcBeatEntries; entry++) begin
+      beat_entries[entry] = ring_q[entry_head_q+entry_idx_t'(entry)];
+      present[entry] = (entry < avail) && older_ends;
+      cum[entry] = reach + cum_t'(beat_entries[entry].count);
+      if (entry == 0) begin
+        cum[entry] = cum[entry] - cum_t'(done_q);
+      end
+      ends[entry] = present[entry] && (cum[entry] <= cum_t'(UcBeatSlots));
+      older_ends = ends[entry];
+      if (present[entry]) begin
+        reach = cum[entry];
+      end
+    end
+
+    slots = (int'(reach) < UcBeatSlots) ? int'(reach) : UcBeatSlots;
+    ended = 0;
+    for (int entry = 0; entry < UcBeatEntries; entry++) begin
+      if (ends[entry]) begin
+        ended++;
+      end
+    end
+
+    dlv_o = '0;
+    for (int slot = 0; slot < UcBeatSlots; slot++) begin
+      if (slot < slots) begin
+        dlv_o.valid[slot] = 1'b1;
+        dlv_o.uops[slot]  = uops_q[slot_add(uop_head_q, slot)];
+        if (slot >= int'(cum[0])) begin
+          dlv_o.entry[slot] = (slot >= int'(cum[1])) ? uc_beat_entry_t'(2) : uc_beat_entry_t'(1);
+        end
+        for (int entry = 0; entry < UcBeatEntries; entry++) begin
+          if (ends[entry] && (int'(cum[entry]) == slot + 1) &&
+              ((entry == 0) || (cum[entry] != cum[entry-1]))) begin
+            dlv_o.entry_end[slot] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int entry = 0; entry < UcBeatEntries; entry++) begin
+      dlv_o.record_valid[entry] = ends[entry];
+      dlv_o.records[entry]      = ends[entry] ? beat_entries[entry].record : '0;
+    end
+  end
+
+  assign dlv_valid_o = (avail != 0);
+
+  // --------------------------------------------------------------------------
+  // Buffer update
+  // --------------------------------------------------------------------------
+
+  logic pop;
+
+  assign pop = dlv_valid_o && dlv_ready_i;
+
+  always_comb begin
+    int unsigned cut;
+    int unsigned kept_uops;
+    int unsigned kept_entries;
+    int unsigned written;
+
+    // Cut at the first flushed entry, reach the pop of this cycle
+    cut = int'(entry_count_q);
+    for (int entry = UcPackEntries - 1; entry >= 0; entry--) begin
+      if ((entry < int'(entry_count_q)) &&
+          flushed(ring_q[entry_head_q+entry_idx_t'(entry)].record.ftq)) begin
+        cut = entry;
+      end
+    end
+    if (cut == int'(entry_count_q)) begin
+      kept_uops = int'(uop_count_q);
+    end else if (cut == 0) begin
+      kept_uops = 0;
+    end else begin
+      kept_uops = slot_distance(uop_head_q, ring_q[entry_head_q+entry_idx_t'(cut)].base);
+    end
+    kept_entries = cut;
+
+    uop_head_d   = uop_head_q;
+    entry_head_d = entry_head_q;
+    done_d       = done_q;
+    if (pop) begin
+      uop_head_d   = slot_add(uop_head_q, slots);
+      entry_head_d = entry_head_q + entry_idx_t'(ended);
+      kept_uops    = (kept_uops > slots) ? kept_uops - slots : 0;
+      kept_entries = (kept_entries > ended) ? kept_entries - ended : 0;
+      done_d       = '0;
+      if ((ended < avail) && present[ended]) begin
+        done_d = uc_total_t'(slots - ((ended == 0) ? 0 : int'(cum[ended-1])));
+        if (ended == 0) begin
+          done_d = done_d + done_q;
+        end
+      end
+    end
+    if (kept_entries == 0) begin
+      done_d = '0;
+    end
+
+    written = 0;
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      if (entry_live[entry]) begin
+        written++;
+      end
+    end
+    uop_count_d   = uop_total_t'(kept_uops + int'(stream_total));
+    entry_count_d = entry_total_t'(kept_entries + written);
+
+    held_d = dlv_valid_o && !dlv_ready_i && !flush_all_i && !fetch_flush_i.valid;
+    held_entries_d = 2'(avail);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uop_head_q     <= '0;
+      uop_count_q    <= '0;
+      entry_head_q   <= '0;
+      entry_count_q  <= '0;
+      done_q         <= '0;
+      held_q         <= 1'b0;
+      held_entries_q <= '0;
+    end else begin
+      uop_head_q     <= uop_head_d;
+      uop_count_q    <= uop_count_d;
+      entry_head_q   <= entry_head_d;
+      entry_count_q  <= entry_count_d;
+      done_q         <= done_d;
+      held_q         <= held_d;
+      held_entries_q <= held_entries_d;
+    end
+  end
+
+  // New entries and uops go behind the live ones. A flush that cuts the
+  // buffer also covers every entry of the read stage, so the tail stays.
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      if (entry_live[entry]) begin
+        ring_q[entry_tail+entry_idx_t'(entry)] <= '{
+            record: new_entries[entry].record,
+            count: new_entries[entry].count,
+            base: slot_add(uop_tail, int'(new_entries[entry].base))
+        };
+      end
+    end
+    for (int position = 0; position < UcPackSlots; position++) begin
+      for (int lane = 0; lane < UcReadLanes; lane++) begin
+        for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+          if (keep[lane][slot] && (slot_add(
+                  uop_tail, int'(lane_base[lane]) + slot
+              ) == slot_idx_t'(position))) begin
+            uops_q[position] <= lane_uops[lane][slot];
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `FLU_ASSERT_KNOWN(DlvValidKnown_A, dlv_valid_o)
+  `FLU_ASSERT_KNOWN(DlvBeatKnown_A, dlv_valid_o ? dlv_o : '0)
+  `FLU_ASSERT(UopsNoOverflow_A, int'(uop_count_q) + int'(inflight_uops_q) <= UcPackSlots)
+  `FLU_ASSERT(EntriesNoOverflow_A,
+              int'(entry_count_q) + int'(inflight_entries_q) <= UcPackEntries)
+  `FLU_ASSERT(WrittenWithinBound_A, int'(stream_total) <= int'(inflight_uops_q))
+  `FLU_ASSERT(
+      DlvStable_A,
+      dlv_valid_o && !dlv_ready_i && !flush_all_i && !fetch_flush_i.valid |=> dlv_valid_o && $stable
+      (dlv_o))
+  `FLU_ASSERT(ValidContiguous_A, dlv_valid_o |-> ((dlv_o.valid & (dlv_o.valid + 1'b1)) == '0))
+  `FLU_ASSERT(RecordsContiguous_A, dlv_valid_o |-> ((dlv_o.record_valid & (dlv_o.record_valid +
+                                   1'b1)) == '0))
+  `FLU_ASSERT(BeatNotEmpty_A, dlv_valid_o |-> ((dlv_o.valid != '0) || (dlv_o.record_valid != '0)))
+
+endmodule
