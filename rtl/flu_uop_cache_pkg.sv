@@ -27,7 +27,7 @@ package flu_uop_cache_pkg;
   localparam int unsigned UcBeatEntryWidth = $clog2(UcBeatEntries);
   localparam int unsigned UcPackSlots = 40;
   localparam int unsigned UcPackWidth = $clog2(UcPackSlots + 1);
-  localparam int unsigned UcPackEntries = 8;
+  localparam int unsigned UcPackEntries = 16;
   localparam int unsigned UcPackEntryWidth = $clog2(UcPackEntries + 1);
 
   typedef logic [UcSetWidth-1:0] uc_set_t;

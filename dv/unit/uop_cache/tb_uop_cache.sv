@@ -13,9 +13,10 @@ module tb_uop_cache;
   // --------------------------------------------------------------------------
 
   localparam int RandomCycles = 30000;
-  localparam int Watchdog = 200000;
+  localparam int Watchdog = 300000;
   localparam int WindowPool = 14;
   localparam int RefPool = 6;
+  localparam int DrainLimit = 3000;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -26,28 +27,28 @@ module tb_uop_cache;
 
   always #5 clk = !clk;
 
-  cfg_t                                cfg;
-  context_t                            ctx;
-  logic            [UcLookupPorts-1:0] lk_valid;
-  uc_lookup_t                          lk            [UcLookupPorts];
-  logic            [UcLookupPorts-1:0] lk_resp_valid;
-  uc_lookup_resp_t                     lk_resp       [UcLookupPorts];
-  logic                                req_valid;
-  uc_dlv_req_t                         req;
-  logic                                req_ready;
-  logic                                dlv_valid;
-  uc_dlv_t                             dlv;
-  logic                                dlv_ready;
-  logic                                fill_valid;
-  uc_fill_t                            fill;
-  logic                                evict_valid;
-  ic_ref_t                             evict;
-  logic                                ic_flush_all;
-  logic                                fence_i;
-  logic                                sfence_valid;
-  logic                                flush_all;
-  fetch_flush_t                        fetch_flush;
-  logic                                miss_event;
+  cfg_t                                  cfg;
+  context_t                              ctx;
+  logic            [  UcLookupPorts-1:0] lk_valid;
+  uc_lookup_t                            lk            [UcLookupPorts];
+  logic            [  UcLookupPorts-1:0] lk_resp_valid;
+  uc_lookup_resp_t                       lk_resp       [UcLookupPorts];
+  logic            [     UcReqPorts-1:0] req_valid;
+  uc_req_t                               req           [   UcReqPorts];
+  logic            [UcReqCountWidth-1:0] req_take;
+  logic                                  dlv_valid;
+  uc_beat_t                              dlv;
+  logic                                  dlv_ready;
+  logic                                  fill_valid;
+  uc_fill_t                              fill;
+  logic                                  evict_valid;
+  ic_ref_t                               evict;
+  logic                                  ic_flush_all;
+  logic                                  fence_i;
+  logic                                  sfence_valid;
+  logic                                  flush_all;
+  fetch_flush_t                          fetch_flush;
+  logic                                  miss_event;
 
   flu_uop_cache u_dut (
       .clk_i              (clk),
@@ -58,9 +59,9 @@ module tb_uop_cache;
       .lookup_i           (lk),
       .lookup_resp_valid_o(lk_resp_valid),
       .lookup_resp_o      (lk_resp),
-      .dlv_req_valid_i    (req_valid),
-      .dlv_req_i          (req),
-      .dlv_req_ready_o    (req_ready),
+      .req_valid_i        (req_valid),
+      .req_i              (req),
+      .req_take_o         (req_take),
       .dlv_valid_o        (dlv_valid),
       .dlv_o              (dlv),
       .dlv_ready_i        (dlv_ready),
@@ -138,6 +139,7 @@ module tb_uop_cache;
     ic_ref_t      ic;
     bit           carried;
     ic_ref_t      carried_ic;
+    int           occupancy;
     uop_t         uops[$];
   } record_t;
 
@@ -149,6 +151,7 @@ module tb_uop_cache;
   int      commits_seen = 0;
   int      beats_seen = 0;
   int      shortened_seen = 0;
+  int      uops_seen = 0;
 
   function automatic record_t empty_record();
     record_t r;
@@ -166,12 +169,17 @@ module tb_uop_cache;
     r.ic = '0;
     r.carried = 0;
     r.carried_ic = '0;
+    r.occupancy = 0;
     r.uops = {};
     return r;
   endfunction
 
   function automatic int parts_of(record_t r);
     return (r.uops.size() == 0) ? 1 : (r.uops.size() + 7) / 8;
+  endfunction
+
+  function automatic int set_of(window_addr_t w);
+    return int'(w[UcSetWidth-1:0]);
   endfunction
 
   function automatic bit same_identity(record_t r, window_addr_t w, int start, uc_ctx_t c,
@@ -206,6 +214,23 @@ module tb_uop_cache;
     return 1;
   endfunction
 
+  // An end that is not final is an upper bound, cut to the cached end,
+  // and a cut at the cached end counts as taken when a transfer ends there
+  function automatic void effective_end(record_t r, uc_req_t q, output int end_parcel,
+                                        output bit taken);
+    end_parcel = int'(q.end_parcel);
+    taken = q.taken;
+    if (!q.end_final) begin
+      taken = 0;
+      if (end_parcel >= r.end_parcel) begin
+        end_parcel = r.end_parcel;
+        foreach (r.uops[i]) begin
+          if (inst_last(r.uops[i]) == end_parcel && r.uops[i].cf != CF_NONE) taken = 1;
+        end
+      end
+    end
+  endfunction
+
   function automatic int find_record(window_addr_t w, int start, uc_ctx_t c, bit global_page);
     foreach (cache[i]) begin
       if (same_identity(cache[i], w, start, c, global_page)) return i;
@@ -214,45 +239,53 @@ module tb_uop_cache;
   endfunction
 
   // --------------------------------------------------------------------------
-  // Cycle inputs and expectations
+  // Expected deliveries
   // --------------------------------------------------------------------------
 
   typedef struct {
-    bit known;
-    bit hit;
-    int uid;
-    int parts;
-  } lk_expect_t;
+    ftq_ptr_t   ftq;
+    bit         hit;
+    uop_t       uops[$];
+    uc_record_t rec;
+  } expect_t;
 
-  typedef struct {
-    ftq_ptr_t ftq;
-    bit       hit;
-    int       beat;
-    uc_dlv_t  expect_beat;
-    bit       either;
-  } beat_expect_t;
+  expect_t expect_q[$];
 
-  lk_expect_t   lk_expect            [UcLookupPorts];
-  uc_lookup_t   lk_saved             [UcLookupPorts];
-  uc_lookup_t   lk_last              [UcLookupPorts];
-  bit           req_ready_seen = 0;
-  bit           lk_expect_valid      [UcLookupPorts];
-  beat_expect_t beat_q               [            $];
-
-  // Stimulus queues filled by the scenarios
-  uc_fill_t     fill_q               [            $];
-  bit           fill_gap_q           [            $];
-  uc_dlv_req_t  req_q                [            $];
-
-  // Fill buffer model
-  bit           fb_active;
-  bit           fb_pending;
-  record_t      fb;
-  ftq_ptr_t     fb_ftq;
-  bit           fb_entry_unknown;
-
-  int           delivered_hits = 0;
-  int           delivered_misses = 0;
+  function automatic expect_t expect_of(record_t r, uc_req_t q);
+    expect_t e;
+    bit      found = 0;
+    vtype_t  v;
+    int      end_parcel;
+    bit      taken;
+    bit      shortened;
+    effective_end(r, q, end_parcel, taken);
+    e.ftq = q.ftq;
+    e.hit = 1;
+    e.uops = {};
+    e.rec = '0;
+    foreach (r.uops[i]) begin
+      if (inst_last(r.uops[i]) <= end_parcel) begin
+        e.uops.push_back(r.uops[i]);
+        if (r.uops[i].cls == CLS_VSET && r.uops[i].op inside {OP_VSETVLI, OP_VSETIVLI}) begin
+          found = 1;
+          v = vset_result(r.uops[i]);
+        end
+      end
+      e.rec.iend_mask[inst_last(r.uops[i])] = 1;
+      if (r.uops[i].cf != CF_NONE) e.rec.cf_mask[inst_last(r.uops[i])] = 1;
+      if (r.uops[i].cf inside {CF_JUMP, CF_CALL}) e.rec.jump_mask[inst_last(r.uops[i])] = 1;
+    end
+    shortened = end_parcel != r.end_parcel;
+    e.rec.ftq = q.ftq;
+    e.rec.hit = 1;
+    e.rec.start = offset_t'(r.start);
+    e.rec.vec = r.vec;
+    e.rec.entry_vtype = r.entry_vtype;
+    e.rec.exit_vtype = !shortened ? r.exit_vtype : (found ? v : r.entry_vtype);
+    e.rec.carry_out = r.carry_out && !shortened;
+    e.rec.end_parcel = parcel_t'(r.end_parcel);
+    return e;
+  endfunction
 
   task automatic fail(string what);
     errors++;
@@ -263,79 +296,140 @@ module tb_uop_cache;
     return uc_ctx_of(ctx);
   endfunction
 
-  // Expected beats of a delivery that passes its check
-  task automatic expect_beats(record_t r, uc_dlv_req_t rq, bit either);
-    uop_t   kept      [$];
-    bit     found = 0;
-    vtype_t v;
-    int     beats;
-    bit     shortened;
-    foreach (r.uops[i]) begin
-      if (inst_last(r.uops[i]) <= int'(rq.end_parcel)) begin
-        kept.push_back(r.uops[i]);
-        if (r.uops[i].cls == CLS_VSET && r.uops[i].op inside {OP_VSETVLI, OP_VSETIVLI}) begin
-          found = 1;
-          v = vset_result(r.uops[i]);
-        end
+  function automatic bit flush_covers(ftq_ptr_t f);
+    return flush_all || (fetch_flush.valid && (fetch_flush.all || !ftq_older(f, fetch_flush.from)));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Cycle state of the stimulus
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    bit known;
+    bit hit;
+    int uid;
+    int parts;
+  } lk_expect_t;
+
+  lk_expect_t lk_expect       [UcLookupPorts];
+  uc_lookup_t lk_saved        [UcLookupPorts];
+  uc_lookup_t lk_last         [UcLookupPorts];
+  bit         lk_expect_valid [UcLookupPorts];
+
+  // Stimulus queues filled by the scenarios
+  uc_fill_t   fill_q          [            $];
+  bit         fill_gap_q      [            $];
+  uc_req_t    req_q           [            $];
+
+  // Fill buffer model
+  bit         fb_active;
+  bit         fb_pending;
+  record_t    fb;
+  ftq_ptr_t   fb_ftq;
+  bit         fb_entry_unknown;
+
+  // Delivery stream state
+  bit         poisoned = 0;
+  ftq_ptr_t   poison_ftq;
+  int         flush_delay = -1;
+  bit         flush_whole = 0;
+  int         delivered_hits = 0;
+  int         delivered_misses = 0;
+  int         taken_total = 0;
+  int         last_take = 0;
+  int         last_take_cycle = 0;
+  uc_req_t    last_taken [$];
+  bit         last_failed = 0;
+
+  // --------------------------------------------------------------------------
+  // Beat check
+  // --------------------------------------------------------------------------
+
+  // Beat entry k is expect_q[k]. Uops must follow each entry's own order,
+  // entries must end in order, and a record comes exactly with the end.
+  task automatic check_beat();
+    int used[UcBeatEntries];
+    int top_entry = 0;
+    int ended = 0;
+    beats_seen++;
+    checks++;
+    foreach (used[k]) used[k] = 0;
+    for (int s = 0; s < UcBeatSlots; s++) begin
+      int k;
+      if (!dlv.valid[s]) continue;
+      if (s > 0 && !dlv.valid[s-1]) fail("beat slots not contiguous");
+      k = int'(dlv.entry[s]);
+      uops_seen++;
+      if (k < top_entry) fail("beat entry index falls");
+      if (k >= UcBeatEntries || k >= expect_q.size()) begin
+        fail($sformatf("beat slot %0d of entry %0d, model holds %0d entries", s, k,
+                       expect_q.size()));
+        return;
+      end
+      top_entry = k;
+      if (used[k] >= expect_q[k].uops.size()) begin
+        fail($sformatf("beat slot %0d: entry %0d has no uop left", s, k));
+        return;
+      end
+      if (dlv.uops[s] != expect_q[k].uops[used[k]]) begin
+        fail($sformatf("beat slot %0d: uop %0d of entry ftq %0d differs", s, used[k],
+                       expect_q[k].ftq));
+      end
+      used[k]++;
+      if (dlv.entry_end[s] != (used[k] == expect_q[k].uops.size())) begin
+        fail($sformatf("beat slot %0d: entry_end %0d, model %0d", s, dlv.entry_end[s],
+                       used[k] == expect_q[k].uops.size()));
       end
     end
-    shortened = int'(rq.end_parcel) != r.end_parcel;
-    if (shortened) shortened_seen++;
-    beats = (kept.size() == 0) ? 1 : (kept.size() + 7) / 8;
-    for (int b = 0; b < beats; b++) begin
-      beat_expect_t e;
-      e.ftq = rq.ftq;
-      e.hit = 1;
-      e.beat = b;
-      e.either = either;
-      e.expect_beat = '0;
-      e.expect_beat.ftq = rq.ftq;
-      e.expect_beat.hit = 1;
-      e.expect_beat.first = (b == 0);
-      e.expect_beat.last = (b == beats - 1);
-      for (int s = 0; s < 8; s++) begin
-        if (b * 8 + s < kept.size()) begin
-          e.expect_beat.valid[s] = 1;
-          e.expect_beat.uops[s]  = kept[b*8+s];
-          if (b * 8 + s == kept.size() - 1) e.expect_beat.entry_end[s] = 1;
+    for (int k = 0; k < UcBeatEntries; k++) begin
+      bit done = (k < expect_q.size()) && (used[k] == expect_q[k].uops.size());
+      if (k > 0 && used[k] > 0 && !dlv.record_valid[k-1]) fail("uops of an entry before the older one ended");
+      if (dlv.record_valid[k]) begin
+        if (k > 0 && !dlv.record_valid[k-1]) fail("records not contiguous");
+        if (!done) begin
+          fail($sformatf("record %0d before the end of its entry", k));
+        end else if (dlv.records[k] != expect_q[k].rec) begin
+          fail($sformatf(
+               "record %0d of ftq %0d differs: hit %0d/%0d exit %h/%h co %0d/%0d vec %0d/%0d",
+               k, expect_q[k].ftq, dlv.records[k].hit, expect_q[k].rec.hit,
+               dlv.records[k].exit_vtype, expect_q[k].rec.exit_vtype, dlv.records[k].carry_out,
+               expect_q[k].rec.carry_out, dlv.records[k].vec, expect_q[k].rec.vec));
         end
+        ended++;
+      end else if (done && used[k] > 0) begin
+        fail($sformatf("entry %0d ended in the beat without its record", k));
       end
-      if (b == beats - 1) begin
-        e.expect_beat.start = offset_t'(r.start);
-        e.expect_beat.vec = r.vec;
-        e.expect_beat.entry_vtype = r.entry_vtype;
-        e.expect_beat.carry_out = r.carry_out && !shortened;
-        e.expect_beat.exit_vtype = !shortened ? r.exit_vtype : (found ? v : r.entry_vtype);
+    end
+    if (dlv.valid == '0 && dlv.record_valid == '0) fail("empty beat");
+    for (int k = 0; k < UcBeatEntries; k++) begin
+      if (k < expect_q.size()) begin
+        repeat (used[k]) void'(expect_q[k].uops.pop_front());
       end
-      beat_q.push_back(e);
+    end
+    repeat (ended) begin
+      if (expect_q[0].hit) delivered_hits++;
+      else delivered_misses++;
+      void'(expect_q.pop_front());
     end
   endtask
 
-  task automatic expect_fail(uc_dlv_req_t rq, bit either);
-    beat_expect_t e;
-    e.ftq = rq.ftq;
-    e.hit = 0;
-    e.beat = 0;
-    e.either = either;
-    e.expect_beat = '0;
-    beat_q.push_back(e);
-  endtask
-
   // --------------------------------------------------------------------------
-  // One cycle of the model, sampled just hits_before the rising edge
+  // One cycle of the model, sampled just before the rising edge
   // --------------------------------------------------------------------------
 
-  int lk_uid_of_ftq         [int];
   int cycle = 0;
-  int pend_part2_cycles = 0;
 
   task automatic model_cycle();
     bit      clear;
     bit      fill_take;
+    bit      commit_now;
+    bit      commit_evicts;
     uc_ctx_t c;
-    int      avoid;
+    int      valid_count;
     c = this_ctx();
     clear = ic_flush_all || fence_i || sfence_valid;
+    commit_now = fb_pending && !clear && !(evict_valid && refs_match(fb, evict));
+    commit_evicts = commit_now && (fb.occupancy + parts_of(fb) > UcWays);
 
     // Lookup responses of the previous cycle
     for (int p = 0; p < UcLookupPorts; p++) begin
@@ -345,23 +439,18 @@ module tb_uop_cache;
           checks++;
           if (lk_resp[p].hit) hits_seen++;
           if (lk_expect[p].known && lk_resp[p].hit != lk_expect[p].hit) begin
-            fail($sformatf("lookup port %0d hit %0d, model %0d", p, lk_resp[p].hit, lk_expect[p].hit
-                 ));
+            fail($sformatf("lookup port %0d hit %0d, model %0d", p, lk_resp[p].hit,
+                           lk_expect[p].hit));
           end
           if (!lk_expect[p].known && lk_resp[p].hit && lk_expect[p].uid == 0) begin
             fail($sformatf("lookup port %0d hit a window the model does not hold", p));
           end
           if (lk_resp[p].hit && lk_expect[p].uid != 0 &&
               int'(lk_resp[p].last_part) + 1 != lk_expect[p].parts) begin
-            fail($sformatf(
-                 "lookup port %0d way count %0d, model %0d",
-                 p,
-                 lk_resp[p].last_part + 1,
-                 lk_expect[p].parts
-                 ));
+            fail($sformatf("lookup port %0d way count %0d, model %0d", p,
+                           lk_resp[p].last_part + 1, lk_expect[p].parts));
           end
           lk_last[p] = lk_saved[p];
-          if (lk_resp[p].hit) lk_uid_of_ftq[int'(lk_resp[p].ftq)] = lk_expect[p].uid;
         end
       end else if (lk_resp_valid[p]) begin
         fail($sformatf("lookup port %0d responded without a request", p));
@@ -369,49 +458,12 @@ module tb_uop_cache;
       lk_expect_valid[p] = 0;
     end
 
-    // Delivery beats
-    if (dlv_valid && dlv_ready) begin
-      beat_expect_t e;
-      beats_seen++;
-      if (beat_q.size() == 0) fail("delivery beat without a request");
-      else begin
-        e = beat_q.pop_front();
-        checks++;
-        if (dlv.ftq != e.ftq) fail("delivery beat for another entry");
-        else if (e.either && !dlv.hit) begin
-          // Check may fail: drop the rest of this entry's expected beats
-          delivered_misses++;
-          while (beat_q.size() > 0 && beat_q[0].ftq == e.ftq && beat_q[0].beat > 0) begin
-            void'(beat_q.pop_front());
-          end
-          if (!(dlv.first && dlv.last && dlv.valid == 0))
-            fail("failed delivery not one empty beat");
-        end else if (!e.hit) begin
-          delivered_misses++;
-          if (dlv.hit) fail("delivery passed its check, model says it must fail");
-          if (!(dlv.first && dlv.last && dlv.valid == 0))
-            fail("failed delivery not one empty beat");
-        end else begin
-          if (e.beat == 0) delivered_hits++;
-          if (!dlv.hit) fail("delivery failed its check, model says it must pass");
-          else if (dlv != e.expect_beat) begin
-            fail($sformatf(
-                 "delivery beat %0d differs: valid %b/%b end %b/%b exit %h/%h co %0d/%0d",
-                 e.beat,
-                 dlv.valid,
-                 e.expect_beat.valid,
-                 dlv.entry_end,
-                 e.expect_beat.entry_end,
-                 dlv.exit_vtype,
-                 e.expect_beat.exit_vtype,
-                 dlv.carry_out,
-                 e.expect_beat.carry_out
-                 ));
-          end
-        end
-      end
+    // Delivery beat, then the flushes of this cycle
+    if (dlv_valid && dlv_ready) check_beat();
+    for (int i = expect_q.size() - 1; i >= 0; i--) begin
+      if (flush_covers(expect_q[i].ftq)) expect_q.delete(i);
     end
-    if (flush_all) beat_q.delete();
+    if (poisoned && flush_covers(poison_ftq)) poisoned = 0;
 
     // New lookups, against the tags of this cycle after its broadcast
     for (int p = 0; p < UcLookupPorts; p++) begin
@@ -435,55 +487,77 @@ module tb_uop_cache;
       end
     end
 
-    // Delivery request
-    avoid = 0;
-    if (req_valid && req_ready) begin
-      int idx;
-      avoid = int'(req.last_part) + 1;
-      if (req.last_part == 2) pend_part2_cycles = 6;
-      if (!flush_all) begin
-        idx = find_record(req.window, int'(req.start), c, 0);
-        if (idx < 0 || clear || (evict_valid && refs_match(
-                cache[idx], evict
-            )) || !range_ok(
-                cache[idx], int'(req.end_parcel), req.taken
-            )) begin
-          expect_fail(req, 0);
-        end else if (cache[idx].certain && lk_uid_of_ftq.exists(
-                int'(req.ftq)
-            ) && lk_uid_of_ftq[int'(req.ftq)] == cache[idx].uid &&
-                int'(req.last_part) + 1 == parts_of(
-                cache[idx]
-            )) begin
-          expect_beats(cache[idx], req, 0);
-        end else begin
-          expect_beats(cache[idx], req, 1);
-        end
-      end
+    // Delivery requests: the take count, then each taken request's check
+    valid_count = 0;
+    for (int p = 0; p < UcReqPorts; p++) if (req_valid[p]) valid_count++;
+    last_take = int'(req_take);
+    last_failed = 0;
+    last_taken.delete();
+    if (last_take > valid_count) fail("more requests taken than offered");
+    if ((flush_all || fetch_flush.valid || poisoned) && last_take != 0) begin
+      fail("request taken during a flush or after a failed check");
     end
-    if (pend_part2_cycles > 0) begin
-      avoid++;
-      pend_part2_cycles--;
+    if (miss_event && last_take == 0) fail("miss event without a taken request");
+    for (int p = 0; p < last_take && p < valid_count; p++) begin
+      int      idx;
+      bit      must_fail;
+      bit      either;
+      bit      dut_fail;
+      int      end_parcel;
+      bit      taken;
+      record_t r;
+      checks++;
+      taken_total++;
+      last_take_cycle = cycle;
+      last_taken.push_back(req[p]);
+      dut_fail = miss_event && (p == last_take - 1);
+      idx = find_record(req[p].window, int'(req[p].start), c, 0);
+      must_fail = cfg.uop_cache_off || ctx.single_step || idx < 0 || clear;
+      either = 0;
+      if (idx >= 0) begin
+        r = cache[idx];
+        effective_end(r, req[p], end_parcel, taken);
+        if (evict_valid && refs_match(r, evict)) must_fail = 1;
+        if (!range_ok(r, end_parcel, taken)) must_fail = 1;
+        if (commit_now && same_identity(r, fb.window, fb.start, fb.c, fb.global_page)) begin
+          must_fail = 1;
+        end
+        if (!r.certain) either = 1;
+        if (commit_evicts && set_of(r.window) == set_of(fb.window)) either = 1;
+      end
+      if (must_fail && !dut_fail) begin
+        fail($sformatf("request ftq %0d passed its check, model says it must fail", req[p].ftq));
+      end else if (!must_fail && !either && dut_fail) begin
+        fail($sformatf("request ftq %0d failed its check, model says it must pass", req[p].ftq));
+      end
+      if (dut_fail) begin
+        expect_t e;
+        e.ftq = req[p].ftq;
+        e.hit = 0;
+        e.uops = {};
+        e.rec = '0;
+        e.rec.ftq = req[p].ftq;
+        expect_q.push_back(e);
+        poisoned = 1;
+        poison_ftq = req[p].ftq;
+        last_failed = 1;
+      end else if (idx >= 0) begin
+        expect_t e = expect_of(r, req[p]);
+        if (int'(req[p].end_parcel) != r.end_parcel) shortened_seen++;
+        expect_q.push_back(e);
+      end
     end
 
     // Commit of the entry completed in the previous cycle
     if (fb_pending) begin
       fb_pending = 0;
-      if (!clear && !(evict_valid && refs_match(fb, evict))) begin
-        int occupancy = 0;
+      if (commit_now) begin
         for (int i = cache.size() - 1; i >= 0; i--) begin
           if (same_identity(cache[i], fb.window, fb.start, fb.c, fb.global_page)) cache.delete(i);
         end
-        foreach (cache[i]) begin
-          if (cache[i].window[UcSetWidth-1:0] == fb.window[UcSetWidth-1:0]) begin
-            occupancy += parts_of(cache[i]);
-          end
-        end
-        if (occupancy + parts_of(fb) > UcWays - avoid) begin
+        if (commit_evicts) begin
           foreach (cache[i]) begin
-            if (cache[i].window[UcSetWidth-1:0] == fb.window[UcSetWidth-1:0]) begin
-              cache[i].certain = 0;
-            end
+            if (set_of(cache[i].window) == set_of(fb.window)) cache[i].certain = 0;
           end
         end
         fb.uid = next_uid++;
@@ -504,7 +578,8 @@ module tb_uop_cache;
       if (fb_active && refs_match(fb, evict)) fb_active = 0;
     end
 
-    // Fill chunk
+    // Fill chunk. The victims are picked at the first chunk, so the ways
+    // free in that cycle decide whether the commit can evict.
     fill_take = 0;
     if (fill_valid) begin
       if (fill.first) begin
@@ -519,6 +594,12 @@ module tb_uop_cache;
         fb.carried = fill.carried;
         fb.carried_ic = fill.carried_ic;
         fb.uops = {};
+        foreach (cache[i]) begin
+          if (set_of(cache[i].window) == set_of(fill.window) &&
+              !same_identity(cache[i], fb.window, fb.start, fb.c, fb.global_page)) begin
+            fb.occupancy += parts_of(cache[i]);
+          end
+        end
         fb_ftq = fill.ftq;
         fb_entry_unknown = fill.entry_vstate.unknown;
         fill_take = 1;
@@ -730,19 +811,36 @@ module tb_uop_cache;
   // Driver
   // --------------------------------------------------------------------------
 
-  // Per-cycle requests set by the scenarios hits_before the falling edge
-  bit         want_evict;
-  ic_ref_t    want_evict_ref;
-  bit         want_fence;
-  bit         want_sfence;
-  bit         want_flush;
-  uc_lookup_t want_lk             [$];
-  int         ready_percent = 100;
-  bit         drive_enable = 0;
+  // Per-cycle requests set by the scenarios before the falling edge
+  bit           want_evict;
+  ic_ref_t      want_evict_ref;
+  bit           want_fence;
+  bit           want_sfence;
+  bit           want_flush;
+  bit           want_fetch_flush;
+  ftq_ptr_t     want_fetch_from;
+  uc_lookup_t   want_lk             [$];
+  int           ready_percent = 100;
+  bit           auto_flush = 1;
 
   // Configuration and context change only at the falling edge
-  cfg_t       cfg_next;
-  context_t   ctx_next;
+  cfg_t         cfg_next;
+  context_t     ctx_next;
+
+  function automatic ftq_ptr_t next_ftq();
+    return ftq_ptr_t'(ftq_counter++);
+  endfunction
+
+  function automatic uc_req_t request_of(entry_t e, int end_parcel, bit taken, bit end_final);
+    uc_req_t q;
+    q.ftq = next_ftq();
+    q.window = e.window;
+    q.start = offset_t'(e.start);
+    q.end_parcel = parcel_t'(end_parcel);
+    q.end_final = end_final;
+    q.taken = taken;
+    return q;
+  endfunction
 
   task automatic drive_cycle();
     @(negedge clk);
@@ -766,30 +864,56 @@ module tb_uop_cache;
         lk[p] = want_lk.pop_front();
       end
     end
-    if (!req_valid || req_ready_seen) begin
-      req_valid = 0;
-      if (req_q.size() > 0) begin
-        req_valid = 1;
-        req = req_q.pop_front();
+
+    // A failed check is answered by a flush from the failed entry, as the
+    // consumer does when it sends the entry to the legacy path
+    if (flush_delay == 0) begin
+      if (flush_whole) want_flush = 1;
+      else begin
+        want_fetch_flush = 1;
+        want_fetch_from  = poison_ftq;
       end
     end
+    if (flush_delay >= 0) flush_delay--;
+
     evict_valid = want_evict;
     evict = want_evict_ref;
     fence_i = want_fence;
     ic_flush_all = want_fence;
     sfence_valid = want_sfence;
     flush_all = want_flush;
+    fetch_flush = '0;
+    fetch_flush.valid = want_fetch_flush;
+    fetch_flush.from = want_fetch_from;
+    fetch_flush.all = 0;
     want_evict = 0;
     want_fence = 0;
     want_sfence = 0;
     want_flush = 0;
+    want_fetch_flush = 0;
+
+    // The requests covered by a flush go to the legacy path
+    for (int i = req_q.size() - 1; i >= 0; i--) begin
+      if (flush_covers(req_q[i].ftq)) req_q.delete(i);
+    end
+    req_valid = '0;
+    for (int p = 0; p < UcReqPorts; p++) begin
+      req[p] = '0;
+      if (p < req_q.size()) begin
+        req_valid[p] = 1;
+        req[p] = req_q[p];
+      end
+    end
     dlv_ready = ($urandom_range(1, 100) <= ready_percent);
     #4;
     if (rst_n) model_cycle();
-    req_ready_seen = req_ready;
-    if (flush_all && req_valid) begin
-      // a flush withdraws the request
-      req_ready_seen = 1;
+    repeat (last_take) void'(req_q.pop_front());
+    if (last_failed) begin
+      req_q.delete();
+      if (auto_flush) begin
+        flush_delay = $urandom_range(0, 3);
+        flush_whole = ($urandom_range(0, 4) == 0);
+      end
     end
     cycle++;
   endtask
@@ -800,38 +924,55 @@ module tb_uop_cache;
 
   task automatic drain();
     int guard = 0;
-    while ((fill_q.size() > 0 || req_q.size() > 0 || beat_q.size() > 0 || req_valid ||
-            fb_pending) && guard < 2000) begin
+    while ((fill_q.size() > 0 || req_q.size() > 0 || expect_q.size() > 0 || fb_pending ||
+            flush_delay >= 0) && guard < DrainLimit) begin
       drive_cycle();
       guard++;
+    end
+    if (guard >= DrainLimit) begin
+      fail($sformatf("drain stuck: %0d requests, %0d expected entries, poisoned %0d",
+                     req_q.size(), expect_q.size(), poisoned));
+      req_q.delete();
+      expect_q.delete();
     end
     idle(3);
   endtask
 
-  // Look up an entry and deliver it on a hit, in one call
+  // Present requests in the next cycle only and report what was taken
+  task automatic request_now(uc_req_t qs[$], output int took, output bit failed);
+    req_q = qs;
+    drive_cycle();
+    took = last_take;
+    failed = last_failed;
+    req_q.delete();
+  endtask
+
+  // Look up an entry and request it on a hit
   task automatic lookup_and_deliver(entry_t e, int end_parcel, bit taken, output bit hit);
-    ftq_ptr_t f = ftq_ptr_t'(ftq_counter++);
+    ftq_ptr_t f = next_ftq();
     want_lk.push_back(lookup_of(e, f, end_parcel, taken));
     drive_cycle();
     drive_cycle();
     hit = lk_resp_valid[0] && lk_resp[0].hit;
-    if (hit) begin
-      uc_dlv_req_t rq;
-      rq.ftq = f;
-      rq.window = e.window;
-      rq.start = offset_t'(e.start);
-      rq.end_parcel = parcel_t'(end_parcel);
-      rq.taken = taken;
-      rq.last_part = lk_resp[0].last_part;
-      rq.ways = lk_resp[0].ways;
-      req_q.push_back(rq);
-    end
+    if (hit) req_q.push_back(request_of(e, end_parcel, taken, 1));
+  endtask
+
+  // Request without a lookup, and report the check
+  task automatic deliver_now(entry_t e, int end_parcel, bit taken, bit end_final,
+                             output bit hit);
+    uc_req_t qs[$];
+    int      took;
+    bit      failed;
+    qs.push_back(request_of(e, end_parcel, taken, end_final));
+    request_now(qs, took, failed);
+    hit = (took == 1) && !failed;
+    if (took != 1) fail("single request not taken");
   endtask
 
   task automatic reset_dut();
     rst_n = 0;
     lk_valid = '0;
-    req_valid = 0;
+    req_valid = '0;
     fill_valid = 0;
     evict_valid = 0;
     fence_i = 0;
@@ -844,12 +985,14 @@ module tb_uop_cache;
     fill_gap_q.delete();
     req_q.delete();
     want_lk.delete();
-    beat_q.delete();
+    expect_q.delete();
     cache.delete();
     fb_active = 0;
     fb_pending = 0;
-    req_ready_seen = 0;
-    lk_uid_of_ftq.delete();
+    poisoned = 0;
+    flush_delay = -1;
+    last_take = 0;
+    last_failed = 0;
     for (int p = 0; p < UcLookupPorts; p++) lk_expect_valid[p] = 0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1;
@@ -863,13 +1006,62 @@ module tb_uop_cache;
   entry_t ent2;
   bit     hit;
 
+  // Entry of n plain uops from parcel start, one 16-bit instruction each,
+  // ending with a taken branch when taken is set
+  function automatic entry_t plain_entry(window_addr_t w, int start, int n, bit taken);
+    entry_t e = empty_entry();
+    e.window = w;
+    e.start = start;
+    for (int i = 0; i < n; i++) begin
+      uop_t u = random_uop(start + i, 0);
+      if (taken && i == n - 1) begin
+        u.cls = CLS_BRANCH;
+        u.cf  = CF_BRANCH;
+      end
+      e.uops.push_back(u);
+    end
+    e.end_parcel = start + n - 1;
+    e.taken = taken;
+    return e;
+  endfunction
+
+  // Entry whose uops are fused pairs, so that it holds fewer uops than
+  // instructions
+  function automatic entry_t fused_entry(window_addr_t w, int start, int pairs, int singles,
+                                         bit taken);
+    entry_t e = empty_entry();
+    int     p = start;
+    e.window = w;
+    e.start = start;
+    for (int i = 0; i < pairs; i++) begin
+      uop_t u = random_uop(p, 0);
+      u.fuse = FUSE_LUI_ADDI;
+      u.offset2 = offset_t'(p + 1);
+      u.len32_2 = 0;
+      e.uops.push_back(u);
+      p += 2;
+    end
+    for (int i = 0; i < singles; i++) begin
+      uop_t u = random_uop(p, 0);
+      if (taken && i == singles - 1) begin
+        u.cls = CLS_BRANCH;
+        u.cf  = CF_BRANCH;
+      end
+      e.uops.push_back(u);
+      p++;
+    end
+    e.end_parcel = p - 1;
+    e.taken = taken;
+    return e;
+  endfunction
+
   task automatic case_cold_loop();
     entry_t a;
     entry_t b;
     int hits_before;
     a = make_entry(pool_window[0], 0, 15, 0, 1);
     b = make_entry(pool_window[1], 0, 15, 0, 1);
-    // both entries filled twice hits_before either is looked up again
+    // both entries filled twice before either is looked up again
     queue_fill(a, pool_ref[0], 0, '0, 0);
     queue_fill(b, pool_ref[1], 0, '0, 0);
     queue_fill(a, pool_ref[0], 0, '0, 0);
@@ -911,12 +1103,14 @@ module tb_uop_cache;
     drain();
   endtask
 
-  task automatic case_broadcast_every_cycle();
+  // Broadcasts of other lines from lookup to check leave the hit, and a
+  // broadcast of the window's own line in its check cycle fails the check
+  task automatic case_broadcast_check_cycle();
     ftq_ptr_t f;
     ent = make_entry(pool_window[3], 0, 15, 0, 0);
     queue_fill(ent, pool_ref[3], 0, '0, 0);
     drain();
-    f = ftq_ptr_t'(ftq_counter++);
+    f = next_ftq();
     want_lk.push_back(lookup_of(ent, f, ent.end_parcel, ent.taken));
     want_evict = 1;
     want_evict_ref = pool_ref[4];
@@ -925,24 +1119,15 @@ module tb_uop_cache;
     want_evict_ref = pool_ref[5];
     drive_cycle();
     if (!(lk_resp_valid[0] && lk_resp[0].hit)) fail("broadcast case: lookup missed");
-    else begin
-      uc_dlv_req_t rq;
-      rq.ftq = f;
-      rq.window = ent.window;
-      rq.start = offset_t'(ent.start);
-      rq.end_parcel = parcel_t'(ent.end_parcel);
-      rq.taken = ent.taken;
-      rq.last_part = lk_resp[0].last_part;
-      rq.ways = lk_resp[0].ways;
-      // the third broadcast hits the window in its delivery cycle
-      want_evict = 1;
-      want_evict_ref = pool_ref[0];
-      drive_cycle();
-      req_q.push_back(rq);
-      want_evict = 1;
-      want_evict_ref = pool_ref[3];
-      drive_cycle();
-    end
+    want_evict = 1;
+    want_evict_ref = pool_ref[0];
+    deliver_now(ent, ent.end_parcel, ent.taken, 1, hit);
+    if (!hit) fail("broadcast case: a broadcast of another line failed the check");
+    drain();
+    want_evict = 1;
+    want_evict_ref = pool_ref[3];
+    deliver_now(ent, ent.end_parcel, ent.taken, 1, hit);
+    if (hit) fail("broadcast case: a broadcast in the check cycle left the hit");
     drain();
     lookup_and_deliver(ent, ent.end_parcel, ent.taken, hit);
     if (hit) fail("broadcast case: window hits after its line was broadcast");
@@ -951,19 +1136,9 @@ module tb_uop_cache;
 
   task automatic case_twelve_uops();
     int hits_before = delivered_hits;
-    ent = make_entry(pool_window[4], 0, 15, 0, 0);
-    while (ent.uops.size() < 12) begin
-      ent = make_entry(pool_window[4], 0, 15, 0, 0);
-      // pad with cracked uops of the last instruction
-      while (ent.uops.size() < 12 && !ent.carry_out) begin
-        uop_t u = ent.uops[ent.uops.size()-1];
-        ent.uops.push_back(u);
-      end
-    end
-    while (ent.uops.size() > 12) void'(ent.uops.pop_back());
-    ent.end_parcel = inst_last(ent.uops[11]);
-    ent.carry_out = 0;
-    ent.taken = 0;
+    ent = plain_entry(pool_window[4], 0, 12, 0);
+    // four of the uops are cracked from the first instruction
+    for (int i = 0; i < 4; i++) ent.uops[i].offset = '0;
     queue_fill(ent, pool_ref[0], 0, '0, 0);
     drain();
     lookup_and_deliver(ent, ent.end_parcel, 0, hit);
@@ -1015,11 +1190,20 @@ module tb_uop_cache;
     if (!hit) fail("shortened hit: cut after the vsetvli misses");
     lookup_and_deliver(ent, 15, 0, hit);
     if (!hit) fail("shortened hit: full window misses");
+    deliver_now(ent, 8, 0, 0, hit);
+    if (!hit) fail("shortened hit: an end that is not final misses");
     drain();
   endtask
 
-  task automatic case_carry_only();
-    entry_t next;
+  // A redirect to the last parcel asks for the window and for the carried-in
+  // next window in its first cycle, with no lookup, and both arrive two
+  // cycles later in one beat.
+  task automatic case_redirect_straddle();
+    entry_t  next;
+    uc_req_t qs[$];
+    int      took;
+    bit      failed;
+    int      wait_cycles;
     ent = empty_entry();
     ent.window = pool_window[6];
     ent.start = 15;
@@ -1030,71 +1214,249 @@ module tb_uop_cache;
     queue_fill(next, pool_ref[3], 1, pool_ref[2], 0);
     drain();
     lookup_and_deliver(ent, 15, 0, hit);
-    if (!hit) fail("carry only: zero-uop window misses");
+    if (!hit) fail("straddle: zero-uop window misses");
     lookup_and_deliver(next, next.end_parcel, next.taken, hit);
-    if (!hit) fail("carry only: carried-in window misses");
+    if (!hit) fail("straddle: carried-in window misses");
     drain();
+
+    qs.push_back(request_of(ent, 15, 0, 1));
+    qs.push_back(request_of(next, 15, 0, 0));
+    request_now(qs, took, failed);
+    if (took != 2 || failed) fail($sformatf("straddle: took %0d requests in the redirect cycle", took));
+    wait_cycles = 0;
+    while (!dlv_valid && wait_cycles < 10) begin
+      drive_cycle();
+      wait_cycles++;
+    end
+    // the request cycle is cycle 1, the beat must be valid in cycle 3
+    if (wait_cycles != 2) fail($sformatf("straddle: first beat %0d cycles after the request cycle",
+                                         wait_cycles + 1));
+    if (!dlv.record_valid[0]) fail("straddle: no record for the zero-uop window in the first beat");
+    drain();
+
     // the carried line's broadcast clears the next window too
     want_evict = 1;
     want_evict_ref = pool_ref[2];
     drive_cycle();
     lookup_and_deliver(next, next.end_parcel, next.taken, hit);
-    if (hit) fail("carry only: carried-in window survives the broadcast of its carried line");
+    if (hit) fail("straddle: carried-in window survives the broadcast of its carried line");
     drain();
   endtask
 
+  // C3: a refill of the window commits in the cycle in which the window is
+  // requested, so the check must miss; the window hits again afterwards
   task automatic case_commit_meets_read();
-    uc_dlv_req_t rq;
-    ftq_ptr_t    f;
+    entry_t again;
     ent = make_entry(pool_window[7], 0, 15, 0, 0);
     queue_fill(ent, pool_ref[4], 0, '0, 0);
     drain();
-    f = ftq_ptr_t'(ftq_counter++);
-    want_lk.push_back(lookup_of(ent, f, ent.end_parcel, ent.taken));
+    again = ent;
+    queue_fill(again, pool_ref[4], 0, '0, 0);
+    while (fill_q.size() > 1) drive_cycle();
+    while (fill_gap_q[0]) drive_cycle();
     drive_cycle();
-    drive_cycle();
-    if (!(lk_resp_valid[0] && lk_resp[0].hit)) begin
-      fail("commit against read: lookup missed");
-      return;
-    end
-    rq.ftq = f;
-    rq.window = ent.window;
-    rq.start = offset_t'(ent.start);
-    rq.end_parcel = parcel_t'(ent.end_parcel);
-    rq.taken = ent.taken;
-    rq.last_part = lk_resp[0].last_part;
-    rq.ways = lk_resp[0].ways;
-    // refill of the same window whose commit lands in the delivery cycle
-    begin
-      entry_t   again = ent;
-      ftq_ptr_t g = ftq_ptr_t'(ftq_counter++);
-      uc_fill_t c = '0;
-      c.ftq   = g;
-      c.first = 1;
-      c.last  = 1;
-      c.count = uc_count_t'((again.uops.size() > 8) ? 8 : again.uops.size());
-      for (int s = 0; s < int'(c.count); s++) c.uops[s] = again.uops[s];
-      if (again.uops.size() > 8) begin
-        c.end_parcel = parcel_t'(inst_last(again.uops[7]));
-        c.carry_out  = 0;
-      end else begin
-        c.end_parcel = parcel_t'(again.end_parcel);
-        c.carry_out  = again.carry_out;
-      end
-      c.window = again.window;
-      c.start = '0;
-      c.ctx = this_ctx();
-      c.ic_valid = 1;
-      c.ic = pool_ref[4];
-      c.entry_vstate = '{unknown: 0, tag: '0, vtype: again.entry_vtype};
-      c.exit_vstate = '{unknown: 0, tag: '0, vtype: again.exit_vtype};
-      fill_q.push_back(c);
-      fill_gap_q.push_back(0);
-    end
-    drive_cycle();
-    req_q.push_back(rq);
+    // fb_pending: the commit lands in the next cycle
+    if (!fb_pending) fail("commit case: fill did not complete");
+    deliver_now(ent, ent.end_parcel, ent.taken, 1, hit);
+    if (hit) fail("commit case: read of a way under commit hit");
     drain();
     lookup_and_deliver(ent, ent.end_parcel, ent.taken, hit);
+    if (!hit) fail("commit case: window misses after its commit");
+    drain();
+  endtask
+
+  // Three entries of 3, 8 and 1 uops from a loop head at byte 20, and the
+  // same loop with four fused pairs, delivered with requests always offered
+  // and the output always ready
+  task automatic hot_loop(entry_t body[$], int iterations, string name, output real rate);
+    int first_cycle;
+    int last_cycle;
+    int uops_before;
+    int total;
+    int taken_before;
+    int failed_before;
+    foreach (body[i]) queue_fill(body[i], pool_ref[i], 0, '0, 0);
+    foreach (fill_gap_q[i]) fill_gap_q[i] = 0;
+    drain();
+    total = 0;
+    foreach (body[i]) total += body[i].uops.size();
+    total *= iterations;
+    for (int it = 0; it < iterations; it++) begin
+      foreach (body[i]) req_q.push_back(request_of(body[i], body[i].end_parcel, body[i].taken, 1));
+    end
+    uops_before = uops_seen;
+    failed_before = delivered_misses;
+    first_cycle = -1;
+    last_cycle = 0;
+    while ((req_q.size() > 0 || expect_q.size() > 0) && cycle < 1000000) begin
+      drive_cycle();
+      if (dlv_valid && dlv_ready) begin
+        if (first_cycle < 0) first_cycle = cycle;
+        last_cycle = cycle;
+      end
+      if (poisoned) break;
+    end
+    drain();
+    rate = real'(uops_seen - uops_before) / real'(last_cycle - first_cycle + 1);
+    $display("hot loop %s: %0d uops in %0d cycles, %0.2f uops per cycle", name,
+             uops_seen - uops_before, last_cycle - first_cycle + 1, rate);
+    if (uops_seen - uops_before != total) fail($sformatf("hot loop %s: uops lost", name));
+    if (delivered_misses != failed_before) fail($sformatf("hot loop %s: checks failed", name));
+  endtask
+
+  real loop_rate_plain;
+  real loop_rate_fused;
+
+  task automatic case_hot_loop();
+    entry_t body[$];
+    real    rate;
+    // fresh tags, so that the three windows take three different banks
+    reset_dut();
+    body.push_back(plain_entry(window_addr_t'(2000), 10, 3, 0));
+    body.push_back(plain_entry(window_addr_t'(2001), 0, 8, 0));
+    body.push_back(plain_entry(window_addr_t'(2002), 0, 1, 1));
+    hot_loop(body, 60, "3-8-1", rate);
+    loop_rate_plain = rate;
+    if (rate < 7.9) fail("hot loop 3-8-1: below 8 uops per cycle");
+    body.delete();
+    body.push_back(fused_entry(window_addr_t'(2010), 10, 1, 1, 0));
+    body.push_back(fused_entry(window_addr_t'(2011), 0, 3, 2, 0));
+    body.push_back(plain_entry(window_addr_t'(2012), 0, 1, 1));
+    hot_loop(body, 60, "fused 2-5-1", rate);
+    loop_rate_fused = rate;
+    if (rate < 7.9) fail("hot loop fused: below 8 uops per cycle");
+  endtask
+
+  // Three requests in one cycle whose middle one is not cached: the first
+  // delivers, the second gives a failed record, the third is not taken
+  task automatic case_failed_later_entry();
+    entry_t  a;
+    entry_t  b;
+    entry_t  x;
+    uc_req_t qs[$];
+    int      took;
+    bit      failed;
+    a = plain_entry(window_addr_t'(2100), 0, 4, 0);
+    b = plain_entry(window_addr_t'(2102), 0, 2, 1);
+    x = plain_entry(window_addr_t'(2101), 0, 5, 0);
+    queue_fill(a, pool_ref[1], 0, '0, 0);
+    queue_fill(b, pool_ref[2], 0, '0, 0);
+    drain();
+    auto_flush = 0;
+    qs.push_back(request_of(a, a.end_parcel, 0, 1));
+    qs.push_back(request_of(x, x.end_parcel, 0, 1));
+    qs.push_back(request_of(b, b.end_parcel, 1, 1));
+    request_now(qs, took, failed);
+    if (took != 2 || !failed) fail($sformatf("failed later entry: took %0d, failed %0d", took, failed));
+    // nothing is taken until the flush
+    qs.delete();
+    qs.push_back(request_of(b, b.end_parcel, 1, 1));
+    request_now(qs, took, failed);
+    if (took != 0) fail("failed later entry: request taken before the flush");
+    idle(4);
+    want_fetch_flush = 1;
+    want_fetch_from = poison_ftq;
+    drive_cycle();
+    auto_flush = 1;
+    if (expect_q.size() != 0) fail("failed later entry: deliveries left after the flush");
+    deliver_now(b, b.end_parcel, 1, 1, hit);
+    if (!hit) fail("failed later entry: younger entry misses after the flush");
+    drain();
+  endtask
+
+  // Two windows of different sets whose ways share a bank cannot be read in
+  // one cycle
+  task automatic case_bank_conflict();
+    entry_t  ws[$];
+    int      way_of[$];
+    int      first;
+    int      second;
+    uc_req_t qs[$];
+    int      took;
+    bit      failed;
+    for (int i = 0; i < UcWays + 1; i++) begin
+      ws.push_back(plain_entry(window_addr_t'(2200 + i), 0, 2, 0));
+      queue_fill(ws[i], pool_ref[i%RefPool], 0, '0, 0);
+    end
+    drain();
+    for (int i = 0; i < ws.size(); i++) begin
+      want_lk.push_back(lookup_of(ws[i], next_ftq(), ws[i].end_parcel, 0));
+      drive_cycle();
+      drive_cycle();
+      way_of.push_back(lk_resp[0].hit ? int'(lk_resp[0].ways[0]) : -1 - i);
+    end
+    first = -1;
+    second = -1;
+    for (int i = 0; i < ws.size() && second < 0; i++) begin
+      for (int j = i + 1; j < ws.size() && second < 0; j++) begin
+        if (way_of[i] == way_of[j]) begin
+          first  = i;
+          second = j;
+        end
+      end
+    end
+    if (second < 0) begin
+      fail("bank conflict: no two windows share a way");
+      return;
+    end
+    qs.push_back(request_of(ws[first], ws[first].end_parcel, 0, 1));
+    qs.push_back(request_of(ws[second], ws[second].end_parcel, 0, 1));
+    request_now(qs, took, failed);
+    if (took != 1) fail($sformatf("bank conflict: took %0d requests of one bank", took));
+    qs.delete();
+    qs.push_back(request_of(ws[second], ws[second].end_parcel, 0, 1));
+    request_now(qs, took, failed);
+    if (took != 1 || failed) fail("bank conflict: second request not taken in the next cycle");
+    drain();
+  endtask
+
+  // A flush from the second of three buffered entries while the output is
+  // held keeps only the first
+  task automatic case_partial_flush();
+    entry_t  e[3];
+    uc_req_t qs[$];
+    int      took;
+    bit      failed;
+    int      hits_before;
+    for (int i = 0; i < 3; i++) begin
+      e[i] = plain_entry(window_addr_t'(2300 + i), 0, 6, 0);
+      queue_fill(e[i], pool_ref[i], 0, '0, 0);
+    end
+    drain();
+    ready_percent = 0;
+    for (int i = 0; i < 3; i++) qs.push_back(request_of(e[i], e[i].end_parcel, 0, 1));
+    request_now(qs, took, failed);
+    if (took != 3) fail($sformatf("partial flush: took %0d of three", took));
+    idle(3);
+    want_fetch_flush = 1;
+    want_fetch_from = qs[1].ftq;
+    drive_cycle();
+    ready_percent = 100;
+    hits_before = delivered_hits;
+    drain();
+    if (delivered_hits - hits_before != 1) fail("partial flush: not exactly the first entry delivered");
+  endtask
+
+  // The disable bit and single-step make requests fail
+  task automatic case_disable_step();
+    ent = plain_entry(window_addr_t'(2400), 0, 5, 0);
+    queue_fill(ent, pool_ref[0], 0, '0, 0);
+    drain();
+    cfg_next.uop_cache_off = 1;
+    drive_cycle();
+    deliver_now(ent, ent.end_parcel, 0, 1, hit);
+    if (hit) fail("disable: request hits while disabled");
+    drain();
+    cfg_next.uop_cache_off = 0;
+    ctx_next.single_step = 1;
+    drive_cycle();
+    deliver_now(ent, ent.end_parcel, 0, 1, hit);
+    if (hit) fail("single-step: request hits");
+    drain();
+    ctx_next.single_step = 0;
+    drive_cycle();
+    deliver_now(ent, ent.end_parcel, 0, 1, hit);
+    if (!hit) fail("disable: window lost across the disable");
     drain();
   endtask
 
@@ -1106,12 +1468,16 @@ module tb_uop_cache;
     idle(3);
     // reset with fills, lookups and deliveries in flight
     lookup_and_deliver(ent, ent.end_parcel, ent.taken, hit);
+    drive_cycle();
     reset_dut();
-    // access in the first cycle after reset
-    want_lk.push_back(lookup_of(ent, ftq_ptr_t'(ftq_counter++), ent.end_parcel, ent.taken));
+    // access in the first cycle after reset: a lookup, a request and a fill
+    want_lk.push_back(lookup_of(ent, next_ftq(), ent.end_parcel, ent.taken));
     ent2 = make_entry(pool_window[8], 0, 15, 0, 1);
     queue_fill(ent2, pool_ref[1], 0, '0, 0);
+    fill_gap_q[0] = 0;
+    req_q.push_back(request_of(ent, ent.end_parcel, ent.taken, 1));
     drive_cycle();
+    if (last_take != 1 || !last_failed) fail("reset: request in the first cycle not taken as a miss");
     drive_cycle();
     if (lk_resp_valid[0] && lk_resp[0].hit) fail("reset: lookup hits after reset");
     drain();
@@ -1204,8 +1570,19 @@ module tb_uop_cache;
               end_parcel = $urandom_range(0, 15);
               taken = $urandom_range(0, 1);
             end
-            want_lk.push_back(lookup_of(e, ftq_ptr_t'(ftq_counter++), end_parcel, taken));
+            want_lk.push_back(lookup_of(e, next_ftq(), end_parcel, taken));
           end
+        end
+        // Requests without a lookup, some with an end that is not final
+        if (req_q.size() < 6 && $urandom_range(0, 2) == 0) begin
+          entry_t e = known[$urandom_range(0, known.size()-1)];
+          bit end_final = ($urandom_range(0, 3) != 0);
+          int end_parcel = end_final ? e.end_parcel : $urandom_range(e.end_parcel, 15);
+          if (end_final && $urandom_range(0, 3) == 0 && e.uops.size() > 0) begin
+            end_parcel = inst_last(e.uops[$urandom_range(0, e.uops.size()-1)]);
+          end
+          req_q.push_back(request_of(e, end_parcel, end_final && e.taken &&
+                                     end_parcel == e.end_parcel, end_final));
         end
       end
       if (r < 25) begin
@@ -1215,32 +1592,31 @@ module tb_uop_cache;
         want_fence = 1;
       end else if (r < 29) begin
         want_sfence = 1;
-      end else if (r < 33) begin
+      end else if (r < 32) begin
         want_flush = 1;
-      end else if (r < 35) begin
-        cfg_next.uop_cache_off = !cfg_next.uop_cache_off;
+      end else if (r < 36 && expect_q.size() > 0) begin
+        want_fetch_flush = 1;
+        want_fetch_from = expect_q[$urandom_range(0, expect_q.size()-1)].ftq;
       end else if (r < 38) begin
+        cfg_next.uop_cache_off = !cfg_next.uop_cache_off;
+      end else if (r < 41) begin
         ctx_next.satp.asid = asid_t'($urandom_range(1, 2));
+      end else if (r < 42) begin
+        ctx_next.single_step = !ctx_next.single_step;
       end
       drive_cycle();
 
-      // Deliver each hit seen in this cycle, sometimes with a stale or wrong hint
+      // Request each hit seen in this cycle
       for (int p = 0; p < UcLookupPorts; p++) begin
         if (lk_resp_valid[p] && lk_resp[p].hit && req_q.size() < 6) begin
-          uc_dlv_req_t rq;
-          rq.ftq = lk_resp[p].ftq;
-          rq.window = lk_last[p].window;
-          rq.start = lk_last[p].start;
-          rq.end_parcel = lk_last[p].end_parcel;
-          rq.taken = lk_last[p].taken;
-          rq.last_part = lk_resp[p].last_part;
-          rq.ways = lk_resp[p].ways;
-          // a wrong hint must fail the check or deliver the right window
-          if ($urandom_range(0, 19) == 0) begin
-            rq.ways[0] = uc_way_t'($urandom);
-            lk_uid_of_ftq[int'(rq.ftq)] = -1;
-          end
-          req_q.push_back(rq);
+          uc_req_t q;
+          q.ftq = next_ftq();
+          q.window = lk_last[p].window;
+          q.start = lk_last[p].start;
+          q.end_parcel = lk_last[p].end_parcel;
+          q.end_final = 1;
+          q.taken = lk_last[p].taken;
+          req_q.push_back(q);
         end
       end
     end
@@ -1262,6 +1638,8 @@ module tb_uop_cache;
     ctx.satp.asid = 16'd1;
     cfg_next = cfg;
     ctx_next = ctx;
+    want_fetch_flush = 0;
+    want_fetch_from = '0;
     for (int i = 0; i < WindowPool; i++) begin
       // three windows share each of a few sets, the rest are spread
       pool_window[i] = window_addr_t'((i < 9) ? ((i % 3) + 64 * (i / 3 + 1)) : (i * 5 + 1000));
@@ -1271,24 +1649,33 @@ module tb_uop_cache;
     reset_dut();
     case_cold_loop();
     case_two_ends();
-    case_broadcast_every_cycle();
+    case_broadcast_check_cycle();
     case_twelve_uops();
     case_shortened_vset();
-    case_carry_only();
+    case_redirect_straddle();
     case_commit_meets_read();
+    case_failed_later_entry();
+    case_bank_conflict();
+    case_partial_flush();
+    case_disable_step();
     case_fill_rules();
     case_reset_mid_traffic();
+    case_hot_loop();
     $display("directed cases done: %0d checks, %0d errors", checks, errors);
+    reset_dut();
     ready_percent = 70;
     random_traffic(RandomCycles);
     ready_percent = 100;
     cfg_next.uop_cache_off = 0;
+    ctx_next.single_step = 0;
     drain();
     $display(
-        "random: %0d checks, %0d lookup hits, %0d commits, %0d beats, %0d hits delivered, %0d failed checks, %0d shortened",
-        checks, hits_seen, commits_seen, beats_seen, delivered_hits, delivered_misses,
+        "random: %0d checks, %0d lookup hits, %0d commits, %0d beats, %0d uops, %0d hits delivered, %0d failed checks, %0d shortened",
+        checks, hits_seen, commits_seen, beats_seen, uops_seen, delivered_hits, delivered_misses,
         shortened_seen);
-    if (beat_q.size() != 0) fail("expected delivery beats left over");
+    $display("hot loop rates: 3-8-1 %0.2f, fused %0.2f uops per cycle", loop_rate_plain,
+             loop_rate_fused);
+    if (expect_q.size() != 0) fail("expected deliveries left over");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
