@@ -50,7 +50,7 @@ module flu_uop_cache
   // --------------------------------------------------------------------------
 
   logic                           victim_valid;
-  uc_window_id_t                  victim;
+  uc_set_t                        victim_set;
   uc_way_t       [UcMaxWays-1:0] victims;
   logic                           commit_pending;
   logic                           commit_valid;
@@ -68,7 +68,7 @@ module flu_uop_cache
       .bcast_i         (ic_evict_i),
       .clear_all_i     (clear_all),
       .victim_valid_o  (victim_valid),
-      .victim_o        (victim),
+      .victim_set_o    (victim_set),
       .commit_pending_o(commit_pending),
       .commit_valid_o  (commit_valid),
       .commit_o        (commit),
@@ -91,8 +91,9 @@ module flu_uop_cache
       .bcast_i            (ic_evict_i),
       .clear_all_i        (clear_all),
       .victim_valid_i     (victim_valid),
-      .victim_i           (victim),
+      .victim_set_i       (victim_set),
       .victims_o          (victims),
+      .commit_pending_i   (commit_pending),
       .commit_valid_i     (commit_valid),
       .commit_i           (commit),
       .drop_i             (flush_all_i)
@@ -102,23 +103,28 @@ module flu_uop_cache
   // Take
   // --------------------------------------------------------------------------
 
-  // Requests are taken in order while their ways fit in three lanes, their
-  // banks are not read by an older request of the cycle nor written by the
-  // commit, and the pack buffer has room. A failed check is taken alone at
-  // the end of the cycle's group, and no request is taken after it until a
-  // flush covers it.
+  // Requests are taken in order while the ways of their windows fit in three
+  // lanes, their banks are not read by an older request of the cycle nor
+  // written by the commit, and the pack buffer has room for eight uops a
+  // lane. The take uses only the early match masks. A failed check, found
+  // late in the cycle, drops that entry and the younger ones of the cycle,
+  // and no request is taken after it until a flush covers it.
   logic           [    UcPackWidth-1:0] room_uops;
   logic           [UcPackEntryWidth-1:0] room_entries;
   uc_way_mask_t                         commit_banks;
   logic           [     UcReqPorts-1:0] take;
+  logic           [     UcReqPorts-1:0] live;
   logic                                 take_failed;
+  uc_way_mask_t                         read_banks;
+  uc_set_t                              read_set     [     UcWays];
   uc_read_entry_t                       read_entries [ UcReqPorts];
   uc_lane_t                             read_lanes   [UcReadLanes];
   logic           [    UcPackWidth-1:0] read_uops;
-  uc_set_t        [    UcReadLanes-1:0] lane_sets;
   logic                                 poisoned_q;
   logic                                 poisoned_d;
   ftq_ptr_t                             poison_ftq_q;
+  ftq_ptr_t                             poison_ftq_d;
+  logic                                 miss_q;
 
   always_comb begin
     commit_banks = '0;
@@ -132,75 +138,40 @@ module flu_uop_cache
   end
 
   always_comb begin
-    uc_way_mask_t banks;
-    uc_way_mask_t own_banks;
-    int unsigned  lanes;
-    int unsigned  own_lanes;
-    int unsigned  uops;
-    int unsigned  own_uops;
-    logic         open;
+    int unsigned lanes;
+    int unsigned lane_room;
+    int unsigned own_lanes;
+    logic        open;
 
-    banks       = commit_banks;
-    lanes       = 0;
-    uops        = 0;
-    open        = !poisoned_q && !any_flush;
-    take        = '0;
-    take_failed = 1'b0;
-    read_uops   = '0;
-    lane_sets   = '0;
-    for (int lane = 0; lane < UcReadLanes; lane++) begin
-      read_lanes[lane] = '0;
+    lane_room = int'(room_uops) / UcUopsPerWay;
+    if (lane_room > UcReadLanes) begin
+      lane_room = UcReadLanes;
+    end
+    lanes      = 0;
+    read_banks = '0;
+    open       = !poisoned_q && !any_flush;
+    take       = '0;
+    for (int way = 0; way < UcWays; way++) begin
+      read_set[way] = '0;
     end
 
     for (int port = 0; port < UcReqPorts; port++) begin
-      read_entries[port]            = '0;
-      read_entries[port].ftq        = req_i[port].ftq;
-      read_entries[port].hit        = check[port].hit;
-      read_entries[port].win        = check[port].win;
-      read_entries[port].end_parcel = check[port].end_parcel;
-
-      own_banks = '0;
-      own_lanes = 0;
-      own_uops  = 0;
-      if (check[port].hit) begin
-        for (int part = 0; part < UcMaxWays; part++) begin
-          if (uc_part_t'(part) <= check[port].last) begin
-            own_lanes++;
-            own_uops = own_uops + int'(check[port].count[part]);
-            if (check[port].count[part] != '0) begin
-              own_banks[check[port].ways[part]] = 1'b1;
-            end
-          end
-        end
-      end
-
-      if (open && req_valid_i[port] && (lanes + own_lanes <= UcReadLanes) &&
-          ((banks & own_banks) == '0) && (uops + own_uops <= int'(room_uops)) &&
+      own_lanes = $countones(check[port].match);
+      if (open && req_valid_i[port] && (lanes + own_lanes <= lane_room) &&
+          ((check[port].match & (read_banks | commit_banks)) == '0) &&
           (port < int'(room_entries))) begin
         take[port] = 1'b1;
-        read_entries[port].valid = 1'b1;
-        if (check[port].hit) begin
-          for (int part = 0; part < UcMaxWays; part++) begin
-            if (uc_part_t'(part) <= check[port].last) begin
-              read_lanes[lanes+part].valid = 1'b1;
-              read_lanes[lanes+part].way   = check[port].ways[part];
-              read_lanes[lanes+part].count = check[port].count[part];
-              read_lanes[lanes+part].entry = uc_req_idx_t'(port);
-              lane_sets[lanes+part]        = req_i[port].window[UcSetWidth-1:0];
-            end
+        for (int way = 0; way < UcWays; way++) begin
+          if (check[port].match[way]) begin
+            read_set[way] = req_i[port].window[UcSetWidth-1:0];
           end
-        end else begin
-          take_failed = 1'b1;
         end
-        banks = banks | own_banks;
-        lanes = lanes + own_lanes;
-        uops  = uops + own_uops;
-        open  = check[port].hit;
+        read_banks = read_banks | check[port].match;
+        lanes      = lanes + own_lanes;
       end else begin
         open = 1'b0;
       end
     end
-    read_uops = (UcPackWidth)'(uops);
   end
 
   always_comb begin
@@ -212,7 +183,59 @@ module flu_uop_cache
     end
   end
 
-  assign uop_cache_miss_o = take_failed;
+  // Lanes, uop places and the failed entry, late in the cycle
+  always_comb begin
+    int unsigned lanes;
+    logic        older_hit;
+    uc_total_t   offset;
+    uc_total_t   lane_base;
+
+    lanes        = 0;
+    older_hit    = 1'b1;
+    offset       = '0;
+    lane_base    = '0;
+    read_uops    = '0;
+    take_failed  = 1'b0;
+    poison_ftq_d = poison_ftq_q;
+    for (int lane = 0; lane < UcReadLanes; lane++) begin
+      read_lanes[lane] = '0;
+    end
+
+    for (int port = 0; port < UcReqPorts; port++) begin
+      live[port] = take[port] && older_hit;
+      if (live[port] && !check[port].hit) begin
+        take_failed  = 1'b1;
+        poison_ftq_d = req_i[port].ftq;
+      end
+
+      read_entries[port]            = '0;
+      read_entries[port].valid      = live[port];
+      read_entries[port].ftq        = req_i[port].ftq;
+      read_entries[port].hit        = check[port].hit;
+      read_entries[port].kept       = check[port].hit ? check[port].total : '0;
+      read_entries[port].base       = offset;
+      read_entries[port].win        = check[port].win;
+      read_entries[port].end_parcel = check[port].end_parcel;
+
+      if (live[port] && check[port].hit) begin
+        lane_base = offset;
+        for (int part = 0; part < UcMaxWays; part++) begin
+          if ((uc_part_t'(part) <= check[port].last) && (lanes < UcReadLanes)) begin
+            read_lanes[lanes].valid = 1'b1;
+            read_lanes[lanes].way   = check[port].ways[part];
+            read_lanes[lanes].kept  = check[port].kept[part];
+            read_lanes[lanes].base  = lane_base;
+            read_lanes[lanes].entry = uc_req_idx_t'(port);
+            lane_base = lane_base + uc_total_t'(check[port].kept[part]);
+            lanes++;
+          end
+        end
+        offset = offset + check[port].total;
+      end
+      older_hit = older_hit && (!take[port] || check[port].hit);
+    end
+    read_uops = (UcPackWidth)'(offset);
+  end
 
   // A failed check stops delivery until a flush covers the failed entry
   always_comb begin
@@ -229,18 +252,18 @@ module flu_uop_cache
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       poisoned_q <= 1'b0;
+      miss_q     <= 1'b0;
     end else begin
       poisoned_q <= poisoned_d;
+      miss_q     <= take_failed;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int port = 0; port < UcReqPorts; port++) begin
-      if (take[port] && !check[port].hit) begin
-        poison_ftq_q <= req_i[port].ftq;
-      end
-    end
+    poison_ftq_q <= poison_ftq_d;
   end
+
+  assign uop_cache_miss_o = miss_q;
 
   // --------------------------------------------------------------------------
   // Way banks
@@ -254,16 +277,10 @@ module flu_uop_cache
   uc_set_t      bank_set   [UcWays];
 
   always_comb begin
-    bank_read  = '0;
+    bank_read  = read_banks;
     bank_write = '0;
     for (int way = 0; way < UcWays; way++) begin
-      bank_set[way] = commit.set;
-    end
-    for (int lane = 0; lane < UcReadLanes; lane++) begin
-      if (read_lanes[lane].valid && (read_lanes[lane].count != '0)) begin
-        bank_read[read_lanes[lane].way] = 1'b1;
-        bank_set[read_lanes[lane].way]  = lane_sets[lane];
-      end
+      bank_set[way] = bank_read[way] ? read_set[way] : commit.set;
     end
     if (commit_valid) begin
       for (int part = 0; part < UcMaxWays; part++) begin
@@ -334,6 +351,7 @@ module flu_uop_cache
 
   `FLU_ASSERT_KNOWN(ReqValidKnown_A, req_valid_i)
   `FLU_ASSERT(ReqContiguous_A, (req_valid_i & (req_valid_i + 1'b1)) == '0)
+  `FLU_ASSERT(LanesWithinLimit_A, $countones(read_banks) <= UcReadLanes)
   `FLU_ASSERT(TakeWithinValid_A, (take & ~req_valid_i) == '0)
   `FLU_ASSERT(TakeInOrder_A, (take & (take + 1'b1)) == '0)
   `FLU_ASSERT(CommitAvoidsReads_A, (bank_read & commit_banks) == '0)

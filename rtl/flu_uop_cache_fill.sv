@@ -16,7 +16,7 @@ module flu_uop_cache_fill
     input  ic_ref_t                    bcast_i,
     input  logic                       clear_all_i,
     output logic                       victim_valid_o,
-    output uc_window_id_t              victim_o,
+    output uc_set_t                    victim_set_o,
     output logic                       commit_pending_o,
     output logic                       commit_valid_o,
     output uc_commit_t                 commit_o,
@@ -204,12 +204,8 @@ module flu_uop_cache_fill
 
   // The first chunk names the set, so the victims are picked in its cycle
   // and the commit finds them registered.
-  assign victim_valid_o          = take_first;
-  assign victim_o.set            = fill_i.window[UcSetWidth-1:0];
-  assign victim_o.addr           = fill_i.window[WindowAddrWidth-1:UcSetWidth];
-  assign victim_o.start          = fill_i.start;
-  assign victim_o.ctx            = fill_i.ctx;
-  assign victim_o.global_page    = fill_i.global_page;
+  assign victim_valid_o = take_first;
+  assign victim_set_o   = fill_i.window[UcSetWidth-1:0];
 
   // --------------------------------------------------------------------------
   // Commit
@@ -224,17 +220,15 @@ module flu_uop_cache_fill
     commit_o = entry_q;
     for (int part = 0; part < UcMaxWays; part++) begin
       commit_o.count[part]     = '0;
-      commit_o.first_end[part] = '0;
+      commit_o.ends[part]      = '0;
       commit_rows_o[part]      = '0;
       for (int slot = 0; slot < UcUopsPerWay; slot++) begin
         if (int'(total_q) > part * UcUopsPerWay + slot) begin
           commit_o.count[part] = uc_count_t'(slot + 1);
+          commit_o.ends[part][slot] = uc_inst_end(uops_q[part*UcUopsPerWay+slot]);
           commit_rows_o[part][slot*UcSlotBits+:UcSlotBits] =
               UcSlotBits'(uops_q[part*UcUopsPerWay+slot]);
         end
-      end
-      if (total_q > uc_total_t'(part * UcUopsPerWay)) begin
-        commit_o.first_end[part] = uc_inst_end(uops_q[part*UcUopsPerWay]);
       end
     end
   end

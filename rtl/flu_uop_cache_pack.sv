@@ -105,47 +105,44 @@ module flu_uop_cache_pack
   end
 
   // --------------------------------------------------------------------------
-  // Keep and count
+  // Kept uops
   // --------------------------------------------------------------------------
 
-  // Kept uops of a way form a prefix, because instruction ends rise in
-  // program order.
-  logic       [UcReqPorts-1:0]                      entry_live;
-  uop_t       [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_uops;
-  logic       [UcReadLanes-1:0][UcUopsPerWay-1:0] keep;
-  uc_count_t  [UcReadLanes-1:0]                     lane_kept;
-  uc_total_t  [UcReqPorts-1:0]                      entry_kept;
-  uop_total_t [UcReadLanes-1:0]                     lane_base;
-  uop_total_t                                       stream_total;
-  vtype_t     [UcReqPorts-1:0]                      setter_vtype;
+  // The read stage carries each way's kept count, found from the stored
+  // instruction ends, so the bank data only passes through the selects.
+  logic [UcReqPorts-1:0] entry_live;
+  uop_t [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_uops;
+  logic [UcReadLanes-1:0][UcUopsPerWay-1:0] keep;
+  uop_total_t stream_total;
+  vtype_t [UcReqPorts-1:0] setter_vtype;
 
   always_comb begin
+    stream_total = '0;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
       entry_live[entry] = entries_valid_q[entry] && !flushed(entries_q[entry].ftq);
-      entry_kept[entry] = '0;
+      if (entry_live[entry]) begin
+        stream_total = stream_total + uop_total_t'(entries_q[entry].kept);
+      end
       setter_vtype[entry] = entries_q[entry].win.entry_vtype;
     end
 
-    stream_total = '0;
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      lane_kept[lane] = '0;
-      lane_base[lane] = stream_total;
       for (int slot = 0; slot < UcUopsPerWay; slot++) begin
         lane_uops[lane][slot] =
             uop_t'(bank_rdata_i[lanes_q[lane].way][slot*UcSlotBits+:$bits(uop_t)]);
-        keep[lane][slot] = lanes_valid_q[lane] && entry_live[lanes_q[lane].entry] &&
-            (uc_count_t'(slot) < lanes_q[lane].count) &&
-            (uc_inst_end(lane_uops[lane][slot]) <= entries_q[lanes_q[lane].entry].end_parcel);
-        if (keep[lane][slot]) begin
-          lane_kept[lane] = lane_kept[lane] + uc_count_t'(1);
-        end
-        if (keep[lane][slot] && uc_sets_vtype(lane_uops[lane][slot])) begin
-          setter_vtype[lanes_q[lane].entry] = uc_vtype_of(lane_uops[lane][slot]);
+        keep[lane][slot] = lanes_valid_q[lane] && (uc_count_t'(slot) < lanes_q[lane].kept);
+      end
+    end
+
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      for (int lane = 0; lane < UcReadLanes; lane++) begin
+        for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+          if (keep[lane][slot] && (lanes_q[lane].entry == uc_req_idx_t'(entry)) &&
+              uc_sets_vtype(lane_uops[lane][slot])) begin
+            setter_vtype[entry] = uc_vtype_of(lane_uops[lane][slot]);
+          end
         end
       end
-      entry_kept[lanes_q[lane].entry] =
-          entry_kept[lanes_q[lane].entry] + uc_total_t'(lane_kept[lane]);
-      stream_total = stream_total + uop_total_t'(lane_kept[lane]);
     end
   end
 
@@ -155,33 +152,28 @@ module flu_uop_cache_pack
 
   // A shortened hit clears carry-out and takes the exit vtype from the last
   // kept vtype setter, or the entry vtype when none is kept.
-  pack_entry_t [UcReqPorts-1:0] new_entries;
+  uc_record_t [UcReqPorts-1:0] new_records;
 
   always_comb begin
-    uop_total_t offset;
-    logic       shortened;
+    logic shortened;
 
-    offset = '0;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
       shortened = (entries_q[entry].end_parcel != entries_q[entry].win.end_parcel);
-      new_entries[entry] = '0;
-      new_entries[entry].record.ftq = entries_q[entry].ftq;
-      new_entries[entry].record.hit = entries_q[entry].hit;
+      new_records[entry] = '0;
+      new_records[entry].ftq = entries_q[entry].ftq;
+      new_records[entry].hit = entries_q[entry].hit;
       if (entries_q[entry].hit) begin
-        new_entries[entry].record.start       = entries_q[entry].win.start;
-        new_entries[entry].record.vec         = entries_q[entry].win.vec;
-        new_entries[entry].record.entry_vtype = entries_q[entry].win.entry_vtype;
-        new_entries[entry].record.exit_vtype  = shortened ?
+        new_records[entry].start       = entries_q[entry].win.start;
+        new_records[entry].vec         = entries_q[entry].win.vec;
+        new_records[entry].entry_vtype = entries_q[entry].win.entry_vtype;
+        new_records[entry].exit_vtype  = shortened ?
             setter_vtype[entry] : entries_q[entry].win.exit_vtype;
-        new_entries[entry].record.carry_out   = entries_q[entry].win.carry_out && !shortened;
-        new_entries[entry].record.end_parcel  = entries_q[entry].win.end_parcel;
-        new_entries[entry].record.cf_mask     = entries_q[entry].win.cf_mask;
-        new_entries[entry].record.jump_mask   = entries_q[entry].win.jump_mask;
-        new_entries[entry].record.iend_mask   = entries_q[entry].win.iend_mask;
+        new_records[entry].carry_out   = entries_q[entry].win.carry_out && !shortened;
+        new_records[entry].end_parcel  = entries_q[entry].win.end_parcel;
+        new_records[entry].cf_mask     = entries_q[entry].win.cf_mask;
+        new_records[entry].jump_mask   = entries_q[entry].win.jump_mask;
+        new_records[entry].iend_mask   = entries_q[entry].win.iend_mask;
       end
-      new_entries[entry].count = entry_kept[entry];
-      new_entries[entry].base  = slot_idx_t'(offset);
-      offset = offset + uop_total_t'(entry_kept[entry]);
     end
   end
 
@@ -371,23 +363,31 @@ module flu_uop_cache_pack
   end
 
   // New entries and uops go behind the live ones. A flush that cuts the
-  // buffer also covers every entry of the read stage, so the tail stays.
+  // buffer also covers every entry of the read stage, so the tail stays,
+  // and data written for a flushed entry lies beyond the count.
+  slot_idx_t lane_place[UcReadLanes];
+
+  always_comb begin
+    for (int lane = 0; lane < UcReadLanes; lane++) begin
+      lane_place[lane] = slot_add(uop_tail, int'(lanes_q[lane].base));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      if (entry_live[entry]) begin
+      if (entries_valid_q[entry]) begin
         ring_q[entry_tail+entry_idx_t'(entry)] <= '{
-            record: new_entries[entry].record,
-            count: new_entries[entry].count,
-            base: slot_add(uop_tail, int'(new_entries[entry].base))
+            record: new_records[entry],
+            count: entries_q[entry].kept,
+            base: slot_add(uop_tail, int'(entries_q[entry].base))
         };
       end
     end
     for (int position = 0; position < UcPackSlots; position++) begin
       for (int lane = 0; lane < UcReadLanes; lane++) begin
         for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-          if (keep[lane][slot] && (slot_add(
-                  uop_tail, int'(lane_base[lane]) + slot
-              ) == slot_idx_t'(position))) begin
+          if (keep[lane][slot] &&
+              (slot_distance(lane_place[lane], slot_idx_t'(position)) == slot)) begin
             uops_q[position] <= lane_uops[lane][slot];
           end
         end

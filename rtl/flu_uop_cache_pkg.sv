@@ -70,12 +70,15 @@ package flu_uop_cache_pkg;
     uc_part_t     last_part;
   } uc_window_t;
 
-  // One way: its part of the window, uop count and first instruction end
+  typedef parcel_t [UcUopsPerWay-1:0] uc_ends_t;
+
+  // One way: its part of the window, uop count and the instruction end of
+  // each uop
   typedef struct packed {
     uc_window_t win;
     uc_part_t   part;
     uc_count_t  count;
-    parcel_t    first_end;
+    uc_ends_t   ends;
   } uc_tag_t;
 
   // --------------------------------------------------------------------------
@@ -165,7 +168,7 @@ package flu_uop_cache_pkg;
     uc_set_t                   set;
     uc_window_t                win;
     uc_count_t [UcMaxWays-1:0] count;
-    parcel_t [UcMaxWays-1:0]   first_end;
+    uc_ends_t [UcMaxWays-1:0]  ends;
   } uc_commit_t;
 
   // --------------------------------------------------------------------------
@@ -174,30 +177,26 @@ package flu_uop_cache_pkg;
 
   typedef logic [$clog2(UcReqPorts)-1:0] uc_req_idx_t;
 
-  // Delivery check of one request against the tags of its set
+  // Delivery check of one request against the tags of its set. The match
+  // mask is early, the rest is late in the cycle.
   typedef struct packed {
+    uc_way_mask_t              match;
     logic                      hit;
     uc_part_t                  last;
     uc_way_t   [UcMaxWays-1:0] ways;
-    uc_count_t [UcMaxWays-1:0] count;
+    uc_count_t [UcMaxWays-1:0] kept;
+    uc_total_t                 total;
     uc_window_t                win;
     parcel_t                   end_parcel;
   } uc_check_t;
 
-  // Window identity of a fill, known from its first chunk
-  typedef struct packed {
-    uc_set_t      set;
-    uc_tag_addr_t addr;
-    offset_t      start;
-    uc_ctx_t      ctx;
-    logic         global_page;
-  } uc_window_id_t;
-
-  // One way read in cycle 1 and packed in cycle 2
+  // One way read in cycle 1 and packed in cycle 2, with its kept uops and
+  // their place among the uops of the cycle
   typedef struct packed {
     logic        valid;
     uc_way_t     way;
-    uc_count_t   count;
+    uc_count_t   kept;
+    uc_total_t   base;
     uc_req_idx_t entry;
   } uc_lane_t;
 
@@ -206,6 +205,8 @@ package flu_uop_cache_pkg;
     logic       valid;
     ftq_ptr_t   ftq;
     logic       hit;
+    uc_total_t  kept;
+    uc_total_t  base;
     uc_window_t win;
     parcel_t    end_parcel;
   } uc_read_entry_t;
@@ -322,7 +323,7 @@ package flu_uop_cache_pkg;
     needed = '0;
     for (int part = 1; part < UcMaxWays; part++) begin
       if ((uc_part_t'(part) <= last_part) && (tags[part].count != '0) &&
-          (tags[part].first_end <= end_parcel)) begin
+          (tags[part].ends[0] <= end_parcel)) begin
         needed = uc_part_t'(part);
       end
     end

@@ -22,8 +22,9 @@ module flu_uop_cache_tags
     input  ic_ref_t                             bcast_i,
     input  logic                                clear_all_i,
     input  logic                                victim_valid_i,
-    input  uc_window_id_t                       victim_i,
+    input  uc_set_t                             victim_set_i,
     output uc_way_t         [    UcMaxWays-1:0] victims_o,
+    input  logic                                commit_pending_i,
     input  logic                                commit_valid_i,
     input  uc_commit_t                          commit_i,
     input  logic                                drop_i
@@ -49,8 +50,6 @@ module flu_uop_cache_tags
 
   uc_way_t      [UcMaxWays-1:0] victims_q;
   uc_way_t      [UcMaxWays-1:0] victims_d;
-  uc_way_mask_t                 same_q;
-  uc_way_mask_t                 same_d;
 
   // --------------------------------------------------------------------------
   // Broadcast match
@@ -74,7 +73,10 @@ module flu_uop_cache_tags
   // Commit ways
   // --------------------------------------------------------------------------
 
+  // The commit writes the registered victims and clears every other way of
+  // its set that holds the same window, entry parcel and context (DR-7).
   uc_way_mask_t chosen;
+  uc_way_mask_t same;
   uc_way_mask_t clear_same;
 
   always_comb begin
@@ -84,7 +86,16 @@ module flu_uop_cache_tags
         chosen[victims_q[part]] = 1'b1;
       end
     end
-    clear_same = same_q & ~chosen;
+    for (int way = 0; way < UcWays; way++) begin
+      same[way] = valid_q[commit_i.set][way] && uc_same_window(
+        tag_q[commit_i.set][way].win,
+        commit_i.win.addr,
+        commit_i.win.start,
+        commit_i.win.ctx,
+        commit_i.win.global_page
+      );
+    end
+    clear_same = same & ~chosen;
   end
 
   // --------------------------------------------------------------------------
@@ -184,7 +195,8 @@ module flu_uop_cache_tags
 
   // Each request finds its ways among the tags of this cycle. A way cleared
   // by a broadcast, fence.i or sfence.vma in the cycle, and a way that the
-  // commit of the cycle writes or clears, do not count.
+  // commit of the cycle writes or clears, do not count. The match mask of
+  // every way of the window is ready early for the take and the bank reads.
   for (genvar port = 0; port < UcReqPorts; port++) begin : g_check
     uc_set_t                      set;
     uc_tag_addr_t                 addr;
@@ -202,8 +214,8 @@ module flu_uop_cache_tags
 
     always_comb begin
       usable = live[set];
-      if (commit_valid_i && (commit_i.set == set)) begin
-        usable = usable & ~(chosen | same_q);
+      if (commit_pending_i && (commit_i.set == set)) begin
+        usable = usable & ~(chosen | same);
       end
       for (int way = 0; way < UcWays; way++) begin
         match[way] = usable[way] &&
@@ -212,6 +224,7 @@ module flu_uop_cache_tags
 
       tags = '0;
       check_o[port] = '0;
+      check_o[port].match = match;
       for (int part = 0; part < UcMaxWays; part++) begin
         for (int way = 0; way < UcWays; way++) begin
           part_hit[part][way] = match[way] && (tag_q[set][way].part == uc_part_t'(part));
@@ -247,8 +260,19 @@ module flu_uop_cache_tags
       check_o[port].win = tags[0].win;
       check_o[port].end_parcel = end_parcel;
       check_o[port].last = uc_parts_needed(tags, tags[0].win.last_part, end_parcel);
+
+      // Kept uops of each part, from the stored instruction ends
+      check_o[port].total = '0;
       for (int part = 0; part < UcMaxWays; part++) begin
-        check_o[port].count[part] = tags[part].count;
+        check_o[port].kept[part] = '0;
+        if (uc_part_t'(part) <= check_o[port].last) begin
+          for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+            if ((uc_count_t'(slot) < tags[part].count) && (tags[part].ends[slot] <= end_parcel)) begin
+              check_o[port].kept[part] = check_o[port].kept[part] + uc_count_t'(1);
+            end
+          end
+        end
+        check_o[port].total = check_o[port].total + uc_total_t'(check_o[port].kept[part]);
       end
     end
   end
@@ -258,69 +282,68 @@ module flu_uop_cache_tags
   // --------------------------------------------------------------------------
 
   // Victims are picked when a fill's first chunk names its set, and are
-  // registered for its commit. Free ways (invalid, or holding the same
-  // window) come first, then ways outside the last two commits, so three
-  // consecutive windows sit in different banks. A commit of this cycle is
-  // taken into account through the next-state valid bits and history.
-  uc_way_mask_t classes[4];
-  uc_way_mask_t rotated;
+  // registered for its commit. Free ways come first, then ways outside the
+  // last two commits, so three consecutive windows sit in different banks.
+  // The valid bits are those at the start of the cycle with a commit of the
+  // cycle added, so a way broadcast in the cycle still counts as taken.
+  // Each way is ranked by its class and its place after the rotating
+  // pointer, and the three best ranks are the victims in order.
+  localparam int unsigned KeyWidth = 2 + UcWayWidth;
+
+  typedef logic [KeyWidth-1:0] victim_key_t;
+
+  uc_way_mask_t victim_taken;
+  uc_way_mask_t victim_recent;
+  victim_key_t  victim_key  [UcWays];
+  int unsigned  victim_rank [UcWays];
 
   always_comb begin
-    uc_way_mask_t free_ways;
-    uc_way_mask_t picked_ways;
-    logic         picked;
+    logic [1:0] level;
+
+    victim_taken  = valid_q[victim_set_i];
+    victim_recent = recent_q;
+    if (commit_pending_i) begin
+      victim_recent = chosen | last_q;
+      if (commit_i.set == victim_set_i) begin
+        victim_taken = victim_taken | chosen;
+      end
+    end
 
     for (int way = 0; way < UcWays; way++) begin
-      same_d[way] = valid_q[victim_i.set][way] && uc_same_window(
-        tag_q[victim_i.set][way].win,
-        victim_i.addr,
-        victim_i.start,
-        victim_i.ctx,
-        victim_i.global_page
-      );
+      if (!victim_taken[way] && !victim_recent[way]) begin
+        level = 2'd0;
+      end else if (!victim_taken[way]) begin
+        level = 2'd1;
+      end else if (!victim_recent[way]) begin
+        level = 2'd2;
+      end else begin
+        level = 2'd3;
+      end
+      victim_key[way] = {level, uc_way_t'(uc_way_t'(way) - rotate_q)};
     end
-    if (commit_valid_i && (commit_i.set == victim_i.set)) begin
-      same_d = same_d & ~(chosen | clear_same);
-      if (uc_same_window(
-              commit_i.win, victim_i.addr, victim_i.start, victim_i.ctx, victim_i.global_page
-          )) begin
-        same_d = same_d | chosen;
+
+    for (int way = 0; way < UcWays; way++) begin
+      victim_rank[way] = 0;
+      for (int other = 0; other < UcWays; other++) begin
+        if ((other != way) && (victim_key[other] < victim_key[way])) begin
+          victim_rank[way]++;
+        end
       end
     end
-    same_d = same_d & valid_d[victim_i.set];
 
-    free_ways  = ~valid_d[victim_i.set] | same_d;
-    classes[0] = free_ways & ~recent_d;
-    classes[1] = free_ways;
-    classes[2] = ~recent_d;
-    classes[3] = '1;
-
-    picked_ways = '0;
     victims_d = '0;
     for (int part = 0; part < UcMaxWays; part++) begin
-      picked = 1'b0;
-      for (int level = 0; level < 4; level++) begin
-        for (int step = 0; step < UcWays; step++) begin
-          rotated[step] = classes[level][uc_way_t'(step + int'(rotate_d))] &&
-              !picked_ways[uc_way_t'(step + int'(rotate_d))];
-        end
-        for (int step = UcWays - 1; step >= 0; step--) begin
-          if (!picked && rotated[step]) begin
-            victims_d[part] = uc_way_t'(step + int'(rotate_d));
-          end
-        end
-        if (!picked && (rotated != '0)) begin
-          picked = 1'b1;
+      for (int way = 0; way < UcWays; way++) begin
+        if (victim_rank[way] == part) begin
+          victims_d[part] = uc_way_t'(way);
         end
       end
-      picked_ways[victims_d[part]] = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (victim_valid_i) begin
       victims_q <= victims_d;
-      same_q    <= same_d;
     end
   end
 
@@ -369,7 +392,7 @@ module flu_uop_cache_tags
               win: commit_i.win,
               part: uc_part_t'(part),
               count: commit_i.count[part],
-              first_end: commit_i.first_end[part]
+              ends: commit_i.ends[part]
           };
         end
       end

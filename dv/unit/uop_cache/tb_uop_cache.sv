@@ -242,9 +242,11 @@ module tb_uop_cache;
   // Expected deliveries
   // --------------------------------------------------------------------------
 
+  // An uncertain window may fail its check instead of delivering
   typedef struct {
     ftq_ptr_t   ftq;
     bit         hit;
+    bit         either;
     uop_t       uops[$];
     uc_record_t rec;
   } expect_t;
@@ -261,6 +263,7 @@ module tb_uop_cache;
     effective_end(r, q, end_parcel, taken);
     e.ftq = q.ftq;
     e.hit = 1;
+    e.either = 0;
     e.uops = {};
     e.rec = '0;
     foreach (r.uops[i]) begin
@@ -337,9 +340,10 @@ module tb_uop_cache;
   int         delivered_misses = 0;
   int         taken_total = 0;
   int         last_take = 0;
-  int         last_take_cycle = 0;
-  uc_req_t    last_taken [$];
   bit         last_failed = 0;
+  bit         miss_expected = 0;
+  bit         miss_either = 0;
+  ftq_ptr_t   miss_either_ftq;
 
   // --------------------------------------------------------------------------
   // Beat check
@@ -379,6 +383,18 @@ module tb_uop_cache;
       if (dlv.entry_end[s] != (used[k] == expect_q[k].uops.size())) begin
         fail($sformatf("beat slot %0d: entry_end %0d, model %0d", s, dlv.entry_end[s],
                        used[k] == expect_q[k].uops.size()));
+      end
+    end
+    // An uncertain entry that failed gives an empty failed record, and the
+    // younger entries of its cycle were dropped
+    for (int k = 0; k < UcBeatEntries; k++) begin
+      if (dlv.record_valid[k] && k < expect_q.size() && expect_q[k].either &&
+          !dlv.records[k].hit && used[k] == 0) begin
+        expect_q[k].hit = 0;
+        expect_q[k].uops = {};
+        expect_q[k].rec = '0;
+        expect_q[k].rec.ftq = expect_q[k].ftq;
+        while (expect_q.size() > k + 1) void'(expect_q.pop_back());
       end
     end
     for (int k = 0; k < UcBeatEntries; k++) begin
@@ -426,8 +442,18 @@ module tb_uop_cache;
     bit      commit_evicts;
     uc_ctx_t c;
     int      valid_count;
+    int      occupancy;
     c = this_ctx();
     clear = ic_flush_all || fence_i || sfence_valid;
+
+    // Ways taken in the set of a first chunk, as the victim choice sees them
+    occupancy = 0;
+    if (fill_valid && fill.first) begin
+      foreach (cache[i]) begin
+        if (set_of(cache[i].window) == set_of(fill.window)) occupancy += parts_of(cache[i]);
+      end
+      if (fb_pending && set_of(fb.window) == set_of(fill.window)) occupancy += parts_of(fb);
+    end
     commit_now = fb_pending && !clear && !(evict_valid && refs_match(fb, evict));
     commit_evicts = commit_now && (fb.occupancy + parts_of(fb) > UcWays);
 
@@ -487,30 +513,37 @@ module tb_uop_cache;
       end
     end
 
-    // Delivery requests: the take count, then each taken request's check
+    // Failure of the previous cycle's requests, pulsed one cycle later
+    last_failed = 0;
+    if (miss_event != miss_expected && !miss_either) begin
+      fail($sformatf("miss event %0d, model %0d", miss_event, miss_expected));
+    end
+    if (miss_event && !miss_expected && miss_either) begin
+      poisoned = 1;
+      poison_ftq = miss_either_ftq;
+      last_failed = 1;
+    end
+    miss_expected = 0;
+    miss_either = 0;
+
+    // Delivery requests: the take count, then each taken request's check.
+    // The first failure drops the younger requests of the cycle.
     valid_count = 0;
     for (int p = 0; p < UcReqPorts; p++) if (req_valid[p]) valid_count++;
     last_take = int'(req_take);
-    last_failed = 0;
-    last_taken.delete();
     if (last_take > valid_count) fail("more requests taken than offered");
     if ((flush_all || fetch_flush.valid || poisoned) && last_take != 0) begin
       fail("request taken during a flush or after a failed check");
     end
-    if (miss_event && last_take == 0) fail("miss event without a taken request");
-    for (int p = 0; p < last_take && p < valid_count; p++) begin
+    for (int p = 0; p < last_take && p < valid_count && !miss_expected; p++) begin
       int      idx;
       bit      must_fail;
       bit      either;
-      bit      dut_fail;
       int      end_parcel;
       bit      taken;
       record_t r;
       checks++;
       taken_total++;
-      last_take_cycle = cycle;
-      last_taken.push_back(req[p]);
-      dut_fail = miss_event && (p == last_take - 1);
       idx = find_record(req[p].window, int'(req[p].start), c, 0);
       must_fail = cfg.uop_cache_off || ctx.single_step || idx < 0 || clear;
       either = 0;
@@ -519,34 +552,40 @@ module tb_uop_cache;
         effective_end(r, req[p], end_parcel, taken);
         if (evict_valid && refs_match(r, evict)) must_fail = 1;
         if (!range_ok(r, end_parcel, taken)) must_fail = 1;
-        if (commit_now && same_identity(r, fb.window, fb.start, fb.c, fb.global_page)) begin
+        if (fb_pending && same_identity(r, fb.window, fb.start, fb.c, fb.global_page)) begin
           must_fail = 1;
         end
         if (!r.certain) either = 1;
-        if (commit_evicts && set_of(r.window) == set_of(fb.window)) either = 1;
+        if (fb_pending && fb.occupancy + parts_of(fb) > UcWays &&
+            set_of(r.window) == set_of(fb.window)) begin
+          either = 1;
+        end
       end
-      if (must_fail && !dut_fail) begin
-        fail($sformatf("request ftq %0d passed its check, model says it must fail", req[p].ftq));
-      end else if (!must_fail && !either && dut_fail) begin
-        fail($sformatf("request ftq %0d failed its check, model says it must pass", req[p].ftq));
+      if ((must_fail || either) && !miss_either) begin
+        miss_either_ftq = req[p].ftq;
       end
-      if (dut_fail) begin
+      if (must_fail) begin
         expect_t e;
         e.ftq = req[p].ftq;
         e.hit = 0;
+        e.either = 0;
         e.uops = {};
         e.rec = '0;
         e.rec.ftq = req[p].ftq;
         expect_q.push_back(e);
+        miss_expected = 1;
         poisoned = 1;
-        poison_ftq = req[p].ftq;
+        poison_ftq = miss_either ? miss_either_ftq : req[p].ftq;
         last_failed = 1;
-      end else if (idx >= 0) begin
+      end else begin
         expect_t e = expect_of(r, req[p]);
+        e.either = either;
+        if (either) miss_either = 1;
         if (int'(req[p].end_parcel) != r.end_parcel) shortened_seen++;
         expect_q.push_back(e);
       end
     end
+    if (miss_expected) miss_either = 0;
 
     // Commit of the entry completed in the previous cycle
     if (fb_pending) begin
@@ -594,12 +633,7 @@ module tb_uop_cache;
         fb.carried = fill.carried;
         fb.carried_ic = fill.carried_ic;
         fb.uops = {};
-        foreach (cache[i]) begin
-          if (set_of(cache[i].window) == set_of(fill.window) &&
-              !same_identity(cache[i], fb.window, fb.start, fb.c, fb.global_page)) begin
-            fb.occupancy += parts_of(cache[i]);
-          end
-        end
+        fb.occupancy = occupancy;
         fb_ftq = fill.ftq;
         fb_entry_unknown = fill.entry_vstate.unknown;
         fill_take = 1;
@@ -939,12 +973,15 @@ module tb_uop_cache;
   endtask
 
   // Present requests in the next cycle only and report what was taken
+  // Present requests in the next cycle only and report what was taken, and
+  // whether a check failed from the miss pulse one cycle later
   task automatic request_now(uc_req_t qs[$], output int took, output bit failed);
     req_q = qs;
     drive_cycle();
     took = last_take;
-    failed = last_failed;
     req_q.delete();
+    drive_cycle();
+    failed = miss_event;
   endtask
 
   // Look up an entry and request it on a hit
@@ -990,6 +1027,8 @@ module tb_uop_cache;
     fb_active = 0;
     fb_pending = 0;
     poisoned = 0;
+    miss_expected = 0;
+    miss_either = 0;
     flush_delay = -1;
     last_take = 0;
     last_failed = 0;
@@ -1221,13 +1260,17 @@ module tb_uop_cache;
 
     qs.push_back(request_of(ent, 15, 0, 1));
     qs.push_back(request_of(next, 15, 0, 0));
-    request_now(qs, took, failed);
-    if (took != 2 || failed) fail($sformatf("straddle: took %0d requests in the redirect cycle", took));
+    req_q = qs;
+    drive_cycle();
+    took = last_take;
+    req_q.delete();
+    if (took != 2) fail($sformatf("straddle: took %0d requests in the redirect cycle", took));
     wait_cycles = 0;
     while (!dlv_valid && wait_cycles < 10) begin
       drive_cycle();
       wait_cycles++;
     end
+    if (miss_event) fail("straddle: a check failed");
     // the request cycle is cycle 1, the beat must be valid in cycle 3
     if (wait_cycles != 2) fail($sformatf("straddle: first beat %0d cycles after the request cycle",
                                          wait_cycles + 1));
@@ -1347,7 +1390,7 @@ module tb_uop_cache;
     qs.push_back(request_of(x, x.end_parcel, 0, 1));
     qs.push_back(request_of(b, b.end_parcel, 1, 1));
     request_now(qs, took, failed);
-    if (took != 2 || !failed) fail($sformatf("failed later entry: took %0d, failed %0d", took, failed));
+    if (took != 3 || !failed) fail($sformatf("failed later entry: took %0d, failed %0d", took, failed));
     // nothing is taken until the flush
     qs.delete();
     qs.push_back(request_of(b, b.end_parcel, 1, 1));
@@ -1477,8 +1520,9 @@ module tb_uop_cache;
     fill_gap_q[0] = 0;
     req_q.push_back(request_of(ent, ent.end_parcel, ent.taken, 1));
     drive_cycle();
-    if (last_take != 1 || !last_failed) fail("reset: request in the first cycle not taken as a miss");
+    if (last_take != 1) fail("reset: request in the first cycle not taken");
     drive_cycle();
+    if (!miss_event) fail("reset: request in the first cycle did not miss");
     if (lk_resp_valid[0] && lk_resp[0].hit) fail("reset: lookup hits after reset");
     drain();
     lookup_and_deliver(ent2, ent2.end_parcel, ent2.taken, hit);
