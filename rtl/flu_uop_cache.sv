@@ -51,6 +51,7 @@ module flu_uop_cache
 
   logic                           victim_valid;
   uc_set_t                        victim_set;
+  uc_window_id_t                  fill_window;
   uc_way_t       [UcMaxWays-1:0] victims;
   logic                           commit_pending;
   logic                           commit_valid;
@@ -69,6 +70,7 @@ module flu_uop_cache
       .clear_all_i     (clear_all),
       .victim_valid_o  (victim_valid),
       .victim_set_o    (victim_set),
+      .window_o        (fill_window),
       .commit_pending_o(commit_pending),
       .commit_valid_o  (commit_valid),
       .commit_o        (commit),
@@ -92,6 +94,7 @@ module flu_uop_cache
       .clear_all_i        (clear_all),
       .victim_valid_i     (victim_valid),
       .victim_set_i       (victim_set),
+      .window_i           (fill_window),
       .victims_o          (victims),
       .commit_pending_i   (commit_pending),
       .commit_valid_i     (commit_valid),
@@ -113,13 +116,11 @@ module flu_uop_cache
   logic           [UcPackEntryWidth-1:0] room_entries;
   uc_way_mask_t                         commit_banks;
   logic           [     UcReqPorts-1:0] take;
-  logic           [     UcReqPorts-1:0] live;
   logic                                 take_failed;
   uc_way_mask_t                         read_banks;
   uc_set_t                              read_set     [     UcWays];
   uc_read_entry_t                       read_entries [ UcReqPorts];
   uc_lane_t                             read_lanes   [UcReadLanes];
-  logic           [    UcPackWidth-1:0] read_uops;
   logic                                 poisoned_q;
   logic                                 poisoned_d;
   ftq_ptr_t                             poison_ftq_q;
@@ -137,39 +138,50 @@ module flu_uop_cache
     end
   end
 
+  // Each request's conditions are formed in parallel from its match mask
+  // and those of the older requests, so the take is a short chain.
+  int unsigned lane_room;
+  int unsigned own_lanes [UcReqPorts];
+  logic        [UcReqPorts-1:0] fits;
+
   always_comb begin
-    int unsigned lanes;
-    int unsigned lane_room;
-    int unsigned own_lanes;
-    logic        open;
+    int unsigned  lanes;
+    uc_way_mask_t older_banks;
+    logic         all_fit;
 
     lane_room = int'(room_uops) / UcUopsPerWay;
     if (lane_room > UcReadLanes) begin
       lane_room = UcReadLanes;
     end
-    lanes      = 0;
+
+    lanes       = 0;
+    older_banks = commit_banks;
+    for (int port = 0; port < UcReqPorts; port++) begin
+      own_lanes[port] = $countones(check[port].match);
+      lanes = lanes + own_lanes[port];
+      fits[port] = req_valid_i[port] && (lanes <= lane_room) &&
+          ((check[port].match & older_banks) == '0) && (port < int'(room_entries));
+      older_banks = older_banks | check[port].match;
+    end
+
+    all_fit = !poisoned_q && !any_flush;
+    for (int port = 0; port < UcReqPorts; port++) begin
+      all_fit    = all_fit && fits[port];
+      take[port] = all_fit;
+    end
+
     read_banks = '0;
-    open       = !poisoned_q && !any_flush;
-    take       = '0;
     for (int way = 0; way < UcWays; way++) begin
       read_set[way] = '0;
     end
-
     for (int port = 0; port < UcReqPorts; port++) begin
-      own_lanes = $countones(check[port].match);
-      if (open && req_valid_i[port] && (lanes + own_lanes <= lane_room) &&
-          ((check[port].match & (read_banks | commit_banks)) == '0) &&
-          (port < int'(room_entries))) begin
-        take[port] = 1'b1;
+      if (take[port]) begin
+        read_banks = read_banks | check[port].match;
         for (int way = 0; way < UcWays; way++) begin
           if (check[port].match[way]) begin
             read_set[way] = req_i[port].window[UcSetWidth-1:0];
           end
         end
-        read_banks = read_banks | check[port].match;
-        lanes      = lanes + own_lanes;
-      end else begin
-        open = 1'b0;
       end
     end
   end
@@ -183,58 +195,45 @@ module flu_uop_cache
     end
   end
 
-  // Lanes, uop places and the failed entry, late in the cycle
+  // Lanes follow the ways of each taken request by part. The first failed
+  // check of the cycle poisons the unit.
   always_comb begin
     int unsigned lanes;
-    logic        older_hit;
-    uc_total_t   offset;
-    uc_total_t   lane_base;
 
     lanes        = 0;
-    older_hit    = 1'b1;
-    offset       = '0;
-    lane_base    = '0;
-    read_uops    = '0;
     take_failed  = 1'b0;
     poison_ftq_d = poison_ftq_q;
     for (int lane = 0; lane < UcReadLanes; lane++) begin
       read_lanes[lane] = '0;
     end
 
-    for (int port = 0; port < UcReqPorts; port++) begin
-      live[port] = take[port] && older_hit;
-      if (live[port] && !check[port].hit) begin
+    for (int port = UcReqPorts - 1; port >= 0; port--) begin
+      if (take[port] && !check[port].hit) begin
         take_failed  = 1'b1;
         poison_ftq_d = req_i[port].ftq;
       end
+    end
 
+    for (int port = 0; port < UcReqPorts; port++) begin
       read_entries[port]            = '0;
-      read_entries[port].valid      = live[port];
+      read_entries[port].valid      = take[port];
       read_entries[port].ftq        = req_i[port].ftq;
       read_entries[port].hit        = check[port].hit;
-      read_entries[port].kept       = check[port].hit ? check[port].total : '0;
-      read_entries[port].base       = offset;
+      read_entries[port].kept       = check[port].kept;
       read_entries[port].win        = check[port].win;
       read_entries[port].end_parcel = check[port].end_parcel;
-
-      if (live[port] && check[port].hit) begin
-        lane_base = offset;
+      if (take[port]) begin
         for (int part = 0; part < UcMaxWays; part++) begin
-          if ((uc_part_t'(part) <= check[port].last) && (lanes < UcReadLanes)) begin
+          if (check[port].found[part] && (lanes < UcReadLanes)) begin
             read_lanes[lanes].valid = 1'b1;
             read_lanes[lanes].way   = check[port].ways[part];
-            read_lanes[lanes].kept  = check[port].kept[part];
-            read_lanes[lanes].base  = lane_base;
             read_lanes[lanes].entry = uc_req_idx_t'(port);
-            lane_base = lane_base + uc_total_t'(check[port].kept[part]);
+            read_lanes[lanes].part  = uc_part_t'(part);
             lanes++;
           end
         end
-        offset = offset + check[port].total;
       end
-      older_hit = older_hit && (!take[port] || check[port].hit);
     end
-    read_uops = (UcPackWidth)'(offset);
   end
 
   // A failed check stops delivery until a flush covers the failed entry
@@ -328,7 +327,6 @@ module flu_uop_cache
       .rst_ni        (rst_ni),
       .read_entries_i(read_entries),
       .read_lanes_i  (read_lanes),
-      .read_uops_i   (read_uops),
       .bank_rdata_i  (bank_rdata),
       .flush_all_i   (flush_all_i),
       .fetch_flush_i (fetch_flush_i),

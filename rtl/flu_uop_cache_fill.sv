@@ -17,6 +17,7 @@ module flu_uop_cache_fill
     input  logic                       clear_all_i,
     output logic                       victim_valid_o,
     output uc_set_t                    victim_set_o,
+    output uc_window_id_t              window_o,
     output logic                       commit_pending_o,
     output logic                       commit_valid_o,
     output uc_commit_t                 commit_o,
@@ -206,6 +207,23 @@ module flu_uop_cache_fill
   // and the commit finds them registered.
   assign victim_valid_o = take_first;
   assign victim_set_o   = fill_i.window[UcSetWidth-1:0];
+
+  // Identity of the entry that the next commit would write
+  always_comb begin
+    if (take_first) begin
+      window_o.set         = fill_i.window[UcSetWidth-1:0];
+      window_o.addr        = fill_i.window[WindowAddrWidth-1:UcSetWidth];
+      window_o.start       = fill_i.start;
+      window_o.ctx         = fill_i.ctx;
+      window_o.global_page = fill_i.global_page;
+    end else begin
+      window_o.set         = entry_q.set;
+      window_o.addr        = entry_q.win.addr;
+      window_o.start       = entry_q.win.start;
+      window_o.ctx         = entry_q.win.ctx;
+      window_o.global_page = entry_q.win.global_page;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Commit

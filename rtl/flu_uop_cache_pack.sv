@@ -11,7 +11,6 @@ module flu_uop_cache_pack
     input  logic                                   rst_ni,
     input  uc_read_entry_t                         read_entries_i[ UcReqPorts],
     input  uc_lane_t                               read_lanes_i  [UcReadLanes],
-    input  logic            [       UcPackWidth-1:0] read_uops_i,
     input  uc_row_t                                bank_rdata_i  [     UcWays],
     input  logic                                   flush_all_i,
     input  fetch_flush_t                           fetch_flush_i,
@@ -63,31 +62,22 @@ module flu_uop_cache_pack
   // Read stage registers
   // --------------------------------------------------------------------------
 
-  uc_read_entry_t             entries_q     [ UcReqPorts];
-  logic           [UcReqPorts-1:0] entries_valid_q;
-  uc_lane_t                   lanes_q       [UcReadLanes];
+  uc_read_entry_t                   entries_q      [ UcReqPorts];
+  logic           [ UcReqPorts-1:0] entries_valid_q;
+  uc_lane_t                         lanes_q        [UcReadLanes];
   logic           [UcReadLanes-1:0] lanes_valid_q;
-  uop_total_t                 inflight_uops_q;
-  entry_total_t               inflight_entries_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entries_valid_q    <= '0;
-      lanes_valid_q      <= '0;
-      inflight_uops_q    <= '0;
-      inflight_entries_q <= '0;
+      entries_valid_q <= '0;
+      lanes_valid_q   <= '0;
     end else begin
-      inflight_entries_q <= '0;
       for (int entry = 0; entry < UcReqPorts; entry++) begin
         entries_valid_q[entry] <= read_entries_i[entry].valid;
-        if (read_entries_i[entry].valid) begin
-          inflight_entries_q <= entry_total_t'(entry + 1);
-        end
       end
       for (int lane = 0; lane < UcReadLanes; lane++) begin
         lanes_valid_q[lane] <= read_lanes_i[lane].valid;
       end
-      inflight_uops_q <= read_uops_i;
     end
   end
 
@@ -100,6 +90,61 @@ module flu_uop_cache_pack
     for (int lane = 0; lane < UcReadLanes; lane++) begin
       if (read_lanes_i[lane].valid) begin
         lanes_q[lane] <= read_lanes_i[lane];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Places
+  // --------------------------------------------------------------------------
+
+  // An entry is written when every older entry of its cycle passed its
+  // check. Its uops follow those of the older entries, and the uops of each
+  // part follow those of its earlier parts.
+  logic       [UcReqPorts-1:0] entry_written;
+  uc_total_t  [UcReqPorts-1:0] entry_count;
+  uc_total_t  [UcReqPorts-1:0] entry_base;
+  uc_count_t  [UcReadLanes-1:0] lane_kept;
+  uc_total_t  [UcReadLanes-1:0] lane_base;
+  uop_total_t                  inflight_uops;
+  entry_total_t                inflight_entries;
+
+  always_comb begin
+    logic      older_hit;
+    uc_total_t offset;
+
+    older_hit        = 1'b1;
+    offset           = '0;
+    inflight_entries = '0;
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      entry_written[entry] = entries_valid_q[entry] && older_hit;
+      entry_count[entry]   = '0;
+      if (entry_written[entry] && entries_q[entry].hit) begin
+        for (int part = 0; part < UcMaxWays; part++) begin
+          entry_count[entry] = entry_count[entry] + uc_total_t'(entries_q[entry].kept[part]);
+        end
+      end
+      entry_base[entry] = offset;
+      offset = offset + entry_count[entry];
+      if (entry_written[entry]) begin
+        inflight_entries = inflight_entries + entry_total_t'(1);
+      end
+      older_hit = older_hit && (!entries_valid_q[entry] || entries_q[entry].hit);
+    end
+    inflight_uops = uop_total_t'(offset);
+
+    for (int lane = 0; lane < UcReadLanes; lane++) begin
+      lane_kept[lane] = '0;
+      lane_base[lane] = entry_base[lanes_q[lane].entry];
+      if (lanes_valid_q[lane] && entry_written[lanes_q[lane].entry] &&
+          entries_q[lanes_q[lane].entry].hit) begin
+        lane_kept[lane] = entries_q[lanes_q[lane].entry].kept[lanes_q[lane].part];
+      end
+      for (int part = 0; part < UcMaxWays; part++) begin
+        if (uc_part_t'(part) < lanes_q[lane].part) begin
+          lane_base[lane] = lane_base[lane] +
+              uc_total_t'(entries_q[lanes_q[lane].entry].kept[part]);
+        end
       end
     end
   end
@@ -119,9 +164,9 @@ module flu_uop_cache_pack
   always_comb begin
     stream_total = '0;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      entry_live[entry] = entries_valid_q[entry] && !flushed(entries_q[entry].ftq);
+      entry_live[entry] = entry_written[entry] && !flushed(entries_q[entry].ftq);
       if (entry_live[entry]) begin
-        stream_total = stream_total + uop_total_t'(entries_q[entry].kept);
+        stream_total = stream_total + uop_total_t'(entry_count[entry]);
       end
       setter_vtype[entry] = entries_q[entry].win.entry_vtype;
     end
@@ -130,7 +175,7 @@ module flu_uop_cache_pack
       for (int slot = 0; slot < UcUopsPerWay; slot++) begin
         lane_uops[lane][slot] =
             uop_t'(bank_rdata_i[lanes_q[lane].way][slot*UcSlotBits+:$bits(uop_t)]);
-        keep[lane][slot] = lanes_valid_q[lane] && (uc_count_t'(slot) < lanes_q[lane].kept);
+        keep[lane][slot] = (uc_count_t'(slot) < lane_kept[lane]);
       end
     end
 
@@ -202,8 +247,8 @@ module flu_uop_cache_pack
 
   assign uop_tail       = slot_add(uop_head_q, int'(uop_count_q));
   assign entry_tail     = entry_head_q + entry_idx_t'(entry_count_q);
-  assign room_uops_o    = uop_total_t'(UcPackSlots) - uop_count_q - inflight_uops_q;
-  assign room_entries_o = entry_total_t'(UcPackEntries) - entry_count_q - inflight_entries_q;
+  assign room_uops_o    = uop_total_t'(UcPackSlots) - uop_count_q - inflight_uops;
+  assign room_entries_o = entry_total_t'(UcPackEntries) - entry_count_q - inflight_entries;
 
   // --------------------------------------------------------------------------
   // Beat
@@ -369,17 +414,17 @@ module flu_uop_cache_pack
 
   always_comb begin
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      lane_place[lane] = slot_add(uop_tail, int'(lanes_q[lane].base));
+      lane_place[lane] = slot_add(uop_tail, int'(lane_base[lane]));
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      if (entries_valid_q[entry]) begin
+      if (entry_written[entry]) begin
         ring_q[entry_tail+entry_idx_t'(entry)] <= '{
             record: new_records[entry],
-            count: entries_q[entry].kept,
-            base: slot_add(uop_tail, int'(entries_q[entry].base))
+            count: entry_count[entry],
+            base: slot_add(uop_tail, int'(entry_base[entry]))
         };
       end
     end
@@ -401,10 +446,8 @@ module flu_uop_cache_pack
 
   `FLU_ASSERT_KNOWN(DlvValidKnown_A, dlv_valid_o)
   `FLU_ASSERT_KNOWN(DlvBeatKnown_A, dlv_valid_o ? dlv_o : '0)
-  `FLU_ASSERT(UopsNoOverflow_A, int'(uop_count_q) + int'(inflight_uops_q) <= UcPackSlots)
-  `FLU_ASSERT(EntriesNoOverflow_A,
-              int'(entry_count_q) + int'(inflight_entries_q) <= UcPackEntries)
-  `FLU_ASSERT(WrittenWithinBound_A, int'(stream_total) <= int'(inflight_uops_q))
+  `FLU_ASSERT(UopsNoOverflow_A, int'(uop_count_q) + int'(inflight_uops) <= UcPackSlots)
+  `FLU_ASSERT(EntriesNoOverflow_A, int'(entry_count_q) + int'(inflight_entries) <= UcPackEntries)
   `FLU_ASSERT(
       DlvStable_A,
       dlv_valid_o && !dlv_ready_i && !flush_all_i && !fetch_flush_i.valid |=> dlv_valid_o && $stable

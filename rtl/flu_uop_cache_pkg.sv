@@ -178,37 +178,43 @@ package flu_uop_cache_pkg;
   typedef logic [$clog2(UcReqPorts)-1:0] uc_req_idx_t;
 
   // Delivery check of one request against the tags of its set. The match
-  // mask is early, the rest is late in the cycle.
+  // mask and the ways by part are early, the rest is late in the cycle.
   typedef struct packed {
     uc_way_mask_t              match;
-    logic                      hit;
-    uc_part_t                  last;
+    logic      [UcMaxWays-1:0] found;
     uc_way_t   [UcMaxWays-1:0] ways;
+    logic                      hit;
     uc_count_t [UcMaxWays-1:0] kept;
-    uc_total_t                 total;
     uc_window_t                win;
     parcel_t                   end_parcel;
   } uc_check_t;
 
-  // One way read in cycle 1 and packed in cycle 2, with its kept uops and
-  // their place among the uops of the cycle
+  // Window identity of the entry in the fill buffer
+  typedef struct packed {
+    uc_set_t      set;
+    uc_tag_addr_t addr;
+    offset_t      start;
+    uc_ctx_t      ctx;
+    logic         global_page;
+  } uc_window_id_t;
+
+  // One way read in cycle 1 and packed in cycle 2
   typedef struct packed {
     logic        valid;
     uc_way_t     way;
-    uc_count_t   kept;
-    uc_total_t   base;
     uc_req_idx_t entry;
+    uc_part_t    part;
   } uc_lane_t;
 
-  // One taken request on its way to the pack stage
+  // One taken request on its way to the pack stage, with the kept uops of
+  // each part
   typedef struct packed {
-    logic       valid;
-    ftq_ptr_t   ftq;
-    logic       hit;
-    uc_total_t  kept;
-    uc_total_t  base;
-    uc_window_t win;
-    parcel_t    end_parcel;
+    logic                      valid;
+    ftq_ptr_t                  ftq;
+    logic                      hit;
+    uc_count_t [UcMaxWays-1:0] kept;
+    uc_window_t                win;
+    parcel_t                   end_parcel;
   } uc_read_entry_t;
 
   // --------------------------------------------------------------------------
@@ -314,20 +320,6 @@ package flu_uop_cache_pkg;
       in_range = 1'b0;
     end
     return in_range;
-  endfunction
-
-  // Ways 0 to last part needed for an entry that ends at end_parcel
-  function automatic uc_part_t uc_parts_needed(uc_tag_t [UcMaxWays-1:0] tags, uc_part_t last_part,
-                                               parcel_t end_parcel);
-    uc_part_t needed;
-    needed = '0;
-    for (int part = 1; part < UcMaxWays; part++) begin
-      if ((uc_part_t'(part) <= last_part) && (tags[part].count != '0) &&
-          (tags[part].ends[0] <= end_parcel)) begin
-        needed = uc_part_t'(part);
-      end
-    end
-    return needed;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -23,6 +23,7 @@ module flu_uop_cache_tags
     input  logic                                clear_all_i,
     input  logic                                victim_valid_i,
     input  uc_set_t                             victim_set_i,
+    input  uc_window_id_t                       window_i,
     output uc_way_t         [    UcMaxWays-1:0] victims_o,
     input  logic                                commit_pending_i,
     input  logic                                commit_valid_i,
@@ -75,8 +76,12 @@ module flu_uop_cache_tags
 
   // The commit writes the registered victims and clears every other way of
   // its set that holds the same window, entry parcel and context (DR-7).
+  // Those ways are compared one cycle ahead, against the entry that the
+  // fill buffer holds or loads, and a commit of that cycle is taken into
+  // account, so the commit cycle only applies registered masks.
   uc_way_mask_t chosen;
-  uc_way_mask_t same;
+  uc_way_mask_t same_d;
+  uc_way_mask_t same_q;
   uc_way_mask_t clear_same;
 
   always_comb begin
@@ -86,16 +91,29 @@ module flu_uop_cache_tags
         chosen[victims_q[part]] = 1'b1;
       end
     end
+    clear_same = same_q & ~chosen;
+
     for (int way = 0; way < UcWays; way++) begin
-      same[way] = valid_q[commit_i.set][way] && uc_same_window(
-        tag_q[commit_i.set][way].win,
-        commit_i.win.addr,
-        commit_i.win.start,
-        commit_i.win.ctx,
-        commit_i.win.global_page
+      same_d[way] = valid_q[window_i.set][way] && uc_same_window(
+        tag_q[window_i.set][way].win,
+        window_i.addr,
+        window_i.start,
+        window_i.ctx,
+        window_i.global_page
       );
     end
-    clear_same = same & ~chosen;
+    if (commit_pending_i && (commit_i.set == window_i.set)) begin
+      same_d = same_d & ~chosen;
+      if (uc_same_window(
+              commit_i.win, window_i.addr, window_i.start, window_i.ctx, window_i.global_page
+          )) begin
+        same_d = same_d | chosen;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    same_q <= same_d;
   end
 
   // --------------------------------------------------------------------------
@@ -215,7 +233,7 @@ module flu_uop_cache_tags
     always_comb begin
       usable = live[set];
       if (commit_pending_i && (commit_i.set == set)) begin
-        usable = usable & ~(chosen | same);
+        usable = usable & ~(chosen | same_q);
       end
       for (int way = 0; way < UcWays; way++) begin
         match[way] = usable[way] &&
@@ -259,20 +277,17 @@ module flu_uop_cache_tags
           uc_range_hit(tags[0].win, end_parcel, taken);
       check_o[port].win = tags[0].win;
       check_o[port].end_parcel = end_parcel;
-      check_o[port].last = uc_parts_needed(tags, tags[0].win.last_part, end_parcel);
+      check_o[port].found = found;
 
-      // Kept uops of each part, from the stored instruction ends
-      check_o[port].total = '0;
+      // Kept uops of each part, from the stored instruction ends. A part
+      // past the end keeps none, because the ends rise in program order.
       for (int part = 0; part < UcMaxWays; part++) begin
         check_o[port].kept[part] = '0;
-        if (uc_part_t'(part) <= check_o[port].last) begin
-          for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-            if ((uc_count_t'(slot) < tags[part].count) && (tags[part].ends[slot] <= end_parcel)) begin
-              check_o[port].kept[part] = check_o[port].kept[part] + uc_count_t'(1);
-            end
+        for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+          if ((uc_count_t'(slot) < tags[part].count) && (tags[part].ends[slot] <= end_parcel)) begin
+            check_o[port].kept[part] = check_o[port].kept[part] + uc_count_t'(1);
           end
         end
-        check_o[port].total = check_o[port].total + uc_total_t'(check_o[port].kept[part]);
       end
     end
   end
