@@ -55,7 +55,8 @@ port                     dir  type                             use
 ``flush_all_i``          in   logic                            back-end redirect, drops requests in flight,
                                                                buffered uops and lookup responses
 ``fetch_flush_i``        in   ``fetch_flush_t``                drops the deliveries of the covered entries
-``uop_cache_miss_o``     out  logic                            cycle 1 pulse, a taken request failed its check
+``uop_cache_miss_o``     out  logic                            cycle 2 pulse, a request taken in cycle 1
+                                                               failed its check
 =======================  ===  ===============================  ================================================
 
 2 Storage
@@ -83,13 +84,15 @@ ic, carried,         I-cache (set, way) of the window's line and, for a carried-
 carried_ic           start, of the previous line
 last_part            ways of the window minus one
 part, count          place of this way in the window and its uop count (0 to 8)
-first_end            last parcel of the instruction of the way's first uop
+ends [8]             last parcel of the instruction of each uop of the way
 ===================  =========================================================================
 
 Data sits in eight banks, one per way. A bank is a ``flu_ram_sp`` of 64
 rows by 1,024 bits, which the wrapper builds from four 64 x 256 macros, and
 one row holds the 8 uops of one set in 128-bit slots (120 bits of
 ``uop_t``, the rest zero). Part k of a window holds its uops 8k to 8k+7.
+The stored instruction ends let the check of cycle 1 count the uops to keep
+in each way, so the bank data of cycle 2 only passes through selects.
 
 3 Lookup
 ========
@@ -122,33 +125,134 @@ Lookup results are hints. Only the delivery check decides.
 4 Delivery
 ==========
 
-4.1 Pipeline
+4.1 Requests
 ------------
 
-A request transfers in cycle 1, and its tags are checked in that cycle
-against the hinted ways. The check repeats the lookup rules, requires each
-hinted way to hold its part, and sees the broadcasts, fence.i and
-sfence.vma of the same cycle. The parts holding kept uops are found from
-``first_end``, and the banks of parts 0 and 1 are read in cycle 1. A third
-part is read in cycle 2 from a pending register, and no request is taken in
-that cycle. In cycle 2 the uops that end at or before the requested end are
-kept and up to two beats are written into a four-beat buffer, whose head
-drives ``dlv_o`` from cycle 3. A request is taken only while at least two
-beats are free, counting the beats of cycle 2, so a window of one way
-delivers one beat per cycle and a window of 12 uops gives 8 and 4 uops in
-two beats from one read cycle. The cycle numbers are those of the uop-cache
-path in doc/architecture.rst.
+The FTQ presents up to three delivery requests per cycle in FTQ order, with
+a valid mask contiguous from bit 0, and ``req_take_o`` returns how many of
+them the unit took in that cycle. The FTQ keeps the others and may present
+anything in the next cycle, because a request has no stability rule. A
+request needs no look-ahead hint, so the first request after a redirect can
+arrive in cycle 1. Its fields are given in the following table.
 
-4.2 Checks left to the consumer
+==============  ================================================================
+field           content
+==============  ================================================================
+ftq             FTQ pointer of the entry, returned in its record
+window, start   window address and entry parcel (-1 for a carried-in start)
+end_parcel      last parcel of the entry as known in cycle 1
+end_final       the end is final. When it is clear, ``end_parcel`` is an upper
+                bound, and the unit uses the lower of it and the cached end.
+taken           the entry ends with a predicted-taken transfer, used when
+                ``end_final`` is set
+==============  ================================================================
+
+When the end is not final and reaches the cached end, the check counts the
+end as taken if a control transfer ends there. A redirect to the last parcel
+of a window presents the target entry and the carried-in next window (start
+-1, ``end_parcel`` 15, ``end_final`` clear) in the same cycle, so a
+straddling target keeps the 5-cycle budget (DR-16).
+
+4.2 Pipeline
+------------
+
+In cycle 1 each request compares the 8 ways of its set in flops. A way
+counts when it is valid, is not cleared by a broadcast, fence.i or
+sfence.vma of the same cycle, and is not written or cleared by the commit of
+the same cycle. Its address, start, privilege and satp mode must equal the
+request's, with the ASID equal or the global bit set. The mask of the
+matching ways is known early and decides the take. Requests are taken in
+order while the following conditions hold, and the first that fails stops
+the take for the cycle:
+
+* the request is valid and the unit is not blocked by a failed check or a
+  flush of the same cycle,
+* the matching ways of the taken requests are three or fewer,
+* no matching way shares a bank with an older request of the cycle or with
+  the commit of the cycle,
+* the pack buffer has room for 8 uops a way and one entry a request.
+
+The banks of the matching ways are read in cycle 1 at the set of their
+request. Later in the cycle the check of each taken request repeats the
+lookup rules of section 3 without the vtype compare, requires the ways of
+parts 0 to ``last_part``, and finds the parts and uops to keep from the
+stored instruction ends. The kept count of each way and its place among the
+uops of the cycle are registered with the request.
+
+In cycle 2 the ways' uops pass through two selects into the pack buffer,
+which holds 40 uops and 16 entries. Each entry keeps its record and its uop
+count there. The head of the buffer drives ``dlv_o`` from cycle 3. The take
+reserves 8 uops a way against the room counted at the start of the cycle,
+and the read stage holds the exact count, so three windows of 3, 8 and 1
+uops deliver 8 uops per cycle when their ways sit in three banks (see
+section 10 for the measured rates).
+
+4.3 Beats
+---------
+
+A beat holds up to 8 uops of up to three consecutive entries, the oldest
+first. Beat entry 0 may have started in an earlier beat. An entry ends in
+the beat when its last kept uop fits, and an entry without uops ends as soon
+as the older entries of the beat have ended. Only the last entry of a beat
+can continue into the next. While ``dlv_ready_i`` is low the number of
+entries a beat may show is frozen, so the beat stays unchanged until it
+transfers or a flush arrives. The fields of a beat are given in the
+following table.
+
+================  ==============================================================
+field             content
+================  ==============================================================
+valid [8]         the slot holds a uop, contiguous from slot 0
+uops [8]          ``uop_t``, each with its parcel offset and ``last`` flag
+entry [8]         beat entry (0 to 2) of the slot's uop
+entry_end [8]     the slot holds the last kept uop of its entry
+record_valid [3]  beat entry k ends in this beat, contiguous from bit 0
+records [3]       record of beat entry k
+================  ==============================================================
+
+A record has the fields of the following table. A failed check gives a
+record with ``hit`` clear, the FTQ pointer and no other field.
+
+============  ==================================================================
+field         content
+============  ==================================================================
+ftq           FTQ pointer of the request
+hit           the delivery check passed
+start         cached entry parcel (-1 for a carried-in start)
+vec           the window holds vector uops or vector configuration
+entry_vtype   vtype at the entry start
+exit_vtype    vtype after the kept uops
+carry_out     the entry ends with the first half of a straddling instruction
+end_parcel    cached end parcel
+cf_mask       parcels where a control transfer ends
+jump_mask     parcels where a direct jump (``CF_JUMP``, ``CF_CALL``) ends
+iend_mask     parcels where an instruction ends
+============  ==================================================================
+
+4.4 Failed checks and flushes
+-----------------------------
+
+A failed check is found late in cycle 1, after the take. The failed entry
+gives its record in order, the younger requests taken in the same cycle are
+dropped without uops or record, and ``uop_cache_miss_o`` pulses in cycle 2.
+From cycle 2 the unit takes no request until ``flush_all_i``, or a
+``fetch_flush_i`` that covers the failed entry, arrives. The consumer sends
+the failed entry and every younger one to the legacy path and flushes the
+unit from the failed entry. A flush drops the covered entries in the read
+stage and the pack buffer, and no request is taken in a flush cycle.
+
+4.5 Checks left to the consumer
 -------------------------------
 
 The unit checks tags, context, parts and the requested end. The stage in
 cycle 4 must also compare ``entry_vtype`` with the tracked vtype when
 ``vec`` is set, and ``start`` with the carry state left by the previous
-entry (-1 after a carry-out, else 0 or the entry's own start). A mismatch
-sends the entry and every younger entry to the legacy path.
+entry (-1 after a carry-out, else 0 or the entry's own start). When the end
+was not final, the stage checks the final end against the record's masks
+with the rules of section 3. A mismatch sends the entry and every younger
+entry to the legacy path.
 
-4.3 Shortened hits
+4.6 Shortened hits
 ------------------
 
 A delivery whose end lies below the cached end keeps the uops up to it.
@@ -158,16 +262,6 @@ returns the stored carry-out and exit vtype. The vtype of a setter follows
 the vtype rules of doc/sequencer.rst (``vill`` for a reserved SEW, LMUL or
 zimm bit). When the end final after BP2 lies below the requested end, the
 trim stage in cycle 4 cuts again with the same rule.
-
-4.4 Commit against a read
--------------------------
-
-A commit never writes a bank that is read in its cycle. The victim ways
-exclude every way of a request taken in that cycle and the pending way,
-so the commit is placed elsewhere and never waits. A commit that replaces
-the window being read clears the old ways in that cycle, and the read
-returns the old decoding of the same bytes, which passed its check in the
-same cycle.
 
 5 Fill
 ======
@@ -226,20 +320,42 @@ fence.i or sfence.vma                                dropped fill buffer (P11, P
 ===================================================  ======================================
 
 A mispredict or a flush does not drop the entry. A new entry may start
-loading in the commit cycle.
+loading in the commit cycle, and the commit never waits.
 
-5.3 Victims
------------
+5.3 Commit pipeline
+-------------------
 
-A commit of k ways clears every valid way of the set that holds the same
-window, entry parcel and context (DR-7) and picks k distinct ways. Among
-the ways not read in the cycle, it takes free ways (invalid, or holding the
-same window) outside the ways of the last two commits first, then any free
-way, then any way outside the last two commits, then any way, starting
-from a pointer that turns at each commit (DR-2). When a victim held part
-of another window, the other parts of that window stay valid but never hit
-again, because a lookup needs every part, until they are replaced or
-cleared.
+The commit is spread over two points in time so that no cycle holds the
+victim choice, the compare and the writes together. The first chunk of an
+entry names its set, and in that cycle the victims are ranked and
+registered. The commit cycle writes the registered victims and clears the
+same-window ways. The steps are given in the following table.
+
+==================  ==========================================================
+cycle               step
+==================  ==========================================================
+first chunk         rank the ways of the set and register the best three
+collection          collect the chunks, keep the victims
+commit (last + 1)   compare the set's tags with the window (DR-7), write tags,
+                    valid bits and banks of the first ``last_part`` + 1
+                    victims, clear every other way of the same window
+==================  ==========================================================
+
+The rank of a way is its class followed by its place after a pointer that
+turns at each commit. The classes are, in order, free ways outside the ways
+of the last two commits, other free ways, other ways outside the last two
+commits, and the rest. A way is free when its valid bit was clear at the
+start of the cycle and a commit of the same cycle does not write it. The
+ways of three consecutive windows therefore sit in different banks whenever
+the set has free ways outside the two previous commits (DR-2). When a victim
+held part of another window, the other parts of that window stay valid but
+never hit again, because a check needs every part, until they are replaced
+or cleared.
+
+The commit owns its banks in its cycle, and the take leaves requests whose
+ways use them for a later cycle, so a commit never waits. A request checked
+in the commit cycle finds neither the ways being written nor the ways being
+cleared, so a read of a set and way whose commit is in flight misses (C3).
 
 6 Invalidation
 ==============
@@ -255,43 +371,53 @@ P11   A broadcast of the fill buffer's references drops it and cancels a commit 
       cycle. fence.i and sfence.vma do the same. A mispredict leaves it.
 P12   Every way compares both its own and its carried reference with every broadcast.
 P13   A commit clears the ways holding the same window and entry parcel.
-P14   A commit never writes a bank read in its cycle (section 4.4).
-P15   A delivery checks the current tags of its hinted ways.
+P14   A commit owns the banks it writes in its cycle, and no request that reads them is
+      taken in that cycle (section 5.3). A check in the commit cycle misses the ways
+      written or cleared.
+P15   A delivery request checks the current tags of its set, including a broadcast of its
+      own cycle (DR-16). Look-ahead hits are only hints.
 P16   fence.i, ``ic_flush_all_i`` and sfence.vma clear every valid bit in their cycle.
 ====  ==========================================================================================
 
 7 Configuration and events
 ==========================
 
-``cfg_i.uop_cache_off`` makes every lookup miss and drops fills, and
-broadcasts, fence.i and sfence.vma still clear ways. A delivery request is
-served whatever the bit, because its entry was looked up under one value.
-``uop_cache_miss_o`` pulses for each delivery request that fails its
-check. The ``uop_cache_miss`` event of doc/interface.rst counts every entry
+``cfg_i.uop_cache_off`` makes every lookup and every delivery check miss and
+drops fills, and broadcasts, fence.i and sfence.vma still clear ways.
+``context_i.single_step`` makes lookups and delivery checks miss.
+``uop_cache_miss_o`` pulses in cycle 2 for a cycle whose first failed
+delivery check was in cycle 1, so at most once a request cycle. The ``uop_cache_miss`` event of doc/interface.rst counts every entry
 delivered by the legacy path and is formed where the path is chosen, and
 so is ``path_switch``.
 
 8 Assertions
 ============
 
-The module carries the assertions of the following table.
+The modules carry the assertions of the following table.
 
 ==========================  ================================================================
 assertion                   property
 ==========================  ================================================================
 ReadWriteApart_A            no bank is read and written in one cycle
-CommitAvoidsReads_A         no victim is a bank read in the commit cycle
+CommitAvoidsReads_A         no bank of the commit is read in its cycle
 CommitWaysDistinct_A        a commit writes last_part + 1 distinct ways
 UniqueWindowPart_A          after a commit, one valid way per window, entry parcel, context
                             and part in that set
 CommitNoClear_A,            no commit in a fence.i or sfence.vma cycle
 ClearNoCommit_A
-DlvStable_A                 a beat held by ``dlv_ready_i`` low stays unchanged
-ReqStable_A                 a request held by ``dlv_req_ready_o`` low stays valid (input rule)
-ValidContiguous_A           kept uops are contiguous from slot 0
-BufferNoOverflow_A          at most four beats buffered
-DlvBeatKnown_A              a valid beat has no unknown bit
 CommitOneCycle_A            a commit is not held past its cycle
+ReqContiguous_A             request valid bits are contiguous from bit 0 (input rule)
+TakeWithinValid_A,          only offered requests are taken, and in order
+TakeInOrder_A
+LanesWithinLimit_A          at most three banks are read in a cycle
+NoTakeWhilePoisoned_A       no request is taken after a failed check until a flush covers it
+UopsNoOverflow_A,           buffered and incoming uops and entries stay within 40 and 16
+EntriesNoOverflow_A
+DlvStable_A                 a beat held by ``dlv_ready_i`` low stays unchanged unless flushed
+ValidContiguous_A,          slots and records of a beat are contiguous from 0
+RecordsContiguous_A
+BeatNotEmpty_A              a valid beat holds a uop or a record
+DlvBeatKnown_A              a valid beat has no unknown bit
 ==========================  ================================================================
 
 9 Connection
