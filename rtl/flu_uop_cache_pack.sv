@@ -135,15 +135,19 @@ module flu_uop_cache_pack
 
     for (int lane = 0; lane < UcReadLanes; lane++) begin
       lane_kept[lane] = '0;
-      lane_base[lane] = entry_base[lanes_q[lane].entry];
-      if (lanes_valid_q[lane] && entry_written[lanes_q[lane].entry] &&
-          entries_q[lanes_q[lane].entry].hit) begin
-        lane_kept[lane] = entries_q[lanes_q[lane].entry].kept[lanes_q[lane].part];
-      end
-      for (int part = 0; part < UcMaxWays; part++) begin
-        if (uc_part_t'(part) < lanes_q[lane].part) begin
-          lane_base[lane] = lane_base[lane] +
-              uc_total_t'(entries_q[lanes_q[lane].entry].kept[part]);
+      lane_base[lane] = '0;
+      for (int entry = 0; entry < UcReqPorts; entry++) begin
+        if (lanes_q[lane].entry == uc_req_idx_t'(entry)) begin
+          lane_base[lane] = entry_base[entry];
+          for (int part = 0; part < UcMaxWays; part++) begin
+            if (uc_part_t'(part) < lanes_q[lane].part) begin
+              lane_base[lane] = lane_base[lane] + uc_total_t'(entries_q[entry].kept[part]);
+            end
+            if ((uc_part_t'(part) == lanes_q[lane].part) && lanes_valid_q[lane] &&
+                entry_written[entry] && entries_q[entry].hit) begin
+              lane_kept[lane] = entries_q[entry].kept[part];
+            end
+          end
         end
       end
     end
@@ -303,7 +307,11 @@ module flu_uop_cache_pack
     for (int slot = 0; slot < UcBeatSlots; slot++) begin
       if (slot < slots) begin
         dlv_o.valid[slot] = 1'b1;
-        dlv_o.uops[slot]  = uops_q[slot_add(uop_head_q, slot)];
+        for (int position = 0; position < UcPackSlots; position++) begin
+          if (slot_add(uop_head_q, slot) == slot_idx_t'(position)) begin
+            dlv_o.uops[slot] = uops_q[position];
+          end
+        end
         if (slot >= int'(cum[0])) begin
           dlv_o.entry[slot] = (slot >= int'(cum[1])) ? uc_beat_entry_t'(2) : uc_beat_entry_t'(1);
         end
@@ -363,10 +371,14 @@ module flu_uop_cache_pack
       kept_uops    = (kept_uops > slots) ? kept_uops - slots : 0;
       kept_entries = (kept_entries > ended) ? kept_entries - ended : 0;
       done_d       = '0;
-      if ((ended < avail) && present[ended]) begin
-        done_d = uc_total_t'(slots - ((ended == 0) ? 0 : int'(cum[ended-1])));
-        if (ended == 0) begin
-          done_d = done_d + done_q;
+      for (int entry = 0; entry < UcBeatEntries; entry++) begin
+        if ((entry == ended) && present[entry]) begin
+          done_d = uc_total_t'(slots);
+          if (entry == 0) begin
+            done_d = done_d + done_q;
+          end else begin
+            done_d = done_d - uc_total_t'(cum[entry-1]);
+          end
         end
       end
     end
