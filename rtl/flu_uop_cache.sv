@@ -50,7 +50,8 @@ module flu_uop_cache
   // --------------------------------------------------------------------------
 
   logic                           victim_valid;
-  uc_window_id_t                  victim;
+  uc_set_t                        victim_set;
+  uc_window_id_t                  fill_window;
   uc_way_t       [UcMaxWays-1:0] victims;
   logic                           commit_pending;
   logic                           commit_valid;
@@ -68,7 +69,8 @@ module flu_uop_cache
       .bcast_i         (ic_evict_i),
       .clear_all_i     (clear_all),
       .victim_valid_o  (victim_valid),
-      .victim_o        (victim),
+      .victim_set_o    (victim_set),
+      .window_o        (fill_window),
       .commit_pending_o(commit_pending),
       .commit_valid_o  (commit_valid),
       .commit_o        (commit),
@@ -91,8 +93,10 @@ module flu_uop_cache
       .bcast_i            (ic_evict_i),
       .clear_all_i        (clear_all),
       .victim_valid_i     (victim_valid),
-      .victim_i           (victim),
+      .victim_set_i       (victim_set),
+      .window_i           (fill_window),
       .victims_o          (victims),
+      .commit_pending_i   (commit_pending),
       .commit_valid_i     (commit_valid),
       .commit_i           (commit),
       .drop_i             (flush_all_i)
@@ -102,23 +106,26 @@ module flu_uop_cache
   // Take
   // --------------------------------------------------------------------------
 
-  // Requests are taken in order while their ways fit in three lanes, their
-  // banks are not read by an older request of the cycle nor written by the
-  // commit, and the pack buffer has room. A failed check is taken alone at
-  // the end of the cycle's group, and no request is taken after it until a
-  // flush covers it.
+  // Requests are taken in order while the ways of their windows fit in three
+  // lanes, their banks are not read by an older request of the cycle nor
+  // written by the commit, and the pack buffer has room for eight uops a
+  // lane. The take uses only the early match masks. A failed check, found
+  // late in the cycle, drops that entry and the younger ones of the cycle,
+  // and no request is taken after it until a flush covers it.
   logic           [    UcPackWidth-1:0] room_uops;
   logic           [UcPackEntryWidth-1:0] room_entries;
   uc_way_mask_t                         commit_banks;
   logic           [     UcReqPorts-1:0] take;
   logic                                 take_failed;
+  uc_way_mask_t                         read_banks;
+  uc_set_t                              read_set     [     UcWays];
   uc_read_entry_t                       read_entries [ UcReqPorts];
   uc_lane_t                             read_lanes   [UcReadLanes];
-  logic           [    UcPackWidth-1:0] read_uops;
-  uc_set_t        [    UcReadLanes-1:0] lane_sets;
   logic                                 poisoned_q;
   logic                                 poisoned_d;
   ftq_ptr_t                             poison_ftq_q;
+  ftq_ptr_t                             poison_ftq_d;
+  logic                                 miss_q;
 
   always_comb begin
     commit_banks = '0;
@@ -131,76 +138,52 @@ module flu_uop_cache
     end
   end
 
+  // Each request's conditions are formed in parallel from its match mask
+  // and those of the older requests, so the take is a short chain.
+  int unsigned lane_room;
+  int unsigned own_lanes [UcReqPorts];
+  logic        [UcReqPorts-1:0] fits;
+
   always_comb begin
-    uc_way_mask_t banks;
-    uc_way_mask_t own_banks;
     int unsigned  lanes;
-    int unsigned  own_lanes;
-    int unsigned  uops;
-    int unsigned  own_uops;
-    logic         open;
+    uc_way_mask_t older_banks;
+    logic         all_fit;
 
-    banks       = commit_banks;
+    lane_room = int'(room_uops) / UcUopsPerWay;
+    if (lane_room > UcReadLanes) begin
+      lane_room = UcReadLanes;
+    end
+
     lanes       = 0;
-    uops        = 0;
-    open        = !poisoned_q && !any_flush;
-    take        = '0;
-    take_failed = 1'b0;
-    read_uops   = '0;
-    lane_sets   = '0;
-    for (int lane = 0; lane < UcReadLanes; lane++) begin
-      read_lanes[lane] = '0;
-    end
-
+    older_banks = commit_banks;
     for (int port = 0; port < UcReqPorts; port++) begin
-      read_entries[port]            = '0;
-      read_entries[port].ftq        = req_i[port].ftq;
-      read_entries[port].hit        = check[port].hit;
-      read_entries[port].win        = check[port].win;
-      read_entries[port].end_parcel = check[port].end_parcel;
+      own_lanes[port] = $countones(check[port].match);
+      lanes = lanes + own_lanes[port];
+      fits[port] = req_valid_i[port] && (lanes <= lane_room) &&
+          ((check[port].match & older_banks) == '0) && (port < int'(room_entries));
+      older_banks = older_banks | check[port].match;
+    end
 
-      own_banks = '0;
-      own_lanes = 0;
-      own_uops  = 0;
-      if (check[port].hit) begin
-        for (int part = 0; part < UcMaxWays; part++) begin
-          if (uc_part_t'(part) <= check[port].last) begin
-            own_lanes++;
-            own_uops = own_uops + int'(check[port].count[part]);
-            if (check[port].count[part] != '0) begin
-              own_banks[check[port].ways[part]] = 1'b1;
-            end
+    all_fit = !poisoned_q && !any_flush;
+    for (int port = 0; port < UcReqPorts; port++) begin
+      all_fit    = all_fit && fits[port];
+      take[port] = all_fit;
+    end
+
+    read_banks = '0;
+    for (int way = 0; way < UcWays; way++) begin
+      read_set[way] = '0;
+    end
+    for (int port = 0; port < UcReqPorts; port++) begin
+      if (take[port]) begin
+        read_banks = read_banks | check[port].match;
+        for (int way = 0; way < UcWays; way++) begin
+          if (check[port].match[way]) begin
+            read_set[way] = req_i[port].window[UcSetWidth-1:0];
           end
         end
-      end
-
-      if (open && req_valid_i[port] && (lanes + own_lanes <= UcReadLanes) &&
-          ((banks & own_banks) == '0) && (uops + own_uops <= int'(room_uops)) &&
-          (port < int'(room_entries))) begin
-        take[port] = 1'b1;
-        read_entries[port].valid = 1'b1;
-        if (check[port].hit) begin
-          for (int part = 0; part < UcMaxWays; part++) begin
-            if (uc_part_t'(part) <= check[port].last) begin
-              read_lanes[lanes+part].valid = 1'b1;
-              read_lanes[lanes+part].way   = check[port].ways[part];
-              read_lanes[lanes+part].count = check[port].count[part];
-              read_lanes[lanes+part].entry = uc_req_idx_t'(port);
-              lane_sets[lanes+part]        = req_i[port].window[UcSetWidth-1:0];
-            end
-          end
-        end else begin
-          take_failed = 1'b1;
-        end
-        banks = banks | own_banks;
-        lanes = lanes + own_lanes;
-        uops  = uops + own_uops;
-        open  = check[port].hit;
-      end else begin
-        open = 1'b0;
       end
     end
-    read_uops = (UcPackWidth)'(uops);
   end
 
   always_comb begin
@@ -212,7 +195,46 @@ module flu_uop_cache
     end
   end
 
-  assign uop_cache_miss_o = take_failed;
+  // Lanes follow the ways of each taken request by part. The first failed
+  // check of the cycle poisons the unit.
+  always_comb begin
+    int unsigned lanes;
+
+    lanes        = 0;
+    take_failed  = 1'b0;
+    poison_ftq_d = poison_ftq_q;
+    for (int lane = 0; lane < UcReadLanes; lane++) begin
+      read_lanes[lane] = '0;
+    end
+
+    for (int port = UcReqPorts - 1; port >= 0; port--) begin
+      if (take[port] && !check[port].hit) begin
+        take_failed  = 1'b1;
+        poison_ftq_d = req_i[port].ftq;
+      end
+    end
+
+    for (int port = 0; port < UcReqPorts; port++) begin
+      read_entries[port]            = '0;
+      read_entries[port].valid      = take[port];
+      read_entries[port].ftq        = req_i[port].ftq;
+      read_entries[port].hit        = check[port].hit;
+      read_entries[port].kept       = check[port].kept;
+      read_entries[port].win        = check[port].win;
+      read_entries[port].end_parcel = check[port].end_parcel;
+      if (take[port]) begin
+        for (int part = 0; part < UcMaxWays; part++) begin
+          if (check[port].found[part] && (lanes < UcReadLanes)) begin
+            read_lanes[lanes].valid = 1'b1;
+            read_lanes[lanes].way   = check[port].ways[part];
+            read_lanes[lanes].entry = uc_req_idx_t'(port);
+            read_lanes[lanes].part  = uc_part_t'(part);
+            lanes++;
+          end
+        end
+      end
+    end
+  end
 
   // A failed check stops delivery until a flush covers the failed entry
   always_comb begin
@@ -229,18 +251,18 @@ module flu_uop_cache
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       poisoned_q <= 1'b0;
+      miss_q     <= 1'b0;
     end else begin
       poisoned_q <= poisoned_d;
+      miss_q     <= take_failed;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int port = 0; port < UcReqPorts; port++) begin
-      if (take[port] && !check[port].hit) begin
-        poison_ftq_q <= req_i[port].ftq;
-      end
-    end
+    poison_ftq_q <= poison_ftq_d;
   end
+
+  assign uop_cache_miss_o = miss_q;
 
   // --------------------------------------------------------------------------
   // Way banks
@@ -254,16 +276,10 @@ module flu_uop_cache
   uc_set_t      bank_set   [UcWays];
 
   always_comb begin
-    bank_read  = '0;
+    bank_read  = read_banks;
     bank_write = '0;
     for (int way = 0; way < UcWays; way++) begin
-      bank_set[way] = commit.set;
-    end
-    for (int lane = 0; lane < UcReadLanes; lane++) begin
-      if (read_lanes[lane].valid && (read_lanes[lane].count != '0)) begin
-        bank_read[read_lanes[lane].way] = 1'b1;
-        bank_set[read_lanes[lane].way]  = lane_sets[lane];
-      end
+      bank_set[way] = bank_read[way] ? read_set[way] : commit.set;
     end
     if (commit_valid) begin
       for (int part = 0; part < UcMaxWays; part++) begin
@@ -311,7 +327,6 @@ module flu_uop_cache
       .rst_ni        (rst_ni),
       .read_entries_i(read_entries),
       .read_lanes_i  (read_lanes),
-      .read_uops_i   (read_uops),
       .bank_rdata_i  (bank_rdata),
       .flush_all_i   (flush_all_i),
       .fetch_flush_i (fetch_flush_i),
@@ -334,6 +349,7 @@ module flu_uop_cache
 
   `FLU_ASSERT_KNOWN(ReqValidKnown_A, req_valid_i)
   `FLU_ASSERT(ReqContiguous_A, (req_valid_i & (req_valid_i + 1'b1)) == '0)
+  `FLU_ASSERT(LanesWithinLimit_A, $countones(read_banks) <= UcReadLanes)
   `FLU_ASSERT(TakeWithinValid_A, (take & ~req_valid_i) == '0)
   `FLU_ASSERT(TakeInOrder_A, (take & (take + 1'b1)) == '0)
   `FLU_ASSERT(CommitAvoidsReads_A, (bank_read & commit_banks) == '0)

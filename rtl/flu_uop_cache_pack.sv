@@ -11,7 +11,6 @@ module flu_uop_cache_pack
     input  logic                                   rst_ni,
     input  uc_read_entry_t                         read_entries_i[ UcReqPorts],
     input  uc_lane_t                               read_lanes_i  [UcReadLanes],
-    input  logic            [       UcPackWidth-1:0] read_uops_i,
     input  uc_row_t                                bank_rdata_i  [     UcWays],
     input  logic                                   flush_all_i,
     input  fetch_flush_t                           fetch_flush_i,
@@ -63,31 +62,22 @@ module flu_uop_cache_pack
   // Read stage registers
   // --------------------------------------------------------------------------
 
-  uc_read_entry_t             entries_q     [ UcReqPorts];
-  logic           [UcReqPorts-1:0] entries_valid_q;
-  uc_lane_t                   lanes_q       [UcReadLanes];
+  uc_read_entry_t                   entries_q      [ UcReqPorts];
+  logic           [ UcReqPorts-1:0] entries_valid_q;
+  uc_lane_t                         lanes_q        [UcReadLanes];
   logic           [UcReadLanes-1:0] lanes_valid_q;
-  uop_total_t                 inflight_uops_q;
-  entry_total_t               inflight_entries_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entries_valid_q    <= '0;
-      lanes_valid_q      <= '0;
-      inflight_uops_q    <= '0;
-      inflight_entries_q <= '0;
+      entries_valid_q <= '0;
+      lanes_valid_q   <= '0;
     end else begin
-      inflight_entries_q <= '0;
       for (int entry = 0; entry < UcReqPorts; entry++) begin
         entries_valid_q[entry] <= read_entries_i[entry].valid;
-        if (read_entries_i[entry].valid) begin
-          inflight_entries_q <= entry_total_t'(entry + 1);
-        end
       end
       for (int lane = 0; lane < UcReadLanes; lane++) begin
         lanes_valid_q[lane] <= read_lanes_i[lane].valid;
       end
-      inflight_uops_q <= read_uops_i;
     end
   end
 
@@ -105,47 +95,103 @@ module flu_uop_cache_pack
   end
 
   // --------------------------------------------------------------------------
-  // Keep and count
+  // Places
   // --------------------------------------------------------------------------
 
-  // Kept uops of a way form a prefix, because instruction ends rise in
-  // program order.
-  logic       [UcReqPorts-1:0]                      entry_live;
-  uop_t       [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_uops;
-  logic       [UcReadLanes-1:0][UcUopsPerWay-1:0] keep;
-  uc_count_t  [UcReadLanes-1:0]                     lane_kept;
-  uc_total_t  [UcReqPorts-1:0]                      entry_kept;
-  uop_total_t [UcReadLanes-1:0]                     lane_base;
-  uop_total_t                                       stream_total;
-  vtype_t     [UcReqPorts-1:0]                      setter_vtype;
+  // An entry is written when every older entry of its cycle passed its
+  // check. Its uops follow those of the older entries, and the uops of each
+  // part follow those of its earlier parts.
+  logic       [UcReqPorts-1:0] entry_written;
+  uc_total_t  [UcReqPorts-1:0] entry_count;
+  uc_total_t  [UcReqPorts-1:0] entry_base;
+  uc_count_t  [UcReadLanes-1:0] lane_kept;
+  uc_total_t  [UcReadLanes-1:0] lane_base;
+  uop_total_t                  inflight_uops;
+  entry_total_t                inflight_entries;
 
   always_comb begin
+    logic      older_hit;
+    uc_total_t offset;
+
+    older_hit        = 1'b1;
+    offset           = '0;
+    inflight_entries = '0;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      entry_live[entry] = entries_valid_q[entry] && !flushed(entries_q[entry].ftq);
-      entry_kept[entry] = '0;
+      entry_written[entry] = entries_valid_q[entry] && older_hit;
+      entry_count[entry]   = '0;
+      if (entry_written[entry] && entries_q[entry].hit) begin
+        for (int part = 0; part < UcMaxWays; part++) begin
+          entry_count[entry] = entry_count[entry] + uc_total_t'(entries_q[entry].kept[part]);
+        end
+      end
+      entry_base[entry] = offset;
+      offset = offset + entry_count[entry];
+      if (entry_written[entry]) begin
+        inflight_entries = inflight_entries + entry_total_t'(1);
+      end
+      older_hit = older_hit && (!entries_valid_q[entry] || entries_q[entry].hit);
+    end
+    inflight_uops = uop_total_t'(offset);
+
+    for (int lane = 0; lane < UcReadLanes; lane++) begin
+      lane_kept[lane] = '0;
+      lane_base[lane] = '0;
+      for (int entry = 0; entry < UcReqPorts; entry++) begin
+        if (lanes_q[lane].entry == uc_req_idx_t'(entry)) begin
+          lane_base[lane] = entry_base[entry];
+          for (int part = 0; part < UcMaxWays; part++) begin
+            if (uc_part_t'(part) < lanes_q[lane].part) begin
+              lane_base[lane] = lane_base[lane] + uc_total_t'(entries_q[entry].kept[part]);
+            end
+            if ((uc_part_t'(part) == lanes_q[lane].part) && lanes_valid_q[lane] &&
+                entry_written[entry] && entries_q[entry].hit) begin
+              lane_kept[lane] = entries_q[entry].kept[part];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Kept uops
+  // --------------------------------------------------------------------------
+
+  // The read stage carries each way's kept count, found from the stored
+  // instruction ends, so the bank data only passes through the selects.
+  logic [UcReqPorts-1:0] entry_live;
+  uop_t [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_uops;
+  logic [UcReadLanes-1:0][UcUopsPerWay-1:0] keep;
+  uop_total_t stream_total;
+  vtype_t [UcReqPorts-1:0] setter_vtype;
+
+  always_comb begin
+    stream_total = '0;
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      entry_live[entry] = entry_written[entry] && !flushed(entries_q[entry].ftq);
+      if (entry_live[entry]) begin
+        stream_total = stream_total + uop_total_t'(entry_count[entry]);
+      end
       setter_vtype[entry] = entries_q[entry].win.entry_vtype;
     end
 
-    stream_total = '0;
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      lane_kept[lane] = '0;
-      lane_base[lane] = stream_total;
       for (int slot = 0; slot < UcUopsPerWay; slot++) begin
         lane_uops[lane][slot] =
             uop_t'(bank_rdata_i[lanes_q[lane].way][slot*UcSlotBits+:$bits(uop_t)]);
-        keep[lane][slot] = lanes_valid_q[lane] && entry_live[lanes_q[lane].entry] &&
-            (uc_count_t'(slot) < lanes_q[lane].count) &&
-            (uc_inst_end(lane_uops[lane][slot]) <= entries_q[lanes_q[lane].entry].end_parcel);
-        if (keep[lane][slot]) begin
-          lane_kept[lane] = lane_kept[lane] + uc_count_t'(1);
-        end
-        if (keep[lane][slot] && uc_sets_vtype(lane_uops[lane][slot])) begin
-          setter_vtype[lanes_q[lane].entry] = uc_vtype_of(lane_uops[lane][slot]);
+        keep[lane][slot] = (uc_count_t'(slot) < lane_kept[lane]);
+      end
+    end
+
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      for (int lane = 0; lane < UcReadLanes; lane++) begin
+        for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+          if (keep[lane][slot] && (lanes_q[lane].entry == uc_req_idx_t'(entry)) &&
+              uc_sets_vtype(lane_uops[lane][slot])) begin
+            setter_vtype[entry] = uc_vtype_of(lane_uops[lane][slot]);
+          end
         end
       end
-      entry_kept[lanes_q[lane].entry] =
-          entry_kept[lanes_q[lane].entry] + uc_total_t'(lane_kept[lane]);
-      stream_total = stream_total + uop_total_t'(lane_kept[lane]);
     end
   end
 
@@ -155,33 +201,28 @@ module flu_uop_cache_pack
 
   // A shortened hit clears carry-out and takes the exit vtype from the last
   // kept vtype setter, or the entry vtype when none is kept.
-  pack_entry_t [UcReqPorts-1:0] new_entries;
+  uc_record_t [UcReqPorts-1:0] new_records;
 
   always_comb begin
-    uop_total_t offset;
-    logic       shortened;
+    logic shortened;
 
-    offset = '0;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
       shortened = (entries_q[entry].end_parcel != entries_q[entry].win.end_parcel);
-      new_entries[entry] = '0;
-      new_entries[entry].record.ftq = entries_q[entry].ftq;
-      new_entries[entry].record.hit = entries_q[entry].hit;
+      new_records[entry] = '0;
+      new_records[entry].ftq = entries_q[entry].ftq;
+      new_records[entry].hit = entries_q[entry].hit;
       if (entries_q[entry].hit) begin
-        new_entries[entry].record.start       = entries_q[entry].win.start;
-        new_entries[entry].record.vec         = entries_q[entry].win.vec;
-        new_entries[entry].record.entry_vtype = entries_q[entry].win.entry_vtype;
-        new_entries[entry].record.exit_vtype  = shortened ?
+        new_records[entry].start       = entries_q[entry].win.start;
+        new_records[entry].vec         = entries_q[entry].win.vec;
+        new_records[entry].entry_vtype = entries_q[entry].win.entry_vtype;
+        new_records[entry].exit_vtype  = shortened ?
             setter_vtype[entry] : entries_q[entry].win.exit_vtype;
-        new_entries[entry].record.carry_out   = entries_q[entry].win.carry_out && !shortened;
-        new_entries[entry].record.end_parcel  = entries_q[entry].win.end_parcel;
-        new_entries[entry].record.cf_mask     = entries_q[entry].win.cf_mask;
-        new_entries[entry].record.jump_mask   = entries_q[entry].win.jump_mask;
-        new_entries[entry].record.iend_mask   = entries_q[entry].win.iend_mask;
+        new_records[entry].carry_out   = entries_q[entry].win.carry_out && !shortened;
+        new_records[entry].end_parcel  = entries_q[entry].win.end_parcel;
+        new_records[entry].cf_mask     = entries_q[entry].win.cf_mask;
+        new_records[entry].jump_mask   = entries_q[entry].win.jump_mask;
+        new_records[entry].iend_mask   = entries_q[entry].win.iend_mask;
       end
-      new_entries[entry].count = entry_kept[entry];
-      new_entries[entry].base  = slot_idx_t'(offset);
-      offset = offset + uop_total_t'(entry_kept[entry]);
     end
   end
 
@@ -210,8 +251,8 @@ module flu_uop_cache_pack
 
   assign uop_tail       = slot_add(uop_head_q, int'(uop_count_q));
   assign entry_tail     = entry_head_q + entry_idx_t'(entry_count_q);
-  assign room_uops_o    = uop_total_t'(UcPackSlots) - uop_count_q - inflight_uops_q;
-  assign room_entries_o = entry_total_t'(UcPackEntries) - entry_count_q - inflight_entries_q;
+  assign room_uops_o    = uop_total_t'(UcPackSlots) - uop_count_q - inflight_uops;
+  assign room_entries_o = entry_total_t'(UcPackEntries) - entry_count_q - inflight_entries;
 
   // --------------------------------------------------------------------------
   // Beat
@@ -266,7 +307,11 @@ module flu_uop_cache_pack
     for (int slot = 0; slot < UcBeatSlots; slot++) begin
       if (slot < slots) begin
         dlv_o.valid[slot] = 1'b1;
-        dlv_o.uops[slot]  = uops_q[slot_add(uop_head_q, slot)];
+        for (int position = 0; position < UcPackSlots; position++) begin
+          if (slot_add(uop_head_q, slot) == slot_idx_t'(position)) begin
+            dlv_o.uops[slot] = uops_q[position];
+          end
+        end
         if (slot >= int'(cum[0])) begin
           dlv_o.entry[slot] = (slot >= int'(cum[1])) ? uc_beat_entry_t'(2) : uc_beat_entry_t'(1);
         end
@@ -326,10 +371,14 @@ module flu_uop_cache_pack
       kept_uops    = (kept_uops > slots) ? kept_uops - slots : 0;
       kept_entries = (kept_entries > ended) ? kept_entries - ended : 0;
       done_d       = '0;
-      if ((ended < avail) && present[ended]) begin
-        done_d = uc_total_t'(slots - ((ended == 0) ? 0 : int'(cum[ended-1])));
-        if (ended == 0) begin
-          done_d = done_d + done_q;
+      for (int entry = 0; entry < UcBeatEntries; entry++) begin
+        if ((entry == ended) && present[entry]) begin
+          done_d = uc_total_t'(slots);
+          if (entry == 0) begin
+            done_d = done_d + done_q;
+          end else begin
+            done_d = done_d - uc_total_t'(cum[entry-1]);
+          end
         end
       end
     end
@@ -371,23 +420,31 @@ module flu_uop_cache_pack
   end
 
   // New entries and uops go behind the live ones. A flush that cuts the
-  // buffer also covers every entry of the read stage, so the tail stays.
+  // buffer also covers every entry of the read stage, so the tail stays,
+  // and data written for a flushed entry lies beyond the count.
+  slot_idx_t lane_place[UcReadLanes];
+
+  always_comb begin
+    for (int lane = 0; lane < UcReadLanes; lane++) begin
+      lane_place[lane] = slot_add(uop_tail, int'(lane_base[lane]));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      if (entry_live[entry]) begin
+      if (entry_written[entry]) begin
         ring_q[entry_tail+entry_idx_t'(entry)] <= '{
-            record: new_entries[entry].record,
-            count: new_entries[entry].count,
-            base: slot_add(uop_tail, int'(new_entries[entry].base))
+            record: new_records[entry],
+            count: entry_count[entry],
+            base: slot_add(uop_tail, int'(entry_base[entry]))
         };
       end
     end
     for (int position = 0; position < UcPackSlots; position++) begin
       for (int lane = 0; lane < UcReadLanes; lane++) begin
         for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-          if (keep[lane][slot] && (slot_add(
-                  uop_tail, int'(lane_base[lane]) + slot
-              ) == slot_idx_t'(position))) begin
+          if (keep[lane][slot] &&
+              (slot_distance(lane_place[lane], slot_idx_t'(position)) == slot)) begin
             uops_q[position] <= lane_uops[lane][slot];
           end
         end
@@ -401,10 +458,8 @@ module flu_uop_cache_pack
 
   `FLU_ASSERT_KNOWN(DlvValidKnown_A, dlv_valid_o)
   `FLU_ASSERT_KNOWN(DlvBeatKnown_A, dlv_valid_o ? dlv_o : '0)
-  `FLU_ASSERT(UopsNoOverflow_A, int'(uop_count_q) + int'(inflight_uops_q) <= UcPackSlots)
-  `FLU_ASSERT(EntriesNoOverflow_A,
-              int'(entry_count_q) + int'(inflight_entries_q) <= UcPackEntries)
-  `FLU_ASSERT(WrittenWithinBound_A, int'(stream_total) <= int'(inflight_uops_q))
+  `FLU_ASSERT(UopsNoOverflow_A, int'(uop_count_q) + int'(inflight_uops) <= UcPackSlots)
+  `FLU_ASSERT(EntriesNoOverflow_A, int'(entry_count_q) + int'(inflight_entries) <= UcPackEntries)
   `FLU_ASSERT(
       DlvStable_A,
       dlv_valid_o && !dlv_ready_i && !flush_all_i && !fetch_flush_i.valid |=> dlv_valid_o && $stable

@@ -27,7 +27,7 @@ package flu_uop_cache_pkg;
   localparam int unsigned UcBeatEntryWidth = $clog2(UcBeatEntries);
   localparam int unsigned UcPackSlots = 40;
   localparam int unsigned UcPackWidth = $clog2(UcPackSlots + 1);
-  localparam int unsigned UcPackEntries = 8;
+  localparam int unsigned UcPackEntries = 16;
   localparam int unsigned UcPackEntryWidth = $clog2(UcPackEntries + 1);
 
   typedef logic [UcSetWidth-1:0] uc_set_t;
@@ -70,12 +70,15 @@ package flu_uop_cache_pkg;
     uc_part_t     last_part;
   } uc_window_t;
 
-  // One way: its part of the window, uop count and first instruction end
+  typedef parcel_t [UcUopsPerWay-1:0] uc_ends_t;
+
+  // One way: its part of the window, uop count and the instruction end of
+  // each uop
   typedef struct packed {
     uc_window_t win;
     uc_part_t   part;
     uc_count_t  count;
-    parcel_t    first_end;
+    uc_ends_t   ends;
   } uc_tag_t;
 
   // --------------------------------------------------------------------------
@@ -165,7 +168,7 @@ package flu_uop_cache_pkg;
     uc_set_t                   set;
     uc_window_t                win;
     uc_count_t [UcMaxWays-1:0] count;
-    parcel_t [UcMaxWays-1:0]   first_end;
+    uc_ends_t [UcMaxWays-1:0]  ends;
   } uc_commit_t;
 
   // --------------------------------------------------------------------------
@@ -174,17 +177,19 @@ package flu_uop_cache_pkg;
 
   typedef logic [$clog2(UcReqPorts)-1:0] uc_req_idx_t;
 
-  // Delivery check of one request against the tags of its set
+  // Delivery check of one request against the tags of its set. The match
+  // mask and the ways by part are early, the rest is late in the cycle.
   typedef struct packed {
-    logic                      hit;
-    uc_part_t                  last;
+    uc_way_mask_t              match;
+    logic      [UcMaxWays-1:0] found;
     uc_way_t   [UcMaxWays-1:0] ways;
-    uc_count_t [UcMaxWays-1:0] count;
+    logic                      hit;
+    uc_count_t [UcMaxWays-1:0] kept;
     uc_window_t                win;
     parcel_t                   end_parcel;
   } uc_check_t;
 
-  // Window identity of a fill, known from its first chunk
+  // Window identity of the entry in the fill buffer
   typedef struct packed {
     uc_set_t      set;
     uc_tag_addr_t addr;
@@ -197,17 +202,19 @@ package flu_uop_cache_pkg;
   typedef struct packed {
     logic        valid;
     uc_way_t     way;
-    uc_count_t   count;
     uc_req_idx_t entry;
+    uc_part_t    part;
   } uc_lane_t;
 
-  // One taken request on its way to the pack stage
+  // One taken request on its way to the pack stage, with the kept uops of
+  // each part
   typedef struct packed {
-    logic       valid;
-    ftq_ptr_t   ftq;
-    logic       hit;
-    uc_window_t win;
-    parcel_t    end_parcel;
+    logic                      valid;
+    ftq_ptr_t                  ftq;
+    logic                      hit;
+    uc_count_t [UcMaxWays-1:0] kept;
+    uc_window_t                win;
+    parcel_t                   end_parcel;
   } uc_read_entry_t;
 
   // --------------------------------------------------------------------------
@@ -313,20 +320,6 @@ package flu_uop_cache_pkg;
       in_range = 1'b0;
     end
     return in_range;
-  endfunction
-
-  // Ways 0 to last part needed for an entry that ends at end_parcel
-  function automatic uc_part_t uc_parts_needed(uc_tag_t [UcMaxWays-1:0] tags, uc_part_t last_part,
-                                               parcel_t end_parcel);
-    uc_part_t needed;
-    needed = '0;
-    for (int part = 1; part < UcMaxWays; part++) begin
-      if ((uc_part_t'(part) <= last_part) && (tags[part].count != '0) &&
-          (tags[part].first_end <= end_parcel)) begin
-        needed = uc_part_t'(part);
-      end
-    end
-    return needed;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
