@@ -1,6 +1,7 @@
 rtl/flu_pkg.sv
 rtl/flu_fetch_pkg.sv
 rtl/flu_ftq_pkg.sv
+rtl/flu_uop_cache_pkg.sv
 rtl/flu_bpu_pkg.sv
 rtl/flu_decode_pkg.sv
 rtl/flu_seq_pkg.sv
@@ -10,6 +11,7 @@ rtl/flu_ram_flop.sv
 rtl/flu_csr.sv
 rtl/flu_ftq_store.sv
 rtl/flu_ftq_fetch.sv
+rtl/flu_ftq_path.sv
 rtl/flu_ftq.sv
 rtl/flu_l0_btb.sv
 rtl/flu_btb.sv
@@ -35,4 +37,11 @@ rtl/flu_seq_vtype.sv
 rtl/flu_sequencer.sv
 rtl/flu_sp_tracker.sv
 rtl/flu_uop_queue.sv
+rtl/flu_uop_cache_tags.sv
+rtl/flu_uop_cache_fill.sv
+rtl/flu_uop_cache_pack.sv
+rtl/flu_uop_cache.sv
+rtl/flu_uc_merge.sv
+rtl/flu_uc_trim.sv
+rtl/flu_uc_fill_port.sv
 rtl/flu_top.sv

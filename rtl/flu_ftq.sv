@@ -6,6 +6,7 @@
 module flu_ftq
   import flu_pkg::*;
   import flu_ftq_pkg::*;
+  import flu_uop_cache_pkg::*;
 (
   input  logic                         clk_i,
   input  logic                         rst_ni,
@@ -102,6 +103,53 @@ module flu_ftq
   output sp_delta_t                    refetch_sp_delta_o,
 
   // --------------------------------------------------------------------------
+  // Uop-cache path
+  // --------------------------------------------------------------------------
+  input  cfg_t                         cfg_i,
+  output logic [UcLookupPorts-1:0]     uc_lookup_valid_o,
+  output uc_lookup_t                   uc_lookup_o         [UcLookupPorts],
+  input  logic [UcLookupPorts-1:0]     uc_lookup_resp_valid_i,
+  input  uc_lookup_resp_t              uc_lookup_resp_i    [UcLookupPorts],
+  output logic [UcReqPorts-1:0]        uc_req_valid_o,
+  output uc_req_t                      uc_req_o            [UcReqPorts],
+  input  logic [UcReqCountWidth-1:0]   uc_req_take_i,
+  output logic                         uc_flush_valid_o,
+  output ftq_ptr_t                     uc_flush_from_o,
+
+  input  vstate_t                      merge_vstate_i,
+  input  logic                         uc_pass_valid_i,
+  input  ftq_ptr_t                     uc_pass_next_i,
+  input  logic                         uc_fail_valid_i,
+  input  ftq_ptr_t                     uc_fail_ftq_i,
+  input  logic                         trim_done_i,
+  input  logic                         trim_pass_i,
+  input  logic                         legacy_last_valid_i,
+  input  ftq_ptr_t                     legacy_last_ftq_i,
+  input  parcel_t                      legacy_last_end_i,
+  input  logic                         carry_out_valid_i,
+  input  ftq_ptr_t                     carry_out_ftq_i,
+
+  output logic                         restart_now_o,
+  output logic                         flush_back_now_o,
+  output path_mode_e                   path_mode_o,
+  output ftq_ptr_t                     path_head_o,
+  output ftq_ptr_t                     uc_base_o,
+  output ftq_ptr_t                     legacy_base_o,
+  output logic                         trim_active_o,
+  output ftq_ptr_t                     trim_ftq_o,
+  output logic                         suppress_valid_o,
+  output ftq_ptr_t                     suppress_ftq_o,
+  output logic                         legacy_flush_o,
+  output logic                         legacy_restore_o,
+  output vstate_t                      legacy_vstate_o,
+
+  input  ftq_ptr_t                     aux_info_ptr_i      [AuxInfoPorts],
+  output ftq_info_t                    aux_info_o          [AuxInfoPorts],
+
+  output logic                         path_switch_o,
+  output logic                         uop_cache_miss_o,
+
+  // --------------------------------------------------------------------------
   // Events
   // --------------------------------------------------------------------------
   output logic                         decode_redirect_o,
@@ -110,10 +158,13 @@ module flu_ftq
 
 `include "flu_assert.svh"
 
-  localparam int unsigned InfoPorts    = FetchBufWindows + RenameWidth + 2;
+  localparam int unsigned InfoPorts    = FetchBufWindows + RenameWidth + 2 + PathInfoPorts +
+                                         AuxInfoPorts;
   localparam int unsigned OutPort      = FetchBufWindows;
   localparam int unsigned FetchPort    = FetchBufWindows + RenameWidth;
   localparam int unsigned PrefetchPort = FetchPort + 1;
+  localparam int unsigned PathPort     = PrefetchPort + 1;
+  localparam int unsigned AuxPort      = PathPort + PathInfoPorts;
   localparam int unsigned AllocLimit   = FtqDepth - PredWindows;
 
   localparam logic [FtqIdxWidth:0] One = (FtqIdxWidth + 1)'(1);
@@ -205,6 +256,19 @@ module flu_ftq
   assign info_ptr[FetchPort]    = fetch_ptr;
   assign info_ptr[PrefetchPort] = prefetch_ptr;
 
+  ftq_ptr_t  path_info_ptr [PathInfoPorts];
+  ftq_info_t path_info     [PathInfoPorts];
+
+  for (genvar port = 0; port < PathInfoPorts; port++) begin : g_path_info
+    assign info_ptr[PathPort+port] = path_info_ptr[port];
+    assign path_info[port]         = info[PathPort+port];
+  end
+
+  for (genvar port = 0; port < AuxInfoPorts; port++) begin : g_aux_info
+    assign info_ptr[AuxPort+port] = aux_info_ptr_i[port];
+    assign aux_info_o[port]       = info[AuxPort+port];
+  end
+
   flu_ftq_store #(
     .InfoPorts (InfoPorts)
   ) u_store (
@@ -264,7 +328,7 @@ module flu_ftq
 
   // Ignore decode output while a full fetch-side flush is on the wires,
   // because it belongs to the flushed path.
-  assign decode_quiet = fetch_flush_q.valid && fetch_flush_q.all;
+  assign decode_quiet = (fetch_flush_q.valid && fetch_flush_q.all) || legacy_flush_o;
 
   assign resolve_cut = resolve_fire && (resolve_i.kind == RES_MISPREDICT)
                        && ftq_in_range(resolve_i.ftq, head_q, tail_q);
@@ -688,9 +752,19 @@ module flu_ftq
   assign fetch_pc    = {info[FetchPort].window, parcel_t'(info[FetchPort].start), 1'b0};
   assign prefetch_pc = {info[PrefetchPort].window, parcel_t'(info[PrefetchPort].start), 1'b0};
 
+  logic      fetch_allow;
+  logic      fetch_resume;
+  ftq_ptr_t  fetch_resume_ptr;
+  ftq_ptr_t  path_next;
+
   flu_ftq_fetch u_fetch (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
+    .allow_i                (fetch_allow),
+    .resume_i               (fetch_resume),
+    .resume_ptr_i           (fetch_resume_ptr),
+    .follow_i               (path_mode_o == PATH_UC),
+    .follow_ptr_i           (path_next),
     .head_i                 (head_q),
     .tail_i                 (tail_q),
     .restart_i              (restart_take),
@@ -713,6 +787,84 @@ module flu_ftq
     .prefetch_ready_i       (prefetch_ready_i),
     .unsent_o               (fetch_unsent)
   );
+
+  // --------------------------------------------------------------------------
+  // Delivery path
+  // --------------------------------------------------------------------------
+
+  flu_ftq_path u_path (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .cfg_i                 (cfg_i),
+    .context_i             (context_o),
+    .head_i                (head_q),
+    .tail_i                (tail_q),
+    .alloc_valid_i         (alloc_fire),
+    .alloc_i               (bp_alloc_i),
+    .restart_i             (restart_take),
+    .restart_tail_i        (restart_tail),
+    .restart_pc_i          (restart_pc),
+    .restart_suppress_i    (src_redirect && (redirect_i.kind == RDR_FUSE_SUPPRESS)),
+    .restart_back_i        (flush_back),
+    .cut_i                 (override_any),
+    .cut_tail_i            (override_pick_tail),
+    .info_ptr_o            (path_info_ptr),
+    .info_i                (path_info),
+    .fetch_ptr_i           (fetch_ptr),
+    .fetch_info_i          (info[FetchPort]),
+    .fetch_allow_o         (fetch_allow),
+    .resume_valid_o        (fetch_resume),
+    .resume_ptr_o          (fetch_resume_ptr),
+    .fetch_sent_i          (fetch_req_valid_o && fetch_req_ready_i),
+    .fetch_sent_redirect_i (fetch_req_o.redirect),
+    .lookup_valid_o        (uc_lookup_valid_o),
+    .lookup_o              (uc_lookup_o),
+    .lookup_resp_valid_i   (uc_lookup_resp_valid_i),
+    .lookup_resp_i         (uc_lookup_resp_i),
+    .req_valid_o           (uc_req_valid_o),
+    .req_o                 (uc_req_o),
+    .req_take_i            (uc_req_take_i),
+    .uc_flush_valid_o      (uc_flush_valid_o),
+    .uc_flush_from_o       (uc_flush_from_o),
+    .merge_vstate_i        (merge_vstate_i),
+    .uc_pass_valid_i       (uc_pass_valid_i),
+    .uc_pass_next_i        (uc_pass_next_i),
+    .uc_fail_valid_i       (uc_fail_valid_i),
+    .uc_fail_ftq_i         (uc_fail_ftq_i),
+    .trim_done_i           (trim_done_i),
+    .trim_pass_i           (trim_pass_i),
+    .legacy_last_valid_i   (legacy_last_valid_i),
+    .legacy_last_ftq_i     (legacy_last_ftq_i),
+    .legacy_last_end_i     (legacy_last_end_i),
+    .carry_out_valid_i     (carry_out_valid_i),
+    .carry_out_ftq_i       (carry_out_ftq_i),
+    .mode_o                (path_mode_o),
+    .uc_next_o             (path_next),
+    .uc_base_o             (uc_base_o),
+    .legacy_base_o         (legacy_base_o),
+    .trim_active_o         (trim_active_o),
+    .trim_ftq_o            (trim_ftq_o),
+    .suppress_valid_o      (suppress_valid_o),
+    .suppress_ftq_o        (suppress_ftq_o),
+    .legacy_flush_o        (legacy_flush_o),
+    .legacy_restore_o      (legacy_restore_o),
+    .legacy_vstate_o       (legacy_vstate_o),
+    .path_switch_o         (path_switch_o),
+    .uop_cache_miss_o      (uop_cache_miss_o)
+  );
+
+  assign path_head_o = head_q;
+
+  // The uop cache is flushed in the restart cycle itself, so that it can
+  // take the request for the restart target in the next cycle
+  assign restart_now_o    = restart_take;
+  assign flush_back_now_o = flush_back;
+
+  // Entries are delivered up to the later of the legacy fetch pointer and
+  // the next uop-cache request
+  ftq_ptr_t deliver_limit;
+
+  assign deliver_limit = ftq_before(fetch_unsent, path_next, head_q) ? path_next : fetch_unsent;
 
   // --------------------------------------------------------------------------
   // Registers
@@ -855,7 +1007,7 @@ module flu_ftq
   `FLU_ASSERT(RetireAllocated_A,
               retire_fire
               |-> (ftq_in_range(retire_ftq_i, retire_q, tail_q)
-                   && ftq_before(retire_ftq_i, fetch_unsent, head_q)))
+                   && ftq_before(retire_ftq_i, deliver_limit, head_q)))
   `FLU_ASSERT(RedirectAfterRetire_A,
               (redirect_fire && redirect_i.ftq_valid && started_q)
               |-> ((ftq_distance(head_q, redirect_i.ftq) <= ftq_distance(head_q, retire_step))

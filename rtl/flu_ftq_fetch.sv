@@ -11,6 +11,15 @@ module flu_ftq_fetch
   input  logic                         rst_ni,
 
   // --------------------------------------------------------------------------
+  // Delivery path
+  // --------------------------------------------------------------------------
+  input  logic                         allow_i,
+  input  logic                         resume_i,
+  input  ftq_ptr_t                     resume_ptr_i,
+  input  logic                         follow_i,
+  input  ftq_ptr_t                     follow_ptr_i,
+
+  // --------------------------------------------------------------------------
   // Queue state
   // --------------------------------------------------------------------------
   input  ftq_ptr_t                     head_i,
@@ -100,7 +109,7 @@ module flu_ftq_fetch
   // Next entry in order without the allocation bypass, which a cut never
   // meets because the queue refuses allocation in its cycle
   always_comb begin
-    step_req   = fetch_free && ftq_before(fetch_q, tail_i, head_i);
+    step_req   = fetch_free && allow_i && ftq_before(fetch_q, tail_i, head_i);
     step_valid = fetch_free ? step_req : fetch_valid_q;
     step_ftq   = fetch_free ? fetch_q : fetch_req_q.ftq;
     step_fetch = step_req ? ftq_inc(fetch_q, One) : fetch_q;
@@ -152,7 +161,7 @@ module flu_ftq_fetch
       fetch_req_d.pc  = fetch_pc_i;
 
       // The entry being allocated when fetch caught up
-      if (!step_req && alloc_i && (fetch_q == tail_i)) begin
+      if (!step_req && allow_i && alloc_i && (fetch_q == tail_i)) begin
         fetch_valid_d  = 1'b1;
         fetch_req_d.pc = alloc_pc_i;
         fetch_d        = ftq_inc(fetch_q, One);
@@ -168,6 +177,19 @@ module flu_ftq_fetch
       fetch_req_d.redirect     = 1'b1;
       fetch_req_d.noncanonical = restart_noncanonical_i;
       fetch_d                  = ftq_inc(restart_tail_i, One);
+
+    // While the uop cache delivers, the pointer follows its requests so that
+    // it never falls behind the head
+    end else if (follow_i) begin
+      fetch_valid_d = 1'b0;
+      fetch_d       = (cut_any && ftq_before(cut_tail, follow_ptr_i, head_i)) ? cut_tail :
+                                                                                  follow_ptr_i;
+
+    // The legacy path takes over from an entry that the uop cache left
+    end else if (resume_i) begin
+      fetch_valid_d = 1'b0;
+      fetch_d       = (cut_any && ftq_before(cut_tail, resume_ptr_i, head_i)) ? cut_tail :
+                                                                                  resume_ptr_i;
 
     // Truncation withdraws requests for dropped entries
     end else if (cut_any) begin
@@ -230,6 +252,7 @@ module flu_ftq_fetch
   `FLU_ASSERT(FetchNotPastTail_A,
               ftq_distance(head_i, fetch_q) <= (ftq_distance(head_i, tail_i) + One))
   `FLU_ASSERT(CutWithoutAlloc_A, cut_any |-> !alloc_i)
+  `FLU_ASSERT(ResumeIdle_A, (resume_i || follow_i) |-> !fetch_valid_q)
   `FLU_ASSERT(CutOneHot_A, $onehot0(cut_i))
   `FLU_ASSERT(RestartRequest_A,
               restart_i |=> (fetch_req_valid_o && fetch_req_o.redirect))

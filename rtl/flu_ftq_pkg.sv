@@ -37,6 +37,21 @@ package flu_ftq_pkg;
     logic       mispredict;
   } ftq_cut_t;
 
+  // Delivery path of the entries being delivered. Both paths start on a
+  // restart target until the uop cache passes or fails it.
+  typedef enum logic [1:0] {
+    PATH_LEGACY = 2'd0,
+    PATH_UC     = 2'd1,
+    PATH_BOTH   = 2'd2
+  } path_mode_e;
+
+  // Entry reads of the path choice: one per request port and the entry
+  // before the legacy fetch pointer
+  localparam int unsigned PathInfoPorts = UcMaxWays + 1;
+
+  // Entry reads of the trim stage and the fill former
+  localparam int unsigned AuxInfoPorts = 2;
+
   // Flush sources in falling priority
   typedef enum logic [2:0] {
     FLUSH_NONE     = 3'd0,

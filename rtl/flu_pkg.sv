@@ -637,6 +637,7 @@ package flu_pkg;
     vstate_t    vstate;
     sp_delta_t  sp_delta;
     logic       from_rom;
+    logic       from_uop_cache;
   } uq_uop_t;
 
   // --------------------------------------------------------------------------

@@ -33,11 +33,21 @@ module flu_sp_tracker
     input cfg_t      cfg_i,
 
     // --------------------------------------------------------------------------
+    // Trim of a uop-cache group in the cycle after the tracker
+    // --------------------------------------------------------------------------
+    input  logic      cut_valid_i,
+    input  sp_delta_t cut_delta_i,
+    input  vstate_t   cut_vstate_i,
+    output sp_delta_t out_start_delta_o,
+    output vstate_t   out_start_vstate_o,
+
+    // --------------------------------------------------------------------------
     // FTQ-entry checkpoint
     // --------------------------------------------------------------------------
     output logic      sp_ckpt_valid_o,
     output ftq_ptr_t  sp_ckpt_ftq_o,
-    output sp_delta_t sp_ckpt_delta_o
+    output sp_delta_t sp_ckpt_delta_o,
+    output vstate_t   sp_ckpt_vstate_o
 );
 
   `include "flu_assert.svh"
@@ -67,6 +77,7 @@ module flu_sp_tracker
   logic                         ckpt_valid_q;
   ftq_ptr_t                     ckpt_ftq_q;
   sp_delta_t                    ckpt_delta_q;
+  vstate_t                      ckpt_vstate_q;
 
   // --------------------------------------------------------------------------
   // Input skid
@@ -393,6 +404,7 @@ module flu_sp_tracker
       sync_uop[slot].uop.crack_cnt = CrackWidth'(1);
       sync_uop[slot].uop.last = 1'b1;
       sync_uop[slot].ftq = in_uop[slot].ftq;
+      sync_uop[slot].from_uop_cache = in_uop[slot].from_uop_cache;
       sync_uop[slot].vstate        = (in_uop[slot].uop.cls == CLS_VSET) ? previous_vstate :
                                                                          in_uop[slot].vstate;
       sync_uop[slot].sp_delta = '0;
@@ -432,13 +444,14 @@ module flu_sp_tracker
   logic      ckpt_valid_d;
   ftq_ptr_t  ckpt_ftq_d;
   sp_delta_t ckpt_delta_d;
+  vstate_t   ckpt_vstate_d;
 
   assign advance    = !(|out_valid_q) || uq_ready_i;
-  assign take    = advance && !flush_all_i && (|(active & ~stop));
+  assign take    = advance && !flush_all_i && !cut_valid_i && (|(active & ~stop));
 
   always_comb begin
     skid_valid_d = skid_valid_q;
-    if (flush_all_i || (take && done)) begin
+    if (flush_all_i || cut_valid_i || (take && done)) begin
       skid_valid_d = '0;
     end else if (!skid_full) begin
       skid_valid_d = uq_valid_i;
@@ -453,6 +466,7 @@ module flu_sp_tracker
     ckpt_valid_d  = 1'b0;
     ckpt_ftq_d    = ckpt_ftq_q;
     ckpt_delta_d  = ckpt_delta_q;
+    ckpt_vstate_d = ckpt_vstate_q;
     if (toggle && (|(active & stop))) begin
       off_d = cfg_i.sp_tracker_off;
     end
@@ -466,6 +480,7 @@ module flu_sp_tracker
         ckpt_valid_d = 1'b1;
         ckpt_ftq_d   = in_uop[slot].ftq;
         ckpt_delta_d = sync_delta[slot];
+        ckpt_vstate_d = (slot == 0) ? last_vstate_q : in_uop[(slot==0)?0 : slot-1].vstate;
       end
     end
   end
@@ -484,6 +499,7 @@ module flu_sp_tracker
       ckpt_valid_q  <= 1'b0;
       ckpt_ftq_q    <= '0;
       ckpt_delta_q  <= '0;
+      ckpt_vstate_q <= '0;
     end else if (flush_all_i) begin
       out_valid_q  <= '0;
       skid_valid_q <= '0;
@@ -495,6 +511,16 @@ module flu_sp_tracker
         delta_q       <= restore_sp_delta_i;
         last_vstate_q <= restore_vstate_i;
       end
+    end else if (cut_valid_i) begin
+      // A trimmed group drops everything the tracker took after it
+      out_valid_q   <= '0;
+      skid_valid_q  <= '0;
+      pick_q        <= '{default: '0};
+      head_q        <= '0;
+      first_q       <= 1'b1;
+      ckpt_valid_q  <= 1'b0;
+      delta_q       <= cut_delta_i;
+      last_vstate_q <= cut_vstate_i;
     end else begin
       skid_valid_q <= skid_valid_d;
       for (int slot = 0; slot < DeliverWidth; slot++) begin
@@ -503,6 +529,7 @@ module flu_sp_tracker
       ckpt_valid_q <= take && ckpt_valid_d;
       ckpt_ftq_q   <= ckpt_ftq_d;
       ckpt_delta_q <= ckpt_delta_d;
+      ckpt_vstate_q <= ckpt_vstate_d;
       if (advance) begin
         out_valid_q <= out_valid_d;
       end
@@ -519,9 +546,16 @@ module flu_sp_tracker
     end
   end
 
+  sp_delta_t start_delta_q;
+  vstate_t   start_vstate_q;
+
   always_ff @(posedge clk_i) begin
     if (advance) begin
       out_q <= out_d;
+    end
+    if (take) begin
+      start_delta_q  <= delta_q;
+      start_vstate_q <= last_vstate_q;
     end
     if (!skid_full) begin
       skid_q <= uq_i;
@@ -533,6 +567,9 @@ module flu_sp_tracker
   assign sp_ckpt_valid_o = ckpt_valid_q;
   assign sp_ckpt_ftq_o   = ckpt_ftq_q;
   assign sp_ckpt_delta_o = ckpt_delta_q;
+  assign sp_ckpt_vstate_o = ckpt_vstate_q;
+  assign out_start_delta_o  = start_delta_q;
+  assign out_start_vstate_o = start_vstate_q;
 
   // The incoming delta is replaced by the tracked one
   logic unused_inputs;
@@ -558,12 +595,16 @@ module flu_sp_tracker
   end
   `FLU_ASSERT(HeadInGroup_A, (head_q != '0) |-> in_valid[head_q] || flush_all_i)
   `FLU_ASSERT(RestoreWithFlush_A, restore_valid_i |-> flush_all_i)
+  `FLU_ASSERT(CutWithOutput_A, cut_valid_i |-> ((|uq_valid_o) && uq_ready_i))
   `FLU_ASSERT(ProgressMade_A, take |-> emit[head_q])
   for (genvar slot = 0; slot < DeliverWidth; slot++) begin : g_zero_check
     `FLU_ASSERT(ZeroTestAgrees_A,
                 (|active) |-> (reset_sync[slot] == (reset_point[slot] && (incoming[slot] != '0))))
   end
-  `FLU_ASSERT(OneEntryStart_A, take |-> $countones(emit & entry_start) <= 1)
+  // The sequencer ends a group at an entry start, and a uop-cache beat may
+  // start up to three entries, of which the first writes its checkpoint
+  `FLU_ASSERT(OneEntryStart_A,
+              (take && !in_uop[head_q].from_uop_cache) |-> ($countones(emit & entry_start) <= 1))
   `FLU_ASSERT(OffHoldsZero_A, (take && off_q) |=> (delta_q == '0))
   `FLU_ASSERT(OffSwitchAtEntry_A, (off_d != off_q) |-> (toggle && (|(active & stop))))
 

@@ -5,6 +5,8 @@
 
 module flu_top
   import flu_pkg::*;
+  import flu_ftq_pkg::*;
+  import flu_uop_cache_pkg::*;
 (
   input  logic                        clk_i,
   input  logic                        rst_ni,
@@ -201,6 +203,78 @@ module flu_top
   logic [3:0]              uops_loop;
   logic [2:0]              rename_empty_slots;
 
+  logic [UcLookupPorts-1:0]   uc_lookup_valid;
+  uc_lookup_t                 uc_lookup [UcLookupPorts];
+  logic [UcLookupPorts-1:0]   uc_lookup_resp_valid;
+  uc_lookup_resp_t            uc_lookup_resp [UcLookupPorts];
+  logic [UcReqPorts-1:0]      uc_req_valid;
+  uc_req_t                    uc_req [UcReqPorts];
+  logic [UcReqCountWidth-1:0] uc_req_take;
+  logic                       uc_flush_valid;
+  ftq_ptr_t                   uc_flush_from;
+  fetch_flush_t               uc_fetch_flush;
+  logic                       uc_dlv_valid;
+  uc_beat_t                   uc_dlv;
+  logic                       uc_dlv_ready;
+  logic                       uc_fill_valid;
+  uc_fill_t                   uc_fill;
+  logic                       uc_check_miss;
+
+  logic                       restart_now;
+  logic                       flush_back_now;
+  path_mode_e                 path_mode;
+  ftq_ptr_t                   path_head;
+  ftq_ptr_t                   uc_base;
+  ftq_ptr_t                   legacy_base;
+  logic                       trim_active;
+  ftq_ptr_t                   trim_ftq;
+  logic                       suppress_valid;
+  ftq_ptr_t                   suppress_ftq;
+  logic                       legacy_flush;
+  logic                       legacy_restore;
+  vstate_t                    legacy_vstate;
+  fetch_flush_t               legacy_fetch_flush;
+  logic                       legacy_flush_all;
+  ftq_ptr_t                   aux_info_ptr [AuxInfoPorts];
+  ftq_info_t                  aux_info [AuxInfoPorts];
+  logic                       path_switch;
+  logic                       uop_cache_miss;
+
+  logic                       carry_out_valid;
+  ftq_ptr_t                   carry_out_ftq;
+
+  logic [DeliverWidth-1:0]    merge_valid;
+  uq_uop_t                    merge [DeliverWidth];
+  logic                       merge_ready;
+  vstate_t                    merge_vstate;
+  logic                       merge_pass_valid;
+  ftq_ptr_t                   merge_pass_next;
+  logic                       merge_fail_valid;
+  ftq_ptr_t                   merge_fail_ftq;
+  logic                       legacy_last_valid;
+  ftq_ptr_t                   legacy_last_ftq;
+  parcel_t                    legacy_last_end;
+  logic                       head_record_valid;
+  uc_record_t                 head_record;
+  logic                       fill_take;
+  vstate_t                    fill_vstate;
+
+  logic [DeliverWidth-1:0]    tracked_valid;
+  uq_uop_t                    tracked [DeliverWidth];
+  logic                       tracked_ready;
+  sp_delta_t                  tracked_start_delta;
+  vstate_t                    tracked_start_vstate;
+  logic                       trim_cut;
+  sp_delta_t                  trim_delta;
+  vstate_t                    trim_vstate;
+  logic                       trim_done;
+  logic                       trim_pass;
+
+  logic                       sp_ckpt_valid;
+  ftq_ptr_t                   sp_ckpt_ftq;
+  sp_delta_t                  sp_ckpt_delta;
+  vstate_t                    sp_ckpt_vstate;
+
   // --------------------------------------------------------------------------
   // Configuration registers
   // --------------------------------------------------------------------------
@@ -280,10 +354,10 @@ module flu_top
     .dec_redirect_i       (dec_redirect),
     .dec_cf_valid_i       (dec_cf_valid),
     .dec_cf_i             (dec_cf),
-    .seq_ckpt_valid_i     (seq_ckpt_valid),
-    .seq_ckpt_ftq_i       (seq_ckpt_ftq),
-    .seq_ckpt_vstate_i    (seq_ckpt_vstate),
-    .seq_ckpt_sp_delta_i  (seq_ckpt_sp_delta),
+    .seq_ckpt_valid_i     (sp_ckpt_valid),
+    .seq_ckpt_ftq_i       (sp_ckpt_ftq),
+    .seq_ckpt_vstate_i    (sp_ckpt_vstate),
+    .seq_ckpt_sp_delta_i  (sp_ckpt_delta),
     .restore_valid_o      (restore_valid),
     .restore_vstate_o     (restore_vstate),
     .restore_sp_delta_o   (restore_sp_delta),
@@ -294,6 +368,45 @@ module flu_top
     .refetch_ptr_i        (bp_alloc_ftq),
     .refetch_vstate_o     (),
     .refetch_sp_delta_o   (),
+    .cfg_i                (cfg),
+    .uc_lookup_valid_o    (uc_lookup_valid),
+    .uc_lookup_o          (uc_lookup),
+    .uc_lookup_resp_valid_i(uc_lookup_resp_valid),
+    .uc_lookup_resp_i     (uc_lookup_resp),
+    .uc_req_valid_o       (uc_req_valid),
+    .uc_req_o             (uc_req),
+    .uc_req_take_i        (uc_req_take),
+    .uc_flush_valid_o     (uc_flush_valid),
+    .uc_flush_from_o      (uc_flush_from),
+    .merge_vstate_i       (merge_vstate),
+    .uc_pass_valid_i      (merge_pass_valid),
+    .uc_pass_next_i       (merge_pass_next),
+    .uc_fail_valid_i      (merge_fail_valid),
+    .uc_fail_ftq_i        (merge_fail_ftq),
+    .trim_done_i          (trim_done),
+    .trim_pass_i          (trim_pass),
+    .legacy_last_valid_i  (legacy_last_valid),
+    .legacy_last_ftq_i    (legacy_last_ftq),
+    .legacy_last_end_i    (legacy_last_end),
+    .carry_out_valid_i    (carry_out_valid),
+    .carry_out_ftq_i      (carry_out_ftq),
+    .restart_now_o        (restart_now),
+    .flush_back_now_o     (flush_back_now),
+    .path_mode_o          (path_mode),
+    .path_head_o          (path_head),
+    .uc_base_o            (uc_base),
+    .legacy_base_o        (legacy_base),
+    .trim_active_o        (trim_active),
+    .trim_ftq_o           (trim_ftq),
+    .suppress_valid_o     (suppress_valid),
+    .suppress_ftq_o       (suppress_ftq),
+    .legacy_flush_o       (legacy_flush),
+    .legacy_restore_o     (legacy_restore),
+    .legacy_vstate_o      (legacy_vstate),
+    .aux_info_ptr_i       (aux_info_ptr),
+    .aux_info_o           (aux_info),
+    .path_switch_o        (path_switch),
+    .uop_cache_miss_o     (uop_cache_miss),
     .decode_redirect_o    (decode_redirect),
     .backend_redirect_o   (backend_redirect)
   );
@@ -337,7 +450,7 @@ module flu_top
     .fetch_resp_valid_o  (fetch_resp_valid),
     .fetch_resp_ready_i  (fetch_resp_ready),
     .fetch_resp_o        (fetch_resp),
-    .fetch_flush_i       (fetch_flush),
+    .fetch_flush_i       (legacy_fetch_flush),
     .context_i           (context_now),
     .fence_i_i           (fence_i),
     .sfence_valid_i      (sfence_valid),
@@ -389,7 +502,7 @@ module flu_top
     .fetch_resp_valid_i (fetch_resp_valid),
     .fetch_resp_i       (fetch_resp),
     .fetch_resp_ready_o (fetch_resp_ready),
-    .fetch_flush_i      (fetch_flush),
+    .fetch_flush_i      (legacy_fetch_flush),
     .win_valid_o        (window_valid),
     .win_o              (window),
     .win_ready_i        (window_ready)
@@ -406,9 +519,9 @@ module flu_top
     .slot_valid_o     (slot_valid),
     .slot_o           (slot),
     .slot_ready_i     (slot_ready),
-    .fetch_flush_i    (fetch_flush),
-    .carry_out_valid_o(),
-    .carry_out_ftq_o  ()
+    .fetch_flush_i    (legacy_fetch_flush),
+    .carry_out_valid_o(carry_out_valid),
+    .carry_out_ftq_o  (carry_out_ftq)
   );
 
   // --------------------------------------------------------------------------
@@ -428,8 +541,8 @@ module flu_top
     .dec_redirect_o       (dec_redirect),
     .dec_cf_valid_o       (dec_cf_valid),
     .dec_cf_o             (dec_cf),
-    .flush_all_i          (flush_all),
-    .fetch_flush_i        (fetch_flush),
+    .flush_all_i          (legacy_flush_all),
+    .fetch_flush_i        (legacy_fetch_flush),
     .context_i            (context_now),
     .cfg_i                (cfg)
   );
@@ -460,7 +573,7 @@ module flu_top
     .cfg_i           (cfg),
     .context_i       (context_now),
     .fuse_suppress_i (fuse_suppress_q),
-    .flush_all_i     (flush_all)
+    .flush_all_i     (legacy_flush_all)
   );
 
   // --------------------------------------------------------------------------
@@ -478,11 +591,11 @@ module flu_top
     .uq_valid_o           (seq_valid),
     .uq_o                 (seq),
     .uq_ready_i           (seq_ready),
-    .flush_all_i          (flush_all),
-    .restore_valid_i      (restore_valid),
-    .restore_vstate_i     (restore_vstate),
-    .restore_sp_delta_i   (restore_sp_delta),
-    .restore_ftq_i        (restore_ftq),
+    .flush_all_i          (legacy_flush_all),
+    .restore_valid_i      (restore_valid || legacy_restore),
+    .restore_vstate_i     (legacy_restore ? legacy_vstate : restore_vstate),
+    .restore_sp_delta_i   (legacy_restore ? '0 : restore_sp_delta),
+    .restore_ftq_i        (legacy_restore ? legacy_base : restore_ftq),
     .vtype_return_valid_i (vtype_return_valid),
     .vtype_return_tag_i   (vtype_return_tag),
     .vtype_return_i       (vtype_return),
@@ -496,26 +609,197 @@ module flu_top
   );
 
   // --------------------------------------------------------------------------
+  // Legacy path flush
+  // --------------------------------------------------------------------------
+
+  // A path switch clears the legacy path, which then holds at most uops of
+  // entries that the uop cache delivers, and reloads the sequencer's vtype
+  always_comb begin
+    legacy_fetch_flush       = fetch_flush;
+    legacy_fetch_flush.valid = fetch_flush.valid || legacy_flush;
+    legacy_fetch_flush.all   = fetch_flush.all || legacy_flush;
+  end
+
+  assign legacy_flush_all = flush_all || legacy_flush;
+
+  // --------------------------------------------------------------------------
+  // Uop cache
+  // --------------------------------------------------------------------------
+
+  // The unit takes restarts in their own cycle, the predictor's partial
+  // flushes a cycle later, and drops the deliveries of an entry that failed
+  // its check
+  always_comb begin
+    uc_fetch_flush = '0;
+    if (fetch_flush.valid && !fetch_flush.all) begin
+      uc_fetch_flush = fetch_flush;
+    end
+    if (uc_flush_valid) begin
+      if (!uc_fetch_flush.valid || ftq_older(uc_flush_from, uc_fetch_flush.from)) begin
+        uc_fetch_flush.from = uc_flush_from;
+      end
+      uc_fetch_flush.valid = 1'b1;
+    end
+    if (restart_now) begin
+      uc_fetch_flush.valid = 1'b1;
+      uc_fetch_flush.all   = 1'b1;
+    end
+  end
+
+  flu_uop_cache u_uop_cache (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_sync_n),
+    .cfg_i               (cfg),
+    .context_i           (context_now),
+    .lookup_valid_i      (uc_lookup_valid),
+    .lookup_i            (uc_lookup),
+    .lookup_resp_valid_o (uc_lookup_resp_valid),
+    .lookup_resp_o       (uc_lookup_resp),
+    .req_valid_i         (uc_req_valid),
+    .req_i               (uc_req),
+    .req_take_o          (uc_req_take),
+    .dlv_valid_o         (uc_dlv_valid),
+    .dlv_o               (uc_dlv),
+    .dlv_ready_i         (uc_dlv_ready),
+    .fill_valid_i        (uc_fill_valid),
+    .fill_i              (uc_fill),
+    .ic_evict_valid_i    (ic_evict_valid),
+    .ic_evict_i          (ic_evict),
+    .ic_flush_all_i      (ic_flush_all),
+    .fence_i_i           (fence_i),
+    .sfence_valid_i      (sfence_valid),
+    .flush_all_i         (flush_back_now),
+    .fetch_flush_i       (uc_fetch_flush),
+    .uop_cache_miss_o    (uc_check_miss)
+  );
+
+  // --------------------------------------------------------------------------
+  // Merge of both paths
+  // --------------------------------------------------------------------------
+
+  flu_uc_merge u_merge (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_sync_n),
+    .mode_i              (path_mode),
+    .uc_base_i           (uc_base),
+    .legacy_base_i       (legacy_base),
+    .flush_all_i         (flush_all),
+    .legacy_flush_i      (legacy_flush),
+    .restore_valid_i     (restore_valid),
+    .restore_vstate_i    (restore_vstate),
+    .seq_valid_i         (seq_valid),
+    .seq_i               (seq),
+    .seq_ready_o         (seq_ready),
+    .dlv_valid_i         (uc_dlv_valid),
+    .dlv_i               (uc_dlv),
+    .dlv_ready_o         (uc_dlv_ready),
+    .out_valid_o         (merge_valid),
+    .out_o               (merge),
+    .out_ready_i         (merge_ready),
+    .trim_cut_i          (trim_cut),
+    .trim_vstate_i       (trim_vstate),
+    .trim_ftq_i          (trim_ftq),
+    .record_valid_o      (head_record_valid),
+    .record_o            (head_record),
+    .vstate_o            (merge_vstate),
+    .pass_valid_o        (merge_pass_valid),
+    .pass_next_o         (merge_pass_next),
+    .fail_valid_o        (merge_fail_valid),
+    .fail_ftq_o          (merge_fail_ftq),
+    .legacy_last_valid_o (legacy_last_valid),
+    .legacy_last_ftq_o   (legacy_last_ftq),
+    .legacy_last_end_o   (legacy_last_end),
+    .fill_take_o         (fill_take),
+    .fill_vstate_o       (fill_vstate)
+  );
+
+  // --------------------------------------------------------------------------
   // Stack-pointer tracker
   // --------------------------------------------------------------------------
 
   flu_sp_tracker u_sp_tracker (
     .clk_i              (clk_i),
     .rst_ni             (rst_sync_n),
-    .uq_valid_i         (seq_valid),
-    .uq_i               (seq),
-    .uq_ready_o         (seq_ready),
-    .uq_valid_o         (uq_valid),
-    .uq_o               (uq),
-    .uq_ready_i         (uq_ready),
+    .uq_valid_i         (merge_valid),
+    .uq_i               (merge),
+    .uq_ready_o         (merge_ready),
+    .uq_valid_o         (tracked_valid),
+    .uq_o               (tracked),
+    .uq_ready_i         (tracked_ready),
     .flush_all_i        (flush_all),
     .restore_valid_i    (restore_valid),
     .restore_sp_delta_i (restore_sp_delta),
     .restore_vstate_i   (restore_vstate),
     .cfg_i              (cfg),
-    .sp_ckpt_valid_o    (),
-    .sp_ckpt_ftq_o      (),
-    .sp_ckpt_delta_o    ()
+    .cut_valid_i        (trim_cut),
+    .cut_delta_i        (trim_delta),
+    .cut_vstate_i       (trim_vstate),
+    .out_start_delta_o  (tracked_start_delta),
+    .out_start_vstate_o (tracked_start_vstate),
+    .sp_ckpt_valid_o    (sp_ckpt_valid),
+    .sp_ckpt_ftq_o      (sp_ckpt_ftq),
+    .sp_ckpt_delta_o    (sp_ckpt_delta),
+    .sp_ckpt_vstate_o   (sp_ckpt_vstate)
+  );
+
+  // --------------------------------------------------------------------------
+  // Trim stage
+  // --------------------------------------------------------------------------
+
+  assign aux_info_ptr[0] = trim_ftq;
+
+  flu_uc_trim u_trim (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_sync_n),
+    .flush_all_i    (flush_all),
+    .in_valid_i     (tracked_valid),
+    .in_i           (tracked),
+    .in_ready_o     (tracked_ready),
+    .start_delta_i  (tracked_start_delta),
+    .start_vstate_i (tracked_start_vstate),
+    .out_valid_o    (uq_valid),
+    .out_o          (uq),
+    .out_ready_i    (uq_ready),
+    .active_i       (trim_active),
+    .ftq_i          (trim_ftq),
+    .info_i         (aux_info[0]),
+    .record_valid_i (head_record_valid),
+    .record_i       (head_record),
+    .cut_o          (trim_cut),
+    .cut_delta_o    (trim_delta),
+    .cut_vstate_o   (trim_vstate),
+    .done_o         (trim_done),
+    .pass_o         (trim_pass)
+  );
+
+  // --------------------------------------------------------------------------
+  // Fill former
+  // --------------------------------------------------------------------------
+
+  flu_uc_fill_port u_fill_port (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_sync_n),
+    .context_i         (context_now),
+    .flush_all_i       (flush_all),
+    .fetch_resp_fire_i (fetch_resp_valid && fetch_resp_ready),
+    .fetch_resp_i      (fetch_resp),
+    .carry_out_valid_i (carry_out_valid),
+    .carry_out_ftq_i   (carry_out_ftq),
+    .suppress_valid_i  (suppress_valid),
+    .suppress_ftq_i    (suppress_ftq),
+    .ic_evict_valid_i  (ic_evict_valid),
+    .ic_evict_i        (ic_evict),
+    .ic_flush_all_i    (ic_flush_all),
+    .fence_i_i         (fence_i),
+    .sfence_valid_i    (sfence_valid),
+    .take_i            (fill_take),
+    .valid_i           (seq_valid),
+    .uops_i            (seq),
+    .vstate_i          (fill_vstate),
+    .info_ptr_o        (aux_info_ptr[1]),
+    .info_i            (aux_info[1]),
+    .fill_valid_o      (uc_fill_valid),
+    .fill_o            (uc_fill)
   );
 
   // --------------------------------------------------------------------------
@@ -543,11 +827,12 @@ module flu_top
     .rename_empty_slots_o (rename_empty_slots)
   );
 
-  // Inclusion broadcasts wait for the uop cache, and ROM uops are counted
-  // at the rename transfer instead of at the sequencer
-  logic unused_inclusion;
+  // ROM uops are counted at the rename transfer instead of at the sequencer,
+  // and the entry start values come from the tracker
+  logic unused_outputs;
 
-  assign unused_inclusion = ^{ic_evict_valid, ic_evict, ic_flush_all, seq_uops_rom};
+  assign unused_outputs = ^{seq_uops_rom, seq_ckpt_valid, seq_ckpt_ftq, seq_ckpt_vstate,
+                            seq_ckpt_sp_delta, uc_check_miss, path_head};
 
   // --------------------------------------------------------------------------
   // Events
@@ -561,6 +846,8 @@ module flu_top
     events_o.uops_loop          = uops_loop;
     events_o.rename_empty_slots = rename_empty_slots;
     events_o.icache_miss        = icache_miss;
+    events_o.uop_cache_miss     = uop_cache_miss;
+    events_o.path_switch        = path_switch;
     events_o.itlb_miss          = itlb_miss;
     events_o.tag_parity_error   = tag_parity_error;
     events_o.data_parity_error  = data_parity_error;

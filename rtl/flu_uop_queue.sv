@@ -139,6 +139,7 @@ module flu_uop_queue
   // write port, which is the bypass of an empty queue.
   uq_uop_t                   candidate       [RenameWidth];
   logic                      candidate_rom   [RenameWidth];
+  logic                      candidate_uc    [RenameWidth];
   logic    [RenameWidth-1:0] candidate_valid;
   logic                      load;
   count_t                    load_count;
@@ -156,6 +157,7 @@ module flu_uop_queue
         end
       end
       candidate_rom[slot] = candidate[slot].from_rom;
+      candidate_uc[slot]  = candidate[slot].from_uop_cache;
     end
   end
 
@@ -227,6 +229,7 @@ module flu_uop_queue
 
   logic        [RenameWidth-1:0] out_valid_q;
   logic        [RenameWidth-1:0] out_rom_q;
+  logic        [RenameWidth-1:0] out_uc_q;
   logic        [RenameWidth-1:0] out_borrow_q;
   logic                          out_bare_q;
   rename_uop_t                   out_q       [RenameWidth];
@@ -251,6 +254,7 @@ module flu_uop_queue
       out_bare_q   <= bare;
       for (int slot = 0; slot < RenameWidth; slot++) begin
         out_rom_q[slot] <= candidate_rom[slot];
+        out_uc_q[slot]  <= candidate_uc[slot];
       end
     end
   end
@@ -308,14 +312,17 @@ module flu_uop_queue
   // --------------------------------------------------------------------------
 
   logic [3:0] events_rom_q;
+  logic [3:0] events_uc_q;
   logic [3:0] events_decoder_q;
   logic [2:0] events_empty_q;
   logic [3:0] delivered_rom;
+  logic [3:0] delivered_uc;
   logic [3:0] delivered_decoder;
   logic [2:0] empty_slots;
 
   always_comb begin
     delivered_rom     = '0;
+    delivered_uc      = '0;
     delivered_decoder = '0;
     empty_slots       = 3'(RenameWidth);
     for (int slot = 0; slot < RenameWidth; slot++) begin
@@ -323,6 +330,8 @@ module flu_uop_queue
         empty_slots = empty_slots - 3'd1;
         if (out_rom_q[slot]) begin
           delivered_rom = delivered_rom + 4'd1;
+        end else if (out_uc_q[slot]) begin
+          delivered_uc = delivered_uc + 4'd1;
         end else begin
           delivered_decoder = delivered_decoder + 4'd1;
         end
@@ -333,10 +342,12 @@ module flu_uop_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_rom_q     <= '0;
+      events_uc_q      <= '0;
       events_decoder_q <= '0;
       events_empty_q   <= '0;
     end else begin
       events_rom_q     <= rename_ready_i ? delivered_rom : '0;
+      events_uc_q      <= rename_ready_i ? delivered_uc : '0;
       events_decoder_q <= rename_ready_i ? delivered_decoder : '0;
       events_empty_q   <= rename_ready_i ? empty_slots : '0;
     end
@@ -344,7 +355,7 @@ module flu_uop_queue
 
   assign uops_rom_o           = events_rom_q;
   assign uops_decoder_o       = events_decoder_q;
-  assign uops_uop_cache_o     = '0;
+  assign uops_uop_cache_o     = events_uc_q;
   assign uops_loop_o          = '0;
   assign rename_empty_slots_o = events_empty_q;
 

@@ -1,6 +1,8 @@
 rtl/flu_pkg.sv
 rtl/flu_ftq_pkg.sv
+rtl/flu_uop_cache_pkg.sv
 rtl/flu_ftq_store.sv
 rtl/flu_ftq_fetch.sv
+rtl/flu_ftq_path.sv
 rtl/flu_ftq.sv
 dv/unit/ftq/tb_ftq.sv

@@ -60,6 +60,35 @@ module tb_ftq;
   fetch_flush_t            fetch_flush;
   logic                    flush_all;
   context_t                context_out;
+
+  // Uop-cache side: the cache is off, so every entry takes the legacy path,
+  // and the path state is checked to stay there
+  cfg_t                                       path_cfg;
+  logic [flu_uop_cache_pkg::UcLookupPorts-1:0] uc_lookup_valid;
+  flu_uop_cache_pkg::uc_lookup_t              uc_lookup [flu_uop_cache_pkg::UcLookupPorts];
+  logic [flu_uop_cache_pkg::UcLookupPorts-1:0] uc_lookup_resp_valid;
+  flu_uop_cache_pkg::uc_lookup_resp_t         uc_lookup_resp [flu_uop_cache_pkg::UcLookupPorts];
+  logic [flu_uop_cache_pkg::UcReqPorts-1:0]    uc_req_valid;
+  flu_uop_cache_pkg::uc_req_t                 uc_req [flu_uop_cache_pkg::UcReqPorts];
+  logic [flu_uop_cache_pkg::UcReqCountWidth-1:0] uc_req_take;
+  flu_ftq_pkg::path_mode_e                    path_mode;
+  logic                                       legacy_flush;
+  ftq_ptr_t                                   aux_info_ptr [flu_ftq_pkg::AuxInfoPorts];
+
+  always_comb begin
+    path_cfg               = '0;
+    path_cfg.uop_cache_off = 1'b1;
+    uc_lookup_resp_valid   = '0;
+    uc_lookup_resp         = '{default: '0};
+    uc_req_take            = '0;
+    aux_info_ptr           = '{default: '0};
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ((path_mode != flu_ftq_pkg::PATH_LEGACY) || (uc_req_valid != '0) || legacy_flush)) begin
+      fail("uop-cache path left the legacy path while the cache is off");
+    end
+  end
   logic                    fence_i;
   logic                    sfence_valid;
   sfence_t                 sfence;
@@ -149,6 +178,45 @@ module tb_ftq;
     .refetch_ptr_i        (refetch_ptr),
     .refetch_vstate_o     (refetch_vstate),
     .refetch_sp_delta_o   (refetch_sp_delta),
+    .cfg_i                (path_cfg),
+    .uc_lookup_valid_o    (uc_lookup_valid),
+    .uc_lookup_o          (uc_lookup),
+    .uc_lookup_resp_valid_i(uc_lookup_resp_valid),
+    .uc_lookup_resp_i     (uc_lookup_resp),
+    .uc_req_valid_o       (uc_req_valid),
+    .uc_req_o             (uc_req),
+    .uc_req_take_i        (uc_req_take),
+    .uc_flush_valid_o     (),
+    .uc_flush_from_o      (),
+    .merge_vstate_i       ('0),
+    .uc_pass_valid_i      (1'b0),
+    .uc_pass_next_i       ('0),
+    .uc_fail_valid_i      (1'b0),
+    .uc_fail_ftq_i        ('0),
+    .trim_done_i          (1'b0),
+    .trim_pass_i          (1'b0),
+    .legacy_last_valid_i  (1'b0),
+    .legacy_last_ftq_i    ('0),
+    .legacy_last_end_i    ('0),
+    .carry_out_valid_i    (1'b0),
+    .carry_out_ftq_i      ('0),
+    .restart_now_o        (),
+    .flush_back_now_o     (),
+    .path_mode_o          (path_mode),
+    .path_head_o          (),
+    .uc_base_o            (),
+    .legacy_base_o        (),
+    .trim_active_o        (),
+    .trim_ftq_o           (),
+    .suppress_valid_o     (),
+    .suppress_ftq_o       (),
+    .legacy_flush_o       (legacy_flush),
+    .legacy_restore_o     (),
+    .legacy_vstate_o      (),
+    .aux_info_ptr_i       (aux_info_ptr),
+    .aux_info_o           (),
+    .path_switch_o        (),
+    .uop_cache_miss_o     (),
     .decode_redirect_o    (decode_redirect_event),
     .backend_redirect_o   (backend_redirect_event)
   );

@@ -40,6 +40,12 @@ module tb_sp_tracker;
   logic                         ckpt_valid;
   ftq_ptr_t                     ckpt_ftq;
   sp_delta_t                    ckpt_delta;
+  vstate_t                      ckpt_vstate;
+  logic                         cut_valid;
+  sp_delta_t                    cut_delta;
+  vstate_t                      cut_vstate;
+  sp_delta_t                    start_delta;
+  vstate_t                      start_vstate;
 
   flu_sp_tracker u_dut (
       .clk_i             (clk),
@@ -55,9 +61,15 @@ module tb_sp_tracker;
       .restore_sp_delta_i(restore_delta),
       .restore_vstate_i  (restore_vstate),
       .cfg_i             (cfg),
+      .cut_valid_i       (cut_valid),
+      .cut_delta_i       (cut_delta),
+      .cut_vstate_i      (cut_vstate),
+      .out_start_delta_o (start_delta),
+      .out_start_vstate_o(start_vstate),
       .sp_ckpt_valid_o   (ckpt_valid),
       .sp_ckpt_ftq_o     (ckpt_ftq),
-      .sp_ckpt_delta_o   (ckpt_delta)
+      .sp_ckpt_delta_o   (ckpt_delta),
+      .sp_ckpt_vstate_o  (ckpt_vstate)
   );
 
   int cycle;
@@ -646,6 +658,7 @@ module tb_sp_tracker;
   initial begin
     list_t g;
     list_t rom;
+    int    start_expected;
 
     in_valid       = '0;
     out_ready      = 1'b1;
@@ -653,6 +666,9 @@ module tb_sp_tracker;
     restore_valid  = 1'b0;
     restore_delta  = '0;
     restore_vstate = '0;
+    cut_valid      = 1'b0;
+    cut_delta      = '0;
+    cut_vstate     = '0;
     cfg            = '0;
     showing        = 1'b0;
     took           = 1'b0;
@@ -814,6 +830,30 @@ module tb_sp_tracker;
     ops = '{10'd3, OP_SP_ADJUST, 10'd3};
     imms = '{-40, 48, 0};
     deltas = '{-48, 0, 0};
+    directed(g, ops, imms, deltas);
+
+    // Trim in the cycle after the tracker: the group leaves, everything taken
+    // after it is dropped, and the next group starts from the forwarded delta
+    run_until_empty();
+    start_expected = model_delta;
+    groups.push_back(in_entry('{addi(Sp, Sp, -16), addi(Sp, Sp, -16)}));
+    do begin
+      drive_step();
+    end while (out_valid == '0);
+    if (int'($signed(start_delta)) != start_expected) begin
+      fail($sformatf("group start delta %0d, expected %0d", $signed(start_delta), start_expected));
+    end
+    cut_valid  = 1'b1;
+    cut_delta  = sp_delta_t'(-8);
+    cut_vstate = model_last_vstate;
+    @(negedge clk);
+    cut_valid   = 1'b0;
+    model_delta = -8;
+    model_first = 1'b1;
+    g = in_entry('{mem(CLS_STORE, 1, Sp, 8, 1'b0)});
+    ops    = '{10'd3};
+    imms   = '{0};
+    deltas = '{-8};
     directed(g, ops, imms, deltas);
 
     // Random traffic with backpressure, flushes, restores, disable changes

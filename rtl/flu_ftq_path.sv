@@ -1,0 +1,541 @@
+// ============================================================================
+// flu_ftq_path.sv
+// Delivery path choice, uop-cache requests and path switches
+// ============================================================================
+
+module flu_ftq_path
+  import flu_pkg::*;
+  import flu_ftq_pkg::*;
+  import flu_uop_cache_pkg::*;
+(
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+
+  input  cfg_t                         cfg_i,
+  input  context_t                     context_i,
+
+  // --------------------------------------------------------------------------
+  // Queue state
+  // --------------------------------------------------------------------------
+  input  ftq_ptr_t                     head_i,
+  input  ftq_ptr_t                     tail_i,
+  input  logic [PredWindows-1:0]       alloc_valid_i,
+  input  bp_window_t                   alloc_i             [PredWindows],
+  input  logic                         restart_i,
+  input  ftq_ptr_t                     restart_tail_i,
+  input  vaddr_t                       restart_pc_i,
+  input  logic                         restart_suppress_i,
+  input  logic                         restart_back_i,
+  input  logic                         cut_i,
+  input  ftq_ptr_t                     cut_tail_i,
+
+  // --------------------------------------------------------------------------
+  // Entry reads
+  // --------------------------------------------------------------------------
+  output ftq_ptr_t                     info_ptr_o          [PathInfoPorts],
+  input  ftq_info_t                    info_i              [PathInfoPorts],
+  input  ftq_ptr_t                     fetch_ptr_i,
+  input  ftq_info_t                    fetch_info_i,
+
+  // --------------------------------------------------------------------------
+  // Legacy fetch control
+  // --------------------------------------------------------------------------
+  output logic                         fetch_allow_o,
+  output logic                         resume_valid_o,
+  output ftq_ptr_t                     resume_ptr_o,
+  input  logic                         fetch_sent_i,
+  input  logic                         fetch_sent_redirect_i,
+
+  // --------------------------------------------------------------------------
+  // Uop cache
+  // --------------------------------------------------------------------------
+  output logic [UcLookupPorts-1:0]     lookup_valid_o,
+  output uc_lookup_t                   lookup_o            [UcLookupPorts],
+  input  logic [UcLookupPorts-1:0]     lookup_resp_valid_i,
+  input  uc_lookup_resp_t              lookup_resp_i       [UcLookupPorts],
+  output logic [UcReqPorts-1:0]        req_valid_o,
+  output uc_req_t                      req_o               [UcReqPorts],
+  input  logic [UcReqCountWidth-1:0]   req_take_i,
+  output logic                         uc_flush_valid_o,
+  output ftq_ptr_t                     uc_flush_from_o,
+
+  // --------------------------------------------------------------------------
+  // Merge and trim stage
+  // --------------------------------------------------------------------------
+  input  vstate_t                      merge_vstate_i,
+  input  logic                         uc_pass_valid_i,
+  input  ftq_ptr_t                     uc_pass_next_i,
+  input  logic                         uc_fail_valid_i,
+  input  ftq_ptr_t                     uc_fail_ftq_i,
+  input  logic                         trim_done_i,
+  input  logic                         trim_pass_i,
+  input  logic                         legacy_last_valid_i,
+  input  ftq_ptr_t                     legacy_last_ftq_i,
+  input  parcel_t                      legacy_last_end_i,
+  input  logic                         carry_out_valid_i,
+  input  ftq_ptr_t                     carry_out_ftq_i,
+
+  output path_mode_e                   mode_o,
+  output ftq_ptr_t                     uc_next_o,
+  output ftq_ptr_t                     uc_base_o,
+  output ftq_ptr_t                     legacy_base_o,
+  output logic                         trim_active_o,
+  output ftq_ptr_t                     trim_ftq_o,
+  output logic                         suppress_valid_o,
+  output ftq_ptr_t                     suppress_ftq_o,
+
+  // --------------------------------------------------------------------------
+  // Legacy path flush and restore
+  // --------------------------------------------------------------------------
+  output logic                         legacy_flush_o,
+  output logic                         legacy_restore_o,
+  output vstate_t                      legacy_vstate_o,
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+  output logic                         path_switch_o,
+  output logic                         uop_cache_miss_o
+);
+
+`include "flu_assert.svh"
+
+  localparam logic [FtqIdxWidth:0] One = (FtqIdxWidth + 1)'(1);
+  localparam int unsigned PrevPort = UcReqPorts;
+
+  // --------------------------------------------------------------------------
+  // Hints
+  // --------------------------------------------------------------------------
+
+  // One hit mark per entry from the look-ahead lookups. An allocation clears
+  // the mark of its slot and wins over a response for the same slot.
+  ftq_mask_t hint_valid_q;
+  ftq_mask_t hint_hit_q;
+  ftq_mask_t hint_valid_d;
+  ftq_mask_t hint_hit_d;
+
+  always_comb begin
+    hint_valid_d = hint_valid_q;
+    hint_hit_d   = hint_hit_q;
+    for (int port = 0; port < UcLookupPorts; port++) begin
+      if (lookup_resp_valid_i[port]) begin
+        hint_valid_d[lookup_resp_i[port].ftq.idx] = 1'b1;
+        hint_hit_d[lookup_resp_i[port].ftq.idx]   = lookup_resp_i[port].hit;
+      end
+    end
+    for (int k = 0; k < PredWindows; k++) begin
+      if (alloc_valid_i[k]) begin
+        hint_valid_d[ftq_inc(tail_i, (FtqIdxWidth + 1)'(k)).idx] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hint_valid_q <= '0;
+      hint_hit_q   <= '0;
+    end else begin
+      hint_valid_q <= hint_valid_d;
+      hint_hit_q   <= hint_hit_d;
+    end
+  end
+
+  // Lookups of the entries being allocated, with the start of their PC. A
+  // back-end flush drops the responses in flight, so the next entry of the
+  // active path is looked up again on the last port while it has no mark.
+  localparam int unsigned RelookupPort = UcLookupPorts - 1;
+
+  logic      relookup;
+  ftq_ptr_t  relookup_ptr;
+  ftq_info_t relookup_info;
+
+  always_comb begin
+    for (int k = 0; k < PredWindows; k++) begin
+      lookup_valid_o[k]      = alloc_valid_i[k];
+      lookup_o[k].ftq        = ftq_inc(tail_i, (FtqIdxWidth + 1)'(k));
+      lookup_o[k].window     = alloc_i[k].pc[VaWidth-1:WindowLsb];
+      lookup_o[k].start      = offset_t'({1'b0, alloc_i[k].pc[WindowLsb-1:1]});
+      lookup_o[k].end_parcel = alloc_i[k].end_parcel;
+      lookup_o[k].taken      = alloc_i[k].taken;
+      lookup_o[k].vstate     = merge_vstate_i;
+    end
+    if (relookup) begin
+      lookup_valid_o[RelookupPort]      = 1'b1;
+      lookup_o[RelookupPort].ftq        = relookup_ptr;
+      lookup_o[RelookupPort].window     = relookup_info.window;
+      lookup_o[RelookupPort].start      = relookup_info.start;
+      lookup_o[RelookupPort].end_parcel = relookup_info.end_parcel;
+      lookup_o[RelookupPort].taken      = relookup_info.taken;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Path state
+  // --------------------------------------------------------------------------
+
+  path_mode_e mode_q;
+  path_mode_e mode_d;
+  ftq_ptr_t   uc_next_q;
+  ftq_ptr_t   uc_next_d;
+  ftq_ptr_t   uc_done_q;
+  ftq_ptr_t   uc_done_d;
+  ftq_ptr_t   legacy_base_q;
+  ftq_ptr_t   legacy_base_d;
+  logic       head_req_q;
+  logic       head_req_d;
+  ftq_ptr_t   head_ftq_q;
+  vaddr_t     head_pc_q;
+  logic       switch_in_q;
+  logic       switch_in_d;
+  ftq_ptr_t   switch_ptr_q;
+  parcel_t    switch_end_q;
+  logic       switch_out_q;
+  logic       switch_out_d;
+  logic       refused_q;
+  logic       refused_d;
+  ftq_ptr_t   refused_ptr_q;
+  logic       suppress_q;
+  ftq_ptr_t   suppress_ptr_q;
+  logic       legacy_flush_d;
+  logic       legacy_restore_d;
+  logic       uc_flush_d;
+  ftq_ptr_t   uc_flush_from_d;
+  logic       resume_d;
+  ftq_ptr_t   resume_ptr_d;
+  logic       switch_event_d;
+
+  // An entry may go to the uop cache when its lookup hit and neither the
+  // configuration, single-step nor a fusion-suppress refetch forbids it
+  function automatic logic eligible(ftq_ptr_t ptr);
+    return hint_valid_q[ptr.idx] && hint_hit_q[ptr.idx] && !cfg_i.uop_cache_off &&
+        !context_i.single_step && !(suppress_q && (ptr == suppress_ptr_q));
+  endfunction
+
+  function automatic logic allocated(ftq_ptr_t ptr);
+    return ftq_in_range(ptr, head_i, tail_i);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Uop-cache requests
+  // --------------------------------------------------------------------------
+
+  logic block_requests;
+
+  assign block_requests = switch_out_q || uc_flush_valid_o || (mode_q == PATH_LEGACY);
+
+  for (genvar k = 0; k < UcReqPorts; k++) begin : g_req_ptr
+    assign info_ptr_o[k] = ftq_inc(uc_next_q, (FtqIdxWidth + 1)'(k));
+  end
+
+  always_comb begin
+    logic chain;
+    chain = !block_requests;
+    for (int k = 0; k < UcReqPorts; k++) begin
+      ftq_ptr_t ptr;
+      ptr            = ftq_inc(uc_next_q, (FtqIdxWidth + 1)'(k));
+      chain          = chain && allocated(ptr) && info_i[k].final_end && eligible(ptr);
+      req_valid_o[k] = chain && (mode_q == PATH_UC);
+      req_o[k]       = '{
+        ftq:        ptr,
+        window:     info_i[k].window,
+        start:      info_i[k].start,
+        end_parcel: info_i[k].end_parcel,
+        end_final:  1'b1,
+        taken:      info_i[k].taken
+      };
+    end
+
+    // The redirect target goes alone, before its entry is final, and the
+    // trim stage cuts it to the final end
+    if ((mode_q == PATH_BOTH) && head_req_q) begin
+      req_valid_o    = '0;
+      req_valid_o[0] = !uc_flush_valid_o;
+      req_o[0]       = '{
+        ftq:        head_ftq_q,
+        window:     head_pc_q[VaWidth-1:WindowLsb],
+        start:      offset_t'({1'b0, head_pc_q[WindowLsb-1:1]}),
+        end_parcel: parcel_t'(Parcels - 1),
+        end_final:  1'b0,
+        taken:      1'b0
+      };
+    end
+  end
+
+  // Entry before the legacy fetch pointer, for the switch to the uop cache
+  assign info_ptr_o[PrevPort] = ftq_inc(fetch_ptr_i, '1);
+
+  assign relookup_ptr  = (mode_q == PATH_LEGACY) ? fetch_ptr_i : uc_next_q;
+  assign relookup_info = (mode_q == PATH_LEGACY) ? fetch_info_i : info_i[0];
+  assign relookup      = !alloc_valid_i[RelookupPort] && allocated(relookup_ptr) &&
+      !hint_valid_q[relookup_ptr.idx] && !cfg_i.uop_cache_off;
+
+  // --------------------------------------------------------------------------
+  // Switch decisions
+  // --------------------------------------------------------------------------
+
+  logic     restart_both;
+  logic     start_switch_in;
+  logic     switch_in_done;
+  logic     switch_in_abort;
+  logic     next_miss;
+  ftq_ptr_t switch_prev;
+
+  // Legacy to uop cache at entry X = the legacy fetch pointer, before X is
+  // sent. It completes once the legacy path has delivered the last uop of
+  // X - 1, and is refused when X - 1 ends with an open first half, which the
+  // aligner then holds for X.
+  assign start_switch_in = (mode_q == PATH_LEGACY) && !switch_in_q && !restart_i && !cut_i &&
+      !resume_valid_o && !legacy_flush_o &&
+      allocated(fetch_ptr_i) && fetch_info_i.final_end && eligible(fetch_ptr_i) &&
+      allocated(info_ptr_o[PrevPort]) && info_i[PrevPort].final_end &&
+      (fetch_ptr_i != legacy_base_q) &&
+      !(refused_q && (refused_ptr_q == fetch_ptr_i));
+
+  assign restart_both = restart_back_i && !cfg_i.uop_cache_off && !context_i.single_step &&
+      !restart_suppress_i;
+
+  assign switch_prev     = ftq_inc(switch_ptr_q, '1);
+  assign switch_in_done  = switch_in_q && legacy_last_valid_i && (legacy_last_ftq_i == switch_prev) &&
+      (legacy_last_end_i == switch_end_q);
+  assign switch_in_abort = switch_in_q && carry_out_valid_i && (carry_out_ftq_i == switch_prev);
+
+  // Uop cache to legacy at the next entry when its lookup missed
+  assign next_miss = (mode_q == PATH_UC) && allocated(uc_next_q) && info_i[0].final_end &&
+      hint_valid_q[uc_next_q.idx] && !eligible(uc_next_q);
+
+  always_comb begin
+    mode_d           = mode_q;
+    uc_next_d        = uc_next_q;
+    uc_done_d        = uc_done_q;
+    legacy_base_d    = legacy_base_q;
+    head_req_d       = head_req_q;
+    switch_in_d      = switch_in_q;
+    switch_out_d     = switch_out_q;
+    refused_d        = refused_q;
+    legacy_flush_d   = 1'b0;
+    legacy_restore_d = 1'b0;
+    uc_flush_d       = 1'b0;
+    uc_flush_from_d  = uc_flush_from_o;
+    resume_d         = 1'b0;
+    resume_ptr_d     = resume_ptr_o;
+    switch_event_d   = 1'b0;
+
+    // Requests taken and entries passed
+    uc_next_d = ftq_inc(uc_next_q, (FtqIdxWidth + 1)'(req_take_i));
+    if ((mode_q == PATH_BOTH) && head_req_q && (req_take_i != '0)) begin
+      head_req_d = 1'b0;
+      uc_next_d  = ftq_inc(head_ftq_q, One);
+    end
+    if (uc_pass_valid_i) begin
+      uc_done_d = uc_pass_next_i;
+    end
+
+    case (mode_q)
+      PATH_LEGACY: begin
+        if (start_switch_in) begin
+          switch_in_d = 1'b1;
+        end
+        if (switch_in_abort) begin
+          switch_in_d = 1'b0;
+          refused_d   = 1'b1;
+        end else if (switch_in_done) begin
+          switch_in_d    = 1'b0;
+          mode_d         = PATH_UC;
+          uc_next_d      = switch_ptr_q;
+          uc_done_d      = switch_ptr_q;
+          switch_event_d = 1'b1;
+        end
+      end
+
+      PATH_UC: begin
+        if (uc_fail_valid_i) begin
+          mode_d           = PATH_LEGACY;
+          switch_out_d     = 1'b0;
+          legacy_base_d    = uc_fail_ftq_i;
+          uc_flush_d       = 1'b1;
+          uc_flush_from_d  = uc_fail_ftq_i;
+          legacy_flush_d   = 1'b1;
+          legacy_restore_d = 1'b1;
+          resume_d         = 1'b1;
+          resume_ptr_d     = uc_fail_ftq_i;
+          switch_event_d   = 1'b1;
+        end else if (switch_out_q && (uc_done_q == uc_next_q)) begin
+          mode_d           = PATH_LEGACY;
+          switch_out_d     = 1'b0;
+          legacy_base_d    = uc_next_q;
+          legacy_flush_d   = 1'b1;
+          legacy_restore_d = 1'b1;
+          resume_d         = 1'b1;
+          resume_ptr_d     = uc_next_q;
+          switch_event_d   = 1'b1;
+        end else if (next_miss && (req_take_i == '0)) begin
+          switch_out_d = 1'b1;
+        end
+      end
+
+      PATH_BOTH: begin
+        if (uc_fail_valid_i || (trim_done_i && !trim_pass_i)) begin
+          mode_d          = PATH_LEGACY;
+          head_req_d      = 1'b0;
+          uc_flush_d      = 1'b1;
+          uc_flush_from_d = head_ftq_q;
+        end else if (trim_done_i) begin
+          mode_d         = PATH_UC;
+          uc_next_d      = ftq_inc(head_ftq_q, One);
+          uc_done_d      = ftq_inc(head_ftq_q, One);
+          legacy_base_d  = ftq_inc(head_ftq_q, One);
+          legacy_flush_d = 1'b1;
+          switch_event_d = 1'b1;
+        end
+      end
+
+      default: begin
+        mode_d = PATH_LEGACY;
+      end
+    endcase
+
+    // A predictor override drops the entries from its new tail on
+    if (cut_i) begin
+      if (ftq_before(cut_tail_i, uc_next_d, head_i)) begin
+        uc_next_d = cut_tail_i;
+      end
+      if (ftq_before(cut_tail_i, uc_done_d, head_i)) begin
+        uc_done_d = cut_tail_i;
+      end
+      if (switch_in_q && !ftq_before(switch_ptr_q, cut_tail_i, head_i)) begin
+        switch_in_d = 1'b0;
+      end
+    end
+
+    // A back-end restart starts both paths on the target when the uop cache
+    // may serve it. A decode redirect leaves older uops in the legacy path,
+    // so the legacy path continues alone.
+    if (restart_i) begin
+      mode_d        = restart_both ? PATH_BOTH : PATH_LEGACY;
+      head_req_d    = restart_both;
+      uc_next_d     = ftq_inc(restart_tail_i, One);
+      uc_done_d     = restart_tail_i;
+      legacy_base_d = restart_tail_i;
+      switch_in_d   = 1'b0;
+      switch_out_d  = 1'b0;
+      refused_d     = 1'b0;
+      uc_flush_d    = 1'b0;
+      legacy_flush_d   = 1'b0;
+      legacy_restore_d = 1'b0;
+      resume_d      = 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+
+  logic uop_cache_miss_q;
+  logic path_switch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q           <= PATH_LEGACY;
+      uc_next_q        <= '0;
+      uc_done_q        <= '0;
+      legacy_base_q    <= '0;
+      head_req_q       <= 1'b0;
+      head_ftq_q       <= '0;
+      head_pc_q        <= '0;
+      switch_in_q      <= 1'b0;
+      switch_ptr_q     <= '0;
+      switch_end_q     <= '0;
+      switch_out_q     <= 1'b0;
+      refused_q        <= 1'b0;
+      refused_ptr_q    <= '0;
+      suppress_q       <= 1'b0;
+      suppress_ptr_q   <= '0;
+      legacy_flush_o   <= 1'b0;
+      legacy_restore_o <= 1'b0;
+      uc_flush_valid_o <= 1'b0;
+      uc_flush_from_o  <= '0;
+      resume_valid_o   <= 1'b0;
+      resume_ptr_o     <= '0;
+      path_switch_q    <= 1'b0;
+      uop_cache_miss_q <= 1'b0;
+    end else begin
+      mode_q           <= mode_d;
+      uc_next_q        <= uc_next_d;
+      uc_done_q        <= uc_done_d;
+      legacy_base_q    <= legacy_base_d;
+      head_req_q       <= head_req_d;
+      switch_in_q      <= switch_in_d;
+      switch_out_q     <= switch_out_d;
+      refused_q        <= refused_d;
+      legacy_flush_o   <= legacy_flush_d;
+      legacy_restore_o <= legacy_restore_d;
+      uc_flush_valid_o <= uc_flush_d;
+      uc_flush_from_o  <= uc_flush_from_d;
+      resume_valid_o   <= resume_d;
+      resume_ptr_o     <= resume_ptr_d;
+      path_switch_q    <= switch_event_d;
+      uop_cache_miss_q <= !cfg_i.uop_cache_off && !context_i.single_step &&
+          ((fetch_sent_i && !fetch_sent_redirect_i) ||
+           ((mode_q == PATH_BOTH) && (uc_fail_valid_i || (trim_done_i && !trim_pass_i))));
+      if (restart_i) begin
+        head_ftq_q <= restart_tail_i;
+        head_pc_q  <= restart_pc_i;
+        suppress_q     <= restart_suppress_i;
+        suppress_ptr_q <= restart_tail_i;
+      end
+      if (start_switch_in) begin
+        switch_ptr_q <= fetch_ptr_i;
+        switch_end_q <= info_i[PrevPort].end_parcel;
+      end
+      if (switch_in_abort) begin
+        refused_ptr_q <= switch_ptr_q;
+      end
+    end
+  end
+
+  // The sequencer takes the vtype after the last entry that the uop cache
+  // delivered
+  assign legacy_vstate_o  = merge_vstate_i;
+
+  // Legacy fetch runs only on the legacy path and holds at a pending switch
+  assign fetch_allow_o    = (mode_q == PATH_LEGACY) && !switch_in_q && !start_switch_in;
+
+  assign mode_o           = mode_q;
+  assign uc_next_o        = uc_next_q;
+  assign uc_base_o        = uc_done_q;
+  assign legacy_base_o    = legacy_base_q;
+  assign trim_active_o    = (mode_q == PATH_BOTH);
+  assign trim_ftq_o       = head_ftq_q;
+  assign suppress_valid_o = suppress_q;
+  assign suppress_ftq_o   = suppress_ptr_q;
+  assign path_switch_o    = path_switch_q;
+  assign uop_cache_miss_o = uop_cache_miss_q;
+
+  // Fields the path choice does not read
+  logic unused_fields;
+
+  assign unused_fields = ^{cfg_i, context_i, fetch_info_i, head_pc_q[0], relookup_info};
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `FLU_ASSERT(ReqContiguous_A, ((req_valid_o + UcReqPorts'(1)) & req_valid_o) == '0)
+  `FLU_ASSERT(TakeWithinValid_A, int'(req_take_i) <= $countones(req_valid_o))
+  `FLU_ASSERT(NoRequestOnLegacy_A, (mode_q == PATH_LEGACY) |-> (req_valid_o == '0))
+  `FLU_ASSERT(NoFetchOffLegacy_A, fetch_allow_o |-> (mode_q == PATH_LEGACY))
+  `FLU_ASSERT(DonePrecedesNext_A,
+              (mode_q == PATH_UC) |-> (ftq_distance(uc_done_q, uc_next_q) <= ftq_count_t'(FtqDepth)))
+  `FLU_ASSERT(PassInOrder_A,
+              (uc_pass_valid_i && (mode_q == PATH_UC))
+              |-> (ftq_distance(uc_done_q, uc_pass_next_i) <= ftq_distance(uc_done_q, uc_next_q)))
+  `FLU_ASSERT(SwitchOutDrained_A,
+              ((mode_q == PATH_UC) && (mode_d == PATH_LEGACY) && !uc_fail_valid_i && !restart_i)
+              |-> (uc_done_q == uc_next_q))
+  `FLU_ASSERT_KNOWN(ModeKnown_A, mode_q)
+  `FLU_COVER(SwitchIn_C, switch_in_done && !restart_i)
+  `FLU_COVER(SwitchInRefused_C, switch_in_abort)
+  `FLU_COVER(SwitchOut_C, (mode_q == PATH_UC) && (mode_d == PATH_LEGACY) && !restart_i)
+  `FLU_COVER(HeadPass_C, (mode_q == PATH_BOTH) && trim_done_i && trim_pass_i)
+
+endmodule

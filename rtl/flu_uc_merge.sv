@@ -1,0 +1,362 @@
+// ============================================================================
+// flu_uc_merge.sv
+// Merge of both delivery paths ahead of the stack tracker
+// ============================================================================
+
+module flu_uc_merge
+  import flu_pkg::*;
+  import flu_ftq_pkg::*;
+  import flu_uop_cache_pkg::*;
+(
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+
+  // --------------------------------------------------------------------------
+  // Path state
+  // --------------------------------------------------------------------------
+  input  path_mode_e                   mode_i,
+  input  ftq_ptr_t                     uc_base_i,
+  input  ftq_ptr_t                     legacy_base_i,
+  input  logic                         flush_all_i,
+  input  logic                         legacy_flush_i,
+  input  logic                         restore_valid_i,
+  input  vstate_t                      restore_vstate_i,
+
+  // --------------------------------------------------------------------------
+  // Legacy path
+  // --------------------------------------------------------------------------
+  input  logic [DeliverWidth-1:0]      seq_valid_i,
+  input  uq_uop_t                      seq_i               [DeliverWidth],
+  output logic                         seq_ready_o,
+
+  // --------------------------------------------------------------------------
+  // Uop cache
+  // --------------------------------------------------------------------------
+  input  logic                         dlv_valid_i,
+  input  uc_beat_t                     dlv_i,
+  output logic                         dlv_ready_o,
+
+  // --------------------------------------------------------------------------
+  // Stack tracker
+  // --------------------------------------------------------------------------
+  output logic [DeliverWidth-1:0]      out_valid_o,
+  output uq_uop_t                      out_o               [DeliverWidth],
+  input  logic                         out_ready_i,
+
+  // --------------------------------------------------------------------------
+  // Trim stage
+  // --------------------------------------------------------------------------
+  input  logic                         trim_cut_i,
+  input  vstate_t                      trim_vstate_i,
+  input  ftq_ptr_t                     trim_ftq_i,
+  output logic                         record_valid_o,
+  output uc_record_t                   record_o,
+
+  // --------------------------------------------------------------------------
+  // Path choice
+  // --------------------------------------------------------------------------
+  output vstate_t                      vstate_o,
+  output logic                         pass_valid_o,
+  output ftq_ptr_t                     pass_next_o,
+  output logic                         fail_valid_o,
+  output ftq_ptr_t                     fail_ftq_o,
+  output logic                         legacy_last_valid_o,
+  output ftq_ptr_t                     legacy_last_ftq_o,
+  output parcel_t                      legacy_last_end_o,
+
+  // --------------------------------------------------------------------------
+  // Fill former
+  // --------------------------------------------------------------------------
+  output logic                         fill_take_o,
+  output vstate_t                      fill_vstate_o
+);
+
+`include "flu_assert.svh"
+
+  localparam offset_t CarriedStart = '1;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+
+  vstate_t  vstate_q;
+  vstate_t  vstate_d;
+  logic     carry_q;
+  logic     carry_d;
+  logic     cont_q;
+  logic     cont_d;
+  vstate_t  cont_vstate_q;
+  vstate_t  cont_vstate_d;
+
+  // --------------------------------------------------------------------------
+  // Legacy groups
+  // --------------------------------------------------------------------------
+
+  logic seq_any;
+
+  assign seq_any = |seq_valid_i;
+
+  // --------------------------------------------------------------------------
+  // Uop-cache beats
+  // --------------------------------------------------------------------------
+
+  vstate_t                    after        [DeliverWidth];
+  vstate_t                    entry_vstate [UcBeatEntries];
+  logic    [UcBeatEntries-1:0] record_fail;
+  logic    [UcBeatEntries-1:0] record_pass;
+  logic    [DeliverWidth-1:0] beat_keep;
+  logic                       beat_failed;
+  uc_beat_entry_t             fail_entry;
+  logic    [UcBeatEntryWidth:0] pass_count;
+
+  // vtype after each slot, from the setters in the beat
+  always_comb begin
+    vstate_t running;
+    running = vstate_q;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (dlv_i.valid[slot] && uc_sets_vtype(dlv_i.uops[slot])) begin
+        running.unknown = 1'b0;
+        running.vtype   = uc_vtype_of(dlv_i.uops[slot]);
+      end
+      after[slot] = running;
+    end
+  end
+
+  // vtype at the start of each entry of the beat
+  always_comb begin
+    entry_vstate[0] = cont_q ? cont_vstate_q : vstate_q;
+    for (int entry = 1; entry < UcBeatEntries; entry++) begin
+      entry_vstate[entry] = vstate_q;
+      for (int slot = 0; slot < DeliverWidth; slot++) begin
+        if (dlv_i.valid[slot] && (int'(dlv_i.entry[slot]) < entry)) begin
+          entry_vstate[entry] = after[slot];
+        end
+      end
+    end
+  end
+
+  // Delivery check of each entry that ends in the beat: the tag check, the
+  // tracked vtype of a vector window and the carry state left by the entry
+  // before it
+  always_comb begin
+    logic carry_in;
+    logic earlier_fail;
+    carry_in     = carry_q;
+    earlier_fail = 1'b0;
+    fail_entry   = '0;
+    pass_count   = '0;
+    for (int entry = 0; entry < UcBeatEntries; entry++) begin
+      logic vtype_bad;
+      logic start_bad;
+      vtype_bad = dlv_i.records[entry].vec &&
+          (entry_vstate[entry].unknown ||
+           (entry_vstate[entry].vtype != dlv_i.records[entry].entry_vtype));
+      start_bad = carry_in ? (dlv_i.records[entry].start != CarriedStart) :
+                             (dlv_i.records[entry].start == CarriedStart);
+      record_fail[entry] = dlv_i.record_valid[entry] && !earlier_fail &&
+          (!dlv_i.records[entry].hit || vtype_bad || start_bad);
+      record_pass[entry] = dlv_i.record_valid[entry] && !earlier_fail && !record_fail[entry];
+      if (record_fail[entry]) begin
+        fail_entry = uc_beat_entry_t'(entry);
+      end
+      if (record_pass[entry]) begin
+        pass_count = pass_count + 1'b1;
+      end
+      earlier_fail = earlier_fail || record_fail[entry];
+      carry_in     = dlv_i.records[entry].carry_out;
+    end
+  end
+
+  assign beat_failed = |record_fail;
+
+  always_comb begin
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      beat_keep[slot] = dlv_i.valid[slot] && (!beat_failed || (dlv_i.entry[slot] < fail_entry));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Source select
+  // --------------------------------------------------------------------------
+
+  logic uc_source;
+  logic beat_fire;
+  logic seq_fire;
+
+  assign uc_source = (mode_i != PATH_LEGACY);
+
+  always_comb begin
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      out_o[slot]                = '0;
+      out_o[slot].uop            = dlv_i.uops[slot];
+      out_o[slot].ftq            = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(dlv_i.entry[slot]));
+      out_o[slot].vstate         = after[slot];
+      out_o[slot].from_uop_cache = 1'b1;
+      if (!uc_source) begin
+        out_o[slot] = seq_i[slot];
+      end
+    end
+    if (uc_source) begin
+      out_valid_o = dlv_valid_i ? beat_keep : '0;
+    end else begin
+      out_valid_o = seq_valid_i;
+    end
+  end
+
+  // A beat without a kept uop needs no room in the tracker. Uop-cache beats
+  // are dropped on the legacy path, and legacy uops are dropped on the uop
+  // cache path and held while both paths run.
+  assign dlv_ready_o = !uc_source || out_ready_i || (beat_keep == '0);
+  assign seq_ready_o = uc_source ? (mode_i == PATH_UC) : out_ready_i;
+
+  assign beat_fire = uc_source && dlv_valid_i && dlv_ready_o && !flush_all_i;
+  assign seq_fire  = !uc_source && seq_any && out_ready_i && !flush_all_i;
+
+  // --------------------------------------------------------------------------
+  // Tracked vtype and carry
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    vstate_d      = vstate_q;
+    carry_d       = carry_q;
+    cont_d        = cont_q;
+    cont_vstate_d = cont_vstate_q;
+
+    if (beat_fire) begin
+      for (int slot = 0; slot < DeliverWidth; slot++) begin
+        if (beat_keep[slot]) begin
+          vstate_d = after[slot];
+        end
+      end
+      for (int entry = 0; entry < UcBeatEntries; entry++) begin
+        if (record_pass[entry]) begin
+          carry_d = dlv_i.records[entry].carry_out;
+        end
+      end
+
+      // The youngest entry of the beat continues when it has no record
+      cont_d = 1'b0;
+      if (!beat_failed) begin
+        for (int slot = 0; slot < DeliverWidth; slot++) begin
+          if (dlv_i.valid[slot]) begin
+            cont_d        = !dlv_i.record_valid[dlv_i.entry[slot]];
+            cont_vstate_d = entry_vstate[dlv_i.entry[slot]];
+          end
+        end
+      end
+    end
+
+    if (seq_fire) begin
+      carry_d = 1'b0;
+      cont_d  = 1'b0;
+      for (int slot = 0; slot < DeliverWidth; slot++) begin
+        if (seq_valid_i[slot]) begin
+          vstate_d = seq_i[slot].vstate;
+        end
+      end
+    end
+
+    if (trim_cut_i) begin
+      vstate_d = trim_vstate_i;
+      carry_d  = 1'b0;
+      cont_d   = 1'b0;
+    end
+    if (restore_valid_i) begin
+      vstate_d = restore_vstate_i;
+    end
+    if (flush_all_i) begin
+      carry_d = 1'b0;
+      cont_d  = 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Newest legacy uop, for the switch to the uop cache
+  // --------------------------------------------------------------------------
+
+  logic     legacy_last_q;
+  ftq_ptr_t legacy_ftq_q;
+  parcel_t  legacy_end_q;
+
+  // --------------------------------------------------------------------------
+  // Record of the restart target, for the trim stage
+  // --------------------------------------------------------------------------
+
+  logic       record_valid_q;
+  uc_record_t record_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vstate_q       <= '0;
+      carry_q        <= 1'b0;
+      cont_q         <= 1'b0;
+      cont_vstate_q  <= '0;
+      legacy_last_q  <= 1'b0;
+      legacy_ftq_q   <= '0;
+      legacy_end_q   <= '0;
+      record_valid_q <= 1'b0;
+      record_q       <= '0;
+    end else begin
+      vstate_q      <= vstate_d;
+      carry_q       <= carry_d;
+      cont_q        <= cont_d;
+      cont_vstate_q <= cont_vstate_d;
+      if (flush_all_i || legacy_flush_i) begin
+        legacy_last_q <= 1'b0;
+      end else if (seq_fire) begin
+        for (int slot = 0; slot < DeliverWidth; slot++) begin
+          if (seq_valid_i[slot]) begin
+            legacy_last_q <= seq_i[slot].uop.last;
+            legacy_ftq_q  <= seq_i[slot].ftq;
+            legacy_end_q  <= uc_inst_end(seq_i[slot].uop);
+          end
+        end
+      end
+      if (flush_all_i || (mode_i != PATH_BOTH)) begin
+        record_valid_q <= 1'b0;
+      end else if (beat_fire) begin
+        for (int entry = 0; entry < UcBeatEntries; entry++) begin
+          if (dlv_i.record_valid[entry] && (dlv_i.records[entry].ftq == trim_ftq_i)) begin
+            record_valid_q <= 1'b1;
+            record_q       <= dlv_i.records[entry];
+          end
+        end
+      end
+    end
+  end
+
+  assign vstate_o            = vstate_q;
+  assign pass_valid_o        = beat_fire && (pass_count != '0);
+  assign pass_next_o         = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(pass_count));
+  assign fail_valid_o        = beat_fire && beat_failed;
+  assign fail_ftq_o          = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(fail_entry));
+  assign legacy_last_valid_o = legacy_last_q;
+  assign legacy_last_ftq_o   = legacy_ftq_q;
+  assign legacy_last_end_o   = legacy_end_q;
+  assign record_valid_o      = record_valid_q;
+  assign record_o            = record_q;
+  assign fill_take_o         = seq_fire;
+  assign fill_vstate_o       = vstate_q;
+
+  // Beat and record fields the merge does not read
+  logic unused_fields;
+
+  assign unused_fields = ^{dlv_i, legacy_base_i};
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `FLU_ASSERT(OutContiguous_A, ((out_valid_o + DeliverWidth'(1)) & out_valid_o) == '0)
+  `FLU_ASSERT(OneSourceFires_A, !(beat_fire && seq_fire))
+  `FLU_ASSERT(RecordsInOrder_A,
+              (beat_fire && dlv_i.record_valid[0]) |-> (dlv_i.records[0].ftq == uc_base_i))
+  `FLU_ASSERT(RecordContiguous_A,
+              dlv_valid_i |-> (((dlv_i.record_valid + UcBeatEntries'(1)) & dlv_i.record_valid) == '0))
+  `FLU_ASSERT(OneFailure_A, $onehot0(record_fail))
+  `FLU_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
+  `FLU_COVER(BeatFailed_C, beat_fire && beat_failed)
+  `FLU_COVER(ThreeRecords_C, beat_fire && (pass_count == 3))
+  `FLU_COVER(LegacyDropped_C, (mode_i == PATH_UC) && seq_any)
+
+endmodule

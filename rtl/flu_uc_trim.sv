@@ -1,0 +1,152 @@
+// ============================================================================
+// flu_uc_trim.sv
+// Cycle-4 trim of a restart target delivered by the uop cache
+// ============================================================================
+
+module flu_uc_trim
+  import flu_pkg::*;
+  import flu_uop_cache_pkg::*;
+(
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  logic                         flush_all_i,
+
+  // --------------------------------------------------------------------------
+  // Stack tracker
+  // --------------------------------------------------------------------------
+  input  logic [DeliverWidth-1:0]      in_valid_i,
+  input  uq_uop_t                      in_i                [DeliverWidth],
+  output logic                         in_ready_o,
+  input  sp_delta_t                    start_delta_i,
+  input  vstate_t                      start_vstate_i,
+
+  // --------------------------------------------------------------------------
+  // Uop queue
+  // --------------------------------------------------------------------------
+  output logic [DeliverWidth-1:0]      out_valid_o,
+  output uq_uop_t                      out_o               [DeliverWidth],
+  input  logic                         out_ready_i,
+
+  // --------------------------------------------------------------------------
+  // Restart target
+  // --------------------------------------------------------------------------
+  input  logic                         active_i,
+  input  ftq_ptr_t                     ftq_i,
+  input  ftq_info_t                    info_i,
+  input  logic                         record_valid_i,
+  input  uc_record_t                   record_i,
+
+  // --------------------------------------------------------------------------
+  // Outcome
+  // --------------------------------------------------------------------------
+  output logic                         cut_o,
+  output sp_delta_t                    cut_delta_o,
+  output vstate_t                      cut_vstate_o,
+  output logic                         done_o,
+  output logic                         pass_o
+);
+
+`include "flu_assert.svh"
+
+  // --------------------------------------------------------------------------
+  // End check
+  // --------------------------------------------------------------------------
+
+  // The final end must lie on an instruction end at or below the cached end,
+  // a taken end must be a control transfer, and no direct jump may end
+  // before it, the same rules as a lookup with a final end
+  parcel_t      final_end;
+  parcel_mask_t upto;
+  parcel_mask_t at_end;
+  logic         end_bad;
+
+  assign final_end = info_i.end_parcel;
+
+  always_comb begin
+    for (int parcel = 0; parcel < Parcels; parcel++) begin
+      upto[parcel]   = (parcel_t'(parcel) <= final_end);
+      at_end[parcel] = (parcel_t'(parcel) == final_end);
+    end
+    end_bad = !record_valid_i || !record_i.hit || (final_end > record_i.end_parcel) ||
+        ((record_i.iend_mask & at_end) == '0) ||
+        (info_i.taken && ((record_i.cf_mask & at_end) == '0)) ||
+        ((record_i.jump_mask & upto & ~(info_i.taken ? at_end : '0)) != '0);
+  end
+
+  // --------------------------------------------------------------------------
+  // Slots
+  // --------------------------------------------------------------------------
+
+  logic [DeliverWidth-1:0] belongs;
+  logic [DeliverWidth-1:0] beyond;
+  logic [DeliverWidth-1:0] ends_window;
+  logic [DeliverWidth-1:0] keep;
+  logic                    any_belongs;
+  logic                    wait_final;
+  logic                    over;
+  logic                    complete;
+  logic                    fire;
+
+  always_comb begin
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      parcel_t last_parcel;
+      last_parcel       = uc_inst_end(in_i[slot].uop);
+      belongs[slot]     = active_i && in_valid_i[slot] && in_i[slot].from_uop_cache &&
+          (in_i[slot].ftq == ftq_i);
+      beyond[slot]      = belongs[slot] && (end_bad || (last_parcel > final_end));
+      ends_window[slot] = belongs[slot] && in_i[slot].uop.last &&
+          (last_parcel == record_i.end_parcel);
+      keep[slot]        = in_valid_i[slot] && !beyond[slot];
+    end
+  end
+
+  assign any_belongs = |belongs;
+  assign wait_final  = any_belongs && !info_i.final_end;
+  assign over        = |beyond;
+  assign complete    = over || (|ends_window);
+
+  assign in_ready_o  = !wait_final && (out_ready_i || (keep == '0));
+  assign fire        = (in_valid_i != '0) && in_ready_o && !flush_all_i;
+
+  always_comb begin
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      out_o[slot] = in_i[slot];
+    end
+    out_valid_o = wait_final ? '0 : keep;
+  end
+
+  // The tracker continues from the delta and vtype after the last kept uop,
+  // or from those before the group when none is kept
+  always_comb begin
+    cut_delta_o  = start_delta_i;
+    cut_vstate_o = start_vstate_i;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (keep[slot]) begin
+        cut_delta_o  = in_i[slot].sp_delta;
+        cut_vstate_o = in_i[slot].vstate;
+      end
+    end
+  end
+
+  assign cut_o  = fire && any_belongs && over;
+  assign done_o = fire && any_belongs && complete;
+  assign pass_o = !end_bad;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `FLU_ASSERT(KeepContiguous_A, ((out_valid_o + DeliverWidth'(1)) & out_valid_o) == '0)
+  `FLU_ASSERT(OutputHeld_A,
+              ((out_valid_o != '0) && !out_ready_i && !flush_all_i) |=> (out_valid_o != '0))
+  `FLU_ASSERT(CutOnlyTarget_A, cut_o |-> active_i)
+  `FLU_COVER(Shortened_C, cut_o && !end_bad)
+  `FLU_COVER(TargetFailed_C, done_o && end_bad)
+  `FLU_COVER(WaitFinal_C, wait_final)
+
+  // Clock and reset serve the assertions only
+  logic unused_inputs;
+
+  assign unused_inputs = ^{clk_i, rst_ni, info_i, record_i};
+
+endmodule
