@@ -98,6 +98,7 @@ module tb_backend
   int unsigned     latency[$];
   longint unsigned latency_target[$];
   longint unsigned latency_instructions[$];
+  longint unsigned latency_cycle[$];
   longint unsigned empty_slots;
   // Port counts of the last cycle, and of the cycles whose registered
   // events a reset cleared before they were seen
@@ -147,6 +148,10 @@ module tb_backend
   longint unsigned mark_cycle[$];
   longint unsigned mark_count[$];
   longint unsigned mark_slots[$];
+  bit              mark_pred_taken[$];
+
+  // Rename ready held low by the test, whatever the random share
+  bit              ready_hold;
 
   function automatic void reset_state();
     resolve_queue.delete();
@@ -206,6 +211,7 @@ module tb_backend
     traps_injected      = 0;
     handler_records     = 0;
     sp_delta_checks     = 0;
+    ready_hold          = 0;
     foreach (hold_kinds[i]) hold_kinds[i] = 0;
     foreach (fused_kinds[i]) fused_kinds[i] = 0;
     reset_state();
@@ -261,6 +267,7 @@ module tb_backend
     latency.delete();
     latency_target.delete();
     latency_instructions.delete();
+    latency_cycle.delete();
   endfunction
 
   function automatic void fail(string message);
@@ -624,6 +631,7 @@ module tb_backend
         mark_cycle.push_back(cycle);
         mark_count.push_back(instructions);
         mark_slots.push_back(rename_slots_filled);
+        mark_pred_taken.push_back(last.pred_taken);
       end
     end
 
@@ -811,6 +819,7 @@ module tb_backend
           latency.push_back(int'(cycle - redirect_first_valid));
           latency_target.push_back(redirect_target);
           latency_instructions.push_back(instructions);
+          latency_cycle.push_back(cycle);
           waiting_first_uop = 0;
           if (rename_uop_i[0].pc != redirect_target) begin
             fail($sformatf("first uop after a redirect at pc %h, expected %h",
@@ -864,7 +873,7 @@ module tb_backend
       end else begin
         retire_valid_o <= 1'b0;
       end
-      rename_ready_o <= config_h.chance(config_h.rename_ready_percent);
+      rename_ready_o <= config_h.chance(config_h.rename_ready_percent) && !ready_hold;
     end
   end
 

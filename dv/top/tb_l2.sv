@@ -75,6 +75,7 @@ module tb_l2
     duplicate_requests = 0;
     hold_valid      = 0;
     hold_address    = 0;
+    kill_waiting    = 0;
   end
 
   function automatic bit same_line(longint unsigned a, longint unsigned b);
@@ -91,6 +92,15 @@ module tb_l2
 
   function automatic void kill_all();
     foreach (outstanding[i]) outstanding[i].killed = 1;
+  endfunction
+
+  // A request still waiting at the AR port when its line is killed is
+  // killed as well, because the design's buffer for it is already busy.
+  // It is the next request accepted, since a waiting request holds.
+  bit              kill_waiting;
+
+  function automatic void kill_waiting_request();
+    kill_waiting = 1;
   endfunction
 
   function automatic bit line_outstanding(longint unsigned address);
@@ -136,7 +146,7 @@ module tb_l2
     end
     foreach (outstanding[i]) begin
       if ((outstanding[i].address >> LineLsb) == (64'(ar_addr_i) >> LineLsb) && !outstanding[i].killed) begin
-        $error("l2: line %h requested again while its burst is outstanding", ar_addr_i);
+        $error("l2: cycle %0d: line %h requested again while its burst is outstanding", cycle, ar_addr_i);
         error_count++;
         duplicate_requests++;
       end
@@ -168,7 +178,8 @@ module tb_l2
     if (!rst_ni) begin
       pending.delete();
       outstanding.delete();
-      active     = null;
+      active       = null;
+      kill_waiting = 0;
       foreach (busy_id[i]) busy_id[i] = 0;
       ar_ready_o <= 1'b0;
       r_valid_o  <= 1'b0;
@@ -188,7 +199,8 @@ module tb_l2
         read.id          = ar_id_i;
         read.ready_cycle = cycle + config_h.pick(config_h.l2_latency_min, config_h.l2_latency_max);
         read.beats_sent  = 0;
-        read.killed      = 0;
+        read.killed      = kill_waiting;
+        kill_waiting     = 0;
         for (int beat = 0; beat < 2; beat++) begin
           longint unsigned beat_address;
           beat_address     = 64'(ar_addr_i) ^ (64'(beat) << 5);

@@ -292,13 +292,45 @@ module tb_top;
     end
   end
 
-  // Bursts killed by invalidations and fence.i may be requested again
+  // Bursts killed by invalidations and fence.i may be requested again. The
+  // kill is applied at the falling edge, after the L2 model has taken a
+  // request of the same edge, and also covers a request still waiting at
+  // the AR port at that edge.
+  bit              kill_line_due;
+  bit              kill_all_due;
+  bit              kill_waiting_due;
+  longint unsigned kill_address;
+
+  initial begin
+    kill_line_due    = 0;
+    kill_all_due     = 0;
+    kill_waiting_due = 0;
+    kill_address     = 0;
+  end
+
   always @(posedge clk) begin
-    if (rst_n && inval_valid && inval_ready) l2.kill_line({inval_line, {LineLsb{1'b0}}});
+    kill_line_due    = 0;
+    kill_all_due     = 0;
+    kill_waiting_due = 0;
+    if (rst_n && inval_valid && inval_ready) begin
+      kill_line_due    = 1;
+      kill_address     = {inval_line, {LineLsb{1'b0}}};
+      kill_waiting_due = axi_ar_valid && !axi_ar_ready &&
+                         (64'(axi_ar_addr) >> LineLsb) == (kill_address >> LineLsb);
+    end
     if (rst_n && redirect_valid && redirect_ready && redirect.kind == RDR_FENCE_I) begin
+      kill_all_due = 1;
+      if (axi_ar_valid && !axi_ar_ready) kill_waiting_due = 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && kill_line_due) l2.kill_line(kill_address);
+    if (rst_n && kill_all_due) begin
       if (l2.outstanding.size() > 0) fence_fills_killed++;
       l2.kill_all();
     end
+    if (rst_n && kill_waiting_due) l2.kill_waiting_request();
   end
 
   // --------------------------------------------------------------------------
@@ -367,6 +399,7 @@ module tb_top;
   longint unsigned watch_requests[$];
   longint unsigned watch_beats[$];
   longint unsigned inval_accepted[$];
+  longint unsigned redirect_accepted[$];
 
   initial begin
     monitor_cycle = 0;
@@ -388,6 +421,7 @@ module tb_top;
         if (axi_r_last) watch_id[axi_r_id] = 0;
       end
       if (inval_valid && inval_ready) inval_accepted.push_back(monitor_cycle);
+      if (redirect_valid && redirect_ready) redirect_accepted.push_back(monitor_cycle);
     end
   end
 
@@ -450,6 +484,10 @@ module tb_top;
   task automatic configure(cfg_t value);
     bit ok;
     logic [CfgDataWidth-1:0] readback;
+    if (uop_cache_variant) begin
+      value.uop_cache_off   = 1'b0;
+      value.loop_buffer_off = 1'b1;
+    end
     cfg.write(CFG_DISABLE, disable_word(value), ok);
     expect_true(ok, "configuration write accepted");
     cfg.write(CFG_FUSE_DISABLE, {{(CfgDataWidth-7){1'b0}}, value.fuse_pair_off}, ok);
@@ -698,62 +736,6 @@ module tb_top;
     expect_true(per_jump > 0.0 && per_jump <= (main_btb ? 2.0 : 1.0),
                 main_btb ? "taken branch costs one bubble on a main BTB hit"
                          : "taken branch costs no bubble on an L0 hit");
-  endtask
-
-  // Rename slots filled by a hot loop from the uop cache over 20,000 cycles
-  task automatic test_hot_loop();
-    longint unsigned head;
-    int              first;
-    int              final_index;
-    real             fill;
-    settings.loop_buffer_off = 1'b1;
-    configure(settings);
-    head = symbols_h.get("loop_head");
-    backend.mark_pc.push_back(head);
-    start_and_finish();
-
-    // Window from the 500th iteration, warm in the uop cache
-    first       = -1;
-    final_index = -1;
-    foreach (backend.mark_hit_pc[i]) begin
-      if (first < 0 && i >= 499) first = i;
-      if (first >= 0 && final_index < 0 && backend.mark_cycle[i] >= backend.mark_cycle[first] + 20000) begin
-        final_index = i;
-      end
-    end
-    fill = 0.0;
-    if (first >= 0 && final_index > first) begin
-      fill = real'(backend.mark_slots[final_index] - backend.mark_slots[first]) /
-             real'(backend.mark_cycle[final_index] - backend.mark_cycle[first]);
-    end
-    $display("result: hot loop fills %0.3f of 6 rename slots per cycle (target 5.6)", fill);
-    expect_true(final_index > first && first >= 0, "measurement window of 20,000 cycles reached");
-    expect_true(fill >= 5.6, "hot loop fills at least 5.6 of 6 rename slots per cycle");
-  endtask
-
-  // Mispredict to first correct-path uop on a uop-cache hit
-  task automatic test_mispredict_latency_uop_cache();
-    int unsigned     measured;
-    int unsigned     worst;
-    longint unsigned warm_count;
-    settings.loop_buffer_off = 1'b1;
-    configure(settings);
-    backend.mark_pc.push_back(symbols_h.get("warm_done"));
-    start_and_finish();
-    warm_count = mark_count_of(symbols_h.get("warm_done"), 32);
-    measured   = 0;
-    worst      = 0;
-    foreach (backend.latency_target[i]) begin
-      if (warm_count != 0 && backend.latency_instructions[i] > warm_count &&
-          backend.latency_target[i] == symbols_h.get("hit_target")) begin
-        measured++;
-        if (backend.latency[i] > worst) worst = backend.latency[i];
-      end
-    end
-    $display("result: %0d warm mispredicts to the uop-cache target, worst %0d cycles (limit 5)",
-             measured, worst);
-    expect_true(measured >= 4, $sformatf("%0d measured redirects to the marked target", measured));
-    expect_true(worst <= 5 && measured > 0, "mispredict reaches rename within 5 cycles on a uop-cache hit");
   endtask
 
   // Fault uops and traps checked by the back end against the trace
@@ -1349,10 +1331,562 @@ module tb_top;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Uop sources by rename cycle
+  // --------------------------------------------------------------------------
+
+  localparam int SourceUopCache = 0;
+  localparam int SourceLoop     = 1;
+  localparam int SourceDecoder  = 2;
+
+  // The event counts are kept under the back end's number of the cycle whose
+  // port values they sit beside. The lines may lag the port by a cycle, so
+  // every lookup below is widened by that lag.
+  int unsigned uop_cache_at [longint unsigned];
+  int unsigned loop_at      [longint unsigned];
+  int unsigned decoder_at   [longint unsigned];
+
+  always @(negedge clk) begin
+    if (rst_n && !$isunknown(events)) begin
+      if (events.uops_uop_cache != '0) uop_cache_at[backend.cycle + 1] = events.uops_uop_cache;
+      if (events.uops_loop != '0) loop_at[backend.cycle + 1] = events.uops_loop;
+      if (events.uops_decoder != '0) decoder_at[backend.cycle + 1] = events.uops_decoder;
+    end
+  end
+
+  function automatic longint unsigned uops_from(int source, longint unsigned first, longint unsigned final_cycle);
+    longint unsigned total;
+    total = 0;
+    for (longint unsigned at = first; at <= final_cycle; at++) begin
+      case (source)
+        SourceUopCache: if (uop_cache_at.exists(at)) total += uop_cache_at[at];
+        SourceLoop:     if (loop_at.exists(at)) total += loop_at[at];
+        default:        if (decoder_at.exists(at)) total += decoder_at[at];
+      endcase
+    end
+    return total;
+  endfunction
+
+  function automatic bit source_near(int source, longint unsigned at);
+    return uops_from(source, (at > 0) ? at - 1 : 0, at + 1) > 0;
+  endfunction
+
+  // Deliveries of a marked PC whose cycle shows uops of the source
+  function automatic int unsigned marks_from(int source, longint unsigned pc);
+    int unsigned count;
+    count = 0;
+    foreach (backend.mark_hit_pc[i]) begin
+      if (backend.mark_hit_pc[i] == pc && source_near(source, backend.mark_cycle[i])) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned marks_of(longint unsigned pc);
+    int unsigned count;
+    count = 0;
+    foreach (backend.mark_hit_pc[i]) if (backend.mark_hit_pc[i] == pc) count++;
+    return count;
+  endfunction
+
+  function automatic void expect_uop_cache_delivered();
+    $display("result: %0d uops from the uop cache, %0d from the decoders, %0d replayed", event_counters.uops_uop_cache,
+             event_counters.uops_decoder, event_counters.uops_loop);
+    expect_true(event_counters.uops_uop_cache > 0, "the uop cache delivered uops to rename");
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Uop-cache tests
+  // --------------------------------------------------------------------------
+
+  // Rename slots filled by a hot loop over 20,000 cycles from the 500th
+  // iteration, with the share of the source that must deliver it
+  task automatic test_hot_loop_from(int source, bit uop_cache_on, bit loop_buffer_on);
+    longint unsigned head;
+    int              first;
+    int              final_index;
+    real             fill;
+    real             share;
+    longint unsigned slots;
+    string           source_name;
+    settings.uop_cache_off   = !uop_cache_on;
+    settings.loop_buffer_off = !loop_buffer_on;
+    configure(settings);
+    head = symbols_h.get("loop_head");
+    backend.mark_pc.push_back(head);
+    start_and_finish();
+
+    first       = -1;
+    final_index = -1;
+    foreach (backend.mark_hit_pc[i]) begin
+      if (first < 0 && i >= 499) first = i;
+      if (first >= 0 && final_index < 0 && backend.mark_cycle[i] >= backend.mark_cycle[first] + 20000) begin
+        final_index = i;
+      end
+    end
+    fill  = 0.0;
+    share = 0.0;
+    if (first >= 0 && final_index > first) begin
+      slots = backend.mark_slots[final_index] - backend.mark_slots[first];
+      fill  = real'(slots) / real'(backend.mark_cycle[final_index] - backend.mark_cycle[first]);
+      share = real'(uops_from(source, backend.mark_cycle[first] + 1, backend.mark_cycle[final_index])) / real'(slots);
+    end
+    source_name = (source == SourceLoop) ? "loop buffer" : "uop cache";
+    $display("result: %s fills %0.3f of 6 rename slots per cycle (target 5.6), %0.3f of them from the %s",
+             config_h.test_name, fill, share, source_name);
+    expect_true(final_index > first && first >= 0, "measurement window of 20,000 cycles reached");
+    expect_true(share >= 0.9, $sformatf("the %s delivered the measured loop (share %0.3f)", source_name, share));
+    expect_true(fill >= 5.6, "hot loop fills at least 5.6 of 6 rename slots per cycle");
+  endtask
+
+  // Mispredict to a uop-cache hit at a marked target, warm after 32 passes
+  task automatic test_latency_uop_cache(string target_name);
+    int unsigned     measured;
+    int unsigned     from_cache;
+    int unsigned     worst;
+    longint unsigned warm_count;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.mark_pc.push_back(symbols_h.get("warm_done"));
+    start_and_finish();
+    warm_count = mark_count_of(symbols_h.get("warm_done"), 32);
+    measured   = 0;
+    from_cache = 0;
+    worst      = 0;
+    foreach (backend.latency_target[i]) begin
+      if (warm_count != 0 && backend.latency_instructions[i] > warm_count &&
+          backend.latency_target[i] == symbols_h.get(target_name)) begin
+        measured++;
+        if (source_near(SourceUopCache, backend.latency_cycle[i])) from_cache++;
+        if (backend.latency[i] > worst) worst = backend.latency[i];
+      end
+    end
+    $display("result: %0d warm mispredicts to %s, %0d of them served by the uop cache, worst %0d cycles (limit 5)",
+             measured, target_name, from_cache, worst);
+    expect_true(measured >= 4, $sformatf("%0d measured redirects to the marked target", measured));
+    expect_true(from_cache * 2 >= measured && from_cache > 0,
+                $sformatf("the uop cache delivered the target after %0d of %0d redirects", from_cache, measured));
+    expect_true(worst <= 5 && measured > 0, "mispredict reaches rename within 5 cycles on a uop-cache hit");
+  endtask
+
+  // Trim after BP2 with a stack adjustment behind the taken branch
+  task automatic test_uc_trim();
+    longint unsigned branch;
+    int unsigned     taken_from_cache;
+    branch = symbols_h.get("trim_branch");
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.mark_pc.push_back(branch);
+    start_and_finish();
+    taken_from_cache = 0;
+    foreach (backend.mark_hit_pc[i]) begin
+      if (backend.mark_pred_taken[i] && source_near(SourceUopCache, backend.mark_cycle[i])) taken_from_cache++;
+    end
+    $display("result: %0d BP2 overrides, %0d predicted-taken branches delivered by the uop cache, %0d sp checks",
+             event_counters.bp2_override, taken_from_cache, backend.sp_delta_checks);
+    expect_true(event_counters.bp2_override >= 50, "BP2 overrode BP1 at least 50 times");
+    expect_true(taken_from_cache >= 50, "the taken branch came from the uop cache at least 50 times");
+    expect_true(backend.sp_delta_checks > 0, "stack delta of every uop compared with the model");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // A patched window looked up ahead while rename is held, then invalidated
+  // before its delivery. It is the third of three short entries.
+  task automatic test_uc_stale_hint();
+    longint unsigned site;
+    int unsigned     handled;
+    int unsigned     sent;
+    int unsigned     hop_from_cache;
+    longint unsigned held_uops;
+    site = symbols_h.get("patch_site");
+    backend.defer_low  = site;
+    backend.defer_high = site + 4;
+    backend.hold_kinds[RDR_CSR_REFETCH] = 1;
+    backend.refetch_after_pc.push_back(symbols_h.get("refetch_site"));
+    backend.mark_pc.push_back(symbols_h.get("hop_first"));
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.enabled = 1;
+    handled   = 0;
+    held_uops = 0;
+    while (!backend.done) begin
+      if (backend.redirect_held() && backend.deferred_taken > handled) begin
+        longint unsigned delivered;
+        handled++;
+        backend.ready_hold = 1;
+        sent = backend.redirects_sent;
+        backend.redirect_releases++;
+        while (backend.redirects_sent == sent) @(posedge clk);
+        delivered = backend.uops_delivered;
+        repeat (100) @(posedge clk);
+        held_uops += backend.uops_delivered - delivered;
+        backend.apply_deferred_stores();
+        invalidate(site);
+        repeat (handled % 8) @(posedge clk);
+        backend.ready_hold = 0;
+      end
+      @(posedge clk);
+    end
+    hop_from_cache = marks_from(SourceUopCache, symbols_h.get("hop_first"));
+    $display("result: %0d patches invalidated behind a held rename, %0d of %0d first hops from the uop cache",
+             handled, hop_from_cache, marks_of(symbols_h.get("hop_first")));
+    expect_true(handled >= 24, $sformatf("%0d patches handled", handled));
+    expect_true(held_uops == 0, "no uop reached rename while it was held");
+    expect_true(hop_from_cache >= 24, "the entries ahead of the patched window came from the uop cache");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Shortened hits at a taken branch after a vsetvli, and a window reached
+  // under two LMULs
+  task automatic test_uc_vtype();
+    int unsigned short_hits;
+    int unsigned join_hits;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.mark_pc.push_back(symbols_h.get("vtype_branch"));
+    backend.mark_pc.push_back(symbols_h.get("vtype_join"));
+    start_and_finish();
+    short_hits = 0;
+    foreach (backend.mark_hit_pc[i]) begin
+      if (backend.mark_hit_pc[i] == symbols_h.get("vtype_branch") && backend.mark_pred_taken[i] &&
+          source_near(SourceUopCache, backend.mark_cycle[i])) begin
+        short_hits++;
+      end
+    end
+    join_hits = marks_from(SourceUopCache, symbols_h.get("vtype_join"));
+    $display("result: %0d predicted-taken branches and %0d shared windows delivered by the uop cache",
+             short_hits, join_hits);
+    expect_true(short_hits >= 20, "shortened hits ending at the taken branch");
+    expect_true(join_hits >= 20, "the shared window came from the uop cache");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // A two-window loop is delivered once per iteration by the uop cache, then
+  // entered cold again after each invalidation of its line
+  task automatic test_uc_cold_loop();
+    longint unsigned head;
+    longint unsigned slots;
+    longint unsigned cached;
+    longint unsigned previous;
+    int unsigned     restarts;
+    int unsigned     refilled;
+    head = symbols_h.get("loop_head");
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.mark_pc.push_back(head);
+    backend.enabled = 1;
+    while (backend.mark_hit_pc.size() < 150 && !backend.done) @(posedge clk);
+
+    // Steady state: every uop of iterations 20 to 120 from the uop cache
+    // Wrong-path uops after a mispredict fill slots too, so the uop-cache
+    // count lies between the program's uops and the slots filled
+    slots  = backend.mark_slots[119] - backend.mark_slots[19];
+    cached = uops_from(SourceUopCache, backend.mark_cycle[19] + 1, backend.mark_cycle[119] + 1);
+    $display("result: iterations 20 to 120 filled %0d slots for %0d instructions, %0d uops from the uop cache",
+             slots, backend.mark_count[119] - backend.mark_count[19], cached);
+    expect_true(backend.mark_count[119] - backend.mark_count[19] == 100 * 16, "100 iterations of 16 instructions");
+    expect_true(cached + 2 * RenameWidth >= 100 * 16 && cached <= slots + RenameWidth,
+                "the uop cache delivered every uop of the warm iterations once");
+
+    // Cold restarts, each made by an invalidation of the loop's line
+    restarts = 0;
+    refilled = 0;
+    previous = event_counters.uops_uop_cache;
+    while (restarts < 40 && !backend.done) begin
+      invalidate(head);
+      restarts++;
+      repeat (60 + restarts % 7) @(posedge clk);
+      if (event_counters.uops_uop_cache > previous) refilled++;
+      previous = event_counters.uops_uop_cache;
+    end
+    wait_done();
+    $display("result: %0d cold restarts, %0d of them delivered from the uop cache again", restarts, refilled);
+    expect_true(restarts == 40, "forty cold restarts of the loop");
+    expect_true(refilled >= 30, "the loop was filled and hit again after most restarts");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // A straddling instruction after a uop-cache window whose successor is
+  // legacy-only, then a loop whose head straddles
+  task automatic test_uc_straddle_switch();
+    int unsigned first_half;
+    int unsigned loop_heads;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.mark_pc.push_back(symbols_h.get("switch_head"));
+    backend.mark_pc.push_back(symbols_h.get("straddle_head"));
+    start_and_finish();
+    first_half = marks_from(SourceUopCache, symbols_h.get("switch_head"));
+    loop_heads = marks_from(SourceUopCache, symbols_h.get("straddle_head"));
+    $display("result: %0d first windows and %0d straddling loop heads from the uop cache, %0d path switches",
+             first_half, loop_heads, event_counters.path_switch);
+    expect_true(first_half >= 100, "the window holding the first half came from the uop cache");
+    expect_true(event_counters.path_switch >= 200, "delivery switched paths at the straddle");
+    expect_true(loop_heads >= 100, "the straddling loop head came from the uop cache");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Main BTB alias of a taken branch on a window held in the uop cache
+  task automatic test_uc_btb_alias();
+    int unsigned plain_from_cache;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.mark_pc.push_back(symbols_h.get("alias_plain"));
+    start_and_finish();
+    plain_from_cache = marks_from(SourceUopCache, symbols_h.get("alias_plain"));
+    $display("result: %0d decode redirects, %0d aliased windows from the uop cache", event_counters.decode_redirect,
+             plain_from_cache);
+    expect_true(event_counters.decode_redirect >= 20, "decode redirected at the false BTB hits");
+    expect_true(plain_from_cache >= 20, "the aliased window came from the uop cache");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // fence.i released 0 to 11 cycles after it reaches rename, while the
+  // patched window of its own line is decoded and filled behind it
+  task automatic test_uc_fence_i_fill();
+    longint unsigned site;
+    int unsigned     handled;
+    int unsigned     ran_ahead;
+    int unsigned     sent;
+    site = symbols_h.get("patch_site");
+    backend.defer_low  = site;
+    backend.defer_high = site + 4;
+    backend.hold_kinds[RDR_FENCE_I] = 1;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.enabled = 1;
+    handled   = 0;
+    ran_ahead = 0;
+    while (!backend.done) begin
+      if (backend.redirect_held()) begin
+        bit seen;
+        seen = 0;
+        repeat (handled % 12) begin
+          @(posedge clk);
+          for (int slot = 0; slot < RenameWidth; slot++) begin
+            if (rename_valid[slot] && 64'(rename_uop[slot].pc) == site) seen = 1;
+          end
+        end
+        if (seen) ran_ahead++;
+        handled++;
+        backend.apply_deferred_stores();
+        sent = backend.redirects_sent;
+        backend.redirect_releases++;
+        while (backend.redirects_sent == sent) @(posedge clk);
+      end
+      @(posedge clk);
+    end
+    $display("result: %0d fence.i released 0 to 11 cycles late, the patched window behind %0d of them", handled,
+             ran_ahead);
+    expect_true(handled >= 24, $sformatf("%0d fence.i redirects", handled));
+    expect_true(ran_ahead >= 6, "the old patched window reached rename behind a held fence.i");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // A window invalidated 2 to 13 cycles after the refetch that fetches it
+  // from the I-cache, so that the invalidation meets its read, decode, fill
+  // and commit; the patch after it must then be fetched, never a stale way
+  task automatic test_uc_inval_race();
+    longint unsigned site;
+    longint unsigned probe_target;
+    longint unsigned second_target;
+    int unsigned     handled;
+    int unsigned     offsets [int];
+    int unsigned     covered;
+    site          = symbols_h.get("patch_site");
+    probe_target  = symbols_h.get("probe_site") + 4;
+    second_target = symbols_h.get("second_site") + 4;
+    backend.defer_low  = site;
+    backend.defer_high = site + 4;
+    backend.hold_kinds[RDR_CSR_REFETCH] = 1;
+    backend.refetch_after_pc.push_back(symbols_h.get("probe_site"));
+    backend.refetch_after_pc.push_back(symbols_h.get("second_site"));
+    backend.refetch_after_pc.push_back(symbols_h.get("refetch_site"));
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.enabled = 1;
+    handled = 0;
+    while (!backend.done) begin
+      if (backend.redirect_held()) begin
+        longint unsigned target;
+        longint unsigned released;
+        int unsigned     sent;
+        target = backend.redirect_queue[0].target;
+        if (target == second_target) begin
+          sent = backend.redirects_sent;
+          backend.redirect_releases++;
+          while (backend.redirects_sent == sent) @(posedge clk);
+          repeat (handled % 12) @(posedge clk);
+          invalidate(site);
+          offsets[int'(inval_accepted[$]) - int'(redirect_accepted[$])]++;
+          handled++;
+        end else begin
+          if (target != probe_target) backend.apply_deferred_stores();
+          invalidate(site);
+          sent = backend.redirects_sent;
+          backend.redirect_releases++;
+          while (backend.redirects_sent == sent) @(posedge clk);
+        end
+      end
+      @(posedge clk);
+    end
+    covered = 0;
+    for (int offset = 2; offset <= 13; offset++) if (offsets.exists(offset)) covered++;
+    $display("result: %0d invalidations in flight, %0d of the offsets 2 to 13 cycles after the refetch covered",
+             handled, covered);
+    foreach (offsets[offset]) $display("result: offset %0d cycles: %0d invalidations", offset, offsets[offset]);
+    expect_true(handled >= 36, $sformatf("%0d invalidations of the window in flight", handled));
+    expect_true(l2.duplicate_requests == 0, "no line requested twice while its burst was live");
+    expect_true(covered == 12, "invalidations 2 to 13 cycles after the refetch transfer");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Reset while the uop cache delivers, with a redirect and an
+  // invalidation in the first cycle after it, then the program from its start
+  task automatic test_uc_reset_delivery();
+    longint unsigned before_reset;
+    int unsigned     sent_before;
+    int unsigned     waited;
+    bit              delivering;
+    settings = '0;
+    configure(settings);
+    backend.enabled = 1;
+    waited     = 0;
+    delivering = 0;
+    while (!delivering && waited < 100000 && !backend.done) begin
+      @(negedge clk);
+      delivering = backend.instructions > 6000 && events.uops_uop_cache != '0 && rename_valid != '0;
+      waited++;
+    end
+    $display("result: reset at cycle %0d after %0d instructions, uop cache delivering %0d", cycle,
+             backend.instructions, delivering);
+    expect_true(delivering, "reset asserted in a cycle of uop-cache delivery");
+
+    backend.enabled = 0;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    backend.restart();
+    backend.enabled = 1;
+    before_reset = event_counters.uops_uop_cache;
+    sent_before  = inval.sent;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    inval.push(symbols_h.get("loop_head"));
+    wait_done();
+    expect_true(backend.reset_first_offer_cycle == backend.reset_release_cycle + 1,
+                "redirect offered in the first cycle after reset");
+    expect_true(inval.sent == sent_before + 1, "invalidation offered in the first cycle after reset taken");
+    expect_true(event_counters.uops_uop_cache > before_reset, "the uop cache delivered again after the reset");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Loop-buffer tests
+  // --------------------------------------------------------------------------
+
+  // Exits of a marked branch predicted taken right after replayed uops
+  function automatic int unsigned exits_after_replay(longint unsigned pc);
+    int unsigned count;
+    count = 0;
+    foreach (backend.mark_hit_pc[i]) begin
+      if (backend.mark_hit_pc[i] == pc && backend.mark_pred_taken[i] &&
+          uops_from(SourceLoop, (backend.mark_cycle[i] > 6) ? backend.mark_cycle[i] - 6 : 0,
+                    backend.mark_cycle[i] + 1) > 0) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Replay ended at predicted exits behind a carried half, a moved sp and
+  // a vsetvli in the middle of the body
+  task automatic test_lb_exit();
+    int unsigned straddle_exits;
+    int unsigned vset_exits;
+    settings.uop_cache_off   = 1'b0;
+    settings.loop_buffer_off = 1'b0;
+    configure(settings);
+    backend.mark_pc.push_back(symbols_h.get("straddle_exit"));
+    backend.mark_pc.push_back(symbols_h.get("vset_exit"));
+    start_and_finish();
+    straddle_exits = exits_after_replay(symbols_h.get("straddle_exit"));
+    vset_exits     = exits_after_replay(symbols_h.get("vset_exit"));
+    $display("result: %0d replayed uops, predicted exits after replay: %0d at the straddle, %0d at the vsetvli",
+             event_counters.uops_loop, straddle_exits, vset_exits);
+    expect_true(straddle_exits >= 50, "replay ended at the predicted exit behind the carried half");
+    expect_true(vset_exits >= 50, "replay ended at the predicted exit between the two vsetvli");
+    expect_true(backend.sp_delta_checks > 0, "stack delta of every uop compared with the model");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // A loop with a call, left by mispredicts of its closing branch. Returns
+  // are counted after the 20th exit, once the predictor is warm.
+  task automatic test_lb_call();
+    int unsigned     return_mispredicts;
+    int unsigned     closing_mispredicts;
+    longint unsigned close_pc;
+    close_pc = symbols_h.get("call_close");
+    settings.uop_cache_off   = 1'b0;
+    settings.loop_buffer_off = 1'b0;
+    configure(settings);
+    start_and_finish();
+    return_mispredicts  = 0;
+    closing_mispredicts = 0;
+    foreach (backend.resolution_cf[i]) begin
+      if (backend.resolution_pc[i] == close_pc) closing_mispredicts++;
+      if (closing_mispredicts >= 20 && backend.resolution_cf[i] == CF_RET) return_mispredicts++;
+    end
+    $display("result: %0d replayed uops, %0d closing-branch mispredicts, %0d return mispredicts after the 20th",
+             event_counters.uops_loop, closing_mispredicts, return_mispredicts);
+    expect_true(event_counters.uops_loop > 0, "the loop buffer replayed the loop");
+    expect_true(closing_mispredicts >= 100, "the loop was left by a mispredict of its closing branch");
+    expect_true(return_mispredicts == 0, "returns predicted from the RAS while the loop was replayed");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // A replayed loop patched and flushed by fence.i in its own line
+  task automatic test_lb_fence_i();
+    settings.uop_cache_off   = 1'b0;
+    settings.loop_buffer_off = 1'b0;
+    configure(settings);
+    start_and_finish();
+    $display("result: %0d replayed uops, %0d redirects", event_counters.uops_loop, backend.redirects_sent);
+    expect_true(event_counters.uops_loop > 0, "the loop buffer replayed the loop");
+    expect_true(backend.redirects_sent >= 30, "fence.i redirects sent");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // The hot loop's line invalidated in cycles of replay
+  task automatic test_lb_inval();
+    int unsigned     during_replay;
+    longint unsigned head;
+    head = symbols_h.get("loop_head");
+    settings.uop_cache_off   = 1'b0;
+    settings.loop_buffer_off = 1'b0;
+    configure(settings);
+    backend.enabled = 1;
+    during_replay = 0;
+    while (backend.instructions < 12000 && !backend.done) @(posedge clk);
+    for (int attempt = 0; attempt < 2000 && during_replay < 20 && !backend.done; attempt++) begin
+      @(negedge clk);
+      if (events.uops_loop != '0) begin
+        inval.push(head);
+        inval.push(head + 64);
+        during_replay++;
+        repeat (300) @(posedge clk);
+      end
+    end
+    wait_done();
+    $display("result: %0d invalidations sent during replay, %0d replayed uops", during_replay,
+             event_counters.uops_loop);
+    expect_true(during_replay == 20, "twenty invalidations of the loop's lines during replay");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main sequence
   // --------------------------------------------------------------------------
 
-  bit fused_variant;
+  bit    fused_variant;
+  bit    uop_cache_variant;
+  string base_name;
 
   function automatic bit name_ends_with(string name, string suffix);
     if (name.len() < suffix.len()) return 0;
@@ -1388,7 +1922,13 @@ module tb_top;
     // A name ending in _fused runs its program with the reset configuration,
     // fusion and the stack tracker on
     fused_variant = name_ends_with(config_h.test_name, "_fused");
-    if (fused_variant || config_h.test_name inside {"fusion_sp", "sp_adjust_trap", "trap_sp_adjust"}) begin
+    // A name ending in _uc runs its test with the uop cache on and the loop
+    // buffer off, and the uop cache must deliver
+    uop_cache_variant = name_ends_with(config_h.test_name, "_uc");
+    base_name = uop_cache_variant ? config_h.test_name.substr(0, config_h.test_name.len() - 4) : config_h.test_name;
+    if (fused_variant || base_name inside {"fusion_sp", "sp_adjust_trap", "trap_sp_adjust", "hot_fuse_20",
+                                           "hot_fuse_24", "hot_fuse_28", "hot_wide_24", "uc_trim_bp2",
+                                           "uc_reset_delivery", "lb_exit"}) begin
       config_h.fusion_on     = 1;
       config_h.sp_tracker_on = 1;
     end
@@ -1400,8 +1940,8 @@ module tb_top;
     model_counts();
     walker_selfcheck();
     if (!$value$plusargs("watchdog=%d", value)) config_h.watchdog_cycles = 20000 + 20 * trace_h.records.size();
-    if (config_h.test_name == "backpressure") config_h.rename_ready_percent = 40;
-    if (config_h.test_name == "reset_traffic") config_h.rename_ready_percent = 70;
+    if (base_name == "backpressure") config_h.rename_ready_percent = 40;
+    if (base_name == "reset_traffic") config_h.rename_ready_percent = 70;
     settings.fusion_off         = !config_h.fusion_on;
     settings.sp_tracker_off     = !config_h.sp_tracker_on;
     repeat (5) @(posedge clk);
@@ -1410,11 +1950,11 @@ module tb_top;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    case (config_h.test_name)
+    case (base_name)
       "straight_ipc":       test_straight_ipc();
       "mispredict_latency": test_mispredict_latency();
-      "mispredict_latency_uop_cache": test_mispredict_latency_uop_cache();
-      "hot_loop":           test_hot_loop();
+      "mispredict_latency_uop_cache": test_latency_uop_cache("hit_target");
+      "hot_loop":           test_hot_loop_from(SourceUopCache, 1, 0);
       "taken_l0":           test_taken_branch(0);
       "taken_main_btb":     test_taken_branch(1);
       "straddle_fault":     test_straddle_fault();
@@ -1438,8 +1978,36 @@ module tb_top;
       "reset_walk":         test_reset_walk();
       "trap_sp_adjust":     test_trap_sp_adjust();
       "sfence_remap":       test_sfence_remap();
+      "hot_fuse_20",
+      "hot_fuse_24",
+      "hot_fuse_28",
+      "hot_wide_24",
+      "uc_two_ways":        test_hot_loop_from(SourceUopCache, 1, 0);
+      "hot_loop_lb":        test_hot_loop_from(SourceLoop, 1, 1);
+      "hot_loop_lb_legacy": test_hot_loop_from(SourceLoop, 0, 1);
+      "mispredict_latency_uc_straddle": test_latency_uop_cache("straddle_target");
+      "uc_trim_bp2":        test_uc_trim();
+      "uc_stale_hint":      test_uc_stale_hint();
+      "uc_vtype_exit":      test_uc_vtype();
+      "uc_cold_loop":       test_uc_cold_loop();
+      "uc_straddle_switch": test_uc_straddle_switch();
+      "uc_carried_patch": begin
+        uop_cache_variant = 1;
+        backend.mark_pc.push_back(symbols_h.get("carry_window"));
+        test_patch(0);
+        expect_true(marks_from(SourceUopCache, symbols_h.get("carry_window")) >= 32,
+                    "the window ahead of the patched half came from the uop cache");
+      end
+      "uc_btb_alias":       test_uc_btb_alias();
+      "uc_fence_i_fill":    test_uc_fence_i_fill();
+      "uc_inval_race":      test_uc_inval_race();
+      "uc_reset_delivery":  test_uc_reset_delivery();
+      "lb_exit":            test_lb_exit();
+      "lb_call":            test_lb_call();
+      "lb_fence_i":         test_lb_fence_i();
+      "lb_inval":           test_lb_inval();
       default: begin
-        if (fused_variant) begin
+        if (fused_variant || uop_cache_variant) begin
           test_program_only();
         end else begin
           check_failures++;
@@ -1467,6 +2035,7 @@ module tb_top;
                 (backend.empty_slots <= event_counters.rename_empty_slots + backend.reset_empty_slots +
                                         RenameWidth),
                 "event count of empty rename slots matches the port");
+    if (uop_cache_variant) expect_uop_cache_delivered();
     $display("l2: %0d reads, %0d error beats, at most %0d outstanding; walker: %0d walks",
              l2.requests, l2.error_responses, l2.max_outstanding, walker.walks);
     if (backend.error_count + l2.error_count + walker.error_count + check_failures == 0) begin

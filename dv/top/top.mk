@@ -46,7 +46,40 @@ TOP_TESTS := straight_ipc:straight \
              asid_fused:asid \
              reset_walk:sv48 \
              trap_sp_adjust:trapsp \
-             sfence_remap:sfremap
+             sfence_remap:sfremap \
+             hot_fuse_20:hotf20 \
+             hot_fuse_24:hotf24 \
+             hot_fuse_28:hotf28 \
+             hot_wide_24:hotw24 \
+             uc_two_ways:ucwide \
+             mispredict_latency_uc_straddle:latency \
+             uc_trim_bp2:uctrim \
+             uc_stale_hint:ucstale \
+             uc_vtype_exit:ucvtype \
+             uc_cold_loop:uccold \
+             uc_straddle_switch:ucstraddle \
+             uc_carried_patch:uccarry \
+             uc_btb_alias:ucalias \
+             uc_fence_i_fill:ucfencei \
+             uc_inval_race:ucrace \
+             uc_reset_delivery:hotloop \
+             straight_uc:straight \
+             inval_fetch_uc:smc \
+             inval_fill_uc:smc \
+             inval_retry_uc:smc \
+             fence_i_line_uc:smcfence \
+             fence_i_fill_uc:fencei \
+             asid_switch_uc:asid \
+             fusion_sp_uc:fusesp \
+             ras_repair_uc:ras \
+             backpressure_uc:latency \
+             sfence_remap_uc:sfremap \
+             hot_loop_lb:hotloop \
+             hot_loop_lb_legacy:hotloop \
+             lb_exit:lbexit \
+             lb_call:lbcall \
+             lb_fence_i:lbfence \
+             lb_inval:hotloop
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the

@@ -7,7 +7,7 @@
 
   program_start
 
-  li    s0, 10000
+  li    s0, 11000
   li    a1, 1
   li    a2, 2
 

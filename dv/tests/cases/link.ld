@@ -16,6 +16,10 @@ SECTIONS
   .tohost    : { *(.tohost) }
   .data      : { *(.data) *(.sdata) *(.bss) }
 
+  /* Code whose address differs from .text.aliasb in bits 15 and 24 */
+  . = 0x80004000;
+  .text.aliasa : { *(.text.aliasa) }
+
   /* Code run under translation, placed by physical address */
   . = 0x80010000;
   .text.page0 : { *(.text.page0) }
@@ -30,4 +34,7 @@ SECTIONS
 
   . = 0x80030000;
   .stack     : { *(.stack) }
+
+  . = 0x8100C000;
+  .text.aliasb : { *(.text.aliasb) }
 }

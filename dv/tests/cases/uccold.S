@@ -1,0 +1,42 @@
+/* ============================================================================
+ * uccold.S
+ * Loop of two windows in one line, entered cold
+ * ============================================================================ */
+
+#include "common.h"
+
+  program_start
+
+  li    s0, 3000
+  li    a1, 1
+  li    a2, 2
+  j     loop_head
+
+  .option push
+  .option norvc
+  .balign 64
+  .globl loop_head
+loop_head:
+  addi  a3, a1, 1
+  addi  a4, a2, 2
+  xor   a5, a3, a4
+  or    a6, a3, a2
+  and   a7, a4, a1
+  sub   t0, a5, a6
+  add   t1, a7, a3
+  sltu  t2, a1, a2
+  .globl second_window
+second_window:
+  xor   t3, t0, t1
+  add   t4, t2, t3
+  addi  t5, a1, 3
+  addi  t6, a2, 4
+  xor   s2, t5, t6
+  or    s3, t5, a2
+  addi  s0, s0, -1
+  bnez  s0, loop_head
+  .option pop
+
+  program_exit
+  skip_handler
+  program_data
