@@ -134,8 +134,9 @@ with the target ``programs``. The programs are listed below.
 ============  ================================================================
 program       content
 ============  ================================================================
-hotloop       10,000 iterations of a 12-instruction loop that starts at byte
-              20 of a window
+hotloop       11,000 iterations of a 12-instruction loop that starts at byte
+              20 of a window, so that 20,000 cycles from the 500th iteration
+              remain at 6 slots per cycle
 straight      640 mixed 16-bit and 32-bit ALU instructions, run three times
 latency       branches on a xorshift sequence to a window start and to a
               32-bit instruction in the last parcel of a window
@@ -172,6 +173,41 @@ trapsp        a vsetvli to LMUL 2, then eight passes over a 32-byte frame
               whose second adjustment of -2000 overflows the delta, and a
               straight handler at ``trap_vector`` that moves sp, runs a
               vector move and returns with mret
+hotf20        17,000 iterations of a 12-instruction loop with four fusion
+              pairs in its middle window, head at byte 20
+hotf24        as hotf20 with the head at byte 24
+hotf28        as hotf20 with the head at byte 28
+hotw24        11,000 iterations of a 14-instruction loop at byte 24 with one
+              fusion pair and a middle window of ten uops
+ucwide        4,200 iterations of a loop of three windows of 12 mixed-length
+              instructions
+uccold        3,000 iterations of a 16-instruction loop filling the two
+              windows of one line
+ucstraddle    a window that ends with the first half of an addi followed by a
+              window with a CSR read, then a loop whose head is a 32-bit
+              instruction in the last parcel
+uccarry       32 patches of the first half of an instruction that straddles
+              two lines, each followed by a CSR write and four passes over the
+              two windows
+ucstale       24 patches of one instruction behind 256 nops and two one-jump
+              entries, each pass run three times
+ucrace        36 passes over one window: from a miss buffer, from the I-cache,
+              then patched, each after a CSR write
+ucfencei      24 patches of an instruction behind a fence.i in the same line
+ucvtype       a vsetvli to LMUL 4 followed by a branch taken on odd passes, a
+              vsetvli to LMUL 1, and a window reached under both
+ucalias       calls into two windows at 0x8000_4000 and 0x8100_C000, which
+              share the main BTB row and folded tag, the first with a taken
+              branch
+uctrim        3,000 passes of a random branch into a window whose branch
+              repeats the outcome, with an sp adjustment after it
+lbexit        200 runs of two six-iteration loops left at a branch in the
+              middle of the body: a compressed body with a straddling addi and
+              an sp adjustment, and a body with vsetvli to LMUL 2 and 1
+lbcall        150 runs of a loop with a call, 8 to 15 iterations chosen at
+              random
+lbfence       30 patches of an instruction in a 20-iteration loop, each
+              followed by fence.i in the loop's line
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -316,6 +352,67 @@ sfence_remap                  sfremap       the new code at the remapped page af
                                             hotloop, taken, straddle, illegal, system,      every program
                                             vector, ras, fencei, asid) with the reset
                                             configuration, fusion and tracker on
+hot_fuse_20                   hotf20        5.6 or more of 6 rename slots filled per cycle  four fusion pairs, loop head at
+                                            over 20,000 cycles from the 500th iteration,    byte 20
+                                            fusion on, loop buffer off; 90 % of the
+                                            measured uops from the uop cache
+hot_fuse_24                   hotf24        as hot_fuse_20                                  loop head at byte 24
+hot_fuse_28                   hotf28        as hot_fuse_20                                  loop head at byte 28
+hot_wide_24                   hotw24        as hot_fuse_20                                  a middle window of two ways
+uc_two_ways                   ucwide        as hot_fuse_20 with fusion off                  12-uop windows in two ways of
+                                                                                            distinct banks
+latency_uc_straddle           latency       first correct-path uop within 5 cycles of the   target in the last parcel
+                                            resolution for every warm mispredict to the
+                                            straddling target; half of them served by the
+                                            uop cache
+uc_trim_bp2                   uctrim        fusion and tracker on; every uop's sp_delta;    uops after a taken branch found
+                                            50 BP2 overrides and 50 predicted-taken         by BP2
+                                            branches from the uop cache
+uc_stale_hint                 ucstale       rename held low from the refetch for 100        look-ahead hit made stale;
+                                            cycles, then the patch written and its line     failed entry third of three
+                                            invalidated 0 to 7 cycles before rename is      short entries
+                                            released; the new code at rename; the first
+                                            hop from the uop cache in 24 passes
+uc_vtype_exit                 ucvtype       20 predicted-taken branches and 20 shared       shortened hit after a vsetvli;
+                                            windows delivered by the uop cache              entry vtype compare
+uc_cold_loop                  uccold        iterations 20 to 120 take every uop once from   cold loop; commit near a
+                                            the uop cache; 40 invalidations of the line,    delivery of the same window
+                                            after 30 of which the loop hits again
+uc_straddle_switch            ucstraddle    100 first windows and 100 straddling loop       carried first half at a hit-to-
+                                            heads from the uop cache, 200 path switches     miss switch
+uc_carried_patch              uccarry       as inval_fetch with the uop cache on; 32        carried line invalidated under
+                                            deliveries of the first window from the uop     a cached way
+                                            cache
+uc_btb_alias                  ucalias       20 decode redirects and 20 aliased windows      false main-BTB hit on a cached
+                                            from the uop cache                              window
+uc_inval_race                 ucrace        the window's line invalidated 2 to 13 cycles    every offset from 2 to 13
+                                            after the refetch that fetches it from the      cycles
+                                            I-cache, then patched; new code after the
+                                            patch; no line requested twice while its burst
+                                            is live
+uc_fence_i_fill               ucfencei      fence.i released 0 to 11 cycles after it        old patched window at rename
+                                            reaches rename; new code after it               behind 6 held fence.i
+uc_reset_delivery             hotloop       reset in a cycle of uop-cache delivery,         reset in mid-delivery
+                                            redirect and invalidation offered in the first
+                                            cycle after it, the program from its start;
+                                            uop-cache deliveries after the reset
+<test>_uc                     each          the test of that name (straight, inval_fetch,   uops_uop_cache counted
+                                            inval_fill, inval_retry, fence_i_line,
+                                            fence_i_fill, asid_switch, fusion_sp,
+                                            ras_repair, backpressure, sfence_remap) with
+                                            the uop cache on and the loop buffer off; the
+                                            uop cache delivered
+hot_loop_lb                   hotloop       as hot_loop with the loop buffer on; 90 % of    replay of a three-window body
+                                            the measured uops replayed
+hot_loop_lb_legacy            hotloop       as hot_loop_lb with the uop cache off           replay without the uop cache
+lb_exit                       lbexit        tracker on; every uop's sp_delta; 50 predicted  exit behind a carried half, an
+                                            exits right after replayed uops in each loop    sp adjustment and a vsetvli
+lb_call                       lbcall        uops replayed; 100 closing-branch mispredicts;  call in the body
+                                            no return mispredict after the 20th exit
+lb_fence_i                    lbfence       uops replayed; the patched code after each      fence.i in the loop's line
+                                            fence.i
+lb_inval                      hotloop       20 invalidations of the loop's lines in cycles  invalidation during replay
+                                            of replay
 ============================  ============  ==============================================  ===============================
 
 The patch tests take expected code from the trace, in which Spike runs
@@ -334,6 +431,15 @@ adjustment applied once. It does not show that an architectural interrupt
 leaves the program's results intact, which is the back end's part, and the
 echoed values themselves come from the back-end model.
 
+The uop-cache and loop-buffer tests check at the event port that the path
+under test delivered. A uop transferred to rename is counted as delivered
+by the uop cache when ``uops_uop_cache`` is not zero within one cycle of
+the transfer, and as replayed by the loop buffer likewise with
+``uops_loop``. Shares over a measurement window are sums of these counts
+over its cycles. A test fails when its path did not deliver, so a run that
+bypassed the path is never a pass. The commit log and the reference model
+check every uop whatever its path.
+
 Every test also checks the following at the ports: a contiguous rename
 valid mask, a held group while ``rename_ready_i`` is low, no ready or valid
 output and no event in reset or in the two cycles of the reset
@@ -342,7 +448,10 @@ ARCACHE and ARPROT, a half-line address), no reuse of a busy ARID, no
 second burst of a line whose burst is neither complete nor killed, one walk
 at a time, the configuration registers read back and the identification
 register, and event totals (the four uop counts add up to the uops
-transferred, and the empty-slot count matches the port). The event lines may
+transferred, and the empty-slot count matches the port). An invalidation or
+fence.i kills the L2 model's bursts of its lines at the falling edge after
+its transfer, and also the request still waiting at the AR port in that
+cycle. The event lines may
 lag the port by one cycle, so the totals may differ by one cycle's worth of
 slots at the end of a run and by the counts of the cycle in which a reset is
 asserted, which the reset clears.
@@ -393,10 +502,19 @@ redirect is expected. It runs in ``make test`` on seeds 1 and 2.
 The following cases have models or drivers in the testbench but no test
 yet.
 
-* The hot loop at the other seven 4-byte offsets of the loop head.
-* Line invalidation against a uop-cache fill, and the directed tests M1,
-  C3, A4 to A8, A11 to A14, A16 and A18 of doc/protocol_model.rst, which
-  need the uop cache.
+* The hot loop at loop-head offsets other than 20, 24 and 28 bytes.
+* The directed tests M1, A4, A5 and A18 of doc/protocol_model.rst. C3 is
+  covered by uc_cold_loop only as far as the ports allow: the cycle of a
+  fill commit is not visible there, so a commit that meets a delivery read
+  of its window is made likely by 40 cold restarts, not steered.
+* The invalidation of uc_inval_race is placed 2 to 13 cycles after the
+  refetch transfer, which spans the legacy path up to the fill commit, but
+  the commit cycle itself is not seen at the ports. The same holds for the
+  fence.i of uc_fence_i_fill. A broadcast in the exact cycle of a delivery
+  check (DR-16) is likewise not steered.
+* DR-10 with a cached window (a repeated vsetvl window under different
+  vtypes), and an unpredicted direct jump in a window delivered from the
+  uop cache (the jump rule of DR-9).
 * A miss in the exact cycle in which the fill of its line installs (C1, C2,
   A9). The patch tests refetch the line while its burst is held and
   released, but the cycle of the miss is not steered, and a second install

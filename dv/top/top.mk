@@ -52,7 +52,7 @@ TOP_TESTS := straight_ipc:straight \
              hot_fuse_28:hotf28 \
              hot_wide_24:hotw24 \
              uc_two_ways:ucwide \
-             mispredict_latency_uc_straddle:latency \
+             latency_uc_straddle:latency \
              uc_trim_bp2:uctrim \
              uc_stale_hint:ucstale \
              uc_vtype_exit:ucvtype \
