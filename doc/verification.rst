@@ -193,6 +193,8 @@ ucstale       24 patches of one instruction behind 256 nops and two one-jump
               entries, each pass run three times
 ucrace        36 passes over one window: from a miss buffer, from the I-cache,
               then patched, each after a CSR write
+ucevict       32 patches of an instruction called three times, then after
+              calls into eight other lines of its I-cache set
 ucfencei      24 patches of an instruction behind a fence.i in the same line
 ucvtype       a vsetvli to LMUL 4 followed by a branch taken on odd passes, a
               vsetvli to LMUL 1, and a window reached under both
@@ -390,6 +392,10 @@ uc_inval_race                 ucrace        the window's line invalidated 2 to 1
                                             I-cache, then patched; new code after the
                                             patch; no line requested twice while its burst
                                             is live
+uc_evict                      ucevict       as inval_fetch with the uop cache on; the       eviction of a cached window's
+                                            patched window from the uop cache in 32         line
+                                            passes, and its line evicted and requested
+                                            again without an invalidation in 16 patches
 uc_fence_i_fill               ucfencei      fence.i released 0 to 11 cycles after it        old patched window at rename
                                             reaches rename; new code after it               behind 6 held fence.i
 uc_reset_delivery             hotloop       reset in a cycle of uop-cache delivery,         reset in mid-delivery
@@ -503,7 +509,10 @@ The following cases have models or drivers in the testbench but no test
 yet.
 
 * The hot loop at loop-head offsets other than 20, 24 and 28 bytes.
-* The directed tests M1, A4, A5 and A18 of doc/protocol_model.rst. C3 is
+* The directed tests M1 and A18 of doc/protocol_model.rst. uc_evict
+  covers A5 with the window already cached, not in decode, and the patch
+  tests with the uop cache on cover A4, because every patched window is
+  first fetched from a miss buffer. C3 is
   covered by uc_cold_loop only as far as the ports allow: the cycle of a
   fill commit is not visible there, so a commit that meets a delivery read
   of its window is made likely by 40 cold restarts, not steered.

@@ -1739,6 +1739,31 @@ module tb_top;
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // A window held in the uop cache whose line eight lines of its set evict,
+  // then patched; its refetch without an invalidation shows the eviction
+  task automatic test_uc_evict();
+    int unsigned evictions;
+    int unsigned invals;
+    uop_cache_variant = 1;
+    backend.mark_pc.push_back(symbols_h.get("patch_site"));
+    test_patch(0);
+    evictions = 0;
+    invals    = 0;
+    for (int i = 1; i < watch_requests.size(); i++) begin
+      bit invalidated;
+      invalidated = 0;
+      foreach (inval_accepted[j]) begin
+        if (inval_accepted[j] > watch_requests[i-1] && inval_accepted[j] <= watch_requests[i]) invalidated = 1;
+      end
+      if (!invalidated) evictions++;
+    end
+    $display("result: %0d requests of the patched line, %0d of them after an eviction, %0d passes from the uop cache",
+             watch_requests.size(), evictions, marks_from(SourceUopCache, symbols_h.get("patch_site")));
+    expect_true(evictions >= 16, "the patched line was evicted and requested again in half of the patches");
+    expect_true(marks_from(SourceUopCache, symbols_h.get("patch_site")) >= 32,
+                "the patched window came from the uop cache before its eviction");
+  endtask
+
   // Reset while the uop cache delivers, with a redirect and an
   // invalidation in the first cycle after it, then the program from its start
   task automatic test_uc_reset_delivery();
@@ -2001,6 +2026,7 @@ module tb_top;
       "uc_btb_alias":       test_uc_btb_alias();
       "uc_fence_i_fill":    test_uc_fence_i_fill();
       "uc_inval_race":      test_uc_inval_race();
+      "uc_evict":           test_uc_evict();
       "uc_reset_delivery":  test_uc_reset_delivery();
       "lb_exit":            test_lb_exit();
       "lb_call":            test_lb_call();

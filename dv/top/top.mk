@@ -62,6 +62,7 @@ TOP_TESTS := straight_ipc:straight \
              uc_btb_alias:ucalias \
              uc_fence_i_fill:ucfencei \
              uc_inval_race:ucrace \
+             uc_evict:ucevict \
              uc_reset_delivery:hotloop \
              straight_uc:straight \
              inval_fetch_uc:smc \

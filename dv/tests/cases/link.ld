@@ -20,6 +20,10 @@ SECTIONS
   . = 0x80004000;
   .text.aliasa : { *(.text.aliasa) }
 
+  /* Nine lines of one I-cache set, 4 KiB apart */
+  . = 0x80005000;
+  .text.sets : { *(.text.sets) }
+
   /* Code run under translation, placed by physical address */
   . = 0x80010000;
   .text.page0 : { *(.text.page0) }
