@@ -193,6 +193,8 @@ ucstale       24 patches of one instruction behind 256 nops and two one-jump
               entries, each pass run three times
 ucrace        36 passes over one window: from a miss buffer, from the I-cache,
               then patched, each after a CSR write
+ucchk         32 patches of a window that a CSR refetch targets, each followed
+              by three passes over it
 ucevict       32 patches of an instruction called three times, then after
               calls into eight other lines of its I-cache set
 ucfencei      24 patches of an instruction behind a fence.i in the same line
@@ -392,6 +394,11 @@ uc_inval_race                 ucrace        the window's line invalidated 2 to 1
                                             I-cache, then patched; new code after the
                                             patch; no line requested twice while its burst
                                             is live
+uc_check_inval                ucchk         the patch written and its line invalidated 1    broadcast in the delivery check
+                                            cycle before, in, 1 and 2 cycles after the      cycle
+                                            cycle of the refetch transfer, eight times
+                                            each; new code after it; the window from the
+                                            uop cache in 32 passes
 uc_evict                      ucevict       as inval_fetch with the uop cache on; the       eviction of a cached window's
                                             patched window from the uop cache in 32         line
                                             passes, and its line evicted and requested
@@ -519,8 +526,10 @@ yet.
 * The invalidation of uc_inval_race is placed 2 to 13 cycles after the
   refetch transfer, which spans the legacy path up to the fill commit, but
   the commit cycle itself is not seen at the ports. The same holds for the
-  fence.i of uc_fence_i_fill. A broadcast in the exact cycle of a delivery
-  check (DR-16) is likewise not steered.
+  fence.i of uc_fence_i_fill. uc_check_inval places the invalidation
+  relative to the refetch transfer, from which the delivery check of the
+  target follows in cycle 1, and so reaches the check cycle only if the
+  design checks there.
 * DR-10 with a cached window (a repeated vsetvl window under different
   vtypes), and an unpredicted direct jump in a window delivered from the
   uop cache (the jump rule of DR-9).

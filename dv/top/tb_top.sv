@@ -1764,6 +1764,75 @@ module tb_top;
                 "the patched window came from the uop cache before its eviction");
   endtask
 
+  // The line of a cached window invalidated with the patch in the cycle of
+  // the refetch that targets it, one cycle before or after, so that the
+  // broadcast meets the delivery check of the first request
+  task automatic test_uc_check_inval();
+    longint unsigned site;
+    int unsigned     handled;
+    int unsigned     offsets [int];
+    site = symbols_h.get("patch_site");
+    backend.defer_low  = site;
+    backend.defer_high = site + 4;
+    backend.hold_kinds[RDR_CSR_REFETCH] = 1;
+    backend.refetch_after_pc.push_back(symbols_h.get("refetch_site"));
+    backend.mark_pc.push_back(site);
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.enabled = 1;
+    handled = 0;
+    while (!backend.done) begin
+      if (backend.redirect_held() && backend.deferred_taken > handled) begin
+        int unsigned sent;
+        int unsigned invals;
+        sent   = backend.redirects_sent;
+        invals = inval.sent;
+        backend.apply_deferred_stores();
+
+        // Once no retire or return is queued ahead of it, a released
+        // redirect is offered at the next edge and taken at the one after,
+        // as is an invalidation pushed in the same cycle
+        @(negedge clk);
+        while (backend.retire_queue.size() > 0 || backend.resolve_queue.size() > 0) @(negedge clk);
+        case (handled % 4)
+          0: begin
+            inval.push(site);
+            backend.redirect_releases++;
+          end
+          1: begin
+            backend.redirect_releases++;
+            @(negedge clk);
+            inval.push(site);
+          end
+          2: begin
+            inval.push(site);
+            @(negedge clk);
+            backend.redirect_releases++;
+          end
+          default: begin
+            backend.redirect_releases++;
+            repeat (2) @(negedge clk);
+            inval.push(site);
+          end
+        endcase
+        while (backend.redirects_sent == sent || inval.sent == invals) @(posedge clk);
+        @(posedge clk);
+        offsets[int'(inval_accepted[$]) - int'(redirect_accepted[$])]++;
+        handled++;
+      end
+      @(posedge clk);
+    end
+    foreach (offsets[offset]) $display("result: invalidation %0d cycles after the refetch: %0d times", offset,
+                                       offsets[offset]);
+    $display("result: %0d patches, %0d passes over the window from the uop cache", handled,
+             marks_from(SourceUopCache, site));
+    expect_true(handled >= 32, $sformatf("%0d patches handled", handled));
+    expect_true(offsets.exists(0) && offsets[0] >= 4 && offsets.exists(1) && offsets[1] >= 4,
+                "invalidations in the refetch cycle and the cycle after, four of each");
+    expect_true(marks_from(SourceUopCache, site) >= 32, "the window came from the uop cache between the patches");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   // Reset while the uop cache delivers, with a redirect and an
   // invalidation in the first cycle after it, then the program from its start
   task automatic test_uc_reset_delivery();
@@ -2027,6 +2096,7 @@ module tb_top;
       "uc_fence_i_fill":    test_uc_fence_i_fill();
       "uc_inval_race":      test_uc_inval_race();
       "uc_evict":           test_uc_evict();
+      "uc_check_inval":     test_uc_check_inval();
       "uc_reset_delivery":  test_uc_reset_delivery();
       "lb_exit":            test_lb_exit();
       "lb_call":            test_lb_call();

@@ -63,6 +63,7 @@ TOP_TESTS := straight_ipc:straight \
              uc_fence_i_fill:ucfencei \
              uc_inval_race:ucrace \
              uc_evict:ucevict \
+             uc_check_inval:ucchk \
              uc_reset_delivery:hotloop \
              straight_uc:straight \
              inval_fetch_uc:smc \
