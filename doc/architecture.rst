@@ -59,10 +59,11 @@ formal build reduces them to a 4-entry FTQ, a 2-set by 2-way uop cache and
 =================  ===========================  =====================================================
 unit               modules                      storage
 =================  ===========================  =====================================================
-FTQ and redirect   flu_ftq                      64 entries in flops holding window address, start and end
-control                                         parcel, predicted next PC, taken flag, branch slots
+FTQ and redirect   flu_ftq, flu_ftq_store,      64 entries in flops holding window address, start and end
+control            flu_ftq_fetch, flu_ftq_path  parcel, predicted next PC, taken flag, branch slots
                                                 seen by decode, history and RAS checkpoint, vtype
-                                                and stack delta at entry start, resolve record
+                                                and stack delta at entry start, resolve record,
+                                                uop-cache hit mark
 branch prediction  flu_bpu, flu_l0_btb,         L0 BTB of 32 entries, fully associative, in flops.
                    flu_btb, flu_tage,           Main BTB of 4,096 entries in four banks selected by
                    flu_ind_pred, flu_ras        window address bits [6:5], each 256 sets x 4 ways
@@ -84,11 +85,12 @@ sequencer          flu_sequencer, flu_seq_rom   ROM of system sequences (a const
                                                 speculative vtype, eight kept vtype returns
 fusion             flu_fusion                   none
 stack tracker      flu_sp_tracker               speculative delta
-uop cache          flu_uop_cache                64 sets x 8 ways x 8 uops. Tags, valid bits, I-cache
-                                                references, control-transfer masks and carry flags
-                                                in flops. Data in eight banks by way, each 64 rows x
-                                                1,024 bits (four 64 x 256 macros), one set per row.
-                                                One fill buffer of three ways.
+uop cache          flu_uop_cache and its        64 sets x 8 ways x 8 uops. Tags, valid bits, I-cache
+                   submodules, flu_uc_merge,    references, control-transfer masks and carry flags
+                   flu_uc_trim,                 in flops. Data in eight banks by way, each 64 rows x
+                   flu_uc_fill_port             1,024 bits (four 64 x 256 macros), one set per row.
+                                                One fill buffer of three ways. I-cache (set, way)
+                                                of each FTQ entry's window for the fill.
 uop queue          flu_uop_queue                128 uops in flops in eight banks, 8 writes and 6
                                                 reads per cycle. The loop buffer replays from the
                                                 queue storage.
@@ -110,8 +112,8 @@ aligner, decoders, fusion,
 sequencer, stack-pointer
 tracker, uop queue,
 configuration
-uop cache                    unit only       built and unit-tested but not connected, so all
-                                             entries are delivered by the legacy path
+uop cache                    in the RTL      straddling windows are never cached, and a restart
+                                             target in parcel 15 is served by the legacy path
 loop buffer                  not built yet   the queue delivers each uop once
 ===========================  ==============  ======================================================
 
@@ -203,20 +205,24 @@ port, so a straddling first instruction costs no extra cycle.
 
 The aligner steers from the fetch buffer across window and FTQ-entry
 boundaries, so straight-line code is limited by the six decoders and not by
-the window size. A uop-cache delivery reads up to two ways per cycle from
-distinct way banks. A 12-uop window uses two ways of one set, which lie in
-different banks, and a fill picks a victim way other than the ways of the
-windows filled just before it, so consecutive windows rarely share a bank.
-The pack stage writes at most 8 uops per cycle into the queue and holds the
-rest.
+the window size. A uop-cache delivery reads up to three ways per cycle from
+distinct way banks, for up to three consecutive FTQ entries, and packs up
+to 8 uops per beat across entry boundaries. A 12-uop window uses two ways
+of one set, which lie in different banks, and a fill picks a victim way
+other than the ways of the windows filled just before it, so consecutive
+windows rarely share a bank.
 
-FTQ entries are looked up in the uop cache ahead of delivery, up to three
-per cycle. These marks are hints. The delivery check in cycle 4 decides
-against the current tags, the tracked vtype and the carry state. An entry
-that fails it, and all younger entries, go through the legacy path, which
-refetches from the entry start with the entry's stored vtype and stack
-delta. Paths switch only at entry boundaries, and the path taking over
-waits until the other has delivered all older entries.
+FTQ entries are looked up in the uop cache when they are allocated, up to
+three per cycle. These marks are hints. The unit checks every request
+against its current tags in cycle 1, and the merge checks the record of
+each entry against the tracked vtype and the carry state. An entry that
+fails, and all younger entries, go through the legacy path, which refetches
+from the entry start after the sequencer is loaded with the tracked vtype.
+Paths switch only at entry boundaries, and the path taking over waits until
+the other has delivered all older entries. After a back-end restart both
+paths start on the target in cycle 1, and the trim stage in cycle 4 decides
+which one continues. The path choice is described in doc/ftq.rst, section
+10.
 
 The PC and predicted target of each uop are rebuilt at the queue output
 from the FTQ (window address plus parcel offset, and the entry's predicted
@@ -256,9 +262,9 @@ the BTB records a branch by the window that holds its last parcel. Its
 parcel offset is then -1. A fault on the second window's translation is
 given to the straddling instruction, with epc at its start and tval at the
 second page. Each window records whether it ends with an open first half.
-When the next entry is delivered by the legacy path after a uop-cache
-delivery, fetch starts at parcel -1 by reading the previous window again.
-Details are in doc/fetch.rst.
+Windows that start with a carried half or end with a first half are not
+cached, and a switch into the uop cache is refused after a carry-out, so a
+carried half never crosses a path switch. Details are in doc/fetch.rst.
 
 6.2 Decoders
 ------------
@@ -385,7 +391,10 @@ kept.
 
 The fill buffer collects the post-fusion uops of one FTQ entry and commits
 only a whole entry with no fault, no ROM uop, no vector uop cracked under a
-vtype returned by the back end, and at most 24 uops. An entry that holds
+vtype returned by the back end, and at most 24 uops. The fill former takes
+the uops of the oldest entry of each legacy group at the merge, one chunk
+per cycle, so an entry that starts later in a group is not filled on that
+pass. An entry that holds
 only the first half of a straddling instruction is cached as a window with
 no uops and carry-out set. A commit replaces any way that already holds the
 same window and entry parcel.
@@ -397,9 +406,12 @@ Each uop-cache way records the I-cache way of its line and, when it uses a
 carried half, the way of the previous line. Each I-cache eviction, line
 invalidation and parity invalidation broadcasts its (set, way). Matching
 uop-cache ways and a matching fill buffer are cleared in the same cycle.
-The (set, way) of each window travels with its instructions from the
-I-cache read to the fill buffer, and a broadcast marks matching windows
-still in flight, so they do not commit. A window whose bytes came from a
+The (set, way) of each window is kept per FTQ entry from its fetch
+response to the fill, and a broadcast marks matching entries still in
+flight, so they do not commit. A restart target served by the uop cache
+fails in the trim stage when a line invalidation or a broadcast arrives
+between its request and cycle 4, because the legacy fetch of the target
+reads its tags again in that time. A window whose bytes came from a
 miss buffer before its line was installed has no I-cache way and is not
 filled.
 

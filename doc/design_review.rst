@@ -17,9 +17,10 @@ throughput budgets. Findings DR-1 to DR-13 come from that review. A second
 pass over the plan found the cases R2-1 to R2-6. Each fix has been made in
 the plan and is stated as a rule in doc/architecture.rst or
 doc/interface.rst. The last column names the test or run that shows the
-case, all of which run in ``make test`` unless another target is named, and
-says where no test exists yet, in most cases because the uop cache is not
-built.
+case, all of which run in ``make test`` unless another target is named. A
+test listed in ``dv/top/known_failures`` fails today for the reason given
+there and in the README's known issues. DR-14 to DR-16 come from the review
+of the multi-entry uop-cache delivery.
 
 The findings are listed in the following table.
 
@@ -33,46 +34,48 @@ DR-1   A 12-instruction loop of 4-byte         high, target  The predictor reads
        prediction cycles (6.0 uops per cycle,                                                      the uop cache.
        5.5 with one fused pair), and training
        takes further cycles.
-DR-2   With the uop-cache data banked by set,  high, target  Data banked by way, two way reads     Not yet written (uop cache not built).
-       the two ways of a 12-uop window sit in  missed        per cycle, and a fill victim that
+DR-2   With the uop-cache data banked by set,  high, target  Data banked by way, two way reads     Top test uc_two_ways (three 12-uop windows
+       the two ways of a 12-uop window sit in  missed        per cycle, and a fill victim that     per iteration from the uop cache).
        one bank and need two cycles.                         avoids the ways filled just before.
-DR-3   Uops are packed in cycle 2 but the      high,         A trim stage in cycle 4 after BP2.    Not yet written (uop cache not built).
-       entry end is final only after BP2 in    wrong-path    The uop-cache latency is 5 cycles
-       cycle 3, so uops past a taken branch    uops          with no spare stage.
+DR-3   Uops are packed in cycle 2 but the      high,         A trim stage in cycle 4 after BP2.    Top tests uc_trim_bp2 (BP2 override on a
+       entry end is final only after BP2 in    wrong-path    The uop-cache latency is 5 cycles     restart target) and
+       cycle 3, so uops past a taken branch    uops          with no spare stage.                  mispredict_latency_uop_cache (5 cycles).
        found by BP2 reach rename.
 DR-4   The 16 data macros hold exactly the 32  medium,       A 64 x 8 parity flop array beside     Fetch unit test, tag and data parity
        KiB of data, so data parity has no      feature       each macro, written by the same       injection, and top test parity.
        storage.                                missing       fill.
-DR-5   A look-ahead hit goes stale when a      high, wrong   Look-ahead marks are hints. A         Not yet written at the top (uop cache not
-       fill or an inclusion invalidation       uops or hang  delivery check in cycle 4 uses the    built).
+DR-5   A look-ahead hit goes stale when a      high, wrong   Look-ahead marks are hints. A         Top test uc_stale_hint.
+       fill or an inclusion invalidation       uops or hang  delivery check in cycle 4 uses the
        replaces the marked ways before                       current tags and falls back to the
        delivery.                                             legacy path from the entry start.
-DR-6   A look-ahead cannot know the entry      high, wrong   The exit vtype is part of the tag     Not yet written at the top (uop cache not
-       vtype. A vsetvli in one entry changes   uops          and is compared at delivery, and a    built).
+DR-6   A look-ahead cannot know the entry      high, wrong   The exit vtype is part of the tag     Top test uc_vtype_exit, a known failure
+       vtype. A vsetvli in one entry changes   uops          and is compared at delivery, and a    (its windows do not come from the uop cache).
        LMUL, and the next entry, looked up in                mismatch falls back to the legacy
        the same cycle, delivers one uop where                path.
        four are needed.
-DR-7   Several entries of a cold loop miss     high,         A commit replaces any way that holds  Not yet written at the top (uop cache not
-       before the first fill commits, so two   repeated      the same window and entry parcel.     built).
+DR-7   Several entries of a cold loop miss     high,         A commit replaces any way that holds  Top test uc_cold_loop (every warm uop once),
+       before the first fill commits, so two   repeated      the same window and entry parcel.     a known failure on its refill count.
        ways hold one window and both hit.      uops
 DR-8   After a uop-cache delivery of a         high, lost    Carry-out flag per window, legacy     Aligner unit test (carried halves across
        carried first half, the legacy path     instructions  fetch from parcel -1 by reading the   windows and pages) and top test
        decodes the second half as an                         previous window again, carried-in     straddle_fault. A switch from a hit to a
-       instruction start. A window holding                   entry in the tag, and windows with    miss is not yet written (uop cache not
-       only a first half is never cached.                    no uops cached with carry-out set.    built).
+       instruction start. A window holding                   entry in the tag, and windows with    miss is in every uop-cache top test.
+       only a first half is never cached.                    no uops cached with carry-out set.    uc_straddle_switch and uc_carried_patch
+                                                                                                   are known failures, because straddling
+                                                                                                   windows are not cached.
 DR-9   A false BTB hit or an unpredicted       high, lost    A per-way mask of control-transfer    Decode unit test (early redirect, false
-       direct jump in a window delivered from  instructions  ends and direct jumps. Such entries   hit). The uop-cache case is not yet written.
+       direct jump in a window delivered from  instructions  ends and direct jumps. Such entries   hit) and top test uc_btb_alias.
        the uop cache is never checked, and                   count as misses so that the decoder
        the rest of the window is lost.                       redirects.
 DR-10  An entry cracked under a returned       high, wrong   Such entries are not filled, vector   Sequencer unit test (vsetvl stall, return,
-       vtype is cached and hits under another  crack counts  lookups miss while vtype is unknown,  restore). The cached-window case is not yet
-       vtype. A return from an older vsetvl                  and a return applies only to the      written.
+       vtype is cached and hits under another  crack counts  lookups miss while vtype is unknown,  restore) and top tests vector_crack and
+       vtype. A return from an older vsetvl                  and a return applies only to the      vector_fused with the uop cache on.
        overwrites a younger vtype setter.                    youngest setter.
 DR-11  A window read from a line that is       high, stale   (set, way) travels with each window,  Fetch unit test (invalidation racing a
        invalidated before its fill commits is  instructions  broadcasts mark windows in flight,    fill), top tests inval_fetch, inval_fill,
-       cached anyway, and a fill in flight at                and the fill buffer is dropped on     inval_retry, fence_i_line and sfence_remap,
-       sfence.vma caches code of the old                     fence.i and sfence.vma.               and the protocol models (make model).
-       translation.
+       cached anyway, and a fill in flight at                and the fill buffer is dropped on     inval_retry, fence_i_line, sfence_remap,
+       sfence.vma caches code of the old                     fence.i and sfence.vma.               their _uc variants and uc_inval_race, and
+       translation.                                                                                the protocol models (make model).
 DR-12  With the stack tracker disabled while   high, wrong   A disabled tracker still emits one    Stack-tracker unit test (disable with a
        the delta is not zero, later sp-based   address       sync uop for a nonzero delta and      nonzero delta).
        stores are no longer rebased.                         then holds zero.
@@ -93,14 +96,30 @@ R2-3   One uop per vector register cannot      high, wrong   Cracks follow data 
        express operations with more than       results       through temporary vector registers,   counts), and the reference model checks the
        three sources (masked multiply-add,                   so no uop reads more than three       counts of every vector instruction in the
        gather).                                              registers.                            top tests.
-R2-4   On the uop-cache path the tracker       high, wrong   The delta after each uop is kept in   Not yet written (uop cache not built).
-       counts uops that cycle 4 trims away,    address       cycle 3, and cycle 4 forwards the
+R2-4   On the uop-cache path the tracker       high, wrong   The delta after each uop is kept in   Stack-tracker unit test (trim as a group
+       counts uops that cycle 4 trims away,    address       cycle 3, and cycle 4 forwards the     leaves) and top test uc_trim_bp2.
        and a trimmed instruction's sync uop                  delta after the last kept uop to the
        can be lost.                                          tracker before its next group.
-R2-5   A hit shortened by a taken branch       high, wrong   A shortened hit clears carry-out and  Not yet written (uop cache not built).
+R2-5   A hit shortened by a taken branch       high, wrong   A shortened hit clears carry-out and  Uop-cache unit test (shortened hit after a
+                                                                                                   vsetvli) and top test uc_vtype_exit, a
+                                                                                                   known failure.
        applies the exit vtype and carry-out    crack counts  takes the exit vtype from the last
        of the whole cached window.                           vtype setter kept, else the entry
                                                              vtype.
+DR-14  Two way reads per cycle across         high, target  Three way reads per cycle from        Top tests hot_fuse_20, hot_fuse_24,
+       entries: a 12-instruction loop with     missed        distinct banks over up to three       hot_fuse_28 and hot_wide_24, known failures
+       four fused pairs is 8 uops in three                   entries, 8 uops packed across         because the back-end model retires one FTQ
+       ways, and a loop head at byte 24 with                 entries, and a victim rule that       entry per cycle.
+       one fused pair is 11 uops in four                     covers three consecutive windows.
+       ways.
+DR-15  A loop-buffer replay that ends          high, lost    Each locked entry keeps carry-out,    Top test lb_exit, a known failure (loop
+       mid-body at a predicted exit restores   instruction   exit vtype and exit delta, and the    buffer not built).
+       carry-out, vtype and stack delta set    or wrong      replay end writes them as the next
+       before the lock.                        crack         entry's start.
+DR-16  A broadcast in the cycle of a           medium,       A broadcast in the check cycle fails  Top tests uc_check_inval (no stale uop,
+       delivery check is not seen by it, and   stale hit or  the check, and cycle 1 also looks up  a known failure on its uop-cache share)
+       a restart to parcel 15 has no cycle-1   latency       the next window when the target is    and latency_uc_straddle, a known failure
+       lookup of the carried-in next window.   missed        the last parcel.                      (straddling windows are not cached).
 R2-6   ``lui`` or ``auipc`` with 0x80000 and   high, wrong   Such a pair is not fused.             Fusion unit test (lui 0x80000 with a
        a negative low immediate needs a        value                                               negative low immediate) and top test
        33-bit fused immediate.                                                                     fusion_sp.

@@ -21,12 +21,13 @@ picks one flush per cycle, cuts and truncates the queue, restarts the
 predictor and fetch at the new target and drives the flush and restore
 outputs of the other units.
 
-The unit is made of three modules. ``flu_ftq`` holds the pointers, the
+The unit is made of four modules. ``flu_ftq`` holds the pointers, the
 flush select, training and the registered outputs. ``flu_ftq_store`` holds
 the entry fields in flops with per-slot write enables, since up to eight
 writers can land in one cycle, and provides the combinational read ports.
-``flu_ftq_fetch`` holds the fetch and prefetch request registers. Internal
-types and pointer helpers are in ``flu_ftq_pkg``.
+``flu_ftq_fetch`` holds the fetch and prefetch request registers.
+``flu_ftq_path`` chooses the delivery path of each entry (section 10).
+Internal types and pointer helpers are in ``flu_ftq_pkg``.
 
 Every output to another unit comes from a register, except the read ports,
 ``bp_alloc_ready_o`` and ``bp_alloc_ftq_o``. A flush accepted in cycle 0
@@ -392,3 +393,111 @@ The test runs on seeds 1, 2 and 3 (``dv/unit/ftq/seeds``) in the simulator
 with four-state values and assertions on, and builds and runs under
 Verilator with ``--binary --timing --assert``. The seed reaches the
 testbench through the simulator's seed option or the ``+seed=N`` argument.
+
+The testbench runs the queue with the uop cache disabled and checks that
+the path choice never leaves the legacy path, sends no uop-cache request
+and no legacy flush. The path choice itself is covered by the top-level
+tests (section 10.5).
+
+10 Delivery path
+================
+
+10.1 Paths
+----------
+
+Each entry is delivered either by the legacy path or by the uop cache.
+``flu_ftq_path`` keeps one path at a time in ``mode`` and switches only at
+entry boundaries. The modes are listed in the following table.
+
+========  =====================================================================================
+mode      delivery
+========  =====================================================================================
+legacy    The fetch request registers send entries in order. Uop-cache requests are off.
+uop       Entries go to the uop cache, up to three per cycle from ``uc_next``, while each is
+cache     allocated, final and marked as a hit. Legacy fetch is held, and its pointer follows
+          ``uc_next`` so that it never falls behind the head.
+both      Set by a back-end restart. The restart request is sent to the legacy path as before
+          and, in the same cycle 1, to the uop cache with end parcel 15 and ``end_final`` 0.
+          Nothing else is requested until the trim stage passes or fails the target.
+========  =====================================================================================
+
+10.2 Marks
+----------
+
+Every entry is looked up in the cycle it is allocated, on the lookup port
+of its window, with the entry parcel of its PC and the tracked vtype of the
+merge. The response, one cycle later, sets the entry's mark (valid and
+hit). Allocation clears the mark of its slot and wins over a response for
+the same slot. When the next entry of the active path has no valid mark,
+lookup port 2 looks it up again in a cycle in which the predictor does not
+use it, because a back-end flush drops the responses in flight. An entry
+is eligible for the uop cache when its mark is a hit, the uop cache is
+enabled, single-step is off and the entry is not the target of a
+fusion-suppress refetch. Marks are hints, and the unit checks every request
+against its current tags.
+
+10.3 Switches
+-------------
+
+The switches and their conditions are given in the following table.
+
+==================  =====================================================================================
+switch              rule
+==================  =====================================================================================
+legacy to uop       When the legacy fetch pointer reaches an eligible, final entry X whose
+cache               predecessor is final and was fetched on the legacy path, fetch holds at X. The
+                    switch completes when the newest legacy uop at the merge is the last uop of X - 1
+                    (``last`` set, ending on X - 1's end parcel). When the aligner reports a carry-out
+                    for X - 1, the switch is refused for X and the legacy path fetches X.
+uop cache to        When the next entry is final and marked as a miss, requests stop. Once every
+legacy              requested entry has passed the merge check, the legacy path is flushed, the
+                    sequencer is loaded with the tracked vtype, and fetch resumes at that entry.
+failed check        A failed record at the merge switches at once. The uop cache is flushed from the
+                    failed entry, the legacy path is flushed and restored, and fetch resumes at the
+                    failed entry.
+restart target      A pass of the trim stage continues on the uop cache from the next entry and
+                    flushes the legacy path. A failure leaves the legacy fetch of the target running
+                    and continues on the legacy path.
+==================  =====================================================================================
+
+A decode redirect leaves older uops in the legacy path, so it restarts on
+the legacy path alone. The legacy flush is a full fetch-side flush and a
+flush of decode, fusion and the sequencer. It does not reach the
+predictor, the FTQ entries, the tracker or the queue, and decode output in
+its cycle is ignored like that of a full fetch flush. The ``path_switch``
+event counts every completed switch, and ``uop_cache_miss`` counts legacy
+fetch requests other than restarts while the uop cache is enabled, and
+restart targets that the uop cache failed.
+
+10.4 Carry across paths
+-----------------------
+
+The fill former never caches an entry that starts with a carried half or
+ends with a carry-out, and a switch into the uop cache is refused after a
+carry-out. So neither switch ever needs a carried half, and a legacy
+refetch always starts at the entry start. Straddling windows are therefore
+always delivered by the legacy path (section 10.6).
+
+10.5 Tests
+----------
+
+The path choice is covered by the top-level tests that run with the uop
+cache on (``make top-tests``), among them hot_loop (switch into the uop
+cache and steady requests), mispredict_latency_uop_cache (restart target,
+trim stage) and the invalidation, fence.i and sfence.vma tests. The
+assertions of the module check contiguous requests, no request on the
+legacy path, no legacy fetch off it, passes in order and a switch to the
+legacy path only after every request passed.
+
+10.6 Limitations
+----------------
+
+* A straddling window is never cached, and a restart target in parcel 15
+  does not look up the carried-in next window (DR-16), so such targets are
+  delivered by the legacy path in 9 cycles.
+* Only the first entry start of a uop-cache group writes its entry's vtype
+  and stack delta, because the store takes one checkpoint per cycle. The
+  path choice restores the sequencer from the tracked vtype and does not
+  read the stored values.
+* An entry switched to the uop cache gives decode no branch slots, so its
+  not-taken branches are not trained from decode.

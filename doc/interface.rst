@@ -381,7 +381,10 @@ backend_redirect    [0]      1      mispredict resolution or trap-and-redirect t
 
 A sync uop is counted with the source of the uop that follows it. The four
 uop counts of a cycle add up to the number of uops transferred to rename in
-that cycle.
+that cycle, and they are given in the cycle after the transfer.
+``path_switch`` is given in the cycle after the switch, and
+``uop_cache_miss`` in the cycle after the legacy fetch request transfers or
+the uop cache fails a restart target.
 
 3.7 Configuration registers
 ---------------------------

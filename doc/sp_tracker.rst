@@ -113,10 +113,20 @@ restore_valid_i     in   logic                   pulse with ``flush_all_i``
 restore_sp_delta_i  in   sp_delta_t              delta after the flush
 restore_vstate_i    in   vstate_t                vstate after the flush, used for sync uops
 cfg_i               in   cfg_t                   ``sp_tracker_off``
+cut_valid_i         in   logic                   the trim stage cut the output group as it left
+cut_delta_i         in   sp_delta_t              delta after the last kept uop
+cut_vstate_i        in   vstate_t                vstate after the last kept uop
+out_start_delta_o   out  sp_delta_t              delta before the output group
+out_start_vstate_o  out  vstate_t                vstate before the output group
 sp_ckpt_valid_o     out  logic                   an FTQ entry started in the group placed
 sp_ckpt_ftq_o       out  ftq_ptr_t               FTQ pointer of that entry
 sp_ckpt_delta_o     out  sp_delta_t              delta before its first uop and before its sync
+sp_ckpt_vstate_o    out  vstate_t                vstate before its first uop
 ==================  ===  ======================  ===============================================
+
+The unit takes uops from ``flu_uc_merge``, which passes legacy groups
+unchanged and uop-cache beats with one slot per cached uop. Its output
+goes through the trim stage ``flu_uc_trim`` to the queue.
 
 The output register advances when it is empty or ``uq_ready_i`` is high.
 A uop and its sync are placed in consecutive output slots and never split.
@@ -133,11 +143,53 @@ is empty.
 
 An FTQ entry starts at the first uop after reset, after ``flush_all_i`` and
 at every uop whose ``ftq`` differs from that of the uop before it. The
-sequencer delivers at most one entry start per group. The checkpoint
-outputs give the delta before the first uop of each entry, one cycle after
-the entry's first uop is placed, for the FTQ's refetch state.
+sequencer delivers at most one entry start per group, and a uop-cache beat
+up to three. The checkpoint outputs give the delta and vstate before the
+first uop of the first entry that starts in a group, one cycle after it is
+placed, and the FTQ stores them as the entry's start values.
 
-5 Immediates
+A uop-cache group is tracked in cycle 3 before cycle 4 trims it to the
+entry's final end (R2-4). When the trim stage cuts the group in the cycle
+it leaves, ``cut_valid_i`` loads the delta and vstate after the last kept
+uop, or those before the group (``out_start_delta_o``,
+``out_start_vstate_o``) when none is kept, drops the group taken in that
+cycle and the skid, and makes the next uop start an FTQ entry. A sync uop
+carries the offset of the instruction it precedes, so it is trimmed with
+that instruction and the forwarded delta is the one before it.
+
+5 Timing
+========
+
+The select of the output slots waits for the sync decision of every slot,
+which depends on the incoming delta of each slot. The decision therefore
+tests the incoming delta for zero on the carry-save form of its sum, with
+the carry-free rule that A + B is zero exactly when A XOR B equals
+(A OR B) shifted left by one, so no carry-propagate add lies in front of
+the select. The base position of a slot counts only these syncs, and the
+sync of an overflowing adjustment, which needs the full sum, only moves
+its own uop by one output, because nothing after an overflow leaves in the
+same cycle. The disable bit is read from its register, and a change stops
+the group at the next entry start and loads the bit in that cycle (section
+7). The results of ``make synth-unit UNIT=flu_sp_tracker`` are given in
+the following table.
+
+======================  ==================  ====================================================
+version                 worst setup slack   path
+======================  ==================  ====================================================
+before                  -183 ps             ``uq_i`` through the entry compare, the delta sum
+                                            and the sync count to ``out_q``
+after                   -137 ps             ``uq_i`` through the carry-save tree, the overflow
+                                            test and the select to ``out_q``
+======================  ==================  ====================================================
+
+The path still misses 2.5 ns by 137 ps after two attempts. It starts at
+``uq_i`` with the flow's 500 ps input budget, and the remaining depth is the
+carry-save tree of nine terms and the overflow test. A third attempt that
+also tested overflow without a carry-propagate add (a prefix carry of the
+low twelve bits and a carry-free compare of the high bits) gave -182 ps and
+was not kept.
+
+6 Immediates
 ============
 
 The rebased immediate is the 12-bit immediate plus the 12-bit delta, a
@@ -162,16 +214,17 @@ add per slot in 16 bits. Nothing in the group depends on the order in which
 earlier slots were processed, so the stage has no serial chain through the
 eight slots.
 
-6 Disable bit
+7 Disable bit
 =============
 
 ``cfg.sp_tracker_off`` is taken at every FTQ-entry start and holds for the
-whole entry. While the tracker is disabled, every uop is treated as
+whole entry. A change stops the group at the first entry start, and the bit
+is loaded in that cycle without taking a uop. While the tracker is disabled, every uop is treated as
 "other". The first uop then gets a sync uop when the current or restored
 delta is not zero, and the delta stays zero after it. No uop is adjusted or
 rebased. With the tracker enabled again, the delta starts from zero.
 
-7 Flush, restore and reset
+8 Flush, restore and reset
 ==========================
 
 The actions are given in the following table.
@@ -189,7 +242,7 @@ reset                           delta 0, disable bit clear until the first entry
                                 output empty
 ==============================  =============================================================
 
-8 Corner cases
+9 Corner cases
 ==============
 
 The special cases are listed below.
@@ -207,8 +260,8 @@ delta of zero at an "other" uop                 no sync uop
 eight uops that need a sync                     placed over two cycles
 ==============================================  ============================================
 
-9 What the test checks
-======================
+10 What the test checks
+=======================
 
 The unit testbench ``dv/unit/sp_tracker`` sends groups of up to eight uops
 and compares every output uop, field by field, and every checkpoint with a
@@ -229,6 +282,8 @@ checks are listed below.
 * The tracker disabled with a nonzero delta (one sync uop, then no
   adjustment or rebase and a zero delta), restore of a nonzero delta while
   disabled and while enabled.
+* A trim as a group leaves: the start delta of the group is checked, the
+  delta after the cut is forwarded, and the next group is rebased from it.
 * Random groups of sp uses, vector cracks across groups, ROM sequences,
   vsetvli with rs1 sp and fused uops, with flushes and restores in
   mid-traffic, disable changes between groups, and a reset in mid-traffic

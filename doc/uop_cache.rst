@@ -423,36 +423,46 @@ DlvBeatKnown_A              a valid beat has no unknown bit
 9 Connection
 ============
 
-The unit is not yet in ``flu_top``. Its connection needs the items of the
-following table from the other units.
+The unit sits in ``flu_top`` between the FTQ's path choice
+(``flu_ftq_path``, doc/ftq.rst section 10) and the merge ahead of the stack
+tracker (``flu_uc_merge``). The connections are given in the following
+table.
 
-=====================  ===========================================================================
-unit                   needs
-=====================  ===========================================================================
-FTQ                    Look up entries ahead of delivery with the start that the carry state
-                       predicts, store the hit and way list in the entry, and request
-                       delivery in order. Choose the path per entry and switch only at entry
-                       boundaries, after the other path has delivered every older entry. On a
-                       failed check, or a failed vtype or carry compare in cycle 4, refetch
-                       that entry and every younger one through the legacy path from the
-                       entry start, at parcel -1 after a carry-out, with the entry's stored
-                       vstate and stack delta. Raise ``uop_cache_miss`` and ``path_switch``.
-                       Skip lookups for a fusion-suppress refetch.
-aligner and decode     Carry each window's (set, way) and carried (set, way) with its
-                       instructions to the fill port, mark them when a broadcast matches on
-                       the way (P10), and report the entry start of -1 for a carried-in
-                       instruction. A one-chunk fill with no uops must be formed from the
-                       aligner's ``carry_out_valid_o`` for an entry that gave no uop.
-sequencer and fusion   Post-fusion uops with the ROM and returned-vtype flags, the entry
-                       vstate at its first uop and the exit vstate at its last, cut into
-                       one chunk per entry per cycle.
-top                    The trim stage of cycle 4 after BP2 cuts the beats to the final end
-                       (section 4.3), checks vtype and carry (section 4.2) and writes the
-                       queue or its output register. The stack tracker runs on the beats in
-                       cycle 3 and keeps the delta after every uop, and cycle 4 forwards the
-                       delta after the last kept uop, or the starting delta when none is
-                       kept, before the tracker takes its next group (R2-4).
-=====================  ===========================================================================
+=========================  ===========================================================================
+port                       connected to
+=========================  ===========================================================================
+``lookup_*``               ``flu_ftq_path``. Ports 0 to 2 look up the entries allocated in the cycle
+                           with the entry parcel of their PC and the tracked vtype of the merge.
+                           Port 2 looks up the next entry of the active path again when it has no
+                           mark, because a back-end flush drops the responses in flight.
+``req_*``                  ``flu_ftq_path``. Requests are consecutive FTQ entries whose lookup hit
+                           and whose end is final. A restart target goes alone with ``end_final``
+                           0 and end parcel 15.
+``dlv_*``                  ``flu_uc_merge``, which converts each beat into tracker slots
+``fill_*``                 ``flu_uc_fill_port``, which forms chunks from the legacy uops at the
+                           merge
+``ic_evict_*``,            I-cache broadcasts, and fence.i and sfence.vma from the FTQ
+``ic_flush_all_i``, fence
+``flush_all_i``            the back-end restart in its own cycle (cycle 0), so that the request of
+                           the restart target is taken in cycle 1
+``fetch_flush_i``          every restart in its own cycle, the predictor's partial flushes one
+                           cycle later, and the flush from an entry that failed its check
+``uop_cache_miss_o``       not used. The ``uop_cache_miss`` event comes from the path choice.
+=========================  ===========================================================================
+
+The merge checks each record when its beat transfers. A record fails on
+``hit`` = 0, on a vector window whose entry vtype differs from the tracked
+vtype at the entry start or is unknown, and on a start that disagrees with
+the carry state (-1 exactly when the entry before it ended with a
+carry-out). The uops of the failed entry and of every younger entry in the
+beat are dropped, and the legacy path refetches from the failed entry. The
+trim stage (``flu_uc_trim``) sits between the tracker and the queue and
+cuts the restart target to its final end with the rules of section 4.3.
+The fill former keeps the I-cache (set, way) of every FTQ entry's window
+from its fetch response, clears it when a broadcast names it (P10), and
+drops the fill of an entry that starts with a carried half, ends with a
+carry-out, used the next line for a straddling first instruction, or is a
+fusion-suppress refetch.
 
 10 Verification
 ===============

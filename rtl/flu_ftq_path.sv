@@ -81,6 +81,7 @@ module flu_ftq_path
   output ftq_ptr_t                     legacy_base_o,
   output logic                         trim_active_o,
   output ftq_ptr_t                     trim_ftq_o,
+  output ftq_mask_t                    hint_hit_o,
   output logic                         suppress_valid_o,
   output ftq_ptr_t                     suppress_ftq_o,
 
@@ -506,6 +507,7 @@ module flu_ftq_path
   assign legacy_base_o    = legacy_base_q;
   assign trim_active_o    = (mode_q == PATH_BOTH);
   assign trim_ftq_o       = head_ftq_q;
+  assign hint_hit_o       = hint_valid_q & hint_hit_q;
   assign suppress_valid_o = suppress_q;
   assign suppress_ftq_o   = suppress_ptr_q;
   assign path_switch_o    = path_switch_q;

@@ -50,7 +50,7 @@ package flu_ftq_pkg;
   localparam int unsigned PathInfoPorts = UcMaxWays + 1;
 
   // Entry reads of the trim stage and the fill former
-  localparam int unsigned AuxInfoPorts = 2;
+  localparam int unsigned AuxInfoPorts = 3;
 
   // Flush sources in falling priority
   typedef enum logic [2:0] {

@@ -228,6 +228,7 @@ module flu_top
   ftq_ptr_t                   legacy_base;
   logic                       trim_active;
   ftq_ptr_t                   trim_ftq;
+  ftq_mask_t                  hint_hit;
   logic                       suppress_valid;
   ftq_ptr_t                   suppress_ftq;
   logic                       legacy_flush;
@@ -398,6 +399,7 @@ module flu_top
     .legacy_base_o        (legacy_base),
     .trim_active_o        (trim_active),
     .trim_ftq_o           (trim_ftq),
+    .hint_hit_o           (hint_hit),
     .suppress_valid_o     (suppress_valid),
     .suppress_ftq_o       (suppress_ftq),
     .legacy_flush_o       (legacy_flush),
@@ -765,6 +767,7 @@ module flu_top
     .info_i         (aux_info[0]),
     .record_valid_i (head_record_valid),
     .record_i       (head_record),
+    .inval_i        ((inval_valid_i && inval_ready_o) || ic_evict_valid || ic_flush_all),
     .cut_o          (trim_cut),
     .cut_delta_o    (trim_delta),
     .cut_vstate_o   (trim_vstate),
@@ -785,6 +788,7 @@ module flu_top
     .fetch_resp_i      (fetch_resp),
     .carry_out_valid_i (carry_out_valid),
     .carry_out_ftq_i   (carry_out_ftq),
+    .hint_hit_i        (hint_hit),
     .suppress_valid_i  (suppress_valid),
     .suppress_ftq_i    (suppress_ftq),
     .ic_evict_valid_i  (ic_evict_valid),
@@ -796,8 +800,8 @@ module flu_top
     .valid_i           (seq_valid),
     .uops_i            (seq),
     .vstate_i          (fill_vstate),
-    .info_ptr_o        (aux_info_ptr[1]),
-    .info_i            (aux_info[1]),
+    .info_ptr_o        (aux_info_ptr[1:2]),
+    .info_i            (aux_info[1:2]),
     .fill_valid_o      (uc_fill_valid),
     .fill_o            (uc_fill)
   );

@@ -21,6 +21,7 @@ module flu_uc_fill_port
   input  fetch_resp_t                  fetch_resp_i,
   input  logic                         carry_out_valid_i,
   input  ftq_ptr_t                     carry_out_ftq_i,
+  input  ftq_mask_t                    hint_hit_i,
   input  logic                         suppress_valid_i,
   input  ftq_ptr_t                     suppress_ftq_i,
 
@@ -44,8 +45,8 @@ module flu_uc_fill_port
   // --------------------------------------------------------------------------
   // Entry read and fill port
   // --------------------------------------------------------------------------
-  output ftq_ptr_t                     info_ptr_o,
-  input  ftq_info_t                    info_i,
+  output ftq_ptr_t                     info_ptr_o          [2],
+  input  ftq_info_t                    info_i              [2],
   output logic                         fill_valid_o,
   output uc_fill_t                     fill_o
 );
@@ -128,120 +129,250 @@ module flu_uc_fill_port
   end
 
   // --------------------------------------------------------------------------
-  // Chunk of the oldest entry in the group
+  // Chunks of the group
   // --------------------------------------------------------------------------
 
-  // One chunk per cycle holds the uops of the entry in slot 0. An entry that
-  // starts later in a group has lost its first chunk and is not filled.
-  ftq_ptr_t                entry_ftq;
-  logic [DeliverWidth-1:0] in_chunk;
-  logic                    chunk_any;
-  logic                    chunk_last;
-  logic                    starts;
-  logic                    continues;
-  logic                    skip;
-  uc_count_t               count;
-  vstate_t                 exit_vstate;
+  // A group gives a chunk for the entry in slot 0 and one for the entry that
+  // starts after it, which wait in a small queue because the fill port takes
+  // one chunk per cycle. An entry that starts third in a group, or whose
+  // chunk finds the queue full, is not filled on this pass.
+  localparam int unsigned Chunks     = 2;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueWidth = $clog2(QueueDepth);
 
-  logic     collecting_q;
-  ftq_ptr_t collecting_ftq_q;
+  typedef logic [$clog2(DeliverWidth+1)-1:0] slot_count_t;
+
+  ftq_ptr_t                entry_ftq   [Chunks];
+  slot_count_t             entry_first [Chunks];
+  logic [Chunks-1:0]       entry_valid;
+  logic [Chunks-1:0]       entry_push;
+  uc_fill_t                chunk       [Chunks];
+  logic [Chunks-1:0]       chunk_last;
+
+  logic     open_q;
+  ftq_ptr_t open_ftq_q;
   logic     previous_valid_q;
   ftq_ptr_t previous_ftq_q;
 
-  assign entry_ftq  = group_q[0].ftq;
-  assign info_ptr_o = entry_ftq;
+  // Entry boundaries of the group
+  always_comb begin
+    slot_count_t run_end;
+    run_end        = '0;
+    entry_ftq[0]   = group_q[0].ftq;
+    entry_first[0] = '0;
+    entry_valid[0] = group_valid_q[0];
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (group_valid_q[slot] && (group_q[slot].ftq == entry_ftq[0]) &&
+          (run_end == slot_count_t'(slot))) begin
+        run_end = slot_count_t'(slot + 1);
+      end
+    end
+    entry_first[1] = run_end;
+    entry_valid[1] = (run_end < slot_count_t'(DeliverWidth)) && group_valid_q[run_end[$clog2(DeliverWidth)-1:0]];
+    entry_ftq[1]   = group_q[run_end[$clog2(DeliverWidth)-1:0]].ftq;
+  end
+
+  assign info_ptr_o[0] = entry_ftq[0];
+  assign info_ptr_o[1] = entry_ftq[1];
+
+  // The entry in slot 0 starts here unless the uop before it belonged to it.
+  // The second entry always starts in the group, after the first one.
+  logic [Chunks-1:0] chunk_first;
+  vstate_t           chunk_entry_vstate [Chunks];
 
   always_comb begin
-    logic    run;
-    parcel_t last_parcel;
-    run         = 1'b1;
-    last_parcel = '0;
-    count       = '0;
-    chunk_last  = 1'b0;
-    exit_vstate = group_vstate_q;
+    chunk_first[0]        = !previous_valid_q || (previous_ftq_q != entry_ftq[0]);
+    chunk_first[1]        = 1'b1;
+    chunk_entry_vstate[0] = group_vstate_q;
+    chunk_entry_vstate[1] = group_vstate_q;
     for (int slot = 0; slot < DeliverWidth; slot++) begin
-      run            = run && group_valid_q[slot] && (group_q[slot].ftq == entry_ftq);
-      in_chunk[slot] = run;
-      if (run) begin
-        count       = count + 1'b1;
-        last_parcel = uc_inst_end(group_q[slot].uop);
-        chunk_last  = group_q[slot].uop.last && (last_parcel == info_i.end_parcel);
-        exit_vstate = group_q[slot].vstate;
+      if (group_valid_q[slot] && (slot_count_t'(slot) < entry_first[1])) begin
+        chunk_entry_vstate[1] = group_q[slot].vstate;
       end
     end
   end
 
-  assign chunk_any = group_valid_q[0];
-  assign starts    = chunk_any && (!previous_valid_q || (previous_ftq_q != entry_ftq));
-  assign continues = chunk_any && !starts && collecting_q && (collecting_ftq_q == entry_ftq);
+  // Chunk of one entry, its uops moved to slot 0
+  for (genvar part = 0; part < Chunks; part++) begin : g_chunk
+    always_comb begin
+      logic    run;
+      logic    skip;
+      parcel_t last_parcel;
+      vstate_t exit_vstate;
+      run              = 1'b1;
+      last_parcel      = '0;
+      exit_vstate      = group_vstate_q;
+      chunk[part]      = '0;
+      chunk_last[part] = 1'b0;
+      for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+        int unsigned source;
+        source = int'(entry_first[part]) + slot;
+        if (source < DeliverWidth) begin
+          run = run && group_valid_q[source] && (group_q[source].ftq == entry_ftq[part]);
+          if (run) begin
+            chunk[part].uops[slot] = group_q[source].uop;
+            chunk[part].rom[slot]  = group_q[source].from_rom;
+            chunk[part].count      = chunk[part].count + 1'b1;
+            last_parcel            = uc_inst_end(group_q[source].uop);
+            chunk_last[part]       = group_q[source].uop.last &&
+                (last_parcel == info_i[part].end_parcel);
+            exit_vstate            = group_q[source].vstate;
+          end
+        end
+      end
 
-  // Entries never cached: a fusion-suppress refetch, a carried-in start or
-  // a carry-out, and a window without a kept I-cache way
-  assign skip = !ic_ok_q[entry_ftq.idx] || carry_q[entry_ftq.idx] || (info_i.start < 0) ||
-      (group_q[0].uop.offset < 0) || (suppress_valid_i && (suppress_ftq_i == entry_ftq));
+      // Entries never cached: a fusion-suppress refetch, a carried-in start
+      // or a carry-out, and a window without a kept I-cache way. An entry
+      // whose lookup hit is not filled again, because its commit would
+      // replace the cached ways while the next pass over the window is
+      // checked, which fails that check and repeats on every pass.
+      skip = !ic_ok_q[entry_ftq[part].idx] || carry_q[entry_ftq[part].idx] ||
+          hint_hit_i[entry_ftq[part].idx] ||
+          (info_i[part].start < 0) || (chunk[part].uops[0].offset < 0) ||
+          (suppress_valid_i && (suppress_ftq_i == entry_ftq[part]));
 
-  always_comb begin
-    fill_o              = '0;
-    fill_o.ftq          = entry_ftq;
-    fill_o.first        = starts;
-    fill_o.last         = chunk_last;
-    fill_o.count        = count;
-    for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-      fill_o.uops[slot] = group_q[slot].uop;
-      fill_o.rom[slot]  = in_chunk[slot] && group_q[slot].from_rom;
+      chunk[part].ftq          = entry_ftq[part];
+      chunk[part].first        = chunk_first[part];
+      chunk[part].entry_vstate = chunk_entry_vstate[part];
+      chunk[part].last         = chunk_last[part];
+      chunk[part].vec_returned = '0;
+      chunk[part].fault        = skip;
+      chunk[part].window       = info_i[part].window;
+      chunk[part].start        = info_i[part].start;
+      chunk[part].ctx          = uc_ctx_of(context_i);
+      chunk[part].global_page  = 1'b0;
+      chunk[part].ic_valid     = ic_ok_q[entry_ftq[part].idx];
+      chunk[part].ic           = ic_q[entry_ftq[part].idx];
+      chunk[part].carried      = 1'b0;
+      chunk[part].carried_ic   = '0;
+      chunk[part].end_parcel   = info_i[part].end_parcel;
+      chunk[part].carry_out    = 1'b0;
+      chunk[part].exit_vstate  = exit_vstate;
     end
-    fill_o.vec_returned = '0;
-    fill_o.fault        = skip;
-    fill_o.window       = info_i.window;
-    fill_o.start        = info_i.start;
-    fill_o.ctx          = uc_ctx_of(context_i);
-    fill_o.global_page  = 1'b0;
-    fill_o.ic_valid     = ic_ok_q[entry_ftq.idx];
-    fill_o.ic           = ic_q[entry_ftq.idx];
-    fill_o.carried      = 1'b0;
-    fill_o.carried_ic   = '0;
-    fill_o.entry_vstate = group_vstate_q;
-    fill_o.end_parcel   = info_i.end_parcel;
-    fill_o.carry_out    = 1'b0;
-    fill_o.exit_vstate  = exit_vstate;
   end
 
-  assign fill_valid_o = starts || continues;
+  // --------------------------------------------------------------------------
+  // Chunk queue
+  // --------------------------------------------------------------------------
 
-  // Fields the fill does not read
-  logic unused_fields;
+  uc_fill_t                queue_q     [QueueDepth];
+  logic [QueueDepth-1:0]   queue_bad_q;
+  logic [QueueWidth-1:0]   read_q;
+  logic [QueueWidth:0]     count_q;
+  logic [QueueWidth:0]     count_d;
+  logic                    pop;
+  logic [QueueWidth:0]     room;
 
-  assign unused_fields = ^{fetch_resp_i, carry_out_ftq_i.wrap, info_i};
+  assign pop  = (count_q != '0);
+  assign room = (QueueWidth + 1)'(QueueDepth) - count_q + (QueueWidth + 1)'(pop);
+
+  // A continuation goes only behind chunks of its own entry that were sent
+  always_comb begin
+    entry_push[0] = entry_valid[0] && (chunk_first[0] || (open_q && (open_ftq_q == entry_ftq[0])));
+    entry_push[1] = entry_valid[1];
+    if (room == '0) begin
+      entry_push = '0;
+    end else if (room == (QueueWidth + 1)'(1)) begin
+      entry_push[1] = 1'b0;
+    end
+  end
+
+  // Broadcasts, fence.i and sfence.vma reach the chunks that wait, because
+  // the cache checks a chunk's references only in the cycle it arrives
+  function automatic logic chunk_hit(ic_ref_t chunk_ic);
+    return (ic_evict_valid_i && (chunk_ic == ic_evict_i)) || ic_flush_all_i || fence_i_i ||
+        sfence_valid_i;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      collecting_q     <= 1'b0;
-      collecting_ftq_q <= '0;
+      read_q      <= '0;
+      count_q     <= '0;
+      queue_bad_q <= '0;
+    end else begin
+      logic [QueueWidth-1:0] write;
+      write = read_q + QueueWidth'(count_q);
+      for (int entry = 0; entry < QueueDepth; entry++) begin
+        if (chunk_hit(queue_q[entry].ic)) begin
+          queue_bad_q[entry] <= 1'b1;
+        end
+      end
+      for (int part = 0; part < Chunks; part++) begin
+        if (entry_push[part]) begin
+          queue_bad_q[write] <= chunk_hit(chunk[part].ic);
+          write = write + 1'b1;
+        end
+      end
+      count_q <= count_d;
+      if (pop) begin
+        read_q <= read_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic [QueueWidth-1:0] write;
+    write = read_q + QueueWidth'(count_q);
+    for (int part = 0; part < Chunks; part++) begin
+      if (entry_push[part]) begin
+        queue_q[write] <= chunk[part];
+        write = write + 1'b1;
+      end
+    end
+  end
+
+  assign count_d = count_q - (QueueWidth + 1)'(pop) + (QueueWidth + 1)'(entry_push[0]) +
+      (QueueWidth + 1)'(entry_push[1]);
+
+  always_comb begin
+    fill_valid_o = pop;
+    fill_o       = queue_q[read_q];
+    if (queue_bad_q[read_q]) begin
+      fill_o.fault = 1'b1;
+    end
+  end
+
+  // Entry left open by the last chunk sent, and the newest uop seen
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q           <= 1'b0;
+      open_ftq_q       <= '0;
       previous_valid_q <= 1'b0;
       previous_ftq_q   <= '0;
     end else if (flush_all_i) begin
-      collecting_q     <= 1'b0;
+      open_q           <= 1'b0;
       previous_valid_q <= 1'b0;
-    end else if (chunk_any) begin
-      collecting_q     <= (starts || continues) && !chunk_last && (in_chunk == group_valid_q);
-      collecting_ftq_q <= entry_ftq;
+    end else if (group_valid_q[0]) begin
       previous_valid_q <= 1'b1;
       for (int slot = 0; slot < DeliverWidth; slot++) begin
         if (group_valid_q[slot]) begin
           previous_ftq_q <= group_q[slot].ftq;
         end
       end
+      if (entry_valid[1]) begin
+        open_q     <= entry_push[1] && !chunk_last[1] && (entry_first[1] + slot_count_t'(chunk[1].count) ==
+                                                         slot_count_t'($countones(group_valid_q)));
+        open_ftq_q <= entry_ftq[1];
+      end else begin
+        open_q     <= entry_push[0] && !chunk_last[0];
+        open_ftq_q <= entry_ftq[0];
+      end
     end
   end
+
+  // Fields the fill does not read
+  logic unused_fields;
+
+  assign unused_fields = ^{fetch_resp_i, carry_out_ftq_i.wrap, info_i[0], info_i[1]};
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
-  `FLU_ASSERT(ChunkContiguous_A, ((in_chunk + DeliverWidth'(1)) & in_chunk) == '0)
   `FLU_ASSERT(GroupContiguous_A, ((group_valid_q + DeliverWidth'(1)) & group_valid_q) == '0)
-  `FLU_ASSERT(FillOneEntry_A, fill_valid_o |-> (count != '0))
-  `FLU_COVER(FillStart_C, fill_valid_o && starts)
-  `FLU_COVER(FillSkipped_C, fill_valid_o && skip)
+  `FLU_ASSERT(QueueInDepth_A, count_q <= (QueueWidth + 1)'(QueueDepth))
+  `FLU_ASSERT(FillHasUops_A, fill_valid_o |-> (fill_o.count != '0))
+  `FLU_COVER(TwoChunks_C, entry_push == 2'b11)
+  `FLU_COVER(ChunkDropped_C, (entry_valid != '0) && (entry_push != entry_valid))
 
 endmodule

@@ -35,6 +35,7 @@ module flu_uc_trim
   input  ftq_info_t                    info_i,
   input  logic                         record_valid_i,
   input  uc_record_t                   record_i,
+  input  logic                         inval_i,
 
   // --------------------------------------------------------------------------
   // Outcome
@@ -52,6 +53,20 @@ module flu_uc_trim
   // End check
   // --------------------------------------------------------------------------
 
+  // A line invalidation or an I-cache broadcast after the request cycle may
+  // name the target's line after the unit checked its tags. The legacy fetch
+  // of the target reads its tags again in that window, so the target fails
+  // here and the legacy path delivers it.
+  logic stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= 1'b0;
+    end else begin
+      stale_q <= active_i && (stale_q || inval_i);
+    end
+  end
+
   // The final end must lie on an instruction end at or below the cached end,
   // a taken end must be a control transfer, and no direct jump may end
   // before it, the same rules as a lookup with a final end
@@ -67,7 +82,8 @@ module flu_uc_trim
       upto[parcel]   = (parcel_t'(parcel) <= final_end);
       at_end[parcel] = (parcel_t'(parcel) == final_end);
     end
-    end_bad = !record_valid_i || !record_i.hit || (final_end > record_i.end_parcel) ||
+    end_bad = stale_q || inval_i || !record_valid_i || !record_i.hit ||
+        (final_end > record_i.end_parcel) ||
         ((record_i.iend_mask & at_end) == '0) ||
         (info_i.taken && ((record_i.cf_mask & at_end) == '0)) ||
         ((record_i.jump_mask & upto & ~(info_i.taken ? at_end : '0)) != '0);
@@ -144,9 +160,9 @@ module flu_uc_trim
   `FLU_COVER(TargetFailed_C, done_o && end_bad)
   `FLU_COVER(WaitFinal_C, wait_final)
 
-  // Clock and reset serve the assertions only
+  // Fields the trim does not read
   logic unused_inputs;
 
-  assign unused_inputs = ^{clk_i, rst_ni, info_i, record_i};
+  assign unused_inputs = ^{info_i, record_i};
 
 endmodule

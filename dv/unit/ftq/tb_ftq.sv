@@ -208,6 +208,7 @@ module tb_ftq;
     .legacy_base_o        (),
     .trim_active_o        (),
     .trim_ftq_o           (),
+    .hint_hit_o           (),
     .suppress_valid_o     (),
     .suppress_ftq_o       (),
     .legacy_flush_o       (legacy_flush),
