@@ -1,0 +1,534 @@
+// ============================================================================
+// tb_ftq_path.sv
+// Delivery path choice unit testbench
+// ============================================================================
+
+module tb_ftq_path;
+
+  import flu_pkg::*;
+  import flu_ftq_pkg::*;
+  import flu_uop_cache_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+
+  localparam int Cycles   = 20000;
+  localparam int Watchdog = 400;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // --------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  cfg_t                       cfg;
+  context_t                   context_now;
+  ftq_ptr_t                   head;
+  ftq_ptr_t                   tail;
+  logic [PredWindows-1:0]     alloc_valid;
+  bp_window_t                 alloc [PredWindows];
+  logic                       restart;
+  ftq_ptr_t                   restart_tail;
+  vaddr_t                     restart_pc;
+  logic                       restart_back;
+  logic                       cut;
+  ftq_ptr_t                   cut_tail;
+  ftq_ptr_t                   info_ptr [PathInfoPorts];
+  ftq_info_t                  info [PathInfoPorts];
+  ftq_ptr_t                   fetch_ptr;
+  ftq_info_t                  fetch_info;
+  logic                       fetch_allow;
+  logic                       resume_valid;
+  ftq_ptr_t                   resume_ptr;
+  logic [UcLookupPorts-1:0]   lookup_valid;
+  uc_lookup_t                 lookup [UcLookupPorts];
+  logic [UcLookupPorts-1:0]   resp_valid;
+  uc_lookup_resp_t            resp [UcLookupPorts];
+  logic [UcReqPorts-1:0]      req_valid;
+  uc_req_t                    req [UcReqPorts];
+  logic [UcReqCountWidth-1:0] req_take;
+  logic                       uc_flush_valid;
+  ftq_ptr_t                   uc_flush_from;
+  logic                       pass_valid;
+  ftq_ptr_t                   pass_next;
+  logic                       fail_valid;
+  ftq_ptr_t                   fail_ftq;
+  logic                       trim_done;
+  logic                       trim_pass;
+  logic                       last_valid;
+  ftq_ptr_t                   last_ftq;
+  parcel_t                    last_end;
+  logic                       carry_valid;
+  ftq_ptr_t                   carry_ftq;
+  path_mode_e                 mode;
+  ftq_ptr_t                   uc_next;
+  logic                       legacy_flush;
+  logic                       legacy_restore;
+  logic                       path_switch;
+
+  flu_ftq_path u_dut (
+    .clk_i                 (clk),
+    .rst_ni                (rst_n),
+    .cfg_i                 (cfg),
+    .context_i             (context_now),
+    .head_i                (head),
+    .tail_i                (tail),
+    .alloc_valid_i         (alloc_valid),
+    .alloc_i               (alloc),
+    .restart_i             (restart),
+    .restart_tail_i        (restart_tail),
+    .restart_pc_i          (restart_pc),
+    .restart_suppress_i    (1'b0),
+    .restart_back_i        (restart_back),
+    .cut_i                 (cut),
+    .cut_tail_i            (cut_tail),
+    .info_ptr_o            (info_ptr),
+    .info_i                (info),
+    .fetch_ptr_i           (fetch_ptr),
+    .fetch_info_i          (fetch_info),
+    .fetch_allow_o         (fetch_allow),
+    .resume_valid_o        (resume_valid),
+    .resume_ptr_o          (resume_ptr),
+    .fetch_sent_i          (1'b0),
+    .fetch_sent_redirect_i (1'b0),
+    .lookup_valid_o        (lookup_valid),
+    .lookup_o              (lookup),
+    .lookup_resp_valid_i   (resp_valid),
+    .lookup_resp_i         (resp),
+    .req_valid_o           (req_valid),
+    .req_o                 (req),
+    .req_take_i            (req_take),
+    .uc_flush_valid_o      (uc_flush_valid),
+    .uc_flush_from_o       (uc_flush_from),
+    .merge_vstate_i        ('0),
+    .uc_pass_valid_i       (pass_valid),
+    .uc_pass_next_i        (pass_next),
+    .uc_fail_valid_i       (fail_valid),
+    .uc_fail_ftq_i         (fail_ftq),
+    .trim_done_i           (trim_done),
+    .trim_pass_i           (trim_pass),
+    .legacy_last_valid_i   (last_valid),
+    .legacy_last_ftq_i     (last_ftq),
+    .legacy_last_end_i     (last_end),
+    .carry_out_valid_i     (carry_valid),
+    .carry_out_ftq_i       (carry_ftq),
+    .mode_o                (mode),
+    .uc_next_o             (uc_next),
+    .uc_base_o             (),
+    .legacy_base_o         (),
+    .trim_active_o         (),
+    .trim_ftq_o            (),
+    .hint_hit_o            (),
+    .suppress_valid_o      (),
+    .suppress_ftq_o        (),
+    .legacy_flush_o        (legacy_flush),
+    .legacy_restore_o      (legacy_restore),
+    .legacy_vstate_o       (),
+    .path_switch_o         (path_switch),
+    .uop_cache_miss_o      ()
+  );
+
+  int cycle;
+  int errors;
+
+  task automatic fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Queue model
+  // --------------------------------------------------------------------------
+
+  // Entries are final two cycles after allocation. Each window either hits
+  // or misses in the modelled cache, fixed per entry.
+  parcel_t   end_parcel [FtqDepth];
+  logic      hit_entry  [FtqDepth];
+  int        final_at   [FtqDepth];
+
+  function automatic logic live(ftq_ptr_t ptr);
+    return ftq_in_range(ptr, head, tail);
+  endfunction
+
+  function automatic ftq_info_t info_of(ftq_ptr_t ptr);
+    ftq_info_t result;
+    result            = '0;
+    result.window     = window_addr_t'(ptr.idx);
+    result.end_parcel = end_parcel[ptr.idx];
+    result.final_end  = live(ptr) && (cycle >= final_at[ptr.idx]);
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int port = 0; port < PathInfoPorts; port++) begin
+      info[port] = info_of(info_ptr[port]);
+    end
+    fetch_info = info_of(fetch_ptr);
+  end
+
+  // --------------------------------------------------------------------------
+  // Delivery record
+  // --------------------------------------------------------------------------
+
+  // Every entry from a restart on must be delivered exactly once, in order,
+  // by one path. A failed uop-cache entry is delivered again by the legacy
+  // path, and a cut moves the expected entry back to the new tail.
+  ftq_ptr_t expect_next;
+  int       delivered_legacy;
+  int       delivered_uc;
+  int       switches;
+  int       fails;
+  int       trims;
+  int       last_delivery;
+
+  task automatic deliver(ftq_ptr_t ptr, string path);
+    if ($test$plusargs("trace")) $display("cycle %0d: %s delivers %0d", cycle, path, ptr.idx);
+    if (ptr != expect_next) begin
+      fail($sformatf("%s delivered entry %0d, expected %0d", path, ptr.idx, expect_next.idx));
+    end
+    expect_next   = ftq_inc(ptr, 1);
+    last_delivery = cycle;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Stimulus
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    ftq_ptr_t ftq;
+    int       due;
+  } pending_t;
+
+  // Outputs of the cycle, taken before the rising edge
+  logic [UcLookupPorts-1:0] s_lookup_valid;
+  uc_lookup_t               s_lookup [UcLookupPorts];
+  uc_req_t                  s_req [UcReqPorts];
+  logic [UcReqPorts-1:0]    s_req_valid;
+  logic                     s_fetch_allow;
+  logic                     s_resume_valid;
+  ftq_ptr_t                 s_resume_ptr;
+  path_mode_e               s_mode;
+  ftq_ptr_t                 s_uc_next;
+  logic                     s_legacy_flush;
+  logic                     s_path_switch;
+
+  // Requests taken, from the requests of this cycle's inputs
+  task automatic take();
+    int count;
+    count = 0;
+    for (int k = 0; k < UcReqPorts; k++) begin
+      if (req_valid[k] && (count == k) && $urandom_range(0, 3) != 0) count++;
+    end
+    req_take = UcReqCountWidth'(count);
+  endtask
+
+  logic     s_refuse;
+  ftq_ptr_t s_refuse_prev;
+  ftq_ptr_t carry_entry [FtqDepth];
+  logic     carry_known [FtqDepth];
+
+  task automatic sample();
+    s_refuse      = u_dut.switch_in_abort;
+    s_refuse_prev = u_dut.switch_prev;
+    s_lookup_valid = lookup_valid;
+    s_lookup       = lookup;
+    s_req          = req;
+    s_req_valid    = req_valid;
+    s_fetch_allow  = fetch_allow;
+    s_resume_valid = resume_valid;
+    s_resume_ptr   = resume_ptr;
+    s_mode         = mode;
+    s_uc_next      = uc_next;
+    s_legacy_flush = legacy_flush;
+    s_path_switch  = path_switch;
+  endtask
+
+  pending_t uc_pending[$];
+  pending_t legacy_pending[$];
+  ftq_ptr_t head_target;
+  int       trim_due;
+  logic     trim_wait;
+  logic     head_taken;
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    cfg          = '0;
+    context_now  = '0;
+    head         = '0;
+    tail         = '0;
+    alloc_valid  = '0;
+    alloc        = '{default: '0};
+    restart      = 1'b0;
+    restart_tail = '0;
+    restart_pc   = '0;
+    restart_back = 1'b0;
+    cut          = 1'b0;
+    cut_tail     = '0;
+    fetch_ptr    = '0;
+    resp_valid   = '0;
+    resp         = '{default: '0};
+    req_take     = '0;
+    pass_valid   = 1'b0;
+    pass_next    = '0;
+    fail_valid   = 1'b0;
+    fail_ftq     = '0;
+    trim_done    = 1'b0;
+    trim_pass    = 1'b0;
+    last_valid   = 1'b0;
+    last_ftq     = '0;
+    last_end     = '0;
+    carry_valid  = 1'b0;
+    carry_ftq    = '0;
+    expect_next  = '0;
+    carry_known  = '{default: 1'b0};
+    trim_wait    = 1'b0;
+    head_taken   = 1'b0;
+    last_delivery = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (cycle = 0; cycle < Cycles; cycle++) begin
+      @(negedge clk);
+      drive();
+      #1;
+      take();
+      #1;
+      sample();
+      @(posedge clk);
+      #1;
+      observe();
+    end
+
+    $display("legacy %0d, uop cache %0d, switches %0d, failed entries %0d, trims %0d", delivered_legacy,
+             delivered_uc, switches, fails, trims);
+    if (delivered_uc < 1000 || switches < 50 || fails < 10 || trims < 10) begin
+      fail("too little traffic on one of the paths");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+  // Inputs of one cycle, set at the falling edge
+  task automatic drive();
+    ftq_count_t used;
+    int         room;
+    int         count;
+    ftq_ptr_t   limit;
+
+    restart      = 1'b0;
+    restart_back = 1'b0;
+    cut          = 1'b0;
+    alloc_valid  = '0;
+    fail_valid   = 1'b0;
+    pass_valid   = 1'b0;
+    trim_done    = 1'b0;
+    carry_valid  = 1'b0;
+
+    // Retire entries whose uops have left both paths
+    limit = expect_next;
+    if (legacy_pending.size() > 0) limit = legacy_pending[0].ftq;
+    if (uc_pending.size() > 0 && ftq_before(uc_pending[0].ftq, limit, head)) limit = uc_pending[0].ftq;
+    if (trim_wait && ftq_before(head_target, limit, head)) limit = head_target;
+    while (head != tail && ftq_before(head, limit, head) && $urandom_range(0, 1)) begin
+      head = ftq_inc(head, 1);
+    end
+
+    // Back-end restart now and then
+    if ($urandom_range(0, 999) == 0) begin
+      restart      = 1'b1;
+      restart_back = 1'b1;
+      restart_tail = ftq_inc(expect_next, 0);
+      restart_pc   = {window_addr_t'(restart_tail.idx), parcel_t'(0), 1'b0};
+      last_valid   = 1'b0;
+      return;
+    end
+
+    // Allocation of up to three windows, half of them cached
+    used = ftq_distance(head, tail);
+    room = FtqDepth - 3 - int'(used);
+    count = (room > 0) ? $urandom_range(0, 3) : 0;
+    for (int k = 0; k < count; k++) begin
+      ftq_ptr_t slot;
+      slot                       = ftq_inc(tail, (FtqIdxWidth + 1)'(k));
+      alloc_valid[k]             = 1'b1;
+      alloc[k]                   = '0;
+      alloc[k].pc                = {window_addr_t'(slot.idx), parcel_t'(0), 1'b0};
+      alloc[k].end_parcel        = parcel_t'($urandom_range(0, Parcels - 1));
+      end_parcel[slot.idx]       = alloc[k].end_parcel;
+      hit_entry[slot.idx]        = ($urandom_range(0, 9) < 8);
+      final_at[slot.idx]         = cycle + 2;
+    end
+
+    // Uop-cache passes in order and an occasional failure
+    if (uc_pending.size() > 0 && uc_pending[0].due <= cycle) begin
+      if (!trim_wait && $urandom_range(0, 24) == 0) begin
+        fail_valid = 1'b1;
+        fail_ftq   = uc_pending[0].ftq;
+      end else begin
+        pass_valid = 1'b1;
+        pass_next  = ftq_inc(uc_pending[0].ftq, 1);
+      end
+    end
+
+    // Trim of a restart target, three cycles after its take
+    if (trim_wait && head_taken && (cycle >= trim_due)) begin
+      trim_done = 1'b1;
+      trim_pass = ($urandom_range(0, 3) != 0);
+    end
+
+    // Legacy path: last uop of each fetched entry some cycles later, and a
+    // carry-out now and then instead. The merge keeps the newest legacy uop
+    // until the legacy path is flushed.
+    if (legacy_pending.size() > 0 && legacy_pending[0].due <= cycle) begin
+      if ($urandom_range(0, 19) == 0) begin
+        carry_valid = 1'b1;
+        carry_ftq   = legacy_pending[0].ftq;
+      end else begin
+        last_valid = 1'b1;
+        last_ftq   = legacy_pending[0].ftq;
+        last_end   = end_parcel[legacy_pending[0].ftq.idx];
+      end
+    end
+  endtask
+
+  // Outputs of the cycle, seen after the rising edge
+  task automatic observe();
+    pending_t item;
+
+    // Lookup responses for the next cycle
+    resp_valid = '0;
+    for (int port = 0; port < UcLookupPorts; port++) begin
+      if (s_lookup_valid[port]) begin
+        resp_valid[port]  = 1'b1;
+        resp[port]        = '0;
+        resp[port].ftq    = s_lookup[port].ftq;
+        resp[port].hit    = hit_entry[s_lookup[port].ftq.idx];
+      end
+    end
+    if (restart) begin
+      resp_valid = '0;
+    end
+
+    if (restart) begin
+      // The restart target goes to the legacy fetch at once
+      uc_pending.delete();
+      legacy_pending.delete();
+      carry_known = '{default: 1'b0};
+      expect_next = restart_tail;
+      trim_wait   = 1'b1;
+      head_taken  = 1'b0;
+      head_target = restart_tail;
+      fetch_ptr   = ftq_inc(restart_tail, 1);
+      tail        = ftq_inc(restart_tail, 0);
+      return;
+    end
+
+    if (alloc_valid != '0) begin
+      tail = ftq_inc(tail, (FtqIdxWidth + 1)'($countones(alloc_valid)));
+    end
+
+    // Uop-cache deliveries
+    for (int k = 0; k < int'(req_take); k++) begin
+      if (trim_wait && (s_req[k].ftq == head_target)) begin
+        if (head_taken) begin
+          fail($sformatf("restart target %0d requested again", head_target.idx));
+        end
+        head_taken = 1'b1;
+        trim_due   = cycle + 3;
+      end else begin
+        deliver(s_req[k].ftq, "uop cache");
+        delivered_uc++;
+        item.ftq = s_req[k].ftq;
+        item.due = cycle + $urandom_range(2, 4);
+        uc_pending.push_back(item);
+      end
+    end
+    if (pass_valid) begin
+      void'(uc_pending.pop_front());
+    end
+    if (fail_valid) begin
+      uc_pending.delete();
+      expect_next = fail_ftq;
+      fails++;
+    end
+    if (trim_done) begin
+      trims++;
+      trim_wait = 1'b0;
+      if (trim_pass) begin
+        deliver(head_target, "uop cache");
+        delivered_uc++;
+      end else begin
+        deliver(head_target, "legacy path");
+        delivered_legacy++;
+        item.ftq = head_target;
+        item.due = cycle + 1;
+        legacy_pending.push_back(item);
+      end
+    end
+    if (legacy_pending.size() > 0 && legacy_pending[0].due <= cycle) begin
+      if ($test$plusargs("trace")) $display("cycle %0d: legacy event %0d last %0d carry %0d", cycle, legacy_pending[0].ftq.idx, last_valid, carry_valid);
+      void'(legacy_pending.pop_front());
+    end
+    if (carry_valid) begin
+      carry_entry[carry_ftq.idx] = carry_ftq;
+      carry_known[carry_ftq.idx] = 1'b1;
+    end
+    if (s_legacy_flush) begin
+      last_valid  = 1'b0;
+      carry_known = '{default: 1'b0};
+    end
+
+    // A switch into the uop cache is refused only after a carry-out of the
+    // entry before it in the current legacy period
+    if (s_refuse && !(carry_known[s_refuse_prev.idx] && (carry_entry[s_refuse_prev.idx] == s_refuse_prev))) begin
+      fail($sformatf("switch refused at entry %0d without a carry-out of the entry before it",
+                     ftq_inc(s_refuse_prev, 1).idx));
+    end
+    if (s_path_switch) begin
+      switches++;
+    end
+
+    // Legacy fetch pointer of the fetch registers
+    if (s_resume_valid) begin
+      fetch_ptr = s_resume_ptr;
+    end else if (s_mode == PATH_UC) begin
+      fetch_ptr = s_uc_next;
+    end else if (s_fetch_allow && live(fetch_ptr)) begin
+      deliver(fetch_ptr, "legacy path");
+      delivered_legacy++;
+      item.ftq = fetch_ptr;
+      item.due = cycle + $urandom_range(3, 8);
+      legacy_pending.push_back(item);
+      fetch_ptr = ftq_inc(fetch_ptr, 1);
+    end
+
+    if (ftq_distance(head, tail) > ftq_count_t'(FtqDepth) && errors < 3) begin
+      fail($sformatf("model head %0d past tail %0d, next %0d restart %0d fail %0d", head.idx, tail.idx, expect_next.idx, restart, fail_valid));
+    end
+
+    // Legacy fetch and uop-cache requests never both deliver
+    if (s_fetch_allow && (s_req_valid != '0)) begin
+      fail("legacy fetch and uop-cache requests in one cycle");
+    end
+    if (s_legacy_flush && (legacy_pending.size() != 0)) begin
+      fail("legacy flush with legacy entries in flight");
+    end
+
+    // Progress while work is waiting
+    if (!live(expect_next) || restart) begin
+      last_delivery = cycle;
+    end else if (cycle - last_delivery > Watchdog) begin
+      $fatal(1, "no delivery for %0d cycles at entry %0d, mode %0d", Watchdog, expect_next.idx, mode);
+    end
+  endtask
+
+endmodule
