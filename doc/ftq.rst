@@ -481,13 +481,34 @@ always delivered by the legacy path (section 10.6).
 10.5 Tests
 ----------
 
-The path choice is covered by the top-level tests that run with the uop
-cache on (``make top-tests``), among them hot_loop (switch into the uop
-cache and steady requests), mispredict_latency_uop_cache (restart target,
-trim stage) and the invalidation, fence.i and sfence.vma tests. The
-assertions of the module check contiguous requests, no request on the
-legacy path, no legacy fetch off it, passes in order and a switch to the
-legacy path only after every request passed.
+``make unit-ftq_path`` (``dv/unit/ftq_path``) drives ``flu_ftq_path`` from
+a queue model with random allocation, entries final two cycles later, 80 %
+of them cached, random request takes, passes two to four cycles after a
+take, failed checks, restarts with a trim pass or failure, and legacy
+last-uop and carry-out reports. It checks that from every restart each
+entry is delivered exactly once and in order by one path, that a failed
+entry is delivered again by the legacy path, that a restart target is
+requested once, that legacy fetch and uop-cache requests never run in one
+cycle, that no legacy flush meets legacy entries in flight, that a switch
+is refused only after a carry-out of the entry before it, and that
+delivery never stops for 400 cycles. The run fails unless it reaches 1,000
+uop-cache deliveries, 50 switches, 10 failed entries and 10 trims. The
+results are given in the following table.
+
+====  ============  ==========  ========  ===============  =====  ======
+seed  uop cache     legacy      switches  failed entries   trims  result
+====  ============  ==========  ========  ===============  =====  ======
+1     5,676         1,554       2,342     198              19     pass
+2     5,793         1,522       2,338     197              23     pass
+3     5,659         1,549       2,322     192              27     pass
+====  ============  ==========  ========  ===============  =====  ======
+
+Predictor cuts are not driven by this test. The path choice is also run by
+every top-level test with the uop cache on (``make top-tests``), among them
+hot_loop, mispredict_latency_uop_cache and the invalidation, fence.i and
+sfence.vma tests. The assertions of the module check contiguous requests,
+no request on the legacy path, no legacy fetch off it, passes in order and
+a switch to the legacy path only after every request passed.
 
 10.6 Limitations
 ----------------

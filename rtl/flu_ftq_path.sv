@@ -275,6 +275,8 @@ module flu_ftq_path
   // --------------------------------------------------------------------------
 
   logic     restart_both;
+  logic     carry_seen_q;
+  ftq_ptr_t carry_seen_ftq_q;
   logic     start_switch_in;
   logic     switch_in_done;
   logic     switch_in_abort;
@@ -298,7 +300,8 @@ module flu_ftq_path
   assign switch_prev     = ftq_inc(switch_ptr_q, '1);
   assign switch_in_done  = switch_in_q && legacy_last_valid_i && (legacy_last_ftq_i == switch_prev) &&
       (legacy_last_end_i == switch_end_q);
-  assign switch_in_abort = switch_in_q && carry_out_valid_i && (carry_out_ftq_i == switch_prev);
+  assign switch_in_abort = switch_in_q && ((carry_out_valid_i && (carry_out_ftq_i == switch_prev)) ||
+                                           (carry_seen_q && (carry_seen_ftq_q == switch_prev)));
 
   // Uop cache to legacy at the next entry when its lookup missed
   assign next_miss = (mode_q == PATH_UC) && allocated(uc_next_q) && info_i[0].final_end &&
@@ -424,6 +427,20 @@ module flu_ftq_path
       legacy_flush_d   = 1'b0;
       legacy_restore_d = 1'b0;
       resume_d      = 1'b0;
+    end
+  end
+
+  // The newest carry-out of the legacy path, kept because the aligner can
+  // report it before the switch for the next entry starts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_seen_q     <= 1'b0;
+      carry_seen_ftq_q <= '0;
+    end else if (restart_i || legacy_flush_o) begin
+      carry_seen_q <= 1'b0;
+    end else if (carry_out_valid_i) begin
+      carry_seen_q     <= 1'b1;
+      carry_seen_ftq_q <= carry_out_ftq_i;
     end
   end
 
