@@ -459,10 +459,15 @@ beat are dropped, and the legacy path refetches from the failed entry. The
 trim stage (``flu_uc_trim``) sits between the tracker and the queue and
 cuts the restart target to its final end with the rules of section 4.3.
 The fill former keeps the I-cache (set, way) of every FTQ entry's window
-from its fetch response, clears it when a broadcast names it (P10), and
-drops the fill of an entry that starts with a carried half, ends with a
-carry-out, used the next line for a straddling first instruction, or is a
-fusion-suppress refetch.
+from its fetch response and clears it when a broadcast names it (P10). It
+forms a chunk for the entry in slot 0 of each legacy group and one for the
+entry that starts after it, and holds them in a three-chunk queue, whose
+chunks are also marked by broadcasts, fence.i and sfence.vma while they
+wait. It drops the fill of an entry that starts with a carried half, ends
+with a carry-out, used the next line for a straddling first instruction,
+is a fusion-suppress refetch, or was marked as a hit by its look-ahead
+lookup, because refilling a cached window makes its commit replace the
+ways that the next pass over the window is checked against.
 
 10 Verification
 ===============

@@ -137,8 +137,17 @@ module flu_uc_fill_port
   // one chunk per cycle. An entry that starts third in a group, or whose
   // chunk finds the queue full, is not filled on this pass.
   localparam int unsigned Chunks     = 2;
-  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueDepth = 3;
   localparam int unsigned QueueWidth = $clog2(QueueDepth);
+
+  typedef logic [QueueWidth-1:0] queue_index_t;
+
+  // Queue index plus a step of at most the depth, modulo the depth
+  function automatic queue_index_t queue_add(queue_index_t index, int unsigned step);
+    int unsigned sum;
+    sum = int'(index) + step;
+    return queue_index_t'((sum >= QueueDepth) ? (sum - QueueDepth) : sum);
+  endfunction
 
   typedef logic [$clog2(DeliverWidth+1)-1:0] slot_count_t;
 
@@ -257,7 +266,7 @@ module flu_uc_fill_port
 
   uc_fill_t                queue_q     [QueueDepth];
   logic [QueueDepth-1:0]   queue_bad_q;
-  logic [QueueWidth-1:0]   read_q;
+  queue_index_t            read_q;
   logic [QueueWidth:0]     count_q;
   logic [QueueWidth:0]     count_d;
   logic                    pop;
@@ -290,8 +299,8 @@ module flu_uc_fill_port
       count_q     <= '0;
       queue_bad_q <= '0;
     end else begin
-      logic [QueueWidth-1:0] write;
-      write = read_q + QueueWidth'(count_q);
+      queue_index_t write;
+      write = queue_add(read_q, int'(count_q));
       for (int entry = 0; entry < QueueDepth; entry++) begin
         if (chunk_hit(queue_q[entry].ic)) begin
           queue_bad_q[entry] <= 1'b1;
@@ -300,23 +309,23 @@ module flu_uc_fill_port
       for (int part = 0; part < Chunks; part++) begin
         if (entry_push[part]) begin
           queue_bad_q[write] <= chunk_hit(chunk[part].ic);
-          write = write + 1'b1;
+          write = queue_add(write, 1);
         end
       end
       count_q <= count_d;
       if (pop) begin
-        read_q <= read_q + 1'b1;
+        read_q <= queue_add(read_q, 1);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    logic [QueueWidth-1:0] write;
-    write = read_q + QueueWidth'(count_q);
+    queue_index_t write;
+    write = queue_add(read_q, int'(count_q));
     for (int part = 0; part < Chunks; part++) begin
       if (entry_push[part]) begin
         queue_q[write] <= chunk[part];
-        write = write + 1'b1;
+        write = queue_add(write, 1);
       end
     end
   end
