@@ -178,12 +178,16 @@ version                 worst setup slack   path
 ======================  ==================  ====================================================
 before                  -183 ps             ``uq_i`` through the entry compare, the delta sum
                                             and the sync count to ``out_q``
-after                   -137 ps             ``uq_i`` through the carry-save tree, the overflow
+zero test               -137 ps             ``uq_i`` through the carry-save tree, the overflow
                                             test and the select to ``out_q``
+with the trim ports     -169 ps             the same path, 17,499 cells
 ======================  ==================  ====================================================
 
-The path still misses 2.5 ns by 137 ps after two attempts. It starts at
-``uq_i`` with the flow's 500 ps input budget, and the remaining depth is the
+The shipped tracker, with the trim ports of section 4, misses 2.5 ns by
+169 ps after two attempts. The trim ports do not lie on the path, and the
+difference to the run without them comes from how synthesis builds the
+same select. The path starts at ``uq_i`` with the flow's 500 ps input
+budget, and the remaining depth is the
 carry-save tree of nine terms and the overflow test. A third attempt that
 also tested overflow without a carry-propagate add (a prefix carry of the
 low twelve bits and a carry-free compare of the high bits) gave -182 ps and
