@@ -183,7 +183,7 @@ The uop-cache path is budgeted in the next table.
 cycle  uop-cache path
 =====  ===================================================================
 1      PC select, tag compare in flops, data macro address
-2      macro read of up to two ways, up to 8 uops packed from the entry start
+2      macro read of up to three ways, up to 8 uops packed across entries
 3      stack tracker, keeping the delta after each uop
 4      trim to the BP2-final end, delivery check (tag, vtype, carry), delta
        forwarded to the tracker, queue write or bypass to the output
@@ -520,7 +520,7 @@ mispredict to rename                       5 cycles on a uop-cache hit and 9 on 
 predictor                                  three windows and up to three FTQ writes per cycle,
                                            training in cycles whose bank is not read
 taken branch                               0 bubbles on an L0 hit, 1 on a main-BTB hit
-uop-cache delivery                         two way reads and 8 uops per cycle
+uop-cache delivery                         three way reads and 8 uops per cycle
 legacy delivery                            six instructions decoded per cycle, four ROM or
                                            crack uops per cycle, three fused pairs per cycle
 uop queue                                  8 uops in and 6 out per cycle
