@@ -83,6 +83,20 @@ DR-13  After a reset of the block alone, a     high, wrong   The walker and the 
        walk response or R burst from before    instructions  with the block, and a response        (a fill outstanding) and reset_walk (a walk
        the reset answers the first request                   without a request is asserted.        and a fill outstanding, redirect in the
        after it.                                                                                   first cycle after reset).
+DR-14  Two way reads per cycle across          high, target  Three way reads per cycle from        Top tests hot_fuse_20, hot_fuse_24,
+       entries: a 12-instruction loop with     missed        distinct banks over up to three       hot_fuse_28 and hot_wide_24, known failures
+       four fused pairs is 8 uops in three                   entries, 8 uops packed across         because the back-end model retires one FTQ
+       ways, and a loop head at byte 24 with                 entries, and a victim rule that       entry per cycle.
+       one fused pair is 11 uops in four                     covers three consecutive windows.
+       ways.
+DR-15  A loop-buffer replay that ends          high, lost    Each locked entry keeps carry-out,    Top test lb_exit, a known failure (loop
+       mid-body at a predicted exit restores   instruction   exit vtype and exit delta, and the    buffer not built).
+       carry-out, vtype and stack delta set    or wrong      replay end writes them as the next
+       before the lock.                        crack         entry's start.
+DR-16  A broadcast in the cycle of a           medium,       A broadcast in the check cycle fails  Top tests uc_check_inval (no stale uop,
+       delivery check is not seen by it, and   stale hit or  the check, and cycle 1 also looks up  a known failure on its uop-cache share)
+       a restart to parcel 15 has no cycle-1   latency       the next window when the target is    and latency_uc_straddle, a known failure
+       lookup of the carried-in next window.   missed        the last parcel.                      (straddling windows are not cached).
 R2-1   An interrupt or breakpoint at an        high, wrong   Traps and refetches echo the delta    Top tests sp_adjust_trap (refetch at stack
        unretired ``addi sp, sp, -32`` echoes   sp            and vtype after the last retired      adjustments) and trap_sp_adjust (trap at an
        the delta after it, and the addi runs                 uop. A sync uop retires separately,   unretired addi sp with a handler and xret),
@@ -106,20 +120,6 @@ R2-5   A hit shortened by a taken branch       high, wrong   A shortened hit cle
        applies the exit vtype and carry-out    crack counts  takes the exit vtype from the last
        of the whole cached window.                           vtype setter kept, else the entry
                                                              vtype.
-DR-14  Two way reads per cycle across         high, target  Three way reads per cycle from        Top tests hot_fuse_20, hot_fuse_24,
-       entries: a 12-instruction loop with     missed        distinct banks over up to three       hot_fuse_28 and hot_wide_24, known failures
-       four fused pairs is 8 uops in three                   entries, 8 uops packed across         because the back-end model retires one FTQ
-       ways, and a loop head at byte 24 with                 entries, and a victim rule that       entry per cycle.
-       one fused pair is 11 uops in four                     covers three consecutive windows.
-       ways.
-DR-15  A loop-buffer replay that ends          high, lost    Each locked entry keeps carry-out,    Top test lb_exit, a known failure (loop
-       mid-body at a predicted exit restores   instruction   exit vtype and exit delta, and the    buffer not built).
-       carry-out, vtype and stack delta set    or wrong      replay end writes them as the next
-       before the lock.                        crack         entry's start.
-DR-16  A broadcast in the cycle of a           medium,       A broadcast in the check cycle fails  Top tests uc_check_inval (no stale uop,
-       delivery check is not seen by it, and   stale hit or  the check, and cycle 1 also looks up  a known failure on its uop-cache share)
-       a restart to parcel 15 has no cycle-1   latency       the next window when the target is    and latency_uc_straddle, a known failure
-       lookup of the carried-in next window.   missed        the last parcel.                      (straddling windows are not cached).
 R2-6   ``lui`` or ``auipc`` with 0x80000 and   high, wrong   Such a pair is not fused.             Fusion unit test (lui 0x80000 with a
        a negative low immediate needs a        value                                               negative low immediate) and top test
        33-bit fused immediate.                                                                     fusion_sp.
