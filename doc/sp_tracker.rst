@@ -190,8 +190,9 @@ same select. The path starts at ``uq_i`` with the flow's 500 ps input
 budget, and the remaining depth is the
 carry-save tree of nine terms and the overflow test. A third attempt that
 also tested overflow without a carry-propagate add (a prefix carry of the
-low twelve bits and a carry-free compare of the high bits) gave -182 ps and
-was not kept.
+low twelve bits and a carry-free compare of the high bits) gave -182 ps,
+and one that found the stack forms of the skid and of the input before the
+slot's select gave -152 ps for 5,000 more cells. Neither was kept.
 
 6 Immediates
 ============
