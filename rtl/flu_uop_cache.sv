@@ -86,7 +86,6 @@ module flu_uop_cache
       .lookup_i           (lookup_i),
       .lookup_resp_valid_o(lookup_resp_valid_o),
       .lookup_resp_o      (lookup_resp_o),
-      .check_enable_i     (!cfg_i.uop_cache_off && !context_i.single_step),
       .check_i            (req_i),
       .check_o            (check),
       .bcast_valid_i      (ic_evict_valid_i),
@@ -116,7 +115,8 @@ module flu_uop_cache
   logic           [UcPackEntryWidth-1:0] room_entries;
   uc_way_mask_t                         commit_banks;
   logic           [     UcReqPorts-1:0] take;
-  logic                                 take_failed;
+  logic                                 stage_failed;
+  ftq_ptr_t                             stage_fail_ftq;
   uc_way_mask_t                         read_banks;
   uc_set_t                              read_set     [     UcWays];
   uc_read_entry_t                       read_entries [ UcReqPorts];
@@ -124,8 +124,6 @@ module flu_uop_cache
   logic                                 poisoned_q;
   logic                                 poisoned_d;
   ftq_ptr_t                             poison_ftq_q;
-  ftq_ptr_t                             poison_ftq_d;
-  logic                                 miss_q;
 
   always_comb begin
     commit_banks = '0;
@@ -139,14 +137,44 @@ module flu_uop_cache
   end
 
   // Each request's conditions are formed in parallel from its match mask
-  // and those of the older requests, so the take is a short chain.
-  int unsigned lane_room;
-  int unsigned own_lanes [UcReqPorts];
-  logic        [UcReqPorts-1:0] fits;
+  // and those of the older requests, so the take is a short chain. Because
+  // the banks of taken requests differ, the lanes of the first k requests
+  // are the ways set in the union of their masks, and the lane limit is a
+  // test for too many set bits rather than a count.
+  function automatic logic more_than(uc_way_mask_t ways, int unsigned limit);
+    logic over;
+    over = 1'b0;
+    for (int first = 0; first < UcWays; first++) begin
+      for (int second = first + 1; second < UcWays; second++) begin
+        if (limit == 0) begin
+          over = over || ways[first];
+        end else if (limit == 1) begin
+          over = over || (ways[first] && ways[second]);
+        end else begin
+          for (int third = second + 1; third < UcWays; third++) begin
+            if (limit == 2) begin
+              over = over || (ways[first] && ways[second] && ways[third]);
+            end else begin
+              for (int fourth = third + 1; fourth < UcWays; fourth++) begin
+                over = over || (ways[first] && ways[second] && ways[third] && ways[fourth]);
+              end
+            end
+          end
+        end
+      end
+    end
+    if ((limit == 0) && ways[UcWays-1]) begin
+      over = 1'b1;
+    end
+    return over;
+  endfunction
+
+  int unsigned          lane_room;
+  logic [UcReqPorts-1:0] fits;
 
   always_comb begin
-    int unsigned  lanes;
     uc_way_mask_t older_banks;
+    uc_way_mask_t union_banks;
     logic         all_fit;
 
     lane_room = int'(room_uops) / UcUopsPerWay;
@@ -154,17 +182,16 @@ module flu_uop_cache
       lane_room = UcReadLanes;
     end
 
-    lanes       = 0;
     older_banks = commit_banks;
+    union_banks = '0;
     for (int port = 0; port < UcReqPorts; port++) begin
-      own_lanes[port] = $countones(check[port].match);
-      lanes = lanes + own_lanes[port];
-      fits[port] = req_valid_i[port] && (lanes <= lane_room) &&
+      union_banks = union_banks | check[port].match;
+      fits[port] = req_valid_i[port] && !more_than(union_banks, lane_room) &&
           ((check[port].match & older_banks) == '0) && (port < int'(room_entries));
       older_banks = older_banks | check[port].match;
     end
 
-    all_fit = !poisoned_q && !any_flush;
+    all_fit = !poisoned_q && !stage_failed && !any_flush;
     for (int port = 0; port < UcReqPorts; port++) begin
       all_fit    = all_fit && fits[port];
       take[port] = all_fit;
@@ -195,33 +222,25 @@ module flu_uop_cache
     end
   end
 
-  // Lanes follow the ways of each taken request by part. The first failed
-  // check of the cycle poisons the unit.
+  // Lanes follow the ways of each taken request by part
   always_comb begin
     int unsigned lanes;
 
-    lanes        = 0;
-    take_failed  = 1'b0;
-    poison_ftq_d = poison_ftq_q;
+    lanes = 0;
     for (int lane = 0; lane < UcReadLanes; lane++) begin
       read_lanes[lane] = '0;
     end
-
-    for (int port = UcReqPorts - 1; port >= 0; port--) begin
-      if (take[port] && !check[port].hit) begin
-        take_failed  = 1'b1;
-        poison_ftq_d = req_i[port].ftq;
-      end
-    end
-
     for (int port = 0; port < UcReqPorts; port++) begin
       read_entries[port]            = '0;
       read_entries[port].valid      = take[port];
       read_entries[port].ftq        = req_i[port].ftq;
-      read_entries[port].hit        = check[port].hit;
+      read_entries[port].enable     = !cfg_i.uop_cache_off && !context_i.single_step;
+      read_entries[port].complete   = check[port].complete;
+      read_entries[port].end_parcel = req_i[port].end_parcel;
+      read_entries[port].end_final  = req_i[port].end_final;
+      read_entries[port].taken      = req_i[port].taken;
       read_entries[port].kept       = check[port].kept;
       read_entries[port].win        = check[port].win;
-      read_entries[port].end_parcel = check[port].end_parcel;
       if (take[port]) begin
         for (int part = 0; part < UcMaxWays; part++) begin
           if (check[port].found[part] && (lanes < UcReadLanes)) begin
@@ -236,14 +255,21 @@ module flu_uop_cache
     end
   end
 
-  // A failed check stops delivery until a flush covers the failed entry
+  // The range rule of the taken requests is applied in the pack stage in
+  // cycle 2. A failed check there stops the take of that cycle and poisons
+  // the unit until a flush covers the failed entry, unless a flush of the
+  // same cycle already does.
+  function automatic logic covers(ftq_ptr_t ftq);
+    return flush_all_i ||
+        (fetch_flush_i.valid && (fetch_flush_i.all || !ftq_older(ftq, fetch_flush_i.from)));
+  endfunction
+
   always_comb begin
     poisoned_d = poisoned_q;
-    if (poisoned_q && (flush_all_i || (fetch_flush_i.valid &&
-        (fetch_flush_i.all || !ftq_older(poison_ftq_q, fetch_flush_i.from))))) begin
+    if (poisoned_q && covers(poison_ftq_q)) begin
       poisoned_d = 1'b0;
     end
-    if (take_failed) begin
+    if (stage_failed && !covers(stage_fail_ftq)) begin
       poisoned_d = 1'b1;
     end
   end
@@ -251,18 +277,18 @@ module flu_uop_cache
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       poisoned_q <= 1'b0;
-      miss_q     <= 1'b0;
     end else begin
       poisoned_q <= poisoned_d;
-      miss_q     <= take_failed;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    poison_ftq_q <= poison_ftq_d;
+    if (stage_failed) begin
+      poison_ftq_q <= stage_fail_ftq;
+    end
   end
 
-  assign uop_cache_miss_o = miss_q;
+  assign uop_cache_miss_o = stage_failed;
 
   // --------------------------------------------------------------------------
   // Way banks
@@ -332,6 +358,8 @@ module flu_uop_cache
       .fetch_flush_i (fetch_flush_i),
       .room_uops_o   (room_uops),
       .room_entries_o(room_entries),
+      .failed_o      (stage_failed),
+      .failed_ftq_o  (stage_fail_ftq),
       .dlv_valid_o   (dlv_valid_o),
       .dlv_o         (dlv_o),
       .dlv_ready_i   (dlv_ready_i)

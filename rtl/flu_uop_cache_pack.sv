@@ -16,6 +16,8 @@ module flu_uop_cache_pack
     input  fetch_flush_t                           fetch_flush_i,
     output logic            [       UcPackWidth-1:0] room_uops_o,
     output logic            [  UcPackEntryWidth-1:0] room_entries_o,
+    output logic                                   failed_o,
+    output ftq_ptr_t                               failed_ftq_o,
     output logic                                   dlv_valid_o,
     output uc_beat_t                               dlv_o,
     input  logic                                   dlv_ready_i
@@ -98,11 +100,36 @@ module flu_uop_cache_pack
   // Places
   // --------------------------------------------------------------------------
 
-  // An entry is written when every older entry of its cycle passed its
-  // check. Its uops follow those of the older entries, and the uops of each
-  // part follow those of its earlier parts.
+  // The range rule of section 3 runs here on the registered window fields.
+  // An end that is not final is an upper bound, cut to the cached end, and
+  // counts as taken when a control transfer ends there.
+  logic    [UcReqPorts-1:0] entry_hit;
+  parcel_t [UcReqPorts-1:0] entry_end;
+
+  always_comb begin
+    logic taken;
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      if (entries_q[entry].end_final) begin
+        entry_end[entry] = entries_q[entry].end_parcel;
+        taken = entries_q[entry].taken;
+      end else begin
+        entry_end[entry] = (entries_q[entry].end_parcel < entries_q[entry].win.end_parcel) ?
+            entries_q[entry].end_parcel : entries_q[entry].win.end_parcel;
+        taken = (entry_end[entry] == entries_q[entry].win.end_parcel) &&
+            entries_q[entry].win.cf_mask[entry_end[entry]];
+      end
+      entry_hit[entry] = entries_q[entry].enable && entries_q[entry].complete &&
+          uc_range_hit(entries_q[entry].win, entry_end[entry], taken);
+    end
+  end
+
+  // Uops are placed as if every entry passed its check: the uops of an
+  // entry follow those of the older entries, and those of each part follow
+  // its earlier parts. An entry counts when every older entry of its cycle
+  // passed, and uops written for a failed or dropped entry lie beyond the
+  // count.
   logic       [UcReqPorts-1:0] entry_written;
-  uc_total_t  [UcReqPorts-1:0] entry_count;
+  uc_total_t  [UcReqPorts-1:0] entry_total;
   uc_total_t  [UcReqPorts-1:0] entry_base;
   uc_count_t  [UcReadLanes-1:0] lane_kept;
   uc_total_t  [UcReadLanes-1:0] lane_base;
@@ -118,18 +145,16 @@ module flu_uop_cache_pack
     inflight_entries = '0;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
       entry_written[entry] = entries_valid_q[entry] && older_hit;
-      entry_count[entry]   = '0;
-      if (entry_written[entry] && entries_q[entry].hit) begin
+      entry_total[entry]   = '0;
+      if (entries_valid_q[entry]) begin
         for (int part = 0; part < UcMaxWays; part++) begin
-          entry_count[entry] = entry_count[entry] + uc_total_t'(entries_q[entry].kept[part]);
+          entry_total[entry] = entry_total[entry] + uc_total_t'(entries_q[entry].kept[part]);
         end
-      end
-      entry_base[entry] = offset;
-      offset = offset + entry_count[entry];
-      if (entry_written[entry]) begin
         inflight_entries = inflight_entries + entry_total_t'(1);
       end
-      older_hit = older_hit && (!entries_valid_q[entry] || entries_q[entry].hit);
+      entry_base[entry] = offset;
+      offset = offset + entry_total[entry];
+      older_hit = older_hit && (!entries_valid_q[entry] || entry_hit[entry]);
     end
     inflight_uops = uop_total_t'(offset);
 
@@ -143,8 +168,7 @@ module flu_uop_cache_pack
             if (uc_part_t'(part) < lanes_q[lane].part) begin
               lane_base[lane] = lane_base[lane] + uc_total_t'(entries_q[entry].kept[part]);
             end
-            if ((uc_part_t'(part) == lanes_q[lane].part) && lanes_valid_q[lane] &&
-                entry_written[entry] && entries_q[entry].hit) begin
+            if ((uc_part_t'(part) == lanes_q[lane].part) && lanes_valid_q[lane]) begin
               lane_kept[lane] = entries_q[entry].kept[part];
             end
           end
@@ -167,10 +191,18 @@ module flu_uop_cache_pack
 
   always_comb begin
     stream_total = '0;
-    for (int entry = 0; entry < UcReqPorts; entry++) begin
+    failed_o     = 1'b0;
+    failed_ftq_o = entries_q[0].ftq;
+    for (int entry = UcReqPorts - 1; entry >= 0; entry--) begin
       entry_live[entry] = entry_written[entry] && !flushed(entries_q[entry].ftq);
-      if (entry_live[entry]) begin
-        stream_total = stream_total + uop_total_t'(entry_count[entry]);
+      if (entry_written[entry] && !entry_hit[entry]) begin
+        failed_o     = 1'b1;
+        failed_ftq_o = entries_q[entry].ftq;
+      end
+    end
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      if (entry_live[entry] && entry_hit[entry]) begin
+        stream_total = stream_total + uop_total_t'(entry_total[entry]);
       end
       setter_vtype[entry] = entries_q[entry].win.entry_vtype;
     end
@@ -207,11 +239,11 @@ module flu_uop_cache_pack
     logic shortened;
 
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      shortened = (entries_q[entry].end_parcel != entries_q[entry].win.end_parcel);
+      shortened = (entry_end[entry] != entries_q[entry].win.end_parcel);
       new_records[entry] = '0;
       new_records[entry].ftq = entries_q[entry].ftq;
-      new_records[entry].hit = entries_q[entry].hit;
-      if (entries_q[entry].hit) begin
+      new_records[entry].hit = entry_hit[entry];
+      if (entry_hit[entry]) begin
         new_records[entry].start       = entries_q[entry].win.start;
         new_records[entry].vec         = entries_q[entry].win.vec;
         new_records[entry].entry_vtype = entries_q[entry].win.entry_vtype;
@@ -432,10 +464,10 @@ module flu_uop_cache_pack
 
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      if (entry_written[entry]) begin
+      if (entries_valid_q[entry]) begin
         ring_q[entry_tail+entry_idx_t'(entry)] <= '{
             record: new_records[entry],
-            count: entry_count[entry],
+            count: entry_hit[entry] ? entry_total[entry] : '0,
             base: slot_add(uop_tail, int'(entry_base[entry]))
         };
       end

@@ -178,16 +178,30 @@ package flu_uop_cache_pkg;
   typedef logic [$clog2(UcReqPorts)-1:0] uc_req_idx_t;
 
   // Delivery check of one request against the tags of its set. The match
-  // mask and the ways by part are early, the rest is late in the cycle.
+  // mask and the ways by part are early. The range rule is applied in the
+  // pack stage to the registered window fields.
   typedef struct packed {
     uc_way_mask_t              match;
     logic      [UcMaxWays-1:0] found;
     uc_way_t   [UcMaxWays-1:0] ways;
-    logic                      hit;
+    logic                      complete;
     uc_count_t [UcMaxWays-1:0] kept;
     uc_window_t                win;
-    parcel_t                   end_parcel;
   } uc_check_t;
+
+  // Lookup response before the range rule, as registered
+  typedef struct packed {
+    ftq_ptr_t                ftq;
+    logic                    complete;
+    uc_way_t [UcMaxWays-1:0] ways;
+    uc_part_t                last_part;
+    parcel_t                 cached_end;
+    parcel_mask_t            cf_mask;
+    parcel_mask_t            jump_mask;
+    parcel_mask_t            iend_mask;
+    parcel_t                 end_parcel;
+    logic                    taken;
+  } uc_lookup_raw_t;
 
   // Window identity of the entry in the fill buffer
   typedef struct packed {
@@ -211,10 +225,13 @@ package flu_uop_cache_pkg;
   typedef struct packed {
     logic                      valid;
     ftq_ptr_t                  ftq;
-    logic                      hit;
+    logic                      enable;
+    logic                      complete;
+    parcel_t                   end_parcel;
+    logic                      end_final;
+    logic                      taken;
     uc_count_t [UcMaxWays-1:0] kept;
     uc_window_t                win;
-    parcel_t                   end_parcel;
   } uc_read_entry_t;
 
   // --------------------------------------------------------------------------

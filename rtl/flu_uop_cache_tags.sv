@@ -15,7 +15,6 @@ module flu_uop_cache_tags
     input  uc_lookup_t                          lookup_i           [UcLookupPorts],
     output logic            [UcLookupPorts-1:0] lookup_resp_valid_o,
     output uc_lookup_resp_t                     lookup_resp_o      [UcLookupPorts],
-    input  logic                                check_enable_i,
     input  uc_req_t                             check_i            [   UcReqPorts],
     output uc_check_t                           check_o            [   UcReqPorts],
     input  logic                                bcast_valid_i,
@@ -120,11 +119,13 @@ module flu_uop_cache_tags
   // Lookups
   // --------------------------------------------------------------------------
 
+  // The response register holds the compare and the fields of the head way,
+  // and the range rule runs on the registered fields.
   uc_ctx_t                             ctx;
   logic            [UcLookupPorts-1:0] resp_valid_d;
   logic            [UcLookupPorts-1:0] resp_valid_q;
-  uc_lookup_resp_t                     resp_d       [UcLookupPorts];
-  uc_lookup_resp_t                     resp_q       [UcLookupPorts];
+  uc_lookup_raw_t                      resp_d       [UcLookupPorts];
+  uc_lookup_raw_t                      resp_q       [UcLookupPorts];
 
   assign ctx = uc_ctx_of(context_i);
 
@@ -135,8 +136,11 @@ module flu_uop_cache_tags
     uc_way_mask_t                 vec_ok;
     uc_way_mask_t                 part_hit [UcMaxWays];
     logic         [UcMaxWays-1:0] found;
+
+    // Only the range fields of the head way are registered
+    /* verilator lint_off UNUSEDSIGNAL */
     uc_window_t                   head;
-    logic                         complete;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign set  = lookup_i[port].window[UcSetWidth-1:0];
     assign addr = lookup_i[port].window[WindowAddrWidth-1:UcSetWidth];
@@ -171,20 +175,20 @@ module flu_uop_cache_tags
         end
       end
 
-      complete = found[0];
+      resp_d[port].complete = lookup_enable_i && !context_i.single_step && found[0];
       for (int part = 1; part < UcMaxWays; part++) begin
         if ((uc_part_t'(part) <= head.last_part) && !found[part]) begin
-          complete = 1'b0;
+          resp_d[port].complete = 1'b0;
         end
       end
-
-      resp_d[port].hit = lookup_enable_i && !context_i.single_step && complete &&
-          uc_range_hit(head, lookup_i[port].end_parcel, lookup_i[port].taken);
-      resp_d[port].last_part = resp_d[port].hit ? head.last_part : '0;
-      if (!resp_d[port].hit) begin
-        resp_d[port].ways = '0;
-      end
-      resp_valid_d[port] = lookup_valid_i[port] && !drop_i;
+      resp_d[port].last_part  = head.last_part;
+      resp_d[port].cached_end = head.end_parcel;
+      resp_d[port].cf_mask    = head.cf_mask;
+      resp_d[port].jump_mask  = head.jump_mask;
+      resp_d[port].iend_mask  = head.iend_mask;
+      resp_d[port].end_parcel = lookup_i[port].end_parcel;
+      resp_d[port].taken      = lookup_i[port].taken;
+      resp_valid_d[port]      = lookup_valid_i[port] && !drop_i;
     end
   end
 
@@ -204,8 +208,26 @@ module flu_uop_cache_tags
     end
   end
 
+  always_comb begin
+    uc_window_t head;
+    for (int port = 0; port < UcLookupPorts; port++) begin
+      head = '0;
+      head.end_parcel = resp_q[port].cached_end;
+      head.cf_mask = resp_q[port].cf_mask;
+      head.jump_mask = resp_q[port].jump_mask;
+      head.iend_mask = resp_q[port].iend_mask;
+      lookup_resp_o[port] = '0;
+      lookup_resp_o[port].ftq = resp_q[port].ftq;
+      lookup_resp_o[port].hit = resp_q[port].complete &&
+          uc_range_hit(head, resp_q[port].end_parcel, resp_q[port].taken);
+      if (lookup_resp_o[port].hit) begin
+        lookup_resp_o[port].last_part = resp_q[port].last_part;
+        lookup_resp_o[port].ways      = resp_q[port].ways;
+      end
+    end
+  end
+
   assign lookup_resp_valid_o = resp_valid_q;
-  assign lookup_resp_o       = resp_q;
 
   // --------------------------------------------------------------------------
   // Delivery checks
@@ -224,8 +246,6 @@ module flu_uop_cache_tags
     logic         [UcMaxWays-1:0] found;
     uc_tag_t      [UcMaxWays-1:0] tags;
     logic                         complete;
-    parcel_t                      end_parcel;
-    logic                         taken;
 
     assign set  = check_i[port].window[UcSetWidth-1:0];
     assign addr = check_i[port].window[WindowAddrWidth-1:UcSetWidth];
@@ -262,29 +282,19 @@ module flu_uop_cache_tags
           complete = 1'b0;
         end
       end
-
-      // An end that is not final is an upper bound, cut to the cached end
-      if (check_i[port].end_final) begin
-        end_parcel = check_i[port].end_parcel;
-        taken      = check_i[port].taken;
-      end else begin
-        end_parcel = (check_i[port].end_parcel < tags[0].win.end_parcel) ?
-            check_i[port].end_parcel : tags[0].win.end_parcel;
-        taken = (end_parcel == tags[0].win.end_parcel) && tags[0].win.cf_mask[end_parcel];
-      end
-
-      check_o[port].hit = check_enable_i && complete &&
-          uc_range_hit(tags[0].win, end_parcel, taken);
+      check_o[port].complete = complete;
       check_o[port].win = tags[0].win;
-      check_o[port].end_parcel = end_parcel;
       check_o[port].found = found;
 
       // Kept uops of each part, from the stored instruction ends. A part
-      // past the end keeps none, because the ends rise in program order.
+      // past the end keeps none, because the ends rise in program order,
+      // and no uop ends past the cached end, so an end that is not final
+      // needs no cut here.
       for (int part = 0; part < UcMaxWays; part++) begin
         check_o[port].kept[part] = '0;
         for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-          if ((uc_count_t'(slot) < tags[part].count) && (tags[part].ends[slot] <= end_parcel)) begin
+          if ((uc_count_t'(slot) < tags[part].count) &&
+              (tags[part].ends[slot] <= check_i[port].end_parcel)) begin
             check_o[port].kept[part] = check_o[port].kept[part] + uc_count_t'(1);
           end
         end

@@ -344,6 +344,7 @@ module tb_uop_cache;
   bit         miss_expected = 0;
   bit         miss_either = 0;
   ftq_ptr_t   miss_either_ftq;
+  ftq_ptr_t   flush_from;
 
   // --------------------------------------------------------------------------
   // Beat check
@@ -513,15 +514,19 @@ module tb_uop_cache;
       end
     end
 
-    // Failure of the previous cycle's requests, pulsed one cycle later
+    // Failure of the previous cycle's requests, pulsed one cycle later. The
+    // unit stays blocked unless a flush of this cycle covers the failure.
     last_failed = 0;
     if (miss_event != miss_expected && !miss_either) begin
       fail($sformatf("miss event %0d, model %0d", miss_event, miss_expected));
     end
-    if (miss_event && !miss_expected && miss_either) begin
-      poisoned = 1;
-      poison_ftq = miss_either_ftq;
+    if (miss_event) begin
       last_failed = 1;
+      flush_from = miss_either_ftq;
+      if (!miss_expected && miss_either && !flush_all && !fetch_flush.valid) begin
+        poisoned = 1;
+        poison_ftq = miss_either_ftq;
+      end
     end
     miss_expected = 0;
     miss_either = 0;
@@ -576,7 +581,7 @@ module tb_uop_cache;
         miss_expected = 1;
         poisoned = 1;
         poison_ftq = miss_either ? miss_either_ftq : req[p].ftq;
-        last_failed = 1;
+        miss_either_ftq = poison_ftq;
       end else begin
         expect_t e = expect_of(r, req[p]);
         e.either = either;
@@ -905,7 +910,7 @@ module tb_uop_cache;
       if (flush_whole) want_flush = 1;
       else begin
         want_fetch_flush = 1;
-        want_fetch_from  = poison_ftq;
+        want_fetch_from  = flush_from;
       end
     end
     if (flush_delay >= 0) flush_delay--;
