@@ -197,14 +197,19 @@ module flu_uop_cache
       take[port] = all_fit;
     end
 
+    // The bank address follows the oldest request that matches the way,
+    // taken or not, because the taken requests are the oldest ones and a
+    // bank of the commit is never read.
     read_banks = '0;
-    for (int way = 0; way < UcWays; way++) begin
-      read_set[way] = '0;
-    end
     for (int port = 0; port < UcReqPorts; port++) begin
       if (take[port]) begin
         read_banks = read_banks | check[port].match;
-        for (int way = 0; way < UcWays; way++) begin
+      end
+    end
+    for (int way = 0; way < UcWays; way++) begin
+      read_set[way] = commit.set;
+      if (!commit_banks[way]) begin
+        for (int port = UcReqPorts - 1; port >= 0; port--) begin
           if (check[port].match[way]) begin
             read_set[way] = req_i[port].window[UcSetWidth-1:0];
           end
@@ -222,7 +227,9 @@ module flu_uop_cache
     end
   end
 
-  // Lanes follow the ways of each taken request by part
+  // Lanes follow the ways of each offered request by part. The take is a
+  // prefix of the offered requests, so the lanes of the taken ones come
+  // first, and the pack stage ignores the lanes of requests not taken.
   always_comb begin
     int unsigned lanes;
 
@@ -241,7 +248,7 @@ module flu_uop_cache
       read_entries[port].taken      = req_i[port].taken;
       read_entries[port].kept       = check[port].kept;
       read_entries[port].win        = check[port].win;
-      if (take[port]) begin
+      if (req_valid_i[port]) begin
         for (int part = 0; part < UcMaxWays; part++) begin
           if (check[port].found[part] && (lanes < UcReadLanes)) begin
             read_lanes[lanes].valid = 1'b1;
@@ -305,7 +312,7 @@ module flu_uop_cache
     bank_read  = read_banks;
     bank_write = '0;
     for (int way = 0; way < UcWays; way++) begin
-      bank_set[way] = bank_read[way] ? read_set[way] : commit.set;
+      bank_set[way] = read_set[way];
     end
     if (commit_valid) begin
       for (int part = 0; part < UcMaxWays; part++) begin

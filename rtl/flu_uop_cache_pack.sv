@@ -83,16 +83,13 @@ module flu_uop_cache_pack
     end
   end
 
+  // The data registers load every cycle, so their enables wait for no take
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      if (read_entries_i[entry].valid) begin
-        entries_q[entry] <= read_entries_i[entry];
-      end
+      entries_q[entry] <= read_entries_i[entry];
     end
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      if (read_lanes_i[lane].valid) begin
-        lanes_q[lane] <= read_lanes_i[lane];
-      end
+      lanes_q[lane] <= read_lanes_i[lane];
     end
   end
 
@@ -168,7 +165,8 @@ module flu_uop_cache_pack
             if (uc_part_t'(part) < lanes_q[lane].part) begin
               lane_base[lane] = lane_base[lane] + uc_total_t'(entries_q[entry].kept[part]);
             end
-            if ((uc_part_t'(part) == lanes_q[lane].part) && lanes_valid_q[lane]) begin
+            if ((uc_part_t'(part) == lanes_q[lane].part) && lanes_valid_q[lane] &&
+                entries_valid_q[entry]) begin
               lane_kept[lane] = entries_q[entry].kept[part];
             end
           end
