@@ -173,14 +173,15 @@ the take for the cycle:
 * the pack buffer has room for 8 uops a way and one entry a request.
 
 The banks of the matching ways are read in cycle 1 at the set of their
-request. Later in the cycle the check of each taken request repeats the
-lookup rules of section 3 without the vtype compare, requires the ways of
-parts 0 to ``last_part``, and finds the parts and uops to keep from the
-stored instruction ends. The kept count of each way and its place among the
-uops of the cycle are registered with the request.
-
-In cycle 2 the ways' uops pass through two selects into the pack buffer,
-which holds 40 uops and 16 entries. Each entry keeps its record and its uop
+request. Later in the cycle the compare finds the ways of parts 0 to
+``last_part`` and counts the uops to keep in each way from the stored
+instruction ends, and both are registered with the request and the fields
+of its first way. In cycle 2 the check applies the range rules of section 3
+(without the vtype compare) to the registered fields, and the ways' uops
+pass through two selects into the pack buffer, which holds 40 uops and 16
+entries. The uops are placed as if every check passed, and the buffer
+counts only the entries up to the first failed one, so a failed check does
+not lie on the data path. Each entry keeps its record and its uop
 count there. The head of the buffer drives ``dlv_o`` from cycle 3. The take
 reserves 8 uops a way against the room counted at the start of the cycle,
 and the read stage holds the exact count, so three windows of 3, 8 and 1
@@ -232,11 +233,12 @@ iend_mask     parcels where an instruction ends
 4.4 Failed checks and flushes
 -----------------------------
 
-A failed check is found late in cycle 1, after the take. The failed entry
+A failed check is found in cycle 2, after the take. The failed entry
 gives its record in order, the younger requests taken in the same cycle are
 dropped without uops or record, and ``uop_cache_miss_o`` pulses in cycle 2.
 From cycle 2 the unit takes no request until ``flush_all_i``, or a
-``fetch_flush_i`` that covers the failed entry, arrives. The consumer sends
+``fetch_flush_i`` that covers the failed entry, arrives. A flush in cycle 2
+that already covers the failed entry leaves the unit open. The consumer sends
 the failed entry and every younger one to the legacy path and flushes the
 unit from the failed entry. A flush drops the covered entries in the read
 stage and the pack buffer, and no request is taken in a flush cycle.

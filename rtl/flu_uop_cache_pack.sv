@@ -38,7 +38,6 @@ module flu_uop_cache_pack
   typedef struct packed {
     uc_record_t record;
     uc_total_t  count;
-    slot_idx_t  base;
   } pack_entry_t;
 
   function automatic logic flushed(ftq_ptr_t ftq);
@@ -46,7 +45,7 @@ module flu_uop_cache_pack
         (fetch_flush_i.valid && (fetch_flush_i.all || !ftq_older(ftq, fetch_flush_i.from)));
   endfunction
 
-  // Ring index arithmetic over the 40 uop slots
+  // Ring index arithmetic over the uop slots
   function automatic slot_idx_t slot_add(slot_idx_t index, int unsigned step);
     int unsigned sum;
     sum = int'(index) + step;
@@ -365,32 +364,41 @@ module flu_uop_cache_pack
   // Buffer update
   // --------------------------------------------------------------------------
 
+  logic [UcPackEntries-1:0] ring_live;
+
+  always_comb begin
+    for (int entry = 0; entry < UcPackEntries; entry++) begin
+      ring_live[entry] = (entry_idx_t'(entry) - entry_head_q) < entry_idx_t'(entry_count_q);
+    end
+    if (entry_count_q == entry_total_t'(UcPackEntries)) begin
+      ring_live = '1;
+    end
+  end
+
   logic pop;
 
   assign pop = dlv_valid_o && dlv_ready_i;
 
   always_comb begin
-    int unsigned cut;
     int unsigned kept_uops;
     int unsigned kept_entries;
     int unsigned written;
 
-    // Cut at the first flushed entry, reach the pop of this cycle
-    cut = int'(entry_count_q);
-    for (int entry = UcPackEntries - 1; entry >= 0; entry--) begin
-      if ((entry < int'(entry_count_q)) &&
-          flushed(ring_q[entry_head_q+entry_idx_t'(entry)].record.ftq)) begin
-        cut = entry;
+    // A flush covers a tail of the buffer, because entries are in FTQ order,
+    // so the entries and uops kept are sums over the entries it leaves.
+    kept_uops    = 0;
+    kept_entries = 0;
+    for (int entry = 0; entry < UcPackEntries; entry++) begin
+      if (ring_live[entry] && !flushed(ring_q[entry].record.ftq)) begin
+        kept_uops = kept_uops + int'(ring_q[entry].count);
+        kept_entries++;
       end
     end
-    if (cut == int'(entry_count_q)) begin
+    if (kept_entries == int'(entry_count_q)) begin
       kept_uops = int'(uop_count_q);
-    end else if (cut == 0) begin
-      kept_uops = 0;
-    end else begin
-      kept_uops = slot_distance(uop_head_q, ring_q[entry_head_q+entry_idx_t'(cut)].base);
+    end else if (kept_entries != 0) begin
+      kept_uops = kept_uops - int'(done_q);
     end
-    kept_entries = cut;
 
     uop_head_d   = uop_head_q;
     entry_head_d = entry_head_q;
@@ -465,8 +473,7 @@ module flu_uop_cache_pack
       if (entries_valid_q[entry]) begin
         ring_q[entry_tail+entry_idx_t'(entry)] <= '{
             record: new_records[entry],
-            count: entry_hit[entry] ? entry_total[entry] : '0,
-            base: slot_add(uop_tail, int'(entry_base[entry]))
+            count: entry_hit[entry] ? entry_total[entry] : '0
         };
       end
     end
@@ -488,6 +495,20 @@ module flu_uop_cache_pack
 
   `FLU_ASSERT_KNOWN(DlvValidKnown_A, dlv_valid_o)
   `FLU_ASSERT_KNOWN(DlvBeatKnown_A, dlv_valid_o ? dlv_o : '0)
+  // The uop count is the sum of the buffered entries' counts
+  int unsigned ring_uops;
+
+  always_comb begin
+    ring_uops = 0;
+    for (int entry = 0; entry < UcPackEntries; entry++) begin
+      if (ring_live[entry]) begin
+        ring_uops = ring_uops + int'(ring_q[entry].count);
+      end
+    end
+  end
+
+  `FLU_ASSERT(CountMatchesEntries_A,
+              (entry_count_q != '0) |-> (int'(uop_count_q) + int'(done_q) == ring_uops))
   `FLU_ASSERT(UopsNoOverflow_A, int'(uop_count_q) + int'(inflight_uops) <= UcPackSlots)
   `FLU_ASSERT(EntriesNoOverflow_A, int'(entry_count_q) + int'(inflight_entries) <= UcPackEntries)
   `FLU_ASSERT(

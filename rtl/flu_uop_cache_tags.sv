@@ -169,9 +169,10 @@ module flu_uop_cache_tags
           end
         end
       end
+      // Every way of a window holds the same window fields
       for (int way = 0; way < UcWays; way++) begin
-        if (part_hit[0][way]) begin
-          head = tag_q[set][way].win;
+        if (match[way]) begin
+          head = head | tag_q[set][way].win;
         end
       end
 
@@ -245,6 +246,7 @@ module flu_uop_cache_tags
     uc_way_mask_t                 part_hit [UcMaxWays];
     logic         [UcMaxWays-1:0] found;
     uc_tag_t      [UcMaxWays-1:0] tags;
+    uc_window_t                   win;
     logic                         complete;
 
     assign set  = check_i[port].window[UcSetWidth-1:0];
@@ -276,14 +278,22 @@ module flu_uop_cache_tags
         end
       end
 
+      // Every way of a window holds the same window fields
+      win = '0;
+      for (int way = 0; way < UcWays; way++) begin
+        if (match[way]) begin
+          win = win | tag_q[set][way].win;
+        end
+      end
+
       complete = found[0];
       for (int part = 1; part < UcMaxWays; part++) begin
-        if ((uc_part_t'(part) <= tags[0].win.last_part) && !found[part]) begin
+        if ((uc_part_t'(part) <= win.last_part) && !found[part]) begin
           complete = 1'b0;
         end
       end
       check_o[port].complete = complete;
-      check_o[port].win = tags[0].win;
+      check_o[port].win = win;
       check_o[port].found = found;
 
       // Kept uops of each part, from the stored instruction ends. A part

@@ -345,6 +345,8 @@ module tb_uop_cache;
   bit         miss_either = 0;
   ftq_ptr_t   miss_either_ftq;
   ftq_ptr_t   flush_from;
+  ftq_ptr_t   miss_either_last;
+  ftq_ptr_t   poison_last;
 
   // --------------------------------------------------------------------------
   // Beat check
@@ -490,7 +492,9 @@ module tb_uop_cache;
     for (int i = expect_q.size() - 1; i >= 0; i--) begin
       if (flush_covers(expect_q[i].ftq)) expect_q.delete(i);
     end
-    if (poisoned && flush_covers(poison_ftq)) poisoned = 0;
+    // The failed entry lies between poison_ftq and poison_last, so a flush
+    // that covers the last candidate may have opened the unit
+    if (poisoned && flush_covers(poison_last)) poisoned = 0;
 
     // New lookups, against the tags of this cycle after its broadcast
     for (int p = 0; p < UcLookupPorts; p++) begin
@@ -526,6 +530,7 @@ module tb_uop_cache;
       if (!miss_expected && miss_either && !flush_all && !fetch_flush.valid) begin
         poisoned = 1;
         poison_ftq = miss_either_ftq;
+        poison_last = miss_either_last;
       end
     end
     miss_expected = 0;
@@ -569,6 +574,7 @@ module tb_uop_cache;
       if ((must_fail || either) && !miss_either) begin
         miss_either_ftq = req[p].ftq;
       end
+      if (either) miss_either_last = req[p].ftq;
       if (must_fail) begin
         expect_t e;
         e.ftq = req[p].ftq;
@@ -581,6 +587,7 @@ module tb_uop_cache;
         miss_expected = 1;
         poisoned = 1;
         poison_ftq = miss_either ? miss_either_ftq : req[p].ftq;
+        poison_last = req[p].ftq;
         miss_either_ftq = poison_ftq;
       end else begin
         expect_t e = expect_of(r, req[p]);
