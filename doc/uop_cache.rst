@@ -98,7 +98,8 @@ in each way, so the bank data of cycle 2 only passes through selects.
 ========
 
 Each of the three ports compares the 8 ways of its set in flops and
-registers its response. A way matches when it is valid, is not cleared by a
+registers its response, and the range rules below run on the registered
+fields of the window. A way matches when it is valid, is not cleared by a
 broadcast, fence.i or sfence.vma in the same cycle, and its address, start,
 privilege and satp mode equal the request's, with the ASID equal or the
 global bit set. A vector window matches only when the request's vtype is
@@ -175,10 +176,10 @@ the take for the cycle:
 The banks of the matching ways are read in cycle 1 at the set of their
 request. Later in the cycle the compare finds the ways of parts 0 to
 ``last_part`` and counts the uops to keep in each way from the stored
-instruction ends, and both are registered with the request and the fields
-of its first way. In cycle 2 the check applies the range rules of section 3
+instruction ends, and both are registered with the request and its window
+fields. In cycle 2 the check applies the range rules of section 3
 (without the vtype compare) to the registered fields, and the ways' uops
-pass through two selects into the pack buffer, which holds 40 uops and 16
+pass through two selects into the pack buffer, which holds 64 uops and 16
 entries. The uops are placed as if every check passed, and the buffer
 counts only the entries up to the first failed one, so a failed check does
 not lie on the data path. Each entry keeps its record and its uop
@@ -327,29 +328,32 @@ loading in the commit cycle, and the commit never waits.
 5.3 Commit pipeline
 -------------------
 
-The commit is spread over two points in time so that no cycle holds the
-victim choice, the compare and the writes together. The first chunk of an
-entry names its set, and in that cycle the victims are ranked and
-registered. The commit cycle writes the registered victims and clears the
-same-window ways. The steps are given in the following table.
+The commit is spread over the cycles of the entry so that no cycle holds
+the victim choice, the compare and the writes together. The first chunk of
+an entry names its set, and in that cycle the victims are ranked and
+registered. The steps are given in the following table.
 
 ==================  ==========================================================
 cycle               step
 ==================  ==========================================================
 first chunk         rank the ways of the set and register the best three
-collection          collect the chunks, keep the victims
-commit (last + 1)   compare the set's tags with the window (DR-7), write tags,
-                    valid bits and banks of the first ``last_part`` + 1
-                    victims, clear every other way of the same window
+every cycle         compare the set's tags with the window of the entry being
+                    loaded or held, and register the ways that hold it (DR-7)
+commit (last + 1)   write tags, valid bits and banks of the first
+                    ``last_part`` + 1 victims and clear the other registered
+                    same-window ways
 ==================  ==========================================================
+
+The compare of the last chunk's cycle takes a commit of that cycle into
+account, so the registered same-window ways are those of the commit cycle.
 
 The rank of a way is its class followed by its place after a pointer that
 turns at each commit. The classes are, in order, free ways outside the ways
 of the last two commits, other free ways, other ways outside the last two
 commits, and the rest. A way is free when its valid bit was clear at the
 start of the cycle and a commit of the same cycle does not write it. The
-ways of three consecutive windows therefore sit in different banks whenever
-the set has free ways outside the two previous commits (DR-2). When a victim
+ways of three consecutive windows therefore sit in different banks unless
+the set's only free ways belong to the two previous commits (DR-2). When a victim
 held part of another window, the other parts of that window stay valid but
 never hit again, because a check needs every part, until they are replaced
 or cleared.
@@ -413,12 +417,13 @@ TakeWithinValid_A,          only offered requests are taken, and in order
 TakeInOrder_A
 LanesWithinLimit_A          at most three banks are read in a cycle
 NoTakeWhilePoisoned_A       no request is taken after a failed check until a flush covers it
-UopsNoOverflow_A,           buffered and incoming uops and entries stay within 40 and 16
+UopsNoOverflow_A,           buffered and incoming uops and entries stay within 64 and 16
 EntriesNoOverflow_A
 DlvStable_A                 a beat held by ``dlv_ready_i`` low stays unchanged unless flushed
 ValidContiguous_A,          slots and records of a beat are contiguous from 0
 RecordsContiguous_A
 BeatNotEmpty_A              a valid beat holds a uop or a record
+CountMatchesEntries_A       the buffered uop count equals the sum of the entries' counts
 DlvBeatKnown_A              a valid beat has no unknown bit
 ==========================  ================================================================
 

@@ -38,6 +38,7 @@ module flu_uop_cache_pack
   typedef struct packed {
     uc_record_t record;
     uc_total_t  count;
+    slot_idx_t  base;
   } pack_entry_t;
 
   function automatic logic flushed(ftq_ptr_t ftq);
@@ -365,6 +366,8 @@ module flu_uop_cache_pack
   // --------------------------------------------------------------------------
 
   logic [UcPackEntries-1:0] ring_live;
+  logic [UcPackEntries-1:0] ring_flushed;
+  logic [UcPackEntries-1:0] flush_first;
 
   always_comb begin
     for (int entry = 0; entry < UcPackEntries; entry++) begin
@@ -372,6 +375,13 @@ module flu_uop_cache_pack
     end
     if (entry_count_q == entry_total_t'(UcPackEntries)) begin
       ring_live = '1;
+    end
+    for (int entry = 0; entry < UcPackEntries; entry++) begin
+      ring_flushed[entry] = ring_live[entry] && flushed(ring_q[entry].record.ftq);
+    end
+    for (int entry = 0; entry < UcPackEntries; entry++) begin
+      flush_first[entry] = ring_flushed[entry] && ((entry_idx_t'(entry) == entry_head_q) ||
+          !ring_flushed[(entry+UcPackEntries-1)%UcPackEntries]);
     end
   end
 
@@ -384,20 +394,17 @@ module flu_uop_cache_pack
     int unsigned kept_entries;
     int unsigned written;
 
-    // A flush covers a tail of the buffer, because entries are in FTQ order,
-    // so the entries and uops kept are sums over the entries it leaves.
-    kept_uops    = 0;
-    kept_entries = 0;
+    // A flush covers a tail of the buffer, because entries are in FTQ order.
+    // The first covered entry is the one whose ring predecessor is not
+    // covered, and the uops kept end where its uops begin.
+    kept_uops    = int'(uop_count_q);
+    kept_entries = int'(entry_count_q);
     for (int entry = 0; entry < UcPackEntries; entry++) begin
-      if (ring_live[entry] && !flushed(ring_q[entry].record.ftq)) begin
-        kept_uops = kept_uops + int'(ring_q[entry].count);
-        kept_entries++;
+      if (flush_first[entry]) begin
+        kept_entries = int'(entry_idx_t'(entry_idx_t'(entry) - entry_head_q));
+        kept_uops = (entry_idx_t'(entry) == entry_head_q) ? 0 :
+            int'(slot_idx_t'(ring_q[entry].base - uop_head_q));
       end
-    end
-    if (kept_entries == int'(entry_count_q)) begin
-      kept_uops = int'(uop_count_q);
-    end else if (kept_entries != 0) begin
-      kept_uops = kept_uops - int'(done_q);
     end
 
     uop_head_d   = uop_head_q;
@@ -473,7 +480,8 @@ module flu_uop_cache_pack
       if (entries_valid_q[entry]) begin
         ring_q[entry_tail+entry_idx_t'(entry)] <= '{
             record: new_records[entry],
-            count: entry_hit[entry] ? entry_total[entry] : '0
+            count: entry_hit[entry] ? entry_total[entry] : '0,
+            base: slot_add(uop_tail, int'(entry_base[entry]))
         };
       end
     end
