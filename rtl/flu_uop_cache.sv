@@ -49,15 +49,15 @@ module flu_uop_cache
   // Fill buffer and tags
   // --------------------------------------------------------------------------
 
-  logic                           victim_valid;
-  uc_set_t                        victim_set;
-  uc_window_id_t                  fill_window;
+  logic                          victim_valid;
+  uc_set_t                       victim_set;
+  uc_window_id_t                 fill_window;
   uc_way_t       [UcMaxWays-1:0] victims;
-  logic                           commit_pending;
-  logic                           commit_valid;
-  uc_commit_t                     commit;
+  logic                          commit_pending;
+  logic                          commit_valid;
+  uc_commit_t                    commit;
   uc_row_t       [UcMaxWays-1:0] commit_rows;
-  uc_check_t                      check        [UcReqPorts];
+  uc_check_t                     check          [UcReqPorts];
 
   flu_uop_cache_fill u_fill (
       .clk_i           (clk_i),
@@ -109,21 +109,21 @@ module flu_uop_cache
   // lanes, their banks are not read by an older request of the cycle nor
   // written by the commit, and the pack buffer has room for eight uops a
   // lane. The take uses only the early match masks. A failed check, found
-  // late in the cycle, drops that entry and the younger ones of the cycle,
+  // in the pack stage, drops that entry and the younger ones of its cycle,
   // and no request is taken after it until a flush covers it.
-  logic           [    UcPackWidth-1:0] room_uops;
+  logic           [     UcPackWidth-1:0] room_uops;
   logic           [UcPackEntryWidth-1:0] room_entries;
-  uc_way_mask_t                         commit_banks;
-  logic           [     UcReqPorts-1:0] take;
-  logic                                 stage_failed;
-  ftq_ptr_t                             stage_fail_ftq;
-  uc_way_mask_t                         read_banks;
-  uc_set_t                              read_set     [     UcWays];
-  uc_read_entry_t                       read_entries [ UcReqPorts];
-  uc_lane_t                             read_lanes   [UcReadLanes];
-  logic                                 poisoned_q;
-  logic                                 poisoned_d;
-  ftq_ptr_t                             poison_ftq_q;
+  uc_way_mask_t                          commit_banks;
+  logic           [      UcReqPorts-1:0] take;
+  logic                                  stage_failed;
+  ftq_ptr_t                              stage_fail_ftq;
+  uc_way_mask_t                          read_banks;
+  uc_set_t                               read_set       [     UcWays];
+  uc_read_entry_t                        read_entries   [ UcReqPorts];
+  uc_lane_t                              read_lanes     [UcReadLanes];
+  logic                                  poisoned_q;
+  logic                                  poisoned_d;
+  ftq_ptr_t                              poison_ftq_q;
 
   always_comb begin
     commit_banks = '0;
@@ -169,8 +169,8 @@ module flu_uop_cache
     return over;
   endfunction
 
-  int unsigned          lane_room;
-  logic [UcReqPorts-1:0] fits;
+  int unsigned                  lane_room;
+  logic        [UcReqPorts-1:0] fits;
 
   always_comb begin
     uc_way_mask_t older_banks;

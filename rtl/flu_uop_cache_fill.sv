@@ -7,21 +7,21 @@ module flu_uop_cache_fill
   import flu_pkg::*;
   import flu_uop_cache_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       fill_enable_i,
-    input  logic                       fill_valid_i,
-    input  uc_fill_t                   fill_i,
-    input  logic                       bcast_valid_i,
-    input  ic_ref_t                    bcast_i,
-    input  logic                       clear_all_i,
-    output logic                       victim_valid_o,
-    output uc_set_t                    victim_set_o,
-    output uc_window_id_t              window_o,
-    output logic                       commit_pending_o,
-    output logic                       commit_valid_o,
-    output uc_commit_t                 commit_o,
-    output uc_row_t    [UcMaxWays-1:0] commit_rows_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          fill_enable_i,
+    input  logic                          fill_valid_i,
+    input  uc_fill_t                      fill_i,
+    input  logic                          bcast_valid_i,
+    input  ic_ref_t                       bcast_i,
+    input  logic                          clear_all_i,
+    output logic                          victim_valid_o,
+    output uc_set_t                       victim_set_o,
+    output uc_window_id_t                 window_o,
+    output logic                          commit_pending_o,
+    output logic                          commit_valid_o,
+    output uc_commit_t                    commit_o,
+    output uc_row_t       [UcMaxWays-1:0] commit_rows_o
 );
 
   `include "flu_assert.svh"
@@ -237,9 +237,9 @@ module flu_uop_cache_fill
                             (entry_q.win.carried && (entry_q.win.carried_ic == bcast_i))));
     commit_o = entry_q;
     for (int part = 0; part < UcMaxWays; part++) begin
-      commit_o.count[part]     = '0;
-      commit_o.ends[part]      = '0;
-      commit_rows_o[part]      = '0;
+      commit_o.count[part] = '0;
+      commit_o.ends[part]  = '0;
+      commit_rows_o[part]  = '0;
       for (int slot = 0; slot < UcUopsPerWay; slot++) begin
         if (int'(total_q) > part * UcUopsPerWay + slot) begin
           commit_o.count[part] = uc_count_t'(slot + 1);

@@ -7,20 +7,20 @@ module flu_uop_cache_pack
   import flu_pkg::*;
   import flu_uop_cache_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  uc_read_entry_t                         read_entries_i[ UcReqPorts],
-    input  uc_lane_t                               read_lanes_i  [UcReadLanes],
-    input  uc_row_t                                bank_rdata_i  [     UcWays],
-    input  logic                                   flush_all_i,
-    input  fetch_flush_t                           fetch_flush_i,
-    output logic            [       UcPackWidth-1:0] room_uops_o,
-    output logic            [  UcPackEntryWidth-1:0] room_entries_o,
-    output logic                                   failed_o,
-    output ftq_ptr_t                               failed_ftq_o,
-    output logic                                   dlv_valid_o,
-    output uc_beat_t                               dlv_o,
-    input  logic                                   dlv_ready_i
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  uc_read_entry_t                        read_entries_i[ UcReqPorts],
+    input  uc_lane_t                              read_lanes_i  [UcReadLanes],
+    input  uc_row_t                               bank_rdata_i  [     UcWays],
+    input  logic                                  flush_all_i,
+    input  fetch_flush_t                          fetch_flush_i,
+    output logic           [     UcPackWidth-1:0] room_uops_o,
+    output logic           [UcPackEntryWidth-1:0] room_entries_o,
+    output logic                                  failed_o,
+    output ftq_ptr_t                              failed_ftq_o,
+    output logic                                  dlv_valid_o,
+    output uc_beat_t                              dlv_o,
+    input  logic                                  dlv_ready_i
 );
 
   `include "flu_assert.svh"
@@ -64,9 +64,9 @@ module flu_uop_cache_pack
   // Read stage registers
   // --------------------------------------------------------------------------
 
-  uc_read_entry_t                   entries_q      [ UcReqPorts];
+  uc_read_entry_t                   entries_q       [ UcReqPorts];
   logic           [ UcReqPorts-1:0] entries_valid_q;
-  uc_lane_t                         lanes_q        [UcReadLanes];
+  uc_lane_t                         lanes_q         [UcReadLanes];
   logic           [UcReadLanes-1:0] lanes_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -125,13 +125,13 @@ module flu_uop_cache_pack
   // its earlier parts. An entry counts when every older entry of its cycle
   // passed, and uops written for a failed or dropped entry lie beyond the
   // count.
-  logic       [UcReqPorts-1:0] entry_written;
-  uc_total_t  [UcReqPorts-1:0] entry_total;
-  uc_total_t  [UcReqPorts-1:0] entry_base;
-  uc_count_t  [UcReadLanes-1:0] lane_kept;
-  uc_total_t  [UcReadLanes-1:0] lane_base;
-  uop_total_t                  inflight_uops;
-  entry_total_t                inflight_entries;
+  logic         [ UcReqPorts-1:0] entry_written;
+  uc_total_t    [ UcReqPorts-1:0] entry_total;
+  uc_total_t    [ UcReqPorts-1:0] entry_base;
+  uc_count_t    [UcReadLanes-1:0] lane_kept;
+  uc_total_t    [UcReadLanes-1:0] lane_base;
+  uop_total_t                     inflight_uops;
+  entry_total_t                   inflight_entries;
 
   always_comb begin
     logic      older_hit;
@@ -216,8 +216,9 @@ module flu_uop_cache_pack
     for (int entry = 0; entry < UcReqPorts; entry++) begin
       for (int lane = 0; lane < UcReadLanes; lane++) begin
         for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-          if (keep[lane][slot] && (lanes_q[lane].entry == uc_req_idx_t'(entry)) &&
-              uc_sets_vtype(lane_uops[lane][slot])) begin
+          if (keep[lane][slot] && (lanes_q[lane].entry == uc_req_idx_t'(entry)) && uc_sets_vtype(
+                  lane_uops[lane][slot]
+              )) begin
             setter_vtype[entry] = uc_vtype_of(lane_uops[lane][slot]);
           end
         end
@@ -242,16 +243,16 @@ module flu_uop_cache_pack
       new_records[entry].ftq = entries_q[entry].ftq;
       new_records[entry].hit = entry_hit[entry];
       if (entry_hit[entry]) begin
-        new_records[entry].start       = entries_q[entry].win.start;
-        new_records[entry].vec         = entries_q[entry].win.vec;
+        new_records[entry].start = entries_q[entry].win.start;
+        new_records[entry].vec = entries_q[entry].win.vec;
         new_records[entry].entry_vtype = entries_q[entry].win.entry_vtype;
         new_records[entry].exit_vtype  = shortened ?
             setter_vtype[entry] : entries_q[entry].win.exit_vtype;
-        new_records[entry].carry_out   = entries_q[entry].win.carry_out && !shortened;
-        new_records[entry].end_parcel  = entries_q[entry].win.end_parcel;
-        new_records[entry].cf_mask     = entries_q[entry].win.cf_mask;
-        new_records[entry].jump_mask   = entries_q[entry].win.jump_mask;
-        new_records[entry].iend_mask   = entries_q[entry].win.iend_mask;
+        new_records[entry].carry_out = entries_q[entry].win.carry_out && !shortened;
+        new_records[entry].end_parcel = entries_q[entry].win.end_parcel;
+        new_records[entry].cf_mask = entries_q[entry].win.cf_mask;
+        new_records[entry].jump_mask = entries_q[entry].win.jump_mask;
+        new_records[entry].iend_mask = entries_q[entry].win.iend_mask;
       end
     end
   end
@@ -260,24 +261,24 @@ module flu_uop_cache_pack
   // Buffers
   // --------------------------------------------------------------------------
 
-  uop_t         uops_q        [UcPackSlots];
-  pack_entry_t  ring_q        [UcPackEntries];
-  slot_idx_t    uop_head_q;
-  slot_idx_t    uop_head_d;
-  uop_total_t   uop_count_q;
-  uop_total_t   uop_count_d;
-  entry_idx_t   entry_head_q;
-  entry_idx_t   entry_head_d;
-  entry_total_t entry_count_q;
-  entry_total_t entry_count_d;
-  uc_total_t    done_q;
-  uc_total_t    done_d;
-  logic         held_q;
-  logic         held_d;
-  logic [1:0]   held_entries_q;
-  logic [1:0]   held_entries_d;
-  slot_idx_t    uop_tail;
-  entry_idx_t   entry_tail;
+  uop_t               uops_q         [  UcPackSlots];
+  pack_entry_t        ring_q         [UcPackEntries];
+  slot_idx_t          uop_head_q;
+  slot_idx_t          uop_head_d;
+  uop_total_t         uop_count_q;
+  uop_total_t         uop_count_d;
+  entry_idx_t         entry_head_q;
+  entry_idx_t         entry_head_d;
+  entry_total_t       entry_count_q;
+  entry_total_t       entry_count_d;
+  uc_total_t          done_q;
+  uc_total_t          done_d;
+  logic               held_q;
+  logic               held_d;
+  logic         [1:0] held_entries_q;
+  logic         [1:0] held_entries_d;
+  slot_idx_t          uop_tail;
+  entry_idx_t         entry_tail;
 
   assign uop_tail       = slot_add(uop_head_q, int'(uop_count_q));
   assign entry_tail     = entry_head_q + entry_idx_t'(entry_count_q);
@@ -319,7 +320,7 @@ module flu_uop_cache_pack
         cum[entry] = cum[entry] - cum_t'(done_q);
       end
       ends[entry] = present[entry] && (cum[entry] <= cum_t'(UcBeatSlots));
-      older_ends = ends[entry];
+      older_ends  = ends[entry];
       if (present[entry]) begin
         reach = cum[entry];
       end
@@ -437,7 +438,7 @@ module flu_uop_cache_pack
         written++;
       end
     end
-    uop_count_d   = uop_total_t'(kept_uops + int'(stream_total));
+    uop_count_d = uop_total_t'(kept_uops + int'(stream_total));
     entry_count_d = entry_total_t'(kept_entries + written);
 
     held_d = dlv_valid_o && !dlv_ready_i && !flush_all_i && !fetch_flush_i.valid;
@@ -488,8 +489,9 @@ module flu_uop_cache_pack
     for (int position = 0; position < UcPackSlots; position++) begin
       for (int lane = 0; lane < UcReadLanes; lane++) begin
         for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-          if (keep[lane][slot] &&
-              (slot_distance(lane_place[lane], slot_idx_t'(position)) == slot)) begin
+          if (keep[lane][slot] && (slot_distance(
+                  lane_place[lane], slot_idx_t'(position)
+              ) == slot)) begin
             uops_q[position] <= lane_uops[lane][slot];
           end
         end
@@ -524,8 +526,8 @@ module flu_uop_cache_pack
       dlv_valid_o && !dlv_ready_i && !flush_all_i && !fetch_flush_i.valid |=> dlv_valid_o && $stable
       (dlv_o))
   `FLU_ASSERT(ValidContiguous_A, dlv_valid_o |-> ((dlv_o.valid & (dlv_o.valid + 1'b1)) == '0))
-  `FLU_ASSERT(RecordsContiguous_A, dlv_valid_o |-> ((dlv_o.record_valid & (dlv_o.record_valid +
-                                   1'b1)) == '0))
+  `FLU_ASSERT(RecordsContiguous_A,
+              dlv_valid_o |-> ((dlv_o.record_valid & (dlv_o.record_valid + 1'b1)) == '0))
   `FLU_ASSERT(BeatNotEmpty_A, dlv_valid_o |-> ((dlv_o.valid != '0) || (dlv_o.record_valid != '0)))
 
 endmodule

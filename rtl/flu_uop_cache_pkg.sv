@@ -130,12 +130,12 @@ package flu_uop_cache_pkg;
 
   // Delivery beat of up to three entries
   typedef struct packed {
-    logic           [UcBeatSlots-1:0]   valid;
-    uop_t           [UcBeatSlots-1:0]   uops;
-    uc_beat_entry_t [UcBeatSlots-1:0]   entry;
-    logic           [UcBeatSlots-1:0]   entry_end;
-    logic           [UcBeatEntries-1:0] record_valid;
-    uc_record_t     [UcBeatEntries-1:0] records;
+    logic [UcBeatSlots-1:0]           valid;
+    uop_t [UcBeatSlots-1:0]           uops;
+    uc_beat_entry_t [UcBeatSlots-1:0] entry;
+    logic [UcBeatSlots-1:0]           entry_end;
+    logic [UcBeatEntries-1:0]         record_valid;
+    uc_record_t [UcBeatEntries-1:0]   records;
   } uc_beat_t;
 
   // Uops of one FTQ entry. Entry fields are valid with first, the end
@@ -182,8 +182,8 @@ package flu_uop_cache_pkg;
   // pack stage to the registered window fields.
   typedef struct packed {
     uc_way_mask_t              match;
-    logic      [UcMaxWays-1:0] found;
-    uc_way_t   [UcMaxWays-1:0] ways;
+    logic [UcMaxWays-1:0]      found;
+    uc_way_t [UcMaxWays-1:0]   ways;
     logic                      complete;
     uc_count_t [UcMaxWays-1:0] kept;
     uc_window_t                win;

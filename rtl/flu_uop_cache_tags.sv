@@ -37,9 +37,9 @@ module flu_uop_cache_tags
   // --------------------------------------------------------------------------
 
   // Only the valid bits are reset; a tag is read only behind its valid bit.
-  uc_way_mask_t                 valid_q  [UcSets];
-  uc_way_mask_t                 valid_d  [UcSets];
-  uc_tag_t                      tag_q    [UcSets] [UcWays];
+  uc_way_mask_t                 valid_q   [UcSets];
+  uc_way_mask_t                 valid_d   [UcSets];
+  uc_tag_t                      tag_q     [UcSets] [UcWays];
 
   uc_way_mask_t                 recent_q;
   uc_way_mask_t                 recent_d;
@@ -55,8 +55,8 @@ module flu_uop_cache_tags
   // Broadcast match
   // --------------------------------------------------------------------------
 
-  uc_way_mask_t bcast_hit[UcSets];
-  uc_way_mask_t live     [UcSets];
+  uc_way_mask_t                 bcast_hit [UcSets];
+  uc_way_mask_t                 live      [UcSets];
 
   always_comb begin
     for (int set = 0; set < UcSets; set++) begin
@@ -121,11 +121,11 @@ module flu_uop_cache_tags
 
   // The response register holds the compare and the fields of the head way,
   // and the range rule runs on the registered fields.
-  uc_ctx_t                             ctx;
-  logic            [UcLookupPorts-1:0] resp_valid_d;
-  logic            [UcLookupPorts-1:0] resp_valid_q;
-  uc_lookup_raw_t                      resp_d       [UcLookupPorts];
-  uc_lookup_raw_t                      resp_q       [UcLookupPorts];
+  uc_ctx_t                            ctx;
+  logic           [UcLookupPorts-1:0] resp_valid_d;
+  logic           [UcLookupPorts-1:0] resp_valid_q;
+  uc_lookup_raw_t                     resp_d       [UcLookupPorts];
+  uc_lookup_raw_t                     resp_q       [UcLookupPorts];
 
   assign ctx = uc_ctx_of(context_i);
 
@@ -134,7 +134,7 @@ module flu_uop_cache_tags
     uc_tag_addr_t                 addr;
     uc_way_mask_t                 match;
     uc_way_mask_t                 vec_ok;
-    uc_way_mask_t                 part_hit [UcMaxWays];
+    uc_way_mask_t                 part_hit[UcMaxWays];
     logic         [UcMaxWays-1:0] found;
 
     // Only the range fields of the head way are registered
@@ -329,8 +329,8 @@ module flu_uop_cache_tags
 
   uc_way_mask_t victim_taken;
   uc_way_mask_t victim_recent;
-  victim_key_t  victim_key  [UcWays];
-  int unsigned  victim_rank [UcWays];
+  victim_key_t victim_key[UcWays];
+  int unsigned victim_rank[UcWays];
 
   always_comb begin
     logic [1:0] level;

@@ -314,15 +314,15 @@ module tb_uop_cache;
     int parts;
   } lk_expect_t;
 
-  lk_expect_t lk_expect       [UcLookupPorts];
-  uc_lookup_t lk_saved        [UcLookupPorts];
-  uc_lookup_t lk_last         [UcLookupPorts];
-  bit         lk_expect_valid [UcLookupPorts];
+  lk_expect_t lk_expect            [UcLookupPorts];
+  uc_lookup_t lk_saved             [UcLookupPorts];
+  uc_lookup_t lk_last              [UcLookupPorts];
+  bit         lk_expect_valid      [UcLookupPorts];
 
   // Stimulus queues filled by the scenarios
-  uc_fill_t   fill_q          [            $];
-  bit         fill_gap_q      [            $];
-  uc_req_t    req_q           [            $];
+  uc_fill_t   fill_q               [            $];
+  bit         fill_gap_q           [            $];
+  uc_req_t    req_q                [            $];
 
   // Fill buffer model
   bit         fb_active;
@@ -369,8 +369,8 @@ module tb_uop_cache;
       uops_seen++;
       if (k < top_entry) fail("beat entry index falls");
       if (k >= UcBeatEntries || k >= expect_q.size()) begin
-        fail($sformatf("beat slot %0d of entry %0d, model holds %0d entries", s, k,
-                       expect_q.size()));
+        fail($sformatf("beat slot %0d of entry %0d, model holds %0d entries", s, k, expect_q.size()
+             ));
         return;
       end
       top_entry = k;
@@ -379,13 +379,17 @@ module tb_uop_cache;
         return;
       end
       if (dlv.uops[s] != expect_q[k].uops[used[k]]) begin
-        fail($sformatf("beat slot %0d: uop %0d of entry ftq %0d differs", s, used[k],
-                       expect_q[k].ftq));
+        fail($sformatf(
+             "beat slot %0d: uop %0d of entry ftq %0d differs", s, used[k], expect_q[k].ftq));
       end
       used[k]++;
       if (dlv.entry_end[s] != (used[k] == expect_q[k].uops.size())) begin
-        fail($sformatf("beat slot %0d: entry_end %0d, model %0d", s, dlv.entry_end[s],
-                       used[k] == expect_q[k].uops.size()));
+        fail($sformatf(
+             "beat slot %0d: entry_end %0d, model %0d",
+             s,
+             dlv.entry_end[s],
+             used[k] == expect_q[k].uops.size()
+             ));
       end
     end
     // An uncertain entry that failed gives an empty failed record, and the
@@ -402,7 +406,8 @@ module tb_uop_cache;
     end
     for (int k = 0; k < UcBeatEntries; k++) begin
       bit done = (k < expect_q.size()) && (used[k] == expect_q[k].uops.size());
-      if (k > 0 && used[k] > 0 && !dlv.record_valid[k-1]) fail("uops of an entry before the older one ended");
+      if (k > 0 && used[k] > 0 && !dlv.record_valid[k-1])
+        fail("uops of an entry before the older one ended");
       if (dlv.record_valid[k]) begin
         if (k > 0 && !dlv.record_valid[k-1]) fail("records not contiguous");
         if (!done) begin
@@ -410,9 +415,17 @@ module tb_uop_cache;
         end else if (dlv.records[k] != expect_q[k].rec) begin
           fail($sformatf(
                "record %0d of ftq %0d differs: hit %0d/%0d exit %h/%h co %0d/%0d vec %0d/%0d",
-               k, expect_q[k].ftq, dlv.records[k].hit, expect_q[k].rec.hit,
-               dlv.records[k].exit_vtype, expect_q[k].rec.exit_vtype, dlv.records[k].carry_out,
-               expect_q[k].rec.carry_out, dlv.records[k].vec, expect_q[k].rec.vec));
+               k,
+               expect_q[k].ftq,
+               dlv.records[k].hit,
+               expect_q[k].rec.hit,
+               dlv.records[k].exit_vtype,
+               expect_q[k].rec.exit_vtype,
+               dlv.records[k].carry_out,
+               expect_q[k].rec.carry_out,
+               dlv.records[k].vec,
+               expect_q[k].rec.vec
+               ));
         end
         ended++;
       end else if (done && used[k] > 0) begin
@@ -468,16 +481,20 @@ module tb_uop_cache;
           checks++;
           if (lk_resp[p].hit) hits_seen++;
           if (lk_expect[p].known && lk_resp[p].hit != lk_expect[p].hit) begin
-            fail($sformatf("lookup port %0d hit %0d, model %0d", p, lk_resp[p].hit,
-                           lk_expect[p].hit));
+            fail($sformatf("lookup port %0d hit %0d, model %0d", p, lk_resp[p].hit, lk_expect[p].hit
+                 ));
           end
           if (!lk_expect[p].known && lk_resp[p].hit && lk_expect[p].uid == 0) begin
             fail($sformatf("lookup port %0d hit a window the model does not hold", p));
           end
           if (lk_resp[p].hit && lk_expect[p].uid != 0 &&
               int'(lk_resp[p].last_part) + 1 != lk_expect[p].parts) begin
-            fail($sformatf("lookup port %0d way count %0d, model %0d", p,
-                           lk_resp[p].last_part + 1, lk_expect[p].parts));
+            fail($sformatf(
+                 "lookup port %0d way count %0d, model %0d",
+                 p,
+                 lk_resp[p].last_part + 1,
+                 lk_expect[p].parts
+                 ));
           end
           lk_last[p] = lk_saved[p];
         end
@@ -526,7 +543,7 @@ module tb_uop_cache;
     end
     if (miss_event) begin
       last_failed = 1;
-      flush_from = miss_either_ftq;
+      flush_from  = miss_either_ftq;
       if (!miss_expected && miss_either && !flush_all && !fetch_flush.valid) begin
         poisoned = 1;
         poison_ftq = miss_either_ftq;
@@ -534,11 +551,11 @@ module tb_uop_cache;
       end
     end
     miss_expected = 0;
-    miss_either = 0;
+    miss_either   = 0;
 
     // Delivery requests: the take count, then each taken request's check.
     // The first failure drops the younger requests of the cycle.
-    valid_count = 0;
+    valid_count   = 0;
     for (int p = 0; p < UcReqPorts; p++) if (req_valid[p]) valid_count++;
     last_take = int'(req_take);
     if (last_take > valid_count) fail("more requests taken than offered");
@@ -566,8 +583,13 @@ module tb_uop_cache;
           must_fail = 1;
         end
         if (!r.certain) either = 1;
-        if (fb_pending && fb.occupancy + parts_of(fb) > UcWays &&
-            set_of(r.window) == set_of(fb.window)) begin
+        if (fb_pending && fb.occupancy + parts_of(
+                fb
+            ) > UcWays && set_of(
+                r.window
+            ) == set_of(
+                fb.window
+            )) begin
           either = 1;
         end
       end
@@ -858,20 +880,20 @@ module tb_uop_cache;
   // --------------------------------------------------------------------------
 
   // Per-cycle requests set by the scenarios before the falling edge
-  bit           want_evict;
-  ic_ref_t      want_evict_ref;
-  bit           want_fence;
-  bit           want_sfence;
-  bit           want_flush;
-  bit           want_fetch_flush;
-  ftq_ptr_t     want_fetch_from;
-  uc_lookup_t   want_lk             [$];
-  int           ready_percent = 100;
-  bit           auto_flush = 1;
+  bit         want_evict;
+  ic_ref_t    want_evict_ref;
+  bit         want_fence;
+  bit         want_sfence;
+  bit         want_flush;
+  bit         want_fetch_flush;
+  ftq_ptr_t   want_fetch_from;
+  uc_lookup_t want_lk             [$];
+  int         ready_percent = 100;
+  bit         auto_flush = 1;
 
   // Configuration and context change only at the falling edge
-  cfg_t         cfg_next;
-  context_t     ctx_next;
+  cfg_t       cfg_next;
+  context_t   ctx_next;
 
   function automatic ftq_ptr_t next_ftq();
     return ftq_ptr_t'(ftq_counter++);
@@ -976,8 +998,12 @@ module tb_uop_cache;
       guard++;
     end
     if (guard >= DrainLimit) begin
-      fail($sformatf("drain stuck: %0d requests, %0d expected entries, poisoned %0d",
-                     req_q.size(), expect_q.size(), poisoned));
+      fail($sformatf(
+           "drain stuck: %0d requests, %0d expected entries, poisoned %0d",
+           req_q.size(),
+           expect_q.size(),
+           poisoned
+           ));
       req_q.delete();
       expect_q.delete();
     end
@@ -1007,9 +1033,8 @@ module tb_uop_cache;
   endtask
 
   // Request without a lookup, and report the check
-  task automatic deliver_now(entry_t e, int end_parcel, bit taken, bit end_final,
-                             output bit hit);
-    uc_req_t qs[$];
+  task automatic deliver_now(entry_t e, int end_parcel, bit taken, bit end_final, output bit hit);
+    uc_req_t qs     [$];
     int      took;
     bit      failed;
     qs.push_back(request_of(e, end_parcel, taken, end_final));
@@ -1062,7 +1087,7 @@ module tb_uop_cache;
   function automatic entry_t plain_entry(window_addr_t w, int start, int n, bit taken);
     entry_t e = empty_entry();
     e.window = w;
-    e.start = start;
+    e.start  = start;
     for (int i = 0; i < n; i++) begin
       uop_t u = random_uop(start + i, 0);
       if (taken && i == n - 1) begin
@@ -1083,7 +1108,7 @@ module tb_uop_cache;
     entry_t e = empty_entry();
     int     p = start;
     e.window = w;
-    e.start = start;
+    e.start  = start;
     for (int i = 0; i < pairs; i++) begin
       uop_t u = random_uop(p, 0);
       u.fuse = FUSE_LUI_ADDI;
@@ -1251,7 +1276,7 @@ module tb_uop_cache;
   // cycles later in one beat.
   task automatic case_redirect_straddle();
     entry_t  next;
-    uc_req_t qs[$];
+    uc_req_t qs          [$];
     int      took;
     bit      failed;
     int      wait_cycles;
@@ -1284,8 +1309,8 @@ module tb_uop_cache;
     end
     if (miss_event) fail("straddle: a check failed");
     // the request cycle is cycle 1, the beat must be valid in cycle 3
-    if (wait_cycles != 2) fail($sformatf("straddle: first beat %0d cycles after the request cycle",
-                                         wait_cycles + 1));
+    if (wait_cycles != 2)
+      fail($sformatf("straddle: first beat %0d cycles after the request cycle", wait_cycles + 1));
     if (!dlv.record_valid[0]) fail("straddle: no record for the zero-uop window in the first beat");
     drain();
 
@@ -1388,7 +1413,7 @@ module tb_uop_cache;
     entry_t  a;
     entry_t  b;
     entry_t  x;
-    uc_req_t qs[$];
+    uc_req_t qs     [$];
     int      took;
     bit      failed;
     a = plain_entry(window_addr_t'(2100), 0, 4, 0);
@@ -1402,7 +1427,8 @@ module tb_uop_cache;
     qs.push_back(request_of(x, x.end_parcel, 0, 1));
     qs.push_back(request_of(b, b.end_parcel, 1, 1));
     request_now(qs, took, failed);
-    if (took != 3 || !failed) fail($sformatf("failed later entry: took %0d, failed %0d", took, failed));
+    if (took != 3 || !failed)
+      fail($sformatf("failed later entry: took %0d, failed %0d", took, failed));
     // nothing is taken until the flush
     qs.delete();
     qs.push_back(request_of(b, b.end_parcel, 1, 1));
@@ -1410,7 +1436,7 @@ module tb_uop_cache;
     if (took != 0) fail("failed later entry: request taken before the flush");
     idle(4);
     want_fetch_flush = 1;
-    want_fetch_from = poison_ftq;
+    want_fetch_from  = poison_ftq;
     drive_cycle();
     auto_flush = 1;
     if (expect_q.size() != 0) fail("failed later entry: deliveries left after the flush");
@@ -1422,11 +1448,11 @@ module tb_uop_cache;
   // Two windows of different sets whose ways share a bank cannot be read in
   // one cycle
   task automatic case_bank_conflict();
-    entry_t  ws[$];
-    int      way_of[$];
+    entry_t  ws     [$];
+    int      way_of [$];
     int      first;
     int      second;
-    uc_req_t qs[$];
+    uc_req_t qs     [$];
     int      took;
     bit      failed;
     for (int i = 0; i < UcWays + 1; i++) begin
@@ -1440,7 +1466,7 @@ module tb_uop_cache;
       drive_cycle();
       way_of.push_back(lk_resp[0].hit ? int'(lk_resp[0].ways[0]) : -1 - i);
     end
-    first = -1;
+    first  = -1;
     second = -1;
     for (int i = 0; i < ws.size() && second < 0; i++) begin
       for (int j = i + 1; j < ws.size() && second < 0; j++) begin
@@ -1468,8 +1494,8 @@ module tb_uop_cache;
   // A flush from the second of three buffered entries while the output is
   // held keeps only the first
   task automatic case_partial_flush();
-    entry_t  e[3];
-    uc_req_t qs[$];
+    entry_t  e           [3];
+    uc_req_t qs          [$];
     int      took;
     bit      failed;
     int      hits_before;
@@ -1484,12 +1510,13 @@ module tb_uop_cache;
     if (took != 3) fail($sformatf("partial flush: took %0d of three", took));
     idle(3);
     want_fetch_flush = 1;
-    want_fetch_from = qs[1].ftq;
+    want_fetch_from  = qs[1].ftq;
     drive_cycle();
     ready_percent = 100;
-    hits_before = delivered_hits;
+    hits_before   = delivered_hits;
     drain();
-    if (delivered_hits - hits_before != 1) fail("partial flush: not exactly the first entry delivered");
+    if (delivered_hits - hits_before != 1)
+      fail("partial flush: not exactly the first entry delivered");
   endtask
 
   // The disable bit and single-step make requests fail
@@ -1503,7 +1530,7 @@ module tb_uop_cache;
     if (hit) fail("disable: request hits while disabled");
     drain();
     cfg_next.uop_cache_off = 0;
-    ctx_next.single_step = 1;
+    ctx_next.single_step   = 1;
     drive_cycle();
     deliver_now(ent, ent.end_parcel, 0, 1, hit);
     if (hit) fail("single-step: request hits");
@@ -1637,8 +1664,9 @@ module tb_uop_cache;
           if (end_final && $urandom_range(0, 3) == 0 && e.uops.size() > 0) begin
             end_parcel = inst_last(e.uops[$urandom_range(0, e.uops.size()-1)]);
           end
-          req_q.push_back(request_of(e, end_parcel, end_final && e.taken &&
-                                     end_parcel == e.end_parcel, end_final));
+          req_q.push_back(
+              request_of(
+              e, end_parcel, end_final && e.taken && end_parcel == e.end_parcel, end_final));
         end
       end
       if (r < 25) begin
@@ -1652,7 +1680,7 @@ module tb_uop_cache;
         want_flush = 1;
       end else if (r < 36 && expect_q.size() > 0) begin
         want_fetch_flush = 1;
-        want_fetch_from = expect_q[$urandom_range(0, expect_q.size()-1)].ftq;
+        want_fetch_from  = expect_q[$urandom_range(0, expect_q.size()-1)].ftq;
       end else if (r < 38) begin
         cfg_next.uop_cache_off = !cfg_next.uop_cache_off;
       end else if (r < 41) begin
