@@ -227,16 +227,14 @@ module flu_uop_cache
     end
   end
 
-  // Lanes follow the ways of each offered request by part. The take is a
-  // prefix of the offered requests, so the lanes of the taken ones come
-  // first, and the pack stage ignores the lanes of requests not taken.
+  // Lanes follow the ways of each offered request by part. A request whose
+  // window is complete has one matching way a part, so its lanes start after
+  // the matching ways of the older requests. The take is a prefix of the
+  // offered requests, so the lanes of the taken ones come first, and the
+  // pack stage ignores the lanes of requests not taken or not complete.
   always_comb begin
-    int unsigned lanes;
+    int unsigned first_lane;
 
-    lanes = 0;
-    for (int lane = 0; lane < UcReadLanes; lane++) begin
-      read_lanes[lane] = '0;
-    end
     for (int port = 0; port < UcReqPorts; port++) begin
       read_entries[port]            = '0;
       read_entries[port].valid      = take[port];
@@ -248,15 +246,22 @@ module flu_uop_cache
       read_entries[port].taken      = req_i[port].taken;
       read_entries[port].kept       = check[port].kept;
       read_entries[port].win        = check[port].win;
-      if (req_valid_i[port]) begin
+    end
+
+    for (int lane = 0; lane < UcReadLanes; lane++) begin
+      read_lanes[lane] = '0;
+      first_lane = 0;
+      for (int port = 0; port < UcReqPorts; port++) begin
         for (int part = 0; part < UcMaxWays; part++) begin
-          if (check[port].found[part] && (lanes < UcReadLanes)) begin
-            read_lanes[lanes].valid = 1'b1;
-            read_lanes[lanes].way   = check[port].ways[part];
-            read_lanes[lanes].entry = uc_req_idx_t'(port);
-            read_lanes[lanes].part  = uc_part_t'(part);
-            lanes++;
+          if (req_valid_i[port] && (first_lane + part == lane)) begin
+            read_lanes[lane].valid = check[port].found[part];
+            read_lanes[lane].way   = check[port].ways[part];
+            read_lanes[lane].entry = uc_req_idx_t'(port);
+            read_lanes[lane].part  = uc_part_t'(part);
           end
+        end
+        if (req_valid_i[port]) begin
+          first_lane = first_lane + $countones(check[port].match);
         end
       end
     end

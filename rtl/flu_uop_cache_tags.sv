@@ -245,7 +245,7 @@ module flu_uop_cache_tags
     uc_way_mask_t                 match;
     uc_way_mask_t                 part_hit [UcMaxWays];
     logic         [UcMaxWays-1:0] found;
-    uc_tag_t      [UcMaxWays-1:0] tags;
+    uc_count_t    [   UcWays-1:0] way_kept;
     uc_window_t                   win;
     logic                         complete;
 
@@ -262,7 +262,20 @@ module flu_uop_cache_tags
             uc_same_window(tag_q[set][way].win, addr, check_i[port].start, ctx, 1'b0);
       end
 
-      tags = '0;
+      // Kept uops of every way of the set, counted beside the compare from
+      // the stored instruction ends. A way past the end keeps none, because
+      // the ends rise in program order, and no uop ends past the cached end,
+      // so an end that is not final needs no cut here.
+      for (int way = 0; way < UcWays; way++) begin
+        way_kept[way] = '0;
+        for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+          if ((uc_count_t'(slot) < tag_q[set][way].count) &&
+              (tag_q[set][way].ends[slot] <= check_i[port].end_parcel)) begin
+            way_kept[way] = way_kept[way] + uc_count_t'(1);
+          end
+        end
+      end
+
       check_o[port] = '0;
       check_o[port].match = match;
       for (int part = 0; part < UcMaxWays; part++) begin
@@ -272,8 +285,8 @@ module flu_uop_cache_tags
         found[part] = (part_hit[part] != '0);
         for (int way = 0; way < UcWays; way++) begin
           if (part_hit[part][way]) begin
-            check_o[port].ways[part] = uc_way_t'(way);
-            tags[part] = tag_q[set][way];
+            check_o[port].ways[part] = check_o[port].ways[part] | uc_way_t'(way);
+            check_o[port].kept[part] = check_o[port].kept[part] | way_kept[way];
           end
         end
       end
@@ -295,20 +308,6 @@ module flu_uop_cache_tags
       check_o[port].complete = complete;
       check_o[port].win = win;
       check_o[port].found = found;
-
-      // Kept uops of each part, from the stored instruction ends. A part
-      // past the end keeps none, because the ends rise in program order,
-      // and no uop ends past the cached end, so an end that is not final
-      // needs no cut here.
-      for (int part = 0; part < UcMaxWays; part++) begin
-        check_o[port].kept[part] = '0;
-        for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-          if ((uc_count_t'(slot) < tags[part].count) &&
-              (tags[part].ends[slot] <= check_i[port].end_parcel)) begin
-            check_o[port].kept[part] = check_o[port].kept[part] + uc_count_t'(1);
-          end
-        end
-      end
     end
   end
 
