@@ -466,71 +466,129 @@ top                    The trim stage of cycle 4 after BP2 cuts the beats to the
 
 ``dv/unit/uop_cache/tb_uop_cache.sv`` holds a window-level model of the
 cache written from this datasheet. The model keeps each committed window
-with its uops and marks a window uncertain when a later commit into its set
-could have evicted it, because the replacement choice belongs to the
-design. A certain window must hit and deliver the model's uops, an
-uncertain one may miss, and an absent one must miss. The directed cases are
-a cold loop of two windows filled twice, a window cached with two ends, a
-broadcast in every cycle from lookup to delivery, a 12-uop window in two
-ways, a shortened hit after a vsetvli, a window with only a carried first
-half, a commit in the cycle of a delivery read of the same window, the fill
-rules, and a reset in mid-traffic followed by an access in the first cycle.
+with its uops and marks a window uncertain when a commit into its set could
+have evicted it, which it decides from the ways taken in the set when the
+commit's first chunk arrived, because the replacement choice belongs to the
+design. A certain window must pass its check and deliver the model's uops
+and record, an uncertain one may fail, and an absent one must fail. The
+beat checker follows the model's entries across beats and checks every
+slot, entry index, entry end and record. The take count is the design's
+choice, and the model checks that it stays within the offered requests and
+is zero after a failed check until the flush.
+
+The directed cases are given in the following table.
+
+========================  ==================================================================
+case                      stimulus and expected outcome
+========================  ==================================================================
+cold loop                 two windows filled twice, each delivered once a pass (DR-7)
+two ends                  one window cached with two ends, both hit
+broadcast                 broadcasts of other lines from lookup to check leave the hit, and
+                          one of the window's own line in its check cycle fails it (DR-16)
+12 uops                   a window in two ways of different banks
+shortened vsetvli         cuts before and after a vsetvli, and an end that is not final
+redirect straddle         a zero-uop window at parcel 15 and its carried-in next window
+                          requested together without a lookup, both taken in the request
+                          cycle and delivered from cycle 3 (DR-16)
+commit against read       a refill of a window commits in the cycle of its request, which
+                          misses, and the window hits afterwards (C3)
+failed later entry        three requests whose middle one is absent: one delivery, one
+                          failed record, nothing taken until the flush
+bank conflict             two windows of different sets in one bank, taken one a cycle
+partial flush             a flush from the second of three buffered entries
+disable and single-step   requests fail while either is set
+fill rules                ROM, fault, returned vtype, no I-cache way, 25 uops, disabled
+reset                     reset in mid-traffic, then a lookup, a request and a fill in the
+                          first cycle after it
+hot loops                 windows of 3, 8 and 1 uops (head at byte 20), and of 2, 5 and 1
+                          uops with four fused pairs, 60 iterations with requests always
+                          offered and the output always ready
+========================  ==================================================================
+
 Random traffic of 30,000 cycles then mixes fills, lookups on three ports,
-deliveries with right and wrong hints, broadcasts, fence.i, sfence.vma,
-flushes, ASID changes and disable toggles, with the delivery output ready in
-70 % of the cycles.
+requests after lookup hits and requests without a lookup (a quarter of them
+with an end that is not final), broadcasts, fence.i, sfence.vma, full and
+partial flushes, ASID changes, disable and single-step toggles, with the
+output ready in 70 % of the cycles.
 
-The results of ``make unit-uop_cache`` with the simulator are given in the
-following table.
+The results of ``make unit-uop_cache`` with the simulator, on the seeds of
+``dv/unit/uop_cache/seeds``, are given in the following table. Failed
+checks are mostly requests without a lookup for windows that were never
+committed or were cleared.
 
-====  ================  ============  ========  ================  ===============  ======
-seed  checks            lookup hits   commits   hits delivered    failed checks    result
-====  ================  ============  ========  ================  ===============  ======
-1     35,350            3,934         2,463     3,352             435              pass
-2     36,267            4,748         2,769     4,087             492              pass
-3     35,846            4,217         2,428     3,597             467              pass
-====  ================  ============  ========  ================  ===============  ======
+====  =======  ===========  =======  ======  ==============  =============  ======
+seed  checks   lookup hits  commits  uops    hits delivered  failed checks  result
+====  =======  ===========  =======  ======  ==============  =============  ======
+1     40,349   1,270        2,067    7,984   1,261           3,922          pass
+2     42,602   3,266        2,767    18,247  2,741           3,650          pass
+3     42,043   2,631        2,565    14,941  2,311           3,738          pass
+====  =======  ===========  =======  ======  ==============  =============  ======
 
-The testbench also builds and passes under Verilator 5.052 with
-``--binary --timing --assert``. Seven faults were put into copies of the
-RTL one at a time (stored exit vtype on a shortened hit, carry-out kept on a
-shortened hit, carried reference not compared, same-window ways not
-cleared, commit not cancelled by fence.i, jump rule off, victims in read
-banks), and each run of seed 1, made before the random phase held the
-delivery output back, failed.
+The hot loops of the same target delivered the rates of the following
+table on every seed, counted from the first to the last beat of 60
+iterations.
 
-The synthesis estimate of ``make synth-unit UNIT=flu_uop_cache`` is given
-in the following table. It was run with ``SYNTH_MEMORY_MAX_BITS=90000``,
-because the tag flops form one array of 86,016 bits, over the default limit
-of 8,192 bits, which stops the run.
+=========================  ============  ==========  ===============
+loop                       uops          cycles      uops per cycle
+=========================  ============  ==========  ===============
+windows of 3, 8 and 1      720           91          7.91
+windows of 2, 5 and 1      480           60          8.00
+=========================  ============  ==========  ===============
+
+The loop of 3, 8 and 1 uops takes one cycle over 90, because one beat near
+the start stops at its third entry with 7 uops and the last beat holds the
+one uop left. Every other beat holds 8. Four
+faults drawn into copies of the RTL (mutants M33 to M36 of
+dv/mutants/README.rst) were all killed by this target.
+
+The synthesis estimate of ``make synth-unit UNIT=flu_uop_cache`` at the
+2.5 ns clock is given in the following table. It was run with
+``SYNTH_MEMORY_MAX_BITS=120000``, because the tag flops form one array of
+100,352 bits, over the default limit of 8,192 bits, which stops the run. The
+ports carry the input and output delays of 500 ps of syn/flu.sdc.
 
 =============================  =================================================
 item                           result
 =============================  =================================================
-cells                          540,837, of them 93,840 registers
-area                           127,656 um2
-worst slack, ideal clock       -1,126 ps, from ``dlv_req_i`` to a bank write
-worst slack, layout estimate   -692 ps
-worst path from registers      -937 ps, fill entry register through the victim
-                               choice to the bank write data
+cells                          821,648, of them 113,778 registers
+area                           165,407 um2
+worst slack, ideal clock       -83 ps, from ``req_i`` through the tag compare
+                               to ``req_take_o``, the only failing endpoint
+total negative slack           -124 ps
+worst slack, layout estimate   -242 ps
+worst path from registers      +122 ps, read stage to the uop buffer
+worst path into registers      +39 ps, ``fetch_flush_i`` to the buffer count
 =============================  =================================================
+
+The first run of the same target on this design missed by 1,253 ps, from a
+broadcast through the victim choice. The victims were then ranked at the
+first chunk, the same-window compare moved a cycle ahead, the take limited
+to the early match, the range rule moved to cycle 2 and the kept counts
+taken from stored instruction ends, which gave -561, -272, -138, -153,
+-400, -82 and -83 ps in the runs that followed.
 
 11 Known limitations
 ====================
 
-* The unit misses the 2.5 ns clock. The victim choice of a commit (set read,
-  same-window compare, three chained picks) and the exclusion of the banks
-  read in the same cycle lie in one cycle with the tag and bank writes. The
-  fix is to pick the victims during collection, once the set is known, and
-  register them, and to let the commit wait one cycle when a chosen bank is
-  read, which P14 allows. The testbench model must then accept a later
-  commit.
-
+* The unit misses the 2.5 ns clock by 83 ps on one path, from ``req_i``
+  through the tag compare and the take to ``req_take_o``, with the 500 ps
+  input and output budgets of syn/flu.sdc. Every path into a register
+  meets the clock. The take waits for the tag compare because it needs the
+  matching ways, so the path can only close through a larger budget at the
+  ports or a take decided from registers.
 * A fill chunk holds one entry, so a legacy group that ends one entry and
   starts the next can fill only one of them. The other entry is filled on
   a later pass, when the uop cache delivers its predecessor.
-* The unit reads at most one entry per cycle, so two short windows cannot
-  share a read cycle. The DR-2 victim rule is in place for such a read.
+* A cycle reads at most three ways and a beat holds at most three entries,
+  so windows of one or two uops deliver at most three entries a cycle.
+* After a failed check the unit takes no request until a flush covers the
+  failed entry, so the consumer must flush the unit whenever it sends an
+  entry to the legacy path.
+* An end that is not final and lies below the cached end must fall on an
+  instruction end, or the check fails.
+* The victim ranking sees the valid bits at the start of the first chunk's
+  cycle, so a way broadcast in that cycle still counts as taken. A way that
+  already holds the same window is cleared at the commit rather than reused.
 * Partial windows left by an eviction take ways until they are replaced.
-* No test runs a partial ``fetch_flush_i``, and the per-beat vtype needed to
-  cut again in cycle 4 is derived there from the kept uops.
+* The per-uop vtype needed to cut again in cycle 4 is derived there from
+  the kept uops.
