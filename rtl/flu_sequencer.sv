@@ -103,14 +103,14 @@ module flu_sequencer
   logic    [DecodeWidth-1:0] vsetvl;
   logic    [DecodeWidth-1:0] start;
 
-  // Vector group of every slot, found ahead of the selection
-  vgroup_e                   slot_group[DecodeWidth];
+  // Crack class and configuration facts of every slot, from the decoders
+  crack_class_t              slot_class[DecodeWidth];
 
   for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_slot
-    assign slot_group[slot] = vgroup_of(dec_i[slot].uop);
     assign live[slot] = dec_valid_i[slot] && (slot_t'(slot) >= head_q);
     assign special[slot] = dec_i[slot].rom || is_vector(dec_i[slot].uop);
-    assign vsetvl[slot] = (dec_i[slot].uop.cls == CLS_VSET) && (dec_i[slot].uop.op == OP_VSETVL);
+    assign slot_class[slot] = crack_class_t'(dec_i[slot].crack);
+    assign vsetvl[slot] = slot_class[slot].vsetvl;
     if (slot == 0) begin : g_first
       assign start[slot] = entry_start_q;
     end else begin : g_next
@@ -126,56 +126,120 @@ module flu_sequencer
   slot_t                      run_end;
   vstate_t                    after           [DecodeWidth];
   vstate_t                    run_vstate;
+  logic                       run_set;
   logic                       run_alloc;
   ftq_ptr_t                   run_alloc_ftq;
   logic                       run_ckpt;
   ftq_ptr_t                   run_ckpt_ftq;
   vstate_t                    run_ckpt_vstate;
 
-  always_comb begin
-    logic    stop;
-    logic    seen_start;
-    vstate_t state;
+  // Every slot is judged from the slots between the head and it, not by a
+  // chain through the slots, because the run decides the load and the
+  // checkpoint late in the cycle. The state before and after each slot
+  // assumes that every slot from the head up to it is taken, which holds for
+  // the taken slots that use it.
+  logic    [DecodeWidth-1:0] in_run;
+  logic    [DecodeWidth-1:0] block;
+  logic    [DecodeWidth-1:0] run_start;
+  vstate_t                   prior           [DecodeWidth];
 
-    stop            = 1'b0;
-    seen_start      = 1'b0;
-    run_alloc       = 1'b0;
-    run_alloc_ftq   = dec_i[0].ftq;
-    run_end         = slot_t'(DecodeWidth);
-    run_ckpt        = 1'b0;
-    run_ckpt_ftq    = dec_i[0].ftq;
-    run_ckpt_vstate = vstate;
-    state           = vstate;
-    take            = '0;
+  for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_run
+    logic    start_ahead;
+    logic    vsetvl_ahead;
+    logic    blocked_ahead;
+    logic    set_seen;
+    logic    set_last_seen;
+    vtype_t  set_last;
 
-    for (int slot = 0; slot < DecodeWidth; slot++) begin
-      if ((slot_t'(slot) >= head_q) && !stop) begin
-        if (!live[slot] || special[slot] || (start[slot] && seen_start) ||
-            (vsetvl[slot] && (run_alloc || !tag_free))) begin
-          stop    = 1'b1;
-          run_end = slot_t'(slot);
-        end else begin
-          take[slot] = 1'b1;
-          if (start[slot]) begin
-            seen_start      = 1'b1;
-            run_ckpt        = 1'b1;
-            run_ckpt_ftq    = dec_i[slot].ftq;
-            run_ckpt_vstate = state;
-          end
-          if (vsetvl[slot]) begin
-            run_alloc     = 1'b1;
-            run_alloc_ftq = dec_i[slot].ftq;
-            state.unknown = 1'b1;
-            state.tag     = tag_next;
-          end else if (dec_i[slot].uop.cls == CLS_VSET) begin
-            state.unknown = 1'b0;
-            state.vtype   = vtype_from_imm(dec_i[slot].uop);
-          end
+    always_comb begin
+      start_ahead   = 1'b0;
+      vsetvl_ahead  = 1'b0;
+      blocked_ahead = 1'b0;
+      for (int ahead = 0; ahead < slot; ahead++) begin
+        if (slot_t'(ahead) >= head_q) begin
+          start_ahead   = start_ahead || start[ahead];
+          vsetvl_ahead  = vsetvl_ahead || vsetvl[ahead];
+          blocked_ahead = blocked_ahead || block[ahead];
         end
       end
-      after[slot] = state;
     end
-    run_vstate = state;
+
+    assign in_run[slot] = slot_t'(slot) >= head_q;
+    assign block[slot] = !live[slot] || special[slot] || (start[slot] && start_ahead) ||
+                         (vsetvl[slot] && (vsetvl_ahead || !tag_free));
+    assign take[slot] = in_run[slot] && !block[slot] && !blocked_ahead;
+    assign run_start[slot] = take[slot] && start[slot];
+
+    // State before the slot: the last setter ahead of it, else the current
+    // state. A vsetvl keeps the vtype field and a vsetvli keeps the tag.
+    always_comb begin
+      set_seen      = 1'b0;
+      set_last_seen = 1'b0;
+      set_last      = vstate.vtype;
+      prior[slot]   = vstate;
+      for (int ahead = slot - 1; ahead >= 0; ahead--) begin
+        if ((slot_t'(ahead) >= head_q) && !set_last_seen && slot_class[ahead].sets_vtype) begin
+          set_last_seen = 1'b1;
+          set_last      = slot_class[ahead].set_vtype;
+        end
+        if ((slot_t'(ahead) >= head_q) && !set_seen &&
+            (slot_class[ahead].sets_vtype || vsetvl[ahead])) begin
+          set_seen             = 1'b1;
+          prior[slot].unknown = vsetvl[ahead];
+        end
+      end
+      prior[slot].vtype = set_last;
+      if (vsetvl_ahead) begin
+        prior[slot].tag = tag_next;
+      end
+    end
+
+    always_comb begin
+      after[slot] = prior[slot];
+      if (vsetvl[slot]) begin
+        after[slot].unknown = 1'b1;
+        after[slot].tag     = tag_next;
+      end else if (slot_class[slot].sets_vtype) begin
+        after[slot].unknown = 1'b0;
+        after[slot].vtype   = slot_class[slot].set_vtype;
+      end
+    end
+  end
+
+  // Run results by AND-OR over the taken slots; at most one taken slot
+  // starts an entry and at most one is a vsetvl
+  always_comb begin
+    run_end         = slot_t'(DecodeWidth);
+    run_set         = 1'b0;
+    run_alloc       = |(take & vsetvl);
+    run_alloc_ftq   = '0;
+    run_ckpt        = |run_start;
+    run_ckpt_ftq    = '0;
+    run_ckpt_vstate = '0;
+    run_vstate      = '0;
+    for (int slot = DecodeWidth - 1; slot >= 0; slot--) begin
+      if (in_run[slot] && block[slot]) begin
+        run_end = slot_t'(slot);
+      end
+    end
+    for (int slot = 0; slot < DecodeWidth; slot++) begin
+      run_set         = run_set || (take[slot] && slot_class[slot].sets_vtype);
+      run_alloc_ftq   = run_alloc_ftq | (dec_i[slot].ftq & {$bits(ftq_ptr_t){take[slot] && vsetvl[slot]}});
+      run_ckpt_ftq    = run_ckpt_ftq | (dec_i[slot].ftq & {$bits(ftq_ptr_t){run_start[slot]}});
+      run_ckpt_vstate = run_ckpt_vstate | (prior[slot] & {$bits(vstate_t){run_start[slot]}});
+      run_vstate      = run_vstate | (after[slot] & {$bits(vstate_t){take[slot] &&
+                        ((slot == DecodeWidth - 1) || !take[(slot+1)%DecodeWidth])}});
+    end
+    if (!run_alloc) begin
+      run_alloc_ftq = dec_i[0].ftq;
+    end
+    if (!run_ckpt) begin
+      run_ckpt_ftq    = dec_i[0].ftq;
+      run_ckpt_vstate = vstate;
+    end
+    if (!(|take)) begin
+      run_vstate = vstate;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -195,7 +259,7 @@ module flu_sequencer
   logic                    engine_rom;
   logic                    engine_entry_end;
   uop_t                    next_uop;
-  vgroup_e                 next_group;
+  crack_desc_t             next_desc;
   logic                    next_rom;
   logic                    next_start;
   logic                    load;
@@ -206,34 +270,59 @@ module flu_sequencer
   // that the engine finishes, so that back-to-back sequences lose no cycle
   slot_t                   next_slot;
   logic                    next_unknown;
-  vtype_t                  next_vtype;
 
   assign next_slot = engine_busy ? engine_next : run_end;
   assign next_unknown = engine_busy ? vstate.unknown : run_vstate.unknown;
-  assign next_vtype = engine_busy ? vstate.vtype : run_vstate.vtype;
+
+  // Each slot's descriptor is found under the current vtype, in parallel
+  // with the run that picks the slot. A vector instruction behind a
+  // vsetvli or vsetivli of the run is therefore loaded in the next cycle.
+  crack_desc_t slot_desc[DecodeWidth];
+
+  for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_desc
+    flu_seq_desc u_desc (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .uop_i  (dec_i[slot].uop),
+        .class_i(slot_class[slot]),
+        .vtype_i(vstate.vtype),
+        .desc_o (slot_desc[slot])
+    );
+  end
+
+  // The descriptor is selected by an AND-OR of the slot decode, so that the
+  // lengths of the slots stay in front of the select in synthesis instead
+  // of being shared behind it
+  always_comb begin
+    next_desc = '0;
+    for (int slot = 0; slot < DecodeWidth; slot++) begin
+      next_desc = next_desc | (slot_desc[slot] & {$bits(crack_desc_t){slot_t'(slot) == next_slot}});
+    end
+    if (next_slot >= slot_t'(DecodeWidth)) begin
+      next_desc = slot_desc[0];
+    end
+  end
 
   always_comb begin
     next_live  = 1'b0;
     next_uop   = dec_i[0].uop;
-    next_group = slot_group[0];
     next_rom   = dec_i[0].rom;
     next_start = entry_start_q;
     for (int slot = 0; slot < DecodeWidth; slot++) begin
       if (slot_t'(slot) == next_slot) begin
         next_live  = live[slot];
         next_uop   = dec_i[slot].uop;
-        next_group = slot_group[slot];
         next_rom   = dec_i[slot].rom;
         next_start = engine_busy ? engine_entry_end : start[slot];
       end
     end
   end
 
-  // A vector instruction is loaded only under a known vtype; a ROM one at
-  // any time
+  // A vector instruction is loaded only under a known vtype that is already
+  // current; a ROM one at any time
   assign next_special = next_live && (next_rom || is_vector(next_uop));
   assign load = advance && (!engine_busy || engine_done) && next_special &&
-                (next_rom || !next_unknown);
+                (next_rom || (!next_unknown && (engine_busy || !run_set)));
 
   assign engine_next = engine_slot_q + 1'b1;
 
@@ -271,10 +360,7 @@ module flu_sequencer
       .rst_ni      (rst_ni),
       .flush_i     (flush_all_i),
       .load_i      (load),
-      .load_rom_i  (next_rom),
-      .load_uop_i  (next_uop),
-      .load_group_i(next_group),
-      .load_vtype_i(next_vtype),
+      .load_desc_i (next_desc),
       .busy_o      (engine_busy),
       .first_o     (engine_first),
       .out_valid_o (engine_valid),
@@ -356,6 +442,28 @@ module flu_sequencer
   // --------------------------------------------------------------------------
 
   logic [VsetTags-1:0] delivered_vsetvl;
+  logic                restore_check_q;
+  ftq_ptr_t            restore_entry_q;
+  logic                tag_drop;
+
+  // A mispredict refetches from the entry after the restored one, and a trap
+  // from the retire pointer, which is never younger than the restored entry.
+  // After a trap the busy tags of the dropped entries would otherwise wait
+  // for the retire of an entry that is refetched behind the stalled vsetvl.
+  assign tag_drop = restore_check_q && !flush_all_i && dec_valid_i[0] &&
+                    !ftq_older(restore_entry_q, dec_i[0].ftq);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_check_q <= 1'b0;
+      restore_entry_q <= '0;
+    end else if (flush_all_i) begin
+      restore_check_q <= restore_valid_i;
+      restore_entry_q <= restore_ftq_i;
+    end else if (dec_valid_i[0]) begin
+      restore_check_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     delivered_vsetvl = '0;
@@ -386,6 +494,7 @@ module flu_sequencer
       .use_i           (advance ? new_use : '0),
       .use_ftq_i       (new_use_ftq),
       .delivered_i     (delivered_vsetvl),
+      .drop_valid_i    (tag_drop),
       .vstate_o        (vstate),
       .free_valid_o    (tag_free),
       .free_tag_o      (tag_next)

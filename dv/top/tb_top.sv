@@ -818,15 +818,50 @@ module tb_top;
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
-  // Fill outstanding at fence.i of the same line
+  // Fill outstanding at fence.i of the same line. On the first pass the
+  // cold predictor runs fetch past the fence.i into the patched line, whose
+  // burst the L2 holds until the fence.i redirect has been sent, so the
+  // case does not depend on the L2 latency drawn.
   task automatic test_fence_i();
+    longint unsigned site;
+    int unsigned     held;
+    int unsigned     met_line;
     config_h.l2_latency_min = 60;
     config_h.l2_latency_max = 120;
+    site = symbols_h.get("patch_site");
+    backend.hold_kinds[RDR_FENCE_I] = 1;
+    l2.hold_address = site;
+    l2.hold_valid   = 1;
     configure(settings);
-    start_and_finish();
+    backend.enabled = 1;
+    held     = 0;
+    met_line = 0;
+    while (!backend.done) begin
+      if (backend.redirect_held()) begin
+        int unsigned sent;
+        int unsigned waited;
+        held++;
+        waited = 0;
+        while (l2.hold_valid && !l2.line_outstanding(site) && waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (l2.hold_valid && l2.line_outstanding(site)) met_line++;
+        sent = backend.redirects_sent;
+        backend.redirect_releases++;
+        while (backend.redirects_sent == sent) @(posedge clk);
+        l2.hold_valid = 0;
+      end
+      @(posedge clk);
+    end
+    l2.hold_valid = 0;
     expect_true(backend.redirects_sent >= 4, "fence.i redirects sent");
-    $display("result: %0d fence.i redirects met an outstanding burst", fence_fills_killed);
+    $display("result: %0d fence.i redirects, %0d with the patched line's burst held, %0d met an outstanding burst",
+             held, met_line, fence_fills_killed);
+    expect_true(held == 3, "three fence.i redirects, each held");
+    expect_true(met_line == 1, "the first fence.i was sent with the burst of the patched line outstanding");
     expect_true(fence_fills_killed > 0, "a fence.i met a fill in flight");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
   // Return mispredicts after the deep repair
@@ -1291,6 +1326,169 @@ module tb_top;
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // --------------------------------------------------------------------------
+  // Vtype tags
+  // --------------------------------------------------------------------------
+
+  // Repeated restarts of one instruction at the head of an FTQ entry whose
+  // four vsetvl wait in the uop queue. Each restart names the same entry,
+  // because a trap-and-redirect rewinds the tail to the retire pointer. While
+  // a restart is held, rename takes nothing until a vsetvl of that entry
+  // shows at the port, so the vsetvl have left the sequencer when the flush
+  // drops them. The run must still deliver the whole program.
+  localparam int unsigned TagRestarts = 8;
+
+  task automatic test_vsetvl_tags();
+    int unsigned held;
+    int unsigned queued;
+    int unsigned same_entry;
+    ftq_ptr_t    first_ftq;
+    backend.refetch_at_pc.push_back(symbols_h.get("tag_site"));
+    backend.refetch_at_limit        = TagRestarts;
+    backend.hold_kinds[RDR_REFETCH] = 1;
+    configure(settings);
+    backend.enabled = 1;
+    held       = 0;
+    queued     = 0;
+    same_entry = 0;
+    first_ftq  = '0;
+    while (!backend.done) begin
+      if (backend.redirect_held()) begin
+        ftq_ptr_t    entry;
+        bit          seen;
+        int unsigned waited;
+        int unsigned sent;
+        entry = backend.redirect_queue[0].ftq;
+        if (held == 0) first_ftq = entry;
+        if (entry == first_ftq) same_entry++;
+        held++;
+
+        // The same trace record may be restarted again
+        backend.injected_index.delete();
+
+        // Groups without a vsetvl of the entry are taken by one-cycle ready
+        // pulses, and the first one with it is held at the port
+        config_h.rename_ready_percent = 0;
+        seen   = 0;
+        waited = 0;
+        while (!seen && waited < 400) begin
+          @(negedge clk);
+          config_h.rename_ready_percent = 0;
+          for (int slot = 0; slot < RenameWidth; slot++) begin
+            if (rename_valid[slot] && rename_uop[slot].uop.cls == CLS_VSET && rename_uop[slot].ftq == entry) begin
+              seen = 1;
+            end
+          end
+          if (!seen && rename_valid != '0 && !rename_ready) config_h.rename_ready_percent = 100;
+          waited++;
+        end
+        if (seen) queued++;
+        config_h.rename_ready_percent = 100;
+        sent = backend.redirects_sent;
+        backend.redirect_releases++;
+        while (backend.redirects_sent == sent) @(posedge clk);
+      end
+      @(posedge clk);
+    end
+    $display("result: %0d restarts, %0d into the first entry, %0d with a vsetvl of the entry queued, %0d vtype returns",
+             held, same_entry, queued, backend.vtype_returns_sent);
+    expect_true(held == TagRestarts && backend.refetches_injected == TagRestarts,
+                $sformatf("%0d restarts of the instruction at tag_site", TagRestarts));
+    expect_true(same_entry == held, "every restart named the same FTQ entry");
+    expect_true(queued == held, "a vsetvl of the restarted entry was queued at every restart");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Masked floating-point multiply-add
+  // --------------------------------------------------------------------------
+
+  // Crack lengths of the masked floating-point multiply-adds at LMUL 1/8 to
+  // 8 against the specification's table, with no uop reading more than
+  // three registers (v0 counted when vm is 0)
+  function automatic void model_fma_counts();
+    flu_ref_model_pkg::flu_ref_model model;
+    flu_pkg::uop_t uops[$];
+    int unsigned   mismatches;
+    logic [2:0]    lmul_codes [7] = '{3'b101, 3'b110, 3'b111, 3'b000, 3'b001, 3'b010, 3'b011};
+    int            counts     [2][7] = '{'{5, 5, 5, 5, 10, 20, 40}, '{5, 5, 5, 10, 20, 40, -1}};
+    logic [31:0]   encodings  [2];
+    model      = new();
+    mismatches = 0;
+    encodings[0] = vector_encoding(6'b101100, 0, 5'd24, 5'd16, 3'b001, 5'd8);
+    encodings[1] = vector_encoding(6'b111100, 0, 5'd24, 5'd16, 3'b001, 5'd8);
+    foreach (encodings[form]) begin
+      foreach (lmul_codes[index]) begin
+        vtype_t vtype;
+        vtype       = '0;
+        vtype.vlmul = lmul_codes[index];
+        vtype.vsew  = (index < 3) ? 3'd0 : 3'd2;
+        model.expand(encodings[form], 64'h8000_0000, vtype, uops);
+        if (counts[form][index] < 0 ? !(uops.size() == 1 && uops[0].cls == CLS_FAULT)
+                                    : uops.size() != counts[form][index]) begin
+          mismatches++;
+          $error("model: masked %s multiply-add at vlmul %b gives %0d uops, the specification %0d",
+                 form == 0 ? "single-width" : "widening", lmul_codes[index], uops.size(), counts[form][index]);
+        end
+        foreach (uops[i]) begin
+          int reads;
+          reads = 0;
+          for (int source = 0; source < 3; source++) if (uops[i].src[source].rclass != RC_NONE) reads++;
+          if (uops[i].cls != CLS_FAULT && !uops[i].vec.vm) reads++;
+          if (reads > 3) begin
+            mismatches++;
+            $error("model: uop %0d of a masked multiply-add reads %0d registers", i, reads);
+          end
+        end
+      end
+    end
+    expect_true(mismatches == 0, "reference model cracks masked floating-point multiply-adds by the specification");
+  endfunction
+
+  // Every masked floating-point multiply-add, .vv and .vf, at LMUL 1 and 8,
+  // and the widening ones at LMUL 1/2 to 4, each checked uop by uop
+  // against the model by the back end
+  task automatic test_masked_fma();
+    int unsigned seen [64][8][2];
+    int unsigned missing;
+    int unsigned masked;
+    vtype_t      vtype;
+    model_fma_counts();
+    configure(settings);
+    start_and_finish();
+
+    foreach (seen[f, l, scalar]) seen[f][l][scalar] = 0;
+    masked = 0;
+    vtype  = '0;
+    foreach (trace_h.records[i]) begin
+      tb_record    record;
+      logic [31:0] encoding;
+      record   = trace_h.records[i];
+      encoding = record.encoding;
+      if (!record.trap && encoding[6:0] == 7'h57 && (encoding[14:12] == 3'b001 || encoding[14:12] == 3'b101) &&
+          (encoding[31:29] == 3'b101 || encoding[31:28] == 4'b1111) && !encoding[25]) begin
+        seen[encoding[31:26]][vtype.vlmul][encoding[14]]++;
+        masked++;
+      end
+      if ((record.flags & TraceVtype) != 0) vtype = flu_ref_model_pkg::flu_ref_model::vtype_from_csr(record.vtype);
+    end
+    missing = 0;
+    for (int f = 6'b101000; f <= 6'b101111; f++) begin
+      for (int scalar = 0; scalar < 2; scalar++) begin
+        if (seen[f][3'b000][scalar] == 0 || seen[f][3'b011][scalar] == 0) missing++;
+      end
+    end
+    for (int f = 6'b111100; f <= 6'b111111; f++) begin
+      for (int scalar = 0; scalar < 2; scalar++) begin
+        if (seen[f][3'b111][scalar] == 0 || seen[f][3'b000][scalar] == 0 || seen[f][3'b001][scalar] == 0 ||
+            seen[f][3'b010][scalar] == 0) missing++;
+      end
+    end
+    $display("result: %0d masked floating-point multiply-adds, %0d forms missing an LMUL", masked, missing);
+    expect_true(missing == 0, "each masked form in .vv and .vf at every LMUL of the plan");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   // Walker model on tables built here, Sv39 and Sv48, every leaf size
   function automatic void walker_selfcheck();
     tb_page_tables sv39;
@@ -1438,6 +1636,8 @@ module tb_top;
       "reset_walk":         test_reset_walk();
       "trap_sp_adjust":     test_trap_sp_adjust();
       "sfence_remap":       test_sfence_remap();
+      "vsetvl_tags":        test_vsetvl_tags();
+      "masked_fma":         test_masked_fma();
       default: begin
         if (fused_variant) begin
           test_program_only();
