@@ -354,9 +354,13 @@ module flu_uop_cache_pack
         end
       end
     end
+    // The record of an entry comes with its first beat too, so that the
+    // consumer can check the entry before its first uop moves on
     for (int entry = 0; entry < UcBeatEntries; entry++) begin
+      dlv_o.entry_valid[entry] = present[entry] &&
+          (ends[entry] || (entry == 0) || (cum[entry-1] < cum_t'(UcBeatSlots)));
       dlv_o.record_valid[entry] = ends[entry];
-      dlv_o.records[entry]      = ends[entry] ? beat_entries[entry].record : '0;
+      dlv_o.records[entry] = dlv_o.entry_valid[entry] ? beat_entries[entry].record : '0;
     end
   end
 
@@ -529,5 +533,7 @@ module flu_uop_cache_pack
   `FLU_ASSERT(RecordsContiguous_A,
               dlv_valid_o |-> ((dlv_o.record_valid & (dlv_o.record_valid + 1'b1)) == '0))
   `FLU_ASSERT(BeatNotEmpty_A, dlv_valid_o |-> ((dlv_o.valid != '0) || (dlv_o.record_valid != '0)))
+  `FLU_ASSERT(RecordsWithEntries_A,
+              dlv_valid_o |-> ((dlv_o.record_valid & ~dlv_o.entry_valid) == '0))
 
 endmodule

@@ -128,12 +128,14 @@ package flu_uop_cache_pkg;
 
   typedef logic [UcBeatEntryWidth-1:0] uc_beat_entry_t;
 
-  // Delivery beat of up to three entries
+  // Delivery beat of up to three entries. Every entry with a uop or its
+  // end in the beat shows its record, and record_valid marks the end.
   typedef struct packed {
     logic [UcBeatSlots-1:0]           valid;
     uop_t [UcBeatSlots-1:0]           uops;
     uc_beat_entry_t [UcBeatSlots-1:0] entry;
     logic [UcBeatSlots-1:0]           entry_end;
+    logic [UcBeatEntries-1:0]         entry_valid;
     logic [UcBeatEntries-1:0]         record_valid;
     uc_record_t [UcBeatEntries-1:0]   records;
   } uc_beat_t;

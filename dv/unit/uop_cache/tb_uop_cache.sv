@@ -404,6 +404,17 @@ module tb_uop_cache;
         while (expect_q.size() > k + 1) void'(expect_q.pop_back());
       end
     end
+    // Every entry with a uop or its end in the beat shows its record
+    for (int k = 0; k < UcBeatEntries; k++) begin
+      bit in_beat = (used[k] > 0) || dlv.record_valid[k];
+      if (dlv.entry_valid[k] != in_beat) begin
+        fail($sformatf("beat entry %0d valid %0d, model %0d", k, dlv.entry_valid[k], in_beat));
+      end else if (in_beat && k < expect_q.size() && !dlv.record_valid[k] &&
+                   dlv.records[k] != expect_q[k].rec) begin
+        fail($sformatf("record %0d of ftq %0d differs in the entry's first beat", k, expect_q[k].ftq
+             ));
+      end
+    end
     for (int k = 0; k < UcBeatEntries; k++) begin
       bit done = (k < expect_q.size()) && (used[k] == expect_q[k].uops.size());
       if (k > 0 && used[k] > 0 && !dlv.record_valid[k-1])
