@@ -317,7 +317,8 @@ module flu_uop_cache_tags
 
   // Victims are picked when a fill's first chunk names its set, and are
   // registered for its commit. Free ways come first, then ways outside the
-  // last two commits, so three consecutive windows sit in different banks.
+  // last two commits and the neighbouring windows, so three consecutive
+  // windows sit in different banks.
   // The valid bits are those at the start of the cycle with a commit of the
   // cycle added, so a way broadcast in the cycle still counts as taken.
   // Each way is ranked by its class and its place after the rotating
@@ -326,18 +327,43 @@ module flu_uop_cache_tags
 
   typedef logic [KeyWidth-1:0] victim_key_t;
 
+  localparam int unsigned NeighbourReach = 2;
+
   uc_way_mask_t victim_taken;
   uc_way_mask_t victim_recent;
+  uc_way_mask_t victim_neighbour;
   victim_key_t victim_key[UcWays];
   int unsigned victim_rank[UcWays];
+
+  // Ways that hold the windows up to two before and after the fill's window
+  // in the same 2 KiB region, which lie in the neighbouring sets, so that a
+  // loop filled out of order still gets three banks
+  always_comb begin
+    int neighbour_set;
+
+    victim_neighbour = '0;
+    for (int offset = 1; offset <= NeighbourReach; offset++) begin
+      for (int side = 0; side < 2; side++) begin
+        neighbour_set = (side == 0) ? int'(victim_set_i) - offset : int'(victim_set_i) + offset;
+        if ((neighbour_set >= 0) && (neighbour_set < UcSets)) begin
+          for (int way = 0; way < UcWays; way++) begin
+            if (valid_q[neighbour_set][way] &&
+                (tag_q[neighbour_set][way].win.addr == window_i.addr)) begin
+              victim_neighbour[way] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     logic [1:0] level;
 
     victim_taken  = valid_q[victim_set_i];
-    victim_recent = recent_q;
+    victim_recent = recent_q | victim_neighbour;
     if (commit_pending_i) begin
-      victim_recent = chosen | last_q;
+      victim_recent = chosen | last_q | victim_neighbour;
       if (commit_i.set == victim_set_i) begin
         victim_taken = victim_taken | chosen;
       end

@@ -1359,14 +1359,15 @@ module tb_uop_cache;
   // Three entries of 3, 8 and 1 uops from a loop head at byte 20, and the
   // same loop with four fused pairs, delivered with requests always offered
   // and the output always ready
-  task automatic hot_loop(entry_t body[$], int iterations, string name, output real rate);
+  task automatic hot_loop(entry_t body[$], int iterations, string name, int fill_from,
+                          output real rate);
     int first_cycle;
     int last_cycle;
     int uops_before;
     int total;
     int taken_before;
     int failed_before;
-    foreach (body[i]) queue_fill(body[i], pool_ref[i], 0, '0, 0);
+    foreach (body[i]) if (i >= fill_from) queue_fill(body[i], pool_ref[i], 0, '0, 0);
     foreach (fill_gap_q[i]) fill_gap_q[i] = 0;
     drain();
     total = 0;
@@ -1397,6 +1398,7 @@ module tb_uop_cache;
 
   real loop_rate_plain;
   real loop_rate_fused;
+  real loop_rate_apart;
 
   task automatic case_hot_loop();
     entry_t body[$];
@@ -1406,16 +1408,33 @@ module tb_uop_cache;
     body.push_back(plain_entry(window_addr_t'(2000), 10, 3, 0));
     body.push_back(plain_entry(window_addr_t'(2001), 0, 8, 0));
     body.push_back(plain_entry(window_addr_t'(2002), 0, 1, 1));
-    hot_loop(body, 60, "3-8-1", rate);
+    hot_loop(body, 60, "3-8-1", 0, rate);
     loop_rate_plain = rate;
     if (rate < 7.9) fail("hot loop 3-8-1: below 8 uops per cycle");
     body.delete();
     body.push_back(fused_entry(window_addr_t'(2010), 10, 1, 1, 0));
     body.push_back(fused_entry(window_addr_t'(2011), 0, 3, 2, 0));
     body.push_back(plain_entry(window_addr_t'(2012), 0, 1, 1));
-    hot_loop(body, 60, "fused 2-5-1", rate);
+    hot_loop(body, 60, "fused 2-5-1", 0, rate);
     loop_rate_fused = rate;
     if (rate < 7.9) fail("hot loop fused: below 8 uops per cycle");
+
+    // The third window is filled after windows of other sets, so only the
+    // neighbour rule keeps it out of the first two windows' banks
+    body.delete();
+    body.push_back(plain_entry(window_addr_t'(2020), 10, 3, 0));
+    body.push_back(plain_entry(window_addr_t'(2021), 0, 8, 0));
+    queue_fill(body[0], pool_ref[0], 0, '0, 0);
+    queue_fill(body[1], pool_ref[1], 0, '0, 0);
+    // Six commits between turn the pointer back to the first window's way
+    for (int i = 0; i < 6; i++) begin
+      queue_fill(plain_entry(window_addr_t'(2044 + 3 * i), 0, 2, 0), pool_ref[3], 0, '0, 0);
+    end
+    drain();
+    body.push_back(plain_entry(window_addr_t'(2022), 0, 1, 1));
+    hot_loop(body, 60, "3-8-1 filled apart", 2, rate);
+    loop_rate_apart = rate;
+    if (rate < 7.9) fail("hot loop filled apart: below 8 uops per cycle");
   endtask
 
   // Three requests in one cycle whose middle one is not cached: the first
@@ -1768,8 +1787,8 @@ module tb_uop_cache;
         "random: %0d checks, %0d lookup hits, %0d commits, %0d beats, %0d uops, %0d hits delivered, %0d failed checks, %0d shortened",
         checks, hits_seen, commits_seen, beats_seen, uops_seen, delivered_hits, delivered_misses,
         shortened_seen);
-    $display("hot loop rates: 3-8-1 %0.2f, fused %0.2f uops per cycle", loop_rate_plain,
-             loop_rate_fused);
+    $display("hot loop rates: 3-8-1 %0.2f, fused %0.2f, filled apart %0.2f uops per cycle",
+             loop_rate_plain, loop_rate_fused, loop_rate_apart);
     if (expect_q.size() != 0) fail("expected deliveries left over");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
