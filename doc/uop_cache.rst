@@ -195,7 +195,9 @@ section 10 for the measured rates).
 A beat holds up to 8 uops of up to three consecutive entries, the oldest
 first. Beat entry 0 may have started in an earlier beat. An entry ends in
 the beat when its last kept uop fits, and an entry without uops ends as soon
-as the older entries of the beat have ended. Only the last entry of a beat
+as the older entries of the beat have ended. Every entry with a uop or its
+end in the beat shows its whole record, so the consumer can check an entry
+with its first uop. Only the last entry of a beat
 can continue into the next. While ``dlv_ready_i`` is low the number of
 entries a beat may show is frozen, so the beat stays unchanged until it
 transfers or a flush arrives. The fields of a beat are given in the
@@ -208,8 +210,9 @@ valid [8]         the slot holds a uop, contiguous from slot 0
 uops [8]          ``uop_t``, each with its parcel offset and ``last`` flag
 entry [8]         beat entry (0 to 2) of the slot's uop
 entry_end [8]     the slot holds the last kept uop of its entry
+entry_valid [3]   beat entry k has a uop or its end in this beat
 record_valid [3]  beat entry k ends in this beat, contiguous from bit 0
-records [3]       record of beat entry k
+records [3]       record of beat entry k, valid with ``entry_valid``
 ================  ==============================================================
 
 A record has the fields of the following table. A failed check gives a
@@ -348,12 +351,15 @@ The compare of the last chunk's cycle takes a commit of that cycle into
 account, so the registered same-window ways are those of the commit cycle.
 
 The rank of a way is its class followed by its place after a pointer that
-turns at each commit. The classes are, in order, free ways outside the ways
-of the last two commits, other free ways, other ways outside the last two
-commits, and the rest. A way is free when its valid bit was clear at the
-start of the cycle and a commit of the same cycle does not write it. The
-ways of three consecutive windows therefore sit in different banks unless
-the set's only free ways belong to the two previous commits (DR-2). When a victim
+turns at each commit. A way is avoided when it belongs to one of the last
+two commits or holds, in one of the two sets before or after, a window of
+the same 2 KiB region (a window up to two before or after the fill's own).
+The classes are, in order, free ways not avoided, other free ways, other
+ways not avoided, and the rest. A way is free when its valid bit was clear
+at the start of the cycle and a commit of the same cycle does not write it.
+The ways of three consecutive windows therefore sit in different banks
+unless the set's only free ways are avoided ones (DR-2), also when other
+fills come between theirs. When a victim
 held part of another window, the other parts of that window stay valid but
 never hit again, because a check needs every part, until they are replaced
 or cleared.
@@ -424,6 +430,7 @@ ValidContiguous_A,          slots and records of a beat are contiguous from 0
 RecordsContiguous_A
 BeatNotEmpty_A              a valid beat holds a uop or a record
 CountMatchesEntries_A       the buffered uop count equals the sum of the entries' counts
+RecordsWithEntries_A        an entry that ends in a beat is shown in it
 DlvBeatKnown_A              a valid beat has no unknown bit
 ==========================  ================================================================
 
@@ -502,7 +509,9 @@ reset                     reset in mid-traffic, then a lookup, a request and a f
                           first cycle after it
 hot loops                 windows of 3, 8 and 1 uops (head at byte 20), and of 2, 5 and 1
                           uops with four fused pairs, 60 iterations with requests always
-                          offered and the output always ready
+                          offered and the output always ready, and the first loop again
+                          with six fills of other sets between its second and third
+                          window (6.00 uops per cycle without the neighbour rule)
 ========================  ==================================================================
 
 Random traffic of 30,000 cycles then mixes fills, lookups on three ports,
@@ -519,9 +528,9 @@ committed or were cleared.
 ====  =======  ===========  =======  ======  ==============  =============  ======
 seed  checks   lookup hits  commits  uops    hits delivered  failed checks  result
 ====  =======  ===========  =======  ======  ==============  =============  ======
-1     40,349   1,270        2,067    7,984   1,261           3,922          pass
-2     42,602   3,266        2,767    18,247  2,741           3,650          pass
-3     42,043   2,631        2,565    14,941  2,311           3,738          pass
+1     42,728   2,868        2,623    17,875  2,762           3,658          pass
+2     41,738   2,227        2,401    14,257  2,244           3,768          pass
+3     41,998   2,588        2,281    15,209  2,387           3,702          pass
 ====  =======  ===========  =======  ======  ==============  =============  ======
 
 The hot loops of the same target delivered the rates of the following
@@ -533,6 +542,7 @@ loop                       uops          cycles      uops per cycle
 =========================  ============  ==========  ===============
 windows of 3, 8 and 1      720           91          7.91
 windows of 2, 5 and 1      480           60          8.00
+3, 8 and 1, filled apart   720           91          7.91
 =========================  ============  ==========  ===============
 
 The loop of 3, 8 and 1 uops takes one cycle over 90, because one beat near
