@@ -195,12 +195,11 @@ section 10 for the measured rates).
 A beat holds up to 8 uops of up to three consecutive entries, the oldest
 first. Beat entry 0 may have started in an earlier beat. An entry ends in
 the beat when its last kept uop fits, and an entry without uops ends as soon
-as the older entries of the beat have ended. Every entry with a uop or its
-end in the beat shows its whole record, so the consumer can check an entry
-with its first uop. Only the last entry of a beat
-can continue into the next. While ``dlv_ready_i`` is low the number of
-entries a beat may show is frozen, so the beat stays unchanged until it
-transfers or a flush arrives. The fields of a beat are given in the
+as the older entries of the beat have ended. Only the last entry of a beat
+can continue into the next. Every entry with a uop or its end in the beat
+shows its whole record, so the consumer can check an entry with its first
+uop. While ``dlv_ready_i`` is low the number of entries a beat may show is
+frozen, so the beat stays unchanged until it transfers or a flush arrives. The fields of a beat are given in the
 following table.
 
 ================  ==============================================================
