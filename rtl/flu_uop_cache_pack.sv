@@ -370,9 +370,21 @@ module flu_uop_cache_pack
   // Buffer update
   // --------------------------------------------------------------------------
 
-  logic [UcPackEntries-1:0] ring_live;
-  logic [UcPackEntries-1:0] ring_flushed;
-  logic [UcPackEntries-1:0] flush_first;
+  logic        [UcPackEntries-1:0] ring_live;
+  logic        [UcPackEntries-1:0] ring_flushed;
+  logic        [UcPackEntries-1:0] flush_first;
+  int unsigned                     cut_uops       [UcPackEntries];
+  int unsigned                     cut_after_pop  [UcPackEntries];
+  int unsigned                     uops_after_pop;
+
+  always_comb begin
+    uops_after_pop = (int'(uop_count_q) > slots) ? int'(uop_count_q) - slots : 0;
+    for (int entry = 0; entry < UcPackEntries; entry++) begin
+      cut_uops[entry] = (entry_idx_t'(entry) == entry_head_q) ? 0 :
+          int'(slot_idx_t'(ring_q[entry].base - uop_head_q));
+      cut_after_pop[entry] = (cut_uops[entry] > slots) ? cut_uops[entry] - slots : 0;
+    end
+  end
 
   always_comb begin
     for (int entry = 0; entry < UcPackEntries; entry++) begin
@@ -401,14 +413,15 @@ module flu_uop_cache_pack
 
     // A flush covers a tail of the buffer, because entries are in FTQ order.
     // The first covered entry is the one whose ring predecessor is not
-    // covered, and the uops kept end where its uops begin.
-    kept_uops    = int'(uop_count_q);
+    // covered, and the uops kept end where its uops begin. The counts left
+    // at each entry, with and without the pop, come from registers, so the
+    // flush only selects one.
+    kept_uops    = pop ? uops_after_pop : int'(uop_count_q);
     kept_entries = int'(entry_count_q);
     for (int entry = 0; entry < UcPackEntries; entry++) begin
       if (flush_first[entry]) begin
         kept_entries = int'(entry_idx_t'(entry_idx_t'(entry) - entry_head_q));
-        kept_uops = (entry_idx_t'(entry) == entry_head_q) ? 0 :
-            int'(slot_idx_t'(ring_q[entry].base - uop_head_q));
+        kept_uops = pop ? cut_after_pop[entry] : cut_uops[entry];
       end
     end
 
@@ -418,7 +431,6 @@ module flu_uop_cache_pack
     if (pop) begin
       uop_head_d   = slot_add(uop_head_q, slots);
       entry_head_d = entry_head_q + entry_idx_t'(ended);
-      kept_uops    = (kept_uops > slots) ? kept_uops - slots : 0;
       kept_entries = (kept_entries > ended) ? kept_entries - ended : 0;
       done_d       = '0;
       for (int entry = 0; entry < UcBeatEntries; entry++) begin
