@@ -184,11 +184,9 @@ module flu_uop_cache_pack
   logic [UcReqPorts-1:0] entry_live;
   uop_t [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_uops;
   logic [UcReadLanes-1:0][UcUopsPerWay-1:0] keep;
-  uop_total_t stream_total;
   vtype_t [UcReqPorts-1:0] setter_vtype;
 
   always_comb begin
-    stream_total = '0;
     failed_o     = 1'b0;
     failed_ftq_o = entries_q[0].ftq;
     for (int entry = UcReqPorts - 1; entry >= 0; entry--) begin
@@ -199,9 +197,6 @@ module flu_uop_cache_pack
       end
     end
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      if (entry_live[entry] && entry_hit[entry]) begin
-        stream_total = stream_total + uop_total_t'(entry_total[entry]);
-      end
       setter_vtype[entry] = entries_q[entry].win.entry_vtype;
     end
 
@@ -406,22 +401,58 @@ module flu_uop_cache_pack
 
   assign pop = dlv_valid_o && dlv_ready_i;
 
+  // Counts for every outcome of the flush and the pop, formed from registers
+  // so that those late inputs only select one. Without a cut of the buffer,
+  // the live entries of the read stage are a prefix of its written ones.
+  int unsigned stage_uops[UcReqPorts+1];
+  int unsigned stage_count[UcReqPorts+1];
+  int unsigned cut_entries[UcPackEntries];
+  int unsigned cut_entries_after_pop[UcPackEntries];
+
   always_comb begin
-    int unsigned kept_uops;
-    int unsigned kept_entries;
-    int unsigned written;
+    stage_uops[0]  = 0;
+    stage_count[0] = 0;
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      stage_uops[entry+1] = stage_uops[entry] +
+          ((entry_written[entry] && entry_hit[entry]) ? int'(entry_total[entry]) : 0);
+      stage_count[entry+1] = stage_count[entry] + 1;
+    end
+    for (int entry = 0; entry < UcPackEntries; entry++) begin
+      cut_entries[entry] = int'(entry_idx_t'(entry_idx_t'(entry) - entry_head_q));
+      cut_entries_after_pop[entry] = (cut_entries[entry] > ended) ? cut_entries[entry] - ended : 0;
+    end
+  end
+
+  always_comb begin
+    logic [$clog2(UcReqPorts+1)-1:0] live;
+    logic                            cut;
+
+    live = '0;
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      if (entry_live[entry]) begin
+        live = ($clog2(UcReqPorts + 1))'(entry + 1);
+      end
+    end
+    cut = (flush_first != '0);
 
     // A flush covers a tail of the buffer, because entries are in FTQ order.
     // The first covered entry is the one whose ring predecessor is not
-    // covered, and the uops kept end where its uops begin. The counts left
-    // at each entry, with and without the pop, come from registers, so the
-    // flush only selects one.
-    kept_uops    = pop ? uops_after_pop : int'(uop_count_q);
-    kept_entries = int'(entry_count_q);
-    for (int entry = 0; entry < UcPackEntries; entry++) begin
-      if (flush_first[entry]) begin
-        kept_entries = int'(entry_idx_t'(entry_idx_t'(entry) - entry_head_q));
-        kept_uops = pop ? cut_after_pop[entry] : cut_uops[entry];
+    // covered, and the uops kept end where its uops begin.
+    if (pop) begin
+      uop_count_d   = uop_total_t'(uops_after_pop + stage_uops[live]);
+      entry_count_d = entry_total_t'(int'(entry_count_q) - ended + stage_count[live]);
+    end else begin
+      uop_count_d   = uop_total_t'(int'(uop_count_q) + stage_uops[live]);
+      entry_count_d = entry_total_t'(int'(entry_count_q) + stage_count[live]);
+    end
+    if (cut) begin
+      uop_count_d   = '0;
+      entry_count_d = '0;
+      for (int entry = 0; entry < UcPackEntries; entry++) begin
+        if (flush_first[entry]) begin
+          uop_count_d   = uop_total_t'(pop ? cut_after_pop[entry] : cut_uops[entry]);
+          entry_count_d = entry_total_t'(pop ? cut_entries_after_pop[entry] : cut_entries[entry]);
+        end
       end
     end
 
@@ -431,7 +462,6 @@ module flu_uop_cache_pack
     if (pop) begin
       uop_head_d   = slot_add(uop_head_q, slots);
       entry_head_d = entry_head_q + entry_idx_t'(ended);
-      kept_entries = (kept_entries > ended) ? kept_entries - ended : 0;
       done_d       = '0;
       for (int entry = 0; entry < UcBeatEntries; entry++) begin
         if ((entry == ended) && present[entry]) begin
@@ -444,18 +474,11 @@ module flu_uop_cache_pack
         end
       end
     end
-    if (kept_entries == 0) begin
+
+    // The partly delivered entry goes when a flush covers it
+    if (ring_flushed[entry_head_q+entry_idx_t'(pop?ended : 0)]) begin
       done_d = '0;
     end
-
-    written = 0;
-    for (int entry = 0; entry < UcReqPorts; entry++) begin
-      if (entry_live[entry]) begin
-        written++;
-      end
-    end
-    uop_count_d = uop_total_t'(kept_uops + int'(stream_total));
-    entry_count_d = entry_total_t'(kept_entries + written);
 
     held_d = dlv_valid_o && !dlv_ready_i && !flush_all_i && !fetch_flush_i.valid;
     held_entries_d = 2'(avail);
