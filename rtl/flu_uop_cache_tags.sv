@@ -339,13 +339,15 @@ module flu_uop_cache_tags
   // in the same 2 KiB region, which lie in the neighbouring sets, so that a
   // loop filled out of order still gets three banks
   always_comb begin
-    int neighbour_set;
+    int      neighbour;
+    uc_set_t neighbour_set;
 
     victim_neighbour = '0;
     for (int offset = 1; offset <= NeighbourReach; offset++) begin
       for (int side = 0; side < 2; side++) begin
-        neighbour_set = (side == 0) ? int'(victim_set_i) - offset : int'(victim_set_i) + offset;
-        if ((neighbour_set >= 0) && (neighbour_set < UcSets)) begin
+        neighbour = (side == 0) ? int'(victim_set_i) - offset : int'(victim_set_i) + offset;
+        neighbour_set = uc_set_t'(neighbour);
+        if ((neighbour >= 0) && (neighbour < UcSets)) begin
           for (int way = 0; way < UcWays; way++) begin
             if (valid_q[neighbour_set][way] &&
                 (tag_q[neighbour_set][way].win.addr == window_i.addr)) begin
