@@ -98,7 +98,8 @@ in each way, so the bank data of cycle 2 only passes through selects.
 ========
 
 Each of the three ports compares the 8 ways of its set in flops and
-registers its response. A way matches when it is valid, is not cleared by a
+registers its response, and the range rules below run on the registered
+fields of the window. A way matches when it is valid, is not cleared by a
 broadcast, fence.i or sfence.vma in the same cycle, and its address, start,
 privilege and satp mode equal the request's, with the ASID equal or the
 global bit set. A vector window matches only when the request's vtype is
@@ -173,14 +174,15 @@ the take for the cycle:
 * the pack buffer has room for 8 uops a way and one entry a request.
 
 The banks of the matching ways are read in cycle 1 at the set of their
-request. Later in the cycle the check of each taken request repeats the
-lookup rules of section 3 without the vtype compare, requires the ways of
-parts 0 to ``last_part``, and finds the parts and uops to keep from the
-stored instruction ends. The kept count of each way and its place among the
-uops of the cycle are registered with the request.
-
-In cycle 2 the ways' uops pass through two selects into the pack buffer,
-which holds 40 uops and 16 entries. Each entry keeps its record and its uop
+request. Later in the cycle the compare finds the ways of parts 0 to
+``last_part`` and counts the uops to keep in each way from the stored
+instruction ends, and both are registered with the request and its window
+fields. In cycle 2 the check applies the range rules of section 3
+(without the vtype compare) to the registered fields, and the ways' uops
+pass through two selects into the pack buffer, which holds 64 uops and 16
+entries. The uops are placed as if every check passed, and the buffer
+counts only the entries up to the first failed one, so a failed check does
+not lie on the data path. Each entry keeps its record and its uop
 count there. The head of the buffer drives ``dlv_o`` from cycle 3. The take
 reserves 8 uops a way against the room counted at the start of the cycle,
 and the read stage holds the exact count, so three windows of 3, 8 and 1
@@ -194,9 +196,10 @@ A beat holds up to 8 uops of up to three consecutive entries, the oldest
 first. Beat entry 0 may have started in an earlier beat. An entry ends in
 the beat when its last kept uop fits, and an entry without uops ends as soon
 as the older entries of the beat have ended. Only the last entry of a beat
-can continue into the next. While ``dlv_ready_i`` is low the number of
-entries a beat may show is frozen, so the beat stays unchanged until it
-transfers or a flush arrives. The fields of a beat are given in the
+can continue into the next. Every entry with a uop or its end in the beat
+shows its whole record, so the consumer can check an entry with its first
+uop. While ``dlv_ready_i`` is low the number of entries a beat may show is
+frozen, so the beat stays unchanged until it transfers or a flush arrives. The fields of a beat are given in the
 following table.
 
 ================  ==============================================================
@@ -206,8 +209,9 @@ valid [8]         the slot holds a uop, contiguous from slot 0
 uops [8]          ``uop_t``, each with its parcel offset and ``last`` flag
 entry [8]         beat entry (0 to 2) of the slot's uop
 entry_end [8]     the slot holds the last kept uop of its entry
+entry_valid [3]   beat entry k has a uop or its end in this beat
 record_valid [3]  beat entry k ends in this beat, contiguous from bit 0
-records [3]       record of beat entry k
+records [3]       record of beat entry k, valid with ``entry_valid``
 ================  ==============================================================
 
 A record has the fields of the following table. A failed check gives a
@@ -232,11 +236,12 @@ iend_mask     parcels where an instruction ends
 4.4 Failed checks and flushes
 -----------------------------
 
-A failed check is found late in cycle 1, after the take. The failed entry
+A failed check is found in cycle 2, after the take. The failed entry
 gives its record in order, the younger requests taken in the same cycle are
 dropped without uops or record, and ``uop_cache_miss_o`` pulses in cycle 2.
 From cycle 2 the unit takes no request until ``flush_all_i``, or a
-``fetch_flush_i`` that covers the failed entry, arrives. The consumer sends
+``fetch_flush_i`` that covers the failed entry, arrives. A flush in cycle 2
+that already covers the failed entry leaves the unit open. The consumer sends
 the failed entry and every younger one to the legacy path and flushes the
 unit from the failed entry. A flush drops the covered entries in the read
 stage and the pack buffer, and no request is taken in a flush cycle.
@@ -325,29 +330,35 @@ loading in the commit cycle, and the commit never waits.
 5.3 Commit pipeline
 -------------------
 
-The commit is spread over two points in time so that no cycle holds the
-victim choice, the compare and the writes together. The first chunk of an
-entry names its set, and in that cycle the victims are ranked and
-registered. The commit cycle writes the registered victims and clears the
-same-window ways. The steps are given in the following table.
+The commit is spread over the cycles of the entry so that no cycle holds
+the victim choice, the compare and the writes together. The first chunk of
+an entry names its set, and in that cycle the victims are ranked and
+registered. The steps are given in the following table.
 
 ==================  ==========================================================
 cycle               step
 ==================  ==========================================================
 first chunk         rank the ways of the set and register the best three
-collection          collect the chunks, keep the victims
-commit (last + 1)   compare the set's tags with the window (DR-7), write tags,
-                    valid bits and banks of the first ``last_part`` + 1
-                    victims, clear every other way of the same window
+every cycle         compare the set's tags with the window of the entry being
+                    loaded or held, and register the ways that hold it (DR-7)
+commit (last + 1)   write tags, valid bits and banks of the first
+                    ``last_part`` + 1 victims and clear the other registered
+                    same-window ways
 ==================  ==========================================================
 
+The compare of the last chunk's cycle takes a commit of that cycle into
+account, so the registered same-window ways are those of the commit cycle.
+
 The rank of a way is its class followed by its place after a pointer that
-turns at each commit. The classes are, in order, free ways outside the ways
-of the last two commits, other free ways, other ways outside the last two
-commits, and the rest. A way is free when its valid bit was clear at the
-start of the cycle and a commit of the same cycle does not write it. The
-ways of three consecutive windows therefore sit in different banks whenever
-the set has free ways outside the two previous commits (DR-2). When a victim
+turns at each commit. A way is avoided when it belongs to one of the last
+two commits or holds, in one of the two sets before or after, a window of
+the same 2 KiB region (a window up to two before or after the fill's own).
+The classes are, in order, free ways not avoided, other free ways, other
+ways not avoided, and the rest. A way is free when its valid bit was clear
+at the start of the cycle and a commit of the same cycle does not write it.
+The ways of three consecutive windows therefore sit in different banks
+unless the set's only free ways are avoided ones (DR-2), also when other
+fills come between theirs. When a victim
 held part of another window, the other parts of that window stay valid but
 never hit again, because a check needs every part, until they are replaced
 or cleared.
@@ -411,12 +422,14 @@ TakeWithinValid_A,          only offered requests are taken, and in order
 TakeInOrder_A
 LanesWithinLimit_A          at most three banks are read in a cycle
 NoTakeWhilePoisoned_A       no request is taken after a failed check until a flush covers it
-UopsNoOverflow_A,           buffered and incoming uops and entries stay within 40 and 16
+UopsNoOverflow_A,           buffered and incoming uops and entries stay within 64 and 16
 EntriesNoOverflow_A
 DlvStable_A                 a beat held by ``dlv_ready_i`` low stays unchanged unless flushed
 ValidContiguous_A,          slots and records of a beat are contiguous from 0
 RecordsContiguous_A
 BeatNotEmpty_A              a valid beat holds a uop or a record
+CountMatchesEntries_A       the buffered uop count equals the sum of the entries' counts
+RecordsWithEntries_A        an entry that ends in a beat is shown in it
 DlvBeatKnown_A              a valid beat has no unknown bit
 ==========================  ================================================================
 
@@ -474,71 +487,132 @@ ways that the next pass over the window is checked against.
 
 ``dv/unit/uop_cache/tb_uop_cache.sv`` holds a window-level model of the
 cache written from this datasheet. The model keeps each committed window
-with its uops and marks a window uncertain when a later commit into its set
-could have evicted it, because the replacement choice belongs to the
-design. A certain window must hit and deliver the model's uops, an
-uncertain one may miss, and an absent one must miss. The directed cases are
-a cold loop of two windows filled twice, a window cached with two ends, a
-broadcast in every cycle from lookup to delivery, a 12-uop window in two
-ways, a shortened hit after a vsetvli, a window with only a carried first
-half, a commit in the cycle of a delivery read of the same window, the fill
-rules, and a reset in mid-traffic followed by an access in the first cycle.
+with its uops and marks a window uncertain when a commit into its set could
+have evicted it, which it decides from the ways taken in the set when the
+commit's first chunk arrived, because the replacement choice belongs to the
+design. A certain window must pass its check and deliver the model's uops
+and record, an uncertain one may fail, and an absent one must fail. The
+beat checker follows the model's entries across beats and checks every
+slot, entry index, entry end and record. The take count is the design's
+choice, and the model checks that it stays within the offered requests and
+is zero after a failed check until the flush.
+
+The directed cases are given in the following table.
+
+========================  ==================================================================
+case                      stimulus and expected outcome
+========================  ==================================================================
+cold loop                 two windows filled twice, each delivered once a pass (DR-7)
+two ends                  one window cached with two ends, both hit
+broadcast                 broadcasts of other lines from lookup to check leave the hit, and
+                          one of the window's own line in its check cycle fails it (DR-16)
+12 uops                   a window in two ways of different banks
+shortened vsetvli         cuts before and after a vsetvli, and an end that is not final
+redirect straddle         a zero-uop window at parcel 15 and its carried-in next window
+                          requested together without a lookup, both taken in the request
+                          cycle and delivered from cycle 3 (DR-16)
+commit against read       a refill of a window commits in the cycle of its request, which
+                          misses, and the window hits afterwards (C3)
+failed later entry        three requests whose middle one is absent: one delivery, one
+                          failed record, nothing taken until the flush
+bank conflict             two windows of different sets in one bank, taken one a cycle
+partial flush             a flush from the second of three buffered entries
+disable and single-step   requests fail while either is set
+fill rules                ROM, fault, returned vtype, no I-cache way, 25 uops, disabled
+reset                     reset in mid-traffic, then a lookup, a request and a fill in the
+                          first cycle after it
+hot loops                 windows of 3, 8 and 1 uops (head at byte 20), and of 2, 5 and 1
+                          uops with four fused pairs, 60 iterations with requests always
+                          offered and the output always ready, and the first loop again
+                          with six fills of other sets between its second and third
+                          window (6.00 uops per cycle without the neighbour rule)
+========================  ==================================================================
+
 Random traffic of 30,000 cycles then mixes fills, lookups on three ports,
-deliveries with right and wrong hints, broadcasts, fence.i, sfence.vma,
-flushes, ASID changes and disable toggles, with the delivery output ready in
-70 % of the cycles.
+requests after lookup hits and requests without a lookup (a quarter of them
+with an end that is not final), broadcasts, fence.i, sfence.vma, full and
+partial flushes, ASID changes, disable and single-step toggles, with the
+output ready in 70 % of the cycles.
 
-The results of ``make unit-uop_cache`` with the simulator are given in the
-following table.
+The results of ``make unit-uop_cache`` with the simulator, on the seeds of
+``dv/unit/uop_cache/seeds``, are given in the following table. Failed
+checks are mostly requests without a lookup for windows that were never
+committed or were cleared.
 
-====  ================  ============  ========  ================  ===============  ======
-seed  checks            lookup hits   commits   hits delivered    failed checks    result
-====  ================  ============  ========  ================  ===============  ======
-1     35,350            3,934         2,463     3,352             435              pass
-2     36,267            4,748         2,769     4,087             492              pass
-3     35,846            4,217         2,428     3,597             467              pass
-====  ================  ============  ========  ================  ===============  ======
+====  =======  ===========  =======  ======  ==============  =============  ======
+seed  checks   lookup hits  commits  uops    hits delivered  failed checks  result
+====  =======  ===========  =======  ======  ==============  =============  ======
+1     42,728   2,868        2,623    17,875  2,762           3,658          pass
+2     41,738   2,227        2,401    14,257  2,244           3,768          pass
+3     41,998   2,588        2,281    15,209  2,387           3,702          pass
+====  =======  ===========  =======  ======  ==============  =============  ======
 
-The testbench also builds and passes under Verilator 5.052 with
-``--binary --timing --assert``. Seven faults were put into copies of the
-RTL one at a time (stored exit vtype on a shortened hit, carry-out kept on a
-shortened hit, carried reference not compared, same-window ways not
-cleared, commit not cancelled by fence.i, jump rule off, victims in read
-banks), and each run of seed 1, made before the random phase held the
-delivery output back, failed.
+The hot loops of the same target delivered the rates of the following
+table on every seed, counted from the first to the last beat of 60
+iterations.
 
-The synthesis estimate of ``make synth-unit UNIT=flu_uop_cache`` is given
-in the following table. It was run with ``SYNTH_MEMORY_MAX_BITS=90000``,
-because the tag flops form one array of 86,016 bits, over the default limit
-of 8,192 bits, which stops the run.
+=========================  ============  ==========  ===============
+loop                       uops          cycles      uops per cycle
+=========================  ============  ==========  ===============
+windows of 3, 8 and 1      720           91          7.91
+windows of 2, 5 and 1      480           60          8.00
+3, 8 and 1, filled apart   720           91          7.91
+=========================  ============  ==========  ===============
+
+The loop of 3, 8 and 1 uops takes one cycle over 90, because one beat near
+the start stops at its third entry with 7 uops and the last beat holds the
+one uop left. Every other beat holds 8. Four
+faults drawn into copies of the RTL (mutants M33 to M36 of
+dv/mutants/README.rst) were all killed by this target.
+
+The synthesis estimate of ``make synth-unit UNIT=flu_uop_cache`` at the
+2.5 ns clock is given in the following table. It was run with
+``SYNTH_MEMORY_MAX_BITS=120000``, because the tag flops form one array of
+100,352 bits, over the default limit of 8,192 bits, which stops the run. The
+ports carry the input and output delays of 500 ps of syn/flu.sdc.
 
 =============================  =================================================
 item                           result
 =============================  =================================================
-cells                          540,837, of them 93,840 registers
-area                           127,656 um2
-worst slack, ideal clock       -1,126 ps, from ``dlv_req_i`` to a bank write
-worst slack, layout estimate   -692 ps
-worst path from registers      -937 ps, fill entry register through the victim
-                               choice to the bank write data
+cells                          821,648, of them 113,778 registers
+area                           165,407 um2
+worst slack, ideal clock       -83 ps, from ``req_i`` through the tag compare
+                               to ``req_take_o``, the only failing endpoint
+total negative slack           -124 ps
+worst slack, layout estimate   -242 ps
+worst path from registers      +122 ps, read stage to the uop buffer
+worst path into registers      +39 ps, ``fetch_flush_i`` to the buffer count
 =============================  =================================================
+
+The first run of the same target on this design missed by 1,253 ps, from a
+broadcast through the victim choice. The victims were then ranked at the
+first chunk, the same-window compare moved a cycle ahead, the take limited
+to the early match, the range rule moved to cycle 2 and the kept counts
+taken from stored instruction ends, which gave -561, -272, -138, -153,
+-400, -82 and -83 ps in the runs that followed.
 
 11 Known limitations
 ====================
 
-* The unit misses the 2.5 ns clock. The victim choice of a commit (set read,
-  same-window compare, three chained picks) and the exclusion of the banks
-  read in the same cycle lie in one cycle with the tag and bank writes. The
-  fix is to pick the victims during collection, once the set is known, and
-  register them, and to let the commit wait one cycle when a chosen bank is
-  read, which P14 allows. The testbench model must then accept a later
-  commit.
-
+* The unit misses the 2.5 ns clock by 83 ps on one path, from ``req_i``
+  through the tag compare and the take to ``req_take_o``, with the 500 ps
+  input and output budgets of syn/flu.sdc. Every path into a register
+  meets the clock. The take waits for the tag compare because it needs the
+  matching ways, so the path can only close through a larger budget at the
+  ports or a take decided from registers.
 * A fill chunk holds one entry, so a legacy group that ends one entry and
   starts the next can fill only one of them. The other entry is filled on
   a later pass, when the uop cache delivers its predecessor.
-* The unit reads at most one entry per cycle, so two short windows cannot
-  share a read cycle. The DR-2 victim rule is in place for such a read.
+* A cycle reads at most three ways and a beat holds at most three entries,
+  so windows of one or two uops deliver at most three entries a cycle.
+* After a failed check the unit takes no request until a flush covers the
+  failed entry, so the consumer must flush the unit whenever it sends an
+  entry to the legacy path.
+* An end that is not final and lies below the cached end must fall on an
+  instruction end, or the check fails.
+* The victim ranking sees the valid bits at the start of the first chunk's
+  cycle, so a way broadcast in that cycle still counts as taken. A way that
+  already holds the same window is cleared at the commit rather than reused.
 * Partial windows left by an eviction take ways until they are replaced.
-* No test runs a partial ``fetch_flush_i``, and the per-beat vtype needed to
-  cut again in cycle 4 is derived there from the kept uops.
+* The per-uop vtype needed to cut again in cycle 4 is derived there from
+  the kept uops.

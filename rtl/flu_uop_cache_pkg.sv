@@ -25,7 +25,7 @@ package flu_uop_cache_pkg;
   localparam int unsigned UcBeatSlots = DeliverWidth;
   localparam int unsigned UcBeatEntries = 3;
   localparam int unsigned UcBeatEntryWidth = $clog2(UcBeatEntries);
-  localparam int unsigned UcPackSlots = 40;
+  localparam int unsigned UcPackSlots = 64;
   localparam int unsigned UcPackWidth = $clog2(UcPackSlots + 1);
   localparam int unsigned UcPackEntries = 16;
   localparam int unsigned UcPackEntryWidth = $clog2(UcPackEntries + 1);
@@ -128,14 +128,16 @@ package flu_uop_cache_pkg;
 
   typedef logic [UcBeatEntryWidth-1:0] uc_beat_entry_t;
 
-  // Delivery beat of up to three entries
+  // Delivery beat of up to three entries. Every entry with a uop or its
+  // end in the beat shows its record, and record_valid marks the end.
   typedef struct packed {
-    logic           [UcBeatSlots-1:0]   valid;
-    uop_t           [UcBeatSlots-1:0]   uops;
-    uc_beat_entry_t [UcBeatSlots-1:0]   entry;
-    logic           [UcBeatSlots-1:0]   entry_end;
-    logic           [UcBeatEntries-1:0] record_valid;
-    uc_record_t     [UcBeatEntries-1:0] records;
+    logic [UcBeatSlots-1:0]           valid;
+    uop_t [UcBeatSlots-1:0]           uops;
+    uc_beat_entry_t [UcBeatSlots-1:0] entry;
+    logic [UcBeatSlots-1:0]           entry_end;
+    logic [UcBeatEntries-1:0]         entry_valid;
+    logic [UcBeatEntries-1:0]         record_valid;
+    uc_record_t [UcBeatEntries-1:0]   records;
   } uc_beat_t;
 
   // Uops of one FTQ entry. Entry fields are valid with first, the end
@@ -178,16 +180,30 @@ package flu_uop_cache_pkg;
   typedef logic [$clog2(UcReqPorts)-1:0] uc_req_idx_t;
 
   // Delivery check of one request against the tags of its set. The match
-  // mask and the ways by part are early, the rest is late in the cycle.
+  // mask and the ways by part are early. The range rule is applied in the
+  // pack stage to the registered window fields.
   typedef struct packed {
     uc_way_mask_t              match;
-    logic      [UcMaxWays-1:0] found;
-    uc_way_t   [UcMaxWays-1:0] ways;
-    logic                      hit;
+    logic [UcMaxWays-1:0]      found;
+    uc_way_t [UcMaxWays-1:0]   ways;
+    logic                      complete;
     uc_count_t [UcMaxWays-1:0] kept;
     uc_window_t                win;
-    parcel_t                   end_parcel;
   } uc_check_t;
+
+  // Lookup response before the range rule, as registered
+  typedef struct packed {
+    ftq_ptr_t                ftq;
+    logic                    complete;
+    uc_way_t [UcMaxWays-1:0] ways;
+    uc_part_t                last_part;
+    parcel_t                 cached_end;
+    parcel_mask_t            cf_mask;
+    parcel_mask_t            jump_mask;
+    parcel_mask_t            iend_mask;
+    parcel_t                 end_parcel;
+    logic                    taken;
+  } uc_lookup_raw_t;
 
   // Window identity of the entry in the fill buffer
   typedef struct packed {
@@ -211,10 +227,13 @@ package flu_uop_cache_pkg;
   typedef struct packed {
     logic                      valid;
     ftq_ptr_t                  ftq;
-    logic                      hit;
+    logic                      enable;
+    logic                      complete;
+    parcel_t                   end_parcel;
+    logic                      end_final;
+    logic                      taken;
     uc_count_t [UcMaxWays-1:0] kept;
     uc_window_t                win;
-    parcel_t                   end_parcel;
   } uc_read_entry_t;
 
   // --------------------------------------------------------------------------

@@ -15,7 +15,6 @@ module flu_uop_cache_tags
     input  uc_lookup_t                          lookup_i           [UcLookupPorts],
     output logic            [UcLookupPorts-1:0] lookup_resp_valid_o,
     output uc_lookup_resp_t                     lookup_resp_o      [UcLookupPorts],
-    input  logic                                check_enable_i,
     input  uc_req_t                             check_i            [   UcReqPorts],
     output uc_check_t                           check_o            [   UcReqPorts],
     input  logic                                bcast_valid_i,
@@ -38,9 +37,9 @@ module flu_uop_cache_tags
   // --------------------------------------------------------------------------
 
   // Only the valid bits are reset; a tag is read only behind its valid bit.
-  uc_way_mask_t                 valid_q  [UcSets];
-  uc_way_mask_t                 valid_d  [UcSets];
-  uc_tag_t                      tag_q    [UcSets] [UcWays];
+  uc_way_mask_t                 valid_q   [UcSets];
+  uc_way_mask_t                 valid_d   [UcSets];
+  uc_tag_t                      tag_q     [UcSets] [UcWays];
 
   uc_way_mask_t                 recent_q;
   uc_way_mask_t                 recent_d;
@@ -56,8 +55,8 @@ module flu_uop_cache_tags
   // Broadcast match
   // --------------------------------------------------------------------------
 
-  uc_way_mask_t bcast_hit[UcSets];
-  uc_way_mask_t live     [UcSets];
+  uc_way_mask_t                 bcast_hit [UcSets];
+  uc_way_mask_t                 live      [UcSets];
 
   always_comb begin
     for (int set = 0; set < UcSets; set++) begin
@@ -120,11 +119,13 @@ module flu_uop_cache_tags
   // Lookups
   // --------------------------------------------------------------------------
 
-  uc_ctx_t                             ctx;
-  logic            [UcLookupPorts-1:0] resp_valid_d;
-  logic            [UcLookupPorts-1:0] resp_valid_q;
-  uc_lookup_resp_t                     resp_d       [UcLookupPorts];
-  uc_lookup_resp_t                     resp_q       [UcLookupPorts];
+  // The response register holds the compare and the fields of the head way,
+  // and the range rule runs on the registered fields.
+  uc_ctx_t                            ctx;
+  logic           [UcLookupPorts-1:0] resp_valid_d;
+  logic           [UcLookupPorts-1:0] resp_valid_q;
+  uc_lookup_raw_t                     resp_d       [UcLookupPorts];
+  uc_lookup_raw_t                     resp_q       [UcLookupPorts];
 
   assign ctx = uc_ctx_of(context_i);
 
@@ -133,10 +134,13 @@ module flu_uop_cache_tags
     uc_tag_addr_t                 addr;
     uc_way_mask_t                 match;
     uc_way_mask_t                 vec_ok;
-    uc_way_mask_t                 part_hit [UcMaxWays];
+    uc_way_mask_t                 part_hit[UcMaxWays];
     logic         [UcMaxWays-1:0] found;
+
+    // Only the range fields of the head way are registered
+    /* verilator lint_off UNUSEDSIGNAL */
     uc_window_t                   head;
-    logic                         complete;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign set  = lookup_i[port].window[UcSetWidth-1:0];
     assign addr = lookup_i[port].window[WindowAddrWidth-1:UcSetWidth];
@@ -165,26 +169,27 @@ module flu_uop_cache_tags
           end
         end
       end
+      // Every way of a window holds the same window fields
       for (int way = 0; way < UcWays; way++) begin
-        if (part_hit[0][way]) begin
-          head = tag_q[set][way].win;
+        if (match[way]) begin
+          head = head | tag_q[set][way].win;
         end
       end
 
-      complete = found[0];
+      resp_d[port].complete = lookup_enable_i && !context_i.single_step && found[0];
       for (int part = 1; part < UcMaxWays; part++) begin
         if ((uc_part_t'(part) <= head.last_part) && !found[part]) begin
-          complete = 1'b0;
+          resp_d[port].complete = 1'b0;
         end
       end
-
-      resp_d[port].hit = lookup_enable_i && !context_i.single_step && complete &&
-          uc_range_hit(head, lookup_i[port].end_parcel, lookup_i[port].taken);
-      resp_d[port].last_part = resp_d[port].hit ? head.last_part : '0;
-      if (!resp_d[port].hit) begin
-        resp_d[port].ways = '0;
-      end
-      resp_valid_d[port] = lookup_valid_i[port] && !drop_i;
+      resp_d[port].last_part  = head.last_part;
+      resp_d[port].cached_end = head.end_parcel;
+      resp_d[port].cf_mask    = head.cf_mask;
+      resp_d[port].jump_mask  = head.jump_mask;
+      resp_d[port].iend_mask  = head.iend_mask;
+      resp_d[port].end_parcel = lookup_i[port].end_parcel;
+      resp_d[port].taken      = lookup_i[port].taken;
+      resp_valid_d[port]      = lookup_valid_i[port] && !drop_i;
     end
   end
 
@@ -204,8 +209,26 @@ module flu_uop_cache_tags
     end
   end
 
+  always_comb begin
+    uc_window_t head;
+    for (int port = 0; port < UcLookupPorts; port++) begin
+      head = '0;
+      head.end_parcel = resp_q[port].cached_end;
+      head.cf_mask = resp_q[port].cf_mask;
+      head.jump_mask = resp_q[port].jump_mask;
+      head.iend_mask = resp_q[port].iend_mask;
+      lookup_resp_o[port] = '0;
+      lookup_resp_o[port].ftq = resp_q[port].ftq;
+      lookup_resp_o[port].hit = resp_q[port].complete &&
+          uc_range_hit(head, resp_q[port].end_parcel, resp_q[port].taken);
+      if (lookup_resp_o[port].hit) begin
+        lookup_resp_o[port].last_part = resp_q[port].last_part;
+        lookup_resp_o[port].ways      = resp_q[port].ways;
+      end
+    end
+  end
+
   assign lookup_resp_valid_o = resp_valid_q;
-  assign lookup_resp_o       = resp_q;
 
   // --------------------------------------------------------------------------
   // Delivery checks
@@ -222,10 +245,9 @@ module flu_uop_cache_tags
     uc_way_mask_t                 match;
     uc_way_mask_t                 part_hit [UcMaxWays];
     logic         [UcMaxWays-1:0] found;
-    uc_tag_t      [UcMaxWays-1:0] tags;
+    uc_count_t    [   UcWays-1:0] way_kept;
+    uc_window_t                   win;
     logic                         complete;
-    parcel_t                      end_parcel;
-    logic                         taken;
 
     assign set  = check_i[port].window[UcSetWidth-1:0];
     assign addr = check_i[port].window[WindowAddrWidth-1:UcSetWidth];
@@ -240,7 +262,20 @@ module flu_uop_cache_tags
             uc_same_window(tag_q[set][way].win, addr, check_i[port].start, ctx, 1'b0);
       end
 
-      tags = '0;
+      // Kept uops of every way of the set, counted beside the compare from
+      // the stored instruction ends. A way past the end keeps none, because
+      // the ends rise in program order, and no uop ends past the cached end,
+      // so an end that is not final needs no cut here.
+      for (int way = 0; way < UcWays; way++) begin
+        way_kept[way] = '0;
+        for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+          if ((uc_count_t'(slot) < tag_q[set][way].count) &&
+              (tag_q[set][way].ends[slot] <= check_i[port].end_parcel)) begin
+            way_kept[way] = way_kept[way] + uc_count_t'(1);
+          end
+        end
+      end
+
       check_o[port] = '0;
       check_o[port].match = match;
       for (int part = 0; part < UcMaxWays; part++) begin
@@ -250,45 +285,29 @@ module flu_uop_cache_tags
         found[part] = (part_hit[part] != '0);
         for (int way = 0; way < UcWays; way++) begin
           if (part_hit[part][way]) begin
-            check_o[port].ways[part] = uc_way_t'(way);
-            tags[part] = tag_q[set][way];
+            check_o[port].ways[part] = check_o[port].ways[part] | uc_way_t'(way);
+            check_o[port].kept[part] = check_o[port].kept[part] | way_kept[way];
           end
+        end
+      end
+
+      // Every way of a window holds the same window fields
+      win = '0;
+      for (int way = 0; way < UcWays; way++) begin
+        if (match[way]) begin
+          win = win | tag_q[set][way].win;
         end
       end
 
       complete = found[0];
       for (int part = 1; part < UcMaxWays; part++) begin
-        if ((uc_part_t'(part) <= tags[0].win.last_part) && !found[part]) begin
+        if ((uc_part_t'(part) <= win.last_part) && !found[part]) begin
           complete = 1'b0;
         end
       end
-
-      // An end that is not final is an upper bound, cut to the cached end
-      if (check_i[port].end_final) begin
-        end_parcel = check_i[port].end_parcel;
-        taken      = check_i[port].taken;
-      end else begin
-        end_parcel = (check_i[port].end_parcel < tags[0].win.end_parcel) ?
-            check_i[port].end_parcel : tags[0].win.end_parcel;
-        taken = (end_parcel == tags[0].win.end_parcel) && tags[0].win.cf_mask[end_parcel];
-      end
-
-      check_o[port].hit = check_enable_i && complete &&
-          uc_range_hit(tags[0].win, end_parcel, taken);
-      check_o[port].win = tags[0].win;
-      check_o[port].end_parcel = end_parcel;
+      check_o[port].complete = complete;
+      check_o[port].win = win;
       check_o[port].found = found;
-
-      // Kept uops of each part, from the stored instruction ends. A part
-      // past the end keeps none, because the ends rise in program order.
-      for (int part = 0; part < UcMaxWays; part++) begin
-        check_o[port].kept[part] = '0;
-        for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-          if ((uc_count_t'(slot) < tags[part].count) && (tags[part].ends[slot] <= end_parcel)) begin
-            check_o[port].kept[part] = check_o[port].kept[part] + uc_count_t'(1);
-          end
-        end
-      end
     end
   end
 
@@ -298,7 +317,8 @@ module flu_uop_cache_tags
 
   // Victims are picked when a fill's first chunk names its set, and are
   // registered for its commit. Free ways come first, then ways outside the
-  // last two commits, so three consecutive windows sit in different banks.
+  // last two commits and the neighbouring windows, so three consecutive
+  // windows sit in different banks.
   // The valid bits are those at the start of the cycle with a commit of the
   // cycle added, so a way broadcast in the cycle still counts as taken.
   // Each way is ranked by its class and its place after the rotating
@@ -307,18 +327,45 @@ module flu_uop_cache_tags
 
   typedef logic [KeyWidth-1:0] victim_key_t;
 
+  localparam int unsigned NeighbourReach = 2;
+
   uc_way_mask_t victim_taken;
   uc_way_mask_t victim_recent;
-  victim_key_t  victim_key  [UcWays];
-  int unsigned  victim_rank [UcWays];
+  uc_way_mask_t victim_neighbour;
+  victim_key_t victim_key[UcWays];
+  int unsigned victim_rank[UcWays];
+
+  // Ways that hold the windows up to two before and after the fill's window
+  // in the same 2 KiB region, which lie in the neighbouring sets, so that a
+  // loop filled out of order still gets three banks
+  always_comb begin
+    int      neighbour;
+    uc_set_t neighbour_set;
+
+    victim_neighbour = '0;
+    for (int offset = 1; offset <= NeighbourReach; offset++) begin
+      for (int side = 0; side < 2; side++) begin
+        neighbour = (side == 0) ? int'(victim_set_i) - offset : int'(victim_set_i) + offset;
+        neighbour_set = uc_set_t'(neighbour);
+        if ((neighbour >= 0) && (neighbour < UcSets)) begin
+          for (int way = 0; way < UcWays; way++) begin
+            if (valid_q[neighbour_set][way] &&
+                (tag_q[neighbour_set][way].win.addr == window_i.addr)) begin
+              victim_neighbour[way] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     logic [1:0] level;
 
     victim_taken  = valid_q[victim_set_i];
-    victim_recent = recent_q;
+    victim_recent = recent_q | victim_neighbour;
     if (commit_pending_i) begin
-      victim_recent = chosen | last_q;
+      victim_recent = chosen | last_q | victim_neighbour;
       if (commit_i.set == victim_set_i) begin
         victim_taken = victim_taken | chosen;
       end

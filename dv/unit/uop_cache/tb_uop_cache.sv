@@ -314,15 +314,15 @@ module tb_uop_cache;
     int parts;
   } lk_expect_t;
 
-  lk_expect_t lk_expect       [UcLookupPorts];
-  uc_lookup_t lk_saved        [UcLookupPorts];
-  uc_lookup_t lk_last         [UcLookupPorts];
-  bit         lk_expect_valid [UcLookupPorts];
+  lk_expect_t lk_expect            [UcLookupPorts];
+  uc_lookup_t lk_saved             [UcLookupPorts];
+  uc_lookup_t lk_last              [UcLookupPorts];
+  bit         lk_expect_valid      [UcLookupPorts];
 
   // Stimulus queues filled by the scenarios
-  uc_fill_t   fill_q          [            $];
-  bit         fill_gap_q      [            $];
-  uc_req_t    req_q           [            $];
+  uc_fill_t   fill_q               [            $];
+  bit         fill_gap_q           [            $];
+  uc_req_t    req_q                [            $];
 
   // Fill buffer model
   bit         fb_active;
@@ -344,6 +344,9 @@ module tb_uop_cache;
   bit         miss_expected = 0;
   bit         miss_either = 0;
   ftq_ptr_t   miss_either_ftq;
+  ftq_ptr_t   flush_from;
+  ftq_ptr_t   miss_either_last;
+  ftq_ptr_t   poison_last;
 
   // --------------------------------------------------------------------------
   // Beat check
@@ -366,8 +369,8 @@ module tb_uop_cache;
       uops_seen++;
       if (k < top_entry) fail("beat entry index falls");
       if (k >= UcBeatEntries || k >= expect_q.size()) begin
-        fail($sformatf("beat slot %0d of entry %0d, model holds %0d entries", s, k,
-                       expect_q.size()));
+        fail($sformatf("beat slot %0d of entry %0d, model holds %0d entries", s, k, expect_q.size()
+             ));
         return;
       end
       top_entry = k;
@@ -376,13 +379,17 @@ module tb_uop_cache;
         return;
       end
       if (dlv.uops[s] != expect_q[k].uops[used[k]]) begin
-        fail($sformatf("beat slot %0d: uop %0d of entry ftq %0d differs", s, used[k],
-                       expect_q[k].ftq));
+        fail($sformatf(
+             "beat slot %0d: uop %0d of entry ftq %0d differs", s, used[k], expect_q[k].ftq));
       end
       used[k]++;
       if (dlv.entry_end[s] != (used[k] == expect_q[k].uops.size())) begin
-        fail($sformatf("beat slot %0d: entry_end %0d, model %0d", s, dlv.entry_end[s],
-                       used[k] == expect_q[k].uops.size()));
+        fail($sformatf(
+             "beat slot %0d: entry_end %0d, model %0d",
+             s,
+             dlv.entry_end[s],
+             used[k] == expect_q[k].uops.size()
+             ));
       end
     end
     // An uncertain entry that failed gives an empty failed record, and the
@@ -397,9 +404,21 @@ module tb_uop_cache;
         while (expect_q.size() > k + 1) void'(expect_q.pop_back());
       end
     end
+    // Every entry with a uop or its end in the beat shows its record
+    for (int k = 0; k < UcBeatEntries; k++) begin
+      bit in_beat = (used[k] > 0) || dlv.record_valid[k];
+      if (dlv.entry_valid[k] != in_beat) begin
+        fail($sformatf("beat entry %0d valid %0d, model %0d", k, dlv.entry_valid[k], in_beat));
+      end else if (in_beat && k < expect_q.size() && !dlv.record_valid[k] &&
+                   dlv.records[k] != expect_q[k].rec) begin
+        fail($sformatf("record %0d of ftq %0d differs in the entry's first beat", k, expect_q[k].ftq
+             ));
+      end
+    end
     for (int k = 0; k < UcBeatEntries; k++) begin
       bit done = (k < expect_q.size()) && (used[k] == expect_q[k].uops.size());
-      if (k > 0 && used[k] > 0 && !dlv.record_valid[k-1]) fail("uops of an entry before the older one ended");
+      if (k > 0 && used[k] > 0 && !dlv.record_valid[k-1])
+        fail("uops of an entry before the older one ended");
       if (dlv.record_valid[k]) begin
         if (k > 0 && !dlv.record_valid[k-1]) fail("records not contiguous");
         if (!done) begin
@@ -407,9 +426,17 @@ module tb_uop_cache;
         end else if (dlv.records[k] != expect_q[k].rec) begin
           fail($sformatf(
                "record %0d of ftq %0d differs: hit %0d/%0d exit %h/%h co %0d/%0d vec %0d/%0d",
-               k, expect_q[k].ftq, dlv.records[k].hit, expect_q[k].rec.hit,
-               dlv.records[k].exit_vtype, expect_q[k].rec.exit_vtype, dlv.records[k].carry_out,
-               expect_q[k].rec.carry_out, dlv.records[k].vec, expect_q[k].rec.vec));
+               k,
+               expect_q[k].ftq,
+               dlv.records[k].hit,
+               expect_q[k].rec.hit,
+               dlv.records[k].exit_vtype,
+               expect_q[k].rec.exit_vtype,
+               dlv.records[k].carry_out,
+               expect_q[k].rec.carry_out,
+               dlv.records[k].vec,
+               expect_q[k].rec.vec
+               ));
         end
         ended++;
       end else if (done && used[k] > 0) begin
@@ -465,16 +492,20 @@ module tb_uop_cache;
           checks++;
           if (lk_resp[p].hit) hits_seen++;
           if (lk_expect[p].known && lk_resp[p].hit != lk_expect[p].hit) begin
-            fail($sformatf("lookup port %0d hit %0d, model %0d", p, lk_resp[p].hit,
-                           lk_expect[p].hit));
+            fail($sformatf("lookup port %0d hit %0d, model %0d", p, lk_resp[p].hit, lk_expect[p].hit
+                 ));
           end
           if (!lk_expect[p].known && lk_resp[p].hit && lk_expect[p].uid == 0) begin
             fail($sformatf("lookup port %0d hit a window the model does not hold", p));
           end
           if (lk_resp[p].hit && lk_expect[p].uid != 0 &&
               int'(lk_resp[p].last_part) + 1 != lk_expect[p].parts) begin
-            fail($sformatf("lookup port %0d way count %0d, model %0d", p,
-                           lk_resp[p].last_part + 1, lk_expect[p].parts));
+            fail($sformatf(
+                 "lookup port %0d way count %0d, model %0d",
+                 p,
+                 lk_resp[p].last_part + 1,
+                 lk_expect[p].parts
+                 ));
           end
           lk_last[p] = lk_saved[p];
         end
@@ -489,7 +520,9 @@ module tb_uop_cache;
     for (int i = expect_q.size() - 1; i >= 0; i--) begin
       if (flush_covers(expect_q[i].ftq)) expect_q.delete(i);
     end
-    if (poisoned && flush_covers(poison_ftq)) poisoned = 0;
+    // The failed entry lies between poison_ftq and poison_last, so a flush
+    // that covers the last candidate may have opened the unit
+    if (poisoned && flush_covers(poison_last)) poisoned = 0;
 
     // New lookups, against the tags of this cycle after its broadcast
     for (int p = 0; p < UcLookupPorts; p++) begin
@@ -513,22 +546,27 @@ module tb_uop_cache;
       end
     end
 
-    // Failure of the previous cycle's requests, pulsed one cycle later
+    // Failure of the previous cycle's requests, pulsed one cycle later. The
+    // unit stays blocked unless a flush of this cycle covers the failure.
     last_failed = 0;
     if (miss_event != miss_expected && !miss_either) begin
       fail($sformatf("miss event %0d, model %0d", miss_event, miss_expected));
     end
-    if (miss_event && !miss_expected && miss_either) begin
-      poisoned = 1;
-      poison_ftq = miss_either_ftq;
+    if (miss_event) begin
       last_failed = 1;
+      flush_from  = miss_either_ftq;
+      if (!miss_expected && miss_either && !flush_all && !fetch_flush.valid) begin
+        poisoned = 1;
+        poison_ftq = miss_either_ftq;
+        poison_last = miss_either_last;
+      end
     end
     miss_expected = 0;
-    miss_either = 0;
+    miss_either   = 0;
 
     // Delivery requests: the take count, then each taken request's check.
     // The first failure drops the younger requests of the cycle.
-    valid_count = 0;
+    valid_count   = 0;
     for (int p = 0; p < UcReqPorts; p++) if (req_valid[p]) valid_count++;
     last_take = int'(req_take);
     if (last_take > valid_count) fail("more requests taken than offered");
@@ -556,14 +594,20 @@ module tb_uop_cache;
           must_fail = 1;
         end
         if (!r.certain) either = 1;
-        if (fb_pending && fb.occupancy + parts_of(fb) > UcWays &&
-            set_of(r.window) == set_of(fb.window)) begin
+        if (fb_pending && fb.occupancy + parts_of(
+                fb
+            ) > UcWays && set_of(
+                r.window
+            ) == set_of(
+                fb.window
+            )) begin
           either = 1;
         end
       end
       if ((must_fail || either) && !miss_either) begin
         miss_either_ftq = req[p].ftq;
       end
+      if (either) miss_either_last = req[p].ftq;
       if (must_fail) begin
         expect_t e;
         e.ftq = req[p].ftq;
@@ -576,7 +620,8 @@ module tb_uop_cache;
         miss_expected = 1;
         poisoned = 1;
         poison_ftq = miss_either ? miss_either_ftq : req[p].ftq;
-        last_failed = 1;
+        poison_last = req[p].ftq;
+        miss_either_ftq = poison_ftq;
       end else begin
         expect_t e = expect_of(r, req[p]);
         e.either = either;
@@ -846,20 +891,20 @@ module tb_uop_cache;
   // --------------------------------------------------------------------------
 
   // Per-cycle requests set by the scenarios before the falling edge
-  bit           want_evict;
-  ic_ref_t      want_evict_ref;
-  bit           want_fence;
-  bit           want_sfence;
-  bit           want_flush;
-  bit           want_fetch_flush;
-  ftq_ptr_t     want_fetch_from;
-  uc_lookup_t   want_lk             [$];
-  int           ready_percent = 100;
-  bit           auto_flush = 1;
+  bit         want_evict;
+  ic_ref_t    want_evict_ref;
+  bit         want_fence;
+  bit         want_sfence;
+  bit         want_flush;
+  bit         want_fetch_flush;
+  ftq_ptr_t   want_fetch_from;
+  uc_lookup_t want_lk             [$];
+  int         ready_percent = 100;
+  bit         auto_flush = 1;
 
   // Configuration and context change only at the falling edge
-  cfg_t         cfg_next;
-  context_t     ctx_next;
+  cfg_t       cfg_next;
+  context_t   ctx_next;
 
   function automatic ftq_ptr_t next_ftq();
     return ftq_ptr_t'(ftq_counter++);
@@ -905,7 +950,7 @@ module tb_uop_cache;
       if (flush_whole) want_flush = 1;
       else begin
         want_fetch_flush = 1;
-        want_fetch_from  = poison_ftq;
+        want_fetch_from  = flush_from;
       end
     end
     if (flush_delay >= 0) flush_delay--;
@@ -964,8 +1009,12 @@ module tb_uop_cache;
       guard++;
     end
     if (guard >= DrainLimit) begin
-      fail($sformatf("drain stuck: %0d requests, %0d expected entries, poisoned %0d",
-                     req_q.size(), expect_q.size(), poisoned));
+      fail($sformatf(
+           "drain stuck: %0d requests, %0d expected entries, poisoned %0d",
+           req_q.size(),
+           expect_q.size(),
+           poisoned
+           ));
       req_q.delete();
       expect_q.delete();
     end
@@ -995,9 +1044,8 @@ module tb_uop_cache;
   endtask
 
   // Request without a lookup, and report the check
-  task automatic deliver_now(entry_t e, int end_parcel, bit taken, bit end_final,
-                             output bit hit);
-    uc_req_t qs[$];
+  task automatic deliver_now(entry_t e, int end_parcel, bit taken, bit end_final, output bit hit);
+    uc_req_t qs     [$];
     int      took;
     bit      failed;
     qs.push_back(request_of(e, end_parcel, taken, end_final));
@@ -1050,7 +1098,7 @@ module tb_uop_cache;
   function automatic entry_t plain_entry(window_addr_t w, int start, int n, bit taken);
     entry_t e = empty_entry();
     e.window = w;
-    e.start = start;
+    e.start  = start;
     for (int i = 0; i < n; i++) begin
       uop_t u = random_uop(start + i, 0);
       if (taken && i == n - 1) begin
@@ -1071,7 +1119,7 @@ module tb_uop_cache;
     entry_t e = empty_entry();
     int     p = start;
     e.window = w;
-    e.start = start;
+    e.start  = start;
     for (int i = 0; i < pairs; i++) begin
       uop_t u = random_uop(p, 0);
       u.fuse = FUSE_LUI_ADDI;
@@ -1239,7 +1287,7 @@ module tb_uop_cache;
   // cycles later in one beat.
   task automatic case_redirect_straddle();
     entry_t  next;
-    uc_req_t qs[$];
+    uc_req_t qs          [$];
     int      took;
     bit      failed;
     int      wait_cycles;
@@ -1272,8 +1320,8 @@ module tb_uop_cache;
     end
     if (miss_event) fail("straddle: a check failed");
     // the request cycle is cycle 1, the beat must be valid in cycle 3
-    if (wait_cycles != 2) fail($sformatf("straddle: first beat %0d cycles after the request cycle",
-                                         wait_cycles + 1));
+    if (wait_cycles != 2)
+      fail($sformatf("straddle: first beat %0d cycles after the request cycle", wait_cycles + 1));
     if (!dlv.record_valid[0]) fail("straddle: no record for the zero-uop window in the first beat");
     drain();
 
@@ -1311,14 +1359,15 @@ module tb_uop_cache;
   // Three entries of 3, 8 and 1 uops from a loop head at byte 20, and the
   // same loop with four fused pairs, delivered with requests always offered
   // and the output always ready
-  task automatic hot_loop(entry_t body[$], int iterations, string name, output real rate);
+  task automatic hot_loop(entry_t body[$], int iterations, string name, int fill_from,
+                          output real rate);
     int first_cycle;
     int last_cycle;
     int uops_before;
     int total;
     int taken_before;
     int failed_before;
-    foreach (body[i]) queue_fill(body[i], pool_ref[i], 0, '0, 0);
+    foreach (body[i]) if (i >= fill_from) queue_fill(body[i], pool_ref[i], 0, '0, 0);
     foreach (fill_gap_q[i]) fill_gap_q[i] = 0;
     drain();
     total = 0;
@@ -1349,6 +1398,7 @@ module tb_uop_cache;
 
   real loop_rate_plain;
   real loop_rate_fused;
+  real loop_rate_apart;
 
   task automatic case_hot_loop();
     entry_t body[$];
@@ -1358,16 +1408,33 @@ module tb_uop_cache;
     body.push_back(plain_entry(window_addr_t'(2000), 10, 3, 0));
     body.push_back(plain_entry(window_addr_t'(2001), 0, 8, 0));
     body.push_back(plain_entry(window_addr_t'(2002), 0, 1, 1));
-    hot_loop(body, 60, "3-8-1", rate);
+    hot_loop(body, 60, "3-8-1", 0, rate);
     loop_rate_plain = rate;
     if (rate < 7.9) fail("hot loop 3-8-1: below 8 uops per cycle");
     body.delete();
     body.push_back(fused_entry(window_addr_t'(2010), 10, 1, 1, 0));
     body.push_back(fused_entry(window_addr_t'(2011), 0, 3, 2, 0));
     body.push_back(plain_entry(window_addr_t'(2012), 0, 1, 1));
-    hot_loop(body, 60, "fused 2-5-1", rate);
+    hot_loop(body, 60, "fused 2-5-1", 0, rate);
     loop_rate_fused = rate;
     if (rate < 7.9) fail("hot loop fused: below 8 uops per cycle");
+
+    // The third window is filled after windows of other sets, so only the
+    // neighbour rule keeps it out of the first two windows' banks
+    body.delete();
+    body.push_back(plain_entry(window_addr_t'(2020), 10, 3, 0));
+    body.push_back(plain_entry(window_addr_t'(2021), 0, 8, 0));
+    queue_fill(body[0], pool_ref[0], 0, '0, 0);
+    queue_fill(body[1], pool_ref[1], 0, '0, 0);
+    // Six commits between turn the pointer back to the first window's way
+    for (int i = 0; i < 6; i++) begin
+      queue_fill(plain_entry(window_addr_t'(2044 + 3 * i), 0, 2, 0), pool_ref[3], 0, '0, 0);
+    end
+    drain();
+    body.push_back(plain_entry(window_addr_t'(2022), 0, 1, 1));
+    hot_loop(body, 60, "3-8-1 filled apart", 2, rate);
+    loop_rate_apart = rate;
+    if (rate < 7.9) fail("hot loop filled apart: below 8 uops per cycle");
   endtask
 
   // Three requests in one cycle whose middle one is not cached: the first
@@ -1376,7 +1443,7 @@ module tb_uop_cache;
     entry_t  a;
     entry_t  b;
     entry_t  x;
-    uc_req_t qs[$];
+    uc_req_t qs     [$];
     int      took;
     bit      failed;
     a = plain_entry(window_addr_t'(2100), 0, 4, 0);
@@ -1390,7 +1457,8 @@ module tb_uop_cache;
     qs.push_back(request_of(x, x.end_parcel, 0, 1));
     qs.push_back(request_of(b, b.end_parcel, 1, 1));
     request_now(qs, took, failed);
-    if (took != 3 || !failed) fail($sformatf("failed later entry: took %0d, failed %0d", took, failed));
+    if (took != 3 || !failed)
+      fail($sformatf("failed later entry: took %0d, failed %0d", took, failed));
     // nothing is taken until the flush
     qs.delete();
     qs.push_back(request_of(b, b.end_parcel, 1, 1));
@@ -1398,7 +1466,7 @@ module tb_uop_cache;
     if (took != 0) fail("failed later entry: request taken before the flush");
     idle(4);
     want_fetch_flush = 1;
-    want_fetch_from = poison_ftq;
+    want_fetch_from  = poison_ftq;
     drive_cycle();
     auto_flush = 1;
     if (expect_q.size() != 0) fail("failed later entry: deliveries left after the flush");
@@ -1410,11 +1478,11 @@ module tb_uop_cache;
   // Two windows of different sets whose ways share a bank cannot be read in
   // one cycle
   task automatic case_bank_conflict();
-    entry_t  ws[$];
-    int      way_of[$];
+    entry_t  ws     [$];
+    int      way_of [$];
     int      first;
     int      second;
-    uc_req_t qs[$];
+    uc_req_t qs     [$];
     int      took;
     bit      failed;
     for (int i = 0; i < UcWays + 1; i++) begin
@@ -1428,7 +1496,7 @@ module tb_uop_cache;
       drive_cycle();
       way_of.push_back(lk_resp[0].hit ? int'(lk_resp[0].ways[0]) : -1 - i);
     end
-    first = -1;
+    first  = -1;
     second = -1;
     for (int i = 0; i < ws.size() && second < 0; i++) begin
       for (int j = i + 1; j < ws.size() && second < 0; j++) begin
@@ -1456,8 +1524,8 @@ module tb_uop_cache;
   // A flush from the second of three buffered entries while the output is
   // held keeps only the first
   task automatic case_partial_flush();
-    entry_t  e[3];
-    uc_req_t qs[$];
+    entry_t  e           [3];
+    uc_req_t qs          [$];
     int      took;
     bit      failed;
     int      hits_before;
@@ -1472,12 +1540,13 @@ module tb_uop_cache;
     if (took != 3) fail($sformatf("partial flush: took %0d of three", took));
     idle(3);
     want_fetch_flush = 1;
-    want_fetch_from = qs[1].ftq;
+    want_fetch_from  = qs[1].ftq;
     drive_cycle();
     ready_percent = 100;
-    hits_before = delivered_hits;
+    hits_before   = delivered_hits;
     drain();
-    if (delivered_hits - hits_before != 1) fail("partial flush: not exactly the first entry delivered");
+    if (delivered_hits - hits_before != 1)
+      fail("partial flush: not exactly the first entry delivered");
   endtask
 
   // The disable bit and single-step make requests fail
@@ -1491,7 +1560,7 @@ module tb_uop_cache;
     if (hit) fail("disable: request hits while disabled");
     drain();
     cfg_next.uop_cache_off = 0;
-    ctx_next.single_step = 1;
+    ctx_next.single_step   = 1;
     drive_cycle();
     deliver_now(ent, ent.end_parcel, 0, 1, hit);
     if (hit) fail("single-step: request hits");
@@ -1625,8 +1694,9 @@ module tb_uop_cache;
           if (end_final && $urandom_range(0, 3) == 0 && e.uops.size() > 0) begin
             end_parcel = inst_last(e.uops[$urandom_range(0, e.uops.size()-1)]);
           end
-          req_q.push_back(request_of(e, end_parcel, end_final && e.taken &&
-                                     end_parcel == e.end_parcel, end_final));
+          req_q.push_back(
+              request_of(
+              e, end_parcel, end_final && e.taken && end_parcel == e.end_parcel, end_final));
         end
       end
       if (r < 25) begin
@@ -1640,7 +1710,7 @@ module tb_uop_cache;
         want_flush = 1;
       end else if (r < 36 && expect_q.size() > 0) begin
         want_fetch_flush = 1;
-        want_fetch_from = expect_q[$urandom_range(0, expect_q.size()-1)].ftq;
+        want_fetch_from  = expect_q[$urandom_range(0, expect_q.size()-1)].ftq;
       end else if (r < 38) begin
         cfg_next.uop_cache_off = !cfg_next.uop_cache_off;
       end else if (r < 41) begin
@@ -1717,8 +1787,8 @@ module tb_uop_cache;
         "random: %0d checks, %0d lookup hits, %0d commits, %0d beats, %0d uops, %0d hits delivered, %0d failed checks, %0d shortened",
         checks, hits_seen, commits_seen, beats_seen, uops_seen, delivered_hits, delivered_misses,
         shortened_seen);
-    $display("hot loop rates: 3-8-1 %0.2f, fused %0.2f uops per cycle", loop_rate_plain,
-             loop_rate_fused);
+    $display("hot loop rates: 3-8-1 %0.2f, fused %0.2f, filled apart %0.2f uops per cycle",
+             loop_rate_plain, loop_rate_fused, loop_rate_apart);
     if (expect_q.size() != 0) fail("expected deliveries left over");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
