@@ -198,8 +198,8 @@ ucchk         32 patches of a window that a CSR refetch targets, each followed
 ucevict       32 patches of an instruction called three times, then after
               calls into eight other lines of its I-cache set
 ucfencei      24 patches of an instruction behind a fence.i in the same line
-ucvtype       a vsetvli to LMUL 4 followed by a branch taken on odd passes, a
-              vsetvli to LMUL 1, and a window reached under both
+ucvtype       a vsetvli to LMUL 4 followed by a branch taken on every fourth
+              pass, a vsetvli to LMUL 1, and a window reached under both
 ucalias       calls into two windows at 0x8000_4000 and 0x8100_C000, which
               share the main BTB row and folded tag, the first with a taken
               branch

@@ -1471,17 +1471,22 @@ module tb_top;
   task automatic test_uc_trim();
     longint unsigned branch;
     int unsigned     taken_from_cache;
+    int unsigned     taken;
     branch = symbols_h.get("trim_branch");
     settings.loop_buffer_off = 1'b1;
     configure(settings);
     backend.mark_pc.push_back(branch);
     start_and_finish();
     taken_from_cache = 0;
+    taken            = 0;
     foreach (backend.mark_hit_pc[i]) begin
-      if (backend.mark_pred_taken[i] && source_near(SourceUopCache, backend.mark_cycle[i])) taken_from_cache++;
+      if (backend.mark_pred_taken[i]) begin
+        taken++;
+        if (source_near(SourceUopCache, backend.mark_cycle[i])) taken_from_cache++;
+      end
     end
-    $display("result: %0d BP2 overrides, %0d predicted-taken branches delivered by the uop cache, %0d sp checks",
-             event_counters.bp2_override, taken_from_cache, backend.sp_delta_checks);
+    $display("result: %0d BP2 overrides, %0d predicted-taken branches, %0d of them delivered by the uop cache, %0d sp checks",
+             event_counters.bp2_override, taken, taken_from_cache, backend.sp_delta_checks);
     expect_true(event_counters.bp2_override >= 50, "BP2 overrode BP1 at least 50 times");
     expect_true(taken_from_cache >= 50, "the taken branch came from the uop cache at least 50 times");
     expect_true(backend.sp_delta_checks > 0, "stack delta of every uop compared with the model");
@@ -1539,21 +1544,23 @@ module tb_top;
   task automatic test_uc_vtype();
     int unsigned short_hits;
     int unsigned join_hits;
+    int unsigned taken;
     settings.loop_buffer_off = 1'b1;
     configure(settings);
     backend.mark_pc.push_back(symbols_h.get("vtype_branch"));
     backend.mark_pc.push_back(symbols_h.get("vtype_join"));
     start_and_finish();
     short_hits = 0;
+    taken      = 0;
     foreach (backend.mark_hit_pc[i]) begin
-      if (backend.mark_hit_pc[i] == symbols_h.get("vtype_branch") && backend.mark_pred_taken[i] &&
-          source_near(SourceUopCache, backend.mark_cycle[i])) begin
-        short_hits++;
+      if (backend.mark_hit_pc[i] == symbols_h.get("vtype_branch") && backend.mark_pred_taken[i]) begin
+        taken++;
+        if (source_near(SourceUopCache, backend.mark_cycle[i])) short_hits++;
       end
     end
     join_hits = marks_from(SourceUopCache, symbols_h.get("vtype_join"));
-    $display("result: %0d predicted-taken branches and %0d shared windows delivered by the uop cache",
-             short_hits, join_hits);
+    $display("result: %0d predicted-taken branches, %0d of them and %0d shared windows delivered by the uop cache",
+             taken, short_hits, join_hits);
     expect_true(short_hits >= 20, "shortened hits ending at the taken branch");
     expect_true(join_hits >= 20, "the shared window came from the uop cache");
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
@@ -1894,6 +1901,7 @@ module tb_top;
   task automatic test_lb_exit();
     int unsigned straddle_exits;
     int unsigned vset_exits;
+    int unsigned predicted;
     settings.uop_cache_off   = 1'b0;
     settings.loop_buffer_off = 1'b0;
     configure(settings);
@@ -1902,8 +1910,10 @@ module tb_top;
     start_and_finish();
     straddle_exits = exits_after_replay(symbols_h.get("straddle_exit"));
     vset_exits     = exits_after_replay(symbols_h.get("vset_exit"));
-    $display("result: %0d replayed uops, predicted exits after replay: %0d at the straddle, %0d at the vsetvli",
-             event_counters.uops_loop, straddle_exits, vset_exits);
+    predicted      = 0;
+    foreach (backend.mark_hit_pc[i]) if (backend.mark_pred_taken[i]) predicted++;
+    $display("result: %0d replayed uops, %0d predicted exits, after replay: %0d at the straddle, %0d at the vsetvli",
+             event_counters.uops_loop, predicted, straddle_exits, vset_exits);
     expect_true(straddle_exits >= 50, "replay ended at the predicted exit behind the carried half");
     expect_true(vset_exits >= 50, "replay ended at the predicted exit between the two vsetvli");
     expect_true(backend.sp_delta_checks > 0, "stack delta of every uop compared with the model");

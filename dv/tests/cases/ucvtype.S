@@ -12,15 +12,16 @@
   vsetvli t1, a0, e32, m1, ta, ma
   j     vtype_head
 
-  /* Taken on odd passes: the entry ends after the LMUL 4 vsetvli */
+  /* Taken on every fourth pass: the entry then ends after the LMUL 4
+     vsetvli, and the shared window is reached at LMUL 4 */
   .balign 64
   .globl vtype_head
 vtype_head:
-  andi  t0, s0, 1
+  andi  t0, s0, 3
   vsetvli t1, a0, e32, m4, ta, ma
   .globl vtype_branch
 vtype_branch:
-  bnez  t0, vtype_target
+  beqz  t0, vtype_target
   vsetvli t1, a0, e32, m1, ta, ma
   j     vtype_join
 
