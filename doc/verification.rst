@@ -472,8 +472,7 @@ asserted, which the reset clears.
 5.2 Status
 ----------
 
-The following results were measured at seed 1 with ``make top-tests``. The
-whole target ran in about 80 s.
+The following results were measured at seed 1 with ``make top-tests``.
 
 =============================  =======  ==================================================
 test                           result   note
@@ -495,7 +494,44 @@ trap_sp_adjust                 pass     six traps, 42 handler instructions, one 
 sfence_remap                   pass     eight sfence.vma, old code fetched ahead behind six
                                         of them
 eleven ``_fused`` variants     pass
+uc_fence_i_fill                pass     24 fence.i, the old patched window at rename
+                                        behind 21 of them
+hot_fuse_20 to uc_check_inval  known    the uop cache is not connected. Each fails only
+                               failure  its check that the uop cache delivered, and every
+                                        record matches the trace and the model
+eleven ``_uc`` variants        known    as hot_fuse_20
+                               failure
+hot_loop_lb to lb_inval        known    the loop buffer is not built. Each fails only its
+                               failure  check that the loop buffer replayed
+uc_inval_race                  known    also a second AR of the window's line while its
+                               failure  first burst is live, five times in the run
 =============================  =======  ==================================================
+
+The rates and latencies that the uop-cache and loop-buffer tests measured
+on the legacy path with ``make top-tests`` at seed 1 are given in the
+following table. They are not results of the paths under test, which
+delivered no uop.
+
+==============================  ============================  ==========================
+test                            target                        measured, legacy path
+==============================  ============================  ==========================
+hot_loop                        5.6 of 6 slots per cycle      4.000
+hot_fuse_20                     5.6 of 6 slots per cycle      2.667
+hot_fuse_24                     5.6 of 6 slots per cycle      3.000
+hot_fuse_28                     5.6 of 6 slots per cycle      3.000
+hot_wide_24                     5.6 of 6 slots per cycle      4.333
+uc_two_ways                     5.6 of 6 slots per cycle      6.000
+hot_loop_lb                     5.6 of 6 slots per cycle      4.000
+mispredict_latency_uop_cache    5 cycles or fewer             9, 24 redirects
+latency_uc_straddle             5 cycles or fewer             9, 31 redirects
+==============================  ============================  ==========================
+
+The testbench also builds under Verilator 5.052 (``--binary --timing
+--assert``). Run there by hand, uc_fence_i_fill and straight_ipc pass,
+and uc_check_inval, uc_evict, uc_inval_race, uc_stale_hint, uc_cold_loop,
+uc_trim_bp2, uc_vtype_exit, uc_two_ways, lb_exit, lb_call and
+uc_reset_delivery reach the same steered cases and fail for the same
+reasons as in the simulator. The other new tests were not run there.
 
 5.3 Unit test of the decoders
 -----------------------------

@@ -1852,7 +1852,7 @@ module tb_top;
     backend.enabled = 1;
     waited     = 0;
     delivering = 0;
-    while (!delivering && waited < 100000 && !backend.done) begin
+    while (!delivering && waited < 40000 && !backend.done) begin
       @(negedge clk);
       delivering = backend.instructions > 6000 && events.uops_uop_cache != '0 && rename_valid != '0;
       waited++;
