@@ -15,6 +15,10 @@ module flu_uop_cache_fill
     input  logic                       bcast_valid_i,
     input  ic_ref_t                    bcast_i,
     input  logic                       clear_all_i,
+    output logic                       victim_valid_o,
+    output uc_set_t                    victim_set_o,
+    output uc_window_id_t              window_o,
+    output logic                       commit_pending_o,
     output logic                       commit_valid_o,
     output uc_commit_t                 commit_o,
     output uc_row_t    [UcMaxWays-1:0] commit_rows_o
@@ -196,8 +200,36 @@ module flu_uop_cache_fill
   end
 
   // --------------------------------------------------------------------------
+  // Victim request
+  // --------------------------------------------------------------------------
+
+  // The first chunk names the set, so the victims are picked in its cycle
+  // and the commit finds them registered.
+  assign victim_valid_o = take_first;
+  assign victim_set_o   = fill_i.window[UcSetWidth-1:0];
+
+  // Identity of the entry that the next commit would write
+  always_comb begin
+    if (take_first) begin
+      window_o.set         = fill_i.window[UcSetWidth-1:0];
+      window_o.addr        = fill_i.window[WindowAddrWidth-1:UcSetWidth];
+      window_o.start       = fill_i.start;
+      window_o.ctx         = fill_i.ctx;
+      window_o.global_page = fill_i.global_page;
+    end else begin
+      window_o.set         = entry_q.set;
+      window_o.addr        = entry_q.win.addr;
+      window_o.start       = entry_q.win.start;
+      window_o.ctx         = entry_q.win.ctx;
+      window_o.global_page = entry_q.win.global_page;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Commit
   // --------------------------------------------------------------------------
+
+  assign commit_pending_o = (state_q == FILL_COMMIT);
 
   always_comb begin
     commit_valid_o = (state_q == FILL_COMMIT) && !clear_all_i &&
@@ -206,17 +238,15 @@ module flu_uop_cache_fill
     commit_o = entry_q;
     for (int part = 0; part < UcMaxWays; part++) begin
       commit_o.count[part]     = '0;
-      commit_o.first_end[part] = '0;
+      commit_o.ends[part]      = '0;
       commit_rows_o[part]      = '0;
       for (int slot = 0; slot < UcUopsPerWay; slot++) begin
         if (int'(total_q) > part * UcUopsPerWay + slot) begin
           commit_o.count[part] = uc_count_t'(slot + 1);
+          commit_o.ends[part][slot] = uc_inst_end(uops_q[part*UcUopsPerWay+slot]);
           commit_rows_o[part][slot*UcSlotBits+:UcSlotBits] =
               UcSlotBits'(uops_q[part*UcUopsPerWay+slot]);
         end
-      end
-      if (total_q > uc_total_t'(part * UcUopsPerWay)) begin
-        commit_o.first_end[part] = uc_inst_end(uops_q[part*UcUopsPerWay]);
       end
     end
   end

@@ -1,6 +1,6 @@
 // ============================================================================
 // flu_uop_cache_tags.sv
-// Uop cache tags, lookups, delivery check and victims
+// Uop cache tags, lookups, delivery checks and victims
 // ============================================================================
 
 module flu_uop_cache_tags
@@ -15,18 +15,19 @@ module flu_uop_cache_tags
     input  uc_lookup_t                          lookup_i           [UcLookupPorts],
     output logic            [UcLookupPorts-1:0] lookup_resp_valid_o,
     output uc_lookup_resp_t                     lookup_resp_o      [UcLookupPorts],
-    input  logic                                check_valid_i,
-    input  uc_dlv_req_t                         check_i,
-    output logic                                check_hit_o,
-    output uc_part_t                            check_needed_o,
-    output uc_tag_t         [    UcMaxWays-1:0] check_tags_o,
+    input  logic                                check_enable_i,
+    input  uc_req_t                             check_i            [   UcReqPorts],
+    output uc_check_t                           check_o            [   UcReqPorts],
     input  logic                                bcast_valid_i,
     input  ic_ref_t                             bcast_i,
     input  logic                                clear_all_i,
+    input  logic                                victim_valid_i,
+    input  uc_set_t                             victim_set_i,
+    input  uc_window_id_t                       window_i,
+    output uc_way_t         [    UcMaxWays-1:0] victims_o,
+    input  logic                                commit_pending_i,
     input  logic                                commit_valid_i,
     input  uc_commit_t                          commit_i,
-    input  uc_way_mask_t                        commit_avoid_i,
-    output uc_way_t         [    UcMaxWays-1:0] commit_ways_o,
     input  logic                                drop_i
 );
 
@@ -37,16 +38,19 @@ module flu_uop_cache_tags
   // --------------------------------------------------------------------------
 
   // Only the valid bits are reset; a tag is read only behind its valid bit.
-  uc_way_mask_t valid_q  [UcSets];
-  uc_way_mask_t valid_d  [UcSets];
-  uc_tag_t      tag_q    [UcSets] [UcWays];
+  uc_way_mask_t                 valid_q  [UcSets];
+  uc_way_mask_t                 valid_d  [UcSets];
+  uc_tag_t                      tag_q    [UcSets] [UcWays];
 
-  uc_way_mask_t recent_q;
-  uc_way_mask_t recent_d;
-  uc_way_mask_t last_q;
-  uc_way_mask_t last_d;
-  uc_way_t      rotate_q;
-  uc_way_t      rotate_d;
+  uc_way_mask_t                 recent_q;
+  uc_way_mask_t                 recent_d;
+  uc_way_mask_t                 last_q;
+  uc_way_mask_t                 last_d;
+  uc_way_t                      rotate_q;
+  uc_way_t                      rotate_d;
+
+  uc_way_t      [UcMaxWays-1:0] victims_q;
+  uc_way_t      [UcMaxWays-1:0] victims_d;
 
   // --------------------------------------------------------------------------
   // Broadcast match
@@ -64,6 +68,52 @@ module flu_uop_cache_tags
       end
       live[set] = clear_all_i ? '0 : (valid_q[set] & ~bcast_hit[set]);
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Commit ways
+  // --------------------------------------------------------------------------
+
+  // The commit writes the registered victims and clears every other way of
+  // its set that holds the same window, entry parcel and context (DR-7).
+  // Those ways are compared one cycle ahead, against the entry that the
+  // fill buffer holds or loads, and a commit of that cycle is taken into
+  // account, so the commit cycle only applies registered masks.
+  uc_way_mask_t chosen;
+  uc_way_mask_t same_d;
+  uc_way_mask_t same_q;
+  uc_way_mask_t clear_same;
+
+  always_comb begin
+    chosen = '0;
+    for (int part = 0; part < UcMaxWays; part++) begin
+      if (uc_part_t'(part) <= commit_i.win.last_part) begin
+        chosen[victims_q[part]] = 1'b1;
+      end
+    end
+    clear_same = same_q & ~chosen;
+
+    for (int way = 0; way < UcWays; way++) begin
+      same_d[way] = valid_q[window_i.set][way] && uc_same_window(
+        tag_q[window_i.set][way].win,
+        window_i.addr,
+        window_i.start,
+        window_i.ctx,
+        window_i.global_page
+      );
+    end
+    if (commit_pending_i && (commit_i.set == window_i.set)) begin
+      same_d = same_d & ~chosen;
+      if (uc_same_window(
+              commit_i.win, window_i.addr, window_i.start, window_i.ctx, window_i.global_page
+          )) begin
+        same_d = same_d | chosen;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    same_q <= same_d;
   end
 
   // --------------------------------------------------------------------------
@@ -158,100 +208,161 @@ module flu_uop_cache_tags
   assign lookup_resp_o       = resp_q;
 
   // --------------------------------------------------------------------------
-  // Delivery check
+  // Delivery checks
   // --------------------------------------------------------------------------
 
-  // The hinted ways are checked against the tags of this cycle, after its
-  // broadcast, so a way cleared in the read cycle fails the check.
-  uc_set_t      check_set;
-  uc_tag_addr_t check_addr;
-  logic         check_ok;
+  // Each request finds its ways among the tags of this cycle. A way cleared
+  // by a broadcast, fence.i or sfence.vma in the cycle, and a way that the
+  // commit of the cycle writes or clears, do not count. The match mask of
+  // every way of the window is ready early for the take and the bank reads.
+  for (genvar port = 0; port < UcReqPorts; port++) begin : g_check
+    uc_set_t                      set;
+    uc_tag_addr_t                 addr;
+    uc_way_mask_t                 usable;
+    uc_way_mask_t                 match;
+    uc_way_mask_t                 part_hit [UcMaxWays];
+    logic         [UcMaxWays-1:0] found;
+    uc_tag_t      [UcMaxWays-1:0] tags;
+    logic                         complete;
+    parcel_t                      end_parcel;
+    logic                         taken;
 
-  logic         unused_check_ftq;
+    assign set  = check_i[port].window[UcSetWidth-1:0];
+    assign addr = check_i[port].window[WindowAddrWidth-1:UcSetWidth];
 
-  assign unused_check_ftq = ^check_i.ftq;
-  assign check_set = check_i.window[UcSetWidth-1:0];
-  assign check_addr = check_i.window[WindowAddrWidth-1:UcSetWidth];
+    always_comb begin
+      usable = live[set];
+      if (commit_pending_i && (commit_i.set == set)) begin
+        usable = usable & ~(chosen | same_q);
+      end
+      for (int way = 0; way < UcWays; way++) begin
+        match[way] = usable[way] &&
+            uc_same_window(tag_q[set][way].win, addr, check_i[port].start, ctx, 1'b0);
+      end
 
-  always_comb begin
-    check_ok = check_valid_i;
-    for (int part = 0; part < UcMaxWays; part++) begin
-      check_tags_o[part] = tag_q[check_set][check_i.ways[part]];
-      if (uc_part_t'(part) <= check_i.last_part) begin
-        if (!live[check_set][check_i.ways[part]]) begin
-          check_ok = 1'b0;
-        end else if (!uc_same_window(
-                check_tags_o[part].win, check_addr, check_i.start, ctx, 1'b0
-            ) || (check_tags_o[part].part != uc_part_t'(part)) ||
-                (check_tags_o[part].win.last_part != check_i.last_part)) begin
-          check_ok = 1'b0;
+      tags = '0;
+      check_o[port] = '0;
+      check_o[port].match = match;
+      for (int part = 0; part < UcMaxWays; part++) begin
+        for (int way = 0; way < UcWays; way++) begin
+          part_hit[part][way] = match[way] && (tag_q[set][way].part == uc_part_t'(part));
+        end
+        found[part] = (part_hit[part] != '0);
+        for (int way = 0; way < UcWays; way++) begin
+          if (part_hit[part][way]) begin
+            check_o[port].ways[part] = uc_way_t'(way);
+            tags[part] = tag_q[set][way];
+          end
+        end
+      end
+
+      complete = found[0];
+      for (int part = 1; part < UcMaxWays; part++) begin
+        if ((uc_part_t'(part) <= tags[0].win.last_part) && !found[part]) begin
+          complete = 1'b0;
+        end
+      end
+
+      // An end that is not final is an upper bound, cut to the cached end
+      if (check_i[port].end_final) begin
+        end_parcel = check_i[port].end_parcel;
+        taken      = check_i[port].taken;
+      end else begin
+        end_parcel = (check_i[port].end_parcel < tags[0].win.end_parcel) ?
+            check_i[port].end_parcel : tags[0].win.end_parcel;
+        taken = (end_parcel == tags[0].win.end_parcel) && tags[0].win.cf_mask[end_parcel];
+      end
+
+      check_o[port].hit = check_enable_i && complete &&
+          uc_range_hit(tags[0].win, end_parcel, taken);
+      check_o[port].win = tags[0].win;
+      check_o[port].end_parcel = end_parcel;
+      check_o[port].found = found;
+
+      // Kept uops of each part, from the stored instruction ends. A part
+      // past the end keeps none, because the ends rise in program order.
+      for (int part = 0; part < UcMaxWays; part++) begin
+        check_o[port].kept[part] = '0;
+        for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+          if ((uc_count_t'(slot) < tags[part].count) && (tags[part].ends[slot] <= end_parcel)) begin
+            check_o[port].kept[part] = check_o[port].kept[part] + uc_count_t'(1);
+          end
         end
       end
     end
-    if (check_ok && !uc_range_hit(check_tags_o[0].win, check_i.end_parcel, check_i.taken)) begin
-      check_ok = 1'b0;
-    end
-    check_hit_o = check_ok;
-    check_needed_o = check_ok ?
-        uc_parts_needed(check_tags_o, check_i.last_part, check_i.end_parcel) : '0;
   end
 
   // --------------------------------------------------------------------------
   // Victims
   // --------------------------------------------------------------------------
 
-  // Free ways (invalid, or holding the same window) come first, then ways
-  // not written by the last two commits. Banks read by delivery in this
-  // cycle are never chosen, so a commit never meets a read.
-  uc_way_mask_t same;
-  uc_way_mask_t chosen;
-  uc_way_mask_t classes[4];
-  uc_way_mask_t rotated;
-  uc_way_mask_t clear_same;
+  // Victims are picked when a fill's first chunk names its set, and are
+  // registered for its commit. Free ways come first, then ways outside the
+  // last two commits, so three consecutive windows sit in different banks.
+  // The valid bits are those at the start of the cycle with a commit of the
+  // cycle added, so a way broadcast in the cycle still counts as taken.
+  // Each way is ranked by its class and its place after the rotating
+  // pointer, and the three best ranks are the victims in order.
+  localparam int unsigned KeyWidth = 2 + UcWayWidth;
+
+  typedef logic [KeyWidth-1:0] victim_key_t;
+
+  uc_way_mask_t victim_taken;
+  uc_way_mask_t victim_recent;
+  victim_key_t  victim_key  [UcWays];
+  int unsigned  victim_rank [UcWays];
 
   always_comb begin
-    uc_way_mask_t open_ways;
-    logic         picked;
+    logic [1:0] level;
+
+    victim_taken  = valid_q[victim_set_i];
+    victim_recent = recent_q;
+    if (commit_pending_i) begin
+      victim_recent = chosen | last_q;
+      if (commit_i.set == victim_set_i) begin
+        victim_taken = victim_taken | chosen;
+      end
+    end
 
     for (int way = 0; way < UcWays; way++) begin
-      same[way] = valid_q[commit_i.set][way] && uc_same_window(
-        tag_q[commit_i.set][way].win,
-        commit_i.win.addr,
-        commit_i.win.start,
-        commit_i.win.ctx,
-        commit_i.win.global_page
-      );
+      if (!victim_taken[way] && !victim_recent[way]) begin
+        level = 2'd0;
+      end else if (!victim_taken[way]) begin
+        level = 2'd1;
+      end else if (!victim_recent[way]) begin
+        level = 2'd2;
+      end else begin
+        level = 2'd3;
+      end
+      victim_key[way] = {level, uc_way_t'(uc_way_t'(way) - rotate_q)};
     end
-    open_ways = ~commit_avoid_i;
-    classes[0] = (~live[commit_i.set] | same) & open_ways & ~recent_q;
-    classes[1] = (~live[commit_i.set] | same) & open_ways;
-    classes[2] = open_ways & ~recent_q;
-    classes[3] = open_ways;
 
-    chosen = '0;
-    commit_ways_o = '0;
-    for (int part = 0; part < UcMaxWays; part++) begin
-      picked = 1'b0;
-      for (int level = 0; level < 4; level++) begin
-        for (int step = 0; step < UcWays; step++) begin
-          rotated[step] = classes[level][uc_way_t'(step + int'(rotate_q))] &&
-              !chosen[uc_way_t'(step + int'(rotate_q))];
+    for (int way = 0; way < UcWays; way++) begin
+      victim_rank[way] = 0;
+      for (int other = 0; other < UcWays; other++) begin
+        if ((other != way) && (victim_key[other] < victim_key[way])) begin
+          victim_rank[way]++;
         end
-        for (int step = UcWays - 1; step >= 0; step--) begin
-          if (!picked && rotated[step]) begin
-            commit_ways_o[part] = uc_way_t'(step + int'(rotate_q));
-          end
-        end
-        if (!picked && (rotated != '0)) begin
-          picked = 1'b1;
-        end
-      end
-      if (uc_part_t'(part) <= commit_i.win.last_part) begin
-        chosen[commit_ways_o[part]] = 1'b1;
       end
     end
-    clear_same = same & ~chosen;
+
+    victims_d = '0;
+    for (int part = 0; part < UcMaxWays; part++) begin
+      for (int way = 0; way < UcWays; way++) begin
+        if (victim_rank[way] == part) begin
+          victims_d[part] = uc_way_t'(way);
+        end
+      end
+    end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (victim_valid_i) begin
+      victims_q <= victims_d;
+    end
+  end
+
+  assign victims_o = victims_q;
 
   // --------------------------------------------------------------------------
   // Update
@@ -292,11 +403,11 @@ module flu_uop_cache_tags
     if (commit_valid_i) begin
       for (int part = 0; part < UcMaxWays; part++) begin
         if (uc_part_t'(part) <= commit_i.win.last_part) begin
-          tag_q[commit_i.set][commit_ways_o[part]] <= '{
+          tag_q[commit_i.set][victims_q[part]] <= '{
               win: commit_i.win,
               part: uc_part_t'(part),
               count: commit_i.count[part],
-              first_end: commit_i.first_end[part]
+              ends: commit_i.ends[part]
           };
         end
       end
@@ -310,10 +421,8 @@ module flu_uop_cache_tags
   `FLU_ASSERT_KNOWN(LookupValidKnown_A, lookup_valid_i)
   `FLU_ASSERT_KNOWN(CommitValidKnown_A, commit_valid_i)
   `FLU_ASSERT(CommitNoClear_A, commit_valid_i |-> !clear_all_i)
-  `FLU_ASSERT(CommitAvoidsReads_A, commit_valid_i |-> ((chosen & commit_avoid_i) == '0))
   `FLU_ASSERT(CommitWaysDistinct_A, commit_valid_i |-> ($countones(chosen)
                                     == int'(commit_i.win.last_part) + 1))
-  `FLU_ASSERT(CheckPartsInRange_A, check_valid_i |-> (int'(check_i.last_part) < UcMaxWays))
 
   // One valid way per window, entry parcel and part in the last set written
   uc_set_t last_set_q;
