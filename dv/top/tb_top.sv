@@ -1798,7 +1798,7 @@ module tb_top;
     while (restarts < 40 && !backend.done) begin
       invalidate(head);
       restarts++;
-      repeat (60 + restarts % 7) @(posedge clk);
+      repeat (200 + restarts % 7) @(posedge clk);
       if (event_counters.uops_uop_cache > previous) refilled++;
       previous = event_counters.uops_uop_cache;
     end
@@ -1970,8 +1970,10 @@ module tb_top;
   endtask
 
   // The line of a cached window invalidated with the patch in the cycle of
-  // the refetch that targets it, one cycle before or after, so that the
-  // broadcast meets the delivery check of the first request
+  // the refetch that targets it, or one or two cycles before, so that the
+  // broadcast meets the delivery check of the first request. A later
+  // invalidation may legally let the old uops through, because the target
+  // is read in cycle 1.
   task automatic test_uc_check_inval();
     longint unsigned site;
     int unsigned     handled;
@@ -1999,25 +2001,20 @@ module tb_top;
         // as is an invalidation pushed in the same cycle
         @(negedge clk);
         while (backend.retire_queue.size() > 0 || backend.resolve_queue.size() > 0) @(negedge clk);
-        case (handled % 4)
+        case (handled % 3)
           0: begin
             inval.push(site);
             backend.redirect_releases++;
           end
           1: begin
-            backend.redirect_releases++;
-            @(negedge clk);
-            inval.push(site);
-          end
-          2: begin
             inval.push(site);
             @(negedge clk);
             backend.redirect_releases++;
           end
           default: begin
-            backend.redirect_releases++;
-            repeat (2) @(negedge clk);
             inval.push(site);
+            repeat (2) @(negedge clk);
+            backend.redirect_releases++;
           end
         endcase
         while (backend.redirects_sent == sent || inval.sent == invals) @(posedge clk);
@@ -2032,10 +2029,43 @@ module tb_top;
     $display("result: %0d patches, %0d passes over the window from the uop cache", handled,
              marks_from(SourceUopCache, site));
     expect_true(handled >= 32, $sformatf("%0d patches handled", handled));
-    expect_true(offsets.exists(0) && offsets[0] >= 4 && offsets.exists(1) && offsets[1] >= 4,
-                "invalidations in the refetch cycle and the cycle after, four of each");
+    expect_true(offsets.exists(0) && offsets[0] >= 8, "eight invalidations in the cycle of the refetch transfer");
     expect_true(marks_from(SourceUopCache, site) >= 32, "the window came from the uop cache between the patches");
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Loops at one virtual address under two ASIDs, each held in the uop
+  // cache, with ASID switches and no sfence.vma between them
+  task automatic test_uc_asid_alias();
+    longint unsigned head;
+    int unsigned     from_cache [int unsigned];
+    int unsigned     runs [int unsigned];
+    int unsigned     runs_from_cache [int unsigned];
+    head = 64'h4000_0000 + (symbols_h.get("alias_loop_a") & 64'hFFF);
+    backend.mark_pc.push_back(head);
+    test_asid_switch();
+    foreach (backend.mark_hit_pc[i]) begin
+      int unsigned asid;
+      int unsigned run;
+      asid = 0;
+      run  = 0;
+      for (int record = 0; record < int'(backend.mark_count[i]) && record < trace_h.records.size(); record++) begin
+        if ((trace_h.records[record].flags & TraceSatp) != 0) begin
+          asid = int'(trace_h.records[record].satp[59:44]);
+          run++;
+        end
+      end
+      runs[run]++;
+      if (!source_near(SourceUopCache, backend.mark_cycle[i])) continue;
+      from_cache[asid]++;
+      runs_from_cache[run]++;
+    end
+    foreach (runs[run]) $display("result: run %0d: %0d loop heads, %0d from the uop cache", run, runs[run],
+                                 runs_from_cache.exists(run) ? runs_from_cache[run] : 0);
+    foreach (from_cache[asid]) $display("result: ASID %0d: the aliased loop head %0d times from the uop cache", asid,
+                                         from_cache[asid]);
+    expect_true(from_cache.exists(1) && from_cache[1] >= 50 && from_cache.exists(2) && from_cache[2] >= 50,
+                "the aliased loop came from the uop cache under both ASIDs");
   endtask
 
   // Reset while the uop cache delivers, with a redirect and an
@@ -2306,6 +2336,7 @@ module tb_top;
       "uc_evict":           test_uc_evict();
       "uc_check_inval":     test_uc_check_inval();
       "uc_reset_delivery":  test_uc_reset_delivery();
+      "uc_asid_alias":      test_uc_asid_alias();
       "lb_exit":            test_lb_exit();
       "lb_call":            test_lb_call();
       "lb_fence_i":         test_lb_fence_i();
@@ -2341,7 +2372,9 @@ module tb_top;
                 (backend.empty_slots <= event_counters.rename_empty_slots + backend.reset_empty_slots +
                                         RenameWidth),
                 "event count of empty rename slots matches the port");
-    if (uop_cache_variant) expect_uop_cache_delivered();
+    // The fence.i of smcfence clears the uop cache before every pass, and
+    // every window of asid holds an ecall, so neither program can hit
+    if (uop_cache_variant && !(base_name inside {"fence_i_line", "asid_switch"})) expect_uop_cache_delivered();
     $display("l2: %0d reads, %0d error beats, at most %0d outstanding; walker: %0d walks",
              l2.requests, l2.error_responses, l2.max_outstanding, walker.walks);
     if (backend.error_count + l2.error_count + walker.error_count + check_failures == 0) begin

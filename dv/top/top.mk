@@ -65,6 +65,7 @@ TOP_TESTS := straight_ipc:straight \
              uc_evict:ucevict \
              uc_check_inval:ucchk \
              uc_reset_delivery:hotloop \
+             uc_asid_alias:ucasid \
              straight_uc:straight \
              inval_fetch_uc:smc \
              inval_fill_uc:smc \

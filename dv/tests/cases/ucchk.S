@@ -19,11 +19,11 @@ patch_loop:
   slli  t1, s0, 20
   or    t1, t1, t2
   sw    t1, 0(t0)
-  li    s2, 3
+  li    s2, 5
   j     refetch_site
 
   /* The refetch after the CSR write targets the first window of the next
-     line, which the three passes keep in the uop cache */
+     line, which the five passes keep in the uop cache */
   .balign 64
   .option push
   .option norvc

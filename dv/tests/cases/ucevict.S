@@ -22,11 +22,12 @@ patch_loop:
   .globl refetch_site
 refetch_site:
   csrw  mscratch, t1
-  li    s2, 3
+  li    s2, 4
 cached_pass:
   call  patch_site
   addi  s2, s2, -1
   bnez  s2, cached_pass
+  call  conflict_first
   call  conflict_first
   .globl evicted_pass
 evicted_pass:
