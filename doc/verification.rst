@@ -181,7 +181,7 @@ hotw24        11,000 iterations of a 14-instruction loop at byte 24 with one
               fusion pair and a middle window of ten uops
 ucwide        4,200 iterations of a loop of three windows of 12 mixed-length
               instructions
-uccold        3,000 iterations of a 16-instruction loop filling the two
+uccold        5,000 iterations of a 16-instruction loop filling the two
               windows of one line
 ucstraddle    a window that ends with the first half of an addi followed by a
               window with a CSR read, then a loop whose head is a 32-bit
@@ -194,9 +194,11 @@ ucstale       24 patches of one instruction behind 256 nops and two one-jump
 ucrace        36 passes over one window: from a miss buffer, from the I-cache,
               then patched, each after a CSR write
 ucchk         32 patches of a window that a CSR refetch targets, each followed
-              by three passes over it
-ucevict       32 patches of an instruction called three times, then after
-              calls into eight other lines of its I-cache set
+              by five passes over it
+ucasid        as asid with a 5-instruction loop at the aliased address, 60
+              iterations under ASID 1 and 30 under ASID 2, eight runs
+ucevict       32 patches of an instruction called four times, then after
+              two rounds of calls into eight other lines of its I-cache set
 ucfencei      24 patches of an instruction behind a fence.i in the same line
 ucvtype       a vsetvli to LMUL 4 followed by a branch taken on every fourth
               pass, a vsetvli to LMUL 1, and a window reached under both
@@ -410,15 +412,18 @@ uc_inval_race                 ucrace        the window's line invalidated 2 to 1
                                             I-cache, then patched; new code after the
                                             patch; no line requested twice while its burst
                                             is live
-uc_check_inval                ucchk         the patch written and its line invalidated 1    broadcast in the delivery check
-                                            cycle before, in, 1 and 2 cycles after the      cycle
-                                            cycle of the refetch transfer, eight times
-                                            each; new code after it; the window from the
-                                            uop cache in 32 passes
+uc_check_inval                ucchk         the patch written and its line invalidated two  broadcast in the delivery check
+                                            cycles before, one cycle before and in the      cycle
+                                            cycle of the refetch transfer; new code after
+                                            it; the window from the uop cache in 32 of its
+                                            96 warm passes
 uc_evict                      ucevict       as inval_fetch with the uop cache on; the       eviction of a cached window's
-                                            patched window from the uop cache in 32         line
-                                            passes, and its line evicted and requested
-                                            again without an invalidation in 16 patches
+                                            patched window from the uop cache in 32 of its  line
+                                            64 warm passes, and its line evicted and
+                                            requested again without an invalidation in 16
+                                            patches
+uc_asid_alias                 ucasid        as asid_switch; the loop head from the uop      aliased cached code under two
+                                            cache 50 times under each ASID                  ASIDs
 uc_fence_i_fill               ucfencei      fence.i released 0 to 11 cycles after it        old patched window at rename
                                             reaches rename; new code after it               behind 6 held fence.i
 uc_reset_delivery             hotloop       reset in a cycle of uop-cache delivery,         reset in mid-delivery
@@ -430,7 +435,8 @@ uc_reset_delivery             hotloop       reset in a cycle of uop-cache delive
                                             fence_i_fill, asid_switch, fusion_sp,
                                             ras_repair, backpressure, sfence_remap) with
                                             the uop cache on and the loop buffer off; the
-                                            uop cache delivered
+                                            uop cache delivered, except in fence_i_line
+                                            and asid_switch, whose programs cannot hit
 hot_loop_lb                   hotloop       as hot_loop with the loop buffer on; 90 % of    replay of a three-window body
                                             the measured uops replayed
 hot_loop_lb_legacy            hotloop       as hot_loop_lb with the uop cache off           replay without the uop cache
@@ -494,8 +500,7 @@ The following results were measured at seed 1 with ``make top-tests``.
 test                           result   note
 =============================  =======  ==================================================
 straight_ipc to asid_switch    pass     13 tests
-hot_loop,                      known    need the uop cache, which is not connected
-mispredict_latency_uop_cache   failure
+mispredict_latency_uop_cache   pass     33 warm redirects, all from the uop cache
 fusion_sp, sp_adjust_trap      pass     a wrong-path read outside memory is answered
                                         with DECERR (doc/interface.rst, section 4.8)
 inval_fetch, inval_fill,       pass     32 patches each, every fill of the old line held
@@ -510,30 +515,39 @@ trap_sp_adjust                 pass     six traps, 42 handler instructions, one 
 sfence_remap                   pass     eight sfence.vma, old code fetched ahead behind six
                                         of them
 eleven ``_fused`` variants     pass
-uc_fence_i_fill                pass     24 fence.i, the old patched window at rename
-                                        behind 21 of them
-hot_fuse_20 to uc_check_inval  known    the uop cache is not connected. Each fails only
-                               failure  its check that the uop cache delivered, and every
-                                        record matches the trace and the model
-eleven ``_uc`` variants        known    as hot_fuse_20
+uc_two_ways, uc_trim_bp2,      pass     uop cache connected; uc_stale_hint 66 of 72 first
+uc_stale_hint, uc_cold_loop,            hops from the uop cache, uc_cold_loop 40 of 40
+uc_btb_alias                            restarts hit again, uc_btb_alias 79 aliased
+                                        windows from the uop cache
+uc_fence_i_fill,               pass
+uc_inval_race,
+uc_reset_delivery
+eleven ``_uc`` variants        pass     fence_i_line_uc and asid_switch_uc without the
+                                        delivery check: smcfence clears the uop cache
+                                        before every pass and every window of asid holds
+                                        an ecall
+hot_loop, hot_fuse_20,         known    one window per cycle from the uop cache, see the
+hot_fuse_24, hot_fuse_28,      failure  next table
+hot_wide_24
+latency_uc_straddle            known    no uop-cache delivery at a straddling target
                                failure
-hot_loop_lb to lb_inval        known    the loop buffer is not built. Each fails only its
-                               failure  check that the loop buffer replayed
-uc_inval_race                  known    also a second AR of the window's line while its
-                               failure  first burst is live, five times in the run
-vsetvl_tags                    known    decode waits for a vtype tag after the restarts,
-                               failure  watchdog with 25 of 68 records delivered
-masked_fma                     known    the design still cracks a masked multiply-add
-                               failure  into compute and merge, 64 instructions differ
+uc_straddle_switch,            known    a window with a carried half never hits
+uc_carried_patch               failure
+uc_vtype_exit                  known    4 of 202 shortened hits at the taken branch from
+                               failure  the uop cache
+uc_evict, uc_check_inval       known    30 of 64 and 18 of 96 warm passes from the uop
+                               failure  cache
+uc_asid_alias                  known    the loop under ASID 1 from the uop cache in 16 of
+                               failure  240 iterations, under ASID 2 in 90 of 120
+hot_loop_lb to lb_inval        known    the loop buffer is not connected
+                               failure
 =============================  =======  ==================================================
 
-The rates and latencies that the uop-cache and loop-buffer tests measured
-on the legacy path with ``make top-tests`` at seed 1 are given in the
-following table. They are not results of the paths under test, which
-delivered no uop.
+The uop-cache figures measured with ``make top-tests`` at seed 1 are given
+in the following table.
 
 ==============================  ============================  ==========================
-test                            target                        measured, legacy path
+test                            target                        measured
 ==============================  ============================  ==========================
 hot_loop                        5.6 of 6 slots per cycle      4.000
 hot_fuse_20                     5.6 of 6 slots per cycle      2.667
@@ -541,17 +555,18 @@ hot_fuse_24                     5.6 of 6 slots per cycle      3.000
 hot_fuse_28                     5.6 of 6 slots per cycle      3.000
 hot_wide_24                     5.6 of 6 slots per cycle      4.333
 uc_two_ways                     5.6 of 6 slots per cycle      6.000
-hot_loop_lb                     5.6 of 6 slots per cycle      4.000
-mispredict_latency_uop_cache    5 cycles or fewer             9, 24 redirects
-latency_uc_straddle             5 cycles or fewer             9, 31 redirects
+mispredict_latency_uop_cache    5 cycles or fewer             5, 33 redirects
+latency_uc_straddle             5 cycles or fewer             9, 38 redirects, none from
+                                                              the uop cache
 ==============================  ============================  ==========================
 
 The testbench also builds under Verilator 5.052 (``--binary --timing
---assert``). Run there by hand, uc_fence_i_fill and straight_ipc pass,
-and uc_check_inval, uc_evict, uc_inval_race, uc_stale_hint, uc_cold_loop,
-uc_trim_bp2, uc_vtype_exit, uc_two_ways, lb_exit, lb_call and
-uc_reset_delivery reach the same steered cases and fail for the same
-reasons as in the simulator. The other new tests were not run there.
+--assert``). It was run there by hand before the uop cache was connected:
+uc_fence_i_fill and straight_ipc passed, and uc_check_inval, uc_evict,
+uc_inval_race, uc_stale_hint, uc_cold_loop, uc_trim_bp2, uc_vtype_exit,
+uc_two_ways, lb_exit, lb_call and uc_reset_delivery reached the same
+steered cases as in the simulator. The other new tests, and every test
+with the uop cache connected, were not run there.
 
 5.3 Unit test of the decoders
 -----------------------------
