@@ -515,6 +515,9 @@ trap_sp_adjust                 pass     six traps, 42 handler instructions, one 
 sfence_remap                   pass     eight sfence.vma, old code fetched ahead behind six
                                         of them
 eleven ``_fused`` variants     pass
+vsetvl_tags                    pass     eight restarts into one entry, a vsetvl queued at
+                                        each, 68 of 68 records delivered
+masked_fma                     pass     64 masked multiply-adds cracked into five-uop parts
 uc_two_ways, uc_trim_bp2,      pass     uop cache connected; uc_stale_hint 66 of 72 first
 uc_stale_hint, uc_cold_loop,            hops from the uop cache, uc_cold_loop 40 of 40
 uc_btb_alias                            restarts hit again, uc_btb_alias 79 aliased
