@@ -81,6 +81,7 @@ module flu_ftq_path
   output ftq_ptr_t                     legacy_base_o,
   output logic                         trim_active_o,
   output ftq_ptr_t                     trim_ftq_o,
+  output ftq_mask_t                    hint_hit_o,
   output logic                         suppress_valid_o,
   output ftq_ptr_t                     suppress_ftq_o,
 
@@ -274,6 +275,8 @@ module flu_ftq_path
   // --------------------------------------------------------------------------
 
   logic     restart_both;
+  logic     carry_seen_q;
+  ftq_ptr_t carry_seen_ftq_q;
   logic     start_switch_in;
   logic     switch_in_done;
   logic     switch_in_abort;
@@ -297,7 +300,8 @@ module flu_ftq_path
   assign switch_prev     = ftq_inc(switch_ptr_q, '1);
   assign switch_in_done  = switch_in_q && legacy_last_valid_i && (legacy_last_ftq_i == switch_prev) &&
       (legacy_last_end_i == switch_end_q);
-  assign switch_in_abort = switch_in_q && carry_out_valid_i && (carry_out_ftq_i == switch_prev);
+  assign switch_in_abort = switch_in_q && ((carry_out_valid_i && (carry_out_ftq_i == switch_prev)) ||
+                                           (carry_seen_q && (carry_seen_ftq_q == switch_prev)));
 
   // Uop cache to legacy at the next entry when its lookup missed
   assign next_miss = (mode_q == PATH_UC) && allocated(uc_next_q) && info_i[0].final_end &&
@@ -426,6 +430,20 @@ module flu_ftq_path
     end
   end
 
+  // The newest carry-out of the legacy path, kept because the aligner can
+  // report it before the switch for the next entry starts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_seen_q     <= 1'b0;
+      carry_seen_ftq_q <= '0;
+    end else if (restart_i || legacy_flush_o) begin
+      carry_seen_q <= 1'b0;
+    end else if (carry_out_valid_i) begin
+      carry_seen_q     <= 1'b1;
+      carry_seen_ftq_q <= carry_out_ftq_i;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
@@ -506,6 +524,7 @@ module flu_ftq_path
   assign legacy_base_o    = legacy_base_q;
   assign trim_active_o    = (mode_q == PATH_BOTH);
   assign trim_ftq_o       = head_ftq_q;
+  assign hint_hit_o       = hint_valid_q & hint_hit_q;
   assign suppress_valid_o = suppress_q;
   assign suppress_ftq_o   = suppress_ptr_q;
   assign path_switch_o    = path_switch_q;
