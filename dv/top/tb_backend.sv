@@ -70,6 +70,7 @@ module tb_backend
   rename_uop_t     pending_sync;
   bit              hold_expected;
   bit              retire_blocked;
+  int unsigned     retire_span;
   logic [RenameWidth-1:0] held_valid;
   rename_uop_t     held_first;
   bit              sync_pending;
@@ -156,6 +157,7 @@ module tb_backend
   function automatic void reset_state();
     resolve_queue.delete();
     retire_queue.delete();
+    retire_span = 0;
     redirect_queue.delete();
     current_uops.delete();
     sync_pending      = 0;
@@ -212,6 +214,7 @@ module tb_backend
     handler_records     = 0;
     sp_delta_checks     = 0;
     ready_hold          = 0;
+    retire_span         = 0;
     foreach (hold_kinds[i]) hold_kinds[i] = 0;
     foreach (fused_kinds[i]) fused_kinds[i] = 0;
     reset_state();
@@ -782,7 +785,7 @@ module tb_backend
         end
       end
       if (retire_valid_o && retire_ready_i) begin
-        void'(retire_queue.pop_front());
+        repeat (retire_span) void'(retire_queue.pop_front());
         retires_sent++;
       end
 
@@ -860,18 +863,25 @@ module tb_backend
       end else begin
         resolve_valid_o <= 1'b0;
       end
-      // A uop resolves, and a vsetvl gets its return, before its entry retires
-      retire_blocked = 0;
-      foreach (resolve_queue[i]) begin
-        if (retire_queue.size() > 0 && !ftq_older(retire_queue[0].ftq, resolve_queue[i].payload.ftq)) begin
-          retire_blocked = 1;
+      // A retire names the youngest of the due entries at the head of the
+      // queue, so that entries due together retire in one transfer as a
+      // wide back end retires them. A uop resolves, and a vsetvl gets its
+      // return, before its entry retires. A retire held by ready low stays.
+      if (!(retire_valid_o && !retire_ready_i)) begin
+        retire_span = 0;
+        for (int k = 0; k < retire_queue.size() && retire_span == k; k++) begin
+          retire_blocked = retire_queue[k].not_before > cycle;
+          foreach (resolve_queue[i]) begin
+            if (!ftq_older(retire_queue[k].ftq, resolve_queue[i].payload.ftq)) retire_blocked = 1;
+          end
+          if (!retire_blocked) retire_span = k + 1;
         end
-      end
-      if (retire_queue.size() > 0 && retire_queue[0].not_before <= cycle && !retire_blocked) begin
-        retire_valid_o <= 1'b1;
-        retire_ftq_o   <= retire_queue[0].ftq;
-      end else begin
-        retire_valid_o <= 1'b0;
+        if (retire_span > 0) begin
+          retire_valid_o <= 1'b1;
+          retire_ftq_o   <= retire_queue[retire_span-1].ftq;
+        end else begin
+          retire_valid_o <= 1'b0;
+        end
       end
       rename_ready_o <= config_h.chance(config_h.rename_ready_percent) && !ready_hold;
     end

@@ -94,9 +94,8 @@ module tb_l2
     foreach (outstanding[i]) outstanding[i].killed = 1;
   endfunction
 
-  // A request still waiting at the AR port when its line is killed is
-  // killed as well, because the design's buffer for it is already busy.
-  // It is the next request accepted, since a waiting request holds.
+  // A request valid at the AR port when its line is killed is killed as
+  // well. It is the next request accepted, since a valid request holds.
   bit              kill_waiting;
 
   function automatic void kill_waiting_request();

@@ -293,44 +293,40 @@ module tb_top;
   end
 
   // Bursts killed by invalidations and fence.i may be requested again. The
-  // kill is applied at the falling edge, after the L2 model has taken a
-  // request of the same edge, and also covers a request still waiting at
-  // the AR port at that edge.
+  // kill is applied at the falling edge after the transfer, once the L2
+  // model has taken a request of the same edge. It also covers the request
+  // valid at the AR port then: a miss buffer allocated in the transfer cycle
+  // is killed by it, and its address leaves the AR register one cycle later.
   bit              kill_line_due;
   bit              kill_all_due;
-  bit              kill_waiting_due;
   longint unsigned kill_address;
 
   initial begin
-    kill_line_due    = 0;
-    kill_all_due     = 0;
-    kill_waiting_due = 0;
-    kill_address     = 0;
+    kill_line_due = 0;
+    kill_all_due  = 0;
+    kill_address  = 0;
   end
 
   always @(posedge clk) begin
-    kill_line_due    = 0;
-    kill_all_due     = 0;
-    kill_waiting_due = 0;
+    kill_line_due = 0;
+    kill_all_due  = 0;
     if (rst_n && inval_valid && inval_ready) begin
-      kill_line_due    = 1;
-      kill_address     = {inval_line, {LineLsb{1'b0}}};
-      kill_waiting_due = axi_ar_valid && !axi_ar_ready &&
-                         (64'(axi_ar_addr) >> LineLsb) == (kill_address >> LineLsb);
+      kill_line_due = 1;
+      kill_address  = {inval_line, {LineLsb{1'b0}}};
     end
-    if (rst_n && redirect_valid && redirect_ready && redirect.kind == RDR_FENCE_I) begin
-      kill_all_due = 1;
-      if (axi_ar_valid && !axi_ar_ready) kill_waiting_due = 1;
-    end
+    if (rst_n && redirect_valid && redirect_ready && redirect.kind == RDR_FENCE_I) kill_all_due = 1;
   end
 
   always @(negedge clk) begin
-    if (rst_n && kill_line_due) l2.kill_line(kill_address);
+    if (rst_n && kill_line_due) begin
+      l2.kill_line(kill_address);
+      if (axi_ar_valid && (64'(axi_ar_addr) >> LineLsb) == (kill_address >> LineLsb)) l2.kill_waiting_request();
+    end
     if (rst_n && kill_all_due) begin
       if (l2.outstanding.size() > 0) fence_fills_killed++;
       l2.kill_all();
+      if (axi_ar_valid) l2.kill_waiting_request();
     end
-    if (rst_n && kill_waiting_due) l2.kill_waiting_request();
   end
 
   // --------------------------------------------------------------------------
@@ -1798,7 +1794,7 @@ module tb_top;
     while (restarts < 40 && !backend.done) begin
       invalidate(head);
       restarts++;
-      repeat (200 + restarts % 7) @(posedge clk);
+      repeat (600 + restarts % 7) @(posedge clk);
       if (event_counters.uops_uop_cache > previous) refilled++;
       previous = event_counters.uops_uop_cache;
     end
@@ -1947,13 +1943,40 @@ module tb_top;
   // A window held in the uop cache whose line eight lines of its set evict,
   // then patched; its refetch without an invalidation shows the eviction
   task automatic test_uc_evict();
-    int unsigned evictions;
-    int unsigned invals;
-    uop_cache_variant = 1;
-    backend.mark_pc.push_back(symbols_h.get("patch_site"));
-    test_patch(0);
+    longint unsigned site;
+    int unsigned     handled;
+    int unsigned     evictions;
+    int unsigned     sent;
+    site = symbols_h.get("patch_site");
+    backend.defer_low  = site;
+    backend.defer_high = site + 4;
+    backend.hold_kinds[RDR_CSR_REFETCH] = 1;
+    backend.refetch_after_pc.push_back(symbols_h.get("probe_site"));
+    backend.refetch_after_pc.push_back(symbols_h.get("refetch_site"));
+    backend.mark_pc.push_back(site);
+    watch_address = site;
+    watch_on      = 1;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.enabled = 1;
+    handled = 0;
+    while (!backend.done) begin
+      if (backend.redirect_held()) begin
+        if (backend.redirect_queue[0].target != symbols_h.get("probe_site") + 4) begin
+          handled++;
+          backend.apply_deferred_stores();
+          invalidate(site);
+        end
+        sent = backend.redirects_sent;
+        backend.redirect_releases++;
+        while (backend.redirects_sent == sent) @(posedge clk);
+      end
+      @(posedge clk);
+    end
+
+    // A request of the line with no invalidation since the one before it
+    // follows an eviction
     evictions = 0;
-    invals    = 0;
     for (int i = 1; i < watch_requests.size(); i++) begin
       bit invalidated;
       invalidated = 0;
@@ -1962,11 +1985,12 @@ module tb_top;
       end
       if (!invalidated) evictions++;
     end
-    $display("result: %0d requests of the patched line, %0d of them after an eviction, %0d passes from the uop cache",
-             watch_requests.size(), evictions, marks_from(SourceUopCache, symbols_h.get("patch_site")));
+    $display("result: %0d patches, %0d requests of the patched line, %0d of them after an eviction, %0d of %0d calls from the uop cache",
+             handled, watch_requests.size(), evictions, marks_from(SourceUopCache, site), marks_of(site));
+    expect_true(handled >= 32, $sformatf("%0d patches handled", handled));
     expect_true(evictions >= 16, "the patched line was evicted and requested again in half of the patches");
-    expect_true(marks_from(SourceUopCache, symbols_h.get("patch_site")) >= 32,
-                "the patched window came from the uop cache before its eviction");
+    expect_true(marks_from(SourceUopCache, site) >= 32, "the patched window came from the uop cache before its eviction");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
   // The line of a cached window invalidated with the patch in the cycle of
@@ -1982,6 +2006,7 @@ module tb_top;
     backend.defer_low  = site;
     backend.defer_high = site + 4;
     backend.hold_kinds[RDR_CSR_REFETCH] = 1;
+    backend.refetch_after_pc.push_back(symbols_h.get("probe_site"));
     backend.refetch_after_pc.push_back(symbols_h.get("refetch_site"));
     backend.mark_pc.push_back(site);
     settings.loop_buffer_off = 1'b1;
@@ -1989,7 +2014,13 @@ module tb_top;
     backend.enabled = 1;
     handled = 0;
     while (!backend.done) begin
-      if (backend.redirect_held() && backend.deferred_taken > handled) begin
+      // The refetch after the probe changes nothing
+      if (backend.redirect_held() && backend.redirect_queue[0].target == symbols_h.get("probe_site") + 4) begin
+        int unsigned sent;
+        sent = backend.redirects_sent;
+        backend.redirect_releases++;
+        while (backend.redirects_sent == sent) @(posedge clk);
+      end else if (backend.redirect_held() && backend.deferred_taken > handled) begin
         int unsigned sent;
         int unsigned invals;
         sent   = backend.redirects_sent;
@@ -2026,11 +2057,12 @@ module tb_top;
     end
     foreach (offsets[offset]) $display("result: invalidation %0d cycles after the refetch: %0d times", offset,
                                        offsets[offset]);
-    $display("result: %0d patches, %0d passes over the window from the uop cache", handled,
-             marks_from(SourceUopCache, site));
+    $display("result: %0d patches, %0d of %0d passes over the window from the uop cache", handled,
+             marks_from(SourceUopCache, site), marks_of(site));
     expect_true(handled >= 32, $sformatf("%0d patches handled", handled));
     expect_true(offsets.exists(0) && offsets[0] >= 8, "eight invalidations in the cycle of the refetch transfer");
-    expect_true(marks_from(SourceUopCache, site) >= 32, "the window came from the uop cache between the patches");
+    expect_true(marks_from(SourceUopCache, site) >= 32,
+                "the window came from the uop cache after the refetches that change nothing");
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 

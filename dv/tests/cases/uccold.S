@@ -7,7 +7,7 @@
 
   program_start
 
-  li    s0, 5000
+  li    s0, 12000
   li    a1, 1
   li    a2, 2
   j     loop_head

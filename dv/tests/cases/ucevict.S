@@ -22,11 +22,19 @@ patch_loop:
   .globl refetch_site
 refetch_site:
   csrw  mscratch, t1
-  li    s2, 4
+  li    s2, 3
 cached_pass:
   call  patch_site
   addi  s2, s2, -1
   bnez  s2, cached_pass
+
+  /* A refetch that changes nothing, so that the next calls are looked up
+     after the window's fill */
+  .globl probe_site
+probe_site:
+  csrw  mscratch, s0
+  call  patch_site
+  call  patch_site
   call  conflict_first
   call  conflict_first
   .globl evicted_pass
