@@ -85,7 +85,10 @@ later uops until then, are the old path and are dropped. The first uop
 valid after the transfer must carry the redirect's target. The number of
 cycles from the transfer to that uop is the redirect latency. An FTQ entry
 is retired 4 to 16 cycles after a uop of a younger entry has been taken,
-in order, and never before a resolution or vtype return that names it. Stores in the commit log are written into the testbench memory
+in order, and never before a resolution or vtype return that names it. A
+retire names the youngest of the entries due at the head of the queue, so
+entries due together retire in one transfer, as a wide back end retires
+them. Stores in the commit log are written into the testbench memory
 when their instruction is taken, so that code patched by a program is seen
 by fills requested after the store.
 
@@ -181,7 +184,7 @@ hotw24        11,000 iterations of a 14-instruction loop at byte 24 with one
               fusion pair and a middle window of ten uops
 ucwide        4,200 iterations of a loop of three windows of 12 mixed-length
               instructions
-uccold        5,000 iterations of a 16-instruction loop filling the two
+uccold        12,000 iterations of a 16-instruction loop filling the two
               windows of one line
 ucstraddle    a window that ends with the first half of an addi followed by a
               window with a CSR read, then a loop whose head is a 32-bit
@@ -193,12 +196,14 @@ ucstale       24 patches of one instruction behind 256 nops and two one-jump
               entries, each pass run three times
 ucrace        36 passes over one window: from a miss buffer, from the I-cache,
               then patched, each after a CSR write
-ucchk         32 patches of a window that a CSR refetch targets, each followed
-              by five passes over it
+ucchk         32 rounds of three passes over a window after a CSR refetch
+              that changes nothing and three after a CSR refetch that
+              targets the window after patching it
 ucasid        as asid with a 5-instruction loop at the aliased address, 60
               iterations under ASID 1 and 30 under ASID 2, eight runs
-ucevict       32 patches of an instruction called four times, then after
-              two rounds of calls into eight other lines of its I-cache set
+ucevict       32 patches of an instruction called three times, twice more
+              after a CSR refetch that changes nothing, and once after two
+              rounds of calls into eight other lines of its I-cache set
 ucfencei      24 patches of an instruction behind a fence.i in the same line
 ucvtype       a vsetvli to LMUL 4 followed by a branch taken on every fourth
               pass, a vsetvli to LMUL 1, and a window reached under both
@@ -398,8 +403,9 @@ uc_stale_hint                 ucstale       rename held low from the refetch for
 uc_vtype_exit                 ucvtype       20 predicted-taken branches and 20 shared       shortened hit after a vsetvli;
                                             windows delivered by the uop cache              entry vtype compare
 uc_cold_loop                  uccold        iterations 20 to 120 take every uop once from   cold loop; commit near a
-                                            the uop cache; 40 invalidations of the line,    delivery of the same window
-                                            after 30 of which the loop hits again
+                                            the uop cache; 40 invalidations of the line     delivery of the same window
+                                            600 cycles apart, after 30 of which the loop
+                                            hits again
 uc_straddle_switch            ucstraddle    100 first windows and 100 straddling loop       carried first half at a hit-to-
                                             heads from the uop cache, 200 path switches     miss switch
 uc_carried_patch              uccarry       as inval_fetch with the uop cache on; 32        carried line invalidated under
@@ -415,13 +421,12 @@ uc_inval_race                 ucrace        the window's line invalidated 2 to 1
 uc_check_inval                ucchk         the patch written and its line invalidated two  broadcast in the delivery check
                                             cycles before, one cycle before and in the      cycle
                                             cycle of the refetch transfer; new code after
-                                            it; the window from the uop cache in 32 of its
-                                            96 warm passes
+                                            it; the window from the uop cache in 32 passes
+                                            after the refetches that change nothing
 uc_evict                      ucevict       as inval_fetch with the uop cache on; the       eviction of a cached window's
-                                            patched window from the uop cache in 32 of its  line
-                                            64 warm passes, and its line evicted and
-                                            requested again without an invalidation in 16
-                                            patches
+                                            patched window from the uop cache in 32 calls,  line
+                                            and its line evicted and requested again
+                                            without an invalidation in 16 patches
 uc_asid_alias                 ucasid        as asid_switch; the loop head from the uop      aliased cached code under two
                                             cache 50 times under each ASID                  ASIDs
 uc_fence_i_fill               ucfencei      fence.i released 0 to 11 cycles after it        old patched window at rename
@@ -485,8 +490,9 @@ at a time, the configuration registers read back and the identification
 register, and event totals (the four uop counts add up to the uops
 transferred, and the empty-slot count matches the port). An invalidation or
 fence.i kills the L2 model's bursts of its lines at the falling edge after
-its transfer, and also the request still waiting at the AR port in that
-cycle. The event lines may
+its transfer, and also the request of such a line valid at the AR port
+then, because a miss buffer allocated in the transfer cycle is killed and
+sends its address one cycle later. The event lines may
 lag the port by one cycle, so the totals may differ by one cycle's worth of
 slots at the end of a run and by the counts of the cycle in which a reset is
 asserted, which the reset clears.
