@@ -506,7 +506,7 @@ The following results were measured at seed 1 with ``make top-tests``.
 test                           result   note
 =============================  =======  ==================================================
 straight_ipc to asid_switch    pass     13 tests
-mispredict_latency_uop_cache   pass     33 warm redirects, all from the uop cache
+mispredict_latency_uop_cache   pass     31 warm redirects, all from the uop cache
 fusion_sp, sp_adjust_trap      pass     a wrong-path read outside memory is answered
                                         with DECERR (doc/interface.rst, section 4.8)
 inval_fetch, inval_fill,       pass     32 patches each, every fill of the old line held
@@ -524,10 +524,13 @@ eleven ``_fused`` variants     pass
 vsetvl_tags                    pass     eight restarts into one entry, a vsetvl queued at
                                         each, 68 of 68 records delivered
 masked_fma                     pass     64 masked multiply-adds cracked into five-uop parts
-uc_two_ways, uc_trim_bp2,      pass     uop cache connected; uc_stale_hint 66 of 72 first
-uc_stale_hint, uc_cold_loop,            hops from the uop cache, uc_cold_loop 40 of 40
-uc_btb_alias                            restarts hit again, uc_btb_alias 79 aliased
-                                        windows from the uop cache
+hot_loop, hot_fuse_20,         pass     6.000 of 6 slots, every measured uop from the uop
+hot_fuse_24, hot_wide_24,               cache
+uc_two_ways
+uc_trim_bp2, uc_stale_hint,    pass     uc_stale_hint 66 of 72 first hops from the uop
+uc_cold_loop, uc_btb_alias,             cache, uc_cold_loop 40 of 40 restarts hit again,
+uc_asid_alias, uc_evict,                uc_asid_alias 148 and 90 loop heads from the uop
+uc_check_inval                          cache under ASID 1 and 2, uc_evict 52 evictions
 uc_fence_i_fill,               pass
 uc_inval_race,
 uc_reset_delivery
@@ -535,19 +538,14 @@ eleven ``_uc`` variants        pass     fence_i_line_uc and asid_switch_uc witho
                                         delivery check: smcfence clears the uop cache
                                         before every pass and every window of asid holds
                                         an ecall
-hot_loop, hot_fuse_20,         known    one window per cycle from the uop cache, see the
-hot_fuse_24, hot_fuse_28,      failure  next table
-hot_wide_24
+hot_fuse_28                    known    4.500 of 6 slots
+                               failure
 latency_uc_straddle            known    no uop-cache delivery at a straddling target
                                failure
 uc_straddle_switch,            known    a window with a carried half never hits
 uc_carried_patch               failure
-uc_vtype_exit                  known    4 of 202 shortened hits at the taken branch from
-                               failure  the uop cache
-uc_evict, uc_check_inval       known    30 of 64 and 18 of 96 warm passes from the uop
-                               failure  cache
-uc_asid_alias                  known    the loop under ASID 1 from the uop cache in 16 of
-                               failure  240 iterations, under ASID 2 in 90 of 120
+uc_vtype_exit                  known    the join window, cached under LMUL 4, delivered
+                               failure  with 4 uops where LMUL 1 needs one
 hot_loop_lb to lb_inval        known    the loop buffer is not connected
                                failure
 =============================  =======  ==================================================
@@ -558,16 +556,21 @@ in the following table.
 ==============================  ============================  ==========================
 test                            target                        measured
 ==============================  ============================  ==========================
-hot_loop                        5.6 of 6 slots per cycle      4.000
-hot_fuse_20                     5.6 of 6 slots per cycle      2.667
-hot_fuse_24                     5.6 of 6 slots per cycle      3.000
-hot_fuse_28                     5.6 of 6 slots per cycle      3.000
-hot_wide_24                     5.6 of 6 slots per cycle      4.333
+hot_loop                        5.6 of 6 slots per cycle      6.000
+hot_fuse_20                     5.6 of 6 slots per cycle      6.000
+hot_fuse_24                     5.6 of 6 slots per cycle      6.000
+hot_fuse_28                     5.6 of 6 slots per cycle      4.500
+hot_wide_24                     5.6 of 6 slots per cycle      6.000
 uc_two_ways                     5.6 of 6 slots per cycle      6.000
-mispredict_latency_uop_cache    5 cycles or fewer             5, 33 redirects
-latency_uc_straddle             5 cycles or fewer             9, 38 redirects, none from
+mispredict_latency_uop_cache    5 cycles or fewer             5, 31 redirects
+latency_uc_straddle             5 cycles or fewer             9, 41 redirects, none from
                                                               the uop cache
 ==============================  ============================  ==========================
+
+The hot-loop figures depend on the back-end model retiring every due FTQ
+entry in one transfer. When it retired one entry per transfer, the full
+FTQ held a three-window loop to one window per cycle (4.000 slots for
+hot_loop).
 
 The testbench also builds under Verilator 5.052 (``--binary --timing
 --assert``). It was run there by hand before the uop cache was connected:
