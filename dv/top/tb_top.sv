@@ -2075,6 +2075,7 @@ module tb_top;
     int unsigned     runs_from_cache [int unsigned];
     head = 64'h4000_0000 + (symbols_h.get("alias_loop_a") & 64'hFFF);
     backend.mark_pc.push_back(head);
+    settings.loop_buffer_off = 1'b1;
     test_asid_switch();
     foreach (backend.mark_hit_pc[i]) begin
       int unsigned asid;
@@ -2107,7 +2108,10 @@ module tb_top;
     int unsigned     sent_before;
     int unsigned     waited;
     bit              delivering;
-    settings = '0;
+    // The loop buffer is off until the reset so that the uop cache delivers
+    // the hot loop; the reset restores the reset configuration
+    settings                 = '0;
+    settings.loop_buffer_off = 1'b1;
     configure(settings);
     backend.enabled = 1;
     waited     = 0;
@@ -2142,13 +2146,14 @@ module tb_top;
   // Loop-buffer tests
   // --------------------------------------------------------------------------
 
-  // Exits of a marked branch predicted taken right after replayed uops
+  // Exits of a marked branch predicted taken within 16 cycles of replayed
+  // uops, which covers the restart of a delivery path after the replay
   function automatic int unsigned exits_after_replay(longint unsigned pc);
     int unsigned count;
     count = 0;
     foreach (backend.mark_hit_pc[i]) begin
       if (backend.mark_hit_pc[i] == pc && backend.mark_pred_taken[i] &&
-          uops_from(SourceLoop, (backend.mark_cycle[i] > 6) ? backend.mark_cycle[i] - 6 : 0,
+          uops_from(SourceLoop, (backend.mark_cycle[i] > 16) ? backend.mark_cycle[i] - 16 : 0,
                     backend.mark_cycle[i] + 1) > 0) begin
         count++;
       end
