@@ -573,12 +573,13 @@ FTQ held a three-window loop to one window per cycle (4.000 slots for
 hot_loop).
 
 The testbench also builds under Verilator 5.052 (``--binary --timing
---assert``). It was run there by hand before the uop cache was connected:
-uc_fence_i_fill and straight_ipc passed, and uc_check_inval, uc_evict,
-uc_inval_race, uc_stale_hint, uc_cold_loop, uc_trim_bp2, uc_vtype_exit,
-uc_two_ways, lb_exit, lb_call and uc_reset_delivery reached the same
-steered cases as in the simulator. The other new tests, and every test
-with the uop cache connected, were not run there.
+--assert``). Run there by hand at seed 1 with the uop cache connected,
+uc_check_inval, uc_evict, uc_stale_hint, uc_inval_race, uc_cold_loop,
+uc_fence_i_fill and uc_trim_bp2 reach their steered cases and pass.
+uc_vtype_exit fails there on its preconditions (20 predicted-taken
+branches) and does not meet the wrong crack that the simulator run meets,
+because the two draw different random streams. The other new tests were
+not run there.
 
 5.3 Unit test of the decoders
 -----------------------------
