@@ -18,11 +18,16 @@ rtl/flu_btb.sv
 rtl/flu_tage.sv
 rtl/flu_ind_pred.sv
 rtl/flu_ras.sv
+rtl/flu_bpu_bp2.sv
 rtl/flu_bpu.sv
 rtl/flu_itlb.sv
 rtl/flu_icache_miss.sv
 rtl/flu_prefetch.sv
 rtl/flu_icache_store.sv
+rtl/flu_icache_replay.sv
+rtl/flu_icache_f2.sv
+rtl/flu_icache_inval.sv
+rtl/flu_icache_f3.sv
 rtl/flu_icache.sv
 rtl/flu_predecode.sv
 rtl/flu_aligner.sv
