@@ -506,7 +506,7 @@ The following results were measured at seed 1 with ``make top-tests``.
 test                           result   note
 =============================  =======  ==================================================
 straight_ipc to asid_switch    pass     13 tests
-mispredict_latency_uop_cache   pass     31 warm redirects, all from the uop cache
+mispredict_latency_uop_cache   pass     37 warm redirects, all from the uop cache
 fusion_sp, sp_adjust_trap      pass     a wrong-path read outside memory is answered
                                         with DECERR (doc/interface.rst, section 4.8)
 inval_fetch, inval_fill,       pass     32 patches each, every fill of the old line held
@@ -562,8 +562,8 @@ hot_fuse_24                     5.6 of 6 slots per cycle      6.000
 hot_fuse_28                     5.6 of 6 slots per cycle      4.500
 hot_wide_24                     5.6 of 6 slots per cycle      6.000
 uc_two_ways                     5.6 of 6 slots per cycle      6.000
-mispredict_latency_uop_cache    5 cycles or fewer             5, 31 redirects
-latency_uc_straddle             5 cycles or fewer             9, 41 redirects, none from
+mispredict_latency_uop_cache    5 cycles or fewer             5, 37 redirects
+latency_uc_straddle             5 cycles or fewer             9, 39 redirects, none from
                                                               the uop cache
 ==============================  ============================  ==========================
 
@@ -617,6 +617,9 @@ yet.
 * DR-10 with a cached window (a repeated vsetvl window under different
   vtypes), and an unpredicted direct jump in a window delivered from the
   uop cache (the jump rule of DR-9).
+* parity with the uop cache on. The windows of the flipped lines may be
+  served by the uop cache, so the I-cache read that finds the error is not
+  certain, and no variant was made.
 * A miss in the exact cycle in which the fill of its line installs (C1, C2,
   A9). The patch tests refetch the line while its burst is held and
   released, but the cycle of the miss is not steered, and a second install
