@@ -85,7 +85,10 @@ later uops until then, are the old path and are dropped. The first uop
 valid after the transfer must carry the redirect's target. The number of
 cycles from the transfer to that uop is the redirect latency. An FTQ entry
 is retired 4 to 16 cycles after a uop of a younger entry has been taken,
-in order, and never before a resolution or vtype return that names it. Stores in the commit log are written into the testbench memory
+in order, and never before a resolution or vtype return that names it. A
+retire names the youngest of the entries due at the head of the queue, so
+entries due together retire in one transfer, as a wide back end retires
+them. Stores in the commit log are written into the testbench memory
 when their instruction is taken, so that code patched by a program is seen
 by fills requested after the store.
 
@@ -181,7 +184,7 @@ hotw24        11,000 iterations of a 14-instruction loop at byte 24 with one
               fusion pair and a middle window of ten uops
 ucwide        4,200 iterations of a loop of three windows of 12 mixed-length
               instructions
-uccold        3,000 iterations of a 16-instruction loop filling the two
+uccold        12,000 iterations of a 16-instruction loop filling the two
               windows of one line
 ucstraddle    a window that ends with the first half of an addi followed by a
               window with a CSR read, then a loop whose head is a 32-bit
@@ -193,13 +196,17 @@ ucstale       24 patches of one instruction behind 256 nops and two one-jump
               entries, each pass run three times
 ucrace        36 passes over one window: from a miss buffer, from the I-cache,
               then patched, each after a CSR write
-ucchk         32 patches of a window that a CSR refetch targets, each followed
-              by three passes over it
-ucevict       32 patches of an instruction called three times, then after
-              calls into eight other lines of its I-cache set
+ucchk         32 rounds of three passes over a window after a CSR refetch
+              that changes nothing and three after a CSR refetch that
+              targets the window after patching it
+ucasid        as asid with a 5-instruction loop at the aliased address, 60
+              iterations under ASID 1 and 30 under ASID 2, eight runs
+ucevict       32 patches of an instruction called three times, twice more
+              after a CSR refetch that changes nothing, and once after two
+              rounds of calls into eight other lines of its I-cache set
 ucfencei      24 patches of an instruction behind a fence.i in the same line
-ucvtype       a vsetvli to LMUL 4 followed by a branch taken on odd passes, a
-              vsetvli to LMUL 1, and a window reached under both
+ucvtype       a vsetvli to LMUL 4 followed by a branch taken on every fourth
+              pass, a vsetvli to LMUL 1, and a window reached under both
 ucalias       calls into two windows at 0x8000_4000 and 0x8100_C000, which
               share the main BTB row and folded tag, the first with a taken
               branch
@@ -396,8 +403,9 @@ uc_stale_hint                 ucstale       rename held low from the refetch for
 uc_vtype_exit                 ucvtype       20 predicted-taken branches and 20 shared       shortened hit after a vsetvli;
                                             windows delivered by the uop cache              entry vtype compare
 uc_cold_loop                  uccold        iterations 20 to 120 take every uop once from   cold loop; commit near a
-                                            the uop cache; 40 invalidations of the line,    delivery of the same window
-                                            after 30 of which the loop hits again
+                                            the uop cache; 40 invalidations of the line     delivery of the same window
+                                            600 cycles apart, after 30 of which the loop
+                                            hits again
 uc_straddle_switch            ucstraddle    100 first windows and 100 straddling loop       carried first half at a hit-to-
                                             heads from the uop cache, 200 path switches     miss switch
 uc_carried_patch              uccarry       as inval_fetch with the uop cache on; 32        carried line invalidated under
@@ -410,15 +418,17 @@ uc_inval_race                 ucrace        the window's line invalidated 2 to 1
                                             I-cache, then patched; new code after the
                                             patch; no line requested twice while its burst
                                             is live
-uc_check_inval                ucchk         the patch written and its line invalidated 1    broadcast in the delivery check
-                                            cycle before, in, 1 and 2 cycles after the      cycle
-                                            cycle of the refetch transfer, eight times
-                                            each; new code after it; the window from the
-                                            uop cache in 32 passes
+uc_check_inval                ucchk         the patch written and its line invalidated two  broadcast in the delivery check
+                                            cycles before, one cycle before and in the      cycle
+                                            cycle of the refetch transfer; new code after
+                                            it; the window from the uop cache in 32 passes
+                                            after the refetches that change nothing
 uc_evict                      ucevict       as inval_fetch with the uop cache on; the       eviction of a cached window's
-                                            patched window from the uop cache in 32         line
-                                            passes, and its line evicted and requested
-                                            again without an invalidation in 16 patches
+                                            patched window from the uop cache in 32 calls,  line
+                                            and its line evicted and requested again
+                                            without an invalidation in 16 patches
+uc_asid_alias                 ucasid        as asid_switch; the loop head from the uop      aliased cached code under two
+                                            cache 50 times under each ASID                  ASIDs
 uc_fence_i_fill               ucfencei      fence.i released 0 to 11 cycles after it        old patched window at rename
                                             reaches rename; new code after it               behind 6 held fence.i
 uc_reset_delivery             hotloop       reset in a cycle of uop-cache delivery,         reset in mid-delivery
@@ -430,7 +440,8 @@ uc_reset_delivery             hotloop       reset in a cycle of uop-cache delive
                                             fence_i_fill, asid_switch, fusion_sp,
                                             ras_repair, backpressure, sfence_remap) with
                                             the uop cache on and the loop buffer off; the
-                                            uop cache delivered
+                                            uop cache delivered, except in fence_i_line
+                                            and asid_switch, whose programs cannot hit
 hot_loop_lb                   hotloop       as hot_loop with the loop buffer on; 90 % of    replay of a three-window body
                                             the measured uops replayed
 hot_loop_lb_legacy            hotloop       as hot_loop_lb with the uop cache off           replay without the uop cache
@@ -479,8 +490,9 @@ at a time, the configuration registers read back and the identification
 register, and event totals (the four uop counts add up to the uops
 transferred, and the empty-slot count matches the port). An invalidation or
 fence.i kills the L2 model's bursts of its lines at the falling edge after
-its transfer, and also the request still waiting at the AR port in that
-cycle. The event lines may
+its transfer, and also the request of such a line valid at the AR port
+then, because a miss buffer allocated in the transfer cycle is killed and
+sends its address one cycle later. The event lines may
 lag the port by one cycle, so the totals may differ by one cycle's worth of
 slots at the end of a run and by the counts of the cycle in which a reset is
 asserted, which the reset clears.
@@ -488,15 +500,13 @@ asserted, which the reset clears.
 5.2 Status
 ----------
 
-The following results were measured at seed 1 with ``make top-tests``. The
-whole target ran in about 80 s.
+The following results were measured at seed 1 with ``make top-tests``.
 
 =============================  =======  ==================================================
 test                           result   note
 =============================  =======  ==================================================
 straight_ipc to asid_switch    pass     13 tests
-hot_loop,                      known    need the uop cache, which is not connected
-mispredict_latency_uop_cache   failure
+mispredict_latency_uop_cache   pass     37 warm redirects, all from the uop cache
 fusion_sp, sp_adjust_trap      pass     a wrong-path read outside memory is answered
                                         with DECERR (doc/interface.rst, section 4.8)
 inval_fetch, inval_fill,       pass     32 patches each, every fill of the old line held
@@ -514,7 +524,62 @@ eleven ``_fused`` variants     pass
 vsetvl_tags                    pass     eight restarts into one entry, a vsetvl queued at
                                         each, 68 of 68 records delivered
 masked_fma                     pass     64 masked multiply-adds cracked into five-uop parts
+hot_loop, hot_fuse_20,         pass     6.000 of 6 slots, every measured uop from the uop
+hot_fuse_24, hot_wide_24,               cache
+uc_two_ways
+uc_trim_bp2, uc_stale_hint,    pass     uc_stale_hint 66 of 72 first hops from the uop
+uc_cold_loop, uc_btb_alias,             cache, uc_cold_loop 40 of 40 restarts hit again,
+uc_asid_alias, uc_evict,                uc_asid_alias 148 and 90 loop heads from the uop
+uc_check_inval                          cache under ASID 1 and 2, uc_evict 52 evictions
+uc_fence_i_fill,               pass
+uc_inval_race,
+uc_reset_delivery
+eleven ``_uc`` variants        pass     fence_i_line_uc and asid_switch_uc without the
+                                        delivery check: smcfence clears the uop cache
+                                        before every pass and every window of asid holds
+                                        an ecall
+hot_fuse_28                    known    4.500 of 6 slots
+                               failure
+latency_uc_straddle            known    no uop-cache delivery at a straddling target
+                               failure
+uc_straddle_switch,            known    a window with a carried half never hits
+uc_carried_patch               failure
+uc_vtype_exit                  known    the join window, cached under LMUL 4, delivered
+                               failure  with 4 uops where LMUL 1 needs one
+hot_loop_lb to lb_inval        known    the loop buffer is not connected
+                               failure
 =============================  =======  ==================================================
+
+The uop-cache figures measured with ``make top-tests`` at seed 1 are given
+in the following table.
+
+==============================  ============================  ==========================
+test                            target                        measured
+==============================  ============================  ==========================
+hot_loop                        5.6 of 6 slots per cycle      6.000
+hot_fuse_20                     5.6 of 6 slots per cycle      6.000
+hot_fuse_24                     5.6 of 6 slots per cycle      6.000
+hot_fuse_28                     5.6 of 6 slots per cycle      4.500
+hot_wide_24                     5.6 of 6 slots per cycle      6.000
+uc_two_ways                     5.6 of 6 slots per cycle      6.000
+mispredict_latency_uop_cache    5 cycles or fewer             5, 37 redirects
+latency_uc_straddle             5 cycles or fewer             9, 39 redirects, none from
+                                                              the uop cache
+==============================  ============================  ==========================
+
+The hot-loop figures depend on the back-end model retiring every due FTQ
+entry in one transfer. When it retired one entry per transfer, the full
+FTQ held a three-window loop to one window per cycle (4.000 slots for
+hot_loop).
+
+The testbench also builds under Verilator 5.052 (``--binary --timing
+--assert``). Run there by hand at seed 1 with the uop cache connected,
+uc_check_inval, uc_evict, uc_stale_hint, uc_inval_race, uc_cold_loop,
+uc_fence_i_fill and uc_trim_bp2 reach their steered cases and pass.
+uc_vtype_exit fails there on its preconditions (20 predicted-taken
+branches) and does not meet the wrong crack that the simulator run meets,
+because the two draw different random streams. The other new tests were
+not run there.
 
 5.3 Unit test of the decoders
 -----------------------------
@@ -552,6 +617,9 @@ yet.
 * DR-10 with a cached window (a repeated vsetvl window under different
   vtypes), and an unpredicted direct jump in a window delivered from the
   uop cache (the jump rule of DR-9).
+* parity with the uop cache on. The windows of the flipped lines may be
+  served by the uop cache, so the I-cache read that finds the error is not
+  certain, and no variant was made.
 * A miss in the exact cycle in which the fill of its line installs (C1, C2,
   A9). The patch tests refetch the line while its burst is held and
   released, but the cycle of the miss is not steered, and a second install

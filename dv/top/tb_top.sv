@@ -293,44 +293,40 @@ module tb_top;
   end
 
   // Bursts killed by invalidations and fence.i may be requested again. The
-  // kill is applied at the falling edge, after the L2 model has taken a
-  // request of the same edge, and also covers a request still waiting at
-  // the AR port at that edge.
+  // kill is applied at the falling edge after the transfer, once the L2
+  // model has taken a request of the same edge. It also covers the request
+  // valid at the AR port then: a miss buffer allocated in the transfer cycle
+  // is killed by it, and its address leaves the AR register one cycle later.
   bit              kill_line_due;
   bit              kill_all_due;
-  bit              kill_waiting_due;
   longint unsigned kill_address;
 
   initial begin
-    kill_line_due    = 0;
-    kill_all_due     = 0;
-    kill_waiting_due = 0;
-    kill_address     = 0;
+    kill_line_due = 0;
+    kill_all_due  = 0;
+    kill_address  = 0;
   end
 
   always @(posedge clk) begin
-    kill_line_due    = 0;
-    kill_all_due     = 0;
-    kill_waiting_due = 0;
+    kill_line_due = 0;
+    kill_all_due  = 0;
     if (rst_n && inval_valid && inval_ready) begin
-      kill_line_due    = 1;
-      kill_address     = {inval_line, {LineLsb{1'b0}}};
-      kill_waiting_due = axi_ar_valid && !axi_ar_ready &&
-                         (64'(axi_ar_addr) >> LineLsb) == (kill_address >> LineLsb);
+      kill_line_due = 1;
+      kill_address  = {inval_line, {LineLsb{1'b0}}};
     end
-    if (rst_n && redirect_valid && redirect_ready && redirect.kind == RDR_FENCE_I) begin
-      kill_all_due = 1;
-      if (axi_ar_valid && !axi_ar_ready) kill_waiting_due = 1;
-    end
+    if (rst_n && redirect_valid && redirect_ready && redirect.kind == RDR_FENCE_I) kill_all_due = 1;
   end
 
   always @(negedge clk) begin
-    if (rst_n && kill_line_due) l2.kill_line(kill_address);
+    if (rst_n && kill_line_due) begin
+      l2.kill_line(kill_address);
+      if (axi_ar_valid && (64'(axi_ar_addr) >> LineLsb) == (kill_address >> LineLsb)) l2.kill_waiting_request();
+    end
     if (rst_n && kill_all_due) begin
       if (l2.outstanding.size() > 0) fence_fills_killed++;
       l2.kill_all();
+      if (axi_ar_valid) l2.kill_waiting_request();
     end
-    if (rst_n && kill_waiting_due) l2.kill_waiting_request();
   end
 
   // --------------------------------------------------------------------------
@@ -1669,17 +1665,22 @@ module tb_top;
   task automatic test_uc_trim();
     longint unsigned branch;
     int unsigned     taken_from_cache;
+    int unsigned     taken;
     branch = symbols_h.get("trim_branch");
     settings.loop_buffer_off = 1'b1;
     configure(settings);
     backend.mark_pc.push_back(branch);
     start_and_finish();
     taken_from_cache = 0;
+    taken            = 0;
     foreach (backend.mark_hit_pc[i]) begin
-      if (backend.mark_pred_taken[i] && source_near(SourceUopCache, backend.mark_cycle[i])) taken_from_cache++;
+      if (backend.mark_pred_taken[i]) begin
+        taken++;
+        if (source_near(SourceUopCache, backend.mark_cycle[i])) taken_from_cache++;
+      end
     end
-    $display("result: %0d BP2 overrides, %0d predicted-taken branches delivered by the uop cache, %0d sp checks",
-             event_counters.bp2_override, taken_from_cache, backend.sp_delta_checks);
+    $display("result: %0d BP2 overrides, %0d predicted-taken branches, %0d of them delivered by the uop cache, %0d sp checks",
+             event_counters.bp2_override, taken, taken_from_cache, backend.sp_delta_checks);
     expect_true(event_counters.bp2_override >= 50, "BP2 overrode BP1 at least 50 times");
     expect_true(taken_from_cache >= 50, "the taken branch came from the uop cache at least 50 times");
     expect_true(backend.sp_delta_checks > 0, "stack delta of every uop compared with the model");
@@ -1737,21 +1738,23 @@ module tb_top;
   task automatic test_uc_vtype();
     int unsigned short_hits;
     int unsigned join_hits;
+    int unsigned taken;
     settings.loop_buffer_off = 1'b1;
     configure(settings);
     backend.mark_pc.push_back(symbols_h.get("vtype_branch"));
     backend.mark_pc.push_back(symbols_h.get("vtype_join"));
     start_and_finish();
     short_hits = 0;
+    taken      = 0;
     foreach (backend.mark_hit_pc[i]) begin
-      if (backend.mark_hit_pc[i] == symbols_h.get("vtype_branch") && backend.mark_pred_taken[i] &&
-          source_near(SourceUopCache, backend.mark_cycle[i])) begin
-        short_hits++;
+      if (backend.mark_hit_pc[i] == symbols_h.get("vtype_branch") && backend.mark_pred_taken[i]) begin
+        taken++;
+        if (source_near(SourceUopCache, backend.mark_cycle[i])) short_hits++;
       end
     end
     join_hits = marks_from(SourceUopCache, symbols_h.get("vtype_join"));
-    $display("result: %0d predicted-taken branches and %0d shared windows delivered by the uop cache",
-             short_hits, join_hits);
+    $display("result: %0d predicted-taken branches, %0d of them and %0d shared windows delivered by the uop cache",
+             taken, short_hits, join_hits);
     expect_true(short_hits >= 20, "shortened hits ending at the taken branch");
     expect_true(join_hits >= 20, "the shared window came from the uop cache");
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
@@ -1791,7 +1794,7 @@ module tb_top;
     while (restarts < 40 && !backend.done) begin
       invalidate(head);
       restarts++;
-      repeat (60 + restarts % 7) @(posedge clk);
+      repeat (600 + restarts % 7) @(posedge clk);
       if (event_counters.uops_uop_cache > previous) refilled++;
       previous = event_counters.uops_uop_cache;
     end
@@ -1940,13 +1943,40 @@ module tb_top;
   // A window held in the uop cache whose line eight lines of its set evict,
   // then patched; its refetch without an invalidation shows the eviction
   task automatic test_uc_evict();
-    int unsigned evictions;
-    int unsigned invals;
-    uop_cache_variant = 1;
-    backend.mark_pc.push_back(symbols_h.get("patch_site"));
-    test_patch(0);
+    longint unsigned site;
+    int unsigned     handled;
+    int unsigned     evictions;
+    int unsigned     sent;
+    site = symbols_h.get("patch_site");
+    backend.defer_low  = site;
+    backend.defer_high = site + 4;
+    backend.hold_kinds[RDR_CSR_REFETCH] = 1;
+    backend.refetch_after_pc.push_back(symbols_h.get("probe_site"));
+    backend.refetch_after_pc.push_back(symbols_h.get("refetch_site"));
+    backend.mark_pc.push_back(site);
+    watch_address = site;
+    watch_on      = 1;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.enabled = 1;
+    handled = 0;
+    while (!backend.done) begin
+      if (backend.redirect_held()) begin
+        if (backend.redirect_queue[0].target != symbols_h.get("probe_site") + 4) begin
+          handled++;
+          backend.apply_deferred_stores();
+          invalidate(site);
+        end
+        sent = backend.redirects_sent;
+        backend.redirect_releases++;
+        while (backend.redirects_sent == sent) @(posedge clk);
+      end
+      @(posedge clk);
+    end
+
+    // A request of the line with no invalidation since the one before it
+    // follows an eviction
     evictions = 0;
-    invals    = 0;
     for (int i = 1; i < watch_requests.size(); i++) begin
       bit invalidated;
       invalidated = 0;
@@ -1955,16 +1985,19 @@ module tb_top;
       end
       if (!invalidated) evictions++;
     end
-    $display("result: %0d requests of the patched line, %0d of them after an eviction, %0d passes from the uop cache",
-             watch_requests.size(), evictions, marks_from(SourceUopCache, symbols_h.get("patch_site")));
+    $display("result: %0d patches, %0d requests of the patched line, %0d of them after an eviction, %0d of %0d calls from the uop cache",
+             handled, watch_requests.size(), evictions, marks_from(SourceUopCache, site), marks_of(site));
+    expect_true(handled >= 32, $sformatf("%0d patches handled", handled));
     expect_true(evictions >= 16, "the patched line was evicted and requested again in half of the patches");
-    expect_true(marks_from(SourceUopCache, symbols_h.get("patch_site")) >= 32,
-                "the patched window came from the uop cache before its eviction");
+    expect_true(marks_from(SourceUopCache, site) >= 32, "the patched window came from the uop cache before its eviction");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
   // The line of a cached window invalidated with the patch in the cycle of
-  // the refetch that targets it, one cycle before or after, so that the
-  // broadcast meets the delivery check of the first request
+  // the refetch that targets it, or one or two cycles before, so that the
+  // broadcast meets the delivery check of the first request. A later
+  // invalidation may legally let the old uops through, because the target
+  // is read in cycle 1.
   task automatic test_uc_check_inval();
     longint unsigned site;
     int unsigned     handled;
@@ -1973,6 +2006,7 @@ module tb_top;
     backend.defer_low  = site;
     backend.defer_high = site + 4;
     backend.hold_kinds[RDR_CSR_REFETCH] = 1;
+    backend.refetch_after_pc.push_back(symbols_h.get("probe_site"));
     backend.refetch_after_pc.push_back(symbols_h.get("refetch_site"));
     backend.mark_pc.push_back(site);
     settings.loop_buffer_off = 1'b1;
@@ -1980,7 +2014,13 @@ module tb_top;
     backend.enabled = 1;
     handled = 0;
     while (!backend.done) begin
-      if (backend.redirect_held() && backend.deferred_taken > handled) begin
+      // The refetch after the probe changes nothing
+      if (backend.redirect_held() && backend.redirect_queue[0].target == symbols_h.get("probe_site") + 4) begin
+        int unsigned sent;
+        sent = backend.redirects_sent;
+        backend.redirect_releases++;
+        while (backend.redirects_sent == sent) @(posedge clk);
+      end else if (backend.redirect_held() && backend.deferred_taken > handled) begin
         int unsigned sent;
         int unsigned invals;
         sent   = backend.redirects_sent;
@@ -1992,25 +2032,20 @@ module tb_top;
         // as is an invalidation pushed in the same cycle
         @(negedge clk);
         while (backend.retire_queue.size() > 0 || backend.resolve_queue.size() > 0) @(negedge clk);
-        case (handled % 4)
+        case (handled % 3)
           0: begin
             inval.push(site);
             backend.redirect_releases++;
           end
           1: begin
-            backend.redirect_releases++;
-            @(negedge clk);
-            inval.push(site);
-          end
-          2: begin
             inval.push(site);
             @(negedge clk);
             backend.redirect_releases++;
           end
           default: begin
-            backend.redirect_releases++;
-            repeat (2) @(negedge clk);
             inval.push(site);
+            repeat (2) @(negedge clk);
+            backend.redirect_releases++;
           end
         endcase
         while (backend.redirects_sent == sent || inval.sent == invals) @(posedge clk);
@@ -2022,13 +2057,48 @@ module tb_top;
     end
     foreach (offsets[offset]) $display("result: invalidation %0d cycles after the refetch: %0d times", offset,
                                        offsets[offset]);
-    $display("result: %0d patches, %0d passes over the window from the uop cache", handled,
-             marks_from(SourceUopCache, site));
+    $display("result: %0d patches, %0d of %0d passes over the window from the uop cache", handled,
+             marks_from(SourceUopCache, site), marks_of(site));
     expect_true(handled >= 32, $sformatf("%0d patches handled", handled));
-    expect_true(offsets.exists(0) && offsets[0] >= 4 && offsets.exists(1) && offsets[1] >= 4,
-                "invalidations in the refetch cycle and the cycle after, four of each");
-    expect_true(marks_from(SourceUopCache, site) >= 32, "the window came from the uop cache between the patches");
+    expect_true(offsets.exists(0) && offsets[0] >= 8, "eight invalidations in the cycle of the refetch transfer");
+    expect_true(marks_from(SourceUopCache, site) >= 32,
+                "the window came from the uop cache after the refetches that change nothing");
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Loops at one virtual address under two ASIDs, each held in the uop
+  // cache, with ASID switches and no sfence.vma between them
+  task automatic test_uc_asid_alias();
+    longint unsigned head;
+    int unsigned     from_cache [int unsigned];
+    int unsigned     runs [int unsigned];
+    int unsigned     runs_from_cache [int unsigned];
+    head = 64'h4000_0000 + (symbols_h.get("alias_loop_a") & 64'hFFF);
+    backend.mark_pc.push_back(head);
+    settings.loop_buffer_off = 1'b1;
+    test_asid_switch();
+    foreach (backend.mark_hit_pc[i]) begin
+      int unsigned asid;
+      int unsigned run;
+      asid = 0;
+      run  = 0;
+      for (int record = 0; record < int'(backend.mark_count[i]) && record < trace_h.records.size(); record++) begin
+        if ((trace_h.records[record].flags & TraceSatp) != 0) begin
+          asid = int'(trace_h.records[record].satp[59:44]);
+          run++;
+        end
+      end
+      runs[run]++;
+      if (!source_near(SourceUopCache, backend.mark_cycle[i])) continue;
+      from_cache[asid]++;
+      runs_from_cache[run]++;
+    end
+    foreach (runs[run]) $display("result: run %0d: %0d loop heads, %0d from the uop cache", run, runs[run],
+                                 runs_from_cache.exists(run) ? runs_from_cache[run] : 0);
+    foreach (from_cache[asid]) $display("result: ASID %0d: the aliased loop head %0d times from the uop cache", asid,
+                                         from_cache[asid]);
+    expect_true(from_cache.exists(1) && from_cache[1] >= 50 && from_cache.exists(2) && from_cache[2] >= 50,
+                "the aliased loop came from the uop cache under both ASIDs");
   endtask
 
   // Reset while the uop cache delivers, with a redirect and an
@@ -2038,12 +2108,15 @@ module tb_top;
     int unsigned     sent_before;
     int unsigned     waited;
     bit              delivering;
-    settings = '0;
+    // The loop buffer is off until the reset so that the uop cache delivers
+    // the hot loop; the reset restores the reset configuration
+    settings                 = '0;
+    settings.loop_buffer_off = 1'b1;
     configure(settings);
     backend.enabled = 1;
     waited     = 0;
     delivering = 0;
-    while (!delivering && waited < 100000 && !backend.done) begin
+    while (!delivering && waited < 40000 && !backend.done) begin
       @(negedge clk);
       delivering = backend.instructions > 6000 && events.uops_uop_cache != '0 && rename_valid != '0;
       waited++;
@@ -2073,13 +2146,14 @@ module tb_top;
   // Loop-buffer tests
   // --------------------------------------------------------------------------
 
-  // Exits of a marked branch predicted taken right after replayed uops
+  // Exits of a marked branch predicted taken within 16 cycles of replayed
+  // uops, which covers the restart of a delivery path after the replay
   function automatic int unsigned exits_after_replay(longint unsigned pc);
     int unsigned count;
     count = 0;
     foreach (backend.mark_hit_pc[i]) begin
       if (backend.mark_hit_pc[i] == pc && backend.mark_pred_taken[i] &&
-          uops_from(SourceLoop, (backend.mark_cycle[i] > 6) ? backend.mark_cycle[i] - 6 : 0,
+          uops_from(SourceLoop, (backend.mark_cycle[i] > 16) ? backend.mark_cycle[i] - 16 : 0,
                     backend.mark_cycle[i] + 1) > 0) begin
         count++;
       end
@@ -2092,6 +2166,7 @@ module tb_top;
   task automatic test_lb_exit();
     int unsigned straddle_exits;
     int unsigned vset_exits;
+    int unsigned predicted;
     settings.uop_cache_off   = 1'b0;
     settings.loop_buffer_off = 1'b0;
     configure(settings);
@@ -2100,8 +2175,10 @@ module tb_top;
     start_and_finish();
     straddle_exits = exits_after_replay(symbols_h.get("straddle_exit"));
     vset_exits     = exits_after_replay(symbols_h.get("vset_exit"));
-    $display("result: %0d replayed uops, predicted exits after replay: %0d at the straddle, %0d at the vsetvli",
-             event_counters.uops_loop, straddle_exits, vset_exits);
+    predicted      = 0;
+    foreach (backend.mark_hit_pc[i]) if (backend.mark_pred_taken[i]) predicted++;
+    $display("result: %0d replayed uops, %0d predicted exits, after replay: %0d at the straddle, %0d at the vsetvli",
+             event_counters.uops_loop, predicted, straddle_exits, vset_exits);
     expect_true(straddle_exits >= 50, "replay ended at the predicted exit behind the carried half");
     expect_true(vset_exits >= 50, "replay ended at the predicted exit between the two vsetvli");
     expect_true(backend.sp_delta_checks > 0, "stack delta of every uop compared with the model");
@@ -2296,6 +2373,7 @@ module tb_top;
       "uc_evict":           test_uc_evict();
       "uc_check_inval":     test_uc_check_inval();
       "uc_reset_delivery":  test_uc_reset_delivery();
+      "uc_asid_alias":      test_uc_asid_alias();
       "lb_exit":            test_lb_exit();
       "lb_call":            test_lb_call();
       "lb_fence_i":         test_lb_fence_i();
@@ -2331,7 +2409,9 @@ module tb_top;
                 (backend.empty_slots <= event_counters.rename_empty_slots + backend.reset_empty_slots +
                                         RenameWidth),
                 "event count of empty rename slots matches the port");
-    if (uop_cache_variant) expect_uop_cache_delivered();
+    // The fence.i of smcfence clears the uop cache before every pass, and
+    // every window of asid holds an ecall, so neither program can hit
+    if (uop_cache_variant && !(base_name inside {"fence_i_line", "asid_switch"})) expect_uop_cache_delivered();
     $display("l2: %0d reads, %0d error beats, at most %0d outstanding; walker: %0d walks",
              l2.requests, l2.error_responses, l2.max_outstanding, walker.walks);
     if (backend.error_count + l2.error_count + walker.error_count + check_failures == 0) begin
