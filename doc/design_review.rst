@@ -49,12 +49,12 @@ DR-5   A look-ahead hit goes stale when a      high, wrong   Look-ahead marks ar
        replaces the marked ways before                       current tags and falls back to the
        delivery.                                             legacy path from the entry start.
 DR-6   A look-ahead cannot know the entry      high, wrong   The exit vtype is part of the tag     Top test uc_vtype_exit, a known failure
-       vtype. A vsetvli in one entry changes   uops          and is compared at delivery, and a    (its windows do not come from the uop cache).
+       vtype. A vsetvli in one entry changes   uops          and is compared at delivery, and a    on its count of shortened hits.
        LMUL, and the next entry, looked up in                mismatch falls back to the legacy
        the same cycle, delivers one uop where                path.
        four are needed.
-DR-7   Several entries of a cold loop miss     high,         A commit replaces any way that holds  Top test uc_cold_loop (every warm uop once),
-       before the first fill commits, so two   repeated      the same window and entry parcel.     a known failure on its refill count.
+DR-7   Several entries of a cold loop miss     high,         A commit replaces any way that holds  Top test uc_cold_loop (every warm uop once).
+       before the first fill commits, so two   repeated      the same window and entry parcel.
        ways hold one window and both hit.      uops
 DR-8   After a uop-cache delivery of a         high, lost    Carry-out flag per window, legacy     Aligner unit test (carried halves across
        carried first half, the legacy path     instructions  fetch from parcel -1 by reading the   windows and pages) and top test
@@ -84,18 +84,18 @@ DR-13  After a reset of the block alone, a     high, wrong   The walker and the 
        the reset answers the first request                   without a request is asserted.        and a fill outstanding, redirect in the
        after it.                                                                                   first cycle after reset).
 DR-14  Two way reads per cycle across          high, target  Three way reads per cycle from        Top tests hot_fuse_20, hot_fuse_24,
-       entries: a 12-instruction loop with     missed        distinct banks over up to three       hot_fuse_28 and hot_wide_24, known failures
-       four fused pairs is 8 uops in three                   entries, 8 uops packed across         because the back-end model retires one FTQ
-       ways, and a loop head at byte 24 with                 entries, and a victim rule that       entry per cycle.
+       entries: a 12-instruction loop with     missed        distinct banks over up to three       hot_fuse_28 and hot_wide_24 (6.00 slots
+       four fused pairs is 8 uops in three                   entries, 8 uops packed across         each).
+       ways, and a loop head at byte 24 with                 entries, and a victim rule that
        one fused pair is 11 uops in four                     covers three consecutive windows.
        ways.
 DR-15  A loop-buffer replay that ends          high, lost    Each locked entry keeps carry-out,    Top test lb_exit, a known failure (loop
        mid-body at a predicted exit restores   instruction   exit vtype and exit delta, and the    buffer not built).
        carry-out, vtype and stack delta set    or wrong      replay end writes them as the next
        before the lock.                        crack         entry's start.
-DR-16  A broadcast in the cycle of a           medium,       A broadcast in the check cycle fails  Top tests uc_check_inval (no stale uop,
-       delivery check is not seen by it, and   stale hit or  the check, and cycle 1 also looks up  a known failure on its uop-cache share)
-       a restart to parcel 15 has no cycle-1   latency       the next window when the target is    and latency_uc_straddle, a known failure
+DR-16  A broadcast in the cycle of a           medium,       A broadcast in the check cycle fails  Top tests uc_check_inval and
+       delivery check is not seen by it, and   stale hit or  the check, and cycle 1 also looks up  latency_uc_straddle, the latter a known
+       a restart to parcel 15 has no cycle-1   latency       the next window when the target is    failure
        lookup of the carried-in next window.   missed        the last parcel.                      (straddling windows are not cached).
 R2-1   An interrupt or breakpoint at an        high, wrong   Traps and refetches echo the delta    Top tests sp_adjust_trap (refetch at stack
        unretired ``addi sp, sp, -32`` echoes   sp            and vtype after the last retired      adjustments) and trap_sp_adjust (trap at an

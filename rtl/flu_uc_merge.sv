@@ -167,11 +167,43 @@ module flu_uc_merge
     end
   end
 
-  assign beat_failed = |record_fail;
+  // The record of an entry comes with its last beat. An entry that starts
+  // in this beat, continues into the next one and holds a vector uop fails
+  // here, because its vtype check would come after its first uops had left
+  // and could no longer withdraw them.
+  logic           cont_present;
+  uc_beat_entry_t cont_entry;
+  logic           cont_vec;
+  logic           cont_fail;
+
+  always_comb begin
+    cont_present = 1'b0;
+    cont_entry   = '0;
+    cont_vec     = 1'b0;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (dlv_i.valid[slot]) begin
+        cont_present = !dlv_i.record_valid[dlv_i.entry[slot]];
+        cont_entry   = dlv_i.entry[slot];
+      end
+    end
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (dlv_i.valid[slot] && (dlv_i.entry[slot] == cont_entry) && uc_is_vec(dlv_i.uops[slot])) begin
+        cont_vec = 1'b1;
+      end
+    end
+  end
+
+  assign cont_fail   = cont_present && cont_vec && ((cont_entry != '0) || !cont_q) &&
+      !(|record_fail);
+  assign beat_failed = (|record_fail) || cont_fail;
+
+  uc_beat_entry_t fail_at;
+
+  assign fail_at = cont_fail ? cont_entry : fail_entry;
 
   always_comb begin
     for (int slot = 0; slot < DeliverWidth; slot++) begin
-      beat_keep[slot] = dlv_i.valid[slot] && (!beat_failed || (dlv_i.entry[slot] < fail_entry));
+      beat_keep[slot] = dlv_i.valid[slot] && (!beat_failed || (dlv_i.entry[slot] < fail_at));
     end
   end
 
@@ -329,7 +361,7 @@ module flu_uc_merge
   assign pass_valid_o        = beat_fire && (pass_count != '0);
   assign pass_next_o         = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(pass_count));
   assign fail_valid_o        = beat_fire && beat_failed;
-  assign fail_ftq_o          = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(fail_entry));
+  assign fail_ftq_o          = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(fail_at));
   assign legacy_last_valid_o = legacy_last_q;
   assign legacy_last_ftq_o   = legacy_ftq_q;
   assign legacy_last_end_o   = legacy_end_q;
@@ -356,6 +388,7 @@ module flu_uc_merge
   `FLU_ASSERT(OneFailure_A, $onehot0(record_fail))
   `FLU_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
   `FLU_COVER(BeatFailed_C, beat_fire && beat_failed)
+  `FLU_COVER(SplitVectorFailed_C, beat_fire && cont_fail)
   `FLU_COVER(ThreeRecords_C, beat_fire && (pass_count == 3))
   `FLU_COVER(LegacyDropped_C, (mode_i == PATH_UC) && seq_any)
 
