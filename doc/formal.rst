@@ -147,7 +147,11 @@ TailMatchesModel_P       proved unbounded
 =======================  ===============================================
 
 The proof of the queue as shipped took 1,720 s of wall time on one core of a
-shared machine (``make formal FORMAL_RUNS=ftq:prove``). A bounded run of all eleven properties found no failure in
+shared machine (``make formal FORMAL_RUNS=ftq:prove``). With the path
+choice (``flu_ftq_path``) in the queue, the proof reads it and assumes the
+uop cache disabled (``flu_formal_uc_off.sv``), so every entry takes the
+legacy path that the properties describe. That run passed in 973 s. The
+path choice itself is checked by its unit test, not by a proof. A bounded run of all eleven properties found no failure in
 the first 15 cycles before it was stopped.
 
 4 Predecode and aligner
