@@ -48,8 +48,8 @@ DR-5   A look-ahead hit goes stale when a      high, wrong   Look-ahead marks ar
        fill or an inclusion invalidation       uops or hang  delivery check in cycle 4 uses the
        replaces the marked ways before                       current tags and falls back to the
        delivery.                                             legacy path from the entry start.
-DR-6   A look-ahead cannot know the entry      high, wrong   The exit vtype is part of the tag     Top test uc_vtype_exit, a known failure
-       vtype. A vsetvli in one entry changes   uops          and is compared at delivery, and a    on its count of shortened hits.
+DR-6   A look-ahead cannot know the entry      high, wrong   The exit vtype is part of the tag     Top test uc_vtype_exit.
+       vtype. A vsetvli in one entry changes   uops          and is compared at delivery, and a
        LMUL, and the next entry, looked up in                mismatch falls back to the legacy
        the same cycle, delivers one uop where                path.
        four are needed.
@@ -115,8 +115,7 @@ R2-4   On the uop-cache path the tracker       high, wrong   The delta after eac
        and a trimmed instruction's sync uop                  delta after the last kept uop to the
        can be lost.                                          tracker before its next group.
 R2-5   A hit shortened by a taken branch       high, wrong   A shortened hit clears carry-out and  Uop-cache unit test (shortened hit after a
-                                                                                                   vsetvli) and top test uc_vtype_exit, a
-                                                                                                   known failure.
+                                                                                                   vsetvli) and top test uc_vtype_exit.
        applies the exit vtype and carry-out    crack counts  takes the exit vtype from the last
        of the whole cached window.                           vtype setter kept, else the entry
                                                              vtype.

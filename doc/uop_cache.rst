@@ -463,15 +463,13 @@ port                       connected to
 ``uop_cache_miss_o``       not used. The ``uop_cache_miss`` event comes from the path choice.
 =========================  ===========================================================================
 
-The merge checks each record when its beat transfers. A record fails on
-``hit`` = 0, on a vector window whose entry vtype differs from the tracked
-vtype at the entry start or is unknown, and on a start that disagrees with
-the carry state (-1 exactly when the entry before it ended with a
-carry-out). An entry that starts in a beat, continues into the next one
-and holds a vector uop in the first beat fails there, because its vtype
-check would come with its record after its first uops had left. The uops
-of the failed entry and of every younger entry in the beat are dropped,
-and the legacy path refetches from the failed entry. The
+The merge checks the record of each entry in the beat where the entry
+starts, which every beat of the entry carries. A record fails on ``hit`` =
+0, on a vector window whose entry vtype differs from the tracked vtype at
+the entry start or is unknown, and on a start that disagrees with the carry
+state (-1 exactly when the entry before it ended with a carry-out). The
+uops of the failed entry and of every younger entry in the beat are
+dropped, and the legacy path refetches from the failed entry. The
 trim stage (``flu_uc_trim``) sits between the tracker and the queue and
 cuts the restart target to its final end with the rules of section 4.3.
 The fill former keeps the I-cache (set, way) of every FTQ entry's window

@@ -135,9 +135,10 @@ module flu_uc_merge
     end
   end
 
-  // Delivery check of each entry that ends in the beat: the tag check, the
-  // tracked vtype of a vector window and the carry state left by the entry
-  // before it
+  // Delivery check of each entry in the beat: the tag check, and in the beat
+  // where the entry starts, the tracked vtype of a vector window and the
+  // carry state left by the entry before it. Every beat of an entry carries
+  // its record, so the check is made before its first uop leaves.
   always_comb begin
     logic carry_in;
     logic earlier_fail;
@@ -153,8 +154,9 @@ module flu_uc_merge
            (entry_vstate[entry].vtype != dlv_i.records[entry].entry_vtype));
       start_bad = carry_in ? (dlv_i.records[entry].start != CarriedStart) :
                              (dlv_i.records[entry].start == CarriedStart);
-      record_fail[entry] = dlv_i.record_valid[entry] && !earlier_fail &&
-          (!dlv_i.records[entry].hit || vtype_bad || start_bad);
+      record_fail[entry] = dlv_i.entry_valid[entry] && !earlier_fail &&
+          (!dlv_i.records[entry].hit ||
+           (((entry != 0) || !cont_q) && (vtype_bad || start_bad)));
       record_pass[entry] = dlv_i.record_valid[entry] && !earlier_fail && !record_fail[entry];
       if (record_fail[entry]) begin
         fail_entry = uc_beat_entry_t'(entry);
@@ -167,43 +169,11 @@ module flu_uc_merge
     end
   end
 
-  // The record of an entry comes with its last beat. An entry that starts
-  // in this beat, continues into the next one and holds a vector uop fails
-  // here, because its vtype check would come after its first uops had left
-  // and could no longer withdraw them.
-  logic           cont_present;
-  uc_beat_entry_t cont_entry;
-  logic           cont_vec;
-  logic           cont_fail;
-
-  always_comb begin
-    cont_present = 1'b0;
-    cont_entry   = '0;
-    cont_vec     = 1'b0;
-    for (int slot = 0; slot < DeliverWidth; slot++) begin
-      if (dlv_i.valid[slot]) begin
-        cont_present = !dlv_i.record_valid[dlv_i.entry[slot]];
-        cont_entry   = dlv_i.entry[slot];
-      end
-    end
-    for (int slot = 0; slot < DeliverWidth; slot++) begin
-      if (dlv_i.valid[slot] && (dlv_i.entry[slot] == cont_entry) && uc_is_vec(dlv_i.uops[slot])) begin
-        cont_vec = 1'b1;
-      end
-    end
-  end
-
-  assign cont_fail   = cont_present && cont_vec && ((cont_entry != '0) || !cont_q) &&
-      !(|record_fail);
-  assign beat_failed = (|record_fail) || cont_fail;
-
-  uc_beat_entry_t fail_at;
-
-  assign fail_at = cont_fail ? cont_entry : fail_entry;
+  assign beat_failed = |record_fail;
 
   always_comb begin
     for (int slot = 0; slot < DeliverWidth; slot++) begin
-      beat_keep[slot] = dlv_i.valid[slot] && (!beat_failed || (dlv_i.entry[slot] < fail_at));
+      beat_keep[slot] = dlv_i.valid[slot] && (!beat_failed || (dlv_i.entry[slot] < fail_entry));
     end
   end
 
@@ -361,7 +331,7 @@ module flu_uc_merge
   assign pass_valid_o        = beat_fire && (pass_count != '0);
   assign pass_next_o         = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(pass_count));
   assign fail_valid_o        = beat_fire && beat_failed;
-  assign fail_ftq_o          = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(fail_at));
+  assign fail_ftq_o          = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(fail_entry));
   assign legacy_last_valid_o = legacy_last_q;
   assign legacy_last_ftq_o   = legacy_ftq_q;
   assign legacy_last_end_o   = legacy_end_q;
@@ -383,12 +353,14 @@ module flu_uc_merge
   `FLU_ASSERT(OneSourceFires_A, !(beat_fire && seq_fire))
   `FLU_ASSERT(RecordsInOrder_A,
               (beat_fire && dlv_i.record_valid[0]) |-> (dlv_i.records[0].ftq == uc_base_i))
+  `FLU_ASSERT(RecordWithEntry_A, dlv_valid_i |-> ((dlv_i.record_valid & ~dlv_i.entry_valid) == '0))
   `FLU_ASSERT(RecordContiguous_A,
               dlv_valid_i |-> (((dlv_i.record_valid + UcBeatEntries'(1)) & dlv_i.record_valid) == '0))
   `FLU_ASSERT(OneFailure_A, $onehot0(record_fail))
   `FLU_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
   `FLU_COVER(BeatFailed_C, beat_fire && beat_failed)
-  `FLU_COVER(SplitVectorFailed_C, beat_fire && cont_fail)
+  `FLU_COVER(SplitEntryChecked_C,
+             beat_fire && (dlv_i.entry_valid != dlv_i.record_valid) && !beat_failed)
   `FLU_COVER(ThreeRecords_C, beat_fire && (pass_count == 3))
   `FLU_COVER(LegacyDropped_C, (mode_i == PATH_UC) && seq_any)
 
