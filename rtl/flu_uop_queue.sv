@@ -5,6 +5,7 @@
 
 module flu_uop_queue
   import flu_pkg::*;
+  import flu_uop_queue_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -17,6 +18,8 @@ module flu_uop_queue
     output logic                       uq_ready_o,
 
     input logic     flush_all_i,
+    input logic     decode_redirect_i,
+    input logic     path_idle_i,
     input context_t context_i,
     input cfg_t     cfg_i,
 
@@ -32,6 +35,18 @@ module flu_uop_queue
     // --------------------------------------------------------------------------
     output ftq_ptr_t  out_info_ptr_o[RenameWidth],
     input  ftq_info_t out_info_i    [RenameWidth],
+
+    // --------------------------------------------------------------------------
+    // Loop buffer and FTQ
+    // --------------------------------------------------------------------------
+    output logic                        lb_lock_valid_o,
+    output ftq_ptr_t                    lb_lock_ftq_o,
+    input  logic      [LoopStream-1:0]  lb_entry_valid_i,
+    input  lb_entry_t                   lb_entry_i      [LoopStream],
+    output logic      [           1:0]  lb_entry_take_o,
+    output logic                        lb_exit_valid_o,
+    output lb_exit_t                    lb_exit_o,
+    output logic                        lb_active_o,
 
     // --------------------------------------------------------------------------
     // Events
@@ -73,8 +88,23 @@ module flu_uop_queue
   logic   accept;
   count_t write_count;
 
+  // Loop buffer control
+  logic                   lb_cut;
+  logic                   lb_hold;
+  logic                   lb_lock;
+  logic                   lb_replay;
+  logic                   lb_block_writes;
+  logic [RenameWidth-1:0] replay_valid;
+  bank_t                  replay_bank     [RenameWidth];
+  logic [RenameWidth-1:0] replay_port_b;
+  ftq_ptr_t               replay_ftq      [RenameWidth];
+  ptr_t                   replay_base;
+  ptr_t                   head_pos;
+
+  // Writes are taken and dropped while the loop replays, because only
+  // items of the dropped path can arrive then
   assign uq_ready_o = active_q && (count_q <= count_t'(UqDepth - DeliverWidth));
-  assign accept     = uq_ready_o && !flush_all_i && uq_valid_i[0];
+  assign accept     = uq_ready_o && !flush_all_i && uq_valid_i[0] && !lb_block_writes;
 
   always_comb begin
     write_count = '0;
@@ -91,35 +121,50 @@ module flu_uop_queue
 
   // Input slot k goes to position write_ptr + k, so the eight slots of one
   // cycle always land in eight different banks.
-  logic [EntryWidth-1:0] bank_rdata[Banks];
+  logic [EntryWidth-1:0] bank_rdata  [Banks];
+  logic [EntryWidth-1:0] bank_rdata_b[Banks];
+  ptr_t                  read_base;
+
+  // Port A reads from the queue head or the replay cursor, port B from the
+  // loop head for the slots past the loop's wrap
+  assign read_base = lb_replay ? replay_base : read_ptr_q;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     bank_t                  write_slot;
     row_t                   write_row;
     row_t                   read_row;
-    logic  [  RowWidth-1:0] read_addr      [1];
-    logic  [EntryWidth-1:0] read_data      [1];
+    row_t                   head_row;
+    logic  [  RowWidth-1:0] read_addr      [2];
+    logic  [EntryWidth-1:0] read_data      [2];
 
     bank_t                  read_slot;
+    bank_t                  head_slot;
     ptr_t                   write_position;
     ptr_t                   read_position;
+    ptr_t                   head_position;
 
     assign write_slot     = bank_t'(bank) - write_ptr_q[BankLog-1:0];
-    assign read_slot      = bank_t'(bank) - read_ptr_q[BankLog-1:0];
+    assign read_slot      = bank_t'(bank) - read_base[BankLog-1:0];
+    assign head_slot      = bank_t'(bank) - head_pos[BankLog-1:0];
     assign write_position = write_ptr_q + ptr_t'(write_slot);
-    assign read_position  = read_ptr_q + ptr_t'(read_slot);
+    assign read_position  = read_base + ptr_t'(read_slot);
+    assign head_position  = head_pos + ptr_t'(head_slot);
     assign write_row      = write_position[PtrWidth-1:BankLog];
     assign read_row       = read_position[PtrWidth-1:BankLog];
+    assign head_row       = head_position[PtrWidth-1:BankLog];
     assign read_addr[0]   = read_row;
+    assign read_addr[1]   = head_row;
 
     `FLU_ASSERT(WriteBankMatches_A, write_position[BankLog-1:0] == bank_t'(bank))
     `FLU_ASSERT(ReadBankMatches_A, read_position[BankLog-1:0] == bank_t'(bank))
-    assign bank_rdata[bank] = read_data[0];
+    `FLU_ASSERT(HeadBankMatches_A, head_position[BankLog-1:0] == bank_t'(bank))
+    assign bank_rdata[bank]   = read_data[0];
+    assign bank_rdata_b[bank] = read_data[1];
 
     flu_ram_flop #(
         .Depth    (Rows),
         .Width    (EntryWidth),
-        .ReadPorts(1)
+        .ReadPorts(2)
     ) u_bank (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -140,20 +185,29 @@ module flu_uop_queue
   uq_uop_t                   candidate       [RenameWidth];
   logic                      candidate_rom   [RenameWidth];
   logic    [RenameWidth-1:0] candidate_valid;
+  logic    [RenameWidth-1:0] queue_valid;
   logic                      load;
   count_t                    load_count;
 
   always_comb begin
     for (int slot = 0; slot < RenameWidth; slot++) begin
       bank_t bank;
-      bank                  = read_ptr_q[BankLog-1:0] + bank_t'(slot);
-      candidate[slot]       = bank_rdata[bank];
-      candidate_valid[slot] = count_q > count_t'(slot);
+      bank              = read_ptr_q[BankLog-1:0] + bank_t'(slot);
+      candidate[slot]   = bank_rdata[bank];
+      queue_valid[slot] = count_q > count_t'(slot);
       for (int input_slot = 0; input_slot < RenameWidth; input_slot++) begin
         if (count_t'(slot) == count_q + count_t'(input_slot)) begin
-          candidate[slot]       = uq_i[input_slot];
-          candidate_valid[slot] = accept && uq_valid_i[input_slot];
+          candidate[slot]   = uq_i[input_slot];
+          queue_valid[slot] = accept && uq_valid_i[input_slot];
         end
+      end
+
+      // Replay reads the body by its own cursor and takes the new entry
+      if (lb_replay) begin
+        candidate[slot]     = replay_port_b[slot] ? bank_rdata_b[replay_bank[slot]] :
+                                                    bank_rdata[replay_bank[slot]];
+        candidate[slot].ftq = replay_ftq[slot];
+        queue_valid[slot]   = replay_valid[slot];
       end
       candidate_rom[slot] = candidate[slot].from_rom;
     end
@@ -169,6 +223,7 @@ module flu_uop_queue
       end
     end
   end
+
 
   // --------------------------------------------------------------------------
   // PC and prediction rebuild
@@ -221,15 +276,32 @@ module flu_uop_queue
     end
   end
 
+  // While a loop is being detected a group ends at its first taken end, so
+  // that the lock falls on a group boundary
+  always_comb begin
+    logic taken_before;
+    taken_before = 1'b0;
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      candidate_valid[slot] = queue_valid[slot] && !lb_hold && !(lb_cut && taken_before);
+      if (queue_valid[slot] && built[slot].pred_taken) begin
+        taken_before = 1'b1;
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Output register
   // --------------------------------------------------------------------------
 
   logic        [RenameWidth-1:0] out_valid_q;
   logic        [RenameWidth-1:0] out_rom_q;
+  logic        [RenameWidth-1:0] out_loop_q;
   logic        [RenameWidth-1:0] out_borrow_q;
+  logic        [RenameWidth-1:0] out_final_q;
   logic                          out_bare_q;
   rename_uop_t                   out_q       [RenameWidth];
+  lb_window_t                    out_window_q[RenameWidth];
+  ptr_t                          out_pos_q   [RenameWidth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -249,8 +321,16 @@ module flu_uop_queue
       out_q        <= built;
       out_borrow_q <= borrow;
       out_bare_q   <= bare;
+      out_loop_q   <= {RenameWidth{lb_replay}};
       for (int slot = 0; slot < RenameWidth; slot++) begin
-        out_rom_q[slot] <= candidate_rom[slot];
+        out_rom_q[slot]               <= candidate_rom[slot];
+        out_final_q[slot]             <= out_info_i[slot].final_end;
+        out_window_q[slot].window     <= out_info_i[slot].window;
+        out_window_q[slot].start      <= out_info_i[slot].start;
+        out_window_q[slot].end_parcel <= out_info_i[slot].end_parcel;
+        out_window_q[slot].taken      <= out_info_i[slot].taken;
+        out_window_q[slot].target     <= out_info_i[slot].target;
+        out_pos_q[slot]               <= read_ptr_q + ptr_t'(slot);
       end
     end
   end
@@ -277,10 +357,18 @@ module flu_uop_queue
   // Pointer update
   // --------------------------------------------------------------------------
 
+  // A replay leaves the queue pointers alone. The lock drops the uops
+  // behind the body, which belong to the entries that will be replayed.
   always_comb begin
-    read_ptr_d  = read_ptr_q + ptr_t'(load_count);
-    write_ptr_d = write_ptr_q + ptr_t'(write_count);
-    count_d     = count_q + write_count - load_count;
+    if (lb_replay) begin
+      read_ptr_d  = read_ptr_q;
+      write_ptr_d = write_ptr_q;
+      count_d     = count_q;
+    end else begin
+      read_ptr_d  = read_ptr_q + ptr_t'(load_count);
+      write_ptr_d = write_ptr_q + ptr_t'(write_count);
+      count_d     = count_q + write_count - load_count;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -295,6 +383,10 @@ module flu_uop_queue
         read_ptr_q  <= '0;
         write_ptr_q <= '0;
         count_q     <= '0;
+      end else if (lb_lock) begin
+        read_ptr_q  <= read_ptr_d;
+        write_ptr_q <= read_ptr_d;
+        count_q     <= '0;
       end else begin
         read_ptr_q  <= read_ptr_d;
         write_ptr_q <= write_ptr_d;
@@ -304,24 +396,75 @@ module flu_uop_queue
   end
 
   // --------------------------------------------------------------------------
+  // Loop buffer
+  // --------------------------------------------------------------------------
+
+  logic [RenameWidth-1:0] out_xfer;
+
+  assign out_xfer = rename_ready_i ? rename_valid_o : '0;
+
+  flu_uop_queue_loop u_loop (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_all_i      (flush_all_i),
+      .decode_redirect_i(decode_redirect_i),
+      .path_idle_i      (path_idle_i),
+      .disable_i        (cfg_i.loop_buffer_off),
+      .single_step_i    (context_i.single_step),
+      .out_valid_i      (out_valid_q),
+      .out_xfer_i       (out_xfer),
+      .out_uop_i        (rename_uop_o),
+      .out_window_i     (out_window_q),
+      .out_final_i      (out_final_q),
+      .out_rom_i        (out_rom_q),
+      .out_pos_i        (out_pos_q),
+      .queue_used_i     (count_d),
+      .load_i           (load),
+      .detect_cut_o     (lb_cut),
+      .hold_o           (lb_hold),
+      .lock_o           (lb_lock),
+      .replay_o         (lb_replay),
+      .block_writes_o   (lb_block_writes),
+      .replay_valid_o   (replay_valid),
+      .replay_bank_o    (replay_bank),
+      .replay_port_b_o  (replay_port_b),
+      .replay_ftq_o     (replay_ftq),
+      .replay_base_o    (replay_base),
+      .head_pos_o       (head_pos),
+      .lb_lock_valid_o  (lb_lock_valid_o),
+      .lb_lock_ftq_o    (lb_lock_ftq_o),
+      .lb_entry_valid_i (lb_entry_valid_i),
+      .lb_entry_i       (lb_entry_i),
+      .lb_entry_take_o  (lb_entry_take_o),
+      .lb_exit_valid_o  (lb_exit_valid_o),
+      .lb_exit_o        (lb_exit_o),
+      .lb_active_o      (lb_active_o)
+  );
+
+  // --------------------------------------------------------------------------
   // Events
   // --------------------------------------------------------------------------
 
   logic [3:0] events_rom_q;
   logic [3:0] events_decoder_q;
+  logic [3:0] events_loop_q;
   logic [2:0] events_empty_q;
   logic [3:0] delivered_rom;
   logic [3:0] delivered_decoder;
+  logic [3:0] delivered_loop;
   logic [2:0] empty_slots;
 
   always_comb begin
     delivered_rom     = '0;
     delivered_decoder = '0;
+    delivered_loop    = '0;
     empty_slots       = 3'(RenameWidth);
     for (int slot = 0; slot < RenameWidth; slot++) begin
       if (rename_valid_o[slot]) begin
         empty_slots = empty_slots - 3'd1;
-        if (out_rom_q[slot]) begin
+        if (out_loop_q[slot]) begin
+          delivered_loop = delivered_loop + 4'd1;
+        end else if (out_rom_q[slot]) begin
           delivered_rom = delivered_rom + 4'd1;
         end else begin
           delivered_decoder = delivered_decoder + 4'd1;
@@ -334,10 +477,12 @@ module flu_uop_queue
     if (!rst_ni) begin
       events_rom_q     <= '0;
       events_decoder_q <= '0;
+      events_loop_q    <= '0;
       events_empty_q   <= '0;
     end else begin
       events_rom_q     <= rename_ready_i ? delivered_rom : '0;
       events_decoder_q <= rename_ready_i ? delivered_decoder : '0;
+      events_loop_q    <= rename_ready_i ? delivered_loop : '0;
       events_empty_q   <= rename_ready_i ? empty_slots : '0;
     end
   end
@@ -345,13 +490,16 @@ module flu_uop_queue
   assign uops_rom_o           = events_rom_q;
   assign uops_decoder_o       = events_decoder_q;
   assign uops_uop_cache_o     = '0;
-  assign uops_loop_o          = '0;
+  assign uops_loop_o          = events_loop_q;
   assign rename_empty_slots_o = events_empty_q;
 
-  // The loop buffer and per-context features are not built yet
+  // ASID and privilege changes arrive with a back-end flush, which drops
+  // the loop buffer
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, context_i.satp.asid, context_i.satp.ppn,
-                           context_i.single_step};
+  assign unused_inputs = ^{cfg_i.l0_btb_off, cfg_i.tage_off, cfg_i.ind_off, cfg_i.ras_off,
+                           cfg_i.uop_cache_off, cfg_i.fusion_off, cfg_i.sp_tracker_off,
+                           cfg_i.prefetch_off, cfg_i.fuse_pair_off, context_i.satp.asid,
+                           context_i.satp.ppn};
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -1,0 +1,662 @@
+// ============================================================================
+// flu_uop_queue_loop.sv
+// Loop detection, locked entries and replay control
+// ============================================================================
+
+module flu_uop_queue_loop
+  import flu_pkg::*;
+  import flu_uop_queue_pkg::*;
+#(
+    localparam int unsigned PtrWidth   = $clog2(UqDepth),
+    localparam int unsigned CountWidth = PtrWidth + 1,
+    localparam int unsigned BankLog    = $clog2(DeliverWidth)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // --------------------------------------------------------------------------
+    // Control
+    // --------------------------------------------------------------------------
+    input logic flush_all_i,
+    input logic decode_redirect_i,
+    input logic path_idle_i,
+    input logic disable_i,
+    input logic single_step_i,
+
+    // --------------------------------------------------------------------------
+    // Output register, seen at the rename transfer
+    // --------------------------------------------------------------------------
+    input logic        [RenameWidth-1:0] out_valid_i,
+    input logic        [RenameWidth-1:0] out_xfer_i,
+    input rename_uop_t                   out_uop_i   [RenameWidth],
+    input lb_window_t                    out_window_i[RenameWidth],
+    input logic        [RenameWidth-1:0] out_final_i,
+    input logic        [RenameWidth-1:0] out_rom_i,
+    input logic        [   PtrWidth-1:0] out_pos_i   [RenameWidth],
+    input logic        [ CountWidth-1:0] queue_used_i,
+
+    // --------------------------------------------------------------------------
+    // Queue load
+    // --------------------------------------------------------------------------
+    input  logic                   load_i,
+    output logic                   detect_cut_o,
+    output logic                   hold_o,
+    output logic                   lock_o,
+    output logic                   replay_o,
+    output logic                   block_writes_o,
+    output logic [RenameWidth-1:0] replay_valid_o,
+    output logic [    BankLog-1:0] replay_bank_o  [RenameWidth],
+    output logic [RenameWidth-1:0] replay_port_b_o,
+    output ftq_ptr_t               replay_ftq_o   [RenameWidth],
+    output logic [   PtrWidth-1:0] replay_base_o,
+    output logic [   PtrWidth-1:0] head_pos_o,
+
+    // --------------------------------------------------------------------------
+    // FTQ side
+    // --------------------------------------------------------------------------
+    output logic                          lb_lock_valid_o,
+    output ftq_ptr_t                      lb_lock_ftq_o,
+    input  logic      [ LoopStream-1:0]   lb_entry_valid_i,
+    input  lb_entry_t                     lb_entry_i      [LoopStream],
+    output logic      [            1:0]   lb_entry_take_o,
+    output logic                          lb_exit_valid_o,
+    output lb_exit_t                      lb_exit_o,
+    output logic                          lb_active_o
+);
+
+  `include "flu_assert.svh"
+
+  typedef logic [PtrWidth-1:0] ptr_t;
+  typedef logic [LoopEntryWidth-1:0] entry_idx_t;
+  typedef logic [LoopEntryWidth:0] entry_count_t;
+  typedef logic [LoopUopWidth-1:0] body_idx_t;
+  typedef logic [LoopLenWidth-1:0] body_len_t;
+  typedef logic [2:0] slot_count_t;
+
+  // Room for one partial group past the body limit
+  localparam int unsigned IterWidth = LoopLenWidth + 1;
+  typedef logic [IterWidth-1:0] iter_count_t;
+
+  typedef enum logic [2:0] {
+    LB_IDLE,
+    LB_SKIP,
+    LB_RECORD,
+    LB_COMPARE,
+    LB_REPLAY,
+    LB_EXIT
+  } lb_state_e;
+
+  lb_state_e state_q;
+  lb_state_e state_d;
+
+  // --------------------------------------------------------------------------
+  // Transfer view
+  // --------------------------------------------------------------------------
+
+  logic [RenameWidth-1:0] taken_end;
+  logic [RenameWidth-1:0] held_taken;
+  logic [RenameWidth-1:0] backward;
+  logic [RenameWidth-1:0] closing;
+  logic [RenameWidth-1:0] forbidden;
+  logic [RenameWidth-1:0] boundary;
+  logic [RenameWidth-1:0] gap;
+  logic                   any_xfer;
+
+  logic [63:0]            head_pc_q;
+  vstate_t                start_vstate_q;
+  sp_delta_t              start_delta_q;
+  iter_count_t            uops_q;
+  entry_count_t           entries_q;
+  ftq_ptr_t               last_ftq_q;
+  lb_window_t             last_window_q;
+  logic                   last_final_q;
+  vstate_t                last_vstate_q;
+  sp_delta_t              last_delta_q;
+
+  function automatic logic is_sync(uop_class_e cls, logic [OpWidth-1:0] op);
+    return (cls == CLS_ALU) && (op == OP_SP_SYNC);
+  endfunction
+
+  assign any_xfer = |out_xfer_i;
+
+  for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_view
+    ftq_ptr_t prev_ftq;
+
+    if (slot == 0) begin : g_first
+      assign prev_ftq = last_ftq_q;
+    end else begin : g_rest
+      assign prev_ftq = out_uop_i[slot-1].ftq;
+    end
+
+    assign taken_end[slot] = out_xfer_i[slot] && out_uop_i[slot].pred_taken;
+    assign held_taken[slot] = out_valid_i[slot] && out_uop_i[slot].pred_taken;
+    assign backward[slot]  = out_uop_i[slot].pred_target <= out_uop_i[slot].pc;
+    assign closing[slot]   = taken_end[slot] && (out_uop_i[slot].pred_target == head_pc_q);
+    assign forbidden[slot] = out_xfer_i[slot] &&
+                             (out_rom_i[slot] || is_sync(out_uop_i[slot].uop.cls, out_uop_i[slot].uop.op) ||
+                              (out_uop_i[slot].uop.cls == CLS_FAULT) ||
+                              out_uop_i[slot].vstate.unknown || !out_final_i[slot]);
+    assign boundary[slot]  = out_xfer_i[slot] && ((slot != 0) || (uops_q != '0)) &&
+                             (out_uop_i[slot].ftq != prev_ftq);
+    assign gap[slot]       = boundary[slot] && (out_uop_i[slot].ftq != ftq_inc(prev_ftq, 1));
+  end
+
+  // --------------------------------------------------------------------------
+  // Entry closes of one group
+  // --------------------------------------------------------------------------
+
+  // Close 0 is the last uop of the previous group, closes 1 to 6 are the
+  // slots. A close ends an entry at that uop.
+  localparam int unsigned Closes = RenameWidth + 1;
+
+  logic        [    Closes-1:0] close;
+  lb_locked_t                   close_entry   [Closes];
+  logic        [    Closes-1:0] close_final;
+  entry_count_t                 close_idx     [Closes];
+  iter_count_t                  close_body_idx[Closes];
+  iter_count_t                  slot_body_idx [RenameWidth];
+  slot_count_t                  xfer_count;
+  entry_count_t                 close_count;
+
+  always_comb begin
+    close[0]                 = boundary[0];
+    close_entry[0].window    = last_window_q;
+    close_entry[0].carry_out = out_uop_i[0].uop.offset == offset_t'(-1);
+    close_entry[0].vstate    = last_vstate_q;
+    close_entry[0].sp_delta  = last_delta_q;
+    close_final[0]           = last_final_q;
+    close_body_idx[0]        = uops_q - iter_count_t'(1);
+
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      if (slot < RenameWidth - 1) begin
+        close[slot+1] = boundary[slot+1] || closing[slot];
+        close_entry[slot+1].carry_out = boundary[slot+1] && !closing[slot] &&
+                                        (out_uop_i[slot+1].uop.offset == offset_t'(-1));
+      end else begin
+        close[slot+1]                 = closing[slot];
+        close_entry[slot+1].carry_out = 1'b0;
+      end
+      close_entry[slot+1].window   = out_window_i[slot];
+      close_entry[slot+1].vstate   = out_uop_i[slot].vstate;
+      close_entry[slot+1].sp_delta = out_uop_i[slot].sp_delta;
+      close_final[slot+1]          = out_final_i[slot];
+    end
+
+    xfer_count = '0;
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      slot_body_idx[slot]    = uops_q + iter_count_t'(xfer_count);
+      close_body_idx[slot+1] = slot_body_idx[slot];
+      if (out_xfer_i[slot]) begin
+        xfer_count = xfer_count + 1'b1;
+      end
+    end
+
+    close_count = '0;
+    for (int index = 0; index < Closes; index++) begin
+      close_idx[index] = entries_q + close_count;
+      if (close[index]) begin
+        close_count = close_count + 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Locked entries
+  // --------------------------------------------------------------------------
+
+  lb_locked_t                   table_q      [LoopEntries];
+  entry_count_t                 table_count_q;
+  body_len_t                    body_len_q;
+  logic         [LoopMaxUops-1:0] end_mask_q;
+  ptr_t                         head_pos_q;
+
+  logic         [     Closes-1:0] close_match;
+  logic         [     Closes-1:0] close_in_range;
+
+  for (genvar index = 0; index < Closes; index++) begin : g_compare
+    entry_idx_t slot_idx;
+    assign slot_idx              = entry_idx_t'(close_idx[index]);
+    assign close_in_range[index] = close_idx[index] < entry_count_t'(LoopEntries);
+    assign close_match[index]    = (table_q[slot_idx] == close_entry[index]) &&
+                                   (close_idx[index] < table_count_q);
+  end
+
+  // --------------------------------------------------------------------------
+  // Iteration checks
+  // --------------------------------------------------------------------------
+
+  logic        group_closing;
+  logic        closing_last;
+  logic        group_bad;
+  logic        group_mismatch;
+  logic [63:0] arm_target;
+  logic        arm;
+  iter_count_t iter_uops;
+  entry_count_t iter_entries;
+  vstate_t     closing_vstate;
+  sp_delta_t   closing_delta;
+  logic        state_equal;
+  logic        enabled;
+  logic        room;
+
+  assign enabled = !disable_i && !single_step_i;
+
+  always_comb begin
+    group_closing  = 1'b0;
+    closing_last   = 1'b1;
+    group_bad      = 1'b0;
+    group_mismatch = 1'b0;
+    arm            = 1'b0;
+    arm_target     = out_uop_i[0].pred_target;
+    closing_vstate = out_uop_i[0].vstate;
+    closing_delta  = out_uop_i[0].sp_delta;
+
+    for (int slot = RenameWidth - 1; slot >= 0; slot--) begin
+      if (taken_end[slot] && backward[slot]) begin
+        arm        = 1'b1;
+        arm_target = out_uop_i[slot].pred_target;
+      end
+    end
+
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      if (group_closing && out_xfer_i[slot]) begin
+        closing_last = 1'b0;
+      end
+      if (closing[slot]) begin
+        group_closing  = 1'b1;
+        closing_vstate = out_uop_i[slot].vstate;
+        closing_delta  = out_uop_i[slot].sp_delta;
+      end
+      if (forbidden[slot] || gap[slot]) begin
+        group_bad = 1'b1;
+      end
+    end
+
+    for (int index = 0; index < Closes; index++) begin
+      if (close[index] && (!close_in_range[index] || !close_final[index])) begin
+        group_bad = 1'b1;
+      end
+      if (close[index] && !close_match[index]) begin
+        group_mismatch = 1'b1;
+      end
+    end
+  end
+
+  assign iter_uops    = uops_q + iter_count_t'(xfer_count);
+  assign iter_entries = entries_q + close_count;
+  assign state_equal  = (closing_vstate == start_vstate_q) && (closing_delta == start_delta_q);
+  assign room         = (queue_used_i + CountWidth'(iter_uops)) <= CountWidth'(UqDepth);
+
+  // --------------------------------------------------------------------------
+  // Replay group
+  // --------------------------------------------------------------------------
+
+  body_idx_t                  cursor_q;
+  entry_idx_t                 entry_q;
+  ftq_ptr_t                   stream_ptr_q;
+  logic                       at_start_q;
+
+  body_idx_t                  offset     [RenameWidth+1];
+  logic       [RenameWidth:0] end_bit;
+  slot_count_t                entry_of   [RenameWidth+1];
+  entry_idx_t                 stream_idx [LoopStream];
+  logic       [ LoopStream:0] stream_ok;
+  logic       [ LoopStream:0] stream_exit;
+  slot_count_t                first_bad;
+  slot_count_t                replay_count;
+  logic       [          1:0] take;
+  logic                       exit_now;
+  entry_idx_t                 last_replayed;
+  entry_idx_t                 next_entry;
+
+  function automatic entry_idx_t wrap_entry(entry_count_t value, entry_count_t count);
+    entry_count_t result;
+    result = value;
+    for (int step = 0; step < LoopStream; step++) begin
+      if (result >= count) begin
+        result = result - count;
+      end
+    end
+    return entry_idx_t'(result);
+  endfunction
+
+  always_comb begin
+    offset[0] = cursor_q;
+    for (int slot = 1; slot <= RenameWidth; slot++) begin
+      if (body_len_t'(offset[slot-1]) + body_len_t'(1) == body_len_q) begin
+        offset[slot] = '0;
+      end else begin
+        offset[slot] = offset[slot-1] + body_idx_t'(1);
+      end
+    end
+
+    for (int slot = 0; slot <= RenameWidth; slot++) begin
+      end_bit[slot] = end_mask_q[offset[slot]];
+    end
+
+    entry_of[0] = '0;
+    for (int slot = 1; slot <= RenameWidth; slot++) begin
+      entry_of[slot] = entry_of[slot-1] + slot_count_t'(end_bit[slot-1]);
+    end
+
+    for (int index = 0; index < LoopStream; index++) begin
+      stream_idx[index] = wrap_entry(entry_count_t'(entry_q) + entry_count_t'(index),
+                                     table_count_q);
+    end
+  end
+
+  for (genvar index = 0; index < LoopStream; index++) begin : g_stream
+    logic stop;
+    logic same;
+
+    assign stop = disable_i && ((index != 0) || at_start_q);
+    assign same = (lb_entry_i[index].window == table_q[stream_idx[index]].window.window) &&
+                  (lb_entry_i[index].start == table_q[stream_idx[index]].window.start) &&
+                  (lb_entry_i[index].end_parcel == table_q[stream_idx[index]].window.end_parcel) &&
+                  (lb_entry_i[index].taken == table_q[stream_idx[index]].window.taken) &&
+                  (lb_entry_i[index].target == table_q[stream_idx[index]].window.target);
+    assign stream_ok[index] = lb_entry_valid_i[index] && lb_entry_i[index].final_end &&
+                              same && !stop;
+    assign stream_exit[index] = stop ||
+                                (lb_entry_valid_i[index] && lb_entry_i[index].final_end && !same);
+  end
+
+  assign stream_ok[LoopStream]   = 1'b0;
+  assign stream_exit[LoopStream] = 1'b0;
+
+  always_comb begin
+    first_bad = slot_count_t'(LoopStream);
+    for (int index = LoopStream - 1; index >= 0; index--) begin
+      if (!stream_ok[index]) begin
+        first_bad = slot_count_t'(index);
+      end
+    end
+
+    replay_count = '0;
+    take         = '0;
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      replay_valid_o[slot] = (state_q == LB_REPLAY) && (entry_of[slot] < first_bad);
+      if (replay_valid_o[slot]) begin
+        replay_count = replay_count + 1'b1;
+        if (end_bit[slot]) begin
+          take = take + 1'b1;
+        end
+      end
+    end
+
+    exit_now = (state_q == LB_REPLAY) && load_i && stream_exit[first_bad[1:0]] &&
+               (entry_of[RenameWidth] >= first_bad);
+  end
+
+  always_comb begin
+    if (first_bad != '0) begin
+      last_replayed = stream_idx[first_bad[1:0]-2'd1];
+    end else if (entry_q != '0) begin
+      last_replayed = entry_q - entry_idx_t'(1);
+    end else begin
+      last_replayed = entry_idx_t'(table_count_q - entry_count_t'(1));
+    end
+  end
+  assign next_entry = wrap_entry(entry_count_t'(entry_q) + entry_count_t'(take), table_count_q);
+
+  for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_replay
+    assign replay_bank_o[slot]   = head_pos_q[BankLog-1:0] + offset[slot][BankLog-1:0];
+    assign replay_port_b_o[slot] = offset[slot] < cursor_q;
+    assign replay_ftq_o[slot]    = ftq_inc(stream_ptr_q, (FtqIdxWidth + 1)'(entry_of[slot]));
+  end
+
+  assign replay_base_o   = head_pos_q + ptr_t'(cursor_q);
+  assign head_pos_o      = head_pos_q;
+  assign lb_entry_take_o = (state_q == LB_REPLAY) && load_i ? take : 2'd0;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+
+  logic       lock_now;
+  logic       lock_pulse_q;
+  ftq_ptr_t   lock_ftq_q;
+  lb_exit_t   exit_q;
+  logic [1:0] lock_age_q;
+  logic       drained_q;
+  ftq_ptr_t   closing_ftq;
+
+  always_comb begin
+    closing_ftq = out_uop_i[0].ftq;
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      if (closing[slot]) begin
+        closing_ftq = out_uop_i[slot].ftq;
+      end
+    end
+  end
+
+  assign lock_now = (state_q == LB_COMPARE) && any_xfer && group_closing && closing_last &&
+                    !group_bad && !group_mismatch && state_equal && enabled && room &&
+                    !flush_all_i && !decode_redirect_i &&
+                    (iter_uops == iter_count_t'(body_len_q)) && (iter_entries == table_count_q);
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      LB_IDLE: begin
+        if (any_xfer && arm) begin
+          state_d = LB_SKIP;
+        end
+      end
+      LB_SKIP: begin
+        if (any_xfer && group_closing && closing_last) begin
+          state_d = LB_RECORD;
+        end else if (iter_uops > iter_count_t'(LoopMaxUops)) begin
+          state_d = LB_IDLE;
+        end
+      end
+      LB_RECORD: begin
+        if (any_xfer && (group_bad || (iter_uops > iter_count_t'(LoopMaxUops)))) begin
+          state_d = LB_IDLE;
+        end else if (any_xfer && group_closing) begin
+          state_d = (closing_last && state_equal) ? LB_COMPARE : LB_IDLE;
+        end
+      end
+      LB_COMPARE: begin
+        if (lock_now) begin
+          state_d = LB_REPLAY;
+        end else if (any_xfer && (group_bad || group_mismatch || group_closing ||
+                                  (iter_uops > iter_count_t'(body_len_q)))) begin
+          state_d = LB_IDLE;
+        end
+      end
+      LB_REPLAY: begin
+        if (exit_now) begin
+          state_d = LB_EXIT;
+        end
+      end
+      LB_EXIT: begin
+        if (drained_q) begin
+          state_d = LB_IDLE;
+        end
+      end
+      default: begin
+        state_d = LB_IDLE;
+      end
+    endcase
+
+    // Detection restarts on anything that changes the path or the mode
+    if ((state_q inside {LB_SKIP, LB_RECORD, LB_COMPARE}) &&
+        (decode_redirect_i || !enabled)) begin
+      state_d = LB_IDLE;
+    end
+    if (flush_all_i) begin
+      state_d = LB_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= LB_IDLE;
+      uops_q         <= '0;
+      entries_q      <= '0;
+      table_count_q  <= '0;
+      body_len_q     <= '0;
+      head_pos_q     <= '0;
+      cursor_q       <= '0;
+      entry_q        <= '0;
+      at_start_q     <= 1'b1;
+      lock_pulse_q   <= 1'b0;
+      lock_age_q     <= '0;
+      drained_q      <= 1'b0;
+      end_mask_q     <= '0;
+    end else begin
+      state_q      <= state_d;
+      lock_pulse_q <= lock_now;
+
+      // Iteration counters
+      if ((state_d != state_q) || flush_all_i) begin
+        uops_q    <= '0;
+        entries_q <= '0;
+      end else if (any_xfer) begin
+        uops_q    <= iter_uops;
+        entries_q <= iter_entries;
+      end
+
+      if ((state_q == LB_RECORD) && (state_d == LB_COMPARE)) begin
+        table_count_q <= iter_entries;
+        body_len_q    <= body_len_t'(iter_uops);
+        end_mask_q    <= '0;
+      end
+
+      // Body head and entry ends, from the compared iteration
+      if ((state_q == LB_COMPARE) && any_xfer) begin
+        if (uops_q == '0) begin
+          head_pos_q <= out_pos_i[0];
+        end
+        for (int index = 0; index < Closes; index++) begin
+          if (close[index] && (close_body_idx[index] < iter_count_t'(LoopMaxUops))) begin
+            end_mask_q[body_idx_t'(close_body_idx[index])] <= 1'b1;
+          end
+        end
+      end
+
+      // Replay cursor
+      if (lock_now) begin
+        cursor_q   <= '0;
+        entry_q    <= '0;
+        at_start_q <= 1'b1;
+      end else if ((state_q == LB_REPLAY) && load_i) begin
+        cursor_q <= offset[replay_count];
+        entry_q  <= next_entry;
+        if (replay_count != '0) begin
+          at_start_q <= end_bit[replay_count-1];
+        end
+      end
+
+      // The dropped path drains before the exit restarts it
+      if (lock_now) begin
+        lock_age_q <= '0;
+        drained_q  <= 1'b0;
+      end else begin
+        if (lock_age_q != 2'd3) begin
+          lock_age_q <= lock_age_q + 2'd1;
+        end
+        if ((lock_age_q == 2'd3) && path_idle_i) begin
+          drained_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Payload registers are qualified by the state
+  always_ff @(posedge clk_i) begin
+    if (any_xfer) begin
+      last_ftq_q    <= out_uop_i[RenameWidth-1].ftq;
+      last_window_q <= out_window_i[RenameWidth-1];
+      last_final_q  <= out_final_i[RenameWidth-1];
+      last_vstate_q <= out_uop_i[RenameWidth-1].vstate;
+      last_delta_q  <= out_uop_i[RenameWidth-1].sp_delta;
+      for (int slot = 0; slot < RenameWidth; slot++) begin
+        if (out_xfer_i[slot]) begin
+          last_ftq_q    <= out_uop_i[slot].ftq;
+          last_window_q <= out_window_i[slot];
+          last_final_q  <= out_final_i[slot];
+          last_vstate_q <= out_uop_i[slot].vstate;
+          last_delta_q  <= out_uop_i[slot].sp_delta;
+        end
+      end
+    end
+
+    if ((state_q == LB_IDLE) && any_xfer && arm) begin
+      head_pc_q <= arm_target;
+    end
+
+    if ((state_q == LB_SKIP) && any_xfer && group_closing) begin
+      start_vstate_q <= closing_vstate;
+      start_delta_q  <= closing_delta;
+    end
+
+    if ((state_q == LB_RECORD) && any_xfer) begin
+      for (int index = 0; index < Closes; index++) begin
+        if (close[index] && close_in_range[index]) begin
+          table_q[entry_idx_t'(close_idx[index])] <= close_entry[index];
+        end
+      end
+    end
+
+    if (lock_now) begin
+      lock_ftq_q <= ftq_inc(closing_ftq, 1);
+      stream_ptr_q <= ftq_inc(closing_ftq, 1);
+    end else if ((state_q == LB_REPLAY) && load_i) begin
+      stream_ptr_q <= ftq_inc(stream_ptr_q, (FtqIdxWidth + 1)'(take));
+    end
+
+    if (exit_now) begin
+      exit_q.ftq       <= ftq_inc(stream_ptr_q, (FtqIdxWidth + 1)'(first_bad));
+      exit_q.carry_out <= table_q[last_replayed].carry_out;
+      exit_q.vstate    <= table_q[last_replayed].vstate;
+      exit_q.sp_delta  <= table_q[last_replayed].sp_delta;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+
+  assign detect_cut_o    = state_q inside {LB_SKIP, LB_RECORD, LB_COMPARE};
+  assign hold_o          = (state_q == LB_COMPARE) && (|held_taken);
+  assign lock_o          = lock_now;
+  assign replay_o        = state_q == LB_REPLAY;
+  assign block_writes_o  = (state_q == LB_REPLAY) || ((state_q == LB_EXIT) && !drained_q);
+  assign lb_lock_valid_o = lock_pulse_q;
+  assign lb_lock_ftq_o   = lock_ftq_q;
+  assign lb_exit_valid_o = (state_q == LB_EXIT) && drained_q && !flush_all_i;
+  assign lb_exit_o       = exit_q;
+  assign lb_active_o     = state_q inside {LB_REPLAY, LB_EXIT};
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  for (genvar index = 0; index < LoopStream; index++) begin : g_stream_check
+    `FLU_ASSERT(StreamInOrder_A,
+                ((state_q == LB_REPLAY) && lb_entry_valid_i[index]) |->
+                (lb_entry_i[index].ftq == ftq_inc(stream_ptr_q, (FtqIdxWidth + 1)'(index))))
+  end
+
+  `FLU_ASSERT(StreamContiguous_A,
+              ((lb_entry_valid_i + LoopStream'(1)) & lb_entry_valid_i) == '0)
+  `FLU_ASSERT(ReplayContiguous_A,
+              ((replay_valid_o + RenameWidth'(1)) & replay_valid_o) == '0)
+  `FLU_ASSERT(LockedBodyInLimits_A,
+              (state_q inside {LB_COMPARE, LB_REPLAY, LB_EXIT}) |->
+              ((body_len_q != '0) && (body_len_q <= body_len_t'(LoopMaxUops)) &&
+               (table_count_q != '0) && (table_count_q <= entry_count_t'(LoopEntries))))
+  `FLU_ASSERT(CursorInBody_A,
+              (state_q == LB_REPLAY) |->
+              ((body_len_t'(cursor_q) < body_len_q) && (entry_count_t'(entry_q) < table_count_q)))
+  `FLU_ASSERT(MidEntryStreamKept_A,
+              ((state_q == LB_REPLAY) && !at_start_q) |-> !stream_exit[0] || disable_i)
+  `FLU_ASSERT(BodyEndsAtEntry_A,
+              (state_q == LB_REPLAY) |-> end_mask_q[body_idx_t'(body_len_q - body_len_t'(1))])
+  `FLU_ASSERT(ExitOnce_A, lb_exit_valid_o |=> !lb_exit_valid_o)
+  `FLU_ASSERT(LockPulse_A, lb_lock_valid_o |-> lb_active_o)
+  `FLU_ASSERT_KNOWN(StateKnown_A, state_q)
+
+endmodule
