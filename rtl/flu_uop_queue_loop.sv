@@ -439,7 +439,7 @@ module flu_uop_queue_loop
     state_d = state_q;
     unique case (state_q)
       LB_IDLE: begin
-        if (any_xfer && arm) begin
+        if (any_xfer && arm && enabled) begin
           state_d = LB_SKIP;
         end
       end

@@ -6,6 +6,7 @@
 module tb_uop_queue;
 
   import flu_pkg::*;
+  import flu_uop_queue_pkg::*;
 
   // --------------------------------------------------------------------------
   // Settings
@@ -13,7 +14,7 @@ module tb_uop_queue;
 
   localparam int Phases = 8;
   localparam int PhaseCycles = 2500;
-  localparam int Watchdog = Phases * PhaseCycles * 2 + 20000;
+  localparam int Watchdog = Phases * PhaseCycles * 2 + 600000;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -40,6 +41,16 @@ module tb_uop_queue;
   logic        [             3:0] uops_uop_cache;
   logic        [             3:0] uops_loop;
   logic        [             2:0] empty_slots;
+  logic                           decode_redirect;
+  logic                           path_idle;
+  logic                           lb_lock_valid;
+  ftq_ptr_t                       lb_lock_ftq;
+  logic        [  LoopStream-1:0] lb_entry_valid;
+  lb_entry_t                      lb_entry       [  LoopStream];
+  logic        [             1:0] lb_entry_take;
+  logic                           lb_exit_valid;
+  lb_exit_t                       lb_exit;
+  logic                           lb_active;
 
   flu_uop_queue u_dut (
       .clk_i               (clk),
@@ -48,6 +59,8 @@ module tb_uop_queue;
       .uq_i                (uq),
       .uq_ready_o          (uq_ready),
       .flush_all_i         (flush_all),
+      .decode_redirect_i   (decode_redirect),
+      .path_idle_i         (path_idle),
       .context_i           (context_value),
       .cfg_i               (cfg),
       .rename_valid_o      (rename_valid),
@@ -55,6 +68,14 @@ module tb_uop_queue;
       .rename_ready_i      (rename_ready),
       .out_info_ptr_o      (info_ptr),
       .out_info_i          (info),
+      .lb_lock_valid_o     (lb_lock_valid),
+      .lb_lock_ftq_o       (lb_lock_ftq),
+      .lb_entry_valid_i    (lb_entry_valid),
+      .lb_entry_i          (lb_entry),
+      .lb_entry_take_o     (lb_entry_take),
+      .lb_exit_valid_o     (lb_exit_valid),
+      .lb_exit_o           (lb_exit),
+      .lb_active_o         (lb_active),
       .uops_decoder_o      (uops_decoder),
       .uops_rom_o          (uops_rom),
       .uops_uop_cache_o    (uops_uop_cache),
@@ -157,7 +178,7 @@ module tb_uop_queue;
       end
       expected.delete();
       event_due = 1'b0;
-    end else begin
+    end else if (!program_mode) begin
       if (event_due) begin
         if ((uops_rom !== event_rom) || (uops_decoder !== event_decoder) ||
             (empty_slots !== event_empty)) begin
@@ -383,6 +404,908 @@ module tb_uop_queue;
     flush_all = 1'b0;
   endtask
 
+  // --------------------------------------------------------------------------
+  // Loop programs
+  // --------------------------------------------------------------------------
+
+  // In program mode the testbench is the predictor, the FTQ and the delivery
+  // paths. Expected uops are every allocated entry's uops in FTQ order; the
+  // loop model decides from the program alone which entries may be locked,
+  // where the replay must end and what the exit record holds.
+
+  typedef enum int {
+    KIND_PLAIN,
+    KIND_ROM,
+    KIND_SYNC,
+    KIND_FAULT,
+    KIND_DELTA,
+    KIND_VTYPE
+  } loop_kind_e;
+
+  class prog_entry;
+    ftq_info_t info;
+    uq_uop_t   uops     [$];
+    int        loop_id;
+    int        body_index;
+    int        iteration;
+    logic      carry_out;
+    logic      replayed;
+    ftq_ptr_t  ptr;
+    int        final_cycle;
+    int        next_uop;
+    int        written;
+  endclass
+
+  prog_entry pending       [$];
+  prog_entry allocated     [$];
+  ftq_ptr_t  head_ptr;
+  ftq_ptr_t  tail_ptr;
+  logic      program_mode;
+  int        loop_serial;
+  int        body_entries  [int];
+  uq_uop_t   body_exit_uop [int][int];
+  logic      body_carry    [int][int];
+  logic      body_eligible [int];
+
+  // Path and FTQ-side state
+  logic      path_enabled;
+  ftq_ptr_t  path_ptr;
+  int        path_uop;
+  logic      must_lock;
+  int        path_rate;
+  int        stale_left;
+  logic      group_pending;
+  int        ready_percent_b;
+
+  // Loop model state
+  logic      model_locked;
+  ftq_ptr_t  model_lock_ptr;
+  int        model_loop;
+  logic      model_exit_known;
+  ftq_ptr_t  model_exit_ptr;
+  ftq_ptr_t  stream_ptr;
+  int        stream_taken;
+  logic      disable_seen;
+  int        locks;
+  int        exits;
+  int        replayed_uops;
+  int        locked_loops  [int];
+  int        flushes_in_replay;
+  int        resets_in_replay;
+  int        backpressure_replay;
+  int        carried_exits;
+  int        mid_body_exits;
+  int        disable_exits;
+
+  function automatic int ptr_distance(ftq_ptr_t from, ftq_ptr_t to);
+    return int'(7'({to.wrap, to.idx} - {from.wrap, from.idx}));
+  endfunction
+
+  function automatic prog_entry entry_at(ftq_ptr_t ptr);
+    int offset;
+    offset = ptr_distance(head_ptr, ptr);
+    if (offset < allocated.size()) begin
+      return allocated[offset];
+    end
+    return null;
+  endfunction
+
+  // One instruction of a body: parcel offset, length and uop count
+  typedef struct {
+    int   offset;
+    logic len32;
+    int   uops;
+  } inst_t;
+
+  // Builds one iteration of a loop body as entries. Iterations differ only
+  // by the state fields the kind changes.
+  function automatic void build_iteration(int id, int head_window, int head_start, int uops_total,
+                                          int entries, loop_kind_e kind, int iteration,
+                                          int exit_at, ref prog_entry body[$]);
+    inst_t     insts      [$];
+    int        entry_of   [$];
+    int        entry_start[$];
+    int        entry_end  [$];
+    logic      carry_in   [$];
+    int        count;
+    int        extra;
+    int        uop_index;
+    int        special;
+    vstate_t   loop_vstate;
+    vstate_t   inner_vstate;
+    sp_delta_t loop_delta;
+    sp_delta_t inner_delta;
+
+    // Instruction layout, one window per entry
+    for (int entry = 0; entry < entries; entry++) begin
+      int parcel;
+      int last;
+      entry_start.push_back((entry == 0) ? head_start : 0);
+      carry_in.push_back(1'b0);
+      parcel = (entry == 0) ? head_start : 0;
+      if ((entry > 0) && (insts.size() > 0) && (entry_of[insts.size()-1] == entry)) begin
+        parcel = 1;
+        carry_in[entry] = 1'b1;
+      end
+      if (entries == 1) begin
+        // Single window: a few instructions from the head to the branch
+        int   total;
+        total = (uops_total < 6) ? uops_total : 6;
+        for (int index = 0; index < total; index++) begin
+          inst_t inst;
+          inst.offset = parcel;
+          inst.len32  = ((id + index) % 3) != 0;
+          inst.uops   = 1;
+          insts.push_back(inst);
+          entry_of.push_back(0);
+          parcel += inst.len32 ? 2 : 1;
+        end
+        entry_end.push_back(parcel - 1);
+        break;
+      end
+      last = (entry == entries - 1) ? 4 + (id % 9) : Parcels - 1;
+      if (last < parcel) last = parcel;
+      while (parcel <= last) begin
+        inst_t inst;
+        inst.offset = parcel;
+        inst.len32  = ((id + parcel + entry) % 3) != 0;
+        inst.uops   = 1;
+        if (parcel == last) begin
+          if ((entry < entries - 1) && inst.len32) begin
+            // Straddles into the next entry's window
+            inst.offset = -1;
+            insts.push_back(inst);
+            entry_of.push_back(entry + 1);
+            parcel = last + 2;
+            continue;
+          end
+          inst.len32 = 1'b0;
+        end
+        if ((parcel + 1 == last) && (entry == entries - 1)) begin
+          inst.len32 = 1'b1;
+        end
+        insts.push_back(inst);
+        entry_of.push_back(entry);
+        parcel += inst.len32 ? 2 : 1;
+      end
+      entry_end.push_back(last);
+    end
+
+    // Spread the uop count over the instructions as cracked uops
+    count = insts.size();
+    extra = uops_total - count;
+    for (int index = 0; extra > 0; index = (index + 1) % count) begin
+      if ((index != count - 1) && (insts[index].uops < 8)) begin
+        insts[index].uops++;
+        extra--;
+      end else if (count == 1) begin
+        insts[index].uops++;
+        extra--;
+      end
+    end
+
+    loop_vstate        = '0;
+    loop_vstate.vtype  = vtype_t'(8'h12 + id % 16);
+    inner_vstate       = loop_vstate;
+    inner_vstate.vtype = vtype_t'(8'h43);
+    loop_delta         = sp_delta_t'(16 * (id % 5));
+    inner_delta        = loop_delta - sp_delta_t'(32);
+    if (kind == KIND_DELTA) begin
+      loop_delta = loop_delta + sp_delta_t'(8 * iteration);
+      inner_delta = inner_delta + sp_delta_t'(8 * iteration);
+    end
+    if ((kind == KIND_VTYPE) && (iteration % 2 == 1)) begin
+      loop_vstate.vtype = vtype_t'(8'h07);
+    end
+
+    for (int entry = 0; entry < entries; entry++) begin
+      prog_entry item;
+      item = new();
+      item.info            = '0;
+      item.info.window     = window_addr_t'(head_window + entry);
+      item.info.start      = offset_t'(entry_start[entry]);
+      item.info.end_parcel = parcel_t'(entry_end[entry]);
+      item.info.taken      = (entry == entries - 1);
+      item.info.cf         = (entry == entries - 1) ? CF_BRANCH : CF_NONE;
+      item.info.target     = (entry == entries - 1) ? vaddr_t'(head_window * WindowBytes + 2 * head_start) :
+                                                      vaddr_t'((head_window + entry + 1) * WindowBytes);
+      item.loop_id         = id;
+      item.body_index      = entry;
+      item.iteration       = iteration;
+      item.carry_out       = (entry < entries - 1) && carry_in[entry+1];
+      item.replayed        = 1'b0;
+      if ((exit_at >= 0) && (entry == exit_at)) begin
+        // The prediction leaves the loop here, taken out of the window
+        item.info.taken      = 1'b1;
+        item.info.target     = vaddr_t'((head_window + 1000) * WindowBytes);
+        item.loop_id         = -1;
+      end
+      body.push_back(item);
+    end
+
+    uop_index = 0;
+    special   = (uops_total > 1) ? (id * 5) % (uops_total - 1) : -1;
+    for (int inst = 0; inst < count; inst++) begin
+      for (int part = 0; part < insts[inst].uops; part++) begin
+        uq_uop_t uop;
+        logic    inner;
+        uop               = '0;
+        uop.uop.cls       = uop_class_e'(1 + (uop_index + id) % 9);
+        uop.uop.op        = OpWidth'(100 + ((uop_index * 37 + id) % 200));
+        uop.uop.dst       = reg_t'(uop_index * 11 + id);
+        uop.uop.src       = $bits(uop.uop.src)'(uop_index * 977 + id * 13);
+        uop.uop.imm       = 32'(id * 1000 + uop_index);
+        uop.uop.offset    = offset_t'(insts[inst].offset);
+        uop.uop.len32     = insts[inst].len32;
+        uop.uop.last      = (part == insts[inst].uops - 1);
+        uop.uop.crack_idx = CrackWidth'(part);
+        uop.uop.crack_cnt = CrackWidth'(insts[inst].uops);
+        if ((inst == count - 1) && uop.uop.last) begin
+          uop.uop.cls = CLS_BRANCH;
+          uop.uop.cf  = CF_BRANCH;
+        end
+        // Mid-body vtype and stack changes that return by the end
+        inner = (uop_index > 0) && (uop_index < uops_total - 1) && (uop_index % 3 == 1) &&
+                (id % 2 == 0);
+        uop.vstate   = inner ? inner_vstate : loop_vstate;
+        uop.sp_delta = inner ? inner_delta : loop_delta;
+        if (uop_index == special) begin
+          unique case (kind)
+            KIND_ROM:   uop.from_rom = 1'b1;
+            KIND_SYNC: begin
+              uop.uop.cls = CLS_ALU;
+              uop.uop.op  = OP_SP_SYNC;
+              uop.uop.last = 1'b0;
+            end
+            KIND_FAULT: uop.uop.cls = CLS_FAULT;
+            default: ;
+          endcase
+        end
+        body[body.size()-entries+entry_of[inst]].uops.push_back(uop);
+        uop_index++;
+      end
+    end
+  endfunction
+
+  // Queues a loop of the given iterations. A nonnegative exit_at ends the
+  // last iteration at that body entry with a different prediction.
+  task automatic add_loop(int uops_total, int entries, loop_kind_e kind, int iterations,
+                          int exit_at);
+    int id;
+    int window;
+    int start;
+    loop_serial++;
+    id     = loop_serial;
+    window = 4096 + ($urandom_range(0, 1 << 20) << 4);
+    start  = (entries == 1) ? $urandom_range(0, 3) : $urandom_range(0, Parcels - 2);
+    body_entries[id]  = entries;
+    for (int iteration = 0; iteration < iterations; iteration++) begin
+      prog_entry body[$];
+      int        cut;
+      int        total;
+      cut = ((iteration == iterations - 1) && (exit_at > 0) && (exit_at < entries)) ? exit_at : -1;
+      build_iteration(id, window, start, uops_total, entries, kind, iteration, cut, body);
+      total = 0;
+      foreach (body[entry]) total += body[entry].uops.size();
+      if (iteration == 0) begin
+        foreach (body[entry]) begin
+          body_exit_uop[id][entry] = body[entry].uops[body[entry].uops.size()-1];
+          body_carry[id][entry]    = body[entry].carry_out;
+        end
+        body_eligible[id] = (kind == KIND_PLAIN) && (total <= LoopMaxUops) &&
+                            (entries <= LoopEntries);
+        if ((uops_total >= 60) && (total != uops_total)) begin
+          fail($sformatf("loop %0d built with %0d uops, asked %0d", id, total, uops_total));
+        end
+      end
+      for (int entry = 0; entry < body.size(); entry++) begin
+        pending.push_back(body[entry]);
+        if (cut == entry) begin
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Straight code after a loop, in windows of its own
+  task automatic add_straight(int entries);
+    int window;
+    window = 8 + ($urandom_range(0, 1 << 20) << 4) + 2048;
+    for (int entry = 0; entry < entries; entry++) begin
+      prog_entry item;
+      int        uops;
+      item                 = new();
+      item.info            = '0;
+      item.info.window     = window_addr_t'(window + entry);
+      item.info.start      = '0;
+      item.info.end_parcel = parcel_t'(Parcels - 1);
+      item.info.target     = vaddr_t'((window + entry + 1) * WindowBytes);
+      item.loop_id         = -1;
+      item.carry_out       = 1'b0;
+      item.replayed        = 1'b0;
+      uops                 = $urandom_range(1, 10);
+      for (int index = 0; index < uops; index++) begin
+        uq_uop_t uop;
+        uop            = '0;
+        uop.uop.cls    = uop_class_e'($urandom_range(1, 9));
+        uop.uop.op     = OpWidth'($urandom_range(12, 300));
+        uop.uop.imm    = 32'(500000 + next_id);
+        uop.uop.offset = offset_t'(index);
+        uop.uop.last   = 1'b1;
+        uop.vstate     = vstate_t'($urandom());
+        uop.sp_delta   = sp_delta_t'($urandom());
+        uop.from_rom   = ($urandom_range(0, 5) == 0);
+        next_id++;
+        item.uops.push_back(uop);
+      end
+      pending.push_back(item);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Predictor, FTQ and paths
+  // --------------------------------------------------------------------------
+
+  function automatic void allocate_entries();
+    for (int count = 0; count < 3; count++) begin
+      prog_entry item;
+      if ((pending.size() == 0) || (allocated.size() >= FtqDepth - 3)) begin
+        return;
+      end
+      item             = pending.pop_front();
+      item.ptr         = tail_ptr;
+      item.final_cycle = cycle + $urandom_range(0, 2);
+      item.next_uop    = 0;
+      item.written     = 0;
+      for (int index = 0; index < item.uops.size(); index++) begin
+        item.uops[index].ftq = tail_ptr;
+      end
+      item.info.final_end = 1'b0;
+      ftq_table[tail_ptr.idx] = item.info;
+      allocated.push_back(item);
+      tail_ptr = ftq_inc(tail_ptr, 1);
+    end
+  endfunction
+
+  function automatic void mark_final();
+    foreach (allocated[index]) begin
+      if ((cycle >= allocated[index].final_cycle) && !allocated[index].info.final_end) begin
+        allocated[index].info.final_end  = 1'b1;
+        ftq_table[allocated[index].ptr.idx] = allocated[index].info;
+      end
+    end
+  endfunction
+
+  // Entries whose uops have all reached rename retire from the head
+  function automatic void retire_entries();
+    while ((allocated.size() > 0) && (allocated[0].next_uop == allocated[0].uops.size())) begin
+      void'(allocated.pop_front());
+      head_ptr = ftq_inc(head_ptr, 1);
+    end
+  endfunction
+
+  function automatic void drive_path_group();
+    int slots;
+    clear_inputs();
+    slots = $urandom_range(0, path_rate);
+    for (int slot = 0; slot < slots; slot++) begin
+      prog_entry item;
+      item = entry_at(path_ptr);
+      if ((item == null) || !item.info.final_end) break;
+      uq_valid[slot] = 1'b1;
+      uq[slot]       = item.uops[path_uop];
+      path_uop++;
+      if (path_uop == item.uops.size()) begin
+        path_ptr = ftq_inc(path_ptr, 1);
+        path_uop = 0;
+      end
+    end
+  endfunction
+
+  function automatic void drive_stream();
+    lb_entry_valid = '0;
+    for (int index = 0; index < LoopStream; index++) begin
+      prog_entry item;
+      lb_entry[index] = '0;
+      if (model_locked && !model_exit_known) begin
+        item = entry_at(ftq_inc(stream_ptr, (FtqIdxWidth + 1)'(index)));
+        if ((item != null) && ((index == 0) || lb_entry_valid[index-1])) begin
+          lb_entry_valid[index]        = 1'b1;
+          lb_entry[index].ftq          = item.ptr;
+          lb_entry[index].window       = item.info.window;
+          lb_entry[index].start        = item.info.start;
+          lb_entry[index].end_parcel   = item.info.end_parcel;
+          lb_entry[index].taken        = item.info.taken;
+          lb_entry[index].target       = item.info.target;
+          lb_entry[index].final_end    = item.info.final_end;
+        end
+      end
+    end
+  endfunction
+
+  // Walks the allocated entries from the lock point to the first one that
+  // the locked body does not predict, ahead of their retirement
+  ftq_ptr_t walk_ptr;
+  int       walk_index;
+  logic     walk_done;
+
+  function automatic void walk_entries();
+    while (model_locked && !walk_done) begin
+      prog_entry item;
+      item = entry_at(walk_ptr);
+      if (item == null) return;
+      if ((item.loop_id != model_loop) ||
+          (item.body_index != walk_index % body_entries[model_loop])) begin
+        walk_done = 1'b1;
+        return;
+      end
+      walk_ptr = ftq_inc(walk_ptr, 1);
+      walk_index++;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Program checker
+  // --------------------------------------------------------------------------
+
+  logic [3:0] event_loop;
+  logic       event_due_b;
+  logic [3:0] event_rom_b;
+  logic [3:0] event_decoder_b;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_due_b = 1'b0;
+      if ((lb_lock_valid !== 1'b0) || (lb_exit_valid !== 1'b0) || (lb_active !== 1'b0)) begin
+        fail("loop buffer outputs active in reset");
+      end
+    end else if (program_mode) begin
+      if (event_due_b) begin
+        if ((uops_loop !== event_loop) || (uops_rom !== event_rom_b) ||
+            (uops_decoder !== event_decoder_b)) begin
+          fail($sformatf("events loop %0d rom %0d decoder %0d, expected %0d %0d %0d", uops_loop,
+                         uops_rom, uops_decoder, event_loop, event_rom_b, event_decoder_b));
+        end
+      end
+      event_due_b     = rename_ready;
+      event_loop      = '0;
+      event_rom_b     = '0;
+      event_decoder_b = '0;
+
+      // Rename transfer against the program order
+      if (rename_ready && !flush_all) begin
+        for (int slot = 0; slot < RenameWidth; slot++) begin
+          if (rename_valid[slot]) begin
+            prog_entry   item;
+            int          index;
+            rename_uop_t want;
+            logic        replayed;
+            item  = null;
+            index = 0;
+            while ((index < allocated.size()) &&
+                   (allocated[index].next_uop == allocated[index].uops.size())) begin
+              index++;
+            end
+            if (index < allocated.size()) item = allocated[index];
+            if (item == null) begin
+              fail($sformatf("slot %0d delivered with nothing expected", slot));
+            end else begin
+              want = reference(item.uops[item.next_uop]);
+              if (rename_uop[slot] !== want) begin
+                fail($sformatf(
+                     "slot %0d: got id %0d ftq %0d pc %h, expected id %0d ftq %0d pc %h",
+                     slot, rename_uop[slot].uop.imm, rename_uop[slot].ftq, rename_uop[slot].pc,
+                     want.uop.imm, want.ftq, want.pc));
+              end
+              replayed = item.replayed || (model_locked && !model_exit_known);
+              if (replayed) begin
+                event_loop++;
+                replayed_uops++;
+              end else if (item.uops[item.next_uop].from_rom) begin
+                event_rom_b++;
+              end else begin
+                event_decoder_b++;
+              end
+              item.next_uop++;
+              delivered++;
+            end
+          end
+        end
+      end
+
+      // Path writes
+      group_pending = (uq_valid != '0) && !uq_ready && !flush_all;
+
+      // Lock point must start an iteration of a lockable loop after at
+      // least three iterations were seen
+      if (lb_lock_valid) begin
+        prog_entry item;
+        item = entry_at(lb_lock_ftq);
+        locks++;
+        if (model_locked) begin
+          fail("lock while locked");
+        end else if (item == null) begin
+          fail($sformatf("lock at entry %0d that is not allocated", lb_lock_ftq));
+        end else begin
+          if ((item.loop_id < 0) || !body_eligible[item.loop_id] || (item.body_index != 0) ||
+              (item.iteration < 3)) begin
+            fail($sformatf("lock at entry %0d: loop %0d index %0d iteration %0d eligible %0b",
+                           lb_lock_ftq, item.loop_id, item.body_index, item.iteration,
+                           (item.loop_id >= 0) ? body_eligible[item.loop_id] : 1'b0));
+          end
+          model_locked     = 1'b1;
+          model_lock_ptr   = lb_lock_ftq;
+          model_loop       = item.loop_id;
+          model_exit_known = 1'b0;
+          stream_ptr       = lb_lock_ftq;
+          stream_taken     = 0;
+          walk_ptr         = lb_lock_ftq;
+          walk_index       = 0;
+          walk_done        = 1'b0;
+          walk_entries();
+          disable_seen     = 1'b0;
+          locked_loops[item.loop_id] = 1;
+        end
+      end
+
+      if (model_locked && cfg.loop_buffer_off) begin
+        disable_seen = 1'b1;
+      end
+
+      // Entries taken from the stream are the locked body in order
+      if (lb_entry_take != '0) begin
+        if (!model_locked || model_exit_known) begin
+          fail("stream entry taken without a lock");
+        end
+        for (int index = 0; index < int'(lb_entry_take); index++) begin
+          prog_entry item;
+          item = entry_at(stream_ptr);
+          if ((index >= LoopStream) || !lb_entry_valid[index] || (item == null) ||
+              !item.info.final_end || (item.loop_id != model_loop) ||
+              (item.body_index != stream_taken % body_entries[model_loop])) begin
+            fail($sformatf("stream entry %0d taken out of the locked body", stream_ptr));
+          end
+          stream_ptr = ftq_inc(stream_ptr, 1);
+          stream_taken++;
+        end
+      end
+
+      // Exit record from the program
+      if (lb_exit_valid) begin
+        ftq_ptr_t  want_ptr;
+        exits++;
+        if (!model_locked || model_exit_known) begin
+          fail("exit without a lock");
+        end else begin
+          walk_entries();
+          want_ptr = walk_ptr;
+          if (!walk_done && !disable_seen) begin
+            fail("exit before the differing entry was allocated");
+          end
+          if (disable_seen) begin
+            disable_exits++;
+            if ((ptr_distance(model_lock_ptr, lb_exit.ftq) >
+                 ptr_distance(model_lock_ptr, want_ptr)) || (lb_exit.ftq != stream_ptr)) begin
+              fail($sformatf("disable exit at %0d, stream at %0d, differing entry %0d",
+                             lb_exit.ftq, stream_ptr, want_ptr));
+            end
+          end else if (lb_exit.ftq != want_ptr) begin
+            fail($sformatf("exit at %0d, expected %0d", lb_exit.ftq, want_ptr));
+          end
+          // The last replayed entry is the body entry before the exit, or
+          // the closing entry when nothing was replayed
+          begin
+            int      index;
+            uq_uop_t last_uop;
+            logic    last_carry;
+            index      = (stream_taken + body_entries[model_loop] - 1) % body_entries[model_loop];
+            last_uop   = body_exit_uop[model_loop][index];
+            last_carry = body_carry[model_loop][index];
+            if (lb_exit.ftq != stream_ptr) begin
+              fail($sformatf("exit at %0d, stream taken to %0d", lb_exit.ftq, stream_ptr));
+            end
+            if ((lb_exit.carry_out !== last_carry) || (lb_exit.vstate !== last_uop.vstate) ||
+                (lb_exit.sp_delta !== last_uop.sp_delta)) begin
+              fail($sformatf("exit record carry %0b vstate %h delta %0d, expected %0b %h %0d",
+                             lb_exit.carry_out, lb_exit.vstate, lb_exit.sp_delta, last_carry,
+                             last_uop.vstate, last_uop.sp_delta));
+            end
+            if (last_carry) carried_exits++;
+            if (index != body_entries[model_loop] - 1) mid_body_exits++;
+          end
+          model_exit_known = 1'b1;
+          model_exit_ptr   = lb_exit.ftq;
+          // Entries before the exit still in flight were all replayed
+          foreach (allocated[index]) begin
+            int distance;
+            distance = ptr_distance(allocated[index].ptr, lb_exit.ftq);
+            if ((distance > 0) && (distance < FtqDepth)) allocated[index].replayed = 1'b1;
+          end
+        end
+      end
+
+      if (lb_active && !rename_ready && model_locked && !model_exit_known) begin
+        backpressure_replay++;
+      end
+
+      if (flush_all) begin
+        if (lb_active) flushes_in_replay++;
+        model_locked  = 1'b0;
+        group_pending = 1'b0;
+        allocated.delete();
+        head_ptr = tail_ptr;
+      end
+
+      retire_entries();
+    end
+  end
+
+  // The model is done with a lock once the exit's entries drain
+  always @(negedge clk) begin
+    if (program_mode && model_locked && model_exit_known && !lb_active) begin
+      model_locked = 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Program driver
+  // --------------------------------------------------------------------------
+
+  always @(negedge clk) begin
+    if (program_mode && rst_n) begin
+      mark_final();
+      allocate_entries();
+      walk_entries();
+
+      // FTQ side of the lock: a few cycles of dropped path, then stop
+      if (lb_lock_valid) begin
+        stale_left   = $urandom_range(0, 3);
+        path_enabled = 1'b0;
+      end
+      if (lb_exit_valid) begin
+        path_enabled = 1'b1;
+        stale_left   = 0;
+        path_ptr     = lb_exit.ftq;
+        path_uop     = 0;
+      end
+
+      if (!group_pending) begin
+        if (path_enabled || (stale_left > 0)) begin
+          drive_path_group();
+        end else begin
+          clear_inputs();
+        end
+        if (stale_left > 0) begin
+          stale_left--;
+        end
+      end
+      path_idle = !path_enabled && (stale_left == 0) && !group_pending && (uq_valid == '0);
+      rename_ready = ($urandom_range(0, 99) < ready_percent_b);
+      drive_stream();
+    end
+  end
+
+  // Restarts the program after a flush or a reset: everything allocated is
+  // gone, and the path starts at the new tail
+  task automatic restart_program();
+    allocated.delete();
+    pending.delete();
+    head_ptr      = tail_ptr;
+    path_enabled  = 1'b1;
+    path_ptr      = tail_ptr;
+    path_uop      = 0;
+    stale_left    = 0;
+    group_pending = 1'b0;
+    model_locked  = 1'b0;
+  endtask
+
+  task automatic flush_now();
+    @(negedge clk);
+    flush_all = 1'b1;
+    clear_inputs();
+    @(posedge clk);
+    #1;
+    restart_program();
+    @(negedge clk);
+    flush_all = 1'b0;
+  endtask
+
+  // Runs until the queued program has reached rename or the budget ends
+  task automatic run_program(int budget);
+    int start;
+    start = cycle;
+    while ((pending.size() != 0) || (allocated.size() != 0)) begin
+      @(negedge clk);
+      if (cycle - start > budget) begin
+        fail($sformatf("program not done after %0d cycles (%0d pending, %0d allocated)", budget,
+                       pending.size(), allocated.size()));
+        restart_program();
+        flush_now();
+        return;
+      end
+    end
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic expect_locked(int id, logic want, string what);
+    logic seen;
+    seen = locked_loops.exists(id);
+    if (must_lock && (seen !== want)) begin
+      fail($sformatf("%s: loop %0d locked %0b, expected %0b", what, id, seen, want));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Loop scenarios
+  // --------------------------------------------------------------------------
+
+  task automatic scenario_lock_sizes();
+    $display("cycle %0d: %m", cycle);
+    int sizes[$] = '{3, 5, 6, 7, 12, 17, 24, 40, 63, 64, 65, 70};
+    foreach (sizes[index]) begin
+      int entries;
+      entries = (sizes[index] < 12) ? 1 : 1 + (sizes[index] / 20);
+      add_straight(2);
+      add_loop(sizes[index], entries, KIND_PLAIN, 14, -1);
+      add_straight(3);
+      run_program(6000);
+      $display("size %0d locked %0b", sizes[index], locked_loops.exists(loop_serial));
+      expect_locked(loop_serial, sizes[index] <= LoopMaxUops,
+                    $sformatf("loop of %0d uops", sizes[index]));
+    end
+  endtask
+
+  task automatic scenario_never_locked();
+    $display("cycle %0d: %m", cycle);
+    loop_kind_e kinds[$] = '{KIND_ROM, KIND_SYNC, KIND_FAULT, KIND_DELTA, KIND_VTYPE};
+    foreach (kinds[index]) begin
+      add_straight(1);
+      add_loop(9 + 4 * index, 1 + index % 3, kinds[index], 12, -1);
+      add_straight(2);
+      run_program(6000);
+      if (locked_loops.exists(loop_serial)) begin
+        fail($sformatf("%s loop locked", kinds[index].name()));
+      end
+    end
+  endtask
+
+  task automatic scenario_mid_body_exit();
+    $display("cycle %0d: %m", cycle);
+    for (int round = 0; round < 12; round++) begin
+      int entries;
+      entries = 2 + round % 3;
+      add_straight(1);
+      add_loop(10 * entries + round, entries, KIND_PLAIN, 10 + round % 4, 1 + round % (entries - 1));
+      add_straight(2);
+      run_program(8000);
+      expect_locked(loop_serial, 1'b1, "loop with a mid-body exit");
+    end
+  endtask
+
+  task automatic scenario_flushes(int positions);
+    $display("cycle %0d: %m", cycle);
+    for (int position = 0; position < positions; position++) begin
+      int id;
+      add_straight(1);
+      add_loop(6 + position % 30, 1 + position % 3, KIND_PLAIN, 40, -1);
+      id = loop_serial;
+      add_straight(2);
+      fork
+        begin
+          wait (lb_active);
+          repeat (position) @(negedge clk);
+          flush_now();
+        end
+        run_program(8000);
+      join_any
+      disable fork;
+      run_program(8000);
+    end
+  endtask
+
+  task automatic scenario_disable();
+    $display("cycle %0d: %m", cycle);
+    for (int round = 0; round < 6; round++) begin
+      add_straight(1);
+      add_loop(12 + round * 5, 1 + round % 3, KIND_PLAIN, 30, -1);
+      add_straight(2);
+      fork
+        begin
+          wait (lb_active);
+          repeat ($urandom_range(0, 20)) @(negedge clk);
+          cfg.loop_buffer_off = 1'b1;
+          repeat (40) @(negedge clk);
+          cfg.loop_buffer_off = 1'b0;
+        end
+        run_program(8000);
+      join
+      run_program(8000);
+    end
+
+    // Off before the loop is seen: never locked
+    cfg.loop_buffer_off = 1'b1;
+    add_loop(16, 1, KIND_PLAIN, 20, -1);
+    add_straight(1);
+    run_program(6000);
+    expect_locked(loop_serial, 1'b0, "loop buffer off");
+    cfg.loop_buffer_off = 1'b0;
+  endtask
+
+  task automatic scenario_decode_redirects();
+    $display("cycle %0d: %m", cycle);
+    for (int round = 0; round < 4; round++) begin
+      add_loop(20, 2, KIND_PLAIN, 40, -1);
+      add_straight(2);
+      fork
+        begin
+          repeat (30) begin
+            @(negedge clk);
+            decode_redirect = !lb_active && ($urandom_range(0, 19) == 0);
+          end
+          decode_redirect = 1'b0;
+        end
+        run_program(8000);
+      join
+      expect_locked(loop_serial, 1'b1, "loop after decode redirects");
+    end
+  endtask
+
+  task automatic scenario_reset_in_replay();
+    $display("cycle %0d: %m", cycle);
+    for (int round = 0; round < 4; round++) begin
+      add_loop(8 + round * 9, 1 + round % 2, KIND_PLAIN, 60, -1);
+      add_straight(1);
+      fork
+        begin
+          wait (lb_active);
+          repeat ($urandom_range(0, 12)) @(negedge clk);
+          resets_in_replay++;
+          rst_n = 1'b0;
+          @(negedge clk);
+          restart_program();
+          clear_inputs();
+          @(negedge clk);
+          rst_n = 1'b1;
+          // Write in the first cycle after reset; it waits for ready
+          add_straight(2);
+        end
+        run_program(8000);
+      join_any
+      disable fork;
+      run_program(8000);
+    end
+  endtask
+
+  task automatic run_loop_block(int seed);
+    program_mode    = 1'b1;
+    cfg             = '0;
+    path_rate       = RenameWidth;
+    ready_percent_b = 100;
+    must_lock       = 1'b1;
+    restart_program();
+
+    scenario_lock_sizes();
+    scenario_never_locked();
+    scenario_mid_body_exit();
+
+    // Rename backpressure and faster paths
+    must_lock       = 1'b0;
+    ready_percent_b = 60;
+    path_rate       = DeliverWidth;
+    scenario_mid_body_exit();
+    scenario_flushes(24);
+    must_lock       = 1'b1;
+    ready_percent_b = 100;
+    path_rate       = RenameWidth;
+    scenario_flushes(72);
+    scenario_disable();
+    scenario_decode_redirects();
+    scenario_reset_in_replay();
+
+    clear_inputs();
+    program_mode = 1'b0;
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -401,8 +1324,33 @@ module tb_uop_queue;
     rename_ready    = 1'b0;
     cfg             = '0;
     context_value   = '0;
+    decode_redirect = 1'b0;
+    path_idle       = 1'b1;
+    program_mode    = 1'b0;
+    lb_entry_valid  = '0;
+    for (int index = 0; index < LoopStream; index++) begin
+      lb_entry[index] = '0;
+    end
+    head_ptr            = '0;
+    tail_ptr            = '0;
+    loop_serial         = 0;
+    locks               = 0;
+    exits               = 0;
+    replayed_uops       = 0;
+    flushes_in_replay   = 0;
+    resets_in_replay    = 0;
+    backpressure_replay = 0;
+    carried_exits       = 0;
+    mid_body_exits      = 0;
+    disable_exits       = 0;
+    model_locked        = 1'b0;
+    model_exit_known    = 1'b0;
+    group_pending       = 1'b0;
     clear_inputs();
     randomize_ftq();
+
+    // The queue alone, loop buffer off
+    cfg.loop_buffer_off = 1'b1;
 
     #2 rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -422,6 +1370,17 @@ module tb_uop_queue;
     if ((delivered < 10000) || (latency_checked < 100)) begin
       fail($sformatf(
            "too little traffic: %0d delivered, %0d latency checks", delivered, latency_checked));
+    end
+
+    // Loop programs, loop buffer on
+    run_loop_block(seed);
+    $display("loop buffer: %0d locks, %0d exits, %0d replayed uops, %0d flushes and %0d resets in replay, %0d backpressure cycles, %0d carried, %0d mid-body and %0d disable exits",
+             locks, exits, replayed_uops, flushes_in_replay, resets_in_replay,
+             backpressure_replay, carried_exits, mid_body_exits, disable_exits);
+    if ((locks < 20) || (exits < 10) || (flushes_in_replay < 20) || (resets_in_replay < 2) ||
+        (backpressure_replay == 0) || (carried_exits == 0) || (mid_body_exits == 0) ||
+        (disable_exits == 0)) begin
+      fail("a loop-buffer case was not reached");
     end
     if (errors == 0) begin
       $display("TEST PASSED (%0d written, %0d delivered, %0d flushed, %0d latency checks)",
