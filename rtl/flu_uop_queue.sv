@@ -513,6 +513,11 @@ module flu_uop_queue
               ((|rename_valid_o) && !rename_ready_i && !flush_all_i) |=>
               (flush_all_i || (rename_valid_o == $past(rename_valid_o))))
   `FLU_ASSERT(NotReadyInReset_A, !active_q |-> !uq_ready_o)
+  `FLU_ASSERT(ReplayKeepsStorage_A,
+              lb_replay |-> (write_count == '0) && (read_ptr_d == read_ptr_q) && (count_q == '0))
+  `FLU_ASSERT(LockEndsGroup_A, lb_lock |-> (load_count == '0))
+  `FLU_ASSERT(ReplayOnlyFromBuffer_A, (lb_replay && load) |-> (candidate_valid == replay_valid))
+  `FLU_ASSERT(LoopEventsOnlyReplayed_A, (|(rename_valid_o & out_loop_q)) |-> (out_loop_q == '1))
   `FLU_ASSERT_KNOWN(RenameValidKnown_A, rename_valid_o)
 
 endmodule

@@ -655,6 +655,16 @@ module flu_uop_queue_loop
               ((state_q == LB_REPLAY) && !at_start_q) |-> !stream_exit[0] || disable_i)
   `FLU_ASSERT(BodyEndsAtEntry_A,
               (state_q == LB_REPLAY) |-> end_mask_q[body_idx_t'(body_len_q - body_len_t'(1))])
+  `FLU_ASSERT(TakeFinal_A,
+              (lb_entry_take_o != '0) |->
+              (lb_entry_valid_i[0] && lb_entry_i[0].final_end &&
+               ((lb_entry_take_o < 2'd2) || (lb_entry_valid_i[1] && lb_entry_i[1].final_end)) &&
+               ((lb_entry_take_o < 2'd3) || (lb_entry_valid_i[2] && lb_entry_i[2].final_end))))
+  `FLU_ASSERT(ExitAtBoundary_A,
+              exit_now |-> ((replay_count == '0) ? at_start_q : end_bit[replay_count-1]))
+  `FLU_ASSERT(ReplayWithinStream_A,
+              (state_q == LB_REPLAY) |-> (entry_of[RenameWidth] <= slot_count_t'(RenameWidth)))
+  `FLU_ASSERT(LockFromCompare_A, lock_now |-> (state_q == LB_COMPARE) && hold_o)
   `FLU_ASSERT(ExitOnce_A, lb_exit_valid_o |=> !lb_exit_valid_o)
   `FLU_ASSERT(LockPulse_A, lb_lock_valid_o |-> lb_active_o)
   `FLU_ASSERT_KNOWN(StateKnown_A, state_q)

@@ -42,6 +42,7 @@ module tb_uop_queue;
   logic        [             3:0] uops_loop;
   logic        [             2:0] empty_slots;
   logic                           decode_redirect;
+  logic                           program_mode;
   logic                           path_idle;
   logic                           lb_lock_valid;
   ftq_ptr_t                       lb_lock_ftq;
@@ -297,12 +298,12 @@ module tb_uop_queue;
     return u;
   endfunction
 
-  task automatic clear_inputs();
+  function automatic void clear_inputs();
     uq_valid = '0;
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       uq[slot] = '0;
     end
-  endtask
+  endfunction
 
   task automatic new_group(int max_count);
     int count;
@@ -440,7 +441,6 @@ module tb_uop_queue;
   prog_entry allocated     [$];
   ftq_ptr_t  head_ptr;
   ftq_ptr_t  tail_ptr;
-  logic      program_mode;
   int        loop_serial;
   int        body_entries  [int];
   uq_uop_t   body_exit_uop [int][int];
@@ -1140,8 +1140,8 @@ module tb_uop_queue;
   // --------------------------------------------------------------------------
 
   task automatic scenario_lock_sizes();
-    $display("cycle %0d: %m", cycle);
     int sizes[$] = '{3, 5, 6, 7, 12, 17, 24, 40, 63, 64, 65, 70};
+    $display("cycle %0d: %m", cycle);
     foreach (sizes[index]) begin
       int entries;
       entries = (sizes[index] < 12) ? 1 : 1 + (sizes[index] / 20);
@@ -1156,8 +1156,8 @@ module tb_uop_queue;
   endtask
 
   task automatic scenario_never_locked();
-    $display("cycle %0d: %m", cycle);
     loop_kind_e kinds[$] = '{KIND_ROM, KIND_SYNC, KIND_FAULT, KIND_DELTA, KIND_VTYPE};
+    $display("cycle %0d: %m", cycle);
     foreach (kinds[index]) begin
       add_straight(1);
       add_loop(9 + 4 * index, 1 + index % 3, kinds[index], 12, -1);
