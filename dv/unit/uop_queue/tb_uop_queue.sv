@@ -1139,6 +1139,25 @@ module tb_uop_queue;
   // Loop scenarios
   // --------------------------------------------------------------------------
 
+  // Finishes a flush or reset that a disabled branch left half done
+  task automatic settle();
+    if (flush_all || !rst_n) begin
+      @(posedge clk);
+      #1;
+      restart_program();
+      clear_inputs();
+      @(negedge clk);
+      flush_all = 1'b0;
+      rst_n     = 1'b1;
+    end
+  endtask
+
+  task automatic wait_active(int budget);
+    for (int count = 0; (count < budget) && !lb_active; count++) begin
+      @(negedge clk);
+    end
+  endtask
+
   task automatic scenario_lock_sizes();
     int sizes[$] = '{3, 5, 6, 7, 12, 17, 24, 40, 63, 64, 65, 70};
     $display("cycle %0d: %m", cycle);
@@ -1192,13 +1211,14 @@ module tb_uop_queue;
       add_straight(2);
       fork
         begin
-          wait (lb_active);
+          wait_active(4000);
           repeat (position) @(negedge clk);
           flush_now();
         end
         run_program(8000);
       join_any
       disable fork;
+      settle();
       run_program(8000);
     end
   endtask
@@ -1211,7 +1231,7 @@ module tb_uop_queue;
       add_straight(2);
       fork
         begin
-          wait (lb_active);
+          wait_active(4000);
           repeat ($urandom_range(0, 20)) @(negedge clk);
           cfg.loop_buffer_off = 1'b1;
           repeat (40) @(negedge clk);
@@ -1220,6 +1240,7 @@ module tb_uop_queue;
         run_program(8000);
       join
       run_program(8000);
+      expect_locked(loop_serial, 1'b1, "loop before a disable");
     end
 
     // Off before the loop is seen: never locked
@@ -1257,7 +1278,7 @@ module tb_uop_queue;
       add_straight(1);
       fork
         begin
-          wait (lb_active);
+          wait_active(4000);
           repeat ($urandom_range(0, 12)) @(negedge clk);
           resets_in_replay++;
           rst_n = 1'b0;
@@ -1272,6 +1293,7 @@ module tb_uop_queue;
         run_program(8000);
       join_any
       disable fork;
+      settle();
       run_program(8000);
     end
   endtask
@@ -1397,3 +1419,4 @@ module tb_uop_queue;
   end
 
 endmodule
+
