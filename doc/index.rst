@@ -32,6 +32,7 @@ fusion.rst          macro-op fusion
 sp_tracker.rst      stack-pointer tracker
 verification.rst    test plan, testbench and results
 uop_cache.rst       uop cache (built as a unit, not yet connected)
+uop_queue.rst       uop queue and loop buffer
 protocol_model.rst  model of the I-cache and uop-cache invalidation protocol
 formal.rst          proofs at the reduced sizes
 coverage.rst        line and branch coverage

@@ -75,7 +75,8 @@ bit    cfg_t field       effect when set
 2      ind_off           indirect predictor off
 3      ras_off           return address stack off
 4      uop_cache_off     no uop-cache lookups or fills
-5      loop_buffer_off   loop buffer off
+5      loop_buffer_off   no new loop is locked, and a replay ends at the next
+                         entry boundary
 6      fusion_off        macro-op fusion off for every pair
 7      sp_tracker_off    stack-pointer tracker off
 8      prefetch_off      instruction prefetch off

@@ -1,0 +1,302 @@
+.. ============================================================================
+.. uop_queue.rst
+.. Uop queue and loop buffer datasheet
+.. ============================================================================
+
+===========================
+Uop queue and loop buffer
+===========================
+
+1 Design
+========
+
+``flu_uop_queue`` holds 128 uops between the stack-pointer tracker and
+rename. Its storage is eight banks of 16 rows in flops. Up to eight uops are
+written per cycle, input slot k at position write pointer + k, so the uops
+of one cycle always land in eight different banks. An output register
+presents up to six uops to rename, and the PC, predicted target and entry
+end of every uop are rebuilt there from the FTQ. An empty queue bypasses the
+storage, so a uop written in cycle n is valid at rename in cycle n + 1.
+
+The loop buffer lives inside the queue and replays a loop body from the
+queue storage itself. It watches the uops that transfer to rename, and when
+two consecutive iterations of a loop were identical it locks the body, stops
+the delivery paths and reads the body again and again, six uops per cycle.
+The predictor keeps running, and every replayed uop takes the FTQ pointer of
+the new entry that predicts it, so resolution, retire and training see the
+same entries as for a path delivery. The replay ends at the first new entry
+whose prediction differs from the body, and the paths restart there.
+
+The unit is made of ``flu_uop_queue`` (storage, pointers, output register,
+events) and ``flu_uop_queue_loop`` (detection, locked entries and replay
+control). The types shared with the FTQ are in ``flu_uop_queue_pkg``.
+
+2 Ports
+=======
+
+The ports of ``flu_uop_queue`` are listed in the following table. The
+loop-buffer ports connect to the FTQ's loop module (section 7).
+
+======================  ===  ========================  =============================================
+port                    dir  type                      use
+======================  ===  ========================  =============================================
+``uq_valid_i``          in   logic [8]                 uops from the tracker, contiguous from slot 0
+``uq_i``                in   ``uq_uop_t`` [8]          uop, FTQ pointer, vtype state, stack delta,
+                                                       ROM flag
+``uq_ready_o``          out  logic                     at most 120 uops held, low in reset and in the
+                                                       first cycle after it
+``flush_all_i``         in   logic                     back-end redirect, empties the queue and
+                                                       drops the loop buffer
+``decode_redirect_i``   in   logic                     FTQ ``decode_redirect_o``, restarts detection
+``path_idle_i``         in   logic                     no uop in decode, fusion, sequencer and tracker
+``context_i``           in   ``context_t``             translation mode of the PC rebuild,
+                                                       ``single_step`` stops detection
+``cfg_i``               in   ``cfg_t``                 ``loop_buffer_off``
+``rename_valid_o``      out  logic [6]                 contiguous from slot 0
+``rename_uop_o``        out  ``rename_uop_t`` [6]      rename form
+``rename_ready_i``      in   logic                     the whole group transfers
+``out_info_ptr_o``      out  ``ftq_ptr_t`` [6]         FTQ read for the PC rebuild
+``out_info_i``          in   ``ftq_info_t`` [6]        same cycle
+``lb_lock_valid_o``     out  logic                     pulse, the body is locked
+``lb_lock_ftq_o``       out  ``ftq_ptr_t``             first entry the loop buffer replays
+``lb_entry_valid_i``    in   logic [3]                 new FTQ entries, contiguous from bit 0
+``lb_entry_i``          in   ``lb_entry_t`` [3]        pointer, window, start, end parcel, taken,
+                                                       target, final flag
+``lb_entry_take_o``     out  logic [2]                 entries taken this cycle, 0 to 3
+``lb_exit_valid_o``     out  logic                     pulse, the replay has ended
+``lb_exit_o``           out  ``lb_exit_t``             exit record
+``lb_active_o``         out  logic                     from the cycle after the lock to the exit
+``uops_decoder_o``      out  logic [4]                 events, registered, section 6
+``uops_rom_o``          out  logic [4]
+``uops_uop_cache_o``    out  logic [4]
+``uops_loop_o``         out  logic [4]
+``rename_empty_slots_o`` out logic [3]
+======================  ===  ========================  =============================================
+
+3 Detection
+===========
+
+3.1 Rules
+---------
+
+A backward taken branch is a uop that ends a predicted-taken entry and
+whose predicted target is not above its own PC. Its target is the loop
+head. The loop buffer locks the body from the head to that branch when the
+following all hold for the iteration that has just been compared:
+
+* the previous iteration had the same entries, compared field by field
+  (window, start, end parcel, taken, target), the same uop count, the same
+  carry-out, exit vtype state and exit stack delta for every entry
+* the body has at most 64 uops and at most 16 entries, and every entry
+  holds at least one uop
+* the vtype state and stack delta after the closing branch equal those
+  after the closing branch of the iteration before, so the net stack delta
+  is zero and the vtype is equal at both ends
+* no uop is a ROM uop, a stack-pointer sync uop or a fault uop, none has an
+  unknown vtype, and every entry was final when its uops were loaded
+* the loop-buffer disable bit and single-step are off
+* the body is still in the storage, that is, the uops held behind it plus
+  its own uops are at most 128
+
+3.2 Sequence
+------------
+
+Detection runs on the uops that transfer to rename. It goes through the
+states of the following table and returns to idle on any failed rule, a
+back-end flush, a decode redirect, the disable bit or single-step.
+
+=======  ======================================================================
+state    action
+=======  ======================================================================
+idle     the first backward taken branch arms detection and gives the head
+skip     waits for a branch to the head that ends a rename group
+record   writes one locked entry per entry of the iteration
+compare  compares every entry with the recorded one, and marks the storage
+         position of the head and the body offset of every entry end
+=======  ======================================================================
+
+The earliest lock point is therefore the start of the fourth iteration after
+the one whose branch armed detection. While in skip, record or compare, a
+rename group ends at its first taken entry end, so that an iteration ends on
+a group boundary. In compare, the queue loads nothing while the output
+register holds a taken end, so the group with the closing branch leaves the
+output register empty. The lock is taken in the cycle in which that group
+transfers to rename. The uops written behind the body are then dropped,
+because they belong to the entries the loop buffer will replay, and the
+queue accepts and drops every further write until the exit record is sent.
+
+4 Replay
+========
+
+Replay reads the body from the storage. A cursor gives the body offset of
+the next uop and the locked entry it belongs to. Each bank has two read
+ports. Port A reads from the cursor's position, as the queue head would,
+and port B reads from the loop head, for the slots past the loop's wrap, so
+a group that wraps around the body end costs no bubble. Bodies shorter than
+six uops wrap more than once in a group and read every wrapped slot through
+port B.
+
+The uops of a group belong to up to three consecutive locked entries. The
+k-th of them is compared with the k-th new FTQ entry of the stream (section
+7), and the slots of entry k are loaded only when that FTQ entry is valid,
+final and equal to the locked entry. A replayed uop takes the pointer of
+its matched FTQ entry, and its vtype state and stack delta are the stored
+ones. The FTQ entry is taken, and the cursor moves past it, in the cycle in
+which the last uop of its entry is loaded into the output register. When a
+new entry is not yet valid or not yet final, the group stops before it and
+continues later. A group never holds more than three entries, so a body of
+many short entries replays at less than six uops per cycle.
+
+5 Exit and drop
+===============
+
+The replay exits at an entry boundary and sends an exit record, or is
+dropped without one, in the cases of the following table.
+
+==============================================  ================================================
+event                                           action
+==============================================  ================================================
+a final new entry differs from the locked       exit before that entry
+entry it is compared with
+disable bit set                                 exit at the next entry boundary, the current
+                                                entry is finished first
+back-end redirect (mispredict, trap, xret,      drop, with the queue
+fence.i, sfence.vma, refetch), which also
+carries any ASID, privilege or single-step
+change
+reset                                           drop
+==============================================  ================================================
+
+The exit record holds the first entry not replayed and the carry-out, exit
+vtype state and exit stack delta of the last replayed entry. When the first
+new entry already differs, the last replayed entry is the closing entry of
+the compared iteration. The record is sent once the paths have drained,
+that is, once ``path_idle_i`` has been high in a cycle at least three cycles
+after the lock pulse, so that no dropped item can reach the queue after the
+paths restart.
+
+6 Events
+========
+
+Every event line counts at the rename transfer and is registered, so it
+shows the count of a transfer in the next cycle. A replayed uop is counted
+in ``uops_loop_o`` only, a ROM uop from the paths in ``uops_rom_o`` and any
+other uop in ``uops_decoder_o``.
+
+7 FTQ contract
+==============
+
+The FTQ side of the loop buffer (``flu_ftq_loop``, inside ``flu_ftq``) must
+keep the rules of the following table. Cycle 0 is the cycle of the pulse
+named in each row.
+
+=================================  ============================================================
+event                              FTQ side
+=================================  ============================================================
+``lb_lock_valid_o``                In cycle 1 it raises the partial fetch flush from the lock
+                                   entry (``fetch_flush_o`` with ``all`` = 0) without dropping
+                                   any FTQ entry, moves the fetch pointer back to the lock
+                                   entry and makes no fetch request until the exit. From cycle
+                                   1 it presents the lock entry and the two after it on the
+                                   stream.
+every cycle while active           The stream shows the entries from its base pointer that are
+                                   allocated, with ``final_end`` as for ``out_info``. The base
+                                   moves by ``lb_entry_take_o``. An override may remove entries
+                                   that were not taken, never a taken one. The stream inputs
+                                   must come from registers, because the take is combinational.
+decode redirect while active       It names an entry at or after the lock entry, which only a
+                                   dropped item can do, and is ignored.
+``lb_exit_valid_o``                It writes the record's vtype state, stack delta and carried-
+                                   in start as the start values of the record's entry, sets the
+                                   fetch pointer to that entry and resumes fetch there, from
+                                   parcel -1 of the previous window when ``carry_out`` is set.
+                                   The sequencer and the tracker load the vtype state and
+                                   stack delta as for a switch from the uop cache to the
+                                   legacy path.
+back-end flush or reset            It clears its loop state.
+=================================  ============================================================
+
+8 Assertions
+============
+
+The unit checks the rules of the following table with concurrent
+assertions, besides the queue's own.
+
+==============================  ==============================================================
+assertion                       rule
+==============================  ==============================================================
+StreamInOrder_A                 stream entry k carries the base pointer + k
+StreamContiguous_A              stream valid bits are contiguous from bit 0
+TakeFinal_A                     only valid, final entries are taken
+ReplayContiguous_A              replay slots are contiguous from slot 0
+ReplayWithinStream_A            a group spans at most six entry ends
+LockedBodyInLimits_A            a locked body has 1 to 64 uops and 1 to 16 entries
+CursorInBody_A                  the cursor and its entry lie inside the body
+BodyEndsAtEntry_A               the last body uop ends an entry
+MidEntryStreamKept_A            an entry partly replayed is never found different later
+ExitAtBoundary_A                the replay exits after the last uop of an entry
+LockFromCompare_A               a lock comes from compare with the output register held
+ExitOnce_A, LockPulse_A         pulses last one cycle, a lock pulse comes with active
+ReplayKeepsStorage_A            no write and no pointer move during a replay
+LockEndsGroup_A                 nothing is loaded in the lock cycle
+ReplayOnlyFromBuffer_A          a replay cycle loads only replayed uops
+LoopEventsOnlyReplayed_A        an output group is replayed or not, never mixed
+HeadBankMatches_A               the port B position of each bank lies in that bank
+==============================  ==============================================================
+
+9 Unit test
+===========
+
+The testbench (``dv/unit/uop_queue/tb_uop_queue.sv``) runs in two parts on
+seeds 1, 2 and 3 (``make unit-uop_queue``). The first part is the queue's
+random test with the loop buffer off: random uops and FTQ entries, rename
+backpressure, flushes, a reset in mid-traffic with a write in the first
+cycle after it, and a check that an empty queue delivers in one cycle. It
+shows that the queue behaves as before when the loop buffer is off.
+
+The second part turns the loop buffer on and plays the predictor, the FTQ,
+its loop side and the delivery paths from a program of entries. The
+expected rename stream is every allocated entry's uops in FTQ order, so a
+uop lost or duplicated by a lock, a replay or an exit fails the run. A loop
+model written from this chapter checks every lock point (the start of an
+iteration, at least the fourth, of a loop that the rules of section 3.1
+allow), every stream entry taken (the next body entry, final), every exit
+pointer (the first new entry that the body does not predict) and every exit
+record against the program. With rename always ready and the paths at up to
+six uops per cycle, every lockable loop must lock. The scenarios are listed
+in the following table.
+
+=============================  ================================================================
+scenario                       content
+=============================  ================================================================
+lock sizes                     loops of 3, 5, 6, 7, 12, 17, 24, 40, 63 and 64 uops lock, loops
+                               of 65 and 70 uops do not
+never locked                   a ROM uop, a sync uop, a fault uop, a nonzero net stack delta
+                               and a vtype that changes between iterations
+mid-body exit                  bodies of two to four entries with carried instructions and
+                               vtype and stack changes inside the body, left by a different
+                               prediction inside the last iteration, with and without rename
+                               backpressure
+flushes                        a back-end flush 0 to 71 cycles after the lock, covering every
+                               cursor position of the bodies used
+disable bit                    set 0 to 20 cycles into a replay and cleared later, and set
+                               before a loop is seen
+decode redirects               pulses during detection, the loop still locks
+reset in replay                a reset 0 to 12 cycles into a replay, a write in the first
+                               cycle after it
+=============================  ================================================================
+
+The run fails unless at least 20 locks, 10 exits, 20 flushes and two resets
+during a replay, rename backpressure during a replay, an exit after a
+carry-out, a mid-body exit and an exit by the disable bit were seen. The
+counts of one run of each seed are given in the following table
+(``make unit-uop_queue``).
+
+====  =====  =====  ==============  ======================  ====================
+seed  locks  exits  replayed uops   flushes, resets         carried, mid-body,
+                                    in replay               disable exits
+====  =====  =====  ==============  ======================  ====================
+1     149    54     29,118          92, 4                   13, 27, 6
+2     149    52     29,273          94, 4                   13, 26, 6
+3     149    52     28,876          93, 4                   11, 23, 6
+====  =====  =====  ==============  ======================  ====================
