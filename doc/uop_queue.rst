@@ -37,41 +37,41 @@ control). The types shared with the FTQ are in ``flu_uop_queue_pkg``.
 The ports of ``flu_uop_queue`` are listed in the following table. The
 loop-buffer ports connect to the FTQ's loop module (section 7).
 
-======================  ===  ========================  =============================================
-port                    dir  type                      use
-======================  ===  ========================  =============================================
-``uq_valid_i``          in   logic [8]                 uops from the tracker, contiguous from slot 0
-``uq_i``                in   ``uq_uop_t`` [8]          uop, FTQ pointer, vtype state, stack delta,
-                                                       ROM flag
-``uq_ready_o``          out  logic                     at most 120 uops held, low in reset and in the
-                                                       first cycle after it
-``flush_all_i``         in   logic                     back-end redirect, empties the queue and
-                                                       drops the loop buffer
-``decode_redirect_i``   in   logic                     FTQ ``decode_redirect_o``, restarts detection
-``path_idle_i``         in   logic                     no uop in decode, fusion, sequencer and tracker
-``context_i``           in   ``context_t``             translation mode of the PC rebuild,
-                                                       ``single_step`` stops detection
-``cfg_i``               in   ``cfg_t``                 ``loop_buffer_off``
-``rename_valid_o``      out  logic [6]                 contiguous from slot 0
-``rename_uop_o``        out  ``rename_uop_t`` [6]      rename form
-``rename_ready_i``      in   logic                     the whole group transfers
-``out_info_ptr_o``      out  ``ftq_ptr_t`` [6]         FTQ read for the PC rebuild
-``out_info_i``          in   ``ftq_info_t`` [6]        same cycle
-``lb_lock_valid_o``     out  logic                     pulse, the body is locked
-``lb_lock_ftq_o``       out  ``ftq_ptr_t``             first entry the loop buffer replays
-``lb_entry_valid_i``    in   logic [3]                 new FTQ entries, contiguous from bit 0
-``lb_entry_i``          in   ``lb_entry_t`` [3]        pointer, window, start, end parcel, taken,
-                                                       target, final flag
-``lb_entry_take_o``     out  logic [2]                 entries taken this cycle, 0 to 3
-``lb_exit_valid_o``     out  logic                     pulse, the replay has ended
-``lb_exit_o``           out  ``lb_exit_t``             exit record
-``lb_active_o``         out  logic                     from the cycle after the lock to the exit
-``uops_decoder_o``      out  logic [4]                 events, registered, section 6
-``uops_rom_o``          out  logic [4]
-``uops_uop_cache_o``    out  logic [4]
-``uops_loop_o``         out  logic [4]
-``rename_empty_slots_o`` out logic [3]
-======================  ===  ========================  =============================================
+========================  ===  ========================  =============================================
+port                      dir  type                      use
+========================  ===  ========================  =============================================
+``uq_valid_i``            in   logic [8]                 uops from the tracker, contiguous from slot 0
+``uq_i``                  in   ``uq_uop_t`` [8]          uop, FTQ pointer, vtype state, stack delta,
+                                                         ROM flag
+``uq_ready_o``            out  logic                     at most 120 uops held, low in reset and in the
+                                                         first cycle after it
+``flush_all_i``           in   logic                     back-end redirect, empties the queue and
+                                                         drops the loop buffer
+``decode_redirect_i``     in   logic                     FTQ ``decode_redirect_o``, restarts detection
+``path_idle_i``           in   logic                     no uop in decode, fusion, sequencer and tracker
+``context_i``             in   ``context_t``             translation mode of the PC rebuild,
+                                                         ``single_step`` stops detection
+``cfg_i``                 in   ``cfg_t``                 ``loop_buffer_off``
+``rename_valid_o``        out  logic [6]                 contiguous from slot 0
+``rename_uop_o``          out  ``rename_uop_t`` [6]      rename form
+``rename_ready_i``        in   logic                     the whole group transfers
+``out_info_ptr_o``        out  ``ftq_ptr_t`` [6]         FTQ read for the PC rebuild
+``out_info_i``            in   ``ftq_info_t`` [6]        same cycle
+``lb_lock_valid_o``       out  logic                     pulse, the body is locked
+``lb_lock_ftq_o``         out  ``ftq_ptr_t``             first entry the loop buffer replays
+``lb_entry_valid_i``      in   logic [3]                 new FTQ entries, contiguous from bit 0
+``lb_entry_i``            in   ``lb_entry_t`` [3]        pointer, window, start, end parcel, taken,
+                                                         target, final flag
+``lb_entry_take_o``       out  logic [2]                 entries taken this cycle, 0 to 3
+``lb_exit_valid_o``       out  logic                     pulse, the replay has ended
+``lb_exit_o``             out  ``lb_exit_t``             exit record
+``lb_active_o``           out  logic                     from the cycle after the lock to the exit
+``uops_decoder_o``        out  logic [4]                 events, registered, section 6
+``uops_rom_o``            out  logic [4]
+``uops_uop_cache_o``      out  logic [4]
+``uops_loop_o``           out  logic [4]
+``rename_empty_slots_o``  out  logic [3]
+========================  ===  ========================  =============================================
 
 3 Detection
 ===========
