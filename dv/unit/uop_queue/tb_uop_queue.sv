@@ -446,6 +446,7 @@ module tb_uop_queue;
   uq_uop_t   body_exit_uop [int][int];
   logic      body_carry    [int][int];
   logic      body_eligible [int];
+  logic      body_strict   [int];
 
   // Path and FTQ-side state
   logic      path_enabled;
@@ -574,13 +575,19 @@ module tb_uop_queue;
     // Spread the uop count over the instructions as cracked uops
     count = insts.size();
     extra = uops_total - count;
-    for (int index = 0; extra > 0; index = (index + 1) % count) begin
-      if ((index != count - 1) && (insts[index].uops < 8)) begin
-        insts[index].uops++;
-        extra--;
-      end else if (count == 1) begin
-        insts[index].uops++;
-        extra--;
+    while (extra > 0) begin
+      logic progress;
+      progress = 1'b0;
+      for (int index = 0; index < count - 1; index++) begin
+        if ((extra > 0) && (insts[index].uops < 8)) begin
+          insts[index].uops++;
+          extra--;
+          progress = 1'b1;
+        end
+      end
+      if (!progress) begin
+        insts[0].uops += extra;
+        extra = 0;
       end
     end
 
@@ -679,6 +686,8 @@ module tb_uop_queue;
     window = 4096 + ($urandom_range(0, 1 << 20) << 4);
     start  = (entries == 1) ? $urandom_range(0, 3) : $urandom_range(0, Parcels - 2);
     body_entries[id]  = entries;
+    body_strict[id]   = strict_next && (uops_total >= RenameWidth);
+    strict_next       = 1'b0;
     for (int iteration = 0; iteration < iterations; iteration++) begin
       prog_entry body[$];
       int        cut;
@@ -705,6 +714,22 @@ module tb_uop_queue;
         end
       end
     end
+  endtask
+
+  // Straight code of more than a body's worth of uops lets detection give up
+  // any older loop. A body of six uops or more then has at most one branch to
+  // the head in a rename group, so its lock point is the start of the fourth
+  // or fifth iteration.
+  logic strict_next;
+
+  task automatic add_idle_code();
+    int total;
+    total = 0;
+    while (total <= LoopMaxUops) begin
+      add_straight(1);
+      total += pending[pending.size()-1].uops.size();
+    end
+    strict_next = 1'b1;
   endtask
 
   // Straight code after a loop, in windows of its own
@@ -928,7 +953,8 @@ module tb_uop_queue;
           fail($sformatf("lock at entry %0d that is not allocated", lb_lock_ftq));
         end else begin
           if ((item.loop_id < 0) || !body_eligible[item.loop_id] || (item.body_index != 0) ||
-              (item.iteration < 3)) begin
+              (item.iteration < 4) ||
+              (body_strict[item.loop_id] && must_lock && (item.iteration > 5))) begin
             fail($sformatf("lock at entry %0d: loop %0d index %0d iteration %0d eligible %0b",
                            lb_lock_ftq, item.loop_id, item.body_index, item.iteration,
                            (item.loop_id >= 0) ? body_eligible[item.loop_id] : 1'b0));
@@ -1164,7 +1190,7 @@ module tb_uop_queue;
     foreach (sizes[index]) begin
       int entries;
       entries = (sizes[index] < 12) ? 1 : 1 + (sizes[index] / 20);
-      add_straight(2);
+      add_idle_code();
       add_loop(sizes[index], entries, KIND_PLAIN, 14, -1);
       add_straight(3);
       run_program(6000);
@@ -1304,9 +1330,13 @@ module tb_uop_queue;
     path_rate       = RenameWidth;
     ready_percent_b = 100;
     must_lock       = 1'b1;
+    strict_next     = 1'b0;
     restart_program();
 
     scenario_lock_sizes();
+    path_rate = DeliverWidth;
+    scenario_lock_sizes();
+    path_rate = RenameWidth;
     scenario_never_locked();
     scenario_mid_body_exit();
 
