@@ -115,10 +115,13 @@ compare  compares every entry with the recorded one, and marks the storage
          position of the head and the body offset of every entry end
 =======  ======================================================================
 
-The earliest lock point is therefore the start of the fourth iteration after
-the one whose branch armed detection. While in skip, record or compare, a
-rename group ends at its first taken entry end, so that an iteration ends on
-a group boundary. In compare, the queue loads nothing while the output
+While in skip, record or compare, a rename group ends at its first taken
+entry end, so that an iteration ends on a group boundary. The earliest lock
+point is therefore the start of the fourth iteration after the one whose
+branch armed detection. When detection is idle as the loop is entered and
+the body has at least six uops, the lock point is the start of the fourth
+iteration, or of the fifth when the first branch to the head after arming
+does not end its rename group. In compare, the queue loads nothing while the output
 register holds a taken end, so the group with the closing branch leaves the
 output register empty. The lock is taken in the cycle in which that group
 transfers to rename. The uops written behind the body are then dropped,
@@ -260,7 +263,9 @@ expected rename stream is every allocated entry's uops in FTQ order, so a
 uop lost or duplicated by a lock, a replay or an exit fails the run. A loop
 model written from this chapter checks every lock point (the start of an
 iteration, at least the fourth, of a loop that the rules of section 3.1
-allow), every stream entry taken (the next body entry, final), every exit
+allow, and for bodies of six or more uops entered after more than 64 uops
+of straight code, the fourth or fifth iteration as section 3.2 gives), every
+stream entry taken (the next body entry, final), every exit
 pointer (the first new entry that the body does not predict) and every exit
 record against the program. With rename always ready and the paths at up to
 six uops per cycle, every lockable loop must lock. The scenarios are listed
@@ -270,7 +275,8 @@ in the following table.
 scenario                       content
 =============================  ================================================================
 lock sizes                     loops of 3, 5, 6, 7, 12, 17, 24, 40, 63 and 64 uops lock, loops
-                               of 65 and 70 uops do not
+                               of 65 and 70 uops do not, with the paths at up to six and up
+                               to eight uops per cycle
 never locked                   a ROM uop, a sync uop, a fault uop, a nonzero net stack delta
                                and a vtype that changes between iterations
 mid-body exit                  bodies of two to four entries with carried instructions and
@@ -296,7 +302,7 @@ counts of one run of each seed are given in the following table
 seed  locks  exits  replayed uops   flushes, resets         carried, mid-body,
                                     in replay               disable exits
 ====  =====  =====  ==============  ======================  ====================
-1     149    54     29,118          92, 4                   13, 27, 6
-2     149    52     29,273          94, 4                   13, 26, 6
-3     149    52     28,876          93, 4                   11, 23, 6
+1     160    63     32,201          93, 4                   13, 26, 6
+2     159    62     32,193          94, 4                   12, 25, 6
+3     160    62     31,743          94, 4                   13, 27, 6
 ====  =====  =====  ==============  ======================  ====================
