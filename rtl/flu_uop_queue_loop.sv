@@ -292,7 +292,8 @@ module flu_uop_queue_loop
   // --------------------------------------------------------------------------
 
   body_idx_t                  cursor_q;
-  entry_idx_t                 entry_q;
+  entry_idx_t                 stream_idx_q [LoopStream];
+  entry_idx_t                 prev_idx_q;
   ftq_ptr_t                   stream_ptr_q;
   logic                       at_start_q;
 
@@ -300,6 +301,7 @@ module flu_uop_queue_loop
   logic       [RenameWidth:0] end_bit;
   slot_count_t                entry_of   [RenameWidth+1];
   entry_idx_t                 stream_idx [LoopStream];
+  entry_idx_t                 ahead_idx  [2*LoopStream];
   logic       [ LoopStream:0] stream_ok;
   logic       [ LoopStream:0] stream_exit;
   slot_count_t                first_bad;
@@ -307,17 +309,9 @@ module flu_uop_queue_loop
   logic       [          1:0] take;
   logic                       exit_now;
   entry_idx_t                 last_replayed;
-  entry_idx_t                 next_entry;
 
-  function automatic entry_idx_t wrap_entry(entry_count_t value, entry_count_t count);
-    entry_count_t result;
-    result = value;
-    for (int step = 0; step < LoopStream; step++) begin
-      if (result >= count) begin
-        result = result - count;
-      end
-    end
-    return entry_idx_t'(result);
+  function automatic entry_idx_t next_idx(entry_idx_t value, entry_count_t count);
+    return (entry_count_t'(value) + entry_count_t'(1) == count) ? '0 : value + entry_idx_t'(1);
   endfunction
 
   always_comb begin
@@ -339,9 +333,14 @@ module flu_uop_queue_loop
       entry_of[slot] = entry_of[slot-1] + slot_count_t'(end_bit[slot-1]);
     end
 
+    // The locked entries of the next six stream entries, kept in registers
+    // for the first three so that the window compare starts from flops
     for (int index = 0; index < LoopStream; index++) begin
-      stream_idx[index] = wrap_entry(entry_count_t'(entry_q) + entry_count_t'(index),
-                                     table_count_q);
+      stream_idx[index] = stream_idx_q[index];
+      ahead_idx[index]  = stream_idx_q[index];
+    end
+    for (int index = LoopStream; index < 2 * LoopStream; index++) begin
+      ahead_idx[index] = next_idx(ahead_idx[index-1], table_count_q);
     end
   end
 
@@ -388,16 +387,17 @@ module flu_uop_queue_loop
                (entry_of[RenameWidth] >= first_bad);
   end
 
+  assign last_replayed = (first_bad != '0) ? stream_idx[first_bad[1:0]-2'd1] : prev_idx_q;
+
+  // Locked entries of the first three stream entries after the lock
+  entry_idx_t first_idx[LoopStream];
+
   always_comb begin
-    if (first_bad != '0) begin
-      last_replayed = stream_idx[first_bad[1:0]-2'd1];
-    end else if (entry_q != '0) begin
-      last_replayed = entry_q - entry_idx_t'(1);
-    end else begin
-      last_replayed = entry_idx_t'(table_count_q - entry_count_t'(1));
+    first_idx[0] = '0;
+    for (int index = 1; index < LoopStream; index++) begin
+      first_idx[index] = next_idx(first_idx[index-1], table_count_q);
     end
   end
-  assign next_entry = wrap_entry(entry_count_t'(entry_q) + entry_count_t'(take), table_count_q);
 
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_replay
     assign replay_bank_o[slot]   = head_pos_q[BankLog-1:0] + offset[slot][BankLog-1:0];
@@ -499,7 +499,8 @@ module flu_uop_queue_loop
       body_len_q     <= '0;
       head_pos_q     <= '0;
       cursor_q       <= '0;
-      entry_q        <= '0;
+      stream_idx_q   <= '{default: '0};
+      prev_idx_q     <= '0;
       at_start_q     <= 1'b1;
       lock_pulse_q   <= 1'b0;
       lock_age_q     <= '0;
@@ -509,8 +510,8 @@ module flu_uop_queue_loop
       state_q      <= state_d;
       lock_pulse_q <= lock_now;
 
-      // Iteration counters
-      if ((state_d != state_q) || flush_all_i) begin
+      // Iteration counters, restarted at every branch to the head
+      if (flush_all_i || (state_q == LB_IDLE) || (any_xfer && group_closing)) begin
         uops_q    <= '0;
         entries_q <= '0;
       end else if (any_xfer) begin
@@ -536,21 +537,27 @@ module flu_uop_queue_loop
         end
       end
 
-      // Replay cursor
-      if (lock_now) begin
-        cursor_q   <= '0;
-        entry_q    <= '0;
-        at_start_q <= 1'b1;
-      end else if ((state_q == LB_REPLAY) && load_i) begin
+      // Replay cursor, set up before the lock
+      if (state_q != LB_REPLAY) begin
+        cursor_q        <= '0;
+        at_start_q      <= 1'b1;
+        stream_idx_q <= first_idx;
+        prev_idx_q   <= entry_idx_t'(table_count_q - entry_count_t'(1));
+      end else if (load_i) begin
         cursor_q <= offset[replay_count];
-        entry_q  <= next_entry;
         if (replay_count != '0) begin
           at_start_q <= end_bit[replay_count-1];
+        end
+        for (int index = 0; index < LoopStream; index++) begin
+          stream_idx_q[index] <= ahead_idx[index+int'(take)];
+        end
+        if (take != '0) begin
+          prev_idx_q <= ahead_idx[3'(take)-3'd1];
         end
       end
 
       // The dropped path drains before the exit restarts it
-      if (lock_now) begin
+      if (!(state_q inside {LB_REPLAY, LB_EXIT})) begin
         lock_age_q <= '0;
         drained_q  <= 1'b0;
       end else begin
@@ -600,8 +607,8 @@ module flu_uop_queue_loop
       end
     end
 
-    if (lock_now) begin
-      lock_ftq_q <= ftq_inc(closing_ftq, 1);
+    if (state_q == LB_COMPARE) begin
+      lock_ftq_q   <= ftq_inc(closing_ftq, 1);
       stream_ptr_q <= ftq_inc(closing_ftq, 1);
     end else if ((state_q == LB_REPLAY) && load_i) begin
       stream_ptr_q <= ftq_inc(stream_ptr_q, (FtqIdxWidth + 1)'(take));
@@ -650,7 +657,8 @@ module flu_uop_queue_loop
                (table_count_q != '0) && (table_count_q <= entry_count_t'(LoopEntries))))
   `FLU_ASSERT(CursorInBody_A,
               (state_q == LB_REPLAY) |->
-              ((body_len_t'(cursor_q) < body_len_q) && (entry_count_t'(entry_q) < table_count_q)))
+              ((body_len_t'(cursor_q) < body_len_q) &&
+               (entry_count_t'(stream_idx_q[0]) < table_count_q)))
   `FLU_ASSERT(MidEntryStreamKept_A,
               ((state_q == LB_REPLAY) && !at_start_q) |-> !stream_exit[0] || disable_i)
   `FLU_ASSERT(BodyEndsAtEntry_A,
