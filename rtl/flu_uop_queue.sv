@@ -186,6 +186,8 @@ module flu_uop_queue
   logic                      candidate_rom   [RenameWidth];
   logic    [RenameWidth-1:0] candidate_valid;
   logic    [RenameWidth-1:0] queue_valid;
+  logic    [RenameWidth-1:0] path_valid;
+  count_t                    path_load_count;
   logic                      load;
   count_t                    load_count;
 
@@ -207,7 +209,6 @@ module flu_uop_queue
         candidate[slot]     = replay_port_b[slot] ? bank_rdata_b[replay_bank[slot]] :
                                                     bank_rdata[replay_bank[slot]];
         candidate[slot].ftq = replay_ftq[slot];
-        queue_valid[slot]   = replay_valid[slot];
       end
       candidate_rom[slot] = candidate[slot].from_rom;
     end
@@ -215,11 +216,17 @@ module flu_uop_queue
 
   assign load = !(|rename_valid_o) || flush_all_i || rename_ready_i;
 
+  // The queue pointers count only the path's uops, which keeps the replay
+  // select out of the pointer update
   always_comb begin
-    load_count = '0;
+    load_count      = '0;
+    path_load_count = '0;
     for (int slot = 0; slot < RenameWidth; slot++) begin
       if (load && candidate_valid[slot]) begin
         load_count = load_count + 1'b1;
+      end
+      if (load && path_valid[slot]) begin
+        path_load_count = path_load_count + 1'b1;
       end
     end
   end
@@ -282,7 +289,8 @@ module flu_uop_queue
     logic taken_before;
     taken_before = 1'b0;
     for (int slot = 0; slot < RenameWidth; slot++) begin
-      candidate_valid[slot] = queue_valid[slot] && !lb_hold && !(lb_cut && taken_before);
+      path_valid[slot]      = queue_valid[slot] && !lb_hold && !(lb_cut && taken_before);
+      candidate_valid[slot] = lb_replay ? replay_valid[slot] : path_valid[slot];
       if (queue_valid[slot] && built[slot].pred_taken) begin
         taken_before = 1'b1;
       end
@@ -365,9 +373,9 @@ module flu_uop_queue
       write_ptr_d = write_ptr_q;
       count_d     = count_q;
     end else begin
-      read_ptr_d  = read_ptr_q + ptr_t'(load_count);
+      read_ptr_d  = read_ptr_q + ptr_t'(path_load_count);
       write_ptr_d = write_ptr_q + ptr_t'(write_count);
-      count_d     = count_q + write_count - load_count;
+      count_d     = count_q + write_count - path_load_count;
     end
   end
 
@@ -384,8 +392,7 @@ module flu_uop_queue
         write_ptr_q <= '0;
         count_q     <= '0;
       end else if (lb_lock) begin
-        read_ptr_q  <= read_ptr_d;
-        write_ptr_q <= read_ptr_d;
+        write_ptr_q <= read_ptr_q;
         count_q     <= '0;
       end else begin
         read_ptr_q  <= read_ptr_d;
@@ -515,7 +522,8 @@ module flu_uop_queue
   `FLU_ASSERT(NotReadyInReset_A, !active_q |-> !uq_ready_o)
   `FLU_ASSERT(ReplayKeepsStorage_A,
               lb_replay |-> (write_count == '0) && (read_ptr_d == read_ptr_q) && (count_q == '0))
-  `FLU_ASSERT(LockEndsGroup_A, lb_lock |-> (load_count == '0))
+  `FLU_ASSERT(LockEndsGroup_A, lb_lock |-> (load_count == '0) && (path_load_count == '0))
+  `FLU_ASSERT(ReplayLoadsNoPath_A, lb_replay |-> (path_valid == '0))
   `FLU_ASSERT(ReplayOnlyFromBuffer_A, (lb_replay && load) |-> (candidate_valid == replay_valid))
   `FLU_ASSERT(LoopEventsOnlyReplayed_A, (|(rename_valid_o & out_loop_q)) |-> (out_loop_q == '1))
   `FLU_ASSERT_KNOWN(RenameValidKnown_A, rename_valid_o)

@@ -291,13 +291,16 @@ module flu_uop_queue_loop
   // Replay group
   // --------------------------------------------------------------------------
 
-  body_idx_t                  cursor_q;
+  body_idx_t                  cursor;
   entry_idx_t                 stream_idx_q [LoopStream];
   entry_idx_t                 prev_idx_q;
   ftq_ptr_t                   stream_ptr_q;
   logic                       at_start_q;
 
   body_idx_t                  offset     [RenameWidth+1];
+  body_idx_t                  offset_q   [RenameWidth+1];
+  body_idx_t                  ahead      [2*RenameWidth+1];
+  body_idx_t                  first_offset[RenameWidth+1];
   logic       [RenameWidth:0] end_bit;
   slot_count_t                entry_of   [RenameWidth+1];
   entry_idx_t                 stream_idx [LoopStream];
@@ -310,18 +313,27 @@ module flu_uop_queue_loop
   logic                       exit_now;
   entry_idx_t                 last_replayed;
 
+  function automatic body_idx_t next_offset(body_idx_t value, body_len_t length);
+    return (body_len_t'(value) + body_len_t'(1) == length) ? '0 : value + body_idx_t'(1);
+  endfunction
+
   function automatic entry_idx_t next_idx(entry_idx_t value, entry_count_t count);
     return (entry_count_t'(value) + entry_count_t'(1) == count) ? '0 : value + entry_idx_t'(1);
   endfunction
 
   always_comb begin
-    offset[0] = cursor_q;
+    // Body offsets of the group's slots come from registers. The offsets
+    // past them are formed ahead for the next group.
+    for (int slot = 0; slot <= RenameWidth; slot++) begin
+      offset[slot] = offset_q[slot];
+      ahead[slot]  = offset_q[slot];
+    end
+    for (int slot = RenameWidth + 1; slot <= 2 * RenameWidth; slot++) begin
+      ahead[slot] = next_offset(ahead[slot-1], body_len_q);
+    end
+    first_offset[0] = '0;
     for (int slot = 1; slot <= RenameWidth; slot++) begin
-      if (body_len_t'(offset[slot-1]) + body_len_t'(1) == body_len_q) begin
-        offset[slot] = '0;
-      end else begin
-        offset[slot] = offset[slot-1] + body_idx_t'(1);
-      end
+      first_offset[slot] = next_offset(first_offset[slot-1], body_len_q);
     end
 
     for (int slot = 0; slot <= RenameWidth; slot++) begin
@@ -401,11 +413,12 @@ module flu_uop_queue_loop
 
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_replay
     assign replay_bank_o[slot]   = head_pos_q[BankLog-1:0] + offset[slot][BankLog-1:0];
-    assign replay_port_b_o[slot] = offset[slot] < cursor_q;
+    assign replay_port_b_o[slot] = offset[slot] < offset_q[0];
     assign replay_ftq_o[slot]    = ftq_inc(stream_ptr_q, (FtqIdxWidth + 1)'(entry_of[slot]));
   end
 
-  assign replay_base_o   = head_pos_q + ptr_t'(cursor_q);
+  assign cursor         = offset_q[0];
+  assign replay_base_o   = head_pos_q + ptr_t'(cursor);
   assign head_pos_o      = head_pos_q;
   assign lb_entry_take_o = (state_q == LB_REPLAY) && load_i ? take : 2'd0;
 
@@ -498,7 +511,7 @@ module flu_uop_queue_loop
       table_count_q  <= '0;
       body_len_q     <= '0;
       head_pos_q     <= '0;
-      cursor_q       <= '0;
+      offset_q       <= '{default: '0};
       stream_idx_q   <= '{default: '0};
       prev_idx_q     <= '0;
       at_start_q     <= 1'b1;
@@ -539,12 +552,14 @@ module flu_uop_queue_loop
 
       // Replay cursor, set up before the lock
       if (state_q != LB_REPLAY) begin
-        cursor_q        <= '0;
-        at_start_q      <= 1'b1;
+        offset_q     <= first_offset;
+        at_start_q   <= 1'b1;
         stream_idx_q <= first_idx;
         prev_idx_q   <= entry_idx_t'(table_count_q - entry_count_t'(1));
       end else if (load_i) begin
-        cursor_q <= offset[replay_count];
+        for (int slot = 0; slot <= RenameWidth; slot++) begin
+          offset_q[slot] <= ahead[slot+int'(replay_count)];
+        end
         if (replay_count != '0) begin
           at_start_q <= end_bit[replay_count-1];
         end
@@ -657,7 +672,7 @@ module flu_uop_queue_loop
                (table_count_q != '0) && (table_count_q <= entry_count_t'(LoopEntries))))
   `FLU_ASSERT(CursorInBody_A,
               (state_q == LB_REPLAY) |->
-              ((body_len_t'(cursor_q) < body_len_q) &&
+              ((body_len_t'(cursor) < body_len_q) &&
                (entry_count_t'(stream_idx_q[0]) < table_count_q)))
   `FLU_ASSERT(MidEntryStreamKept_A,
               ((state_q == LB_REPLAY) && !at_start_q) |-> !stream_exit[0] || disable_i)
