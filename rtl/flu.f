@@ -34,5 +34,7 @@ rtl/flu_seq_crack.sv
 rtl/flu_seq_vtype.sv
 rtl/flu_sequencer.sv
 rtl/flu_sp_tracker.sv
+rtl/flu_uop_queue_pkg.sv
+rtl/flu_uop_queue_loop.sv
 rtl/flu_uop_queue.sv
 rtl/flu_top.sv

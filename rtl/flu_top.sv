@@ -522,6 +522,30 @@ module flu_top
   // Uop queue and rename output
   // --------------------------------------------------------------------------
 
+  // The FTQ side of the loop buffer is not connected yet, so the queue runs
+  // with its loop buffer off
+  logic                                   path_idle;
+  cfg_t                                   queue_cfg;
+  logic                                   lb_lock_valid;
+  ftq_ptr_t                               lb_lock_ftq;
+  logic      [flu_uop_queue_pkg::LoopStream-1:0] lb_entry_valid;
+  flu_uop_queue_pkg::lb_entry_t           lb_entry [flu_uop_queue_pkg::LoopStream];
+  logic      [1:0]                        lb_entry_take;
+  logic                                   lb_exit_valid;
+  flu_uop_queue_pkg::lb_exit_t            lb_exit;
+  logic                                   lb_active;
+
+  assign path_idle = !(|dec_valid) && !(|fused_valid) && !(|seq_valid) && !(|uq_valid);
+
+  always_comb begin
+    queue_cfg                 = cfg;
+    queue_cfg.loop_buffer_off = 1'b1;
+    lb_entry_valid            = '0;
+    for (int index = 0; index < flu_uop_queue_pkg::LoopStream; index++) begin
+      lb_entry[index] = '0;
+    end
+  end
+
   flu_uop_queue u_uop_queue (
     .clk_i                (clk_i),
     .rst_ni               (rst_sync_n),
@@ -529,13 +553,23 @@ module flu_top
     .uq_i                 (uq),
     .uq_ready_o           (uq_ready),
     .flush_all_i          (flush_all),
+    .decode_redirect_i    (decode_redirect),
+    .path_idle_i          (path_idle),
     .context_i            (context_now),
-    .cfg_i                (cfg),
+    .cfg_i                (queue_cfg),
     .rename_valid_o       (rename_valid_o),
     .rename_uop_o         (rename_uop_o),
     .rename_ready_i       (rename_ready_i),
     .out_info_ptr_o       (out_info_ptr),
     .out_info_i           (out_info),
+    .lb_lock_valid_o      (lb_lock_valid),
+    .lb_lock_ftq_o        (lb_lock_ftq),
+    .lb_entry_valid_i     (lb_entry_valid),
+    .lb_entry_i           (lb_entry),
+    .lb_entry_take_o      (lb_entry_take),
+    .lb_exit_valid_o      (lb_exit_valid),
+    .lb_exit_o            (lb_exit),
+    .lb_active_o          (lb_active),
     .uops_decoder_o       (uops_decoder),
     .uops_rom_o           (uops_rom),
     .uops_uop_cache_o     (uops_uop_cache),
@@ -547,7 +581,9 @@ module flu_top
   // at the rename transfer instead of at the sequencer
   logic unused_inclusion;
 
-  assign unused_inclusion = ^{ic_evict_valid, ic_evict, ic_flush_all, seq_uops_rom};
+  assign unused_inclusion = ^{ic_evict_valid, ic_evict, ic_flush_all, seq_uops_rom,
+                             lb_lock_valid, lb_lock_ftq, lb_entry_take, lb_exit_valid, lb_exit,
+                             lb_active};
 
   // --------------------------------------------------------------------------
   // Events
