@@ -101,8 +101,11 @@ following all hold for the iteration that has just been compared:
 3.2 Sequence
 ------------
 
-Detection runs on the uops that transfer to rename. It goes through the
-states of the following table and returns to idle on any failed rule, a
+Detection runs on the uops that transfer to rename. A transfer stage
+reduces them to a few flags per slot (taken end, backward branch, branch to
+the head, forbidden uop, FTQ pointer change) and the fields of their
+entries, and detection works on these in the next cycle. It goes through
+the states of the following table and returns to idle on any failed rule, a
 back-end flush, a decode redirect, the disable bit or single-step.
 
 =======  ======================================================================
@@ -118,13 +121,13 @@ compare  compares every entry with the recorded one, and marks the storage
 While in skip, record or compare, a rename group ends at its first taken
 entry end, so that an iteration ends on a group boundary. The earliest lock
 point is therefore the start of the fourth iteration after the one whose
-branch armed detection. When detection is idle as the loop is entered and
-the body has at least six uops, the lock point is the start of the fourth
-iteration, or of the fifth when the first branch to the head after arming
-does not end its rename group. In compare, the queue loads nothing while the output
-register holds a taken end, so the group with the closing branch leaves the
-output register empty. The lock is taken in the cycle in which that group
-transfers to rename. The uops written behind the body are then dropped,
+branch armed detection. The groups loaded before skip is entered are not
+cut, so when detection is idle as the loop is entered and the body has at
+least six uops, the lock point is the start of the fourth, fifth or sixth
+iteration. In record and compare, the queue loads nothing while a taken end
+is in the output register or in the transfer stage, so the group with the
+closing branch leaves the output register empty for two cycles. The lock is
+taken in the cycle after that group transfers to rename. The uops written behind the body are then dropped,
 because they belong to the entries the loop buffer will replay, and the
 queue accepts and drops every further write until the exit record is sent.
 
@@ -264,7 +267,7 @@ uop lost or duplicated by a lock, a replay or an exit fails the run. A loop
 model written from this chapter checks every lock point (the start of an
 iteration, at least the fourth, of a loop that the rules of section 3.1
 allow, and for bodies of six or more uops entered after more than 64 uops
-of straight code, the fourth or fifth iteration as section 3.2 gives), every
+of straight code, the fourth to sixth iteration as section 3.2 gives), every
 stream entry taken (the next body entry, final), every exit
 pointer (the first new entry that the body does not predict) and every exit
 record against the program. With rename always ready and the paths at up to

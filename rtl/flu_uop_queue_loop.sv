@@ -90,24 +90,33 @@ module flu_uop_queue_loop
   lb_state_e state_d;
 
   // --------------------------------------------------------------------------
-  // Transfer view
+  // Transfer stage
   // --------------------------------------------------------------------------
 
-  logic [RenameWidth-1:0] taken_end;
+  // The uops that transfer to rename are reduced to a few flags and the
+  // fields of their entries, and detection works on them in the next cycle.
+  // Its lock decision is therefore one cycle after the closing transfer. In
+  // record and compare the queue loads nothing while a taken end is in the
+  // output register or in this stage, because a short compared iteration can
+  // close before the state has left record.
   logic [RenameWidth-1:0] held_taken;
-  logic [RenameWidth-1:0] backward;
-  logic [RenameWidth-1:0] closing;
-  logic [RenameWidth-1:0] forbidden;
-  logic [RenameWidth-1:0] boundary;
-  logic [RenameWidth-1:0] gap;
-  logic                   any_xfer;
+  logic [RenameWidth-1:0] xfer_taken;
+  logic [RenameWidth-1:0] xfer_arm;
+  logic [RenameWidth-1:0] xfer_closing;
+  logic [RenameWidth-1:0] xfer_forbidden;
+  logic [RenameWidth-1:0] xfer_change;
+  logic [RenameWidth-1:0] xfer_gap;
+  logic [RenameWidth-1:0] xfer_carried;
+  logic [63:0]            xfer_arm_target;
+  logic [63:0]            head_now;
+  logic                   arm_now;
+  ftq_ptr_t               xfer_last_ftq_q;
 
   logic [63:0]            head_pc_q;
   vstate_t                start_vstate_q;
   sp_delta_t              start_delta_q;
   iter_count_t            uops_q;
   entry_count_t           entries_q;
-  ftq_ptr_t               last_ftq_q;
   lb_window_t             last_window_q;
   logic                   last_final_q;
   vstate_t                last_vstate_q;
@@ -117,28 +126,111 @@ module flu_uop_queue_loop
     return (cls == CLS_ALU) && (op == OP_SP_SYNC);
   endfunction
 
-  assign any_xfer = |out_xfer_i;
+  // A head found in this cycle is compared at once
+  assign head_now = arm_now ? arm_target : head_pc_q;
 
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_view
     ftq_ptr_t prev_ftq;
 
     if (slot == 0) begin : g_first
-      assign prev_ftq = last_ftq_q;
+      assign prev_ftq = xfer_last_ftq_q;
     end else begin : g_rest
       assign prev_ftq = out_uop_i[slot-1].ftq;
     end
 
-    assign taken_end[slot] = out_xfer_i[slot] && out_uop_i[slot].pred_taken;
-    assign held_taken[slot] = out_valid_i[slot] && out_uop_i[slot].pred_taken;
-    assign backward[slot]  = out_uop_i[slot].pred_target <= out_uop_i[slot].pc;
-    assign closing[slot]   = taken_end[slot] && (out_uop_i[slot].pred_target == head_pc_q);
-    assign forbidden[slot] = out_xfer_i[slot] &&
-                             (out_rom_i[slot] || is_sync(out_uop_i[slot].uop.cls, out_uop_i[slot].uop.op) ||
-                              (out_uop_i[slot].uop.cls == CLS_FAULT) ||
-                              out_uop_i[slot].vstate.unknown || !out_final_i[slot]);
-    assign boundary[slot]  = out_xfer_i[slot] && ((slot != 0) || (uops_q != '0)) &&
-                             (out_uop_i[slot].ftq != prev_ftq);
-    assign gap[slot]       = boundary[slot] && (out_uop_i[slot].ftq != ftq_inc(prev_ftq, 1));
+    assign held_taken[slot]     = out_valid_i[slot] && out_uop_i[slot].pred_taken;
+    assign xfer_taken[slot]     = out_xfer_i[slot] && out_uop_i[slot].pred_taken;
+    assign xfer_arm[slot]       = xfer_taken[slot] &&
+                                  (out_uop_i[slot].pred_target <= out_uop_i[slot].pc);
+    assign xfer_closing[slot]   = xfer_taken[slot] && (out_uop_i[slot].pred_target == head_now);
+    assign xfer_forbidden[slot] = out_xfer_i[slot] &&
+                                  (out_rom_i[slot] ||
+                                   is_sync(out_uop_i[slot].uop.cls, out_uop_i[slot].uop.op) ||
+                                   (out_uop_i[slot].uop.cls == CLS_FAULT) ||
+                                   out_uop_i[slot].vstate.unknown || !out_final_i[slot]);
+    assign xfer_change[slot]    = out_uop_i[slot].ftq != prev_ftq;
+    assign xfer_gap[slot]       = out_uop_i[slot].ftq != ftq_inc(prev_ftq, 1);
+    assign xfer_carried[slot]   = out_uop_i[slot].uop.offset == offset_t'(-1);
+  end
+
+  always_comb begin
+    xfer_arm_target = out_uop_i[0].pred_target;
+    for (int slot = RenameWidth - 1; slot >= 0; slot--) begin
+      if (xfer_arm[slot]) begin
+        xfer_arm_target = out_uop_i[slot].pred_target;
+      end
+    end
+  end
+
+  logic       [RenameWidth-1:0] seen_xfer_q;
+  logic       [RenameWidth-1:0] seen_taken_q;
+  logic       [RenameWidth-1:0] seen_arm_q;
+  logic       [RenameWidth-1:0] seen_closing_q;
+  logic       [RenameWidth-1:0] seen_forbidden_q;
+  logic       [RenameWidth-1:0] seen_change_q;
+  logic       [RenameWidth-1:0] seen_gap_q;
+  logic       [RenameWidth-1:0] seen_carried_q;
+  logic       [RenameWidth-1:0] seen_final_q;
+  logic       [63:0]            seen_arm_target_q;
+  lb_window_t                   seen_window_q  [RenameWidth];
+  vstate_t                      seen_vstate_q  [RenameWidth];
+  sp_delta_t                    seen_delta_q   [RenameWidth];
+  ftq_ptr_t                     seen_ftq_q     [RenameWidth];
+  ptr_t                         seen_pos_q     [RenameWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_xfer_q <= '0;
+    end else begin
+      seen_xfer_q <= out_xfer_i;
+    end
+  end
+
+  // Payload is qualified by seen_xfer_q
+  always_ff @(posedge clk_i) begin
+    seen_taken_q      <= xfer_taken;
+    seen_arm_q        <= xfer_arm;
+    seen_closing_q    <= xfer_closing;
+    seen_forbidden_q  <= xfer_forbidden;
+    seen_change_q     <= xfer_change;
+    seen_gap_q        <= xfer_gap;
+    seen_carried_q    <= xfer_carried;
+    seen_final_q      <= out_final_i;
+    seen_arm_target_q <= xfer_arm_target;
+    seen_window_q     <= out_window_i;
+    seen_pos_q        <= out_pos_i;
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      seen_vstate_q[slot] <= out_uop_i[slot].vstate;
+      seen_delta_q[slot]  <= out_uop_i[slot].sp_delta;
+      seen_ftq_q[slot]    <= out_uop_i[slot].ftq;
+    end
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      if (out_xfer_i[slot]) begin
+        xfer_last_ftq_q <= out_uop_i[slot].ftq;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Detection view
+  // --------------------------------------------------------------------------
+
+  logic [RenameWidth-1:0] taken_end;
+  logic [RenameWidth-1:0] closing;
+  logic [RenameWidth-1:0] forbidden;
+  logic [RenameWidth-1:0] boundary;
+  logic [RenameWidth-1:0] gap;
+  logic                   any_xfer;
+
+  assign any_xfer  = |seen_xfer_q;
+  assign taken_end = seen_xfer_q & seen_taken_q;
+  assign closing   = seen_xfer_q & seen_closing_q;
+  assign forbidden = seen_xfer_q & seen_forbidden_q;
+
+  for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_detect
+    assign boundary[slot] = seen_xfer_q[slot] && seen_change_q[slot] &&
+                            ((slot != 0) || (uops_q != '0));
+    assign gap[slot]      = boundary[slot] && seen_gap_q[slot];
   end
 
   // --------------------------------------------------------------------------
@@ -161,7 +253,7 @@ module flu_uop_queue_loop
   always_comb begin
     close[0]                 = boundary[0];
     close_entry[0].window    = last_window_q;
-    close_entry[0].carry_out = out_uop_i[0].uop.offset == offset_t'(-1);
+    close_entry[0].carry_out = seen_carried_q[0];
     close_entry[0].vstate    = last_vstate_q;
     close_entry[0].sp_delta  = last_delta_q;
     close_final[0]           = last_final_q;
@@ -171,22 +263,22 @@ module flu_uop_queue_loop
       if (slot < RenameWidth - 1) begin
         close[slot+1] = boundary[slot+1] || closing[slot];
         close_entry[slot+1].carry_out = boundary[slot+1] && !closing[slot] &&
-                                        (out_uop_i[slot+1].uop.offset == offset_t'(-1));
+                                        seen_carried_q[slot+1];
       end else begin
         close[slot+1]                 = closing[slot];
         close_entry[slot+1].carry_out = 1'b0;
       end
-      close_entry[slot+1].window   = out_window_i[slot];
-      close_entry[slot+1].vstate   = out_uop_i[slot].vstate;
-      close_entry[slot+1].sp_delta = out_uop_i[slot].sp_delta;
-      close_final[slot+1]          = out_final_i[slot];
+      close_entry[slot+1].window   = seen_window_q[slot];
+      close_entry[slot+1].vstate   = seen_vstate_q[slot];
+      close_entry[slot+1].sp_delta = seen_delta_q[slot];
+      close_final[slot+1]          = seen_final_q[slot];
     end
 
     xfer_count = '0;
     for (int slot = 0; slot < RenameWidth; slot++) begin
       slot_body_idx[slot]    = uops_q + iter_count_t'(xfer_count);
       close_body_idx[slot+1] = slot_body_idx[slot];
-      if (out_xfer_i[slot]) begin
+      if (seen_xfer_q[slot]) begin
         xfer_count = xfer_count + 1'b1;
       end
     end
@@ -231,6 +323,10 @@ module flu_uop_queue_loop
   logic        group_mismatch;
   logic [63:0] arm_target;
   logic        arm;
+
+  assign arm        = |(seen_xfer_q & seen_arm_q);
+  assign arm_target = seen_arm_target_q;
+  assign arm_now    = (state_q == LB_IDLE) && arm && enabled;
   iter_count_t iter_uops;
   entry_count_t iter_entries;
   vstate_t     closing_vstate;
@@ -246,26 +342,17 @@ module flu_uop_queue_loop
     closing_last   = 1'b1;
     group_bad      = 1'b0;
     group_mismatch = 1'b0;
-    arm            = 1'b0;
-    arm_target     = out_uop_i[0].pred_target;
-    closing_vstate = out_uop_i[0].vstate;
-    closing_delta  = out_uop_i[0].sp_delta;
-
-    for (int slot = RenameWidth - 1; slot >= 0; slot--) begin
-      if (taken_end[slot] && backward[slot]) begin
-        arm        = 1'b1;
-        arm_target = out_uop_i[slot].pred_target;
-      end
-    end
+    closing_vstate = seen_vstate_q[0];
+    closing_delta  = seen_delta_q[0];
 
     for (int slot = 0; slot < RenameWidth; slot++) begin
-      if (group_closing && out_xfer_i[slot]) begin
+      if (group_closing && seen_xfer_q[slot]) begin
         closing_last = 1'b0;
       end
       if (closing[slot]) begin
         group_closing  = 1'b1;
-        closing_vstate = out_uop_i[slot].vstate;
-        closing_delta  = out_uop_i[slot].sp_delta;
+        closing_vstate = seen_vstate_q[slot];
+        closing_delta  = seen_delta_q[slot];
       end
       if (forbidden[slot] || gap[slot]) begin
         group_bad = 1'b1;
@@ -435,10 +522,10 @@ module flu_uop_queue_loop
   ftq_ptr_t   closing_ftq;
 
   always_comb begin
-    closing_ftq = out_uop_i[0].ftq;
+    closing_ftq = seen_ftq_q[0];
     for (int slot = 0; slot < RenameWidth; slot++) begin
       if (closing[slot]) begin
-        closing_ftq = out_uop_i[slot].ftq;
+        closing_ftq = seen_ftq_q[slot];
       end
     end
   end
@@ -541,7 +628,7 @@ module flu_uop_queue_loop
       // Body head and entry ends, from the compared iteration
       if ((state_q == LB_COMPARE) && any_xfer) begin
         if (uops_q == '0) begin
-          head_pos_q <= out_pos_i[0];
+          head_pos_q <= seen_pos_q[0];
         end
         for (int index = 0; index < Closes; index++) begin
           if (close[index] && (close_body_idx[index] < iter_count_t'(LoopMaxUops))) begin
@@ -588,20 +675,12 @@ module flu_uop_queue_loop
 
   // Payload registers are qualified by the state
   always_ff @(posedge clk_i) begin
-    if (any_xfer) begin
-      last_ftq_q    <= out_uop_i[RenameWidth-1].ftq;
-      last_window_q <= out_window_i[RenameWidth-1];
-      last_final_q  <= out_final_i[RenameWidth-1];
-      last_vstate_q <= out_uop_i[RenameWidth-1].vstate;
-      last_delta_q  <= out_uop_i[RenameWidth-1].sp_delta;
-      for (int slot = 0; slot < RenameWidth; slot++) begin
-        if (out_xfer_i[slot]) begin
-          last_ftq_q    <= out_uop_i[slot].ftq;
-          last_window_q <= out_window_i[slot];
-          last_final_q  <= out_final_i[slot];
-          last_vstate_q <= out_uop_i[slot].vstate;
-          last_delta_q  <= out_uop_i[slot].sp_delta;
-        end
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      if (seen_xfer_q[slot]) begin
+        last_window_q <= seen_window_q[slot];
+        last_final_q  <= seen_final_q[slot];
+        last_vstate_q <= seen_vstate_q[slot];
+        last_delta_q  <= seen_delta_q[slot];
       end
     end
 
@@ -642,7 +721,8 @@ module flu_uop_queue_loop
   // --------------------------------------------------------------------------
 
   assign detect_cut_o    = state_q inside {LB_SKIP, LB_RECORD, LB_COMPARE};
-  assign hold_o          = (state_q == LB_COMPARE) && (|held_taken);
+  assign hold_o          = (state_q inside {LB_RECORD, LB_COMPARE}) &&
+                           ((|held_taken) || (|taken_end));
   assign lock_o          = lock_now;
   assign replay_o        = state_q == LB_REPLAY;
   assign block_writes_o  = (state_q == LB_REPLAY) || ((state_q == LB_EXIT) && !drained_q);

@@ -718,8 +718,8 @@ module tb_uop_queue;
 
   // Straight code of more than a body's worth of uops lets detection give up
   // any older loop. A body of six uops or more then has at most one branch to
-  // the head in a rename group, so its lock point is the start of the fourth
-  // or fifth iteration.
+  // the head in a rename group, so its lock point is the start of the fourth,
+  // fifth or sixth iteration.
   logic strict_next;
 
   task automatic add_idle_code();
@@ -954,7 +954,7 @@ module tb_uop_queue;
         end else begin
           if ((item.loop_id < 0) || !body_eligible[item.loop_id] || (item.body_index != 0) ||
               (item.iteration < 4) ||
-              (body_strict[item.loop_id] && must_lock && (item.iteration > 5))) begin
+              (body_strict[item.loop_id] && must_lock && (item.iteration > 6))) begin
             fail($sformatf("lock at entry %0d: loop %0d index %0d iteration %0d eligible %0b",
                            lb_lock_ftq, item.loop_id, item.body_index, item.iteration,
                            (item.loop_id >= 0) ? body_eligible[item.loop_id] : 1'b0));
