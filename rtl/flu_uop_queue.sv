@@ -407,6 +407,10 @@ module flu_uop_queue
   // --------------------------------------------------------------------------
 
   logic [RenameWidth-1:0] out_xfer;
+  count_t                 queue_used;
+
+  // Nothing is loaded in a lock cycle, so the queue holds this after it
+  assign queue_used = count_q + write_count;
 
   assign out_xfer = rename_ready_i ? rename_valid_o : '0;
 
@@ -425,7 +429,7 @@ module flu_uop_queue
       .out_final_i      (out_final_q),
       .out_rom_i        (out_rom_q),
       .out_pos_i        (out_pos_q),
-      .queue_used_i     (count_d),
+      .queue_used_i     (queue_used),
       .load_i           (load),
       .detect_cut_o     (lb_cut),
       .hold_o           (lb_hold),

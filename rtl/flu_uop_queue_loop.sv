@@ -388,6 +388,22 @@ module flu_uop_queue_loop
   body_idx_t                  offset_q   [RenameWidth+1];
   body_idx_t                  ahead      [2*RenameWidth+1];
   body_idx_t                  first_offset[RenameWidth+1];
+  logic                       long_body_q;
+  slot_count_t                repeat_idx_q [RenameWidth];
+  slot_count_t                repeat_idx   [RenameWidth];
+
+  // Offset index of group position RenameWidth + 1 + k in a body of at most
+  // RenameWidth uops
+  always_comb begin
+    for (int index = 0; index < RenameWidth; index++) begin
+      repeat_idx[index] = '0;
+      for (int length = 1; length <= RenameWidth; length++) begin
+        if (body_len_q == body_len_t'(length)) begin
+          repeat_idx[index] = slot_count_t'((RenameWidth + 1 + index) % length);
+        end
+      end
+    end
+  end
   logic       [RenameWidth:0] end_bit;
   slot_count_t                entry_of   [RenameWidth+1];
   entry_idx_t                 stream_idx [LoopStream];
@@ -415,8 +431,18 @@ module flu_uop_queue_loop
       offset[slot] = offset_q[slot];
       ahead[slot]  = offset_q[slot];
     end
+    // A body longer than a group wraps at most once in the next group. A
+    // shorter one repeats within the current offsets.
     for (int slot = RenameWidth + 1; slot <= 2 * RenameWidth; slot++) begin
-      ahead[slot] = next_offset(ahead[slot-1], body_len_q);
+      body_len_t sum;
+      sum = body_len_t'(offset_q[RenameWidth]) + body_len_t'(slot - RenameWidth);
+      if (!long_body_q) begin
+        ahead[slot] = offset_q[repeat_idx_q[slot-RenameWidth-1]];
+      end else if (sum >= body_len_q) begin
+        ahead[slot] = body_idx_t'(sum - body_len_q);
+      end else begin
+        ahead[slot] = body_idx_t'(sum);
+      end
     end
     first_offset[0] = '0;
     for (int slot = 1; slot <= RenameWidth; slot++) begin
@@ -599,6 +625,8 @@ module flu_uop_queue_loop
       body_len_q     <= '0;
       head_pos_q     <= '0;
       offset_q       <= '{default: '0};
+      long_body_q    <= 1'b0;
+      repeat_idx_q   <= '{default: '0};
       stream_idx_q   <= '{default: '0};
       prev_idx_q     <= '0;
       at_start_q     <= 1'b1;
@@ -640,6 +668,8 @@ module flu_uop_queue_loop
       // Replay cursor, set up before the lock
       if (state_q != LB_REPLAY) begin
         offset_q     <= first_offset;
+        long_body_q  <= body_len_q > body_len_t'(RenameWidth);
+        repeat_idx_q <= repeat_idx;
         at_start_q   <= 1'b1;
         stream_idx_q <= first_idx;
         prev_idx_q   <= entry_idx_t'(table_count_q - entry_count_t'(1));
