@@ -110,6 +110,9 @@ module flu_uop_queue_loop
   logic [63:0]            xfer_arm_target;
   logic [63:0]            head_now;
   logic                   arm_now;
+  logic                   arm;
+  logic [63:0]            arm_target;
+  logic                   enabled;
   ftq_ptr_t               xfer_last_ftq_q;
 
   logic [63:0]            head_pc_q;
@@ -321,8 +324,6 @@ module flu_uop_queue_loop
   logic        closing_last;
   logic        group_bad;
   logic        group_mismatch;
-  logic [63:0] arm_target;
-  logic        arm;
 
   assign arm        = |(seen_xfer_q & seen_arm_q);
   assign arm_target = seen_arm_target_q;
@@ -332,7 +333,6 @@ module flu_uop_queue_loop
   vstate_t     closing_vstate;
   sp_delta_t   closing_delta;
   logic        state_equal;
-  logic        enabled;
   logic        room;
 
   assign enabled = !disable_i && !single_step_i;
