@@ -469,24 +469,47 @@ module flu_uop_queue_loop
     end
   end
 
+  // The paths cannot restart inside a straddling instruction, so the replay
+  // never ends after an entry with a carry-out. Such an entry is replayed
+  // only once the entry after it is known to be replayed too.
+  logic [LoopStream-1:0] carry;
+  logic [LoopStream-1:0] carry_before;
+  logic [LoopStream-1:0] raw_ok;
+  logic [LoopStream-1:0] raw_exit;
+
   for (genvar index = 0; index < LoopStream; index++) begin : g_stream
     logic stop;
     logic same;
 
-    assign stop = disable_i && ((index != 0) || at_start_q);
+    assign carry[index] = table_q[stream_idx[index]].carry_out;
+    if (index == 0) begin : g_first
+      assign carry_before[index] = table_q[prev_idx_q].carry_out;
+    end else begin : g_rest
+      assign carry_before[index] = carry[index-1];
+    end
+
+    assign stop = disable_i && ((index != 0) || at_start_q) && !carry_before[index];
     assign same = (lb_entry_i[index].window == table_q[stream_idx[index]].window.window) &&
                   (lb_entry_i[index].start == table_q[stream_idx[index]].window.start) &&
                   (lb_entry_i[index].end_parcel == table_q[stream_idx[index]].window.end_parcel) &&
                   (lb_entry_i[index].taken == table_q[stream_idx[index]].window.taken) &&
                   (lb_entry_i[index].target == table_q[stream_idx[index]].window.target);
-    assign stream_ok[index] = lb_entry_valid_i[index] && lb_entry_i[index].final_end &&
-                              same && !stop;
-    assign stream_exit[index] = stop ||
-                                (lb_entry_valid_i[index] && lb_entry_i[index].final_end && !same);
+    assign raw_ok[index]   = lb_entry_valid_i[index] && lb_entry_i[index].final_end && same &&
+                             !stop;
+    assign raw_exit[index] = stop ||
+                             (lb_entry_valid_i[index] && lb_entry_i[index].final_end && !same);
   end
 
-  assign stream_ok[LoopStream]   = 1'b0;
-  assign stream_exit[LoopStream] = 1'b0;
+  // Loadable entries, and exits at a boundary that a carry chain reaches
+  always_comb begin
+    stream_ok[LoopStream]   = 1'b0;
+    stream_exit[LoopStream] = 1'b0;
+    for (int index = LoopStream - 1; index >= 0; index--) begin
+      stream_ok[index]   = raw_ok[index] && (!carry[index] || stream_ok[index+1]);
+      stream_exit[index] = raw_exit[index] ||
+                           (raw_ok[index] && carry[index] && stream_exit[index+1]);
+    end
+  end
 
   always_comb begin
     first_bad = slot_count_t'(LoopStream);
@@ -799,6 +822,7 @@ module flu_uop_queue_loop
               (state_q == LB_REPLAY) |-> (entry_of[RenameWidth] <= slot_count_t'(RenameWidth)))
   `FLU_ASSERT(LockFromCompare_A, lock_now |-> (state_q == LB_COMPARE) && hold_o)
   `FLU_ASSERT(ExitOnce_A, lb_exit_valid_o |=> !lb_exit_valid_o)
+  `FLU_ASSERT(ExitNotCarried_A, lb_exit_valid_o |-> !lb_exit_o.carry_out)
   `FLU_ASSERT(LockPulse_A, lb_lock_valid_o |-> lb_active_o)
   `FLU_ASSERT_KNOWN(StateKnown_A, state_q)
 

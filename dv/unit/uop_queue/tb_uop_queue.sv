@@ -474,9 +474,9 @@ module tb_uop_queue;
   int        flushes_in_replay;
   int        resets_in_replay;
   int        backpressure_replay;
-  int        carried_exits;
   int        mid_body_exits;
   int        disable_exits;
+  int        carry_moves;
 
   function automatic int ptr_distance(ftq_ptr_t from, ftq_ptr_t to);
     return int'(7'({to.wrap, to.idx} - {from.wrap, from.idx}));
@@ -1008,6 +1008,18 @@ module tb_uop_queue;
           if (!walk_done && !disable_seen) begin
             fail("exit before the differing entry was allocated");
           end
+
+          // The replay ends before a chain of entries with a carry-out
+          begin
+            int index;
+            index = walk_index;
+            while ((index > 0) &&
+                   body_carry[model_loop][(index - 1) % body_entries[model_loop]]) begin
+              index--;
+              want_ptr = ftq_inc(want_ptr, 7'h7f);
+              carry_moves++;
+            end
+          end
           if (disable_seen) begin
             disable_exits++;
             if ((ptr_distance(model_lock_ptr, lb_exit.ftq) >
@@ -1036,7 +1048,6 @@ module tb_uop_queue;
                              lb_exit.carry_out, lb_exit.vstate, lb_exit.sp_delta, last_carry,
                              last_uop.vstate, last_uop.sp_delta));
             end
-            if (last_carry) carried_exits++;
             if (index != body_entries[model_loop] - 1) mid_body_exits++;
           end
           model_exit_known = 1'b1;
@@ -1392,9 +1403,9 @@ module tb_uop_queue;
     flushes_in_replay   = 0;
     resets_in_replay    = 0;
     backpressure_replay = 0;
-    carried_exits       = 0;
     mid_body_exits      = 0;
     disable_exits       = 0;
+    carry_moves         = 0;
     model_locked        = 1'b0;
     model_exit_known    = 1'b0;
     group_pending       = 1'b0;
@@ -1426,11 +1437,11 @@ module tb_uop_queue;
 
     // Loop programs, loop buffer on
     run_loop_block(seed);
-    $display("loop buffer: %0d locks, %0d exits, %0d replayed uops, %0d flushes and %0d resets in replay, %0d backpressure cycles, %0d carried, %0d mid-body and %0d disable exits",
+    $display("loop buffer: %0d locks, %0d exits, %0d replayed uops, %0d flushes and %0d resets in replay, %0d backpressure cycles, %0d exits moved before a carry-out, %0d mid-body and %0d disable exits",
              locks, exits, replayed_uops, flushes_in_replay, resets_in_replay,
-             backpressure_replay, carried_exits, mid_body_exits, disable_exits);
+             backpressure_replay, carry_moves, mid_body_exits, disable_exits);
     if ((locks < 20) || (exits < 10) || (flushes_in_replay < 20) || (resets_in_replay < 2) ||
-        (backpressure_replay == 0) || (carried_exits == 0) || (mid_body_exits == 0) ||
+        (backpressure_replay == 0) || (carry_moves == 0) || (mid_body_exits == 0) ||
         (disable_exits == 0)) begin
       fail("a loop-buffer case was not reached");
     end
