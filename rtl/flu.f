@@ -12,6 +12,8 @@ rtl/flu_csr.sv
 rtl/flu_ftq_store.sv
 rtl/flu_ftq_fetch.sv
 rtl/flu_ftq_path.sv
+rtl/flu_uop_queue_pkg.sv
+rtl/flu_ftq_loop.sv
 rtl/flu_ftq.sv
 rtl/flu_l0_btb.sv
 rtl/flu_btb.sv
@@ -36,7 +38,6 @@ rtl/flu_seq_crack.sv
 rtl/flu_seq_vtype.sv
 rtl/flu_sequencer.sv
 rtl/flu_sp_tracker.sv
-rtl/flu_uop_queue_pkg.sv
 rtl/flu_uop_queue_loop.sv
 rtl/flu_uop_queue.sv
 rtl/flu_uop_cache_tags.sv

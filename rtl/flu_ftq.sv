@@ -7,6 +7,7 @@ module flu_ftq
   import flu_pkg::*;
   import flu_ftq_pkg::*;
   import flu_uop_cache_pkg::*;
+  import flu_uop_queue_pkg::*;
 (
   input  logic                         clk_i,
   input  logic                         rst_ni,
@@ -144,6 +145,18 @@ module flu_ftq
   output logic                         legacy_restore_o,
   output vstate_t                      legacy_vstate_o,
 
+  input  logic                         lb_lock_valid_i,
+  input  ftq_ptr_t                     lb_lock_ftq_i,
+  output logic [LoopStream-1:0]        lb_entry_valid_o,
+  output lb_entry_t                    lb_entry_o          [LoopStream],
+  input  logic [1:0]                   lb_entry_take_i,
+  input  logic                         lb_exit_valid_i,
+  input  lb_exit_t                     lb_exit_i,
+  input  logic                         lb_active_i,
+  output logic                         lb_exit_o,
+  output sp_delta_t                    lb_exit_sp_delta_o,
+  output vstate_t                      lb_exit_vstate_o,
+
   input  ftq_ptr_t                     aux_info_ptr_i      [AuxInfoPorts],
   output ftq_info_t                    aux_info_o          [AuxInfoPorts],
 
@@ -160,12 +173,13 @@ module flu_ftq
 `include "flu_assert.svh"
 
   localparam int unsigned InfoPorts    = FetchBufWindows + RenameWidth + 2 + PathInfoPorts +
-                                         AuxInfoPorts;
+                                         AuxInfoPorts + LoopStream;
   localparam int unsigned OutPort      = FetchBufWindows;
   localparam int unsigned FetchPort    = FetchBufWindows + RenameWidth;
   localparam int unsigned PrefetchPort = FetchPort + 1;
   localparam int unsigned PathPort     = PrefetchPort + 1;
   localparam int unsigned AuxPort      = PathPort + PathInfoPorts;
+  localparam int unsigned LoopPort     = AuxPort + AuxInfoPorts;
   localparam int unsigned AllocLimit   = FtqDepth - PredWindows;
 
   localparam logic [FtqIdxWidth:0] One = (FtqIdxWidth + 1)'(1);
@@ -226,6 +240,11 @@ module flu_ftq
   logic                    seq_take;
   logic                    untrain_valid;
 
+  logic                    lb_hold;
+  logic                    lb_lock;
+  ftq_ptr_t                lb_lock_ftq;
+  ftq_ptr_t                lb_exit_ftq;
+  ftq_ptr_t                lb_cut_tail    [UpdatePorts];
   ftq_ptr_t                info_ptr       [InfoPorts];
   ftq_info_t               info           [InfoPorts];
   ftq_mask_t               train_flags;
@@ -263,6 +282,12 @@ module flu_ftq
   for (genvar port = 0; port < PathInfoPorts; port++) begin : g_path_info
     assign info_ptr[PathPort+port] = path_info_ptr[port];
     assign path_info[port]         = info[PathPort+port];
+  end
+
+  ftq_ptr_t  loop_info_ptr [LoopStream];
+
+  for (genvar port = 0; port < LoopStream; port++) begin : g_loop_info
+    assign info_ptr[LoopPort+port] = loop_info_ptr[port];
   end
 
   for (genvar port = 0; port < AuxInfoPorts; port++) begin : g_aux_info
@@ -329,7 +354,7 @@ module flu_ftq
 
   // Ignore decode output while a full fetch-side flush is on the wires,
   // because it belongs to the flushed path.
-  assign decode_quiet = (fetch_flush_q.valid && fetch_flush_q.all) || legacy_flush_o;
+  assign decode_quiet = (fetch_flush_q.valid && fetch_flush_q.all) || legacy_flush_o || lb_hold;
 
   assign resolve_cut = resolve_fire && (resolve_i.kind == RES_MISPREDICT)
                        && ftq_in_range(resolve_i.ftq, head_q, tail_q);
@@ -743,6 +768,44 @@ module flu_ftq
   endfunction
 
   // --------------------------------------------------------------------------
+  // Loop buffer
+  // --------------------------------------------------------------------------
+
+  flu_ftq_loop u_loop (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .head_i           (head_q),
+    .tail_i           (tail_q),
+    .restart_i        (restart_take),
+    .lb_lock_valid_i  (lb_lock_valid_i),
+    .lb_lock_ftq_i    (lb_lock_ftq_i),
+    .lb_entry_valid_o (lb_entry_valid_o),
+    .lb_entry_o       (lb_entry_o),
+    .lb_entry_take_i  (lb_entry_take_i),
+    .lb_exit_valid_i  (lb_exit_valid_i),
+    .lb_exit_i        (lb_exit_i),
+    .lb_active_i      (lb_active_i),
+    .info_ptr_o       (loop_info_ptr),
+    .info_i           (info[LoopPort+:LoopStream]),
+    .hold_o           (lb_hold),
+    .lock_o           (lb_lock),
+    .lock_ftq_o       (lb_lock_ftq),
+    .exit_o           (lb_exit_o),
+    .exit_ftq_o       (lb_exit_ftq),
+    .exit_vstate_o    (lb_exit_vstate_o),
+    .exit_sp_delta_o  (lb_exit_sp_delta_o)
+  );
+
+  // The lock withdraws fetch requests from the lock entry on. Overrides of
+  // the same cycle name younger entries, so the lock's cut covers them.
+  always_comb begin
+    lb_cut_tail = override_tail;
+    if (lb_lock) begin
+      lb_cut_tail[0] = lb_lock_ftq;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Fetch and prefetch requests
   // --------------------------------------------------------------------------
 
@@ -770,8 +833,8 @@ module flu_ftq
     .tail_i                 (tail_q),
     .restart_i              (restart_take),
     .restart_tail_i         (restart_tail),
-    .cut_i                  (override_pick),
-    .cut_tail_i             (override_tail),
+    .cut_i                  (lb_lock ? UpdatePorts'(1) : override_pick),
+    .cut_tail_i             (lb_cut_tail),
     .restart_pc_i           (restart_pc),
     .restart_noncanonical_i (restart_noncanonical),
     .alloc_i                (alloc_fire[0]),
@@ -839,6 +902,12 @@ module flu_ftq
     .legacy_last_end_i     (legacy_last_end_i),
     .carry_out_valid_i     (carry_out_valid_i),
     .carry_out_ftq_i       (carry_out_ftq_i),
+    .lb_hold_i             (lb_hold),
+    .lb_lock_i             (lb_lock),
+    .lb_lock_ftq_i         (lb_lock_ftq),
+    .lb_exit_i             (lb_exit_o),
+    .lb_exit_ftq_i         (lb_exit_ftq),
+    .lb_exit_vstate_i      (lb_exit_vstate_o),
     .mode_o                (path_mode_o),
     .uc_next_o             (path_next),
     .uc_base_o             (uc_base_o),

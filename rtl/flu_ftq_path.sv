@@ -75,6 +75,16 @@ module flu_ftq_path
   input  logic                         carry_out_valid_i,
   input  ftq_ptr_t                     carry_out_ftq_i,
 
+  // --------------------------------------------------------------------------
+  // Loop buffer
+  // --------------------------------------------------------------------------
+  input  logic                         lb_hold_i,
+  input  logic                         lb_lock_i,
+  input  ftq_ptr_t                     lb_lock_ftq_i,
+  input  logic                         lb_exit_i,
+  input  ftq_ptr_t                     lb_exit_ftq_i,
+  input  vstate_t                      lb_exit_vstate_i,
+
   output path_mode_e                   mode_o,
   output ftq_ptr_t                     uc_next_o,
   output ftq_ptr_t                     uc_base_o,
@@ -222,7 +232,7 @@ module flu_ftq_path
 
   logic block_requests;
 
-  assign block_requests = switch_out_q || uc_flush_valid_o || (mode_q == PATH_LEGACY);
+  assign block_requests = switch_out_q || uc_flush_valid_o || (mode_q == PATH_LEGACY) || lb_hold_i;
 
   for (genvar k = 0; k < UcReqPorts; k++) begin : g_req_ptr
     assign info_ptr_o[k] = ftq_inc(uc_next_q, (FtqIdxWidth + 1)'(k));
@@ -288,6 +298,7 @@ module flu_ftq_path
   // X - 1, and is refused when X - 1 ends with an open first half, which the
   // aligner then holds for X.
   assign start_switch_in = (mode_q == PATH_LEGACY) && !switch_in_q && !restart_i && !cut_i &&
+      !lb_hold_i && !lb_exit_i &&
       !resume_valid_o && !legacy_flush_o &&
       allocated(fetch_ptr_i) && fetch_info_i.final_end && eligible(fetch_ptr_i) &&
       allocated(info_ptr_o[PrevPort]) && info_i[PrevPort].final_end &&
@@ -411,6 +422,22 @@ module flu_ftq_path
       end
     end
 
+    // The loop buffer's lock stops both paths, and its exit restarts the
+    // legacy path at the first entry it did not replay
+    if (lb_lock_i || lb_exit_i) begin
+      mode_d           = PATH_LEGACY;
+      head_req_d       = 1'b0;
+      legacy_base_d    = lb_exit_i ? lb_exit_ftq_i : lb_lock_ftq_i;
+      switch_in_d      = 1'b0;
+      switch_out_d     = 1'b0;
+      uc_flush_d       = 1'b1;
+      uc_flush_from_d  = lb_exit_i ? lb_exit_ftq_i : lb_lock_ftq_i;
+      legacy_flush_d   = 1'b1;
+      legacy_restore_d = lb_exit_i;
+      resume_d         = lb_exit_i;
+      resume_ptr_d     = lb_exit_ftq_i;
+    end
+
     // A back-end restart starts both paths on the target when the uop cache
     // may serve it. A decode redirect leaves older uops in the legacy path,
     // so the legacy path continues alone.
@@ -513,10 +540,28 @@ module flu_ftq_path
 
   // The sequencer takes the vtype after the last entry that the uop cache
   // delivered
-  assign legacy_vstate_o  = merge_vstate_i;
+  logic    lb_restore_q;
+  vstate_t lb_vstate_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lb_restore_q <= 1'b0;
+    end else begin
+      lb_restore_q <= lb_exit_i && !restart_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lb_exit_i) begin
+      lb_vstate_q <= lb_exit_vstate_i;
+    end
+  end
+
+  assign legacy_vstate_o  = lb_restore_q ? lb_vstate_q : merge_vstate_i;
 
   // Legacy fetch runs only on the legacy path and holds at a pending switch
-  assign fetch_allow_o    = (mode_q == PATH_LEGACY) && !switch_in_q && !start_switch_in;
+  assign fetch_allow_o    = (mode_q == PATH_LEGACY) && !switch_in_q && !start_switch_in &&
+                            !lb_hold_i;
 
   assign mode_o           = mode_q;
   assign uc_next_o        = uc_next_q;

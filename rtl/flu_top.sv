@@ -5,6 +5,7 @@
 
 module flu_top
   import flu_pkg::*;
+  import flu_uop_queue_pkg::*;
   import flu_ftq_pkg::*;
   import flu_uop_cache_pkg::*;
 (
@@ -105,6 +106,19 @@ module flu_top
   // --------------------------------------------------------------------------
   // Internal nets
   // --------------------------------------------------------------------------
+
+  logic                    path_idle;
+  logic                    lb_lock_valid;
+  ftq_ptr_t                lb_lock_ftq;
+  logic [LoopStream-1:0]   lb_entry_valid;
+  lb_entry_t               lb_entry [LoopStream];
+  logic [1:0]              lb_entry_take;
+  logic                    lb_exit_valid;
+  lb_exit_t                lb_exit;
+  logic                    lb_active;
+  logic                    lb_restart;
+  sp_delta_t               lb_restart_sp_delta;
+  vstate_t                 lb_restart_vstate;
 
   cfg_t                    cfg;
   context_t                context_now;
@@ -405,6 +419,17 @@ module flu_top
     .legacy_flush_o       (legacy_flush),
     .legacy_restore_o     (legacy_restore),
     .legacy_vstate_o      (legacy_vstate),
+    .lb_lock_valid_i      (lb_lock_valid),
+    .lb_lock_ftq_i        (lb_lock_ftq),
+    .lb_entry_valid_o     (lb_entry_valid),
+    .lb_entry_o           (lb_entry),
+    .lb_entry_take_i      (lb_entry_take),
+    .lb_exit_valid_i      (lb_exit_valid),
+    .lb_exit_i            (lb_exit),
+    .lb_active_i          (lb_active),
+    .lb_exit_o            (lb_restart),
+    .lb_exit_sp_delta_o   (lb_restart_sp_delta),
+    .lb_exit_vstate_o     (lb_restart_vstate),
     .aux_info_ptr_i       (aux_info_ptr),
     .aux_info_o           (aux_info),
     .path_switch_o        (path_switch),
@@ -687,8 +712,8 @@ module flu_top
     .legacy_base_i       (legacy_base),
     .flush_all_i         (flush_all),
     .legacy_flush_i      (legacy_flush),
-    .restore_valid_i     (restore_valid),
-    .restore_vstate_i    (restore_vstate),
+    .restore_valid_i     (restore_valid || lb_restart),
+    .restore_vstate_i    (lb_restart ? lb_restart_vstate : restore_vstate),
     .seq_valid_i         (seq_valid),
     .seq_i               (seq),
     .seq_ready_o         (seq_ready),
@@ -728,10 +753,10 @@ module flu_top
     .uq_valid_o         (tracked_valid),
     .uq_o               (tracked),
     .uq_ready_i         (tracked_ready),
-    .flush_all_i        (flush_all),
-    .restore_valid_i    (restore_valid),
-    .restore_sp_delta_i (restore_sp_delta),
-    .restore_vstate_i   (restore_vstate),
+    .flush_all_i        (flush_all || lb_restart),
+    .restore_valid_i    (restore_valid || lb_restart),
+    .restore_sp_delta_i (lb_restart ? lb_restart_sp_delta : restore_sp_delta),
+    .restore_vstate_i   (lb_restart ? lb_restart_vstate : restore_vstate),
     .cfg_i              (cfg),
     .cut_valid_i        (trim_cut),
     .cut_delta_i        (trim_delta),
@@ -810,30 +835,9 @@ module flu_top
   // Uop queue and rename output
   // --------------------------------------------------------------------------
 
-  // The FTQ side of the loop buffer is not connected yet, so the queue runs
-  // with its loop buffer off
-  logic                                   path_idle;
-  cfg_t                                   queue_cfg;
-  logic                                   lb_lock_valid;
-  ftq_ptr_t                               lb_lock_ftq;
-  logic      [flu_uop_queue_pkg::LoopStream-1:0] lb_entry_valid;
-  flu_uop_queue_pkg::lb_entry_t           lb_entry [flu_uop_queue_pkg::LoopStream];
-  logic      [1:0]                        lb_entry_take;
-  logic                                   lb_exit_valid;
-  flu_uop_queue_pkg::lb_exit_t            lb_exit;
-  logic                                   lb_active;
-
+  // Nothing of the dropped path remains behind the fetch stages
   assign path_idle = !(|dec_valid) && !(|fused_valid) && !(|seq_valid) && !(|merge_valid) &&
                      !(|tracked_valid) && !(|uq_valid) && !uc_dlv_valid;
-
-  always_comb begin
-    queue_cfg                 = cfg;
-    queue_cfg.loop_buffer_off = 1'b1;
-    lb_entry_valid            = '0;
-    for (int index = 0; index < flu_uop_queue_pkg::LoopStream; index++) begin
-      lb_entry[index] = '0;
-    end
-  end
 
   flu_uop_queue u_uop_queue (
     .clk_i                (clk_i),
@@ -845,7 +849,7 @@ module flu_top
     .decode_redirect_i    (decode_redirect),
     .path_idle_i          (path_idle),
     .context_i            (context_now),
-    .cfg_i                (queue_cfg),
+    .cfg_i                (cfg),
     .rename_valid_o       (rename_valid_o),
     .rename_uop_o         (rename_uop_o),
     .rename_ready_i       (rename_ready_i),
@@ -871,8 +875,7 @@ module flu_top
   logic unused_outputs;
 
   assign unused_outputs = ^{seq_uops_rom, seq_ckpt_valid, seq_ckpt_ftq, seq_ckpt_vstate,
-                            seq_ckpt_sp_delta, uc_check_miss, path_head, lb_lock_valid,
-                            lb_lock_ftq, lb_entry_take, lb_exit_valid, lb_exit, lb_active};
+                            seq_ckpt_sp_delta, uc_check_miss, path_head};
 
   // --------------------------------------------------------------------------
   // Events
