@@ -156,6 +156,7 @@ module flu_ftq
   output logic                         lb_exit_o,
   output sp_delta_t                    lb_exit_sp_delta_o,
   output vstate_t                      lb_exit_vstate_o,
+  output logic                         lb_flushed_o,
 
   input  ftq_ptr_t                     aux_info_ptr_i      [AuxInfoPorts],
   output ftq_info_t                    aux_info_o          [AuxInfoPorts],
@@ -244,7 +245,8 @@ module flu_ftq
   logic                    lb_lock;
   ftq_ptr_t                lb_lock_ftq;
   ftq_ptr_t                lb_exit_ftq;
-  ftq_ptr_t                lb_cut_tail    [UpdatePorts];
+  logic                    lb_follow;
+  ftq_ptr_t                lb_base;
   ftq_ptr_t                info_ptr       [InfoPorts];
   ftq_info_t               info           [InfoPorts];
   ftq_mask_t               train_flags;
@@ -787,7 +789,11 @@ module flu_ftq
     .lb_active_i      (lb_active_i),
     .info_ptr_o       (loop_info_ptr),
     .info_i           (info[LoopPort+:LoopStream]),
+    .fetch_busy_i     (fetch_req_valid_o),
     .hold_o           (lb_hold),
+    .follow_o         (lb_follow),
+    .base_o           (lb_base),
+    .flushed_o        (lb_flushed_o),
     .lock_o           (lb_lock),
     .lock_ftq_o       (lb_lock_ftq),
     .exit_o           (lb_exit_o),
@@ -795,15 +801,6 @@ module flu_ftq
     .exit_vstate_o    (lb_exit_vstate_o),
     .exit_sp_delta_o  (lb_exit_sp_delta_o)
   );
-
-  // The lock withdraws fetch requests from the lock entry on. Overrides of
-  // the same cycle name younger entries, so the lock's cut covers them.
-  always_comb begin
-    lb_cut_tail = override_tail;
-    if (lb_lock) begin
-      lb_cut_tail[0] = lb_lock_ftq;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Fetch and prefetch requests
@@ -827,14 +824,14 @@ module flu_ftq
     .allow_i                (fetch_allow),
     .resume_i               (fetch_resume),
     .resume_ptr_i           (fetch_resume_ptr),
-    .follow_i               (path_mode_o == PATH_UC),
-    .follow_ptr_i           (path_next),
+    .follow_i               ((path_mode_o == PATH_UC) || lb_follow),
+    .follow_ptr_i           (lb_follow ? lb_base : path_next),
     .head_i                 (head_q),
     .tail_i                 (tail_q),
     .restart_i              (restart_take),
     .restart_tail_i         (restart_tail),
-    .cut_i                  (lb_lock ? UpdatePorts'(1) : override_pick),
-    .cut_tail_i             (lb_cut_tail),
+    .cut_i                  (override_pick),
+    .cut_tail_i             (override_tail),
     .restart_pc_i           (restart_pc),
     .restart_noncanonical_i (restart_noncanonical),
     .alloc_i                (alloc_fire[0]),

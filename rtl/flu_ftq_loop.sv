@@ -38,7 +38,11 @@ module flu_ftq_loop
     // --------------------------------------------------------------------------
     // Delivery paths
     // --------------------------------------------------------------------------
+    input  logic      fetch_busy_i,
     output logic      hold_o,
+    output logic      follow_o,
+    output ftq_ptr_t  base_o,
+    output logic      flushed_o,
     output logic      lock_o,
     output ftq_ptr_t  lock_ftq_o,
     output logic      exit_o,
@@ -94,22 +98,37 @@ module flu_ftq_loop
   // State
   // --------------------------------------------------------------------------
 
+  // The paths are flushed once the fetch request register is empty, so
+  // that no request of a replayed entry is sent after the flush
   logic      lock_q;
+  logic      lock_done_q;
+  logic      flushed_q;
+  ftq_ptr_t  lock_ptr_q;
   logic      exit_q;
   lb_exit_t  exit_record_q;
+  logic      flush_now;
+
+  assign flush_now = active_q && !flushed_q && !fetch_busy_i && !lb_exit_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= 1'b0;
-      lock_q   <= 1'b0;
-      exit_q   <= 1'b0;
+      active_q    <= 1'b0;
+      lock_q      <= 1'b0;
+      lock_done_q <= 1'b0;
+      flushed_q   <= 1'b0;
+      exit_q      <= 1'b0;
     end else begin
-      lock_q <= lb_lock_valid_i && !restart_i;
+      lock_q      <= flush_now && !restart_i;
+      lock_done_q <= lock_q;
       exit_q <= lb_exit_valid_i && !restart_i;
       if (restart_i || lb_exit_valid_i) begin
-        active_q <= 1'b0;
+        active_q  <= 1'b0;
+        flushed_q <= 1'b0;
       end else if (lb_lock_valid_i) begin
-        active_q <= 1'b1;
+        active_q  <= 1'b1;
+        flushed_q <= 1'b0;
+      end else if (flush_now) begin
+        flushed_q <= 1'b1;
       end
     end
   end
@@ -117,7 +136,8 @@ module flu_ftq_loop
   // Payload is qualified by active_q, lock_q and exit_q
   always_ff @(posedge clk_i) begin
     if (lb_lock_valid_i) begin
-      base_q <= lb_lock_ftq_i;
+      lock_ptr_q <= lb_lock_ftq_i;
+      base_q     <= lb_lock_ftq_i;
     end else if (active_q) begin
       base_q <= ftq_inc(base_q, (FtqIdxWidth + 1)'(lb_entry_take_i));
     end
@@ -132,8 +152,12 @@ module flu_ftq_loop
 
   // The paths stop from the lock pulse until the exit restarts them
   assign hold_o          = lb_lock_valid_i || active_q || lb_active_i;
+  assign follow_o        = active_q && flushed_q;
+  assign base_o          = base_q;
+  // The path's flush is registered once more after lock_o
+  assign flushed_o       = !active_q || (flushed_q && !lock_q && !lock_done_q);
   assign lock_o          = lock_q;
-  assign lock_ftq_o      = base_q;
+  assign lock_ftq_o      = lock_ptr_q;
   assign exit_o          = exit_q;
   assign exit_ftq_o      = exit_record_q.ftq;
   assign exit_vstate_o   = exit_record_q.vstate;
@@ -153,5 +177,6 @@ module flu_ftq_loop
   `FLU_ASSERT(LockWhenIdle_A, lb_lock_valid_i |-> !active_q)
   `FLU_ASSERT(ExitWhenActive_A, lb_exit_valid_i |-> active_q || restart_i)
   `FLU_ASSERT(ExitNotCarried_A, lb_exit_valid_i |-> !lb_exit_i.carry_out)
+  `FLU_ASSERT(FollowIdle_A, follow_o |-> !fetch_busy_i)
 
 endmodule

@@ -594,7 +594,8 @@ module flu_ftq_path
               (uc_pass_valid_i && (mode_q == PATH_UC))
               |-> (ftq_distance(uc_done_q, uc_pass_next_i) <= ftq_distance(uc_done_q, uc_next_q)))
   `FLU_ASSERT(SwitchOutDrained_A,
-              ((mode_q == PATH_UC) && (mode_d == PATH_LEGACY) && !uc_fail_valid_i && !restart_i)
+              ((mode_q == PATH_UC) && (mode_d == PATH_LEGACY) && !uc_fail_valid_i && !restart_i &&
+               !lb_lock_i && !lb_exit_i)
               |-> (uc_done_q == uc_next_q))
   `FLU_ASSERT_KNOWN(ModeKnown_A, mode_q)
   `FLU_COVER(SwitchIn_C, switch_in_done && !restart_i)

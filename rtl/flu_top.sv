@@ -108,6 +108,7 @@ module flu_top
   // --------------------------------------------------------------------------
 
   logic                    path_idle;
+  logic                    lb_flushed;
   logic                    lb_lock_valid;
   ftq_ptr_t                lb_lock_ftq;
   logic [LoopStream-1:0]   lb_entry_valid;
@@ -430,6 +431,7 @@ module flu_top
     .lb_exit_o            (lb_restart),
     .lb_exit_sp_delta_o   (lb_restart_sp_delta),
     .lb_exit_vstate_o     (lb_restart_vstate),
+    .lb_flushed_o         (lb_flushed),
     .aux_info_ptr_i       (aux_info_ptr),
     .aux_info_o           (aux_info),
     .path_switch_o        (path_switch),
@@ -836,8 +838,8 @@ module flu_top
   // --------------------------------------------------------------------------
 
   // Nothing of the dropped path remains behind the fetch stages
-  assign path_idle = !(|dec_valid) && !(|fused_valid) && !(|seq_valid) && !(|merge_valid) &&
-                     !(|tracked_valid) && !(|uq_valid) && !uc_dlv_valid;
+  assign path_idle = lb_flushed && !(|dec_valid) && !(|fused_valid) && !(|seq_valid) &&
+                     !(|merge_valid) && !(|tracked_valid) && !(|uq_valid) && !uc_dlv_valid;
 
   flu_uop_queue u_uop_queue (
     .clk_i                (clk_i),
