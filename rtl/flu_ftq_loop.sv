@@ -150,8 +150,9 @@ module flu_ftq_loop
   // Outputs
   // --------------------------------------------------------------------------
 
-  // The paths stop from the lock pulse until the exit restarts them
-  assign hold_o          = lb_lock_valid_i || active_q || lb_active_i;
+  // The exit's resume reaches fetch a cycle after exit_o, and fetch must not
+  // step on its own before it
+  assign hold_o          = lb_lock_valid_i || active_q || lb_active_i || exit_q;
   assign follow_o        = active_q && flushed_q;
   assign base_o          = base_q;
   // The path's flush is registered once more after lock_o
