@@ -90,6 +90,7 @@ module flu_uop_queue
 
   // Loop buffer control
   logic                   lb_cut;
+  logic                   lb_cut_backward;
   logic                   lb_hold;
   logic                   lb_lock;
   logic                   lb_replay;
@@ -285,15 +286,19 @@ module flu_uop_queue
     end
   end
 
-  // While a loop is being detected a group ends at its first taken end, so
-  // that the lock falls on a group boundary
+  // While a loop is being detected a group ends at its first taken end, and
+  // before that at its first backward taken end, so that iterations end on
+  // group boundaries. The backward test ignores the borrow of a carried-in
+  // branch, which at worst moves a cut.
   always_comb begin
     logic taken_before;
     taken_before = 1'b0;
     for (int slot = 0; slot < RenameWidth; slot++) begin
-      path_valid[slot]      = queue_valid[slot] && !lb_hold && !(lb_cut && taken_before);
+      path_valid[slot]      = queue_valid[slot] && !lb_hold && !taken_before;
       candidate_valid[slot] = lb_replay ? replay_valid[slot] : path_valid[slot];
-      if (queue_valid[slot] && built[slot].pred_taken) begin
+      if (queue_valid[slot] && built[slot].pred_taken &&
+          (lb_cut || (lb_cut_backward &&
+                      (built[slot].pred_target[VaWidth-1:0] <= built[slot].pc[VaWidth-1:0])))) begin
         taken_before = 1'b1;
       end
     end
@@ -436,6 +441,7 @@ module flu_uop_queue
       .queue_used_i     (queue_used),
       .load_i           (load),
       .detect_cut_o     (lb_cut),
+      .backward_cut_o   (lb_cut_backward),
       .hold_o           (lb_hold),
       .lock_o           (lb_lock),
       .replay_o         (lb_replay),

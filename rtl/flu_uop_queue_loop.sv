@@ -40,6 +40,7 @@ module flu_uop_queue_loop
     // --------------------------------------------------------------------------
     input  logic                   load_i,
     output logic                   detect_cut_o,
+    output logic                   backward_cut_o,
     output logic                   hold_o,
     output logic                   lock_o,
     output logic                   replay_o,
@@ -79,7 +80,6 @@ module flu_uop_queue_loop
 
   typedef enum logic [2:0] {
     LB_IDLE,
-    LB_SKIP,
     LB_RECORD,
     LB_COMPARE,
     LB_REPLAY,
@@ -145,7 +145,7 @@ module flu_uop_queue_loop
     assign xfer_taken[slot]     = out_xfer_i[slot] && out_uop_i[slot].pred_taken;
     assign xfer_arm[slot]       = xfer_taken[slot] &&
                                   (out_uop_i[slot].pred_target <= out_uop_i[slot].pc);
-    assign xfer_closing[slot]   = xfer_taken[slot] && (out_uop_i[slot].pred_target == head_now);
+    assign xfer_closing[slot]   = xfer_arm[slot] && (out_uop_i[slot].pred_target == head_now);
     assign xfer_forbidden[slot] = out_xfer_i[slot] &&
                                   (out_rom_i[slot] ||
                                    is_sync(out_uop_i[slot].uop.cls, out_uop_i[slot].uop.op) ||
@@ -321,11 +321,33 @@ module flu_uop_queue_loop
   // --------------------------------------------------------------------------
 
   logic        group_closing;
-  logic        closing_last;
   logic        group_bad;
   logic        group_mismatch;
 
   assign arm        = |(seen_xfer_q & seen_arm_q);
+
+  // The arming branch ends its group when nothing transferred after it
+  logic      arm_last;
+  vstate_t   arm_vstate;
+  sp_delta_t arm_delta;
+
+  always_comb begin
+    logic found;
+    found      = 1'b0;
+    arm_last   = 1'b1;
+    arm_vstate = seen_vstate_q[0];
+    arm_delta  = seen_delta_q[0];
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      if (found && seen_xfer_q[slot]) begin
+        arm_last = 1'b0;
+      end
+      if (!found && seen_xfer_q[slot] && seen_arm_q[slot]) begin
+        found      = 1'b1;
+        arm_vstate = seen_vstate_q[slot];
+        arm_delta  = seen_delta_q[slot];
+      end
+    end
+  end
   assign arm_target = seen_arm_target_q;
   assign arm_now    = (state_q == LB_IDLE) && arm && enabled;
   iter_count_t iter_uops;
@@ -339,16 +361,12 @@ module flu_uop_queue_loop
 
   always_comb begin
     group_closing  = 1'b0;
-    closing_last   = 1'b1;
     group_bad      = 1'b0;
     group_mismatch = 1'b0;
     closing_vstate = seen_vstate_q[0];
     closing_delta  = seen_delta_q[0];
 
     for (int slot = 0; slot < RenameWidth; slot++) begin
-      if (group_closing && seen_xfer_q[slot]) begin
-        closing_last = 1'b0;
-      end
       if (closing[slot]) begin
         group_closing  = 1'b1;
         closing_vstate = seen_vstate_q[slot];
@@ -579,7 +597,7 @@ module flu_uop_queue_loop
     end
   end
 
-  assign lock_now = (state_q == LB_COMPARE) && any_xfer && group_closing && closing_last &&
+  assign lock_now = (state_q == LB_COMPARE) && any_xfer && group_closing &&
                     !group_bad && !group_mismatch && state_equal && enabled && room &&
                     !flush_all_i && !decode_redirect_i &&
                     (iter_uops == iter_count_t'(body_len_q)) && (iter_entries == table_count_q);
@@ -588,22 +606,15 @@ module flu_uop_queue_loop
     state_d = state_q;
     unique case (state_q)
       LB_IDLE: begin
-        if (any_xfer && arm && enabled) begin
-          state_d = LB_SKIP;
-        end
-      end
-      LB_SKIP: begin
-        if (any_xfer && group_closing && closing_last) begin
+        if (any_xfer && arm && arm_last && enabled) begin
           state_d = LB_RECORD;
-        end else if (iter_uops > iter_count_t'(LoopMaxUops)) begin
-          state_d = LB_IDLE;
         end
       end
       LB_RECORD: begin
         if (any_xfer && (group_bad || (iter_uops > iter_count_t'(LoopMaxUops)))) begin
           state_d = LB_IDLE;
         end else if (any_xfer && group_closing) begin
-          state_d = (closing_last && state_equal) ? LB_COMPARE : LB_IDLE;
+          state_d = state_equal ? LB_COMPARE : LB_IDLE;
         end
       end
       LB_COMPARE: begin
@@ -630,7 +641,7 @@ module flu_uop_queue_loop
     endcase
 
     // Detection restarts on anything that changes the path or the mode
-    if ((state_q inside {LB_SKIP, LB_RECORD, LB_COMPARE}) &&
+    if ((state_q inside {LB_RECORD, LB_COMPARE}) &&
         (decode_redirect_i || !enabled)) begin
       state_d = LB_IDLE;
     end
@@ -741,9 +752,9 @@ module flu_uop_queue_loop
       head_pc_q <= arm_target;
     end
 
-    if ((state_q == LB_SKIP) && any_xfer && group_closing) begin
-      start_vstate_q <= closing_vstate;
-      start_delta_q  <= closing_delta;
+    if (state_q == LB_IDLE) begin
+      start_vstate_q <= arm_vstate;
+      start_delta_q  <= arm_delta;
     end
 
     if ((state_q == LB_RECORD) && any_xfer) begin
@@ -773,7 +784,8 @@ module flu_uop_queue_loop
   // Outputs
   // --------------------------------------------------------------------------
 
-  assign detect_cut_o    = state_q inside {LB_SKIP, LB_RECORD, LB_COMPARE};
+  assign detect_cut_o    = state_q inside {LB_RECORD, LB_COMPARE};
+  assign backward_cut_o  = (state_q == LB_IDLE) && enabled;
   assign hold_o          = (state_q inside {LB_RECORD, LB_COMPARE}) &&
                            ((|held_taken) || (|taken_end));
   assign lock_o          = lock_now;

@@ -686,7 +686,7 @@ module tb_uop_queue;
     window = 4096 + ($urandom_range(0, 1 << 20) << 4);
     start  = (entries == 1) ? $urandom_range(0, 3) : $urandom_range(0, Parcels - 2);
     body_entries[id]  = entries;
-    body_strict[id]   = strict_next && (uops_total >= RenameWidth);
+    body_strict[id]   = strict_next;
     strict_next       = 1'b0;
     for (int iteration = 0; iteration < iterations; iteration++) begin
       prog_entry body[$];
@@ -717,9 +717,8 @@ module tb_uop_queue;
   endtask
 
   // Straight code of more than a body's worth of uops lets detection give up
-  // any older loop. A body of six uops or more then has at most one branch to
-  // the head in a rename group, so its lock point is the start of the fourth,
-  // fifth or sixth iteration.
+  // any older loop, so the next loop's lock point is the start of its fourth
+  // iteration.
   logic strict_next;
 
   task automatic add_idle_code();
@@ -953,8 +952,8 @@ module tb_uop_queue;
           fail($sformatf("lock at entry %0d that is not allocated", lb_lock_ftq));
         end else begin
           if ((item.loop_id < 0) || !body_eligible[item.loop_id] || (item.body_index != 0) ||
-              (item.iteration < 4) ||
-              (body_strict[item.loop_id] && must_lock && (item.iteration > 6))) begin
+              (item.iteration < 3) ||
+              (body_strict[item.loop_id] && must_lock && (item.iteration != 3))) begin
             fail($sformatf("lock at entry %0d: loop %0d index %0d iteration %0d eligible %0b",
                            lb_lock_ftq, item.loop_id, item.body_index, item.iteration,
                            (item.loop_id >= 0) ? body_eligible[item.loop_id] : 1'b0));
