@@ -111,23 +111,24 @@ back-end flush, a decode redirect, the disable bit or single-step.
 =======  ======================================================================
 state    action
 =======  ======================================================================
-idle     the first backward taken branch arms detection and gives the head
-skip     waits for a branch to the head that ends a rename group
+idle     a backward taken branch that ends its rename group arms detection
+         and gives the head
 record   writes one locked entry per entry of the iteration
 compare  compares every entry with the recorded one, and marks the storage
          position of the head and the body offset of every entry end
 =======  ======================================================================
 
-While in skip, record or compare, a rename group ends at its first taken
-entry end, so that an iteration ends on a group boundary. The earliest lock
-point is therefore the start of the fourth iteration after the one whose
-branch armed detection. The groups loaded before skip is entered are not
-cut, so when detection is idle as the loop is entered and the body has at
-least six uops, the lock point is the start of the fourth, fifth or sixth
-iteration. In record and compare, the queue loads nothing while a taken end
-is in the output register or in the transfer stage, so the group with the
-closing branch leaves the output register empty for two cycles. The lock is
-taken in the cycle after that group transfers to rename. The uops written behind the body are then dropped,
+A branch to the head counts only when it is a backward taken end. While
+detection is idle and enabled, a rename group ends at its first backward
+taken end, and in record and compare at its first taken end, so every
+iteration ends on a group boundary. The first iteration ends with the
+arming branch, the second is recorded and the third compared, so the lock
+point is the start of the fourth iteration when detection is idle as the
+loop is entered, and never earlier. In record and compare, the queue loads
+nothing while a taken end is in the output register or in the transfer
+stage, so the group with the closing branch leaves the output register
+empty for two cycles. The lock is taken in the cycle after that group
+transfers to rename. The uops written behind the body are then dropped,
 because they belong to the entries the loop buffer will replay, and the
 queue accepts and drops every further write until the exit record is sent.
 
@@ -173,8 +174,12 @@ change
 reset                                           drop
 ==============================================  ================================================
 
-The exit record holds the first entry not replayed and the carry-out, exit
-vtype state and exit stack delta of the last replayed entry. When the first
+The paths cannot restart inside a straddling instruction, so the replay never
+ends after an entry with a carry-out. Such an entry is loaded only when the
+entry after it can be loaded too, and a differing entry after a chain of
+such entries ends the replay before the chain. The exit record holds the
+first entry not replayed and the carry-out, exit vtype state and exit stack
+delta of the last replayed entry, and its carry-out is therefore always 0. When the first
 new entry already differs, the last replayed entry is the closing entry of
 the compared iteration. The record is sent once the paths have drained,
 that is, once ``path_idle_i`` has been high in a cycle at least three cycles
@@ -192,34 +197,35 @@ other uop in ``uops_decoder_o``.
 7 FTQ contract
 ==============
 
-The FTQ side of the loop buffer (``flu_ftq_loop``, inside ``flu_ftq``) must
-keep the rules of the following table. Cycle 0 is the cycle of the pulse
-named in each row.
+The FTQ side of the loop buffer is ``flu_ftq_loop``, inside ``flu_ftq``. It
+presents the stream from three extra read ports of the entry store, stops
+and restarts the delivery paths through the path choice (``flu_ftq_path``)
+and the fetch request register, and keeps the rules of the following table.
+Cycle 0 is the cycle of the pulse named in each row.
 
 =================================  ============================================================
 event                              FTQ side
 =================================  ============================================================
-``lb_lock_valid_o``                In cycle 1 it raises the partial fetch flush from the lock
-                                   entry (``fetch_flush_o`` with ``all`` = 0) without dropping
-                                   any FTQ entry, moves the fetch pointer back to the lock
-                                   entry and makes no fetch request until the exit. From cycle
-                                   1 it presents the lock entry and the two after it on the
-                                   stream.
-every cycle while active           The stream shows the entries from its base pointer that are
-                                   allocated, with ``final_end`` as for ``out_info``. The base
-                                   moves by ``lb_entry_take_o``. An override may remove entries
-                                   that were not taken, never a taken one. The stream inputs
-                                   must come from registers, because the take is combinational.
-decode redirect while active       It names an entry at or after the lock entry, which only a
-                                   dropped item can do, and is ignored.
-``lb_exit_valid_o``                It writes the record's vtype state, stack delta and carried-
-                                   in start as the start values of the record's entry, sets the
-                                   fetch pointer to that entry and resumes fetch there, from
-                                   parcel -1 of the previous window when ``carry_out`` is set.
-                                   The sequencer and the tracker load the vtype state and
-                                   stack delta as for a switch from the uop cache to the
-                                   legacy path.
-back-end flush or reset            It clears its loop state.
+``lb_lock_valid_o``                From cycle 0 no fetch step, uop-cache request, switch to the
+                                   uop cache, decode redirect or decode transfer report is
+                                   taken. Once the fetch request register is empty, the
+                                   legacy path is flushed whole and the uop cache from the lock
+                                   entry, the path choice is set to the legacy path, and the
+                                   fetch pointer follows the stream base, so that replayed
+                                   entries count as delivered for retirement.
+every cycle while active           The stream shows the allocated entries from its base with
+                                   ``final_end`` as for ``out_info``, from registers and the
+                                   entry store. The base moves by ``lb_entry_take_o``.
+``path_idle_i``                    The top drives it high only when the flush above has been
+                                   applied and no uop is left in decode, fusion, the sequencer,
+                                   the merge, the tracker, the trim stage or the uop-cache beat.
+``lb_exit_valid_o``                In cycle 1 fetch is still held. The path choice restarts the
+                                   legacy path at the record's entry with a legacy flush and a
+                                   resume of the fetch pointer, and the sequencer takes the
+                                   record's vtype state. The tracker takes the record's stack
+                                   delta and vtype state, and the merge its vtype state, as for
+                                   a back-end restore.
+back-end restart or reset          The loop state is cleared, and no exit follows.
 =================================  ============================================================
 
 8 Assertions
@@ -266,11 +272,11 @@ expected rename stream is every allocated entry's uops in FTQ order, so a
 uop lost or duplicated by a lock, a replay or an exit fails the run. A loop
 model written from this chapter checks every lock point (the start of an
 iteration, at least the fourth, of a loop that the rules of section 3.1
-allow, and for bodies of six or more uops entered after more than 64 uops
-of straight code, the fourth to sixth iteration as section 3.2 gives), every
-stream entry taken (the next body entry, final), every exit
-pointer (the first new entry that the body does not predict) and every exit
-record against the program. With rename always ready and the paths at up to
+allow, and exactly the fourth for loops entered after more than 64 uops of
+straight code), every stream entry taken (the next body entry, final), every
+exit pointer (the first new entry that the body does not predict, moved
+before a chain of entries with a carry-out) and every exit record against the
+program. With rename always ready and the paths at up to
 six uops per cycle, every lockable loop must lock. The scenarios are listed
 in the following table.
 
@@ -296,16 +302,16 @@ reset in replay                a reset 0 to 12 cycles into a replay, a write in 
 =============================  ================================================================
 
 The run fails unless at least 20 locks, 10 exits, 20 flushes and two resets
-during a replay, rename backpressure during a replay, an exit after a
+during a replay, rename backpressure during a replay, an exit moved before a
 carry-out, a mid-body exit and an exit by the disable bit were seen. The
 counts of one run of each seed are given in the following table
 (``make unit-uop_queue``).
 
 ====  =====  =====  ==============  ======================  ====================
-seed  locks  exits  replayed uops   flushes, resets         carried, mid-body,
-                                    in replay               disable exits
+seed  locks  exits  replayed uops   flushes, resets         exits moved, mid-
+                                    in replay               body, by disable
 ====  =====  =====  ==============  ======================  ====================
-1     160    63     32,201          93, 4                   13, 26, 6
-2     159    62     32,193          94, 4                   12, 25, 6
-3     160    62     31,743          94, 4                   13, 27, 6
+1     160    63     33,792          93, 4                   12, 21, 6
+2     159    62     33,929          94, 4                   12, 21, 6
+3     160    62     33,765          94, 4                   12, 22, 6
 ====  =====  =====  ==============  ======================  ====================
