@@ -121,7 +121,9 @@ module flu_ftq_loop
       lock_q      <= flush_now && !restart_i;
       lock_done_q <= lock_q;
       exit_q <= lb_exit_valid_i && !restart_i;
-      if (restart_i || lb_exit_valid_i) begin
+      // The queue drops a lock that meets a back-end flush, and then shows
+      // no replay
+      if (restart_i || lb_exit_valid_i || (active_q && !lb_active_i)) begin
         active_q  <= 1'b0;
         flushed_q <= 1'b0;
       end else if (lb_lock_valid_i) begin

@@ -791,7 +791,7 @@ module flu_uop_queue_loop
   assign lock_o          = lock_now;
   assign replay_o        = state_q == LB_REPLAY;
   assign block_writes_o  = (state_q == LB_REPLAY) || ((state_q == LB_EXIT) && !drained_q);
-  assign lb_lock_valid_o = lock_pulse_q;
+  assign lb_lock_valid_o = lock_pulse_q && !flush_all_i;
   assign lb_lock_ftq_o   = lock_ftq_q;
   assign lb_exit_valid_o = (state_q == LB_EXIT) && drained_q && !flush_all_i;
   assign lb_exit_o       = exit_q;
