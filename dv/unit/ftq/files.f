@@ -4,5 +4,7 @@ rtl/flu_uop_cache_pkg.sv
 rtl/flu_ftq_store.sv
 rtl/flu_ftq_fetch.sv
 rtl/flu_ftq_path.sv
+rtl/flu_uop_queue_pkg.sv
+rtl/flu_ftq_loop.sv
 rtl/flu_ftq.sv
 dv/unit/ftq/tb_ftq.sv
