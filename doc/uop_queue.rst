@@ -315,3 +315,27 @@ seed  locks  exits  replayed uops   flushes, resets         exits moved, mid-
 2     159    62     33,929          94, 4                   12, 21, 6
 3     160    62     33,765          94, 4                   12, 22, 6
 ====  =====  =====  ==============  ======================  ====================
+
+10 Results
+==========
+
+The figures of the following table were measured in cycles at seed 1 with
+the back-end model always ready. The target is the specification's.
+
+==================================  ===========  ==============================  ==========================
+figure                              target       measured                        make target
+==================================  ===========  ==============================  ==========================
+hot loop, loop buffer and uop       5.6 of 6     4.000 slots, every measured     ``top-tests``, hot_loop_lb
+cache on, rename slots filled                    uop replayed
+hot loop, loop buffer on, uop       5.6 of 6     4.000 slots, every measured     ``top-tests``,
+cache off                                        uop replayed                    hot_loop_lb_legacy
+``flu_uop_queue`` alone at 2.5 ns   slack >= 0   +82 ps, 138,170 cells,          ``synth-unit
+                                                 19,493 um2                      UNIT=flu_uop_queue``
+==================================  ===========  ==============================  ==========================
+
+The hot-loop target is missed. During the replay the FTQ holds 62 of its 64
+entries and the replay waits for each new entry to become final. The
+back-end model of the top-level testbench retires one FTQ entry per cycle,
+and the hot loop has three entries per iteration of 12 uops, so entries are
+freed, predicted and replayed at 4 uops per cycle. The same loop from the
+uop cache with the loop buffer off (hot_loop) measures 4.000 as well.

@@ -1841,6 +1841,7 @@ module tb_top;
     int unsigned     waited;
     bit              delivering;
     settings = '0;
+    settings.loop_buffer_off = 1'b1;
     configure(settings);
     backend.enabled = 1;
     waited     = 0;
