@@ -20,14 +20,14 @@ module flu_ftq_loop
     // --------------------------------------------------------------------------
     // Loop buffer
     // --------------------------------------------------------------------------
-    input  logic                      lb_lock_valid_i,
-    input  ftq_ptr_t                  lb_lock_ftq_i,
+    input  logic                       lb_lock_valid_i,
+    input  ftq_ptr_t                   lb_lock_ftq_i,
     output logic      [LoopStream-1:0] lb_entry_valid_o,
-    output lb_entry_t                 lb_entry_o      [LoopStream],
-    input  logic      [          1:0] lb_entry_take_i,
-    input  logic                      lb_exit_valid_i,
-    input  lb_exit_t                  lb_exit_i,
-    input  logic                      lb_active_i,
+    output lb_entry_t                  lb_entry_o      [LoopStream],
+    input  logic      [           1:0] lb_entry_take_i,
+    input  logic                       lb_exit_valid_i,
+    input  lb_exit_t                   lb_exit_i,
+    input  logic                       lb_active_i,
 
     // --------------------------------------------------------------------------
     // Entry reads
@@ -100,13 +100,13 @@ module flu_ftq_loop
 
   // The paths are flushed once the fetch request register is empty, so
   // that no request of a replayed entry is sent after the flush
-  logic      lock_q;
-  logic      lock_done_q;
-  logic      flushed_q;
-  ftq_ptr_t  lock_ptr_q;
-  logic      exit_q;
-  lb_exit_t  exit_record_q;
-  logic      flush_now;
+  logic     lock_q;
+  logic     lock_done_q;
+  logic     flushed_q;
+  ftq_ptr_t lock_ptr_q;
+  logic     exit_q;
+  lb_exit_t exit_record_q;
+  logic     flush_now;
 
   assign flush_now = active_q && !flushed_q && !fetch_busy_i && !lb_exit_valid_i;
 
@@ -120,7 +120,7 @@ module flu_ftq_loop
     end else begin
       lock_q      <= flush_now && !restart_i;
       lock_done_q <= lock_q;
-      exit_q <= lb_exit_valid_i && !restart_i;
+      exit_q      <= lb_exit_valid_i && !restart_i;
       // The queue drops a lock that meets a back-end flush, and then shows
       // no replay
       if (restart_i || lb_exit_valid_i || (active_q && !lb_active_i)) begin

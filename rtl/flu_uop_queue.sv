@@ -39,14 +39,14 @@ module flu_uop_queue
     // --------------------------------------------------------------------------
     // Loop buffer and FTQ
     // --------------------------------------------------------------------------
-    output logic                        lb_lock_valid_o,
-    output ftq_ptr_t                    lb_lock_ftq_o,
-    input  logic      [LoopStream-1:0]  lb_entry_valid_i,
-    input  lb_entry_t                   lb_entry_i      [LoopStream],
-    output logic      [           1:0]  lb_entry_take_o,
-    output logic                        lb_exit_valid_o,
-    output lb_exit_t                    lb_exit_o,
-    output logic                        lb_active_o,
+    output logic                       lb_lock_valid_o,
+    output ftq_ptr_t                   lb_lock_ftq_o,
+    input  logic      [LoopStream-1:0] lb_entry_valid_i,
+    input  lb_entry_t                  lb_entry_i      [LoopStream],
+    output logic      [           1:0] lb_entry_take_o,
+    output logic                       lb_exit_valid_o,
+    output lb_exit_t                   lb_exit_o,
+    output logic                       lb_active_o,
 
     // --------------------------------------------------------------------------
     // Events
@@ -77,30 +77,30 @@ module flu_uop_queue
   // Pointers
   // --------------------------------------------------------------------------
 
-  ptr_t   read_ptr_q;
-  ptr_t   read_ptr_d;
-  ptr_t   write_ptr_q;
-  ptr_t   write_ptr_d;
-  count_t count_q;
-  count_t count_d;
-  logic   active_q;
+  ptr_t                       read_ptr_q;
+  ptr_t                       read_ptr_d;
+  ptr_t                       write_ptr_q;
+  ptr_t                       write_ptr_d;
+  count_t                     count_q;
+  count_t                     count_d;
+  logic                       active_q;
 
-  logic   accept;
-  count_t write_count;
+  logic                       accept;
+  count_t                     write_count;
 
   // Loop buffer control
-  logic                   lb_cut;
-  logic                   lb_cut_backward;
-  logic                   lb_hold;
-  logic                   lb_lock;
-  logic                   lb_replay;
-  logic                   lb_block_writes;
-  logic [RenameWidth-1:0] replay_valid;
-  bank_t                  replay_bank     [RenameWidth];
-  logic [RenameWidth-1:0] replay_port_b;
-  ftq_ptr_t               replay_ftq      [RenameWidth];
-  ptr_t                   replay_base;
-  ptr_t                   head_pos;
+  logic                       lb_cut;
+  logic                       lb_cut_backward;
+  logic                       lb_hold;
+  logic                       lb_lock;
+  logic                       lb_replay;
+  logic                       lb_block_writes;
+  logic     [RenameWidth-1:0] replay_valid;
+  bank_t                      replay_bank     [RenameWidth];
+  logic     [RenameWidth-1:0] replay_port_b;
+  ftq_ptr_t                   replay_ftq      [RenameWidth];
+  ptr_t                       replay_base;
+  ptr_t                       head_pos;
 
   // Writes are taken and dropped while the loop replays, because only
   // items of the dropped path can arrive then
@@ -277,9 +277,10 @@ module flu_uop_queue
       built[slot].uop = candidate[slot].uop;
       built[slot].ftq = candidate[slot].ftq;
       built[slot].pc = {{(64 - VaWidth) {1'b0}}, pc};
-      built[slot].entry_end   = candidate[slot].uop.last && !is_sync(candidate[slot].uop.cls, candidate[slot].uop.op) &&
-                                (end_parcel == out_info_i[slot].end_parcel);
-      built[slot].pred_taken  = built[slot].entry_end && out_info_i[slot].taken;
+      built[slot].entry_end = candidate[slot].uop.last &&
+          !is_sync(candidate[slot].uop.cls, candidate[slot].uop.op) &&
+          (end_parcel == out_info_i[slot].end_parcel);
+      built[slot].pred_taken = built[slot].entry_end && out_info_i[slot].taken;
       built[slot].pred_target = extend(out_info_i[slot].target, bare);
       built[slot].vstate = candidate[slot].vstate;
       built[slot].sp_delta = candidate[slot].sp_delta;
@@ -315,9 +316,9 @@ module flu_uop_queue
   logic        [RenameWidth-1:0] out_borrow_q;
   logic        [RenameWidth-1:0] out_final_q;
   logic                          out_bare_q;
-  rename_uop_t                   out_q       [RenameWidth];
-  lb_window_t                    out_window_q[RenameWidth];
-  ptr_t                          out_pos_q   [RenameWidth];
+  rename_uop_t                   out_q        [RenameWidth];
+  lb_window_t                    out_window_q [RenameWidth];
+  ptr_t                          out_pos_q    [RenameWidth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -415,13 +416,13 @@ module flu_uop_queue
   // Loop buffer
   // --------------------------------------------------------------------------
 
-  logic [RenameWidth-1:0] out_xfer;
-  count_t                 queue_used;
+  logic   [RenameWidth-1:0] out_xfer;
+  count_t                   queue_used;
 
   // Nothing is loaded in a lock cycle, so the queue holds this after it
   assign queue_used = count_q + write_count;
 
-  assign out_xfer = rename_ready_i ? rename_valid_o : '0;
+  assign out_xfer   = rename_ready_i ? rename_valid_o : '0;
 
   flu_uop_queue_loop u_loop (
       .clk_i            (clk_i),
@@ -537,9 +538,10 @@ module flu_uop_queue
   `FLU_ASSERT(RenameValidContiguous_A, ((rename_valid_o + RenameWidth'(1)) & rename_valid_o) == '0)
   `FLU_ASSERT(CountInRange_A, count_q <= count_t'(UqDepth))
   `FLU_ASSERT(CountMatchesPointers_A, ptr_t'(write_ptr_q - read_ptr_q) == ptr_t'(count_q))
-  `FLU_ASSERT(RenameHeld_A,
-              ((|rename_valid_o) && !rename_ready_i && !flush_all_i) |=>
-              (flush_all_i || (rename_valid_o == $past(rename_valid_o))))
+  `FLU_ASSERT(
+      RenameHeld_A,
+      ((|rename_valid_o) && !rename_ready_i && !flush_all_i) |=> (flush_all_i || (rename_valid_o == $past
+      (rename_valid_o))))
   `FLU_ASSERT(NotReadyInReset_A, !active_q |-> !uq_ready_o)
   `FLU_ASSERT(ReplayKeepsStorage_A,
               lb_replay |-> (write_count == '0) && (read_ptr_d == read_ptr_q) && (count_q == '0))

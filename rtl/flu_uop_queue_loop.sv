@@ -38,31 +38,31 @@ module flu_uop_queue_loop
     // --------------------------------------------------------------------------
     // Queue load
     // --------------------------------------------------------------------------
-    input  logic                   load_i,
-    output logic                   detect_cut_o,
-    output logic                   backward_cut_o,
-    output logic                   hold_o,
-    output logic                   lock_o,
-    output logic                   replay_o,
-    output logic                   block_writes_o,
-    output logic [RenameWidth-1:0] replay_valid_o,
-    output logic [    BankLog-1:0] replay_bank_o  [RenameWidth],
-    output logic [RenameWidth-1:0] replay_port_b_o,
-    output ftq_ptr_t               replay_ftq_o   [RenameWidth],
-    output logic [   PtrWidth-1:0] replay_base_o,
-    output logic [   PtrWidth-1:0] head_pos_o,
+    input  logic                       load_i,
+    output logic                       detect_cut_o,
+    output logic                       backward_cut_o,
+    output logic                       hold_o,
+    output logic                       lock_o,
+    output logic                       replay_o,
+    output logic                       block_writes_o,
+    output logic     [RenameWidth-1:0] replay_valid_o,
+    output logic     [    BankLog-1:0] replay_bank_o  [RenameWidth],
+    output logic     [RenameWidth-1:0] replay_port_b_o,
+    output ftq_ptr_t                   replay_ftq_o   [RenameWidth],
+    output logic     [   PtrWidth-1:0] replay_base_o,
+    output logic     [   PtrWidth-1:0] head_pos_o,
 
     // --------------------------------------------------------------------------
     // FTQ side
     // --------------------------------------------------------------------------
-    output logic                          lb_lock_valid_o,
-    output ftq_ptr_t                      lb_lock_ftq_o,
-    input  logic      [ LoopStream-1:0]   lb_entry_valid_i,
-    input  lb_entry_t                     lb_entry_i      [LoopStream],
-    output logic      [            1:0]   lb_entry_take_o,
-    output logic                          lb_exit_valid_o,
-    output lb_exit_t                      lb_exit_o,
-    output logic                          lb_active_o
+    output logic                       lb_lock_valid_o,
+    output ftq_ptr_t                   lb_lock_ftq_o,
+    input  logic      [LoopStream-1:0] lb_entry_valid_i,
+    input  lb_entry_t                  lb_entry_i      [LoopStream],
+    output logic      [           1:0] lb_entry_take_o,
+    output logic                       lb_exit_valid_o,
+    output lb_exit_t                   lb_exit_o,
+    output logic                       lb_active_o
 );
 
   `include "flu_assert.svh"
@@ -86,8 +86,8 @@ module flu_uop_queue_loop
     LB_EXIT
   } lb_state_e;
 
-  lb_state_e state_q;
-  lb_state_e state_d;
+  lb_state_e                      state_q;
+  lb_state_e                      state_d;
 
   // --------------------------------------------------------------------------
   // Transfer stage
@@ -99,31 +99,31 @@ module flu_uop_queue_loop
   // record and compare the queue loads nothing while a taken end is in the
   // output register or in this stage, because a short compared iteration can
   // close before the state has left record.
-  logic [RenameWidth-1:0] held_taken;
-  logic [RenameWidth-1:0] xfer_taken;
-  logic [RenameWidth-1:0] xfer_arm;
-  logic [RenameWidth-1:0] xfer_closing;
-  logic [RenameWidth-1:0] xfer_forbidden;
-  logic [RenameWidth-1:0] xfer_change;
-  logic [RenameWidth-1:0] xfer_gap;
-  logic [RenameWidth-1:0] xfer_carried;
-  logic [63:0]            xfer_arm_target;
-  logic [63:0]            head_now;
-  logic                   arm_now;
-  logic                   arm;
-  logic [63:0]            arm_target;
-  logic                   enabled;
-  ftq_ptr_t               xfer_last_ftq_q;
+  logic         [RenameWidth-1:0] held_taken;
+  logic         [RenameWidth-1:0] xfer_taken;
+  logic         [RenameWidth-1:0] xfer_arm;
+  logic         [RenameWidth-1:0] xfer_closing;
+  logic         [RenameWidth-1:0] xfer_forbidden;
+  logic         [RenameWidth-1:0] xfer_change;
+  logic         [RenameWidth-1:0] xfer_gap;
+  logic         [RenameWidth-1:0] xfer_carried;
+  logic         [           63:0] xfer_arm_target;
+  logic         [           63:0] head_now;
+  logic                           arm_now;
+  logic                           arm;
+  logic         [           63:0] arm_target;
+  logic                           enabled;
+  ftq_ptr_t                       xfer_last_ftq_q;
 
-  logic [63:0]            head_pc_q;
-  vstate_t                start_vstate_q;
-  sp_delta_t              start_delta_q;
-  iter_count_t            uops_q;
-  entry_count_t           entries_q;
-  lb_window_t             last_window_q;
-  logic                   last_final_q;
-  vstate_t                last_vstate_q;
-  sp_delta_t              last_delta_q;
+  logic         [           63:0] head_pc_q;
+  vstate_t                        start_vstate_q;
+  sp_delta_t                      start_delta_q;
+  iter_count_t                    uops_q;
+  entry_count_t                   entries_q;
+  lb_window_t                     last_window_q;
+  logic                           last_final_q;
+  vstate_t                        last_vstate_q;
+  sp_delta_t                      last_delta_q;
 
   function automatic logic is_sync(uop_class_e cls, logic [OpWidth-1:0] op);
     return (cls == CLS_ALU) && (op == OP_SP_SYNC);
@@ -141,19 +141,17 @@ module flu_uop_queue_loop
       assign prev_ftq = out_uop_i[slot-1].ftq;
     end
 
-    assign held_taken[slot]     = out_valid_i[slot] && out_uop_i[slot].pred_taken;
-    assign xfer_taken[slot]     = out_xfer_i[slot] && out_uop_i[slot].pred_taken;
-    assign xfer_arm[slot]       = xfer_taken[slot] &&
-                                  (out_uop_i[slot].pred_target <= out_uop_i[slot].pc);
-    assign xfer_closing[slot]   = xfer_arm[slot] && (out_uop_i[slot].pred_target == head_now);
-    assign xfer_forbidden[slot] = out_xfer_i[slot] &&
-                                  (out_rom_i[slot] ||
-                                   is_sync(out_uop_i[slot].uop.cls, out_uop_i[slot].uop.op) ||
-                                   (out_uop_i[slot].uop.cls == CLS_FAULT) ||
-                                   out_uop_i[slot].vstate.unknown || !out_final_i[slot]);
-    assign xfer_change[slot]    = out_uop_i[slot].ftq != prev_ftq;
-    assign xfer_gap[slot]       = out_uop_i[slot].ftq != ftq_inc(prev_ftq, 1);
-    assign xfer_carried[slot]   = out_uop_i[slot].uop.offset == offset_t'(-1);
+    assign held_taken[slot] = out_valid_i[slot] && out_uop_i[slot].pred_taken;
+    assign xfer_taken[slot] = out_xfer_i[slot] && out_uop_i[slot].pred_taken;
+    assign xfer_arm[slot] = xfer_taken[slot] && (out_uop_i[slot].pred_target <= out_uop_i[slot].pc);
+    assign xfer_closing[slot] = xfer_arm[slot] && (out_uop_i[slot].pred_target == head_now);
+    assign xfer_forbidden[slot] = out_xfer_i[slot] && (out_rom_i[slot] || is_sync(
+        out_uop_i[slot].uop.cls, out_uop_i[slot].uop.op
+    ) || (out_uop_i[slot].uop.cls == CLS_FAULT) || out_uop_i[slot].vstate.unknown ||
+        !out_final_i[slot]);
+    assign xfer_change[slot] = out_uop_i[slot].ftq != prev_ftq;
+    assign xfer_gap[slot] = out_uop_i[slot].ftq != ftq_inc(prev_ftq, 1);
+    assign xfer_carried[slot] = out_uop_i[slot].uop.offset == offset_t'(-1);
   end
 
   always_comb begin
@@ -174,12 +172,12 @@ module flu_uop_queue_loop
   logic       [RenameWidth-1:0] seen_gap_q;
   logic       [RenameWidth-1:0] seen_carried_q;
   logic       [RenameWidth-1:0] seen_final_q;
-  logic       [63:0]            seen_arm_target_q;
-  lb_window_t                   seen_window_q  [RenameWidth];
-  vstate_t                      seen_vstate_q  [RenameWidth];
-  sp_delta_t                    seen_delta_q   [RenameWidth];
-  ftq_ptr_t                     seen_ftq_q     [RenameWidth];
-  ptr_t                         seen_pos_q     [RenameWidth];
+  logic       [           63:0] seen_arm_target_q;
+  lb_window_t                   seen_window_q     [RenameWidth];
+  vstate_t                      seen_vstate_q     [RenameWidth];
+  sp_delta_t                    seen_delta_q      [RenameWidth];
+  ftq_ptr_t                     seen_ftq_q        [RenameWidth];
+  ptr_t                         seen_pos_q        [RenameWidth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -233,7 +231,7 @@ module flu_uop_queue_loop
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_detect
     assign boundary[slot] = seen_xfer_q[slot] && seen_change_q[slot] &&
                             ((slot != 0) || (uops_q != '0));
-    assign gap[slot]      = boundary[slot] && seen_gap_q[slot];
+    assign gap[slot] = boundary[slot] && seen_gap_q[slot];
   end
 
   // --------------------------------------------------------------------------
@@ -244,14 +242,14 @@ module flu_uop_queue_loop
   // slots. A close ends an entry at that uop.
   localparam int unsigned Closes = RenameWidth + 1;
 
-  logic        [    Closes-1:0] close;
-  lb_locked_t                   close_entry   [Closes];
-  logic        [    Closes-1:0] close_final;
-  entry_count_t                 close_idx     [Closes];
-  iter_count_t                  close_body_idx[Closes];
-  iter_count_t                  slot_body_idx [RenameWidth];
-  slot_count_t                  xfer_count;
-  entry_count_t                 close_count;
+  logic         [Closes-1:0] close;
+  lb_locked_t                close_entry   [     Closes];
+  logic         [Closes-1:0] close_final;
+  entry_count_t              close_idx     [     Closes];
+  iter_count_t               close_body_idx[     Closes];
+  iter_count_t               slot_body_idx [RenameWidth];
+  slot_count_t               xfer_count;
+  entry_count_t              close_count;
 
   always_comb begin
     close[0]                 = boundary[0];
@@ -299,18 +297,18 @@ module flu_uop_queue_loop
   // Locked entries
   // --------------------------------------------------------------------------
 
-  lb_locked_t                   table_q      [LoopEntries];
-  entry_count_t                 table_count_q;
-  body_len_t                    body_len_q;
+  lb_locked_t                     table_q        [LoopEntries];
+  entry_count_t                   table_count_q;
+  body_len_t                      body_len_q;
   logic         [LoopMaxUops-1:0] end_mask_q;
-  ptr_t                         head_pos_q;
+  ptr_t                           head_pos_q;
 
   logic         [     Closes-1:0] close_match;
   logic         [     Closes-1:0] close_in_range;
 
   for (genvar index = 0; index < Closes; index++) begin : g_compare
     entry_idx_t slot_idx;
-    assign slot_idx              = entry_idx_t'(close_idx[index]);
+    assign slot_idx = entry_idx_t'(close_idx[index]);
     assign close_in_range[index] = close_idx[index] < entry_count_t'(LoopEntries);
     assign close_match[index]    = (table_q[slot_idx] == close_entry[index]) &&
                                    (close_idx[index] < table_count_q);
@@ -320,11 +318,11 @@ module flu_uop_queue_loop
   // Iteration checks
   // --------------------------------------------------------------------------
 
-  logic        group_closing;
-  logic        group_bad;
-  logic        group_mismatch;
+  logic group_closing;
+  logic group_bad;
+  logic group_mismatch;
 
-  assign arm        = |(seen_xfer_q & seen_arm_q);
+  assign arm = |(seen_xfer_q & seen_arm_q);
 
   // The arming branch ends its group when nothing transferred after it
   logic      arm_last;
@@ -350,12 +348,12 @@ module flu_uop_queue_loop
   end
   assign arm_target = seen_arm_target_q;
   assign arm_now    = (state_q == LB_IDLE) && arm && enabled;
-  iter_count_t iter_uops;
+  iter_count_t  iter_uops;
   entry_count_t iter_entries;
-  vstate_t     closing_vstate;
-  sp_delta_t   closing_delta;
-  logic        state_equal;
-  logic        room;
+  vstate_t      closing_vstate;
+  sp_delta_t    closing_delta;
+  logic         state_equal;
+  logic         room;
 
   assign enabled = !disable_i && !single_step_i;
 
@@ -396,19 +394,19 @@ module flu_uop_queue_loop
   // Replay group
   // --------------------------------------------------------------------------
 
-  body_idx_t                  cursor;
-  entry_idx_t                 stream_idx_q [LoopStream];
-  entry_idx_t                 prev_idx_q;
-  ftq_ptr_t                   stream_ptr_q;
-  logic                       at_start_q;
+  body_idx_t   cursor;
+  entry_idx_t  stream_idx_q [     LoopStream];
+  entry_idx_t  prev_idx_q;
+  ftq_ptr_t    stream_ptr_q;
+  logic        at_start_q;
 
-  body_idx_t                  offset     [RenameWidth+1];
-  body_idx_t                  offset_q   [RenameWidth+1];
-  body_idx_t                  ahead      [2*RenameWidth+1];
-  body_idx_t                  first_offset[RenameWidth+1];
-  logic                       long_body_q;
-  slot_count_t                repeat_idx_q [RenameWidth];
-  slot_count_t                repeat_idx   [RenameWidth];
+  body_idx_t   offset       [  RenameWidth+1];
+  body_idx_t   offset_q     [  RenameWidth+1];
+  body_idx_t   ahead        [2*RenameWidth+1];
+  body_idx_t   first_offset [  RenameWidth+1];
+  logic        long_body_q;
+  slot_count_t repeat_idx_q [    RenameWidth];
+  slot_count_t repeat_idx   [    RenameWidth];
 
   // Offset index of group position RenameWidth + 1 + k in a body of at most
   // RenameWidth uops
@@ -422,17 +420,17 @@ module flu_uop_queue_loop
       end
     end
   end
-  logic       [RenameWidth:0] end_bit;
-  slot_count_t                entry_of   [RenameWidth+1];
-  entry_idx_t                 stream_idx [LoopStream];
-  entry_idx_t                 ahead_idx  [2*LoopStream];
-  logic       [ LoopStream:0] stream_ok;
-  logic       [ LoopStream:0] stream_exit;
-  slot_count_t                first_bad;
-  slot_count_t                replay_count;
-  logic       [          1:0] take;
-  logic                       exit_now;
-  entry_idx_t                 last_replayed;
+  logic        [RenameWidth:0] end_bit;
+  slot_count_t                 entry_of      [RenameWidth+1];
+  entry_idx_t                  stream_idx    [   LoopStream];
+  entry_idx_t                  ahead_idx     [ 2*LoopStream];
+  logic        [ LoopStream:0] stream_ok;
+  logic        [ LoopStream:0] stream_exit;
+  slot_count_t                 first_bad;
+  slot_count_t                 replay_count;
+  logic        [          1:0] take;
+  logic                        exit_now;
+  entry_idx_t                  last_replayed;
 
   function automatic body_idx_t next_offset(body_idx_t value, body_len_t length);
     return (body_len_t'(value) + body_len_t'(1) == length) ? '0 : value + body_idx_t'(1);
@@ -512,8 +510,7 @@ module flu_uop_queue_loop
                   (lb_entry_i[index].end_parcel == table_q[stream_idx[index]].window.end_parcel) &&
                   (lb_entry_i[index].taken == table_q[stream_idx[index]].window.taken) &&
                   (lb_entry_i[index].target == table_q[stream_idx[index]].window.target);
-    assign raw_ok[index]   = lb_entry_valid_i[index] && lb_entry_i[index].final_end && same &&
-                             !stop;
+    assign raw_ok[index] = lb_entry_valid_i[index] && lb_entry_i[index].final_end && same && !stop;
     assign raw_exit[index] = stop ||
                              (lb_entry_valid_i[index] && lb_entry_i[index].final_end && !same);
   end
@@ -523,7 +520,7 @@ module flu_uop_queue_loop
     stream_ok[LoopStream]   = 1'b0;
     stream_exit[LoopStream] = 1'b0;
     for (int index = LoopStream - 1; index >= 0; index--) begin
-      stream_ok[index]   = raw_ok[index] && (!carry[index] || stream_ok[index+1]);
+      stream_ok[index] = raw_ok[index] && (!carry[index] || stream_ok[index+1]);
       stream_exit[index] = raw_exit[index] ||
                            (raw_ok[index] && carry[index] && stream_exit[index+1]);
     end
@@ -571,7 +568,7 @@ module flu_uop_queue_loop
     assign replay_ftq_o[slot]    = ftq_inc(stream_ptr_q, (FtqIdxWidth + 1)'(entry_of[slot]));
   end
 
-  assign cursor         = offset_q[0];
+  assign cursor          = offset_q[0];
   assign replay_base_o   = head_pos_q + ptr_t'(cursor);
   assign head_pos_o      = head_pos_q;
   assign lb_entry_take_o = (state_q == LB_REPLAY) && load_i ? take : 2'd0;
@@ -580,13 +577,13 @@ module flu_uop_queue_loop
   // State
   // --------------------------------------------------------------------------
 
-  logic       lock_now;
-  logic       lock_pulse_q;
-  ftq_ptr_t   lock_ftq_q;
-  lb_exit_t   exit_q;
-  logic [1:0] lock_age_q;
-  logic       drained_q;
-  ftq_ptr_t   closing_ftq;
+  logic           lock_now;
+  logic           lock_pulse_q;
+  ftq_ptr_t       lock_ftq_q;
+  lb_exit_t       exit_q;
+  logic     [1:0] lock_age_q;
+  logic           drained_q;
+  ftq_ptr_t       closing_ftq;
 
   always_comb begin
     closing_ftq = seen_ftq_q[0];
@@ -641,8 +638,7 @@ module flu_uop_queue_loop
     endcase
 
     // Detection restarts on anything that changes the path or the mode
-    if ((state_q inside {LB_RECORD, LB_COMPARE}) &&
-        (decode_redirect_i || !enabled)) begin
+    if ((state_q inside {LB_RECORD, LB_COMPARE}) && (decode_redirect_i || !enabled)) begin
       state_d = LB_IDLE;
     end
     if (flush_all_i) begin
@@ -652,22 +648,22 @@ module flu_uop_queue_loop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= LB_IDLE;
-      uops_q         <= '0;
-      entries_q      <= '0;
-      table_count_q  <= '0;
-      body_len_q     <= '0;
-      head_pos_q     <= '0;
-      offset_q       <= '{default: '0};
-      long_body_q    <= 1'b0;
-      repeat_idx_q   <= '{default: '0};
-      stream_idx_q   <= '{default: '0};
-      prev_idx_q     <= '0;
-      at_start_q     <= 1'b1;
-      lock_pulse_q   <= 1'b0;
-      lock_age_q     <= '0;
-      drained_q      <= 1'b0;
-      end_mask_q     <= '0;
+      state_q       <= LB_IDLE;
+      uops_q        <= '0;
+      entries_q     <= '0;
+      table_count_q <= '0;
+      body_len_q    <= '0;
+      head_pos_q    <= '0;
+      offset_q      <= '{default: '0};
+      long_body_q   <= 1'b0;
+      repeat_idx_q  <= '{default: '0};
+      stream_idx_q  <= '{default: '0};
+      prev_idx_q    <= '0;
+      at_start_q    <= 1'b1;
+      lock_pulse_q  <= 1'b0;
+      lock_age_q    <= '0;
+      drained_q     <= 1'b0;
+      end_mask_q    <= '0;
     end else begin
       state_q      <= state_d;
       lock_pulse_q <= lock_now;
@@ -784,18 +780,17 @@ module flu_uop_queue_loop
   // Outputs
   // --------------------------------------------------------------------------
 
-  assign detect_cut_o    = state_q inside {LB_RECORD, LB_COMPARE};
-  assign backward_cut_o  = (state_q == LB_IDLE) && enabled;
-  assign hold_o          = (state_q inside {LB_RECORD, LB_COMPARE}) &&
-                           ((|held_taken) || (|taken_end));
-  assign lock_o          = lock_now;
-  assign replay_o        = state_q == LB_REPLAY;
-  assign block_writes_o  = (state_q == LB_REPLAY) || ((state_q == LB_EXIT) && !drained_q);
+  assign detect_cut_o = state_q inside {LB_RECORD, LB_COMPARE};
+  assign backward_cut_o = (state_q == LB_IDLE) && enabled;
+  assign hold_o = (state_q inside {LB_RECORD, LB_COMPARE}) && ((|held_taken) || (|taken_end));
+  assign lock_o = lock_now;
+  assign replay_o = state_q == LB_REPLAY;
+  assign block_writes_o = (state_q == LB_REPLAY) || ((state_q == LB_EXIT) && !drained_q);
   assign lb_lock_valid_o = lock_pulse_q && !flush_all_i;
-  assign lb_lock_ftq_o   = lock_ftq_q;
+  assign lb_lock_ftq_o = lock_ftq_q;
   assign lb_exit_valid_o = (state_q == LB_EXIT) && drained_q && !flush_all_i;
-  assign lb_exit_o       = exit_q;
-  assign lb_active_o     = state_q inside {LB_REPLAY, LB_EXIT};
+  assign lb_exit_o = exit_q;
+  assign lb_active_o = state_q inside {LB_REPLAY, LB_EXIT};
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -804,30 +799,26 @@ module flu_uop_queue_loop
   for (genvar index = 0; index < LoopStream; index++) begin : g_stream_check
     `FLU_ASSERT(StreamInOrder_A,
                 ((state_q == LB_REPLAY) && lb_entry_valid_i[index]) |->
-                (lb_entry_i[index].ftq == ftq_inc(stream_ptr_q, (FtqIdxWidth + 1)'(index))))
+                (lb_entry_i[index].ftq == ftq_inc(
+                    stream_ptr_q, (FtqIdxWidth + 1)'(index)
+                )))
   end
 
-  `FLU_ASSERT(StreamContiguous_A,
-              ((lb_entry_valid_i + LoopStream'(1)) & lb_entry_valid_i) == '0)
-  `FLU_ASSERT(ReplayContiguous_A,
-              ((replay_valid_o + RenameWidth'(1)) & replay_valid_o) == '0)
-  `FLU_ASSERT(LockedBodyInLimits_A,
-              (state_q inside {LB_COMPARE, LB_REPLAY, LB_EXIT}) |->
-              ((body_len_q != '0) && (body_len_q <= body_len_t'(LoopMaxUops)) &&
-               (table_count_q != '0) && (table_count_q <= entry_count_t'(LoopEntries))))
-  `FLU_ASSERT(CursorInBody_A,
-              (state_q == LB_REPLAY) |->
-              ((body_len_t'(cursor) < body_len_q) &&
-               (entry_count_t'(stream_idx_q[0]) < table_count_q)))
+  `FLU_ASSERT(StreamContiguous_A, ((lb_entry_valid_i + LoopStream'(1)) & lb_entry_valid_i) == '0)
+  `FLU_ASSERT(ReplayContiguous_A, ((replay_valid_o + RenameWidth'(1)) & replay_valid_o) == '0)
+  `FLU_ASSERT(
+      LockedBodyInLimits_A,
+      (state_q inside {LB_COMPARE, LB_REPLAY, LB_EXIT}) |-> ((body_len_q != '0) && (body_len_q <= body_len_t'(LoopMaxUops)) && (table_count_q != '0) && (table_count_q <= entry_count_t'(LoopEntries))))
+  `FLU_ASSERT(
+      CursorInBody_A,
+      (state_q == LB_REPLAY) |-> ((body_len_t'(cursor) < body_len_q) && (entry_count_t'(stream_idx_q[0]) < table_count_q)))
   `FLU_ASSERT(MidEntryStreamKept_A,
               ((state_q == LB_REPLAY) && !at_start_q) |-> !stream_exit[0] || disable_i)
   `FLU_ASSERT(BodyEndsAtEntry_A,
-              (state_q == LB_REPLAY) |-> end_mask_q[body_idx_t'(body_len_q - body_len_t'(1))])
-  `FLU_ASSERT(TakeFinal_A,
-              (lb_entry_take_o != '0) |->
-              (lb_entry_valid_i[0] && lb_entry_i[0].final_end &&
-               ((lb_entry_take_o < 2'd2) || (lb_entry_valid_i[1] && lb_entry_i[1].final_end)) &&
-               ((lb_entry_take_o < 2'd3) || (lb_entry_valid_i[2] && lb_entry_i[2].final_end))))
+              (state_q == LB_REPLAY) |-> end_mask_q[body_idx_t'(body_len_q-body_len_t'(1))])
+  `FLU_ASSERT(
+      TakeFinal_A,
+      (lb_entry_take_o != '0) |-> (lb_entry_valid_i[0] && lb_entry_i[0].final_end && ((lb_entry_take_o < 2'd2) || (lb_entry_valid_i[1] && lb_entry_i[1].final_end)) && ((lb_entry_take_o < 2'd3) || (lb_entry_valid_i[2] && lb_entry_i[2].final_end))))
   `FLU_ASSERT(ExitAtBoundary_A,
               exit_now |-> ((replay_count == '0) ? at_start_q : end_bit[replay_count-1]))
   `FLU_ASSERT(ReplayWithinStream_A,

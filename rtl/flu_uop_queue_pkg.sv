@@ -11,11 +11,11 @@ package flu_uop_queue_pkg;
   // Sizes
   // --------------------------------------------------------------------------
 
-  localparam int unsigned LoopEntries     = 16;
-  localparam int unsigned LoopEntryWidth  = $clog2(LoopEntries);
-  localparam int unsigned LoopStream      = 3;
-  localparam int unsigned LoopUopWidth    = $clog2(LoopMaxUops);
-  localparam int unsigned LoopLenWidth    = LoopUopWidth + 1;
+  localparam int unsigned LoopEntries = 16;
+  localparam int unsigned LoopEntryWidth = $clog2(LoopEntries);
+  localparam int unsigned LoopStream = 3;
+  localparam int unsigned LoopUopWidth = $clog2(LoopMaxUops);
+  localparam int unsigned LoopLenWidth = LoopUopWidth + 1;
 
   // --------------------------------------------------------------------------
   // FTQ entry stream
@@ -34,10 +34,10 @@ package flu_uop_queue_pkg;
 
   // First entry not replayed and the delivery state after the last one
   typedef struct packed {
-    ftq_ptr_t     ftq;
-    logic         carry_out;
-    vstate_t      vstate;
-    sp_delta_t    sp_delta;
+    ftq_ptr_t  ftq;
+    logic      carry_out;
+    vstate_t   vstate;
+    sp_delta_t sp_delta;
   } lb_exit_t;
 
   // --------------------------------------------------------------------------
@@ -53,10 +53,10 @@ package flu_uop_queue_pkg;
   } lb_window_t;
 
   typedef struct packed {
-    lb_window_t   window;
-    logic         carry_out;
-    vstate_t      vstate;
-    sp_delta_t    sp_delta;
+    lb_window_t window;
+    logic       carry_out;
+    vstate_t    vstate;
+    sp_delta_t  sp_delta;
   } lb_locked_t;
 
 endpackage
