@@ -81,7 +81,9 @@ TOP_TESTS := straight_ipc:straight \
              lb_exit:lbexit \
              lb_call:lbcall \
              lb_fence_i:lbfence \
-             lb_inval:hotloop
+             lb_inval:hotloop \
+             vsetvl_tags:vtags \
+             masked_fma:vfma
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
