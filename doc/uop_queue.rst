@@ -249,12 +249,20 @@ MidEntryStreamKept_A            an entry partly replayed is never found differen
 ExitAtBoundary_A                the replay exits after the last uop of an entry
 LockFromCompare_A               a lock comes from compare with the output register held
 ExitOnce_A, LockPulse_A         pulses last one cycle, a lock pulse comes with active
+ExitNotCarried_A                an exit record never has a carry-out
 ReplayKeepsStorage_A            no write and no pointer move during a replay
 LockEndsGroup_A                 nothing is loaded in the lock cycle
-ReplayOnlyFromBuffer_A          a replay cycle loads only replayed uops
+ReplayOnlyFromBuffer_A,         a replay cycle loads only replayed uops
+ReplayLoadsNoPath_A
 LoopEventsOnlyReplayed_A        an output group is replayed or not, never mixed
 HeadBankMatches_A               the port B position of each bank lies in that bank
 ==============================  ==============================================================
+
+``flu_ftq_loop`` checks that only presented entries are taken
+(TakeOnlyPresent_A), that a lock comes while idle (LockWhenIdle_A), that an
+exit comes while active or with a restart (ExitWhenActive_A), that an exit
+record has no carry-out (ExitNotCarried_A) and that fetch follows the stream
+only with an empty request register (FollowIdle_A).
 
 9 Unit test
 ===========
