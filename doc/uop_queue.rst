@@ -252,8 +252,8 @@ ExitOnce_A, LockPulse_A         pulses last one cycle, a lock pulse comes with a
 ExitNotCarried_A                an exit record never has a carry-out
 ReplayKeepsStorage_A            no write and no pointer move during a replay
 LockEndsGroup_A                 nothing is loaded in the lock cycle
-ReplayOnlyFromBuffer_A,         a replay cycle loads only replayed uops
-ReplayLoadsNoPath_A
+ReplayOnlyFromBuffer_A          a replay cycle loads only replayed uops
+ReplayLoadsNoPath_A             no uop of the paths is loaded during a replay
 LoopEventsOnlyReplayed_A        an output group is replayed or not, never mixed
 HeadBankMatches_A               the port B position of each bank lies in that bank
 ==============================  ==============================================================
