@@ -7,6 +7,7 @@ module flu_ftq
   import flu_pkg::*;
   import flu_ftq_pkg::*;
   import flu_uop_cache_pkg::*;
+  import flu_uop_queue_pkg::*;
 (
   input  logic                         clk_i,
   input  logic                         rst_ni,
@@ -144,6 +145,19 @@ module flu_ftq
   output logic                         legacy_restore_o,
   output vstate_t                      legacy_vstate_o,
 
+  input  logic                         lb_lock_valid_i,
+  input  ftq_ptr_t                     lb_lock_ftq_i,
+  output logic [LoopStream-1:0]        lb_entry_valid_o,
+  output lb_entry_t                    lb_entry_o          [LoopStream],
+  input  logic [1:0]                   lb_entry_take_i,
+  input  logic                         lb_exit_valid_i,
+  input  lb_exit_t                     lb_exit_i,
+  input  logic                         lb_active_i,
+  output logic                         lb_exit_o,
+  output sp_delta_t                    lb_exit_sp_delta_o,
+  output vstate_t                      lb_exit_vstate_o,
+  output logic                         lb_flushed_o,
+
   input  ftq_ptr_t                     aux_info_ptr_i      [AuxInfoPorts],
   output ftq_info_t                    aux_info_o          [AuxInfoPorts],
 
@@ -160,12 +174,13 @@ module flu_ftq
 `include "flu_assert.svh"
 
   localparam int unsigned InfoPorts    = FetchBufWindows + RenameWidth + 2 + PathInfoPorts +
-                                         AuxInfoPorts;
+                                         AuxInfoPorts + LoopStream;
   localparam int unsigned OutPort      = FetchBufWindows;
   localparam int unsigned FetchPort    = FetchBufWindows + RenameWidth;
   localparam int unsigned PrefetchPort = FetchPort + 1;
   localparam int unsigned PathPort     = PrefetchPort + 1;
   localparam int unsigned AuxPort      = PathPort + PathInfoPorts;
+  localparam int unsigned LoopPort     = AuxPort + AuxInfoPorts;
   localparam int unsigned AllocLimit   = FtqDepth - PredWindows;
 
   localparam logic [FtqIdxWidth:0] One = (FtqIdxWidth + 1)'(1);
@@ -226,6 +241,12 @@ module flu_ftq
   logic                    seq_take;
   logic                    untrain_valid;
 
+  logic                    lb_hold;
+  logic                    lb_lock;
+  ftq_ptr_t                lb_lock_ftq;
+  ftq_ptr_t                lb_exit_ftq;
+  logic                    lb_follow;
+  ftq_ptr_t                lb_base;
   ftq_ptr_t                info_ptr       [InfoPorts];
   ftq_info_t               info           [InfoPorts];
   ftq_mask_t               train_flags;
@@ -263,6 +284,12 @@ module flu_ftq
   for (genvar port = 0; port < PathInfoPorts; port++) begin : g_path_info
     assign info_ptr[PathPort+port] = path_info_ptr[port];
     assign path_info[port]         = info[PathPort+port];
+  end
+
+  ftq_ptr_t  loop_info_ptr [LoopStream];
+
+  for (genvar port = 0; port < LoopStream; port++) begin : g_loop_info
+    assign info_ptr[LoopPort+port] = loop_info_ptr[port];
   end
 
   for (genvar port = 0; port < AuxInfoPorts; port++) begin : g_aux_info
@@ -329,7 +356,7 @@ module flu_ftq
 
   // Ignore decode output while a full fetch-side flush is on the wires,
   // because it belongs to the flushed path.
-  assign decode_quiet = (fetch_flush_q.valid && fetch_flush_q.all) || legacy_flush_o;
+  assign decode_quiet = (fetch_flush_q.valid && fetch_flush_q.all) || legacy_flush_o || lb_hold;
 
   assign resolve_cut = resolve_fire && (resolve_i.kind == RES_MISPREDICT)
                        && ftq_in_range(resolve_i.ftq, head_q, tail_q);
@@ -743,6 +770,39 @@ module flu_ftq
   endfunction
 
   // --------------------------------------------------------------------------
+  // Loop buffer
+  // --------------------------------------------------------------------------
+
+  flu_ftq_loop u_loop (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .head_i           (head_q),
+    .tail_i           (tail_q),
+    .restart_i        (restart_take),
+    .lb_lock_valid_i  (lb_lock_valid_i),
+    .lb_lock_ftq_i    (lb_lock_ftq_i),
+    .lb_entry_valid_o (lb_entry_valid_o),
+    .lb_entry_o       (lb_entry_o),
+    .lb_entry_take_i  (lb_entry_take_i),
+    .lb_exit_valid_i  (lb_exit_valid_i),
+    .lb_exit_i        (lb_exit_i),
+    .lb_active_i      (lb_active_i),
+    .info_ptr_o       (loop_info_ptr),
+    .info_i           (info[LoopPort+:LoopStream]),
+    .fetch_busy_i     (fetch_req_valid_o),
+    .hold_o           (lb_hold),
+    .follow_o         (lb_follow),
+    .base_o           (lb_base),
+    .flushed_o        (lb_flushed_o),
+    .lock_o           (lb_lock),
+    .lock_ftq_o       (lb_lock_ftq),
+    .exit_o           (lb_exit_o),
+    .exit_ftq_o       (lb_exit_ftq),
+    .exit_vstate_o    (lb_exit_vstate_o),
+    .exit_sp_delta_o  (lb_exit_sp_delta_o)
+  );
+
+  // --------------------------------------------------------------------------
   // Fetch and prefetch requests
   // --------------------------------------------------------------------------
 
@@ -764,8 +824,8 @@ module flu_ftq
     .allow_i                (fetch_allow),
     .resume_i               (fetch_resume),
     .resume_ptr_i           (fetch_resume_ptr),
-    .follow_i               (path_mode_o == PATH_UC),
-    .follow_ptr_i           (path_next),
+    .follow_i               ((path_mode_o == PATH_UC) || lb_follow),
+    .follow_ptr_i           (lb_follow ? lb_base : path_next),
     .head_i                 (head_q),
     .tail_i                 (tail_q),
     .restart_i              (restart_take),
@@ -839,6 +899,12 @@ module flu_ftq
     .legacy_last_end_i     (legacy_last_end_i),
     .carry_out_valid_i     (carry_out_valid_i),
     .carry_out_ftq_i       (carry_out_ftq_i),
+    .lb_hold_i             (lb_hold),
+    .lb_lock_i             (lb_lock),
+    .lb_lock_ftq_i         (lb_lock_ftq),
+    .lb_exit_i             (lb_exit_o),
+    .lb_exit_ftq_i         (lb_exit_ftq),
+    .lb_exit_vstate_i      (lb_exit_vstate_o),
     .mode_o                (path_mode_o),
     .uc_next_o             (path_next),
     .uc_base_o             (uc_base_o),

@@ -5,6 +5,7 @@
 
 module flu_uop_queue
   import flu_pkg::*;
+  import flu_uop_queue_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -17,6 +18,8 @@ module flu_uop_queue
     output logic                       uq_ready_o,
 
     input logic     flush_all_i,
+    input logic     decode_redirect_i,
+    input logic     path_idle_i,
     input context_t context_i,
     input cfg_t     cfg_i,
 
@@ -32,6 +35,18 @@ module flu_uop_queue
     // --------------------------------------------------------------------------
     output ftq_ptr_t  out_info_ptr_o[RenameWidth],
     input  ftq_info_t out_info_i    [RenameWidth],
+
+    // --------------------------------------------------------------------------
+    // Loop buffer and FTQ
+    // --------------------------------------------------------------------------
+    output logic                       lb_lock_valid_o,
+    output ftq_ptr_t                   lb_lock_ftq_o,
+    input  logic      [LoopStream-1:0] lb_entry_valid_i,
+    input  lb_entry_t                  lb_entry_i      [LoopStream],
+    output logic      [           1:0] lb_entry_take_o,
+    output logic                       lb_exit_valid_o,
+    output lb_exit_t                   lb_exit_o,
+    output logic                       lb_active_o,
 
     // --------------------------------------------------------------------------
     // Events
@@ -62,19 +77,35 @@ module flu_uop_queue
   // Pointers
   // --------------------------------------------------------------------------
 
-  ptr_t   read_ptr_q;
-  ptr_t   read_ptr_d;
-  ptr_t   write_ptr_q;
-  ptr_t   write_ptr_d;
-  count_t count_q;
-  count_t count_d;
-  logic   active_q;
+  ptr_t                       read_ptr_q;
+  ptr_t                       read_ptr_d;
+  ptr_t                       write_ptr_q;
+  ptr_t                       write_ptr_d;
+  count_t                     count_q;
+  count_t                     count_d;
+  logic                       active_q;
 
-  logic   accept;
-  count_t write_count;
+  logic                       accept;
+  count_t                     write_count;
 
+  // Loop buffer control
+  logic                       lb_cut;
+  logic                       lb_cut_backward;
+  logic                       lb_hold;
+  logic                       lb_lock;
+  logic                       lb_replay;
+  logic                       lb_block_writes;
+  logic     [RenameWidth-1:0] replay_valid;
+  bank_t                      replay_bank     [RenameWidth];
+  logic     [RenameWidth-1:0] replay_port_b;
+  ftq_ptr_t                   replay_ftq      [RenameWidth];
+  ptr_t                       replay_base;
+  ptr_t                       head_pos;
+
+  // Writes are taken and dropped while the loop replays, because only
+  // items of the dropped path can arrive then
   assign uq_ready_o = active_q && (count_q <= count_t'(UqDepth - DeliverWidth));
-  assign accept     = uq_ready_o && !flush_all_i && uq_valid_i[0];
+  assign accept     = uq_ready_o && !flush_all_i && uq_valid_i[0] && !lb_block_writes;
 
   always_comb begin
     write_count = '0;
@@ -91,35 +122,50 @@ module flu_uop_queue
 
   // Input slot k goes to position write_ptr + k, so the eight slots of one
   // cycle always land in eight different banks.
-  logic [EntryWidth-1:0] bank_rdata[Banks];
+  logic [EntryWidth-1:0] bank_rdata  [Banks];
+  logic [EntryWidth-1:0] bank_rdata_b[Banks];
+  ptr_t                  read_base;
+
+  // Port A reads from the queue head or the replay cursor, port B from the
+  // loop head for the slots past the loop's wrap
+  assign read_base = lb_replay ? replay_base : read_ptr_q;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     bank_t                  write_slot;
     row_t                   write_row;
     row_t                   read_row;
-    logic  [  RowWidth-1:0] read_addr      [1];
-    logic  [EntryWidth-1:0] read_data      [1];
+    row_t                   head_row;
+    logic  [  RowWidth-1:0] read_addr      [2];
+    logic  [EntryWidth-1:0] read_data      [2];
 
     bank_t                  read_slot;
+    bank_t                  head_slot;
     ptr_t                   write_position;
     ptr_t                   read_position;
+    ptr_t                   head_position;
 
     assign write_slot     = bank_t'(bank) - write_ptr_q[BankLog-1:0];
-    assign read_slot      = bank_t'(bank) - read_ptr_q[BankLog-1:0];
+    assign read_slot      = bank_t'(bank) - read_base[BankLog-1:0];
+    assign head_slot      = bank_t'(bank) - head_pos[BankLog-1:0];
     assign write_position = write_ptr_q + ptr_t'(write_slot);
-    assign read_position  = read_ptr_q + ptr_t'(read_slot);
+    assign read_position  = read_base + ptr_t'(read_slot);
+    assign head_position  = head_pos + ptr_t'(head_slot);
     assign write_row      = write_position[PtrWidth-1:BankLog];
     assign read_row       = read_position[PtrWidth-1:BankLog];
+    assign head_row       = head_position[PtrWidth-1:BankLog];
     assign read_addr[0]   = read_row;
+    assign read_addr[1]   = head_row;
 
     `FLU_ASSERT(WriteBankMatches_A, write_position[BankLog-1:0] == bank_t'(bank))
     `FLU_ASSERT(ReadBankMatches_A, read_position[BankLog-1:0] == bank_t'(bank))
-    assign bank_rdata[bank] = read_data[0];
+    `FLU_ASSERT(HeadBankMatches_A, head_position[BankLog-1:0] == bank_t'(bank))
+    assign bank_rdata[bank]   = read_data[0];
+    assign bank_rdata_b[bank] = read_data[1];
 
     flu_ram_flop #(
         .Depth    (Rows),
         .Width    (EntryWidth),
-        .ReadPorts(1)
+        .ReadPorts(2)
     ) u_bank (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -141,20 +187,30 @@ module flu_uop_queue
   logic                      candidate_rom   [RenameWidth];
   logic                      candidate_uc    [RenameWidth];
   logic    [RenameWidth-1:0] candidate_valid;
+  logic    [RenameWidth-1:0] queue_valid;
+  logic    [RenameWidth-1:0] path_valid;
+  count_t                    path_load_count;
   logic                      load;
   count_t                    load_count;
 
   always_comb begin
     for (int slot = 0; slot < RenameWidth; slot++) begin
       bank_t bank;
-      bank                  = read_ptr_q[BankLog-1:0] + bank_t'(slot);
-      candidate[slot]       = bank_rdata[bank];
-      candidate_valid[slot] = count_q > count_t'(slot);
+      bank              = read_ptr_q[BankLog-1:0] + bank_t'(slot);
+      candidate[slot]   = bank_rdata[bank];
+      queue_valid[slot] = count_q > count_t'(slot);
       for (int input_slot = 0; input_slot < RenameWidth; input_slot++) begin
         if (count_t'(slot) == count_q + count_t'(input_slot)) begin
-          candidate[slot]       = uq_i[input_slot];
-          candidate_valid[slot] = accept && uq_valid_i[input_slot];
+          candidate[slot]   = uq_i[input_slot];
+          queue_valid[slot] = accept && uq_valid_i[input_slot];
         end
+      end
+
+      // Replay reads the body by its own cursor and takes the new entry
+      if (lb_replay) begin
+        candidate[slot]     = replay_port_b[slot] ? bank_rdata_b[replay_bank[slot]] :
+                                                    bank_rdata[replay_bank[slot]];
+        candidate[slot].ftq = replay_ftq[slot];
       end
       candidate_rom[slot] = candidate[slot].from_rom;
       candidate_uc[slot]  = candidate[slot].from_uop_cache;
@@ -163,14 +219,21 @@ module flu_uop_queue
 
   assign load = !(|rename_valid_o) || flush_all_i || rename_ready_i;
 
+  // The queue pointers count only the path's uops, which keeps the replay
+  // select out of the pointer update
   always_comb begin
-    load_count = '0;
+    load_count      = '0;
+    path_load_count = '0;
     for (int slot = 0; slot < RenameWidth; slot++) begin
       if (load && candidate_valid[slot]) begin
         load_count = load_count + 1'b1;
       end
+      if (load && path_valid[slot]) begin
+        path_load_count = path_load_count + 1'b1;
+      end
     end
   end
+
 
   // --------------------------------------------------------------------------
   // PC and prediction rebuild
@@ -214,12 +277,31 @@ module flu_uop_queue
       built[slot].uop = candidate[slot].uop;
       built[slot].ftq = candidate[slot].ftq;
       built[slot].pc = {{(64 - VaWidth) {1'b0}}, pc};
-      built[slot].entry_end   = candidate[slot].uop.last && !is_sync(candidate[slot].uop.cls, candidate[slot].uop.op) &&
-                                (end_parcel == out_info_i[slot].end_parcel);
-      built[slot].pred_taken  = built[slot].entry_end && out_info_i[slot].taken;
+      built[slot].entry_end = candidate[slot].uop.last &&
+          !is_sync(candidate[slot].uop.cls, candidate[slot].uop.op) &&
+          (end_parcel == out_info_i[slot].end_parcel);
+      built[slot].pred_taken = built[slot].entry_end && out_info_i[slot].taken;
       built[slot].pred_target = extend(out_info_i[slot].target, bare);
       built[slot].vstate = candidate[slot].vstate;
       built[slot].sp_delta = candidate[slot].sp_delta;
+    end
+  end
+
+  // While a loop is being detected a group ends at its first taken end, and
+  // before that at its first backward taken end, so that iterations end on
+  // group boundaries. The backward test ignores the borrow of a carried-in
+  // branch, which at worst moves a cut.
+  always_comb begin
+    logic taken_before;
+    taken_before = 1'b0;
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      path_valid[slot]      = queue_valid[slot] && !lb_hold && !taken_before;
+      candidate_valid[slot] = lb_replay ? replay_valid[slot] : path_valid[slot];
+      if (queue_valid[slot] && built[slot].pred_taken &&
+          (lb_cut || (lb_cut_backward &&
+                      (built[slot].pred_target[VaWidth-1:0] <= built[slot].pc[VaWidth-1:0])))) begin
+        taken_before = 1'b1;
+      end
     end
   end
 
@@ -229,10 +311,14 @@ module flu_uop_queue
 
   logic        [RenameWidth-1:0] out_valid_q;
   logic        [RenameWidth-1:0] out_rom_q;
+  logic        [RenameWidth-1:0] out_loop_q;
   logic        [RenameWidth-1:0] out_uc_q;
   logic        [RenameWidth-1:0] out_borrow_q;
+  logic        [RenameWidth-1:0] out_final_q;
   logic                          out_bare_q;
-  rename_uop_t                   out_q       [RenameWidth];
+  rename_uop_t                   out_q        [RenameWidth];
+  lb_window_t                    out_window_q [RenameWidth];
+  ptr_t                          out_pos_q    [RenameWidth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,9 +338,17 @@ module flu_uop_queue
       out_q        <= built;
       out_borrow_q <= borrow;
       out_bare_q   <= bare;
+      out_loop_q   <= {RenameWidth{lb_replay}};
       for (int slot = 0; slot < RenameWidth; slot++) begin
-        out_rom_q[slot] <= candidate_rom[slot];
-        out_uc_q[slot]  <= candidate_uc[slot];
+        out_rom_q[slot]               <= candidate_rom[slot];
+        out_uc_q[slot]                <= candidate_uc[slot];
+        out_final_q[slot]             <= out_info_i[slot].final_end;
+        out_window_q[slot].window     <= out_info_i[slot].window;
+        out_window_q[slot].start      <= out_info_i[slot].start;
+        out_window_q[slot].end_parcel <= out_info_i[slot].end_parcel;
+        out_window_q[slot].taken      <= out_info_i[slot].taken;
+        out_window_q[slot].target     <= out_info_i[slot].target;
+        out_pos_q[slot]               <= read_ptr_q + ptr_t'(slot);
       end
     end
   end
@@ -281,10 +375,18 @@ module flu_uop_queue
   // Pointer update
   // --------------------------------------------------------------------------
 
+  // A replay leaves the queue pointers alone. The lock drops the uops
+  // behind the body, which belong to the entries that will be replayed.
   always_comb begin
-    read_ptr_d  = read_ptr_q + ptr_t'(load_count);
-    write_ptr_d = write_ptr_q + ptr_t'(write_count);
-    count_d     = count_q + write_count - load_count;
+    if (lb_replay) begin
+      read_ptr_d  = read_ptr_q;
+      write_ptr_d = write_ptr_q;
+      count_d     = count_q;
+    end else begin
+      read_ptr_d  = read_ptr_q + ptr_t'(path_load_count);
+      write_ptr_d = write_ptr_q + ptr_t'(write_count);
+      count_d     = count_q + write_count - path_load_count;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -299,6 +401,9 @@ module flu_uop_queue
         read_ptr_q  <= '0;
         write_ptr_q <= '0;
         count_q     <= '0;
+      end else if (lb_lock) begin
+        write_ptr_q <= read_ptr_q;
+        count_q     <= '0;
       end else begin
         read_ptr_q  <= read_ptr_d;
         write_ptr_q <= write_ptr_d;
@@ -308,27 +413,83 @@ module flu_uop_queue
   end
 
   // --------------------------------------------------------------------------
+  // Loop buffer
+  // --------------------------------------------------------------------------
+
+  logic   [RenameWidth-1:0] out_xfer;
+  count_t                   queue_used;
+
+  // Nothing is loaded in a lock cycle, so the queue holds this after it
+  assign queue_used = count_q + write_count;
+
+  assign out_xfer   = rename_ready_i ? rename_valid_o : '0;
+
+  flu_uop_queue_loop u_loop (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_all_i      (flush_all_i),
+      .decode_redirect_i(decode_redirect_i),
+      .path_idle_i      (path_idle_i),
+      .disable_i        (cfg_i.loop_buffer_off),
+      .single_step_i    (context_i.single_step),
+      .out_valid_i      (out_valid_q),
+      .out_xfer_i       (out_xfer),
+      .out_uop_i        (rename_uop_o),
+      .out_window_i     (out_window_q),
+      .out_final_i      (out_final_q),
+      .out_rom_i        (out_rom_q),
+      .out_pos_i        (out_pos_q),
+      .queue_used_i     (queue_used),
+      .load_i           (load),
+      .detect_cut_o     (lb_cut),
+      .backward_cut_o   (lb_cut_backward),
+      .hold_o           (lb_hold),
+      .lock_o           (lb_lock),
+      .replay_o         (lb_replay),
+      .block_writes_o   (lb_block_writes),
+      .replay_valid_o   (replay_valid),
+      .replay_bank_o    (replay_bank),
+      .replay_port_b_o  (replay_port_b),
+      .replay_ftq_o     (replay_ftq),
+      .replay_base_o    (replay_base),
+      .head_pos_o       (head_pos),
+      .lb_lock_valid_o  (lb_lock_valid_o),
+      .lb_lock_ftq_o    (lb_lock_ftq_o),
+      .lb_entry_valid_i (lb_entry_valid_i),
+      .lb_entry_i       (lb_entry_i),
+      .lb_entry_take_o  (lb_entry_take_o),
+      .lb_exit_valid_o  (lb_exit_valid_o),
+      .lb_exit_o        (lb_exit_o),
+      .lb_active_o      (lb_active_o)
+  );
+
+  // --------------------------------------------------------------------------
   // Events
   // --------------------------------------------------------------------------
 
   logic [3:0] events_rom_q;
   logic [3:0] events_uc_q;
   logic [3:0] events_decoder_q;
+  logic [3:0] events_loop_q;
   logic [2:0] events_empty_q;
   logic [3:0] delivered_rom;
   logic [3:0] delivered_uc;
   logic [3:0] delivered_decoder;
+  logic [3:0] delivered_loop;
   logic [2:0] empty_slots;
 
   always_comb begin
     delivered_rom     = '0;
     delivered_uc      = '0;
     delivered_decoder = '0;
+    delivered_loop    = '0;
     empty_slots       = 3'(RenameWidth);
     for (int slot = 0; slot < RenameWidth; slot++) begin
       if (rename_valid_o[slot]) begin
         empty_slots = empty_slots - 3'd1;
-        if (out_rom_q[slot]) begin
+        if (out_loop_q[slot]) begin
+          delivered_loop = delivered_loop + 4'd1;
+        end else if (out_rom_q[slot]) begin
           delivered_rom = delivered_rom + 4'd1;
         end else if (out_uc_q[slot]) begin
           delivered_uc = delivered_uc + 4'd1;
@@ -344,11 +505,13 @@ module flu_uop_queue
       events_rom_q     <= '0;
       events_uc_q      <= '0;
       events_decoder_q <= '0;
+      events_loop_q    <= '0;
       events_empty_q   <= '0;
     end else begin
       events_rom_q     <= rename_ready_i ? delivered_rom : '0;
       events_uc_q      <= rename_ready_i ? delivered_uc : '0;
       events_decoder_q <= rename_ready_i ? delivered_decoder : '0;
+      events_loop_q    <= rename_ready_i ? delivered_loop : '0;
       events_empty_q   <= rename_ready_i ? empty_slots : '0;
     end
   end
@@ -356,13 +519,16 @@ module flu_uop_queue
   assign uops_rom_o           = events_rom_q;
   assign uops_decoder_o       = events_decoder_q;
   assign uops_uop_cache_o     = events_uc_q;
-  assign uops_loop_o          = '0;
+  assign uops_loop_o          = events_loop_q;
   assign rename_empty_slots_o = events_empty_q;
 
-  // The loop buffer and per-context features are not built yet
+  // ASID and privilege changes arrive with a back-end flush, which drops
+  // the loop buffer
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, context_i.satp.asid, context_i.satp.ppn,
-                           context_i.single_step};
+  assign unused_inputs = ^{cfg_i.l0_btb_off, cfg_i.tage_off, cfg_i.ind_off, cfg_i.ras_off,
+                           cfg_i.uop_cache_off, cfg_i.fusion_off, cfg_i.sp_tracker_off,
+                           cfg_i.prefetch_off, cfg_i.fuse_pair_off, context_i.satp.asid,
+                           context_i.satp.ppn};
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -372,10 +538,17 @@ module flu_uop_queue
   `FLU_ASSERT(RenameValidContiguous_A, ((rename_valid_o + RenameWidth'(1)) & rename_valid_o) == '0)
   `FLU_ASSERT(CountInRange_A, count_q <= count_t'(UqDepth))
   `FLU_ASSERT(CountMatchesPointers_A, ptr_t'(write_ptr_q - read_ptr_q) == ptr_t'(count_q))
-  `FLU_ASSERT(RenameHeld_A,
-              ((|rename_valid_o) && !rename_ready_i && !flush_all_i) |=>
-              (flush_all_i || (rename_valid_o == $past(rename_valid_o))))
+  `FLU_ASSERT(
+      RenameHeld_A,
+      ((|rename_valid_o) && !rename_ready_i && !flush_all_i) |=> (flush_all_i || (rename_valid_o == $past
+      (rename_valid_o))))
   `FLU_ASSERT(NotReadyInReset_A, !active_q |-> !uq_ready_o)
+  `FLU_ASSERT(ReplayKeepsStorage_A,
+              lb_replay |-> (write_count == '0) && (read_ptr_d == read_ptr_q) && (count_q == '0))
+  `FLU_ASSERT(LockEndsGroup_A, lb_lock |-> (load_count == '0) && (path_load_count == '0))
+  `FLU_ASSERT(ReplayLoadsNoPath_A, lb_replay |-> (path_valid == '0))
+  `FLU_ASSERT(ReplayOnlyFromBuffer_A, (lb_replay && load) |-> (candidate_valid == replay_valid))
+  `FLU_ASSERT(LoopEventsOnlyReplayed_A, (|(rename_valid_o & out_loop_q)) |-> (out_loop_q == '1))
   `FLU_ASSERT_KNOWN(RenameValidKnown_A, rename_valid_o)
 
 endmodule

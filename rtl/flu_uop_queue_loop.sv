@@ -1,0 +1,832 @@
+// ============================================================================
+// flu_uop_queue_loop.sv
+// Loop detection, locked entries and replay control
+// ============================================================================
+
+module flu_uop_queue_loop
+  import flu_pkg::*;
+  import flu_uop_queue_pkg::*;
+#(
+    localparam int unsigned PtrWidth   = $clog2(UqDepth),
+    localparam int unsigned CountWidth = PtrWidth + 1,
+    localparam int unsigned BankLog    = $clog2(DeliverWidth)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // --------------------------------------------------------------------------
+    // Control
+    // --------------------------------------------------------------------------
+    input logic flush_all_i,
+    input logic decode_redirect_i,
+    input logic path_idle_i,
+    input logic disable_i,
+    input logic single_step_i,
+
+    // --------------------------------------------------------------------------
+    // Output register, seen at the rename transfer
+    // --------------------------------------------------------------------------
+    input logic        [RenameWidth-1:0] out_valid_i,
+    input logic        [RenameWidth-1:0] out_xfer_i,
+    input rename_uop_t                   out_uop_i   [RenameWidth],
+    input lb_window_t                    out_window_i[RenameWidth],
+    input logic        [RenameWidth-1:0] out_final_i,
+    input logic        [RenameWidth-1:0] out_rom_i,
+    input logic        [   PtrWidth-1:0] out_pos_i   [RenameWidth],
+    input logic        [ CountWidth-1:0] queue_used_i,
+
+    // --------------------------------------------------------------------------
+    // Queue load
+    // --------------------------------------------------------------------------
+    input  logic                       load_i,
+    output logic                       detect_cut_o,
+    output logic                       backward_cut_o,
+    output logic                       hold_o,
+    output logic                       lock_o,
+    output logic                       replay_o,
+    output logic                       block_writes_o,
+    output logic     [RenameWidth-1:0] replay_valid_o,
+    output logic     [    BankLog-1:0] replay_bank_o  [RenameWidth],
+    output logic     [RenameWidth-1:0] replay_port_b_o,
+    output ftq_ptr_t                   replay_ftq_o   [RenameWidth],
+    output logic     [   PtrWidth-1:0] replay_base_o,
+    output logic     [   PtrWidth-1:0] head_pos_o,
+
+    // --------------------------------------------------------------------------
+    // FTQ side
+    // --------------------------------------------------------------------------
+    output logic                       lb_lock_valid_o,
+    output ftq_ptr_t                   lb_lock_ftq_o,
+    input  logic      [LoopStream-1:0] lb_entry_valid_i,
+    input  lb_entry_t                  lb_entry_i      [LoopStream],
+    output logic      [           1:0] lb_entry_take_o,
+    output logic                       lb_exit_valid_o,
+    output lb_exit_t                   lb_exit_o,
+    output logic                       lb_active_o
+);
+
+  `include "flu_assert.svh"
+
+  typedef logic [PtrWidth-1:0] ptr_t;
+  typedef logic [LoopEntryWidth-1:0] entry_idx_t;
+  typedef logic [LoopEntryWidth:0] entry_count_t;
+  typedef logic [LoopUopWidth-1:0] body_idx_t;
+  typedef logic [LoopLenWidth-1:0] body_len_t;
+  typedef logic [2:0] slot_count_t;
+
+  // Room for one partial group past the body limit
+  localparam int unsigned IterWidth = LoopLenWidth + 1;
+  typedef logic [IterWidth-1:0] iter_count_t;
+
+  typedef enum logic [2:0] {
+    LB_IDLE,
+    LB_RECORD,
+    LB_COMPARE,
+    LB_REPLAY,
+    LB_EXIT
+  } lb_state_e;
+
+  lb_state_e                      state_q;
+  lb_state_e                      state_d;
+
+  // --------------------------------------------------------------------------
+  // Transfer stage
+  // --------------------------------------------------------------------------
+
+  // The uops that transfer to rename are reduced to a few flags and the
+  // fields of their entries, and detection works on them in the next cycle.
+  // Its lock decision is therefore one cycle after the closing transfer. In
+  // record and compare the queue loads nothing while a taken end is in the
+  // output register or in this stage, because a short compared iteration can
+  // close before the state has left record.
+  logic         [RenameWidth-1:0] held_taken;
+  logic         [RenameWidth-1:0] xfer_taken;
+  logic         [RenameWidth-1:0] xfer_arm;
+  logic         [RenameWidth-1:0] xfer_closing;
+  logic         [RenameWidth-1:0] xfer_forbidden;
+  logic         [RenameWidth-1:0] xfer_change;
+  logic         [RenameWidth-1:0] xfer_gap;
+  logic         [RenameWidth-1:0] xfer_carried;
+  logic         [           63:0] xfer_arm_target;
+  logic         [           63:0] head_now;
+  logic                           arm_now;
+  logic                           arm;
+  logic         [           63:0] arm_target;
+  logic                           enabled;
+  ftq_ptr_t                       xfer_last_ftq_q;
+
+  logic         [           63:0] head_pc_q;
+  vstate_t                        start_vstate_q;
+  sp_delta_t                      start_delta_q;
+  iter_count_t                    uops_q;
+  entry_count_t                   entries_q;
+  lb_window_t                     last_window_q;
+  logic                           last_final_q;
+  vstate_t                        last_vstate_q;
+  sp_delta_t                      last_delta_q;
+
+  function automatic logic is_sync(uop_class_e cls, logic [OpWidth-1:0] op);
+    return (cls == CLS_ALU) && (op == OP_SP_SYNC);
+  endfunction
+
+  // A head found in this cycle is compared at once
+  assign head_now = arm_now ? arm_target : head_pc_q;
+
+  for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_view
+    ftq_ptr_t prev_ftq;
+
+    if (slot == 0) begin : g_first
+      assign prev_ftq = xfer_last_ftq_q;
+    end else begin : g_rest
+      assign prev_ftq = out_uop_i[slot-1].ftq;
+    end
+
+    assign held_taken[slot] = out_valid_i[slot] && out_uop_i[slot].pred_taken;
+    assign xfer_taken[slot] = out_xfer_i[slot] && out_uop_i[slot].pred_taken;
+    assign xfer_arm[slot] = xfer_taken[slot] && (out_uop_i[slot].pred_target <= out_uop_i[slot].pc);
+    assign xfer_closing[slot] = xfer_arm[slot] && (out_uop_i[slot].pred_target == head_now);
+    assign xfer_forbidden[slot] = out_xfer_i[slot] && (out_rom_i[slot] || is_sync(
+        out_uop_i[slot].uop.cls, out_uop_i[slot].uop.op
+    ) || (out_uop_i[slot].uop.cls == CLS_FAULT) || out_uop_i[slot].vstate.unknown ||
+        !out_final_i[slot]);
+    assign xfer_change[slot] = out_uop_i[slot].ftq != prev_ftq;
+    assign xfer_gap[slot] = out_uop_i[slot].ftq != ftq_inc(prev_ftq, 1);
+    assign xfer_carried[slot] = out_uop_i[slot].uop.offset == offset_t'(-1);
+  end
+
+  always_comb begin
+    xfer_arm_target = out_uop_i[0].pred_target;
+    for (int slot = RenameWidth - 1; slot >= 0; slot--) begin
+      if (xfer_arm[slot]) begin
+        xfer_arm_target = out_uop_i[slot].pred_target;
+      end
+    end
+  end
+
+  logic       [RenameWidth-1:0] seen_xfer_q;
+  logic       [RenameWidth-1:0] seen_taken_q;
+  logic       [RenameWidth-1:0] seen_arm_q;
+  logic       [RenameWidth-1:0] seen_closing_q;
+  logic       [RenameWidth-1:0] seen_forbidden_q;
+  logic       [RenameWidth-1:0] seen_change_q;
+  logic       [RenameWidth-1:0] seen_gap_q;
+  logic       [RenameWidth-1:0] seen_carried_q;
+  logic       [RenameWidth-1:0] seen_final_q;
+  logic       [           63:0] seen_arm_target_q;
+  lb_window_t                   seen_window_q     [RenameWidth];
+  vstate_t                      seen_vstate_q     [RenameWidth];
+  sp_delta_t                    seen_delta_q      [RenameWidth];
+  ftq_ptr_t                     seen_ftq_q        [RenameWidth];
+  ptr_t                         seen_pos_q        [RenameWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_xfer_q <= '0;
+    end else begin
+      seen_xfer_q <= out_xfer_i;
+    end
+  end
+
+  // Payload is qualified by seen_xfer_q
+  always_ff @(posedge clk_i) begin
+    seen_taken_q      <= xfer_taken;
+    seen_arm_q        <= xfer_arm;
+    seen_closing_q    <= xfer_closing;
+    seen_forbidden_q  <= xfer_forbidden;
+    seen_change_q     <= xfer_change;
+    seen_gap_q        <= xfer_gap;
+    seen_carried_q    <= xfer_carried;
+    seen_final_q      <= out_final_i;
+    seen_arm_target_q <= xfer_arm_target;
+    seen_window_q     <= out_window_i;
+    seen_pos_q        <= out_pos_i;
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      seen_vstate_q[slot] <= out_uop_i[slot].vstate;
+      seen_delta_q[slot]  <= out_uop_i[slot].sp_delta;
+      seen_ftq_q[slot]    <= out_uop_i[slot].ftq;
+    end
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      if (out_xfer_i[slot]) begin
+        xfer_last_ftq_q <= out_uop_i[slot].ftq;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Detection view
+  // --------------------------------------------------------------------------
+
+  logic [RenameWidth-1:0] taken_end;
+  logic [RenameWidth-1:0] closing;
+  logic [RenameWidth-1:0] forbidden;
+  logic [RenameWidth-1:0] boundary;
+  logic [RenameWidth-1:0] gap;
+  logic                   any_xfer;
+
+  assign any_xfer  = |seen_xfer_q;
+  assign taken_end = seen_xfer_q & seen_taken_q;
+  assign closing   = seen_xfer_q & seen_closing_q;
+  assign forbidden = seen_xfer_q & seen_forbidden_q;
+
+  for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_detect
+    assign boundary[slot] = seen_xfer_q[slot] && seen_change_q[slot] &&
+                            ((slot != 0) || (uops_q != '0));
+    assign gap[slot] = boundary[slot] && seen_gap_q[slot];
+  end
+
+  // --------------------------------------------------------------------------
+  // Entry closes of one group
+  // --------------------------------------------------------------------------
+
+  // Close 0 is the last uop of the previous group, closes 1 to 6 are the
+  // slots. A close ends an entry at that uop.
+  localparam int unsigned Closes = RenameWidth + 1;
+
+  logic         [Closes-1:0] close;
+  lb_locked_t                close_entry   [     Closes];
+  logic         [Closes-1:0] close_final;
+  entry_count_t              close_idx     [     Closes];
+  iter_count_t               close_body_idx[     Closes];
+  iter_count_t               slot_body_idx [RenameWidth];
+  slot_count_t               xfer_count;
+  entry_count_t              close_count;
+
+  always_comb begin
+    close[0]                 = boundary[0];
+    close_entry[0].window    = last_window_q;
+    close_entry[0].carry_out = seen_carried_q[0];
+    close_entry[0].vstate    = last_vstate_q;
+    close_entry[0].sp_delta  = last_delta_q;
+    close_final[0]           = last_final_q;
+    close_body_idx[0]        = uops_q - iter_count_t'(1);
+
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      if (slot < RenameWidth - 1) begin
+        close[slot+1] = boundary[slot+1] || closing[slot];
+        close_entry[slot+1].carry_out = boundary[slot+1] && !closing[slot] &&
+                                        seen_carried_q[slot+1];
+      end else begin
+        close[slot+1]                 = closing[slot];
+        close_entry[slot+1].carry_out = 1'b0;
+      end
+      close_entry[slot+1].window   = seen_window_q[slot];
+      close_entry[slot+1].vstate   = seen_vstate_q[slot];
+      close_entry[slot+1].sp_delta = seen_delta_q[slot];
+      close_final[slot+1]          = seen_final_q[slot];
+    end
+
+    xfer_count = '0;
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      slot_body_idx[slot]    = uops_q + iter_count_t'(xfer_count);
+      close_body_idx[slot+1] = slot_body_idx[slot];
+      if (seen_xfer_q[slot]) begin
+        xfer_count = xfer_count + 1'b1;
+      end
+    end
+
+    close_count = '0;
+    for (int index = 0; index < Closes; index++) begin
+      close_idx[index] = entries_q + close_count;
+      if (close[index]) begin
+        close_count = close_count + 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Locked entries
+  // --------------------------------------------------------------------------
+
+  lb_locked_t                     table_q        [LoopEntries];
+  entry_count_t                   table_count_q;
+  body_len_t                      body_len_q;
+  logic         [LoopMaxUops-1:0] end_mask_q;
+  ptr_t                           head_pos_q;
+
+  logic         [     Closes-1:0] close_match;
+  logic         [     Closes-1:0] close_in_range;
+
+  for (genvar index = 0; index < Closes; index++) begin : g_compare
+    entry_idx_t slot_idx;
+    assign slot_idx = entry_idx_t'(close_idx[index]);
+    assign close_in_range[index] = close_idx[index] < entry_count_t'(LoopEntries);
+    assign close_match[index]    = (table_q[slot_idx] == close_entry[index]) &&
+                                   (close_idx[index] < table_count_q);
+  end
+
+  // --------------------------------------------------------------------------
+  // Iteration checks
+  // --------------------------------------------------------------------------
+
+  logic group_closing;
+  logic group_bad;
+  logic group_mismatch;
+
+  assign arm = |(seen_xfer_q & seen_arm_q);
+
+  // The arming branch ends its group when nothing transferred after it
+  logic      arm_last;
+  vstate_t   arm_vstate;
+  sp_delta_t arm_delta;
+
+  always_comb begin
+    logic found;
+    found      = 1'b0;
+    arm_last   = 1'b1;
+    arm_vstate = seen_vstate_q[0];
+    arm_delta  = seen_delta_q[0];
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      if (found && seen_xfer_q[slot]) begin
+        arm_last = 1'b0;
+      end
+      if (!found && seen_xfer_q[slot] && seen_arm_q[slot]) begin
+        found      = 1'b1;
+        arm_vstate = seen_vstate_q[slot];
+        arm_delta  = seen_delta_q[slot];
+      end
+    end
+  end
+  assign arm_target = seen_arm_target_q;
+  assign arm_now    = (state_q == LB_IDLE) && arm && enabled;
+  iter_count_t  iter_uops;
+  entry_count_t iter_entries;
+  vstate_t      closing_vstate;
+  sp_delta_t    closing_delta;
+  logic         state_equal;
+  logic         room;
+
+  assign enabled = !disable_i && !single_step_i;
+
+  always_comb begin
+    group_closing  = 1'b0;
+    group_bad      = 1'b0;
+    group_mismatch = 1'b0;
+    closing_vstate = seen_vstate_q[0];
+    closing_delta  = seen_delta_q[0];
+
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      if (closing[slot]) begin
+        group_closing  = 1'b1;
+        closing_vstate = seen_vstate_q[slot];
+        closing_delta  = seen_delta_q[slot];
+      end
+      if (forbidden[slot] || gap[slot]) begin
+        group_bad = 1'b1;
+      end
+    end
+
+    for (int index = 0; index < Closes; index++) begin
+      if (close[index] && (!close_in_range[index] || !close_final[index])) begin
+        group_bad = 1'b1;
+      end
+      if (close[index] && !close_match[index]) begin
+        group_mismatch = 1'b1;
+      end
+    end
+  end
+
+  assign iter_uops    = uops_q + iter_count_t'(xfer_count);
+  assign iter_entries = entries_q + close_count;
+  assign state_equal  = (closing_vstate == start_vstate_q) && (closing_delta == start_delta_q);
+  assign room         = (queue_used_i + CountWidth'(iter_uops)) <= CountWidth'(UqDepth);
+
+  // --------------------------------------------------------------------------
+  // Replay group
+  // --------------------------------------------------------------------------
+
+  body_idx_t   cursor;
+  entry_idx_t  stream_idx_q [     LoopStream];
+  entry_idx_t  prev_idx_q;
+  ftq_ptr_t    stream_ptr_q;
+  logic        at_start_q;
+
+  body_idx_t   offset       [  RenameWidth+1];
+  body_idx_t   offset_q     [  RenameWidth+1];
+  body_idx_t   ahead        [2*RenameWidth+1];
+  body_idx_t   first_offset [  RenameWidth+1];
+  logic        long_body_q;
+  slot_count_t repeat_idx_q [    RenameWidth];
+  slot_count_t repeat_idx   [    RenameWidth];
+
+  // Offset index of group position RenameWidth + 1 + k in a body of at most
+  // RenameWidth uops
+  always_comb begin
+    for (int index = 0; index < RenameWidth; index++) begin
+      repeat_idx[index] = '0;
+      for (int length = 1; length <= RenameWidth; length++) begin
+        if (body_len_q == body_len_t'(length)) begin
+          repeat_idx[index] = slot_count_t'((RenameWidth + 1 + index) % length);
+        end
+      end
+    end
+  end
+  logic        [RenameWidth:0] end_bit;
+  slot_count_t                 entry_of      [RenameWidth+1];
+  entry_idx_t                  stream_idx    [   LoopStream];
+  entry_idx_t                  ahead_idx     [ 2*LoopStream];
+  logic        [ LoopStream:0] stream_ok;
+  logic        [ LoopStream:0] stream_exit;
+  slot_count_t                 first_bad;
+  slot_count_t                 replay_count;
+  logic        [          1:0] take;
+  logic                        exit_now;
+  entry_idx_t                  last_replayed;
+
+  function automatic body_idx_t next_offset(body_idx_t value, body_len_t length);
+    return (body_len_t'(value) + body_len_t'(1) == length) ? '0 : value + body_idx_t'(1);
+  endfunction
+
+  function automatic entry_idx_t next_idx(entry_idx_t value, entry_count_t count);
+    return (entry_count_t'(value) + entry_count_t'(1) == count) ? '0 : value + entry_idx_t'(1);
+  endfunction
+
+  always_comb begin
+    // Body offsets of the group's slots come from registers. The offsets
+    // past them are formed ahead for the next group.
+    for (int slot = 0; slot <= RenameWidth; slot++) begin
+      offset[slot] = offset_q[slot];
+      ahead[slot]  = offset_q[slot];
+    end
+    // A body longer than a group wraps at most once in the next group. A
+    // shorter one repeats within the current offsets.
+    for (int slot = RenameWidth + 1; slot <= 2 * RenameWidth; slot++) begin
+      body_len_t sum;
+      sum = body_len_t'(offset_q[RenameWidth]) + body_len_t'(slot - RenameWidth);
+      if (!long_body_q) begin
+        ahead[slot] = offset_q[repeat_idx_q[slot-RenameWidth-1]];
+      end else if (sum >= body_len_q) begin
+        ahead[slot] = body_idx_t'(sum - body_len_q);
+      end else begin
+        ahead[slot] = body_idx_t'(sum);
+      end
+    end
+    first_offset[0] = '0;
+    for (int slot = 1; slot <= RenameWidth; slot++) begin
+      first_offset[slot] = next_offset(first_offset[slot-1], body_len_q);
+    end
+
+    for (int slot = 0; slot <= RenameWidth; slot++) begin
+      end_bit[slot] = end_mask_q[offset[slot]];
+    end
+
+    entry_of[0] = '0;
+    for (int slot = 1; slot <= RenameWidth; slot++) begin
+      entry_of[slot] = entry_of[slot-1] + slot_count_t'(end_bit[slot-1]);
+    end
+
+    // The locked entries of the next six stream entries, kept in registers
+    // for the first three so that the window compare starts from flops
+    for (int index = 0; index < LoopStream; index++) begin
+      stream_idx[index] = stream_idx_q[index];
+      ahead_idx[index]  = stream_idx_q[index];
+    end
+    for (int index = LoopStream; index < 2 * LoopStream; index++) begin
+      ahead_idx[index] = next_idx(ahead_idx[index-1], table_count_q);
+    end
+  end
+
+  // The paths cannot restart inside a straddling instruction, so the replay
+  // never ends after an entry with a carry-out. Such an entry is replayed
+  // only once the entry after it is known to be replayed too.
+  logic [LoopStream-1:0] carry;
+  logic [LoopStream-1:0] carry_before;
+  logic [LoopStream-1:0] raw_ok;
+  logic [LoopStream-1:0] raw_exit;
+
+  for (genvar index = 0; index < LoopStream; index++) begin : g_stream
+    logic stop;
+    logic same;
+
+    assign carry[index] = table_q[stream_idx[index]].carry_out;
+    if (index == 0) begin : g_first
+      assign carry_before[index] = table_q[prev_idx_q].carry_out;
+    end else begin : g_rest
+      assign carry_before[index] = carry[index-1];
+    end
+
+    assign stop = disable_i && ((index != 0) || at_start_q) && !carry_before[index];
+    assign same = (lb_entry_i[index].window == table_q[stream_idx[index]].window.window) &&
+                  (lb_entry_i[index].start == table_q[stream_idx[index]].window.start) &&
+                  (lb_entry_i[index].end_parcel == table_q[stream_idx[index]].window.end_parcel) &&
+                  (lb_entry_i[index].taken == table_q[stream_idx[index]].window.taken) &&
+                  (lb_entry_i[index].target == table_q[stream_idx[index]].window.target);
+    assign raw_ok[index] = lb_entry_valid_i[index] && lb_entry_i[index].final_end && same && !stop;
+    assign raw_exit[index] = stop ||
+                             (lb_entry_valid_i[index] && lb_entry_i[index].final_end && !same);
+  end
+
+  // Loadable entries, and exits at a boundary that a carry chain reaches
+  always_comb begin
+    stream_ok[LoopStream]   = 1'b0;
+    stream_exit[LoopStream] = 1'b0;
+    for (int index = LoopStream - 1; index >= 0; index--) begin
+      stream_ok[index] = raw_ok[index] && (!carry[index] || stream_ok[index+1]);
+      stream_exit[index] = raw_exit[index] ||
+                           (raw_ok[index] && carry[index] && stream_exit[index+1]);
+    end
+  end
+
+  always_comb begin
+    first_bad = slot_count_t'(LoopStream);
+    for (int index = LoopStream - 1; index >= 0; index--) begin
+      if (!stream_ok[index]) begin
+        first_bad = slot_count_t'(index);
+      end
+    end
+
+    replay_count = '0;
+    take         = '0;
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      replay_valid_o[slot] = (state_q == LB_REPLAY) && (entry_of[slot] < first_bad);
+      if (replay_valid_o[slot]) begin
+        replay_count = replay_count + 1'b1;
+        if (end_bit[slot]) begin
+          take = take + 1'b1;
+        end
+      end
+    end
+
+    exit_now = (state_q == LB_REPLAY) && load_i && stream_exit[first_bad[1:0]] &&
+               (entry_of[RenameWidth] >= first_bad);
+  end
+
+  assign last_replayed = (first_bad != '0) ? stream_idx[first_bad[1:0]-2'd1] : prev_idx_q;
+
+  // Locked entries of the first three stream entries after the lock
+  entry_idx_t first_idx[LoopStream];
+
+  always_comb begin
+    first_idx[0] = '0;
+    for (int index = 1; index < LoopStream; index++) begin
+      first_idx[index] = next_idx(first_idx[index-1], table_count_q);
+    end
+  end
+
+  for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_replay
+    assign replay_bank_o[slot]   = head_pos_q[BankLog-1:0] + offset[slot][BankLog-1:0];
+    assign replay_port_b_o[slot] = offset[slot] < offset_q[0];
+    assign replay_ftq_o[slot]    = ftq_inc(stream_ptr_q, (FtqIdxWidth + 1)'(entry_of[slot]));
+  end
+
+  assign cursor          = offset_q[0];
+  assign replay_base_o   = head_pos_q + ptr_t'(cursor);
+  assign head_pos_o      = head_pos_q;
+  assign lb_entry_take_o = (state_q == LB_REPLAY) && load_i ? take : 2'd0;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+
+  logic           lock_now;
+  logic           lock_pulse_q;
+  ftq_ptr_t       lock_ftq_q;
+  lb_exit_t       exit_q;
+  logic     [1:0] lock_age_q;
+  logic           drained_q;
+  ftq_ptr_t       closing_ftq;
+
+  always_comb begin
+    closing_ftq = seen_ftq_q[0];
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      if (closing[slot]) begin
+        closing_ftq = seen_ftq_q[slot];
+      end
+    end
+  end
+
+  assign lock_now = (state_q == LB_COMPARE) && any_xfer && group_closing &&
+                    !group_bad && !group_mismatch && state_equal && enabled && room &&
+                    !flush_all_i && !decode_redirect_i &&
+                    (iter_uops == iter_count_t'(body_len_q)) && (iter_entries == table_count_q);
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      LB_IDLE: begin
+        if (any_xfer && arm && arm_last && enabled) begin
+          state_d = LB_RECORD;
+        end
+      end
+      LB_RECORD: begin
+        if (any_xfer && (group_bad || (iter_uops > iter_count_t'(LoopMaxUops)))) begin
+          state_d = LB_IDLE;
+        end else if (any_xfer && group_closing) begin
+          state_d = state_equal ? LB_COMPARE : LB_IDLE;
+        end
+      end
+      LB_COMPARE: begin
+        if (lock_now) begin
+          state_d = LB_REPLAY;
+        end else if (any_xfer && (group_bad || group_mismatch || group_closing ||
+                                  (iter_uops > iter_count_t'(body_len_q)))) begin
+          state_d = LB_IDLE;
+        end
+      end
+      LB_REPLAY: begin
+        if (exit_now) begin
+          state_d = LB_EXIT;
+        end
+      end
+      LB_EXIT: begin
+        if (drained_q) begin
+          state_d = LB_IDLE;
+        end
+      end
+      default: begin
+        state_d = LB_IDLE;
+      end
+    endcase
+
+    // Detection restarts on anything that changes the path or the mode
+    if ((state_q inside {LB_RECORD, LB_COMPARE}) && (decode_redirect_i || !enabled)) begin
+      state_d = LB_IDLE;
+    end
+    if (flush_all_i) begin
+      state_d = LB_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= LB_IDLE;
+      uops_q        <= '0;
+      entries_q     <= '0;
+      table_count_q <= '0;
+      body_len_q    <= '0;
+      head_pos_q    <= '0;
+      offset_q      <= '{default: '0};
+      long_body_q   <= 1'b0;
+      repeat_idx_q  <= '{default: '0};
+      stream_idx_q  <= '{default: '0};
+      prev_idx_q    <= '0;
+      at_start_q    <= 1'b1;
+      lock_pulse_q  <= 1'b0;
+      lock_age_q    <= '0;
+      drained_q     <= 1'b0;
+      end_mask_q    <= '0;
+    end else begin
+      state_q      <= state_d;
+      lock_pulse_q <= lock_now;
+
+      // Iteration counters, restarted at every branch to the head
+      if (flush_all_i || (state_q == LB_IDLE) || (any_xfer && group_closing)) begin
+        uops_q    <= '0;
+        entries_q <= '0;
+      end else if (any_xfer) begin
+        uops_q    <= iter_uops;
+        entries_q <= iter_entries;
+      end
+
+      if ((state_q == LB_RECORD) && (state_d == LB_COMPARE)) begin
+        table_count_q <= iter_entries;
+        body_len_q    <= body_len_t'(iter_uops);
+        end_mask_q    <= '0;
+      end
+
+      // Body head and entry ends, from the compared iteration
+      if ((state_q == LB_COMPARE) && any_xfer) begin
+        if (uops_q == '0) begin
+          head_pos_q <= seen_pos_q[0];
+        end
+        for (int index = 0; index < Closes; index++) begin
+          if (close[index] && (close_body_idx[index] < iter_count_t'(LoopMaxUops))) begin
+            end_mask_q[body_idx_t'(close_body_idx[index])] <= 1'b1;
+          end
+        end
+      end
+
+      // Replay cursor, set up before the lock
+      if (state_q != LB_REPLAY) begin
+        offset_q     <= first_offset;
+        long_body_q  <= body_len_q > body_len_t'(RenameWidth);
+        repeat_idx_q <= repeat_idx;
+        at_start_q   <= 1'b1;
+        stream_idx_q <= first_idx;
+        prev_idx_q   <= entry_idx_t'(table_count_q - entry_count_t'(1));
+      end else if (load_i) begin
+        for (int slot = 0; slot <= RenameWidth; slot++) begin
+          offset_q[slot] <= ahead[slot+int'(replay_count)];
+        end
+        if (replay_count != '0) begin
+          at_start_q <= end_bit[replay_count-1];
+        end
+        for (int index = 0; index < LoopStream; index++) begin
+          stream_idx_q[index] <= ahead_idx[index+int'(take)];
+        end
+        if (take != '0) begin
+          prev_idx_q <= ahead_idx[3'(take)-3'd1];
+        end
+      end
+
+      // The dropped path drains before the exit restarts it
+      if (!(state_q inside {LB_REPLAY, LB_EXIT})) begin
+        lock_age_q <= '0;
+        drained_q  <= 1'b0;
+      end else begin
+        if (lock_age_q != 2'd3) begin
+          lock_age_q <= lock_age_q + 2'd1;
+        end
+        if ((lock_age_q == 2'd3) && path_idle_i) begin
+          drained_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Payload registers are qualified by the state
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      if (seen_xfer_q[slot]) begin
+        last_window_q <= seen_window_q[slot];
+        last_final_q  <= seen_final_q[slot];
+        last_vstate_q <= seen_vstate_q[slot];
+        last_delta_q  <= seen_delta_q[slot];
+      end
+    end
+
+    if ((state_q == LB_IDLE) && any_xfer && arm) begin
+      head_pc_q <= arm_target;
+    end
+
+    if (state_q == LB_IDLE) begin
+      start_vstate_q <= arm_vstate;
+      start_delta_q  <= arm_delta;
+    end
+
+    if ((state_q == LB_RECORD) && any_xfer) begin
+      for (int index = 0; index < Closes; index++) begin
+        if (close[index] && close_in_range[index]) begin
+          table_q[entry_idx_t'(close_idx[index])] <= close_entry[index];
+        end
+      end
+    end
+
+    if (state_q == LB_COMPARE) begin
+      lock_ftq_q   <= ftq_inc(closing_ftq, 1);
+      stream_ptr_q <= ftq_inc(closing_ftq, 1);
+    end else if ((state_q == LB_REPLAY) && load_i) begin
+      stream_ptr_q <= ftq_inc(stream_ptr_q, (FtqIdxWidth + 1)'(take));
+    end
+
+    if (exit_now) begin
+      exit_q.ftq       <= ftq_inc(stream_ptr_q, (FtqIdxWidth + 1)'(first_bad));
+      exit_q.carry_out <= table_q[last_replayed].carry_out;
+      exit_q.vstate    <= table_q[last_replayed].vstate;
+      exit_q.sp_delta  <= table_q[last_replayed].sp_delta;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+
+  assign detect_cut_o = state_q inside {LB_RECORD, LB_COMPARE};
+  assign backward_cut_o = (state_q == LB_IDLE) && enabled;
+  assign hold_o = (state_q inside {LB_RECORD, LB_COMPARE}) && ((|held_taken) || (|taken_end));
+  assign lock_o = lock_now;
+  assign replay_o = state_q == LB_REPLAY;
+  assign block_writes_o = (state_q == LB_REPLAY) || ((state_q == LB_EXIT) && !drained_q);
+  assign lb_lock_valid_o = lock_pulse_q && !flush_all_i;
+  assign lb_lock_ftq_o = lock_ftq_q;
+  assign lb_exit_valid_o = (state_q == LB_EXIT) && drained_q && !flush_all_i;
+  assign lb_exit_o = exit_q;
+  assign lb_active_o = state_q inside {LB_REPLAY, LB_EXIT};
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  for (genvar index = 0; index < LoopStream; index++) begin : g_stream_check
+    `FLU_ASSERT(StreamInOrder_A,
+                ((state_q == LB_REPLAY) && lb_entry_valid_i[index]) |->
+                (lb_entry_i[index].ftq == ftq_inc(
+                    stream_ptr_q, (FtqIdxWidth + 1)'(index)
+                )))
+  end
+
+  `FLU_ASSERT(StreamContiguous_A, ((lb_entry_valid_i + LoopStream'(1)) & lb_entry_valid_i) == '0)
+  `FLU_ASSERT(ReplayContiguous_A, ((replay_valid_o + RenameWidth'(1)) & replay_valid_o) == '0)
+  `FLU_ASSERT(
+      LockedBodyInLimits_A,
+      (state_q inside {LB_COMPARE, LB_REPLAY, LB_EXIT}) |-> ((body_len_q != '0) && (body_len_q <= body_len_t'(LoopMaxUops)) && (table_count_q != '0) && (table_count_q <= entry_count_t'(LoopEntries))))
+  `FLU_ASSERT(
+      CursorInBody_A,
+      (state_q == LB_REPLAY) |-> ((body_len_t'(cursor) < body_len_q) && (entry_count_t'(stream_idx_q[0]) < table_count_q)))
+  `FLU_ASSERT(MidEntryStreamKept_A,
+              ((state_q == LB_REPLAY) && !at_start_q) |-> !stream_exit[0] || disable_i)
+  `FLU_ASSERT(BodyEndsAtEntry_A,
+              (state_q == LB_REPLAY) |-> end_mask_q[body_idx_t'(body_len_q-body_len_t'(1))])
+  `FLU_ASSERT(
+      TakeFinal_A,
+      (lb_entry_take_o != '0) |-> (lb_entry_valid_i[0] && lb_entry_i[0].final_end && ((lb_entry_take_o < 2'd2) || (lb_entry_valid_i[1] && lb_entry_i[1].final_end)) && ((lb_entry_take_o < 2'd3) || (lb_entry_valid_i[2] && lb_entry_i[2].final_end))))
+  `FLU_ASSERT(ExitAtBoundary_A,
+              exit_now |-> ((replay_count == '0) ? at_start_q : end_bit[replay_count-1]))
+  `FLU_ASSERT(ReplayWithinStream_A,
+              (state_q == LB_REPLAY) |-> (entry_of[RenameWidth] <= slot_count_t'(RenameWidth)))
+  `FLU_ASSERT(LockFromCompare_A, lock_now |-> (state_q == LB_COMPARE) && hold_o)
+  `FLU_ASSERT(ExitOnce_A, lb_exit_valid_o |=> !lb_exit_valid_o)
+  `FLU_ASSERT(ExitNotCarried_A, lb_exit_valid_o |-> !lb_exit_o.carry_out)
+  `FLU_ASSERT(LockPulse_A, lb_lock_valid_o |-> lb_active_o)
+  `FLU_ASSERT_KNOWN(StateKnown_A, state_q)
+
+endmodule
