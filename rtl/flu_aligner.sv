@@ -45,9 +45,14 @@ module flu_aligner
   localparam int unsigned Carried = Parcels;
   localparam int unsigned CountWidth = $clog2(DecodeWidth + 1);
   localparam int unsigned BufIdxWidth = $clog2(FetchBufWindows);
-  localparam int unsigned PosWidth = ParcelWidth + 1;
 
-  localparam logic [CountWidth-1:0] CountMax = CountWidth'(DecodeWidth);
+
+  // Candidate counts are kept one-hot, one bit per value up to the decode
+  // width and one for more, so that sums are AND-OR terms and a place is a
+  // single bit
+  localparam int unsigned CountStates = DecodeWidth + 2;
+  localparam logic [CountStates-1:0] CountZero = CountStates'(1);
+  localparam logic [CountStates-1:0] CountOne = CountStates'(2);
 
   ftq_info_t unused_info[FetchBufWindows-ViewWindows];
   cf_type_e unused_head_cf;
@@ -61,21 +66,43 @@ module flu_aligner
   // Fetch buffer
   // --------------------------------------------------------------------------
 
-  pd_window_t                   buffer_q   [FetchBufWindows];
-  logic       [BufIdxWidth-1:0] head_q;
-  logic       [BufIdxWidth-1:0] head_d;
-  logic       [  BufIdxWidth:0] count_q;
-  logic       [  BufIdxWidth:0] count_d;
-  logic                         write;
-  logic       [BufIdxWidth-1:0] write_idx;
+  pd_window_t                       buffer_q   [FetchBufWindows];
+  logic       [    BufIdxWidth-1:0] head_q;
+  logic       [    BufIdxWidth-1:0] head_d;
+  logic       [      BufIdxWidth:0] count_q;
+  logic       [      BufIdxWidth:0] count_d;
+  logic                             write;
+  logic       [    BufIdxWidth-1:0] write_idx;
 
-  pd_window_t                   head_win;
-  pd_window_t                   next_win;
-  logic                         head_valid;
-  logic                         next_valid;
+  pd_window_t                       head_win;
+  pd_window_t                       next_win;
+  logic                             head_valid;
+  logic                             next_valid;
 
-  assign head_win    = buffer_q[head_q];
-  assign next_win    = buffer_q[head_q+1'b1];
+  // The head pointer is also kept one-hot, so that the windows and counts it
+  // selects come through an AND-OR from a register instead of a decoded mux
+  logic       [FetchBufWindows-1:0] head_sel_q;
+  logic       [FetchBufWindows-1:0] head_sel_d;
+  logic       [FetchBufWindows-1:0] view_sel   [FetchBufWindows];
+
+  function automatic logic [FetchBufWindows-1:0] rotate(logic [FetchBufWindows-1:0] sel,
+                                                        int unsigned by);
+    return (sel << by) | (sel >> (FetchBufWindows - by));
+  endfunction
+
+  for (genvar i = 0; i < FetchBufWindows; i++) begin : g_view_sel
+    assign view_sel[i] = rotate(head_sel_q, i);
+  end
+
+  always_comb begin
+    head_win = '0;
+    next_win = '0;
+    for (int slot = 0; slot < FetchBufWindows; slot++) begin
+      head_win |= {$bits(pd_window_t) {view_sel[0][slot]}} & buffer_q[slot];
+      next_win |= {$bits(pd_window_t) {view_sel[1][slot]}} & buffer_q[slot];
+    end
+  end
+
   assign head_valid  = (count_q != '0);
   assign next_valid  = (count_q > 1);
 
@@ -111,8 +138,8 @@ module flu_aligner
   // Steering state
   // --------------------------------------------------------------------------
 
-  logic     [       PosWidth-1:0] pos_q;
-  logic     [       PosWidth-1:0] pos_d;
+  logic     [        Parcels-1:0] used_q;
+  logic     [        Parcels-1:0] used_d;
   logic                           carry_q;
   logic                           carry_d;
   ftq_ptr_t                       carry_ftq_q;
@@ -134,7 +161,12 @@ module flu_aligner
   // entry, so that a BP2 override right after a redirect costs no cycle
   always_comb begin
     for (int i = 0; i < FetchBufWindows; i++) begin
-      survives[i] = ftq_older(buffer_q[head_q+BufIdxWidth'(i)].ftq, fetch_flush_i.from);
+      ftq_ptr_t view_ftq;
+      view_ftq = '0;
+      for (int slot = 0; slot < FetchBufWindows; slot++) begin
+        view_ftq |= {$bits(ftq_ptr_t) {view_sel[i][slot]}} & buffer_q[slot].ftq;
+      end
+      survives[i] = ftq_older(view_ftq, fetch_flush_i.from);
     end
   end
 
@@ -165,10 +197,14 @@ module flu_aligner
   assign head_carry   = carry_q && (head_win.ftq == carry_ftq_q);
   assign head_faulted = (head_win.fault != FF_NONE);
 
+  // Candidates of the head window before the entry information, from
+  // registers alone
+  logic [Parcels-1:0] head_base;
+
+  assign head_base = (head_carry ? head_win.mask_carry : head_win.mask_start) & ~used_q;
+
   always_comb begin
-    head_all = head_carry ? head_win.mask_carry : head_win.mask_start;
-    head_all &= up_to(head_info.end_parcel);
-    head_all &= ~((Parcels'(1) << pos_q) - 1'b1);
+    head_all = head_base & up_to(head_info.end_parcel);
     if (!head_final) head_all = '0;
   end
 
@@ -295,41 +331,158 @@ module flu_aligner
   // Selection
   // --------------------------------------------------------------------------
 
-  // Exclusive prefix count of candidates, saturating, as a parallel prefix
-  localparam int unsigned CandLevels = $clog2(Candidates);
+  // Counts saturate one above the decode width, so that a count also tells
+  // whether every candidate it covers fits
+  function automatic logic [CountStates-1:0] count_add(logic [CountStates-1:0] a,
+                                                       logic [CountStates-1:0] b);
+    logic [CountStates-1:0] sum;
+    sum = '0;
+    for (int i = 0; i < CountStates; i++) begin
+      for (int j = 0; j < CountStates; j++) begin
+        if (i + j >= CountStates - 1) begin
+          sum[CountStates-1] |= a[i] & b[j];
+        end else begin
+          sum[i+j] |= a[i] & b[j];
+        end
+      end
+    end
+    return sum;
+  endfunction
+
+  // Fewer candidates than the decode width, and no more than it
+  function automatic logic count_below(logic [CountStates-1:0] count);
+    return (count[CountStates-1:DecodeWidth] == '0) && (count[DecodeWidth-1:0] != '0);
+  endfunction
+
+  function automatic logic count_fits(logic [CountStates-1:0] count);
+    return !count[CountStates-1] && (count[CountStates-2:0] != '0);
+  endfunction
 
   function automatic logic [CountWidth-1:0] sat_add(logic [CountWidth-1:0] a,
                                                     logic [CountWidth-1:0] b);
     logic [CountWidth:0] sum;
     sum = a + b;
-    return (sum > (CountWidth + 1)'(CountMax)) ? CountMax : sum[CountWidth-1:0];
+    return sum[CountWidth] ? '1 : sum[CountWidth-1:0];
   endfunction
 
-  for (genvar level = 0; level <= CandLevels; level++) begin : g_level
-    logic [Candidates-1:0][CountWidth-1:0] prefix;
+  // A candidate's place is the number of candidates before it, capped at the
+  // decode width. The entry information only drops candidates after the
+  // entry end, the last one, or all but the first of a faulted window, so
+  // within a window the count is taken from the buffer masks before the
+  // entry read. The read then only picks a window total and adds it. The
+  // head counts are formed for every buffer slot and picked by the head
+  // pointer afterwards, which keeps the window select off the count.
+  localparam int unsigned MaskLevels = $clog2(Parcels);
+  localparam int unsigned NextCarryMask = FetchBufWindows;
+  localparam int unsigned NextStartMask = FetchBufWindows + 1;
+  localparam int unsigned BaseMasks = FetchBufWindows + 2;
 
-    for (genvar i = 0; i < Candidates; i++) begin : g_cand
-      if (level == 0) begin : g_leaf
-        assign prefix[i] = CountWidth'(cand[i]);
-      end else if (i >= ((1 << level) >> 1)) begin : g_add
-        assign prefix[i] = sat_add(
-            g_level[level-1].prefix[i], g_level[level-1].prefix[i-((1<<level)>>1)]
-        );
-      end else begin : g_pass
-        assign prefix[i] = g_level[level-1].prefix[i];
-      end
+  logic [        Parcels-1:0]                  base_mask    [BaseMasks];
+  logic [        Parcels-1:0][CountStates-1:0] base_incl    [BaseMasks];
+  logic [        Parcels-1:0][CountStates-1:0] head_incl;
+
+  // Carry match of every buffer slot, registered from the next state. The
+  // carry pointer can only move to the entry after the head, so both
+  // compares are made before the retirement picks one.
+  logic [FetchBufWindows-1:0]                  slot_carry_q;
+  logic [FetchBufWindows-1:0]                  slot_carry_d;
+  logic                                        carry_moves;
+  logic                                        head_done;
+  logic                                        next_done;
+
+  assign carry_moves = head_done && !next_done;
+
+  always_comb begin
+    for (int slot = 0; slot < FetchBufWindows; slot++) begin
+      ftq_ptr_t slot_ftq;
+      slot_ftq = (write && (write_idx == BufIdxWidth'(slot))) ? win_i.ftq : buffer_q[slot].ftq;
+      slot_carry_d[slot] = carry_d && (carry_moves ? (slot_ftq == head_ftq_next) :
+                                                     (slot_ftq == carry_ftq_q));
     end
   end
 
-  logic [Candidates-1:0][CountWidth-1:0] prior;
-  logic [CountWidth-1:0]                 unused_total;
-
-  assign unused_total = g_level[CandLevels].prefix[Candidates-1];
-
-  assign prior[0] = '0;
-  for (genvar i = 1; i < Candidates; i++) begin : g_prior
-    assign prior[i] = g_level[CandLevels].prefix[i-1];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_carry_q <= '0;
+    end else begin
+      slot_carry_q <= slot_carry_d;
+    end
   end
+
+  for (genvar slot = 0; slot < FetchBufWindows; slot++) begin : g_slot_mask
+    assign base_mask[slot] =
+        (slot_carry_q[slot] ? buffer_q[slot].mask_carry : buffer_q[slot].mask_start) &
+        ~used_q;
+  end
+
+  assign base_mask[NextCarryMask] = next_win.mask_carry;
+  assign base_mask[NextStartMask] = next_win.mask_start;
+  always_comb begin
+    head_incl = '0;
+    for (int slot = 0; slot < FetchBufWindows; slot++) begin
+      head_incl |= {$bits(head_incl) {view_sel[0][slot]}} & base_incl[slot];
+    end
+  end
+
+  for (genvar m = 0; m < BaseMasks; m++) begin : g_mask
+    for (genvar level = 0; level <= MaskLevels; level++) begin : g_level
+      logic [Parcels-1:0][CountStates-1:0] prefix;
+
+      for (genvar i = 0; i < Parcels; i++) begin : g_bit
+        if (level == 0) begin : g_leaf
+          assign prefix[i] = base_mask[m][i] ? CountOne : CountZero;
+        end else if (i >= ((1 << level) >> 1)) begin : g_add
+          assign prefix[i] = count_add(
+              g_level[level-1].prefix[i], g_level[level-1].prefix[i-((1<<level)>>1)]
+          );
+        end else begin : g_pass
+          assign prefix[i] = g_level[level-1].prefix[i];
+        end
+      end
+    end
+
+    assign base_incl[m] = g_level[MaskLevels].prefix;
+  end
+
+  logic [CountStates-1:0] head_total;
+  logic [CountStates-1:0] next_offset;
+  logic [CountStates-1:0] next_before [Parcels];
+
+  always_comb begin
+    head_total = head_incl[head_info.end_parcel];
+    if (head_open && !head_info.taken) head_total = head_incl[Parcels-2];
+    if (head_faulted) head_total = (head_all != '0) ? CountOne : CountZero;
+    if (!head_final) head_total = CountZero;
+  end
+
+  assign next_offset = carried_ready ? count_add(head_total, CountOne) : head_total;
+
+  for (genvar i = 0; i < Parcels; i++) begin : g_next_before
+    logic [CountStates-1:0] carry_before;
+    logic [CountStates-1:0] start_before;
+
+    if (i == 0) begin : g_first
+      assign carry_before = CountZero;
+      assign start_before = CountZero;
+    end else begin : g_rest
+      assign carry_before = base_incl[NextCarryMask][i-1];
+      assign start_before = base_incl[NextStartMask][i-1];
+    end
+
+    assign next_before[i] = count_add(next_offset, head_straddle ? carry_before : start_before);
+  end
+
+  logic [Candidates-1:0][CountStates-1:0] prior;
+
+  for (genvar i = 0; i < Parcels; i++) begin : g_prior
+    if (i == 0) begin : g_first
+      assign prior[i] = CountZero;
+    end else begin : g_rest
+      assign prior[i] = head_incl[i-1];
+    end
+    assign prior[Carried+1+i] = next_before[i];
+  end
+  assign prior[Carried] = head_total;
 
   logic [DecodeWidth-1:0][Candidates-1:0] pick;
   logic [ Candidates-1:0]                 chosen;
@@ -337,7 +490,7 @@ module flu_aligner
   always_comb begin
     for (int k = 0; k < DecodeWidth; k++) begin
       for (int i = 0; i < Candidates; i++) begin
-        pick[k][i] = cand[i] && (prior[i] == CountWidth'(k)) && out_ready;
+        pick[k][i] = cand[i] && prior[i][k] && out_ready;
       end
     end
     chosen = '0;
@@ -367,42 +520,68 @@ module flu_aligner
   // Window retirement
   // --------------------------------------------------------------------------
 
-  function automatic logic [PosWidth-1:0] after_last(
-      logic [Parcels-1:0] taken, logic [Parcels-1:0] is32, logic [PosWidth-1:0] fallback);
-    logic [PosWidth-1:0] result;
-    result = fallback;
+  // Parcels up to the end of the last taken instruction, as a mask that is
+  // set from the bottom, so that the next cycle masks without a decoder
+  function automatic logic [Parcels-1:0] used_up_to(
+      logic [Parcels-1:0] taken, logic [Parcels-1:0] is32, logic [Parcels-1:0] fallback);
+    logic [Parcels-1:0] span;
+    logic [Parcels-1:0] result;
+    span = taken | ((taken & is32) << 1);
     for (int i = 0; i < Parcels; i++) begin
-      if (taken[i]) result = PosWidth'(i) + PosWidth'(1) + PosWidth'(is32[i]);
+      result[i] = |(span >> i);
     end
-    return result;
+    return (taken != '0) ? result : fallback;
   endfunction
 
   logic [Parcels-1:0] head_chosen;
   logic [Parcels-1:0] next_chosen;
-  logic               head_done;
-  logic               next_done;
   logic               any_fault;
 
   assign head_chosen = chosen[Parcels-1:0];
   assign next_chosen = chosen[Candidates-1:Carried+1];
-  assign any_fault = |slot_fault;
 
-  assign head_done = head_final && out_ready && !head_faulted &&
-                     ((head_cand & ~head_chosen) == '0) &&
-                     (!head_straddle || chosen[Carried]);
-  assign next_done = head_done && next_enter && !next_faulted &&
-                     ((next_cand & ~next_chosen) == '0) &&
-                     !(next_open && !next_info.taken);
+  // A fault halts at the first chosen candidate that carries one. A faulted
+  // window has one candidate, so whether it is chosen follows from the
+  // counts before it, without the picks or the slot select.
+  logic head_fault_chosen;
+  logic carried_fault_chosen;
+  logic next_fault_chosen;
+
+  assign head_fault_chosen = out_ready && head_faulted && (head_all != '0);
+  assign carried_fault_chosen = out_ready && carried_ready && count_below(
+      head_total
+  ) && (carried_fault != FF_NONE);
+  assign next_fault_chosen = out_ready && next_faulted && (next_all != '0) && count_below(
+      next_offset
+  );
+  assign any_fault = head_fault_chosen || carried_fault_chosen || next_fault_chosen;
+
+  // A window is done when its candidate count fits the decode width, which
+  // is known from the counts before the candidates are picked
+  logic [CountStates-1:0] next_count;
+  logic [CountStates-1:0] next_total;
+
+  assign next_count = head_straddle ? base_incl[NextCarryMask][next_info.end_parcel] :
+                                      base_incl[NextStartMask][next_info.end_parcel];
+  assign next_total = count_add(next_offset, next_count);
+
+  assign head_done = head_final && out_ready && !head_faulted && count_fits(
+      head_total
+  ) && (!head_straddle || (carried_ready && count_below(
+      head_total
+  )));
+  assign next_done = head_done && next_enter && !next_faulted && count_fits(
+      next_total
+  ) && !(next_open && !next_info.taken);
 
   // --------------------------------------------------------------------------
   // State update
   // --------------------------------------------------------------------------
 
-  logic     [BufIdxWidth:0] pops;
-  logic     [BufIdxWidth:0] kept;
-  logic     [BufIdxWidth:0] held;
-  logic                     carry_survives;
-  ftq_ptr_t                 ptr_base;
+  logic [BufIdxWidth:0] pops;
+  logic [BufIdxWidth:0] kept;
+  logic [BufIdxWidth:0] held;
+  logic                 carry_survives;
 
   // Survival of a carry set in this cycle, ahead of the head_done select
   assign carry_survives = ftq_older(head_ftq_next, fetch_flush_i.from);
@@ -411,24 +590,28 @@ module flu_aligner
     pops = '0;
     if (head_done) pops = next_done ? (BufIdxWidth + 1)'(2) : (BufIdxWidth + 1)'(1);
 
-    pos_d       = pos_q;
+    used_d      = used_q;
     carry_d     = carry_q;
     carry_ftq_d = carry_ftq_q;
     if (next_done) begin
-      pos_d   = '0;
+      used_d  = '0;
       carry_d = 1'b0;
     end else if (head_done) begin
-      pos_d       = after_last(next_chosen, next_win.is32, '0);
+      used_d      = used_up_to(next_chosen, next_win.is32, '0);
       carry_d     = head_straddle;
       carry_ftq_d = head_ftq_next;
     end else begin
-      pos_d = after_last(head_chosen, head_win.is32, pos_q);
+      used_d = used_up_to(head_chosen, head_win.is32, used_q);
     end
 
     halt_d     = halt_q;
     halt_ftq_d = halt_ftq_q;
-    for (int k = DecodeWidth - 1; k >= 0; k--) begin
-      if (slot_fault[k]) halt_ftq_d = slot_d[k].ftq;
+    if (head_fault_chosen) begin
+      halt_ftq_d = head_win.ftq;
+    end else if (carried_fault_chosen) begin
+      halt_ftq_d = head_ftq_next;
+    end else if (next_fault_chosen) begin
+      halt_ftq_d = next_win.ftq;
     end
     if (any_fault) halt_d = 1'b1;
 
@@ -446,7 +629,7 @@ module flu_aligner
     kept = held - pops;
     if (fetch_flush_i.valid) begin
       // A carry survives an empty buffer because its window may still come
-      if (kept == '0) pos_d = '0;
+      if (kept == '0) used_d = '0;
       if (fetch_flush_i.all || (halt_q && !ftq_older(halt_ftq_q, fetch_flush_i.from))) begin
         halt_d = 1'b0;
       end
@@ -459,21 +642,53 @@ module flu_aligner
       end
     end
 
-    head_d    = head_q + BufIdxWidth'(pops);
-    write_idx = head_d + BufIdxWidth'(kept);
-    count_d   = kept + (BufIdxWidth+1)'(write);
+    head_d = head_q + BufIdxWidth'(pops);
+    head_sel_d = next_done ? rotate(head_sel_q, 2) : head_done ? rotate(head_sel_q, 1) : head_sel_q;
+    count_d = kept + (BufIdxWidth + 1)'(write);
+  end
 
-    // Ports past the held windows read the entries that follow, so that no
-    // pointer comes from an empty buffer slot
-    ptr_base = (count_d == '0) ? info_ptr_q[0] : buffer_q[head_d].ftq;
-    if (write && write_idx == head_d) ptr_base = win_i.ftq;
-    for (int i = 0; i < FetchBufWindows; i++) begin
-      if ((BufIdxWidth + 1)'(i) >= count_d) begin
-        info_ptr_d[i] = ftq_inc(ptr_base, (FtqIdxWidth + 1)'(i));
-      end else if (write && write_idx == head_d + BufIdxWidth'(i)) begin
-        info_ptr_d[i] = win_i.ftq;
-      end else begin
-        info_ptr_d[i] = buffer_q[head_d+BufIdxWidth'(i)].ftq;
+  // --------------------------------------------------------------------------
+  // Entry-read pointers
+  // --------------------------------------------------------------------------
+
+  // The pointers are formed for zero, one and two retired windows, and the
+  // retirement only selects among them, because the steering that decides
+  // it already starts at the entry read. Ports past the held windows read
+  // the entries that follow, so that no pointer comes from an empty slot.
+  localparam int unsigned PopChoices = 3;
+
+  ftq_ptr_t pop_ptr[PopChoices][FetchBufWindows];
+
+  assign write_idx = head_q + BufIdxWidth'(held);
+
+  always_comb begin
+    info_ptr_d = pop_ptr[0];
+    if (next_done) begin
+      info_ptr_d = pop_ptr[2];
+    end else if (head_done) begin
+      info_ptr_d = pop_ptr[1];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PopChoices; p++) begin
+      logic     [BufIdxWidth-1:0] pop_head;
+      logic     [  BufIdxWidth:0] pop_count;
+      ftq_ptr_t                   pop_base;
+
+      pop_head  = head_q + BufIdxWidth'(p);
+      pop_count = held - (BufIdxWidth + 1)'(p) + (BufIdxWidth + 1)'(write);
+      pop_base  = (pop_count == '0) ? info_ptr_q[0] : buffer_q[pop_head].ftq;
+      if (write && (write_idx == pop_head)) pop_base = win_i.ftq;
+
+      for (int i = 0; i < FetchBufWindows; i++) begin
+        if ((BufIdxWidth + 1)'(i) >= pop_count) begin
+          pop_ptr[p][i] = ftq_inc(pop_base, (FtqIdxWidth + 1)'(i));
+        end else if (write && (write_idx == pop_head + BufIdxWidth'(i))) begin
+          pop_ptr[p][i] = win_i.ftq;
+        end else begin
+          pop_ptr[p][i] = buffer_q[pop_head+BufIdxWidth'(i)].ftq;
+        end
       end
     end
   end
@@ -481,8 +696,9 @@ module flu_aligner
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q      <= '0;
+      head_sel_q  <= FetchBufWindows'(1);
       count_q     <= '0;
-      pos_q       <= '0;
+      used_q      <= '0;
       carry_q     <= 1'b0;
       carry_ftq_q <= '0;
       halt_q      <= 1'b0;
@@ -490,8 +706,9 @@ module flu_aligner
       for (int i = 0; i < FetchBufWindows; i++) info_ptr_q[i] <= '0;
     end else begin
       head_q      <= head_d;
+      head_sel_q  <= head_sel_d;
       count_q     <= count_d;
-      pos_q       <= pos_d;
+      used_q      <= used_d;
       carry_q     <= carry_d;
       carry_ftq_q <= carry_ftq_d;
       halt_q      <= halt_d;
@@ -562,6 +779,27 @@ module flu_aligner
   // Assertions
   // --------------------------------------------------------------------------
 
+  // Plain prefix count of the candidates, compared with the split count
+  logic [CountWidth-1:0] count_check[Candidates+1];
+  logic [Candidates-1:0] prior_matches;
+
+  always_comb begin
+    count_check[0] = '0;
+    for (int i = 0; i < Candidates; i++) begin
+      count_check[i+1] = sat_add(count_check[i], CountWidth'(cand[i]));
+      prior_matches[i] = !cand[i] || (prior[i] == (CountStates'(1) << count_check[i]));
+    end
+  end
+
+  ftq_ptr_t slot_halt_ftq;
+
+  always_comb begin
+    slot_halt_ftq = halt_ftq_q;
+    for (int k = DecodeWidth - 1; k >= 0; k--) begin
+      if (slot_fault[k]) slot_halt_ftq = slot_d[k].ftq;
+    end
+  end
+
   logic end_on_first_half;
   logic inner_not_taken_end;
   logic head_matches;
@@ -595,6 +833,29 @@ module flu_aligner
   `FLU_ASSERT(NextParcelMeansFollow_A,
               head_straddle && head_win.next_valid && next_valid |-> next_follows)
   `FLU_ASSERT(FollowingWindowIsSequential_A, carried_ready && next_follows |-> next_sequential)
+  logic [FetchBufWindows-1:0] slot_carry_ok;
+
+  always_comb begin
+    for (int i = 0; i < FetchBufWindows; i++) begin
+      slot_carry_ok[i] = ((BufIdxWidth + 1)'(i) >= count_q) ||
+          (slot_carry_q[head_q+BufIdxWidth'(i)] ==
+           (carry_q && (buffer_q[head_q+BufIdxWidth'(i)].ftq == carry_ftq_q)));
+    end
+  end
+
+  `FLU_ASSERT(SlotCarryMatches_A, &slot_carry_ok)
+  `FLU_ASSERT(UsedFromBottom_A, ((used_q + 1'b1) & used_q) == '0)
+  `FLU_ASSERT(HeadSelMatches_A, head_sel_q == (FetchBufWindows'(1) << head_q))
+  `FLU_ASSERT(PriorMatchesCount_A, &prior_matches)
+  `FLU_ASSERT(
+      HeadDoneMatches_A,
+      head_done == (head_final && out_ready && !head_faulted && ((head_cand & ~head_chosen) == '0) && (!head_straddle || chosen[Carried])))
+  `FLU_ASSERT(
+      NextDoneMatches_A,
+      next_done == (head_done && next_enter && !next_faulted && ((next_cand & ~next_chosen) == '0) && !(next_open && !next_info.taken)))
+  `FLU_ASSERT(HeadMaskMatches_A, head_valid |-> (base_mask[{1'b0, head_q}] == head_base))
+  `FLU_ASSERT(HaltMatchesSlots_A,
+              (any_fault == (slot_fault != '0)) && (!any_fault || (halt_ftq_d == slot_halt_ftq)))
   `FLU_ASSERT(FaultEndsGroup_A,
               any_fault |-> ((slot_fill & ~((slot_fault - 1'b1) | slot_fault)) == '0))
   `FLU_COVER(CarriedInstruction_C, chosen[Carried])
