@@ -559,32 +559,39 @@ ports carry the input and output delays of 500 ps of syn/flu.sdc.
 =============================  =================================================
 item                           result
 =============================  =================================================
-cells                          821,648, of them 113,778 registers
-area                           165,407 um2
-worst slack, ideal clock       -83 ps, from ``req_i`` through the tag compare
-                               to ``req_take_o``, the only failing endpoint
-total negative slack           -124 ps
-worst slack, layout estimate   -242 ps
-worst path from registers      +122 ps, read stage to the uop buffer
-worst path into registers      +39 ps, ``fetch_flush_i`` to the buffer count
+cells                          855,962, of them 113,778 registers
+area                           170,489 um2
+worst slack, ideal clock       -178 ps, from ``ic_evict_i`` through the check's
+                               way mask and the take to ``req_take_o``
+total negative slack           -10,328 ps
+worst slack, layout estimate   -238 ps
+worst path from registers      -141 ps, read stage through the uop places to
+                               the uop buffer
+other failing ends             ``ic_evict_i`` to the lane registers (-128 ps)
+                               and to the bank enables (-124 ps)
 =============================  =================================================
 
 The first run of the same target on this design missed by 1,253 ps, from a
 broadcast through the victim choice. The victims were then ranked at the
 first chunk, the same-window compare moved a cycle ahead, the take limited
-to the early match, the range rule moved to cycle 2 and the kept counts
-taken from stored instruction ends, which gave -561, -272, -138, -153,
--400, -82 and -83 ps in the runs that followed.
+to the early match, the range rule moved to cycle 2, the kept counts taken
+from stored instruction ends and the flush counts formed from registers,
+over ten further runs. The best of them missed by 82 ps, with every path
+into a register met and the take path from ``req_i`` to ``req_take_o`` the
+only failing end, before the neighbour rule of the victims and the records
+of the first beat were added. The runs differ by about 100 ps on paths the
+design did not change, because synthesis spreads the miss of its worst path
+over the others.
 
 11 Known limitations
 ====================
 
-* The unit misses the 2.5 ns clock by 83 ps on one path, from ``req_i``
-  through the tag compare and the take to ``req_take_o``, with the 500 ps
-  input and output budgets of syn/flu.sdc. Every path into a register
-  meets the clock. The take waits for the tag compare because it needs the
-  matching ways, so the path can only close through a larger budget at the
-  ports or a take decided from registers.
+* The unit misses the 2.5 ns clock by 178 ps (section 10). The take waits
+  for the tag compare because it needs the matching ways, so the port path
+  from ``req_i`` and ``ic_evict_i`` to ``req_take_o`` can only close
+  through a larger budget at the ports than the 500 ps of syn/flu.sdc or a
+  take decided from registers. The uop placement of cycle 2 misses by
+  141 ps in the last run and met the clock in earlier ones.
 * A fill chunk holds one entry, so a legacy group that ends one entry and
   starts the next can fill only one of them. The other entry is filled on
   a later pass, when the uop cache delivers its predecessor.
