@@ -576,7 +576,7 @@ broadcast through the victim choice. The victims were then ranked at the
 first chunk, the same-window compare moved a cycle ahead, the take limited
 to the early match, the range rule moved to cycle 2, the kept counts taken
 from stored instruction ends and the flush counts formed from registers,
-over ten further runs. The best of them missed by 82 ps, with every path
+over eleven further runs. The best of them missed by 82 ps, with every path
 into a register met and the take path from ``req_i`` to ``req_take_o`` the
 only failing end, before the neighbour rule of the victims and the records
 of the first beat were added. The runs differ by about 100 ps on paths the
