@@ -563,13 +563,13 @@ windows of 2, 5 and 1      480           60          8.00
 The loop of 3, 8 and 1 uops takes one cycle over 90, because one beat near
 the start stops at its third entry with 7 uops and the last beat holds the
 one uop left. Every other beat holds 8. Four
-faults drawn into copies of the RTL (mutants M33 to M36 of
+faults drawn into copies of the RTL (mutants M33, M35, M36 and M37 of
 dv/mutants/README.rst) were all killed by this target.
 
 The synthesis estimate of ``make synth-unit UNIT=flu_uop_cache`` at the
-2.5 ns clock is given in the following table. It was run with
-``SYNTH_MEMORY_MAX_BITS=120000``, because the tag flops form one array of
-100,352 bits, over the default limit of 8,192 bits, which stops the run. The
+2.5 ns clock is given in the following table. The tag flops form one array
+of 100,352 bits, which sets the memory limit of synthesis (syn/README.rst,
+section Flop arrays). The run was made with a limit of 120,000 bits. The
 ports carry the input and output delays of 500 ps of syn/flu.sdc.
 
 =============================  =================================================
