@@ -175,10 +175,15 @@ RetireMatchesModel_P      proved unbounded
 TailMatchesModel_P        proved unbounded
 ========================  ===============================================
 
-The proof took 2,452 s of wall time in the last ``make formal`` run,
-while other proofs shared the machine, and 2,918 s in an earlier run of the
-same task under a heavier load. A bounded run of all twelve properties
-(``ftq.sby bmc``) found no failure in steps 0 to 13 before it was stopped.
+The twelve properties were proved on the queue before the path choice
+(``flu_ftq_path``) was added, in 2,452 s of wall time in a ``make formal``
+run. With the path choice in the queue, the proof reads it and assumes the
+uop cache disabled (``flu_formal_uc_off.sv``), so every entry takes the
+legacy path that the properties describe. The eleven properties other than
+PartialFlushKeepsFinal_P passed in that form in 973 s. The path choice
+itself is checked by its unit test, not by a proof. A bounded run of all
+twelve properties on the earlier queue (``ftq.sby bmc``) found no failure
+in steps 0 to 13 before it was stopped.
 
 4 Predictor
 ===========

@@ -19,8 +19,16 @@ package flu_uop_cache_pkg;
   localparam int unsigned UcPartWidth = $clog2(UcMaxWays);
   localparam int unsigned UcCountWidth = $clog2(UcUopsPerWay + 1);
   localparam int unsigned UcTotalWidth = $clog2(UcWindowUops + 1);
-  localparam int unsigned UcBeats = 4;
-  localparam int unsigned UcBeatWidth = $clog2(UcBeats + 1);
+  localparam int unsigned UcReqPorts = UcMaxWays;
+  localparam int unsigned UcReqCountWidth = $clog2(UcReqPorts + 1);
+  localparam int unsigned UcReadLanes = UcMaxWays;
+  localparam int unsigned UcBeatSlots = DeliverWidth;
+  localparam int unsigned UcBeatEntries = 3;
+  localparam int unsigned UcBeatEntryWidth = $clog2(UcBeatEntries);
+  localparam int unsigned UcPackSlots = 64;
+  localparam int unsigned UcPackWidth = $clog2(UcPackSlots + 1);
+  localparam int unsigned UcPackEntries = 16;
+  localparam int unsigned UcPackEntryWidth = $clog2(UcPackEntries + 1);
 
   typedef logic [UcSetWidth-1:0] uc_set_t;
   typedef logic [UcWayWidth-1:0] uc_way_t;
@@ -62,12 +70,15 @@ package flu_uop_cache_pkg;
     uc_part_t     last_part;
   } uc_window_t;
 
-  // One way: its part of the window, uop count and first instruction end
+  typedef parcel_t [UcUopsPerWay-1:0] uc_ends_t;
+
+  // One way: its part of the window, uop count and the instruction end of
+  // each uop
   typedef struct packed {
     uc_window_t win;
     uc_part_t   part;
     uc_count_t  count;
-    parcel_t    first_end;
+    uc_ends_t   ends;
   } uc_tag_t;
 
   // --------------------------------------------------------------------------
@@ -90,31 +101,44 @@ package flu_uop_cache_pkg;
     uc_way_t [UcMaxWays-1:0] ways;
   } uc_lookup_resp_t;
 
+  // Delivery request of one FTQ entry
   typedef struct packed {
-    ftq_ptr_t                ftq;
-    window_addr_t            window;
-    offset_t                 start;
-    parcel_t                 end_parcel;
-    logic                    taken;
-    uc_part_t                last_part;
-    uc_way_t [UcMaxWays-1:0] ways;
-  } uc_dlv_req_t;
+    ftq_ptr_t     ftq;
+    window_addr_t window;
+    offset_t      start;
+    parcel_t      end_parcel;
+    logic         end_final;
+    logic         taken;
+  } uc_req_t;
 
-  // One delivery beat. Window fields are valid on the last beat.
+  // Entry record of a delivery beat
   typedef struct packed {
-    ftq_ptr_t                ftq;
-    logic                    hit;
-    logic                    first;
-    logic                    last;
-    logic [UcUopsPerWay-1:0] valid;
-    logic [UcUopsPerWay-1:0] entry_end;
-    uop_t [UcUopsPerWay-1:0] uops;
-    offset_t                 start;
-    logic                    vec;
-    vtype_t                  entry_vtype;
-    vtype_t                  exit_vtype;
-    logic                    carry_out;
-  } uc_dlv_t;
+    ftq_ptr_t     ftq;
+    logic         hit;
+    offset_t      start;
+    logic         vec;
+    vtype_t       entry_vtype;
+    vtype_t       exit_vtype;
+    logic         carry_out;
+    parcel_t      end_parcel;
+    parcel_mask_t cf_mask;
+    parcel_mask_t jump_mask;
+    parcel_mask_t iend_mask;
+  } uc_record_t;
+
+  typedef logic [UcBeatEntryWidth-1:0] uc_beat_entry_t;
+
+  // Delivery beat of up to three entries. Every entry with a uop or its
+  // end in the beat shows its record, and record_valid marks the end.
+  typedef struct packed {
+    logic [UcBeatSlots-1:0]           valid;
+    uop_t [UcBeatSlots-1:0]           uops;
+    uc_beat_entry_t [UcBeatSlots-1:0] entry;
+    logic [UcBeatSlots-1:0]           entry_end;
+    logic [UcBeatEntries-1:0]         entry_valid;
+    logic [UcBeatEntries-1:0]         record_valid;
+    uc_record_t [UcBeatEntries-1:0]   records;
+  } uc_beat_t;
 
   // Uops of one FTQ entry. Entry fields are valid with first, the end
   // fields with last.
@@ -146,8 +170,71 @@ package flu_uop_cache_pkg;
     uc_set_t                   set;
     uc_window_t                win;
     uc_count_t [UcMaxWays-1:0] count;
-    parcel_t [UcMaxWays-1:0]   first_end;
+    uc_ends_t [UcMaxWays-1:0]  ends;
   } uc_commit_t;
+
+  // --------------------------------------------------------------------------
+  // Internal stages
+  // --------------------------------------------------------------------------
+
+  typedef logic [$clog2(UcReqPorts)-1:0] uc_req_idx_t;
+
+  // Delivery check of one request against the tags of its set. The match
+  // mask and the ways by part are early. The range rule is applied in the
+  // pack stage to the registered window fields.
+  typedef struct packed {
+    uc_way_mask_t              match;
+    logic [UcMaxWays-1:0]      found;
+    uc_way_t [UcMaxWays-1:0]   ways;
+    logic                      complete;
+    uc_count_t [UcMaxWays-1:0] kept;
+    uc_window_t                win;
+  } uc_check_t;
+
+  // Lookup response before the range rule, as registered
+  typedef struct packed {
+    ftq_ptr_t                ftq;
+    logic                    complete;
+    uc_way_t [UcMaxWays-1:0] ways;
+    uc_part_t                last_part;
+    parcel_t                 cached_end;
+    parcel_mask_t            cf_mask;
+    parcel_mask_t            jump_mask;
+    parcel_mask_t            iend_mask;
+    parcel_t                 end_parcel;
+    logic                    taken;
+  } uc_lookup_raw_t;
+
+  // Window identity of the entry in the fill buffer
+  typedef struct packed {
+    uc_set_t      set;
+    uc_tag_addr_t addr;
+    offset_t      start;
+    uc_ctx_t      ctx;
+    logic         global_page;
+  } uc_window_id_t;
+
+  // One way read in cycle 1 and packed in cycle 2
+  typedef struct packed {
+    logic        valid;
+    uc_way_t     way;
+    uc_req_idx_t entry;
+    uc_part_t    part;
+  } uc_lane_t;
+
+  // One taken request on its way to the pack stage, with the kept uops of
+  // each part
+  typedef struct packed {
+    logic                      valid;
+    ftq_ptr_t                  ftq;
+    logic                      enable;
+    logic                      complete;
+    parcel_t                   end_parcel;
+    logic                      end_final;
+    logic                      taken;
+    uc_count_t [UcMaxWays-1:0] kept;
+    uc_window_t                win;
+  } uc_read_entry_t;
 
   // --------------------------------------------------------------------------
   // Rules
@@ -252,20 +339,6 @@ package flu_uop_cache_pkg;
       in_range = 1'b0;
     end
     return in_range;
-  endfunction
-
-  // Ways 0 to last part needed for an entry that ends at end_parcel
-  function automatic uc_part_t uc_parts_needed(uc_tag_t [UcMaxWays-1:0] tags, uc_part_t last_part,
-                                               parcel_t end_parcel);
-    uc_part_t needed;
-    needed = '0;
-    for (int part = 1; part < UcMaxWays; part++) begin
-      if ((uc_part_t'(part) <= last_part) && (tags[part].count != '0) &&
-          (tags[part].first_end <= end_parcel)) begin
-        needed = uc_part_t'(part);
-      end
-    end
-    return needed;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

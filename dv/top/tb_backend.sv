@@ -70,6 +70,7 @@ module tb_backend
   rename_uop_t     pending_sync;
   bit              hold_expected;
   bit              retire_blocked;
+  int unsigned     retire_span;
   logic [RenameWidth-1:0] held_valid;
   rename_uop_t     held_first;
   bit              sync_pending;
@@ -98,6 +99,7 @@ module tb_backend
   int unsigned     latency[$];
   longint unsigned latency_target[$];
   longint unsigned latency_instructions[$];
+  longint unsigned latency_cycle[$];
   longint unsigned empty_slots;
   // Port counts of the last cycle, and of the cycles whose registered
   // events a reset cleared before they were seen
@@ -147,10 +149,15 @@ module tb_backend
   longint unsigned mark_cycle[$];
   longint unsigned mark_count[$];
   longint unsigned mark_slots[$];
+  bit              mark_pred_taken[$];
+
+  // Rename ready held low by the test, whatever the random share
+  bit              ready_hold;
 
   function automatic void reset_state();
     resolve_queue.delete();
     retire_queue.delete();
+    retire_span = 0;
     redirect_queue.delete();
     current_uops.delete();
     sync_pending      = 0;
@@ -206,6 +213,8 @@ module tb_backend
     traps_injected      = 0;
     handler_records     = 0;
     sp_delta_checks     = 0;
+    ready_hold          = 0;
+    retire_span         = 0;
     foreach (hold_kinds[i]) hold_kinds[i] = 0;
     foreach (fused_kinds[i]) fused_kinds[i] = 0;
     reset_state();
@@ -261,6 +270,7 @@ module tb_backend
     latency.delete();
     latency_target.delete();
     latency_instructions.delete();
+    latency_cycle.delete();
   endfunction
 
   function automatic void fail(string message);
@@ -624,6 +634,7 @@ module tb_backend
         mark_cycle.push_back(cycle);
         mark_count.push_back(instructions);
         mark_slots.push_back(rename_slots_filled);
+        mark_pred_taken.push_back(last.pred_taken);
       end
     end
 
@@ -774,7 +785,7 @@ module tb_backend
         end
       end
       if (retire_valid_o && retire_ready_i) begin
-        void'(retire_queue.pop_front());
+        repeat (retire_span) void'(retire_queue.pop_front());
         retires_sent++;
       end
 
@@ -811,6 +822,7 @@ module tb_backend
           latency.push_back(int'(cycle - redirect_first_valid));
           latency_target.push_back(redirect_target);
           latency_instructions.push_back(instructions);
+          latency_cycle.push_back(cycle);
           waiting_first_uop = 0;
           if (rename_uop_i[0].pc != redirect_target) begin
             fail($sformatf("first uop after a redirect at pc %h, expected %h",
@@ -851,20 +863,27 @@ module tb_backend
       end else begin
         resolve_valid_o <= 1'b0;
       end
-      // A uop resolves, and a vsetvl gets its return, before its entry retires
-      retire_blocked = 0;
-      foreach (resolve_queue[i]) begin
-        if (retire_queue.size() > 0 && !ftq_older(retire_queue[0].ftq, resolve_queue[i].payload.ftq)) begin
-          retire_blocked = 1;
+      // A retire names the youngest of the due entries at the head of the
+      // queue, so that entries due together retire in one transfer as a
+      // wide back end retires them. A uop resolves, and a vsetvl gets its
+      // return, before its entry retires. A retire held by ready low stays.
+      if (!(retire_valid_o && !retire_ready_i)) begin
+        retire_span = 0;
+        for (int k = 0; k < retire_queue.size() && retire_span == k; k++) begin
+          retire_blocked = retire_queue[k].not_before > cycle;
+          foreach (resolve_queue[i]) begin
+            if (!ftq_older(retire_queue[k].ftq, resolve_queue[i].payload.ftq)) retire_blocked = 1;
+          end
+          if (!retire_blocked) retire_span = k + 1;
+        end
+        if (retire_span > 0) begin
+          retire_valid_o <= 1'b1;
+          retire_ftq_o   <= retire_queue[retire_span-1].ftq;
+        end else begin
+          retire_valid_o <= 1'b0;
         end
       end
-      if (retire_queue.size() > 0 && retire_queue[0].not_before <= cycle && !retire_blocked) begin
-        retire_valid_o <= 1'b1;
-        retire_ftq_o   <= retire_queue[0].ftq;
-      end else begin
-        retire_valid_o <= 1'b0;
-      end
-      rename_ready_o <= config_h.chance(config_h.rename_ready_percent);
+      rename_ready_o <= config_h.chance(config_h.rename_ready_percent) && !ready_hold;
     end
   end
 
