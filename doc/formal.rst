@@ -156,7 +156,8 @@ pointers are free, so it covers every entry that the aligner could read.
 3.3 Results
 -----------
 
-The results of the last run are given in the following table.
+The results of the last run that passed, on the queue without the path
+choice and the loop-buffer side, are given in the following table.
 
 ========================  ===============================================
 property                  result
@@ -176,8 +177,12 @@ TailMatchesModel_P        proved unbounded
 ========================  ===============================================
 
 The twelve properties were proved on the queue before the path choice
-(``flu_ftq_path``) was added, in 2,452 s of wall time in a ``make formal``
-run. With the path choice in the queue, the proof reads it and assumes the
+(``flu_ftq_path``) and the loop-buffer side (``flu_ftq_loop``) were added,
+in 2,452 s of wall time in a ``make formal`` run. On the queue with both,
+and the loop-buffer inputs free, the last run fails FetchInOrder_P and
+FetchAllocated_P at step 7. That trace has not been analysed, and the
+proof needs an assumption for the loop buffer like the one for the uop
+cache, so ``make formal`` fails on the current queue. With the path choice in the queue, the proof reads it and assumes the
 uop cache disabled (``flu_formal_uc_off.sv``), so every entry takes the
 legacy path that the properties describe. The eleven properties other than
 PartialFlushKeepsFinal_P passed in that form in 973 s. The path choice
