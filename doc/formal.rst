@@ -180,9 +180,12 @@ The twelve properties were proved on the queue before the path choice
 (``flu_ftq_path``) and the loop-buffer side (``flu_ftq_loop``) were added,
 in 2,452 s of wall time in a ``make formal`` run. On the queue with both,
 and the loop-buffer inputs free, the last run fails FetchInOrder_P and
-FetchAllocated_P at step 7. That trace has not been analysed, and the
-proof needs an assumption for the loop buffer like the one for the uop
-cache, so ``make formal`` fails on the current queue. With the path choice in the queue, the proof reads it and assumes the
+FetchAllocated_P at step 7. With the loop-buffer inputs held idle, a
+bounded run of all twelve properties finds no failure in steps 0 to 9, so
+the failure comes from loop-buffer activity. The trace has not been
+analysed further. The proof needs a rule for the loop-buffer inputs, as it
+has one for the uop cache, and until then ``make formal`` fails on the
+current queue. With the path choice in the queue, the proof reads it and assumes the
 uop cache disabled (``flu_formal_uc_off.sv``), so every entry takes the
 legacy path that the properties describe. The eleven properties other than
 PartialFlushKeepsFinal_P passed in that form in 973 s. The path choice
