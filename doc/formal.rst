@@ -420,10 +420,17 @@ is checked as an assertion against the real predictor, decode and back-end
 model. A run fails on any property or assumption report. A top-level test
 of the known failures may fail its own measurement, but not a property.
 
-In the last run no property or assumption failed in the eight predictor
-runs or the 40 top-level tests, and all of them passed their own checks
-except the two known failures, hot_loop and
-mispredict_latency_uop_cache.
+On the design before the uop cache and the loop buffer were connected, no
+property or assumption failed in the eight predictor runs or the 40
+top-level tests. With both connected, the last run of the 76 top-level
+tests reports no failure of PartialFlushKeepsFinal_P or of the predictor
+properties, but FetchInOrder_P, FetchPc_P, FetchAllocated_P,
+FetchWithinBound_P and the back-end assumptions RetireSent_M,
+ResolveSent_M and DecodeRedirectSent_M fail in 69 of them. Those properties
+describe the legacy path, as the proof does with the uop cache off, and
+their reference model does not follow entries that the uop cache or the
+loop buffer deliver. ``make formal-sim`` therefore fails until the model
+follows those paths or the runs hold both off.
 
 The FTQ unit test with the properties bound (``dv/formal/ftq_sim.f``) is
 not part of the target. Its models drive inputs outside the assumptions on
