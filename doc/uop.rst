@@ -16,7 +16,8 @@ A compressed instruction decodes exactly as its 32-bit expansion, with
 ``len32`` cleared. An encoding that is not listed here as legal becomes a
 fault uop. The decoders never look at privilege, ``mstatus`` or ``vtype``, so
 legality that depends on machine state (CSR existence and access, FS and VS
-off, register-group alignment) is left to the sequencer ROM and the back end.
+off, register-group alignment) is left to the back end (doc/interface.rst,
+section 4.12).
 
 The tables below name instruction fields as in the RISC-V Instruction Set
 Manual: ``rd`` = inst[11:7], ``rs1`` = inst[19:15], ``rs2`` = inst[24:20],

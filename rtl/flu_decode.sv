@@ -36,7 +36,8 @@ module flu_decode
   `include "flu_assert.svh"
 
   // Legality does not depend on privilege or configuration. Privileged
-  // instructions go to the sequencer ROM, which checks them.
+  // instructions go to the sequencer ROM as legal uops, and the back end
+  // raises their faults.
   logic unused_state;
 
   assign unused_state = ^{context_i, cfg_i};
