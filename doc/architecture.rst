@@ -100,8 +100,8 @@ shared             flu_pkg, flu_top,            RAM wrappers place arrays over 4
                    flu_reset_sync
 =================  ===========================  =====================================================
 
-Some mechanisms are not built yet. The status of each is given below,
-together with what the front end does while a mechanism is missing.
+Every mechanism is built. The status of each is given below, together with
+what the front end does where a part of a mechanism is missing.
 
 ===========================  ==============  ======================================================
 mechanism                    status          behaviour while missing
@@ -114,7 +114,7 @@ tracker, uop queue,
 configuration
 uop cache                    in the RTL      straddling windows are never cached, and a restart
                                              target in parcel 15 is served by the legacy path
-loop buffer                  not built yet   the queue delivers each uop once
+loop buffer                  in the RTL      none (doc/uop_queue.rst)
 ===========================  ==============  ======================================================
 
 3 Prediction pipeline
@@ -444,7 +444,12 @@ queue locks the body when two consecutive iterations have identical
 windows, zero net stack delta, equal vtype at both ends and no ROM or sync
 uop. The predictor keeps writing FTQ entries. Each replayed uop takes the
 index of the matching new entry, and a prediction that differs from the
-locked windows ends the replay at that entry boundary.
+locked windows ends the replay at that entry boundary. The replay end
+writes the exit vtype and stack delta of the last replayed entry as the
+next entry's start values. An entry that ends with the first half of a
+straddling instruction is replayed only together with the entry after it,
+so a replay never ends on a carry-out. Detection, replay and the FTQ side
+are described in doc/uop_queue.rst.
 
 6.10 Configuration
 ------------------

@@ -89,10 +89,13 @@ DR-14  Two way reads per cycle across          high, target  Three way reads per
        ways, and a loop head at byte 24 with                 entries, and a victim rule that
        one fused pair is 11 uops in four                     covers three consecutive windows.
        ways.
-DR-15  A loop-buffer replay that ends          high, lost    Each locked entry keeps carry-out,    Top test lb_exit, a known failure (loop
-       mid-body at a predicted exit restores   instruction   exit vtype and exit delta, and the    buffer not built).
-       carry-out, vtype and stack delta set    or wrong      replay end writes them as the next
-       before the lock.                        crack         entry's start.
+DR-15  A loop-buffer replay that ends          high, lost    Each locked entry keeps exit vtype    Top test lb_exit (64 exits after the
+       mid-body at a predicted exit restores   instruction   and exit delta, and the replay end    straddle, 97 after the vsetvli) and the
+       carry-out, vtype and stack delta set    or wrong      writes them as the next entry's       queue's unit test (mid-body exits).
+       before the lock.                        crack         start. An entry that ends with an
+                                                             open half is replayed only with the
+                                                             entry after it, so a replay never
+                                                             ends on a carry-out.
 DR-16  A broadcast in the cycle of a           medium,       A broadcast in the check cycle fails  Top tests uc_check_inval and
        delivery check is not seen by it, and   stale hit or  the check, and cycle 1 also looks up  latency_uc_straddle, the latter a known
        a restart to parcel 15 has no cycle-1   latency       the next window when the target is    failure
