@@ -9,6 +9,8 @@
 # the copy as gate, in one partition with every output port compared. Exits 0 only when eqy
 # proves every partition equivalent. EQY_DEPTH (10) sets the sequential depth
 # of the local proofs, and the induction that follows them is unbounded.
+# EQY_MERGE=0 leaves eqy's own partitions, one per matched register, which
+# finishes where the single partition does not.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -35,15 +37,17 @@ read_design() {
   echo "[gate]"
   read_design "$tree"
   echo ""
-  echo "[partition *]"
-  echo "merge *"
-  echo ""
+  if [ "${EQY_MERGE:-1}" = 1 ]; then
+    echo "[partition *]"
+    echo "merge *"
+    echo ""
+  fi
   echo "[strategy sat]"
   echo "use sat"
   echo "depth ${EQY_DEPTH:-10}"
 } > "$tree/$id.eqy"
 
 cd "$tree"
-eqy -f -j 2 ${EQY_OPTIONS:-} "$id.eqy" > eqy.log 2>&1 || true
+eqy -f -j "${EQY_JOBS:-2}" ${EQY_OPTIONS:-} "$id.eqy" > eqy.log 2>&1 || true
 tail -3 eqy.log
 grep -q "Successfully proved designs equivalent" eqy.log
