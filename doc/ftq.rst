@@ -21,13 +21,27 @@ picks one flush per cycle, cuts and truncates the queue, restarts the
 predictor and fetch at the new target and drives the flush and restore
 outputs of the other units.
 
-The unit is made of four modules. ``flu_ftq`` holds the pointers, the
-flush select, training and the registered outputs. ``flu_ftq_store`` holds
-the entry fields in flops with per-slot write enables, since up to eight
-writers can land in one cycle, and provides the combinational read ports.
-``flu_ftq_fetch`` holds the fetch and prefetch request registers.
-``flu_ftq_path`` chooses the delivery path of each entry (section 10).
-Internal types and pointer helpers are in ``flu_ftq_pkg``.
+The unit is made of the nine modules in the following table. The store
+keeps the entry fields in flops with per-slot write enables, since up to
+eight writers can land in one cycle. Internal types and pointer helpers are
+in ``flu_ftq_pkg``.
+
+=================  ==========================================================
+module             holds
+=================  ==========================================================
+``flu_ftq``        head, retire and tail registers, port handshakes, entry
+                   read-port map, the other modules
+``flu_ftq_flush``  flush select, override pick, restart target, registered
+                   restart, flush, restore, context, fence and vtype outputs
+``flu_ftq_cut``    decode quiet, correction takes, the cut record, decode
+                   branch, sequencer checkpoint and untrain writes
+``flu_ftq_tail``   allocation, next tail and next retire pointer
+``flu_ftq_train``  training pick, training register and next head
+``flu_ftq_store``  entry fields and the combinational read ports
+``flu_ftq_fetch``  fetch and prefetch request registers
+``flu_ftq_path``   delivery path of each entry (section 10)
+``flu_ftq_loop``   FTQ side of the loop buffer
+=================  ==========================================================
 
 Every output to another unit comes from a register, except the read ports,
 ``bp_alloc_ready_o`` and ``bp_alloc_ftq_o``. A flush accepted in cycle 0

@@ -183,8 +183,6 @@ module flu_ftq
   localparam int unsigned LoopPort     = AuxPort + AuxInfoPorts;
   localparam int unsigned AllocLimit   = FtqDepth - PredWindows;
 
-  localparam logic [FtqIdxWidth:0] One = (FtqIdxWidth + 1)'(1);
-
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
@@ -197,12 +195,6 @@ module flu_ftq
   ftq_ptr_t      retire_d;
   ftq_ptr_t      tail_q;
   ftq_ptr_t      tail_d;
-  logic          pick_valid_q;
-  logic          pick_valid_d;
-  ftq_slot_t     pick_q;
-  logic          train_valid_q;
-  logic          train_valid_d;
-  bp_train_t     train_q;
 
   ftq_count_t    used;
   logic          alloc_space;
@@ -250,9 +242,9 @@ module flu_ftq
   ftq_ptr_t                info_ptr       [InfoPorts];
   ftq_info_t               info           [InfoPorts];
   ftq_mask_t               train_flags;
-  ftq_ptr_t                train_ptr;
+  ftq_slot_t               train_pick;
   bp_train_t               train_record;
-  ftq_ptr_t                ckpt_ptr;
+  ftq_slot_t               ckpt_ftq;
   bp_ckpt_t                ckpt_read;
   window_addr_t            branch_window;
   ftq_ptr_t                fetch_ptr;
@@ -323,9 +315,9 @@ module flu_ftq
     .info_ptr_i         (info_ptr),
     .info_o             (info),
     .train_o            (train_flags),
-    .train_ftq_i        (pick_q),
+    .train_ftq_i        (train_pick),
     .train_record_o     (train_record),
-    .ckpt_ftq_i         (ckpt_ptr.idx),
+    .ckpt_ftq_i         (ckpt_ftq),
     .ckpt_o             (ckpt_read),
     .branch_ftq_i       (resolve_i.ftq.idx),
     .branch_window_o    (branch_window),
@@ -335,439 +327,182 @@ module flu_ftq
   );
 
   // --------------------------------------------------------------------------
-  // Flush select
+  // Flush select and restart
   // --------------------------------------------------------------------------
 
-  logic                    flush_all_q;
-  fetch_flush_t            fetch_flush_q;
   logic                    decode_quiet;
   logic                    resolve_cut;
   logic                    decode_cut;
-  logic                    src_redirect;
   logic                    src_resolve;
   logic                    src_decode;
   logic                    restart_take;
   logic                    flush_back;
-  logic [UpdatePorts-1:0]  override_live;
   logic [UpdatePorts-1:0]  override_pick;
   logic                    override_any;
   ftq_ptr_t                override_tail  [UpdatePorts];
   ftq_ptr_t                restart_tail;
+  vaddr_t                  restart_pc;
+  logic                    restart_noncanonical;
+  vaddr_t                  resolve_return;
+  ftq_ptr_t                retire_step;
+  ftq_ptr_t                decode_tail;
 
-  // Ignore decode output while a full fetch-side flush is on the wires,
-  // because it belongs to the flushed path.
-  assign decode_quiet = (fetch_flush_q.valid && fetch_flush_q.all) || legacy_flush_o || lb_hold;
-
-  assign resolve_cut = resolve_fire && (resolve_i.kind == RES_MISPREDICT)
-                       && ftq_in_range(resolve_i.ftq, head_q, tail_q);
-  assign decode_cut  = dec_redirect_valid_i && !decode_quiet
-                       && ftq_in_range(dec_redirect_i.ftq, head_q, tail_q);
-
-  // Back-end and decode sources
-  assign src_redirect = redirect_fire;
-  assign src_resolve  = resolve_cut && !redirect_fire;
-  assign src_decode   = decode_cut && !resolve_cut && !redirect_fire;
-  assign restart_take = redirect_fire || resolve_cut || decode_cut;
-  assign flush_back   = redirect_fire || resolve_cut;
-
-  // The predictor's overrides arrive last, so each one's new tail and its
-  // effects are formed in parallel and a one-hot pick selects them at the end.
-  // BP2 wins over BP1, and the BP2 windows in order.
-  for (genvar port = 0; port < UpdatePorts; port++) begin : g_override
-    assign override_live[port] = update_valid[port] && update_data[port].overrides
-                                 && ftq_in_range(update_data[port].ftq, head_q, tail_q);
-    assign override_tail[port] = ftq_inc(update_data[port].ftq, One);
-  end
-
-  always_comb begin
-    logic earlier;
-    earlier = restart_take;
-    for (int port = 1; port < UpdatePorts; port++) begin
-      override_pick[port] = override_live[port] && !earlier;
-      earlier             = earlier || override_live[port];
-    end
-    override_pick[0] = override_live[0] && !earlier;
-  end
-
-  assign override_any = |override_pick;
+  flu_ftq_flush u_flush (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .redirect_fire_i        (redirect_fire),
+    .redirect_i             (redirect_i),
+    .resolve_fire_i         (resolve_fire),
+    .resolve_i              (resolve_i),
+    .resolve_return_i       (resolve_return),
+    .dec_redirect_valid_i   (dec_redirect_valid_i),
+    .dec_redirect_i         (dec_redirect_i),
+    .decode_quiet_i         (decode_quiet),
+    .update_valid_i         (update_valid),
+    .update_i               (update_data),
+    .head_i                 (head_q),
+    .tail_i                 (tail_q),
+    .tail_next_i            (tail_d),
+    .retire_step_i          (retire_step),
+    .decode_tail_i          (decode_tail),
+    .ckpt_ftq_o             (ckpt_ftq),
+    .ckpt_i                 (ckpt_read),
+    .resolve_cut_o          (resolve_cut),
+    .decode_cut_o           (decode_cut),
+    .src_resolve_o          (src_resolve),
+    .src_decode_o           (src_decode),
+    .restart_take_o         (restart_take),
+    .flush_back_o           (flush_back),
+    .restart_tail_o         (restart_tail),
+    .restart_pc_o           (restart_pc),
+    .restart_noncanonical_o (restart_noncanonical),
+    .override_pick_o        (override_pick),
+    .override_any_o         (override_any),
+    .override_tail_o        (override_tail),
+    .bp_restart_valid_o     (bp_restart_valid_o),
+    .bp_restart_o           (bp_restart_o),
+    .fetch_flush_o          (fetch_flush_o),
+    .flush_all_o            (flush_all_o),
+    .restore_valid_o        (restore_valid_o),
+    .restore_vstate_o       (restore_vstate_o),
+    .restore_sp_delta_o     (restore_sp_delta_o),
+    .restore_ftq_o          (restore_ftq_o),
+    .context_o              (context_o),
+    .fence_i_o              (fence_i_o),
+    .sfence_valid_o         (sfence_valid_o),
+    .sfence_o               (sfence_o),
+    .vtype_return_valid_o   (vtype_return_valid_o),
+    .vtype_return_tag_o     (vtype_return_tag_o),
+    .vtype_return_o         (vtype_return_o),
+    .decode_redirect_o      (decode_redirect_o),
+    .backend_redirect_o     (backend_redirect_o)
+  );
 
   // --------------------------------------------------------------------------
   // Corrections and cuts
   // --------------------------------------------------------------------------
 
-  parcel_t       resolve_end;
-  vaddr_t        resolve_return;
-  window_addr_t  branch_window_next;
-
-  // Kept off the parcel path, which waits for the branch mask
-  assign branch_window_next = branch_window + window_addr_t'(1);
-
-  // Corrections land only on entries older than the cut. A cut by decode or
-  // the back end replaces any correction of its own entry. The take ignores
-  // the predictor's valid bits and overrides, which arrive late. Every valid
-  // update lies at or before its own override, and a BP1 update beside a BP2
-  // override names an entry that the override drops, where the write is
-  // never read.
-  // Each pointer is compared with every cut in parallel, and the cut found
-  // picks the result.
-  function automatic logic update_below_cut(ftq_ptr_t ptr);
-    logic below_resolve;
-    logic below_decode;
-    below_resolve = ftq_before(ptr, resolve_i.ftq, head_q);
-    below_decode  = ftq_before(ptr, dec_redirect_i.ftq, head_q);
-    if (redirect_fire) begin
-      return 1'b0;
-    end else if (resolve_cut) begin
-      return below_resolve;
-    end else if (decode_cut) begin
-      return below_decode;
-    end
-    return 1'b1;
-  endfunction
-
-  always_comb begin
-    update_take[0] = ftq_in_range(bp1_update_i.ftq, head_q, tail_q)
-                     && update_below_cut(bp1_update_i.ftq);
-    for (int k = 0; k < PredWindows; k++) begin
-      update_take[k+1] = ftq_in_range(bp2_update_i[k].ftq, head_q, tail_q)
-                         && update_below_cut(bp2_update_i[k].ftq);
-    end
-  end
-
-  // The branch's last parcel follows from its echoed offset and length. A
-  // 32-bit transfer at offset -1 ends on parcel 0.
-  always_comb begin
-    logic signed [OffsetWidth:0] last;
-
-    last = (OffsetWidth + 1)'(resolve_i.offset) + (OffsetWidth + 1)'(resolve_i.len32);
-    resolve_end = (last < 0) ? '0 : parcel_t'(last);
-    if (resolve_end == parcel_t'(Parcels - 1)) begin
-      resolve_return = {branch_window_next, {WindowLsb{1'b0}}};
-    end else begin
-      resolve_return = {branch_window, resolve_end + parcel_t'(1), 1'b0};
-    end
-  end
-
-  always_comb begin
-    cut_valid = src_resolve || src_decode;
-    if (src_resolve) begin
-      cut = '{
-        ftq:        resolve_i.ftq,
-        pred:       '{
-          end_parcel: resolve_end,
-          taken:      resolve_i.taken,
-          cf:         resolve_i.cf,
-          target:     resolve_i.target[VaWidth-1:0]
-        },
-        mispredict: 1'b1
-      };
-    end else begin
-      cut = '{
-        ftq:        dec_redirect_i.ftq,
-        pred:       '{
-          end_parcel: dec_redirect_i.end_parcel,
-          taken:      dec_redirect_i.taken,
-          cf:         dec_redirect_i.cf,
-          target:     dec_redirect_i.target
-        },
-        mispredict: 1'b0
-      };
-    end
-  end
-
-  // Decode-side writes stop with the flush that drops their path
-  always_comb begin
-    for (int k = 0; k < DecodeWidth; k++) begin
-      branch_take[k] = dec_cf_valid_i[k] && !decode_quiet
-                       && !redirect_fire
-                       && ftq_in_range(dec_cf_i[k].ftq, head_q, tail_q);
-    end
-  end
-
-  assign seq_take = seq_ckpt_valid_i && ftq_in_range(seq_ckpt_ftq_i, head_q, tail_q);
-
-  // Trap, fence.i and sfence.vma entries free without training
-  assign untrain_valid = redirect_fire && redirect_i.ftq_valid
-                         && ((redirect_i.kind == RDR_TRAP)
-                             || (redirect_i.kind == RDR_FENCE_I)
-                             || (redirect_i.kind == RDR_SFENCE_VMA))
-                         && ftq_in_range(redirect_i.ftq, head_q, tail_q);
+  flu_ftq_cut u_cut (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .head_i           (head_q),
+    .tail_i           (tail_q),
+    .fetch_flush_i    (fetch_flush_o),
+    .legacy_flush_i   (legacy_flush_o),
+    .lb_hold_i        (lb_hold),
+    .redirect_fire_i  (redirect_fire),
+    .redirect_i       (redirect_i),
+    .resolve_i        (resolve_i),
+    .dec_redirect_i   (dec_redirect_i),
+    .resolve_cut_i    (resolve_cut),
+    .decode_cut_i     (decode_cut),
+    .src_resolve_i    (src_resolve),
+    .src_decode_i     (src_decode),
+    .decode_quiet_o   (decode_quiet),
+    .update_i         (update_data),
+    .update_take_o    (update_take),
+    .branch_window_i  (branch_window),
+    .cut_valid_o      (cut_valid),
+    .cut_o            (cut),
+    .resolve_return_o (resolve_return),
+    .dec_cf_valid_i   (dec_cf_valid_i),
+    .dec_cf_i         (dec_cf_i),
+    .branch_take_o    (branch_take),
+    .seq_ckpt_valid_i (seq_ckpt_valid_i),
+    .seq_ckpt_ftq_i   (seq_ckpt_ftq_i),
+    .seq_take_o       (seq_take),
+    .untrain_valid_o  (untrain_valid)
+  );
 
   // --------------------------------------------------------------------------
-  // Allocation
-  // --------------------------------------------------------------------------
-
-  logic                    strong_block;
-  logic                    override_block;
-  logic                    alloc_room;
-  ftq_ptr_t                alloc_tail;
-
-  // Any flush request blocks allocation, checked or not, to keep the
-  // inputs' range compare out of the ready path.
-  always_comb begin
-    strong_block   = redirect_valid_i
-                     || (resolve_valid_i && (resolve_i.kind == RES_MISPREDICT))
-                     || (dec_redirect_valid_i && !decode_quiet);
-    override_block = bp1_update_valid_i && bp1_update_i.overrides;
-    for (int k = 0; k < PredWindows; k++) begin
-      override_block = override_block || (bp2_update_valid_i[k] && bp2_update_i[k].overrides);
-    end
-  end
-
-  assign alloc_room       = started_q && alloc_space && !strong_block;
-  assign bp_alloc_ready_o = alloc_room && !override_block;
-  assign bp_alloc_ftq_o   = tail_q;
-  assign alloc_fire       = bp_alloc_valid_i & {PredWindows{bp_alloc_ready_o}};
-
-  // Tail after this cycle's allocation, from the contiguous valid bits
-  always_comb begin
-    alloc_tail = tail_q;
-    for (int k = 0; k < PredWindows; k++) begin
-      if (bp_alloc_valid_i[k]) begin
-        alloc_tail = ftq_inc(tail_q, (FtqIdxWidth + 1)'(k + 1));
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Tail and retire pointers
+  // Allocation, tail and retire pointers
   // --------------------------------------------------------------------------
 
   logic      retire_take;
-  ftq_ptr_t  retire_step;
-  ftq_ptr_t  decode_tail;
-  ftq_ptr_t  decode_retire;
-  ftq_ptr_t  override_retire [UpdatePorts];
   ftq_ptr_t  override_pick_tail;
-  ftq_ptr_t  override_pick_retire;
 
-  assign retire_take = retire_fire && ftq_in_range(retire_ftq_i, retire_q, tail_q);
-  assign retire_step = retire_take ? ftq_inc(retire_ftq_i, One) : retire_q;
-  assign decode_tail = ftq_inc(dec_redirect_i.ftq, One);
+  flu_ftq_tail u_tail (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .started_i            (started_q),
+    .alloc_space_i        (alloc_space),
+    .head_i               (head_q),
+    .retire_i             (retire_q),
+    .tail_i               (tail_q),
+    .retire_next_o        (retire_d),
+    .tail_next_o          (tail_d),
+    .redirect_valid_i     (redirect_valid_i),
+    .resolve_valid_i      (resolve_valid_i),
+    .resolve_kind_i       (resolve_i.kind),
+    .dec_redirect_valid_i (dec_redirect_valid_i),
+    .dec_redirect_ftq_i   (dec_redirect_i.ftq),
+    .decode_quiet_i       (decode_quiet),
+    .update_valid_i       (update_valid),
+    .update_i             (update_data),
+    .src_decode_i         (src_decode),
+    .restart_take_i       (restart_take),
+    .restart_tail_i       (restart_tail),
+    .override_any_i       (override_any),
+    .override_pick_i      (override_pick),
+    .override_tail_i      (override_tail),
+    .override_pick_tail_o (override_pick_tail),
+    .decode_tail_o        (decode_tail),
+    .bp_alloc_valid_i     (bp_alloc_valid_i),
+    .bp_alloc_ready_o     (bp_alloc_ready_o),
+    .alloc_fire_o         (alloc_fire),
+    .retire_fire_i        (retire_fire),
+    .retire_ftq_i         (retire_ftq_i),
+    .retire_take_o        (retire_take),
+    .retire_step_o        (retire_step)
+  );
 
-  // A decode redirect or an override can name an entry that retires in the
-  // same cycle, so the retire pointer is clamped to its new tail. A
-  // resolution cannot (asserted), and a trap-and-redirect cuts at the retire
-  // pointer itself.
-  assign decode_retire = ftq_before(decode_tail, retire_step, head_q) ? decode_tail : retire_step;
-
-  for (genvar port = 0; port < UpdatePorts; port++) begin : g_override_retire
-    assign override_retire[port] = ftq_before(override_tail[port], retire_step, head_q)
-                                   ? override_tail[port] : retire_step;
-  end
-
-  always_comb begin
-    override_pick_tail   = '0;
-    override_pick_retire = '0;
-    for (int port = 0; port < UpdatePorts; port++) begin
-      override_pick_tail   = override_pick_tail | ({$bits(ftq_ptr_t){override_pick[port]}}
-                                                   & override_tail[port]);
-      override_pick_retire = override_pick_retire | ({$bits(ftq_ptr_t){override_pick[port]}}
-                                                     & override_retire[port]);
-    end
-  end
-
-  // An override request that is not live still holds back allocation
-  always_comb begin
-    if (restart_take) begin
-      tail_d = restart_tail;
-    end else if (override_any) begin
-      tail_d = override_pick_tail;
-    end else if (override_block) begin
-      tail_d = tail_q;
-    end else if (alloc_room) begin
-      tail_d = alloc_tail;
-    end else begin
-      tail_d = tail_q;
-    end
-
-    if (src_decode) begin
-      retire_d = decode_retire;
-    end else if (override_any) begin
-      retire_d = override_pick_retire;
-    end else begin
-      retire_d = retire_step;
-    end
-  end
+  assign bp_alloc_ftq_o = tail_q;
 
   // --------------------------------------------------------------------------
   // Training and freeing
   // --------------------------------------------------------------------------
 
-  ftq_mask_t  train_pending;
-  logic       pick_wanted;
-  logic       pick_free;
-  logic       train_free;
-  ftq_ptr_t   head_step;
+  ftq_ptr_t head_step;
 
-  // The oldest retired entry with something to train is picked in one cycle
-  // and its record is read in the next, so the search sees only registers.
-  // The picked entry stays at the head until the read, so that its slot
-  // cannot be allocated while it waits for the training register. A trap
-  // that names it in the pick cycle clears its train flag, and the read
-  // cycle then frees it without training.
-  assign train_pending = train_flags & ftq_range_mask(head_q, retire_q)
-                         & ~ftq_onehot(pick_valid_q, head_q.idx);
-  assign train_ptr     = ftq_first(train_pending, head_q);
-  assign pick_wanted   = train_flags[pick_q];
-  assign train_free    = !train_valid_q || bp_train_ready_i;
-  assign pick_free     = !pick_valid_q || train_free || !pick_wanted;
-
-  always_comb begin
-    train_valid_d = train_valid_q && !bp_train_ready_i;
-    if (pick_valid_q && pick_wanted && train_free) begin
-      train_valid_d = 1'b1;
-    end
-
-    pick_valid_d = 1'b0;
-    if (!pick_free) begin
-      head_step    = head_q;
-      pick_valid_d = 1'b1;
-    end else if (train_pending != '0) begin
-      head_step    = train_ptr;
-      pick_valid_d = 1'b1;
-    end else begin
-      head_step = retire_q;
-    end
-  end
-
-  // Head clamped to the new tail of a cut among retired entries. Whether a
-  // cut lies before the step is found from the pending mask in parallel with
-  // the search, so that the clamp does not wait for the picked pointer.
-  function automatic logic head_cut(ftq_ptr_t cut_tail);
-    if (!pick_free) begin
-      return 1'b0;
-    end else if (train_pending != '0) begin
-      return (train_pending & ftq_range_mask(head_q, cut_tail)) == '0;
-    end
-    return ftq_before(cut_tail, retire_q, head_q);
-  endfunction
-
-  logic [UpdatePorts-1:0]  override_clamp;
-  logic                    head_clamp;
-
-  for (genvar port = 0; port < UpdatePorts; port++) begin : g_override_head
-    assign override_clamp[port] = head_cut(override_tail[port]);
-  end
-
-  always_comb begin
-    if (src_decode) begin
-      head_clamp = head_cut(decode_tail);
-      head_d     = head_clamp ? decode_tail : head_step;
-    end else begin
-      head_clamp = |(override_pick & override_clamp);
-      head_d     = head_clamp ? override_pick_tail : head_step;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_valid_q  <= 1'b0;
-      train_valid_q <= 1'b0;
-    end else begin
-      pick_valid_q  <= pick_valid_d;
-      train_valid_q <= train_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_q <= '0;
-    end else if (pick_free && (train_pending != '0)) begin
-      pick_q <= train_ptr.idx;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pick_valid_q && pick_wanted && train_free) begin
-      train_q <= train_record;
-    end
-  end
-
-  assign bp_train_valid_o = train_valid_q;
-  assign bp_train_o       = train_q;
-
-  // --------------------------------------------------------------------------
-  // Restart target
-  // --------------------------------------------------------------------------
-
-  vaddr_t      restart_pc;
-  logic        restart_noncanonical;
-  logic        ckpt_live;
-  bp_restart_t restart_d;
-
-  // An override of the youngest entry drops nothing and sends no flush. In a
-  // full queue its flush pointer would sit a whole depth from the head, which
-  // ftq_older cannot order in the units downstream.
-  logic [UpdatePorts-1:0] override_cuts;
-  logic                   override_drops;
-
-  for (genvar port = 0; port < UpdatePorts; port++) begin : g_override_cuts
-    assign override_cuts[port] = (override_tail[port] != tail_q);
-  end
-
-  assign override_drops = |(override_pick & override_cuts);
-
-  // A trap that names no entry restarts from the youngest entry's history.
-  // The restart fields leave out the predictor's overrides, which never
-  // restart and arrive late.
-  always_comb begin
-    if (redirect_fire) begin
-      ckpt_ptr     = redirect_i.ftq_valid ? redirect_i.ftq : ftq_inc(tail_q, '1);
-      restart_tail = retire_step;
-    end else if (resolve_cut) begin
-      ckpt_ptr     = resolve_i.ftq;
-      restart_tail = ftq_inc(resolve_i.ftq, One);
-    end else begin
-      ckpt_ptr     = dec_redirect_i.ftq;
-      restart_tail = decode_tail;
-    end
-    ckpt_live = ftq_in_range(ckpt_ptr, head_q, tail_q);
-  end
-
-  always_comb begin
-    if (src_redirect) begin
-      restart_pc           = redirect_i.target[VaWidth-1:0];
-      restart_noncanonical = target_noncanonical(redirect_i.target[63:38], redirect_i.priv,
-                                                 redirect_i.satp.mode);
-    end else if (src_resolve) begin
-      restart_pc           = resolve_i.target[VaWidth-1:0];
-      restart_noncanonical = target_noncanonical(resolve_i.target[63:38], context_o.priv,
-                                                 context_o.satp.mode);
-    end else begin
-      restart_pc           = dec_redirect_i.target;
-      restart_noncanonical = 1'b0;
-    end
-
-    restart_d.pc          = restart_pc;
-    restart_d.next_ftq    = restart_tail;
-    restart_d.ckpt        = ckpt_live ? ckpt_read : '0;
-    restart_d.apply       = !src_redirect;
-    restart_d.cf          = CF_NONE;
-    restart_d.taken       = 1'b0;
-    restart_d.return_addr = '0;
-    if (src_resolve) begin
-      restart_d.cf          = resolve_i.cf;
-      restart_d.taken       = resolve_i.taken;
-      restart_d.return_addr = resolve_return;
-    end else if (src_decode) begin
-      restart_d.cf          = dec_redirect_i.cf;
-      restart_d.taken       = dec_redirect_i.taken;
-      restart_d.return_addr = dec_redirect_i.return_addr;
-    end
-  end
-
-  // Bits above the virtual address must extend it under translation and be
-  // zero without it (machine mode or Bare)
-  function automatic logic target_noncanonical(logic [63:38] upper, priv_e priv,
-                                               satp_mode_e mode);
-    if ((priv == PRIV_M) || (mode == SATP_BARE)) begin
-      return upper[63:VaWidth] != '0;
-    end else if (mode == SATP_SV39) begin
-      return (upper != '0) && (upper != '1);
-    end
-    return (upper[63:VaWidth-1] != '0) && (upper[63:VaWidth-1] != '1);
-  endfunction
+  flu_ftq_train u_train (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .head_i               (head_q),
+    .retire_i             (retire_q),
+    .src_decode_i         (src_decode),
+    .decode_tail_i        (decode_tail),
+    .override_pick_i      (override_pick),
+    .override_tail_i      (override_tail),
+    .override_pick_tail_i (override_pick_tail),
+    .head_step_o          (head_step),
+    .head_next_o          (head_d),
+    .train_flags_i        (train_flags),
+    .pick_o               (train_pick),
+    .train_record_i       (train_record),
+    .bp_train_valid_o     (bp_train_valid_o),
+    .bp_train_o           (bp_train_o),
+    .bp_train_ready_i     (bp_train_ready_i)
+  );
 
   // --------------------------------------------------------------------------
   // Loop buffer
@@ -865,7 +600,7 @@ module flu_ftq
     .restart_i             (restart_take),
     .restart_tail_i        (restart_tail),
     .restart_pc_i          (restart_pc),
-    .restart_suppress_i    (src_redirect && (redirect_i.kind == RDR_FUSE_SUPPRESS)),
+    .restart_suppress_i    (redirect_fire && (redirect_i.kind == RDR_FUSE_SUPPRESS)),
     .restart_back_i        (flush_back),
     .cut_i                 (override_any),
     .cut_tail_i            (override_pick_tail),
@@ -938,120 +673,24 @@ module flu_ftq
   // Registers
   // --------------------------------------------------------------------------
 
-  logic         restart_valid_q;
-  bp_restart_t  restart_q;
-  logic         restore_valid_q;
-  vstate_t      restore_vstate_q;
-  sp_delta_t    restore_sp_delta_q;
-  ftq_ptr_t     restore_ftq_q;
-  context_t     context_q;
-  logic         fence_i_q;
-  logic         sfence_valid_q;
-  sfence_t      sfence_q;
-  logic         vtype_valid_q;
-  vset_tag_t    vtype_tag_q;
-  vtype_t       vtype_q;
-  logic         decode_redirect_q;
-  logic         backend_redirect_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q          <= 1'b0;
-      head_q             <= '0;
-      retire_q           <= '0;
-      tail_q             <= '0;
-      restart_valid_q    <= 1'b0;
-      flush_all_q        <= 1'b0;
-      fetch_flush_q      <= '0;
-      restore_valid_q    <= 1'b0;
-      context_q          <= '{priv: PRIV_M, satp: '0, single_step: 1'b0};
-      fence_i_q          <= 1'b0;
-      sfence_valid_q     <= 1'b0;
-      vtype_valid_q      <= 1'b0;
-      decode_redirect_q  <= 1'b0;
-      backend_redirect_q <= 1'b0;
+      started_q <= 1'b0;
+      head_q    <= '0;
+      retire_q  <= '0;
+      tail_q    <= '0;
     end else begin
-      started_q          <= started_q || redirect_fire;
-      head_q             <= head_d;
-      retire_q           <= retire_d;
-      tail_q             <= tail_d;
-      restart_valid_q    <= restart_take;
-      flush_all_q        <= flush_back;
-      fetch_flush_q      <= '{
-        valid: restart_take || override_drops,
-        all:   restart_take,
-        from:  tail_d
-      };
-      restore_valid_q    <= flush_back;
-      if (src_redirect) begin
-        context_q <= '{
-          priv:        redirect_i.priv,
-          satp:        redirect_i.satp,
-          single_step: redirect_i.single_step
-        };
-      end
-      fence_i_q          <= redirect_fire && (redirect_i.kind == RDR_FENCE_I);
-      sfence_valid_q     <= redirect_fire && (redirect_i.kind == RDR_SFENCE_VMA);
-      vtype_valid_q      <= resolve_fire && (resolve_i.kind == RES_VTYPE);
-      decode_redirect_q  <= src_decode;
-      backend_redirect_q <= flush_back;
+      started_q <= started_q || redirect_fire;
+      head_q    <= head_d;
+      retire_q  <= retire_d;
+      tail_q    <= tail_d;
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    if (restart_take) begin
-      restart_q <= restart_d;
-    end
-    if (src_redirect) begin
-      restore_vstate_q   <= redirect_i.vstate;
-      restore_sp_delta_q <= redirect_i.sp_delta;
-      restore_ftq_q      <= redirect_i.ftq_valid ? redirect_i.ftq : head_q;
-    end else if (src_resolve) begin
-      restore_vstate_q   <= resolve_i.vstate;
-      restore_sp_delta_q <= resolve_i.sp_delta;
-      restore_ftq_q      <= resolve_i.ftq;
-    end
-    if (redirect_fire && (redirect_i.kind == RDR_SFENCE_VMA)) begin
-      sfence_q <= '{
-        addr_valid: redirect_i.sfence_addr_valid,
-        addr:       redirect_i.sfence_addr[VaWidth-1:0],
-        asid_valid: redirect_i.sfence_asid_valid,
-        asid:       redirect_i.sfence_asid
-      };
-    end
-    if (resolve_fire && (resolve_i.kind == RES_VTYPE)) begin
-      vtype_tag_q <= resolve_i.vstate.tag;
-      vtype_q     <= resolve_i.vstate.vtype;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Outputs
-  // --------------------------------------------------------------------------
-
-  assign bp_restart_valid_o   = restart_valid_q;
-  assign bp_restart_o         = restart_q;
-  assign flush_all_o          = flush_all_q;
-  assign fetch_flush_o        = fetch_flush_q;
-  assign restore_valid_o      = restore_valid_q;
-  assign restore_vstate_o     = restore_vstate_q;
-  assign restore_sp_delta_o   = restore_sp_delta_q;
-  assign restore_ftq_o        = restore_ftq_q;
-  assign context_o            = context_q;
-  assign fence_i_o            = fence_i_q;
-  assign sfence_valid_o       = sfence_valid_q;
-  assign sfence_o             = sfence_q;
-  assign vtype_return_valid_o = vtype_valid_q;
-  assign vtype_return_tag_o   = vtype_tag_q;
-  assign vtype_return_o       = vtype_q;
-  assign decode_redirect_o    = decode_redirect_q;
-  assign backend_redirect_o   = backend_redirect_q;
 
   // Fields the queue does not use
   logic unused_fields;
 
-  assign unused_fields = ^{redirect_i.offset, dec_redirect_i.kind, dec_redirect_i.offset,
-                          refetch_ptr_i.wrap};
+  assign unused_fields = ^{refetch_ptr_i.wrap};
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -1082,21 +721,11 @@ module flu_ftq
                    || (ftq_distance(head_q, redirect_i.ftq) > ftq_count_t'(FtqDepth))))
 
   // Handshakes
-  `FLU_ASSERT(TrainStable_A,
-              (bp_train_valid_o && !bp_train_ready_i)
-              |=> (bp_train_valid_o && $stable(bp_train_o)))
   `FLU_ASSERT(RestartWithFetch_A,
               bp_restart_valid_o
               |-> (fetch_req_valid_o && fetch_req_o.redirect
                    && (fetch_req_o.ftq == bp_restart_o.next_ftq)
                    && (fetch_req_o.pc == bp_restart_o.pc)))
-
-  // Flush outputs
-  `FLU_ASSERT(RestoreWithFlush_A, restore_valid_o == flush_all_o)
-  `FLU_ASSERT(FlushAllIsWhole_A, flush_all_o |-> (fetch_flush_o.valid && fetch_flush_o.all))
-  `FLU_ASSERT(FenceWithFlush_A, (fence_i_o || sfence_valid_o) |-> flush_all_o)
-  `FLU_ASSERT(RestartWithWholeFlush_A,
-              bp_restart_valid_o == (fetch_flush_o.valid && fetch_flush_o.all))
 
   `FLU_ASSERT_KNOWN(RedirectValidKnown_A, redirect_valid_i)
   `FLU_ASSERT_KNOWN(ResolveValidKnown_A, resolve_valid_i)
@@ -1106,11 +735,6 @@ module flu_ftq
               ((bp_alloc_valid_i + PredWindows'(1)) & bp_alloc_valid_i) == '0)
 
   `FLU_COVER(QueueFull_C, used == ftq_count_t'(FtqDepth))
-  `FLU_COVER(TripleAlloc_C, alloc_fire == '1)
-  `FLU_COVER(ResolveDropped_C,
-             resolve_fire && (resolve_i.kind == RES_MISPREDICT) && !resolve_cut)
-  `FLU_COVER(RedirectWithResolve_C, redirect_fire && resolve_cut)
   `FLU_COVER(RedirectWithRetire_C, redirect_fire && retire_take)
-  `FLU_COVER(Bp2Override_C, |override_pick[UpdatePorts-1:1])
 
 endmodule
