@@ -53,8 +53,20 @@ the exclusions of section 3.
 2 Results
 =========
 
-The following figures were measured with ``make coverage``. The target was
-met. Every run passed except the four known failures of dv/top/known_failures
+The latest ``make coverage``, made after the uop cache and the loop buffer
+were connected to the top, measured 99.2 % of the lines (3,302 of 3,327)
+and 97.6 % of the branches (1,578 of 1,616) on the runs that passed, and
+failed. The sequencer testbench did not build under Verilator, because a
+function called a task (fixed since, not rerun in this flow). Top tests
+ras_repair and ras_repair_uc saw one return mispredicted after the RAS
+repair, and uc_vtype_exit did not reach its preconditions, where all three
+pass in the simulator. Five files were below 90 % of their branches:
+flu_ftq.sv (89.3 %), flu_icache_f3.sv (75.0 %), and flu_seq_desc.sv,
+flu_seq_step.sv and flu_seq_vtype.sv, which lacked their unit test. The run
+took 1,238 s.
+
+The figures below are those of the run before the connection. The target
+was met. Every run passed except the four known failures of dv/top/known_failures
 (``hot_loop``, ``mispredict_latency_uop_cache``, ``vsetvl_tags`` and
 ``masked_fma``), which failed as they do on the simulator and are left out
 of the figures.

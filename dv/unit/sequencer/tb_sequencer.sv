@@ -621,11 +621,11 @@ module tb_sequencer;
   int        round_end;
   int        fma_want                  [$       ];
 
-  task automatic fail(string what);
+  function automatic void fail(string what);
     errors++;
     $error("cycle %0d: %s", cycle, what);
     if (errors > 20) $fatal(1, "too many errors");
-  endtask
+  endfunction
 
   function automatic bit is_vsetvl(int inst);
     return (stream[inst].d.uop.cls == CLS_VSET) && (stream[inst].d.uop.op == OP_VSETVL);
