@@ -60,10 +60,10 @@ formal build reduces them to a 4-entry FTQ, a 2-set by 2-way uop cache and
 unit               modules                      storage
 =================  ===========================  =====================================================
 FTQ and redirect   flu_ftq, flu_ftq_store,      64 entries in flops holding window address, start and end
-control            flu_ftq_fetch, flu_ftq_path  parcel, predicted next PC, taken flag, branch slots
-                                                seen by decode, history and RAS checkpoint, vtype
-                                                and stack delta at entry start, resolve record,
-                                                uop-cache hit mark
+control            flu_ftq_fetch, flu_ftq_path, parcel, predicted next PC, taken flag, branch slots
+                   flu_ftq_loop, flu_ftq_flush, seen by decode, history and RAS checkpoint, vtype
+                   flu_ftq_cut, flu_ftq_tail,   and stack delta at entry start, resolve record,
+                   flu_ftq_train                uop-cache hit mark
 branch prediction  flu_bpu, flu_l0_btb,         L0 BTB of 32 entries, fully associative, in flops.
                    flu_btb, flu_tage,           Main BTB of 4,096 entries in four banks selected by
                    flu_ind_pred, flu_ras        window address bits [6:5], each 256 sets x 4 ways
@@ -91,9 +91,10 @@ uop cache          flu_uop_cache and its        64 sets x 8 ways x 8 uops. Tags,
                    flu_uc_fill_port             1,024 bits (four 64 x 256 macros), one set per row.
                                                 One fill buffer of three ways. I-cache (set, way)
                                                 of each FTQ entry's window for the fill.
-uop queue          flu_uop_queue                128 uops in flops in eight banks, 8 writes and 6
-                                                reads per cycle. The loop buffer replays from the
-                                                queue storage.
+uop queue          flu_uop_queue,               128 uops in flops in eight banks, 8 writes and 6
+                   flu_uop_queue_loop           reads per cycle. The loop buffer replays from the
+                                                queue storage and keeps a table of 16 locked
+                                                entries.
 configuration      flu_csr                      control registers (doc/registers.rst)
 shared             flu_pkg, flu_top,            RAM wrappers place arrays over 4,096 bits in ASAP7
                    flu_ram_sp, flu_ram_flop,    fakeram macros and smaller ones in flops
