@@ -636,7 +636,9 @@ used the line for a carried half. A busy miss buffer for the line is
 killed, and a fetch waiting on it makes a new request. A window read before
 the transfer can still be delivered, and uops already past the fetch stage
 are kept, because the invalidation orders fetches and does not flush the
-pipeline.
+pipeline. A loop-buffer replay consists of such uops, so an invalidation
+does not end it. A replay of old code ends at a fence.i or at any other
+exit of doc/uop_queue.rst.
 
 4.10 Configuration access
 -------------------------
