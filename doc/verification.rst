@@ -506,7 +506,7 @@ The following results were measured at seed 1 with ``make top-tests``.
 test                           result   note
 =============================  =======  ==================================================
 straight_ipc to asid_switch    pass     13 tests
-mispredict_latency_uop_cache   pass     37 warm redirects, all from the uop cache
+mispredict_latency_uop_cache   pass     36 warm redirects, all from the uop cache
 fusion_sp, sp_adjust_trap      pass     a wrong-path read outside memory is answered
                                         with DECERR (doc/interface.rst, section 4.8)
 inval_fetch, inval_fill,       pass     32 patches each, every fill of the old line held
@@ -538,16 +538,19 @@ eleven ``_uc`` variants        pass     fence_i_line_uc and asid_switch_uc witho
                                         delivery check: smcfence clears the uop cache
                                         before every pass and every window of asid holds
                                         an ecall
-hot_fuse_28                    known    4.500 of 6 slots
-                               failure
+hot_fuse_28                    pass     6.000 of 6 slots, every measured uop from the uop
+                                        cache
+uc_vtype_exit                  pass     48 shortened hits and 307 shared windows from the
+                                        uop cache, no wrong crack
+hot_loop_lb,                   pass     6.000 of 6 slots each, every measured uop replayed
+hot_loop_lb_legacy                      by the loop buffer
+lb_exit, lb_call, lb_fence_i,  pass     lb_exit 64 exits after the straddle and 97 after
+lb_inval                                the vsetvli, lb_call no return mispredict after
+                                        the 20th pass, lb_inval 20 invalidations in replay
 latency_uc_straddle            known    no uop-cache delivery at a straddling target
                                failure
 uc_straddle_switch,            known    a window with a carried half never hits
 uc_carried_patch               failure
-uc_vtype_exit                  known    the join window, cached under LMUL 4, delivered
-                               failure  with 4 uops where LMUL 1 needs one
-hot_loop_lb to lb_inval        known    the loop buffer is not connected
-                               failure
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
@@ -559,10 +562,12 @@ test                            target                        measured
 hot_loop                        5.6 of 6 slots per cycle      6.000
 hot_fuse_20                     5.6 of 6 slots per cycle      6.000
 hot_fuse_24                     5.6 of 6 slots per cycle      6.000
-hot_fuse_28                     5.6 of 6 slots per cycle      4.500
+hot_fuse_28                     5.6 of 6 slots per cycle      6.000
 hot_wide_24                     5.6 of 6 slots per cycle      6.000
 uc_two_ways                     5.6 of 6 slots per cycle      6.000
-mispredict_latency_uop_cache    5 cycles or fewer             5, 37 redirects
+mispredict_latency_uop_cache    5 cycles or fewer             5, 36 redirects
+hot_loop_lb                     5.6 of 6 slots per cycle      6.000
+hot_loop_lb_legacy              5.6 of 6 slots per cycle      6.000
 latency_uc_straddle             5 cycles or fewer             9, 39 redirects, none from
                                                               the uop cache
 ==============================  ============================  ==========================
