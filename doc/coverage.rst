@@ -59,8 +59,10 @@ and 97.6 % of the branches (1,578 of 1,616) on the runs that passed, and
 failed. The sequencer testbench did not build under Verilator, because a
 function called a task (fixed since, not rerun in this flow). Top tests
 ras_repair and ras_repair_uc saw one return mispredicted after the RAS
-repair, and uc_vtype_exit did not reach its preconditions, where all three
-pass in the simulator. Five files were below 90 % of their branches:
+repair, because the return was looked up before its first BTB write after
+the predictor's sweep, and uc_vtype_exit did not reach its preconditions,
+where all three pass in the simulator. ras_repair now starts its program
+after the sweep and passes under Verilator when run by hand. Five files were below 90 % of their branches:
 flu_ftq.sv (89.3 %), flu_icache_f3.sv (75.0 %), and flu_seq_desc.sv,
 flu_seq_step.sv and flu_seq_vtype.sv, which lacked their unit test. The run
 took 1,238 s.

@@ -318,7 +318,9 @@ backpressure                  latency       program order with rename ready in 4
 reset_traffic                 latency       reset with a burst or walk in flight, no        redirect and invalidation in
                                             ready while in reset, clean rerun               the first cycle after reset
 ras_repair                    ras           no return mispredict after the mispredict of    repair ten calls deep
-                                            the deepest branch
+                                            the deepest branch, program started after the
+                                            predictor's sweep so that the returns are
+                                            trained
 fence_i_fill                  fencei        patched instruction executed after fence.i,     fence.i with a burst in flight
                                             L2 latency 60 to 120 cycles; the first fence.i
                                             is held until the burst of the patched line,

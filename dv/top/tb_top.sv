@@ -846,6 +846,9 @@ module tb_top;
   task automatic test_ras_repair();
     int unsigned return_mispredicts;
     configure(settings);
+    // The returns must be in the BTB before the deep mispredict, and the
+    // tables are written only after the sweep that follows reset
+    wait_bp_ready();
     start_and_finish();
     return_mispredicts = backend.mispredicts_after(symbols_h.get("deep_branch"), CF_RET);
     $display("result: %0d return mispredicts after the repaired branch", return_mispredicts);
