@@ -541,9 +541,13 @@ module flu_ftq
   // Fetch and prefetch requests
   // --------------------------------------------------------------------------
 
-  ftq_ptr_t fetch_unsent;
-  vaddr_t   fetch_pc;
-  vaddr_t   prefetch_pc;
+  ftq_ptr_t  fetch_unsent;
+  vaddr_t    fetch_pc;
+  vaddr_t    prefetch_pc;
+  ftq_mask_t hole;
+  logic      translate;
+
+  assign translate = (context_o.priv != PRIV_M) && (context_o.satp.mode != SATP_BARE);
 
   assign fetch_pc    = {info[FetchPort].window, parcel_t'(info[FetchPort].start), 1'b0};
   assign prefetch_pc = {info[PrefetchPort].window, parcel_t'(info[PrefetchPort].start), 1'b0};
@@ -556,6 +560,7 @@ module flu_ftq
   flu_ftq_fetch u_fetch (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
+    .translate_i            (translate),
     .allow_i                (fetch_allow),
     .resume_i               (fetch_resume),
     .resume_ptr_i           (fetch_resume_ptr),
@@ -571,6 +576,10 @@ module flu_ftq
     .restart_noncanonical_i (restart_noncanonical),
     .alloc_i                (alloc_fire[0]),
     .alloc_pc_i             (bp_alloc_i[0].pc),
+    .alloc_write_i          (alloc_space),
+    .alloc_valid_i          (alloc_fire),
+    .alloc_window_i         (bp_alloc_i),
+    .update_i               (update_data),
     .fetch_ptr_o            (fetch_ptr),
     .fetch_pc_i             (fetch_pc),
     .prefetch_ptr_o         (prefetch_ptr),
@@ -581,12 +590,25 @@ module flu_ftq
     .prefetch_valid_o       (prefetch_valid_o),
     .prefetch_pc_o          (prefetch_pc_o),
     .prefetch_ready_i       (prefetch_ready_i),
-    .unsent_o               (fetch_unsent)
+    .unsent_o               (fetch_unsent),
+    .hole_o                 (hole)
   );
 
   // --------------------------------------------------------------------------
   // Delivery path
   // --------------------------------------------------------------------------
+
+  // An entry past the non-canonical hole counts as a uop-cache miss, and a
+  // non-canonical restart goes to the legacy path alone, so that both are
+  // fetched and fault instead of hitting on their low 48 bits
+  uc_lookup_resp_t uc_lookup_resp [UcLookupPorts];
+
+  for (genvar port = 0; port < UcLookupPorts; port++) begin : g_hole_hint
+    always_comb begin
+      uc_lookup_resp[port]     = uc_lookup_resp_i[port];
+      uc_lookup_resp[port].hit = uc_lookup_resp_i[port].hit && !hole[uc_lookup_resp_i[port].ftq.idx];
+    end
+  end
 
   flu_ftq_path u_path (
     .clk_i                 (clk_i),
@@ -601,7 +623,7 @@ module flu_ftq
     .restart_tail_i        (restart_tail),
     .restart_pc_i          (restart_pc),
     .restart_suppress_i    (redirect_fire && (redirect_i.kind == RDR_FUSE_SUPPRESS)),
-    .restart_back_i        (flush_back),
+    .restart_back_i        (flush_back && !restart_noncanonical),
     .cut_i                 (override_any),
     .cut_tail_i            (override_pick_tail),
     .info_ptr_o            (path_info_ptr),
@@ -616,7 +638,7 @@ module flu_ftq
     .lookup_valid_o        (uc_lookup_valid_o),
     .lookup_o              (uc_lookup_o),
     .lookup_resp_valid_i   (uc_lookup_resp_valid_i),
-    .lookup_resp_i         (uc_lookup_resp_i),
+    .lookup_resp_i         (uc_lookup_resp),
     .req_valid_o           (uc_req_valid_o),
     .req_o                 (uc_req_o),
     .req_take_i            (uc_req_take_i),

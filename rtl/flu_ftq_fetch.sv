@@ -10,6 +10,8 @@ module flu_ftq_fetch
   input  logic                         clk_i,
   input  logic                         rst_ni,
 
+  input  logic                         translate_i,
+
   // --------------------------------------------------------------------------
   // Delivery path
   // --------------------------------------------------------------------------
@@ -32,6 +34,10 @@ module flu_ftq_fetch
   input  logic                         restart_noncanonical_i,
   input  logic                         alloc_i,
   input  vaddr_t                       alloc_pc_i,
+  input  logic                         alloc_write_i,
+  input  logic [PredWindows-1:0]       alloc_valid_i,
+  input  bp_window_t                   alloc_window_i      [PredWindows],
+  input  bp_update_t                   update_i            [UpdatePorts],
 
   // --------------------------------------------------------------------------
   // Entry reads
@@ -52,7 +58,8 @@ module flu_ftq_fetch
   output vaddr_t                       prefetch_pc_o,
   input  logic                         prefetch_ready_i,
 
-  output ftq_ptr_t                     unsent_o
+  output ftq_ptr_t                     unsent_o,
+  output ftq_mask_t                    hole_o
 );
 
 `include "flu_assert.svh"
@@ -91,6 +98,68 @@ module flu_ftq_fetch
   assign prefetch_ptr_o = prefetch_ptr;
 
   // --------------------------------------------------------------------------
+  // Non-canonical hole
+  // --------------------------------------------------------------------------
+
+  // The queue keeps 48 address bits, in which the window after 2^47 - 32
+  // reads as the bottom of the upper half under translation, and the window
+  // after 2^48 - 32 as address 0 without it. An entry that follows such a
+  // window sequentially is marked when it is allocated and fetched as
+  // non-canonical.
+  function automatic logic enters_hole(window_addr_t window, parcel_t end_parcel, logic taken);
+    return !taken && (end_parcel == parcel_t'(Parcels - 1)) &&
+        (&window[WindowAddrWidth-2:0]) && (window[WindowAddrWidth-1] == !translate_i);
+  endfunction
+
+  ftq_mask_t                   hole_q;
+  ftq_mask_t                   hole_d;
+  logic                        hole_next_q;
+  logic                        hole_next_d;
+  logic      [PredWindows-1:0] alloc_enters;
+  logic      [UpdatePorts-1:0] update_enters;
+
+  for (genvar k = 0; k < PredWindows; k++) begin : g_alloc_hole
+    assign alloc_enters[k] = enters_hole(alloc_window_i[k].pc[VaWidth-1:WindowLsb],
+                                         alloc_window_i[k].end_parcel, alloc_window_i[k].taken);
+  end
+
+  for (genvar port = 0; port < UpdatePorts; port++) begin : g_update_hole
+    assign update_enters[port] = enters_hole(update_i[port].window.pc[VaWidth-1:WindowLsb],
+                                             update_i[port].window.end_parcel,
+                                             update_i[port].window.taken);
+  end
+
+  // Slots past the tail are written in every cycle with room, like the
+  // entry fields, and only the tail decides which of them are live
+  always_comb begin
+    hole_d = hole_q;
+    if (alloc_write_i) begin
+      for (int k = 0; k < PredWindows; k++) begin
+        hole_d[ftq_inc(tail_i, (FtqIdxWidth + 1)'(k)).idx] = (k == 0) ? hole_next_q :
+                                                                        alloc_enters[k-1];
+      end
+    end
+  end
+
+  // Mark of the entry at the tail
+  always_comb begin
+    hole_next_d = hole_next_q;
+    for (int k = 0; k < PredWindows; k++) begin
+      if (alloc_valid_i[k]) begin
+        hole_next_d = alloc_enters[k];
+      end
+    end
+    if (|cut_i) begin
+      hole_next_d = |(cut_i & update_enters);
+    end
+    if (restart_i) begin
+      hole_next_d = restart_noncanonical_i;
+    end
+  end
+
+  assign hole_o = hole_q;
+
+  // --------------------------------------------------------------------------
   // Next requests
   // --------------------------------------------------------------------------
 
@@ -123,6 +192,10 @@ module flu_ftq_fetch
       prefetch_step_valid = ftq_before(prefetch_ptr, tail_i, head_i);
       prefetch_step       = prefetch_step_valid ? ftq_inc(prefetch_ptr, One) : prefetch_ptr;
       prefetch_pc_d       = prefetch_pc_i;
+
+      // An entry past the hole is passed over, because its 48 bits name
+      // another page
+      prefetch_step_valid = prefetch_step_valid && !hole_q[prefetch_ptr.idx];
     end
   end
 
@@ -156,15 +229,17 @@ module flu_ftq_fetch
     fetch_req_d   = fetch_req_q;
     fetch_d       = step_fetch;
     if (fetch_free) begin
-      fetch_req_d     = '0;
-      fetch_req_d.ftq = fetch_q;
-      fetch_req_d.pc  = fetch_pc_i;
+      fetch_req_d              = '0;
+      fetch_req_d.ftq          = fetch_q;
+      fetch_req_d.pc           = fetch_pc_i;
+      fetch_req_d.noncanonical = hole_q[fetch_q.idx];
 
       // The entry being allocated when fetch caught up
       if (!step_req && allow_i && alloc_i && (fetch_q == tail_i)) begin
-        fetch_valid_d  = 1'b1;
-        fetch_req_d.pc = alloc_pc_i;
-        fetch_d        = ftq_inc(fetch_q, One);
+        fetch_valid_d            = 1'b1;
+        fetch_req_d.pc           = alloc_pc_i;
+        fetch_req_d.noncanonical = hole_next_q;
+        fetch_d                  = ftq_inc(fetch_q, One);
       end
     end
 
@@ -220,11 +295,15 @@ module flu_ftq_fetch
       prefetch_q       <= '0;
       fetch_valid_q    <= 1'b0;
       prefetch_valid_q <= 1'b0;
+      hole_q           <= '0;
+      hole_next_q      <= 1'b0;
     end else begin
       fetch_q          <= fetch_d;
       prefetch_q       <= prefetch_d;
       fetch_valid_q    <= fetch_valid_d;
       prefetch_valid_q <= prefetch_valid_d;
+      hole_q           <= hole_d;
+      hole_next_q      <= hole_next_d;
     end
   end
 

@@ -187,7 +187,7 @@ module flu_ftq_flush
                                                  context_o.satp.mode);
     end else begin
       restart_pc           = dec_redirect_i.target;
-      restart_noncanonical = 1'b0;
+      restart_noncanonical = !dec_redirect_i.taken && past_hole(dec_redirect_i.target);
     end
 
     restart_d.pc          = restart_pc;
@@ -218,6 +218,15 @@ module flu_ftq_flush
       return (upper != '0) && (upper != '1);
     end
     return (upper[63:VaWidth-1] != '0) && (upper[63:VaWidth-1] != '1);
+  endfunction
+
+  // Decode targets have 48 bits. One that falls through to the first address
+  // past the hole under the current translation has crossed it sequentially.
+  function automatic logic past_hole(vaddr_t pc);
+    if ((context_o.priv == PRIV_M) || (context_o.satp.mode == SATP_BARE)) begin
+      return pc == '0;
+    end
+    return pc == {1'b1, (VaWidth - 1)'(0)};
   endfunction
 
   assign ckpt_ftq_o             = ckpt_ptr.idx;

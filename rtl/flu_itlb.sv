@@ -66,6 +66,8 @@ module flu_itlb
   // Lookup ports
   // --------------------------------------------------------------------------
 
+  localparam vpn_t HoleVpn = {1'b1, (VpnWidth - 1)'(0)};
+
   logic translate;
 
   assign translate = (context_i.priv != PRIV_M) && (context_i.satp.mode != SATP_BARE);
@@ -76,10 +78,17 @@ module flu_itlb
     itlb_entry_t                   hit_entry;
     logic                          hit;
     logic                          canonical;
+    logic                          past_hole;
     logic                          user_fault;
     page_num_t                     page;
 
     assign vpn = lookup_vaddr_i[port][VaWidth-1:PageLsb];
+
+    // Port 1 reaches the first page past the non-canonical hole only as the
+    // next page of a straddle from the page below it. In 48 bits that page
+    // reads as the bottom of the upper half, or as page 0 without
+    // translation, so it faults. A prefetch of that page is dropped.
+    assign past_hole = (port != 0) && (vpn == (translate ? HoleVpn : '0));
 
     // Sv39 leaves bits 47:38 as a sign extension
     assign canonical = (context_i.satp.mode != SATP_SV39) ||
@@ -114,8 +123,9 @@ module flu_itlb
       lookup_o[port] = '0;
       if (!translate) begin
         lookup_o[port].valid = 1'b1;
+        lookup_o[port].fault = past_hole ? FF_ACCESS_FAULT : FF_NONE;
         lookup_o[port].page  = lookup_vaddr_i[port][VaWidth-1:PageLsb];
-      end else if (!canonical) begin
+      end else if (!canonical || past_hole) begin
         lookup_o[port].valid = 1'b1;
         lookup_o[port].fault = FF_PAGE_FAULT;
       end else if (hit) begin

@@ -271,6 +271,16 @@ module tb_ftq;
     return extended != target;
   endfunction
 
+  // First address past the non-canonical hole that sequential fetch reaches
+  // from below: 2^47 under Sv39 and Sv48, 2^48 (0 in 48 bits) without
+  // translation
+  function automatic logic [47:0] hole_start(context_t fetch_context);
+    if ((fetch_context.priv == PRIV_M) || (fetch_context.satp.mode == SATP_BARE)) begin
+      return 48'h0;
+    end
+    return 48'h8000_0000_0000;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Queue model
   // --------------------------------------------------------------------------
@@ -292,6 +302,9 @@ module tb_ftq;
     bit            seq_written;
     vstate_t       vstate;
     sp_delta_t     sp_delta;
+    bit            restart_entry;
+    bit            restart_noncanonical;
+    int            alloc_cycle;
   } entry_t;
 
   typedef enum int {
@@ -348,6 +361,8 @@ module tb_ftq;
   int        m_train_seq;
   context_t  m_context;
   expect_t   m_expect;
+  int        m_restart_seq;
+  bit        m_restart_noncanonical;
 
   int        fetch_stall;
   int        train_stall;
@@ -362,6 +377,20 @@ module tb_ftq;
 
   function automatic bit live_ptr(ftq_ptr_t ptr);
     return live_seq(seq_of(ptr));
+  endfunction
+
+  // An entry is fetched as non-canonical when it is a restart target that
+  // is, or when it follows a not-taken entry that ends its window and its PC
+  // is the first address past the hole
+  function automatic bit expect_hole(int seq);
+    entry_t e;
+    entry_t previous;
+    e        = entries[seq & SeqMask];
+    previous = entries[(seq - 1) & SeqMask];
+    if (e.restart_entry) begin
+      return e.restart_noncanonical;
+    end
+    return !previous.taken && (previous.end_parcel == 15) && (e.pc == hole_start(m_context));
   endfunction
 
   task automatic model_reset();
@@ -379,6 +408,8 @@ module tb_ftq;
     m_train_seq   = 0;
     m_context     = '{priv: PRIV_M, satp: '0, single_step: 1'b0};
     m_expect      = '{default: '0};
+    m_restart_seq = -1;
+    m_restart_noncanonical = 1'b0;
     fetch_stall   = 0;
     train_stall   = 0;
   endtask
@@ -410,6 +441,11 @@ module tb_ftq;
   int cov_decode_bp;
   int cov_bp2_bp1;
   int cov_override_youngest;
+  int cov_hole_fetch;
+  int cov_hole_bypass;
+  int cov_hole_override;
+  int cov_hole_decode;
+  int cov_vtype_redirect;
 
   // --------------------------------------------------------------------------
   // Stimulus state
@@ -447,6 +483,12 @@ module tb_ftq;
     pc[16:5]  = 12'($urandom_range(4095, 0));
     pc[4:1]   = 4'($urandom_range(15, 0));
     pc[47:20] = chance(20) ? 28'hFFFFFFF : 28'h0000100;
+    // A few windows below the top of either half, so that sequential fetch
+    // runs into the non-canonical hole
+    if (chance(12)) begin
+      pc[46:8] = '1;
+      pc[47]   = chance(50);
+    end
     return pc;
   endfunction
 
@@ -455,6 +497,9 @@ module tb_ftq;
     pc = random_pc();
     if (chance(8)) begin
       return {16'hBEEF, pc};
+    end
+    if (chance(10)) begin
+      return {16'h0, pc};
     end
     return {{16{pc[47]}}, pc};
   endfunction
@@ -560,6 +605,7 @@ module tb_ftq;
     logic [47:0] pc;
     int          count;
     int          pick;
+    int          edge_pick;
 
     if (restart_valid) begin
       bpu_active = 1'b1;
@@ -576,6 +622,11 @@ module tb_ftq;
 
     count = chance(60) ? 3 : $urandom_range(2, 0);
     pc    = bpu_pc;
+    // The window below the hole often ends a group, so that the entry past
+    // it is the first of the next one
+    if ((&pc[46:5]) && chance(50)) begin
+      count = 1;
+    end
     for (int k = 0; k < PredWindows; k++) begin
       alloc[k] = make_window(pc);
       if (k < count) begin
@@ -600,13 +651,25 @@ module tb_ftq;
         bp2[k].window.cf = CF_BRANCH;
       end
     end
-    if ((bpu_stage2.size() > 0) && chance(8)) begin
-      pick = $urandom_range(bpu_stage2.size() - 1, 0);
+    // A taken window below the hole is often found false
+    edge_pick = -1;
+    for (int k = 0; k < bpu_stage2.size(); k++) begin
+      if ((&bpu_stage2[k].window.pc[46:5]) && bpu_stage2[k].window.taken) edge_pick = k;
+    end
+    if ((bpu_stage2.size() > 0) && (chance(8) || ((edge_pick >= 0) && chance(50)))) begin
+      pick = ((edge_pick >= 0) && chance(80)) ? edge_pick : $urandom_range(bpu_stage2.size() - 1, 0);
       bp2[pick].overrides         = 1'b1;
       bp2[pick].window.taken      = 1'b1;
       bp2[pick].window.cf         = CF_JUMP;
       bp2[pick].window.end_parcel = parcel_t'($urandom_range(15, int'(bp2[pick].window.pc[4:1])));
       bp2[pick].window.target     = random_pc();
+      // A taken end found false, so that the entry falls through
+      if (bpu_stage2[pick].window.taken && chance(30)) begin
+        bp2[pick].window.taken      = 1'b0;
+        bp2[pick].window.cf         = CF_NONE;
+        bp2[pick].window.end_parcel = parcel_t'(15);
+        bp2[pick].window.target     = {bp2[pick].window.pc[47:5] + 43'd1, 5'd0};
+      end
       bpu_override_driven         = 1'b1;
       bpu_override_pc             = bp2[pick].window.target;
       bpu_override_seq            = bpu_stage2[pick].seq;
@@ -666,6 +729,11 @@ module tb_ftq;
         dec_redirect.cf             = cf_type_e'($urandom_range(6, 0));
         dec_redirect.target         = random_pc();
         dec_redirect.return_addr    = random_pc();
+        // A fall-through to the first address past the hole
+        if (chance(10)) begin
+          dec_redirect.taken  = 1'b0;
+          dec_redirect.target = hole_start(m_context);
+        end
       end
     end
 
@@ -876,11 +944,18 @@ module tb_ftq;
       fail("vtype return fields");
     end
 
+    // A request in the cycle after its allocation was loaded from the
+    // allocation itself
+    if (fetch_valid && !m_bypass && live_seq(m_fetch_next) && (fetch.ftq === ptr_of(m_fetch_next))
+        && (entries[m_fetch_next & SeqMask].alloc_cycle == cycle - 1) && expect_hole(m_fetch_next)
+        && !entries[m_fetch_next & SeqMask].restart_entry) begin
+      cov_hole_bypass++;
+    end
+
     // Fetch order
     if (fetch_valid && fetch_ready) begin
       cov_fetches++;
       if (fetch.carried !== 1'b0) fail("carried set on a fetch request");
-      if (!m_bypass && (fetch.noncanonical !== 1'b0)) fail("noncanonical set on an ordinary request");
       if (m_bypass) begin
         if (!(fetch.redirect && (fetch.ftq === ptr_of(m_bypass_seq)))) fail("restart request expected first");
         m_fetch_next = m_bypass_seq + 1;
@@ -891,6 +966,10 @@ module tb_ftq;
         fail($sformatf("fetch of %0d out of order, model %0d", seq_of(fetch.ftq), m_fetch_next));
       end else begin
         if (fetch.pc !== entries[m_fetch_next & SeqMask].pc) fail("fetch pc");
+        if (fetch.noncanonical !== expect_hole(m_fetch_next)) begin
+          fail($sformatf("noncanonical of the request for %0d is %b", m_fetch_next, fetch.noncanonical));
+        end
+        if (expect_hole(m_fetch_next) && !entries[m_fetch_next & SeqMask].restart_entry) cov_hole_fetch++;
         m_fetch_next++;
       end
     end
@@ -910,6 +989,17 @@ module tb_ftq;
         if (entries[slot].pc === prefetch_pc) found = 1'b1;
       end
       if (!found) fail("prefetch of a pc never allocated");
+
+      // An entry past the hole is never prefetched
+      found = 1'b0;
+      for (int seq = m_head; seq < m_tail; seq++) begin
+        if ((entries[seq & SeqMask].pc === prefetch_pc) && !expect_hole(seq)) found = 1'b1;
+      end
+      for (int seq = m_head; seq < m_tail; seq++) begin
+        if ((entries[seq & SeqMask].pc === prefetch_pc) && expect_hole(seq) && !found) begin
+          fail($sformatf("prefetch of entry %0d past the hole", seq));
+        end
+      end
     end
 
     // Training
@@ -1056,6 +1146,14 @@ module tb_ftq;
     if (redirect_fire && resolve_fire && (resolve.kind == RES_MISPREDICT)) cov_redirect_resolve++;
     if (res_live && !redirect_fire) cov_resolve++;
     if (source == SRC_BP2) cov_bp2_override++;
+    if ((source == SRC_BP2) || (source == SRC_BP1)) begin
+      for (int k = 0; k < PredWindows; k++) begin
+        if (bp2_valid[k] && bp2[k].overrides && (seq_of(bp2[k].ftq) == cut_seq) && !bp2[k].window.taken
+            && ({bp2[k].window.pc[47:5] + 43'd1, 5'd0} == hole_start(m_context))) begin
+          cov_hole_override++;
+        end
+      end
+    end
     if (source == SRC_BP1) cov_bp1_override++;
     if (source == SRC_DECODE) cov_decode_redirect++;
 
@@ -1148,6 +1246,11 @@ module tb_ftq;
           e.cf         = alloc[k].cf;
           e.target     = alloc[k].target;
           e.need_train = alloc[k].taken || (alloc[k].cf != CF_NONE);
+          e.alloc_cycle = cycle;
+          if ((m_tail + k) == m_restart_seq) begin
+            e.restart_entry        = 1'b1;
+            e.restart_noncanonical = m_restart_noncanonical;
+          end
           entries[(m_tail + k) & SeqMask] = e;
           count++;
         end
@@ -1195,6 +1298,8 @@ module tb_ftq;
       next.restart_ckpt         = snapshot[cut_seq & SeqMask].ckpt;
     end else if (source == SRC_DECODE) begin
       next.restart_pc           = dec_redirect.target;
+      next.restart_noncanonical = !dec_redirect.taken && (dec_redirect.target == hole_start(m_context));
+      if (next.restart_noncanonical) cov_hole_decode++;
       next.restart_cf           = dec_redirect.cf;
       next.restart_taken        = dec_redirect.taken;
       next.restart_ckpt_known   = snapshot[cut_seq & SeqMask].ckpt_written;
@@ -1212,6 +1317,7 @@ module tb_ftq;
     next.vtype_tag    = resolve.vstate.tag;
     next.vtype        = resolve.vstate.vtype;
     if (next.vtype_valid) cov_vtype++;
+    if (next.vtype_valid && redirect_fire) cov_vtype_redirect++;
 
     if (redirect_fire) begin
       m_context = '{priv: redirect.priv, satp: redirect.satp, single_step: redirect.single_step};
@@ -1256,6 +1362,8 @@ module tb_ftq;
     if (next.flush_whole) begin
       m_bypass     = 1'b1;
       m_bypass_seq = new_tail;
+      m_restart_seq          = new_tail;
+      m_restart_noncanonical = next.restart_noncanonical;
       if ((new_tail - m_head) >= FtqDepth) cov_bypass_full++;
     end
     m_tail   = new_tail;
@@ -1408,12 +1516,18 @@ module tb_ftq;
     $display("coverage: resolve+decode %0d, decode+predictor update %0d, bp2+bp1 override %0d",
              cov_resolve_decode, cov_decode_bp, cov_bp2_bp1);
     $display("coverage: override of the youngest entry %0d", cov_override_youngest);
+    $display("coverage: sequential fetch past the hole %0d (from the allocation %0d), decode fall-through past the hole %0d",
+             cov_hole_fetch, cov_hole_bypass, cov_hole_decode);
+    $display("coverage: vtype return beside a trap-and-redirect %0d, override falling into the hole %0d",
+             cov_vtype_redirect, cov_hole_override);
 
     if ((cov_redirect_resolve == 0) || (cov_redirect_retire == 0) || (cov_stale_resolve == 0)
         || (cov_queue_full == 0) || (cov_triple_alloc == 0) || (cov_bp2_override == 0)
         || (cov_reset_mid == 0) || (cov_redirect_first < 2) || (cov_bp1_override == 0)
         || (cov_decode_redirect == 0) || (cov_decode_dropped == 0) || (cov_untrained == 0)
-        || (cov_resolve_decode == 0) || (cov_decode_bp == 0) || (cov_bp2_bp1 == 0)) begin
+        || (cov_resolve_decode == 0) || (cov_decode_bp == 0) || (cov_bp2_bp1 == 0)
+        || (cov_hole_fetch == 0) || (cov_hole_bypass == 0) || (cov_hole_decode == 0)
+        || (cov_hole_override == 0) || (cov_vtype_redirect == 0)) begin
       fail("a required case was not reached");
     end
 

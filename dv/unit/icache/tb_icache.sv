@@ -226,6 +226,14 @@ module tb_icache;
     return {pc[VaWidth-1:WindowLsb] + 1'b1, {WindowLsb{1'b0}}};
   endfunction
 
+  // The window after the last one below 2^47 under translation, or below
+  // 2^48 without it, lies in the non-canonical hole
+  function automatic logic next_in_hole(context_t fetch_context, vaddr_t pc);
+    logic translated;
+    translated = (fetch_context.priv != PRIV_M) && (fetch_context.satp.mode != SATP_BARE);
+    return (&pc[VaWidth-2:WindowLsb]) && (pc[VaWidth-1] == !translated);
+  endfunction
+
   function automatic bit data_ok(logic [PaWidth-1:0] pa, int unsigned low, logic [255:0] data,
                                  int unsigned width);
     int unsigned high;
@@ -303,7 +311,7 @@ module tb_icache;
       if (!entry.redirect || (entry.pc[WindowLsb-1:1] != parcel_t'(Parcels - 1))) begin
         fail("next parcel on a request that does not straddle");
       end
-      next = translate(entry.ctx, next_window(entry.pc), 1'b0);
+      next = translate(entry.ctx, next_window(entry.pc), next_in_hole(entry.ctx, entry.pc));
       if (resp.next_fault != next.fault) begin
         fail($sformatf(
              "pc %h next fault %s, expected %s", entry.pc, resp.next_fault.name(), next.fault.name()
@@ -332,7 +340,7 @@ module tb_icache;
     entry.noncanonical = req.noncanonical;
     entry.ctx          = ctx;
     main               = translate(ctx, req.pc, req.noncanonical);
-    next               = translate(ctx, next_window(req.pc), 1'b0);
+    next               = translate(ctx, next_window(req.pc), next_in_hole(ctx, req.pc));
     entry.version_main = version_of(main.pa[PaWidth-1:6]);
     entry.version_next = version_of(next.pa[PaWidth-1:6]);
     entry.accepted     = cycle;
@@ -1396,6 +1404,47 @@ module tb_icache;
     fetch_one(48'h0000_6100_0840);
   endtask
 
+  // The window past the hole is reached from below by a sequential request
+  // marked non-canonical, or by a straddle whose next page the second ITLB
+  // port would otherwise translate as the bottom of the upper half (Sv48) or
+  // as page 0 (M mode)
+  task automatic case_hole();
+    satp_t       satp;
+    int unsigned faults_before;
+    int unsigned next_before;
+    $display("case: fetch into the non-canonical hole");
+    satp = '{mode: SATP_SV48, asid: 16'd13, ppn: RootB + 44'h40};
+    map_page(satp, 48'h7fff_ffff_f000, 44'h25000, 0, FlagsRx);
+    map_page(satp, 48'h8000_0000_0000, 44'h25001, 0, FlagsRx);
+    set_context(PRIV_S, SATP_SV48, 16'd13, satp.ppn);
+    fetch_one(48'h8000_0000_0000);
+    fetch_one(48'h7fff_ffff_ffc0);
+
+    faults_before = fault_seen;
+    redirect(48'h7fff_ffff_ffc0);
+    req_queue.push_back('{pc: 48'h7fff_ffff_ffe0, redirect: 1'b0, noncanonical: 1'b0});
+    req_queue.push_back('{pc: 48'h8000_0000_0000, redirect: 1'b0, noncanonical: 1'b1});
+    wait_idle();
+    if (fault_seen != faults_before + 1) begin
+      fail("sequential request past the hole gave no fault window");
+    end
+
+    next_before = next_fault_seen;
+    fetch_one(48'h7fff_ffff_fffe);
+    if (next_fault_seen != next_before + 1) begin
+      fail("straddle into the hole under Sv48 gave no next-page fault");
+    end
+
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    fetch_one(48'h0000_0000_0000);
+    fetch_one(48'hffff_ffff_ffc0);
+    next_before = next_fault_seen;
+    fetch_one(48'hffff_ffff_fffe);
+    if (next_fault_seen != next_before + 1) begin
+      fail("straddle past 2^48 in M mode gave no next-page fault");
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -1445,6 +1494,7 @@ module tb_icache;
     case_parity();
     case_inval_at_last_beat();
     case_reset_in_traffic();
+    case_hole();
 
     $display("responses %0d, faults %0d, next parcels %0d, next faults %0d, evictions %0d",
              responses, fault_seen, next_valid_seen, next_fault_seen, evicts_seen);
