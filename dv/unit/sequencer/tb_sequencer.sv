@@ -564,11 +564,12 @@ module tb_sequencer;
 
   // Rounds of vsetvls and a scalar, every round in one FTQ entry, as the
   // path refetched after each trap-and-redirect into that entry
-  function automatic void build_trap_program();
+  function automatic void build_trap_program(bit with_vector);
     stream.delete();
     next_ftq     = ftq_ptr_t'(5);
     entry_length = 0;
     for (int round = 0; round < TrapRounds; round++) begin
+      if (with_vector && (round > 0)) add_valu(0, 'o00, 1, 1);
       repeat (TrapVsetvls) add_vset(2);
       add_scalar();
     end
@@ -618,6 +619,8 @@ module tb_sequencer;
   int        merge_uops;
   bit        tag_returned              [VsetTags];
   int        traps;
+  int        returns_at_trap;
+  int        unknown_at_trap;
   int        round_end;
   int        fma_want                  [$       ];
 
@@ -1035,8 +1038,13 @@ module tb_sequencer;
 
   // Each round is delivered and its vsetvls return, then a trap-and-redirect
   // names the entry and the next round is fetched into it again. Every round
-  // must be delivered.
-  task automatic run_trap_rounds();
+  // must be delivered. With return_at_trap each later round starts with a
+  // vector instruction, and the return of the last vsetvl of a round arrives
+  // in the cycle of the trap that restores the vtype it left unknown, so the
+  // vector instruction waits forever unless that return is applied after the
+  // restore.
+  task automatic run_trap_rounds(bit return_at_trap);
+    int round_length;
     trap_mode     = 1'b1;
     traps         = 0;
     rst_n         = 1'b0;
@@ -1045,7 +1053,8 @@ module tb_sequencer;
     restore_valid = 1'b0;
     return_valid  = 1'b0;
     retire_valid  = 1'b0;
-    build_trap_program();
+    build_trap_program(return_at_trap);
+    round_length = TrapVsetvls + 1 + int'(return_at_trap);
     tag_of           = new[stream.size()];
     delivered_vstate = new[stream.size()];
     returned         = new[stream.size()];
@@ -1059,11 +1068,37 @@ module tb_sequencer;
     round_end     = TrapVsetvls + 1;
     while ((expect_inst < stream.size()) && (cycle - last_progress < TrapCycles)) begin
       drive_group();
-      drive_return();
       flush_all     = 1'b0;
       restore_valid = 1'b0;
-      if ((expect_inst == round_end) && (expect_pos == 0) && (returns.size() == 0) &&
-          (round_end < stream.size())) begin
+      if (return_at_trap) begin
+        foreach (returns[index]) begin
+          if (returns[index].inst == round_end - 2) returns[index].due = cycle + TrapCycles;
+        end
+      end
+      if (return_at_trap && (expect_inst == round_end) && (expect_pos == 0) &&
+          (returns.size() == 1) && (round_end < stream.size())) begin
+        return_valid                     = 1'b1;
+        return_tag                       = returns[0].tag;
+        return_vtype                     = stream[returns[0].inst].ret;
+        returned[returns[0].inst]        = 1'b1;
+        tag_returned[returns[0].tag]     = 1'b1;
+        returns.delete(0);
+        flush_all                        = 1'b1;
+        restore_valid                    = 1'b1;
+        restore_vstate                   = delivered_vstate[round_end-1];
+        restore_sp_delta                 = sp_delta;
+        restore_ftq                      = stream[round_end-1].d.ftq;
+        if (restore_vstate.unknown) unknown_at_trap++;
+        round_end                        = round_end + round_length;
+        if (round_end > stream.size()) round_end = stream.size();
+        traps++;
+        returns_at_trap++;
+        @(negedge clk);
+        continue;
+      end
+      drive_return();
+      if (!return_at_trap && (expect_inst == round_end) && (expect_pos == 0) &&
+          (returns.size() == 0) && (round_end < stream.size())) begin
         flush_all        = 1'b1;
         restore_valid    = 1'b1;
         restore_vstate   = delivered_vstate[round_end-1];
@@ -1085,8 +1120,12 @@ module tb_sequencer;
            traps
            ));
     end else begin
-      $display("trap rounds: %0d traps into one entry, %0d vsetvls delivered", traps,
-               TrapRounds * TrapVsetvls);
+      $display("trap rounds: %0d traps into one entry, %0d vsetvls delivered, %0d returns in a trap cycle",
+               traps, TrapRounds * TrapVsetvls, returns_at_trap);
+    end
+    if (return_at_trap && ((returns_at_trap != TrapRounds - 1) || (unknown_at_trap == 0))) begin
+      fail($sformatf("%0d of %0d traps met a return, %0d restored an unknown vtype", returns_at_trap,
+                     TrapRounds - 1, unknown_at_trap));
     end
     trap_mode = 1'b0;
   endtask
@@ -1200,7 +1239,11 @@ module tb_sequencer;
       end
     end
 
-    run_trap_rounds();
+    returns_at_trap = 0;
+    run_trap_rounds(1'b0);
+    returns_at_trap = 0;
+    unknown_at_trap = 0;
+    run_trap_rounds(1'b1);
     run_fma_forms();
 
     // Throughput with full groups, no flush and the queue always ready
