@@ -101,7 +101,11 @@ completes as a fault window without a lookup.
 -----------------
 
 A fault window has ``fault`` set and no data. The faults that fetch
-reports are listed in the following table.
+reports are listed in the following table. The FTQ sets ``noncanonical`` on
+a restart to a non-canonical target and on a request that follows the last
+window below the non-canonical range sequentially (doc/ftq.rst, section
+4.2), because the 48 address bits of a request cannot show either. A
+request is faulted on ``noncanonical`` whether or not ``redirect`` is set.
 
 ===================================================  ===================
 condition                                            ``fault``
@@ -109,6 +113,8 @@ condition                                            ``fault``
 ``noncanonical`` request under Sv39 or Sv48          ``FF_PAGE_FAULT``
 ``noncanonical`` request in M mode or Bare           ``FF_ACCESS_FAULT``
 Sv39 address whose bits [47:38] are not all equal    ``FF_PAGE_FAULT``
+next window of a straddle at 2^47 under translation  ``FF_PAGE_FAULT``
+next window of a straddle at 0 in M mode or Bare     ``FF_ACCESS_FAULT``
 walker ``page_fault``, misaligned superpage          ``FF_PAGE_FAULT``
 walker ``access_fault``                              ``FF_ACCESS_FAULT``
 leaf PPN with any of bits [43:36] set                ``FF_ACCESS_FAULT``
@@ -138,7 +144,8 @@ next window                                             ``next_valid``  ``next_f
 ======================================================  ==============  =================
 hit, parity clean                                       1               ``FF_NONE``
 next page faults in the ITLB (U mismatch, Sv39          1               fault of the page
-non-canonical)
+non-canonical, first page past the non-canonical
+range)
 miss, ITLB miss, parity error, lost read, second port   0               ``FF_NONE``
 taken by an invalidation
 ======================================================  ==============  =================
@@ -185,6 +192,14 @@ not translated and both ports return the virtual page.
 Port 0 serves F1. Port 1 serves the next window of a straddling redirect
 and otherwise the prefetcher. Both ports return a valid translation, a
 fault, or a miss in the lookup cycle.
+
+In 48 bits the first page past the non-canonical range reads as the page
+at 2^47 under translation and as page 0 without it. A straddle reaches
+that page only from the page below, so port 1 faults on it, with a page
+fault under translation and an access fault without it, and the
+prefetcher drops a prefetch of it. Port 0 translates it as usual, because
+a demand fetch there is a jump to the canonical page, and the FTQ marks a
+sequential request past the range as ``noncanonical`` instead.
 
 Only an F2 miss on port 0 starts a walk, one at a time.
 ``walk_req_o.satp`` is the context of the fetch. A leaf without fault is
@@ -478,6 +493,11 @@ invalidation in a data read         invalidation of a cached line swept around t
 invalidation at the last beat       last beat held in the L2 and released 6 cycles before to 6 cycles
                                     after the invalidation is offered, both counted from the first
                                     beat; a kill in the install cycle, one valid way afterwards
+non-canonical range                 Sv48, a sequential request marked ``noncanonical`` after the
+                                    window below 2^47 gives a fault window; straddles from the last
+                                    parcel below 2^47 (Sv48) and below 2^48 (M mode) give a page and an
+                                    access fault as ``next_fault``, with the page past the range mapped
+                                    and in the ITLB
 ==================================  =====================================================================
 
 11 Timing

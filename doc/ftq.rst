@@ -146,14 +146,34 @@ until then.
 ``noncanonical`` is set on a restart request whose 64-bit target does not
 extend bits [47:0] in the translation mode of the new context. That is the
 case when bits [63:48] are not zero in M mode or Bare, bits [63:38] are not
-all equal under Sv39, or bits [63:47] are not all equal under Sv48. ``pc`` still carries bits [47:0], and the
-ITLB turns the request into a fault. ``carried`` is always 0.
+all equal under Sv39, or bits [63:47] are not all equal under Sv48. ``pc``
+still carries bits [47:0], and fetch turns the request into a fault.
+``carried`` is always 0.
+
+Sequential fetch can run past the last window below the non-canonical
+range, which is the window below 2^47 under translation and the window
+below 2^48 in M mode or Bare. The next window has no address in the 48 bits
+that the queue keeps, where it reads as the bottom of the upper half or as
+address 0. The queue therefore keeps a hole flag per entry and sets
+``noncanonical`` on the fetch request of every entry whose flag is set. The
+flag is written with the allocation data. The first entry after a back-end
+or decode restart takes the restart's ``noncanonical``, and any other entry
+is flagged when the entry before it is not taken, ends at parcel 15 and
+lies in the last window below the range. The flag of the next entry to
+allocate is kept in a register, which the last restart, override or
+allocation sets from registered state and the predictor's data. A decode restart
+that is not taken and whose target is the first address past the range
+(2^47, or 0 without translation) is non-canonical as well. Under Sv39 the
+range starts at 2^38, which the ITLB finds from bits [47:38], so only a
+crossing of 2^47 is flagged there and it cannot happen from canonical
+code. Entries with the flag set are never prefetched and count as
+uop-cache misses (section 10.2), so that they are fetched and fault.
 
 The prefetch register presents the start PC of entries at or after the
-fetch pointer, one per transfer. A truncation withdraws a fetch or prefetch
-request for a dropped entry without a transfer. A back-end or decode flush
-replaces the fetch request with the restart request and withdraws the
-prefetch request.
+fetch pointer, one per transfer, and passes over entries with the hole flag
+set. A truncation withdraws a fetch or prefetch request for a dropped entry
+without a transfer. A back-end or decode flush replaces the fetch request
+with the restart request and withdraws the prefetch request.
 
 4.3 Retire and training
 -----------------------
@@ -253,8 +273,11 @@ resolution's ``vstate`` and ``sp_delta``. ``context_o`` takes ``priv``,
 last ``RDR_SFENCE_VMA``. A ``RES_VTYPE`` resolution is never a flush. It is
 forwarded as ``vtype_return_valid_o`` with its ``vstate.tag`` and
 ``vstate.vtype`` in the next cycle, also when a flush takes effect in its
-cycle, because the vsetvl's entry may already be freed. The sequencer
-applies a restore before a return of the same cycle.
+cycle, because the vsetvl's entry may already be freed. A return in the
+cycle of a trap-and-redirect is therefore forwarded with the restore, and
+the sequencer applies the restore first. A return whose vsetvl is older than
+the redirecting entry updates its kept value, and one whose vsetvl is
+younger finds its tag freed by the flush (doc/sequencer.rst, section 3.3).
 
 5.2 Cycles
 ----------
@@ -398,8 +421,20 @@ three allocations in one cycle, a BP2 override, a BP1 override, a BP2 and a
 BP1 override in one cycle, a decode redirect, a decode redirect for an entry
 that is not live, a resolution and a decode redirect in one cycle, a decode
 redirect beside a predictor update, a retired fence.i or sfence.vma entry
-left untrained, a reset in mid-traffic and a redirect in the first cycle
-after reset. The counts of these and of ignored decode redirects,
+left untrained, a reset in mid-traffic, a redirect in the first cycle
+after reset, a sequential fetch past the non-canonical range (also one
+loaded straight from its allocation and one behind a BP2 override that
+falls through), a not-taken decode restart to the first address past the
+range and a vtype return in the cycle of a trap-and-redirect.
+
+The model flags an entry past the range from its own entries: a restart
+target takes the expected ``noncanonical`` of its restart, and any other
+entry is flagged when the entry before it is not taken, ends at parcel 15
+and the entry's PC is 2^47 under translation or 0 without it. Windows a
+few windows below 2^47 and 2^48 are allocated, predicted and overridden at
+random, so that the predictor model runs into the range. Every fetch
+request is checked for ``noncanonical``, and a prefetch of a flagged entry
+fails. The counts of these and of ignored decode redirects,
 non-canonical restarts, vtype returns, trained entries and restarts into a
 full queue are printed.
 
@@ -430,9 +465,10 @@ legacy    The fetch request registers send entries in order. Uop-cache requests 
 uop       Entries go to the uop cache, up to three per cycle from ``uc_next``, while each is
 cache     allocated, final and marked as a hit. Legacy fetch is held, and its pointer follows
           ``uc_next`` so that it never falls behind the head.
-both      Set by a back-end restart. The restart request is sent to the legacy path as before
-          and, in the same cycle 1, to the uop cache with end parcel 15 and ``end_final`` 0.
-          Nothing else is requested until the trim stage passes or fails the target.
+both      Set by a back-end restart to a canonical target. The restart request is sent to the
+          legacy path as before and, in the same cycle 1, to the uop cache with end parcel 15
+          and ``end_final`` 0. Nothing else is requested until the trim stage passes or fails
+          the target. A non-canonical restart stays on the legacy path.
 ========  =====================================================================================
 
 10.2 Marks
@@ -447,7 +483,9 @@ lookup port 2 looks it up again in a cycle in which the predictor does not
 use it, because a back-end flush drops the responses in flight. An entry
 is eligible for the uop cache when its mark is a hit, the uop cache is
 enabled, single-step is off and the entry is not the target of a
-fusion-suppress refetch. Marks are hints, and the unit checks every request
+fusion-suppress refetch. A response for an entry with the hole flag of
+section 4.2 is taken as a miss, because its 48-bit window can hit on
+canonical code. Marks are hints, and the unit checks every request
 against its current tags.
 
 10.3 Switches

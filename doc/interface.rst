@@ -521,12 +521,25 @@ In M mode, or with ``satp.mode`` Bare, the target is a physical address and
 no walk is made. While ``single_step`` is set, fusion, uop-cache lookups and
 the loop buffer are off.
 
-A target whose bits above the translation's width are not a sign extension
-(Sv39, Sv48), or not zero (Bare, M mode), gives one fault uop, an
-instruction page fault under Sv39 and Sv48 and an instruction access fault
-otherwise. Its ``pc`` holds bits [47:0] of the target extended as in
-section 3.2, which is not the target, so the back end takes epc and tval
-from the target it sent. The same holds for a mispredict target.
+A target is non-canonical when bits [63:38] are not all equal under Sv39,
+bits [63:47] are not all equal under Sv48, or bits [63:48] are not zero in
+M mode and Bare, where the address is physical and the physical address
+space has 48 bits. Such a target gives one fault uop, an instruction page
+fault under Sv39 and Sv48 and an instruction access fault otherwise. Its
+``pc`` holds bits [47:0] of the target extended as in section 3.2, which is
+not the target, so the back end takes epc and tval from the target it
+sent. The same holds for a mispredict target.
+
+Sequential fetch can also run into the non-canonical range, past address
+2^38 - 1 under Sv39, 2^47 - 1 under Sv48 and 2^48 - 1 in M mode and Bare.
+The first instruction past that address then gives the same fault uop. A
+32-bit instruction whose second half lies past it gives the fault uop with
+``tval_sel`` ``TVAL_NEXT_PAGE`` and offset -1 (doc/uop.rst, section 12),
+and its ``pc`` is its own address. Otherwise the ``pc`` of the fault uop
+holds bits [47:0] of the faulting address extended as in section 3.2,
+which under Sv48 and without translation is not that address, so the back
+end takes epc and tval as the address that follows the previous
+instruction.
 
 4.6 Stack delta and vtype at a restart
 --------------------------------------
@@ -664,7 +677,12 @@ addresses. It never starts a walk. A port 1 lookup gives a translation, a
 fault, or a miss. The only faults it can give are an instruction page
 fault for a U-bit mismatch and for an Sv39 address whose bits [47:38] are
 not all equal, because leaves that fail the other checks of section 4.7 are
-never kept in the ITLB.
+never kept in the ITLB, and the fault of the first page past the
+non-canonical range of section 4.5. A straddle reaches that page only from
+the page below it, so port 1 gives an instruction page fault for the page
+at 2^47 under translation and an instruction access fault for page 0
+without it. Under Sv39 the first page past the range, at 2^38, already
+fails the check of bits [47:38]. A prefetch of either page is dropped.
 
 A straddling restart is a restart request whose target is the last parcel
 of a window. When that parcel opens a 32-bit instruction and the next
@@ -772,9 +790,12 @@ either outcome is correct and a testbench must accept both.
 ======================================  ===============================================================
 case                                    outcome
 ======================================  ===============================================================
-resolution and trap-and-redirect in     Both transfer. The redirect takes effect and the resolution is
-one cycle                               discarded, because its uop is younger than the redirecting
-                                        instruction. It is not trained and raises no event.
+resolution and trap-and-redirect in     Both transfer. The redirect takes effect and a mispredict
+one cycle                               resolution is discarded, because its uop is younger than the
+                                        redirecting instruction. It is not trained and raises no event.
+                                        A vtype return is kept as section 4.6 states. A return of a
+                                        vsetvl younger than the redirecting entry has no effect, because
+                                        the flush frees its tag.
 resolution for an entry already         Protocol violation, asserted. The resolution is ignored.
 flushed or retired
 resolution of an older uop after a      Allowed. Fetch restarts again from the older uop.

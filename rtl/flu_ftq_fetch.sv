@@ -134,9 +134,9 @@ module flu_ftq_fetch
   always_comb begin
     hole_d = hole_q;
     if (alloc_write_i) begin
-      for (int k = 0; k < PredWindows; k++) begin
-        hole_d[ftq_inc(tail_i, (FtqIdxWidth + 1)'(k)).idx] = (k == 0) ? hole_next_q :
-                                                                        alloc_enters[k-1];
+      hole_d[tail_i.idx] = hole_next_q;
+      for (int k = 1; k < PredWindows; k++) begin
+        hole_d[ftq_inc(tail_i, (FtqIdxWidth + 1)'(k)).idx] = alloc_enters[k-1];
       end
     end
   end
@@ -335,6 +335,7 @@ module flu_ftq_fetch
   `FLU_ASSERT(CutOneHot_A, $onehot0(cut_i))
   `FLU_ASSERT(RestartRequest_A,
               restart_i |=> (fetch_req_valid_o && fetch_req_o.redirect))
+  `FLU_COVER(HoleFetch_C, fetch_req_valid_o && fetch_req_o.noncanonical && !fetch_req_o.redirect)
   `FLU_ASSERT_KNOWN(FetchValidKnown_A, fetch_req_valid_o)
   `FLU_ASSERT_KNOWN(PrefetchValidKnown_A, prefetch_valid_o)
 
