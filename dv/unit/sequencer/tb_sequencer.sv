@@ -1114,7 +1114,7 @@ module tb_sequencer;
     restore_valid = 1'b0;
     if (expect_inst < stream.size()) begin
       fail($sformatf(
-           "vsetvl tags not freed: %0d of %0d instructions delivered after %0d traps into one entry",
+           "decode stopped: %0d of %0d instructions delivered after %0d traps into one entry",
            expect_inst,
            stream.size(),
            traps
