@@ -783,7 +783,7 @@ module tb_ftq;
       if (seq >= 0) begin
         drive_resolve(seq);
       end
-    end else if (m_started && (m_tail > m_retire) && chance(3)) begin
+    end else if (m_started && (m_tail > m_retire) && (chance(3) || (redirect_valid && chance(20)))) begin
       resolve_valid          = 1'b1;
       resolve                = '0;
       resolve.kind           = RES_VTYPE;
