@@ -1,10 +1,10 @@
 .. ============================================================================
 .. coverage.rst
-.. Line and branch coverage of the RTL
+.. Line, branch and cover-point coverage of the RTL
 .. ============================================================================
 
 =========================
-Line and branch coverage
+Coverage
 =========================
 
 1 Measurement
@@ -12,25 +12,38 @@ Line and branch coverage
 
 Coverage is measured with Verilator 5.052, because the simulator counts no
 coverage. ``make coverage`` (dv/coverage/coverage.mk) builds each unit
-testbench of dv/unit/ and the top-level testbench ``tb_top`` once with
-``--coverage-line --coverage-user --timing --assert``, runs every unit
-testbench on the seeds in its ``seeds`` file and every top-level test of
-``TOP_TESTS`` with the program of dv/top/top.mk at seed 1, and merges the
-data files with ``verilator_coverage``. Up to four builds or runs go in
-parallel. dv/coverage/summary.py then writes the per-file summary of the
-files in rtl/ to ``$(BUILD)/coverage/summary.txt``, and
+testbench of dv/unit/ once and the top-level testbench ``tb_top`` once for
+all top-level tests, with ``--coverage-line --coverage-user --timing
+--assert``. It runs every unit testbench on the seeds in its ``seeds`` file
+and every top-level test of ``TOP_TESTS`` with the program of dv/top/top.mk
+at seed 1, and merges the data files with ``verilator_coverage``.
+dv/coverage/summary.py then writes the summary of the files in rtl/ and of
+the cover properties to ``$(BUILD)/coverage/summary.txt``, and
 ``$(BUILD)/coverage/annotate/`` holds the annotated sources.
+
+The build settings are given in the following table.
+
+==================  ========  ==================================================
+variable            default   use
+==================  ========  ==================================================
+``COV_JOBS``        3         builds and runs in parallel
+``COV_TOP_JOBS``    2         compiler jobs of the ``tb_top`` build
+``COV_BUILD_JOBS``  1         compiler jobs of each unit testbench build
+``COV_CXX_OPT``     ``-O1``   optimization of the generated C++
+==================  ========  ==================================================
+
+The generated C++ is compiled at ``-O1``, because nearly all of the time
+goes into these compilations and the runs take seconds. At ``-O0`` the
+``tb_top`` build takes about 30 % less compiler time, but the runs take
+seven times as long (hot_loop 52 s against 7 s). The ``tb_top`` build is
+on the critical path, since every top-level test waits for it, so it gets
+two compiler jobs and starts first.
 
 A run counts only when it exits with status 0, prints ``TEST PASSED`` and
 logs no error. Each run gets ``+verilator+error+limit+1000`` so that its
 log shows the whole run, and any error still fails it. A top-level test
 listed in dv/top/known_failures that fails is reported as a known failure
-and its data is left out, because the run was not checked to the end. The
-target fails when a build or run fails, when a data file is missing, when a
-line of a data file or of the exclusion list cannot be parsed, when a file
-of rtl/ that holds a module has no coverage point and is not listed as
-having none, and when an exclusion matches no point. The figures are still
-written in that case, headed by the list of missing runs.
+and its data is left out, because the run was not checked to the end.
 
 The figures are counted as follows.
 
@@ -43,152 +56,182 @@ The figures are counted as follows.
 * Verilator places line points on procedural statements only, so
   continuous assignments and the arms of conditional operators are not
   part of either figure. Expression coverage is not measured.
-* The cover properties of the RTL (``FLU_COVER``) are counted through
-  ``--coverage-user`` and listed with their hits. They are not part of the
-  line and branch figures.
+* The cover properties of the RTL (``FLU_COVER``) and of dv/cover/ are
+  counted through ``--coverage-user`` and listed with their hits summed
+  over every run. They are not part of the line and branch figures.
 
 The target is 90 % of the lines and 90 % of the branches of the RTL, after
-the exclusions of section 3.
+the exclusions of section 4, and a hit of every cover property. Files below
+90 % are listed in the summary. The target fails when a build or run fails,
+when a data file is missing, when a line of a data file or of the exclusion
+list cannot be parsed, when a file of rtl/ that holds a module has no
+coverage point and is not listed as having none, when an exclusion matches
+no point, when the total line or branch figure is below 90 %, when a cover
+property was never hit and is not excluded, when an excluded cover property
+was hit, and when a cover property declared in rtl/ or dv/cover/ is absent
+from the data. The figures are still written in that case, headed by the
+list of missing runs, and each failed rule is printed.
 
-2 Results
+2 Cover points of the test plan
+===============================
+
+The cover points of the test plan (doc/verification.rst, section 5.1) are
+coded as concurrent cover properties in dv/cover/flu_top_cover.sv, which
+dv/cover/flu_top_bind.sv binds into ``flu_top``. The RTL is not edited for
+them. Most are written on the ports of the block, so that they survive
+changes inside it. Four nets of the predictor are read through the bind:
+the L0 BTB hit, the main BTB hit of the first window, and the restore and
+restore pointer of the RAS. Each property is listed in the following table
+with the test of the plan that aims at it and the event it counts.
+
+========================  ============================  ================================================
+property                  test                          counts
+========================  ============================  ================================================
+SecondPassIcache_C        straight_ipc                  a group whose first PC was delivered before,
+                                                        with decoder uops and the uop cache off
+WarmRedirects_C           mispredict_latency            the fourth mispredict to a delivered target
+StraddlingFirst_C         mispredict_latency            a straddling instruction first after a
+                                                        mispredict
+UopCacheRedirects_C       mispredict_latency_uop_cache  the fourth first group after a mispredict
+                                                        from the uop cache
+LoopHead20_C              hot_loop, hot_fuse_20         a predicted-taken backward branch to byte 20
+                                                        of a window two windows back
+LoopHead24_C              hot_fuse_24, hot_wide_24      the same to byte 24, from the uop cache
+LoopHead28_C              hot_fuse_28                   the same to byte 28, from the uop cache
+FourPairsLoop_C           hot_fuse_20                   four fused uops between two loop heads
+L0BtbHit_C                taken_l0                      an L0 BTB hit
+MainBtbHit_C              taken_main_btb                a main BTB hit with the L0 BTB off
+TvalNextPage_C            straddle_fault                a fault uop with ``TVAL_NEXT_PAGE``
+Illegal16_C to            illegal                       an illegal-instruction uop of each length
+IllegalLong_C
+RomCsr_C to               system_rom                    ROM uops of CSR forms, ecall, ebreak, mret,
+RomSfenceVma_C                                          sret, wfi, fence.i and sfence.vma
+SfenceNoOperand_C to      system_rom, sfence_remap      ``RDR_SFENCE_VMA`` with each of the four
+SfenceBoth_C                                            operand forms
+VtypeReturn_C             vector_crack                  a vtype return
+Lmul1_C to Lmul8_C,       vector_crack                  a vector uop at each integer LMUL and at a
+LmulFractional_C                                        fractional LMUL
+GroupHeld_C               backpressure                  a group valid while ``rename_ready_i`` is low
+RedirectFirstCycle_C,     reset_traffic, reset_walk     a redirect and an invalidation accepted in the
+InvalFirstCycle_C                                       first cycle of readiness after reset
+RasRepairDeep_C           ras_repair                    a RAS restore to a depth of ten or more
+FenceIBurst_C             fence_i_fill                  fence.i accepted with a burst outstanding
+AsidSwitches_C            asid_switch                   the fifth ASID change without sfence.vma
+FuseLuiAddi_C to          fusion_sp, ``_fused`` tests   a fused uop of each of the seven pairs
+FuseAddLd_C
+SpSync_C                  fusion_sp, ``_fused`` tests   a stack-pointer sync uop
+RefetchAfterSync_C        sp_adjust_trap                ``RDR_REFETCH`` after a sync uop
+InvalFetchedLine_C        inval_fetch                   an invalidation of a line delivered in the
+                                                        last 24 cycles
+InvalBeforeBeats_C,       inval_fill                    an invalidation of a line whose burst has no
+InvalBetweenBeats_C                                     beat, or one beat
+RequestAfterKill_C        inval_retry                   a request of a line killed before
+FenceIOldLine_C           fence_i_line                  fence.i with a burst outstanding of a line
+                                                        whose code was delivered before
+SlverrBothBeats_C         axi_error                     SLVERR on both beats of a burst
+AccessFault_C             axi_error                     a fetch access-fault uop
+DataParity_C,             parity                        each parity event
+TagParity_C
+SfenceDuringWalk_C        sfence_walk                   sfence.vma accepted during a walk
+ResetWalkBurst_C          reset_walk                    reset with a walk and a burst outstanding
+TrapNonzeroDelta_C,       trap_sp_adjust                ``RDR_TRAP`` with a nonzero delta, and after
+TrapAfterSync_C                                         a sync uop
+VsetvlAtRefetch_C         vsetvl_tags                   ``RDR_REFETCH`` while a vsetvl is valid at
+                                                        rename
+MaskedFmaLmul1_C,         masked_fma                    the merge uop of a masked floating-point
+MaskedFmaLmul8_C,                                       multiply-add at LMUL 1 and 8, and of a
+                                                        widening one at LMUL 1/2
+MaskedWideningHalf_C
+TargetLastParcel_C        latency_uc_straddle           a mispredict to the last parcel of a window
+Bp2ThenUopCache_C         uc_trim_bp2                   uop-cache delivery within 8 cycles of a BP2
+                                                        override
+ShortenedAfterVset_C      uc_vtype_exit                 a predicted-taken uop behind a vsetvli in one
+                                                        group, from the uop cache
+FalseHitUopCacheOn_C      uc_btb_alias                  a decode redirect with the uop cache on
+InvalRaceOffsets_C        uc_inval_race                 invalidations at every offset from 2 to 13
+                                                        cycles after a refetch redirect
+UopCacheLineRefetch_C     uc_evict                      a request of a line delivered from the uop
+                                                        cache and not invalidated since
+AsidAliasUopCache_C       uc_asid_alias                 a uop-cache delivery of a PC cached before
+                                                        under another ASID
+ResetInDelivery_C         uc_reset_delivery             reset in the cycle after a uop-cache delivery
+UopCacheDelivery_C        ``_uc`` tests                 a group delivered by the uop cache
+LoopReplay_C              hot_loop_lb                   a replayed loop of three windows
+LoopReplayLegacy_C        hot_loop_lb_legacy            a replay with the uop cache off
+LoopCall_C                lb_call                       a replayed call
+LoopFenceI_C              lb_fence_i                    fence.i within 16 cycles of a replay
+LoopInval_C               lb_inval                      an invalidation within 16 cycles of a replay
+========================  ============================  ================================================
+
+The following cover points of the plan are not coded, because they are not
+seen at the ports of the block: the middle window of two ways
+(hot_wide_24), the 12-uop windows in two ways (uc_two_ways), the stale
+look-ahead hit and the failed third entry (uc_stale_hint), the commit near
+a delivery (uc_cold_loop), the carried first half at a switch
+(uc_straddle_switch), the carried line invalidated under a cached way
+(uc_carried_patch), the broadcast in the delivery check cycle
+(uc_check_inval), the old window behind the held fence.i
+(uc_fence_i_fill), the loop exits of lb_exit, the 33-bit lui pair and the
+split and straddling pairs of fusion_sp, the prefetch of an error line
+(axi_error) and the old code fetched ahead of a held sfence.vma
+(sfence_remap). Some of them are counted in part by cover properties of the
+RTL (``ThreeRecords_C`` and ``BeatFailed_C`` of flu_uc_merge,
+``Shortened_C`` of flu_uc_trim, ``SwitchOut_C`` of flu_ftq_path).
+
+3 Results
 =========
 
-The latest ``make coverage``, made after the uop cache and the loop buffer
-were connected to the top, measured 99.2 % of the lines (3,302 of 3,327)
-and 97.6 % of the branches (1,578 of 1,616) on the runs that passed, and
-failed. The sequencer testbench did not build under Verilator, because a
-function called a task (fixed since, not rerun in this flow). Top tests
-ras_repair and ras_repair_uc saw one return mispredicted after the RAS
-repair, because the return was looked up before its first BTB write after
-the predictor's sweep, and uc_vtype_exit did not reach its preconditions,
-where all three pass in the simulator. ras_repair now starts its program
-after the sweep and passes under Verilator when run by hand. Five files were below 90 % of their branches:
-flu_ftq.sv (89.3 %), flu_icache_f3.sv (75.0 %), and flu_seq_desc.sv,
-flu_seq_step.sv and flu_seq_vtype.sv, which lacked their unit test. The run
-took 1,238 s.
+A ``make coverage`` run before the latest merge of the FTQ and sequencer
+changes measured 99.3 % of the lines (3,318 of 3,340) and 98.5 % of the
+branches (1,597 of 1,622), without the uop cache unit testbench, whose
+build did not finish. Three files were below 90 %: flu_ftq_cut.sv (83.3 %
+of lines, 75.0 % of branches), flu_ftq_train.sv (81.2 % of branches) and
+flu_icache_f3.sv (75.0 % of branches). Of the top-level tests, 72 passed,
+the three known failures of dv/top/known_failures failed, and
+uc_vtype_exit failed as given in section 3.1.
 
-The figures below are those of the run before the connection. The target
-was met. Every run passed except the four known failures of dv/top/known_failures
-(``hot_loop``, ``mispredict_latency_uop_cache``, ``vsetvl_tags`` and
-``masked_fma``), which failed as they do on the simulator and are left out
-of the figures.
+3.1 Tests that fail under Verilator alone
+-----------------------------------------
 
-The per-file figures are given in the following table. The last column
-gives the excluded line points.
+dv/coverage/known_failures lists the top-level tests that pass in the
+simulator and fail under Verilator, each with its reason. They count as
+known failures in ``make coverage`` only.
 
-============================  =========  ======  =========  ======  ========
-file                          lines      line    branches   branch  excluded
-============================  =========  ======  =========  ======  ========
-rtl/flu_aligner.sv            114/114    100.0%  72/72      100.0%  0
-rtl/flu_bpu.sv                165/166    99.4%   84/84      100.0%  0
-rtl/flu_btb.sv                48/48      100.0%  26/26      100.0%  0
-rtl/flu_csr.sv                23/23      100.0%  10/10      100.0%  0
-rtl/flu_decode.sv             69/69      100.0%  36/36      100.0%  0
-rtl/flu_decoder.sv            278/278    100.0%  42/42      100.0%  0
-rtl/flu_decoder_vec.sv        61/61      100.0%  54/54      100.0%  62
-rtl/flu_ftq.sv                122/130    93.8%   48/54      88.9%   0
-rtl/flu_ftq_fetch.sv          40/40      100.0%  26/26      100.0%  0
-rtl/flu_ftq_store.sv          51/51      100.0%  28/28      100.0%  0
-rtl/flu_fusion.sv             79/79      100.0%  20/20      100.0%  0
-rtl/flu_icache.sv             168/168    100.0%  123/128    96.1%   0
-rtl/flu_icache_miss.sv        50/50      100.0%  31/32      96.9%   0
-rtl/flu_icache_store.sv       20/20      100.0%  13/14      92.9%   0
-rtl/flu_ind_pred.sv           16/16      100.0%  2/2        100.0%  0
-rtl/flu_itlb.sv               71/71      100.0%  42/42      100.0%  0
-rtl/flu_l0_btb.sv             37/37      100.0%  18/18      100.0%  0
-rtl/flu_predecode.sv          6/6        100.0%  2/2        100.0%  0
-rtl/flu_prefetch.sv           22/22      100.0%  11/12      91.7%   0
-rtl/flu_ram_flop.sv           1/1        100.0%  2/2        100.0%  0
-rtl/flu_ras.sv                23/23      100.0%  10/10      100.0%  0
-rtl/flu_reset_sync.sv         1/1        100.0%  2/2        100.0%  0
-rtl/flu_rvc_expand.sv         77/77      100.0%  6/6        100.0%  0
-rtl/flu_seq_crack.sv          276/283    97.5%   87/88      98.9%   0
-rtl/flu_seq_rom.sv            12/12      100.0%  2/2        100.0%  0
-rtl/flu_seq_vtype.sv          18/18      100.0%  24/24      100.0%  0
-rtl/flu_sequencer.sv          84/84      100.0%  74/74      100.0%  0
-rtl/flu_sp_tracker.sv         157/157    100.0%  45/46      97.8%   0
-rtl/flu_tage.sv               93/93      100.0%  38/38      100.0%  0
-rtl/flu_top.sv                19/19      100.0%  4/4        100.0%  0
-rtl/flu_uop_cache.sv          77/78      98.7%   55/58      94.8%   0
-rtl/flu_uop_cache_fill.sv     29/29      100.0%  48/50      96.0%   0
-rtl/flu_uop_cache_tags.sv     67/67      100.0%  40/40      100.0%  0
-rtl/flu_uop_queue.sv          54/54      100.0%  32/32      100.0%  0
-rtl/flu_ram_sp.sv             no points  -       -          -       all
-total                         2428/2445  99.3%   1157/1178  98.2%   62
-============================  =========  ======  =========  ======  ========
+uc_vtype_exit needs 20 shortened hits that end at a predicted-taken branch,
+which is taken on every fourth pass. In the simulator the predictor learns
+that branch (460, 277 and 458 of the 500 taken passes predicted taken on
+seeds 1 to 3, with 48, 21 and 51 shortened hits). Under Verilator it
+learns it far less often (15 to 74 predicted taken on seeds 1 to 6, with a
+zero or a random initial state), the BP1 overrides fall from 2,137 to 229
+at seed 1, and only 0 to 4 shortened hits reach rename. No handshake of
+the testbench can make the predictor predict the branch, so the test is
+not steered, and the difference between the simulators is open.
 
-Without the exclusions of section 3 the line figure is 96.9 % (2430 of
-2508 lines), with flu_decoder_vec.sv at 50.8 %. After the exclusions one
-file is below 90 % on its own: flu_ftq.sv at 88.9 % of branches (48 of 54),
-with its unhit points at lines 326 to 330, 351, 546 to 548, 564, 567 and
-672 to 674. The next lowest are flu_prefetch.sv at 91.7 % and
-flu_icache_store.sv at 92.9 % of branches. The uop cache files are measured
-by their unit testbench only, because the uop cache is not connected in
-``flu_top``.
-
-The cover properties of the RTL were all hit except
-``ResolveDropped_C`` of flu_ftq.sv, which no run reached. The cover points
-of the test plan (doc/verification.rst, section 5.1) are not coded as cover
-properties in ``tb_top``, so this target does not measure them.
-
-2.1 Runs
---------
-
-Nearly all of the time goes into the C++ builds, and the uop cache
-testbench takes the longest of them. A run that built every testbench took
-1,048 s, and a run after a change of ``tb_top`` alone 202 s. The runs
-themselves take a few seconds each.
-
-Every testbench built under Verilator. The runs are listed in the
-following table.
-
-====================  =====================  ==========================================
-testbench             runs                   result
-====================  =====================  ==========================================
-aligner               seeds 1 to 3           pass
-bpu                   seeds 1 to 8           pass
-csr                   seeds 1 to 3           pass
-decode                seeds 1 to 3           pass
-decode_ref            seeds 1 and 2          pass
-ftq                   seeds 1 to 3           pass
-fusion                seeds 1 to 3           pass
-icache                seeds 1 to 8           pass
-sequencer             seeds 1 to 3           pass
-sp_tracker            seeds 1 to 3           pass
-uop_cache             seeds 1 to 3           pass
-uop_queue             seeds 1 to 3           pass
-tb_top                every test of          36 pass, the four known failures fail
-                      ``TOP_TESTS``
-====================  =====================  ==========================================
-
-The two timing cases that each run must reach are steered by handshake,
-not by the random stream, because Verilator draws a different stream than
-the simulator from the same seed. The icache testbench holds the last beat
-of a fill in the L2 model and releases it from 6 cycles before to 6 cycles
-after the invalidation of its line is offered, both counted from the first
-beat, and fails with ``no invalidation met the last beat of its line in the
-sweep`` if no kill falls in the install cycle. On every seed, in both
-simulators, exactly one point of the sweep meets it. ``fence_i_fill`` holds
-the bursts of the patched line in the L2 and the first fence.i redirect
-until that burst is outstanding, and fails if it is not.
-
-3 Exclusions
+4 Exclusions
 ============
 
 The exclusions are listed in dv/coverage/exclusions, each with its reason,
 and are given in the following table.
 
-======================  ======  ==================================================
-file                    lines   reason
-======================  ======  ==================================================
-flu_decoder_vec.sv      43-107  Verilator 5.052 records no hit on the case arms of
-                                a function called from a continuous assignment,
-                                even when every arm is taken (shown with a small
-                                module), so the arms of ``defined_categories``
-                                always read zero. The categories it returns are
-                                compared with the reference model by the
-                                decode_ref testbench.
-flu_ram_sp.sv           all     Every instance is mapped to a macro, so no
-                                testbench elaborates the flop branch, which
-                                holds the only statements of the file.
-======================  ======  ==================================================
+======================  ================  ==================================================
+file                    points            reason
+======================  ================  ==================================================
+flu_decoder_vec.sv      lines 43 to 107   Verilator 5.052 records no hit on the case arms of
+                                          a function called from a continuous assignment,
+                                          even when every arm is taken (shown with a small
+                                          module), so the arms of ``defined_categories``
+                                          always read zero. The categories it returns are
+                                          compared with the reference model by the
+                                          decode_ref testbench.
+flu_ram_sp.sv           all               Every instance is mapped to a macro, so no
+                                          testbench elaborates the flop branch, which
+                                          holds the only statements of the file.
+flu_ftq_flush.sv        ResolveDropped_C  A mispredict resolution outside the live entries
+                                          is a protocol violation (doc/interface.rst,
+                                          section 5). ``ResolveInQueue_A`` of flu_ftq
+                                          asserts it when no redirect transfers in the same
+                                          cycle, and a resolution that meets a redirect
+                                          names a uop younger than the redirecting one,
+                                          which is still live. No run that keeps the
+                                          protocol reaches it.
+======================  ================  ==================================================

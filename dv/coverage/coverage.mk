@@ -14,20 +14,30 @@ COV_DIR         := $(BUILD)/coverage
 COV_TARGET      := 90
 COV_EXCLUSIONS  := dv/coverage/exclusions
 COV_UNITS       := $(sort $(notdir $(wildcard dv/unit/*)))
-COV_JOBS        ?= 4
+COV_JOBS        ?= 3
 COV_BUILD_JOBS  ?= 1
+COV_TOP_JOBS    ?= 2
+COV_CXX_OPT     ?= -O1
+COV_COVER_FILES := $(wildcard dv/cover/*.sv)
 VERILATOR       ?= verilator
 VERILATOR_COV   ?= verilator_coverage
 
 # Line points in Verilator 5 come with branch points; user points are the
-# RTL's cover properties.
+# cover properties of the RTL and of dv/cover/. The C++ of the models is
+# compiled at -O1, which builds in about half the time of the default -Os
+# and runs the tests nearly as fast.
 COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user -O2 \
              -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-             -Irtl -Idv --build-jobs $(COV_BUILD_JOBS)
+             -Irtl -Idv -MAKEFLAGS OPT_FAST=$(COV_CXX_OPT) -MAKEFLAGS OPT_GLOBAL=$(COV_CXX_OPT)
 
 # The first error does not end a run, so that the log shows the whole run.
 # Any error still fails it.
 COV_RUN_ARGS := +verilator+error+limit+1000
+
+# Top-level tests that fail under Verilator alone, each with its reason in
+# dv/coverage/known_failures, count as known failures here too
+COV_KNOWN_FAILURES := $(KNOWN_FAILURES) \
+                      $(shell grep -v '^\#' dv/coverage/known_failures 2>/dev/null | cut -d' ' -f1)
 
 COV_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/macros/*.sv dv/model/*.sv)
 
@@ -57,9 +67,11 @@ define cov_unit
 $(COV_DIR)/unit/$(1)/Vtb: $(COV_SOURCES) $(wildcard dv/unit/$(1)/*.sv) dv/unit/$(1)/files.f
 	@mkdir -p $$(@D)
 	@echo "BUILD unit $(1)"
-	@$(VERILATOR) $(COV_FLAGS) -f dv/unit/$(1)/files.f --top-module tb_$(1) \
+	@start=$$$$(date +%s); \
+	$(VERILATOR) $(COV_FLAGS) --build-jobs $(COV_BUILD_JOBS) -f dv/unit/$(1)/files.f --top-module tb_$(1) \
 	  -Mdir $$(@D)/obj -o ../Vtb > $$(@D)/build.log 2>&1 || \
-	  { echo "BUILD ERROR unit $(1) (see $$(@D)/build.log)"; grep -m 5 "%Error" $$(@D)/build.log; exit 1; }
+	  { echo "BUILD ERROR unit $(1) (see $$(@D)/build.log)"; grep -m 5 "%Error" $$(@D)/build.log; exit 1; }; \
+	echo "BUILT unit $(1) in $$$$(( $$$$(date +%s) - start )) s"
 
 $(COV_DIR)/unit/$(1)/seed%.dat: $(COV_DIR)/unit/$(1)/Vtb
 	@rm -f $$@
@@ -81,16 +93,21 @@ $(foreach unit,$(COV_UNITS),$(eval $(call cov_unit,$(unit))))
 # Top-level tests
 # ----------------------------------------------------------------------------
 
-$(COV_DIR)/top/Vtb: $(COV_SOURCES) $(wildcard dv/top/*.sv) $(TOP_FILES)
+# One build serves every top-level test. The cover points of the test plan
+# are bound into it from dv/cover/.
+$(COV_DIR)/top/Vtb: $(COV_SOURCES) $(wildcard dv/top/*.sv) $(TOP_FILES) $(COV_COVER_FILES)
 	@mkdir -p $(@D)
 	@echo "BUILD top"
-	@$(VERILATOR) $(COV_FLAGS) -f $(TOP_FILES) --top-module tb_top \
+	@start=$$(date +%s); \
+	$(VERILATOR) $(COV_FLAGS) --build-jobs $(COV_TOP_JOBS) -f $(TOP_FILES) $(COV_COVER_FILES) --top-module tb_top \
 	  -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || \
-	  { echo "BUILD ERROR top (see $(@D)/build.log)"; grep -m 5 "%Error" $(@D)/build.log; exit 1; }
+	  { echo "BUILD ERROR top (see $(@D)/build.log)"; grep -m 5 "%Error" $(@D)/build.log; exit 1; }; \
+	echo "BUILT top in $$(( $$(date +%s) - start )) s"
 
 # $(call cov_top,TEST,PROGRAM) runs one top-level test. A test listed in
-# dv/top/known_failures that fails is reported, and its data is left out of
-# the merge because its run was not checked to the end.
+# dv/top/known_failures or dv/coverage/known_failures that fails is
+# reported, and its data is left out of the merge because its run was not
+# checked to the end.
 define cov_top
 $(COV_DIR)/top/$(1).done: $(COV_DIR)/top/Vtb $(PROGRAM_DIR)/$(2).trace $(PROGRAM_DIR)/$(2).img
 	@rm -f $$@ $(COV_DIR)/top/$(1).dat
@@ -100,7 +117,7 @@ $(COV_DIR)/top/$(1).done: $(COV_DIR)/top/Vtb $(PROGRAM_DIR)/$(2).trace $(PROGRAM
 	status=$$$$?; \
 	if $$(call cov_check,$$$$log,$$$$status) && test -s $(COV_DIR)/top/$(1).part; then \
 	  mv $(COV_DIR)/top/$(1).part $(COV_DIR)/top/$(1).dat; echo pass > $$@; echo "PASS top $(1)"; \
-	elif echo " $(KNOWN_FAILURES) " | grep -q " $(1) "; then \
+	elif echo " $(COV_KNOWN_FAILURES) " | grep -q " $(1) "; then \
 	  rm -f $(COV_DIR)/top/$(1).part; echo known > $$@; echo "KNOWN FAIL top $(1) (see $$$$log)"; \
 	else \
 	  echo "FAIL top $(1) (see $$$$log)"; grep -m 5 -E "%Error|%Fatal|ERROR|FATAL" $$$$log; exit 1; \
@@ -122,8 +139,8 @@ coverage-runs: $(COV_TOP_DONE) $(COV_DATS)
 
 coverage-report:
 	@mkdir -p $(COV_DIR)
-	@rm -f $(COV_DIR)/missing.txt $(COV_DIR)/dats.txt
-	@touch $(COV_DIR)/missing.txt $(COV_DIR)/dats.txt
+	@rm -f $(COV_DIR)/missing.txt $(COV_DIR)/dats.txt $(COV_DIR)/known.txt
+	@touch $(COV_DIR)/missing.txt $(COV_DIR)/dats.txt $(COV_DIR)/known.txt
 	@for data in $(COV_DATS); do \
 	  if test -s $$data; then echo $$data >> $(COV_DIR)/dats.txt; \
 	  else echo $$data >> $(COV_DIR)/missing.txt; fi; \
@@ -131,7 +148,7 @@ coverage-report:
 	for done in $(COV_TOP_DONE); do \
 	  data=$${done%.done}.dat; \
 	  if test -f $$done && grep -q pass $$done && test -s $$data; then echo $$data >> $(COV_DIR)/dats.txt; \
-	  elif test -f $$done && grep -q known $$done; then :; \
+	  elif test -f $$done && grep -q known $$done; then echo $$data >> $(COV_DIR)/known.txt; \
 	  else echo $$data >> $(COV_DIR)/missing.txt; fi; \
 	done
 	@test -s $(COV_DIR)/dats.txt || { echo "no coverage data"; exit 1; }
@@ -141,6 +158,6 @@ coverage-report:
 	@$(VERILATOR_COV) --annotate $(COV_DIR)/annotate --annotate-all $(COV_DIR)/merged.dat \
 	  > $(COV_DIR)/annotate.log 2>&1 || { echo "coverage annotation failed"; exit 1; }
 	@python3 dv/coverage/summary.py $(COV_DIR)/merged.dat $(COV_EXCLUSIONS) $(COV_TARGET) \
-	  $(COV_DIR)/missing.txt $(COV_DIR)/summary.txt
+	  $(COV_DIR)/missing.txt $(COV_DIR)/known.txt $(COV_DIR)/summary.txt
 
 endif

@@ -6,7 +6,7 @@
 
 """Summarize a merged Verilator coverage file per RTL source file.
 
-Usage: summary.py MERGED_DAT EXCLUSIONS TARGET_PERCENT MISSING_LIST OUTPUT
+Usage: summary.py MERGED_DAT EXCLUSIONS TARGET_PERCENT MISSING_LIST KNOWN_LIST OUTPUT
 """
 
 import collections
@@ -20,6 +20,9 @@ import sys
 
 POINT = re.compile(r"^C '(?P<keys>.*)' (?P<count>\d+)$")
 RTL_MODULE = re.compile(r"^\s*module\s+\w+", re.MULTILINE)
+RTL_COVER = re.compile(r"`FLU_COVER\(\s*(\w+)\s*,")
+DV_COVER = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
+COVER_SOURCES = ("rtl/*.sv", "dv/cover/*.sv")
 
 
 def fail(message):
@@ -80,8 +83,14 @@ def read_exclusions(path):
                                "reason": words[3].strip(), "where": f"{path}:{number}",
                                "used": 0})
             continue
+        if len(words) == 4 and words[2] == "cover":
+            exclusions.append({"file": words[0], "name": words[1], "first": 0, "last": 0,
+                               "kind": "cover", "reason": words[3].strip(),
+                               "where": f"{path}:{number}", "used": 0})
+            continue
         if len(words) < 4 or words[2] not in ("line", "branch", "all"):
-            fail(f"{path}:{number}: expected FILE FIRST[-LAST] line|branch|all REASON")
+            fail(f"{path}:{number}: expected FILE FIRST[-LAST] line|branch|all REASON "
+                 "or FILE NAME cover REASON")
         first, _, last = words[1].partition("-")
         if not first.isdigit() or (last and not last.isdigit()):
             fail(f"{path}:{number}: bad line range {words[1]}")
@@ -101,6 +110,24 @@ def read_exclusions(path):
 # Merge across instances
 # ----------------------------------------------------------------------------
 
+def cover_name(fields):
+    # The comment holds the label of the cover property, possibly after the
+    # hierarchy of its instance
+    name = fields.get("o", "")
+    return name.rsplit(".", 1)[-1] if name else fields.get("h", "").rsplit(".", 1)[-1]
+
+
+def declared_covers():
+    declared = set()
+    for pattern in COVER_SOURCES:
+        for path in sorted(glob.glob(pattern)):
+            text = open(path, encoding="utf-8").read()
+            expression = RTL_COVER if path.startswith("rtl/") else DV_COVER
+            for match in expression.finditer(text):
+                declared.add((path, match.group(1)))
+    return declared
+
+
 def collect(points, exclusions):
     # A point is identified by file, line, column, type and comment, so that
     # every instance of a module and every testbench count towards one point.
@@ -110,7 +137,7 @@ def collect(points, exclusions):
     for fields, count in points:
         source = fields["f"]
         if fields["t"] == "user" or fields.get("page", "").startswith("v_user"):
-            user[(source, int(fields["l"]), fields.get("o", ""))] += count
+            user[(source, int(fields["l"]), cover_name(fields))] += count
             continue
         if fields["t"] not in ("line", "branch"):
             fail(f"point of unknown type {fields['t']} in {source}")
@@ -169,9 +196,9 @@ def percent(hit, total):
 
 
 def main():
-    if len(sys.argv) != 6:
-        fail("usage: summary.py MERGED_DAT EXCLUSIONS TARGET_PERCENT MISSING_LIST OUTPUT")
-    merged_path, exclusion_path, target_text, missing_path, output_path = sys.argv[1:]
+    if len(sys.argv) != 7:
+        fail("usage: summary.py MERGED_DAT EXCLUSIONS TARGET_PERCENT MISSING_LIST KNOWN_LIST OUTPUT")
+    merged_path, exclusion_path, target_text, missing_path, known_path, output_path = sys.argv[1:]
     target = float(target_text)
 
     points = read_points(merged_path)
@@ -190,14 +217,22 @@ def main():
             fail(f"{exclusion['where']}: {source} has coverage points")
         exclusion["used"] = 1
     missing = [path for path in module_files if path not in table and path not in pointless]
-    stale = [exclusion for exclusion in exclusions if not exclusion["used"]]
 
     try:
         missing_runs = open(missing_path, encoding="utf-8").read().split()
     except OSError as error:
         fail(f"cannot read {missing_path}: {error}")
 
+    try:
+        known_runs = open(known_path, encoding="utf-8").read().split()
+    except OSError as error:
+        fail(f"cannot read {known_path}: {error}")
+
     out = []
+    if known_runs:
+        out.append(f"left out: {len(known_runs)} known failures")
+        out.extend(f"  {path}" for path in known_runs)
+        out.append("")
     if missing_runs:
         out.append(f"INCOMPLETE: no data from {len(missing_runs)} runs, which failed or did not run")
         out.extend(f"  {path}" for path in missing_runs)
@@ -232,18 +267,45 @@ def main():
 
     out.append("")
     out.append("cover properties (hits summed over every run)")
-    rtl_user = sorted(key for key in user if key[0].startswith("rtl/"))
-    for key in rtl_user:
-        out.append(f"  {key[0]}:{key[1]} {key[2]:<40} {user[key]:>10}"
-                   f"{'' if user[key] else '  never hit'}")
-    if not rtl_user:
+    cover_keys = sorted(key for key in user
+                        if key[0].startswith("rtl/") or key[0].startswith("dv/cover/"))
+    cover_excluded = {(exclusion["file"], exclusion["name"]): exclusion
+                      for exclusion in exclusions if exclusion["kind"] == "cover"}
+    never_hit = []
+    for key in cover_keys:
+        note = ""
+        if not user[key]:
+            exclusion = cover_excluded.get((key[0], key[2]))
+            if exclusion:
+                exclusion["used"] += 1
+                note = "  never hit, excluded"
+            else:
+                never_hit.append(f"{key[0]}:{key[1]} {key[2]}")
+                note = "  never hit"
+        out.append(f"  {key[0]}:{key[1]} {key[2]:<32} {user[key]:>10}{note}")
+    if not cover_keys:
         out.append("  none in the data")
+    for exclusion in cover_excluded.values():
+        if not exclusion["used"] and any(key[0] == exclusion["file"] and key[2] == exclusion["name"]
+                                         and user[key] for key in cover_keys):
+            exclusion["used"] = -1
+    seen_names = {(key[0], key[2]) for key in cover_keys}
+    absent = sorted(f"{path} {name}" for path, name in declared_covers() if (path, name) not in seen_names)
+    hit = sum(1 for key in cover_keys if user[key])
+    out.append(f"cover properties hit: {hit} of {len(cover_keys)}, "
+               f"never hit: {len(never_hit)}, excluded: "
+               f"{sum(1 for e in cover_excluded.values() if e['used'] > 0)}")
+    if absent:
+        out.append("cover properties declared but absent from the data:")
+        out.extend(f"  {entry}" for entry in absent)
 
     out.append("")
     out.append("exclusions")
     for exclusion in exclusions:
         if exclusion["kind"] == "none":
             out.append(f"  {exclusion['file']}: no points, {exclusion['reason']}")
+        elif exclusion["kind"] == "cover":
+            out.append(f"  {exclusion['file']} {exclusion['name']} cover: {exclusion['reason']}")
         else:
             out.append(f"  {exclusion['file']} {exclusion['first']}-{exclusion['last']} "
                        f"{exclusion['kind']}: {exclusion['used']} points, {exclusion['reason']}")
@@ -254,13 +316,28 @@ def main():
     open(output_path, "w", encoding="utf-8").write(text)
     print(text, end="")
 
-    # Missing data and stale exclusions fail the check; the target is reported
+    # Missing data, stale exclusions, a missed target and a cover property
+    # never hit fail the check; files below the target are reported
+    failures = []
     if missing_runs:
-        fail(f"data missing from {len(missing_runs)} runs")
+        failures.append(f"data missing from {len(missing_runs)} runs")
     if missing:
-        fail("no coverage points for " + ", ".join(missing))
-    for exclusion in stale:
-        fail(f"{exclusion['where']}: exclusion matches no coverage point")
+        failures.append("no coverage points for " + ", ".join(missing))
+    for exclusion in exclusions:
+        if exclusion["kind"] == "cover" and exclusion["used"] < 0:
+            failures.append(f"{exclusion['where']}: excluded cover property {exclusion['name']} was hit")
+        elif not exclusion["used"]:
+            failures.append(f"{exclusion['where']}: exclusion matches no coverage point")
+    if line_total < target or branch_total < target:
+        failures.append(f"target of {target:.0f}% not met")
+    if never_hit:
+        failures.append(f"{len(never_hit)} cover properties never hit: " + ", ".join(never_hit))
+    if absent:
+        failures.append(f"{len(absent)} cover properties absent from the data: " + ", ".join(absent))
+    for failure in failures:
+        print(f"coverage: {failure}", file=sys.stderr)
+    if failures:
+        sys.exit(1)
 
 
 if __name__ == "__main__":
