@@ -13,7 +13,12 @@ COVERAGE_MK := $(lastword $(MAKEFILE_LIST))
 COV_DIR         := $(BUILD)/coverage
 COV_TARGET      := 90
 COV_EXCLUSIONS  := dv/coverage/exclusions
-COV_UNITS       := $(sort $(notdir $(wildcard dv/unit/*)))
+# Units in order of the size of their testbench, largest first, so that the
+# longest builds start early and do not end the run alone
+COV_TB_FILES    := $(wildcard dv/unit/*/tb_*.sv)
+COV_BY_SIZE     := $(if $(COV_TB_FILES),$(shell ls -S $(COV_TB_FILES) | xargs -n 1 dirname | \
+                     xargs -n 1 basename | awk '!seen[$$0]++'))
+COV_UNITS       := $(COV_BY_SIZE) $(filter-out $(COV_BY_SIZE),$(sort $(notdir $(wildcard dv/unit/*))))
 COV_JOBS        ?= 3
 COV_BUILD_JOBS  ?= 1
 COV_TOP_JOBS    ?= 2
@@ -28,7 +33,8 @@ VERILATOR_COV   ?= verilator_coverage
 # and runs the tests nearly as fast.
 COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user -O2 \
              -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-             -Irtl -Idv -MAKEFLAGS OPT_FAST=$(COV_CXX_OPT) -MAKEFLAGS OPT_GLOBAL=$(COV_CXX_OPT)
+             -Irtl -Idv -MAKEFLAGS OPT_FAST=$(COV_CXX_OPT) -MAKEFLAGS OPT_GLOBAL=$(COV_CXX_OPT) \
+             dv/coverage/coverage.vlt
 
 # The first error does not end a run, so that the log shows the whole run.
 # Any error still fails it.
@@ -39,7 +45,7 @@ COV_RUN_ARGS := +verilator+error+limit+1000
 COV_KNOWN_FAILURES := $(KNOWN_FAILURES) \
                       $(shell grep -v '^\#' dv/coverage/known_failures 2>/dev/null | cut -d' ' -f1)
 
-COV_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/macros/*.sv dv/model/*.sv)
+COV_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/macros/*.sv dv/model/*.sv) dv/coverage/coverage.vlt
 
 # $(call cov_check,LOG,STATUS) passes on exit status 0, the pass line and
 # no error in the log

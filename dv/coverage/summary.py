@@ -68,6 +68,22 @@ def expand_lines(spec, default):
     return lines
 
 
+def function_lines(source, name, where):
+    # Lines from the header of the named function to its endfunction
+    try:
+        lines = open(source, encoding="utf-8").read().splitlines()
+    except OSError as error:
+        fail(f"{where}: cannot read {source}: {error}")
+    header = re.compile(r"^\s*function\b.*\b" + re.escape(name) + r"\s*\(")
+    for number, line in enumerate(lines, start=1):
+        if header.search(line):
+            for end, text in enumerate(lines[number:], start=number + 1):
+                if re.match(r"^\s*endfunction\b", text):
+                    return number, end
+            fail(f"{where}: function {name} of {source} has no endfunction")
+    fail(f"{where}: no function {name} in {source}")
+
+
 def read_exclusions(path):
     exclusions = []
     try:
@@ -89,8 +105,14 @@ def read_exclusions(path):
                                "where": f"{path}:{number}", "used": 0})
             continue
         if len(words) < 4 or words[2] not in ("line", "branch", "all"):
-            fail(f"{path}:{number}: expected FILE FIRST[-LAST] line|branch|all REASON "
+            fail(f"{path}:{number}: expected FILE FIRST[-LAST]|function:NAME line|branch|all REASON "
                  "or FILE NAME cover REASON")
+        if words[1].startswith("function:"):
+            first, last = function_lines(words[0], words[1].split(":", 1)[1], f"{path}:{number}")
+            exclusions.append({"file": words[0], "first": first, "last": last, "kind": words[2],
+                               "reason": words[3].strip(), "where": f"{path}:{number}",
+                               "used": 0})
+            continue
         first, _, last = words[1].partition("-")
         if not first.isdigit() or (last and not last.isdigit()):
             fail(f"{path}:{number}: bad line range {words[1]}")
