@@ -80,6 +80,15 @@ differs from the next record, a ``RES_MISPREDICT`` resolution is sent with
 the uop's ``vstate`` and ``sp_delta``. Every vsetvl gets a ``RES_VTYPE``
 return with the vtype from the log, 4 to 12 cycles later.
 
+A fetch fault is expected with bits [47:0] of its PC extended as the
+``pc`` field of doc/interface.rst states, by sign under translation and
+by zero in Bare and M mode, so a fault at a PC outside that range carries
+another PC than the log. The log shows a vtype write only when the value
+changes, so every vsetvl, vsetvli and vsetivli updates the known state of
+the model, and a vsetvl that keeps the value gets the last value in its
+return. After a trap-and-redirect of any kind the model takes the vtype
+as known.
+
 Uops that transfer in the cycle of a redirect's transfer or earlier, and
 later uops until then, are the old path and are dropped. The first uop
 valid after the transfer must carry the redirect's target. The number of
@@ -102,8 +111,13 @@ instructions at other chosen PCs can instead take ``RDR_TRAP`` to a handler
 label of the program, as an interrupt would. The handler is straight code
 up to its xret, so its records are read from the memory image and placed in
 the expected stream ahead of the trapped instruction, and the xret returns
-to that instruction. The L2 model can hold back the bursts of one line
-until the test releases them.
+to that instruction. Such a trap can also wait for the one queued vtype
+return to fall due, and both are then offered in the same cycle. When a
+test forces page or access faults in the walker, the back end takes a
+fetch-fault uop where the log holds an instruction, checks it against the
+model's fault uop and restarts the instruction with ``RDR_REFETCH``, as a
+handler that fixed the page would. The L2
+model can hold back the bursts of one line until the test releases them.
 
 2.2 Memory and page tables
 --------------------------
@@ -128,6 +142,9 @@ satp included), every store and every exception with its cause and tval,
 which is all the back-end model needs, so QEMU is not used. Spike needs
 the device-tree compiler (Debian package ``device-tree-compiler``) at run
 time.
+
+Program canonbare runs on Spike with a second memory region of 4 KiB at
+0xFFFF_FFFF_F000, which dv/tests/programs.mk sets for that program alone.
 
 dv/tests/iss_trace.py turns the Spike log into one record per instruction,
 ending at the program's store to ``tohost``, and the ELF file into a memory
@@ -224,6 +241,32 @@ vtags         three passes over one window that holds a 32-bit addi at
 vfma          the twelve masked floating-point multiply-adds, .vv and .vf,
               at LMUL 1 and 8, the widening ones at LMUL 1/2 to 4, and two
               unmasked ones
+hoto0 to      as hotloop with the head at byte 0, 4, 8, 12 or 16, from
+hoto16        ``hotloop.h``
+ucparity      24 patches of an instruction in a window called four times a
+              pass, each followed by a CSR write and a call of a CSR read in
+              the same window
+ucvret        40 passes that call a 16-iteration vector loop after a vsetvli
+              to LMUL 1, after vsetvl to LMUL 1 and 4, and after a vsetvl to
+              LMUL 8 followed by a vsetvli to LMUL 2 in the same entry
+ucjump        40 passes over a window with a direct jump, called once, twice
+              after a CSR write, and once after a call of a window that
+              aliases it in the main BTB and a second CSR write
+canon48       Sv48 in S mode, four runs of 16 instructions that end at the
+              last byte below 2^47, with the root entry of 2^47 mapped as a
+              512 GiB leaf
+canonbare     M mode, four runs of 16 instructions that end at the last byte
+              below 2^48
+vtrap         32 passes over a window that starts with a vsetvl to LMUL 1 to
+              8 and a 16-bit addi at ``trap_site``, and a straight handler
+              at ``trap_vector``
+vsetloop      a loop of twelve vsetvl that keep the vtype, each followed by a
+              vector add, and a loop of twelve that change LMUL between 1
+              and 2
+vsetafter     the passes of vtrap without the handler, then the first loop
+              of vsetloop
+vrestore      64 passes of a vsetvl to LMUL 1 to 8, a branch on a xorshift
+              bit and two vector instructions
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -455,15 +498,56 @@ lb_fence_i                    lbfence       uops replayed; the patched code afte
                                             fence.i
 lb_inval                      hotloop       20 invalidations of the loop's lines in cycles  invalidation during replay
                                             of replay
+hot_loop_0, hot_loop_4,       hoto0 to      as hot_loop                                     loop head at byte 0, 4, 8, 12
+hot_loop_8, hot_loop_12,      hoto16                                                        and 16
+hot_loop_16
+uc_parity                     ucparity      the patch written to memory and a data bit      data and tag parity errors on
+                                            (even passes) or a tag bit (odd passes)         the line of a cached window
+                                            flipped in every way of its set, each error
+                                            counted before the refetch after the probe;
+                                            the new code after it; the window from the
+                                            uop cache before the error in 20 passes
+uc_vtype_return               ucvret        every crack against the model; 100 loop heads   vector window after vsetvl of
+                                            from the uop cache under the vsetvli; a return  three vtypes; vsetvl return
+                                            for every vsetvl                                after a younger vsetvli
+uc_jump_lost                  ucjump        20 calls after a refetch from the uop cache,    direct jump of a cached window
+                                            10 calls after the alias from the decoders,     lost by the main and L0 BTB
+                                            50 decode redirects
+noncanonical_sv48             canon48       a fetch page-fault uop at 2^47 with pc          sequential fetch across 2^47
+                                            0xFFFF_8000_0000_0000, four times; no walk of   under Sv48
+                                            an address with bit 47 set
+noncanonical_bare             canonbare     a fetch access-fault uop at 2^48 with pc 0,     sequential fetch across 2^48
+                                            four times; the testbench places code at        in M mode
+                                            address 0
+vtype_trap_return             vtrap         16 ``RDR_TRAP`` at ``trap_site``, 12 of them    vtype return in the cycle of a
+                                            transferred in the cycle of the return of the   trap; 16 vsetvl after 16 such
+                                            vsetvl before it; the whole program within the  traps
+                                            watchdog
+vsetvl_loop                   vsetloop      reset configuration; every crack and vstate     vsetvl that keeps the vtype in
+                                            against the model; a return for each of the     a loop; vsetvl that changes it
+                                            24 vsetvl
+vsetvl_after                  vsetafter     as vsetvl_loop, 44 vsetvl                       vsetvl loop after vsetvl of
+                                                                                            four LMULs
+vtype_restore                 vrestore      every crack against the model; 10 mispredicts   restart to an unknown vtype
+                                            of ``restore_branch`` that carry an unknown     whose return has arrived
+                                            vtype, each sent after the vsetvl's return
+walk_faults                   sv48          two page faults and two access faults forced    walker page and access faults
+                                            in the walker for two code pages, each taken    in a program run
+                                            as a fault uop and restarted; the whole
+                                            program after them
 ============================  ============  ==============================================  ===============================
 
 The patch tests take expected code from the trace, in which Spike runs
 every patch at once. The back end discards everything delivered between
 the store and the refetch, so only fetches after the invalidation reach the
-check, as section 4.9 of doc/interface.rst requires. The parity test flips
+check, as section 4.9 of doc/interface.rst requires. The parity tests flip
 the bits through hierarchical references into the data macro models and
 the tag flop arrays, which is the only place where the testbench reaches
-into the design. In sp_adjust_trap a trap-and-redirect at an adjustment
+into the design. In uc_parity only the parity error removes the old bytes
+of the patched line, so a cached window that survives it delivers the old
+instruction, which the log does not hold. The probe is a CSR read in the
+patched window and is never cached, so its fetch reads the line from the
+I-cache. In sp_adjust_trap a trap-and-redirect at an adjustment
 is made with ``RDR_REFETCH``, whose echoed state follows the same rule as a
 trap and which restarts at the adjustment. In trap_sp_adjust it is a real
 ``RDR_TRAP`` into a handler that the program contains but the reference
@@ -553,6 +637,25 @@ latency_uc_straddle            known    no uop-cache delivery at a straddling ta
                                failure
 uc_straddle_switch,            known    a window with a carried half never hits
 uc_carried_patch               failure
+hot_loop_0, hot_loop_4,        pass     6.000 of 6 slots each, every measured uop from the
+hot_loop_8, hot_loop_12,                uop cache
+hot_loop_16
+uc_parity                      pass     12 data and 12 tag parity errors, each counted
+                                        before the refetch; the window from the uop cache
+                                        before the error in 21 of 24 passes
+uc_jump_lost                   pass     35 of 80 calls after a refetch from the uop cache,
+                                        17 of 40 calls after the alias from the decoders,
+                                        147 decode redirects
+vtype_trap_return              pass     16 traps, each transferred in the cycle of the
+                                        vsetvl's return; no stall of vector decode
+vsetvl_loop, vtype_restore,    pass     vtype_restore 27 mispredicts that carry an unknown
+walk_faults                             vtype; walk_faults two page and two access faults
+noncanonical_sv48              known    access-fault uop where a page fault is due, one
+                               failure  walk above 2^47
+noncanonical_bare              known    the instructions at address 0 delivered where an
+                               failure  access fault is due
+uc_vtype_return, vsetvl_after  known    a vsetvl from the uop cache with a known vstate,
+                               failure  and ReturnForLiveTag_A fails at its return
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
@@ -570,6 +673,7 @@ uc_two_ways                     5.6 of 6 slots per cycle      6.000
 mispredict_latency_uop_cache    5 cycles or fewer             5, 36 redirects
 hot_loop_lb                     5.6 of 6 slots per cycle      6.000
 hot_loop_lb_legacy              5.6 of 6 slots per cycle      6.000
+hot_loop_0 to hot_loop_16       5.6 of 6 slots per cycle      6.000 each
 latency_uc_straddle             5 cycles or fewer             9, 39 redirects, none from
                                                               the uop cache
 ==============================  ============================  ==========================
@@ -606,7 +710,6 @@ redirect is expected. It runs in ``make test`` on seeds 1 and 2.
 The following cases have models or drivers in the testbench but no test
 yet.
 
-* The hot loop at loop-head offsets other than 20, 24 and 28 bytes.
 * The directed tests M1 and A18 of doc/protocol_model.rst. uc_evict
   covers A5 with the window already cached, not in decode, and the patch
   tests with the uop cache on cover A4, because every patched window is
@@ -621,12 +724,10 @@ yet.
   relative to the refetch transfer, from which the delivery check of the
   target follows in cycle 1, and so reaches the check cycle only if the
   design checks there.
-* DR-10 with a cached window (a repeated vsetvl window under different
-  vtypes), and an unpredicted direct jump in a window delivered from the
-  uop cache (the jump rule of DR-9).
-* parity with the uop cache on. The windows of the flipped lines may be
-  served by the uop cache, so the I-cache read that finds the error is not
-  certain, and no variant was made.
+* uc_jump_lost sends 17 of its 40 calls after the alias to the decoders at
+  seed 1. The ports show neither why the other calls hit nor which rule of
+  the delivery check made an entry miss. With the L0 BTB off, no call of
+  the jump window came from the uop cache, so the test keeps it on.
 * A miss in the exact cycle in which the fill of its line installs (C1, C2,
   A9). The patch tests refetch the line while its burst is held and
   released, but the cycle of the miss is not steered, and a second install
@@ -638,4 +739,6 @@ yet.
   without knowing the cycle of each read.
 * An SLVERR on a line that ends in the first half of a straddling
   instruction, and a prefetch error checked by itself.
-* Forced walker page and access faults in a program run.
+* DR-12 (the stack tracker disabled while the delta is not zero) at the
+  top level. The back-end model does not follow a change of the disable
+  bit in mid-run.

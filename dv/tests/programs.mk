@@ -20,7 +20,7 @@ programs: $(foreach p,$(PROGRAMS),$(PROGRAM_DIR)/$(p).trace $(PROGRAM_DIR)/$(p).
 # Build and convert
 # ----------------------------------------------------------------------------
 
-$(PROGRAM_DIR)/%.elf: $(PROGRAM_SRC)/%.S $(PROGRAM_SRC)/common.h $(PROGRAM_SRC)/link.ld
+$(PROGRAM_DIR)/%.elf: $(PROGRAM_SRC)/%.S $(wildcard $(PROGRAM_SRC)/*.h) $(PROGRAM_SRC)/link.ld
 	@mkdir -p $(@D)
 	$(RISCV_PREFIX)gcc $(PROGRAM_FLAGS) $< -o $@
 
@@ -31,10 +31,14 @@ $(PROGRAM_DIR)/%.img: $(PROGRAM_DIR)/%.elf dv/tests/iss_trace.py
 	$(RISCV_PREFIX)objcopy -O verilog $< $(PROGRAM_DIR)/$*.hex
 	python3 dv/tests/iss_trace.py image $(PROGRAM_DIR)/$*.hex $@
 
+# Memory of the reference simulator for a program that runs outside its
+# default region
+ISS_MEMORY_canonbare := -m0x80000000:0x80000000,0xfffffffff000:0x1000
+
 # The reference simulator stops at the program's store to tohost; the time
 # limit only ends a program that never gets there.
 $(PROGRAM_DIR)/%.log: $(PROGRAM_DIR)/%.elf
-	timeout $(ISS_TIMEOUT) $(ISS) --isa=rv64gcv --log-commits -l --log=$@ $< > /dev/null 2>&1 || \
+	timeout $(ISS_TIMEOUT) $(ISS) --isa=rv64gcv $(ISS_MEMORY_$*) --log-commits -l --log=$@ $< > /dev/null 2>&1 || \
 	  { echo "reference simulator failed on $<"; exit 1; }
 
 $(PROGRAM_DIR)/%.trace: $(PROGRAM_DIR)/%.log $(PROGRAM_DIR)/%.sym dv/tests/iss_trace.py

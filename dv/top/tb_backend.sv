@@ -83,6 +83,7 @@ module tb_backend
   ftq_ptr_t        retired_ftq;
   satp_t           current_satp;
   vstate_t         model_vstate;
+  logic [63:0]     vtype_csr;
   sp_delta_t       retired_sp_delta;
 
   int unsigned     error_count;
@@ -139,9 +140,18 @@ module tb_backend
   longint unsigned fused_kinds [8];
   longint unsigned sp_delta_checks;
 
-  // Mispredicts sent, by instruction
+  // Mispredicts sent, by instruction, and whether the uop's vtype was unknown
   longint unsigned resolution_pc[$];
   cf_type_e        resolution_cf[$];
+  bit              resolution_unknown[$];
+
+  // With accept_fetch_faults set, a fetch fault uop where the log holds an
+  // instruction is taken as a fault forced in the walker. It is checked and
+  // the instruction restarted with RDR_REFETCH, as after a handler that
+  // fixed the page.
+  bit              accept_fetch_faults;
+  int unsigned     forced_page_faults;
+  int unsigned     forced_access_faults;
 
   // Instruction counts at each delivery of a marked PC, for rate windows
   longint unsigned mark_pc[$];
@@ -153,6 +163,11 @@ module tb_backend
 
   // Rename ready held low by the test, whatever the random share
   bit              ready_hold;
+
+  // With pair_vtype_trap set, an RDR_TRAP waits for a due vtype return and
+  // both are offered in one cycle
+  bit              pair_vtype_trap;
+  int unsigned     vtype_trap_pairs;
 
   function automatic void reset_state();
     resolve_queue.delete();
@@ -172,6 +187,7 @@ module tb_backend
     started           = 0;
     next_index        = 0;
     model_vstate      = '0;
+    vtype_csr         = '0;
     retired_sp_delta  = '0;
     current_satp      = '0;
   endfunction
@@ -214,6 +230,11 @@ module tb_backend
     handler_records     = 0;
     sp_delta_checks     = 0;
     ready_hold          = 0;
+    pair_vtype_trap     = 0;
+    vtype_trap_pairs    = 0;
+    accept_fetch_faults = 0;
+    forced_page_faults  = 0;
+    forced_access_faults = 0;
     retire_span         = 0;
     foreach (hold_kinds[i]) hold_kinds[i] = 0;
     foreach (fused_kinds[i]) fused_kinds[i] = 0;
@@ -294,8 +315,21 @@ module tb_backend
     return encoding[6:0] == 7'h73 && encoding[14:12] == 3'b000 && encoding[31:25] == 7'b0001001;
   endfunction
 
+  function automatic bit is_vset(logic [31:0] encoding);
+    return encoding[6:0] == 7'h57 && encoding[14:12] == 3'b111;
+  endfunction
+
   function automatic bit is_vsetvl(logic [31:0] encoding);
     return encoding[6:0] == 7'h57 && encoding[14:12] == 3'b111 && encoding[31:25] == 7'b1000000;
+  endfunction
+
+  // A fetch fault is delivered with bits [47:0] of its PC extended, by sign
+  // under translation and by zero in Bare and M mode, which is not the PC
+  // of a fault at an address outside that range
+  function automatic longint unsigned delivered_pc(tb_record record);
+    if (!record.trap || !(record.cause == 1 || record.cause == 12)) return record.pc;
+    if (record.priv != 3 && current_satp.mode != SATP_BARE) return {{16{record.pc[47]}}, record.pc[47:0]};
+    return {16'h0, record.pc[47:0]};
   endfunction
 
   // --------------------------------------------------------------------------
@@ -322,6 +356,7 @@ module tb_backend
     redirect.vstate            = '0;
     redirect.vstate.vtype      = model_vstate.vtype;
     redirect.sp_delta          = retired_sp_delta;
+    model_vstate.unknown       = 1'b0;
     model_sp_delta             = int'($signed(retired_sp_delta));
     sync_pending               = 0;
     if (kind == RDR_SFENCE_VMA && record != null) begin
@@ -356,6 +391,7 @@ module tb_backend
     item.mispredict         = 1;
     resolution_pc.push_back(at.pc);
     resolution_cf.push_back(at.uop.cf);
+    resolution_unknown.push_back(at.vstate.unknown);
     item.not_before         = cycle + config_h.pick(config_h.resolve_delay_min, config_h.resolve_delay_max);
     resolve_queue.push_back(item);
     redirect_target = target;
@@ -506,7 +542,7 @@ module tb_backend
       if (after.unknown) begin
         // Known again once the return arrives, with the returned value
         if (uops[i].uop.cls == CLS_VSET && !uops[i].vstate.unknown) begin
-          fail($sformatf("pc %h: vsetvl uop with a known vstate", record.pc));
+          fail($sformatf("pc %h: vsetvl uop with a known vstate %h", record.pc, uops[i].vstate));
         end else if (!uops[i].vstate.unknown && uops[i].vstate.vtype != after.vtype) begin
           fail($sformatf("pc %h uop %0d: vstate %h while the vtype awaits a return of %h",
                          record.pc, i, uops[i].vstate, after.vtype));
@@ -623,8 +659,12 @@ module tb_backend
           memory_h.write(following.store_address, following.store_data, following.store_size);
         end
       end
+      // The log shows vtype only when it changes
       if ((following.flags & TraceVtype) != 0) begin
-        model_vstate.vtype   = model.vtype_from_csr(following.vtype);
+        vtype_csr          = following.vtype;
+        model_vstate.vtype = model.vtype_from_csr(following.vtype);
+      end
+      if ((following.flags & TraceVtype) != 0 || is_vset(following.encoding)) begin
         model_vstate.unknown = is_vsetvl(following.encoding);
       end
     end
@@ -679,7 +719,7 @@ module tb_backend
         return;
       end
     end
-    if (is_vsetvl(record.encoding)) send_vtype_return(last, record.vtype);
+    if (is_vsetvl(record.encoding)) send_vtype_return(last, vtype_csr);
 
     // Predicted path. Decode redirects guarantee that pred_taken sits on
     // control transfers only and that a jal carries its target.
@@ -692,6 +732,17 @@ module tb_backend
     end
     predicted = last.pred_taken ? last.pred_target : fall_through;
     if (predicted != next_pc) send_mispredict(last, fall_through, next_pc);
+  endfunction
+
+  function automatic void take_forced_fault(tb_record record, rename_uop_t r);
+    uop_t  expected;
+    string difference;
+    expected   = flu_ref_model::fetch_fault_uop(record.pc, 0, r.uop.op == OP_FAULT_FETCH_PAGE, 0);
+    difference = flu_ref_model::compare(expected, r.uop);
+    if (difference != "") fail($sformatf("pc %h forced fetch fault: %s", record.pc, difference));
+    if (r.uop.op == OP_FAULT_FETCH_PAGE) forced_page_faults++;
+    else forced_access_faults++;
+    send_redirect(RDR_REFETCH, record.pc, r, 1, record.priv, record);
   endfunction
 
   function automatic void take_uop(rename_uop_t r);
@@ -714,16 +765,28 @@ module tb_backend
     end
 
     record = trace_h.records[next_index];
-    if (current_uops.size() == 0 && r.pc != record.pc) begin
-      fail($sformatf("uop pc %h, expected %h (trace record %0d)", r.pc, record.pc, next_index));
+    if (current_uops.size() == 0 && r.pc != delivered_pc(record)) begin
+      fail($sformatf("uop pc %h, expected %h (trace record %0d)", r.pc, delivered_pc(record), next_index));
       start_discard();
       return;
     end
     if (current_uops.size() != 0 && r.pc != current_uops[0].pc) begin
       fail($sformatf("uop pc %h inside the instruction at %h", r.pc, current_uops[0].pc));
     end
+    if (accept_fetch_faults && current_uops.size() == 0 && !record.trap && r.uop.cls == CLS_FAULT &&
+        (r.uop.op == OP_FAULT_FETCH_PAGE || r.uop.op == OP_FAULT_FETCH_ACCESS)) begin
+      take_forced_fault(record, r);
+      return;
+    end
     current_uops.push_back(r);
     if (r.uop.last) finish_instruction();
+  endfunction
+
+  // A trap and the one vtype return still queued, the return due now
+  function automatic bit vtype_trap_due();
+    return pair_vtype_trap && redirect_queue.size() > 0 && redirect_queue[0].kind == RDR_TRAP &&
+           resolve_queue.size() == 1 && resolve_queue[0].payload.kind == RES_VTYPE &&
+           resolve_queue[0].not_before <= cycle;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -772,6 +835,10 @@ module tb_backend
         redirects_sent++;
         discard_end_cycle    = cycle + config_h.flush_shadow_cycles;
         redirect_first_valid = cycle;
+      end
+      if (resolve_valid_o && resolve_ready_i && redirect_valid_o && redirect_ready_i &&
+          resolve_o.kind == RES_VTYPE && redirect_o.kind == RDR_TRAP) begin
+        vtype_trap_pairs++;
       end
       if (resolve_valid_o && resolve_ready_i) begin
         tb_resolve_item item;
@@ -847,8 +914,8 @@ module tb_backend
       // Drive the ports
       // A redirect goes after the retires and vtype returns queued before
       // it, because it frees the entries that they name
-      if (redirect_queue.size() > 0 && retire_queue.size() == 0 && resolve_queue.size() == 0 &&
-          !redirect_held()) begin
+      if (redirect_queue.size() > 0 && retire_queue.size() == 0 && !redirect_held() &&
+          (resolve_queue.size() == 0 || vtype_trap_due())) begin
         if ((!redirect_valid_o || redirect_ready_i) && reset_first_offer_cycle <= reset_release_cycle) begin
           reset_first_offer_cycle = cycle + 1;
         end

@@ -2146,6 +2146,285 @@ module tb_top;
   endtask
 
   // --------------------------------------------------------------------------
+  // Uop-cache cases of the design review
+  // --------------------------------------------------------------------------
+
+  // One data bit or one tag bit of every way of a set flipped at the single
+  // falling edge between two rising edges
+  task automatic flip_parity(bit data, longint unsigned address);
+    @(posedge clk);
+    inject_set = int'((address >> LineLsb) & 63);
+    inject_bit = data ? 2 : 3;
+    if (data) inject_data = 1;
+    else inject_tag = 1;
+    @(posedge clk);
+    inject_data = 0;
+    inject_tag  = 0;
+  endtask
+
+  // A window held in the uop cache is patched in memory, and only a parity
+  // error of its line, found by a read of the line's other entry, removes
+  // the old uops. A data bit and a tag bit are flipped in turn.
+  task automatic test_uc_parity();
+    longint unsigned site;
+    longint unsigned data_before;
+    longint unsigned tag_before;
+    int unsigned     handled;
+    int unsigned     data_found;
+    int unsigned     tag_found;
+    int unsigned     cached_passes;
+    int unsigned     cached_count;
+    site = symbols_h.get("patch_site");
+    backend.defer_low  = site;
+    backend.defer_high = site + 4;
+    backend.hold_kinds[RDR_CSR_REFETCH] = 1;
+    backend.refetch_after_pc.push_back(symbols_h.get("warm_site"));
+    backend.refetch_after_pc.push_back(symbols_h.get("refetch_site"));
+    backend.refetch_after_pc.push_back(symbols_h.get("probe_site"));
+    backend.mark_pc.push_back(site);
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.enabled = 1;
+    handled       = 0;
+    data_found    = 0;
+    tag_found     = 0;
+    cached_passes = 0;
+    cached_count  = 0;
+    data_before   = 0;
+    tag_before    = 0;
+    while (!backend.done) begin
+      if (backend.redirect_held()) begin
+        int unsigned sent;
+        if (backend.redirect_queue[0].target == symbols_h.get("refetch_site") + 4) begin
+          if (marks_from(SourceUopCache, site) > cached_count) cached_passes++;
+          cached_count = marks_from(SourceUopCache, site);
+          backend.apply_deferred_stores();
+          data_before = event_counters.data_parity_error;
+          tag_before  = event_counters.tag_parity_error;
+          flip_parity(handled % 2 == 0, site);
+          handled++;
+        end else if (backend.redirect_queue[0].target == symbols_h.get("probe_site") + 4) begin
+          // The probe's refetch waits for the error found by its read
+          int unsigned waited;
+          waited = 0;
+          while (event_counters.data_parity_error == data_before && event_counters.tag_parity_error == tag_before &&
+                 waited < 200) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (handled % 2 == 1 && event_counters.data_parity_error > data_before) data_found++;
+          if (handled % 2 == 0 && event_counters.tag_parity_error > tag_before) tag_found++;
+        end
+        sent = backend.redirects_sent;
+        backend.redirect_releases++;
+        while (backend.redirects_sent == sent) @(posedge clk);
+      end
+      @(posedge clk);
+    end
+    $display("result: %0d patches, data errors found after %0d and tag errors after %0d, window cached before %0d",
+             handled, data_found, tag_found, cached_passes);
+    expect_true(handled >= 24, $sformatf("%0d patches handled", handled));
+    expect_true(data_found == handled / 2 && tag_found == handled / 2,
+                "every flipped bit raised its parity event before the patched window was fetched");
+    expect_true(cached_passes >= 20, "the patched window came from the uop cache before the parity error");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // One vector loop reached under a vsetvli and after vsetvl of three
+  // vtypes, the last one followed by a vsetvli in the same entry. Each
+  // call runs sixteen iterations, and the calls of a pass come in that order.
+  task automatic test_uc_vtype_return();
+    int unsigned from_cache [4];
+    int unsigned heads;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.mark_pc.push_back(symbols_h.get("vector_loop"));
+    start_and_finish();
+    foreach (from_cache[i]) from_cache[i] = 0;
+    heads = 0;
+    foreach (backend.mark_hit_pc[i]) begin
+      if (source_near(SourceUopCache, backend.mark_cycle[i])) from_cache[(heads / 16) % 4]++;
+      heads++;
+    end
+    $display("result: %0d loop heads, from the uop cache after vsetvli m1 %0d, vsetvl m1 %0d, vsetvl m4 %0d, vsetvl m8 and vsetvli m2 %0d, %0d vtype returns",
+             heads, from_cache[0], from_cache[1], from_cache[2], from_cache[3], backend.vtype_returns_sent);
+    expect_true(heads == 40 * 4 * 16, "sixteen iterations in each of four calls in each of 40 passes");
+    expect_true(from_cache[0] >= 100, "the vector loop came from the uop cache under a known vtype");
+    expect_true(backend.vtype_returns_sent >= 120, "a vtype return for every vsetvl");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // A window held in the uop cache whose direct jump the main BTB has lost
+  // to a false hit of an aliased window. BP2 then finds the L0 BTB's jump
+  // not taken and removes it. Four calls per pass: one that trains the
+  // jump, two after a refetch, and one after the alias and a second refetch.
+  task automatic test_uc_jump();
+    longint unsigned head;
+    int unsigned     warm_from_cache;
+    int unsigned     cold_legacy;
+    int unsigned     calls;
+    head = symbols_h.get("jump_window");
+    backend.refetch_after_pc.push_back(symbols_h.get("warm_site"));
+    backend.refetch_after_pc.push_back(symbols_h.get("cold_site"));
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.mark_pc.push_back(head);
+    start_and_finish();
+    warm_from_cache = 0;
+    cold_legacy     = 0;
+    calls           = 0;
+    foreach (backend.mark_hit_pc[i]) begin
+      bit cached;
+      cached = source_near(SourceUopCache, backend.mark_cycle[i]);
+      if ((calls % 4 == 1 || calls % 4 == 2) && cached) warm_from_cache++;
+      if (calls % 4 == 3 && !cached) cold_legacy++;
+      calls++;
+    end
+    $display("result: %0d calls, %0d warm calls from the uop cache, %0d calls after the alias from the decoders, %0d decode redirects",
+             calls, warm_from_cache, cold_legacy, event_counters.decode_redirect);
+    expect_true(calls == 160, "the jump window was called four times in each of 40 passes");
+    expect_true(warm_from_cache >= 20, "the jump window came from the uop cache after the training");
+    expect_true(cold_legacy >= 10, "the call after the alias went to the decoders");
+    expect_true(event_counters.decode_redirect >= 50, "decode redirected at the false hits and at the lost jump");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sequential fetch out of the translated range
+  // --------------------------------------------------------------------------
+
+  int unsigned upper_walks;
+
+  initial upper_walks = 0;
+
+  // Walks of a VPN with address bit 47 set under Sv48, which no program
+  // uses
+  always @(posedge clk) begin
+    if (rst_n && walk_req_valid && walk_req_ready && walk_req.satp.mode == SATP_SV48 && walk_req.vpn[35]) begin
+      upper_walks++;
+    end
+  end
+
+  // A run of straight code that ends at 2^47 under Sv48, or at 2^48 in M
+  // mode, four times. The next fetch must fault. Under Sv48 the program
+  // maps the address at 2^47 as if it were canonical, and in M mode the
+  // testbench places code at address 0, so a fetch that drops the upper
+  // bits delivers the wrong fault or instructions.
+  task automatic test_noncanonical(bit bare);
+    longint unsigned limit;
+    int unsigned     cause;
+    int unsigned     faults;
+    limit = bare ? 64'h1_0000_0000_0000 : 64'h8000_0000_0000;
+    cause = bare ? 1 : 12;
+    if (bare) begin
+      memory_h.add_region(64'hFFFF_FFFF_F000, 64'h1000);
+      memory_h.add_region(64'h0, 64'h1000);
+      for (longint unsigned address = 0; address < 64'h1000; address += 4) begin
+        memory_h.write_instruction(address, 32'h0016_0613);
+      end
+    end
+    configure(settings);
+    start_and_finish();
+    faults = 0;
+    foreach (trace_h.records[i]) begin
+      if (trace_h.records[i].trap && trace_h.records[i].pc == limit && trace_h.records[i].cause == cause) faults++;
+    end
+    $display("result: %0d fetch faults at %h in the trace, %0d walks above 2^47", faults, limit, upper_walks);
+    expect_true(faults == 4, "four fetch faults at the end of the range in the trace");
+    expect_true(bare || upper_walks == 0, "no walk of the address at 2^47");
+    expect_true(backend.instructions == trace_h.records.size(), "every record, the faults included, delivered");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Vtype return in the cycle of a trap
+  // --------------------------------------------------------------------------
+
+  // Sixteen traps at the instruction after a vsetvl of the same entry, each
+  // offered with that vsetvl's return, then sixteen passes without a trap.
+  // A return lost with its tag still live would stall vector decode.
+  task automatic test_vtype_trap();
+    config_h.vtype_delay_min = 20;
+    config_h.vtype_delay_max = 20;
+    backend.pair_vtype_trap = 1;
+    backend.trap_at_pc.push_back(symbols_h.get("trap_site"));
+    backend.trap_at_limit   = 16;
+    backend.trap_handler_pc = symbols_h.get("trap_vector");
+    configure(settings);
+    start_and_finish();
+    $display("result: %0d traps, %0d of them with a vtype return in the same cycle, %0d vtype returns",
+             backend.traps_injected, backend.vtype_trap_pairs, backend.vtype_returns_sent);
+    expect_true(backend.traps_injected == 16, "sixteen traps after a vsetvl");
+    expect_true(backend.vtype_trap_pairs >= 12, "a vtype return transferred in the cycle of the trap");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // A branch between a vsetvl and its vector uses, mispredicted after the
+  // vsetvl's return has arrived, so that the restart restores an unknown
+  // vtype whose return is kept. A restart that waited for another return
+  // would stall vector decode.
+  task automatic test_vtype_restore();
+    longint unsigned branch;
+    int unsigned     mispredicts;
+    int unsigned     unknown;
+    branch = symbols_h.get("restore_branch");
+    configure(settings);
+    start_and_finish();
+    mispredicts = 0;
+    unknown     = 0;
+    foreach (backend.resolution_pc[i]) begin
+      if (backend.resolution_pc[i] == branch) begin
+        mispredicts++;
+        if (backend.resolution_unknown[i]) unknown++;
+      end
+    end
+    $display("result: %0d mispredicts of the branch after the vsetvl, %0d with an unknown vtype, %0d vtype returns",
+             mispredicts, unknown, backend.vtype_returns_sent);
+    expect_true(unknown >= 10, "mispredicts that restore an unknown vtype after its return");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Page and access faults forced in the walker for two code pages under
+  // Sv48, twice each. The back end takes each fault uop and restarts the
+  // instruction, and the page is mapped again after the second fault.
+  task automatic test_walk_faults();
+    longint unsigned page_vpn;
+    longint unsigned access_vpn;
+    page_vpn   = (64'h7F00_0000_0000 >> 12) + 2;
+    access_vpn = (64'h7F00_0000_0000 >> 12) + 4;
+    walker.force_fault(page_vpn, 1);
+    walker.force_fault(access_vpn, 2);
+    backend.accept_fetch_faults = 1;
+    configure(settings);
+    backend.enabled = 1;
+    while (!backend.done) begin
+      if (backend.forced_page_faults >= 2) walker.clear_fault(page_vpn);
+      if (backend.forced_access_faults >= 2) walker.clear_fault(access_vpn);
+      @(posedge clk);
+    end
+    $display("result: %0d forced page faults and %0d forced access faults taken, %0d walks",
+             backend.forced_page_faults, backend.forced_access_faults, walker.walks);
+    expect_true(backend.forced_page_faults == 2, "two forced page faults delivered as fault uops");
+    expect_true(backend.forced_access_faults == 2, "two forced access faults delivered as fault uops");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Loops of a vsetvl and a vector add with the reset configuration
+  task automatic test_vsetvl_loop();
+    int unsigned vsetvl_records;
+    configure(settings);
+    start_and_finish();
+    vsetvl_records = 0;
+    foreach (trace_h.records[i]) begin
+      if (!trace_h.records[i].trap && backend.is_vsetvl(trace_h.records[i].encoding)) vsetvl_records++;
+    end
+    $display("result: %0d vtype returns for %0d vsetvl, %0d uops from the uop cache, %0d replayed",
+             backend.vtype_returns_sent, vsetvl_records, event_counters.uops_uop_cache, event_counters.uops_loop);
+    expect_true(vsetvl_records >= 24 && backend.vtype_returns_sent == vsetvl_records,
+                "a vtype return for each vsetvl of the program");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Loop-buffer tests
   // --------------------------------------------------------------------------
 
@@ -2383,6 +2662,21 @@ module tb_top;
       "lb_inval":           test_lb_inval();
       "vsetvl_tags":        test_vsetvl_tags();
       "masked_fma":         test_masked_fma();
+      "hot_loop_0",
+      "hot_loop_4",
+      "hot_loop_8",
+      "hot_loop_12",
+      "hot_loop_16":        test_hot_loop_from(SourceUopCache, 1, 0);
+      "uc_parity":          test_uc_parity();
+      "uc_vtype_return":    test_uc_vtype_return();
+      "uc_jump_lost":       test_uc_jump();
+      "noncanonical_sv48":  test_noncanonical(0);
+      "noncanonical_bare":  test_noncanonical(1);
+      "vtype_trap_return":  test_vtype_trap();
+      "vtype_restore":      test_vtype_restore();
+      "walk_faults":        test_walk_faults();
+      "vsetvl_loop",
+      "vsetvl_after":       test_vsetvl_loop();
       default: begin
         if (fused_variant || uop_cache_variant) begin
           test_program_only();

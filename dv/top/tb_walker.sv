@@ -46,6 +46,10 @@ module tb_walker
     forced_fault.delete();
   endfunction
 
+  function automatic void clear_fault(longint unsigned vpn);
+    forced_fault.delete(vpn);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Walk
   // --------------------------------------------------------------------------

@@ -84,7 +84,22 @@ TOP_TESTS := straight_ipc:straight \
              lb_fence_i:lbfence \
              lb_inval:hotloop \
              vsetvl_tags:vtags \
-             masked_fma:vfma
+             masked_fma:vfma \
+             hot_loop_0:hoto0 \
+             hot_loop_4:hoto4 \
+             hot_loop_8:hoto8 \
+             hot_loop_12:hoto12 \
+             hot_loop_16:hoto16 \
+             uc_parity:ucparity \
+             uc_vtype_return:ucvret \
+             uc_jump_lost:ucjump \
+             noncanonical_sv48:canon48 \
+             noncanonical_bare:canonbare \
+             vtype_trap_return:vtrap \
+             vsetvl_loop:vsetloop \
+             vsetvl_after:vsetafter \
+             vtype_restore:vrestore \
+             walk_faults:sv48
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the

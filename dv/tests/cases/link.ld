@@ -41,4 +41,8 @@ SECTIONS
 
   . = 0x8100C000;
   .text.aliasb : { *(.text.aliasb) }
+
+  /* Code that ends at the top of the 48-bit physical space */
+  . = 0xFFFFFFFFFFC0;
+  .text.top : { *(.text.top) }
 }
