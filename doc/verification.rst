@@ -117,7 +117,8 @@ test forces page or access faults in the walker, the back end takes a
 fetch-fault uop where the log holds an instruction, checks it against the
 model's fault uop and restarts the instruction with ``RDR_REFETCH``, as a
 handler that fixed the page would. The L2
-model can hold back the bursts of one line until the test releases them.
+model can hold back the bursts of one line, or only their last beats,
+until the test releases them.
 
 2.2 Memory and page tables
 --------------------------
@@ -535,6 +536,12 @@ walk_faults                   sv48          two page faults and two access fault
                                             in the walker for two code pages, each taken    in a program run
                                             as a fault uop and restarted; the whole
                                             program after them
+inval_last_beat               smc           the patched line invalidated and requested      invalidation in the cycle of
+                                            again with its last beat held, the patch        the last beat of a fill (A15)
+                                            written, then the beat released and the line
+                                            invalidated from the same edge; the
+                                            invalidation in the cycle of the beat in half
+                                            of the 32 patches; new code after each
 ============================  ============  ==============================================  ===============================
 
 The patch tests take expected code from the trace, in which Spike runs
@@ -649,7 +656,9 @@ uc_jump_lost                   pass     35 of 80 calls after a refetch from the 
 vtype_trap_return              pass     16 traps, each transferred in the cycle of the
                                         vsetvl's return; no stall of vector decode
 vsetvl_loop, vtype_restore,    pass     vtype_restore 27 mispredicts that carry an unknown
-walk_faults                             vtype; walk_faults two page and two access faults
+walk_faults, inval_last_beat            vtype; walk_faults two page and two access faults;
+                                        inval_last_beat 32 of 32 invalidations in the cycle
+                                        of the last beat
 noncanonical_sv48              known    access-fault uop where a page fault is due, one
                                failure  walk above 2^47
 noncanonical_bare              known    the instructions at address 0 delivered where an
@@ -733,10 +742,9 @@ yet.
   released, but the cycle of the miss is not steered, and a second install
   is seen only through the L2 request check and the stale code that would
   follow an invalidation that removed one copy.
-* An invalidation in the exact cycle of a data read (A10) or of the second
-  beat (A15). inval_fill places invalidations before, between and after the
-  beats, and inval_fetch sweeps 24 cycles while the line is fetched ahead,
-  without knowing the cycle of each read.
+* An invalidation in the exact cycle of a data read (A10). inval_fetch
+  sweeps 24 cycles while the line is fetched ahead, without knowing the
+  cycle of each read.
 * An SLVERR on a line that ends in the first half of a straddling
   instruction, and a prefetch error checked by itself.
 * DR-12 (the stack tracker disabled while the delta is not zero) at the

@@ -60,8 +60,9 @@ module tb_l2
   int unsigned     outside_reads;
   int unsigned     max_outstanding;
 
-  // A test can hold back the bursts of one line
+  // A test can hold back the bursts of one line, or only their last beats
   bit              hold_valid;
+  bit              hold_last_valid;
   longint unsigned hold_address;
 
   initial begin
@@ -74,6 +75,7 @@ module tb_l2
     max_outstanding = 0;
     duplicate_requests = 0;
     hold_valid      = 0;
+    hold_last_valid = 0;
     hold_address    = 0;
     kill_waiting    = 0;
   end
@@ -161,7 +163,8 @@ module tb_l2
   function automatic int pick_ready();
     int candidates[$];
     foreach (pending[i]) begin
-      if (pending[i].ready_cycle <= cycle && !(hold_valid && same_line(pending[i].address, hold_address))) begin
+      if (pending[i].ready_cycle <= cycle && !(hold_valid && same_line(pending[i].address, hold_address)) &&
+          !(hold_last_valid && pending[i].beats_sent == 1 && same_line(pending[i].address, hold_address))) begin
         candidates.push_back(i);
       end
     end

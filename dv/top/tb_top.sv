@@ -1219,6 +1219,81 @@ module tb_top;
     if (mode == 3) expect_true(met_fence * 2 >= handled, "fence.i met the burst of its own line");
   endtask
 
+  // The patched line invalidated in the cycle in which the last beat of its
+  // refetch, which holds the old bytes, transfers. The beat is held until
+  // the invalidation is offered, so both are valid from the same edge.
+  task automatic test_inval_last_beat();
+    longint unsigned site;
+    int unsigned     handled;
+    int unsigned     aligned;
+    int unsigned     requested;
+    site = symbols_h.get("patch_site");
+    backend.defer_low  = site;
+    backend.defer_high = site + 4;
+    backend.hold_kinds[RDR_CSR_REFETCH] = 1;
+    backend.refetch_after_pc.push_back(symbols_h.get("refetch_site"));
+    config_h.l2_latency_min = 4;
+    config_h.l2_latency_max = 4;
+    watch_address = site;
+    watch_on      = 1;
+    settings.uop_cache_off   = 1'b1;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.enabled = 1;
+    handled   = 0;
+    aligned   = 0;
+    requested = 0;
+    while (!backend.done) begin
+      if (backend.deferred_taken > handled) begin
+        int unsigned requests;
+        int unsigned beats;
+        int unsigned waited;
+        int unsigned sent;
+        handled++;
+
+        // Refetch of the old bytes with its last beat held
+        l2.hold_address    = site;
+        l2.hold_last_valid = 1;
+        requests = watch_requests.size();
+        invalidate(site);
+        waited = 0;
+        while (watch_requests.size() == requests && waited < 400) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (watch_requests.size() > requests) requested++;
+        backend.apply_deferred_stores();
+        beats  = watch_beats.size();
+        waited = 0;
+        while (watch_beats.size() == beats && waited < 400) begin
+          @(posedge clk);
+          waited++;
+        end
+
+        // Last beat and invalidation offered from the same edge
+        @(posedge clk);
+        sent = inval.sent;
+        l2.hold_last_valid = 0;
+        inval.push(site);
+        waited = 0;
+        while ((inval.sent == sent || watch_beats.size() < beats + 2) && waited < 400) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (watch_beats.size() >= beats + 2 && inval_accepted[$] == watch_beats[beats+1]) aligned++;
+        backend.redirect_releases++;
+      end
+      @(posedge clk);
+    end
+    l2.hold_last_valid = 0;
+    $display("result: %0d patches, %0d refetches of the old line, %0d invalidations in the cycle of its last beat",
+             handled, requested, aligned);
+    expect_true(handled >= 32, $sformatf("%0d code patches handled", handled));
+    expect_true(requested == handled, "the old line was requested again after every patch");
+    expect_true(aligned * 2 >= handled, "the invalidation met the last beat in half of the patches");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   task automatic invalidate(longint unsigned address);
     int unsigned sent;
     sent = inval.sent;
@@ -2675,6 +2750,7 @@ module tb_top;
       "vtype_trap_return":  test_vtype_trap();
       "vtype_restore":      test_vtype_restore();
       "walk_faults":        test_walk_faults();
+      "inval_last_beat":    test_inval_last_beat();
       "vsetvl_loop",
       "vsetvl_after":       test_vsetvl_loop();
       default: begin

@@ -99,7 +99,8 @@ TOP_TESTS := straight_ipc:straight \
              vsetvl_loop:vsetloop \
              vsetvl_after:vsetafter \
              vtype_restore:vrestore \
-             walk_faults:sv48
+             walk_faults:sv48 \
+             inval_last_beat:smc
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
