@@ -144,8 +144,9 @@ which is all the back-end model needs, so QEMU is not used. Spike needs
 the device-tree compiler (Debian package ``device-tree-compiler``) at run
 time.
 
-Program canonbare runs on Spike with a second memory region of 4 KiB at
-0xFFFF_FFFF_F000, which dv/tests/programs.mk sets for that program alone.
+Programs canonbare and axistraddle run on Spike with a second memory
+region of 4 KiB, at 0xFFFF_FFFF_F000 and at 0x4000_0000, which
+dv/tests/programs.mk sets for these programs alone.
 
 dv/tests/iss_trace.py turns the Spike log into one record per instruction,
 ending at the program's store to ``tohost``, and the ELF file into a memory
@@ -268,6 +269,10 @@ vsetafter     the passes of vtrap without the handler, then the first loop
               of vsetloop
 vrestore      64 passes of a vsetvl to LMUL 1 to 8, a branch on a xorshift
               bit and two vector instructions
+axistraddle   three passes of a jump to a 32-bit instruction at 0x3FFF_FFFE
+              and of straight code up to a 32-bit instruction at
+              0x4000_0FFE, both outside the reference simulator's memory
+              in one half
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -536,6 +541,9 @@ walk_faults                   sv48          two page faults and two access fault
                                             in the walker for two code pages, each taken    in a program run
                                             as a fault uop and restarted; the whole
                                             program after them
+axi_error_straddle            axistraddle   access-fault uop with tval at the pc for the    SLVERR on the line of a first
+                                            first half and at the next page for the second  half and on the line of a
+                                            half, three times each                          second half
 inval_last_beat               smc           the patched line invalidated and requested      invalidation in the cycle of
                                             again with its last beat held, the patch        the last beat of a fill (A15)
                                             written, then the beat released and the line
@@ -656,9 +664,9 @@ uc_jump_lost                   pass     35 of 80 calls after a refetch from the 
 vtype_trap_return              pass     16 traps, each transferred in the cycle of the
                                         vsetvl's return; no stall of vector decode
 vsetvl_loop, vtype_restore,    pass     vtype_restore 27 mispredicts that carry an unknown
-walk_faults, inval_last_beat            vtype; walk_faults two page and two access faults;
-                                        inval_last_beat 32 of 32 invalidations in the cycle
-                                        of the last beat
+walk_faults, inval_last_beat,           vtype; walk_faults two page and two access faults;
+axi_error_straddle                      inval_last_beat 32 of 32 invalidations in the cycle
+                                        of the last beat; axi_error_straddle 12 error beats
 noncanonical_sv48              known    access-fault uop where a page fault is due, one
                                failure  walk above 2^47
 noncanonical_bare              known    the instructions at address 0 delivered where an
@@ -745,8 +753,7 @@ yet.
 * An invalidation in the exact cycle of a data read (A10). inval_fetch
   sweeps 24 cycles while the line is fetched ahead, without knowing the
   cycle of each read.
-* An SLVERR on a line that ends in the first half of a straddling
-  instruction, and a prefetch error checked by itself.
+* A prefetch error checked by itself.
 * DR-12 (the stack tracker disabled while the delta is not zero) at the
   top level. The back-end model does not follow a change of the disable
   bit in mid-run.

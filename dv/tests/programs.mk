@@ -31,9 +31,10 @@ $(PROGRAM_DIR)/%.img: $(PROGRAM_DIR)/%.elf dv/tests/iss_trace.py
 	$(RISCV_PREFIX)objcopy -O verilog $< $(PROGRAM_DIR)/$*.hex
 	python3 dv/tests/iss_trace.py image $(PROGRAM_DIR)/$*.hex $@
 
-# Memory of the reference simulator for a program that runs outside its
+# Memory of the reference simulator for programs that run outside its
 # default region
-ISS_MEMORY_canonbare := -m0x80000000:0x80000000,0xfffffffff000:0x1000
+ISS_MEMORY_canonbare   := -m0x80000000:0x80000000,0xfffffffff000:0x1000
+ISS_MEMORY_axistraddle := -m0x80000000:0x80000000,0x40000000:0x1000
 
 # The reference simulator stops at the program's store to tohost; the time
 # limit only ends a program that never gets there.

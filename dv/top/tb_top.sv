@@ -1315,6 +1315,35 @@ module tb_top;
     expect_true(backend.instructions == trace_h.records.size(), "every record, the fetch faults included, delivered");
   endtask
 
+  // SLVERR on the line that holds the first half of a straddling redirect
+  // target, and on the line that holds the second half of a straddling
+  // instruction reached in sequence. The fault uop of the second carries
+  // the next-page tval.
+  task automatic test_axi_error_straddle();
+    int unsigned first_half;
+    int unsigned second_half;
+    memory_h.add_region(64'h3FFF_F000, 64'h3000);
+    memory_h.set_line_error(64'h3FFF_FFC0);
+    memory_h.set_line_error(64'h4000_1000);
+    configure(settings);
+    start_and_finish();
+    first_half  = 0;
+    second_half = 0;
+    foreach (trace_h.records[i]) begin
+      tb_record record;
+      record = trace_h.records[i];
+      if (record.trap && record.cause == 1 && record.pc == 64'h3FFF_FFFE && record.tval == record.pc) first_half++;
+      if (record.trap && record.cause == 1 && record.pc == 64'h4000_0FFE && record.tval == 64'h4000_1000) begin
+        second_half++;
+      end
+    end
+    $display("result: %0d error beats, %0d faults at a first half and %0d at a second half in the trace",
+             l2.error_responses, first_half, second_half);
+    expect_true(first_half == 3 && second_half == 3, "three access faults of each kind in the trace");
+    expect_true(l2.error_responses > 0, "the L2 answered with error beats");
+    expect_true(backend.instructions == trace_h.records.size(), "every record, the fetch faults included, delivered");
+  endtask
+
   // Parity errors injected into the data and the tags of two lines of the
   // second pass; the block must read them again and count the events
   task automatic test_parity();
@@ -2696,6 +2725,7 @@ module tb_top;
       "inval_retry":        test_patch(2);
       "fence_i_line":       test_patch(3);
       "axi_error":          test_axi_error();
+      "axi_error_straddle": test_axi_error_straddle();
       "parity":             test_parity();
       "sfence_walk":        test_sfence_walk();
       "fence_i_fill":       test_fence_i();

@@ -100,7 +100,8 @@ TOP_TESTS := straight_ipc:straight \
              vsetvl_after:vsetafter \
              vtype_restore:vrestore \
              walk_faults:sv48 \
-             inval_last_beat:smc
+             inval_last_beat:smc \
+             axi_error_straddle:axistraddle
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the

@@ -42,6 +42,10 @@ SECTIONS
   . = 0x8100C000;
   .text.aliasb : { *(.text.aliasb) }
 
+  /* Code between two lines that the testbench answers with SLVERR */
+  . = 0x40000000;
+  .text.edge : { *(.text.edge) }
+
   /* Code that ends at the top of the 48-bit physical space */
   . = 0xFFFFFFFFFFC0;
   .text.top : { *(.text.top) }
