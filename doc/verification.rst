@@ -116,7 +116,9 @@ return to fall due, and both are then offered in the same cycle. When a
 test forces page or access faults in the walker, the back end takes a
 fetch-fault uop where the log holds an instruction, checks it against the
 model's fault uop and restarts the instruction with ``RDR_REFETCH``, as a
-handler that fixed the page would. The L2
+handler that fixed the page would. When a test disables the stack tracker
+in mid-run, the next sync uop must carry the model's delta, and the model
+follows the tracker off from there. The L2
 model can hold back the bursts of one line, or only their last beats,
 until the test releases them.
 
@@ -269,6 +271,8 @@ vsetafter     the passes of vtrap without the handler, then the first loop
               of vsetloop
 vrestore      64 passes of a vsetvl to LMUL 1 to 8, a branch on a xorshift
               bit and two vector instructions
+spoff         a frame of 48 bytes around 800 compressed instructions that do
+              not use sp
 axistraddle   three passes of a jump to a 32-bit instruction at 0x3FFF_FFFE
               and of straight code up to a 32-bit instruction at
               0x4000_0FFE, both outside the reference simulator's memory
@@ -544,6 +548,10 @@ walk_faults                   sv48          two page faults and two access fault
 axi_error_straddle            axistraddle   access-fault uop with tval at the pc for the    SLVERR on the line of a first
                                             first half and at the next page for the second  half and on the line of a
                                             half, three times each                          second half
+sp_disable                    spoff         tracker on; the disable bit written once the    tracker disabled with a
+                                            frame's adjustment reaches rename; one sync     nonzero delta (DR-12)
+                                            uop with the frame's delta, then no rebased
+                                            uop and a delta of zero on every uop
 inval_last_beat               smc           the patched line invalidated and requested      invalidation in the cycle of
                                             again with its last beat held, the patch        the last beat of a fill (A15)
                                             written, then the beat released and the line
@@ -665,8 +673,9 @@ vtype_trap_return              pass     16 traps, each transferred in the cycle 
                                         vsetvl's return; no stall of vector decode
 vsetvl_loop, vtype_restore,    pass     vtype_restore 27 mispredicts that carry an unknown
 walk_faults, inval_last_beat,           vtype; walk_faults two page and two access faults;
-axi_error_straddle                      inval_last_beat 32 of 32 invalidations in the cycle
-                                        of the last beat; axi_error_straddle 12 error beats
+axi_error_straddle, sp_disable          inval_last_beat 32 of 32 invalidations in the cycle
+                                        of the last beat; axi_error_straddle 12 error
+                                        beats; sp_disable one sync uop at the disable
 noncanonical_sv48              known    access-fault uop where a page fault is due, one
                                failure  walk above 2^47
 noncanonical_bare              known    the instructions at address 0 delivered where an
@@ -754,6 +763,6 @@ yet.
   sweeps 24 cycles while the line is fetched ahead, without knowing the
   cycle of each read.
 * A prefetch error checked by itself.
-* DR-12 (the stack tracker disabled while the delta is not zero) at the
-  top level. The back-end model does not follow a change of the disable
-  bit in mid-run.
+* A write of the stack-tracker disable bit in mid-run is followed by the
+  back-end model only through the sync uop that the disable emits, so
+  sp_disable places the write where the delta is not zero.

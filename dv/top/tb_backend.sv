@@ -153,6 +153,12 @@ module tb_backend
   int unsigned     forced_page_faults;
   int unsigned     forced_access_faults;
 
+  // With tracker_disable_pending set, the next sync uop is the one that a
+  // disabled stack tracker emits for its delta. The model follows the
+  // tracker off from that uop on.
+  bit              tracker_disable_pending;
+  int unsigned     disable_syncs;
+
   // Instruction counts at each delivery of a marked PC, for rate windows
   longint unsigned mark_pc[$];
   longint unsigned mark_hit_pc[$];
@@ -233,6 +239,8 @@ module tb_backend
     pair_vtype_trap     = 0;
     vtype_trap_pairs    = 0;
     accept_fetch_faults = 0;
+    tracker_disable_pending = 0;
+    disable_syncs       = 0;
     forced_page_faults  = 0;
     forced_access_faults = 0;
     retire_span         = 0;
@@ -734,6 +742,10 @@ module tb_backend
     if (predicted != next_pc) send_mispredict(last, fall_through, next_pc);
   endfunction
 
+  function automatic longint unsigned record_pc();
+    return trace_h.records[next_index].pc;
+  endfunction
+
   function automatic void take_forced_fault(tb_record record, rename_uop_t r);
     uop_t  expected;
     string difference;
@@ -758,6 +770,20 @@ module tb_backend
     if (r.uop.cls == CLS_ALU && r.uop.op == OP_SP_SYNC) begin
       sync_uops++;
       if (!config_h.sp_tracker_on) fail($sformatf("sync uop at pc %h with the tracker off", r.pc));
+      if (tracker_disable_pending) begin
+        if (model_sp_delta == 0 || int'($signed(r.uop.imm)) != model_sp_delta || r.sp_delta != '0 ||
+            r.pc != record_pc()) begin
+          fail($sformatf("sync uop of the disable at pc %h: imm %0d sp_delta %0d, expected %0d and 0 at %h", r.pc,
+                         $signed(r.uop.imm), $signed(r.sp_delta), model_sp_delta, record_pc()));
+        end
+        tracker_disable_pending = 0;
+        disable_syncs++;
+        config_h.sp_tracker_on  = 0;
+        model.sp_tracker_on     = 0;
+        model_sp_delta          = 0;
+        retired_sp_delta        = r.sp_delta;
+        return;
+      end
       retired_sp_delta = r.sp_delta;
       pending_sync     = r;
       sync_pending     = 1;

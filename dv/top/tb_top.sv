@@ -2512,6 +2512,30 @@ module tb_top;
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // The stack tracker disabled while the delta of a frame is not zero. One
+  // sync uop must carry the delta, after which no uop is rebased and every
+  // uop carries a delta of zero.
+  task automatic test_sp_disable();
+    bit ok;
+    config_h.sp_tracker_on      = 1;
+    backend.model.sp_tracker_on = 1;
+    settings.sp_tracker_off     = 1'b0;
+    configure(settings);
+    backend.mark_pc.push_back(symbols_h.get("adjust_done"));
+    backend.enabled = 1;
+    while (backend.mark_hit_pc.size() == 0 && !backend.done) @(posedge clk);
+    backend.tracker_disable_pending = 1;
+    settings.sp_tracker_off         = 1'b1;
+    cfg.write(CFG_DISABLE, disable_word(settings), ok);
+    expect_true(ok, "disable write accepted");
+    wait_done();
+    $display("result: %0d sync uops, %0d of them for the disable, %0d sp_delta checks", backend.sync_uops,
+             backend.disable_syncs, backend.sp_delta_checks);
+    expect_true(backend.disable_syncs == 1, "one sync uop carried the delta at the disable");
+    expect_true(backend.sp_delta_checks > 0, "stack delta compared with the model before the disable");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   // Loops of a vsetvl and a vector add with the reset configuration
   task automatic test_vsetvl_loop();
     int unsigned vsetvl_records;
@@ -2726,6 +2750,7 @@ module tb_top;
       "fence_i_line":       test_patch(3);
       "axi_error":          test_axi_error();
       "axi_error_straddle": test_axi_error_straddle();
+      "sp_disable":         test_sp_disable();
       "parity":             test_parity();
       "sfence_walk":        test_sfence_walk();
       "fence_i_fill":       test_fence_i();

@@ -101,7 +101,8 @@ TOP_TESTS := straight_ipc:straight \
              vtype_restore:vrestore \
              walk_faults:sv48 \
              inval_last_beat:smc \
-             axi_error_straddle:axistraddle
+             axi_error_straddle:axistraddle \
+             sp_disable:spoff
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
