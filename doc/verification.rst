@@ -672,10 +672,11 @@ uc_jump_lost                   pass     35 of 80 calls after a refetch from the 
 vtype_trap_return              pass     16 traps, each transferred in the cycle of the
                                         vsetvl's return; no stall of vector decode
 vsetvl_loop, vtype_restore,    pass     vtype_restore 27 mispredicts that carry an unknown
-walk_faults, inval_last_beat,           vtype; walk_faults two page and two access faults;
-axi_error_straddle, sp_disable          inval_last_beat 32 of 32 invalidations in the cycle
-                                        of the last beat; axi_error_straddle 12 error
-                                        beats; sp_disable one sync uop at the disable
+walk_faults, inval_last_beat            vtype; walk_faults two page and two access faults;
+                                        inval_last_beat 32 of 32 invalidations in the cycle
+                                        of the last beat
+axi_error_straddle,            pass     axi_error_straddle 12 error beats; sp_disable one
+sp_disable                              sync uop at the disable
 noncanonical_sv48              known    access-fault uop where a page fault is due, one
                                failure  walk above 2^47
 noncanonical_bare              known    the instructions at address 0 delivered where an
