@@ -677,10 +677,8 @@ walk_faults, inval_last_beat            vtype; walk_faults two page and two acce
                                         of the last beat
 axi_error_straddle,            pass     axi_error_straddle 12 error beats; sp_disable one
 sp_disable                              sync uop at the disable
-noncanonical_sv48              known    access-fault uop where a page fault is due, one
-                               failure  walk above 2^47
-noncanonical_bare              known    the instructions at address 0 delivered where an
-                               failure  access fault is due
+noncanonical_sv48,             pass     four fault uops each, no walk above 2^47
+noncanonical_bare
 uc_vtype_return, vsetvl_after  known    a vsetvl from the uop cache with a known vstate,
                                failure  and ReturnForLiveTag_A fails at its return
 =============================  =======  ==================================================
