@@ -714,8 +714,12 @@ uc_check_inval, uc_evict, uc_stale_hint, uc_inval_race, uc_cold_loop,
 uc_fence_i_fill and uc_trim_bp2 reach their steered cases and pass.
 uc_vtype_exit fails there on its preconditions (20 predicted-taken
 branches) and does not meet the wrong crack that the simulator run meets,
-because the two draw different random streams. The other new tests were
-not run there.
+because the two draw different random streams. The tests from hot_loop_0
+to the end of the table of section 5.1 were also run there by hand at
+seed 1, with the flags of dv/coverage/coverage.mk and the C++ compiled at
+-O0. All of them pass except uc_vtype_return and vsetvl_after, which fail
+with the same errors as in the simulator. The other tests were not run
+there.
 
 5.3 Unit test of the decoders
 -----------------------------
