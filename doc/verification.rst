@@ -493,10 +493,11 @@ uc_reset_delivery             hotloop       reset in a cycle of uop-cache delive
 <test>_uc                     each          the test of that name (straight, inval_fetch,   uops_uop_cache counted
                                             inval_fill, inval_retry, fence_i_line,
                                             fence_i_fill, asid_switch, fusion_sp,
-                                            ras_repair, backpressure, sfence_remap) with
-                                            the uop cache on and the loop buffer off; the
-                                            uop cache delivered, except in fence_i_line
-                                            and asid_switch, whose programs cannot hit
+                                            ras_repair, backpressure, sfence_remap,
+                                            inval_last_beat) with the uop cache on and
+                                            the loop buffer off; the uop cache delivered,
+                                            except in fence_i_line and asid_switch, whose
+                                            programs cannot hit
 hot_loop_lb                   hotloop       as hot_loop with the loop buffer on; 90 % of    replay of a three-window body
                                             the measured uops replayed
 hot_loop_lb_legacy            hotloop       as hot_loop_lb with the uop cache off           replay without the uop cache
@@ -643,7 +644,7 @@ uc_check_inval                          cache under ASID 1 and 2, uc_evict 52 ev
 uc_fence_i_fill,               pass
 uc_inval_race,
 uc_reset_delivery
-eleven ``_uc`` variants        pass     fence_i_line_uc and asid_switch_uc without the
+twelve ``_uc`` variants        pass     fence_i_line_uc and asid_switch_uc without the
                                         delivery check: smcfence clears the uop cache
                                         before every pass and every window of asid holds
                                         an ecall

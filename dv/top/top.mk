@@ -101,6 +101,7 @@ TOP_TESTS := straight_ipc:straight \
              vtype_restore:vrestore \
              walk_faults:sv48 \
              inval_last_beat:smc \
+             inval_last_beat_uc:smc \
              axi_error_straddle:axistraddle \
              sp_disable:spoff
 
