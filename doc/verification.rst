@@ -680,8 +680,9 @@ axi_error_straddle,            pass     axi_error_straddle 12 error beats; sp_di
 sp_disable                              sync uop at the disable
 noncanonical_sv48,             pass     four fault uops each, no walk above 2^47
 noncanonical_bare
-uc_vtype_return, vsetvl_after  known    a vsetvl from the uop cache with a known vstate,
-                               failure  and ReturnForLiveTag_A fails at its return
+uc_vtype_return, vsetvl_after  known    a vsetvl from the uop cache, and in vsetvl_after
+                               failure  then from the loop buffer, with a known vstate;
+                                        ReturnForLiveTag_A fails at its return
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
