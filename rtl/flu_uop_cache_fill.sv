@@ -86,7 +86,7 @@ module flu_uop_cache_fill
     for (int slot = 0; slot < UcUopsPerWay; slot++) begin
       if (uc_count_t'(slot) < fill_i.count) begin
         if (fill_i.rom[slot] || fill_i.vec_returned[slot] ||
-            (fill_i.uops[slot].cls == CLS_FAULT)) begin
+            (fill_i.uops[slot].cls == CLS_FAULT) || uc_is_vsetvl(fill_i.uops[slot])) begin
           chunk_bad = 1'b1;
         end
         if (uc_is_vec(fill_i.uops[slot])) begin

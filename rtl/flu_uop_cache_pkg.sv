@@ -274,6 +274,11 @@ package flu_uop_cache_pkg;
     return (u.cls == CLS_VSET) && ((u.op == OP_VSETVLI) || (u.op == OP_VSETIVLI));
   endfunction
 
+  // A vsetvl needs a vtype tag from the sequencer, so it is never cached
+  function automatic logic uc_is_vsetvl(uop_t u);
+    return (u.cls == CLS_VSET) && (u.op == OP_VSETVL);
+  endfunction
+
   // vtype written by vsetvli or vsetivli, vill for a reserved setting
   function automatic vtype_t uc_vtype_of(uop_t u);
     vtype_t       vtype;
