@@ -28,12 +28,12 @@ The findings are listed in the following table.
 id     failing case                            severity      fix                                   test or run
 =====  ======================================  ============  ====================================  ============================================
 DR-1   A 12-instruction loop of 4-byte         high, target  The predictor reads three             Predictor unit test, case dr1 (three windows
-       instructions that starts at byte 20,    missed        consecutive windows per cycle from    a cycle at every 4-byte loop-head offset).
-       24 or 28 spans three windows. At two                  four banks and writes up to three     The top-level hot-loop test at each offset
-       windows per cycle it needs two                        FTQ entries.                          is not yet written, because the target needs
-       prediction cycles (6.0 uops per cycle,                                                      the uop cache.
-       5.5 with one fused pair), and training
-       takes further cycles.
+       instructions that starts at byte 20,    missed        consecutive windows per cycle from    a cycle at every 4-byte loop-head offset),
+       24 or 28 spans three windows. At two                  four banks and writes up to three     and top tests hot_loop_0, hot_loop_4,
+       windows per cycle it needs two                        FTQ entries.                          hot_loop_8, hot_loop_12, hot_loop_16,
+       prediction cycles (6.0 uops per cycle,                                                      hot_loop (byte 20), hot_fuse_20,
+       5.5 with one fused pair), and training                                                      hot_fuse_24, hot_fuse_28 and hot_wide_24
+       takes further cycles.                                                                       with the uop cache on.
 DR-2   With the uop-cache data banked by set,  high, target  Data banked by way, two way reads     Top test uc_two_ways (three 12-uop windows
        the two ways of a 12-uop window sit in  missed        per cycle, and a fill victim that     per iteration from the uop cache).
        one bank and need two cycles.                         avoids the ways filled just before.
@@ -42,8 +42,9 @@ DR-3   Uops are packed in cycle 2 but the      high,         A trim stage in cyc
        cycle 3, so uops past a taken branch    uops          with no spare stage.                  mispredict_latency_uop_cache (5 cycles).
        found by BP2 reach rename.
 DR-4   The 16 data macros hold exactly the 32  medium,       A 64 x 8 parity flop array beside     Fetch unit test, tag and data parity
-       KiB of data, so data parity has no      feature       each macro, written by the same       injection, and top test parity.
-       storage.                                missing       fill.
+       KiB of data, so data parity has no      feature       each macro, written by the same       injection, and top tests parity and
+       storage.                                missing       fill.                                 uc_parity (parity errors on a line whose
+                                                                                                   window the uop cache holds).
 DR-5   A look-ahead hit goes stale when a      high, wrong   Look-ahead marks are hints. A         Top test uc_stale_hint.
        fill or an inclusion invalidation       uops or hang  delivery check in cycle 4 uses the
        replaces the marked ways before                       current tags and falls back to the
@@ -63,22 +64,26 @@ DR-8   After a uop-cache delivery of a         high, lost    Carry-out flag per 
        only a first half is never cached.                    no uops cached with carry-out set.    uc_straddle_switch and uc_carried_patch
                                                                                                    are known failures, because straddling
                                                                                                    windows are not cached.
-DR-9   A false BTB hit or an unpredicted       high, lost    A per-way mask of control-transfer    Decode unit test (early redirect, false
-       direct jump in a window delivered from  instructions  ends and direct jumps. Such entries   hit) and top test uc_btb_alias.
-       the uop cache is never checked, and                   count as misses so that the decoder
-       the rest of the window is lost.                       redirects.
+DR-9   A false BTB hit or an unpredicted       high, lost    A per-way mask of control-transfer    Decode unit test (early redirect, false hit)
+       direct jump in a window delivered from  instructions  ends and direct jumps. Such entries   and top tests uc_btb_alias and uc_jump_lost
+       the uop cache is never checked, and                   count as misses so that the decoder   (a cached window whose direct jump was
+       the rest of the window is lost.                       redirects.                            cleared from the BTB by an aliased false
+                                                                                                   hit).
 DR-10  An entry cracked under a returned       high, wrong   Such entries are not filled, vector   Sequencer unit test (vsetvl stall, return,
        vtype is cached and hits under another  crack counts  lookups miss while vtype is unknown,  restore) and top tests vector_crack and
-       vtype. A return from an older vsetvl                  and a return applies only to the      vector_fused with the uop cache on.
-       overwrites a younger vtype setter.                    youngest setter.
+       vtype. A return from an older vsetvl                  and a return applies only to the      vector_fused with the uop cache on,
+       overwrites a younger vtype setter.                    youngest setter.                      uc_vtype_return (cached vector window after
+                                                                                                   vsetvl under four vtypes, a known failure),
+                                                                                                   vsetvl_loop and vsetvl_after.
 DR-11  A window read from a line that is       high, stale   (set, way) travels with each window,  Fetch unit test (invalidation racing a
        invalidated before its fill commits is  instructions  broadcasts mark windows in flight,    fill), top tests inval_fetch, inval_fill,
-       cached anyway, and a fill in flight at                and the fill buffer is dropped on     inval_retry, fence_i_line, sfence_remap,
-       sfence.vma caches code of the old                     fence.i and sfence.vma.               their _uc variants and uc_inval_race, and
-       translation.                                                                                the protocol models (make model).
+       cached anyway, and a fill in flight at                and the fill buffer is dropped on     inval_retry, inval_last_beat, fence_i_line,
+       sfence.vma caches code of the old                     fence.i and sfence.vma.               sfence_remap, their _uc variants and
+       translation.                                                                                uc_inval_race, and the protocol models (make
+                                                                                                   model).
 DR-12  With the stack tracker disabled while   high, wrong   A disabled tracker still emits one    Stack-tracker unit test (disable with a
-       the delta is not zero, later sp-based   address       sync uop for a nonzero delta and      nonzero delta).
-       stores are no longer rebased.                         then holds zero.
+       the delta is not zero, later sp-based   address       sync uop for a nonzero delta and      nonzero delta) and top test sp_disable
+       stores are no longer rebased.                         then holds zero.                      (disable at a delta of -48).
 DR-13  After a reset of the block alone, a     high, wrong   The walker and the L2 port are reset  Fetch unit test and top tests reset_traffic
        walk response or R burst from before    instructions  with the block, and a response        (a fill outstanding) and reset_walk (a walk
        the reset answers the first request                   without a request is asserted.        and a fill outstanding, redirect in the
@@ -106,8 +111,8 @@ R2-1   An interrupt or breakpoint at an        high, wrong   Traps and refetches
        again after xret. A squashed sync uop                 before its instruction.               both with the echoed delta.
        loses an adjustment.
 R2-2   A mispredict after a vsetvl whose       high, hang    Unknown vtype carries the vsetvl's    Sequencer unit test (restore of an unknown
-       return was already used restores an                   tag, returns are kept while a live    vtype whose return has arrived).
-       unknown vtype that no return will                     uop or entry carries the tag, and a
+       return was already used restores an                   tag, returns are kept while a live    vtype whose return has arrived) and top test
+       unknown vtype that no return will                     uop or entry carries the tag, and a   vtype_restore (27 such mispredicts).
        resolve.                                              restored unknown state uses them.
 R2-3   One uop per vector register cannot      high, wrong   Cracks follow data dependencies       Sequencer unit test (crack sequences and
        express operations with more than       results       through temporary vector registers,   counts), and the reference model checks the
