@@ -27,9 +27,18 @@ the new entry that predicts it, so resolution, retire and training see the
 same entries as for a path delivery. The replay ends at the first new entry
 whose prediction differs from the body, and the paths restart there.
 
-The unit is made of ``flu_uop_queue`` (storage, pointers, output register,
-events) and ``flu_uop_queue_loop`` (detection, locked entries and replay
-control). The types shared with the FTQ are in ``flu_uop_queue_pkg``.
+The unit is made of the modules listed in the following table. The types
+shared with the FTQ are in ``flu_uop_queue_pkg``.
+
+========================  ===================================================
+module                    content
+========================  ===================================================
+``flu_uop_queue``         storage, pointers, output register, events
+``flu_uop_queue_loop``    transfer stage, detection, locked entries, loop
+                          state, lock pulse and drain before the exit
+``flu_uop_queue_replay``  replay cursor, stream compare, entry take and exit
+                          record
+========================  ===================================================
 
 2 Ports
 =======

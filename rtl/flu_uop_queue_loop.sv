@@ -391,199 +391,17 @@ module flu_uop_queue_loop
   assign room         = (queue_used_i + CountWidth'(iter_uops)) <= CountWidth'(UqDepth);
 
   // --------------------------------------------------------------------------
-  // Replay group
-  // --------------------------------------------------------------------------
-
-  body_idx_t   cursor;
-  entry_idx_t  stream_idx_q [     LoopStream];
-  entry_idx_t  prev_idx_q;
-  ftq_ptr_t    stream_ptr_q;
-  logic        at_start_q;
-
-  body_idx_t   offset       [  RenameWidth+1];
-  body_idx_t   offset_q     [  RenameWidth+1];
-  body_idx_t   ahead        [2*RenameWidth+1];
-  body_idx_t   first_offset [  RenameWidth+1];
-  logic        long_body_q;
-  slot_count_t repeat_idx_q [    RenameWidth];
-  slot_count_t repeat_idx   [    RenameWidth];
-
-  // Offset index of group position RenameWidth + 1 + k in a body of at most
-  // RenameWidth uops
-  always_comb begin
-    for (int index = 0; index < RenameWidth; index++) begin
-      repeat_idx[index] = '0;
-      for (int length = 1; length <= RenameWidth; length++) begin
-        if (body_len_q == body_len_t'(length)) begin
-          repeat_idx[index] = slot_count_t'((RenameWidth + 1 + index) % length);
-        end
-      end
-    end
-  end
-  logic        [RenameWidth:0] end_bit;
-  slot_count_t                 entry_of      [RenameWidth+1];
-  entry_idx_t                  stream_idx    [   LoopStream];
-  entry_idx_t                  ahead_idx     [ 2*LoopStream];
-  logic        [ LoopStream:0] stream_ok;
-  logic        [ LoopStream:0] stream_exit;
-  slot_count_t                 first_bad;
-  slot_count_t                 replay_count;
-  logic        [          1:0] take;
-  logic                        exit_now;
-  entry_idx_t                  last_replayed;
-
-  function automatic body_idx_t next_offset(body_idx_t value, body_len_t length);
-    return (body_len_t'(value) + body_len_t'(1) == length) ? '0 : value + body_idx_t'(1);
-  endfunction
-
-  function automatic entry_idx_t next_idx(entry_idx_t value, entry_count_t count);
-    return (entry_count_t'(value) + entry_count_t'(1) == count) ? '0 : value + entry_idx_t'(1);
-  endfunction
-
-  always_comb begin
-    // Body offsets of the group's slots come from registers. The offsets
-    // past them are formed ahead for the next group.
-    for (int slot = 0; slot <= RenameWidth; slot++) begin
-      offset[slot] = offset_q[slot];
-      ahead[slot]  = offset_q[slot];
-    end
-    // A body longer than a group wraps at most once in the next group. A
-    // shorter one repeats within the current offsets.
-    for (int slot = RenameWidth + 1; slot <= 2 * RenameWidth; slot++) begin
-      body_len_t sum;
-      sum = body_len_t'(offset_q[RenameWidth]) + body_len_t'(slot - RenameWidth);
-      if (!long_body_q) begin
-        ahead[slot] = offset_q[repeat_idx_q[slot-RenameWidth-1]];
-      end else if (sum >= body_len_q) begin
-        ahead[slot] = body_idx_t'(sum - body_len_q);
-      end else begin
-        ahead[slot] = body_idx_t'(sum);
-      end
-    end
-    first_offset[0] = '0;
-    for (int slot = 1; slot <= RenameWidth; slot++) begin
-      first_offset[slot] = next_offset(first_offset[slot-1], body_len_q);
-    end
-
-    for (int slot = 0; slot <= RenameWidth; slot++) begin
-      end_bit[slot] = end_mask_q[offset[slot]];
-    end
-
-    entry_of[0] = '0;
-    for (int slot = 1; slot <= RenameWidth; slot++) begin
-      entry_of[slot] = entry_of[slot-1] + slot_count_t'(end_bit[slot-1]);
-    end
-
-    // The locked entries of the next six stream entries, kept in registers
-    // for the first three so that the window compare starts from flops
-    for (int index = 0; index < LoopStream; index++) begin
-      stream_idx[index] = stream_idx_q[index];
-      ahead_idx[index]  = stream_idx_q[index];
-    end
-    for (int index = LoopStream; index < 2 * LoopStream; index++) begin
-      ahead_idx[index] = next_idx(ahead_idx[index-1], table_count_q);
-    end
-  end
-
-  // The paths cannot restart inside a straddling instruction, so the replay
-  // never ends after an entry with a carry-out. Such an entry is replayed
-  // only once the entry after it is known to be replayed too.
-  logic [LoopStream-1:0] carry;
-  logic [LoopStream-1:0] carry_before;
-  logic [LoopStream-1:0] raw_ok;
-  logic [LoopStream-1:0] raw_exit;
-
-  for (genvar index = 0; index < LoopStream; index++) begin : g_stream
-    logic stop;
-    logic same;
-
-    assign carry[index] = table_q[stream_idx[index]].carry_out;
-    if (index == 0) begin : g_first
-      assign carry_before[index] = table_q[prev_idx_q].carry_out;
-    end else begin : g_rest
-      assign carry_before[index] = carry[index-1];
-    end
-
-    assign stop = disable_i && ((index != 0) || at_start_q) && !carry_before[index];
-    assign same = (lb_entry_i[index].window == table_q[stream_idx[index]].window.window) &&
-                  (lb_entry_i[index].start == table_q[stream_idx[index]].window.start) &&
-                  (lb_entry_i[index].end_parcel == table_q[stream_idx[index]].window.end_parcel) &&
-                  (lb_entry_i[index].taken == table_q[stream_idx[index]].window.taken) &&
-                  (lb_entry_i[index].target == table_q[stream_idx[index]].window.target);
-    assign raw_ok[index] = lb_entry_valid_i[index] && lb_entry_i[index].final_end && same && !stop;
-    assign raw_exit[index] = stop ||
-                             (lb_entry_valid_i[index] && lb_entry_i[index].final_end && !same);
-  end
-
-  // Loadable entries, and exits at a boundary that a carry chain reaches
-  always_comb begin
-    stream_ok[LoopStream]   = 1'b0;
-    stream_exit[LoopStream] = 1'b0;
-    for (int index = LoopStream - 1; index >= 0; index--) begin
-      stream_ok[index] = raw_ok[index] && (!carry[index] || stream_ok[index+1]);
-      stream_exit[index] = raw_exit[index] ||
-                           (raw_ok[index] && carry[index] && stream_exit[index+1]);
-    end
-  end
-
-  always_comb begin
-    first_bad = slot_count_t'(LoopStream);
-    for (int index = LoopStream - 1; index >= 0; index--) begin
-      if (!stream_ok[index]) begin
-        first_bad = slot_count_t'(index);
-      end
-    end
-
-    replay_count = '0;
-    take         = '0;
-    for (int slot = 0; slot < RenameWidth; slot++) begin
-      replay_valid_o[slot] = (state_q == LB_REPLAY) && (entry_of[slot] < first_bad);
-      if (replay_valid_o[slot]) begin
-        replay_count = replay_count + 1'b1;
-        if (end_bit[slot]) begin
-          take = take + 1'b1;
-        end
-      end
-    end
-
-    exit_now = (state_q == LB_REPLAY) && load_i && stream_exit[first_bad[1:0]] &&
-               (entry_of[RenameWidth] >= first_bad);
-  end
-
-  assign last_replayed = (first_bad != '0) ? stream_idx[first_bad[1:0]-2'd1] : prev_idx_q;
-
-  // Locked entries of the first three stream entries after the lock
-  entry_idx_t first_idx[LoopStream];
-
-  always_comb begin
-    first_idx[0] = '0;
-    for (int index = 1; index < LoopStream; index++) begin
-      first_idx[index] = next_idx(first_idx[index-1], table_count_q);
-    end
-  end
-
-  for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_replay
-    assign replay_bank_o[slot]   = head_pos_q[BankLog-1:0] + offset[slot][BankLog-1:0];
-    assign replay_port_b_o[slot] = offset[slot] < offset_q[0];
-    assign replay_ftq_o[slot]    = ftq_inc(stream_ptr_q, (FtqIdxWidth + 1)'(entry_of[slot]));
-  end
-
-  assign cursor          = offset_q[0];
-  assign replay_base_o   = head_pos_q + ptr_t'(cursor);
-  assign head_pos_o      = head_pos_q;
-  assign lb_entry_take_o = (state_q == LB_REPLAY) && load_i ? take : 2'd0;
-
-  // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
 
   logic           lock_now;
   logic           lock_pulse_q;
   ftq_ptr_t       lock_ftq_q;
-  lb_exit_t       exit_q;
   logic     [1:0] lock_age_q;
   logic           drained_q;
   ftq_ptr_t       closing_ftq;
+  ftq_ptr_t       body_ftq;
+  logic           exit_now;
 
   always_comb begin
     closing_ftq = seen_ftq_q[0];
@@ -593,6 +411,9 @@ module flu_uop_queue_loop
       end
     end
   end
+
+  // First entry after the closing branch, where the replay starts
+  assign body_ftq = ftq_inc(closing_ftq, 1);
 
   assign lock_now = (state_q == LB_COMPARE) && any_xfer && group_closing &&
                     !group_bad && !group_mismatch && state_equal && enabled && room &&
@@ -654,12 +475,6 @@ module flu_uop_queue_loop
       table_count_q <= '0;
       body_len_q    <= '0;
       head_pos_q    <= '0;
-      offset_q      <= '{default: '0};
-      long_body_q   <= 1'b0;
-      repeat_idx_q  <= '{default: '0};
-      stream_idx_q  <= '{default: '0};
-      prev_idx_q    <= '0;
-      at_start_q    <= 1'b1;
       lock_pulse_q  <= 1'b0;
       lock_age_q    <= '0;
       drained_q     <= 1'b0;
@@ -692,29 +507,6 @@ module flu_uop_queue_loop
           if (close[index] && (close_body_idx[index] < iter_count_t'(LoopMaxUops))) begin
             end_mask_q[body_idx_t'(close_body_idx[index])] <= 1'b1;
           end
-        end
-      end
-
-      // Replay cursor, set up before the lock
-      if (state_q != LB_REPLAY) begin
-        offset_q     <= first_offset;
-        long_body_q  <= body_len_q > body_len_t'(RenameWidth);
-        repeat_idx_q <= repeat_idx;
-        at_start_q   <= 1'b1;
-        stream_idx_q <= first_idx;
-        prev_idx_q   <= entry_idx_t'(table_count_q - entry_count_t'(1));
-      end else if (load_i) begin
-        for (int slot = 0; slot <= RenameWidth; slot++) begin
-          offset_q[slot] <= ahead[slot+int'(replay_count)];
-        end
-        if (replay_count != '0) begin
-          at_start_q <= end_bit[replay_count-1];
-        end
-        for (int index = 0; index < LoopStream; index++) begin
-          stream_idx_q[index] <= ahead_idx[index+int'(take)];
-        end
-        if (take != '0) begin
-          prev_idx_q <= ahead_idx[3'(take)-3'd1];
         end
       end
 
@@ -762,19 +554,46 @@ module flu_uop_queue_loop
     end
 
     if (state_q == LB_COMPARE) begin
-      lock_ftq_q   <= ftq_inc(closing_ftq, 1);
-      stream_ptr_q <= ftq_inc(closing_ftq, 1);
-    end else if ((state_q == LB_REPLAY) && load_i) begin
-      stream_ptr_q <= ftq_inc(stream_ptr_q, (FtqIdxWidth + 1)'(take));
-    end
-
-    if (exit_now) begin
-      exit_q.ftq       <= ftq_inc(stream_ptr_q, (FtqIdxWidth + 1)'(first_bad));
-      exit_q.carry_out <= table_q[last_replayed].carry_out;
-      exit_q.vstate    <= table_q[last_replayed].vstate;
-      exit_q.sp_delta  <= table_q[last_replayed].sp_delta;
+      lock_ftq_q <= body_ftq;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Replay
+  // --------------------------------------------------------------------------
+
+  logic replay;
+  logic compare;
+
+  assign replay  = state_q == LB_REPLAY;
+  assign compare = state_q == LB_COMPARE;
+
+  flu_uop_queue_replay u_replay (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .replay_i         (replay),
+      .setup_ftq_valid_i(compare),
+      .setup_ftq_i      (body_ftq),
+      .locked_i         (table_q),
+      .locked_count_i   (table_count_q),
+      .body_len_i       (body_len_q),
+      .end_mask_i       (end_mask_q),
+      .head_pos_i       (head_pos_q),
+      .load_i           (load_i),
+      .disable_i        (disable_i),
+      .replay_valid_o   (replay_valid_o),
+      .replay_bank_o    (replay_bank_o),
+      .replay_port_b_o  (replay_port_b_o),
+      .replay_ftq_o     (replay_ftq_o),
+      .replay_base_o    (replay_base_o),
+      .lb_entry_valid_i (lb_entry_valid_i),
+      .lb_entry_i       (lb_entry_i),
+      .lb_entry_take_o  (lb_entry_take_o),
+      .exit_o           (exit_now),
+      .exit_record_o    (lb_exit_o)
+  );
+
+  assign head_pos_o = head_pos_q;
 
   // --------------------------------------------------------------------------
   // Outputs
@@ -784,45 +603,20 @@ module flu_uop_queue_loop
   assign backward_cut_o = (state_q == LB_IDLE) && enabled;
   assign hold_o = (state_q inside {LB_RECORD, LB_COMPARE}) && ((|held_taken) || (|taken_end));
   assign lock_o = lock_now;
-  assign replay_o = state_q == LB_REPLAY;
+  assign replay_o = replay;
   assign block_writes_o = (state_q == LB_REPLAY) || ((state_q == LB_EXIT) && !drained_q);
   assign lb_lock_valid_o = lock_pulse_q && !flush_all_i;
   assign lb_lock_ftq_o = lock_ftq_q;
   assign lb_exit_valid_o = (state_q == LB_EXIT) && drained_q && !flush_all_i;
-  assign lb_exit_o = exit_q;
   assign lb_active_o = state_q inside {LB_REPLAY, LB_EXIT};
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
-  for (genvar index = 0; index < LoopStream; index++) begin : g_stream_check
-    `FLU_ASSERT(StreamInOrder_A,
-                ((state_q == LB_REPLAY) && lb_entry_valid_i[index]) |->
-                (lb_entry_i[index].ftq == ftq_inc(
-                    stream_ptr_q, (FtqIdxWidth + 1)'(index)
-                )))
-  end
-
-  `FLU_ASSERT(StreamContiguous_A, ((lb_entry_valid_i + LoopStream'(1)) & lb_entry_valid_i) == '0)
-  `FLU_ASSERT(ReplayContiguous_A, ((replay_valid_o + RenameWidth'(1)) & replay_valid_o) == '0)
   `FLU_ASSERT(
       LockedBodyInLimits_A,
       (state_q inside {LB_COMPARE, LB_REPLAY, LB_EXIT}) |-> ((body_len_q != '0) && (body_len_q <= body_len_t'(LoopMaxUops)) && (table_count_q != '0) && (table_count_q <= entry_count_t'(LoopEntries))))
-  `FLU_ASSERT(
-      CursorInBody_A,
-      (state_q == LB_REPLAY) |-> ((body_len_t'(cursor) < body_len_q) && (entry_count_t'(stream_idx_q[0]) < table_count_q)))
-  `FLU_ASSERT(MidEntryStreamKept_A,
-              ((state_q == LB_REPLAY) && !at_start_q) |-> !stream_exit[0] || disable_i)
-  `FLU_ASSERT(BodyEndsAtEntry_A,
-              (state_q == LB_REPLAY) |-> end_mask_q[body_idx_t'(body_len_q-body_len_t'(1))])
-  `FLU_ASSERT(
-      TakeFinal_A,
-      (lb_entry_take_o != '0) |-> (lb_entry_valid_i[0] && lb_entry_i[0].final_end && ((lb_entry_take_o < 2'd2) || (lb_entry_valid_i[1] && lb_entry_i[1].final_end)) && ((lb_entry_take_o < 2'd3) || (lb_entry_valid_i[2] && lb_entry_i[2].final_end))))
-  `FLU_ASSERT(ExitAtBoundary_A,
-              exit_now |-> ((replay_count == '0) ? at_start_q : end_bit[replay_count-1]))
-  `FLU_ASSERT(ReplayWithinStream_A,
-              (state_q == LB_REPLAY) |-> (entry_of[RenameWidth] <= slot_count_t'(RenameWidth)))
   `FLU_ASSERT(LockFromCompare_A, lock_now |-> (state_q == LB_COMPARE) && hold_o)
   `FLU_ASSERT(ExitOnce_A, lb_exit_valid_o |=> !lb_exit_valid_o)
   `FLU_ASSERT(ExitNotCarried_A, lb_exit_valid_o |-> !lb_exit_o.carry_out)
