@@ -14,7 +14,10 @@ The legacy decode path turns fetched 32-byte windows into decoded uops. It
 has three blocks. ``flu_predecode`` finds the instruction boundaries of each
 window as it arrives from the I-cache. ``flu_aligner`` keeps up to four
 predecoded windows (``FetchBufWindows``) and steers up to six instructions
-per cycle across window and FTQ-entry boundaries. ``flu_decode`` holds six
+per cycle across window and FTQ-entry boundaries. Its submodule
+``flu_aligner_slots`` forms the candidate slots of the head window, the
+carried instruction and the next window, and selects the six decode slots
+from them by the aligner's picks. ``flu_decode`` holds six
 ``flu_decoder`` instances (each with a ``flu_rvc_expand``), the decode stage
 register and the early-redirect select. The uop format and the decode table
 are given in the uop and decode specification.
@@ -327,6 +330,8 @@ HeadMatchesEntry_A, NextMatchesEntry_A   window and start agree with the FTQ ent
 NotTakenEndIsBoundary_A                  not-taken ends fall on instruction ends
 FollowingWindowIsSequential_A            a carry continues into the next window
 FaultEndsGroup_A                         no slot follows a fault slot in a group
+PickOneHot_A, PickOnce_A                 each decode slot takes at most one candidate, and
+                                         each candidate goes to at most one slot
 RedirectPulse_A, RedirectOneHot_A        one redirect per group, one cycle long
 StartIsBoundary_A and others             predecode masks are consistent
 =======================================  ==================================================

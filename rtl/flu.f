@@ -36,6 +36,7 @@ rtl/flu_icache_inval.sv
 rtl/flu_icache_f3.sv
 rtl/flu_icache.sv
 rtl/flu_predecode.sv
+rtl/flu_aligner_slots.sv
 rtl/flu_aligner.sv
 rtl/flu_rvc_expand.sv
 rtl/flu_decoder_vec.sv
@@ -50,6 +51,7 @@ rtl/flu_seq_crack.sv
 rtl/flu_seq_vtype.sv
 rtl/flu_sequencer.sv
 rtl/flu_sp_tracker.sv
+rtl/flu_uop_queue_replay.sv
 rtl/flu_uop_queue_loop.sv
 rtl/flu_uop_queue.sv
 rtl/flu_uop_cache_tags.sv

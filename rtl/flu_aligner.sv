@@ -267,65 +267,9 @@ module flu_aligner
   // Candidate slots
   // --------------------------------------------------------------------------
 
-  logic       [Candidates-1:0] cand;
-  inst_slot_t                  cand_slot[Candidates];
+  logic [Candidates-1:0] cand;
 
   assign cand = {next_cand, carried_ready, head_cand};
-
-  // Masks and the next-parcel fields of the window are not read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic inst_slot_t window_slot(pd_window_t win, parcel_t end_parcel, logic taken,
-                                             vaddr_t target, int unsigned i);
-    inst_slot_t slot;
-    logic       long_inst;
-    long_inst       = win.is32[i];
-    slot            = '0;
-    slot.rvc        = !long_inst;
-    slot.inst[15:0] = win.parcels[i];
-    if (long_inst && i < Parcels - 1) slot.inst[31:16] = win.parcels[i+1];
-    slot.ftq         = win.ftq;
-    slot.offset      = offset_t'(i);
-    slot.pc          = {win.window, parcel_t'(i), 1'b0};
-    slot.entry_end   = (i + int'(long_inst)) >= int'(end_parcel);
-    slot.pred_taken  = slot.entry_end && taken;
-    slot.pred_target = target;
-    slot.end_split   = long_inst && taken && (i == int'(end_parcel));
-    if (win.fault != FF_NONE) begin
-      slot.fault      = win.fault;
-      slot.rvc        = 1'b1;
-      slot.inst       = '0;
-      slot.entry_end  = 1'b1;
-      slot.pred_taken = 1'b0;
-      slot.end_split  = 1'b0;
-    end
-    return slot;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    for (int i = 0; i < Parcels; i++) begin
-      cand_slot[i] =
-          window_slot(head_win, head_info.end_parcel, head_info.taken, head_info.target, i);
-      cand_slot[Carried+1+i] =
-          window_slot(next_win, next_info.end_parcel, next_info.taken, next_info.target, i);
-    end
-
-    cand_slot[Carried]                 = '0;
-    cand_slot[Carried].inst            = {carried_high, head_win.parcels[Parcels-1]};
-    cand_slot[Carried].ftq             = head_ftq_next;
-    cand_slot[Carried].offset          = '1;
-    cand_slot[Carried].pc              = {head_win.window, parcel_t'(Parcels - 1), 1'b0};
-    cand_slot[Carried].entry_end       = carried_end;
-    cand_slot[Carried].pred_taken      = carried_end && next_info.taken;
-    cand_slot[Carried].pred_target     = next_info.target;
-    cand_slot[Carried].fault           = carried_fault;
-    cand_slot[Carried].fault_next_page = carried_next_page;
-    if (carried_fault != FF_NONE) begin
-      cand_slot[Carried].inst       = '0;
-      cand_slot[Carried].entry_end  = 1'b1;
-      cand_slot[Carried].pred_taken = 1'b0;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Selection
@@ -503,18 +447,27 @@ module flu_aligner
   logic       [DecodeWidth-1:0] slot_fill;
   logic       [DecodeWidth-1:0] slot_fault;
 
-  always_comb begin
-    for (int k = 0; k < DecodeWidth; k++) begin
-      logic [$bits(inst_slot_t)-1:0] bits;
-      bits = '0;
-      for (int i = 0; i < Candidates; i++) begin
-        bits |= {$bits(inst_slot_t) {pick[k][i]}} & cand_slot[i];
-      end
-      slot_d[k]     = inst_slot_t'(bits);
-      slot_fill[k]  = |pick[k];
-      slot_fault[k] = slot_fill[k] && (slot_d[k].fault != FF_NONE);
-    end
-  end
+  flu_aligner_slots u_slots (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .head_win_i         (head_win),
+      .head_end_parcel_i  (head_info.end_parcel),
+      .head_taken_i       (head_info.taken),
+      .head_target_i      (head_info.target),
+      .next_win_i         (next_win),
+      .next_end_parcel_i  (next_info.end_parcel),
+      .next_taken_i       (next_info.taken),
+      .next_target_i      (next_info.target),
+      .carried_ftq_i      (head_ftq_next),
+      .carried_high_i     (carried_high),
+      .carried_fault_i    (carried_fault),
+      .carried_next_page_i(carried_next_page),
+      .carried_end_i      (carried_end),
+      .pick_i             (pick),
+      .slot_o             (slot_d),
+      .slot_fill_o        (slot_fill),
+      .slot_fault_o       (slot_fault)
+  );
 
   // --------------------------------------------------------------------------
   // Window retirement
