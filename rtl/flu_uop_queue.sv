@@ -183,6 +183,7 @@ module flu_uop_queue
 
   // The first count_q uops come from storage and the rest straight from the
   // write port, which is the bypass of an empty queue.
+  uq_uop_t                   path_uop        [RenameWidth];
   uq_uop_t                   candidate       [RenameWidth];
   logic                      candidate_rom   [RenameWidth];
   logic                      candidate_uc    [RenameWidth];
@@ -197,16 +198,17 @@ module flu_uop_queue
     for (int slot = 0; slot < RenameWidth; slot++) begin
       bank_t bank;
       bank              = read_ptr_q[BankLog-1:0] + bank_t'(slot);
-      candidate[slot]   = bank_rdata[bank];
+      path_uop[slot]    = bank_rdata[bank];
       queue_valid[slot] = count_q > count_t'(slot);
       for (int input_slot = 0; input_slot < RenameWidth; input_slot++) begin
         if (count_t'(slot) == count_q + count_t'(input_slot)) begin
-          candidate[slot]   = uq_i[input_slot];
+          path_uop[slot]    = uq_i[input_slot];
           queue_valid[slot] = accept && uq_valid_i[input_slot];
         end
       end
 
       // Replay reads the body by its own cursor and takes the new entry
+      candidate[slot] = path_uop[slot];
       if (lb_replay) begin
         candidate[slot]     = replay_port_b[slot] ? bank_rdata_b[replay_bank[slot]] :
                                                     bank_rdata[replay_bank[slot]];
@@ -244,6 +246,20 @@ module flu_uop_queue
     return (cls == CLS_ALU) && (op == OP_SP_SYNC);
   endfunction
 
+  // The last uop of an instruction that ends at the entry's end parcel. The
+  // vtype state, stack delta and FTQ pointer are not read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic ends_entry(uq_uop_t candidate_uop, parcel_t entry_end_parcel);
+    parcel_t end_parcel;
+    end_parcel = (candidate_uop.uop.fuse != FUSE_NONE) ?
+        parcel_t'(candidate_uop.uop.offset2) + parcel_t'(candidate_uop.uop.len32_2) :
+        parcel_t'(candidate_uop.uop.offset) + parcel_t'(candidate_uop.uop.len32);
+    return candidate_uop.uop.last && !is_sync(
+        candidate_uop.uop.cls, candidate_uop.uop.op
+    ) && (end_parcel == entry_end_parcel);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic [63:0] extend(vaddr_t addr, logic bare);
     return bare ? {{(64 - VaWidth) {1'b0}}, addr} : {{(64 - VaWidth) {addr[VaWidth-1]}}, addr};
   endfunction
@@ -260,26 +276,18 @@ module flu_uop_queue
   logic [RenameWidth-1:0] borrow;
 
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_build
-    vaddr_t  pc;
-    parcel_t end_parcel;
+    vaddr_t pc;
 
     assign out_info_ptr_o[slot] = candidate[slot].ftq;
     assign borrow[slot] = candidate[slot].uop.offset[OffsetWidth-1];
     assign pc = {out_info_i[slot].window, candidate[slot].uop.offset[ParcelWidth-1:0], 1'b0};
-    assign end_parcel           = (candidate[slot].uop.fuse != FUSE_NONE) ?
-                                  parcel_t'(candidate[slot].uop.offset2) +
-                                  parcel_t'(candidate[slot].uop.len32_2) :
-                                  parcel_t'(candidate[slot].uop.offset) +
-                                  parcel_t'(candidate[slot].uop.len32);
 
     always_comb begin
       built[slot] = '0;
       built[slot].uop = candidate[slot].uop;
       built[slot].ftq = candidate[slot].ftq;
       built[slot].pc = {{(64 - VaWidth) {1'b0}}, pc};
-      built[slot].entry_end = candidate[slot].uop.last &&
-          !is_sync(candidate[slot].uop.cls, candidate[slot].uop.op) &&
-          (end_parcel == out_info_i[slot].end_parcel);
+      built[slot].entry_end = ends_entry(candidate[slot], out_info_i[slot].end_parcel);
       built[slot].pred_taken = built[slot].entry_end && out_info_i[slot].taken;
       built[slot].pred_target = extend(out_info_i[slot].target, bare);
       built[slot].vstate = candidate[slot].vstate;
@@ -290,16 +298,30 @@ module flu_uop_queue
   // While a loop is being detected a group ends at its first taken end, and
   // before that at its first backward taken end, so that iterations end on
   // group boundaries. The backward test ignores the borrow of a carried-in
-  // branch, which at worst moves a cut.
+  // branch, which at worst moves a cut. The cut is taken from the path's
+  // own candidates, because no path uop is loaded during a replay, and this
+  // keeps the replay read off the queue pointer update.
+  logic [RenameWidth-1:0] path_taken;
+  logic [RenameWidth-1:0] path_backward;
+
+  for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_cut
+    vaddr_t path_pc;
+
+    assign path_pc = {out_info_i[slot].window, path_uop[slot].uop.offset[ParcelWidth-1:0], 1'b0};
+    assign path_taken[slot] = ends_entry(
+        path_uop[slot], out_info_i[slot].end_parcel
+    ) && out_info_i[slot].taken;
+    assign path_backward[slot] = out_info_i[slot].target <= path_pc;
+  end
+
   always_comb begin
     logic taken_before;
     taken_before = 1'b0;
     for (int slot = 0; slot < RenameWidth; slot++) begin
       path_valid[slot]      = queue_valid[slot] && !lb_hold && !taken_before;
       candidate_valid[slot] = lb_replay ? replay_valid[slot] : path_valid[slot];
-      if (queue_valid[slot] && built[slot].pred_taken &&
-          (lb_cut || (lb_cut_backward &&
-                      (built[slot].pred_target[VaWidth-1:0] <= built[slot].pc[VaWidth-1:0])))) begin
+      if (queue_valid[slot] && path_taken[slot] &&
+          (lb_cut || (lb_cut_backward && path_backward[slot]))) begin
         taken_before = 1'b1;
       end
     end

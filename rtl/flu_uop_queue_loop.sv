@@ -302,6 +302,7 @@ module flu_uop_queue_loop
   body_len_t                      body_len_q;
   logic         [LoopMaxUops-1:0] end_mask_q;
   ptr_t                           head_pos_q;
+  ptr_t                           head_pos_d;
 
   logic         [     Closes-1:0] close_match;
   logic         [     Closes-1:0] close_in_range;
@@ -415,6 +416,14 @@ module flu_uop_queue_loop
   // First entry after the closing branch, where the replay starts
   assign body_ftq = ftq_inc(closing_ftq, 1);
 
+  // Storage position of the body head, from the compared iteration
+  always_comb begin
+    head_pos_d = head_pos_q;
+    if ((state_q == LB_COMPARE) && any_xfer && (uops_q == '0)) begin
+      head_pos_d = seen_pos_q[0];
+    end
+  end
+
   assign lock_now = (state_q == LB_COMPARE) && any_xfer && group_closing &&
                     !group_bad && !group_mismatch && state_equal && enabled && room &&
                     !flush_all_i && !decode_redirect_i &&
@@ -499,10 +508,8 @@ module flu_uop_queue_loop
       end
 
       // Body head and entry ends, from the compared iteration
+      head_pos_q <= head_pos_d;
       if ((state_q == LB_COMPARE) && any_xfer) begin
-        if (uops_q == '0) begin
-          head_pos_q <= seen_pos_q[0];
-        end
         for (int index = 0; index < Closes; index++) begin
           if (close[index] && (close_body_idx[index] < iter_count_t'(LoopMaxUops))) begin
             end_mask_q[body_idx_t'(close_body_idx[index])] <= 1'b1;
@@ -579,6 +586,7 @@ module flu_uop_queue_loop
       .body_len_i       (body_len_q),
       .end_mask_i       (end_mask_q),
       .head_pos_i       (head_pos_q),
+      .head_pos_next_i  (head_pos_d),
       .load_i           (load_i),
       .disable_i        (disable_i),
       .replay_valid_o   (replay_valid_o),

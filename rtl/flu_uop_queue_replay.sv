@@ -25,11 +25,12 @@ module flu_uop_queue_replay
     // --------------------------------------------------------------------------
     // Locked body
     // --------------------------------------------------------------------------
-    input lb_locked_t                    locked_i      [LoopEntries],
+    input lb_locked_t                    locked_i       [LoopEntries],
     input logic       [LoopEntryWidth:0] locked_count_i,
     input logic       [LoopLenWidth-1:0] body_len_i,
     input logic       [ LoopMaxUops-1:0] end_mask_i,
     input logic       [    PtrWidth-1:0] head_pos_i,
+    input logic       [    PtrWidth-1:0] head_pos_next_i,
 
     // --------------------------------------------------------------------------
     // Queue load
@@ -64,6 +65,7 @@ module flu_uop_queue_replay
   // --------------------------------------------------------------------------
 
   body_idx_t   cursor;
+  ptr_t        base_q;
   entry_idx_t  stream_idx_q [     LoopStream];
   entry_idx_t  prev_idx_q;
   ftq_ptr_t    stream_ptr_q;
@@ -246,7 +248,7 @@ module flu_uop_queue_replay
   end
 
   assign cursor          = offset_q[0];
-  assign replay_base_o   = head_pos_i + ptr_t'(cursor);
+  assign replay_base_o   = base_q;
   assign lb_entry_take_o = replay_i && load_i ? take : 2'd0;
   assign exit_o          = exit_now;
 
@@ -255,6 +257,15 @@ module flu_uop_queue_replay
   // --------------------------------------------------------------------------
 
   lb_exit_t exit_q;
+
+  // Storage position of every offset the cursor can move to. The next
+  // cursor is registered as a position, so that port A's address needs no
+  // add after the queue's read pointer select.
+  ptr_t     cursor_pos[RenameWidth+1];
+
+  for (genvar slot = 0; slot <= RenameWidth; slot++) begin : g_cursor_pos
+    assign cursor_pos[slot] = head_pos_i + ptr_t'(offset_q[slot]);
+  end
 
   // Replay cursor, set up before the lock
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -265,7 +276,9 @@ module flu_uop_queue_replay
       stream_idx_q <= '{default: '0};
       prev_idx_q   <= '0;
       at_start_q   <= 1'b1;
+      base_q       <= '0;
     end else if (!replay_i) begin
+      base_q       <= head_pos_next_i;
       offset_q     <= first_offset;
       long_body_q  <= body_len_i > body_len_t'(RenameWidth);
       repeat_idx_q <= repeat_idx;
@@ -273,6 +286,7 @@ module flu_uop_queue_replay
       stream_idx_q <= first_idx;
       prev_idx_q   <= entry_idx_t'(locked_count_i - entry_count_t'(1));
     end else if (load_i) begin
+      base_q <= cursor_pos[replay_count];
       for (int slot = 0; slot <= RenameWidth; slot++) begin
         offset_q[slot] <= ahead[slot+int'(replay_count)];
       end
@@ -322,6 +336,7 @@ module flu_uop_queue_replay
   `FLU_ASSERT(
       CursorInBody_A,
       replay_i |-> ((body_len_t'(cursor) < body_len_i) && (entry_count_t'(stream_idx_q[0]) < locked_count_i)))
+  `FLU_ASSERT(ReplayBaseMatches_A, replay_i |-> (base_q == head_pos_i + ptr_t'(cursor)))
   `FLU_ASSERT(MidEntryStreamKept_A, (replay_i && !at_start_q) |-> !stream_exit[0] || disable_i)
   `FLU_ASSERT(BodyEndsAtEntry_A, replay_i |-> end_mask_i[body_idx_t'(body_len_i-body_len_t'(1))])
   `FLU_ASSERT(
