@@ -290,15 +290,33 @@ module flu_sequencer
     );
   end
 
+  // The engine loads only a live ROM or vector slot, and after a scalar run
+  // that is the first slot from the head that is not live or is one. The
+  // descriptor is therefore selected by that slot, which keeps the run's
+  // entry-start and vsetvl stops off the descriptor register.
+  slot_t desc_slot;
+  slot_t first_stop;
+
+  always_comb begin
+    first_stop = slot_t'(DecodeWidth);
+    for (int slot = DecodeWidth - 1; slot >= 0; slot--) begin
+      if (in_run[slot] && (!live[slot] || special[slot])) begin
+        first_stop = slot_t'(slot);
+      end
+    end
+  end
+
+  assign desc_slot = engine_busy ? engine_next : first_stop;
+
   // The descriptor is selected by an AND-OR of the slot decode, so that the
   // lengths of the slots stay in front of the select in synthesis instead
   // of being shared behind it
   always_comb begin
     next_desc = '0;
     for (int slot = 0; slot < DecodeWidth; slot++) begin
-      next_desc = next_desc | (slot_desc[slot] & {$bits(crack_desc_t){slot_t'(slot) == next_slot}});
+      next_desc = next_desc | (slot_desc[slot] & {$bits(crack_desc_t){slot_t'(slot) == desc_slot}});
     end
-    if (next_slot >= slot_t'(DecodeWidth)) begin
+    if (desc_slot >= slot_t'(DecodeWidth)) begin
       next_desc = slot_desc[0];
     end
   end
@@ -662,6 +680,7 @@ module flu_sequencer
   `FLU_ASSERT(HeadInGroup_A, (head_q != '0) |-> dec_valid_i[head_q[2:0]] || flush_all_i)
   `FLU_ASSERT(EngineSlotValid_A, engine_busy |-> dec_valid_i[engine_slot_q[2:0]] || flush_all_i)
   `FLU_ASSERT(RestoreWithFlush_A, restore_valid_i |-> flush_all_i)
+  `FLU_ASSERT(DescSlotLoaded_A, load |-> (desc_slot == next_slot))
   `FLU_ASSERT_KNOWN(UqValidKnown_A, uq_valid_o)
   `FLU_ASSERT_KNOWN(DecReadyKnown_A, dec_ready_o)
 
