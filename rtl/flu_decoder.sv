@@ -571,6 +571,39 @@ module flu_decoder
   assign sum_half   = pc ^ offset_ext ^ expected;
   assign carry_need = ((pc & offset_ext) | ((pc ^ offset_ext) & ~expected)) << 1;
 
+  // Target as a carry select. The offset spans 21 bits, so the bits above
+  // them are the PC's, one more or one less, formed beside the low add. The
+  // two neighbours are written as prefix masks rather than adds, so that
+  // synthesis cannot share one adder behind the select.
+  localparam int unsigned OffsetBits = 21;
+  localparam int unsigned HighBits = VaWidth - OffsetBits;
+
+  logic [OffsetBits:0] target_low;
+  logic [HighBits-1:0] pc_high;
+  logic [HighBits-1:0] low_ones;
+  logic [HighBits-1:0] low_zeros;
+  logic [HighBits-1:0] target_high;
+
+  assign target_low = {1'b0, pc[OffsetBits-1:0]} + {1'b0, offset_raw};
+  assign pc_high    = pc[VaWidth-1:OffsetBits];
+
+  assign low_ones[0]  = 1'b1;
+  assign low_zeros[0] = 1'b1;
+
+  for (genvar i = 1; i < HighBits; i++) begin : g_high_mask
+    assign low_ones[i]  = &pc_high[i-1:0];
+    assign low_zeros[i] = ~|pc_high[i-1:0];
+  end
+
+  always_comb begin
+    target_high = pc_high;
+    if (target_low[OffsetBits] && !offset_raw[OffsetBits-1]) begin
+      target_high = pc_high ^ low_ones;
+    end else if (!target_low[OffsetBits] && offset_raw[OffsetBits-1]) begin
+      target_high = pc_high ^ low_zeros;
+    end
+  end
+
   logic is_jal;
   logic is_branch;
 
@@ -580,7 +613,7 @@ module flu_decoder
   assign cf_info_o.direct       = is_jal || is_branch;
   assign cf_info_o.jump         = is_jal;
   assign cf_info_o.target_match = (sum_half == carry_need);
-  assign cf_info_o.target       = pc + offset_ext;
+  assign cf_info_o.target       = {target_high, target_low[OffsetBits-1:0]};
   assign cf_info_o.next_pc      = pc + (slot_i.rvc ? VaWidth'(2) : VaWidth'(4));
   assign cf_info_o.end_parcel   = parcel_t'(slot_i.offset) + parcel_t'(!slot_i.rvc);
 
@@ -591,6 +624,8 @@ module flu_decoder
   `FLU_ASSERT(DecoderRomIsSystem_A, dec_o.rom |-> (dec_o.uop.cls == CLS_SYSTEM))
   `FLU_ASSERT(DecoderStoreFused_A, (dec_o.uop.cls == CLS_STORE) |-> dec_o.uop.mf_store)
   `FLU_ASSERT(DecoderCrackClass_A, dec_o.vec_crack |-> (dec_o.uop.cls inside {CLS_VALU, CLS_VMEM}))
+  `FLU_ASSERT(DecoderTargetSum_A, !$isunknown({pc, offset_raw})
+                                  |-> (cf_info_o.target == pc + offset_ext))
   `FLU_ASSERT(DecoderFaultNoCf_A, (dec_o.uop.cls == CLS_FAULT) |-> (dec_o.uop.cf == CF_NONE))
 
 endmodule
