@@ -152,6 +152,13 @@ a group that wraps around the body end costs no bubble. Bodies shorter than
 six uops wrap more than once in a group and read every wrapped slot through
 port B.
 
+The storage position of the cursor is held in a register of its own, formed
+from the body head and the offsets of the current group, so the address of
+port A is a select between that register and the queue's read pointer. The
+rename cut of section 3.2 is taken from the uops of the paths alone,
+because no path uop is loaded during a replay, which keeps the replay read
+off the update of the queue pointers.
+
 The uops of a group belong to up to three consecutive locked entries. The
 k-th of them is compared with the k-th new FTQ entry of the stream (section
 7), and the slots of entry k are loaded only when that FTQ entry is valid,

@@ -100,6 +100,7 @@ module flu_uop_queue
   logic     [RenameWidth-1:0] replay_port_b;
   ftq_ptr_t                   replay_ftq      [RenameWidth];
   ptr_t                       replay_base;
+  row_t                       replay_row      [      Banks];
   ptr_t                       head_pos;
 
   // Writes are taken and dropped while the loop replays, because only
@@ -122,13 +123,24 @@ module flu_uop_queue
 
   // Input slot k goes to position write_ptr + k, so the eight slots of one
   // cycle always land in eight different banks.
-  logic [EntryWidth-1:0] bank_rdata  [Banks];
-  logic [EntryWidth-1:0] bank_rdata_b[Banks];
+  logic [EntryWidth-1:0] bank_rdata  [        Banks];
+  logic [EntryWidth-1:0] bank_rdata_b[        Banks];
   ptr_t                  read_base;
 
   // Port A reads from the queue head or the replay cursor, port B from the
-  // loop head for the slots past the loop's wrap
+  // loop head for the slots past the loop's wrap. The rows of port A are
+  // kept in registers for both, so that the read starts at a flop select.
+  row_t                  path_row_q  [        Banks];
+  row_t                  path_row_d  [        Banks];
+  row_t                  ahead_row   [RenameWidth+1] [Banks];
+
   assign read_base = lb_replay ? replay_base : read_ptr_q;
+
+  for (genvar step = 0; step <= RenameWidth; step++) begin : g_ahead_row
+    for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+      assign ahead_row[step][bank] = bank_row(read_ptr_q + ptr_t'(step), bank_t'(bank));
+    end
+  end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     bank_t                  write_slot;
@@ -151,13 +163,14 @@ module flu_uop_queue
     assign read_position  = read_base + ptr_t'(read_slot);
     assign head_position  = head_pos + ptr_t'(head_slot);
     assign write_row      = write_position[PtrWidth-1:BankLog];
-    assign read_row       = read_position[PtrWidth-1:BankLog];
+    assign read_row       = lb_replay ? replay_row[bank] : path_row_q[bank];
     assign head_row       = head_position[PtrWidth-1:BankLog];
     assign read_addr[0]   = read_row;
     assign read_addr[1]   = head_row;
 
     `FLU_ASSERT(WriteBankMatches_A, write_position[BankLog-1:0] == bank_t'(bank))
     `FLU_ASSERT(ReadBankMatches_A, read_position[BankLog-1:0] == bank_t'(bank))
+    `FLU_ASSERT(ReadRowMatches_A, read_row == read_position[PtrWidth-1:BankLog])
     `FLU_ASSERT(HeadBankMatches_A, head_position[BankLog-1:0] == bank_t'(bank))
     assign bank_rdata[bank]   = read_data[0];
     assign bank_rdata_b[bank] = read_data[1];
@@ -192,6 +205,7 @@ module flu_uop_queue
   logic    [RenameWidth-1:0] path_valid;
   count_t                    path_load_count;
   logic                      load;
+  logic                      path_load;
   count_t                    load_count;
 
   always_comb begin
@@ -230,7 +244,7 @@ module flu_uop_queue
       if (load && candidate_valid[slot]) begin
         load_count = load_count + 1'b1;
       end
-      if (load && path_valid[slot]) begin
+      if (path_load && path_valid[slot]) begin
         path_load_count = path_load_count + 1'b1;
       end
     end
@@ -379,6 +393,9 @@ module flu_uop_queue
   // from that cycle on only new-path uops may be shown
   assign rename_valid_o = flush_all_i ? '0 : out_valid_q;
 
+  // A flush resets the pointers on its own, so their count leaves it out
+  assign path_load = !(|out_valid_q) || rename_ready_i;
+
   // PC of an offset into the window before the entry
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_pc
     window_addr_t window;
@@ -408,6 +425,23 @@ module flu_uop_queue
       read_ptr_d  = read_ptr_q + ptr_t'(path_load_count);
       write_ptr_d = write_ptr_q + ptr_t'(write_count);
       count_d     = count_q + write_count - path_load_count;
+    end
+  end
+
+  // Rows follow the read pointer. A lock cycle and a replay load no path
+  // uop, so the count keeps the rows there as it keeps the pointer.
+  always_comb begin
+    path_row_d = ahead_row[3'(path_load_count)];
+    if (flush_all_i) begin
+      path_row_d = '{default: '0};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      path_row_q <= '{default: '0};
+    end else begin
+      path_row_q <= path_row_d;
     end
   end
 
@@ -474,6 +508,7 @@ module flu_uop_queue
       .replay_port_b_o  (replay_port_b),
       .replay_ftq_o     (replay_ftq),
       .replay_base_o    (replay_base),
+      .replay_row_o     (replay_row),
       .head_pos_o       (head_pos),
       .lb_lock_valid_o  (lb_lock_valid_o),
       .lb_lock_ftq_o    (lb_lock_ftq_o),

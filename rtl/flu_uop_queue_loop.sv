@@ -46,10 +46,11 @@ module flu_uop_queue_loop
     output logic                       replay_o,
     output logic                       block_writes_o,
     output logic     [RenameWidth-1:0] replay_valid_o,
-    output logic     [    BankLog-1:0] replay_bank_o  [RenameWidth],
+    output logic     [    BankLog-1:0] replay_bank_o  [ RenameWidth],
     output logic     [RenameWidth-1:0] replay_port_b_o,
-    output ftq_ptr_t                   replay_ftq_o   [RenameWidth],
+    output ftq_ptr_t                   replay_ftq_o   [ RenameWidth],
     output logic     [   PtrWidth-1:0] replay_base_o,
+    output logic     [ UqRowWidth-1:0] replay_row_o   [DeliverWidth],
     output logic     [   PtrWidth-1:0] head_pos_o,
 
     // --------------------------------------------------------------------------
@@ -594,6 +595,7 @@ module flu_uop_queue_loop
       .replay_port_b_o  (replay_port_b_o),
       .replay_ftq_o     (replay_ftq_o),
       .replay_base_o    (replay_base_o),
+      .replay_row_o     (replay_row_o),
       .lb_entry_valid_i (lb_entry_valid_i),
       .lb_entry_i       (lb_entry_i),
       .lb_entry_take_o  (lb_entry_take_o),

@@ -17,6 +17,26 @@ package flu_uop_queue_pkg;
   localparam int unsigned LoopUopWidth = $clog2(LoopMaxUops);
   localparam int unsigned LoopLenWidth = LoopUopWidth + 1;
 
+  // Storage of eight banks, position p in bank p mod 8
+  localparam int unsigned UqPtrWidth = $clog2(UqDepth);
+  localparam int unsigned UqBankLog = $clog2(DeliverWidth);
+  localparam int unsigned UqRowWidth = UqPtrWidth - UqBankLog;
+
+  // Row of the given bank in a read of consecutive positions from base. The
+  // row increment is a carry chain rather than an add, so that synthesis
+  // does not share one adder behind the select of several rows.
+  function automatic logic [UqRowWidth-1:0] bank_row(logic [UqPtrWidth-1:0] base,
+                                                     logic [UqBankLog-1:0] bank);
+    logic [UqRowWidth-1:0] row;
+    logic                  carry;
+    carry = bank < base[UqBankLog-1:0];
+    for (int i = 0; i < UqRowWidth; i++) begin
+      row[i] = base[UqBankLog+i] ^ carry;
+      carry  = carry && base[UqBankLog+i];
+    end
+    return row;
+  endfunction
+
   // --------------------------------------------------------------------------
   // FTQ entry stream
   // --------------------------------------------------------------------------

@@ -36,10 +36,11 @@ module flu_uop_queue_replay
     // Queue load
     // --------------------------------------------------------------------------
     output logic     [RenameWidth-1:0] replay_valid_o,
-    output logic     [    BankLog-1:0] replay_bank_o  [RenameWidth],
+    output logic     [    BankLog-1:0] replay_bank_o  [ RenameWidth],
     output logic     [RenameWidth-1:0] replay_port_b_o,
-    output ftq_ptr_t                   replay_ftq_o   [RenameWidth],
+    output ftq_ptr_t                   replay_ftq_o   [ RenameWidth],
     output logic     [   PtrWidth-1:0] replay_base_o,
+    output logic     [ UqRowWidth-1:0] replay_row_o   [DeliverWidth],
 
     // --------------------------------------------------------------------------
     // FTQ stream and exit
@@ -64,20 +65,21 @@ module flu_uop_queue_replay
   // Cursor
   // --------------------------------------------------------------------------
 
-  body_idx_t   cursor;
-  ptr_t        base_q;
-  entry_idx_t  stream_idx_q [     LoopStream];
-  entry_idx_t  prev_idx_q;
-  ftq_ptr_t    stream_ptr_q;
-  logic        at_start_q;
+  body_idx_t                    cursor;
+  ptr_t                         base_q;
+  logic        [UqRowWidth-1:0] base_row_q   [   DeliverWidth];
+  entry_idx_t                   stream_idx_q [     LoopStream];
+  entry_idx_t                   prev_idx_q;
+  ftq_ptr_t                     stream_ptr_q;
+  logic                         at_start_q;
 
-  body_idx_t   offset       [  RenameWidth+1];
-  body_idx_t   offset_q     [  RenameWidth+1];
-  body_idx_t   ahead        [2*RenameWidth+1];
-  body_idx_t   first_offset [  RenameWidth+1];
-  logic        long_body_q;
-  slot_count_t repeat_idx_q [    RenameWidth];
-  slot_count_t repeat_idx   [    RenameWidth];
+  body_idx_t                    offset       [  RenameWidth+1];
+  body_idx_t                    offset_q     [  RenameWidth+1];
+  body_idx_t                    ahead        [2*RenameWidth+1];
+  body_idx_t                    first_offset [  RenameWidth+1];
+  logic                         long_body_q;
+  slot_count_t                  repeat_idx_q [    RenameWidth];
+  slot_count_t                  repeat_idx   [    RenameWidth];
 
   // Offset index of group position RenameWidth + 1 + k in a body of at most
   // RenameWidth uops
@@ -249,6 +251,7 @@ module flu_uop_queue_replay
 
   assign cursor          = offset_q[0];
   assign replay_base_o   = base_q;
+  assign replay_row_o    = base_row_q;
   assign lb_entry_take_o = replay_i && load_i ? take : 2'd0;
   assign exit_o          = exit_now;
 
@@ -256,15 +259,25 @@ module flu_uop_queue_replay
   // Registers
   // --------------------------------------------------------------------------
 
-  lb_exit_t exit_q;
+  lb_exit_t                  exit_q;
 
   // Storage position of every offset the cursor can move to. The next
   // cursor is registered as a position, so that port A's address needs no
   // add after the queue's read pointer select.
-  ptr_t     cursor_pos[RenameWidth+1];
+  ptr_t                      cursor_pos[RenameWidth+1];
+
+  logic     [UqRowWidth-1:0] cursor_row[RenameWidth+1] [DeliverWidth];
+  logic     [UqRowWidth-1:0] head_row  [ DeliverWidth];
 
   for (genvar slot = 0; slot <= RenameWidth; slot++) begin : g_cursor_pos
     assign cursor_pos[slot] = head_pos_i + ptr_t'(offset_q[slot]);
+    for (genvar bank = 0; bank < DeliverWidth; bank++) begin : g_row
+      assign cursor_row[slot][bank] = bank_row(cursor_pos[slot], BankLog'(bank));
+    end
+  end
+
+  for (genvar bank = 0; bank < DeliverWidth; bank++) begin : g_head_row
+    assign head_row[bank] = bank_row(head_pos_next_i, BankLog'(bank));
   end
 
   // Replay cursor, set up before the lock
@@ -277,8 +290,10 @@ module flu_uop_queue_replay
       prev_idx_q   <= '0;
       at_start_q   <= 1'b1;
       base_q       <= '0;
+      base_row_q   <= '{default: '0};
     end else if (!replay_i) begin
       base_q       <= head_pos_next_i;
+      base_row_q   <= head_row;
       offset_q     <= first_offset;
       long_body_q  <= body_len_i > body_len_t'(RenameWidth);
       repeat_idx_q <= repeat_idx;
@@ -286,7 +301,8 @@ module flu_uop_queue_replay
       stream_idx_q <= first_idx;
       prev_idx_q   <= entry_idx_t'(locked_count_i - entry_count_t'(1));
     end else if (load_i) begin
-      base_q <= cursor_pos[replay_count];
+      base_q     <= cursor_pos[replay_count];
+      base_row_q <= cursor_row[replay_count];
       for (int slot = 0; slot <= RenameWidth; slot++) begin
         offset_q[slot] <= ahead[slot+int'(replay_count)];
       end
