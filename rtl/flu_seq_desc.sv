@@ -74,8 +74,8 @@ module flu_seq_desc
     logic [1:0] log;
   } exp_fact_t;
 
-  exp_fact_t   fact[2][2][8];
-  exponent_t   lmul;
+  exp_fact_t fact [2][2][8];
+  exponent_t lmul;
 
   always_comb begin
     exponent_t sew;
@@ -87,10 +87,10 @@ module flu_seq_desc
     for (int use_lmul = 0; use_lmul < 2; use_lmul++) begin
       for (int use_sew = 0; use_sew < 2; use_sew++) begin
         for (int offset = 0; offset < 8; offset++) begin
-          rule.lmul   = 1'(use_lmul);
-          rule.sew    = 1'(use_sew);
-          rule.offset = 3'(offset);
-          value       = exponent(rule, lmul, sew);
+          rule.lmul                           = 1'(use_lmul);
+          rule.sew                            = 1'(use_sew);
+          rule.offset                         = 3'(offset);
+          value                               = exponent(rule, lmul, sew);
           fact[use_lmul][use_sew][offset].bad = out_of_range(value);
           fact[use_lmul][use_sew][offset].log = exp_to_log(value);
         end
@@ -98,10 +98,10 @@ module flu_seq_desc
     end
   end
 
-  crack_desc_t desc;
-  logic        illegal;
-  logic [1:0]  src0_log;
-  logic [1:0]  src1_log;
+  crack_desc_t       desc;
+  logic              illegal;
+  logic        [1:0] src0_log;
+  logic        [1:0] src1_log;
 
   always_comb begin
     exp_fact_t dst_fact;
@@ -175,7 +175,12 @@ module flu_seq_desc
   // Segment and alignment checks
   // --------------------------------------------------------------------------
 
-  logic misfit;
+  // The checks are made for every register-group size and picked by the
+  // sizes afterwards, so that the exponents only select at the end
+  logic       misfit;
+  logic [3:0] dst_misfit;
+  logic [3:0] src0_misfit;
+  logic [3:0] src1_misfit;
 
   always_comb begin
     logic [3:0] fields;
@@ -184,12 +189,18 @@ module flu_seq_desc
 
     fields    = 4'(class_i.fields_m1) + 4'd1;
     data_base = class_i.store ? uop_i.src[2].idx[4:0] : uop_i.dst.idx[4:0];
-    data_end  = {1'b0, data_base} + (6'(fields) << desc.dst_log);
-    misfit    = (fields > (4'd8 >> desc.dst_log)) ||
-                ((uop_i.cls == CLS_VMEM) && (data_end > 6'd32));
-    misfit    = misfit || !aligned(uop_i.dst, desc.dst_log) || !aligned(uop_i.src[0], src0_log) ||
-                !aligned(uop_i.src[1], src1_log) ||
-                (class_i.store && !aligned(uop_i.src[2], desc.dst_log));
+    for (int log_regs = 0; log_regs < 4; log_regs++) begin
+      logic segment_bad;
+      logic align_bad;
+      data_end = {1'b0, data_base} + (6'(fields) << log_regs);
+      segment_bad = (fields > (4'd8 >> log_regs)) || ((uop_i.cls == CLS_VMEM) && (data_end > 6'd32));
+      align_bad = !aligned(uop_i.dst, 2'(log_regs)) ||
+          (class_i.store && !aligned(uop_i.src[2], 2'(log_regs)));
+      dst_misfit[log_regs] = segment_bad || align_bad;
+      src0_misfit[log_regs] = !aligned(uop_i.src[0], 2'(log_regs));
+      src1_misfit[log_regs] = !aligned(uop_i.src[1], 2'(log_regs));
+    end
+    misfit = dst_misfit[desc.dst_log] || src0_misfit[src0_log] || src1_misfit[src1_log];
   end
 
   // --------------------------------------------------------------------------
@@ -211,12 +222,23 @@ module flu_seq_desc
     field_multiple[3] = (fields << 4) - fields;
   end
 
+  // Grids for every pair of part and destination sizes, picked by the sizes
+  // at the end
+  logic [CountWidth-1:0] split_grid[4] [4];
+  logic [CountWidth-1:0] field_grid[4];
+
+  for (genvar part_log = 0; part_log < 4; part_log++) begin : g_grid
+    for (genvar dst_log = 0; dst_log < 4; dst_log++) begin : g_dst
+      assign split_grid[part_log][dst_log] = field_multiple[(part_log+4-dst_log)%4] << dst_log;
+    end
+    assign field_grid[part_log] = CountWidth'(class_i.field_uops) << part_log;
+  end
+
   always_comb begin
     logic [CountWidth-1:0] parts;
     logic [CountWidth-1:0] lmul_regs;
     logic [CountWidth-1:0] grid;
     logic [CountWidth-1:0] total;
-    logic [1:0]            split_log;
     logic                  merge_extra;
 
     parts     = CountWidth'(1) << desc.part_log;
@@ -226,11 +248,10 @@ module flu_seq_desc
     // value is needed, the part that starts each destination register is not
     // split, which gives NF x r(d) x (2^(k+1) - 1) uops with k = log2 of the
     // parts per destination register.
-    split_log = desc.part_log - desc.dst_log;
     if (desc.split_ok && !desc.accumulate && !desc.need_old) begin
-      grid = field_multiple[split_log] << desc.dst_log;
+      grid = split_grid[desc.part_log][desc.dst_log];
     end else begin
-      grid = CountWidth'(class_i.field_uops) << desc.part_log;
+      grid = field_grid[desc.part_log];
     end
 
     merge_extra = !uop_i.vec.vm && desc.need_old;
