@@ -118,34 +118,41 @@ module flu_decode
     redirect_first = redirect & ~older_redirect;
   end
 
+  // Every slot forms its own record, and the first redirecting slot picks
+  // one by an AND-OR, which keeps the select from chaining through the slots
+  dec_redirect_t slot_redirect [DecodeWidth];
   dec_redirect_t redirect_next;
 
   always_comb begin
+    for (int i = 0; i < DecodeWidth; i++) begin
+      slot_redirect[i]             = '0;
+      slot_redirect[i].ftq         = slot_i[i].ftq;
+      slot_redirect[i].offset      = slot_i[i].offset;
+      slot_redirect[i].end_parcel  = cf_info[i].end_parcel;
+      slot_redirect[i].return_addr = cf_info[i].next_pc;
+      if (open_half[i]) begin
+        slot_redirect[i].kind       = DRD_FALSE_HIT;
+        slot_redirect[i].end_parcel = parcel_t'(Parcels - 2);
+        slot_redirect[i].taken      = 1'b0;
+        slot_redirect[i].cf         = CF_NONE;
+        slot_redirect[i].target     = slot_i[i].pc;
+      end else if (false_hit[i]) begin
+        slot_redirect[i].kind   = DRD_FALSE_HIT;
+        slot_redirect[i].taken  = 1'b0;
+        slot_redirect[i].cf     = CF_NONE;
+        slot_redirect[i].target = cf_info[i].next_pc;
+      end else begin
+        slot_redirect[i].kind   = missed_jump[i] ? DRD_MISSED_JUMP : DRD_WRONG_TARGET;
+        slot_redirect[i].taken  = 1'b1;
+        slot_redirect[i].cf     = decoded[i].uop.cf;
+        slot_redirect[i].target = cf_info[i].target;
+      end
+    end
+
     redirect_next = '0;
     for (int i = 0; i < DecodeWidth; i++) begin
-      if (redirect_first[i]) begin
-        redirect_next.ftq         = slot_i[i].ftq;
-        redirect_next.offset      = slot_i[i].offset;
-        redirect_next.end_parcel  = cf_info[i].end_parcel;
-        redirect_next.return_addr = cf_info[i].next_pc;
-        if (open_half[i]) begin
-          redirect_next.kind       = DRD_FALSE_HIT;
-          redirect_next.end_parcel = parcel_t'(Parcels - 2);
-          redirect_next.taken      = 1'b0;
-          redirect_next.cf         = CF_NONE;
-          redirect_next.target     = slot_i[i].pc;
-        end else if (false_hit[i]) begin
-          redirect_next.kind   = DRD_FALSE_HIT;
-          redirect_next.taken  = 1'b0;
-          redirect_next.cf     = CF_NONE;
-          redirect_next.target = cf_info[i].next_pc;
-        end else begin
-          redirect_next.kind   = missed_jump[i] ? DRD_MISSED_JUMP : DRD_WRONG_TARGET;
-          redirect_next.taken  = 1'b1;
-          redirect_next.cf     = decoded[i].uop.cf;
-          redirect_next.target = cf_info[i].target;
-        end
-      end
+      redirect_next = redirect_next |
+          (slot_redirect[i] & {$bits(dec_redirect_t) {redirect_first[i]}});
     end
   end
 
@@ -158,11 +165,11 @@ module flu_decode
   // arrives while the stage register is held waits in the skid.
   logic     [DecodeWidth-1:0] dec_valid_q;
   logic     [DecodeWidth-1:0] dec_valid_d;
-  dec_uop_t                   dec_q       [DecodeWidth];
+  dec_uop_t                   dec_q        [DecodeWidth];
   logic     [DecodeWidth-1:0] skid_valid_q;
   logic     [DecodeWidth-1:0] skid_valid_d;
-  dec_uop_t                   skid_q      [DecodeWidth];
-  dec_uop_t                   incoming    [DecodeWidth];
+  dec_uop_t                   skid_q       [DecodeWidth];
+  dec_uop_t                   incoming     [DecodeWidth];
   logic                       stage_free;
   logic                       skid_full;
   logic                       capture;
