@@ -152,12 +152,13 @@ a group that wraps around the body end costs no bubble. Bodies shorter than
 six uops wrap more than once in a group and read every wrapped slot through
 port B.
 
-The storage position of the cursor is held in a register of its own, formed
-from the body head and the offsets of the current group, so the address of
-port A is a select between that register and the queue's read pointer. The
-rename cut of section 3.2 is taken from the uops of the paths alone,
-because no path uop is loaded during a replay, which keeps the replay read
-off the update of the queue pointers.
+The rows that port A reads in each bank are held in registers, one set
+that follows the queue's read pointer and one that follows the cursor. Each
+set is formed ahead for every count of uops that the group can load and
+picked by that count, so the address of port A is a select between two
+registers. The rename cut of section 3.2 is taken from the uops of the
+paths alone, because no path uop is loaded during a replay, which keeps the
+replay read off the update of the queue pointers.
 
 The uops of a group belong to up to three consecutive locked entries. The
 k-th of them is compared with the k-th new FTQ entry of the stream (section
@@ -272,6 +273,10 @@ ReplayOnlyFromBuffer_A          a replay cycle loads only replayed uops
 ReplayLoadsNoPath_A             no uop of the paths is loaded during a replay
 LoopEventsOnlyReplayed_A        an output group is replayed or not, never mixed
 HeadBankMatches_A               the port B position of each bank lies in that bank
+ReadRowMatches_A                the registered port A row of each bank is the row of the
+                                read position
+ReplayBaseMatches_A             the registered cursor position is the body head plus the
+                                cursor
 ==============================  ==============================================================
 
 ``flu_ftq_loop`` checks that only presented entries are taken
@@ -343,23 +348,22 @@ seed  locks  exits  replayed uops   flushes, resets         exits moved, mid-
 10 Results
 ==========
 
-The figures of the following table were measured in cycles at seed 1 with
-the back-end model always ready. The target is the specification's.
+The figures of the following table were measured at seed 1 with the
+back-end model always ready, the hot loops in cycles. The target is the
+specification's.
 
 ==================================  ===========  ==============================  ==========================
 figure                              target       measured                        make target
 ==================================  ===========  ==============================  ==========================
-hot loop, loop buffer and uop       5.6 of 6     4.000 slots, every measured     ``top-tests``, hot_loop_lb
+hot loop, loop buffer and uop       5.6 of 6     6.000 slots, every measured     ``top-tests``, hot_loop_lb
 cache on, rename slots filled                    uop replayed
-hot loop, loop buffer on, uop       5.6 of 6     4.000 slots, every measured     ``top-tests``,
+hot loop, loop buffer on, uop       5.6 of 6     6.000 slots, every measured     ``top-tests``,
 cache off                                        uop replayed                    hot_loop_lb_legacy
-``flu_uop_queue`` alone at 2.5 ns   slack >= 0   +82 ps, 138,170 cells,          ``synth-unit
-                                                 19,493 um2                      UNIT=flu_uop_queue``
+``flu_uop_queue`` alone at 2.5 ns   slack >= 0   -4.1 ps, 132,853 cells,         ``synth-unit
+                                                 19,222 um2                      UNIT=flu_uop_queue``
 ==================================  ===========  ==============================  ==========================
 
-The hot-loop target is missed. During the replay the FTQ holds 62 of its 64
-entries and the replay waits for each new entry to become final. The
-back-end model of the top-level testbench retires one FTQ entry per cycle,
-and the hot loop has three entries per iteration of 12 uops, so entries are
-freed, predicted and replayed at 4 uops per cycle. The same loop from the
-uop cache with the loop buffer off (hot_loop) measures 4.000 as well.
+The unit alone misses the clock by 4.1 ps on the path from the replay
+cursor to its row registers. In the same run the paths from the loop state
+through the storage read have 65.7 ps to spare to the count and 90.2 ps to
+the read pointer.
