@@ -50,7 +50,12 @@ the field count and, for vsetvli and vsetivli, the vtype they set. In the
 sequencer every slot turns its class into a descriptor with its length
 under the current vtype, in parallel with the scalar run that picks the
 slot, and the engine loads the descriptor of the picked slot. No crack
-arithmetic lies between the selection and the descriptor register.
+arithmetic lies between the selection and the descriptor register. The
+descriptor is selected by the first slot from the head that is not valid or
+is a ROM or vector slot, because only such a slot is loaded after a scalar
+run, so the run's stops at entry starts and vsetvl do not reach the
+descriptor register. The segment and alignment checks and the uop grid are
+formed for every register-group size and picked by the sizes at the end.
 
 2 Operation
 ===========
