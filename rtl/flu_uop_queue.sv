@@ -134,10 +134,11 @@ module flu_uop_queue
   row_t                  path_row_d  [        Banks];
   row_t                  ahead_row   [RenameWidth+1] [Banks];
 
+  // Position of port A's first slot, which the row checks below use
   assign read_base = lb_replay ? replay_base : read_ptr_q;
 
   for (genvar step = 0; step <= RenameWidth; step++) begin : g_ahead_row
-    for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    for (genvar bank = 0; bank < Banks; bank++) begin : g_row
       assign ahead_row[step][bank] = bank_row(read_ptr_q + ptr_t'(step), bank_t'(bank));
     end
   end
