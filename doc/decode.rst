@@ -411,19 +411,36 @@ flu_decode       slots at 0.1 ns, sequencer ready at 0.6 ns, own ready due at
                  1.5 ns
 ===============  ===============================================================
 
+The direct target of each decoder is a carry select: the low 21 bits are
+added, and the bits above are the PC's, one more or one less, written as
+prefix masks so that synthesis does not share one adder behind the select.
+Each slot forms its own early-redirect record, and the first redirecting
+slot picks one by an AND-OR.
+
 ``make synth-unit UNIT=flu_decode`` times every input at 0.5 ns, later
-than the budgets above. It gives 17,055 cells and the worst setup slacks in
-the following table, measured with the crack class in the decoders.
-Without it, the same target gave -177.5 ps on the redirect path and
-+275.8 ps to the stage register.
+than the budgets above. It gives 16,996 cells and the worst setup slacks in
+the following table. Before the carry select and the AND-OR record, the
+same target gave 17,055 cells, -129.4 ps on the redirect path, +22.4 ps to
+the skid register and +43.3 ps to the stage register. The unit alone is
+sized against the synthesis estimate of the layout, which meets the clock
+in both runs, so its slacks move with small changes of the logic and do not
+measure the change.
 
 =====================================================  ============
 path                                                   slack (ps)
 =====================================================  ============
-``slot_i`` to ``redirect_q`` (early redirect record)   -129.4
-``slot_i`` to ``skid_q``                               +22.4
-``slot_i`` to ``dec_q`` (stage register)               +43.3
+``slot_i`` to ``redirect_q`` (early redirect record)   -178.0
+``slot_i`` to ``dec_q`` (stage register)               -125.6
+``slot_i`` to ``skid_q``                               -107.6
 =====================================================  ============
+
+In ``make synth`` of the whole block, the path from the aligner's slot
+register to ``redirect_q`` gave -289.3 ps, against -1,182.6 ps before these
+changes. The worst path of decode in that run, -318.7 ps, runs from the
+stage register through fusion and the sequencer's ready back to the skid
+register. The clock is missed by 1,349.6 ps in that run on a path of the
+stack tracker, and synthesis relaxes every path once one misses by far, so
+these figures are not all real.
 
 9 Known limitations
 ===================

@@ -575,29 +575,30 @@ r(e) uops, doubled where section 5.5 splits them.
 ========
 
 ``make synth-unit UNIT=flu_sequencer`` (ASAP7 slow corner, 2.5 ns, every
-input at 0.5 ns) gives 14,325 cells and a worst setup slack of +17.7 ps.
-The worst paths are given in the following table.
+input at 0.5 ns) gives 14,481 cells and a worst setup slack of +16.8 ps.
+The worst paths are given in the following table. The worst start of every
+bit of ``u_crack.desc_q`` in this run is the vtype register, so the path
+from ``dec_i`` to it has more than the slack given for that register.
 
 ========================================================  ============
 path                                                      slack (ps)
 ========================================================  ============
-``u_crack.state_q`` to ``u_crack.state_q`` (four steps)   +17.7
-``u_crack.state_q`` to ``stage1_q``                       +32.7
-``dec_i`` to ``u_crack.desc_q`` (slot descriptor)         +128.2
-``dec_i`` to ``dec_ready_o``                              +183.9
+``u_crack.state_q`` to ``stage1_q``                       +16.8
+``u_vtype.current_q`` to ``u_crack.desc_q``               +68.0
+``u_crack.desc_q`` to ``u_crack.state_q``                 +71.7
+``dec_i`` to ``dec_ready_o``                              +304.0
 ========================================================  ============
-
-Before the crack class moved into the decoders, the same target gave
--72.0 ps on ``dec_i`` to ``u_crack.desc_q``.
 
 In ``make synth`` of the whole block, ``dec_i`` comes through fusion late
 in the cycle. The path from the decode stage register to
-``u_crack.desc_q`` gave -111.1 ps, against -372.9 ps for the design before
-these changes in a run of the same day, and the clock is still missed
-there. The whole-block figures move with changes elsewhere in the design:
-the path from the aligner to the early redirect record of decode gave
--132.4 ps and -297.4 ps in two runs with the same aligner and decode RTL,
-the second being the worst path of that run.
+``u_crack.desc_q`` gave -511.8 ps, against -833.6 ps before the descriptor
+select by the first stopping slot and the checks for every group size, and
+the clock is still missed there. In the same run the clock is missed by
+1,349.6 ps on a path of the stack tracker, and synthesis relaxes every path
+once one misses by far, so the figure is not all real. The whole-block
+figures also move with changes elsewhere in the design: the path from the
+aligner to the early redirect record of decode gave -132.4 ps and
+-297.4 ps in two runs with the same aligner and decode RTL.
 
 7 Interface
 ===========
