@@ -367,3 +367,11 @@ The unit alone misses the clock by 4.1 ps on the path from the replay
 cursor to its row registers. In the same run the paths from the loop state
 through the storage read have 65.7 ps to spare to the count and 90.2 ps to
 the read pointer.
+
+In ``make synth`` of the whole block the worst path of the queue, from the
+loop state through the storage read to the row registers of port A, gave
+-579.4 ps, and the path to the read pointer -549.3 ps, against -862.7 ps
+from the body head position to the read pointer before the rows were
+registered. In the same run the clock is missed by 1,349.6 ps on a path of
+the stack tracker, and synthesis relaxes every path once one misses by far,
+so these figures are not all real.
