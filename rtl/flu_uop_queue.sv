@@ -100,6 +100,7 @@ module flu_uop_queue
   logic     [RenameWidth-1:0] replay_port_b;
   ftq_ptr_t                   replay_ftq      [RenameWidth];
   ptr_t                       replay_base;
+  row_t                       replay_row      [      Banks];
   ptr_t                       head_pos;
 
   // Writes are taken and dropped while the loop replays, because only
@@ -122,13 +123,25 @@ module flu_uop_queue
 
   // Input slot k goes to position write_ptr + k, so the eight slots of one
   // cycle always land in eight different banks.
-  logic [EntryWidth-1:0] bank_rdata  [Banks];
-  logic [EntryWidth-1:0] bank_rdata_b[Banks];
+  logic [EntryWidth-1:0] bank_rdata  [        Banks];
+  logic [EntryWidth-1:0] bank_rdata_b[        Banks];
   ptr_t                  read_base;
 
   // Port A reads from the queue head or the replay cursor, port B from the
-  // loop head for the slots past the loop's wrap
+  // loop head for the slots past the loop's wrap. The rows of port A are
+  // kept in registers for both, so that the read starts at a flop select.
+  row_t                  path_row_q  [        Banks];
+  row_t                  path_row_d  [        Banks];
+  row_t                  ahead_row   [RenameWidth+1] [Banks];
+
+  // Position of port A's first slot, which the row checks below use
   assign read_base = lb_replay ? replay_base : read_ptr_q;
+
+  for (genvar step = 0; step <= RenameWidth; step++) begin : g_ahead_row
+    for (genvar bank = 0; bank < Banks; bank++) begin : g_row
+      assign ahead_row[step][bank] = bank_row(read_ptr_q + ptr_t'(step), bank_t'(bank));
+    end
+  end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     bank_t                  write_slot;
@@ -151,13 +164,14 @@ module flu_uop_queue
     assign read_position  = read_base + ptr_t'(read_slot);
     assign head_position  = head_pos + ptr_t'(head_slot);
     assign write_row      = write_position[PtrWidth-1:BankLog];
-    assign read_row       = read_position[PtrWidth-1:BankLog];
+    assign read_row       = lb_replay ? replay_row[bank] : path_row_q[bank];
     assign head_row       = head_position[PtrWidth-1:BankLog];
     assign read_addr[0]   = read_row;
     assign read_addr[1]   = head_row;
 
     `FLU_ASSERT(WriteBankMatches_A, write_position[BankLog-1:0] == bank_t'(bank))
     `FLU_ASSERT(ReadBankMatches_A, read_position[BankLog-1:0] == bank_t'(bank))
+    `FLU_ASSERT(ReadRowMatches_A, read_row == read_position[PtrWidth-1:BankLog])
     `FLU_ASSERT(HeadBankMatches_A, head_position[BankLog-1:0] == bank_t'(bank))
     assign bank_rdata[bank]   = read_data[0];
     assign bank_rdata_b[bank] = read_data[1];
@@ -183,6 +197,7 @@ module flu_uop_queue
 
   // The first count_q uops come from storage and the rest straight from the
   // write port, which is the bypass of an empty queue.
+  uq_uop_t                   path_uop        [RenameWidth];
   uq_uop_t                   candidate       [RenameWidth];
   logic                      candidate_rom   [RenameWidth];
   logic                      candidate_uc    [RenameWidth];
@@ -191,22 +206,24 @@ module flu_uop_queue
   logic    [RenameWidth-1:0] path_valid;
   count_t                    path_load_count;
   logic                      load;
+  logic                      path_load;
   count_t                    load_count;
 
   always_comb begin
     for (int slot = 0; slot < RenameWidth; slot++) begin
       bank_t bank;
       bank              = read_ptr_q[BankLog-1:0] + bank_t'(slot);
-      candidate[slot]   = bank_rdata[bank];
+      path_uop[slot]    = bank_rdata[bank];
       queue_valid[slot] = count_q > count_t'(slot);
       for (int input_slot = 0; input_slot < RenameWidth; input_slot++) begin
         if (count_t'(slot) == count_q + count_t'(input_slot)) begin
-          candidate[slot]   = uq_i[input_slot];
+          path_uop[slot]    = uq_i[input_slot];
           queue_valid[slot] = accept && uq_valid_i[input_slot];
         end
       end
 
       // Replay reads the body by its own cursor and takes the new entry
+      candidate[slot] = path_uop[slot];
       if (lb_replay) begin
         candidate[slot]     = replay_port_b[slot] ? bank_rdata_b[replay_bank[slot]] :
                                                     bank_rdata[replay_bank[slot]];
@@ -228,7 +245,7 @@ module flu_uop_queue
       if (load && candidate_valid[slot]) begin
         load_count = load_count + 1'b1;
       end
-      if (load && path_valid[slot]) begin
+      if (path_load && path_valid[slot]) begin
         path_load_count = path_load_count + 1'b1;
       end
     end
@@ -243,6 +260,20 @@ module flu_uop_queue
   function automatic logic is_sync(uop_class_e cls, logic [OpWidth-1:0] op);
     return (cls == CLS_ALU) && (op == OP_SP_SYNC);
   endfunction
+
+  // The last uop of an instruction that ends at the entry's end parcel. The
+  // vtype state, stack delta and FTQ pointer are not read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic ends_entry(uq_uop_t candidate_uop, parcel_t entry_end_parcel);
+    parcel_t end_parcel;
+    end_parcel = (candidate_uop.uop.fuse != FUSE_NONE) ?
+        parcel_t'(candidate_uop.uop.offset2) + parcel_t'(candidate_uop.uop.len32_2) :
+        parcel_t'(candidate_uop.uop.offset) + parcel_t'(candidate_uop.uop.len32);
+    return candidate_uop.uop.last && !is_sync(
+        candidate_uop.uop.cls, candidate_uop.uop.op
+    ) && (end_parcel == entry_end_parcel);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [63:0] extend(vaddr_t addr, logic bare);
     return bare ? {{(64 - VaWidth) {1'b0}}, addr} : {{(64 - VaWidth) {addr[VaWidth-1]}}, addr};
@@ -260,26 +291,18 @@ module flu_uop_queue
   logic [RenameWidth-1:0] borrow;
 
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_build
-    vaddr_t  pc;
-    parcel_t end_parcel;
+    vaddr_t pc;
 
     assign out_info_ptr_o[slot] = candidate[slot].ftq;
     assign borrow[slot] = candidate[slot].uop.offset[OffsetWidth-1];
     assign pc = {out_info_i[slot].window, candidate[slot].uop.offset[ParcelWidth-1:0], 1'b0};
-    assign end_parcel           = (candidate[slot].uop.fuse != FUSE_NONE) ?
-                                  parcel_t'(candidate[slot].uop.offset2) +
-                                  parcel_t'(candidate[slot].uop.len32_2) :
-                                  parcel_t'(candidate[slot].uop.offset) +
-                                  parcel_t'(candidate[slot].uop.len32);
 
     always_comb begin
       built[slot] = '0;
       built[slot].uop = candidate[slot].uop;
       built[slot].ftq = candidate[slot].ftq;
       built[slot].pc = {{(64 - VaWidth) {1'b0}}, pc};
-      built[slot].entry_end = candidate[slot].uop.last &&
-          !is_sync(candidate[slot].uop.cls, candidate[slot].uop.op) &&
-          (end_parcel == out_info_i[slot].end_parcel);
+      built[slot].entry_end = ends_entry(candidate[slot], out_info_i[slot].end_parcel);
       built[slot].pred_taken = built[slot].entry_end && out_info_i[slot].taken;
       built[slot].pred_target = extend(out_info_i[slot].target, bare);
       built[slot].vstate = candidate[slot].vstate;
@@ -290,16 +313,30 @@ module flu_uop_queue
   // While a loop is being detected a group ends at its first taken end, and
   // before that at its first backward taken end, so that iterations end on
   // group boundaries. The backward test ignores the borrow of a carried-in
-  // branch, which at worst moves a cut.
+  // branch, which at worst moves a cut. The cut is taken from the path's
+  // own candidates, because no path uop is loaded during a replay, and this
+  // keeps the replay read off the queue pointer update.
+  logic [RenameWidth-1:0] path_taken;
+  logic [RenameWidth-1:0] path_backward;
+
+  for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_cut
+    vaddr_t path_pc;
+
+    assign path_pc = {out_info_i[slot].window, path_uop[slot].uop.offset[ParcelWidth-1:0], 1'b0};
+    assign path_taken[slot] = ends_entry(
+        path_uop[slot], out_info_i[slot].end_parcel
+    ) && out_info_i[slot].taken;
+    assign path_backward[slot] = out_info_i[slot].target <= path_pc;
+  end
+
   always_comb begin
     logic taken_before;
     taken_before = 1'b0;
     for (int slot = 0; slot < RenameWidth; slot++) begin
       path_valid[slot]      = queue_valid[slot] && !lb_hold && !taken_before;
       candidate_valid[slot] = lb_replay ? replay_valid[slot] : path_valid[slot];
-      if (queue_valid[slot] && built[slot].pred_taken &&
-          (lb_cut || (lb_cut_backward &&
-                      (built[slot].pred_target[VaWidth-1:0] <= built[slot].pc[VaWidth-1:0])))) begin
+      if (queue_valid[slot] && path_taken[slot] &&
+          (lb_cut || (lb_cut_backward && path_backward[slot]))) begin
         taken_before = 1'b1;
       end
     end
@@ -357,6 +394,9 @@ module flu_uop_queue
   // from that cycle on only new-path uops may be shown
   assign rename_valid_o = flush_all_i ? '0 : out_valid_q;
 
+  // A flush resets the pointers on its own, so their count leaves it out
+  assign path_load = !(|out_valid_q) || rename_ready_i;
+
   // PC of an offset into the window before the entry
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_pc
     window_addr_t window;
@@ -386,6 +426,23 @@ module flu_uop_queue
       read_ptr_d  = read_ptr_q + ptr_t'(path_load_count);
       write_ptr_d = write_ptr_q + ptr_t'(write_count);
       count_d     = count_q + write_count - path_load_count;
+    end
+  end
+
+  // Rows follow the read pointer. A lock cycle and a replay load no path
+  // uop, so the count keeps the rows there as it keeps the pointer.
+  always_comb begin
+    path_row_d = ahead_row[3'(path_load_count)];
+    if (flush_all_i) begin
+      path_row_d = '{default: '0};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      path_row_q <= '{default: '0};
+    end else begin
+      path_row_q <= path_row_d;
     end
   end
 
@@ -452,6 +509,7 @@ module flu_uop_queue
       .replay_port_b_o  (replay_port_b),
       .replay_ftq_o     (replay_ftq),
       .replay_base_o    (replay_base),
+      .replay_row_o     (replay_row),
       .head_pos_o       (head_pos),
       .lb_lock_valid_o  (lb_lock_valid_o),
       .lb_lock_ftq_o    (lb_lock_ftq_o),
