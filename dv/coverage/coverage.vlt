@@ -1,6 +1,6 @@
 // ============================================================================
 // coverage.vlt
-// Verilator coverage switched off for testbench code
+// Coverage switched off for testbench code
 // ============================================================================
 
 `verilator_config
