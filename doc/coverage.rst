@@ -37,7 +37,13 @@ goes into these compilations and the runs take seconds. At ``-O0`` the
 ``tb_top`` build takes about 30 % less compiler time, but the runs take
 seven times as long (hot_loop 52 s against 7 s). The ``tb_top`` build is
 on the critical path, since every top-level test waits for it, so it gets
-two compiler jobs and starts first.
+two compiler jobs and starts first. The unit testbenches follow in the
+order of the size of their testbench files, largest first, so that the
+longest unit build (uop_cache) does not end the run alone.
+dv/coverage/coverage.vlt switches coverage off for the testbench, model
+and macro files, which the summary does not count. This removes the
+counter updates from every inlined copy of a testbench function (a fifth
+of the generated code of the uop_cache testbench).
 
 A run counts only when it exits with status 0, prints ``TEST PASSED`` and
 logs no error. Each run gets ``+verilator+error+limit+1000`` so that its
@@ -181,14 +187,75 @@ RTL (``ThreeRecords_C`` and ``BeatFailed_C`` of flu_uc_merge,
 3 Results
 =========
 
-A ``make coverage`` run before the latest merge of the FTQ and sequencer
-changes measured 99.3 % of the lines (3,318 of 3,340) and 98.5 % of the
-branches (1,597 of 1,622), without the uop cache unit testbench, whose
-build did not finish. Three files were below 90 %: flu_ftq_cut.sv (83.3 %
-of lines, 75.0 % of branches), flu_ftq_train.sv (81.2 % of branches) and
-flu_icache_f3.sv (75.0 % of branches). Of the top-level tests, 72 passed,
-the three known failures of dv/top/known_failures failed, and
-uc_vtype_exit failed as given in section 3.1.
+``make coverage COV_JOBS=3`` on the current design measured 99.5 % of the
+lines (3,371 of 3,387) and 98.8 % of the branches (1,622 of 1,642) after
+the exclusions, so the 90 % target is met. Every build passed, every unit
+testbench passed on each of its 48 seeds, and of the 95 top-level tests 90
+passed and the five known failures failed (the four of
+dv/top/known_failures and uc_vtype_exit of dv/coverage/known_failures,
+section 3.1). Their data is left out.
+
+The files below 95 % of their lines or branches are given in the following
+table. The last column gives the excluded line and branch points.
+
+============================  ==========  ========  ==========  ========  =========
+file                          lines       line      branches    branch    excluded
+============================  ==========  ========  ==========  ========  =========
+flu_ftq_cut.sv                14/14       100.0 %   5/6         83.3 %    3/2
+flu_ftq_fetch.sv              56/56       100.0 %   36/38       94.7 %    0/0
+flu_ftq_flush.sv              55/57       96.5 %    22/24       91.7 %    0/0
+flu_ftq_train.sv              17/17       100.0 %   12/14       85.7 %    2/2
+flu_icache_f3.sv              11/11       100.0 %   6/8         75.0 %    0/0
+flu_icache_inval.sv           28/28       100.0 %   9/10        90.0 %    0/0
+flu_icache_store.sv           20/20       100.0 %   13/14       92.9 %    0/0
+flu_top.sv                    27/27       100.0 %   11/12       91.7 %    0/0
+total                         3371/3387   99.5 %    1622/1642   98.8 %
+============================  ==========  ========  ==========  ========  =========
+
+Three files are below 90 % of their branches. Each misses one or two
+arms, which no test reaches.
+
+* flu_ftq_cut.sv: the arm of ``last < 0`` in the end parcel of a
+  resolution, which needs an instruction at offset -1 without ``len32``.
+  Only the carried half of a 32-bit instruction has offset -1, so the arm
+  may be unreachable.
+* flu_ftq_train.sv: the head clamp of a decode cut and of a BP2 override
+  among retired entries.
+* flu_icache_f3.sv: the clear of ``next_valid`` while a window that reads
+  the first parcel of the next window waits in F3 and that next line is
+  invalidated or evicted.
+
+Of the 112 cover properties (80 of dv/cover/ and 32 of the RTL), 109 were
+hit, ``ResolveDropped_C`` and ``ShortenedAfterVset_C`` are excluded
+(section 4), and ``LegacyDropped_C`` of flu_uc_merge.sv was never hit, so
+``make coverage`` fails on it. That property counts legacy uops
+dropped on the uop-cache path. No run reached it, and whether the switch
+from both paths to the uop-cache path can leave a legacy uop valid is
+not known.
+
+The run took 1,354 s (22.6 minutes) of wall time and 2,947 s of processor
+time on the shared machine, whose load average stood between 10 and 25
+during the run. The build times are given in the following table.
+
+==========================  ========
+build                       seconds
+==========================  ========
+uop_cache testbench         1,288
+``tb_top`` (two jobs)       802
+decode testbench            292
+aligner testbench           177
+other nine testbenches      19 to 122
+==========================  ========
+
+The uop_cache build is the longest because Verilator copies the
+testbench's functions into each of the many places that call them (1.3
+million lines of C++, against 0.9 million for ``tb_top``), and with one
+compiler job it ends the run. Nearly all of the processor time goes into
+the builds, and the 95 top-level tests and 48 unit runs take a few seconds
+each. On the machine alone, ``make coverage COV_JOBS=8 COV_TOP_JOBS=3
+COV_BUILD_JOBS=2`` should take about 8 to 10 minutes, bounded by the
+2,947 s of processor time over eight cores and by the two largest builds.
+That figure is an estimate and was not measured.
 
 3.1 Tests that fail under Verilator alone
 -----------------------------------------
@@ -213,25 +280,40 @@ not steered, and the difference between the simulators is open.
 The exclusions are listed in dv/coverage/exclusions, each with its reason,
 and are given in the following table.
 
-======================  ================  ==================================================
-file                    points            reason
-======================  ================  ==================================================
-flu_decoder_vec.sv      lines 43 to 107   Verilator 5.052 records no hit on the case arms of
-                                          a function called from a continuous assignment,
-                                          even when every arm is taken (shown with a small
-                                          module), so the arms of ``defined_categories``
-                                          always read zero. The categories it returns are
-                                          compared with the reference model by the
-                                          decode_ref testbench.
-flu_ram_sp.sv           all               Every instance is mapped to a macro, so no
-                                          testbench elaborates the flop branch, which
-                                          holds the only statements of the file.
-flu_ftq_flush.sv        ResolveDropped_C  A mispredict resolution outside the live entries
-                                          is a protocol violation (doc/interface.rst,
-                                          section 5). ``ResolveInQueue_A`` of flu_ftq
-                                          asserts it when no redirect transfers in the same
-                                          cycle, and a resolution that meets a redirect
-                                          names a uop younger than the redirecting one,
-                                          which is still live. No run that keeps the
-                                          protocol reaches it.
-======================  ================  ==================================================
+====================  ==========================  ==================================================
+file                  points                      reason
+====================  ==========================  ==================================================
+flu_decoder_vec.sv    lines of function           Verilator 5.052 records no hit on the case arms of
+                      ``defined_categories``      a function called from a continuous assignment,
+                                                  even when every arm is taken (shown with a small
+                                                  module), so the arms of ``defined_categories``
+                                                  always read zero. The categories it returns are
+                                                  compared with the reference model by the
+                                                  decode_ref testbench.
+flu_ram_sp.sv         all                         Every instance is mapped to a macro, so no
+                                                  testbench elaborates the flop branch, which holds
+                                                  the only statements of the file.
+flu_ftq_flush.sv      ``ResolveDropped_C``        A mispredict resolution outside the live entries
+                                                  is a protocol violation (doc/interface.rst,
+                                                  section 5). ``ResolveInQueue_A`` of flu_ftq
+                                                  asserts it when no redirect transfers in the same
+                                                  cycle, and a resolution that meets a redirect
+                                                  names a uop younger than the redirecting one,
+                                                  which is still live. No run that keeps the
+                                                  protocol reaches it.
+flu_ftq_cut.sv        lines and branches of       Verilator 5.052 records no hit on an if arm of a
+                      function                    function that ends in a return, even when the arm
+                      ``update_below_cut``        is taken (shown with a small module whose function
+                                                  returns early on a toggling input). The arms for a
+                                                  redirect and a resolution cut read zero although
+                                                  both occur in every top-level test.
+flu_ftq_train.sv      lines and branches of       The same for the arms of the free-pick and
+                      function ``head_cut``       pending-training checks.
+flu_top_cover.sv      ``ShortenedAfterVset_C``    The only test that aims at it, uc_vtype_exit,
+                                                  fails under Verilator (section 3.1), and its run
+                                                  is left out.
+====================  ==========================  ==================================================
+
+An exclusion names its points by a range of source lines, by a function
+(``function:NAME``, the lines from its header to its ``endfunction``) or,
+for a cover property, by its name.
