@@ -225,7 +225,7 @@ arms, which no test reaches.
   the first parcel of the next window waits in F3 and that next line is
   invalidated or evicted.
 
-Of the 112 cover properties (80 of dv/cover/ and 32 of the RTL), 109 were
+Of the 112 cover properties (79 of dv/cover/ and 33 of the RTL), 109 were
 hit, ``ResolveDropped_C`` and ``ShortenedAfterVset_C`` are excluded
 (section 4), and ``LegacyDropped_C`` of flu_uc_merge.sv was never hit, so
 ``make coverage`` fails on it. That property counts legacy uops
