@@ -42,13 +42,14 @@ order of the size of their testbench files, largest first, so that the
 longest unit build (uop_cache) does not end the run alone.
 dv/coverage/coverage.vlt switches coverage off for the testbench, model
 and macro files, which the summary does not count. This removes the
-counter updates from every inlined copy of a testbench function (a fifth
+counter updates from every inlined copy of a testbench function (an eighth
 of the generated code of the uop_cache testbench).
 
 A run counts only when it exits with status 0, prints ``TEST PASSED`` and
 logs no error. Each run gets ``+verilator+error+limit+1000`` so that its
 log shows the whole run, and any error still fails it. A top-level test
-listed in dv/top/known_failures that fails is reported as a known failure
+listed in dv/top/known_failures, or in dv/coverage/known_failures for a
+failure under Verilator alone, that fails is reported as a known failure
 and its data is left out, because the run was not checked to the end.
 
 The figures are counted as follows.
@@ -60,8 +61,9 @@ The figures are counted as follows.
 * A branch is one arm of an ``if`` or ``case``, including an implicit
   ``else``.
 * Verilator places line points on procedural statements only, so
-  continuous assignments and the arms of conditional operators are not
-  part of either figure. Expression coverage is not measured.
+  continuous assignments are not part of either figure. The arms of a
+  conditional operator in a procedural statement count as branches.
+  Expression coverage is not measured.
 * The cover properties of the RTL (``FLU_COVER``) and of dv/cover/ are
   counted through ``--coverage-user`` and listed with their hits summed
   over every run. They are not part of the line and branch figures.
