@@ -486,11 +486,17 @@ restart targets that the uop cache failed.
 10.4 Carry across paths
 -----------------------
 
-The fill former never caches an entry that starts with a carried half or
-ends with a carry-out, and a switch into the uop cache is refused after a
-carry-out. So neither switch ever needs a carried half, and a legacy
-refetch always starts at the entry start. Straddling windows are therefore
-always delivered by the legacy path (section 10.6).
+Entries that start with a carried half are cached with start -1. Each
+entry's mark also keeps the ``carried`` flag of its lookup, and an entry
+with that flag is requested with start -1. A switch into the uop cache is
+refused after a carry-out and at an entry marked carried. When the legacy
+path takes over after an entry that the uop cache delivered with a
+carry-out (the merge's carry state at the resume), fetch starts one entry
+earlier, at parcel 15 of that entry, with ``carried`` set in the request,
+so that the aligner forms the straddling instruction for the first legacy
+entry. A restart to parcel 15 requests the target and the carried-in next
+window (start -1, end 15, ``end_final`` 0) in cycle 1, and the trim stage
+then cuts the second entry.
 
 10.5 Tests
 ----------
@@ -527,9 +533,9 @@ a switch to the legacy path only after every request passed.
 10.6 Limitations
 ----------------
 
-* A straddling window is never cached, and a restart target in parcel 15
-  does not look up the carried-in next window (DR-16), so such targets are
-  delivered by the legacy path in 9 cycles.
+* A restart target in parcel 15 whose next window is predicted past the
+  cached end of that window fails the trim and is delivered by the legacy
+  path in 9 cycles (doc/uop_cache.rst, section 11).
 * Only the first entry start of a uop-cache group writes its entry's vtype
   and stack delta, because the store takes one checkpoint per cycle. The
   path choice restores the sequencer from the tracked vtype and does not

@@ -33,8 +33,8 @@ port                     dir  type                             use
 ``lookup_i``             in   ``uc_lookup_t`` [3]              FTQ pointer, window, start (-1 for a carried-in
                                                                start), end parcel, taken, vtype state
 ``lookup_resp_valid_o``  out  logic [3]                        response in the cycle after the lookup
-``lookup_resp_o``        out  ``uc_lookup_resp_t`` [3]         FTQ pointer, hit, ways of parts 0 to 2 and the
-                                                               last part, a hint only
+``lookup_resp_o``        out  ``uc_lookup_resp_t`` [3]         FTQ pointer, hit, carried, ways of parts 0 to 2
+                                                               and the last part, a hint only
 ``req_valid_i``          in   logic [3]                        cycle 1, delivery requests in FTQ order,
                                                                contiguous from bit 0, independent of
                                                                ``req_take_o``
@@ -121,7 +121,11 @@ other than a taken end
 ``uop_cache_off`` or ``single_step``         miss
 ===========================================  ===============================================
 
-Lookup results are hints. Only the delivery check decides.
+A lookup with start 0 also matches the ways of a window cached with start
+-1, and its response then sets ``carried``, so that the FTQ can request the
+entry after a carry-out with the carried-in start. When both versions of a
+window are cached, the response is undefined. Lookup results are hints.
+Only the delivery check decides, and it compares the start exactly.
 
 4 Delivery
 ==========
@@ -449,8 +453,10 @@ port                       connected to
                            Port 2 looks up the next entry of the active path again when it has no
                            mark, because a back-end flush drops the responses in flight.
 ``req_*``                  ``flu_ftq_path``. Requests are consecutive FTQ entries whose lookup hit
-                           and whose end is final. A restart target goes alone with ``end_final``
-                           0 and end parcel 15.
+                           and whose end is final, with start -1 for an entry whose lookup set
+                           ``carried``. A restart target goes alone with ``end_final`` 0 and end
+                           parcel 15, and a target in parcel 15 goes with the carried-in next
+                           window (section 4.1).
 ``dlv_*``                  ``flu_uc_merge``, which converts each beat into tracker slots
 ``fill_*``                 ``flu_uc_fill_port``, which forms chunks from the legacy uops at the
                            merge
@@ -469,19 +475,39 @@ starts, which every beat of the entry carries. A record fails on ``hit`` =
 the entry start or is unknown, and on a start that disagrees with the carry
 state (-1 exactly when the entry before it ended with a carry-out). The
 uops of the failed entry and of every younger entry in the beat are
-dropped, and the legacy path refetches from the failed entry. The
+dropped, and the legacy path refetches from the failed entry. When the
+entry before the failed one, or before the first entry of a switch to the
+legacy path, ended with a carry-out, the legacy fetch reads that earlier
+entry again from parcel 15 (fetch request ``carried``), so that the
+aligner forms the straddling instruction for the failed entry. That
+earlier entry cannot have retired, because the back end names an entry
+only after it has retired a uop of a younger one. The
 trim stage (``flu_uc_trim``) sits between the tracker and the queue and
 cuts the restart target to its final end with the rules of section 4.3.
+For a target in parcel 15 it cuts the carried-in next window instead, and
+an end on the open first half of a carry-out counts as an instruction end.
+A switch from the legacy path to the uop cache is refused at an entry whose
+lookup set ``carried``, because the aligner reports the carry-out of the
+entry before it only with the window of that entry.
+
 The fill former keeps the I-cache (set, way) of every FTQ entry's window
 from its fetch response and clears it when a broadcast names it (P10). It
 forms a chunk for the entry in slot 0 of each legacy group and one for the
-entry that starts after it, and holds them in a three-chunk queue, whose
-chunks are also marked by broadcasts, fence.i and sfence.vma while they
-wait. It drops the fill of an entry that starts with a carried half, ends
-with a carry-out, used the next line for a straddling first instruction,
-is a fusion-suppress refetch, or was marked as a hit by its look-ahead
-lookup, because refilling a cached window makes its commit replace the
-ways that the next pass over the window is checked against.
+entry that starts after it, and holds them in a four-chunk queue, whose
+chunks are also marked by broadcasts of their own or carried reference,
+fence.i and sfence.vma while they wait. An entry whose first uop has offset
+-1 is filled with start -1, ``carried`` set and the (set, way) of the
+entry before it as ``carried_ic``. An entry that the aligner reported with
+a carry-out ends on the uop before parcel 15 and is filled with
+``carry_out`` set. An entry that was fetched from parcel 15 and reported
+with a carry-out has no uops, and its chunk (no uops, start and end 15) is
+formed in the cycle of the carried-in entry's first chunk, ahead of it.
+When the carried half came with a redirect from the next line, the fill
+needs that read to have used the line of the next entry with no broadcast
+of it in between. The fill former drops the fill of an entry that is a
+fusion-suppress refetch, or was marked as a hit by its look-ahead lookup,
+because refilling a cached window makes its commit replace the ways that
+the next pass over the window is checked against.
 
 10 Verification
 ===============
@@ -608,9 +634,17 @@ over the others.
   through a larger budget at the ports than the 500 ps of syn/flu.sdc or a
   take decided from registers. The uop placement of cycle 2 misses by
   141 ps in the last run and met the clock in earlier ones.
-* A fill chunk holds one entry, so a legacy group that ends one entry and
-  starts the next can fill only one of them. The other entry is filled on
-  a later pass, when the uop cache delivers its predecessor.
+* A fill chunk holds one entry and a legacy group gives chunks for two
+  entries, so an entry that starts third in a group is filled on a later
+  pass.
+* A restart target in parcel 15 is always requested with the carried-in
+  next window. When the target is a 16-bit instruction, that second
+  request fails and the target is delivered by the legacy path.
+* A restart target in parcel 15 whose next window is predicted past the
+  cached end of that window (for example a loop branch predicted not taken
+  where the cached entry ends at it taken) fails the trim and is delivered
+  by the legacy path in 9 cycles, because an entry never switches paths in
+  its middle.
 * A cycle reads at most three ways and a beat holds at most three entries,
   so windows of one or two uops deliver at most three entries a cycle.
 * After a failed check the unit takes no request until a flush covers the

@@ -118,6 +118,7 @@ module flu_ftq
   output ftq_ptr_t                     uc_flush_from_o,
 
   input  vstate_t                      merge_vstate_i,
+  input  logic                         merge_carry_i,
   input  logic                         uc_pass_valid_i,
   input  ftq_ptr_t                     uc_pass_next_i,
   input  logic                         uc_fail_valid_i,
@@ -551,6 +552,7 @@ module flu_ftq
   logic      fetch_allow;
   logic      fetch_resume;
   ftq_ptr_t  fetch_resume_ptr;
+  logic      fetch_resume_carried;
   ftq_ptr_t  path_next;
 
   flu_ftq_fetch u_fetch (
@@ -559,6 +561,7 @@ module flu_ftq
     .allow_i                (fetch_allow),
     .resume_i               (fetch_resume),
     .resume_ptr_i           (fetch_resume_ptr),
+    .resume_carried_i       (fetch_resume_carried),
     .follow_i               ((path_mode_o == PATH_UC) || lb_follow),
     .follow_ptr_i           (lb_follow ? lb_base : path_next),
     .head_i                 (head_q),
@@ -611,6 +614,7 @@ module flu_ftq
     .fetch_allow_o         (fetch_allow),
     .resume_valid_o        (fetch_resume),
     .resume_ptr_o          (fetch_resume_ptr),
+    .resume_carried_o      (fetch_resume_carried),
     .fetch_sent_i          (fetch_req_valid_o && fetch_req_ready_i),
     .fetch_sent_redirect_i (fetch_req_o.redirect),
     .lookup_valid_o        (uc_lookup_valid_o),
@@ -623,6 +627,7 @@ module flu_ftq
     .uc_flush_valid_o      (uc_flush_valid_o),
     .uc_flush_from_o       (uc_flush_from_o),
     .merge_vstate_i        (merge_vstate_i),
+    .merge_carry_i         (merge_carry_i),
     .uc_pass_valid_i       (uc_pass_valid_i),
     .uc_pass_next_i        (uc_pass_next_i),
     .uc_fail_valid_i       (uc_fail_valid_i),

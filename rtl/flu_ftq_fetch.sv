@@ -16,6 +16,7 @@ module flu_ftq_fetch
   input  logic                         allow_i,
   input  logic                         resume_i,
   input  ftq_ptr_t                     resume_ptr_i,
+  input  logic                         resume_carried_i,
   input  logic                         follow_i,
   input  ftq_ptr_t                     follow_ptr_i,
 
@@ -75,6 +76,8 @@ module flu_ftq_fetch
   logic        prefetch_valid_d;
   vaddr_t      prefetch_pc_q;
   vaddr_t      prefetch_pc_d;
+  logic        carried_q;
+  logic        carried_d;
 
   logic        fetch_free;
   logic        prefetch_free;
@@ -159,6 +162,10 @@ module flu_ftq_fetch
       fetch_req_d     = '0;
       fetch_req_d.ftq = fetch_q;
       fetch_req_d.pc  = fetch_pc_i;
+      if (carried_q) begin
+        fetch_req_d.pc[WindowLsb-1:1] = '1;
+        fetch_req_d.carried           = 1'b1;
+      end
 
       // The entry being allocated when fetch caught up
       if (!step_req && allow_i && alloc_i && (fetch_q == tail_i)) begin
@@ -185,16 +192,38 @@ module flu_ftq_fetch
       fetch_d       = (cut_any && ftq_before(cut_tail, follow_ptr_i, head_i)) ? cut_tail :
                                                                                   follow_ptr_i;
 
-    // The legacy path takes over from an entry that the uop cache left
+    // The legacy path takes over from an entry that the uop cache left. After
+    // a carry-out it starts one entry earlier, at that entry's last parcel.
     end else if (resume_i) begin
       fetch_valid_d = 1'b0;
-      fetch_d       = (cut_any && ftq_before(cut_tail, resume_ptr_i, head_i)) ? cut_tail :
-                                                                                  resume_ptr_i;
+      fetch_d       = resume_ptr_i;
+      if (cut_any && ftq_before(cut_tail, resume_ptr_i, head_i)) begin
+        fetch_d = cut_tail;
+      end else if (resume_carried_i) begin
+        fetch_d = ftq_inc(resume_ptr_i, '1);
+      end
 
     // Truncation withdraws requests for dropped entries
     end else if (cut_any) begin
       fetch_valid_d = step_valid && cut_keep;
       fetch_d       = cut_fetch;
+    end
+  end
+
+  // The carried start applies to the first request after the resume, and
+  // is dropped when that entry leaves the queue
+  always_comb begin
+    carried_d = carried_q;
+    if (fetch_free && fetch_valid_d) begin
+      carried_d = 1'b0;
+    end
+    if (resume_i) begin
+      carried_d = resume_carried_i && !(cut_any && ftq_before(cut_tail, resume_ptr_i, head_i));
+    end else if (cut_any && !ftq_before(fetch_q, cut_tail, head_i)) begin
+      carried_d = 1'b0;
+    end
+    if (restart_i || follow_i) begin
+      carried_d = 1'b0;
     end
   end
 
@@ -220,7 +249,9 @@ module flu_ftq_fetch
       prefetch_q       <= '0;
       fetch_valid_q    <= 1'b0;
       prefetch_valid_q <= 1'b0;
+      carried_q        <= 1'b0;
     end else begin
+      carried_q        <= carried_d;
       fetch_q          <= fetch_d;
       prefetch_q       <= prefetch_d;
       fetch_valid_q    <= fetch_valid_d;
@@ -254,6 +285,7 @@ module flu_ftq_fetch
   `FLU_ASSERT(CutWithoutAlloc_A, cut_any |-> !alloc_i)
   `FLU_ASSERT(ResumeIdle_A, (resume_i || follow_i) |-> !fetch_valid_q)
   `FLU_ASSERT(CutOneHot_A, $onehot0(cut_i))
+  `FLU_ASSERT(CarriedBeforeRequest_A, carried_q |-> !fetch_req_valid_o)
   `FLU_ASSERT(RestartRequest_A,
               restart_i |=> (fetch_req_valid_o && fetch_req_o.redirect))
   `FLU_ASSERT_KNOWN(FetchValidKnown_A, fetch_req_valid_o)

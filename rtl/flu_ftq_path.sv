@@ -43,6 +43,7 @@ module flu_ftq_path
   output logic                         fetch_allow_o,
   output logic                         resume_valid_o,
   output ftq_ptr_t                     resume_ptr_o,
+  output logic                         resume_carried_o,
   input  logic                         fetch_sent_i,
   input  logic                         fetch_sent_redirect_i,
 
@@ -63,6 +64,7 @@ module flu_ftq_path
   // Merge and trim stage
   // --------------------------------------------------------------------------
   input  vstate_t                      merge_vstate_i,
+  input  logic                         merge_carry_i,
   input  logic                         uc_pass_valid_i,
   input  ftq_ptr_t                     uc_pass_next_i,
   input  logic                         uc_fail_valid_i,
@@ -119,19 +121,25 @@ module flu_ftq_path
   // --------------------------------------------------------------------------
 
   // One hit mark per entry from the look-ahead lookups. An allocation clears
-  // the mark of its slot and wins over a response for the same slot.
+  // the mark of its slot and wins over a response for the same slot. The
+  // carried mark says that the cached entry of a window start begins with a
+  // carried-in half, so the entry is requested with start -1.
   ftq_mask_t hint_valid_q;
   ftq_mask_t hint_hit_q;
+  ftq_mask_t hint_carried_q;
   ftq_mask_t hint_valid_d;
   ftq_mask_t hint_hit_d;
+  ftq_mask_t hint_carried_d;
 
   always_comb begin
-    hint_valid_d = hint_valid_q;
-    hint_hit_d   = hint_hit_q;
+    hint_valid_d   = hint_valid_q;
+    hint_hit_d     = hint_hit_q;
+    hint_carried_d = hint_carried_q;
     for (int port = 0; port < UcLookupPorts; port++) begin
       if (lookup_resp_valid_i[port]) begin
-        hint_valid_d[lookup_resp_i[port].ftq.idx] = 1'b1;
-        hint_hit_d[lookup_resp_i[port].ftq.idx]   = lookup_resp_i[port].hit;
+        hint_valid_d[lookup_resp_i[port].ftq.idx]   = 1'b1;
+        hint_hit_d[lookup_resp_i[port].ftq.idx]     = lookup_resp_i[port].hit;
+        hint_carried_d[lookup_resp_i[port].ftq.idx] = lookup_resp_i[port].carried;
       end
     end
     for (int k = 0; k < PredWindows; k++) begin
@@ -143,11 +151,13 @@ module flu_ftq_path
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hint_valid_q <= '0;
-      hint_hit_q   <= '0;
+      hint_valid_q   <= '0;
+      hint_hit_q     <= '0;
+      hint_carried_q <= '0;
     end else begin
-      hint_valid_q <= hint_valid_d;
-      hint_hit_q   <= hint_hit_d;
+      hint_valid_q   <= hint_valid_d;
+      hint_hit_q     <= hint_hit_d;
+      hint_carried_q <= hint_carried_d;
     end
   end
 
@@ -194,6 +204,8 @@ module flu_ftq_path
   ftq_ptr_t   legacy_base_d;
   logic       head_req_q;
   logic       head_req_d;
+  logic       head_second_q;
+  logic       head_second_d;
   ftq_ptr_t   head_ftq_q;
   vaddr_t     head_pc_q;
   logic       switch_in_q;
@@ -213,6 +225,8 @@ module flu_ftq_path
   ftq_ptr_t   uc_flush_from_d;
   logic       resume_d;
   ftq_ptr_t   resume_ptr_d;
+  logic       resume_uc_q;
+  logic       resume_uc_d;
   logic       switch_event_d;
 
   // An entry may go to the uop cache when its lookup hit and neither the
@@ -225,6 +239,20 @@ module flu_ftq_path
   function automatic logic allocated(ftq_ptr_t ptr);
     return ftq_in_range(ptr, head_i, tail_i);
   endfunction
+
+  function automatic offset_t request_start(logic [FtqIdxWidth-1:0] idx, offset_t start);
+    return (hint_carried_q[idx] && (start == '0)) ? UcCarriedStart : start;
+  endfunction
+
+  // A restart target in the last parcel goes with the carried-in next
+  // window, and the trim stage then cuts that second entry
+  logic     head_straddle;
+  ftq_ptr_t trim_ptr;
+  uc_req_t  head_target_req;
+  uc_req_t  head_carried_req;
+
+  assign head_straddle = (head_pc_q[WindowLsb-1:1] == '1);
+  assign trim_ptr      = head_straddle ? ftq_inc(head_ftq_q, One) : head_ftq_q;
 
   // --------------------------------------------------------------------------
   // Uop-cache requests
@@ -249,28 +277,43 @@ module flu_ftq_path
       req_o[k]       = '{
         ftq:        ptr,
         window:     info_i[k].window,
-        start:      info_i[k].start,
+        start:      request_start(ptr.idx, info_i[k].start),
         end_parcel: info_i[k].end_parcel,
         end_final:  1'b1,
         taken:      info_i[k].taken
       };
     end
 
-    // The redirect target goes alone, before its entry is final, and the
-    // trim stage cuts it to the final end
+    // The redirect target goes before its entry is final, and the trim
+    // stage cuts it to the final end
     if ((mode_q == PATH_BOTH) && head_req_q) begin
       req_valid_o    = '0;
       req_valid_o[0] = !uc_flush_valid_o;
-      req_o[0]       = '{
-        ftq:        head_ftq_q,
-        window:     head_pc_q[VaWidth-1:WindowLsb],
-        start:      offset_t'({1'b0, head_pc_q[WindowLsb-1:1]}),
-        end_parcel: parcel_t'(Parcels - 1),
-        end_final:  1'b0,
-        taken:      1'b0
-      };
+      req_o[0]       = head_second_q ? head_carried_req : head_target_req;
+      req_o[1]       = head_carried_req;
+      if (head_straddle && !head_second_q) begin
+        req_valid_o[1] = !uc_flush_valid_o;
+      end
     end
   end
+
+  assign head_target_req = '{
+      ftq:        head_ftq_q,
+      window:     head_pc_q[VaWidth-1:WindowLsb],
+      start:      offset_t'({1'b0, head_pc_q[WindowLsb-1:1]}),
+      end_parcel: parcel_t'(Parcels - 1),
+      end_final:  1'b0,
+      taken:      1'b0
+  };
+
+  assign head_carried_req = '{
+      ftq:        ftq_inc(head_ftq_q, One),
+      window:     window_addr_t'(head_pc_q[VaWidth-1:WindowLsb] + 1'b1),
+      start:      UcCarriedStart,
+      end_parcel: parcel_t'(Parcels - 1),
+      end_final:  1'b0,
+      taken:      1'b0
+  };
 
   // Entry before the legacy fetch pointer, for the switch to the uop cache
   assign info_ptr_o[PrevPort] = ftq_inc(fetch_ptr_i, '1);
@@ -296,13 +339,18 @@ module flu_ftq_path
   // Legacy to uop cache at entry X = the legacy fetch pointer, before X is
   // sent. It completes once the legacy path has delivered the last uop of
   // X - 1, and is refused when X - 1 ends with an open first half, which the
-  // aligner then holds for X.
+  // aligner then holds for X. The aligner reports that carry-out only with
+  // the window of X, so an X cached with a carried-in start is never a
+  // switch point, because fetch would wait at X for a report that needs X.
+  // After a carried resume the fetch pointer sits one entry before the
+  // legacy base, and that entry is not a switch point either.
   assign start_switch_in = (mode_q == PATH_LEGACY) && !switch_in_q && !restart_i && !cut_i &&
       !lb_hold_i && !lb_exit_i &&
       !resume_valid_o && !legacy_flush_o &&
       allocated(fetch_ptr_i) && fetch_info_i.final_end && eligible(fetch_ptr_i) &&
+      !hint_carried_q[fetch_ptr_i.idx] &&
       allocated(info_ptr_o[PrevPort]) && info_i[PrevPort].final_end &&
-      (fetch_ptr_i != legacy_base_q) &&
+      (fetch_ptr_i != legacy_base_q) && (fetch_ptr_i != ftq_inc(legacy_base_q, '1)) &&
       !(refused_q && (refused_ptr_q == fetch_ptr_i));
 
   assign restart_both = restart_back_i && !cfg_i.uop_cache_off && !context_i.single_step &&
@@ -324,6 +372,7 @@ module flu_ftq_path
     uc_done_d        = uc_done_q;
     legacy_base_d    = legacy_base_q;
     head_req_d       = head_req_q;
+    head_second_d    = head_second_q;
     switch_in_d      = switch_in_q;
     switch_out_d     = switch_out_q;
     refused_d        = refused_q;
@@ -333,13 +382,19 @@ module flu_ftq_path
     uc_flush_from_d  = uc_flush_from_o;
     resume_d         = 1'b0;
     resume_ptr_d     = resume_ptr_o;
+    resume_uc_d      = 1'b0;
     switch_event_d   = 1'b0;
 
     // Requests taken and entries passed
     uc_next_d = ftq_inc(uc_next_q, (FtqIdxWidth + 1)'(req_take_i));
     if ((mode_q == PATH_BOTH) && head_req_q && (req_take_i != '0)) begin
-      head_req_d = 1'b0;
-      uc_next_d  = ftq_inc(head_ftq_q, One);
+      if (head_straddle && !head_second_q && (req_take_i == UcReqCountWidth'(1))) begin
+        head_second_d = 1'b1;
+      end else begin
+        head_req_d    = 1'b0;
+        head_second_d = 1'b0;
+      end
+      uc_next_d = ftq_inc(trim_ptr, One);
     end
     if (uc_pass_valid_i) begin
       uc_done_d = uc_pass_next_i;
@@ -373,6 +428,7 @@ module flu_ftq_path
           legacy_restore_d = 1'b1;
           resume_d         = 1'b1;
           resume_ptr_d     = uc_fail_ftq_i;
+          resume_uc_d      = 1'b1;
           switch_event_d   = 1'b1;
         end else if (switch_out_q && (uc_done_q == uc_next_q)) begin
           mode_d           = PATH_LEGACY;
@@ -382,6 +438,7 @@ module flu_ftq_path
           legacy_restore_d = 1'b1;
           resume_d         = 1'b1;
           resume_ptr_d     = uc_next_q;
+          resume_uc_d      = 1'b1;
           switch_event_d   = 1'b1;
         end else if (next_miss && (req_take_i == '0)) begin
           switch_out_d = 1'b1;
@@ -389,16 +446,32 @@ module flu_ftq_path
       end
 
       PATH_BOTH: begin
-        if (uc_fail_valid_i || (trim_done_i && !trim_pass_i)) begin
+        // The target passed and the carried-in window failed its check, so
+        // the legacy path takes over after the target
+        if (uc_fail_valid_i && (uc_fail_ftq_i != head_ftq_q)) begin
+          mode_d           = PATH_LEGACY;
+          head_req_d       = 1'b0;
+          head_second_d    = 1'b0;
+          legacy_base_d    = uc_fail_ftq_i;
+          uc_flush_d       = 1'b1;
+          uc_flush_from_d  = uc_fail_ftq_i;
+          legacy_flush_d   = 1'b1;
+          legacy_restore_d = 1'b1;
+          resume_d         = 1'b1;
+          resume_ptr_d     = uc_fail_ftq_i;
+          resume_uc_d      = 1'b1;
+          switch_event_d   = 1'b1;
+        end else if (uc_fail_valid_i || (trim_done_i && !trim_pass_i)) begin
           mode_d          = PATH_LEGACY;
           head_req_d      = 1'b0;
+          head_second_d   = 1'b0;
           uc_flush_d      = 1'b1;
           uc_flush_from_d = head_ftq_q;
         end else if (trim_done_i) begin
           mode_d         = PATH_UC;
-          uc_next_d      = ftq_inc(head_ftq_q, One);
-          uc_done_d      = ftq_inc(head_ftq_q, One);
-          legacy_base_d  = ftq_inc(head_ftq_q, One);
+          uc_next_d      = ftq_inc(trim_ptr, One);
+          uc_done_d      = ftq_inc(trim_ptr, One);
+          legacy_base_d  = ftq_inc(trim_ptr, One);
           legacy_flush_d = 1'b1;
           switch_event_d = 1'b1;
         end
@@ -427,6 +500,7 @@ module flu_ftq_path
     if (lb_lock_i || lb_exit_i) begin
       mode_d           = PATH_LEGACY;
       head_req_d       = 1'b0;
+      head_second_d    = 1'b0;
       legacy_base_d    = lb_exit_i ? lb_exit_ftq_i : lb_lock_ftq_i;
       switch_in_d      = 1'b0;
       switch_out_d     = 1'b0;
@@ -436,6 +510,7 @@ module flu_ftq_path
       legacy_restore_d = lb_exit_i;
       resume_d         = lb_exit_i;
       resume_ptr_d     = lb_exit_ftq_i;
+      resume_uc_d      = 1'b0;
     end
 
     // A back-end restart starts both paths on the target when the uop cache
@@ -444,6 +519,7 @@ module flu_ftq_path
     if (restart_i) begin
       mode_d        = restart_both ? PATH_BOTH : PATH_LEGACY;
       head_req_d    = restart_both;
+      head_second_d = 1'b0;
       uc_next_d     = ftq_inc(restart_tail_i, One);
       uc_done_d     = restart_tail_i;
       legacy_base_d = restart_tail_i;
@@ -454,6 +530,7 @@ module flu_ftq_path
       legacy_flush_d   = 1'b0;
       legacy_restore_d = 1'b0;
       resume_d      = 1'b0;
+      resume_uc_d   = 1'b0;
     end
   end
 
@@ -485,6 +562,7 @@ module flu_ftq_path
       uc_done_q        <= '0;
       legacy_base_q    <= '0;
       head_req_q       <= 1'b0;
+      head_second_q    <= 1'b0;
       head_ftq_q       <= '0;
       head_pc_q        <= '0;
       switch_in_q      <= 1'b0;
@@ -501,6 +579,7 @@ module flu_ftq_path
       uc_flush_from_o  <= '0;
       resume_valid_o   <= 1'b0;
       resume_ptr_o     <= '0;
+      resume_uc_q      <= 1'b0;
       path_switch_q    <= 1'b0;
       uop_cache_miss_q <= 1'b0;
     end else begin
@@ -509,6 +588,7 @@ module flu_ftq_path
       uc_done_q        <= uc_done_d;
       legacy_base_q    <= legacy_base_d;
       head_req_q       <= head_req_d;
+      head_second_q    <= head_second_d;
       switch_in_q      <= switch_in_d;
       switch_out_q     <= switch_out_d;
       refused_q        <= refused_d;
@@ -518,6 +598,7 @@ module flu_ftq_path
       uc_flush_from_o  <= uc_flush_from_d;
       resume_valid_o   <= resume_d;
       resume_ptr_o     <= resume_ptr_d;
+      resume_uc_q      <= resume_uc_d;
       path_switch_q    <= switch_event_d;
       uop_cache_miss_q <= !cfg_i.uop_cache_off && !context_i.single_step &&
           ((fetch_sent_i && !fetch_sent_redirect_i) ||
@@ -568,11 +649,16 @@ module flu_ftq_path
   assign uc_base_o        = uc_done_q;
   assign legacy_base_o    = legacy_base_q;
   assign trim_active_o    = (mode_q == PATH_BOTH);
-  assign trim_ftq_o       = head_ftq_q;
+  assign trim_ftq_o       = trim_ptr;
   assign hint_hit_o       = hint_valid_q & hint_hit_q;
   assign suppress_valid_o = suppress_q;
   assign suppress_ftq_o   = suppress_ptr_q;
   assign path_switch_o    = path_switch_q;
+
+  // The legacy path takes over after an entry that the uop cache delivered
+  // with a carry-out. Fetch then reads the window of that entry again from
+  // its last parcel, so that the aligner forms the straddling instruction.
+  assign resume_carried_o = resume_valid_o && resume_uc_q && merge_carry_i;
   assign uop_cache_miss_o = uop_cache_miss_q;
 
   // Fields the path choice does not read

@@ -263,6 +263,7 @@ module flu_top
   uq_uop_t                    merge [DeliverWidth];
   logic                       merge_ready;
   vstate_t                    merge_vstate;
+  logic                       merge_carry;
   logic                       merge_pass_valid;
   ftq_ptr_t                   merge_pass_next;
   logic                       merge_fail_valid;
@@ -395,6 +396,7 @@ module flu_top
     .uc_flush_valid_o     (uc_flush_valid),
     .uc_flush_from_o      (uc_flush_from),
     .merge_vstate_i       (merge_vstate),
+    .merge_carry_i        (merge_carry),
     .uc_pass_valid_i      (merge_pass_valid),
     .uc_pass_next_i       (merge_pass_next),
     .uc_fail_valid_i      (merge_fail_valid),
@@ -731,6 +733,7 @@ module flu_top
     .record_valid_o      (head_record_valid),
     .record_o            (head_record),
     .vstate_o            (merge_vstate),
+    .carry_o             (merge_carry),
     .pass_valid_o        (merge_pass_valid),
     .pass_next_o         (merge_pass_next),
     .fail_valid_o        (merge_fail_valid),

@@ -59,30 +59,35 @@ module flu_uc_fill_port
 
   // The I-cache (set, way) of each entry's window is kept from its fetch
   // response and marked when a broadcast names it, so that a window read
-  // before an eviction never commits (P10). A window that used the next
-  // line for a straddling first instruction is not kept.
+  // before an eviction never commits (P10). The aligner's carry-out report
+  // and a fetch from the last parcel are kept for the carried entries.
+  localparam parcel_t LastParcel = parcel_t'(Parcels - 1);
+
+  function automatic logic ref_hit(ic_ref_t ic);
+    return (ic_evict_valid_i && (ic == ic_evict_i)) || ic_flush_all_i || fence_i_i || sfence_valid_i;
+  endfunction
+
   ic_ref_t   ic_q [FtqDepth];
   ftq_mask_t ic_ok_q;
   ftq_mask_t ic_ok_d;
   ftq_mask_t carry_q;
   ftq_mask_t carry_d;
+  ftq_mask_t last_start_q;
+  ftq_mask_t last_start_d;
 
   always_comb begin
-    ic_ok_d = ic_ok_q;
-    carry_d = carry_q;
+    ic_ok_d      = ic_ok_q;
+    carry_d      = carry_q;
+    last_start_d = last_start_q;
     for (int entry = 0; entry < FtqDepth; entry++) begin
-      if (ic_evict_valid_i && (ic_q[entry] == ic_evict_i)) begin
+      if (ref_hit(ic_q[entry])) begin
         ic_ok_d[entry] = 1'b0;
       end
     end
-    if (ic_flush_all_i || fence_i_i || sfence_valid_i) begin
-      ic_ok_d = '0;
-    end
     if (fetch_resp_fire_i) begin
-      ic_ok_d[fetch_resp_i.ftq.idx] = (fetch_resp_i.fault == FF_NONE) && !fetch_resp_i.next_valid &&
-          !(ic_evict_valid_i && (fetch_resp_i.ic == ic_evict_i)) &&
-          !(ic_flush_all_i || fence_i_i || sfence_valid_i);
-      carry_d[fetch_resp_i.ftq.idx] = 1'b0;
+      ic_ok_d[fetch_resp_i.ftq.idx]      = (fetch_resp_i.fault == FF_NONE) && !ref_hit(fetch_resp_i.ic);
+      carry_d[fetch_resp_i.ftq.idx]      = 1'b0;
+      last_start_d[fetch_resp_i.ftq.idx] = (fetch_resp_i.start == LastParcel);
     end
     if (carry_out_valid_i) begin
       carry_d[carry_out_ftq_i.idx] = 1'b1;
@@ -91,17 +96,43 @@ module flu_uc_fill_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ic_ok_q <= '0;
-      carry_q <= '0;
+      ic_ok_q      <= '0;
+      carry_q      <= '0;
+      last_start_q <= '0;
     end else begin
-      ic_ok_q <= ic_ok_d;
-      carry_q <= carry_d;
+      ic_ok_q      <= ic_ok_d;
+      carry_q      <= carry_d;
+      last_start_q <= last_start_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (fetch_resp_fire_i) begin
       ic_q[fetch_resp_i.ftq.idx] <= fetch_resp_i.ic;
+    end
+  end
+
+  // A redirect to the last parcel reads the first parcel of the next line
+  // with the window. That read must come from the line that the next entry
+  // is fetched from, and no broadcast may name it in between.
+  logic     next_valid_q;
+  logic     next_ok_q;
+  ftq_ptr_t next_ftq_q;
+  ic_ref_t  next_ic_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+      next_ok_q    <= 1'b0;
+      next_ftq_q   <= '0;
+      next_ic_q    <= '0;
+    end else if (fetch_resp_fire_i && fetch_resp_i.next_valid) begin
+      next_valid_q <= 1'b1;
+      next_ok_q    <= (fetch_resp_i.next_fault == FF_NONE) && !ref_hit(fetch_resp_i.next_ic);
+      next_ftq_q   <= fetch_resp_i.ftq;
+      next_ic_q    <= fetch_resp_i.next_ic;
+    end else if (ref_hit(next_ic_q)) begin
+      next_ok_q <= 1'b0;
     end
   end
 
@@ -134,10 +165,13 @@ module flu_uc_fill_port
 
   // A group gives a chunk for the entry in slot 0 and one for the entry that
   // starts after it, which wait in a small queue because the fill port takes
-  // one chunk per cycle. An entry that starts third in a group, or whose
-  // chunk finds the queue full, is not filled on this pass.
+  // one chunk per cycle. An entry that holds only the first half of a
+  // straddling instruction has no uops, and its chunk is formed ahead of the
+  // carried-in entry after it. An entry that starts third in a group, or
+  // whose chunk finds the queue full, is not filled on this pass.
   localparam int unsigned Chunks     = 2;
-  localparam int unsigned QueueDepth = 3;
+  localparam int unsigned Pushes     = Chunks + 1;
+  localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueWidth = $clog2(QueueDepth);
 
   typedef logic [QueueWidth-1:0] queue_index_t;
@@ -201,8 +235,26 @@ module flu_uc_fill_port
     end
   end
 
-  // Chunk of one entry, its uops moved to slot 0
+  // Chunk of one entry, its uops moved to slot 0, and the chunk of the
+  // empty entry before it
+  uc_fill_t          empty_chunk [Chunks];
+  logic [Chunks-1:0] empty_valid;
+
   for (genvar part = 0; part < Chunks; part++) begin : g_chunk
+    ftq_ptr_t previous;
+    logic     carried;
+    logic     carried_ok;
+    logic     carry_out;
+
+    assign previous  = ftq_inc(entry_ftq[part], '1);
+    assign carried   = chunk_first[part] && (group_q[entry_first[part][$clog2(DeliverWidth)-1:0]].uop.offset < 0);
+    assign carry_out = carry_q[entry_ftq[part].idx] && (info_i[part].end_parcel == LastParcel);
+
+    // The carried half was read with the entry before, from its own line or
+    // with a redirect from the next line
+    assign carried_ok = ic_ok_q[previous.idx] &&
+        (!next_valid_q || (next_ftq_q != previous) || (next_ok_q && (next_ic_q == ic_q[entry_ftq[part].idx])));
+
     always_comb begin
       logic    run;
       logic    skip;
@@ -224,21 +276,20 @@ module flu_uc_fill_port
             chunk[part].count      = chunk[part].count + 1'b1;
             last_parcel            = uc_inst_end(group_q[source].uop);
             chunk_last[part]       = group_q[source].uop.last &&
-                (last_parcel == info_i[part].end_parcel);
+                ((last_parcel == info_i[part].end_parcel) ||
+                 (carry_out && (last_parcel == (LastParcel - 1'b1))));
             exit_vstate            = group_q[source].vstate;
           end
         end
       end
 
-      // Entries never cached: a fusion-suppress refetch, a carried-in start
-      // or a carry-out, and a window without a kept I-cache way. An entry
-      // whose lookup hit is not filled again, because its commit would
-      // replace the cached ways while the next pass over the window is
-      // checked, which fails that check and repeats on every pass.
-      skip = !ic_ok_q[entry_ftq[part].idx] || carry_q[entry_ftq[part].idx] ||
-          hint_hit_i[entry_ftq[part].idx] ||
-          (info_i[part].start < 0) || (chunk[part].uops[0].offset < 0) ||
-          (suppress_valid_i && (suppress_ftq_i == entry_ftq[part]));
+      // Entries never cached: a fusion-suppress refetch and a window without
+      // a kept I-cache way. An entry whose lookup hit is not filled again,
+      // because its commit would replace the cached ways while the next pass
+      // over the window is checked, which fails that check and repeats on
+      // every pass.
+      skip = !ic_ok_q[entry_ftq[part].idx] || hint_hit_i[entry_ftq[part].idx] ||
+          (carried && !carried_ok) || (suppress_valid_i && (suppress_ftq_i == entry_ftq[part]));
 
       chunk[part].ftq          = entry_ftq[part];
       chunk[part].first        = chunk_first[part];
@@ -247,16 +298,37 @@ module flu_uc_fill_port
       chunk[part].vec_returned = '0;
       chunk[part].fault        = skip;
       chunk[part].window       = info_i[part].window;
-      chunk[part].start        = info_i[part].start;
+      chunk[part].start        = carried ? UcCarriedStart : info_i[part].start;
       chunk[part].ctx          = uc_ctx_of(context_i);
       chunk[part].global_page  = 1'b0;
       chunk[part].ic_valid     = ic_ok_q[entry_ftq[part].idx];
       chunk[part].ic           = ic_q[entry_ftq[part].idx];
-      chunk[part].carried      = 1'b0;
-      chunk[part].carried_ic   = '0;
+      chunk[part].carried      = carried;
+      chunk[part].carried_ic   = carried ? ic_q[previous.idx] : '0;
       chunk[part].end_parcel   = info_i[part].end_parcel;
-      chunk[part].carry_out    = 1'b0;
+      chunk[part].carry_out    = carry_out && (last_parcel == (LastParcel - 1'b1));
       chunk[part].exit_vstate  = exit_vstate;
+    end
+
+    // The empty entry starts in the last parcel of the window before
+    always_comb begin
+      empty_valid[part]              = entry_valid[part] && carried && last_start_q[previous.idx] &&
+          carry_q[previous.idx];
+      empty_chunk[part]              = '0;
+      empty_chunk[part].ftq          = previous;
+      empty_chunk[part].first        = 1'b1;
+      empty_chunk[part].last         = 1'b1;
+      empty_chunk[part].fault        = !ic_ok_q[previous.idx] || hint_hit_i[previous.idx] ||
+          (suppress_valid_i && (suppress_ftq_i == previous));
+      empty_chunk[part].window       = info_i[part].window - 1'b1;
+      empty_chunk[part].start        = offset_t'(LastParcel);
+      empty_chunk[part].ctx          = uc_ctx_of(context_i);
+      empty_chunk[part].ic_valid     = ic_ok_q[previous.idx];
+      empty_chunk[part].ic           = ic_q[previous.idx];
+      empty_chunk[part].entry_vstate = chunk_entry_vstate[part];
+      empty_chunk[part].end_parcel   = LastParcel;
+      empty_chunk[part].carry_out    = 1'b1;
+      empty_chunk[part].exit_vstate  = chunk_entry_vstate[part];
     end
   end
 
@@ -275,22 +347,52 @@ module flu_uc_fill_port
   assign pop  = (count_q != '0);
   assign room = (QueueWidth + 1)'(QueueDepth) - count_q + (QueueWidth + 1)'(pop);
 
-  // A continuation goes only behind chunks of its own entry that were sent
+  // Chunks of the group in order, pushed while the queue has room. A
+  // continuation goes only behind chunks of its own entry that were sent.
+  uc_fill_t               candidate       [Pushes];
+  logic [Pushes-1:0]      candidate_valid;
+  logic [Pushes-1:0]      push;
+  logic [Chunks-1:0]      entry_wanted;
+
   always_comb begin
-    entry_push[0] = entry_valid[0] && (chunk_first[0] || (open_q && (open_ftq_q == entry_ftq[0])));
-    entry_push[1] = entry_valid[1];
-    if (room == '0) begin
-      entry_push = '0;
-    end else if (room == (QueueWidth + 1)'(1)) begin
-      entry_push[1] = 1'b0;
+    entry_wanted[0] = entry_valid[0] && (chunk_first[0] || (open_q && (open_ftq_q == entry_ftq[0])));
+    entry_wanted[1] = entry_valid[1];
+    candidate[0]    = chunk[0];
+    candidate[1]    = chunk[1];
+    candidate[2]    = chunk[1];
+    candidate_valid = {1'b0, entry_wanted[1], entry_wanted[0]};
+    if (empty_valid[0] && entry_wanted[0]) begin
+      candidate[0]    = empty_chunk[0];
+      candidate[1]    = chunk[0];
+      candidate_valid = {entry_wanted[1], 2'b11};
+    end else if (empty_valid[1]) begin
+      candidate[1]    = empty_chunk[1];
+      candidate_valid = {1'b1, 1'b1, entry_wanted[0]};
+    end
+  end
+
+  always_comb begin
+    logic [QueueWidth:0] left;
+    left = room;
+    for (int index = 0; index < Pushes; index++) begin
+      push[index] = candidate_valid[index] && (left != '0);
+      if (push[index]) begin
+        left = left - 1'b1;
+      end
+    end
+    if (empty_valid[0] && entry_wanted[0]) begin
+      entry_push = {push[2], push[1]};
+    end else if (empty_valid[1]) begin
+      entry_push = {push[2], push[0]};
+    end else begin
+      entry_push = {push[1], push[0]};
     end
   end
 
   // Broadcasts, fence.i and sfence.vma reach the chunks that wait, because
   // the cache checks a chunk's references only in the cycle it arrives
-  function automatic logic chunk_hit(ic_ref_t chunk_ic);
-    return (ic_evict_valid_i && (chunk_ic == ic_evict_i)) || ic_flush_all_i || fence_i_i ||
-        sfence_valid_i;
+  function automatic logic chunk_hit(ic_ref_t own_ic, logic carried, ic_ref_t carried_ic);
+    return ref_hit(own_ic) || (carried && ref_hit(carried_ic));
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -302,13 +404,13 @@ module flu_uc_fill_port
       queue_index_t write;
       write = queue_add(read_q, int'(count_q));
       for (int entry = 0; entry < QueueDepth; entry++) begin
-        if (chunk_hit(queue_q[entry].ic)) begin
+        if (chunk_hit(queue_q[entry].ic, queue_q[entry].carried, queue_q[entry].carried_ic)) begin
           queue_bad_q[entry] <= 1'b1;
         end
       end
-      for (int part = 0; part < Chunks; part++) begin
-        if (entry_push[part]) begin
-          queue_bad_q[write] <= chunk_hit(chunk[part].ic);
+      for (int index = 0; index < Pushes; index++) begin
+        if (push[index]) begin
+          queue_bad_q[write] <= chunk_hit(candidate[index].ic, candidate[index].carried, candidate[index].carried_ic);
           write = queue_add(write, 1);
         end
       end
@@ -322,16 +424,15 @@ module flu_uc_fill_port
   always_ff @(posedge clk_i) begin
     queue_index_t write;
     write = queue_add(read_q, int'(count_q));
-    for (int part = 0; part < Chunks; part++) begin
-      if (entry_push[part]) begin
-        queue_q[write] <= chunk[part];
+    for (int index = 0; index < Pushes; index++) begin
+      if (push[index]) begin
+        queue_q[write] <= candidate[index];
         write = queue_add(write, 1);
       end
     end
   end
 
-  assign count_d = count_q - (QueueWidth + 1)'(pop) + (QueueWidth + 1)'(entry_push[0]) +
-      (QueueWidth + 1)'(entry_push[1]);
+  assign count_d = count_q - (QueueWidth + 1)'(pop) + (QueueWidth + 1)'($countones(push));
 
   always_comb begin
     fill_valid_o = pop;
@@ -380,8 +481,10 @@ module flu_uc_fill_port
 
   `FLU_ASSERT(GroupContiguous_A, ((group_valid_q + DeliverWidth'(1)) & group_valid_q) == '0)
   `FLU_ASSERT(QueueInDepth_A, count_q <= (QueueWidth + 1)'(QueueDepth))
-  `FLU_ASSERT(FillHasUops_A, fill_valid_o |-> (fill_o.count != '0))
+  `FLU_ASSERT(FillHasUops_A, fill_valid_o |-> ((fill_o.count != '0) || fill_o.carry_out))
   `FLU_COVER(TwoChunks_C, entry_push == 2'b11)
+  `FLU_COVER(EmptyChunk_C, (empty_valid != '0) && (push != '0))
+  `FLU_COVER(CarriedChunk_C, push[0] && candidate[0].carried)
   `FLU_COVER(ChunkDropped_C, (entry_valid != '0) && (entry_push != entry_valid))
 
 endmodule

@@ -56,6 +56,7 @@ module flu_uc_merge
   // Path choice
   // --------------------------------------------------------------------------
   output vstate_t                      vstate_o,
+  output logic                         carry_o,
   output logic                         pass_valid_o,
   output ftq_ptr_t                     pass_next_o,
   output logic                         fail_valid_o,
@@ -318,7 +319,7 @@ module flu_uc_merge
         record_valid_q <= 1'b0;
       end else if (beat_fire) begin
         for (int entry = 0; entry < UcBeatEntries; entry++) begin
-          if (dlv_i.record_valid[entry] && (dlv_i.records[entry].ftq == trim_ftq_i)) begin
+          if (dlv_i.entry_valid[entry] && (dlv_i.records[entry].ftq == trim_ftq_i)) begin
             record_valid_q <= 1'b1;
             record_q       <= dlv_i.records[entry];
           end
@@ -328,6 +329,7 @@ module flu_uc_merge
   end
 
   assign vstate_o            = vstate_q;
+  assign carry_o             = carry_q;
   assign pass_valid_o        = beat_fire && (pass_count != '0);
   assign pass_next_o         = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(pass_count));
   assign fail_valid_o        = beat_fire && beat_failed;

@@ -69,13 +69,16 @@ module flu_uc_trim
 
   // The final end must lie on an instruction end at or below the cached end,
   // a taken end must be a control transfer, and no direct jump may end
-  // before it, the same rules as a lookup with a final end
+  // before it, the same rules as a lookup with a final end. The cached end
+  // of a carry-out holds the open first half, which ends no uop.
   parcel_t      final_end;
   parcel_mask_t upto;
   parcel_mask_t at_end;
+  logic         open_end;
   logic         end_bad;
 
   assign final_end = info_i.end_parcel;
+  assign open_end  = record_i.carry_out && (final_end == record_i.end_parcel);
 
   always_comb begin
     for (int parcel = 0; parcel < Parcels; parcel++) begin
@@ -84,7 +87,7 @@ module flu_uc_trim
     end
     end_bad = stale_q || inval_i || !record_valid_i || !record_i.hit ||
         (final_end > record_i.end_parcel) ||
-        ((record_i.iend_mask & at_end) == '0) ||
+        (((record_i.iend_mask & at_end) == '0) && !open_end) ||
         (info_i.taken && ((record_i.cf_mask & at_end) == '0)) ||
         ((record_i.jump_mask & upto & ~(info_i.taken ? at_end : '0)) != '0);
   end
@@ -111,7 +114,8 @@ module flu_uc_trim
           (in_i[slot].ftq == ftq_i);
       beyond[slot]      = belongs[slot] && (end_bad || (last_parcel > final_end));
       ends_window[slot] = belongs[slot] && in_i[slot].uop.last &&
-          (last_parcel == record_i.end_parcel);
+          ((last_parcel == record_i.end_parcel) ||
+           (record_i.carry_out && (last_parcel == (record_i.end_parcel - 1'b1))));
       keep[slot]        = in_valid_i[slot] && !beyond[slot];
     end
   end

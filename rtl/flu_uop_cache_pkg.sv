@@ -40,6 +40,9 @@ package flu_uop_cache_pkg;
   typedef logic [UcTagAddrWidth-1:0] uc_tag_addr_t;
   typedef logic [UcRowBits-1:0] uc_row_t;
 
+  // Entry start of a window that begins with a carried-in second half
+  localparam offset_t UcCarriedStart = '1;
+
   // --------------------------------------------------------------------------
   // Tags
   // --------------------------------------------------------------------------
@@ -97,6 +100,7 @@ package flu_uop_cache_pkg;
   typedef struct packed {
     ftq_ptr_t                ftq;
     logic                    hit;
+    logic                    carried;
     uc_part_t                last_part;
     uc_way_t [UcMaxWays-1:0] ways;
   } uc_lookup_resp_t;
@@ -195,6 +199,7 @@ package flu_uop_cache_pkg;
   typedef struct packed {
     ftq_ptr_t                ftq;
     logic                    complete;
+    logic                    carried;
     uc_way_t [UcMaxWays-1:0] ways;
     uc_part_t                last_part;
     parcel_t                 cached_end;

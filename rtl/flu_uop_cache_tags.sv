@@ -151,7 +151,9 @@ module flu_uop_cache_tags
             (!lookup_i[port].vstate.unknown &&
              (tag_q[set][way].win.entry_vtype == lookup_i[port].vstate.vtype));
         match[way] = live[set][way] && vec_ok[way] &&
-            uc_same_window(tag_q[set][way].win, addr, lookup_i[port].start, ctx, 1'b0);
+            (uc_same_window(tag_q[set][way].win, addr, lookup_i[port].start, ctx, 1'b0) ||
+             ((lookup_i[port].start == '0) &&
+              uc_same_window(tag_q[set][way].win, addr, UcCarriedStart, ctx, 1'b0)));
       end
 
       // Ways by part, and the head way's window fields
@@ -182,6 +184,7 @@ module flu_uop_cache_tags
           resp_d[port].complete = 1'b0;
         end
       end
+      resp_d[port].carried    = (head.start == UcCarriedStart);
       resp_d[port].last_part  = head.last_part;
       resp_d[port].cached_end = head.end_parcel;
       resp_d[port].cf_mask    = head.cf_mask;
@@ -222,6 +225,7 @@ module flu_uop_cache_tags
       lookup_resp_o[port].hit = resp_q[port].complete &&
           uc_range_hit(head, resp_q[port].end_parcel, resp_q[port].taken);
       if (lookup_resp_o[port].hit) begin
+        lookup_resp_o[port].carried   = resp_q[port].carried;
         lookup_resp_o[port].last_part = resp_q[port].last_part;
         lookup_resp_o[port].ways      = resp_q[port].ways;
       end

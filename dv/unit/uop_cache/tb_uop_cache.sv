@@ -310,6 +310,7 @@ module tb_uop_cache;
   typedef struct {
     bit known;
     bit hit;
+    bit carried;
     int uid;
     int parts;
   } lk_expect_t;
@@ -498,7 +499,11 @@ module tb_uop_cache;
           if (!lk_expect[p].known && lk_resp[p].hit && lk_expect[p].uid == 0) begin
             fail($sformatf("lookup port %0d hit a window the model does not hold", p));
           end
-          if (lk_resp[p].hit && lk_expect[p].uid != 0 &&
+          if (lk_expect[p].known && lk_resp[p].hit && (lk_resp[p].carried != lk_expect[p].carried)) begin
+            fail($sformatf("lookup port %0d carried %0d, model %0d", p, lk_resp[p].carried,
+                           lk_expect[p].carried));
+          end
+          if (lk_resp[p].hit && lk_expect[p].uid != 0 && lk_expect[p].parts != 0 &&
               int'(lk_resp[p].last_part) + 1 != lk_expect[p].parts) begin
             fail($sformatf(
                  "lookup port %0d way count %0d, model %0d",
@@ -530,8 +535,22 @@ module tb_uop_cache;
         int idx;
         lk_expect_valid[p] = 1;
         lk_saved[p] = lk[p];
-        lk_expect[p] = '{known: 1, hit: 0, uid: 0, parts: 0};
+        lk_expect[p] = '{known: 1, hit: 0, carried: 0, uid: 0, parts: 0};
         idx = find_record(lk[p].window, int'(lk[p].start), c, 0);
+
+        // A lookup at a window start also finds the carried-in version of
+        // the window, and is undefined when both are cached
+        if (lk[p].start == '0) begin
+          int carried_idx;
+          carried_idx = find_record(lk[p].window, -1, c, 0);
+          if (carried_idx >= 0 && idx >= 0) begin
+            lk_expect[p].known = 0;
+            lk_expect[p].uid = cache[idx].uid;
+            idx = -1;
+          end else if (carried_idx >= 0) begin
+            idx = carried_idx;
+          end
+        end
         if (idx >= 0 && !clear && !(evict_valid && refs_match(cache[idx], evict))) begin
           record_t r = cache[idx];
           bit ok;
@@ -541,6 +560,7 @@ module tb_uop_cache;
           lk_expect[p].uid = r.uid;
           lk_expect[p].parts = parts_of(r);
           lk_expect[p].hit = ok;
+          lk_expect[p].carried = (r.start == -1);
           if (ok && !r.certain) lk_expect[p].known = 0;
         end
       end
