@@ -164,6 +164,9 @@ module flu_ftq_path
   // Lookups of the entries being allocated, with the start of their PC. A
   // back-end flush drops the responses in flight, so the next entry of the
   // active path is looked up again on the last port while it has no mark.
+  // On the legacy path the entry after the fetch pointer is also looked up
+  // again while its mark is a miss, because the predictor runs ahead of the
+  // fills of a short loop and leaves every mark of its windows stale.
   localparam int unsigned RelookupPort = UcLookupPorts - 1;
 
   logic      relookup;
@@ -263,7 +266,11 @@ module flu_ftq_path
   assign block_requests = switch_out_q || uc_flush_valid_o || (mode_q == PATH_LEGACY) || lb_hold_i;
 
   for (genvar k = 0; k < UcReqPorts; k++) begin : g_req_ptr
-    assign info_ptr_o[k] = ftq_inc(uc_next_q, (FtqIdxWidth + 1)'(k));
+    if (k == 0) begin : g_first
+      assign info_ptr_o[k] = (mode_q == PATH_LEGACY) ? ftq_inc(fetch_ptr_i, One) : uc_next_q;
+    end else begin : g_rest
+      assign info_ptr_o[k] = ftq_inc(uc_next_q, (FtqIdxWidth + 1)'(k));
+    end
   end
 
   always_comb begin
@@ -318,10 +325,20 @@ module flu_ftq_path
   // Entry before the legacy fetch pointer, for the switch to the uop cache
   assign info_ptr_o[PrevPort] = ftq_inc(fetch_ptr_i, '1);
 
-  assign relookup_ptr  = (mode_q == PATH_LEGACY) ? fetch_ptr_i : uc_next_q;
-  assign relookup_info = (mode_q == PATH_LEGACY) ? fetch_info_i : info_i[0];
-  assign relookup      = !alloc_valid_i[RelookupPort] && allocated(relookup_ptr) &&
-      !hint_valid_q[relookup_ptr.idx] && !cfg_i.uop_cache_off;
+  logic     relookup_next;
+  logic     relookup_ahead;
+  ftq_ptr_t next_ptr;
+  ftq_ptr_t ahead_ptr;
+
+  assign next_ptr       = (mode_q == PATH_LEGACY) ? fetch_ptr_i : uc_next_q;
+  assign ahead_ptr      = ftq_inc(fetch_ptr_i, One);
+  assign relookup_next  = allocated(next_ptr) && !hint_valid_q[next_ptr.idx];
+  assign relookup_ahead = (mode_q == PATH_LEGACY) && allocated(ahead_ptr) && hint_valid_q[ahead_ptr.idx] &&
+      !hint_hit_q[ahead_ptr.idx];
+  assign relookup_ptr   = relookup_next ? next_ptr : ahead_ptr;
+  assign relookup_info  = (relookup_next && (mode_q == PATH_LEGACY)) ? fetch_info_i : info_i[0];
+  assign relookup       = !alloc_valid_i[RelookupPort] && (relookup_next || relookup_ahead) &&
+      !cfg_i.uop_cache_off;
 
   // --------------------------------------------------------------------------
   // Switch decisions
@@ -391,8 +408,7 @@ module flu_ftq_path
       if (head_straddle && !head_second_q && (req_take_i == UcReqCountWidth'(1))) begin
         head_second_d = 1'b1;
       end else begin
-        head_req_d    = 1'b0;
-        head_second_d = 1'b0;
+        head_req_d = 1'b0;
       end
       uc_next_d = ftq_inc(trim_ptr, One);
     end
@@ -588,7 +604,7 @@ module flu_ftq_path
       uc_done_q        <= uc_done_d;
       legacy_base_q    <= legacy_base_d;
       head_req_q       <= head_req_d;
-      head_second_q    <= head_second_d;
+      head_second_q    <= head_second_d && head_req_d;
       switch_in_q      <= switch_in_d;
       switch_out_q     <= switch_out_d;
       refused_q        <= refused_d;
