@@ -444,7 +444,10 @@ merge. The response, one cycle later, sets the entry's mark (valid and
 hit). Allocation clears the mark of its slot and wins over a response for
 the same slot. When the next entry of the active path has no valid mark,
 lookup port 2 looks it up again in a cycle in which the predictor does not
-use it, because a back-end flush drops the responses in flight. An entry
+use it, because a back-end flush drops the responses in flight. On the
+legacy path the entry after the fetch pointer is looked up again in the
+same way while its mark is a miss, because the predictor runs ahead of the
+fills of a short loop and the marks of its windows are then stale. An entry
 is eligible for the uop cache when its mark is a hit, the uop cache is
 enabled, single-step is off and the entry is not the target of a
 fusion-suppress refetch. Marks are hints, and the unit checks every request

@@ -451,7 +451,8 @@ port                       connected to
 ``lookup_*``               ``flu_ftq_path``. Ports 0 to 2 look up the entries allocated in the cycle
                            with the entry parcel of their PC and the tracked vtype of the merge.
                            Port 2 looks up the next entry of the active path again when it has no
-                           mark, because a back-end flush drops the responses in flight.
+                           mark, because a back-end flush drops the responses in flight, and on the
+                           legacy path the entry after the fetch pointer while its mark is a miss.
 ``req_*``                  ``flu_ftq_path``. Requests are consecutive FTQ entries whose lookup hit
                            and whose end is final, with start -1 for an entry whose lookup set
                            ``carried``. A restart target goes alone with ``end_final`` 0 and end
@@ -555,11 +556,14 @@ hot loops                 windows of 3, 8 and 1 uops (head at byte 20), and of 2
                           window (6.00 uops per cycle without the neighbour rule)
 ========================  ==================================================================
 
-Random traffic of 30,000 cycles then mixes fills, lookups on three ports,
-requests after lookup hits and requests without a lookup (a quarter of them
-with an end that is not final), broadcasts, fence.i, sfence.vma, full and
-partial flushes, ASID changes, disable and single-step toggles, with the
-output ready in 70 % of the cycles.
+Random traffic of 30,000 cycles then mixes fills (a sixth of them with
+start -1), lookups on three ports, requests after lookup hits (with start
+-1 when the response sets ``carried``) and requests without a lookup (a
+quarter of them with an end that is not final), broadcasts, fence.i,
+sfence.vma, full and partial flushes, ASID changes, disable and
+single-step toggles, with the output ready in 70 % of the cycles. The
+model takes a lookup at a window start that finds both versions of the
+window as undefined.
 
 The results of ``make unit-uop_cache`` with the simulator, on the seeds of
 ``dv/unit/uop_cache/seeds``, are given in the following table. Failed
@@ -569,9 +573,9 @@ committed or were cleared.
 ====  =======  ===========  =======  ======  ==============  =============  ======
 seed  checks   lookup hits  commits  uops    hits delivered  failed checks  result
 ====  =======  ===========  =======  ======  ==============  =============  ======
-1     42,728   2,868        2,623    17,875  2,762           3,658          pass
-2     41,738   2,227        2,401    14,257  2,244           3,768          pass
-3     41,998   2,588        2,281    15,209  2,387           3,702          pass
+1     41,231   1,928        2,532    11,636  1,904           3,855          pass
+2     41,647   2,403        2,608    13,426  2,158           3,816          pass
+3     42,253   3,014        2,878    16,386  2,569           3,733          pass
 ====  =======  ===========  =======  ======  ==============  =============  ======
 
 The hot loops of the same target delivered the rates of the following

@@ -103,8 +103,11 @@ module flu_uop_queue
   ptr_t                       head_pos;
 
   // Writes are taken and dropped while the loop replays, because only
-  // items of the dropped path can arrive then
-  assign uq_ready_o = active_q && (count_q <= count_t'(UqDepth - DeliverWidth));
+  // items of the dropped path can arrive then. While a loop is detected,
+  // writes wait above half the depth, so that a body of up to 64 uops is
+  // still in the storage at the lock when the uop cache runs ahead of rename.
+  assign uq_ready_o = active_q && (count_q <= count_t'(UqDepth - DeliverWidth)) &&
+                      !(lb_cut && (count_q > count_t'(UqDepth - LoopMaxUops - DeliverWidth)));
   assign accept     = uq_ready_o && !flush_all_i && uq_valid_i[0] && !lb_block_writes;
 
   always_comb begin

@@ -189,6 +189,7 @@ module tb_ftq;
     .uc_flush_valid_o     (),
     .uc_flush_from_o      (),
     .merge_vstate_i       ('0),
+    .merge_carry_i        (1'b0),
     .uc_pass_valid_i      (1'b0),
     .uc_pass_next_i       ('0),
     .uc_fail_valid_i      (1'b0),

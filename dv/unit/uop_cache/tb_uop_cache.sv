@@ -1746,7 +1746,7 @@ module tb_uop_cache;
           uc_req_t q;
           q.ftq = next_ftq();
           q.window = lk_last[p].window;
-          q.start = lk_last[p].start;
+          q.start = lk_resp[p].carried ? offset_t'(-1) : lk_last[p].start;
           q.end_parcel = lk_last[p].end_parcel;
           q.end_final = 1;
           q.taken = lk_last[p].taken;
