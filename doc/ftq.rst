@@ -474,7 +474,10 @@ failed check        A failed record at the merge switches at once. The uop cache
                     failed entry.
 restart target      A pass of the trim stage continues on the uop cache from the next entry and
                     flushes the legacy path. A failure leaves the legacy fetch of the target running
-                    and continues on the legacy path.
+                    and continues on the legacy path. A split flushes the legacy path and resumes it
+                    inside the target entry, at the parcel after its cached end. When the target
+                    passed and the carried-in window of a target in parcel 15 failed its check, the
+                    legacy path is flushed and resumes at that window.
 ==================  =====================================================================================
 
 A decode redirect leaves older uops in the legacy path, so it restarts on
@@ -536,9 +539,6 @@ a switch to the legacy path only after every request passed.
 10.6 Limitations
 ----------------
 
-* A restart target in parcel 15 whose next window is predicted past the
-  cached end of that window fails the trim and is delivered by the legacy
-  path in 9 cycles (doc/uop_cache.rst, section 11).
 * Only the first entry start of a uop-cache group writes its entry's vtype
   and stack delta, because the store takes one checkpoint per cycle. The
   path choice restores the sequencer from the tracked vtype and does not

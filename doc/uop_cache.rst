@@ -487,6 +487,11 @@ trim stage (``flu_uc_trim``) sits between the tracker and the queue and
 cuts the restart target to its final end with the rules of section 4.3.
 For a target in parcel 15 it cuts the carried-in next window instead, and
 an end on the open first half of a carry-out counts as an instruction end.
+When the final end lies past the cached end, the cached entry holds no
+direct jump and no carry-out, and the record passed, the trim stage keeps
+the cached uops and reports a split at the parcel after the cached end.
+The legacy path then fetches the rest of the entry from that parcel, so
+that the first uops of the target still arrive in 5 cycles.
 A switch from the legacy path to the uop cache is refused at an entry whose
 lookup set ``carried``, because the aligner reports the carry-out of the
 entry before it only with the window of that entry.
@@ -644,11 +649,8 @@ over the others.
 * A restart target in parcel 15 is always requested with the carried-in
   next window. When the target is a 16-bit instruction, that second
   request fails and the target is delivered by the legacy path.
-* A restart target in parcel 15 whose next window is predicted past the
-  cached end of that window (for example a loop branch predicted not taken
-  where the cached entry ends at it taken) fails the trim and is delivered
-  by the legacy path in 9 cycles, because an entry never switches paths in
-  its middle.
+* A split restart target is the only entry that two paths deliver. Its
+  legacy part is not filled.
 * A cycle reads at most three ways and a beat holds at most three entries,
   so windows of one or two uops deliver at most three entries a cycle.
 * After a failed check the unit takes no request until a flush covers the

@@ -810,11 +810,10 @@ module flu_aligner
   assign end_on_first_half = head_all[head_info.end_parcel] && head_win.is32[head_info.end_parcel];
   assign inner_not_taken_end = head_final && !head_faulted && !head_info.taken &&
                                (head_info.end_parcel != parcel_t'(Parcels - 1));
-  // A legacy resume after a uop-cache carry-out reads its entry again from
-  // the last parcel
+  // A legacy resume after the uop cache can read an entry from a later
+  // parcel than its start
   assign head_matches = (head_info.window == head_win.window) &&
-                        ((head_info.start == offset_t'(head_win.start)) ||
-                         (head_win.start == parcel_t'(Parcels - 1)));
+                        (head_info.start <= offset_t'({1'b0, head_win.start}));
   assign next_matches = (next_info.window == next_win.window) &&
                         (next_info.start == offset_t'(next_win.start));
   assign next_sequential = (next_win.window == head_win.window + 1'b1) && (next_win.start == '0);

@@ -125,6 +125,8 @@ module flu_ftq
   input  ftq_ptr_t                     uc_fail_ftq_i,
   input  logic                         trim_done_i,
   input  logic                         trim_pass_i,
+  input  logic                         trim_split_i,
+  input  parcel_t                      trim_split_parcel_i,
   input  logic                         legacy_last_valid_i,
   input  ftq_ptr_t                     legacy_last_ftq_i,
   input  parcel_t                      legacy_last_end_i,
@@ -553,6 +555,8 @@ module flu_ftq
   logic      fetch_resume;
   ftq_ptr_t  fetch_resume_ptr;
   logic      fetch_resume_carried;
+  logic      fetch_resume_split;
+  parcel_t   fetch_resume_parcel;
   ftq_ptr_t  path_next;
 
   flu_ftq_fetch u_fetch (
@@ -562,6 +566,8 @@ module flu_ftq
     .resume_i               (fetch_resume),
     .resume_ptr_i           (fetch_resume_ptr),
     .resume_carried_i       (fetch_resume_carried),
+    .resume_split_i         (fetch_resume_split),
+    .resume_parcel_i        (fetch_resume_parcel),
     .follow_i               ((path_mode_o == PATH_UC) || lb_follow),
     .follow_ptr_i           (lb_follow ? lb_base : path_next),
     .head_i                 (head_q),
@@ -615,6 +621,8 @@ module flu_ftq
     .resume_valid_o        (fetch_resume),
     .resume_ptr_o          (fetch_resume_ptr),
     .resume_carried_o      (fetch_resume_carried),
+    .resume_split_o        (fetch_resume_split),
+    .resume_parcel_o       (fetch_resume_parcel),
     .fetch_sent_i          (fetch_req_valid_o && fetch_req_ready_i),
     .fetch_sent_redirect_i (fetch_req_o.redirect),
     .lookup_valid_o        (uc_lookup_valid_o),
@@ -634,6 +642,8 @@ module flu_ftq
     .uc_fail_ftq_i         (uc_fail_ftq_i),
     .trim_done_i           (trim_done_i),
     .trim_pass_i           (trim_pass_i),
+    .trim_split_i          (trim_split_i),
+    .trim_split_parcel_i   (trim_split_parcel_i),
     .legacy_last_valid_i   (legacy_last_valid_i),
     .legacy_last_ftq_i     (legacy_last_ftq_i),
     .legacy_last_end_i     (legacy_last_end_i),

@@ -17,6 +17,8 @@ module flu_ftq_fetch
   input  logic                         resume_i,
   input  ftq_ptr_t                     resume_ptr_i,
   input  logic                         resume_carried_i,
+  input  logic                         resume_split_i,
+  input  parcel_t                      resume_parcel_i,
   input  logic                         follow_i,
   input  ftq_ptr_t                     follow_ptr_i,
 
@@ -78,6 +80,9 @@ module flu_ftq_fetch
   vaddr_t      prefetch_pc_d;
   logic        carried_q;
   logic        carried_d;
+  logic        split_q;
+  logic        split_d;
+  parcel_t     split_parcel_q;
 
   logic        fetch_free;
   logic        prefetch_free;
@@ -165,6 +170,8 @@ module flu_ftq_fetch
       if (carried_q) begin
         fetch_req_d.pc[WindowLsb-1:1] = '1;
         fetch_req_d.carried           = 1'b1;
+      end else if (split_q) begin
+        fetch_req_d.pc[WindowLsb-1:1] = split_parcel_q;
       end
 
       // The entry being allocated when fetch caught up
@@ -210,20 +217,25 @@ module flu_ftq_fetch
     end
   end
 
-  // The carried start applies to the first request after the resume, and
-  // is dropped when that entry leaves the queue
+  // The carried or split start applies to the first request after the
+  // resume, and is dropped when that entry leaves the queue
   always_comb begin
     carried_d = carried_q;
+    split_d   = split_q;
     if (fetch_free && fetch_valid_d) begin
       carried_d = 1'b0;
+      split_d   = 1'b0;
     end
     if (resume_i) begin
       carried_d = resume_carried_i && !(cut_any && ftq_before(cut_tail, resume_ptr_i, head_i));
+      split_d   = resume_split_i && !(cut_any && !ftq_before(resume_ptr_i, cut_tail, head_i));
     end else if (cut_any && !ftq_before(fetch_q, cut_tail, head_i)) begin
       carried_d = 1'b0;
+      split_d   = 1'b0;
     end
     if (restart_i || follow_i) begin
       carried_d = 1'b0;
+      split_d   = 1'b0;
     end
   end
 
@@ -250,8 +262,10 @@ module flu_ftq_fetch
       fetch_valid_q    <= 1'b0;
       prefetch_valid_q <= 1'b0;
       carried_q        <= 1'b0;
+      split_q          <= 1'b0;
     end else begin
       carried_q        <= carried_d;
+      split_q          <= split_d;
       fetch_q          <= fetch_d;
       prefetch_q       <= prefetch_d;
       fetch_valid_q    <= fetch_valid_d;
@@ -262,6 +276,9 @@ module flu_ftq_fetch
   always_ff @(posedge clk_i) begin
     fetch_req_q   <= fetch_req_d;
     prefetch_pc_q <= prefetch_pc_d;
+    if (resume_i) begin
+      split_parcel_q <= resume_parcel_i;
+    end
   end
 
   assign fetch_req_valid_o = fetch_valid_q;
@@ -285,7 +302,8 @@ module flu_ftq_fetch
   `FLU_ASSERT(CutWithoutAlloc_A, cut_any |-> !alloc_i)
   `FLU_ASSERT(ResumeIdle_A, (resume_i || follow_i) |-> !fetch_valid_q)
   `FLU_ASSERT(CutOneHot_A, $onehot0(cut_i))
-  `FLU_ASSERT(CarriedBeforeRequest_A, carried_q |-> !fetch_req_valid_o)
+  `FLU_ASSERT(CarriedBeforeRequest_A, (carried_q || split_q) |-> !fetch_req_valid_o)
+  `FLU_ASSERT(CarriedOrSplit_A, !(resume_i && resume_carried_i && resume_split_i))
   `FLU_ASSERT(RestartRequest_A,
               restart_i |=> (fetch_req_valid_o && fetch_req_o.redirect))
   `FLU_ASSERT_KNOWN(FetchValidKnown_A, fetch_req_valid_o)

@@ -44,6 +44,8 @@ module flu_ftq_path
   output logic                         resume_valid_o,
   output ftq_ptr_t                     resume_ptr_o,
   output logic                         resume_carried_o,
+  output logic                         resume_split_o,
+  output parcel_t                      resume_parcel_o,
   input  logic                         fetch_sent_i,
   input  logic                         fetch_sent_redirect_i,
 
@@ -71,6 +73,8 @@ module flu_ftq_path
   input  ftq_ptr_t                     uc_fail_ftq_i,
   input  logic                         trim_done_i,
   input  logic                         trim_pass_i,
+  input  logic                         trim_split_i,
+  input  parcel_t                      trim_split_parcel_i,
   input  logic                         legacy_last_valid_i,
   input  ftq_ptr_t                     legacy_last_ftq_i,
   input  parcel_t                      legacy_last_end_i,
@@ -230,6 +234,8 @@ module flu_ftq_path
   ftq_ptr_t   resume_ptr_d;
   logic       resume_uc_q;
   logic       resume_uc_d;
+  logic       resume_split_d;
+  parcel_t    resume_parcel_d;
   logic       switch_event_d;
 
   // An entry may go to the uop cache when its lookup hit and neither the
@@ -360,13 +366,16 @@ module flu_ftq_path
   // the window of X, so an X cached with a carried-in start is never a
   // switch point, because fetch would wait at X for a report that needs X.
   // After a carried resume the fetch pointer sits one entry before the
-  // legacy base, and that entry is not a switch point either.
+  // legacy base, and that entry is not a switch point either. Nor is the
+  // entry after one that starts in the last parcel, because that entry can
+  // hold only an open first half and then has no last uop.
   assign start_switch_in = (mode_q == PATH_LEGACY) && !switch_in_q && !restart_i && !cut_i &&
       !lb_hold_i && !lb_exit_i &&
       !resume_valid_o && !legacy_flush_o &&
       allocated(fetch_ptr_i) && fetch_info_i.final_end && eligible(fetch_ptr_i) &&
       !hint_carried_q[fetch_ptr_i.idx] &&
       allocated(info_ptr_o[PrevPort]) && info_i[PrevPort].final_end &&
+      (info_i[PrevPort].start != offset_t'(Parcels - 1)) &&
       (fetch_ptr_i != legacy_base_q) && (fetch_ptr_i != ftq_inc(legacy_base_q, '1)) &&
       !(refused_q && (refused_ptr_q == fetch_ptr_i));
 
@@ -400,6 +409,8 @@ module flu_ftq_path
     resume_d         = 1'b0;
     resume_ptr_d     = resume_ptr_o;
     resume_uc_d      = 1'b0;
+    resume_split_d   = 1'b0;
+    resume_parcel_d  = resume_parcel_o;
     switch_event_d   = 1'b0;
 
     // Requests taken and entries passed
@@ -483,6 +494,18 @@ module flu_ftq_path
           head_second_d   = 1'b0;
           uc_flush_d      = 1'b1;
           uc_flush_from_d = head_ftq_q;
+        end else if (trim_done_i && trim_split_i) begin
+          mode_d           = PATH_LEGACY;
+          head_req_d       = 1'b0;
+          head_second_d    = 1'b0;
+          legacy_base_d    = trim_ptr;
+          legacy_flush_d   = 1'b1;
+          legacy_restore_d = 1'b1;
+          resume_d         = 1'b1;
+          resume_ptr_d     = trim_ptr;
+          resume_split_d   = 1'b1;
+          resume_parcel_d  = trim_split_parcel_i;
+          switch_event_d   = 1'b1;
         end else if (trim_done_i) begin
           mode_d         = PATH_UC;
           uc_next_d      = ftq_inc(trim_ptr, One);
@@ -527,6 +550,7 @@ module flu_ftq_path
       resume_d         = lb_exit_i;
       resume_ptr_d     = lb_exit_ftq_i;
       resume_uc_d      = 1'b0;
+      resume_split_d   = 1'b0;
     end
 
     // A back-end restart starts both paths on the target when the uop cache
@@ -547,6 +571,7 @@ module flu_ftq_path
       legacy_restore_d = 1'b0;
       resume_d      = 1'b0;
       resume_uc_d   = 1'b0;
+      resume_split_d = 1'b0;
     end
   end
 
@@ -596,6 +621,8 @@ module flu_ftq_path
       resume_valid_o   <= 1'b0;
       resume_ptr_o     <= '0;
       resume_uc_q      <= 1'b0;
+      resume_split_o   <= 1'b0;
+      resume_parcel_o  <= '0;
       path_switch_q    <= 1'b0;
       uop_cache_miss_q <= 1'b0;
     end else begin
@@ -615,6 +642,8 @@ module flu_ftq_path
       resume_valid_o   <= resume_d;
       resume_ptr_o     <= resume_ptr_d;
       resume_uc_q      <= resume_uc_d;
+      resume_split_o   <= resume_split_d;
+      resume_parcel_o  <= resume_parcel_d;
       path_switch_q    <= switch_event_d;
       uop_cache_miss_q <= !cfg_i.uop_cache_off && !context_i.single_step &&
           ((fetch_sent_i && !fetch_sent_redirect_i) ||

@@ -286,6 +286,8 @@ module flu_top
   vstate_t                    trim_vstate;
   logic                       trim_done;
   logic                       trim_pass;
+  logic                       trim_split;
+  parcel_t                    trim_split_parcel;
 
   logic                       sp_ckpt_valid;
   ftq_ptr_t                   sp_ckpt_ftq;
@@ -403,6 +405,8 @@ module flu_top
     .uc_fail_ftq_i        (merge_fail_ftq),
     .trim_done_i          (trim_done),
     .trim_pass_i          (trim_pass),
+    .trim_split_i         (trim_split),
+    .trim_split_parcel_i  (trim_split_parcel),
     .legacy_last_valid_i  (legacy_last_valid),
     .legacy_last_ftq_i    (legacy_last_ftq),
     .legacy_last_end_i    (legacy_last_end),
@@ -802,7 +806,9 @@ module flu_top
     .cut_delta_o    (trim_delta),
     .cut_vstate_o   (trim_vstate),
     .done_o         (trim_done),
-    .pass_o         (trim_pass)
+    .pass_o         (trim_pass),
+    .split_o        (trim_split),
+    .split_parcel_o (trim_split_parcel)
   );
 
   // --------------------------------------------------------------------------

@@ -283,13 +283,15 @@ module flu_uc_fill_port
         end
       end
 
-      // Entries never cached: a fusion-suppress refetch and a window without
-      // a kept I-cache way. An entry whose lookup hit is not filled again,
+      // Entries never cached: a fusion-suppress refetch, a window without a
+      // kept I-cache way and an entry whose legacy part starts after its
+      // start, because the uop cache delivered the part before. An entry whose lookup hit is not filled again,
       // because its commit would replace the cached ways while the next pass
       // over the window is checked, which fails that check and repeats on
       // every pass.
       skip = !ic_ok_q[entry_ftq[part].idx] || hint_hit_i[entry_ftq[part].idx] ||
-          (carried && !carried_ok) || (suppress_valid_i && (suppress_ftq_i == entry_ftq[part]));
+          (carried && !carried_ok) || (suppress_valid_i && (suppress_ftq_i == entry_ftq[part])) ||
+          (chunk_first[part] && !carried && (chunk[part].uops[0].offset != info_i[part].start));
 
       chunk[part].ftq          = entry_ftq[part];
       chunk[part].first        = chunk_first[part];

@@ -44,7 +44,9 @@ module flu_uc_trim
   output sp_delta_t                    cut_delta_o,
   output vstate_t                      cut_vstate_o,
   output logic                         done_o,
-  output logic                         pass_o
+  output logic                         pass_o,
+  output logic                         split_o,
+  output parcel_t                      split_parcel_o
 );
 
 `include "flu_assert.svh"
@@ -74,22 +76,30 @@ module flu_uc_trim
   parcel_t      final_end;
   parcel_mask_t upto;
   parcel_mask_t at_end;
+  parcel_mask_t upto_cached;
   logic         open_end;
   logic         end_bad;
+  logic         split;
 
   assign final_end = info_i.end_parcel;
   assign open_end  = record_i.carry_out && (final_end == record_i.end_parcel);
 
   always_comb begin
     for (int parcel = 0; parcel < Parcels; parcel++) begin
-      upto[parcel]   = (parcel_t'(parcel) <= final_end);
-      at_end[parcel] = (parcel_t'(parcel) == final_end);
+      upto[parcel]        = (parcel_t'(parcel) <= final_end);
+      at_end[parcel]      = (parcel_t'(parcel) == final_end);
+      upto_cached[parcel] = (parcel_t'(parcel) <= record_i.end_parcel);
     end
     end_bad = stale_q || inval_i || !record_valid_i || !record_i.hit ||
         (final_end > record_i.end_parcel) ||
         (((record_i.iend_mask & at_end) == '0) && !open_end) ||
         (info_i.taken && ((record_i.cf_mask & at_end) == '0)) ||
         ((record_i.jump_mask & upto & ~(info_i.taken ? at_end : '0)) != '0);
+
+    // A final end past the cached end keeps the cached uops, and the legacy
+    // path delivers the rest of the entry from the next parcel
+    split = !stale_q && !inval_i && record_valid_i && record_i.hit && !record_i.carry_out &&
+        (final_end > record_i.end_parcel) && ((record_i.jump_mask & upto_cached) == '0);
   end
 
   // --------------------------------------------------------------------------
@@ -112,7 +122,7 @@ module flu_uc_trim
       last_parcel       = uc_inst_end(in_i[slot].uop);
       belongs[slot]     = active_i && in_valid_i[slot] && in_i[slot].from_uop_cache &&
           (in_i[slot].ftq == ftq_i);
-      beyond[slot]      = belongs[slot] && (end_bad || (last_parcel > final_end));
+      beyond[slot]      = belongs[slot] && ((end_bad && !split) || (last_parcel > final_end));
       ends_window[slot] = belongs[slot] && in_i[slot].uop.last &&
           ((last_parcel == record_i.end_parcel) ||
            (record_i.carry_out && (last_parcel == (record_i.end_parcel - 1'b1))));
@@ -150,7 +160,9 @@ module flu_uc_trim
 
   assign cut_o  = fire && any_belongs && over;
   assign done_o = fire && any_belongs && complete;
-  assign pass_o = !end_bad;
+  assign pass_o         = !end_bad || split;
+  assign split_o        = end_bad && split;
+  assign split_parcel_o = record_i.end_parcel + 1'b1;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -161,7 +173,8 @@ module flu_uc_trim
               ((out_valid_o != '0) && !out_ready_i && !flush_all_i) |=> (out_valid_o != '0))
   `FLU_ASSERT(CutOnlyTarget_A, cut_o |-> active_i)
   `FLU_COVER(Shortened_C, cut_o && !end_bad)
-  `FLU_COVER(TargetFailed_C, done_o && end_bad)
+  `FLU_COVER(TargetFailed_C, done_o && end_bad && !split)
+  `FLU_COVER(TargetSplit_C, done_o && split_o)
   `FLU_COVER(WaitFinal_C, wait_final)
 
   // Fields the trim does not read

@@ -196,6 +196,8 @@ module tb_ftq;
     .uc_fail_ftq_i        ('0),
     .trim_done_i          (1'b0),
     .trim_pass_i          (1'b0),
+    .trim_split_i         (1'b0),
+    .trim_split_parcel_i  ('0),
     .legacy_last_valid_i  (1'b0),
     .legacy_last_ftq_i    ('0),
     .legacy_last_end_i    ('0),

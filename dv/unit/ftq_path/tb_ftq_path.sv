@@ -59,6 +59,12 @@ module tb_ftq_path;
   ftq_ptr_t                   fail_ftq;
   logic                       trim_done;
   logic                       trim_pass;
+  logic                       trim_split;
+  parcel_t                    trim_parcel;
+  logic                       merge_carry;
+  logic                       resume_carried;
+  logic                       resume_split;
+  parcel_t                    resume_parcel;
   logic                       last_valid;
   ftq_ptr_t                   last_ftq;
   parcel_t                    last_end;
@@ -93,7 +99,9 @@ module tb_ftq_path;
     .fetch_allow_o         (fetch_allow),
     .resume_valid_o        (resume_valid),
     .resume_ptr_o          (resume_ptr),
-    .resume_carried_o      (),
+    .resume_carried_o      (resume_carried),
+    .resume_split_o        (resume_split),
+    .resume_parcel_o       (resume_parcel),
     .fetch_sent_i          (1'b0),
     .fetch_sent_redirect_i (1'b0),
     .lookup_valid_o        (lookup_valid),
@@ -106,13 +114,15 @@ module tb_ftq_path;
     .uc_flush_valid_o      (uc_flush_valid),
     .uc_flush_from_o       (uc_flush_from),
     .merge_vstate_i        ('0),
-    .merge_carry_i         (1'b0),
+    .merge_carry_i         (merge_carry),
     .uc_pass_valid_i       (pass_valid),
     .uc_pass_next_i        (pass_next),
     .uc_fail_valid_i       (fail_valid),
     .uc_fail_ftq_i         (fail_ftq),
     .trim_done_i           (trim_done),
     .trim_pass_i           (trim_pass),
+    .trim_split_i          (trim_split),
+    .trim_split_parcel_i   (trim_parcel),
     .legacy_last_valid_i   (last_valid),
     .legacy_last_ftq_i     (last_ftq),
     .legacy_last_end_i     (last_end),
@@ -156,6 +166,8 @@ module tb_ftq_path;
   // or misses in the modelled cache, fixed per entry.
   parcel_t   end_parcel [FtqDepth];
   logic      hit_entry  [FtqDepth];
+  logic      carried    [FtqDepth];
+  parcel_t   start_of   [FtqDepth];
   int        final_at   [FtqDepth];
 
   function automatic logic live(ftq_ptr_t ptr);
@@ -166,6 +178,7 @@ module tb_ftq_path;
     ftq_info_t result;
     result            = '0;
     result.window     = window_addr_t'(ptr.idx);
+    result.start      = offset_t'({1'b0, start_of[ptr.idx]});
     result.end_parcel = end_parcel[ptr.idx];
     result.final_end  = live(ptr) && (cycle >= final_at[ptr.idx]);
     return result;
@@ -191,6 +204,9 @@ module tb_ftq_path;
   int       switches;
   int       fails;
   int       trims;
+  int       pairs;
+  int       splits;
+  int       carried_requests;
   int       last_delivery;
 
   task automatic deliver(ftq_ptr_t ptr, string path);
@@ -223,6 +239,9 @@ module tb_ftq_path;
   ftq_ptr_t                 s_uc_next;
   logic                     s_legacy_flush;
   logic                     s_path_switch;
+  logic                     s_resume_carried;
+  logic                     s_resume_split;
+  parcel_t                  s_resume_parcel;
 
   // Requests taken, from the requests of this cycle's inputs
   task automatic take();
@@ -253,6 +272,9 @@ module tb_ftq_path;
     s_uc_next      = uc_next;
     s_legacy_flush = legacy_flush;
     s_path_switch  = path_switch;
+    s_resume_carried = resume_carried;
+    s_resume_split   = resume_split;
+    s_resume_parcel  = resume_parcel;
   endtask
 
   pending_t uc_pending[$];
@@ -261,6 +283,10 @@ module tb_ftq_path;
   int       trim_due;
   logic     trim_wait;
   logic     head_taken;
+  logic     head_pair;
+  logic     split_wait;
+  ftq_ptr_t split_target;
+  parcel_t  split_parcel;
 
   initial begin
     int seed;
@@ -287,6 +313,11 @@ module tb_ftq_path;
     fail_ftq     = '0;
     trim_done    = 1'b0;
     trim_pass    = 1'b0;
+    trim_split   = 1'b0;
+    trim_parcel  = '0;
+    merge_carry  = 1'b0;
+    head_pair    = 1'b0;
+    split_wait   = 1'b0;
     last_valid   = 1'b0;
     last_ftq     = '0;
     last_end     = '0;
@@ -294,6 +325,8 @@ module tb_ftq_path;
     carry_ftq    = '0;
     expect_next  = '0;
     carry_known  = '{default: 1'b0};
+    start_of     = '{default: '0};
+    carried      = '{default: 1'b0};
     trim_wait    = 1'b0;
     head_taken   = 1'b0;
     last_delivery = 0;
@@ -312,9 +345,10 @@ module tb_ftq_path;
       observe();
     end
 
-    $display("legacy %0d, uop cache %0d, switches %0d, failed entries %0d, trims %0d", delivered_legacy,
-             delivered_uc, switches, fails, trims);
-    if (delivered_uc < 1000 || switches < 50 || fails < 10 || trims < 10) begin
+    $display("legacy %0d, uop cache %0d, switches %0d, failed entries %0d, trims %0d, pairs %0d, splits %0d, carried requests %0d",
+             delivered_legacy, delivered_uc, switches, fails, trims, pairs, splits, carried_requests);
+    if (delivered_uc < 1000 || switches < 50 || fails < 10 || trims < 10 || pairs < 5 || splits < 3 ||
+        carried_requests < 50) begin
       fail("too little traffic on one of the paths");
     end
     if (errors == 0) begin
@@ -339,7 +373,9 @@ module tb_ftq_path;
     fail_valid   = 1'b0;
     pass_valid   = 1'b0;
     trim_done    = 1'b0;
+    trim_split   = 1'b0;
     carry_valid  = 1'b0;
+    merge_carry  = ($urandom_range(0, 3) == 0);
 
     // Retire entries whose uops have left both paths
     limit = expect_next;
@@ -351,11 +387,15 @@ module tb_ftq_path;
     end
 
     // Back-end restart now and then
-    if ($urandom_range(0, 999) == 0) begin
+    if ($urandom_range(0, 399) == 0) begin
       restart      = 1'b1;
       restart_back = 1'b1;
       restart_tail = ftq_inc(expect_next, 0);
       restart_pc   = {window_addr_t'(restart_tail.idx), parcel_t'(0), 1'b0};
+      if ($urandom_range(0, 1) == 0) begin
+        restart_pc[WindowLsb-1:1] = '1;
+      end
+      start_of[restart_tail.idx] = restart_pc[WindowLsb-1:1];
       last_valid   = 1'b0;
       return;
     end
@@ -373,6 +413,14 @@ module tb_ftq_path;
       alloc[k].end_parcel        = parcel_t'($urandom_range(0, Parcels - 1));
       end_parcel[slot.idx]       = alloc[k].end_parcel;
       hit_entry[slot.idx]        = ($urandom_range(0, 9) < 8);
+      carried[slot.idx]          = ($urandom_range(0, 7) == 0);
+      start_of[slot.idx]         = '0;
+
+      // The restart target is allocated with the restart PC
+      if (slot == restart_tail) begin
+        alloc[k].pc        = restart_pc;
+        start_of[slot.idx] = restart_pc[WindowLsb-1:1];
+      end
       final_at[slot.idx]         = cycle + 2;
     end
 
@@ -387,10 +435,18 @@ module tb_ftq_path;
       end
     end
 
-    // Trim of a restart target, three cycles after its take
+    // Trim of a restart target, three cycles after its take. The carried-in
+    // window of a pair may instead fail its check, and a pass may split.
     if (trim_wait && head_taken && (cycle >= trim_due)) begin
-      trim_done = 1'b1;
-      trim_pass = ($urandom_range(0, 3) != 0);
+      if (head_pair && $urandom_range(0, 7) == 0) begin
+        fail_valid = 1'b1;
+        fail_ftq   = head_target;
+      end else begin
+        trim_done   = 1'b1;
+        trim_pass   = ($urandom_range(0, 3) != 0);
+        trim_split  = trim_pass && ($urandom_range(0, 3) == 0);
+        trim_parcel = parcel_t'($urandom_range(1, Parcels - 1));
+      end
     end
 
     // Legacy path: last uop of each fetched entry some cycles later, and a
@@ -420,6 +476,7 @@ module tb_ftq_path;
         resp[port]        = '0;
         resp[port].ftq    = s_lookup[port].ftq;
         resp[port].hit    = hit_entry[s_lookup[port].ftq.idx];
+        resp[port].carried = resp[port].hit && carried[s_lookup[port].ftq.idx];
       end
     end
     if (restart) begin
@@ -434,7 +491,9 @@ module tb_ftq_path;
       expect_next = restart_tail;
       trim_wait   = 1'b1;
       head_taken  = 1'b0;
-      head_target = restart_tail;
+      head_pair   = (restart_pc[WindowLsb-1:1] == '1);
+      head_target = head_pair ? ftq_inc(restart_tail, 1) : restart_tail;
+      split_wait  = 1'b0;
       fetch_ptr   = ftq_inc(restart_tail, 1);
       tail        = ftq_inc(restart_tail, 0);
       return;
@@ -446,17 +505,34 @@ module tb_ftq_path;
 
     // Uop-cache deliveries
     for (int k = 0; k < int'(req_take); k++) begin
+      if (trim_wait && head_pair && (s_req[k].ftq == head_target) &&
+          ((s_req[k].start != UcCarriedStart) || (s_req[k].window != window_addr_t'(head_target.idx)))) begin
+        fail($sformatf("carried-in window %0d of a restart pair requested with start %0d", head_target.idx,
+                       s_req[k].start));
+      end
+      if (!trim_wait && (s_req[k].start != ((carried[s_req[k].ftq.idx] && (start_of[s_req[k].ftq.idx] == '0)) ?
+                                            UcCarriedStart : offset_t'({1'b0, start_of[s_req[k].ftq.idx]})))) begin
+        fail($sformatf("entry %0d requested with start %0d", s_req[k].ftq.idx, s_req[k].start));
+      end
+      if (!trim_wait && (s_req[k].start == UcCarriedStart)) begin
+        carried_requests++;
+      end
       if (trim_wait && (s_req[k].ftq == head_target)) begin
         if (head_taken) begin
           fail($sformatf("restart target %0d requested again", head_target.idx));
         end
         head_taken = 1'b1;
         trim_due   = cycle + 3;
+        if (head_pair) pairs++;
       end else begin
         deliver(s_req[k].ftq, "uop cache");
         delivered_uc++;
         item.ftq = s_req[k].ftq;
         item.due = cycle + $urandom_range(2, 4);
+
+        // The record of the target of a pair reaches the merge before the
+        // carried-in window reaches the trim stage
+        if (trim_wait) item.due = cycle + 2;
         uc_pending.push_back(item);
       end
     end
@@ -466,15 +542,23 @@ module tb_ftq_path;
     if (fail_valid) begin
       uc_pending.delete();
       expect_next = fail_ftq;
+      trim_wait   = 1'b0;
       fails++;
     end
     if (trim_done) begin
       trims++;
       trim_wait = 1'b0;
-      if (trim_pass) begin
+      if (trim_pass && trim_split) begin
+        // The legacy path delivers the rest of the target from the parcel
+        // after its cached end
+        splits++;
+        split_wait   = 1'b1;
+        split_target = head_target;
+        split_parcel = trim_parcel;
+      end else if (trim_pass) begin
         deliver(head_target, "uop cache");
         delivered_uc++;
-      end else begin
+      end else if (!head_pair) begin
         deliver(head_target, "legacy path");
         delivered_legacy++;
         item.ftq = head_target;
@@ -503,6 +587,25 @@ module tb_ftq_path;
     end
     if (s_path_switch) begin
       switches++;
+    end
+
+    // Resumes after the uop cache: a split resumes at its target, and only a
+    // resume after a uop-cache delivery may read the entry before it again
+    if (s_resume_carried && !s_resume_valid) begin
+      fail("carried resume without a resume");
+    end
+    if (s_resume_split != (s_resume_valid && split_wait)) begin
+      fail($sformatf("split resume %0d, expected %0d", s_resume_split, s_resume_valid && split_wait));
+    end
+    if (s_resume_split && ((s_resume_ptr != split_target) || (s_resume_parcel != split_parcel))) begin
+      fail($sformatf("split resume at %0d parcel %0d, expected %0d parcel %0d", s_resume_ptr.idx,
+                     s_resume_parcel, split_target.idx, split_parcel));
+    end
+    if (s_resume_split && s_resume_carried) begin
+      fail("split resume also carried");
+    end
+    if (s_resume_valid) begin
+      split_wait = 1'b0;
     end
 
     // Legacy fetch pointer of the fetch registers
