@@ -509,25 +509,30 @@ then cuts the second entry.
 
 ``make unit-ftq_path`` (``dv/unit/ftq_path``) drives ``flu_ftq_path`` from
 a queue model with random allocation, entries final two cycles later, 80 %
-of them cached, random request takes, passes two to four cycles after a
-take, failed checks, restarts with a trim pass or failure, and legacy
-last-uop and carry-out reports. It checks that from every restart each
+of them cached and an eighth of the cached ones marked ``carried``, random
+request takes, passes two to four cycles after a take, failed checks,
+restarts (half of them to parcel 15) with a trim pass, split or failure or
+a failed carried-in window, and legacy last-uop and carry-out reports. It checks that from every restart each
 entry is delivered exactly once and in order by one path, that a failed
 entry is delivered again by the legacy path, that a restart target is
 requested once, that legacy fetch and uop-cache requests never run in one
 cycle, that no legacy flush meets legacy entries in flight, that a switch
-is refused only after a carry-out of the entry before it, and that
-delivery never stops for 400 cycles. The run fails unless it reaches 1,000
-uop-cache deliveries, 50 switches, 10 failed entries and 10 trims. The
-results are given in the following table.
+is refused only after a carry-out of the entry before it, that an entry
+marked ``carried`` is requested with start -1, that a restart to parcel 15
+requests its carried-in window with start -1, that a split resumes the
+legacy path at the split entry and parcel, and that delivery never stops
+for 400 cycles. The run fails unless it reaches 1,000 uop-cache
+deliveries, 50 switches, 10 failed entries, 10 trims, 5 restart pairs, 3
+splits and 50 requests with start -1. The results are given in the
+following table.
 
-====  ============  ==========  ========  ===============  =====  ======
-seed  uop cache     legacy      switches  failed entries   trims  result
-====  ============  ==========  ========  ===============  =====  ======
-1     5,676         1,554       2,342     198              19     pass
-2     5,793         1,522       2,338     197              23     pass
-3     5,659         1,549       2,322     192              27     pass
-====  ============  ==========  ========  ===============  =====  ======
+====  =========  =======  ========  ======  =====  =====  ======  =======  ======
+seed  uop cache  legacy   switches  failed  trims  pairs  splits  carried  result
+====  =========  =======  ========  ======  =====  =====  ======  =======  ======
+1     5,500      1,756    2,299     179     56     25     17      531      pass
+2     5,828      1,692    2,229     182     52     32     8       571      pass
+3     5,664      1,724    2,295     191     41     20     4       613      pass
+====  =========  =======  ========  ======  =====  =====  ======  =======  ======
 
 Predictor cuts are not driven by this test. The path choice is also run by
 every top-level test with the uop cache on (``make top-tests``), among them
