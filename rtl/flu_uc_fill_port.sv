@@ -171,7 +171,7 @@ module flu_uc_fill_port
   // whose chunk finds the queue full, is not filled on this pass.
   localparam int unsigned Chunks     = 2;
   localparam int unsigned Pushes     = Chunks + 1;
-  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueDepth = 3;
   localparam int unsigned QueueWidth = $clog2(QueueDepth);
 
   typedef logic [QueueWidth-1:0] queue_index_t;
@@ -392,9 +392,29 @@ module flu_uc_fill_port
   end
 
   // Broadcasts, fence.i and sfence.vma reach the chunks that wait, because
-  // the cache checks a chunk's references only in the cycle it arrives
+  // the cache checks a chunk's references only in the cycle it arrives. A
+  // chunk written in the cycle of a broadcast is compared with the
+  // registered broadcast in the next cycle, to keep the compare off the
+  // chunk select.
+  logic    bcast_valid_q;
+  ic_ref_t bcast_q;
+  logic    clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bcast_valid_q <= 1'b0;
+      bcast_q       <= '0;
+      clear_q       <= 1'b0;
+    end else begin
+      bcast_valid_q <= ic_evict_valid_i;
+      bcast_q       <= ic_evict_i;
+      clear_q       <= ic_flush_all_i || fence_i_i || sfence_valid_i;
+    end
+  end
+
   function automatic logic chunk_hit(ic_ref_t own_ic, logic carried, ic_ref_t carried_ic);
-    return ref_hit(own_ic) || (carried && ref_hit(carried_ic));
+    return ref_hit(own_ic) || (carried && ref_hit(carried_ic)) || clear_q ||
+        (bcast_valid_q && ((own_ic == bcast_q) || (carried && (carried_ic == bcast_q))));
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -412,7 +432,7 @@ module flu_uc_fill_port
       end
       for (int index = 0; index < Pushes; index++) begin
         if (push[index]) begin
-          queue_bad_q[write] <= chunk_hit(candidate[index].ic, candidate[index].carried, candidate[index].carried_ic);
+          queue_bad_q[write] <= 1'b0;
           write = queue_add(write, 1);
         end
       end
@@ -436,10 +456,17 @@ module flu_uc_fill_port
 
   assign count_d = count_q - (QueueWidth + 1)'(pop) + (QueueWidth + 1)'($countones(push));
 
+  // The registered broadcast also reaches a chunk written in its cycle that
+  // leaves at once
+  logic head_hit;
+
+  assign head_hit = clear_q || (bcast_valid_q && ((queue_q[read_q].ic == bcast_q) ||
+                                                  (queue_q[read_q].carried && (queue_q[read_q].carried_ic == bcast_q))));
+
   always_comb begin
     fill_valid_o = pop;
     fill_o       = queue_q[read_q];
-    if (queue_bad_q[read_q]) begin
+    if (queue_bad_q[read_q] || head_hit) begin
       fill_o.fault = 1'b1;
     end
   end
