@@ -170,8 +170,7 @@ module flu_uc_fill_port
   // carried-in entry after it. An entry that starts third in a group, or
   // whose chunk finds the queue full, is not filled on this pass.
   localparam int unsigned Chunks     = 2;
-  localparam int unsigned Pushes     = Chunks + 1;
-  localparam int unsigned QueueDepth = 3;
+  localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueWidth = $clog2(QueueDepth);
 
   typedef logic [QueueWidth-1:0] queue_index_t;
@@ -338,56 +337,105 @@ module flu_uc_fill_port
   // Chunk queue
   // --------------------------------------------------------------------------
 
-  uc_fill_t                queue_q     [QueueDepth];
+  // The uops and the other fields of a chunk are kept in two arrays, each
+  // within the flop-array size of synthesis
+  typedef uop_t [UcUopsPerWay-1:0] chunk_uops_t;
+
+  typedef struct packed {
+    ftq_ptr_t                ftq;
+    logic                    first;
+    logic                    last;
+    uc_count_t               count;
+    logic [UcUopsPerWay-1:0] rom;
+    logic [UcUopsPerWay-1:0] vec_returned;
+    logic                    fault;
+    window_addr_t            window;
+    offset_t                 start;
+    uc_ctx_t                 ctx;
+    logic                    global_page;
+    logic                    ic_valid;
+    ic_ref_t                 ic;
+    logic                    carried;
+    ic_ref_t                 carried_ic;
+    vstate_t                 entry_vstate;
+    parcel_t                 end_parcel;
+    logic                    carry_out;
+    vstate_t                 exit_vstate;
+  } chunk_head_t;
+
+  // The uops go to their own array
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic chunk_head_t head_of(uc_fill_t fill);
+    chunk_head_t head;
+    head.ftq          = fill.ftq;
+    head.first        = fill.first;
+    head.last         = fill.last;
+    head.count        = fill.count;
+    head.rom          = fill.rom;
+    head.vec_returned = fill.vec_returned;
+    head.fault        = fill.fault;
+    head.window       = fill.window;
+    head.start        = fill.start;
+    head.ctx          = fill.ctx;
+    head.global_page  = fill.global_page;
+    head.ic_valid     = fill.ic_valid;
+    head.ic           = fill.ic;
+    head.carried      = fill.carried;
+    head.carried_ic   = fill.carried_ic;
+    head.entry_vstate = fill.entry_vstate;
+    head.end_parcel   = fill.end_parcel;
+    head.carry_out    = fill.carry_out;
+    head.exit_vstate  = fill.exit_vstate;
+    return head;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic uc_fill_t fill_of(chunk_head_t head, chunk_uops_t uops);
+    uc_fill_t fill;
+    fill.ftq          = head.ftq;
+    fill.first        = head.first;
+    fill.last         = head.last;
+    fill.count        = head.count;
+    fill.uops         = uops;
+    fill.rom          = head.rom;
+    fill.vec_returned = head.vec_returned;
+    fill.fault        = head.fault;
+    fill.window       = head.window;
+    fill.start        = head.start;
+    fill.ctx          = head.ctx;
+    fill.global_page  = head.global_page;
+    fill.ic_valid     = head.ic_valid;
+    fill.ic           = head.ic;
+    fill.carried      = head.carried;
+    fill.carried_ic   = head.carried_ic;
+    fill.entry_vstate = head.entry_vstate;
+    fill.end_parcel   = head.end_parcel;
+    fill.carry_out    = head.carry_out;
+    fill.exit_vstate  = head.exit_vstate;
+    return fill;
+  endfunction
+
+  chunk_head_t             queue_q     [QueueDepth];
+  chunk_uops_t             queue_uops_q [QueueDepth];
   logic [QueueDepth-1:0]   queue_bad_q;
   queue_index_t            read_q;
   logic [QueueWidth:0]     count_q;
   logic [QueueWidth:0]     count_d;
   logic                    pop;
   logic [QueueWidth:0]     room;
+  logic                    send_empty;
 
-  assign pop  = (count_q != '0);
+  assign pop  = (count_q != '0) && !send_empty;
   assign room = (QueueWidth + 1)'(QueueDepth) - count_q + (QueueWidth + 1)'(pop);
 
-  // Chunks of the group in order, pushed while the queue has room. A
-  // continuation goes only behind chunks of its own entry that were sent.
-  uc_fill_t               candidate       [Pushes];
-  logic [Pushes-1:0]      candidate_valid;
-  logic [Pushes-1:0]      push;
-  logic [Chunks-1:0]      entry_wanted;
-
+  // A continuation goes only behind chunks of its own entry that were sent
   always_comb begin
-    entry_wanted[0] = entry_valid[0] && (chunk_first[0] || (open_q && (open_ftq_q == entry_ftq[0])));
-    entry_wanted[1] = entry_valid[1];
-    candidate[0]    = chunk[0];
-    candidate[1]    = chunk[1];
-    candidate[2]    = chunk[1];
-    candidate_valid = {1'b0, entry_wanted[1], entry_wanted[0]};
-    if (empty_valid[0] && entry_wanted[0]) begin
-      candidate[0]    = empty_chunk[0];
-      candidate[1]    = chunk[0];
-      candidate_valid = {entry_wanted[1], 2'b11};
-    end else if (empty_valid[1]) begin
-      candidate[1]    = empty_chunk[1];
-      candidate_valid = {1'b1, 1'b1, entry_wanted[0]};
-    end
-  end
-
-  always_comb begin
-    logic [QueueWidth:0] left;
-    left = room;
-    for (int index = 0; index < Pushes; index++) begin
-      push[index] = candidate_valid[index] && (left != '0);
-      if (push[index]) begin
-        left = left - 1'b1;
-      end
-    end
-    if (empty_valid[0] && entry_wanted[0]) begin
-      entry_push = {push[2], push[1]};
-    end else if (empty_valid[1]) begin
-      entry_push = {push[2], push[0]};
-    end else begin
-      entry_push = {push[1], push[0]};
+    entry_push[0] = entry_valid[0] && (chunk_first[0] || (open_q && (open_ftq_q == entry_ftq[0])));
+    entry_push[1] = entry_valid[1];
+    if (room == '0) begin
+      entry_push = '0;
+    end else if (room == (QueueWidth + 1)'(1)) begin
+      entry_push[1] = 1'b0;
     end
   end
 
@@ -412,9 +460,12 @@ module flu_uc_fill_port
     end
   end
 
+  function automatic logic late_hit(ic_ref_t own_ic, logic carried, ic_ref_t carried_ic);
+    return clear_q || (bcast_valid_q && ((own_ic == bcast_q) || (carried && (carried_ic == bcast_q))));
+  endfunction
+
   function automatic logic chunk_hit(ic_ref_t own_ic, logic carried, ic_ref_t carried_ic);
-    return ref_hit(own_ic) || (carried && ref_hit(carried_ic)) || clear_q ||
-        (bcast_valid_q && ((own_ic == bcast_q) || (carried && (carried_ic == bcast_q))));
+    return ref_hit(own_ic) || (carried && ref_hit(carried_ic)) || late_hit(own_ic, carried, carried_ic);
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -430,8 +481,8 @@ module flu_uc_fill_port
           queue_bad_q[entry] <= 1'b1;
         end
       end
-      for (int index = 0; index < Pushes; index++) begin
-        if (push[index]) begin
+      for (int part = 0; part < Chunks; part++) begin
+        if (entry_push[part]) begin
           queue_bad_q[write] <= 1'b0;
           write = queue_add(write, 1);
         end
@@ -446,28 +497,71 @@ module flu_uc_fill_port
   always_ff @(posedge clk_i) begin
     queue_index_t write;
     write = queue_add(read_q, int'(count_q));
-    for (int index = 0; index < Pushes; index++) begin
-      if (push[index]) begin
-        queue_q[write] <= candidate[index];
+    for (int part = 0; part < Chunks; part++) begin
+      if (entry_push[part]) begin
+        queue_q[write]      <= head_of(chunk[part]);
+        queue_uops_q[write] <= chunk[part].uops;
         write = queue_add(write, 1);
       end
     end
   end
 
-  assign count_d = count_q - (QueueWidth + 1)'(pop) + (QueueWidth + 1)'($countones(push));
+  assign count_d = count_q - (QueueWidth + 1)'(pop) + (QueueWidth + 1)'(entry_push[0]) +
+      (QueueWidth + 1)'(entry_push[1]);
 
-  // The registered broadcast also reaches a chunk written in its cycle that
-  // leaves at once
-  logic head_hit;
+  // --------------------------------------------------------------------------
+  // Empty entry
+  // --------------------------------------------------------------------------
 
-  assign head_hit = clear_q || (bcast_valid_q && ((queue_q[read_q].ic == bcast_q) ||
-                                                  (queue_q[read_q].carried && (queue_q[read_q].carried_ic == bcast_q))));
+  // The chunk of an entry without uops waits in its own register, taken
+  // with the carried-in chunk after it, and leaves ahead of the first chunk
+  // of an entry, so that it never comes between the chunks of one entry.
+  // A second one that comes while one waits is not filled.
+  logic     empty_take;
+  logic     empty_pending_q;
+  logic     empty_bad_q;
+  uc_fill_t empty_q;
 
+  assign empty_take = (entry_push[0] && empty_valid[0]) || (entry_push[1] && empty_valid[1]);
+  assign send_empty = empty_pending_q && ((count_q == '0) || queue_q[read_q].first);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_pending_q <= 1'b0;
+      empty_bad_q     <= 1'b0;
+    end else begin
+      if (send_empty) begin
+        empty_pending_q <= 1'b0;
+      end
+      if (empty_pending_q && chunk_hit(empty_q.ic, 1'b0, '0)) begin
+        empty_bad_q <= 1'b1;
+      end
+      if (empty_take && (!empty_pending_q || send_empty)) begin
+        empty_pending_q <= 1'b1;
+        empty_bad_q     <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (empty_take && (!empty_pending_q || send_empty)) begin
+      empty_q <= (entry_push[0] && empty_valid[0]) ? empty_chunk[0] : empty_chunk[1];
+    end
+  end
+
+  // Output, with the registered broadcast for a chunk that leaves in the
+  // cycle after it was written
   always_comb begin
-    fill_valid_o = pop;
-    fill_o       = queue_q[read_q];
-    if (queue_bad_q[read_q] || head_hit) begin
+    fill_valid_o = pop || send_empty;
+    fill_o       = fill_of(queue_q[read_q], queue_uops_q[read_q]);
+    if (queue_bad_q[read_q] || late_hit(queue_q[read_q].ic, queue_q[read_q].carried, queue_q[read_q].carried_ic)) begin
       fill_o.fault = 1'b1;
+    end
+    if (send_empty) begin
+      fill_o = empty_q;
+      if (empty_bad_q || late_hit(empty_q.ic, 1'b0, '0)) begin
+        fill_o.fault = 1'b1;
+      end
     end
   end
 
@@ -512,8 +606,9 @@ module flu_uc_fill_port
   `FLU_ASSERT(QueueInDepth_A, count_q <= (QueueWidth + 1)'(QueueDepth))
   `FLU_ASSERT(FillHasUops_A, fill_valid_o |-> ((fill_o.count != '0) || fill_o.carry_out))
   `FLU_COVER(TwoChunks_C, entry_push == 2'b11)
-  `FLU_COVER(EmptyChunk_C, (empty_valid != '0) && (push != '0))
-  `FLU_COVER(CarriedChunk_C, push[0] && candidate[0].carried)
+  `FLU_COVER(EmptyChunk_C, send_empty)
+  `FLU_COVER(EmptyDropped_C, empty_take && empty_pending_q && !send_empty)
+  `FLU_COVER(CarriedChunk_C, fill_valid_o && fill_o.carried)
   `FLU_COVER(ChunkDropped_C, (entry_valid != '0) && (entry_push != entry_valid))
 
 endmodule
