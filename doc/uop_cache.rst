@@ -501,13 +501,16 @@ from its fetch response and clears it when a broadcast names it (P10). It
 forms a chunk for the entry in slot 0 of each legacy group and one for the
 entry that starts after it, and holds them in a four-chunk queue, whose
 chunks are also marked by broadcasts of their own or carried reference,
-fence.i and sfence.vma while they wait. An entry whose first uop has offset
+fence.i and sfence.vma while they wait. A chunk written in the cycle of a
+broadcast is compared with the registered broadcast in the next cycle. An entry whose first uop has offset
 -1 is filled with start -1, ``carried`` set and the (set, way) of the
 entry before it as ``carried_ic``. An entry that the aligner reported with
 a carry-out ends on the uop before parcel 15 and is filled with
 ``carry_out`` set. An entry that was fetched from parcel 15 and reported
 with a carry-out has no uops, and its chunk (no uops, start and end 15) is
-formed in the cycle of the carried-in entry's first chunk, ahead of it.
+formed in the cycle of the carried-in entry's first chunk. It waits in a
+register of its own and is sent ahead of the next first chunk, so that it
+never comes between the chunks of one entry.
 When the carried half came with a redirect from the next line, the fill
 needs that read to have used the line of the next entry with no broadcast
 of it in between. The fill former drops the fill of an entry that is a
