@@ -506,7 +506,7 @@ module tb_ftq_path;
     // Uop-cache deliveries
     for (int k = 0; k < int'(req_take); k++) begin
       if (trim_wait && head_pair && (s_req[k].ftq == head_target) &&
-          ((s_req[k].start != UcCarriedStart) || (s_req[k].window != window_addr_t'(head_target.idx)))) begin
+          ((s_req[k].start != UcCarriedStart) || (s_req[k].window != window_addr_t'(restart_tail.idx) + 1'b1))) begin
         fail($sformatf("carried-in window %0d of a restart pair requested with start %0d", head_target.idx,
                        s_req[k].start));
       end
