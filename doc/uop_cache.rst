@@ -494,7 +494,8 @@ The legacy path then fetches the rest of the entry from that parcel, so
 that the first uops of the target still arrive in 5 cycles.
 A switch from the legacy path to the uop cache is refused at an entry whose
 lookup set ``carried``, because the aligner reports the carry-out of the
-entry before it only with the window of that entry.
+entry before it only with the window of that entry, and at an entry after
+one that starts in parcel 15, which may hold no uop.
 
 The fill former keeps the I-cache (set, way) of every FTQ entry's window
 from its fetch response and clears it when a broadcast names it (P10). It
@@ -502,9 +503,11 @@ forms a chunk for the entry in slot 0 of each legacy group and one for the
 entry that starts after it, and holds them in a four-chunk queue, whose
 chunks are also marked by broadcasts of their own or carried reference,
 fence.i and sfence.vma while they wait. A chunk written in the cycle of a
-broadcast is compared with the registered broadcast in the next cycle. An entry whose first uop has offset
--1 is filled with start -1, ``carried`` set and the (set, way) of the
-entry before it as ``carried_ic``. An entry that the aligner reported with
+broadcast is compared with the registered broadcast in the next cycle.
+
+An entry whose first uop has offset -1 is filled with start -1,
+``carried`` set and the (set, way) of the entry before it as
+``carried_ic``. An entry that the aligner reported with
 a carry-out ends on the uop before parcel 15 and is filled with
 ``carry_out`` set. An entry that was fetched from parcel 15 and reported
 with a carry-out has no uops, and its chunk (no uops, start and end 15) is
@@ -651,7 +654,7 @@ over the others.
   pass.
 * A restart target in parcel 15 is always requested with the carried-in
   next window. When the target is a 16-bit instruction, that second
-  request fails and the target is delivered by the legacy path.
+  request fails, and the legacy path takes over at the next window.
 * A split restart target is the only entry that two paths deliver. Its
   legacy part is not filled.
 * A cycle reads at most three ways and a beat holds at most three entries,
