@@ -198,9 +198,11 @@ module flu_ftq
 
   ftq_count_t    used;
   logic          alloc_space;
+  ftq_live_t     live;
 
   assign used        = ftq_distance(head_q, tail_q);
   assign alloc_space = (used <= ftq_count_t'(AllocLimit));
+  assign live        = ftq_live_mask(head_q, tail_q);
 
   // --------------------------------------------------------------------------
   // Port handshakes
@@ -337,10 +339,12 @@ module flu_ftq
   logic                    src_decode;
   logic                    restart_take;
   logic                    flush_back;
+  logic [UpdatePorts-1:0]  override_rank;
   logic [UpdatePorts-1:0]  override_pick;
   logic                    override_any;
   ftq_ptr_t                override_tail  [UpdatePorts];
   ftq_ptr_t                restart_tail;
+  ftq_ptr_t                restart_next;
   vaddr_t                  restart_pc;
   logic                    restart_noncanonical;
   vaddr_t                  resolve_return;
@@ -362,6 +366,7 @@ module flu_ftq
     .update_i               (update_data),
     .head_i                 (head_q),
     .tail_i                 (tail_q),
+    .live_i                 (live),
     .tail_next_i            (tail_d),
     .retire_step_i          (retire_step),
     .decode_tail_i          (decode_tail),
@@ -374,8 +379,10 @@ module flu_ftq
     .restart_take_o         (restart_take),
     .flush_back_o           (flush_back),
     .restart_tail_o         (restart_tail),
+    .restart_next_o         (restart_next),
     .restart_pc_o           (restart_pc),
     .restart_noncanonical_o (restart_noncanonical),
+    .override_rank_o        (override_rank),
     .override_pick_o        (override_pick),
     .override_any_o         (override_any),
     .override_tail_o        (override_tail),
@@ -406,7 +413,7 @@ module flu_ftq
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .head_i           (head_q),
-    .tail_i           (tail_q),
+    .live_i           (live),
     .fetch_flush_i    (fetch_flush_o),
     .legacy_flush_i   (legacy_flush_o),
     .lb_hold_i        (lb_hold),
@@ -439,7 +446,7 @@ module flu_ftq
   // --------------------------------------------------------------------------
 
   logic      retire_take;
-  ftq_ptr_t  override_pick_tail;
+  ftq_ptr_t  override_rank_tail;
 
   flu_ftq_tail u_tail (
     .clk_i                (clk_i),
@@ -463,9 +470,9 @@ module flu_ftq
     .restart_take_i       (restart_take),
     .restart_tail_i       (restart_tail),
     .override_any_i       (override_any),
-    .override_pick_i      (override_pick),
+    .override_rank_i      (override_rank),
     .override_tail_i      (override_tail),
-    .override_pick_tail_o (override_pick_tail),
+    .override_rank_tail_o (override_rank_tail),
     .decode_tail_o        (decode_tail),
     .bp_alloc_valid_i     (bp_alloc_valid_i),
     .bp_alloc_ready_o     (bp_alloc_ready_o),
@@ -493,7 +500,7 @@ module flu_ftq
     .decode_tail_i        (decode_tail),
     .override_pick_i      (override_pick),
     .override_tail_i      (override_tail),
-    .override_pick_tail_i (override_pick_tail),
+    .override_pick_tail_i (override_rank_tail),
     .head_step_o          (head_step),
     .head_next_o          (head_d),
     .train_flags_i        (train_flags),
@@ -570,7 +577,8 @@ module flu_ftq
     .tail_i                 (tail_q),
     .restart_i              (restart_take),
     .restart_tail_i         (restart_tail),
-    .cut_i                  (override_pick),
+    .restart_next_i         (restart_next),
+    .cut_i                  (override_rank),
     .cut_tail_i             (override_tail),
     .restart_pc_i           (restart_pc),
     .restart_noncanonical_i (restart_noncanonical),
@@ -625,7 +633,7 @@ module flu_ftq
     .restart_suppress_i    (redirect_fire && (redirect_i.kind == RDR_FUSE_SUPPRESS)),
     .restart_back_i        (flush_back && !restart_noncanonical),
     .cut_i                 (override_any),
-    .cut_tail_i            (override_pick_tail),
+    .cut_tail_i            (override_rank_tail),
     .info_ptr_o            (path_info_ptr),
     .info_i                (path_info),
     .fetch_ptr_i           (fetch_ptr),

@@ -14,7 +14,7 @@ module flu_ftq_cut
   // Queue state
   // --------------------------------------------------------------------------
   input  ftq_ptr_t                     head_i,
-  input  ftq_ptr_t                     tail_i,
+  input  ftq_live_t                    live_i,
   input  fetch_flush_t                 fetch_flush_i,
   input  logic                         legacy_flush_i,
   input  logic                         lb_hold_i,
@@ -108,8 +108,7 @@ module flu_ftq_cut
 
   always_comb begin
     for (int port = 0; port < UpdatePorts; port++) begin
-      update_take_o[port] = ftq_in_range(update_i[port].ftq, head_i, tail_i)
-                            && update_below_cut(update_i[port].ftq);
+      update_take_o[port] = live_i[update_i[port].ftq] && update_below_cut(update_i[port].ftq);
     end
   end
 
@@ -167,19 +166,19 @@ module flu_ftq_cut
     for (int k = 0; k < DecodeWidth; k++) begin
       branch_take[k] = dec_cf_valid_i[k] && !decode_quiet
                        && !redirect_fire_i
-                       && ftq_in_range(dec_cf_i[k].ftq, head_i, tail_i);
+                       && live_i[dec_cf_i[k].ftq];
     end
   end
 
   assign branch_take_o = branch_take;
-  assign seq_take_o    = seq_ckpt_valid_i && ftq_in_range(seq_ckpt_ftq_i, head_i, tail_i);
+  assign seq_take_o    = seq_ckpt_valid_i && live_i[seq_ckpt_ftq_i];
 
   // Trap, fence.i and sfence.vma entries free without training
   assign untrain_valid_o = redirect_fire_i && redirect_i.ftq_valid
                            && ((redirect_i.kind == RDR_TRAP)
                                || (redirect_i.kind == RDR_FENCE_I)
                                || (redirect_i.kind == RDR_SFENCE_VMA))
-                           && ftq_in_range(redirect_i.ftq, head_i, tail_i);
+                           && live_i[redirect_i.ftq];
 
   // Fields the cuts do not use
   logic unused_fields;

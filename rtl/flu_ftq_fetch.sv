@@ -28,6 +28,7 @@ module flu_ftq_fetch
   input  ftq_ptr_t                     tail_i,
   input  logic                         restart_i,
   input  ftq_ptr_t                     restart_tail_i,
+  input  ftq_ptr_t                     restart_next_i,
   input  logic [UpdatePorts-1:0]       cut_i,
   input  ftq_ptr_t                     cut_tail_i          [UpdatePorts],
   input  vaddr_t                       restart_pc_i,
@@ -85,14 +86,15 @@ module flu_ftq_fetch
 
   logic        fetch_free;
   logic        prefetch_free;
+  logic        prefetch_ahead;
   ftq_ptr_t    prefetch_ptr;
 
   assign fetch_free    = !fetch_valid_q || fetch_req_ready_i;
   assign prefetch_free = !prefetch_valid_q || prefetch_ready_i;
 
   // A prefetch pointer left behind the fetch pointer restarts from it
-  assign prefetch_ptr  = (ftq_distance(fetch_q, prefetch_q) <= ftq_distance(fetch_q, tail_i))
-                         ? prefetch_q : fetch_q;
+  assign prefetch_ahead = (ftq_distance(fetch_q, prefetch_q) <= ftq_distance(fetch_q, tail_i));
+  assign prefetch_ptr   = prefetch_ahead ? prefetch_q : fetch_q;
 
   assign fetch_ptr_o    = fetch_q;
   assign prefetch_ptr_o = prefetch_ptr;
@@ -165,6 +167,10 @@ module flu_ftq_fetch
 
   logic        step_valid;
   logic        step_req;
+  logic        fetch_live;
+  ftq_ptr_t    fetch_inc;
+  logic        prefetch_live;
+  ftq_ptr_t    prefetch_inc;
   logic        prefetch_step_valid;
   ftq_ptr_t    prefetch_step;
   ftq_ptr_t    step_ftq;
@@ -178,20 +184,31 @@ module flu_ftq_fetch
   // Next entry in order without the allocation bypass, which a cut never
   // meets because the queue refuses allocation in its cycle
   always_comb begin
-    step_req   = fetch_free && allow_i && ftq_before(fetch_q, tail_i, head_i);
+    fetch_live = ftq_before(fetch_q, tail_i, head_i);
+    step_req   = fetch_free && allow_i && fetch_live;
     step_valid = fetch_free ? step_req : fetch_valid_q;
     step_ftq   = fetch_free ? fetch_q : fetch_req_q.ftq;
-    step_fetch = step_req ? ftq_inc(fetch_q, One) : fetch_q;
+    fetch_inc  = ftq_inc(fetch_q, One);
+    step_fetch = step_req ? fetch_inc : fetch_q;
   end
 
+  // Both candidates of the prefetch pointer are stepped in parallel with the
+  // compare that picks one
   always_comb begin
+    prefetch_live       = ftq_before(prefetch_q, tail_i, head_i);
+    prefetch_inc        = ftq_inc(prefetch_q, One);
     prefetch_step_valid = prefetch_valid_q;
     prefetch_step       = prefetch_q;
     prefetch_pc_d       = prefetch_pc_q;
     if (prefetch_free) begin
-      prefetch_step_valid = ftq_before(prefetch_ptr, tail_i, head_i);
-      prefetch_step       = prefetch_step_valid ? ftq_inc(prefetch_ptr, One) : prefetch_ptr;
-      prefetch_pc_d       = prefetch_pc_i;
+      if (prefetch_ahead) begin
+        prefetch_step_valid = prefetch_live;
+        prefetch_step       = prefetch_live ? prefetch_inc : prefetch_q;
+      end else begin
+        prefetch_step_valid = fetch_live;
+        prefetch_step       = fetch_live ? fetch_inc : fetch_q;
+      end
+      prefetch_pc_d = prefetch_pc_i;
 
       // An entry past the hole is passed over, because its 48 bits name
       // another page
@@ -200,16 +217,48 @@ module flu_ftq_fetch
   end
 
   // Each cut's effect on the requests is formed in parallel, and the one-hot
-  // cut selects it late
+  // cut selects it late. The fetch pointer after a cut is formed for both
+  // outcomes of the step, because the path choice's fetch allow arrives
+  // after the cuts.
   logic      [UpdatePorts-1:0] cut_keeps;
+  logic      [UpdatePorts-1:0] cut_below_fetch;
+  logic      [UpdatePorts-1:0] cut_below_fetch_inc;
+  logic      [UpdatePorts-1:0] cut_below_prefetch;
+  logic      [UpdatePorts-1:0] cut_below_prefetch_inc;
   logic      [UpdatePorts-1:0] cut_drops_prefetch;
+  logic      [UpdatePorts-1:0] cut_below_follow;
+  logic      [UpdatePorts-1:0] cut_below_resume;
   ftq_ptr_t                    cut_fetches [UpdatePorts];
+  ftq_ptr_t                    cut_holds   [UpdatePorts];
+  ftq_ptr_t                    cut_steps   [UpdatePorts];
+  logic                        cut_follow;
+  logic                        cut_resume;
 
   for (genvar port = 0; port < UpdatePorts; port++) begin : g_cut
-    assign cut_keeps[port]          = ftq_before(step_ftq, cut_tail_i[port], head_i);
-    assign cut_fetches[port]        = ftq_before(cut_tail_i[port], step_fetch, head_i)
-                                      ? cut_tail_i[port] : step_fetch;
-    assign cut_drops_prefetch[port] = ftq_before(cut_tail_i[port], prefetch_step, head_i);
+    assign cut_keeps[port]              = ftq_before(step_ftq, cut_tail_i[port], head_i);
+    assign cut_below_fetch[port]        = ftq_before(cut_tail_i[port], fetch_q, head_i);
+    assign cut_below_fetch_inc[port]    = ftq_before(cut_tail_i[port], fetch_inc, head_i);
+    assign cut_below_prefetch[port]     = ftq_before(cut_tail_i[port], prefetch_q, head_i);
+    assign cut_below_prefetch_inc[port] = ftq_before(cut_tail_i[port], prefetch_inc, head_i);
+    assign cut_below_follow[port]       = ftq_before(cut_tail_i[port], follow_ptr_i, head_i);
+    assign cut_below_resume[port]       = ftq_before(cut_tail_i[port], resume_ptr_i, head_i);
+
+    assign cut_holds[port]   = cut_below_fetch[port] ? cut_tail_i[port] : fetch_q;
+    assign cut_steps[port]   = cut_below_fetch_inc[port] ? cut_tail_i[port] : fetch_inc;
+    assign cut_fetches[port] = step_req ? cut_steps[port] : cut_holds[port];
+
+    // Same choice as the prefetch step
+    always_comb begin
+      if (!prefetch_free) begin
+        cut_drops_prefetch[port] = cut_below_prefetch[port];
+      end else if (prefetch_ahead) begin
+        cut_drops_prefetch[port] = prefetch_live ? cut_below_prefetch_inc[port] :
+                                                   cut_below_prefetch[port];
+      end else begin
+        cut_drops_prefetch[port] = fetch_live ? cut_below_fetch_inc[port] :
+                                                cut_below_fetch[port];
+      end
+    end
   end
 
   always_comb begin
@@ -222,6 +271,8 @@ module flu_ftq_fetch
     cut_any      = |cut_i;
     cut_keep     = |(cut_i & cut_keeps);
     cut_prefetch = |(cut_i & cut_drops_prefetch);
+    cut_follow   = |(cut_i & cut_below_follow);
+    cut_resume   = |(cut_i & cut_below_resume);
   end
 
   always_comb begin
@@ -239,7 +290,7 @@ module flu_ftq_fetch
         fetch_valid_d            = 1'b1;
         fetch_req_d.pc           = alloc_pc_i;
         fetch_req_d.noncanonical = hole_next_q;
-        fetch_d                  = ftq_inc(fetch_q, One);
+        fetch_d                  = fetch_inc;
       end
     end
 
@@ -251,20 +302,18 @@ module flu_ftq_fetch
       fetch_req_d.pc           = restart_pc_i;
       fetch_req_d.redirect     = 1'b1;
       fetch_req_d.noncanonical = restart_noncanonical_i;
-      fetch_d                  = ftq_inc(restart_tail_i, One);
+      fetch_d                  = restart_next_i;
 
     // While the uop cache delivers, the pointer follows its requests so that
     // it never falls behind the head
     end else if (follow_i) begin
       fetch_valid_d = 1'b0;
-      fetch_d       = (cut_any && ftq_before(cut_tail, follow_ptr_i, head_i)) ? cut_tail :
-                                                                                  follow_ptr_i;
+      fetch_d       = cut_follow ? cut_tail : follow_ptr_i;
 
     // The legacy path takes over from an entry that the uop cache left
     end else if (resume_i) begin
       fetch_valid_d = 1'b0;
-      fetch_d       = (cut_any && ftq_before(cut_tail, resume_ptr_i, head_i)) ? cut_tail :
-                                                                                  resume_ptr_i;
+      fetch_d       = cut_resume ? cut_tail : resume_ptr_i;
 
     // Truncation withdraws requests for dropped entries
     end else if (cut_any) begin
@@ -278,7 +327,7 @@ module flu_ftq_fetch
     prefetch_d       = prefetch_step;
     if (restart_i) begin
       prefetch_valid_d = 1'b0;
-      prefetch_d       = ftq_inc(restart_tail_i, One);
+      prefetch_d       = restart_next_i;
     end else if (cut_prefetch) begin
       prefetch_valid_d = 1'b0;
       prefetch_d       = cut_tail;
@@ -331,6 +380,11 @@ module flu_ftq_fetch
   `FLU_ASSERT(FetchNotPastTail_A,
               ftq_distance(head_i, fetch_q) <= (ftq_distance(head_i, tail_i) + One))
   `FLU_ASSERT(CutWithoutAlloc_A, cut_any |-> !alloc_i)
+  `FLU_ASSERT(CutFetch_A,
+              cut_any |-> (cut_fetch == (ftq_before(cut_tail, step_fetch, head_i) ? cut_tail :
+                                                                                   step_fetch)))
+  `FLU_ASSERT(CutPrefetch_A,
+              cut_prefetch == (cut_any && ftq_before(cut_tail, prefetch_step, head_i)))
   `FLU_ASSERT(ResumeIdle_A, (resume_i || follow_i) |-> !fetch_valid_q)
   `FLU_ASSERT(CutOneHot_A, $onehot0(cut_i))
   `FLU_ASSERT(RestartRequest_A,

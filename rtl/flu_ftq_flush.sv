@@ -29,6 +29,7 @@ module flu_ftq_flush
   // --------------------------------------------------------------------------
   input  ftq_ptr_t                     head_i,
   input  ftq_ptr_t                     tail_i,
+  input  ftq_live_t                    live_i,
   input  ftq_ptr_t                     tail_next_i,
   input  ftq_ptr_t                     retire_step_i,
   input  ftq_ptr_t                     decode_tail_i,
@@ -45,8 +46,10 @@ module flu_ftq_flush
   output logic                         restart_take_o,
   output logic                         flush_back_o,
   output ftq_ptr_t                     restart_tail_o,
+  output ftq_ptr_t                     restart_next_o,
   output vaddr_t                       restart_pc_o,
   output logic                         restart_noncanonical_o,
+  output logic [UpdatePorts-1:0]       override_rank_o,
   output logic [UpdatePorts-1:0]       override_pick_o,
   output logic                         override_any_o,
   output ftq_ptr_t                     override_tail_o     [UpdatePorts],
@@ -76,6 +79,7 @@ module flu_ftq_flush
 `include "flu_assert.svh"
 
   localparam logic [FtqIdxWidth:0] One = (FtqIdxWidth + 1)'(1);
+  localparam logic [FtqIdxWidth:0] Two = (FtqIdxWidth + 1)'(2);
 
   // --------------------------------------------------------------------------
   // Flush select
@@ -89,15 +93,15 @@ module flu_ftq_flush
   logic                    restart_take;
   logic                    flush_back;
   logic [UpdatePorts-1:0]  override_live;
+  logic [UpdatePorts-1:0]  override_rank;
   logic [UpdatePorts-1:0]  override_pick;
   logic                    override_any;
   ftq_ptr_t                override_tail  [UpdatePorts];
   ftq_ptr_t                restart_tail;
 
   assign resolve_cut = resolve_fire_i && (resolve_i.kind == RES_MISPREDICT)
-                       && ftq_in_range(resolve_i.ftq, head_i, tail_i);
-  assign decode_cut  = dec_redirect_valid_i && !decode_quiet_i
-                       && ftq_in_range(dec_redirect_i.ftq, head_i, tail_i);
+                       && live_i[resolve_i.ftq];
+  assign decode_cut  = dec_redirect_valid_i && !decode_quiet_i && live_i[dec_redirect_i.ftq];
 
   // Back-end and decode sources
   assign src_redirect = redirect_fire_i;
@@ -108,24 +112,27 @@ module flu_ftq_flush
 
   // The predictor's overrides arrive last, so each one's new tail and its
   // effects are formed in parallel and a one-hot pick selects them at the end.
-  // BP2 wins over BP1, and the BP2 windows in order.
+  // BP2 wins over BP1, and the BP2 windows in order. The rank leaves out the
+  // back-end and decode sources, for the fetch requests, where a restart
+  // wins anyway.
   for (genvar port = 0; port < UpdatePorts; port++) begin : g_override
     assign override_live[port] = update_valid_i[port] && update_i[port].overrides
-                                 && ftq_in_range(update_i[port].ftq, head_i, tail_i);
+                                 && live_i[update_i[port].ftq];
     assign override_tail[port] = ftq_inc(update_i[port].ftq, One);
   end
 
   always_comb begin
     logic earlier;
-    earlier = restart_take;
+    earlier = 1'b0;
     for (int port = 1; port < UpdatePorts; port++) begin
-      override_pick[port] = override_live[port] && !earlier;
+      override_rank[port] = override_live[port] && !earlier;
       earlier             = earlier || override_live[port];
     end
-    override_pick[0] = override_live[0] && !earlier;
+    override_rank[0] = override_live[0] && !earlier;
   end
 
-  assign override_any = |override_pick;
+  assign override_pick = override_rank & {UpdatePorts{!restart_take}};
+  assign override_any  = |override_pick;
 
   assign resolve_cut_o   = resolve_cut;
   assign decode_cut_o    = decode_cut;
@@ -133,6 +140,7 @@ module flu_ftq_flush
   assign src_decode_o    = src_decode;
   assign restart_take_o  = restart_take;
   assign flush_back_o    = flush_back;
+  assign override_rank_o = override_rank;
   assign override_pick_o = override_pick;
   assign override_any_o  = override_any;
   assign override_tail_o = override_tail;
@@ -141,7 +149,9 @@ module flu_ftq_flush
   // Restart target
   // --------------------------------------------------------------------------
 
-  ftq_ptr_t    ckpt_ptr;
+  ftq_slot_t   ckpt_slot;
+  ftq_slot_t   youngest;
+  ftq_ptr_t    restart_next;
   vaddr_t      restart_pc;
   logic        restart_noncanonical;
   logic        ckpt_live;
@@ -161,19 +171,27 @@ module flu_ftq_flush
 
   // A trap that names no entry restarts from the youngest entry's history.
   // The restart fields leave out the predictor's overrides, which never
-  // restart and arrive late.
+  // restart and arrive late. Each source's pointers and liveness are formed
+  // before the select.
+  assign youngest = tail_i.idx - ftq_slot_t'(1);
+
   always_comb begin
     if (redirect_fire_i) begin
-      ckpt_ptr     = redirect_i.ftq_valid ? redirect_i.ftq : ftq_inc(tail_i, '1);
+      ckpt_slot    = redirect_i.ftq_valid ? redirect_i.ftq.idx : youngest;
+      ckpt_live    = redirect_i.ftq_valid ? live_i[redirect_i.ftq] : (tail_i != head_i);
       restart_tail = retire_step_i;
+      restart_next = ftq_inc(retire_step_i, One);
     end else if (resolve_cut) begin
-      ckpt_ptr     = resolve_i.ftq;
+      ckpt_slot    = resolve_i.ftq.idx;
+      ckpt_live    = 1'b1;
       restart_tail = ftq_inc(resolve_i.ftq, One);
+      restart_next = ftq_inc(resolve_i.ftq, Two);
     end else begin
-      ckpt_ptr     = dec_redirect_i.ftq;
+      ckpt_slot    = dec_redirect_i.ftq.idx;
+      ckpt_live    = live_i[dec_redirect_i.ftq];
       restart_tail = decode_tail_i;
+      restart_next = ftq_inc(dec_redirect_i.ftq, Two);
     end
-    ckpt_live = ftq_in_range(ckpt_ptr, head_i, tail_i);
   end
 
   always_comb begin
@@ -229,8 +247,9 @@ module flu_ftq_flush
     return pc == {1'b1, (VaWidth - 1)'(0)};
   endfunction
 
-  assign ckpt_ftq_o             = ckpt_ptr.idx;
+  assign ckpt_ftq_o             = ckpt_slot;
   assign restart_tail_o         = restart_tail;
+  assign restart_next_o         = restart_next;
   assign restart_pc_o           = restart_pc;
   assign restart_noncanonical_o = restart_noncanonical;
 
@@ -356,6 +375,15 @@ module flu_ftq_flush
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+
+  // Live mask against the pointer order
+  `FLU_ASSERT(LiveResolve_A,
+              resolve_fire_i
+              |-> (live_i[resolve_i.ftq] == ftq_in_range(resolve_i.ftq, head_i, tail_i)))
+  `FLU_ASSERT(LiveDecode_A,
+              dec_redirect_valid_i
+              |-> (live_i[dec_redirect_i.ftq] == ftq_in_range(dec_redirect_i.ftq, head_i, tail_i)))
+  `FLU_ASSERT(RestartNext_A, restart_take |-> (restart_next == ftq_inc(restart_tail, One)))
 
   // Flush outputs
   `FLU_ASSERT(RestoreWithFlush_A, restore_valid_o == flush_all_o)

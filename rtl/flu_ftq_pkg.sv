@@ -17,6 +17,7 @@ package flu_ftq_pkg;
   typedef logic [FtqDepth-1:0]    ftq_mask_t;
   typedef logic [FtqIdxWidth:0]   ftq_count_t;
   typedef logic [FtqIdxWidth-1:0] ftq_slot_t;
+  typedef logic [2*FtqDepth-1:0]  ftq_live_t;
 
   // --------------------------------------------------------------------------
   // Entry fields
@@ -89,6 +90,22 @@ package flu_ftq_pkg;
       below_tail[i] = (i < int'(tail.idx));
     end
     return (head.wrap == tail.wrap) ? (from_head & below_tail) : (from_head | below_tail);
+  endfunction
+
+  // Live pointers from head up to but not including tail, one bit per value
+  // of the whole pointer. It is formed from registered pointers, so that a
+  // late pointer only indexes it.
+  function automatic ftq_live_t ftq_live_mask(ftq_ptr_t head, ftq_ptr_t tail);
+    ftq_mask_t range;
+    ftq_live_t live;
+    logic      wrap;
+    range = ftq_range_mask(head, tail);
+    for (int i = 0; i < FtqDepth; i++) begin
+      wrap               = (i >= int'(head.idx)) ? head.wrap : !head.wrap;
+      live[i]            = range[i] && !wrap;
+      live[FtqDepth + i] = range[i] && wrap;
+    end
+    return live;
   endfunction
 
   function automatic ftq_mask_t ftq_onehot(logic valid, ftq_slot_t slot);

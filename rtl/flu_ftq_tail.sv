@@ -40,9 +40,9 @@ module flu_ftq_tail
   input  logic                         restart_take_i,
   input  ftq_ptr_t                     restart_tail_i,
   input  logic                         override_any_i,
-  input  logic [UpdatePorts-1:0]       override_pick_i,
+  input  logic [UpdatePorts-1:0]       override_rank_i,
   input  ftq_ptr_t                     override_tail_i     [UpdatePorts],
-  output ftq_ptr_t                     override_pick_tail_o,
+  output ftq_ptr_t                     override_rank_tail_o,
   output ftq_ptr_t                     decode_tail_o,
 
   // --------------------------------------------------------------------------
@@ -107,8 +107,8 @@ module flu_ftq_tail
   ftq_ptr_t  decode_tail;
   ftq_ptr_t  decode_retire;
   ftq_ptr_t  override_retire [UpdatePorts];
-  ftq_ptr_t  override_pick_tail;
-  ftq_ptr_t  override_pick_retire;
+  ftq_ptr_t  override_rank_tail;
+  ftq_ptr_t  override_rank_retire;
 
   assign retire_take = retire_fire_i && ftq_in_range(retire_ftq_i, retire_i, tail_i);
   assign retire_step = retire_take ? ftq_inc(retire_ftq_i, One) : retire_i;
@@ -125,13 +125,15 @@ module flu_ftq_tail
                                    ? override_tail_i[port] : retire_step;
   end
 
+  // The rank selects the override's pointers without waiting for the
+  // back-end and decode sources, which win before them in every use
   always_comb begin
-    override_pick_tail   = '0;
-    override_pick_retire = '0;
+    override_rank_tail   = '0;
+    override_rank_retire = '0;
     for (int port = 0; port < UpdatePorts; port++) begin
-      override_pick_tail   = override_pick_tail | ({$bits(ftq_ptr_t){override_pick_i[port]}}
+      override_rank_tail   = override_rank_tail | ({$bits(ftq_ptr_t){override_rank_i[port]}}
                                                    & override_tail_i[port]);
-      override_pick_retire = override_pick_retire | ({$bits(ftq_ptr_t){override_pick_i[port]}}
+      override_rank_retire = override_rank_retire | ({$bits(ftq_ptr_t){override_rank_i[port]}}
                                                      & override_retire[port]);
     end
   end
@@ -141,7 +143,7 @@ module flu_ftq_tail
     if (restart_take_i) begin
       tail_d = restart_tail_i;
     end else if (override_any_i) begin
-      tail_d = override_pick_tail;
+      tail_d = override_rank_tail;
     end else if (override_block) begin
       tail_d = tail_i;
     end else if (alloc_room) begin
@@ -153,7 +155,7 @@ module flu_ftq_tail
     if (src_decode_i) begin
       retire_d = decode_retire;
     end else if (override_any_i) begin
-      retire_d = override_pick_retire;
+      retire_d = override_rank_retire;
     end else begin
       retire_d = retire_step;
     end
@@ -162,7 +164,7 @@ module flu_ftq_tail
   assign retire_take_o        = retire_take;
   assign retire_step_o        = retire_step;
   assign decode_tail_o        = decode_tail;
-  assign override_pick_tail_o = override_pick_tail;
+  assign override_rank_tail_o = override_rank_tail;
   assign tail_next_o          = tail_d;
   assign retire_next_o        = retire_d;
 
