@@ -100,6 +100,15 @@ Pointer order is always taken as the distance from the head. The package
 function ``ftq_older`` cannot order two pointers a whole depth apart, which
 head and tail are when the queue is full.
 
+Pointers from the ports arrive late in the cycle, so the queue orders them
+by compares and never subtracts the head from them. A port pointer is live
+when, read as a 7-bit number, it is at or above the head and below the
+tail, or either of the two when the tail has wrapped below the head. The
+wrap of the tail is found from the registered pointers. Two port pointers
+are ordered by comparing each one with the head and then with each other,
+where a pointer below the head ranks above every pointer at or past it.
+Both give the same result as the distance from the head.
+
 4 Operation
 ===========
 
@@ -119,10 +128,11 @@ because the valid bits wait for the overrides. Only the tail decides which
 of them become live.
 
 A BP1 update rewrites the prediction, checkpoint and meta of its entry. A
-BP2 update does the same and sets ``final``. The slot and data select of
-each update port are decoded from its pointer and from the cuts of the
-cycle, and the port's valid bit gates only the final write enable, because
-the predictor's valid bits and overrides arrive late in the cycle. An overriding update also
+BP2 update does the same and sets ``final``. The data of each slot is
+selected by the pointers and valid bits of the update ports alone, because
+valid updates name distinct entries. Whether an update is taken depends on
+its liveness and on the cuts of the cycle, and it gates only the write
+enable. An overriding update also
 truncates the queue after its entry (section 5). The aligner and the output
 stage see ``final_end`` = 1 only for a live entry whose final flag is set.
 The check uses the whole pointer, because a stale pointer can name the slot
@@ -174,6 +184,12 @@ fetch pointer, one per transfer, and passes over entries with the hole flag
 set. A truncation withdraws a fetch or prefetch request for a dropped entry
 without a transfer. A back-end or decode flush replaces the fetch request
 with the restart request and withdraws the prefetch request.
+
+The path choice's fetch allow and the overrides arrive late. The fetch
+pointer after a truncation is therefore formed for each update port and for
+both outcomes of the fetch step, the prefetch step for both the prefetch and
+the fetch pointer, and the pointer after a restart for each flush source,
+and the late signals select among them.
 
 4.3 Retire and training
 -----------------------
@@ -265,6 +281,11 @@ tail of every update port, its clamp of the retire and head pointers and
 its truncation of the fetch and prefetch requests are therefore formed in
 parallel, and a one-hot pick of the winning override selects them at the
 end. The back-end and decode sources are selected without the overrides.
+The pick is formed in two steps. A rank orders the live overrides among
+themselves, and a back-end or decode flush then clears it. The new tail,
+the retire clamp, the request truncation and the cut of the path choice
+are selected by the rank, because a back-end or decode flush takes
+precedence over them wherever they are used.
 
 ``restore_vstate_o`` and ``restore_sp_delta_o`` echo the redirect's or the
 resolution's ``vstate`` and ``sp_delta``. ``context_o`` takes ``priv``,
@@ -312,8 +333,10 @@ length. Its last parcel is ``offset + len32``, which is 0 for a 32-bit
 transfer at offset -1. The
 entry takes this end, ``taken``, ``cf`` and bits [47:0] of ``target``, and
 is marked mispredicted. The restart return address is the PC after that
-parcel, window + 2 x (end + 1). A decode redirect gives its end, taken, cf,
-target and return address directly.
+parcel, window + 2 x (end + 1). The window is read by the resolution's
+pointer late in the cycle, so its increment takes the carries from a
+prefix tree. A decode redirect gives its end, taken, cf, target and return
+address directly.
 
 The restart checkpoint is the one of the entry named by the flush. A
 trap-and-redirect without ``ftq_valid`` takes the checkpoint of the youngest
@@ -384,7 +407,14 @@ RestartWithFetch_A          the restart and its fetch request appear in the same
 CutWithoutAlloc_A,          an override cut never meets an allocation, and at most one
 CutOneHot_A                 override cut is picked
 OneWriterPerSlot_A          at most one allocation, correction or cut per slot and cycle
+OneCorrectionPerSlot_A      valid updates of one cycle name distinct slots, taken or not
 AllocContiguous_A           allocation valid bits are contiguous from bit 0
+LiveResolve_A,              the compare forms of liveness and order, the per-source restart
+LiveDecode_A, CutFetch_A,   pointer and the prefix increment agree with the distance from
+CutPrefetch_A,              the head and the plain increment
+DecodeRetireClamp_A,
+RestartNext_A,
+WindowIncrement_A
 ==========================  ================================================================
 
 9 Unit test

@@ -202,7 +202,7 @@ module flu_ftq
 
   assign used        = ftq_distance(head_q, tail_q);
   assign alloc_space = (used <= ftq_count_t'(AllocLimit));
-  assign live        = ftq_live_mask(head_q, tail_q);
+  assign live        = ftq_live_bounds(head_q, tail_q);
 
   // --------------------------------------------------------------------------
   // Port handshakes

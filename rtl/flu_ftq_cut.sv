@@ -80,8 +80,20 @@ module flu_ftq_cut
   vaddr_t        resolve_return;
   window_addr_t  branch_window_next;
 
-  // Kept off the parcel path, which waits for the branch mask
-  assign branch_window_next = branch_window_i + window_addr_t'(1);
+  // The window is read by the resolution's pointer late in the cycle, so its
+  // increment takes the carries from a prefix tree instead of a ripple chain
+  function automatic window_addr_t window_inc(window_addr_t window);
+    window_addr_t carry;
+    carry = {window[WindowAddrWidth-2:0], 1'b1};
+    for (int span = 1; span < WindowAddrWidth; span = span * 2) begin
+      for (int bit_index = WindowAddrWidth - 1; bit_index >= span; bit_index--) begin
+        carry[bit_index] = carry[bit_index] && carry[bit_index-span];
+      end
+    end
+    return window ^ carry;
+  endfunction
+
+  assign branch_window_next = window_inc(branch_window_i);
 
   // Corrections land only on entries older than the cut. A cut by decode or
   // the back end replaces any correction of its own entry. The take ignores
@@ -94,8 +106,8 @@ module flu_ftq_cut
   function automatic logic update_below_cut(ftq_ptr_t ptr);
     logic below_resolve;
     logic below_decode;
-    below_resolve = ftq_before(ptr, resolve_i.ftq, head_i);
-    below_decode  = ftq_before(ptr, dec_redirect_i.ftq, head_i);
+    below_resolve = ftq_below(ptr, resolve_i.ftq, head_i);
+    below_decode  = ftq_below(ptr, dec_redirect_i.ftq, head_i);
     if (redirect_fire_i) begin
       return 1'b0;
     end else if (resolve_cut_i) begin
@@ -108,7 +120,8 @@ module flu_ftq_cut
 
   always_comb begin
     for (int port = 0; port < UpdatePorts; port++) begin
-      update_take_o[port] = live_i[update_i[port].ftq] && update_below_cut(update_i[port].ftq);
+      update_take_o[port] = ftq_live(live_i, update_i[port].ftq)
+                            && update_below_cut(update_i[port].ftq);
     end
   end
 
@@ -166,19 +179,19 @@ module flu_ftq_cut
     for (int k = 0; k < DecodeWidth; k++) begin
       branch_take[k] = dec_cf_valid_i[k] && !decode_quiet
                        && !redirect_fire_i
-                       && live_i[dec_cf_i[k].ftq];
+                       && ftq_live(live_i, dec_cf_i[k].ftq);
     end
   end
 
   assign branch_take_o = branch_take;
-  assign seq_take_o    = seq_ckpt_valid_i && live_i[seq_ckpt_ftq_i];
+  assign seq_take_o    = seq_ckpt_valid_i && ftq_live(live_i, seq_ckpt_ftq_i);
 
   // Trap, fence.i and sfence.vma entries free without training
   assign untrain_valid_o = redirect_fire_i && redirect_i.ftq_valid
                            && ((redirect_i.kind == RDR_TRAP)
                                || (redirect_i.kind == RDR_FENCE_I)
                                || (redirect_i.kind == RDR_SFENCE_VMA))
-                           && live_i[redirect_i.ftq];
+                           && ftq_live(live_i, redirect_i.ftq);
 
   // Fields the cuts do not use
   logic unused_fields;
@@ -196,6 +209,8 @@ module flu_ftq_cut
   // --------------------------------------------------------------------------
 
   `FLU_ASSERT(CutOneSource_A, !(src_resolve_i && src_decode_i))
+  `FLU_ASSERT(WindowIncrement_A,
+              src_resolve_i |-> (branch_window_next == branch_window_i + window_addr_t'(1)))
   `FLU_ASSERT(QuietNoBranch_A, decode_quiet |-> (branch_take == '0))
 
 endmodule

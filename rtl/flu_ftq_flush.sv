@@ -100,8 +100,9 @@ module flu_ftq_flush
   ftq_ptr_t                restart_tail;
 
   assign resolve_cut = resolve_fire_i && (resolve_i.kind == RES_MISPREDICT)
-                       && live_i[resolve_i.ftq];
-  assign decode_cut  = dec_redirect_valid_i && !decode_quiet_i && live_i[dec_redirect_i.ftq];
+                       && ftq_live(live_i, resolve_i.ftq);
+  assign decode_cut  = dec_redirect_valid_i && !decode_quiet_i
+                       && ftq_live(live_i, dec_redirect_i.ftq);
 
   // Back-end and decode sources
   assign src_redirect = redirect_fire_i;
@@ -117,7 +118,7 @@ module flu_ftq_flush
   // wins anyway.
   for (genvar port = 0; port < UpdatePorts; port++) begin : g_override
     assign override_live[port] = update_valid_i[port] && update_i[port].overrides
-                                 && live_i[update_i[port].ftq];
+                                 && ftq_live(live_i, update_i[port].ftq);
     assign override_tail[port] = ftq_inc(update_i[port].ftq, One);
   end
 
@@ -178,7 +179,7 @@ module flu_ftq_flush
   always_comb begin
     if (redirect_fire_i) begin
       ckpt_slot    = redirect_i.ftq_valid ? redirect_i.ftq.idx : youngest;
-      ckpt_live    = redirect_i.ftq_valid ? live_i[redirect_i.ftq] : (tail_i != head_i);
+      ckpt_live    = redirect_i.ftq_valid ? ftq_live(live_i, redirect_i.ftq) : (tail_i != head_i);
       restart_tail = retire_step_i;
       restart_next = ftq_inc(retire_step_i, One);
     end else if (resolve_cut) begin
@@ -188,7 +189,7 @@ module flu_ftq_flush
       restart_next = ftq_inc(resolve_i.ftq, Two);
     end else begin
       ckpt_slot    = dec_redirect_i.ftq.idx;
-      ckpt_live    = live_i[dec_redirect_i.ftq];
+      ckpt_live    = ftq_live(live_i, dec_redirect_i.ftq);
       restart_tail = decode_tail_i;
       restart_next = ftq_inc(dec_redirect_i.ftq, Two);
     end
@@ -379,10 +380,11 @@ module flu_ftq_flush
   // Live mask against the pointer order
   `FLU_ASSERT(LiveResolve_A,
               resolve_fire_i
-              |-> (live_i[resolve_i.ftq] == ftq_in_range(resolve_i.ftq, head_i, tail_i)))
+              |-> (ftq_live(live_i, resolve_i.ftq) == ftq_in_range(resolve_i.ftq, head_i, tail_i)))
   `FLU_ASSERT(LiveDecode_A,
               dec_redirect_valid_i
-              |-> (live_i[dec_redirect_i.ftq] == ftq_in_range(dec_redirect_i.ftq, head_i, tail_i)))
+              |-> (ftq_live(live_i, dec_redirect_i.ftq)
+                   == ftq_in_range(dec_redirect_i.ftq, head_i, tail_i)))
   `FLU_ASSERT(RestartNext_A, restart_take |-> (restart_next == ftq_inc(restart_tail, One)))
 
   // Flush outputs

@@ -17,7 +17,6 @@ package flu_ftq_pkg;
   typedef logic [FtqDepth-1:0]    ftq_mask_t;
   typedef logic [FtqIdxWidth:0]   ftq_count_t;
   typedef logic [FtqIdxWidth-1:0] ftq_slot_t;
-  typedef logic [2*FtqDepth-1:0]  ftq_live_t;
 
   // --------------------------------------------------------------------------
   // Entry fields
@@ -77,6 +76,17 @@ package flu_ftq_pkg;
     return ftq_distance(base, ptr) < ftq_distance(base, limit);
   endfunction
 
+  // Same result as ftq_before, from a compare of each pointer with base and
+  // one compare of the two, without a subtraction. A pointer below base
+  // ranks above every pointer at or past it.
+  function automatic logic ftq_below(ftq_ptr_t ptr, ftq_ptr_t limit, ftq_ptr_t base);
+    logic [FtqIdxWidth+1:0] ptr_rank;
+    logic [FtqIdxWidth+1:0] limit_rank;
+    ptr_rank   = {({ptr.wrap, ptr.idx} < {base.wrap, base.idx}), ptr.wrap, ptr.idx};
+    limit_rank = {({limit.wrap, limit.idx} < {base.wrap, base.idx}), limit.wrap, limit.idx};
+    return ptr_rank < limit_rank;
+  endfunction
+
   function automatic logic ftq_in_range(ftq_ptr_t ptr, ftq_ptr_t head, ftq_ptr_t tail);
     return ftq_before(ptr, tail, head);
   endfunction
@@ -92,20 +102,30 @@ package flu_ftq_pkg;
     return (head.wrap == tail.wrap) ? (from_head & below_tail) : (from_head | below_tail);
   endfunction
 
-  // Live pointers from head up to but not including tail, one bit per value
-  // of the whole pointer. It is formed from registered pointers, so that a
-  // late pointer only indexes it.
-  function automatic ftq_live_t ftq_live_mask(ftq_ptr_t head, ftq_ptr_t tail);
-    ftq_mask_t range;
-    ftq_live_t live;
-    logic      wrap;
-    range = ftq_range_mask(head, tail);
-    for (int i = 0; i < FtqDepth; i++) begin
-      wrap               = (i >= int'(head.idx)) ? head.wrap : !head.wrap;
-      live[i]            = range[i] && !wrap;
-      live[FtqDepth + i] = range[i] && wrap;
-    end
-    return live;
+  // Bounds of the live pointers, head up to but not including tail, with
+  // their order found from the registered pointers ahead of any late pointer
+  typedef struct packed {
+    ftq_count_t head;
+    ftq_count_t tail;
+    logic       wrapped;
+  } ftq_live_t;
+
+  function automatic ftq_live_t ftq_live_bounds(ftq_ptr_t head, ftq_ptr_t tail);
+    ftq_live_t bounds;
+    bounds.head    = {head.wrap, head.idx};
+    bounds.tail    = {tail.wrap, tail.idx};
+    bounds.wrapped = bounds.tail < bounds.head;
+    return bounds;
+  endfunction
+
+  // Same result as ftq_in_range, from two compares against the bounds
+  // instead of a subtraction and a compare
+  function automatic logic ftq_live(ftq_live_t bounds, ftq_ptr_t ptr);
+    logic from_head;
+    logic below_tail;
+    from_head  = {ptr.wrap, ptr.idx} >= bounds.head;
+    below_tail = {ptr.wrap, ptr.idx} < bounds.tail;
+    return bounds.wrapped ? (from_head || below_tail) : (from_head && below_tail);
   endfunction
 
   function automatic ftq_mask_t ftq_onehot(logic valid, ftq_slot_t slot);

@@ -92,6 +92,7 @@ module flu_ftq_store
 
   logic                alloc_we      [FtqDepth];
   bp_window_t          alloc_data    [FtqDepth];
+  logic [UpdatePorts-1:0] update_hit   [FtqDepth];
   logic [UpdatePorts-1:0] update_match [FtqDepth];
   logic                update_we     [FtqDepth];
   logic                update_final  [FtqDepth];
@@ -119,17 +120,17 @@ module flu_ftq_store
         end
       end
 
-      // The slot match comes from the early take, so that the predictor's
-      // late valid bits enter only at the last gates. Valid updates name
-      // distinct entries.
+      // Valid updates name distinct entries, so the data is selected by the
+      // slot alone and the take, which waits for the cuts, enters only the
+      // write enable
       update_final[e] = 1'b0;
       update_data[e]  = '0;
       for (int k = 0; k < UpdatePorts; k++) begin
-        update_match[e][k] = update_take_i[k] && (update_i[k].ftq.idx == ftq_slot_t'(e))
-                             && update_valid_i[k];
-        update_final[e] = update_final[e] || (update_match[e][k] && (k != 0));
-        update_data[e]  = update_data[e] | ({$bits(bp_update_t){update_match[e][k]}}
-                                            & update_i[k]);
+        update_hit[e][k]   = update_valid_i[k] && (update_i[k].ftq.idx == ftq_slot_t'(e));
+        update_match[e][k] = update_hit[e][k] && update_take_i[k];
+        update_final[e]    = update_final[e] || (update_match[e][k] && (k != 0));
+        update_data[e]     = update_data[e] | ({$bits(bp_update_t){update_hit[e][k]}}
+                                               & update_i[k]);
       end
       update_we[e] = |update_match[e];
 
@@ -304,7 +305,7 @@ module flu_ftq_store
   for (genvar e = 0; e < FtqDepth; e++) begin : g_check
     `FLU_ASSERT(OneWriterPerSlot_A,
                 $onehot0({alloc_we[e], update_we[e], cut_we[e]}))
-    `FLU_ASSERT(OneCorrectionPerSlot_A, $onehot0(update_match[e]))
+    `FLU_ASSERT(OneCorrectionPerSlot_A, $onehot0(update_hit[e]))
     `FLU_ASSERT(AllocSlotFree_A, alloc_we[e] |-> ((branch_set[e] == '0) && !untrain_we[e]))
   end
 

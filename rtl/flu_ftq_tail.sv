@@ -103,6 +103,7 @@ module flu_ftq_tail
   // --------------------------------------------------------------------------
 
   logic      retire_take;
+  ftq_ptr_t  retire_inc;
   ftq_ptr_t  retire_step;
   ftq_ptr_t  decode_tail;
   ftq_ptr_t  decode_retire;
@@ -110,19 +111,29 @@ module flu_ftq_tail
   ftq_ptr_t  override_rank_tail;
   ftq_ptr_t  override_rank_retire;
 
-  assign retire_take = retire_fire_i && ftq_in_range(retire_ftq_i, retire_i, tail_i);
-  assign retire_step = retire_take ? ftq_inc(retire_ftq_i, One) : retire_i;
+  assign retire_take = retire_fire_i
+                       && ftq_live(ftq_live_bounds(retire_i, tail_i), retire_ftq_i);
+  assign retire_inc  = ftq_inc(retire_ftq_i, One);
+  assign retire_step = retire_take ? retire_inc : retire_i;
   assign decode_tail = ftq_inc(dec_redirect_ftq_i, One);
 
   // A decode redirect or an override can name an entry that retires in the
   // same cycle, so the retire pointer is clamped to its new tail. A
   // resolution cannot (asserted), and a trap-and-redirect cuts at the retire
-  // pointer itself.
-  assign decode_retire = ftq_before(decode_tail, retire_step, head_i) ? decode_tail : retire_step;
+  // pointer itself. Each clamp is compared with both retire steps, and the
+  // retire take picks one.
+  function automatic ftq_ptr_t retire_clamp(ftq_ptr_t cut_tail, logic take, ftq_ptr_t stepped,
+                                             ftq_ptr_t held, ftq_ptr_t base);
+    logic below_step;
+    below_step = take ? ftq_below(cut_tail, stepped, base) : ftq_below(cut_tail, held, base);
+    return below_step ? cut_tail : (take ? stepped : held);
+  endfunction
+
+  assign decode_retire = retire_clamp(decode_tail, retire_take, retire_inc, retire_i, head_i);
 
   for (genvar port = 0; port < UpdatePorts; port++) begin : g_override_retire
-    assign override_retire[port] = ftq_before(override_tail_i[port], retire_step, head_i)
-                                   ? override_tail_i[port] : retire_step;
+    assign override_retire[port] = retire_clamp(override_tail_i[port], retire_take, retire_inc,
+                                                retire_i, head_i);
   end
 
   // The rank selects the override's pointers without waiting for the
@@ -184,6 +195,10 @@ module flu_ftq_tail
   // --------------------------------------------------------------------------
 
   `FLU_ASSERT(NoAllocOnFlush_A, strong_block |-> !bp_alloc_ready_o)
+  `FLU_ASSERT(DecodeRetireClamp_A,
+              src_decode_i
+              |-> (decode_retire == (ftq_before(decode_tail, retire_step, head_i) ? decode_tail :
+                                                                                   retire_step)))
   `FLU_ASSERT(NoAllocOnOverride_A, override_block |-> !bp_alloc_ready_o)
 
   `FLU_COVER(TripleAlloc_C, alloc_fire_o == '1)
