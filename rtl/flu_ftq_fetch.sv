@@ -108,9 +108,10 @@ module flu_ftq_fetch
   // after 2^48 - 32 as address 0 without it. An entry that follows such a
   // window sequentially is marked when it is allocated and fetched as
   // non-canonical.
-  function automatic logic enters_hole(window_addr_t window, parcel_t end_parcel, logic taken);
+  function automatic logic enters_hole(window_addr_t window, parcel_t end_parcel, logic taken,
+                                       logic translate);
     return !taken && (end_parcel == parcel_t'(Parcels - 1)) &&
-        (&window[WindowAddrWidth-2:0]) && (window[WindowAddrWidth-1] == !translate_i);
+        (&window[WindowAddrWidth-2:0]) && (window[WindowAddrWidth-1] == !translate);
   endfunction
 
   ftq_mask_t                   hole_q;
@@ -122,13 +123,14 @@ module flu_ftq_fetch
 
   for (genvar k = 0; k < PredWindows; k++) begin : g_alloc_hole
     assign alloc_enters[k] = enters_hole(alloc_window_i[k].pc[VaWidth-1:WindowLsb],
-                                         alloc_window_i[k].end_parcel, alloc_window_i[k].taken);
+                                         alloc_window_i[k].end_parcel, alloc_window_i[k].taken,
+                                         translate_i);
   end
 
   for (genvar port = 0; port < UpdatePorts; port++) begin : g_update_hole
     assign update_enters[port] = enters_hole(update_i[port].window.pc[VaWidth-1:WindowLsb],
                                              update_i[port].window.end_parcel,
-                                             update_i[port].window.taken);
+                                             update_i[port].window.taken, translate_i);
   end
 
   // Slots past the tail are written in every cycle with room, like the

@@ -93,25 +93,27 @@ module flu_ftq_train
   // Head clamped to the new tail of a cut among retired entries. Whether a
   // cut lies before the step is found from the pending mask in parallel with
   // the search, so that the clamp does not wait for the picked pointer.
-  function automatic logic head_cut(ftq_ptr_t cut_tail);
-    if (!pick_free) begin
+  function automatic logic head_cut(ftq_ptr_t cut_tail, logic free, ftq_mask_t pending,
+                                    ftq_ptr_t head, ftq_ptr_t retire);
+    if (!free) begin
       return 1'b0;
-    end else if (train_pending != '0) begin
-      return (train_pending & ftq_range_mask(head_i, cut_tail)) == '0;
+    end else if (pending != '0) begin
+      return (pending & ftq_range_mask(head, cut_tail)) == '0;
     end
-    return ftq_before(cut_tail, retire_i, head_i);
+    return ftq_before(cut_tail, retire, head);
   endfunction
 
   logic [UpdatePorts-1:0]  override_clamp;
   logic                    head_clamp;
 
   for (genvar port = 0; port < UpdatePorts; port++) begin : g_override_head
-    assign override_clamp[port] = head_cut(override_tail_i[port]);
+    assign override_clamp[port] = head_cut(override_tail_i[port], pick_free, train_pending, head_i,
+                                           retire_i);
   end
 
   always_comb begin
     if (src_decode_i) begin
-      head_clamp = head_cut(decode_tail_i);
+      head_clamp = head_cut(decode_tail_i, pick_free, train_pending, head_i, retire_i);
       head_d     = head_clamp ? decode_tail_i : head_step;
     end else begin
       head_clamp = |(override_pick_i & override_clamp);
