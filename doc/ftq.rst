@@ -103,8 +103,8 @@ head and tail are when the queue is full.
 Pointers from the ports arrive late in the cycle, so the queue orders them
 by compares and never subtracts the head from them. A port pointer is live
 when, read as a 7-bit number, it is at or above the head and below the
-tail, or either of the two when the tail has wrapped below the head. The
-wrap of the tail is found from the registered pointers. Two port pointers
+tail, or either of the two when the tail has wrapped below the head.
+Whether it has wrapped is found from the registered pointers. Two port pointers
 are ordered by comparing each one with the head and then with each other,
 where a pointer below the head ranks above every pointer at or past it.
 Both give the same result as the distance from the head.
