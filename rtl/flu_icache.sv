@@ -156,6 +156,8 @@ module flu_icache
   ic_set_t                          tag_addr             [        2];
   ic_tag_word_t                     tag_rd               [        2] [  IcWays];
   logic          [      IcWays-1:0] vld_rd               [        2];
+  ic_tag_word_t                     ahead_tag            [   IcWays];
+  logic          [      IcWays-1:0] ahead_valid;
   logic          [      IcWays-1:0] f1_lost              [ IcHalves];
   logic          [      IcWays-1:0] victim_valid;
   plru_t                            victim_plru;
@@ -340,8 +342,7 @@ module flu_icache
   assign itlb_vaddr[1] = port2_straddle ? straddle_next_pc : prefetch_itlb_vaddr;
 
   assign tag_addr[0] = f1_set;
-  assign tag_addr[1] = inval_lookup   ? inval_line_q[IcSetWidth-1:0] :
-                       port2_straddle ? f1_next_set : prefetch_tag_set;
+  assign tag_addr[1] = port2_straddle ? f1_next_set : prefetch_tag_set;
 
   // --------------------------------------------------------------------------
   // ITLB
@@ -389,6 +390,9 @@ module flu_icache
       .tag_set_i       (tag_addr),
       .tag_o           (tag_rd),
       .valid_o         (vld_rd),
+      .ahead_set_i     (inval_line_i[IcSetWidth-1:0]),
+      .ahead_tag_o     (ahead_tag),
+      .ahead_valid_o   (ahead_valid),
       .read_valid_i    (f1_valid),
       .read_half_i     (f1_half),
       .read_set_i      (f1_set),
@@ -567,8 +571,8 @@ module flu_icache
       .inval_line_i       (inval_line_i),
       .inval_lookup_o     (inval_lookup),
       .inval_line_o       (inval_line_q),
-      .tag_i              (tag_rd[1]),
-      .valid_i            (vld_rd[1]),
+      .ahead_tag_i        (ahead_tag),
+      .ahead_valid_i      (ahead_valid),
       .victim_evict_i     (victim_evict),
       .victim_set_i       (victim_set),
       .victim_way_i       (victim_way),

@@ -17,9 +17,9 @@ module flu_icache_inval
     output logic       inval_lookup_o,
     output line_addr_t inval_line_o,
 
-    // Second tag port, read at the held line's set
-    input ic_tag_word_t              tag_i  [IcWays],
-    input logic         [IcWays-1:0] valid_i,
+    // Set of the arriving line as the next cycle finds it
+    input ic_tag_word_t              ahead_tag_i  [IcWays],
+    input logic         [IcWays-1:0] ahead_valid_i,
 
     // Fill victim
     input  logic    victim_evict_i,
@@ -56,22 +56,31 @@ module flu_icache_inval
   logic                    repair_done;
   logic                    event_valid;
   ic_ref_t                 event_ref;
-  logic       [IcWays-1:0] inval_match;
+  logic       [IcWays-1:0] inval_match_q;
+  logic       [IcWays-1:0] ahead_match;
   ic_way_t                 inval_way;
-  ic_tag_t                 inval_tag;
+  ic_tag_t                 arriving_tag;
 
   assign inval_lookup = inval_valid_q;
-  assign inval_tag    = inval_line_q[LineAddrWidth-1:IcSetWidth];
+  assign arriving_tag = inval_line_i[LineAddrWidth-1:IcSetWidth];
 
   // --------------------------------------------------------------------------
   // Event select, one per cycle
   // --------------------------------------------------------------------------
 
+  // The ways are compared in the transfer cycle against the set as the lookup
+  // cycle would read it, so the broadcast of the lookup cycle comes from
+  // registers and not from the shared second tag port.
+  always_comb begin
+    for (int w = 0; w < IcWays; w++) begin
+      ahead_match[w] = ahead_valid_i[w] && (ahead_tag_i[w].tag == arriving_tag);
+    end
+  end
+
   always_comb begin
     inval_way = '0;
     for (int w = IcWays - 1; w >= 0; w--) begin
-      inval_match[w] = valid_i[w] && (tag_i[w].tag == inval_tag);
-      if (inval_match[w]) begin
+      if (inval_match_q[w]) begin
         inval_way = ic_way_t'(w);
       end
     end
@@ -85,7 +94,7 @@ module flu_icache_inval
   always_comb begin
     event_valid = 1'b0;
     event_ref   = '0;
-    if (inval_lookup && |inval_match) begin
+    if (inval_lookup && |inval_match_q) begin
       event_valid   = 1'b1;
       event_ref.set = inval_line_q[IcSetWidth-1:0];
       event_ref.way = inval_way;
@@ -125,9 +134,11 @@ module flu_icache_inval
     if (!rst_ni) begin
       inval_valid_q <= 1'b0;
       inval_line_q  <= '0;
+      inval_match_q <= '0;
     end else if (inval_valid_i && inval_ready_o) begin
       inval_valid_q <= 1'b1;
       inval_line_q  <= inval_line_i;
+      inval_match_q <= ahead_match;
     end else if (inval_lookup) begin
       inval_valid_q <= 1'b0;
     end

@@ -15,6 +15,11 @@ module flu_icache_store
     output ic_tag_word_t              tag_o    [2][IcWays],
     output logic         [IcWays-1:0] valid_o  [2],
 
+    // Tag and valid read of one set as the next cycle finds it
+    input  ic_set_t                   ahead_set_i,
+    output ic_tag_word_t              ahead_tag_o  [IcWays],
+    output logic         [IcWays-1:0] ahead_valid_o,
+
     // Data reads: the fetch half, and the other half for a straddle
     input  logic                     read_valid_i,
     input  logic                     read_half_i,
@@ -67,24 +72,35 @@ module flu_icache_store
   assign install_word.parity = ^install_tag_i;
 
   for (genvar w = 0; w < IcWays; w++) begin : g_tag
-    ic_tag_word_t rdata[2];
+    ic_set_t      raddr        [3];
+    ic_tag_word_t rdata        [3];
+    logic         install_here;
+
+    assign raddr[0] = tag_set_i[0];
+    assign raddr[1] = tag_set_i[1];
+    assign raddr[2] = ahead_set_i;
 
     flu_ram_flop #(
         .Depth    (IcSets),
         .Width    ($bits(ic_tag_word_t)),
-        .ReadPorts(2)
+        .ReadPorts(3)
     ) u_tag (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .we_i   (install_valid_i && (install_way_i == ic_way_t'(w))),
         .waddr_i(install_set_i),
         .wdata_i(install_word),
-        .raddr_i(tag_set_i),
+        .raddr_i(raddr),
         .rdata_o(rdata)
     );
 
     assign tag_o[0][w] = rdata[0];
     assign tag_o[1][w] = rdata[1];
+
+    // Install of this cycle forwarded
+    assign install_here = install_valid_i && (install_way_i == ic_way_t'(w)) &&
+        (install_set_i == ahead_set_i);
+    assign ahead_tag_o[w] = install_here ? install_word : rdata[2];
   end
 
   // --------------------------------------------------------------------------
@@ -98,6 +114,22 @@ module flu_icache_store
   assign valid_o[1]     = valid_q[tag_set_i[1]];
   assign victim_valid_o = valid_q[victim_set_i];
   assign victim_plru_o  = plru_q[victim_set_i];
+
+  // Valid bits after this cycle's updates, in the order of the register below
+  always_comb begin
+    for (int w = 0; w < IcWays; w++) begin
+      ahead_valid_o[w] = valid_q[ahead_set_i][w];
+      if (install_valid_i && (install_set_i == ahead_set_i) && (install_way_i == ic_way_t'(w))) begin
+        ahead_valid_o[w] = 1'b1;
+      end
+      if (clear_valid_i && (clear_i.set == ahead_set_i) && (clear_i.way == ic_way_t'(w))) begin
+        ahead_valid_o[w] = 1'b0;
+      end
+      if (clear_all_i) begin
+        ahead_valid_o[w] = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -73,7 +73,6 @@ module flu_sp_tracker
   vstate_t                      last_vstate_q;
   slot_t                        head_q;
   logic      [DeliverWidth-1:0] out_valid_q;
-  uq_uop_t                      out_q         [DeliverWidth];
   logic                         ckpt_valid_q;
   ftq_ptr_t                     ckpt_ftq_q;
   sp_delta_t                    ckpt_delta_q;
@@ -229,7 +228,7 @@ module flu_sp_tracker
   sum_t total     [DeliverWidth];
   sum_t adjustment[DeliverWidth];
   sum_t own       [DeliverWidth];
-  sum_t term      [DeliverWidth][Terms];
+  sum_t term      [DeliverWidth] [Terms];
 
   always_comb begin
     for (int slot = 0; slot < DeliverWidth; slot++) begin
@@ -257,8 +256,8 @@ module flu_sp_tracker
         live = live && !reset_point[earlier];
       end
       if (live) begin
-        sum                          = sum + sum_t'(delta_q);
-        term[slot][DeliverWidth]     = sum_t'(delta_q);
+        sum                      = sum + sum_t'(delta_q);
+        term[slot][DeliverWidth] = sum_t'(delta_q);
       end
       incoming[slot] = sum;
       total[slot]    = sum + own[slot];
@@ -353,7 +352,7 @@ module flu_sp_tracker
       for (int earlier = 0; earlier < slot; earlier++) begin
         syncs = syncs + pos_t'(reset_sync[earlier]);
       end
-      base[slot]     = pos_t'(slot) - pos_t'(head_q) + syncs;
+      base[slot] = pos_t'(slot) - pos_t'(head_q) + syncs;
       position[slot] = base[slot] + pos_t'(sync[slot]);
       emit[slot] = active[slot] && (position[slot] < pos_t'(DeliverWidth)) && !past_overflow[slot] &&
           !stop[slot];
@@ -411,22 +410,44 @@ module flu_sp_tracker
     end
   end
 
+  // The output register holds each slot's uops and the one-hot choice of
+  // every output, and the outputs are selected behind it. The select of the
+  // wide uops would otherwise sit at the end of the placement decision.
   logic    [DeliverWidth-1:0] out_valid_d;
-  uq_uop_t                    out_d       [DeliverWidth];
+  logic    [DeliverWidth-1:0] choose_uop_d [DeliverWidth];
+  logic    [DeliverWidth-1:0] choose_sync_d[DeliverWidth];
+  logic    [DeliverWidth-1:0] choose_uop_q [DeliverWidth];
+  logic    [DeliverWidth-1:0] choose_sync_q[DeliverWidth];
+  uq_uop_t                    slot_uop_q   [DeliverWidth];
+  uq_uop_t                    slot_sync_q  [DeliverWidth];
+  uq_uop_t                    out_uop      [DeliverWidth];
 
   always_comb begin
     for (int out = 0; out < DeliverWidth; out++) begin
-      out_valid_d[out] = 1'b0;
-      out_d[out]       = rewritten[out];
+      out_valid_d[out]   = 1'b0;
+      choose_uop_d[out]  = '0;
+      choose_sync_d[out] = '0;
       for (int slot = 0; slot < DeliverWidth; slot++) begin
-        if (emit[slot] && (sync[slot] ? (base[slot] == pos_t'(out - 1)) : (base[slot] == pos_t'(out)))) begin
-          out_valid_d[out] = 1'b1;
-          out_d[out]       = rewritten[slot];
-        end
-        if (emit[slot] && sync[slot] && (base[slot] == pos_t'(out))) begin
-          out_valid_d[out] = 1'b1;
-          out_d[out]       = sync_uop[slot];
-        end
+        choose_uop_d[out][slot] = emit[slot] &&
+            (sync[slot] ? (base[slot] == pos_t'(out - 1)) : (base[slot] == pos_t'(out)));
+        choose_sync_d[out][slot] = emit[slot] && sync[slot] && (base[slot] == pos_t'(out));
+      end
+      out_valid_d[out] = (choose_uop_d[out] != '0) || (choose_sync_d[out] != '0);
+
+      // An empty output shows the uop of its own slot
+      if (!out_valid_d[out]) begin
+        choose_uop_d[out][out] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int out = 0; out < DeliverWidth; out++) begin
+      out_uop[out] = '0;
+      for (int slot = 0; slot < DeliverWidth; slot++) begin
+        out_uop[out] = out_uop[out] |
+            (slot_uop_q[slot] & {$bits(uq_uop_t) {choose_uop_q[out][slot]}}) |
+            (slot_sync_q[slot] & {$bits(uq_uop_t) {choose_sync_q[out][slot]}});
       end
     end
   end
@@ -478,7 +499,7 @@ module flu_sp_tracker
       end
       if (emit[slot] && entry_start[slot] && !ckpt_valid_d) begin
         ckpt_valid_d = 1'b1;
-        ckpt_ftq_d   = in_uop[slot].ftq;
+        ckpt_ftq_d = in_uop[slot].ftq;
         ckpt_delta_d = sync_delta[slot];
         ckpt_vstate_d = (slot == 0) ? last_vstate_q : in_uop[(slot==0)?0 : slot-1].vstate;
       end
@@ -527,7 +548,7 @@ module flu_sp_tracker
         pick_q[slot] <= {PickCopies{skid_valid_d[slot]}};
       end
       ckpt_valid_q <= take && ckpt_valid_d;
-      ckpt_ftq_q   <= ckpt_ftq_d;
+      ckpt_ftq_q <= ckpt_ftq_d;
       ckpt_delta_q <= ckpt_delta_d;
       ckpt_vstate_q <= ckpt_vstate_d;
       if (advance) begin
@@ -549,9 +570,24 @@ module flu_sp_tracker
   sp_delta_t start_delta_q;
   vstate_t   start_vstate_q;
 
+  // The choices load with the uops in every advancing cycle, also under a
+  // flush or a cut, so the outputs change exactly as a placed register would
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int out = 0; out < DeliverWidth; out++) begin
+        choose_uop_q[out] <= DeliverWidth'(1) << out;
+      end
+      choose_sync_q <= '{default: '0};
+    end else if (advance) begin
+      choose_uop_q  <= choose_uop_d;
+      choose_sync_q <= choose_sync_d;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      out_q <= out_d;
+      slot_uop_q  <= rewritten;
+      slot_sync_q <= sync_uop;
     end
     if (take) begin
       start_delta_q  <= delta_q;
@@ -562,12 +598,12 @@ module flu_sp_tracker
     end
   end
 
-  assign uq_valid_o      = out_valid_q;
-  assign uq_o            = out_q;
-  assign sp_ckpt_valid_o = ckpt_valid_q;
-  assign sp_ckpt_ftq_o   = ckpt_ftq_q;
-  assign sp_ckpt_delta_o = ckpt_delta_q;
-  assign sp_ckpt_vstate_o = ckpt_vstate_q;
+  assign uq_valid_o         = out_valid_q;
+  assign uq_o               = out_uop;
+  assign sp_ckpt_valid_o    = ckpt_valid_q;
+  assign sp_ckpt_ftq_o      = ckpt_ftq_q;
+  assign sp_ckpt_delta_o    = ckpt_delta_q;
+  assign sp_ckpt_vstate_o   = ckpt_vstate_q;
   assign out_start_delta_o  = start_delta_q;
   assign out_start_vstate_o = start_vstate_q;
 
@@ -595,6 +631,9 @@ module flu_sp_tracker
   end
   `FLU_ASSERT(HeadInGroup_A, (head_q != '0) |-> in_valid[head_q] || flush_all_i)
   `FLU_ASSERT(RestoreWithFlush_A, restore_valid_i |-> flush_all_i)
+  for (genvar out = 0; out < DeliverWidth; out++) begin : g_choose_check
+    `FLU_ASSERT(OneChoice_A, $onehot({choose_uop_q[out], choose_sync_q[out]}))
+  end
   `FLU_ASSERT(CutWithOutput_A, cut_valid_i |-> ((|uq_valid_o) && uq_ready_i))
   `FLU_ASSERT(ProgressMade_A, take |-> emit[head_q])
   for (genvar slot = 0; slot < DeliverWidth; slot++) begin : g_zero_check
@@ -603,8 +642,8 @@ module flu_sp_tracker
   end
   // The sequencer ends a group at an entry start, and a uop-cache beat may
   // start up to three entries, of which the first writes its checkpoint
-  `FLU_ASSERT(OneEntryStart_A,
-              (take && !in_uop[head_q].from_uop_cache) |-> ($countones(emit & entry_start) <= 1))
+  `FLU_ASSERT(OneEntryStart_A, (take && !in_uop[head_q].from_uop_cache) |-> ($countones
+                               (emit & entry_start) <= 1))
   `FLU_ASSERT(OffHoldsZero_A, (take && off_q) |=> (delta_q == '0))
   `FLU_ASSERT(OffSwitchAtEntry_A, (off_d != off_q) |-> (toggle && (|(active & stop))))
 

@@ -296,6 +296,29 @@ module flu_uop_cache_pack
   int unsigned                     slots;
   int unsigned                     ended;
 
+  // The buffer places of the beat are decoded from the next heads a cycle
+  // early, so the beat reads the buffers through one-hot selects from flops.
+  logic        [  UcPackSlots-1:0] uop_select_q  [  UcBeatSlots];
+  logic        [UcPackEntries-1:0] entry_select_q[UcBeatEntries];
+  uop_t                            beat_uops     [  UcBeatSlots];
+
+  always_comb begin
+    for (int slot = 0; slot < UcBeatSlots; slot++) begin
+      beat_uops[slot] = '0;
+      for (int position = 0; position < UcPackSlots; position++) begin
+        beat_uops[slot] = beat_uops[slot] |
+            (uops_q[position] & {$bits(uop_t) {uop_select_q[slot][position]}});
+      end
+    end
+    for (int entry = 0; entry < UcBeatEntries; entry++) begin
+      beat_entries[entry] = '0;
+      for (int index = 0; index < UcPackEntries; index++) begin
+        beat_entries[entry] = beat_entries[entry] |
+            (ring_q[index] & {$bits(pack_entry_t) {entry_select_q[entry][index]}});
+      end
+    end
+  end
+
   always_comb begin
     cum_t reach;
     logic older_ends;
@@ -308,7 +331,6 @@ module flu_uop_cache_pack
     reach = '0;
     older_ends = 1'b1;
     for (int entry = 0; entry < UcBeatEntries; entry++) begin
-      beat_entries[entry] = ring_q[entry_head_q+entry_idx_t'(entry)];
       present[entry] = (entry < avail) && older_ends;
       cum[entry] = reach + cum_t'(beat_entries[entry].count);
       if (entry == 0) begin
@@ -333,11 +355,7 @@ module flu_uop_cache_pack
     for (int slot = 0; slot < UcBeatSlots; slot++) begin
       if (slot < slots) begin
         dlv_o.valid[slot] = 1'b1;
-        for (int position = 0; position < UcPackSlots; position++) begin
-          if (slot_add(uop_head_q, slot) == slot_idx_t'(position)) begin
-            dlv_o.uops[slot] = uops_q[position];
-          end
-        end
+        dlv_o.uops[slot]  = beat_uops[slot];
         if (slot >= int'(cum[0])) begin
           dlv_o.entry[slot] = (slot >= int'(cum[1])) ? uc_beat_entry_t'(2) : uc_beat_entry_t'(1);
         end
@@ -493,6 +511,12 @@ module flu_uop_cache_pack
       done_q         <= '0;
       held_q         <= 1'b0;
       held_entries_q <= '0;
+      for (int slot = 0; slot < UcBeatSlots; slot++) begin
+        uop_select_q[slot] <= UcPackSlots'(1) << slot;
+      end
+      for (int entry = 0; entry < UcBeatEntries; entry++) begin
+        entry_select_q[entry] <= UcPackEntries'(1) << entry;
+      end
     end else begin
       uop_head_q     <= uop_head_d;
       uop_count_q    <= uop_count_d;
@@ -501,6 +525,12 @@ module flu_uop_cache_pack
       done_q         <= done_d;
       held_q         <= held_d;
       held_entries_q <= held_entries_d;
+      for (int slot = 0; slot < UcBeatSlots; slot++) begin
+        uop_select_q[slot] <= UcPackSlots'(1) << slot_add(uop_head_d, slot);
+      end
+      for (int entry = 0; entry < UcBeatEntries; entry++) begin
+        entry_select_q[entry] <= UcPackEntries'(1) << (entry_head_d + entry_idx_t'(entry));
+      end
     end
   end
 
@@ -556,6 +586,15 @@ module flu_uop_cache_pack
     end
   end
 
+  for (genvar slot = 0; slot < UcBeatSlots; slot++) begin : g_select_check
+    `FLU_ASSERT(UopSelectAtHead_A, uop_select_q[slot] == (UcPackSlots'(1) << slot_add(
+                uop_head_q, slot)))
+  end
+  for (genvar entry = 0; entry < UcBeatEntries; entry++) begin : g_entry_select_check
+    `FLU_ASSERT(
+        EntrySelectAtHead_A,
+        entry_select_q[entry] == (UcPackEntries'(1) << (entry_head_q + entry_idx_t'(entry))))
+  end
   `FLU_ASSERT(CountMatchesEntries_A,
               (entry_count_q != '0) |-> (int'(uop_count_q) + int'(done_q) == ring_uops))
   `FLU_ASSERT(UopsNoOverflow_A, int'(uop_count_q) + int'(inflight_uops) <= UcPackSlots)
