@@ -331,9 +331,8 @@ module flu_icache
 
   assign f1_proceed = f1_go && !rewind && !stop_now;
 
-  // Second port: invalidation, then straddling redirect, then prefetch. An
-  // invalidation is never delayed, because reads from the cycle after its
-  // transfer must miss.
+  // Second port: straddling redirect, then prefetch, neither in the lookup
+  // cycle of a line invalidation
   assign port2_straddle = straddle_any && !inval_lookup;
   assign prefetch_itlb_grant = !port2_straddle;
   assign prefetch_tag_grant = !port2_straddle && !inval_lookup;

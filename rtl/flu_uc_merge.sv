@@ -122,15 +122,16 @@ module flu_uc_merge
     end
   end
 
-  // vtype at the start of each entry of the beat
+  // vtype at the start of each entry of the beat. Only a vector window
+  // changes the vtype, and one that passes its check leaves the exit vtype of
+  // its record, so the checks wait for the records and not for the uops.
   always_comb begin
     entry_vstate[0] = cont_q ? cont_vstate_q : vstate_q;
     for (int entry = 1; entry < UcBeatEntries; entry++) begin
-      entry_vstate[entry] = vstate_q;
-      for (int slot = 0; slot < DeliverWidth; slot++) begin
-        if (dlv_i.valid[slot] && (int'(dlv_i.entry[slot]) < entry)) begin
-          entry_vstate[entry] = after[slot];
-        end
+      entry_vstate[entry] = entry_vstate[entry-1];
+      if (dlv_i.records[entry-1].vec) begin
+        entry_vstate[entry].unknown = 1'b0;
+        entry_vstate[entry].vtype   = dlv_i.records[entry-1].exit_vtype;
       end
     end
   end
@@ -181,17 +182,27 @@ module flu_uc_merge
   // Source select
   // --------------------------------------------------------------------------
 
-  logic uc_source;
-  logic beat_fire;
-  logic seq_fire;
+  logic     uc_source;
+  logic     beat_fire;
+  logic     seq_fire;
+  ftq_ptr_t entry_ftq [UcBeatEntries];
 
   assign uc_source = (mode_i != PATH_LEGACY);
+
+  // FTQ pointers of the beat entries, ahead of the slot select
+  always_comb begin
+    for (int entry = 0; entry < UcBeatEntries; entry++) begin
+      entry_ftq[entry] = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(entry));
+    end
+  end
 
   always_comb begin
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       out_o[slot]                = '0;
       out_o[slot].uop            = dlv_i.uops[slot];
-      out_o[slot].ftq            = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(dlv_i.entry[slot]));
+      out_o[slot].ftq            = (dlv_i.entry[slot] == '0) ? entry_ftq[0] :
+                                   (dlv_i.entry[slot] == uc_beat_entry_t'(1)) ? entry_ftq[1] :
+                                                                                entry_ftq[2];
       out_o[slot].vstate         = after[slot];
       out_o[slot].from_uop_cache = 1'b1;
       if (!uc_source) begin
