@@ -106,7 +106,7 @@ uq_valid_i          in   logic [8]               sequencer slots, contiguous fro
 uq_i                in   uq_uop_t [8]            sequencer uops
 uq_ready_o          out  logic                   the input skid is empty (registered)
 uq_valid_o          out  logic [8]               registered slots, contiguous from slot 0
-uq_o                out  uq_uop_t [8]            registered uops with ``sp_delta``
+uq_o                out  uq_uop_t [8]            uops with ``sp_delta``, selected from registers
 uq_ready_i          in   logic                   the queue takes all valid slots
 flush_all_i         in   logic                   back-end redirect
 restore_valid_i     in   logic                   pulse with ``flush_all_i``
@@ -170,8 +170,16 @@ sync of an overflowing adjustment, which needs the full sum, only moves
 its own uop by one output, because nothing after an overflow leaves in the
 same cycle. The disable bit is read from its register, and a change stops
 the group at the next entry start and loads the bit in that cycle (section
-7). The results of ``make synth-unit UNIT=flu_sp_tracker`` are given in
-the following table.
+7).
+
+The output register does not hold the placed outputs. It holds the
+rewritten uop and the sync uop of every input slot and, for every output, a
+one-hot choice among those sixteen, and ``uq_o`` is selected from these
+registers. The wide select of the placement therefore lies in the cycle
+after the tracker, where its selects come from flops, and the cycle of the
+tracker ends at the choice bits. An output without a uop shows the uop of
+its own slot, as the placed register did. The results of ``make synth-unit
+UNIT=flu_sp_tracker`` are given in the following table.
 
 ======================  ==================  ====================================================
 version                 worst setup slack   path
@@ -181,18 +189,20 @@ before                  -183 ps             ``uq_i`` through the entry compare, 
 zero test               -137 ps             ``uq_i`` through the carry-save tree, the overflow
                                             test and the select to ``out_q``
 with the trim ports     -169 ps             the same path, 17,499 cells
+select behind the       -95.6 ps            ``uq_i`` through the carry-save tree and the sync
+register                                    count to ``last_vstate_q``, 17,802 cells
 ======================  ==================  ====================================================
 
-The shipped tracker, with the trim ports of section 4, misses 2.5 ns by
-169 ps after two attempts. The trim ports do not lie on the path, and the
-difference to the run without them comes from how synthesis builds the
-same select. The path starts at ``uq_i`` with the flow's 500 ps input
-budget, and the remaining depth is the
-carry-save tree of nine terms and the overflow test. A third attempt that
-also tested overflow without a carry-propagate add (a prefix carry of the
-low twelve bits and a carry-free compare of the high bits) gave -182 ps,
-and one that found the stack forms of the skid and of the input before the
-slot's select gave -152 ps for 5,000 more cells. Neither was kept.
+The shipped tracker misses 2.5 ns by 95.6 ps at the flow's 500 ps input
+budget, and the layout estimate of the same run meets the clock with 63 ps
+to spare. The remaining depth is the carry-save tree of nine terms, the
+sync count and the select of the delta and vstate after the last placed
+uop. Two earlier variants were not kept: a test of overflow without a
+carry-propagate add (a prefix carry of the low twelve bits and a carry-free
+compare of the high bits) gave -182 ps, and finding the stack forms of the
+skid and of the input before the slot's select gave -152 ps for 5,000 more
+cells. In the whole block the input comes from the uop-cache beat through
+the merge, and that path is given in ``syn/README.rst``.
 
 6 Immediates
 ============
