@@ -300,8 +300,7 @@ dropped in the probe stage. A probe that misses in the cache and in every
 live buffer takes a buffer when one is allowed and no demand miss allocates
 in that cycle, else it is dropped. A line is therefore never requested
 twice while a buffer for it is live. With ``cfg_i.prefetch_off`` set, PCs are
-accepted and dropped. The second port serves an invalidation first, then a
-straddling redirect, then the prefetcher.
+accepted and dropped. The second port serves a straddling redirect first, then the prefetcher.
 
 7 Invalidation and parity
 =========================
@@ -333,8 +332,11 @@ priority  event                           when
 ``inval_ready_o`` is high while no invalidation is held, so one can be
 taken every other cycle. Applying the invalidation in the cycle after its
 transfer is equivalent to applying it at once behind one input register,
-and the interface states the order from that cycle on. The held line is looked up through tag port 1 in
-the next cycle, which has priority on that port. A matching way is cleared
+and the interface states the order from that cycle on. The ways of the
+arriving line are compared in the transfer cycle against its set as the
+next cycle reads it, and the match is registered for the lookup cycle. In
+that cycle straddles and the prefetcher do not use the second port. A
+matching way is cleared
 and broadcast. A live miss buffer of the line is killed in the same cycle,
 and an install by that buffer in the same cycle is suppressed. The killed
 buffer takes its remaining beats, writes none of them and frees itself.
@@ -509,15 +511,16 @@ The fetch pipeline is timed at 2.5 ns with the constraints of
 ======================================  ===========  ==================================================
 run                                     worst slack  path
 ======================================  ===========  ==================================================
-``make synth``, paths ending in         -58.0 ps     replay issue pointer through the second tag port
-``u_icache``                                         to the valid bits
-``make synth-unit UNIT=flu_icache``     -34.1 ps     new request's straddle check through the second
-                                                     ITLB and tag port
+``make synth``, paths ending in         -102.6 ps    read-data ID through the look-ahead install to
+``u_icache``                                         the invalidation's way match
+``make synth-unit UNIT=flu_icache``     -212.2 ps    new request's straddle check through the second
+                                                     ITLB and tag port into the prefetch register
 ======================================  ===========  ==================================================
 
 The unit alone sees the request at its 500 ps input budget. In the whole
 block the request comes from an FTQ register, so the second row does not
-arise there. The first path runs through the select of the second tag port
-to the invalidation compare, which reads that port only when the held
-invalidation owns it. The same RTL gave +72.4 ps in an earlier run of the
-day, because the whole-block figures move from run to run.
+arise there. The first path starts at the read-data ID input and runs
+through the install that the invalidation look-ahead forwards into the
+registered way match. The unit figure was -34.1 ps on the RTL before the
+look-ahead compare, on a path that the compare does not change, and
+whole-block and unit figures move by tens of picoseconds from run to run.
