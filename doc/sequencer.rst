@@ -111,6 +111,12 @@ becomes ``restore_vstate_i`` (resolved as in section 3.4) and the stack
 delta becomes ``restore_sp_delta_i``. Without ``restore_valid_i`` both are
 kept.
 
+A restore comes from the back end (a mispredict or a trap-and-redirect) or
+from a path switch that resumes the legacy path, which asserts
+``restore_switch_i`` with ``restore_valid_i``. At a path switch
+``restore_ftq_i`` names the entry at which the legacy path resumes, and the
+back end still holds every uop of the older entries.
+
 3 Vtype tracking
 ================
 
@@ -151,7 +157,7 @@ is free. Taking a tag clears its kept value.
 
 A flush changes the busy tags as follows. The last two rules apply with
 ``restore_valid_i``, and ``restore_ftq_i`` names the FTQ entry of the
-redirecting instruction.
+redirecting instruction, or the resumed entry at a path switch.
 
 * A tag whose vsetvl had not left the sequencer becomes free, because
   every uop that carries it is dropped.
@@ -162,14 +168,23 @@ redirecting instruction.
 
 A mispredict refetches from the entry after ``restore_ftq_i``, and a
 trap-and-redirect from the retire pointer, which is never younger than
-``restore_ftq_i``. When the first decode group after a restore has an FTQ
-pointer in slot 0 that is not younger than ``restore_ftq_i``, the restored
-entry and every younger one have been dropped, and no uop or checkpoint
-that carried a tag is left. In that cycle every busy tag becomes free,
-except the tag of a current state that is still unknown. Without this rule
-the tags of vsetvls that sat in the uop queue at repeated traps into one
-entry would wait for the retire of that entry, which is refetched behind
-the vsetvl that waits for a tag, and decode would stop.
+``restore_ftq_i``. When the first decode group after a back-end restore has
+an FTQ pointer in slot 0 that is not younger than ``restore_ftq_i``, the
+restored entry and every younger one have been dropped, and no uop or
+checkpoint that carried a tag is left. In that cycle every busy tag becomes
+free, except the tag of a current state that is still unknown. Without this
+rule the tags of vsetvls that sat in the uop queue at repeated traps into
+one entry would wait for the retire of that entry, which is refetched
+behind the vsetvl that waits for a tag, and decode would stop.
+
+A path switch never starts this check, because its first decode group
+always names the resumed entry while older vsetvls can still be executing.
+A vsetvl followed by a vsetvli in one entry, with a call into a window that
+the uop cache delivers, would otherwise lose its tag at the switch back to
+the legacy path before its return arrives. A path switch or a legacy-path
+flush leaves the check of an earlier back-end restore in place, and the
+first decode group outside a flush ends it. The uop cache and the loop
+buffer deliver no vsetvl, so no tag is taken in between.
 
 A vsetvl that finds no free tag ends the scalar run before it (section
 2.1), so ``dec_ready_o`` stays low and decode holds its group. It is taken
@@ -610,11 +625,13 @@ dec_ready_o                out   whole group consumed
 uq_valid_o                 out   delivered slots, contiguous from slot 0
 uq_o                       out   delivered uops
 uq_ready_i                 in    the queue can take eight uops
-flush_all_i                in    back-end redirect
+flush_all_i                in    back-end redirect or legacy-path flush
 restore_valid_i            in    restore with the flush
 restore_vstate_i           in    restored vtype state
 restore_sp_delta_i         in    restored stack delta
-restore_ftq_i              in    FTQ entry of the redirecting instruction
+restore_ftq_i              in    FTQ entry of the redirecting instruction,
+                                 or the resumed entry at a path switch
+restore_switch_i           in    the restore comes from a path switch
 vtype_return_valid_i       in    vtype of a vsetvl, pulse
 vtype_return_tag_i         in    tag of that vsetvl
 vtype_return_i             in    returned vtype

@@ -36,6 +36,7 @@ module flu_sequencer
     input vstate_t   restore_vstate_i,
     input sp_delta_t restore_sp_delta_i,
     input ftq_ptr_t  restore_ftq_i,
+    input logic      restore_switch_i,
 
     input logic      vtype_return_valid_i,
     input vset_tag_t vtype_return_tag_i,
@@ -453,14 +454,18 @@ module flu_sequencer
   assign tag_drop = restore_check_q && !flush_all_i && dec_valid_i[0] &&
                     !ftq_older(restore_entry_q, dec_i[0].ftq);
 
+  // Only a back-end restore arms the check. A path switch resumes at the
+  // entry it names while the back end still holds every older uop, and it
+  // leaves the check of an earlier back-end restore armed, because the
+  // uop cache and the loop buffer deliver no vsetvl.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restore_check_q <= 1'b0;
       restore_entry_q <= '0;
-    end else if (flush_all_i) begin
-      restore_check_q <= restore_valid_i;
+    end else if (flush_all_i && restore_valid_i && !restore_switch_i) begin
+      restore_check_q <= 1'b1;
       restore_entry_q <= restore_ftq_i;
-    end else if (dec_valid_i[0]) begin
+    end else if (!flush_all_i && dec_valid_i[0]) begin
       restore_check_q <= 1'b0;
     end
   end
@@ -662,6 +667,7 @@ module flu_sequencer
   `FLU_ASSERT(HeadInGroup_A, (head_q != '0) |-> dec_valid_i[head_q[2:0]] || flush_all_i)
   `FLU_ASSERT(EngineSlotValid_A, engine_busy |-> dec_valid_i[engine_slot_q[2:0]] || flush_all_i)
   `FLU_ASSERT(RestoreWithFlush_A, restore_valid_i |-> flush_all_i)
+  `FLU_ASSERT(SwitchIsRestore_A, restore_switch_i |-> restore_valid_i)
   `FLU_ASSERT_KNOWN(UqValidKnown_A, uq_valid_o)
   `FLU_ASSERT_KNOWN(DecReadyKnown_A, dec_ready_o)
 

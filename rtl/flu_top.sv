@@ -625,6 +625,7 @@ module flu_top
     .restore_vstate_i     (legacy_restore ? legacy_vstate : restore_vstate),
     .restore_sp_delta_i   (legacy_restore ? '0 : restore_sp_delta),
     .restore_ftq_i        (legacy_restore ? legacy_base : restore_ftq),
+    .restore_switch_i     (legacy_restore),
     .vtype_return_valid_i (vtype_return_valid),
     .vtype_return_tag_i   (vtype_return_tag),
     .vtype_return_i       (vtype_return),

@@ -22,6 +22,7 @@ module tb_sequencer;
   localparam int TrapRounds = 3;
   localparam int TrapVsetvls = 4;
   localparam int TrapCycles = 2000;
+  localparam int SwitchAt = 3;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -43,6 +44,7 @@ module tb_sequencer;
   vstate_t                      restore_vstate;
   sp_delta_t                    restore_sp_delta;
   ftq_ptr_t                     restore_ftq;
+  logic                         restore_switch;
   logic                         return_valid;
   vset_tag_t                    return_tag;
   vtype_t                       return_vtype;
@@ -95,6 +97,7 @@ module tb_sequencer;
       .restore_vstate_i    (restore_vstate),
       .restore_sp_delta_i  (restore_sp_delta),
       .restore_ftq_i       (restore_ftq),
+      .restore_switch_i    (restore_switch),
       .vtype_return_valid_i(return_valid),
       .vtype_return_tag_i  (return_tag),
       .vtype_return_i      (return_vtype),
@@ -580,6 +583,26 @@ module tb_sequencer;
     compute_expected();
   endfunction
 
+  // A vsetvl and a vsetvli in one entry, and after an entry that the uop
+  // cache delivers, two scalars, a vsetvl and a vector instruction
+  function automatic void build_switch_program();
+    stream.delete();
+    next_ftq     = ftq_ptr_t'(9);
+    entry_length = 0;
+    add_vset(2);
+    add_vset(0);
+    add_scalar();
+    repeat (2) add_scalar();
+    add_vset(2);
+    add_valu(0, 'o00, 1, 1);
+    add_scalar();
+    foreach (stream[index]) begin
+      stream[index].d.ftq       = (index < SwitchAt) ? ftq_ptr_t'(9) : ftq_ptr_t'(11);
+      stream[index].d.entry_end = (index == SwitchAt - 1) || (index == stream.size() - 1);
+    end
+    compute_expected();
+  endfunction
+
   // --------------------------------------------------------------------------
   // Back-end state
   // --------------------------------------------------------------------------
@@ -898,8 +921,8 @@ module tb_sequencer;
 
     // A trap refetches from the retire pointer, which is not younger than the
     // restored entry. Only the tag of a restored state still waiting for its
-    // return stays busy.
-    if (!ftq_older(restore_ftq, stream[fetch_inst].d.ftq)) begin
+    // return stays busy. A path switch drops nothing in the back end.
+    if (!restore_switch && !ftq_older(restore_ftq, stream[fetch_inst].d.ftq)) begin
       for (int tag = 0; tag < VsetTags; tag++) begin
         if (!(restore_vstate.unknown && (restore_vstate.tag == vset_tag_t'(tag)) &&
               !tag_returned[tag])) begin
@@ -1130,6 +1153,81 @@ module tb_sequencer;
     trap_mode = 1'b0;
   endtask
 
+  // The legacy path resumes at a path switch while the return of a vsetvl
+  // that a younger vsetvli has overtaken is outstanding. The first decode
+  // group names the restored entry, as after a trap, but the vsetvl still
+  // lives in the back end, so its tag must stay busy: the second vsetvl takes
+  // another tag, and the late return must find its tag busy.
+  task automatic run_switch_case();
+    int second;
+    trap_mode      = 1'b1;
+    rst_n          = 1'b0;
+    dec_valid      = '0;
+    flush_all      = 1'b0;
+    restore_valid  = 1'b0;
+    restore_switch = 1'b0;
+    return_valid   = 1'b0;
+    retire_valid   = 1'b0;
+    build_switch_program();
+    second           = SwitchAt + 2;
+    tag_of           = new[stream.size()];
+    delivered_vstate = new[stream.size()];
+    returned         = new[stream.size()];
+    done_cycle       = new[stream.size()];
+    foreach (tag_of[index]) tag_of[index] = -1;
+    repeat (3) @(negedge clk);
+    restart();
+    rst_n         = 1'b1;
+    uq_ready      = 1'b1;
+    last_progress = cycle;
+
+    // First entry, its return held back
+    round_end = SwitchAt;
+    while ((expect_inst < SwitchAt) && (cycle - last_progress < TrapCycles)) begin
+      drive_group();
+      @(negedge clk);
+    end
+
+    // Path switch to the entry after the cached one
+    flush_all        = 1'b1;
+    restore_valid    = 1'b1;
+    restore_switch   = 1'b1;
+    restore_vstate   = delivered_vstate[SwitchAt-1];
+    restore_sp_delta = sp_delta;
+    restore_ftq      = stream[SwitchAt].d.ftq;
+    drive_group();
+    @(negedge clk);
+    flush_all      = 1'b0;
+    restore_valid  = 1'b0;
+    restore_switch = 1'b0;
+
+    // Scalars alone, then the rest with returns and retires
+    round_end = second;
+    while ((expect_inst < second) && (cycle - last_progress < TrapCycles)) begin
+      drive_group();
+      @(negedge clk);
+    end
+    round_end = stream.size();
+    while ((expect_inst < stream.size()) && (cycle - last_progress < TrapCycles)) begin
+      drive_group();
+      drive_return();
+      drive_retire();
+      @(negedge clk);
+    end
+    return_valid = 1'b0;
+    retire_valid = 1'b0;
+
+    if (expect_inst < stream.size()) begin
+      fail($sformatf("path switch: %0d of %0d instructions delivered", expect_inst, stream.size()));
+    end else if (tag_of[0] == tag_of[second]) begin
+      fail($sformatf("path switch: tag %0d taken again while its vsetvl was live", tag_of[0]));
+    end else begin
+      $display("path switch: vsetvl tags %0d and %0d, return after the switch", tag_of[0],
+               tag_of[second]);
+    end
+    trap_mode = 1'b0;
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -1169,12 +1267,13 @@ module tb_sequencer;
     fault_uops                = 0;
     merge_uops                = 0;
     for (int tag = 0; tag < VsetTags; tag++) tag_pending[tag] = 1'b0;
-    dec_valid     = '0;
-    uq_ready      = 1'b0;
-    flush_all     = 1'b0;
-    restore_valid = 1'b0;
-    return_valid  = 1'b0;
-    retire_valid  = 1'b0;
+    dec_valid      = '0;
+    uq_ready       = 1'b0;
+    flush_all      = 1'b0;
+    restore_valid  = 1'b0;
+    restore_switch = 1'b0;
+    return_valid   = 1'b0;
+    retire_valid   = 1'b0;
 
     #2 rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -1244,6 +1343,7 @@ module tb_sequencer;
     returns_at_trap = 0;
     unknown_at_trap = 0;
     run_trap_rounds(1'b1);
+    run_switch_case();
     run_fma_forms();
 
     // Throughput with full groups, no flush and the queue always ready
