@@ -57,24 +57,24 @@ DR-6   A look-ahead cannot know the entry      high, wrong   The exit vtype is p
 DR-7   Several entries of a cold loop miss     high,         A commit replaces any way that holds  Top test uc_cold_loop (every warm uop once).
        before the first fill commits, so two   repeated      the same window and entry parcel.
        ways hold one window and both hit.      uops
-DR-8   After a uop-cache delivery of a         high, lost    Carry-out flag per window, legacy     Aligner unit test (carried halves across
-       carried first half, the legacy path     instructions  fetch from parcel -1 by reading the   windows and pages) and top test
-       decodes the second half as an                         previous window again, carried-in     straddle_fault. A switch from a hit to a
-       instruction start. A window holding                   entry in the tag, and windows with    miss is in every uop-cache top test.
-       only a first half is never cached.                    no uops cached with carry-out set.    uc_straddle_switch and uc_carried_patch
-                                                                                                   are known failures, because straddling
-                                                                                                   windows are not cached.
+DR-8   After a uop-cache delivery of a         high, lost    Carry-out flag per window,            Aligner unit test (carried halves across
+       carried first half, the legacy path     instructions  carried-in entry (start -1) and its   windows and pages) and top tests
+       decodes the second half as an                         previous line in the tag, windows     straddle_fault and uc_straddle_switch (299
+       instruction start. A window holding                   with no uops cached with carry-out    first windows and 298 straddling loop heads
+       only a first half is never cached.                    set. A legacy takeover after a        from the uop cache). uc_carried_patch is a
+                                                             cached carry-out reads the previous   known failure (19 of 32 deliveries from the
+                                                             entry again from parcel 15.           uop cache), with no stale delivery.
 DR-9   A false BTB hit or an unpredicted       high, lost    A per-way mask of control-transfer    Decode unit test (early redirect, false hit)
        direct jump in a window delivered from  instructions  ends and direct jumps. Such entries   and top tests uc_btb_alias and uc_jump_lost
        the uop cache is never checked, and                   count as misses so that the decoder   (a cached window whose direct jump was
        the rest of the window is lost.                       redirects.                            cleared from the BTB by an aliased false
                                                                                                    hit).
-DR-10  An entry cracked under a returned       high, wrong   Such entries are not filled, vector   Sequencer unit test (vsetvl stall, return,
-       vtype is cached and hits under another  crack counts  lookups miss while vtype is unknown,  restore) and top tests vector_crack and
-       vtype. A return from an older vsetvl                  and a return applies only to the      vector_fused with the uop cache on,
-       overwrites a younger vtype setter.                    youngest setter.                      uc_vtype_return (cached vector window after
-                                                                                                   vsetvl under four vtypes, a known failure),
-                                                                                                   vsetvl_loop and vsetvl_after.
+DR-10  An entry cracked under a returned       high, wrong   Such entries and entries that hold a  Sequencer unit test (vsetvl stall, return,
+       vtype is cached and hits under another  crack counts  vsetvl are not filled, vector         restore, tag life across a path switch) and
+       vtype. A return from an older vsetvl                  lookups miss while vtype is unknown,  top tests vector_crack and vector_fused with
+       overwrites a younger vtype setter.                    and a return applies only to the      the uop cache on, uc_vtype_return (cached
+                                                             youngest setter.                      vector window after vsetvl under four
+                                                                                                   vtypes), vsetvl_loop and vsetvl_after.
 DR-11  A window read from a line that is       high, stale   (set, way) travels with each window,  Fetch unit test (invalidation racing a
        invalidated before its fill commits is  instructions  broadcasts mark windows in flight,    fill), top tests inval_fetch, inval_fill,
        cached anyway, and a fill in flight at                and the fill buffer is dropped on     inval_retry, inval_last_beat, fence_i_line,
@@ -101,10 +101,12 @@ DR-15  A loop-buffer replay that ends          high, lost    Each locked entry k
                                                              open half is replayed only with the
                                                              entry after it, so a replay never
                                                              ends on a carry-out.
-DR-16  A broadcast in the cycle of a           medium,       A broadcast in the check cycle fails  Top tests uc_check_inval and
-       delivery check is not seen by it, and   stale hit or  the check, and cycle 1 also looks up  latency_uc_straddle, the latter a known
-       a restart to parcel 15 has no cycle-1   latency       the next window when the target is    failure
-       lookup of the carried-in next window.   missed        the last parcel.                      (straddling windows are not cached).
+DR-16  A broadcast in the cycle of a delivery  medium,       A broadcast in the check cycle fails  Top tests uc_check_inval and
+       check is not seen by it, and a restart  stale hit or  the check. A restart to parcel 15     latency_uc_straddle (36 of 36 warm
+       to parcel 15 has no cycle-1 lookup of   latency       requests the target and the           mispredicts from the uop cache, worst 5
+       the carried-in next window.             missed        carried-in next window in cycle 1,    cycles).
+                                                             and the trim stage cuts or splits
+                                                             the second entry.
 R2-1   An interrupt or breakpoint at an        high, wrong   Traps and refetches echo the delta    Top tests sp_adjust_trap (refetch at stack
        unretired ``addi sp, sp, -32`` echoes   sp            and vtype after the last retired      adjustments) and trap_sp_adjust (trap at an
        the delta after it, and the addi runs                 uop. A sync uop retires separately,   unretired addi sp with a handler and xret),

@@ -52,7 +52,9 @@ port                      dir  type                      use
 ``uq_valid_i``            in   logic [8]                 uops from the tracker, contiguous from slot 0
 ``uq_i``                  in   ``uq_uop_t`` [8]          uop, FTQ pointer, vtype state, stack delta,
                                                          ROM flag
-``uq_ready_o``            out  logic                     at most 120 uops held, low in reset and in the
+``uq_ready_o``            out  logic                     at most 120 uops held (56 while a loop is
+                                                         detected, so that a 64-uop body is still
+                                                         stored at the lock), low in reset and in the
                                                          first cycle after it
 ``flush_all_i``           in   logic                     back-end redirect, empties the queue and
                                                          drops the loop buffer

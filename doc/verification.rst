@@ -657,10 +657,12 @@ hot_loop_lb_legacy                      by the loop buffer
 lb_exit, lb_call, lb_fence_i,  pass     lb_exit 64 exits after the straddle and 97 after
 lb_inval                                the vsetvli, lb_call no return mispredict after
                                         the 20th pass, lb_inval 20 invalidations in replay
-latency_uc_straddle            known    no uop-cache delivery at a straddling target
-                               failure
-uc_straddle_switch,            known    a window with a carried half never hits
-uc_carried_patch               failure
+latency_uc_straddle            pass     36 of 36 warm mispredicts from the uop cache, worst
+                                        5 cycles
+uc_straddle_switch             pass     299 first windows and 298 straddling loop heads from
+                                        the uop cache, 604 path switches
+uc_carried_patch               known    19 of 32 deliveries of the window ahead of the
+                               failure  patched half from the uop cache
 hot_loop_0, hot_loop_4,        pass     6.000 of 6 slots each, every measured uop from the
 hot_loop_8, hot_loop_12,                uop cache
 hot_loop_16
@@ -680,9 +682,8 @@ axi_error_straddle,            pass     axi_error_straddle 12 error beats; sp_di
 sp_disable                              sync uop at the disable
 noncanonical_sv48,             pass     four fault uops each, no walk above 2^47
 noncanonical_bare
-uc_vtype_return, vsetvl_after  known    a vsetvl from the uop cache, and in vsetvl_after
-                               failure  then from the loop buffer, with a known vstate;
-                                        ReturnForLiveTag_A fails at its return
+uc_vtype_return, vsetvl_after  pass     every vsetvl from the sequencer with an unknown
+                                        vstate; every return names a busy tag
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
@@ -701,7 +702,7 @@ mispredict_latency_uop_cache    5 cycles or fewer             5, 36 redirects
 hot_loop_lb                     5.6 of 6 slots per cycle      6.000
 hot_loop_lb_legacy              5.6 of 6 slots per cycle      6.000
 hot_loop_0 to hot_loop_16       5.6 of 6 slots per cycle      6.000 each
-latency_uc_straddle             5 cycles or fewer             9, 39 redirects, none from
+latency_uc_straddle             5 cycles or fewer             5, 36 redirects, all from
                                                               the uop cache
 ==============================  ============================  ==========================
 
@@ -719,9 +720,10 @@ branches) and does not meet the wrong crack that the simulator run meets,
 because the two draw different random streams. The tests from hot_loop_0
 to the end of the table of section 5.1 were also run there by hand at
 seed 1, with the flags of dv/coverage/coverage.mk and the C++ compiled at
--O0. All of them pass except uc_vtype_return and vsetvl_after, which fail
-with the same errors as in the simulator. The other tests were not run
-there.
+-O0. All of them passed except uc_vtype_return and vsetvl_after, which
+failed with the same errors as in the simulator on the RTL before the fill
+rule for vsetvl and the tag rule for path switches. They were not run
+there after those changes. The other tests were not run there.
 
 5.3 Unit test of the decoders
 -----------------------------
