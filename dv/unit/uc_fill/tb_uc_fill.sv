@@ -244,6 +244,7 @@ module tb_uc_fill;
     logic fault_uop;
     logic vector;
     logic setvl;
+    logic setters;
   } shape_t;
 
   function automatic shape_t plain_shape(int count);
@@ -266,6 +267,7 @@ module tb_uc_fill;
     shape.rom           = ($urandom_range(0, 29) == 0);
     shape.fault_uop     = ($urandom_range(0, 39) == 0);
     shape.vector        = ($urandom_range(0, 7) == 0);
+    shape.setters       = ($urandom_range(0, 3) == 0);
     return shape;
   endfunction
 
@@ -337,6 +339,15 @@ module tb_uc_fill;
           u.uop.len32_2 = len32;
         end
         if (shape.vector && (index + part == 0)) u.uop.cls = CLS_VALU;
+        if (shape.setters && (cracks == 1) && ($urandom_range(0, 5) == 0)) begin
+          u.uop.cls         = CLS_VSET;
+          u.uop.op          = OP_VSETVLI;
+          u.uop.fuse        = FUSE_NONE;
+          state.unknown     = 1'b0;
+          state.vtype       = '0;
+          state.vtype.vsew  = 3'($urandom_range(0, 3));
+          state.vtype.vlmul = 3'($urandom_range(0, 3));
+        end
         if (shape.fault_uop && (index + part == e.count - 1)) u.uop.cls = CLS_FAULT;
         if (shape.setvl && (index + part == 0)) begin
           u.uop.cls     = CLS_VSET;
@@ -505,6 +516,7 @@ module tb_uc_fill;
       return;
     end
     e = entry_table[slot_of(found)];
+    if (e.committed) fail($sformatf("entry %0d committed twice", found));
     entry_table[slot_of(found)].committed = 1'b1;
     rule = refused_by(e);
     if (rule != "") fail($sformatf("entry %0d committed although refused (%s)", found, rule));
@@ -532,6 +544,8 @@ module tb_uc_fill;
     if ((commit_first.ic != e.ic) || (commit_first.ctx != context_tag(context_now))) begin
       fail($sformatf("entry %0d I-cache way or context differs", found));
     end
+    // The pages of this testbench are never global
+    if (commit_first.global_page) fail($sformatf("entry %0d committed as a global page", found));
     if (!CarriedWindowsFilled && (commit_first.carried || commit_last.carry_out)) begin
       fail($sformatf("entry %0d committed with carry flags", found));
     end
@@ -636,6 +650,8 @@ module tb_uc_fill;
 
   logic    [DeliverWidth-1:0] sent_valid;
   uq_uop_t                    sent_uops   [DeliverWidth];
+  logic    [DeliverWidth-1:0] held_valid;
+  uq_uop_t                    held_uops   [DeliverWidth];
   int                         sent_entries[           $];
 
   // The path choice names the fusion-suppress refetch while it is in flight
@@ -690,6 +706,14 @@ module tb_uc_fill;
     end
     @(negedge clk_i);
     idle_inputs();
+
+    // The legacy group stays on the port while the merge does not take it
+    if (take_fired) begin
+      held_valid = sent_valid;
+      held_uops  = sent_uops;
+    end
+    group_valid = held_valid;
+    group_uops  = held_uops;
   endtask
 
   // Fetch responses and carry reports of an entry, ahead of its uops
@@ -749,7 +773,9 @@ module tb_uc_fill;
         sent_uop = 0;
       end
     end
-    take = (group_valid != '0);
+    take       = (group_valid != '0);
+    sent_valid = group_valid;
+    sent_uops  = group_uops;
   endtask
 
   // Random inclusion events of the cycle
@@ -1047,6 +1073,7 @@ module tb_uc_fill;
     step();
     send_group(8, 1, entries_made);
     step();
+    step();
     flush_all = 1'b1;
     step();
     sent_entry = entries_made;
@@ -1117,6 +1144,8 @@ module tb_uc_fill;
     commit_pending = 1'b0;
     queue_bound    = 0;
     formed_valid   = 1'b0;
+    held_valid     = '0;
+    held_uops      = '{default: '0};
     last_progress  = 0;
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;

@@ -328,6 +328,7 @@ module tb_uc_merge;
   // uop passed, the carry state of the last entry passed and whether beat
   // entry 0 continues an entry checked in an earlier beat
   vstate_t  m_vstate;
+  logic     m_vstate_known;
   logic     m_carry;
   logic     m_cont;
   logic     m_last_valid;
@@ -463,10 +464,10 @@ module tb_uc_merge;
     beat_failed = 1'b0;
 
     // Registered outputs
-    if (!same_vstate(merge_vstate, m_vstate)) begin
+    if (m_vstate_known && !same_vstate(merge_vstate, m_vstate)) begin
       fail($sformatf("vstate_o %h, expected %h", merge_vstate, m_vstate));
     end
-    if (!same_vstate(fill_vstate, m_vstate)) fail("fill vstate differs");
+    if (m_vstate_known && !same_vstate(fill_vstate, m_vstate)) fail("fill vstate differs");
     if (legacy_last_valid != m_last_valid) begin
       fail($sformatf("legacy last valid %0d, expected %0d", legacy_last_valid, m_last_valid));
     end else if (m_last_valid && ((legacy_last_ftq != m_last_ftq) ||
@@ -491,7 +492,7 @@ module tb_uc_merge;
           if (out_uop[slot].ftq != dlv.records[dlv.entry[slot]].ftq) begin
             fail($sformatf("slot %0d FTQ pointer differs", slot));
           end
-          if (!same_vstate(out_uop[slot].vstate, result.after[slot])) begin
+          if (m_vstate_known && !same_vstate(out_uop[slot].vstate, result.after[slot])) begin
             fail($sformatf(
                  "slot %0d vstate %h, expected %h", slot, out_uop[slot].vstate, result.after[slot]
                  ));
@@ -577,21 +578,26 @@ module tb_uc_merge;
     if (group_fired) begin
       for (int slot = 0; slot < DeliverWidth; slot++) begin
         if (seq_valid[slot]) begin
-          m_vstate     = seq_uop[slot].vstate;
-          m_last_valid = seq_uop[slot].uop.last;
-          m_last_ftq   = seq_uop[slot].ftq;
-          m_last_end   = end_of(seq_uop[slot].uop);
+          m_vstate       = seq_uop[slot].vstate;
+          m_vstate_known = 1'b1;
+          m_last_valid   = seq_uop[slot].uop.last;
+          m_last_ftq     = seq_uop[slot].ftq;
+          m_last_end     = end_of(seq_uop[slot].uop);
         end
       end
       m_carry = 1'b0;
       m_cont  = 1'b0;
     end
     if (trim_cut) begin
-      m_vstate = trim_vstate;
-      m_carry  = 1'b0;
-      m_cont   = 1'b0;
+      m_vstate       = trim_vstate;
+      m_vstate_known = 1'b1;
+      m_carry        = 1'b0;
+      m_cont         = 1'b0;
     end
-    if (restore_valid) m_vstate = restore_vstate;
+    if (restore_valid) begin
+      m_vstate       = restore_vstate;
+      m_vstate_known = 1'b1;
+    end
     if (flush_all) begin
       m_carry = 1'b0;
       m_cont  = 1'b0;
@@ -1144,6 +1150,36 @@ module tb_uc_merge;
     legacy_flush = 1'b1;
     step();
     if (legacy_last_valid) fail("legacy last uop kept after a legacy flush");
+
+    // Reset after a carry-out, in the middle of an entry and with a target
+    // record shown. The tracked vtype after reset is not specified for the
+    // merge, so it is not checked until it is loaded.
+    directed_start("reset");
+    mode         = PATH_BOTH;
+    trim_ftq     = ftq_of(0);
+    target_entry = 0;
+    fixed_entry(0, 1'b0, 1'b1, 0, 1'b0);
+    fixed_entry(12, 1'b0, 1'b0, CarriedStart, 1'b0);
+    uc_limit = 2;
+    send_beat(pack_beat(8, 2), failed);
+    if (failed) fail("carried-in start after a carry-out failed");
+    rst_ni = 1'b0;
+    #2;
+    rst_ni         = 1'b1;
+    m_carry        = 1'b0;
+    m_cont         = 1'b0;
+    m_last_valid   = 1'b0;
+    m_record_shown = 1'b0;
+    m_record_ended = 1'b0;
+    m_vstate_known = 1'b0;
+    mode           = PATH_UC;
+    fixed_entry(3, 1'b0, 1'b0, CarriedStart, 1'b0);
+    expect_from(2);
+    uc_entry = 2;
+    uc_uop   = 0;
+    uc_limit = 3;
+    send_beat(pack_beat(8, 3), failed);
+    if (!failed) fail("carried-in start passed in the first beat after reset");
     ready_percent = 70;
   endtask
 
@@ -1162,6 +1198,7 @@ module tb_uc_merge;
     out_ready        = 1'b1;
     beat_withdrawn   = 1'b0;
     m_vstate         = '0;
+    m_vstate_known   = 1'b0;
     m_carry          = 1'b0;
     m_cont           = 1'b0;
     m_last_valid     = 1'b0;
