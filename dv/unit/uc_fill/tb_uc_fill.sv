@@ -413,11 +413,13 @@ module tb_uc_fill;
       if (entry < 0) continue;
       slot = slot_of(entry);
       if (entry_table[slot].resolved || entry_table[slot].committed) continue;
-      if (resp_fire && (resp.ftq == entry_table[slot].ftq) && (ftq_owner[resp.ftq.idx] == entry)) begin
+      if (resp_fire && (resp.ftq == entry_table[slot].ftq) &&
+          (ftq_owner[resp.ftq.idx] == entry)) begin
         entry_table[slot].fetched = 1'b1;
       end
       if (!entry_table[slot].fetched) continue;
-      if ((evict_valid && (evict == entry_table[slot].ic)) || ic_flush_all || fence_i || sfence_valid) begin
+      if ((evict_valid && (evict == entry_table[slot].ic)) || ic_flush_all || fence_i ||
+          sfence_valid) begin
         entry_table[slot].inval = 1'b1;
       end
     end
@@ -445,7 +447,8 @@ module tb_uc_fill;
   int       room_skips;
 
   function automatic logic refs_hit(uc_fill_t first);
-    return (evict_valid && ((evict == first.ic) || (first.carried && (evict == first.carried_ic)))) ||
+    return (evict_valid &&
+            ((evict == first.ic) || (first.carried && (evict == first.carried_ic)))) ||
         ic_flush_all || fence_i || sfence_valid;
   endfunction
 
@@ -1112,7 +1115,7 @@ module tb_uc_fill;
     end
     drain();
     $display(
-        "random: %0d entries, %0d commits, %0d must-fill entries, %0d refused, %0d left to a full queue",
+        "random: %0d entries, %0d commits, %0d must-fill, %0d refused, %0d left to a full queue",
         entries_made, commits, must_fill, refused, room_skips);
     if ((must_fill < RandomEntries / 4) || (refused < RandomEntries / 10)) begin
       fail("too few filled or refused entries");

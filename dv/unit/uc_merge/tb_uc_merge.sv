@@ -196,7 +196,6 @@ module tb_uc_merge;
   uop_t       entry_uops         [EntrySlots] [MaxEntryUops];
   int         entry_count        [EntrySlots];
   uc_record_t entry_record       [EntrySlots];
-  logic       entry_good         [EntrySlots];
   int         entries_made;
   int         entry_base;
   vstate_t    program_vstate;
@@ -285,18 +284,16 @@ module tb_uc_merge;
       parcel = parcel + 1 + int'(len32);
     end
     if (count == 0) r.end_parcel = parcel_t'(Parcels - 1);
-    r.ftq            = ftq_of(entries_made);
-    r.hit            = 1'b1;
-    r.start          = (program_carry && !force_start_zero) ? CarriedStart : offset_t'(0);
-    r.vec            = vec;
-    r.entry_vtype    = program_vstate.vtype;
-    r.exit_vtype     = state.vtype;
-    r.carry_out      = (count == 0) || ($urandom_range(0, 99) < carry_percent);
-    r.cf_mask        = 16'($urandom);
-    r.jump_mask      = 16'($urandom);
-    entry_good[slot] = 1'b1;
+    r.ftq         = ftq_of(entries_made);
+    r.hit         = 1'b1;
+    r.start       = (program_carry && !force_start_zero) ? CarriedStart : offset_t'(0);
+    r.vec         = vec;
+    r.entry_vtype = program_vstate.vtype;
+    r.exit_vtype  = state.vtype;
+    r.carry_out   = (count == 0) || ($urandom_range(0, 99) < carry_percent);
+    r.cf_mask     = parcel_mask_t'($urandom);
+    r.jump_mask   = parcel_mask_t'($urandom);
     if ($urandom_range(0, 99) < fail_percent) begin
-      entry_good[slot] = 1'b0;
       case ($urandom_range(
           0, 2
       ))
@@ -334,11 +331,8 @@ module tb_uc_merge;
   logic     m_last_valid;
   ftq_ptr_t m_last_ftq;
   int       m_last_end;
-  logic     m_record_valid;
   logic     m_record_shown;
   logic     m_record_ended;
-  ftq_ptr_t m_pass_done;
-  logic     m_pass_known;
 
   typedef struct {
     logic [DeliverWidth-1:0] keep;
@@ -452,7 +446,6 @@ module tb_uc_merge;
   logic beat_fired;
   logic beat_failed;
   int   beat_fail_entry;
-  int   beat_passed_shown;
   logic group_fired;
 
   task automatic check_cycle();
@@ -535,9 +528,8 @@ module tb_uc_merge;
         for (int slot = 0; slot < DeliverWidth; slot++) begin
           if (result.keep[slot]) expect_uop(out_uop[slot], 1'b1);
         end
-        beat_failed       = result.failed;
-        beat_fail_entry   = result.fail_entry;
-        beat_passed_shown = result.passed_shown;
+        beat_failed     = result.failed;
+        beat_fail_entry = result.fail_entry;
         if (result.failed) failures_seen++;
         if (result.passed_ended >= 0) passes_seen++;
       end
@@ -873,7 +865,7 @@ module tb_uc_merge;
       end
     end
     $display(
-        "random: %0d cycles, %0d uops from the uop cache, %0d legacy, %0d failed checks, %0d passing beats, %0d restarts",
+        "random: %0d cycles, uops %0d cached, %0d legacy, %0d failed, %0d passes, %0d restarts",
         cycle, delivered_uc, delivered_legacy, failures_seen, passes_seen, restarts);
     if ((failures_seen < 50) || (restarts < 20) || (delivered_uc < 10000)) begin
       fail("too little traffic of one kind");
@@ -1006,7 +998,6 @@ module tb_uc_merge;
     r.end_parcel       = parcel_t'((count == 0) ? Parcels - 1 : count - 1);
     entry_count[slot]  = count;
     entry_record[slot] = r;
-    entry_good[slot]   = 1'b1;
     program_vstate     = state;
     program_carry      = carry_out;
     entries_made++;

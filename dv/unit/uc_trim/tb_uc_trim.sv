@@ -341,7 +341,8 @@ module tb_uc_trim;
 
   function automatic logic target_uops_in();
     for (int slot = 0; slot < DeliverWidth; slot++) begin
-      if (active && in_valid[slot] && in_uop[slot].from_uop_cache && (in_uop[slot].ftq == target_ftq)) begin
+      if (active && in_valid[slot] && in_uop[slot].from_uop_cache &&
+          (in_uop[slot].ftq == target_ftq)) begin
         return 1'b1;
       end
     end
@@ -528,7 +529,8 @@ module tb_uc_trim;
     int count;
     count = window_uops.size() - next;
     if (count > group_max) count = group_max;
-    if ((next + count < window_uops.size()) && (window_uops[next+count-1].uop.op == OP_SP_SYNC)) begin
+    if ((next + count < window_uops.size()) &&
+        (window_uops[next+count-1].uop.op == OP_SP_SYNC)) begin
       count = (count > 1) ? count - 1 : 2;
     end
     return count;
@@ -807,12 +809,11 @@ module tb_uc_trim;
     shortened = 0;
     failed    = 0;
     for (int target = 0; target < RandomTargets; target++) begin
-      ftq_ptr_t  ftq;
-      int        final_end;
-      logic      taken;
-      int        choice;
-      int        decisions_before;
-      ftq_info_t probe;
+      ftq_ptr_t ftq;
+      int       final_end;
+      logic     taken;
+      int       choice;
+      int       decisions_before;
       ready_percent = 70;
       ftq           = ftq_ptr_t'($urandom);
       start_delta   = sp_delta_t'($urandom_range(0, 63) * 16);
@@ -830,9 +831,6 @@ module tb_uc_trim;
       if ($urandom_range(0, 1) == 1) window_jump = '0;
       decisions_before = decisions;
       group_max        = $urandom_range(1, DeliverWidth);
-      probe            = '0;
-      probe.end_parcel = parcel_t'(final_end);
-      probe.taken      = taken;
       run_target(ftq, final_end, taken, $urandom_range(0, 3), ($urandom_range(0, 9
                  ) == 0) ? $urandom_range(0, 3) : -1, ($urandom_range(0, 19) != 0), ($urandom_range(
                  0, 19) != 0));
