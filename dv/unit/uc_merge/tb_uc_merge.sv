@@ -991,7 +991,7 @@ module tb_uc_merge;
     r.ftq              = ftq_of(entries_made);
     r.hit              = 1'b1;
     r.start            = start;
-    r.vec              = vec;
+    r.vec              = vec || setter_at_one;
     r.entry_vtype      = program_vstate.vtype;
     r.exit_vtype       = state.vtype;
     r.carry_out        = carry_out;
