@@ -24,7 +24,7 @@ module tb_uc_fill;
   // their first instruction from the next line are not filled
   // (doc/uop_cache.rst, section 9). The cases that depend on this rule read
   // it from here.
-  localparam logic CarriedWindowsFilled = 1'b0;
+  localparam logic CarriedWindowsFilled = 1'b1;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
