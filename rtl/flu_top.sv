@@ -263,6 +263,7 @@ module flu_top
   uq_uop_t                    merge [DeliverWidth];
   logic                       merge_ready;
   vstate_t                    merge_vstate;
+  logic                       merge_carry;
   logic                       merge_pass_valid;
   ftq_ptr_t                   merge_pass_next;
   logic                       merge_fail_valid;
@@ -285,6 +286,8 @@ module flu_top
   vstate_t                    trim_vstate;
   logic                       trim_done;
   logic                       trim_pass;
+  logic                       trim_split;
+  parcel_t                    trim_split_parcel;
 
   logic                       sp_ckpt_valid;
   ftq_ptr_t                   sp_ckpt_ftq;
@@ -395,12 +398,15 @@ module flu_top
     .uc_flush_valid_o     (uc_flush_valid),
     .uc_flush_from_o      (uc_flush_from),
     .merge_vstate_i       (merge_vstate),
+    .merge_carry_i        (merge_carry),
     .uc_pass_valid_i      (merge_pass_valid),
     .uc_pass_next_i       (merge_pass_next),
     .uc_fail_valid_i      (merge_fail_valid),
     .uc_fail_ftq_i        (merge_fail_ftq),
     .trim_done_i          (trim_done),
     .trim_pass_i          (trim_pass),
+    .trim_split_i         (trim_split),
+    .trim_split_parcel_i  (trim_split_parcel),
     .legacy_last_valid_i  (legacy_last_valid),
     .legacy_last_ftq_i    (legacy_last_ftq),
     .legacy_last_end_i    (legacy_last_end),
@@ -625,6 +631,7 @@ module flu_top
     .restore_vstate_i     (legacy_restore ? legacy_vstate : restore_vstate),
     .restore_sp_delta_i   (legacy_restore ? '0 : restore_sp_delta),
     .restore_ftq_i        (legacy_restore ? legacy_base : restore_ftq),
+    .restore_switch_i     (legacy_restore),
     .vtype_return_valid_i (vtype_return_valid),
     .vtype_return_tag_i   (vtype_return_tag),
     .vtype_return_i       (vtype_return),
@@ -731,6 +738,7 @@ module flu_top
     .record_valid_o      (head_record_valid),
     .record_o            (head_record),
     .vstate_o            (merge_vstate),
+    .carry_o             (merge_carry),
     .pass_valid_o        (merge_pass_valid),
     .pass_next_o         (merge_pass_next),
     .fail_valid_o        (merge_fail_valid),
@@ -799,7 +807,9 @@ module flu_top
     .cut_delta_o    (trim_delta),
     .cut_vstate_o   (trim_vstate),
     .done_o         (trim_done),
-    .pass_o         (trim_pass)
+    .pass_o         (trim_pass),
+    .split_o        (trim_split),
+    .split_parcel_o (trim_split_parcel)
   );
 
   // --------------------------------------------------------------------------
