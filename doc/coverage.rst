@@ -190,12 +190,20 @@ RTL (``ThreeRecords_C`` and ``BeatFailed_C`` of flu_uc_merge,
 =========
 
 ``make coverage COV_JOBS=3`` on the current design measured 99.5 % of the
-lines (3,371 of 3,387) and 98.8 % of the branches (1,622 of 1,642) after
-the exclusions, so the 90 % target is met. Every build passed, every unit
-testbench passed on each of its 48 seeds, and of the 95 top-level tests 90
-passed and the five known failures failed (the four of
-dv/top/known_failures and uc_vtype_exit of dv/coverage/known_failures,
-section 3.1). Their data is left out.
+lines (3,568 of 3,586) and 98.9 % of the branches (1,693 of 1,712) after
+the exclusions, so the 90 % target is met. The target as a whole fails,
+for two reasons:
+
+* The uc_trim unit testbench fails on each of its three seeds, because it
+  reports its own known failure (an invalidation after the first group of
+  a target drops the later uops of the target). Its data is missing. The
+  other 54 unit runs passed.
+* Cover property ``EmptyDropped_C`` of flu_uc_fill_port.sv was never hit.
+
+Of the 95 top-level tests, 92 passed, and uc_carried_patch and
+uc_vtype_return of dv/top/known_failures and latency_uc_straddle of
+dv/coverage/known_failures (section 3.1) failed as known failures. Their
+data is left out. Every build passed.
 
 The files below 95 % of their lines or branches are given in the following
 table. The last column gives the excluded line and branch points.
@@ -203,15 +211,13 @@ table. The last column gives the excluded line and branch points.
 ============================  ==========  ========  ==========  ========  =========
 file                          lines       line      branches    branch    excluded
 ============================  ==========  ========  ==========  ========  =========
-flu_ftq_cut.sv                14/14       100.0 %   5/6         83.3 %    3/2
-flu_ftq_fetch.sv              56/56       100.0 %   36/38       94.7 %    0/0
-flu_ftq_flush.sv              55/57       96.5 %    22/24       91.7 %    0/0
+flu_ftq_cut.sv                21/21       100.0 %   5/6         83.3 %    3/2
+flu_ftq_flush.sv              60/62       96.8 %    24/26       92.3 %    0/0
 flu_ftq_train.sv              17/17       100.0 %   12/14       85.7 %    2/2
 flu_icache_f3.sv              11/11       100.0 %   6/8         75.0 %    0/0
-flu_icache_inval.sv           28/28       100.0 %   9/10        90.0 %    0/0
-flu_icache_store.sv           20/20       100.0 %   13/14       92.9 %    0/0
+flu_icache_inval.sv           32/32       100.0 %   9/10        90.0 %    0/0
 flu_top.sv                    27/27       100.0 %   11/12       91.7 %    0/0
-total                         3371/3387   99.5 %    1622/1642   98.8 %
+total                         3568/3586   99.5 %    1693/1712   98.9 %
 ============================  ==========  ========  ==========  ========  =========
 
 Three files are below 90 % of their branches. Each misses one or two
@@ -227,36 +233,32 @@ arms, which no test reaches.
   the first parcel of the next window waits in F3 and that next line is
   invalidated or evicted.
 
-Of the 112 cover properties (79 of dv/cover/ and 33 of the RTL), 109 were
-hit, ``ResolveDropped_C`` and ``ShortenedAfterVset_C`` are excluded
-(section 4), and ``LegacyDropped_C`` of flu_uc_merge.sv was never hit, so
-``make coverage`` fails on it. That property counts legacy uops
-dropped on the uop-cache path. No run reached it, and whether the switch
-from both paths to the uop-cache path can leave a legacy uop valid is
-not known.
+Of the 116 cover properties (79 of dv/cover/ and 37 of the RTL), 114 were
+hit, ``ResolveDropped_C`` is excluded (section 4), and ``EmptyDropped_C``
+was never hit.
 
-The run took 1,354 s (22.6 minutes) of wall time and 2,947 s of processor
-time on the shared machine, whose load average stood between 10 and 25
-during the run. The build times are given in the following table.
+The run took 1,102 s (18.4 minutes) of wall time and 3,126 s of processor
+time on the shared machine, whose load average stood between 5 and 12
+during the run. The longest builds are given in the following table.
 
 ==========================  ========
 build                       seconds
 ==========================  ========
-uop_cache testbench         1,288
-``tb_top`` (two jobs)       802
-decode testbench            292
-aligner testbench           177
-other nine testbenches      19 to 122
+uop_cache testbench         859
+``tb_top`` (two jobs)       584
+uc_merge testbench          337
+aligner testbench           171
+other twelve testbenches    19 to 143
 ==========================  ========
 
 The uop_cache build is the longest because Verilator copies the
 testbench's functions into each of the many places that call them (1.3
 million lines of C++, against 0.9 million for ``tb_top``), and with one
 compiler job it ends the run. Nearly all of the processor time goes into
-the builds, and the 95 top-level tests and 48 unit runs take a few seconds
+the builds, and the 95 top-level tests and 57 unit runs take a few seconds
 each. On the machine alone, ``make coverage COV_JOBS=8 COV_TOP_JOBS=3
 COV_BUILD_JOBS=2`` should take about 8 to 10 minutes, bounded by the
-2,947 s of processor time over eight cores and by the two largest builds.
+3,126 s of processor time over eight cores and by the two largest builds.
 That figure is an estimate and was not measured.
 
 3.1 Tests that fail under Verilator alone
@@ -266,15 +268,10 @@ dv/coverage/known_failures lists the top-level tests that pass in the
 simulator and fail under Verilator, each with its reason. They count as
 known failures in ``make coverage`` only.
 
-uc_vtype_exit needs 20 shortened hits that end at a predicted-taken branch,
-which is taken on every fourth pass. In the simulator the predictor learns
-that branch (460, 277 and 458 of the 500 taken passes predicted taken on
-seeds 1 to 3, with 48, 21 and 51 shortened hits). Under Verilator it
-learns it far less often (15 to 74 predicted taken on seeds 1 to 6, with a
-zero or a random initial state), the BP1 overrides fall from 2,137 to 229
-at seed 1, and only 0 to 4 shortened hits reach rename. No handshake of
-the testbench can make the predictor predict the branch, so the test is
-not steered, and the difference between the simulators is open.
+latency_uc_straddle allows 5 cycles from a warm mispredict to the
+straddling target at rename. Under Verilator at seed 1 the worst of 36
+such mispredicts takes 9 cycles, with 35 of them served by the uop cache,
+where the simulator measures 5.
 
 4 Exclusions
 ============
@@ -311,9 +308,6 @@ flu_ftq_cut.sv        lines and branches of       Verilator 5.052 records no hit
                                                   both occur in every top-level test.
 flu_ftq_train.sv      lines and branches of       The same for the arms of the free-pick and
                       function ``head_cut``       pending-training checks.
-flu_top_cover.sv      ``ShortenedAfterVset_C``    The only test that aims at it, uc_vtype_exit,
-                                                  fails under Verilator (section 3.1), and its run
-                                                  is left out.
 ====================  ==========================  ==================================================
 
 An exclusion names its points by a range of source lines, by a function
