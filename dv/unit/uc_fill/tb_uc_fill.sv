@@ -19,12 +19,7 @@ module tb_uc_fill;
   localparam int MaxEntryUops = 30;
   localparam int ResolveDelay = 8;
   localparam int QueueDepth = 3;
-
-  // Windows that start with a carried half, end with a carry-out or take
-  // their first instruction from the next line are not filled
-  // (doc/uop_cache.rst, section 9). The cases that depend on this rule read
-  // it from here.
-  localparam logic CarriedWindowsFilled = 1'b1;
+  localparam int LastParcel = Parcels - 1;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -147,7 +142,9 @@ module tb_uc_fill;
 
   ChunkWithinWay_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fill_valid |-> ((fill.count != '0) && (fill.count <= UcUopsPerWay)))
+                   fill_valid |-> ((fill.count <= UcUopsPerWay) &&
+                                   ((fill.count != '0) ||
+                                    (fill.first && fill.last && fill.carry_out))))
   else $error("chunk without uops or past a way");
 
   ChunkKnown_A :
@@ -193,8 +190,10 @@ module tb_uc_fill;
     int        count;
     vstate_t   entry_vstate;
     ic_ref_t   ic;
+    ic_ref_t   next_ic;
     logic      fault;
     logic      next_line;
+    logic      next_moved;
     logic      carry_out;
     logic      hint;
     logic      suppress;
@@ -202,10 +201,12 @@ module tb_uc_fill;
     // Progress at the merge and in the model
     logic      fetched;
     logic      inval;
+    logic      line_lost;
     int        taken;
     logic      broken;
     logic      unformed;
     logic      room_unsure;
+    logic      formed;
     int        last_formed;
     logic      complete;
     logic      resolved;
@@ -234,9 +235,10 @@ module tb_uc_fill;
   // Fault switches of the next entry, set by directed cases
   typedef struct {
     int   count;
-    logic carried_start;
     logic carry_out;
+    logic empty;
     logic next_line;
+    logic next_moved;
     logic fault;
     logic hint;
     logic suppress;
@@ -258,56 +260,96 @@ module tb_uc_fill;
     shape_t shape;
     shape = plain_shape($urandom_range(1, 12));
     if ($urandom_range(0, 39) == 0) shape.count = $urandom_range(20, MaxEntryUops);
-    shape.carried_start = ($urandom_range(0, 29) == 0);
-    shape.carry_out     = ($urandom_range(0, 29) == 0);
-    shape.next_line     = ($urandom_range(0, 29) == 0);
-    shape.fault         = ($urandom_range(0, 29) == 0);
-    shape.hint          = ($urandom_range(0, 19) == 0);
-    shape.suppress      = ($urandom_range(0, 29) == 0) && (pending_suppress() < 0);
-    shape.rom           = ($urandom_range(0, 29) == 0);
-    shape.fault_uop     = ($urandom_range(0, 39) == 0);
-    shape.vector        = ($urandom_range(0, 7) == 0);
-    shape.setters       = ($urandom_range(0, 3) == 0);
+    shape.carry_out  = ($urandom_range(0, 29) == 0);
+    shape.empty      = ($urandom_range(0, 39) == 0);
+    shape.next_line  = ($urandom_range(0, 1) == 0);
+    shape.next_moved = ($urandom_range(0, 7) == 0);
+    shape.fault      = ($urandom_range(0, 29) == 0);
+    shape.hint       = ($urandom_range(0, 19) == 0);
+    shape.suppress   = ($urandom_range(0, 29) == 0) && (pending_suppress() < 0);
+    shape.rom        = ($urandom_range(0, 29) == 0);
+    shape.fault_uop  = ($urandom_range(0, 39) == 0);
+    shape.vector     = ($urandom_range(0, 7) == 0);
+    shape.setters    = ($urandom_range(0, 3) == 0);
     return shape;
   endfunction
 
   // One entry in program order with its uops, carrying the vtype state
-  // after each uop
+  // after each uop. An entry after a carry-out starts with the straddling
+  // instruction in parcel -1 of the next window. An entry without uops is
+  // fetched from parcel 15 after a redirect and holds only the first half
+  // of a straddling instruction.
+  logic program_carry;
+
   task automatic make_entry(shape_t shape);
     int       slot;
     int       parcel;
+    int       last_usable;
+    logic     carried;
     vstate_t  state;
     entry_t   e;
+    entry_t   previous;
     ftq_ptr_t ftq;
-    slot             = slot_of(entries_made);
-    ftq              = ftq_ptr_t'(ftq_base + entries_made);
+    slot     = slot_of(entries_made);
+    ftq      = ftq_ptr_t'(ftq_base + entries_made);
+    carried  = program_carry;
+    previous = entry_table[slot_of(entries_made+ProgramSlots-1)];
+    if (carried) shape.empty = 1'b0;
+    if (shape.empty) begin
+      shape.count     = 0;
+      shape.carry_out = 1'b1;
+    end
+    if (shape.carry_out && (shape.count > Parcels - 3)) shape.count = Parcels - 3;
+    if (carried && shape.carry_out && (shape.count < 2)) shape.count = 2;
     e                = entry_table[slot];
     e.ftq            = ftq;
     e.count          = shape.count;
     e.entry_vstate   = program_vstate;
     e.ic             = ic_pool[$urandom_range(0, 3)];
+    e.next_ic        = ic_pool[$urandom_range(0, 3)];
     e.fault          = shape.fault;
-    e.next_line      = shape.next_line;
+    e.next_line      = shape.empty && shape.next_line;
+    e.next_moved     = shape.next_moved;
     e.carry_out      = shape.carry_out;
     e.hint           = shape.hint;
     e.suppress       = shape.suppress;
     e.returned_vtype = 1'b0;
     e.fetched        = 1'b0;
-    e.inval          = 1'b0;
+    e.inval          = carried && previous.line_lost;
+    e.line_lost      = 1'b0;
     e.taken          = 0;
     e.broken         = 1'b0;
     e.unformed       = 1'b0;
     e.room_unsure    = 1'b0;
+    e.formed         = 1'b0;
     e.last_formed    = 0;
     e.complete       = 1'b0;
     e.resolved       = 1'b0;
     e.committed      = 1'b0;
     e.info           = '0;
     e.info.window    = window_addr_t'($urandom);
-    e.info.start     = shape.carried_start ? offset_t'(-1) : offset_t'(0);
+    e.info.start     = shape.empty ? offset_t'(LastParcel) : offset_t'(0);
     e.info.final_end = 1'b1;
-    state            = program_vstate;
-    parcel           = shape.carried_start ? -1 : 0;
+
+    // Carried start in the window after the carry-out
+    if (carried) begin
+      e.info.window = previous.info.window + 1'b1;
+      e.info.start  = offset_t'(-1);
+      if (previous.next_line) begin
+        e.ic = previous.next_ic;
+        if (previous.next_moved) begin
+          foreach (ic_pool[index]) begin
+            if (ic_pool[index] != previous.next_ic) e.ic = ic_pool[index];
+          end
+        end
+      end
+    end
+
+    // The instructions of a carry-out entry end in parcel 14, before the
+    // first half of the straddling instruction
+    last_usable = shape.carry_out ? LastParcel - 1 : LastParcel;
+    state       = program_vstate;
+    parcel      = carried ? -1 : 0;
     for (int index = 0; index < e.count; index++) begin
       uq_uop_t u;
       logic    len32;
@@ -315,14 +357,17 @@ module tb_uc_fill;
       u = '0;
       len32 = 1'b0;
       cracks = 1;
-      if (e.count - index > Parcels - 1 - parcel) begin
+      if (e.count - index > last_usable - parcel) begin
         // More uops than parcels left: crack the instruction
         cracks = e.count - index;
-      end else if ((parcel >= 0) && (parcel < Parcels - 1) && ($urandom_range(0, 1) == 1)) begin
+      end else if ((parcel >= 0) && (parcel < last_usable) && ($urandom_range(0, 1) == 1)) begin
         len32 = 1'b1;
       end
       if ((cracks == 1) && (index + 1 < e.count) && ($urandom_range(0, 9) == 0)) cracks = 2;
       if (parcel < 0) len32 = 1'b1;
+      if (carried && shape.carry_out && (index + cracks == e.count) && (parcel >= 0)) begin
+        parcel = last_usable - int'(len32);
+      end
       for (int part = 0; part < cracks; part++) begin
         u               = '0;
         u.uop.cls       = CLS_ALU;
@@ -370,20 +415,46 @@ module tb_uc_fill;
       e.info.end_parcel = parcel_t'(parcel + int'(len32));
       parcel = parcel + 1 + int'(len32);
     end
+
+    // Shift a carry-out entry up to parcel 14
+    if (shape.carry_out && !carried && (e.count > 0)) begin
+      int shift;
+      shift = last_usable - int'(e.info.end_parcel);
+      for (int index = 0; index < e.count; index++) begin
+        e.uops[index].uop.offset = offset_t'(int'(e.uops[index].uop.offset) + shift);
+        if (e.uops[index].uop.fuse != FUSE_NONE) begin
+          e.uops[index].uop.offset2 = offset_t'(int'(e.uops[index].uop.offset2) + shift);
+        end
+      end
+      e.info.start = offset_t'(shift);
+    end
+
+    // The first half of the straddling instruction ends the entry
+    if (shape.carry_out) e.info.end_parcel = parcel_t'(LastParcel);
     entry_table[slot] = e;
     program_vstate = state;
+    program_carry = e.carry_out;
     ftq_table[ftq.idx] = e.info;
     ftq_owner[ftq.idx] = entries_made;
     entries_made++;
   endtask
 
-  // Rules of doc/uop_cache.rst, sections 5.2 and 9, that the entry itself
-  // breaks
-  function automatic string refused_by(entry_t e);
-    logic vec;
-    if (!CarriedWindowsFilled && (e.info.start < 0)) return "carried start";
-    if (!CarriedWindowsFilled && e.carry_out) return "carry-out";
-    if (!CarriedWindowsFilled && e.next_line) return "next-line first instruction";
+  function automatic vstate_t exit_vstate_of(entry_t e);
+    return (e.count == 0) ? e.entry_vstate : e.uops[e.count-1].vstate;
+  endfunction
+
+  // Rules of doc/uop_cache.rst, sections 5.2 and 9, that the entry or the
+  // line of its carried half breaks
+  function automatic string refused_by(int entry);
+    entry_t e;
+    entry_t previous;
+    logic   vec;
+    e        = entry_table[slot_of(entry)];
+    previous = entry_table[slot_of(entry+ProgramSlots-1)];
+    if ((e.info.start < 0) && previous.fault) return "carried half without an I-cache way";
+    if ((e.info.start < 0) && previous.next_line && (previous.next_ic != e.ic)) begin
+      return "carried half read with another line";
+    end
     if (e.hint) return "look-ahead hit";
     if (e.suppress) return "fusion-suppress refetch";
     if (!e.fetched || e.fault) return "no I-cache way";
@@ -395,7 +466,7 @@ module tb_uc_fill;
       if (e.uops[index].uop.cls == CLS_FAULT) return "fault uop";
       if (is_vector(e.uops[index].uop)) vec = 1'b1;
     end
-    if (vec && (e.entry_vstate.unknown || e.uops[e.count-1].vstate.unknown)) begin
+    if (vec && (e.entry_vstate.unknown || exit_vstate_of(e).unknown)) begin
       return "vector window with an unknown vtype";
     end
     return "";
@@ -406,22 +477,38 @@ module tb_uc_fill;
   // --------------------------------------------------------------------------
 
   // A broadcast of an entry's (set, way) from its fetch response on, or a
-  // fence.i, sfence.vma or I-cache flush, keeps it from being committed
+  // fence.i, sfence.vma or I-cache flush, keeps it from being committed. A
+  // carried entry is also kept out by a broadcast of the line of its
+  // carried half from the fetch of the entry before it.
   task automatic mark_inclusion();
     for (int entry = entries_made - ProgramSlots / 2; entry < entries_made; entry++) begin
-      int slot;
+      int     slot;
+      logic   carried;
+      logic   clear;
+      logic   own_hit;
+      logic   next_hit;
+      entry_t previous;
       if (entry < 0) continue;
-      slot = slot_of(entry);
-      if (entry_table[slot].resolved || entry_table[slot].committed) continue;
-      if (resp_fire && (resp.ftq == entry_table[slot].ftq) &&
-          (ftq_owner[resp.ftq.idx] == entry)) begin
+      slot  = slot_of(entry);
+      clear = ic_flush_all || fence_i || sfence_valid;
+      if (resp_fire && (resp.ftq == entry_table[slot].ftq) && (ftq_owner[resp.ftq.idx] == entry) &&
+          !entry_table[slot].resolved && !entry_table[slot].committed) begin
         entry_table[slot].fetched = 1'b1;
       end
-      if (!entry_table[slot].fetched) continue;
-      if ((evict_valid && (evict == entry_table[slot].ic)) || ic_flush_all || fence_i ||
-          sfence_valid) begin
-        entry_table[slot].inval = 1'b1;
+
+      // The line and the next-line read that a carried entry after this one
+      // takes its first half from
+      own_hit = evict_valid && (evict == entry_table[slot].ic);
+      next_hit = evict_valid && entry_table[slot].next_line && (evict == entry_table[slot].next_ic);
+      if (entry_table[slot].fetched && (own_hit || next_hit || clear)) begin
+        entry_table[slot].line_lost = 1'b1;
       end
+      if (entry_table[slot].resolved || entry_table[slot].committed) continue;
+      carried  = (entry_table[slot].info.start < 0) && (entry > 0);
+      previous = entry_table[slot_of(entry+ProgramSlots-1)];
+      if (carried && previous.line_lost) entry_table[slot].inval = 1'b1;
+      if (!entry_table[slot].fetched) continue;
+      if (own_hit || clear) entry_table[slot].inval = 1'b1;
     end
   endtask
 
@@ -436,15 +523,21 @@ module tb_uc_fill;
   logic     collect_bad;
   uc_fill_t collect_first;
   uc_fill_t collect_last;
-  uop_t     collect_uops   [$];
+  uop_t     collect_uops        [$];
   logic     collect_vec;
   logic     commit_pending;
   uc_fill_t commit_first;
   uc_fill_t commit_last;
-  uop_t     commit_uops    [$];
+  uop_t     commit_uops         [$];
   int       commits;
+  int       carried_commits;
+  int       carry_out_commits;
+  int       empty_commits;
   int       refused;
   int       room_skips;
+  logic     empty_sent;
+  int       empty_waiting;
+  int       empty_waiting_cycle;
 
   function automatic logic refs_hit(uc_fill_t first);
     return (evict_valid &&
@@ -458,6 +551,10 @@ module tb_uc_fill;
     commit_pending = 1'b0;
 
     if (collecting && refs_hit(collect_first)) collecting = 1'b0;
+    empty_sent = fill_valid && fill.first && (fill.count == 0);
+    if (empty_sent && (empty_waiting >= 0)) begin
+      if (fill.ftq == entry_table[slot_of(empty_waiting)].ftq) empty_waiting = -1;
+    end
     if (!fill_valid) return;
     if (fill.first) begin
       collecting    = 1'b1;
@@ -495,9 +592,11 @@ module tb_uc_fill;
 
   // Find the program entry of a commit and check its content
   task automatic commit_entry();
-    int     found;
-    entry_t e;
-    string  rule;
+    int      found;
+    entry_t  e;
+    entry_t  previous;
+    vstate_t exit_state;
+    string   rule;
     commits++;
     found = -1;
     for (
@@ -518,10 +617,12 @@ module tb_uc_fill;
       fail($sformatf("commit of FTQ pointer %0d matches no entry", commit_first.ftq));
       return;
     end
-    e = entry_table[slot_of(found)];
+    e          = entry_table[slot_of(found)];
+    previous   = entry_table[slot_of(found+ProgramSlots-1)];
+    exit_state = exit_vstate_of(e);
     if (e.committed) fail($sformatf("entry %0d committed twice", found));
     entry_table[slot_of(found)].committed = 1'b1;
-    rule = refused_by(e);
+    rule = refused_by(found);
     if (rule != "") fail($sformatf("entry %0d committed although refused (%s)", found, rule));
     if (e.inval) fail($sformatf("entry %0d committed after an inclusion event", found));
     if (e.broken || !e.complete) fail($sformatf("entry %0d committed without all its uops", found));
@@ -541,7 +642,7 @@ module tb_uc_fill;
       fail($sformatf("entry %0d window, start or end differs", found));
     end
     if ((commit_first.entry_vstate != e.entry_vstate) ||
-        (commit_last.exit_vstate != e.uops[e.count-1].vstate)) begin
+        (commit_last.exit_vstate != exit_state)) begin
       fail($sformatf("entry %0d vtype state differs", found));
     end
     if ((commit_first.ic != e.ic) || (commit_first.ctx != context_tag(context_now))) begin
@@ -549,8 +650,19 @@ module tb_uc_fill;
     end
     // The pages of this testbench are never global
     if (commit_first.global_page) fail($sformatf("entry %0d committed as a global page", found));
-    if (!CarriedWindowsFilled && (commit_first.carried || commit_last.carry_out)) begin
-      fail($sformatf("entry %0d committed with carry flags", found));
+
+    // Carry flags and the line of the carried half
+    if (e.info.start < 0) carried_commits++;
+    if (e.carry_out) carry_out_commits++;
+    if (e.count == 0) empty_commits++;
+    if (commit_first.carried != (e.info.start < 0)) begin
+      fail($sformatf("entry %0d carried flag differs", found));
+    end
+    if (commit_last.carry_out != e.carry_out) begin
+      fail($sformatf("entry %0d carry-out flag differs", found));
+    end
+    if (commit_first.carried && (commit_first.carried_ic != previous.ic)) begin
+      fail($sformatf("entry %0d carried (set, way) differs", found));
     end
   endtask
 
@@ -566,8 +678,12 @@ module tb_uc_fill;
   logic formed_valid;
   int   formed_entries[$];
 
+  // The chunk of an entry without uops is formed with the first chunk of
+  // the carried entry after it and waits in its own register. A second one
+  // formed while the first may still wait can be dropped, and a cycle that
+  // sends one pops no queued chunk.
   task automatic form_chunks();
-    if (queue_bound > 0) queue_bound--;
+    if ((queue_bound > 0) && !empty_sent) queue_bound--;
     if (!formed_valid) return;
     foreach (formed_entries[index]) begin
       int slot;
@@ -580,7 +696,27 @@ module tb_uc_fill;
         entry_table[slot].room_unsure = 1'b1;
       end
       entry_table[slot].last_formed = cycle;
+      if (!entry_table[slot].formed) form_empty(formed_entries[index]);
+      entry_table[slot].formed = 1'b1;
     end
+  endtask
+
+  task automatic form_empty(int entry);
+    int slot;
+    int empty;
+    slot  = slot_of(entry);
+    empty = slot_of(entry + ProgramSlots - 1);
+    if ((entry == 0) || (entry_table[slot].info.start >= 0)) return;
+    if (entry_table[empty].count != 0) return;
+    entry_table[empty].complete    = 1'b1;
+    entry_table[empty].last_formed = cycle;
+    entry_table[empty].unformed    = entry_table[slot].unformed;
+    entry_table[empty].room_unsure = entry_table[slot].room_unsure;
+    if ((empty_waiting >= 0) && (cycle - empty_waiting_cycle <= QueueDepth + 3)) begin
+      entry_table[empty].room_unsure = 1'b1;
+    end
+    empty_waiting       = entry - 1;
+    empty_waiting_cycle = cycle;
   endtask
 
   // --------------------------------------------------------------------------
@@ -605,7 +741,7 @@ module tb_uc_fill;
       if (!e.complete && !e.broken && !all) continue;
       if (!all && (cycle < e.last_formed + ResolveDelay)) continue;
       entry_table[slot].resolved = 1'b1;
-      rule = refused_by(e);
+      rule = refused_by(entry);
       expected = (rule == "") && !e.inval && !e.broken && e.complete && !e.unformed;
       if (expected && !e.room_unsure) begin
         must_fill++;
@@ -727,10 +863,11 @@ module tb_uc_fill;
     resp            = '0;
     resp.ftq        = e.ftq;
     resp.window     = e.info.window;
+    resp.start      = (e.count == 0) ? parcel_t'(LastParcel) : '0;
     resp.ic         = e.ic;
     resp.fault      = e.fault ? FF_PAGE_FAULT : FF_NONE;
     resp.next_valid = e.next_line;
-    resp.next_ic    = ic_pool[0];
+    resp.next_ic    = e.next_ic;
     if (e.carry_out) begin
       carry_out_valid = 1'b1;
       carry_out_ftq   = e.ftq;
@@ -751,12 +888,19 @@ module tb_uc_fill;
     group_uops  = '{default: '0};
     sent_entries.delete();
     starts = 0;
-    slot = 0;
+    slot   = 0;
+    while ((sent_entry < limit) && (entry_table[slot_of(sent_entry)].count == 0)) sent_entry++;
     group_vstate = (sent_uop == 0) ? entry_table[slot_of(sent_entry)].entry_vstate :
         entry_table[slot_of(sent_entry)].uops[sent_uop-1].vstate;
     while ((slot < slot_limit) && (sent_entry < limit)) begin
       int e;
       e = slot_of(sent_entry);
+
+      // An entry without uops gives no slot
+      if (entry_table[e].count == 0) begin
+        sent_entry++;
+        continue;
+      end
       if (sent_uop == 0) begin
         if (starts == max_starts) break;
         starts++;
@@ -883,16 +1027,7 @@ module tb_uc_fill;
     shape.setvl = 1'b1;
     directed("returned vtype", shape, 1'b0);
 
-    // Carried windows
-    shape = plain_shape(6);
-    shape.carried_start = 1'b1;
-    directed("carried start", shape, CarriedWindowsFilled);
-    shape = plain_shape(6);
-    shape.carry_out = 1'b1;
-    directed("carry-out", shape, CarriedWindowsFilled);
-    shape = plain_shape(6);
-    shape.next_line = 1'b1;
-    directed("next-line first instruction", shape, CarriedWindowsFilled);
+    carried_cases();
 
     // Vector windows need both vtypes
     shape = plain_shape(3);
@@ -905,6 +1040,95 @@ module tb_uc_fill;
     inclusion_cases();
     group_cases();
     flush_case();
+  endtask
+
+  // A carry-out entry or an entry without uops, then the carried entry
+  // after it, with an optional broadcast of the first entry's line between
+  // the two fetches
+  task automatic carried_pair(string name, shape_t shape, logic broadcast, logic expect_first,
+                              logic expect_second);
+    int entry;
+    case_name     = name;
+    entry         = entries_made;
+    gap_percent   = 0;
+    event_percent = 0;
+    make_entry(shape);
+    make_entry(plain_shape(5));
+    if (broadcast) begin
+      foreach (ic_pool[index]) begin
+        if (ic_pool[index] != entry_table[slot_of(entry)].ic) begin
+          entry_table[slot_of(entry+1)].ic = ic_pool[index];
+        end
+      end
+    end
+    fetch_entry(entry);
+    step();
+    if (broadcast) begin
+      evict_valid = 1'b1;
+      evict       = entry_table[slot_of(entry)].ic;
+    end
+    fetch_entry(entry + 1);
+    step();
+    deliver_all(1);
+    drain();
+    if (entry_table[slot_of(entry)].committed != expect_first) begin
+      fail($sformatf("first entry %sfilled", expect_first ? "not " : ""));
+    end
+    if (entry_table[slot_of(entry+1)].committed != expect_second) begin
+      fail($sformatf("carried entry %sfilled", expect_second ? "not " : ""));
+    end
+    gap_percent   = 40;
+    event_percent = 3;
+  endtask
+
+  task automatic carried_cases();
+    shape_t   shape;
+    int       entry;
+    ftq_ptr_t stale;
+    ic_ref_t  stale_next_ic;
+
+    shape = plain_shape(6);
+    shape.carry_out = 1'b1;
+    carried_pair("carry-out", shape, 1'b0, 1'b1, 1'b1);
+    carried_pair("carried half broadcast", shape, 1'b1, 1'b0, 1'b0);
+    shape = plain_shape(0);
+    shape.empty = 1'b1;
+    carried_pair("entry without uops", shape, 1'b0, 1'b1, 1'b1);
+    shape.next_line = 1'b1;
+    carried_pair("next-line first instruction", shape, 1'b0, 1'b1, 1'b1);
+    shape.next_moved = 1'b1;
+    carried_pair("next line from another line", shape, 1'b0, 1'b1, 1'b0);
+
+    // The FTQ pointer of a next-line read comes round again, and its entry
+    // is fetched without the next line
+    stale         = entry_table[slot_of(entries_made-2)].ftq;
+    stale_next_ic = entry_table[slot_of(entries_made-2)].next_ic;
+    case_name     = "stale next-line read";
+    while (ftq_ptr_t'(ftq_base + entries_made) != stale) begin
+      make_entry(plain_shape(1));
+      if ((entries_made % 8 == 0) || (ftq_ptr_t'(ftq_base + entries_made) == stale)) deliver_all(1);
+    end
+    drain();
+    gap_percent = 0;
+    event_percent = 0;
+    shape = plain_shape(6);
+    shape.carry_out = 1'b1;
+    entry = entries_made;
+    make_entry(shape);
+    make_entry(plain_shape(5));
+    foreach (ic_pool[index]) begin
+      if (ic_pool[index] != stale_next_ic) entry_table[slot_of(entry+1)].ic = ic_pool[index];
+    end
+    fetch_entry(entry);
+    step();
+    fetch_entry(entry + 1);
+    step();
+    deliver_all(1);
+    drain();
+    if (entry_table[slot_of(entry)].ftq != stale) fail("entry not at the pointer of the read");
+    if (!entry_table[slot_of(entry+1)].committed) fail("carried entry not filled");
+    gap_percent   = 40;
+    event_percent = 3;
   endtask
 
   // Broadcasts before the uops arrive and while the chunk waits
@@ -1103,7 +1327,8 @@ module tb_uc_fill;
       repeat (burst) begin
         make_entry(random_shape());
       end
-      if ($urandom_range(0, 9) == 0) begin
+      // The vtype state changes only between windows
+      if (!program_carry && ($urandom_range(0, 9) == 0)) begin
         program_vstate.unknown = !program_vstate.unknown;
       end
       gap_percent = ($urandom_range(0, 1) == 1) ? 0 : 50;
@@ -1117,8 +1342,13 @@ module tb_uc_fill;
     $display(
         "random: %0d entries, %0d commits, %0d must-fill, %0d refused, %0d left to a full queue",
         entries_made, commits, must_fill, refused, room_skips);
+    $display("random: %0d carried, %0d carry-out and %0d empty entries committed", carried_commits,
+             carry_out_commits, empty_commits);
     if ((must_fill < RandomEntries / 4) || (refused < RandomEntries / 10)) begin
       fail("too few filled or refused entries");
+    end
+    if ((carried_commits < RandomEntries / 100) || (empty_commits < RandomEntries / 400)) begin
+      fail("too few carried entries or entries without uops committed");
     end
   endtask
 
@@ -1146,6 +1376,9 @@ module tb_uc_fill;
     collecting     = 1'b0;
     commit_pending = 1'b0;
     queue_bound    = 0;
+    program_carry  = 1'b0;
+    empty_sent     = 1'b0;
+    empty_waiting  = -1;
     formed_valid   = 1'b0;
     held_valid     = '0;
     held_uops      = '{default: '0};
