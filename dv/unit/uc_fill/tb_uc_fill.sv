@@ -365,6 +365,7 @@ module tb_uc_fill;
       end
       if ((cracks == 1) && (index + 1 < e.count) && ($urandom_range(0, 9) == 0)) cracks = 2;
       if (parcel < 0) len32 = 1'b1;
+      if (carried && shape.carry_out && (parcel < 0) && (index + cracks == e.count)) cracks--;
       if (carried && shape.carry_out && (index + cracks == e.count) && (parcel >= 0)) begin
         parcel = last_usable - int'(len32);
       end
@@ -927,6 +928,8 @@ module tb_uc_fill;
 
   // Random inclusion events of the cycle
   task automatic random_events();
+    // Directed cases run without events
+    if (event_percent == 0) return;
     if ($urandom_range(0, 99) < event_percent) begin
       evict_valid = 1'b1;
       evict       = ic_pool[$urandom_range(0, 3)];
@@ -1098,6 +1101,31 @@ module tb_uc_fill;
     carried_pair("next-line first instruction", shape, 1'b0, 1'b1, 1'b1);
     shape.next_moved = 1'b1;
     carried_pair("next line from another line", shape, 1'b0, 1'b1, 1'b0);
+
+    // A later redirect reads the next line before the carried entry's uops
+    // arrive
+    case_name        = "next-line read replaced";
+    gap_percent      = 0;
+    event_percent    = 0;
+    entry            = entries_made;
+    shape            = plain_shape(0);
+    shape.empty      = 1'b1;
+    shape.next_line  = 1'b1;
+    shape.next_moved = 1'b1;
+    make_entry(shape);
+    make_entry(plain_shape(5));
+    shape.next_moved = 1'b0;
+    make_entry(shape);
+    make_entry(plain_shape(3));
+    for (int index = 0; index < 4; index++) begin
+      fetch_entry(entry + index);
+      step();
+    end
+    deliver_all(1);
+    drain();
+    if (entry_table[slot_of(entry+1)].committed) fail("carried entry filled");
+    gap_percent   = 40;
+    event_percent = 3;
 
     // The FTQ pointer of a next-line read comes round again, and its entry
     // is fetched without the next line
