@@ -58,14 +58,24 @@ module flu_uc_trim
   // A line invalidation or an I-cache broadcast after the request cycle may
   // name the target's line after the unit checked its tags. The legacy fetch
   // of the target reads its tags again in that window, so the target fails
-  // here and the legacy path delivers it.
+  // here and the legacy path delivers it. Once a group of the target has
+  // left, its uops were read before the invalidation and the outcome stays,
+  // because the legacy path would otherwise deliver them a second time.
   logic stale_q;
+  logic started_q;
+  logic invalidated;
+  logic fire;
+  logic any_belongs;
+
+  assign invalidated = !started_q && (stale_q || inval_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stale_q <= 1'b0;
+      stale_q   <= 1'b0;
+      started_q <= 1'b0;
     end else begin
-      stale_q <= active_i && (stale_q || inval_i);
+      stale_q   <= active_i && (stale_q || inval_i);
+      started_q <= active_i && !flush_all_i && (started_q || (fire && any_belongs));
     end
   end
 
@@ -90,7 +100,7 @@ module flu_uc_trim
       at_end[parcel]      = (parcel_t'(parcel) == final_end);
       upto_cached[parcel] = (parcel_t'(parcel) <= record_i.end_parcel);
     end
-    end_bad = stale_q || inval_i || !record_valid_i || !record_i.hit ||
+    end_bad = invalidated || !record_valid_i || !record_i.hit ||
         (final_end > record_i.end_parcel) ||
         (((record_i.iend_mask & at_end) == '0) && !open_end) ||
         (info_i.taken && ((record_i.cf_mask & at_end) == '0)) ||
@@ -98,7 +108,7 @@ module flu_uc_trim
 
     // A final end past the cached end keeps the cached uops, and the legacy
     // path delivers the rest of the entry from the next parcel
-    split = !stale_q && !inval_i && record_valid_i && record_i.hit && !record_i.carry_out &&
+    split = !invalidated && record_valid_i && record_i.hit && !record_i.carry_out &&
         (final_end > record_i.end_parcel) && ((record_i.jump_mask & upto_cached) == '0);
   end
 
@@ -110,11 +120,9 @@ module flu_uc_trim
   logic [DeliverWidth-1:0] beyond;
   logic [DeliverWidth-1:0] ends_window;
   logic [DeliverWidth-1:0] keep;
-  logic                    any_belongs;
   logic                    wait_final;
   logic                    over;
   logic                    complete;
-  logic                    fire;
 
   always_comb begin
     for (int slot = 0; slot < DeliverWidth; slot++) begin
@@ -169,8 +177,11 @@ module flu_uc_trim
   // --------------------------------------------------------------------------
 
   `FLU_ASSERT(KeepContiguous_A, ((out_valid_o + DeliverWidth'(1)) & out_valid_o) == '0)
+  // A held group may only vanish when an invalidation fails its target
   `FLU_ASSERT(OutputHeld_A,
-              ((out_valid_o != '0) && !out_ready_i && !flush_all_i) |=> (out_valid_o != '0))
+              ((out_valid_o != '0) && !out_ready_i && !flush_all_i) |=>
+              ((out_valid_o != '0) || invalidated))
+  `FLU_ASSERT(NoFailAfterStart_A, (done_o && !pass_o) |-> !started_q)
   `FLU_ASSERT(CutOnlyTarget_A, cut_o |-> active_i)
   `FLU_COVER(Shortened_C, cut_o && !end_bad)
   `FLU_COVER(TargetFailed_C, done_o && end_bad && !split)

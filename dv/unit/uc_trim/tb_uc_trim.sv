@@ -45,6 +45,8 @@ module tb_uc_trim;
   vstate_t                       cut_vstate;
   logic                          done;
   logic                          pass;
+  logic                          split;
+  parcel_t                       split_parcel;
 
   flu_uc_trim u_dut (
       .clk_i         (clk_i),
@@ -68,7 +70,9 @@ module tb_uc_trim;
       .cut_delta_o   (cut_delta),
       .cut_vstate_o  (cut_vstate),
       .done_o        (done),
-      .pass_o        (pass)
+      .pass_o        (pass),
+      .split_o       (split),
+      .split_parcel_o(split_parcel)
   );
 
   int    cycle;
@@ -288,6 +292,18 @@ module tb_uc_trim;
     return 1'b1;
   endfunction
 
+  // A final end past the cached end of a passed record splits the target
+  // when the cached entry holds no direct jump and no carry-out. The cached
+  // uops are kept and the legacy path fetches the rest (section 9).
+  function automatic logic end_splits(uc_record_t r, logic r_valid, ftq_info_t i);
+    if (!r_valid || !r.hit || r.carry_out) return 1'b0;
+    if (int'(i.end_parcel) <= int'(r.end_parcel)) return 1'b0;
+    for (int parcel = 0; parcel <= int'(r.end_parcel); parcel++) begin
+      if (r.jump_mask[parcel]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // The target is checked in cycle 4, when its first uops leave. An
   // invalidation after that cycle no longer concerns it.
   logic stale;
@@ -300,6 +316,7 @@ module tb_uc_trim;
     logic                    decided;
     logic                    dropped;
     logic                    passes;
+    logic                    splits;
     sp_delta_t               delta;
     vstate_t                 vstate;
   } expect_t;
@@ -309,9 +326,11 @@ module tb_uc_trim;
     logic    target_ok;
     logic    kept_any;
     e         = '{default: '0};
-    target_ok = !stale && !inval && end_passes(record, record_valid, info);
+    target_ok = !stale && !inval &&
+        (end_passes(record, record_valid, info) || end_splits(record, record_valid, info));
     if (decided_early) target_ok = early_ok;
     e.passes = target_ok;
+    e.splits = target_ok && end_splits(record, record_valid, info);
     e.delta  = start_delta;
     e.vstate = start_vstate;
     for (int slot = 0; slot < DeliverWidth; slot++) begin
@@ -412,6 +431,12 @@ module tb_uc_trim;
     if (done && want_done && (pass != want_pass)) begin
       fail($sformatf("pass %0d, expected %0d", pass, want_pass));
     end
+    if (done && want_done && (split != e.splits)) begin
+      fail($sformatf("split %0d, expected %0d", split, e.splits));
+    end
+    if (done && split && (int'(split_parcel) != int'(record.end_parcel) + 1)) begin
+      fail($sformatf("split parcel %0d after cached end %0d", split_parcel, record.end_parcel));
+    end
     if (cut != want_cut) fail($sformatf("cut %0d, expected %0d", cut, want_cut));
     if (cut && want_cut && ((cut_delta != e.delta) || (cut_vstate != e.vstate))) begin
       fail($sformatf(
@@ -443,9 +468,8 @@ module tb_uc_trim;
   int   hold_cycles = 0;
   logic late_inval = 1'b0;
 
-  // An invalidation is sent in the cycle after the queue held a target group
-  // only in its own case, because the stage's OutputHeld_A assertion fires
-  // when the dropped group leaves the output
+  // An invalidation in the cycle after the queue held a target group is sent
+  // only in its own case
   logic held_inval = 1'b0;
   int   group_max = DeliverWidth;
 
@@ -688,7 +712,8 @@ module tb_uc_trim;
     window_cf[9] = 1'b1;
     directed("taken jump at end", 8, 9, 1'b1, 0, -1, 1'b1, 1'b1, 1'b1);
 
-    // End inside an instruction or past the cached end
+    // End inside an instruction, or past the cached end, which splits the
+    // target unless a direct jump ends in the cached entry
     fixed_window(ftq);
     window_jump = '0;
     directed("end inside", 8, 4, 1'b0, 0, -1, 1'b1, 1'b1, 1'b0);
@@ -697,7 +722,12 @@ module tb_uc_trim;
     window_end = 13;
     window_iends[15] = 1'b0;
     void'(window_uops.pop_back());
-    directed("end past cached", 8, 15, 1'b0, 0, -1, 1'b1, 1'b1, 1'b0);
+    directed("end past cached", 8, 15, 1'b0, 0, -1, 1'b1, 1'b1, 1'b1);
+    fixed_window(ftq);
+    window_end = 13;
+    window_iends[15] = 1'b0;
+    void'(window_uops.pop_back());
+    directed("end past cached after jump", 8, 15, 1'b0, 0, -1, 1'b1, 1'b1, 1'b0);
 
     // Failed record, missing record and invalidations
     fixed_window(ftq);
@@ -723,7 +753,6 @@ module tb_uc_trim;
     late_inval = 1'b0;
 
     // Invalidation while the queue holds the first group
-    $assertoff(0, u_dut.OutputHeld_A);
     held_inval  = 1'b1;
     hold_cycles = 2;
     fixed_window(ftq);
@@ -731,7 +760,6 @@ module tb_uc_trim;
     directed("invalidation while held", 8, 15, 1'b0, 0, 1, 1'b1, 1'b1, 1'b0);
     hold_cycles = 0;
     held_inval  = 1'b0;
-    $asserton(0, u_dut.OutputHeld_A);
 
     // Uops of other entries pass unchanged while the target waits
     other_entries_case();
