@@ -159,6 +159,34 @@ module flu_uc_fill_port
     end
   end
 
+  // Vector uops under a returned vtype. A vtype that turns known inside an
+  // entry without a vsetvli or vsetivli came back from the back end. An
+  // entry that starts under a returned vtype is cached, because every hit
+  // compares its entry vtype with the known tracked vtype.
+  logic [DeliverWidth-1:0] returned;
+
+  always_comb begin
+    logic     under_return;
+    vstate_t  prior;
+    ftq_ptr_t prior_ftq;
+    under_return = 1'b0;
+    prior        = group_vstate_q;
+    prior_ftq    = group_q[0].ftq;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (group_q[slot].ftq != prior_ftq) begin
+        under_return = 1'b0;
+      end
+      if (uc_sets_vtype(group_q[slot].uop)) begin
+        under_return = 1'b0;
+      end else if (prior.unknown && !group_q[slot].vstate.unknown) begin
+        under_return = 1'b1;
+      end
+      returned[slot] = under_return && uc_is_vec(group_q[slot].uop);
+      prior          = group_q[slot].vstate;
+      prior_ftq      = group_q[slot].ftq;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Chunks of the group
   // --------------------------------------------------------------------------
@@ -272,6 +300,7 @@ module flu_uc_fill_port
           if (run) begin
             chunk[part].uops[slot] = group_q[source].uop;
             chunk[part].rom[slot]  = group_q[source].from_rom;
+            chunk[part].vec_returned[slot] = returned[source];
             chunk[part].count      = chunk[part].count + 1'b1;
             last_parcel            = uc_inst_end(group_q[source].uop);
             chunk_last[part]       = group_q[source].uop.last &&
@@ -296,7 +325,6 @@ module flu_uc_fill_port
       chunk[part].first        = chunk_first[part];
       chunk[part].entry_vstate = chunk_entry_vstate[part];
       chunk[part].last         = chunk_last[part];
-      chunk[part].vec_returned = '0;
       chunk[part].fault        = skip;
       chunk[part].window       = info_i[part].window;
       chunk[part].start        = carried ? UcCarriedStart : info_i[part].start;
