@@ -167,22 +167,22 @@ module flu_uc_fill_port
 
   always_comb begin
     logic     under_return;
-    vstate_t  prior;
+    logic     prior_unknown;
     ftq_ptr_t prior_ftq;
-    under_return = 1'b0;
-    prior        = group_vstate_q;
-    prior_ftq    = group_q[0].ftq;
+    under_return  = 1'b0;
+    prior_unknown = group_vstate_q.unknown;
+    prior_ftq     = group_q[0].ftq;
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       if (group_q[slot].ftq != prior_ftq) begin
         under_return = 1'b0;
       end
       if (uc_sets_vtype(group_q[slot].uop)) begin
         under_return = 1'b0;
-      end else if (prior.unknown && !group_q[slot].vstate.unknown) begin
+      end else if (prior_unknown && !group_q[slot].vstate.unknown) begin
         under_return = 1'b1;
       end
       returned[slot] = under_return && uc_is_vec(group_q[slot].uop);
-      prior          = group_q[slot].vstate;
+      prior_unknown  = group_q[slot].vstate.unknown;
       prior_ftq      = group_q[slot].ftq;
     end
   end

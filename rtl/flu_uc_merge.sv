@@ -76,6 +76,9 @@ module flu_uc_merge
 
   localparam offset_t CarriedStart = '1;
 
+  // The sequencer leaves reset with a known vtype and vill set
+  localparam vstate_t ResetVstate = '{unknown: 1'b0, tag: '0, vtype: '{vill: 1'b1, default: '0}};
+
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
@@ -301,7 +304,7 @@ module flu_uc_merge
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vstate_q       <= '0;
+      vstate_q       <= ResetVstate;
       carry_q        <= 1'b0;
       cont_q         <= 1'b0;
       cont_vstate_q  <= '0;

@@ -1143,8 +1143,8 @@ module tb_uc_merge;
     if (legacy_last_valid) fail("legacy last uop kept after a legacy flush");
 
     // Reset after a carry-out, in the middle of an entry and with a target
-    // record shown. The tracked vtype after reset is not specified for the
-    // merge, so it is not checked until it is loaded.
+    // record shown. The tracked vtype after reset is the sequencer's, known
+    // with vill set (doc/sequencer.rst).
     directed_start("reset");
     mode         = PATH_BOTH;
     trim_ftq     = ftq_of(0);
@@ -1162,7 +1162,8 @@ module tb_uc_merge;
     m_last_valid   = 1'b0;
     m_record_shown = 1'b0;
     m_record_ended = 1'b0;
-    m_vstate_known = 1'b0;
+    m_vstate       = '{unknown: 1'b0, tag: '0, vtype: '{vill: 1'b1, default: '0}};
+    m_vstate_known = 1'b1;
     mode           = PATH_UC;
     fixed_entry(3, 1'b0, 1'b0, CarriedStart, 1'b0);
     expect_from(2);
