@@ -69,26 +69,28 @@ uop retired, and the delta echoed at the redirect is the one after the
 sync, which is zero. The back end tells a sync uop from the instruction by
 its ``op``. Its fields are given below. Fields not listed are zero.
 
-==========  ================================================================
-field       value
-==========  ================================================================
-cls         ``CLS_ALU``
-op          ``OP_SP_SYNC`` (addi sp, sp, delta)
-dst         sp
-src[0]      sp
-src[1]      ``RC_NONE``, so the immediate is read
-imm         the delta before the sync, sign-extended to 32 bits
-offset      ``offset`` of the uop it precedes
-len32       ``len32`` of the uop it precedes
-crack_cnt   1
-last        1
-ftq         ``ftq`` of the uop it precedes
-vstate      ``vstate`` of the uop it precedes, or for a ``CLS_VSET`` uop the
-            vstate before it (that of the previous uop, or the restored
-            value after a flush)
-sp_delta    0
-from_rom    0
-==========  ================================================================
+==============  ================================================================
+field           value
+==============  ================================================================
+cls             ``CLS_ALU``
+op              ``OP_SP_SYNC`` (addi sp, sp, delta)
+dst             sp
+src[0]          sp
+src[1]          ``RC_NONE``, so the immediate is read
+imm             the delta before the sync, sign-extended to 32 bits
+offset          ``offset`` of the uop it precedes
+len32           ``len32`` of the uop it precedes
+crack_cnt       1
+last            1
+ftq             ``ftq`` of the uop it precedes
+vstate          ``vstate`` of the uop it precedes, or for a ``CLS_VSET`` uop the
+                vstate before it (that of the previous uop, or the restored
+                value after a flush)
+sp_delta        0
+from_rom        0
+from_uop_cache  ``from_uop_cache`` of the uop it precedes, so that the trim stage
+                keeps or drops both together
+==============  ================================================================
 
 Because the sync uop has ``last`` set and the offset and length of the
 instruction it precedes, the uop queue must not set ``pred_taken`` on a

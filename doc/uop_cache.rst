@@ -470,6 +470,9 @@ port                       connected to
 ``uop_cache_miss_o``       not used. The ``uop_cache_miss`` event comes from the path choice.
 =========================  ===========================================================================
 
+9.1 Merge
+---------
+
 The merge checks the record of each entry in the beat where the entry
 starts, which every beat of the entry carries. A record fails on ``hit`` =
 0, on a vector window whose entry vtype differs from the tracked vtype at
@@ -482,8 +485,44 @@ legacy path, ended with a carry-out, the legacy fetch reads that earlier
 entry again from parcel 15 (fetch request ``carried``), so that the
 aligner forms the straddling instruction for the failed entry. That
 earlier entry cannot have retired, because the back end names an entry
-only after it has retired a uop of a younger one. The
-trim stage (``flu_uc_trim``) sits between the tracker and the queue and
+only after it has retired a uop of a younger one.
+
+The merge tracks the vtype at the end of the delivered uops. After reset
+it holds the sequencer's reset state, a known vtype with ``vill`` set
+(doc/sequencer.rst). A legacy group loads the vstate of its last uop, a
+uop-cache beat the vtype after its last kept uop, a trim cut the vtype
+after the last kept uop of the target, and a restore the restored vstate.
+The outputs of the merge are given in the following table.
+
+=======================  ==================================================================
+output                   meaning
+=======================  ==================================================================
+``out_*``                uops to the stack tracker, from the beat or from the legacy group
+``vstate_o``             tracked vtype, for the lookups and the path choice
+``carry_o``              the last passed entry ended with a carry-out
+``pass_valid_o``         a beat transfers with one or more passed records
+``pass_next_o``          FTQ pointer after the last passed record of that beat
+``fail_valid_o``,        a beat transfers with a failed record, and the pointer of that
+``fail_ftq_o``           entry
+``legacy_last_valid_o``  the newest legacy uop is the last uop of its instruction, cleared
+                         by ``flush_all_i`` and ``legacy_flush_i``
+``legacy_last_ftq_o``,   FTQ pointer and last parcel of that uop, which the path choice
+``legacy_last_end_o``    compares with the end of the entry before a switch to the uop cache
+``record_valid_o``,      record of the restart target, valid from the cycle after the beat
+``record_o``             that shows it until the path leaves the restart state or a flush
+``fill_take_o``          a legacy group transfers, so the fill former registers it
+``fill_vstate_o``        tracked vtype before that group
+=======================  ==================================================================
+
+The transfer outputs (``out_*``, ``pass_*``, ``fail_*``, ``fill_take_o``)
+are valid in the cycle of the transfer. ``vstate_o``, ``carry_o``,
+``legacy_last_*`` and ``record_*`` are registered and show the state after a
+transfer from the next cycle.
+
+9.2 Trim stage
+--------------
+
+The trim stage (``flu_uc_trim``) sits between the tracker and the queue and
 cuts the restart target to its final end with the rules of section 4.3.
 For a target in parcel 15 it cuts the carried-in next window instead, and
 an end on the open first half of a carry-out counts as an instruction end.
@@ -492,10 +531,40 @@ direct jump and no carry-out, and the record passed, the trim stage keeps
 the cached uops and reports a split at the parcel after the cached end.
 The legacy path then fetches the rest of the entry from that parcel, so
 that the first uops of the target still arrive in 5 cycles.
+
+The target is decided with its first uops. Its outcome is reported once,
+in the cycle where the stage passes the group that holds the target's last
+cached uop or drops a uop of the target, as given in the following table.
+
+===========  ========================================================================
+output       meaning
+===========  ========================================================================
+``done_o``   the target is decided, valid in the transfer cycle of that group
+``pass_o``   with ``done_o``, the target passed (also set for a split)
+``split_o``  with ``done_o``, the target passed up to its cached end, and the legacy
+             path continues from ``split_parcel_o``
+``cut_o``    a uop of the target was dropped in this transfer, so the tracker
+             continues from ``cut_delta_o`` and ``cut_vstate_o`` (the delta and vtype
+             after the last kept uop, or those before the group when none is kept)
+===========  ========================================================================
+
+A line invalidation or an I-cache broadcast (``inval_i``) while the target
+is active and before its first group leaves fails the target, and the
+legacy path delivers it. An invalidation after that group has left no longer
+changes the outcome, because the target's uops were read before it and the
+legacy path, which restarts at the entry start, would deliver them a second
+time. The final end is final before the first group leaves, so a target
+never fails after one of its uops has reached the queue
+(``NoFailAfterStart_A``). A group held by a full queue stays at the output
+unless an invalidation fails its target in the meantime (``OutputHeld_A``).
+
 A switch from the legacy path to the uop cache is refused at an entry whose
 lookup set ``carried``, because the aligner reports the carry-out of the
 entry before it only with the window of that entry, and at an entry after
 one that starts in parcel 15, which may hold no uop.
+
+9.3 Fill former
+---------------
 
 The fill former keeps the I-cache (set, way) of every FTQ entry's window
 from its fetch response and clears it when a broadcast names it (P10). It
@@ -520,6 +589,12 @@ of it in between. The fill former drops the fill of an entry that is a
 fusion-suppress refetch, or was marked as a hit by its look-ahead lookup,
 because refilling a cached window makes its commit replace the ways that
 the next pass over the window is checked against.
+
+A vector uop whose vtype became known inside its entry without a vsetvli or
+vsetivli was cracked under a vtype returned by the back end, and its chunk
+marks it ``vec_returned``. An entry that starts under a returned vtype is
+cached, because every check compares the entry vtype with the known
+tracked vtype.
 
 10 Verification
 ===============
