@@ -411,8 +411,10 @@ The (set, way) of each window is kept per FTQ entry from its fetch
 response to the fill, and a broadcast marks matching entries still in
 flight, so they do not commit. A restart target served by the uop cache
 fails in the trim stage when a line invalidation or a broadcast arrives
-between its request and cycle 4, because the legacy fetch of the target
-reads its tags again in that time. A window whose bytes came from a
+between its request and the cycle in which its first group leaves the trim
+stage, because the legacy fetch of the target reads its tags again in that
+time. Its uops were read before a later broadcast, so such a broadcast
+no longer fails it. A window whose bytes came from a
 miss buffer before its line was installed has no I-cache way and is not
 filled.
 
