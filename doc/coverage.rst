@@ -189,16 +189,13 @@ RTL (``ThreeRecords_C`` and ``BeatFailed_C`` of flu_uc_merge,
 3 Results
 =========
 
-``make coverage COV_JOBS=3`` on the current design measured 99.5 % of the
-lines (3,568 of 3,586) and 98.9 % of the branches (1,693 of 1,712) after
-the exclusions, so the 90 % target is met. The target as a whole fails,
-for two reasons:
-
-* The uc_trim unit testbench fails on each of its three seeds, because it
-  reports its own known failure (an invalidation after the first group of
-  a target drops the later uops of the target). Its data is missing. The
-  other 54 unit runs passed.
-* Cover property ``EmptyDropped_C`` of flu_uc_fill_port.sv was never hit.
+``make coverage COV_JOBS=3 COV_BUILD_JOBS=2`` on the current design
+measured 99.6 % of the lines (3,582 of 3,598) and 99.0 % of the branches
+(1,699 of 1,716) after the exclusions, so the 90 % target is met. Every
+cover property was hit except the excluded one. The target as a whole
+fails, because the uc_fill unit testbench fails on seed 1, where it reports
+its own known failure (a carried entry is not filled after a stale
+next-line read), and its data is missing. The other 56 unit runs passed.
 
 Of the 95 top-level tests, 92 passed, and uc_carried_patch and
 uc_vtype_return of dv/top/known_failures and latency_uc_straddle of
@@ -217,7 +214,7 @@ flu_ftq_train.sv              17/17       100.0 %   12/14       85.7 %    2/2
 flu_icache_f3.sv              11/11       100.0 %   6/8         75.0 %    0/0
 flu_icache_inval.sv           32/32       100.0 %   9/10        90.0 %    0/0
 flu_top.sv                    27/27       100.0 %   11/12       91.7 %    0/0
-total                         3568/3586   99.5 %    1693/1712   98.9 %
+total                         3582/3598   99.6 %    1699/1716   99.0 %
 ============================  ==========  ========  ==========  ========  =========
 
 Three files are below 90 % of their branches. Each misses one or two
@@ -233,28 +230,28 @@ arms, which no test reaches.
   the first parcel of the next window waits in F3 and that next line is
   invalidated or evicted.
 
-Of the 116 cover properties (79 of dv/cover/ and 37 of the RTL), 114 were
-hit, ``ResolveDropped_C`` is excluded (section 4), and ``EmptyDropped_C``
-was never hit.
+Of the 116 cover properties (79 of dv/cover/ and 37 of the RTL), 115 were
+hit and ``ResolveDropped_C`` is excluded (section 4).
 
-The run took 1,102 s (18.4 minutes) of wall time and 3,126 s of processor
-time on the shared machine, whose load average stood between 5 and 12
+The run took 1,068 s (17.8 minutes) of wall time and 3,075 s of processor
+time on the shared machine, whose load average stood between 6 and 9
 during the run. The longest builds are given in the following table.
 
 ==========================  ========
 build                       seconds
 ==========================  ========
-uop_cache testbench         859
-``tb_top`` (two jobs)       584
-uc_merge testbench          337
-aligner testbench           171
-other twelve testbenches    19 to 143
+``tb_top`` (two jobs)       549
+uop_cache testbench         481
+uc_merge testbench          356
+uc_fill testbench           204
+other twelve testbenches    up to 155
 ==========================  ========
 
-The uop_cache build is the longest because Verilator copies the
-testbench's functions into each of the many places that call them (1.3
-million lines of C++, against 0.9 million for ``tb_top``), and with one
-compiler job it ends the run. Nearly all of the processor time goes into
+The uop_cache build is long because Verilator copies the testbench's
+functions into each of the many places that call them (1.3 million lines
+of C++, against 0.9 million for ``tb_top``). With one compiler job it took
+859 s in an earlier run and ended that run alone, so CI should give the
+unit builds two jobs. Nearly all of the processor time goes into
 the builds, and the 95 top-level tests and 57 unit runs take a few seconds
 each. On the machine alone, ``make coverage COV_JOBS=8 COV_TOP_JOBS=3
 COV_BUILD_JOBS=2`` should take about 8 to 10 minutes, bounded by the
