@@ -114,25 +114,42 @@ module flu_uc_fill_port
 
   // A redirect to the last parcel reads the first parcel of the next line
   // with the window. That read must come from the line that the next entry
-  // is fetched from, and no broadcast may name it in between.
-  logic     next_valid_q;
-  logic     next_ok_q;
-  ftq_ptr_t next_ftq_q;
-  ic_ref_t  next_ic_q;
+  // is fetched from, and no broadcast may name it in between. Each fetch
+  // response sets or clears the read of its own entry.
+  ic_ref_t   next_ic_q [FtqDepth];
+  ftq_mask_t next_valid_q;
+  ftq_mask_t next_valid_d;
+  ftq_mask_t next_ok_q;
+  ftq_mask_t next_ok_d;
+
+  always_comb begin
+    next_valid_d = next_valid_q;
+    next_ok_d    = next_ok_q;
+    for (int entry = 0; entry < FtqDepth; entry++) begin
+      if (ref_hit(next_ic_q[entry])) begin
+        next_ok_d[entry] = 1'b0;
+      end
+    end
+    if (fetch_resp_fire_i) begin
+      next_valid_d[fetch_resp_i.ftq.idx] = fetch_resp_i.next_valid;
+      next_ok_d[fetch_resp_i.ftq.idx]    = fetch_resp_i.next_valid && (fetch_resp_i.next_fault == FF_NONE) &&
+          !ref_hit(fetch_resp_i.next_ic);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_valid_q <= 1'b0;
-      next_ok_q    <= 1'b0;
-      next_ftq_q   <= '0;
-      next_ic_q    <= '0;
-    end else if (fetch_resp_fire_i && fetch_resp_i.next_valid) begin
-      next_valid_q <= 1'b1;
-      next_ok_q    <= (fetch_resp_i.next_fault == FF_NONE) && !ref_hit(fetch_resp_i.next_ic);
-      next_ftq_q   <= fetch_resp_i.ftq;
-      next_ic_q    <= fetch_resp_i.next_ic;
-    end else if (ref_hit(next_ic_q)) begin
-      next_ok_q <= 1'b0;
+      next_valid_q <= '0;
+      next_ok_q    <= '0;
+    end else begin
+      next_valid_q <= next_valid_d;
+      next_ok_q    <= next_ok_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_resp_fire_i && fetch_resp_i.next_valid) begin
+      next_ic_q[fetch_resp_i.ftq.idx] <= fetch_resp_i.next_ic;
     end
   end
 
@@ -279,8 +296,8 @@ module flu_uc_fill_port
 
     // The carried half was read with the entry before, from its own line or
     // with a redirect from the next line
-    assign carried_ok = ic_ok_q[previous.idx] &&
-        (!next_valid_q || (next_ftq_q != previous) || (next_ok_q && (next_ic_q == ic_q[entry_ftq[part].idx])));
+    assign carried_ok = ic_ok_q[previous.idx] && (!next_valid_q[previous.idx] ||
+        (next_ok_q[previous.idx] && (next_ic_q[previous.idx] == ic_q[entry_ftq[part].idx])));
 
     always_comb begin
       logic    run;
@@ -632,6 +649,7 @@ module flu_uc_fill_port
 
   `FLU_ASSERT(GroupContiguous_A, ((group_valid_q + DeliverWidth'(1)) & group_valid_q) == '0)
   `FLU_ASSERT(QueueInDepth_A, count_q <= (QueueWidth + 1)'(QueueDepth))
+  `FLU_ASSERT(NextOkHasRead_A, (next_ok_q & ~next_valid_q) == '0)
   `FLU_ASSERT(FillHasUops_A, fill_valid_o |-> ((fill_o.count != '0) || fill_o.carry_out))
   `FLU_COVER(TwoChunks_C, entry_push == 2'b11)
   `FLU_COVER(EmptyChunk_C, send_empty)
