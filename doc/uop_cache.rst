@@ -585,8 +585,11 @@ register of its own and is sent ahead of the next first chunk, so that it
 never comes between the chunks of one entry.
 When the carried half came with a redirect from the next line, the fill
 needs that read to have used the line of the next entry with no broadcast
-of it in between. The fill former drops the fill of an entry that is a
-fusion-suppress refetch, or was marked as a hit by its look-ahead lookup,
+of it in between. The (set, way) of the next-line read is kept for every
+FTQ entry beside its own (set, way), and every fetch response of the entry
+replaces it, so a fetch without the next line clears it. The fill former
+drops the fill of an entry that is a fusion-suppress refetch, or was marked
+as a hit by its look-ahead lookup,
 because refilling a cached window makes its commit replace the ways that
 the next pass over the window is checked against.
 
