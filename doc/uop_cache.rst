@@ -589,9 +589,9 @@ of it in between. The (set, way) of the next-line read is kept for every
 FTQ entry beside its own (set, way), and every fetch response of the entry
 replaces it, so a fetch without the next line clears it. The fill former
 drops the fill of an entry that is a fusion-suppress refetch, or was marked
-as a hit by its look-ahead lookup,
-because refilling a cached window makes its commit replace the ways that
-the next pass over the window is checked against.
+as a hit by its look-ahead lookup, because refilling a cached window makes
+its commit replace the ways that the next pass over the window is checked
+against.
 
 A vector uop whose vtype became known inside its entry without a vsetvli or
 vsetivli was cracked under a vtype returned by the back end, and its chunk
