@@ -132,8 +132,8 @@ module flu_uc_fill_port
     end
     if (fetch_resp_fire_i) begin
       next_valid_d[fetch_resp_i.ftq.idx] = fetch_resp_i.next_valid;
-      next_ok_d[fetch_resp_i.ftq.idx]    = fetch_resp_i.next_valid && (fetch_resp_i.next_fault == FF_NONE) &&
-          !ref_hit(fetch_resp_i.next_ic);
+      next_ok_d[fetch_resp_i.ftq.idx]    = fetch_resp_i.next_valid &&
+          (fetch_resp_i.next_fault == FF_NONE) && !ref_hit(fetch_resp_i.next_ic);
     end
   end
 
