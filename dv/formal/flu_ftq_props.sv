@@ -5,6 +5,9 @@
 
 module flu_ftq_props
   import flu_pkg::*;
+  import flu_ftq_pkg::*;
+  import flu_uop_cache_pkg::*;
+  import flu_uop_queue_pkg::*;
 #(
     // Cycles a pending entry may wait for its fetch request while fetch is ready
     parameter int unsigned FetchBound = 2
@@ -36,12 +39,32 @@ module flu_ftq_props
     input fetch_req_t   fetch_req_o,
     input logic         fetch_req_ready_i,
     input fetch_flush_t fetch_flush_o,
+    input logic         flush_all_o,
 
     input logic          dec_redirect_valid_i,
     input dec_redirect_t dec_redirect_i,
 
     input ftq_ptr_t  align_info_ptr_i[FetchBufWindows],
     input ftq_info_t align_info_o    [FetchBufWindows],
+
+    input path_mode_e                       path_mode_o,
+    input logic                             legacy_flush_o,
+    input ftq_mask_t                        hint_hit_o,
+    input logic       [     UcReqPorts-1:0] uc_req_valid_o,
+    input uc_req_t                          uc_req_o        [UcReqPorts],
+    input logic       [UcReqCountWidth-1:0] uc_req_take_i,
+    input logic                             uc_fail_valid_i,
+    input ftq_ptr_t                         uc_fail_ftq_i,
+
+    input logic                         lb_lock_valid_i,
+    input ftq_ptr_t                     lb_lock_ftq_i,
+    input logic        [LoopStream-1:0] lb_entry_valid_o,
+    input lb_entry_t                    lb_entry_o      [LoopStream],
+    input logic        [           1:0] lb_entry_take_i,
+    input logic                         lb_exit_valid_i,
+    input lb_exit_t                     lb_exit_i,
+    input logic                         lb_active_i,
+    input logic                         lb_flushed_o,
 
     // Queue pointers, read for the pointer-order property
     input ftq_ptr_t head_q,
@@ -80,6 +103,12 @@ module flu_ftq_props
   logic   flush_all;
   logic   flush_part;
   count_t alloc_count;
+  count_t uc_count;
+  count_t loop_count;
+  logic   uc_take;
+  logic   uc_head_take;
+  logic   uc_fail;
+  logic   loop_take;
 
   assign fetch_take    = fetch_req_valid_o && fetch_req_ready_i;
   assign retire_take   = retire_valid_i && retire_ready_o;
@@ -87,6 +116,16 @@ module flu_ftq_props
   assign resolve_cut   = resolve_valid_i && resolve_ready_o && (resolve_i.kind == RES_MISPREDICT);
   assign flush_all     = fetch_flush_o.valid && fetch_flush_o.all;
   assign flush_part    = fetch_flush_o.valid && !fetch_flush_o.all;
+
+  // The uop cache delivers on the uop-cache path. After a restart that both
+  // paths serve, its single request is the restart entry, which the legacy
+  // path also fetches until the trim stage picks one of them.
+  assign uc_count      = count_t'(uc_req_take_i);
+  assign uc_take       = (uc_req_take_i != '0) && (path_mode_o == PATH_UC);
+  assign uc_head_take  = (uc_req_take_i != '0) && (path_mode_o == PATH_BOTH);
+  assign uc_fail       = uc_fail_valid_i && (path_mode_o == PATH_UC);
+  assign loop_count    = count_t'(lb_entry_take_i);
+  assign loop_take     = (lb_entry_take_i != '0);
 
   always_comb begin
     alloc_count = '0;
@@ -105,39 +144,80 @@ module flu_ftq_props
   // flush restarts it at the restart pointer, and a partial flush drops the
   // entries from its pointer on. The flush outputs of a cycle apply before
   // the transfers of that cycle, as they do for every unit behind the queue.
+  // The delivery pointer names the next entry that a path owes. The legacy
+  // path, the uop cache and the loop buffer each move it on by the entries
+  // they take. A loop-buffer lock and a uop-cache failure drop the entries
+  // delivered from their pointer on, so they move it back there.
   logic         started_q;
   logic         restart_pending_q;
   ftq_ptr_t     tail_model_q;
-  ftq_ptr_t     fetch_model_q;
+  ftq_ptr_t     deliver_q;
   ftq_ptr_t     retire_model_q;
   ftq_ptr_t     base_q;
+  ftq_ptr_t     restart_entry_q;
   vaddr_t       restart_pc_q;
   parcel_addr_t entry_pc_q        [FtqDepth];
 
   logic         restart_pending;
   ftq_ptr_t     tail_now;
-  ftq_ptr_t     fetch_now;
+  ftq_ptr_t     deliver_now;
   ftq_ptr_t     base_now;
+  ftq_ptr_t     restart_entry;
   vaddr_t       restart_pc;
   ftq_ptr_t     sent_end;
+  ftq_ptr_t     uc_expect;
+  ftq_ptr_t     deliver_next;
 
   always_comb begin
     restart_pending = restart_pending_q;
     tail_now        = tail_model_q;
-    fetch_now       = fetch_model_q;
+    deliver_now     = deliver_q;
     base_now        = base_q;
+    restart_entry   = restart_entry_q;
     restart_pc      = restart_pc_q;
     if (flush_all) begin
       restart_pending = 1'b1;
       tail_now        = bp_restart_o.next_ftq;
-      fetch_now       = bp_restart_o.next_ftq;
+      deliver_now     = bp_restart_o.next_ftq;
       base_now        = bp_restart_o.next_ftq;
+      restart_entry   = bp_restart_o.next_ftq;
       restart_pc      = bp_restart_o.pc;
     end else if (flush_part) begin
       tail_now = fetch_flush_o.from;
-      if (distance(base_q, fetch_flush_o.from) < distance(base_q, fetch_model_q)) begin
-        fetch_now = fetch_flush_o.from;
+      if (distance(base_q, fetch_flush_o.from) < distance(base_q, deliver_q)) begin
+        deliver_now = fetch_flush_o.from;
       end
+    end
+  end
+
+  // Loop-buffer state as the uop queue keeps it, from the cycle after the
+  // lock to the exit. A request left in the fetch register at the lock may
+  // still be taken, and its entry is replayed again.
+  logic locked_q;
+  logic locked_now;
+  logic held_q;
+  logic held_now;
+  logic loop_flushed_q;
+
+  assign locked_now = locked_q && !flush_all;
+  assign held_now   = held_q && !flush_all;
+
+  // Delivery order of the cycle: legacy request, then uop cache or loop
+  assign uc_expect = (fetch_take && !locked_now) ? advance(deliver_now, count_t'(1)) : deliver_now;
+
+  always_comb begin
+    deliver_next = uc_expect;
+    if (uc_take) begin
+      deliver_next = advance(uc_expect, uc_count);
+    end
+    if (loop_take) begin
+      deliver_next = advance(uc_expect, loop_count);
+    end
+    if (uc_fail) begin
+      deliver_next = uc_fail_ftq_i;
+    end
+    if (lb_lock_valid_i) begin
+      deliver_next = lb_lock_ftq_i;
     end
   end
 
@@ -146,28 +226,37 @@ module flu_ftq_props
 
   assign unretired = retire_take ? advance(retire_ftq_i, count_t'(1)) : retire_model_q;
 
-  // Entries both allocated and sent to fetch end here
+  // Entries both allocated and delivered end here
   assign sent_end = (distance(
-      retire_model_q, fetch_now
+      retire_model_q, deliver_now
   ) < distance(
       retire_model_q, tail_now
-  )) ? fetch_now : tail_now;
+  )) ? deliver_now : tail_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q         <= 1'b0;
       restart_pending_q <= 1'b0;
       tail_model_q      <= '0;
-      fetch_model_q     <= '0;
+      deliver_q         <= '0;
       retire_model_q    <= '0;
       base_q            <= '0;
+      restart_entry_q   <= '0;
       restart_pc_q      <= '0;
+      locked_q          <= 1'b0;
+      held_q            <= 1'b0;
+      loop_flushed_q    <= 1'b0;
     end else begin
       started_q         <= started_q || redirect_take;
-      restart_pending_q <= restart_pending && !fetch_take;
+      restart_pending_q <= restart_pending && !fetch_take && (path_mode_o != PATH_UC);
       tail_model_q      <= advance(tail_now, alloc_count);
-      fetch_model_q     <= fetch_take ? advance(fetch_now, count_t'(1)) : fetch_now;
+      deliver_q         <= deliver_next;
+      restart_entry_q   <= restart_entry;
       restart_pc_q      <= restart_pc;
+      locked_q          <= (locked_now || lb_lock_valid_i) && !lb_exit_valid_i;
+      held_q            <= lb_lock_valid_i ? (fetch_req_valid_o && !fetch_take) :
+                                             (held_now && !fetch_take);
+      loop_flushed_q    <= !lb_lock_valid_i && locked_now && (loop_flushed_q || lb_flushed_o);
       if (retire_take) begin
         retire_model_q <= advance(retire_ftq_i, count_t'(1));
         base_q <= (distance(
@@ -194,7 +283,7 @@ module flu_ftq_props
 
   parcel_addr_t fetch_entry_pc;
 
-  assign fetch_entry_pc = entry_pc_q[fetch_now.idx];
+  assign fetch_entry_pc = entry_pc_q[deliver_now.idx];
 
   // --------------------------------------------------------------------------
   // Input assumptions
@@ -231,19 +320,72 @@ module flu_ftq_props
     end
   end
 
+  // The queue ignores decode in the cycle of a whole flush or a legacy-path
+  // flush and from a loop-buffer lock to the cycle after its exit, because a
+  // decode redirect then comes only from an item that is dropped
+  logic exit_seen_q;
+  logic decode_quiet;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exit_seen_q <= 1'b0;
+    end else begin
+      exit_seen_q <= lb_exit_valid_i;
+    end
+  end
+
+  assign decode_quiet = flush_all || legacy_flush_o || lb_lock_valid_i || lb_active_i || locked_q
+                        || exit_seen_q;
+
   // The back end retires and resolves only entries it has received and never
   // resolves a retired one, and decode redirects only entries it has decoded
-  // and not retired, except in the cycle of a
-  // whole flush, whose stale decode redirect the queue ignores. The predictor
+  // and not retired, except while the queue ignores decode. The predictor
   // overrides only entries it allocated since its last restart.
   `FLU_REQUIRE(StartFirst_M, (retire_valid_i || resolve_valid_i) -> started_q)
   `FLU_REQUIRE(RetireSent_M, retire_valid_i -> in_span(retire_ftq_i, retire_model_q, sent_end))
   `FLU_REQUIRE(ResolveSent_M, (resolve_valid_i && (resolve_i.kind == RES_MISPREDICT)) -> in_span(
                resolve_i.ftq, unretired, sent_end))
-  `FLU_REQUIRE(DecodeRedirectSent_M, (dec_redirect_valid_i && !flush_all) -> in_span(
+  `FLU_REQUIRE(DecodeRedirectSent_M, (dec_redirect_valid_i && !decode_quiet) -> in_span(
                dec_redirect_i.ftq, unretired, sent_end))
   `FLU_REQUIRE(OverrideOwnEntry_M, override_in_range)
   `FLU_REQUIRE(AllocContiguous_M, alloc_contiguous)
+
+  // --------------------------------------------------------------------------
+  // Loop-buffer and uop-cache contract
+  // --------------------------------------------------------------------------
+
+  logic     loop_take_ok;
+  ftq_ptr_t closing_entry;
+
+  assign closing_entry = ftq_ptr_t'({lb_lock_ftq_i.wrap, lb_lock_ftq_i.idx} - count_t'(1));
+
+  always_comb begin
+    loop_take_ok = 1'b1;
+    for (int k = 0; k < LoopStream; k++) begin
+      if ((count_t'(k) < loop_count) && !(lb_entry_valid_o[k] && lb_entry_o[k].final_end)) begin
+        loop_take_ok = 1'b0;
+      end
+    end
+  end
+
+  // The loop buffer locks only while idle and outside a back-end flush, at
+  // the entry after the closing entry of a body that rename has received.
+  // The closing entry is therefore delivered since the last whole flush and
+  // not retired. It is active from
+  // the lock to the exit, takes only presented final entries and sends its
+  // exit once the paths were flushed, naming the first entry not replayed.
+  // A back-end flush ends the replay without an exit.
+  `FLU_REQUIRE(LoopLockIdle_M, lb_lock_valid_i -> (!locked_q && !flush_all && !flush_all_o))
+  `FLU_REQUIRE(LoopLockDelivered_M, lb_lock_valid_i -> (in_span(closing_entry, base_now, sent_end)
+               && in_span(closing_entry, unretired, sent_end)))
+  `FLU_REQUIRE(LoopActive_M, (flush_all || flush_all_o) || (lb_active_i == (locked_q || lb_lock_valid_i)))
+  `FLU_REQUIRE(LoopTakePresented_M, loop_take_ok)
+  `FLU_REQUIRE(LoopExitAtBase_M, lb_exit_valid_i -> (locked_now && loop_flushed_q && !loop_take
+               && (lb_exit_i.ftq == deliver_now) && !lb_exit_i.carry_out))
+
+  // A uop-cache failure names an entry that the uop cache was asked for
+  `FLU_REQUIRE(UcFailDelivered_M, uc_fail -> (distance(unretired, uc_fail_ftq_i) <= distance(
+               unretired, uc_expect)))
 
   // --------------------------------------------------------------------------
   // Predictor timing
@@ -306,14 +448,25 @@ module flu_ftq_props
 
   // Every request taken names the next entry in allocation order, a restart
   // request exactly when a whole flush asked for one, and an ordinary request
-  // only an allocated entry with the PC that the predictor gave it.
-  `FLU_PROVE(FetchInOrder_P, fetch_take -> (fetch_req_o.ftq == fetch_now))
+  // only an allocated entry with the PC that the predictor gave it. From a
+  // loop-buffer lock to its exit, only the request held at the lock is taken.
+  `FLU_PROVE(FetchInOrder_P, (fetch_take && !locked_now) -> (fetch_req_o.ftq == deliver_now))
+  `FLU_PROVE(FetchStopsInReplay_P, (fetch_take && locked_now) -> held_now)
   `FLU_PROVE(FetchRestartOnce_P, fetch_take -> (fetch_req_o.redirect == restart_pending))
   `FLU_PROVE(FetchRestartPc_P, (fetch_take && restart_pending) -> (fetch_req_o.pc == restart_pc))
-  `FLU_PROVE(FetchAllocated_P, (fetch_take && !restart_pending) -> ((distance(fetch_now, tail_now
-             ) != '0) && (distance(fetch_now, tail_now) <= count_t'(FtqDepth))))
-  `FLU_PROVE(FetchPc_P,
-             (fetch_take && !restart_pending) -> (fetch_req_o.pc[VaWidth-1:1] == fetch_entry_pc))
+  `FLU_PROVE(FetchAllocated_P, (fetch_take && !restart_pending && !locked_now) -> ((distance(
+             deliver_now, tail_now) != '0) && (distance(deliver_now, tail_now) <= count_t'(FtqDepth))))
+  `FLU_PROVE(FetchPc_P, (fetch_take && !restart_pending && !locked_now) -> (fetch_req_o.pc[VaWidth-1:1]
+             == fetch_entry_pc))
+
+  // The uop cache and the loop buffer take allocated entries in the same
+  // order, and the head request of a restart names the restart entry
+  `FLU_PROVE(UcInOrder_P, uc_take -> ((uc_req_o[0].ftq == uc_expect) && (uc_count <= distance(
+             uc_expect, tail_now))))
+  `FLU_PROVE(UcHeadIsRestart_P, uc_head_take -> ((uc_req_o[0].ftq == restart_entry) && (uc_count
+             == count_t'(1))))
+  `FLU_PROVE(LoopInOrder_P, loop_take -> (locked_now && (lb_entry_o[0].ftq == deliver_now) && (
+             loop_count <= distance(deliver_now, tail_now))))
 
   // Allocation continues at the model's tail, so no entry is skipped
   `FLU_PROVE(AllocAtTail_P, bp_alloc_ready_o -> (bp_alloc_ftq_o == tail_now))
@@ -373,34 +526,54 @@ module flu_ftq_props
   // Progress
   // --------------------------------------------------------------------------
 
-  // A trap-and-redirect, a mispredict resolution or a decode redirect that is
-  // not stale shows the restart request in the next cycle.
+  // A trap-and-redirect, a mispredict resolution or a decode redirect that
+  // the queue does not ignore shows the restart request in the next cycle.
   logic redirect_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       redirect_seen_q <= 1'b0;
     end else begin
-      redirect_seen_q <= redirect_take || resolve_cut || (dec_redirect_valid_i && !flush_all);
+      redirect_seen_q <= redirect_take || resolve_cut || (dec_redirect_valid_i && !decode_quiet);
     end
   end
 
   `FLU_PROVE_SVA(
       RestartNextCycle_P,
       !redirect_seen_q || (bp_restart_valid_o && fetch_req_valid_o && fetch_req_o.redirect),
-      (redirect_take || resolve_cut || (dec_redirect_valid_i && !flush_all)) |=> (bp_restart_valid_o && fetch_req_valid_o && fetch_req_o.redirect))
+      (redirect_take || resolve_cut || (dec_redirect_valid_i && !decode_quiet)) |=> (bp_restart_valid_o && fetch_req_valid_o && fetch_req_o.redirect))
 
   // With an entry or a restart waiting and fetch ready, a request is taken
-  // within FetchBound cycles.
+  // within FetchBound cycles. An entry is waited for only while the legacy
+  // path has delivered alone for two cycles and the entry has no uop-cache
+  // hit mark, because the loop buffer and a switch to the uop cache hold
+  // legacy fetch for as long as they need.
   localparam int unsigned WaitWidth = $clog2(FetchBound + 2);
 
+  logic                 path_event;
+  logic [1:0]           legacy_age_q;
+  logic                 legacy_alone;
   logic                 fetch_waiting;
   logic [WaitWidth-1:0] wait_q;
 
-  assign fetch_waiting = (restart_pending || ((distance(
-      fetch_now, tail_now
+  assign path_event = (path_mode_o != PATH_LEGACY) || legacy_flush_o || lb_lock_valid_i
+                      || lb_active_i || locked_q || lb_exit_valid_i;
+  assign legacy_alone = (legacy_age_q == 2'd2) && !path_event && !hint_hit_o[deliver_now.idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      legacy_age_q <= '0;
+    end else if (path_event) begin
+      legacy_age_q <= '0;
+    end else if (legacy_age_q != 2'd2) begin
+      legacy_age_q <= legacy_age_q + 2'd1;
+    end
+  end
+
+  assign fetch_waiting = (restart_pending || (legacy_alone && (distance(
+      deliver_now, tail_now
   ) != '0) && (distance(
-      fetch_now, tail_now
+      deliver_now, tail_now
   ) <= count_t'(FtqDepth)))) && fetch_req_ready_i && !fetch_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -422,7 +595,9 @@ module flu_ftq_props
 
   `FLU_REACH(FullQueue_R, distance(head_q, tail_q) == count_t'(FtqDepth))
   `FLU_REACH(RestartTaken_R, fetch_take && restart_pending)
-  `FLU_REACH(PartialFlush_R, flush_part && (fetch_now != fetch_model_q))
+  `FLU_REACH(PartialFlush_R, flush_part && (deliver_now != deliver_q))
   `FLU_REACH(TripleAlloc_R, alloc_count == count_t'(PredWindows))
+  `FLU_REACH(LoopExit_R, lb_exit_valid_i)
+  `FLU_REACH(FetchAfterExit_R, fetch_take && !locked_now && (legacy_age_q != 2'd2))
 
 endmodule

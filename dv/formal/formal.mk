@@ -1,35 +1,57 @@
 # ============================================================================
 # formal.mk
-# Proof runs at the reduced sizes
+# Proof runs and their simulator forms
 # ============================================================================
 
-# Each entry is <sby file>:<task>. Every run is kept, failing or not, and the
-# target fails unless all of them pass.
-FORMAL_RUNS    ?= ftq:prove bpu:prove align:kept_bmc
-FORMAL_TIMEOUT ?= 3600
+# ----------------------------------------------------------------------------
+# Proofs
+# ----------------------------------------------------------------------------
+
+# Each entry is <sby file>:<task>. FORMAL_JOBS runs go at once. Every run is
+# kept, failing or not, and the target fails unless all of them pass. A run
+# that reaches FORMAL_TIMEOUT seconds fails.
+FORMAL_RUNS    ?= ftq:order ftq:restart ftq:progress ftq:final bpu:prove align:kept_bmc
+FORMAL_JOBS    ?= 2
+FORMAL_TIMEOUT ?= 1800
 FORMAL_DIR     := $(BUILD)/formal
 
-.PHONY: formal
-formal:
+FORMAL_TARGETS := $(addprefix formal-run-,$(subst :,.,$(FORMAL_RUNS)))
+
+.PHONY: formal formal-proofs $(FORMAL_TARGETS)
+
+# The proofs, then the same properties in the simulator
+formal: formal-proofs
+	@$(MAKE) --no-print-directory formal-sim
+
+formal-proofs:
 	@mkdir -p $(FORMAL_DIR)
-	@status=0; \
+	@rm -f $(FORMAL_DIR)/*.result
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_TARGETS); \
+	status=0; \
 	for run in $(FORMAL_RUNS); do \
-	  name=$${run%%:*}; task=$${run##*:}; \
-	  log=$(FORMAL_DIR)/$$name-$$task.log; \
-	  start=$$(date +%s); \
-	  TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$name-$$task \
-	    dv/formal/$$name.sby $$task > $$log 2>&1; \
-	  code=$$?; \
-	  seconds=$$(( $$(date +%s) - start )); \
-	  if [ $$code -eq 0 ] && grep -q 'DONE (PASS' $$log; then \
-	    echo "PASS formal $$name $$task ($$seconds s)"; \
-	  else \
-	    echo "FAIL formal $$name $$task ($$seconds s, see $$log)"; \
-	    grep -E 'failed assertion|DONE|ERROR' $$log | tail -5; \
-	    status=1; \
-	  fi; \
+	  result=$(FORMAL_DIR)/$${run%%:*}-$${run##*:}.result; \
+	  grep -q '^PASS' $$result 2>/dev/null || status=1; \
 	done; \
+	echo "formal proofs: $$(( $$(date +%s) - start )) s wall"; \
 	exit $$status
+
+# One run. The recipe always succeeds and leaves its verdict in a result file
+$(FORMAL_TARGETS): formal-run-%:
+	@name=$(firstword $(subst ., ,$*)); task=$(lastword $(subst ., ,$*)); \
+	log=$(FORMAL_DIR)/$$name-$$task.log; \
+	result=$(FORMAL_DIR)/$$name-$$task.result; \
+	start=$$(date +%s); \
+	TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$name-$$task \
+	  dv/formal/$$name.sby $$task > $$log 2>&1; \
+	code=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$code -eq 0 ] && grep -q 'DONE (PASS' $$log; then \
+	  echo "PASS formal $$name $$task ($$seconds s)" | tee $$result; \
+	else \
+	  echo "FAIL formal $$name $$task ($$seconds s, see $$log)" | tee $$result; \
+	  grep -E 'failed assertion|DONE|ERROR' $$log | tail -5; \
+	fi
 
 # ----------------------------------------------------------------------------
 # Concurrent properties in the simulator
@@ -38,34 +60,47 @@ formal:
 # The predictor unit test with the predictor properties bound in, and the
 # top-level tests with the FTQ and predictor properties bound in. A run
 # fails on any property or assumption report. A top-level test in the known
-# failures may fail its own checks, but not a property.
-FORMAL_SIM_DIR := $(BUILD)/formal-sim
+# failures may fail its own checks, but not a property. FORMAL_SIM_JOBS
+# simulations run at once.
+FORMAL_SIM_DIR  := $(BUILD)/formal-sim
+FORMAL_SIM_JOBS ?= 2
 
-.PHONY: formal-sim
+FORMAL_SIM_BPU := $(addprefix formal-sim-bpu-,$(shell cat dv/unit/bpu/seeds 2>/dev/null))
+FORMAL_SIM_TOP := $(addprefix formal-sim-top-,$(subst :,.,$(TOP_TESTS)))
+
+.PHONY: formal-sim $(FORMAL_SIM_BPU) $(FORMAL_SIM_TOP)
+
 formal-sim: programs check-tools
 	@mkdir -p $(FORMAL_SIM_DIR)
-	@status=0; \
-	for seed in $$(cat dv/unit/bpu/seeds); do \
-	  log=$(FORMAL_SIM_DIR)/bpu-seed$$seed.log; \
-	  if $(call sim_run,dv/formal/bpu_sim.f,tb_bpu,$$seed,$$log,-Idv/formal) \
-	     && grep -q "TEST PASSED" $$log && ! grep -q "property .* failed" $$log; then \
-	    echo "PASS formal-sim bpu seed $$seed"; \
-	  else \
-	    echo "FAIL formal-sim bpu seed $$seed (see $$log)"; status=1; \
-	  fi; \
-	done; \
-	for entry in $(TOP_TESTS); do \
-	  test=$${entry%%:*}; program=$${entry##*:}; log=$(FORMAL_SIM_DIR)/$$test.log; \
-	  $(call sim_run,dv/formal/top_sim.f,tb_top,$(SEED),$$log,-Idv/formal +test=$$test \
-	    +program=$(PROGRAM_DIR)/$$program +seed=$(SEED) $(call sim_random_init,$(SEED),flu_top)); \
-	  if grep -q -E "(property|assumption) .* failed" $$log; then \
-	    echo "FAIL formal-sim top $$test (see $$log)"; status=1; \
-	  elif grep -q "^TEST PASSED" $$log; then \
-	    echo "PASS formal-sim top $$test"; \
-	  elif echo " $(KNOWN_FAILURES) " | grep -q " $$test "; then \
-	    echo "PASS formal-sim top $$test (known failure of the test, no property failed)"; \
-	  else \
-	    echo "FAIL formal-sim top $$test (see $$log)"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	@rm -f $(FORMAL_SIM_DIR)/*.result
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_SIM_JOBS) $(FORMAL_SIM_BPU) $(FORMAL_SIM_TOP); \
+	expected=$(words $(FORMAL_SIM_BPU) $(FORMAL_SIM_TOP)); \
+	passed=$$(cat $(FORMAL_SIM_DIR)/*.result 2>/dev/null | grep -c '^PASS'); \
+	echo "formal-sim: $$passed of $$expected runs passed, $$(( $$(date +%s) - start )) s wall"; \
+	test "$$passed" -eq "$$expected"
+
+$(FORMAL_SIM_BPU): formal-sim-bpu-%:
+	@log=$(FORMAL_SIM_DIR)/bpu-seed$*.log; result=$(FORMAL_SIM_DIR)/bpu-seed$*.result; \
+	if $(call sim_run,dv/formal/bpu_sim.f,tb_bpu,$*,$$log,-Idv/formal) \
+	   && grep -q "TEST PASSED" $$log && ! grep -q "property .* failed" $$log; then \
+	  echo "PASS formal-sim bpu seed $*" | tee $$result; \
+	else \
+	  echo "FAIL formal-sim bpu seed $* (see $$log)" | tee $$result; \
+	fi
+
+$(FORMAL_SIM_TOP): formal-sim-top-%:
+	@test=$(firstword $(subst ., ,$*)); program=$(lastword $(subst ., ,$*)); \
+	log=$(FORMAL_SIM_DIR)/$$test.log; result=$(FORMAL_SIM_DIR)/top-$$test.result; \
+	$(call sim_run,dv/formal/top_sim.f,tb_top,$(SEED),$$log,-Idv/formal +test=$$test \
+	  +program=$(PROGRAM_DIR)/$$program +seed=$(SEED) $(call sim_random_init,$(SEED),flu_top)); \
+	if grep -q -E "(property|assumption) .* failed" $$log; then \
+	  echo "FAIL formal-sim top $$test (see $$log)" | tee $$result; \
+	elif grep -q "^TEST PASSED" $$log; then \
+	  echo "PASS formal-sim top $$test" | tee $$result; \
+	elif echo " $(KNOWN_FAILURES) " | grep -q " $$test "; then \
+	  echo "PASS formal-sim top $$test (known failure of the test, no property failed)" \
+	    | tee $$result; \
+	else \
+	  echo "FAIL formal-sim top $$test (see $$log)" | tee $$result; \
+	fi

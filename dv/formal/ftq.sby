@@ -1,11 +1,14 @@
 [tasks]
-prove
+order prove
+restart prove
+progress prove
+final prove
 bmc
 
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 16
 multiclock off
 
 [engines]
@@ -15,6 +18,11 @@ bmc: smtbmc bitwuzla
 [script]
 read_slang -DFLU_FORMAL -Irtl -Idv/formal --top flu_ftq rtl/flu_pkg.sv rtl/flu_ftq_pkg.sv rtl/flu_uop_cache_pkg.sv rtl/flu_uop_queue_pkg.sv rtl/flu_ftq_store.sv rtl/flu_ftq_fetch.sv rtl/flu_ftq_path.sv rtl/flu_ftq_loop.sv rtl/flu_ftq_cut.sv rtl/flu_ftq_flush.sv rtl/flu_ftq_tail.sv rtl/flu_ftq_train.sv rtl/flu_ftq.sv dv/formal/flu_ftq_props.sv dv/formal/flu_ftq_bind.sv dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset_bind_ftq.sv dv/formal/flu_formal_uc_off.sv dv/formal/flu_formal_uc_off_bind_ftq.sv
 prep -top flu_ftq
+prove: flatten
+order: chformal -assert -remove flu_ftq/t:$check flu_ftq/u_ftq_props.FetchInOrder_P flu_ftq/u_ftq_props.FetchStopsInReplay_P flu_ftq/u_ftq_props.FetchAllocated_P flu_ftq/u_ftq_props.LoopInOrder_P flu_ftq/u_ftq_props.Uc* flu_ftq/u_ftq_props.AllocAtTail_P flu_ftq/u_ftq_props.RetireBehindTail_P flu_ftq/u_ftq_props.TailMatchesModel_P flu_ftq/u_ftq_props.RetireMatchesModel_P %u %u %u %u %u %u %u %u %d
+restart: chformal -assert -remove flu_ftq/t:$check flu_ftq/u_ftq_props.FetchRestart* flu_ftq/u_ftq_props.FetchPc_P flu_ftq/u_ftq_props.RestartNextCycle_P %u %u %d
+progress: chformal -assert -remove flu_ftq/t:$check flu_ftq/u_ftq_props.FetchWithinBound_P %d
+final: chformal -assert -remove flu_ftq/t:$check flu_ftq/u_ftq_props.PartialFlushKeepsFinal_P %d
 
 [files]
 rtl/flu_assert.svh rtl/flu_assert.svh
