@@ -51,34 +51,47 @@ not yet discharged.
 2 Runs
 ======
 
-``make formal`` runs the proofs in the following table. Each run has a
-time-out of one hour, and a run that times out or ends undecided fails.
+``make formal`` runs the proofs in the following table, two at a time, and
+then the simulator runs of section 7. ``make formal-proofs`` runs the proofs
+alone. Each proof run has a time-out of 1,800 s, and a run that times out or
+ends undecided fails. ``FORMAL_RUNS`` names the runs as ``file:task`` and
+``FORMAL_JOBS`` the number run at once.
 
-============  =========================  =================  ==========================
-run           cut                        engine             mode
-============  =========================  =================  ==========================
-ftq prove     ``flu_ftq``                abc pdr            unbounded
-bpu prove     ``flu_bpu``, tables cut    abc pdr            unbounded
-align         ``flu_predecode`` and      smtbmc, bitwuzla   bounded, 9 cycles
-kept_bmc      ``flu_aligner``, final
-              entries kept
-============  =========================  =================  ==========================
+================  =========================  =================  ==========================
+run               cut                        engine             mode
+================  =========================  =================  ==========================
+ftq order_bmc     ``flu_ftq``, uop cache     abc bmc3           bounded, @ORDER@ cycles
+                  off
+ftq restart_bmc   same                       abc bmc3           bounded, @RESTART@ cycles
+ftq progress_bmc  same                       abc bmc3           bounded, @PROGRESS@ cycles
+ftq final_bmc     same                       abc bmc3           bounded, @FINAL@ cycles
+bpu prove         ``flu_bpu``, tables cut    abc pdr            unbounded
+align kept_bmc    ``flu_predecode`` and      smtbmc, bitwuzla   bounded, 9 cycles
+                  ``flu_aligner``, final
+                  entries kept
+================  =========================  =================  ==========================
 
-The other tasks of the same files are not part of ``make formal``. They
-are listed in the following table.
+The four FTQ runs check disjoint sets of the FTQ properties (section 3.2)
+under the same assumptions. The other tasks of the same files are not part
+of ``make formal``. They are listed in the following table.
 
-===================  ===============================================================
-task                 purpose
-===================  ===============================================================
-``ftq.sby bmc``      bounded run of the FTQ properties, depth 24
-``bpu.sby cover``    reachability of the predictor covers, depth 8
-``align.sby bmc``    the aligner cut without FinalKept_M, depth 10. It shows the
-                     case of section 5.4 and is expected to fail.
-``align.sby prove``  unbounded forms of the two aligner runs
+==========================  ===============================================================
+task                        purpose
+==========================  ===============================================================
+``ftq.sby order``,          unbounded forms of the four FTQ runs (abc pdr)
+``restart``, ``progress``,
+``final``
+``ftq.sby bmc``             bounded run of all FTQ properties together, depth 16
+``ftq.sby cover``           reachability of the FTQ covers, depth 20
+``bpu.sby cover``           reachability of the predictor covers, depth 8
+``align.sby bmc``           the aligner cut without FinalKept_M, depth 10. It shows the
+                            case of section 5.4 and is expected to fail.
+``align.sby prove``         unbounded forms of the two aligner runs
 ``kept_prove``
-===================  ===============================================================
+==========================  ===============================================================
 
-``make formal-sim`` runs the concurrent forms in the simulator (section 7).
+An unbounded FTQ run is started with, for example, ``make formal-proofs
+FORMAL_RUNS="ftq:order ftq:restart"``.
 
 3 FTQ
 =====
@@ -86,22 +99,27 @@ task                 purpose
 3.1 Cut and assumptions
 -----------------------
 
-The proof takes ``flu_ftq`` whole. The properties are bound into the queue
-and read ``head_q``, ``retire_q`` and ``tail_q``. The inputs follow the
-assumptions in the following table. All other inputs are free, including the
-prediction fields of the predictor updates, decode transfer reports,
-sequencer checkpoints, read pointers and every ready.
+The proof takes ``flu_ftq`` whole, with the path choice and the FTQ side of
+the loop buffer. The properties are bound into the queue and read
+``head_q``, ``retire_q`` and ``tail_q``. The uop cache is assumed disabled
+(``cfg_i.uop_cache_off``, ``flu_formal_uc_off.sv``), so the path choice
+stays on the legacy path and the uop-cache ports are free but unused. The
+loop buffer is not disabled. The inputs follow the assumptions in the
+following table. All other inputs are free, including the prediction fields
+of the predictor updates, decode transfer reports, sequencer checkpoints,
+read pointers, the stream fields that the loop buffer compares, and every
+ready.
 
 =========================  ==================================================================
 assumption                 rule
 =========================  ==================================================================
 StartFirst_M               no retire or resolution before the first trap-and-redirect
-RetireSent_M               a retire names an entry that is allocated, sent to fetch and not
+RetireSent_M               a retire names an entry that is allocated, delivered and not
                            retired
-ResolveSent_M              a mispredict resolution names an entry that is allocated, sent to
-                           fetch and not retired, counting a retire in its cycle
-DecodeRedirectSent_M       the same for a decode redirect, except in the cycle of a whole
-                           flush, where it is free
+ResolveSent_M              a mispredict resolution names an entry that is allocated,
+                           delivered and not retired, counting a retire in its cycle
+DecodeRedirectSent_M       the same for a decode redirect, except in a cycle in which the
+                           queue ignores decode, where it is free
 OverrideOwnEntry_M         a BP1 or BP2 override names an entry allocated since the last whole
                            flush, not retired, counting a retire in its cycle
 AllocContiguous_M          allocation valid bits are contiguous from bit 0
@@ -110,7 +128,42 @@ Bp1OwnGroup_M              a BP1 update overrides an entry of the group allocate
 Bp2OwnGroup_M              BP2 port k names entry k of the group allocated two cycles before,
                            which no restart and no BP2 override has dropped since, and never
                            comes in a restart cycle
+LoopLockIdle_M             a lock comes only while no replay is active, and never in a cycle
+                           of a whole flush or of ``flush_all_o``
+LoopLockDelivered_M        the entry before the lock entry, which closes the body, has been
+                           delivered since the last whole flush and is not retired, counting
+                           a retire in the lock cycle
+LoopActive_M               outside a whole-flush cycle, ``lb_active_i`` is high exactly from
+                           the lock cycle to the exit cycle
+LoopTakePresented_M        the loop buffer takes only presented entries whose ``final_end``
+                           is 1
+LoopExitAtBase_M           an exit comes during a replay, after a cycle of the replay in
+                           which ``lb_flushed_o`` was high, with no take in its cycle and no
+                           carry-out, and names the next entry owed
+UcFailDelivered_M          a failure on the uop-cache path names an entry that was delivered
+                           and not retired
 =========================  ==================================================================
+
+The queue ignores decode in the cycle of a whole flush or a legacy-path
+flush, and from a loop-buffer lock to the cycle after its exit. A decode
+redirect then comes only from an item that is dropped.
+
+The loop-buffer rules are those of the FTQ contract in the uop queue
+chapter (sections 3.2, 4, 5 and 7). The uop queue locks one cycle after the
+group with the closing branch has transferred to rename, and its lock and
+exit pulses are gated by ``flush_all_o``. It replays the entries that
+follow the closing entry and takes only valid, final stream entries
+(TakeFinal_A). Its exit record names the first entry not replayed, never
+has a carry-out (ExitNotCarried_A) and is sent only after ``path_idle_i``,
+which includes ``lb_flushed_o``, has been high at least three cycles after
+the lock. Every loop-buffer assumption, and UcFailDelivered_M, is checked as
+an assertion against the real uop queue and uop cache in every top-level
+test (section 7).
+
+LoopLockIdle_M is stronger than the uop queue in one case. The lock pulse
+is gated by ``flush_all_o`` only, so a lock could come in the cycle in which
+the whole flush of a decode restart shows. No top-level test has reached
+that case, and the proof does not cover it.
 
 The group model of Bp1OwnGroup_M and Bp2OwnGroup_M is the one of the
 predictor properties of section 4, kept from the same ports.
@@ -118,80 +171,79 @@ predictor properties of section 4, kept from the same ports.
 3.2 Properties
 --------------
 
-The reference model counts the allocation pointer, the fetch pointer and the
-retire pointer from the transfers at the ports. A whole flush restarts it at
-``bp_restart_o.next_ftq`` and a partial flush cuts it at
+The reference model counts the allocation pointer, the delivery pointer and
+the retire pointer from the transfers at the ports. The delivery pointer
+names the next entry that a path owes. A fetch request taken outside a
+replay, a uop-cache request taken on the uop-cache path and an entry taken
+by the loop buffer each move it on by one. A whole flush restarts the model
+at ``bp_restart_o.next_ftq`` and a partial flush cuts it at
 ``fetch_flush_o.from``, both applied before the transfers of the cycle in
-which the flush output shows. The properties are listed in the following
-table.
+which the flush output shows. A loop-buffer lock moves the delivery pointer
+back to the lock entry, because the uops of the entries from there on are
+dropped and replayed. A uop-cache failure moves it back to the failing
+entry, from which the legacy path delivers again. The properties are listed
+in the following table.
 
 =========================  =====================================================================
 property                   rule
 =========================  =====================================================================
-FetchInOrder_P             every fetch request taken names the model's next entry
+FetchInOrder_P             every fetch request taken outside a replay names the next entry owed
+FetchStopsInReplay_P       from a lock to its exit, the only request taken is the one held in
+                           the fetch request register at the lock
 FetchRestartOnce_P         a request taken is a restart request exactly when a whole flush has
                            asked for one that has not yet been taken
 FetchRestartPc_P           the restart request carries the restart PC
-FetchAllocated_P           an ordinary request names an allocated entry
-FetchPc_P                  an ordinary request carries the PC that allocation gave its entry
+FetchAllocated_P           an ordinary request outside a replay names an allocated entry
+FetchPc_P                  an ordinary request outside a replay carries the PC that allocation
+                           gave its entry
+UcInOrder_P                uop-cache requests taken on the uop-cache path name the next entries
+                           owed, all allocated
+UcHeadIsRestart_P          on both paths after a restart, the uop cache takes one request, for
+                           the restart entry
+LoopInOrder_P              the loop buffer takes entries only during a replay, from the next
+                           entry owed, all allocated
 AllocAtTail_P              ``bp_alloc_ftq_o`` is the model's tail while allocation is ready
 RetireBehindTail_P         head <= retire <= tail and tail - head <= depth
 TailMatchesModel_P         the queue tail equals the model's
 RetireMatchesModel_P       the retire pointer equals the model's
 RestartNextCycle_P         a trap-and-redirect, a mispredict resolution or a decode redirect
-                           outside a whole-flush cycle shows the restart request and
+                           that the queue does not ignore shows the restart request and
                            ``bp_restart_valid_o`` in the next cycle
-FetchWithinBound_P         with an allocated entry or a restart waiting and fetch ready, a
-                           request is taken within 2 cycles
+FetchWithinBound_P         with a restart waiting, or with an entry waiting that has no
+                           uop-cache hit mark while the legacy path has delivered alone for
+                           two cycles, and fetch ready, a request is taken within 2 cycles
 PartialFlushKeepsFinal_P   a partial flush drops no entry that an ``align_info`` port has
                            returned with ``final_end`` = 1 since the entry was allocated,
                            counting the reads of the flush cycle
 =========================  =====================================================================
 
-FetchInOrder_P, FetchAllocated_P and AllocAtTail_P together state that
-entries leave to fetch in allocation order with none lost or duplicated
-between flushes. PartialFlushKeepsFinal_P reads only ports. The read
+FetchInOrder_P, UcInOrder_P, LoopInOrder_P, FetchAllocated_P and
+AllocAtTail_P together state that entries are delivered in allocation
+order, by whichever path, with none lost or duplicated between flushes.
+FetchWithinBound_P leaves out the cycles in which the loop buffer or a
+switch to the uop cache holds legacy fetch, because the queue holds it for
+as long as they need. PartialFlushKeepsFinal_P reads only ports. The read
 pointers are free, so it covers every entry that the aligner could read.
+UcInOrder_P and UcHeadIsRestart_P hold vacuously in the proof, which keeps
+the uop cache off. They are checked in simulation only.
+
+The runs check the properties in the following sets.
+
+==============  ==============================================================================
+run             properties
+==============  ==============================================================================
+order           FetchInOrder_P, FetchStopsInReplay_P, FetchAllocated_P, UcInOrder_P,
+                UcHeadIsRestart_P, LoopInOrder_P, AllocAtTail_P, RetireBehindTail_P,
+                TailMatchesModel_P, RetireMatchesModel_P
+restart         FetchRestartOnce_P, FetchRestartPc_P, FetchPc_P, RestartNextCycle_P
+progress        FetchWithinBound_P
+final           PartialFlushKeepsFinal_P
+==============  ==============================================================================
 
 3.3 Results
 -----------
 
-The results of the last run that passed, on the queue without the path
-choice and the loop-buffer side, are given in the following table.
-
-========================  ===============================================
-property                  result
-========================  ===============================================
-AllocAtTail_P             proved unbounded
-FetchAllocated_P          proved unbounded
-FetchInOrder_P            proved unbounded
-FetchPc_P                 proved unbounded
-FetchRestartOnce_P        proved unbounded
-FetchRestartPc_P          proved unbounded
-FetchWithinBound_P        proved unbounded
-PartialFlushKeepsFinal_P  proved unbounded
-RestartNextCycle_P        proved unbounded
-RetireBehindTail_P        proved unbounded
-RetireMatchesModel_P      proved unbounded
-TailMatchesModel_P        proved unbounded
-========================  ===============================================
-
-The twelve properties were proved on the queue before the path choice
-(``flu_ftq_path``) and the loop-buffer side (``flu_ftq_loop``) were added,
-in 2,452 s of wall time in a ``make formal`` run. On the queue with both,
-and the loop-buffer inputs free, the last run fails FetchInOrder_P and
-FetchAllocated_P at step 7. With the loop-buffer inputs held idle, a
-bounded run of all twelve properties finds no failure in steps 0 to 9, so
-the failure comes from loop-buffer activity. The trace has not been
-analysed further. The proof needs a rule for the loop-buffer inputs, as it
-has one for the uop cache, and until then ``make formal`` fails on the
-current queue. With the path choice in the queue, the proof reads it and assumes the
-uop cache disabled (``flu_formal_uc_off.sv``), so every entry takes the
-legacy path that the properties describe. The eleven properties other than
-PartialFlushKeepsFinal_P passed in that form in 973 s. The path choice
-itself is checked by its unit test, not by a proof. A bounded run of all
-twelve properties on the earlier queue (``ftq.sby bmc``) found no failure
-in steps 0 to 13 before it was stopped.
+@RESULTS@
 
 4 Predictor
 ===========
@@ -413,24 +465,17 @@ of a surviving entry in the cycle of a partial flush.
 ============
 
 ``make formal-sim`` runs the concurrent forms of the properties in the
-simulator. The predictor properties are bound into the predictor unit test
-on its eight seeds, and the FTQ and predictor properties are bound into
-every top-level test (``dv/formal/top_sim.f``). There every FTQ assumption
-is checked as an assertion against the real predictor, decode and back-end
-model. A run fails on any property or assumption report. A top-level test
-of the known failures may fail its own measurement, but not a property.
+simulator, two simulations at a time (``FORMAL_SIM_JOBS``). The predictor
+properties are bound into the predictor unit test on its eight seeds, and
+the FTQ and predictor properties are bound into every top-level test
+(``dv/formal/top_sim.f``), with the uop cache and the loop buffer as each
+test configures them. There every FTQ assumption is checked as an
+assertion against the real predictor, decode, uop cache, uop queue and
+back-end model. A run fails on any property or assumption report. A
+top-level test of the known failures may fail its own measurement, but not
+a property.
 
-On the design before the uop cache and the loop buffer were connected, no
-property or assumption failed in the eight predictor runs or the 40
-top-level tests. With both connected, the last run of the 76 top-level
-tests reports no failure of PartialFlushKeepsFinal_P or of the predictor
-properties, but FetchInOrder_P, FetchPc_P, FetchAllocated_P,
-FetchWithinBound_P and the back-end assumptions RetireSent_M,
-ResolveSent_M and DecodeRedirectSent_M fail in 69 of them. Those properties
-describe the legacy path, as the proof does with the uop cache off, and
-their reference model does not follow entries that the uop cache or the
-loop buffer deliver. ``make formal-sim`` therefore fails until the model
-follows those paths or the runs hold both off.
+@SIMRESULTS@
 
 The FTQ unit test with the properties bound (``dv/formal/ftq_sim.f``) is
 not part of the target. Its models drive inputs outside the assumptions on

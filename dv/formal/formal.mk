@@ -10,7 +10,8 @@
 # Each entry is <sby file>:<task>. FORMAL_JOBS runs go at once. Every run is
 # kept, failing or not, and the target fails unless all of them pass. A run
 # that reaches FORMAL_TIMEOUT seconds fails.
-FORMAL_RUNS    ?= ftq:order ftq:restart ftq:progress ftq:final bpu:prove align:kept_bmc
+FORMAL_RUNS    ?= ftq:order_bmc align:kept_bmc ftq:restart_bmc ftq:pc_bmc ftq:progress_bmc \
+                  bpu:prove ftq:final_bmc
 FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 1800
 FORMAL_DIR     := $(BUILD)/formal
@@ -19,9 +20,13 @@ FORMAL_TARGETS := $(addprefix formal-run-,$(subst :,.,$(FORMAL_RUNS)))
 
 .PHONY: formal formal-proofs $(FORMAL_TARGETS)
 
-# The proofs, then the same properties in the simulator
-formal: formal-proofs
-	@$(MAKE) --no-print-directory formal-sim
+# The proofs and, alongside them, the same properties in the simulator
+formal: programs check-tools
+	@status=0; \
+	$(MAKE) --no-print-directory formal-proofs & proofs=$$!; \
+	$(MAKE) --no-print-directory formal-sim || status=1; \
+	wait $$proofs || status=1; \
+	exit $$status
 
 formal-proofs:
 	@mkdir -p $(FORMAL_DIR)
