@@ -60,27 +60,28 @@ ends undecided fails. ``FORMAL_RUNS`` names the runs as ``file:task`` and
 ================  =========================  =================  ==========================
 run               cut                        engine             mode
 ================  =========================  =================  ==========================
-ftq order_bmc     ``flu_ftq``, uop cache     abc bmc3           bounded, @ORDER@ cycles
+ftq order_bmc     ``flu_ftq``, uop cache     abc bmc3           bounded, 14 cycles
                   off
-ftq restart_bmc   same                       abc bmc3           bounded, @RESTART@ cycles
-ftq progress_bmc  same                       abc bmc3           bounded, @PROGRESS@ cycles
-ftq final_bmc     same                       abc bmc3           bounded, @FINAL@ cycles
+ftq restart_bmc   same                       abc bmc3           bounded, 15 cycles
+ftq pc_bmc        same                       abc bmc3           bounded, 12 cycles
+ftq progress_bmc  same                       abc bmc3           bounded, 15 cycles
+ftq final_bmc     same                       abc bmc3           bounded, 18 cycles
 bpu prove         ``flu_bpu``, tables cut    abc pdr            unbounded
 align kept_bmc    ``flu_predecode`` and      smtbmc, bitwuzla   bounded, 9 cycles
                   ``flu_aligner``, final
                   entries kept
 ================  =========================  =================  ==========================
 
-The four FTQ runs check disjoint sets of the FTQ properties (section 3.2)
+The five FTQ runs check disjoint sets of the FTQ properties (section 3.2)
 under the same assumptions. The other tasks of the same files are not part
 of ``make formal``. They are listed in the following table.
 
 ==========================  ===============================================================
 task                        purpose
 ==========================  ===============================================================
-``ftq.sby order``,          unbounded forms of the four FTQ runs (abc pdr)
-``restart``, ``progress``,
-``final``
+``ftq.sby order``,          unbounded forms of the five FTQ runs (abc pdr)
+``restart``, ``pc``,
+``progress``, ``final``
 ``ftq.sby bmc``             bounded run of all FTQ properties together, depth 16
 ``ftq.sby cover``           reachability of the FTQ covers, depth 20
 ``bpu.sby cover``           reachability of the predictor covers, depth 8
@@ -235,7 +236,8 @@ run             properties
 order           FetchInOrder_P, FetchStopsInReplay_P, FetchAllocated_P, UcInOrder_P,
                 UcHeadIsRestart_P, LoopInOrder_P, AllocAtTail_P, RetireBehindTail_P,
                 TailMatchesModel_P, RetireMatchesModel_P
-restart         FetchRestartOnce_P, FetchRestartPc_P, FetchPc_P, RestartNextCycle_P
+restart         FetchRestartOnce_P, RestartNextCycle_P
+pc              FetchRestartPc_P, FetchPc_P
 progress        FetchWithinBound_P
 final           PartialFlushKeepsFinal_P
 ==============  ==============================================================================
@@ -243,7 +245,37 @@ final           PartialFlushKeepsFinal_P
 3.3 Results
 -----------
 
-@RESULTS@
+The results of the last ``make formal`` run are given in the following
+table. A bounded run of depth n checks steps 0 to n - 1 from reset. The
+cover task ``ftq.sby cover`` reaches a loop-buffer exit (LoopExit_R) at
+step 9, so the order, restart, progress and final runs include replays
+that lock, take entries and exit.
+
+================  =====  ===============================  ==========
+run               depth  result                           wall time
+================  =====  ===============================  ==========
+ftq order_bmc     14     no failure in steps 0 to 13      @OT@ s
+ftq restart_bmc   15     no failure in steps 0 to 14      @RT@ s
+ftq pc_bmc        12     no failure in steps 0 to 11      @PT@ s
+ftq progress_bmc  15     no failure in steps 0 to 14      @GT@ s
+ftq final_bmc     18     no failure in steps 0 to 17      @FT@ s
+================  =====  ===============================  ==========
+
+The FTQ is therefore checked to a bound, and no FTQ property is proved
+unbounded on the current queue. The unbounded tasks did not finish within
+the time of a landing run. ``ftq.sby order`` was stopped after 16 minutes
+at frame 20 of abc pdr with five of its ten properties proved, and
+``restart`` (then with the properties of ``pc``), ``progress`` and
+``final`` were stopped after 5 to 12 minutes with none proved. @PDR@
+
+Earlier forms of the twelve properties were proved unbounded on the queue
+before the path choice and the loop-buffer side were added, in 2,452 s, and
+eleven of them on the queue with the path choice and the uop cache off, in
+973 s. With the loop-buffer inputs free, FetchInOrder_P and
+FetchAllocated_P failed at step 7, because the loop buffer delivers
+entries that the fetch pointer then skips. The loop-buffer assumptions of
+section 3.1 and the delivery pointer of section 3.2 were added for that
+case.
 
 4 Predictor
 ===========
@@ -297,7 +329,7 @@ Bp1OwnGroup_P       proved unbounded
 Bp2OwnGroup_P       proved unbounded
 ==================  ===============================================
 
-The proof took 59 s in the last run. The cover task reaches
+The proof took @BT@ s in the last ``make formal`` run. The cover task reaches
 a BP2 update at step 4. A BP1 override needs the 512-cycle table sweep
 first, which the cover task does not reach, so the overrides are shown
 reachable by simulation only (section 7).
@@ -382,8 +414,8 @@ SlotsContiguous_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 SlotWithinBound_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 ==================  ===============================  ===============================
 
-The kept run checked steps 0 to 8 in 218 s in the last run, and
-``make formal`` runs it to that depth of 9 cycles. The same task run alone
+The kept run checked steps 0 to 8 in @AT@ s in the last ``make formal``
+run, which runs it to that depth of 9 cycles. The same task run alone
 to a depth of 10 cycles found no failure in steps 0 to 9 in 1,218 s. The
 free run found its failure in 145 s.
 
@@ -437,7 +469,7 @@ table.
 =======================  ==========================================  ===============================
 assumption               discharged by                               status
 =======================  ==========================================  ===============================
-FinalKept_M (aligner)    PartialFlushKeepsFinal_P (FTQ)              proved unbounded
+FinalKept_M (aligner)    PartialFlushKeepsFinal_P (FTQ)              bounded, 18 cycles
 Bp1OwnGroup_M (FTQ)      Bp1OwnGroup_P (predictor, tables cut)       proved unbounded
 Bp2OwnGroup_M (FTQ)      Bp2OwnGroup_P (predictor, tables cut)       proved unbounded
 =======================  ==========================================  ===============================
@@ -475,7 +507,18 @@ back-end model. A run fails on any property or assumption report. A
 top-level test of the known failures may fail its own measurement, but not
 a property.
 
-@SIMRESULTS@
+In the last ``make formal`` run no property or assumption failed in the
+eight predictor runs or in the 76 top-level tests. 73 of the tests passed,
+and the three known failures (latency_uc_straddle, uc_straddle_switch and
+uc_carried_patch) failed their own measurement only. The simulator runs
+took @ST@ s of wall time alongside the proofs.
+
+Earlier forms of the FTQ properties described the legacy path only, and
+with the uop cache and the loop buffer connected they failed in 69 of the
+76 tests. The delivery pointer of section 3.2 follows all three paths.
+With LoopInOrder_P and UcInOrder_P inverted in a copy of the properties,
+hot_loop_lb and hot_loop report failures, so both properties are exercised
+by the tests that use the loop buffer and the uop cache.
 
 The FTQ unit test with the properties bound (``dv/formal/ftq_sim.f``) is
 not part of the target. Its models drive inputs outside the assumptions on
@@ -488,14 +531,22 @@ reference pointers lose track.
 
 The three properties of the specification are covered as follows.
 
-* Order of instruction PCs is proved for the FTQ to fetch and checked to a
-  bound at the aligner output. The decode stage and fusion are not in a cut
-  yet, so fused pairs are not counted.
+* Order of instruction PCs is checked to a bound for the FTQ to fetch and
+  the loop buffer, with the uop cache off, and at the aligner output. In
+  simulation the same properties follow every delivery path, the uop cache
+  included. The decode stage and fusion are not in a cut yet, so fused
+  pairs are not counted.
 * No hit returning an entry filled before an accepted invalidation is not
-  proved. The uop cache is not in the RTL, and the I-cache at the formal
-  size truncates each 256-bit AXI beat to the 64-bit window in
+  proved. The uop cache is in no proof, and the I-cache at the formal size
+  truncates each 256-bit AXI beat to the 64-bit window in
   ``flu_icache_miss``, so a line fill does not hold the data it reads.
-* A redirect yields a restart fetch request in the next cycle (proved), and
-  a window that ends its entry yields a slot within 3 cycles (bounded). The
+* A redirect yields a restart fetch request in the next cycle, and a window
+  that ends its entry yields a slot within 3 cycles, both to a bound. The
   I-cache, and so the whole path from redirect to a uop or a fault, is not
   in a cut.
+
+The path choice with the uop cache on (a switch only at an entry boundary,
+and every entry delivered once by exactly one path, in order) is in no
+proof. It is checked by the path choice's unit test and, through
+UcInOrder_P, UcHeadIsRestart_P and the delivery pointer, in the top-level
+tests with the uop cache on.

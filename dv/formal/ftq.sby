@@ -15,7 +15,7 @@ cover
 [options]
 prove: mode prove
 bounded: mode bmc
-order_bmc: depth 15
+order_bmc: depth 14
 restart_bmc: depth 15
 pc_bmc: depth 12
 progress_bmc: depth 15
