@@ -51,20 +51,20 @@ module flu_ftq_props
     input logic                             legacy_flush_o,
     input ftq_mask_t                        hint_hit_o,
     input logic       [     UcReqPorts-1:0] uc_req_valid_o,
-    input uc_req_t                          uc_req_o        [UcReqPorts],
+    input uc_req_t                          uc_req_o       [UcReqPorts],
     input logic       [UcReqCountWidth-1:0] uc_req_take_i,
     input logic                             uc_fail_valid_i,
     input ftq_ptr_t                         uc_fail_ftq_i,
 
-    input logic                         lb_lock_valid_i,
-    input ftq_ptr_t                     lb_lock_ftq_i,
-    input logic        [LoopStream-1:0] lb_entry_valid_o,
-    input lb_entry_t                    lb_entry_o      [LoopStream],
-    input logic        [           1:0] lb_entry_take_i,
-    input logic                         lb_exit_valid_i,
-    input lb_exit_t                     lb_exit_i,
-    input logic                         lb_active_i,
-    input logic                         lb_flushed_o,
+    input logic                       lb_lock_valid_i,
+    input ftq_ptr_t                   lb_lock_ftq_i,
+    input logic      [LoopStream-1:0] lb_entry_valid_o,
+    input lb_entry_t                  lb_entry_o      [LoopStream],
+    input logic      [           1:0] lb_entry_take_i,
+    input logic                       lb_exit_valid_i,
+    input lb_exit_t                   lb_exit_i,
+    input logic                       lb_active_i,
+    input logic                       lb_flushed_o,
 
     // Queue pointers, read for the pointer-order property
     input ftq_ptr_t head_q,
@@ -198,12 +198,16 @@ module flu_ftq_props
   logic held_q;
   logic held_now;
   logic loop_flushed_q;
+  logic fetch_held;
+  logic held_next;
 
   assign locked_now = locked_q && !flush_all;
   assign held_now   = held_q && !flush_all;
+  assign fetch_held = fetch_req_valid_o && !fetch_take;
+  assign held_next  = lb_lock_valid_i ? fetch_held : (held_now && !fetch_take);
 
   // Delivery order of the cycle: legacy request, then uop cache or loop
-  assign uc_expect = (fetch_take && !locked_now) ? advance(deliver_now, count_t'(1)) : deliver_now;
+  assign uc_expect  = (fetch_take && !locked_now) ? advance(deliver_now, count_t'(1)) : deliver_now;
 
   always_comb begin
     deliver_next = uc_expect;
@@ -239,8 +243,6 @@ module flu_ftq_props
       restart_pending_q <= 1'b0;
       tail_model_q      <= '0;
       deliver_q         <= '0;
-      retire_model_q    <= '0;
-      base_q            <= '0;
       restart_entry_q   <= '0;
       restart_pc_q      <= '0;
       locked_q          <= 1'b0;
@@ -254,21 +256,27 @@ module flu_ftq_props
       restart_entry_q   <= restart_entry;
       restart_pc_q      <= restart_pc;
       locked_q          <= (locked_now || lb_lock_valid_i) && !lb_exit_valid_i;
-      held_q            <= lb_lock_valid_i ? (fetch_req_valid_o && !fetch_take) :
-                                             (held_now && !fetch_take);
+      held_q            <= held_next;
       loop_flushed_q    <= !lb_lock_valid_i && locked_now && (loop_flushed_q || lb_flushed_o);
-      if (retire_take) begin
-        retire_model_q <= advance(retire_ftq_i, count_t'(1));
-        base_q <= (distance(
-            retire_model_q, base_now
-        ) < distance(
-            retire_model_q, advance(retire_ftq_i, count_t'(1))
-        )) ? advance(
-            retire_ftq_i, count_t'(1)
-        ) : base_now;
-      end else begin
-        base_q <= base_now;
-      end
+    end
+  end
+
+  // Retire pointer, and the restart base moved past retired entries
+  ftq_ptr_t retired_next;
+  logic     base_retired;
+
+  assign retired_next = advance(retire_ftq_i, count_t'(1));
+  assign base_retired = distance(retire_model_q, base_now) < distance(retire_model_q, retired_next);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_model_q <= '0;
+      base_q         <= '0;
+    end else if (retire_take) begin
+      retire_model_q <= retired_next;
+      base_q         <= base_retired ? retired_next : base_now;
+    end else begin
+      base_q <= base_now;
     end
   end
 
@@ -368,24 +376,35 @@ module flu_ftq_props
     end
   end
 
+  logic closing_sent;
+  logic closing_kept;
+  logic active_in_replay;
+  logic exit_at_base;
+  logic fail_delivered;
+
+  assign closing_sent = in_span(closing_entry, base_now, sent_end);
+  assign closing_kept = in_span(closing_entry, unretired, sent_end);
+
+  assign active_in_replay = flush_all || flush_all_o || (lb_active_i == (locked_q || lb_lock_valid_i));
+  assign exit_at_base = locked_now && loop_flushed_q && !loop_take && !lb_exit_i.carry_out
+                        && (lb_exit_i.ftq == deliver_now);
+  assign fail_delivered = distance(unretired, uc_fail_ftq_i) <= distance(unretired, uc_expect);
+
   // The loop buffer locks only while idle and outside a back-end flush, at
   // the entry after the closing entry of a body that rename has received.
   // The closing entry is therefore delivered since the last whole flush and
-  // not retired. It is active from
-  // the lock to the exit, takes only presented final entries and sends its
-  // exit once the paths were flushed, naming the first entry not replayed.
-  // A back-end flush ends the replay without an exit.
+  // not retired. The loop buffer is active from the lock to the exit, takes
+  // only presented final entries and sends its exit once the paths were
+  // flushed, naming the first entry not replayed. A back-end flush ends the
+  // replay without an exit.
   `FLU_REQUIRE(LoopLockIdle_M, lb_lock_valid_i -> (!locked_q && !flush_all && !flush_all_o))
-  `FLU_REQUIRE(LoopLockDelivered_M, lb_lock_valid_i -> (in_span(closing_entry, base_now, sent_end)
-               && in_span(closing_entry, unretired, sent_end)))
-  `FLU_REQUIRE(LoopActive_M, (flush_all || flush_all_o) || (lb_active_i == (locked_q || lb_lock_valid_i)))
+  `FLU_REQUIRE(LoopLockDelivered_M, lb_lock_valid_i -> (closing_sent && closing_kept))
+  `FLU_REQUIRE(LoopActive_M, active_in_replay)
   `FLU_REQUIRE(LoopTakePresented_M, loop_take_ok)
-  `FLU_REQUIRE(LoopExitAtBase_M, lb_exit_valid_i -> (locked_now && loop_flushed_q && !loop_take
-               && (lb_exit_i.ftq == deliver_now) && !lb_exit_i.carry_out))
+  `FLU_REQUIRE(LoopExitAtBase_M, lb_exit_valid_i -> exit_at_base)
 
   // A uop-cache failure names an entry that the uop cache was asked for
-  `FLU_REQUIRE(UcFailDelivered_M, uc_fail -> (distance(unretired, uc_fail_ftq_i) <= distance(
-               unretired, uc_expect)))
+  `FLU_REQUIRE(UcFailDelivered_M, uc_fail -> fail_delivered)
 
   // --------------------------------------------------------------------------
   // Predictor timing
@@ -413,14 +432,17 @@ module flu_ftq_props
         bp2_overrides = 1'b1;
       end
       if (bp2_update_valid_i[k] && !(bp2_group_q && (count_t'(k) < bp2_count_q)
-                                     && (bp2_update_i[k].ftq == advance(bp2_base_q, count_t'(k))))) begin
+                                     && (bp2_update_i[k].ftq == advance(
+              bp2_base_q, count_t'(k)
+          )))) begin
         bp2_in_group = 1'b0;
       end
     end
   end
 
-  assign bp1_in_group = bp1_group_q && bp1_update_i.overrides
-                        && in_span(bp1_update_i.ftq, bp1_base_q, advance(bp1_base_q, bp1_count_q));
+  assign bp1_in_group = bp1_group_q && bp1_update_i.overrides && in_span(
+      bp1_update_i.ftq, bp1_base_q, advance(bp1_base_q, bp1_count_q)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -446,6 +468,14 @@ module flu_ftq_props
   // Ordering, none lost or duplicated
   // --------------------------------------------------------------------------
 
+  count_t owed;
+  logic   owed_allocated;
+  logic   pc_matches;
+
+  assign owed           = distance(deliver_now, tail_now);
+  assign owed_allocated = (owed != '0) && (owed <= count_t'(FtqDepth));
+  assign pc_matches     = fetch_req_o.pc[VaWidth-1:1] == fetch_entry_pc;
+
   // Every request taken names the next entry in allocation order, a restart
   // request exactly when a whole flush asked for one, and an ordinary request
   // only an allocated entry with the PC that the predictor gave it. From a
@@ -454,19 +484,21 @@ module flu_ftq_props
   `FLU_PROVE(FetchStopsInReplay_P, (fetch_take && locked_now) -> held_now)
   `FLU_PROVE(FetchRestartOnce_P, fetch_take -> (fetch_req_o.redirect == restart_pending))
   `FLU_PROVE(FetchRestartPc_P, (fetch_take && restart_pending) -> (fetch_req_o.pc == restart_pc))
-  `FLU_PROVE(FetchAllocated_P, (fetch_take && !restart_pending && !locked_now) -> ((distance(
-             deliver_now, tail_now) != '0) && (distance(deliver_now, tail_now) <= count_t'(FtqDepth))))
-  `FLU_PROVE(FetchPc_P, (fetch_take && !restart_pending && !locked_now) -> (fetch_req_o.pc[VaWidth-1:1]
-             == fetch_entry_pc))
+  `FLU_PROVE(FetchAllocated_P, (fetch_take && !restart_pending && !locked_now) -> owed_allocated)
+  `FLU_PROVE(FetchPc_P, (fetch_take && !restart_pending && !locked_now) -> pc_matches)
 
   // The uop cache and the loop buffer take allocated entries in the same
   // order, and the head request of a restart names the restart entry
-  `FLU_PROVE(UcInOrder_P, uc_take -> ((uc_req_o[0].ftq == uc_expect) && (uc_count <= distance(
-             uc_expect, tail_now))))
-  `FLU_PROVE(UcHeadIsRestart_P, uc_head_take -> ((uc_req_o[0].ftq == restart_entry) && (uc_count
-             == count_t'(1))))
-  `FLU_PROVE(LoopInOrder_P, loop_take -> (locked_now && (lb_entry_o[0].ftq == deliver_now) && (
-             loop_count <= distance(deliver_now, tail_now))))
+  count_t uc_owed;
+
+  assign uc_owed = distance(uc_expect, tail_now);
+
+  `FLU_PROVE(UcInOrder_P, uc_take -> ((uc_req_o[0].ftq == uc_expect) && (uc_count <= uc_owed)))
+  `FLU_PROVE(UcHeadIsRestart_P,
+             uc_head_take -> ((uc_req_o[0].ftq == restart_entry) && (uc_count == count_t'(1))))
+  `FLU_PROVE(
+      LoopInOrder_P,
+      loop_take -> (locked_now && (lb_entry_o[0].ftq == deliver_now) && (loop_count <= owed)))
 
   // Allocation continues at the model's tail, so no entry is skipped
   `FLU_PROVE(AllocAtTail_P, bp_alloc_ready_o -> (bp_alloc_ftq_o == tail_now))
@@ -505,8 +537,11 @@ module flu_ftq_props
     end
     drops_read_final = 1'b0;
     for (int k = 0; k < FtqDepth; k++) begin
-      if ((count_t'(k) < distance(fetch_flush_o.from, tail_model_q))
-          && read_final_now[advance(fetch_flush_o.from, count_t'(k)).idx]) begin
+      if ((count_t'(k) < distance(
+              fetch_flush_o.from, tail_model_q
+          )) && read_final_now[advance(
+              fetch_flush_o.from, count_t'(k)
+          ).idx]) begin
         drops_read_final = 1'b1;
       end
     end
@@ -551,7 +586,7 @@ module flu_ftq_props
   localparam int unsigned WaitWidth = $clog2(FetchBound + 2);
 
   logic                 path_event;
-  logic [1:0]           legacy_age_q;
+  logic [          1:0] legacy_age_q;
   logic                 legacy_alone;
   logic                 fetch_waiting;
   logic [WaitWidth-1:0] wait_q;
@@ -570,11 +605,8 @@ module flu_ftq_props
     end
   end
 
-  assign fetch_waiting = (restart_pending || (legacy_alone && (distance(
-      deliver_now, tail_now
-  ) != '0) && (distance(
-      deliver_now, tail_now
-  ) <= count_t'(FtqDepth)))) && fetch_req_ready_i && !fetch_take;
+  assign fetch_waiting = (restart_pending || (legacy_alone && owed_allocated)) && fetch_req_ready_i
+                         && !fetch_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
