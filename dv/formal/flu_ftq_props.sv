@@ -55,6 +55,8 @@ module flu_ftq_props
     input logic       [UcReqCountWidth-1:0] uc_req_take_i,
     input logic                             uc_fail_valid_i,
     input ftq_ptr_t                         uc_fail_ftq_i,
+    input logic                             trim_done_i,
+    input logic                             trim_pass_i,
 
     input logic                       lb_lock_valid_i,
     input ftq_ptr_t                   lb_lock_ftq_i,
@@ -108,6 +110,8 @@ module flu_ftq_props
   logic   uc_take;
   logic   uc_head_take;
   logic   uc_fail;
+  logic   trim_keeps;
+  logic   both_paths;
   logic   loop_take;
 
   assign fetch_take    = fetch_req_valid_o && fetch_req_ready_i;
@@ -119,11 +123,14 @@ module flu_ftq_props
 
   // The uop cache delivers on the uop-cache path. After a restart that both
   // paths serve, its single request is the restart entry, which the legacy
-  // path also fetches until the trim stage picks one of them.
+  // path also fetches until the trim stage picks one of them. When the trim
+  // stage keeps the uop cache, the restart entry counts as delivered by it.
+  assign both_paths    = path_mode_o == PATH_BOTH;
   assign uc_count      = count_t'(uc_req_take_i);
   assign uc_take       = (uc_req_take_i != '0) && (path_mode_o == PATH_UC);
-  assign uc_head_take  = (uc_req_take_i != '0) && (path_mode_o == PATH_BOTH);
+  assign uc_head_take  = (uc_req_take_i != '0) && both_paths;
   assign uc_fail       = uc_fail_valid_i && (path_mode_o == PATH_UC);
+  assign trim_keeps    = trim_done_i && trim_pass_i && !uc_fail_valid_i && both_paths;
   assign loop_count    = count_t'(lb_entry_take_i);
   assign loop_take     = (lb_entry_take_i != '0);
 
@@ -220,6 +227,9 @@ module flu_ftq_props
     if (uc_fail) begin
       deliver_next = uc_fail_ftq_i;
     end
+    if (trim_keeps) begin
+      deliver_next = advance(restart_entry, count_t'(1));
+    end
     if (lb_lock_valid_i) begin
       deliver_next = lb_lock_ftq_i;
     end
@@ -250,7 +260,7 @@ module flu_ftq_props
       loop_flushed_q    <= 1'b0;
     end else begin
       started_q         <= started_q || redirect_take;
-      restart_pending_q <= restart_pending && !fetch_take && (path_mode_o != PATH_UC);
+      restart_pending_q <= restart_pending && !fetch_take && !trim_keeps;
       tail_model_q      <= advance(tail_now, alloc_count);
       deliver_q         <= deliver_next;
       restart_entry_q   <= restart_entry;
@@ -403,8 +413,32 @@ module flu_ftq_props
   `FLU_REQUIRE(LoopTakePresented_M, loop_take_ok)
   `FLU_REQUIRE(LoopExitAtBase_M, lb_exit_valid_i -> exit_at_base)
 
-  // A uop-cache failure names an entry that the uop cache was asked for
+  // The uop cache takes only presented requests, a failure names an entry
+  // that it was asked for, and the trim stage reports on the head request of
+  // a restart only after the uop cache has taken it
+  logic head_taken_q;
+  logic uc_take_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_taken_q <= 1'b0;
+    end else begin
+      head_taken_q <= !flush_all && (head_taken_q || uc_head_take);
+    end
+  end
+
+  always_comb begin
+    uc_take_ok = 1'b1;
+    for (int k = 0; k < UcReqPorts; k++) begin
+      if ((count_t'(k) < uc_count) && !uc_req_valid_o[k]) begin
+        uc_take_ok = 1'b0;
+      end
+    end
+  end
+
+  `FLU_REQUIRE(UcTakePresented_M, uc_take_ok)
   `FLU_REQUIRE(UcFailDelivered_M, uc_fail -> fail_delivered)
+  `FLU_REQUIRE(TrimAfterHead_M, (trim_done_i && both_paths) -> head_taken_q)
 
   // --------------------------------------------------------------------------
   // Predictor timing
