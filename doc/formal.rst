@@ -141,8 +141,11 @@ LoopTakePresented_M        the loop buffer takes only presented entries whose ``
 LoopExitAtBase_M           an exit comes during a replay, after a cycle of the replay in
                            which ``lb_flushed_o`` was high, with no take in its cycle and no
                            carry-out, and names the next entry owed
+UcTakePresented_M          the uop cache takes only presented requests
 UcFailDelivered_M          a failure on the uop-cache path names an entry that was delivered
                            and not retired
+TrimAfterHead_M            on both paths after a restart, the trim stage reports only after
+                           the uop cache has taken the head request
 =========================  ==================================================================
 
 The queue ignores decode in the cycle of a whole flush or a legacy-path
@@ -157,8 +160,8 @@ follow the closing entry and takes only valid, final stream entries
 (TakeFinal_A). Its exit record names the first entry not replayed, never
 has a carry-out (ExitNotCarried_A) and is sent only after ``path_idle_i``,
 which includes ``lb_flushed_o``, has been high at least three cycles after
-the lock. Every loop-buffer assumption, and UcFailDelivered_M, is checked as
-an assertion against the real uop queue and uop cache in every top-level
+the lock. Every loop-buffer and uop-cache assumption is checked as an assertion
+against the real uop queue, uop cache and trim stage in every top-level
 test (section 7).
 
 LoopLockIdle_M is stronger than the uop queue in one case. The lock pulse
@@ -182,7 +185,10 @@ at ``bp_restart_o.next_ftq`` and a partial flush cuts it at
 which the flush output shows. A loop-buffer lock moves the delivery pointer
 back to the lock entry, because the uops of the entries from there on are
 dropped and replayed. A uop-cache failure moves it back to the failing
-entry, from which the legacy path delivers again. The properties are listed
+entry, from which the legacy path delivers again. After a restart that both
+paths serve, the restart entry counts as delivered when the trim stage
+keeps the uop cache, and a restart request not yet taken is then no longer
+owed. The properties are listed
 in the following table.
 
 =========================  =====================================================================
@@ -549,4 +555,15 @@ The path choice with the uop cache on (a switch only at an entry boundary,
 and every entry delivered once by exactly one path, in order) is in no
 proof. It is checked by the path choice's unit test and, through
 UcInOrder_P, UcHeadIsRestart_P and the delivery pointer, in the top-level
-tests with the uop cache on.
+tests with the uop cache on. A bounded run of the order set with the uop
+cache on and its inputs free except for the rules of section 3.1 fails
+FetchInOrder_P at step 6 in the following case. After a restart that both
+paths serve, fetch is not ready until the trim stage keeps the uop cache.
+In the first cycle on the uop-cache path the restart request is still
+valid, while ``legacy_flush_o`` is high, and fetch takes it. The restart
+entry then goes to fetch after the uop cache has delivered it. Whether
+fetch can stay not ready for that long after a restart is not shown. With
+that case excluded, the run fails at step 7 because the rules do not yet
+give the loop buffer's lock a distance from a restart, so a proof with the
+uop cache on needs timing rules for the uop-cache and trim-stage inputs
+first.
