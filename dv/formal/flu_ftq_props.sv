@@ -423,7 +423,7 @@ module flu_ftq_props
     if (!rst_ni) begin
       head_taken_q <= 1'b0;
     end else begin
-      head_taken_q <= !flush_all && (head_taken_q || uc_head_take);
+      head_taken_q <= (head_taken_q && !flush_all) || uc_head_take;
     end
   end
 
