@@ -52,10 +52,11 @@ not yet discharged.
 ======
 
 ``make formal`` runs the proofs in the following table, two at a time, and
-then the simulator runs of section 7. ``make formal-proofs`` runs the proofs
+alongside them the simulator runs of section 7. ``make formal-proofs`` runs the proofs
 alone. Each proof run has a time-out of 1,800 s, and a run that times out or
 ends undecided fails. ``FORMAL_RUNS`` names the runs as ``file:task`` and
-``FORMAL_JOBS`` the number run at once.
+``FORMAL_JOBS`` the number run at once. The last ``make formal`` run took
+512 s of wall time, with the simulator runs done after 266 s.
 
 ================  =========================  =================  ==========================
 run               cut                        engine             mode
@@ -254,25 +255,26 @@ final           PartialFlushKeepsFinal_P
 The results of the last ``make formal`` run are given in the following
 table. A bounded run of depth n checks steps 0 to n - 1 from reset. The
 cover task ``ftq.sby cover`` reaches a loop-buffer exit (LoopExit_R) at
-step 9, so the order, restart, progress and final runs include replays
+step 9, so every FTQ run of ``make formal`` includes replays
 that lock, take entries and exit.
 
 ================  =====  ===============================  ==========
 run               depth  result                           wall time
 ================  =====  ===============================  ==========
-ftq order_bmc     14     no failure in steps 0 to 13      @OT@ s
-ftq restart_bmc   15     no failure in steps 0 to 14      @RT@ s
-ftq pc_bmc        12     no failure in steps 0 to 11      @PT@ s
-ftq progress_bmc  15     no failure in steps 0 to 14      @GT@ s
-ftq final_bmc     18     no failure in steps 0 to 17      @FT@ s
+ftq order_bmc     14     no failure in steps 0 to 13      233 s
+ftq restart_bmc   15     no failure in steps 0 to 14      104 s
+ftq pc_bmc        12     no failure in steps 0 to 11      73 s
+ftq progress_bmc  15     no failure in steps 0 to 14      79 s
+ftq final_bmc     18     no failure in steps 0 to 17      89 s
 ================  =====  ===============================  ==========
 
-The FTQ is therefore checked to a bound, and no FTQ property is proved
-unbounded on the current queue. The unbounded tasks did not finish within
-the time of a landing run. ``ftq.sby order`` was stopped after 16 minutes
-at frame 20 of abc pdr with five of its ten properties proved, and
-``restart`` (then with the properties of ``pc``), ``progress`` and
-``final`` were stopped after 5 to 12 minutes with none proved. @PDR@
+The FTQ runs of ``make formal`` are therefore bounded. Their unbounded
+forms did not finish within the time of a landing run. ``ftq.sby order``
+was stopped after 16 minutes at frame 20 of abc pdr, with five of its ten
+properties proved and the others undecided, and ``restart`` (then with the
+properties of ``pc``), ``progress`` and ``final`` were stopped after 4 to
+12 minutes with none proved. The wall times are those of a machine shared
+with other jobs and vary from run to run.
 
 Earlier forms of the twelve properties were proved unbounded on the queue
 before the path choice and the loop-buffer side were added, in 2,452 s, and
@@ -335,7 +337,7 @@ Bp1OwnGroup_P       proved unbounded
 Bp2OwnGroup_P       proved unbounded
 ==================  ===============================================
 
-The proof took @BT@ s in the last ``make formal`` run. The cover task reaches
+The proof took 50 s in the last ``make formal`` run. The cover task reaches
 a BP2 update at step 4. A BP1 override needs the 512-cycle table sweep
 first, which the cover task does not reach, so the overrides are shown
 reachable by simulation only (section 7).
@@ -420,7 +422,7 @@ SlotsContiguous_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 SlotWithinBound_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 ==================  ===============================  ===============================
 
-The kept run checked steps 0 to 8 in @AT@ s in the last ``make formal``
+The kept run checked steps 0 to 8 in 344 s in the last ``make formal``
 run, which runs it to that depth of 9 cycles. The same task run alone
 to a depth of 10 cycles found no failure in steps 0 to 9 in 1,218 s. The
 free run found its failure in 145 s.
@@ -517,7 +519,7 @@ In the last ``make formal`` run no property or assumption failed in the
 eight predictor runs or in the 76 top-level tests. 73 of the tests passed,
 and the three known failures (latency_uc_straddle, uc_straddle_switch and
 uc_carried_patch) failed their own measurement only. The simulator runs
-took @ST@ s of wall time alongside the proofs.
+took 266 s of wall time alongside the proofs.
 
 Earlier forms of the FTQ properties described the legacy path only, and
 with the uop cache and the loop buffer connected they failed in 69 of the
