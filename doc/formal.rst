@@ -56,7 +56,9 @@ alongside them the simulator runs of section 7. ``make formal-proofs`` runs the 
 alone. Each proof run has a time-out of 1,800 s, and a run that times out or
 ends undecided fails. ``FORMAL_RUNS`` names the runs as ``file:task`` and
 ``FORMAL_JOBS`` the number run at once. The last ``make formal`` run took
-512 s of wall time, with the simulator runs done after 266 s.
+873 s of wall time, of which the proofs took 778 s and the simulator runs
+561 s alongside them, on a machine shared with other jobs. A run before the latest change of
+the queue, with 76 top-level tests, took 512 s.
 
 ================  =========================  =================  ==========================
 run               cut                        engine             mode
@@ -261,11 +263,11 @@ that lock, take entries and exit.
 ================  =====  ===============================  ==========
 run               depth  result                           wall time
 ================  =====  ===============================  ==========
-ftq order_bmc     14     no failure in steps 0 to 13      233 s
-ftq restart_bmc   15     no failure in steps 0 to 14      104 s
-ftq pc_bmc        12     no failure in steps 0 to 11      73 s
-ftq progress_bmc  15     no failure in steps 0 to 14      79 s
-ftq final_bmc     18     no failure in steps 0 to 17      89 s
+ftq order_bmc     14     no failure in steps 0 to 13      478 s
+ftq restart_bmc   15     no failure in steps 0 to 14      140 s
+ftq pc_bmc        12     no failure in steps 0 to 11      64 s
+ftq progress_bmc  15     no failure in steps 0 to 14      52 s
+ftq final_bmc     18     no failure in steps 0 to 17      65 s
 ================  =====  ===============================  ==========
 
 The FTQ runs of ``make formal`` are therefore bounded. Their unbounded
@@ -337,7 +339,7 @@ Bp1OwnGroup_P       proved unbounded
 Bp2OwnGroup_P       proved unbounded
 ==================  ===============================================
 
-The proof took 50 s in the last ``make formal`` run. The cover task reaches
+The proof took 40 s in the last ``make formal`` run. The cover task reaches
 a BP2 update at step 4. A BP1 override needs the 512-cycle table sweep
 first, which the cover task does not reach, so the overrides are shown
 reachable by simulation only (section 7).
@@ -422,7 +424,7 @@ SlotsContiguous_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 SlotWithinBound_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 ==================  ===============================  ===============================
 
-The kept run checked steps 0 to 8 in 344 s in the last ``make formal``
+The kept run checked steps 0 to 8 in 661 s in the last ``make formal``
 run, which runs it to that depth of 9 cycles. The same task run alone
 to a depth of 10 cycles found no failure in steps 0 to 9 in 1,218 s. The
 free run found its failure in 145 s.
@@ -516,10 +518,10 @@ top-level test of the known failures may fail its own measurement, but not
 a property.
 
 In the last ``make formal`` run no property or assumption failed in the
-eight predictor runs or in the 76 top-level tests. 73 of the tests passed,
-and the three known failures (latency_uc_straddle, uc_straddle_switch and
+eight predictor runs or in the 95 top-level tests. 92 of the tests passed,
+and three known failures (latency_uc_straddle, uc_straddle_switch and
 uc_carried_patch) failed their own measurement only. The simulator runs
-took 266 s of wall time alongside the proofs.
+took 561 s of wall time alongside the proofs.
 
 Earlier forms of the FTQ properties described the legacy path only, and
 with the uop cache and the loop buffer connected they failed in 69 of the
