@@ -52,13 +52,14 @@ not yet discharged.
 ======
 
 ``make formal`` runs the proofs in the following table, two at a time, and
-alongside them the simulator runs of section 7. ``make formal-proofs`` runs the proofs
-alone. Each proof run has a time-out of 1,800 s, and a run that times out or
-ends undecided fails. ``FORMAL_RUNS`` names the runs as ``file:task`` and
-``FORMAL_JOBS`` the number run at once. The last ``make formal`` run took
-873 s of wall time, of which the proofs took 778 s and the simulator runs
-561 s alongside them, on a machine shared with other jobs. A run before the latest change of
-the queue, with 76 top-level tests, took 512 s.
+alongside them the simulator runs of section 7. ``make formal-proofs`` runs
+the proofs alone. Each proof run has a time-out of 1,800 s, and a run that
+times out or ends undecided fails. ``FORMAL_RUNS`` names the runs as
+``file:task`` and ``FORMAL_JOBS`` the number run at once. The last ``make
+formal`` run took 873 s of wall time, of which the proofs took 778 s and the
+simulator runs 561 s alongside them, on a machine shared with other jobs. A
+run before the latest change of the queue, with 76 top-level tests, took
+512 s.
 
 ================  =========================  =================  ==========================
 run               cut                        engine             mode
@@ -85,7 +86,7 @@ task                        purpose
 ``ftq.sby order``,          unbounded forms of the five FTQ runs (abc pdr)
 ``restart``, ``pc``,
 ``progress``, ``final``
-``ftq.sby bmc``             bounded run of all FTQ properties together, depth 16
+``ftq.sby all_bmc``         bounded run of all FTQ properties together, depth 16
 ``ftq.sby cover``           reachability of the FTQ covers, depth 20
 ``bpu.sby cover``           reachability of the predictor covers, depth 8
 ``align.sby bmc``           the aligner cut without FinalKept_M, depth 10. It shows the
