@@ -192,8 +192,7 @@ dropped and replayed. A uop-cache failure moves it back to the failing
 entry, from which the legacy path delivers again. After a restart that both
 paths serve, the restart entry counts as delivered when the trim stage
 keeps the uop cache, and a restart request not yet taken is then no longer
-owed. The properties are listed
-in the following table.
+owed. The properties are listed in the following table.
 
 =========================  =====================================================================
 property                   rule
