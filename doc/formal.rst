@@ -56,15 +56,15 @@ alongside them the simulator runs of section 7. ``make formal-proofs`` runs
 the proofs alone. Each proof run has a time-out of 1,800 s, and a run that
 times out or ends undecided fails. ``FORMAL_RUNS`` names the runs as
 ``file:task`` and ``FORMAL_JOBS`` the number run at once. The last ``make
-formal`` run took 873 s of wall time, of which the proofs took 778 s and the
-simulator runs 561 s alongside them, on a machine shared with other jobs. A
-run before the latest change of the queue, with 76 top-level tests, took
-512 s.
+formal`` run took 625 s of wall time, set by the order run, and the
+simulator runs were done after 285 s, on a machine shared with other jobs.
+The order run uses abc pdr, whose time varies with the load of the machine,
+and it took 560 s in a run of its own.
 
 ================  =========================  =================  ==========================
 run               cut                        engine             mode
 ================  =========================  =================  ==========================
-ftq order_bmc     ``flu_ftq``, uop cache     abc bmc3           bounded, 14 cycles
+ftq order         ``flu_ftq``, uop cache     abc pdr            unbounded
                   off
 ftq restart_bmc   same                       abc bmc3           bounded, 15 cycles
 ftq pc_bmc        same                       abc bmc3           bounded, 12 cycles
@@ -83,9 +83,10 @@ of ``make formal``. They are listed in the following table.
 ==========================  ===============================================================
 task                        purpose
 ==========================  ===============================================================
-``ftq.sby order``,          unbounded forms of the five FTQ runs (abc pdr)
-``restart``, ``pc``,
-``progress``, ``final``
+``ftq.sby restart``,        unbounded forms of the bounded FTQ runs (abc pdr)
+``pc``, ``progress``,
+``final``
+``ftq.sby order_bmc``       bounded form of the order run, depth 14
 ``ftq.sby all_bmc``         bounded run of all FTQ properties together, depth 16
 ``ftq.sby cover``           reachability of the FTQ covers, depth 20
 ``bpu.sby cover``           reachability of the predictor covers, depth 8
@@ -96,7 +97,7 @@ task                        purpose
 ==========================  ===============================================================
 
 An unbounded FTQ run is started with, for example, ``make formal-proofs
-FORMAL_RUNS="ftq:order ftq:restart"``.
+FORMAL_RUNS="ftq:final"``.
 
 3 FTQ
 =====
@@ -257,26 +258,30 @@ final           PartialFlushKeepsFinal_P
 The results of the last ``make formal`` run are given in the following
 table. A bounded run of depth n checks steps 0 to n - 1 from reset. The
 cover task ``ftq.sby cover`` reaches a loop-buffer exit (LoopExit_R) at
-step 9, so every FTQ run of ``make formal`` includes replays
-that lock, take entries and exit.
+step 9, so every bounded FTQ run of ``make formal`` includes replays that
+lock, take entries and exit.
 
-================  =====  ===============================  ==========
-run               depth  result                           wall time
-================  =====  ===============================  ==========
-ftq order_bmc     14     no failure in steps 0 to 13      478 s
-ftq restart_bmc   15     no failure in steps 0 to 14      140 s
-ftq pc_bmc        12     no failure in steps 0 to 11      64 s
-ftq progress_bmc  15     no failure in steps 0 to 14      52 s
-ftq final_bmc     18     no failure in steps 0 to 17      65 s
-================  =====  ===============================  ==========
+================  ==========  ===============================  ==========
+run               depth       result                           wall time
+================  ==========  ===============================  ==========
+ftq order         unbounded   all ten properties proved        625 s
+ftq restart_bmc   15          no failure in steps 0 to 14      58 s
+ftq pc_bmc        12          no failure in steps 0 to 11      46 s
+ftq progress_bmc  15          no failure in steps 0 to 14      41 s
+ftq final_bmc     18          no failure in steps 0 to 17      64 s
+================  ==========  ===============================  ==========
 
-The FTQ runs of ``make formal`` are therefore bounded. Their unbounded
-forms did not finish within the time of a landing run. ``ftq.sby order``
-was stopped after 16 minutes at frame 20 of abc pdr, with five of its ten
-properties proved and the others undecided, and ``restart`` (then with the
-properties of ``pc``), ``progress`` and ``final`` were stopped after 4 to
-12 minutes with none proved. The wall times are those of a machine shared
-with other jobs and vary from run to run.
+The order run proves that entries are delivered in allocation order, with
+none lost or duplicated, through the legacy path and the loop buffer.
+UcInOrder_P and UcHeadIsRestart_P hold in it vacuously. The other four
+runs are bounded, because their unbounded forms did not finish
+within the time of a landing run. On the current queue ``ftq.sby final``
+was stopped after 16 minutes of abc pdr with its property undecided, and
+on the queue before its latest change ``restart`` (then with the properties
+of ``pc``) and ``progress`` were stopped after 5 to 12 minutes with none
+proved. On that queue ``order`` was stopped undecided after 16 minutes.
+The wall times are those of a machine shared with other jobs and vary from
+run to run.
 
 Earlier forms of the twelve properties were proved unbounded on the queue
 before the path choice and the loop-buffer side were added, in 2,452 s, and
@@ -339,7 +344,7 @@ Bp1OwnGroup_P       proved unbounded
 Bp2OwnGroup_P       proved unbounded
 ==================  ===============================================
 
-The proof took 40 s in the last ``make formal`` run. The cover task reaches
+The proof took 29 s in the last ``make formal`` run. The cover task reaches
 a BP2 update at step 4. A BP1 override needs the 512-cycle table sweep
 first, which the cover task does not reach, so the overrides are shown
 reachable by simulation only (section 7).
@@ -424,7 +429,7 @@ SlotsContiguous_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 SlotWithinBound_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 ==================  ===============================  ===============================
 
-The kept run checked steps 0 to 8 in 661 s in the last ``make formal``
+The kept run checked steps 0 to 8 in 310 s in the last ``make formal``
 run, which runs it to that depth of 9 cycles. The same task run alone
 to a depth of 10 cycles found no failure in steps 0 to 9 in 1,218 s. The
 free run found its failure in 145 s.
@@ -521,7 +526,7 @@ In the last ``make formal`` run no property or assumption failed in the
 eight predictor runs or in the 95 top-level tests. 92 of the tests passed,
 and three known failures (latency_uc_straddle, uc_straddle_switch and
 uc_carried_patch) failed their own measurement only. The simulator runs
-took 561 s of wall time alongside the proofs.
+took 285 s of wall time alongside the proofs.
 
 Earlier forms of the FTQ properties described the legacy path only, and
 with the uop cache and the loop buffer connected they failed in 69 of the
@@ -541,8 +546,9 @@ reference pointers lose track.
 
 The three properties of the specification are covered as follows.
 
-* Order of instruction PCs is checked to a bound for the FTQ to fetch and
-  the loop buffer, with the uop cache off, and at the aligner output. In
+* Order of instruction PCs is proved unbounded for the FTQ to fetch and
+  the loop buffer, with the uop cache off, and checked to a bound at the
+  aligner output. In
   simulation the same properties follow every delivery path, the uop cache
   included. The decode stage and fusion are not in a cut yet, so fused
   pairs are not counted.
