@@ -100,6 +100,15 @@ Pointer order is always taken as the distance from the head. The package
 function ``ftq_older`` cannot order two pointers a whole depth apart, which
 head and tail are when the queue is full.
 
+Pointers from the ports arrive late in the cycle, so the queue orders them
+by compares and never subtracts the head from them. A port pointer is live
+when, read as a 7-bit number, it is at or above the head and below the
+tail, or either of the two when the tail has wrapped below the head.
+Whether it has wrapped is found from the registered pointers. Two port pointers
+are ordered by comparing each one with the head and then with each other,
+where a pointer below the head ranks above every pointer at or past it.
+Both give the same result as the distance from the head.
+
 4 Operation
 ===========
 
@@ -119,10 +128,11 @@ because the valid bits wait for the overrides. Only the tail decides which
 of them become live.
 
 A BP1 update rewrites the prediction, checkpoint and meta of its entry. A
-BP2 update does the same and sets ``final``. The slot and data select of
-each update port are decoded from its pointer and from the cuts of the
-cycle, and the port's valid bit gates only the final write enable, because
-the predictor's valid bits and overrides arrive late in the cycle. An overriding update also
+BP2 update does the same and sets ``final``. The data of each slot is
+selected by the pointers and valid bits of the update ports alone, because
+valid updates name distinct entries. Whether an update is taken depends on
+its liveness and on the cuts of the cycle, and it gates only the write
+enable. An overriding update also
 truncates the queue after its entry (section 5). The aligner and the output
 stage see ``final_end`` = 1 only for a live entry whose final flag is set.
 The check uses the whole pointer, because a stale pointer can name the slot
@@ -174,6 +184,12 @@ fetch pointer, one per transfer, and passes over entries with the hole flag
 set. A truncation withdraws a fetch or prefetch request for a dropped entry
 without a transfer. A back-end or decode flush replaces the fetch request
 with the restart request and withdraws the prefetch request.
+
+The path choice's fetch allow and the overrides arrive late. The fetch
+pointer after a truncation is therefore formed for each update port and for
+both outcomes of the fetch step, the prefetch step for both the prefetch and
+the fetch pointer, and the pointer after a restart for each flush source,
+and the late signals select among them.
 
 4.3 Retire and training
 -----------------------
@@ -265,6 +281,11 @@ tail of every update port, its clamp of the retire and head pointers and
 its truncation of the fetch and prefetch requests are therefore formed in
 parallel, and a one-hot pick of the winning override selects them at the
 end. The back-end and decode sources are selected without the overrides.
+The pick is formed in two steps. A rank orders the live overrides among
+themselves, and a back-end or decode flush then clears it. The new tail,
+the retire clamp, the request truncation and the cut of the path choice
+are selected by the rank, because a back-end or decode flush takes
+precedence over them wherever they are used.
 
 ``restore_vstate_o`` and ``restore_sp_delta_o`` echo the redirect's or the
 resolution's ``vstate`` and ``sp_delta``. ``context_o`` takes ``priv``,
@@ -312,8 +333,10 @@ length. Its last parcel is ``offset + len32``, which is 0 for a 32-bit
 transfer at offset -1. The
 entry takes this end, ``taken``, ``cf`` and bits [47:0] of ``target``, and
 is marked mispredicted. The restart return address is the PC after that
-parcel, window + 2 x (end + 1). A decode redirect gives its end, taken, cf,
-target and return address directly.
+parcel, window + 2 x (end + 1). The window is read by the resolution's
+pointer late in the cycle, so its increment takes the carries from a
+prefix tree. A decode redirect gives its end, taken, cf, target and return
+address directly.
 
 The restart checkpoint is the one of the entry named by the flush. A
 trap-and-redirect without ``ftq_valid`` takes the checkpoint of the youngest
@@ -384,7 +407,14 @@ RestartWithFetch_A          the restart and its fetch request appear in the same
 CutWithoutAlloc_A,          an override cut never meets an allocation, and at most one
 CutOneHot_A                 override cut is picked
 OneWriterPerSlot_A          at most one allocation, correction or cut per slot and cycle
+OneCorrectionPerSlot_A      valid updates of one cycle name distinct slots, taken or not
 AllocContiguous_A           allocation valid bits are contiguous from bit 0
+LiveResolve_A,              the compare forms of liveness and order, the per-source restart
+LiveDecode_A, CutFetch_A,   pointer and the prefix increment agree with the distance from
+CutPrefetch_A,              the head and the plain increment
+DecodeRetireClamp_A,
+RestartNext_A,
+WindowIncrement_A
 ==========================  ================================================================
 
 9 Unit test
@@ -480,7 +510,10 @@ merge. The response, one cycle later, sets the entry's mark (valid and
 hit). Allocation clears the mark of its slot and wins over a response for
 the same slot. When the next entry of the active path has no valid mark,
 lookup port 2 looks it up again in a cycle in which the predictor does not
-use it, because a back-end flush drops the responses in flight. An entry
+use it, because a back-end flush drops the responses in flight. On the
+legacy path the entry after the fetch pointer is looked up again in the
+same way while its mark is a miss, because the predictor runs ahead of the
+fills of a short loop and the marks of its windows are then stale. An entry
 is eligible for the uop cache when its mark is a hit, the uop cache is
 enabled, single-step is off and the entry is not the target of a
 fusion-suppress refetch. A response for an entry with the hole flag of
@@ -509,7 +542,10 @@ failed check        A failed record at the merge switches at once. The uop cache
                     failed entry.
 restart target      A pass of the trim stage continues on the uop cache from the next entry and
                     flushes the legacy path. A failure leaves the legacy fetch of the target running
-                    and continues on the legacy path.
+                    and continues on the legacy path. A split flushes the legacy path and resumes it
+                    inside the target entry, at the parcel after its cached end. When the target
+                    passed and the carried-in window of a target in parcel 15 failed its check, the
+                    legacy path is flushed and resumes at that window.
 ==================  =====================================================================================
 
 A decode redirect leaves older uops in the legacy path, so it restarts on
@@ -524,36 +560,47 @@ restart targets that the uop cache failed.
 10.4 Carry across paths
 -----------------------
 
-The fill former never caches an entry that starts with a carried half or
-ends with a carry-out, and a switch into the uop cache is refused after a
-carry-out. So neither switch ever needs a carried half, and a legacy
-refetch always starts at the entry start. Straddling windows are therefore
-always delivered by the legacy path (section 10.6).
+Entries that start with a carried half are cached with start -1. Each
+entry's mark also keeps the ``carried`` flag of its lookup, and an entry
+with that flag is requested with start -1. A switch into the uop cache is
+refused after a carry-out and at an entry marked carried. When the legacy
+path takes over after an entry that the uop cache delivered with a
+carry-out (the merge's carry state at the resume), fetch starts one entry
+earlier, at parcel 15 of that entry, with ``carried`` set in the request,
+so that the aligner forms the straddling instruction for the first legacy
+entry. A restart to parcel 15 requests the target and the carried-in next
+window (start -1, end 15, ``end_final`` 0) in cycle 1, and the trim stage
+then cuts the second entry.
 
 10.5 Tests
 ----------
 
 ``make unit-ftq_path`` (``dv/unit/ftq_path``) drives ``flu_ftq_path`` from
 a queue model with random allocation, entries final two cycles later, 80 %
-of them cached, random request takes, passes two to four cycles after a
-take, failed checks, restarts with a trim pass or failure, and legacy
-last-uop and carry-out reports. It checks that from every restart each
+of them cached and an eighth of the cached ones marked ``carried``, random
+request takes, passes two to four cycles after a take, failed checks,
+restarts (half of them to parcel 15) with a trim pass, split or failure or
+a failed carried-in window, and legacy last-uop and carry-out reports. It checks that from every restart each
 entry is delivered exactly once and in order by one path, that a failed
 entry is delivered again by the legacy path, that a restart target is
 requested once, that legacy fetch and uop-cache requests never run in one
 cycle, that no legacy flush meets legacy entries in flight, that a switch
-is refused only after a carry-out of the entry before it, and that
-delivery never stops for 400 cycles. The run fails unless it reaches 1,000
-uop-cache deliveries, 50 switches, 10 failed entries and 10 trims. The
-results are given in the following table.
+is refused only after a carry-out of the entry before it, that an entry
+marked ``carried`` is requested with start -1, that a restart to parcel 15
+requests its carried-in window with start -1, that a split resumes the
+legacy path at the split entry and parcel, and that delivery never stops
+for 400 cycles. The run fails unless it reaches 1,000 uop-cache
+deliveries, 50 switches, 10 failed entries, 10 trims, 5 restart pairs, 3
+splits and 50 requests with start -1. The results are given in the
+following table.
 
-====  ============  ==========  ========  ===============  =====  ======
-seed  uop cache     legacy      switches  failed entries   trims  result
-====  ============  ==========  ========  ===============  =====  ======
-1     5,676         1,554       2,342     198              19     pass
-2     5,793         1,522       2,338     197              23     pass
-3     5,659         1,549       2,322     192              27     pass
-====  ============  ==========  ========  ===============  =====  ======
+====  =========  =======  ========  ======  =====  =====  ======  =======  ======
+seed  uop cache  legacy   switches  failed  trims  pairs  splits  carried  result
+====  =========  =======  ========  ======  =====  =====  ======  =======  ======
+1     5,500      1,756    2,299     179     56     25     17      531      pass
+2     5,828      1,692    2,229     182     52     32     8       571      pass
+3     5,664      1,724    2,295     191     41     20     4       613      pass
+====  =========  =======  ========  ======  =====  =====  ======  =======  ======
 
 Predictor cuts are not driven by this test. The path choice is also run by
 every top-level test with the uop cache on (``make top-tests``), among them
@@ -565,9 +612,6 @@ a switch to the legacy path only after every request passed.
 10.6 Limitations
 ----------------
 
-* A straddling window is never cached, and a restart target in parcel 15
-  does not look up the carried-in next window (DR-16), so such targets are
-  delivered by the legacy path in 9 cycles.
 * Only the first entry start of a uop-cache group writes its entry's vtype
   and stack delta, because the store takes one checkpoint per cycle. The
   path choice restores the sequencer from the tracked vtype and does not

@@ -118,12 +118,15 @@ module flu_ftq
   output ftq_ptr_t                     uc_flush_from_o,
 
   input  vstate_t                      merge_vstate_i,
+  input  logic                         merge_carry_i,
   input  logic                         uc_pass_valid_i,
   input  ftq_ptr_t                     uc_pass_next_i,
   input  logic                         uc_fail_valid_i,
   input  ftq_ptr_t                     uc_fail_ftq_i,
   input  logic                         trim_done_i,
   input  logic                         trim_pass_i,
+  input  logic                         trim_split_i,
+  input  parcel_t                      trim_split_parcel_i,
   input  logic                         legacy_last_valid_i,
   input  ftq_ptr_t                     legacy_last_ftq_i,
   input  parcel_t                      legacy_last_end_i,
@@ -198,9 +201,11 @@ module flu_ftq
 
   ftq_count_t    used;
   logic          alloc_space;
+  ftq_live_t     live;
 
   assign used        = ftq_distance(head_q, tail_q);
   assign alloc_space = (used <= ftq_count_t'(AllocLimit));
+  assign live        = ftq_live_bounds(head_q, tail_q);
 
   // --------------------------------------------------------------------------
   // Port handshakes
@@ -337,10 +342,12 @@ module flu_ftq
   logic                    src_decode;
   logic                    restart_take;
   logic                    flush_back;
+  logic [UpdatePorts-1:0]  override_rank;
   logic [UpdatePorts-1:0]  override_pick;
   logic                    override_any;
   ftq_ptr_t                override_tail  [UpdatePorts];
   ftq_ptr_t                restart_tail;
+  ftq_ptr_t                restart_next;
   vaddr_t                  restart_pc;
   logic                    restart_noncanonical;
   vaddr_t                  resolve_return;
@@ -362,6 +369,7 @@ module flu_ftq
     .update_i               (update_data),
     .head_i                 (head_q),
     .tail_i                 (tail_q),
+    .live_i                 (live),
     .tail_next_i            (tail_d),
     .retire_step_i          (retire_step),
     .decode_tail_i          (decode_tail),
@@ -374,8 +382,10 @@ module flu_ftq
     .restart_take_o         (restart_take),
     .flush_back_o           (flush_back),
     .restart_tail_o         (restart_tail),
+    .restart_next_o         (restart_next),
     .restart_pc_o           (restart_pc),
     .restart_noncanonical_o (restart_noncanonical),
+    .override_rank_o        (override_rank),
     .override_pick_o        (override_pick),
     .override_any_o         (override_any),
     .override_tail_o        (override_tail),
@@ -406,7 +416,7 @@ module flu_ftq
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .head_i           (head_q),
-    .tail_i           (tail_q),
+    .live_i           (live),
     .fetch_flush_i    (fetch_flush_o),
     .legacy_flush_i   (legacy_flush_o),
     .lb_hold_i        (lb_hold),
@@ -439,7 +449,7 @@ module flu_ftq
   // --------------------------------------------------------------------------
 
   logic      retire_take;
-  ftq_ptr_t  override_pick_tail;
+  ftq_ptr_t  override_rank_tail;
 
   flu_ftq_tail u_tail (
     .clk_i                (clk_i),
@@ -463,9 +473,9 @@ module flu_ftq
     .restart_take_i       (restart_take),
     .restart_tail_i       (restart_tail),
     .override_any_i       (override_any),
-    .override_pick_i      (override_pick),
+    .override_rank_i      (override_rank),
     .override_tail_i      (override_tail),
-    .override_pick_tail_o (override_pick_tail),
+    .override_rank_tail_o (override_rank_tail),
     .decode_tail_o        (decode_tail),
     .bp_alloc_valid_i     (bp_alloc_valid_i),
     .bp_alloc_ready_o     (bp_alloc_ready_o),
@@ -493,7 +503,7 @@ module flu_ftq
     .decode_tail_i        (decode_tail),
     .override_pick_i      (override_pick),
     .override_tail_i      (override_tail),
-    .override_pick_tail_i (override_pick_tail),
+    .override_pick_tail_i (override_rank_tail),
     .head_step_o          (head_step),
     .head_next_o          (head_d),
     .train_flags_i        (train_flags),
@@ -555,6 +565,9 @@ module flu_ftq
   logic      fetch_allow;
   logic      fetch_resume;
   ftq_ptr_t  fetch_resume_ptr;
+  logic      fetch_resume_carried;
+  logic      fetch_resume_split;
+  parcel_t   fetch_resume_parcel;
   ftq_ptr_t  path_next;
 
   flu_ftq_fetch u_fetch (
@@ -564,13 +577,17 @@ module flu_ftq
     .allow_i                (fetch_allow),
     .resume_i               (fetch_resume),
     .resume_ptr_i           (fetch_resume_ptr),
+    .resume_carried_i       (fetch_resume_carried),
+    .resume_split_i         (fetch_resume_split),
+    .resume_parcel_i        (fetch_resume_parcel),
     .follow_i               ((path_mode_o == PATH_UC) || lb_follow),
     .follow_ptr_i           (lb_follow ? lb_base : path_next),
     .head_i                 (head_q),
     .tail_i                 (tail_q),
     .restart_i              (restart_take),
     .restart_tail_i         (restart_tail),
-    .cut_i                  (override_pick),
+    .restart_next_i         (restart_next),
+    .cut_i                  (override_rank),
     .cut_tail_i             (override_tail),
     .restart_pc_i           (restart_pc),
     .restart_noncanonical_i (restart_noncanonical),
@@ -625,7 +642,7 @@ module flu_ftq
     .restart_suppress_i    (redirect_fire && (redirect_i.kind == RDR_FUSE_SUPPRESS)),
     .restart_back_i        (flush_back && !restart_noncanonical),
     .cut_i                 (override_any),
-    .cut_tail_i            (override_pick_tail),
+    .cut_tail_i            (override_rank_tail),
     .info_ptr_o            (path_info_ptr),
     .info_i                (path_info),
     .fetch_ptr_i           (fetch_ptr),
@@ -633,6 +650,9 @@ module flu_ftq
     .fetch_allow_o         (fetch_allow),
     .resume_valid_o        (fetch_resume),
     .resume_ptr_o          (fetch_resume_ptr),
+    .resume_carried_o      (fetch_resume_carried),
+    .resume_split_o        (fetch_resume_split),
+    .resume_parcel_o       (fetch_resume_parcel),
     .fetch_sent_i          (fetch_req_valid_o && fetch_req_ready_i),
     .fetch_sent_redirect_i (fetch_req_o.redirect),
     .lookup_valid_o        (uc_lookup_valid_o),
@@ -645,12 +665,15 @@ module flu_ftq
     .uc_flush_valid_o      (uc_flush_valid_o),
     .uc_flush_from_o       (uc_flush_from_o),
     .merge_vstate_i        (merge_vstate_i),
+    .merge_carry_i         (merge_carry_i),
     .uc_pass_valid_i       (uc_pass_valid_i),
     .uc_pass_next_i        (uc_pass_next_i),
     .uc_fail_valid_i       (uc_fail_valid_i),
     .uc_fail_ftq_i         (uc_fail_ftq_i),
     .trim_done_i           (trim_done_i),
     .trim_pass_i           (trim_pass_i),
+    .trim_split_i          (trim_split_i),
+    .trim_split_parcel_i   (trim_split_parcel_i),
     .legacy_last_valid_i   (legacy_last_valid_i),
     .legacy_last_ftq_i     (legacy_last_ftq_i),
     .legacy_last_end_i     (legacy_last_end_i),

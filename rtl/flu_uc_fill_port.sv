@@ -59,30 +59,35 @@ module flu_uc_fill_port
 
   // The I-cache (set, way) of each entry's window is kept from its fetch
   // response and marked when a broadcast names it, so that a window read
-  // before an eviction never commits (P10). A window that used the next
-  // line for a straddling first instruction is not kept.
+  // before an eviction never commits (P10). The aligner's carry-out report
+  // and a fetch from the last parcel are kept for the carried entries.
+  localparam parcel_t LastParcel = parcel_t'(Parcels - 1);
+
+  function automatic logic ref_hit(ic_ref_t ic);
+    return (ic_evict_valid_i && (ic == ic_evict_i)) || ic_flush_all_i || fence_i_i || sfence_valid_i;
+  endfunction
+
   ic_ref_t   ic_q [FtqDepth];
   ftq_mask_t ic_ok_q;
   ftq_mask_t ic_ok_d;
   ftq_mask_t carry_q;
   ftq_mask_t carry_d;
+  ftq_mask_t last_start_q;
+  ftq_mask_t last_start_d;
 
   always_comb begin
-    ic_ok_d = ic_ok_q;
-    carry_d = carry_q;
+    ic_ok_d      = ic_ok_q;
+    carry_d      = carry_q;
+    last_start_d = last_start_q;
     for (int entry = 0; entry < FtqDepth; entry++) begin
-      if (ic_evict_valid_i && (ic_q[entry] == ic_evict_i)) begin
+      if (ref_hit(ic_q[entry])) begin
         ic_ok_d[entry] = 1'b0;
       end
     end
-    if (ic_flush_all_i || fence_i_i || sfence_valid_i) begin
-      ic_ok_d = '0;
-    end
     if (fetch_resp_fire_i) begin
-      ic_ok_d[fetch_resp_i.ftq.idx] = (fetch_resp_i.fault == FF_NONE) && !fetch_resp_i.next_valid &&
-          !(ic_evict_valid_i && (fetch_resp_i.ic == ic_evict_i)) &&
-          !(ic_flush_all_i || fence_i_i || sfence_valid_i);
-      carry_d[fetch_resp_i.ftq.idx] = 1'b0;
+      ic_ok_d[fetch_resp_i.ftq.idx]      = (fetch_resp_i.fault == FF_NONE) && !ref_hit(fetch_resp_i.ic);
+      carry_d[fetch_resp_i.ftq.idx]      = 1'b0;
+      last_start_d[fetch_resp_i.ftq.idx] = (fetch_resp_i.start == LastParcel);
     end
     if (carry_out_valid_i) begin
       carry_d[carry_out_ftq_i.idx] = 1'b1;
@@ -91,17 +96,43 @@ module flu_uc_fill_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ic_ok_q <= '0;
-      carry_q <= '0;
+      ic_ok_q      <= '0;
+      carry_q      <= '0;
+      last_start_q <= '0;
     end else begin
-      ic_ok_q <= ic_ok_d;
-      carry_q <= carry_d;
+      ic_ok_q      <= ic_ok_d;
+      carry_q      <= carry_d;
+      last_start_q <= last_start_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (fetch_resp_fire_i) begin
       ic_q[fetch_resp_i.ftq.idx] <= fetch_resp_i.ic;
+    end
+  end
+
+  // A redirect to the last parcel reads the first parcel of the next line
+  // with the window. That read must come from the line that the next entry
+  // is fetched from, and no broadcast may name it in between.
+  logic     next_valid_q;
+  logic     next_ok_q;
+  ftq_ptr_t next_ftq_q;
+  ic_ref_t  next_ic_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+      next_ok_q    <= 1'b0;
+      next_ftq_q   <= '0;
+      next_ic_q    <= '0;
+    end else if (fetch_resp_fire_i && fetch_resp_i.next_valid) begin
+      next_valid_q <= 1'b1;
+      next_ok_q    <= (fetch_resp_i.next_fault == FF_NONE) && !ref_hit(fetch_resp_i.next_ic);
+      next_ftq_q   <= fetch_resp_i.ftq;
+      next_ic_q    <= fetch_resp_i.next_ic;
+    end else if (ref_hit(next_ic_q)) begin
+      next_ok_q <= 1'b0;
     end
   end
 
@@ -128,16 +159,46 @@ module flu_uc_fill_port
     end
   end
 
+  // Vector uops under a returned vtype. A vtype that turns known inside an
+  // entry without a vsetvli or vsetivli came back from the back end. An
+  // entry that starts under a returned vtype is cached, because every hit
+  // compares its entry vtype with the known tracked vtype.
+  logic [DeliverWidth-1:0] returned;
+
+  always_comb begin
+    logic     under_return;
+    logic     prior_unknown;
+    ftq_ptr_t prior_ftq;
+    under_return  = 1'b0;
+    prior_unknown = group_vstate_q.unknown;
+    prior_ftq     = group_q[0].ftq;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (group_q[slot].ftq != prior_ftq) begin
+        under_return = 1'b0;
+      end
+      if (uc_sets_vtype(group_q[slot].uop)) begin
+        under_return = 1'b0;
+      end else if (prior_unknown && !group_q[slot].vstate.unknown) begin
+        under_return = 1'b1;
+      end
+      returned[slot] = under_return && uc_is_vec(group_q[slot].uop);
+      prior_unknown  = group_q[slot].vstate.unknown;
+      prior_ftq      = group_q[slot].ftq;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Chunks of the group
   // --------------------------------------------------------------------------
 
   // A group gives a chunk for the entry in slot 0 and one for the entry that
   // starts after it, which wait in a small queue because the fill port takes
-  // one chunk per cycle. An entry that starts third in a group, or whose
-  // chunk finds the queue full, is not filled on this pass.
+  // one chunk per cycle. An entry that holds only the first half of a
+  // straddling instruction has no uops, and its chunk is formed ahead of the
+  // carried-in entry after it. An entry that starts third in a group, or
+  // whose chunk finds the queue full, is not filled on this pass.
   localparam int unsigned Chunks     = 2;
-  localparam int unsigned QueueDepth = 3;
+  localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueWidth = $clog2(QueueDepth);
 
   typedef logic [QueueWidth-1:0] queue_index_t;
@@ -201,8 +262,26 @@ module flu_uc_fill_port
     end
   end
 
-  // Chunk of one entry, its uops moved to slot 0
+  // Chunk of one entry, its uops moved to slot 0, and the chunk of the
+  // empty entry before it
+  uc_fill_t          empty_chunk [Chunks];
+  logic [Chunks-1:0] empty_valid;
+
   for (genvar part = 0; part < Chunks; part++) begin : g_chunk
+    ftq_ptr_t previous;
+    logic     carried;
+    logic     carried_ok;
+    logic     carry_out;
+
+    assign previous  = ftq_inc(entry_ftq[part], '1);
+    assign carried   = chunk_first[part] && (group_q[entry_first[part][$clog2(DeliverWidth)-1:0]].uop.offset < 0);
+    assign carry_out = carry_q[entry_ftq[part].idx] && (info_i[part].end_parcel == LastParcel);
+
+    // The carried half was read with the entry before, from its own line or
+    // with a redirect from the next line
+    assign carried_ok = ic_ok_q[previous.idx] &&
+        (!next_valid_q || (next_ftq_q != previous) || (next_ok_q && (next_ic_q == ic_q[entry_ftq[part].idx])));
+
     always_comb begin
       logic    run;
       logic    skip;
@@ -221,42 +300,64 @@ module flu_uc_fill_port
           if (run) begin
             chunk[part].uops[slot] = group_q[source].uop;
             chunk[part].rom[slot]  = group_q[source].from_rom;
+            chunk[part].vec_returned[slot] = returned[source];
             chunk[part].count      = chunk[part].count + 1'b1;
             last_parcel            = uc_inst_end(group_q[source].uop);
             chunk_last[part]       = group_q[source].uop.last &&
-                (last_parcel == info_i[part].end_parcel);
+                ((last_parcel == info_i[part].end_parcel) ||
+                 (carry_out && (last_parcel == (LastParcel - 1'b1))));
             exit_vstate            = group_q[source].vstate;
           end
         end
       end
 
-      // Entries never cached: a fusion-suppress refetch, a carried-in start
-      // or a carry-out, and a window without a kept I-cache way. An entry
-      // whose lookup hit is not filled again, because its commit would
-      // replace the cached ways while the next pass over the window is
-      // checked, which fails that check and repeats on every pass.
-      skip = !ic_ok_q[entry_ftq[part].idx] || carry_q[entry_ftq[part].idx] ||
-          hint_hit_i[entry_ftq[part].idx] ||
-          (info_i[part].start < 0) || (chunk[part].uops[0].offset < 0) ||
-          (suppress_valid_i && (suppress_ftq_i == entry_ftq[part]));
+      // Entries never cached: a fusion-suppress refetch, a window without a
+      // kept I-cache way and an entry whose legacy part starts after its
+      // start, because the uop cache delivered the part before. An entry whose lookup hit is not filled again,
+      // because its commit would replace the cached ways while the next pass
+      // over the window is checked, which fails that check and repeats on
+      // every pass.
+      skip = !ic_ok_q[entry_ftq[part].idx] || hint_hit_i[entry_ftq[part].idx] ||
+          (carried && !carried_ok) || (suppress_valid_i && (suppress_ftq_i == entry_ftq[part])) ||
+          (chunk_first[part] && !carried && (chunk[part].uops[0].offset != info_i[part].start));
 
       chunk[part].ftq          = entry_ftq[part];
       chunk[part].first        = chunk_first[part];
       chunk[part].entry_vstate = chunk_entry_vstate[part];
       chunk[part].last         = chunk_last[part];
-      chunk[part].vec_returned = '0;
       chunk[part].fault        = skip;
       chunk[part].window       = info_i[part].window;
-      chunk[part].start        = info_i[part].start;
+      chunk[part].start        = carried ? UcCarriedStart : info_i[part].start;
       chunk[part].ctx          = uc_ctx_of(context_i);
       chunk[part].global_page  = 1'b0;
       chunk[part].ic_valid     = ic_ok_q[entry_ftq[part].idx];
       chunk[part].ic           = ic_q[entry_ftq[part].idx];
-      chunk[part].carried      = 1'b0;
-      chunk[part].carried_ic   = '0;
+      chunk[part].carried      = carried;
+      chunk[part].carried_ic   = carried ? ic_q[previous.idx] : '0;
       chunk[part].end_parcel   = info_i[part].end_parcel;
-      chunk[part].carry_out    = 1'b0;
+      chunk[part].carry_out    = carry_out && (last_parcel == (LastParcel - 1'b1));
       chunk[part].exit_vstate  = exit_vstate;
+    end
+
+    // The empty entry starts in the last parcel of the window before
+    always_comb begin
+      empty_valid[part]              = entry_valid[part] && carried && last_start_q[previous.idx] &&
+          carry_q[previous.idx];
+      empty_chunk[part]              = '0;
+      empty_chunk[part].ftq          = previous;
+      empty_chunk[part].first        = 1'b1;
+      empty_chunk[part].last         = 1'b1;
+      empty_chunk[part].fault        = !ic_ok_q[previous.idx] || hint_hit_i[previous.idx] ||
+          (suppress_valid_i && (suppress_ftq_i == previous));
+      empty_chunk[part].window       = info_i[part].window - 1'b1;
+      empty_chunk[part].start        = offset_t'(LastParcel);
+      empty_chunk[part].ctx          = uc_ctx_of(context_i);
+      empty_chunk[part].ic_valid     = ic_ok_q[previous.idx];
+      empty_chunk[part].ic           = ic_q[previous.idx];
+      empty_chunk[part].entry_vstate = chunk_entry_vstate[part];
+      empty_chunk[part].end_parcel   = LastParcel;
+      empty_chunk[part].carry_out    = 1'b1;
+      empty_chunk[part].exit_vstate  = chunk_entry_vstate[part];
     end
   end
 
@@ -264,15 +365,95 @@ module flu_uc_fill_port
   // Chunk queue
   // --------------------------------------------------------------------------
 
-  uc_fill_t                queue_q     [QueueDepth];
+  // The uops and the other fields of a chunk are kept in two arrays, each
+  // within the flop-array size of synthesis
+  typedef uop_t [UcUopsPerWay-1:0] chunk_uops_t;
+
+  typedef struct packed {
+    ftq_ptr_t                ftq;
+    logic                    first;
+    logic                    last;
+    uc_count_t               count;
+    logic [UcUopsPerWay-1:0] rom;
+    logic [UcUopsPerWay-1:0] vec_returned;
+    logic                    fault;
+    window_addr_t            window;
+    offset_t                 start;
+    uc_ctx_t                 ctx;
+    logic                    global_page;
+    logic                    ic_valid;
+    ic_ref_t                 ic;
+    logic                    carried;
+    ic_ref_t                 carried_ic;
+    vstate_t                 entry_vstate;
+    parcel_t                 end_parcel;
+    logic                    carry_out;
+    vstate_t                 exit_vstate;
+  } chunk_head_t;
+
+  // The uops go to their own array
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic chunk_head_t head_of(uc_fill_t fill);
+    chunk_head_t head;
+    head.ftq          = fill.ftq;
+    head.first        = fill.first;
+    head.last         = fill.last;
+    head.count        = fill.count;
+    head.rom          = fill.rom;
+    head.vec_returned = fill.vec_returned;
+    head.fault        = fill.fault;
+    head.window       = fill.window;
+    head.start        = fill.start;
+    head.ctx          = fill.ctx;
+    head.global_page  = fill.global_page;
+    head.ic_valid     = fill.ic_valid;
+    head.ic           = fill.ic;
+    head.carried      = fill.carried;
+    head.carried_ic   = fill.carried_ic;
+    head.entry_vstate = fill.entry_vstate;
+    head.end_parcel   = fill.end_parcel;
+    head.carry_out    = fill.carry_out;
+    head.exit_vstate  = fill.exit_vstate;
+    return head;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic uc_fill_t fill_of(chunk_head_t head, chunk_uops_t uops);
+    uc_fill_t fill;
+    fill.ftq          = head.ftq;
+    fill.first        = head.first;
+    fill.last         = head.last;
+    fill.count        = head.count;
+    fill.uops         = uops;
+    fill.rom          = head.rom;
+    fill.vec_returned = head.vec_returned;
+    fill.fault        = head.fault;
+    fill.window       = head.window;
+    fill.start        = head.start;
+    fill.ctx          = head.ctx;
+    fill.global_page  = head.global_page;
+    fill.ic_valid     = head.ic_valid;
+    fill.ic           = head.ic;
+    fill.carried      = head.carried;
+    fill.carried_ic   = head.carried_ic;
+    fill.entry_vstate = head.entry_vstate;
+    fill.end_parcel   = head.end_parcel;
+    fill.carry_out    = head.carry_out;
+    fill.exit_vstate  = head.exit_vstate;
+    return fill;
+  endfunction
+
+  chunk_head_t             queue_q     [QueueDepth];
+  chunk_uops_t             queue_uops_q [QueueDepth];
   logic [QueueDepth-1:0]   queue_bad_q;
   queue_index_t            read_q;
   logic [QueueWidth:0]     count_q;
   logic [QueueWidth:0]     count_d;
   logic                    pop;
   logic [QueueWidth:0]     room;
+  logic                    send_empty;
 
-  assign pop  = (count_q != '0);
+  assign pop  = (count_q != '0) && !send_empty;
   assign room = (QueueWidth + 1)'(QueueDepth) - count_q + (QueueWidth + 1)'(pop);
 
   // A continuation goes only behind chunks of its own entry that were sent
@@ -287,10 +468,32 @@ module flu_uc_fill_port
   end
 
   // Broadcasts, fence.i and sfence.vma reach the chunks that wait, because
-  // the cache checks a chunk's references only in the cycle it arrives
-  function automatic logic chunk_hit(ic_ref_t chunk_ic);
-    return (ic_evict_valid_i && (chunk_ic == ic_evict_i)) || ic_flush_all_i || fence_i_i ||
-        sfence_valid_i;
+  // the cache checks a chunk's references only in the cycle it arrives. A
+  // chunk written in the cycle of a broadcast is compared with the
+  // registered broadcast in the next cycle, to keep the compare off the
+  // chunk select.
+  logic    bcast_valid_q;
+  ic_ref_t bcast_q;
+  logic    clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bcast_valid_q <= 1'b0;
+      bcast_q       <= '0;
+      clear_q       <= 1'b0;
+    end else begin
+      bcast_valid_q <= ic_evict_valid_i;
+      bcast_q       <= ic_evict_i;
+      clear_q       <= ic_flush_all_i || fence_i_i || sfence_valid_i;
+    end
+  end
+
+  function automatic logic late_hit(ic_ref_t own_ic, logic carried, ic_ref_t carried_ic);
+    return clear_q || (bcast_valid_q && ((own_ic == bcast_q) || (carried && (carried_ic == bcast_q))));
+  endfunction
+
+  function automatic logic chunk_hit(ic_ref_t own_ic, logic carried, ic_ref_t carried_ic);
+    return ref_hit(own_ic) || (carried && ref_hit(carried_ic)) || late_hit(own_ic, carried, carried_ic);
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -302,13 +505,13 @@ module flu_uc_fill_port
       queue_index_t write;
       write = queue_add(read_q, int'(count_q));
       for (int entry = 0; entry < QueueDepth; entry++) begin
-        if (chunk_hit(queue_q[entry].ic)) begin
+        if (chunk_hit(queue_q[entry].ic, queue_q[entry].carried, queue_q[entry].carried_ic)) begin
           queue_bad_q[entry] <= 1'b1;
         end
       end
       for (int part = 0; part < Chunks; part++) begin
         if (entry_push[part]) begin
-          queue_bad_q[write] <= chunk_hit(chunk[part].ic);
+          queue_bad_q[write] <= 1'b0;
           write = queue_add(write, 1);
         end
       end
@@ -324,7 +527,8 @@ module flu_uc_fill_port
     write = queue_add(read_q, int'(count_q));
     for (int part = 0; part < Chunks; part++) begin
       if (entry_push[part]) begin
-        queue_q[write] <= chunk[part];
+        queue_q[write]      <= head_of(chunk[part]);
+        queue_uops_q[write] <= chunk[part].uops;
         write = queue_add(write, 1);
       end
     end
@@ -333,11 +537,59 @@ module flu_uc_fill_port
   assign count_d = count_q - (QueueWidth + 1)'(pop) + (QueueWidth + 1)'(entry_push[0]) +
       (QueueWidth + 1)'(entry_push[1]);
 
+  // --------------------------------------------------------------------------
+  // Empty entry
+  // --------------------------------------------------------------------------
+
+  // The chunk of an entry without uops waits in its own register, taken
+  // with the carried-in chunk after it, and leaves ahead of the first chunk
+  // of an entry, so that it never comes between the chunks of one entry.
+  // A second one that comes while one waits is not filled.
+  logic     empty_take;
+  logic     empty_pending_q;
+  logic     empty_bad_q;
+  uc_fill_t empty_q;
+
+  assign empty_take = (entry_push[0] && empty_valid[0]) || (entry_push[1] && empty_valid[1]);
+  assign send_empty = empty_pending_q && ((count_q == '0) || queue_q[read_q].first);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_pending_q <= 1'b0;
+      empty_bad_q     <= 1'b0;
+    end else begin
+      if (send_empty) begin
+        empty_pending_q <= 1'b0;
+      end
+      if (empty_pending_q && chunk_hit(empty_q.ic, 1'b0, '0)) begin
+        empty_bad_q <= 1'b1;
+      end
+      if (empty_take && (!empty_pending_q || send_empty)) begin
+        empty_pending_q <= 1'b1;
+        empty_bad_q     <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (empty_take && (!empty_pending_q || send_empty)) begin
+      empty_q <= (entry_push[0] && empty_valid[0]) ? empty_chunk[0] : empty_chunk[1];
+    end
+  end
+
+  // Output, with the registered broadcast for a chunk that leaves in the
+  // cycle after it was written
   always_comb begin
-    fill_valid_o = pop;
-    fill_o       = queue_q[read_q];
-    if (queue_bad_q[read_q]) begin
+    fill_valid_o = pop || send_empty;
+    fill_o       = fill_of(queue_q[read_q], queue_uops_q[read_q]);
+    if (queue_bad_q[read_q] || late_hit(queue_q[read_q].ic, queue_q[read_q].carried, queue_q[read_q].carried_ic)) begin
       fill_o.fault = 1'b1;
+    end
+    if (send_empty) begin
+      fill_o = empty_q;
+      if (empty_bad_q || late_hit(empty_q.ic, 1'b0, '0)) begin
+        fill_o.fault = 1'b1;
+      end
     end
   end
 
@@ -380,8 +632,11 @@ module flu_uc_fill_port
 
   `FLU_ASSERT(GroupContiguous_A, ((group_valid_q + DeliverWidth'(1)) & group_valid_q) == '0)
   `FLU_ASSERT(QueueInDepth_A, count_q <= (QueueWidth + 1)'(QueueDepth))
-  `FLU_ASSERT(FillHasUops_A, fill_valid_o |-> (fill_o.count != '0))
+  `FLU_ASSERT(FillHasUops_A, fill_valid_o |-> ((fill_o.count != '0) || fill_o.carry_out))
   `FLU_COVER(TwoChunks_C, entry_push == 2'b11)
+  `FLU_COVER(EmptyChunk_C, send_empty)
+  `FLU_COVER(EmptyDropped_C, empty_take && empty_pending_q && !send_empty)
+  `FLU_COVER(CarriedChunk_C, fill_valid_o && fill_o.carried)
   `FLU_COVER(ChunkDropped_C, (entry_valid != '0) && (entry_push != entry_valid))
 
 endmodule

@@ -56,6 +56,7 @@ module flu_uc_merge
   // Path choice
   // --------------------------------------------------------------------------
   output vstate_t                      vstate_o,
+  output logic                         carry_o,
   output logic                         pass_valid_o,
   output ftq_ptr_t                     pass_next_o,
   output logic                         fail_valid_o,
@@ -74,6 +75,9 @@ module flu_uc_merge
 `include "flu_assert.svh"
 
   localparam offset_t CarriedStart = '1;
+
+  // The sequencer leaves reset with a known vtype and vill set
+  localparam vstate_t ResetVstate = '{unknown: 1'b0, tag: '0, vtype: '{vill: 1'b1, default: '0}};
 
   // --------------------------------------------------------------------------
   // State
@@ -122,15 +126,16 @@ module flu_uc_merge
     end
   end
 
-  // vtype at the start of each entry of the beat
+  // vtype at the start of each entry of the beat. Only a vector window
+  // changes the vtype, and one that passes its check leaves the exit vtype of
+  // its record, so the checks wait for the records and not for the uops.
   always_comb begin
     entry_vstate[0] = cont_q ? cont_vstate_q : vstate_q;
     for (int entry = 1; entry < UcBeatEntries; entry++) begin
-      entry_vstate[entry] = vstate_q;
-      for (int slot = 0; slot < DeliverWidth; slot++) begin
-        if (dlv_i.valid[slot] && (int'(dlv_i.entry[slot]) < entry)) begin
-          entry_vstate[entry] = after[slot];
-        end
+      entry_vstate[entry] = entry_vstate[entry-1];
+      if (dlv_i.records[entry-1].vec) begin
+        entry_vstate[entry].unknown = 1'b0;
+        entry_vstate[entry].vtype   = dlv_i.records[entry-1].exit_vtype;
       end
     end
   end
@@ -181,17 +186,27 @@ module flu_uc_merge
   // Source select
   // --------------------------------------------------------------------------
 
-  logic uc_source;
-  logic beat_fire;
-  logic seq_fire;
+  logic     uc_source;
+  logic     beat_fire;
+  logic     seq_fire;
+  ftq_ptr_t entry_ftq [UcBeatEntries];
 
   assign uc_source = (mode_i != PATH_LEGACY);
+
+  // FTQ pointers of the beat entries, ahead of the slot select
+  always_comb begin
+    for (int entry = 0; entry < UcBeatEntries; entry++) begin
+      entry_ftq[entry] = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(entry));
+    end
+  end
 
   always_comb begin
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       out_o[slot]                = '0;
       out_o[slot].uop            = dlv_i.uops[slot];
-      out_o[slot].ftq            = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(dlv_i.entry[slot]));
+      out_o[slot].ftq            = (dlv_i.entry[slot] == '0) ? entry_ftq[0] :
+                                   (dlv_i.entry[slot] == uc_beat_entry_t'(1)) ? entry_ftq[1] :
+                                                                                entry_ftq[2];
       out_o[slot].vstate         = after[slot];
       out_o[slot].from_uop_cache = 1'b1;
       if (!uc_source) begin
@@ -289,7 +304,7 @@ module flu_uc_merge
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vstate_q       <= '0;
+      vstate_q       <= ResetVstate;
       carry_q        <= 1'b0;
       cont_q         <= 1'b0;
       cont_vstate_q  <= '0;
@@ -318,7 +333,7 @@ module flu_uc_merge
         record_valid_q <= 1'b0;
       end else if (beat_fire) begin
         for (int entry = 0; entry < UcBeatEntries; entry++) begin
-          if (dlv_i.record_valid[entry] && (dlv_i.records[entry].ftq == trim_ftq_i)) begin
+          if (dlv_i.entry_valid[entry] && (dlv_i.records[entry].ftq == trim_ftq_i)) begin
             record_valid_q <= 1'b1;
             record_q       <= dlv_i.records[entry];
           end
@@ -328,6 +343,7 @@ module flu_uc_merge
   end
 
   assign vstate_o            = vstate_q;
+  assign carry_o             = carry_q;
   assign pass_valid_o        = beat_fire && (pass_count != '0);
   assign pass_next_o         = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(pass_count));
   assign fail_valid_o        = beat_fire && beat_failed;

@@ -44,7 +44,9 @@ module flu_uc_trim
   output sp_delta_t                    cut_delta_o,
   output vstate_t                      cut_vstate_o,
   output logic                         done_o,
-  output logic                         pass_o
+  output logic                         pass_o,
+  output logic                         split_o,
+  output parcel_t                      split_parcel_o
 );
 
 `include "flu_assert.svh"
@@ -56,37 +58,58 @@ module flu_uc_trim
   // A line invalidation or an I-cache broadcast after the request cycle may
   // name the target's line after the unit checked its tags. The legacy fetch
   // of the target reads its tags again in that window, so the target fails
-  // here and the legacy path delivers it.
+  // here and the legacy path delivers it. Once a group of the target has
+  // left, its uops were read before the invalidation and the outcome stays,
+  // because the legacy path would otherwise deliver them a second time.
   logic stale_q;
+  logic started_q;
+  logic invalidated;
+  logic fire;
+  logic any_belongs;
+
+  assign invalidated = !started_q && (stale_q || inval_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stale_q <= 1'b0;
+      stale_q   <= 1'b0;
+      started_q <= 1'b0;
     end else begin
-      stale_q <= active_i && (stale_q || inval_i);
+      stale_q   <= active_i && (stale_q || inval_i);
+      started_q <= active_i && !flush_all_i && (started_q || (fire && any_belongs));
     end
   end
 
   // The final end must lie on an instruction end at or below the cached end,
   // a taken end must be a control transfer, and no direct jump may end
-  // before it, the same rules as a lookup with a final end
+  // before it, the same rules as a lookup with a final end. The cached end
+  // of a carry-out holds the open first half, which ends no uop.
   parcel_t      final_end;
   parcel_mask_t upto;
   parcel_mask_t at_end;
+  parcel_mask_t upto_cached;
+  logic         open_end;
   logic         end_bad;
+  logic         split;
 
   assign final_end = info_i.end_parcel;
+  assign open_end  = record_i.carry_out && (final_end == record_i.end_parcel);
 
   always_comb begin
     for (int parcel = 0; parcel < Parcels; parcel++) begin
-      upto[parcel]   = (parcel_t'(parcel) <= final_end);
-      at_end[parcel] = (parcel_t'(parcel) == final_end);
+      upto[parcel]        = (parcel_t'(parcel) <= final_end);
+      at_end[parcel]      = (parcel_t'(parcel) == final_end);
+      upto_cached[parcel] = (parcel_t'(parcel) <= record_i.end_parcel);
     end
-    end_bad = stale_q || inval_i || !record_valid_i || !record_i.hit ||
+    end_bad = invalidated || !record_valid_i || !record_i.hit ||
         (final_end > record_i.end_parcel) ||
-        ((record_i.iend_mask & at_end) == '0) ||
+        (((record_i.iend_mask & at_end) == '0) && !open_end) ||
         (info_i.taken && ((record_i.cf_mask & at_end) == '0)) ||
         ((record_i.jump_mask & upto & ~(info_i.taken ? at_end : '0)) != '0);
+
+    // A final end past the cached end keeps the cached uops, and the legacy
+    // path delivers the rest of the entry from the next parcel
+    split = !invalidated && record_valid_i && record_i.hit && !record_i.carry_out &&
+        (final_end > record_i.end_parcel) && ((record_i.jump_mask & upto_cached) == '0);
   end
 
   // --------------------------------------------------------------------------
@@ -97,11 +120,9 @@ module flu_uc_trim
   logic [DeliverWidth-1:0] beyond;
   logic [DeliverWidth-1:0] ends_window;
   logic [DeliverWidth-1:0] keep;
-  logic                    any_belongs;
   logic                    wait_final;
   logic                    over;
   logic                    complete;
-  logic                    fire;
 
   always_comb begin
     for (int slot = 0; slot < DeliverWidth; slot++) begin
@@ -109,9 +130,10 @@ module flu_uc_trim
       last_parcel       = uc_inst_end(in_i[slot].uop);
       belongs[slot]     = active_i && in_valid_i[slot] && in_i[slot].from_uop_cache &&
           (in_i[slot].ftq == ftq_i);
-      beyond[slot]      = belongs[slot] && (end_bad || (last_parcel > final_end));
+      beyond[slot]      = belongs[slot] && ((end_bad && !split) || (last_parcel > final_end));
       ends_window[slot] = belongs[slot] && in_i[slot].uop.last &&
-          (last_parcel == record_i.end_parcel);
+          ((last_parcel == record_i.end_parcel) ||
+           (record_i.carry_out && (last_parcel == (record_i.end_parcel - 1'b1))));
       keep[slot]        = in_valid_i[slot] && !beyond[slot];
     end
   end
@@ -146,18 +168,24 @@ module flu_uc_trim
 
   assign cut_o  = fire && any_belongs && over;
   assign done_o = fire && any_belongs && complete;
-  assign pass_o = !end_bad;
+  assign pass_o         = !end_bad || split;
+  assign split_o        = end_bad && split;
+  assign split_parcel_o = record_i.end_parcel + 1'b1;
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
   `FLU_ASSERT(KeepContiguous_A, ((out_valid_o + DeliverWidth'(1)) & out_valid_o) == '0)
+  // A held group may only vanish when an invalidation fails its target
   `FLU_ASSERT(OutputHeld_A,
-              ((out_valid_o != '0) && !out_ready_i && !flush_all_i) |=> (out_valid_o != '0))
+              ((out_valid_o != '0) && !out_ready_i && !flush_all_i) |=>
+              ((out_valid_o != '0) || invalidated))
+  `FLU_ASSERT(NoFailAfterStart_A, (done_o && !pass_o) |-> !started_q)
   `FLU_ASSERT(CutOnlyTarget_A, cut_o |-> active_i)
   `FLU_COVER(Shortened_C, cut_o && !end_bad)
-  `FLU_COVER(TargetFailed_C, done_o && end_bad)
+  `FLU_COVER(TargetFailed_C, done_o && end_bad && !split)
+  `FLU_COVER(TargetSplit_C, done_o && split_o)
   `FLU_COVER(WaitFinal_C, wait_final)
 
   // Fields the trim does not read
