@@ -528,6 +528,16 @@ and three known failures (latency_uc_straddle, uc_straddle_switch and
 uc_carried_patch) failed their own measurement only. The simulator runs
 took 285 s of wall time alongside the proofs.
 
+The results above are those of the queue before its latest change, in
+which the path choice gained a second head request for a straddling restart
+target, carried starts and a resume on the uop-cache path. On the changed
+queue the last run of the 95 top-level tests reports property failures in
+22 of them, mostly of UcInOrder_P, FetchInOrder_P, FetchPc_P,
+FetchWithinBound_P and UcHeadIsRestart_P, and a few of ResolveSent_M,
+RetireSent_M, LoopExitAtBase_M and UcFailDelivered_M. The delivery pointer
+does not yet follow those new path changes, so ``make formal-sim`` fails
+until it does.
+
 Earlier forms of the FTQ properties described the legacy path only, and
 with the uop cache and the loop buffer connected they failed in 69 of the
 76 tests. The delivery pointer of section 3.2 follows all three paths.
