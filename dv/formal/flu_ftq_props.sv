@@ -57,6 +57,7 @@ module flu_ftq_props
     input ftq_ptr_t                         uc_fail_ftq_i,
     input logic                             trim_done_i,
     input logic                             trim_pass_i,
+    input logic                             trim_split_i,
 
     input logic                       lb_lock_valid_i,
     input ftq_ptr_t                   lb_lock_ftq_i,
@@ -112,27 +113,34 @@ module flu_ftq_props
   logic   uc_fail;
   logic   trim_keeps;
   logic   both_paths;
+  logic   trim_splits;
+  logic   both_fail;
   logic   loop_take;
 
-  assign fetch_take    = fetch_req_valid_o && fetch_req_ready_i;
-  assign retire_take   = retire_valid_i && retire_ready_o;
+  assign fetch_take = fetch_req_valid_o && fetch_req_ready_i;
+  assign retire_take = retire_valid_i && retire_ready_o;
   assign redirect_take = redirect_valid_i && redirect_ready_o;
-  assign resolve_cut   = resolve_valid_i && resolve_ready_o && (resolve_i.kind == RES_MISPREDICT);
-  assign flush_all     = fetch_flush_o.valid && fetch_flush_o.all;
-  assign flush_part    = fetch_flush_o.valid && !fetch_flush_o.all;
+  assign resolve_cut = resolve_valid_i && resolve_ready_o && (resolve_i.kind == RES_MISPREDICT);
+  assign flush_all = fetch_flush_o.valid && fetch_flush_o.all;
+  assign flush_part = fetch_flush_o.valid && !fetch_flush_o.all;
 
   // The uop cache delivers on the uop-cache path. After a restart that both
   // paths serve, its single request is the restart entry, which the legacy
   // path also fetches until the trim stage picks one of them. When the trim
-  // stage keeps the uop cache, the restart entry counts as delivered by it.
-  assign both_paths    = path_mode_o == PATH_BOTH;
-  assign uc_count      = count_t'(uc_req_take_i);
-  assign uc_take       = (uc_req_take_i != '0) && (path_mode_o == PATH_UC);
-  assign uc_head_take  = (uc_req_take_i != '0) && both_paths;
-  assign uc_fail       = uc_fail_valid_i && (path_mode_o == PATH_UC);
-  assign trim_keeps    = trim_done_i && trim_pass_i && !uc_fail_valid_i && both_paths;
-  assign loop_count    = count_t'(lb_entry_take_i);
-  assign loop_take     = (lb_entry_take_i != '0);
+  // stage keeps the uop cache, the restart entry counts as delivered by it,
+  // and the entry after it too for a target in the last parcel, whose head
+  // requests name both. A split leaves the legacy path to deliver again from
+  // the entry that the trim stage cut.
+  assign both_paths = path_mode_o == PATH_BOTH;
+  assign uc_count = count_t'(uc_req_take_i);
+  assign uc_take = (uc_req_take_i != '0) && (path_mode_o == PATH_UC);
+  assign uc_head_take = (uc_req_take_i != '0) && both_paths;
+  assign both_fail = uc_fail_valid_i && both_paths && (uc_fail_ftq_i != restart_entry_q);
+  assign uc_fail = (uc_fail_valid_i && (path_mode_o == PATH_UC)) || both_fail;
+  assign trim_keeps = trim_done_i && trim_pass_i && !trim_split_i && !uc_fail_valid_i && both_paths;
+  assign trim_splits = trim_done_i && trim_pass_i && trim_split_i && !uc_fail_valid_i && both_paths;
+  assign loop_count = count_t'(lb_entry_take_i);
+  assign loop_take = (lb_entry_take_i != '0);
 
   always_comb begin
     alloc_count = '0;
@@ -200,6 +208,25 @@ module flu_ftq_props
   // Loop-buffer state as the uop queue keeps it, from the cycle after the
   // lock to the exit. A request left in the fetch register at the lock may
   // still be taken, and its entry is replayed again.
+  logic     straddle_head;
+  ftq_ptr_t trim_entry;
+
+  assign straddle_head = &restart_pc[WindowLsb-1:1];
+  assign trim_entry    = straddle_head ? advance(restart_entry, count_t'(1)) : restart_entry;
+
+  // A legacy request that resumes after a split starts inside its entry
+  logic split_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_q <= 1'b0;
+    end else if (flush_all || (fetch_take && !fetch_req_o.carried)) begin
+      split_q <= trim_splits;
+    end else if (trim_splits) begin
+      split_q <= 1'b1;
+    end
+  end
+
   logic locked_q;
   logic locked_now;
   logic held_q;
@@ -209,12 +236,14 @@ module flu_ftq_props
   logic held_next;
 
   assign locked_now = locked_q && !flush_all;
-  assign held_now   = held_q && !flush_all;
+  assign held_now = held_q && !flush_all;
   assign fetch_held = fetch_req_valid_o && !fetch_take;
-  assign held_next  = lb_lock_valid_i ? fetch_held : (held_now && !fetch_take);
+  assign held_next = lb_lock_valid_i ? fetch_held : (held_now && !fetch_take);
 
   // Delivery order of the cycle: legacy request, then uop cache or loop
-  assign uc_expect  = (fetch_take && !locked_now) ? advance(deliver_now, count_t'(1)) : deliver_now;
+  assign uc_expect = (fetch_take && !locked_now && !fetch_req_o.carried) ? advance(
+      deliver_now, count_t'(1)
+  ) : deliver_now;
 
   always_comb begin
     deliver_next = uc_expect;
@@ -224,11 +253,14 @@ module flu_ftq_props
     if (loop_take) begin
       deliver_next = advance(uc_expect, loop_count);
     end
-    if (uc_fail) begin
+    if (uc_fail && !locked_now) begin
       deliver_next = uc_fail_ftq_i;
     end
     if (trim_keeps) begin
-      deliver_next = advance(restart_entry, count_t'(1));
+      deliver_next = advance(trim_entry, count_t'(1));
+    end
+    if (trim_splits) begin
+      deliver_next = trim_entry;
     end
     if (lb_lock_valid_i) begin
       deliver_next = lb_lock_ftq_i;
@@ -241,11 +273,15 @@ module flu_ftq_props
   assign unretired = retire_take ? advance(retire_ftq_i, count_t'(1)) : retire_model_q;
 
   // Entries both allocated and delivered end here
+  // An entry split by the trim stage is partly delivered by the uop cache
+  ftq_ptr_t started_end;
+
+  assign started_end = split_q ? advance(deliver_now, count_t'(1)) : deliver_now;
   assign sent_end = (distance(
-      retire_model_q, deliver_now
+      retire_model_q, started_end
   ) < distance(
       retire_model_q, tail_now
-  )) ? deliver_now : tail_now;
+  )) ? started_end : tail_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -260,7 +296,7 @@ module flu_ftq_props
       loop_flushed_q    <= 1'b0;
     end else begin
       started_q         <= started_q || redirect_take;
-      restart_pending_q <= restart_pending && !fetch_take && !trim_keeps;
+      restart_pending_q <= restart_pending && !fetch_take && !trim_keeps && !trim_splits;
       tail_model_q      <= advance(tail_now, alloc_count);
       deliver_q         <= deliver_next;
       restart_entry_q   <= restart_entry;
@@ -413,8 +449,8 @@ module flu_ftq_props
   `FLU_REQUIRE(LoopTakePresented_M, loop_take_ok)
   `FLU_REQUIRE(LoopExitAtBase_M, lb_exit_valid_i -> exit_at_base)
 
-  // The uop cache takes only presented requests, a failure names an entry
-  // that it was asked for, and the trim stage reports on the head request of
+  // The uop cache takes only presented requests, a failure outside a replay
+  // names an entry that it was asked for, and the trim stage reports on the head request of
   // a restart only after the uop cache has taken it
   logic head_taken_q;
   logic uc_take_ok;
@@ -437,7 +473,7 @@ module flu_ftq_props
   end
 
   `FLU_REQUIRE(UcTakePresented_M, uc_take_ok)
-  `FLU_REQUIRE(UcFailDelivered_M, uc_fail -> fail_delivered)
+  `FLU_REQUIRE(UcFailDelivered_M, (uc_fail && !locked_now && !lb_lock_valid_i) -> fail_delivered)
   `FLU_REQUIRE(TrimAfterHead_M, (trim_done_i && both_paths) -> head_taken_q)
 
   // --------------------------------------------------------------------------
@@ -503,33 +539,46 @@ module flu_ftq_props
   // --------------------------------------------------------------------------
 
   count_t owed;
-  logic   owed_allocated;
-  logic   pc_matches;
+  logic owed_allocated;
+  logic pc_matches;
+  logic window_matches;
+  ftq_ptr_t entry_before;
 
-  assign owed           = distance(deliver_now, tail_now);
+  assign owed = distance(deliver_now, tail_now);
   assign owed_allocated = (owed != '0) && (owed <= count_t'(FtqDepth));
-  assign pc_matches     = fetch_req_o.pc[VaWidth-1:1] == fetch_entry_pc;
+  assign entry_before = ftq_ptr_t'({deliver_now.wrap, deliver_now.idx} - count_t'(1));
+  assign window_matches = fetch_req_o.pc[VaWidth-1:WindowLsb] == fetch_entry_pc[VaWidth-2:WindowLsb-1];
+  assign pc_matches = split_q ? window_matches : (fetch_req_o.pc[VaWidth-1:1] == fetch_entry_pc);
 
   // Every request taken names the next entry in allocation order, a restart
   // request exactly when a whole flush asked for one, and an ordinary request
   // only an allocated entry with the PC that the predictor gave it. From a
   // loop-buffer lock to its exit, only the request held at the lock is taken.
-  `FLU_PROVE(FetchInOrder_P, (fetch_take && !locked_now) -> (fetch_req_o.ftq == deliver_now))
+  `FLU_PROVE(
+      FetchInOrder_P,
+      (fetch_take && !locked_now && !fetch_req_o.carried) -> (fetch_req_o.ftq == deliver_now))
+  `FLU_PROVE(
+      FetchCarriedBefore_P,
+      (fetch_take && !locked_now && fetch_req_o.carried) -> (fetch_req_o.ftq == entry_before))
   `FLU_PROVE(FetchStopsInReplay_P, (fetch_take && locked_now) -> held_now)
   `FLU_PROVE(FetchRestartOnce_P, fetch_take -> (fetch_req_o.redirect == restart_pending))
   `FLU_PROVE(FetchRestartPc_P, (fetch_take && restart_pending) -> (fetch_req_o.pc == restart_pc))
   `FLU_PROVE(FetchAllocated_P, (fetch_take && !restart_pending && !locked_now) -> owed_allocated)
-  `FLU_PROVE(FetchPc_P, (fetch_take && !restart_pending && !locked_now) -> pc_matches)
+  `FLU_PROVE(FetchPc_P,
+             (fetch_take && !restart_pending && !locked_now && !fetch_req_o.carried) -> pc_matches)
 
   // The uop cache and the loop buffer take allocated entries in the same
-  // order, and the head request of a restart names the restart entry
+  // order. The head requests of a restart name the restart entry and, for a
+  // target in the last parcel, the entry after it.
   count_t uc_owed;
+  logic   head_names;
 
   assign uc_owed = distance(uc_expect, tail_now);
+  assign head_names = (uc_req_o[0].ftq == restart_entry) ? (uc_count <= (straddle_head ? 2 : 1)) :
+      (straddle_head && (uc_req_o[0].ftq == trim_entry) && (uc_count == count_t'(1)));
 
   `FLU_PROVE(UcInOrder_P, uc_take -> ((uc_req_o[0].ftq == uc_expect) && (uc_count <= uc_owed)))
-  `FLU_PROVE(UcHeadIsRestart_P,
-             uc_head_take -> ((uc_req_o[0].ftq == restart_entry) && (uc_count == count_t'(1))))
+  `FLU_PROVE(UcHeadIsRestart_P, uc_head_take -> head_names)
   `FLU_PROVE(
       LoopInOrder_P,
       loop_take -> (locked_now && (lb_entry_o[0].ftq == deliver_now) && (loop_count <= owed)))

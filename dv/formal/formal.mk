@@ -10,7 +10,7 @@
 # Each entry is <sby file>:<task>. FORMAL_JOBS runs go at once. Every run is
 # kept, failing or not, and the target fails unless all of them pass. A run
 # that reaches FORMAL_TIMEOUT seconds fails.
-FORMAL_RUNS    ?= ftq:order align:kept_bmc ftq:restart_bmc ftq:pc_bmc ftq:progress_bmc \
+FORMAL_RUNS    ?= ftq:order_bmc align:kept_bmc ftq:restart_bmc ftq:pc_bmc ftq:progress_bmc \
                   bpu:prove ftq:final_bmc
 FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 1800
