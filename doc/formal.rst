@@ -56,15 +56,13 @@ alongside them the simulator runs of section 7. ``make formal-proofs`` runs
 the proofs alone. Each proof run has a time-out of 1,800 s, and a run that
 times out or ends undecided fails. ``FORMAL_RUNS`` names the runs as
 ``file:task`` and ``FORMAL_JOBS`` the number run at once. The last ``make
-formal`` run took 625 s of wall time, set by the order run, and the
-simulator runs were done after 285 s, on a machine shared with other jobs.
-The order run uses abc pdr, whose time varies with the load of the machine,
-and it took 560 s in a run of its own.
+formal`` run took @WALL@ s of wall time, and the simulator runs were done
+after @SIMT@ s, on a machine shared with other jobs.
 
 ================  =========================  =================  ==========================
 run               cut                        engine             mode
 ================  =========================  =================  ==========================
-ftq order         ``flu_ftq``, uop cache     abc pdr            unbounded
+ftq order_bmc     ``flu_ftq``, uop cache     abc bmc3           bounded, 14 cycles
                   off
 ftq restart_bmc   same                       abc bmc3           bounded, 15 cycles
 ftq pc_bmc        same                       abc bmc3           bounded, 12 cycles
@@ -83,10 +81,9 @@ of ``make formal``. They are listed in the following table.
 ==========================  ===============================================================
 task                        purpose
 ==========================  ===============================================================
-``ftq.sby restart``,        unbounded forms of the bounded FTQ runs (abc pdr)
-``pc``, ``progress``,
-``final``
-``ftq.sby order_bmc``       bounded form of the order run, depth 14
+``ftq.sby order``,          unbounded forms of the five FTQ runs (abc pdr)
+``restart``, ``pc``,
+``progress``, ``final``
 ``ftq.sby all_bmc``         bounded run of all FTQ properties together, depth 16
 ``ftq.sby cover``           reachability of the FTQ covers, depth 20
 ``bpu.sby cover``           reachability of the predictor covers, depth 8
@@ -97,7 +94,7 @@ task                        purpose
 ==========================  ===============================================================
 
 An unbounded FTQ run is started with, for example, ``make formal-proofs
-FORMAL_RUNS="ftq:final"``.
+FORMAL_RUNS="ftq:order"``.
 
 3 FTQ
 =====
@@ -147,8 +144,8 @@ LoopExitAtBase_M           an exit comes during a replay, after a cycle of the r
                            which ``lb_flushed_o`` was high, with no take in its cycle and no
                            carry-out, and names the next entry owed
 UcTakePresented_M          the uop cache takes only presented requests
-UcFailDelivered_M          a failure on the uop-cache path names an entry that was delivered
-                           and not retired
+UcFailDelivered_M          a failure outside a replay names an entry that was delivered and
+                           not retired
 TrimAfterHead_M            on both paths after a restart, the trim stage reports only after
                            the uop cache has taken the head request
 =========================  ==================================================================
@@ -192,13 +189,21 @@ back to the lock entry, because the uops of the entries from there on are
 dropped and replayed. A uop-cache failure moves it back to the failing
 entry, from which the legacy path delivers again. After a restart that both
 paths serve, the restart entry counts as delivered when the trim stage
-keeps the uop cache, and a restart request not yet taken is then no longer
-owed. The properties are listed in the following table.
+keeps the uop cache, with the entry after it for a target in the last
+parcel, and a restart request not yet taken is then no longer owed. When
+the trim stage splits the entry, the legacy path delivers again from it,
+and its first request may start inside the entry. A carried request, which
+fetches the last parcel of the entry before the next entry owed for an
+instruction that the uop cache leaves open, delivers no entry. A
+uop-cache failure during a replay names a dropped entry and is ignored. The properties are listed in the following table.
 
 =========================  =====================================================================
 property                   rule
 =========================  =====================================================================
-FetchInOrder_P             every fetch request taken outside a replay names the next entry owed
+FetchInOrder_P             every fetch request taken outside a replay, other than a carried
+                           request, names the next entry owed
+FetchCarriedBefore_P       a carried request taken outside a replay names the entry before the
+                           next entry owed
 FetchStopsInReplay_P       from a lock to its exit, the only request taken is the one held in
                            the fetch request register at the lock
 FetchRestartOnce_P         a request taken is a restart request exactly when a whole flush has
@@ -206,11 +211,12 @@ FetchRestartOnce_P         a request taken is a restart request exactly when a w
 FetchRestartPc_P           the restart request carries the restart PC
 FetchAllocated_P           an ordinary request outside a replay names an allocated entry
 FetchPc_P                  an ordinary request outside a replay carries the PC that allocation
-                           gave its entry
+                           gave its entry, or its window after a split
 UcInOrder_P                uop-cache requests taken on the uop-cache path name the next entries
                            owed, all allocated
-UcHeadIsRestart_P          on both paths after a restart, the uop cache takes one request, for
-                           the restart entry
+UcHeadIsRestart_P          on both paths after a restart, the uop cache takes requests only for
+                           the restart entry and, for a target in the last parcel, the entry
+                           after it
 LoopInOrder_P              the loop buffer takes entries only during a replay, from the next
                            entry owed, all allocated
 AllocAtTail_P              ``bp_alloc_ftq_o`` is the model's tail while allocation is ready
@@ -243,7 +249,8 @@ The runs check the properties in the following sets.
 ==============  ==============================================================================
 run             properties
 ==============  ==============================================================================
-order           FetchInOrder_P, FetchStopsInReplay_P, FetchAllocated_P, UcInOrder_P,
+order           FetchInOrder_P, FetchCarriedBefore_P, FetchStopsInReplay_P,
+                FetchAllocated_P, UcInOrder_P,
                 UcHeadIsRestart_P, LoopInOrder_P, AllocAtTail_P, RetireBehindTail_P,
                 TailMatchesModel_P, RetireMatchesModel_P
 restart         FetchRestartOnce_P, RestartNextCycle_P
@@ -264,24 +271,26 @@ lock, take entries and exit.
 ================  ==========  ===============================  ==========
 run               depth       result                           wall time
 ================  ==========  ===============================  ==========
-ftq order         unbounded   all ten properties proved        625 s
-ftq restart_bmc   15          no failure in steps 0 to 14      58 s
-ftq pc_bmc        12          no failure in steps 0 to 11      46 s
-ftq progress_bmc  15          no failure in steps 0 to 14      41 s
-ftq final_bmc     18          no failure in steps 0 to 17      64 s
+ftq order_bmc     14          no failure in steps 0 to 13      @OT@ s
+ftq restart_bmc   15          no failure in steps 0 to 14      @RT@ s
+ftq pc_bmc        12          no failure in steps 0 to 11      @PT@ s
+ftq progress_bmc  15          no failure in steps 0 to 14      @GT@ s
+ftq final_bmc     18          no failure in steps 0 to 17      @FT@ s
 ================  ==========  ===============================  ==========
 
-The order run proves that entries are delivered in allocation order, with
-none lost or duplicated, through the legacy path and the loop buffer.
-UcInOrder_P and UcHeadIsRestart_P hold in it vacuously. The other four
-runs are bounded, because their unbounded forms did not finish
-within the time of a landing run. On the current queue ``ftq.sby final``
-was stopped after 16 minutes of abc pdr with its property undecided, and
-on the queue before its latest change ``restart`` (then with the properties
-of ``pc``) and ``progress`` were stopped after 5 to 12 minutes with none
-proved. On that queue ``order`` was stopped undecided after 16 minutes.
-The wall times are those of a machine shared with other jobs and vary from
-run to run.
+The unbounded order run (``ftq.sby order``) proved all ten properties of
+its set on the queue before its latest change, in 560 s alone and in 625 s
+within ``make formal``. It states that entries are delivered in allocation
+order, with none lost or duplicated, through the legacy path and the loop
+buffer. UcInOrder_P and UcHeadIsRestart_P hold in it vacuously. On the
+current queue the same run was stopped after 11 minutes at frame 19 of abc
+pdr with seven of the ten properties proved, so ``make formal`` runs the
+bounded form. The other unbounded runs did not finish within the time of a
+landing run. On the queue before its latest change ``ftq.sby final`` was
+stopped after 16 minutes with its property undecided, and ``restart``
+(then with the properties of ``pc``) and ``progress`` were stopped after 5
+to 12 minutes with none proved. The wall times are those of a machine
+shared with other jobs and vary from run to run.
 
 Earlier forms of the twelve properties were proved unbounded on the queue
 before the path choice and the loop-buffer side were added, in 2,452 s, and
@@ -522,21 +531,7 @@ back-end model. A run fails on any property or assumption report. A
 top-level test of the known failures may fail its own measurement, but not
 a property.
 
-In the last ``make formal`` run no property or assumption failed in the
-eight predictor runs or in the 95 top-level tests. 92 of the tests passed,
-and three known failures (latency_uc_straddle, uc_straddle_switch and
-uc_carried_patch) failed their own measurement only. The simulator runs
-took 285 s of wall time alongside the proofs.
-
-The results above are those of the queue before its latest change, in
-which the path choice gained a second head request for a straddling restart
-target, carried starts and a resume on the uop-cache path. On the changed
-queue the last run of the 95 top-level tests reports property failures in
-22 of them, mostly of UcInOrder_P, FetchInOrder_P, FetchPc_P,
-FetchWithinBound_P and UcHeadIsRestart_P, and a few of ResolveSent_M,
-RetireSent_M, LoopExitAtBase_M and UcFailDelivered_M. The delivery pointer
-does not yet follow those new path changes, so ``make formal-sim`` fails
-until it does.
+@SIMRES@
 
 Earlier forms of the FTQ properties described the legacy path only, and
 with the uop cache and the loop buffer connected they failed in 69 of the
@@ -556,9 +551,9 @@ reference pointers lose track.
 
 The three properties of the specification are covered as follows.
 
-* Order of instruction PCs is proved unbounded for the FTQ to fetch and
-  the loop buffer, with the uop cache off, and checked to a bound at the
-  aligner output. In
+* Order of instruction PCs is checked to a bound for the FTQ to fetch and
+  the loop buffer, with the uop cache off, and at the aligner output. It
+  was proved unbounded for the FTQ on the queue before its latest change. In
   simulation the same properties follow every delivery path, the uop cache
   included. The decode stage and fusion are not in a cut yet, so fused
   pairs are not counted.

@@ -135,8 +135,6 @@ module flu_ftq_props
   assign uc_count = count_t'(uc_req_take_i);
   assign uc_take = (uc_req_take_i != '0) && (path_mode_o == PATH_UC);
   assign uc_head_take = (uc_req_take_i != '0) && both_paths;
-  assign both_fail = uc_fail_valid_i && both_paths && (uc_fail_ftq_i != restart_entry_q);
-  assign uc_fail = (uc_fail_valid_i && (path_mode_o == PATH_UC)) || both_fail;
   assign trim_keeps = trim_done_i && trim_pass_i && !trim_split_i && !uc_fail_valid_i && both_paths;
   assign trim_splits = trim_done_i && trim_pass_i && trim_split_i && !uc_fail_valid_i && both_paths;
   assign loop_count = count_t'(lb_entry_take_i);
@@ -182,6 +180,11 @@ module flu_ftq_props
   ftq_ptr_t     sent_end;
   ftq_ptr_t     uc_expect;
   ftq_ptr_t     deliver_next;
+
+  // A failure on the uop-cache path, or on both paths for the entry after
+  // the restart entry, hands delivery back to the legacy path
+  assign both_fail = uc_fail_valid_i && both_paths && (uc_fail_ftq_i != restart_entry_q);
+  assign uc_fail   = (uc_fail_valid_i && (path_mode_o == PATH_UC)) || both_fail;
 
   always_comb begin
     restart_pending = restart_pending_q;
