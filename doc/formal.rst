@@ -56,8 +56,8 @@ alongside them the simulator runs of section 7. ``make formal-proofs`` runs
 the proofs alone. Each proof run has a time-out of 1,800 s, and a run that
 times out or ends undecided fails. ``FORMAL_RUNS`` names the runs as
 ``file:task`` and ``FORMAL_JOBS`` the number run at once. The last ``make
-formal`` run took @WALL@ s of wall time, and the simulator runs were done
-after @SIMT@ s, on a machine shared with other jobs.
+formal`` run took 369 s of wall time, and the simulator runs were done
+after 271 s, on a machine shared with other jobs.
 
 ================  =========================  =================  ==========================
 run               cut                        engine             mode
@@ -271,11 +271,11 @@ lock, take entries and exit.
 ================  ==========  ===============================  ==========
 run               depth       result                           wall time
 ================  ==========  ===============================  ==========
-ftq order_bmc     14          no failure in steps 0 to 13      @OT@ s
-ftq restart_bmc   15          no failure in steps 0 to 14      @RT@ s
-ftq pc_bmc        12          no failure in steps 0 to 11      @PT@ s
-ftq progress_bmc  15          no failure in steps 0 to 14      @GT@ s
-ftq final_bmc     18          no failure in steps 0 to 17      @FT@ s
+ftq order_bmc     14          no failure in steps 0 to 13      114 s
+ftq restart_bmc   15          no failure in steps 0 to 14      57 s
+ftq pc_bmc        12          no failure in steps 0 to 11      76 s
+ftq progress_bmc  15          no failure in steps 0 to 14      76 s
+ftq final_bmc     18          no failure in steps 0 to 17      59 s
 ================  ==========  ===============================  ==========
 
 The unbounded order run (``ftq.sby order``) proved all ten properties of
@@ -353,7 +353,7 @@ Bp1OwnGroup_P       proved unbounded
 Bp2OwnGroup_P       proved unbounded
 ==================  ===============================================
 
-The proof took 29 s in the last ``make formal`` run. The cover task reaches
+The proof took 47 s in the last ``make formal`` run. The cover task reaches
 a BP2 update at step 4. A BP1 override needs the 512-cycle table sweep
 first, which the cover task does not reach, so the overrides are shown
 reachable by simulation only (section 7).
@@ -438,7 +438,7 @@ SlotsContiguous_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 SlotWithinBound_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 ==================  ===============================  ===============================
 
-The kept run checked steps 0 to 8 in 310 s in the last ``make formal``
+The kept run checked steps 0 to 8 in 263 s in the last ``make formal``
 run, which runs it to that depth of 9 cycles. The same task run alone
 to a depth of 10 cycles found no failure in steps 0 to 9 in 1,218 s. The
 free run found its failure in 145 s.
@@ -531,7 +531,15 @@ back-end model. A run fails on any property or assumption report. A
 top-level test of the known failures may fail its own measurement, but not
 a property.
 
-@SIMRES@
+In the last ``make formal`` run no property or assumption failed in the
+eight predictor runs or in 94 of the 95 top-level tests. In uc_vtype_exit,
+which passes its own checks, FetchWithinBound_P fails 37 times. The queue
+holds legacy fetch there for longer than the progress property allows
+outside the holds it leaves out, and the cause has not been analysed, so
+``make formal`` fails on that run. The three known failures
+(latency_uc_straddle, uc_straddle_switch and uc_carried_patch) failed their
+own measurement only. The simulator runs took 271 s of wall time alongside
+the proofs.
 
 Earlier forms of the FTQ properties described the legacy path only, and
 with the uop cache and the loop buffer connected they failed in 69 of the
