@@ -536,9 +536,8 @@ eight predictor runs or in 94 of the 95 top-level tests. In uc_vtype_exit,
 which passes its own checks, FetchWithinBound_P fails 37 times. The queue
 holds legacy fetch there for longer than the progress property allows
 outside the holds it leaves out, and the cause has not been analysed, so
-``make formal`` fails on that run. The three known failures
-(latency_uc_straddle, uc_straddle_switch and uc_carried_patch) failed their
-own measurement only. The simulator runs took 271 s of wall time alongside
+``make formal`` fails on that run. The known failures uc_carried_patch and
+uc_vtype_return failed their own checks only, and every other test passed. The simulator runs took 271 s of wall time alongside
 the proofs.
 
 Earlier forms of the FTQ properties described the legacy path only, and
