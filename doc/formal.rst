@@ -226,9 +226,10 @@ RetireMatchesModel_P       the retire pointer equals the model's
 RestartNextCycle_P         a trap-and-redirect, a mispredict resolution or a decode redirect
                            that the queue does not ignore shows the restart request and
                            ``bp_restart_valid_o`` in the next cycle
-FetchWithinBound_P         with a restart waiting, or with an entry waiting that has no
-                           uop-cache hit mark while the legacy path has delivered alone for
-                           two cycles, and fetch ready, a request is taken within 2 cycles
+FetchWithinBound_P         with a restart waiting, or with an entry waiting that has had no
+                           uop-cache hit mark since its allocation while the legacy path has
+                           delivered alone for two cycles, and fetch ready, a request is
+                           taken within 2 cycles
 PartialFlushKeepsFinal_P   a partial flush drops no entry that an ``align_info`` port has
                            returned with ``final_end`` = 1 since the entry was allocated,
                            counting the reads of the flush cycle

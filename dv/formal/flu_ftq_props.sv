@@ -671,15 +671,28 @@ module flu_ftq_props
   // legacy fetch for as long as they need.
   localparam int unsigned WaitWidth = $clog2(FetchBound + 2);
 
-  logic                 path_event;
-  logic [          1:0] legacy_age_q;
-  logic                 legacy_alone;
-  logic                 fetch_waiting;
-  logic [WaitWidth-1:0] wait_q;
+  logic                      path_event;
+  logic      [          1:0] legacy_age_q;
+  logic                      legacy_alone;
+  ftq_mask_t                 hint_seen_q;
+  ftq_mask_t                 hint_seen;
+  logic                      fetch_waiting;
+  logic      [WaitWidth-1:0] wait_q;
 
   assign path_event = (path_mode_o != PATH_LEGACY) || legacy_flush_o || lb_lock_valid_i
                       || lb_active_i || locked_q || lb_exit_valid_i;
-  assign legacy_alone = (legacy_age_q == 2'd2) && !path_event && !hint_hit_o[deliver_now.idx];
+  assign hint_seen = hint_seen_q | hint_hit_o;
+  assign legacy_alone = (legacy_age_q == 2'd2) && !path_event && !hint_seen[deliver_now.idx];
+
+  // A switch to the uop cache starts only at an entry with a hit mark, and
+  // holds legacy fetch even if a later lookup clears the mark
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hint_seen_q <= '0;
+    end else begin
+      hint_seen_q <= hint_seen & ~alloc_slots;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
