@@ -264,7 +264,8 @@ final           PartialFlushKeepsFinal_P
 -----------
 
 The results of the last ``make formal`` run are given in the following
-table. A bounded run of depth n checks steps 0 to n - 1 from reset. The
+table, with the progress run repeated alone after the last change of
+FetchWithinBound_P. A bounded run of depth n checks steps 0 to n - 1 from reset. The
 cover task ``ftq.sby cover`` reaches a loop-buffer exit (LoopExit_R) at
 step 9, so every bounded FTQ run of ``make formal`` includes replays that
 lock, take entries and exit.
@@ -275,7 +276,7 @@ run               depth       result                           wall time
 ftq order_bmc     14          no failure in steps 0 to 13      114 s
 ftq restart_bmc   15          no failure in steps 0 to 14      57 s
 ftq pc_bmc        12          no failure in steps 0 to 11      76 s
-ftq progress_bmc  15          no failure in steps 0 to 14      76 s
+ftq progress_bmc  15          no failure in steps 0 to 14      56 s
 ftq final_bmc     18          no failure in steps 0 to 17      59 s
 ================  ==========  ===============================  ==========
 
@@ -532,14 +533,14 @@ back-end model. A run fails on any property or assumption report. A
 top-level test of the known failures may fail its own measurement, but not
 a property.
 
-In the last ``make formal`` run no property or assumption failed in the
-eight predictor runs or in 94 of the 95 top-level tests. In uc_vtype_exit,
-which passes its own checks, FetchWithinBound_P fails 37 times. The queue
-holds legacy fetch there for longer than the progress property allows
-outside the holds it leaves out, and the cause has not been analysed, so
-``make formal`` fails on that run. The known failures uc_carried_patch and
-uc_vtype_return failed their own checks only, and every other test passed. The simulator runs took 271 s of wall time alongside
-the proofs.
+In the last ``make formal-sim`` run no property or assumption failed in
+the eight predictor runs or in the 95 top-level tests, which took 222 s of
+wall time. The known failures uc_carried_patch and uc_vtype_return failed
+their own checks only, and every other test passed. In the ``make formal``
+run before it, FetchWithinBound_P failed in uc_vtype_exit, where a switch
+to the uop cache held legacy fetch at an entry whose hit mark a later
+lookup had cleared. The property now leaves out every entry that had a hit
+mark since its allocation.
 
 Earlier forms of the FTQ properties described the legacy path only, and
 with the uop cache and the loop buffer connected they failed in 69 of the
