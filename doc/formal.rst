@@ -51,34 +51,50 @@ not yet discharged.
 2 Runs
 ======
 
-``make formal`` runs the proofs in the following table. Each run has a
-time-out of one hour, and a run that times out or ends undecided fails.
+``make formal`` runs the proofs in the following table, two at a time, and
+alongside them the simulator runs of section 7. ``make formal-proofs`` runs
+the proofs alone. Each proof run has a time-out of 1,800 s, and a run that
+times out or ends undecided fails. ``FORMAL_RUNS`` names the runs as
+``file:task`` and ``FORMAL_JOBS`` the number run at once. The last ``make
+formal`` run took 369 s of wall time, and the simulator runs were done
+after 271 s, on a machine shared with other jobs.
 
-============  =========================  =================  ==========================
-run           cut                        engine             mode
-============  =========================  =================  ==========================
-ftq prove     ``flu_ftq``                abc pdr            unbounded
-bpu prove     ``flu_bpu``, tables cut    abc pdr            unbounded
-align         ``flu_predecode`` and      smtbmc, bitwuzla   bounded, 9 cycles
-kept_bmc      ``flu_aligner``, final
-              entries kept
-============  =========================  =================  ==========================
+================  =========================  =================  ==========================
+run               cut                        engine             mode
+================  =========================  =================  ==========================
+ftq order_bmc     ``flu_ftq``, uop cache     abc bmc3           bounded, 14 cycles
+                  off
+ftq restart_bmc   same                       abc bmc3           bounded, 15 cycles
+ftq pc_bmc        same                       abc bmc3           bounded, 12 cycles
+ftq progress_bmc  same                       abc bmc3           bounded, 15 cycles
+ftq final_bmc     same                       abc bmc3           bounded, 18 cycles
+bpu prove         ``flu_bpu``, tables cut    abc pdr            unbounded
+align kept_bmc    ``flu_predecode`` and      smtbmc, bitwuzla   bounded, 9 cycles
+                  ``flu_aligner``, final
+                  entries kept
+================  =========================  =================  ==========================
 
-The other tasks of the same files are not part of ``make formal``. They
-are listed in the following table.
+The five FTQ runs check disjoint sets of the FTQ properties (section 3.2)
+under the same assumptions. The other tasks of the same files are not part
+of ``make formal``. They are listed in the following table.
 
-===================  ===============================================================
-task                 purpose
-===================  ===============================================================
-``ftq.sby bmc``      bounded run of the FTQ properties, depth 24
-``bpu.sby cover``    reachability of the predictor covers, depth 8
-``align.sby bmc``    the aligner cut without FinalKept_M, depth 10. It shows the
-                     case of section 5.4 and is expected to fail.
-``align.sby prove``  unbounded forms of the two aligner runs
+==========================  ===============================================================
+task                        purpose
+==========================  ===============================================================
+``ftq.sby order``,          unbounded forms of the five FTQ runs (abc pdr)
+``restart``, ``pc``,
+``progress``, ``final``
+``ftq.sby all_bmc``         bounded run of all FTQ properties together, depth 16
+``ftq.sby cover``           reachability of the FTQ covers, depth 20
+``bpu.sby cover``           reachability of the predictor covers, depth 8
+``align.sby bmc``           the aligner cut without FinalKept_M, depth 10. It shows the
+                            case of section 5.4 and is expected to fail.
+``align.sby prove``         unbounded forms of the two aligner runs
 ``kept_prove``
-===================  ===============================================================
+==========================  ===============================================================
 
-``make formal-sim`` runs the concurrent forms in the simulator (section 7).
+An unbounded FTQ run is started with, for example, ``make formal-proofs
+FORMAL_RUNS="ftq:order"``.
 
 3 FTQ
 =====
@@ -86,22 +102,27 @@ task                 purpose
 3.1 Cut and assumptions
 -----------------------
 
-The proof takes ``flu_ftq`` whole. The properties are bound into the queue
-and read ``head_q``, ``retire_q`` and ``tail_q``. The inputs follow the
-assumptions in the following table. All other inputs are free, including the
-prediction fields of the predictor updates, decode transfer reports,
-sequencer checkpoints, read pointers and every ready.
+The proof takes ``flu_ftq`` whole, with the path choice and the FTQ side of
+the loop buffer. The properties are bound into the queue and read
+``head_q``, ``retire_q`` and ``tail_q``. The uop cache is assumed disabled
+(``cfg_i.uop_cache_off``, ``flu_formal_uc_off.sv``), so the path choice
+stays on the legacy path and the uop-cache ports are free but unused. The
+loop buffer is not disabled. The inputs follow the assumptions in the
+following table. All other inputs are free, including the prediction fields
+of the predictor updates, decode transfer reports, sequencer checkpoints,
+read pointers, the stream fields that the loop buffer compares, and every
+ready.
 
 =========================  ==================================================================
 assumption                 rule
 =========================  ==================================================================
 StartFirst_M               no retire or resolution before the first trap-and-redirect
-RetireSent_M               a retire names an entry that is allocated, sent to fetch and not
+RetireSent_M               a retire names an entry that is allocated, delivered and not
                            retired
-ResolveSent_M              a mispredict resolution names an entry that is allocated, sent to
-                           fetch and not retired, counting a retire in its cycle
-DecodeRedirectSent_M       the same for a decode redirect, except in the cycle of a whole
-                           flush, where it is free
+ResolveSent_M              a mispredict resolution names an entry that is allocated,
+                           delivered and not retired, counting a retire in its cycle
+DecodeRedirectSent_M       the same for a decode redirect, except in a cycle in which the
+                           queue ignores decode, where it is free
 OverrideOwnEntry_M         a BP1 or BP2 override names an entry allocated since the last whole
                            flush, not retired, counting a retire in its cycle
 AllocContiguous_M          allocation valid bits are contiguous from bit 0
@@ -110,7 +131,45 @@ Bp1OwnGroup_M              a BP1 update overrides an entry of the group allocate
 Bp2OwnGroup_M              BP2 port k names entry k of the group allocated two cycles before,
                            which no restart and no BP2 override has dropped since, and never
                            comes in a restart cycle
+LoopLockIdle_M             a lock comes only while no replay is active, and never in a cycle
+                           of a whole flush or of ``flush_all_o``
+LoopLockDelivered_M        the entry before the lock entry, which closes the body, has been
+                           delivered since the last whole flush and is not retired, counting
+                           a retire in the lock cycle
+LoopActive_M               outside a whole-flush cycle, ``lb_active_i`` is high exactly from
+                           the lock cycle to the exit cycle
+LoopTakePresented_M        the loop buffer takes only presented entries whose ``final_end``
+                           is 1
+LoopExitAtBase_M           an exit comes during a replay, after a cycle of the replay in
+                           which ``lb_flushed_o`` was high, with no take in its cycle and no
+                           carry-out, and names the next entry owed
+UcTakePresented_M          the uop cache takes only presented requests
+UcFailDelivered_M          a failure outside a replay names an entry that was delivered and
+                           not retired
+TrimAfterHead_M            on both paths after a restart, the trim stage reports only after
+                           the uop cache has taken the head request
 =========================  ==================================================================
+
+The queue ignores decode in the cycle of a whole flush or a legacy-path
+flush, and from a loop-buffer lock to the cycle after its exit. A decode
+redirect then comes only from an item that is dropped.
+
+The loop-buffer rules are those of the FTQ contract in the uop queue
+chapter (sections 3.2, 4, 5 and 7). The uop queue locks one cycle after the
+group with the closing branch has transferred to rename, and its lock and
+exit pulses are gated by ``flush_all_o``. It replays the entries that
+follow the closing entry and takes only valid, final stream entries
+(TakeFinal_A). Its exit record names the first entry not replayed, never
+has a carry-out (ExitNotCarried_A) and is sent only after ``path_idle_i``,
+which includes ``lb_flushed_o``, has been high at least three cycles after
+the lock. Every loop-buffer and uop-cache assumption is checked as an assertion
+against the real uop queue, uop cache and trim stage in every top-level
+test (section 7).
+
+LoopLockIdle_M is stronger than the uop queue in one case. The lock pulse
+is gated by ``flush_all_o`` only, so a lock could come in the cycle in which
+the whole flush of a decode restart shows. No top-level test has reached
+that case, and the proof does not cover it.
 
 The group model of Bp1OwnGroup_M and Bp2OwnGroup_M is the one of the
 predictor properties of section 4, kept from the same ports.
@@ -118,80 +177,131 @@ predictor properties of section 4, kept from the same ports.
 3.2 Properties
 --------------
 
-The reference model counts the allocation pointer, the fetch pointer and the
-retire pointer from the transfers at the ports. A whole flush restarts it at
-``bp_restart_o.next_ftq`` and a partial flush cuts it at
+The reference model counts the allocation pointer, the delivery pointer and
+the retire pointer from the transfers at the ports. The delivery pointer
+names the next entry that a path owes. A fetch request taken outside a
+replay, a uop-cache request taken on the uop-cache path and an entry taken
+by the loop buffer each move it on by one. A whole flush restarts the model
+at ``bp_restart_o.next_ftq`` and a partial flush cuts it at
 ``fetch_flush_o.from``, both applied before the transfers of the cycle in
-which the flush output shows. The properties are listed in the following
-table.
+which the flush output shows. A loop-buffer lock moves the delivery pointer
+back to the lock entry, because the uops of the entries from there on are
+dropped and replayed. A uop-cache failure moves it back to the failing
+entry, from which the legacy path delivers again. After a restart that both
+paths serve, the restart entry counts as delivered when the trim stage
+keeps the uop cache, with the entry after it for a target in the last
+parcel, and a restart request not yet taken is then no longer owed. When
+the trim stage splits the entry, the legacy path delivers again from it,
+and its first request may start inside the entry. A carried request, which
+fetches the last parcel of the entry before the next entry owed for an
+instruction that the uop cache leaves open, delivers no entry. A
+uop-cache failure during a replay names a dropped entry and is ignored. The properties are listed in the following table.
 
 =========================  =====================================================================
 property                   rule
 =========================  =====================================================================
-FetchInOrder_P             every fetch request taken names the model's next entry
+FetchInOrder_P             every fetch request taken outside a replay, other than a carried
+                           request, names the next entry owed
+FetchCarriedBefore_P       a carried request taken outside a replay names the entry before the
+                           next entry owed
+FetchStopsInReplay_P       from a lock to its exit, the only request taken is the one held in
+                           the fetch request register at the lock
 FetchRestartOnce_P         a request taken is a restart request exactly when a whole flush has
                            asked for one that has not yet been taken
 FetchRestartPc_P           the restart request carries the restart PC
-FetchAllocated_P           an ordinary request names an allocated entry
-FetchPc_P                  an ordinary request carries the PC that allocation gave its entry
+FetchAllocated_P           an ordinary request outside a replay names an allocated entry
+FetchPc_P                  an ordinary request outside a replay carries the PC that allocation
+                           gave its entry, or its window after a split
+UcInOrder_P                uop-cache requests taken on the uop-cache path name the next entries
+                           owed, all allocated
+UcHeadIsRestart_P          on both paths after a restart, the uop cache takes requests only for
+                           the restart entry and, for a target in the last parcel, the entry
+                           after it
+LoopInOrder_P              the loop buffer takes entries only during a replay, from the next
+                           entry owed, all allocated
 AllocAtTail_P              ``bp_alloc_ftq_o`` is the model's tail while allocation is ready
 RetireBehindTail_P         head <= retire <= tail and tail - head <= depth
 TailMatchesModel_P         the queue tail equals the model's
 RetireMatchesModel_P       the retire pointer equals the model's
 RestartNextCycle_P         a trap-and-redirect, a mispredict resolution or a decode redirect
-                           outside a whole-flush cycle shows the restart request and
+                           that the queue does not ignore shows the restart request and
                            ``bp_restart_valid_o`` in the next cycle
-FetchWithinBound_P         with an allocated entry or a restart waiting and fetch ready, a
-                           request is taken within 2 cycles
+FetchWithinBound_P         with a restart waiting, or with an entry waiting that has had no
+                           uop-cache hit mark since its allocation while the legacy path has
+                           delivered alone for two cycles, and fetch ready, a request is
+                           taken within 2 cycles
 PartialFlushKeepsFinal_P   a partial flush drops no entry that an ``align_info`` port has
                            returned with ``final_end`` = 1 since the entry was allocated,
                            counting the reads of the flush cycle
 =========================  =====================================================================
 
-FetchInOrder_P, FetchAllocated_P and AllocAtTail_P together state that
-entries leave to fetch in allocation order with none lost or duplicated
-between flushes. PartialFlushKeepsFinal_P reads only ports. The read
+FetchInOrder_P, UcInOrder_P, LoopInOrder_P, FetchAllocated_P and
+AllocAtTail_P together state that entries are delivered in allocation
+order, by whichever path, with none lost or duplicated between flushes.
+FetchWithinBound_P leaves out the cycles in which the loop buffer or a
+switch to the uop cache holds legacy fetch, because the queue holds it for
+as long as they need. PartialFlushKeepsFinal_P reads only ports. The read
 pointers are free, so it covers every entry that the aligner could read.
+UcInOrder_P and UcHeadIsRestart_P hold vacuously in the proof, which keeps
+the uop cache off. They are checked in simulation only.
+
+The runs check the properties in the following sets.
+
+==============  ==============================================================================
+run             properties
+==============  ==============================================================================
+order           FetchInOrder_P, FetchCarriedBefore_P, FetchStopsInReplay_P,
+                FetchAllocated_P, UcInOrder_P,
+                UcHeadIsRestart_P, LoopInOrder_P, AllocAtTail_P, RetireBehindTail_P,
+                TailMatchesModel_P, RetireMatchesModel_P
+restart         FetchRestartOnce_P, RestartNextCycle_P
+pc              FetchRestartPc_P, FetchPc_P
+progress        FetchWithinBound_P
+final           PartialFlushKeepsFinal_P
+==============  ==============================================================================
 
 3.3 Results
 -----------
 
-The results of the last run that passed, on the queue without the path
-choice and the loop-buffer side, are given in the following table.
+The results of the last ``make formal`` run are given in the following
+table, with the progress run repeated alone after the last change of
+FetchWithinBound_P. A bounded run of depth n checks steps 0 to n - 1 from reset. The
+cover task ``ftq.sby cover`` reaches a loop-buffer exit (LoopExit_R) at
+step 9, so every bounded FTQ run of ``make formal`` includes replays that
+lock, take entries and exit.
 
-========================  ===============================================
-property                  result
-========================  ===============================================
-AllocAtTail_P             proved unbounded
-FetchAllocated_P          proved unbounded
-FetchInOrder_P            proved unbounded
-FetchPc_P                 proved unbounded
-FetchRestartOnce_P        proved unbounded
-FetchRestartPc_P          proved unbounded
-FetchWithinBound_P        proved unbounded
-PartialFlushKeepsFinal_P  proved unbounded
-RestartNextCycle_P        proved unbounded
-RetireBehindTail_P        proved unbounded
-RetireMatchesModel_P      proved unbounded
-TailMatchesModel_P        proved unbounded
-========================  ===============================================
+================  ==========  ===============================  ==========
+run               depth       result                           wall time
+================  ==========  ===============================  ==========
+ftq order_bmc     14          no failure in steps 0 to 13      114 s
+ftq restart_bmc   15          no failure in steps 0 to 14      57 s
+ftq pc_bmc        12          no failure in steps 0 to 11      76 s
+ftq progress_bmc  15          no failure in steps 0 to 14      56 s
+ftq final_bmc     18          no failure in steps 0 to 17      59 s
+================  ==========  ===============================  ==========
 
-The twelve properties were proved on the queue before the path choice
-(``flu_ftq_path``) and the loop-buffer side (``flu_ftq_loop``) were added,
-in 2,452 s of wall time in a ``make formal`` run. On the queue with both,
-and the loop-buffer inputs free, the last run fails FetchInOrder_P and
-FetchAllocated_P at step 7. With the loop-buffer inputs held idle, a
-bounded run of all twelve properties finds no failure in steps 0 to 9, so
-the failure comes from loop-buffer activity. The trace has not been
-analysed further. The proof needs a rule for the loop-buffer inputs, as it
-has one for the uop cache, and until then ``make formal`` fails on the
-current queue. With the path choice in the queue, the proof reads it and assumes the
-uop cache disabled (``flu_formal_uc_off.sv``), so every entry takes the
-legacy path that the properties describe. The eleven properties other than
-PartialFlushKeepsFinal_P passed in that form in 973 s. The path choice
-itself is checked by its unit test, not by a proof. A bounded run of all
-twelve properties on the earlier queue (``ftq.sby bmc``) found no failure
-in steps 0 to 13 before it was stopped.
+The unbounded order run (``ftq.sby order``) proved all ten properties of
+its set on the queue before its latest change, in 560 s alone and in 625 s
+within ``make formal``. It states that entries are delivered in allocation
+order, with none lost or duplicated, through the legacy path and the loop
+buffer. UcInOrder_P and UcHeadIsRestart_P hold in it vacuously. On the
+current queue the same run was stopped after 11 minutes at frame 19 of abc
+pdr with seven of the ten properties proved, so ``make formal`` runs the
+bounded form. The other unbounded runs did not finish within the time of a
+landing run. On the queue before its latest change ``ftq.sby final`` was
+stopped after 16 minutes with its property undecided, and ``restart``
+(then with the properties of ``pc``) and ``progress`` were stopped after 5
+to 12 minutes with none proved. The wall times are those of a machine
+shared with other jobs and vary from run to run.
+
+Earlier forms of the twelve properties were proved unbounded on the queue
+before the path choice and the loop-buffer side were added, in 2,452 s, and
+eleven of them on the queue with the path choice and the uop cache off, in
+973 s. With the loop-buffer inputs free, FetchInOrder_P and
+FetchAllocated_P failed at step 7, because the loop buffer delivers
+entries that the fetch pointer then skips. The loop-buffer assumptions of
+section 3.1 and the delivery pointer of section 3.2 were added for that
+case.
 
 4 Predictor
 ===========
@@ -245,7 +355,7 @@ Bp1OwnGroup_P       proved unbounded
 Bp2OwnGroup_P       proved unbounded
 ==================  ===============================================
 
-The proof took 59 s in the last run. The cover task reaches
+The proof took 47 s in the last ``make formal`` run. The cover task reaches
 a BP2 update at step 4. A BP1 override needs the 512-cycle table sweep
 first, which the cover task does not reach, so the overrides are shown
 reachable by simulation only (section 7).
@@ -330,8 +440,8 @@ SlotsContiguous_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 SlotWithinBound_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 ==================  ===============================  ===============================
 
-The kept run checked steps 0 to 8 in 218 s in the last run, and
-``make formal`` runs it to that depth of 9 cycles. The same task run alone
+The kept run checked steps 0 to 8 in 263 s in the last ``make formal``
+run, which runs it to that depth of 9 cycles. The same task run alone
 to a depth of 10 cycles found no failure in steps 0 to 9 in 1,218 s. The
 free run found its failure in 145 s.
 
@@ -385,7 +495,7 @@ table.
 =======================  ==========================================  ===============================
 assumption               discharged by                               status
 =======================  ==========================================  ===============================
-FinalKept_M (aligner)    PartialFlushKeepsFinal_P (FTQ)              proved unbounded
+FinalKept_M (aligner)    PartialFlushKeepsFinal_P (FTQ)              bounded, 18 cycles
 Bp1OwnGroup_M (FTQ)      Bp1OwnGroup_P (predictor, tables cut)       proved unbounded
 Bp2OwnGroup_M (FTQ)      Bp2OwnGroup_P (predictor, tables cut)       proved unbounded
 =======================  ==========================================  ===============================
@@ -413,24 +523,31 @@ of a surviving entry in the cycle of a partial flush.
 ============
 
 ``make formal-sim`` runs the concurrent forms of the properties in the
-simulator. The predictor properties are bound into the predictor unit test
-on its eight seeds, and the FTQ and predictor properties are bound into
-every top-level test (``dv/formal/top_sim.f``). There every FTQ assumption
-is checked as an assertion against the real predictor, decode and back-end
-model. A run fails on any property or assumption report. A top-level test
-of the known failures may fail its own measurement, but not a property.
+simulator, two simulations at a time (``FORMAL_SIM_JOBS``). The predictor
+properties are bound into the predictor unit test on its eight seeds, and
+the FTQ and predictor properties are bound into every top-level test
+(``dv/formal/top_sim.f``), with the uop cache and the loop buffer as each
+test configures them. There every FTQ assumption is checked as an
+assertion against the real predictor, decode, uop cache, uop queue and
+back-end model. A run fails on any property or assumption report. A
+top-level test of the known failures may fail its own measurement, but not
+a property.
 
-On the design before the uop cache and the loop buffer were connected, no
-property or assumption failed in the eight predictor runs or the 40
-top-level tests. With both connected, the last run of the 76 top-level
-tests reports no failure of PartialFlushKeepsFinal_P or of the predictor
-properties, but FetchInOrder_P, FetchPc_P, FetchAllocated_P,
-FetchWithinBound_P and the back-end assumptions RetireSent_M,
-ResolveSent_M and DecodeRedirectSent_M fail in 69 of them. Those properties
-describe the legacy path, as the proof does with the uop cache off, and
-their reference model does not follow entries that the uop cache or the
-loop buffer deliver. ``make formal-sim`` therefore fails until the model
-follows those paths or the runs hold both off.
+In the last ``make formal-sim`` run no property or assumption failed in
+the eight predictor runs or in the 95 top-level tests, which took 222 s of
+wall time. The known failures uc_carried_patch and uc_vtype_return failed
+their own checks only, and every other test passed. In the ``make formal``
+run before it, FetchWithinBound_P failed in uc_vtype_exit, where a switch
+to the uop cache held legacy fetch at an entry whose hit mark a later
+lookup had cleared. The property now leaves out every entry that had a hit
+mark since its allocation.
+
+Earlier forms of the FTQ properties described the legacy path only, and
+with the uop cache and the loop buffer connected they failed in 69 of the
+76 tests. The delivery pointer of section 3.2 follows all three paths.
+With LoopInOrder_P and UcInOrder_P inverted in a copy of the properties,
+hot_loop_lb and hot_loop report failures, so both properties are exercised
+by the tests that use the loop buffer and the uop cache.
 
 The FTQ unit test with the properties bound (``dv/formal/ftq_sim.f``) is
 not part of the target. Its models drive inputs outside the assumptions on
@@ -443,14 +560,34 @@ reference pointers lose track.
 
 The three properties of the specification are covered as follows.
 
-* Order of instruction PCs is proved for the FTQ to fetch and checked to a
-  bound at the aligner output. The decode stage and fusion are not in a cut
-  yet, so fused pairs are not counted.
+* Order of instruction PCs is checked to a bound for the FTQ to fetch and
+  the loop buffer, with the uop cache off, and at the aligner output. It
+  was proved unbounded for the FTQ on the queue before its latest change. In
+  simulation the same properties follow every delivery path, the uop cache
+  included. The decode stage and fusion are not in a cut yet, so fused
+  pairs are not counted.
 * No hit returning an entry filled before an accepted invalidation is not
-  proved. The uop cache is not in the RTL, and the I-cache at the formal
-  size truncates each 256-bit AXI beat to the 64-bit window in
+  proved. The uop cache is in no proof, and the I-cache at the formal size
+  truncates each 256-bit AXI beat to the 64-bit window in
   ``flu_icache_miss``, so a line fill does not hold the data it reads.
-* A redirect yields a restart fetch request in the next cycle (proved), and
-  a window that ends its entry yields a slot within 3 cycles (bounded). The
+* A redirect yields a restart fetch request in the next cycle, and a window
+  that ends its entry yields a slot within 3 cycles, both to a bound. The
   I-cache, and so the whole path from redirect to a uop or a fault, is not
   in a cut.
+
+The path choice with the uop cache on (a switch only at an entry boundary,
+and every entry delivered once by exactly one path, in order) is in no
+proof. It is checked by the path choice's unit test and, through
+UcInOrder_P, UcHeadIsRestart_P and the delivery pointer, in the top-level
+tests with the uop cache on. A bounded run of the order set with the uop
+cache on and its inputs free except for the rules of section 3.1 fails
+FetchInOrder_P at step 6 in the following case. After a restart that both
+paths serve, fetch is not ready until the trim stage keeps the uop cache.
+In the first cycle on the uop-cache path the restart request is still
+valid, while ``legacy_flush_o`` is high, and fetch takes it. The restart
+entry then goes to fetch after the uop cache has delivered it. Whether
+fetch can stay not ready for that long after a restart is not shown. With
+that case excluded, the run fails at step 7 because the rules do not yet
+give the loop buffer's lock a distance from a restart, so a proof with the
+uop cache on needs timing rules for the uop-cache and trim-stage inputs
+first.
