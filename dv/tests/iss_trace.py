@@ -30,6 +30,10 @@ CAUSES = {
     "trap_store_page_fault": 15,
 }
 
+MRET = 0x30200073
+SRET = 0x10200073
+MSTATUS_MPP = 0x1800
+
 FLAG_SATP = 1
 FLAG_VTYPE = 2
 FLAG_STORE = 4
@@ -64,7 +68,10 @@ def trace(log_path, sym_path, out_path):
     pending = None
     out = []
     done = False
-    last_priv = 3
+    # Privilege in force and mstatus, followed across traps and xrets,
+    # because a trap record has no privilege field in the log
+    priv_now = 3
+    mstatus = 0
     with open(log_path, errors="replace") as handle:
         lines = handle.readlines()
     i = 0
@@ -80,7 +87,9 @@ def trace(log_path, sym_path, out_path):
                 if pc != entry:
                     continue
                 started = True
-            last_priv = priv
+            if priv != priv_now:
+                sys.exit(f"privilege {priv} at {pc:x}, followed as {priv_now}")
+            mstatus_before = mstatus
             rs1 = regs[(encoding >> 15) & 31]
             rs2 = regs[(encoding >> 20) & 31]
             flags = satp = vtype = maddr = mdata = msize = wreg = 0
@@ -94,6 +103,8 @@ def trace(log_path, sym_path, out_path):
                             wreg = 0x40 + index
                 elif name.startswith("f") and not wreg:
                     wreg = 0x80 + int(name[1:])
+                elif name == "c768_mstatus":
+                    mstatus = int(first, 16)
                 elif name == "c384_satp":
                     flags |= FLAG_SATP
                     satp = int(first, 16)
@@ -105,6 +116,12 @@ def trace(log_path, sym_path, out_path):
                     maddr = int(first, 16)
                     mdata = int(second, 16)
                     msize = len(second) // 2
+            if encoding == MRET:
+                priv_now = (mstatus_before >> 11) & 3
+            elif encoding == SRET:
+                priv_now = (mstatus_before >> 8) & 1
+            else:
+                priv_now = priv
             out.append(record("C", pc, encoding, priv, flags, satp, vtype, rs1, rs2,
                               maddr, mdata, msize, wreg=wreg))
             if flags & FLAG_STORE and maddr == tohost:
@@ -129,7 +146,11 @@ def trace(log_path, sym_path, out_path):
             encoding = pending[1] if pending and pending[0] == epc else 0
             if cause in (1, 12):
                 encoding = 0
-            out.append(record("T", epc, encoding, last_priv, cause=cause, tval=tval))
+            out.append(record("T", epc, encoding, priv_now, cause=cause, tval=tval))
+            # Every trap is taken in M mode, with MPP set to the privilege
+            # it came from
+            mstatus = (mstatus & ~MSTATUS_MPP) | (priv_now << 11)
+            priv_now = 3
             continue
     if not done:
         sys.exit("log ends before the store to tohost")
