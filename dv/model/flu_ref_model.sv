@@ -38,6 +38,15 @@ package flu_ref_model_pkg;
   // Zero uop of a masked floating-point multiply-add
   localparam logic [OpWidth-1:0] OpVseqZero  = 10'h201;
 
+  // Privilege rules that make a SYSTEM encoding illegal
+  localparam int PrivRuleMret     = 0;
+  localparam int PrivRuleSret     = 1;
+  localparam int PrivRuleWfi      = 2;
+  localparam int PrivRuleSfence   = 3;
+  localparam int PrivRuleCsrLevel = 4;
+  localparam int PrivRuleReadOnly = 5;
+  localparam int PrivRules        = 6;
+
   typedef enum int {
     VG_PLAIN,
     VG_MACC,
@@ -71,6 +80,12 @@ package flu_ref_model_pkg;
 
     bit fusion_on     = 0;
     bit sp_tracker_on = 0;
+
+    // Static privilege checks at the privilege of the last trap-and-redirect
+    // transfer, and the rule that the last expand applied
+    bit          priv_checks_on = 0;
+    int unsigned priv           = 3;
+    int          priv_rule      = -1;
 
     // ------------------------------------------------------------------------
     // Operand helpers
@@ -794,6 +809,29 @@ package flu_ref_model_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
+    // Privilege rules
+    // ------------------------------------------------------------------------
+
+    // Static rule of the privileged architecture that makes a legal SYSTEM
+    // encoding illegal at a privilege (0 U, 1 S, 3 M), or -1. CSR address
+    // bits [9:8] give the lowest privilege that may access it, and bits
+    // [11:10] = 3 mark it read-only. csrrw and csrrwi always write, the
+    // set and clear forms only with a nonzero rs1 field or uimm.
+    static function int privilege_rule(logic [31:0] inst, int unsigned priv);
+      logic [11:0] csr;
+      if (inst == 32'h3020_0073) return (priv != 3) ? PrivRuleMret : -1;
+      if (inst == 32'h1020_0073) return (priv == 0) ? PrivRuleSret : -1;
+      if (inst == 32'h1050_0073) return (priv == 0) ? PrivRuleWfi : -1;
+      if (inst[6:0] != 7'h73) return -1;
+      if (inst[14:12] == 3'b000 && inst[31:25] == 7'b0001001) return (priv == 0) ? PrivRuleSfence : -1;
+      if (inst[14:12] == 3'b000 || inst[14:12] == 3'b100) return -1;
+      csr = inst[31:20];
+      if (priv < int'(csr[9:8])) return PrivRuleCsrLevel;
+      if (csr[11:10] == 2'b11 && (inst[13:12] == 2'b01 || inst[19:15] != 5'd0)) return PrivRuleReadOnly;
+      return -1;
+    endfunction
+
+    // ------------------------------------------------------------------------
     // Decoder output of one instruction (one uop, before the sequencer)
     // ------------------------------------------------------------------------
 
@@ -1423,6 +1461,14 @@ package flu_ref_model_pkg;
       uop_t u;
       uops.delete();
       u = decode(encoding, pc);
+
+      // Privilege faults
+      priv_rule = -1;
+      if (priv_checks_on && u.cls == CLS_SYSTEM && u.len32) priv_rule = privilege_rule(encoding, priv);
+      if (priv_rule >= 0) begin
+        uops.push_back(fault_uop(encoding, pc, 1'b1));
+        return;
+      end
 
       // Sequencer ROM
       if (u.cls == CLS_SYSTEM && u.op != OP_FENCE) begin
