@@ -122,6 +122,16 @@ follows the tracker off from there. The L2
 model can hold back the bursts of one line, or only their last beats,
 until the test releases them.
 
+A test can let due resolutions pass vtype returns that are not yet due, as
+an out-of-order back end does, and hold the returns of the vsetvl at chosen
+PCs for a swept number of further cycles. With the tag-life check on, the
+back end keeps the tag of every uop taken at rename with an unknown vtype
+and its FTQ entry until a retire reaches that entry or a trap-and-redirect
+is sent, and a vsetvl must not carry a tag that is kept (doc/sequencer.rst,
+section 3.3). When the first instruction after a trap-and-redirect straddles into its
+entry, the next redirect also retires the entry before it, which holds
+the first half.
+
 2.2 Memory and page tables
 --------------------------
 
@@ -277,10 +287,39 @@ axistraddle   three passes of a jump to a 32-bit instruction at 0x3FFF_FFFE
               and of straight code up to a 32-bit instruction at
               0x4000_0FFE, both outside the reference simulator's memory
               in one half
+priv          twelve passes over a routine of CSR accesses (levels U, S, H
+              and M, read-only addresses written and read), sfence.vma, wfi
+              and mret, called in M, S and U mode, sret in U mode, and a
+              handler that skips every trapped instruction
+lbmany        1,500 iterations of a loop of 59 uops in 20 entries, each of
+              two additions and a taken jump, two entries to a window
+ucvloop       300 passes of a strip-mined vector loop at e32 over two
+              windows, then 300 of a widening loop that sets e16 m1 and
+              e32 m2 in every strip
+uccref        6,000 iterations of a loop of three whole windows, entered cold
+ucalt         8,000 iterations of a loop whose branch at parcel 6 of its first
+              window is taken in every second pass
+ucvtag        96 passes of a vsetvl to LMUL 2 or 4, a call of a window with a
+              random branch and a vector add, and eight younger vsetvl to
+              LMUL 1, each followed by a vector add
+ucfitgt       40 patches of the first instruction of a window called six
+              times a pass, each followed by fence.i in the last word of the
+              window before it
+ucsftgt       Sv39 in S mode, 40 passes that call a page three times, point
+              its leaf at the other of two code pages and run sfence.vma in
+              the last word of the page below, which falls through into it
+strloop       Sv39 in S mode, 16 passes of six iterations over a window whose
+              last instruction straddles, then of straight code up to a fetch
+              page fault on a 32-bit instruction in the last parcel of the
+              only mapped page
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
-traps, which fusesp raises on the second instruction of a fused pair.
+traps, which fusesp raises on the second instruction of a fused pair. The
+log gives no privilege for a trap, so the script follows the privilege
+across traps (into M mode, with MPP set to the privilege left) and xrets
+(MPP or SPP of the last logged mstatus), and stops when a committed
+instruction runs at another privilege than the one followed.
 
 4 Reference model
 =================
@@ -308,6 +347,20 @@ makes the following choices.
   that would overflow the delta is absorbed after its sync uop.
 * The ``OP_DRAIN`` uop of a ROM sequence has ``imm`` = 0 and the
   ``OP_FENCE`` uop ``imm`` = 0x0FF.
+
+With ``priv_checks_on`` set, the model applies the static rules of the
+privileged architecture at the privilege of the last trap-and-redirect
+transfer, and an encoding that they forbid becomes the illegal-instruction
+fault uop with the encoding in ``imm``. The rules are that CSR address bits
+[9:8] give the lowest privilege that may access the CSR, that a CSR with
+bits [11:10] = 3 is read-only and is written by csrrw and csrrwi always and
+by the other forms when rs1 or uimm is not zero, that mret needs M mode, and
+that sret, sfence.vma and wfi need S or M mode. The back end then requires
+an illegal-instruction trap in the log with the encoding in tval, and the
+log's privilege must equal the port's for every instruction. Checks that
+need machine state (TVM, TSR, TW, counter enables, debug CSRs) stay with
+the back end. doc/interface.rst, section 4.12, does not yet state these
+rules, so only the priv_checks tests set the switch.
 
 With the stack tracker on, the ``sp_delta`` of every uop must equal the
 model's delta after its instruction. A fused uop is tracked as one uop with
@@ -559,6 +612,46 @@ inval_last_beat               smc           the patched line invalidated and req
                                             invalidated from the same edge; the
                                             invalidation in the cycle of the beat in half
                                             of the 32 patches; new code after each
+priv_checks, priv_checks_uc   priv          every privileged instruction and CSR access     each rule at every privilege
+                                            that the static rules forbid at the privilege   that can break it, in each of
+                                            of the last trap-and-redirect transfer is an    12 passes
+                                            illegal-instruction fault uop with the
+                                            encoding, the legal forms come from the ROM;
+                                            the log's privilege equals the port's; uop
+                                            cache off, and on in the _uc form
+lb_many_entries               lbmany        90 % of the uops of passes 200 to 1,400         lock of a body of 20 entries
+                                            replayed by the loop buffer; slots filled per
+                                            cycle printed
+uc_vector_loop                ucvloop       95 % of the warm deliveries of each loop's      vector windows after vsetvli of
+                                            head and second window from the uop cache,      one and of two vtypes per strip
+                                            after 20 passes
+uc_cold_refill                uccref        as hot_loop; the first loop head from the uop   cold loop of three windows
+                                            cache within 20 passes, every head from pass    (DR-17)
+                                            100
+uc_alt_end                    ucalt         as hot_loop                                     first window with a short and a
+                                                                                            long end in turn (DR-17, DR-18)
+uc_vtype_tag_life             ucvtag        every crack and vstate against the model; the   uop-cache delivery before the
+                                            held returns and returns passed by younger      return of a held vsetvl
+                                            ones; no vsetvl takes a tag that an unretired
+                                            uop carries unknown; 10 window heads from the
+                                            uop cache with an unknown vtype
+uc_fence_i_target             ucfitgt       new code at the target of every fence.i; the    fence.i redirect to a cached,
+                                            window from the uop cache on the call before    patched window (DR-19)
+                                            the fence.i in 20 passes
+uc_sfence_target              ucsftgt       the new page's code at the target of every      sfence.vma redirect to a
+                                            sfence.vma; the window from the uop cache on    cached, remapped page (DR-19)
+                                            the call before the flush in 20 passes
+uc_inval_sweep                ucchk         as uc_check_inval with the invalidation swept   invalidation in cycles 0 to 2
+                                            from 3 cycles before to 2 cycles after the      of the lookup pipeline (DR-19)
+                                            refetch transfer, four times at each offset
+straddle_loop                 strloop       96 window straddles and 16 fetch page faults    straddle and page-straddle
+                                            with tval on the second page; the straddling    fault from the uop cache and
+                                            window from the uop cache 48 times; also run    from decode
+                                            as straddle_loop_no_uc, with no uop from the
+                                            uop cache
+<test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
+                                            fence_i_fill, asid_switch, ras_repair) with     off
+                                            the uop cache off; no uop from the uop cache
 ============================  ============  ==============================================  ===============================
 
 The patch tests take expected code from the trace, in which Spike runs

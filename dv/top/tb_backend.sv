@@ -36,6 +36,7 @@ module tb_backend
     resolve_t        payload;
     longint unsigned not_before;
     bit              mispredict;
+    bit              slow;
   endclass
 
   class tb_retire_item;
@@ -82,6 +83,7 @@ module tb_backend
   bit              retired_valid;
   ftq_ptr_t        retired_ftq;
   satp_t           current_satp;
+  int unsigned     port_priv;
   vstate_t         model_vstate;
   logic [63:0]     vtype_csr;
   sp_delta_t       retired_sp_delta;
@@ -166,6 +168,34 @@ module tb_backend
   longint unsigned mark_count[$];
   longint unsigned mark_slots[$];
   bit              mark_pred_taken[$];
+  bit              mark_unknown[$];
+
+  // Privilege faults checked, by privilege and rule, and ROM sequences of
+  // SYSTEM encodings checked, by privilege
+  longint unsigned priv_faults [4][PrivRules];
+  longint unsigned priv_rom [4];
+
+  // With returns_any_order set, a vtype return that is not yet due lets
+  // later due resolutions pass it, as an out-of-order back end does. The
+  // return of a vsetvl at a PC in slow_vtype_pc is delayed by a further
+  // slow_vtype_base to slow_vtype_base + slow_vtype_span cycles, swept by
+  // slow_vtype_step over the occurrences.
+  bit              returns_any_order;
+  int              resolve_driven;
+  longint unsigned slow_vtype_pc[$];
+  int unsigned     slow_vtype_base;
+  int unsigned     slow_vtype_span;
+  int unsigned     slow_vtype_step;
+  int unsigned     slow_vtype_count;
+  longint unsigned slow_vtype_sent[$];
+
+  // With check_tag_life set, a vsetvl must not take a tag that a uop taken
+  // at rename carries unknown while that uop's entry has not retired
+  bit              check_tag_life;
+  vset_tag_t       live_tag[$];
+  ftq_ptr_t        live_tag_ftq[$];
+  longint unsigned live_tag_pc[$];
+  int unsigned     tag_life_checks;
 
   // Rename ready held low by the test, whatever the random share
   bit              ready_hold;
@@ -179,6 +209,10 @@ module tb_backend
     resolve_queue.delete();
     retire_queue.delete();
     retire_span = 0;
+    resolve_driven = 0;
+    live_tag.delete();
+    live_tag_ftq.delete();
+    live_tag_pc.delete();
     redirect_queue.delete();
     current_uops.delete();
     sync_pending      = 0;
@@ -196,6 +230,7 @@ module tb_backend
     vtype_csr         = '0;
     retired_sp_delta  = '0;
     current_satp      = '0;
+    port_priv         = 3;
   endfunction
 
   initial begin
@@ -244,8 +279,17 @@ module tb_backend
     forced_page_faults  = 0;
     forced_access_faults = 0;
     retire_span         = 0;
+    returns_any_order   = 0;
+    slow_vtype_base     = 0;
+    slow_vtype_span     = 0;
+    slow_vtype_step     = 0;
+    slow_vtype_count    = 0;
+    check_tag_life      = 0;
+    tag_life_checks     = 0;
     foreach (hold_kinds[i]) hold_kinds[i] = 0;
     foreach (fused_kinds[i]) fused_kinds[i] = 0;
+    foreach (priv_faults[i, j]) priv_faults[i][j] = 0;
+    foreach (priv_rom[i]) priv_rom[i] = 0;
     reset_state();
   end
 
@@ -360,6 +404,7 @@ module tb_backend
     redirect.ftq               = at.ftq;
     redirect.offset            = at.uop.offset;
     redirect.priv              = priv_e'(priv[1:0]);
+    port_priv                  = priv;
     redirect.satp              = current_satp;
     redirect.vstate            = '0;
     redirect.vstate.vtype      = model_vstate.vtype;
@@ -374,6 +419,9 @@ module tb_backend
       redirect.sfence_asid       = record.rs2_value[AsidWidth-1:0];
     end
     if (at_valid) retire_before(at.ftq);
+    live_tag.delete();
+    live_tag_ftq.delete();
+    live_tag_pc.delete();
     redirect_queue.push_back(redirect);
     redirect_target = target;
     entry_valid = 0;
@@ -417,7 +465,54 @@ module tb_backend
     item.payload.vstate.vtype = model.vtype_from_csr(vtype_value);
     item.mispredict           = 0;
     item.not_before           = cycle + config_h.pick(config_h.vtype_delay_min, config_h.vtype_delay_max);
+    foreach (slow_vtype_pc[i]) begin
+      if (slow_vtype_pc[i] == at.pc) begin
+        item.slow        = 1;
+        item.not_before += slow_vtype_base + (slow_vtype_span == 0 ? 0 :
+                                              (slow_vtype_count * slow_vtype_step) % (slow_vtype_span + 1));
+        slow_vtype_count++;
+      end
+    end
     resolve_queue.push_back(item);
+  endfunction
+
+  // Tags carried unknown by uops taken at rename, by entry. A trap-and-
+  // redirect comes after every older entry has retired, and a retire
+  // transfer retires its entry and every older one.
+  function automatic void track_tags(tb_record record, rename_uop_t uops[$]);
+    foreach (uops[i]) begin
+      if (uops[i].uop.cls == CLS_VSET && uops[i].vstate.unknown) begin
+        tag_life_checks++;
+        foreach (live_tag[k]) begin
+          if (live_tag[k] == uops[i].vstate.tag) begin
+            fail($sformatf("pc %h: vsetvl in entry %0d:%0d takes tag %0d, which the uop at pc %h of unretired entry %0d:%0d carries unknown",
+                           record.pc, uops[i].ftq.wrap, uops[i].ftq.idx, uops[i].vstate.tag, live_tag_pc[k],
+                           live_tag_ftq[k].wrap, live_tag_ftq[k].idx));
+            break;
+          end
+        end
+      end
+      if (uops[i].vstate.unknown) begin
+        bit known;
+        known = 0;
+        foreach (live_tag[k]) if (live_tag[k] == uops[i].vstate.tag && live_tag_ftq[k] == uops[i].ftq) known = 1;
+        if (!known) begin
+          live_tag.push_back(uops[i].vstate.tag);
+          live_tag_ftq.push_back(uops[i].ftq);
+          live_tag_pc.push_back(uops[i].pc);
+        end
+      end
+    end
+  endfunction
+
+  function automatic void retire_tags(ftq_ptr_t ftq);
+    for (int k = live_tag.size() - 1; k >= 0; k--) begin
+      if (live_tag_ftq[k] == ftq || ftq_older(live_tag_ftq[k], ftq)) begin
+        live_tag.delete(k);
+        live_tag_ftq.delete(k);
+        live_tag_pc.delete(k);
+      end
+    end
   endfunction
 
   function automatic void push_retire(ftq_ptr_t ftq, int unsigned delay);
@@ -431,11 +526,13 @@ module tb_backend
   endfunction
 
   // The first entry seen after a trap-and-redirect is the oldest live one,
-  // because the redirect frees every entry
-  function automatic void entry_seen(ftq_ptr_t ftq);
+  // because the redirect frees every entry. When its first instruction
+  // straddles into it (offset -1), the entry before it holds the first half
+  // and is the oldest.
+  function automatic void entry_seen(ftq_ptr_t ftq, offset_t offset);
     if (!base_valid) begin
       base_valid = 1;
-      base_ftq   = ftq;
+      base_ftq   = (offset == offset_t'(-1)) ? ftq_ptr_t'({ftq.wrap, ftq.idx} - 1'b1) : ftq;
     end
     if (entry_valid && ftq != entry_ftq) begin
       push_retire(entry_ftq, config_h.pick(config_h.retire_delay_min, config_h.retire_delay_max));
@@ -471,7 +568,9 @@ module tb_backend
     end else begin
       uop_t sync;
       bit   sync_expected;
+      model.priv = port_priv;
       model.expand(record.encoding, record.pc, model_vstate.vtype, expected);
+      if (model.priv_checks_on) check_privilege(record, expected);
       sync_expected = model.track_sp(expected, model_sp_delta, sync);
       if (sync_expected != sync_pending) begin
         fail($sformatf("pc %h: sync uop %s, the stack tracker model %s one", record.pc,
@@ -496,6 +595,25 @@ module tb_backend
     foreach (uops[i]) begin
       difference = flu_ref_model::compare(expected[i], uops[i].uop);
       if (difference != "") fail($sformatf("pc %h encoding %h uop %0d: %s", record.pc, record.encoding, i, difference));
+    end
+  endfunction
+
+  // The log's privilege must be the one of the last redirect, and a fault
+  // of the model's privilege rules must be an illegal-instruction trap in
+  // the log with the encoding in tval
+  function automatic void check_privilege(tb_record record, uop_t expected[$]);
+    if (record.priv != port_priv) begin
+      fail($sformatf("pc %h: the log runs at privilege %0d, the last redirect gave %0d", record.pc, record.priv,
+                     port_priv));
+    end
+    if (model.priv_rule >= 0) begin
+      priv_faults[port_priv][model.priv_rule]++;
+      if (!record.trap || record.cause != 2 || record.tval != record.encoding) begin
+        fail($sformatf("pc %h encoding %h: privilege rule %0d at privilege %0d, but the log has no illegal-instruction trap with the encoding",
+                       record.pc, record.encoding, model.priv_rule, port_priv));
+      end
+    end else if (expected.size() == 2 && expected[1].cls == CLS_SYSTEM) begin
+      priv_rom[port_priv]++;
     end
   endfunction
 
@@ -653,9 +771,10 @@ module tb_backend
       if (config_h.check_uops) compare_instruction(record, current_uops);
     end
     check_state(record, current_uops);
+    if (check_tag_life) track_tags(record, current_uops);
     retired_sp_delta = last.sp_delta;
 
-    entry_seen(last.ftq);
+    entry_seen(last.ftq, current_uops[0].uop.offset);
     instructions += consumed;
     for (int i = 0; i < int'(consumed); i++) begin
       following = trace_h.records[next_index+i];
@@ -683,6 +802,7 @@ module tb_backend
         mark_count.push_back(instructions);
         mark_slots.push_back(rename_slots_filled);
         mark_pred_taken.push_back(last.pred_taken);
+        mark_unknown.push_back(last.vstate.unknown);
       end
     end
 
@@ -868,7 +988,9 @@ module tb_backend
       end
       if (resolve_valid_o && resolve_ready_i) begin
         tb_resolve_item item;
-        item = resolve_queue.pop_front();
+        item = resolve_queue[resolve_driven];
+        resolve_queue.delete(resolve_driven);
+        if (item.slow) slow_vtype_sent.push_back(cycle);
         if (item.mispredict) begin
           resolutions_sent++;
           discard_end_cycle    = cycle + config_h.flush_shadow_cycles;
@@ -878,6 +1000,7 @@ module tb_backend
         end
       end
       if (retire_valid_o && retire_ready_i) begin
+        retire_tags(retire_ftq_o);
         repeat (retire_span) void'(retire_queue.pop_front());
         retires_sent++;
       end
@@ -950,11 +1073,24 @@ module tb_backend
       end else begin
         redirect_valid_o <= 1'b0;
       end
-      if (resolve_queue.size() > 0 && resolve_queue[0].not_before <= cycle) begin
-        resolve_valid_o <= 1'b1;
-        resolve_o       <= resolve_queue[0].payload;
-      end else begin
-        resolve_valid_o <= 1'b0;
+      // A held resolution stays. Otherwise the head goes when due, or with
+      // returns_any_order the first due item behind vtype returns not due.
+      if (!(resolve_valid_o && !resolve_ready_i)) begin
+        resolve_driven = -1;
+        foreach (resolve_queue[i]) begin
+          if (resolve_queue[i].not_before <= cycle) begin
+            resolve_driven = i;
+            break;
+          end
+          if (!returns_any_order || resolve_queue[i].payload.kind != RES_VTYPE) break;
+        end
+        if (resolve_driven >= 0) begin
+          resolve_valid_o <= 1'b1;
+          resolve_o       <= resolve_queue[resolve_driven].payload;
+        end else begin
+          resolve_driven  = 0;
+          resolve_valid_o <= 1'b0;
+        end
       end
       // A retire names the youngest of the due entries at the head of the
       // queue, so that entries due together retire in one transfer as a

@@ -484,6 +484,7 @@ module tb_top;
       value.uop_cache_off   = 1'b0;
       value.loop_buffer_off = 1'b1;
     end
+    if (no_uop_cache_variant) value.uop_cache_off = 1'b1;
     cfg.write(CFG_DISABLE, disable_word(value), ok);
     expect_true(ok, "configuration write accepted");
     cfg.write(CFG_FUSE_DISABLE, {{(CfgDataWidth-7){1'b0}}, value.fuse_pair_off}, ok);
@@ -2660,11 +2661,399 @@ module tb_top;
   endtask
 
   // --------------------------------------------------------------------------
+  // Loop buffer and uop-cache shares
+  // --------------------------------------------------------------------------
+
+  // Rename slots filled per cycle between two deliveries of a marked loop
+  // head, and the share of those slots that came from a source
+  function automatic void mark_window_fill(longint unsigned pc, int unsigned first_pass, int unsigned final_pass,
+                                           int source, output real fill, output real share);
+    longint unsigned first_cycle;
+    longint unsigned final_cycle;
+    longint unsigned first_slots;
+    longint unsigned final_slots;
+    int unsigned     seen;
+    fill        = 0.0;
+    share       = 0.0;
+    first_cycle = 0;
+    final_cycle = 0;
+    first_slots = 0;
+    final_slots = 0;
+    seen        = 0;
+    foreach (backend.mark_hit_pc[i]) begin
+      if (backend.mark_hit_pc[i] != pc) continue;
+      seen++;
+      if (seen == first_pass) begin
+        first_cycle = backend.mark_cycle[i];
+        first_slots = backend.mark_slots[i];
+      end
+      if (seen == final_pass) begin
+        final_cycle = backend.mark_cycle[i];
+        final_slots = backend.mark_slots[i];
+      end
+    end
+    if (first_cycle == 0 || final_cycle <= first_cycle) return;
+    fill  = real'(final_slots - first_slots) / real'(final_cycle - first_cycle);
+    share = real'(uops_from(source, first_cycle + 1, final_cycle)) / real'(final_slots - first_slots);
+  endfunction
+
+  // A body of 59 uops in 20 short entries locks and replays
+  task automatic test_lb_many_entries();
+    real fill;
+    real share;
+    settings.uop_cache_off   = 1'b0;
+    settings.loop_buffer_off = 1'b0;
+    configure(settings);
+    backend.mark_pc.push_back(symbols_h.get("loop_head"));
+    start_and_finish();
+    mark_window_fill(symbols_h.get("loop_head"), 200, 1400, SourceLoop, fill, share);
+    $display("result: lb_many_entries fills %0.3f of 6 rename slots per cycle over passes 200 to 1400, %0.3f of them replayed, %0d loop-buffer uops in all",
+             fill, share, event_counters.uops_loop);
+    expect_true(marks_of(symbols_h.get("loop_head")) >= 1400, "1,400 passes delivered");
+    expect_true(share >= 0.9, $sformatf("the loop buffer replayed the body of 20 entries (share %0.3f)", share));
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Deliveries of a marked PC from the n-th on, and how many of them came
+  // from a source
+  function automatic void marks_after(longint unsigned pc, int unsigned first, int source,
+                                      output int unsigned total, output int unsigned from_source);
+    int unsigned seen;
+    seen        = 0;
+    total       = 0;
+    from_source = 0;
+    foreach (backend.mark_hit_pc[i]) begin
+      if (backend.mark_hit_pc[i] != pc) continue;
+      seen++;
+      if (seen < first) continue;
+      total++;
+      if (source_near(source, backend.mark_cycle[i])) from_source++;
+    end
+  endfunction
+
+  // Strip-mined vector loops whose two windows hit in the uop cache once
+  // warm, after 20 of 300 outer passes of sixteen or eight strips: one
+  // vtype, then two vtypes per strip (e16 m1, then e32 m2 for a widening)
+  task automatic test_uc_vector_loop();
+    string       labels [4] = '{"strip_head", "strip_second", "wide_head", "wide_second"};
+    int unsigned strips [4] = '{16, 16, 8, 8};
+    int unsigned total  [4];
+    int unsigned cached [4];
+    settings.uop_cache_off   = 1'b0;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    foreach (labels[k]) backend.mark_pc.push_back(symbols_h.get(labels[k]));
+    start_and_finish();
+    foreach (labels[k]) begin
+      marks_after(symbols_h.get(labels[k]), 20 * strips[k] + 1, SourceUopCache, total[k], cached[k]);
+    end
+    $display("result: uc_vector_loop one vtype: warm loop heads from the uop cache %0d of %0d, second windows %0d of %0d",
+             cached[0], total[0], cached[1], total[1]);
+    $display("result: uc_vector_loop two vtypes: warm loop heads from the uop cache %0d of %0d, second windows %0d of %0d",
+             cached[2], total[2], cached[3], total[3]);
+    $display("result: uc_vector_loop %0d uops from the uop cache, %0d from the decoders", event_counters.uops_uop_cache,
+             event_counters.uops_decoder);
+    foreach (labels[k]) begin
+      expect_true(total[k] == 280 * strips[k], $sformatf("%0d strips in each of 280 warm passes at %s", strips[k],
+                                                         labels[k]));
+      expect_true(cached[k] * 100 >= total[k] * 95, $sformatf("95 %% of the warm deliveries of %s from the uop cache",
+                                                              labels[k]));
+    end
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Cold loop of three windows: passes until the uop cache delivers the
+  // loop head, and until it delivers every later head, then the hot-loop
+  // figure
+  task automatic test_uc_cold_refill();
+    int unsigned first_cached;
+    int unsigned steady;
+    int unsigned seen;
+    settings.uop_cache_off   = 1'b0;
+    settings.loop_buffer_off = 1'b1;
+    test_hot_loop_from(SourceUopCache, 1, 0);
+    first_cached = 0;
+    steady       = 0;
+    seen         = 0;
+    foreach (backend.mark_hit_pc[i]) begin
+      seen++;
+      if (source_near(SourceUopCache, backend.mark_cycle[i])) begin
+        if (first_cached == 0) first_cached = seen;
+      end else begin
+        steady = seen + 1;
+      end
+    end
+    $display("result: uc_cold_refill first loop head from the uop cache in pass %0d, every head from pass %0d of %0d",
+             first_cached, steady, seen);
+    expect_true(first_cached != 0 && first_cached <= 20, "the uop cache delivers the loop head within 20 passes");
+    expect_true(steady <= 100, "every loop head from the uop cache from pass 100 on");
+  endtask
+
+  // A vsetvl whose return is held 20 to 220 cycles while a cached vector
+  // window, a mispredicted branch in it and eight younger vsetvl follow;
+  // younger returns pass the held one. Every crack and vtype is checked,
+  // and no vsetvl may take a tag that an unretired uop carries unknown.
+  task automatic test_uc_vtype_tag_life();
+    string           labels [2] = '{"vector_window", "window_vector"};
+    int unsigned     windows [2];
+    int unsigned     cached [2];
+    int unsigned     cached_unknown [2];
+    int unsigned     branch_unknown;
+    longint unsigned branch_pc;
+    settings.uop_cache_off   = 1'b0;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    branch_pc = symbols_h.get("window_branch");
+    foreach (labels[k]) backend.mark_pc.push_back(symbols_h.get(labels[k]));
+    backend.returns_any_order = 1;
+    backend.check_tag_life    = 1;
+    backend.slow_vtype_pc.push_back(symbols_h.get("slow_vsetvl"));
+    backend.slow_vtype_base   = 20;
+    backend.slow_vtype_span   = 200;
+    backend.slow_vtype_step   = 23;
+    start_and_finish();
+
+    foreach (labels[k]) begin
+      windows[k]        = 0;
+      cached[k]         = 0;
+      cached_unknown[k] = 0;
+    end
+    foreach (backend.mark_hit_pc[i]) begin
+      int k;
+      k = (backend.mark_hit_pc[i] == symbols_h.get(labels[0])) ? 0 : 1;
+      windows[k]++;
+      if (source_near(SourceUopCache, backend.mark_cycle[i])) begin
+        cached[k]++;
+        if (backend.mark_unknown[i]) begin
+          cached_unknown[k]++;
+          if (k == 0) $display("window head from the uop cache with the vtype unknown in cycle %0d", backend.mark_cycle[i]);
+        end
+      end
+    end
+    branch_unknown = 0;
+    foreach (backend.resolution_pc[i]) begin
+      if (backend.resolution_pc[i] == branch_pc && backend.resolution_unknown[i]) branch_unknown++;
+    end
+    $display("result: uc_vtype_tag_life window head %0d times, %0d from the uop cache, %0d of them with the vtype unknown",
+             windows[0], cached[0], cached_unknown[0]);
+    $display("result: uc_vtype_tag_life vector instruction of the window %0d times, %0d from the uop cache, %0d of them with the vtype unknown",
+             windows[1], cached[1], cached_unknown[1]);
+    $display("result: uc_vtype_tag_life %0d mispredicts in the window with the vtype unknown, %0d held returns, %0d vsetvl tags checked",
+             branch_unknown, backend.slow_vtype_sent.size(), backend.tag_life_checks);
+    expect_true(backend.slow_vtype_count == 96 && backend.slow_vtype_sent.size() == 96, "96 held vtype returns");
+    expect_true(cached_unknown[0] >= 10, "the uop cache delivered the vector window before the held return ten times");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Redirects of the back end to a PC, and how many of them the uop cache
+  // served first
+  function automatic void redirects_to(longint unsigned pc, output int unsigned total, output int unsigned cached);
+    total  = 0;
+    cached = 0;
+    foreach (backend.latency_target[i]) begin
+      if (backend.latency_target[i] != pc) continue;
+      total++;
+      if (source_near(SourceUopCache, backend.latency_cycle[i])) cached++;
+    end
+  endfunction
+
+  // fence.i or sfence.vma whose next instruction starts a window that the
+  // uop cache holds and whose bytes or mapping changed before it. The old
+  // uops must never reach rename, which the trace and the model check.
+  // Each pass calls the window a number of times before the flush, and the
+  // last of these calls shows whether the window was cached.
+  task automatic test_uc_flush_target(string target_name, string kind, int unsigned calls);
+    longint unsigned target;
+    int unsigned     flushes;
+    int unsigned     flush_cached;
+    int unsigned     seen;
+    int unsigned     last_cached;
+    settings.uop_cache_off   = 1'b0;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    target = symbols_h.get(target_name);
+    backend.mark_pc.push_back(target);
+    start_and_finish();
+    redirects_to(target, flushes, flush_cached);
+    seen        = 0;
+    last_cached = 0;
+    foreach (backend.mark_hit_pc[i]) begin
+      if (seen % (calls + 1) == calls - 1 && source_near(SourceUopCache, backend.mark_cycle[i])) last_cached++;
+      seen++;
+    end
+    $display("result: %s %0d %s redirects to the changed window, %0d of them served first by the uop cache; the last call before the flush from the uop cache in %0d passes; %0d of %0d deliveries of the window from the uop cache",
+             config_h.test_name, flushes, kind, flush_cached, last_cached, marks_from(SourceUopCache, target),
+             marks_of(target));
+    expect_true(marks_of(target) == 40 * (calls + 1), $sformatf("40 passes of %0d calls and a flush", calls));
+    expect_true(flushes >= 40, $sformatf("40 %s redirects to the changed window", kind));
+    expect_true(last_cached >= 20, "the window came from the uop cache just ahead of the flush in 20 passes");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // A cached window patched and refetched by a CSR refetch, with the
+  // invalidation of its line swept from three cycles before to two cycles
+  // after the refetch transfer, that is, up to the cycle ahead of the
+  // earliest delivery of the lookup pipeline (cycle 3)
+  task automatic test_uc_inval_sweep();
+    longint unsigned site;
+    int unsigned     handled;
+    int unsigned     offsets [int];
+    int unsigned     swept;
+    site = symbols_h.get("patch_site");
+    backend.defer_low  = site;
+    backend.defer_high = site + 4;
+    backend.hold_kinds[RDR_CSR_REFETCH] = 1;
+    backend.refetch_after_pc.push_back(symbols_h.get("probe_site"));
+    backend.refetch_after_pc.push_back(symbols_h.get("refetch_site"));
+    backend.mark_pc.push_back(site);
+    settings.uop_cache_off   = 1'b0;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.enabled = 1;
+    handled = 0;
+    while (!backend.done) begin
+      if (backend.redirect_held() && backend.redirect_queue[0].target == symbols_h.get("probe_site") + 4) begin
+        int unsigned sent;
+        sent = backend.redirects_sent;
+        backend.redirect_releases++;
+        while (backend.redirects_sent == sent) @(posedge clk);
+      end else if (backend.redirect_held() && backend.deferred_taken > handled) begin
+        int unsigned sent;
+        int unsigned invals;
+        int          offset;
+        sent   = backend.redirects_sent;
+        invals = inval.sent;
+        backend.apply_deferred_stores();
+
+        // A redirect released and an invalidation pushed at one falling
+        // edge transfer at the same rising edge
+        @(negedge clk);
+        while (backend.retire_queue.size() > 0 || backend.resolve_queue.size() > 0) @(negedge clk);
+        offset = int'(handled % 6) - 3;
+        if (offset <= 0) begin
+          inval.push(site);
+          repeat (-offset) @(negedge clk);
+          backend.redirect_releases++;
+        end else begin
+          backend.redirect_releases++;
+          repeat (offset) @(negedge clk);
+          inval.push(site);
+        end
+        while (backend.redirects_sent == sent || inval.sent == invals) @(posedge clk);
+        @(posedge clk);
+        offsets[int'(inval_accepted[$]) - int'(redirect_accepted[$])]++;
+        handled++;
+      end
+      @(posedge clk);
+    end
+    swept = 0;
+    for (int offset = -3; offset <= 2; offset++) begin
+      int unsigned count;
+      count = offsets.exists(offset) ? offsets[offset] : 0;
+      $display("result: uc_inval_sweep invalidation %0d cycles after the refetch transfer: %0d times", offset, count);
+      if (count >= 4) swept++;
+    end
+    $display("result: uc_inval_sweep %0d patches, %0d of %0d passes over the window from the uop cache", handled,
+             marks_from(SourceUopCache, site), marks_of(site));
+    expect_true(handled >= 32, $sformatf("%0d patches handled", handled));
+    expect_true(swept == 6, "four invalidations at each offset from -3 to 2 cycles");
+    expect_true(marks_from(SourceUopCache, site) >= 32,
+                "the window came from the uop cache after the refetches that change nothing");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // A loop over a window straddle, then a fetch page fault on a page
+  // straddle, sixteen times; the straddling window from the uop cache
+  // unless the uop cache is off
+  task automatic test_straddle_loop();
+    int unsigned     window_straddles;
+    int unsigned     page_straddles;
+    longint unsigned window;
+    settings.uop_cache_off   = 1'b0;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    window = symbols_h.get("straddle_va");
+    backend.mark_pc.push_back(window);
+    start_and_finish();
+    window_straddles = 0;
+    page_straddles   = 0;
+    foreach (trace_h.records[i]) begin
+      tb_record record;
+      record = trace_h.records[i];
+      if (!record.trap && record.length() == 4 && record.pc[4:1] == 4'hF && record.pc[11:5] != 7'h7F) begin
+        window_straddles++;
+      end
+      if (record.trap && record.cause == 12 && record.pc[11:0] == 12'hFFE && record.tval == record.pc + 2) begin
+        page_straddles++;
+      end
+    end
+    $display("result: %s %0d window straddles, %0d page-straddle faults, %0d of %0d passes over the straddling window from the uop cache",
+             config_h.test_name, window_straddles, page_straddles, marks_from(SourceUopCache, window), marks_of(window));
+    expect_true(window_straddles == 96, "96 32-bit instructions straddling two windows");
+    expect_true(page_straddles == 16, "16 fetch page faults at a page straddle, tval on the second page");
+    if (!no_uop_cache_variant) begin
+      expect_true(marks_from(SourceUopCache, window) >= 48, "the straddling window came from the uop cache");
+    end
+    expect_true(backend.instructions == trace_h.records.size(), "every record of the trace delivered");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Privilege checks
+  // --------------------------------------------------------------------------
+
+  // Privileged instructions and CSR accesses that the static rules forbid
+  // reach rename as illegal-instruction fault uops, decided at the privilege
+  // of the last trap-and-redirect transfer; the legal forms come from the ROM
+  task automatic test_priv_checks();
+    int unsigned levels [3] = '{3, 1, 0};
+    string       names  [4] = '{"U", "S", "", "M"};
+    bit          applies [4][flu_ref_model_pkg::PrivRules];
+    int unsigned passes;
+    settings.uop_cache_off   = 1'b1;
+    settings.loop_buffer_off = 1'b1;
+    backend.model.priv_checks_on = 1'b1;
+    configure(settings);
+    start_and_finish();
+
+    // Rules that the program meets at each privilege
+    foreach (applies[i, j]) applies[i][j] = 0;
+    applies[3][flu_ref_model_pkg::PrivRuleReadOnly] = 1;
+    applies[1][flu_ref_model_pkg::PrivRuleMret]     = 1;
+    applies[1][flu_ref_model_pkg::PrivRuleCsrLevel] = 1;
+    applies[1][flu_ref_model_pkg::PrivRuleReadOnly] = 1;
+    for (int rule = 0; rule < flu_ref_model_pkg::PrivRules; rule++) applies[0][rule] = 1;
+    passes = 0;
+    foreach (trace_h.records[i]) if (trace_h.records[i].pc == symbols_h.get("pass_end")) passes++;
+
+    foreach (levels[k]) begin
+      int unsigned priv;
+      priv = levels[k];
+      $display("result: %s at %s: privilege faults mret %0d, sret %0d, wfi %0d, sfence.vma %0d, CSR level %0d, read-only write %0d; %0d ROM sequences",
+               config_h.test_name, names[priv], backend.priv_faults[priv][flu_ref_model_pkg::PrivRuleMret],
+               backend.priv_faults[priv][flu_ref_model_pkg::PrivRuleSret],
+               backend.priv_faults[priv][flu_ref_model_pkg::PrivRuleWfi],
+               backend.priv_faults[priv][flu_ref_model_pkg::PrivRuleSfence],
+               backend.priv_faults[priv][flu_ref_model_pkg::PrivRuleCsrLevel],
+               backend.priv_faults[priv][flu_ref_model_pkg::PrivRuleReadOnly], backend.priv_rom[priv]);
+      for (int rule = 0; rule < flu_ref_model_pkg::PrivRules; rule++) begin
+        if (applies[priv][rule]) begin
+          expect_true(backend.priv_faults[priv][rule] >= passes,
+                      $sformatf("privilege rule %0d checked in every pass at %s", rule, names[priv]));
+        end
+      end
+      expect_true(backend.priv_rom[priv] >= passes, $sformatf("legal SYSTEM forms from the ROM at %s", names[priv]));
+    end
+    expect_true(passes == 12, $sformatf("%0d passes over M, S and U", passes));
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main sequence
   // --------------------------------------------------------------------------
 
   bit    fused_variant;
   bit    uop_cache_variant;
+  bit    no_uop_cache_variant;
   string base_name;
 
   function automatic bit name_ends_with(string name, string suffix);
@@ -2705,6 +3094,12 @@ module tb_top;
     // buffer off, and the uop cache must deliver
     uop_cache_variant = name_ends_with(config_h.test_name, "_uc");
     base_name = uop_cache_variant ? config_h.test_name.substr(0, config_h.test_name.len() - 4) : config_h.test_name;
+    // A name ending in _no_uc runs its test with the uop cache off
+    no_uop_cache_variant = name_ends_with(config_h.test_name, "_no_uc");
+    if (no_uop_cache_variant) begin
+      uop_cache_variant = 0;
+      base_name         = config_h.test_name.substr(0, config_h.test_name.len() - 7);
+    end
     if (fused_variant || base_name inside {"fusion_sp", "sp_adjust_trap", "trap_sp_adjust", "hot_fuse_20",
                                            "hot_fuse_24", "hot_fuse_28", "hot_wide_24", "uc_trim_bp2",
                                            "uc_reset_delivery", "lb_exit"}) begin
@@ -2808,6 +3203,16 @@ module tb_top;
       "inval_last_beat":    test_inval_last_beat();
       "vsetvl_loop",
       "vsetvl_after":       test_vsetvl_loop();
+      "priv_checks":        test_priv_checks();
+      "lb_many_entries":    test_lb_many_entries();
+      "uc_vector_loop":     test_uc_vector_loop();
+      "uc_cold_refill":     test_uc_cold_refill();
+      "uc_alt_end":         test_hot_loop_from(SourceUopCache, 1, 0);
+      "uc_vtype_tag_life":  test_uc_vtype_tag_life();
+      "uc_fence_i_target":  test_uc_flush_target("patch_site", "fence.i", 6);
+      "uc_sfence_target":   test_uc_flush_target("remap_va", "sfence.vma", 3);
+      "uc_inval_sweep":     test_uc_inval_sweep();
+      "straddle_loop":      test_straddle_loop();
       default: begin
         if (fused_variant || uop_cache_variant) begin
           test_program_only();
@@ -2840,6 +3245,9 @@ module tb_top;
     // The fence.i of smcfence clears the uop cache before every pass, and
     // every window of asid holds an ecall, so neither program can hit
     if (uop_cache_variant && !(base_name inside {"fence_i_line", "asid_switch"})) expect_uop_cache_delivered();
+    if (no_uop_cache_variant) begin
+      expect_true(event_counters.uops_uop_cache == 0, "no uop from the uop cache while it is off");
+    end
     $display("l2: %0d reads, %0d error beats, at most %0d outstanding; walker: %0d walks",
              l2.requests, l2.error_responses, l2.max_outstanding, walker.walks);
     if (backend.error_count + l2.error_count + walker.error_count + check_failures == 0) begin

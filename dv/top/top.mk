@@ -103,7 +103,23 @@ TOP_TESTS := straight_ipc:straight \
              inval_last_beat:smc \
              inval_last_beat_uc:smc \
              axi_error_straddle:axistraddle \
-             sp_disable:spoff
+             sp_disable:spoff \
+             priv_checks:priv \
+             priv_checks_uc:priv \
+             lb_many_entries:lbmany \
+             uc_vector_loop:ucvloop \
+             uc_cold_refill:uccref \
+             uc_alt_end:ucalt \
+             uc_vtype_tag_life:ucvtag \
+             uc_fence_i_target:ucfitgt \
+             uc_sfence_target:ucsftgt \
+             uc_inval_sweep:ucchk \
+             straddle_loop:strloop \
+             straddle_loop_no_uc:strloop \
+             fusion_sp_no_uc:fusesp \
+             fence_i_fill_no_uc:fencei \
+             asid_switch_no_uc:asid \
+             ras_repair_no_uc:ras
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
