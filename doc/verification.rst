@@ -777,6 +777,31 @@ noncanonical_sv48,             pass     four fault uops each, no walk above 2^47
 noncanonical_bare
 uc_vtype_return, vsetvl_after  pass     every vsetvl from the sequencer with an unknown
                                         vstate; every return names a busy tag
+priv_checks, priv_checks_uc    known    624 statically illegal encodings delivered as ROM
+                               failure  pairs; 96 read-only writes at M, 12 mret, 168
+                                        CSR-level and 36 read-only faults expected at S,
+                                        12 each of mret, sret, wfi and sfence.vma, 228
+                                        CSR-level and 36 read-only at U
+lb_many_entries                known    1.255 of 6 slots per cycle, no uop replayed
+                               failure
+uc_vector_loop                 known    one vtype 4,480 of 4,480 heads and second windows
+                               failure  from the uop cache; two vtypes 1,249 and 1,579 of
+                                        2,240
+uc_cold_refill                 pass     loop head from the uop cache from pass 2, 6.000 of
+                                        6 slots
+uc_alt_end                     pass     6.000 of 6 slots, every measured uop from the uop
+                                        cache
+uc_vtype_tag_life              known    30 window heads from the uop cache with the vtype
+                               failure  unknown; 4 vsetvl take tag 0 while such a uop is
+                                        unretired
+uc_fence_i_target,             pass     40 fence.i and 40 sfence.vma to the changed
+uc_sfence_target                        window, cached on the call before in 32 and 35
+                                        passes, no old uop
+uc_inval_sweep                 pass     5 or 6 invalidations at each offset from -3 to 2
+                                        cycles, no old uop
+straddle_loop,                 pass     96 window straddles and 16 page-straddle faults
+straddle_loop_no_uc                     each, 92 straddling windows from the uop cache
+four <test>_no_uc variants     pass     no uop from the uop cache
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
@@ -797,6 +822,9 @@ hot_loop_lb_legacy              5.6 of 6 slots per cycle      6.000
 hot_loop_0 to hot_loop_16       5.6 of 6 slots per cycle      6.000 each
 latency_uc_straddle             5 cycles or fewer             5, 36 redirects, all from
                                                               the uop cache
+uc_cold_refill                  5.6 of 6 slots per cycle      6.000, loop head from the
+                                                              uop cache from pass 2
+uc_alt_end                      5.6 of 6 slots per cycle      6.000
 ==============================  ============================  ==========================
 
 The hot-loop figures depend on the back-end model retiring every due FTQ
