@@ -287,10 +287,11 @@ axistraddle   three passes of a jump to a 32-bit instruction at 0x3FFF_FFFE
               and of straight code up to a 32-bit instruction at
               0x4000_0FFE, both outside the reference simulator's memory
               in one half
-priv          twelve passes over a routine of CSR accesses (levels U, S, H
-              and M, read-only addresses written and read), sfence.vma, wfi
-              and mret, called in M, S and U mode, sret in U mode, and a
-              handler that skips every trapped instruction
+priv          twelve passes over a routine of a four-pass loop of straight
+              code, CSR accesses (levels U, S, H and M, dcsr, read-only
+              addresses written and read), sfence.vma, wfi and mret, called
+              in M, S and U mode, sret in U mode, and a handler that skips
+              every trapped instruction
 lbmany        1,500 iterations of a loop of 59 uops in 20 entries, each of
               two additions and a taken jump, two entries to a window
 ucvloop       300 passes of a strip-mined vector loop at e32 over two
@@ -777,11 +778,13 @@ noncanonical_sv48,             pass     four fault uops each, no walk above 2^47
 noncanonical_bare
 uc_vtype_return, vsetvl_after  pass     every vsetvl from the sequencer with an unknown
                                         vstate; every return names a busy tag
-priv_checks, priv_checks_uc    known    624 statically illegal encodings delivered as ROM
-                               failure  pairs; 96 read-only writes at M, 12 mret, 168
+priv_checks, priv_checks_uc    known    648 statically illegal encodings delivered as ROM
+                               failure  pairs; 96 read-only writes at M, 12 mret, 180
                                         CSR-level and 36 read-only faults expected at S,
-                                        12 each of mret, sret, wfi and sfence.vma, 228
-                                        CSR-level and 36 read-only at U
+                                        12 each of mret, sret, wfi and sfence.vma, 240
+                                        CSR-level and 36 read-only at U; 186 uops from
+                                        the uop cache in the _uc form, because every
+                                        sfence.vma at M and S clears it
 lb_many_entries                known    1.255 of 6 slots per cycle, no uop replayed
                                failure
 uc_vector_loop                 known    one vtype 4,480 of 4,480 heads and second windows

@@ -54,10 +54,13 @@ pass_end:
   bnez  s0, pass
   program_exit
 
-  /* Straight code, then every checked form */
+  /* A loop of straight code that the uop cache holds at each privilege,
+     then every checked form */
   .balign 64
   .globl probe
 probe:
+  li    t4, 4
+probe_loop:
   addi  a0, a0, 1
   xor   a1, a1, a0
   addi  a2, a2, 3
@@ -74,11 +77,14 @@ probe:
   srli  a1, a1, 1
   add   a2, a2, a4
   addi  a3, a3, 9
+  addi  t4, t4, -1
+  bnez  t4, probe_loop
 
   /* Lowest privilege from address bits [9:8] */
   csrr  t0, mscratch
   csrw  mscratch, t0
   csrr  t0, 0x600
+  csrr  t0, 0x7B0
   csrr  t0, sscratch
   csrrs t0, sscratch, zero
   csrrsi t0, sscratch, 0
