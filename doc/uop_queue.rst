@@ -98,8 +98,9 @@ following all hold for the iteration that has just been compared:
 * the previous iteration had the same entries, compared field by field
   (window, start, end parcel, taken, target), the same uop count, the same
   carry-out, exit vtype state and exit stack delta for every entry
-* the body has at most 64 uops and at most 16 entries, and every entry
-  holds at least one uop
+* the body has at most 64 uops, in any number of entries
+* every entry without uops holds only the first half of an instruction
+  that straddles into the next entry, whose first uop has offset -1
 * the vtype state and stack delta after the closing branch equal those
   after the closing branch of the iteration before, so the net stack delta
   is zero and the vtype is equal at both ends
@@ -128,6 +129,13 @@ record   writes one locked entry per entry of the iteration
 compare  compares every entry with the recorded one, and marks the storage
          position of the head and the body offset of every entry end
 =======  ======================================================================
+
+An entry without uops is recorded with the entry that follows it, so the
+body holds at most 64 entries with uops and 64 without, and a 64-uop body
+spans at most 128 FTQ entries (64 entries of one uop, each after an entry
+without uops). The fields of an entry without uops are implied by the next
+entry: the window before the next entry's, start and end at the last
+parcel, not taken, and the next entry's window as target.
 
 A branch to the head counts only when it is a backward taken end. While
 detection is idle and enabled, a rename group ends at its first backward
@@ -170,8 +178,14 @@ its matched FTQ entry, and its vtype state and stack delta are the stored
 ones. The FTQ entry is taken, and the cursor moves past it, in the cycle in
 which the last uop of its entry is loaded into the output register. When a
 new entry is not yet valid or not yet final, the group stops before it and
-continues later. A group never holds more than three entries, so a body of
-many short entries replays at less than six uops per cycle.
+continues later. An entry without uops is compared with its implied
+fields and taken in the cycle in which the first uop of the next entry is
+loaded.
+
+A group never holds more than three entries, entries without uops
+included. Six consecutive uops of a body whose entries all hold three uops
+or more span at most three entries, so such a body replays six uops per
+cycle whatever its entry count. A body of shorter entries replays at less.
 
 5 Exit and drop
 ===============
@@ -261,7 +275,7 @@ StreamContiguous_A              stream valid bits are contiguous from bit 0
 TakeFinal_A                     only valid, final entries are taken
 ReplayContiguous_A              replay slots are contiguous from slot 0
 ReplayWithinStream_A            a group spans at most six entry ends
-LockedBodyInLimits_A            a locked body has 1 to 64 uops and 1 to 16 entries
+LockedBodyInLimits_A            a locked body has 1 to 64 uops and 1 to 64 entries with uops
 CursorInBody_A                  the cursor and its entry lie inside the body
 BodyEndsAtEntry_A               the last body uop ends an entry
 MidEntryStreamKept_A            an entry partly replayed is never found different later
