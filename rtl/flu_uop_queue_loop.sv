@@ -90,6 +90,9 @@ module flu_uop_queue_loop
   lb_state_e                      state_q;
   lb_state_e                      state_d;
 
+  // The replay flag drives the queue's selects, so it is a flop of its own
+  logic                           replay_q;
+
   // --------------------------------------------------------------------------
   // Transfer stage
   // --------------------------------------------------------------------------
@@ -107,6 +110,7 @@ module flu_uop_queue_loop
   logic         [RenameWidth-1:0] xfer_forbidden;
   logic         [RenameWidth-1:0] xfer_change;
   logic         [RenameWidth-1:0] xfer_gap;
+  logic         [RenameWidth-1:0] xfer_skip;
   logic         [RenameWidth-1:0] xfer_carried;
   logic         [           63:0] xfer_arm_target;
   logic         [           63:0] head_now;
@@ -122,6 +126,7 @@ module flu_uop_queue_loop
   iter_count_t                    uops_q;
   entry_count_t                   entries_q;
   lb_window_t                     last_window_q;
+  logic                           last_lead_q;
   logic                           last_final_q;
   vstate_t                        last_vstate_q;
   sp_delta_t                      last_delta_q;
@@ -151,8 +156,9 @@ module flu_uop_queue_loop
     ) || (out_uop_i[slot].uop.cls == CLS_FAULT) || out_uop_i[slot].vstate.unknown ||
         !out_final_i[slot]);
     assign xfer_change[slot] = out_uop_i[slot].ftq != prev_ftq;
-    assign xfer_gap[slot] = out_uop_i[slot].ftq != ftq_inc(prev_ftq, 1);
     assign xfer_carried[slot] = out_uop_i[slot].uop.offset == offset_t'(-1);
+    assign xfer_skip[slot] = xfer_carried[slot] && (out_uop_i[slot].ftq == ftq_inc(prev_ftq, 2));
+    assign xfer_gap[slot] = (out_uop_i[slot].ftq != ftq_inc(prev_ftq, 1)) && !xfer_skip[slot];
   end
 
   always_comb begin
@@ -171,6 +177,7 @@ module flu_uop_queue_loop
   logic       [RenameWidth-1:0] seen_forbidden_q;
   logic       [RenameWidth-1:0] seen_change_q;
   logic       [RenameWidth-1:0] seen_gap_q;
+  logic       [RenameWidth-1:0] seen_skip_q;
   logic       [RenameWidth-1:0] seen_carried_q;
   logic       [RenameWidth-1:0] seen_final_q;
   logic       [           63:0] seen_arm_target_q;
@@ -196,6 +203,7 @@ module flu_uop_queue_loop
     seen_forbidden_q  <= xfer_forbidden;
     seen_change_q     <= xfer_change;
     seen_gap_q        <= xfer_gap;
+    seen_skip_q       <= xfer_skip;
     seen_carried_q    <= xfer_carried;
     seen_final_q      <= out_final_i;
     seen_arm_target_q <= xfer_arm_target;
@@ -221,7 +229,10 @@ module flu_uop_queue_loop
   logic [RenameWidth-1:0] closing;
   logic [RenameWidth-1:0] forbidden;
   logic [RenameWidth-1:0] boundary;
+  logic [RenameWidth-1:0] entry_start;
   logic [RenameWidth-1:0] gap;
+  logic [RenameWidth-1:0] lead;
+  logic [RenameWidth-1:0] slot_lead;
   logic                   any_xfer;
 
   assign any_xfer  = |seen_xfer_q;
@@ -229,10 +240,26 @@ module flu_uop_queue_loop
   assign closing   = seen_xfer_q & seen_closing_q;
   assign forbidden = seen_xfer_q & seen_forbidden_q;
 
+  // An FTQ pointer that skips one entry, with a carried-in first uop,
+  // follows an entry without uops. The first entry of an iteration is
+  // checked against the closing branch of the one before.
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_detect
-    assign boundary[slot] = seen_xfer_q[slot] && seen_change_q[slot] &&
-                            ((slot != 0) || (uops_q != '0));
-    assign gap[slot] = boundary[slot] && seen_gap_q[slot];
+    assign entry_start[slot] = seen_xfer_q[slot] && seen_change_q[slot];
+    assign boundary[slot] = entry_start[slot] && ((slot != 0) || (uops_q != '0));
+    assign gap[slot] = entry_start[slot] && seen_gap_q[slot];
+    assign lead[slot] = entry_start[slot] && seen_skip_q[slot];
+  end
+
+  // Entry of each slot follows an entry without uops
+  always_comb begin
+    logic current;
+    current = last_lead_q;
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      if (entry_start[slot]) begin
+        current = seen_skip_q[slot];
+      end
+      slot_lead[slot] = current;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -254,8 +281,9 @@ module flu_uop_queue_loop
 
   always_comb begin
     close[0]                 = boundary[0];
-    close_entry[0].window    = last_window_q;
-    close_entry[0].carry_out = seen_carried_q[0];
+    close_entry[0].window      = last_window_q;
+    close_entry[0].after_empty = last_lead_q;
+    close_entry[0].carry_out   = seen_carried_q[0] && !seen_skip_q[0];
     close_entry[0].vstate    = last_vstate_q;
     close_entry[0].sp_delta  = last_delta_q;
     close_final[0]           = last_final_q;
@@ -265,12 +293,13 @@ module flu_uop_queue_loop
       if (slot < RenameWidth - 1) begin
         close[slot+1] = boundary[slot+1] || closing[slot];
         close_entry[slot+1].carry_out = boundary[slot+1] && !closing[slot] &&
-                                        seen_carried_q[slot+1];
+                                        seen_carried_q[slot+1] && !seen_skip_q[slot+1];
       end else begin
         close[slot+1]                 = closing[slot];
         close_entry[slot+1].carry_out = 1'b0;
       end
-      close_entry[slot+1].window   = seen_window_q[slot];
+      close_entry[slot+1].window      = seen_window_q[slot];
+      close_entry[slot+1].after_empty = slot_lead[slot];
       close_entry[slot+1].vstate   = seen_vstate_q[slot];
       close_entry[slot+1].sp_delta = seen_delta_q[slot];
       close_final[slot+1]          = seen_final_q[slot];
@@ -302,6 +331,7 @@ module flu_uop_queue_loop
   entry_count_t                   table_count_q;
   body_len_t                      body_len_q;
   logic         [LoopMaxUops-1:0] end_mask_q;
+  logic         [LoopMaxUops-1:0] lead_mask_q;
   ptr_t                           head_pos_q;
   ptr_t                           head_pos_d;
 
@@ -489,8 +519,11 @@ module flu_uop_queue_loop
       lock_age_q    <= '0;
       drained_q     <= 1'b0;
       end_mask_q    <= '0;
+      lead_mask_q   <= '0;
+      replay_q      <= 1'b0;
     end else begin
       state_q      <= state_d;
+      replay_q     <= state_d == LB_REPLAY;
       lock_pulse_q <= lock_now;
 
       // Iteration counters, restarted at every branch to the head
@@ -506,6 +539,7 @@ module flu_uop_queue_loop
         table_count_q <= iter_entries;
         body_len_q    <= body_len_t'(iter_uops);
         end_mask_q    <= '0;
+        lead_mask_q   <= '0;
       end
 
       // Body head and entry ends, from the compared iteration
@@ -514,6 +548,11 @@ module flu_uop_queue_loop
         for (int index = 0; index < Closes; index++) begin
           if (close[index] && (close_body_idx[index] < iter_count_t'(LoopMaxUops))) begin
             end_mask_q[body_idx_t'(close_body_idx[index])] <= 1'b1;
+          end
+        end
+        for (int slot = 0; slot < RenameWidth; slot++) begin
+          if (lead[slot] && (slot_body_idx[slot] < iter_count_t'(LoopMaxUops))) begin
+            lead_mask_q[body_idx_t'(slot_body_idx[slot])] <= 1'b1;
           end
         end
       end
@@ -538,6 +577,7 @@ module flu_uop_queue_loop
     for (int slot = 0; slot < RenameWidth; slot++) begin
       if (seen_xfer_q[slot]) begin
         last_window_q <= seen_window_q[slot];
+        last_lead_q   <= slot_lead[slot];
         last_final_q  <= seen_final_q[slot];
         last_vstate_q <= seen_vstate_q[slot];
         last_delta_q  <= seen_delta_q[slot];
@@ -570,22 +610,22 @@ module flu_uop_queue_loop
   // Replay
   // --------------------------------------------------------------------------
 
-  logic replay;
   logic compare;
 
-  assign replay  = state_q == LB_REPLAY;
   assign compare = state_q == LB_COMPARE;
 
   flu_uop_queue_replay u_replay (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .replay_i         (replay),
+      .replay_i         (replay_q),
+      .start_i          (lock_pulse_q),
       .setup_ftq_valid_i(compare),
       .setup_ftq_i      (body_ftq),
       .locked_i         (table_q),
       .locked_count_i   (table_count_q),
       .body_len_i       (body_len_q),
       .end_mask_i       (end_mask_q),
+      .lead_mask_i      (lead_mask_q),
       .head_pos_i       (head_pos_q),
       .head_pos_next_i  (head_pos_d),
       .load_i           (load_i),
@@ -613,7 +653,7 @@ module flu_uop_queue_loop
   assign backward_cut_o = (state_q == LB_IDLE) && enabled;
   assign hold_o = (state_q inside {LB_RECORD, LB_COMPARE}) && ((|held_taken) || (|taken_end));
   assign lock_o = lock_now;
-  assign replay_o = replay;
+  assign replay_o = replay_q;
   assign block_writes_o = (state_q == LB_REPLAY) || ((state_q == LB_EXIT) && !drained_q);
   assign lb_lock_valid_o = lock_pulse_q && !flush_all_i;
   assign lb_lock_ftq_o = lock_ftq_q;
@@ -631,6 +671,7 @@ module flu_uop_queue_loop
   `FLU_ASSERT(ExitOnce_A, lb_exit_valid_o |=> !lb_exit_valid_o)
   `FLU_ASSERT(ExitNotCarried_A, lb_exit_valid_o |-> !lb_exit_o.carry_out)
   `FLU_ASSERT(LockPulse_A, lb_lock_valid_o |-> lb_active_o)
+  `FLU_ASSERT(ReplayFlagMatches_A, replay_q == (state_q == LB_REPLAY))
   `FLU_ASSERT_KNOWN(StateKnown_A, state_q)
 
 endmodule

@@ -11,7 +11,9 @@ package flu_uop_queue_pkg;
   // Sizes
   // --------------------------------------------------------------------------
 
-  localparam int unsigned LoopEntries = 16;
+  // Entries with uops. An entry without uops is kept as a flag of the
+  // entry after it, so a body of LoopMaxUops uops fits whatever it spans.
+  localparam int unsigned LoopEntries = LoopMaxUops;
   localparam int unsigned LoopEntryWidth = $clog2(LoopEntries);
   localparam int unsigned LoopStream = 3;
   localparam int unsigned LoopUopWidth = $clog2(LoopMaxUops);
@@ -75,8 +77,21 @@ package flu_uop_queue_pkg;
   typedef struct packed {
     lb_window_t window;
     logic       carry_out;
+    logic       after_empty;
     vstate_t    vstate;
     sp_delta_t  sp_delta;
   } lb_locked_t;
+
+  // The entry without uops before a locked entry holds only the first half
+  // of the instruction that the locked entry carries in
+  function automatic lb_window_t empty_window(window_addr_t next_window);
+    lb_window_t implied;
+    implied.window     = next_window - window_addr_t'(1);
+    implied.start      = offset_t'(Parcels - 1);
+    implied.end_parcel = parcel_t'(Parcels - 1);
+    implied.taken      = 1'b0;
+    implied.target     = vaddr_t'({next_window, {WindowLsb{1'b0}}});
+    return implied;
+  endfunction
 
 endpackage

@@ -477,6 +477,7 @@ module tb_uop_queue;
   int        mid_body_exits;
   int        disable_exits;
   int        carry_moves;
+  int        many_entries_locked;
 
   function automatic int ptr_distance(ftq_ptr_t from, ftq_ptr_t to);
     return int'(7'({to.wrap, to.idx} - {from.wrap, from.idx}));
@@ -701,8 +702,7 @@ module tb_uop_queue;
           body_exit_uop[id][entry] = body[entry].uops[body[entry].uops.size()-1];
           body_carry[id][entry]    = body[entry].carry_out;
         end
-        body_eligible[id] = (kind == KIND_PLAIN) && (total <= LoopMaxUops) &&
-                            (entries <= LoopEntries);
+        body_eligible[id] = (kind == KIND_PLAIN) && (total <= LoopMaxUops);
         if ((uops_total >= 60) && (total != uops_total)) begin
           fail($sformatf("loop %0d built with %0d uops, asked %0d", id, total, uops_total));
         end
@@ -710,6 +710,137 @@ module tb_uop_queue;
       for (int entry = 0; entry < body.size(); entry++) begin
         pending.push_back(body[entry]);
         if (cut == entry) begin
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Builds one iteration of a loop of many short entries. Entry k holds
+  // uops[k] one-uop instructions and ends with a taken jump to the next
+  // entry, the last one back to the head. An entry with empty[k] set is led
+  // by an entry without uops, whose window holds only the first half of
+  // entry k's first instruction.
+  function automatic void build_chain_iteration(int id, int head_window, int uops[$],
+                                                logic empty[$], int iteration, int exit_at,
+                                                ref prog_entry body[$]);
+    vstate_t   loop_vstate;
+    sp_delta_t loop_delta;
+    int        first;
+    int        uop_index;
+
+    loop_vstate       = '0;
+    loop_vstate.vtype = vtype_t'(8'h21 + id % 16);
+    loop_delta        = sp_delta_t'(16 * (id % 7));
+    first             = body.size();
+    uop_index         = 0;
+
+    foreach (uops[entry]) begin
+      prog_entry item;
+      int        window;
+      int        parcel;
+      int        next;
+      int        next_window;
+      int        next_address;
+
+      window      = head_window + 2 * entry + 1;
+      next        = (entry + 1) % uops.size();
+      next_window = head_window + 2 * next + 1;
+      next_address = empty[next] ? (next_window - 1) * WindowBytes + 2 * (Parcels - 1) :
+                                   next_window * WindowBytes + 4;
+
+      if (empty[entry]) begin
+        item                 = new();
+        item.info            = '0;
+        item.info.window     = window_addr_t'(window - 1);
+        item.info.start      = offset_t'(Parcels - 1);
+        item.info.end_parcel = parcel_t'(Parcels - 1);
+        item.info.target     = vaddr_t'(window * WindowBytes);
+        item.loop_id         = id;
+        item.body_index      = body.size() - first;
+        item.iteration       = iteration;
+        item.carry_out       = 1'b1;
+        item.replayed        = 1'b0;
+        body.push_back(item);
+      end
+
+      item                 = new();
+      item.info            = '0;
+      item.info.window     = window_addr_t'(window);
+      item.info.start      = offset_t'(empty[entry] ? 0 : 2);
+      item.info.taken      = 1'b1;
+      item.info.cf         = CF_BRANCH;
+      item.info.target     = vaddr_t'(next_address);
+      item.loop_id         = id;
+      item.body_index      = body.size() - first;
+      item.iteration       = iteration;
+      item.carry_out       = 1'b0;
+      item.replayed        = 1'b0;
+      if ((exit_at >= 0) && (item.body_index == exit_at)) begin
+        item.info.target = vaddr_t'((head_window + 4000) * WindowBytes);
+        item.loop_id     = -1;
+      end
+
+      parcel = empty[entry] ? -1 : 2;
+      for (int index = 0; index < uops[entry]; index++) begin
+        uq_uop_t uop;
+        uop               = '0;
+        uop.uop.cls       = uop_class_e'(1 + (uop_index + id) % 9);
+        uop.uop.op        = OpWidth'(100 + ((uop_index * 41 + id) % 200));
+        uop.uop.dst       = reg_t'(uop_index * 7 + id);
+        uop.uop.src       = $bits(uop.uop.src)'(uop_index * 983 + id * 17);
+        uop.uop.imm       = 32'(id * 1000 + uop_index);
+        uop.uop.offset    = offset_t'(parcel);
+        uop.uop.len32     = (parcel < 0) || (((id + index) % 2) == 0);
+        uop.uop.last      = 1'b1;
+        uop.uop.crack_cnt = CrackWidth'(1);
+        if (index == uops[entry] - 1) begin
+          uop.uop.cls          = CLS_BRANCH;
+          uop.uop.cf           = CF_BRANCH;
+          item.info.end_parcel = parcel_t'(parcel + int'(uop.uop.len32));
+        end
+        uop.vstate   = loop_vstate;
+        uop.sp_delta = loop_delta;
+        item.uops.push_back(uop);
+        parcel += uop.uop.len32 ? 2 : 1;
+        uop_index++;
+      end
+      body.push_back(item);
+    end
+  endfunction
+
+  // Queues a loop of many short entries, as add_loop does
+  task automatic add_chain_loop(int uops[$], logic empty[$], int iterations, int exit_at);
+    int id;
+    int window;
+    loop_serial++;
+    id     = loop_serial;
+    window = 4096 + ($urandom_range(0, 1 << 16) << 8);
+    body_strict[id] = strict_next;
+    strict_next     = 1'b0;
+    for (int iteration = 0; iteration < iterations; iteration++) begin
+      prog_entry body[$];
+      int        cut;
+      int        total;
+      cut = (iteration == iterations - 1) ? exit_at : -1;
+      build_chain_iteration(id, window, uops, empty, iteration, cut, body);
+      if (iteration == 0) begin
+        total = 0;
+        foreach (body[entry]) total += body[entry].uops.size();
+        body_entries[id]  = body.size();
+        body_eligible[id] = total <= LoopMaxUops;
+        // An entry without uops takes the state of the closing entry
+        foreach (body[entry]) begin
+          body_exit_uop[id][entry] = body[body.size()-1].uops[0];
+          if (body[entry].uops.size() != 0) begin
+            body_exit_uop[id][entry] = body[entry].uops[body[entry].uops.size()-1];
+          end
+          body_carry[id][entry] = body[entry].carry_out;
+        end
+      end
+      for (int entry = 0; entry < body.size(); entry++) begin
+        pending.push_back(body[entry]);
+        if ((cut >= 0) && (body[entry].body_index == cut)) begin
           break;
         end
       end
@@ -800,9 +931,14 @@ module tb_uop_queue;
     end
   endfunction
 
-  // Entries whose uops have all reached rename retire from the head
+  // Entries whose uops have all reached rename retire from the head. An
+  // entry without uops retires with the entry after it.
   function automatic void retire_entries();
     while ((allocated.size() > 0) && (allocated[0].next_uop == allocated[0].uops.size())) begin
+      if ((allocated[0].uops.size() == 0) &&
+          ((allocated.size() < 2) || (allocated[1].next_uop != allocated[1].uops.size()))) begin
+        return;
+      end
       void'(allocated.pop_front());
       head_ptr = ftq_inc(head_ptr, 1);
     end
@@ -815,6 +951,10 @@ module tb_uop_queue;
     for (int slot = 0; slot < slots; slot++) begin
       prog_entry item;
       item = entry_at(path_ptr);
+      while ((item != null) && item.info.final_end && (item.uops.size() == 0)) begin
+        path_ptr = ftq_inc(path_ptr, 1);
+        item     = entry_at(path_ptr);
+      end
       if ((item == null) || !item.info.final_end) break;
       uq_valid[slot] = 1'b1;
       uq[slot]       = item.uops[path_uop];
@@ -1210,6 +1350,78 @@ module tb_uop_queue;
     end
   endtask
 
+  // Bodies of more than 16 entries, entries without uops among them, up to
+  // the 128 entries of a 64-uop body of one-uop entries each led by one
+  task automatic scenario_many_entries();
+    int   shapes;
+    $display("cycle %0d: %m", cycle);
+    shapes = 7;
+    for (int shape = 0; shape < shapes; shape++) begin
+      int   uops[$];
+      logic empty[$];
+      int   total;
+      int   exit_at;
+      int   entries;
+      exit_at = -1;
+      unique case (shape)
+        // 64 uops in 21 entries of three or four
+        0: for (int entry = 0; entry < 21; entry++) begin
+          uops.push_back((entry == 7) ? 4 : 3);
+          empty.push_back(1'b0);
+        end
+        // 64 uops in 64 entries of one
+        1: for (int entry = 0; entry < 64; entry++) begin
+          uops.push_back(1);
+          empty.push_back(1'b0);
+        end
+        // 64 uops in 48 entries, every other entry of two led by one without uops
+        2: for (int entry = 0; entry < 32; entry++) begin
+          uops.push_back(2);
+          empty.push_back(entry % 2 == 1);
+        end
+        // 64 uops in 128 entries, the largest count, the head without uops
+        3: for (int entry = 0; entry < 64; entry++) begin
+          uops.push_back(1);
+          empty.push_back(1'b1);
+        end
+        // 65 uops in 40 entries, never locked
+        4: for (int entry = 0; entry < 40; entry++) begin
+          uops.push_back((entry < 25) ? 2 : 1);
+          empty.push_back(entry % 3 == 0);
+        end
+        // Left inside the last iteration, at an entry led by one without uops
+        5: begin
+          for (int entry = 0; entry < 20; entry++) begin
+            uops.push_back(1 + entry % 3);
+            empty.push_back(entry % 4 == 2);
+          end
+          exit_at = 17;
+        end
+        default: begin
+          for (int entry = 0; entry < 24; entry++) begin
+            uops.push_back(2);
+            empty.push_back(entry % 5 == 1);
+          end
+          exit_at = 9;
+        end
+      endcase
+      total = 0;
+      foreach (uops[entry]) total += uops[entry];
+      add_idle_code();
+      add_chain_loop(uops, empty, 7, exit_at);
+      add_straight(3);
+      run_program(20000);
+      entries = body_entries[loop_serial];
+      $display("body of %0d uops in %0d entries locked %0b", total, entries,
+               locked_loops.exists(loop_serial));
+      expect_locked(loop_serial, total <= LoopMaxUops,
+                    $sformatf("body of %0d uops in %0d entries", total, entries));
+      if (locked_loops.exists(loop_serial) && (entries > many_entries_locked)) begin
+        many_entries_locked = entries;
+      end
+    end
+  endtask
+
   task automatic scenario_never_locked();
     loop_kind_e kinds[$] = '{KIND_ROM, KIND_SYNC, KIND_FAULT, KIND_DELTA, KIND_VTYPE};
     $display("cycle %0d: %m", cycle);
@@ -1349,6 +1561,7 @@ module tb_uop_queue;
     path_rate = RenameWidth;
     scenario_never_locked();
     scenario_mid_body_exit();
+    scenario_many_entries();
 
     // Rename backpressure and faster paths
     must_lock       = 1'b0;
@@ -1405,6 +1618,7 @@ module tb_uop_queue;
     mid_body_exits      = 0;
     disable_exits       = 0;
     carry_moves         = 0;
+    many_entries_locked = 0;
     model_locked        = 1'b0;
     model_exit_known    = 1'b0;
     group_pending       = 1'b0;
@@ -1439,7 +1653,9 @@ module tb_uop_queue;
     $display("loop buffer: %0d locks, %0d exits, %0d replayed uops, %0d flushes and %0d resets in replay, %0d backpressure cycles, %0d exits moved before a carry-out, %0d mid-body and %0d disable exits",
              locks, exits, replayed_uops, flushes_in_replay, resets_in_replay,
              backpressure_replay, carry_moves, mid_body_exits, disable_exits);
+    $display("largest locked body: %0d entries", many_entries_locked);
     if ((locks < 20) || (exits < 10) || (flushes_in_replay < 20) || (resets_in_replay < 2) ||
+        (many_entries_locked != 2 * LoopMaxUops) ||
         (backpressure_replay == 0) || (carry_moves == 0) || (mid_body_exits == 0) ||
         (disable_exits == 0)) begin
       fail("a loop-buffer case was not reached");
