@@ -51,7 +51,9 @@ rtl/flu_seq_crack.sv
 rtl/flu_seq_vtype.sv
 rtl/flu_sequencer.sv
 rtl/flu_sp_tracker.sv
+rtl/flu_uop_queue_stream.sv
 rtl/flu_uop_queue_replay.sv
+rtl/flu_uop_queue_xfer.sv
 rtl/flu_uop_queue_loop.sv
 rtl/flu_uop_queue.sv
 rtl/flu_uop_cache_tags.sv

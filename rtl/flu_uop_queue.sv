@@ -100,7 +100,8 @@ module flu_uop_queue
   logic     [RenameWidth-1:0] replay_port_b;
   ftq_ptr_t                   replay_ftq      [RenameWidth];
   ptr_t                       replay_base;
-  row_t                       replay_row      [      Banks];
+  logic                       replay_next;
+  row_t                       replay_row_next [      Banks];
   ptr_t                       head_pos;
 
   // Writes are taken and dropped while the loop replays, because only
@@ -132,8 +133,9 @@ module flu_uop_queue
 
   // Port A reads from the queue head or the replay cursor, port B from the
   // loop head for the slots past the loop's wrap. The rows of port A are
-  // kept in registers for both, so that the read starts at a flop select.
-  row_t                  path_row_q  [        Banks];
+  // picked for the next cycle and registered, so that the read starts at a
+  // flop and the replay flag is off the path's read.
+  row_t                  port_a_row_q[        Banks];
   row_t                  path_row_d  [        Banks];
   row_t                  ahead_row   [RenameWidth+1] [Banks];
 
@@ -167,7 +169,7 @@ module flu_uop_queue
     assign read_position  = read_base + ptr_t'(read_slot);
     assign head_position  = head_pos + ptr_t'(head_slot);
     assign write_row      = write_position[PtrWidth-1:BankLog];
-    assign read_row       = lb_replay ? replay_row[bank] : path_row_q[bank];
+    assign read_row       = port_a_row_q[bank];
     assign head_row       = head_position[PtrWidth-1:BankLog];
     assign read_addr[0]   = read_row;
     assign read_addr[1]   = head_row;
@@ -435,7 +437,12 @@ module flu_uop_queue
   // Rows follow the read pointer. A lock cycle and a replay load no path
   // uop, so the count keeps the rows there as it keeps the pointer.
   always_comb begin
-    path_row_d = ahead_row[3'(path_load_count)];
+    path_row_d = ahead_row[0];
+    for (int count = 1; count <= RenameWidth; count++) begin
+      if (path_load_count == count_t'(count)) begin
+        path_row_d = ahead_row[count];
+      end
+    end
     if (flush_all_i) begin
       path_row_d = '{default: '0};
     end
@@ -443,9 +450,11 @@ module flu_uop_queue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      path_row_q <= '{default: '0};
+      port_a_row_q <= '{default: '0};
+    end else if (replay_next && !flush_all_i) begin
+      port_a_row_q <= replay_row_next;
     end else begin
-      path_row_q <= path_row_d;
+      port_a_row_q <= path_row_d;
     end
   end
 
@@ -506,13 +515,14 @@ module flu_uop_queue
       .hold_o           (lb_hold),
       .lock_o           (lb_lock),
       .replay_o         (lb_replay),
+      .replay_next_o    (replay_next),
       .block_writes_o   (lb_block_writes),
       .replay_valid_o   (replay_valid),
       .replay_bank_o    (replay_bank),
       .replay_port_b_o  (replay_port_b),
       .replay_ftq_o     (replay_ftq),
       .replay_base_o    (replay_base),
-      .replay_row_o     (replay_row),
+      .replay_row_next_o(replay_row_next),
       .head_pos_o       (head_pos),
       .lb_lock_valid_o  (lb_lock_valid_o),
       .lb_lock_ftq_o    (lb_lock_ftq_o),

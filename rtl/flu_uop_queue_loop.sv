@@ -44,13 +44,14 @@ module flu_uop_queue_loop
     output logic                       hold_o,
     output logic                       lock_o,
     output logic                       replay_o,
+    output logic                       replay_next_o,
     output logic                       block_writes_o,
     output logic     [RenameWidth-1:0] replay_valid_o,
-    output logic     [    BankLog-1:0] replay_bank_o  [ RenameWidth],
+    output logic     [    BankLog-1:0] replay_bank_o    [ RenameWidth],
     output logic     [RenameWidth-1:0] replay_port_b_o,
-    output ftq_ptr_t                   replay_ftq_o   [ RenameWidth],
+    output ftq_ptr_t                   replay_ftq_o     [ RenameWidth],
     output logic     [   PtrWidth-1:0] replay_base_o,
-    output logic     [ UqRowWidth-1:0] replay_row_o   [DeliverWidth],
+    output logic     [ UqRowWidth-1:0] replay_row_next_o[DeliverWidth],
     output logic     [   PtrWidth-1:0] head_pos_o,
 
     // --------------------------------------------------------------------------
@@ -99,26 +100,13 @@ module flu_uop_queue_loop
 
   // The uops that transfer to rename are reduced to a few flags and the
   // fields of their entries, and detection works on them in the next cycle.
-  // Its lock decision is therefore one cycle after the closing transfer. In
-  // record and compare the queue loads nothing while a taken end is in the
-  // output register or in this stage, because a short compared iteration can
-  // close before the state has left record.
-  logic         [RenameWidth-1:0] held_taken;
-  logic         [RenameWidth-1:0] xfer_taken;
-  logic         [RenameWidth-1:0] xfer_arm;
-  logic         [RenameWidth-1:0] xfer_closing;
-  logic         [RenameWidth-1:0] xfer_forbidden;
-  logic         [RenameWidth-1:0] xfer_change;
-  logic         [RenameWidth-1:0] xfer_gap;
-  logic         [RenameWidth-1:0] xfer_skip;
-  logic         [RenameWidth-1:0] xfer_carried;
-  logic         [           63:0] xfer_arm_target;
+  // Its lock decision is therefore one cycle after the closing transfer.
   logic         [           63:0] head_now;
   logic                           arm_now;
   logic                           arm;
   logic         [           63:0] arm_target;
   logic                           enabled;
-  ftq_ptr_t                       xfer_last_ftq_q;
+  logic         [RenameWidth-1:0] held_taken;
 
   logic         [           63:0] head_pc_q;
   vstate_t                        start_vstate_q;
@@ -131,102 +119,71 @@ module flu_uop_queue_loop
   vstate_t                        last_vstate_q;
   sp_delta_t                      last_delta_q;
 
-  function automatic logic is_sync(uop_class_e cls, logic [OpWidth-1:0] op);
-    return (cls == CLS_ALU) && (op == OP_SP_SYNC);
-  endfunction
+  logic         [RenameWidth-1:0] seen_xfer;
+  logic         [RenameWidth-1:0] seen_taken;
+  logic         [RenameWidth-1:0] closing;
+  logic                           group_closing;
+  logic                           arm_last;
+  vstate_t                        arm_vstate;
+  sp_delta_t                      arm_delta;
+  vstate_t                        closing_vstate;
+  sp_delta_t                      closing_delta;
+  ftq_ptr_t                       closing_ftq;
+  logic         [RenameWidth-1:0] seen_forbidden;
+  logic         [RenameWidth-1:0] seen_change;
+  logic         [RenameWidth-1:0] seen_gap;
+  logic         [RenameWidth-1:0] seen_skip;
+  logic         [RenameWidth-1:0] seen_carried;
+  logic         [RenameWidth-1:0] seen_final;
+  logic         [           63:0] seen_arm_target;
+  lb_window_t                     seen_window     [RenameWidth];
+  vstate_t                        seen_vstate     [RenameWidth];
+  sp_delta_t                      seen_delta      [RenameWidth];
+  ptr_t                           seen_pos        [RenameWidth];
 
   // A head found in this cycle is compared at once
   assign head_now = arm_now ? arm_target : head_pc_q;
 
-  for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_view
-    ftq_ptr_t prev_ftq;
-
-    if (slot == 0) begin : g_first
-      assign prev_ftq = xfer_last_ftq_q;
-    end else begin : g_rest
-      assign prev_ftq = out_uop_i[slot-1].ftq;
-    end
-
-    assign held_taken[slot] = out_valid_i[slot] && out_uop_i[slot].pred_taken;
-    assign xfer_taken[slot] = out_xfer_i[slot] && out_uop_i[slot].pred_taken;
-    assign xfer_arm[slot] = xfer_taken[slot] && (out_uop_i[slot].pred_target <= out_uop_i[slot].pc);
-    assign xfer_closing[slot] = xfer_arm[slot] && (out_uop_i[slot].pred_target == head_now);
-    assign xfer_forbidden[slot] = out_xfer_i[slot] && (out_rom_i[slot] || is_sync(
-        out_uop_i[slot].uop.cls, out_uop_i[slot].uop.op
-    ) || (out_uop_i[slot].uop.cls == CLS_FAULT) || out_uop_i[slot].vstate.unknown ||
-        !out_final_i[slot]);
-    assign xfer_change[slot] = out_uop_i[slot].ftq != prev_ftq;
-    assign xfer_carried[slot] = out_uop_i[slot].uop.offset == offset_t'(-1);
-    assign xfer_skip[slot] = xfer_carried[slot] && (out_uop_i[slot].ftq == ftq_inc(prev_ftq, 2));
-    assign xfer_gap[slot] = (out_uop_i[slot].ftq != ftq_inc(prev_ftq, 1)) && !xfer_skip[slot];
-  end
-
-  always_comb begin
-    xfer_arm_target = out_uop_i[0].pred_target;
-    for (int slot = RenameWidth - 1; slot >= 0; slot--) begin
-      if (xfer_arm[slot]) begin
-        xfer_arm_target = out_uop_i[slot].pred_target;
-      end
-    end
-  end
-
-  logic       [RenameWidth-1:0] seen_xfer_q;
-  logic       [RenameWidth-1:0] seen_taken_q;
-  logic       [RenameWidth-1:0] seen_arm_q;
-  logic       [RenameWidth-1:0] seen_closing_q;
-  logic       [RenameWidth-1:0] seen_forbidden_q;
-  logic       [RenameWidth-1:0] seen_change_q;
-  logic       [RenameWidth-1:0] seen_gap_q;
-  logic       [RenameWidth-1:0] seen_skip_q;
-  logic       [RenameWidth-1:0] seen_carried_q;
-  logic       [RenameWidth-1:0] seen_final_q;
-  logic       [           63:0] seen_arm_target_q;
-  lb_window_t                   seen_window_q     [RenameWidth];
-  vstate_t                      seen_vstate_q     [RenameWidth];
-  sp_delta_t                    seen_delta_q      [RenameWidth];
-  ftq_ptr_t                     seen_ftq_q        [RenameWidth];
-  ptr_t                         seen_pos_q        [RenameWidth];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seen_xfer_q <= '0;
-    end else begin
-      seen_xfer_q <= out_xfer_i;
-    end
-  end
-
-  // Payload is qualified by seen_xfer_q
-  always_ff @(posedge clk_i) begin
-    seen_taken_q      <= xfer_taken;
-    seen_arm_q        <= xfer_arm;
-    seen_closing_q    <= xfer_closing;
-    seen_forbidden_q  <= xfer_forbidden;
-    seen_change_q     <= xfer_change;
-    seen_gap_q        <= xfer_gap;
-    seen_skip_q       <= xfer_skip;
-    seen_carried_q    <= xfer_carried;
-    seen_final_q      <= out_final_i;
-    seen_arm_target_q <= xfer_arm_target;
-    seen_window_q     <= out_window_i;
-    seen_pos_q        <= out_pos_i;
-    for (int slot = 0; slot < RenameWidth; slot++) begin
-      seen_vstate_q[slot] <= out_uop_i[slot].vstate;
-      seen_delta_q[slot]  <= out_uop_i[slot].sp_delta;
-      seen_ftq_q[slot]    <= out_uop_i[slot].ftq;
-    end
-    for (int slot = 0; slot < RenameWidth; slot++) begin
-      if (out_xfer_i[slot]) begin
-        xfer_last_ftq_q <= out_uop_i[slot].ftq;
-      end
-    end
-  end
+  flu_uop_queue_xfer u_xfer (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .out_valid_i      (out_valid_i),
+      .out_xfer_i       (out_xfer_i),
+      .out_uop_i        (out_uop_i),
+      .out_window_i     (out_window_i),
+      .out_final_i      (out_final_i),
+      .out_rom_i        (out_rom_i),
+      .out_pos_i        (out_pos_i),
+      .head_i           (head_now),
+      .held_taken_o     (held_taken),
+      .seen_xfer_o      (seen_xfer),
+      .seen_taken_o     (seen_taken),
+      .arm_o            (arm),
+      .arm_last_o       (arm_last),
+      .arm_vstate_o     (arm_vstate),
+      .arm_delta_o      (arm_delta),
+      .closing_o        (closing),
+      .closing_vstate_o (closing_vstate),
+      .closing_delta_o  (closing_delta),
+      .closing_ftq_o    (closing_ftq),
+      .seen_forbidden_o (seen_forbidden),
+      .seen_change_o    (seen_change),
+      .seen_gap_o       (seen_gap),
+      .seen_skip_o      (seen_skip),
+      .seen_carried_o   (seen_carried),
+      .seen_final_o     (seen_final),
+      .seen_arm_target_o(seen_arm_target),
+      .seen_window_o    (seen_window),
+      .seen_vstate_o    (seen_vstate),
+      .seen_delta_o     (seen_delta),
+      .seen_pos_o       (seen_pos)
+  );
 
   // --------------------------------------------------------------------------
   // Detection view
   // --------------------------------------------------------------------------
 
   logic [RenameWidth-1:0] taken_end;
-  logic [RenameWidth-1:0] closing;
   logic [RenameWidth-1:0] forbidden;
   logic [RenameWidth-1:0] boundary;
   logic [RenameWidth-1:0] entry_start;
@@ -235,19 +192,18 @@ module flu_uop_queue_loop
   logic [RenameWidth-1:0] slot_lead;
   logic                   any_xfer;
 
-  assign any_xfer  = |seen_xfer_q;
-  assign taken_end = seen_xfer_q & seen_taken_q;
-  assign closing   = seen_xfer_q & seen_closing_q;
-  assign forbidden = seen_xfer_q & seen_forbidden_q;
+  assign any_xfer  = |seen_xfer;
+  assign taken_end = seen_xfer & seen_taken;
+  assign forbidden = seen_xfer & seen_forbidden;
 
   // An FTQ pointer that skips one entry, with a carried-in first uop,
   // follows an entry without uops. The first entry of an iteration is
   // checked against the closing branch of the one before.
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_detect
-    assign entry_start[slot] = seen_xfer_q[slot] && seen_change_q[slot];
+    assign entry_start[slot] = seen_xfer[slot] && seen_change[slot];
     assign boundary[slot] = entry_start[slot] && ((slot != 0) || (uops_q != '0));
-    assign gap[slot] = entry_start[slot] && seen_gap_q[slot];
-    assign lead[slot] = entry_start[slot] && seen_skip_q[slot];
+    assign gap[slot] = entry_start[slot] && seen_gap[slot];
+    assign lead[slot] = entry_start[slot] && seen_skip[slot];
   end
 
   // Entry of each slot follows an entry without uops
@@ -256,7 +212,7 @@ module flu_uop_queue_loop
     current = last_lead_q;
     for (int slot = 0; slot < RenameWidth; slot++) begin
       if (entry_start[slot]) begin
-        current = seen_skip_q[slot];
+        current = seen_skip[slot];
       end
       slot_lead[slot] = current;
     end
@@ -280,36 +236,36 @@ module flu_uop_queue_loop
   entry_count_t              close_count;
 
   always_comb begin
-    close[0]                 = boundary[0];
+    close[0]                   = boundary[0];
     close_entry[0].window      = last_window_q;
     close_entry[0].after_empty = last_lead_q;
-    close_entry[0].carry_out   = seen_carried_q[0] && !seen_skip_q[0];
-    close_entry[0].vstate    = last_vstate_q;
-    close_entry[0].sp_delta  = last_delta_q;
-    close_final[0]           = last_final_q;
-    close_body_idx[0]        = uops_q - iter_count_t'(1);
+    close_entry[0].carry_out   = seen_carried[0] && !seen_skip[0];
+    close_entry[0].vstate      = last_vstate_q;
+    close_entry[0].sp_delta    = last_delta_q;
+    close_final[0]             = last_final_q;
+    close_body_idx[0]          = uops_q - iter_count_t'(1);
 
     for (int slot = 0; slot < RenameWidth; slot++) begin
       if (slot < RenameWidth - 1) begin
         close[slot+1] = boundary[slot+1] || closing[slot];
         close_entry[slot+1].carry_out = boundary[slot+1] && !closing[slot] &&
-                                        seen_carried_q[slot+1] && !seen_skip_q[slot+1];
+                                        seen_carried[slot+1] && !seen_skip[slot+1];
       end else begin
         close[slot+1]                 = closing[slot];
         close_entry[slot+1].carry_out = 1'b0;
       end
-      close_entry[slot+1].window      = seen_window_q[slot];
+      close_entry[slot+1].window      = seen_window[slot];
       close_entry[slot+1].after_empty = slot_lead[slot];
-      close_entry[slot+1].vstate   = seen_vstate_q[slot];
-      close_entry[slot+1].sp_delta = seen_delta_q[slot];
-      close_final[slot+1]          = seen_final_q[slot];
+      close_entry[slot+1].vstate      = seen_vstate[slot];
+      close_entry[slot+1].sp_delta    = seen_delta[slot];
+      close_final[slot+1]             = seen_final[slot];
     end
 
     xfer_count = '0;
     for (int slot = 0; slot < RenameWidth; slot++) begin
       slot_body_idx[slot]    = uops_q + iter_count_t'(xfer_count);
       close_body_idx[slot+1] = slot_body_idx[slot];
-      if (seen_xfer_q[slot]) begin
+      if (seen_xfer[slot]) begin
         xfer_count = xfer_count + 1'b1;
       end
     end
@@ -350,58 +306,25 @@ module flu_uop_queue_loop
   // Iteration checks
   // --------------------------------------------------------------------------
 
-  logic group_closing;
   logic group_bad;
   logic group_mismatch;
 
-  assign arm = |(seen_xfer_q & seen_arm_q);
+  assign group_closing = |closing;
 
-  // The arming branch ends its group when nothing transferred after it
-  logic      arm_last;
-  vstate_t   arm_vstate;
-  sp_delta_t arm_delta;
-
-  always_comb begin
-    logic found;
-    found      = 1'b0;
-    arm_last   = 1'b1;
-    arm_vstate = seen_vstate_q[0];
-    arm_delta  = seen_delta_q[0];
-    for (int slot = 0; slot < RenameWidth; slot++) begin
-      if (found && seen_xfer_q[slot]) begin
-        arm_last = 1'b0;
-      end
-      if (!found && seen_xfer_q[slot] && seen_arm_q[slot]) begin
-        found      = 1'b1;
-        arm_vstate = seen_vstate_q[slot];
-        arm_delta  = seen_delta_q[slot];
-      end
-    end
-  end
-  assign arm_target = seen_arm_target_q;
+  assign arm_target = seen_arm_target;
   assign arm_now    = (state_q == LB_IDLE) && arm && enabled;
   iter_count_t  iter_uops;
   entry_count_t iter_entries;
-  vstate_t      closing_vstate;
-  sp_delta_t    closing_delta;
   logic         state_equal;
   logic         room;
 
   assign enabled = !disable_i && !single_step_i;
 
   always_comb begin
-    group_closing  = 1'b0;
     group_bad      = 1'b0;
     group_mismatch = 1'b0;
-    closing_vstate = seen_vstate_q[0];
-    closing_delta  = seen_delta_q[0];
 
     for (int slot = 0; slot < RenameWidth; slot++) begin
-      if (closing[slot]) begin
-        group_closing  = 1'b1;
-        closing_vstate = seen_vstate_q[slot];
-        closing_delta  = seen_delta_q[slot];
-      end
       if (forbidden[slot] || gap[slot]) begin
         group_bad = 1'b1;
       end
@@ -431,18 +354,8 @@ module flu_uop_queue_loop
   ftq_ptr_t       lock_ftq_q;
   logic     [1:0] lock_age_q;
   logic           drained_q;
-  ftq_ptr_t       closing_ftq;
   ftq_ptr_t       body_ftq;
   logic           exit_now;
-
-  always_comb begin
-    closing_ftq = seen_ftq_q[0];
-    for (int slot = 0; slot < RenameWidth; slot++) begin
-      if (closing[slot]) begin
-        closing_ftq = seen_ftq_q[slot];
-      end
-    end
-  end
 
   // First entry after the closing branch, where the replay starts
   assign body_ftq = ftq_inc(closing_ftq, 1);
@@ -451,7 +364,7 @@ module flu_uop_queue_loop
   always_comb begin
     head_pos_d = head_pos_q;
     if ((state_q == LB_COMPARE) && any_xfer && (uops_q == '0)) begin
-      head_pos_d = seen_pos_q[0];
+      head_pos_d = seen_pos[0];
     end
   end
 
@@ -575,12 +488,12 @@ module flu_uop_queue_loop
   // Payload registers are qualified by the state
   always_ff @(posedge clk_i) begin
     for (int slot = 0; slot < RenameWidth; slot++) begin
-      if (seen_xfer_q[slot]) begin
-        last_window_q <= seen_window_q[slot];
+      if (seen_xfer[slot]) begin
+        last_window_q <= seen_window[slot];
         last_lead_q   <= slot_lead[slot];
-        last_final_q  <= seen_final_q[slot];
-        last_vstate_q <= seen_vstate_q[slot];
-        last_delta_q  <= seen_delta_q[slot];
+        last_final_q  <= seen_final[slot];
+        last_vstate_q <= seen_vstate[slot];
+        last_delta_q  <= seen_delta[slot];
       end
     end
 
@@ -635,7 +548,7 @@ module flu_uop_queue_loop
       .replay_port_b_o  (replay_port_b_o),
       .replay_ftq_o     (replay_ftq_o),
       .replay_base_o    (replay_base_o),
-      .replay_row_o     (replay_row_o),
+      .replay_row_next_o(replay_row_next_o),
       .lb_entry_valid_i (lb_entry_valid_i),
       .lb_entry_i       (lb_entry_i),
       .lb_entry_take_o  (lb_entry_take_o),
@@ -651,9 +564,12 @@ module flu_uop_queue_loop
 
   assign detect_cut_o = state_q inside {LB_RECORD, LB_COMPARE};
   assign backward_cut_o = (state_q == LB_IDLE) && enabled;
+  // A short compared iteration can close before the state has left record,
+  // so nothing is loaded while a taken end is held or in the transfer stage
   assign hold_o = (state_q inside {LB_RECORD, LB_COMPARE}) && ((|held_taken) || (|taken_end));
   assign lock_o = lock_now;
   assign replay_o = replay_q;
+  assign replay_next_o = state_d == LB_REPLAY;
   assign block_writes_o = (state_q == LB_REPLAY) || ((state_q == LB_EXIT) && !drained_q);
   assign lb_lock_valid_o = lock_pulse_q && !flush_all_i;
   assign lb_lock_ftq_o = lock_ftq_q;
