@@ -34,10 +34,11 @@ shared with the FTQ are in ``flu_uop_queue_pkg``.
 module                    content
 ========================  ===================================================
 ``flu_uop_queue``         storage, pointers, output register, events
-``flu_uop_queue_loop``    transfer stage, detection, locked entries, loop
-                          state, lock pulse and drain before the exit
-``flu_uop_queue_replay``  replay cursor, stream compare, entry take and exit
-                          record
+``flu_uop_queue_loop``    detection, locked entries, loop state, lock pulse
+                          and drain before the exit
+``flu_uop_queue_xfer``    transfer stage, arming and closing branches
+``flu_uop_queue_replay``  replay cursor, group select, entry take
+``flu_uop_queue_stream``  stream compare and exit record
 ========================  ===================================================
 
 2 Ports
@@ -137,6 +138,10 @@ without uops). The fields of an entry without uops are implied by the next
 entry: the window before the next entry's, start and end at the last
 parcel, not taken, and the next entry's window as target.
 
+The entries of an iteration must be consecutive FTQ entries. A uop whose
+FTQ pointer skips exactly one entry and whose offset is -1 follows an entry
+without uops, and any other skip fails the iteration.
+
 A branch to the head counts only when it is a backward taken end. While
 detection is idle and enabled, a rename group ends at its first backward
 taken end, and in record and compare at its first taken end, so every
@@ -162,15 +167,25 @@ a group that wraps around the body end costs no bubble. Bodies shorter than
 six uops wrap more than once in a group and read every wrapped slot through
 port B.
 
-The rows that port A reads in each bank are held in registers, one set
-that follows the queue's read pointer and one that follows the cursor. Each
-set is formed ahead for every count of uops that the group can load and
-picked by that count, so the address of port A is a select between two
-registers. The rename cut of section 3.2 is taken from the uops of the
-paths alone, because no path uop is loaded during a replay, which keeps the
-replay read off the update of the queue pointers.
+The rows that port A reads in each bank are held in one register set. The
+rows of the next cycle are formed ahead for every count of uops that a
+group can load, from the queue's read pointer and from the cursor, and the
+next state of the loop buffer picks between the two, so port A's address
+comes straight from flops. The rename cut of section 3.2 is taken from the
+uops of the paths alone, because no path uop is loaded during a replay.
 
-The uops of a group belong to up to three consecutive locked entries. The
+Every per-slot value of a replay group is also registered in the cycle
+before: the body offset, the entry end and the entry without uops at that
+offset, the stream entry of the slot and its FTQ pointer. The locked
+entries of the next three stream entries, with the fields they must show,
+are registered too. The stream compare therefore starts at flops, and its
+result picks the next group's values by one-hot selects of the loaded uop
+count and the taken entry count. The FTQ read of the PC rebuild is a select
+between the path's pointer and a registered replay pointer. In the cycle of
+the lock pulse the replay loads nothing and forms its first group from the
+finished body, and the stream is compared from the next cycle.
+
+The uops of a group belong to up to three consecutive stream entries. The
 k-th of them is compared with the k-th new FTQ entry of the stream (section
 7), and the slots of entry k are loaded only when that FTQ entry is valid,
 final and equal to the locked entry. A replayed uop takes the pointer of
@@ -183,9 +198,12 @@ fields and taken in the cycle in which the first uop of the next entry is
 loaded.
 
 A group never holds more than three entries, entries without uops
-included. Six consecutive uops of a body whose entries all hold three uops
-or more span at most three entries, so such a body replays six uops per
-cycle whatever its entry count. A body of shorter entries replays at less.
+included, so a body of entries of one or two uops replays at less than six
+uops per cycle. The replay also takes no entry before the FTQ has allocated
+it, and the predictor allocates at most one entry that ends in a taken
+branch per cycle (one more cycle on a main BTB hit). A body of more than 16
+entries holds taken branches inside it, so it replays at most its uops per
+taken entry in each cycle, and six only when that ratio is six or more.
 
 5 Exit and drop
 ===============
@@ -274,9 +292,22 @@ StreamInOrder_A                 stream entry k carries the base pointer + k
 StreamContiguous_A              stream valid bits are contiguous from bit 0
 TakeFinal_A                     only valid, final entries are taken
 ReplayContiguous_A              replay slots are contiguous from slot 0
-ReplayWithinStream_A            a group spans at most six entry ends
+ReplayWithinStream_A            the slots of a group span at most 13 stream entries
+LoadedOneHot_A                  the loaded slot count is one-hot
+TakeInStream_A                  the taken entry count is one-hot and at most three
+GroupBitsMatch_A                the registered entry end and entry without uops of a
+                                slot are those of its body offset
+GroupEntryMatches_A             the registered stream entry of a slot counts the ends and
+                                entries without uops before it
+ReplayFtqMatches_A              the registered FTQ pointer of a slot is the stream base
+                                plus its stream entry
+StreamExpectMatches_A           the registered expected fields are those of the locked
+                                entry, or implied for an entry without uops
+WrapDistMatches_A               the registered distance to the body end matches the cursor
+ReplayFlagMatches_A             the replay flag register matches the loop state
+XferOnlyHeld_A                  only held uops transfer
 LockedBodyInLimits_A            a locked body has 1 to 64 uops and 1 to 64 entries with uops
-CursorInBody_A                  the cursor and its entry lie inside the body
+CursorInBody_A, StreamInBody_A  the cursor and its entry lie inside the body
 BodyEndsAtEntry_A               the last body uop ends an entry
 MidEntryStreamKept_A            an entry partly replayed is never found different later
 ExitAtBoundary_A                the replay exits after the last uop of an entry
@@ -337,6 +368,10 @@ mid-body exit                  bodies of two to four entries with carried instru
                                vtype and stack changes inside the body, left by a different
                                prediction inside the last iteration, with and without rename
                                backpressure
+many entries                   64-uop bodies of 21, 48, 64 and 128 entries (the largest, 64
+                               one-uop entries each after an entry without uops) lock, a
+                               65-uop body of 54 entries does not, and bodies of 25 and 29
+                               entries are left at an entry after an entry without uops
 flushes                        a back-end flush 0 to 71 cycles after the lock, covering every
                                cursor position of the bodies used
 disable bit                    set 0 to 20 cycles into a replay and cleared later, and set
@@ -348,7 +383,8 @@ reset in replay                a reset 0 to 12 cycles into a replay, a write in 
 
 The run fails unless at least 20 locks, 10 exits, 20 flushes and two resets
 during a replay, rename backpressure during a replay, an exit moved before a
-carry-out, a mid-body exit and an exit by the disable bit were seen. The
+carry-out, a mid-body exit, an exit by the disable bit and a locked body of
+128 entries were seen. The
 counts of one run of each seed are given in the following table
 (``make unit-uop_queue``).
 
@@ -356,9 +392,9 @@ counts of one run of each seed are given in the following table
 seed  locks  exits  replayed uops   flushes, resets         exits moved, mid-
                                     in replay               body, by disable
 ====  =====  =====  ==============  ======================  ====================
-1     160    63     33,792          93, 4                   12, 21, 6
-2     159    62     33,929          94, 4                   12, 21, 6
-3     160    62     33,765          94, 4                   12, 22, 6
+1     165    68     35,082          94, 4                   11, 22, 6
+2     166    69     34,986          93, 4                   11, 22, 6
+3     166    68     35,064          94, 4                   11, 21, 6
 ====  =====  =====  ==============  ======================  ====================
 
 10 Results
@@ -375,19 +411,13 @@ hot loop, loop buffer and uop       5.6 of 6     6.000 slots, every measured    
 cache on, rename slots filled                    uop replayed
 hot loop, loop buffer on, uop       5.6 of 6     6.000 slots, every measured     ``top-tests``,
 cache off                                        uop replayed                    hot_loop_lb_legacy
-``flu_uop_queue`` alone at 2.5 ns   slack >= 0   -4.1 ps, 132,853 cells,         ``synth-unit
-                                                 19,222 um2                      UNIT=flu_uop_queue``
+``flu_uop_queue`` alone at 2.5 ns   slack >= 0   +35.0 ps, 216,358 cells,        ``synth-unit
+                                                 30,794 um2                      UNIT=flu_uop_queue``
 ==================================  ===========  ==============================  ==========================
 
-The unit alone misses the clock by 4.1 ps on the path from the replay
-cursor to its row registers. In the same run the paths from the loop state
-through the storage read have 65.7 ps to spare to the count and 90.2 ps to
-the read pointer.
-
-In ``make synth`` of the whole block the worst path of the queue, from the
-loop state through the storage read to the row registers of port A, gave
--579.4 ps, and the path to the read pointer -549.3 ps, against -862.7 ps
-from the body head position to the read pointer before the rows were
-registered. In the same run the clock is missed by 1,349.6 ps on a path of
-the stack tracker, and synthesis relaxes every path once one misses by far,
-so these figures are not all real.
+The unit alone meets the clock, with 35.0 ps to spare on the path from the
+write valid input to port A's rows and 99.1 ps on the worst path from
+registers, from the registered stream entries to their expected fields.
+The whole-block paths of the loop buffer run through the FTQ read of the PC
+rebuild, which lies outside the unit, and ``make synth`` of the whole block
+was not run on this form of the queue (``syn/README.rst``, section 5.2).
