@@ -126,7 +126,7 @@ state    action
 =======  ======================================================================
 idle     a backward taken branch that ends its rename group arms detection
          and gives the head
-record   writes one locked entry per entry of the iteration
+record   writes one locked entry per entry with uops of the iteration
 compare  compares every entry with the recorded one, and marks the storage
          position of the head and the body offset of every entry end
 =======  ======================================================================
