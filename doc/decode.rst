@@ -96,7 +96,7 @@ dec_cf_valid_o         out  logic [DecodeWidth]              pulse per control t
 dec_cf_o               out  dec_cf_t [DecodeWidth]
 flush_all_i            in   logic                            clears the stage register
 fetch_flush_i          in   fetch_flush_t
-context_i              in   context_t                        not used by decode
+context_i              in   context_t                        ``priv`` for the checks of section 5.1
 cfg_i                  in   cfg_t                            not used by decode
 =====================  ===  ===============================  ==============================
 
@@ -251,6 +251,30 @@ doc/sequencer.rst, section Design) with ``flu_seq_class``. The class is
 found from the vector decoder's uop in parallel with the result select and
 is 0 unless ``rom``, ``vec_crack`` or ``vset`` is set, so the sequencer
 does no crack decoding behind its own slot selection.
+
+5.1 Privilege checks
+--------------------
+
+Each decoder applies the static privilege rules of doc/interface.rst,
+section 4.12, to its slot with ``context_i.priv``. Decode checks mret below
+M, sret, wfi and sfence.vma at U, a CSR access whose CSR number bits [9:8]
+are above the privilege, and a write to a CSR whose number bits [11:10] are
+11. An instruction that fails becomes the illegal-instruction fault uop of
+an unlisted encoding, with the encoding as tval, and is neither a ROM uop
+nor a control transfer. The back end checks everything that needs
+``mstatus`` (TSR, TW, TVM, FS, VS), the counter enables, CSR existence and
+debug mode, as the table of that section divides them. The checks read only
+inst[31:7] of a 32-bit slot and the privilege, so they are formed beside
+the opcode decode and join the legal flag at the end.
+
+A new privilege comes only with a trap-and-redirect transfer, and
+``flush_all_i`` clears the stage register, the skid and the input in the
+cycle in which ``context_i`` changes, so no uop decoded at one privilege is
+delivered at another. The uop cache keeps the privilege in its tags, which
+makes the tag of a cached window matter (section 9).
+
+5.2 Reports to the FTQ
+----------------------
 
 ``dec_cf_valid_o`` reports every kept uop with ``cf`` other than ``CF_NONE``
 in the cycle after its group was taken, with its FTQ pointer, end parcel
@@ -450,8 +474,13 @@ these figures are not all real.
   carried to the uop-cache fill, because ``inst_slot_t`` has no field for it.
 * When a split first half ends an entry and the entry's last instruction left
   in an earlier group, no uop of that entry carries ``entry_end``.
-* Decode does not check privilege. mret, sret, wfi and CSR accesses that are
-  illegal in the current mode reach the sequencer ROM as legal uops.
+* The fill former tags a window with the privilege of the cycle in which it
+  forms the first chunk, one cycle after the sequencer hands over the group.
+  A group handed over in the cycle of a trap-and-redirect transfer that
+  changes the privilege is tagged with the new privilege, so a window that
+  the group completes can be committed and later hit at the new privilege
+  with uops decoded at the old one, for example a CSR write that was legal
+  in M mode and hits in U mode at the same address. No test reaches it.
 * The aligner clears output slots that a flush with ``all`` = 0 covers, but
   no test reaches that case, because only final entries are steered and a
   BP1 or BP2 correction never covers a final entry.

@@ -726,19 +726,68 @@ uop of section 4.7.
 4.12 Privilege of system instructions
 -------------------------------------
 
-Decode and the sequencer do not look at the privilege, ``mstatus`` or the
-CSR address map. Every encoding that doc/uop.rst, section 7, lists as legal
-reaches rename as the ROM sequence of doc/sequencer.rst, section 4, in any
-privilege. The front end raises an illegal-instruction fault uop
-(``OP_FAULT_ILLEGAL``) only for encodings that doc/uop.rst does not list,
-for example SYSTEM with funct3 100 or an sfence.vma with rd not x0.
+Decode applies the static privilege rules of the privileged architecture,
+which need only the encoding and the current privilege. The privilege is
+``priv`` of the last trap-and-redirect transfer (section 4.5). An
+instruction that fails one of these rules is delivered as one
+illegal-instruction fault uop, exactly as an encoding that doc/uop.rst,
+section 7, does not list: ``cls`` ``CLS_FAULT``, ``op``
+``OP_FAULT_ILLEGAL``, ``tval_sel`` ``TVAL_ENCODING``, ``imm`` the
+encoding, ``crack_cnt`` 1 and ``last`` 1. It goes to no ROM sequence and
+ends no entry. The rules are listed in the following table, where the
+CSR number is inst[31:20].
 
-The uops of the sequences concerned are given in the following table. Both
-uops of a pair carry the instruction's ``pc``, ``ftq``, ``offset`` and
-``len32``, ``cls`` ``CLS_SYSTEM``, ``crack_cnt`` 2 and ``tval_sel``
-``TVAL_ZERO``. The first has ``crack_idx`` 0, ``last`` 0, no register
-operands and the ``imm`` shown. The second has ``crack_idx`` 1, ``last`` 1
-and the decoded fields of doc/uop.rst, section 7.
+==========================================  ============================
+instruction                                 illegal at privilege
+==========================================  ============================
+mret                                        S, U
+sret                                        U
+wfi                                         U
+sfence.vma                                  U
+CSR access, CSR number bits [9:8] = 01      U
+CSR access, CSR number bits [9:8] = 10, 11  S, U
+CSR write, CSR number bits [11:10] = 11     M, S, U
+==========================================  ============================
+
+A CSR access writes the CSR when it is csrrw or csrrwi, whatever rd and
+rs1 are, or csrrs, csrrc, csrrsi or csrrci with inst[19:15] not 0. csrrs
+and csrrc with rs1 x0, and csrrsi and csrrci with a zero immediate, only
+read, so they are legal on a read-only CSR at a privilege that may read
+it. ecall, ebreak and c.ebreak are legal at every privilege.
+
+The back end checks every other condition under which the privileged
+architecture makes these instructions illegal, because each depends on
+state that the front end does not hold. The division is given in the
+following table.
+
+=============================================  =================  =========
+condition                                      example            checked by
+=============================================  =================  =========
+privilege below the instruction's, table       mret at S          decode
+above
+write to a CSR with number bits [11:10] = 11   csrw cycle, x1     decode
+sret at S with ``mstatus`` TSR set             sret at S          back end
+wfi at S with ``mstatus`` TW set               wfi at S           back end
+sfence.vma at S with ``mstatus`` TVM set       sfence.vma at S    back end
+satp access at S with ``mstatus`` TVM set      csrr satp at S     back end
+counter read disabled by ``mcounteren`` or     rdcycle at U       back end
+``scounteren``
+fcsr, frm or fflags with ``mstatus`` FS off    frflags            back end
+vector CSR with ``mstatus`` VS off             csrr vl            back end
+CSR that does not exist, hypervisor CSRs at M  csrr 0x600 at M    back end
+included
+debug-mode CSR (0x7B0 to 0x7BF) outside        csrr dpc at M      back end
+debug mode
+=============================================  =================  =========
+
+An instruction that passes decode reaches rename as the ROM sequence of
+doc/sequencer.rst, section 4. The uops of the sequences concerned are
+given in the following table. Both uops of a pair carry the instruction's
+``pc``, ``ftq``, ``offset`` and ``len32``, ``cls`` ``CLS_SYSTEM``,
+``crack_cnt`` 2 and ``tval_sel`` ``TVAL_ZERO``. The first has
+``crack_idx`` 0, ``last`` 0, no register operands and the ``imm`` shown.
+The second has ``crack_idx`` 1, ``last`` 1 and the decoded fields of
+doc/uop.rst, section 7.
 
 =====================  ==========================  ==========================================
 instruction            first uop                   second uop
@@ -755,30 +804,35 @@ sfence.vma             ``OP_FENCE``, imm 0x0FF     ``OP_SFENCE_VMA``, ``src[0]``
 =====================  ==========================  ==========================================
 
 A register named x0 reads as ``RC_NONE``, so a CSR access with rd x0 has no
-``dst``, and the uops do not hold the encoding. A back end that writes the
-encoding into tval on an illegal-instruction exception must rebuild it from
-``op``, the register fields and ``imm``, or keep it itself. When the CSR
-access names sp, a sync uop can come before the pair (doc/sp_tracker.rst).
+``dst``, and the uops of a pair do not hold the encoding. A back end that
+writes the encoding into tval when it raises one of its own
+illegal-instruction exceptions must rebuild it from ``op``, the register
+fields and ``imm``, or keep it itself. When the CSR access names sp, a sync
+uop can come before the pair (doc/sp_tracker.rst).
 
-The front end never raises the exceptions that depend on privilege or
-machine state, and the back end must raise them, at the second uop of the
-pair, from the state in force when that uop executes. These are every
-illegal-instruction exception of the privileged architecture that depends on
-the privilege, on ``mstatus`` TSR, TW, TVM, FS or VS, or on whether a CSR
-exists and may be read or written at that privilege. Among them are mret
-below M mode, sret in U mode or with TSR set in S mode, wfi in U mode or
-with TW set in S mode, sfence.vma in U mode or with TVM set in S mode, and
-satp accesses with TVM set in S mode. ecall and ebreak always raise their
-own exceptions in the back end.
+The back end raises its exceptions at the second uop of the pair, from the
+state in force when that uop executes. Because ``OP_DRAIN`` and
+``OP_FENCE`` wait for every older uop, the exception is precise. The back
+end sends ``RDR_TRAP`` naming the pair's ``ftq`` and ``offset``, and the
+echoed ``vstate`` and ``sp_delta`` are those after the last retired uop
+(section 4.6). The front end goes on delivering the uops after the pair
+until that redirect, and the back end discards them. An instruction that
+the back end finds legal ends with ``RDR_XRET``, ``RDR_SFENCE_VMA``,
+``RDR_CSR_REFETCH`` or no redirect, as section 3.4 gives. ecall and ebreak
+always raise their own exceptions in the back end.
 
-Because ``OP_DRAIN`` and ``OP_FENCE`` wait for every older uop, the
-exception is precise. The back end sends ``RDR_TRAP`` naming the pair's
-``ftq`` and ``offset``, and the echoed ``vstate`` and ``sp_delta`` are those
-after the last retired uop (section 4.6). The front end goes on delivering
-the uops after the pair until that redirect, and the back end discards
-them. An instruction that the back end finds legal ends with ``RDR_XRET``,
-``RDR_SFENCE_VMA``, ``RDR_CSR_REFETCH`` or no redirect, as section 3.4
-gives.
+The privilege changes only with a trap-and-redirect transfer, which clears
+every stage, so every uop delivered after it was decoded at the new
+privilege. The uop cache holds the privilege in each tag and hits only at
+the privilege of the lookup (doc/uop_cache.rst, section 3). A cached window
+must therefore be tagged with the privilege at which it was decoded. The
+fill former tags a window with the privilege in force when it forms the
+window's first chunk, one cycle after the sequencer hands over the group,
+so a group handed over in the cycle of a transfer that changes the
+privilege is tagged with the new privilege although it was decoded at the
+old one. Such a window belongs to the flushed path, but when that group
+completes it, it is committed and can later hit at the new privilege with
+uops decoded at the old one (doc/decode.rst, section 9).
 
 5 Requests that meet
 ====================
