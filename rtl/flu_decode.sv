@@ -35,12 +35,11 @@ module flu_decode
 
   `include "flu_assert.svh"
 
-  // Legality does not depend on privilege or configuration. Privileged
-  // instructions go to the sequencer ROM as legal uops, and the back end
-  // raises their faults.
+  // Only the privilege is read. Checks that need machine state stay with
+  // the back end.
   logic unused_state;
 
-  assign unused_state = ^{context_i, cfg_i};
+  assign unused_state = ^{context_i.satp, context_i.single_step, cfg_i};
 
   // --------------------------------------------------------------------------
   // Decoders
@@ -54,6 +53,7 @@ module flu_decode
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .slot_i   (slot_i[i]),
+        .priv_i   (context_i.priv),
         .dec_o    (decoded[i]),
         .cf_info_o(cf_info[i])
     );

@@ -11,6 +11,7 @@ module flu_decoder
     input  logic         clk_i,
     input  logic         rst_ni,
     input  inst_slot_t   slot_i,
+    input  priv_e        priv_i,
     output dec_uop_t     dec_o,
     output dec_cf_info_t cf_info_o
 );
@@ -461,13 +462,25 @@ module flu_decoder
   // Result select
   // --------------------------------------------------------------------------
 
+  logic priv_illegal;
   logic legal;
   uop_t uop;
+
+  // Read from the raw encoding, because no compressed form is subject to a
+  // privilege rule
+  flu_decode_priv u_priv (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .inst_i   (slot_i.inst),
+      .rvc_i    (slot_i.rvc),
+      .priv_i   (priv_i),
+      .illegal_o(priv_illegal)
+  );
 
   // Encodings with inst[4:2] = 111 are 48 bits or longer. No major opcode
   // case above matches them, so they decode as illegal.
   assign legal = slot_i.rvc ? (!rvc_illegal && (vec_match ? vec_legal : scalar_legal)) :
-                              (vec_match ? vec_legal : scalar_legal);
+                              (vec_match ? vec_legal : scalar_legal) && !priv_illegal;
 
   always_comb begin
     uop = vec_match ? vec_uop : scalar;

@@ -489,9 +489,10 @@ module tb_decode;
     check_uop("csrrsi", i_type('h800, 1, 6, 4, SYSTEM), 1'b0,
               base_uop(CLS_SYSTEM, OP_CSRRSI, x(4), NONE, NONE, NONE, {15'b0, 5'd1, 12'h800}),
               1'b1);
-    check_uop("csrrci", i_type('hfff, 2, 7, 4, SYSTEM), 1'b0,
-              base_uop(CLS_SYSTEM, OP_CSRRCI, x(4), NONE, NONE, NONE, {15'b0, 5'd2, 12'hfff}),
+    check_uop("csrrci", i_type('h5ff, 2, 7, 4, SYSTEM), 1'b0,
+              base_uop(CLS_SYSTEM, OP_CSRRCI, x(4), NONE, NONE, NONE, {15'b0, 5'd2, 12'h5ff}),
               1'b1);
+    check_illegal("csrrci read-only", i_type('hfff, 2, 7, 4, SYSTEM), 1'b0);
 
     check_uop("fence", i_type('h0ff, 0, 0, 0, MISC_MEM), 1'b0,
               base_uop(CLS_SYSTEM, OP_FENCE, NONE, NONE, NONE, NONE, 32'h0ff));
@@ -502,6 +503,134 @@ module tb_decode;
     check_uop("fence.i fields", i_type(5, 3, 1, 2, MISC_MEM), 1'b0,
               base_uop(CLS_SYSTEM, OP_FENCE_I, NONE, NONE, NONE, NONE, 0), 1'b1);
     check_illegal("misc-mem f3=2", i_type(0, 1, 2, 0, MISC_MEM), 1'b0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Privilege rules
+  // --------------------------------------------------------------------------
+
+  // Legal-at masks, from the table of static privilege rules
+  localparam logic [2:0] AtM = 3'b100, AtS = 3'b010, AtU = 3'b001;
+  localparam logic [2:0] AtAll = AtM | AtS | AtU, AtNone = 3'b000;
+
+  int unsigned priv_illegal_seen = 0;
+
+  // One instruction at M, S and U: the legal uop where the mask allows it,
+  // else the illegal-instruction fault uop with the encoding as tval
+  task automatic priv_case(input string name, input logic [31:0] inst, input logic rvc,
+                           input uop_t legal_uop, input logic [2:0] legal_at);
+    priv_e levels [3] = '{PRIV_M, PRIV_S, PRIV_U};
+    for (int level = 0; level < 3; level++) begin
+      context_value.priv = levels[level];
+      if (legal_at[2-level]) begin
+        check_uop($sformatf("%s at %s", name, levels[level].name()), inst, rvc, legal_uop, 1'b1);
+      end else begin
+        check_illegal($sformatf("%s at %s", name, levels[level].name()), inst, rvc);
+        priv_illegal_seen++;
+      end
+    end
+    context_value.priv = PRIV_M;
+  endtask
+
+  function automatic uop_t csr_uop(logic [OpWidth-1:0] op, int csr, int rs1, int rd);
+    reg_t source;
+    source = (op inside {OP_CSRRWI, OP_CSRRSI, OP_CSRRCI}) ? NONE : x(rs1);
+    return base_uop(CLS_SYSTEM, op, x(rd), source, NONE, NONE,
+                    {15'b0, 5'(rs1), 12'(csr)});
+  endfunction
+
+  task automatic test_privilege();
+    priv_case("mret", 32'h30200073, 1'b0,
+              base_uop(CLS_SYSTEM, OP_MRET, NONE, NONE, NONE, NONE, 0), AtM);
+    priv_case("sret", 32'h10200073, 1'b0,
+              base_uop(CLS_SYSTEM, OP_SRET, NONE, NONE, NONE, NONE, 0), AtM | AtS);
+    priv_case("wfi", 32'h10500073, 1'b0,
+              base_uop(CLS_SYSTEM, OP_WFI, NONE, NONE, NONE, NONE, 0), AtM | AtS);
+    priv_case("sfence.vma", r_type('h09, 12, 11, 0, 0, SYSTEM), 1'b0,
+              base_uop(CLS_SYSTEM, OP_SFENCE_VMA, NONE, x(11), x(12), NONE, 0), AtM | AtS);
+    priv_case("sfence.vma x0", r_type('h09, 0, 0, 0, 0, SYSTEM), 1'b0,
+              base_uop(CLS_SYSTEM, OP_SFENCE_VMA, NONE, NONE, NONE, NONE, 0), AtM | AtS);
+    priv_case("ecall", 32'h00000073, 1'b0,
+              base_uop(CLS_SYSTEM, OP_ECALL, NONE, NONE, NONE, NONE, 0), AtAll);
+    priv_case("ebreak", 32'h00100073, 1'b0,
+              base_uop(CLS_SYSTEM, OP_EBREAK, NONE, NONE, NONE, NONE, 0), AtAll);
+    priv_case("c.ebreak", 32'h00009002, 1'b1,
+              base_uop(CLS_SYSTEM, OP_EBREAK, NONE, NONE, NONE, NONE, 0), AtAll);
+
+    // Lowest privilege from CSR number bits [9:8]
+    priv_case("csrrw mstatus", i_type('h300, 6, 1, 5, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRW, 'h300, 6, 5), AtM);
+    priv_case("csrr mscratch", i_type('h340, 0, 2, 5, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRS, 'h340, 0, 5), AtM);
+    priv_case("csrrs sstatus", i_type('h100, 3, 2, 5, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRS, 'h100, 3, 5), AtM | AtS);
+    priv_case("csrrw satp", i_type('h180, 7, 1, 0, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRW, 'h180, 7, 0), AtM | AtS);
+    priv_case("csrr hstatus", i_type('h600, 0, 2, 5, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRS, 'h600, 0, 5), AtM);
+    priv_case("csrrw vsscratch", i_type('h240, 4, 1, 5, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRW, 'h240, 4, 5), AtM);
+    priv_case("csrr dpc", i_type('h7b1, 0, 2, 5, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRS, 'h7b1, 0, 5), AtM);
+    priv_case("csrrw fflags", i_type('h001, 9, 1, 8, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRW, 'h001, 9, 8), AtAll);
+    priv_case("csrrsi vstart", i_type('h008, 3, 6, 8, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRSI, 'h008, 3, 8), AtAll);
+
+    // Read-only CSRs, number bits [11:10] = 11: reads pass, writes never do
+    priv_case("csrr cycle", i_type('hc00, 0, 2, 7, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRS, 'hc00, 0, 7), AtAll);
+    priv_case("csrrc cycle x0", i_type('hc00, 0, 3, 7, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRC, 'hc00, 0, 7), AtAll);
+    priv_case("csrrsi cycle 0", i_type('hc01, 0, 6, 7, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRSI, 'hc01, 0, 7), AtAll);
+    priv_case("csrrci instret 0", i_type('hc02, 0, 7, 7, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRCI, 'hc02, 0, 7), AtAll);
+    priv_case("csrrs cycle x5", i_type('hc00, 5, 2, 0, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRS, 'hc00, 5, 0), AtNone);
+    priv_case("csrrc time x1", i_type('hc01, 1, 3, 2, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRC, 'hc01, 1, 2), AtNone);
+    priv_case("csrrw cycle x0", i_type('hc00, 0, 1, 0, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRW, 'hc00, 0, 0), AtNone);
+    priv_case("csrrwi cycle 0", i_type('hc00, 0, 5, 0, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRWI, 'hc00, 0, 0), AtNone);
+    priv_case("csrrsi cycle 1", i_type('hc00, 1, 6, 4, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRSI, 'hc00, 1, 4), AtNone);
+    priv_case("csrrci time 2", i_type('hc01, 2, 7, 4, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRCI, 'hc01, 2, 4), AtNone);
+    priv_case("csrr mhartid", i_type('hf14, 0, 2, 4, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRS, 'hf14, 0, 4), AtM);
+    priv_case("csrrw mhartid", i_type('hf14, 2, 1, 4, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRW, 'hf14, 2, 4), AtNone);
+    priv_case("csrr 0xd00", i_type('hd00, 0, 2, 4, SYSTEM), 1'b0,
+              csr_uop(OP_CSRRS, 'hd00, 0, 4), AtM | AtS);
+
+    // A privilege fault inside a group leaves its neighbours and the ROM
+    // flag of a legal system uop alone
+    begin
+      inst_slot_t             group [DecodeWidth];
+      dec_uop_t               result [DecodeWidth];
+      logic [DecodeWidth-1:0] result_valid;
+      for (int i = 0; i < DecodeWidth; i++) group[i] = make_slot(32'h0000_0013, 1'b0, 2 * i);
+      group[1] = make_slot(32'h3020_0073, 1'b0, 2);
+      group[2] = make_slot(i_type('hc00, 0, 2, 7, SYSTEM), 1'b0, 4);
+      group[4] = make_slot(i_type('h100, 3, 1, 5, SYSTEM), 1'b0, 8);
+      context_value.priv = PRIV_U;
+      send_group(group, 6, result, result_valid);
+      context_value.priv = PRIV_M;
+      checks++;
+      if (result_valid !== 6'b111111 ||
+          result[1].uop.op !== OP_FAULT_ILLEGAL || result[1].rom !== 1'b0 ||
+          result[1].uop.imm !== 32'h3020_0073 || result[1].crack !== '0 ||
+          result[2].uop.op !== OP_CSRRS || result[2].rom !== 1'b1 ||
+          result[4].uop.op !== OP_FAULT_ILLEGAL || result[4].uop.tval_sel !== TVAL_ENCODING ||
+          result[0].uop.cls !== CLS_ALU || result[3].uop.cls !== CLS_ALU ||
+          result[5].uop.cls !== CLS_ALU) begin
+        errors++;
+        $error("privilege group at U: valid %b uops %p", result_valid, result);
+      end
+    end
+    $display("privilege faults checked: %0d", priv_illegal_seen);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1311,6 +1440,7 @@ module tb_decode;
     flush_all     = 1'b0;
     fetch_flush   = '0;
     context_value = '0;
+    context_value.priv = PRIV_M;
     cfg           = '0;
     seen_redirect = 1'b0;
     seen_cf_valid = '0;
@@ -1323,6 +1453,7 @@ module tb_decode;
     test_control();
     test_memory();
     test_system();
+    test_privilege();
     test_float();
     test_vector();
     test_compressed();

@@ -68,6 +68,7 @@ module tb_decode_ref;
 
   class decode_item;
     inst_slot_t slot_value;
+    priv_e      priv;
     uop_t       expected;
     bit         rom;
     bit         vec_crack;
@@ -82,6 +83,8 @@ module tb_decode_ref;
   int unsigned     faults_checked;
   int unsigned     rvc_checked;
   int unsigned     long_checked;
+  int unsigned     priv_faults;
+  priv_e           group_priv;
   int unsigned     ready_percent;
   logic [63:0]     next_pc;
   ftq_ptr_t        next_ftq;
@@ -93,6 +96,28 @@ module tb_decode_ref;
 
   function automatic bit is_rom(uop_t u);
     return u.cls == CLS_SYSTEM && u.op != OP_FENCE;
+  endfunction
+
+  // Static privilege rules of system instructions, from the interface
+  // specification's table. Rules that need machine state are the back end's.
+  function automatic bit priv_allows(logic [31:0] encoding, priv_e priv);
+    int          level;
+    logic [11:0] csr;
+    bit          write;
+    level = (priv == PRIV_M) ? 3 : (priv == PRIV_S) ? 1 : 0;
+    if (encoding[6:0] != 7'h73) return 1;
+    csr   = encoding[31:20];
+    write = (encoding[13:12] == 2'b01) || (encoding[19:15] != 5'd0);
+    case (encoding[14:12])
+      3'b000: begin
+        if (encoding == 32'h3020_0073) return level == 3;
+        if (encoding == 32'h1020_0073 || encoding == 32'h1050_0073) return level >= 1;
+        if (encoding[31:25] == 7'b0001001) return level >= 1;
+        return 1;
+      end
+      3'b100:  return 1;
+      default: return (int'(csr[9:8]) <= level) && !(csr[11:10] == 2'b11 && write);
+    endcase
   endfunction
 
   // One slot of a group at the running PC; 32-bit instructions may start
@@ -114,7 +139,12 @@ module tb_decode_ref;
       item.expected = flu_ref_model::fetch_fault_uop(next_pc, len32, fault == FF_PAGE_FAULT, next_page);
     end else begin
       item.expected = flu_ref_model::decode(encoding, next_pc);
+      if (len32 && item.expected.cls == CLS_SYSTEM && !priv_allows(encoding, group_priv)) begin
+        item.expected = flu_ref_model::fault_uop(encoding, next_pc, len32);
+        priv_faults++;
+      end
     end
+    item.priv = group_priv;
 
     // A jal is predicted taken with its target so that decode keeps the group
     if (item.expected.cls == CLS_JUMP && item.expected.op == OP_JAL) begin
@@ -177,6 +207,21 @@ module tb_decode_ref;
     list = '{32'h0000_a001, 32'h0000_8082, 32'h0000_9082, 32'h0000_0097, 32'h0000_80e7, 32'h0011_0113};
     add_group(list);
 
+    // System instructions at each privilege: returns, wfi, sfence.vma,
+    // CSRs of each level, and reads and writes of read-only CSRs
+    for (int level = 0; level < 3; level++) begin
+      group_priv = (level == 0) ? PRIV_M : (level == 1) ? PRIV_S : PRIV_U;
+      list = '{32'h3020_0073, 32'h1020_0073, 32'h1050_0073, 32'h1200_0073, 32'h0000_0073, 32'h0010_0073};
+      add_group(list);
+      list = '{32'h3000_22f3, 32'h1000_22f3, 32'h6000_22f3, 32'h7b10_22f3, 32'hc000_22f3, 32'h0010_22f3};
+      add_group(list);
+      list = '{32'hc002_a073, 32'hc000_1073, 32'hc000_5073, 32'hc000_6073, 32'hc000_e073, 32'hc000_3073};
+      add_group(list);
+      list = '{32'hf140_22f3, 32'hf141_1073, 32'h1800_9073, 32'hd000_22f3, 32'h3400_d073, 32'h0005_6073};
+      add_group(list);
+    end
+    group_priv = PRIV_M;
+
     // Fetch faults, one of them on the second page of a straddle
     begin
       decode_item group[$];
@@ -196,6 +241,11 @@ module tb_decode_ref;
       int unsigned size;
       list.delete();
       size = 1 + ($urandom % DecodeWidth);
+      case ($urandom % 3)
+        0:       group_priv = PRIV_M;
+        1:       group_priv = PRIV_S;
+        default: group_priv = PRIV_U;
+      endcase
       for (int unsigned i = 0; i < size; i++) list.push_back(random_encoding());
       add_group(list);
     end
@@ -252,6 +302,8 @@ module tb_decode_ref;
     faults_checked = 0;
     rvc_checked   = 0;
     long_checked  = 0;
+    priv_faults   = 0;
+    group_priv    = PRIV_M;
     ready_percent = 70;
     rst_n         = 1'b0;
     slot_valid    = '0;
@@ -273,6 +325,7 @@ module tb_decode_ref;
       group = groups[g];
       @(negedge clk);
       slot_valid = '0;
+      context_value.priv = group[0].priv;
       foreach (group[i]) begin
         slot_valid[i] = 1'b1;
         slot[i]       = group[i].slot_value;
@@ -288,8 +341,8 @@ module tb_decode_ref;
       if (expected_queue.size() == 0) break;
     end
 
-    $display("decode_ref: %0d uops checked, %0d faults, %0d compressed, %0d errors, %0d left",
-             checked, faults_checked, rvc_checked, errors, expected_queue.size());
+    $display("decode_ref: %0d uops checked, %0d faults, %0d of them by privilege, %0d compressed, %0d errors, %0d left",
+             checked, faults_checked, priv_faults, rvc_checked, errors, expected_queue.size());
     if (errors == 0 && expected_queue.size() == 0 && checked > 0) begin
       $display("TEST PASSED");
       $finish;
