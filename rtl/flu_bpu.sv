@@ -462,7 +462,7 @@ module flu_bpu
     );
   end
 
-  assign bp1_after = bp1_window[bp1_q.last] + 1'b1;
+  assign bp1_after = window_at(bp1_window, bp1_q.last) + 1'b1;
 
   always_comb begin
     parcel_t  parcel;
@@ -558,7 +558,7 @@ module flu_bpu
       && bp1_end.taken && is_indirect(
       bp1_end.cf
   );
-  assign ind_window = bp1_window[bp1_end.window];
+  assign ind_window = window_at(bp1_window, bp1_end.window);
   assign ind_parcel = bp1_end.parcel;
   assign ind_ghist = bp1_q.ghist << bp1_end.window;
 
@@ -572,9 +572,9 @@ module flu_bpu
   always_comb begin
     bp1_update_valid_o = bp1_override;
     bp1_update_o = '0;
-    bp1_update_o.ftq = bp1_window_ftq[bp1_end.window];
+    bp1_update_o.ftq = ftq_at(bp1_window_ftq, bp1_end.window);
     bp1_update_o.window.pc = (bp1_end.window == '0) ? bp1_q.pc :
-        window_base(bp1_window[bp1_end.window]);
+        window_base(window_at(bp1_window, bp1_end.window));
     bp1_update_o.window.end_parcel = bp1_end.parcel;
     bp1_update_o.window.taken = bp1_end.taken;
     bp1_update_o.window.cf = bp1_end.cf;

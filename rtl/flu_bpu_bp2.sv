@@ -115,7 +115,7 @@ module flu_bpu_bp2
     end
   end
 
-  assign bp2_after = bp2_window[bp2_q.last] + 1'b1;
+  assign bp2_after = window_at(bp2_window, bp2_q.last) + 1'b1;
 
   always_comb begin
     parcel_t  parcel;
@@ -307,7 +307,7 @@ module flu_bpu_bp2
   assign ras_pop_o = bp2_q.valid && !restart_i && bp2_q.ras_on && bp2_end.taken
       && (bp2_end.cf == CF_RET);
   assign ras_push_addr_o = window_base(
-      bp2_window[bp2_end.window]
+      window_at(bp2_window, bp2_end.window)
   ) + vaddr_t'({bp2_end.parcel, 1'b0}) + vaddr_t'(2);
 
   // --------------------------------------------------------------------------
@@ -337,9 +337,9 @@ module flu_bpu_bp2
 
   // The data is loaded every cycle and used only with its valid
   always_ff @(posedge clk_i) begin
-    l0_inval_window_o   <= bp2_window[bp2_q.l0.window];
+    l0_inval_window_o   <= window_at(bp2_window, bp2_q.l0.window);
     l0_inval_parcel_o   <= bp2_q.l0.parcel;
-    l0_install_window_o <= bp2_window[bp2_end.window];
+    l0_install_window_o <= window_at(bp2_window, bp2_end.window);
     l0_install_end_o    <= bp2_end;
   end
 

@@ -336,6 +336,29 @@ package flu_bpu_pkg;
     return mask;
   endfunction
 
+  // Window of a group by its index. The index is two bits wide for three
+  // windows, so it is decoded here, and the unused value 3 reads window 0
+  // instead of passing the array's end.
+  function automatic window_addr_t window_at(window_addr_t windows[PredWindows],
+                                             logic [WinIdxWidth-1:0] index);
+    window_addr_t result;
+    result = windows[0];
+    for (int window = 1; window < PredWindows; window++) begin
+      if (index == WinIdxWidth'(window)) result = windows[window];
+    end
+    return result;
+  endfunction
+
+  function automatic ftq_ptr_t ftq_at(ftq_ptr_t pointers[PredWindows],
+                                      logic [WinIdxWidth-1:0] index);
+    ftq_ptr_t result;
+    result = pointers[0];
+    for (int window = 1; window < PredWindows; window++) begin
+      if (index == WinIdxWidth'(window)) result = pointers[window];
+    end
+    return result;
+  endfunction
+
   function automatic logic is_indirect(cf_type_e cf);
     return (cf == CF_IND) || (cf == CF_IND_CALL);
   endfunction

@@ -104,7 +104,10 @@ module flu_tage
         end else if (upd_hit) begin
           addr = upd_index[table_id];
         end else begin
-          addr = read_index[window][table_id];
+          addr = read_index[0][table_id];
+          for (int unsigned other = 1; other < PredWindows; other++) begin
+            if (window == WinIdxWidth'(other)) addr = read_index[other][table_id];
+          end
         end
       end
 
@@ -130,7 +133,10 @@ module flu_tage
       end else if (upd_hit) begin
         bim_addr = bim_index(upd_window);
       end else begin
-        bim_addr = bim_index(read_window_i[window]);
+        bim_addr = bim_index(read_window_i[0]);
+        for (int unsigned other = 1; other < PredWindows; other++) begin
+          if (window == WinIdxWidth'(other)) bim_addr = bim_index(read_window_i[other]);
+        end
       end
     end
 
@@ -317,7 +323,9 @@ module flu_tage
       if (slot_valid && upd_meta.tage_on) begin
         // Provider counter and useful bits
         if (provider != '0) begin
-          entry = old_rows[provider-1][slot];
+          for (int unsigned table_id = 0; table_id < TageTables; table_id++) begin
+            if (provider == TageIdWidth'(table_id + 1)) entry = old_rows[table_id][slot];
+          end
           if (outcome[slot_parcel] && (entry.ctr != '1)) begin
             entry.ctr = entry.ctr + 1'b1;
           end else if (!outcome[slot_parcel] && (entry.ctr != '0)) begin
@@ -330,7 +338,9 @@ module flu_tage
               entry.useful = entry.useful - 1'b1;
             end
           end
-          tage_merged_d[provider-1][slot] = entry;
+          for (int unsigned table_id = 0; table_id < TageTables; table_id++) begin
+            if (provider == TageIdWidth'(table_id + 1)) tage_merged_d[table_id][slot] = entry;
+          end
         end
 
         // Allocation above the provider on a wrong prediction
