@@ -28,12 +28,27 @@ sim_random_init = --two-state=random:$(1) --two-state-module $(2)
 
 ELAB_CMD     ?= gatesyn lint
 
+# Warnings that fail elab and synthesis: a read of an array that can pass
+# its end (SV-276) and a function that reads module signals other than its
+# arguments (SV-222). Each gives logic that differs between simulation and
+# the netlist.
+GATESYN_FATAL_WARNINGS := SV-276|SV-222
+
+# $(call gatesyn_warning_check,LOG,STEP) lists every such warning of LOG
+# and fails when there is one.
+gatesyn_warning_check = { \
+  if grep -E "Warning: \[($(GATESYN_FATAL_WARNINGS))\]" $(1); then \
+    echo "FAIL $(2): $$(grep -cE "Warning: \[($(GATESYN_FATAL_WARNINGS))\]" $(1)) warnings of kinds $(GATESYN_FATAL_WARNINGS) (listed above)"; \
+    false; \
+  fi; }
+
 # $(call elab_run,TOP,FILELIST,LOG)
 # The chip rules refuse latches, combinational loops, undriven and multiply
 # driven nets. The macro simulation models are read as trusted cells.
 ELAB_MACROS  := $(wildcard dv/macros/*.sv)
 elab_run = $(ELAB_CMD) --top $(1) --rules chip --no-latches -I rtl \
-           $(addprefix --ours ,$(ELAB_MACROS)) -f $(2) > $(3) 2>&1
+           $(addprefix --ours ,$(ELAB_MACROS)) -f $(2) > $(3) 2>&1 && \
+           $(call gatesyn_warning_check,$(3),elab)
 
 # ----------------------------------------------------------------------------
 # Presence check

@@ -73,7 +73,8 @@ define synth_run
 	echo "worst paths by register, from registers:"; head -5 $$out/worst_groups_from_reg.txt; \
 	awk '/worst setup slack/ { exit !($$NF >= 0) }' $$out/summary.txt \
 	  && echo "setup met at the given clock" \
-	  || echo "setup VIOLATED at the given clock (see $$out/timing.txt)"
+	  || echo "setup VIOLATED at the given clock (see $$out/timing.txt)"; \
+	$(call gatesyn_warning_check,$$out/synth.log,synth $(1))
 endef
 
 # ----------------------------------------------------------------------------
