@@ -299,12 +299,19 @@ slot is a split first half (``end_split``, offset 15,   DRD_FALSE_HIT
 jal or c.j, not predicted                               DRD_MISSED_JUMP
 branch or jal, predicted, pc + offset differs from      DRD_WRONG_TARGET
 ``pred_target``
-predicted, not a control transfer and not a fault uop   DRD_FALSE_HIT
+predicted, not a legal control transfer and no fetch    DRD_FALSE_HIT
+fault
 ``end_split`` on an instruction that is not a jal and   DRD_FALSE_HIT
-not a fault uop
+has no fetch fault
 ======================================================  ================
 
-A jalr is never redirected at decode. Fault uops never redirect.
+A jalr is never redirected at decode, and a slot with a fetch fault never
+redirects. The conditions are found from the encoding and the fetch fault
+alone, without waiting for the legality of the whole decode. A legal
+control transfer is a jal, c.j, a branch with funct3 other than 010 and
+011, c.beqz, c.bnez, a jalr with funct3 000, and c.jr or c.jalr with rs1
+other than x0. An illegal instruction at a predicted end is therefore a
+false hit, and its illegal-instruction fault uop ends the entry.
 
 6.2 Redirect record
 -------------------

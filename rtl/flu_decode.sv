@@ -95,6 +95,9 @@ module flu_decode
   // A predicted end on the first half of a 32-bit instruction is a false
   // hit whatever the instruction is. A slot at offset 15 with that mark is
   // only the first half. It is dropped, and the entry is cut ahead of it.
+  // The conditions read the control-transfer facts of the encoding and the
+  // fetch fault only, so an illegal instruction at a predicted end is a
+  // false hit, and the select never waits for the legality decode.
   always_comb begin
     for (int i = 0; i < DecodeWidth; i++) begin
       logic predicted;
@@ -102,12 +105,12 @@ module flu_decode
       logic faulted;
       split = slot_i[i].end_split;
       predicted = slot_i[i].entry_end && slot_i[i].pred_taken && !split;
-      faulted = (decoded[i].uop.cls == CLS_FAULT);
+      faulted = (slot_i[i].fault != FF_NONE);
       open_half[i] = split && !slot_i[i].rvc && (slot_i[i].offset == offset_t'(Parcels - 1));
       missed_jump[i] = cf_info[i].jump && !predicted && !open_half[i];
       wrong_target[i] = cf_info[i].direct && predicted && !cf_info[i].target_match;
       false_hit[i]    = open_half[i] ||
-                        (predicted && (decoded[i].uop.cf == CF_NONE) && !faulted) ||
+                        (predicted && !cf_info[i].transfer && !faulted) ||
                         (split && !cf_info[i].jump && !faulted);
       redirect[i] = keep[i] && (missed_jump[i] || wrong_target[i] || false_hit[i]);
     end
@@ -235,14 +238,18 @@ module flu_decode
     end
   end
 
-  // Datapath without reset
+  // Datapath without reset. The skid is written on every capture, whether
+  // the stage register takes the group or not, so the sequencer's late
+  // ready reaches only the stage register and the valid bits. A skid write
+  // that the stage register also takes is never read, because the skid is
+  // then left empty.
   always_ff @(posedge clk_i) begin
     if (stage_free && skid_full) begin
       dec_q <= skid_q;
     end else if (stage_free && capture) begin
       dec_q <= incoming;
     end
-    if (!stage_free && capture) begin
+    if (capture) begin
       skid_q <= incoming;
     end
   end

@@ -35,6 +35,7 @@ package flu_decode_pkg;
   // --------------------------------------------------------------------------
 
   typedef struct packed {
+    logic    transfer;
     logic    direct;
     logic    jump;
     logic    target_match;

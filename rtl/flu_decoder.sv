@@ -617,12 +617,35 @@ module flu_decoder
     end
   end
 
+  // Legal control transfers found from the encoding alone, so that the
+  // early redirect does not wait for the legality of the whole decode. Each
+  // of these encodings is legal exactly when the field checks below hold.
+  logic fetched;
+  logic raw_jal;
+  logic raw_branch;
+  logic raw_jalr;
   logic is_jal;
   logic is_branch;
 
-  assign is_jal                 = good && (uop.cls == CLS_JUMP) && (uop.op == OP_JAL);
-  assign is_branch              = good && (uop.cls == CLS_BRANCH);
+  assign fetched = (slot_i.fault == FF_NONE);
 
+  always_comb begin
+    if (slot_i.rvc) begin
+      raw_jal = (slot_i.inst[1:0] == 2'b01) && (slot_i.inst[15:13] == 3'b101);
+      raw_branch = (slot_i.inst[1:0] == 2'b01) && (slot_i.inst[15:14] == 2'b11);
+      raw_jalr   = (slot_i.inst[1:0] == 2'b10) && (slot_i.inst[15:13] == 3'b100) &&
+          (slot_i.inst[6:2] == 5'd0) && (slot_i.inst[11:7] != 5'd0);
+    end else begin
+      raw_jal    = (opcode == OPC_JAL);
+      raw_branch = (opcode == OPC_BRANCH) && (funct3[2:1] != 2'b01);
+      raw_jalr   = (opcode == OPC_JALR) && (funct3 == 3'b000);
+    end
+  end
+
+  assign is_jal                 = fetched && raw_jal;
+  assign is_branch              = fetched && raw_branch;
+
+  assign cf_info_o.transfer     = fetched && (raw_jal || raw_branch || raw_jalr);
   assign cf_info_o.direct       = is_jal || is_branch;
   assign cf_info_o.jump         = is_jal;
   assign cf_info_o.target_match = (sum_half == carry_need);
@@ -640,5 +663,10 @@ module flu_decoder
   `FLU_ASSERT(DecoderTargetSum_A, !$isunknown({pc, offset_raw})
                                   |-> (cf_info_o.target == pc + offset_ext))
   `FLU_ASSERT(DecoderFaultNoCf_A, (dec_o.uop.cls == CLS_FAULT) |-> (dec_o.uop.cf == CF_NONE))
+  `FLU_ASSERT(DecoderRawTransfer_A, !$isunknown(slot_i)
+                                    |-> (cf_info_o.transfer == (dec_o.uop.cf != CF_NONE)))
+  `FLU_ASSERT(DecoderRawJump_A,
+              !$isunknown(slot_i)
+              |-> (cf_info_o.jump == (good && (uop.cls == CLS_JUMP) && (uop.op == OP_JAL))))
 
 endmodule

@@ -46,11 +46,19 @@ module flu_fusion
 
   // The disable bits are sampled only when the next group starts an FTQ
   // entry and no group is held, so one entry is fused under one value and a
-  // held group never changes at the output.
+  // held group never changes at the output. The configuration is registered
+  // every cycle and picked in the following one by registered flags, which
+  // keeps the sequencer's late ready off the sampled bits.
   logic                 boundary_d;
   logic                 boundary_q;
+  logic                 held_q;
+  logic                 fresh;
+  logic                 fusion_off;
+  logic [KindCount-1:0] pair_off;
   logic                 fusion_off_q;
   logic [KindCount-1:0] pair_off_q;
+  logic                 cfg_fusion_off_q;
+  logic [KindCount-1:0] cfg_pair_off_q;
   logic                 suppress_q;
   logic                 transfer;
   logic                 hold;
@@ -77,19 +85,26 @@ module flu_fusion
     end
   end
 
+  assign fresh      = boundary_q && !held_q;
+  assign fusion_off = fresh ? cfg_fusion_off_q : fusion_off_q;
+  assign pair_off   = fresh ? cfg_pair_off_q : pair_off_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      boundary_q   <= 1'b1;
-      fusion_off_q <= 1'b0;
-      pair_off_q   <= '0;
-      suppress_q   <= 1'b0;
+      boundary_q       <= 1'b1;
+      held_q           <= 1'b0;
+      fusion_off_q     <= 1'b0;
+      pair_off_q       <= '0;
+      cfg_fusion_off_q <= 1'b0;
+      cfg_pair_off_q   <= '0;
+      suppress_q       <= 1'b0;
     end else begin
-      boundary_q <= boundary_d;
-
-      if (boundary_d && !hold) begin
-        fusion_off_q <= cfg_i.fusion_off;
-        pair_off_q   <= cfg_i.fuse_pair_off;
-      end
+      boundary_q       <= boundary_d;
+      held_q           <= hold;
+      fusion_off_q     <= fusion_off;
+      pair_off_q       <= pair_off;
+      cfg_fusion_off_q <= cfg_i.fusion_off;
+      cfg_pair_off_q   <= cfg_i.fuse_pair_off;
 
       if (fuse_suppress_i) begin
         suppress_q <= 1'b1;
@@ -109,7 +124,7 @@ module flu_fusion
   fuse_kind_e               kind         [Pairs];
   uop_t                     fused        [Pairs];
 
-  assign pair_disable = {pair_off_q, 1'b0};
+  assign pair_disable = {pair_off, 1'b0};
 
   for (genvar pair = 0; pair < Pairs; pair++) begin : g_pair
     dec_uop_t        head;
@@ -171,9 +186,16 @@ module flu_fusion
         (second.src[1].rclass != RC_NONE) && ((second.src[0] == rd) || (second.src[1] == rd)) &&
         (add_other.rclass != RC_NONE) && (add_other != rd);
 
-    // Upper immediate adjust and 33-bit check
-    assign upper_sum = first.imm[31:12] + second.imm[31:12];
-    assign upper_overflow = (first.imm[31] == second.imm[31]) && (upper_sum[19] != first.imm[31]);
+    // Upper immediate adjust and 33-bit check. The second immediate of every
+    // upper pair is a sign-extended 12-bit one, so its upper 20 bits are all
+    // zeros or all ones and the sum is U or U - 1. The check then needs no
+    // carry: only U = 0x80000 with a negative I leaves 32 signed bits, which
+    // keeps the adder off the pair select.
+    logic second_negative;
+
+    assign second_negative = second.imm[11];
+    assign upper_sum = first.imm[31:12] - 20'(second_negative);
+    assign upper_overflow = second_negative && (first.imm[31:12] == 20'h80000);
 
     always_comb begin
       kind[pair] = FUSE_NONE;
@@ -192,7 +214,7 @@ module flu_fusion
       end
     end
 
-    assign allowed = (kind[pair] != FUSE_NONE) && !pair_disable[kind[pair]] && !fusion_off_q &&
+    assign allowed = (kind[pair] != FUSE_NONE) && !pair_disable[kind[pair]] && !fusion_off &&
         !context_i.single_step && !(upper && upper_overflow);
 
     if (pair == 0) begin : g_head
@@ -263,12 +285,17 @@ module flu_fusion
   count_t                   taken_before[DecodeWidth];
   count_t                   pair_count;
 
+  // Pairs never overlap, so a group holds at most DecodeWidth / 2 of them,
+  // and the limit is left out where it cannot bind
+  localparam bit LimitBinds = (FuseMax < DecodeWidth / 2);
+
   always_comb begin
     logic previous;
     previous        = 1'b0;
     taken_before[0] = '0;
     for (int slot = 0; slot < Pairs; slot++) begin
-      start[slot] = candidate[slot] && !previous && (taken_before[slot] < count_t'(FuseMax));
+      start[slot] = candidate[slot] && !previous &&
+          (!LimitBinds || (taken_before[slot] < count_t'(FuseMax)));
       previous = start[slot];
       taken_before[slot+1] = taken_before[slot] + count_t'(start[slot]);
     end
@@ -326,9 +353,16 @@ module flu_fusion
   `FLU_ASSERT(InValidContiguous_A, ((dec_valid_i + DecodeWidth'(1)) & dec_valid_i) == '0)
   `FLU_ASSERT(OutValidContiguous_A, ((dec_valid_o + DecodeWidth'(1)) & dec_valid_o) == '0)
   `FLU_ASSERT(OutCount_A, $countones(dec_valid_o) + int'(pair_count) == $countones(dec_valid_i))
-  `FLU_ASSERT(ConfigHeld_A, hold |=> $stable(fusion_off_q) && $stable(pair_off_q))
+  `FLU_ASSERT(ConfigHeld_A, hold |=> (fusion_off == $past(fusion_off)) && (pair_off == $past
+                            (pair_off)))
   `FLU_ASSERT(ReadyPass_A, dec_ready_o == dec_ready_i)
   `FLU_ASSERT_KNOWN(OutValidKnown_A, dec_valid_o)
+  for (genvar pair = 0; pair < Pairs; pair++) begin : g_imm_check
+    `FLU_ASSERT(UpperTailImmediate_A,
+                (dec_valid_i[pair+1] && (kind[pair] inside {FUSE_LUI_ADDI, FUSE_AUIPC_ADDI,
+                                                            FUSE_AUIPC_JALR, FUSE_AUIPC_LD}))
+                |-> (dec_i[pair+1].uop.imm[31:11] inside {21'h0, 21'h1fffff}))
+  end
   `FLU_COVER(ThreePairs_C, pair_count == count_t'(FuseMax))
   `FLU_COVER(SuppressUsed_C, suppress_q && transfer && (|candidate))
 

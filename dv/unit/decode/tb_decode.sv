@@ -1297,13 +1297,62 @@ module tb_decode;
     expect_redirect("two jumps", want, 6'b000011, result_valid, result, 1);
     flush_fetch();
 
-    // Illegal slot predicted taken: the fault is kept, no redirect
+    // Illegal slot predicted taken: the fault uop is kept and ends its
+    // entry as a false hit
     clear_seen();
     group[0]            = make_slot(32'hffff_ffff, 1'b0, 0);
     group[0].entry_end  = 1'b1;
     group[0].pred_taken = 1'b1;
+    group[1]            = make_slot(32'h0000_0013, 1'b0, 2);
+    send_group(group, 2, result, result_valid);
+    want             = '0;
+    want.kind        = DRD_FALSE_HIT;
+    want.ftq         = group[0].ftq;
+    want.offset      = offset_t'(0);
+    want.end_parcel  = parcel_t'(1);
+    want.taken       = 1'b0;
+    want.cf          = CF_NONE;
+    want.target      = BasePc + 48'd4;
+    want.return_addr = BasePc + 48'd4;
+    expect_redirect("illegal predicted", want, 6'b000001, result_valid, result, 0);
+    flush_fetch();
+
+    // A fetch-fault slot never redirects, even at a predicted end
+    clear_seen();
+    group[0]            = make_slot(32'h0000_0013, 1'b0, 0);
+    group[0].entry_end  = 1'b1;
+    group[0].pred_taken = 1'b1;
+    group[0].fault      = FF_PAGE_FAULT;
     send_group(group, 1, result, result_valid);
-    expect_no_redirect("illegal predicted", 6'b000001, result_valid);
+    expect_no_redirect("fetch fault predicted", 6'b000001, result_valid);
+
+    // An illegal jalr (funct3 not 0) and an illegal c.jr at a predicted end
+    // are false hits, a legal jalr there is not
+    clear_seen();
+    group[0]            = make_slot(i_type(0, 1, 1, 0, 7'h67), 1'b0, 0);
+    group[0].entry_end  = 1'b1;
+    group[0].pred_taken = 1'b1;
+    send_group(group, 1, result, result_valid);
+    want.target      = BasePc + 48'd4;
+    want.return_addr = BasePc + 48'd4;
+    expect_redirect("illegal jalr predicted", want, 6'b000001, result_valid, result, 0);
+    flush_fetch();
+    clear_seen();
+    group[0]            = make_slot(32'h0000_8002, 1'b1, 0);
+    group[0].entry_end  = 1'b1;
+    group[0].pred_taken = 1'b1;
+    send_group(group, 1, result, result_valid);
+    want.end_parcel  = parcel_t'(0);
+    want.target      = BasePc + 48'd2;
+    want.return_addr = BasePc + 48'd2;
+    expect_redirect("c.jr x0 predicted", want, 6'b000001, result_valid, result, 0);
+    flush_fetch();
+    clear_seen();
+    group[0]            = make_slot(i_type(0, 1, 0, 0, 7'h67), 1'b0, 0);
+    group[0].entry_end  = 1'b1;
+    group[0].pred_taken = 1'b1;
+    send_group(group, 1, result, result_valid);
+    expect_no_redirect("jalr predicted", 6'b000001, result_valid);
   endtask
 
   // --------------------------------------------------------------------------
