@@ -180,11 +180,16 @@ module flu_fusion
     // The other add operand must be a register other than rd, because the
     // fused uop reads it before rd is written and RC_NONE in src[1] of an
     // ALU uop reads the immediate.
+    // The compares with rd are shared, so the other operand is judged
+    // without a select ahead of a second compare.
+    logic src1_rd;
+
     assign add_first = (second.src[0] == rd);
+    assign src1_rd = (second.src[1] == rd);
     assign add_other = add_first ? second.src[1] : second.src[0];
     assign tail_add = (second.cls == CLS_ALU) && (second.op == OP_ADD) &&
-        (second.src[1].rclass != RC_NONE) && ((second.src[0] == rd) || (second.src[1] == rd)) &&
-        (add_other.rclass != RC_NONE) && (add_other != rd);
+        (second.src[1].rclass != RC_NONE) &&
+        ((add_first && !src1_rd) || (!add_first && src1_rd && (second.src[0].rclass != RC_NONE)));
 
     // Upper immediate adjust and 33-bit check. The second immediate of every
     // upper pair is a sign-extended 12-bit one, so its upper 20 bits are all
@@ -197,25 +202,32 @@ module flu_fusion
     assign upper_sum = first.imm[31:12] - 20'(second_negative);
     assign upper_overflow = second_negative && (first.imm[31:12] == 20'h80000);
 
+    // The kinds exclude each other, so each is matched on its own and the
+    // disable bits mask the matches directly rather than through the kind
+    logic [KindCount:0] kind_hit;
+
+    always_comb begin
+      kind_hit                  = '0;
+      kind_hit[FUSE_LUI_ADDI]   = upper && (first.op == OP_LUI) && tail_addi;
+      kind_hit[FUSE_AUIPC_ADDI] = upper && (first.op == OP_AUIPC) && tail_addi;
+      kind_hit[FUSE_AUIPC_JALR] = upper && (first.op == OP_AUIPC) && tail_jalr;
+      kind_hit[FUSE_AUIPC_LD]   = upper && (first.op == OP_AUIPC) && tail_ld;
+      kind_hit[FUSE_SLLI_SRLI]  = shift && tail_srli;
+      kind_hit[FUSE_SLLI_ADD]   = shift && tail_add;
+      kind_hit[FUSE_ADD_LD]     = add && tail_ld;
+    end
+
     always_comb begin
       kind[pair] = FUSE_NONE;
-      if (upper && tail_addi) begin
-        kind[pair] = (first.op == OP_LUI) ? FUSE_LUI_ADDI : FUSE_AUIPC_ADDI;
-      end else if (upper && (first.op == OP_AUIPC) && tail_jalr) begin
-        kind[pair] = FUSE_AUIPC_JALR;
-      end else if (upper && (first.op == OP_AUIPC) && tail_ld) begin
-        kind[pair] = FUSE_AUIPC_LD;
-      end else if (shift && tail_srli) begin
-        kind[pair] = FUSE_SLLI_SRLI;
-      end else if (shift && tail_add) begin
-        kind[pair] = FUSE_SLLI_ADD;
-      end else if (add && tail_ld) begin
-        kind[pair] = FUSE_ADD_LD;
+      for (int value = 1; value <= KindCount; value++) begin
+        if (kind_hit[value]) kind[pair] = fuse_kind_e'(value);
       end
     end
 
-    assign allowed = (kind[pair] != FUSE_NONE) && !pair_disable[kind[pair]] && !fusion_off &&
-        !context_i.single_step && !(upper && upper_overflow);
+    assign allowed = (|(kind_hit & ~pair_disable)) && !fusion_off && !context_i.single_step &&
+        !(upper && upper_overflow);
+
+    `FLU_ASSERT(KindOneHot_A, $onehot0(kind_hit))
 
     if (pair == 0) begin : g_head
       assign candidate[pair] = plain && allowed && !suppress_q;
