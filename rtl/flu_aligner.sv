@@ -528,6 +528,98 @@ module flu_aligner
   ) && !(next_open && !next_info.taken);
 
   // --------------------------------------------------------------------------
+  // Used mask
+  // --------------------------------------------------------------------------
+
+  // The used mask follows from the last chosen candidate of the window that
+  // stays. Those candidates are the first few of a buffer mask, cut by the
+  // entry end, so the masks are formed from the buffer for every end parcel
+  // and every number of free slots, and the entry read only selects one.
+  function automatic logic [Parcels-1:0] first_of(
+      logic [Parcels-1:0] mask, logic [Parcels-1:0][CountStates-1:0] incl, int unsigned limit);
+    logic [Parcels-1:0] result;
+    for (int i = 0; i < Parcels; i++) begin
+      result[i] = 1'b0;
+      for (int k = 1; k <= int'(limit); k++) begin
+        result[i] |= mask[i] && incl[i][k];
+      end
+    end
+    return result;
+  endfunction
+
+  // Head window not retired: first DecodeWidth candidates up to each end
+  logic    [Parcels-1:0] head_first;
+  logic    [Parcels-1:0] head_used_at[Parcels];
+  parcel_t               head_cut;
+  logic    [Parcels-1:0] head_used;
+
+  assign head_first = head_faulted ? lowest(
+      head_base
+  ) : first_of(
+      head_base, head_incl, DecodeWidth
+  );
+
+  always_comb begin
+    for (int last = 0; last < Parcels; last++) begin
+      head_used_at[last] = used_up_to(head_first & up_to(parcel_t'(last)), head_win.is32, used_q);
+    end
+  end
+
+  // An open first half at an untaken end is not a candidate
+  assign head_cut = (!head_faulted && head_open && !head_info.taken) ? parcel_t'(Parcels - 2) :
+                                                                      head_info.end_parcel;
+  assign head_used = (head_final && out_ready) ? head_used_at[head_cut] : used_q;
+
+  // Head window retired, next one not: the first free-slot count of
+  // candidates of the next window, for each count and entry mask
+  localparam int unsigned EntryMasks = 2;
+
+  logic [Parcels-1:0] next_used_at   [EntryMasks] [DecodeWidth+1];
+  logic [Parcels-1:0] next_used_open [EntryMasks] [DecodeWidth+1];
+  logic [Parcels-1:0] next_used_fault[EntryMasks];
+  logic [Parcels-1:0] next_lowest    [EntryMasks];
+  logic [Parcels-1:0] next_used;
+
+  for (genvar entry = 0; entry < EntryMasks; entry++) begin : g_next_used
+    localparam int unsigned Mask = (entry == 0) ? NextStartMask : NextCarryMask;
+
+    assign next_lowest[entry] = lowest(base_mask[Mask]);
+    assign next_used_fault[entry] = used_up_to(next_lowest[entry], next_win.is32, '0);
+
+    for (genvar free = 0; free <= DecodeWidth; free++) begin : g_free
+      assign next_used_at[entry][free] = used_up_to(
+          first_of(base_mask[Mask], base_incl[Mask], free), next_win.is32, '0
+      );
+      assign next_used_open[entry][free] = used_up_to(
+          first_of(
+              base_mask[Mask] & up_to(parcel_t'(Parcels - 2)), base_incl[Mask], free
+          ),
+          next_win.is32,
+          '0
+      );
+    end
+  end
+
+  always_comb begin
+    logic               entry;
+    logic               open_cut;
+    logic [Parcels-1:0] picked;
+    entry = head_straddle;
+    open_cut = next_open && !next_info.taken;
+    picked = '0;
+    for (int free = 0; free <= DecodeWidth; free++) begin
+      if (next_offset[DecodeWidth-free]) begin
+        picked = open_cut ? next_used_open[entry][free] : next_used_at[entry][free];
+      end
+    end
+    if (next_faulted) begin
+      picked = ((next_lowest[entry] & up_to(next_info.end_parcel)) != '0) &&
+          !next_offset[CountStates-1] && !next_offset[DecodeWidth] ? next_used_fault[entry] : '0;
+    end
+    next_used = (next_enter && out_ready) ? picked : '0;
+  end
+
+  // --------------------------------------------------------------------------
   // State update
   // --------------------------------------------------------------------------
 
@@ -550,11 +642,11 @@ module flu_aligner
       used_d  = '0;
       carry_d = 1'b0;
     end else if (head_done) begin
-      used_d      = used_up_to(next_chosen, next_win.is32, '0);
+      used_d      = next_used;
       carry_d     = head_straddle;
       carry_ftq_d = head_ftq_next;
     end else begin
-      used_d = used_up_to(head_chosen, head_win.is32, used_q);
+      used_d = head_used;
     end
 
     halt_d     = halt_q;
@@ -800,6 +892,10 @@ module flu_aligner
 
   `FLU_ASSERT(SlotCarryMatches_A, &slot_carry_ok)
   `FLU_ASSERT(UsedFromBottom_A, ((used_q + 1'b1) & used_q) == '0)
+  `FLU_ASSERT(HeadUsedMatches_A, (!head_done && !next_done) |-> (head_used == used_up_to(
+                                 head_chosen, head_win.is32, used_q)))
+  `FLU_ASSERT(NextUsedMatches_A, (head_done && !next_done) |-> (next_used == used_up_to(
+                                 next_chosen, next_win.is32, '0)))
   `FLU_ASSERT(HeadSelMatches_A, head_sel_q == (FetchBufWindows'(1) << head_q))
   `FLU_ASSERT(PriorMatchesCount_A, &prior_matches)
   `FLU_ASSERT(
