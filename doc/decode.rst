@@ -235,11 +235,13 @@ The six decoders are combinational. The aligner's group is taken whenever
 the skid register is empty, so ``slot_ready_o`` comes from a register and
 does not depend on ``dec_ready_i``. The results are written into the stage
 register when it is empty or the sequencer takes its group in the same
-cycle, and into the skid register otherwise. When the stage register is
-freed while the skid holds a group, that group moves into the stage register
-and the skid is empty again in the next cycle. A group therefore reaches the
-sequencer with no added cycle when nothing is held, and the aligner is
-stopped only while two groups wait.
+cycle. The skid register's data is written on every group taken, and its
+valid bits are set only when the stage register keeps its group, so
+``dec_ready_i`` reaches the stage register and the valid bits but not the
+skid data. When the stage register is freed while the skid holds a group,
+that group moves into the stage register and the skid is empty again in the
+next cycle. A group therefore reaches the sequencer with no added cycle when
+nothing is held, and the aligner is stopped only while two groups wait.
 
 A slot is dropped on ``flush_all_i``, on a fetch flush with ``all`` = 1 and,
 for a flush with ``all`` = 0, when its pointer is not older than ``from``.
@@ -380,11 +382,20 @@ and built and run under Verilator 5.052 with ``--binary --timing --assert``.
 the uop and decode specification (integer, M, A, F, D, system and fences,
 vector configuration, arithmetic and memory, every compressed form) and
 illegal encodings of 16-bit, 32-bit and 48-bit and longer forms, with
-expected uops written from that specification. It also runs fetch faults,
-each early-redirect condition, split ends, the squash after a redirect,
-backpressure and both flush kinds. A final part sends 3,000 groups of random
-encodings and checks only the rules that hold for every encoding (operand
-encoding, fault contents, flags of each class).
+expected uops written from that specification. It runs every static
+privilege rule of doc/interface.rst, section 4.12, at M, S and U (42
+privilege faults among the cases). It also runs fetch faults, each
+early-redirect condition (illegal instructions and fetch faults at
+predicted ends among them), split ends, the squash after a redirect,
+backpressure and both flush kinds. A final part sends 3,000 groups of
+random encodings and checks only the rules that hold for every encoding
+(operand encoding, fault contents, flags of each class).
+
+``dv/unit/decode_ref`` sends directed and random groups at M, S and U, the
+privilege chosen at random for each random group, and compares every uop
+with the transaction-level reference model. Its expected uop for a system
+instruction that a static privilege rule forbids is the model's
+illegal-instruction fault uop, from a rule table written in the testbench.
 
 ``dv/unit/aligner`` builds a random 64 KiB stream of 16- and 32-bit
 instructions and plays FTQ entries over it, with taken branches, false hits
@@ -396,22 +407,25 @@ the entries, and every carry-out report is checked against the stream. A
 directed check times a straddle after a redirect to parcel 15, with and
 without ``next_parcel``.
 
-The results below are those of the seeds in each unit's ``seeds`` file.
+The results below are those of the seeds in each unit's ``seeds`` file, run
+with ``make unit-decode``, ``make unit-decode_ref`` and ``make
+unit-aligner``.
 
-=======  =====  ===========================================================  ======
-unit     seed   content                                                      result
-=======  =====  ===========================================================  ======
-decode   1      314 directed checks, 3,000 random groups                     pass
-decode   2      314 directed checks, 3,000 random groups                     pass
-decode   3      314 directed checks, 3,000 random groups                     pass
-aligner  1      192,408 slots, 6,220 carried, 212 faults, 1,111 split ends   pass
-aligner  2      199,592 slots, 5,935 carried, 57 faults, 1,054 split ends    pass
-aligner  3      198,188 slots, 6,009 carried, 71 faults, 1,079 split ends    pass
-=======  =====  ===========================================================  ======
+==========  =====  ===========================================================  ======
+unit        seed   content                                                      result
+==========  =====  ===========================================================  ======
+decode      1      411 directed checks, 3,000 random groups                     pass
+decode      2      411 directed checks, 3,000 random groups                     pass
+decode      3      411 directed checks, 3,000 random groups                     pass
+decode_ref  1      14,297 uops, 5,209 faults (219 by privilege)                 pass
+decode_ref  2      14,027 uops, 5,058 faults (218 by privilege)                 pass
+aligner     1      200,152 slots, 7,123 carried, 80 faults, 1,161 split ends    pass
+aligner     2      202,836 slots, 5,446 carried, 114 faults, 1,001 split ends   pass
+aligner     3      204,821 slots, 4,891 carried, 110 faults, 990 split ends     pass
+==========  =====  ===========================================================  ======
 
-The aligner testbench also passed with seeds 1 to 60 and the decode
-testbench with seeds 1 to 12 in the simulator, and both with seeds 1 to 3
-under Verilator.
+The aligner testbench also passed with seeds 4 to 11 after the used mask
+was rebuilt (section 8.3).
 
 8.2 Throughput
 --------------
@@ -423,55 +437,29 @@ seed (18,065 to 18,073 instructions in 3,011 to 3,013 cycles), against the
 target of 4.5. This is the aligner alone. The decode stage takes a group in
 every cycle in which the sequencer is ready, so it adds no bubble.
 
-8.3 Timing estimate
--------------------
+8.3 Timing
+----------
 
-Each block was synthesized alone for the slow corner with the ASAP7 RVT
-cells at 2.5 ns. Port budgets were assumed as below. All three met the clock
-by the synthesis estimate of the layout, the aligner with little margin
-(its latest path runs from the entry read data to the slot register). It
-also met with the entry read data at 0.9 ns. No layout was run.
+The decode and aligner paths are built so that the late signals of the
+cycle only select among values formed from registers.
 
-===============  ===============================================================
-block            assumed budget
-===============  ===============================================================
-flu_predecode    response at 0.1 ns, window due at 1.2 ns
-flu_aligner      window at 1.2 ns, entry read data at 0.7 ns, decode ready at
-                 1.5 ns, read pointers due at 0.5 ns
-flu_decode       slots at 0.1 ns, sequencer ready at 0.6 ns, own ready due at
-                 1.5 ns
-===============  ===============================================================
+* The direct target of each decoder is a carry select: the low 21 bits are
+  added, and the bits above are the PC's, one more or one less, written as
+  prefix masks so that synthesis does not share one adder behind the
+  select. Each slot forms its own early-redirect record, and the first
+  redirecting slot picks one by an AND-OR.
+* The early-redirect conditions read the control-transfer facts of the
+  encoding and the fetch fault, never the legality of the whole decode
+  (section 6.1).
+* The skid data is written on every group taken (section 5), so the
+  sequencer's ready reaches only the stage register and the valid bits.
+* The aligner forms the used mask of the next cycle from the buffer for
+  every entry end and every number of free decode slots, and the FTQ entry
+  read only selects one.
 
-The direct target of each decoder is a carry select: the low 21 bits are
-added, and the bits above are the PC's, one more or one less, written as
-prefix masks so that synthesis does not share one adder behind the select.
-Each slot forms its own early-redirect record, and the first redirecting
-slot picks one by an AND-OR.
-
-``make synth-unit UNIT=flu_decode`` times every input at 0.5 ns, later
-than the budgets above. It gives 16,996 cells and the worst setup slacks in
-the following table. Before the carry select and the AND-OR record, the
-same target gave 17,055 cells, -129.4 ps on the redirect path, +22.4 ps to
-the skid register and +43.3 ps to the stage register. The unit alone is
-sized against the synthesis estimate of the layout, which meets the clock
-in both runs, so its slacks move with small changes of the logic and do not
-measure the change.
-
-=====================================================  ============
-path                                                   slack (ps)
-=====================================================  ============
-``slot_i`` to ``redirect_q`` (early redirect record)   -178.0
-``slot_i`` to ``dec_q`` (stage register)               -125.6
-``slot_i`` to ``skid_q``                               -107.6
-=====================================================  ============
-
-In ``make synth`` of the whole block, the path from the aligner's slot
-register to ``redirect_q`` gave -289.3 ps, against -1,182.6 ps before these
-changes. The worst path of decode in that run, -318.7 ps, runs from the
-stage register through fusion and the sequencer's ready back to the skid
-register. The clock is missed by 1,349.6 ps in that run on a path of the
-stack tracker, and synthesis relaxes every path once one misses by far, so
-these figures are not all real.
+The unit figures, with the port budgets at which the neighbouring units
+deliver these signals in the whole block, are given in syn/README.rst,
+section 5.2.
 
 9 Known limitations
 ===================
@@ -491,5 +479,5 @@ these figures are not all real.
 * The aligner clears output slots that a flush with ``all`` = 0 covers, but
   no test reaches that case, because only final entries are steered and a
   BP1 or BP2 correction never covers a final entry.
-* The aligner's timing rests on the FTQ entry read arriving early in the
-  cycle (section 8.3), and the margin of the synthesis estimate is small.
+* The aligner's slot register still waits for the FTQ entry read through
+  the candidate counts and picks (syn/README.rst, section 5.2).

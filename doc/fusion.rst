@@ -14,10 +14,10 @@ Macro-op fusion unit
 sits between ``flu_decode`` and ``flu_sequencer`` in cycle 6 of the legacy
 path and has no register on the data path, so the fused group reaches the
 sequencer in the cycle it leaves the decode stage register. The logic is a
-pattern match on the six slots, a 20-bit add of the upper immediate and a
-compaction mux. Up to three pairs (``FuseMax``) are fused per group. The
-unit holds four bits of state: the disable bits in force, the entry
-boundary flag and the suppress flag.
+pattern match on the six slots, a 20-bit decrement of the upper immediate
+and a compaction mux. Up to three pairs (``FuseMax``) are fused per group.
+The unit holds the disable bits in force, a copy of the configured disable
+bits, the entry boundary flag, the held flag and the suppress flag.
 
 A fused pair becomes one slot and the group is compacted towards slot 0, so
 ``dec_valid_o`` stays contiguous. ``dec_ready_o`` is ``dec_ready_i``, and the
@@ -119,8 +119,9 @@ imm         section 5
 ============
 
 The immediate of each fused uop is given below. The sum U + I is formed as
-the low 12 bits of I below the 20-bit sum of U[31:12] and I[31:12], which
-is the only adder in the unit.
+the low 12 bits of I below U[31:12] + I[31:12]. Because I is a
+sign-extended 12-bit immediate, I[31:12] is 0 or -1, so the upper part is
+U[31:12] or U[31:12] - 1, a decrement that is the only adder in the unit.
 
 ===============  =============================================================
 kind             imm
@@ -137,8 +138,8 @@ FUSE_ADD_LD      I
 The sum U + I of a lui or auipc pair can need 33 signed bits. This happens
 only for U = 0x80000000 with a negative I, as in ``lui a0, 0x80000``
 followed by ``addi a0, a0, -1``. Such a pair is never fused. The unit
-detects it as a signed overflow of the 20-bit upper sum (U and I of equal
-sign, sum of the other sign).
+detects it from U[31:12] = 0x80000 and a negative I, without the decrement,
+so the pair select does not wait for a carry.
 
 6 Disable bits
 ==============
@@ -160,6 +161,12 @@ next group starts an entry after reset, after ``flush_all_i`` and after a
 transfer whose last valid slot has ``entry_end`` set. A group is held when
 slot 0 is valid, ``dec_ready_i`` is low and no flush is signalled. After
 reset the sampled bits are zero (all pairs enabled) until the first sample.
+
+The sample is made without the sequencer's ready, which arrives late in
+the cycle. The configured bits are registered in every cycle, and in the
+next cycle a registered boundary flag and a registered held flag pick
+either that copy or the bits in force. The result is the same as a sample
+at the edge.
 
 7 Corner cases
 ==============
