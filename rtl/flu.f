@@ -37,6 +37,7 @@ rtl/flu_icache_f3.sv
 rtl/flu_icache.sv
 rtl/flu_predecode.sv
 rtl/flu_aligner_slots.sv
+rtl/flu_aligner_used.sv
 rtl/flu_aligner.sv
 rtl/flu_rvc_expand.sv
 rtl/flu_decoder_vec.sv

@@ -47,10 +47,7 @@ module flu_aligner
   localparam int unsigned BufIdxWidth = $clog2(FetchBufWindows);
 
 
-  // Candidate counts are kept one-hot, one bit per value up to the decode
-  // width and one for more, so that sums are AND-OR terms and a place is a
-  // single bit
-  localparam int unsigned CountStates = DecodeWidth + 2;
+  localparam int unsigned CountStates = AlignCountStates;
   localparam logic [CountStates-1:0] CountZero = CountStates'(1);
   localparam logic [CountStates-1:0] CountOne = CountStates'(2);
 
@@ -177,14 +174,6 @@ module flu_aligner
   // Head window candidates
   // --------------------------------------------------------------------------
 
-  function automatic logic [Parcels-1:0] lowest(logic [Parcels-1:0] mask);
-    return mask & (~mask + 1'b1);
-  endfunction
-
-  function automatic logic [Parcels-1:0] up_to(parcel_t last);
-    return {Parcels{1'b1}} >> (Parcels - 1 - int'(last));
-  endfunction
-
   logic               head_final;
   logic               head_carry;
   logic [Parcels-1:0] head_all;
@@ -204,7 +193,7 @@ module flu_aligner
   assign head_base = (head_carry ? head_win.mask_carry : head_win.mask_start) & ~used_q;
 
   always_comb begin
-    head_all = head_base & up_to(head_info.end_parcel);
+    head_all = head_base & mask_up_to(head_info.end_parcel);
     if (!head_final) head_all = '0;
   end
 
@@ -215,7 +204,7 @@ module flu_aligner
   assign head_straddle = head_open && !head_info.taken && !head_faulted &&
                          (head_win.next_valid || next_follows || !next_valid);
 
-  assign head_cand = head_faulted ? lowest(
+  assign head_cand = head_faulted ? mask_lowest(
       head_all
   ) : (head_all & ~(Parcels'(head_open && !head_info.taken) << (Parcels - 1)));
 
@@ -254,12 +243,12 @@ module flu_aligner
 
   always_comb begin
     next_all = head_straddle ? next_win.mask_carry : next_win.mask_start;
-    next_all &= up_to(next_info.end_parcel);
+    next_all &= mask_up_to(next_info.end_parcel);
     if (!next_enter) next_all = '0;
   end
 
   assign next_open = next_all[Parcels-1] && next_win.is32[Parcels-1];
-  assign next_cand = next_faulted ? lowest(
+  assign next_cand = next_faulted ? mask_lowest(
       next_all
   ) : (next_all & ~(Parcels'(next_open && !next_info.taken) << (Parcels - 1)));
 
@@ -473,19 +462,6 @@ module flu_aligner
   // Window retirement
   // --------------------------------------------------------------------------
 
-  // Parcels up to the end of the last taken instruction, as a mask that is
-  // set from the bottom, so that the next cycle masks without a decoder
-  function automatic logic [Parcels-1:0] used_up_to(
-      logic [Parcels-1:0] taken, logic [Parcels-1:0] is32, logic [Parcels-1:0] fallback);
-    logic [Parcels-1:0] span;
-    logic [Parcels-1:0] result;
-    span = taken | ((taken & is32) << 1);
-    for (int i = 0; i < Parcels; i++) begin
-      result[i] = |(span >> i);
-    end
-    return (taken != '0) ? result : fallback;
-  endfunction
-
   logic [Parcels-1:0] head_chosen;
   logic [Parcels-1:0] next_chosen;
   logic               any_fault;
@@ -531,93 +507,37 @@ module flu_aligner
   // Used mask
   // --------------------------------------------------------------------------
 
-  // The used mask follows from the last chosen candidate of the window that
-  // stays. Those candidates are the first few of a buffer mask, cut by the
-  // entry end, so the masks are formed from the buffer for every end parcel
-  // and every number of free slots, and the entry read only selects one.
-  function automatic logic [Parcels-1:0] first_of(
-      logic [Parcels-1:0] mask, logic [Parcels-1:0][CountStates-1:0] incl, int unsigned limit);
-    logic [Parcels-1:0] result;
-    for (int i = 0; i < Parcels; i++) begin
-      result[i] = 1'b0;
-      for (int k = 1; k <= int'(limit); k++) begin
-        result[i] |= mask[i] && incl[i][k];
-      end
-    end
-    return result;
-  endfunction
-
-  // Head window not retired: first DecodeWidth candidates up to each end
-  logic    [Parcels-1:0] head_first;
-  logic    [Parcels-1:0] head_used_at[Parcels];
-  parcel_t               head_cut;
-  logic    [Parcels-1:0] head_used;
-
-  assign head_first = head_faulted ? lowest(
-      head_base
-  ) : first_of(
-      head_base, head_incl, DecodeWidth
-  );
-
-  always_comb begin
-    for (int last = 0; last < Parcels; last++) begin
-      head_used_at[last] = used_up_to(head_first & up_to(parcel_t'(last)), head_win.is32, used_q);
-    end
-  end
-
-  // An open first half at an untaken end is not a candidate
-  assign head_cut = (!head_faulted && head_open && !head_info.taken) ? parcel_t'(Parcels - 2) :
-                                                                      head_info.end_parcel;
-  assign head_used = (head_final && out_ready) ? head_used_at[head_cut] : used_q;
-
-  // Head window retired, next one not: the first free-slot count of
-  // candidates of the next window, for each count and entry mask
-  localparam int unsigned EntryMasks = 2;
-
-  logic [Parcels-1:0] next_used_at   [EntryMasks] [DecodeWidth+1];
-  logic [Parcels-1:0] next_used_open [EntryMasks] [DecodeWidth+1];
-  logic [Parcels-1:0] next_used_fault[EntryMasks];
-  logic [Parcels-1:0] next_lowest    [EntryMasks];
+  logic [Parcels-1:0] head_used;
   logic [Parcels-1:0] next_used;
 
-  for (genvar entry = 0; entry < EntryMasks; entry++) begin : g_next_used
-    localparam int unsigned Mask = (entry == 0) ? NextStartMask : NextCarryMask;
-
-    assign next_lowest[entry] = lowest(base_mask[Mask]);
-    assign next_used_fault[entry] = used_up_to(next_lowest[entry], next_win.is32, '0);
-
-    for (genvar free = 0; free <= DecodeWidth; free++) begin : g_free
-      assign next_used_at[entry][free] = used_up_to(
-          first_of(base_mask[Mask], base_incl[Mask], free), next_win.is32, '0
-      );
-      assign next_used_open[entry][free] = used_up_to(
-          first_of(
-              base_mask[Mask] & up_to(parcel_t'(Parcels - 2)), base_incl[Mask], free
-          ),
-          next_win.is32,
-          '0
-      );
-    end
-  end
-
-  always_comb begin
-    logic               entry;
-    logic               open_cut;
-    logic [Parcels-1:0] picked;
-    entry = head_straddle;
-    open_cut = next_open && !next_info.taken;
-    picked = '0;
-    for (int free = 0; free <= DecodeWidth; free++) begin
-      if (next_offset[DecodeWidth-free]) begin
-        picked = open_cut ? next_used_open[entry][free] : next_used_at[entry][free];
-      end
-    end
-    if (next_faulted) begin
-      picked = ((next_lowest[entry] & up_to(next_info.end_parcel)) != '0) &&
-          !next_offset[CountStates-1] && !next_offset[DecodeWidth] ? next_used_fault[entry] : '0;
-    end
-    next_used = (next_enter && out_ready) ? picked : '0;
-  end
+  flu_aligner_used u_used (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .used_i           (used_q),
+      .out_ready_i      (out_ready),
+      .head_final_i     (head_final),
+      .head_faulted_i   (head_faulted),
+      .head_base_i      (head_base),
+      .head_incl_i      (head_incl),
+      .head_is32_i      (head_win.is32),
+      .head_open_i      (head_open),
+      .head_taken_i     (head_info.taken),
+      .head_end_i       (head_info.end_parcel),
+      .head_straddle_i  (head_straddle),
+      .next_enter_i     (next_enter),
+      .next_faulted_i   (next_faulted),
+      .next_start_i     (base_mask[NextStartMask]),
+      .next_start_incl_i(base_incl[NextStartMask]),
+      .next_carry_i     (base_mask[NextCarryMask]),
+      .next_carry_incl_i(base_incl[NextCarryMask]),
+      .next_is32_i      (next_win.is32),
+      .next_open_i      (next_open),
+      .next_taken_i     (next_info.taken),
+      .next_end_i       (next_info.end_parcel),
+      .next_offset_i    (next_offset),
+      .head_used_o      (head_used),
+      .next_used_o      (next_used)
+  );
 
   // --------------------------------------------------------------------------
   // State update

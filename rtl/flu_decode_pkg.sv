@@ -31,6 +31,38 @@ package flu_decode_pkg;
   } pd_window_t;
 
   // --------------------------------------------------------------------------
+  // Parcel masks of the aligner
+  // --------------------------------------------------------------------------
+
+  // Candidate counts are kept one-hot, one bit per value up to the decode
+  // width and one for more, so that sums are AND-OR terms and a place is a
+  // single bit
+  localparam int unsigned AlignCountStates = DecodeWidth + 2;
+
+  typedef logic [Parcels-1:0][AlignCountStates-1:0] parcel_counts_t;
+
+  function automatic logic [Parcels-1:0] mask_lowest(logic [Parcels-1:0] mask);
+    return mask & (~mask + 1'b1);
+  endfunction
+
+  function automatic logic [Parcels-1:0] mask_up_to(parcel_t last);
+    return {Parcels{1'b1}} >> (Parcels - 1 - int'(last));
+  endfunction
+
+  // Parcels up to the end of the last taken instruction, as a mask that is
+  // set from the bottom, so that the next cycle masks without a decoder
+  function automatic logic [Parcels-1:0] used_up_to(
+      logic [Parcels-1:0] taken, logic [Parcels-1:0] is32, logic [Parcels-1:0] fallback);
+    logic [Parcels-1:0] span;
+    logic [Parcels-1:0] result;
+    span = taken | ((taken & is32) << 1);
+    for (int i = 0; i < Parcels; i++) begin
+      result[i] = |(span >> i);
+    end
+    return (taken != '0) ? result : fallback;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Control-transfer facts of one decoded slot
   // --------------------------------------------------------------------------
 

@@ -20,8 +20,8 @@ kept_prove: abc pdr
 kept_bmc: smtbmc bitwuzla
 
 [script]
-free: read_slang -DFLU_FORMAL -Irtl -Idv/formal --top flu_align_formal rtl/flu_pkg.sv rtl/flu_decode_pkg.sv rtl/flu_predecode.sv rtl/flu_aligner_slots.sv rtl/flu_aligner.sv dv/formal/flu_formal_reset.sv dv/formal/flu_align_formal.sv
-kept: read_slang -G FinalKept=1 -DFLU_FORMAL -Irtl -Idv/formal --top flu_align_formal rtl/flu_pkg.sv rtl/flu_decode_pkg.sv rtl/flu_predecode.sv rtl/flu_aligner_slots.sv rtl/flu_aligner.sv dv/formal/flu_formal_reset.sv dv/formal/flu_align_formal.sv
+free: read_slang -DFLU_FORMAL -Irtl -Idv/formal --top flu_align_formal rtl/flu_pkg.sv rtl/flu_decode_pkg.sv rtl/flu_predecode.sv rtl/flu_aligner_slots.sv rtl/flu_aligner_used.sv rtl/flu_aligner.sv dv/formal/flu_formal_reset.sv dv/formal/flu_align_formal.sv
+kept: read_slang -G FinalKept=1 -DFLU_FORMAL -Irtl -Idv/formal --top flu_align_formal rtl/flu_pkg.sv rtl/flu_decode_pkg.sv rtl/flu_predecode.sv rtl/flu_aligner_slots.sv rtl/flu_aligner_used.sv rtl/flu_aligner.sv dv/formal/flu_formal_reset.sv dv/formal/flu_align_formal.sv
 prep -top flu_align_formal
 memory_map
 opt -fast
@@ -32,6 +32,7 @@ rtl/flu_pkg.sv rtl/flu_pkg.sv
 rtl/flu_decode_pkg.sv rtl/flu_decode_pkg.sv
 rtl/flu_predecode.sv rtl/flu_predecode.sv
 rtl/flu_aligner_slots.sv rtl/flu_aligner_slots.sv
+rtl/flu_aligner_used.sv rtl/flu_aligner_used.sv
 rtl/flu_aligner.sv rtl/flu_aligner.sv
 dv/formal/flu_formal.svh dv/formal/flu_formal.svh
 dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset.sv
