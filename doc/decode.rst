@@ -17,7 +17,8 @@ predecoded windows (``FetchBufWindows``) and steers up to six instructions
 per cycle across window and FTQ-entry boundaries. Its submodule
 ``flu_aligner_slots`` forms the candidate slots of the head window, the
 carried instruction and the next window, and selects the six decode slots
-from them by the aligner's picks. ``flu_decode`` holds six
+from them by the aligner's picks, and ``flu_aligner_used`` forms the mask
+of used parcels for the next cycle. ``flu_decode`` holds six
 ``flu_decoder`` instances (each with a ``flu_rvc_expand``), the decode stage
 register and the early-redirect select. The uop format and the decode table
 are given in the uop and decode specification.
