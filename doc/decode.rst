@@ -267,8 +267,9 @@ an unlisted encoding, with the encoding as tval, and is neither a ROM uop
 nor a control transfer. The back end checks everything that needs
 ``mstatus`` (TSR, TW, TVM, FS, VS), the counter enables, CSR existence and
 debug mode, as the table of that section divides them. The checks read only
-inst[31:7] of a 32-bit slot and the privilege, so they are formed beside
-the opcode decode and join the legal flag at the end.
+the encoding of a 32-bit slot and the privilege (``flu_decode_priv``), so
+they are formed beside the opcode decode and join the legal flag at the
+end.
 
 A new privilege comes only with a trap-and-redirect transfer, and
 ``flush_all_i`` clears the stage register, the skid and the input in the
