@@ -37,10 +37,12 @@ rtl/flu_icache_f3.sv
 rtl/flu_icache.sv
 rtl/flu_predecode.sv
 rtl/flu_aligner_slots.sv
+rtl/flu_aligner_used.sv
 rtl/flu_aligner.sv
 rtl/flu_rvc_expand.sv
 rtl/flu_decoder_vec.sv
 rtl/flu_seq_class.sv
+rtl/flu_decode_priv.sv
 rtl/flu_decoder.sv
 rtl/flu_decode.sv
 rtl/flu_fusion.sv

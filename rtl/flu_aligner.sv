@@ -47,10 +47,7 @@ module flu_aligner
   localparam int unsigned BufIdxWidth = $clog2(FetchBufWindows);
 
 
-  // Candidate counts are kept one-hot, one bit per value up to the decode
-  // width and one for more, so that sums are AND-OR terms and a place is a
-  // single bit
-  localparam int unsigned CountStates = DecodeWidth + 2;
+  localparam int unsigned CountStates = AlignCountStates;
   localparam logic [CountStates-1:0] CountZero = CountStates'(1);
   localparam logic [CountStates-1:0] CountOne = CountStates'(2);
 
@@ -177,14 +174,6 @@ module flu_aligner
   // Head window candidates
   // --------------------------------------------------------------------------
 
-  function automatic logic [Parcels-1:0] lowest(logic [Parcels-1:0] mask);
-    return mask & (~mask + 1'b1);
-  endfunction
-
-  function automatic logic [Parcels-1:0] up_to(parcel_t last);
-    return {Parcels{1'b1}} >> (Parcels - 1 - int'(last));
-  endfunction
-
   logic               head_final;
   logic               head_carry;
   logic [Parcels-1:0] head_all;
@@ -204,7 +193,7 @@ module flu_aligner
   assign head_base = (head_carry ? head_win.mask_carry : head_win.mask_start) & ~used_q;
 
   always_comb begin
-    head_all = head_base & up_to(head_info.end_parcel);
+    head_all = head_base & mask_up_to(head_info.end_parcel);
     if (!head_final) head_all = '0;
   end
 
@@ -215,7 +204,7 @@ module flu_aligner
   assign head_straddle = head_open && !head_info.taken && !head_faulted &&
                          (head_win.next_valid || next_follows || !next_valid);
 
-  assign head_cand = head_faulted ? lowest(
+  assign head_cand = head_faulted ? mask_lowest(
       head_all
   ) : (head_all & ~(Parcels'(head_open && !head_info.taken) << (Parcels - 1)));
 
@@ -254,12 +243,12 @@ module flu_aligner
 
   always_comb begin
     next_all = head_straddle ? next_win.mask_carry : next_win.mask_start;
-    next_all &= up_to(next_info.end_parcel);
+    next_all &= mask_up_to(next_info.end_parcel);
     if (!next_enter) next_all = '0;
   end
 
   assign next_open = next_all[Parcels-1] && next_win.is32[Parcels-1];
-  assign next_cand = next_faulted ? lowest(
+  assign next_cand = next_faulted ? mask_lowest(
       next_all
   ) : (next_all & ~(Parcels'(next_open && !next_info.taken) << (Parcels - 1)));
 
@@ -473,19 +462,6 @@ module flu_aligner
   // Window retirement
   // --------------------------------------------------------------------------
 
-  // Parcels up to the end of the last taken instruction, as a mask that is
-  // set from the bottom, so that the next cycle masks without a decoder
-  function automatic logic [Parcels-1:0] used_up_to(
-      logic [Parcels-1:0] taken, logic [Parcels-1:0] is32, logic [Parcels-1:0] fallback);
-    logic [Parcels-1:0] span;
-    logic [Parcels-1:0] result;
-    span = taken | ((taken & is32) << 1);
-    for (int i = 0; i < Parcels; i++) begin
-      result[i] = |(span >> i);
-    end
-    return (taken != '0) ? result : fallback;
-  endfunction
-
   logic [Parcels-1:0] head_chosen;
   logic [Parcels-1:0] next_chosen;
   logic               any_fault;
@@ -528,6 +504,42 @@ module flu_aligner
   ) && !(next_open && !next_info.taken);
 
   // --------------------------------------------------------------------------
+  // Used mask
+  // --------------------------------------------------------------------------
+
+  logic [Parcels-1:0] head_used;
+  logic [Parcels-1:0] next_used;
+
+  flu_aligner_used u_used (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .used_i           (used_q),
+      .out_ready_i      (out_ready),
+      .head_final_i     (head_final),
+      .head_faulted_i   (head_faulted),
+      .head_base_i      (head_base),
+      .head_incl_i      (head_incl),
+      .head_is32_i      (head_win.is32),
+      .head_open_i      (head_open),
+      .head_taken_i     (head_info.taken),
+      .head_end_i       (head_info.end_parcel),
+      .head_straddle_i  (head_straddle),
+      .next_enter_i     (next_enter),
+      .next_faulted_i   (next_faulted),
+      .next_start_i     (base_mask[NextStartMask]),
+      .next_start_incl_i(base_incl[NextStartMask]),
+      .next_carry_i     (base_mask[NextCarryMask]),
+      .next_carry_incl_i(base_incl[NextCarryMask]),
+      .next_is32_i      (next_win.is32),
+      .next_open_i      (next_open),
+      .next_taken_i     (next_info.taken),
+      .next_end_i       (next_info.end_parcel),
+      .next_offset_i    (next_offset),
+      .head_used_o      (head_used),
+      .next_used_o      (next_used)
+  );
+
+  // --------------------------------------------------------------------------
   // State update
   // --------------------------------------------------------------------------
 
@@ -550,11 +562,11 @@ module flu_aligner
       used_d  = '0;
       carry_d = 1'b0;
     end else if (head_done) begin
-      used_d      = used_up_to(next_chosen, next_win.is32, '0);
+      used_d      = next_used;
       carry_d     = head_straddle;
       carry_ftq_d = head_ftq_next;
     end else begin
-      used_d = used_up_to(head_chosen, head_win.is32, used_q);
+      used_d = head_used;
     end
 
     halt_d     = halt_q;
@@ -800,6 +812,10 @@ module flu_aligner
 
   `FLU_ASSERT(SlotCarryMatches_A, &slot_carry_ok)
   `FLU_ASSERT(UsedFromBottom_A, ((used_q + 1'b1) & used_q) == '0)
+  `FLU_ASSERT(HeadUsedMatches_A, (!head_done && !next_done) |-> (head_used == used_up_to(
+                                 head_chosen, head_win.is32, used_q)))
+  `FLU_ASSERT(NextUsedMatches_A, (head_done && !next_done) |-> (next_used == used_up_to(
+                                 next_chosen, next_win.is32, '0)))
   `FLU_ASSERT(HeadSelMatches_A, head_sel_q == (FetchBufWindows'(1) << head_q))
   `FLU_ASSERT(PriorMatchesCount_A, &prior_matches)
   `FLU_ASSERT(
