@@ -48,15 +48,24 @@ module flu_btb
   assign read_base  = window_bank(read_window_i[0]);
 
   for (genvar bank = 0; bank < BtbBanks; bank++) begin : g_bank
-    logic [  BankWidth-1:0] slot;
-    logic [WinIdxWidth-1:0] window;
-    logic                   read_hit;
+    logic [BankWidth-1:0] slot;
+    window_addr_t         read_window;
+    logic                 read_hit;
     logic                   upd_hit;
 
     assign slot     = BankWidth'(bank) - read_base;
-    assign window   = (slot < BankWidth'(PredWindows)) ? WinIdxWidth'(slot) : '0;
     assign read_hit = read_i && (slot < BankWidth'(PredWindows));
     assign upd_hit  = (upd_read_i || upd_write_i) && (upd_bank == BankWidth'(bank));
+
+    // Window of this bank, by a select that cannot read past the array
+    always_comb begin
+      read_window = read_window_i[0];
+      for (int unsigned index = 1; index < PredWindows; index++) begin
+        if (slot == BankWidth'(index)) begin
+          read_window = read_window_i[index];
+        end
+      end
+    end
 
     always_comb begin
       bank_req[bank]   = read_hit || upd_hit || sweep_i;
@@ -67,7 +76,7 @@ module flu_btb
       end else if (upd_hit) begin
         bank_addr[bank] = btb_index(upd_window);
       end else begin
-        bank_addr[bank] = btb_index(read_window_i[window]);
+        bank_addr[bank] = btb_index(read_window);
       end
     end
 
