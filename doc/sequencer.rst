@@ -100,11 +100,14 @@ added) and ``from_rom`` (set on ROM uops). Scalar uops keep every field of
 -------------------------
 
 The first instruction after reset, after ``flush_all_i`` and after an
-instruction with ``entry_end`` set starts an FTQ entry. In the cycle such
-an instruction delivers its first uop, ``seq_ckpt_valid_o`` is asserted with
-``seq_ckpt_ftq_o`` = its FTQ pointer, ``seq_ckpt_vstate_o`` = the vtype state
-in force before it and ``seq_ckpt_sp_delta_o`` = the stack delta. The
-checkpoint leaves with the first register stage, one per cycle at most.
+instruction with ``entry_end`` set starts an FTQ entry. A carried
+instruction (``offset`` = -1) also starts one, because the instruction
+ahead of it ends short of its entry's last parcel and does not have
+``entry_end`` set. In the cycle such an instruction delivers its first uop,
+``seq_ckpt_valid_o`` is asserted with ``seq_ckpt_ftq_o`` = its FTQ pointer,
+``seq_ckpt_vstate_o`` = the vtype state in force before it and
+``seq_ckpt_sp_delta_o`` = the stack delta. The checkpoint leaves with the
+first register stage, one per cycle at most.
 
 2.4 Flush and restore
 ---------------------

@@ -778,13 +778,12 @@ noncanonical_sv48,             pass     four fault uops each, no walk above 2^47
 noncanonical_bare
 uc_vtype_return, vsetvl_after  pass     every vsetvl from the sequencer with an unknown
                                         vstate; every return names a busy tag
-priv_checks, priv_checks_uc    known    648 statically illegal encodings delivered as ROM
-                               failure  pairs; 96 read-only writes at M, 12 mret, 180
-                                        CSR-level and 36 read-only faults expected at S,
-                                        12 each of mret, sret, wfi and sfence.vma, 240
-                                        CSR-level and 36 read-only at U; 186 uops from
-                                        the uop cache in the _uc form, because every
-                                        sfence.vma at M and S clears it
+priv_checks, priv_checks_uc    pass     96 read-only writes at M, 12 mret, 180 CSR-level
+                                        and 36 read-only faults at S, 12 each of mret,
+                                        sret, wfi and sfence.vma, 240 CSR-level and 36
+                                        read-only at U; 666 uops from the uop cache in the
+                                        _uc form, because every sfence.vma at M and S
+                                        clears it
 lb_many_entries                known    1.255 of 6 slots per cycle, no uop replayed
                                failure
 uc_vector_loop                 known    one vtype 4,480 of 4,480 heads and second windows

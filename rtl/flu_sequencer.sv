@@ -102,6 +102,7 @@ module flu_sequencer
   logic    [DecodeWidth-1:0] live;
   logic    [DecodeWidth-1:0] special;
   logic    [DecodeWidth-1:0] vsetvl;
+  logic    [DecodeWidth-1:0] carried;
   logic    [DecodeWidth-1:0] start;
 
   // Crack class and configuration facts of every slot, from the decoders
@@ -112,10 +113,15 @@ module flu_sequencer
     assign special[slot] = dec_i[slot].rom || is_vector(dec_i[slot].uop);
     assign slot_class[slot] = crack_class_t'(dec_i[slot].crack);
     assign vsetvl[slot] = slot_class[slot].vsetvl;
+
+    // A carried instruction opens its entry, and the instruction ahead of it
+    // ends short of the entry's end without entry_end
+    assign carried[slot] = dec_i[slot].uop.offset == offset_t'(-1);
     if (slot == 0) begin : g_first
-      assign start[slot] = entry_start_q;
+      assign start[slot] = entry_start_q || carried[slot];
     end else begin : g_next
-      assign start[slot] = (slot_t'(slot) == head_q) ? entry_start_q : dec_i[slot-1].entry_end;
+      assign start[slot] = ((slot_t'(slot) == head_q) ? entry_start_q : dec_i[slot-1].entry_end) ||
+                           carried[slot];
     end
   end
 
@@ -332,7 +338,7 @@ module flu_sequencer
         next_live  = live[slot];
         next_uop   = dec_i[slot].uop;
         next_rom   = dec_i[slot].rom;
-        next_start = engine_busy ? engine_entry_end : start[slot];
+        next_start = engine_busy ? (engine_entry_end || carried[slot]) : start[slot];
       end
     end
   end

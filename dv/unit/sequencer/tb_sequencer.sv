@@ -177,8 +177,15 @@ module tb_sequencer;
     return d;
   endfunction
 
+  // A carried instruction opens the next entry, and the instruction before
+  // it ends its own entry without entry_end, as the aligner steers them
   function automatic void add(dec_uop_t d, vtype_t ret);
     inst_t item;
+    if ((d.uop.offset == offset_t'(-1)) && (entry_length != 0)) begin
+      next_ftq     = ftq_inc(next_ftq, 1);
+      entry_length = 0;
+      d.ftq        = next_ftq;
+    end
     item.d   = d;
     item.ret = ret;
     stream.push_back(item);
@@ -489,6 +496,7 @@ module tb_sequencer;
     for (int index = 0; index < PerfScalars + 2 * PerfVectors + 2; index++) begin
       d           = base_inst();
       d.entry_end = (entry_length == 7);
+      if (d.uop.offset < 0) d.uop.offset = '0;
       if ((index == 0) || (index == PerfScalars + 1 + PerfVectors)) begin
         d.uop.cls    = CLS_VSET;
         d.vset       = 1'b1;
@@ -579,6 +587,7 @@ module tb_sequencer;
     foreach (stream[index]) begin
       stream[index].d.ftq       = ftq_ptr_t'(5);
       stream[index].d.entry_end = (index == stream.size() - 1);
+      if ((index != 0) && (stream[index].d.uop.offset < 0)) stream[index].d.uop.offset = '0;
     end
     compute_expected();
   endfunction
@@ -599,6 +608,9 @@ module tb_sequencer;
     foreach (stream[index]) begin
       stream[index].d.ftq       = (index < SwitchAt) ? ftq_ptr_t'(9) : ftq_ptr_t'(11);
       stream[index].d.entry_end = (index == SwitchAt - 1) || (index == stream.size() - 1);
+      if ((index != 0) && (index != SwitchAt) && (stream[index].d.uop.offset < 0)) begin
+        stream[index].d.uop.offset = '0;
+      end
     end
     compute_expected();
   endfunction
@@ -694,7 +706,7 @@ module tb_sequencer;
         string problem;
         inst = ckpt_inst;
         while ((inst < stream.size()) && (inst != ckpt_force) && (inst != 0) &&
-               !stream[inst-1].d.entry_end) begin
+               !stream[inst-1].d.entry_end && (stream[inst].d.uop.offset != offset_t'(-1))) begin
           inst++;
         end
         ckpts++;
