@@ -128,6 +128,8 @@ package flu_uop_cache_pkg;
     parcel_mask_t cf_mask;
     parcel_mask_t jump_mask;
     parcel_mask_t iend_mask;
+    sp_delta_t    sp_net;
+    logic         sp_net_abs;
   } uc_record_t;
 
   typedef logic [UcBeatEntryWidth-1:0] uc_beat_entry_t;
@@ -139,6 +141,9 @@ package flu_uop_cache_pkg;
     uop_t [UcBeatSlots-1:0]           uops;
     uc_beat_entry_t [UcBeatSlots-1:0] entry;
     logic [UcBeatSlots-1:0]           entry_end;
+    sp_delta_t [UcBeatSlots-1:0]      sp_rel;
+    logic [UcBeatSlots-1:0]           sp_abs;
+    logic [UcBeatSlots-1:0]           sp_reset;
     logic [UcBeatEntries-1:0]         entry_valid;
     logic [UcBeatEntries-1:0]         record_valid;
     uc_record_t [UcBeatEntries-1:0]   records;
@@ -154,6 +159,10 @@ package flu_uop_cache_pkg;
     uop_t [UcUopsPerWay-1:0] uops;
     logic [UcUopsPerWay-1:0] rom;
     logic [UcUopsPerWay-1:0] vec_returned;
+    sp_delta_t [UcUopsPerWay-1:0] sp_rel;
+    logic [UcUopsPerWay-1:0] sp_abs;
+    logic [UcUopsPerWay-1:0] sp_reset;
+    logic                    sp_wide;
     logic                    fault;
     window_addr_t            window;
     offset_t                 start;
@@ -167,6 +176,8 @@ package flu_uop_cache_pkg;
     parcel_t                 end_parcel;
     logic                    carry_out;
     vstate_t                 exit_vstate;
+    sp_delta_t               sp_net;
+    logic                    sp_net_abs;
   } uc_fill_t;
 
   // Commit of a collected window into one set
