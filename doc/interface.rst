@@ -571,6 +571,15 @@ unknown state whose return is kept resolves at once to the kept vtype, and
 otherwise waits for the return. The sequencer has eight tags and stalls
 decode at a vsetvl while all eight are live.
 
+These rules hold for uops from both paths. The uop cache delivers scalar
+windows while the vtype is unknown, and their uops carry the tag of the
+vsetvl until its return arrives. Such an entry keeps the tag live until it
+retires, so a tag is never given to a new vsetvl while an unretired uop or
+FTQ entry of either path carries it unknown. A mispredict or a
+trap-and-redirect that echoes an unknown ``vstate`` therefore always names
+the vsetvl that produced it, and the front end resolves it with that
+vsetvl's return, kept or still to come.
+
 4.7 Walker
 ----------
 

@@ -154,11 +154,28 @@ unknown. A return in the cycle of a restore is applied after the restore.
 --------
 
 There are eight tags. A tag is busy from the vsetvl that takes it until
-both of the following hold: the current state is not unknown with that tag,
-and a retire (``retire_valid_i`` with ``retire_ftq_i``) has reached the
-youngest FTQ entry that was given a uop or a checkpoint carrying the tag
-unknown. A vsetvl takes the lowest-numbered free tag and waits while none
-is free. Taking a tag clears its kept value.
+all of the following hold:
+
+* the current state of the sequencer is not unknown with that tag,
+* the vtype state tracked by the merge (``uc_vstate_i``) is not unknown with
+  that tag,
+* a retire (``retire_valid_i`` with ``retire_ftq_i``) has reached the
+  youngest FTQ entry that was given a uop or a checkpoint carrying the tag
+  unknown, by the legacy path or by the uop cache.
+
+A vsetvl takes the lowest-numbered free tag and waits while none is free.
+Taking a tag clears its kept value.
+
+The uop cache delivers no vector window while the tracked vtype is unknown,
+but its scalar windows pass and their uops carry the unknown state of the
+last vsetvl. The merge reports each such delivery in the cycle after the
+beat transfers, on ``uc_use_valid_i`` with the tag and the FTQ pointer of
+the youngest entry of the beat that holds a uop carrying it, and the
+sequencer counts that entry in the tag's life as it counts its own uops.
+The tag is also busy in that cycle. A report that names an entry older
+than the youngest one already counted leaves it unchanged. The merge
+applies returns to its tracked state as section 3.2 gives, so a delivery
+after the return carries the known vtype.
 
 A flush changes the busy tags as follows. The last two rules apply with
 ``restore_valid_i``, and ``restore_ftq_i`` names the FTQ entry of the
@@ -177,8 +194,9 @@ trap-and-redirect from the retire pointer, which is never younger than
 an FTQ pointer in slot 0 that is not younger than ``restore_ftq_i``, the
 restored entry and every younger one have been dropped, and no uop or
 checkpoint that carried a tag is left. In that cycle every busy tag becomes
-free, except the tag of a current state that is still unknown. Without this
-rule the tags of vsetvls that sat in the uop queue at repeated traps into
+free, except the tag of a current state or of the merge's tracked state
+that is still unknown and the tag of a delivery reported in that cycle.
+Without this rule the tags of vsetvls that sat in the uop queue at repeated traps into
 one entry would wait for the retire of that entry, which is refetched
 behind the vsetvl that waits for a tag, and decode would stop.
 
@@ -189,7 +207,8 @@ the uop cache delivers, would otherwise lose its tag at the switch back to
 the legacy path before its return arrives. A path switch or a legacy-path
 flush leaves the check of an earlier back-end restore in place, and the
 first decode group outside a flush ends it. The uop cache and the loop
-buffer deliver no vsetvl, so no tag is taken in between.
+buffer deliver no vsetvl, so no tag is taken in between, and the loop
+buffer locks no uop that carries an unknown state.
 
 A vsetvl that finds no free tag ends the scalar run before it (section
 2.1), so ``dec_ready_o`` stays low and decode holds its group. It is taken
@@ -643,6 +662,12 @@ vtype_return_tag_i         in    tag of that vsetvl
 vtype_return_i             in    returned vtype
 retire_valid_i             in    retire transfer, pulse
 retire_ftq_i               in    youngest retired FTQ entry
+uc_vstate_i                in    vtype state tracked by the merge
+uc_use_valid_i             in    a uop-cache delivery carried a tag unknown,
+                                 pulse in the cycle after the beat
+uc_use_tag_i               in    that tag
+uc_use_ftq_i               in    youngest FTQ entry of the beat that
+                                 carried it
 seq_ckpt_valid_o           out   FTQ-entry start, pulse
 seq_ckpt_ftq_o             out   its FTQ pointer
 seq_ckpt_vstate_o          out   vtype state before it

@@ -31,6 +31,12 @@ module flu_seq_vtype
     input logic     [VsetTags-1:0] delivered_i,
     input logic                    drop_valid_i,
 
+    // Uop-cache deliveries under an unknown vtype
+    input vstate_t   uc_vstate_i,
+    input logic      uc_use_valid_i,
+    input vset_tag_t uc_use_tag_i,
+    input ftq_ptr_t  uc_use_ftq_i,
+
     output vstate_t   vstate_o,
     output logic      free_valid_o,
     output vset_tag_t free_tag_o
@@ -62,9 +68,15 @@ module flu_seq_vtype
   // Free tags
   // --------------------------------------------------------------------------
 
+  // The merge's tracked state and a delivery reported in this cycle keep
+  // their tag busy until the report has reached the tag table
+  logic [VsetTags-1:0] tracked;
+
   for (genvar tag = 0; tag < VsetTags; tag++) begin : g_free
-    assign free[tag] = !pending_q[tag] &&
-                       !(current_q.unknown && (current_q.tag == vset_tag_t'(tag)));
+    assign tracked[tag] = (current_q.unknown && (current_q.tag == vset_tag_t'(tag))) ||
+                          (uc_vstate_i.unknown && (uc_vstate_i.tag == vset_tag_t'(tag))) ||
+                          (uc_use_valid_i && (uc_use_tag_i == vset_tag_t'(tag)));
+    assign free[tag]    = !pending_q[tag] && !tracked[tag];
   end
 
   always_comb begin
@@ -78,6 +90,11 @@ module flu_seq_vtype
 
   assign free_valid_o = |free;
   assign vstate_o     = current_q;
+
+  // Only the tag of the merge's state is read here
+  logic unused_vtype;
+
+  assign unused_vtype = ^uc_vstate_i.vtype;
 
   // --------------------------------------------------------------------------
   // Current state
@@ -121,6 +138,15 @@ module flu_seq_vtype
         pending_d[tag] = 1'b0;
       end
 
+      // A uop-cache entry extends the life of the tag it carries. The report
+      // goes ahead of the flush rules below, which then cut it like any use.
+      if (uc_use_valid_i && (uc_use_tag_i == vset_tag_t'(tag))) begin
+        if (!pending_d[tag] || ftq_older(last_ftq_d[tag], uc_use_ftq_i)) begin
+          last_ftq_d[tag] = uc_use_ftq_i;
+        end
+        pending_d[tag] = 1'b1;
+      end
+
       // Entries younger than the redirect are gone. A tag used only by them
       // is free at once, and any other lives no longer than the redirecting
       // entry.
@@ -135,7 +161,7 @@ module flu_seq_vtype
       // The restored entry was refetched from the retire pointer, so no uop
       // or entry that carried a tag is left. Only the current state keeps its
       // tag, because its return can still arrive.
-      if (drop_valid_i && !(current_q.unknown && (current_q.tag == vset_tag_t'(tag)))) begin
+      if (drop_valid_i && !tracked[tag]) begin
         pending_d[tag] = 1'b0;
       end
 

@@ -46,6 +46,14 @@ module flu_sequencer
     input ftq_ptr_t retire_ftq_i,
 
     // --------------------------------------------------------------------------
+    // Uop-cache deliveries that carry a vsetvl tag
+    // --------------------------------------------------------------------------
+    input vstate_t   uc_vstate_i,
+    input logic      uc_use_valid_i,
+    input vset_tag_t uc_use_tag_i,
+    input ftq_ptr_t  uc_use_ftq_i,
+
+    // --------------------------------------------------------------------------
     // FTQ-entry checkpoints and events
     // --------------------------------------------------------------------------
     output logic      seq_ckpt_valid_o,
@@ -518,6 +526,10 @@ module flu_sequencer
       .use_ftq_i       (new_use_ftq),
       .delivered_i     (delivered_vsetvl),
       .drop_valid_i    (tag_drop),
+      .uc_vstate_i     (uc_vstate_i),
+      .uc_use_valid_i  (uc_use_valid_i),
+      .uc_use_tag_i    (uc_use_tag_i),
+      .uc_use_ftq_i    (uc_use_ftq_i),
       .vstate_o        (vstate),
       .free_valid_o    (tag_free),
       .free_tag_o      (tag_next)

@@ -263,6 +263,9 @@ module flu_top
   uq_uop_t                    merge [DeliverWidth];
   logic                       merge_ready;
   vstate_t                    merge_vstate;
+  logic                       merge_tag_use_valid;
+  vset_tag_t                  merge_tag_use_tag;
+  ftq_ptr_t                   merge_tag_use_ftq;
   logic                       merge_carry;
   logic                       merge_pass_valid;
   ftq_ptr_t                   merge_pass_next;
@@ -637,6 +640,10 @@ module flu_top
     .vtype_return_i       (vtype_return),
     .retire_valid_i       (retire_valid_i && retire_ready_o),
     .retire_ftq_i         (retire_ftq_i),
+    .uc_vstate_i          (merge_vstate),
+    .uc_use_valid_i       (merge_tag_use_valid),
+    .uc_use_tag_i         (merge_tag_use_tag),
+    .uc_use_ftq_i         (merge_tag_use_ftq),
     .seq_ckpt_valid_o     (seq_ckpt_valid),
     .seq_ckpt_ftq_o       (seq_ckpt_ftq),
     .seq_ckpt_vstate_o    (seq_ckpt_vstate),
@@ -723,6 +730,9 @@ module flu_top
     .legacy_flush_i      (legacy_flush),
     .restore_valid_i     (restore_valid || lb_restart),
     .restore_vstate_i    (lb_restart ? lb_restart_vstate : restore_vstate),
+    .return_valid_i      (vtype_return_valid),
+    .return_tag_i        (vtype_return_tag),
+    .return_vtype_i      (vtype_return),
     .seq_valid_i         (seq_valid),
     .seq_i               (seq),
     .seq_ready_o         (seq_ready),
@@ -747,7 +757,10 @@ module flu_top
     .legacy_last_ftq_o   (legacy_last_ftq),
     .legacy_last_end_o   (legacy_last_end),
     .fill_take_o         (fill_take),
-    .fill_vstate_o       (fill_vstate)
+    .fill_vstate_o       (fill_vstate),
+    .tag_use_valid_o     (merge_tag_use_valid),
+    .tag_use_tag_o       (merge_tag_use_tag),
+    .tag_use_ftq_o       (merge_tag_use_ftq)
   );
 
   // --------------------------------------------------------------------------

@@ -21,6 +21,9 @@ module flu_uc_merge
   input  logic                         legacy_flush_i,
   input  logic                         restore_valid_i,
   input  vstate_t                      restore_vstate_i,
+  input  logic                         return_valid_i,
+  input  vset_tag_t                    return_tag_i,
+  input  vtype_t                       return_vtype_i,
 
   // --------------------------------------------------------------------------
   // Legacy path
@@ -69,7 +72,14 @@ module flu_uc_merge
   // Fill former
   // --------------------------------------------------------------------------
   output logic                         fill_take_o,
-  output vstate_t                      fill_vstate_o
+  output vstate_t                      fill_vstate_o,
+
+  // --------------------------------------------------------------------------
+  // Sequencer tag life
+  // --------------------------------------------------------------------------
+  output logic                         tag_use_valid_o,
+  output vset_tag_t                    tag_use_tag_o,
+  output ftq_ptr_t                     tag_use_ftq_o
 );
 
 `include "flu_assert.svh"
@@ -281,11 +291,59 @@ module flu_uc_merge
     if (restore_valid_i) begin
       vstate_d = restore_vstate_i;
     end
+
+    // A return resolves the tracked state as in the sequencer
+    if (return_valid_i && vstate_d.unknown && (vstate_d.tag == return_tag_i)) begin
+      vstate_d.unknown = 1'b0;
+      vstate_d.vtype   = return_vtype_i;
+    end
     if (flush_all_i) begin
       carry_d = 1'b0;
       cont_d  = 1'b0;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Tag use of a uop-cache beat
+  // --------------------------------------------------------------------------
+
+  // A kept uop that carries an unknown vtype makes its FTQ entry part of the
+  // tag's life in the sequencer. The unknown uops are a prefix of the beat,
+  // so the youngest of them names the entry to wait for.
+  logic      tag_use_d;
+  ftq_ptr_t  tag_use_ftq_d;
+  logic      tag_use_q;
+  vset_tag_t tag_use_tag_q;
+  ftq_ptr_t  tag_use_ftq_q;
+
+  always_comb begin
+    tag_use_d     = 1'b0;
+    tag_use_ftq_d = entry_ftq[0];
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (beat_keep[slot] && after[slot].unknown) begin
+        tag_use_d     = beat_fire;
+        tag_use_ftq_d = out_o[slot].ftq;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_use_q     <= 1'b0;
+      tag_use_tag_q <= '0;
+      tag_use_ftq_q <= '0;
+    end else begin
+      tag_use_q <= tag_use_d;
+      if (tag_use_d) begin
+        tag_use_tag_q <= vstate_q.tag;
+        tag_use_ftq_q <= tag_use_ftq_d;
+      end
+    end
+  end
+
+  assign tag_use_valid_o = tag_use_q;
+  assign tag_use_tag_o   = tag_use_tag_q;
+  assign tag_use_ftq_o   = tag_use_ftq_q;
 
   // --------------------------------------------------------------------------
   // Newest legacy uop, for the switch to the uop cache

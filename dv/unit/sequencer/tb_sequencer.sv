@@ -50,6 +50,10 @@ module tb_sequencer;
   vtype_t                       return_vtype;
   logic                         retire_valid;
   ftq_ptr_t                     retire_ftq;
+  vstate_t                      uc_vstate;
+  logic                         uc_use_valid;
+  vset_tag_t                    uc_use_tag;
+  ftq_ptr_t                     uc_use_ftq;
   logic                         ckpt_valid;
   ftq_ptr_t                     ckpt_ftq;
   vstate_t                      ckpt_vstate;
@@ -103,6 +107,10 @@ module tb_sequencer;
       .vtype_return_i      (return_vtype),
       .retire_valid_i      (retire_valid),
       .retire_ftq_i        (retire_ftq),
+      .uc_vstate_i         (uc_vstate),
+      .uc_use_valid_i      (uc_use_valid),
+      .uc_use_tag_i        (uc_use_tag),
+      .uc_use_ftq_i        (uc_use_ftq),
       .seq_ckpt_valid_o    (ckpt_valid),
       .seq_ckpt_ftq_o      (ckpt_ftq),
       .seq_ckpt_vstate_o   (ckpt_vstate),
@@ -599,6 +607,28 @@ module tb_sequencer;
     foreach (stream[index]) begin
       stream[index].d.ftq       = (index < SwitchAt) ? ftq_ptr_t'(9) : ftq_ptr_t'(11);
       stream[index].d.entry_end = (index == SwitchAt - 1) || (index == stream.size() - 1);
+    end
+    compute_expected();
+  endfunction
+
+  // A vsetvl in entry 9, then scalars of entries 10 to 13 from the uop cache
+  // under its unknown vtype, then a second vsetvl in entry 14
+  localparam int UcFirstEntry = 10;
+  localparam int UcLastEntry = 13;
+  localparam int UcResume = 2;
+
+  function automatic void build_uc_tag_program();
+    stream.delete();
+    next_ftq     = ftq_ptr_t'(9);
+    entry_length = 0;
+    add_vset(2);
+    add_scalar();
+    add_scalar();
+    add_vset(2);
+    add_scalar();
+    foreach (stream[index]) begin
+      stream[index].d.ftq       = (index < UcResume) ? ftq_ptr_t'(9) : ftq_ptr_t'(UcLastEntry + 1);
+      stream[index].d.entry_end = (index == UcResume - 1) || (index == stream.size() - 1);
     end
     compute_expected();
   endfunction
@@ -1228,8 +1258,119 @@ module tb_sequencer;
     trap_mode = 1'b0;
   endtask
 
+  // The uop cache delivers entries 10 to 13 while the vsetvl of entry 9 waits
+  // for its return, and they carry its tag. The return then arrives and
+  // entry 9 retires, but entries 10 to 13 still live in the back end, so the
+  // second vsetvl must take another tag. After entry 13 retires the tag is
+  // free again.
+  task automatic run_uc_tag_case();
+    vset_tag_t first_tag;
+    trap_mode      = 1'b1;
+    rst_n          = 1'b0;
+    dec_valid      = '0;
+    flush_all      = 1'b0;
+    restore_valid  = 1'b0;
+    restore_switch = 1'b0;
+    return_valid   = 1'b0;
+    retire_valid   = 1'b0;
+    build_uc_tag_program();
+    tag_of           = new[stream.size()];
+    delivered_vstate = new[stream.size()];
+    returned         = new[stream.size()];
+    done_cycle       = new[stream.size()];
+    foreach (tag_of[index]) tag_of[index] = -1;
+    repeat (3) @(negedge clk);
+    restart();
+    rst_n         = 1'b1;
+    uq_ready      = 1'b1;
+    last_progress = cycle;
+
+    // Entry 9 on the legacy path, its return held back
+    round_end = UcResume;
+    while ((expect_inst < UcResume) && (cycle - last_progress < TrapCycles)) begin
+      drive_group();
+      @(negedge clk);
+    end
+    first_tag = vset_tag_t'(tag_of[0]);
+
+    // Switch to the uop cache, whose beats report the tag
+    uc_vstate = delivered_vstate[UcResume-1];
+    for (int entry = UcFirstEntry; entry <= UcLastEntry; entry++) begin
+      uc_use_valid          = 1'b1;
+      uc_use_tag            = first_tag;
+      uc_use_ftq            = ftq_ptr_t'(entry);
+      tag_pending[first_tag] = 1'b1;
+      tag_last[first_tag]    = uc_use_ftq;
+      @(negedge clk);
+    end
+    uc_use_valid = 1'b0;
+
+    // Back to the legacy path at entry 14, then the return and the retire of
+    // entry 9
+    flush_all        = 1'b1;
+    restore_valid    = 1'b1;
+    restore_switch   = 1'b1;
+    restore_vstate   = delivered_vstate[UcResume-1];
+    restore_sp_delta = sp_delta;
+    restore_ftq      = stream[UcResume].d.ftq;
+    drive_group();
+    @(negedge clk);
+    flush_all      = 1'b0;
+    restore_valid  = 1'b0;
+    restore_switch = 1'b0;
+    while (returns.size() != 0) begin
+      returns[0].due = cycle;
+      drive_return();
+      @(negedge clk);
+    end
+    return_valid = 1'b0;
+    uc_vstate    = '0;
+    retire_valid = 1'b1;
+    retire_ftq   = ftq_ptr_t'(9);
+    retired      = retire_ftq;
+    retired_any  = 1'b1;
+    @(negedge clk);
+    retire_valid = 1'b0;
+    repeat (2) @(negedge clk);
+
+    // The second vsetvl with no further retire
+    round_end = stream.size();
+    while ((expect_inst < stream.size()) && (cycle - last_progress < TrapCycles)) begin
+      drive_group();
+      drive_return();
+      @(negedge clk);
+    end
+    return_valid = 1'b0;
+
+    if (expect_inst < stream.size()) begin
+      fail($sformatf("uop-cache tag: %0d of %0d instructions delivered", expect_inst,
+                     stream.size()));
+    end else if (tag_of[0] == tag_of[UcResume+1]) begin
+      fail($sformatf("uop-cache tag: tag %0d taken again while entries %0d to %0d carried it",
+                     tag_of[0], UcFirstEntry, UcLastEntry));
+    end else begin
+      // Retiring every entry frees the first tag
+      retire_valid = 1'b1;
+      retire_ftq   = stream[stream.size()-1].d.ftq;
+      @(negedge clk);
+      retire_valid = 1'b0;
+      repeat (2) @(negedge clk);
+      if (!u_dut.u_vtype.free[first_tag]) begin
+        fail($sformatf("uop-cache tag: tag %0d still busy after the last retire", first_tag));
+      end else begin
+        $display("uop-cache tag: vsetvl tags %0d and %0d, tag %0d free after the retire",
+                 tag_of[0], tag_of[UcResume+1], first_tag);
+      end
+    end
+    trap_mode = 1'b0;
+  endtask
+
   initial begin
     int seed;
+    uc_vstate    = '0;
+    uc_use_valid = 1'b0;
+    uc_use_tag   = '0;
+    uc_use_ftq   = '0;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
@@ -1344,6 +1485,7 @@ module tb_sequencer;
     unknown_at_trap = 0;
     run_trap_rounds(1'b1);
     run_switch_case();
+    run_uc_tag_case();
     run_fma_forms();
 
     // Throughput with full groups, no flush and the queue always ready

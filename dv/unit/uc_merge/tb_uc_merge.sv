@@ -51,6 +51,12 @@ module tb_uc_merge;
   logic                          record_valid;
   uc_record_t                    record;
   vstate_t                       merge_vstate;
+  logic                          return_valid;
+  vset_tag_t                     return_tag;
+  vtype_t                        return_vtype;
+  logic                          tag_use_valid;
+  vset_tag_t                     tag_use_tag;
+  ftq_ptr_t                      tag_use_ftq;
   logic                          pass_valid;
   ftq_ptr_t                      pass_next;
   logic                          fail_valid;
@@ -71,6 +77,9 @@ module tb_uc_merge;
       .legacy_flush_i     (legacy_flush),
       .restore_valid_i    (restore_valid),
       .restore_vstate_i   (restore_vstate),
+      .return_valid_i     (return_valid),
+      .return_tag_i       (return_tag),
+      .return_vtype_i     (return_vtype),
       .seq_valid_i        (seq_valid),
       .seq_i              (seq_uop),
       .seq_ready_o        (seq_ready),
@@ -94,7 +103,10 @@ module tb_uc_merge;
       .legacy_last_ftq_o  (legacy_last_ftq),
       .legacy_last_end_o  (legacy_last_end),
       .fill_take_o        (fill_take),
-      .fill_vstate_o      (fill_vstate)
+      .fill_vstate_o      (fill_vstate),
+      .tag_use_valid_o    (tag_use_valid),
+      .tag_use_tag_o      (tag_use_tag),
+      .tag_use_ftq_o      (tag_use_ftq)
   );
 
   int    cycle;
@@ -333,6 +345,10 @@ module tb_uc_merge;
   int       m_last_end;
   logic     m_record_shown;
   logic     m_record_ended;
+  logic     m_use_valid;
+  vset_tag_t m_use_tag;
+  ftq_ptr_t m_use_ftq;
+  int       uses_seen;
 
   typedef struct {
     logic [DeliverWidth-1:0] keep;
@@ -457,6 +473,12 @@ module tb_uc_merge;
     beat_failed = 1'b0;
 
     // Registered outputs
+    if (tag_use_valid != m_use_valid) begin
+      fail($sformatf("tag use %0d, expected %0d", tag_use_valid, m_use_valid));
+    end else if (m_use_valid && ((tag_use_tag != m_use_tag) || (tag_use_ftq != m_use_ftq))) begin
+      fail($sformatf("tag use %0d at %0d, expected %0d at %0d", tag_use_tag, tag_use_ftq, m_use_tag,
+                     m_use_ftq));
+    end
     if (m_vstate_known && !same_vstate(merge_vstate, m_vstate)) begin
       fail($sformatf("vstate_o %h, expected %h", merge_vstate, m_vstate));
     end
@@ -553,7 +575,19 @@ module tb_uc_merge;
     if (fill_take != group_fired)
       fail($sformatf("fill take %0d, expected %0d", fill_take, group_fired));
 
-    // Model state after the edge
+    // Model state after the edge. A kept uop with an unknown vtype reports
+    // its tag and the entry of the youngest such uop.
+    m_use_valid = 1'b0;
+    if (beat_fired && m_vstate_known) begin
+      for (int slot = 0; slot < DeliverWidth; slot++) begin
+        if (result.keep[slot] && result.after[slot].unknown) begin
+          m_use_valid = 1'b1;
+          m_use_tag   = m_vstate.tag;
+          m_use_ftq   = dlv.records[dlv.entry[slot]].ftq;
+        end
+      end
+      if (m_use_valid) uses_seen++;
+    end
     if (beat_fired) begin
       if (result.any_kept) m_vstate = result.last_vstate;
       if (result.carry_out_valid) m_carry = result.carry_out;
@@ -589,6 +623,10 @@ module tb_uc_merge;
     if (restore_valid) begin
       m_vstate       = restore_vstate;
       m_vstate_known = 1'b1;
+    end
+    if (return_valid && m_vstate.unknown && (m_vstate.tag == return_tag)) begin
+      m_vstate.unknown = 1'b0;
+      m_vstate.vtype   = return_vtype;
     end
     if (flush_all) begin
       m_carry = 1'b0;
@@ -730,6 +768,9 @@ module tb_uc_merge;
     dlv            = '0;
     trim_cut       = 1'b0;
     trim_vstate    = '0;
+    return_valid   = 1'b0;
+    return_tag     = '0;
+    return_vtype   = '0;
   endtask
 
   // One clock: inputs are set by the caller, outputs are checked before
@@ -749,6 +790,7 @@ module tb_uc_merge;
     legacy_flush   = 1'b0;
     restore_valid  = 1'b0;
     trim_cut       = 1'b0;
+    return_valid   = 1'b0;
   endtask
 
   // Legacy path from entry first up to entry last (exclusive). Returns when
@@ -1172,6 +1214,32 @@ module tb_uc_merge;
     uc_limit = 3;
     send_beat(pack_beat(8, 3), failed);
     if (!failed) fail("carried-in start passed in the first beat after reset");
+
+    // Scalar entries under the unknown vtype of a vsetvl report its tag with
+    // the youngest entry, and after the return a beat reports nothing
+    directed_start("tag use");
+    restore_valid  = 1'b1;
+    restore_vstate = '{unknown: 1'b1, tag: 3'd6, vtype: '0};
+    step();
+    fixed_entry(2, 1'b0, 1'b0, 0, 1'b0);
+    fixed_entry(3, 1'b0, 1'b0, 0, 1'b0);
+    fixed_entry(2, 1'b0, 1'b0, 0, 1'b0);
+    uc_limit = 3;
+    send_beat(pack_beat(8, 2), failed);
+    consume_beat(dlv);
+    if (failed) fail("scalar entries failed under an unknown vtype");
+    #1;
+    if (!tag_use_valid || (tag_use_tag != 3'd6) || (tag_use_ftq != ftq_of(1))) begin
+      fail("tag use of the beat missing");
+    end
+    return_valid = 1'b1;
+    return_tag   = 3'd6;
+    return_vtype = '{vill: 1'b0, vma: 1'b1, vta: 1'b0, vsew: 3'd2, vlmul: 3'd1};
+    step();
+    if (merge_vstate.unknown || (merge_vstate.vtype != return_vtype)) fail("return not applied");
+    send_beat(pack_beat(8, 2), failed);
+    #1;
+    if (tag_use_valid) fail("tag use after the return");
     ready_percent = 70;
   endtask
 
@@ -1196,6 +1264,10 @@ module tb_uc_merge;
     m_last_valid     = 1'b0;
     m_record_shown   = 1'b0;
     m_record_ended   = 1'b0;
+    m_use_valid      = 1'b0;
+    m_use_tag        = '0;
+    m_use_ftq        = '0;
+    uses_seen        = 0;
     program_vstate   = '0;
     program_carry    = 1'b0;
     force_start_zero = 1'b0;
@@ -1209,6 +1281,8 @@ module tb_uc_merge;
     directed_cases();
     random_traffic();
 
+    if (uses_seen == 0) fail("no tag use reported");
+    $display("tag uses: %0d", uses_seen);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
