@@ -154,12 +154,108 @@ module flu_uc_fill_port
   end
 
   // --------------------------------------------------------------------------
+  // Stack deltas of the group
+  // --------------------------------------------------------------------------
+
+  // Each uop is classified as the stack tracker classifies it in this group,
+  // and its delta before and after it is summed from the first uop of its
+  // entry in the group, or from the last reset point before it, when it is
+  // absolute. The sums are formed in the take cycle from the sequencer's
+  // registers and added to the entry's running delta in the next cycle.
+  localparam int unsigned RelWidth = SpDeltaWidth + 4;
+  localparam reg_t        StackReg = '{rclass: RC_INT, idx: RegIdxWidth'(2)};
+
+  typedef logic signed [RelWidth-1:0] rel_t;
+
+  logic [DeliverWidth-1:0] stack_reset;
+  logic [DeliverWidth-1:0] stack_abs_in;
+  logic [DeliverWidth-1:0] stack_abs_out;
+  rel_t                    stack_in  [DeliverWidth];
+  rel_t                    stack_out [DeliverWidth];
+
+  always_comb begin
+    logic [DeliverWidth-1:0] touch;
+    logic [DeliverWidth-1:0] adjust_form;
+    logic [DeliverWidth-1:0] rebase_form;
+    logic [DeliverWidth-1:0] inst_touch;
+    logic [DeliverWidth-1:0] uop_last;
+    rel_t                    adjustment [DeliverWidth];
+
+    // Classes
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      logic       single;
+      logic       immediate_add;
+      logic       base_sp;
+      logic       other_sp;
+      logic       dst_sp;
+      uop_class_e cls;
+      cls               = uops_i[slot].uop.cls;
+      single            = (uops_i[slot].uop.crack_idx == '0) && uops_i[slot].uop.last;
+      immediate_add     = (cls == CLS_ALU) && (uops_i[slot].uop.op == OP_ADD) &&
+                          (uops_i[slot].uop.src[1].rclass == RC_NONE);
+      base_sp           = (uops_i[slot].uop.src[0] == StackReg);
+      other_sp          = (uops_i[slot].uop.src[1] == StackReg) ||
+                          (uops_i[slot].uop.src[2] == StackReg);
+      dst_sp            = (uops_i[slot].uop.dst == StackReg);
+      touch[slot]       = dst_sp || base_sp || other_sp;
+      adjust_form[slot] = single && immediate_add && dst_sp && base_sp;
+      rebase_form[slot] = single && ((cls == CLS_LOAD) || (cls == CLS_STORE) || immediate_add) &&
+                          base_sp && !other_sp && !dst_sp;
+      uop_last[slot]    = uops_i[slot].uop.last;
+      adjustment[slot]  = (valid_i[slot] && adjust_form[slot]) ?
+                          rel_t'($signed(uops_i[slot].uop.imm[SpDeltaWidth-1:0])) : '0;
+    end
+
+    // The first uop of an instruction resets when a later uop of it in the
+    // group touches sp
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      inst_touch[slot] = touch[slot];
+      for (int later = slot + 1; later < DeliverWidth; later++) begin
+        logic [DeliverWidth-1:0] between;
+        between = DeliverWidth'((1 << later) - (1 << slot));
+        if (valid_i[later] && touch[later] && ((uop_last & between) == '0)) begin
+          inst_touch[slot] = 1'b1;
+        end
+      end
+      stack_reset[slot] = valid_i[slot] && inst_touch[slot] && !adjust_form[slot] &&
+                          !rebase_form[slot];
+    end
+
+    // Sums from the entry's first uop in the group or its last reset point
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      rel_t sum;
+      sum                = '0;
+      stack_abs_in[slot] = 1'b0;
+      for (int earlier = 0; earlier < slot; earlier++) begin
+        logic [DeliverWidth-1:0] between;
+        between = DeliverWidth'((1 << slot) - (1 << (earlier + 1)));
+        if (uops_i[earlier].ftq == uops_i[slot].ftq) begin
+          if ((stack_reset & between) == '0) begin
+            sum = sum + adjustment[earlier];
+          end
+          if (stack_reset[earlier]) begin
+            stack_abs_in[slot] = 1'b1;
+          end
+        end
+      end
+      stack_in[slot]      = sum;
+      stack_out[slot]     = stack_reset[slot] ? '0 : sum + adjustment[slot];
+      stack_abs_out[slot] = stack_abs_in[slot] || stack_reset[slot];
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Group register
   // --------------------------------------------------------------------------
 
   logic    [DeliverWidth-1:0] group_valid_q;
   uq_uop_t                    group_q       [DeliverWidth];
   vstate_t                    group_vstate_q;
+  logic    [DeliverWidth-1:0] group_reset_q;
+  logic    [DeliverWidth-1:0] group_abs_in_q;
+  logic    [DeliverWidth-1:0] group_abs_out_q;
+  rel_t                       group_in_q    [DeliverWidth];
+  rel_t                       group_out_q   [DeliverWidth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,8 +267,13 @@ module flu_uc_fill_port
 
   always_ff @(posedge clk_i) begin
     if (take_i) begin
-      group_q        <= uops_i;
-      group_vstate_q <= vstate_i;
+      group_q         <= uops_i;
+      group_vstate_q  <= vstate_i;
+      group_reset_q   <= stack_reset;
+      group_abs_in_q  <= stack_abs_in;
+      group_abs_out_q <= stack_abs_out;
+      group_in_q      <= stack_in;
+      group_out_q     <= stack_out;
     end
   end
 
@@ -203,6 +304,11 @@ module flu_uc_fill_port
       prior_ftq      = group_q[slot].ftq;
     end
   end
+
+  // A relative delta is cached only when it fits the delta width
+  function automatic logic fits_delta(logic [RelWidth-SpDeltaWidth:0] upper);
+    return (upper == '0) || (upper == '1);
+  endfunction
 
   // --------------------------------------------------------------------------
   // Chunks of the group
@@ -238,6 +344,14 @@ module flu_uc_fill_port
 
   logic     open_q;
   ftq_ptr_t open_ftq_q;
+
+  // Stack delta after the last uop sent of the open entry
+  rel_t run_delta_q;
+  logic run_abs_q;
+  logic run_wide_q;
+  rel_t chunk_delta [Chunks];
+  logic [Chunks-1:0] chunk_abs;
+  logic [Chunks-1:0] chunk_wide;
   logic     previous_valid_q;
   ftq_ptr_t previous_ftq_q;
 
@@ -304,6 +418,18 @@ module flu_uc_fill_port
       logic    skip;
       parcel_t last_parcel;
       vstate_t exit_vstate;
+      rel_t    base_delta;
+      logic    base_abs;
+      logic    wide;
+      rel_t    after_delta;
+      logic    after_abs;
+      rel_t    delta_before;
+      delta_before     = '0;
+      base_delta       = chunk_first[part] ? '0 : run_delta_q;
+      base_abs         = !chunk_first[part] && run_abs_q;
+      wide             = !chunk_first[part] && run_wide_q;
+      after_delta      = base_delta;
+      after_abs        = base_abs;
       run              = 1'b1;
       last_parcel      = '0;
       exit_vstate      = group_vstate_q;
@@ -319,6 +445,18 @@ module flu_uc_fill_port
             chunk[part].rom[slot]  = group_q[source].from_rom;
             chunk[part].vec_returned[slot] = returned[source];
             chunk[part].count      = chunk[part].count + 1'b1;
+            delta_before = group_abs_in_q[source] ? group_in_q[source] :
+                                                    base_delta + group_in_q[source];
+            after_delta  = group_abs_out_q[source] ? group_out_q[source] :
+                                                     base_delta + group_out_q[source];
+            after_abs    = base_abs || group_abs_out_q[source];
+            chunk[part].sp_rel[slot]   = sp_delta_t'(delta_before);
+            chunk[part].sp_abs[slot]   = base_abs || group_abs_in_q[source];
+            chunk[part].sp_reset[slot] = group_reset_q[source];
+            if (!fits_delta(delta_before[RelWidth-1:SpDeltaWidth-1]) ||
+                !fits_delta(after_delta[RelWidth-1:SpDeltaWidth-1])) begin
+              wide = 1'b1;
+            end
             last_parcel            = uc_inst_end(group_q[source].uop);
             chunk_last[part]       = group_q[source].uop.last &&
                 ((last_parcel == info_i[part].end_parcel) ||
@@ -354,6 +492,12 @@ module flu_uc_fill_port
       chunk[part].end_parcel   = info_i[part].end_parcel;
       chunk[part].carry_out    = carry_out && (last_parcel == (LastParcel - 1'b1));
       chunk[part].exit_vstate  = exit_vstate;
+      chunk[part].sp_wide      = wide;
+      chunk[part].sp_net       = sp_delta_t'(after_delta);
+      chunk[part].sp_net_abs   = after_abs;
+      chunk_delta[part]        = after_delta;
+      chunk_abs[part]          = after_abs;
+      chunk_wide[part]         = wide;
     end
 
     // The empty entry starts in the last parcel of the window before
@@ -393,6 +537,10 @@ module flu_uc_fill_port
     uc_count_t               count;
     logic [UcUopsPerWay-1:0] rom;
     logic [UcUopsPerWay-1:0] vec_returned;
+    sp_delta_t [UcUopsPerWay-1:0] sp_rel;
+    logic [UcUopsPerWay-1:0] sp_abs;
+    logic [UcUopsPerWay-1:0] sp_reset;
+    logic                    sp_wide;
     logic                    fault;
     window_addr_t            window;
     offset_t                 start;
@@ -406,6 +554,8 @@ module flu_uc_fill_port
     parcel_t                 end_parcel;
     logic                    carry_out;
     vstate_t                 exit_vstate;
+    sp_delta_t               sp_net;
+    logic                    sp_net_abs;
   } chunk_head_t;
 
   // The uops go to their own array
@@ -418,6 +568,12 @@ module flu_uc_fill_port
     head.count        = fill.count;
     head.rom          = fill.rom;
     head.vec_returned = fill.vec_returned;
+    head.sp_rel       = fill.sp_rel;
+    head.sp_abs       = fill.sp_abs;
+    head.sp_reset     = fill.sp_reset;
+    head.sp_wide      = fill.sp_wide;
+    head.sp_net       = fill.sp_net;
+    head.sp_net_abs   = fill.sp_net_abs;
     head.fault        = fill.fault;
     head.window       = fill.window;
     head.start        = fill.start;
@@ -444,6 +600,12 @@ module flu_uc_fill_port
     fill.uops         = uops;
     fill.rom          = head.rom;
     fill.vec_returned = head.vec_returned;
+    fill.sp_rel       = head.sp_rel;
+    fill.sp_abs       = head.sp_abs;
+    fill.sp_reset     = head.sp_reset;
+    fill.sp_wide      = head.sp_wide;
+    fill.sp_net       = head.sp_net;
+    fill.sp_net_abs   = head.sp_net_abs;
     fill.fault        = head.fault;
     fill.window       = head.window;
     fill.start        = head.start;
@@ -617,11 +779,17 @@ module flu_uc_fill_port
       open_ftq_q       <= '0;
       previous_valid_q <= 1'b0;
       previous_ftq_q   <= '0;
+      run_delta_q      <= '0;
+      run_abs_q        <= 1'b0;
+      run_wide_q       <= 1'b0;
     end else if (flush_all_i) begin
       open_q           <= 1'b0;
       previous_valid_q <= 1'b0;
     end else if (group_valid_q[0]) begin
       previous_valid_q <= 1'b1;
+      run_delta_q      <= entry_valid[1] ? chunk_delta[1] : chunk_delta[0];
+      run_abs_q        <= entry_valid[1] ? chunk_abs[1] : chunk_abs[0];
+      run_wide_q       <= entry_valid[1] ? chunk_wide[1] : chunk_wide[0];
       for (int slot = 0; slot < DeliverWidth; slot++) begin
         if (group_valid_q[slot]) begin
           previous_ftq_q <= group_q[slot].ftq;

@@ -247,6 +247,8 @@ module tb_uc_fill;
     logic vector;
     logic setvl;
     logic setters;
+    logic stack;
+    logic wide;
   } shape_t;
 
   function automatic shape_t plain_shape(int count);
@@ -271,6 +273,8 @@ module tb_uc_fill;
     shape.fault_uop  = ($urandom_range(0, 39) == 0);
     shape.vector     = ($urandom_range(0, 7) == 0);
     shape.setters    = ($urandom_range(0, 3) == 0);
+    shape.stack      = ($urandom_range(0, 1) == 0);
+    shape.wide       = shape.stack && ($urandom_range(0, 19) == 0);
     return shape;
   endfunction
 
@@ -354,6 +358,7 @@ module tb_uc_fill;
       uq_uop_t u;
       logic    len32;
       int      cracks;
+      int      stack_form;
       u = '0;
       len32 = 1'b0;
       cracks = 1;
@@ -369,23 +374,48 @@ module tb_uc_fill;
       if (carried && shape.carry_out && (index + cracks == e.count) && (parcel >= 0)) begin
         parcel = last_usable - int'(len32);
       end
+      // Stack forms: 1 adjusts sp, 2 loads from sp, 3 reads sp otherwise.
+      // Every uop of a cracked instruction reads sp or none does, so the
+      // reset points do not depend on the decode groups.
+      stack_form = 0;
+      if (shape.stack) begin
+        stack_form = $urandom_range(0, 5);
+        if ((cracks > 1) && (stack_form != 0)) stack_form = 3;
+        if (shape.wide && (cracks == 1) && (index < 4)) stack_form = 1;
+        if (stack_form > 3) stack_form = 0;
+      end
       for (int part = 0; part < cracks; part++) begin
         u               = '0;
         u.uop.cls       = CLS_ALU;
         u.uop.op        = OP_ADD;
         u.uop.imm       = $urandom;
+        if (stack_form == 1) begin
+          u.uop.dst    = StackReg;
+          u.uop.src[0] = StackReg;
+          u.uop.imm    = 32'($signed(12'(shape.wide ? -2048 : $urandom_range(0, 4095))));
+        end else if (stack_form == 2) begin
+          u.uop.cls    = CLS_LOAD;
+          u.uop.op     = OpWidth'(3);
+          u.uop.dst    = '{rclass: RC_INT, idx: RegIdxWidth'(5)};
+          u.uop.src[0] = StackReg;
+          u.uop.imm    = 32'($signed(12'($urandom)));
+        end else if (stack_form == 3) begin
+          u.uop.dst    = '{rclass: RC_INT, idx: RegIdxWidth'(8)};
+          u.uop.src[0] = '{rclass: RC_INT, idx: RegIdxWidth'(9)};
+          u.uop.src[1] = StackReg;
+        end
         u.uop.offset    = offset_t'(parcel);
         u.uop.len32     = len32;
         u.uop.crack_idx = CrackWidth'(part);
         u.uop.crack_cnt = CrackWidth'(cracks);
         u.uop.last      = (part == cracks - 1);
-        if ((cracks == 1) && ($urandom_range(0, 9) == 0)) begin
+        if ((cracks == 1) && (stack_form == 0) && ($urandom_range(0, 9) == 0)) begin
           u.uop.fuse    = FUSE_LUI_ADDI;
           u.uop.offset2 = offset_t'(parcel);
           u.uop.len32_2 = len32;
         end
         if (shape.vector && (index + part == 0)) u.uop.cls = CLS_VALU;
-        if (shape.setters && (cracks == 1) && ($urandom_range(0, 5) == 0)) begin
+        if (shape.setters && (cracks == 1) && (stack_form == 0) && ($urandom_range(0, 5) == 0)) begin
           u.uop.cls         = CLS_VSET;
           u.uop.op          = OP_VSETVLI;
           u.uop.fuse        = FUSE_NONE;
@@ -444,6 +474,60 @@ module tb_uc_fill;
     return (e.count == 0) ? e.entry_vstate : e.uops[e.count-1].vstate;
   endfunction
 
+  // Stack deltas of an entry, one uop at a time with the rules of
+  // doc/sp_tracker.rst section 2 and no overflow: the delta before each uop
+  // from the entry start, absolute after a reset point
+  localparam reg_t StackReg = '{rclass: RC_INT, idx: RegIdxWidth'(2)};
+
+  typedef struct {
+    int   delta_before[MaxEntryUops];
+    logic absolute[MaxEntryUops];
+    logic reset[MaxEntryUops];
+    int   net;
+    logic net_absolute;
+    logic wide;
+  } stack_model_t;
+
+  function automatic stack_model_t stack_model(entry_t e);
+    stack_model_t m;
+    int           running;
+    logic         absolute;
+    m        = '{default: '0};
+    running  = 0;
+    absolute = 1'b0;
+    for (int index = 0; index < e.count; index++) begin
+      uop_t u;
+      logic single;
+      logic touch;
+      logic adjust;
+      logic rebase;
+      u      = e.uops[index].uop;
+      single = (u.crack_idx == 0) && u.last;
+      touch  = (u.dst == StackReg) || (u.src[0] == StackReg) || (u.src[1] == StackReg) ||
+               (u.src[2] == StackReg);
+      adjust = single && (u.cls == CLS_ALU) && (u.op == OP_ADD) && (u.dst == StackReg) &&
+               (u.src[0] == StackReg) && (u.src[1].rclass == RC_NONE);
+      rebase = single && (u.src[0] == StackReg) && (u.dst != StackReg) &&
+               (u.src[1] != StackReg) && (u.src[2] != StackReg) &&
+               ((u.cls == CLS_LOAD) || (u.cls == CLS_STORE) ||
+                ((u.cls == CLS_ALU) && (u.op == OP_ADD) && (u.src[1].rclass == RC_NONE)));
+      m.delta_before[index]   = running;
+      m.absolute[index] = absolute;
+      m.reset[index]    = touch && !adjust && !rebase;
+      if ((running > 2047) || (running < -2048)) m.wide = 1'b1;
+      if (m.reset[index]) begin
+        running  = 0;
+        absolute = 1'b1;
+      end else if (adjust) begin
+        running = running + int'($signed(u.imm[11:0]));
+      end
+      if ((running > 2047) || (running < -2048)) m.wide = 1'b1;
+    end
+    m.net          = running;
+    m.net_absolute = absolute;
+    return m;
+  endfunction
+
   // Rules of doc/uop_cache.rst, sections 5.2 and 9, that the entry or the
   // line of its carried half breaks
   function automatic string refused_by(int entry);
@@ -461,6 +545,7 @@ module tb_uc_fill;
     if (!e.fetched || e.fault) return "no I-cache way";
     if (e.count > UcWindowUops) return "more than 24 uops";
     if (e.returned_vtype) return "returned vtype";
+    if (stack_model(e).wide) return "relative stack delta outside 12 bits";
     vec = 1'b0;
     for (int index = 0; index < e.count; index++) begin
       if (e.uops[index].from_rom) return "ROM uop";
@@ -526,6 +611,16 @@ module tb_uc_fill;
   uc_fill_t collect_last;
   uop_t     collect_uops        [$];
   logic     collect_vec;
+  int       collect_before      [$];
+  logic     collect_absolute    [$];
+  logic     collect_reset       [$];
+  int       commit_before       [$];
+  logic     commit_absolute     [$];
+  logic     commit_reset        [$];
+  int       wide_refusals;
+  int       stack_resets;
+  int       stack_absolutes;
+  int       stack_nets;
   logic     commit_pending;
   uc_fill_t commit_first;
   uc_fill_t commit_last;
@@ -563,18 +658,30 @@ module tb_uc_fill;
       collect_first = fill;
       collect_vec   = 1'b0;
       collect_uops.delete();
+      collect_before.delete();
+      collect_absolute.delete();
+      collect_reset.delete();
       if (!fill.ic_valid) collect_bad = 1'b1;
     end else if (!collecting || (fill.ftq != collect_first.ftq)) begin
       collecting = 1'b0;
       return;
     end
     if (fill.fault || refs_hit(collect_first)) collect_bad = 1'b1;
+
+    // A relative stack delta outside 12 bits keeps the entry out
+    if (fill.sp_wide) begin
+      if (!collect_bad) wide_refusals++;
+      collect_bad = 1'b1;
+    end
     for (int slot = 0; slot < int'(fill.count); slot++) begin
       if (fill.rom[slot] || fill.vec_returned[slot] || (fill.uops[slot].cls == CLS_FAULT)) begin
         collect_bad = 1'b1;
       end
       if (is_vector(fill.uops[slot])) collect_vec = 1'b1;
       collect_uops.push_back(fill.uops[slot]);
+      collect_before.push_back(int'(fill.sp_rel[slot]));
+      collect_absolute.push_back(fill.sp_abs[slot]);
+      collect_reset.push_back(fill.sp_reset[slot]);
     end
     if (collect_uops.size() > UcWindowUops) collect_bad = 1'b1;
     if (fill.last) begin
@@ -587,6 +694,9 @@ module tb_uc_fill;
         commit_first   = collect_first;
         commit_last    = fill;
         commit_uops    = collect_uops;
+        commit_before   = collect_before;
+        commit_absolute = collect_absolute;
+        commit_reset    = collect_reset;
       end
     end
   endtask
@@ -664,6 +774,32 @@ module tb_uc_fill;
     end
     if (commit_first.carried && (commit_first.carried_ic != previous.ic)) begin
       fail($sformatf("entry %0d carried (set, way) differs", found));
+    end
+
+    // Stack deltas of every uop and after the entry
+    begin
+      stack_model_t m;
+      m = stack_model(e);
+      if (commit_before.size() == e.count) begin
+        for (int index = 0; index < e.count; index++) begin
+          if ((commit_before[index] != m.delta_before[index]) ||
+              (commit_absolute[index] != m.absolute[index]) ||
+              (commit_reset[index] != m.reset[index])) begin
+            fail($sformatf("entry %0d uop %0d stack delta %0d abs %0d reset %0d, expected %0d %0d %0d",
+                           found, index, commit_before[index], commit_absolute[index],
+                           commit_reset[index], m.delta_before[index], m.absolute[index],
+                           m.reset[index]));
+            break;
+          end
+          if (m.reset[index]) stack_resets++;
+          if (m.absolute[index]) stack_absolutes++;
+        end
+      end
+      if ((int'(commit_last.sp_net) != m.net) || (commit_last.sp_net_abs != m.net_absolute)) begin
+        fail($sformatf("entry %0d net stack delta %0d abs %0d, expected %0d %0d", found,
+                       commit_last.sp_net, commit_last.sp_net_abs, m.net, m.net_absolute));
+      end
+      if (m.net != 0) stack_nets++;
     end
   endtask
 
@@ -1378,6 +1514,11 @@ module tb_uc_fill;
     if ((carried_commits < RandomEntries / 100) || (empty_commits < RandomEntries / 400)) begin
       fail("too few carried entries or entries without uops committed");
     end
+    $display("random: %0d stack reset points, %0d absolute deltas, %0d nonzero nets, %0d wide entries refused",
+             stack_resets, stack_absolutes, stack_nets, wide_refusals);
+    if ((stack_resets == 0) || (stack_absolutes == 0) || (stack_nets == 0) || (wide_refusals == 0)) begin
+      fail("stack delta cases missing");
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -1388,6 +1529,10 @@ module tb_uc_fill;
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     idle_inputs();
+    wide_refusals         = 0;
+    stack_resets          = 0;
+    stack_absolutes       = 0;
+    stack_nets            = 0;
     context_now           = '0;
     context_now.priv      = PRIV_U;
     context_now.satp.mode = SATP_SV39;
