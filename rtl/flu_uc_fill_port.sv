@@ -162,16 +162,50 @@ module flu_uc_fill_port
   // entry in the group, or from the last reset point before it, when it is
   // absolute. The sums are formed in the take cycle from the sequencer's
   // registers and added to the entry's running delta in the next cycle.
-  localparam int unsigned RelWidth = SpDeltaWidth + 4;
+  // They are formed modulo 2^14. Up to the first delta of an entry that
+  // does not fit 12 bits, every sum lies within 14 bits, and that delta
+  // marks the entry, so later values carry no meaning.
+  localparam int unsigned RelWidth = SpDeltaWidth + 2;
   localparam reg_t        StackReg = '{rclass: RC_INT, idx: RegIdxWidth'(2)};
 
   typedef logic signed [RelWidth-1:0] rel_t;
 
+  // Nine terms reduced to a carry-save pair. The pair is registered with the
+  // group and added to the entry's running delta in the next cycle, so the
+  // take cycle holds no carry-propagate add.
+  function automatic void carry_save(input rel_t x, input rel_t y, input rel_t z, output rel_t sum,
+                                     output rel_t carry);
+    sum   = x ^ y ^ z;
+    carry = ((x & y) | (x & z) | (y & z)) << 1;
+  endfunction
+
+  function automatic void compress_nine(input rel_t terms[DeliverWidth+1], output rel_t left,
+                                        output rel_t right);
+    rel_t level1[6];
+    rel_t level2[4];
+    rel_t level3[3];
+    for (int k = 0; k < 3; k++) begin
+      carry_save(terms[3*k], terms[3*k+1], terms[3*k+2], level1[2*k], level1[2*k+1]);
+    end
+    for (int k = 0; k < 2; k++) begin
+      carry_save(level1[3*k], level1[3*k+1], level1[3*k+2], level2[2*k], level2[2*k+1]);
+    end
+    carry_save(level2[0], level2[1], level2[2], level3[0], level3[1]);
+    level3[2] = level2[3];
+    carry_save(level3[0], level3[1], level3[2], left, right);
+  endfunction
+
+  if (DeliverWidth != 8) begin : g_width_check
+    $error("flu_uc_fill_port: the stack sums are written for eight slots");
+  end
+
   logic [DeliverWidth-1:0] stack_reset;
   logic [DeliverWidth-1:0] stack_abs_in;
   logic [DeliverWidth-1:0] stack_abs_out;
-  rel_t                    stack_in  [DeliverWidth];
-  rel_t                    stack_out [DeliverWidth];
+  rel_t                    stack_in        [DeliverWidth];
+  rel_t                    stack_in_carry  [DeliverWidth];
+  rel_t                    stack_out       [DeliverWidth];
+  rel_t                    stack_out_carry [DeliverWidth];
 
   always_comb begin
     logic [DeliverWidth-1:0] touch;
@@ -221,25 +255,34 @@ module flu_uc_fill_port
                           !rebase_form[slot];
     end
 
-    // Sums from the entry's first uop in the group or its last reset point
+    // Sums from the entry's first uop in the group or its last reset point.
+    // The sum after a uop is a tree of its own, so that both take one
+    // carry-propagate add.
     for (int slot = 0; slot < DeliverWidth; slot++) begin
-      rel_t sum;
-      sum                = '0;
+      rel_t terms[DeliverWidth+1];
       stack_abs_in[slot] = 1'b0;
+      for (int earlier = 0; earlier <= DeliverWidth; earlier++) begin
+        terms[earlier] = '0;
+      end
       for (int earlier = 0; earlier < slot; earlier++) begin
         logic [DeliverWidth-1:0] between;
         between = DeliverWidth'((1 << slot) - (1 << (earlier + 1)));
         if (uops_i[earlier].ftq == uops_i[slot].ftq) begin
           if ((stack_reset & between) == '0) begin
-            sum = sum + adjustment[earlier];
+            terms[earlier] = adjustment[earlier];
           end
           if (stack_reset[earlier]) begin
             stack_abs_in[slot] = 1'b1;
           end
         end
       end
-      stack_in[slot]      = sum;
-      stack_out[slot]     = stack_reset[slot] ? '0 : sum + adjustment[slot];
+      compress_nine(terms, stack_in[slot], stack_in_carry[slot]);
+      terms[DeliverWidth] = adjustment[slot];
+      compress_nine(terms, stack_out[slot], stack_out_carry[slot]);
+      if (stack_reset[slot]) begin
+        stack_out[slot]       = '0;
+        stack_out_carry[slot] = '0;
+      end
       stack_abs_out[slot] = stack_abs_in[slot] || stack_reset[slot];
     end
   end
@@ -255,13 +298,48 @@ module flu_uc_fill_port
   logic    [DeliverWidth-1:0] group_abs_in_q;
   logic    [DeliverWidth-1:0] group_abs_out_q;
   rel_t                       group_in_q    [DeliverWidth];
+  rel_t                       group_in_carry_q  [DeliverWidth];
   rel_t                       group_out_q   [DeliverWidth];
+  rel_t                       group_out_carry_q [DeliverWidth];
+
+  // Entry boundaries of the group, found in the take cycle so that the
+  // entry reads and the checks of the next cycle start from registers
+  typedef logic [$clog2(DeliverWidth+1)-1:0] slot_count_t;
+
+  slot_count_t take_second;
+  logic        take_second_valid;
+  ftq_ptr_t    take_ftq [2];
+  slot_count_t group_second_q;
+  logic        group_second_valid_q;
+  ftq_ptr_t    group_ftq_q      [2];
+  ftq_ptr_t    group_previous_q [2];
+
+  always_comb begin
+    take_second = '0;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (valid_i[slot] && (uops_i[slot].ftq == uops_i[0].ftq) &&
+          (take_second == slot_count_t'(slot))) begin
+        take_second = slot_count_t'(slot + 1);
+      end
+    end
+    take_second_valid = 1'b0;
+    take_ftq[0]       = uops_i[0].ftq;
+    take_ftq[1]       = uops_i[0].ftq;
+    for (int slot = 1; slot < DeliverWidth; slot++) begin
+      if (take_second == slot_count_t'(slot)) begin
+        take_second_valid = valid_i[slot];
+        take_ftq[1]       = uops_i[slot].ftq;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_valid_q <= '0;
+      group_valid_q        <= '0;
+      group_second_valid_q <= 1'b0;
     end else begin
-      group_valid_q <= (take_i && !flush_all_i) ? valid_i : '0;
+      group_valid_q        <= (take_i && !flush_all_i) ? valid_i : '0;
+      group_second_valid_q <= take_i && !flush_all_i && take_second_valid;
     end
   end
 
@@ -272,8 +350,15 @@ module flu_uc_fill_port
       group_reset_q   <= stack_reset;
       group_abs_in_q  <= stack_abs_in;
       group_abs_out_q <= stack_abs_out;
-      group_in_q      <= stack_in;
-      group_out_q     <= stack_out;
+      group_in_q        <= stack_in;
+      group_in_carry_q  <= stack_in_carry;
+      group_out_q       <= stack_out;
+      group_out_carry_q <= stack_out_carry;
+      group_second_q  <= take_second;
+      for (int part = 0; part < 2; part++) begin
+        group_ftq_q[part]      <= take_ftq[part];
+        group_previous_q[part] <= ftq_inc(take_ftq[part], '1);
+      end
     end
   end
 
@@ -333,8 +418,6 @@ module flu_uc_fill_port
     return queue_index_t'((sum >= QueueDepth) ? (sum - QueueDepth) : sum);
   endfunction
 
-  typedef logic [$clog2(DeliverWidth+1)-1:0] slot_count_t;
-
   ftq_ptr_t                entry_ftq   [Chunks];
   slot_count_t             entry_first [Chunks];
   logic [Chunks-1:0]       entry_valid;
@@ -357,20 +440,12 @@ module flu_uc_fill_port
 
   // Entry boundaries of the group
   always_comb begin
-    slot_count_t run_end;
-    run_end        = '0;
-    entry_ftq[0]   = group_q[0].ftq;
+    entry_ftq[0]   = group_ftq_q[0];
     entry_first[0] = '0;
     entry_valid[0] = group_valid_q[0];
-    for (int slot = 0; slot < DeliverWidth; slot++) begin
-      if (group_valid_q[slot] && (group_q[slot].ftq == entry_ftq[0]) &&
-          (run_end == slot_count_t'(slot))) begin
-        run_end = slot_count_t'(slot + 1);
-      end
-    end
-    entry_first[1] = run_end;
-    entry_valid[1] = (run_end < slot_count_t'(DeliverWidth)) && group_valid_q[run_end[$clog2(DeliverWidth)-1:0]];
-    entry_ftq[1]   = group_q[run_end[$clog2(DeliverWidth)-1:0]].ftq;
+    entry_first[1] = group_second_q;
+    entry_valid[1] = group_second_valid_q;
+    entry_ftq[1]   = group_ftq_q[1];
   end
 
   assign info_ptr_o[0] = entry_ftq[0];
@@ -404,7 +479,7 @@ module flu_uc_fill_port
     logic     carried_ok;
     logic     carry_out;
 
-    assign previous  = ftq_inc(entry_ftq[part], '1);
+    assign previous  = group_previous_q[part];
     assign carried   = chunk_first[part] && (group_q[entry_first[part][$clog2(DeliverWidth)-1:0]].uop.offset < 0);
     assign carry_out = carry_q[entry_ftq[part].idx] && (info_i[part].end_parcel == LastParcel);
 
@@ -445,10 +520,10 @@ module flu_uc_fill_port
             chunk[part].rom[slot]  = group_q[source].from_rom;
             chunk[part].vec_returned[slot] = returned[source];
             chunk[part].count      = chunk[part].count + 1'b1;
-            delta_before = group_abs_in_q[source] ? group_in_q[source] :
-                                                    base_delta + group_in_q[source];
-            after_delta  = group_abs_out_q[source] ? group_out_q[source] :
-                                                     base_delta + group_out_q[source];
+            delta_before = (group_abs_in_q[source] ? '0 : base_delta) + group_in_q[source] +
+                           group_in_carry_q[source];
+            after_delta  = (group_abs_out_q[source] ? '0 : base_delta) + group_out_q[source] +
+                           group_out_carry_q[source];
             after_abs    = base_abs || group_abs_out_q[source];
             chunk[part].sp_rel[slot]   = sp_delta_t'(delta_before);
             chunk[part].sp_abs[slot]   = base_abs || group_abs_in_q[source];
@@ -756,21 +831,46 @@ module flu_uc_fill_port
     end
   end
 
-  // Output, with the registered broadcast for a chunk that leaves in the
-  // cycle after it was written
+  // Output register. The chunk that leaves is registered, so the uop
+  // cache's victim choice starts from flops and not from the queue's read
+  // select. It is marked with the broadcasts up to the cycle it is
+  // registered in, and the uop cache checks those of the cycle it arrives.
+  logic     send;
+  uc_fill_t send_chunk;
+  logic     out_valid_q;
+  uc_fill_t out_q;
+
   always_comb begin
-    fill_valid_o = pop || send_empty;
-    fill_o       = fill_of(queue_q[read_q], queue_uops_q[read_q]);
-    if (queue_bad_q[read_q] || late_hit(queue_q[read_q].ic, queue_q[read_q].carried, queue_q[read_q].carried_ic)) begin
-      fill_o.fault = 1'b1;
+    send       = pop || send_empty;
+    send_chunk = fill_of(queue_q[read_q], queue_uops_q[read_q]);
+    if (queue_bad_q[read_q] ||
+        chunk_hit(queue_q[read_q].ic, queue_q[read_q].carried, queue_q[read_q].carried_ic)) begin
+      send_chunk.fault = 1'b1;
     end
     if (send_empty) begin
-      fill_o = empty_q;
-      if (empty_bad_q || late_hit(empty_q.ic, 1'b0, '0)) begin
-        fill_o.fault = 1'b1;
+      send_chunk = empty_q;
+      if (empty_bad_q || chunk_hit(empty_q.ic, 1'b0, '0)) begin
+        send_chunk.fault = 1'b1;
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= send;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send) begin
+      out_q <= send_chunk;
+    end
+  end
+
+  assign fill_valid_o = out_valid_q;
+  assign fill_o       = out_q;
 
   // Entry left open by the last chunk sent, and the newest uop seen
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -819,6 +919,7 @@ module flu_uc_fill_port
   `FLU_ASSERT(QueueInDepth_A, count_q <= (QueueWidth + 1)'(QueueDepth))
   `FLU_ASSERT(NextOkHasRead_A, (next_ok_q & ~next_valid_q) == '0)
   `FLU_ASSERT(FillHasUops_A, fill_valid_o |-> ((fill_o.count != '0) || fill_o.carry_out))
+  `FLU_ASSERT_KNOWN(FillValidKnown_A, fill_valid_o)
   `FLU_COVER(TwoChunks_C, entry_push == 2'b11)
   `FLU_COVER(EmptyChunk_C, send_empty)
   `FLU_COVER(EmptyDropped_C, empty_take && empty_pending_q && !send_empty)
