@@ -70,13 +70,13 @@ module flu_seq_vtype
 
   // The merge's tracked state and a delivery reported in this cycle keep
   // their tag busy until the report has reached the tag table
-  logic [VsetTags-1:0] tracked;
+  logic     [VsetTags-1:0] tracked;
 
   for (genvar tag = 0; tag < VsetTags; tag++) begin : g_free
     assign tracked[tag] = (current_q.unknown && (current_q.tag == vset_tag_t'(tag))) ||
                           (uc_vstate_i.unknown && (uc_vstate_i.tag == vset_tag_t'(tag))) ||
                           (uc_use_valid_i && (uc_use_tag_i == vset_tag_t'(tag)));
-    assign free[tag]    = !pending_q[tag] && !tracked[tag];
+    assign free[tag] = !pending_q[tag] && !tracked[tag];
   end
 
   always_comb begin

@@ -385,10 +385,10 @@ module tb_uc_fill;
         if (stack_form > 3) stack_form = 0;
       end
       for (int part = 0; part < cracks; part++) begin
-        u               = '0;
-        u.uop.cls       = CLS_ALU;
-        u.uop.op        = OP_ADD;
-        u.uop.imm       = $urandom;
+        u         = '0;
+        u.uop.cls = CLS_ALU;
+        u.uop.op  = OP_ADD;
+        u.uop.imm = $urandom;
         if (stack_form == 1) begin
           u.uop.dst    = StackReg;
           u.uop.src[0] = StackReg;
@@ -415,7 +415,9 @@ module tb_uc_fill;
           u.uop.len32_2 = len32;
         end
         if (shape.vector && (index + part == 0)) u.uop.cls = CLS_VALU;
-        if (shape.setters && (cracks == 1) && (stack_form == 0) && ($urandom_range(0, 5) == 0)) begin
+        if (shape.setters && (cracks == 1) && (stack_form == 0) && ($urandom_range(
+                0, 5
+            ) == 0)) begin
           u.uop.cls         = CLS_VSET;
           u.uop.op          = OP_VSETVLI;
           u.uop.fuse        = FUSE_NONE;
@@ -501,7 +503,7 @@ module tb_uc_fill;
       logic touch;
       logic adjust;
       logic rebase;
-      u      = e.uops[index].uop;
+      u = e.uops[index].uop;
       single = (u.crack_idx == 0) && u.last;
       touch  = (u.dst == StackReg) || (u.src[0] == StackReg) || (u.src[1] == StackReg) ||
                (u.src[2] == StackReg);
@@ -511,9 +513,9 @@ module tb_uc_fill;
                (u.src[1] != StackReg) && (u.src[2] != StackReg) &&
                ((u.cls == CLS_LOAD) || (u.cls == CLS_STORE) ||
                 ((u.cls == CLS_ALU) && (u.op == OP_ADD) && (u.src[1].rclass == RC_NONE)));
-      m.delta_before[index]   = running;
+      m.delta_before[index] = running;
       m.absolute[index] = absolute;
-      m.reset[index]    = touch && !adjust && !rebase;
+      m.reset[index] = touch && !adjust && !rebase;
       if ((running > 2047) || (running < -2048)) m.wide = 1'b1;
       if (m.reset[index]) begin
         running  = 0;
@@ -785,10 +787,17 @@ module tb_uc_fill;
           if ((commit_before[index] != m.delta_before[index]) ||
               (commit_absolute[index] != m.absolute[index]) ||
               (commit_reset[index] != m.reset[index])) begin
-            fail($sformatf("entry %0d uop %0d stack delta %0d abs %0d reset %0d, expected %0d %0d %0d",
-                           found, index, commit_before[index], commit_absolute[index],
-                           commit_reset[index], m.delta_before[index], m.absolute[index],
-                           m.reset[index]));
+            fail($sformatf(
+                 "entry %0d uop %0d stack delta %0d abs %0d reset %0d, expected %0d %0d %0d",
+                 found,
+                 index,
+                 commit_before[index],
+                 commit_absolute[index],
+                 commit_reset[index],
+                 m.delta_before[index],
+                 m.absolute[index],
+                 m.reset[index]
+                 ));
             break;
           end
           if (m.reset[index]) stack_resets++;
@@ -796,8 +805,14 @@ module tb_uc_fill;
         end
       end
       if ((int'(commit_last.sp_net) != m.net) || (commit_last.sp_net_abs != m.net_absolute)) begin
-        fail($sformatf("entry %0d net stack delta %0d abs %0d, expected %0d %0d", found,
-                       commit_last.sp_net, commit_last.sp_net_abs, m.net, m.net_absolute));
+        fail($sformatf(
+             "entry %0d net stack delta %0d abs %0d, expected %0d %0d",
+             found,
+             commit_last.sp_net,
+             commit_last.sp_net_abs,
+             m.net,
+             m.net_absolute
+             ));
       end
       if (m.net != 0) stack_nets++;
     end
@@ -1516,8 +1531,9 @@ module tb_uc_fill;
     if ((carried_commits < RandomEntries / 100) || (empty_commits < RandomEntries / 400)) begin
       fail("too few carried entries or entries without uops committed");
     end
-    $display("random: %0d stack reset points, %0d absolute deltas, %0d nonzero nets, %0d wide entries refused",
-             stack_resets, stack_absolutes, stack_nets, wide_refusals);
+    $display(
+        "random: %0d stack reset points, %0d absolute deltas, %0d nonzero nets, %0d wide entries refused",
+        stack_resets, stack_absolutes, stack_nets, wide_refusals);
     if ((stack_resets == 0) || (stack_absolutes == 0) || (stack_nets == 0) || (wide_refusals == 0)) begin
       fail("stack delta cases missing");
     end
