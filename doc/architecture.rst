@@ -85,12 +85,14 @@ sequencer          flu_sequencer, flu_seq_rom   ROM of system sequences (a const
                                                 speculative vtype, eight kept vtype returns
 fusion             flu_fusion                   none
 stack tracker      flu_sp_tracker               speculative delta
-uop cache          flu_uop_cache and its        64 sets x 8 ways x 8 uops. Tags, valid bits, I-cache
-                   submodules, flu_uc_merge,    references, control-transfer masks and carry flags
-                   flu_uc_trim,                 in flops. Data in eight banks by way, each 64 rows x
-                   flu_uc_fill_port             1,024 bits (four 64 x 256 macros), one set per row.
-                                                One fill buffer of three ways. I-cache (set, way)
-                                                of each FTQ entry's window for the fill.
+uop cache          flu_uop_cache and its        64 sets x 8 ways x 8 uops. In flops only what a
+                   submodules, flu_uc_merge,    lookup compares and the inclusion references (96
+                   flu_uc_trim,                 bits a way), and a lookup record per FTQ slot. Data
+                   flu_uc_fill_port             and each way's window description in eight banks
+                                                by way, each 64 rows x 1,280 bits (five 64 x 256
+                                                macros), one set per row. One fill buffer of three
+                                                ways. I-cache (set, way) of each FTQ entry's
+                                                window for the fill.
 uop queue          flu_uop_queue,               128 uops in flops in eight banks, 8 writes and 6
                    flu_uop_queue_loop           reads per cycle. The loop buffer replays from the
                                                 queue storage and keeps a table of 16 locked
@@ -183,10 +185,12 @@ The uop-cache path is budgeted in the next table.
 =====  ===================================================================
 cycle  uop-cache path
 =====  ===================================================================
-1      PC select, tag compare in flops, data macro address
-2      macro read of up to three ways, up to 8 uops packed across entries
+1      PC select, lookup record of the entry (the target's tag compare in
+       flops), data macro address
+2      macro read of up to three ways, mask checks on the data rows, up to
+       8 uops packed across entries
 3      stack tracker, keeping the delta after each uop
-4      trim to the BP2-final end, delivery check (tag, vtype, carry), delta
+4      trim to the BP2-final end, delivery check (record, vtype, carry), delta
        forwarded to the tracker, queue write or bypass to the output
        register with PC rebuild
 5      valid at rename
@@ -214,16 +218,19 @@ other than the ways of the windows filled just before it, so consecutive
 windows rarely share a bank.
 
 FTQ entries are looked up in the uop cache when they are allocated, up to
-three per cycle. These marks are hints. The unit checks every request
-against its current tags in cycle 1, and the merge checks the record of
-each entry against the tracked vtype and the carry state. An entry that
-fails, and all younger entries, go through the legacy path, which refetches
-from the entry start after the sequencer is loaded with the tracked vtype.
-Paths switch only at entry boundaries, and the path taking over waits until
-the other has delivered all older entries. After a back-end restart both
-paths start on the target in cycle 1, and the trim stage in cycle 4 decides
-which one continues. The path choice is described in doc/ftq.rst, section
-10.
+three per cycle, and each lookup leaves a record of the ways it found for
+its entry. Every broadcast, commit, clear and context change that can make
+a record stale fails it in the next cycle, also while the lookup or the
+request is still in flight, so a request reads the ways of its record and
+no tag. The unit applies the mask checks to the data rows in cycle 2, and
+the merge checks the record of each entry against the tracked vtype and the
+carry state. An entry that fails, and all younger entries, go through the
+legacy path, which refetches from the entry start after the sequencer is
+loaded with the tracked vtype. Paths switch only at entry boundaries, and
+the path taking over waits until the other has delivered all older entries.
+After a back-end restart both paths start on the target in cycle 1, and the
+trim stage in cycle 4 decides which one continues. The path choice is
+described in doc/ftq.rst, section 10.
 
 The PC and predicted target of each uop are rebuilt at the queue output
 from the FTQ (window address plus parcel offset, and the entry's predicted
@@ -301,9 +308,10 @@ stalls until the vtype return of that vsetvl arrives. A return is applied
 only if its vsetvl is still the youngest vtype setter decoded. A
 return, applied or not, is kept until no live uop or FTQ entry carries its
 tag, and a restored unknown state takes its value from the kept return.
-While the vtype is unknown, uop-cache lookups of vector windows miss. The
-rules seen by the back end are in doc/interface.rst, section Stack delta
-and vtype at a restart.
+Uop-cache lookups do not compare the vtype, and the merge fails a vector
+window whose entry vtype differs from the tracked vtype or meets an unknown
+one. The rules seen by the back end are in doc/interface.rst, section Stack
+delta and vtype at a restart.
 
 6.4 Fusion
 ----------
@@ -371,19 +379,22 @@ again when that instruction is delivered.
 6.6 Uop cache
 -------------
 
-The set index is window address bits [10:5]. The tag holds the remaining
-window address bits, the ASID with the global bit, the privilege, the
-translation mode, the entry vtype and exit vtype when the window holds
-vector uops or vector configuration, the entry parcel (with a carried-in
-start told apart), the end parcel and the carry-out flag. Each way also
-holds a mask of the parcels where a control transfer ends and which of them
-are direct jumps. Sequencer ROM output is not cached.
+The set index is window address bits [10:5]. The flop tag holds the
+remaining window address bits, the ASID with the global bit, the privilege,
+the translation mode, the vector flag and entry vtype, the entry parcel
+(with a carried-in start told apart), the end parcel and the carry-out
+flag, the way's part and uop count, and the I-cache ways of its line and
+of a carried half. Each way's data row holds, beside its uops, the masks
+of the parcels where an instruction, a control transfer and a direct jump
+end, the exit vtype and the stack deltas. Sequencer ROM output is not
+cached.
 
 A lookup hits when the tag and the entry parcel match and the FTQ entry's
-end lies inside the cached range. A predicted-taken end that is not a
-control transfer, or an unpredicted direct jump before the end, counts as a
-miss, so that the decoder issues the early redirect. A window takes one to
-three ways of one set.
+end lies at or below the cached end. A predicted-taken end that is not a
+control transfer, an end inside an instruction, or an unpredicted direct
+jump before the end fails the entry's mask check at delivery, so that the
+decoder issues the early redirect. A window takes one to three ways of one
+set. At most four sets of the tags are read per cycle.
 
 A hit whose entry ends before the cached end delivers the uops up to the
 entry end only. Its carry-out is cleared, and its exit vtype is taken from
@@ -397,16 +408,23 @@ the uops of the oldest entry of each legacy group at the merge, one chunk
 per cycle, so an entry that starts later in a group is not filled on that
 pass. An entry that holds
 only the first half of a straddling instruction is cached as a window with
-no uops and carry-out set. A commit replaces any way that already holds the
-same window and entry parcel.
+no uops and carry-out set. A commit that finds a valid copy of the same
+window, entry parcel, context and entry vtype whose end covers the new one
+writes nothing and fails no record. Otherwise it replaces any way that
+already holds the same window and entry parcel, so a longer fill replaces a
+shorter copy.
 
 6.7 Inclusion and invalidation
 ------------------------------
 
 Each uop-cache way records the I-cache way of its line and, when it uses a
 carried half, the way of the previous line. Each I-cache eviction, line
-invalidation and parity invalidation broadcasts its (set, way). Matching
-uop-cache ways and a matching fill buffer are cleared in the same cycle.
+invalidation and parity invalidation broadcasts its (set, way). The uop
+cache registers the broadcast and compares it in place with the reference
+ways of every way, whose sets follow from the window address. Matching ways
+are left out of the lookups of the next cycle and cleared at its end, and
+the records that name the line fail. A matching fill buffer is dropped in
+the broadcast cycle.
 The (set, way) of each window is kept per FTQ entry from its fetch
 response to the fill, and a broadcast marks matching entries still in
 flight, so they do not commit. A restart target served by the uop cache

@@ -505,21 +505,25 @@ both      Set by a back-end restart to a canonical target. The restart request i
 ----------
 
 Every entry is looked up in the cycle it is allocated, on the lookup port
-of its window, with the entry parcel of its PC and the tracked vtype of the
-merge. The response, one cycle later, sets the entry's mark (valid and
-hit). Allocation clears the mark of its slot and wins over a response for
-the same slot. When the next entry of the active path has no valid mark,
-lookup port 2 looks it up again in a cycle in which the predictor does not
-use it, because a back-end flush drops the responses in flight. On the
-legacy path the entry after the fetch pointer is looked up again in the
-same way while its mark is a miss, because the predictor runs ahead of the
-fills of a short loop and the marks of its windows are then stale. An entry
-is eligible for the uop cache when its mark is a hit, the uop cache is
-enabled, single-step is off and the entry is not the target of a
-fusion-suppress refetch. A response for an entry with the hole flag of
-section 4.2 is taken as a miss, because its 48-bit window can hit on
-canonical code. Marks are hints, and the unit checks every request
-against its current tags.
+of its window, with the entry parcel of its PC. The response, one cycle
+later, sets the entry's mark (valid and hit), and the uop cache keeps the
+lookup's record for the entry. Allocation clears the mark of its slot and
+wins over a response for the same slot. A hit mark whose record the uop
+cache has failed (``record_live_o`` low, doc/uop_cache.rst section 3.2)
+loses its valid bit, so the entry is looked up again. When the next entry
+of the active path has no valid mark, lookup port 2 looks it up again in a
+cycle in which the predictor does not use it, because a back-end flush
+drops the responses in flight. On the legacy path the entry after the fetch
+pointer is looked up again in the same way while its mark is a miss,
+because the predictor runs ahead of the fills of a short loop and the marks
+of its windows are then stale. An entry is eligible for the uop cache when
+its mark is a hit, its record is live, the uop cache is enabled,
+single-step is off and the entry is not the target of a fusion-suppress
+refetch. A response for an entry with the hole flag of section 4.2 is taken
+as a miss, because its 48-bit window can hit on canonical code. A request
+for an eligible entry reads its record in the uop cache, and the restart
+target and its carried-in next window are requested with ``now`` set while
+they are offered, because no record exists for them yet.
 
 10.3 Switches
 -------------

@@ -652,15 +652,38 @@ Both invalidations clear the uop-cache ways that refer to the line.
 ---------------------
 
 An invalidation names a physical line, which need not be present. From the
-cycle after the transfer, no fetch returns the line's old bytes and no
-uop-cache delivery returns uops decoded from them, including windows that
-used the line for a carried half. A busy miss buffer for the line is
-killed, and a fetch waiting on it makes a new request. A window read before
-the transfer can still be delivered, and uops already past the fetch stage
-are kept, because the invalidation orders fetches and does not flush the
-pipeline. A loop-buffer replay consists of such uops, so an invalidation
-does not end it. A replay of old code ends at a fence.i or at any other
-exit of doc/uop_queue.rst.
+cycle after the transfer, no fetch returns the line's old bytes. A busy
+miss buffer for the line is killed, and a fetch waiting on it makes a new
+request.
+
+The uop cache reads a window in cycle 1 of its path, which for a back-end
+redirect in cycle R is cycle R + 1. After a line-invalidate transfer in
+cycle T, no uop-cache read in cycle T + 2 or later returns uops decoded from
+the line, including windows that used the line for a carried half. A read
+in cycle T + 1 or earlier can return them (order free). A fill eviction or
+a parity invalidation clears an I-cache way in some cycle E, and no
+uop-cache read in cycle E or later returns uops decoded from that way's
+line. For the target of a back-end redirect in cycle R, whose line is
+invalidated by a transfer in cycle T, this gives the outcomes of the
+following table.
+
+=======================================  ==================================================
+invalidation transfer                    target of the redirect
+=======================================  ==================================================
+T = R - 1 or earlier                     delivered by the legacy path, because the uop
+                                         cache misses
+T from R up to the cycle in which the    delivered by the legacy path, because the trim
+target's first uops leave the trim       stage fails the target on any line-invalidate
+stage (cycle 4 with the queue ready),    transfer or I-cache broadcast while the target
+that cycle included                      is active
+later                                    delivered by the path that read it
+=======================================  ==================================================
+
+A window read before the transfer can still be delivered, and uops already
+past the fetch stage are kept, because the invalidation orders fetches and
+does not flush the pipeline. A loop-buffer replay consists of such uops, so
+an invalidation does not end it. A replay of old code ends at a fence.i or
+at any other exit of doc/uop_queue.rst.
 
 4.10 Configuration access
 -------------------------
@@ -820,8 +843,9 @@ the line                                earlier can deliver the old bytes (order
 line invalidation against a miss of     The busy miss buffer is killed, its burst drains and is
 the line                                discarded, and the waiting fetch makes a new request.
 line invalidation against a uop-cache   Uop-cache ways that refer to the line's I-cache way are cleared
-fill of the line                        in the cycle that the way is invalidated. Windows in flight and
-                                        a fill buffer that refer to it are dropped and do not commit.
+fill of the line                        in the cycle after the way is invalidated (section 4.9). Windows
+                                        in flight and a fill buffer that refer to it are dropped and do
+                                        not commit.
 line fill and uop-cache fill of the     Windows taken from a miss buffer before the line is installed
 same line                               are delivered but never enter the uop cache. Only windows read
                                         from an installed I-cache way are filled. An install that

@@ -12,10 +12,11 @@ Uop cache
 
 ``flu_uop_cache`` holds 4,096 decoded uops in 64 sets of 8 ways with 8 uops
 per way, and a window takes one to three ways of one set. The FTQ looks up
-entries ahead of delivery and requests the delivery of up to three
-consecutive entries per cycle. Each request is checked against the current
-tags, and the uops of the taken requests are packed into beats of up to
-eight uops that may span entry boundaries. The legacy path fills the cache
+entries ahead of delivery, and each lookup leaves a record for its FTQ entry.
+The FTQ then requests the delivery of up to three consecutive entries per
+cycle, and each request reads the ways of its record without reading a
+tag. The uops of the taken requests are packed into beats of up to eight
+uops that may span entry boundaries. The legacy path fills the cache
 with the post-fusion uops of whole entries. The unit has the ports of the
 following table. Types are those of ``flu_pkg`` and ``flu_uop_cache_pkg``,
 and cycles are those of the uop-cache path in doc/architecture.rst.
@@ -34,11 +35,13 @@ port                     dir  type                             use
                                                                start), end parcel, taken, vtype state
 ``lookup_resp_valid_o``  out  logic [3]                        response in the cycle after the lookup
 ``lookup_resp_o``        out  ``uc_lookup_resp_t`` [3]         FTQ pointer, hit, carried, ways of parts 0 to 2
-                                                               and the last part, a hint only
+                                                               and the last part (section 3)
 ``req_valid_i``          in   logic [3]                        cycle 1, delivery requests in FTQ order,
                                                                contiguous from bit 0, independent of
                                                                ``req_take_o``
-``req_i``                in   ``uc_req_t`` [3]                 cycle 1, see section 4.1
+``req_i``                in   ``uc_req_t`` [3]                 cycle 1, see section 4.1. A request with
+                                                               ``now`` set takes the lookup port of its index
+                                                               in that cycle.
 ``req_take_o``           out  logic [2]                        cycle 1, number of requests taken in order,
                                                                after the tag compare
 ``dlv_valid_o``          out  logic                            beat valid, from registers
@@ -57,75 +60,131 @@ port                     dir  type                             use
 ``fetch_flush_i``        in   ``fetch_flush_t``                drops the deliveries of the covered entries
 ``uop_cache_miss_o``     out  logic                            cycle 2 pulse, a request taken in cycle 1
                                                                failed its check
+``record_live_o``        out  logic [64]                       per FTQ slot, the record of the slot's last
+                                                               lookup hit and has not failed (section 3.2),
+                                                               from registers
 =======================  ===  ===============================  ================================================
 
 2 Storage
 =========
 
-The set index is window address bits [10:5] (window bits [5:0]). Tags,
-valid bits, I-cache references, parcel masks and carry flags are flops. Only
-the valid bits are reset, and every tag read is gated by its valid bit. The
-fields kept for each way are listed below.
+The set index is window address bits [10:5] (window bits [5:0]). The flop
+tags hold only what a lookup compares and what a pack needs before the data
+arrive. Only the valid bits are reset, and every tag read is gated by its
+valid bit. The fields of the tag of one way are listed below.
 
-===================  =========================================================================
+===================  ===================================================================
 field                content
-===================  =========================================================================
+===================  ===================================================================
 addr                 window address bits above the set index
 start                entry parcel, -1 when the entry begins with a carried-in instruction
 ctx, global_page     privilege, satp mode, ASID and the global bit of the page
-vec, entry_vtype,    vector flag and the vtype at both ends of the window
-exit_vtype
+vec, entry_vtype     vector flag and the vtype at the entry start
 end_parcel           last parcel of the cached entry
 carry_out            the entry ends with the first half of a straddling instruction
-cf_mask              parcels where a control transfer ends
-jump_mask            parcels where a direct jump (``CF_JUMP``, ``CF_CALL``) ends
-iend_mask            parcels where an instruction ends
-ic, carried,         I-cache (set, way) of the window's line and, for a carried-in
-carried_ic           start, of the previous line
-last_part            ways of the window minus one
-part, count          place of this way in the window and its uop count (0 to 8)
-ends [8]             last parcel of the instruction of each uop of the way
-===================  =========================================================================
+part, last_part      place of this way in the window, and the ways of the window minus one
+count                uops of the way (0 to 8)
+ic_way               I-cache way of the window's line
+carried,             the entry starts with a carried half, and the I-cache way of the
+carried_way          previous line
+===================  ===================================================================
 
-Data sits in eight banks, one per way. A bank is a ``flu_ram_sp`` of 64
-rows by 1,024 bits, which the wrapper builds from four 64 x 256 macros, and
-one row holds the 8 uops of one set in 128-bit slots (120 bits of
-``uop_t``, the rest zero). Part k of a window holds its uops 8k to 8k+7.
-The stored instruction ends let the check of cycle 1 count the uops to keep
-in each way, so the bank data of cycle 2 only passes through selects.
+A way takes 96 bits with its valid bit, 49,152 bits for the 512 ways. The
+I-cache sets of both references follow from the window address, because
+the I-cache is indexed by address bits [11:6]. The window's own line sits in
+I-cache set window bits [6:1], and the line of a carried half in set
+(window - 1) bits [6:1]. A fill whose references name other sets is not
+cached (section 5.2).
+
+Data sit in eight banks, one per way. A bank is a ``flu_ram_sp`` of 64 rows
+by 1,280 bits, which the wrapper builds from five 64 x 256 macros, and one
+row holds one set. The row of a way is laid out as in the following table.
+Part k of a window holds its uops 8k to 8k+7, and every way of a window
+holds the same window description.
+
+==============  =======  ==================================================================
+bits            width    content
+==============  =======  ==================================================================
+128k to         120      ``uop_t`` of slot k (0 to 7)
+128k + 119
+128k + 120 to   4        last parcel of the instruction (or of the second instruction of a
+128k + 123               fused pair) of slot k
+1024 to 1031    8        ``sp_reset`` of slots 0 to 7
+1032 to 1039    8        ``sp_abs`` of slots 0 to 7
+1040 to 1135    96       ``sp_rel`` of slot k in bits 1040 + 12k to 1051 + 12k, the stack
+                         delta before the uop
+1136 to 1148    13       ``sp_net_abs`` and ``sp_net``, the stack delta after the entry's
+                         last uop
+1149 to 1157    9        exit vtype of the whole entry
+1158 to 1173    16       ``iend_mask``, parcels where an instruction ends
+1174 to 1189    16       ``jump_mask``, parcels where a direct jump (``CF_JUMP``,
+                         ``CF_CALL``) ends
+1190 to 1205    16       ``cf_mask``, parcels where a control transfer ends
+==============  =======  ==================================================================
+
+The remaining bits of the row are written as zero. The mask checks, the
+kept counts of a shortened hit and the exit vtype are formed from the row
+in cycle 2.
 
 3 Lookup
 ========
 
-Each of the three ports compares the 8 ways of its set in flops and
-registers its response, and the range rules below run on the registered
-fields of the window. A way matches when it is valid, is not cleared by a
-broadcast, fence.i or sfence.vma in the same cycle, and its address, start,
-privilege and satp mode equal the request's, with the ASID equal or the
-global bit set. A vector window matches only when the request's vtype is
-known and equals the entry vtype. A lookup hits when the ways of parts 0 to
-``last_part`` all match and the entry's end passes the rules of the
-following table, which are checked on part 0.
+3.1 Compare
+-----------
 
-===========================================  ===============================================
-condition                                    outcome
-===========================================  ===============================================
-end equals the cached end                    full hit
-end below the cached end, on an              shortened hit
-instruction end
-end above the cached end, or inside an       miss
-instruction
-taken, and no control transfer ends there    miss, so that decode issues its redirect
-a direct jump ends at or before the end,     miss, so that decode issues its redirect
-other than a taken end
-``uop_cache_off`` or ``single_step``         miss
-===========================================  ===============================================
+Each of the three ports compares the 8 ways of its set in flops. A way
+matches when it is valid, its address, start, privilege and satp mode equal
+the lookup's, and its ASID is equal or its global bit set. The vtype takes no
+part, so a vector window is looked up under any vtype and the entry vtype is
+checked at delivery (section 4.5). A lookup with start 0 takes the ways of a
+window cached with start -1 only when no way of the set holds the window
+with start 0, and its response then sets ``carried``, so that the FTQ
+requests the entry with the carried-in start. The compare leaves out a way
+that a clear of the same cycle empties, a way that the registered
+broadcast names (section 6) and the ways that the commit of the cycle may
+write or clear.
 
-A lookup with start 0 also matches the ways of a window cached with start
--1, and its response then sets ``carried``, so that the FTQ can request the
-entry after a carry-out with the carried-in start. When both versions of a
-window are cached, the response is undefined. Lookup results are hints.
-Only the delivery check decides, and it compares the start exactly.
+A lookup hits when the ways of parts 0 to ``last_part`` all match, its end
+is at or below the cached end, the cache is enabled and single-step is off.
+The response follows in the next cycle. The mask checks (instruction end,
+control transfer at a taken end, direct jump before the end) need the data
+row, so they are made at delivery (section 4.2). At most four sets of the
+flop tags are read per cycle: one for each lookup port and one for the
+commit's same-window compare. A request with ``now`` set uses the read of
+the lookup port of its index (section 4.1).
+
+3.2 Records
+-----------
+
+The response of each lookup is also written, as a record, into a table of 64
+entries indexed by the FTQ slot of the lookup. A record holds the hit flag,
+the set, the cached start, ``last_part``, the way and uop count of each part,
+the I-cache references with their sets, the vector flag, the entry vtype,
+the cached end and the carry-out. The table's hit flags are reset and shown
+on ``record_live_o``.
+
+Every event that can make a record stale is registered and fails the
+records in the cycle after it, as listed in the following table. The
+records in the table, the records of the lookup response stage and the
+records of the requests in their cycle 1 and cycle 2 are all failed the same
+way. A lookup in the event's own cycle reads the tags before the event and
+therefore answers from the response stage, where the event fails it.
+
+==========================================  ==============================================
+event in cycle E                            records failed in cycle E + 1
+==========================================  ==============================================
+I-cache broadcast (``ic_evict_i``)          records whose own or carried reference equals
+                                            the broadcast (set and way)
+commit that writes                          records of the commit's set that name a way
+                                            the commit writes or clears
+fence.i, sfence.vma, ``ic_flush_all_i``     every record
+change of privilege, satp mode or ASID      every record made before the change, so not
+                                            those of lookups in cycle E itself
+==========================================  ==============================================
+
+A commit that a cached copy covers writes nothing and fails no record
+(section 5.3). ``uop_cache_off`` and ``single_step`` fail no record, because
+a request checks both in its own cycle.
 
 4 Delivery
 ==========
@@ -137,8 +196,11 @@ The FTQ presents up to three delivery requests per cycle in FTQ order, with
 a valid mask contiguous from bit 0, and ``req_take_o`` returns how many of
 them the unit took in that cycle. The FTQ keeps the others and may present
 anything in the next cycle, because a request has no stability rule. A
-request needs no look-ahead hint, so the first request after a redirect can
-arrive in cycle 1. Its fields are given in the following table.
+request reads the record of its FTQ slot. A request with ``now`` set has no
+record, and the lookup port of the same index compares its window in the
+request cycle instead, so the first request after a redirect can arrive in
+cycle 1. A lookup presented on that port in the same cycle is dropped and
+gets no response. Its fields are given in the following table.
 
 ==============  ================================================================
 field           content
@@ -150,46 +212,65 @@ end_final       the end is final. When it is clear, ``end_parcel`` is an upper
                 bound, and the unit uses the lower of it and the cached end.
 taken           the entry ends with a predicted-taken transfer, used when
                 ``end_final`` is set
+now             compare the window in the request cycle, without a record
 ==============  ================================================================
 
 When the end is not final and reaches the cached end, the check counts the
 end as taken if a control transfer ends there. A redirect to the last parcel
 of a window presents the target entry and the carried-in next window (start
--1, ``end_parcel`` 15, ``end_final`` clear) in the same cycle, so a
-straddling target keeps the 5-cycle budget (DR-16).
+-1, ``end_parcel`` 15, ``end_final`` clear) in the same cycle, both with
+``now`` set, so a straddling target keeps the 5-cycle budget (DR-16). A
+fence.i or sfence.vma clears the tags in cycle 1 of its redirect, and the
+compare of that cycle leaves out every way, so the target misses (DR-19).
 
 4.2 Pipeline
 ------------
 
-In cycle 1 each request compares the 8 ways of its set in flops. A way
-counts when it is valid, is not cleared by a broadcast, fence.i or
-sfence.vma of the same cycle, and is not written or cleared by the commit of
-the same cycle. Its address, start, privilege and satp mode must equal the
-request's, with the ASID equal or the global bit set. The mask of the
-matching ways is known early and decides the take. Requests are taken in
-order while the following conditions hold, and the first that fails stops
-the take for the cycle:
+In cycle 1 each request takes its record, from the table or, with ``now``,
+from the compare of its lookup port. The ways of a record that hit decide
+the take, and no tag is read. Requests are taken in order while the
+following conditions hold, and the first that fails stops the take for the
+cycle:
 
 * the request is valid and the unit is not blocked by a failed check or a
   flush of the same cycle,
-* the matching ways of the taken requests are three or fewer,
-* no matching way shares a bank with an older request of the cycle or with
-  the commit of the cycle,
-* the pack buffer has room for 8 uops a way and one entry a request.
+* the ways of the taken requests are three or fewer,
+* no way shares a bank with an older request of the cycle or with a commit
+  of the cycle that may write,
+* the pack buffer has room for 8 uops a way and one entry a request,
+* no older request of the cycle keeps fewer uops than its record counts.
 
-The banks of the matching ways are read in cycle 1 at the set of their
-request. Later in the cycle the compare finds the ways of parts 0 to
-``last_part`` and counts the uops to keep in each way from the stored
-instruction ends, and both are registered with the request and its window
-fields. In cycle 2 the check applies the range rules of section 3
-(without the vtype compare) to the registered fields, and the ways' uops
-pass through two selects into the pack buffer, which holds 64 uops and 16
-entries. The uops are placed as if every check passed, and the buffer
-counts only the entries up to the first failed one, so a failed check does
-not lie on the data path. Each entry keeps its record and its uop
-count there. The head of the buffer drives ``dlv_o`` from cycle 3. The take
-reserves 8 uops a way against the room counted at the start of the cycle,
-and the read stage holds the exact count, so three windows of 3, 8 and 1
+The banks that the records of the offered requests name are read in cycle
+1, taken or not, at the set of the oldest request that names them, so the
+bank enables do not wait for the take. The part of the check that needs no data is registered with the request: the
+record's hit flag, a start equal to the request's, a final end at or below
+the cached end, and no registered event against the record (section 3.2,
+the context change only for a record from the table). In cycle 2 the check
+adds the event of cycle 1, reads the window description of the part-0 row
+and applies the mask checks of the following table, and the ways' uops pass
+through two selects into the pack buffer, which holds 64 uops and 16
+entries.
+
+===========================================  =============================================
+condition, on the window description         outcome
+===========================================  =============================================
+end below the cached end and not on an       failed record
+instruction end
+taken, and no control transfer ends there    failed record, so that decode issues its
+                                             redirect
+a direct jump ends at or before the end,     failed record, so that decode issues its
+other than a taken end                       redirect
+===========================================  =============================================
+
+The uops are placed by the record's counts as if every check passed. An
+entry whose end lies below the cached end keeps a prefix of its uops, found
+from the instruction ends of the row, and is the last entry of its cycle,
+so no younger entry depends on its count. A failure of the registered part
+of the check drops the entry's uops and those of the younger entries of the
+cycle, gives an empty failed record and blocks the take (section 4.4). A
+failed mask check keeps the entry's uops behind a failed record and blocks
+nothing, because the consumer drops the entry and every younger one. The
+head of the buffer drives ``dlv_o`` from cycle 3. Three windows of 3, 8 and 1
 uops deliver 8 uops per cycle when their ways sit in three banks (see
 section 10 for the measured rates).
 
@@ -240,9 +321,10 @@ iend_mask     parcels where an instruction ends
 4.4 Failed checks and flushes
 -----------------------------
 
-A failed check is found in cycle 2, after the take. The failed entry
-gives its record in order, the younger requests taken in the same cycle are
-dropped without uops or record, and ``uop_cache_miss_o`` pulses in cycle 2.
+A failed check is found in cycle 2, after the take. An entry that fails the
+registered part of the check (section 4.2) gives its record in order, the
+younger requests taken in the same cycle are dropped without uops or record,
+and ``uop_cache_miss_o`` pulses in cycle 2.
 From cycle 2 the unit takes no request until ``flush_all_i``, or a
 ``fetch_flush_i`` that covers the failed entry, arrives. A flush in cycle 2
 that already covers the failed entry leaves the unit open. The consumer sends
@@ -253,13 +335,15 @@ stage and the pack buffer, and no request is taken in a flush cycle.
 4.5 Checks left to the consumer
 -------------------------------
 
-The unit checks tags, context, parts and the requested end. The stage in
-cycle 4 must also compare ``entry_vtype`` with the tracked vtype when
-``vec`` is set, and ``start`` with the carry state left by the previous
-entry (-1 after a carry-out, else 0 or the entry's own start). When the end
-was not final, the stage checks the final end against the record's masks
-with the rules of section 3. A mismatch sends the entry and every younger
-entry to the legacy path.
+The unit checks the record, the parts, the requested end and the masks. The
+stage in cycle 4 must also compare ``entry_vtype`` with the tracked vtype
+when ``vec`` is set (an unknown tracked vtype fails the entry), and
+``start`` with the carry state left by the previous entry (-1 after a
+carry-out, else 0 or the entry's own start), and must drop the entry and
+every younger one after a failed record. When the end was not final, the
+stage checks the final end against the record's masks with the rules of
+section 4.2. A mismatch sends the entry and every younger entry to the legacy
+path.
 
 4.6 Shortened hits
 ------------------
@@ -326,6 +410,10 @@ vector window with an unknown entry or exit vtype    the tag needs both (an entr
 ``uop_cache_off`` on any chunk                       disabled
 broadcast of ``ic`` or ``carried_ic``                inclusion (P10, P11)
 fence.i or sfence.vma                                dropped fill buffer (P11, P16)
+``ic.set`` other than window bits [6:1], or          the tags keep only the ways of the
+``carried_ic.set`` other than (window - 1) bits      references (section 2)
+[6:1]
+``sp_wide`` on any chunk                             a relative stack delta outside 12 bits
 ===================================================  ======================================
 
 A mispredict or a flush does not drop the entry. A new entry may start
@@ -339,41 +427,86 @@ the victim choice, the compare and the writes together. The first chunk of
 an entry names its set, and in that cycle the victims are ranked and
 registered. The steps are given in the following table.
 
-==================  ==========================================================
+==================  ==============================================================
 cycle               step
-==================  ==========================================================
+==================  ==============================================================
 first chunk         rank the ways of the set and register the best three
 every cycle         compare the set's tags with the window of the entry being
-                    loaded or held, and register the ways that hold it (DR-7)
-commit (last + 1)   write tags, valid bits and banks of the first
-                    ``last_part`` + 1 victims and clear the other registered
-                    same-window ways
-==================  ==========================================================
+                    loaded or held, and register the ways that hold it (DR-7) and
+                    whether they form a copy that covers the entry
+commit (last + 1)   unless a copy covers the entry, write tags, valid bits and
+                    banks of the first ``last_part`` + 1 victims and clear the
+                    other registered same-window ways
+==================  ==============================================================
 
-The compare of the last chunk's cycle takes a commit of that cycle into
-account, so the registered same-window ways are those of the commit cycle.
+A valid copy covers the entry when it holds every part, has the same
+window, entry parcel and context, the same vector flag and, for a vector
+window, the same entry vtype, and either a cached end above the entry's end,
+or the same end with a carry-out or without one on the entry. Such a commit
+writes nothing and fails no record, so legacy deliveries of a loop's older
+iterations leave the records of the newer ones in place (DR-17). A longer
+fill is not covered, replaces the shorter copy and fails its records
+(DR-18). A copy whose ways the registered broadcast names in the commit
+cycle does not cover. The compare of the last chunk's cycle takes a commit
+of that cycle into account, so the registered same-window ways and the
+cover are those of the commit cycle.
 
 The rank of a way is its class followed by its place after a pointer that
-turns at each commit. A way is avoided when it belongs to one of the last
-two commits or holds, in one of the two sets before or after, a window of
-the same 2 KiB region (a window up to two before or after the fill's own).
-The classes are, in order, free ways not avoided, other free ways, other
-ways not avoided, and the rest. A way is free when its valid bit was clear
-at the start of the cycle and a commit of the same cycle does not write it.
-The ways of three consecutive windows therefore sit in different banks
-unless the set's only free ways are avoided ones (DR-2), also when other
-fills come between theirs. When a victim
-held part of another window, the other parts of that window stay valid but
-never hit again, because a check needs every part, until they are replaced
-or cleared.
+turns at each written commit. A way is avoided when it belongs to one of the
+last two written commits, or when one of the last eight written commits put
+a window of the same 2 KiB region up to two windows before or after the
+fill's own into it. The classes are, in order, free ways not avoided, other
+free ways, other ways not avoided, and the rest. A way is free when its valid
+bit was clear at the start of the first chunk's cycle and a commit of that
+cycle does not write it. The ways of three consecutive windows therefore sit
+in different banks unless the set's only free ways are avoided ones (DR-2),
+also when other fills come between theirs. When a victim held part of
+another window, the other parts of that window stay valid but never hit
+again, because a lookup needs every part, until they are replaced or
+cleared. The victim choice reads the valid bits of one set and the list of
+recent commits, never the tags.
 
 The commit owns its banks in its cycle, and the take leaves requests whose
-ways use them for a later cycle, so a commit never waits. A request checked
-in the commit cycle finds neither the ways being written nor the ways being
-cleared, so a read of a set and way whose commit is in flight misses (C3).
+ways use them for a later cycle, so a commit never waits. A commit that may
+write (not covered by the registered compare) reserves its banks, and the
+lookups and requests with ``now`` of its cycle leave out the ways it writes
+or clears, so a read of a set and way whose commit is in flight misses (C3).
+A request with a record that names those ways fails in cycle 2.
 
 6 Invalidation
 ==============
+
+6.1 Broadcasts
+--------------
+
+The I-cache broadcast of a cleared way (``ic_evict_i``, from a line
+invalidation, a fill eviction or a parity invalidation) is registered. In
+the next cycle it is compared in place with the references of every way:
+the way's own reference (window set bits, ``ic_way``) and, when ``carried``
+is set, its carried reference (set of the previous line, ``carried_way``).
+Only ways of the sets whose windows lie in the line or start with a carried
+half from it can match. A matching way is left out of the lookups of that
+cycle, and its valid bit is clear from the cycle after. The registered
+broadcast fails the records as section 3.2 states. The timing, counted from
+a broadcast in cycle E, is given in the following table.
+
+=====================================  ==========================================================
+delivery                               outcome
+=====================================  ==========================================================
+request (cycle 1) in cycle E - 1 or    may return the way's uops
+earlier
+request in cycle E or E + 1            fails in its cycle 2
+request in cycle E + 2 or later        has no record that names the way, and a request with
+                                       ``now`` misses
+lookup in cycle E                      its record fails in the response stage
+lookup in cycle E + 1 or later         misses
+=====================================  ==========================================================
+
+The I-cache broadcasts a line invalidation two cycles after its transfer
+(doc/interface.rst, section 4.9).
+
+6.2 Protocol rules
+------------------
 
 The rules of doc/protocol_model.rst apply as in the following table.
 
@@ -384,14 +517,17 @@ P10   A chunk whose own or carried (set, way) is broadcast in its cycle is dropp
       earlier in the legacy path are outside the unit (section 9).
 P11   A broadcast of the fill buffer's references drops it and cancels a commit in the same
       cycle. fence.i and sfence.vma do the same. A mispredict leaves it.
-P12   Every way compares both its own and its carried reference with every broadcast.
-P13   A commit clears the ways holding the same window and entry parcel.
-P14   A commit owns the banks it writes in its cycle, and no request that reads them is
-      taken in that cycle (section 5.3). A check in the commit cycle misses the ways
-      written or cleared.
-P15   A delivery request checks the current tags of its set, including a broadcast of its
-      own cycle (DR-16). Look-ahead hits are only hints.
-P16   fence.i, ``ic_flush_all_i`` and sfence.vma clear every valid bit in their cycle.
+P12   Every way compares both its own and its carried reference with every broadcast, in
+      place and one cycle after it (section 6.1).
+P13   A commit that writes clears the ways holding the same window and entry parcel. A
+      covered commit writes nothing (section 5.3).
+P14   A commit that may write owns its banks in its cycle, and no request that reads them is
+      taken in that cycle (section 5.3). Lookups of the commit cycle leave out the ways it
+      writes or clears, and records that name them fail.
+P15   A delivery request fails on a broadcast of its own cycle or of the cycle before
+      (section 6.1). Look-ahead hits are records, failed by every event of section 3.2.
+P16   fence.i, ``ic_flush_all_i`` and sfence.vma clear every valid bit in their cycle, leave
+      every way out of the lookups of that cycle and fail every record.
 ====  ==========================================================================================
 
 7 Configuration and events
@@ -421,6 +557,9 @@ UniqueWindowPart_A          after a commit, one valid way per window, entry parc
 CommitNoClear_A,            no commit in a fence.i or sfence.vma cycle
 ClearNoCommit_A
 CommitOneCycle_A            a commit is not held past its cycle
+RefsImplied_A               a first chunk read from an I-cache way names the sets that its
+                            window implies (section 2)
+WritesDistinct_A            the lookup responses of one cycle write different records
 ReqContiguous_A             request valid bits are contiguous from bit 0 (input rule)
 TakeWithinValid_A,          only offered requests are taken, and in order
 TakeInOrder_A
@@ -449,7 +588,7 @@ table.
 port                       connected to
 =========================  ===========================================================================
 ``lookup_*``               ``flu_ftq_path``. Ports 0 to 2 look up the entries allocated in the cycle
-                           with the entry parcel of their PC and the tracked vtype of the merge.
+                           with the entry parcel of their PC.
                            Port 2 looks up the next entry of the active path again when it has no
                            mark, because a back-end flush drops the responses in flight, and on the
                            legacy path the entry after the fetch pointer while its mark is a miss.
@@ -457,7 +596,8 @@ port                       connected to
                            and whose end is final, with start -1 for an entry whose lookup set
                            ``carried``. A restart target goes alone with ``end_final`` 0 and end
                            parcel 15, and a target in parcel 15 goes with the carried-in next
-                           window (section 4.1).
+                           window (section 4.1), both with ``now`` set.
+``record_live_o``          ``flu_ftq_path``, which drops the mark of an entry whose record failed
 ``dlv_*``                  ``flu_uc_merge``, which converts each beat into tracker slots
 ``fill_*``                 ``flu_uc_fill_port``, which forms chunks from the legacy uops at the
                            merge
@@ -526,11 +666,17 @@ The trim stage (``flu_uc_trim``) sits between the tracker and the queue and
 cuts the restart target to its final end with the rules of section 4.3.
 For a target in parcel 15 it cuts the carried-in next window instead, and
 an end on the open first half of a carry-out counts as an instruction end.
-When the final end lies past the cached end, the cached entry holds no
-direct jump and no carry-out, and the record passed, the trim stage keeps
-the cached uops and reports a split at the parcel after the cached end.
-The legacy path then fetches the rest of the entry from that parcel, so
-that the first uops of the target still arrive in 5 cycles.
+When the final end passes a direct jump that is not its taken end, and an
+instruction of the entry ends before that jump, the trim stage keeps the
+cached uops up to the last such instruction and reports a split at the
+jump's first parcel, so that decode sees the jump and redirects. Otherwise,
+when the final end lies past the cached end, the cached entry holds no
+carry-out and the record passed, the trim stage keeps the cached uops and
+reports a split at the parcel after the cached end. The legacy path then
+fetches the rest of the entry from the split parcel, so that the first uops
+of the target still arrive in 5 cycles. A cached copy that reaches past a
+jump the prediction does not see is common after a longer fill replaced a
+shorter copy (section 5.3).
 
 The target is decided with its first uops. Its outcome is reported once,
 in the cycle where the stage passes the group that holds the target's last
@@ -541,8 +687,9 @@ output       meaning
 ===========  ========================================================================
 ``done_o``   the target is decided, valid in the transfer cycle of that group
 ``pass_o``   with ``done_o``, the target passed (also set for a split)
-``split_o``  with ``done_o``, the target passed up to its cached end, and the legacy
-             path continues from ``split_parcel_o``
+``split_o``  with ``done_o``, the target passed up to its cached end or up to the
+             instruction before a direct jump, and the legacy path continues from
+             ``split_parcel_o``
 ``cut_o``    a uop of the target was dropped in this transfer, so the tracker
              continues from ``cut_delta_o`` and ``cut_vstate_o`` (the delta and vtype
              after the last kept uop, or those before the group when none is kept)
@@ -604,32 +751,41 @@ tracked vtype.
 
 ``dv/unit/uop_cache/tb_uop_cache.sv`` holds a window-level model of the
 cache written from this datasheet. The model keeps each committed window
-with its uops and marks a window uncertain when a commit into its set could
-have evicted it, which it decides from the ways taken in the set when the
-commit's first chunk arrived, because the replacement choice belongs to the
-design. A certain window must pass its check and deliver the model's uops
-and record, an uncertain one may fail, and an absent one must fail. The
-beat checker follows the model's entries across beats and checks every
-slot, entry index, entry end and record. The take count is the design's
-choice, and the model checks that it stays within the offered requests and
-is zero after a failed check until the flush.
+with its uops, keeps a cached copy that covers a new fill, and marks a
+window uncertain when a commit into its set could have evicted it, which it
+decides from the ways taken in the set when the commit's first chunk
+arrived, because the replacement choice belongs to the design. Ways left by
+partly evicted windows are not in the model, so that count also takes the
+design's valid bits of the set, which can only add uncertain windows. For
+each FTQ slot the model keeps the window that its last lookup found and the
+context at that lookup, so a request with a record passes only while that
+window is held and the context is unchanged. A certain window must pass its
+check and deliver the model's uops and record, an uncertain one may fail,
+and an absent one must fail. The beat checker follows the model's entries
+across beats and checks every slot, entry index, entry end and record. The
+take count is the design's choice, and the model checks that it stays
+within the offered requests and is zero after a failed check until the
+flush.
 
 The directed cases are given in the following table.
 
 ========================  ==================================================================
 case                      stimulus and expected outcome
 ========================  ==================================================================
-cold loop                 two windows filled twice, each delivered once a pass (DR-7)
-two ends                  one window cached with two ends, both hit
+cold loop                 two windows filled twice, the second fills covered, each delivered
+                          from its record once a pass (DR-7, DR-17)
+two ends                  a shorter copy replaced by the longer one, which then gives a full
+                          and a shortened hit (DR-18)
 broadcast                 broadcasts of other lines from lookup to check leave the hit, and
                           one of the window's own line in its check cycle fails it (DR-16)
 12 uops                   a window in two ways of different banks
 shortened vsetvli         cuts before and after a vsetvli, and an end that is not final
 redirect straddle         a zero-uop window at parcel 15 and its carried-in next window
-                          requested together without a lookup, both taken in the request
-                          cycle and delivered from cycle 3 (DR-16)
-commit against read       a refill of a window commits in the cycle of its request, which
-                          misses, and the window hits afterwards (C3)
+                          requested together with ``now``, both taken in the request cycle
+                          and delivered from cycle 3 (DR-16)
+commit against read       a covered refill in the cycle of a read, which hits (DR-17), and a
+                          longer fill in the cycle of a read of the shorter copy, which
+                          misses (C3), after which both ends hit
 failed later entry        three requests whose middle one is absent: one delivery, one
                           failed record, nothing taken until the flush
 bank conflict             two windows of different sets in one bank, taken one a cycle
@@ -642,29 +798,30 @@ hot loops                 windows of 3, 8 and 1 uops (head at byte 20), and of 2
                           uops with four fused pairs, 60 iterations with requests always
                           offered and the output always ready, and the first loop again
                           with six fills of other sets between its second and third
-                          window (6.00 uops per cycle without the neighbour rule)
+                          window
 ========================  ==================================================================
 
 Random traffic of 30,000 cycles then mixes fills (a sixth of them with
-start -1), lookups on three ports, requests after lookup hits (with start
--1 when the response sets ``carried``) and requests without a lookup (a
-quarter of them with an end that is not final), broadcasts, fence.i,
-sfence.vma, full and partial flushes, ASID changes, disable and
-single-step toggles, with the output ready in 70 % of the cycles. The
-model takes a lookup at a window start that finds both versions of the
-window as undefined.
+start -1), lookups on three ports, requests with the record of a lookup hit
+(with start -1 when the response sets ``carried``) and requests with
+``now`` (a quarter of them with an end that is not final), broadcasts,
+fence.i, sfence.vma, full and partial flushes, ASID changes, disable and
+single-step toggles, with the output ready in 70 % of the cycles. Every
+fill of a window and entry parcel carries the same instructions and the
+same I-cache way, as the I-cache guarantees while the line is held, so a
+covering copy always holds the uops that a shorter fill would.
 
 The results of ``make unit-uop_cache`` with the simulator, on the seeds of
 ``dv/unit/uop_cache/seeds``, are given in the following table. Failed
-checks are mostly requests without a lookup for windows that were never
-committed or were cleared.
+checks are mostly requests with ``now`` for windows that were never
+committed or were cleared. Commits include the covered ones.
 
 ====  =======  ===========  =======  ======  ==============  =============  ======
 seed  checks   lookup hits  commits  uops    hits delivered  failed checks  result
 ====  =======  ===========  =======  ======  ==============  =============  ======
-1     41,231   1,928        2,532    11,636  1,904           3,855          pass
-2     41,647   2,403        2,608    13,426  2,158           3,816          pass
-3     42,253   3,014        2,878    16,386  2,569           3,733          pass
+1     44,008   4,685        2,790    25,026  3,359           3,538          pass
+2     41,267   2,474        1,961    14,546  1,983           3,795          pass
+3     41,715   2,927        2,317    14,801  2,257           3,791          pass
 ====  =======  ===========  =======  ======  ==============  =============  ======
 
 The hot loops of the same target delivered the rates of the following
@@ -681,52 +838,22 @@ windows of 2, 5 and 1      480           60          8.00
 
 The loop of 3, 8 and 1 uops takes one cycle over 90, because one beat near
 the start stops at its third entry with 7 uops and the last beat holds the
-one uop left. Every other beat holds 8. Four
-faults drawn into copies of the RTL (mutants M33, M35, M36 and M37 of
-dv/mutants/README.rst) were all killed by this target.
-
-The synthesis estimate of ``make synth-unit UNIT=flu_uop_cache`` at the
-2.5 ns clock is given in the following table. The tag flops form one array
-of 100,352 bits, which sets the memory limit of synthesis (syn/README.rst,
-section Flop arrays). The run was made with a limit of 120,000 bits. The
-ports carry the input and output delays of 500 ps of syn/flu.sdc.
-
-=============================  =================================================
-item                           result
-=============================  =================================================
-cells                          855,962, of them 113,778 registers
-area                           170,489 um2
-worst slack, ideal clock       -178 ps, from ``ic_evict_i`` through the check's
-                               way mask and the take to ``req_take_o``
-total negative slack           -10,328 ps
-worst slack, layout estimate   -238 ps
-worst path from registers      -141 ps, read stage through the uop places to
-                               the uop buffer
-other failing ends             ``ic_evict_i`` to the lane registers (-128 ps)
-                               and to the bank enables (-124 ps)
-=============================  =================================================
-
-The first run of the same target on this design missed by 1,253 ps, from a
-broadcast through the victim choice. The victims were then ranked at the
-first chunk, the same-window compare moved a cycle ahead, the take limited
-to the early match, the range rule moved to cycle 2, the kept counts taken
-from stored instruction ends and the flush counts formed from registers,
-over eleven further runs. The best of them missed by 82 ps, with every path
-into a register met and the take path from ``req_i`` to ``req_take_o`` the
-only failing end, before the neighbour rule of the victims and the records
-of the first beat were added. The runs differ by about 100 ps on paths the
-design did not change, because synthesis spreads the miss of its worst path
-over the others.
+one uop left. Every other beat holds 8. Mutant M33 of
+dv/mutants/README.rst is drawn in this unit.
 
 11 Known limitations
 ====================
 
-* The unit misses the 2.5 ns clock by 178 ps (section 10). The take waits
-  for the tag compare because it needs the matching ways, so the port path
-  from ``req_i`` and ``ic_evict_i`` to ``req_take_o`` can only close
-  through a larger budget at the ports than the 500 ps of syn/flu.sdc or a
-  take decided from registers. The uop placement of cycle 2 misses by
-  141 ps in the last run and met the clock in earlier ones.
+* A lookup checks only the cached end, so a record can hit for an entry
+  whose end is not on an instruction end or whose prediction passes a
+  direct jump. Such an entry fails its mask check in cycle 2 and goes to the
+  legacy path with a path switch, where a lookup miss would have avoided
+  the switch.
+* A request with ``now`` takes the set read of its lookup port, and the
+  lookup of that port in the same cycle is lost. The FTQ looks such an
+  entry up again later.
+* Records are failed by every commit that writes a way they name, also when
+  the new window leaves the named uops unchanged in the bank.
 * A fill chunk holds one entry and a legacy group gives chunks for two
   entries, so an entry that starts third in a group is filled on a later
   pass.
@@ -743,8 +870,9 @@ over the others.
 * An end that is not final and lies below the cached end must fall on an
   instruction end, or the check fails.
 * The victim ranking sees the valid bits at the start of the first chunk's
-  cycle, so a way broadcast in that cycle still counts as taken. A way that
-  already holds the same window is cleared at the commit rather than reused.
+  cycle, so a way freed later, before the commit, still counts as taken. A
+  way that already holds a shorter copy of the window is cleared at the
+  commit rather than reused.
 * Partial windows left by an eviction take ways until they are replaced.
 * The per-uop vtype needed to cut again in cycle 4 is derived there from
   the kept uops.

@@ -55,6 +55,7 @@ rtl/flu_uop_queue_replay.sv
 rtl/flu_uop_queue_loop.sv
 rtl/flu_uop_queue.sv
 rtl/flu_uop_cache_tags.sv
+rtl/flu_uop_cache_records.sv
 rtl/flu_uop_cache_fill.sv
 rtl/flu_uop_cache_pack.sv
 rtl/flu_uop_cache.sv

@@ -56,6 +56,7 @@ module flu_ftq_path
   output uc_lookup_t                   lookup_o            [UcLookupPorts],
   input  logic [UcLookupPorts-1:0]     lookup_resp_valid_i,
   input  uc_lookup_resp_t              lookup_resp_i       [UcLookupPorts],
+  input  ftq_mask_t                    record_live_i,
   output logic [UcReqPorts-1:0]        req_valid_o,
   output uc_req_t                      req_o               [UcReqPorts],
   input  logic [UcReqCountWidth-1:0]   req_take_i,
@@ -139,6 +140,11 @@ module flu_ftq_path
     hint_valid_d   = hint_valid_q;
     hint_hit_d     = hint_hit_q;
     hint_carried_d = hint_carried_q;
+
+    // A hit whose record a broadcast, commit, clear or context change has
+    // failed is looked up again
+    hint_valid_d = hint_valid_q & ~(hint_hit_q & ~record_live_i);
+
     for (int port = 0; port < UcLookupPorts; port++) begin
       if (lookup_resp_valid_i[port]) begin
         hint_valid_d[lookup_resp_i[port].ftq.idx]   = 1'b1;
@@ -185,7 +191,6 @@ module flu_ftq_path
       lookup_o[k].start      = offset_t'({1'b0, alloc_i[k].pc[WindowLsb-1:1]});
       lookup_o[k].end_parcel = alloc_i[k].end_parcel;
       lookup_o[k].taken      = alloc_i[k].taken;
-      lookup_o[k].vstate     = merge_vstate_i;
     end
     if (relookup) begin
       lookup_valid_o[RelookupPort]      = 1'b1;
@@ -240,17 +245,19 @@ module flu_ftq_path
 
   // An entry may go to the uop cache when its lookup hit and neither the
   // configuration, single-step nor a fusion-suppress refetch forbids it
-  function automatic logic eligible(ftq_ptr_t ptr);
-    return hint_valid_q[ptr.idx] && hint_hit_q[ptr.idx] && !cfg_i.uop_cache_off &&
-        !context_i.single_step && !(suppress_q && (ptr == suppress_ptr_q));
+  ftq_mask_t usable_hits;
+
+  assign usable_hits = hint_valid_q & hint_hit_q & record_live_i &
+      {FtqDepth{!cfg_i.uop_cache_off && !context_i.single_step}};
+
+  function automatic logic eligible(ftq_ptr_t ptr, ftq_mask_t hits, logic suppress,
+                                    ftq_ptr_t suppress_ptr);
+    return hits[ptr.idx] && !(suppress && (ptr == suppress_ptr));
   endfunction
 
-  function automatic logic allocated(ftq_ptr_t ptr);
-    return ftq_in_range(ptr, head_i, tail_i);
-  endfunction
-
-  function automatic offset_t request_start(logic [FtqIdxWidth-1:0] idx, offset_t start);
-    return (hint_carried_q[idx] && (start == '0)) ? UcCarriedStart : start;
+  function automatic offset_t request_start(ftq_mask_t carried, logic [FtqIdxWidth-1:0] idx,
+                                            offset_t start);
+    return (carried[idx] && (start == '0)) ? UcCarriedStart : start;
   endfunction
 
   // A restart target in the last parcel goes with the carried-in next
@@ -285,15 +292,16 @@ module flu_ftq_path
     for (int k = 0; k < UcReqPorts; k++) begin
       ftq_ptr_t ptr;
       ptr            = ftq_inc(uc_next_q, (FtqIdxWidth + 1)'(k));
-      chain          = chain && allocated(ptr) && info_i[k].final_end && eligible(ptr);
+      chain          = chain && ftq_in_range(ptr, head_i, tail_i) && info_i[k].final_end && eligible(ptr, usable_hits, suppress_q, suppress_ptr_q);
       req_valid_o[k] = chain && (mode_q == PATH_UC);
       req_o[k]       = '{
         ftq:        ptr,
         window:     info_i[k].window,
-        start:      request_start(ptr.idx, info_i[k].start),
+        start:      request_start(hint_carried_q, ptr.idx, info_i[k].start),
         end_parcel: info_i[k].end_parcel,
         end_final:  1'b1,
-        taken:      info_i[k].taken
+        taken:      info_i[k].taken,
+        now:        1'b0
       };
     end
 
@@ -308,6 +316,12 @@ module flu_ftq_path
         req_valid_o[1] = !uc_flush_valid_o;
       end
     end
+
+    // A request without a record takes the set read of its lookup port, so
+    // it is marked only while it is offered
+    for (int k = 0; k < UcReqPorts; k++) begin
+      req_o[k].now = req_o[k].now && req_valid_o[k];
+    end
   end
 
   assign head_target_req = '{
@@ -316,7 +330,8 @@ module flu_ftq_path
       start:      offset_t'({1'b0, head_pc_q[WindowLsb-1:1]}),
       end_parcel: parcel_t'(Parcels - 1),
       end_final:  1'b0,
-      taken:      1'b0
+      taken:      1'b0,
+      now:        1'b1
   };
 
   assign head_carried_req = '{
@@ -325,7 +340,8 @@ module flu_ftq_path
       start:      UcCarriedStart,
       end_parcel: parcel_t'(Parcels - 1),
       end_final:  1'b0,
-      taken:      1'b0
+      taken:      1'b0,
+      now:        1'b1
   };
 
   // Entry before the legacy fetch pointer, for the switch to the uop cache
@@ -338,8 +354,8 @@ module flu_ftq_path
 
   assign next_ptr       = (mode_q == PATH_LEGACY) ? fetch_ptr_i : uc_next_q;
   assign ahead_ptr      = ftq_inc(fetch_ptr_i, One);
-  assign relookup_next  = allocated(next_ptr) && !hint_valid_q[next_ptr.idx];
-  assign relookup_ahead = (mode_q == PATH_LEGACY) && allocated(ahead_ptr) && hint_valid_q[ahead_ptr.idx] &&
+  assign relookup_next  = ftq_in_range(next_ptr, head_i, tail_i) && !hint_valid_q[next_ptr.idx];
+  assign relookup_ahead = (mode_q == PATH_LEGACY) && ftq_in_range(ahead_ptr, head_i, tail_i) && hint_valid_q[ahead_ptr.idx] &&
       !hint_hit_q[ahead_ptr.idx];
   assign relookup_ptr   = relookup_next ? next_ptr : ahead_ptr;
   assign relookup_info  = (relookup_next && (mode_q == PATH_LEGACY)) ? fetch_info_i : info_i[0];
@@ -372,9 +388,9 @@ module flu_ftq_path
   assign start_switch_in = (mode_q == PATH_LEGACY) && !switch_in_q && !restart_i && !cut_i &&
       !lb_hold_i && !lb_exit_i &&
       !resume_valid_o && !legacy_flush_o &&
-      allocated(fetch_ptr_i) && fetch_info_i.final_end && eligible(fetch_ptr_i) &&
+      ftq_in_range(fetch_ptr_i, head_i, tail_i) && fetch_info_i.final_end && eligible(fetch_ptr_i, usable_hits, suppress_q, suppress_ptr_q) &&
       !hint_carried_q[fetch_ptr_i.idx] &&
-      allocated(info_ptr_o[PrevPort]) && info_i[PrevPort].final_end &&
+      ftq_in_range(info_ptr_o[PrevPort], head_i, tail_i) && info_i[PrevPort].final_end &&
       (info_i[PrevPort].start != offset_t'(Parcels - 1)) &&
       (fetch_ptr_i != legacy_base_q) && (fetch_ptr_i != ftq_inc(legacy_base_q, '1)) &&
       !(refused_q && (refused_ptr_q == fetch_ptr_i));
@@ -389,8 +405,8 @@ module flu_ftq_path
                                            (carry_seen_q && (carry_seen_ftq_q == switch_prev)));
 
   // Uop cache to legacy at the next entry when its lookup missed
-  assign next_miss = (mode_q == PATH_UC) && allocated(uc_next_q) && info_i[0].final_end &&
-      hint_valid_q[uc_next_q.idx] && !eligible(uc_next_q);
+  assign next_miss = (mode_q == PATH_UC) && ftq_in_range(uc_next_q, head_i, tail_i) && info_i[0].final_end &&
+      hint_valid_q[uc_next_q.idx] && !eligible(uc_next_q, usable_hits, suppress_q, suppress_ptr_q);
 
   always_comb begin
     mode_d           = mode_q;

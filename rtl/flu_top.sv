@@ -222,6 +222,7 @@ module flu_top
   uc_lookup_t                 uc_lookup [UcLookupPorts];
   logic [UcLookupPorts-1:0]   uc_lookup_resp_valid;
   uc_lookup_resp_t            uc_lookup_resp [UcLookupPorts];
+  logic [FtqDepth-1:0]        uc_record_live;
   logic [UcReqPorts-1:0]      uc_req_valid;
   uc_req_t                    uc_req [UcReqPorts];
   logic [UcReqCountWidth-1:0] uc_req_take;
@@ -395,6 +396,7 @@ module flu_top
     .uc_lookup_o          (uc_lookup),
     .uc_lookup_resp_valid_i(uc_lookup_resp_valid),
     .uc_lookup_resp_i     (uc_lookup_resp),
+    .uc_record_live_i     (uc_record_live),
     .uc_req_valid_o       (uc_req_valid),
     .uc_req_o             (uc_req),
     .uc_req_take_i        (uc_req_take),
@@ -713,7 +715,8 @@ module flu_top
     .sfence_valid_i      (sfence_valid),
     .flush_all_i         (flush_back_now),
     .fetch_flush_i       (uc_fetch_flush),
-    .uop_cache_miss_o    (uc_check_miss)
+    .uop_cache_miss_o    (uc_check_miss),
+    .record_live_o       (uc_record_live)
   );
 
   // --------------------------------------------------------------------------

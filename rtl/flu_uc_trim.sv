@@ -86,9 +86,15 @@ module flu_uc_trim
   parcel_t      final_end;
   parcel_mask_t upto;
   parcel_mask_t at_end;
-  parcel_mask_t upto_cached;
+  parcel_mask_t jumps;
+  parcel_mask_t first_jump;
+  parcel_mask_t prior_ends;
+  parcel_t      jump_cut;
+  parcel_t      cut_end;
   logic         open_end;
+  logic         record_bad;
   logic         end_bad;
+  logic         jump_split;
   logic         split;
 
   assign final_end = info_i.end_parcel;
@@ -96,20 +102,32 @@ module flu_uc_trim
 
   always_comb begin
     for (int parcel = 0; parcel < Parcels; parcel++) begin
-      upto[parcel]        = (parcel_t'(parcel) <= final_end);
-      at_end[parcel]      = (parcel_t'(parcel) == final_end);
-      upto_cached[parcel] = (parcel_t'(parcel) <= record_i.end_parcel);
+      upto[parcel]   = (parcel_t'(parcel) <= final_end);
+      at_end[parcel] = (parcel_t'(parcel) == final_end);
     end
-    end_bad = invalidated || !record_valid_i || !record_i.hit ||
-        (final_end > record_i.end_parcel) ||
-        (((record_i.iend_mask & at_end) == '0) && !open_end) ||
-        (info_i.taken && ((record_i.cf_mask & at_end) == '0)) ||
-        ((record_i.jump_mask & upto & ~(info_i.taken ? at_end : '0)) != '0);
+    jumps      = record_i.jump_mask & upto & ~(info_i.taken ? at_end : '0);
+    first_jump = jumps & ~(jumps - 1'b1);
+    prior_ends = record_i.iend_mask & (first_jump - 1'b1);
+    jump_cut   = '0;
+    for (int parcel = 0; parcel < Parcels; parcel++) begin
+      if (prior_ends[parcel]) begin
+        jump_cut = parcel_t'(parcel);
+      end
+    end
 
-    // A final end past the cached end keeps the cached uops, and the legacy
-    // path delivers the rest of the entry from the next parcel
-    split = !invalidated && record_valid_i && record_i.hit && !record_i.carry_out &&
-        (final_end > record_i.end_parcel) && ((record_i.jump_mask & upto_cached) == '0);
+    record_bad = invalidated || !record_valid_i || !record_i.hit;
+    end_bad = record_bad || (final_end > record_i.end_parcel) ||
+        (((record_i.iend_mask & at_end) == '0) && !open_end) ||
+        (info_i.taken && ((record_i.cf_mask & at_end) == '0)) || (jumps != '0);
+
+    // A direct jump that the prediction passes keeps the cached uops before
+    // it, and the legacy path fetches from the jump so that decode redirects.
+    // Without one, a final end past the cached end keeps the cached uops, and
+    // the legacy path delivers the rest of the entry from the next parcel.
+    jump_split = (jumps != '0) && (prior_ends != '0);
+    split = !record_bad && (jump_split ||
+        ((jumps == '0) && !record_i.carry_out && (final_end > record_i.end_parcel)));
+    cut_end = jump_split ? jump_cut : final_end;
   end
 
   // --------------------------------------------------------------------------
@@ -130,7 +148,7 @@ module flu_uc_trim
       last_parcel       = uc_inst_end(in_i[slot].uop);
       belongs[slot]     = active_i && in_valid_i[slot] && in_i[slot].from_uop_cache &&
           (in_i[slot].ftq == ftq_i);
-      beyond[slot]      = belongs[slot] && ((end_bad && !split) || (last_parcel > final_end));
+      beyond[slot]      = belongs[slot] && ((end_bad && !split) || (last_parcel > cut_end));
       ends_window[slot] = belongs[slot] && in_i[slot].uop.last &&
           ((last_parcel == record_i.end_parcel) ||
            (record_i.carry_out && (last_parcel == (record_i.end_parcel - 1'b1))));
@@ -170,7 +188,7 @@ module flu_uc_trim
   assign done_o = fire && any_belongs && complete;
   assign pass_o         = !end_bad || split;
   assign split_o        = end_bad && split;
-  assign split_parcel_o = record_i.end_parcel + 1'b1;
+  assign split_parcel_o = jump_split ? jump_cut + 1'b1 : record_i.end_parcel + 1'b1;
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -30,7 +30,8 @@ module flu_uop_cache
     input  logic                                  sfence_valid_i,
     input  logic                                  flush_all_i,
     input  fetch_flush_t                          fetch_flush_i,
-    output logic                                  uop_cache_miss_o
+    output logic                                  uop_cache_miss_o,
+    output logic            [       FtqDepth-1:0] record_live_o
 );
 
   `include "flu_assert.svh"
@@ -55,8 +56,19 @@ module flu_uop_cache
   uc_way_t       [UcMaxWays-1:0] victims;
   logic                          commit_pending;
   logic                          commit_valid;
+  logic                          commit_write;
+  logic                          commit_may_write;
+  uc_way_mask_t                  commit_ways;
   uc_commit_t                    commit;
   uc_row_t       [UcMaxWays-1:0] commit_rows;
+  uc_kill_t                      kill_d;
+  uc_kill_t                      kill_q;
+  uc_ctx_t                       ctx_q;
+  logic          [UcLookupPorts-1:0] now_valid;
+  uc_rec_t                       now_rec        [UcLookupPorts];
+  uc_rec_t                       lookup_rec     [UcLookupPorts];
+  uc_rec_t                       table_rec      [UcReqPorts];
+  ftq_ptr_t                      read_ftq       [UcReqPorts];
   uc_check_t                     check          [UcReqPorts];
 
   flu_uop_cache_fill u_fill (
@@ -77,6 +89,14 @@ module flu_uop_cache
       .commit_rows_o   (commit_rows)
   );
 
+  for (genvar port = 0; port < UcLookupPorts; port++) begin : g_now
+    if (port < UcReqPorts) begin : g_port
+      assign now_valid[port] = req_i[port].now;
+    end else begin : g_none
+      assign now_valid[port] = 1'b0;
+    end
+  end
+
   flu_uop_cache_tags u_tags (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -84,12 +104,13 @@ module flu_uop_cache
       .lookup_enable_i    (!cfg_i.uop_cache_off),
       .lookup_valid_i     (lookup_valid_i),
       .lookup_i           (lookup_i),
+      .now_valid_i        (now_valid),
+      .now_i              (req_i),
+      .now_rec_o          (now_rec),
       .lookup_resp_valid_o(lookup_resp_valid_o),
       .lookup_resp_o      (lookup_resp_o),
-      .check_i            (req_i),
-      .check_o            (check),
-      .bcast_valid_i      (ic_evict_valid_i),
-      .bcast_i            (ic_evict_i),
+      .lookup_rec_o       (lookup_rec),
+      .kill_i             (kill_q),
       .clear_all_i        (clear_all),
       .victim_valid_i     (victim_valid),
       .victim_set_i       (victim_set),
@@ -98,8 +119,96 @@ module flu_uop_cache
       .commit_pending_i   (commit_pending),
       .commit_valid_i     (commit_valid),
       .commit_i           (commit),
+      .commit_write_o     (commit_write),
+      .commit_may_write_o (commit_may_write),
+      .commit_ways_o      (commit_ways),
       .drop_i             (flush_all_i)
   );
+
+  // --------------------------------------------------------------------------
+  // Records
+  // --------------------------------------------------------------------------
+
+  // Every event that can make a record stale is registered and fails the
+  // records in the next cycle: those kept for the FTQ entries, those in the
+  // lookup response stage and those of the requests in cycles 1 and 2. A
+  // lookup in the event's own cycle leaves its way out of the compare.
+  always_comb begin
+    kill_d             = '0;
+    kill_d.bcast       = ic_evict_valid_i;
+    kill_d.bcast_ref   = ic_evict_i;
+    kill_d.commit      = commit_write;
+    kill_d.commit_set  = commit.set;
+    kill_d.commit_ways = commit_ways;
+    kill_d.clear       = clear_all;
+    kill_d.ctx_change  = (uc_ctx_of(context_i) != ctx_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_q <= '0;
+      ctx_q  <= '0;
+    end else begin
+      kill_q <= kill_d;
+      ctx_q  <= uc_ctx_of(context_i);
+    end
+  end
+
+  ftq_ptr_t lookup_ftq[UcLookupPorts];
+
+  for (genvar port = 0; port < UcLookupPorts; port++) begin : g_lookup_ftq
+    assign lookup_ftq[port] = lookup_resp_o[port].ftq;
+  end
+
+  for (genvar port = 0; port < UcReqPorts; port++) begin : g_read_ftq
+    assign read_ftq[port] = req_i[port].ftq;
+  end
+
+  flu_uop_cache_records u_records (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_valid_i(lookup_resp_valid_o),
+      .write_ftq_i  (lookup_ftq),
+      .write_rec_i  (lookup_rec),
+      .kill_i       (kill_q),
+      .read_ftq_i   (read_ftq),
+      .read_rec_o   (table_rec),
+      .live_o       (record_live_o)
+  );
+
+  // --------------------------------------------------------------------------
+  // Checks in cycle 1
+  // --------------------------------------------------------------------------
+
+  // A request reads the ways of its record. The parts of the check that
+  // need no data are formed here and registered: the record's flag, a
+  // registered event against it, the start and the cached end.
+  always_comb begin
+    uc_rec_t rec;
+    for (int port = 0; port < UcReqPorts; port++) begin
+      rec = req_i[port].now ? now_rec[port] : table_rec[port];
+      check[port] = '0;
+      check[port].rec = rec;
+      if (rec.hit) begin
+        check[port].match = uc_rec_ways(rec);
+        for (int part = 0; part < UcMaxWays; part++) begin
+          check[port].found[part] = (uc_part_t'(part) <= rec.last_part);
+        end
+      end
+      if (req_i[port].end_final) begin
+        check[port].end_parcel = req_i[port].end_parcel;
+        check[port].taken      = req_i[port].taken;
+      end else begin
+        check[port].end_parcel = (req_i[port].end_parcel < rec.end_parcel) ?
+            req_i[port].end_parcel : rec.end_parcel;
+        check[port].taken_cf   = (req_i[port].end_parcel >= rec.end_parcel);
+      end
+      check[port].short_end = (check[port].end_parcel < rec.end_parcel);
+      check[port].ok = rec.hit && (req_i[port].start == rec.start) &&
+          (req_i[port].end_parcel <= rec.end_parcel || !req_i[port].end_final) &&
+          (req_i[port].now || !uc_killed(kill_q, rec, 1'b1));
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Take
@@ -108,9 +217,11 @@ module flu_uop_cache
   // Requests are taken in order while the ways of their windows fit in three
   // lanes, their banks are not read by an older request of the cycle nor
   // written by the commit, and the pack buffer has room for eight uops a
-  // lane. The take uses only the early match masks. A failed check, found
-  // in the pack stage, drops that entry and the younger ones of its cycle,
-  // and no request is taken after it until a flush covers it.
+  // lane. A request that keeps fewer uops than its record counts is the last
+  // of its cycle, because its count is known only from the data row. A
+  // failed check, found in the pack stage, drops that entry and the younger
+  // ones of its cycle, and no request is taken after it until a flush covers
+  // it.
   logic           [     UcPackWidth-1:0] room_uops;
   logic           [UcPackEntryWidth-1:0] room_entries;
   uc_way_mask_t                          commit_banks;
@@ -127,9 +238,9 @@ module flu_uop_cache
 
   always_comb begin
     commit_banks = '0;
-    if (commit_pending) begin
+    if (commit_may_write) begin
       for (int part = 0; part < UcMaxWays; part++) begin
-        if (uc_part_t'(part) <= commit.win.last_part) begin
+        if (uc_part_t'(part) <= commit.tag.last_part) begin
           commit_banks[victims[part]] = 1'b1;
         end
       end
@@ -175,6 +286,7 @@ module flu_uop_cache
   always_comb begin
     uc_way_mask_t older_banks;
     uc_way_mask_t union_banks;
+    logic         older_short;
     logic         all_fit;
 
     lane_room = int'(room_uops) / UcUopsPerWay;
@@ -184,11 +296,14 @@ module flu_uop_cache
 
     older_banks = commit_banks;
     union_banks = '0;
+    older_short = 1'b0;
     for (int port = 0; port < UcReqPorts; port++) begin
       union_banks = union_banks | check[port].match;
       fits[port] = req_valid_i[port] && !more_than(union_banks, lane_room) &&
-          ((check[port].match & older_banks) == '0) && (port < int'(room_entries));
+          ((check[port].match & older_banks) == '0) && (port < int'(room_entries)) &&
+          !older_short;
       older_banks = older_banks | check[port].match;
+      older_short = older_short || check[port].short_end;
     end
 
     all_fit = !poisoned_q && !stage_failed && !any_flush;
@@ -240,12 +355,13 @@ module flu_uop_cache
       read_entries[port].valid      = take[port];
       read_entries[port].ftq        = req_i[port].ftq;
       read_entries[port].enable     = !cfg_i.uop_cache_off && !context_i.single_step;
-      read_entries[port].complete   = check[port].complete;
-      read_entries[port].end_parcel = req_i[port].end_parcel;
-      read_entries[port].end_final  = req_i[port].end_final;
-      read_entries[port].taken      = req_i[port].taken;
-      read_entries[port].kept       = check[port].kept;
-      read_entries[port].win        = check[port].win;
+      read_entries[port].now        = req_i[port].now;
+      read_entries[port].ok         = check[port].ok;
+      read_entries[port].short_end  = check[port].short_end;
+      read_entries[port].end_parcel = check[port].end_parcel;
+      read_entries[port].taken      = check[port].taken;
+      read_entries[port].taken_cf   = check[port].taken_cf;
+      read_entries[port].rec        = check[port].rec;
     end
 
     for (int lane = 0; lane < UcReadLanes; lane++) begin
@@ -255,7 +371,7 @@ module flu_uop_cache
         for (int part = 0; part < UcMaxWays; part++) begin
           if (req_valid_i[port] && (first_lane + part == lane)) begin
             read_lanes[lane].valid = check[port].found[part];
-            read_lanes[lane].way   = check[port].ways[part];
+            read_lanes[lane].way   = check[port].rec.ways[part];
             read_lanes[lane].entry = uc_req_idx_t'(port);
             read_lanes[lane].part  = uc_part_t'(part);
           end
@@ -306,22 +422,30 @@ module flu_uop_cache
   // Way banks
   // --------------------------------------------------------------------------
 
-  // The commit owns its banks in its cycle, and the take above keeps reads
-  // out of them.
+  // The commit owns its banks in its cycle, and no read enters them.
   uc_row_t      bank_rdata [UcWays];
   uc_way_mask_t bank_read;
   uc_way_mask_t bank_write;
   uc_set_t      bank_set   [UcWays];
 
+  // A bank is read for every offered request whose record names it, taken
+  // or not, so that its enable does not wait for the take. The taken
+  // requests are the oldest, so the address of a bank they use is theirs.
   always_comb begin
-    bank_read  = read_banks;
+    bank_read = '0;
+    for (int port = 0; port < UcReqPorts; port++) begin
+      if (req_valid_i[port]) begin
+        bank_read = bank_read | check[port].match;
+      end
+    end
+    bank_read  = bank_read & ~commit_banks;
     bank_write = '0;
     for (int way = 0; way < UcWays; way++) begin
       bank_set[way] = read_set[way];
     end
-    if (commit_valid) begin
+    if (commit_write) begin
       for (int part = 0; part < UcMaxWays; part++) begin
-        if (uc_part_t'(part) <= commit.win.last_part) begin
+        if (uc_part_t'(part) <= commit.tag.last_part) begin
           bank_write[victims[part]] = 1'b1;
         end
       end
@@ -364,6 +488,7 @@ module flu_uop_cache
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .read_entries_i(read_entries),
+      .kill_i        (kill_q),
       .read_lanes_i  (read_lanes),
       .bank_rdata_i  (bank_rdata),
       .flush_all_i   (flush_all_i),
@@ -388,6 +513,7 @@ module flu_uop_cache
   // --------------------------------------------------------------------------
 
   `FLU_ASSERT_KNOWN(ReqValidKnown_A, req_valid_i)
+  `FLU_ASSERT(NowOnlyValid_A, (UcReqPorts'(now_valid) & ~req_valid_i) == '0)
   `FLU_ASSERT(ReqContiguous_A, (req_valid_i & (req_valid_i + 1'b1)) == '0)
   `FLU_ASSERT(LanesWithinLimit_A, $countones(read_banks) <= UcReadLanes)
   `FLU_ASSERT(TakeWithinValid_A, (take & ~req_valid_i) == '0)

@@ -36,14 +36,31 @@ module flu_uop_cache_fill
     FILL_COMMIT
   } fill_state_e;
 
+  // Entry being collected, with the window description of its data rows
+  typedef struct packed {
+    uc_set_t      set;
+    uc_tag_t      tag;
+    parcel_mask_t cf_mask;
+    parcel_mask_t jump_mask;
+    parcel_mask_t iend_mask;
+    vtype_t       exit_vtype;
+    sp_delta_t    sp_net;
+    logic         sp_net_abs;
+    ic_ref_t      ic;
+    ic_ref_t      carried_ic;
+  } fill_entry_t;
+
   fill_state_e                   state_q;
   fill_state_e                   state_d;
   ftq_ptr_t                      ftq_q;
   uc_total_t                     total_q;
   uc_total_t                     total_d;
   uop_t                          uops_q          [UcWindowUops];
-  uc_commit_t                    entry_q;
-  uc_commit_t                    entry_d;
+  sp_delta_t                     sp_rel_q        [UcWindowUops];
+  logic         [UcWindowUops-1:0] sp_abs_q;
+  logic         [UcWindowUops-1:0] sp_reset_q;
+  fill_entry_t                   entry_q;
+  fill_entry_t                   entry_d;
   logic                          entry_unknown_q;
   uc_total_t                     base;
 
@@ -59,6 +76,7 @@ module flu_uop_cache_fill
   logic                          carried;
   ic_ref_t                       carried_ic;
   logic                          refs_hit;
+  logic                          refs_implied;
   parcel_mask_t                  cf_bits;
   parcel_mask_t                  jump_bits;
   parcel_mask_t                  iend_bits;
@@ -69,16 +87,21 @@ module flu_uop_cache_fill
       (fill_i.ftq == ftq_q);
 
   // Window references of the chunk: its own on a first chunk, else latched
-  assign own_ic = fill_i.first ? fill_i.ic : entry_q.win.ic;
-  assign carried = fill_i.first ? fill_i.carried : entry_q.win.carried;
-  assign carried_ic = fill_i.first ? fill_i.carried_ic : entry_q.win.carried_ic;
+  assign own_ic = fill_i.first ? fill_i.ic : entry_q.ic;
+  assign carried = fill_i.first ? fill_i.carried : entry_q.tag.carried;
+  assign carried_ic = fill_i.first ? fill_i.carried_ic : entry_q.carried_ic;
   assign base = fill_i.first ? '0 : total_q;
   assign total_sum = {1'b0, base} + (UcTotalWidth + 1)'(fill_i.count);
 
+  // The tags keep only the ways of the references, so a window whose line
+  // sits in another set than its address gives is not cached
+  assign refs_implied = (fill_i.ic.set == uc_line_set(fill_i.window)) &&
+      (!fill_i.carried || (fill_i.carried_ic.set == uc_carried_set(fill_i.window)));
+
   always_comb begin
-    chunk_bad = fill_i.fault || !fill_enable_i ||
+    chunk_bad = fill_i.fault || fill_i.sp_wide || !fill_enable_i ||
         (total_sum > (UcTotalWidth + 1)'(UcWindowUops)) ||
-        (fill_i.first && !fill_i.ic_valid);
+        (fill_i.first && (!fill_i.ic_valid || !refs_implied));
     chunk_vec = 1'b0;
     cf_bits = '0;
     jump_bits = '0;
@@ -130,33 +153,37 @@ module flu_uop_cache_fill
     end
 
     if (take_first) begin
-      entry_d                 = '0;
-      entry_d.set             = fill_i.window[UcSetWidth-1:0];
-      entry_d.win.addr        = fill_i.window[WindowAddrWidth-1:UcSetWidth];
-      entry_d.win.start       = fill_i.start;
-      entry_d.win.ctx         = fill_i.ctx;
-      entry_d.win.global_page = fill_i.global_page;
-      entry_d.win.entry_vtype = fill_i.entry_vstate.vtype;
-      entry_d.win.ic          = fill_i.ic;
-      entry_d.win.carried     = fill_i.carried;
-      entry_d.win.carried_ic  = fill_i.carried_ic;
-      total_d                 = '0;
+      entry_d                     = '0;
+      entry_d.set                 = fill_i.window[UcSetWidth-1:0];
+      entry_d.tag.addr            = fill_i.window[WindowAddrWidth-1:UcSetWidth];
+      entry_d.tag.start           = fill_i.start;
+      entry_d.tag.ctx             = fill_i.ctx;
+      entry_d.tag.global_page     = fill_i.global_page;
+      entry_d.tag.entry_vtype     = fill_i.entry_vstate.vtype;
+      entry_d.tag.ic_way          = fill_i.ic.way;
+      entry_d.tag.carried         = fill_i.carried;
+      entry_d.tag.carried_way     = fill_i.carried_ic.way;
+      entry_d.ic                  = fill_i.ic;
+      entry_d.carried_ic          = fill_i.carried_ic;
+      total_d                     = '0;
     end
 
     if (load) begin
-      bad                   = chunk_bad;
-      total_d               = uc_total_t'(total_sum);
-      entry_d.win.vec       = entry_d.win.vec || chunk_vec;
-      entry_d.win.cf_mask   = entry_d.win.cf_mask | cf_bits;
-      entry_d.win.jump_mask = entry_d.win.jump_mask | jump_bits;
-      entry_d.win.iend_mask = entry_d.win.iend_mask | iend_bits;
-      state_d               = FILL_COLLECT;
+      bad               = chunk_bad;
+      total_d           = uc_total_t'(total_sum);
+      entry_d.tag.vec   = entry_d.tag.vec || chunk_vec;
+      entry_d.cf_mask   = entry_d.cf_mask | cf_bits;
+      entry_d.jump_mask = entry_d.jump_mask | jump_bits;
+      entry_d.iend_mask = entry_d.iend_mask | iend_bits;
+      state_d           = FILL_COLLECT;
       if (fill_i.last) begin
-        entry_d.win.end_parcel = fill_i.end_parcel;
-        entry_d.win.carry_out = fill_i.carry_out;
-        entry_d.win.exit_vtype = entry_d.win.vec ? fill_i.exit_vstate.vtype : entry_d.win.entry_vtype;
-        entry_d.win.last_part = (total_d == '0) ? '0 : uc_part_t'((total_d - uc_total_t'(1)) >> 3);
-        if (entry_d.win.vec && (fill_i.exit_vstate.unknown || entry_unknown)) begin
+        entry_d.tag.end_parcel = fill_i.end_parcel;
+        entry_d.tag.carry_out = fill_i.carry_out;
+        entry_d.sp_net = fill_i.sp_net;
+        entry_d.sp_net_abs = fill_i.sp_net_abs;
+        entry_d.exit_vtype = entry_d.tag.vec ? fill_i.exit_vstate.vtype : entry_d.tag.entry_vtype;
+        entry_d.tag.last_part = (total_d == '0) ? '0 : uc_part_t'((total_d - uc_total_t'(1)) >> 3);
+        if (entry_d.tag.vec && (fill_i.exit_vstate.unknown || entry_unknown)) begin
           bad = 1'b1;
         end
         state_d = FILL_COMMIT;
@@ -193,7 +220,10 @@ module flu_uop_cache_fill
     for (int index = 0; index < UcWindowUops; index++) begin
       for (int slot = 0; slot < UcUopsPerWay; slot++) begin
         if (load && (uc_count_t'(slot) < fill_i.count) && (index == int'(base) + slot)) begin
-          uops_q[index] <= fill_i.uops[slot];
+          uops_q[index]     <= fill_i.uops[slot];
+          sp_rel_q[index]   <= fill_i.sp_rel[slot];
+          sp_abs_q[index]   <= fill_i.sp_abs[slot];
+          sp_reset_q[index] <= fill_i.sp_reset[slot];
         end
       end
     end
@@ -208,21 +238,25 @@ module flu_uop_cache_fill
   assign victim_valid_o = take_first;
   assign victim_set_o   = fill_i.window[UcSetWidth-1:0];
 
-  // Identity of the entry that the next commit would write
+  // Window of the entry that the next commit would write. The end fields
+  // are those of the last chunk in its cycle, which the commit compare
+  // registers.
+  // Only the window fields of the shown entry are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  fill_entry_t shown;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
-    if (take_first) begin
-      window_o.set         = fill_i.window[UcSetWidth-1:0];
-      window_o.addr        = fill_i.window[WindowAddrWidth-1:UcSetWidth];
-      window_o.start       = fill_i.start;
-      window_o.ctx         = fill_i.ctx;
-      window_o.global_page = fill_i.global_page;
-    end else begin
-      window_o.set         = entry_q.set;
-      window_o.addr        = entry_q.win.addr;
-      window_o.start       = entry_q.win.start;
-      window_o.ctx         = entry_q.win.ctx;
-      window_o.global_page = entry_q.win.global_page;
-    end
+    shown = load ? entry_d : entry_q;
+    window_o.set         = shown.set;
+    window_o.addr        = shown.tag.addr;
+    window_o.start       = shown.tag.start;
+    window_o.ctx         = shown.tag.ctx;
+    window_o.global_page = shown.tag.global_page;
+    window_o.vec         = shown.tag.vec;
+    window_o.entry_vtype = shown.tag.entry_vtype;
+    window_o.end_parcel  = shown.tag.end_parcel;
+    window_o.carry_out   = shown.tag.carry_out;
   end
 
   // --------------------------------------------------------------------------
@@ -232,20 +266,39 @@ module flu_uop_cache_fill
   assign commit_pending_o = (state_q == FILL_COMMIT);
 
   always_comb begin
+    uc_desc_t desc;
+
     commit_valid_o = (state_q == FILL_COMMIT) && !clear_all_i &&
-        !(bcast_valid_i && ((entry_q.win.ic == bcast_i) ||
-                            (entry_q.win.carried && (entry_q.win.carried_ic == bcast_i))));
-    commit_o = entry_q;
+        !(bcast_valid_i && ((entry_q.ic == bcast_i) ||
+                            (entry_q.tag.carried && (entry_q.carried_ic == bcast_i))));
+    commit_o.set = entry_q.set;
+    commit_o.tag = entry_q.tag;
+    desc.cf_mask    = entry_q.cf_mask;
+    desc.jump_mask  = entry_q.jump_mask;
+    desc.iend_mask  = entry_q.iend_mask;
+    desc.exit_vtype = entry_q.exit_vtype;
+    desc.sp_net     = entry_q.sp_net;
+    desc.sp_net_abs = entry_q.sp_net_abs;
     for (int part = 0; part < UcMaxWays; part++) begin
       commit_o.count[part] = '0;
-      commit_o.ends[part]  = '0;
       commit_rows_o[part]  = '0;
+      desc.sp_rel          = '0;
+      desc.sp_abs          = '0;
+      desc.sp_reset        = '0;
+      for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+        if (int'(total_q) > part * UcUopsPerWay + slot) begin
+          desc.sp_rel[slot]   = sp_rel_q[part*UcUopsPerWay+slot];
+          desc.sp_abs[slot]   = sp_abs_q[part*UcUopsPerWay+slot];
+          desc.sp_reset[slot] = sp_reset_q[part*UcUopsPerWay+slot];
+        end
+      end
+      commit_rows_o[part][UcDescLsb+:$bits(uc_desc_t)] = desc;
       for (int slot = 0; slot < UcUopsPerWay; slot++) begin
         if (int'(total_q) > part * UcUopsPerWay + slot) begin
           commit_o.count[part] = uc_count_t'(slot + 1);
-          commit_o.ends[part][slot] = uc_inst_end(uops_q[part*UcUopsPerWay+slot]);
-          commit_rows_o[part][slot*UcSlotBits+:UcSlotBits] =
-              UcSlotBits'(uops_q[part*UcUopsPerWay+slot]);
+          commit_rows_o[part][slot*UcSlotBits+:UcUopBits] = uops_q[part*UcUopsPerWay+slot];
+          commit_rows_o[part][slot*UcSlotBits+UcUopBits+:ParcelWidth] =
+              uc_inst_end(uops_q[part*UcUopsPerWay+slot]);
         end
       end
     end
@@ -256,6 +309,7 @@ module flu_uop_cache_fill
   // --------------------------------------------------------------------------
 
   `FLU_ASSERT_KNOWN(FillValidKnown_A, fill_valid_i)
+  `FLU_ASSERT(RefsImplied_A, (take_first && fill_i.ic_valid) |-> refs_implied)
   `FLU_ASSERT(FillCountInRange_A, fill_valid_i |-> (fill_i.count <= uc_count_t'(UcUopsPerWay)))
   `FLU_ASSERT(CommitWithinLimit_A, commit_valid_o |-> (total_q <= uc_total_t'(UcWindowUops)))
   `FLU_ASSERT(CommitOneCycle_A, (state_q == FILL_COMMIT) |=> (state_q != FILL_COMMIT) || $past

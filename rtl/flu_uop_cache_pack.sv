@@ -10,6 +10,7 @@ module flu_uop_cache_pack
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  uc_read_entry_t                        read_entries_i[ UcReqPorts],
+    input  uc_kill_t                              kill_i,
     input  uc_lane_t                              read_lanes_i  [UcReadLanes],
     input  uc_row_t                               bank_rdata_i  [     UcWays],
     input  logic                                  flush_all_i,
@@ -40,6 +41,14 @@ module flu_uop_cache_pack
     uc_total_t  count;
     slot_idx_t  base;
   } pack_entry_t;
+
+  // One buffered uop with its stack delta from the data row
+  typedef struct packed {
+    uop_t      uop;
+    sp_delta_t sp_rel;
+    logic      sp_abs;
+    logic      sp_reset;
+  } pack_slot_t;
 
   function automatic logic flushed(ftq_ptr_t ftq);
     return flush_all_i ||
@@ -94,80 +103,78 @@ module flu_uop_cache_pack
   end
 
   // --------------------------------------------------------------------------
-  // Places
+  // Check
   // --------------------------------------------------------------------------
 
-  // The range rule of section 3 runs here on the registered window fields.
-  // An end that is not final is an upper bound, cut to the cached end, and
-  // counts as taken when a control transfer ends there.
-  logic    [UcReqPorts-1:0] entry_hit;
-  parcel_t [UcReqPorts-1:0] entry_end;
+  // The check of cycle 2 takes the registered part of cycle 1 and fails a
+  // record that an event of the request cycle touched. It reads no data, so
+  // a failure here stays off the data path. The mask checks read the window
+  // description of the data row and only mark the entry's record.
+  logic [UcReqPorts-1:0] entry_ok;
 
   always_comb begin
-    logic taken;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      if (entries_q[entry].end_final) begin
-        entry_end[entry] = entries_q[entry].end_parcel;
-        taken = entries_q[entry].taken;
-      end else begin
-        entry_end[entry] = (entries_q[entry].end_parcel < entries_q[entry].win.end_parcel) ?
-            entries_q[entry].end_parcel : entries_q[entry].win.end_parcel;
-        taken = (entry_end[entry] == entries_q[entry].win.end_parcel) &&
-            entries_q[entry].win.cf_mask[entry_end[entry]];
-      end
-      entry_hit[entry] = entries_q[entry].enable && entries_q[entry].complete &&
-          uc_range_hit(entries_q[entry].win, entry_end[entry], taken);
+      entry_ok[entry] = entries_q[entry].enable && entries_q[entry].ok &&
+          !uc_killed(kill_i, entries_q[entry].rec, !entries_q[entry].now);
     end
   end
 
-  // Uops are placed as if every entry passed its check: the uops of an
-  // entry follow those of the older entries, and those of each part follow
-  // its earlier parts. An entry counts when every older entry of its cycle
-  // passed, and uops written for a failed or dropped entry lie beyond the
-  // count.
+  // --------------------------------------------------------------------------
+  // Places
+  // --------------------------------------------------------------------------
+
+  // Uops are placed by the record's counts, as if every entry passed and
+  // kept all its uops: the uops of an entry follow those of the older
+  // entries, and those of each part follow its earlier parts. An entry that
+  // keeps fewer uops is the last of its cycle, and its kept uops are a
+  // prefix, so every kept uop sits in its place. An entry counts when every
+  // older entry of its cycle passed the check above, and uops written for a
+  // failed or dropped entry lie beyond the count.
   logic         [ UcReqPorts-1:0] entry_written;
-  uc_total_t    [ UcReqPorts-1:0] entry_total;
+  uc_total_t    [ UcReqPorts-1:0] entry_full;
   uc_total_t    [ UcReqPorts-1:0] entry_base;
-  uc_count_t    [UcReadLanes-1:0] lane_kept;
+  uc_count_t    [UcReadLanes-1:0] lane_full;
   uc_total_t    [UcReadLanes-1:0] lane_base;
   uop_total_t                     inflight_uops;
   entry_total_t                   inflight_entries;
 
   always_comb begin
-    logic      older_hit;
+    logic      older_ok;
     uc_total_t offset;
 
-    older_hit        = 1'b1;
+    older_ok         = 1'b1;
     offset           = '0;
     inflight_entries = '0;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      entry_written[entry] = entries_valid_q[entry] && older_hit;
-      entry_total[entry]   = '0;
-      if (entries_valid_q[entry]) begin
+      entry_written[entry] = entries_valid_q[entry] && older_ok;
+      entry_full[entry]    = '0;
+      if (entries_valid_q[entry] && entries_q[entry].rec.hit) begin
         for (int part = 0; part < UcMaxWays; part++) begin
-          entry_total[entry] = entry_total[entry] + uc_total_t'(entries_q[entry].kept[part]);
+          entry_full[entry] = entry_full[entry] + uc_total_t'(entries_q[entry].rec.counts[part]);
         end
+      end
+      if (entries_valid_q[entry]) begin
         inflight_entries = inflight_entries + entry_total_t'(1);
       end
       entry_base[entry] = offset;
-      offset = offset + entry_total[entry];
-      older_hit = older_hit && (!entries_valid_q[entry] || entry_hit[entry]);
+      offset = offset + entry_full[entry];
+      older_ok = older_ok && (!entries_valid_q[entry] || entry_ok[entry]);
     end
     inflight_uops = uop_total_t'(offset);
 
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      lane_kept[lane] = '0;
+      lane_full[lane] = '0;
       lane_base[lane] = '0;
       for (int entry = 0; entry < UcReqPorts; entry++) begin
         if (lanes_q[lane].entry == uc_req_idx_t'(entry)) begin
           lane_base[lane] = entry_base[entry];
           for (int part = 0; part < UcMaxWays; part++) begin
             if (uc_part_t'(part) < lanes_q[lane].part) begin
-              lane_base[lane] = lane_base[lane] + uc_total_t'(entries_q[entry].kept[part]);
+              lane_base[lane] = lane_base[lane] + uc_total_t'(entries_q[entry].rec.counts[part]);
             end
             if ((uc_part_t'(part) == lanes_q[lane].part) && lanes_valid_q[lane] &&
                 entries_valid_q[entry]) begin
-              lane_kept[lane] = entries_q[entry].kept[part];
+              lane_full[lane] = entries_q[entry].rec.counts[part];
             end
           end
         end
@@ -176,36 +183,91 @@ module flu_uop_cache_pack
   end
 
   // --------------------------------------------------------------------------
-  // Kept uops
+  // Data rows
   // --------------------------------------------------------------------------
 
-  // The read stage carries each way's kept count, found from the stored
-  // instruction ends, so the bank data only passes through the selects.
-  logic [UcReqPorts-1:0] entry_live;
-  uop_t [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_uops;
-  logic [UcReadLanes-1:0][UcUopsPerWay-1:0] keep;
-  vtype_t [UcReqPorts-1:0] setter_vtype;
+  // Each slot of a row holds a uop and its instruction's last parcel, and
+  // the row ends with the window description.
+  uop_t       [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_uops;
+  pack_slot_t [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_slots;
+  parcel_t  [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_ends;
+  uc_desc_t [UcReadLanes-1:0]                   lane_desc;
+  logic     [UcReadLanes-1:0][UcUopsPerWay-1:0] write_slot;
+  logic     [UcReadLanes-1:0][UcUopsPerWay-1:0] keep;
+  uc_count_t[UcReadLanes-1:0]                   lane_kept;
+
+  always_comb begin
+    for (int lane = 0; lane < UcReadLanes; lane++) begin
+      lane_desc[lane] = uc_desc_t'(bank_rdata_i[lanes_q[lane].way][UcDescLsb+:$bits(uc_desc_t)]);
+      lane_kept[lane] = '0;
+      for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+        lane_uops[lane][slot] =
+            uop_t'(bank_rdata_i[lanes_q[lane].way][slot*UcSlotBits+:UcUopBits]);
+        lane_slots[lane][slot] = '{
+            uop: lane_uops[lane][slot],
+            sp_rel: lane_desc[lane].sp_rel[slot],
+            sp_abs: lane_desc[lane].sp_abs[slot],
+            sp_reset: lane_desc[lane].sp_reset[slot]
+        };
+        lane_ends[lane][slot] =
+            parcel_t'(bank_rdata_i[lanes_q[lane].way][slot*UcSlotBits+UcUopBits+:ParcelWidth]);
+        write_slot[lane][slot] = (uc_count_t'(slot) < lane_full[lane]);
+        keep[lane][slot] = write_slot[lane][slot] &&
+            (lane_ends[lane][slot] <= entries_q[lanes_q[lane].entry].end_parcel);
+        if (keep[lane][slot]) begin
+          lane_kept[lane] = lane_kept[lane] + uc_count_t'(1);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Mask checks and kept counts
+  // --------------------------------------------------------------------------
+
+  logic     [UcReqPorts-1:0] entry_hit;
+  logic     [UcReqPorts-1:0] entry_live;
+  uc_total_t[UcReqPorts-1:0] entry_total;
+  uc_desc_t [UcReqPorts-1:0] entry_desc;
+  vtype_t   [UcReqPorts-1:0] setter_vtype;
+
+  always_comb begin
+    logic taken;
+
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      entry_desc[entry]  = '0;
+      entry_total[entry] = entries_q[entry].short_end ? '0 : entry_full[entry];
+      for (int lane = 0; lane < UcReadLanes; lane++) begin
+        if (lanes_valid_q[lane] && (lanes_q[lane].entry == uc_req_idx_t'(entry))) begin
+          if (lanes_q[lane].part == '0) begin
+            entry_desc[entry] = lane_desc[lane];
+          end
+          if (entries_q[entry].short_end) begin
+            entry_total[entry] = entry_total[entry] + uc_total_t'(lane_kept[lane]);
+          end
+        end
+      end
+      taken = entries_q[entry].taken ||
+          (entries_q[entry].taken_cf &&
+           entry_desc[entry].cf_mask[entries_q[entry].end_parcel]);
+      entry_hit[entry] = entry_ok[entry] && uc_mask_hit(
+          entry_desc[entry], entries_q[entry].rec.end_parcel, entries_q[entry].end_parcel, taken
+      );
+    end
+  end
 
   always_comb begin
     failed_o     = 1'b0;
     failed_ftq_o = entries_q[0].ftq;
     for (int entry = UcReqPorts - 1; entry >= 0; entry--) begin
       entry_live[entry] = entry_written[entry] && !flushed(entries_q[entry].ftq);
-      if (entry_written[entry] && !entry_hit[entry]) begin
+      if (entry_written[entry] && !entry_ok[entry]) begin
         failed_o     = 1'b1;
         failed_ftq_o = entries_q[entry].ftq;
       end
     end
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      setter_vtype[entry] = entries_q[entry].win.entry_vtype;
-    end
-
-    for (int lane = 0; lane < UcReadLanes; lane++) begin
-      for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-        lane_uops[lane][slot] =
-            uop_t'(bank_rdata_i[lanes_q[lane].way][slot*UcSlotBits+:$bits(uop_t)]);
-        keep[lane][slot] = (uc_count_t'(slot) < lane_kept[lane]);
-      end
+      setter_vtype[entry] = entries_q[entry].rec.entry_vtype;
     end
 
     for (int entry = 0; entry < UcReqPorts; entry++) begin
@@ -226,28 +288,57 @@ module flu_uop_cache_pack
   // --------------------------------------------------------------------------
 
   // A shortened hit clears carry-out and takes the exit vtype from the last
-  // kept vtype setter, or the entry vtype when none is kept.
+  // kept vtype setter, or the entry vtype when none is kept. An entry that
+  // fails a mask check keeps its uops behind a failed record, so the places
+  // of the younger entries stay as they were.
   uc_record_t [UcReqPorts-1:0] new_records;
+
+  // The stack delta after the last kept uop of a shortened hit is the delta
+  // before the first uop it drops.
+  sp_delta_t [UcReqPorts-1:0] cut_net;
+  logic      [UcReqPorts-1:0] cut_net_abs;
+
+  always_comb begin
+    logic found;
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      cut_net[entry]     = entry_desc[entry].sp_net;
+      cut_net_abs[entry] = entry_desc[entry].sp_net_abs;
+      found              = 1'b0;
+      for (int lane = 0; lane < UcReadLanes; lane++) begin
+        for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+          if (!found && lanes_valid_q[lane] && (lanes_q[lane].entry == uc_req_idx_t'(entry)) &&
+              write_slot[lane][slot] && !keep[lane][slot]) begin
+            found              = 1'b1;
+            cut_net[entry]     = lane_desc[lane].sp_rel[slot];
+            cut_net_abs[entry] = lane_desc[lane].sp_abs[slot];
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     logic shortened;
 
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      shortened = (entry_end[entry] != entries_q[entry].win.end_parcel);
+      shortened = entries_q[entry].short_end;
       new_records[entry] = '0;
       new_records[entry].ftq = entries_q[entry].ftq;
       new_records[entry].hit = entry_hit[entry];
       if (entry_hit[entry]) begin
-        new_records[entry].start = entries_q[entry].win.start;
-        new_records[entry].vec = entries_q[entry].win.vec;
-        new_records[entry].entry_vtype = entries_q[entry].win.entry_vtype;
+        new_records[entry].start = entries_q[entry].rec.start;
+        new_records[entry].vec = entries_q[entry].rec.vec;
+        new_records[entry].entry_vtype = entries_q[entry].rec.entry_vtype;
         new_records[entry].exit_vtype  = shortened ?
-            setter_vtype[entry] : entries_q[entry].win.exit_vtype;
-        new_records[entry].carry_out = entries_q[entry].win.carry_out && !shortened;
-        new_records[entry].end_parcel = entries_q[entry].win.end_parcel;
-        new_records[entry].cf_mask = entries_q[entry].win.cf_mask;
-        new_records[entry].jump_mask = entries_q[entry].win.jump_mask;
-        new_records[entry].iend_mask = entries_q[entry].win.iend_mask;
+            setter_vtype[entry] : entry_desc[entry].exit_vtype;
+        new_records[entry].carry_out = entries_q[entry].rec.carry_out && !shortened;
+        new_records[entry].end_parcel = entries_q[entry].rec.end_parcel;
+        new_records[entry].cf_mask = entry_desc[entry].cf_mask;
+        new_records[entry].jump_mask = entry_desc[entry].jump_mask;
+        new_records[entry].iend_mask = entry_desc[entry].iend_mask;
+        new_records[entry].sp_net = shortened ? cut_net[entry] : entry_desc[entry].sp_net;
+        new_records[entry].sp_net_abs = shortened ? cut_net_abs[entry] :
+            entry_desc[entry].sp_net_abs;
       end
     end
   end
@@ -256,7 +347,7 @@ module flu_uop_cache_pack
   // Buffers
   // --------------------------------------------------------------------------
 
-  uop_t               uops_q         [  UcPackSlots];
+  pack_slot_t         uops_q         [  UcPackSlots];
   pack_entry_t        ring_q         [UcPackEntries];
   slot_idx_t          uop_head_q;
   slot_idx_t          uop_head_d;
@@ -300,14 +391,14 @@ module flu_uop_cache_pack
   // early, so the beat reads the buffers through one-hot selects from flops.
   logic        [  UcPackSlots-1:0] uop_select_q  [  UcBeatSlots];
   logic        [UcPackEntries-1:0] entry_select_q[UcBeatEntries];
-  uop_t                            beat_uops     [  UcBeatSlots];
+  pack_slot_t                      beat_uops     [  UcBeatSlots];
 
   always_comb begin
     for (int slot = 0; slot < UcBeatSlots; slot++) begin
       beat_uops[slot] = '0;
       for (int position = 0; position < UcPackSlots; position++) begin
         beat_uops[slot] = beat_uops[slot] |
-            (uops_q[position] & {$bits(uop_t) {uop_select_q[slot][position]}});
+            (uops_q[position] & {$bits(pack_slot_t) {uop_select_q[slot][position]}});
       end
     end
     for (int entry = 0; entry < UcBeatEntries; entry++) begin
@@ -355,7 +446,10 @@ module flu_uop_cache_pack
     for (int slot = 0; slot < UcBeatSlots; slot++) begin
       if (slot < slots) begin
         dlv_o.valid[slot] = 1'b1;
-        dlv_o.uops[slot]  = beat_uops[slot];
+        dlv_o.uops[slot]     = beat_uops[slot].uop;
+        dlv_o.sp_rel[slot]   = beat_uops[slot].sp_rel;
+        dlv_o.sp_abs[slot]   = beat_uops[slot].sp_abs;
+        dlv_o.sp_reset[slot] = beat_uops[slot].sp_reset;
         if (slot >= int'(cum[0])) begin
           dlv_o.entry[slot] = (slot >= int'(cum[1])) ? uc_beat_entry_t'(2) : uc_beat_entry_t'(1);
         end
@@ -432,7 +526,7 @@ module flu_uop_cache_pack
     stage_count[0] = 0;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
       stage_uops[entry+1] = stage_uops[entry] +
-          ((entry_written[entry] && entry_hit[entry]) ? int'(entry_total[entry]) : 0);
+          ((entry_written[entry] && entry_ok[entry]) ? int'(entry_total[entry]) : 0);
       stage_count[entry+1] = stage_count[entry] + 1;
     end
     for (int entry = 0; entry < UcPackEntries; entry++) begin
@@ -550,7 +644,7 @@ module flu_uop_cache_pack
       if (entries_valid_q[entry]) begin
         ring_q[entry_tail+entry_idx_t'(entry)] <= '{
             record: new_records[entry],
-            count: entry_hit[entry] ? entry_total[entry] : '0,
+            count: entry_ok[entry] ? entry_total[entry] : '0,
             base: slot_add(uop_tail, int'(entry_base[entry]))
         };
       end
@@ -558,10 +652,10 @@ module flu_uop_cache_pack
     for (int position = 0; position < UcPackSlots; position++) begin
       for (int lane = 0; lane < UcReadLanes; lane++) begin
         for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-          if (keep[lane][slot] && (slot_distance(
+          if (write_slot[lane][slot] && (slot_distance(
                   lane_place[lane], slot_idx_t'(position)
               ) == slot)) begin
-            uops_q[position] <= lane_uops[lane][slot];
+            uops_q[position] <= lane_slots[lane][slot];
           end
         end
       end

@@ -13,7 +13,10 @@ package flu_uop_cache_pkg;
 
   localparam int unsigned UcLookupPorts = PredWindows;
   localparam int unsigned UcSlotBits = 128;
-  localparam int unsigned UcRowBits = UcUopsPerWay * UcSlotBits;
+  localparam int unsigned UcUopBits = $bits(uop_t);
+  localparam int unsigned UcDescBits = 256;
+  localparam int unsigned UcRowBits = UcUopsPerWay * UcSlotBits + UcDescBits;
+  localparam int unsigned UcDescLsb = UcUopsPerWay * UcSlotBits;
   localparam int unsigned UcWindowUops = UcMaxWays * UcUopsPerWay;
   localparam int unsigned UcTagAddrWidth = WindowAddrWidth - UcSetWidth;
   localparam int unsigned UcPartWidth = $clog2(UcMaxWays);
@@ -39,12 +42,14 @@ package flu_uop_cache_pkg;
   typedef logic [Parcels-1:0] parcel_mask_t;
   typedef logic [UcTagAddrWidth-1:0] uc_tag_addr_t;
   typedef logic [UcRowBits-1:0] uc_row_t;
+  typedef logic [IcSetWidth-1:0] uc_ic_set_t;
+  typedef logic [IcWayWidth-1:0] uc_ic_way_t;
 
   // Entry start of a window that begins with a carried-in second half
   localparam offset_t UcCarriedStart = '1;
 
   // --------------------------------------------------------------------------
-  // Tags
+  // Tags and data rows
   // --------------------------------------------------------------------------
 
   typedef struct packed {
@@ -53,7 +58,8 @@ package flu_uop_cache_pkg;
     asid_t      asid;
   } uc_ctx_t;
 
-  // Window fields, the same in every way of one window
+  // Flop tag of one way. The I-cache sets of the references are implied by
+  // the window address, so only their ways are kept.
   typedef struct packed {
     uc_tag_addr_t addr;
     offset_t      start;
@@ -61,28 +67,31 @@ package flu_uop_cache_pkg;
     logic         global_page;
     logic         vec;
     vtype_t       entry_vtype;
-    vtype_t       exit_vtype;
     parcel_t      end_parcel;
     logic         carry_out;
-    parcel_mask_t cf_mask;
-    parcel_mask_t jump_mask;
-    parcel_mask_t iend_mask;
-    ic_ref_t      ic;
-    logic         carried;
-    ic_ref_t      carried_ic;
+    uc_part_t     part;
     uc_part_t     last_part;
-  } uc_window_t;
-
-  typedef parcel_t [UcUopsPerWay-1:0] uc_ends_t;
-
-  // One way: its part of the window, uop count and the instruction end of
-  // each uop
-  typedef struct packed {
-    uc_window_t win;
-    uc_part_t   part;
-    uc_count_t  count;
-    uc_ends_t   ends;
+    uc_count_t    count;
+    uc_ic_way_t   ic_way;
+    logic         carried;
+    uc_ic_way_t   carried_way;
   } uc_tag_t;
+
+  // Window description written in the data row of every way of the window,
+  // above the eight uop slots, with the stack deltas of the way's own uops.
+  // Each slot holds its uop and, in the bits above it, the last parcel of
+  // the uop's instruction.
+  typedef struct packed {
+    parcel_mask_t                 cf_mask;
+    parcel_mask_t                 jump_mask;
+    parcel_mask_t                 iend_mask;
+    vtype_t                       exit_vtype;
+    sp_delta_t                    sp_net;
+    logic                         sp_net_abs;
+    sp_delta_t [UcUopsPerWay-1:0] sp_rel;
+    logic [UcUopsPerWay-1:0]      sp_abs;
+    logic [UcUopsPerWay-1:0]      sp_reset;
+  } uc_desc_t;
 
   // --------------------------------------------------------------------------
   // Ports
@@ -94,7 +103,6 @@ package flu_uop_cache_pkg;
     offset_t      start;
     parcel_t      end_parcel;
     logic         taken;
-    vstate_t      vstate;
   } uc_lookup_t;
 
   typedef struct packed {
@@ -105,7 +113,9 @@ package flu_uop_cache_pkg;
     uc_way_t [UcMaxWays-1:0] ways;
   } uc_lookup_resp_t;
 
-  // Delivery request of one FTQ entry
+  // Delivery request of one FTQ entry. With now set, the entry has no
+  // lookup record, and the lookup port of the same index compares the
+  // request's window in the request cycle instead of its own lookup.
   typedef struct packed {
     ftq_ptr_t     ftq;
     window_addr_t window;
@@ -113,6 +123,7 @@ package flu_uop_cache_pkg;
     parcel_t      end_parcel;
     logic         end_final;
     logic         taken;
+    logic         now;
   } uc_req_t;
 
   // Entry record of a delivery beat
@@ -180,55 +191,74 @@ package flu_uop_cache_pkg;
     logic                    sp_net_abs;
   } uc_fill_t;
 
-  // Commit of a collected window into one set
-  typedef struct packed {
-    uc_set_t                   set;
-    uc_window_t                win;
-    uc_count_t [UcMaxWays-1:0] count;
-    uc_ends_t [UcMaxWays-1:0]  ends;
-  } uc_commit_t;
-
   // --------------------------------------------------------------------------
   // Internal stages
   // --------------------------------------------------------------------------
 
   typedef logic [$clog2(UcReqPorts)-1:0] uc_req_idx_t;
 
-  // Delivery check of one request against the tags of its set. The match
-  // mask and the ways by part are early. The range rule is applied in the
-  // pack stage to the registered window fields.
+  // Lookup record of one FTQ entry: the ways of the window by part with
+  // their uop counts, and what the delivery check and the pack need
   typedef struct packed {
-    uc_way_mask_t              match;
-    logic [UcMaxWays-1:0]      found;
+    logic                      hit;
+    uc_set_t                   set;
+    offset_t                   start;
+    uc_part_t                  last_part;
     uc_way_t [UcMaxWays-1:0]   ways;
-    logic                      complete;
-    uc_count_t [UcMaxWays-1:0] kept;
-    uc_window_t                win;
-  } uc_check_t;
+    uc_count_t [UcMaxWays-1:0] counts;
+    ic_ref_t                   ic;
+    logic                      carried;
+    ic_ref_t                   carried_ic;
+    logic                      vec;
+    vtype_t                    entry_vtype;
+    parcel_t                   end_parcel;
+    logic                      carry_out;
+  } uc_rec_t;
 
-  // Lookup response before the range rule, as registered
+  // Events that fail records, registered one cycle after they happen
   typedef struct packed {
-    ftq_ptr_t                ftq;
-    logic                    complete;
-    logic                    carried;
-    uc_way_t [UcMaxWays-1:0] ways;
-    uc_part_t                last_part;
-    parcel_t                 cached_end;
-    parcel_mask_t            cf_mask;
-    parcel_mask_t            jump_mask;
-    parcel_mask_t            iend_mask;
-    parcel_t                 end_parcel;
-    logic                    taken;
-  } uc_lookup_raw_t;
+    logic         bcast;
+    ic_ref_t      bcast_ref;
+    logic         commit;
+    uc_set_t      commit_set;
+    uc_way_mask_t commit_ways;
+    logic         clear;
+    logic         ctx_change;
+  } uc_kill_t;
 
-  // Window identity of the entry in the fill buffer
+  // Commit of a collected window into one set. Part and count of each way
+  // are filled in by the tags.
+  typedef struct packed {
+    uc_set_t                   set;
+    uc_tag_t                   tag;
+    uc_count_t [UcMaxWays-1:0] count;
+  } uc_commit_t;
+
+  // Window of the entry in the fill buffer, for the same-window compare
   typedef struct packed {
     uc_set_t      set;
     uc_tag_addr_t addr;
     offset_t      start;
     uc_ctx_t      ctx;
     logic         global_page;
+    logic         vec;
+    vtype_t       entry_vtype;
+    parcel_t      end_parcel;
+    logic         carry_out;
   } uc_window_id_t;
+
+  // Cycle-1 check of one request: the ways it reads by part, with the
+  // record and the parts of the check that need no data
+  typedef struct packed {
+    uc_way_mask_t         match;
+    logic [UcMaxWays-1:0] found;
+    logic                 ok;
+    logic                 short_end;
+    parcel_t              end_parcel;
+    logic                 taken;
+    logic                 taken_cf;
+    uc_rec_t              rec;
+  } uc_check_t;
 
   // One way read in cycle 1 and packed in cycle 2
   typedef struct packed {
@@ -238,18 +268,18 @@ package flu_uop_cache_pkg;
     uc_part_t    part;
   } uc_lane_t;
 
-  // One taken request on its way to the pack stage, with the kept uops of
-  // each part
+  // One taken request on its way to the pack stage
   typedef struct packed {
-    logic                      valid;
-    ftq_ptr_t                  ftq;
-    logic                      enable;
-    logic                      complete;
-    parcel_t                   end_parcel;
-    logic                      end_final;
-    logic                      taken;
-    uc_count_t [UcMaxWays-1:0] kept;
-    uc_window_t                win;
+    logic     valid;
+    ftq_ptr_t ftq;
+    logic     enable;
+    logic     now;
+    logic     ok;
+    logic     short_end;
+    parcel_t  end_parcel;
+    logic     taken;
+    logic     taken_cf;
+    uc_rec_t  rec;
   } uc_read_entry_t;
 
   // --------------------------------------------------------------------------
@@ -333,33 +363,78 @@ package flu_uop_cache_pkg;
   endfunction
 
   // Window, entry parcel and context
-  function automatic logic uc_same_window(uc_window_t way, uc_tag_addr_t addr, offset_t start,
+  function automatic logic uc_same_window(uc_tag_t way, uc_tag_addr_t addr, offset_t start,
                                           uc_ctx_t ctx, logic global_page);
     return (way.addr == addr) && (way.start == start) && (way.ctx.priv == ctx.priv) &&
         (way.ctx.mode == ctx.mode) && (way.global_page || global_page || (way.ctx.asid == ctx.asid));
   endfunction
 
-  // Entry end in_range the cached range, on an instruction end, with every
-  // control transfer up to it predicted
-  function automatic logic uc_range_hit(uc_window_t way, parcel_t end_parcel, logic taken);
+  // I-cache set of the line that holds a window, and of the line before it
+  // for a carried-in start. A line holds two windows.
+  function automatic uc_ic_set_t uc_line_set(window_addr_t window);
+    return window[IcSetWidth:1];
+  endfunction
+
+  function automatic uc_ic_set_t uc_carried_set(window_addr_t window);
+    logic [IcSetWidth:0] low;
+    low = window[IcSetWidth:0] - 1'b1;
+    return low[IcSetWidth:1];
+  endfunction
+
+  function automatic window_addr_t uc_window_of(uc_tag_addr_t addr, uc_set_t set);
+    return {addr, set};
+  endfunction
+
+  // Mask checks on the data row: the end lies on an instruction end or is
+  // the cached end, a taken end has a control transfer, and no direct jump
+  // ends before the end
+  function automatic logic uc_mask_hit(uc_desc_t desc, parcel_t cached_end, parcel_t end_parcel,
+                                       logic taken);
     parcel_mask_t upto;
     parcel_mask_t at_end;
-    logic         in_range;
+    logic         pass;
 
     for (int parcel = 0; parcel < Parcels; parcel++) begin
       upto[parcel]   = (parcel_t'(parcel) <= end_parcel);
       at_end[parcel] = (parcel_t'(parcel) == end_parcel);
     end
 
-    in_range = (end_parcel == way.end_parcel) ||
-        ((end_parcel < way.end_parcel) && ((way.iend_mask & at_end) != '0));
-    if (taken && ((way.cf_mask & at_end) == '0)) begin
-      in_range = 1'b0;
+    pass = (end_parcel == cached_end) || ((desc.iend_mask & at_end) != '0);
+    if (taken && ((desc.cf_mask & at_end) == '0)) begin
+      pass = 1'b0;
     end
-    if ((way.jump_mask & upto & ~(taken ? at_end : '0)) != '0) begin
-      in_range = 1'b0;
+    if ((desc.jump_mask & upto & ~(taken ? at_end : '0)) != '0) begin
+      pass = 1'b0;
     end
-    return in_range;
+    return pass;
+  endfunction
+
+  // Ways of a record, parts 0 to last_part
+  function automatic uc_way_mask_t uc_rec_ways(uc_rec_t rec);
+    uc_way_mask_t ways;
+    ways = '0;
+    for (int part = 0; part < UcMaxWays; part++) begin
+      if (uc_part_t'(part) <= rec.last_part) begin
+        ways[rec.ways[part]] = 1'b1;
+      end
+    end
+    return ways;
+  endfunction
+
+  // A broadcast of one of the record's lines, a commit into its set and
+  // ways, a clear, and a context change for a record made before it
+  function automatic logic uc_killed(uc_kill_t kill, uc_rec_t rec, logic by_context);
+    logic hit;
+    hit = kill.clear || (by_context && kill.ctx_change);
+    if (kill.bcast && ((rec.ic == kill.bcast_ref) ||
+                       (rec.carried && (rec.carried_ic == kill.bcast_ref)))) begin
+      hit = 1'b1;
+    end
+    if (kill.commit && (rec.set == kill.commit_set) &&
+        ((uc_rec_ways(rec) & kill.commit_ways) != '0)) begin
+      hit = 1'b1;
+    end
+    return hit;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -183,6 +183,7 @@ module tb_ftq;
     .uc_lookup_o          (uc_lookup),
     .uc_lookup_resp_valid_i(uc_lookup_resp_valid),
     .uc_lookup_resp_i     (uc_lookup_resp),
+    .uc_record_live_i     ('1),
     .uc_req_valid_o       (uc_req_valid),
     .uc_req_o             (uc_req),
     .uc_req_take_i        (uc_req_take),

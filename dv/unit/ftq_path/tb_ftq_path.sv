@@ -108,6 +108,7 @@ module tb_ftq_path;
     .lookup_o              (lookup),
     .lookup_resp_valid_i   (resp_valid),
     .lookup_resp_i         (resp),
+    .record_live_i         ('1),
     .req_valid_o           (req_valid),
     .req_o                 (req),
     .req_take_i            (req_take),

@@ -292,11 +292,36 @@ module tb_uc_trim;
     return 1'b1;
   endfunction
 
-  // A final end past the cached end of a passed record splits the target
-  // when the cached entry holds no direct jump and no carry-out. The cached
-  // uops are kept and the legacy path fetches the rest (section 9).
+  // Last instruction end before the first direct jump that the final end
+  // passes, or -1 when no jump is passed or no instruction precedes it
+  function automatic int jump_cut_of(uc_record_t r, ftq_info_t i);
+    int final_end;
+    int cut;
+    final_end = int'(i.end_parcel);
+    cut = -1;
+    for (int parcel = 0; parcel <= final_end && parcel < Parcels; parcel++) begin
+      if (r.jump_mask[parcel] && !(i.taken && (parcel == final_end))) return cut;
+      if (r.iend_mask[parcel]) cut = parcel;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic jump_passed(uc_record_t r, ftq_info_t i);
+    for (int parcel = 0; parcel <= int'(i.end_parcel) && parcel < Parcels; parcel++) begin
+      if (r.jump_mask[parcel] && !(i.taken && (parcel == int'(i.end_parcel)))) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A passed direct jump splits the target before the jump when an
+  // instruction precedes it, and a final end past the cached end of a passed
+  // record splits the target when the cached entry holds no direct jump and
+  // no carry-out. The cached uops are kept and the legacy path fetches the
+  // rest (section 9).
   function automatic logic end_splits(uc_record_t r, logic r_valid, ftq_info_t i);
-    if (!r_valid || !r.hit || r.carry_out) return 1'b0;
+    if (!r_valid || !r.hit) return 1'b0;
+    if (jump_passed(r, i)) return jump_cut_of(r, i) >= 0;
+    if (r.carry_out) return 1'b0;
     if (int'(i.end_parcel) <= int'(r.end_parcel)) return 1'b0;
     for (int parcel = 0; parcel <= int'(r.end_parcel); parcel++) begin
       if (r.jump_mask[parcel]) return 1'b0;
@@ -325,12 +350,15 @@ module tb_uc_trim;
     expect_t e;
     logic    target_ok;
     logic    kept_any;
+    int      kept_end;
     e         = '{default: '0};
     target_ok = !stale && !inval &&
         (end_passes(record, record_valid, info) || end_splits(record, record_valid, info));
     if (decided_early) target_ok = early_ok;
     e.passes = target_ok;
     e.splits = target_ok && end_splits(record, record_valid, info);
+    kept_end = int'(info.end_parcel);
+    if (e.splits && jump_passed(record, info)) kept_end = jump_cut_of(record, info);
     e.delta  = start_delta;
     e.vstate = start_vstate;
     for (int slot = 0; slot < DeliverWidth; slot++) begin
@@ -340,7 +368,7 @@ module tb_uc_trim;
       if (mine && !info.final_end) e.wait_final = 1'b1;
       if (in_valid[slot] && !(mine && (!target_ok || end_of(
               in_uop[slot].uop
-          ) > int'(info.end_parcel)))) begin
+          ) > kept_end))) begin
         e.out_valid[slot] = 1'b1;
         e.delta           = in_uop[slot].sp_delta;
         e.vstate          = in_uop[slot].vstate;
@@ -383,6 +411,8 @@ module tb_uc_trim;
   logic      want_cut;
   logic      target_closed;
   logic      model_pass;
+  logic      model_split_jump = 1'b0;
+  int        model_kept_end = 0;
   logic      target_cut;
   logic      output_held;
   vstate_t   cut_vstate_seen;
@@ -422,7 +452,11 @@ module tb_uc_trim;
     want_cut  = fire && e.dropped && !target_closed;
     want_pass = e.passes;
     if (done != want_done) fail($sformatf("done %0d, expected %0d", done, want_done));
-    if (want_done) model_pass = want_pass;
+    if (want_done) begin
+      model_pass       = want_pass;
+      model_split_jump = e.splits && jump_passed(record, info);
+      model_kept_end   = model_split_jump ? jump_cut_of(record, info) : int'(info.end_parcel);
+    end
     output_held = (out_valid != '0) && !out_ready && !flush_all;
     if (fire && target_uops_in() && !decided_early) begin
       decided_early = 1'b1;
@@ -434,7 +468,13 @@ module tb_uc_trim;
     if (done && want_done && (split != e.splits)) begin
       fail($sformatf("split %0d, expected %0d", split, e.splits));
     end
-    if (done && split && (int'(split_parcel) != int'(record.end_parcel) + 1)) begin
+    if (done && split && jump_passed(record, info) &&
+        (int'(split_parcel) != jump_cut_of(record, info) + 1)) begin
+      fail($sformatf("split parcel %0d before the jump, expected %0d", split_parcel,
+                     jump_cut_of(record, info) + 1));
+    end
+    if (done && split && !jump_passed(record, info) &&
+        (int'(split_parcel) != int'(record.end_parcel) + 1)) begin
       fail($sformatf("split parcel %0d after cached end %0d", split_parcel, record.end_parcel));
     end
     if (cut != want_cut) fail($sformatf("cut %0d, expected %0d", cut, want_cut));
@@ -581,8 +621,10 @@ module tb_uc_trim;
   // Expected uops of a target: those up to the final end on a pass, none on
   // a failure
   task automatic expect_target(logic passes, int final_end);
+    int kept_end;
+    kept_end = model_split_jump ? model_kept_end : final_end;
     foreach (window_uops[index]) begin
-      if (passes && (end_of(window_uops[index].uop) <= final_end)) begin
+      if (passes && (end_of(window_uops[index].uop) <= kept_end)) begin
         expected_out.push_back(window_uops[index]);
       end
     end
@@ -707,7 +749,7 @@ module tb_uc_trim;
     // A direct jump before the end fails, a taken one at the end passes
     fixed_window(ftq);
     window_cf[9] = 1'b1;
-    directed("jump before end", 8, 11, 1'b0, 0, -1, 1'b1, 1'b1, 1'b0);
+    directed("jump before end", 8, 11, 1'b0, 0, -1, 1'b1, 1'b1, 1'b1);
     fixed_window(ftq);
     window_cf[9] = 1'b1;
     directed("taken jump at end", 8, 9, 1'b1, 0, -1, 1'b1, 1'b1, 1'b1);
@@ -727,7 +769,7 @@ module tb_uc_trim;
     window_end = 13;
     window_iends[15] = 1'b0;
     void'(window_uops.pop_back());
-    directed("end past cached after jump", 8, 15, 1'b0, 0, -1, 1'b1, 1'b1, 1'b0);
+    directed("end past cached after jump", 8, 15, 1'b0, 0, -1, 1'b1, 1'b1, 1'b1);
 
     // Failed record, missing record and invalidations
     fixed_window(ftq);

@@ -74,7 +74,8 @@ module tb_uop_cache;
       .sfence_valid_i     (sfence_valid),
       .flush_all_i        (flush_all),
       .fetch_flush_i      (fetch_flush),
-      .uop_cache_miss_o   (miss_event)
+      .uop_cache_miss_o   (miss_event),
+      .record_live_o      ()
   );
 
   // --------------------------------------------------------------------------
@@ -247,11 +248,15 @@ module tb_uop_cache;
     ftq_ptr_t   ftq;
     bit         hit;
     bit         either;
+    int         cyc;
     uop_t       uops[$];
     uc_record_t rec;
   } expect_t;
 
   expect_t expect_q[$];
+
+  // Request cycles in which a check of cycle 2 failed
+  bit      failed_cycle[int];
 
   function automatic expect_t expect_of(record_t r, uc_req_t q);
     expect_t e;
@@ -393,16 +398,22 @@ module tb_uop_cache;
              ));
       end
     end
-    // An uncertain entry that failed gives an empty failed record, and the
-    // younger entries of its cycle were dropped
+    // An uncertain entry that failed the check of cycle 2 gives an empty
+    // failed record, and the younger entries of its cycle were dropped. One
+    // that failed a mask check keeps its uops behind a failed record.
     for (int k = 0; k < UcBeatEntries; k++) begin
-      if (dlv.record_valid[k] && k < expect_q.size() && expect_q[k].either &&
-          !dlv.records[k].hit && used[k] == 0) begin
+      if (dlv.entry_valid[k] && k < expect_q.size() && expect_q[k].either &&
+          !dlv.records[k].hit && expect_q[k].rec.hit) begin
+        int cyc = expect_q[k].cyc;
         expect_q[k].hit = 0;
-        expect_q[k].uops = {};
         expect_q[k].rec = '0;
         expect_q[k].rec.ftq = expect_q[k].ftq;
-        while (expect_q.size() > k + 1) void'(expect_q.pop_back());
+        if (dlv.record_valid[k] && used[k] == 0 && failed_cycle.exists(cyc)) begin
+          expect_q[k].uops = {};
+          for (int i = expect_q.size() - 1; i > k; i--) begin
+            if (expect_q[i].cyc == cyc) expect_q.delete(i);
+          end
+        end
       end
     end
     // Every entry with a uop or its end in the beat shows its record
@@ -463,27 +474,71 @@ module tb_uop_cache;
 
   int cycle = 0;
 
+  // Lookup record of each FTQ slot: the model window it found, whether the
+  // outcome was undefined, and the context epoch of the lookup
+  int      rec_uid   [FtqDepth];
+  bit      rec_either[FtqDepth];
+  int      rec_epoch [FtqDepth];
+  int      ctx_epoch = 0;
+  uc_ctx_t last_ctx = '0;
+
+  function automatic int find_uid(int uid);
+    foreach (cache[i]) begin
+      if (cache[i].uid == uid) return i;
+    end
+    return -1;
+  endfunction
+
+  // A valid copy of the same window, entry parcel, context and entry vtype
+  // whose end covers the filled entry
+  function automatic int find_cover(record_t f);
+    foreach (cache[i]) begin
+      if (same_identity(cache[i], f.window, f.start, f.c, f.global_page) && cache[i].vec == f.vec &&
+          (!f.vec || cache[i].entry_vtype == f.entry_vtype) &&
+          (cache[i].end_parcel > f.end_parcel ||
+           (cache[i].end_parcel == f.end_parcel && (cache[i].carry_out || !f.carry_out)))) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
   task automatic model_cycle();
     bit      clear;
     bit      fill_take;
     bit      commit_now;
     bit      commit_evicts;
+    bit      commit_writes;
+    bit      commit_unsure;
+    int      cover_idx;
     uc_ctx_t c;
     int      valid_count;
     int      occupancy;
     c = this_ctx();
     clear = ic_flush_all || fence_i || sfence_valid;
+    if (c != last_ctx) ctx_epoch++;
+    last_ctx = c;
 
-    // Ways taken in the set of a first chunk, as the victim choice sees them
+    // Ways taken in the set of a first chunk, as the victim choice sees them.
+    // Ways left by partly evicted windows and by commits that a copy may
+    // have covered are not in the model, so the count also takes the
+    // design's valid bits, which only widens the set of uncertain windows.
     occupancy = 0;
     if (fill_valid && fill.first) begin
+      int taken_ways;
       foreach (cache[i]) begin
         if (set_of(cache[i].window) == set_of(fill.window)) occupancy += parts_of(cache[i]);
       end
       if (fb_pending && set_of(fb.window) == set_of(fill.window)) occupancy += parts_of(fb);
+      taken_ways = $countones(u_dut.u_tags.valid_q[set_of(fill.window)]);
+      if (fb_pending && set_of(fb.window) == set_of(fill.window)) taken_ways += parts_of(fb);
+      if (taken_ways > occupancy) occupancy = taken_ways;
     end
     commit_now = fb_pending && !clear && !(evict_valid && refs_match(fb, evict));
-    commit_evicts = commit_now && (fb.occupancy + parts_of(fb) > UcWays);
+    cover_idx = commit_now ? find_cover(fb) : -1;
+    commit_writes = commit_now && (cover_idx < 0);
+    commit_unsure = commit_now && (cover_idx >= 0) && !cache[cover_idx].certain;
+    commit_evicts = (commit_writes || commit_unsure) && (fb.occupancy + parts_of(fb) > UcWays);
 
     // Lookup responses of the previous cycle
     for (int p = 0; p < UcLookupPorts; p++) begin
@@ -503,7 +558,8 @@ module tb_uop_cache;
             fail($sformatf("lookup port %0d carried %0d, model %0d", p, lk_resp[p].carried,
                            lk_expect[p].carried));
           end
-          if (lk_resp[p].hit && lk_expect[p].uid != 0 && lk_expect[p].parts != 0 &&
+          if (lk_resp[p].hit && lk_expect[p].known && lk_expect[p].uid != 0 &&
+              lk_expect[p].parts != 0 &&
               int'(lk_resp[p].last_part) + 1 != lk_expect[p].parts) begin
             fail($sformatf(
                  "lookup port %0d way count %0d, model %0d",
@@ -539,30 +595,47 @@ module tb_uop_cache;
         idx = find_record(lk[p].window, int'(lk[p].start), c, 0);
 
         // A lookup at a window start also finds the carried-in version of
-        // the window, and is undefined when both are cached
+        // the window when no version starts at the window start
         if (lk[p].start == '0) begin
           int carried_idx;
           carried_idx = find_record(lk[p].window, -1, c, 0);
-          if (carried_idx >= 0 && idx >= 0) begin
-            lk_expect[p].known = 0;
-            lk_expect[p].uid = cache[idx].uid;
-            idx = -1;
-          end else if (carried_idx >= 0) begin
+          if (carried_idx >= 0 && idx < 0) begin
             idx = carried_idx;
           end
         end
         if (idx >= 0 && !clear && !(evict_valid && refs_match(cache[idx], evict))) begin
           record_t r = cache[idx];
           bit ok;
-          ok = !cfg.uop_cache_off && !ctx.single_step &&
-              range_ok(r, int'(lk[p].end_parcel), lk[p].taken) &&
-              (!r.vec || (!lk[p].vstate.unknown && lk[p].vstate.vtype == r.entry_vtype));
+          ok = !cfg.uop_cache_off && !ctx.single_step && int'(lk[p].end_parcel) <= r.end_parcel;
           lk_expect[p].uid = r.uid;
           lk_expect[p].parts = parts_of(r);
           lk_expect[p].hit = ok;
           lk_expect[p].carried = (r.start == -1);
-          if (ok && !r.certain) lk_expect[p].known = 0;
+          // An uncertain window may have lost ways, and a lookup at its start
+          // then finds the carried-in version
+          if (!r.certain) begin
+            lk_expect[p].known = 0;
+            if (lk[p].start == '0 && find_record(lk[p].window, -1, c, 0) >= 0) begin
+              lk_expect[p].uid = cache[find_record(lk[p].window, -1, c, 0)].uid;
+            end
+          end
+          // A commit into the set in the lookup cycle may fail the record
+          if (fb_pending && set_of(fb.window) == set_of(r.window)) begin
+            lk_expect[p].known = 0;
+          end
         end
+        // The ways of a commit of the cycle are left out, so a lookup at a
+        // window start may then find the carried-in version
+        if (lk[p].start == '0 && fb_pending && set_of(fb.window) == set_of(lk[p].window)) begin
+          lk_expect[p].known = 0;
+          if (lk_expect[p].uid == 0) begin
+            int carried_idx = find_record(lk[p].window, -1, c, 0);
+            if (carried_idx >= 0) lk_expect[p].uid = cache[carried_idx].uid;
+          end
+        end
+        rec_uid[lk[p].ftq.idx] = (lk_expect[p].hit || !lk_expect[p].known) ? lk_expect[p].uid : 0;
+        rec_either[lk[p].ftq.idx] = !lk_expect[p].known;
+        rec_epoch[lk[p].ftq.idx] = ctx_epoch;
       end
     end
 
@@ -575,6 +648,7 @@ module tb_uop_cache;
     if (miss_event) begin
       last_failed = 1;
       flush_from  = miss_either_ftq;
+      failed_cycle[cycle - 1] = 1;
       if (!miss_expected && miss_either && !flush_all && !fetch_flush.valid) begin
         poisoned = 1;
         poison_ftq = miss_either_ftq;
@@ -599,19 +673,39 @@ module tb_uop_cache;
       bit      either;
       int      end_parcel;
       bit      taken;
+      bit      mask_fail;
       record_t r;
       checks++;
       taken_total++;
-      idx = find_record(req[p].window, int'(req[p].start), c, 0);
-      must_fail = cfg.uop_cache_off || ctx.single_step || idx < 0 || clear;
+      mask_fail = 0;
       either = 0;
+      if (req[p].now) begin
+        idx = find_record(req[p].window, int'(req[p].start), c, 0);
+      end else begin
+        idx = (rec_uid[req[p].ftq.idx] == 0) ? -1 : find_uid(rec_uid[req[p].ftq.idx]);
+        if (idx >= 0 && cache[idx].start != int'(req[p].start)) idx = -1;
+        if (rec_epoch[req[p].ftq.idx] != ctx_epoch) idx = -1;
+        if (rec_either[req[p].ftq.idx]) begin
+          either = 1;
+          if (idx < 0 && rec_epoch[req[p].ftq.idx] == ctx_epoch) begin
+            idx = find_record(req[p].window, int'(req[p].start), c, 0);
+          end
+        end
+      end
+      must_fail = cfg.uop_cache_off || ctx.single_step || idx < 0 || clear;
       if (idx >= 0) begin
         r = cache[idx];
         effective_end(r, req[p], end_parcel, taken);
         if (evict_valid && refs_match(r, evict)) must_fail = 1;
-        if (!range_ok(r, end_parcel, taken)) must_fail = 1;
-        if (fb_pending && same_identity(r, fb.window, fb.start, fb.c, fb.global_page)) begin
+        if (end_parcel > r.end_parcel) must_fail = 1;
+        else if (!range_ok(r, end_parcel, taken)) mask_fail = 1;
+        if (fb_pending && same_identity(r, fb.window, fb.start, fb.c, fb.global_page) &&
+            commit_writes) begin
           must_fail = 1;
+        end
+        if (fb_pending && same_identity(r, fb.window, fb.start, fb.c, fb.global_page) &&
+            commit_unsure) begin
+          either = 1;
         end
         if (!r.certain) either = 1;
         if (fb_pending && fb.occupancy + parts_of(
@@ -633,6 +727,7 @@ module tb_uop_cache;
         e.ftq = req[p].ftq;
         e.hit = 0;
         e.either = 0;
+        e.cyc = cycle;
         e.uops = {};
         e.rec = '0;
         e.rec.ftq = req[p].ftq;
@@ -645,6 +740,13 @@ module tb_uop_cache;
       end else begin
         expect_t e = expect_of(r, req[p]);
         e.either = either;
+        e.cyc = cycle;
+        // A failed mask check keeps the uops behind a failed record
+        if (mask_fail) begin
+          e.hit = 0;
+          e.rec = '0;
+          e.rec.ftq = req[p].ftq;
+        end
         if (either) miss_either = 1;
         if (int'(req[p].end_parcel) != r.end_parcel) shortened_seen++;
         expect_q.push_back(e);
@@ -652,10 +754,19 @@ module tb_uop_cache;
     end
     if (miss_expected) miss_either = 0;
 
-    // Commit of the entry completed in the previous cycle
+    // Commit of the entry completed in the previous cycle. A copy that
+    // covers the entry is kept, because a window holds the same uops up to
+    // the shorter end, and an uncertain one stays uncertain.
     if (fb_pending) begin
       fb_pending = 0;
-      if (commit_now) begin
+      if (commit_now && !commit_writes) begin
+        commits_seen++;
+        if (commit_evicts) begin
+          foreach (cache[i]) begin
+            if (set_of(cache[i].window) == set_of(fb.window)) cache[i].certain = 0;
+          end
+        end
+      end else if (commit_now) begin
         for (int i = cache.size() - 1; i >= 0; i--) begin
           if (same_identity(cache[i], fb.window, fb.start, fb.c, fb.global_page)) cache.delete(i);
         end
@@ -860,6 +971,11 @@ module tb_uop_cache;
     return e;
   endfunction
 
+  // Reference of a way of the line that holds a window
+  function automatic ic_ref_t ref_of(window_addr_t w, ic_ref_t r);
+    return '{set: uc_line_set(w), way: r.way};
+  endfunction
+
   // Queue the chunks of one entry for the fill port
   task automatic queue_fill(entry_t e, ic_ref_t own, bit carried, ic_ref_t carried_ref, int flags);
     ftq_ptr_t f = ftq_ptr_t'(ftq_counter++);
@@ -879,9 +995,9 @@ module tb_uop_cache;
       c.start = offset_t'(e.start);
       c.ctx = this_ctx();
       c.ic_valid = (flags != 4);
-      c.ic = own;
+      c.ic = ref_of(e.window, own);
       c.carried = carried;
-      c.carried_ic = carried_ref;
+      c.carried_ic = carried ? '{set: uc_carried_set(e.window), way: carried_ref.way} : '0;
       c.entry_vstate = '{unknown: 0, tag: '0, vtype: e.entry_vtype};
       c.end_parcel = parcel_t'(e.end_parcel);
       c.carry_out = e.carry_out;
@@ -902,7 +1018,6 @@ module tb_uop_cache;
     l.start = offset_t'(e.start);
     l.end_parcel = parcel_t'(end_parcel);
     l.taken = taken;
-    l.vstate = '{unknown: 0, tag: '0, vtype: e.entry_vtype};
     return l;
   endfunction
 
@@ -919,6 +1034,7 @@ module tb_uop_cache;
   bit         want_fetch_flush;
   ftq_ptr_t   want_fetch_from;
   uc_lookup_t want_lk             [$];
+  ftq_ptr_t   last_req_ftq = '0;
   int         ready_percent = 100;
   bit         auto_flush = 1;
 
@@ -938,6 +1054,7 @@ module tb_uop_cache;
     q.end_parcel = parcel_t'(end_parcel);
     q.end_final = end_final;
     q.taken = taken;
+    q.now = 1;
     return q;
   endfunction
 
@@ -958,10 +1075,6 @@ module tb_uop_cache;
     lk_valid = '0;
     for (int p = 0; p < UcLookupPorts; p++) begin
       lk[p] = '0;
-      if (want_lk.size() > 0) begin
-        lk_valid[p] = 1;
-        lk[p] = want_lk.pop_front();
-      end
     end
 
     // A failed check is answered by a flush from the failed entry, as the
@@ -1003,10 +1116,20 @@ module tb_uop_cache;
         req[p] = req_q[p];
       end
     end
+    // A request without a record uses the lookup port of its index
+    for (int p = 0; p < UcLookupPorts; p++) begin
+      if (want_lk.size() > 0 && !(p < UcReqPorts && req_valid[p] && req[p].now)) begin
+        lk_valid[p] = 1;
+        lk[p] = want_lk.pop_front();
+      end
+    end
     dlv_ready = ($urandom_range(1, 100) <= ready_percent);
     #4;
     if (rst_n) model_cycle();
-    repeat (last_take) void'(req_q.pop_front());
+    repeat (last_take) begin
+      last_req_ftq = req_q[0].ftq;
+      void'(req_q.pop_front());
+    end
     if (last_failed) begin
       req_q.delete();
       if (auto_flush) begin
@@ -1060,7 +1183,12 @@ module tb_uop_cache;
     drive_cycle();
     drive_cycle();
     hit = lk_resp_valid[0] && lk_resp[0].hit;
-    if (hit) req_q.push_back(request_of(e, end_parcel, taken, 1));
+    if (hit) begin
+      uc_req_t q = request_of(e, end_parcel, taken, 1);
+      q.ftq = f;
+      q.now = 0;
+      req_q.push_back(q);
+    end
   endtask
 
   // Request without a lookup, and report the check
@@ -1232,7 +1360,7 @@ module tb_uop_cache;
     if (!hit) fail("broadcast case: a broadcast of another line failed the check");
     drain();
     want_evict = 1;
-    want_evict_ref = pool_ref[3];
+    want_evict_ref = ref_of(ent.window, pool_ref[3]);
     deliver_now(ent, ent.end_parcel, ent.taken, 1, hit);
     if (hit) fail("broadcast case: a broadcast in the check cycle left the hit");
     drain();
@@ -1347,7 +1475,7 @@ module tb_uop_cache;
 
     // the carried line's broadcast clears the next window too
     want_evict = 1;
-    want_evict_ref = pool_ref[2];
+    want_evict_ref = ref_of(ent.window, pool_ref[2]);
     drive_cycle();
     lookup_and_deliver(next, next.end_parcel, next.taken, hit);
     if (hit) fail("straddle: carried-in window survives the broadcast of its carried line");
@@ -1358,6 +1486,10 @@ module tb_uop_cache;
   // requested, so the check must miss; the window hits again afterwards
   task automatic case_commit_meets_read();
     entry_t again;
+    entry_t shorter;
+
+    // A refill covered by the cached copy writes nothing, so a read in its
+    // commit cycle hits (DR-17)
     ent = make_entry(pool_window[7], 0, 15, 0, 0);
     queue_fill(ent, pool_ref[4], 0, '0, 0);
     drain();
@@ -1366,13 +1498,32 @@ module tb_uop_cache;
     while (fill_q.size() > 1) drive_cycle();
     while (fill_gap_q[0]) drive_cycle();
     drive_cycle();
-    // fb_pending: the commit lands in the next cycle
     if (!fb_pending) fail("commit case: fill did not complete");
     deliver_now(ent, ent.end_parcel, ent.taken, 1, hit);
+    if (!hit) fail("commit case: a covered refill failed the read of its window");
+    drain();
+
+    // A longer fill replaces a shorter copy, and a read of the shorter copy
+    // in the commit cycle misses (C3, DR-18)
+    ent = plain_entry(pool_window[8], 0, 6, 0);
+    shorter = ent;
+    void'(shorter.uops.pop_back());
+    void'(shorter.uops.pop_back());
+    shorter.end_parcel = inst_last(shorter.uops[shorter.uops.size()-1]);
+    queue_fill(shorter, pool_ref[5], 0, '0, 0);
+    drain();
+    queue_fill(ent, pool_ref[5], 0, '0, 0);
+    while (fill_q.size() > 1) drive_cycle();
+    while (fill_gap_q[0]) drive_cycle();
+    drive_cycle();
+    if (!fb_pending) fail("commit case: longer fill did not complete");
+    deliver_now(shorter, shorter.end_parcel, 0, 1, hit);
     if (hit) fail("commit case: read of a way under commit hit");
     drain();
     lookup_and_deliver(ent, ent.end_parcel, ent.taken, hit);
-    if (!hit) fail("commit case: window misses after its commit");
+    if (!hit) fail("commit case: longer window misses after its commit");
+    lookup_and_deliver(ent, shorter.end_parcel, 0, hit);
+    if (!hit) fail("commit case: shortened hit of the longer copy misses");
     drain();
   endtask
 
@@ -1652,6 +1803,7 @@ module tb_uop_cache;
   // --------------------------------------------------------------------------
 
   entry_t known[$];
+  entry_t content[int];
 
   task automatic random_traffic(int cycles);
     for (int t = 0; t < cycles; t++) begin
@@ -1668,23 +1820,32 @@ module tb_uop_cache;
         int w = $urandom_range(0, WindowPool - 1);
         int own = $urandom_range(0, RefPool - 1);
         int flags = ($urandom_range(0, 19) == 0) ? $urandom_range(1, 4) : 0;
-        e = make_entry(
-            pool_window[w],
-            start,
-            $urandom_range(
-                0, 3
-            ) == 0 ? $urandom_range(
-                4, 15
-            ) : 15,
-            $urandom_range(
-                0, 3
-            ) == 0,
-            $urandom_range(
-                0, 2)
-        );
-        if ($urandom_range(0, 7) == 0 && e.uops.size() > 0 && !e.carry_out) begin
-          for (int k = 0; k < 10; k++) e.uops.push_back(e.uops[e.uops.size()-1]);
+        // A window and entry parcel always hold the same instructions
+        if (content.exists(w * 32 + start + 1)) begin
+          e = content[w * 32 + start + 1];
+        end else begin
+          e = make_entry(
+              pool_window[w],
+              start,
+              $urandom_range(
+                  0, 3
+              ) == 0 ? $urandom_range(
+                  4, 15
+              ) : 15,
+              $urandom_range(
+                  0, 3
+              ) == 0,
+              $urandom_range(
+                  0, 2)
+          );
+          if ($urandom_range(0, 7) == 0 && e.uops.size() > 0 && !e.carry_out) begin
+            for (int k = 0; k < 10; k++) e.uops.push_back(e.uops[e.uops.size()-1]);
+          end
+          content[w * 32 + start + 1] = e;
         end
+        // The line of a window stays in one I-cache way until it is
+        // invalidated, so every fill of a window names the same way
+        own = w % RefPool;
         queue_fill(e, pool_ref[own], start < 0, pool_ref[(own+1)%RefPool], flags);
         known.push_back(e);
         if (known.size() > 40) void'(known.pop_front());
@@ -1721,7 +1882,8 @@ module tb_uop_cache;
       end
       if (r < 25) begin
         want_evict = 1;
-        want_evict_ref = pool_ref[$urandom_range(0, RefPool-1)];
+        want_evict_ref = ref_of(pool_window[$urandom_range(0, WindowPool - 1)],
+                                pool_ref[$urandom_range(0, RefPool-1)]);
       end else if (r < 27) begin
         want_fence = 1;
       end else if (r < 29) begin
@@ -1742,9 +1904,14 @@ module tb_uop_cache;
 
       // Request each hit seen in this cycle
       for (int p = 0; p < UcLookupPorts; p++) begin
-        if (lk_resp_valid[p] && lk_resp[p].hit && req_q.size() < 6) begin
+        // Requests stay in FTQ order, so a record younger requests passed
+        // is not requested
+        if (lk_resp_valid[p] && lk_resp[p].hit && req_q.size() < 6 &&
+            !(req_q.size() > 0 && ftq_older(lk_last[p].ftq, req_q[req_q.size()-1].ftq)) &&
+            !ftq_older(lk_last[p].ftq, last_req_ftq)) begin
           uc_req_t q;
-          q.ftq = next_ftq();
+          q.ftq = lk_last[p].ftq;
+          q.now = 0;
           q.window = lk_last[p].window;
           q.start = lk_resp[p].carried ? offset_t'(-1) : lk_last[p].start;
           q.end_parcel = lk_last[p].end_parcel;
