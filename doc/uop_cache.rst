@@ -844,6 +844,12 @@ dv/mutants/README.rst is drawn in this unit.
 11 Known limitations
 ====================
 
+* The unit misses the 2.5 ns clock in ``make synth-unit UNIT=flu_uop_cache``
+  by 893.6 ps (syn/README.rst, section 5.2). The failing paths run from the
+  request ports through the record read, or the tag compare of a request
+  with ``now``, into the take and ``req_take_o``, and need either a larger
+  budget at the ports than the 500 ps of syn/flu.sdc or a take decided from
+  registers. The worst path between registers misses by 283.8 ps.
 * A lookup checks only the cached end, so a record can hit for an entry
   whose end is not on an instruction end or whose prediction passes a
   direct jump. Such an entry fails its mask check in cycle 2 and goes to the
