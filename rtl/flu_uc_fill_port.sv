@@ -805,7 +805,7 @@ module flu_uc_fill_port
   uc_fill_t empty_q;
 
   assign empty_take = (entry_push[0] && empty_valid[0]) || (entry_push[1] && empty_valid[1]);
-  assign send_empty = empty_pending_q && ((count_q == '0) || queue_q[read_q].first);
+  assign send_empty = empty_pending_q && ((count_q == '0) || head_q.first);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -831,46 +831,48 @@ module flu_uc_fill_port
     end
   end
 
-  // Output register. The chunk that leaves is registered, so the uop
-  // cache's victim choice starts from flops and not from the queue's read
-  // select. It is marked with the broadcasts up to the cycle it is
-  // registered in, and the uop cache checks those of the cycle it arrives.
-  logic     send;
-  uc_fill_t send_chunk;
-  logic     out_valid_q;
-  uc_fill_t out_q;
+  // Copy of the queue's head entry. The fields that the uop cache's commit
+  // reads first (window, set and flags) then leave from a register rather
+  // than through the read pointer's select. It is loaded with the entry at
+  // the next read position, or with the chunk written there in this cycle.
+  chunk_head_t head_q;
+  chunk_head_t head_d;
 
   always_comb begin
-    send       = pop || send_empty;
-    send_chunk = fill_of(queue_q[read_q], queue_uops_q[read_q]);
-    if (queue_bad_q[read_q] ||
-        chunk_hit(queue_q[read_q].ic, queue_q[read_q].carried, queue_q[read_q].carried_ic)) begin
-      send_chunk.fault = 1'b1;
-    end
-    if (send_empty) begin
-      send_chunk = empty_q;
-      if (empty_bad_q || chunk_hit(empty_q.ic, 1'b0, '0)) begin
-        send_chunk.fault = 1'b1;
+    queue_index_t next_read;
+    queue_index_t write;
+    next_read = pop ? queue_add(read_q, 1) : read_q;
+    head_d    = queue_q[next_read];
+    write     = queue_add(read_q, int'(count_q));
+    for (int part = 0; part < Chunks; part++) begin
+      if (entry_push[part]) begin
+        if (write == next_read) begin
+          head_d = head_of(chunk[part]);
+        end
+        write = queue_add(write, 1);
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else begin
-      out_valid_q <= send;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    if (send) begin
-      out_q <= send_chunk;
-    end
+    head_q <= head_d;
   end
 
-  assign fill_valid_o = out_valid_q;
-  assign fill_o       = out_q;
+  // Output, with the registered broadcast for a chunk that leaves in the
+  // cycle after it was written
+  always_comb begin
+    fill_valid_o = pop || send_empty;
+    fill_o       = fill_of(head_q, queue_uops_q[read_q]);
+    if (queue_bad_q[read_q] || late_hit(head_q.ic, head_q.carried, head_q.carried_ic)) begin
+      fill_o.fault = 1'b1;
+    end
+    if (send_empty) begin
+      fill_o = empty_q;
+      if (empty_bad_q || late_hit(empty_q.ic, 1'b0, '0)) begin
+        fill_o.fault = 1'b1;
+      end
+    end
+  end
 
   // Entry left open by the last chunk sent, and the newest uop seen
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -920,6 +922,7 @@ module flu_uc_fill_port
   `FLU_ASSERT(NextOkHasRead_A, (next_ok_q & ~next_valid_q) == '0)
   `FLU_ASSERT(FillHasUops_A, fill_valid_o |-> ((fill_o.count != '0) || fill_o.carry_out))
   `FLU_ASSERT_KNOWN(FillValidKnown_A, fill_valid_o)
+  `FLU_ASSERT(HeadCopy_A, (count_q != '0) |-> (head_q == queue_q[read_q]))
   `FLU_COVER(TwoChunks_C, entry_push == 2'b11)
   `FLU_COVER(EmptyChunk_C, send_empty)
   `FLU_COVER(EmptyDropped_C, empty_take && empty_pending_q && !send_empty)

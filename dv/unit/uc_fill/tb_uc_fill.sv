@@ -17,7 +17,7 @@ module tb_uc_fill;
   localparam int Watchdog = 200;
   localparam int ProgramSlots = 256;
   localparam int MaxEntryUops = 30;
-  localparam int ResolveDelay = 9;
+  localparam int ResolveDelay = 8;
   localparam int QueueDepth = 3;
   localparam int LastParcel = Parcels - 1;
 
@@ -835,9 +835,7 @@ module tb_uc_fill;
   // formed while the first may still wait can be dropped, and a cycle that
   // sends one pops no queued chunk.
   task automatic form_chunks();
-    // The port registers each chunk it sends, so the cycle's pop is taken
-    // from its send decision and not from the output a cycle later
-    if ((queue_bound > 0) && !u_dut.send_empty) queue_bound--;
+    if ((queue_bound > 0) && !empty_sent) queue_bound--;
     if (!formed_valid) return;
     foreach (formed_entries[index]) begin
       int slot;
@@ -1347,7 +1345,7 @@ module tb_uc_fill;
     begin
       int outcomes;
       outcomes = 0;
-      for (int when = 0; when < 6; when++) begin
+      for (int when = 0; when < 4; when++) begin
         case_name = $sformatf("broadcast %0d cycles after the uops", when);
         entry     = entries_made;
         make_entry(plain_shape(16));
