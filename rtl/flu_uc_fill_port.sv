@@ -698,6 +698,8 @@ module flu_uc_fill_port
   endfunction
 
   chunk_head_t             queue_q     [QueueDepth];
+  chunk_head_t             head_q;
+  chunk_head_t             head_d;
   chunk_uops_t             queue_uops_q [QueueDepth];
   logic [QueueDepth-1:0]   queue_bad_q;
   queue_index_t            read_q;
@@ -835,9 +837,6 @@ module flu_uc_fill_port
   // reads first (window, set and flags) then leave from a register rather
   // than through the read pointer's select. It is loaded with the entry at
   // the next read position, or with the chunk written there in this cycle.
-  chunk_head_t head_q;
-  chunk_head_t head_d;
-
   always_comb begin
     queue_index_t next_read;
     queue_index_t write;
