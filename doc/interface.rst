@@ -658,22 +658,22 @@ request.
 
 The uop cache reads a window in cycle 1 of its path, which for a back-end
 redirect in cycle R is cycle R + 1. After a line-invalidate transfer in
-cycle T, no uop-cache read in cycle T + 2 or later returns uops decoded from
+cycle T, no uop-cache read in cycle T + 1 or later returns uops decoded from
 the line, including windows that used the line for a carried half. A read
-in cycle T + 1 or earlier can return them (order free). A fill eviction or
-a parity invalidation clears an I-cache way in some cycle E, and no
-uop-cache read in cycle E or later returns uops decoded from that way's
-line. For the target of a back-end redirect in cycle R, whose line is
-invalidated by a transfer in cycle T, this gives the outcomes of the
-following table.
+in cycle T or earlier can return them (order free). A fill eviction or a
+parity invalidation clears an I-cache way in a cycle E (doc/fetch.rst,
+section 7.1), and no uop-cache read in cycle E or later returns uops
+decoded from that way's line. For the target of a back-end redirect in
+cycle R, whose line is invalidated by a transfer in cycle T, this gives the
+outcomes of the following table.
 
 =======================================  ==================================================
 invalidation transfer                    target of the redirect
 =======================================  ==================================================
-T = R - 1 or earlier                     delivered by the legacy path, because the uop
+T = R or earlier                         delivered by the legacy path, because the uop
                                          cache misses
-T from R up to the cycle in which the    delivered by the legacy path, because the trim
-target's first uops leave the trim       stage fails the target on any line-invalidate
+T from R + 1 up to the cycle in which    delivered by the legacy path, because the trim
+the target's first uops leave the trim   stage fails the target on any line-invalidate
 stage (cycle 4 with the queue ready),    transfer or I-cache broadcast while the target
 that cycle included                      is active
 later                                    delivered by the path that read it

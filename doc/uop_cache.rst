@@ -502,8 +502,9 @@ lookup in cycle E                      its record fails in the response stage
 lookup in cycle E + 1 or later         misses
 =====================================  ==========================================================
 
-The I-cache broadcasts a line invalidation two cycles after its transfer
-(doc/interface.rst, section 4.9).
+The I-cache broadcasts a line invalidation in the cycle after its transfer
+(doc/fetch.rst, section 7.1), so a uop-cache read in that cycle or later
+misses the line (doc/interface.rst, section 4.9).
 
 6.2 Protocol rules
 ------------------
