@@ -20,9 +20,13 @@ register stage of cycle 7 on the legacy path. A uop taken in cycle 7 is
 valid at the queue in cycle 8.
 
 Each cycle the unit takes a group of up to eight uops (``DeliverWidth``),
-classifies every slot, forms the delta before and after every slot with a
-prefix sum over the group, places each uop and its sync uop in the output
-register and keeps the delta after the last uop it placed.
+classifies every slot, forms the delta before and after every slot, places
+each uop and its sync uop in the output register and keeps the delta after
+the last uop it placed. A legacy group places at most one adjustment a
+cycle, so every delta of a placed slot is the current delta plus at most
+one immediate. A uop-cache beat brings with each uop its delta relative to
+the start of its entry, stored by the fill former (section 6.1), so each slot
+adds the base of its own entry and no sum runs over the beat.
 
 2 Rules
 =======
@@ -110,6 +114,13 @@ uq_ready_o          out  logic                   the input skid is empty (regist
 uq_valid_o          out  logic [8]               registered slots, contiguous from slot 0
 uq_o                out  uq_uop_t [8]            uops with ``sp_delta``, selected from registers
 uq_ready_i          in   logic                   the queue takes all valid slots
+uc_rel_i            in   sp_delta_t [8]          stored delta before each beat uop (section 6.1)
+uc_abs_i            in   logic [8]               that delta is absolute
+uc_reset_i          in   logic [8]               the beat uop is a reset point
+uc_entry_i          in   uc_beat_entry_t [8]     beat entry of each slot
+uc_end_i            in   logic [8]               the slot holds the last uop of its entry
+uc_net_i            in   sp_delta_t [3]          net delta of each beat entry
+uc_net_abs_i        in   logic [3]               that net delta is absolute
 flush_all_i         in   logic                   back-end redirect
 restore_valid_i     in   logic                   pulse with ``flush_all_i``
 restore_sp_delta_i  in   sp_delta_t              delta after the flush
@@ -130,6 +141,9 @@ The unit takes uops from ``flu_uc_merge``, which passes legacy groups
 unchanged and uop-cache beats with one slot per cached uop. Its output
 goes through the trim stage ``flu_uc_trim`` to the queue.
 
+The ``uc_*`` inputs come from the beat unchanged and are read only for a
+group whose uops have ``from_uop_cache`` set.
+
 The output register advances when it is empty or ``uq_ready_i`` is high.
 A uop and its sync are placed in consecutive output slots and never split.
 ``uq_ready_o`` is high while the input skid register is empty, so it does
@@ -139,9 +153,10 @@ the uops of a group and their syncs need more than eight slots, the unit
 places what fits, keeps the group in the skid register, and places the rest
 from the first unplaced slot in the next cycle, with ``uq_ready_o`` low. A
 group taken while the output register is held also waits in the skid. The
-unit also stops after an overflowing adjustment, because the prefix sum of
-the later slots assumed no overflow. The skid adds no cycle when the unit
-is empty.
+unit also stops after an overflowing adjustment, because the sums of the
+later slots assumed no overflow, and in a legacy group ahead of a second
+adjustment, which then heads the next cycle. The skid adds no cycle when
+the unit is empty.
 
 An FTQ entry starts at the first uop after reset, after ``flush_all_i`` and
 at every uop whose ``ftq`` differs from that of the uop before it. The
@@ -162,49 +177,45 @@ that instruction and the forwarded delta is the one before it.
 5 Timing
 ========
 
-The select of the output slots waits for the sync decision of every slot,
-which depends on the incoming delta of each slot. The decision therefore
-tests the incoming delta for zero on the carry-save form of its sum, with
-the carry-free rule that A + B is zero exactly when A XOR B equals
-(A OR B) shifted left by one, so no carry-propagate add lies in front of
-the select. The base position of a slot counts only these syncs, and the
-sync of an overflowing adjustment, which needs the full sum, only moves
-its own uop by one output, because nothing after an overflow leaves in the
-same cycle. The disable bit is read from its register, and a change stops
-the group at the next entry start and loads the bit in that cycle (section
-7).
+The sync decision of a slot tests its incoming delta for zero on the
+carry-save form of its terms, with the carry-free rule that A + B is zero
+exactly when A XOR B equals (A OR B) shifted left by one. The overflow test
+needs the two top bits of the total, whose carries come from a prefix
+network. The counts of syncs ahead of each slot are thermometer codes,
+merged pairwise and read at positions formed from the head, so no add lies
+between the sync decisions and the emit decision. The disable bit is read
+from its register, and a change stops the group at the next entry start and
+loads the bit in that cycle (section 7).
+
+A uop-cache slot tests its sum against the base of each of the three beat
+entries, held in carry-save form, and its entry select picks the results,
+because the select comes late from the pack stage through the merge. Sums
+are formed modulo 2^13. A placed slot sums a delta of 12 bits and at most
+one immediate, because nothing after an overflow is placed in the same
+cycle, so its sum and its overflow test are exact.
 
 The output register does not hold the placed outputs. It holds the
 rewritten uop and the sync uop of every input slot and, for every output, a
 one-hot choice among those sixteen, and ``uq_o`` is selected from these
-registers. The wide select of the placement therefore lies in the cycle
-after the tracker, where its selects come from flops, and the cycle of the
-tracker ends at the choice bits. An output without a uop shows the uop of
-its own slot, as the placed register did. The results of ``make synth-unit
+registers. The state after the last placed uop (delta, FTQ pointer, vstate,
+entry base and the checkpoint) is registered for every slot with the mark of
+the last placed one and selected in the next cycle, so no select follows
+the placement in the cycle of the tracker. The results of ``make synth-unit
 UNIT=flu_sp_tracker`` are given in the following table.
 
 ======================  ==================  ====================================================
 version                 worst setup slack   path
 ======================  ==================  ====================================================
-before                  -183 ps             ``uq_i`` through the entry compare, the delta sum
-                                            and the sync count to ``out_q``
-zero test               -137 ps             ``uq_i`` through the carry-save tree, the overflow
-                                            test and the select to ``out_q``
-with the trim ports     -169 ps             the same path, 17,499 cells
-select behind the       -95.6 ps            ``uq_i`` through the carry-save tree and the sync
-register                                    count to ``last_vstate_q``, 17,802 cells
+sums over the group     -95.6 ps            ``uq_i`` through the carry-save tree and the sync
+                                            count to ``last_vstate_q``, 17,802 cells
+relative uop-cache      +6.1 ps             ``uq_i`` through the classification and the rebase
+deltas, one legacy                          to ``slot_uop_q``, 22,952 cells
+adjustment a cycle
 ======================  ==================  ====================================================
 
-The shipped tracker misses 2.5 ns by 95.6 ps at the flow's 500 ps input
-budget, and the layout estimate of the same run meets the clock with 63 ps
-to spare. The remaining depth is the carry-save tree of nine terms, the
-sync count and the select of the delta and vstate after the last placed
-uop. Two earlier variants were not kept: a test of overflow without a
-carry-propagate add (a prefix carry of the low twelve bits and a carry-free
-compare of the high bits) gave -182 ps, and finding the stack forms of the
-skid and of the input before the slot's select gave -152 ps for 5,000 more
-cells. In the whole block the input comes from the uop-cache beat through
-the merge, and that path is given in ``syn/README.rst``.
+The unit alone meets 2.5 ns at the flow's 500 ps input budget. In the whole
+block the input comes from the uop-cache beat through the merge, and that
+path is given in ``syn/README.rst``.
 
 6 Immediates
 ============
@@ -212,24 +223,55 @@ the merge, and that path is given in ``syn/README.rst``.
 The rebased immediate is the 12-bit immediate plus the 12-bit delta, a
 13-bit value that is sign-extended to 32 bits. Adjusted and rebased uops
 carry I- or S-type immediates, so imm[31:12] repeats imm[11] and the sum
-cannot overflow. The delta values that the unit forms are listed below.
+cannot overflow. The delta values that the unit forms for a legacy group
+are listed below.
 
 =====================  ======================================================
 value                  definition
 =====================  ======================================================
-delta before slot i    the delta after the last uop placed, plus the adjust
-                       immediates of slots ahead of i, counted from the last
-                       "other" slot ahead of i if there is one (from zero)
+delta before slot i    the delta after the last uop placed, unless a reset
+                       point lies ahead of i in the group, plus the
+                       immediate of the adjustment ahead of i, unless a
+                       reset point lies between them
 delta after slot i     0 for "other", the own immediate on overflow, delta
                        before plus the immediate for adjust, else delta
                        before
 sync immediate         delta before slot i
 =====================  ======================================================
 
-Each delta is a sum of up to nine 12-bit terms, formed as one multi-operand
-add per slot in 16 bits. Nothing in the group depends on the order in which
-earlier slots were processed, so the stage has no serial chain through the
-eight slots.
+6.1 Relative deltas of the uop cache
+------------------------------------
+
+The fill former classifies every uop of a legacy group as the tracker does
+and stores with it the fields of the following table, which the uop cache
+keeps in the way's data row and returns in the beat. An entry is filled
+from its first uop, so a relative delta is counted from the entry start.
+
+==============  ====  ===========================================================
+field           bits  content
+==============  ====  ===========================================================
+sp_rel          12    delta before the uop relative to the delta at the entry
+                      start, or the delta itself when sp_abs is set
+sp_abs          1     a reset point lies ahead of the uop in the entry
+sp_reset        1     the uop is a reset point ("other" in section 2)
+sp_net          12    delta after the last kept uop of the entry, relative or
+                      absolute as sp_net_abs gives, in the record
+sp_net_abs      1     a reset point lies in the kept uops of the entry
+==============  ====  ===========================================================
+
+An entry whose relative delta before or after any uop lies outside 12
+signed bits is never cached. Its chunks carry ``sp_wide``, and the uop cache
+does not commit it. The width of the delta therefore bounds every stored
+value.
+
+For a beat, the base of the entry at the head is kept in ``base_q``, or is
+the current delta when the head starts an entry. A later entry of the beat
+adds the net delta of each entry before it, or starts from an absolute net
+delta. A slot's incoming delta is its stored delta when ``sp_abs`` is set,
+else its entry's base plus its stored delta. An overflow restarts the delta
+from the immediate, so the base kept for the rest of the entry is the
+negated stored delta of the overflowing uop. The reset points of a beat are
+the stored ones, found when the entry was filled.
 
 7 Disable bit
 =============
@@ -293,9 +335,11 @@ checks are listed below.
 * Sync uops before an other read of sp, a write of sp, a store of sp and a
   load into sp, and before a ROM sequence whose second uop reads sp.
 * Delta overflow at -2048 - 16.
-* A group that needs nine or more slots is taken in one cycle and placed
-  over two, with ``uq_ready_o`` low for exactly one cycle, and a full group
-  of eight uops without sync in one cycle with ``uq_ready_o`` kept high.
+* A group that needs ten outputs is taken in one cycle and placed over two
+  by its sync count, with ``uq_ready_o`` low for exactly one cycle, a group
+  of three adjustments is placed over three cycles, and a full group of
+  eight uops without sync leaves in one cycle with ``uq_ready_o`` kept
+  high.
 * The tracker disabled with a nonzero delta (one sync uop, then no
   adjustment or rebase and a zero delta), restore of a nonzero delta while
   disabled and while enabled.
@@ -305,6 +349,11 @@ checks are listed below.
   vsetvli with rs1 sp and fused uops, with flushes and restores in
   mid-traffic, disable changes between groups, and a reset in mid-traffic
   with a group shown in the first cycle after it.
+* Phases of uop-cache beats of up to three entries, with entries across
+  beats and entries without uops, whose stored deltas, reset points and net
+  deltas the testbench forms from whole entries as the fill former does.
+  The model then takes the stored reset points, and a checkpoint of a
+  later entry start in a beat may be missing.
 
 Flushes in the test always carry ``restore_valid_i``. The testbench runs
 with seeds 1, 2 and 3.

@@ -5,6 +5,7 @@
 
 module flu_sp_tracker
   import flu_pkg::*;
+  import flu_uop_cache_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -15,6 +16,17 @@ module flu_sp_tracker
     input  logic    [DeliverWidth-1:0] uq_valid_i,
     input  uq_uop_t                    uq_i      [DeliverWidth],
     output logic                       uq_ready_o,
+
+    // --------------------------------------------------------------------------
+    // Relative stack deltas of a uop-cache beat
+    // --------------------------------------------------------------------------
+    input sp_delta_t                          uc_rel_i    [ DeliverWidth],
+    input logic           [ DeliverWidth-1:0] uc_abs_i,
+    input logic           [ DeliverWidth-1:0] uc_reset_i,
+    input uc_beat_entry_t                     uc_entry_i  [ DeliverWidth],
+    input logic           [ DeliverWidth-1:0] uc_end_i,
+    input sp_delta_t                          uc_net_i    [UcBeatEntries],
+    input logic           [UcBeatEntries-1:0] uc_net_abs_i,
 
     // --------------------------------------------------------------------------
     // Uop queue
@@ -54,7 +66,11 @@ module flu_sp_tracker
 
   localparam int unsigned SlotWidth = $clog2(DeliverWidth);
   localparam int unsigned PosWidth = $clog2(2 * DeliverWidth + 1);
-  localparam int unsigned SumWidth = SpDeltaWidth + $clog2(DeliverWidth + 2);
+  // Sums are formed modulo 2^13. Every slot that can be placed sums to a
+  // delta of 12 bits plus at most one immediate, because nothing after an
+  // overflow is placed in the same cycle, so its sum and the overflow test
+  // are exact in 13 bits.
+  localparam int unsigned SumWidth = SpDeltaWidth + 1;
 
   localparam reg_t StackReg = '{rclass: RC_INT, idx: RegIdxWidth'(2)};
 
@@ -67,16 +83,16 @@ module flu_sp_tracker
   // --------------------------------------------------------------------------
 
   sp_delta_t                    delta_q;
+  sp_delta_t                    delta_now;
   logic                         off_q;
   logic                         first_q;
   ftq_ptr_t                     last_ftq_q;
+  ftq_ptr_t                     last_ftq_now;
   vstate_t                      last_vstate_q;
+  vstate_t                      last_vstate_now;
   slot_t                        head_q;
   logic      [DeliverWidth-1:0] out_valid_q;
   logic                         ckpt_valid_q;
-  ftq_ptr_t                     ckpt_ftq_q;
-  sp_delta_t                    ckpt_delta_q;
-  vstate_t                      ckpt_vstate_q;
 
   // --------------------------------------------------------------------------
   // Input skid
@@ -126,6 +142,30 @@ module flu_sp_tracker
     assign in_uop[slot] = picked_bits;
   end
 
+  // Relative deltas of a beat, kept with the skid
+  sp_delta_t                          skid_rel_q     [ DeliverWidth];
+  logic           [ DeliverWidth-1:0] skid_abs_q;
+  logic           [ DeliverWidth-1:0] skid_reset_q;
+  uc_beat_entry_t                     skid_entry_q   [ DeliverWidth];
+  logic           [ DeliverWidth-1:0] skid_end_q;
+  sp_delta_t                          skid_net_q     [UcBeatEntries];
+  logic           [UcBeatEntries-1:0] skid_net_abs_q;
+  sp_delta_t                          in_rel         [ DeliverWidth];
+  logic           [ DeliverWidth-1:0] in_abs;
+  logic           [ DeliverWidth-1:0] in_reset;
+  uc_beat_entry_t                     in_entry       [ DeliverWidth];
+  logic           [ DeliverWidth-1:0] in_end;
+  sp_delta_t                          in_net         [UcBeatEntries];
+  logic           [UcBeatEntries-1:0] in_net_abs;
+
+  assign in_rel     = skid_full ? skid_rel_q : uc_rel_i;
+  assign in_abs     = skid_full ? skid_abs_q : uc_abs_i;
+  assign in_reset   = skid_full ? skid_reset_q : uc_reset_i;
+  assign in_entry   = skid_full ? skid_entry_q : uc_entry_i;
+  assign in_end     = skid_full ? skid_end_q : uc_end_i;
+  assign in_net     = skid_full ? skid_net_q : uc_net_i;
+  assign in_net_abs = skid_full ? skid_net_abs_q : uc_net_abs_i;
+
   // --------------------------------------------------------------------------
   // Classification
   // --------------------------------------------------------------------------
@@ -170,7 +210,7 @@ module flu_sp_tracker
       rebase_form[slot] = single && (memory || immediate_add) && base_sp && !other_sp &&
           !is_sp(in_uop[slot].uop.dst);
 
-      previous_ftq = (slot == 0) ? last_ftq_q : in_uop[(slot==0)?0 : slot-1].ftq;
+      previous_ftq = (slot == 0) ? last_ftq_now : in_uop[(slot==0)?0 : slot-1].ftq;
       entry_start[slot] = active[slot] &&
           ((first_q && (slot_t'(slot) == head_q)) || (in_uop[slot].ftq != previous_ftq));
     end
@@ -179,12 +219,23 @@ module flu_sp_tracker
   // A multi-uop instruction syncs ahead of its first uop when any of its uops
   // in this group touches sp, so that the sync retires before the whole
   // instruction and not between two of its uops.
+  // Each slot looks at every later slot of its instruction at once rather
+  // than through a chain over the group.
+  logic [DeliverWidth-1:0] uop_last;
+
   always_comb begin
-    logic later;
-    later = 1'b0;
-    for (int slot = DeliverWidth - 1; slot >= 0; slot--) begin
-      inst_touch[slot] = touch[slot] || (!in_uop[slot].uop.last && later);
-      later            = in_valid[slot] && inst_touch[slot];
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      uop_last[slot] = in_uop[slot].uop.last;
+    end
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      inst_touch[slot] = touch[slot];
+      for (int later = slot + 1; later < DeliverWidth; later++) begin
+        logic [DeliverWidth-1:0] between;
+        between = DeliverWidth'((1 << later) - (1 << slot));
+        if (in_valid[later] && touch[later] && ((uop_last & between) == '0)) begin
+          inst_touch[slot] = 1'b1;
+        end
+      end
     end
   end
 
@@ -194,8 +245,12 @@ module flu_sp_tracker
   // entry compare.
   logic                    toggle;
   logic [DeliverWidth-1:0] stop;
+  logic                    cached_group;
+  logic                    cached;
 
-  assign toggle = cfg_i.sp_tracker_off != off_q;
+  assign toggle       = cfg_i.sp_tracker_off != off_q;
+  assign cached_group = in_uop[0].from_uop_cache;
+  assign cached       = cached_group && !off_q;
 
   always_comb begin
     logic seen;
@@ -205,30 +260,28 @@ module flu_sp_tracker
       stop[slot] = toggle && seen;
       absorb[slot] = active[slot] && !off_q && adjust_form[slot];
       rebase[slot] = active[slot] && !off_q && rebase_form[slot];
-      reset_point[slot] = active[slot] && (off_q || (inst_touch[slot] && !adjust_form[slot] &&
-                                                     !rebase_form[slot]));
+      reset_point[slot] = active[slot] &&
+          (off_q || (cached_group ? in_reset[slot] :
+                                    (inst_touch[slot] && !adjust_form[slot] && !rebase_form[slot])));
     end
   end
 
   // --------------------------------------------------------------------------
-  // Delta prefix sums
+  // Deltas of a legacy group
   // --------------------------------------------------------------------------
 
-  // Each slot sums the adjustments since the last reset point ahead of it,
-  // plus the current delta when there is none. The sums are written flat so
-  // that synthesis builds each one as a single carry-save tree.
-  localparam int unsigned Terms = DeliverWidth + 1;
-
-  // The carry-save tree below is laid out for nine terms
-  if (Terms != 9) begin : g_terms_check
-    $error("flu_sp_tracker: the zero test needs DeliverWidth = 8");
-  end
-
-  sum_t incoming  [DeliverWidth];
-  sum_t total     [DeliverWidth];
-  sum_t adjustment[DeliverWidth];
-  sum_t own       [DeliverWidth];
-  sum_t term      [DeliverWidth] [Terms];
+  // A legacy group places at most one adjustment a cycle, and a later one
+  // waits to head the next cycle. The delta ahead of a placed slot is then
+  // the current delta, unless a reset point lies ahead of it, plus the one
+  // adjustment ahead of it, unless a reset point lies between them, so no
+  // slot adds more than two terms. A slot after a second adjustment is not
+  // placed, so its sum carries no meaning.
+  sum_t                    adjustment     [DeliverWidth];
+  sum_t                    own            [DeliverWidth];
+  sum_t                    delta_term     [DeliverWidth];
+  sum_t                    adjust_term    [DeliverWidth];
+  sum_t                    legacy_incoming[DeliverWidth];
+  logic [DeliverWidth-1:0] second_adjust;
 
   always_comb begin
     for (int slot = 0; slot < DeliverWidth; slot++) begin
@@ -239,57 +292,192 @@ module flu_sp_tracker
     end
   end
 
+  // Each mask is one reduction over the slots in between, not a chain
   always_comb begin
     for (int slot = 0; slot < DeliverWidth; slot++) begin
-      logic live;
-      sum_t sum;
-      live = 1'b1;
-      sum  = '0;
-      for (int earlier = 0; earlier < Terms; earlier++) begin
-        term[slot][earlier] = '0;
-      end
-      for (int earlier = slot - 1; earlier >= 0; earlier--) begin
-        if (live) begin
-          sum                 = sum + adjustment[earlier];
-          term[slot][earlier] = adjustment[earlier];
+      logic [DeliverWidth-1:0] ahead;
+      ahead               = DeliverWidth'((1 << slot) - 1);
+      delta_term[slot]    = ((reset_point & ahead) == '0) ? sum_t'(delta_now) : '0;
+      adjust_term[slot]   = '0;
+      second_adjust[slot] = absorb[slot] && ((absorb & ahead) != '0);
+      for (int earlier = 0; earlier < slot; earlier++) begin
+        logic [DeliverWidth-1:0] between;
+        between = DeliverWidth'((1 << slot) - (1 << (earlier + 1)));
+        if ((reset_point & between) == '0) begin
+          adjust_term[slot] = adjust_term[slot] | adjustment[earlier];
         end
-        live = live && !reset_point[earlier];
       end
-      if (live) begin
-        sum                      = sum + sum_t'(delta_q);
-        term[slot][DeliverWidth] = sum_t'(delta_q);
-      end
-      incoming[slot] = sum;
-      total[slot]    = sum + own[slot];
+      legacy_incoming[slot] = delta_term[slot] + adjust_term[slot];
     end
   end
 
-  // The sync decision tests the incoming sum for zero on its carry-save form,
-  // because the carry-propagate add would sit in front of the output select.
-  // A + B is zero exactly when A ^ B equals (A | B) shifted left by one.
+  // A + B is zero exactly when A ^ B equals (A | B) shifted left by one, so
+  // the sync decision needs no carry-propagate add
+  function automatic logic pair_nonzero(sum_t left, sum_t right);
+    return (left ^ right) != ((left | right) << 1);
+  endfunction
+
+  // The overflow test needs the two top bits of a sum of two terms. Their
+  // carries come from a prefix network, because a ripple add would set the
+  // cycle.
+  function automatic logic pair_fits(sum_t left, sum_t right);
+    sum_t generate_bits;
+    sum_t propagate_bits;
+    sum_t carry_out;
+    sum_t span_propagate;
+    logic top;
+    logic below;
+    generate_bits  = left & right;
+    propagate_bits = left ^ right;
+    carry_out      = generate_bits;
+    span_propagate = propagate_bits;
+    for (int span = 1; span < SumWidth; span = span * 2) begin
+      sum_t next_carry;
+      sum_t next_propagate;
+      for (int position = 0; position < SumWidth; position++) begin
+        if (position >= span) begin
+          next_carry[position]     = carry_out[position] |
+                                     (span_propagate[position] & carry_out[position-span]);
+          next_propagate[position] = span_propagate[position] & span_propagate[position-span];
+        end else begin
+          next_carry[position]     = carry_out[position];
+          next_propagate[position] = span_propagate[position];
+        end
+      end
+      carry_out      = next_carry;
+      span_propagate = next_propagate;
+    end
+    top   = propagate_bits[SumWidth-1] ^ carry_out[SumWidth-2];
+    below = propagate_bits[SumWidth-2] ^ carry_out[SumWidth-3];
+    return top == below;
+  endfunction
+
+  // Carry-save step of three terms
   function automatic void carry_save(input sum_t x, input sum_t y, input sum_t z, output sum_t sum,
                                      output sum_t carry);
     sum   = x ^ y ^ z;
     carry = ((x & y) | (x & z) | (y & z)) << 1;
   endfunction
 
-  function automatic logic sum_nonzero(sum_t terms[Terms]);
-    sum_t left;
-    sum_t right;
-    sum_t level1[6];
-    sum_t level2[4];
-    sum_t level3[3];
-    for (int k = 0; k < 3; k++) begin
-      carry_save(terms[3*k], terms[3*k+1], terms[3*k+2], level1[2*k], level1[2*k+1]);
+  // --------------------------------------------------------------------------
+  // Uop-cache deltas
+  // --------------------------------------------------------------------------
+
+  // A cached uop carries its delta relative to the start of its entry, or
+  // the absolute delta after a reset point of the entry. The base of the
+  // head's entry is kept in base_q, or is the delta itself when the head
+  // starts an entry, and a later entry of the beat adds the net delta of
+  // each entry before it. The bases of the three beat entries are kept in
+  // carry-save form, and every slot tests its sum against each of them, so
+  // that the entry select of the slot, which arrives late, picks only the
+  // results.
+  if (UcBeatEntries != 3) begin : g_entries_check
+    $error("flu_sp_tracker: the entry bases are written for three beat entries");
+  end
+
+  sum_t                              base_q;
+  sum_t                              base_now;
+  logic                              fresh_q;
+  logic                              fresh_now;
+  sum_t                              head_base;
+  uc_beat_entry_t                    head_entry;
+  sum_t                              base_sum       [UcBeatEntries];
+  sum_t                              base_carry     [UcBeatEntries];
+  sum_t                              cached_incoming[ DeliverWidth];
+  sum_t                              cached_total   [ DeliverWidth];
+  logic           [DeliverWidth-1:0] cached_fits;
+  logic           [DeliverWidth-1:0] cached_nonzero;
+  sum_t                              slot_base      [ DeliverWidth];
+
+  assign head_base  = fresh_now ? sum_t'(delta_now) : base_now;
+  assign head_entry = skid_full ? skid_entry_q[head_q] : '0;
+
+  // Bases of the beat entries from the head's entry on
+  always_comb begin
+    sum_t first_net;
+    sum_t second_net;
+    sum_t head_term;
+    sum_t first_term;
+    first_net = sum_t'(in_net[0]);
+    second_net = sum_t'(in_net[1]);
+    head_term = '0;
+    first_term = '0;
+
+    base_sum[0] = head_base;
+    base_carry[0] = '0;
+
+    if (head_entry != '0) begin
+      base_sum[1]   = head_base;
+      base_carry[1] = '0;
+    end else begin
+      base_sum[1]   = in_net_abs[0] ? '0 : head_base;
+      base_carry[1] = first_net;
     end
-    for (int k = 0; k < 2; k++) begin
-      carry_save(level1[3*k], level1[3*k+1], level1[3*k+2], level2[2*k], level2[2*k+1]);
+
+    if (head_entry == uc_beat_entry_t'(2)) begin
+      base_sum[2]   = head_base;
+      base_carry[2] = '0;
+    end else if (in_net_abs[1]) begin
+      base_sum[2]   = '0;
+      base_carry[2] = second_net;
+    end else begin
+      head_term  = ((head_entry == '0) && in_net_abs[0]) ? '0 : head_base;
+      first_term = (head_entry == '0) ? first_net : '0;
+      carry_save(head_term, first_term, second_net, base_sum[2], base_carry[2]);
     end
-    carry_save(level2[0], level2[1], level2[2], level3[0], level3[1]);
-    level3[2] = level2[3];
-    carry_save(level3[0], level3[1], level3[2], left, right);
-    return (left ^ right) != ((left | right) << 1);
-  endfunction
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      sum_t relative;
+      relative              = sum_t'(in_rel[slot]);
+      cached_nonzero[slot]  = 1'b0;
+      cached_fits[slot]     = 1'b0;
+      cached_incoming[slot] = relative;
+      cached_total[slot]    = relative + own[slot];
+      slot_base[slot]       = '0;
+      for (int entry = 0; entry < UcBeatEntries; entry++) begin
+        sum_t left;
+        sum_t right;
+        sum_t level_sum;
+        sum_t level_carry;
+        sum_t total_sum;
+        sum_t total_carry;
+        left  = in_abs[slot] ? '0 : base_sum[entry];
+        right = in_abs[slot] ? '0 : base_carry[entry];
+        carry_save(left, right, relative, level_sum, level_carry);
+        carry_save(level_sum, level_carry, own[slot], total_sum, total_carry);
+        if (in_entry[slot] == uc_beat_entry_t'(entry)) begin
+          cached_nonzero[slot]  = pair_nonzero(level_sum, level_carry);
+          cached_fits[slot]     = pair_fits(total_sum, total_carry);
+          cached_incoming[slot] = left + right + relative;
+          cached_total[slot]    = left + right + relative + own[slot];
+          slot_base[slot]       = left + right;
+        end
+      end
+    end
+  end
+
+  sum_t incoming[DeliverWidth];
+  sum_t total   [DeliverWidth];
+  logic [DeliverWidth-1:0] nonzero;
+  logic [DeliverWidth-1:0] total_fits;
+
+  always_comb begin
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (cached) begin
+        incoming[slot]   = cached_incoming[slot];
+        total[slot]      = cached_total[slot];
+        nonzero[slot]    = cached_nonzero[slot];
+        total_fits[slot] = cached_fits[slot];
+      end else begin
+        incoming[slot]   = legacy_incoming[slot];
+        total[slot]      = delta_term[slot] + adjust_term[slot] + own[slot];
+        nonzero[slot]    = pair_nonzero(delta_term[slot], adjust_term[slot]);
+        total_fits[slot] = pair_fits(delta_term[slot], own[slot]);
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Sync uops and overflow
@@ -302,18 +490,14 @@ module flu_sp_tracker
   sp_delta_t                    sync_delta    [DeliverWidth];
   sp_delta_t                    delta_after   [DeliverWidth];
 
-  function automatic logic fits_delta(logic [SumWidth-SpDeltaWidth:0] upper);
-    return (upper == '0) || (upper == '1);
-  endfunction
-
   // An overflowing adjustment syncs the delta it found and then starts from
   // its own immediate
   always_comb begin
     logic seen;
     seen = 1'b0;
     for (int slot = 0; slot < DeliverWidth; slot++) begin
-      overflow[slot]      = absorb[slot] && !fits_delta(total[slot][SumWidth-1:SpDeltaWidth-1]);
-      reset_sync[slot]    = reset_point[slot] && sum_nonzero(term[slot]);
+      overflow[slot]      = absorb[slot] && !total_fits[slot];
+      reset_sync[slot]    = reset_point[slot] && nonzero[slot];
       sync[slot]          = reset_sync[slot] || overflow[slot];
       sync_delta[slot]    = incoming[slot][SpDeltaWidth-1:0];
       past_overflow[slot] = seen;
@@ -339,25 +523,82 @@ module flu_sp_tracker
   // and its uop to base(i) plus its own sync. Overflow syncs are left out of
   // the base, because nothing after an overflow leaves in the same cycle,
   // so the late overflow decision only picks between two outputs.
-  pos_t                     base    [DeliverWidth];
-  pos_t                     position[DeliverWidth];
-  logic  [DeliverWidth-1:0] emit;
-  logic                     done;
-  slot_t                    head_d;
+  // The sync counts are kept as thermometers (bit k set for at least k
+  // syncs), merged pairwise, and read at positions formed from the head
+  // alone, so neither an add nor a compare lies between the sync decisions
+  // and the emit decision.
+  typedef logic [DeliverWidth:0] count_t;
+
+  function automatic count_t merge_counts(count_t left, count_t right);
+    count_t sum;
+    sum = '0;
+    for (int number = 0; number <= DeliverWidth; number++) begin
+      for (int part = 0; part <= number; part++) begin
+        sum[number] = sum[number] | (left[part] & right[number-part]);
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic count_t one_count(logic bit_value);
+    return {{(DeliverWidth - 1) {1'b0}}, bit_value, 1'b1};
+  endfunction
+
+  count_t                    syncs   [DeliverWidth];
+  count_t                    with_own[DeliverWidth];
+  pos_t                      offset  [DeliverWidth];
+  logic   [DeliverWidth-1:0] emit;
+  logic                      done;
+  slot_t                     head_d;
 
   always_comb begin
+    count_t pairs[DeliverWidth/2];
+    count_t quads[DeliverWidth/4];
+    for (int pair = 0; pair < DeliverWidth / 2; pair++) begin
+      pairs[pair] = merge_counts(one_count(reset_sync[2*pair]), one_count(reset_sync[2*pair+1]));
+    end
+    for (int quad = 0; quad < DeliverWidth / 4; quad++) begin
+      quads[quad] = merge_counts(pairs[2*quad], pairs[2*quad+1]);
+    end
+
+    // Syncs of the slots ahead of each slot
+    syncs[0] = one_count(1'b0);
+    syncs[1] = one_count(reset_sync[0]);
+    syncs[2] = pairs[0];
+    syncs[3] = merge_counts(pairs[0], one_count(reset_sync[2]));
+    syncs[4] = quads[0];
+    syncs[5] = merge_counts(quads[0], one_count(reset_sync[4]));
+    syncs[6] = merge_counts(quads[0], pairs[2]);
+    syncs[7] = merge_counts(quads[0], merge_counts(pairs[2], one_count(reset_sync[6])));
+
     for (int slot = 0; slot < DeliverWidth; slot++) begin
-      pos_t syncs;
-      syncs = '0;
-      for (int earlier = 0; earlier < slot; earlier++) begin
-        syncs = syncs + pos_t'(reset_sync[earlier]);
+      logic fits;
+      with_own[slot] = merge_counts(syncs[slot], one_count(sync[slot]));
+      offset[slot] = pos_t'(slot) - pos_t'(head_q);
+
+      // The uop fits when fewer than 8 - offset outputs go ahead of it
+      fits = 1'b0;
+      for (int room = 1; room <= DeliverWidth; room++) begin
+        if (pos_t'(DeliverWidth) - offset[slot] == pos_t'(room)) begin
+          fits = !with_own[slot][room];
+        end
       end
-      base[slot] = pos_t'(slot) - pos_t'(head_q) + syncs;
-      position[slot] = base[slot] + pos_t'(sync[slot]);
-      emit[slot] = active[slot] && (position[slot] < pos_t'(DeliverWidth)) && !past_overflow[slot] &&
-          !stop[slot];
+      emit[slot] = active[slot] && fits && !past_overflow[slot] && !stop[slot] &&
+          (cached || ((second_adjust & DeliverWidth'((2 << slot) - 1)) == '0));
     end
   end
+
+  // Exactly the given number of syncs ahead of a slot
+  function automatic logic count_is(count_t count, pos_t number);
+    logic result;
+    result = 1'b0;
+    for (int value = 0; value < DeliverWidth; value++) begin
+      if (number == pos_t'(value)) begin
+        result = count[value] && !count[value+1];
+      end
+    end
+    return result;
+  endfunction
 
   always_comb begin
     done   = 1'b1;
@@ -386,11 +627,11 @@ module flu_sp_tracker
         rewritten[slot].uop.src[0] = '0;
       end
       if (rebase[slot]) begin
-        rewritten[slot].uop.imm = 32'($signed(total[slot][SpDeltaWidth:0]));
+        rewritten[slot].uop.imm = 32'($signed(total[slot]));
       end
 
       // A vtype setter's own vstate is the one after it
-      previous_vstate = (slot == 0) ? last_vstate_q : in_uop[(slot==0)?0 : slot-1].vstate;
+      previous_vstate = (slot == 0) ? last_vstate_now : in_uop[(slot==0)?0 : slot-1].vstate;
 
       sync_uop[slot] = '0;
       sync_uop[slot].uop.cls = CLS_ALU;
@@ -429,8 +670,10 @@ module flu_sp_tracker
       choose_sync_d[out] = '0;
       for (int slot = 0; slot < DeliverWidth; slot++) begin
         choose_uop_d[out][slot] = emit[slot] &&
-            (sync[slot] ? (base[slot] == pos_t'(out - 1)) : (base[slot] == pos_t'(out)));
-        choose_sync_d[out][slot] = emit[slot] && sync[slot] && (base[slot] == pos_t'(out));
+            (sync[slot] ? count_is(syncs[slot], pos_t'(out - 1) - offset[slot]) :
+             count_is(syncs[slot], pos_t'(out) - offset[slot]));
+        choose_sync_d[out][slot] = emit[slot] && sync[slot] &&
+            count_is(syncs[slot], pos_t'(out) - offset[slot]);
       end
       out_valid_d[out] = (choose_uop_d[out] != '0) || (choose_sync_d[out] != '0);
 
@@ -456,18 +699,11 @@ module flu_sp_tracker
   // Next state
   // --------------------------------------------------------------------------
 
-  logic      advance;
-  logic      take;
-  sp_delta_t delta_d;
-  logic      off_d;
-  ftq_ptr_t  last_ftq_d;
-  vstate_t   last_vstate_d;
-  logic      ckpt_valid_d;
-  ftq_ptr_t  ckpt_ftq_d;
-  sp_delta_t ckpt_delta_d;
-  vstate_t   ckpt_vstate_d;
+  logic advance;
+  logic take;
+  logic off_d;
 
-  assign advance    = !(|out_valid_q) || uq_ready_i;
+  assign advance = !(|out_valid_q) || uq_ready_i;
   assign take    = advance && !flush_all_i && !cut_valid_i && (|(active & ~stop));
 
   always_comb begin
@@ -480,28 +716,62 @@ module flu_sp_tracker
   end
 
   always_comb begin
-    delta_d       = delta_q;
-    off_d         = off_q;
-    last_ftq_d    = last_ftq_q;
-    last_vstate_d = last_vstate_q;
-    ckpt_valid_d  = 1'b0;
-    ckpt_ftq_d    = ckpt_ftq_q;
-    ckpt_delta_d  = ckpt_delta_q;
-    ckpt_vstate_d = ckpt_vstate_q;
+    off_d = off_q;
     if (toggle && (|(active & stop))) begin
       off_d = cfg_i.sp_tracker_off;
     end
+  end
+
+  // State after the last placed uop. A take registers the values of every
+  // slot and marks the last one placed, and the next cycle selects them,
+  // because a select behind the placement would end the cycle. The settled
+  // registers hold the state loaded by a reset, a flush or a cut.
+  logic      [DeliverWidth-1:0] placed_q;
+  logic      [DeliverWidth-1:0] placed_d;
+  logic      [DeliverWidth-1:0] ckpt_first_q;
+  logic      [DeliverWidth-1:0] ckpt_first_d;
+  sp_delta_t                    slot_delta_q       [DeliverWidth];
+  ftq_ptr_t                     slot_ftq_q         [DeliverWidth];
+  vstate_t                      slot_vstate_q      [DeliverWidth];
+  sum_t                         slot_base_q        [DeliverWidth];
+  logic      [DeliverWidth-1:0] slot_fresh_q;
+  sp_delta_t                    slot_before_delta_q[DeliverWidth];
+  vstate_t                      slot_before_q      [DeliverWidth];
+  sum_t                         next_base          [DeliverWidth];
+  logic      [DeliverWidth-1:0] next_fresh;
+  vstate_t                      vstate_before      [DeliverWidth];
+
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
     for (int slot = 0; slot < DeliverWidth; slot++) begin
-      if (emit[slot]) begin
-        delta_d       = delta_after[slot];
-        last_ftq_d    = in_uop[slot].ftq;
-        last_vstate_d = in_uop[slot].vstate;
-      end
-      if (emit[slot] && entry_start[slot] && !ckpt_valid_d) begin
-        ckpt_valid_d = 1'b1;
-        ckpt_ftq_d = in_uop[slot].ftq;
-        ckpt_delta_d = sync_delta[slot];
-        ckpt_vstate_d = (slot == 0) ? last_vstate_q : in_uop[(slot==0)?0 : slot-1].vstate;
+      placed_d[slot]     = emit[slot] && ((slot == DeliverWidth - 1) ||
+                                          !emit[(slot == DeliverWidth - 1) ? slot : slot + 1]);
+      ckpt_first_d[slot] = emit[slot] && entry_start[slot] && !seen;
+      seen = seen || (emit[slot] && entry_start[slot]);
+
+      // The base that the rest of the entry adds. After an overflow the
+      // delta restarts from the immediate, which is the relative delta
+      // after the uop minus the one before it.
+      next_base[slot] = overflow[slot] ? -sum_t'(in_rel[slot]) : slot_base[slot];
+      next_fresh[slot] = !cached || in_end[slot];
+      vstate_before[slot] = (slot == 0) ? last_vstate_now : in_uop[(slot==0)?0 : slot-1].vstate;
+    end
+  end
+
+  always_comb begin
+    delta_now       = (placed_q == '0) ? delta_q : '0;
+    last_ftq_now    = (placed_q == '0) ? last_ftq_q : '0;
+    last_vstate_now = (placed_q == '0) ? last_vstate_q : '0;
+    base_now        = (placed_q == '0) ? base_q : '0;
+    fresh_now       = (placed_q == '0) ? fresh_q : 1'b0;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (placed_q[slot]) begin
+        delta_now       = delta_now | slot_delta_q[slot];
+        last_ftq_now    = last_ftq_now | slot_ftq_q[slot];
+        last_vstate_now = last_vstate_now | slot_vstate_q[slot];
+        base_now        = base_now | slot_base_q[slot];
+        fresh_now       = fresh_now | slot_fresh_q[slot];
       end
     end
   end
@@ -518,39 +788,38 @@ module flu_sp_tracker
       skid_valid_q  <= '0;
       pick_q        <= '{default: '0};
       ckpt_valid_q  <= 1'b0;
-      ckpt_ftq_q    <= '0;
-      ckpt_delta_q  <= '0;
-      ckpt_vstate_q <= '0;
-    end else if (flush_all_i) begin
-      out_valid_q  <= '0;
-      skid_valid_q <= '0;
-      pick_q       <= '{default: '0};
-      head_q       <= '0;
-      first_q      <= 1'b1;
-      ckpt_valid_q <= 1'b0;
-      if (restore_valid_i) begin
-        delta_q       <= restore_sp_delta_i;
-        last_vstate_q <= restore_vstate_i;
-      end
-    end else if (cut_valid_i) begin
-      // A trimmed group drops everything the tracker took after it
+      ckpt_first_q  <= '0;
+      placed_q      <= '0;
+      base_q        <= '0;
+      fresh_q       <= 1'b1;
+    end else if (flush_all_i || cut_valid_i) begin
+      // A flush keeps the state after the last placed uop unless it restores
+      // one, and a trimmed group drops everything the tracker took after it
       out_valid_q   <= '0;
       skid_valid_q  <= '0;
       pick_q        <= '{default: '0};
       head_q        <= '0;
       first_q       <= 1'b1;
+      fresh_q       <= 1'b1;
       ckpt_valid_q  <= 1'b0;
-      delta_q       <= cut_delta_i;
-      last_vstate_q <= cut_vstate_i;
+      placed_q      <= '0;
+      base_q        <= base_now;
+      last_ftq_q    <= last_ftq_now;
+      delta_q       <= delta_now;
+      last_vstate_q <= last_vstate_now;
+      if (flush_all_i && restore_valid_i) begin
+        delta_q       <= restore_sp_delta_i;
+        last_vstate_q <= restore_vstate_i;
+      end else if (!flush_all_i) begin
+        delta_q       <= cut_delta_i;
+        last_vstate_q <= cut_vstate_i;
+      end
     end else begin
       skid_valid_q <= skid_valid_d;
       for (int slot = 0; slot < DeliverWidth; slot++) begin
         pick_q[slot] <= {PickCopies{skid_valid_d[slot]}};
       end
-      ckpt_valid_q <= take && ckpt_valid_d;
-      ckpt_ftq_q <= ckpt_ftq_d;
-      ckpt_delta_q <= ckpt_delta_d;
-      ckpt_vstate_q <= ckpt_vstate_d;
+      ckpt_valid_q <= take && (ckpt_first_d != '0);
       if (advance) begin
         out_valid_q <= out_valid_d;
       end
@@ -558,11 +827,42 @@ module flu_sp_tracker
         off_q <= off_d;
       end
       if (take) begin
-        delta_q       <= delta_d;
-        first_q       <= 1'b0;
-        last_ftq_q    <= last_ftq_d;
-        last_vstate_q <= last_vstate_d;
-        head_q        <= head_d;
+        placed_q     <= placed_d;
+        ckpt_first_q <= ckpt_first_d;
+        first_q      <= 1'b0;
+        head_q       <= head_d;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      slot_delta_q <= delta_after;
+      slot_base_q <= next_base;
+      slot_fresh_q <= next_fresh;
+      slot_before_delta_q <= sync_delta;
+      slot_before_q <= vstate_before;
+      for (int slot = 0; slot < DeliverWidth; slot++) begin
+        slot_ftq_q[slot]    <= in_uop[slot].ftq;
+        slot_vstate_q[slot] <= in_uop[slot].vstate;
+      end
+    end
+  end
+
+  // Checkpoint of the first entry started among the placed uops
+  ftq_ptr_t  ckpt_ftq;
+  sp_delta_t ckpt_delta;
+  vstate_t   ckpt_vstate;
+
+  always_comb begin
+    ckpt_ftq    = '0;
+    ckpt_delta  = '0;
+    ckpt_vstate = '0;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (ckpt_first_q[slot]) begin
+        ckpt_ftq    = ckpt_ftq | slot_ftq_q[slot];
+        ckpt_delta  = ckpt_delta | slot_before_delta_q[slot];
+        ckpt_vstate = ckpt_vstate | slot_before_q[slot];
       end
     end
   end
@@ -590,27 +890,35 @@ module flu_sp_tracker
       slot_sync_q <= sync_uop;
     end
     if (take) begin
-      start_delta_q  <= delta_q;
-      start_vstate_q <= last_vstate_q;
+      start_delta_q  <= delta_now;
+      start_vstate_q <= last_vstate_now;
     end
     if (!skid_full) begin
-      skid_q <= uq_i;
+      skid_q         <= uq_i;
+      skid_rel_q     <= uc_rel_i;
+      skid_abs_q     <= uc_abs_i;
+      skid_reset_q   <= uc_reset_i;
+      skid_entry_q   <= uc_entry_i;
+      skid_end_q     <= uc_end_i;
+      skid_net_q     <= uc_net_i;
+      skid_net_abs_q <= uc_net_abs_i;
     end
   end
 
   assign uq_valid_o         = out_valid_q;
   assign uq_o               = out_uop;
   assign sp_ckpt_valid_o    = ckpt_valid_q;
-  assign sp_ckpt_ftq_o      = ckpt_ftq_q;
-  assign sp_ckpt_delta_o    = ckpt_delta_q;
-  assign sp_ckpt_vstate_o   = ckpt_vstate_q;
+  assign sp_ckpt_ftq_o      = ckpt_ftq;
+  assign sp_ckpt_delta_o    = ckpt_delta;
+  assign sp_ckpt_vstate_o   = ckpt_vstate;
   assign out_start_delta_o  = start_delta_q;
   assign out_start_vstate_o = start_vstate_q;
 
-  // The incoming delta is replaced by the tracked one
+  // The incoming delta is replaced by the tracked one, and no entry of a
+  // beat follows the last one, so its net delta is not read
   logic unused_inputs;
   always_comb begin
-    unused_inputs = ^cfg_i;
+    unused_inputs = ^cfg_i ^ (^in_net[UcBeatEntries-1]) ^ in_net_abs[UcBeatEntries-1];
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       unused_inputs = unused_inputs ^ (^in_uop[slot].sp_delta) ^ (^in_uop[slot].uop.imm[31:SpDeltaWidth]);
     end
@@ -644,7 +952,7 @@ module flu_sp_tracker
   // start up to three entries, of which the first writes its checkpoint
   `FLU_ASSERT(OneEntryStart_A, (take && !in_uop[head_q].from_uop_cache) |-> ($countones
                                (emit & entry_start) <= 1))
-  `FLU_ASSERT(OffHoldsZero_A, (take && off_q) |=> (delta_q == '0))
+  `FLU_ASSERT(OffHoldsZero_A, (take && off_q) |=> (delta_now == '0))
   `FLU_ASSERT(OffSwitchAtEntry_A, (off_d != off_q) |-> (toggle && (|(active & stop))))
 
   // Adjusted and rebased immediates are 12-bit I or S immediates

@@ -265,6 +265,13 @@ module flu_top
   logic                       merge_ready;
   vstate_t                    merge_vstate;
   logic                       merge_tag_use_valid;
+  sp_delta_t                  merge_rel     [DeliverWidth];
+  logic [DeliverWidth-1:0]    merge_abs;
+  logic [DeliverWidth-1:0]    merge_reset;
+  uc_beat_entry_t             merge_entry   [DeliverWidth];
+  logic [DeliverWidth-1:0]    merge_end;
+  sp_delta_t                  merge_net     [UcBeatEntries];
+  logic [UcBeatEntries-1:0]   merge_net_abs;
   vset_tag_t                  merge_tag_use_tag;
   ftq_ptr_t                   merge_tag_use_ftq;
   logic                       merge_carry;
@@ -745,6 +752,13 @@ module flu_top
     .out_valid_o         (merge_valid),
     .out_o               (merge),
     .out_ready_i         (merge_ready),
+    .out_rel_o           (merge_rel),
+    .out_abs_o           (merge_abs),
+    .out_reset_o         (merge_reset),
+    .out_entry_o         (merge_entry),
+    .out_end_o           (merge_end),
+    .out_net_o           (merge_net),
+    .out_net_abs_o       (merge_net_abs),
     .trim_cut_i          (trim_cut),
     .trim_vstate_i       (trim_vstate),
     .trim_ftq_i          (trim_ftq),
@@ -776,6 +790,13 @@ module flu_top
     .uq_valid_i         (merge_valid),
     .uq_i               (merge),
     .uq_ready_o         (merge_ready),
+    .uc_rel_i           (merge_rel),
+    .uc_abs_i           (merge_abs),
+    .uc_reset_i         (merge_reset),
+    .uc_entry_i         (merge_entry),
+    .uc_end_i           (merge_end),
+    .uc_net_i           (merge_net),
+    .uc_net_abs_i       (merge_net_abs),
     .uq_valid_o         (tracked_valid),
     .uq_o               (tracked),
     .uq_ready_i         (tracked_ready),

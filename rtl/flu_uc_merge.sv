@@ -45,6 +45,13 @@ module flu_uc_merge
   output logic [DeliverWidth-1:0]      out_valid_o,
   output uq_uop_t                      out_o               [DeliverWidth],
   input  logic                         out_ready_i,
+  output sp_delta_t                    out_rel_o           [DeliverWidth],
+  output logic [DeliverWidth-1:0]      out_abs_o,
+  output logic [DeliverWidth-1:0]      out_reset_o,
+  output uc_beat_entry_t               out_entry_o         [DeliverWidth],
+  output logic [DeliverWidth-1:0]      out_end_o,
+  output sp_delta_t                    out_net_o           [UcBeatEntries],
+  output logic [UcBeatEntries-1:0]     out_net_abs_o,
 
   // --------------------------------------------------------------------------
   // Trim stage
@@ -230,6 +237,23 @@ module flu_uc_merge
     end
   end
 
+  // Relative stack deltas of the beat, which the tracker reads for a
+  // uop-cache group only. They bypass the source select and the checks.
+  always_comb begin
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      out_rel_o[slot]   = dlv_i.sp_rel[slot];
+      out_entry_o[slot] = dlv_i.entry[slot];
+    end
+    for (int entry = 0; entry < UcBeatEntries; entry++) begin
+      out_net_o[entry]     = dlv_i.records[entry].sp_net;
+      out_net_abs_o[entry] = dlv_i.records[entry].sp_net_abs;
+    end
+  end
+
+  assign out_abs_o   = dlv_i.sp_abs;
+  assign out_reset_o = dlv_i.sp_reset;
+  assign out_end_o   = dlv_i.entry_end;
+
   // A beat without a kept uop needs no room in the tracker. Uop-cache beats
   // are dropped on the legacy path, and legacy uops are dropped on the uop
   // cache path and held while both paths run.
@@ -243,7 +267,10 @@ module flu_uc_merge
   // Tracked vtype and carry
   // --------------------------------------------------------------------------
 
+  uc_beat_entry_t youngest;
+
   always_comb begin
+    youngest      = '0;
     vstate_d      = vstate_q;
     carry_d       = carry_q;
     cont_d        = cont_q;
@@ -261,13 +288,20 @@ module flu_uc_merge
         end
       end
 
-      // The youngest entry of the beat continues when it has no record
+      // The youngest entry of the beat continues when it has no record. The
+      // entry is matched against each index, because the select has a code
+      // past the last entry.
       cont_d = 1'b0;
       if (!beat_failed) begin
         for (int slot = 0; slot < DeliverWidth; slot++) begin
           if (dlv_i.valid[slot]) begin
-            cont_d        = !dlv_i.record_valid[dlv_i.entry[slot]];
-            cont_vstate_d = entry_vstate[dlv_i.entry[slot]];
+            youngest = dlv_i.entry[slot];
+          end
+        end
+        for (int entry = 0; entry < UcBeatEntries; entry++) begin
+          if ((dlv_i.valid != '0) && (youngest == uc_beat_entry_t'(entry))) begin
+            cont_d        = !dlv_i.record_valid[entry];
+            cont_vstate_d = entry_vstate[entry];
           end
         end
       end
@@ -431,6 +465,10 @@ module flu_uc_merge
   `FLU_ASSERT(RecordContiguous_A,
               dlv_valid_i |-> (((dlv_i.record_valid + UcBeatEntries'(1)) & dlv_i.record_valid) == '0))
   `FLU_ASSERT(OneFailure_A, $onehot0(record_fail))
+  for (genvar slot = 0; slot < DeliverWidth; slot++) begin : g_entry_check
+    `FLU_ASSERT(EntryInBeat_A,
+                (dlv_valid_i && dlv_i.valid[slot]) |-> (dlv_i.entry[slot] < uc_beat_entry_t'(UcBeatEntries)))
+  end
   `FLU_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
   `FLU_COVER(BeatFailed_C, beat_fire && beat_failed)
   `FLU_COVER(SplitEntryChecked_C,

@@ -6,6 +6,7 @@
 module tb_sp_tracker;
 
   import flu_pkg::*;
+  import flu_uop_cache_pkg::*;
 
   // --------------------------------------------------------------------------
   // Settings
@@ -26,26 +27,33 @@ module tb_sp_tracker;
 
   always #5 clk = !clk;
 
-  logic      [DeliverWidth-1:0] in_valid;
-  uq_uop_t                      in_uop         [DeliverWidth];
-  logic                         in_ready;
-  logic      [DeliverWidth-1:0] out_valid;
-  uq_uop_t                      out_uop        [DeliverWidth];
-  logic                         out_ready;
-  logic                         flush_all;
-  logic                         restore_valid;
-  sp_delta_t                    restore_delta;
-  vstate_t                      restore_vstate;
-  cfg_t                         cfg;
-  logic                         ckpt_valid;
-  ftq_ptr_t                     ckpt_ftq;
-  sp_delta_t                    ckpt_delta;
-  vstate_t                      ckpt_vstate;
-  logic                         cut_valid;
-  sp_delta_t                    cut_delta;
-  vstate_t                      cut_vstate;
-  sp_delta_t                    start_delta;
-  vstate_t                      start_vstate;
+  logic           [ DeliverWidth-1:0] in_valid;
+  uq_uop_t                            in_uop         [ DeliverWidth];
+  logic                               in_ready;
+  logic           [ DeliverWidth-1:0] out_valid;
+  uq_uop_t                            out_uop        [ DeliverWidth];
+  logic                               out_ready;
+  logic                               flush_all;
+  logic                               restore_valid;
+  sp_delta_t                          restore_delta;
+  vstate_t                            restore_vstate;
+  cfg_t                               cfg;
+  logic                               ckpt_valid;
+  ftq_ptr_t                           ckpt_ftq;
+  sp_delta_t                          ckpt_delta;
+  vstate_t                            ckpt_vstate;
+  logic                               cut_valid;
+  sp_delta_t                          cut_delta;
+  vstate_t                            cut_vstate;
+  sp_delta_t                          start_delta;
+  vstate_t                            start_vstate;
+  sp_delta_t                          uc_rel         [ DeliverWidth];
+  logic           [ DeliverWidth-1:0] uc_abs;
+  logic           [ DeliverWidth-1:0] uc_reset;
+  uc_beat_entry_t                     uc_entry       [ DeliverWidth];
+  logic           [ DeliverWidth-1:0] uc_end;
+  sp_delta_t                          uc_net         [UcBeatEntries];
+  logic           [UcBeatEntries-1:0] uc_net_abs;
 
   flu_sp_tracker u_dut (
       .clk_i             (clk),
@@ -53,6 +61,13 @@ module tb_sp_tracker;
       .uq_valid_i        (in_valid),
       .uq_i              (in_uop),
       .uq_ready_o        (in_ready),
+      .uc_rel_i          (uc_rel),
+      .uc_abs_i          (uc_abs),
+      .uc_reset_i        (uc_reset),
+      .uc_entry_i        (uc_entry),
+      .uc_end_i          (uc_end),
+      .uc_net_i          (uc_net),
+      .uc_net_abs_i      (uc_net_abs),
       .uq_valid_o        (out_valid),
       .uq_o              (out_uop),
       .uq_ready_i        (out_ready),
@@ -247,22 +262,39 @@ module tb_sp_tracker;
   uq_uop_t  want_queue     [$];
   ftq_ptr_t want_ckpt_ftq  [$];
   int       want_ckpt_delta[$];
+  logic     want_ckpt_maybe[$];
+
+  // Stored stack fields of a uop-cache beat, as the fill former writes
+  // them, and the beat entry of each slot
+  typedef struct {
+    logic cached;
+    int   rel[DeliverWidth];
+    logic absolute[DeliverWidth];
+    logic reset[DeliverWidth];
+    int   entry[DeliverWidth];
+    logic ends[DeliverWidth];
+    int   net[UcBeatEntries];
+    logic net_absolute[UcBeatEntries];
+  } side_t;
+
+  side_t model_side;
 
   function automatic uq_uop_t make_sync(uq_uop_t u, vstate_t previous);
     uq_uop_t s;
-    s               = '0;
-    s.uop.cls       = CLS_ALU;
-    s.uop.op        = OP_SP_SYNC;
-    s.uop.dst       = x(Sp);
-    s.uop.src[0]    = x(Sp);
-    s.uop.imm       = 32'(model_delta);
-    s.uop.offset    = u.uop.offset;
-    s.uop.len32     = u.uop.len32;
-    s.uop.crack_cnt = CrackWidth'(1);
-    s.uop.last      = 1'b1;
-    s.ftq           = u.ftq;
-    s.vstate        = (u.uop.cls == CLS_VSET) ? previous : u.vstate;
-    s.sp_delta      = '0;
+    s                = '0;
+    s.uop.cls        = CLS_ALU;
+    s.uop.op         = OP_SP_SYNC;
+    s.uop.dst        = x(Sp);
+    s.uop.src[0]     = x(Sp);
+    s.uop.imm        = 32'(model_delta);
+    s.uop.offset     = u.uop.offset;
+    s.uop.len32      = u.uop.len32;
+    s.uop.crack_cnt  = CrackWidth'(1);
+    s.uop.last       = 1'b1;
+    s.ftq            = u.ftq;
+    s.vstate         = (u.uop.cls == CLS_VSET) ? previous : u.vstate;
+    s.from_uop_cache = u.from_uop_cache;
+    s.sp_delta       = '0;
     return s;
   endfunction
 
@@ -280,11 +312,13 @@ module tb_sp_tracker;
       r        = u;
       previous = model_last_vstate;
 
-      // FTQ entry start: checkpoint and disable bit
+      // FTQ entry start: checkpoint and disable bit. A beat of the uop
+      // cache gives the checkpoint of the first entry it starts in each cycle.
       if (model_first || u.ftq != model_last_ftq) begin
         model_off = cfg.sp_tracker_off;
         want_ckpt_ftq.push_back(u.ftq);
         want_ckpt_delta.push_back(model_delta);
+        want_ckpt_maybe.push_back(model_side.cached);
       end
       model_first = 1'b0;
       model_last_ftq = u.ftq;
@@ -298,12 +332,14 @@ module tb_sp_tracker;
           (u.uop.cls == CLS_LOAD || u.uop.cls == CLS_STORE ||
            (u.uop.cls == CLS_ALU && u.uop.op == OP_ADD && u.uop.src[1].rclass == RC_NONE));
 
-      // Any uop of the rest of the instruction within this group
+      // Any uop of the rest of the instruction within this group, or for
+      // the uop cache the reset point stored by the fill
       whole = 1'b0;
       for (int j = i; j < g.size(); j++) begin
         if (touches(g[j])) whole = 1'b1;
         if (g[j].uop.last) break;
       end
+      if (model_side.cached) whole = model_side.reset[i];
 
       if (model_off) begin
         if (model_delta != 0) begin
@@ -339,6 +375,7 @@ module tb_sp_tracker;
   // --------------------------------------------------------------------------
 
   list_t    shown;
+  side_t    shown_side;
   logic     showing;
   logic     took;
   ftq_ptr_t got_ckpt_ftq     [$];
@@ -369,6 +406,7 @@ module tb_sp_tracker;
       got_queue.delete();
       want_ckpt_ftq.delete();
       want_ckpt_delta.delete();
+      want_ckpt_maybe.delete();
       got_ckpt_ftq.delete();
       got_ckpt_delta.delete();
       took = 1'b0;
@@ -379,6 +417,7 @@ module tb_sp_tracker;
       // Input transfer
       if (in_valid[0] && in_ready && !flush_all) begin
         took = 1'b1;
+        model_side = shown_side;
         model_group(shown);
         groups_taken++;
         last_show_cycles = show_cycles;
@@ -438,10 +477,17 @@ module tb_sp_tracker;
         ftq_ptr_t want_ftq;
         int       got_delta;
         int       want_delta;
+        while ((want_ckpt_ftq.size() > 1) && want_ckpt_maybe[0] &&
+               (want_ckpt_ftq[0] != got_ckpt_ftq[0])) begin
+          void'(want_ckpt_ftq.pop_front());
+          void'(want_ckpt_delta.pop_front());
+          void'(want_ckpt_maybe.pop_front());
+        end
         got_ftq    = got_ckpt_ftq.pop_front();
         got_delta  = got_ckpt_delta.pop_front();
         want_ftq   = want_ckpt_ftq.pop_front();
         want_delta = want_ckpt_delta.pop_front();
+        void'(want_ckpt_maybe.pop_front());
         if (got_ftq !== want_ftq || got_delta != want_delta) begin
           fail($sformatf(
                "checkpoint ftq %h delta %0d, expected %h %0d",
@@ -459,6 +505,7 @@ module tb_sp_tracker;
         got_queue.delete();
         want_ckpt_ftq.delete();
         want_ckpt_delta.delete();
+        want_ckpt_maybe.delete();
         got_ckpt_ftq.delete();
         got_ckpt_delta.delete();
         model_first = 1'b1;
@@ -475,6 +522,7 @@ module tb_sp_tracker;
   // --------------------------------------------------------------------------
 
   list_t    groups        [$];
+  side_t    sides         [$];
   int       ready_percent;
   ftq_ptr_t ftq_now;
   logic     entry_open;
@@ -489,6 +537,8 @@ module tb_sp_tracker;
     if (flush_all) begin
       showing = 1'b0;
       groups.delete();
+      sides.delete();
+      cache_items.delete();
       crack_rest.delete();
       ftq_now    = ftq_inc(ftq_now, 2);
       entry_open = 1'b0;
@@ -497,6 +547,7 @@ module tb_sp_tracker;
     restore_valid = 1'b0;
     if (!showing && groups.size() > 0) begin
       shown       = groups.pop_front();
+      shown_side  = sides.pop_front();
       showing     = 1'b1;
       show_cycles = 0;
     end
@@ -508,6 +559,7 @@ module tb_sp_tracker;
         in_uop[slot]   = shown[slot];
       end
     end
+    drive_side(showing ? shown_side : legacy_side());
     out_ready = ($urandom_range(0, 99) < ready_percent);
   endtask
 
@@ -539,7 +591,7 @@ module tb_sp_tracker;
   task automatic directed(list_t g, logic [OpWidth-1:0] ops[$], int imms[$], int deltas[$]);
     run_until_empty();
     seen.delete();
-    groups.push_back(g);
+    push_group(g);
     run_until_empty();
     if (seen.size() != ops.size()) begin
       fail($sformatf("directed group: %0d uops out, expected %0d", seen.size(), ops.size()));
@@ -648,6 +700,194 @@ module tb_sp_tracker;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Uop-cache beats
+  // --------------------------------------------------------------------------
+
+  // A cached entry holds whole instructions without ROM uops, and every uop
+  // carries the delta before it from the entry start, absolute after a reset
+  // point, as the fill former stores it. An entry whose relative delta does
+  // not fit 12 bits is never cached, so it is not generated. Items are
+  // packed into beats of up to eight slots and three entries, and an entry
+  // without uops takes a beat entry and no slot.
+  typedef struct {
+    logic    has_uop;
+    uq_uop_t u;
+    int      rel;
+    logic    absolute;
+    logic    reset;
+    int      entry;
+    logic    last;
+    int      net;
+    logic    net_absolute;
+  } cache_item_t;
+
+  cache_item_t cache_items             [$];
+  int          cache_entries;
+  logic        cache_phase;
+  int          cache_beats;
+  int          cache_multi_entry_beats;
+  int          cache_split_entries;
+
+  function automatic side_t legacy_side();
+    side_t side;
+    side = '{default: '0};
+    return side;
+  endfunction
+
+  task automatic push_group(list_t g);
+    groups.push_back(g);
+    sides.push_back(legacy_side());
+  endtask
+
+  task automatic drive_side(side_t side);
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      uc_rel[slot]   = sp_delta_t'(side.rel[slot]);
+      uc_abs[slot]   = side.absolute[slot];
+      uc_reset[slot] = side.reset[slot];
+      uc_entry[slot] = uc_beat_entry_t'(side.entry[slot]);
+      uc_end[slot]   = side.ends[slot];
+    end
+    for (int entry = 0; entry < UcBeatEntries; entry++) begin
+      uc_net[entry]     = sp_delta_t'(side.net[entry]);
+      uc_net_abs[entry] = side.net_absolute[entry];
+    end
+  endtask
+
+  // Builds one entry into the item queue, or nothing when its deltas would
+  // not fit
+  function automatic logic make_cache_entry();
+    list_t       l;
+    cache_item_t items    [$];
+    int          count;
+    int          running;
+    logic        absolute;
+    logic        wide;
+    ftq_ptr_t    ftq;
+    int          parcel;
+    ftq    = ftq_inc(ftq_now, 1);
+    count  = $urandom_range(0, 7);
+    parcel = 0;
+    if ($urandom_range(0, 9) == 0) count = 0;
+    for (int inst = 0; inst < count; inst++) begin
+      list_t one;
+      do begin
+        one = random_instruction();
+      end while (one[0].from_rom);
+      foreach (one[i]) begin
+        one[i].ftq            = ftq;
+        one[i].uop.offset     = offset_t'(parcel % Parcels);
+        one[i].from_uop_cache = 1'b1;
+        l.push_back(one[i]);
+      end
+      parcel += 2;
+    end
+
+    running  = 0;
+    absolute = 1'b0;
+    wide     = 1'b0;
+    foreach (l[i]) begin
+      cache_item_t item;
+      uq_uop_t     u;
+      logic        single;
+      logic        adjust;
+      logic        rebase;
+      logic        whole;
+      u = l[i];
+      single = (u.uop.crack_idx == 0) && u.uop.last;
+      adjust = single && u.uop.cls == CLS_ALU && u.uop.op == OP_ADD && is_sp(u.uop.dst) &&
+          is_sp(u.uop.src[0]) && u.uop.src[1].rclass == RC_NONE;
+      rebase = single && is_sp(u.uop.src[0]) && !is_sp(u.uop.dst) && !is_sp(u.uop.src[1]) &&
+          !is_sp(u.uop.src[2]) &&
+          (u.uop.cls == CLS_LOAD || u.uop.cls == CLS_STORE ||
+           (u.uop.cls == CLS_ALU && u.uop.op == OP_ADD && u.uop.src[1].rclass == RC_NONE));
+      whole = 1'b0;
+      for (int j = i; j < l.size(); j++) begin
+        if (touches(l[j])) whole = 1'b1;
+        if (l[j].uop.last) break;
+      end
+      item          = '{default: '0};
+      item.has_uop  = 1'b1;
+      item.u        = u;
+      item.rel      = running;
+      item.absolute = absolute;
+      item.reset    = whole && !adjust && !rebase;
+      item.entry    = cache_entries;
+      item.last     = (i == l.size() - 1);
+      if (item.reset) begin
+        running  = 0;
+        absolute = 1'b1;
+      end else if (adjust) begin
+        running = running + sext12(u.uop.imm);
+      end
+      if ((item.rel > 2047) || (item.rel < -2048) || (running > 2047) || (running < -2048)) begin
+        wide = 1'b1;
+      end
+      items.push_back(item);
+    end
+    if (wide) return 1'b0;
+
+    if (l.size() == 0) begin
+      cache_item_t item;
+      item       = '{default: '0};
+      item.entry = cache_entries;
+      item.last  = 1'b1;
+      items.push_back(item);
+    end
+    foreach (items[i]) begin
+      items[i].net          = running;
+      items[i].net_absolute = absolute;
+      cache_items.push_back(items[i]);
+    end
+    ftq_now = ftq;
+    cache_entries++;
+    return 1'b1;
+  endfunction
+
+  // One beat from the items: up to the slot limit and three entries
+  task automatic push_beat();
+    list_t g;
+    side_t side;
+    int    slot_limit;
+    int    entries;
+    int    previous_entry;
+    while (cache_items.size() < 3 * DeliverWidth) begin
+      void'(make_cache_entry());
+    end
+    slot_limit     = $urandom_range(1, DeliverWidth);
+    side           = legacy_side();
+    side.cached    = 1'b1;
+    entries        = 0;
+    previous_entry = -1;
+    while (cache_items.size() > 0) begin
+      cache_item_t item;
+      item = cache_items[0];
+      if (item.entry != previous_entry) begin
+        if (entries == UcBeatEntries) break;
+        side.net[entries]          = item.net;
+        side.net_absolute[entries] = item.net_absolute;
+        entries++;
+        previous_entry = item.entry;
+      end
+      if (item.has_uop) begin
+        if (g.size() == slot_limit) break;
+        side.rel[g.size()]      = item.rel;
+        side.absolute[g.size()] = item.absolute;
+        side.reset[g.size()]    = item.reset;
+        side.entry[g.size()]    = entries - 1;
+        side.ends[g.size()]     = item.last;
+        g.push_back(item.u);
+      end
+      void'(cache_items.pop_front());
+    end
+    if (g.size() == 0) return;
+    if (entries > 1) cache_multi_entry_beats++;
+    if (!side.ends[g.size()-1]) cache_split_entries++;
+    cache_beats++;
+    groups.push_back(g);
+    sides.push_back(side);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
 
@@ -660,27 +900,42 @@ module tb_sp_tracker;
     list_t rom;
     int    start_expected;
 
-    in_valid       = '0;
-    out_ready      = 1'b1;
-    flush_all      = 1'b0;
-    restore_valid  = 1'b0;
-    restore_delta  = '0;
-    restore_vstate = '0;
-    cut_valid      = 1'b0;
-    cut_delta      = '0;
-    cut_vstate     = '0;
-    cfg            = '0;
-    showing        = 1'b0;
-    took           = 1'b0;
-    ready_percent  = 100;
-    ftq_now        = '0;
-    entry_open     = 1'b0;
+    in_valid                = '0;
+    out_ready               = 1'b1;
+    flush_all               = 1'b0;
+    restore_valid           = 1'b0;
+    restore_delta           = '0;
+    restore_vstate          = '0;
+    cut_valid               = 1'b0;
+    cut_delta               = '0;
+    cut_vstate              = '0;
+    cfg                     = '0;
+    showing                 = 1'b0;
+    took                    = 1'b0;
+    ready_percent           = 100;
+    ftq_now                 = '0;
+    entry_open              = 1'b0;
+    cache_phase             = 1'b0;
+    cache_entries           = 0;
+    cache_beats             = 0;
+    cache_multi_entry_beats = 0;
+    cache_split_entries     = 0;
+    model_side              = '{default: '0};
+    shown_side              = '{default: '0};
     for (int slot = 0; slot < DeliverWidth; slot++) in_uop[slot] = '0;
+    uc_rel     = '{default: '0};
+    uc_abs     = '0;
+    uc_reset   = '0;
+    uc_entry   = '{default: '0};
+    uc_end     = '0;
+    uc_net     = '{default: '0};
+    uc_net_abs = '0;
 
     // Reset with an access in the first cycle after it
     repeat (3) @(negedge clk);
     g = in_entry('{addi(Sp, Sp, -32), mem(CLS_STORE, 1, Sp, 24, 1'b0)});
     shown = g;
+    shown_side = legacy_side();
     showing = 1'b1;
     in_valid[0] = 1'b1;
     in_uop[0] = g[0];
@@ -770,11 +1025,46 @@ module tb_sp_tracker;
     deltas = '{-16, 0, 0, -16, 0, 0, -16, 0, 0, 0, 0};
     directed(g, ops, imms, deltas);
     // Taken at once into the skid, which holds ready low while the rest
-    // is placed
+    // is placed. A legacy group places one adjustment a cycle, so the
+    // second and third adjustments each head a cycle of their own.
     if (last_show_cycles != 1)
       fail($sformatf("split group shown %0d cycles, expected 1", last_show_cycles));
+    if (held_cycles != 2)
+      fail($sformatf("ready low %0d cycles after a split group, expected 2", held_cycles));
+
+    // Two syncs and one adjustment need ten outputs, so the group is placed
+    // over two cycles by its sync count alone
+    push_group(in_entry('{addi(Sp, Sp, -16)}));
+    run_until_empty();
+    g = in_entry(
+        '{
+            add(8, Sp, 9),
+            add(10, 11, 12),
+            add(10, 11, 12),
+            add(10, 11, 12),
+            add(10, 11, 12),
+            add(10, 11, 12),
+            addi(Sp, Sp, -32),
+            add(8, Sp, 9)
+        }
+    );
+    ops = '{
+        OP_SP_SYNC,
+        OP_ADD,
+        OP_ADD,
+        OP_ADD,
+        OP_ADD,
+        OP_ADD,
+        OP_ADD,
+        OP_SP_ADJUST,
+        OP_SP_SYNC,
+        OP_ADD
+    };
+    imms = '{-16, 0, 0, 0, 0, 0, 0, -32, -32, 0};
+    deltas = '{0, 0, 0, 0, 0, 0, 0, -32, 0, 0};
+    directed(g, ops, imms, deltas);
     if (held_cycles != 1)
-      fail($sformatf("ready low %0d cycles after a split group, expected 1", held_cycles));
+      fail($sformatf("ready low %0d cycles after a group of ten outputs, expected 1", held_cycles));
     g = in_entry(
         '{
             add(8, 9, 10),
@@ -787,7 +1077,7 @@ module tb_sp_tracker;
             add(8, 9, 10)
         }
     );
-    groups.push_back(g);
+    push_group(g);
     run_until_empty();
     if (last_show_cycles != 1)
       fail($sformatf("full group shown %0d cycles, expected 1", last_show_cycles));
@@ -796,7 +1086,7 @@ module tb_sp_tracker;
 
     // Disabled with a nonzero delta: one sync, then the delta stays zero
     g = in_entry('{addi(Sp, Sp, -64)});
-    groups.push_back(g);
+    push_group(g);
     run_until_empty();
     cfg.sp_tracker_off = 1'b1;
     repeat (2) drive_step();
@@ -836,7 +1126,7 @@ module tb_sp_tracker;
     // after it is dropped, and the next group starts from the forwarded delta
     run_until_empty();
     start_expected = model_delta;
-    groups.push_back(in_entry('{addi(Sp, Sp, -16), addi(Sp, Sp, -16)}));
+    push_group(in_entry('{addi(Sp, Sp, -16), mem(CLS_LOAD, 10, Sp, 0, 1'b0)}));
     do begin
       drive_step();
     end while (out_valid == '0);
@@ -860,8 +1150,23 @@ module tb_sp_tracker;
     // and a reset
     ready_percent = 70;
     for (int n = 0; n < RandomGroups; n++) begin
+      // The paths switch at entry boundaries
+      if ($urandom_range(0, 29) == 0) begin
+        if (cache_phase && (sides.size() > 0) && sides[$].ends[groups[$].size()-1]) begin
+          cache_phase = 1'b0;
+          cache_items.delete();
+          entry_open = 1'b0;
+        end else if (!cache_phase && (crack_rest.size() == 0)) begin
+          cache_phase = 1'b1;
+          cache_items.delete();
+        end
+      end
       if (groups.size() < 3) begin
-        groups.push_back(random_group());
+        if (cache_phase) begin
+          push_beat();
+        end else begin
+          push_group(random_group());
+        end
       end
       drive_step();
       if ($urandom_range(0, 49) == 0) begin
@@ -879,13 +1184,17 @@ module tb_sp_tracker;
         rst_n   = 1'b0;
         showing = 1'b0;
         groups.delete();
+        sides.delete();
+        cache_items.delete();
         crack_rest.delete();
         entry_open = 1'b0;
+        cache_phase = 1'b0;
         flush_all = 1'b0;
         restore_valid = 1'b0;
         repeat (2) @(negedge clk);
         g = random_group();
         shown = g;
+        shown_side = legacy_side();
         showing = 1'b1;
         show_cycles = 0;
         in_valid = '0;
@@ -897,10 +1206,24 @@ module tb_sp_tracker;
         rst_n = 1'b1;
       end
     end
+    // The queue takes every output while the last groups drain
+    ready_percent = 100;
     run_until_empty();
 
     $display("groups %0d uops compared %0d syncs %0d adjustments %0d", groups_taken, compared,
              syncs_seen, adjusts_seen);
+    $display("uop-cache beats %0d, %0d with more than one entry, %0d ending inside an entry",
+             cache_beats, cache_multi_entry_beats, cache_split_entries);
+    if ((cache_beats < RandomGroups / 4) || (cache_multi_entry_beats < RandomGroups / 20) ||
+        (cache_split_entries < RandomGroups / 20)) begin
+      fail("too few uop-cache beats of one kind");
+    end
+    // A beat's later entry starts give no checkpoint of their own
+    while ((want_ckpt_ftq.size() > 0) && want_ckpt_maybe[0] && (got_ckpt_ftq.size() == 0)) begin
+      void'(want_ckpt_ftq.pop_front());
+      void'(want_ckpt_delta.pop_front());
+      void'(want_ckpt_maybe.pop_front());
+    end
     if (want_ckpt_ftq.size() != 0 || got_ckpt_ftq.size() != 0) begin
       fail("checkpoints left over");
     end

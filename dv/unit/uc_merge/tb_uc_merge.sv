@@ -29,43 +29,50 @@ module tb_uc_merge;
 
   always #5 clk_i = !clk_i;
 
-  path_mode_e                    mode;
-  ftq_ptr_t                      uc_base;
-  ftq_ptr_t                      legacy_base;
-  logic                          flush_all;
-  logic                          legacy_flush;
-  logic                          restore_valid;
-  vstate_t                       restore_vstate;
-  logic       [DeliverWidth-1:0] seq_valid;
-  uq_uop_t                       seq_uop           [DeliverWidth];
-  logic                          seq_ready;
-  logic                          dlv_valid;
-  uc_beat_t                      dlv;
-  logic                          dlv_ready;
-  logic       [DeliverWidth-1:0] out_valid;
-  uq_uop_t                       out_uop           [DeliverWidth];
-  logic                          out_ready;
-  logic                          trim_cut;
-  vstate_t                       trim_vstate;
-  ftq_ptr_t                      trim_ftq;
-  logic                          record_valid;
-  uc_record_t                    record;
-  vstate_t                       merge_vstate;
-  logic                          return_valid;
-  vset_tag_t                     return_tag;
-  vtype_t                        return_vtype;
-  logic                          tag_use_valid;
-  vset_tag_t                     tag_use_tag;
-  ftq_ptr_t                      tag_use_ftq;
-  logic                          pass_valid;
-  ftq_ptr_t                      pass_next;
-  logic                          fail_valid;
-  ftq_ptr_t                      fail_ftq;
-  logic                          legacy_last_valid;
-  ftq_ptr_t                      legacy_last_ftq;
-  parcel_t                       legacy_last_end;
-  logic                          fill_take;
-  vstate_t                       fill_vstate;
+  path_mode_e                         mode;
+  ftq_ptr_t                           uc_base;
+  ftq_ptr_t                           legacy_base;
+  logic                               flush_all;
+  logic                               legacy_flush;
+  logic                               restore_valid;
+  vstate_t                            restore_vstate;
+  logic           [ DeliverWidth-1:0] seq_valid;
+  uq_uop_t                            seq_uop           [ DeliverWidth];
+  logic                               seq_ready;
+  logic                               dlv_valid;
+  uc_beat_t                           dlv;
+  logic                               dlv_ready;
+  logic           [ DeliverWidth-1:0] out_valid;
+  uq_uop_t                            out_uop           [ DeliverWidth];
+  logic                               out_ready;
+  logic                               trim_cut;
+  vstate_t                            trim_vstate;
+  ftq_ptr_t                           trim_ftq;
+  logic                               record_valid;
+  uc_record_t                         record;
+  vstate_t                            merge_vstate;
+  logic                               return_valid;
+  vset_tag_t                          return_tag;
+  vtype_t                             return_vtype;
+  logic                               tag_use_valid;
+  sp_delta_t                          out_rel           [ DeliverWidth];
+  logic           [ DeliverWidth-1:0] out_abs;
+  logic           [ DeliverWidth-1:0] out_reset;
+  uc_beat_entry_t                     out_entry         [ DeliverWidth];
+  logic           [ DeliverWidth-1:0] out_end;
+  sp_delta_t                          out_net           [UcBeatEntries];
+  logic           [UcBeatEntries-1:0] out_net_abs;
+  vset_tag_t                          tag_use_tag;
+  ftq_ptr_t                           tag_use_ftq;
+  logic                               pass_valid;
+  ftq_ptr_t                           pass_next;
+  logic                               fail_valid;
+  ftq_ptr_t                           fail_ftq;
+  logic                               legacy_last_valid;
+  ftq_ptr_t                           legacy_last_ftq;
+  parcel_t                            legacy_last_end;
+  logic                               fill_take;
+  vstate_t                            fill_vstate;
 
   flu_uc_merge u_dut (
       .clk_i              (clk_i),
@@ -89,6 +96,13 @@ module tb_uc_merge;
       .out_valid_o        (out_valid),
       .out_o              (out_uop),
       .out_ready_i        (out_ready),
+      .out_rel_o          (out_rel),
+      .out_abs_o          (out_abs),
+      .out_reset_o        (out_reset),
+      .out_entry_o        (out_entry),
+      .out_end_o          (out_end),
+      .out_net_o          (out_net),
+      .out_net_abs_o      (out_net_abs),
       .trim_cut_i         (trim_cut),
       .trim_vstate_i      (trim_vstate),
       .trim_ftq_i         (trim_ftq),
@@ -304,6 +318,8 @@ module tb_uc_merge;
     r.exit_vtype  = state.vtype;
     r.carry_out   = (count == 0) || ($urandom_range(0, 99) < carry_percent);
     r.cf_mask     = parcel_mask_t'($urandom);
+    r.sp_net      = sp_delta_t'($urandom);
+    r.sp_net_abs  = 1'($urandom);
     r.jump_mask   = parcel_mask_t'($urandom);
     if ($urandom_range(0, 99) < fail_percent) begin
       case ($urandom_range(
@@ -336,19 +352,19 @@ module tb_uc_merge;
   // State from doc/uop_cache.rst, section 9: the tracked vtype after the last
   // uop passed, the carry state of the last entry passed and whether beat
   // entry 0 continues an entry checked in an earlier beat
-  vstate_t  m_vstate;
-  logic     m_vstate_known;
-  logic     m_carry;
-  logic     m_cont;
-  logic     m_last_valid;
-  ftq_ptr_t m_last_ftq;
-  int       m_last_end;
-  logic     m_record_shown;
-  logic     m_record_ended;
-  logic     m_use_valid;
+  vstate_t   m_vstate;
+  logic      m_vstate_known;
+  logic      m_carry;
+  logic      m_cont;
+  logic      m_last_valid;
+  ftq_ptr_t  m_last_ftq;
+  int        m_last_end;
+  logic      m_record_shown;
+  logic      m_record_ended;
+  logic      m_use_valid;
   vset_tag_t m_use_tag;
-  ftq_ptr_t m_use_ftq;
-  int       uses_seen;
+  ftq_ptr_t  m_use_ftq;
+  int        uses_seen;
 
   typedef struct {
     logic [DeliverWidth-1:0] keep;
@@ -476,8 +492,9 @@ module tb_uc_merge;
     if (tag_use_valid != m_use_valid) begin
       fail($sformatf("tag use %0d, expected %0d", tag_use_valid, m_use_valid));
     end else if (m_use_valid && ((tag_use_tag != m_use_tag) || (tag_use_ftq != m_use_ftq))) begin
-      fail($sformatf("tag use %0d at %0d, expected %0d at %0d", tag_use_tag, tag_use_ftq, m_use_tag,
-                     m_use_ftq));
+      fail($sformatf(
+           "tag use %0d at %0d, expected %0d at %0d", tag_use_tag, tag_use_ftq, m_use_tag, m_use_ftq
+           ));
     end
     if (m_vstate_known && !same_vstate(merge_vstate, m_vstate)) begin
       fail($sformatf("vstate_o %h, expected %h", merge_vstate, m_vstate));
@@ -494,6 +511,22 @@ module tb_uc_merge;
     end
     if (record_valid && !m_record_shown) fail("target record before the target was shown");
     if (!record_valid && m_record_ended && (mode == PATH_BOTH)) fail("target record missing");
+
+    // Stack fields of the beat pass to the tracker unchanged
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if ((out_rel[slot] != dlv.sp_rel[slot]) || (out_entry[slot] != dlv.entry[slot])) begin
+        fail($sformatf("slot %0d stack delta or entry not passed", slot));
+      end
+    end
+    if ((out_abs != dlv.sp_abs) || (out_reset != dlv.sp_reset) || (out_end != dlv.entry_end)) begin
+      fail("stack flags not passed");
+    end
+    for (int entry = 0; entry < UcBeatEntries; entry++) begin
+      if ((out_net[entry] != dlv.records[entry].sp_net) ||
+          (out_net_abs[entry] != dlv.records[entry].sp_net_abs)) begin
+        fail($sformatf("net stack delta of entry %0d not passed", entry));
+      end
+    end
 
     if (uc_mode) begin
       result = check_beat(dlv);
@@ -658,6 +691,11 @@ module tb_uc_merge;
     slots = 0;
     entry = uc_entry;
     first = uc_uop;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      beat.sp_rel[slot] = sp_delta_t'($urandom);
+    end
+    beat.sp_abs   = DeliverWidth'($urandom);
+    beat.sp_reset = DeliverWidth'($urandom);
     for (int index = 0; index < entry_limit; index++) begin
       int left;
       if (entry >= uc_limit) break;
