@@ -203,7 +203,7 @@ module flu_uop_cache
             req_i[port].end_parcel : rec.end_parcel;
         check[port].taken_cf   = (req_i[port].end_parcel >= rec.end_parcel);
       end
-      check[port].short_end = (check[port].end_parcel < rec.end_parcel);
+      check[port].short_end = rec.hit && (check[port].end_parcel < rec.end_parcel);
       check[port].ok = rec.hit && (req_i[port].start == rec.start) &&
           (req_i[port].end_parcel <= rec.end_parcel || !req_i[port].end_final) &&
           (req_i[port].now || !uc_killed(kill_q, rec, 1'b1));
