@@ -187,7 +187,8 @@ between the sync decisions and the emit decision. The disable bit is read
 from its register, and a change stops the group at the next entry start and
 loads the bit in that cycle (section 7).
 
-A uop-cache slot tests its sum against the base of each of the three beat
+The deltas of every slot are formed in ``flu_sp_tracker_sums``. A
+uop-cache slot tests its sum against the base of each of the three beat
 entries, held in carry-save form, and its entry select picks the results,
 because the select comes late from the pack stage through the merge. Sums
 are formed modulo 2^13. A placed slot sums a delta of 12 bits and at most

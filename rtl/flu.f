@@ -50,6 +50,7 @@ rtl/flu_seq_step.sv
 rtl/flu_seq_crack.sv
 rtl/flu_seq_vtype.sv
 rtl/flu_sequencer.sv
+rtl/flu_sp_tracker_sums.sv
 rtl/flu_sp_tracker.sv
 rtl/flu_uop_queue_replay.sv
 rtl/flu_uop_queue_loop.sv
@@ -61,5 +62,6 @@ rtl/flu_uop_cache_pack.sv
 rtl/flu_uop_cache.sv
 rtl/flu_uc_merge.sv
 rtl/flu_uc_trim.sv
+rtl/flu_uc_fill_stack.sv
 rtl/flu_uc_fill_port.sv
 rtl/flu_top.sv

@@ -267,217 +267,57 @@ module flu_sp_tracker
   end
 
   // --------------------------------------------------------------------------
-  // Deltas of a legacy group
+  // Deltas
   // --------------------------------------------------------------------------
 
-  // A legacy group places at most one adjustment a cycle, and a later one
-  // waits to head the next cycle. The delta ahead of a placed slot is then
-  // the current delta, unless a reset point lies ahead of it, plus the one
-  // adjustment ahead of it, unless a reset point lies between them, so no
-  // slot adds more than two terms. A slot after a second adjustment is not
-  // placed, so its sum carries no meaning.
-  sum_t                    adjustment     [DeliverWidth];
-  sum_t                    own            [DeliverWidth];
-  sum_t                    delta_term     [DeliverWidth];
-  sum_t                    adjust_term    [DeliverWidth];
-  sum_t                    legacy_incoming[DeliverWidth];
-  logic [DeliverWidth-1:0] second_adjust;
-
-  always_comb begin
-    for (int slot = 0; slot < DeliverWidth; slot++) begin
-      sum_t immediate;
-      immediate        = sum_t'($signed(in_uop[slot].uop.imm[SpDeltaWidth-1:0]));
-      adjustment[slot] = absorb[slot] ? immediate : '0;
-      own[slot]        = (absorb[slot] || rebase[slot]) ? immediate : '0;
-    end
-  end
-
-  // Each mask is one reduction over the slots in between, not a chain
-  always_comb begin
-    for (int slot = 0; slot < DeliverWidth; slot++) begin
-      logic [DeliverWidth-1:0] ahead;
-      ahead               = DeliverWidth'((1 << slot) - 1);
-      delta_term[slot]    = ((reset_point & ahead) == '0) ? sum_t'(delta_now) : '0;
-      adjust_term[slot]   = '0;
-      second_adjust[slot] = absorb[slot] && ((absorb & ahead) != '0);
-      for (int earlier = 0; earlier < slot; earlier++) begin
-        logic [DeliverWidth-1:0] between;
-        between = DeliverWidth'((1 << slot) - (1 << (earlier + 1)));
-        if ((reset_point & between) == '0) begin
-          adjust_term[slot] = adjust_term[slot] | adjustment[earlier];
-        end
-      end
-      legacy_incoming[slot] = delta_term[slot] + adjust_term[slot];
-    end
-  end
-
-  // A + B is zero exactly when A ^ B equals (A | B) shifted left by one, so
-  // the sync decision needs no carry-propagate add
-  function automatic logic pair_nonzero(sum_t left, sum_t right);
-    return (left ^ right) != ((left | right) << 1);
-  endfunction
-
-  // The overflow test needs the two top bits of a sum of two terms. Their
-  // carries come from a prefix network, because a ripple add would set the
-  // cycle.
-  function automatic logic pair_fits(sum_t left, sum_t right);
-    sum_t generate_bits;
-    sum_t propagate_bits;
-    sum_t carry_out;
-    sum_t span_propagate;
-    logic top;
-    logic below;
-    generate_bits  = left & right;
-    propagate_bits = left ^ right;
-    carry_out      = generate_bits;
-    span_propagate = propagate_bits;
-    for (int span = 1; span < SumWidth; span = span * 2) begin
-      sum_t next_carry;
-      sum_t next_propagate;
-      for (int position = 0; position < SumWidth; position++) begin
-        if (position >= span) begin
-          next_carry[position]     = carry_out[position] |
-                                     (span_propagate[position] & carry_out[position-span]);
-          next_propagate[position] = span_propagate[position] & span_propagate[position-span];
-        end else begin
-          next_carry[position]     = carry_out[position];
-          next_propagate[position] = span_propagate[position];
-        end
-      end
-      carry_out      = next_carry;
-      span_propagate = next_propagate;
-    end
-    top   = propagate_bits[SumWidth-1] ^ carry_out[SumWidth-2];
-    below = propagate_bits[SumWidth-2] ^ carry_out[SumWidth-3];
-    return top == below;
-  endfunction
-
-  // Carry-save step of three terms
-  function automatic void carry_save(input sum_t x, input sum_t y, input sum_t z, output sum_t sum,
-                                     output sum_t carry);
-    sum   = x ^ y ^ z;
-    carry = ((x & y) | (x & z) | (y & z)) << 1;
-  endfunction
-
-  // --------------------------------------------------------------------------
-  // Uop-cache deltas
-  // --------------------------------------------------------------------------
-
-  // A cached uop carries its delta relative to the start of its entry, or
-  // the absolute delta after a reset point of the entry. The base of the
-  // head's entry is kept in base_q, or is the delta itself when the head
-  // starts an entry, and a later entry of the beat adds the net delta of
-  // each entry before it. The bases of the three beat entries are kept in
-  // carry-save form, and every slot tests its sum against each of them, so
-  // that the entry select of the slot, which arrives late, picks only the
-  // results.
-  if (UcBeatEntries != 3) begin : g_entries_check
-    $error("flu_sp_tracker: the entry bases are written for three beat entries");
-  end
-
+  // The base of the head's entry of a uop-cache beat is kept in base_q, or
+  // is the delta itself when the head starts an entry
   sum_t                              base_q;
   sum_t                              base_now;
   logic                              fresh_q;
   logic                              fresh_now;
   sum_t                              head_base;
   uc_beat_entry_t                    head_entry;
-  sum_t                              base_sum       [UcBeatEntries];
-  sum_t                              base_carry     [UcBeatEntries];
-  sum_t                              cached_incoming[ DeliverWidth];
-  sum_t                              cached_total   [ DeliverWidth];
-  logic           [DeliverWidth-1:0] cached_fits;
-  logic           [DeliverWidth-1:0] cached_nonzero;
-  sum_t                              slot_base      [ DeliverWidth];
+  sp_delta_t                         immediate     [DeliverWidth];
+  sum_t                              incoming      [DeliverWidth];
+  sum_t                              total         [DeliverWidth];
+  sum_t                              slot_base     [DeliverWidth];
+  logic           [DeliverWidth-1:0] nonzero;
+  logic           [DeliverWidth-1:0] total_fits;
+  logic           [DeliverWidth-1:0] second_adjust;
 
   assign head_base  = fresh_now ? sum_t'(delta_now) : base_now;
   assign head_entry = skid_full ? skid_entry_q[head_q] : '0;
 
-  // Bases of the beat entries from the head's entry on
-  always_comb begin
-    sum_t first_net;
-    sum_t second_net;
-    sum_t head_term;
-    sum_t first_term;
-    first_net = sum_t'(in_net[0]);
-    second_net = sum_t'(in_net[1]);
-    head_term = '0;
-    first_term = '0;
-
-    base_sum[0] = head_base;
-    base_carry[0] = '0;
-
-    if (head_entry != '0) begin
-      base_sum[1]   = head_base;
-      base_carry[1] = '0;
-    end else begin
-      base_sum[1]   = in_net_abs[0] ? '0 : head_base;
-      base_carry[1] = first_net;
-    end
-
-    if (head_entry == uc_beat_entry_t'(2)) begin
-      base_sum[2]   = head_base;
-      base_carry[2] = '0;
-    end else if (in_net_abs[1]) begin
-      base_sum[2]   = '0;
-      base_carry[2] = second_net;
-    end else begin
-      head_term  = ((head_entry == '0) && in_net_abs[0]) ? '0 : head_base;
-      first_term = (head_entry == '0) ? first_net : '0;
-      carry_save(head_term, first_term, second_net, base_sum[2], base_carry[2]);
-    end
-  end
-
   always_comb begin
     for (int slot = 0; slot < DeliverWidth; slot++) begin
-      sum_t relative;
-      relative              = sum_t'(in_rel[slot]);
-      cached_nonzero[slot]  = 1'b0;
-      cached_fits[slot]     = 1'b0;
-      cached_incoming[slot] = relative;
-      cached_total[slot]    = relative + own[slot];
-      slot_base[slot]       = '0;
-      for (int entry = 0; entry < UcBeatEntries; entry++) begin
-        sum_t left;
-        sum_t right;
-        sum_t level_sum;
-        sum_t level_carry;
-        sum_t total_sum;
-        sum_t total_carry;
-        left  = in_abs[slot] ? '0 : base_sum[entry];
-        right = in_abs[slot] ? '0 : base_carry[entry];
-        carry_save(left, right, relative, level_sum, level_carry);
-        carry_save(level_sum, level_carry, own[slot], total_sum, total_carry);
-        if (in_entry[slot] == uc_beat_entry_t'(entry)) begin
-          cached_nonzero[slot]  = pair_nonzero(level_sum, level_carry);
-          cached_fits[slot]     = pair_fits(total_sum, total_carry);
-          cached_incoming[slot] = left + right + relative;
-          cached_total[slot]    = left + right + relative + own[slot];
-          slot_base[slot]       = left + right;
-        end
-      end
+      immediate[slot] = in_uop[slot].uop.imm[SpDeltaWidth-1:0];
     end
   end
 
-  sum_t incoming[DeliverWidth];
-  sum_t total   [DeliverWidth];
-  logic [DeliverWidth-1:0] nonzero;
-  logic [DeliverWidth-1:0] total_fits;
-
-  always_comb begin
-    for (int slot = 0; slot < DeliverWidth; slot++) begin
-      if (cached) begin
-        incoming[slot]   = cached_incoming[slot];
-        total[slot]      = cached_total[slot];
-        nonzero[slot]    = cached_nonzero[slot];
-        total_fits[slot] = cached_fits[slot];
-      end else begin
-        incoming[slot]   = legacy_incoming[slot];
-        total[slot]      = delta_term[slot] + adjust_term[slot] + own[slot];
-        nonzero[slot]    = pair_nonzero(delta_term[slot], adjust_term[slot]);
-        total_fits[slot] = pair_fits(delta_term[slot], own[slot]);
-      end
-    end
-  end
+  flu_sp_tracker_sums u_sums (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cached_i       (cached),
+      .absorb_i       (absorb),
+      .rebase_i       (rebase),
+      .reset_point_i  (reset_point),
+      .immediate_i    (immediate),
+      .delta_i        (delta_now),
+      .head_base_i    (head_base),
+      .head_entry_i   (head_entry),
+      .rel_i          (in_rel),
+      .abs_i          (in_abs),
+      .entry_i        (in_entry),
+      .net_i          (in_net),
+      .net_abs_i      (in_net_abs),
+      .incoming_o     (incoming),
+      .total_o        (total),
+      .nonzero_o      (nonzero),
+      .fits_o         (total_fits),
+      .second_adjust_o(second_adjust),
+      .slot_base_o    (slot_base)
+  );
 
   // --------------------------------------------------------------------------
   // Sync uops and overflow
@@ -914,11 +754,10 @@ module flu_sp_tracker
   assign out_start_delta_o  = start_delta_q;
   assign out_start_vstate_o = start_vstate_q;
 
-  // The incoming delta is replaced by the tracked one, and no entry of a
-  // beat follows the last one, so its net delta is not read
+  // The incoming delta is replaced by the tracked one
   logic unused_inputs;
   always_comb begin
-    unused_inputs = ^cfg_i ^ (^in_net[UcBeatEntries-1]) ^ in_net_abs[UcBeatEntries-1];
+    unused_inputs = ^cfg_i;
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       unused_inputs = unused_inputs ^ (^in_uop[slot].sp_delta) ^ (^in_uop[slot].uop.imm[31:SpDeltaWidth]);
     end

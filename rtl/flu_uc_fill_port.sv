@@ -166,38 +166,8 @@ module flu_uc_fill_port
   // does not fit 12 bits, every sum lies within 14 bits, and that delta
   // marks the entry, so later values carry no meaning.
   localparam int unsigned RelWidth = SpDeltaWidth + 2;
-  localparam reg_t        StackReg = '{rclass: RC_INT, idx: RegIdxWidth'(2)};
 
   typedef logic signed [RelWidth-1:0] rel_t;
-
-  // Nine terms reduced to a carry-save pair. The pair is registered with the
-  // group and added to the entry's running delta in the next cycle, so the
-  // take cycle holds no carry-propagate add.
-  function automatic void carry_save(input rel_t x, input rel_t y, input rel_t z, output rel_t sum,
-                                     output rel_t carry);
-    sum   = x ^ y ^ z;
-    carry = ((x & y) | (x & z) | (y & z)) << 1;
-  endfunction
-
-  function automatic void compress_nine(input rel_t terms[DeliverWidth+1], output rel_t left,
-                                        output rel_t right);
-    rel_t level1[6];
-    rel_t level2[4];
-    rel_t level3[3];
-    for (int k = 0; k < 3; k++) begin
-      carry_save(terms[3*k], terms[3*k+1], terms[3*k+2], level1[2*k], level1[2*k+1]);
-    end
-    for (int k = 0; k < 2; k++) begin
-      carry_save(level1[3*k], level1[3*k+1], level1[3*k+2], level2[2*k], level2[2*k+1]);
-    end
-    carry_save(level2[0], level2[1], level2[2], level3[0], level3[1]);
-    level3[2] = level2[3];
-    carry_save(level3[0], level3[1], level3[2], left, right);
-  endfunction
-
-  if (DeliverWidth != 8) begin : g_width_check
-    $error("flu_uc_fill_port: the stack sums are written for eight slots");
-  end
 
   logic [DeliverWidth-1:0] stack_reset;
   logic [DeliverWidth-1:0] stack_abs_in;
@@ -207,85 +177,19 @@ module flu_uc_fill_port
   rel_t                    stack_out       [DeliverWidth];
   rel_t                    stack_out_carry [DeliverWidth];
 
-  always_comb begin
-    logic [DeliverWidth-1:0] touch;
-    logic [DeliverWidth-1:0] adjust_form;
-    logic [DeliverWidth-1:0] rebase_form;
-    logic [DeliverWidth-1:0] inst_touch;
-    logic [DeliverWidth-1:0] uop_last;
-    rel_t                    adjustment [DeliverWidth];
-
-    // Classes
-    for (int slot = 0; slot < DeliverWidth; slot++) begin
-      logic       single;
-      logic       immediate_add;
-      logic       base_sp;
-      logic       other_sp;
-      logic       dst_sp;
-      uop_class_e cls;
-      cls               = uops_i[slot].uop.cls;
-      single            = (uops_i[slot].uop.crack_idx == '0) && uops_i[slot].uop.last;
-      immediate_add     = (cls == CLS_ALU) && (uops_i[slot].uop.op == OP_ADD) &&
-                          (uops_i[slot].uop.src[1].rclass == RC_NONE);
-      base_sp           = (uops_i[slot].uop.src[0] == StackReg);
-      other_sp          = (uops_i[slot].uop.src[1] == StackReg) ||
-                          (uops_i[slot].uop.src[2] == StackReg);
-      dst_sp            = (uops_i[slot].uop.dst == StackReg);
-      touch[slot]       = dst_sp || base_sp || other_sp;
-      adjust_form[slot] = single && immediate_add && dst_sp && base_sp;
-      rebase_form[slot] = single && ((cls == CLS_LOAD) || (cls == CLS_STORE) || immediate_add) &&
-                          base_sp && !other_sp && !dst_sp;
-      uop_last[slot]    = uops_i[slot].uop.last;
-      adjustment[slot]  = (valid_i[slot] && adjust_form[slot]) ?
-                          rel_t'($signed(uops_i[slot].uop.imm[SpDeltaWidth-1:0])) : '0;
-    end
-
-    // The first uop of an instruction resets when a later uop of it in the
-    // group touches sp
-    for (int slot = 0; slot < DeliverWidth; slot++) begin
-      inst_touch[slot] = touch[slot];
-      for (int later = slot + 1; later < DeliverWidth; later++) begin
-        logic [DeliverWidth-1:0] between;
-        between = DeliverWidth'((1 << later) - (1 << slot));
-        if (valid_i[later] && touch[later] && ((uop_last & between) == '0)) begin
-          inst_touch[slot] = 1'b1;
-        end
-      end
-      stack_reset[slot] = valid_i[slot] && inst_touch[slot] && !adjust_form[slot] &&
-                          !rebase_form[slot];
-    end
-
-    // Sums from the entry's first uop in the group or its last reset point.
-    // The sum after a uop is a tree of its own, so that both take one
-    // carry-propagate add.
-    for (int slot = 0; slot < DeliverWidth; slot++) begin
-      rel_t terms[DeliverWidth+1];
-      stack_abs_in[slot] = 1'b0;
-      for (int earlier = 0; earlier <= DeliverWidth; earlier++) begin
-        terms[earlier] = '0;
-      end
-      for (int earlier = 0; earlier < slot; earlier++) begin
-        logic [DeliverWidth-1:0] between;
-        between = DeliverWidth'((1 << slot) - (1 << (earlier + 1)));
-        if (uops_i[earlier].ftq == uops_i[slot].ftq) begin
-          if ((stack_reset & between) == '0) begin
-            terms[earlier] = adjustment[earlier];
-          end
-          if (stack_reset[earlier]) begin
-            stack_abs_in[slot] = 1'b1;
-          end
-        end
-      end
-      compress_nine(terms, stack_in[slot], stack_in_carry[slot]);
-      terms[DeliverWidth] = adjustment[slot];
-      compress_nine(terms, stack_out[slot], stack_out_carry[slot]);
-      if (stack_reset[slot]) begin
-        stack_out[slot]       = '0;
-        stack_out_carry[slot] = '0;
-      end
-      stack_abs_out[slot] = stack_abs_in[slot] || stack_reset[slot];
-    end
-  end
+  flu_uc_fill_stack u_stack (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (valid_i),
+      .uops_i       (uops_i),
+      .reset_o      (stack_reset),
+      .abs_in_o     (stack_abs_in),
+      .abs_out_o    (stack_abs_out),
+      .in_o         (stack_in),
+      .in_carry_o   (stack_in_carry),
+      .out_o        (stack_out),
+      .out_carry_o  (stack_out_carry)
+  );
 
   // --------------------------------------------------------------------------
   // Group register
