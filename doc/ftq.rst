@@ -523,7 +523,9 @@ refetch. A response for an entry with the hole flag of section 4.2 is taken
 as a miss, because its 48-bit window can hit on canonical code. A request
 for an eligible entry reads its record in the uop cache, and the restart
 target and its carried-in next window are requested with ``now`` set while
-they are offered, because no record exists for them yet.
+they are offered, because no record exists for them yet, and are looked up
+in the same cycle on the lookup ports of the same index. An entry allocated
+in that cycle on one of those ports is looked up again later.
 
 10.3 Switches
 -------------

@@ -40,8 +40,8 @@ port                     dir  type                             use
                                                                contiguous from bit 0, independent of
                                                                ``req_take_o``
 ``req_i``                in   ``uc_req_t`` [3]                 cycle 1, see section 4.1. A request with
-                                                               ``now`` set takes the lookup port of its index
-                                                               in that cycle.
+                                                               ``now`` set comes with a lookup of its window
+                                                               on the lookup port of its index.
 ``req_take_o``           out  logic [2]                        cycle 1, number of requests taken in order,
                                                                after the tag compare
 ``dlv_valid_o``          out  logic                            beat valid, from registers
@@ -197,10 +197,11 @@ a valid mask contiguous from bit 0, and ``req_take_o`` returns how many of
 them the unit took in that cycle. The FTQ keeps the others and may present
 anything in the next cycle, because a request has no stability rule. A
 request reads the record of its FTQ slot. A request with ``now`` set has no
-record, and the lookup port of the same index compares its window in the
-request cycle instead, so the first request after a redirect can arrive in
-cycle 1. A lookup presented on that port in the same cycle is dropped and
-gets no response. Its fields are given in the following table.
+record. The consumer presents a lookup of the same window and entry parcel
+on the lookup port of the same index in the request cycle, and the compare
+of that lookup serves as the request's record, so the first request after a
+redirect can arrive in cycle 1. The lookup responds like any other. The
+fields of a request are given in the following table.
 
 ==============  ================================================================
 field           content
@@ -558,6 +559,8 @@ UniqueWindowPart_A          after a commit, one valid way per window, entry parc
 CommitNoClear_A,            no commit in a fence.i or sfence.vma cycle
 ClearNoCommit_A
 CommitOneCycle_A            a commit is not held past its cycle
+NowLookedUp_A               a request with ``now`` comes with a lookup of its window and entry
+                            parcel on the port of its index (input rule)
 RefsImplied_A               a first chunk read from an I-cache way names the sets that its
                             window implies (section 2)
 WritesDistinct_A            the lookup responses of one cycle write different records
@@ -856,9 +859,9 @@ dv/mutants/README.rst is drawn in this unit.
   direct jump. Such an entry fails its mask check in cycle 2 and goes to the
   legacy path with a path switch, where a lookup miss would have avoided
   the switch.
-* A request with ``now`` takes the set read of its lookup port, and the
-  lookup of that port in the same cycle is lost. The FTQ looks such an
-  entry up again later.
+* The lookup port of a request with ``now`` cannot look up an allocated
+  entry in the same cycle, so the path choice looks that entry up again
+  later.
 * Records are failed by every commit that writes a way they name, also when
   the new window leaves the named uops unchanged in the bank.
 * A fill chunk holds one entry and a legacy group gives chunks for two

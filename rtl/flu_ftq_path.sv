@@ -200,6 +200,21 @@ module flu_ftq_path
       lookup_o[RelookupPort].end_parcel = relookup_info.end_parcel;
       lookup_o[RelookupPort].taken      = relookup_info.taken;
     end
+
+    // A request without a record is looked up on the port of its index in
+    // its own cycle, and the uop cache takes that compare as its record. An
+    // allocation on the same port goes without a lookup and is looked up
+    // again later.
+    for (int k = 0; k < UcReqPorts; k++) begin
+      if (req_o[k].now) begin
+        lookup_valid_o[k]      = 1'b1;
+        lookup_o[k].ftq        = req_o[k].ftq;
+        lookup_o[k].window     = req_o[k].window;
+        lookup_o[k].start      = req_o[k].start;
+        lookup_o[k].end_parcel = req_o[k].end_parcel;
+        lookup_o[k].taken      = 1'b0;
+      end
+    end
   end
 
   // --------------------------------------------------------------------------

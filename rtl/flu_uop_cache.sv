@@ -104,8 +104,6 @@ module flu_uop_cache
       .lookup_enable_i    (!cfg_i.uop_cache_off),
       .lookup_valid_i     (lookup_valid_i),
       .lookup_i           (lookup_i),
-      .now_valid_i        (now_valid),
-      .now_i              (req_i),
       .now_rec_o          (now_rec),
       .lookup_resp_valid_o(lookup_resp_valid_o),
       .lookup_resp_o      (lookup_resp_o),
@@ -514,6 +512,13 @@ module flu_uop_cache
 
   `FLU_ASSERT_KNOWN(ReqValidKnown_A, req_valid_i)
   `FLU_ASSERT(NowOnlyValid_A, (UcReqPorts'(now_valid) & ~req_valid_i) == '0)
+
+  // A request without a record comes with the lookup of its own window
+  for (genvar port = 0; port < UcReqPorts; port++) begin : g_now_check
+    `FLU_ASSERT(NowLookedUp_A, now_valid[port] |-> (lookup_valid_i[port] &&
+                (lookup_i[port].window == req_i[port].window) &&
+                (lookup_i[port].start == req_i[port].start)))
+  end
   `FLU_ASSERT(ReqContiguous_A, (req_valid_i & (req_valid_i + 1'b1)) == '0)
   `FLU_ASSERT(LanesWithinLimit_A, $countones(read_banks) <= UcReadLanes)
   `FLU_ASSERT(TakeWithinValid_A, (take & ~req_valid_i) == '0)

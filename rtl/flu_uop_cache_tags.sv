@@ -13,8 +13,6 @@ module flu_uop_cache_tags
     input  logic                                lookup_enable_i,
     input  logic            [UcLookupPorts-1:0] lookup_valid_i,
     input  uc_lookup_t                          lookup_i           [UcLookupPorts],
-    input  logic            [UcLookupPorts-1:0] now_valid_i,
-    input  uc_req_t                             now_i              [UcLookupPorts],
     output uc_rec_t                             now_rec_o          [UcLookupPorts],
     output logic            [UcLookupPorts-1:0] lookup_resp_valid_o,
     output uc_lookup_resp_t                     lookup_resp_o      [UcLookupPorts],
@@ -185,11 +183,11 @@ module flu_uop_cache_tags
   // Lookups
   // --------------------------------------------------------------------------
 
-  // Each port compares the ways of one set. A request without a record uses
-  // the port of its own index in its cycle, and the port's lookup is then
-  // dropped. The compare leaves out the ways that a broadcast, a clear or
-  // the commit of the cycle touch, and the response stage fails the records
-  // of lookups that such an event of the lookup cycle touched.
+  // Each port compares the ways of one set. A request without a record takes
+  // the compare of the port of its own index, which looks up its window in
+  // the same cycle. The compare leaves out the ways that a broadcast, a
+  // clear or the commit of the cycle touch, and the response stage fails the
+  // records of lookups that such an event of the lookup cycle touched.
   uc_ctx_t ctx;
 
   logic [UcLookupPorts-1:0] resp_valid_d;
@@ -214,9 +212,9 @@ module flu_uop_cache_tags
     logic         [UcMaxWays-1:0] found;
     uc_tag_t                      head;
 
-    assign window = now_valid_i[port] ? now_i[port].window : lookup_i[port].window;
-    assign start = now_valid_i[port] ? now_i[port].start : lookup_i[port].start;
-    assign carried_too = !now_valid_i[port] && (lookup_i[port].start == '0);
+    assign window = lookup_i[port].window;
+    assign start = lookup_i[port].start;
+    assign carried_too = (lookup_i[port].start == '0);
     assign set = window[UcSetWidth-1:0];
     assign addr = window[WindowAddrWidth-1:UcSetWidth];
 
@@ -269,7 +267,7 @@ module flu_uop_cache_tags
       compare_rec[port].entry_vtype     = head.entry_vtype;
       compare_rec[port].end_parcel      = head.end_parcel;
       compare_rec[port].carry_out       = head.carry_out;
-      resp_valid_d[port] = lookup_valid_i[port] && !now_valid_i[port] && !drop_i;
+      resp_valid_d[port] = lookup_valid_i[port] && !drop_i;
     end
 
     assign now_rec_o[port] = compare_rec[port];

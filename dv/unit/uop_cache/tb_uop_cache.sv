@@ -1116,9 +1116,19 @@ module tb_uop_cache;
         req[p] = req_q[p];
       end
     end
-    // A request without a record uses the lookup port of its index
+    // A request without a record is looked up on the port of its index in
+    // its own cycle
     for (int p = 0; p < UcLookupPorts; p++) begin
-      if (want_lk.size() > 0 && !(p < UcReqPorts && req_valid[p] && req[p].now)) begin
+      if (p < UcReqPorts && req_valid[p] && req[p].now) begin
+        lk_valid[p] = 1;
+        lk[p] = '{
+            ftq: req[p].ftq,
+            window: req[p].window,
+            start: req[p].start,
+            end_parcel: req[p].end_parcel,
+            taken: 1'b0
+        };
+      end else if (want_lk.size() > 0) begin
         lk_valid[p] = 1;
         lk[p] = want_lk.pop_front();
       end
