@@ -849,11 +849,13 @@ dv/mutants/README.rst is drawn in this unit.
 ====================
 
 * The unit misses the 2.5 ns clock in ``make synth-unit UNIT=flu_uop_cache``
-  by 893.6 ps (syn/README.rst, section 5.2). The failing paths run from the
-  request ports through the record read, or the tag compare of a request
-  with ``now``, into the take and ``req_take_o``, and need either a larger
-  budget at the ports than the 500 ps of syn/flu.sdc or a take decided from
-  registers. The worst path between registers misses by 283.8 ps.
+  by 760.2 ps (syn/README.rst, section 5.2). The failing paths run from the
+  lookup and request ports through the tag compare of a request with
+  ``now``, or the record read, into the take and ``req_take_o``, and need
+  either a larger budget at the ports than the 500 ps of syn/flu.sdc or a
+  take decided from registers. The worst path that starts at a register
+  misses by 289.2 ps, from the registered broadcast through the same
+  compare to ``req_take_o``.
 * A lookup checks only the cached end, so a record can hit for an entry
   whose end is not on an instruction end or whose prediction passes a
   direct jump. Such an entry fails its mask check in cycle 2 and goes to the
