@@ -111,6 +111,8 @@ port                dir  type                    meaning
 uq_valid_i          in   logic [8]               sequencer slots, contiguous from slot 0
 uq_i                in   uq_uop_t [8]            sequencer uops
 uq_ready_o          out  logic                   the input skid is empty (registered)
+seq_valid_i         in   logic [8]               the sequencer's valid slots, which equal
+                                                 ``uq_valid_i`` for a legacy group
 uq_valid_o          out  logic [8]               registered slots, contiguous from slot 0
 uq_o                out  uq_uop_t [8]            uops with ``sp_delta``, selected from registers
 uq_ready_i          in   logic                   the queue takes all valid slots
@@ -187,7 +189,12 @@ between the sync decisions and the emit decision. The disable bit is read
 from its register, and a change stops the group at the next entry start and
 loads the bit in that cycle (section 7).
 
-The deltas of every slot are formed in ``flu_sp_tracker_sums``. A
+The deltas of every slot are formed in ``flu_sp_tracker_sums``. The
+classes and sums do not read the valid bits, which come late from the
+merge's checks of a beat, because a slot past the last valid one feeds
+only later slots that are not valid either. The valid bits enter at the
+placement, and the scan of an instruction's later uops in a legacy group
+reads ``seq_valid_i``. A
 uop-cache slot tests its sum against the base of each of the three beat
 entries, held in carry-save form, and its entry select picks the results,
 because the select comes late from the pack stage through the merge. Sums
@@ -209,8 +216,8 @@ version                 worst setup slack   path
 ======================  ==================  ====================================================
 sums over the group     -95.6 ps            ``uq_i`` through the carry-save tree and the sync
                                             count to ``last_vstate_q``, 17,802 cells
-relative uop-cache      +6.1 ps             ``uq_i`` through the classification and the rebase
-deltas, one legacy                          to ``slot_uop_q``, 22,952 cells
+relative uop-cache      +5.9 ps             ``uq_i`` through the classification and the rebase
+deltas, one legacy                          to ``slot_uop_q``, 22,255 cells
 adjustment a cycle
 ======================  ==================  ====================================================
 

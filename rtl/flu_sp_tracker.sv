@@ -14,8 +14,9 @@ module flu_sp_tracker
     // Sequencer
     // --------------------------------------------------------------------------
     input  logic    [DeliverWidth-1:0] uq_valid_i,
-    input  uq_uop_t                    uq_i      [DeliverWidth],
+    input  uq_uop_t                    uq_i       [DeliverWidth],
     output logic                       uq_ready_o,
+    input  logic    [DeliverWidth-1:0] seq_valid_i,
 
     // --------------------------------------------------------------------------
     // Relative stack deltas of a uop-cache beat
@@ -118,6 +119,15 @@ module flu_sp_tracker
   assign uq_ready_o = !skid_full;
   assign in_valid   = skid_full ? skid_valid_q : uq_valid_i;
 
+  // The valid slots of the sequencer's group, which bound the scan of an
+  // instruction's uops. They equal the valid slots of a legacy group and
+  // arrive early, where those of a uop-cache beat wait for the merge's
+  // checks, and a beat takes its reset points from the fill.
+  logic [DeliverWidth-1:0] skid_scan_q;
+  logic [DeliverWidth-1:0] scan_valid;
+
+  assign scan_valid = skid_full ? skid_scan_q : seq_valid_i;
+
   // Each slot picks its uop with copies of its own skid valid bit, one copy
   // for every quarter of the uop, because a shared select would drive every
   // input bit through one buffer tree. A slot that is empty in a full skid
@@ -170,6 +180,10 @@ module flu_sp_tracker
   // Classification
   // --------------------------------------------------------------------------
 
+  // The classes and sums ignore the valid bits, which arrive late from the
+  // merge's checks. A slot past the last valid one only feeds later slots,
+  // which are not valid either, and the valid bits enter at the placement.
+  logic [DeliverWidth-1:0] eligible;
   logic [DeliverWidth-1:0] active;
   logic [DeliverWidth-1:0] touch;
   logic [DeliverWidth-1:0] inst_touch;
@@ -204,14 +218,15 @@ module flu_sp_tracker
       base_sp = is_sp(in_uop[slot].uop.src[0]);
       other_sp = is_sp(in_uop[slot].uop.src[1]) || is_sp(in_uop[slot].uop.src[2]);
 
-      active[slot] = in_valid[slot] && (slot_t'(slot) >= head_q);
+      eligible[slot] = (slot_t'(slot) >= head_q);
+      active[slot] = in_valid[slot] && eligible[slot];
       touch[slot] = is_sp(in_uop[slot].uop.dst) || base_sp || other_sp;
       adjust_form[slot] = single && immediate_add && is_sp(in_uop[slot].uop.dst) && base_sp;
       rebase_form[slot] = single && (memory || immediate_add) && base_sp && !other_sp &&
           !is_sp(in_uop[slot].uop.dst);
 
       previous_ftq = (slot == 0) ? last_ftq_now : in_uop[(slot==0)?0 : slot-1].ftq;
-      entry_start[slot] = active[slot] &&
+      entry_start[slot] = eligible[slot] &&
           ((first_q && (slot_t'(slot) == head_q)) || (in_uop[slot].ftq != previous_ftq));
     end
   end
@@ -232,7 +247,7 @@ module flu_sp_tracker
       for (int later = slot + 1; later < DeliverWidth; later++) begin
         logic [DeliverWidth-1:0] between;
         between = DeliverWidth'((1 << later) - (1 << slot));
-        if (in_valid[later] && touch[later] && ((uop_last & between) == '0)) begin
+        if (scan_valid[later] && touch[later] && ((uop_last & between) == '0)) begin
           inst_touch[slot] = 1'b1;
         end
       end
@@ -258,9 +273,9 @@ module flu_sp_tracker
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       seen = seen || entry_start[slot];
       stop[slot] = toggle && seen;
-      absorb[slot] = active[slot] && !off_q && adjust_form[slot];
-      rebase[slot] = active[slot] && !off_q && rebase_form[slot];
-      reset_point[slot] = active[slot] &&
+      absorb[slot] = eligible[slot] && !off_q && adjust_form[slot];
+      rebase[slot] = eligible[slot] && !off_q && rebase_form[slot];
+      reset_point[slot] = eligible[slot] &&
           (off_q || (cached_group ? in_reset[slot] :
                                     (inst_touch[slot] && !adjust_form[slot] && !rebase_form[slot])));
     end
@@ -735,6 +750,7 @@ module flu_sp_tracker
     end
     if (!skid_full) begin
       skid_q         <= uq_i;
+      skid_scan_q    <= seq_valid_i;
       skid_rel_q     <= uc_rel_i;
       skid_abs_q     <= uc_abs_i;
       skid_reset_q   <= uc_reset_i;
@@ -777,6 +793,8 @@ module flu_sp_tracker
     `FLU_ASSERT(PickCopiesAgree_A, pick_q[slot] == {PickCopies{skid_valid_q[slot]}})
   end
   `FLU_ASSERT(HeadInGroup_A, (head_q != '0) |-> in_valid[head_q] || flush_all_i)
+  `FLU_ASSERT(ScanIsLegacyValid_A,
+              ((uq_valid_i != '0) && !uq_i[0].from_uop_cache) |-> (seq_valid_i == uq_valid_i))
   `FLU_ASSERT(RestoreWithFlush_A, restore_valid_i |-> flush_all_i)
   for (genvar out = 0; out < DeliverWidth; out++) begin : g_choose_check
     `FLU_ASSERT(OneChoice_A, $onehot({choose_uop_q[out], choose_sync_q[out]}))
@@ -797,7 +815,7 @@ module flu_sp_tracker
   // Adjusted and rebased immediates are 12-bit I or S immediates
   for (genvar slot = 0; slot < DeliverWidth; slot++) begin : g_check
     `FLU_ASSERT(ShortImmediate_A,
-                (take && (absorb[slot] || rebase[slot])) |-> (in_uop[slot].uop.imm == 32'($signed(
+                (take && emit[slot] && (absorb[slot] || rebase[slot])) |-> (in_uop[slot].uop.imm == 32'($signed(
                     in_uop[slot].uop.imm[SpDeltaWidth-1:0]
                 ))))
   end

@@ -205,28 +205,27 @@ module flu_sp_tracker_sums
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       sum_t relative;
       relative              = sum_t'(rel_i[slot]);
-      cached_nonzero[slot]  = 1'b0;
-      cached_fits[slot]     = 1'b0;
+
+      // An absolute delta adds no base, and its results are picked last,
+      // with the entry's
+      cached_nonzero[slot]  = (relative != '0);
+      cached_fits[slot]     = pair_fits(relative, own[slot]);
       cached_incoming[slot] = relative;
       cached_total[slot]    = relative + own[slot];
       slot_base_o[slot]     = '0;
       for (int entry = 0; entry < UcBeatEntries; entry++) begin
-        sum_t left;
-        sum_t right;
         sum_t level_sum;
         sum_t level_carry;
         sum_t total_sum;
         sum_t total_carry;
-        left  = abs_i[slot] ? '0 : base_sum[entry];
-        right = abs_i[slot] ? '0 : base_carry[entry];
-        carry_save(left, right, relative, level_sum, level_carry);
+        carry_save(base_sum[entry], base_carry[entry], relative, level_sum, level_carry);
         carry_save(level_sum, level_carry, own[slot], total_sum, total_carry);
-        if (entry_i[slot] == uc_beat_entry_t'(entry)) begin
+        if (!abs_i[slot] && (entry_i[slot] == uc_beat_entry_t'(entry))) begin
           cached_nonzero[slot]  = pair_nonzero(level_sum, level_carry);
           cached_fits[slot]     = pair_fits(total_sum, total_carry);
-          cached_incoming[slot] = left + right + relative;
-          cached_total[slot]    = left + right + relative + own[slot];
-          slot_base_o[slot]     = left + right;
+          cached_incoming[slot] = base_sum[entry] + base_carry[entry] + relative;
+          cached_total[slot]    = base_sum[entry] + base_carry[entry] + relative + own[slot];
+          slot_base_o[slot]     = base_sum[entry] + base_carry[entry];
         end
       end
     end

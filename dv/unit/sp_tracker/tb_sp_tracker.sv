@@ -30,6 +30,7 @@ module tb_sp_tracker;
   logic           [ DeliverWidth-1:0] in_valid;
   uq_uop_t                            in_uop         [ DeliverWidth];
   logic                               in_ready;
+  logic           [ DeliverWidth-1:0] seq_valid;
   logic           [ DeliverWidth-1:0] out_valid;
   uq_uop_t                            out_uop        [ DeliverWidth];
   logic                               out_ready;
@@ -61,6 +62,7 @@ module tb_sp_tracker;
       .uq_valid_i        (in_valid),
       .uq_i              (in_uop),
       .uq_ready_o        (in_ready),
+      .seq_valid_i       (seq_valid),
       .uc_rel_i          (uc_rel),
       .uc_abs_i          (uc_abs),
       .uc_reset_i        (uc_reset),
@@ -374,8 +376,12 @@ module tb_sp_tracker;
   // Checker
   // --------------------------------------------------------------------------
 
-  list_t    shown;
-  side_t    shown_side;
+  list_t shown;
+  side_t shown_side;
+
+  // The sequencer's valid slots follow a legacy group. Under a uop-cache
+  // beat they hold whatever the sequencer shows, here the complement.
+  assign seq_valid = shown_side.cached ? ~in_valid : in_valid;
   logic     showing;
   logic     took;
   ftq_ptr_t got_ckpt_ftq     [$];

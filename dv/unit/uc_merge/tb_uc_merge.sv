@@ -55,6 +55,7 @@ module tb_uc_merge;
   vset_tag_t                          return_tag;
   vtype_t                             return_vtype;
   logic                               tag_use_valid;
+  logic           [ DeliverWidth-1:0] out_seq_valid;
   sp_delta_t                          out_rel           [ DeliverWidth];
   logic           [ DeliverWidth-1:0] out_abs;
   logic           [ DeliverWidth-1:0] out_reset;
@@ -96,6 +97,7 @@ module tb_uc_merge;
       .out_valid_o        (out_valid),
       .out_o              (out_uop),
       .out_ready_i        (out_ready),
+      .out_seq_valid_o    (out_seq_valid),
       .out_rel_o          (out_rel),
       .out_abs_o          (out_abs),
       .out_reset_o        (out_reset),
@@ -512,7 +514,9 @@ module tb_uc_merge;
     if (record_valid && !m_record_shown) fail("target record before the target was shown");
     if (!record_valid && m_record_ended && (mode == PATH_BOTH)) fail("target record missing");
 
-    // Stack fields of the beat pass to the tracker unchanged
+    // The sequencer's valid slots and the stack fields of the beat pass to
+    // the tracker unchanged
+    if (out_seq_valid != seq_valid) fail("sequencer valid slots not passed");
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       if ((out_rel[slot] != dlv.sp_rel[slot]) || (out_entry[slot] != dlv.entry[slot])) begin
         fail($sformatf("slot %0d stack delta or entry not passed", slot));
