@@ -200,8 +200,8 @@ request reads the record of its FTQ slot. A request with ``now`` set has no
 record. The consumer presents a lookup of the same window and entry parcel
 on the lookup port of the same index in the request cycle, and the compare
 of that lookup serves as the request's record, so the first request after a
-redirect can arrive in cycle 1. The lookup responds like any other. The
-fields of a request are given in the following table.
+redirect can arrive in cycle 1. That lookup gives no response and leaves no
+record. The fields of a request are given in the following table.
 
 ==============  ================================================================
 field           content

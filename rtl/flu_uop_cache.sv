@@ -104,6 +104,7 @@ module flu_uop_cache
       .lookup_enable_i    (!cfg_i.uop_cache_off),
       .lookup_valid_i     (lookup_valid_i),
       .lookup_i           (lookup_i),
+      .lookup_quiet_i     (now_valid),
       .now_rec_o          (now_rec),
       .lookup_resp_valid_o(lookup_resp_valid_o),
       .lookup_resp_o      (lookup_resp_o),

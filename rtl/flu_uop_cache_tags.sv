@@ -13,6 +13,7 @@ module flu_uop_cache_tags
     input  logic                                lookup_enable_i,
     input  logic            [UcLookupPorts-1:0] lookup_valid_i,
     input  uc_lookup_t                          lookup_i           [UcLookupPorts],
+    input  logic            [UcLookupPorts-1:0] lookup_quiet_i,
     output uc_rec_t                             now_rec_o          [UcLookupPorts],
     output logic            [UcLookupPorts-1:0] lookup_resp_valid_o,
     output uc_lookup_resp_t                     lookup_resp_o      [UcLookupPorts],
@@ -185,7 +186,8 @@ module flu_uop_cache_tags
 
   // Each port compares the ways of one set. A request without a record takes
   // the compare of the port of its own index, which looks up its window in
-  // the same cycle. The compare leaves out the ways that a broadcast, a
+  // the same cycle and gives no response, because the request's end is not
+  // final. The compare leaves out the ways that a broadcast, a
   // clear or the commit of the cycle touch, and the response stage fails the
   // records of lookups that such an event of the lookup cycle touched.
   uc_ctx_t ctx;
@@ -267,7 +269,7 @@ module flu_uop_cache_tags
       compare_rec[port].entry_vtype     = head.entry_vtype;
       compare_rec[port].end_parcel      = head.end_parcel;
       compare_rec[port].carry_out       = head.carry_out;
-      resp_valid_d[port] = lookup_valid_i[port] && !drop_i;
+      resp_valid_d[port] = lookup_valid_i[port] && !lookup_quiet_i[port] && !drop_i;
     end
 
     assign now_rec_o[port] = compare_rec[port];

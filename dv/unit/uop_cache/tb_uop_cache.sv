@@ -403,7 +403,7 @@ module tb_uop_cache;
     // that failed a mask check keeps its uops behind a failed record.
     for (int k = 0; k < UcBeatEntries; k++) begin
       if (dlv.entry_valid[k] && k < expect_q.size() && expect_q[k].either &&
-          !dlv.records[k].hit && expect_q[k].rec.hit) begin
+          !dlv.records[k].hit) begin
         int cyc = expect_q[k].cyc;
         expect_q[k].hit = 0;
         expect_q[k].rec = '0;
@@ -587,7 +587,7 @@ module tb_uop_cache;
 
     // New lookups, against the tags of this cycle after its broadcast
     for (int p = 0; p < UcLookupPorts; p++) begin
-      if (lk_valid[p] && !flush_all) begin
+      if (lk_valid[p] && !flush_all && !(p < UcReqPorts && req_valid[p] && req[p].now)) begin
         int idx;
         lk_expect_valid[p] = 1;
         lk_saved[p] = lk[p];
