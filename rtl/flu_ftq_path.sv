@@ -307,7 +307,8 @@ module flu_ftq_path
     for (int k = 0; k < UcReqPorts; k++) begin
       ftq_ptr_t ptr;
       ptr            = ftq_inc(uc_next_q, (FtqIdxWidth + 1)'(k));
-      chain          = chain && ftq_in_range(ptr, head_i, tail_i) && info_i[k].final_end && eligible(ptr, usable_hits, suppress_q, suppress_ptr_q);
+      chain          = chain && ftq_in_range(ptr, head_i, tail_i) && info_i[k].final_end &&
+                       eligible(ptr, usable_hits, suppress_q, suppress_ptr_q);
       req_valid_o[k] = chain && (mode_q == PATH_UC);
       req_o[k]       = '{
         ftq:        ptr,
@@ -370,7 +371,8 @@ module flu_ftq_path
   assign next_ptr       = (mode_q == PATH_LEGACY) ? fetch_ptr_i : uc_next_q;
   assign ahead_ptr      = ftq_inc(fetch_ptr_i, One);
   assign relookup_next  = ftq_in_range(next_ptr, head_i, tail_i) && !hint_valid_q[next_ptr.idx];
-  assign relookup_ahead = (mode_q == PATH_LEGACY) && ftq_in_range(ahead_ptr, head_i, tail_i) && hint_valid_q[ahead_ptr.idx] &&
+  assign relookup_ahead = (mode_q == PATH_LEGACY) && ftq_in_range(ahead_ptr, head_i, tail_i) &&
+      hint_valid_q[ahead_ptr.idx] &&
       !hint_hit_q[ahead_ptr.idx];
   assign relookup_ptr   = relookup_next ? next_ptr : ahead_ptr;
   assign relookup_info  = (relookup_next && (mode_q == PATH_LEGACY)) ? fetch_info_i : info_i[0];
@@ -403,7 +405,8 @@ module flu_ftq_path
   assign start_switch_in = (mode_q == PATH_LEGACY) && !switch_in_q && !restart_i && !cut_i &&
       !lb_hold_i && !lb_exit_i &&
       !resume_valid_o && !legacy_flush_o &&
-      ftq_in_range(fetch_ptr_i, head_i, tail_i) && fetch_info_i.final_end && eligible(fetch_ptr_i, usable_hits, suppress_q, suppress_ptr_q) &&
+      ftq_in_range(fetch_ptr_i, head_i, tail_i) && fetch_info_i.final_end &&
+      eligible(fetch_ptr_i, usable_hits, suppress_q, suppress_ptr_q) &&
       !hint_carried_q[fetch_ptr_i.idx] &&
       ftq_in_range(info_ptr_o[PrevPort], head_i, tail_i) && info_i[PrevPort].final_end &&
       (info_i[PrevPort].start != offset_t'(Parcels - 1)) &&
@@ -420,7 +423,8 @@ module flu_ftq_path
                                            (carry_seen_q && (carry_seen_ftq_q == switch_prev)));
 
   // Uop cache to legacy at the next entry when its lookup missed
-  assign next_miss = (mode_q == PATH_UC) && ftq_in_range(uc_next_q, head_i, tail_i) && info_i[0].final_end &&
+  assign next_miss = (mode_q == PATH_UC) && ftq_in_range(uc_next_q, head_i, tail_i) &&
+      info_i[0].final_end &&
       hint_valid_q[uc_next_q.idx] && !eligible(uc_next_q, usable_hits, suppress_q, suppress_ptr_q);
 
   always_comb begin
