@@ -52,6 +52,7 @@ rtl/flu_seq_step.sv
 rtl/flu_seq_crack.sv
 rtl/flu_seq_vtype.sv
 rtl/flu_sequencer.sv
+rtl/flu_sp_tracker_sums.sv
 rtl/flu_sp_tracker.sv
 rtl/flu_uop_queue_stream.sv
 rtl/flu_uop_queue_replay.sv
@@ -59,10 +60,12 @@ rtl/flu_uop_queue_xfer.sv
 rtl/flu_uop_queue_loop.sv
 rtl/flu_uop_queue.sv
 rtl/flu_uop_cache_tags.sv
+rtl/flu_uop_cache_records.sv
 rtl/flu_uop_cache_fill.sv
 rtl/flu_uop_cache_pack.sv
 rtl/flu_uop_cache.sv
 rtl/flu_uc_merge.sv
 rtl/flu_uc_trim.sv
+rtl/flu_uc_fill_stack.sv
 rtl/flu_uc_fill_port.sv
 rtl/flu_top.sv

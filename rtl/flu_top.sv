@@ -222,6 +222,7 @@ module flu_top
   uc_lookup_t                 uc_lookup [UcLookupPorts];
   logic [UcLookupPorts-1:0]   uc_lookup_resp_valid;
   uc_lookup_resp_t            uc_lookup_resp [UcLookupPorts];
+  logic [FtqDepth-1:0]        uc_record_live;
   logic [UcReqPorts-1:0]      uc_req_valid;
   uc_req_t                    uc_req [UcReqPorts];
   logic [UcReqCountWidth-1:0] uc_req_take;
@@ -263,6 +264,17 @@ module flu_top
   uq_uop_t                    merge [DeliverWidth];
   logic                       merge_ready;
   vstate_t                    merge_vstate;
+  logic                       merge_tag_use_valid;
+  logic [DeliverWidth-1:0]    merge_seq_valid;
+  sp_delta_t                  merge_rel     [DeliverWidth];
+  logic [DeliverWidth-1:0]    merge_abs;
+  logic [DeliverWidth-1:0]    merge_reset;
+  uc_beat_entry_t             merge_entry   [DeliverWidth];
+  logic [DeliverWidth-1:0]    merge_end;
+  sp_delta_t                  merge_net     [UcBeatEntries];
+  logic [UcBeatEntries-1:0]   merge_net_abs;
+  vset_tag_t                  merge_tag_use_tag;
+  ftq_ptr_t                   merge_tag_use_ftq;
   logic                       merge_carry;
   logic                       merge_pass_valid;
   ftq_ptr_t                   merge_pass_next;
@@ -392,6 +404,7 @@ module flu_top
     .uc_lookup_o          (uc_lookup),
     .uc_lookup_resp_valid_i(uc_lookup_resp_valid),
     .uc_lookup_resp_i     (uc_lookup_resp),
+    .uc_record_live_i     (uc_record_live),
     .uc_req_valid_o       (uc_req_valid),
     .uc_req_o             (uc_req),
     .uc_req_take_i        (uc_req_take),
@@ -637,6 +650,10 @@ module flu_top
     .vtype_return_i       (vtype_return),
     .retire_valid_i       (retire_valid_i && retire_ready_o),
     .retire_ftq_i         (retire_ftq_i),
+    .uc_vstate_i          (merge_vstate),
+    .uc_use_valid_i       (merge_tag_use_valid),
+    .uc_use_tag_i         (merge_tag_use_tag),
+    .uc_use_ftq_i         (merge_tag_use_ftq),
     .seq_ckpt_valid_o     (seq_ckpt_valid),
     .seq_ckpt_ftq_o       (seq_ckpt_ftq),
     .seq_ckpt_vstate_o    (seq_ckpt_vstate),
@@ -706,7 +723,8 @@ module flu_top
     .sfence_valid_i      (sfence_valid),
     .flush_all_i         (flush_back_now),
     .fetch_flush_i       (uc_fetch_flush),
-    .uop_cache_miss_o    (uc_check_miss)
+    .uop_cache_miss_o    (uc_check_miss),
+    .record_live_o       (uc_record_live)
   );
 
   // --------------------------------------------------------------------------
@@ -723,6 +741,9 @@ module flu_top
     .legacy_flush_i      (legacy_flush),
     .restore_valid_i     (restore_valid || lb_restart),
     .restore_vstate_i    (lb_restart ? lb_restart_vstate : restore_vstate),
+    .return_valid_i      (vtype_return_valid),
+    .return_tag_i        (vtype_return_tag),
+    .return_vtype_i      (vtype_return),
     .seq_valid_i         (seq_valid),
     .seq_i               (seq),
     .seq_ready_o         (seq_ready),
@@ -732,6 +753,14 @@ module flu_top
     .out_valid_o         (merge_valid),
     .out_o               (merge),
     .out_ready_i         (merge_ready),
+    .out_seq_valid_o     (merge_seq_valid),
+    .out_rel_o           (merge_rel),
+    .out_abs_o           (merge_abs),
+    .out_reset_o         (merge_reset),
+    .out_entry_o         (merge_entry),
+    .out_end_o           (merge_end),
+    .out_net_o           (merge_net),
+    .out_net_abs_o       (merge_net_abs),
     .trim_cut_i          (trim_cut),
     .trim_vstate_i       (trim_vstate),
     .trim_ftq_i          (trim_ftq),
@@ -747,7 +776,10 @@ module flu_top
     .legacy_last_ftq_o   (legacy_last_ftq),
     .legacy_last_end_o   (legacy_last_end),
     .fill_take_o         (fill_take),
-    .fill_vstate_o       (fill_vstate)
+    .fill_vstate_o       (fill_vstate),
+    .tag_use_valid_o     (merge_tag_use_valid),
+    .tag_use_tag_o       (merge_tag_use_tag),
+    .tag_use_ftq_o       (merge_tag_use_ftq)
   );
 
   // --------------------------------------------------------------------------
@@ -760,6 +792,14 @@ module flu_top
     .uq_valid_i         (merge_valid),
     .uq_i               (merge),
     .uq_ready_o         (merge_ready),
+    .seq_valid_i        (merge_seq_valid),
+    .uc_rel_i           (merge_rel),
+    .uc_abs_i           (merge_abs),
+    .uc_reset_i         (merge_reset),
+    .uc_entry_i         (merge_entry),
+    .uc_end_i           (merge_end),
+    .uc_net_i           (merge_net),
+    .uc_net_abs_i       (merge_net_abs),
     .uq_valid_o         (tracked_valid),
     .uq_o               (tracked),
     .uq_ready_i         (tracked_ready),

@@ -154,25 +154,115 @@ module flu_uc_fill_port
   end
 
   // --------------------------------------------------------------------------
+  // Stack deltas of the group
+  // --------------------------------------------------------------------------
+
+  // Each uop is classified as the stack tracker classifies it in this group,
+  // and its delta before and after it is summed from the first uop of its
+  // entry in the group, or from the last reset point before it, when it is
+  // absolute. The sums are formed in the take cycle from the sequencer's
+  // registers and added to the entry's running delta in the next cycle.
+  // They are formed modulo 2^14. Up to the first delta of an entry that
+  // does not fit 12 bits, every sum lies within 14 bits, and that delta
+  // marks the entry, so later values carry no meaning.
+  localparam int unsigned RelWidth = SpDeltaWidth + 2;
+
+  typedef logic signed [RelWidth-1:0] rel_t;
+
+  logic [DeliverWidth-1:0] stack_reset;
+  logic [DeliverWidth-1:0] stack_abs_in;
+  logic [DeliverWidth-1:0] stack_abs_out;
+  rel_t                    stack_in        [DeliverWidth];
+  rel_t                    stack_in_carry  [DeliverWidth];
+  rel_t                    stack_out       [DeliverWidth];
+  rel_t                    stack_out_carry [DeliverWidth];
+
+  flu_uc_fill_stack u_stack (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (valid_i),
+      .uops_i       (uops_i),
+      .reset_o      (stack_reset),
+      .abs_in_o     (stack_abs_in),
+      .abs_out_o    (stack_abs_out),
+      .in_o         (stack_in),
+      .in_carry_o   (stack_in_carry),
+      .out_o        (stack_out),
+      .out_carry_o  (stack_out_carry)
+  );
+
+  // --------------------------------------------------------------------------
   // Group register
   // --------------------------------------------------------------------------
 
   logic    [DeliverWidth-1:0] group_valid_q;
   uq_uop_t                    group_q       [DeliverWidth];
   vstate_t                    group_vstate_q;
+  logic    [DeliverWidth-1:0] group_reset_q;
+  logic    [DeliverWidth-1:0] group_abs_in_q;
+  logic    [DeliverWidth-1:0] group_abs_out_q;
+  rel_t                       group_in_q    [DeliverWidth];
+  rel_t                       group_in_carry_q  [DeliverWidth];
+  rel_t                       group_out_q   [DeliverWidth];
+  rel_t                       group_out_carry_q [DeliverWidth];
+
+  // Entry boundaries of the group, found in the take cycle so that the
+  // entry reads and the checks of the next cycle start from registers
+  typedef logic [$clog2(DeliverWidth+1)-1:0] slot_count_t;
+
+  slot_count_t take_second;
+  logic        take_second_valid;
+  ftq_ptr_t    take_ftq [2];
+  slot_count_t group_second_q;
+  logic        group_second_valid_q;
+  ftq_ptr_t    group_ftq_q      [2];
+  ftq_ptr_t    group_previous_q [2];
+
+  always_comb begin
+    take_second = '0;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (valid_i[slot] && (uops_i[slot].ftq == uops_i[0].ftq) &&
+          (take_second == slot_count_t'(slot))) begin
+        take_second = slot_count_t'(slot + 1);
+      end
+    end
+    take_second_valid = 1'b0;
+    take_ftq[0]       = uops_i[0].ftq;
+    take_ftq[1]       = uops_i[0].ftq;
+    for (int slot = 1; slot < DeliverWidth; slot++) begin
+      if (take_second == slot_count_t'(slot)) begin
+        take_second_valid = valid_i[slot];
+        take_ftq[1]       = uops_i[slot].ftq;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_valid_q <= '0;
+      group_valid_q        <= '0;
+      group_second_valid_q <= 1'b0;
     end else begin
-      group_valid_q <= (take_i && !flush_all_i) ? valid_i : '0;
+      group_valid_q        <= (take_i && !flush_all_i) ? valid_i : '0;
+      group_second_valid_q <= take_i && !flush_all_i && take_second_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (take_i) begin
-      group_q        <= uops_i;
-      group_vstate_q <= vstate_i;
+      group_q         <= uops_i;
+      group_vstate_q  <= vstate_i;
+      group_reset_q   <= stack_reset;
+      group_abs_in_q  <= stack_abs_in;
+      group_abs_out_q <= stack_abs_out;
+      group_in_q        <= stack_in;
+      group_in_carry_q  <= stack_in_carry;
+      group_out_q       <= stack_out;
+      group_out_carry_q <= stack_out_carry;
+      group_second_q  <= take_second;
+      for (int part = 0; part < 2; part++) begin
+        group_ftq_q[part]      <= take_ftq[part];
+        group_previous_q[part] <= ftq_inc(take_ftq[part], '1);
+      end
     end
   end
 
@@ -204,6 +294,11 @@ module flu_uc_fill_port
     end
   end
 
+  // A relative delta is cached only when it fits the delta width
+  function automatic logic fits_delta(logic [RelWidth-SpDeltaWidth:0] upper);
+    return (upper == '0) || (upper == '1);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Chunks of the group
   // --------------------------------------------------------------------------
@@ -227,8 +322,6 @@ module flu_uc_fill_port
     return queue_index_t'((sum >= QueueDepth) ? (sum - QueueDepth) : sum);
   endfunction
 
-  typedef logic [$clog2(DeliverWidth+1)-1:0] slot_count_t;
-
   ftq_ptr_t                entry_ftq   [Chunks];
   slot_count_t             entry_first [Chunks];
   logic [Chunks-1:0]       entry_valid;
@@ -238,25 +331,25 @@ module flu_uc_fill_port
 
   logic     open_q;
   ftq_ptr_t open_ftq_q;
+
+  // Stack delta after the last uop sent of the open entry
+  rel_t run_delta_q;
+  logic run_abs_q;
+  logic run_wide_q;
+  rel_t chunk_delta [Chunks];
+  logic [Chunks-1:0] chunk_abs;
+  logic [Chunks-1:0] chunk_wide;
   logic     previous_valid_q;
   ftq_ptr_t previous_ftq_q;
 
   // Entry boundaries of the group
   always_comb begin
-    slot_count_t run_end;
-    run_end        = '0;
-    entry_ftq[0]   = group_q[0].ftq;
+    entry_ftq[0]   = group_ftq_q[0];
     entry_first[0] = '0;
     entry_valid[0] = group_valid_q[0];
-    for (int slot = 0; slot < DeliverWidth; slot++) begin
-      if (group_valid_q[slot] && (group_q[slot].ftq == entry_ftq[0]) &&
-          (run_end == slot_count_t'(slot))) begin
-        run_end = slot_count_t'(slot + 1);
-      end
-    end
-    entry_first[1] = run_end;
-    entry_valid[1] = (run_end < slot_count_t'(DeliverWidth)) && group_valid_q[run_end[$clog2(DeliverWidth)-1:0]];
-    entry_ftq[1]   = group_q[run_end[$clog2(DeliverWidth)-1:0]].ftq;
+    entry_first[1] = group_second_q;
+    entry_valid[1] = group_second_valid_q;
+    entry_ftq[1]   = group_ftq_q[1];
   end
 
   assign info_ptr_o[0] = entry_ftq[0];
@@ -290,7 +383,7 @@ module flu_uc_fill_port
     logic     carried_ok;
     logic     carry_out;
 
-    assign previous  = ftq_inc(entry_ftq[part], '1);
+    assign previous  = group_previous_q[part];
     assign carried   = chunk_first[part] && (group_q[entry_first[part][$clog2(DeliverWidth)-1:0]].uop.offset < 0);
     assign carry_out = carry_q[entry_ftq[part].idx] && (info_i[part].end_parcel == LastParcel);
 
@@ -304,6 +397,18 @@ module flu_uc_fill_port
       logic    skip;
       parcel_t last_parcel;
       vstate_t exit_vstate;
+      rel_t    base_delta;
+      logic    base_abs;
+      logic    wide;
+      rel_t    after_delta;
+      logic    after_abs;
+      rel_t    delta_before;
+      delta_before     = '0;
+      base_delta       = chunk_first[part] ? '0 : run_delta_q;
+      base_abs         = !chunk_first[part] && run_abs_q;
+      wide             = !chunk_first[part] && run_wide_q;
+      after_delta      = base_delta;
+      after_abs        = base_abs;
       run              = 1'b1;
       last_parcel      = '0;
       exit_vstate      = group_vstate_q;
@@ -319,6 +424,18 @@ module flu_uc_fill_port
             chunk[part].rom[slot]  = group_q[source].from_rom;
             chunk[part].vec_returned[slot] = returned[source];
             chunk[part].count      = chunk[part].count + 1'b1;
+            delta_before = (group_abs_in_q[source] ? '0 : base_delta) + group_in_q[source] +
+                           group_in_carry_q[source];
+            after_delta  = (group_abs_out_q[source] ? '0 : base_delta) + group_out_q[source] +
+                           group_out_carry_q[source];
+            after_abs    = base_abs || group_abs_out_q[source];
+            chunk[part].sp_rel[slot]   = sp_delta_t'(delta_before);
+            chunk[part].sp_abs[slot]   = base_abs || group_abs_in_q[source];
+            chunk[part].sp_reset[slot] = group_reset_q[source];
+            if (!fits_delta(delta_before[RelWidth-1:SpDeltaWidth-1]) ||
+                !fits_delta(after_delta[RelWidth-1:SpDeltaWidth-1])) begin
+              wide = 1'b1;
+            end
             last_parcel            = uc_inst_end(group_q[source].uop);
             chunk_last[part]       = group_q[source].uop.last &&
                 ((last_parcel == info_i[part].end_parcel) ||
@@ -354,6 +471,12 @@ module flu_uc_fill_port
       chunk[part].end_parcel   = info_i[part].end_parcel;
       chunk[part].carry_out    = carry_out && (last_parcel == (LastParcel - 1'b1));
       chunk[part].exit_vstate  = exit_vstate;
+      chunk[part].sp_wide      = wide;
+      chunk[part].sp_net       = sp_delta_t'(after_delta);
+      chunk[part].sp_net_abs   = after_abs;
+      chunk_delta[part]        = after_delta;
+      chunk_abs[part]          = after_abs;
+      chunk_wide[part]         = wide;
     end
 
     // The empty entry starts in the last parcel of the window before
@@ -393,6 +516,10 @@ module flu_uc_fill_port
     uc_count_t               count;
     logic [UcUopsPerWay-1:0] rom;
     logic [UcUopsPerWay-1:0] vec_returned;
+    sp_delta_t [UcUopsPerWay-1:0] sp_rel;
+    logic [UcUopsPerWay-1:0] sp_abs;
+    logic [UcUopsPerWay-1:0] sp_reset;
+    logic                    sp_wide;
     logic                    fault;
     window_addr_t            window;
     offset_t                 start;
@@ -406,6 +533,8 @@ module flu_uc_fill_port
     parcel_t                 end_parcel;
     logic                    carry_out;
     vstate_t                 exit_vstate;
+    sp_delta_t               sp_net;
+    logic                    sp_net_abs;
   } chunk_head_t;
 
   // The uops go to their own array
@@ -418,6 +547,12 @@ module flu_uc_fill_port
     head.count        = fill.count;
     head.rom          = fill.rom;
     head.vec_returned = fill.vec_returned;
+    head.sp_rel       = fill.sp_rel;
+    head.sp_abs       = fill.sp_abs;
+    head.sp_reset     = fill.sp_reset;
+    head.sp_wide      = fill.sp_wide;
+    head.sp_net       = fill.sp_net;
+    head.sp_net_abs   = fill.sp_net_abs;
     head.fault        = fill.fault;
     head.window       = fill.window;
     head.start        = fill.start;
@@ -444,6 +579,12 @@ module flu_uc_fill_port
     fill.uops         = uops;
     fill.rom          = head.rom;
     fill.vec_returned = head.vec_returned;
+    fill.sp_rel       = head.sp_rel;
+    fill.sp_abs       = head.sp_abs;
+    fill.sp_reset     = head.sp_reset;
+    fill.sp_wide      = head.sp_wide;
+    fill.sp_net       = head.sp_net;
+    fill.sp_net_abs   = head.sp_net_abs;
     fill.fault        = head.fault;
     fill.window       = head.window;
     fill.start        = head.start;
@@ -461,6 +602,8 @@ module flu_uc_fill_port
   endfunction
 
   chunk_head_t             queue_q     [QueueDepth];
+  chunk_head_t             head_q;
+  chunk_head_t             head_d;
   chunk_uops_t             queue_uops_q [QueueDepth];
   logic [QueueDepth-1:0]   queue_bad_q;
   queue_index_t            read_q;
@@ -568,7 +711,7 @@ module flu_uc_fill_port
   uc_fill_t empty_q;
 
   assign empty_take = (entry_push[0] && empty_valid[0]) || (entry_push[1] && empty_valid[1]);
-  assign send_empty = empty_pending_q && ((count_q == '0) || queue_q[read_q].first);
+  assign send_empty = empty_pending_q && ((count_q == '0) || head_q.first);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -594,12 +737,36 @@ module flu_uc_fill_port
     end
   end
 
+  // Copy of the queue's head entry. The fields that the uop cache's commit
+  // reads first (window, set and flags) then leave from a register rather
+  // than through the read pointer's select. It is loaded with the entry at
+  // the next read position, or with the chunk written there in this cycle.
+  always_comb begin
+    queue_index_t next_read;
+    queue_index_t write;
+    next_read = pop ? queue_add(read_q, 1) : read_q;
+    head_d    = queue_q[next_read];
+    write     = queue_add(read_q, int'(count_q));
+    for (int part = 0; part < Chunks; part++) begin
+      if (entry_push[part]) begin
+        if (write == next_read) begin
+          head_d = head_of(chunk[part]);
+        end
+        write = queue_add(write, 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_q <= head_d;
+  end
+
   // Output, with the registered broadcast for a chunk that leaves in the
   // cycle after it was written
   always_comb begin
     fill_valid_o = pop || send_empty;
-    fill_o       = fill_of(queue_q[read_q], queue_uops_q[read_q]);
-    if (queue_bad_q[read_q] || late_hit(queue_q[read_q].ic, queue_q[read_q].carried, queue_q[read_q].carried_ic)) begin
+    fill_o       = fill_of(head_q, queue_uops_q[read_q]);
+    if (queue_bad_q[read_q] || late_hit(head_q.ic, head_q.carried, head_q.carried_ic)) begin
       fill_o.fault = 1'b1;
     end
     if (send_empty) begin
@@ -617,11 +784,17 @@ module flu_uc_fill_port
       open_ftq_q       <= '0;
       previous_valid_q <= 1'b0;
       previous_ftq_q   <= '0;
+      run_delta_q      <= '0;
+      run_abs_q        <= 1'b0;
+      run_wide_q       <= 1'b0;
     end else if (flush_all_i) begin
       open_q           <= 1'b0;
       previous_valid_q <= 1'b0;
     end else if (group_valid_q[0]) begin
       previous_valid_q <= 1'b1;
+      run_delta_q      <= entry_valid[1] ? chunk_delta[1] : chunk_delta[0];
+      run_abs_q        <= entry_valid[1] ? chunk_abs[1] : chunk_abs[0];
+      run_wide_q       <= entry_valid[1] ? chunk_wide[1] : chunk_wide[0];
       for (int slot = 0; slot < DeliverWidth; slot++) begin
         if (group_valid_q[slot]) begin
           previous_ftq_q <= group_q[slot].ftq;
@@ -651,6 +824,8 @@ module flu_uc_fill_port
   `FLU_ASSERT(QueueInDepth_A, count_q <= (QueueWidth + 1)'(QueueDepth))
   `FLU_ASSERT(NextOkHasRead_A, (next_ok_q & ~next_valid_q) == '0)
   `FLU_ASSERT(FillHasUops_A, fill_valid_o |-> ((fill_o.count != '0) || fill_o.carry_out))
+  `FLU_ASSERT_KNOWN(FillValidKnown_A, fill_valid_o)
+  `FLU_ASSERT(HeadCopy_A, (count_q != '0) |-> (head_q == queue_q[read_q]))
   `FLU_COVER(TwoChunks_C, entry_push == 2'b11)
   `FLU_COVER(EmptyChunk_C, send_empty)
   `FLU_COVER(EmptyDropped_C, empty_take && empty_pending_q && !send_empty)

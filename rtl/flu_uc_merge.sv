@@ -21,6 +21,9 @@ module flu_uc_merge
   input  logic                         legacy_flush_i,
   input  logic                         restore_valid_i,
   input  vstate_t                      restore_vstate_i,
+  input  logic                         return_valid_i,
+  input  vset_tag_t                    return_tag_i,
+  input  vtype_t                       return_vtype_i,
 
   // --------------------------------------------------------------------------
   // Legacy path
@@ -42,6 +45,14 @@ module flu_uc_merge
   output logic [DeliverWidth-1:0]      out_valid_o,
   output uq_uop_t                      out_o               [DeliverWidth],
   input  logic                         out_ready_i,
+  output logic [DeliverWidth-1:0]      out_seq_valid_o,
+  output sp_delta_t                    out_rel_o           [DeliverWidth],
+  output logic [DeliverWidth-1:0]      out_abs_o,
+  output logic [DeliverWidth-1:0]      out_reset_o,
+  output uc_beat_entry_t               out_entry_o         [DeliverWidth],
+  output logic [DeliverWidth-1:0]      out_end_o,
+  output sp_delta_t                    out_net_o           [UcBeatEntries],
+  output logic [UcBeatEntries-1:0]     out_net_abs_o,
 
   // --------------------------------------------------------------------------
   // Trim stage
@@ -69,7 +80,14 @@ module flu_uc_merge
   // Fill former
   // --------------------------------------------------------------------------
   output logic                         fill_take_o,
-  output vstate_t                      fill_vstate_o
+  output vstate_t                      fill_vstate_o,
+
+  // --------------------------------------------------------------------------
+  // Sequencer tag life
+  // --------------------------------------------------------------------------
+  output logic                         tag_use_valid_o,
+  output vset_tag_t                    tag_use_tag_o,
+  output ftq_ptr_t                     tag_use_ftq_o
 );
 
 `include "flu_assert.svh"
@@ -220,6 +238,24 @@ module flu_uc_merge
     end
   end
 
+  // Relative stack deltas of the beat, which the tracker reads for a
+  // uop-cache group only. They bypass the source select and the checks.
+  always_comb begin
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      out_rel_o[slot]   = dlv_i.sp_rel[slot];
+      out_entry_o[slot] = dlv_i.entry[slot];
+    end
+    for (int entry = 0; entry < UcBeatEntries; entry++) begin
+      out_net_o[entry]     = dlv_i.records[entry].sp_net;
+      out_net_abs_o[entry] = dlv_i.records[entry].sp_net_abs;
+    end
+  end
+
+  assign out_seq_valid_o = seq_valid_i;
+  assign out_abs_o   = dlv_i.sp_abs;
+  assign out_reset_o = dlv_i.sp_reset;
+  assign out_end_o   = dlv_i.entry_end;
+
   // A beat without a kept uop needs no room in the tracker. Uop-cache beats
   // are dropped on the legacy path, and legacy uops are dropped on the uop
   // cache path and held while both paths run.
@@ -233,7 +269,10 @@ module flu_uc_merge
   // Tracked vtype and carry
   // --------------------------------------------------------------------------
 
+  uc_beat_entry_t youngest;
+
   always_comb begin
+    youngest      = '0;
     vstate_d      = vstate_q;
     carry_d       = carry_q;
     cont_d        = cont_q;
@@ -251,13 +290,20 @@ module flu_uc_merge
         end
       end
 
-      // The youngest entry of the beat continues when it has no record
+      // The youngest entry of the beat continues when it has no record. The
+      // entry is matched against each index, because the select has a code
+      // past the last entry.
       cont_d = 1'b0;
       if (!beat_failed) begin
         for (int slot = 0; slot < DeliverWidth; slot++) begin
           if (dlv_i.valid[slot]) begin
-            cont_d        = !dlv_i.record_valid[dlv_i.entry[slot]];
-            cont_vstate_d = entry_vstate[dlv_i.entry[slot]];
+            youngest = dlv_i.entry[slot];
+          end
+        end
+        for (int entry = 0; entry < UcBeatEntries; entry++) begin
+          if ((dlv_i.valid != '0) && (youngest == uc_beat_entry_t'(entry))) begin
+            cont_d        = !dlv_i.record_valid[entry];
+            cont_vstate_d = entry_vstate[entry];
           end
         end
       end
@@ -281,11 +327,59 @@ module flu_uc_merge
     if (restore_valid_i) begin
       vstate_d = restore_vstate_i;
     end
+
+    // A return resolves the tracked state as in the sequencer
+    if (return_valid_i && vstate_d.unknown && (vstate_d.tag == return_tag_i)) begin
+      vstate_d.unknown = 1'b0;
+      vstate_d.vtype   = return_vtype_i;
+    end
     if (flush_all_i) begin
       carry_d = 1'b0;
       cont_d  = 1'b0;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Tag use of a uop-cache beat
+  // --------------------------------------------------------------------------
+
+  // A kept uop that carries an unknown vtype makes its FTQ entry part of the
+  // tag's life in the sequencer. The unknown uops are a prefix of the beat,
+  // so the youngest of them names the entry to wait for.
+  logic      tag_use_d;
+  ftq_ptr_t  tag_use_ftq_d;
+  logic      tag_use_q;
+  vset_tag_t tag_use_tag_q;
+  ftq_ptr_t  tag_use_ftq_q;
+
+  always_comb begin
+    tag_use_d     = 1'b0;
+    tag_use_ftq_d = entry_ftq[0];
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (beat_keep[slot] && after[slot].unknown) begin
+        tag_use_d     = beat_fire;
+        tag_use_ftq_d = out_o[slot].ftq;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_use_q     <= 1'b0;
+      tag_use_tag_q <= '0;
+      tag_use_ftq_q <= '0;
+    end else begin
+      tag_use_q <= tag_use_d;
+      if (tag_use_d) begin
+        tag_use_tag_q <= vstate_q.tag;
+        tag_use_ftq_q <= tag_use_ftq_d;
+      end
+    end
+  end
+
+  assign tag_use_valid_o = tag_use_q;
+  assign tag_use_tag_o   = tag_use_tag_q;
+  assign tag_use_ftq_o   = tag_use_ftq_q;
 
   // --------------------------------------------------------------------------
   // Newest legacy uop, for the switch to the uop cache
@@ -373,6 +467,10 @@ module flu_uc_merge
   `FLU_ASSERT(RecordContiguous_A,
               dlv_valid_i |-> (((dlv_i.record_valid + UcBeatEntries'(1)) & dlv_i.record_valid) == '0))
   `FLU_ASSERT(OneFailure_A, $onehot0(record_fail))
+  for (genvar slot = 0; slot < DeliverWidth; slot++) begin : g_entry_check
+    `FLU_ASSERT(EntryInBeat_A,
+                (dlv_valid_i && dlv_i.valid[slot]) |-> (dlv_i.entry[slot] < uc_beat_entry_t'(UcBeatEntries)))
+  end
   `FLU_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
   `FLU_COVER(BeatFailed_C, beat_fire && beat_failed)
   `FLU_COVER(SplitEntryChecked_C,

@@ -29,37 +29,51 @@ module tb_uc_merge;
 
   always #5 clk_i = !clk_i;
 
-  path_mode_e                    mode;
-  ftq_ptr_t                      uc_base;
-  ftq_ptr_t                      legacy_base;
-  logic                          flush_all;
-  logic                          legacy_flush;
-  logic                          restore_valid;
-  vstate_t                       restore_vstate;
-  logic       [DeliverWidth-1:0] seq_valid;
-  uq_uop_t                       seq_uop           [DeliverWidth];
-  logic                          seq_ready;
-  logic                          dlv_valid;
-  uc_beat_t                      dlv;
-  logic                          dlv_ready;
-  logic       [DeliverWidth-1:0] out_valid;
-  uq_uop_t                       out_uop           [DeliverWidth];
-  logic                          out_ready;
-  logic                          trim_cut;
-  vstate_t                       trim_vstate;
-  ftq_ptr_t                      trim_ftq;
-  logic                          record_valid;
-  uc_record_t                    record;
-  vstate_t                       merge_vstate;
-  logic                          pass_valid;
-  ftq_ptr_t                      pass_next;
-  logic                          fail_valid;
-  ftq_ptr_t                      fail_ftq;
-  logic                          legacy_last_valid;
-  ftq_ptr_t                      legacy_last_ftq;
-  parcel_t                       legacy_last_end;
-  logic                          fill_take;
-  vstate_t                       fill_vstate;
+  path_mode_e                         mode;
+  ftq_ptr_t                           uc_base;
+  ftq_ptr_t                           legacy_base;
+  logic                               flush_all;
+  logic                               legacy_flush;
+  logic                               restore_valid;
+  vstate_t                            restore_vstate;
+  logic           [ DeliverWidth-1:0] seq_valid;
+  uq_uop_t                            seq_uop           [ DeliverWidth];
+  logic                               seq_ready;
+  logic                               dlv_valid;
+  uc_beat_t                           dlv;
+  logic                               dlv_ready;
+  logic           [ DeliverWidth-1:0] out_valid;
+  uq_uop_t                            out_uop           [ DeliverWidth];
+  logic                               out_ready;
+  logic                               trim_cut;
+  vstate_t                            trim_vstate;
+  ftq_ptr_t                           trim_ftq;
+  logic                               record_valid;
+  uc_record_t                         record;
+  vstate_t                            merge_vstate;
+  logic                               return_valid;
+  vset_tag_t                          return_tag;
+  vtype_t                             return_vtype;
+  logic                               tag_use_valid;
+  logic           [ DeliverWidth-1:0] out_seq_valid;
+  sp_delta_t                          out_rel           [ DeliverWidth];
+  logic           [ DeliverWidth-1:0] out_abs;
+  logic           [ DeliverWidth-1:0] out_reset;
+  uc_beat_entry_t                     out_entry         [ DeliverWidth];
+  logic           [ DeliverWidth-1:0] out_end;
+  sp_delta_t                          out_net           [UcBeatEntries];
+  logic           [UcBeatEntries-1:0] out_net_abs;
+  vset_tag_t                          tag_use_tag;
+  ftq_ptr_t                           tag_use_ftq;
+  logic                               pass_valid;
+  ftq_ptr_t                           pass_next;
+  logic                               fail_valid;
+  ftq_ptr_t                           fail_ftq;
+  logic                               legacy_last_valid;
+  ftq_ptr_t                           legacy_last_ftq;
+  parcel_t                            legacy_last_end;
+  logic                               fill_take;
+  vstate_t                            fill_vstate;
 
   flu_uc_merge u_dut (
       .clk_i              (clk_i),
@@ -71,6 +85,9 @@ module tb_uc_merge;
       .legacy_flush_i     (legacy_flush),
       .restore_valid_i    (restore_valid),
       .restore_vstate_i   (restore_vstate),
+      .return_valid_i     (return_valid),
+      .return_tag_i       (return_tag),
+      .return_vtype_i     (return_vtype),
       .seq_valid_i        (seq_valid),
       .seq_i              (seq_uop),
       .seq_ready_o        (seq_ready),
@@ -80,6 +97,14 @@ module tb_uc_merge;
       .out_valid_o        (out_valid),
       .out_o              (out_uop),
       .out_ready_i        (out_ready),
+      .out_seq_valid_o    (out_seq_valid),
+      .out_rel_o          (out_rel),
+      .out_abs_o          (out_abs),
+      .out_reset_o        (out_reset),
+      .out_entry_o        (out_entry),
+      .out_end_o          (out_end),
+      .out_net_o          (out_net),
+      .out_net_abs_o      (out_net_abs),
       .trim_cut_i         (trim_cut),
       .trim_vstate_i      (trim_vstate),
       .trim_ftq_i         (trim_ftq),
@@ -94,7 +119,10 @@ module tb_uc_merge;
       .legacy_last_ftq_o  (legacy_last_ftq),
       .legacy_last_end_o  (legacy_last_end),
       .fill_take_o        (fill_take),
-      .fill_vstate_o      (fill_vstate)
+      .fill_vstate_o      (fill_vstate),
+      .tag_use_valid_o    (tag_use_valid),
+      .tag_use_tag_o      (tag_use_tag),
+      .tag_use_ftq_o      (tag_use_ftq)
   );
 
   int    cycle;
@@ -292,6 +320,8 @@ module tb_uc_merge;
     r.exit_vtype  = state.vtype;
     r.carry_out   = (count == 0) || ($urandom_range(0, 99) < carry_percent);
     r.cf_mask     = parcel_mask_t'($urandom);
+    r.sp_net      = sp_delta_t'($urandom);
+    r.sp_net_abs  = 1'($urandom);
     r.jump_mask   = parcel_mask_t'($urandom);
     if ($urandom_range(0, 99) < fail_percent) begin
       case ($urandom_range(
@@ -324,15 +354,19 @@ module tb_uc_merge;
   // State from doc/uop_cache.rst, section 9: the tracked vtype after the last
   // uop passed, the carry state of the last entry passed and whether beat
   // entry 0 continues an entry checked in an earlier beat
-  vstate_t  m_vstate;
-  logic     m_vstate_known;
-  logic     m_carry;
-  logic     m_cont;
-  logic     m_last_valid;
-  ftq_ptr_t m_last_ftq;
-  int       m_last_end;
-  logic     m_record_shown;
-  logic     m_record_ended;
+  vstate_t   m_vstate;
+  logic      m_vstate_known;
+  logic      m_carry;
+  logic      m_cont;
+  logic      m_last_valid;
+  ftq_ptr_t  m_last_ftq;
+  int        m_last_end;
+  logic      m_record_shown;
+  logic      m_record_ended;
+  logic      m_use_valid;
+  vset_tag_t m_use_tag;
+  ftq_ptr_t  m_use_ftq;
+  int        uses_seen;
 
   typedef struct {
     logic [DeliverWidth-1:0] keep;
@@ -457,6 +491,13 @@ module tb_uc_merge;
     beat_failed = 1'b0;
 
     // Registered outputs
+    if (tag_use_valid != m_use_valid) begin
+      fail($sformatf("tag use %0d, expected %0d", tag_use_valid, m_use_valid));
+    end else if (m_use_valid && ((tag_use_tag != m_use_tag) || (tag_use_ftq != m_use_ftq))) begin
+      fail($sformatf(
+           "tag use %0d at %0d, expected %0d at %0d", tag_use_tag, tag_use_ftq, m_use_tag, m_use_ftq
+           ));
+    end
     if (m_vstate_known && !same_vstate(merge_vstate, m_vstate)) begin
       fail($sformatf("vstate_o %h, expected %h", merge_vstate, m_vstate));
     end
@@ -472,6 +513,24 @@ module tb_uc_merge;
     end
     if (record_valid && !m_record_shown) fail("target record before the target was shown");
     if (!record_valid && m_record_ended && (mode == PATH_BOTH)) fail("target record missing");
+
+    // The sequencer's valid slots and the stack fields of the beat pass to
+    // the tracker unchanged
+    if (out_seq_valid != seq_valid) fail("sequencer valid slots not passed");
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if ((out_rel[slot] != dlv.sp_rel[slot]) || (out_entry[slot] != dlv.entry[slot])) begin
+        fail($sformatf("slot %0d stack delta or entry not passed", slot));
+      end
+    end
+    if ((out_abs != dlv.sp_abs) || (out_reset != dlv.sp_reset) || (out_end != dlv.entry_end)) begin
+      fail("stack flags not passed");
+    end
+    for (int entry = 0; entry < UcBeatEntries; entry++) begin
+      if ((out_net[entry] != dlv.records[entry].sp_net) ||
+          (out_net_abs[entry] != dlv.records[entry].sp_net_abs)) begin
+        fail($sformatf("net stack delta of entry %0d not passed", entry));
+      end
+    end
 
     if (uc_mode) begin
       result = check_beat(dlv);
@@ -553,7 +612,19 @@ module tb_uc_merge;
     if (fill_take != group_fired)
       fail($sformatf("fill take %0d, expected %0d", fill_take, group_fired));
 
-    // Model state after the edge
+    // Model state after the edge. A kept uop with an unknown vtype reports
+    // its tag and the entry of the youngest such uop.
+    m_use_valid = 1'b0;
+    if (beat_fired && m_vstate_known) begin
+      for (int slot = 0; slot < DeliverWidth; slot++) begin
+        if (result.keep[slot] && result.after[slot].unknown) begin
+          m_use_valid = 1'b1;
+          m_use_tag   = m_vstate.tag;
+          m_use_ftq   = dlv.records[dlv.entry[slot]].ftq;
+        end
+      end
+      if (m_use_valid) uses_seen++;
+    end
     if (beat_fired) begin
       if (result.any_kept) m_vstate = result.last_vstate;
       if (result.carry_out_valid) m_carry = result.carry_out;
@@ -590,6 +661,10 @@ module tb_uc_merge;
       m_vstate       = restore_vstate;
       m_vstate_known = 1'b1;
     end
+    if (return_valid && m_vstate.unknown && (m_vstate.tag == return_tag)) begin
+      m_vstate.unknown = 1'b0;
+      m_vstate.vtype   = return_vtype;
+    end
     if (flush_all) begin
       m_carry = 1'b0;
       m_cont  = 1'b0;
@@ -620,6 +695,11 @@ module tb_uc_merge;
     slots = 0;
     entry = uc_entry;
     first = uc_uop;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      beat.sp_rel[slot] = sp_delta_t'($urandom);
+    end
+    beat.sp_abs   = DeliverWidth'($urandom);
+    beat.sp_reset = DeliverWidth'($urandom);
     for (int index = 0; index < entry_limit; index++) begin
       int left;
       if (entry >= uc_limit) break;
@@ -730,6 +810,9 @@ module tb_uc_merge;
     dlv            = '0;
     trim_cut       = 1'b0;
     trim_vstate    = '0;
+    return_valid   = 1'b0;
+    return_tag     = '0;
+    return_vtype   = '0;
   endtask
 
   // One clock: inputs are set by the caller, outputs are checked before
@@ -749,6 +832,7 @@ module tb_uc_merge;
     legacy_flush   = 1'b0;
     restore_valid  = 1'b0;
     trim_cut       = 1'b0;
+    return_valid   = 1'b0;
   endtask
 
   // Legacy path from entry first up to entry last (exclusive). Returns when
@@ -1172,6 +1256,32 @@ module tb_uc_merge;
     uc_limit = 3;
     send_beat(pack_beat(8, 3), failed);
     if (!failed) fail("carried-in start passed in the first beat after reset");
+
+    // Scalar entries under the unknown vtype of a vsetvl report its tag with
+    // the youngest entry, and after the return a beat reports nothing
+    directed_start("tag use");
+    restore_valid  = 1'b1;
+    restore_vstate = '{unknown: 1'b1, tag: 3'd6, vtype: '0};
+    step();
+    fixed_entry(2, 1'b0, 1'b0, 0, 1'b0);
+    fixed_entry(3, 1'b0, 1'b0, 0, 1'b0);
+    fixed_entry(2, 1'b0, 1'b0, 0, 1'b0);
+    uc_limit = 3;
+    send_beat(pack_beat(8, 2), failed);
+    consume_beat(dlv);
+    if (failed) fail("scalar entries failed under an unknown vtype");
+    #1;
+    if (!tag_use_valid || (tag_use_tag != 3'd6) || (tag_use_ftq != ftq_of(1))) begin
+      fail("tag use of the beat missing");
+    end
+    return_valid = 1'b1;
+    return_tag   = 3'd6;
+    return_vtype = '{vill: 1'b0, vma: 1'b1, vta: 1'b0, vsew: 3'd2, vlmul: 3'd1};
+    step();
+    if (merge_vstate.unknown || (merge_vstate.vtype != return_vtype)) fail("return not applied");
+    send_beat(pack_beat(8, 2), failed);
+    #1;
+    if (tag_use_valid) fail("tag use after the return");
     ready_percent = 70;
   endtask
 
@@ -1196,6 +1306,10 @@ module tb_uc_merge;
     m_last_valid     = 1'b0;
     m_record_shown   = 1'b0;
     m_record_ended   = 1'b0;
+    m_use_valid      = 1'b0;
+    m_use_tag        = '0;
+    m_use_ftq        = '0;
+    uses_seen        = 0;
     program_vstate   = '0;
     program_carry    = 1'b0;
     force_start_zero = 1'b0;
@@ -1209,6 +1323,8 @@ module tb_uc_merge;
     directed_cases();
     random_traffic();
 
+    if (uses_seen == 0) fail("no tag use reported");
+    $display("tag uses: %0d", uses_seen);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
