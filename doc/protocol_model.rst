@@ -72,8 +72,13 @@ never abandoned, only restarted, so that its completion can be checked.
 The pipeline model advances every register once per rule. Each cycle takes
 three inputs: a new window (line 0, line 1 or none), a miss buffer that
 completes in this cycle with its victim way, and one outside event (code
-write, line invalidation, fence.i, sfence.vma or mispredict). Its registers
-are listed in the following table.
+write, line invalidation, fence.i, sfence.vma or mispredict). A line
+invalidation is applied at the design's timing. It is ordered in its
+transfer cycle and held in an input register, and its clears, broadcasts
+and kills take place in the next cycle. The ways of that line are exempt
+from the invariants for that one cycle, and the assertions on every read
+and delivery still apply in it. Its registers are listed in the following
+table.
 
 =================  ==============================================================================
 register           content
@@ -87,6 +92,7 @@ look-ahead         uop-cache hint after the tag compare, then the bank data read
 I-cache            two ways: valid, line, version
 miss buffers       two: line, version, killed
 fetch              running (next sequence), waiting on a buffer, or retrying a window
+invalidation       line of the invalidation accepted in the last cycle, applied in this one
 =================  ==============================================================================
 
 Windows carry a sequence number modulo 2. The delivered sequence must be
@@ -136,9 +142,14 @@ the following table. Run times depend on the load of the machine.
 =====================  ===========  =============  ===========  ======
 model                  states       rules fired    run time     errors
 =====================  ===========  =============  ===========  ======
-``icache_protocol.m``  950,619      10,896,982     107 s        none
-``fetch_pipeline.m``   286,728      11,680,544     102 s        none
+``icache_protocol.m``  950,619      10,896,982     105 s        none
+``fetch_pipeline.m``   676,184      22,036,112     199 s        none
 =====================  ===========  =============  ===========  ======
+
+The pipeline model applied the line invalidation in its transfer cycle
+until the invalidation register was added. That version gave 286,728
+states and no error. The register more than doubles the states, and the
+run stays below five minutes, so nothing else was cut for it.
 
 4 What the models leave out
 ===========================
@@ -235,6 +246,8 @@ P15   A look-ahead hit is a hint. The delivery check compares the current tag of
 P16   fence.i clears every I-cache and uop-cache valid bit, drops the fill buffer and
       every window in flight, kills every live buffer and suppresses an install in
       its own cycle.
+P17   The delivery check of a look-ahead hit fails on a way that a broadcast clears
+      in the check cycle.
 ====  ===============================================================================
 
 5.1 Fetch-side RTL
@@ -249,9 +262,8 @@ has the outcome of the rule in every case that can be observed.
 ====  ========  ===================================================================
 rule  state     difference
 ====  ========  ===================================================================
-P1    differs   The invalidation is applied in the cycle after its transfer, which
-                is the rule behind one input register, and the interface states
-                the order from that cycle.
+P1    follows   The invalidation is applied in the cycle after its transfer, behind
+                one input register, as the pipeline model now applies it.
 P2    differs   ``inval_ready_o`` stays high in an install cycle and a kill in that
                 cycle suppresses the install, which is the alternative of section
                 6.2, with the victim already cleared when its read was sent.
@@ -305,6 +317,13 @@ C3    Pipeline: a commit replaces the same    P14                               
       path reads in that cycle; the                                                        (single-step off, uop cache re-enabled) so that its
       delivery check sees a matching tag                                                   commit meets a uop-cache delivery of that window.
       and returns corrupt uops.                                                            The delivered uops match the reference model.
+C4    Pipeline, invalidation one cycle after  P17. The RTL already follows it: the         A uop-cache entry looked up ahead, and a line
+      its transfer: a look-ahead delivery     uop cache's delivery check counts only       invalidation of its line transferred in the cycle
+      checks its way in the cycle in which    ways that no broadcast, fence.i or           before the delivery check. The entry goes to the
+      the invalidation is applied, finds      sfence.vma clears in that cycle.             legacy path and the new code reaches rename.
+      the way still valid and returns the
+      old uops after the invalidation was
+      accepted.
 ====  ======================================  ===========================================  ====================================================
 
 6.2 Alternatives rejected

@@ -114,6 +114,8 @@ var
   lookup          : LookAhead;
   lookup_data     : LookAhead;
   expected        : Sequence;
+  inval_pending   : boolean;
+  inval_line      : LineId;
 
 -- ----------------------------------------------------------------------------
 -- Helpers
@@ -326,6 +328,8 @@ begin
   clear_look_ahead(lookup);
   clear_look_ahead(lookup_data);
   expected := 0;
+  inval_pending := false;
+  undefine inval_line;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -334,7 +338,10 @@ end;
 
 -- Inputs of the cycle: a new window (line, or none), a miss buffer completing
 -- both beats with its victim way, and one outside event. The fill buffer
--- commits in the cycle after it is loaded.
+-- commits in the cycle after it is loaded. A line invalidation is accepted
+-- in its transfer cycle and applied in the next one, as the I-cache's input
+-- register does, so its order holds from the transfer and its clears,
+-- broadcasts and kills come one cycle later.
 ruleset fetch_input: FetchInput; fill_input: FillInput; kind: EventKind;
         argument: Argument do
   rule "cycle"
@@ -344,7 +351,7 @@ ruleset fetch_input: FetchInput; fill_input: FillInput; kind: EventKind;
         | kind = EVENT_REDIRECT) -> argument = 0)
     & (kind = EVENT_WRITE -> memory_version[argument] < MAX_VERSION)
     -- one broadcast per cycle: a completing buffer holds off the invalidation
-    & (fill_input > 0 -> kind != EVENT_INVALIDATE)
+    & (fill_input > 0 -> !inval_pending)
   ==>
   var
     fence        : boolean;
@@ -354,6 +361,7 @@ ruleset fetch_input: FetchInput; fill_input: FillInput; kind: EventKind;
     victim       : WayId;
     installing   : boolean;
     strobe       : array[WayId] of boolean;
+    applying     : boolean;
     fill_match   : boolean;
     decode_match : boolean;
     missed       : boolean;
@@ -378,6 +386,7 @@ ruleset fetch_input: FetchInput; fill_input: FillInput; kind: EventKind;
     replay       : boolean;
   begin
     commit := fill.valid;
+    applying := inval_pending;
     fence := kind = EVENT_FENCE_I;
     flush := fence | kind = EVENT_SFENCE | kind = EVENT_REDIRECT;
 
@@ -397,10 +406,10 @@ ruleset fetch_input: FetchInput; fill_input: FillInput; kind: EventKind;
     if installing then
       strobe[victim] := true;
     end;
-    if kind = EVENT_INVALIDATE then
+    if applying then
       for w: WayId do
         if icache[w].valid then
-          if icache[w].line = argument then
+          if icache[w].line = inval_line then
             strobe[w] := true;
           end;
         end;
@@ -417,11 +426,11 @@ ruleset fetch_input: FetchInput; fill_input: FillInput; kind: EventKind;
       end;
     end;
 
-    -- Kills by the line invalidation of this cycle
-    if kind = EVENT_INVALIDATE then
+    -- Kills by the line invalidation applied in this cycle
+    if applying then
       for b: BufferId do
         if buffers[b].busy then
-          if !buffers[b].killed & buffers[b].line = argument then
+          if !buffers[b].killed & buffers[b].line = inval_line then
             kill(buffers[b]);
           end;
         end;
@@ -484,10 +493,13 @@ ruleset fetch_input: FetchInput; fill_input: FillInput; kind: EventKind;
     fill_free := !fill.valid | commit_done | fill_match;
     load_fill := load_fill & fill_free;
 
-    -- Uop-cache look-ahead: delivery check against the current tags
+    -- Uop-cache look-ahead: delivery check against the current tags. A way
+    -- broadcast in this cycle fails the check, because the invalidation
+    -- accepted in the last cycle clears it only now.
     if lookup_data.valid & !flush then
       if lookup_data.hinted then
-        if uop_cache[lookup_data.uop_way].valid then
+        if uop_cache[lookup_data.uop_way].valid
+           & !strobe[uop_cache[lookup_data.uop_way].way] then
           if uop_cache[lookup_data.uop_way].line = lookup_data.line then
             assert lookup_data.data_valid & lookup_data.data_line = lookup_data.line
               "uop-cache delivery returns another window";
@@ -666,7 +678,7 @@ ruleset fetch_input: FetchInput; fill_input: FillInput; kind: EventKind;
       icache[victim].line := buffers[done_buffer].line;
       icache[victim].version := buffers[done_buffer].version;
     end;
-    if kind = EVENT_INVALIDATE then
+    if applying then
       for w: WayId do
         if strobe[w] then
           clear_cache_way(icache[w]);
@@ -734,6 +746,13 @@ ruleset fetch_input: FetchInput; fill_input: FillInput; kind: EventKind;
     end;
 
     -- Registers
+    if kind = EVENT_INVALIDATE then
+      inval_pending := true;
+      inval_line := argument;
+    else
+      inval_pending := false;
+      undefine inval_line;
+    end;
     tag_stage := next_tag;
     decode := next_decode;
     if decode.valid & decode.marked then
@@ -756,14 +775,23 @@ end;
 -- Properties
 -- ----------------------------------------------------------------------------
 
+-- The line of an invalidation accepted in the last cycle is cleared in the
+-- next one, so its ways are excused for that cycle
+function pending(line: LineId): boolean;
+begin
+  return inval_pending & inval_line = line;
+end;
+
 invariant "I-cache holds no bytes older than an accepted invalidation"
   forall w: WayId do
-    icache[w].valid -> icache[w].version >= ordered_version[icache[w].line]
+    (icache[w].valid & !pending(icache[w].line))
+      -> icache[w].version >= ordered_version[icache[w].line]
   end;
 
 invariant "uop cache holds no bytes older than an accepted invalidation"
   forall u: UopWayId do
-    uop_cache[u].valid -> uop_cache[u].version >= ordered_version[uop_cache[u].line]
+    (uop_cache[u].valid & !pending(uop_cache[u].line))
+      -> uop_cache[u].version >= ordered_version[uop_cache[u].line]
   end;
 
 invariant "uop cache is inclusive of the I-cache"
