@@ -34,11 +34,11 @@ data_count=$(( count - control_count ))
 
 {
   if [ "$control_count" -gt 0 ]; then
-    python3 dv/mutants/mutate.py candidates control "$@" \
+    python3 dv/mutants/mutate.py candidates control "$@" | python3 dv/mutants/mutate.py unused \
       | shuf --random-source="$seed_file" -n "$control_count"
   fi
   if [ "$data_count" -gt 0 ]; then
-    python3 dv/mutants/mutate.py candidates data "$@" \
+    python3 dv/mutants/mutate.py candidates data "$@" | python3 dv/mutants/mutate.py unused \
       | shuf --random-source="$seed_file" -n "$data_count"
   fi
 } | while IFS=$'\t' read -r file line kind; do

@@ -7,6 +7,7 @@
   mutate.py candidates control|data FILE...   lines that an operator changes
   mutate.py row UNIT TEST FILE LINE KIND     one table row
   mutate.py apply ID TREE                    apply row ID to a copy
+  mutate.py unused                           candidates of stdin not in the table
 """
 import re
 import sys
@@ -91,6 +92,19 @@ def row(unit, test, file, line, kind):
                      text.strip(), new.strip(), test]))
 
 
+def unused():
+    drawn = set()
+    for text in TABLE.read_text().splitlines():
+        fields = text.split("\t")
+        if text.startswith("M"):
+            drawn.add((fields[2], fields[6]))
+    for candidate in sys.stdin:
+        file, line, _ = candidate.rstrip("\n").split("\t")
+        text = Path(file).read_text().splitlines()[int(line) - 1].strip()
+        if (file, text) not in drawn:
+            sys.stdout.write(candidate)
+
+
 def apply(identifier, tree):
     for text in TABLE.read_text().splitlines():
         fields = text.split("\t")
@@ -119,5 +133,7 @@ if __name__ == "__main__":
         row(*sys.argv[2:7])
     elif command == "apply":
         apply(sys.argv[2], sys.argv[3])
+    elif command == "unused":
+        unused()
     else:
         sys.exit(__doc__)
