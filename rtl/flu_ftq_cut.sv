@@ -213,4 +213,8 @@ module flu_ftq_cut
               src_resolve_i |-> (branch_window_next == branch_window_i + window_addr_t'(1)))
   `FLU_ASSERT(QuietNoBranch_A, decode_quiet |-> (branch_take == '0))
 
+  // Only the carried half of a 32-bit instruction has offset -1, so the
+  // clamp of a negative end parcel is never taken by a resolution
+  `FLU_ASSERT(CarriedResolve32_A, src_resolve_i && (resolve_i.offset == '1) |-> resolve_i.len32)
+
 endmodule

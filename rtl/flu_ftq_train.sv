@@ -160,4 +160,8 @@ module flu_ftq_train
               (bp_train_valid_o && !bp_train_ready_i)
               |=> (bp_train_valid_o && $stable(bp_train_o)))
 
+  // A decode cut or a BP2 override names an entry that has not retired, so
+  // its new tail never lies before the head step
+  `FLU_ASSERT(CutTailLive_A, !head_clamp)
+
 endmodule

@@ -1294,6 +1294,42 @@ module tb_icache;
     end
   endtask
 
+  // A straddling window held in F3 while the line of its next parcel is
+  // invalidated must leave without the next parcel
+  task automatic case_next_line_inval();
+    vaddr_t      pc;
+    int unsigned earlier;
+    int unsigned waited;
+    $display("case: next line invalidated under a held straddling window");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    pc = 48'h0000_1d00_003e;
+    fetch_one(pc);
+    fetch_one(next_window(pc));
+    fetch_one(pc);
+    earlier    = next_valid_seen;
+    ready_rate = 0;
+    redirect(pc);
+    waited = 0;
+    while (!(dut.u_f3.f3_valid_q && dut.u_f3.f3_resp_q.next_valid) && (waited < 100)) begin
+      tick();
+      waited++;
+    end
+    if (waited >= 100) begin
+      fail("the straddling window did not reach F3 with its next parcel");
+    end
+    inval_queue.push_back(line_addr_t'(next_window(pc) >> 6));
+    inval_store.push_back(1'b0);
+    tick(6);
+    if (dut.u_f3.f3_resp_q.next_valid) begin
+      fail("the next parcel stayed valid after its line was invalidated");
+    end
+    ready_rate = 100;
+    wait_idle();
+    if (next_valid_seen != earlier) begin
+      fail("a next parcel was delivered after its line was invalidated");
+    end
+  endtask
+
   task automatic case_axi_error();
     $display("case: AXI error response");
     set_context(PRIV_M, SATP_BARE, '0, '0);
@@ -1488,6 +1524,7 @@ module tb_icache;
     case_kill_before_beat();
     case_fence_i_during_prefetch();
     case_inval_at_data_read();
+    case_next_line_inval();
     case_eviction_in_flight();
     case_buffers_full();
     case_axi_error();
