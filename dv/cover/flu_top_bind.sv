@@ -19,6 +19,7 @@ bind flu_top flu_top_cover u_top_cover (
   .walk_req_ready_i  (walk_req_ready_i),
   .walk_resp_valid_i (walk_resp_valid_i),
   .walk_resp_ready_i (walk_resp_ready_o),
+  .walk_resp_i       (walk_resp_i),
   .axi_ar_valid_i    (axi_ar_valid_o),
   .axi_ar_ready_i    (axi_ar_ready_i),
   .axi_ar_addr_i     (axi_ar_addr_o),

@@ -29,6 +29,7 @@ module flu_top_cover
   input logic                    walk_req_ready_i,
   input logic                    walk_resp_valid_i,
   input logic                    walk_resp_ready_i,
+  input walk_resp_t              walk_resp_i,
 
   input logic                    axi_ar_valid_i,
   input logic                    axi_ar_ready_i,
@@ -76,9 +77,14 @@ module flu_top_cover
 
   localparam int unsigned   FuseKinds      = 8;
 
+  localparam int unsigned   FillRecent     = 32;
+  localparam int unsigned   SyncWindow     = 64;
+  localparam logic [63:0]   Sv48Hole       = 64'hFFFF_8000_0000_0000;
+
   // Disable register bits
   localparam int unsigned   DisableL0      = 0;
   localparam int unsigned   DisableUc      = 4;
+  localparam int unsigned   DisableSp      = 7;
 
   // Vector fields
   localparam logic [2:0]    Lmul1          = 3'b000;
@@ -158,6 +164,14 @@ module flu_top_cover
   logic                 straddle_first;
   logic [2:0]           loop_head;
   logic                 loop_three_windows;
+  logic [4:0]           loop_head_low;
+  logic                 vsetvl_seen;
+  logic                 vsetvli_seen;
+  logic                 jump_taken;
+  logic                 fault_page_hole;
+  logic                 fault_access_zero;
+  logic                 fault_access_pc;
+  logic                 fault_access_next;
 
   always_comb begin
     fused_kind         = '0;
@@ -191,6 +205,14 @@ module flu_top_cover
                          || ((rename_uop_i[0].uop.offset == LastParcel) && rename_uop_i[0].uop.len32);
     loop_head          = '0;
     loop_three_windows = 1'b0;
+    loop_head_low      = '0;
+    vsetvl_seen        = 1'b0;
+    vsetvli_seen       = 1'b0;
+    jump_taken         = 1'b0;
+    fault_page_hole    = 1'b0;
+    fault_access_zero  = 1'b0;
+    fault_access_pc    = 1'b0;
+    fault_access_next  = 1'b0;
 
     for (int slot = 0; slot < RenameWidth; slot++) begin
       if (rename_valid_i[slot]) begin
@@ -203,6 +225,8 @@ module flu_top_cover
                                         && ((uop.op[8:6] == FunctFloatVV) || (uop.op[8:6] == FunctFloatVF));
 
         if ((uop.cls == CLS_VSET) && (uop.op == OP_VSETVL)) vsetvl_waiting = 1'b1;
+        if ((uop.cls == CLS_VSET) && (uop.op == OP_VSETVL)) vsetvl_seen = 1'b1;
+        if ((uop.cls == CLS_VSET) && (uop.op inside {OP_VSETVLI, OP_VSETIVLI})) vsetvli_seen = 1'b1;
 
         // Fusion and stack syncs
         fused_kind[uop.fuse] = 1'b1;
@@ -213,6 +237,13 @@ module flu_top_cover
         if (uop.cls == CLS_FAULT) begin
           if (uop.tval_sel == TVAL_NEXT_PAGE) fault_next_page = 1'b1;
           if (uop.op == OP_FAULT_FETCH_ACCESS) fault_access = 1'b1;
+          if ((uop.op == OP_FAULT_FETCH_PAGE) && (pc == Sv48Hole)) fault_page_hole = 1'b1;
+          if ((uop.op == OP_FAULT_FETCH_ACCESS) && (pc == '0)) fault_access_zero = 1'b1;
+          if ((uop.op == OP_FAULT_FETCH_ACCESS) && (uop.tval_sel == TVAL_PC)
+              && (pc[WindowLsb-1:1] == ParcelWidth'(Parcels - 1))) begin
+            fault_access_pc = 1'b1;
+          end
+          if ((uop.op == OP_FAULT_FETCH_ACCESS) && (uop.tval_sel == TVAL_NEXT_PAGE)) fault_access_next = 1'b1;
           if (uop.op == OP_FAULT_ILLEGAL && uop.tval_sel == TVAL_ENCODING) begin
             if (uop.imm[1:0] != 2'b11) illegal_16 = 1'b1;
             else if (uop.imm[4:2] != 3'b111) illegal_32 = 1'b1;
@@ -256,6 +287,7 @@ module flu_top_cover
 
         // Control flow
         if (uop.cf inside {CF_CALL, CF_IND_CALL}) call = 1'b1;
+        if ((uop.cf == CF_JUMP) && rename_uop_i[slot].pred_taken) jump_taken = 1'b1;
         if ((slot > 0) && rename_valid_i[slot] && rename_uop_i[slot].pred_taken
             && (rename_uop_i[slot - 1].uop.cls == CLS_VSET)) begin
           vset_then_taken = 1'b1;
@@ -264,6 +296,11 @@ module flu_top_cover
           if (target[WindowLsb-1:0] == 5'd20) loop_head[0] = 1'b1;
           if (target[WindowLsb-1:0] == 5'd24) loop_head[1] = 1'b1;
           if (target[WindowLsb-1:0] == 5'd28) loop_head[2] = 1'b1;
+          if (target[WindowLsb-1:0] == 5'd0) loop_head_low[0] = 1'b1;
+          if (target[WindowLsb-1:0] == 5'd4) loop_head_low[1] = 1'b1;
+          if (target[WindowLsb-1:0] == 5'd8) loop_head_low[2] = 1'b1;
+          if (target[WindowLsb-1:0] == 5'd12) loop_head_low[3] = 1'b1;
+          if (target[WindowLsb-1:0] == 5'd16) loop_head_low[4] = 1'b1;
           if ((pc >> WindowLsb) - (target >> WindowLsb) == 64'd2) loop_three_windows = 1'b1;
         end
       end
@@ -280,7 +317,10 @@ module flu_top_cover
   bit              line_killed    [line_addr_t];
   longint unsigned line_delivered [line_addr_t];
   asid_t           uc_pc_asid     [logic [63:0]];
+  asid_t           pc_asid        [logic [63:0]];
   bit              uc_line        [line_addr_t];
+  bit              fused_second   [logic [63:0]];
+  longint unsigned legacy_line    [line_addr_t];
 
   longint unsigned cycle_q;
   logic [CfgDataWidth-1:0] disable_q;
@@ -302,6 +342,14 @@ module flu_top_cover
   logic [4:0]              loop_recent_q;
   logic                    redirect_ready_seen_q;
   logic                    inval_ready_seen_q;
+  logic                    uc_seen_q;
+  logic                    vsetvl_open_q;
+  logic                    vsetvli_behind_q;
+  logic                    vtype_returned_q;
+  vtype_t                  last_vtype_q;
+  logic [3:0]              lmul_all_q;
+  logic [2**VsetTagWidth-1:0] tag_returned_q;
+  logic [5:0]              decode_redirect_recent_q;
 
   logic                    repeat_pc;
   logic                    warm_target;
@@ -313,6 +361,11 @@ module flu_top_cover
   logic                    asid_alias;
   logic                    uc_line_request;
   logic                    uc_now;
+  logic                    asid_alias_legacy;
+  logic                    split_pair;
+  logic                    fence_fill_line_uc;
+  logic                    fence_burst_line;
+  logic                    inval_last_beat;
 
   assign uc_now = events_i.uops_uop_cache != '0;
 
@@ -338,6 +391,22 @@ module flu_top_cover
     uc_line_request    = ar_fire && uc_line.exists(line_of(64'(axi_ar_addr_i)));
     asid_alias         = transfer && uc_now && uc_pc_asid.exists(rename_uop_i[0].pc)
                          && (uc_pc_asid[rename_uop_i[0].pc] != asid_q);
+    asid_alias_legacy  = transfer && disable_q[DisableUc] && pc_asid.exists(rename_uop_i[0].pc)
+                         && (pc_asid[rename_uop_i[0].pc] != asid_q);
+    split_pair         = (mispredict_fire && fused_second.exists(resolve_i.target))
+                         || (redirect_fire && fused_second.exists(redirect_i.target));
+    fence_fill_line_uc = redirect_fire && (redirect_i.kind == RDR_FENCE_I) && !disable_q[DisableUc]
+                         && legacy_line.exists(line_of(redirect_i.target))
+                         && (cycle_q - legacy_line[line_of(redirect_i.target)] <= FillRecent);
+    fence_burst_line   = 1'b0;
+    for (int id = 0; id < MissBuffers; id++) begin
+      if (burst_busy_q[id] && redirect_fire && (redirect_i.kind == RDR_FENCE_I)
+          && (burst_line_q[id] == line_of(redirect_i.target))) begin
+        fence_burst_line = 1'b1;
+      end
+    end
+    inval_last_beat    = inval_fire && r_fire && axi_r_last_i && burst_busy_q[axi_r_id_i]
+                         && (burst_line_q[axi_r_id_i] == inval_line_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -362,6 +431,14 @@ module flu_top_cover
       loop_recent_q         <= '0;
       redirect_ready_seen_q <= 1'b0;
       inval_ready_seen_q    <= 1'b0;
+      uc_seen_q             <= 1'b0;
+      vsetvl_open_q         <= 1'b0;
+      vsetvli_behind_q      <= 1'b0;
+      vtype_returned_q      <= 1'b0;
+      last_vtype_q          <= '0;
+      lmul_all_q            <= '0;
+      tag_returned_q        <= '0;
+      decode_redirect_recent_q <= '0;
       for (int id = 0; id < MissBuffers; id++) begin
         burst_line_q[id]  <= '0;
         burst_beats_q[id] <= '0;
@@ -380,15 +457,42 @@ module flu_top_cover
         wide_pending_q <= wide_pending;
         for (int slot = 0; slot < RenameWidth; slot++) begin
           if (rename_valid_i[slot]) begin
+            automatic uop_t uop = rename_uop_i[slot].uop;
             pc_seen[rename_uop_i[slot].pc] = 1'b1;
             line_delivered[line_of(rename_uop_i[slot].pc)] = cycle_q;
+            pc_asid[rename_uop_i[slot].pc] = asid_q;
+            if (uop.fuse != FUSE_NONE) begin
+              fused_second[rename_uop_i[slot].pc + 64'(2 * (int'(uop.offset2) - int'(uop.offset)))] = 1'b1;
+            end
           end
         end
+        lmul_all_q <= lmul_all_q | lmul_seen;
+        if (vsetvl_seen) vsetvl_open_q <= 1'b1;
+        if (vsetvli_seen && vsetvl_open_q) vsetvli_behind_q <= 1'b1;
         if (uc_now) begin
           uc_pc_asid[rename_uop_i[0].pc] = asid_q;
           uc_line[line_of(rename_uop_i[0].pc)] = 1'b1;
         end
       end
+
+      // Legacy lines are sampled a cycle late, with the source counts
+      if (events_i.uops_decoder != '0) begin
+        for (int slot = 0; slot < RenameWidth; slot++) begin
+          if (rename_valid_i[slot]) legacy_line[line_of(rename_uop_i[slot].pc)] = cycle_q;
+        end
+      end
+      if (uc_now) uc_seen_q <= 1'b1;
+
+      // Vtype returns
+      if (resolve_fire && (resolve_i.kind == RES_VTYPE)) begin
+        vsetvl_open_q    <= 1'b0;
+        vsetvli_behind_q <= 1'b0;
+        vtype_returned_q <= 1'b1;
+        last_vtype_q     <= resolve_i.vstate.vtype;
+        tag_returned_q[resolve_i.vstate.tag] <= 1'b1;
+      end
+      decode_redirect_recent_q <= events_i.decode_redirect ? 6'(FillRecent)
+                                  : ((decode_redirect_recent_q != '0) ? decode_redirect_recent_q - 1 : '0);
 
       // Redirect order
       if (mispredict_fire) after_resolve_q <= 1'b1;
@@ -571,6 +675,53 @@ module flu_top_cover
   LoopCall_C: cover property (transfer && call ##[0:1] (events_i.uops_loop != '0));
   LoopFenceI_C: cover property (redirect_fire && (redirect_i.kind == RDR_FENCE_I) && (loop_recent_q != '0));
   LoopInval_C: cover property (inval_fire && (loop_recent_q != '0));
+
+  // Loop heads of the hot_loop_N tests, from the uop cache
+  LoopHead0_C: cover property (transfer && loop_head_low[0] ##[0:1] uc_now);
+  LoopHead4_C: cover property (transfer && loop_head_low[1] ##[0:1] uc_now);
+  LoopHead8_C: cover property (transfer && loop_head_low[2] ##[0:1] uc_now);
+  LoopHead12_C: cover property (transfer && loop_head_low[3] ##[0:1] uc_now);
+  LoopHead16_C: cover property (transfer && loop_head_low[4] ##[0:1] uc_now);
+
+  // Later top-level tests
+  UcDataParity_C: cover property (events_i.data_parity_error && !disable_q[DisableUc] && uc_seen_q);
+  UcTagParity_C: cover property (events_i.tag_parity_error && !disable_q[DisableUc] && uc_seen_q);
+  ReturnBehindVsetvli_C: cover property (resolve_fire && (resolve_i.kind == RES_VTYPE) && vsetvli_behind_q
+                                         && !disable_q[DisableUc]);
+  JumpCachedAfterLoss_C: cover property (transfer && jump_taken && (decode_redirect_recent_q != '0)
+                                         && !disable_q[DisableUc] ##[0:1] uc_now);
+  PageFaultSv48Hole_C: cover property (transfer && fault_page_hole);
+  AccessFaultAtZero_C: cover property (transfer && fault_access_zero);
+  VtypeReturnAtTrap_C: cover property (resolve_fire && (resolve_i.kind == RES_VTYPE)
+                                       && redirect_fire && (redirect_i.kind == RDR_TRAP));
+  VsetvlKeeps_C: cover property (resolve_fire && (resolve_i.kind == RES_VTYPE) && vtype_returned_q
+                                 && (resolve_i.vstate.vtype == last_vtype_q));
+  VsetvlChanges_C: cover property (resolve_fire && (resolve_i.kind == RES_VTYPE) && vtype_returned_q
+                                   && (resolve_i.vstate.vtype != last_vtype_q));
+  VsetvlAfterLmuls_C: cover property (transfer && vsetvl_seen && (lmul_all_q == '1));
+  RestoreReturnedTag_C: cover property (mispredict_fire && resolve_i.vstate.unknown
+                                        && tag_returned_q[resolve_i.vstate.tag]);
+  WalkPageFault_C: cover property (walk_resp_fire && walk_resp_i.page_fault);
+  WalkAccessFault_C: cover property (walk_resp_fire && walk_resp_i.access_fault);
+  InvalLastBeat_C: cover property (inval_last_beat && disable_q[DisableUc]);
+  InvalLastBeatUc_C: cover property (inval_last_beat && !disable_q[DisableUc]);
+  AccessFaultFirstHalf_C: cover property (transfer && fault_access_pc);
+  AccessFaultSecondHalf_C: cover property (transfer && fault_access_next);
+  SpDisableSync_C: cover property (cfg_disable_write && cfg_wdata_i[DisableSp] && !disable_q[DisableSp]
+                                   ##[1:SyncWindow] (transfer && sp_sync));
+
+  // Corner cases of the specification, uop cache on and off
+  StraddleFaultUc_C: cover property (transfer && fault_next_page && !disable_q[DisableUc]);
+  StraddleFaultLegacy_C: cover property (transfer && fault_next_page && disable_q[DisableUc]);
+  SplitPairUc_C: cover property (split_pair && !disable_q[DisableUc]);
+  SplitPairLegacy_C: cover property (split_pair && disable_q[DisableUc]);
+  FenceIFillLineUc_C: cover property (fence_fill_line_uc);
+  FenceIFillLineLegacy_C: cover property (fence_burst_line && disable_q[DisableUc]);
+  AsidAliasLegacy_C: cover property (asid_alias_legacy);
+  RasRepairDeepUc_C: cover property (ras_restore_i && (ras_restore_ptr_i >= RasPtrWidth'(RasDeep))
+                                     && !disable_q[DisableUc]);
+  RasRepairDeepLegacy_C: cover property (ras_restore_i && (ras_restore_ptr_i >= RasPtrWidth'(RasDeep))
+                                         && disable_q[DisableUc]);
 
   // Resets with work in flight, sampled at the first edge of each reset
   ResetWalkBurst_C: cover property (@(posedge clk_i) disable iff (1'b0) !rst_ni && !in_reset_q && busy_walk_before_q && busy_burst_before_q);
