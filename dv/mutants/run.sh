@@ -9,6 +9,8 @@
 # testbench's cycle watchdog ends the run. A build error, a wall-clock
 # time-out or a run that ends without a test verdict is never a kill.
 # MUTANT_JOBS (4) mutants run at once, each for at most MUTANT_TIMEOUT (300) s.
+# A row of equivalent counts while the hash of its file matches. Otherwise
+# its proof runs again, for at most PROOF_TIMEOUT (1800) s.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -42,9 +44,20 @@ if [ "${1:-}" = "--one" ]; then
   status=$?
   if [ "$status" -eq 0 ]; then
     reason=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$waivers" 2>/dev/null)
-    proof=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$equivalent" 2>/dev/null)
-    if [ -n "$proof" ]; then
-      echo "$id  PROVED    $test  equivalent: $proof"
+    proof_file=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$equivalent" 2>/dev/null)
+    if [ -n "$proof_file" ]; then
+      proof_hash=$(awk -F'\t' -v id="$id" '$1 == id {print $3}' "$equivalent")
+      proof_command=$(awk -F'\t' -v id="$id" '$1 == id {print $4}' "$equivalent")
+      current_hash=$(sha256sum "$proof_file" 2>/dev/null | cut -d' ' -f1)
+      # A proof counts only on the file it was run on. On a changed file the
+      # proof runs again, and a mutant it does not prove survives.
+      if [ -n "$current_hash" ] && [ "$current_hash" = "$proof_hash" ]; then
+        echo "$id  PROVED    $test  equivalent, $proof_file unchanged since: $proof_command"
+      elif timeout "${PROOF_TIMEOUT:-1800}" env $proof_command > "$tree/proof.log" 2>&1; then
+        echo "$id  PROVED    $test  equivalent, proof run again on the changed $proof_file (new hash $current_hash): $proof_command"
+      else
+        echo "$id  SURVIVED  $test  $proof_file changed since the proof, and the proof run again failed (see $tree/proof.log)"
+      fi
     elif [ -n "$reason" ]; then
       echo "$id  WAIVED    $test  $reason"
     else
