@@ -169,7 +169,62 @@ LoopReplayLegacy_C        hot_loop_lb_legacy            a replay with the uop ca
 LoopCall_C                lb_call                       a replayed call
 LoopFenceI_C              lb_fence_i                    fence.i within 16 cycles of a replay
 LoopInval_C               lb_inval                      an invalidation within 16 cycles of a replay
+LoopHead0_C to            hot_loop_0 to hot_loop_16     a predicted-taken backward branch to byte 0, 4,
+LoopHead16_C                                            8, 12 or 16 of a window, from the uop cache
+UcDataParity_C,           uc_parity                     a data or tag parity error with the uop cache on,
+UcTagParity_C                                           after a uop-cache delivery
+ReturnBehindVsetvli_C     uc_vtype_return               a vtype return with a vsetvli delivered behind
+                                                        the vsetvl, uop cache on
+JumpCachedAfterLoss_C     uc_jump_lost                  a predicted-taken jump from the uop cache within
+                                                        32 cycles of a decode redirect
+PageFaultSv48Hole_C       noncanonical_sv48             a fetch page-fault uop at 0xFFFF_8000_0000_0000
+AccessFaultAtZero_C       noncanonical_bare             a fetch access-fault uop at pc 0
+VtypeReturnAtTrap_C       vtype_trap_return             a vtype return in the cycle of an ``RDR_TRAP``
+VsetvlKeeps_C,            vsetvl_loop                   a vtype return equal to the last one, and one
+VsetvlChanges_C                                         that differs
+VsetvlAfterLmuls_C        vsetvl_after                  a vsetvl after vector uops of all four integer
+                                                        LMULs
+RestoreReturnedTag_C      vtype_restore                 a mispredict carrying an unknown vtype whose tag
+                                                        had a return
+WalkPageFault_C,          walk_faults                   a walker answer with a page fault, and one with
+WalkAccessFault_C                                       an access fault
+InvalLastBeat_C,          inval_last_beat,              an invalidation of a line in the cycle of its
+InvalLastBeatUc_C         inval_last_beat_uc            last beat, uop cache off and on
+AccessFaultFirstHalf_C,   axi_error_straddle            an access-fault uop of a 32-bit instruction at
+AccessFaultSecondHalf_C                                 parcel 15 with tval at the pc, and one with tval
+                                                        at the next page
+SpDisableSync_C           sp_disable                    a sync uop within 64 cycles of the write that
+                                                        disables the tracker
 ========================  ============================  ================================================
+
+The corner cases of the specification are coded twice, with the uop cache
+on and off (names ending in ``Uc_C`` and ``Legacy_C``), as given in the
+following table. The uop cache counts as on when the last write of the
+disable register left bit 4 clear.
+
+========================  ================================================
+property                  counts
+========================  ================================================
+StraddleFault             a fault uop with ``TVAL_NEXT_PAGE``, a 32-bit
+                          instruction straddling a window into a faulting
+                          page
+SplitPair                 a back-end redirect or mispredict whose target
+                          is the second instruction of a pair delivered
+                          fused before
+FenceIFillLine            fence.i whose next instruction lies in a line
+                          delivered by the decoders in the last 32 cycles
+                          (uop cache on), or in a line with a burst
+                          outstanding (uop cache off)
+AsidAlias                 a delivery of a PC delivered before under
+                          another ASID (``AsidAliasUopCache_C`` with the
+                          uop cache on, ``AsidAliasLegacy_C`` off)
+RasRepairDeep             a RAS restore to a depth of ten or more
+========================  ================================================
+
+No top-level test runs these corner cases with the uop cache off, because
+the tests run with the uop cache on unless they switch it off themselves.
+The five ``Legacy_C`` properties are therefore never hit, and ``make
+coverage`` fails on them until such tests are added.
 
 The following cover points of the plan are not coded, because they are not
 seen at the ports of the block: the middle window of two ways
@@ -189,18 +244,18 @@ RTL (``ThreeRecords_C`` and ``BeatFailed_C`` of flu_uc_merge,
 3 Results
 =========
 
-``make coverage COV_JOBS=3 COV_BUILD_JOBS=2`` on the current design
-measured 99.6 % of the lines (3,582 of 3,598) and 99.0 % of the branches
-(1,699 of 1,716) after the exclusions, so the 90 % target is met. Every
-cover property was hit except the excluded one. The target as a whole
-fails, because the uc_fill unit testbench fails on seed 1, where it reports
-its own known failure (a carried entry is not filled after a stale
-next-line read), and its data is missing. The other 56 unit runs passed.
+``make coverage COV_JOBS=3`` on the current design measured 99.6 % of
+the lines (3,577 of 3,593) and 99.0 % of the branches (1,704 of 1,722)
+after the exclusions, so the 90 % target is met. The target as a whole
+fails for two reasons. The uop_cache unit testbench did not build, because
+its compiler was stopped for lack of memory on the shared machine, so the
+data of its three seeds is missing. Seven cover properties were never hit
+(section 3.2). The other 54 unit runs passed.
 
 Of the 95 top-level tests, 92 passed, and uc_carried_patch and
 uc_vtype_return of dv/top/known_failures and latency_uc_straddle of
 dv/coverage/known_failures (section 3.1) failed as known failures. Their
-data is left out. Every build passed.
+data is left out.
 
 The files below 95 % of their lines or branches are given in the following
 table. The last column gives the excluded line and branch points.
@@ -211,52 +266,49 @@ file                          lines       line      branches    branch    exclud
 flu_ftq_cut.sv                21/21       100.0 %   5/6         83.3 %    3/2
 flu_ftq_flush.sv              60/62       96.8 %    24/26       92.3 %    0/0
 flu_ftq_train.sv              17/17       100.0 %   12/14       85.7 %    2/2
-flu_icache_f3.sv              11/11       100.0 %   6/8         75.0 %    0/0
 flu_icache_inval.sv           32/32       100.0 %   9/10        90.0 %    0/0
 flu_top.sv                    27/27       100.0 %   11/12       91.7 %    0/0
-total                         3582/3598   99.6 %    1699/1716   99.0 %
+total                         3577/3593   99.6 %    1704/1722   99.0 %
 ============================  ==========  ========  ==========  ========  =========
 
-Three files are below 90 % of their branches. Each misses one or two
-arms, which no test reaches.
+The missing branches of flu_ftq_cut.sv, flu_ftq_train.sv and
+flu_icache_f3.sv are treated as follows.
 
+* flu_icache_f3.sv: the clear of ``next_valid`` while a straddling window
+  waits in F3 and the line of its next parcel is invalidated. The I-cache
+  unit testbench now reaches both arms (case "next line invalidated under a
+  held straddling window"). It holds the output not ready, invalidates the
+  next line and checks that the register is cleared and that no next parcel
+  is delivered.
 * flu_ftq_cut.sv: the arm of ``last < 0`` in the end parcel of a
-  resolution, which needs an instruction at offset -1 without ``len32``.
-  Only the carried half of a 32-bit instruction has offset -1, so the arm
-  may be unreachable.
-* flu_ftq_train.sv: the head clamp of a decode cut and of a BP2 override
-  among retired entries.
-* flu_icache_f3.sv: the clear of ``next_valid`` while a window that reads
-  the first parcel of the next window waits in F3 and that next line is
-  invalidated or evicted.
+  resolution. Only the carried half of a 32-bit instruction has offset -1,
+  so a resolution with offset -1 always has ``len32`` set and ends on
+  parcel 0 without the clamp. The arm is unreachable for a resolution that
+  keeps the interface, and ``CarriedResolve32_A`` asserts it. The arm is
+  still evaluated in cycles without a resolution, whose fields are not
+  used.
+* flu_ftq_train.sv: the head clamp of a decode cut and of a BP2 override.
+  Both name an entry that has not retired, because decode works on an entry
+  before any later entry can retire and an override names an entry
+  allocated in the cycle before. The new tail therefore never lies before
+  the head step, the clamp is never taken, and ``CutTailLive_A`` asserts
+  it.
 
-Of the 116 cover properties (79 of dv/cover/ and 37 of the RTL), 115 were
-hit and ``ResolveDropped_C`` is excluded (section 4).
+Of the 148 cover properties (111 of dv/cover/ and 37 of the RTL), 140
+were hit, seven were never hit and ``ResolveDropped_C`` is excluded
+(section 4).
 
-The run took 1,068 s (17.8 minutes) of wall time and 3,075 s of processor
-time on the shared machine, whose load average stood between 6 and 9
-during the run. The longest builds are given in the following table.
-
-==========================  ========
-build                       seconds
-==========================  ========
-``tb_top`` (two jobs)       549
-uop_cache testbench         481
-uc_merge testbench          356
-uc_fill testbench           204
-other twelve testbenches    up to 155
-==========================  ========
+The run took 3,778 s of wall time on the shared machine, whose load
+average stood between 20 and 31 during the run, against 1,068 s in an
+earlier run at a load of 6 to 9. The ``tb_top`` build took 2,504 s with two
+jobs, against 549 s in that earlier run.
 
 The uop_cache build is long because Verilator copies the testbench's
 functions into each of the many places that call them (1.3 million lines
-of C++, against 0.9 million for ``tb_top``). With one compiler job it took
-859 s in an earlier run and ended that run alone, so CI should give the
-unit builds two jobs. Nearly all of the processor time goes into
-the builds, and the 95 top-level tests and 57 unit runs take a few seconds
-each. On the machine alone, ``make coverage COV_JOBS=8 COV_TOP_JOBS=3
-COV_BUILD_JOBS=2`` should take about 8 to 10 minutes, bounded by the
-3,126 s of processor time over eight cores and by the two largest builds.
-That figure is an estimate and was not measured.
+of C++, against 0.9 million for ``tb_top``), so CI should give the unit
+builds two jobs and enough memory. Nearly all of the processor time goes
+into the builds, and the 95 top-level tests and 57 unit runs take a few
+seconds each.
 
 3.1 Tests that fail under Verilator alone
 -----------------------------------------
@@ -268,7 +320,40 @@ known failures in ``make coverage`` only.
 latency_uc_straddle allows 5 cycles from a warm mispredict to the
 straddling target at rename. Under Verilator at seed 1 the worst of 36
 such mispredicts takes 9 cycles, with 35 of them served by the uop cache,
-where the simulator measures 5.
+where the simulator measures 5. The cause is the stimulus, not the
+simulator. The testbench draws its L2 latencies and ready patterns from
+``$urandom``, whose sequence for a given seed differs between the two
+simulators, so the two runs see different traffic. The test takes its
+worst figure over every warm mispredict, including those served by the
+legacy path, which take 9 cycles as an I-cache hit may. The simulator
+fails the same way at seeds 2 to 7, where 5 to 7 mispredicts are served by
+the legacy path in 9 cycles. At seeds 2 and 3 it also shows uop-cache
+deliveries in 6 cycles (11 of 36 and 5 of 34), which miss the
+specification's 5 cycles. The test fails on a real fault in those runs
+and stays listed here until the testbench draws its stimulus from a
+generator of its own and measures uop-cache deliveries alone.
+
+3.2 Cover properties never hit
+------------------------------
+
+The cover properties never hit in the run are listed in the following
+table with the reason.
+
+=========================  ================================================
+property                   reason
+=========================  ================================================
+ReturnBehindVsetvli_C      hit only by uc_vtype_return, a known failure
+                           whose data is left out
+AccessFaultFirstHalf_C     coded on ``len32``, which a fault uop never
+                           carries, in the build of this run; now coded
+                           on the parcel of the pc, which the simulator
+                           shows hit by axi_error_straddle
+StraddleFaultLegacy_C,     no top-level test runs the corner case with the
+SplitPairLegacy_C,         uop cache off (section 2)
+FenceIFillLineLegacy_C,
+AsidAliasLegacy_C,
+RasRepairDeepLegacy_C
+=========================  ================================================
 
 4 Exclusions
 ============
