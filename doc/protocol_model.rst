@@ -317,8 +317,8 @@ C3    Pipeline: a commit replaces the same    P14                               
       path reads in that cycle; the                                                        (single-step off, uop cache re-enabled) so that its
       delivery check sees a matching tag                                                   commit meets a uop-cache delivery of that window.
       and returns corrupt uops.                                                            The delivered uops match the reference model.
-C4    Pipeline, invalidation one cycle after  P17. The RTL already follows it: the         A uop-cache entry looked up ahead, and a line
-      its transfer: a look-ahead delivery     uop cache's delivery check counts only       invalidation of its line transferred in the cycle
+C4    Pipeline, invalidation one cycle after  P17, which the RTL already follows. The      A uop-cache entry looked up ahead, and a line
+      its transfer. A look-ahead delivery     uop cache's delivery check counts only       invalidation of its line transferred in the cycle
       checks its way in the cycle in which    ways that no broadcast, fence.i or           before the delivery check. The entry goes to the
       the invalidation is applied, finds      sfence.vma clears in that cycle.             legacy path and the new code reaches rename.
       the way still valid and returns the
