@@ -190,9 +190,8 @@ WalkPageFault_C,          walk_faults                   a walker answer with a p
 WalkAccessFault_C                                       an access fault
 InvalLastBeat_C,          inval_last_beat,              an invalidation of a line in the cycle of its
 InvalLastBeatUc_C         inval_last_beat_uc            last beat, uop cache off and on
-AccessFaultFirstHalf_C,   axi_error_straddle            an access-fault uop of a 32-bit instruction at
-AccessFaultSecondHalf_C                                 parcel 15 with tval at the pc, and one with tval
-                                                        at the next page
+AccessFaultFirstHalf_C,   axi_error_straddle            an access-fault uop at parcel 15 with tval at the
+AccessFaultSecondHalf_C                                 pc, and one with tval at the next page
 SpDisableSync_C           sp_disable                    a sync uop within 64 cycles of the write that
                                                         disables the tracker
 ========================  ============================  ================================================
