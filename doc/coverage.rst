@@ -244,12 +244,10 @@ RTL (``ThreeRecords_C`` and ``BeatFailed_C`` of flu_uc_merge,
 =========
 
 ``make coverage COV_JOBS=3`` on the current design measured 99.6 % of
-the lines (3,577 of 3,593) and 99.0 % of the branches (1,704 of 1,722)
-after the exclusions, so the 90 % target is met. The target as a whole
-fails for two reasons. The uop_cache unit testbench did not build, because
-its compiler was stopped for lack of memory on the shared machine, so the
-data of its three seeds is missing. Seven cover properties were never hit
-(section 3.2). The other 54 unit runs passed.
+the lines (3,577 of 3,593) and 99.1 % of the branches (1,707 of 1,722)
+after the exclusions, so the 90 % target is met. Every build and all 57
+unit runs passed. The target as a whole fails, because six cover
+properties were never hit (section 3.2).
 
 Of the 95 top-level tests, 92 passed, and uc_carried_patch and
 uc_vtype_return of dv/top/known_failures and latency_uc_straddle of
@@ -267,7 +265,7 @@ flu_ftq_flush.sv              60/62       96.8 %    24/26       92.3 %    0/0
 flu_ftq_train.sv              17/17       100.0 %   12/14       85.7 %    2/2
 flu_icache_inval.sv           32/32       100.0 %   9/10        90.0 %    0/0
 flu_top.sv                    27/27       100.0 %   11/12       91.7 %    0/0
-total                         3577/3593   99.6 %    1704/1722   99.0 %
+total                         3577/3593   99.6 %    1707/1722   99.1 %
 ============================  ==========  ========  ==========  ========  =========
 
 The missing branches of flu_ftq_cut.sv, flu_ftq_train.sv and
@@ -293,14 +291,17 @@ flu_icache_f3.sv are treated as follows.
   the head step, the clamp is never taken, and ``CutTailLive_A`` asserts
   it.
 
-Of the 148 cover properties (111 of dv/cover/ and 37 of the RTL), 140
-were hit, seven were never hit and ``ResolveDropped_C`` is excluded
+Of the 148 cover properties (111 of dv/cover/ and 37 of the RTL), 141
+were hit, six were never hit and ``ResolveDropped_C`` is excluded
 (section 4).
 
-The run took 3,778 s of wall time on the shared machine, whose load
-average stood between 20 and 31 during the run, against 1,068 s in an
-earlier run at a load of 6 to 9. The ``tb_top`` build took 2,504 s with two
-jobs, against 549 s in that earlier run.
+The run took 1,493 s of wall time on the shared machine, at a load
+average of about 21. It reused the unit builds of an earlier run and built
+``tb_top`` (736 s with two jobs) and the uop_cache testbench again. That
+earlier run took 3,778 s at a load average of 20 to 31, with 2,504 s for
+``tb_top``, and its uop_cache build was stopped for lack of memory on the
+machine. A run at a load of 6 to 9 took 1,068 s, with 549 s for
+``tb_top``.
 
 The uop_cache build is long because Verilator copies the testbench's
 functions into each of the many places that call them (1.3 million lines
@@ -336,17 +337,16 @@ generator of its own and measures uop-cache deliveries alone.
 ------------------------------
 
 The cover properties never hit in the run are listed in the following
-table with the reason.
+table with the reason. ``AccessFaultFirstHalf_C`` was first coded on
+``len32``, which a fault uop never carries, and was never hit in the
+earlier run. It is now coded on the parcel of the pc and is hit by
+axi_error_straddle.
 
 =========================  ================================================
 property                   reason
 =========================  ================================================
 ReturnBehindVsetvli_C      hit only by uc_vtype_return, a known failure
                            whose data is left out
-AccessFaultFirstHalf_C     coded on ``len32``, which a fault uop never
-                           carries, in the build of this run; now coded
-                           on the parcel of the pc, which the simulator
-                           shows hit by axi_error_straddle
 StraddleFaultLegacy_C,     no top-level test runs the corner case with the
 SplitPairLegacy_C,         uop cache off (section 2)
 FenceIFillLineLegacy_C,
