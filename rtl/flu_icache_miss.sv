@@ -242,7 +242,18 @@ module flu_icache_miss
     end
   end
 
-  assign load          = candidate_valid && (!ar_valid_q || axi_ar_ready_i) && evict_ready_i;
+  // With more miss buffers than ways, other fills can hold every way of the
+  // set, and the buffer then waits for one. The full-size build cannot get
+  // there, because a set has a way for each other buffer.
+  logic way_open;
+
+  if (MissBuffers > IcWays) begin : g_way_wait
+    assign way_open = |open_ways;
+  end else begin : g_way_free
+    assign way_open = 1'b1;
+  end
+
+  assign load = candidate_valid && way_open && (!ar_valid_q || axi_ar_ready_i) && evict_ready_i;
   assign victim_take_o = load;
   assign evict_valid_o = load && victim_valid_i[victim_way_o];
 
@@ -264,7 +275,7 @@ module flu_icache_miss
   assign axi_ar_addr_o  = ar_addr_q;
   assign axi_ar_id_o    = ar_id_q;
   assign axi_ar_len_o   = 8'd1;
-  assign axi_ar_size_o  = 3'($clog2(AxiDataWidth / 8));
+  assign axi_ar_size_o  = 3'($clog2(WindowBytes));
   assign axi_ar_burst_o = BurstWrap;
   assign axi_ar_cache_o = 4'b0010;
   assign axi_ar_prot_o  = 3'b100;
@@ -279,18 +290,31 @@ module flu_icache_miss
   logic     beat_last;
   logic     beat_drop;
 
-  assign axi_r_ready_o   = rst_ni;
-  assign beat_take       = axi_r_valid_i && axi_r_ready_o;
-  assign beat_id         = axi_r_id_i;
-  assign beat_error      = axi_r_resp_i[1];
-  assign beat_last       = beat_q[beat_id];
-  assign beat_drop       = killed_q[beat_id] || kill_now[beat_id] || error_q[beat_id] || beat_error;
+  assign axi_r_ready_o = rst_ni;
+  assign beat_take     = axi_r_valid_i && axi_r_ready_o;
+  assign beat_id       = axi_r_id_i;
+  assign beat_error    = axi_r_resp_i[1];
+  assign beat_last     = beat_q[beat_id];
+  assign beat_drop     = killed_q[beat_id] || kill_now[beat_id] || error_q[beat_id] || beat_error;
 
-  assign fill_valid_o    = beat_take && !beat_drop;
-  assign fill_set_o      = buffer_set[beat_id];
-  assign fill_way_o      = way_q[beat_id];
-  assign fill_half_o     = half_q[beat_id] ^ beat_q[beat_id];
-  assign fill_data_o     = axi_r_data_i;
+  assign fill_valid_o  = beat_take && !beat_drop;
+  assign fill_set_o    = buffer_set[beat_id];
+  assign fill_way_o    = way_q[beat_id];
+  assign fill_half_o   = half_q[beat_id] ^ beat_q[beat_id];
+
+  // A window narrower than the bus arrives in the byte lanes of its address
+  localparam int unsigned AxiLanes = AxiDataWidth / WindowBits;
+
+  if (AxiLanes == 1) begin : g_beat_whole
+    assign fill_data_o = axi_r_data_i;
+  end else begin : g_beat_lane
+    localparam int unsigned LaneWidth = $clog2(AxiLanes);
+
+    logic [LaneWidth-1:0] fill_lane;
+
+    assign fill_lane   = LaneWidth'({line_q[beat_id], fill_half_o});
+    assign fill_data_o = axi_r_data_i[fill_lane*WindowBits+:WindowBits];
+  end
 
   assign install_valid_o = fill_valid_o && beat_last;
   assign install_set_o   = fill_set_o;
