@@ -17,7 +17,14 @@ the cut freely and constrains the inputs by assumptions taken from the
 interface and unit chapters. A reference model in the proof wrapper keeps the
 order that the inputs imply, and the properties compare the unit's outputs
 with it. The properties use only unit ports and, where stated, the queue
-pointers.
+pointers or the stage registers.
+
+Some proofs follow one item that the proof chooses (a line, an event, an
+instruction). The choice is a signal of the property module that nothing
+drives, and the proof script turns every undriven signal into a free input
+before the design is optimized, because an optimizer may otherwise give an
+undriven signal a different value at each use. In simulation the same
+choice is made at random or from the latest event.
 
 Every property is written twice through the macros of
 ``dv/formal/flu_formal.svh``. The proof reads a clocked assertion of one
@@ -43,55 +50,84 @@ UcSets, UcWays         2, 2    64, 8
 Reset is low in the first cycle of every proof and free after it. Registers
 start from any value.
 
+Two details of ``flu_icache_miss`` exist only because the formal build has
+more miss buffers than I-cache ways and windows narrower than an AXI beat.
+A read burst there uses an ``ARSIZE`` of the window size and each beat is
+taken from the byte lanes of its window, and a buffer waits to send its read
+address while every way of its set is promised to other fills. In the
+shipped build the window is the whole beat and a set has a way for every
+other buffer, so both details reduce to the shipped logic.
+
 An assumption of one proof should be an interface rule or a property that
 another proof proves. Section 6 gives that chain for the partial flushes
-that the predictor's overrides cause, and names the assumptions that are
-not yet discharged.
+that the predictor's overrides cause, section 3.4 for the restart that
+both paths serve and section 9 for the three properties of the
+specification, and they name the assumptions that are not yet discharged.
 
 2 Runs
 ======
 
 ``make formal`` runs the proofs in the following table, two at a time, and
-alongside them the simulator runs of section 7. ``make formal-proofs`` runs
+alongside them the simulator runs of section 10. ``make formal-proofs`` runs
 the proofs alone. Each proof run has a time-out of 1,800 s, and a run that
 times out or ends undecided fails. ``FORMAL_RUNS`` names the runs as
 ``file:task`` and ``FORMAL_JOBS`` the number run at once. The last ``make
-formal`` run took 369 s of wall time, and the simulator runs were done
-after 271 s, on a machine shared with other jobs.
+formal`` run took 824 s of wall time, and its simulator runs were done
+after 617 s, on a machine shared with other jobs.
 
-================  =========================  =================  ==========================
-run               cut                        engine             mode
-================  =========================  =================  ==========================
-ftq order_bmc     ``flu_ftq``, uop cache     abc bmc3           bounded, 14 cycles
-                  off
-ftq restart_bmc   same                       abc bmc3           bounded, 15 cycles
-ftq pc_bmc        same                       abc bmc3           bounded, 12 cycles
-ftq progress_bmc  same                       abc bmc3           bounded, 15 cycles
-ftq final_bmc     same                       abc bmc3           bounded, 18 cycles
-bpu prove         ``flu_bpu``, tables cut    abc pdr            unbounded
-align kept_bmc    ``flu_predecode`` and      smtbmc, bitwuzla   bounded, 9 cycles
-                  ``flu_aligner``, final
-                  entries kept
-================  =========================  =================  ==========================
+====================  =========================  =================  ==========================
+run                   cut                        engine             mode
+====================  =========================  =================  ==========================
+ftq order_bmc         ``flu_ftq``, uop cache     abc bmc3           bounded, 14 cycles
+                      off
+ftq restart_bmc       same                       abc bmc3           bounded, 15 cycles
+ftq pc_bmc            same                       abc bmc3           bounded, 12 cycles
+ftq progress_bmc      same                       abc bmc3           bounded, 15 cycles
+ftq final_bmc         same                       abc bmc3           bounded, 18 cycles
+ftq_uc restart_prove  ``flu_ftq``, uop cache on  abc pdr            unbounded
+bpu prove             ``flu_bpu``, tables cut    abc pdr            unbounded
+align kept_bmc        ``flu_predecode`` and      smtbmc, bitwuzla   bounded, 9 cycles
+                      ``flu_aligner``, final
+                      entries kept
+icache ready_prove    ``flu_icache``             abc pdr            unbounded
+icache stale_bmc      ``flu_icache``, one line   smtbmc, bitwuzla   bounded, 12 cycles
+trim prove            ``flu_uc_trim``            abc pdr            unbounded
+merge prove           ``flu_uc_merge``           abc pdr            unbounded
+decoder prove         ``flu_decoder``            abc pdr            unbounded
+decode bmc            ``flu_decode``, decoders   smtbmc, yices      bounded, 8 cycles
+                      cut
+fusion prove          ``flu_fusion``             abc pdr            unbounded
+====================  =========================  =================  ==========================
 
-The five FTQ runs check disjoint sets of the FTQ properties (section 3.2)
-under the same assumptions. The other tasks of the same files are not part
-of ``make formal``. They are listed in the following table.
+The five FTQ runs with the uop cache off check disjoint sets of the FTQ
+properties (section 3.2) under the same assumptions. The other tasks of the
+same files are not part of ``make formal``. They are listed in the
+following table.
 
-==========================  ===============================================================
-task                        purpose
-==========================  ===============================================================
-``ftq.sby order``,          unbounded forms of the five FTQ runs (abc pdr)
+==============================  ===============================================================
+task                            purpose
+==============================  ===============================================================
+``ftq.sby order``,              unbounded forms of the five FTQ runs (abc pdr)
 ``restart``, ``pc``,
 ``progress``, ``final``
-``ftq.sby all_bmc``         bounded run of all FTQ properties together, depth 16
-``ftq.sby cover``           reachability of the FTQ covers, depth 20
-``bpu.sby cover``           reachability of the predictor covers, depth 8
-``align.sby bmc``           the aligner cut without FinalKept_M, depth 10. It shows the
-                            case of section 5.4 and is expected to fail.
-``align.sby prove``         unbounded forms of the two aligner runs
+``ftq.sby order_lemma``         the unbounded order run with RedirectWithFlush_P and
+                                FetchRestartOnce_P added as lemmas
+``ftq.sby all_bmc``             bounded run of all FTQ properties together, depth 16
+``ftq.sby cover``               reachability of the FTQ covers, depth 20
+``ftq_uc.sby offuc_bmc``,       FetchOffUcPath_P with the uop cache on, bounded to 20 cycles
+``offuc_prove``                 and unbounded
+``ftq_uc.sby order_bmc``        the order set with the uop cache on, depth 14
+``bpu.sby cover``               reachability of the predictor covers, depth 8
+``align.sby bmc``               the aligner cut without FinalKept_M, depth 10. It shows the
+                                case of section 5.4 and is expected to fail.
+``align.sby prove``             unbounded forms of the two aligner runs
 ``kept_prove``
-==========================  ===============================================================
+``icache.sby stale_prove``      unbounded form of the stale-line run
+``icache.sby stale_cover``      reachability of the stale-line covers, depth 14
+``decode.sby prove``, ``kind``  unbounded forms of the decode run (abc pdr, k-induction)
+``decode.sby cover``            reachability of the decode cover, depth 10
+``fusion.sby cover``            reachability of the fusion cover, depth 4
+==============================  ===============================================================
 
 An unbounded FTQ run is started with, for example, ``make formal-proofs
 FORMAL_RUNS="ftq:order"``.
@@ -164,7 +200,7 @@ has a carry-out (ExitNotCarried_A) and is sent only after ``path_idle_i``,
 which includes ``lb_flushed_o``, has been high at least three cycles after
 the lock. Every loop-buffer and uop-cache assumption is checked as an assertion
 against the real uop queue, uop cache and trim stage in every top-level
-test (section 7).
+test (section 10).
 
 LoopLockIdle_M is stronger than the uop queue in one case. The lock pulse
 is gated by ``flush_all_o`` only, so a lock could come in the cycle in which
@@ -264,8 +300,7 @@ final           PartialFlushKeepsFinal_P
 -----------
 
 The results of the last ``make formal`` run are given in the following
-table, with the progress run repeated alone after the last change of
-FetchWithinBound_P. A bounded run of depth n checks steps 0 to n - 1 from reset. The
+table. A bounded run of depth n checks steps 0 to n - 1 from reset. The
 cover task ``ftq.sby cover`` reaches a loop-buffer exit (LoopExit_R) at
 step 9, so every bounded FTQ run of ``make formal`` includes replays that
 lock, take entries and exit.
@@ -273,11 +308,11 @@ lock, take entries and exit.
 ================  ==========  ===============================  ==========
 run               depth       result                           wall time
 ================  ==========  ===============================  ==========
-ftq order_bmc     14          no failure in steps 0 to 13      114 s
-ftq restart_bmc   15          no failure in steps 0 to 14      57 s
-ftq pc_bmc        12          no failure in steps 0 to 11      76 s
-ftq progress_bmc  15          no failure in steps 0 to 14      56 s
-ftq final_bmc     18          no failure in steps 0 to 17      59 s
+ftq order_bmc     14          no failure in steps 0 to 13      394 s
+ftq restart_bmc   15          no failure in steps 0 to 14      236 s
+ftq pc_bmc        12          no failure in steps 0 to 11      51 s
+ftq progress_bmc  15          no failure in steps 0 to 14      34 s
+ftq final_bmc     18          no failure in steps 0 to 17      53 s
 ================  ==========  ===============================  ==========
 
 The unbounded order run (``ftq.sby order``) proved all ten properties of
@@ -294,6 +329,16 @@ stopped after 16 minutes with its property undecided, and ``restart``
 to 12 minutes with none proved. The wall times are those of a machine
 shared with other jobs and vary from run to run.
 
+Two further attempts were made on the order set with the assumptions of
+section 3.4 in force, each stopped undecided at a limit of 900 s. The plain
+run (``ftq.sby order``) reached frame 19 of abc pdr with five of its ten
+properties proved. The run with RedirectWithFlush_P and FetchRestartOnce_P
+added as lemmas (``ftq.sby order_lemma``) reached frame 15 with seven of its
+twelve properties proved. The FTQ sets therefore stay bounded, at the
+depths of the table above. No invariant was written that relates the
+model's delivery pointer to the queue's fetch, path and loop pointers, so
+the engine has to find those relations itself.
+
 Earlier forms of the twelve properties were proved unbounded on the queue
 before the path choice and the loop-buffer side were added, in 2,452 s, and
 eleven of them on the queue with the path choice and the uop cache off, in
@@ -302,6 +347,69 @@ FetchAllocated_P failed at step 7, because the loop buffer delivers
 entries that the fetch pointer then skips. The loop-buffer assumptions of
 section 3.1 and the delivery pointer of section 3.2 were added for that
 case.
+
+3.4 Restart with the uop cache on
+---------------------------------
+
+The runs of ``ftq_uc.sby`` take the same cut with the uop cache enabled and
+the same assumptions, plus the four of the following table, which the runs
+with the uop cache off take as well.
+RestartOffUcPath_P states that fetch holds no restart request on the
+uop-cache path, and FetchOffUcPath_P that it holds no request at all there.
+RedirectWithFlush_P states that a restart request is shown only in the
+cycle of its whole flush or in the cycle after it.
+
+=========================  ==================================================================
+assumption                 rule
+=========================  ==================================================================
+ReadyAfterFlush_M          fetch is ready in the cycle after a whole flush
+TrimOutsideFlush_M         the trim stage reports no outcome in a cycle of ``flush_all_o``
+UcFailOutsideFlush_M       the merge reports no uop-cache failure in a cycle of
+                           ``flush_all_o``
+LegacyLastFetched_M        the merge reports the last legacy uop of an entry only when fetch
+                           has taken a request for that entry since the last
+                           ``flush_all_o`` or ``legacy_flush_o``
+=========================  ==================================================================
+
+A restart that both paths serve shows its request and its whole flush in
+cycle 1, and the trim stage, which reads that flush, reports no outcome in
+cycle 1. Fetch is ready in cycle 2 at the latest, so the restart request
+is taken in cycle 1 or 2. When the trim stage keeps the uop cache, the path
+choice moves to the uop-cache path one cycle after the report, so in cycle
+3 at the earliest, when the request is no longer held. The duplicate
+restart found by the earlier bounded run with free trim-stage and ready
+inputs, in which fetch took the held restart request in the first cycle on
+the uop-cache path, therefore cannot happen in the design.
+FetchOffUcPath_P also covers a switch from the legacy path, whose last
+legacy uop before the switch point needs the request of that entry taken.
+
+The same holds when the uop cache reports a failure of the entry after the
+restart entry, which hands delivery to the legacy path with a legacy-path
+flush one cycle later. The merge reports no failure in cycle 1, so that
+flush comes in cycle 3 at the earliest and drops a restart request taken in
+cycle 2.
+
+ReadyAfterFlush_M is the I-cache property ReadyAfterFlush_P (section 7),
+because the I-cache sees every whole flush of the FTQ. TrimOutsideFlush_M is
+the trim-stage property DoneOutsideFlush_P and UcFailOutsideFlush_M the
+merge property FailOutsideFlush_P, because the ``flush_all_i`` of both units
+is the FTQ's ``flush_all_o``. All three are proved unbounded, the merge's on
+the merge before its rebuild.
+LegacyLastFetched_M is a rule of the merge, which holds its last legacy uop
+in a register cleared by those two flushes. It is checked in simulation
+only, against the real merge in every top-level test.
+
+The run ``restart_prove`` proves RestartOffUcPath_P and
+RedirectWithFlush_P unbounded in 15 s alone. FetchOffUcPath_P, which also
+covers the switch from the legacy path, fails at step 13 in ``offuc_bmc``.
+Its earlier failures at steps 8 to 12 were reports of the last legacy uop
+for an entry that a flush had dropped or that fetch had not taken, which
+the merge cannot make, and LegacyLastFetched_M now excludes them. The
+failure at step 13 was not analysed, so FetchOffUcPath_P is not part of
+``make formal``. It is checked in simulation, where the unit assertion
+ResumeIdle_A of ``flu_ftq_fetch`` checks the same rule. The order set with
+the uop cache on (``order_bmc`` of ``ftq_uc.sby``) was not run on the final
+form of the assumptions.
 
 4 Predictor
 ===========
@@ -355,10 +463,10 @@ Bp1OwnGroup_P       proved unbounded
 Bp2OwnGroup_P       proved unbounded
 ==================  ===============================================
 
-The proof took 47 s in the last ``make formal`` run. The cover task reaches
+The proof took 33 s in the last ``make formal`` run. The cover task reaches
 a BP2 update at step 4. A BP1 override needs the 512-cycle table sweep
 first, which the cover task does not reach, so the overrides are shown
-reachable by simulation only (section 7).
+reachable by simulation only (section 10).
 
 5 Predecode and aligner
 =======================
@@ -440,7 +548,7 @@ SlotsContiguous_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 SlotWithinBound_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 ==================  ===============================  ===============================
 
-The kept run checked steps 0 to 8 in 263 s in the last ``make formal``
+The kept run checked steps 0 to 8 in 440 s in the last ``make formal``
 run, which runs it to that depth of 9 cycles. The same task run alone
 to a depth of 10 cycles found no failure in steps 0 to 9 in 1,218 s. The
 free run found its failure in 145 s.
@@ -519,28 +627,267 @@ The other assumptions of the aligner cut are not discharged by a proof.
 RespNotInFlush_M is stronger than the I-cache, which can return a window
 of a surviving entry in the cycle of a partial flush.
 
-7 Simulation
-============
+7 I-cache
+=========
+
+7.1 Cut and assumptions
+-----------------------
+
+The proof takes ``flu_icache`` whole at the formal size, with its ITLB,
+replay queue, miss buffers, prefetcher and arrays. Every input is free.
+The stale-line runs follow one physical line and one event on it, an
+accepted invalidation of the line or a fence.i, both chosen by the proof,
+and constrain the inputs as the following table gives.
+
+=========================  ==================================================================
+assumption                 rule
+=========================  ==================================================================
+RedirectWithFlush_M        a restart request comes only in a cycle of a whole flush or in the
+                           cycle after one (RedirectWithFlush_P of the FTQ)
+BeatOpen_M                 an R beat names an ID with an open burst
+BeatLast_M                 a burst has two beats, with ``axi_r_last_i`` on the second
+BeatBytes_M                a beat of the line whose burst was requested after the event
+                           carries the new bytes of its window in its byte lanes, and a beat
+                           of a burst requested earlier carries other bytes
+NoTranslation_M            M mode or Bare mode, so the window address is the physical address
+NoWalk_M                   no walk response, because no walk is requested without translation
+=========================  ==================================================================
+
+BeatBytes_M is the L2 rule of the interface chapter (section 4.8) for a
+request issued after an invalidation was accepted. It makes every old copy
+of the line differ from the new bytes, so a stale window shows at the
+output.
+
+7.2 Properties
+--------------
+
+The properties are listed in the following table.
+
+=====================  ===============================================================
+property               rule
+=====================  ===============================================================
+ReadyAfterFlush_P      ``fetch_req_ready_o`` is high in the cycle after a whole flush
+NoStaleHit_P           after the event and a later whole flush, a window (or the next
+                       parcel of a straddling window) of the line is returned without a
+                       fault only once a beat of a burst requested after the event has
+                       written that half line
+NoStaleWindow_P        after the event and a later whole flush, every window of the line
+                       returned without a fault holds the new bytes
+NoStaleNextParcel_P    the same for the next parcel of a straddling window
+=====================  ===============================================================
+
+The later whole flush stands for the restart that follows a fence.i and
+drops fetches that read the line before the event. A fetch that read the
+line in the cycle of the event or earlier may return the old bytes (section
+5 of the interface chapter), so the properties do not cover the time
+between the event and that flush. Eviction, the victim choice and fills
+that an invalidation kills are all inside the cut. Parity errors cannot
+occur, because the arrays hold what was written, so the parity
+invalidation is not exercised. Translation, the ITLB and sfence.vma are
+outside the stale-line runs. The uop-cache part of property 2 waits for the
+rebuilt uop-cache tag store.
+
+7.3 Results
+-----------
+
+ReadyAfterFlush_P is proved unbounded. The stale-line run of ``make
+formal`` checks steps 0 to 11 of the three stale-line properties with no
+failure. Run alone to a depth of 13 it checked steps 0 to 12 with no
+failure in 881 s. The checked case is reachable within that depth: before
+the two changes below, the run failed at step 11 with a window of the line
+returned after the event and the flush.
+
+The earlier runs failed in two cases. In the first, the fetch unit read the
+next page for a straddling window from a new restart request that it had
+not accepted, while an older request was issued from the replay queue. The
+FTQ never shows a restart request to a queue that holds requests without a
+whole flush, which RedirectWithFlush_P proves (section 3.4), and the run
+now takes that rule. In the second, three fills of one set were in flight
+with two ways, so two fills were given the same way, and the line of one
+was installed with the bytes of the other. Only the formal build can have
+more miss buffers than ways, and its buffers now wait for a free way
+(section 1). The cover task was not run on the final form.
+
+8 Decode and fusion
+===================
+
+8.1 Decoder
+-----------
+
+The proof ``decoder.sby`` takes one ``flu_decoder`` with a free slot.
+DecoderPlace_P states that every slot, compressed or not and with or
+without a fetch fault or an illegal encoding, gives one unfused uop with
+the slot's FTQ entry, parcel offset, length (``len32`` clear exactly for a
+compressed slot) and entry end. It is proved unbounded. The proof does not
+check the expansion of a compressed encoding against an independent
+expander. The top-level tests check it against the instruction set
+simulator's commit log.
+
+8.2 Decode stage
+----------------
+
+The proof ``decode.sby`` takes ``flu_decode`` with its six decoders cut:
+their outputs are free except for the decoder property above, taken as
+DecoderPlace_M, so the redirect and control-flow reports of the decoders
+are free too. The other inputs follow the rules of the following table.
+
+=========================  ==================================================================
+assumption                 rule
+=========================  ==================================================================
+SlotsContiguous_M          ``slot_valid_i`` is contiguous from slot 0 (SlotsContiguous_P of
+                           the aligner)
+SlotsInFtqOrder_M          slot FTQ pointers do not go back within a group, nor below the
+                           newest instruction still in the stage
+SlotsLive_M                slot FTQ pointers and the pointer of a partial flush lie within
+                           FtqDepth entries of the oldest instruction in the stage
+=========================  ==================================================================
+
+The proof numbers the instructions that the stage keeps (every valid slot
+up to and including the first redirecting one, none while the stage drops
+slots after a redirect) and counts the ones that leave to the sequencer. It
+follows one kept instruction, chosen freely. DecodeInOrder_P states that
+the instruction leaving at its number is that one, with its FTQ entry,
+offset and length, DecodeNotSkipped_P that the count never passes it, and
+DecodeLeavesInBound_P that it leaves within 2 cycles in which the sequencer
+is ready. A partial flush drops an unknown number from the end, so the
+numbers are taken up again once the stage is empty. A whole flush that
+comes from a decode redirect drops only the slots that arrive with it, and
+the stage keeps the older instructions it holds.
+
+8.3 Fusion
+----------
+
+The proof ``fusion.sby`` takes ``flu_fusion`` with free inputs, a
+contiguous group of unfused uops (FuseInContiguous_M, FuseInUnfused_M, the
+decoder and decode stage properties). It walks the output group: output
+slot k starts at the input slot after the ones that slots 0 to k - 1
+covered, and a fused uop covers two. FuseInOrder_P states that each output
+uop has the FTQ entry, offset and length of its first input, and a fused
+uop the offset, length, entry end and FTQ entry of its second.
+FuseNoneLost_P states that the output covers every valid input slot, and
+FuseOutContiguous_P and FuseReadyPass_P that the output is contiguous and
+that the group transfers whole. All four are proved unbounded. Fusion holds
+no instruction, so this covers fused pairs with none lost or duplicated.
+
+8.4 Results
+-----------
+
+DecoderPlace_P and the four fusion properties are proved unbounded, in a
+few seconds each. The decode run of ``make formal`` checks steps 0 to 7 of
+the three decode properties with no failure, and the cover task reaches a
+tracked instruction leaving at a number above 6 at step 4. The unbounded
+run (abc pdr) was stopped undecided after 12 minutes at frame 11, and a
+bounded run did not finish step 8 within 10 minutes with either engine, so
+the decode stage is bounded at 8 cycles. Its first runs failed until the
+input rules SlotsLive_M and SlotsInFtqOrder_M were added and the whole flush
+of a decode redirect was modelled as one that keeps the stage.
+
+9 The three properties
+======================
+
+9.1 Instruction order
+---------------------
+
+Property 1 is covered as a chain of unit proofs. The links are listed in
+the following table, in the order of the legacy path.
+
+=====================  ==============================================  ==========================
+link                   proof                                           status
+=====================  ==============================================  ==========================
+predictor groups       Bp1OwnGroup_P, Bp2OwnGroup_P                    proved unbounded
+FTQ to fetch, loop     order set of section 3.2, uop cache off         bounded, 14 cycles
+buffer
+FTQ, uop cache on      RestartOffUcPath_P, RedirectWithFlush_P         proved unbounded
+I-cache                none for order                                  not proved
+aligner                SlotInOrder_P with FinalKept_M                  bounded, 9 cycles
+decoder                DecoderPlace_P                                  proved unbounded
+decode stage           DecodeInOrder_P, DecodeNotSkipped_P             bounded, 8 cycles
+fusion                 FuseInOrder_P, FuseNoneLost_P                   proved unbounded
+sequencer, merge,      none                                            not proved
+tracker, trim, uop
+queue
+=====================  ==============================================  ==========================
+
+The chain is not closed. The I-cache returns windows in request order by
+its design (section 2.2 of the fetch chapter), which no proof here checks,
+and the aligner's cut takes responses as an assumption (RespAllocated_M).
+The sequencer, the merge, the stack tracker and the loop buffer's replay,
+which carry ROM and crack uops and the tracker's sync uops, are in no
+proof, and the uop-cache path is proved only for the restart handover
+above. In simulation the FTQ order properties follow every path in every
+top-level test.
+
+9.2 No stale hit
+----------------
+
+Property 2 is proved for the I-cache as section 7 gives, to a bound. The
+uop cache is in no proof.
+
+9.3 Redirect to a uop or a fault
+--------------------------------
+
+The bound of property 3 holds with ``rename_ready_i`` high, no further
+redirect, no invalidation or fence.i of the target line and no vtype return
+awaited by the first instruction. It is counted from cycle 0, the cycle in
+which the redirect transfers. Its parts are given in the following table. A proved part holds
+for every input that meets the assumptions of its proof. A budget part is
+the design's stage plan (architecture chapter, section 4.1) and is
+measured, not proved.
+
+===========================================  ======================  ==============================
+part                                         cycles                  basis
+===========================================  ======================  ==============================
+restart request at fetch                     1                       RestartNextCycle_P, bounded
+request taken by the I-cache                 at most 1 more          ReadyAfterFlush_P, unbounded
+ITLB and I-cache hit to window               2                       fetch chapter, section 2.1
+ITLB miss                                    W + 4                   read from the RTL
+I-cache miss                                 L + 5                   read from the RTL
+window to slot                               3                       SlotWithinBound_P, bounded
+slot to sequencer                            2                       DecodeLeavesInBound_P
+sequencer to rename                          3                       budget, architecture 4.1
+===========================================  ======================  ==============================
+
+W is the number of cycles from the walk request transfer to the walk
+response, and L the number of cycles from the AR transfer to the second R
+beat. With these, a redirect yields a uop or a fault uop at rename no later
+than cycle 12 on an ITLB and I-cache hit, and no later than cycle 21 + W + L
+when it misses in both. The interface target of 9 cycles for a hit is
+tighter, because the per-link bounds are worst cases of each link alone.
+The rows for the misses are read from the RTL (the wait and wake timing
+of the replay queue and the miss buffers) and are neither proved nor
+measured. The bound for a target held in the uop cache is the
+interface target of 5 cycles and is not proved.
+
+10 Simulation
+=============
 
 ``make formal-sim`` runs the concurrent forms of the properties in the
 simulator, two simulations at a time (``FORMAL_SIM_JOBS``). The predictor
-properties are bound into the predictor unit test on its eight seeds, and
-the FTQ and predictor properties are bound into every top-level test
+properties are bound into the predictor unit test on its eight seeds. The
+FTQ, predictor, I-cache, trim-stage, merge, decoder, decode-stage and
+fusion properties are bound into every top-level test
 (``dv/formal/top_sim.f``), with the uop cache and the loop buffer as each
-test configures them. There every FTQ assumption is checked as an
-assertion against the real predictor, decode, uop cache, uop queue and
-back-end model. A run fails on any property or assumption report. A
+test configures them. There every assumption is checked as an assertion
+against the real neighbouring units and the back-end, walker and L2 models.
+The simulator follows the line of the latest accepted invalidation for
+NoStaleHit_P and a randomly chosen instruction for the decode properties.
+The stale-line properties that compare bytes need the proof's L2 model and
+run in the proof only. A run fails on any property or assumption report. A
 top-level test of the known failures may fail its own measurement, but not
 a property.
 
-In the last ``make formal-sim`` run no property or assumption failed in
-the eight predictor runs or in the 95 top-level tests, which took 222 s of
-wall time. The known failures uc_carried_patch and uc_vtype_return failed
-their own checks only, and every other test passed. In the ``make formal``
-run before it, FetchWithinBound_P failed in uc_vtype_exit, where a switch
-to the uop cache held legacy fetch at an entry whose hit mark a later
-lookup had cleared. The property now leaves out every entry that had a hit
-mark since its allocation.
+In the last ``make formal`` run no property or assumption failed in the
+eight predictor runs or in the 95 top-level tests, which took 617 s of wall
+time. The known failures uc_carried_patch and uc_vtype_return failed their
+own checks only, and every other test passed.
+
+In an earlier run an assumption that the merge never reports the last
+legacy uop of the entry whose request fetch holds failed in 11 top-level
+tests. Its cause was not analysed, and LegacyLastFetched_M replaced it. Before that,
+FetchWithinBound_P failed in uc_vtype_exit, where a switch to the uop cache
+held legacy fetch at an entry whose hit mark a later lookup had cleared.
+The property now leaves out every entry that had a hit mark since its
+allocation.
 
 Earlier forms of the FTQ properties described the legacy path only, and
 with the uop cache and the loop buffer connected they failed in 69 of the
@@ -555,39 +902,24 @@ purpose (resolutions and decode redirects for entries that are not live,
 BP1 updates without an override), so assumption checks fail there and the
 reference pointers lose track.
 
-8 Properties not yet proved
-===========================
+11 Properties not yet proved
+============================
 
 The three properties of the specification are covered as follows.
 
-* Order of instruction PCs is checked to a bound for the FTQ to fetch and
-  the loop buffer, with the uop cache off, and at the aligner output. It
-  was proved unbounded for the FTQ on the queue before its latest change. In
-  simulation the same properties follow every delivery path, the uop cache
-  included. The decode stage and fusion are not in a cut yet, so fused
-  pairs are not counted.
-* No hit returning an entry filled before an accepted invalidation is not
-  proved. The uop cache is in no proof, and the I-cache at the formal size
-  truncates each 256-bit AXI beat to the 64-bit window in
-  ``flu_icache_miss``, so a line fill does not hold the data it reads.
-* A redirect yields a restart fetch request in the next cycle, and a window
-  that ends its entry yields a slot within 3 cycles, both to a bound. The
-  I-cache, and so the whole path from redirect to a uop or a fault, is not
-  in a cut.
+* Order of instruction PCs is proved as a chain of links (section 9.1),
+  unbounded for the predictor groups, the restart handover with the uop
+  cache on, the decoder and fusion, and to a bound for the FTQ, the
+  aligner and the decode stage. The I-cache's order, the sequencer, the
+  merge, the stack tracker, the uop queue and the uop-cache path in steady
+  state are in no proof, so ROM, crack and sync uops are not counted by a
+  proof. In simulation the FTQ properties follow every delivery path.
+* No stale hit is proved for the I-cache to 12 cycles, with translation
+  off, and not for the uop cache, whose tag store is being rebuilt.
+* The bound of a redirect to a uop or a fault is stated in section 9.3. Its
+  I-cache hit and miss latencies and the stages from the sequencer to
+  rename are not proved.
 
-The path choice with the uop cache on (a switch only at an entry boundary,
-and every entry delivered once by exactly one path, in order) is in no
-proof. It is checked by the path choice's unit test and, through
-UcInOrder_P, UcHeadIsRestart_P and the delivery pointer, in the top-level
-tests with the uop cache on. A bounded run of the order set with the uop
-cache on and its inputs free except for the rules of section 3.1 fails
-FetchInOrder_P at step 6 in the following case. After a restart that both
-paths serve, fetch is not ready until the trim stage keeps the uop cache.
-In the first cycle on the uop-cache path the restart request is still
-valid, while ``legacy_flush_o`` is high, and fetch takes it. The restart
-entry then goes to fetch after the uop cache has delivered it. Whether
-fetch can stay not ready for that long after a restart is not shown. With
-that case excluded, the run fails at step 7 because the rules do not yet
-give the loop buffer's lock a distance from a restart, so a proof with the
-uop cache on needs timing rules for the uop-cache and trim-stage inputs
-first.
+FetchOffUcPath_P, the general form of the restart handover, fails at step
+13 under the present input rules (section 3.4). The FTQ's unbounded runs
+remain undecided (section 3.3).

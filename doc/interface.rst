@@ -886,6 +886,16 @@ window hits in the ITLB and the I-cache, including a      9
 first instruction that straddles two windows
 ========================================================  =====
 
+Whatever the target hits or misses, the first uop of the new path, or the
+fault uop that replaces it, is valid at rename no later than cycle 12. An
+ITLB miss adds W + 4 cycles, where W is the number of cycles from the walk
+request transfer to the walk response, and an I-cache miss adds L + 5
+cycles, where L is the number of cycles from the AR transfer to the second
+R beat. The bound holds with ``rename_ready_i`` high, no further redirect,
+no invalidation or fence.i of the target line and no vtype return awaited
+by the first instruction. The formal chapter (section 9.3) gives which
+parts of it are proved.
+
 The throughput targets are measured at the rename port with
 ``rename_ready_i`` always high. They are listed below.
 

@@ -51,13 +51,15 @@ module flu_ftq_props
     input logic                             legacy_flush_o,
     input ftq_mask_t                        hint_hit_o,
     input logic       [     UcReqPorts-1:0] uc_req_valid_o,
-    input uc_req_t                          uc_req_o       [UcReqPorts],
+    input uc_req_t                          uc_req_o           [UcReqPorts],
     input logic       [UcReqCountWidth-1:0] uc_req_take_i,
     input logic                             uc_fail_valid_i,
     input ftq_ptr_t                         uc_fail_ftq_i,
     input logic                             trim_done_i,
     input logic                             trim_pass_i,
     input logic                             trim_split_i,
+    input logic                             legacy_last_valid_i,
+    input ftq_ptr_t                         legacy_last_ftq_i,
 
     input logic                       lb_lock_valid_i,
     input ftq_ptr_t                   lb_lock_ftq_i,
@@ -475,6 +477,66 @@ module flu_ftq_props
     end
   end
 
+  // The I-cache empties its request queue on a whole flush, so it is ready
+  // in the cycle after one. The trim stage and the merge stop in a cycle of
+  // flush_all_o, the flush that they read.
+  logic flush_all_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_all_q <= 1'b0;
+    end else begin
+      flush_all_q <= flush_all;
+    end
+  end
+
+  `FLU_REQUIRE(ReadyAfterFlush_M, flush_all_q -> fetch_req_ready_i)
+
+  // The merge reports the last legacy uop of an entry only after fetch has
+  // taken a request for that entry since the last flush that clears the
+  // legacy path, and never for an entry that a flush dropped, because the
+  // uops of a dropped entry never reach it. The report is a register, so it
+  // still shows in the cycle of such a flush.
+  logic     [FtqDepth-1:0] fetched_q;
+  ftq_ptr_t                fetched_ptr_q[FtqDepth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetched_q <= '0;
+    end else begin
+      if (flush_all_o || legacy_flush_o) begin
+        fetched_q <= '0;
+      end
+      for (int k = 0; k < FtqDepth; k++) begin
+        if ((flush_part && in_span(
+                fetched_ptr_q[k], fetch_flush_o.from, tail_model_q
+            )) || (flush_all && in_span(
+                fetched_ptr_q[k], bp_restart_o.next_ftq, tail_model_q
+            ))) begin
+          fetched_q[k] <= 1'b0;
+        end
+      end
+      if (fetch_take) begin
+        fetched_q[fetch_req_o.ftq.idx] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_take) begin
+      fetched_ptr_q[fetch_req_o.ftq.idx] <= fetch_req_o.ftq;
+    end
+  end
+
+  ftq_ptr_t last_fetched_ptr;
+  logic     last_fetched;
+
+  assign last_fetched_ptr = fetched_ptr_q[legacy_last_ftq_i.idx];
+  assign last_fetched = fetched_q[legacy_last_ftq_i.idx] && (last_fetched_ptr == legacy_last_ftq_i);
+
+  `FLU_REQUIRE(LegacyLastFetched_M, legacy_last_valid_i -> last_fetched)
+  `FLU_REQUIRE(TrimOutsideFlush_M, trim_done_i -> !flush_all_o)
+  `FLU_REQUIRE(UcFailOutsideFlush_M, uc_fail_valid_i -> !flush_all_o)
   `FLU_REQUIRE(UcTakePresented_M, uc_take_ok)
   `FLU_REQUIRE(UcFailDelivered_M, (uc_fail && !locked_now && !lb_lock_valid_i) -> fail_delivered)
   `FLU_REQUIRE(TrimAfterHead_M, (trim_done_i && both_paths) -> head_taken_q)
@@ -579,6 +641,18 @@ module flu_ftq_props
   assign uc_owed = distance(uc_expect, tail_now);
   assign head_names = (uc_req_o[0].ftq == restart_entry) ? (uc_count <= (straddle_head ? 2 : 1)) :
       (straddle_head && (uc_req_o[0].ftq == trim_entry) && (uc_count == count_t'(1)));
+
+  // Legacy fetch holds no request on the uop-cache path. A restart request
+  // still held when the trim stage keeps the uop cache would otherwise be
+  // taken in the cycle of the legacy-path flush and fetch its entry again.
+  `FLU_PROVE(FetchOffUcPath_P, fetch_req_valid_o -> (path_mode_o != PATH_UC))
+  `FLU_PROVE(RestartOffUcPath_P,
+             (fetch_req_valid_o && fetch_req_o.redirect) -> (path_mode_o != PATH_UC))
+
+  // A restart request is shown only in the cycle of its whole flush or in the
+  // cycle after it, so the I-cache never holds older requests when it sees one
+  `FLU_PROVE(RedirectWithFlush_P,
+             (fetch_req_valid_o && fetch_req_o.redirect) -> (flush_all || flush_all_q))
 
   `FLU_PROVE(UcInOrder_P, uc_take -> ((uc_req_o[0].ftq == uc_expect) && (uc_count <= uc_owed)))
   `FLU_PROVE(UcHeadIsRestart_P, uc_head_take -> head_names)

@@ -3,3 +3,15 @@ dv/formal/flu_ftq_props.sv
 dv/formal/flu_ftq_bind.sv
 dv/formal/flu_bpu_props.sv
 dv/formal/flu_bpu_bind.sv
+dv/formal/flu_icache_props.sv
+dv/formal/flu_icache_bind.sv
+dv/formal/flu_trim_props.sv
+dv/formal/flu_trim_bind.sv
+dv/formal/flu_decoder_props.sv
+dv/formal/flu_decoder_bind.sv
+dv/formal/flu_decode_props.sv
+dv/formal/flu_decode_bind.sv
+dv/formal/flu_fusion_props.sv
+dv/formal/flu_fusion_bind.sv
+dv/formal/flu_merge_props.sv
+dv/formal/flu_merge_bind.sv

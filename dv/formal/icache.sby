@@ -1,0 +1,51 @@
+[tasks]
+ready_prove prove ready_set
+stale_bmc bounded stale_set
+stale_prove prove stale_set
+stale_cover cover
+
+[options]
+prove: mode prove
+bounded: mode bmc
+stale_bmc: depth 12
+cover: mode cover
+cover: depth 14
+multiclock off
+
+[engines]
+prove: abc pdr
+bounded: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+ready_set: read_slang -DFLU_FORMAL -Irtl -Idv/formal --top flu_icache rtl/flu_pkg.sv rtl/flu_fetch_pkg.sv rtl/flu_ram_sp.sv rtl/flu_ram_flop.sv rtl/flu_itlb.sv rtl/flu_icache_miss.sv rtl/flu_prefetch.sv rtl/flu_icache_store.sv rtl/flu_icache_replay.sv rtl/flu_icache_f2.sv rtl/flu_icache_inval.sv rtl/flu_icache_f3.sv rtl/flu_icache.sv dv/formal/flu_icache_props.sv dv/formal/flu_icache_bind.sv dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset_bind_icache.sv
+~ready_set: read_slang -DFLU_FORMAL -DFLU_FORMAL_STALE -Irtl -Idv/formal --top flu_icache rtl/flu_pkg.sv rtl/flu_fetch_pkg.sv rtl/flu_ram_sp.sv rtl/flu_ram_flop.sv rtl/flu_itlb.sv rtl/flu_icache_miss.sv rtl/flu_prefetch.sv rtl/flu_icache_store.sv rtl/flu_icache_replay.sv rtl/flu_icache_f2.sv rtl/flu_icache_inval.sv rtl/flu_icache_f3.sv rtl/flu_icache.sv dv/formal/flu_icache_props.sv dv/formal/flu_icache_bind.sv dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset_bind_icache.sv
+proc
+setundef -undriven -anyseq
+prep -top flu_icache
+memory_map
+opt -fast
+flatten
+ready_set: chformal -assert -remove flu_icache/t:$check flu_icache/u_icache_props.ReadyAfterFlush_P %d
+stale_set: chformal -assert -remove flu_icache/t:$check flu_icache/u_icache_props.NoStale* %d
+
+[files]
+rtl/flu_assert.svh rtl/flu_assert.svh
+rtl/flu_pkg.sv rtl/flu_pkg.sv
+rtl/flu_fetch_pkg.sv rtl/flu_fetch_pkg.sv
+rtl/flu_ram_sp.sv rtl/flu_ram_sp.sv
+rtl/flu_ram_flop.sv rtl/flu_ram_flop.sv
+rtl/flu_itlb.sv rtl/flu_itlb.sv
+rtl/flu_icache_miss.sv rtl/flu_icache_miss.sv
+rtl/flu_prefetch.sv rtl/flu_prefetch.sv
+rtl/flu_icache_store.sv rtl/flu_icache_store.sv
+rtl/flu_icache_replay.sv rtl/flu_icache_replay.sv
+rtl/flu_icache_f2.sv rtl/flu_icache_f2.sv
+rtl/flu_icache_inval.sv rtl/flu_icache_inval.sv
+rtl/flu_icache_f3.sv rtl/flu_icache_f3.sv
+rtl/flu_icache.sv rtl/flu_icache.sv
+dv/formal/flu_formal.svh dv/formal/flu_formal.svh
+dv/formal/flu_icache_props.sv dv/formal/flu_icache_props.sv
+dv/formal/flu_icache_bind.sv dv/formal/flu_icache_bind.sv
+dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset.sv
+dv/formal/flu_formal_reset_bind_icache.sv dv/formal/flu_formal_reset_bind_icache.sv
