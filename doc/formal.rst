@@ -400,7 +400,10 @@ in a register cleared by those two flushes. It is checked in simulation
 only, against the real merge in every top-level test.
 
 The run ``restart_prove`` proves RestartOffUcPath_P and
-RedirectWithFlush_P unbounded in 15 s alone. FetchOffUcPath_P, which also
+RedirectWithFlush_P unbounded in 15 s alone. The same run with
+LegacyLastFetched_M removed also proves both, so the restart handover rests
+only on assumptions that other proofs discharge and on those of section
+3.1. FetchOffUcPath_P, which also
 covers the switch from the legacy path, fails at step 13 in ``offuc_bmc``.
 Its earlier failures at steps 8 to 12 were reports of the last legacy uop
 for an entry that a flush had dropped or that fetch had not taken, which
@@ -408,8 +411,10 @@ the merge cannot make, and LegacyLastFetched_M now excludes them. The
 failure at step 13 was not analysed, so FetchOffUcPath_P is not part of
 ``make formal``. It is checked in simulation, where the unit assertion
 ResumeIdle_A of ``flu_ftq_fetch`` checks the same rule. The order set with
-the uop cache on (``order_bmc`` of ``ftq_uc.sby``) was not run on the final
-form of the assumptions.
+the uop cache on (``order_bmc`` of ``ftq_uc.sby``) fails LoopInOrder_P at
+step 6 on the final form of the assumptions. That failure was not
+analysed. An earlier run of the set had failed because the rules give the
+loop buffer's lock no distance from a restart.
 
 4 Predictor
 ===========
