@@ -192,6 +192,7 @@ module flu_uop_cache_pack
   pack_slot_t [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_slots;
   parcel_t  [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_ends;
   uc_desc_t [UcReadLanes-1:0]                   lane_desc;
+  parcel_t  [UcReadLanes-1:0]                   lane_end;
   logic     [UcReadLanes-1:0][UcUopsPerWay-1:0] write_slot;
   logic     [UcReadLanes-1:0][UcUopsPerWay-1:0] keep;
   uc_count_t[UcReadLanes-1:0]                   lane_kept;
@@ -200,6 +201,15 @@ module flu_uop_cache_pack
     for (int lane = 0; lane < UcReadLanes; lane++) begin
       lane_desc[lane] = uc_desc_t'(bank_rdata_i[lanes_q[lane].way][UcDescLsb+:$bits(uc_desc_t)]);
       lane_kept[lane] = '0;
+
+      // End of the lane's entry, by a select that cannot read past the array
+      lane_end[lane] = entries_q[0].end_parcel;
+      for (int entry = 1; entry < UcReqPorts; entry++) begin
+        if (lanes_q[lane].entry == uc_req_idx_t'(entry)) begin
+          lane_end[lane] = entries_q[entry].end_parcel;
+        end
+      end
+
       for (int slot = 0; slot < UcUopsPerWay; slot++) begin
         lane_uops[lane][slot] =
             uop_t'(bank_rdata_i[lanes_q[lane].way][slot*UcSlotBits+:UcUopBits]);
@@ -213,7 +223,7 @@ module flu_uop_cache_pack
             parcel_t'(bank_rdata_i[lanes_q[lane].way][slot*UcSlotBits+UcUopBits+:ParcelWidth]);
         write_slot[lane][slot] = (uc_count_t'(slot) < lane_full[lane]);
         keep[lane][slot] = write_slot[lane][slot] &&
-            (lane_ends[lane][slot] <= entries_q[lanes_q[lane].entry].end_parcel);
+            (lane_ends[lane][slot] <= lane_end[lane]);
         if (keep[lane][slot]) begin
           lane_kept[lane] = lane_kept[lane] + uc_count_t'(1);
         end
