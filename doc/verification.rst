@@ -360,8 +360,8 @@ that sret, sfence.vma and wfi need S or M mode. The back end then requires
 an illegal-instruction trap in the log with the encoding in tval, and the
 log's privilege must equal the port's for every instruction. Checks that
 need machine state (TVM, TSR, TW, counter enables, debug CSRs) stay with
-the back end. doc/interface.rst, section 4.12, does not yet state these
-rules, so only the priv_checks tests set the switch.
+the back end. Only the priv_checks tests set the switch, because no other
+program holds an encoding that these rules forbid.
 
 With the stack tracker on, the ``sp_delta`` of every uop must equal the
 model's delta after its instruction. A fused uop is tracked as one uop with
@@ -784,18 +784,17 @@ priv_checks, priv_checks_uc    pass     96 read-only writes at M, 12 mret, 180 C
                                         read-only at U; 666 uops from the uop cache in the
                                         _uc form, because every sfence.vma at M and S
                                         clears it
-lb_many_entries                known    1.255 of 6 slots per cycle, no uop replayed
-                               failure
-uc_vector_loop                 known    one vtype 4,480 of 4,480 heads and second windows
-                               failure  from the uop cache; two vtypes 1,249 and 1,579 of
-                                        2,240
+lb_many_entries                pass     every uop of passes 200 to 1,400 replayed, 2.950
+                                        of 6 slots per cycle
+uc_vector_loop                 pass     one vtype 4,480 of 4,480 heads and second windows
+                                        from the uop cache; two vtypes 2,240 of 2,240
 uc_cold_refill                 pass     loop head from the uop cache from pass 2, 6.000 of
                                         6 slots
 uc_alt_end                     pass     6.000 of 6 slots, every measured uop from the uop
                                         cache
-uc_vtype_tag_life              known    30 window heads from the uop cache with the vtype
-                               failure  unknown; 4 vsetvl take tag 0 while such a uop is
-                                        unretired
+uc_vtype_tag_life              pass     30 window heads from the uop cache with the vtype
+                                        unknown, 864 vsetvl tags checked, no tag taken
+                                        while such a uop is unretired
 uc_fence_i_target,             pass     40 fence.i and 40 sfence.vma to the changed
 uc_sfence_target                        window, cached on the call before in 32 and 35
                                         passes, no old uop
