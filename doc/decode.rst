@@ -274,8 +274,9 @@ end.
 A new privilege comes only with a trap-and-redirect transfer, and
 ``flush_all_i`` clears the stage register, the skid and the input in the
 cycle in which ``context_i`` changes, so no uop decoded at one privilege is
-delivered at another. The uop cache keeps the privilege in its tags, which
-makes the tag of a cached window matter (section 9).
+delivered at another. The uop cache keeps the privilege in its tags, and the
+fill former tags every window with the context under which its uops were
+decoded (doc/uop_cache.rst, section 9.3).
 
 5.2 Reports to the FTQ
 ----------------------
@@ -471,13 +472,6 @@ section 5.3.
   carried to the uop-cache fill, because ``inst_slot_t`` has no field for it.
 * When a split first half ends an entry and the entry's last instruction left
   in an earlier group, no uop of that entry carries ``entry_end``.
-* The fill former tags a window with the privilege of the cycle in which it
-  forms the first chunk, one cycle after the sequencer hands over the group.
-  A group handed over in the cycle of a trap-and-redirect transfer that
-  changes the privilege is tagged with the new privilege, so a window that
-  the group completes can be committed and later hit at the new privilege
-  with uops decoded at the old one, for example a CSR write that was legal
-  in M mode and hits in U mode at the same address. No test reaches it.
 * The aligner clears output slots that a flush with ``all`` = 0 covers, but
   no test reaches that case, because only final entries are steered and a
   BP1 or BP2 correction never covers a final entry.

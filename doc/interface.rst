@@ -858,13 +858,11 @@ every stage, so every uop delivered after it was decoded at the new
 privilege. The uop cache holds the privilege in each tag and hits only at
 the privilege of the lookup (doc/uop_cache.rst, section 3). A cached window
 must therefore be tagged with the privilege at which it was decoded. The
-fill former tags a window with the privilege in force when it forms the
-window's first chunk, one cycle after the sequencer hands over the group,
-so a group handed over in the cycle of a transfer that changes the
-privilege is tagged with the new privilege although it was decoded at the
-old one. Such a window belongs to the flushed path, but when that group
-completes it, it is committed and can later hit at the new privilege with
-uops decoded at the old one (doc/decode.rst, section 9).
+fill former keeps the context of the cycle in which the sequencer hands
+over a group and tags the group's chunks with it, also when a transfer
+that changes the privilege comes in the next cycle, while the chunks are
+formed. Such a window is committed under the privilege at which it was
+decoded and never hits at the new one (doc/uop_cache.rst, section 9.3).
 
 5 Requests that meet
 ====================

@@ -376,7 +376,8 @@ rom [8]             every chunk   the uop came from the sequencer ROM
 vec_returned [8]    every chunk   the uop was cracked under a vtype returned by the back end
 fault               every chunk   the entry has a fetch fault
 window, start       first         window address and entry parcel (-1 for a carried-in start)
-ctx, global_page    first         context of the entry and the page's global bit
+ctx, global_page    first         context under which the entry was decoded, and the page's
+                                  global bit
 ic_valid, ic        first         the window was read from an I-cache way, and that way
 carried,            first         the entry starts with a carried half, and the (set, way) of
 carried_ic                        the previous line
@@ -724,6 +725,15 @@ entry that starts after it, and holds them in a four-chunk queue, whose
 chunks are also marked by broadcasts of their own or carried reference,
 fence.i and sfence.vma while they wait. A chunk written in the cycle of a
 broadcast is compared with the registered broadcast in the next cycle.
+
+The chunks of a group are formed in the cycle after the sequencer hands the
+group over. A flush that changes the privilege, satp mode or ASID can come
+in that cycle, so the group register keeps the context of the handover
+cycle, under which the group was decoded, and every chunk of the group
+(also the chunk of an empty entry before it) carries that context. A group
+of the flushed path is therefore committed under the context at which it
+was decoded and cannot hit under the new one. The group handed over in the flush cycle itself is
+dropped.
 
 An entry whose first uop has offset -1 is filled with start -1,
 ``carried`` set and the (set, way) of the entry before it as

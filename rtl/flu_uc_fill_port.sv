@@ -198,6 +198,7 @@ module flu_uc_fill_port
   logic    [DeliverWidth-1:0] group_valid_q;
   uq_uop_t                    group_q       [DeliverWidth];
   vstate_t                    group_vstate_q;
+  uc_ctx_t                    group_ctx_q;
   logic    [DeliverWidth-1:0] group_reset_q;
   logic    [DeliverWidth-1:0] group_abs_in_q;
   logic    [DeliverWidth-1:0] group_abs_out_q;
@@ -247,10 +248,13 @@ module flu_uc_fill_port
     end
   end
 
+  // The chunks take the context of the take cycle, under which the group
+  // was decoded. In the next cycle a flush may already bring a new one.
   always_ff @(posedge clk_i) begin
     if (take_i) begin
       group_q         <= uops_i;
       group_vstate_q  <= vstate_i;
+      group_ctx_q     <= uc_ctx_of(context_i);
       group_reset_q   <= stack_reset;
       group_abs_in_q  <= stack_abs_in;
       group_abs_out_q <= stack_abs_out;
@@ -462,7 +466,7 @@ module flu_uc_fill_port
       chunk[part].fault        = skip;
       chunk[part].window       = info_i[part].window;
       chunk[part].start        = carried ? UcCarriedStart : info_i[part].start;
-      chunk[part].ctx          = uc_ctx_of(context_i);
+      chunk[part].ctx          = group_ctx_q;
       chunk[part].global_page  = 1'b0;
       chunk[part].ic_valid     = ic_ok_q[entry_ftq[part].idx];
       chunk[part].ic           = ic_q[entry_ftq[part].idx];
@@ -491,7 +495,7 @@ module flu_uc_fill_port
           (suppress_valid_i && (suppress_ftq_i == previous));
       empty_chunk[part].window       = info_i[part].window - 1'b1;
       empty_chunk[part].start        = offset_t'(LastParcel);
-      empty_chunk[part].ctx          = uc_ctx_of(context_i);
+      empty_chunk[part].ctx          = group_ctx_q;
       empty_chunk[part].ic_valid     = ic_ok_q[previous.idx];
       empty_chunk[part].ic           = ic_q[previous.idx];
       empty_chunk[part].entry_vstate = chunk_entry_vstate[part];
@@ -826,6 +830,8 @@ module flu_uc_fill_port
   `FLU_ASSERT(FillHasUops_A, fill_valid_o |-> ((fill_o.count != '0) || fill_o.carry_out))
   `FLU_ASSERT_KNOWN(FillValidKnown_A, fill_valid_o)
   `FLU_ASSERT(HeadCopy_A, (count_q != '0) |-> (head_q == queue_q[read_q]))
+  `FLU_ASSERT(GroupContext_A,
+              ((group_valid_q != '0) && !flush_all_i) |-> (group_ctx_q == uc_ctx_of(context_i)))
   `FLU_COVER(TwoChunks_C, entry_push == 2'b11)
   `FLU_COVER(EmptyChunk_C, send_empty)
   `FLU_COVER(EmptyDropped_C, empty_take && empty_pending_q && !send_empty)

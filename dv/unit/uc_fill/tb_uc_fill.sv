@@ -198,6 +198,7 @@ module tb_uc_fill;
     logic      hint;
     logic      suppress;
     logic      returned_vtype;
+    uc_ctx_t   ctx;
     // Progress at the merge and in the model
     logic      fetched;
     logic      inval;
@@ -758,7 +759,7 @@ module tb_uc_fill;
         (commit_last.exit_vstate != exit_state)) begin
       fail($sformatf("entry %0d vtype state differs", found));
     end
-    if ((commit_first.ic != e.ic) || (commit_first.ctx != context_tag(context_now))) begin
+    if ((commit_first.ic != e.ic) || (commit_first.ctx != e.ctx)) begin
       fail($sformatf("entry %0d I-cache way or context differs", found));
     end
     // The pages of this testbench are never global
@@ -1062,6 +1063,7 @@ module tb_uc_fill;
       end
       group_valid[slot] = 1'b1;
       group_uops[slot]  = entry_table[e].uops[sent_uop];
+      entry_table[e].ctx = context_tag(context_now);
       entry_table[e].taken++;
       entry_table[e].last_formed = cycle + 1;
       slot++;
@@ -1194,6 +1196,7 @@ module tb_uc_fill;
     inclusion_cases();
     group_cases();
     flush_case();
+    context_flush_case();
   endtask
 
   // A carry-out entry or an entry without uops, then the carried entry
@@ -1490,6 +1493,38 @@ module tb_uc_fill;
     drain();
     if (entry_table[slot_of(entry)].committed) fail("cut entry filled");
     if (!entry_table[slot_of(entry+1)].committed) fail("refetched entry not filled");
+    gap_percent   = 40;
+    event_percent = 3;
+  endtask
+
+  // An entry taken at M in the cycle before a flush that returns to U. Its
+  // chunk forms in the flush cycle and must keep the context it was
+  // decoded under.
+  task automatic context_flush_case();
+    int       entry;
+    context_t user;
+    case_name     = "privilege change";
+    gap_percent   = 0;
+    event_percent = 0;
+    user          = context_now;
+
+    // Enter M
+    flush_all        = 1'b1;
+    context_now.priv = PRIV_M;
+    step();
+
+    // Take at M, flush to U
+    entry = entries_made;
+    make_entry(plain_shape(5));
+    fetch_entry(entry);
+    step();
+    send_group(8, 1, entries_made);
+    step();
+    flush_all   = 1'b1;
+    context_now = user;
+    step();
+    drain();
+    if (!entry_table[slot_of(entry)].committed) fail("entry taken before the flush not filled");
     gap_percent   = 40;
     event_percent = 3;
   endtask
