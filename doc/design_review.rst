@@ -20,7 +20,8 @@ doc/interface.rst. The last column names the test or run that shows the
 case, all of which run in ``make test`` unless another target is named. A
 test listed in ``dv/top/known_failures`` fails today for the reason given
 there and in the README's known issues. DR-14 to DR-16 come from the review
-of the multi-entry uop-cache delivery.
+of the multi-entry uop-cache delivery, and DR-17 to DR-20 from the review of
+the split uop-cache tag store.
 
 The findings are listed in the following table.
 
@@ -102,11 +103,35 @@ DR-15  A loop-buffer replay that ends          high, lost    Each locked entry k
                                                              entry after it, so a replay never
                                                              ends on a carry-out.
 DR-16  A broadcast in the cycle of a delivery  medium,       A broadcast in the check cycle fails  Top tests uc_check_inval and
-       check is not seen by it, and a restart  stale hit or  the check. A restart to parcel 15     latency_uc_straddle (36 of 36 warm
+       check is not seen by it, and a restart  stale hit or  the check. A restart to parcel 15     latency_uc_straddle (32 of 32 warm
        to parcel 15 has no cycle-1 lookup of   latency       requests the target and the           mispredicts from the uop cache, worst 5
        the carried-in next window.             missed        carried-in next window in cycle 1,    cycles).
                                                              and the trim stage cuts or splits
                                                              the second entry.
+DR-17  A cold loop of windows A, B and C       high, target  A commit that finds a valid copy of   Uop-cache unit test (covering and longer
+       fills the FTQ with misses. Legacy       missed        the same window, entry parcel,        commits) and top test uc_cold_refill (loop
+       deliveries of older iterations commit                 context and entry vtype whose end     heads from the uop cache from pass 2, 6.00
+       A again and again, and each commit                    and carry-out cover it writes         of 6 slots).
+       fails the record of a newer lookup of                 nothing and fails no record. A
+       A, so the loop never leaves the legacy                longer fill replaces a shorter copy.
+       path.
+DR-18  An alternating if/else at parcel 6      high, target  End parcel and carry-out stay in the  Top test uc_alt_end (6.00 of 6 slots) and
+       makes a short and a long copy of        missed        flop tags, so the range rule is       the uop-cache unit test (a shortened entry
+       window A. With the range rule in the                  applied at lookup. Only the mask      in the middle of a beat).
+       data row, a long entry hits at lookup                 checks read the data row.
+       and fails in cycle 4, and refills of
+       each copy fail the other's records.
+DR-19  A clear or broadcast in the cycle of a  high, stale   Broadcasts, commits, clears and       Top tests uc_fence_i_target and
+       lookup. A fence.i redirect to T clears  hit           context changes also fail records     uc_sfence_target (no old uop in 40 redirects
+       the valid bits at the end of cycle 1,                 still in the lookup pipeline and a    each) and uc_inval_sweep (invalidations from
+       while T's cycle-1 lookup reads the old                same-set lookup of the same cycle.    3 cycles before to 2 after the refetch).
+       bits and leaves a record before T's                   The cycle-1 lookup of a fence.i or
+       FTQ entry exists.                                     sfence.vma redirect misses.
+DR-20  Inclusion reading three sets, three     medium,       Records copy the ways' uop counts     make synth-unit UNIT=flu_uop_cache (flop tag
+       lookups and a commit compare make       cells and     and I-cache references at lookup.     bits and set reads in syn/README.rst) and
+       seven set reads in a broadcast cycle,   timing        The broadcast is registered and       make synth (cell count in the README, over
+       and the pack needs each recorded way's                compared in place against each way's  the budget).
+       uop count.                                            reference fields.
 R2-1   An interrupt or breakpoint at an        high, wrong   Traps and refetches echo the delta    Top tests sp_adjust_trap (refetch at stack
        unretired ``addi sp, sp, -32`` echoes   sp            and vtype after the last retired      adjustments) and trap_sp_adjust (trap at an
        the delta after it, and the addi runs                 uop. A sync uop retires separately,   unretired addi sp with a handler and xret),
