@@ -264,9 +264,10 @@ A buffer sends its read address when the AR register is free, lowest index
 first. In that cycle its victim way is chosen, invalidated and broadcast if
 valid, and recorded in the buffer. The next buffer to send and its set are
 registered from the next state of the buffers, so the victim read starts
-at a register. A buffer's flags are cleared when it frees, so that an
-allocation only sets its address. The read address fields are listed in
-the following table.
+at a register. A buffer killed before it sends frees at once and sends
+nothing, even when the kill comes in the cycle it would have sent. A
+buffer's flags are cleared when it frees, so that an allocation only sets
+its address. The read address fields are listed in the following table.
 
 ==========  ==========================================================
 field       value

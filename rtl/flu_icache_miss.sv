@@ -253,7 +253,10 @@ module flu_icache_miss
     assign way_open = 1'b1;
   end
 
-  assign load = candidate_valid && way_open && (!ar_valid_q || axi_ar_ready_i) && evict_ready_i;
+  // A buffer killed in this cycle is freed rather than sent. Its read would
+  // leave after the kill, where the L2 takes it as a live burst of the line.
+  assign load = candidate_valid && !kill_now[candidate] && way_open && (!ar_valid_q || axi_ar_ready_i) &&
+      evict_ready_i;
   assign victim_take_o = load;
   assign evict_valid_o = load && victim_valid_i[victim_way_o];
 
