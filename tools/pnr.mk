@@ -1,0 +1,212 @@
+# ============================================================================
+# tools/pnr.mk
+# Layout with laypnr, equivalence and gate-level runs
+# ============================================================================
+
+# make pnr                        every unit of PNR_UNITS, one after another
+# make pnr-unit UNIT=flu_csr      one unit: synthesis, layout, checks
+# Results go to $(BUILD)/pnr/<top>/: the flow's folders, flow.log,
+# figures.txt, equiv/ and gate/.
+
+PNR_EXE        ?= $(shell command -v laypnr)
+EQUIV_CMD      ?= eqcheck
+PNR_CORES      ?= 3
+PNR_CONFIG     := $(abspath syn/config.mk)
+PNR_READER     := syn/layout_report.py
+PNR_WATCH      := syn/gate_watch.py
+PNR_DIR        := $(abspath $(BUILD))/pnr
+PNR_UNITS      ?= flu_csr flu_ftq flu_icache flu_bpu
+PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+EQUIV_WALL_S   ?= 3600
+
+# Random start values of the RTL runs
+PNR_START_SEEDS ?= 11 12
+
+# ----------------------------------------------------------------------------
+# Flow
+# ----------------------------------------------------------------------------
+
+# The synthesized netlist and the constraints are placed where the flow's own
+# synthesis would leave them, and -o keeps make from redoing that step.
+# $(call pnr_flow,TOP)
+define pnr_flow
+	@work=$(PNR_DIR)/$(1); results=$$work/results/asap7/$(1)/base; \
+	netlist=$(abspath $(SYNTH_DIR))/$(1)/$(1).v; \
+	[ -n "$(FLOW_HOME)" ] || { echo "FAIL pnr $(1): FLOW_HOME is not set"; exit 1; }; \
+	[ -x "$(PNR_EXE)" ] || { echo "FAIL pnr $(1): missing tool laypnr"; exit 1; }; \
+	[ -s $$netlist ] || { echo "FAIL pnr $(1): no netlist $$netlist"; exit 1; }; \
+	rm -rf $$work/results $$work/logs $$work/reports $$work/objects $$work/figures.txt; \
+	mkdir -p $$results; \
+	cp -p $$netlist $$results/1_2_yosys.v; \
+	cp -p syn/flu.sdc $$results/1_2_yosys.sdc; \
+	echo "pnr $(1), log $$work/flow.log"; \
+	start=$$(date +%s); \
+	TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) FLU_NETLIST=$$netlist \
+	  WORK_HOME=$$work OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc \
+	  finish > $$work/flow.log 2>&1; status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "$$status $$seconds" > $$work/flow_status.txt; \
+	if [ $$status -ne 0 ]; then \
+	  tail -30 $$work/flow.log; echo "FAIL pnr $(1): flow exit status $$status"; exit 1; \
+	fi
+endef
+
+# Exit status 2 of the reader is a missed target, judged at the end of the run
+# $(call pnr_figures,TOP)
+define pnr_figures
+	@work=$(PNR_DIR)/$(1); \
+	python3 $(PNR_READER) $$work $(1) > $$work/figures.txt; status=$$?; \
+	cat $$work/figures.txt; \
+	[ $$status -eq 0 ] || [ $$status -eq 2 ] || { echo "FAIL pnr $(1): reports"; exit 1; }
+endef
+
+# ----------------------------------------------------------------------------
+# Equivalence
+# ----------------------------------------------------------------------------
+
+# The reference is the RTL as one flat module with the macros as boxes. The
+# checker refuses inputs in its working folder and paths through links, so
+# it runs in the real folder with its inputs in in/.
+# $(call pnr_reference,TOP)
+define pnr_reference
+	@dir=$$(realpath -m $(PNR_DIR)/$(1)/equiv); rm -rf $$dir; mkdir -p $$dir/in; \
+	gatesyn ref --top $(1) -I rtl $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) \
+	  --findings $$dir/findings.txt -o $$dir/in/ref.v \
+	  $$(grep -v '^\s*$$' $(SYNTH_DIR)/$(1)/files.f) > $$dir/ref.log 2>&1 \
+	  || { tail -20 $$dir/ref.log; echo "FAIL equiv $(1): reference"; exit 1; }; \
+	if grep -Eq '^(x|undriven|full_case|parallel_case|stop)\b' $$dir/findings.txt; then \
+	  grep -E '^(x|undriven|full_case|parallel_case|stop)\b' $$dir/findings.txt | head -20; \
+	  echo "FAIL equiv $(1): findings that the job does not cover"; exit 1; \
+	fi
+endef
+
+# $(call pnr_equiv,TOP,NAME,NETLIST)
+define pnr_equiv
+	@dir=$$(realpath -m $(PNR_DIR)/$(1)/equiv); \
+	cp $(3) $$dir/in/$(2).v; \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/$(2).v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(1)'"; \
+	  echo "verilog_design2_top: '$(1)'"; \
+	  echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma) ,$(strip $(foreach lib,$(SYNTH_LIBS),'$(lib)')))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "budget_wall_s: $(EQUIV_WALL_S)"; \
+	  echo "report_json: 'report_$(2).json'"; \
+	} > $$dir/job_$(2).yaml; \
+	start=$$(date +%s); \
+	( cd $$dir && $(EQUIV_CMD) --config job_$(2).yaml > $(2).log 2>&1 ); status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ]; then \
+	  echo "PASS equiv $(1) $(2) netlist ($$seconds s)"; \
+	else \
+	  grep -E "Verdict|diagnosis" $$dir/$(2).log | tail -3; \
+	  echo "FAIL equiv $(1) $(2) netlist: exit status $$status ($$seconds s)"; exit 1; \
+	fi
+endef
+
+pnr_comma := ,
+pnr_empty :=
+pnr_space := $(pnr_empty) $(pnr_empty)
+
+# ----------------------------------------------------------------------------
+# Gate level
+# ----------------------------------------------------------------------------
+
+# The routed netlist replaces the unit's RTL in its testbench file list; the
+# packages stay for the testbench. Every register starts unknown, and a
+# watch bound to the unit counts outputs that are unknown after reset.
+# $(call pnr_gate,TOP)
+define pnr_gate
+	@unit=$(patsubst flu_%,%,$(1)); dir=$(PNR_DIR)/$(1)/gate; rm -rf $$dir; mkdir -p $$dir; \
+	netlist=$(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v; \
+	python3 $(PNR_WATCH) $$netlist $(1) $$dir/watch.sv || { echo "FAIL gate $(1): watch"; exit 1; }; \
+	{ printf '%s\n' $(PNR_CELL_MODELS); \
+	  grep '^rtl/.*_pkg\.sv$$' dv/unit/$$unit/files.f; \
+	  echo $$netlist; \
+	  grep -v '^rtl/' dv/unit/$$unit/files.f; \
+	  echo $$dir/watch.sv; } > $$dir/files.f; \
+	seed=$$(cat dv/unit/$$unit/seeds 2>/dev/null | awk '{ print $$1; exit }'); seed=$${seed:-$(SEED)}; \
+	log=$$dir/seed$$seed.log; \
+	start=$$(date +%s); \
+	if $(call sim_run,$$dir/files.f,tb_$$unit,$$seed,$$log,-nospecify) && grep -q "TEST PASSED" $$log; then \
+	  echo "PASS gate $(1) seed $$seed ($$(( $$(date +%s) - start )) s)"; \
+	  grep "^GATE WATCH" $$log || { echo "FAIL gate $(1): no watch report"; exit 1; }; \
+	else \
+	  tail -20 $$log; echo "FAIL gate $(1) seed $$seed (see $$log)"; exit 1; \
+	fi
+endef
+
+# The unit's RTL from random two-state start values, with its testbench
+# $(call pnr_start,TOP)
+define pnr_start
+	@unit=$(patsubst flu_%,%,$(1)); dir=$(PNR_DIR)/$(1)/start; rm -rf $$dir; mkdir -p $$dir; \
+	seed=$$(cat dv/unit/$$unit/seeds 2>/dev/null | awk '{ print $$1; exit }'); seed=$${seed:-$(SEED)}; \
+	for start in $(PNR_START_SEEDS); do \
+	  log=$$dir/start$$start.log; \
+	  if $(call sim_run,dv/unit/$$unit/files.f,tb_$$unit,$$seed,$$log,$(call sim_random_init,$$start,$(1))) \
+	     && grep -q "TEST PASSED" $$log; then \
+	    echo "PASS random start $(1) start $$start seed $$seed"; \
+	  else \
+	    tail -20 $$log; echo "FAIL random start $(1) start $$start (see $$log)"; exit 1; \
+	  fi; \
+	done
+endef
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+
+.PHONY: pnr pnr-unit pnr-check-tools
+
+pnr-check-tools:
+	@for command in gatesyn laypnr eqcheck poppy; do \
+	  command -v $$command > /dev/null || { echo "FAIL pnr: missing tool $$command"; exit 1; }; \
+	done
+
+# Each step runs even when an earlier check failed, and the unit fails at
+# the end on any failed step or missed target.
+pnr-unit: pnr-check-tools
+	@[ -n "$(UNIT)" ] || { echo "FAIL pnr-unit: give UNIT=flu_<unit>"; exit 1; }
+	@mkdir -p $(PNR_DIR)/$(UNIT)
+	@start=$$(date +%s); failed=0; \
+	$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) > $(PNR_DIR)/$(UNIT)/synth.out 2>&1 \
+	  || { tail -5 $(PNR_DIR)/$(UNIT)/synth.out; echo "FAIL pnr-unit $(UNIT): synthesis"; exit 1; }; \
+	$(MAKE) --no-print-directory pnr-step-flow UNIT=$(UNIT) || exit 1; \
+	$(MAKE) --no-print-directory pnr-step-figures UNIT=$(UNIT) || failed=1; \
+	$(MAKE) --no-print-directory pnr-step-equiv UNIT=$(UNIT) || failed=1; \
+	$(MAKE) --no-print-directory pnr-step-equiv-route UNIT=$(UNIT) || failed=1; \
+	$(MAKE) --no-print-directory pnr-step-gate UNIT=$(UNIT) || failed=1; \
+	$(MAKE) --no-print-directory pnr-step-start UNIT=$(UNIT) || failed=1; \
+	grep -q MISSED $(PNR_DIR)/$(UNIT)/figures.txt && failed=1; \
+	echo "pnr-unit $(UNIT) wall time (s)  $$(( $$(date +%s) - start ))"; \
+	[ $$failed -eq 0 ] && echo "PASS pnr-unit $(UNIT)" || { echo "FAIL pnr-unit $(UNIT)"; exit 1; }
+
+pnr:
+	@mkdir -p $(PNR_DIR); failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit 2>&1 | tee $(PNR_DIR)/$$unit.out || failed="$$failed $$unit"; \
+	done; \
+	[ -z "$$failed" ] && echo "PASS pnr" || { echo "FAIL pnr:$$failed"; exit 1; }
+
+.PHONY: pnr-step-flow pnr-step-figures pnr-step-equiv pnr-step-equiv-route pnr-step-gate pnr-step-start
+pnr-step-flow:
+	$(call pnr_flow,$(UNIT))
+pnr-step-figures:
+	$(call pnr_figures,$(UNIT))
+pnr-step-equiv:
+	$(call pnr_reference,$(UNIT))
+	$(call pnr_equiv,$(UNIT),synth,$(SYNTH_DIR)/$(UNIT)/$(UNIT).v)
+pnr-step-equiv-route:
+	@[ -s $(PNR_DIR)/$(UNIT)/equiv/in/ref.v ] || { echo "FAIL equiv $(UNIT): no reference"; exit 1; }
+	$(call pnr_equiv,$(UNIT),route,$(PNR_DIR)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v)
+pnr-step-gate:
+	$(call pnr_gate,$(UNIT))
+pnr-step-start:
+	$(call pnr_start,$(UNIT))
