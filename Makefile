@@ -15,6 +15,7 @@ include dv/top/top.mk
 -include dv/formal/formal.mk
 -include dv/coverage/coverage.mk
 -include tools/synth.mk
+-include tools/pnr.mk
 
 RTL_FILES    := rtl/flu.f
 MACRO_MODELS := $(wildcard dv/macros/*.sv)
