@@ -14,6 +14,7 @@ PNR_CORES      ?= 3
 PNR_CONFIG     := $(abspath syn/config.mk)
 PNR_READER     := syn/layout_report.py
 PNR_WATCH      := syn/gate_watch.py
+PNR_SHIM       := syn/gate_shim.py
 PNR_DIR        := $(abspath $(BUILD))/pnr
 PNR_UNITS      ?= flu_csr flu_ftq flu_icache flu_bpu
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -119,17 +120,20 @@ pnr_space := $(pnr_empty) $(pnr_empty)
 # Gate level
 # ----------------------------------------------------------------------------
 
-# The routed netlist replaces the unit's RTL in its testbench file list; the
-# packages stay for the testbench. Every register starts unknown, and a
-# watch bound to the unit counts outputs that are unknown after reset.
+# The routed netlist replaces the unit's RTL in its testbench file list,
+# inside a shim with the RTL's ports, and the packages stay for the
+# testbench. Every register starts unknown, and a watch bound to the netlist
+# counts the cycles after reset in which an output is unknown.
 # $(call pnr_gate,TOP)
 define pnr_gate
 	@unit=$(patsubst flu_%,%,$(1)); dir=$(PNR_DIR)/$(1)/gate; rm -rf $$dir; mkdir -p $$dir; \
 	netlist=$(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v; \
-	python3 $(PNR_WATCH) $$netlist $(1) $$dir/watch.sv || { echo "FAIL gate $(1): watch"; exit 1; }; \
+	python3 $(PNR_SHIM) rtl/$(1).sv $$netlist $(1) $$dir || { echo "FAIL gate $(1): shim"; exit 1; }; \
+	python3 $(PNR_WATCH) $$dir/netlist.v $(1)_gates $$dir/watch.sv || { echo "FAIL gate $(1): watch"; exit 1; }; \
 	{ printf '%s\n' $(PNR_CELL_MODELS); \
 	  grep '^rtl/.*_pkg\.sv$$' dv/unit/$$unit/files.f; \
-	  echo $$netlist; \
+	  echo $$dir/netlist.v; \
+	  echo $$dir/shim.sv; \
 	  grep -v '^rtl/' dv/unit/$$unit/files.f; \
 	  echo $$dir/watch.sv; } > $$dir/files.f; \
 	seed=$$(cat dv/unit/$$unit/seeds 2>/dev/null | awk '{ print $$1; exit }'); seed=$${seed:-$(SEED)}; \
