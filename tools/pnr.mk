@@ -133,7 +133,8 @@ pnr_space := $(pnr_empty) $(pnr_empty)
 # The routed netlist replaces the unit's RTL in its testbench file list,
 # inside a shim with the RTL's ports, and the packages stay for the
 # testbench. Every register starts unknown, and a watch bound to the netlist
-# counts the cycles after reset in which an output is unknown.
+# counts the cycles after reset in which an output is unknown. A payload
+# may be unknown while its valid is low, but a valid or ready output may not.
 # $(call pnr_gate,TOP)
 define pnr_gate
 	@unit=$(patsubst flu_%,%,$(1)); dir=$(PNR_DIR)/$(1)/gate; rm -rf $$dir; mkdir -p $$dir; \
@@ -152,6 +153,9 @@ define pnr_gate
 	if $(call sim_run,$$dir/files.f,tb_$$unit,$$seed,$$log,-nospecify) && grep -q "TEST PASSED" $$log; then \
 	  echo "PASS gate $(1) seed $$seed ($$(( $$(date +%s) - start )) s)"; \
 	  grep "^GATE WATCH" $$log || { echo "FAIL gate $(1): no watch report"; exit 1; }; \
+	  if grep -E "^GATE WATCH unknown [a-z_0-9]*(valid|ready)[a-z_0-9]* " $$log; then \
+	    echo "FAIL gate $(1): a handshake output is unknown after reset"; exit 1; \
+	  fi; \
 	else \
 	  tail -20 $$log; echo "FAIL gate $(1) seed $$seed (see $$log)"; exit 1; \
 	fi
