@@ -91,35 +91,62 @@ define pnr_reference
 	fi
 endef
 
-# $(call pnr_equiv,TOP,NAME,NETLIST)
-define pnr_equiv
-	@dir=$$(realpath -m $(PNR_DIR)/$(1)/equiv); \
-	cp $(3) $$dir/in/$(2).v; \
-	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/$(2).v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$(1)'"; \
-	  echo "verilog_design2_top: '$(1)'"; \
-	  echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma) ,$(strip $(foreach lib,$(SYNTH_LIBS),'$(lib)')))]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: $$(cat $$dir/golden_x.txt)"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk_i']"; \
-	  echo "reset: {rst_ni: 0}"; \
-	  echo "reset_cycles: 2"; \
-	  echo "budget_wall_s: $(EQUIV_WALL_S)"; \
-	  echo "threads: $(EQUIV_THREADS)"; \
-	  echo "report_json: 'report_$(2).json'"; \
-	} > $$dir/job_$(2).yaml; \
+# $(call pnr_equiv_job,TOP,GOLDEN,CANDIDATE)
+pnr_equiv_job = \
+	echo "input_paths:"; \
+	echo "  - [$(2)]"; \
+	echo "  - [$(3)]"; \
+	echo "verilog_design1_top: '$(1)'"; \
+	echo "verilog_design2_top: '$(1)'"; \
+	echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma) ,$(strip $(foreach lib,$(SYNTH_LIBS),'$(lib)')))]"; \
+	echo "clock: ['clk_i']"; \
+	echo "budget_wall_s: $(EQUIV_WALL_S)"; \
+	echo "threads: $(EQUIV_THREADS)"
+
+# $(call pnr_equiv_run,TOP,NAME)
+define pnr_equiv_run
 	start=$$(date +%s); \
 	( cd $$dir && $(EQUIV_CMD) --config job_$(2).yaml > $(2).log 2>&1 ); status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	if [ $$status -eq 0 ]; then \
-	  echo "PASS equiv $(1) $(2) netlist ($$seconds s)"; \
+	  echo "PASS equiv $(1) $(2) ($$seconds s)"; \
+	  grep -o "Verdict: .*" $$dir/$(2).log; \
 	else \
 	  grep -E "Verdict|diagnosis" $$dir/$(2).log | tail -3; \
-	  echo "FAIL equiv $(1) $(2) netlist: exit status $$status ($$seconds s)"; exit 1; \
+	  echo "FAIL equiv $(1) $(2): exit status $$status ($$seconds s)"; exit 1; \
 	fi
+endef
+
+# The synthesized netlist against the RTL, from reset, registers free
+# $(call pnr_equiv_synth,TOP)
+define pnr_equiv_synth
+	@dir=$$(realpath -m $(PNR_DIR)/$(1)/equiv); \
+	cp $(SYNTH_DIR)/$(1)/$(1).v $$dir/in/synth.v; \
+	{ $(call pnr_equiv_job,$(1),'in/ref.v'$(pnr_comma) 'in/ref.v.boxes','in/synth.v'$(pnr_comma) 'in/ref.v.boxes'); \
+	  echo "mode: replace"; \
+	  echo "reset: {rst_ni: 0}"; \
+	  echo "reset_cycles: 2"; \
+	  echo "golden_x: $$(cat $$dir/golden_x.txt)"; \
+	  echo "coarse_cells: true"; \
+	  echo "report_json: 'report_synth.json'"; \
+	} > $$dir/job_synth.yaml; \
+	$(call pnr_equiv_run,$(1),synth)
+endef
+
+# The routed netlist against the synthesized one, register by register.
+# Layout keeps every register, so the strict check holds and is quick, and
+# with the check above it proves the routed netlist equal to the RTL.
+# $(call pnr_equiv_route,TOP)
+define pnr_equiv_route
+	@dir=$$(realpath -m $(PNR_DIR)/$(1)/equiv); \
+	cp $(SYNTH_DIR)/$(1)/$(1).v $$dir/in/synth.v; \
+	cp $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v $$dir/in/route.v; \
+	{ $(call pnr_equiv_job,$(1),'in/synth.v','in/route.v'); \
+	  echo "mode: strict"; \
+	  echo "registers: paired"; \
+	  echo "report_json: 'report_route.json'"; \
+	} > $$dir/job_route.yaml; \
+	$(call pnr_equiv_run,$(1),route)
 endef
 
 pnr_comma := ,
@@ -220,10 +247,10 @@ pnr-step-figures:
 	$(call pnr_figures,$(UNIT))
 pnr-step-equiv:
 	$(call pnr_reference,$(UNIT))
-	$(call pnr_equiv,$(UNIT),synth,$(SYNTH_DIR)/$(UNIT)/$(UNIT).v)
+	$(call pnr_equiv_synth,$(UNIT))
 pnr-step-equiv-route:
-	@[ -s $(PNR_DIR)/$(UNIT)/equiv/in/ref.v ] || { echo "FAIL equiv $(UNIT): no reference"; exit 1; }
-	$(call pnr_equiv,$(UNIT),route,$(PNR_DIR)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v)
+	@mkdir -p $(PNR_DIR)/$(UNIT)/equiv/in
+	$(call pnr_equiv_route,$(UNIT))
 pnr-step-gate:
 	$(call pnr_gate,$(UNIT))
 pnr-step-start:
