@@ -16,6 +16,9 @@ export DESIGN_NICKNAME     = $(DESIGN_NAME)
 export SYNTH_NETLIST_FILES = $(FLU_NETLIST)
 export SDC_FILE            = $(FLU_SYN_DIR)/flu.sdc
 
+# Ports on a virtual clock aligned with the tree (flu.sdc)
+export FLU_VIRTUAL_PORTS  ?= 1
+
 # Same memory limit as synthesis (syn/README.rst, section 3)
 export SYNTH_MEMORY_MAX_BITS = 100352
 
