@@ -11,6 +11,10 @@
 PNR_EXE        ?= $(shell command -v laypnr)
 EQUIV_CMD      ?= eqcheck
 PNR_CORES      ?= 3
+
+# The virtual clock of the ports follows the clock tree (syn/flu.sdc)
+PNR_ALIGN_VIRTUAL_CLOCKS ?= 1
+PNR_PORTS_HOOK           := $(abspath tools/pnr_ports.tcl)
 PNR_CONFIG     := $(abspath syn/config.mk)
 PNR_READER     := syn/layout_report.py
 PNR_WATCH      := syn/gate_watch.py
@@ -47,6 +51,7 @@ define pnr_flow
 	TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) FLU_NETLIST=$$netlist \
 	  WORK_HOME=$$work OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  PNR_ALIGN_VIRTUAL_CLOCKS=$(PNR_ALIGN_VIRTUAL_CLOCKS) POST_SYNTH_TCL=$(PNR_PORTS_HOOK) \
 	  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc \
 	  finish > $$work/flow.log 2>&1; status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
