@@ -122,7 +122,9 @@ define pnr_equiv_run
 	fi
 endef
 
-# The synthesized netlist against the RTL, from reset, registers free
+# The synthesized netlist against the RTL, from reset, registers free. The
+# stages of synthesis, where it wrote them, guide the search; without them a
+# unit of some 60,000 cells and more may not finish in the budget.
 # $(call pnr_equiv_synth,TOP)
 define pnr_equiv_synth
 	@dir=$$(realpath -m $(PNR_DIR)/$(1)/equiv); \
@@ -134,7 +136,10 @@ define pnr_equiv_synth
 	  echo "golden_x: $$(cat $$dir/golden_x.txt)"; \
 	  echo "coarse_cells: true"; \
 	  echo "report_json: 'report_synth.json'"; \
+	  if [ -d $(SYNTH_DIR)/$(1)/stages ]; then echo "hints: ['in/st']"; fi; \
 	} > $$dir/job_synth.yaml; \
+	rm -rf $$dir/in/st; \
+	if [ -d $(SYNTH_DIR)/$(1)/stages ]; then cp -r $(SYNTH_DIR)/$(1)/stages $$dir/in/st; fi; \
 	$(call pnr_equiv_run,$(1),synth)
 endef
 
