@@ -58,9 +58,11 @@ read_sdc $sdc_file
 # Synthesis
 # ----------------------------------------------------------------------------
 
-synthesize
-
+# The stages guide the equivalence search of the layout flow, which has no
+# answer on the larger units without them
 file mkdir $out_dir
+synthesize -stages $out_dir/stages
+
 write_netlist $out_dir/$top.v
 report_results                > $out_dir/results.txt
 report_cell_usage             > $out_dir/cells.txt
