@@ -212,8 +212,10 @@ SplitPair                 a back-end redirect or mispredict whose target
                           fused before
 FenceIFillLine            fence.i whose next instruction lies in a line
                           delivered by the decoders in the last 32 cycles
-                          (uop cache on), or in a line with a burst
-                          outstanding (uop cache off)
+                          (uop cache on), or a fence.i that transfers
+                          while a line fill is outstanding (uop cache
+                          off; fence_i_fill_no_uc checks that the fill is
+                          the patched line's)
 AsidAlias                 a delivery of a PC delivered before under
                           another ASID (``AsidAliasUopCache_C`` with the
                           uop cache on, ``AsidAliasLegacy_C`` off)

@@ -398,13 +398,7 @@ module flu_top_cover
     fence_fill_line_uc = redirect_fire && (redirect_i.kind == RDR_FENCE_I) && !disable_q[DisableUc]
                          && legacy_line.exists(line_of(redirect_i.target))
                          && (cycle_q - legacy_line[line_of(redirect_i.target)] <= FillRecent);
-    fence_burst_line   = 1'b0;
-    for (int id = 0; id < MissBuffers; id++) begin
-      if (burst_busy_q[id] && redirect_fire && (redirect_i.kind == RDR_FENCE_I)
-          && (burst_line_q[id] == line_of(redirect_i.target))) begin
-        fence_burst_line = 1'b1;
-      end
-    end
+    fence_burst_line   = redirect_fire && (redirect_i.kind == RDR_FENCE_I) && (burst_busy_q != '0);
     inval_last_beat    = inval_fire && r_fire && axi_r_last_i && burst_busy_q[axi_r_id_i]
                          && (burst_line_q[axi_r_id_i] == inval_line_i);
   end

@@ -1042,7 +1042,10 @@ module tb_uc_fill;
     sent_entries.delete();
     starts = 0;
     slot   = 0;
-    while ((sent_entry < limit) && (entry_table[slot_of(sent_entry)].count == 0)) sent_entry++;
+    while ((sent_entry < limit) && (entry_table[slot_of(sent_entry)].count == 0)) begin
+      entry_table[slot_of(sent_entry)].ctx = context_tag(context_now);
+      sent_entry++;
+    end
     group_vstate = (sent_uop == 0) ? entry_table[slot_of(sent_entry)].entry_vstate :
         entry_table[slot_of(sent_entry)].uops[sent_uop-1].vstate;
     while ((slot < slot_limit) && (sent_entry < limit)) begin
@@ -1051,6 +1054,7 @@ module tb_uc_fill;
 
       // An entry without uops gives no slot
       if (entry_table[e].count == 0) begin
+        entry_table[e].ctx = context_tag(context_now);
         sent_entry++;
         continue;
       end
