@@ -1201,6 +1201,7 @@ module tb_uc_fill;
     group_cases();
     flush_case();
     context_flush_case();
+    empty_pair_case();
   endtask
 
   // A carry-out entry or an entry without uops, then the carried entry
@@ -1529,6 +1530,46 @@ module tb_uc_fill;
     step();
     drain();
     if (!entry_table[slot_of(entry)].committed) fail("entry taken before the flush not filled");
+    gap_percent   = 40;
+    event_percent = 3;
+  endtask
+
+  // Two entries without uops in groups of consecutive cycles, while the
+  // queue head is a later chunk of a long entry before them. The first
+  // waits in its register until a first chunk heads the queue, so the
+  // second comes while it waits. Both carried entries and the first entry
+  // without uops must be filled, each whole.
+  task automatic empty_pair_case();
+    int     entry;
+    shape_t shape;
+    case_name     = "two entries without uops";
+    gap_percent   = 0;
+    event_percent = 0;
+    entry         = entries_made;
+    shape         = plain_shape(0);
+    shape.empty   = 1'b1;
+
+    // Long entry, then two pairs of an entry without uops and its carried entry
+    make_entry(plain_shape(20));
+    make_entry(shape);
+    make_entry(plain_shape(5));
+    make_entry(shape);
+    make_entry(plain_shape(5));
+    for (int index = 0; index < 5; index++) begin
+      fetch_entry(entry + index);
+      step();
+    end
+
+    // Groups of eight uops in consecutive cycles
+    repeat (4) begin
+      send_group(8, 1, entries_made);
+      step();
+    end
+    drain();
+    if (!entry_table[slot_of(entry)].committed) fail("long entry not filled");
+    if (!entry_table[slot_of(entry+1)].committed) fail("first entry without uops not filled");
+    if (!entry_table[slot_of(entry+2)].committed) fail("first carried entry not filled");
+    if (!entry_table[slot_of(entry+4)].committed) fail("second carried entry not filled");
     gap_percent   = 40;
     event_percent = 3;
   endtask
