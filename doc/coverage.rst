@@ -222,10 +222,13 @@ AsidAlias                 a delivery of a PC delivered before under
 RasRepairDeep             a RAS restore to a depth of ten or more
 ========================  ================================================
 
-No top-level test runs these corner cases with the uop cache off, because
-the tests run with the uop cache on unless they switch it off themselves.
-The five ``Legacy_C`` properties are therefore never hit, and ``make
-coverage`` fails on them until such tests are added.
+The tests run with the uop cache on unless they switch it off themselves.
+The ``Legacy_C`` properties are hit by the variants that run with it off
+(fusion_sp_no_uc, fence_i_fill_no_uc, asid_switch_no_uc, ras_repair_no_uc
+and straddle_loop_no_uc). ``FenceIFillLineLegacy_C`` counts a fence.i that
+transfers while any line fill is outstanding, because the patched line is
+not seen at the ports, and fence_i_fill_no_uc checks that the fill is the
+patched line's.
 
 The following cover points of the plan are not coded, because they are not
 seen at the ports of the block: the middle window of two ways
@@ -245,16 +248,15 @@ RTL (``ThreeRecords_C`` and ``BeatFailed_C`` of flu_uc_merge,
 3 Results
 =========
 
-``make coverage COV_JOBS=3`` on the current design measured 99.6 % of
-the lines (3,577 of 3,593) and 99.1 % of the branches (1,707 of 1,722)
-after the exclusions, so the 90 % target is met. Every build and all 57
-unit runs passed. The target as a whole fails, because six cover
-properties were never hit (section 3.2).
+``make coverage COV_JOBS=8`` on the current design measured 99.6 % of
+the lines (4,055 of 4,071) and 99.2 % of the branches (1,903 of 1,918)
+after the exclusions, so the 90 % target is met, and every cover property
+but the excluded ``ResolveDropped_C`` was hit. Every build and all 57 unit
+runs passed.
 
-Of the 95 top-level tests, 92 passed, and uc_carried_patch and
-uc_vtype_return of dv/top/known_failures and latency_uc_straddle of
-dv/coverage/known_failures (section 3.1) failed as known failures. Their
-data is left out.
+Of the 111 top-level tests, 109 passed, and uc_carried_patch of
+dv/top/known_failures and uc_vtype_exit of dv/coverage/known_failures
+(section 3.1) failed as known failures. Their data is left out.
 
 The files below 95 % of their lines or branches are given in the following
 table. The last column gives the excluded line and branch points.
@@ -267,7 +269,7 @@ flu_ftq_flush.sv              60/62       96.8 %    24/26       92.3 %    0/0
 flu_ftq_train.sv              17/17       100.0 %   12/14       85.7 %    2/2
 flu_icache_inval.sv           32/32       100.0 %   9/10        90.0 %    0/0
 flu_top.sv                    27/27       100.0 %   11/12       91.7 %    0/0
-total                         3577/3593   99.6 %    1707/1722   99.1 %
+total                         4055/4071   99.6 %    1903/1918   99.2 %
 ============================  ==========  ========  ==========  ========  =========
 
 The missing branches of flu_ftq_cut.sv, flu_ftq_train.sv and
@@ -293,17 +295,11 @@ flu_icache_f3.sv are treated as follows.
   the head step, the clamp is never taken, and ``CutTailLive_A`` asserts
   it.
 
-Of the 148 cover properties (111 of dv/cover/ and 37 of the RTL), 141
-were hit, six were never hit and ``ResolveDropped_C`` is excluded
-(section 4).
+Of the 148 cover properties (111 of dv/cover/ and 37 of the RTL), 147
+were hit and ``ResolveDropped_C`` is excluded (section 4).
 
-The run took 1,493 s of wall time on the shared machine, at a load
-average of about 21. It reused the unit builds of an earlier run and built
-``tb_top`` (736 s with two jobs) and the uop_cache testbench again. That
-earlier run took 3,778 s at a load average of 20 to 31, with 2,504 s for
-``tb_top``, and its uop_cache build was stopped for lack of memory on the
-machine. A run at a load of 6 to 9 took 1,068 s, with 549 s for
-``tb_top``.
+The run took 473 s of wall time on the shared machine, 386 s of it for the
+build of ``tb_top``.
 
 The uop_cache build is long because Verilator copies the testbench's
 functions into each of the many places that call them (1.3 million lines
@@ -319,42 +315,29 @@ dv/coverage/known_failures lists the top-level tests that pass in the
 simulator and fail under Verilator, each with its reason. They count as
 known failures in ``make coverage`` only.
 
-latency_uc_straddle allows 5 cycles from a warm mispredict to the
-straddling target at rename. Under Verilator at seed 1 the worst of 36
-such mispredicts takes 9 cycles, with 35 of them served by the uop cache,
-where the simulator measures 5. The cause is the stimulus, not the
-simulator. The testbench draws its L2 latencies and ready patterns from
+uc_vtype_exit requires shortened uop-cache hits that end at the taken
+branch of every fourth loop pass. Under Verilator at seed 1 only 2 such
+hits occur. The testbench draws its L2 latencies and ready patterns from
 ``$urandom``, whose sequence for a given seed differs between the two
-simulators, so the two runs see different traffic. The test takes its
-worst figure over every warm mispredict, including those served by the
-legacy path, which take 9 cycles as an I-cache hit may. The simulator
-fails the same way at seeds 2 to 7, where 5 to 7 mispredicts are served by
-the legacy path in 9 cycles. At seeds 2 and 3 it also shows uop-cache
-deliveries in 6 cycles (11 of 36 and 5 of 34), which miss the
-specification's 5 cycles. The test fails on a real fault in those runs
-and stays listed here until the testbench draws its stimulus from a
-generator of its own and measures uop-cache deliveries alone.
+simulators, so the two runs see different traffic, and with this traffic
+the branch of every fourth pass is rarely predicted taken. The simulator
+misses the same precondition at seeds 4 and 5. Why the prediction differs
+with the traffic is not known.
+
+latency_uc_straddle, listed here before, passes under Verilator at seed 1
+(41 of 41 warm mispredicts served by the uop cache, worst 5 cycles). It
+takes its worst figure over every warm mispredict, including those served
+by the legacy path in 9 cycles, and fails in the simulator at seeds 2 to
+7, where some restarts also take 6 cycles from the uop cache when the
+restart's two requests need the same way bank.
 
 3.2 Cover properties never hit
 ------------------------------
 
-The cover properties never hit in the run are listed in the following
-table with the reason. ``AccessFaultFirstHalf_C`` was first coded on
-``len32``, which a fault uop never carries, and was never hit in the
-earlier run. It is now coded on the parcel of the pc and is hit by
-axi_error_straddle.
-
-=========================  ================================================
-property                   reason
-=========================  ================================================
-ReturnBehindVsetvli_C      hit only by uc_vtype_return, a known failure
-                           whose data is left out
-StraddleFaultLegacy_C,     no top-level test runs the corner case with the
-SplitPairLegacy_C,         uop cache off (section 2)
-FenceIFillLineLegacy_C,
-AsidAliasLegacy_C,
-RasRepairDeepLegacy_C
-=========================  ================================================
+No cover property was never hit in the run, apart from the excluded
+``ResolveDropped_C``. ``AccessFaultFirstHalf_C`` is coded on the parcel of
+the pc and is hit by axi_error_straddle, and ``EmptyDropped_C`` of the fill
+former is hit by the fill-former case of two entries without uops.
 
 4 Exclusions
 ============
