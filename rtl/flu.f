@@ -54,6 +54,7 @@ rtl/flu_seq_vtype.sv
 rtl/flu_sequencer.sv
 rtl/flu_sp_tracker_sums.sv
 rtl/flu_sp_tracker.sv
+rtl/flu_uop_queue_table.sv
 rtl/flu_uop_queue_stream.sv
 rtl/flu_uop_queue_replay.sv
 rtl/flu_uop_queue_xfer.sv

@@ -93,6 +93,7 @@ module flu_uop_queue
   logic                       lb_cut_backward;
   logic                       lb_hold;
   logic                       lb_lock;
+  logic                       lb_start;
   logic                       lb_replay;
   logic                       lb_block_writes;
   logic     [RenameWidth-1:0] replay_valid;
@@ -102,7 +103,6 @@ module flu_uop_queue
   ptr_t                       replay_base;
   logic                       replay_next;
   row_t                       replay_row_next [      Banks];
-  ptr_t                       head_pos;
 
   // Writes are taken and dropped while the loop replays, because only
   // items of the dropped path can arrive then. While a loop is detected,
@@ -128,13 +128,11 @@ module flu_uop_queue
   // Input slot k goes to position write_ptr + k, so the eight slots of one
   // cycle always land in eight different banks.
   logic [EntryWidth-1:0] bank_rdata  [        Banks];
-  logic [EntryWidth-1:0] bank_rdata_b[        Banks];
   ptr_t                  read_base;
 
-  // Port A reads from the queue head or the replay cursor, port B from the
-  // loop head for the slots past the loop's wrap. The rows of port A are
-  // picked for the next cycle and registered, so that the read starts at a
-  // flop and the replay flag is off the path's read.
+  // Port A reads from the queue head or the replay cursor. The rows of port A
+  // are picked for the next cycle and registered, so that the read starts at
+  // a flop and the replay flag is off the path's read.
   row_t                  port_a_row_q[        Banks];
   row_t                  path_row_d  [        Banks];
   row_t                  ahead_row   [RenameWidth+1] [Banks];
@@ -152,39 +150,30 @@ module flu_uop_queue
     bank_t                  write_slot;
     row_t                   write_row;
     row_t                   read_row;
-    row_t                   head_row;
-    logic  [  RowWidth-1:0] read_addr      [2];
-    logic  [EntryWidth-1:0] read_data      [2];
+    logic  [  RowWidth-1:0] read_addr      [1];
+    logic  [EntryWidth-1:0] read_data      [1];
 
     bank_t                  read_slot;
-    bank_t                  head_slot;
     ptr_t                   write_position;
     ptr_t                   read_position;
-    ptr_t                   head_position;
 
     assign write_slot     = bank_t'(bank) - write_ptr_q[BankLog-1:0];
     assign read_slot      = bank_t'(bank) - read_base[BankLog-1:0];
-    assign head_slot      = bank_t'(bank) - head_pos[BankLog-1:0];
     assign write_position = write_ptr_q + ptr_t'(write_slot);
     assign read_position  = read_base + ptr_t'(read_slot);
-    assign head_position  = head_pos + ptr_t'(head_slot);
     assign write_row      = write_position[PtrWidth-1:BankLog];
     assign read_row       = port_a_row_q[bank];
-    assign head_row       = head_position[PtrWidth-1:BankLog];
     assign read_addr[0]   = read_row;
-    assign read_addr[1]   = head_row;
 
     `FLU_ASSERT(WriteBankMatches_A, write_position[BankLog-1:0] == bank_t'(bank))
     `FLU_ASSERT(ReadBankMatches_A, read_position[BankLog-1:0] == bank_t'(bank))
     `FLU_ASSERT(ReadRowMatches_A, read_row == read_position[PtrWidth-1:BankLog])
-    `FLU_ASSERT(HeadBankMatches_A, head_position[BankLog-1:0] == bank_t'(bank))
-    assign bank_rdata[bank]   = read_data[0];
-    assign bank_rdata_b[bank] = read_data[1];
+    assign bank_rdata[bank] = read_data[0];
 
     flu_ram_flop #(
         .Depth    (Rows),
         .Width    (EntryWidth),
-        .ReadPorts(2)
+        .ReadPorts(1)
     ) u_bank (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -196,6 +185,19 @@ module flu_uop_queue
     );
   end
 
+  // Body head
+  // The slots past the loop's wrap read the first eight body uops from a
+  // copy, bank by bank. Port A reads them in the cycle of the lock pulse,
+  // when its rows point at the body head and the replay loads nothing, and
+  // the storage is not written while the loop replays.
+  logic [EntryWidth-1:0] head_data_q[Banks];
+
+  always_ff @(posedge clk_i) begin
+    if (lb_start) begin
+      head_data_q <= bank_rdata;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Output candidates
   // --------------------------------------------------------------------------
@@ -204,8 +206,6 @@ module flu_uop_queue
   // write port, which is the bypass of an empty queue.
   uq_uop_t                   path_uop        [RenameWidth];
   uq_uop_t                   candidate       [RenameWidth];
-  logic                      candidate_rom   [RenameWidth];
-  logic                      candidate_uc    [RenameWidth];
   logic    [RenameWidth-1:0] candidate_valid;
   logic    [RenameWidth-1:0] queue_valid;
   logic    [RenameWidth-1:0] path_valid;
@@ -230,12 +230,10 @@ module flu_uop_queue
       // Replay reads the body by its own cursor and takes the new entry
       candidate[slot] = path_uop[slot];
       if (lb_replay) begin
-        candidate[slot]     = replay_port_b[slot] ? bank_rdata_b[replay_bank[slot]] :
+        candidate[slot]     = replay_port_b[slot] ? head_data_q[replay_bank[slot]] :
                                                     bank_rdata[replay_bank[slot]];
         candidate[slot].ftq = replay_ftq[slot];
       end
-      candidate_rom[slot] = candidate[slot].from_rom;
-      candidate_uc[slot]  = candidate[slot].from_uop_cache;
     end
   end
 
@@ -280,58 +278,26 @@ module flu_uop_queue
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [63:0] extend(vaddr_t addr, logic bare);
-    return bare ? {{(64 - VaWidth) {1'b0}}, addr} : {{(64 - VaWidth) {addr[VaWidth-1]}}, addr};
+  function automatic logic [63:0] extend(vaddr_t addr, logic untranslated);
+    return untranslated ? {{(64 - VaWidth) {1'b0}}, addr} :
+                          {{(64 - VaWidth) {addr[VaWidth-1]}}, addr};
   endfunction
 
-  rename_uop_t built[RenameWidth];
-  logic        bare;
+  logic bare;
 
   // Fetch is untranslated under Bare and in M mode
   assign bare = (context_i.satp.mode == SATP_BARE) || (context_i.priv == PRIV_M);
 
-  // An offset is at least minus one window, so the PC is the window or the
-  // one before it with the offset's low bits. The window before it is taken
-  // after the output register, which keeps the FTQ read free of any add.
-  logic [RenameWidth-1:0] borrow;
-
-  for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_build
-    vaddr_t pc;
-
-    assign out_info_ptr_o[slot] = candidate[slot].ftq;
-    assign borrow[slot] = candidate[slot].uop.offset[OffsetWidth-1];
-    assign pc = {out_info_i[slot].window, candidate[slot].uop.offset[ParcelWidth-1:0], 1'b0};
-
-    always_comb begin
-      built[slot] = '0;
-      built[slot].uop = candidate[slot].uop;
-      built[slot].ftq = candidate[slot].ftq;
-      built[slot].pc = {{(64 - VaWidth) {1'b0}}, pc};
-      built[slot].entry_end = ends_entry(candidate[slot], out_info_i[slot].end_parcel);
-      built[slot].pred_taken = built[slot].entry_end && out_info_i[slot].taken;
-      built[slot].pred_target = extend(out_info_i[slot].target, bare);
-      built[slot].vstate = candidate[slot].vstate;
-      built[slot].sp_delta = candidate[slot].sp_delta;
-    end
-  end
-
-  // While a loop is being detected a group ends at its first taken end, and
-  // before that at its first backward taken end, so that iterations end on
-  // group boundaries. The backward test ignores the borrow of a carried-in
-  // branch, which at worst moves a cut. The cut is taken from the path's
-  // own candidates, because no path uop is loaded during a replay, and this
-  // keeps the replay read off the queue pointer update.
-  logic [RenameWidth-1:0] path_taken;
-  logic [RenameWidth-1:0] path_backward;
+  // While the loop buffer is on and not replaying, a group ends at its
+  // first control transfer, so that every backward taken end, and every
+  // iteration of a loop being detected, ends a group. The cut is judged from
+  // the uop alone, so that no FTQ read lies between the write port's bypass
+  // and the pointer update.
+  logic [RenameWidth-1:0] path_cut;
 
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_cut
-    vaddr_t path_pc;
-
-    assign path_pc = {out_info_i[slot].window, path_uop[slot].uop.offset[ParcelWidth-1:0], 1'b0};
-    assign path_taken[slot] = ends_entry(
-        path_uop[slot], out_info_i[slot].end_parcel
-    ) && out_info_i[slot].taken;
-    assign path_backward[slot] = out_info_i[slot].target <= path_pc;
+    assign path_cut[slot] = path_uop[slot].uop.last && (path_uop[slot].uop.cf != CF_NONE) &&
+                            (lb_cut || lb_cut_backward);
   end
 
   always_comb begin
@@ -340,8 +306,7 @@ module flu_uop_queue
     for (int slot = 0; slot < RenameWidth; slot++) begin
       path_valid[slot]      = queue_valid[slot] && !lb_hold && !taken_before;
       candidate_valid[slot] = lb_replay ? replay_valid[slot] : path_valid[slot];
-      if (queue_valid[slot] && path_taken[slot] &&
-          (lb_cut || (lb_cut_backward && path_backward[slot]))) begin
+      if (queue_valid[slot] && path_cut[slot]) begin
         taken_before = 1'b1;
       end
     end
@@ -352,14 +317,9 @@ module flu_uop_queue
   // --------------------------------------------------------------------------
 
   logic        [RenameWidth-1:0] out_valid_q;
-  logic        [RenameWidth-1:0] out_rom_q;
   logic        [RenameWidth-1:0] out_loop_q;
-  logic        [RenameWidth-1:0] out_uc_q;
-  logic        [RenameWidth-1:0] out_borrow_q;
-  logic        [RenameWidth-1:0] out_final_q;
   logic                          out_bare_q;
-  rename_uop_t                   out_q        [RenameWidth];
-  lb_window_t                    out_window_q [RenameWidth];
+  uq_uop_t                       out_q        [RenameWidth];
   ptr_t                          out_pos_q    [RenameWidth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -377,20 +337,11 @@ module flu_uop_queue
   // Payload is qualified by out_valid_q
   always_ff @(posedge clk_i) begin
     if (load) begin
-      out_q        <= built;
-      out_borrow_q <= borrow;
-      out_bare_q   <= bare;
-      out_loop_q   <= {RenameWidth{lb_replay}};
+      out_q      <= candidate;
+      out_bare_q <= bare;
+      out_loop_q <= {RenameWidth{lb_replay}};
       for (int slot = 0; slot < RenameWidth; slot++) begin
-        out_rom_q[slot]               <= candidate_rom[slot];
-        out_uc_q[slot]                <= candidate_uc[slot];
-        out_final_q[slot]             <= out_info_i[slot].final_end;
-        out_window_q[slot].window     <= out_info_i[slot].window;
-        out_window_q[slot].start      <= out_info_i[slot].start;
-        out_window_q[slot].end_parcel <= out_info_i[slot].end_parcel;
-        out_window_q[slot].taken      <= out_info_i[slot].taken;
-        out_window_q[slot].target     <= out_info_i[slot].target;
-        out_pos_q[slot]               <= read_ptr_q + ptr_t'(slot);
+        out_pos_q[slot] <= read_ptr_q + ptr_t'(slot);
       end
     end
   end
@@ -402,18 +353,48 @@ module flu_uop_queue
   // A flush resets the pointers on its own, so their count leaves it out
   assign path_load = !(|out_valid_q) || rename_ready_i;
 
-  // PC of an offset into the window before the entry
+  // --------------------------------------------------------------------------
+  // PC and prediction rebuild
+  // --------------------------------------------------------------------------
+
+  // The FTQ is read for the held group, so no FTQ read lies on the load. An
+  // offset of minus one takes the window before the entry's.
+  logic       [RenameWidth-1:0] out_rom;
+  logic       [RenameWidth-1:0] out_uc;
+  logic       [RenameWidth-1:0] out_final;
+  lb_window_t                   out_window [RenameWidth];
+
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_pc
     window_addr_t window;
     vaddr_t       pc;
+    logic         entry_end;
 
-    assign window = out_q[slot].pc[VaWidth-1:WindowLsb] - window_addr_t'(out_borrow_q[slot]);
-    assign pc = {window, out_q[slot].pc[WindowLsb-1:0]};
+    assign out_info_ptr_o[slot] = out_q[slot].ftq;
+    assign window = out_info_i[slot].window -
+                    window_addr_t'(out_q[slot].uop.offset[OffsetWidth-1]);
+    assign pc = {window, out_q[slot].uop.offset[ParcelWidth-1:0], 1'b0};
+    assign entry_end = ends_entry(out_q[slot], out_info_i[slot].end_parcel);
 
     always_comb begin
-      rename_uop_o[slot]    = out_q[slot];
-      rename_uop_o[slot].pc = extend(pc, out_bare_q);
+      rename_uop_o[slot]             = '0;
+      rename_uop_o[slot].uop         = out_q[slot].uop;
+      rename_uop_o[slot].ftq         = out_q[slot].ftq;
+      rename_uop_o[slot].pc          = extend(pc, out_bare_q);
+      rename_uop_o[slot].entry_end   = entry_end;
+      rename_uop_o[slot].pred_taken  = entry_end && out_info_i[slot].taken;
+      rename_uop_o[slot].pred_target = extend(out_info_i[slot].target, out_bare_q);
+      rename_uop_o[slot].vstate      = out_q[slot].vstate;
+      rename_uop_o[slot].sp_delta    = out_q[slot].sp_delta;
     end
+
+    assign out_rom[slot]               = out_q[slot].from_rom;
+    assign out_uc[slot]                = out_q[slot].from_uop_cache;
+    assign out_final[slot]             = out_info_i[slot].final_end;
+    assign out_window[slot].window     = out_info_i[slot].window;
+    assign out_window[slot].start      = out_info_i[slot].start;
+    assign out_window[slot].end_parcel = out_info_i[slot].end_parcel;
+    assign out_window[slot].taken      = out_info_i[slot].taken;
+    assign out_window[slot].target     = out_info_i[slot].target;
   end
 
   // --------------------------------------------------------------------------
@@ -488,8 +469,10 @@ module flu_uop_queue
   logic   [RenameWidth-1:0] out_xfer;
   count_t                   queue_used;
 
-  // Nothing is loaded in a lock cycle, so the queue holds this after it
-  assign queue_used = count_q + write_count;
+  // The writes of a lock cycle are left out of the body check. A write is
+  // accepted during detection only with at most 56 uops held, so with them
+  // a body of up to 64 uops fits whenever it fits without them.
+  assign queue_used = count_q;
 
   assign out_xfer   = rename_ready_i ? rename_valid_o : '0;
 
@@ -504,9 +487,9 @@ module flu_uop_queue
       .out_valid_i      (out_valid_q),
       .out_xfer_i       (out_xfer),
       .out_uop_i        (rename_uop_o),
-      .out_window_i     (out_window_q),
-      .out_final_i      (out_final_q),
-      .out_rom_i        (out_rom_q),
+      .out_window_i     (out_window),
+      .out_final_i      (out_final),
+      .out_rom_i        (out_rom),
       .out_pos_i        (out_pos_q),
       .queue_used_i     (queue_used),
       .load_i           (load),
@@ -523,7 +506,7 @@ module flu_uop_queue
       .replay_ftq_o     (replay_ftq),
       .replay_base_o    (replay_base),
       .replay_row_next_o(replay_row_next),
-      .head_pos_o       (head_pos),
+      .start_o          (lb_start),
       .lb_lock_valid_o  (lb_lock_valid_o),
       .lb_lock_ftq_o    (lb_lock_ftq_o),
       .lb_entry_valid_i (lb_entry_valid_i),
@@ -560,9 +543,9 @@ module flu_uop_queue
         empty_slots = empty_slots - 3'd1;
         if (out_loop_q[slot]) begin
           delivered_loop = delivered_loop + 4'd1;
-        end else if (out_rom_q[slot]) begin
+        end else if (out_rom[slot]) begin
           delivered_rom = delivered_rom + 4'd1;
-        end else if (out_uc_q[slot]) begin
+        end else if (out_uc[slot]) begin
           delivered_uc = delivered_uc + 4'd1;
         end else begin
           delivered_decoder = delivered_decoder + 4'd1;
@@ -617,6 +600,9 @@ module flu_uop_queue
   `FLU_ASSERT(ReplayKeepsStorage_A,
               lb_replay |-> (write_count == '0) && (read_ptr_d == read_ptr_q) && (count_q == '0))
   `FLU_ASSERT(LockEndsGroup_A, lb_lock |-> (load_count == '0) && (path_load_count == '0))
+  `FLU_ASSERT(LockKeepsBody_A,
+              lb_lock |-> (write_count == '0) ||
+                          (count_q + write_count <= count_t'(UqDepth - LoopMaxUops)))
   `FLU_ASSERT(ReplayLoadsNoPath_A, lb_replay |-> (path_valid == '0))
   `FLU_ASSERT(ReplayOnlyFromBuffer_A, (lb_replay && load) |-> (candidate_valid == replay_valid))
   `FLU_ASSERT(LoopEventsOnlyReplayed_A, (|(rename_valid_o & out_loop_q)) |-> (out_loop_q == '1))

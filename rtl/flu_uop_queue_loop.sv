@@ -52,7 +52,7 @@ module flu_uop_queue_loop
     output ftq_ptr_t                   replay_ftq_o     [ RenameWidth],
     output logic     [   PtrWidth-1:0] replay_base_o,
     output logic     [ UqRowWidth-1:0] replay_row_next_o[DeliverWidth],
-    output logic     [   PtrWidth-1:0] head_pos_o,
+    output logic                       start_o,
 
     // --------------------------------------------------------------------------
     // FTQ side
@@ -283,7 +283,6 @@ module flu_uop_queue_loop
   // Locked entries
   // --------------------------------------------------------------------------
 
-  lb_locked_t                     table_q        [LoopEntries];
   entry_count_t                   table_count_q;
   body_len_t                      body_len_q;
   logic         [LoopMaxUops-1:0] end_mask_q;
@@ -293,14 +292,40 @@ module flu_uop_queue_loop
 
   logic         [     Closes-1:0] close_match;
   logic         [     Closes-1:0] close_in_range;
+  logic         [     Closes-1:0] table_match;
+  lb_locked_t                     locked_row     [TableBanks];
+  lb_locked_t                     locked_head    [ TableHead];
+  logic         [LoopEntries-1:0] after_empty;
+  entry_idx_t                     stream_base;
+  entry_idx_t                     table_read_base;
+  entry_idx_t                     pick_idx;
+  lb_locked_t                     pick;
 
   for (genvar index = 0; index < Closes; index++) begin : g_compare
-    entry_idx_t slot_idx;
-    assign slot_idx = entry_idx_t'(close_idx[index]);
     assign close_in_range[index] = close_idx[index] < entry_count_t'(LoopEntries);
-    assign close_match[index]    = (table_q[slot_idx] == close_entry[index]) &&
-                                   (close_idx[index] < table_count_q);
+    assign close_match[index]    = table_match[index] && (close_idx[index] < table_count_q);
   end
+
+  // Compare reads the rows of the entries it checks, the replay those of the
+  // stream entries that follow
+  assign table_read_base = (state_q == LB_COMPARE) ? entry_idx_t'(entries_q) : stream_base;
+
+  flu_uop_queue_table u_table (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      ((state_q == LB_RECORD) && any_xfer),
+      .base_i       (entries_q),
+      .entry_valid_i(close & close_in_range),
+      .entry_idx_i  (close_idx),
+      .entry_i      (close_entry),
+      .entry_match_o(table_match),
+      .read_base_i  (table_read_base),
+      .row_o        (locked_row),
+      .head_o       (locked_head),
+      .after_empty_o(after_empty),
+      .pick_idx_i   (pick_idx),
+      .pick_o       (pick)
+  );
 
   // --------------------------------------------------------------------------
   // Iteration checks
@@ -506,14 +531,6 @@ module flu_uop_queue_loop
       start_delta_q  <= arm_delta;
     end
 
-    if ((state_q == LB_RECORD) && any_xfer) begin
-      for (int index = 0; index < Closes; index++) begin
-        if (close[index] && close_in_range[index]) begin
-          table_q[entry_idx_t'(close_idx[index])] <= close_entry[index];
-        end
-      end
-    end
-
     if (state_q == LB_COMPARE) begin
       lock_ftq_q <= body_ftq;
     end
@@ -534,7 +551,12 @@ module flu_uop_queue_loop
       .start_i          (lock_pulse_q),
       .setup_ftq_valid_i(compare),
       .setup_ftq_i      (body_ftq),
-      .locked_i         (table_q),
+      .locked_row_i     (locked_row),
+      .locked_head_i    (locked_head),
+      .after_empty_i    (after_empty),
+      .pick_i           (pick),
+      .pick_idx_o       (pick_idx),
+      .stream_base_o    (stream_base),
       .locked_count_i   (table_count_q),
       .body_len_i       (body_len_q),
       .end_mask_i       (end_mask_q),
@@ -556,7 +578,7 @@ module flu_uop_queue_loop
       .exit_record_o    (lb_exit_o)
   );
 
-  assign head_pos_o = head_pos_q;
+  assign start_o = lock_pulse_q;
 
   // --------------------------------------------------------------------------
   // Outputs

@@ -16,6 +16,11 @@ package flu_uop_queue_pkg;
   localparam int unsigned LoopEntries = LoopMaxUops;
   localparam int unsigned LoopEntryWidth = $clog2(LoopEntries);
   localparam int unsigned LoopStream = 3;
+
+  // Locked entries in banks of consecutive entries, and the first entries,
+  // which a stream that wraps reads directly
+  localparam int unsigned TableBanks = 8;
+  localparam int unsigned TableHead = LoopStream;
   localparam int unsigned LoopUopWidth = $clog2(LoopMaxUops);
   localparam int unsigned LoopLenWidth = LoopUopWidth + 1;
 

@@ -25,8 +25,13 @@ module flu_uop_queue_stream
     // --------------------------------------------------------------------------
     // Locked body
     // --------------------------------------------------------------------------
-    input lb_locked_t                    locked_i      [LoopEntries],
-    input logic       [LoopEntryWidth:0] locked_count_i,
+    input  lb_locked_t                      locked_row_i  [TableBanks],
+    input  lb_locked_t                      locked_head_i [ TableHead],
+    input  logic       [   LoopEntries-1:0] after_empty_i,
+    input  lb_locked_t                      pick_i,
+    output logic       [LoopEntryWidth-1:0] pick_idx_o,
+    output logic       [LoopEntryWidth-1:0] stream_base_o,
+    input  logic       [  LoopEntryWidth:0] locked_count_i,
 
     // --------------------------------------------------------------------------
     // FTQ stream
@@ -95,9 +100,7 @@ module flu_uop_queue_stream
   ftq_ptr_t                       stream_ptr_q;
   logic         [LoopEntries-1:0] after_empty;
 
-  for (genvar index = 0; index < LoopEntries; index++) begin : g_after_empty
-    assign after_empty[index] = locked_i[index].after_empty;
-  end
+  assign after_empty = after_empty_i;
 
   // First three after the lock
   stream_item_t first_item  [LoopStream];
@@ -110,36 +113,70 @@ module flu_uop_queue_stream
     for (int index = 1; index < LoopStream; index++) begin
       first_item[index] = next_item(first_item[index-1], after_empty, locked_count_i);
     end
+    // The first three lie within the first three entries
     for (int index = 0; index < LoopStream; index++) begin
-      first_expect[index] = expect_of(
-        locked_i[first_item[index].idx].window,
-        locked_i[first_item[index].idx].carry_out,
-        first_item[index].empty
-      );
+      lb_window_t first_window;
+      logic       first_carry;
+      first_window = locked_head_i[0].window;
+      first_carry  = locked_head_i[0].carry_out;
+      for (int head = 1; head < TableHead; head++) begin
+        if (first_item[index].idx == entry_idx_t'(head)) begin
+          first_window = locked_head_i[head].window;
+          first_carry  = locked_head_i[head].carry_out;
+        end
+      end
+      first_expect[index] = expect_of(first_window, first_carry, first_item[index].empty);
     end
   end
 
   assign closing_idx = entry_idx_t'(locked_count_i - entry_count_t'(1));
 
   // The three after the current ones, from the locked entries that can
-  // follow the last of them, read side by side
-  entry_idx_t                  follow_idx  [LoopStream+1];
+  // follow the last of them. These are read by rows from the last one, and
+  // from the first entries once the body wraps, which it can do twice.
+  entry_idx_t                  follow_idx    [LoopStream+1];
+  logic         [LoopStream:0] follow_wrapped;
   logic         [LoopStream:0] follow_lead;
-  lb_locked_t                  follow_entry[LoopStream+1];
-  stream_item_t                item_ahead  [ StreamAhead];
-  expect_t                     expect_ahead[ StreamAhead];
+  lb_locked_t                  follow_entry  [LoopStream+1];
+  expect_t                     follow_full   [LoopStream+1];
+  expect_t                     follow_empty  [LoopStream+1];
+  stream_item_t                item_ahead    [ StreamAhead];
+  expect_t                     expect_ahead  [ StreamAhead];
+
+  assign stream_base_o = item_q[LoopStream-1].idx;
 
   always_comb begin
     logic [1:0] walk;
     logic       walk_empty;
+    logic       wrapped;
 
     follow_idx[0] = item_q[LoopStream-1].idx;
-    for (int index = 1; index <= LoopStream; index++) begin
-      follow_idx[index] = next_idx(follow_idx[index-1], locked_count_i);
+    wrapped       = 1'b0;
+    for (int index = 0; index <= LoopStream; index++) begin
+      if (index != 0) begin
+        follow_idx[index] = next_idx(follow_idx[index-1], locked_count_i);
+        wrapped           = wrapped || (follow_idx[index] == '0);
+      end
+      follow_wrapped[index] = wrapped;
     end
+    // Before a wrap the bank is the base's plus the step, which keeps the
+    // index walk off the row select. Both expected forms of each entry are
+    // formed before the walk picks one.
     for (int index = 0; index <= LoopStream; index++) begin
       follow_lead[index]  = after_empty[follow_idx[index]];
-      follow_entry[index] = locked_i[follow_idx[index]];
+      follow_entry[index] = locked_row_i[$clog2(TableBanks)'(follow_idx[0]) +
+                                         $clog2(TableBanks)'(index)];
+      if (follow_wrapped[index]) begin
+        for (int head = 0; head < TableHead; head++) begin
+          if (follow_idx[index] == entry_idx_t'(head)) begin
+            follow_entry[index] = locked_head_i[head];
+          end
+        end
+      end
+      follow_full[index]  = expect_of(follow_entry[index].window, follow_entry[index].carry_out,
+                                      1'b0);
+      follow_empty[index] = expect_of(follow_entry[index].window, follow_entry[index].carry_out,
+                                      1'b1);
     end
 
     for (int index = 0; index < LoopStream; index++) begin
@@ -157,8 +194,7 @@ module flu_uop_queue_stream
       end
       item_ahead[index].idx = follow_idx[walk];
       item_ahead[index].empty = walk_empty;
-      expect_ahead[index] =
-          expect_of(follow_entry[walk].window, follow_entry[walk].carry_out, walk_empty);
+      expect_ahead[index] = walk_empty ? follow_empty[walk] : follow_full[walk];
     end
   end
 
@@ -256,7 +292,7 @@ module flu_uop_queue_stream
     end else if (!run_i) begin
       item_q       <= first_item;
       prev_item_q  <= '{idx: closing_idx, empty: 1'b0};
-      prev_carry_q <= locked_i[closing_idx].carry_out;
+      prev_carry_q <= pick_i.carry_out;
     end else if (load_i) begin
       item_q       <= next_items;
       prev_item_q  <= next_prev;
@@ -267,6 +303,13 @@ module flu_uop_queue_stream
   // Payload registers are qualified by the state
   lb_exit_t     exit_q;
   stream_item_t last_item;
+
+  // One read of the locked entries, the closing entry at the set-up and the
+  // last replayed entry for the exit record
+  assign pick_idx_o = run_i ? last_item.idx : closing_idx;
+
+  logic unused_pick;
+  assign unused_pick = ^{pick_i.window, pick_i.after_empty};
 
   always_comb begin
     last_item = prev_item_q;
@@ -292,9 +335,9 @@ module flu_uop_queue_stream
 
     if (exit_i) begin
       exit_q.ftq       <= ftq_inc(stream_ptr_q, (FtqIdxWidth + 1)'(first_bad_o));
-      exit_q.carry_out <= last_item.empty || locked_i[last_item.idx].carry_out;
-      exit_q.vstate    <= locked_i[last_item.idx].vstate;
-      exit_q.sp_delta  <= locked_i[last_item.idx].sp_delta;
+      exit_q.carry_out <= last_item.empty || pick_i.carry_out;
+      exit_q.vstate    <= pick_i.vstate;
+      exit_q.sp_delta  <= pick_i.sp_delta;
     end
   end
 
@@ -310,14 +353,12 @@ module flu_uop_queue_stream
                 (run_i && lb_entry_valid_i[index]) |-> (lb_entry_i[index].ftq == ftq_inc(
                     stream_ptr_q, (FtqIdxWidth + 1)'(index)
                 )))
-    `FLU_ASSERT(StreamExpectMatches_A,
-                run_i |-> (expect_q[index] == expect_of(
-                    locked_i[item_q[index].idx].window,
-                    locked_i[item_q[index].idx].carry_out,
-                    item_q[index].empty
-                )))
   end
 
+  `FLU_ASSERT(StreamExpectMatches_A,
+              run_i |-> (expect_q[LoopStream-1] == expect_of(
+                  follow_entry[0].window, follow_entry[0].carry_out, item_q[LoopStream-1].empty
+              )))
   `FLU_ASSERT(StreamContiguous_A, ((lb_entry_valid_i + LoopStream'(1)) & lb_entry_valid_i) == '0)
   `FLU_ASSERT(StreamInBody_A, run_i |-> (entry_count_t'(item_q[0].idx) < locked_count_i))
   `FLU_ASSERT(TakeInStream_A, (run_i && load_i) |-> $onehot(taken_i))

@@ -1,6 +1,7 @@
 rtl/flu_pkg.sv
 rtl/flu_ram_flop.sv
 rtl/flu_uop_queue_pkg.sv
+rtl/flu_uop_queue_table.sv
 rtl/flu_uop_queue_stream.sv
 rtl/flu_uop_queue_replay.sv
 rtl/flu_uop_queue_xfer.sv
