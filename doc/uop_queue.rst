@@ -14,9 +14,10 @@ Uop queue and loop buffer
 rename. Its storage is eight banks of 16 rows in flops. Up to eight uops are
 written per cycle, input slot k at position write pointer + k, so the uops
 of one cycle always land in eight different banks. An output register
-presents up to six uops to rename, and the PC, predicted target and entry
-end of every uop are rebuilt there from the FTQ. An empty queue bypasses the
-storage, so a uop written in cycle n is valid at rename in cycle n + 1.
+presents up to six uops to rename. The PC, predicted target and entry end of
+every uop are rebuilt behind it from an FTQ read of the held group, so no
+FTQ read lies on the load of the output register. An empty queue bypasses
+the storage, so a uop written in cycle n is valid at rename in cycle n + 1.
 
 The loop buffer lives inside the queue and replays a loop body from the
 queue storage itself. It watches the uops that transfer to rename, and when
@@ -34,8 +35,10 @@ shared with the FTQ are in ``flu_uop_queue_pkg``.
 module                    content
 ========================  ===================================================
 ``flu_uop_queue``         storage, pointers, output register, events
-``flu_uop_queue_loop``    detection, locked entries, loop state, lock pulse
-                          and drain before the exit
+``flu_uop_queue_loop``    detection, loop state, lock pulse and drain before
+                          the exit
+``flu_uop_queue_table``   locked entries in eight banks, their compare and
+                          reads
 ``flu_uop_queue_xfer``    transfer stage, arming and closing branches
 ``flu_uop_queue_replay``  replay cursor, group select, entry take
 ``flu_uop_queue_stream``  stream compare and exit record
@@ -67,7 +70,8 @@ port                      dir  type                      use
 ``rename_valid_o``        out  logic [6]                 contiguous from slot 0
 ``rename_uop_o``          out  ``rename_uop_t`` [6]      rename form
 ``rename_ready_i``        in   logic                     the whole group transfers
-``out_info_ptr_o``        out  ``ftq_ptr_t`` [6]         FTQ read for the PC rebuild
+``out_info_ptr_o``        out  ``ftq_ptr_t`` [6]         FTQ read for the PC rebuild, from the output
+                                                         register
 ``out_info_i``            in   ``ftq_info_t`` [6]        same cycle
 ``lb_lock_valid_o``       out  logic                     pulse, the body is locked
 ``lb_lock_ftq_o``         out  ``ftq_ptr_t``             first entry the loop buffer replays
@@ -106,10 +110,11 @@ following all hold for the iteration that has just been compared:
   after the closing branch of the iteration before, so the net stack delta
   is zero and the vtype is equal at both ends
 * no uop is a ROM uop, a stack-pointer sync uop or a fault uop, none has an
-  unknown vtype, and every entry was final when its uops were loaded
+  unknown vtype, and every entry was final when its uops were transferred
 * the loop-buffer disable bit and single-step are off
 * the body is still in the storage, that is, the uops held behind it plus
-  its own uops are at most 128
+  its own uops are at most 128 (the writes of the lock cycle are left out,
+  because a write is taken during detection only with at most 56 uops held)
 
 3.2 Sequence
 ------------
@@ -142,10 +147,16 @@ The entries of an iteration must be consecutive FTQ entries. A uop whose
 FTQ pointer skips exactly one entry and whose offset is -1 follows an entry
 without uops, and any other skip fails the iteration.
 
-A branch to the head counts only when it is a backward taken end. While
-detection is idle and enabled, a rename group ends at its first backward
-taken end, and in record and compare at its first taken end, so every
-iteration ends on a group boundary. The first iteration ends with the
+A branch to the head counts only when it is a backward taken end. While the
+loop buffer is enabled and no loop replays, a rename group ends at its first
+control transfer, that is, at the last uop of an instruction whose
+control-transfer type is not none. Every taken end is such a uop, because
+decode redirects an entry predicted taken at any other instruction before
+its uops reach the queue, so every iteration ends on a group boundary. The
+cut is judged from the uop alone and not from the FTQ, so that no FTQ read
+lies between the write port's bypass and the queue pointers. A group
+therefore also ends at a transfer that is not taken, which costs rename
+slots only while the queue runs nearly empty. The first iteration ends with the
 arming branch, the second is recorded and the third compared, so the lock
 point is the start of the fourth iteration when detection is idle as the
 loop is entered, and never earlier. In record and compare, the queue loads
@@ -160,12 +171,24 @@ queue accepts and drops every further write until the exit record is sent.
 ========
 
 Replay reads the body from the storage. A cursor gives the body offset of
-the next uop and the locked entry it belongs to. Each bank has two read
-ports. Port A reads from the cursor's position, as the queue head would,
-and port B reads from the loop head, for the slots past the loop's wrap, so
-a group that wraps around the body end costs no bubble. Bodies shorter than
-six uops wrap more than once in a group and read every wrapped slot through
-port B.
+the next uop and the locked entry it belongs to. Each bank has one read
+port, port A, which reads from the cursor's position as the queue head
+would. The slots past the loop's wrap read a copy of the first eight body
+uops, one per bank, so a group that wraps around the body end costs no
+bubble. The copy is taken from port A in the cycle of the lock pulse, when
+its rows point at the body head and the replay loads nothing, and the
+storage is not written while the loop replays. Bodies shorter than six uops
+wrap more than once in a group and read every wrapped slot from the copy.
+
+The locked entries are kept in eight banks of eight rows, entry e in row
+e / 8 of bank e mod 8, so the up to seven entries that one transfer group
+records or compares, and the four that the stream reads ahead, lie in
+different banks. Each bank writes at most one entry per cycle and reads one
+row, whose base is the iteration's entry count in compare and the last
+stream entry in replay. Compare checks each bank's row against the entry
+that the group offers that bank. A stream that wraps past the body end
+reads the first three entries directly. One further read port serves the
+closing entry at the lock and the last replayed entry of the exit record.
 
 The rows that port A reads in each bank are held in one register set. The
 rows of the next cycle are formed ahead for every count of uops that a
@@ -180,8 +203,9 @@ offset, the stream entry of the slot and its FTQ pointer. The locked
 entries of the next three stream entries, with the fields they must show,
 are registered too. The stream compare therefore starts at flops, and its
 result picks the next group's values by one-hot selects of the loaded uop
-count and the taken entry count. The FTQ read of the PC rebuild is a select
-between the path's pointer and a registered replay pointer. In the cycle of
+count and the taken entry count. A replayed uop enters the output register
+with the registered FTQ pointer of its slot, from which the PC rebuild reads
+the FTQ in the next cycle. In the cycle of
 the lock pulse the replay loads nothing and forms its first group from the
 finished body, and the stream is compared from the next cycle.
 
@@ -301,8 +325,15 @@ GroupEntryMatches_A             the registered stream entry of a slot counts the
                                 entries without uops before it
 ReplayFtqMatches_A              the registered FTQ pointer of a slot is the stream base
                                 plus its stream entry
-StreamExpectMatches_A           the registered expected fields are those of the locked
-                                entry, or implied for an entry without uops
+StreamExpectMatches_A           the registered expected fields of the last stream
+                                entry are those of its locked entry, or implied for an
+                                entry without uops
+EntryInWindow_A                 a recorded or compared entry lies in the table, at most
+                                six places after the iteration's entry count
+OneEntryPerBank_A               a group offers each bank of locked entries at most one
+                                entry
+LockKeepsBody_A                 a write in the lock cycle leaves room for a body of
+                                64 uops
 WrapDistMatches_A               the registered distance to the body end matches the cursor
 ReplayFlagMatches_A             the replay flag register matches the loop state
 XferOnlyHeld_A                  only held uops transfer
@@ -319,7 +350,6 @@ LockEndsGroup_A                 nothing is loaded in the lock cycle
 ReplayOnlyFromBuffer_A          a replay cycle loads only replayed uops
 ReplayLoadsNoPath_A             no uop of the paths is loaded during a replay
 LoopEventsOnlyReplayed_A        an output group is replayed or not, never mixed
-HeadBankMatches_A               the port B position of each bank lies in that bank
 ReadRowMatches_A                the registered port A row of each bank is the row of the
                                 read position
 ReplayBaseMatches_A             the registered cursor position is the body head plus the
@@ -352,7 +382,9 @@ allow, and exactly the fourth for loops entered after more than 64 uops of
 straight code), every stream entry taken (the next body entry, final), every
 exit pointer (the first new entry that the body does not predict, moved
 before a chain of entries with a carry-out) and every exit record against the
-program. With rename always ready and the paths at up to
+program. While the disable bit is set, it checks that no entry is taken at an
+entry boundary after an entry without a carry-out, the replay being inside an
+entry once a uop of that entry was presented to rename. With rename always ready and the paths at up to
 six uops per cycle, every lockable loop must lock. The scenarios are listed
 in the following table.
 
@@ -392,9 +424,9 @@ counts of one run of each seed are given in the following table
 seed  locks  exits  replayed uops   flushes, resets         exits moved, mid-
                                     in replay               body, by disable
 ====  =====  =====  ==============  ======================  ====================
-1     165    68     35,082          94, 4                   11, 22, 6
-2     166    69     34,986          93, 4                   11, 22, 6
-3     166    68     35,064          94, 4                   11, 21, 6
+1     165    68     35,115          94, 4                   11, 22, 6
+2     166    69     35,000          93, 4                   11, 22, 6
+3     166    68     35,153          94, 4                   11, 21, 6
 ====  =====  =====  ==============  ======================  ====================
 
 10 Results

@@ -34,7 +34,7 @@ UNITS = {
     "fusion": ["flu_fusion"],
     "sp_tracker": ["flu_sp_tracker", "flu_sp_tracker_sums"],
     "uop_queue": ["flu_uop_queue", "flu_uop_queue_loop", "flu_uop_queue_replay", "flu_uop_queue_stream",
-                  "flu_uop_queue_xfer"],
+                  "flu_uop_queue_table", "flu_uop_queue_xfer"],
     "uop_cache": ["flu_uop_cache", "flu_uop_cache_fill", "flu_uop_cache_pack", "flu_uop_cache_records",
                   "flu_uop_cache_tags"],
     "uc_merge": ["flu_uc_merge"],

@@ -467,6 +467,8 @@ module tb_uop_queue;
   ftq_ptr_t  stream_ptr;
   int        stream_taken;
   logic      disable_seen;
+  logic      replay_seen;
+  ftq_ptr_t  replay_last_ftq;
   int        locks;
   int        exits;
   int        replayed_uops;
@@ -1109,12 +1111,31 @@ module tb_uop_queue;
           walk_done        = 1'b0;
           walk_entries();
           disable_seen     = 1'b0;
+          replay_seen      = 1'b0;
           locked_loops[item.loop_id] = 1;
         end
       end
 
       if (model_locked && cfg.loop_buffer_off) begin
         disable_seen = 1'b1;
+      end
+
+      // While the disable bit is set, the replay ends at an entry boundary
+      // after an entry without a carry-out, so it takes no entry there. The
+      // replay is inside an entry once a uop of that entry was presented.
+      if (model_locked && !model_exit_known) begin
+        for (int slot = 0; slot < RenameWidth; slot++) begin
+          if (rename_valid[slot]) begin
+            replay_seen     = 1'b1;
+            replay_last_ftq = rename_uop[slot].ftq;
+          end
+        end
+        if (cfg.loop_buffer_off && (lb_entry_take != '0) &&
+            !(replay_seen && (replay_last_ftq == stream_ptr)) &&
+            !body_carry[model_loop][(stream_taken + body_entries[model_loop] - 1) %
+                                    body_entries[model_loop]]) begin
+          fail($sformatf("entry %0d taken at a boundary with the disable bit set", stream_ptr));
+        end
       end
 
       // Entries taken from the stream are the locked body in order
