@@ -204,6 +204,7 @@ module flu_uop_queue
 
   // The first count_q uops come from storage and the rest straight from the
   // write port, which is the bypass of an empty queue.
+  uq_uop_t                   port_a_uop      [RenameWidth];
   uq_uop_t                   path_uop        [RenameWidth];
   uq_uop_t                   candidate       [RenameWidth];
   logic    [RenameWidth-1:0] candidate_valid;
@@ -217,8 +218,14 @@ module flu_uop_queue
   always_comb begin
     for (int slot = 0; slot < RenameWidth; slot++) begin
       bank_t bank;
+
+      // Port A's bank select is shared by the path and the replay
       bank              = read_ptr_q[BankLog-1:0] + bank_t'(slot);
-      path_uop[slot]    = bank_rdata[bank];
+      if (lb_replay) begin
+        bank = replay_bank[slot];
+      end
+      port_a_uop[slot]  = bank_rdata[bank];
+      path_uop[slot]    = port_a_uop[slot];
       queue_valid[slot] = count_q > count_t'(slot);
       for (int input_slot = 0; input_slot < RenameWidth; input_slot++) begin
         if (count_t'(slot) == count_q + count_t'(input_slot)) begin
@@ -231,7 +238,7 @@ module flu_uop_queue
       candidate[slot] = path_uop[slot];
       if (lb_replay) begin
         candidate[slot]     = replay_port_b[slot] ? head_data_q[replay_bank[slot]] :
-                                                    bank_rdata[replay_bank[slot]];
+                                                    port_a_uop[slot];
         candidate[slot].ftq = replay_ftq[slot];
       end
     end
