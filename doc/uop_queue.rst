@@ -406,8 +406,8 @@ many entries                   64-uop bodies of 21, 48, 64 and 128 entries (the 
                                entries are left at an entry after an entry without uops
 flushes                        a back-end flush 0 to 71 cycles after the lock, covering every
                                cursor position of the bodies used
-disable bit                    set 0 to 20 cycles into a replay and cleared later, and set
-                               before a loop is seen
+disable bit                    set 0 to 20 cycles into a replay of a body of one to three
+                               entries and cleared later, and set before a loop is seen
 decode redirects               pulses during detection, the loop still locks
 reset in replay                a reset 0 to 12 cycles into a replay, a write in the first
                                cycle after it
@@ -424,9 +424,9 @@ counts of one run of each seed are given in the following table
 seed  locks  exits  replayed uops   flushes, resets         exits moved, mid-
                                     in replay               body, by disable
 ====  =====  =====  ==============  ======================  ====================
-1     165    68     35,115          94, 4                   11, 22, 6
-2     166    69     35,000          93, 4                   11, 22, 6
-3     166    68     35,153          94, 4                   11, 21, 6
+1     190    92     41,285          94, 4                   11, 31, 18
+2     190    93     41,104          93, 4                   12, 30, 18
+3     190    92     41,232          94, 4                   13, 26, 18
 ====  =====  =====  ==============  ======================  ====================
 
 10 Results
@@ -443,13 +443,43 @@ hot loop, loop buffer and uop       5.6 of 6     6.000 slots, every measured    
 cache on, rename slots filled                    uop replayed
 hot loop, loop buffer on, uop       5.6 of 6     6.000 slots, every measured     ``top-tests``,
 cache off                                        uop replayed                    hot_loop_lb_legacy
-``flu_uop_queue`` alone at 2.5 ns   slack >= 0   +35.0 ps, 216,358 cells,        ``synth-unit
-                                                 30,794 um2                      UNIT=flu_uop_queue``
+loop body of 59 uops in 20 FTQ      every uop    every uop, 2.950 slots          ``top-tests``,
+entries                             replayed                                     lb_many_entries
 ==================================  ===========  ==============================  ==========================
 
-The unit alone meets the clock, with 35.0 ps to spare on the path from the
-write valid input to port A's rows and 99.1 ps on the worst path from
-registers, from the registered stream entries to their expected fields.
-The whole-block paths of the loop buffer run through the FTQ read of the PC
-rebuild, which lies outside the unit, and ``make synth`` of the whole block
-was not run on this form of the queue (``syn/README.rst``, section 5.2).
+The cell counts and worst setup slack at 2.5 ns of the unit and of its
+modules built alone are given in the following table (``make synth-unit``,
+``UNIT=flu_uop_queue`` for the unit and ``UNIT_FILES`` naming the module with
+the modules below it otherwise). The ports of a module built alone carry the
+port budgets of ``flu.sdc``, so its slack does not time the paths between
+the modules. The first columns are the RTL with the locked entries in one
+array of 64 read at any place, two storage read ports and the PC rebuild
+ahead of the output register, the last ones this RTL.
+
+==========================  ============  ==========  ============  ==========
+module                      cells before  slack       cells after   slack
+==========================  ============  ==========  ============  ==========
+``flu_uop_queue``           216,358       +35.0 ps    @UNIT@
+``flu_uop_queue_loop``      111,277       +136.0 ps   @LOOP@
+``flu_uop_queue_table``     (in loop)                 @TABLE@
+``flu_uop_queue_replay``    23,191        +79.5 ps    9,629         -43.1 ps
+``flu_uop_queue_stream``    21,150        +3.0 ps     5,842         -43.0 ps
+``flu_uop_queue_xfer``      4,016         +464.3 ps   4,016         +464.3 ps
+==========================  ============  ==========  ============  ==========
+
+The replay and stream figures include the stream, and the loop's include
+every module but the queue. Before, the stream read the 64 locked entries
+at seven places and the loop wrote them from seven places and compared them
+at seven. Most of the remaining cells are in the queue storage, 128 uops of
+154 bits in flops with their write selects and port A's reads, and in the
+64 locked entries of 128 bits. A RAM macro of the library has one port,
+which cannot serve the storage's eight writes and reads of six uops in one
+cycle, nor the locked entries' reads at up to seven places.
+
+No FTQ read lies on the load of the output register any more. The FTQ is
+read for the held group, so the PC rebuild starts at the output register,
+and the rename cut is judged from the uops, so the write port's bypass
+reaches the queue pointers and port A's rows through the cut and the count
+only. The lock's room check uses the held count without the writes of the
+cycle. ``make synth`` of the whole block was not run on this form of the
+queue.

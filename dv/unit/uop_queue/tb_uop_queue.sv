@@ -1494,9 +1494,12 @@ module tb_uop_queue;
 
   task automatic scenario_disable();
     $display("cycle %0d: %m", cycle);
-    for (int round = 0; round < 6; round++) begin
+    // Later rounds take bodies of two and three entries, whose carried
+    // instructions put entry boundaries after a carry-out and after none
+    for (int round = 0; round < 18; round++) begin
       add_straight(1);
-      add_loop(12 + round * 5, 1 + round % 3, KIND_PLAIN, 30, -1);
+      add_loop(12 + (round % 6) * 5, (round < 6) ? 1 + round % 3 : 2 + round % 2, KIND_PLAIN, 30,
+               -1);
       add_straight(2);
       fork
         begin
