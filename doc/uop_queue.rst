@@ -459,18 +459,21 @@ ahead of the output register, the last ones this RTL.
 ==========================  ============  ==========  ============  ==========
 module                      cells before  slack       cells after   slack
 ==========================  ============  ==========  ============  ==========
-``flu_uop_queue``           216,358       +35.0 ps    @UNIT@
-``flu_uop_queue_loop``      111,277       +136.0 ps   @LOOP@
-``flu_uop_queue_table``     (in loop)                 @TABLE@
+``flu_uop_queue``           216,358       +35.0 ps    142,571       +28.8 ps
+``flu_uop_queue_loop``      111,277       +136.0 ps   51,610        +118.2 ps
+``flu_uop_queue_table``     in the loop               37,588        +178.4 ps
 ``flu_uop_queue_replay``    23,191        +79.5 ps    9,629         -43.1 ps
 ``flu_uop_queue_stream``    21,150        +3.0 ps     5,842         -43.0 ps
 ``flu_uop_queue_xfer``      4,016         +464.3 ps   4,016         +464.3 ps
 ==========================  ============  ==========  ============  ==========
 
-The replay and stream figures include the stream, and the loop's include
-every module but the queue. Before, the stream read the 64 locked entries
-at seven places and the loop wrote them from seven places and compared them
-at seven. Most of the remaining cells are in the queue storage, 128 uops of
+The replay figures include the stream, and the loop's include every module
+but the queue. The table was built with ``FLU_TIME_RESET=1``, because it has
+no register with an asynchronous reset, and its figure includes every bit
+of its one-place read, of which the stream uses 26. The unit holds 31,917
+registers and 20,707 um2 after, against 31,371 and 30,794 um2 before.
+Before, the stream read the 64 locked entries at nine places, and the loop
+wrote them from seven places and compared them at seven. Most of the remaining cells are in the queue storage, 128 uops of
 154 bits in flops with their write selects and port A's reads, and in the
 64 locked entries of 128 bits. A RAM macro of the library has one port,
 which cannot serve the storage's eight writes and reads of six uops in one
