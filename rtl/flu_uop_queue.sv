@@ -263,7 +263,7 @@ module flu_uop_queue
 
 
   // --------------------------------------------------------------------------
-  // PC and prediction rebuild
+  // Rename cut
   // --------------------------------------------------------------------------
 
   // A stack-pointer sync uop carries the offset of the instruction after it
