@@ -366,30 +366,58 @@ module flu_uop_queue
 
   // The FTQ is read for the held group, so no FTQ read lies on the load. An
   // offset of minus one takes the window before the entry's.
-  logic       [RenameWidth-1:0] out_rom;
-  logic       [RenameWidth-1:0] out_uc;
-  logic       [RenameWidth-1:0] out_final;
-  lb_window_t                   out_window [RenameWidth];
+  logic        [RenameWidth-1:0] out_rom;
+  logic        [RenameWidth-1:0] out_uc;
+  logic        [RenameWidth-1:0] out_final;
+  lb_window_t                    out_window  [RenameWidth];
+
+  // Rename sees a group unchanged while it waits, but decode can still cut
+  // the entry of a held uop. The fields read in the first cycle of a group
+  // are therefore kept and shown until it transfers.
+  logic                          out_first_q;
+  uq_rebuilt_t                   rebuilt     [RenameWidth];
+  uq_rebuilt_t                   rebuilt_q   [RenameWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_first_q <= 1'b0;
+    end else begin
+      out_first_q <= load;
+    end
+  end
+
+  // Payload is qualified by out_valid_q
+  always_ff @(posedge clk_i) begin
+    if (out_first_q) begin
+      rebuilt_q <= rebuilt;
+    end
+  end
 
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_pc
     window_addr_t window;
-    vaddr_t       pc;
-    logic         entry_end;
+    uq_rebuilt_t  shown;
 
     assign out_info_ptr_o[slot] = out_q[slot].ftq;
     assign window = out_info_i[slot].window -
                     window_addr_t'(out_q[slot].uop.offset[OffsetWidth-1]);
-    assign pc = {window, out_q[slot].uop.offset[ParcelWidth-1:0], 1'b0};
-    assign entry_end = ends_entry(out_q[slot], out_info_i[slot].end_parcel);
+    assign rebuilt[slot].pc = {window, out_q[slot].uop.offset[ParcelWidth-1:0], 1'b0};
+    assign rebuilt[slot].entry_end = ends_entry(out_q[slot], out_info_i[slot].end_parcel);
+    assign rebuilt[slot].pred_taken = rebuilt[slot].entry_end && out_info_i[slot].taken;
+    assign rebuilt[slot].pred_target = out_info_i[slot].target;
+    assign shown = out_first_q ? rebuilt[slot] : rebuilt_q[slot];
+
+    `FLU_ASSERT(RebuiltHeld_A,
+                (rename_valid_o[slot] && !rename_ready_i && !flush_all_i) |=>
+                    flush_all_i || (shown == $past(shown)))
 
     always_comb begin
       rename_uop_o[slot]             = '0;
       rename_uop_o[slot].uop         = out_q[slot].uop;
       rename_uop_o[slot].ftq         = out_q[slot].ftq;
-      rename_uop_o[slot].pc          = extend(pc, out_bare_q);
-      rename_uop_o[slot].entry_end   = entry_end;
-      rename_uop_o[slot].pred_taken  = entry_end && out_info_i[slot].taken;
-      rename_uop_o[slot].pred_target = extend(out_info_i[slot].target, out_bare_q);
+      rename_uop_o[slot].pc          = extend(shown.pc, out_bare_q);
+      rename_uop_o[slot].entry_end   = shown.entry_end;
+      rename_uop_o[slot].pred_taken  = shown.pred_taken;
+      rename_uop_o[slot].pred_target = extend(shown.pred_target, out_bare_q);
       rename_uop_o[slot].vstate      = out_q[slot].vstate;
       rename_uop_o[slot].sp_delta    = out_q[slot].sp_delta;
     end

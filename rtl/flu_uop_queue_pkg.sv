@@ -68,6 +68,18 @@ package flu_uop_queue_pkg;
   } lb_exit_t;
 
   // --------------------------------------------------------------------------
+  // Output stage
+  // --------------------------------------------------------------------------
+
+  // Fields of a held uop rebuilt from its FTQ entry
+  typedef struct packed {
+    vaddr_t pc;
+    logic   entry_end;
+    logic   pred_taken;
+    vaddr_t pred_target;
+  } uq_rebuilt_t;
+
+  // --------------------------------------------------------------------------
   // Locked entry
   // --------------------------------------------------------------------------
 
