@@ -16,7 +16,9 @@ written per cycle, input slot k at position write pointer + k, so the uops
 of one cycle always land in eight different banks. An output register
 presents up to six uops to rename. The PC, predicted target and entry end of
 every uop are rebuilt behind it from an FTQ read of the held group, so no
-FTQ read lies on the load of the output register. An empty queue bypasses
+FTQ read lies on the load of the output register. Decode can still cut the
+entry of a held uop, so the fields read in the first cycle of a group are
+kept and shown until the group transfers, and rename sees it unchanged. An empty queue bypasses
 the storage, so a uop written in cycle n is valid at rename in cycle n + 1.
 
 The loop buffer lives inside the queue and replays a loop body from the
@@ -337,6 +339,7 @@ LockKeepsBody_A                 a write in the lock cycle leaves room for a body
 WrapDistMatches_A               the registered distance to the body end matches the cursor
 ReplayFlagMatches_A             the replay flag register matches the loop state
 XferOnlyHeld_A                  only held uops transfer
+RebuiltHeld_A                   the rebuilt fields of a waiting uop do not change
 LockedBodyInLimits_A            a locked body has 1 to 64 uops and 1 to 64 entries with uops
 CursorInBody_A, StreamInBody_A  the cursor and its entry lie inside the body
 BodyEndsAtEntry_A               the last body uop ends an entry
