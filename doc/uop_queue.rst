@@ -462,7 +462,7 @@ ahead of the output register, the last ones this RTL.
 ==========================  ============  ==========  ============  ==========
 module                      cells before  slack       cells after   slack
 ==========================  ============  ==========  ============  ==========
-``flu_uop_queue``           216,358       +35.0 ps    142,571       +28.8 ps
+``flu_uop_queue``           216,358       +35.0 ps    142,939       +39.9 ps
 ``flu_uop_queue_loop``      111,277       +136.0 ps   51,610        +118.2 ps
 ``flu_uop_queue_table``     in the loop               37,588        +178.4 ps
 ``flu_uop_queue_replay``    23,191        +79.5 ps    9,629         -43.1 ps
@@ -473,8 +473,8 @@ module                      cells before  slack       cells after   slack
 The replay figures include the stream, and the loop's include every module
 but the queue. The table was built with ``FLU_TIME_RESET=1``, because it has
 no register with an asynchronous reset, and its figure includes every bit
-of its one-place read, of which the stream uses 26. The unit holds 31,917
-registers and 20,707 um2 after, against 31,371 and 30,794 um2 before.
+of its one-place read, of which the stream uses 26. The unit holds 32,500
+registers and 20,955 um2 after, against 31,371 and 30,794 um2 before.
 Before, the stream read the 64 locked entries at nine places, and the loop
 wrote them from seven places and compared them at seven. Most of the remaining cells are in the queue storage, 128 uops of
 154 bits in flops with their write selects and port A's reads, and in the
@@ -487,5 +487,8 @@ read for the held group, so the PC rebuild starts at the output register,
 and the rename cut is judged from the uops, so the write port's bypass
 reaches the queue pointers and port A's rows through the cut and the count
 only. The lock's room check uses the held count without the writes of the
-cycle. ``make synth`` of the whole block was not run on this form of the
-queue.
+cycle. In the unit run the worst path to port A's rows starts at the loop's
+uop count (+91.0 ps), where before it started at the write valid input
+(+35.0 ps), and the worst path of the unit runs from the stream entries to
+the registered expected fields (+39.9 ps). ``make synth`` of the whole block
+was not run to its end on this form of the queue.
