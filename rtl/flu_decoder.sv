@@ -92,10 +92,13 @@ module flu_decoder
   uop_t vec_uop;
   logic vec_set;
 
+  // Vector encodings have no compressed form, and the raw parcel of a
+  // compressed slot never carries a full vector opcode, so the vector
+  // decoder reads the raw encoding and stays off the expander's path
   flu_decoder_vec u_decoder_vec (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .inst_i (inst),
+      .inst_i (slot_i.inst),
       .match_o(vec_match),
       .legal_o(vec_legal),
       .uop_o  (vec_uop),
@@ -523,17 +526,21 @@ module flu_decoder
       .class_o(crack_class)
   );
 
+  // A vector match is never compressed, so its legality skips the expander
+  // and the scalar decode
   logic good;
+  logic vec_good;
 
   assign good            = (slot_i.fault == FF_NONE) && legal;
+  assign vec_good        = (slot_i.fault == FF_NONE) && vec_match && vec_legal && !priv_illegal;
 
   assign dec_o.uop       = uop;
   assign dec_o.ftq       = slot_i.ftq;
   assign dec_o.entry_end = slot_i.entry_end;
   assign dec_o.rom       = good && !vec_match && rom;
-  assign dec_o.vec_crack = good && vec_match && !vec_set;
-  assign dec_o.vset      = good && vec_match && vec_set;
-  assign dec_o.crack     = (dec_o.rom || dec_o.vec_crack || dec_o.vset) ? crack_class : '0;
+  assign dec_o.vec_crack = vec_good && !vec_set;
+  assign dec_o.vset      = vec_good && vec_set;
+  assign dec_o.crack     = (dec_o.rom || vec_good) ? crack_class : '0;
 
   // --------------------------------------------------------------------------
   // Direct target
@@ -662,6 +669,8 @@ module flu_decoder
   `FLU_ASSERT(DecoderCrackClass_A, dec_o.vec_crack |-> (dec_o.uop.cls inside {CLS_VALU, CLS_VMEM}))
   `FLU_ASSERT(DecoderTargetSum_A, !$isunknown({pc, offset_raw})
                                   |-> (cf_info_o.target == pc + offset_ext))
+  `FLU_ASSERT(DecoderVecGood_A, vec_good == (good && vec_match))
+  `FLU_ASSERT(DecoderVecRaw_A, vec_match |-> !slot_i.rvc)
   `FLU_ASSERT(DecoderFaultNoCf_A, (dec_o.uop.cls == CLS_FAULT) |-> (dec_o.uop.cf == CF_NONE))
   `FLU_ASSERT(DecoderRawTransfer_A, !$isunknown(slot_i)
                                     |-> (cf_info_o.transfer == (dec_o.uop.cf != CF_NONE)))
