@@ -77,10 +77,19 @@ module flu_seq_crack
   // Sequence length
   // --------------------------------------------------------------------------
 
-  // Vector lengths come with the descriptor, found before the load
+  // Vector lengths come with the descriptor, found before the load, and a
+  // faulting crack is one uop
   logic [CountWidth-1:0] total;
 
-  assign total = (desc_q.shape == SH_ROM) ? CountWidth'(rom_count) : desc_q.total;
+  always_comb begin
+    if (desc_q.fault) begin
+      total = CountWidth'(1);
+    end else if (desc_q.shape == SH_ROM) begin
+      total = CountWidth'(rom_count);
+    end else begin
+      total = desc_q.total;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Four steps per cycle

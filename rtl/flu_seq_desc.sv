@@ -282,10 +282,11 @@ module flu_seq_desc
     endcase
 
     // An illegal crack is one fault uop, which replaces the fields of the
-    // first step on the way out
+    // first step on the way out. The engine takes its length of one from
+    // the fault bit, which keeps the checks off the length.
     desc_o       = desc;
     desc_o.fault = (class_i.shape != SH_ROM) && (illegal || misfit);
-    desc_o.total = desc_o.fault ? CountWidth'(1) : total;
+    desc_o.total = total;
   end
 
   `FLU_ASSERT(RomNeverFaults_A, (class_i.shape == SH_ROM) |-> !desc_o.fault)

@@ -308,31 +308,33 @@ module flu_sequencer
   // The engine loads only a live ROM or vector slot, and after a scalar run
   // that is the first slot from the head that is not live or is one. The
   // descriptor is therefore selected by that slot, which keeps the run's
-  // entry-start and vsetvl stops off the descriptor register.
-  slot_t desc_slot;
-  slot_t first_stop;
+  // entry-start and vsetvl stops off the descriptor register. The pick is
+  // one-hot from the stops and from the engine's slot register, with no
+  // slot number between them.
+  logic [DecodeWidth-1:0] stop;
+  logic [DecodeWidth-1:0] run_pick;
+  logic [DecodeWidth-1:0] engine_pick;
+  logic [DecodeWidth-1:0] desc_pick;
 
-  always_comb begin
-    first_stop = slot_t'(DecodeWidth);
-    for (int slot = DecodeWidth - 1; slot >= 0; slot--) begin
-      if (in_run[slot] && (!live[slot] || special[slot])) begin
-        first_stop = slot_t'(slot);
-      end
+  for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_pick
+    assign stop[slot] = in_run[slot] && (!live[slot] || special[slot]);
+    if (slot == 0) begin : g_first
+      assign run_pick[slot] = stop[slot];
+    end else begin : g_next
+      assign run_pick[slot] = stop[slot] && !(|stop[slot-1:0]);
     end
+    assign engine_pick[slot] = (engine_next == slot_t'(slot));
   end
 
-  assign desc_slot = engine_busy ? engine_next : first_stop;
+  assign desc_pick = engine_busy ? engine_pick : run_pick;
 
   // The descriptor is selected by an AND-OR of the slot decode, so that the
   // lengths of the slots stay in front of the select in synthesis instead
-  // of being shared behind it
+  // of being shared behind it. Without a pick it is zero and never loaded.
   always_comb begin
     next_desc = '0;
     for (int slot = 0; slot < DecodeWidth; slot++) begin
-      next_desc = next_desc | (slot_desc[slot] & {$bits(crack_desc_t){slot_t'(slot) == desc_slot}});
-    end
-    if (desc_slot >= slot_t'(DecodeWidth)) begin
-      next_desc = slot_desc[0];
+      next_desc = next_desc | (slot_desc[slot] & {$bits(crack_desc_t){desc_pick[slot]}});
     end
   end
 
@@ -703,7 +705,7 @@ module flu_sequencer
   `FLU_ASSERT(HeadInGroup_A, (head_q != '0) |-> dec_valid_i[head_q[2:0]] || flush_all_i)
   `FLU_ASSERT(EngineSlotValid_A, engine_busy |-> dec_valid_i[engine_slot_q[2:0]] || flush_all_i)
   `FLU_ASSERT(RestoreWithFlush_A, restore_valid_i |-> flush_all_i)
-  `FLU_ASSERT(DescSlotLoaded_A, load |-> (desc_slot == next_slot))
+  `FLU_ASSERT(DescSlotLoaded_A, load |-> (desc_pick == (DecodeWidth'(1) << next_slot)))
   `FLU_ASSERT(SwitchIsRestore_A, restore_switch_i |-> restore_valid_i)
   `FLU_ASSERT_KNOWN(UqValidKnown_A, uq_valid_o)
   `FLU_ASSERT_KNOWN(DecReadyKnown_A, dec_ready_o)
