@@ -15,13 +15,16 @@ package flu_fetch_pkg;
   localparam int unsigned VpnWidth = VaWidth - PageLsb;
   localparam int unsigned PageNumWidth = PaWidth - PageLsb;
   localparam int unsigned LevelBits = 9;
-  localparam int unsigned ItlbPorts = 2;
+  // Fetch, straddle and prefetch, so that no lookup waits for the straddle
+  // check to pick its address
+  localparam int unsigned ItlbPorts = 3;
   localparam int unsigned ItlbIdxWidth = $clog2(ItlbEntries);
 
   localparam int unsigned IcSetLsb = LineLsb;
   localparam int unsigned IcTagLsb = LineLsb + IcSetWidth;
   localparam int unsigned IcTagWidth = PaWidth - IcTagLsb;
   localparam int unsigned IcHalves = 2;
+  localparam int unsigned IcTagPorts = 3;
   localparam int unsigned WordsPerHalf = WindowBits / 32;
   localparam int unsigned PlruWidth = IcWays - 1;
 

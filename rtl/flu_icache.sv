@@ -153,9 +153,9 @@ module flu_icache
   replay_ptr_t                      rewind_ptr;
 
   // Arrays
-  ic_set_t                          tag_addr             [        2];
-  ic_tag_word_t                     tag_rd               [        2] [  IcWays];
-  logic          [      IcWays-1:0] vld_rd               [        2];
+  ic_set_t                          tag_addr             [IcTagPorts];
+  ic_tag_word_t                     tag_rd               [IcTagPorts] [  IcWays];
+  logic          [      IcWays-1:0] vld_rd               [IcTagPorts];
   ic_tag_word_t                     ahead_tag            [   IcWays];
   logic          [      IcWays-1:0] ahead_valid;
   logic          [      IcWays-1:0] f1_lost              [ IcHalves];
@@ -164,7 +164,7 @@ module flu_icache
   logic          [  WindowBits-1:0] data_rd              [   IcWays] [IcHalves];
   logic          [WordsPerHalf-1:0] parity_rd            [   IcWays] [IcHalves];
 
-  // Second port users
+  // Straddle and prefetch ports
   logic                             port2_straddle;
   line_addr_t                       inval_line_q;
   logic                             inval_lookup;
@@ -325,23 +325,57 @@ module flu_icache
   vaddr_t new_next_page_pc;
   vaddr_t straddle_next_pc;
 
+  // The page increment takes its carries from the all-ones flags of blocks
+  // of nine bits, because a plain increment was built as one AND chain in
+  // front of the straddle's ITLB compare
+  localparam int unsigned IncBlocks = VpnWidth / LevelBits;
+
+  vpn_t                 new_vpn;
+  vpn_t                 new_next_vpn;
+  logic [IncBlocks-1:0] vpn_block_ones;
+
+  assign new_vpn = fetch_req_i.pc[VaWidth-1:PageLsb];
+
+  for (genvar b = 0; b < IncBlocks; b++) begin : g_vpn_block
+    logic [LevelBits-1:0] ones_below;
+
+    assign vpn_block_ones[b] = &new_vpn[b*LevelBits+:LevelBits];
+    for (genvar i = 0; i < LevelBits; i++) begin : g_bit
+      if (i == 0) begin : g_low
+        assign ones_below[i] = 1'b1;
+      end else begin : g_high
+        assign ones_below[i] = &new_vpn[b*LevelBits+:i];
+      end
+    end
+    if (b == 0) begin : g_first
+      assign new_next_vpn[b*LevelBits+:LevelBits] = new_vpn[b*LevelBits+:LevelBits] ^ ones_below;
+    end else begin : g_next
+      assign new_next_vpn[b*LevelBits+:LevelBits] =
+          new_vpn[b*LevelBits+:LevelBits] ^ (ones_below & {LevelBits{&vpn_block_ones[b-1:0]}});
+    end
+  end
+
   assign new_redirect = fetch_req_valid_i && fetch_req_i.redirect;
-  assign new_next_page_pc = {fetch_req_i.pc[VaWidth-1:PageLsb] + 1'b1, {PageLsb{1'b0}}};
+  assign new_next_page_pc = {new_next_vpn, {PageLsb{1'b0}}};
   assign straddle_next_pc = new_redirect ? new_next_page_pc : issue_next_pc;
 
   assign f1_proceed = f1_go && !rewind && !stop_now;
 
-  // Second port: straddling redirect, then prefetch, neither in the lookup
-  // cycle of a line invalidation
+  // Straddle and prefetch ports, neither used in the lookup cycle of a line
+  // invalidation. Each has its own ITLB and tag port, because an address
+  // picked by the straddle check put that check in front of the prefetch's
+  // ITLB and tag reads.
   assign port2_straddle = straddle_any && !inval_lookup;
-  assign prefetch_itlb_grant = !port2_straddle;
-  assign prefetch_tag_grant = !port2_straddle && !inval_lookup;
+  assign prefetch_itlb_grant = 1'b1;
+  assign prefetch_tag_grant = !inval_lookup;
 
   assign itlb_vaddr[0] = f1_req.pc;
-  assign itlb_vaddr[1] = port2_straddle ? straddle_next_pc : prefetch_itlb_vaddr;
+  assign itlb_vaddr[1] = straddle_next_pc;
+  assign itlb_vaddr[2] = prefetch_itlb_vaddr;
 
   assign tag_addr[0] = f1_set;
-  assign tag_addr[1] = port2_straddle ? f1_next_set : prefetch_tag_set;
+  assign tag_addr[1] = f1_next_set;
+  assign tag_addr[2] = prefetch_tag_set;
 
   // --------------------------------------------------------------------------
   // ITLB
@@ -682,11 +716,11 @@ module flu_icache
       .prefetch_ready_o(prefetch_ready_o),
       .itlb_grant_i    (prefetch_itlb_grant),
       .itlb_vaddr_o    (prefetch_itlb_vaddr),
-      .itlb_result_i   (itlb_result[1]),
+      .itlb_result_i   (itlb_result[2]),
       .tag_grant_i     (prefetch_tag_grant),
       .tag_set_o       (prefetch_tag_set),
-      .tag_word_i      (tag_rd[1]),
-      .tag_valid_i     (vld_rd[1]),
+      .tag_word_i      (tag_rd[2]),
+      .tag_valid_i     (vld_rd[2]),
       .lookup_line_o   (prefetch_lookup_line),
       .lookup_hit_i    (miss_lookup_hit[1]),
       .room_i          (miss_room),
@@ -760,6 +794,7 @@ module flu_icache
   `FLU_ASSERT(
       StraddlePage_A,
       f1_straddle && (&f1_req.pc[PageLsb-1:WindowLsb]) |-> (straddle_next_pc[VaWidth-1:PageLsb] == f1_next_pc[VaWidth-1:PageLsb]))
+  `FLU_ASSERT(NextVpnSum_A, new_next_vpn == new_vpn + 1'b1)
   `FLU_ASSERT(F2IsOldestOpen_A, f2_valid_q && !f2_shadow_q && !f3_valid_q |-> f2_ptr_q == head_q)
   `FLU_ASSERT(ShadowIsYounger_A, f2_valid_q && f2_shadow_q |-> f2_ptr_q != issue_q)
   `FLU_ASSERT(F3IsHead_A, f3_valid_q |-> f3_ptr_q == head_q)

@@ -10,10 +10,10 @@ module flu_icache_store
     input logic clk_i,
     input logic rst_ni,
 
-    // Tag and valid reads, fetch port and second port
-    input  ic_set_t                   tag_set_i[2],
-    output ic_tag_word_t              tag_o    [2][IcWays],
-    output logic         [IcWays-1:0] valid_o  [2],
+    // Tag and valid reads: fetch, straddle and prefetch
+    input  ic_set_t                   tag_set_i[IcTagPorts],
+    output ic_tag_word_t              tag_o    [IcTagPorts][IcWays],
+    output logic         [IcWays-1:0] valid_o  [IcTagPorts],
 
     // Tag and valid read of one set as the next cycle finds it
     input  ic_set_t                   ahead_set_i,
@@ -72,18 +72,20 @@ module flu_icache_store
   assign install_word.parity = ^install_tag_i;
 
   for (genvar w = 0; w < IcWays; w++) begin : g_tag
-    ic_set_t      raddr        [3];
-    ic_tag_word_t rdata        [3];
+    ic_set_t      raddr        [IcTagPorts+1];
+    ic_tag_word_t rdata        [IcTagPorts+1];
     logic         install_here;
 
-    assign raddr[0] = tag_set_i[0];
-    assign raddr[1] = tag_set_i[1];
-    assign raddr[2] = ahead_set_i;
+    for (genvar port = 0; port < IcTagPorts; port++) begin : g_port
+      assign raddr[port]      = tag_set_i[port];
+      assign tag_o[port][w]   = rdata[port];
+    end
+    assign raddr[IcTagPorts] = ahead_set_i;
 
     flu_ram_flop #(
         .Depth    (IcSets),
         .Width    ($bits(ic_tag_word_t)),
-        .ReadPorts(3)
+        .ReadPorts(IcTagPorts + 1)
     ) u_tag (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -94,13 +96,10 @@ module flu_icache_store
         .rdata_o(rdata)
     );
 
-    assign tag_o[0][w] = rdata[0];
-    assign tag_o[1][w] = rdata[1];
-
     // Install of this cycle forwarded
     assign install_here = install_valid_i && (install_way_i == ic_way_t'(w)) &&
         (install_set_i == ahead_set_i);
-    assign ahead_tag_o[w] = install_here ? install_word : rdata[2];
+    assign ahead_tag_o[w] = install_here ? install_word : rdata[IcTagPorts];
   end
 
   // --------------------------------------------------------------------------
@@ -110,8 +109,9 @@ module flu_icache_store
   logic  [IcWays-1:0] valid_q[IcSets];
   plru_t              plru_q [IcSets];
 
-  assign valid_o[0]     = valid_q[tag_set_i[0]];
-  assign valid_o[1]     = valid_q[tag_set_i[1]];
+  for (genvar port = 0; port < IcTagPorts; port++) begin : g_valid_port
+    assign valid_o[port] = valid_q[tag_set_i[port]];
+  end
   assign victim_valid_o = valid_q[victim_set_i];
   assign victim_plru_o  = plru_q[victim_set_i];
 
