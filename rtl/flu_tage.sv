@@ -242,10 +242,31 @@ module flu_tage
 
   assign upd_meta = bp_meta_fields_t'(upd_train_i.meta);
 
+  // Record facts of the merge, registered in the read cycle. The head of
+  // the update buffer stays in place until the write, so these equal the
+  // facts of the merge cycle, and the merge starts at flops instead of the
+  // buffer read and the tag hash.
+  window_addr_t                   calc_window_q;
+  logic         [  BankWidth-1:0] calc_bank_q;
+  tag_t                           calc_tag_q        [TageTables];
+  logic         [    Parcels-1:0] calc_conditional_q;
+  logic         [    Parcels-1:0] calc_outcome_q;
+  logic                           calc_tage_on_q;
+
+  always_ff @(posedge clk_i) begin
+    if (upd_read_i) begin
+      calc_window_q      <= upd_window;
+      calc_bank_q        <= upd_bank;
+      calc_tag_q         <= upd_tag;
+      calc_conditional_q <= conditional_mask(upd_train_i);
+      calc_outcome_q     <= Parcels'(upd_train_i.taken) << upd_train_i.end_parcel;
+      calc_tage_on_q     <= upd_meta.tage_on;
+    end
+  end
+
   always_comb begin
     tage_row_t                     old_rows    [TageTables];
     bim_row_t                      old_bim;
-    parcel_t                       last;
     logic        [    Parcels-1:0] conditional;
     logic        [    Parcels-1:0] outcome;
     logic        [    Parcels-1:0] no_provider;
@@ -261,25 +282,23 @@ module flu_tage
 
     allocated = 1'b0;
     slot_tag  = '0;
-    old_bim   = bim_rdata[upd_bank];
+    old_bim   = bim_rdata[calc_bank_q];
     for (int unsigned table_id = 0; table_id < TageTables; table_id++) begin
-      old_rows[table_id] = tage_rdata[upd_bank][table_id];
+      old_rows[table_id] = tage_rdata[calc_bank_q][table_id];
     end
     tage_merged_d = old_rows;
     bim_merged_d = old_bim;
 
     // Conditional branches of the entry and their outcomes
-    last = upd_train_i.end_parcel;
-    conditional = conditional_mask(upd_train_i);
-    outcome = '0;
-    outcome[last] = upd_train_i.taken;
+    conditional = calc_conditional_q;
+    outcome = calc_outcome_q;
 
     // Which parcels have a tagged provider
     for (int unsigned parcel = 0; parcel < Parcels; parcel++) begin
       no_provider[parcel] = 1'b1;
       for (int unsigned table_id = 0; table_id < TageTables; table_id++) begin
         entry = old_rows[table_id][parcel%TageSlots];
-        if (entry.valid && (entry.tag == tage_slot_tag(upd_tag[table_id], parcel_t'(parcel)))) begin
+        if (entry.valid && (entry.tag == tage_slot_tag(calc_tag_q[table_id], parcel_t'(parcel)))) begin
           no_provider[parcel] = 1'b0;
         end
       end
@@ -287,8 +306,8 @@ module flu_tage
 
     // Bimodal counters of branches without a provider
     for (int unsigned parcel = 0; parcel < Parcels; parcel++) begin
-      column = bim_column(upd_window, parcel_t'(parcel));
-      if (conditional[parcel] && (no_provider[parcel] || !upd_meta.tage_on)) begin
+      column = bim_column(calc_window_q, parcel_t'(parcel));
+      if (conditional[parcel] && (no_provider[parcel] || !calc_tage_on_q)) begin
         if (outcome[parcel] && (old_bim[column] != 2'b11)) begin
           bim_merged_d[column] = old_bim[column] + 2'b01;
         end else if (!outcome[parcel] && (old_bim[column] != 2'b00)) begin
@@ -309,18 +328,18 @@ module flu_tage
       end
 
       provider = '0;
-      pred     = old_bim[bim_column(upd_window, slot_parcel)][1];
+      pred     = old_bim[bim_column(calc_window_q, slot_parcel)][1];
       alt      = pred;
       for (int unsigned table_id = 0; table_id < TageTables; table_id++) begin
         entry = old_rows[table_id][slot];
-        if (entry.valid && (entry.tag == tage_slot_tag(upd_tag[table_id], slot_parcel))) begin
+        if (entry.valid && (entry.tag == tage_slot_tag(calc_tag_q[table_id], slot_parcel))) begin
           alt      = pred;
           pred     = entry.ctr[TageCtrWidth-1];
           provider = TageIdWidth'(table_id + 1);
         end
       end
 
-      if (slot_valid && upd_meta.tage_on) begin
+      if (slot_valid && calc_tage_on_q) begin
         // Provider counter and useful bits
         if (provider != '0) begin
           for (int unsigned table_id = 0; table_id < TageTables; table_id++) begin
@@ -350,7 +369,7 @@ module flu_tage
             if ((table_id >= provider) && !allocated
                 && (old_rows[table_id][slot].useful == '0)) begin
               allocated = 1'b1;
-              slot_tag = tage_slot_tag(upd_tag[table_id], slot_parcel);
+              slot_tag = tage_slot_tag(calc_tag_q[table_id], slot_parcel);
               tage_merged_d[table_id][slot] = '{
                   valid: 1'b1,
                   tag: slot_tag,
@@ -395,6 +414,9 @@ module flu_tage
   // --------------------------------------------------------------------------
 
   `FLU_ASSERT(UpdateOneOp_A, !(upd_read_i && upd_write_i))
+  `FLU_ASSERT(CalcRecordHeld_A, calc_q |-> ((calc_window_q == upd_window) &&
+                                            (calc_outcome_q ==
+                                             (Parcels'(upd_train_i.taken) << upd_train_i.end_parcel))))
   `FLU_ASSERT(
       UpdateBankFree_A,
       (read_i && (upd_read_i || upd_write_i)) |-> ((upd_bank - read_base) >= BankWidth'(PredWindows)))
