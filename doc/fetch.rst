@@ -187,16 +187,17 @@ physical page number. A 512 GiB Sv48 leaf is kept as the 1 GiB part that
 holds the requested page. A lookup hits when the entry is valid, the page
 number matches down to the entry level, and the entry is global or its ASID
 equals ``context_i.satp.asid``. In M mode and in Bare mode the address is
-not translated and both ports return the virtual page.
+not translated and every port returns the virtual page.
 
-Port 0 serves F1. Port 1 serves the next window of a straddling redirect
-and otherwise the prefetcher. Both ports return a valid translation, a
-fault, or a miss in the lookup cycle.
+Port 0 serves F1, port 1 the next window of a straddling redirect and
+port 2 the prefetcher. Every port returns a valid translation, a fault, or
+a miss in the lookup cycle. The straddle and the prefetcher have ports of
+their own, so that no lookup address waits for the straddle check.
 
 In 48 bits the first page past the non-canonical range reads as the page
 at 2^47 under translation and as page 0 without it. A straddle reaches
-that page only from the page below, so port 1 faults on it, with a page
-fault under translation and an access fault without it, and the
+that page only from the page below, so ports 1 and 2 fault on it, with a
+page fault under translation and an access fault without it, and the
 prefetcher drops a prefetch of it. Port 0 translates it as usual, because
 a demand fetch there is a jump to the canonical page, and the FTQ marks a
 sequential request past the range as ``noncanonical`` instead.
@@ -294,14 +295,15 @@ and gives the waiting fetches an access fault.
 The prefetcher takes FTQ PCs through ``prefetch_valid_i``,
 ``prefetch_pc_i`` and ``prefetch_ready_o``. ``prefetch_ready_o`` is high
 while a one-entry skid register is empty, so it does not depend on the
-ITLB port grant. A PC is translated through ITLB port 1 when the port is
-free and probed through tag port 1 in the next cycle. A miss or a fault
+ITLB. A PC is translated through ITLB port 2 and probed through tag port 2
+in the next cycle. A miss or a fault
 drops the PC in translation, and a line equal to the last one probed is
 dropped in the probe stage. A probe that misses in the cache and in every
 live buffer takes a buffer when one is allowed and no demand miss allocates
 in that cycle, else it is dropped. A line is therefore never requested
 twice while a buffer for it is live. With ``cfg_i.prefetch_off`` set, PCs are
-accepted and dropped. The second port serves a straddling redirect first, then the prefetcher.
+accepted and dropped. The straddle reads ITLB port 1 and tag port 1, so a
+straddling redirect no longer holds back a prefetch.
 
 7 Invalidation and parity
 =========================
@@ -336,7 +338,8 @@ transfer is equivalent to applying it at once behind one input register,
 and the interface states the order from that cycle on. The ways of the
 arriving line are compared in the transfer cycle against its set as the
 next cycle reads it, and the match is registered for the lookup cycle. In
-that cycle straddles and the prefetcher do not use the second port. A
+that cycle straddles do not use the second data and tag ports, and the
+prefetcher does not probe. A
 matching way is cleared
 and broadcast. A live miss buffer of the line is killed in the same cycle,
 and an install by that buffer in the same cycle is suppressed. The killed
