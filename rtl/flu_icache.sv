@@ -332,14 +332,16 @@ module flu_icache
 
   vpn_t                 new_vpn;
   vpn_t                 new_next_vpn;
-  logic [IncBlocks-1:0] vpn_block_ones;
+  logic [IncBlocks-2:0] vpn_block_ones;
 
   assign new_vpn = fetch_req_i.pc[VaWidth-1:PageLsb];
 
   for (genvar b = 0; b < IncBlocks; b++) begin : g_vpn_block
     logic [LevelBits-1:0] ones_below;
 
-    assign vpn_block_ones[b] = &new_vpn[b*LevelBits+:LevelBits];
+    if (b < IncBlocks - 1) begin : g_ones
+      assign vpn_block_ones[b] = &new_vpn[b*LevelBits+:LevelBits];
+    end
     for (genvar i = 0; i < LevelBits; i++) begin : g_bit
       if (i == 0) begin : g_low
         assign ones_below[i] = 1'b1;
