@@ -228,7 +228,10 @@ a saturated counter. Other records enter the update buffer.
 Rows are read, merged and written whole, because the macros have no write
 mask. The engine reads every table row of the record's bank in one cycle,
 merges the record in the next cycle and writes the rows back in a later
-cycle. The read and the write each need a cycle in which BP0 does not read
+cycle. The record's bank, window, tags, conditional branches and outcome
+are registered in the read cycle, so the merge starts at flops and not at
+the buffer read. The head of the buffer stays in place until the write, so
+the registered facts are those of the record being merged. The read and the write each need a cycle in which BP0 does not read
 that bank, and the indirect write also needs a cycle in which BP1 has no
 valid indirect way, since the BP1 end is found too late to gate the table
 enables. When the buffer is full and the engine waits for its bank, BP0

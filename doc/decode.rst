@@ -454,6 +454,10 @@ cycle only select among values formed from registers.
 * The early-redirect conditions read the control-transfer facts of the
   encoding and the fetch fault, never the legality of the whole decode
   (section 6.1).
+* The vector decoder reads the raw encoding, not the output of the RVC
+  expander, because no vector encoding is compressed and the raw parcel of
+  a compressed slot never holds a vector opcode. The crack class is gated
+  by the vector legality alone, without the compressed and scalar checks.
 * The skid data is written on every group taken (section 5), so the
   sequencer's ready reaches only the stage register and the valid bits.
 * The aligner forms the used mask of the next cycle from the buffer for

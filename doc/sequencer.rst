@@ -54,8 +54,11 @@ arithmetic lies between the selection and the descriptor register. The
 descriptor is selected by the first slot from the head that is not valid or
 is a ROM or vector slot, because only such a slot is loaded after a scalar
 run, so the run's stops at entry starts and vsetvl do not reach the
-descriptor register. The segment and alignment checks and the uop grid are
-formed for every register-group size and picked by the sizes at the end.
+descriptor register. The slot is picked one-hot from the stops and from
+the engine's slot register. The segment and alignment checks and the uop
+grid are formed for every register-group size and picked by the sizes at
+the end. The length of a faulting crack (one uop) is taken by the engine
+from the fault bit, so the checks do not reach the length field.
 
 2 Operation
 ===========
