@@ -517,14 +517,15 @@ run                                     worst slack  path
 ======================================  ===========  ==================================================
 ``make synth``, paths ending in         -102.6 ps    read-data ID through the look-ahead install to
 ``u_icache``                                         the invalidation's way match
-``make synth-unit UNIT=flu_icache``     -212.2 ps    new request's straddle check through the second
-                                                     ITLB and tag port into the prefetch register
+``make synth-unit UNIT=flu_icache``     +41.9 ps     partial flush through the F1 select and ITLB
+                                                     port 0 into ``f2_tlb_q``
 ======================================  ===========  ==================================================
 
-The unit alone sees the request at its 500 ps input budget. In the whole
-block the request comes from an FTQ register, so the second row does not
-arise there. The first path starts at the read-data ID input and runs
-through the install that the invalidation look-ahead forwards into the
-registered way match. The unit figure was -34.1 ps on the RTL before the
-look-ahead compare, on a path that the compare does not change, and
-whole-block and unit figures move by tens of picoseconds from run to run.
+The unit alone sees its inputs at the 500 ps budget. The first path starts
+at the read-data ID input and runs through the install that the
+invalidation look-ahead forwards into the registered way match. Before the
+prefetcher had ports of its own, the unit run gave -173.7 ps from the new
+request's straddle check through the shared tag port and the prefetch's
+miss-buffer allocation, and -212.2 ps in an earlier run into the prefetch
+register. Whole-block and unit figures move by tens of picoseconds from run
+to run.
