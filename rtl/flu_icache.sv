@@ -127,11 +127,11 @@ module flu_icache
   logic                             translate;
   itlb_result_t                     f2_tlb_q;
   itlb_result_t                     f2_tlb2_q;
-  ic_tag_word_t                     f2_tag_q             [   IcWays];
-  ic_tag_word_t                     f2_tag2_q            [   IcWays];
+  ic_tag_word_t                     f2_tag_q             [    IcWays];
+  ic_tag_word_t                     f2_tag2_q            [    IcWays];
   logic          [      IcWays-1:0] f2_vld_q;
   logic          [      IcWays-1:0] f2_vld2_q;
-  logic          [      IcWays-1:0] f2_lost_q            [ IcHalves];
+  logic          [      IcWays-1:0] f2_lost_q            [  IcHalves];
   logic                             fence_q;
   logic                             flush_all_q;
 
@@ -156,13 +156,13 @@ module flu_icache
   ic_set_t                          tag_addr             [IcTagPorts];
   ic_tag_word_t                     tag_rd               [IcTagPorts] [  IcWays];
   logic          [      IcWays-1:0] vld_rd               [IcTagPorts];
-  ic_tag_word_t                     ahead_tag            [   IcWays];
+  ic_tag_word_t                     ahead_tag            [    IcWays];
   logic          [      IcWays-1:0] ahead_valid;
-  logic          [      IcWays-1:0] f1_lost              [ IcHalves];
+  logic          [      IcWays-1:0] f1_lost              [  IcHalves];
   logic          [      IcWays-1:0] victim_valid;
   plru_t                            victim_plru;
-  logic          [  WindowBits-1:0] data_rd              [   IcWays] [IcHalves];
-  logic          [WordsPerHalf-1:0] parity_rd            [   IcWays] [IcHalves];
+  logic          [  WindowBits-1:0] data_rd              [    IcWays] [IcHalves];
+  logic          [WordsPerHalf-1:0] parity_rd            [    IcWays] [IcHalves];
 
   // Straddle and prefetch ports
   logic                             port2_straddle;
@@ -174,8 +174,8 @@ module flu_icache
   ic_set_t                          prefetch_tag_set;
 
   // ITLB
-  vaddr_t                           itlb_vaddr           [ItlbPorts];
-  itlb_result_t                     itlb_result          [ItlbPorts];
+  vaddr_t                           itlb_vaddr           [ ItlbPorts];
+  itlb_result_t                     itlb_result          [ ItlbPorts];
   logic                             walk_start;
   logic                             walk_busy;
   logic                             walk_done;
@@ -190,9 +190,9 @@ module flu_icache
   logic                             miss_free_valid;
   miss_id_t                         miss_free_id;
   logic                             miss_room;
-  line_addr_t                       miss_lookup_line     [        2];
-  logic                             miss_lookup_hit      [        2];
-  miss_id_t                         miss_lookup_id       [        2];
+  line_addr_t                       miss_lookup_line     [         2];
+  logic                             miss_lookup_hit      [         2];
+  miss_id_t                         miss_lookup_id       [         2];
   logic                             miss_kill;
   ic_set_t                          victim_set;
   logic                             evict_ready;

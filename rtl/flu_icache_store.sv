@@ -77,8 +77,8 @@ module flu_icache_store
     logic         install_here;
 
     for (genvar port = 0; port < IcTagPorts; port++) begin : g_port
-      assign raddr[port]      = tag_set_i[port];
-      assign tag_o[port][w]   = rdata[port];
+      assign raddr[port]    = tag_set_i[port];
+      assign tag_o[port][w] = rdata[port];
     end
     assign raddr[IcTagPorts] = ahead_set_i;
 

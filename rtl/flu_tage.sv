@@ -246,12 +246,12 @@ module flu_tage
   // the update buffer stays in place until the write, so these equal the
   // facts of the merge cycle, and the merge starts at flops instead of the
   // buffer read and the tag hash.
-  window_addr_t                   calc_window_q;
-  logic         [  BankWidth-1:0] calc_bank_q;
-  tag_t                           calc_tag_q        [TageTables];
-  logic         [    Parcels-1:0] calc_conditional_q;
-  logic         [    Parcels-1:0] calc_outcome_q;
-  logic                           calc_tage_on_q;
+  window_addr_t                 calc_window_q;
+  logic         [BankWidth-1:0] calc_bank_q;
+  tag_t                         calc_tag_q         [TageTables];
+  logic         [  Parcels-1:0] calc_conditional_q;
+  logic         [  Parcels-1:0] calc_outcome_q;
+  logic                         calc_tage_on_q;
 
   always_ff @(posedge clk_i) begin
     if (upd_read_i) begin
@@ -298,7 +298,9 @@ module flu_tage
       no_provider[parcel] = 1'b1;
       for (int unsigned table_id = 0; table_id < TageTables; table_id++) begin
         entry = old_rows[table_id][parcel%TageSlots];
-        if (entry.valid && (entry.tag == tage_slot_tag(calc_tag_q[table_id], parcel_t'(parcel)))) begin
+        if (entry.valid && (entry.tag == tage_slot_tag(
+                calc_tag_q[table_id], parcel_t'(parcel)
+            ))) begin
           no_provider[parcel] = 1'b0;
         end
       end
@@ -414,9 +416,9 @@ module flu_tage
   // --------------------------------------------------------------------------
 
   `FLU_ASSERT(UpdateOneOp_A, !(upd_read_i && upd_write_i))
-  `FLU_ASSERT(CalcRecordHeld_A, calc_q |-> ((calc_window_q == upd_window) &&
-                                            (calc_outcome_q ==
-                                             (Parcels'(upd_train_i.taken) << upd_train_i.end_parcel))))
+  `FLU_ASSERT(
+      CalcRecordHeld_A,
+      calc_q |-> ((calc_window_q == upd_window) && (calc_outcome_q == (Parcels'(upd_train_i.taken) << upd_train_i.end_parcel))))
   `FLU_ASSERT(
       UpdateBankFree_A,
       (read_i && (upd_read_i || upd_write_i)) |-> ((upd_bank - read_base) >= BankWidth'(PredWindows)))
