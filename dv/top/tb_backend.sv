@@ -448,7 +448,7 @@ module tb_backend
     resolution_pc.push_back(at.pc);
     resolution_cf.push_back(at.uop.cf);
     resolution_unknown.push_back(at.vstate.unknown);
-    item.not_before         = cycle + config_h.pick(config_h.resolve_delay_min, config_h.resolve_delay_max);
+    item.not_before         = cycle + config_h.pick(StreamResolve, config_h.resolve_delay_min, config_h.resolve_delay_max);
     resolve_queue.push_back(item);
     redirect_target = target;
     start_discard();
@@ -464,7 +464,7 @@ module tb_backend
     item.payload.vstate.tag   = at.vstate.tag;
     item.payload.vstate.vtype = model.vtype_from_csr(vtype_value);
     item.mispredict           = 0;
-    item.not_before           = cycle + config_h.pick(config_h.vtype_delay_min, config_h.vtype_delay_max);
+    item.not_before           = cycle + config_h.pick(StreamVtype, config_h.vtype_delay_min, config_h.vtype_delay_max);
     foreach (slow_vtype_pc[i]) begin
       if (slow_vtype_pc[i] == at.pc) begin
         item.slow        = 1;
@@ -535,7 +535,7 @@ module tb_backend
       base_ftq   = (offset == offset_t'(-1)) ? ftq_ptr_t'({ftq.wrap, ftq.idx} - 1'b1) : ftq;
     end
     if (entry_valid && ftq != entry_ftq) begin
-      push_retire(entry_ftq, config_h.pick(config_h.retire_delay_min, config_h.retire_delay_max));
+      push_retire(entry_ftq, config_h.pick(StreamRetire, config_h.retire_delay_min, config_h.retire_delay_max));
     end
     entry_valid = 1;
     entry_ftq   = ftq;
@@ -1112,7 +1112,7 @@ module tb_backend
           retire_valid_o <= 1'b0;
         end
       end
-      rename_ready_o <= config_h.chance(config_h.rename_ready_percent) && !ready_hold;
+      rename_ready_o <= config_h.chance(StreamRename, config_h.rename_ready_percent) && !ready_hold;
     end
   end
 

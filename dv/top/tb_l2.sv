@@ -169,7 +169,7 @@ module tb_l2
       end
     end
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom % candidates.size()];
+    return candidates[config_h.next(StreamL2Order) % candidates.size()];
   endfunction
 
   // --------------------------------------------------------------------------
@@ -199,7 +199,7 @@ module tb_l2
         read             = new();
         read.address     = ar_addr_i;
         read.id          = ar_id_i;
-        read.ready_cycle = cycle + config_h.pick(config_h.l2_latency_min, config_h.l2_latency_max);
+        read.ready_cycle = cycle + config_h.pick(StreamL2Latency, config_h.l2_latency_min, config_h.l2_latency_max);
         read.beats_sent  = 0;
         read.killed      = kill_waiting;
         kill_waiting     = 0;
@@ -259,7 +259,7 @@ module tb_l2
         r_last_o  <= 1'b0;
       end
 
-      ar_ready_o <= config_h.chance(config_h.l2_ar_ready_percent);
+      ar_ready_o <= config_h.chance(StreamL2Ready, config_h.l2_ar_ready_percent);
     end
   end
 

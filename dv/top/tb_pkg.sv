@@ -11,6 +11,23 @@ package tb_pkg;
   // Settings
   // --------------------------------------------------------------------------
 
+  // Random streams, one for each place that draws. A stream of its own
+  // keeps each draw independent of the order in which the simulator runs
+  // processes of one time step.
+  typedef enum int unsigned {
+    StreamResolve,
+    StreamVtype,
+    StreamRetire,
+    StreamRename,
+    StreamL2Latency,
+    StreamL2Order,
+    StreamL2Ready,
+    StreamWalkLatency,
+    StreamWalkReady,
+    StreamTest,
+    StreamCount
+  } tb_stream_e;
+
   class tb_config;
     string       test_name            = "";
     string       program_base         = "";
@@ -42,13 +59,44 @@ package tb_pkg;
     int unsigned walk_latency_max     = 30;
     int unsigned walk_req_ready_percent = 100;
 
-    function int unsigned pick(int unsigned low, int unsigned high);
-      if (high <= low) return low;
-      return low + ($urandom % (high - low + 1));
+    // Xorshift64* state of each stream
+    longint unsigned stream_state[StreamCount];
+
+    function new();
+      seed_streams();
     endfunction
 
-    function bit chance(int unsigned percent);
-      return ($urandom % 100) < percent;
+    // Each stream starts from a splitmix64 step of the seed and its index,
+    // which is never zero for the xorshift
+    function void seed_streams();
+      longint unsigned value;
+      for (int unsigned stream = 0; stream < StreamCount; stream++) begin
+        value = 64'(seed) + 64'h9E37_79B9_7F4A_7C15 * 64'(stream + 1);
+        value = (value ^ (value >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+        value = (value ^ (value >> 27)) * 64'h94D0_49BB_1331_11EB;
+        value = value ^ (value >> 31);
+        stream_state[stream] = (value == 0) ? 64'h1 : value;
+      end
+    endfunction
+
+    function int unsigned next(tb_stream_e stream);
+      longint unsigned value;
+      value = stream_state[stream];
+      value = value ^ (value >> 12);
+      value = value ^ (value << 25);
+      value = value ^ (value >> 27);
+      stream_state[stream] = value;
+      value = value * 64'h2545_F491_4F6C_DD1D;
+      return value[63:32];
+    endfunction
+
+    function int unsigned pick(tb_stream_e stream, int unsigned low, int unsigned high);
+      if (high <= low) return low;
+      return low + (next(stream) % (high - low + 1));
+    endfunction
+
+    function bit chance(tb_stream_e stream, int unsigned percent);
+      return (next(stream) % 100) < percent;
     endfunction
   endclass
 

@@ -876,7 +876,7 @@ module tb_top;
     backend.enabled = 1;
     // The program stays in the I-cache, so its lines are invalidated until
     // a refill is in flight
-    repeat (150 + ($urandom % 200)) @(posedge clk);
+    repeat (150 + (config_h.next(StreamTest) % 200)) @(posedge clk);
     waited = 0;
     while (l2.outstanding.size() == 0 && !walker.busy && waited < 2000) begin
       if (waited % 32 == 0 && inval.idle()) begin
@@ -1700,11 +1700,13 @@ module tb_top;
   // --------------------------------------------------------------------------
 
   // Rename slots filled by a hot loop over 20,000 cycles from the 500th
-  // iteration, with the share of the source that must deliver it
-  task automatic test_hot_loop_from(int source, bit uop_cache_on, bit loop_buffer_on);
+  // iteration, with the share of the source that must deliver it. Without
+  // fill_target the fill is only reported.
+  task automatic test_hot_loop_from(int source, bit uop_cache_on, bit loop_buffer_on, bit fill_target = 1);
     longint unsigned head;
     int              first;
     int              final_index;
+    int              heads;
     real             fill;
     real             share;
     longint unsigned slots;
@@ -1718,8 +1720,11 @@ module tb_top;
 
     first       = -1;
     final_index = -1;
+    heads       = 0;
     foreach (backend.mark_hit_pc[i]) begin
-      if (first < 0 && i >= 499) first = i;
+      if (backend.mark_hit_pc[i] != head) continue;
+      heads++;
+      if (first < 0 && heads >= 500) first = i;
       if (first >= 0 && final_index < 0 && backend.mark_cycle[i] >= backend.mark_cycle[first] + 20000) begin
         final_index = i;
       end
@@ -1732,41 +1737,50 @@ module tb_top;
       share = real'(uops_from(source, backend.mark_cycle[first] + 1, backend.mark_cycle[final_index])) / real'(slots);
     end
     source_name = (source == SourceLoop) ? "loop buffer" : "uop cache";
-    $display("result: %s fills %0.3f of 6 rename slots per cycle (target 5.6), %0.3f of them from the %s",
-             config_h.test_name, fill, share, source_name);
+    $display("result: %s fills %0.3f of 6 rename slots per cycle (%s), %0.3f of them from the %s",
+             config_h.test_name, fill, fill_target ? "target 5.6" : "no target", share, source_name);
     expect_true(final_index > first && first >= 0, "measurement window of 20,000 cycles reached");
     expect_true(share >= 0.9, $sformatf("the %s delivered the measured loop (share %0.3f)", source_name, share));
-    expect_true(fill >= 5.6, "hot loop fills at least 5.6 of 6 rename slots per cycle");
+    if (fill_target) expect_true(fill >= 5.6, "hot loop fills at least 5.6 of 6 rename slots per cycle");
   endtask
 
-  // Mispredict to a uop-cache hit at a marked target, warm after 32 passes
+  // Mispredict to a uop-cache hit at a marked target, warm after 32 passes.
+  // The limit of 5 cycles holds for a uop-cache hit, so restarts that the
+  // legacy path serves are counted and reported apart.
   task automatic test_latency_uop_cache(string target_name);
     int unsigned     measured;
     int unsigned     from_cache;
     int unsigned     worst;
+    int unsigned     legacy_worst;
     longint unsigned warm_count;
     settings.loop_buffer_off = 1'b1;
     configure(settings);
     backend.mark_pc.push_back(symbols_h.get("warm_done"));
     start_and_finish();
-    warm_count = mark_count_of(symbols_h.get("warm_done"), 32);
-    measured   = 0;
-    from_cache = 0;
-    worst      = 0;
+    warm_count   = mark_count_of(symbols_h.get("warm_done"), 32);
+    measured     = 0;
+    from_cache   = 0;
+    worst        = 0;
+    legacy_worst = 0;
     foreach (backend.latency_target[i]) begin
       if (warm_count != 0 && backend.latency_instructions[i] > warm_count &&
           backend.latency_target[i] == symbols_h.get(target_name)) begin
         measured++;
-        if (source_near(SourceUopCache, backend.latency_cycle[i])) from_cache++;
-        if (backend.latency[i] > worst) worst = backend.latency[i];
+        if (source_near(SourceUopCache, backend.latency_cycle[i])) begin
+          from_cache++;
+          if (backend.latency[i] > worst) worst = backend.latency[i];
+        end else if (backend.latency[i] > legacy_worst) begin
+          legacy_worst = backend.latency[i];
+        end
       end
     end
     $display("result: %0d warm mispredicts to %s, %0d of them served by the uop cache, worst %0d cycles (limit 5)",
              measured, target_name, from_cache, worst);
+    $display("result: %0d served by the legacy path, worst %0d cycles", measured - from_cache, legacy_worst);
     expect_true(measured >= 4, $sformatf("%0d measured redirects to the marked target", measured));
     expect_true(from_cache * 2 >= measured && from_cache > 0,
                 $sformatf("the uop cache delivered the target after %0d of %0d redirects", from_cache, measured));
-    expect_true(worst <= 5 && measured > 0, "mispredict reaches rename within 5 cycles on a uop-cache hit");
+    expect_true(worst <= 5 && from_cache > 0, "mispredict reaches rename within 5 cycles on a uop-cache hit");
   endtask
 
   // Trim after BP2 with a stack adjustment behind the taken branch
@@ -2363,8 +2377,9 @@ module tb_top;
   // to a false hit of an aliased window. BP2 then finds the L0 BTB's jump
   // not taken and removes it. Four calls per pass: one that trains the
   // jump, two after a refetch, and one after the alias and a second refetch.
-  task automatic test_uc_jump();
+  task automatic test_uc_jump(bit l0_btb_off);
     longint unsigned head;
+    int unsigned     jumps_predicted;
     int unsigned     warm_from_cache;
     int unsigned     cold_legacy;
     int unsigned     calls;
@@ -2372,14 +2387,21 @@ module tb_top;
     backend.refetch_after_pc.push_back(symbols_h.get("warm_site"));
     backend.refetch_after_pc.push_back(symbols_h.get("cold_site"));
     settings.loop_buffer_off = 1'b1;
+    settings.l0_btb_off      = l0_btb_off;
     configure(settings);
     backend.mark_pc.push_back(head);
+    backend.mark_pc.push_back(symbols_h.get("jump_site"));
     start_and_finish();
     warm_from_cache = 0;
     cold_legacy     = 0;
     calls           = 0;
+    jumps_predicted = 0;
     foreach (backend.mark_hit_pc[i]) begin
       bit cached;
+      if (backend.mark_hit_pc[i] != head) begin
+        if ((calls % 4 == 2 || calls % 4 == 3) && backend.mark_pred_taken[i]) jumps_predicted++;
+        continue;
+      end
       cached = source_near(SourceUopCache, backend.mark_cycle[i]);
       if ((calls % 4 == 1 || calls % 4 == 2) && cached) warm_from_cache++;
       if (calls % 4 == 3 && !cached) cold_legacy++;
@@ -2387,10 +2409,97 @@ module tb_top;
     end
     $display("result: %0d calls, %0d warm calls from the uop cache, %0d calls after the alias from the decoders, %0d decode redirects",
              calls, warm_from_cache, cold_legacy, event_counters.decode_redirect);
+    $display("result: the jump predicted taken in %0d of the warm calls", jumps_predicted);
     expect_true(calls == 160, "the jump window was called four times in each of 40 passes");
     expect_true(warm_from_cache >= 20, "the jump window came from the uop cache after the training");
     expect_true(cold_legacy >= 10, "the call after the alias went to the decoders");
     expect_true(event_counters.decode_redirect >= 50, "decode redirected at the false hits and at the lost jump");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Unpredictable mispredicts to a window whose branch at parcel 7 is taken
+  // in the first half of each phase, so that the window is cached with its
+  // end there, and not taken in the second half, where the restart entry
+  // ends past the cached end. A fence.i between phases clears the uop
+  // cache. The back-end model matches every PC with the reference log.
+  task automatic test_uc_flip_target();
+    longint unsigned target;
+    longint unsigned branch;
+    longint unsigned warm_count;
+    int unsigned     flipped;
+    int unsigned     flipped_from_cache;
+    int unsigned     kept;
+    int unsigned     kept_from_cache;
+    int unsigned     worst;
+    int unsigned     rest_from_cache;
+    int unsigned     rest_legacy;
+    int unsigned     split;
+    target = symbols_h.get("flip_target");
+    branch = symbols_h.get("flip_branch");
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.mark_pc.push_back(symbols_h.get("phase_done"));
+    backend.mark_pc.push_back(branch + 4);
+    start_and_finish();
+    warm_count         = mark_count_of(symbols_h.get("phase_done"), 1);
+    flipped            = 0;
+    flipped_from_cache = 0;
+    kept               = 0;
+    kept_from_cache    = 0;
+    worst              = 0;
+    split              = 0;
+    foreach (backend.latency_target[i]) begin
+      longint unsigned index;
+      bit              not_taken;
+      bit              found;
+      bit              cached;
+      if (warm_count == 0 || backend.latency_instructions[i] <= warm_count ||
+          backend.latency_target[i] != target) continue;
+
+      // Outcome of the branch from the reference log
+      index     = backend.latency_instructions[i];
+      found     = 0;
+      not_taken = 0;
+      for (longint unsigned k = index; k + 1 < trace_h.records.size() && k < index + 8 && !found; k++) begin
+        if (trace_h.records[k].pc == branch) begin
+          found     = 1;
+          not_taken = trace_h.records[k+1].pc == branch + trace_h.records[k].length();
+        end
+      end
+      expect_true(found, $sformatf("branch found after the restart at record %0d", index));
+      cached = source_near(SourceUopCache, backend.latency_cycle[i]);
+      if (not_taken) begin
+        flipped++;
+        if (cached) begin
+          flipped_from_cache++;
+          if (backend.latency[i] > worst) worst = backend.latency[i];
+
+          // The part past the cached end from the decoders shows a split
+          foreach (backend.mark_hit_pc[m]) begin
+            if (backend.mark_hit_pc[m] == branch + 4 && backend.mark_count[m] > index &&
+                backend.mark_count[m] <= index + 8) begin
+              if (source_near(SourceDecoder, backend.mark_cycle[m])) split++;
+              break;
+            end
+          end
+        end
+      end else begin
+        kept++;
+        if (cached) kept_from_cache++;
+      end
+    end
+    $display("result: %0d warm mispredicts to the target with the branch taken, %0d of them from the uop cache",
+             kept, kept_from_cache);
+    rest_from_cache = marks_from(SourceUopCache, branch + 4);
+    rest_legacy     = marks_from(SourceDecoder, branch + 4);
+    $display("result: %0d with the branch not taken, %0d of them from the uop cache, worst %0d cycles (limit 5)",
+             flipped, flipped_from_cache, worst);
+    $display("result: the part past the branch %0d times from the uop cache, %0d times from the decoders, %0d of them right after a restart served by the uop cache",
+             rest_from_cache, rest_legacy, split);
+    expect_true(kept_from_cache >= 4, "the target came from the uop cache with the branch taken");
+    expect_true(flipped_from_cache >= 4, "the target came from the uop cache with the branch not taken");
+    expect_true(split >= 4, "restarts served by the uop cache whose entry ended past the cached end");
+    expect_true(worst <= 5, "mispredict reaches rename within 5 cycles when the entry ends past the cached end");
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
@@ -3084,6 +3193,7 @@ module tb_top;
     config_h.test_name = name;
     if ($value$plusargs("program=%s", name)) config_h.program_base = name;
     if ($value$plusargs("seed=%d", value)) config_h.seed = value;
+    config_h.seed_streams();
     if ($value$plusargs("watchdog=%d", value)) config_h.watchdog_cycles = value;
     if ($value$plusargs("fusion=%d", value)) config_h.fusion_on = value != 0;
     if ($value$plusargs("sp_tracker=%d", value)) config_h.sp_tracker_on = value != 0;
@@ -3102,11 +3212,10 @@ module tb_top;
     end
     if (fused_variant || base_name inside {"fusion_sp", "sp_adjust_trap", "trap_sp_adjust", "hot_fuse_20",
                                            "hot_fuse_24", "hot_fuse_28", "hot_wide_24", "uc_trim_bp2",
-                                           "uc_reset_delivery", "lb_exit"}) begin
+                                           "uc_reset_delivery", "lb_exit", "uc_long_end"}) begin
       config_h.fusion_on     = 1;
       config_h.sp_tracker_on = 1;
     end
-    void'($urandom(config_h.seed));
     $display("test %s, program %s, seed %0d", config_h.test_name, config_h.program_base, config_h.seed);
 
     load_program();
@@ -3194,7 +3303,8 @@ module tb_top;
       "hot_loop_16":        test_hot_loop_from(SourceUopCache, 1, 0);
       "uc_parity":          test_uc_parity();
       "uc_vtype_return":    test_uc_vtype_return();
-      "uc_jump_lost":       test_uc_jump();
+      "uc_jump_lost":       test_uc_jump(0);
+      "uc_jump_lost_l0_off": test_uc_jump(1);
       "noncanonical_sv48":  test_noncanonical(0);
       "noncanonical_bare":  test_noncanonical(1);
       "vtype_trap_return":  test_vtype_trap();
@@ -3213,6 +3323,16 @@ module tb_top;
       "uc_sfence_target":   test_uc_flush_target("remap_va", "sfence.vma", 3);
       "uc_inval_sweep":     test_uc_inval_sweep();
       "straddle_loop":      test_straddle_loop();
+      "uc_bank_collide":    test_hot_loop_from(SourceUopCache, 1, 0, 0);
+      "uc_long_end": begin
+        backend.mark_pc.push_back(symbols_h.get("long_rest"));
+        test_hot_loop_from(SourceUopCache, 1, 0);
+        $display("result: the second window past parcel 7 came %0d times from the uop cache",
+                 marks_from(SourceUopCache, symbols_h.get("long_rest")));
+        expect_true(marks_from(SourceUopCache, symbols_h.get("long_rest")) > 0,
+                    "the second window was cached with its end at parcel 15");
+      end
+      "uc_flip_target":     test_uc_flip_target();
       default: begin
         if (fused_variant || uop_cache_variant) begin
           test_program_only();

@@ -150,14 +150,14 @@ module tb_walker
         end
         busy        = 1;
         result      = walk(req_i);
-        ready_cycle = cycle + config_h.pick(config_h.walk_latency_min, config_h.walk_latency_max);
+        ready_cycle = cycle + config_h.pick(StreamWalkLatency, config_h.walk_latency_min, config_h.walk_latency_max);
         walks++;
       end
       if (busy && !resp_valid_o && cycle >= ready_cycle) begin
         resp_valid_o <= 1'b1;
         resp_o       <= result;
       end
-      req_ready_o <= !busy && !(req_valid_i && req_ready_o) && config_h.chance(config_h.walk_req_ready_percent);
+      req_ready_o <= !busy && !(req_valid_i && req_ready_o) && config_h.chance(StreamWalkReady, config_h.walk_req_ready_percent);
     end
   end
 

@@ -119,7 +119,11 @@ TOP_TESTS := straight_ipc:straight \
              fusion_sp_no_uc:fusesp \
              fence_i_fill_no_uc:fencei \
              asid_switch_no_uc:asid \
-             ras_repair_no_uc:ras
+             ras_repair_no_uc:ras \
+             uc_jump_lost_l0_off:ucjump \
+             uc_bank_collide:ucbank \
+             uc_long_end:uclong \
+             uc_flip_target:ucflip
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the

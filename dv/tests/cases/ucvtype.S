@@ -13,7 +13,11 @@
   j     vtype_head
 
   /* Taken on every fourth pass: the entry then ends after the LMUL 4
-     vsetvli, and the shared window is reached at LMUL 4 */
+     vsetvli, and the shared window is reached at LMUL 4. The history holds
+     one bit per entry, so the not-taken pass runs into the next window to
+     leave a not-taken entry in it. Otherwise every entry of the loop ends
+     taken, every pass sees the same history and the branch cannot be
+     learned. */
   .balign 64
   .globl vtype_head
 vtype_head:
@@ -23,6 +27,7 @@ vtype_head:
 vtype_branch:
   beqz  t0, vtype_target
   vsetvli t1, a0, e32, m1, ta, ma
+  .balign 32
   j     vtype_join
 
   .balign 32
