@@ -315,21 +315,15 @@ dv/coverage/known_failures lists the top-level tests that pass in the
 simulator and fail under Verilator, each with its reason. They count as
 known failures in ``make coverage`` only.
 
-uc_vtype_exit requires shortened uop-cache hits that end at the taken
-branch of every fourth loop pass. Under Verilator at seed 1 only 2 such
-hits occur. The testbench draws its L2 latencies and ready patterns from
-``$urandom``, whose sequence for a given seed differs between the two
-simulators, so the two runs see different traffic, and with this traffic
-the branch of every fourth pass is rarely predicted taken. The simulator
-misses the same precondition at seeds 4 and 5. Why the prediction differs
-with the traffic is not known.
-
-latency_uc_straddle, listed here before, passes under Verilator at seed 1
-(41 of 41 warm mispredicts served by the uop cache, worst 5 cycles). It
-takes its worst figure over every warm mispredict, including those served
-by the legacy path in 9 cycles, and fails in the simulator at seeds 2 to
-7, where some restarts also take 6 cycles from the uop cache when the
-restart's two requests need the same way bank.
+No test is listed at present. The testbench draws its random stimulus
+from streams of its own seeded from ``+seed`` (doc/verification.rst,
+section 1), so both simulators see the same stimulus at one seed.
+uc_vtype_exit and latency_uc_straddle were run at seeds 1 to 7 with
+``make top-tests`` and with the top build of ``make coverage`` run by hand,
+and every printed figure was the same in the two runs of a seed.
+uc_vtype_exit passed at every seed, and latency_uc_straddle passed at
+every seed but 3, where the assertion ``RefsImplied_A`` of
+``flu_uop_cache_fill`` fails in both.
 
 3.2 Cover properties never hit
 ------------------------------
