@@ -27,6 +27,14 @@ a random two-state start of the design, and also compiles under Verilator
 Verilator a run needs ``+verilator+error+limit+1000`` so that the first
 reported error does not end the run before its summary.
 
+The random stimulus (L2 latency, response order and readiness, walker
+latency and readiness, rename readiness, resolve, vtype-return and retire
+delays, and the wait of reset_traffic) is drawn from xorshift64* streams
+that the testbench owns, seeded from ``+seed``. Each place that draws has
+its own stream, so a draw does not depend on the order in which a
+simulator runs the processes of one time step, and a seed gives the same
+stimulus in the simulator and under Verilator.
+
 2 Components
 ============
 
@@ -50,7 +58,7 @@ tb_inval              line-invalidate driver
 tb_cfg                configuration register reads and writes
 tb_events             totals of every event field
 tb_pkg                sparse memory, commit-log records, symbols, page-table
-                      builder, settings
+                      builder, settings, random streams
 flu_ref_model         decode, RVC expansion, sequencer ROM, vector cracking,
                       vtype tracking, fusion and stack tracking
 ====================  ==============================================================
@@ -237,7 +245,9 @@ ucevict       32 patches of an instruction called three times, twice more
               rounds of calls into eight other lines of its I-cache set
 ucfencei      24 patches of an instruction behind a fence.i in the same line
 ucvtype       a vsetvli to LMUL 4 followed by a branch taken on every fourth
-              pass, a vsetvli to LMUL 1, and a window reached under both
+              pass, a vsetvli to LMUL 1, and a window reached under both;
+              the not-taken pass runs into the next window, so that its
+              entry ends not taken and the history tells the passes apart
 ucalias       calls into two windows at 0x8000_4000 and 0x8100_C000, which
               share the main BTB row and folded tag, the first with a taken
               branch
@@ -313,6 +323,17 @@ strloop       Sv39 in S mode, 16 passes of six iterations over a window whose
               last instruction straddles, then of straight code up to a fetch
               page fault on a 32-bit instruction in the last parcel of the
               only mapped page
+ucbank        4,500 iterations of a loop of four windows 128 bytes apart,
+              each of seven instructions and a jump to the next, so that
+              every window has the same set bits [1:0]
+uclong        12,500 iterations of a loop of two windows whose branch at
+              parcel 7 of the second window is not taken in the first 63
+              passes, which run that window to parcel 15, and taken later;
+              the taken entry holds a fused lui pair, an add and the branch
+ucflip        32 phases of 32 passes of a branch on a xorshift bit into a
+              window whose branch at parcel 7 is taken in the first 16
+              passes of a phase and not taken in the last 16, and a fence.i
+              after each phase
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -499,8 +520,9 @@ uc_two_ways                   ucwide        as hot_fuse_20 with fusion off      
                                                                                             distinct banks
 latency_uc_straddle           latency       first correct-path uop within 5 cycles of the   target in the last parcel
                                             resolution for every warm mispredict to the
-                                            straddling target; half of them served by the
-                                            uop cache
+                                            straddling target that the uop cache serves;
+                                            half of them served by the uop cache; those
+                                            that the legacy path serves are reported
 uc_trim_bp2                   uctrim        fusion and tracker on; every uop's sp_delta;    uops after a taken branch found
                                             50 BP2 overrides and 50 predicted-taken         by BP2
                                             branches from the uop cache
@@ -577,7 +599,8 @@ uc_vtype_return               ucvret        every crack against the model; 100 l
                                             for every vsetvl                                after a younger vsetvli
 uc_jump_lost                  ucjump        20 calls after a refetch from the uop cache,    direct jump of a cached window
                                             10 calls after the alias from the decoders,     lost by the main and L0 BTB
-                                            50 decode redirects
+                                            50 decode redirects; also run with the L0 BTB
+                                            off as uc_jump_lost_l0_off
 noncanonical_sv48             canon48       a fetch page-fault uop at 2^47 with pc          sequential fetch across 2^47
                                             0xFFFF_8000_0000_0000, four times; no walk of   under Sv48
                                             an address with bit 47 set
@@ -650,6 +673,16 @@ straddle_loop                 strloop       96 window straddles and 16 fetch pag
                                             window from the uop cache 48 times; also run    from decode
                                             as straddle_loop_no_uc, with no uop from the
                                             uop cache
+uc_bank_collide               ucbank        as hot_loop without the target of 5.6 slots;    windows of one loop in one tag
+                                            the fill is reported                            bank
+uc_long_end                   uclong        as hot_fuse_20; the second window past parcel   shortened hit of a window
+                                            7 from the uop cache in an early pass           cached with a longer end
+uc_flip_target                ucflip        every PC against the commit log; after the      restart entry that ends past
+                                            first phase, 4 mispredicts to the target        the cached end
+                                            from the uop cache with the branch taken and
+                                            4 with it not taken, 4 of which have the part
+                                            past the branch from the decoders; 5 cycles
+                                            or fewer on those from the uop cache
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -710,12 +743,12 @@ The following results were measured at seed 1 with ``make top-tests``.
 test                           result   note
 =============================  =======  ==================================================
 straight_ipc to asid_switch    pass     13 tests
-mispredict_latency_uop_cache   pass     36 warm redirects, all from the uop cache
+mispredict_latency_uop_cache   pass     39 warm redirects, all from the uop cache
 fusion_sp, sp_adjust_trap      pass     a wrong-path read outside memory is answered
                                         with DECERR (doc/interface.rst, section 4.8)
 inval_fetch, inval_fill,       pass     32 patches each, every fill of the old line held
 inval_retry, fence_i_line
-axi_error                      pass     18 error beats, six fetch faults
+axi_error                      pass     16 error beats, six fetch faults
 parity                         pass     one data and one tag parity event
 sfence_walk                    pass     six sfence.vma, each during a walk
 reset_walk                     pass     reset after 31 of 67 records with one walk and one
@@ -744,15 +777,15 @@ twelve ``_uc`` variants        pass     fence_i_line_uc and asid_switch_uc witho
                                         an ecall
 hot_fuse_28                    pass     6.000 of 6 slots, every measured uop from the uop
                                         cache
-uc_vtype_exit                  pass     48 shortened hits and 307 shared windows from the
-                                        uop cache, no wrong crack
+uc_vtype_exit                  pass     491 shortened hits and 1,374 shared windows from
+                                        the uop cache, no wrong crack
 hot_loop_lb,                   pass     6.000 of 6 slots each, every measured uop replayed
 hot_loop_lb_legacy                      by the loop buffer
-lb_exit, lb_call, lb_fence_i,  pass     lb_exit 64 exits after the straddle and 97 after
+lb_exit, lb_call, lb_fence_i,  pass     lb_exit 64 exits after the straddle and 93 after
 lb_inval                                the vsetvli, lb_call no return mispredict after
                                         the 20th pass, lb_inval 20 invalidations in replay
-latency_uc_straddle            pass     36 of 36 warm mispredicts from the uop cache, worst
-                                        5 cycles
+latency_uc_straddle            pass     37 of 37 warm mispredicts from the uop cache, worst
+                                        5 cycles, none from the legacy path
 uc_straddle_switch             pass     299 first windows and 298 straddling loop heads from
                                         the uop cache, 604 path switches
 uc_carried_patch               known    19 of 32 deliveries of the window ahead of the
@@ -762,17 +795,20 @@ hot_loop_8, hot_loop_12,                uop cache
 hot_loop_16
 uc_parity                      pass     12 data and 12 tag parity errors, each counted
                                         before the refetch; the window from the uop cache
-                                        before the error in 21 of 24 passes
-uc_jump_lost                   pass     35 of 80 calls after a refetch from the uop cache,
-                                        17 of 40 calls after the alias from the decoders,
-                                        147 decode redirects
+                                        before the error in 22 of 24 passes
+uc_jump_lost                   pass     38 of 80 calls after a refetch from the uop cache,
+                                        18 of 40 calls after the alias from the decoders,
+                                        146 decode redirects
+uc_jump_lost_l0_off            known    0 of 80 calls after a refetch from the uop cache,
+                               failure  although the jump was predicted taken in all 80;
+                                        40 of 40 calls after the alias from the decoders
 vtype_trap_return              pass     16 traps, each transferred in the cycle of the
                                         vsetvl's return; no stall of vector decode
-vsetvl_loop, vtype_restore,    pass     vtype_restore 27 mispredicts that carry an unknown
+vsetvl_loop, vtype_restore,    pass     vtype_restore 30 mispredicts that carry an unknown
 walk_faults, inval_last_beat            vtype; walk_faults two page and two access faults;
                                         inval_last_beat 32 of 32 invalidations in the cycle
                                         of the last beat
-axi_error_straddle,            pass     axi_error_straddle 12 error beats; sp_disable one
+axi_error_straddle,            pass     axi_error_straddle 14 error beats; sp_disable one
 sp_disable                              sync uop at the disable
 noncanonical_sv48,             pass     four fault uops each, no walk above 2^47
 noncanonical_bare
@@ -781,7 +817,7 @@ uc_vtype_return, vsetvl_after  pass     every vsetvl from the sequencer with an 
 priv_checks, priv_checks_uc    pass     96 read-only writes at M, 12 mret, 180 CSR-level
                                         and 36 read-only faults at S, 12 each of mret,
                                         sret, wfi and sfence.vma, 240 CSR-level and 36
-                                        read-only at U; 666 uops from the uop cache in the
+                                        read-only at U; 570 uops from the uop cache in the
                                         _uc form, because every sfence.vma at M and S
                                         clears it
 lb_many_entries                pass     every uop of passes 200 to 1,400 replayed, 2.950
@@ -796,13 +832,22 @@ uc_vtype_tag_life              pass     30 window heads from the uop cache with 
                                         unknown, 864 vsetvl tags checked, no tag taken
                                         while such a uop is unretired
 uc_fence_i_target,             pass     40 fence.i and 40 sfence.vma to the changed
-uc_sfence_target                        window, cached on the call before in 32 and 35
+uc_sfence_target                        window, cached on the call before in 30 and 36
                                         passes, no old uop
 uc_inval_sweep                 pass     5 or 6 invalidations at each offset from -3 to 2
                                         cycles, no old uop
 straddle_loop,                 pass     96 window straddles and 16 page-straddle faults
-straddle_loop_no_uc                     each, 92 straddling windows from the uop cache
+straddle_loop_no_uc                     each, 88 straddling windows from the uop cache
 four <test>_no_uc variants     pass     no uop from the uop cache
+uc_bank_collide                pass     6.000 of 6 slots, every measured uop from the uop
+                                        cache (no target)
+uc_long_end                    pass     6.000 of 6 slots, every measured uop from the uop
+                                        cache; the second window past parcel 7 from the
+                                        uop cache 61 times in the early passes
+uc_flip_target                 pass     95 of 114 warm mispredicts to the target with the
+                                        branch taken and 137 of 137 with it not taken
+                                        from the uop cache, worst 5 cycles; 16 of those
+                                        with the part past the branch from the decoders
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
@@ -817,15 +862,19 @@ hot_fuse_24                     5.6 of 6 slots per cycle      6.000
 hot_fuse_28                     5.6 of 6 slots per cycle      6.000
 hot_wide_24                     5.6 of 6 slots per cycle      6.000
 uc_two_ways                     5.6 of 6 slots per cycle      6.000
-mispredict_latency_uop_cache    5 cycles or fewer             5, 36 redirects
+mispredict_latency_uop_cache    5 cycles or fewer             5, 39 redirects
 hot_loop_lb                     5.6 of 6 slots per cycle      6.000
 hot_loop_lb_legacy              5.6 of 6 slots per cycle      6.000
 hot_loop_0 to hot_loop_16       5.6 of 6 slots per cycle      6.000 each
-latency_uc_straddle             5 cycles or fewer             5, 36 redirects, all from
+latency_uc_straddle             5 cycles or fewer             5, 37 redirects, all from
                                                               the uop cache
 uc_cold_refill                  5.6 of 6 slots per cycle      6.000, loop head from the
                                                               uop cache from pass 2
 uc_alt_end                      5.6 of 6 slots per cycle      6.000
+uc_long_end                     5.6 of 6 slots per cycle      6.000
+uc_bank_collide                 none                          6.000
+uc_flip_target                  5 cycles or fewer             5, 137 redirects with the
+                                                              branch not taken
 ==============================  ============================  ==========================
 
 The hot-loop figures depend on the back-end model retiring every due FTQ
@@ -837,9 +886,9 @@ The testbench also builds under Verilator 5.052 (``--binary --timing
 --assert``). Run there by hand at seed 1 with the uop cache connected,
 uc_check_inval, uc_evict, uc_stale_hint, uc_inval_race, uc_cold_loop,
 uc_fence_i_fill and uc_trim_bp2 reach their steered cases and pass.
-uc_vtype_exit fails there on its preconditions (20 predicted-taken
-branches) and does not meet the wrong crack that the simulator run meets,
-because the two draw different random streams. The tests from hot_loop_0
+uc_vtype_exit and latency_uc_straddle were run there and in the simulator
+at seeds 1 to 7 on the same stimulus, with the same figures in both runs
+of a seed (doc/coverage.rst, section 3.1). The tests from hot_loop_0
 to the end of the table of section 5.1 were also run there by hand at
 seed 1, with the flags of dv/coverage/coverage.mk and the C++ compiled at
 -O0. All of them passed except uc_vtype_return and vsetvl_after, which
@@ -879,10 +928,12 @@ yet.
   relative to the refetch transfer, from which the delivery check of the
   target follows in cycle 1, and so reaches the check cycle only if the
   design checks there.
-* uc_jump_lost sends 17 of its 40 calls after the alias to the decoders at
+* uc_jump_lost sends 18 of its 40 calls after the alias to the decoders at
   seed 1. The ports show neither why the other calls hit nor which rule of
-  the delivery check made an entry miss. With the L0 BTB off, no call of
-  the jump window came from the uop cache, so the test keeps it on.
+  the delivery check made an entry miss. With the L0 BTB off
+  (uc_jump_lost_l0_off, a known failure), no call of the jump window came
+  from the uop cache, although the jump was predicted taken at every warm
+  call.
 * A miss in the exact cycle in which the fill of its line installs (C1, C2,
   A9). The patch tests refetch the line while its burst is held and
   released, but the cycle of the miss is not steered, and a second install
