@@ -1711,6 +1711,7 @@ module tb_top;
     real             share;
     longint unsigned slots;
     string           source_name;
+    string           target_text;
     settings.uop_cache_off   = !uop_cache_on;
     settings.loop_buffer_off = !loop_buffer_on;
     configure(settings);
@@ -1737,8 +1738,10 @@ module tb_top;
       share = real'(uops_from(source, backend.mark_cycle[first] + 1, backend.mark_cycle[final_index])) / real'(slots);
     end
     source_name = (source == SourceLoop) ? "loop buffer" : "uop cache";
+    if (fill_target) target_text = "target 5.6";
+    else target_text = "no target";
     $display("result: %s fills %0.3f of 6 rename slots per cycle (%s), %0.3f of them from the %s",
-             config_h.test_name, fill, fill_target ? "target 5.6" : "no target", share, source_name);
+             config_h.test_name, fill, target_text, share, source_name);
     expect_true(final_index > first && first >= 0, "measurement window of 20,000 cycles reached");
     expect_true(share >= 0.9, $sformatf("the %s delivered the measured loop (share %0.3f)", source_name, share));
     if (fill_target) expect_true(fill >= 5.6, "hot loop fills at least 5.6 of 6 rename slots per cycle");
