@@ -121,6 +121,10 @@ module flu_ftq_path
   localparam logic [FtqIdxWidth:0] One = (FtqIdxWidth + 1)'(1);
   localparam int unsigned PrevPort = UcReqPorts;
 
+  // Copies of the uop-cache pointer plus 0 to UcReqPorts, so that the
+  // request reads and the take select start at flops
+  localparam int unsigned NextCopies = UcReqPorts + 1;
+
   // --------------------------------------------------------------------------
   // Hints
   // --------------------------------------------------------------------------
@@ -224,7 +228,8 @@ module flu_ftq_path
   path_mode_e mode_q;
   path_mode_e mode_d;
   ftq_ptr_t   uc_next_q;
-  ftq_ptr_t   uc_next_d;
+  ftq_ptr_t   uc_ptr_q [NextCopies];
+  ftq_ptr_t   uc_ptr_d [NextCopies];
   ftq_ptr_t   uc_done_q;
   ftq_ptr_t   uc_done_d;
   ftq_ptr_t   legacy_base_q;
@@ -234,7 +239,12 @@ module flu_ftq_path
   logic       head_second_q;
   logic       head_second_d;
   ftq_ptr_t   head_ftq_q;
-  vaddr_t     head_pc_q;
+  logic       head_straddle_q;
+  ftq_ptr_t   trim_ftq_q;
+  uc_req_t    head_target_q;
+  uc_req_t    head_carried_q;
+  logic [1:0] head_now_q;
+  logic [1:0] head_now_d;
   logic       switch_in_q;
   logic       switch_in_d;
   ftq_ptr_t   switch_ptr_q;
@@ -257,6 +267,7 @@ module flu_ftq_path
   logic       resume_split_d;
   parcel_t    resume_parcel_d;
   logic       switch_event_d;
+  logic       next_load;
 
   // An entry may go to the uop cache when its lookup hit and neither the
   // configuration, single-step nor a fusion-suppress refetch forbids it
@@ -276,44 +287,49 @@ module flu_ftq_path
   endfunction
 
   // A restart target in the last parcel goes with the carried-in next
-  // window, and the trim stage then cuts that second entry
+  // window, and the trim stage then cuts that second entry. The trim
+  // pointer and both head requests are registered at the restart, because
+  // they feed the lookup ports, the entry read of the trim stage and the
+  // checks behind it.
   logic     head_straddle;
   ftq_ptr_t trim_ptr;
-  uc_req_t  head_target_req;
-  uc_req_t  head_carried_req;
+  logic     restart_straddle;
 
-  assign head_straddle = (head_pc_q[WindowLsb-1:1] == '1);
-  assign trim_ptr      = head_straddle ? ftq_inc(head_ftq_q, One) : head_ftq_q;
+  assign head_straddle    = head_straddle_q;
+  assign trim_ptr         = trim_ftq_q;
+  assign restart_straddle = (restart_pc_i[WindowLsb-1:1] == '1);
 
   // --------------------------------------------------------------------------
   // Uop-cache requests
   // --------------------------------------------------------------------------
 
-  logic block_requests;
+  // Requests run while the path is on the uop cache with no switch out or
+  // flush pending, a state registered from the next-state values
+  logic stream_open_q;
+  logic stream_open_d;
+  logic stream_open;
 
-  assign block_requests = switch_out_q || uc_flush_valid_o || (mode_q == PATH_LEGACY) || lb_hold_i;
+  assign stream_open = stream_open_q && !lb_hold_i;
 
   for (genvar k = 0; k < UcReqPorts; k++) begin : g_req_ptr
     if (k == 0) begin : g_first
-      assign info_ptr_o[k] = (mode_q == PATH_LEGACY) ? ftq_inc(fetch_ptr_i, One) : uc_next_q;
+      assign info_ptr_o[k] = (mode_q == PATH_LEGACY) ? ftq_inc(fetch_ptr_i, One) : uc_ptr_q[0];
     end else begin : g_rest
-      assign info_ptr_o[k] = ftq_inc(uc_next_q, (FtqIdxWidth + 1)'(k));
+      assign info_ptr_o[k] = uc_ptr_q[k];
     end
   end
 
   always_comb begin
     logic chain;
-    chain = !block_requests;
+    chain = stream_open;
     for (int k = 0; k < UcReqPorts; k++) begin
-      ftq_ptr_t ptr;
-      ptr            = ftq_inc(uc_next_q, (FtqIdxWidth + 1)'(k));
-      chain          = chain && ftq_in_range(ptr, head_i, tail_i) && info_i[k].final_end &&
-                       eligible(ptr, usable_hits, suppress_q, suppress_ptr_q);
-      req_valid_o[k] = chain && (mode_q == PATH_UC);
+      chain          = chain && ftq_in_range(uc_ptr_q[k], head_i, tail_i) && info_i[k].final_end &&
+                       eligible(uc_ptr_q[k], usable_hits, suppress_q, suppress_ptr_q);
+      req_valid_o[k] = chain;
       req_o[k]       = '{
-        ftq:        ptr,
+        ftq:        uc_ptr_q[k],
         window:     info_i[k].window,
-        start:      request_start(hint_carried_q, ptr.idx, info_i[k].start),
+        start:      request_start(hint_carried_q, uc_ptr_q[k].idx, info_i[k].start),
         end_parcel: info_i[k].end_parcel,
         end_final:  1'b1,
         taken:      info_i[k].taken,
@@ -322,43 +338,18 @@ module flu_ftq_path
     end
 
     // The redirect target goes before its entry is final, and the trim
-    // stage cuts it to the final end
-    if ((mode_q == PATH_BOTH) && head_req_q) begin
+    // stage cuts it to the final end. A request without a record takes the
+    // set read of its lookup port, so it is marked only while it is offered.
+    if (head_req_q) begin
       req_valid_o    = '0;
-      req_valid_o[0] = !uc_flush_valid_o;
-      req_o[0]       = head_second_q ? head_carried_req : head_target_req;
-      req_o[1]       = head_carried_req;
-      if (head_straddle && !head_second_q) begin
-        req_valid_o[1] = !uc_flush_valid_o;
-      end
-    end
-
-    // A request without a record takes the set read of its lookup port, so
-    // it is marked only while it is offered
-    for (int k = 0; k < UcReqPorts; k++) begin
-      req_o[k].now = req_o[k].now && req_valid_o[k];
+      req_valid_o[0] = head_now_q[0];
+      req_valid_o[1] = head_now_q[1];
+      req_o[0]       = head_second_q ? head_carried_q : head_target_q;
+      req_o[1]       = head_carried_q;
+      req_o[0].now   = head_now_q[0];
+      req_o[1].now   = head_now_q[1];
     end
   end
-
-  assign head_target_req = '{
-      ftq:        head_ftq_q,
-      window:     head_pc_q[VaWidth-1:WindowLsb],
-      start:      offset_t'({1'b0, head_pc_q[WindowLsb-1:1]}),
-      end_parcel: parcel_t'(Parcels - 1),
-      end_final:  1'b0,
-      taken:      1'b0,
-      now:        1'b1
-  };
-
-  assign head_carried_req = '{
-      ftq:        ftq_inc(head_ftq_q, One),
-      window:     window_addr_t'(head_pc_q[VaWidth-1:WindowLsb] + 1'b1),
-      start:      UcCarriedStart,
-      end_parcel: parcel_t'(Parcels - 1),
-      end_final:  1'b0,
-      taken:      1'b0,
-      now:        1'b1
-  };
 
   // Entry before the legacy fetch pointer, for the switch to the uop cache
   assign info_ptr_o[PrevPort] = ftq_inc(fetch_ptr_i, '1);
@@ -429,7 +420,6 @@ module flu_ftq_path
 
   always_comb begin
     mode_d           = mode_q;
-    uc_next_d        = uc_next_q;
     uc_done_d        = uc_done_q;
     legacy_base_d    = legacy_base_q;
     head_req_d       = head_req_q;
@@ -448,15 +438,16 @@ module flu_ftq_path
     resume_parcel_d  = resume_parcel_o;
     switch_event_d   = 1'b0;
 
-    // Requests taken and entries passed
-    uc_next_d = ftq_inc(uc_next_q, (FtqIdxWidth + 1)'(req_take_i));
-    if ((mode_q == PATH_BOTH) && head_req_q && (req_take_i != '0)) begin
+    // Requests taken and entries passed. The pointer either follows the
+    // take or is loaded from next_value, and its copies are formed below.
+    next_load = 1'b0;
+    if (head_req_q && (req_take_i != '0)) begin
       if (head_straddle && !head_second_q && (req_take_i == UcReqCountWidth'(1))) begin
         head_second_d = 1'b1;
       end else begin
         head_req_d = 1'b0;
       end
-      uc_next_d = ftq_inc(trim_ptr, One);
+      next_load = 1'b1;
     end
     if (uc_pass_valid_i) begin
       uc_done_d = uc_pass_next_i;
@@ -473,7 +464,7 @@ module flu_ftq_path
         end else if (switch_in_done) begin
           switch_in_d    = 1'b0;
           mode_d         = PATH_UC;
-          uc_next_d      = switch_ptr_q;
+          next_load      = 1'b1;
           uc_done_d      = switch_ptr_q;
           switch_event_d = 1'b1;
         end
@@ -543,7 +534,9 @@ module flu_ftq_path
           switch_event_d   = 1'b1;
         end else if (trim_done_i) begin
           mode_d         = PATH_UC;
-          uc_next_d      = ftq_inc(trim_ptr, One);
+          head_req_d     = 1'b0;
+          head_second_d  = 1'b0;
+          next_load      = 1'b1;
           uc_done_d      = ftq_inc(trim_ptr, One);
           legacy_base_d  = ftq_inc(trim_ptr, One);
           legacy_flush_d = 1'b1;
@@ -558,9 +551,6 @@ module flu_ftq_path
 
     // A predictor override drops the entries from its new tail on
     if (cut_i) begin
-      if (ftq_before(cut_tail_i, uc_next_d, head_i)) begin
-        uc_next_d = cut_tail_i;
-      end
       if (ftq_before(cut_tail_i, uc_done_d, head_i)) begin
         uc_done_d = cut_tail_i;
       end
@@ -595,7 +585,6 @@ module flu_ftq_path
       mode_d        = restart_both ? PATH_BOTH : PATH_LEGACY;
       head_req_d    = restart_both;
       head_second_d = 1'b0;
-      uc_next_d     = ftq_inc(restart_tail_i, One);
       uc_done_d     = restart_tail_i;
       legacy_base_d = restart_tail_i;
       switch_in_d   = 1'b0;
@@ -609,6 +598,47 @@ module flu_ftq_path
       resume_split_d = 1'b0;
     end
   end
+
+  // Pointer copies. The take selects among copies already formed for each
+  // count, and a predictor cut is compared against each of them ahead of
+  // that select, because the take arrives late in the cycle.
+  ftq_ptr_t next_value;
+  ftq_ptr_t stream_ptr [NextCopies+UcReqPorts];
+
+  assign next_value = (mode_q == PATH_LEGACY) ? switch_ptr_q : ftq_inc(trim_ptr, One);
+
+  always_comb begin
+    logic [NextCopies-1:0] stream_cut;
+    logic                  value_cut;
+
+    for (int k = 0; k < NextCopies + UcReqPorts; k++) begin
+      stream_ptr[k] = (k < NextCopies) ? uc_ptr_q[(k < NextCopies) ? k : 0] :
+                                          ftq_inc(uc_ptr_q[UcReqPorts],
+                                                  (FtqIdxWidth + 1)'(k - UcReqPorts));
+    end
+    for (int take = 0; take < NextCopies; take++) begin
+      stream_cut[take] = cut_i && ftq_before(cut_tail_i, stream_ptr[take], head_i);
+    end
+    value_cut = cut_i && ftq_before(cut_tail_i, next_value, head_i);
+
+    for (int k = 0; k < NextCopies; k++) begin
+      if (restart_i) begin
+        uc_ptr_d[k] = ftq_inc(restart_tail_i, (FtqIdxWidth + 1)'(k + 1));
+      end else if (next_load) begin
+        uc_ptr_d[k] = value_cut ? ftq_inc(cut_tail_i, (FtqIdxWidth + 1)'(k)) :
+                                  ftq_inc(next_value, (FtqIdxWidth + 1)'(k));
+      end else begin
+        uc_ptr_d[k] = ftq_inc(cut_tail_i, (FtqIdxWidth + 1)'(k));
+        for (int take = 0; take < NextCopies; take++) begin
+          if ((req_take_i == UcReqCountWidth'(take)) && !stream_cut[take]) begin
+            uc_ptr_d[k] = stream_ptr[take+k];
+          end
+        end
+      end
+    end
+  end
+
+  assign uc_next_q = uc_ptr_q[0];
 
   // The newest carry-out of the legacy path, kept because the aligner can
   // report it before the switch for the next entry starts
@@ -634,13 +664,16 @@ module flu_ftq_path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_q           <= PATH_LEGACY;
-      uc_next_q        <= '0;
+      uc_ptr_q         <= '{default: '0};
+      stream_open_q    <= 1'b0;
+      head_now_q       <= '0;
+      head_straddle_q  <= 1'b0;
+      trim_ftq_q       <= '0;
       uc_done_q        <= '0;
       legacy_base_q    <= '0;
       head_req_q       <= 1'b0;
       head_second_q    <= 1'b0;
       head_ftq_q       <= '0;
-      head_pc_q        <= '0;
       switch_in_q      <= 1'b0;
       switch_ptr_q     <= '0;
       switch_end_q     <= '0;
@@ -662,7 +695,9 @@ module flu_ftq_path
       uop_cache_miss_q <= 1'b0;
     end else begin
       mode_q           <= mode_d;
-      uc_next_q        <= uc_next_d;
+      uc_ptr_q         <= uc_ptr_d;
+      stream_open_q    <= stream_open_d;
+      head_now_q       <= head_now_d;
       uc_done_q        <= uc_done_d;
       legacy_base_q    <= legacy_base_d;
       head_req_q       <= head_req_d;
@@ -684,8 +719,9 @@ module flu_ftq_path
           ((fetch_sent_i && !fetch_sent_redirect_i) ||
            ((mode_q == PATH_BOTH) && (uc_fail_valid_i || (trim_done_i && !trim_pass_i))));
       if (restart_i) begin
-        head_ftq_q <= restart_tail_i;
-        head_pc_q  <= restart_pc_i;
+        head_ftq_q      <= restart_tail_i;
+        head_straddle_q <= restart_straddle;
+        trim_ftq_q      <= restart_straddle ? ftq_inc(restart_tail_i, One) : restart_tail_i;
         suppress_q     <= restart_suppress_i;
         suppress_ptr_q <= restart_tail_i;
       end
@@ -696,6 +732,41 @@ module flu_ftq_path
       if (switch_in_abort) begin
         refused_ptr_q <= switch_ptr_q;
       end
+    end
+  end
+
+  // Next-state request decisions and the head requests of a restart
+  always_comb begin
+    logic straddle_d;
+    straddle_d       = restart_i ? restart_straddle : head_straddle_q;
+    stream_open_d    = (mode_d == PATH_UC) && !switch_out_d && !uc_flush_d;
+    head_now_d[0]    = (mode_d == PATH_BOTH) && head_req_d && !uc_flush_d;
+    head_now_d[1]    = head_now_d[0] && straddle_d && !head_second_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_target_q  <= '0;
+      head_carried_q <= '0;
+    end else if (restart_i) begin
+      head_target_q <= '{
+          ftq:        restart_tail_i,
+          window:     restart_pc_i[VaWidth-1:WindowLsb],
+          start:      offset_t'({1'b0, restart_pc_i[WindowLsb-1:1]}),
+          end_parcel: parcel_t'(Parcels - 1),
+          end_final:  1'b0,
+          taken:      1'b0,
+          now:        1'b1
+      };
+      head_carried_q <= '{
+          ftq:        ftq_inc(restart_tail_i, One),
+          window:     window_addr_t'(restart_pc_i[VaWidth-1:WindowLsb] + 1'b1),
+          start:      UcCarriedStart,
+          end_parcel: parcel_t'(Parcels - 1),
+          end_final:  1'b0,
+          taken:      1'b0,
+          now:        1'b1
+      };
     end
   end
 
@@ -744,7 +815,7 @@ module flu_ftq_path
   // Fields the path choice does not read
   logic unused_fields;
 
-  assign unused_fields = ^{cfg_i, context_i, fetch_info_i, head_pc_q[0], relookup_info};
+  assign unused_fields = ^{cfg_i, context_i, fetch_info_i, restart_pc_i[0], relookup_info};
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -764,6 +835,9 @@ module flu_ftq_path
                !lb_lock_i && !lb_exit_i)
               |-> (uc_done_q == uc_next_q))
   `FLU_ASSERT_KNOWN(ModeKnown_A, mode_q)
+  `FLU_ASSERT(HeadRequestOnBoth_A, head_req_q |-> (mode_q == PATH_BOTH))
+  `FLU_ASSERT(StreamOpenMatches_A,
+              stream_open_q == ((mode_q == PATH_UC) && !switch_out_q && !uc_flush_valid_o))
   `FLU_COVER(SwitchIn_C, switch_in_done && !restart_i)
   `FLU_COVER(SwitchInRefused_C, switch_in_abort)
   `FLU_COVER(SwitchOut_C, (mode_q == PATH_UC) && (mode_d == PATH_LEGACY) && !restart_i)

@@ -271,6 +271,17 @@ module flu_uc_merge
 
   uc_beat_entry_t youngest;
 
+  function automatic vstate_t resolve(vstate_t state, logic return_valid, vset_tag_t return_tag,
+                                      vtype_t return_vtype);
+    vstate_t resolved;
+    resolved = state;
+    if (return_valid && state.unknown && (state.tag == return_tag)) begin
+      resolved.unknown = 1'b0;
+      resolved.vtype   = return_vtype;
+    end
+    return resolved;
+  endfunction
+
   always_comb begin
     youngest      = '0;
     vstate_d      = vstate_q;
@@ -319,19 +330,19 @@ module flu_uc_merge
       end
     end
 
-    if (trim_cut_i) begin
-      vstate_d = trim_vstate_i;
-      carry_d  = 1'b0;
-      cont_d   = 1'b0;
-    end
+    // A return resolves the tracked state as in the sequencer. It is applied
+    // to each source ahead of the select, and the trim cut selects last,
+    // because its vtype comes from the end check of the trim stage.
     if (restore_valid_i) begin
       vstate_d = restore_vstate_i;
     end
-
-    // A return resolves the tracked state as in the sequencer
-    if (return_valid_i && vstate_d.unknown && (vstate_d.tag == return_tag_i)) begin
-      vstate_d.unknown = 1'b0;
-      vstate_d.vtype   = return_vtype_i;
+    vstate_d = resolve(vstate_d, return_valid_i, return_tag_i, return_vtype_i);
+    if (trim_cut_i) begin
+      carry_d = 1'b0;
+      cont_d  = 1'b0;
+      if (!restore_valid_i) begin
+        vstate_d = resolve(trim_vstate_i, return_valid_i, return_tag_i, return_vtype_i);
+      end
     end
     if (flush_all_i) begin
       carry_d = 1'b0;
