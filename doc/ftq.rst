@@ -501,6 +501,24 @@ both      Set by a back-end restart to a canonical target. The restart request i
           the target. A non-canonical restart stays on the legacy path.
 ========  =====================================================================================
 
+The signals that fan out into the uop cache, the trim stage and the merge
+start at registers of the path choice, which are loaded from the
+next-state values. The registers are listed in the following table.
+
+====================  ====================================================================
+register              contents
+====================  ====================================================================
+``uc_ptr_q``          ``uc_next`` plus 0 to 3. The request ports read their entries at
+                      these pointers, and the take selects the next copies among values
+                      formed ahead of it, each already compared with a predictor cut.
+``stream_open_q``     uop-cache mode with no switch out and no uop-cache flush pending
+``head_target_q``,    both requests of a restart target, formed from the restart PC in
+``head_carried_q``    the restart cycle
+``head_now_q``        the ``now`` marks and valid bits of those two requests
+``trim_ftq_q``        the entry that the trim stage checks (the target, or the window
+                      after it for a target in parcel 15)
+====================  ====================================================================
+
 10.2 Marks
 ----------
 
@@ -539,7 +557,9 @@ legacy to uop       When the legacy fetch pointer reaches an eligible, final ent
 cache               predecessor is final and was fetched on the legacy path, fetch holds at X. The
                     switch completes when the newest legacy uop at the merge is the last uop of X - 1
                     (``last`` set, ending on X - 1's end parcel). When the aligner reports a carry-out
-                    for X - 1, the switch is refused for X and the legacy path fetches X.
+                    for X - 1, the switch is refused for X and the legacy path fetches X. An X marked
+                    ``carried`` is a switch point only after an X - 1 that runs untaken to parcel 15,
+                    and is then handled as in section 10.4.
 uop cache to        When the next entry is final and marked as a miss, requests stop. Once every
 legacy              requested entry has passed the merge check, the legacy path is flushed, the
                     sequencer is loaded with the tracked vtype, and fetch resumes at that entry.
@@ -568,8 +588,19 @@ restart targets that the uop cache failed.
 
 Entries that start with a carried half are cached with start -1. Each
 entry's mark also keeps the ``carried`` flag of its lookup, and an entry
-with that flag is requested with start -1. A switch into the uop cache is
-refused after a carry-out and at an entry marked carried. When the legacy
+with that flag is requested with start -1.
+
+The aligner reports the carry-out of an entry only with the window of the
+next entry, which fetch holds back during a switch into the uop cache. The
+carry state at the switch point X is therefore taken from the mark of X. An
+X marked ``carried`` after an X - 1 that ends untaken in parcel 15 expects
+X - 1 to end with an open first half. The switch then completes when the
+newest legacy uop is the last uop of X - 1 ending in parcel 14, and the
+path choice sets the merge's carry state (``carry_in_o``) in the next
+cycle, so that X passes its start check. It is refused when X - 1 delivers
+a uop ending in parcel 15. Every other X expects no carry-out, and its
+switch is refused when the aligner reports one for X - 1. The open half
+stays in the aligner until the next legacy flush. When the legacy
 path takes over after an entry that the uop cache delivered with a
 carry-out (the merge's carry state at the resume), fetch starts one entry
 earlier, at parcel 15 of that entry, with ``carried`` set in the request,
@@ -594,19 +625,24 @@ cycle, that no legacy flush meets legacy entries in flight, that a switch
 is refused only after a carry-out of the entry before it, that an entry
 marked ``carried`` is requested with start -1, that a restart to parcel 15
 requests its carried-in window with start -1, that a split resumes the
-legacy path at the split entry and parcel, and that delivery never stops
-for 400 cycles. The run fails unless it reaches 1,000 uop-cache
-deliveries, 50 switches, 10 failed entries, 10 trims, 5 restart pairs, 3
-splits and 50 requests with start -1. The results are given in the
-following table.
+legacy path at the split entry and parcel, that the carry is handed to the
+merge only after an entry with a carry-out, and that delivery never stops
+for 400 cycles. Half of the entries that end in parcel 15 end with an open
+first half, whose legacy delivery ends in parcel 14, and the entry after
+each of them is marked ``carried``. The run fails unless it reaches 1,000
+uop-cache deliveries, 50 switches, 10 failed entries, 10 trims, 5 restart
+pairs, 3 splits, 50 requests with start -1 and 5 switches that hand a carry
+over. The results are given in the following table.
 
-====  =========  =======  ========  ======  =====  =====  ======  =======  ======
-seed  uop cache  legacy   switches  failed  trims  pairs  splits  carried  result
-====  =========  =======  ========  ======  =====  =====  ======  =======  ======
-1     5,500      1,756    2,299     179     56     25     17      531      pass
-2     5,828      1,692    2,229     182     52     32     8       571      pass
-3     5,664      1,724    2,295     191     41     20     4       613      pass
-====  =========  =======  ========  ======  =====  =====  ======  =======  ======
+=====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ======
+seed   uop cache  legacy   switches  failed  trims  pairs  splits  carried  carry     result
+                                                                            handed
+                                                                            over
+=====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ======
+1      5,767      1,533    2,281     196     36     22     9       178      32        pass
+2      5,477      1,584    2,344     191     49     22     9       146      24        pass
+3      5,585      1,537    2,329     198     53     23     9       176      42        pass
+=====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ======
 
 Predictor cuts are not driven by this test. The path choice is also run by
 every top-level test with the uop cache on (``make top-tests``), among them
@@ -624,3 +660,11 @@ a switch to the legacy path only after every request passed.
   read the stored values.
 * An entry switched to the uop cache gives decode no branch slots, so its
   not-taken branches are not trained from decode.
+* The carry state at a switch point comes from the mark of the entry and
+  not from the aligner. Code whose instructions overlap, so that X - 1 is
+  decoded from another start than in the fill of X, can make X - 1 end with
+  a 16-bit instruction in parcel 15 while X is marked ``carried``. If that
+  instruction reaches the merge in a later group than the one ending in
+  parcel 14, the switch completes before it and the instruction is lost.
+  An entry X cached with start 0 after such an X - 1 holds fetch at X until
+  the next redirect, because no report of the carry-out arrives.

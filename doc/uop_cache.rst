@@ -632,6 +632,11 @@ aligner forms the straddling instruction for the failed entry. That
 earlier entry cannot have retired, because the back end names an entry
 only after it has retired a uop of a younger one.
 
+A legacy group clears the carry state. A switch into the uop cache after a
+legacy entry that ends with an open first half sets it (``carry_in_i``, one
+cycle after the switch), so that the next entry, cached with start -1,
+passes its start check.
+
 The merge tracks the vtype at the end of the delivered uops. After reset
 it holds the sequencer's reset state, a known vtype with ``vill`` set
 (doc/sequencer.rst). A legacy group loads the vstate of its last uop, a
@@ -710,10 +715,11 @@ never fails after one of its uops has reached the queue
 (``NoFailAfterStart_A``). A group held by a full queue stays at the output
 unless an invalidation fails its target in the meantime (``OutputHeld_A``).
 
-A switch from the legacy path to the uop cache is refused at an entry whose
-lookup set ``carried``, because the aligner reports the carry-out of the
-entry before it only with the window of that entry, and at an entry after
-one that starts in parcel 15, which may hold no uop.
+A switch from the legacy path to the uop cache at an entry whose lookup set
+``carried`` takes the carry-out of the entry before it from that mark,
+because the aligner reports the carry-out only with the window of the
+entry (doc/ftq.rst, section 10.4). No switch is made at an entry after one
+that starts in parcel 15, which may hold no uop.
 
 9.3 Fill former
 ---------------

@@ -97,6 +97,7 @@ module flu_ftq_path
   output ftq_ptr_t                     uc_base_o,
   output ftq_ptr_t                     legacy_base_o,
   output logic                         trim_active_o,
+  output logic                         carry_in_o,
   output ftq_ptr_t                     trim_ftq_o,
   output ftq_mask_t                    hint_hit_o,
   output logic                         suppress_valid_o,
@@ -382,23 +383,34 @@ module flu_ftq_path
   logic     switch_in_abort;
   logic     next_miss;
   ftq_ptr_t switch_prev;
+  logic     prev_open;
+  logic     switch_carried_q;
+  logic     carry_in_q;
+  logic     prev_last;
+  parcel_t  expected_end;
+
+  assign prev_open = (info_i[PrevPort].end_parcel == parcel_t'(Parcels - 1)) &&
+                     !info_i[PrevPort].taken;
 
   // Legacy to uop cache at entry X = the legacy fetch pointer, before X is
   // sent. It completes once the legacy path has delivered the last uop of
-  // X - 1, and is refused when X - 1 ends with an open first half, which the
-  // aligner then holds for X. The aligner reports that carry-out only with
-  // the window of X, so an X cached with a carried-in start is never a
-  // switch point, because fetch would wait at X for a report that needs X.
-  // After a carried resume the fetch pointer sits one entry before the
-  // legacy base, and that entry is not a switch point either. Nor is the
-  // entry after one that starts in the last parcel, because that entry can
-  // hold only an open first half and then has no last uop.
+  // X - 1. The aligner reports a carry-out of X - 1 only with the window of
+  // X, so the carry state at the boundary is taken from the mark of X. An X
+  // cached with a carried-in start after an X - 1 that runs untaken to the
+  // last parcel expects X - 1 to end with an open first half: the switch
+  // completes on the last uop before that parcel and hands the carry to the
+  // merge, and is refused when X - 1 delivers a uop ending in the last
+  // parcel. Any other X expects no carry-out and is refused when one is
+  // reported. After a carried resume the fetch pointer sits one entry before
+  // the legacy base, and that entry is not a switch point. Nor is the entry
+  // after one that starts in the last parcel, because that entry can hold
+  // only an open first half and then has no last uop.
   assign start_switch_in = (mode_q == PATH_LEGACY) && !switch_in_q && !restart_i && !cut_i &&
       !lb_hold_i && !lb_exit_i &&
       !resume_valid_o && !legacy_flush_o &&
       ftq_in_range(fetch_ptr_i, head_i, tail_i) && fetch_info_i.final_end &&
       eligible(fetch_ptr_i, usable_hits, suppress_q, suppress_ptr_q) &&
-      !hint_carried_q[fetch_ptr_i.idx] &&
+      (!hint_carried_q[fetch_ptr_i.idx] || prev_open) &&
       ftq_in_range(info_ptr_o[PrevPort], head_i, tail_i) && info_i[PrevPort].final_end &&
       (info_i[PrevPort].start != offset_t'(Parcels - 1)) &&
       (fetch_ptr_i != legacy_base_q) && (fetch_ptr_i != ftq_inc(legacy_base_q, '1)) &&
@@ -408,10 +420,13 @@ module flu_ftq_path
       !restart_suppress_i;
 
   assign switch_prev     = ftq_inc(switch_ptr_q, '1);
-  assign switch_in_done  = switch_in_q && legacy_last_valid_i && (legacy_last_ftq_i == switch_prev) &&
-      (legacy_last_end_i == switch_end_q);
+  assign prev_last       = switch_in_q && legacy_last_valid_i && (legacy_last_ftq_i == switch_prev);
+  assign expected_end    = switch_carried_q ? (switch_end_q - 1'b1) : switch_end_q;
+  assign switch_in_done  = prev_last && (legacy_last_end_i == expected_end);
   assign switch_in_abort = switch_in_q && ((carry_out_valid_i && (carry_out_ftq_i == switch_prev)) ||
-                                           (carry_seen_q && (carry_seen_ftq_q == switch_prev)));
+                                           (carry_seen_q && (carry_seen_ftq_q == switch_prev)) ||
+                                           (switch_carried_q && prev_last &&
+                                            (legacy_last_end_i == switch_end_q)));
 
   // Uop cache to legacy at the next entry when its lookup missed
   assign next_miss = (mode_q == PATH_UC) && ftq_in_range(uc_next_q, head_i, tail_i) &&
@@ -677,6 +692,8 @@ module flu_ftq_path
       switch_in_q      <= 1'b0;
       switch_ptr_q     <= '0;
       switch_end_q     <= '0;
+      switch_carried_q <= 1'b0;
+      carry_in_q       <= 1'b0;
       switch_out_q     <= 1'b0;
       refused_q        <= 1'b0;
       refused_ptr_q    <= '0;
@@ -715,6 +732,8 @@ module flu_ftq_path
       resume_split_o   <= resume_split_d;
       resume_parcel_o  <= resume_parcel_d;
       path_switch_q    <= switch_event_d;
+      carry_in_q       <= (mode_q == PATH_LEGACY) && !switch_in_abort && switch_in_done &&
+                          switch_carried_q && (mode_d == PATH_UC);
       uop_cache_miss_q <= !cfg_i.uop_cache_off && !context_i.single_step &&
           ((fetch_sent_i && !fetch_sent_redirect_i) ||
            ((mode_q == PATH_BOTH) && (uc_fail_valid_i || (trim_done_i && !trim_pass_i))));
@@ -727,7 +746,8 @@ module flu_ftq_path
       end
       if (start_switch_in) begin
         switch_ptr_q <= fetch_ptr_i;
-        switch_end_q <= info_i[PrevPort].end_parcel;
+        switch_end_q     <= info_i[PrevPort].end_parcel;
+        switch_carried_q <= hint_carried_q[fetch_ptr_i.idx];
       end
       if (switch_in_abort) begin
         refused_ptr_q <= switch_ptr_q;
@@ -800,6 +820,7 @@ module flu_ftq_path
   assign uc_base_o        = uc_done_q;
   assign legacy_base_o    = legacy_base_q;
   assign trim_active_o    = (mode_q == PATH_BOTH);
+  assign carry_in_o       = carry_in_q;
   assign trim_ftq_o       = trim_ptr;
   assign hint_hit_o       = hint_valid_q & hint_hit_q;
   assign suppress_valid_o = suppress_q;
@@ -840,6 +861,7 @@ module flu_ftq_path
               stream_open_q == ((mode_q == PATH_UC) && !switch_out_q && !uc_flush_valid_o))
   `FLU_COVER(SwitchIn_C, switch_in_done && !restart_i)
   `FLU_COVER(SwitchInRefused_C, switch_in_abort)
+  `FLU_COVER(SwitchInCarried_C, switch_in_done && switch_carried_q && !switch_in_abort && !restart_i)
   `FLU_COVER(SwitchOut_C, (mode_q == PATH_UC) && (mode_d == PATH_LEGACY) && !restart_i)
   `FLU_COVER(HeadPass_C, (mode_q == PATH_BOTH) && trim_done_i && trim_pass_i)
 

@@ -243,6 +243,7 @@ module flu_top
   ftq_ptr_t                   uc_base;
   ftq_ptr_t                   legacy_base;
   logic                       trim_active;
+  logic                       switch_carry_in;
   ftq_ptr_t                   trim_ftq;
   ftq_mask_t                  hint_hit;
   logic                       suppress_valid;
@@ -432,6 +433,7 @@ module flu_top
     .uc_base_o            (uc_base),
     .legacy_base_o        (legacy_base),
     .trim_active_o        (trim_active),
+    .carry_in_o           (switch_carry_in),
     .trim_ftq_o           (trim_ftq),
     .hint_hit_o           (hint_hit),
     .suppress_valid_o     (suppress_valid),
@@ -763,6 +765,7 @@ module flu_top
     .out_net_abs_o       (merge_net_abs),
     .trim_cut_i          (trim_cut),
     .trim_vstate_i       (trim_vstate),
+    .carry_in_i          (switch_carry_in),
     .trim_ftq_i          (trim_ftq),
     .record_valid_o      (head_record_valid),
     .record_o            (head_record),

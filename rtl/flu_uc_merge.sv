@@ -21,6 +21,7 @@ module flu_uc_merge
   input  logic                         legacy_flush_i,
   input  logic                         restore_valid_i,
   input  vstate_t                      restore_vstate_i,
+  input  logic                         carry_in_i,
   input  logic                         return_valid_i,
   input  vset_tag_t                    return_tag_i,
   input  vtype_t                       return_vtype_i,
@@ -318,6 +319,12 @@ module flu_uc_merge
           end
         end
       end
+    end
+
+    // A switch into the uop cache after a legacy entry with an open first
+    // half hands its carry over, so the next entry passes its start check
+    if (carry_in_i) begin
+      carry_d = 1'b1;
     end
 
     if (seq_fire) begin

@@ -3171,6 +3171,9 @@ module tb_top;
         uop_cache_variant = 1;
         backend.mark_pc.push_back(symbols_h.get("carry_window"));
         test_patch(0);
+        $display("result: carry_window %0d times from the uop cache, %0d in all",
+                 marks_from(SourceUopCache, symbols_h.get("carry_window")),
+                 marks_of(symbols_h.get("carry_window")));
         expect_true(marks_from(SourceUopCache, symbols_h.get("carry_window")) >= 32,
                     "the window ahead of the patched half came from the uop cache");
       end

@@ -63,6 +63,7 @@ module tb_ftq_path;
   parcel_t                    trim_parcel;
   logic                       merge_carry;
   logic                       resume_carried;
+  logic                       carry_in;
   logic                       resume_split;
   parcel_t                    resume_parcel;
   logic                       last_valid;
@@ -140,6 +141,7 @@ module tb_ftq_path;
     .uc_base_o             (),
     .legacy_base_o         (),
     .trim_active_o         (),
+    .carry_in_o            (carry_in),
     .trim_ftq_o            (),
     .hint_hit_o            (),
     .suppress_valid_o      (),
@@ -164,10 +166,13 @@ module tb_ftq_path;
   // --------------------------------------------------------------------------
 
   // Entries are final two cycles after allocation. Each window either hits
-  // or misses in the modelled cache, fixed per entry.
+  // or misses in the modelled cache, fixed per entry. Half of the entries
+  // that end in the last parcel end with an open first half, and the entry
+  // after such an entry is cached with a carried-in start.
   parcel_t   end_parcel [FtqDepth];
   logic      hit_entry  [FtqDepth];
   logic      carried    [FtqDepth];
+  logic      carry_out  [FtqDepth];
   parcel_t   start_of   [FtqDepth];
   int        final_at   [FtqDepth];
 
@@ -256,12 +261,17 @@ module tb_ftq_path;
 
   logic     s_refuse;
   ftq_ptr_t s_refuse_prev;
+  logic     s_carry_in;
+  ftq_ptr_t s_switch_prev;
+  int       carried_switches;
   ftq_ptr_t carry_entry [FtqDepth];
   logic     carry_known [FtqDepth];
 
   task automatic sample();
     s_refuse      = u_dut.switch_in_abort;
     s_refuse_prev = u_dut.switch_prev;
+    s_carry_in    = carry_in;
+    s_switch_prev = u_dut.switch_prev;
     s_lookup_valid = lookup_valid;
     s_lookup       = lookup;
     s_req          = req;
@@ -328,6 +338,8 @@ module tb_ftq_path;
     carry_known  = '{default: 1'b0};
     start_of     = '{default: '0};
     carried      = '{default: 1'b0};
+    carry_out    = '{default: 1'b0};
+    carried_switches = 0;
     trim_wait    = 1'b0;
     head_taken   = 1'b0;
     last_delivery = 0;
@@ -346,10 +358,11 @@ module tb_ftq_path;
       observe();
     end
 
-    $display("legacy %0d, uop cache %0d, switches %0d, failed entries %0d, trims %0d, pairs %0d, splits %0d, carried requests %0d",
-             delivered_legacy, delivered_uc, switches, fails, trims, pairs, splits, carried_requests);
+    $display("legacy %0d, uop cache %0d, switches %0d, failed entries %0d, trims %0d, pairs %0d, splits %0d, carried requests %0d, carried switches %0d",
+             delivered_legacy, delivered_uc, switches, fails, trims, pairs, splits, carried_requests,
+             carried_switches);
     if (delivered_uc < 1000 || switches < 50 || fails < 10 || trims < 10 || pairs < 5 || splits < 3 ||
-        carried_requests < 50) begin
+        carried_requests < 50 || carried_switches < 5) begin
       fail("too little traffic on one of the paths");
     end
     if (errors == 0) begin
@@ -414,7 +427,9 @@ module tb_ftq_path;
       alloc[k].end_parcel        = parcel_t'($urandom_range(0, Parcels - 1));
       end_parcel[slot.idx]       = alloc[k].end_parcel;
       hit_entry[slot.idx]        = ($urandom_range(0, 9) < 8);
-      carried[slot.idx]          = ($urandom_range(0, 7) == 0);
+      carry_out[slot.idx]        = (alloc[k].end_parcel == parcel_t'(Parcels - 1)) &&
+                                   ($urandom_range(0, 1) == 0);
+      carried[slot.idx]          = carry_out[ftq_inc(slot, '1).idx];
       start_of[slot.idx]         = '0;
 
       // The restart target is allocated with the restart PC
@@ -460,7 +475,8 @@ module tb_ftq_path;
       end else begin
         last_valid = 1'b1;
         last_ftq   = legacy_pending[0].ftq;
-        last_end   = end_parcel[legacy_pending[0].ftq.idx];
+        last_end   = end_parcel[legacy_pending[0].ftq.idx] -
+                     parcel_t'(carry_out[legacy_pending[0].ftq.idx]);
       end
     end
   endtask
@@ -588,6 +604,16 @@ module tb_ftq_path;
     end
     if (s_path_switch) begin
       switches++;
+    end
+
+    // A switch hands a carry to the merge only after an entry that ends
+    // with an open first half
+    if (s_carry_in) begin
+      carried_switches++;
+      if (!carry_out[s_switch_prev.idx]) begin
+        fail($sformatf("carry handed over after entry %0d, which has no carry-out",
+                       s_switch_prev.idx));
+      end
     end
 
     // Resumes after the uop cache: a split resumes at its target, and only a

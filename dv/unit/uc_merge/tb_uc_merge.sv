@@ -52,6 +52,7 @@ module tb_uc_merge;
   uc_record_t                         record;
   vstate_t                            merge_vstate;
   logic                               return_valid;
+  logic                               carry_in;
   vset_tag_t                          return_tag;
   vtype_t                             return_vtype;
   logic                               tag_use_valid;
@@ -85,6 +86,7 @@ module tb_uc_merge;
       .legacy_flush_i     (legacy_flush),
       .restore_valid_i    (restore_valid),
       .restore_vstate_i   (restore_vstate),
+      .carry_in_i         (carry_in),
       .return_valid_i     (return_valid),
       .return_tag_i       (return_tag),
       .return_vtype_i     (return_vtype),
@@ -367,6 +369,7 @@ module tb_uc_merge;
   vset_tag_t m_use_tag;
   ftq_ptr_t  m_use_ftq;
   int        uses_seen;
+  int        carry_handovers;
 
   typedef struct {
     logic [DeliverWidth-1:0] keep;
@@ -638,6 +641,7 @@ module tb_uc_merge;
         end
       end
     end
+    if (carry_in) m_carry = 1'b1;
     if (group_fired) begin
       for (int slot = 0; slot < DeliverWidth; slot++) begin
         if (seq_valid[slot]) begin
@@ -811,6 +815,7 @@ module tb_uc_merge;
     trim_cut       = 1'b0;
     trim_vstate    = '0;
     return_valid   = 1'b0;
+    carry_in       = 1'b0;
     return_tag     = '0;
     return_vtype   = '0;
   endtask
@@ -833,6 +838,7 @@ module tb_uc_merge;
     restore_valid  = 1'b0;
     trim_cut       = 1'b0;
     return_valid   = 1'b0;
+    carry_in       = 1'b0;
   endtask
 
   // Legacy path from entry first up to entry last (exclusive). Returns when
@@ -923,6 +929,15 @@ module tb_uc_merge;
         last = entry + $urandom_range(1, 4);
         run_legacy(entry, last);
         entry = last;
+
+        // The last legacy entry ends with an open first half now and then,
+        // and the path choice hands its carry over at the switch
+        if ($urandom_range(0, 3) == 0) begin
+          carry_in = 1'b1;
+          step();
+          program_carry = 1'b1;
+          carry_handovers++;
+        end
       end else if (choice < 9) begin
         int last;
         last = entry + $urandom_range(1, 8);
@@ -1157,6 +1172,15 @@ module tb_uc_merge;
     send_beat(pack_beat(8, 2), failed);
     if (!failed || (beat_fail_entry != 1)) fail("zero start after a carry-out passed");
 
+    // Carry handed over at a switch after a legacy entry with an open half
+    directed_start("carry handed over");
+    carry_in = 1'b1;
+    step();
+    fixed_entry(2, 1'b0, 1'b0, CarriedStart, 1'b0);
+    uc_limit = 1;
+    send_beat(pack_beat(8, 1), failed);
+    if (failed) fail("carried-in start after a handed-over carry failed");
+
     // Vector entry against an unknown tracked vtype
     directed_start("unknown vtype");
     restore_valid  = 1'b1;
@@ -1310,6 +1334,7 @@ module tb_uc_merge;
     m_use_tag        = '0;
     m_use_ftq        = '0;
     uses_seen        = 0;
+    carry_handovers  = 0;
     program_vstate   = '0;
     program_carry    = 1'b0;
     force_start_zero = 1'b0;
@@ -1325,6 +1350,8 @@ module tb_uc_merge;
 
     if (uses_seen == 0) fail("no tag use reported");
     $display("tag uses: %0d", uses_seen);
+    if (carry_handovers == 0) fail("no carry handed over at a switch");
+    $display("carry handovers: %0d", carry_handovers);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
