@@ -98,6 +98,7 @@ module flu_ftq_path
   output ftq_ptr_t                     legacy_base_o,
   output logic                         trim_active_o,
   output logic                         carry_in_o,
+  output logic                         uc_source_o,
   output ftq_ptr_t                     trim_ftq_o,
   output ftq_mask_t                    hint_hit_o,
   output logic                         suppress_valid_o,
@@ -308,6 +309,10 @@ module flu_ftq_path
   // flush pending, a state registered from the next-state values
   logic stream_open_q;
   logic stream_open_d;
+
+  // The merge's source select fans out over every slot, so it has a
+  // register of its own and leaves the mode decode to the request logic
+  logic uc_source_q;
   logic stream_open;
 
   assign stream_open = stream_open_q && !lb_hold_i;
@@ -681,6 +686,7 @@ module flu_ftq_path
       mode_q           <= PATH_LEGACY;
       uc_ptr_q         <= '{default: '0};
       stream_open_q    <= 1'b0;
+      uc_source_q      <= 1'b0;
       head_now_q       <= '0;
       head_straddle_q  <= 1'b0;
       trim_ftq_q       <= '0;
@@ -714,6 +720,7 @@ module flu_ftq_path
       mode_q           <= mode_d;
       uc_ptr_q         <= uc_ptr_d;
       stream_open_q    <= stream_open_d;
+      uc_source_q      <= (mode_d != PATH_LEGACY);
       head_now_q       <= head_now_d;
       uc_done_q        <= uc_done_d;
       legacy_base_q    <= legacy_base_d;
@@ -821,6 +828,7 @@ module flu_ftq_path
   assign legacy_base_o    = legacy_base_q;
   assign trim_active_o    = (mode_q == PATH_BOTH);
   assign carry_in_o       = carry_in_q;
+  assign uc_source_o      = uc_source_q;
   assign trim_ftq_o       = trim_ptr;
   assign hint_hit_o       = hint_valid_q & hint_hit_q;
   assign suppress_valid_o = suppress_q;
@@ -857,6 +865,7 @@ module flu_ftq_path
               |-> (uc_done_q == uc_next_q))
   `FLU_ASSERT_KNOWN(ModeKnown_A, mode_q)
   `FLU_ASSERT(HeadRequestOnBoth_A, head_req_q |-> (mode_q == PATH_BOTH))
+  `FLU_ASSERT(UcSourceMatches_A, uc_source_q == (mode_q != PATH_LEGACY))
   `FLU_ASSERT(StreamOpenMatches_A,
               stream_open_q == ((mode_q == PATH_UC) && !switch_out_q && !uc_flush_valid_o))
   `FLU_COVER(SwitchIn_C, switch_in_done && !restart_i)

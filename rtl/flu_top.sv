@@ -244,6 +244,7 @@ module flu_top
   ftq_ptr_t                   legacy_base;
   logic                       trim_active;
   logic                       switch_carry_in;
+  logic                       merge_uc_source;
   ftq_ptr_t                   trim_ftq;
   ftq_mask_t                  hint_hit;
   logic                       suppress_valid;
@@ -434,6 +435,7 @@ module flu_top
     .legacy_base_o        (legacy_base),
     .trim_active_o        (trim_active),
     .carry_in_o           (switch_carry_in),
+    .uc_source_o          (merge_uc_source),
     .trim_ftq_o           (trim_ftq),
     .hint_hit_o           (hint_hit),
     .suppress_valid_o     (suppress_valid),
@@ -737,6 +739,7 @@ module flu_top
     .clk_i               (clk_i),
     .rst_ni              (rst_sync_n),
     .mode_i              (path_mode),
+    .uc_source_i         (merge_uc_source),
     .uc_base_i           (uc_base),
     .legacy_base_i       (legacy_base),
     .flush_all_i         (flush_all),

@@ -15,6 +15,7 @@ module flu_uc_merge
   // Path state
   // --------------------------------------------------------------------------
   input  path_mode_e                   mode_i,
+  input  logic                         uc_source_i,
   input  ftq_ptr_t                     uc_base_i,
   input  ftq_ptr_t                     legacy_base_i,
   input  logic                         flush_all_i,
@@ -210,7 +211,7 @@ module flu_uc_merge
   logic     seq_fire;
   ftq_ptr_t entry_ftq [UcBeatEntries];
 
-  assign uc_source = (mode_i != PATH_LEGACY);
+  assign uc_source = uc_source_i;
 
   // FTQ pointers of the beat entries, ahead of the slot select
   always_comb begin

@@ -75,6 +75,10 @@ module tb_ftq_path;
   ftq_ptr_t                   uc_next;
   logic                       legacy_flush;
   logic                       legacy_restore;
+  vstate_t                    legacy_vstate;
+  logic                       lb_exit;
+  ftq_ptr_t                   lb_exit_ftq;
+  vstate_t                    lb_exit_vstate;
   logic                       path_switch;
 
   flu_ftq_path u_dut (
@@ -133,9 +137,9 @@ module tb_ftq_path;
     .lb_hold_i             (1'b0),
     .lb_lock_i             (1'b0),
     .lb_lock_ftq_i         ('0),
-    .lb_exit_i             (1'b0),
-    .lb_exit_ftq_i         ('0),
-    .lb_exit_vstate_i      ('0),
+    .lb_exit_i             (lb_exit),
+    .lb_exit_ftq_i         (lb_exit_ftq),
+    .lb_exit_vstate_i      (lb_exit_vstate),
     .mode_o                (mode),
     .uc_next_o             (uc_next),
     .uc_base_o             (),
@@ -148,7 +152,7 @@ module tb_ftq_path;
     .suppress_ftq_o        (),
     .legacy_flush_o        (legacy_flush),
     .legacy_restore_o      (legacy_restore),
-    .legacy_vstate_o       (),
+    .legacy_vstate_o       (legacy_vstate),
     .path_switch_o         (path_switch),
     .uop_cache_miss_o      ()
   );
@@ -339,6 +343,9 @@ module tb_ftq_path;
     start_of     = '{default: '0};
     carried      = '{default: 1'b0};
     carry_out    = '{default: 1'b0};
+    lb_exit      = 1'b0;
+    lb_exit_ftq  = '0;
+    lb_exit_vstate = '0;
     carried_switches = 0;
     trim_wait    = 1'b0;
     head_taken   = 1'b0;
@@ -356,6 +363,19 @@ module tb_ftq_path;
       @(posedge clk);
       #1;
       observe();
+    end
+
+    // A loop-buffer exit restores the legacy path at its entry with the
+    // vtype of the replayed loop, shown to the sequencer in the next cycle
+    @(negedge clk);
+    lb_exit        = 1'b1;
+    lb_exit_ftq    = expect_next;
+    lb_exit_vstate = '{unknown: 1'b0, tag: vset_tag_t'($urandom), vtype: vtype_t'($urandom)};
+    @(posedge clk);
+    #1;
+    lb_exit = 1'b0;
+    if (!legacy_restore || (legacy_vstate != lb_exit_vstate)) begin
+      fail("loop-buffer exit without its vtype restored to the legacy path");
     end
 
     $display("legacy %0d, uop cache %0d, switches %0d, failed entries %0d, trims %0d, pairs %0d, splits %0d, carried requests %0d, carried switches %0d",

@@ -87,6 +87,7 @@ module tb_uc_merge;
       .restore_valid_i    (restore_valid),
       .restore_vstate_i   (restore_vstate),
       .carry_in_i         (carry_in),
+      .uc_source_i        (mode != PATH_LEGACY),
       .return_valid_i     (return_valid),
       .return_tag_i       (return_tag),
       .return_vtype_i     (return_vtype),
