@@ -512,6 +512,7 @@ register              contents
                       these pointers, and the take selects the next copies among values
                       formed ahead of it, each already compared with a predictor cut.
 ``stream_open_q``     uop-cache mode with no switch out and no uop-cache flush pending
+``uc_source_q``       a mode other than legacy, the merge's source select
 ``head_target_q``,    both requests of a restart target, formed from the restart PC in
 ``head_carried_q``    the restart cycle
 ``head_now_q``        the ``now`` marks and valid bits of those two requests

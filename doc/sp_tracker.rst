@@ -208,11 +208,7 @@ one-hot choice among those sixteen, and ``uq_o`` is selected from these
 registers. The state after the last placed uop (delta, FTQ pointer, vstate,
 entry base and the checkpoint) is registered for every slot with the mark of
 the last placed one and selected in the next cycle, so no select follows
-the placement in the cycle of the tracker. These per-slot registers load in
-every cycle in which the output register advances with a slot to place,
-also under a flush or a cut. Both clear the mark, so the values are not
-read, and the cut, which comes late from the end check of the trim stage,
-then reaches only the control registers. The results of ``make synth-unit
+the placement in the cycle of the tracker. The results of ``make synth-unit
 UNIT=flu_sp_tracker`` are given in the following table.
 
 ======================  ==================  ====================================================

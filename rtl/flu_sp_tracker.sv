@@ -556,15 +556,10 @@ module flu_sp_tracker
 
   logic advance;
   logic take;
-  logic slot_load;
   logic off_d;
 
-  // The per-slot registers below are read only behind placed_q, which a
-  // flush or a cut clears, so they load without the cut, whose end check
-  // arrives late in the cycle
-  assign advance   = !(|out_valid_q) || uq_ready_i;
-  assign slot_load = advance && (|(active & ~stop));
-  assign take      = slot_load && !flush_all_i && !cut_valid_i;
+  assign advance = !(|out_valid_q) || uq_ready_i;
+  assign take    = advance && !flush_all_i && !cut_valid_i && (|(active & ~stop));
 
   always_comb begin
     skid_valid_d = skid_valid_q;
@@ -696,7 +691,7 @@ module flu_sp_tracker
   end
 
   always_ff @(posedge clk_i) begin
-    if (slot_load) begin
+    if (take) begin
       slot_delta_q <= delta_after;
       slot_base_q <= next_base;
       slot_fresh_q <= next_fresh;
