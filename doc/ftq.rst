@@ -628,7 +628,8 @@ marked ``carried`` is requested with start -1, that a restart to parcel 15
 requests its carried-in window with start -1, that a split resumes the
 legacy path at the split entry and parcel, that the carry is handed to the
 merge only after an entry with a carry-out, and that delivery never stops
-for 400 cycles. Half of the entries that end in parcel 15 end with an open
+for 400 cycles. It ends with a loop-buffer exit and checks that the legacy
+path is restored with the loop's vtype in the next cycle. Half of the entries that end in parcel 15 end with an open
 first half, whose legacy delivery ends in parcel 14, and the entry after
 each of them is marked ``carried``. The run fails unless it reaches 1,000
 uop-cache deliveries, 50 switches, 10 failed entries, 10 trims, 5 restart
