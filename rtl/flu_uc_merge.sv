@@ -15,12 +15,14 @@ module flu_uc_merge
   // Path state
   // --------------------------------------------------------------------------
   input  path_mode_e                   mode_i,
+  input  logic                         uc_source_i,
   input  ftq_ptr_t                     uc_base_i,
   input  ftq_ptr_t                     legacy_base_i,
   input  logic                         flush_all_i,
   input  logic                         legacy_flush_i,
   input  logic                         restore_valid_i,
   input  vstate_t                      restore_vstate_i,
+  input  logic                         carry_in_i,
   input  logic                         return_valid_i,
   input  vset_tag_t                    return_tag_i,
   input  vtype_t                       return_vtype_i,
@@ -209,7 +211,7 @@ module flu_uc_merge
   logic     seq_fire;
   ftq_ptr_t entry_ftq [UcBeatEntries];
 
-  assign uc_source = (mode_i != PATH_LEGACY);
+  assign uc_source = uc_source_i;
 
   // FTQ pointers of the beat entries, ahead of the slot select
   always_comb begin
@@ -271,6 +273,17 @@ module flu_uc_merge
 
   uc_beat_entry_t youngest;
 
+  function automatic vstate_t resolve(vstate_t state, logic return_valid, vset_tag_t return_tag,
+                                      vtype_t return_vtype);
+    vstate_t resolved;
+    resolved = state;
+    if (return_valid && state.unknown && (state.tag == return_tag)) begin
+      resolved.unknown = 1'b0;
+      resolved.vtype   = return_vtype;
+    end
+    return resolved;
+  endfunction
+
   always_comb begin
     youngest      = '0;
     vstate_d      = vstate_q;
@@ -309,6 +322,12 @@ module flu_uc_merge
       end
     end
 
+    // A switch into the uop cache after a legacy entry with an open first
+    // half hands its carry over, so the next entry passes its start check
+    if (carry_in_i) begin
+      carry_d = 1'b1;
+    end
+
     if (seq_fire) begin
       carry_d = 1'b0;
       cont_d  = 1'b0;
@@ -319,19 +338,19 @@ module flu_uc_merge
       end
     end
 
-    if (trim_cut_i) begin
-      vstate_d = trim_vstate_i;
-      carry_d  = 1'b0;
-      cont_d   = 1'b0;
-    end
+    // A return resolves the tracked state as in the sequencer. It is applied
+    // to each source ahead of the select, and the trim cut selects last,
+    // because its vtype comes from the end check of the trim stage.
     if (restore_valid_i) begin
       vstate_d = restore_vstate_i;
     end
-
-    // A return resolves the tracked state as in the sequencer
-    if (return_valid_i && vstate_d.unknown && (vstate_d.tag == return_tag_i)) begin
-      vstate_d.unknown = 1'b0;
-      vstate_d.vtype   = return_vtype_i;
+    vstate_d = resolve(vstate_d, return_valid_i, return_tag_i, return_vtype_i);
+    if (trim_cut_i) begin
+      carry_d = 1'b0;
+      cont_d  = 1'b0;
+      if (!restore_valid_i) begin
+        vstate_d = resolve(trim_vstate_i, return_valid_i, return_tag_i, return_vtype_i);
+      end
     end
     if (flush_all_i) begin
       carry_d = 1'b0;
