@@ -53,6 +53,8 @@ module flu_uop_cache
   logic                          victim_valid;
   uc_set_t                       victim_set;
   uc_window_id_t                 fill_window;
+  logic                          compare_valid;
+  logic                          compare_grant;
   uc_way_t       [UcMaxWays-1:0] victims;
   logic                          commit_pending;
   logic                          commit_valid;
@@ -83,6 +85,8 @@ module flu_uop_cache
       .victim_valid_o  (victim_valid),
       .victim_set_o    (victim_set),
       .window_o        (fill_window),
+      .compare_valid_o (compare_valid),
+      .compare_grant_i (compare_grant),
       .commit_pending_o(commit_pending),
       .commit_valid_o  (commit_valid),
       .commit_o        (commit),
@@ -115,13 +119,16 @@ module flu_uop_cache
       .victim_set_i       (victim_set),
       .window_i           (fill_window),
       .victims_o          (victims),
+      .compare_valid_i    (compare_valid),
+      .compare_grant_o    (compare_grant),
       .commit_pending_i   (commit_pending),
       .commit_valid_i     (commit_valid),
       .commit_i           (commit),
       .commit_write_o     (commit_write),
       .commit_may_write_o (commit_may_write),
       .commit_ways_o      (commit_ways),
-      .drop_i             (flush_all_i)
+      .drop_i             (flush_all_i),
+      .fetch_flush_i      (fetch_flush_i)
   );
 
   // --------------------------------------------------------------------------

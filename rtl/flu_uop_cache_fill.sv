@@ -18,6 +18,8 @@ module flu_uop_cache_fill
     output logic                          victim_valid_o,
     output uc_set_t                       victim_set_o,
     output uc_window_id_t                 window_o,
+    output logic                          compare_valid_o,
+    input  logic                          compare_grant_i,
     output logic                          commit_pending_o,
     output logic                          commit_valid_o,
     output uc_commit_t                    commit_o,
@@ -30,9 +32,12 @@ module flu_uop_cache_fill
   // State
   // --------------------------------------------------------------------------
 
+  // A complete entry waits in FILL_COMPARE until its compare reads the tag
+  // bank of its set, and writes in FILL_COMMIT in the next cycle.
   typedef enum logic [1:0] {
     FILL_IDLE,
     FILL_COLLECT,
+    FILL_COMPARE,
     FILL_COMMIT
   } fill_state_e;
 
@@ -82,15 +87,17 @@ module flu_uop_cache_fill
   parcel_mask_t                  iend_bits;
   logic         [UcTotalWidth:0] total_sum;
 
-  assign take_first = fill_valid_i && fill_i.first;
+  // A first chunk that arrives while a complete entry waits for its compare
+  // is not cached, so one commit at most is in flight.
+  assign take_first = fill_valid_i && fill_i.first && (state_q != FILL_COMPARE);
   assign take_next  = fill_valid_i && !fill_i.first && (state_q == FILL_COLLECT) &&
       (fill_i.ftq == ftq_q);
 
   // Window references of the chunk: its own on a first chunk, else latched
-  assign own_ic = fill_i.first ? fill_i.ic : entry_q.ic;
-  assign carried = fill_i.first ? fill_i.carried : entry_q.tag.carried;
-  assign carried_ic = fill_i.first ? fill_i.carried_ic : entry_q.carried_ic;
-  assign base = fill_i.first ? '0 : total_q;
+  assign own_ic = take_first ? fill_i.ic : entry_q.ic;
+  assign carried = take_first ? fill_i.carried : entry_q.tag.carried;
+  assign carried_ic = take_first ? fill_i.carried_ic : entry_q.carried_ic;
+  assign base = take_first ? '0 : total_q;
   assign total_sum = {1'b0, base} + (UcTotalWidth + 1)'(fill_i.count);
 
   // The tags keep only the ways of the references, so a window whose line
@@ -148,6 +155,8 @@ module flu_uop_cache_fill
     // loading in that cycle.
     if (state_q == FILL_COMMIT) begin
       state_d = FILL_IDLE;
+    end else if ((state_q == FILL_COMPARE) && compare_grant_i) begin
+      state_d = FILL_COMMIT;
     end else if ((state_q == FILL_COLLECT) && fill_valid_i && !load) begin
       state_d = FILL_IDLE;
     end
@@ -186,11 +195,12 @@ module flu_uop_cache_fill
         if (entry_d.tag.vec && (fill_i.exit_vstate.unknown || entry_unknown)) begin
           bad = 1'b1;
         end
-        state_d = FILL_COMMIT;
+        state_d = compare_grant_i ? FILL_COMMIT : FILL_COMPARE;
       end
     end
 
-    // A broadcast of the entry's lines, fence.i or sfence.vma drops it
+    // A broadcast of the entry's lines, fence.i or sfence.vma drops it, also
+    // while it waits for its compare
     if (refs_hit || clear_all_i) begin
       bad = 1'b1;
     end
@@ -263,6 +273,9 @@ module flu_uop_cache_fill
   // Commit
   // --------------------------------------------------------------------------
 
+  // The compare is asked for from the cycle of the last chunk. A chunk
+  // that turns out bad only wastes the read.
+  assign compare_valid_o  = (load && fill_i.last) || (state_q == FILL_COMPARE);
   assign commit_pending_o = (state_q == FILL_COMMIT);
 
   always_comb begin

@@ -33,6 +33,11 @@ package flu_uop_cache_pkg;
   localparam int unsigned UcPackEntries = 16;
   localparam int unsigned UcPackEntryWidth = $clog2(UcPackEntries + 1);
 
+  // Flop tag banks by the low set bits, one set read per bank and cycle
+  localparam int unsigned UcTagBanks = (UcSets >= 8) ? 4 : 1;
+  localparam int unsigned UcTagBankWidth = (UcTagBanks > 1) ? $clog2(UcTagBanks) : 1;
+  localparam int unsigned UcTagBankSets = UcSets / UcTagBanks;
+
   typedef logic [UcSetWidth-1:0] uc_set_t;
   typedef logic [UcWayWidth-1:0] uc_way_t;
   typedef logic [UcWays-1:0] uc_way_mask_t;
@@ -42,6 +47,7 @@ package flu_uop_cache_pkg;
   typedef logic [Parcels-1:0] parcel_mask_t;
   typedef logic [UcTagAddrWidth-1:0] uc_tag_addr_t;
   typedef logic [UcRowBits-1:0] uc_row_t;
+  typedef logic [UcTagBankWidth-1:0] uc_tag_bank_t;
   typedef logic [IcSetWidth-1:0] uc_ic_set_t;
   typedef logic [IcWayWidth-1:0] uc_ic_way_t;
 
@@ -383,6 +389,10 @@ package flu_uop_cache_pkg;
 
   function automatic window_addr_t uc_window_of(uc_tag_addr_t addr, uc_set_t set);
     return {addr, set};
+  endfunction
+
+  function automatic uc_tag_bank_t uc_tag_bank(uc_set_t set);
+    return (UcTagBanks > 1) ? uc_tag_bank_t'(set) : '0;
   endfunction
 
   // Mask checks on the data row: the end lies on an instruction end or is

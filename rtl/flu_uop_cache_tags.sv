@@ -24,13 +24,16 @@ module flu_uop_cache_tags
     input  uc_set_t                             victim_set_i,
     input  uc_window_id_t                       window_i,
     output uc_way_t         [    UcMaxWays-1:0] victims_o,
+    input  logic                                compare_valid_i,
+    output logic                                compare_grant_o,
     input  logic                                commit_pending_i,
     input  logic                                commit_valid_i,
     input  uc_commit_t                          commit_i,
     output logic                                commit_write_o,
     output logic                                commit_may_write_o,
     output uc_way_mask_t                        commit_ways_o,
-    input  logic                                drop_i
+    input  logic                                drop_i,
+    input  fetch_flush_t                        fetch_flush_i
 );
 
   `include "flu_assert.svh"
@@ -87,8 +90,8 @@ module flu_uop_cache_tags
   // The commit writes the registered victims and clears every other way of
   // its set that holds the same window, entry parcel and context (DR-7).
   // A valid copy that covers the new entry makes the commit write nothing.
-  // Both are compared one cycle ahead against the entry that the fill buffer
-  // loads or holds, with a commit of that cycle taken into account.
+  // Both come from the commit's compare, which reads the set in the cycle
+  // before the write.
   uc_way_mask_t chosen;
   uc_way_mask_t same_d;
   uc_way_mask_t same_q;
@@ -119,44 +122,272 @@ module flu_uop_cache_tags
     commit_write = commit_valid_i && !covered;
   end
 
+  assign commit_write_o     = commit_write;
+  assign commit_may_write_o = may_write;
+  assign commit_ways_o      = chosen | clear_same;
+
+  // --------------------------------------------------------------------------
+  // Read requests
+  // --------------------------------------------------------------------------
+
+  // Requests of a cycle: the lookups of requests with now, the look-ahead
+  // lookup of each port (a held one before a new one) and the commit's
+  // compare. A look-ahead lookup that loses its bank is held on its port
+  // and reads in a later cycle. A new lookup that arrives while its port
+  // still holds one takes the hold when the held one reads, and is dropped
+  // otherwise, so the FTQ looks it up again as after a flush.
+  localparam int unsigned Ports = UcLookupPorts;
+  localparam int unsigned Requests = 2 * Ports + 1;
+  localparam int unsigned CommitReq = 2 * Ports;
+  localparam int unsigned Classes = 6;
+
+  typedef logic [$clog2(Classes)-1:0] read_class_t;
+
+  logic         [Ports-1:0] held_valid_q;
+  logic         [Ports-1:0] held_valid_d;
+  logic         [Ports-1:0] held_late_q;
+  logic         [Ports-1:0] held_late_d;
+  uc_lookup_t               held_q        [Ports];
+  uc_lookup_t               held_d        [Ports];
+  logic         [      1:0] compare_wait_q;
+
+  logic         [Ports-1:0] now_valid;
+  logic         [Ports-1:0] new_valid;
+  logic         [Ports-1:0] look_valid;
+  uc_lookup_t               look          [Ports];
+
+  logic         [Requests-1:0] read_valid;
+  window_addr_t                read_window  [Requests];
+  offset_t                     read_start   [Requests];
+  read_class_t                 read_class   [Requests];
+  logic         [Requests-1:0] read_served;
+
+  function automatic logic flushed(ftq_ptr_t ftq);
+    return drop_i ||
+        (fetch_flush_i.valid && (fetch_flush_i.all || !ftq_older(ftq, fetch_flush_i.from)));
+  endfunction
+
   always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      now_valid[port]  = lookup_valid_i[port] && lookup_quiet_i[port];
+      new_valid[port]  = lookup_valid_i[port] && !lookup_quiet_i[port] && !drop_i;
+      look_valid[port] = held_valid_q[port] || new_valid[port];
+      look[port]       = held_valid_q[port] ? held_q[port] : lookup_i[port];
+    end
+
+    for (int port = 0; port < Ports; port++) begin
+      read_valid[port]         = now_valid[port];
+      read_window[port]        = lookup_i[port].window;
+      read_start[port]         = lookup_i[port].start;
+      read_class[port]         = read_class_t'(0);
+      read_valid[Ports+port]   = look_valid[port];
+      read_window[Ports+port]  = look[port].window;
+      read_start[Ports+port]   = look[port].start;
+      read_class[Ports+port]   = !held_valid_q[port] ? read_class_t'(4) :
+          (held_late_q[port] ? read_class_t'(2) : read_class_t'(3));
+    end
+    read_valid[CommitReq]  = compare_valid_i;
+    read_window[CommitReq] = uc_window_of(window_i.addr, window_i.set);
+    read_start[CommitReq]  = window_i.start;
+    read_class[CommitReq]  = (compare_wait_q >= 2'd2) ? read_class_t'(1) : read_class_t'(5);
+  end
+
+  // --------------------------------------------------------------------------
+  // Tag banks
+  // --------------------------------------------------------------------------
+
+  // Each bank reads one set a cycle and compares its eight ways with the
+  // winner of its requests. The other lookups of the same window and start
+  // take the same compare. The compare leaves out the ways that a
+  // broadcast, a clear or the commit of the cycle touch, and the response
+  // stage fails the records of lookups that such an event of the read cycle
+  // touched.
+  uc_ctx_t ctx;
+
+  assign ctx = uc_ctx_of(context_i);
+
+  uc_rec_t                     bank_rec        [UcTagBanks];
+  uc_way_mask_t                bank_match      [UcTagBanks];
+  logic         [Requests-1:0] read_served_bank[UcTagBanks];
+
+  for (genvar bank = 0; bank < UcTagBanks; bank++) begin : g_bank
+    logic         [Requests-1:0]  candidate;
+    logic         [Requests-1:0]  grant;
+    window_addr_t                 window;
+    offset_t                      start;
+    logic                         is_commit;
     uc_set_t                      set;
-    uc_way_mask_t                 kept;
-    logic    [UcMaxWays-1:0]      found;
+    uc_tag_t                      row       [UcWays];
+    uc_way_mask_t                 usable;
+    uc_way_mask_t                 exact;
+    uc_way_mask_t                 carried_match;
+    uc_way_mask_t                 match;
+    logic         [UcMaxWays-1:0] found;
     uc_tag_t                      head;
-    logic                         complete;
+    uc_ctx_t                      key_ctx;
+    logic                         key_global;
+    logic                         carried_too;
 
-    set = window_i.set;
-    for (int way = 0; way < UcWays; way++) begin
-      same_d[way] = live[set][way] && uc_same_window(
-          tag_q[set][way], window_i.addr, window_i.start, window_i.ctx, window_i.global_page
-      );
-    end
-    kept = same_d;
-    if (commit_write && (commit_i.set == set)) begin
-      kept = same_d & ~(chosen | clear_same);
-    end
-
-    head = '0;
-    found = '0;
-    for (int way = 0; way < UcWays; way++) begin
-      if (kept[way]) begin
-        head = head | tag_q[set][way];
-        for (int part = 0; part < UcMaxWays; part++) begin
-          if (tag_q[set][way].part == uc_part_t'(part)) begin
-            found[part] = 1'b1;
+    // Winner by class, then by request index
+    always_comb begin
+      logic picked;
+      for (int req = 0; req < Requests; req++) begin
+        candidate[req] = read_valid[req] &&
+            (uc_tag_bank(read_window[req][UcSetWidth-1:0]) == uc_tag_bank_t'(bank));
+      end
+      grant  = '0;
+      picked = 1'b0;
+      for (int cls = 0; cls < Classes; cls++) begin
+        for (int req = 0; req < Requests; req++) begin
+          if (!picked && candidate[req] && (read_class[req] == read_class_t'(cls))) begin
+            grant[req] = 1'b1;
+            picked = 1'b1;
           end
         end
       end
-    end
-    complete = found[0];
-    for (int part = 1; part < UcMaxWays; part++) begin
-      if ((uc_part_t'(part) <= head.last_part) && !found[part]) begin
-        complete = 1'b0;
+      window    = '0;
+      start     = '0;
+      is_commit = 1'b0;
+      for (int req = 0; req < Requests; req++) begin
+        if (grant[req]) begin
+          window    = read_window[req];
+          start     = read_start[req];
+          is_commit = (req == CommitReq);
+        end
       end
     end
-    cover_d = complete &&
-        covers(head.vec, head.entry_vtype, head.end_parcel, head.carry_out, window_i.vec,
+
+    assign set = window[UcSetWidth-1:0];
+
+    always_comb begin
+      for (int way = 0; way < UcWays; way++) begin
+        row[way] = tag_q[set][way];
+      end
+      key_ctx     = is_commit ? window_i.ctx : ctx;
+      key_global  = is_commit && window_i.global_page;
+      carried_too = !is_commit && (start == '0);
+
+      usable = live[set];
+      if ((commit_i.set == set) && (is_commit ? commit_write : may_write)) begin
+        usable = usable & ~(chosen | same_q);
+      end
+
+      // A window start takes the carried-in version only when the set holds
+      // no version that starts at the window start
+      for (int way = 0; way < UcWays; way++) begin
+        exact[way] = usable[way] && uc_same_window(
+            row[way], window[WindowAddrWidth-1:UcSetWidth], start, key_ctx, key_global
+        );
+        carried_match[way] = usable[way] && carried_too && uc_same_window(
+            row[way], window[WindowAddrWidth-1:UcSetWidth], UcCarriedStart, key_ctx, key_global
+        );
+      end
+      match = (exact != '0) ? exact : carried_match;
+
+      bank_rec[bank] = '0;
+      head = '0;
+      found = '0;
+      for (int way = 0; way < UcWays; way++) begin
+        if (match[way]) begin
+          head = head | row[way];
+        end
+        for (int part = 0; part < UcMaxWays; part++) begin
+          if (match[way] && (row[way].part == uc_part_t'(part))) begin
+            found[part] = 1'b1;
+            bank_rec[bank].ways[part] = bank_rec[bank].ways[part] | uc_way_t'(way);
+            bank_rec[bank].counts[part] = bank_rec[bank].counts[part] | row[way].count;
+          end
+        end
+      end
+
+      bank_rec[bank].hit = found[0];
+      for (int part = 1; part < UcMaxWays; part++) begin
+        if ((uc_part_t'(part) <= head.last_part) && !found[part]) begin
+          bank_rec[bank].hit = 1'b0;
+        end
+      end
+      bank_rec[bank].set         = set;
+      bank_rec[bank].start       = head.start;
+      bank_rec[bank].last_part   = head.last_part;
+      bank_rec[bank].ic.way      = head.ic_way;
+      bank_rec[bank].carried     = head.carried;
+      bank_rec[bank].carried_ic.way = head.carried_way;
+      bank_rec[bank].vec         = head.vec;
+      bank_rec[bank].entry_vtype = head.entry_vtype;
+      bank_rec[bank].end_parcel  = head.end_parcel;
+      bank_rec[bank].carry_out   = head.carry_out;
+      bank_match[bank]           = match;
+    end
+
+    // Lookups of the winner's window and start share its read
+    always_comb begin
+      for (int req = 0; req < Requests; req++) begin
+        read_served_bank[bank][req] = grant[req] ||
+            (candidate[req] && (req != CommitReq) && !is_commit &&
+             (read_window[req] == window) && (read_start[req] == start));
+      end
+    end
+  end
+
+  always_comb begin
+    read_served = '0;
+    for (int bank = 0; bank < UcTagBanks; bank++) begin
+      read_served = read_served | read_served_bank[bank];
+    end
+  end
+
+  // Record of a request from its bank, with the I-cache sets of its window
+  function automatic uc_rec_t rec_of(uc_rec_t bank_result, window_addr_t window);
+    uc_rec_t rec;
+    rec                = bank_result;
+    rec.ic.set         = uc_line_set(window);
+    rec.carried_ic.set = uc_carried_set(window);
+    return rec;
+  endfunction
+
+  uc_rec_t look_rec[Ports];
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      now_rec_o[port] = rec_of(bank_rec[uc_tag_bank(lookup_i[port].window[UcSetWidth-1:0])],
+                               lookup_i[port].window);
+      // A lookup with now that loses its bank to an older one misses
+      if (!read_served[port]) begin
+        now_rec_o[port].hit = 1'b0;
+      end
+      look_rec[port] = rec_of(bank_rec[uc_tag_bank(look[port].window[UcSetWidth-1:0])],
+                              look[port].window);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Commit compare
+  // --------------------------------------------------------------------------
+
+  // The compare of the commit's window is registered when it reads its
+  // bank, and the commit writes in the next cycle. The compare takes a
+  // commit of its own cycle into account, so the registered same-window
+  // ways and the cover are those of the write cycle, also when the older
+  // commit holds the same window.
+  logic compare_grant;
+
+  assign compare_grant   = read_served[CommitReq];
+  assign compare_grant_o = compare_grant;
+
+  always_comb begin
+    uc_set_t      set;
+    uc_tag_bank_t bank;
+    uc_way_mask_t kept;
+    uc_rec_t      rec;
+
+    set  = window_i.set;
+    bank = uc_tag_bank(set);
+    kept = bank_match[bank];
+    rec  = bank_rec[bank];
+
+    // A copy covers the entry when it holds every part
+    cover_d = rec.hit &&
+        covers(rec.vec, rec.entry_vtype, rec.end_parcel, rec.carry_out, window_i.vec,
                window_i.entry_vtype, window_i.end_parcel, window_i.carry_out);
     same_d = kept;
 
@@ -172,123 +403,73 @@ module flu_uop_cache_tags
   end
 
   always_ff @(posedge clk_i) begin
-    same_q  <= same_d;
-    cover_q <= cover_d;
+    if (compare_grant) begin
+      same_q  <= same_d;
+      cover_q <= cover_d;
+    end
   end
 
-  assign commit_write_o     = commit_write;
-  assign commit_may_write_o = may_write;
-  assign commit_ways_o  = chosen | clear_same;
-
-  // --------------------------------------------------------------------------
-  // Lookups
-  // --------------------------------------------------------------------------
-
-  // Each port compares the ways of one set. A request without a record takes
-  // the compare of the port of its own index, which looks up its window in
-  // the same cycle and gives no response, because the request's end is not
-  // final. The compare leaves out the ways that a broadcast, a
-  // clear or the commit of the cycle touch, and the response stage fails the
-  // records of lookups that such an event of the lookup cycle touched.
-  uc_ctx_t ctx;
-
-  logic [UcLookupPorts-1:0] resp_valid_d;
-  logic [UcLookupPorts-1:0] resp_valid_q;
-  uc_lookup_t               resp_lookup_q[UcLookupPorts];
-  uc_rec_t                  resp_rec_q   [UcLookupPorts];
-  uc_rec_t                  compare_rec  [UcLookupPorts];
-  logic                     resp_enable_q;
-
-  assign ctx = uc_ctx_of(context_i);
-
-  for (genvar port = 0; port < UcLookupPorts; port++) begin : g_lookup
-    window_addr_t                 window;
-    offset_t                      start;
-    logic                         carried_too;
-    uc_set_t                      set;
-    uc_tag_addr_t                 addr;
-    uc_way_mask_t                 usable;
-    uc_way_mask_t                 exact;
-    uc_way_mask_t                 carried_match;
-    uc_way_mask_t                 match;
-    logic         [UcMaxWays-1:0] found;
-    uc_tag_t                      head;
-
-    assign window = lookup_i[port].window;
-    assign start = lookup_i[port].start;
-    assign carried_too = (lookup_i[port].start == '0);
-    assign set = window[UcSetWidth-1:0];
-    assign addr = window[WindowAddrWidth-1:UcSetWidth];
-
-    always_comb begin
-      usable = live[set];
-      if (may_write && (commit_i.set == set)) begin
-        usable = usable & ~(chosen | same_q);
-      end
-      // A window start takes the carried-in version only when the set holds
-      // no version that starts at the window start
-      for (int way = 0; way < UcWays; way++) begin
-        exact[way] = usable[way] && uc_same_window(tag_q[set][way], addr, start, ctx, 1'b0);
-        carried_match[way] = usable[way] && carried_too &&
-            uc_same_window(tag_q[set][way], addr, UcCarriedStart, ctx, 1'b0);
-      end
-      match = (exact != '0) ? exact : carried_match;
-
-      compare_rec[port] = '0;
-      head = '0;
-      found = '0;
-      for (int way = 0; way < UcWays; way++) begin
-        if (match[way]) begin
-          head = head | tag_q[set][way];
-        end
-        for (int part = 0; part < UcMaxWays; part++) begin
-          if (match[way] && (tag_q[set][way].part == uc_part_t'(part))) begin
-            found[part] = 1'b1;
-            compare_rec[port].ways[part] = compare_rec[port].ways[part] | uc_way_t'(way);
-            compare_rec[port].counts[part] = compare_rec[port].counts[part] |
-                tag_q[set][way].count;
-          end
-        end
-      end
-
-      compare_rec[port].hit = found[0];
-      for (int part = 1; part < UcMaxWays; part++) begin
-        if ((uc_part_t'(part) <= head.last_part) && !found[part]) begin
-          compare_rec[port].hit = 1'b0;
-        end
-      end
-      compare_rec[port].set             = set;
-      compare_rec[port].start           = head.start;
-      compare_rec[port].last_part       = head.last_part;
-      compare_rec[port].ic.set          = uc_line_set(window);
-      compare_rec[port].ic.way          = head.ic_way;
-      compare_rec[port].carried         = head.carried;
-      compare_rec[port].carried_ic.set  = uc_carried_set(window);
-      compare_rec[port].carried_ic.way  = head.carried_way;
-      compare_rec[port].vec             = head.vec;
-      compare_rec[port].entry_vtype     = head.entry_vtype;
-      compare_rec[port].end_parcel      = head.end_parcel;
-      compare_rec[port].carry_out       = head.carry_out;
-      resp_valid_d[port] = lookup_valid_i[port] && !lookup_quiet_i[port] && !drop_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compare_wait_q <= '0;
+    end else if (!compare_valid_i || compare_grant) begin
+      compare_wait_q <= '0;
+    end else if (compare_wait_q != 2'd3) begin
+      compare_wait_q <= compare_wait_q + 2'd1;
     end
+  end
 
-    assign now_rec_o[port] = compare_rec[port];
+  // --------------------------------------------------------------------------
+  // Lookup responses
+  // --------------------------------------------------------------------------
+
+  logic [Ports-1:0] resp_valid_d;
+  logic [Ports-1:0] resp_valid_q;
+  uc_lookup_t       resp_lookup_q[Ports];
+  uc_rec_t          resp_rec_q   [Ports];
+  logic             resp_enable_q;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      resp_valid_d[port] = look_valid[port] && read_served[Ports+port] && !drop_i &&
+          !(held_valid_q[port] && flushed(look[port].ftq));
+      held_valid_d[port] = 1'b0;
+      held_late_d[port]  = 1'b0;
+      held_d[port]       = look[port];
+      if (held_valid_q[port] && !read_served[Ports+port]) begin
+        held_valid_d[port] = 1'b1;
+        held_late_d[port]  = 1'b1;
+      end else if (new_valid[port] && (held_valid_q[port] || !read_served[Ports+port])) begin
+        held_valid_d[port] = 1'b1;
+        held_d[port]       = lookup_i[port];
+      end
+      if (flushed(held_d[port].ftq)) begin
+        held_valid_d[port] = 1'b0;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resp_valid_q <= '0;
+      held_valid_q <= '0;
+      held_late_q  <= '0;
     end else begin
       resp_valid_q <= resp_valid_d;
+      held_valid_q <= held_valid_d;
+      held_late_q  <= held_late_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     resp_enable_q <= lookup_enable_i && !context_i.single_step;
-    for (int port = 0; port < UcLookupPorts; port++) begin
+    for (int port = 0; port < Ports; port++) begin
       if (resp_valid_d[port]) begin
-        resp_lookup_q[port] <= lookup_i[port];
-        resp_rec_q[port]    <= compare_rec[port];
+        resp_lookup_q[port] <= look[port];
+        resp_rec_q[port]    <= look_rec[port];
+      end
+      if (held_valid_d[port]) begin
+        held_q[port] <= held_d[port];
       end
     end
   end
@@ -297,7 +478,7 @@ module flu_uop_cache_tags
   // read the data row at delivery. A context change does not fail these
   // records, because their lookups already used the new context.
   always_comb begin
-    for (int port = 0; port < UcLookupPorts; port++) begin
+    for (int port = 0; port < Ports; port++) begin
       lookup_rec_o[port] = resp_rec_q[port];
       lookup_rec_o[port].hit = resp_rec_q[port].hit && resp_enable_q &&
           (resp_lookup_q[port].end_parcel <= resp_rec_q[port].end_parcel) &&
@@ -343,17 +524,19 @@ module flu_uop_cache_tags
   victim_key_t                      victim_key       [UcWays];
   int unsigned                      victim_rank      [UcWays];
 
+  // Neighbours are found by the whole window address, so a window at set
+  // 63 and the next one at set 0 of the next region count as neighbours.
   always_comb begin
-    int distance;
+    window_addr_t fill_window;
+    window_addr_t distance;
 
+    fill_window = uc_window_of(window_i.addr, victim_set_i);
     victim_neighbour = '0;
     for (int entry = 0; entry < RecentCommits; entry++) begin
-      distance = int'(history_window_q[entry][UcSetWidth-1:0]) - int'(victim_set_i);
-      if (history_valid_q[entry] &&
-          (history_window_q[entry][WindowAddrWidth-1:UcSetWidth] ==
-           window_i.addr) &&
-          (distance != 0) && (distance >= -int'(NeighbourReach)) &&
-          (distance <= int'(NeighbourReach))) begin
+      distance = history_window_q[entry] - fill_window;
+      if (history_valid_q[entry] && (distance != '0) &&
+          ((distance <= window_addr_t'(NeighbourReach)) ||
+           (distance >= (window_addr_t'(0) - window_addr_t'(NeighbourReach))))) begin
         victim_neighbour = victim_neighbour | history_ways_q[entry];
       end
     end
@@ -488,6 +671,9 @@ module flu_uop_cache_tags
   `FLU_ASSERT_KNOWN(LookupValidKnown_A, lookup_valid_i)
   `FLU_ASSERT_KNOWN(CommitValidKnown_A, commit_valid_i)
   `FLU_ASSERT(CommitNoClear_A, commit_valid_i |-> !clear_all_i)
+  `FLU_ASSERT(GrantOnRequest_A, compare_grant |-> compare_valid_i)
+  `FLU_ASSERT(FirstNowReads_A, now_valid[0] |-> read_served[0])
+  `FLU_ASSERT(ResponseOnePerPort_A, (resp_valid_d & ~look_valid) == '0)
   `FLU_ASSERT(CommitWaysDistinct_A, commit_valid_i |-> ($countones(chosen)
                                     == int'(commit_i.tag.last_part) + 1))
 

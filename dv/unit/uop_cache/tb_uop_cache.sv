@@ -330,9 +330,21 @@ module tb_uop_cache;
   bit         fill_gap_q           [            $];
   uc_req_t    req_q                [            $];
 
-  // Fill buffer model
+  // Fill buffer model. A complete entry waits for its compare, and commits
+  // in the cycle after the compare reads its tag bank.
   bit         fb_active;
   bit         fb_pending;
+  bit         fb_waiting;
+
+  // Tag bank service model: a look-ahead lookup held on each port, and the
+  // cycles the commit's compare has waited
+  bit         held_valid           [UcLookupPorts];
+  bit         held_late            [UcLookupPorts];
+  uc_lookup_t held                 [UcLookupPorts];
+  int         compare_wait = 0;
+  int         compare_waits_max = 0;
+  int         held_reads = 0;
+  int         dropped_lookups = 0;
   record_t    fb;
   ftq_ptr_t   fb_ftq;
   bit         fb_entry_unknown;
@@ -503,9 +515,118 @@ module tb_uop_cache;
     return -1;
   endfunction
 
+  // Service order of each tag bank: lookups of requests with now, a commit
+  // compare that has waited two cycles, held lookups that already lost
+  // twice, other held lookups, new lookups (each in port order), then the
+  // commit compare. Lookups of the winner's window and start share its read.
+  // Only the compare's request comes from the design, because it depends on
+  // whether the fill buffer took the last chunk.
+  localparam int Reads = 2 * UcLookupPorts + 1;
+
+  bit           now_served  [UcLookupPorts];
+  bit           look_served [UcLookupPorts];
+  bit           look_valid  [UcLookupPorts];
+  uc_lookup_t   look        [UcLookupPorts];
+  bit           new_lookup  [UcLookupPorts];
+  bit           compare_granted;
+
+  function automatic int bank_of(window_addr_t w);
+    return int'(w[1:0]);
+  endfunction
+
+  task automatic serve_banks(uc_ctx_t c);
+    bit           valid  [Reads];
+    window_addr_t window [Reads];
+    int           start  [Reads];
+    int           rank   [Reads];
+    bit           served [Reads];
+    bit           compare_req;
+    for (int p = 0; p < UcLookupPorts; p++) begin
+      bit is_now = lk_valid[p] && p < UcReqPorts && req_valid[p] && req[p].now;
+      new_lookup[p] = lk_valid[p] && !is_now && !flush_all;
+      look_valid[p] = held_valid[p] || new_lookup[p];
+      look[p] = held_valid[p] ? held[p] : lk[p];
+      valid[p] = is_now;
+      window[p] = lk[p].window;
+      start[p] = int'(lk[p].start);
+      rank[p] = 0;
+      valid[UcLookupPorts+p] = look_valid[p];
+      window[UcLookupPorts+p] = look[p].window;
+      start[UcLookupPorts+p] = int'(look[p].start);
+      rank[UcLookupPorts+p] = !held_valid[p] ? 4 : (held_late[p] ? 2 : 3);
+    end
+    compare_req = u_dut.u_fill.compare_valid_o;
+    if (fb_waiting && !compare_req) fail("a complete entry does not ask for its compare");
+    valid[Reads-1] = compare_req;
+    window[Reads-1] = {u_dut.u_fill.window_o.addr, u_dut.u_fill.window_o.set};
+    start[Reads-1] = int'(u_dut.u_fill.window_o.start);
+    if (fb_waiting && (window[Reads-1] != fb.window || start[Reads-1] != fb.start)) begin
+      fail("the compare reads another window than the waiting entry");
+    end
+    rank[Reads-1] = (compare_wait >= 2) ? 1 : 5;
+    for (int r = 0; r < Reads; r++) served[r] = 0;
+    for (int b = 0; b < 4; b++) begin
+      int win = -1;
+      for (int k = 0; k <= 5 && win < 0; k++) begin
+        for (int r = 0; r < Reads && win < 0; r++) begin
+          if (valid[r] && bank_of(window[r]) == b && rank[r] == k) win = r;
+        end
+      end
+      if (win >= 0) begin
+        for (int r = 0; r < Reads; r++) begin
+          if (valid[r] && (r == win || (r != Reads - 1 && win != Reads - 1 &&
+                                        window[r] == window[win] && start[r] == start[win]))) begin
+            served[r] = 1;
+          end
+        end
+      end
+    end
+    for (int p = 0; p < UcLookupPorts; p++) begin
+      now_served[p] = served[p];
+      look_served[p] = served[UcLookupPorts+p];
+      if (valid[p] && served[p] != u_dut.u_tags.read_served[p]) begin
+        fail($sformatf("now lookup %0d served %0d, model %0d", p, u_dut.u_tags.read_served[p],
+                       served[p]));
+      end
+      if (valid[UcLookupPorts+p] &&
+          served[UcLookupPorts+p] != u_dut.u_tags.read_served[UcLookupPorts+p]) begin
+        fail($sformatf("lookup %0d served %0d, model %0d", p,
+                       u_dut.u_tags.read_served[UcLookupPorts+p], served[UcLookupPorts+p]));
+      end
+    end
+    compare_granted = served[Reads-1];
+    if (compare_req && compare_granted != u_dut.u_tags.compare_grant_o) begin
+      fail($sformatf("compare granted %0d, model %0d", u_dut.u_tags.compare_grant_o,
+                     compare_granted));
+    end
+    if (!compare_req || compare_granted) compare_wait = 0;
+    else compare_wait++;
+    if (fb_waiting && compare_wait > compare_waits_max) compare_waits_max = compare_wait;
+  endtask
+
+  // A held lookup that loses again stays, and a new lookup then is dropped.
+  // A new lookup that loses, or that meets a held one, takes the hold when
+  // it is free. A flush drops the held lookups it covers.
+  task automatic update_held();
+    for (int p = 0; p < UcLookupPorts; p++) begin
+      if (held_valid[p] && !look_served[p]) begin
+        held_late[p] = 1;
+        if (new_lookup[p]) dropped_lookups++;
+      end else if (new_lookup[p] && (held_valid[p] || !look_served[p])) begin
+        held_valid[p] = 1;
+        held_late[p] = 0;
+        held[p] = lk[p];
+      end else begin
+        held_valid[p] = 0;
+      end
+      if (held_valid[p] && flush_covers(held[p].ftq)) held_valid[p] = 0;
+    end
+  endtask
+
   task automatic model_cycle();
     bit      clear;
     bit      fill_take;
+    bit      fill_dropped;
     bit      commit_now;
     bit      commit_evicts;
     bit      commit_writes;
@@ -515,6 +636,8 @@ module tb_uop_cache;
     int      valid_count;
     int      occupancy;
     c = this_ctx();
+    // A first chunk is not taken while a complete entry waits
+    fill_dropped = fb_waiting && fill_valid && fill.first;
     clear = ic_flush_all || fence_i || sfence_valid;
     if (c != last_ctx) ctx_epoch++;
     last_ctx = c;
@@ -585,20 +708,25 @@ module tb_uop_cache;
     // that covers the last candidate may have opened the unit
     if (poisoned && flush_covers(poison_last)) poisoned = 0;
 
-    // New lookups, against the tags of this cycle after its broadcast
+    // Tag bank service of this cycle, then the lookups that read, against
+    // the tags of this cycle after its broadcast
+    serve_banks(c);
     for (int p = 0; p < UcLookupPorts; p++) begin
-      if (lk_valid[p] && !flush_all && !(p < UcReqPorts && req_valid[p] && req[p].now)) begin
+      uc_lookup_t lk_p;
+      lk_p = look[p];
+      if (look_valid[p] && look_served[p] && !flush_all && !(held_valid[p] && flush_covers(lk_p.ftq))) begin
         int idx;
+        if (held_valid[p]) held_reads++;
         lk_expect_valid[p] = 1;
-        lk_saved[p] = lk[p];
+        lk_saved[p] = lk_p;
         lk_expect[p] = '{known: 1, hit: 0, carried: 0, uid: 0, parts: 0};
-        idx = find_record(lk[p].window, int'(lk[p].start), c, 0);
+        idx = find_record(lk_p.window, int'(lk_p.start), c, 0);
 
         // A lookup at a window start also finds the carried-in version of
         // the window when no version starts at the window start
-        if (lk[p].start == '0) begin
+        if (lk_p.start == '0) begin
           int carried_idx;
-          carried_idx = find_record(lk[p].window, -1, c, 0);
+          carried_idx = find_record(lk_p.window, -1, c, 0);
           if (carried_idx >= 0 && idx < 0) begin
             idx = carried_idx;
           end
@@ -606,7 +734,7 @@ module tb_uop_cache;
         if (idx >= 0 && !clear && !(evict_valid && refs_match(cache[idx], evict))) begin
           record_t r = cache[idx];
           bit ok;
-          ok = !cfg.uop_cache_off && !ctx.single_step && int'(lk[p].end_parcel) <= r.end_parcel;
+          ok = !cfg.uop_cache_off && !ctx.single_step && int'(lk_p.end_parcel) <= r.end_parcel;
           lk_expect[p].uid = r.uid;
           lk_expect[p].parts = parts_of(r);
           lk_expect[p].hit = ok;
@@ -615,8 +743,8 @@ module tb_uop_cache;
           // then finds the carried-in version
           if (!r.certain) begin
             lk_expect[p].known = 0;
-            if (lk[p].start == '0 && find_record(lk[p].window, -1, c, 0) >= 0) begin
-              lk_expect[p].uid = cache[find_record(lk[p].window, -1, c, 0)].uid;
+            if (lk_p.start == '0 && find_record(lk_p.window, -1, c, 0) >= 0) begin
+              lk_expect[p].uid = cache[find_record(lk_p.window, -1, c, 0)].uid;
             end
           end
           // A commit into the set in the lookup cycle may fail the record
@@ -626,18 +754,19 @@ module tb_uop_cache;
         end
         // The ways of a commit of the cycle are left out, so a lookup at a
         // window start may then find the carried-in version
-        if (lk[p].start == '0 && fb_pending && set_of(fb.window) == set_of(lk[p].window)) begin
+        if (lk_p.start == '0 && fb_pending && set_of(fb.window) == set_of(lk_p.window)) begin
           lk_expect[p].known = 0;
           if (lk_expect[p].uid == 0) begin
-            int carried_idx = find_record(lk[p].window, -1, c, 0);
+            int carried_idx = find_record(lk_p.window, -1, c, 0);
             if (carried_idx >= 0) lk_expect[p].uid = cache[carried_idx].uid;
           end
         end
-        rec_uid[lk[p].ftq.idx] = (lk_expect[p].hit || !lk_expect[p].known) ? lk_expect[p].uid : 0;
-        rec_either[lk[p].ftq.idx] = !lk_expect[p].known;
-        rec_epoch[lk[p].ftq.idx] = ctx_epoch;
+        rec_uid[lk_p.ftq.idx] = (lk_expect[p].hit || !lk_expect[p].known) ? lk_expect[p].uid : 0;
+        rec_either[lk_p.ftq.idx] = !lk_expect[p].known;
+        rec_epoch[lk_p.ftq.idx] = ctx_epoch;
       end
     end
+    update_held();
 
     // Failure of the previous cycle's requests, pulsed one cycle later. The
     // unit stays blocked unless a flush of this cycle covers the failure.
@@ -681,6 +810,8 @@ module tb_uop_cache;
       either = 0;
       if (req[p].now) begin
         idx = find_record(req[p].window, int'(req[p].start), c, 0);
+        // A request with now whose lookup lost its bank to an older one
+        if (!now_served[p]) idx = -1;
       end else begin
         idx = (rec_uid[req[p].ftq.idx] == 0) ? -1 : find_uid(rec_uid[req[p].ftq.idx]);
         if (idx >= 0 && cache[idx].start != int'(req[p].start)) idx = -1;
@@ -782,21 +913,29 @@ module tb_uop_cache;
       end
     end
 
-    // Broadcast and clears
+    // Broadcast and clears, which also cancel a commit that waits
     if (clear) begin
       cache.delete();
       fb_active = 0;
+      fb_waiting = 0;
     end else if (evict_valid) begin
       for (int i = cache.size() - 1; i >= 0; i--) begin
         if (refs_match(cache[i], evict)) cache.delete(i);
       end
       if (fb_active && refs_match(fb, evict)) fb_active = 0;
+      if (fb_waiting && refs_match(fb, evict)) fb_waiting = 0;
+    end
+    if (fb_waiting && compare_granted) begin
+      fb_waiting = 0;
+      fb_pending = 1;
     end
 
     // Fill chunk. The victims are picked at the first chunk, so the ways
     // free in that cycle decide whether the commit can evict.
     fill_take = 0;
-    if (fill_valid) begin
+    if (fill_valid && fill_dropped) begin
+      fb_active = 0;
+    end else if (fill_valid) begin
       if (fill.first) begin
         fb_active = 1;
         fb = empty_record();
@@ -833,7 +972,8 @@ module tb_uop_cache;
           fb.carry_out  = fill.carry_out;
           fb.exit_vtype = fb.vec ? fill.exit_vstate.vtype : fb.entry_vtype;
           if (fb.vec && (fill.exit_vstate.unknown || fb_entry_unknown)) fb_active = 0;
-          if (fb_active) fb_pending = 1;
+          if (fb_active && compare_granted) fb_pending = 1;
+          else if (fb_active) fb_waiting = 1;
           fb_active = 0;
         end
       end
@@ -1157,6 +1297,7 @@ module tb_uop_cache;
   task automatic drain();
     int guard = 0;
     while ((fill_q.size() > 0 || req_q.size() > 0 || expect_q.size() > 0 || fb_pending ||
+            fb_waiting ||
             flush_delay >= 0) && guard < DrainLimit) begin
       drive_cycle();
       guard++;
@@ -1232,6 +1373,12 @@ module tb_uop_cache;
     cache.delete();
     fb_active = 0;
     fb_pending = 0;
+    fb_waiting = 0;
+    compare_wait = 0;
+    for (int p = 0; p < UcLookupPorts; p++) begin
+      held_valid[p] = 0;
+      held_late[p] = 0;
+    end
     poisoned = 0;
     miss_expected = 0;
     miss_either = 0;
@@ -1666,8 +1813,10 @@ module tb_uop_cache;
     uc_req_t qs     [$];
     int      took;
     bit      failed;
+    // The last window skips a set, so that it shares a way with the first
+    // one but not its tag bank
     for (int i = 0; i < UcWays + 1; i++) begin
-      ws.push_back(plain_entry(window_addr_t'(2200 + i), 0, 2, 0));
+      ws.push_back(plain_entry(window_addr_t'(2200 + i + ((i == UcWays) ? 1 : 0)), 0, 2, 0));
       queue_fill(ws[i], pool_ref[i%RefPool], 0, '0, 0);
     end
     drain();
@@ -1681,7 +1830,8 @@ module tb_uop_cache;
     second = -1;
     for (int i = 0; i < ws.size() && second < 0; i++) begin
       for (int j = i + 1; j < ws.size() && second < 0; j++) begin
-        if (way_of[i] == way_of[j]) begin
+        // Windows of one tag bank would also meet in the tag read
+        if (way_of[i] == way_of[j] && bank_of(ws[i].window) != bank_of(ws[j].window)) begin
           first  = i;
           second = j;
         end
@@ -1986,6 +2136,8 @@ module tb_uop_cache;
         shortened_seen);
     $display("hot loop rates: 3-8-1 %0.2f, fused %0.2f, filled apart %0.2f uops per cycle",
              loop_rate_plain, loop_rate_fused, loop_rate_apart);
+    $display("tag banks: %0d held lookups read, %0d lookups dropped, compare waited at most %0d cycles",
+             held_reads, dropped_lookups, compare_waits_max);
     if (expect_q.size() != 0) fail("expected deliveries left over");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
