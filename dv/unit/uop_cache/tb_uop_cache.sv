@@ -345,6 +345,7 @@ module tb_uop_cache;
   int         compare_waits_max = 0;
   int         held_reads = 0;
   int         dropped_lookups = 0;
+  int         fills_dropped = 0;
   record_t    fb;
   ftq_ptr_t   fb_ftq;
   bit         fb_entry_unknown;
@@ -638,6 +639,7 @@ module tb_uop_cache;
     c = this_ctx();
     // A first chunk is not taken while a complete entry waits
     fill_dropped = fb_waiting && fill_valid && fill.first;
+    if (fill_dropped) fills_dropped++;
     clear = ic_flush_all || fence_i || sfence_valid;
     if (c != last_ctx) ctx_epoch++;
     last_ctx = c;
@@ -1852,6 +1854,220 @@ module tb_uop_cache;
     drain();
   endtask
 
+  // --------------------------------------------------------------------------
+  // Tag bank cases
+  // --------------------------------------------------------------------------
+
+  // Bound from the last chunk's cycle to the commit's tag write while
+  // look-ahead lookups keep the commit's bank busy: two lost cycles, the
+  // compare in the third, the write in the fourth
+  localparam int CommitBound = 3;
+
+  // Queue an entry's chunks back to back
+  task automatic queue_fill_now(entry_t e, ic_ref_t own);
+    int first_new = fill_q.size();
+    queue_fill(e, own, 0, '0, 0);
+    for (int i = first_new; i < fill_gap_q.size(); i++) fill_gap_q[i] = 0;
+  endtask
+
+  // Look-ahead lookups of windows in tag banks 0, 1 and 2, in other sets
+  // than the window under test, so each port wins its bank as a new lookup
+  task automatic busy_lookups(window_addr_t avoid);
+    for (int p = 0; p < UcLookupPorts; p++) begin
+      entry_t e = empty_entry();
+      e.window = window_addr_t'(7000 + 8 * p + p);
+      if (e.window[UcSetWidth-1:0] == avoid[UcSetWidth-1:0]) e.window = e.window + 4;
+      want_lk.push_back(lookup_of(e, next_ftq(), 15, 0));
+    end
+  endtask
+
+  // Number of valid ways of a window's set holding its entry parcel
+  function automatic int copies_of(entry_t e);
+    int n = 0;
+    int set = set_of(e.window);
+    for (int way = 0; way < UcWays; way++) begin
+      if (u_dut.u_tags.valid_q[set][way] &&
+          u_dut.u_tags.tag_q[set][way].addr == e.window[WindowAddrWidth-1:UcSetWidth] &&
+          int'($signed(u_dut.u_tags.tag_q[set][way].start)) == e.start) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Three lookups of different sets in one tag bank read one a cycle in
+  // port order, and three lookups of one window share a read
+  task automatic case_one_tag_bank();
+    entry_t  ws   [$];
+    ftq_ptr_t fs  [$];
+    reset_dut();
+    for (int i = 0; i < 3; i++) begin
+      ws.push_back(plain_entry(window_addr_t'(3000 + 4 * i), 0, 3, 0));
+      queue_fill_now(ws[i], pool_ref[i]);
+    end
+    drain();
+    for (int i = 0; i < 3; i++) begin
+      fs.push_back(next_ftq());
+      want_lk.push_back(lookup_of(ws[i], fs[i], ws[i].end_parcel, 0));
+    end
+    drive_cycle();
+    for (int i = 0; i < 3; i++) begin
+      drive_cycle();
+      for (int p = 0; p < UcLookupPorts; p++) begin
+        if (lk_resp_valid[p] != (p == i)) begin
+          fail($sformatf("one tag bank: port %0d response %0d in cycle %0d", p, lk_resp_valid[p],
+                         i + 1));
+        end
+      end
+      if (!(lk_resp_valid[i] && lk_resp[i].hit && lk_resp[i].ftq == fs[i])) begin
+        fail($sformatf("one tag bank: lookup %0d did not hit in its turn", i));
+      end
+    end
+    for (int i = 0; i < 3; i++) want_lk.push_back(lookup_of(ws[1], next_ftq(), ws[1].end_parcel, 0));
+    drive_cycle();
+    drive_cycle();
+    if (lk_resp_valid != '1) fail("one tag bank: lookups of one window did not share the read");
+    drain();
+  endtask
+
+  // A redirect to the last parcel of the window in set 63 and its carried-in
+  // next window in set 0 of the next region read tag banks 3 and 0. The
+  // next window was filled eight commits earlier, so only the neighbour
+  // rule across the region keeps their ways in different banks.
+  task automatic case_redirect_set_wrap();
+    entry_t       next;
+    uc_req_t      qs          [$];
+    int           took;
+    int           wait_cycles;
+    window_addr_t target = window_addr_t'(64 * 50 + 63);
+    reset_dut();
+    ent = empty_entry();
+    ent.window = target;
+    ent.start = 15;
+    ent.end_parcel = 15;
+    ent.carry_out = 1;
+    next = make_entry(target + 1, -1, 15, 0, 0);
+    queue_fill(next, pool_ref[3], 1, pool_ref[2], 0);
+    for (int i = 0; i < 7; i++) begin
+      queue_fill(plain_entry(window_addr_t'(5000 + 9 * i), 0, 2, 0), pool_ref[i%RefPool], 0, '0,
+                 0);
+    end
+    queue_fill(ent, pool_ref[2], 0, '0, 0);
+    drain();
+    qs.push_back(request_of(ent, 15, 0, 1));
+    qs.push_back(request_of(next, 15, 0, 0));
+    req_q = qs;
+    drive_cycle();
+    took = last_take;
+    req_q.delete();
+    if (took != 2) fail($sformatf("set wrap: took %0d requests in the redirect cycle", took));
+    wait_cycles = 0;
+    while (!dlv_valid && wait_cycles < 10) begin
+      drive_cycle();
+      wait_cycles++;
+    end
+    if (miss_event) fail("set wrap: a check failed");
+    if (wait_cycles != 2) begin
+      fail($sformatf("set wrap: first beat %0d cycles after the request cycle", wait_cycles + 1));
+    end
+    drain();
+  endtask
+
+  // Fill one entry while lookups keep its tag bank busy, with a fence.i or a
+  // broadcast of its line at a given cycle after the last chunk (none when
+  // at is negative). Returns the cycles from the last chunk to the write.
+  task automatic held_commit(entry_t e, int at, int kind, output int write_after);
+    int last_cycle;
+    int k;
+    queue_fill_now(e, pool_ref[1]);
+    while (fill_q.size() > 1) drive_cycle();
+    write_after = -1;
+    k = 0;
+    last_cycle = -1;
+    while (k < 8) begin
+      busy_lookups(e.window);
+      if (last_cycle >= 0 && cycle - last_cycle == at) begin
+        if (kind == 0) want_fence = 1;
+        else begin
+          want_evict = 1;
+          want_evict_ref = ref_of(e.window, pool_ref[1]);
+        end
+      end
+      if (fill_q.size() == 1 && last_cycle < 0) begin
+        last_cycle = cycle;
+        if (at == 0) begin
+          if (kind == 0) want_fence = 1;
+          else begin
+            want_evict = 1;
+            want_evict_ref = ref_of(e.window, pool_ref[1]);
+          end
+        end
+      end
+      drive_cycle();
+      if (u_dut.u_fill.commit_pending_o && write_after < 0 && last_cycle >= 0) begin
+        write_after = cycle - 1 - last_cycle;
+      end
+      if (last_cycle >= 0) k++;
+    end
+    drain();
+  endtask
+
+  // A commit held off its bank writes within the bound, and fence.i or a
+  // broadcast of its line in any cycle up to its write cancels it
+  task automatic case_held_commit();
+    int write_after;
+    reset_dut();
+    ent = plain_entry(window_addr_t'(64 * 90 + 48), 0, 4, 0);
+    held_commit(ent, -1, 0, write_after);
+    $display("held commit: tag write %0d cycles after the last chunk", write_after);
+    if (write_after < 0 || write_after > CommitBound) begin
+      fail($sformatf("held commit: tag write %0d cycles after the last chunk, bound %0d",
+                     write_after, CommitBound));
+    end
+    lookup_and_deliver(ent, ent.end_parcel, 0, hit);
+    if (!hit) fail("held commit: window misses after its commit");
+    drain();
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int at = 0; at <= CommitBound; at++) begin
+        want_fence = 1;
+        drive_cycle();
+        drain();
+        held_commit(ent, at, kind, write_after);
+        lookup_and_deliver(ent, ent.end_parcel, 0, hit);
+        if (hit) begin
+          fail($sformatf("held commit: %s %0d cycles after the last chunk left the window valid",
+                         (kind == 0) ? "fence.i" : "broadcast", at));
+        end
+        drain();
+      end
+    end
+  endtask
+
+  // A one-window loop fills its window every cycle while its first commit
+  // waits for its bank, and the set ends with one copy
+  task automatic case_cold_loop_held();
+    reset_dut();
+    ent = plain_entry(window_addr_t'(64 * 91 + 52), 0, 5, 1);
+    for (int i = 0; i < 6; i++) queue_fill_now(ent, pool_ref[1]);
+    while (fill_q.size() > 0) begin
+      busy_lookups(ent.window);
+      drive_cycle();
+    end
+    repeat (6) begin
+      busy_lookups(ent.window);
+      drive_cycle();
+    end
+    drain();
+    $display("held cold loop: %0d copy of the window, %0d first chunks dropped", copies_of(ent),
+             fills_dropped);
+    if (copies_of(ent) != 1) begin
+      fail($sformatf("held cold loop: %0d copies of the window", copies_of(ent)));
+    end
+    lookup_and_deliver(ent, ent.end_parcel, 1, hit);
+    if (!hit) fail("held cold loop: window misses");
+    drain();
+  endtask
+
   // A flush from the second of three buffered entries while the output is
   // held keeps only the first
   task automatic case_partial_flush();
@@ -2122,6 +2338,10 @@ module tb_uop_cache;
     case_fill_rules();
     case_reset_mid_traffic();
     case_hot_loop();
+    case_one_tag_bank();
+    case_redirect_set_wrap();
+    case_held_commit();
+    case_cold_loop_held();
     $display("directed cases done: %0d checks, %0d errors", checks, errors);
     reset_dut();
     ready_percent = 70;
