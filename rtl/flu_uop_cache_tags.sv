@@ -162,6 +162,12 @@ module flu_uop_cache_tags
   read_class_t                 read_class   [Requests];
   logic         [Requests-1:0] read_served;
 
+  // The compare does not read in a flush cycle, so no commit writes in the
+  // cycle of a restart's first requests and takes a bank they need.
+  logic restart;
+
+  assign restart = drop_i || fetch_flush_i.valid;
+
   function automatic logic flushed(ftq_ptr_t ftq);
     return drop_i ||
         (fetch_flush_i.valid && (fetch_flush_i.all || !ftq_older(ftq, fetch_flush_i.from)));
@@ -186,7 +192,7 @@ module flu_uop_cache_tags
       read_class[Ports+port]   = !held_valid_q[port] ? read_class_t'(4) :
           (held_late_q[port] ? read_class_t'(2) : read_class_t'(3));
     end
-    read_valid[CommitReq]  = compare_valid_i;
+    read_valid[CommitReq]  = compare_valid_i && !restart;
     read_window[CommitReq] = uc_window_of(window_i.addr, window_i.set);
     read_start[CommitReq]  = window_i.start;
     read_class[CommitReq]  = (compare_wait_q >= 2'd2) ? read_class_t'(1) : read_class_t'(5);
@@ -257,7 +263,13 @@ module flu_uop_cache_tags
       end
     end
 
-    assign set = window[UcSetWidth-1:0];
+    // The bank's own bits of the set are constant, so each bank selects from
+    // its sixteen sets only
+    if (UcTagBanks > 1) begin : g_set
+      assign set = {window[UcSetWidth-1:UcTagBankWidth], uc_tag_bank_t'(bank)};
+    end else begin : g_set_one
+      assign set = window[UcSetWidth-1:0];
+    end
 
     always_comb begin
       for (int way = 0; way < UcWays; way++) begin

@@ -558,7 +558,8 @@ module tb_uop_cache;
     end
     compare_req = u_dut.u_fill.compare_valid_o;
     if (fb_waiting && !compare_req) fail("a complete entry does not ask for its compare");
-    valid[Reads-1] = compare_req;
+    // No compare in a flush cycle, so no commit writes in a restart's cycle 1
+    valid[Reads-1] = compare_req && !flush_all && !fetch_flush.valid;
     window[Reads-1] = {u_dut.u_fill.window_o.addr, u_dut.u_fill.window_o.set};
     start[Reads-1] = int'(u_dut.u_fill.window_o.start);
     if (fb_waiting && (window[Reads-1] != fb.window || start[Reads-1] != fb.start)) begin
