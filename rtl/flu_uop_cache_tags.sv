@@ -173,12 +173,24 @@ module flu_uop_cache_tags
         (fetch_flush_i.valid && (fetch_flush_i.all || !ftq_older(ftq, fetch_flush_i.from)));
   endfunction
 
+  // A new lookup of the FTQ slot of a held one replaces it, so that two
+  // responses of one cycle never write one record
+  logic [Ports-1:0] held_live;
+
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      now_valid[port]  = lookup_valid_i[port] && lookup_quiet_i[port];
-      new_valid[port]  = lookup_valid_i[port] && !lookup_quiet_i[port] && !drop_i;
-      look_valid[port] = held_valid_q[port] || new_valid[port];
-      look[port]       = held_valid_q[port] ? held_q[port] : lookup_i[port];
+      now_valid[port] = lookup_valid_i[port] && lookup_quiet_i[port];
+      new_valid[port] = lookup_valid_i[port] && !lookup_quiet_i[port] && !drop_i;
+    end
+    for (int port = 0; port < Ports; port++) begin
+      held_live[port] = held_valid_q[port];
+      for (int other = 0; other < Ports; other++) begin
+        if (new_valid[other] && (lookup_i[other].ftq.idx == held_q[port].ftq.idx)) begin
+          held_live[port] = 1'b0;
+        end
+      end
+      look_valid[port] = held_live[port] || new_valid[port];
+      look[port]       = held_live[port] ? held_q[port] : lookup_i[port];
     end
 
     for (int port = 0; port < Ports; port++) begin
@@ -189,7 +201,7 @@ module flu_uop_cache_tags
       read_valid[Ports+port]   = look_valid[port];
       read_window[Ports+port]  = look[port].window;
       read_start[Ports+port]   = look[port].start;
-      read_class[Ports+port]   = !held_valid_q[port] ? read_class_t'(4) :
+      read_class[Ports+port]   = !held_live[port] ? read_class_t'(4) :
           (held_late_q[port] ? read_class_t'(2) : read_class_t'(3));
     end
     read_valid[CommitReq]  = compare_valid_i && !restart;
@@ -444,14 +456,14 @@ module flu_uop_cache_tags
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       resp_valid_d[port] = look_valid[port] && read_served[Ports+port] && !drop_i &&
-          !(held_valid_q[port] && flushed(look[port].ftq));
+          !(held_live[port] && flushed(look[port].ftq));
       held_valid_d[port] = 1'b0;
       held_late_d[port]  = 1'b0;
       held_d[port]       = look[port];
-      if (held_valid_q[port] && !read_served[Ports+port]) begin
+      if (held_live[port] && !read_served[Ports+port]) begin
         held_valid_d[port] = 1'b1;
         held_late_d[port]  = 1'b1;
-      end else if (new_valid[port] && (held_valid_q[port] || !read_served[Ports+port])) begin
+      end else if (new_valid[port] && (held_live[port] || !read_served[Ports+port])) begin
         held_valid_d[port] = 1'b1;
         held_d[port]       = lookup_i[port];
       end

@@ -346,6 +346,7 @@ module tb_uop_cache;
   int         held_reads = 0;
   int         dropped_lookups = 0;
   int         fills_dropped = 0;
+  int         replaced_lookups = 0;
   record_t    fb;
   ftq_ptr_t   fb_ftq;
   bit         fb_entry_unknown;
@@ -545,6 +546,18 @@ module tb_uop_cache;
     for (int p = 0; p < UcLookupPorts; p++) begin
       bit is_now = lk_valid[p] && p < UcReqPorts && req_valid[p] && req[p].now;
       new_lookup[p] = lk_valid[p] && !is_now && !flush_all;
+    end
+    // A new lookup of a held lookup's FTQ slot replaces it
+    for (int p = 0; p < UcLookupPorts; p++) begin
+      for (int q = 0; q < UcLookupPorts; q++) begin
+        if (held_valid[p] && new_lookup[q] && lk[q].ftq.idx == held[p].ftq.idx) begin
+          held_valid[p] = 0;
+          replaced_lookups++;
+        end
+      end
+    end
+    for (int p = 0; p < UcLookupPorts; p++) begin
+      bit is_now = lk_valid[p] && p < UcReqPorts && req_valid[p] && req[p].now;
       look_valid[p] = held_valid[p] || new_lookup[p];
       look[p] = held_valid[p] ? held[p] : lk[p];
       valid[p] = is_now;
@@ -1929,6 +1942,25 @@ module tb_uop_cache;
     drive_cycle();
     if (lk_resp_valid != '1) fail("one tag bank: lookups of one window did not share the read");
     drain();
+
+    // A new lookup of the FTQ slot of the lookup held on port 2 replaces it
+    fs.delete();
+    for (int i = 0; i < 3; i++) begin
+      fs.push_back(next_ftq());
+      want_lk.push_back(lookup_of(ws[i], fs[i], ws[i].end_parcel, 0));
+    end
+    drive_cycle();
+    ent = plain_entry(window_addr_t'(3001), 0, 3, 0);
+    want_lk.push_back(lookup_of(ent, fs[2], ent.end_parcel, 0));
+    drive_cycle();
+    if (lk_resp_valid != 3'b001 || lk_resp[0].ftq != fs[0]) fail("one tag bank: first lookup");
+    drive_cycle();
+    if (lk_resp_valid != 3'b011 || lk_resp[0].ftq != fs[2] || lk_resp[1].ftq != fs[1]) begin
+      fail("one tag bank: the new lookup of a held lookup's slot did not replace it");
+    end
+    drive_cycle();
+    if (lk_resp_valid != '0) fail("one tag bank: a replaced lookup responded");
+    drain();
   endtask
 
   // A redirect to the last parcel of the window in set 63 and its carried-in
@@ -2357,8 +2389,9 @@ module tb_uop_cache;
         shortened_seen);
     $display("hot loop rates: 3-8-1 %0.2f, fused %0.2f, filled apart %0.2f uops per cycle",
              loop_rate_plain, loop_rate_fused, loop_rate_apart);
-    $display("tag banks: %0d held lookups read, %0d lookups dropped, compare waited at most %0d cycles",
-             held_reads, dropped_lookups, compare_waits_max);
+    $display(
+        "tag banks: %0d held lookups read, %0d dropped, %0d replaced, compare waited at most %0d cycles",
+        held_reads, dropped_lookups, replaced_lookups, compare_waits_max);
     if (expect_q.size() != 0) fail("expected deliveries left over");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
