@@ -33,7 +33,8 @@ port                     dir  type                             use
 ``lookup_valid_i``       in   logic [3]                        one lookup per port and cycle, no ready
 ``lookup_i``             in   ``uc_lookup_t`` [3]              FTQ pointer, window, start (-1 for a carried-in
                                                                start), end parcel, taken, vtype state
-``lookup_resp_valid_o``  out  logic [3]                        response in the cycle after the lookup
+``lookup_resp_valid_o``  out  logic [3]                        response in the cycle after the lookup reads
+                                                               its tag bank (section 3.3), or none
 ``lookup_resp_o``        out  ``uc_lookup_resp_t`` [3]         FTQ pointer, hit, carried, ways of parts 0 to 2
                                                                and the last part (section 3)
 ``req_valid_i``          in   logic [3]                        cycle 1, delivery requests in FTQ order,
@@ -132,8 +133,8 @@ in cycle 2.
 3.1 Compare
 -----------
 
-Each of the three ports compares the 8 ways of its set in flops. A way
-matches when it is valid, its address, start, privilege and satp mode equal
+A lookup compares the 8 ways of its set in flops, in the tag bank of the
+set (section 3.3). A way matches when it is valid, its address, start, privilege and satp mode equal
 the lookup's, and its ASID is equal or its global bit set. The vtype takes no
 part, so a vector window is looked up under any vtype and the entry vtype is
 checked at delivery (section 4.5). A lookup with start 0 takes the ways of a
@@ -148,10 +149,8 @@ A lookup hits when the ways of parts 0 to ``last_part`` all match, its end
 is at or below the cached end, the cache is enabled and single-step is off.
 The response follows in the next cycle. The mask checks (instruction end,
 control transfer at a taken end, direct jump before the end) need the data
-row, so they are made at delivery (section 4.2). At most four sets of the
-flop tags are read per cycle: one for each lookup port and one for the
-commit's same-window compare. A request with ``now`` set uses the read of
-the lookup port of its index (section 4.1).
+row, so they are made at delivery (section 4.2). A request with ``now``
+set uses the compare of the lookup on the port of its index (section 4.1).
 
 3.2 Records
 -----------
@@ -185,6 +184,47 @@ change of privilege, satp mode or ASID      every record made before the change,
 A commit that a cached copy covers writes nothing and fails no record
 (section 5.3). ``uop_cache_off`` and ``single_step`` fail no record, because
 a request checks both in its own cycle.
+
+3.3 Tag banks
+-------------
+
+The flop tags sit in four banks by set bits [1:0], so a bank holds 16
+sets. Each bank reads one set a cycle and compares its 8 ways with one
+window, entry parcel and context, so the tag store makes four set reads
+of 16 sets a cycle. The reads of a cycle are requested by the lookups of
+requests with ``now``, the look-ahead lookup of each port and the commit's
+same-window compare (section 5.3). Each bank serves its requests in the
+order of the following table, and every lookup of the winner's window
+and entry parcel shares the winner's read.
+
+=====  ====================================================================
+order  request
+=====  ====================================================================
+1      lookups of requests with ``now``, in port order
+2      the commit's compare once it has lost its bank in two cycles
+3      held look-ahead lookups that lost their bank in two cycles or more
+4      other held look-ahead lookups, in port order
+5      new look-ahead lookups, in port order
+6      the commit's compare
+=====  ====================================================================
+
+A look-ahead lookup that loses its bank is held on its port and reads in
+a later cycle, ahead of the port's new lookups. Every event of the cycle in
+which it reads applies to it as to a lookup of that cycle (section 3.2),
+and its response follows in the next cycle. Port order is FTQ order for
+the lookups of the entries allocated in a cycle. A new lookup that finds
+its port holding a lookup takes the hold when the held lookup reads, and
+is dropped without a response when the held lookup loses again. A flush
+drops the held lookups that it covers, and a new lookup of the FTQ slot of
+a held lookup replaces it, so that no two responses of a cycle write one
+record. An entry left without a response is looked up again by the path
+choice, as after a back-end flush.
+
+A redirect presents its target and the carried-in next window, which sit
+in consecutive sets and so in different banks (set 63 and set 0 included),
+so the lookups of a redirect never wait and the target's check keeps its
+cycle. A lookup with ``now`` that loses its bank to an older one of
+another window misses, and its request fails its check.
 
 4 Delivery
 ==========
@@ -396,9 +436,9 @@ and is cached as one way with no uops.
 5.2 Commit rules
 ----------------
 
-The entry is committed in the cycle after its last chunk unless one of the
-conditions of the following table held on any of its chunks or in the
-commit cycle.
+The entry is committed in the cycle after its compare reads the tag bank
+of its set (section 5.3) unless one of the conditions of the following
+table held on any of its chunks or in any cycle up to the commit.
 
 ===================================================  ======================================
 condition                                            reason
@@ -419,7 +459,9 @@ fence.i or sfence.vma                                dropped fill buffer (P11, P
 ===================================================  ======================================
 
 A mispredict or a flush does not drop the entry. A new entry may start
-loading in the commit cycle, and the commit never waits.
+loading in the commit cycle. A first chunk that arrives while a complete
+entry waits for its compare is not taken, and the rest of its entry is
+not cached, so one commit at most is in flight.
 
 5.3 Commit pipeline
 -------------------
@@ -433,11 +475,12 @@ registered. The steps are given in the following table.
 cycle               step
 ==================  ==============================================================
 first chunk         rank the ways of the set and register the best three
-every cycle         compare the set's tags with the window of the entry being
-                    loaded or held, and register the ways that hold it (DR-7) and
-                    whether they form a copy that covers the entry
-commit (last + 1)   unless a copy covers the entry, write tags, valid bits and
-                    banks of the first ``last_part`` + 1 victims and clear the
+last chunk and      ask for the tag bank of the set. In the cycle the bank is
+later               granted, compare its tags with the entry's window, and register
+                    the ways that hold it (DR-7) and whether they form a copy
+                    that covers the entry
+commit (compare     unless a copy covers the entry, write tags, valid bits and
++ 1)                banks of the first ``last_part`` + 1 victims and clear the
                     other registered same-window ways
 ==================  ==============================================================
 
@@ -449,15 +492,29 @@ writes nothing and fails no record, so legacy deliveries of a loop's older
 iterations leave the records of the newer ones in place (DR-17). A longer
 fill is not covered, replaces the shorter copy and fails its records
 (DR-18). A copy whose ways the registered broadcast names in the commit
-cycle does not cover. The compare of the last chunk's cycle takes a commit
-of that cycle into account, so the registered same-window ways and the
-cover are those of the commit cycle.
+cycle does not cover. A compare in the cycle of an older commit's write
+takes that write into account, so the registered same-window ways and the
+cover are those of the commit cycle, and two fills of a one-window loop
+never leave two copies (DR-24).
+
+A commit counts as part of the fill buffer until its tag write. fence.i,
+sfence.vma, ``ic_flush_all_i`` and a broadcast of the entry's own or
+carried line cancel it in every cycle from its chunks to its write, and a
+clear in the write cycle beats the write. The compare is not granted in a
+cycle of ``flush_all_i`` or ``fetch_flush_i``, so no commit writes in
+cycle 1 of a restart and takes a way bank that the restart's requests
+need. The tag write follows the last chunk by at most three cycles (two
+lost compares, the compare, the write), plus one cycle for each flush
+cycle and each cycle in which a lookup of a request with ``now`` reads
+another set of the same bank. The uop-cache unit test checks this bound
+with look-ahead lookups that keep the commit's bank busy.
 
 The rank of a way is its class followed by its place after a pointer that
 turns at each written commit. A way is avoided when it belongs to one of the
 last two written commits, or when one of the last eight written commits put
-a window of the same 2 KiB region up to two windows before or after the
-fill's own into it. The classes are, in order, free ways not avoided, other
+a window up to two windows before or after the fill's own into it. The
+distance is taken over the whole window address, so the window in set 63
+and the next one in set 0 are neighbours. The classes are, in order, free ways not avoided, other
 free ways, other ways not avoided, and the rest. A way is free when its valid
 bit was clear at the start of the first chunk's cycle and a commit of that
 cycle does not write it. The ways of three consecutive windows therefore sit
@@ -468,8 +525,8 @@ again, because a lookup needs every part, until they are replaced or
 cleared. The victim choice reads the valid bits of one set and the list of
 recent commits, never the tags.
 
-The commit owns its banks in its cycle, and the take leaves requests whose
-ways use them for a later cycle, so a commit never waits. A commit that may
+The commit owns its way banks in its write cycle, and the take leaves
+requests whose ways use them for a later cycle. A commit that may
 write (not covered by the registered compare) reserves its banks, and the
 lookups and requests with ``now`` of its cycle leave out the ways it writes
 or clears, so a read of a set and way whose commit is in flight misses (C3).
@@ -518,8 +575,9 @@ rule  implementation
 ====  ==========================================================================================
 P10   A chunk whose own or carried (set, way) is broadcast in its cycle is dropped. Windows
       earlier in the legacy path are outside the unit (section 9).
-P11   A broadcast of the fill buffer's references drops it and cancels a commit in the same
-      cycle. fence.i and sfence.vma do the same. A mispredict leaves it.
+P11   A broadcast of the fill buffer's references drops it and cancels a commit up to its
+      write, also while it waits for its compare. fence.i and sfence.vma do the same. A
+      mispredict leaves it.
 P12   Every way compares both its own and its carried reference with every broadcast, in
       place and one cycle after it (section 6.1).
 P13   A commit that writes clears the ways holding the same window and entry parcel. A
@@ -560,6 +618,9 @@ UniqueWindowPart_A          after a commit, one valid way per window, entry parc
 CommitNoClear_A,            no commit in a fence.i or sfence.vma cycle
 ClearNoCommit_A
 CommitOneCycle_A            a commit is not held past its cycle
+GrantOnRequest_A            the commit's compare reads a bank only when asked for
+FirstNowReads_A             the lookup of a request with ``now`` on port 0 always reads
+ResponseOnePerPort_A        a response only for the port's read look-ahead lookup
 NowLookedUp_A               a request with ``now`` comes with a lookup of its window and entry
                             parcel on the port of its index (input rule)
 RefsImplied_A               a first chunk read from an I-cache way names the sets that its
@@ -813,7 +874,26 @@ hot loops                 windows of 3, 8 and 1 uops (head at byte 20), and of 2
                           offered and the output always ready, and the first loop again
                           with six fills of other sets between its second and third
                           window
+one tag bank              three lookups of three sets of one bank respond in three
+                          consecutive cycles in port order, three lookups of one window
+                          share a read, and a new lookup of a held lookup's FTQ slot
+                          replaces it (DR-21)
+set wrap                  a redirect to parcel 15 of the window in set 63 and its
+                          carried-in next window in set 0, filled eight commits apart,
+                          both taken in the request cycle and delivered from cycle 3
+held commit               look-ahead lookups keep three banks busy from the last chunk,
+                          and the tag write follows within 3 cycles. fence.i and a
+                          broadcast of the entry's line in each cycle from the last chunk
+                          to the write cancel the commit (DR-24)
+held cold loop            six fills of one window in consecutive cycles while its first
+                          commit waits for its bank leave one copy, which hits (DR-24)
 ========================  ==================================================================
+
+The model serves the tag banks by the order of section 3.3 and checks
+which lookups and which compare read in each cycle. It takes from the design
+only whether the fill buffer asks for a compare, because that depends on
+whether the last chunk was taken. A lookup's hit is modelled at its read
+cycle, and a commit in the cycle after its compare.
 
 Random traffic of 30,000 cycles then mixes fills (a sixth of them with
 start -1), lookups on three ports, requests with the record of a lookup hit

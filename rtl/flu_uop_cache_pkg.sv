@@ -36,7 +36,6 @@ package flu_uop_cache_pkg;
   // Flop tag banks by the low set bits, one set read per bank and cycle
   localparam int unsigned UcTagBanks = (UcSets >= 8) ? 4 : 1;
   localparam int unsigned UcTagBankWidth = (UcTagBanks > 1) ? $clog2(UcTagBanks) : 1;
-  localparam int unsigned UcTagBankSets = UcSets / UcTagBanks;
 
   typedef logic [UcSetWidth-1:0] uc_set_t;
   typedef logic [UcWayWidth-1:0] uc_way_t;

@@ -402,17 +402,16 @@ module flu_uop_cache_tags
     uc_set_t      set;
     uc_tag_bank_t bank;
     uc_way_mask_t kept;
-    uc_rec_t      rec;
 
     set  = window_i.set;
     bank = uc_tag_bank(set);
     kept = bank_match[bank];
-    rec  = bank_rec[bank];
 
     // A copy covers the entry when it holds every part
-    cover_d = rec.hit &&
-        covers(rec.vec, rec.entry_vtype, rec.end_parcel, rec.carry_out, window_i.vec,
-               window_i.entry_vtype, window_i.end_parcel, window_i.carry_out);
+    cover_d = bank_rec[bank].hit &&
+        covers(bank_rec[bank].vec, bank_rec[bank].entry_vtype, bank_rec[bank].end_parcel,
+               bank_rec[bank].carry_out, window_i.vec, window_i.entry_vtype,
+               window_i.end_parcel, window_i.carry_out);
     same_d = kept;
 
     // A commit of the same window in this cycle
