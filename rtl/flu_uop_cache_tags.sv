@@ -246,32 +246,30 @@ module flu_uop_cache_tags
     logic                         key_global;
     logic                         carried_too;
 
-    // Winner by class, then by request index
+    // Winner by class, then by request index. Every pair is compared at
+    // once, so the lookups of requests with now reach the row select
+    // through a short path.
     always_comb begin
-      logic picked;
       for (int req = 0; req < Requests; req++) begin
         candidate[req] = read_valid[req] &&
             (uc_tag_bank(read_window[req][UcSetWidth-1:0]) == uc_tag_bank_t'(bank));
       end
-      grant  = '0;
-      picked = 1'b0;
-      for (int cls = 0; cls < Classes; cls++) begin
-        for (int req = 0; req < Requests; req++) begin
-          if (!picked && candidate[req] && (read_class[req] == read_class_t'(cls))) begin
-            grant[req] = 1'b1;
-            picked = 1'b1;
+      for (int req = 0; req < Requests; req++) begin
+        grant[req] = candidate[req];
+        for (int other = 0; other < Requests; other++) begin
+          if ((other != req) && candidate[other] &&
+              ((read_class[other] < read_class[req]) ||
+               ((read_class[other] == read_class[req]) && (other < req)))) begin
+            grant[req] = 1'b0;
           end
         end
       end
       window    = '0;
       start     = '0;
-      is_commit = 1'b0;
+      is_commit = grant[CommitReq];
       for (int req = 0; req < Requests; req++) begin
-        if (grant[req]) begin
-          window    = read_window[req];
-          start     = read_start[req];
-          is_commit = (req == CommitReq);
-        end
+        window = window | (grant[req] ? read_window[req] : '0);
+        start  = start | (grant[req] ? read_start[req] : '0);
       end
     end
 
@@ -547,19 +545,27 @@ module flu_uop_cache_tags
   victim_key_t                      victim_key       [UcWays];
   int unsigned                      victim_rank      [UcWays];
 
-  // Neighbours are found by the whole window address, so a window at set
-  // 63 and the next one at set 0 of the next region count as neighbours.
+  // Neighbours are found from window address bits [7:0] with the bits above
+  // equal, so a window at set 63 and the next one at set 0 of the next
+  // region count as neighbours. Only neighbours across an 8 KiB boundary
+  // are missed, which costs a preference and never a hit.
+  localparam int unsigned NearBits = 8;
+
+  typedef logic [NearBits-1:0] near_t;
+
   always_comb begin
     window_addr_t fill_window;
-    window_addr_t distance;
+    near_t        distance;
 
     fill_window = uc_window_of(window_i.addr, victim_set_i);
     victim_neighbour = '0;
     for (int entry = 0; entry < RecentCommits; entry++) begin
-      distance = history_window_q[entry] - fill_window;
+      distance = near_t'(history_window_q[entry][NearBits-1:0] - fill_window[NearBits-1:0]);
       if (history_valid_q[entry] && (distance != '0) &&
-          ((distance <= window_addr_t'(NeighbourReach)) ||
-           (distance >= (window_addr_t'(0) - window_addr_t'(NeighbourReach))))) begin
+          (history_window_q[entry][WindowAddrWidth-1:NearBits] ==
+           fill_window[WindowAddrWidth-1:NearBits]) &&
+          ((distance <= near_t'(NeighbourReach)) ||
+           (distance >= (near_t'(0) - near_t'(NeighbourReach))))) begin
         victim_neighbour = victim_neighbour | history_ways_q[entry];
       end
     end
