@@ -20,8 +20,9 @@ doc/interface.rst. The last column names the test or run that shows the
 case, all of which run in ``make test`` unless another target is named. A
 test listed in ``dv/top/known_failures`` fails today for the reason given
 there and in the README's known issues. DR-14 to DR-16 come from the review
-of the multi-entry uop-cache delivery, and DR-17 to DR-20 from the review of
-the split uop-cache tag store.
+of the multi-entry uop-cache delivery, DR-17 to DR-20 from the review of
+the split uop-cache tag store, and DR-21 and DR-24 from the review of the
+banked tag store.
 
 The findings are listed in the following table.
 
@@ -132,6 +133,22 @@ DR-20  Inclusion reading three sets, three     medium,       Records copy the wa
        seven set reads in a broadcast cycle,   timing        The broadcast is registered and       make synth (cell count in the README, over
        and the pack needs each recorded way's                compared in place against each way's  the budget).
        uop count.                                            reference fields.
+DR-21  Tag-store budget. Three lookups and     medium,       Flop tags in four banks by set bits   make synth-unit of flu_uop_cache_tags and
+       the commit compare each select 760      cells and     [1:0]. Each bank reads one set a      flu_uop_cache (figures in doc/uop_cache.rst,
+       bits from 64 sets of flop tags, so the  timing        cycle and compares its ways with its  section 11), the uop-cache unit test (one
+       tag store alone takes about 266,000     budget        winner, and lookups of one window     tag bank, set wrap) and top test
+       cells and the uop cache misses its      missed        share a read. A look-ahead lookup     latency_uc_straddle.
+       clock.                                                that loses its bank is held on its
+                                                             port and reads later, and the
+                                                             lookups of a redirect never wait.
+DR-24  A commit waiting for its bank is        high, stale   A commit counts as part of the fill   Uop-cache unit test (held commit, with
+       invisible. fence.i between a commit's   hit or        buffer until its tag write. fence.i,  fence.i and a broadcast in each cycle up to
+       compare and its write makes the old     duplicate     sfence.vma and a broadcast of its     the write, and held cold loop) and top tests
+       bytes valid, and two commits of a one-                lines cancel it, a clear beats a      uc_cold_loop and fence_i_fill.
+       window cold loop compare a cycle apart                write of its cycle, one commit at
+       and both write.                                       most is in flight, and a compare in
+                                                             an older commit's write cycle sees
+                                                             that write.
 R2-1   An interrupt or breakpoint at an        high, wrong   Traps and refetches echo the delta    Top tests sp_adjust_trap (refetch at stack
        unretired ``addi sp, sp, -32`` echoes   sp            and vtype after the last retired      adjustments) and trap_sp_adjust (trap at an
        the delta after it, and the addi runs                 uop. A sync uop retires separately,   unretired addi sp with a handler and xret),
