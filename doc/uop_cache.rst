@@ -913,10 +913,26 @@ committed or were cleared. Commits include the covered ones.
 ====  =======  ===========  =======  ======  ==============  =============  ======
 seed  checks   lookup hits  commits  uops    hits delivered  failed checks  result
 ====  =======  ===========  =======  ======  ==============  =============  ======
-1     44,008   4,685        2,790    25,026  3,359           3,538          pass
-2     41,267   2,474        1,961    14,546  1,983           3,795          pass
-3     41,715   2,927        2,317    14,801  2,257           3,791          pass
+1     40,508   4,235        2,160    20,532  3,081           3,631          pass
+2     40,297   4,406        2,500    21,400  3,145           3,613          pass
+3     38,564   2,595        2,175    12,545  2,142           3,797          pass
 ====  =======  ===========  =======  ======  ==============  =============  ======
+
+The tag banks gave the figures of the following table on the same runs. A
+held lookup is one that lost its bank at least once, and a dropped lookup
+met a held lookup on its port that lost again. The compare's longest wait
+includes the cycles taken by lookups of requests with ``now`` and by
+flushes, which the random traffic presents far more often than a front end
+does. In the held commit case the tag write came 3 cycles after the last
+chunk on every seed.
+
+====  =============  ===============  ========================
+seed  held lookups   dropped lookups  longest compare wait
+====  =============  ===============  ========================
+1     4,609          592              6 cycles
+2     4,461          636              7 cycles
+3     4,266          589              7 cycles
+====  =============  ===============  ========================
 
 The hot loops of the same target delivered the rates of the following
 table on every seed, counted from the first to the last beat of 60
@@ -971,6 +987,14 @@ dv/mutants/README.rst is drawn in this unit.
   entry to the legacy path.
 * An end that is not final and lies below the cached end must fall on an
   instruction end, or the check fails.
+* A look-ahead lookup that finds its port holding a lookup that loses its
+  bank again is dropped without a response, and the path choice looks the
+  entry up again only when it becomes the next entry of the active path.
+* A first chunk that arrives while a complete entry waits for its compare
+  is not cached, so a fill of the next entry can be lost while look-ahead
+  lookups keep the set's tag bank busy.
+* The victim choice finds neighbouring windows from window address bits
+  [7:0], so a neighbour across an 8 KiB boundary is not avoided.
 * The victim ranking sees the valid bits at the start of the first chunk's
   cycle, so a way freed later, before the commit, still counts as taken. A
   way that already holds a shorter copy of the window is cleared at the
