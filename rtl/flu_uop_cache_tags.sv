@@ -173,41 +173,59 @@ module flu_uop_cache_tags
         (fetch_flush_i.valid && (fetch_flush_i.all || !ftq_older(ftq, fetch_flush_i.from)));
   endfunction
 
-  // A new lookup of the FTQ slot of a held one replaces it, so that two
-  // responses of one cycle never write one record
-  logic [Ports-1:0] held_live;
-
+  // Requests 0 to 2 are the lookups at the ports, a lookup with now or a new
+  // look-ahead lookup of a port that holds none. Requests 3 to 5 are the
+  // held lookups, whose fields come from registers.
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       now_valid[port] = lookup_valid_i[port] && lookup_quiet_i[port];
       new_valid[port] = lookup_valid_i[port] && !lookup_quiet_i[port] && !drop_i;
     end
-    for (int port = 0; port < Ports; port++) begin
-      held_live[port] = held_valid_q[port];
-      for (int other = 0; other < Ports; other++) begin
-        if (new_valid[other] && (lookup_i[other].ftq.idx == held_q[port].ftq.idx)) begin
-          held_live[port] = 1'b0;
-        end
-      end
-      look_valid[port] = held_live[port] || new_valid[port];
-      look[port]       = held_live[port] ? held_q[port] : lookup_i[port];
-    end
 
     for (int port = 0; port < Ports; port++) begin
-      read_valid[port]         = now_valid[port];
+      read_valid[port]         = now_valid[port] || (new_valid[port] && !held_valid_q[port]);
       read_window[port]        = lookup_i[port].window;
       read_start[port]         = lookup_i[port].start;
-      read_class[port]         = read_class_t'(0);
-      read_valid[Ports+port]   = look_valid[port];
-      read_window[Ports+port]  = look[port].window;
-      read_start[Ports+port]   = look[port].start;
-      read_class[Ports+port]   = !held_live[port] ? read_class_t'(4) :
-          (held_late_q[port] ? read_class_t'(2) : read_class_t'(3));
+      read_class[port]         = lookup_quiet_i[port] ? read_class_t'(0) : read_class_t'(4);
+      read_valid[Ports+port]   = held_valid_q[port];
+      read_window[Ports+port]  = held_q[port].window;
+      read_start[Ports+port]   = held_q[port].start;
+      read_class[Ports+port]   = held_late_q[port] ? read_class_t'(2) : read_class_t'(3);
     end
     read_valid[CommitReq]  = compare_valid_i && !restart;
     read_window[CommitReq] = uc_window_of(window_i.addr, window_i.set);
     read_start[CommitReq]  = window_i.start;
     read_class[CommitReq]  = (compare_wait_q >= 2'd2) ? read_class_t'(1) : read_class_t'(5);
+  end
+
+  // The look-ahead lookup of a port that reads in a cycle: the held one, or
+  // else the new one
+  logic [Ports-1:0] look_read;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      look_valid[port] = held_valid_q[port] || new_valid[port];
+      look[port]       = held_valid_q[port] ? held_q[port] : lookup_i[port];
+      look_read[port]  = held_valid_q[port] ? read_served[Ports+port] :
+          (new_valid[port] && read_served[port]);
+    end
+  end
+
+  // A new lookup of the FTQ slot of a held one replaces it: the held one
+  // gives no response and leaves the hold, so that two responses of one
+  // cycle never write one record
+  logic [Ports-1:0] held_replaced;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      held_replaced[port] = 1'b0;
+      for (int other = 0; other < Ports; other++) begin
+        if (held_valid_q[port] && new_valid[other] &&
+            (lookup_i[other].ftq.idx == held_q[port].ftq.idx)) begin
+          held_replaced[port] = 1'b1;
+        end
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -452,17 +470,17 @@ module flu_uop_cache_tags
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      resp_valid_d[port] = look_valid[port] && read_served[Ports+port] && !drop_i &&
-          !(held_live[port] && flushed(look[port].ftq));
+      resp_valid_d[port] = look_read[port] && !drop_i &&
+          !(held_valid_q[port] && (held_replaced[port] || flushed(held_q[port].ftq)));
       held_valid_d[port] = 1'b0;
       held_late_d[port]  = 1'b0;
-      held_d[port]       = look[port];
-      if (held_live[port] && !read_served[Ports+port]) begin
+      held_d[port]       = lookup_i[port];
+      if (held_valid_q[port] && !read_served[Ports+port] && !held_replaced[port]) begin
         held_valid_d[port] = 1'b1;
         held_late_d[port]  = 1'b1;
-      end else if (new_valid[port] && (held_live[port] || !read_served[Ports+port])) begin
+        held_d[port]       = held_q[port];
+      end else if (new_valid[port] && (held_valid_q[port] || !read_served[port])) begin
         held_valid_d[port] = 1'b1;
-        held_d[port]       = lookup_i[port];
       end
       if (flushed(held_d[port].ftq)) begin
         held_valid_d[port] = 1'b0;

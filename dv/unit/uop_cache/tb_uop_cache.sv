@@ -530,6 +530,7 @@ module tb_uop_cache;
   bit           look_valid  [UcLookupPorts];
   uc_lookup_t   look        [UcLookupPorts];
   bit           new_lookup  [UcLookupPorts];
+  bit           held_replaced[UcLookupPorts];
   bit           compare_granted;
 
   function automatic int bank_of(window_addr_t w);
@@ -543,31 +544,32 @@ module tb_uop_cache;
     int           rank   [Reads];
     bit           served [Reads];
     bit           compare_req;
+    // Requests 0 to 2 are the lookups at the ports (with now, or new ones of
+    // ports that hold none), requests 3 to 5 the held lookups
     for (int p = 0; p < UcLookupPorts; p++) begin
       bit is_now = lk_valid[p] && p < UcReqPorts && req_valid[p] && req[p].now;
       new_lookup[p] = lk_valid[p] && !is_now && !flush_all;
-    end
-    // A new lookup of a held lookup's FTQ slot replaces it
-    for (int p = 0; p < UcLookupPorts; p++) begin
-      for (int q = 0; q < UcLookupPorts; q++) begin
-        if (held_valid[p] && new_lookup[q] && lk[q].ftq.idx == held[p].ftq.idx) begin
-          held_valid[p] = 0;
-          replaced_lookups++;
-        end
-      end
-    end
-    for (int p = 0; p < UcLookupPorts; p++) begin
-      bit is_now = lk_valid[p] && p < UcReqPorts && req_valid[p] && req[p].now;
-      look_valid[p] = held_valid[p] || new_lookup[p];
-      look[p] = held_valid[p] ? held[p] : lk[p];
-      valid[p] = is_now;
+      valid[p] = is_now || (new_lookup[p] && !held_valid[p]);
       window[p] = lk[p].window;
       start[p] = int'(lk[p].start);
-      rank[p] = 0;
-      valid[UcLookupPorts+p] = look_valid[p];
-      window[UcLookupPorts+p] = look[p].window;
-      start[UcLookupPorts+p] = int'(look[p].start);
-      rank[UcLookupPorts+p] = !held_valid[p] ? 4 : (held_late[p] ? 2 : 3);
+      rank[p] = is_now ? 0 : 4;
+      valid[UcLookupPorts+p] = held_valid[p];
+      window[UcLookupPorts+p] = held[p].window;
+      start[UcLookupPorts+p] = int'(held[p].start);
+      rank[UcLookupPorts+p] = held_late[p] ? 2 : 3;
+      look_valid[p] = held_valid[p] || new_lookup[p];
+      look[p] = held_valid[p] ? held[p] : lk[p];
+    end
+    // A new lookup of a held lookup's FTQ slot replaces it: the held one
+    // reads as before but gives no response and leaves the hold
+    for (int p = 0; p < UcLookupPorts; p++) begin
+      held_replaced[p] = 0;
+      for (int q = 0; q < UcLookupPorts; q++) begin
+        if (held_valid[p] && new_lookup[q] && lk[q].ftq.idx == held[p].ftq.idx) begin
+          held_replaced[p] = 1;
+        end
+      end
+      if (held_replaced[p]) replaced_lookups++;
     end
     compare_req = u_dut.u_fill.compare_valid_o;
     if (fb_waiting && !compare_req) fail("a complete entry does not ask for its compare");
@@ -598,7 +600,7 @@ module tb_uop_cache;
     end
     for (int p = 0; p < UcLookupPorts; p++) begin
       now_served[p] = served[p];
-      look_served[p] = served[UcLookupPorts+p];
+      look_served[p] = held_valid[p] ? served[UcLookupPorts+p] : (new_lookup[p] && served[p]);
       if (valid[p] && served[p] != u_dut.u_tags.read_served[p]) begin
         fail($sformatf("now lookup %0d served %0d, model %0d", p, u_dut.u_tags.read_served[p],
                        served[p]));
@@ -624,7 +626,7 @@ module tb_uop_cache;
   // it is free. A flush drops the held lookups it covers.
   task automatic update_held();
     for (int p = 0; p < UcLookupPorts; p++) begin
-      if (held_valid[p] && !look_served[p]) begin
+      if (held_valid[p] && !look_served[p] && !held_replaced[p]) begin
         held_late[p] = 1;
         if (new_lookup[p]) dropped_lookups++;
       end else if (new_lookup[p] && (held_valid[p] || !look_served[p])) begin
@@ -730,7 +732,8 @@ module tb_uop_cache;
     for (int p = 0; p < UcLookupPorts; p++) begin
       uc_lookup_t lk_p;
       lk_p = look[p];
-      if (look_valid[p] && look_served[p] && !flush_all && !(held_valid[p] && flush_covers(lk_p.ftq))) begin
+      if (look_valid[p] && look_served[p] && !flush_all &&
+          !(held_valid[p] && (held_replaced[p] || flush_covers(lk_p.ftq)))) begin
         int idx;
         if (held_valid[p]) held_reads++;
         lk_expect_valid[p] = 1;
