@@ -134,8 +134,8 @@ DR-20  Inclusion reading three sets, three     medium,       Records copy the wa
        and the pack needs each recorded way's                compared in place against each way's  the budget).
        uop count.                                            reference fields.
 DR-21  Tag-store budget. Three lookups and     medium,       Flop tags in four banks by set bits   make synth-unit of flu_uop_cache_tags and
-       the commit compare each select 760      cells and     [1:0]. Each bank reads one set a      flu_uop_cache (doc/uop_cache.rst, section
-       bits from 64 sets of flop tags, so the  timing        cycle and compares its ways with its  11: both still over budget and the clock),
+       the commit compare each select 760      cells and     [1:0]. Each bank reads one set a      flu_uop_cache (both still over budget and
+       bits from 64 sets of flop tags, so the  timing        cycle and compares its ways with its  the clock, doc/uop_cache.rst section 11),
        tag store alone takes about 266,000     budget        winner, and lookups of one window     the uop-cache unit test (one tag bank, set
        cells and the uop cache misses its      missed        share a read. A look-ahead lookup     wrap) and top test latency_uc_straddle.
        clock.                                                that loses its bank is held on its
