@@ -891,9 +891,13 @@ held cold loop            six fills of one window in consecutive cycles while it
 
 The model serves the tag banks by the order of section 3.3 and checks
 which lookups and which compare read in each cycle. It takes from the design
-only whether the fill buffer asks for a compare, because that depends on
-whether the last chunk was taken. A lookup's hit is modelled at its read
-cycle, and a commit in the cycle after its compare.
+only the fill buffer's request for a compare and the window it shows,
+because both depend on whether the last chunk was taken, and it checks them
+against its own waiting entry. A lookup's hit is modelled at its read
+cycle, and a commit in the cycle after its compare. The held commit case
+reads the cycle of the tag write from the design to check it against the
+bound, and the held cold loop counts the valid copies of its window in the
+design's tags.
 
 Random traffic of 30,000 cycles then mixes fills (a sixth of them with
 start -1), lookups on three ports, requests with the record of a lookup hit
