@@ -162,8 +162,10 @@ module flu_uop_cache_tags
   read_class_t                 read_class   [Requests];
   logic         [Requests-1:0] read_served;
 
-  // The compare does not read in a flush cycle, so no commit writes in the
-  // cycle of a restart's first requests and takes a bank they need.
+  // The compare is not granted in a flush cycle, so no commit writes in the
+  // cycle of a restart's first requests and takes a bank they need. The
+  // flush only drops the grant, so the ports' flushes stay out of the bank
+  // choice, and a bank that the compare wins in that cycle reads for none.
   logic restart;
 
   assign restart = drop_i || fetch_flush_i.valid;
@@ -192,7 +194,7 @@ module flu_uop_cache_tags
       read_start[Ports+port]   = held_q[port].start;
       read_class[Ports+port]   = held_late_q[port] ? read_class_t'(2) : read_class_t'(3);
     end
-    read_valid[CommitReq]  = compare_valid_i && !restart;
+    read_valid[CommitReq]  = compare_valid_i;
     read_window[CommitReq] = uc_window_of(window_i.addr, window_i.set);
     read_start[CommitReq]  = window_i.start;
     read_class[CommitReq]  = (compare_wait_q >= 2'd2) ? read_class_t'(1) : read_class_t'(5);
@@ -411,7 +413,7 @@ module flu_uop_cache_tags
   // commit holds the same window.
   logic compare_grant;
 
-  assign compare_grant   = read_served[CommitReq];
+  assign compare_grant   = read_served[CommitReq] && !restart;
   assign compare_grant_o = compare_grant;
 
   always_comb begin

@@ -573,8 +573,7 @@ module tb_uop_cache;
     end
     compare_req = u_dut.u_fill.compare_valid_o;
     if (fb_waiting && !compare_req) fail("a complete entry does not ask for its compare");
-    // No compare in a flush cycle, so no commit writes in a restart's cycle 1
-    valid[Reads-1] = compare_req && !flush_all && !fetch_flush.valid;
+    valid[Reads-1] = compare_req;
     window[Reads-1] = {u_dut.u_fill.window_o.addr, u_dut.u_fill.window_o.set};
     start[Reads-1] = int'(u_dut.u_fill.window_o.start);
     if (fb_waiting && (window[Reads-1] != fb.window || start[Reads-1] != fb.start)) begin
@@ -611,7 +610,9 @@ module tb_uop_cache;
                        u_dut.u_tags.read_served[UcLookupPorts+p], served[UcLookupPorts+p]));
       end
     end
-    compare_granted = served[Reads-1];
+    // No compare is granted in a flush cycle, so no commit writes in a
+    // restart's cycle 1. A bank the compare wins then reads for none.
+    compare_granted = served[Reads-1] && !flush_all && !fetch_flush.valid;
     if (compare_req && compare_granted != u_dut.u_tags.compare_grant_o) begin
       fail($sformatf("compare granted %0d, model %0d", u_dut.u_tags.compare_grant_o,
                      compare_granted));
