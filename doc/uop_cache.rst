@@ -917,9 +917,9 @@ committed or were cleared. Commits include the covered ones.
 ====  =======  ===========  =======  ======  ==============  =============  ======
 seed  checks   lookup hits  commits  uops    hits delivered  failed checks  result
 ====  =======  ===========  =======  ======  ==============  =============  ======
-1     40,508   4,235        2,160    20,532  3,081           3,631          pass
-2     40,297   4,406        2,500    21,400  3,145           3,613          pass
-3     38,564   2,595        2,175    12,545  2,142           3,797          pass
+1     40,481   4,228        2,160    20,531  3,080           3,631          pass
+2     40,268   4,403        2,500    21,399  3,144           3,613          pass
+3     38,546   2,595        2,175    12,545  2,142           3,797          pass
 ====  =======  ===========  =======  ======  ==============  =============  ======
 
 The tag banks gave the figures of the following table on the same runs. A
@@ -933,9 +933,9 @@ chunk on every seed.
 ====  =============  ===============  ========================
 seed  held lookups   dropped lookups  longest compare wait
 ====  =============  ===============  ========================
-1     4,609          592              6 cycles
-2     4,461          636              7 cycles
-3     4,266          589              7 cycles
+1     4,607          604              6 cycles
+2     4,460          649              7 cycles
+3     4,266          601              7 cycles
 ====  =============  ===============  ========================
 
 The hot loops of the same target delivered the rates of the following
