@@ -503,7 +503,8 @@ carried line cancel it in every cycle from its chunks to its write, and a
 clear in the write cycle beats the write. The compare is not granted in a
 cycle of ``flush_all_i`` or ``fetch_flush_i``, so no commit writes in
 cycle 1 of a restart and takes a way bank that the restart's requests
-need. The tag write follows the last chunk by at most three cycles (two
+need. A tag bank that the compare wins in such a cycle reads for no
+request. The tag write follows the last chunk by at most three cycles (two
 lost compares, the compare, the write), plus one cycle for each flush
 cycle and each cycle in which a lookup of a request with ``now`` reads
 another set of the same bank. The uop-cache unit test checks this bound
