@@ -961,24 +961,24 @@ dv/mutants/README.rst is drawn in this unit.
 
 * The tag store misses its budget of 125,000 cells. ``make synth-unit
   UNIT=flu_uop_cache_tags``, with ``flu_pkg``, ``flu_uop_cache_pkg`` and the
-  module as ``UNIT_FILES``, gives 199,926 cells and misses the 2.5 ns clock
-  by 241.6 ps, on the path from ``lookup_i`` through the bank choice and the
-  compare to ``now_rec_o``. Every path that starts at a register meets the
-  clock. The 48,640 tag bits take 49,481 flops, 60,674 AO32 enable gates and
-  51,708 inverters, because each bit holds its value through a
-  non-inverting gate (the clock gates and the inverting AOI cells of the
-  library are not used in synthesis). The budget needs a clock gate for
-  each way row of the tags or fewer tag bits.
+  module as ``UNIT_FILES``, gives 202,409 cells and misses the 2.5 ns clock
+  by 277.7 ps, on the path from ``lookup_quiet_i`` through the bank choice
+  and the compare to ``now_rec_o``. Every path that starts at a register
+  meets the clock. The 48,640 tag bits take 49,481 flops, 60,619 AO32
+  enable gates and 52,179 inverters, because each bit holds its value
+  through a non-inverting gate (the clock gates and the inverting AOI cells
+  of the library are not used in synthesis). The budget needs a clock gate
+  for each way row of the tags or fewer tag bits.
 * The unit misses the 2.5 ns clock and its budget of 225,000 cells in
-  ``make synth-unit UNIT=flu_uop_cache``, with 448,733 cells and a miss of
-  1,305.5 ps. The failing paths run from the flush, lookup and request
-  ports through the bank choice of the tag store, the set select of a tag
-  bank and the compare of a request with ``now`` into the take and
-  ``req_take_o``. About 1.2 ns of the worst path lies after the compare,
-  in the check and the take. The worst path that starts at a register
-  misses by 841.1 ps, from the fill buffer's state through the request of
-  the commit's compare into the same bank choice. The pack stage is the
-  other part of the cell count.
+  ``make synth-unit UNIT=flu_uop_cache``, with 453,468 cells and a miss of
+  1,070.4 ps. The failing paths run from the fill, flush, lookup and
+  request ports through the bank choice of the tag store, the set select of
+  a tag bank and the compare of a request with ``now`` into the take and
+  ``req_take_o``. About 1.2 ns of such a path lies after the compare, in
+  the check and the take. The worst path that starts at a register misses
+  by 738.4 ps, from the fill buffer's state through the request of the
+  commit's compare into the same bank choice. The pack stage is the other
+  part of the cell count.
 * A lookup checks only the cached end, so a record can hit for an entry
   whose end is not on an instruction end or whose prediction passes a
   direct jump. Such an entry fails its mask check in cycle 2 and goes to the
