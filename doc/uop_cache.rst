@@ -974,7 +974,7 @@ dv/mutants/README.rst is drawn in this unit.
   1,070.4 ps. The failing paths run from the fill, flush, lookup and
   request ports through the bank choice of the tag store, the set select of
   a tag bank and the compare of a request with ``now`` into the take and
-  ``req_take_o``. About 1.2 ns of such a path lies after the compare, in
+  ``req_take_o``. About 1.3 ns of the worst path lies after the compare, in
   the check and the take. The worst path that starts at a register misses
   by 738.4 ps, from the fill buffer's state through the request of the
   commit's compare into the same bank choice. The pack stage is the other
