@@ -330,9 +330,23 @@ module tb_uop_cache;
   bit         fill_gap_q           [            $];
   uc_req_t    req_q                [            $];
 
-  // Fill buffer model
+  // Fill buffer model. A complete entry waits for its compare, and commits
+  // in the cycle after the compare reads its tag bank.
   bit         fb_active;
   bit         fb_pending;
+  bit         fb_waiting;
+
+  // Tag bank service model: a look-ahead lookup held on each port, and the
+  // cycles the commit's compare has waited
+  bit         held_valid           [UcLookupPorts];
+  bit         held_late            [UcLookupPorts];
+  uc_lookup_t held                 [UcLookupPorts];
+  int         compare_wait = 0;
+  int         compare_waits_max = 0;
+  int         held_reads = 0;
+  int         dropped_lookups = 0;
+  int         fills_dropped = 0;
+  int         replaced_lookups = 0;
   record_t    fb;
   ftq_ptr_t   fb_ftq;
   bit         fb_entry_unknown;
@@ -503,9 +517,134 @@ module tb_uop_cache;
     return -1;
   endfunction
 
+  // Service order of each tag bank: lookups of requests with now, a commit
+  // compare that has waited two cycles, held lookups that already lost
+  // twice, other held lookups, new lookups (each in port order), then the
+  // commit compare. Lookups of the winner's window and start share its read.
+  // Only the compare's request comes from the design, because it depends on
+  // whether the fill buffer took the last chunk.
+  localparam int Reads = 2 * UcLookupPorts + 1;
+
+  bit           now_served  [UcLookupPorts];
+  bit           look_served [UcLookupPorts];
+  bit           look_valid  [UcLookupPorts];
+  uc_lookup_t   look        [UcLookupPorts];
+  bit           new_lookup  [UcLookupPorts];
+  bit           held_replaced[UcLookupPorts];
+  bit           compare_granted;
+
+  function automatic int bank_of(window_addr_t w);
+    return int'(w[1:0]);
+  endfunction
+
+  task automatic serve_banks(uc_ctx_t c);
+    bit           valid  [Reads];
+    window_addr_t window [Reads];
+    int           start  [Reads];
+    int           rank   [Reads];
+    bit           served [Reads];
+    bit           compare_req;
+    // Requests 0 to 2 are the lookups at the ports (with now, or new ones of
+    // ports that hold none), requests 3 to 5 the held lookups
+    for (int p = 0; p < UcLookupPorts; p++) begin
+      bit is_now = lk_valid[p] && p < UcReqPorts && req_valid[p] && req[p].now;
+      new_lookup[p] = lk_valid[p] && !is_now && !flush_all;
+      valid[p] = is_now || (new_lookup[p] && !held_valid[p]);
+      window[p] = lk[p].window;
+      start[p] = int'(lk[p].start);
+      rank[p] = is_now ? 0 : 4;
+      valid[UcLookupPorts+p] = held_valid[p];
+      window[UcLookupPorts+p] = held[p].window;
+      start[UcLookupPorts+p] = int'(held[p].start);
+      rank[UcLookupPorts+p] = held_late[p] ? 2 : 3;
+      look_valid[p] = held_valid[p] || new_lookup[p];
+      look[p] = held_valid[p] ? held[p] : lk[p];
+    end
+    // A new lookup of a held lookup's FTQ slot replaces it: the held one
+    // reads as before but gives no response and leaves the hold
+    for (int p = 0; p < UcLookupPorts; p++) begin
+      held_replaced[p] = 0;
+      for (int q = 0; q < UcLookupPorts; q++) begin
+        if (held_valid[p] && new_lookup[q] && lk[q].ftq.idx == held[p].ftq.idx) begin
+          held_replaced[p] = 1;
+        end
+      end
+      if (held_replaced[p]) replaced_lookups++;
+    end
+    compare_req = u_dut.u_fill.compare_valid_o;
+    if (fb_waiting && !compare_req) fail("a complete entry does not ask for its compare");
+    valid[Reads-1] = compare_req;
+    window[Reads-1] = {u_dut.u_fill.window_o.addr, u_dut.u_fill.window_o.set};
+    start[Reads-1] = int'(u_dut.u_fill.window_o.start);
+    if (fb_waiting && (window[Reads-1] != fb.window || start[Reads-1] != fb.start)) begin
+      fail("the compare reads another window than the waiting entry");
+    end
+    rank[Reads-1] = (compare_wait >= 2) ? 1 : 5;
+    for (int r = 0; r < Reads; r++) served[r] = 0;
+    for (int b = 0; b < 4; b++) begin
+      int win = -1;
+      for (int k = 0; k <= 5 && win < 0; k++) begin
+        for (int r = 0; r < Reads && win < 0; r++) begin
+          if (valid[r] && bank_of(window[r]) == b && rank[r] == k) win = r;
+        end
+      end
+      if (win >= 0) begin
+        for (int r = 0; r < Reads; r++) begin
+          if (valid[r] && (r == win || (r != Reads - 1 && win != Reads - 1 &&
+                                        window[r] == window[win] && start[r] == start[win]))) begin
+            served[r] = 1;
+          end
+        end
+      end
+    end
+    for (int p = 0; p < UcLookupPorts; p++) begin
+      now_served[p] = served[p];
+      look_served[p] = held_valid[p] ? served[UcLookupPorts+p] : (new_lookup[p] && served[p]);
+      if (valid[p] && served[p] != u_dut.u_tags.read_served[p]) begin
+        fail($sformatf("now lookup %0d served %0d, model %0d", p, u_dut.u_tags.read_served[p],
+                       served[p]));
+      end
+      if (valid[UcLookupPorts+p] &&
+          served[UcLookupPorts+p] != u_dut.u_tags.read_served[UcLookupPorts+p]) begin
+        fail($sformatf("lookup %0d served %0d, model %0d", p,
+                       u_dut.u_tags.read_served[UcLookupPorts+p], served[UcLookupPorts+p]));
+      end
+    end
+    // No compare is granted in a flush cycle, so no commit writes in a
+    // restart's cycle 1. A bank the compare wins then reads for none.
+    compare_granted = served[Reads-1] && !flush_all && !fetch_flush.valid;
+    if (compare_req && compare_granted != u_dut.u_tags.compare_grant_o) begin
+      fail($sformatf("compare granted %0d, model %0d", u_dut.u_tags.compare_grant_o,
+                     compare_granted));
+    end
+    if (!compare_req || compare_granted) compare_wait = 0;
+    else compare_wait++;
+    if (fb_waiting && compare_wait > compare_waits_max) compare_waits_max = compare_wait;
+  endtask
+
+  // A held lookup that loses again stays, and a new lookup then is dropped.
+  // A new lookup that loses, or that meets a held one, takes the hold when
+  // it is free. A flush drops the held lookups it covers.
+  task automatic update_held();
+    for (int p = 0; p < UcLookupPorts; p++) begin
+      if (held_valid[p] && !look_served[p] && !held_replaced[p]) begin
+        held_late[p] = 1;
+        if (new_lookup[p]) dropped_lookups++;
+      end else if (new_lookup[p] && (held_valid[p] || !look_served[p])) begin
+        held_valid[p] = 1;
+        held_late[p] = 0;
+        held[p] = lk[p];
+      end else begin
+        held_valid[p] = 0;
+      end
+      if (held_valid[p] && flush_covers(held[p].ftq)) held_valid[p] = 0;
+    end
+  endtask
+
   task automatic model_cycle();
     bit      clear;
     bit      fill_take;
+    bit      fill_dropped;
     bit      commit_now;
     bit      commit_evicts;
     bit      commit_writes;
@@ -515,6 +654,9 @@ module tb_uop_cache;
     int      valid_count;
     int      occupancy;
     c = this_ctx();
+    // A first chunk is not taken while a complete entry waits
+    fill_dropped = fb_waiting && fill_valid && fill.first;
+    if (fill_dropped) fills_dropped++;
     clear = ic_flush_all || fence_i || sfence_valid;
     if (c != last_ctx) ctx_epoch++;
     last_ctx = c;
@@ -585,20 +727,26 @@ module tb_uop_cache;
     // that covers the last candidate may have opened the unit
     if (poisoned && flush_covers(poison_last)) poisoned = 0;
 
-    // New lookups, against the tags of this cycle after its broadcast
+    // Tag bank service of this cycle, then the lookups that read, against
+    // the tags of this cycle after its broadcast
+    serve_banks(c);
     for (int p = 0; p < UcLookupPorts; p++) begin
-      if (lk_valid[p] && !flush_all && !(p < UcReqPorts && req_valid[p] && req[p].now)) begin
+      uc_lookup_t lk_p;
+      lk_p = look[p];
+      if (look_valid[p] && look_served[p] && !flush_all &&
+          !(held_valid[p] && (held_replaced[p] || flush_covers(lk_p.ftq)))) begin
         int idx;
+        if (held_valid[p]) held_reads++;
         lk_expect_valid[p] = 1;
-        lk_saved[p] = lk[p];
+        lk_saved[p] = lk_p;
         lk_expect[p] = '{known: 1, hit: 0, carried: 0, uid: 0, parts: 0};
-        idx = find_record(lk[p].window, int'(lk[p].start), c, 0);
+        idx = find_record(lk_p.window, int'(lk_p.start), c, 0);
 
         // A lookup at a window start also finds the carried-in version of
         // the window when no version starts at the window start
-        if (lk[p].start == '0) begin
+        if (lk_p.start == '0) begin
           int carried_idx;
-          carried_idx = find_record(lk[p].window, -1, c, 0);
+          carried_idx = find_record(lk_p.window, -1, c, 0);
           if (carried_idx >= 0 && idx < 0) begin
             idx = carried_idx;
           end
@@ -606,7 +754,7 @@ module tb_uop_cache;
         if (idx >= 0 && !clear && !(evict_valid && refs_match(cache[idx], evict))) begin
           record_t r = cache[idx];
           bit ok;
-          ok = !cfg.uop_cache_off && !ctx.single_step && int'(lk[p].end_parcel) <= r.end_parcel;
+          ok = !cfg.uop_cache_off && !ctx.single_step && int'(lk_p.end_parcel) <= r.end_parcel;
           lk_expect[p].uid = r.uid;
           lk_expect[p].parts = parts_of(r);
           lk_expect[p].hit = ok;
@@ -615,8 +763,8 @@ module tb_uop_cache;
           // then finds the carried-in version
           if (!r.certain) begin
             lk_expect[p].known = 0;
-            if (lk[p].start == '0 && find_record(lk[p].window, -1, c, 0) >= 0) begin
-              lk_expect[p].uid = cache[find_record(lk[p].window, -1, c, 0)].uid;
+            if (lk_p.start == '0 && find_record(lk_p.window, -1, c, 0) >= 0) begin
+              lk_expect[p].uid = cache[find_record(lk_p.window, -1, c, 0)].uid;
             end
           end
           // A commit into the set in the lookup cycle may fail the record
@@ -626,18 +774,19 @@ module tb_uop_cache;
         end
         // The ways of a commit of the cycle are left out, so a lookup at a
         // window start may then find the carried-in version
-        if (lk[p].start == '0 && fb_pending && set_of(fb.window) == set_of(lk[p].window)) begin
+        if (lk_p.start == '0 && fb_pending && set_of(fb.window) == set_of(lk_p.window)) begin
           lk_expect[p].known = 0;
           if (lk_expect[p].uid == 0) begin
-            int carried_idx = find_record(lk[p].window, -1, c, 0);
+            int carried_idx = find_record(lk_p.window, -1, c, 0);
             if (carried_idx >= 0) lk_expect[p].uid = cache[carried_idx].uid;
           end
         end
-        rec_uid[lk[p].ftq.idx] = (lk_expect[p].hit || !lk_expect[p].known) ? lk_expect[p].uid : 0;
-        rec_either[lk[p].ftq.idx] = !lk_expect[p].known;
-        rec_epoch[lk[p].ftq.idx] = ctx_epoch;
+        rec_uid[lk_p.ftq.idx] = (lk_expect[p].hit || !lk_expect[p].known) ? lk_expect[p].uid : 0;
+        rec_either[lk_p.ftq.idx] = !lk_expect[p].known;
+        rec_epoch[lk_p.ftq.idx] = ctx_epoch;
       end
     end
+    update_held();
 
     // Failure of the previous cycle's requests, pulsed one cycle later. The
     // unit stays blocked unless a flush of this cycle covers the failure.
@@ -681,6 +830,8 @@ module tb_uop_cache;
       either = 0;
       if (req[p].now) begin
         idx = find_record(req[p].window, int'(req[p].start), c, 0);
+        // A request with now whose lookup lost its bank to an older one
+        if (!now_served[p]) idx = -1;
       end else begin
         idx = (rec_uid[req[p].ftq.idx] == 0) ? -1 : find_uid(rec_uid[req[p].ftq.idx]);
         if (idx >= 0 && cache[idx].start != int'(req[p].start)) idx = -1;
@@ -782,21 +933,29 @@ module tb_uop_cache;
       end
     end
 
-    // Broadcast and clears
+    // Broadcast and clears, which also cancel a commit that waits
     if (clear) begin
       cache.delete();
       fb_active = 0;
+      fb_waiting = 0;
     end else if (evict_valid) begin
       for (int i = cache.size() - 1; i >= 0; i--) begin
         if (refs_match(cache[i], evict)) cache.delete(i);
       end
       if (fb_active && refs_match(fb, evict)) fb_active = 0;
+      if (fb_waiting && refs_match(fb, evict)) fb_waiting = 0;
+    end
+    if (fb_waiting && compare_granted) begin
+      fb_waiting = 0;
+      fb_pending = 1;
     end
 
     // Fill chunk. The victims are picked at the first chunk, so the ways
     // free in that cycle decide whether the commit can evict.
     fill_take = 0;
-    if (fill_valid) begin
+    if (fill_valid && fill_dropped) begin
+      fb_active = 0;
+    end else if (fill_valid) begin
       if (fill.first) begin
         fb_active = 1;
         fb = empty_record();
@@ -833,7 +992,8 @@ module tb_uop_cache;
           fb.carry_out  = fill.carry_out;
           fb.exit_vtype = fb.vec ? fill.exit_vstate.vtype : fb.entry_vtype;
           if (fb.vec && (fill.exit_vstate.unknown || fb_entry_unknown)) fb_active = 0;
-          if (fb_active) fb_pending = 1;
+          if (fb_active && compare_granted) fb_pending = 1;
+          else if (fb_active) fb_waiting = 1;
           fb_active = 0;
         end
       end
@@ -1157,6 +1317,7 @@ module tb_uop_cache;
   task automatic drain();
     int guard = 0;
     while ((fill_q.size() > 0 || req_q.size() > 0 || expect_q.size() > 0 || fb_pending ||
+            fb_waiting ||
             flush_delay >= 0) && guard < DrainLimit) begin
       drive_cycle();
       guard++;
@@ -1232,6 +1393,12 @@ module tb_uop_cache;
     cache.delete();
     fb_active = 0;
     fb_pending = 0;
+    fb_waiting = 0;
+    compare_wait = 0;
+    for (int p = 0; p < UcLookupPorts; p++) begin
+      held_valid[p] = 0;
+      held_late[p] = 0;
+    end
     poisoned = 0;
     miss_expected = 0;
     miss_either = 0;
@@ -1666,8 +1833,10 @@ module tb_uop_cache;
     uc_req_t qs     [$];
     int      took;
     bit      failed;
+    // The last window skips a set, so that it shares a way with the first
+    // one but not its tag bank
     for (int i = 0; i < UcWays + 1; i++) begin
-      ws.push_back(plain_entry(window_addr_t'(2200 + i), 0, 2, 0));
+      ws.push_back(plain_entry(window_addr_t'(2200 + i + ((i == UcWays) ? 1 : 0)), 0, 2, 0));
       queue_fill(ws[i], pool_ref[i%RefPool], 0, '0, 0);
     end
     drain();
@@ -1681,7 +1850,8 @@ module tb_uop_cache;
     second = -1;
     for (int i = 0; i < ws.size() && second < 0; i++) begin
       for (int j = i + 1; j < ws.size() && second < 0; j++) begin
-        if (way_of[i] == way_of[j]) begin
+        // Windows of one tag bank would also meet in the tag read
+        if (way_of[i] == way_of[j] && bank_of(ws[i].window) != bank_of(ws[j].window)) begin
           first  = i;
           second = j;
         end
@@ -1699,6 +1869,239 @@ module tb_uop_cache;
     qs.push_back(request_of(ws[second], ws[second].end_parcel, 0, 1));
     request_now(qs, took, failed);
     if (took != 1 || failed) fail("bank conflict: second request not taken in the next cycle");
+    drain();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Tag bank cases
+  // --------------------------------------------------------------------------
+
+  // Bound from the last chunk's cycle to the commit's tag write while
+  // look-ahead lookups keep the commit's bank busy: two lost cycles, the
+  // compare in the third, the write in the fourth
+  localparam int CommitBound = 3;
+
+  // Queue an entry's chunks back to back
+  task automatic queue_fill_now(entry_t e, ic_ref_t own);
+    int first_new = fill_q.size();
+    queue_fill(e, own, 0, '0, 0);
+    for (int i = first_new; i < fill_gap_q.size(); i++) fill_gap_q[i] = 0;
+  endtask
+
+  // Look-ahead lookups of windows in tag banks 0, 1 and 2, in other sets
+  // than the window under test, so each port wins its bank as a new lookup
+  task automatic busy_lookups(window_addr_t avoid);
+    for (int p = 0; p < UcLookupPorts; p++) begin
+      entry_t e = empty_entry();
+      e.window = window_addr_t'(7000 + 8 * p + p);
+      if (e.window[UcSetWidth-1:0] == avoid[UcSetWidth-1:0]) e.window = e.window + 4;
+      want_lk.push_back(lookup_of(e, next_ftq(), 15, 0));
+    end
+  endtask
+
+  // Number of valid ways of a window's set holding its entry parcel
+  function automatic int copies_of(entry_t e);
+    int n = 0;
+    int set = set_of(e.window);
+    for (int way = 0; way < UcWays; way++) begin
+      if (u_dut.u_tags.valid_q[set][way] &&
+          u_dut.u_tags.tag_q[set][way].addr == e.window[WindowAddrWidth-1:UcSetWidth] &&
+          int'($signed(u_dut.u_tags.tag_q[set][way].start)) == e.start) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Three lookups of different sets in one tag bank read one a cycle in
+  // port order, and three lookups of one window share a read
+  task automatic case_one_tag_bank();
+    entry_t  ws   [$];
+    ftq_ptr_t fs  [$];
+    reset_dut();
+    for (int i = 0; i < 3; i++) begin
+      ws.push_back(plain_entry(window_addr_t'(3000 + 4 * i), 0, 3, 0));
+      queue_fill_now(ws[i], pool_ref[i]);
+    end
+    drain();
+    for (int i = 0; i < 3; i++) begin
+      fs.push_back(next_ftq());
+      want_lk.push_back(lookup_of(ws[i], fs[i], ws[i].end_parcel, 0));
+    end
+    drive_cycle();
+    for (int i = 0; i < 3; i++) begin
+      drive_cycle();
+      for (int p = 0; p < UcLookupPorts; p++) begin
+        if (lk_resp_valid[p] != (p == i)) begin
+          fail($sformatf("one tag bank: port %0d response %0d in cycle %0d", p, lk_resp_valid[p],
+                         i + 1));
+        end
+      end
+      if (!(lk_resp_valid[i] && lk_resp[i].hit && lk_resp[i].ftq == fs[i])) begin
+        fail($sformatf("one tag bank: lookup %0d did not hit in its turn", i));
+      end
+    end
+    for (int i = 0; i < 3; i++) want_lk.push_back(lookup_of(ws[1], next_ftq(), ws[1].end_parcel, 0));
+    drive_cycle();
+    drive_cycle();
+    if (lk_resp_valid != '1) fail("one tag bank: lookups of one window did not share the read");
+    drain();
+
+    // A new lookup of the FTQ slot of the lookup held on port 2 replaces it
+    fs.delete();
+    for (int i = 0; i < 3; i++) begin
+      fs.push_back(next_ftq());
+      want_lk.push_back(lookup_of(ws[i], fs[i], ws[i].end_parcel, 0));
+    end
+    drive_cycle();
+    ent = plain_entry(window_addr_t'(3001), 0, 3, 0);
+    want_lk.push_back(lookup_of(ent, fs[2], ent.end_parcel, 0));
+    drive_cycle();
+    if (lk_resp_valid != 3'b001 || lk_resp[0].ftq != fs[0]) fail("one tag bank: first lookup");
+    drive_cycle();
+    if (lk_resp_valid != 3'b011 || lk_resp[0].ftq != fs[2] || lk_resp[1].ftq != fs[1]) begin
+      fail("one tag bank: the new lookup of a held lookup's slot did not replace it");
+    end
+    drive_cycle();
+    if (lk_resp_valid != '0) fail("one tag bank: a replaced lookup responded");
+    drain();
+  endtask
+
+  // A redirect to the last parcel of the window in set 63 and its carried-in
+  // next window in set 0 of the next region read tag banks 3 and 0. The
+  // next window was filled eight commits earlier, so only the neighbour
+  // rule across the region keeps their ways in different banks.
+  task automatic case_redirect_set_wrap();
+    entry_t       next;
+    uc_req_t      qs          [$];
+    int           took;
+    int           wait_cycles;
+    window_addr_t target = window_addr_t'(64 * 50 + 63);
+    reset_dut();
+    ent = empty_entry();
+    ent.window = target;
+    ent.start = 15;
+    ent.end_parcel = 15;
+    ent.carry_out = 1;
+    next = make_entry(target + 1, -1, 15, 0, 0);
+    queue_fill(next, pool_ref[3], 1, pool_ref[2], 0);
+    for (int i = 0; i < 7; i++) begin
+      queue_fill(plain_entry(window_addr_t'(5000 + 9 * i), 0, 2, 0), pool_ref[i%RefPool], 0, '0,
+                 0);
+    end
+    queue_fill(ent, pool_ref[2], 0, '0, 0);
+    drain();
+    qs.push_back(request_of(ent, 15, 0, 1));
+    qs.push_back(request_of(next, 15, 0, 0));
+    req_q = qs;
+    drive_cycle();
+    took = last_take;
+    req_q.delete();
+    if (took != 2) fail($sformatf("set wrap: took %0d requests in the redirect cycle", took));
+    wait_cycles = 0;
+    while (!dlv_valid && wait_cycles < 10) begin
+      drive_cycle();
+      wait_cycles++;
+    end
+    if (miss_event) fail("set wrap: a check failed");
+    if (wait_cycles != 2) begin
+      fail($sformatf("set wrap: first beat %0d cycles after the request cycle", wait_cycles + 1));
+    end
+    drain();
+  endtask
+
+  // Fill one entry while lookups keep its tag bank busy, with a fence.i or a
+  // broadcast of its line at a given cycle after the last chunk (none when
+  // at is negative). Returns the cycles from the last chunk to the write.
+  task automatic held_commit(entry_t e, int at, int kind, output int write_after);
+    int last_cycle;
+    int k;
+    queue_fill_now(e, pool_ref[1]);
+    while (fill_q.size() > 1) drive_cycle();
+    write_after = -1;
+    k = 0;
+    last_cycle = -1;
+    while (k < 8) begin
+      busy_lookups(e.window);
+      if (last_cycle >= 0 && cycle - last_cycle == at) begin
+        if (kind == 0) want_fence = 1;
+        else begin
+          want_evict = 1;
+          want_evict_ref = ref_of(e.window, pool_ref[1]);
+        end
+      end
+      if (fill_q.size() == 1 && last_cycle < 0) begin
+        last_cycle = cycle;
+        if (at == 0) begin
+          if (kind == 0) want_fence = 1;
+          else begin
+            want_evict = 1;
+            want_evict_ref = ref_of(e.window, pool_ref[1]);
+          end
+        end
+      end
+      drive_cycle();
+      if (u_dut.u_fill.commit_pending_o && write_after < 0 && last_cycle >= 0) begin
+        write_after = cycle - 1 - last_cycle;
+      end
+      if (last_cycle >= 0) k++;
+    end
+    drain();
+  endtask
+
+  // A commit held off its bank writes within the bound, and fence.i or a
+  // broadcast of its line in any cycle up to its write cancels it
+  task automatic case_held_commit();
+    int write_after;
+    reset_dut();
+    ent = plain_entry(window_addr_t'(64 * 90 + 48), 0, 4, 0);
+    held_commit(ent, -1, 0, write_after);
+    $display("held commit: tag write %0d cycles after the last chunk", write_after);
+    if (write_after < 0 || write_after > CommitBound) begin
+      fail($sformatf("held commit: tag write %0d cycles after the last chunk, bound %0d",
+                     write_after, CommitBound));
+    end
+    lookup_and_deliver(ent, ent.end_parcel, 0, hit);
+    if (!hit) fail("held commit: window misses after its commit");
+    drain();
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int at = 0; at <= CommitBound; at++) begin
+        want_fence = 1;
+        drive_cycle();
+        drain();
+        held_commit(ent, at, kind, write_after);
+        lookup_and_deliver(ent, ent.end_parcel, 0, hit);
+        if (hit) begin
+          fail($sformatf("held commit: %s %0d cycles after the last chunk left the window valid",
+                         (kind == 0) ? "fence.i" : "broadcast", at));
+        end
+        drain();
+      end
+    end
+  endtask
+
+  // A one-window loop fills its window every cycle while its first commit
+  // waits for its bank, and the set ends with one copy
+  task automatic case_cold_loop_held();
+    reset_dut();
+    ent = plain_entry(window_addr_t'(64 * 91 + 52), 0, 5, 1);
+    for (int i = 0; i < 6; i++) queue_fill_now(ent, pool_ref[1]);
+    while (fill_q.size() > 0) begin
+      busy_lookups(ent.window);
+      drive_cycle();
+    end
+    repeat (6) begin
+      busy_lookups(ent.window);
+      drive_cycle();
+    end
+    drain();
+    $display("held cold loop: %0d copy of the window, %0d first chunks dropped", copies_of(ent),
+             fills_dropped);
+    if (copies_of(ent) != 1) begin
+      fail($sformatf("held cold loop: %0d copies of the window", copies_of(ent)));
+    end
+    lookup_and_deliver(ent, ent.end_parcel, 1, hit);
+    if (!hit) fail("held cold loop: window misses");
     drain();
   endtask
 
@@ -1972,6 +2375,10 @@ module tb_uop_cache;
     case_fill_rules();
     case_reset_mid_traffic();
     case_hot_loop();
+    case_one_tag_bank();
+    case_redirect_set_wrap();
+    case_held_commit();
+    case_cold_loop_held();
     $display("directed cases done: %0d checks, %0d errors", checks, errors);
     reset_dut();
     ready_percent = 70;
@@ -1986,6 +2393,9 @@ module tb_uop_cache;
         shortened_seen);
     $display("hot loop rates: 3-8-1 %0.2f, fused %0.2f, filled apart %0.2f uops per cycle",
              loop_rate_plain, loop_rate_fused, loop_rate_apart);
+    $display(
+        "tag banks: %0d held lookups read, %0d dropped, %0d replaced, compare waited at most %0d cycles",
+        held_reads, dropped_lookups, replaced_lookups, compare_waits_max);
     if (expect_q.size() != 0) fail("expected deliveries left over");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
