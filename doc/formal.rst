@@ -153,12 +153,16 @@ ready.
 assumption                 rule
 =========================  ==================================================================
 StartFirst_M               no retire or resolution before the first trap-and-redirect
-RetireSent_M               a retire names an entry that is allocated, delivered and not
-                           retired
+RetireSent_M               a retire names an entry that is allocated, delivered whole and not
+                           retired. An entry that the trim stage split is delivered whole
+                           only once the legacy path has delivered its rest.
+RetireAfterTrim_M          while both paths serve a restart, only entries older than the
+                           restart entry retire
 ResolveSent_M              a mispredict resolution names an entry that is allocated,
                            delivered and not retired, counting a retire in its cycle
-DecodeRedirectSent_M       the same for a decode redirect, except in a cycle in which the
-                           queue ignores decode, where it is free
+DecodeRedirectSent_M       the same for a decode redirect, and the entry is not older than
+                           the restart entry of the last ``flush_all_o``, except in a cycle
+                           in which the queue ignores decode, where it is free
 OverrideOwnEntry_M         a BP1 or BP2 override names an entry allocated since the last whole
                            flush, not retired, counting a retire in its cycle
 AllocContiguous_M          allocation valid bits are contiguous from bit 0
@@ -167,11 +171,12 @@ Bp1OwnGroup_M              a BP1 update overrides an entry of the group allocate
 Bp2OwnGroup_M              BP2 port k names entry k of the group allocated two cycles before,
                            which no restart and no BP2 override has dropped since, and never
                            comes in a restart cycle
-LoopLockIdle_M             a lock comes only while no replay is active, and never in a cycle
-                           of a whole flush or of ``flush_all_o``
+LoopLockIdle_M             a lock comes with ``lb_active_i`` high, after a cycle in which it
+                           was low, and never in a cycle of ``flush_all_o``
 LoopLockDelivered_M        the entry before the lock entry, which closes the body, has been
-                           delivered since the last whole flush and is not retired, counting
-                           a retire in the lock cycle
+                           delivered since the last ``flush_all_o``, is kept by the flushes
+                           since and is not retired, counting a retire in the lock cycle
+LoopLockAfterTrim_M        no lock comes while both paths serve a restart
 LoopActive_M               outside a whole-flush cycle, ``lb_active_i`` is high exactly from
                            the lock cycle to the exit cycle
 LoopTakePresented_M        the loop buffer takes only presented entries whose ``final_end``
@@ -180,10 +185,13 @@ LoopExitAtBase_M           an exit comes during a replay, after a cycle of the r
                            which ``lb_flushed_o`` was high, with no take in its cycle and no
                            carry-out, and names the next entry owed
 UcTakePresented_M          the uop cache takes only presented requests
-UcFailDelivered_M          a failure outside a replay names an entry that was delivered and
-                           not retired
+UcFailDelivered_M          a failure outside a replay names an allocated entry that was
+                           delivered or is the next entry owed, and is not retired
 TrimAfterHead_M            on both paths after a restart, the trim stage reports only after
                            the uop cache has taken the head request
+TrimAfterFinal_M           on both paths after a restart, the trim stage reports only after
+                           a BP2 update or a decode redirect has named its entry since the
+                           entry was allocated
 =========================  ==================================================================
 
 The queue ignores decode in the cycle of a whole flush or a legacy-path
@@ -202,10 +210,23 @@ the lock. Every loop-buffer and uop-cache assumption is checked as an assertion
 against the real uop queue, uop cache and trim stage in every top-level
 test (section 10).
 
-LoopLockIdle_M is stronger than the uop queue in one case. The lock pulse
-is gated by ``flush_all_o`` only, so a lock could come in the cycle in which
-the whole flush of a decode restart shows. No top-level test has reached
-that case, and the proof does not cover it.
+LoopLockIdle_M is the uop-queue property LockIdle_P (section 8.7), proved
+unbounded. The uop queue does not see a decode restart until its flush
+shows, so a lock may come in the cycle in which the whole flush of a decode
+restart shows, and the proof allows it. LoopLockDelivered_M therefore counts
+from the last ``flush_all_o`` and not from the last whole flush, because a
+decode restart keeps the entries older than its own.
+
+LoopLockAfterTrim_M, RetireAfterTrim_M and TrimAfterFinal_M rest on the
+merge and the trim stage. While both paths serve a restart the merge holds
+every legacy uop (MergeLegacyHeld_P, section 8.5), and the trim stage passes
+the uops of the restart entry only once the entry is final and reports with
+the group that holds its last uop. The path leaves that mode in the cycle
+after the report. The closing entry of a loop body and every entry that
+retires have reached rename whole, so a lock and such a retire come only
+after the report. They are checked in simulation in every top-level test.
+DecodeRedirectSent_M bounds the redirect from below because ``flush_all_o``
+empties decode, so no instruction of an older entry is left to redirect.
 
 The group model of Bp1OwnGroup_M and Bp2OwnGroup_M is the one of the
 predictor properties of section 4, kept from the same ports.
@@ -713,8 +734,8 @@ was installed with the bytes of the other. Only the formal build can have
 more miss buffers than ways, and its buffers now wait for a free way
 (section 1). The cover task was not run on the final form.
 
-8 Decode and fusion
-===================
+8 Decode and uop path
+=====================
 
 8.1 Decoder
 -----------
@@ -786,6 +807,83 @@ bounded run did not finish step 8 within 10 minutes with either engine, so
 the decode stage is bounded at 8 cycles. Its first runs failed until the
 input rules SlotsLive_M and SlotsInFtqOrder_M were added and the whole flush
 of a decode redirect was modelled as one that keeps the stage.
+
+8.5 Merge
+---------
+
+The proof ``merge.sby`` takes ``flu_uc_merge`` with free inputs. The merge
+holds no uop, so its order properties are stated on one cycle. The only
+input rule is BeatInOrder_M: the slots of a uop-cache beat are contiguous
+from slot 0 and their entry numbers name one of the beat's three entries
+and do not go back, which is how the pack stage of the uop cache fills a
+beat. The properties are listed in the following table.
+
+=====================  ===================================================================
+property               rule
+=====================  ===================================================================
+MergeLegacyPass_P      on the legacy path the sequencer group leaves whole and unchanged,
+                       and the sequencer is ready exactly when the tracker is
+MergeLegacyHeld_P      while both paths run, the sequencer is never ready, so legacy uops
+                       are held
+MergeBeatPass_P        on the other two paths the output is a prefix of the beat's slots,
+                       each uop unchanged, marked as a uop-cache uop and named by
+                       ``uc_base_i`` plus its entry number
+FailOutsideFlush_P     no failure is reported in a cycle of ``flush_all_i``
+=====================  ===================================================================
+
+All four are proved unbounded. On the uop-cache path the merge drops
+legacy uops on purpose, because the FTQ delivers those entries on that
+path (section 3.2), and a beat is cut at the first entry whose check fails,
+which the FTQ then hands to the legacy path.
+
+8.6 Stack tracker
+-----------------
+
+The proof ``tracker.sby`` takes ``flu_sp_tracker`` with free inputs and the
+delta sums (``flu_sp_tracker_sums``) cut to free values, so the properties
+hold for every sync, overflow and second-adjustment decision. The input
+rules are given in the following table.
+
+=====================  ===================================================================
+assumption             rule
+=====================  ===================================================================
+InContiguous_M         ``uq_valid_i`` is contiguous from slot 0
+InNoSync_M             no uop taken is a sync uop (``CLS_ALU``, ``OP_SP_SYNC``), because
+                       the sequencer never forms one and the uop cache is filled from the
+                       sequencer
+SeqValidLegacy_M       a legacy group comes with ``seq_valid_i`` equal to ``uq_valid_i``
+=====================  ===================================================================
+
+The proof counts the uops taken and not yet left, leaving out sync uops,
+and follows one uop taken, chosen freely, with the number of uops that must
+leave ahead of it. A flush or a cut drops everything the tracker holds and
+restarts the count. The tracked fields are the FTQ entry, offset, length,
+class, crack index, last flag and the two source flags, which the tracker
+never changes. The properties are listed in the following table.
+
+=====================  ===================================================================
+property               rule
+=====================  ===================================================================
+TrackInOrder_P         the uop that leaves at the tracked position is the tracked one
+TrackNoneInvented_P    no more uops leave than were taken, sync uops not counted
+TrackNotSkipped_P      the tracked uop stays owed until it leaves
+SyncAhead_P            every sync uop is followed in its group by the uop it is for, with
+                       the same FTQ entry, offset and source flag, so a sync uop is never
+                       the last slot of a group and two never stand together
+=====================  ===================================================================
+
+Together they state that the tracker passes every uop once and in order,
+with each sync uop counted apart and placed right ahead of its uop.
+
+8.7 Loop-buffer lock
+--------------------
+
+The proof ``uq.sby`` takes ``flu_uop_queue_loop`` alone with free inputs
+and its tables cut to free values. The uop queue connects its
+``flush_all_i``, ``lb_lock_valid_o`` and ``lb_active_o`` straight to this
+unit. LockIdle_P states that a lock comes with ``lb_active_o`` high, after
+a cycle in which it was low, and never in a cycle of ``flush_all_i``. It is
+the FTQ assumption LoopLockIdle_M and is proved unbounded.
 
 9 The three properties
 ======================

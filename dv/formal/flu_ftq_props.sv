@@ -204,7 +204,9 @@ module flu_ftq_props
       restart_pc      = bp_restart_o.pc;
     end else if (flush_part) begin
       tail_now = fetch_flush_o.from;
-      if (distance(base_q, fetch_flush_o.from) < distance(base_q, deliver_q)) begin
+      // Counted from the retire pointer, because a lock in the cycle of a
+      // decode restart moves delivery back before that restart's entry
+      if (distance(retire_model_q, fetch_flush_o.from) < distance(retire_model_q, deliver_q)) begin
         deliver_now = fetch_flush_o.from;
       end
     end
@@ -277,9 +279,12 @@ module flu_ftq_props
 
   assign unretired = retire_take ? advance(retire_ftq_i, count_t'(1)) : retire_model_q;
 
-  // Entries both allocated and delivered end here
-  // An entry split by the trim stage is partly delivered by the uop cache
+  // Entries both allocated and delivered end here. An entry split by the
+  // trim stage is partly delivered by the uop cache, so its instructions may
+  // resolve and redirect, but it retires only once the legacy path has
+  // delivered the rest.
   ftq_ptr_t started_end;
+  ftq_ptr_t whole_end;
 
   assign started_end = split_q ? advance(deliver_now, count_t'(1)) : deliver_now;
   assign sent_end = (distance(
@@ -287,6 +292,11 @@ module flu_ftq_props
   ) < distance(
       retire_model_q, tail_now
   )) ? started_end : tail_now;
+  assign whole_end = (distance(
+      retire_model_q, deliver_now
+  ) < distance(
+      retire_model_q, tail_now
+  )) ? deliver_now : tail_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -312,22 +322,36 @@ module flu_ftq_props
     end
   end
 
-  // Retire pointer, and the restart base moved past retired entries
+  // Retire pointer, and the restart bases moved past retired entries. The
+  // back-end base is the restart entry of the last flush_all_o, because
+  // nothing delivered before it is left behind the queue.
   ftq_ptr_t retired_next;
   logic     base_retired;
+  ftq_ptr_t back_base_q;
+  ftq_ptr_t back_base_now;
+  logic     back_base_retired;
 
   assign retired_next = advance(retire_ftq_i, count_t'(1));
   assign base_retired = distance(retire_model_q, base_now) < distance(retire_model_q, retired_next);
+  assign back_base_now = (flush_all && flush_all_o) ? bp_restart_o.next_ftq : back_base_q;
+  assign back_base_retired = distance(
+      retire_model_q, back_base_now
+  ) < distance(
+      retire_model_q, retired_next
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retire_model_q <= '0;
       base_q         <= '0;
+      back_base_q    <= '0;
     end else if (retire_take) begin
       retire_model_q <= retired_next;
       base_q         <= base_retired ? retired_next : base_now;
+      back_base_q    <= back_base_retired ? retired_next : back_base_now;
     end else begin
-      base_q <= base_now;
+      base_q      <= base_now;
+      back_base_q <= back_base_now;
     end
   end
 
@@ -401,11 +425,17 @@ module flu_ftq_props
   // and not retired, except while the queue ignores decode. The predictor
   // overrides only entries it allocated since its last restart.
   `FLU_REQUIRE(StartFirst_M, (retire_valid_i || resolve_valid_i) -> started_q)
-  `FLU_REQUIRE(RetireSent_M, retire_valid_i -> in_span(retire_ftq_i, retire_model_q, sent_end))
+  // While both paths serve a restart, the last uop of the restart entry has
+  // not passed the trim stage, whose report ends that mode, so neither that
+  // entry nor a later one retires
+  `FLU_REQUIRE(RetireSent_M, retire_valid_i -> in_span(retire_ftq_i, retire_model_q, whole_end))
+  `FLU_REQUIRE(RetireAfterTrim_M, (retire_valid_i && both_paths) -> in_span(
+               retire_ftq_i, retire_model_q, restart_entry))
   `FLU_REQUIRE(ResolveSent_M, (resolve_valid_i && (resolve_i.kind == RES_MISPREDICT)) -> in_span(
                resolve_i.ftq, unretired, sent_end))
-  `FLU_REQUIRE(DecodeRedirectSent_M, (dec_redirect_valid_i && !decode_quiet) -> in_span(
-               dec_redirect_i.ftq, unretired, sent_end))
+  `FLU_REQUIRE(DecodeRedirectSent_M, (dec_redirect_valid_i && !decode_quiet) -> (in_span(
+               dec_redirect_i.ftq, unretired, sent_end) && in_span(
+               dec_redirect_i.ftq, back_base_now, sent_end)))
   `FLU_REQUIRE(OverrideOwnEntry_M, override_in_range)
   `FLU_REQUIRE(AllocContiguous_M, alloc_contiguous)
 
@@ -433,23 +463,42 @@ module flu_ftq_props
   logic exit_at_base;
   logic fail_delivered;
 
-  assign closing_sent = in_span(closing_entry, base_now, sent_end);
+  assign closing_sent = in_span(closing_entry, back_base_now, sent_end);
   assign closing_kept = in_span(closing_entry, unretired, sent_end);
 
   assign active_in_replay = flush_all || flush_all_o || (lb_active_i == (locked_q || lb_lock_valid_i));
   assign exit_at_base = locked_now && loop_flushed_q && !loop_take && !lb_exit_i.carry_out
                         && (lb_exit_i.ftq == deliver_now);
-  assign fail_delivered = distance(unretired, uc_fail_ftq_i) <= distance(unretired, uc_expect);
+  // A failure names an entry that the uop cache was asked for, so an
+  // allocated one, at or before the next entry owed
+  assign fail_delivered = (distance(unretired, uc_fail_ftq_i) <= distance(unretired, uc_expect))
+                          && in_span(uc_fail_ftq_i, unretired, tail_now);
 
-  // The loop buffer locks only while idle and outside a back-end flush, at
-  // the entry after the closing entry of a body that rename has received.
-  // The closing entry is therefore delivered since the last whole flush and
-  // not retired. The loop buffer is active from the lock to the exit, takes
-  // only presented final entries and sends its exit once the paths were
-  // flushed, naming the first entry not replayed. A back-end flush ends the
-  // replay without an exit.
-  `FLU_REQUIRE(LoopLockIdle_M, lb_lock_valid_i -> (!locked_q && !flush_all && !flush_all_o))
+  // The loop buffer locks one cycle after it leaves detection, so with no
+  // replay active in the cycle before, and never in a cycle of flush_all_o.
+  // A decode restart may show in the lock cycle. The lock names the entry
+  // after the closing entry of a body that rename has received, so the
+  // closing entry is delivered since the last back-end flush, kept by later
+  // flushes and not retired. Its uops reached rename through the merge,
+  // which holds legacy uops while both paths run, and through the trim
+  // stage, whose report ends that mode, so no lock comes while both paths
+  // run. The loop buffer is active from the lock to the exit, takes only
+  // presented final entries and sends its exit once the paths were flushed,
+  // naming the first entry not replayed. A back-end flush ends the replay
+  // without an exit.
+  logic lb_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lb_active_q <= 1'b0;
+    end else begin
+      lb_active_q <= lb_active_i;
+    end
+  end
+
+  `FLU_REQUIRE(LoopLockIdle_M, lb_lock_valid_i -> (lb_active_i && !lb_active_q && !flush_all_o))
   `FLU_REQUIRE(LoopLockDelivered_M, lb_lock_valid_i -> (closing_sent && closing_kept))
+  `FLU_REQUIRE(LoopLockAfterTrim_M, lb_lock_valid_i -> (path_mode_o != PATH_BOTH))
   `FLU_REQUIRE(LoopActive_M, active_in_replay)
   `FLU_REQUIRE(LoopTakePresented_M, loop_take_ok)
   `FLU_REQUIRE(LoopExitAtBase_M, lb_exit_valid_i -> exit_at_base)
@@ -500,6 +549,9 @@ module flu_ftq_props
   logic     [FtqDepth-1:0] fetched_q;
   ftq_ptr_t                fetched_ptr_q[FtqDepth];
 
+  // A flush keeps the marks of the entries older than its pointer only. A
+  // restart request may be taken before its entry is allocated, so a mark
+  // at or past the model's tail is dropped as well.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetched_q <= '0;
@@ -508,10 +560,10 @@ module flu_ftq_props
         fetched_q <= '0;
       end
       for (int k = 0; k < FtqDepth; k++) begin
-        if ((flush_part && in_span(
-                fetched_ptr_q[k], fetch_flush_o.from, tail_model_q
-            )) || (flush_all && in_span(
-                fetched_ptr_q[k], bp_restart_o.next_ftq, tail_model_q
+        if ((flush_part && !in_span(
+                fetched_ptr_q[k], retire_model_q, fetch_flush_o.from
+            )) || (flush_all && !in_span(
+                fetched_ptr_q[k], retire_model_q, bp_restart_o.next_ftq
             ))) begin
           fetched_q[k] <= 1'b0;
         end
@@ -540,6 +592,40 @@ module flu_ftq_props
   `FLU_REQUIRE(UcTakePresented_M, uc_take_ok)
   `FLU_REQUIRE(UcFailDelivered_M, (uc_fail && !locked_now && !lb_lock_valid_i) -> fail_delivered)
   `FLU_REQUIRE(TrimAfterHead_M, (trim_done_i && both_paths) -> head_taken_q)
+
+  // The trim stage passes the uops of its entry only once the entry is
+  // final. An entry turns final with a BP2 update or a decode redirect that
+  // names it and that the queue does not ignore, and an allocation clears
+  // the flag.
+  ftq_mask_t final_seen_q;
+  ftq_mask_t final_seen_next;
+
+  always_comb begin
+    final_seen_next = final_seen_q;
+    for (int k = 0; k < PredWindows; k++) begin
+      if (bp_alloc_valid_i[k] && bp_alloc_ready_o) begin
+        final_seen_next[advance(tail_now, count_t'(k)).idx] = 1'b0;
+      end
+    end
+    for (int k = 0; k < PredWindows; k++) begin
+      if (bp2_update_valid_i[k]) begin
+        final_seen_next[bp2_update_i[k].ftq.idx] = 1'b1;
+      end
+    end
+    if (dec_redirect_valid_i && !decode_quiet) begin
+      final_seen_next[dec_redirect_i.ftq.idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      final_seen_q <= '0;
+    end else begin
+      final_seen_q <= final_seen_next;
+    end
+  end
+
+  `FLU_REQUIRE(TrimAfterFinal_M, (trim_done_i && both_paths) -> final_seen_q[trim_entry.idx])
 
   // --------------------------------------------------------------------------
   // Predictor timing
@@ -628,7 +714,8 @@ module flu_ftq_props
   `FLU_PROVE(FetchStopsInReplay_P, (fetch_take && locked_now) -> held_now)
   `FLU_PROVE(FetchRestartOnce_P, fetch_take -> (fetch_req_o.redirect == restart_pending))
   `FLU_PROVE(FetchRestartPc_P, (fetch_take && restart_pending) -> (fetch_req_o.pc == restart_pc))
-  `FLU_PROVE(FetchAllocated_P, (fetch_take && !restart_pending && !locked_now) -> owed_allocated)
+  `FLU_PROVE(FetchAllocated_P,
+             (fetch_take && !restart_pending && !locked_now && !fetch_req_o.carried) -> owed_allocated)
   `FLU_PROVE(FetchPc_P,
              (fetch_take && !restart_pending && !locked_now && !fetch_req_o.carried) -> pc_matches)
 

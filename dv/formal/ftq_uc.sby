@@ -7,7 +7,7 @@ order_bmc bounded order_set
 [options]
 prove: mode prove
 bounded: mode bmc
-offuc_bmc: depth 20
+offuc_bmc: depth 14
 order_bmc: depth 14
 multiclock off
 

@@ -15,3 +15,7 @@ dv/formal/flu_fusion_props.sv
 dv/formal/flu_fusion_bind.sv
 dv/formal/flu_merge_props.sv
 dv/formal/flu_merge_bind.sv
+dv/formal/flu_uq_lock_props.sv
+dv/formal/flu_uq_lock_bind.sv
+dv/formal/flu_tracker_props.sv
+dv/formal/flu_tracker_bind.sv
