@@ -78,13 +78,15 @@ after 617 s, on a machine shared with other jobs.
 ====================  =========================  =================  ==========================
 run                   cut                        engine             mode
 ====================  =========================  =================  ==========================
-ftq order_bmc         ``flu_ftq``, uop cache     abc bmc3           bounded, 14 cycles
+ftq_uc order_bmc      ``flu_ftq``, uop cache     abc bmc3           bounded, 14 cycles
+                      on
+ftq_uc offuc_bmc      same                       abc bmc3           bounded, 14 cycles
+ftq_uc restart_prove  same                       abc pdr            unbounded
+ftq restart_bmc       ``flu_ftq``, uop cache     abc bmc3           bounded, 15 cycles
                       off
-ftq restart_bmc       same                       abc bmc3           bounded, 15 cycles
 ftq pc_bmc            same                       abc bmc3           bounded, 12 cycles
 ftq progress_bmc      same                       abc bmc3           bounded, 15 cycles
 ftq final_bmc         same                       abc bmc3           bounded, 18 cycles
-ftq_uc restart_prove  ``flu_ftq``, uop cache on  abc pdr            unbounded
 bpu prove             ``flu_bpu``, tables cut    abc pdr            unbounded
 align kept_bmc        ``flu_predecode`` and      smtbmc, bitwuzla   bounded, 9 cycles
                       ``flu_aligner``, final
@@ -93,30 +95,35 @@ icache ready_prove    ``flu_icache``             abc pdr            unbounded
 icache stale_bmc      ``flu_icache``, one line   smtbmc, bitwuzla   bounded, 12 cycles
 trim prove            ``flu_uc_trim``            abc pdr            unbounded
 merge prove           ``flu_uc_merge``           abc pdr            unbounded
+tracker bmc           ``flu_sp_tracker``, sums   abc bmc3           bounded, 6 cycles
+                      cut
+uq lock_prove         ``flu_uop_queue_loop``,    abc pdr            unbounded
+                      detection and replay cut
 decoder prove         ``flu_decoder``            abc pdr            unbounded
 decode bmc            ``flu_decode``, decoders   smtbmc, yices      bounded, 8 cycles
                       cut
 fusion prove          ``flu_fusion``             abc pdr            unbounded
 ====================  =========================  =================  ==========================
 
-The five FTQ runs with the uop cache off check disjoint sets of the FTQ
-properties (section 3.2) under the same assumptions. The other tasks of the
+The FTQ runs check disjoint sets of the FTQ properties (sections 3.2 and
+3.4) under the same assumptions. The runs with the uop cache on leave
+``cfg_i.uop_cache_off`` free, so they cover the queue with the uop cache
+off as well, and the order set runs there only. The other tasks of the
 same files are not part of ``make formal``. They are listed in the
 following table.
 
 ==============================  ===============================================================
 task                            purpose
 ==============================  ===============================================================
-``ftq.sby order``,              unbounded forms of the five FTQ runs (abc pdr)
-``restart``, ``pc``,
+``ftq.sby order``,              unbounded forms of the FTQ runs with the uop cache off
+``restart``, ``pc``,            (abc pdr)
 ``progress``, ``final``
+``ftq.sby order_bmc``           the order set with the uop cache off, depth 14
 ``ftq.sby order_lemma``         the unbounded order run with RedirectWithFlush_P and
                                 FetchRestartOnce_P added as lemmas
 ``ftq.sby all_bmc``             bounded run of all FTQ properties together, depth 16
 ``ftq.sby cover``               reachability of the FTQ covers, depth 20
-``ftq_uc.sby offuc_bmc``,       FetchOffUcPath_P with the uop cache on, bounded to 20 cycles
-``offuc_prove``                 and unbounded
-``ftq_uc.sby order_bmc``        the order set with the uop cache on, depth 14
+``ftq_uc.sby offuc_prove``      FetchOffUcPath_P unbounded
 ``bpu.sby cover``               reachability of the predictor covers, depth 8
 ``align.sby bmc``               the aligner cut without FinalKept_M, depth 10. It shows the
                                 case of section 5.4 and is expected to fail.
@@ -127,6 +134,8 @@ task                            purpose
 ``decode.sby prove``, ``kind``  unbounded forms of the decode run (abc pdr, k-induction)
 ``decode.sby cover``            reachability of the decode cover, depth 10
 ``fusion.sby cover``            reachability of the fusion cover, depth 4
+``tracker.sby prove``           unbounded form of the stack tracker run
+``tracker.sby cover``           reachability of the stack tracker covers, depth 6
 ==============================  ===============================================================
 
 An unbounded FTQ run is started with, for example, ``make formal-proofs
@@ -189,9 +198,9 @@ UcFailDelivered_M          a failure outside a replay names an allocated entry t
                            delivered or is the next entry owed, and is not retired
 TrimAfterHead_M            on both paths after a restart, the trim stage reports only after
                            the uop cache has taken the head request
-TrimAfterFinal_M           on both paths after a restart, the trim stage reports only after
-                           a BP2 update or a decode redirect has named its entry since the
-                           entry was allocated
+TrimAfterFinal_M           on both paths after a restart, the trim stage reports only on an
+                           allocated entry that a BP2 update, or a decode redirect that the
+                           queue does not ignore, has named since its allocation
 =========================  ==================================================================
 
 The queue ignores decode in the cycle of a whole flush or a legacy-path
@@ -243,7 +252,9 @@ at ``bp_restart_o.next_ftq`` and a partial flush cuts it at
 ``fetch_flush_o.from``, both applied before the transfers of the cycle in
 which the flush output shows. A loop-buffer lock moves the delivery pointer
 back to the lock entry, because the uops of the entries from there on are
-dropped and replayed. A uop-cache failure moves it back to the failing
+dropped and replayed. A lock in the cycle of a decode restart can move it
+back past that restart's entry, so a partial flush cuts the delivery pointer
+by its distance from the retire pointer. A uop-cache failure moves it back to the failing
 entry, from which the legacy path delivers again. After a restart that both
 paths serve, the restart entry counts as delivered when the trim stage
 keeps the uop cache, with the entry after it for a target in the last
@@ -266,7 +277,8 @@ FetchStopsInReplay_P       from a lock to its exit, the only request taken is th
 FetchRestartOnce_P         a request taken is a restart request exactly when a whole flush has
                            asked for one that has not yet been taken
 FetchRestartPc_P           the restart request carries the restart PC
-FetchAllocated_P           an ordinary request outside a replay names an allocated entry
+FetchAllocated_P           an ordinary request (neither a restart nor a carried request)
+                           outside a replay names an allocated entry
 FetchPc_P                  an ordinary request outside a replay carries the PC that allocation
                            gave its entry, or its window after a split
 UcInOrder_P                uop-cache requests taken on the uop-cache path name the next entries
@@ -389,7 +401,10 @@ UcFailOutsideFlush_M       the merge reports no uop-cache failure in a cycle of
                            ``flush_all_o``
 LegacyLastFetched_M        the merge reports the last legacy uop of an entry only when fetch
                            has taken a request for that entry since the last
-                           ``flush_all_o`` or ``legacy_flush_o``
+                           ``flush_all_o`` or ``legacy_flush_o`` and no flush has dropped
+                           the entry since. A flush keeps only the entries older than its
+                           pointer, so it also drops a restart request taken before its
+                           entry was allocated.
 =========================  ==================================================================
 
 A restart that both paths serve shows its request and its whole flush in
@@ -424,18 +439,40 @@ The run ``restart_prove`` proves RestartOffUcPath_P and
 RedirectWithFlush_P unbounded in 15 s alone. The same run with
 LegacyLastFetched_M removed also proves both, so the restart handover rests
 only on assumptions that other proofs discharge and on those of section
-3.1. FetchOffUcPath_P, which also
-covers the switch from the legacy path, fails at step 13 in ``offuc_bmc``.
-Its earlier failures at steps 8 to 12 were reports of the last legacy uop
-for an entry that a flush had dropped or that fetch had not taken, which
-the merge cannot make, and LegacyLastFetched_M now excludes them. The
-failure at step 13 was not analysed, so FetchOffUcPath_P is not part of
-``make formal``. It is checked in simulation, where the unit assertion
-ResumeIdle_A of ``flu_ftq_fetch`` checks the same rule. The order set with
-the uop cache on (``order_bmc`` of ``ftq_uc.sby``) fails LoopInOrder_P at
-step 6 on the final form of the assumptions. That failure was not
-analysed. An earlier run of the set had failed because the rules give the
-loop buffer's lock no distance from a restart.
+3.1.
+
+FetchOffUcPath_P, which also covers the switch from the legacy path,
+failed at step 13 in ``offuc_bmc`` on the earlier rules. The trace was
+analysed and is not a design fault. A back-end restart at entry 2 had its
+restart request taken before entry 2 was allocated, and a decode redirect
+of entry 0, delivered before that restart, then restarted at entry 1. The
+fetch mark of entry 2 survived that flush, because the model of
+LegacyLastFetched_M cleared only allocated entries, so the merge could
+report the last legacy uop of entry 2 from the dropped request, and the
+switch to the uop-cache path completed while fetch held the new request
+for entry 2. Neither input can occur: a ``flush_all_o`` empties decode, so
+no older entry is left to redirect, and a flush drops the uops of every
+entry from its pointer on. DecodeRedirectSent_M and LegacyLastFetched_M now
+state both rules.
+
+The order set with the uop cache on (``order_bmc`` of ``ftq_uc.sby``)
+failed LoopInOrder_P at step 6 on the earlier rules. The trace was
+analysed and is not a design fault either. The loop buffer locked one cycle
+after a back-end restart that both paths served, before the trim stage
+reported on the restart entry, and the report then moved the delivery
+pointer past the entry that the replay took. In the design the closing
+entry reaches rename only through the merge, which holds legacy uops while
+both paths run, and the trim stage, whose report ends that mode, so
+LoopLockAfterTrim_M now states that no lock comes in that mode. The runs
+that followed showed four further gaps in the rules, each from a trace at
+step 6 or 7. A retire came for an entry split by the trim stage before the
+legacy path had delivered its rest, and another for the restart entry
+before the trim stage reported (RetireSent_M, RetireAfterTrim_M). The uop
+cache failed an entry that was not allocated (UcFailDelivered_M). The trim
+stage reported on an entry that was not yet final (TrimAfterFinal_M).
+FetchAllocated_P also covered carried requests, which name the entry
+before the next entry owed, so it now leaves them to FetchCarriedBefore_P,
+as section 3.2 states.
 
 4 Predictor
 ===========
@@ -892,33 +929,62 @@ the FTQ assumption LoopLockIdle_M and is proved unbounded.
 ---------------------
 
 Property 1 is covered as a chain of unit proofs. The links are listed in
-the following table, in the order of the legacy path.
+the following table, in the order of the legacy path, with the assumptions
+of each proof and what discharges them (P: proved by another link, I: an
+interface rule checked in simulation only).
 
-=====================  ==============================================  ==========================
-link                   proof                                           status
-=====================  ==============================================  ==========================
-predictor groups       Bp1OwnGroup_P, Bp2OwnGroup_P                    proved unbounded
-FTQ to fetch, loop     order set of section 3.2, uop cache off         bounded, 14 cycles
-buffer
-FTQ, uop cache on      RestartOffUcPath_P, RedirectWithFlush_P         proved unbounded
-I-cache                none for order                                  not proved
-aligner                SlotInOrder_P with FinalKept_M                  bounded, 9 cycles
-decoder                DecoderPlace_P                                  proved unbounded
-decode stage           DecodeInOrder_P, DecodeNotSkipped_P             bounded, 8 cycles
-fusion                 FuseInOrder_P, FuseNoneLost_P                   proved unbounded
-sequencer, merge,      none                                            not proved
-tracker, trim, uop
-queue
-=====================  ==============================================  ==========================
+=================  =========================  ===================================  ============
+link               proof                      assumptions                          status
+=================  =========================  ===================================  ============
+predictor groups   Bp1OwnGroup_P,             none, tables cut                     proved
+                   Bp2OwnGroup_P                                                   unbounded
+FTQ to fetch, uop  order set of section 3.2   Bp1OwnGroup_M, Bp2OwnGroup_M,        bounded,
+cache and loop     with the uop cache on      ReadyAfterFlush_M,                   14 cycles
+buffer             (``ftq_uc order_bmc``)     TrimOutsideFlush_M,
+                                              UcFailOutsideFlush_M,
+                                              LoopLockIdle_M (P). The other
+                                              rules of sections 3.1 and 3.4 (I).
+FTQ restart        RestartOffUcPath_P,        same                                 proved
+handover           RedirectWithFlush_P                                             unbounded
+FTQ, fetch off     FetchOffUcPath_P           same                                 bounded,
+the uop-cache                                                                      14 cycles
+path
+I-cache            none for order                                                  not proved
+aligner            SlotInOrder_P              FinalKept_M (P, bounded 18),         bounded,
+                                              RespAllocated_M and the other        9 cycles
+                                              rules of section 5.1 (I)
+decoder            DecoderPlace_P             none                                 proved
+                                                                                   unbounded
+decode stage       DecodeInOrder_P,           DecoderPlace_M,                      bounded,
+                   DecodeNotSkipped_P         SlotsContiguous_M (P),               8 cycles
+                                              SlotsInFtqOrder_M, SlotsLive_M (I)
+fusion             FuseInOrder_P,             the decoder and decode-stage         proved
+                   FuseNoneLost_P             rules (P)                            unbounded
+sequencer          none                                                            not proved
+merge              MergeLegacyPass_P,         BeatInOrder_M (I)                    proved
+                   MergeBeatPass_P,                                                unbounded
+                   MergeLegacyHeld_P
+stack tracker      TrackInOrder_P,            InContiguous_M, InNoSync_M,          bounded,
+                   TrackNoneInvented_P,       SeqValidLegacy_M (I)                 6 cycles
+                   TrackNotSkipped_P,
+                   SyncAhead_P
+trim stage         none for order                                                  not proved
+uop queue          LockIdle_P (lock timing    none                                 proved
+                   only)                                                           unbounded
+=================  =========================  ===================================  ============
 
 The chain is not closed. The I-cache returns windows in request order by
 its design (section 2.2 of the fetch chapter), which no proof here checks,
 and the aligner's cut takes responses as an assumption (RespAllocated_M).
-The sequencer, the merge, the stack tracker and the loop buffer's replay,
-which carry ROM and crack uops and the tracker's sync uops, are in no
-proof, and the uop-cache path is proved only for the restart handover
-above. In simulation the FTQ order properties follow every path in every
-top-level test.
+The sequencer, which forms the ROM and crack uops of an instruction, the
+trim stage, which keeps a prefix of each group, and the uop queue's order,
+count and loop-buffer replay are in no proof, so ROM and crack uops are not
+counted by a proof. The merge passes legacy groups whole and a prefix of
+each uop-cache beat, and the stack tracker passes every uop once and in
+order with its sync uops counted apart, each to the depth of the table.
+In simulation the FTQ order properties follow every path in every
+top-level test, and the merge, tracker and lock properties are bound there
+too.
 
 9.2 No stale hit
 ----------------
@@ -967,13 +1033,15 @@ interface target of 5 cycles and is not proved.
 ``make formal-sim`` runs the concurrent forms of the properties in the
 simulator, two simulations at a time (``FORMAL_SIM_JOBS``). The predictor
 properties are bound into the predictor unit test on its eight seeds. The
-FTQ, predictor, I-cache, trim-stage, merge, decoder, decode-stage and
-fusion properties are bound into every top-level test
+FTQ, predictor, I-cache, trim-stage, merge, decoder, decode-stage,
+fusion, stack-tracker and loop-lock properties are bound into every
+top-level test
 (``dv/formal/top_sim.f``), with the uop cache and the loop buffer as each
 test configures them. There every assumption is checked as an assertion
 against the real neighbouring units and the back-end, walker and L2 models.
 The simulator follows the line of the latest accepted invalidation for
-NoStaleHit_P and a randomly chosen instruction for the decode properties.
+NoStaleHit_P, a randomly chosen instruction for the decode properties
+and a randomly chosen uop for the stack tracker.
 The stale-line properties that compare bytes need the proof's L2 model and
 run in the proof only. A run fails on any property or assumption report. A
 top-level test of the known failures may fail its own measurement, but not
@@ -1012,17 +1080,17 @@ The three properties of the specification are covered as follows.
 
 * Order of instruction PCs is proved as a chain of links (section 9.1),
   unbounded for the predictor groups, the restart handover with the uop
-  cache on, the decoder and fusion, and to a bound for the FTQ, the
-  aligner and the decode stage. The I-cache's order, the sequencer, the
-  merge, the stack tracker, the uop queue and the uop-cache path in steady
-  state are in no proof, so ROM, crack and sync uops are not counted by a
-  proof. In simulation the FTQ properties follow every delivery path.
+  cache on, the decoder, fusion, the merge and the loop-buffer lock timing,
+  and to a bound for the FTQ with the uop cache on, the aligner, the decode
+  stage and the stack tracker. The I-cache's order, the sequencer, the
+  trim stage and the uop queue's order, count and replay are in no proof,
+  so ROM and crack uops are not counted by a proof. In simulation the FTQ
+  properties follow every delivery path.
 * No stale hit is proved for the I-cache to 12 cycles, with translation
-  off, and not for the uop cache, whose tag store is being rebuilt.
+  off, and not for the uop cache.
 * The bound of a redirect to a uop or a fault is stated in section 9.3. Its
   I-cache hit and miss latencies and the stages from the sequencer to
   rename are not proved.
 
-FetchOffUcPath_P, the general form of the restart handover, fails at step
-13 under the present input rules (section 3.4). The FTQ's unbounded runs
-remain undecided (section 3.3).
+The FTQ's unbounded runs remain undecided (section 3.3), and so does the
+unbounded run of the stack tracker (section 8.6).

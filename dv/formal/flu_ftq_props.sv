@@ -594,26 +594,26 @@ module flu_ftq_props
   `FLU_REQUIRE(TrimAfterHead_M, (trim_done_i && both_paths) -> head_taken_q)
 
   // The trim stage passes the uops of its entry only once the entry is
-  // final. An entry turns final with a BP2 update or a decode redirect that
-  // names it and that the queue does not ignore, and an allocation clears
-  // the flag.
+  // allocated and final. An entry turns final with a BP2 update of the
+  // live entry, or a decode redirect that names it and that the queue does
+  // not ignore, and an allocation clears the flag.
   ftq_mask_t final_seen_q;
   ftq_mask_t final_seen_next;
 
   always_comb begin
     final_seen_next = final_seen_q;
     for (int k = 0; k < PredWindows; k++) begin
-      if (bp_alloc_valid_i[k] && bp_alloc_ready_o) begin
-        final_seen_next[advance(tail_now, count_t'(k)).idx] = 1'b0;
-      end
-    end
-    for (int k = 0; k < PredWindows; k++) begin
-      if (bp2_update_valid_i[k]) begin
+      if (bp2_update_valid_i[k] && in_span(bp2_update_i[k].ftq, retire_model_q, tail_now)) begin
         final_seen_next[bp2_update_i[k].ftq.idx] = 1'b1;
       end
     end
     if (dec_redirect_valid_i && !decode_quiet) begin
       final_seen_next[dec_redirect_i.ftq.idx] = 1'b1;
+    end
+    for (int k = 0; k < PredWindows; k++) begin
+      if (bp_alloc_valid_i[k] && bp_alloc_ready_o) begin
+        final_seen_next[advance(tail_now, count_t'(k)).idx] = 1'b0;
+      end
     end
   end
 
@@ -625,7 +625,8 @@ module flu_ftq_props
     end
   end
 
-  `FLU_REQUIRE(TrimAfterFinal_M, (trim_done_i && both_paths) -> final_seen_q[trim_entry.idx])
+  `FLU_REQUIRE(TrimAfterFinal_M, (trim_done_i && both_paths) -> (final_seen_q[trim_entry.idx] &&
+               in_span(trim_entry, retire_model_q, tail_now)))
 
   // --------------------------------------------------------------------------
   // Predictor timing

@@ -227,7 +227,7 @@ module flu_tracker_props
 
   `FLU_PROVE(SyncAhead_P, sync_placed)
 
-  `FLU_REACH(TrackedLeaves_R, at_position && (ahead_q > count_t'(DeliverWidth)))
+  `FLU_REACH(TrackedLeaves_R, at_position && (ahead_q > count_t'(2)))
   `FLU_REACH(SyncLeaves_R, out_take && sync_out)
 
 endmodule

@@ -10,9 +10,10 @@
 # Each entry is <sby file>:<task>. FORMAL_JOBS runs go at once. Every run is
 # kept, failing or not, and the target fails unless all of them pass. A run
 # that reaches FORMAL_TIMEOUT seconds fails.
-FORMAL_RUNS    ?= icache:stale_bmc ftq:order_bmc align:kept_bmc ftq:restart_bmc ftq:pc_bmc \
-                  decode:bmc ftq:progress_bmc ftq_uc:restart_prove bpu:prove ftq:final_bmc \
-                  icache:ready_prove decoder:prove fusion:prove trim:prove merge:prove
+FORMAL_RUNS    ?= icache:stale_bmc ftq_uc:order_bmc align:kept_bmc ftq_uc:offuc_bmc \
+                  ftq:restart_bmc ftq:pc_bmc decode:bmc tracker:bmc ftq:progress_bmc \
+                  ftq_uc:restart_prove bpu:prove ftq:final_bmc icache:ready_prove uq:lock_prove \
+                  decoder:prove fusion:prove trim:prove merge:prove
 FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 1800
 FORMAL_DIR     := $(BUILD)/formal

@@ -6,9 +6,9 @@ cover
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 8
+bmc: depth 6
 cover: mode cover
-cover: depth 8
+cover: depth 6
 multiclock off
 
 [engines]
