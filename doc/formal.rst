@@ -402,9 +402,9 @@ UcFailOutsideFlush_M       the merge reports no uop-cache failure in a cycle of
 LegacyLastFetched_M        the merge reports the last legacy uop of an entry only when fetch
                            has taken a request for that entry since the last
                            ``flush_all_o`` or ``legacy_flush_o`` and no flush has dropped
-                           the entry since. A flush keeps only the entries older than its
-                           pointer, so it also drops a restart request taken before its
-                           entry was allocated.
+                           the entry since. A flush drops the entries from its pointer to
+                           the tail, and also a restart request taken before its entry was
+                           allocated.
 =========================  ==================================================================
 
 A restart that both paths serve shows its request and its whole flush in
@@ -912,6 +912,15 @@ SyncAhead_P            every sync uop is followed in its group by the uop it is 
 Together they state that the tracker passes every uop once and in order,
 with each sync uop counted apart and placed right ahead of its uop.
 
+The run of ``make formal`` checks steps 0 to 5 with no failure. The cover
+task reaches a sync uop at the output and the tracked uop leaving behind
+more than two others, both at step 3. A bounded run did not finish step 7
+within 8 minutes with abc bmc3 or step 6 within 5 minutes with smtbmc and
+yices, and the unbounded run (abc pdr) was stopped undecided at frame 4
+after 10 minutes, all on a machine shared with other jobs. The tracker is
+therefore bounded at 6 cycles, which covers a group split across two
+cycles by its sync uops behind an earlier group.
+
 8.7 Loop-buffer lock
 --------------------
 
@@ -920,7 +929,10 @@ and its tables cut to free values. The uop queue connects its
 ``flush_all_i``, ``lb_lock_valid_o`` and ``lb_active_o`` straight to this
 unit. LockIdle_P states that a lock comes with ``lb_active_o`` high, after
 a cycle in which it was low, and never in a cycle of ``flush_all_i``. It is
-the FTQ assumption LoopLockIdle_M and is proved unbounded.
+the FTQ assumption LoopLockIdle_M and is proved unbounded at frame 2.
+The same proof with the detection and replay units kept also passed, but
+spent most of its 27 minutes in reading the design on the shared machine,
+so the run cuts them.
 
 9 The three properties
 ======================

@@ -425,10 +425,11 @@ module flu_ftq_props
   // and not retired, except while the queue ignores decode. The predictor
   // overrides only entries it allocated since its last restart.
   `FLU_REQUIRE(StartFirst_M, (retire_valid_i || resolve_valid_i) -> started_q)
+  `FLU_REQUIRE(RetireSent_M, retire_valid_i -> in_span(retire_ftq_i, retire_model_q, whole_end))
+
   // While both paths serve a restart, the last uop of the restart entry has
   // not passed the trim stage, whose report ends that mode, so neither that
   // entry nor a later one retires
-  `FLU_REQUIRE(RetireSent_M, retire_valid_i -> in_span(retire_ftq_i, retire_model_q, whole_end))
   `FLU_REQUIRE(RetireAfterTrim_M, (retire_valid_i && both_paths) -> in_span(
                retire_ftq_i, retire_model_q, restart_entry))
   `FLU_REQUIRE(ResolveSent_M, (resolve_valid_i && (resolve_i.kind == RES_MISPREDICT)) -> in_span(
@@ -549,9 +550,10 @@ module flu_ftq_props
   logic     [FtqDepth-1:0] fetched_q;
   ftq_ptr_t                fetched_ptr_q[FtqDepth];
 
-  // A flush keeps the marks of the entries older than its pointer only. A
-  // restart request may be taken before its entry is allocated, so a mark
-  // at or past the model's tail is dropped as well.
+  // A flush drops the marks of the entries from its pointer on. A restart
+  // request may be taken before its entry is allocated, so the mark of the
+  // entry at the model's tail is dropped as well. The merge may still hold
+  // the last legacy uop of a retired entry, so older marks stay.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetched_q <= '0;
@@ -560,10 +562,10 @@ module flu_ftq_props
         fetched_q <= '0;
       end
       for (int k = 0; k < FtqDepth; k++) begin
-        if ((flush_part && !in_span(
-                fetched_ptr_q[k], retire_model_q, fetch_flush_o.from
-            )) || (flush_all && !in_span(
-                fetched_ptr_q[k], retire_model_q, bp_restart_o.next_ftq
+        if ((flush_part && in_span(
+                fetched_ptr_q[k], fetch_flush_o.from, advance(tail_model_q, count_t'(1))
+            )) || (flush_all && in_span(
+                fetched_ptr_q[k], bp_restart_o.next_ftq, advance(tail_model_q, count_t'(1))
             ))) begin
           fetched_q[k] <= 1'b0;
         end
