@@ -72,8 +72,10 @@ alongside them the simulator runs of section 10. ``make formal-proofs`` runs
 the proofs alone. Each proof run has a time-out of 1,800 s, and a run that
 times out or ends undecided fails. ``FORMAL_RUNS`` names the runs as
 ``file:task`` and ``FORMAL_JOBS`` the number run at once. The last ``make
-formal`` run took 824 s of wall time, and its simulator runs were done
-after 617 s, on a machine shared with other jobs.
+formal`` run took 1,715 s of wall time, and its simulator runs were done
+after 1,037 s, on a machine shared with other jobs (a load average of 14
+to 30 on eight cores). Its longest runs were ``ftq_uc order_bmc`` (1,165 s)
+and ``align kept_bmc`` (979 s).
 
 ====================  =========================  =================  ==========================
 run                   cut                        engine             mode
@@ -311,8 +313,9 @@ FetchWithinBound_P leaves out the cycles in which the loop buffer or a
 switch to the uop cache holds legacy fetch, because the queue holds it for
 as long as they need. PartialFlushKeepsFinal_P reads only ports. The read
 pointers are free, so it covers every entry that the aligner could read.
-UcInOrder_P and UcHeadIsRestart_P hold vacuously in the proof, which keeps
-the uop cache off. They are checked in simulation only.
+UcInOrder_P and UcHeadIsRestart_P hold vacuously in the runs with the uop
+cache off. The order run with the uop cache on (section 3.4) checks them to
+its depth.
 
 The runs check the properties in the following sets.
 
@@ -334,19 +337,27 @@ final           PartialFlushKeepsFinal_P
 
 The results of the last ``make formal`` run are given in the following
 table. A bounded run of depth n checks steps 0 to n - 1 from reset. The
-cover task ``ftq.sby cover`` reaches a loop-buffer exit (LoopExit_R) at
-step 9, so every bounded FTQ run of ``make formal`` includes replays that
-lock, take entries and exit.
+cover task ``ftq.sby cover`` reached a loop-buffer exit (LoopExit_R) at
+step 9 on the rules before those of section 3.4 were changed, so the
+bounded FTQ runs include replays that lock, take entries and exit. The
+cover task was not run again on the present rules.
 
-================  ==========  ===============================  ==========
-run               depth       result                           wall time
-================  ==========  ===============================  ==========
-ftq order_bmc     14          no failure in steps 0 to 13      394 s
-ftq restart_bmc   15          no failure in steps 0 to 14      236 s
-ftq pc_bmc        12          no failure in steps 0 to 11      51 s
-ftq progress_bmc  15          no failure in steps 0 to 14      34 s
-ftq final_bmc     18          no failure in steps 0 to 17      53 s
-================  ==========  ===============================  ==========
+==================  ==========  ===============================  ==========
+run                 depth       result                           wall time
+==================  ==========  ===============================  ==========
+ftq_uc order_bmc    14          no failure in steps 0 to 13      1,165 s
+ftq_uc offuc_bmc    14          no failure in steps 0 to 13      39 s
+ftq_uc              unbounded   proved                           12 s
+restart_prove
+ftq restart_bmc     15          no failure in steps 0 to 14      98 s
+ftq pc_bmc          12          no failure in steps 0 to 11      62 s
+ftq progress_bmc    15          no failure in steps 0 to 14      53 s
+ftq final_bmc       18          no failure in steps 0 to 17      102 s
+==================  ==========  ===============================  ==========
+
+The order set with the uop cache off (``ftq.sby order_bmc``) also checked
+steps 0 to 13 with no failure on the present rules, run alone, and is
+covered by the run with the uop cache on.
 
 The unbounded order run (``ftq.sby order``) proved all ten properties of
 its set on the queue before its latest change, in 560 s alone and in 625 s
@@ -473,6 +484,13 @@ stage reported on an entry that was not yet final (TrimAfterFinal_M).
 FetchAllocated_P also covered carried requests, which name the entry
 before the next entry owed, so it now leaves them to FetchCarriedBefore_P,
 as section 3.2 states.
+
+On the present rules ``offuc_bmc`` checks FetchOffUcPath_P in steps 0 to 13
+and ``order_bmc`` the order set in steps 0 to 13, both with no failure, and
+both runs are part of ``make formal``. The order run with the uop cache on
+leaves the configuration free, so it replaces the order run with the uop
+cache off there. The new rules of sections 3.1 and 3.4 are checked as
+assertions against the real units in every top-level test (section 10).
 
 4 Predictor
 ===========
@@ -868,7 +886,8 @@ MergeBeatPass_P        on the other two paths the output is a prefix of the beat
 FailOutsideFlush_P     no failure is reported in a cycle of ``flush_all_i``
 =====================  ===================================================================
 
-All four are proved unbounded. On the uop-cache path the merge drops
+All four are proved unbounded, in 7 s in the last ``make formal`` run. On
+the uop-cache path the merge drops
 legacy uops on purpose, because the FTQ delivers those entries on that
 path (section 3.2), and a beat is cut at the first entry whose check fails,
 which the FTQ then hands to the legacy path.
@@ -912,7 +931,7 @@ SyncAhead_P            every sync uop is followed in its group by the uop it is 
 Together they state that the tracker passes every uop once and in order,
 with each sync uop counted apart and placed right ahead of its uop.
 
-The run of ``make formal`` checks steps 0 to 5 with no failure. The cover
+The run of ``make formal`` checks steps 0 to 5 with no failure, in 35 s. The cover
 task reaches a sync uop at the output and the tracked uop leaving behind
 more than two others, both at step 3. A bounded run did not finish step 7
 within 8 minutes with abc bmc3 or step 6 within 5 minutes with smtbmc and
@@ -929,7 +948,8 @@ and its tables cut to free values. The uop queue connects its
 ``flush_all_i``, ``lb_lock_valid_o`` and ``lb_active_o`` straight to this
 unit. LockIdle_P states that a lock comes with ``lb_active_o`` high, after
 a cycle in which it was low, and never in a cycle of ``flush_all_i``. It is
-the FTQ assumption LoopLockIdle_M and is proved unbounded at frame 2.
+the FTQ assumption LoopLockIdle_M and is proved unbounded at frame 2, in
+238 s in the last ``make formal`` run, most of it spent reading the design.
 The same proof with the detection and replay units kept also passed, but
 spent most of its 27 minutes in reading the design on the shared machine,
 so the run cuts them.
@@ -1060,9 +1080,15 @@ top-level test of the known failures may fail its own measurement, but not
 a property.
 
 In the last ``make formal`` run no property or assumption failed in the
-eight predictor runs or in the 95 top-level tests, which took 617 s of wall
-time. The known failures uc_carried_patch and uc_vtype_return failed their
-own checks only, and every other test passed.
+eight predictor runs or in the 111 top-level tests, which took 1,037 s of
+wall time on a machine shared with other jobs, and every run passed.
+
+In a run before the last change to LegacyLastFetched_M, that assumption
+failed in lb_exit. Its model then dropped on a partial flush the fetch mark
+of an entry that had retired, while the merge still held the last legacy
+uop of that entry, which it keeps until a flush that clears the legacy
+path. The model now keeps the marks of entries older than the flush
+pointer, and lb_exit passed.
 
 In an earlier run an assumption that the merge never reports the last
 legacy uop of the entry whose request fetch holds failed in 11 top-level
