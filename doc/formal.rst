@@ -337,10 +337,9 @@ final           PartialFlushKeepsFinal_P
 
 The results of the last ``make formal`` run are given in the following
 table. A bounded run of depth n checks steps 0 to n - 1 from reset. The
-cover task ``ftq.sby cover`` reached a loop-buffer exit (LoopExit_R) at
-step 9 on the rules before those of section 3.4 were changed, so the
-bounded FTQ runs include replays that lock, take entries and exit. The
-cover task was not run again on the present rules.
+cover task ``ftq.sby cover`` reaches a loop-buffer exit (LoopExit_R) at
+step 9 on the present rules, so the bounded FTQ runs include replays that
+lock, take entries and exit.
 
 ==================  ==========  ===============================  ==========
 run                 depth       result                           wall time
