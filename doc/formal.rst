@@ -72,19 +72,23 @@ alongside them the simulator runs of section 10. ``make formal-proofs`` runs
 the proofs alone. Each proof run has a time-out of 1,800 s, and a run that
 times out or ends undecided fails. ``FORMAL_RUNS`` names the runs as
 ``file:task`` and ``FORMAL_JOBS`` the number run at once. The last ``make
-formal`` run took 824 s of wall time, and its simulator runs were done
-after 617 s, on a machine shared with other jobs.
+formal`` run took 1,715 s of wall time, and its simulator runs were done
+after 1,037 s, on a machine shared with other jobs (a load average of 14
+to 30 on eight cores). Its longest runs were ``ftq_uc order_bmc`` (1,165 s)
+and ``align kept_bmc`` (979 s).
 
 ====================  =========================  =================  ==========================
 run                   cut                        engine             mode
 ====================  =========================  =================  ==========================
-ftq order_bmc         ``flu_ftq``, uop cache     abc bmc3           bounded, 14 cycles
+ftq_uc order_bmc      ``flu_ftq``, uop cache     abc bmc3           bounded, 14 cycles
+                      on
+ftq_uc offuc_bmc      same                       abc bmc3           bounded, 14 cycles
+ftq_uc restart_prove  same                       abc pdr            unbounded
+ftq restart_bmc       ``flu_ftq``, uop cache     abc bmc3           bounded, 15 cycles
                       off
-ftq restart_bmc       same                       abc bmc3           bounded, 15 cycles
 ftq pc_bmc            same                       abc bmc3           bounded, 12 cycles
 ftq progress_bmc      same                       abc bmc3           bounded, 15 cycles
 ftq final_bmc         same                       abc bmc3           bounded, 18 cycles
-ftq_uc restart_prove  ``flu_ftq``, uop cache on  abc pdr            unbounded
 bpu prove             ``flu_bpu``, tables cut    abc pdr            unbounded
 align kept_bmc        ``flu_predecode`` and      smtbmc, bitwuzla   bounded, 9 cycles
                       ``flu_aligner``, final
@@ -93,30 +97,35 @@ icache ready_prove    ``flu_icache``             abc pdr            unbounded
 icache stale_bmc      ``flu_icache``, one line   smtbmc, bitwuzla   bounded, 12 cycles
 trim prove            ``flu_uc_trim``            abc pdr            unbounded
 merge prove           ``flu_uc_merge``           abc pdr            unbounded
+tracker bmc           ``flu_sp_tracker``, sums   abc bmc3           bounded, 6 cycles
+                      cut
+uq lock_prove         ``flu_uop_queue_loop``,    abc pdr            unbounded
+                      detection and replay cut
 decoder prove         ``flu_decoder``            abc pdr            unbounded
 decode bmc            ``flu_decode``, decoders   smtbmc, yices      bounded, 8 cycles
                       cut
 fusion prove          ``flu_fusion``             abc pdr            unbounded
 ====================  =========================  =================  ==========================
 
-The five FTQ runs with the uop cache off check disjoint sets of the FTQ
-properties (section 3.2) under the same assumptions. The other tasks of the
+The FTQ runs check disjoint sets of the FTQ properties (sections 3.2 and
+3.4) under the same assumptions. The runs with the uop cache on leave
+``cfg_i.uop_cache_off`` free, so they cover the queue with the uop cache
+off as well, and the order set runs there only. The other tasks of the
 same files are not part of ``make formal``. They are listed in the
 following table.
 
 ==============================  ===============================================================
 task                            purpose
 ==============================  ===============================================================
-``ftq.sby order``,              unbounded forms of the five FTQ runs (abc pdr)
-``restart``, ``pc``,
+``ftq.sby order``,              unbounded forms of the FTQ runs with the uop cache off
+``restart``, ``pc``,            (abc pdr)
 ``progress``, ``final``
+``ftq.sby order_bmc``           the order set with the uop cache off, depth 14
 ``ftq.sby order_lemma``         the unbounded order run with RedirectWithFlush_P and
                                 FetchRestartOnce_P added as lemmas
 ``ftq.sby all_bmc``             bounded run of all FTQ properties together, depth 16
 ``ftq.sby cover``               reachability of the FTQ covers, depth 20
-``ftq_uc.sby offuc_bmc``,       FetchOffUcPath_P with the uop cache on, bounded to 20 cycles
-``offuc_prove``                 and unbounded
-``ftq_uc.sby order_bmc``        the order set with the uop cache on, depth 14
+``ftq_uc.sby offuc_prove``      FetchOffUcPath_P unbounded
 ``bpu.sby cover``               reachability of the predictor covers, depth 8
 ``align.sby bmc``               the aligner cut without FinalKept_M, depth 10. It shows the
                                 case of section 5.4 and is expected to fail.
@@ -127,6 +136,8 @@ task                            purpose
 ``decode.sby prove``, ``kind``  unbounded forms of the decode run (abc pdr, k-induction)
 ``decode.sby cover``            reachability of the decode cover, depth 10
 ``fusion.sby cover``            reachability of the fusion cover, depth 4
+``tracker.sby prove``           unbounded form of the stack tracker run
+``tracker.sby cover``           reachability of the stack tracker covers, depth 6
 ==============================  ===============================================================
 
 An unbounded FTQ run is started with, for example, ``make formal-proofs
@@ -153,12 +164,16 @@ ready.
 assumption                 rule
 =========================  ==================================================================
 StartFirst_M               no retire or resolution before the first trap-and-redirect
-RetireSent_M               a retire names an entry that is allocated, delivered and not
-                           retired
+RetireSent_M               a retire names an entry that is allocated, delivered whole and not
+                           retired. An entry that the trim stage split is delivered whole
+                           only once the legacy path has delivered its rest.
+RetireAfterTrim_M          while both paths serve a restart, only entries older than the
+                           restart entry retire
 ResolveSent_M              a mispredict resolution names an entry that is allocated,
                            delivered and not retired, counting a retire in its cycle
-DecodeRedirectSent_M       the same for a decode redirect, except in a cycle in which the
-                           queue ignores decode, where it is free
+DecodeRedirectSent_M       the same for a decode redirect, and the entry is not older than
+                           the restart entry of the last ``flush_all_o``, except in a cycle
+                           in which the queue ignores decode, where it is free
 OverrideOwnEntry_M         a BP1 or BP2 override names an entry allocated since the last whole
                            flush, not retired, counting a retire in its cycle
 AllocContiguous_M          allocation valid bits are contiguous from bit 0
@@ -167,11 +182,12 @@ Bp1OwnGroup_M              a BP1 update overrides an entry of the group allocate
 Bp2OwnGroup_M              BP2 port k names entry k of the group allocated two cycles before,
                            which no restart and no BP2 override has dropped since, and never
                            comes in a restart cycle
-LoopLockIdle_M             a lock comes only while no replay is active, and never in a cycle
-                           of a whole flush or of ``flush_all_o``
+LoopLockIdle_M             a lock comes with ``lb_active_i`` high, after a cycle in which it
+                           was low, and never in a cycle of ``flush_all_o``
 LoopLockDelivered_M        the entry before the lock entry, which closes the body, has been
-                           delivered since the last whole flush and is not retired, counting
-                           a retire in the lock cycle
+                           delivered since the last ``flush_all_o``, is kept by the flushes
+                           since and is not retired, counting a retire in the lock cycle
+LoopLockAfterTrim_M        no lock comes while both paths serve a restart
 LoopActive_M               outside a whole-flush cycle, ``lb_active_i`` is high exactly from
                            the lock cycle to the exit cycle
 LoopTakePresented_M        the loop buffer takes only presented entries whose ``final_end``
@@ -180,10 +196,13 @@ LoopExitAtBase_M           an exit comes during a replay, after a cycle of the r
                            which ``lb_flushed_o`` was high, with no take in its cycle and no
                            carry-out, and names the next entry owed
 UcTakePresented_M          the uop cache takes only presented requests
-UcFailDelivered_M          a failure outside a replay names an entry that was delivered and
-                           not retired
+UcFailDelivered_M          a failure outside a replay names an allocated entry that was
+                           delivered or is the next entry owed, and is not retired
 TrimAfterHead_M            on both paths after a restart, the trim stage reports only after
                            the uop cache has taken the head request
+TrimAfterFinal_M           on both paths after a restart, the trim stage reports only on an
+                           allocated entry that a BP2 update, or a decode redirect that the
+                           queue does not ignore, has named since its allocation
 =========================  ==================================================================
 
 The queue ignores decode in the cycle of a whole flush or a legacy-path
@@ -202,10 +221,23 @@ the lock. Every loop-buffer and uop-cache assumption is checked as an assertion
 against the real uop queue, uop cache and trim stage in every top-level
 test (section 10).
 
-LoopLockIdle_M is stronger than the uop queue in one case. The lock pulse
-is gated by ``flush_all_o`` only, so a lock could come in the cycle in which
-the whole flush of a decode restart shows. No top-level test has reached
-that case, and the proof does not cover it.
+LoopLockIdle_M is the uop-queue property LockIdle_P (section 8.7), proved
+unbounded. The uop queue does not see a decode restart until its flush
+shows, so a lock may come in the cycle in which the whole flush of a decode
+restart shows, and the proof allows it. LoopLockDelivered_M therefore counts
+from the last ``flush_all_o`` and not from the last whole flush, because a
+decode restart keeps the entries older than its own.
+
+LoopLockAfterTrim_M, RetireAfterTrim_M and TrimAfterFinal_M rest on the
+merge and the trim stage. While both paths serve a restart the merge holds
+every legacy uop (MergeLegacyHeld_P, section 8.5), and the trim stage passes
+the uops of the restart entry only once the entry is final and reports with
+the group that holds its last uop. The path leaves that mode in the cycle
+after the report. The closing entry of a loop body and every entry that
+retires have reached rename whole, so a lock and such a retire come only
+after the report. They are checked in simulation in every top-level test.
+DecodeRedirectSent_M bounds the redirect from below because ``flush_all_o``
+empties decode, so no instruction of an older entry is left to redirect.
 
 The group model of Bp1OwnGroup_M and Bp2OwnGroup_M is the one of the
 predictor properties of section 4, kept from the same ports.
@@ -222,7 +254,9 @@ at ``bp_restart_o.next_ftq`` and a partial flush cuts it at
 ``fetch_flush_o.from``, both applied before the transfers of the cycle in
 which the flush output shows. A loop-buffer lock moves the delivery pointer
 back to the lock entry, because the uops of the entries from there on are
-dropped and replayed. A uop-cache failure moves it back to the failing
+dropped and replayed. A lock in the cycle of a decode restart can move it
+back past that restart's entry, so a partial flush cuts the delivery pointer
+by its distance from the retire pointer. A uop-cache failure moves it back to the failing
 entry, from which the legacy path delivers again. After a restart that both
 paths serve, the restart entry counts as delivered when the trim stage
 keeps the uop cache, with the entry after it for a target in the last
@@ -245,7 +279,8 @@ FetchStopsInReplay_P       from a lock to its exit, the only request taken is th
 FetchRestartOnce_P         a request taken is a restart request exactly when a whole flush has
                            asked for one that has not yet been taken
 FetchRestartPc_P           the restart request carries the restart PC
-FetchAllocated_P           an ordinary request outside a replay names an allocated entry
+FetchAllocated_P           an ordinary request (neither a restart nor a carried request)
+                           outside a replay names an allocated entry
 FetchPc_P                  an ordinary request outside a replay carries the PC that allocation
                            gave its entry, or its window after a split
 UcInOrder_P                uop-cache requests taken on the uop-cache path name the next entries
@@ -278,8 +313,9 @@ FetchWithinBound_P leaves out the cycles in which the loop buffer or a
 switch to the uop cache holds legacy fetch, because the queue holds it for
 as long as they need. PartialFlushKeepsFinal_P reads only ports. The read
 pointers are free, so it covers every entry that the aligner could read.
-UcInOrder_P and UcHeadIsRestart_P hold vacuously in the proof, which keeps
-the uop cache off. They are checked in simulation only.
+UcInOrder_P and UcHeadIsRestart_P hold vacuously in the runs with the uop
+cache off. The order run with the uop cache on (section 3.4) checks them to
+its depth.
 
 The runs check the properties in the following sets.
 
@@ -302,18 +338,25 @@ final           PartialFlushKeepsFinal_P
 The results of the last ``make formal`` run are given in the following
 table. A bounded run of depth n checks steps 0 to n - 1 from reset. The
 cover task ``ftq.sby cover`` reaches a loop-buffer exit (LoopExit_R) at
-step 9, so every bounded FTQ run of ``make formal`` includes replays that
+step 9 on the present rules, so the bounded FTQ runs include replays that
 lock, take entries and exit.
 
-================  ==========  ===============================  ==========
-run               depth       result                           wall time
-================  ==========  ===============================  ==========
-ftq order_bmc     14          no failure in steps 0 to 13      394 s
-ftq restart_bmc   15          no failure in steps 0 to 14      236 s
-ftq pc_bmc        12          no failure in steps 0 to 11      51 s
-ftq progress_bmc  15          no failure in steps 0 to 14      34 s
-ftq final_bmc     18          no failure in steps 0 to 17      53 s
-================  ==========  ===============================  ==========
+==================  ==========  ===============================  ==========
+run                 depth       result                           wall time
+==================  ==========  ===============================  ==========
+ftq_uc order_bmc    14          no failure in steps 0 to 13      1,165 s
+ftq_uc offuc_bmc    14          no failure in steps 0 to 13      39 s
+ftq_uc              unbounded   proved                           12 s
+restart_prove
+ftq restart_bmc     15          no failure in steps 0 to 14      98 s
+ftq pc_bmc          12          no failure in steps 0 to 11      62 s
+ftq progress_bmc    15          no failure in steps 0 to 14      53 s
+ftq final_bmc       18          no failure in steps 0 to 17      102 s
+==================  ==========  ===============================  ==========
+
+The order set with the uop cache off (``ftq.sby order_bmc``) also checked
+steps 0 to 13 with no failure on the present rules, run alone, and is
+covered by the run with the uop cache on.
 
 The unbounded order run (``ftq.sby order``) proved all ten properties of
 its set on the queue before its latest change, in 560 s alone and in 625 s
@@ -368,7 +411,10 @@ UcFailOutsideFlush_M       the merge reports no uop-cache failure in a cycle of
                            ``flush_all_o``
 LegacyLastFetched_M        the merge reports the last legacy uop of an entry only when fetch
                            has taken a request for that entry since the last
-                           ``flush_all_o`` or ``legacy_flush_o``
+                           ``flush_all_o`` or ``legacy_flush_o`` and no flush has dropped
+                           the entry since. A flush drops the entries from its pointer to
+                           the tail, and also a restart request taken before its entry was
+                           allocated.
 =========================  ==================================================================
 
 A restart that both paths serve shows its request and its whole flush in
@@ -403,18 +449,47 @@ The run ``restart_prove`` proves RestartOffUcPath_P and
 RedirectWithFlush_P unbounded in 15 s alone. The same run with
 LegacyLastFetched_M removed also proves both, so the restart handover rests
 only on assumptions that other proofs discharge and on those of section
-3.1. FetchOffUcPath_P, which also
-covers the switch from the legacy path, fails at step 13 in ``offuc_bmc``.
-Its earlier failures at steps 8 to 12 were reports of the last legacy uop
-for an entry that a flush had dropped or that fetch had not taken, which
-the merge cannot make, and LegacyLastFetched_M now excludes them. The
-failure at step 13 was not analysed, so FetchOffUcPath_P is not part of
-``make formal``. It is checked in simulation, where the unit assertion
-ResumeIdle_A of ``flu_ftq_fetch`` checks the same rule. The order set with
-the uop cache on (``order_bmc`` of ``ftq_uc.sby``) fails LoopInOrder_P at
-step 6 on the final form of the assumptions. That failure was not
-analysed. An earlier run of the set had failed because the rules give the
-loop buffer's lock no distance from a restart.
+3.1.
+
+FetchOffUcPath_P, which also covers the switch from the legacy path,
+failed at step 13 in ``offuc_bmc`` on the earlier rules. The trace was
+analysed and is not a design fault. A back-end restart at entry 2 had its
+restart request taken before entry 2 was allocated, and a decode redirect
+of entry 0, delivered before that restart, then restarted at entry 1. The
+fetch mark of entry 2 survived that flush, because the model of
+LegacyLastFetched_M cleared only allocated entries, so the merge could
+report the last legacy uop of entry 2 from the dropped request, and the
+switch to the uop-cache path completed while fetch held the new request
+for entry 2. Neither input can occur: a ``flush_all_o`` empties decode, so
+no older entry is left to redirect, and a flush drops the uops of every
+entry from its pointer on. DecodeRedirectSent_M and LegacyLastFetched_M now
+state both rules.
+
+The order set with the uop cache on (``order_bmc`` of ``ftq_uc.sby``)
+failed LoopInOrder_P at step 6 on the earlier rules. The trace was
+analysed and is not a design fault either. The loop buffer locked one cycle
+after a back-end restart that both paths served, before the trim stage
+reported on the restart entry, and the report then moved the delivery
+pointer past the entry that the replay took. In the design the closing
+entry reaches rename only through the merge, which holds legacy uops while
+both paths run, and the trim stage, whose report ends that mode, so
+LoopLockAfterTrim_M now states that no lock comes in that mode. The runs
+that followed showed four further gaps in the rules, each from a trace at
+step 6 or 7. A retire came for an entry split by the trim stage before the
+legacy path had delivered its rest, and another for the restart entry
+before the trim stage reported (RetireSent_M, RetireAfterTrim_M). The uop
+cache failed an entry that was not allocated (UcFailDelivered_M). The trim
+stage reported on an entry that was not yet final (TrimAfterFinal_M).
+FetchAllocated_P also covered carried requests, which name the entry
+before the next entry owed, so it now leaves them to FetchCarriedBefore_P,
+as section 3.2 states.
+
+On the present rules ``offuc_bmc`` checks FetchOffUcPath_P in steps 0 to 13
+and ``order_bmc`` the order set in steps 0 to 13, both with no failure, and
+both runs are part of ``make formal``. The order run with the uop cache on
+leaves the configuration free, so it replaces the order run with the uop
+cache off there. The new rules of sections 3.1 and 3.4 are checked as
+assertions against the real units in every top-level test (section 10).
 
 4 Predictor
 ===========
@@ -713,8 +788,8 @@ was installed with the bytes of the other. Only the formal build can have
 more miss buffers than ways, and its buffers now wait for a free way
 (section 1). The cover task was not run on the final form.
 
-8 Decode and fusion
-===================
+8 Decode and uop path
+=====================
 
 8.1 Decoder
 -----------
@@ -787,6 +862,97 @@ the decode stage is bounded at 8 cycles. Its first runs failed until the
 input rules SlotsLive_M and SlotsInFtqOrder_M were added and the whole flush
 of a decode redirect was modelled as one that keeps the stage.
 
+8.5 Merge
+---------
+
+The proof ``merge.sby`` takes ``flu_uc_merge`` with free inputs. The merge
+holds no uop, so its order properties are stated on one cycle. The only
+input rule is BeatInOrder_M: the slots of a uop-cache beat are contiguous
+from slot 0 and their entry numbers name one of the beat's three entries
+and do not go back, which is how the pack stage of the uop cache fills a
+beat. The properties are listed in the following table.
+
+=====================  ===================================================================
+property               rule
+=====================  ===================================================================
+MergeLegacyPass_P      on the legacy path the sequencer group leaves whole and unchanged,
+                       and the sequencer is ready exactly when the tracker is
+MergeLegacyHeld_P      while both paths run, the sequencer is never ready, so legacy uops
+                       are held
+MergeBeatPass_P        on the other two paths the output is a prefix of the beat's slots,
+                       each uop unchanged, marked as a uop-cache uop and named by
+                       ``uc_base_i`` plus its entry number
+FailOutsideFlush_P     no failure is reported in a cycle of ``flush_all_i``
+=====================  ===================================================================
+
+All four are proved unbounded, in 7 s in the last ``make formal`` run. On
+the uop-cache path the merge drops
+legacy uops on purpose, because the FTQ delivers those entries on that
+path (section 3.2), and a beat is cut at the first entry whose check fails,
+which the FTQ then hands to the legacy path.
+
+8.6 Stack tracker
+-----------------
+
+The proof ``tracker.sby`` takes ``flu_sp_tracker`` with free inputs and the
+delta sums (``flu_sp_tracker_sums``) cut to free values, so the properties
+hold for every sync, overflow and second-adjustment decision. The input
+rules are given in the following table.
+
+=====================  ===================================================================
+assumption             rule
+=====================  ===================================================================
+InContiguous_M         ``uq_valid_i`` is contiguous from slot 0
+InNoSync_M             no uop taken is a sync uop (``CLS_ALU``, ``OP_SP_SYNC``), because
+                       the sequencer never forms one and the uop cache is filled from the
+                       sequencer
+SeqValidLegacy_M       a legacy group comes with ``seq_valid_i`` equal to ``uq_valid_i``
+=====================  ===================================================================
+
+The proof counts the uops taken and not yet left, leaving out sync uops,
+and follows one uop taken, chosen freely, with the number of uops that must
+leave ahead of it. A flush or a cut drops everything the tracker holds and
+restarts the count. The tracked fields are the FTQ entry, offset, length,
+class, crack index, last flag and the two source flags, which the tracker
+never changes. The properties are listed in the following table.
+
+=====================  ===================================================================
+property               rule
+=====================  ===================================================================
+TrackInOrder_P         the uop that leaves at the tracked position is the tracked one
+TrackNoneInvented_P    no more uops leave than were taken, sync uops not counted
+TrackNotSkipped_P      the tracked uop stays owed until it leaves
+SyncAhead_P            every sync uop is followed in its group by the uop it is for, with
+                       the same FTQ entry, offset and source flag, so a sync uop is never
+                       the last slot of a group and two never stand together
+=====================  ===================================================================
+
+Together they state that the tracker passes every uop once and in order,
+with each sync uop counted apart and placed right ahead of its uop.
+
+The run of ``make formal`` checks steps 0 to 5 with no failure, in 35 s. The cover
+task reaches a sync uop at the output and the tracked uop leaving behind
+more than two others, both at step 3. A bounded run did not finish step 7
+within 8 minutes with abc bmc3 or step 6 within 5 minutes with smtbmc and
+yices, and the unbounded run (abc pdr) was stopped undecided at frame 4
+after 10 minutes, all on a machine shared with other jobs. The tracker is
+therefore bounded at 6 cycles, which covers a group split across two
+cycles by its sync uops behind an earlier group.
+
+8.7 Loop-buffer lock
+--------------------
+
+The proof ``uq.sby`` takes ``flu_uop_queue_loop`` alone with free inputs
+and its tables cut to free values. The uop queue connects its
+``flush_all_i``, ``lb_lock_valid_o`` and ``lb_active_o`` straight to this
+unit. LockIdle_P states that a lock comes with ``lb_active_o`` high, after
+a cycle in which it was low, and never in a cycle of ``flush_all_i``. It is
+the FTQ assumption LoopLockIdle_M and is proved unbounded at frame 2, in
+238 s in the last ``make formal`` run, most of it spent reading the design.
+The same proof with the detection and replay units kept also passed, but
+spent most of its 27 minutes in reading the design on the shared machine,
+so the run cuts them.
+
 9 The three properties
 ======================
 
@@ -794,33 +960,62 @@ of a decode redirect was modelled as one that keeps the stage.
 ---------------------
 
 Property 1 is covered as a chain of unit proofs. The links are listed in
-the following table, in the order of the legacy path.
+the following table, in the order of the legacy path, with the assumptions
+of each proof and what discharges them (P: proved by another link, I: an
+interface rule checked in simulation only).
 
-=====================  ==============================================  ==========================
-link                   proof                                           status
-=====================  ==============================================  ==========================
-predictor groups       Bp1OwnGroup_P, Bp2OwnGroup_P                    proved unbounded
-FTQ to fetch, loop     order set of section 3.2, uop cache off         bounded, 14 cycles
-buffer
-FTQ, uop cache on      RestartOffUcPath_P, RedirectWithFlush_P         proved unbounded
-I-cache                none for order                                  not proved
-aligner                SlotInOrder_P with FinalKept_M                  bounded, 9 cycles
-decoder                DecoderPlace_P                                  proved unbounded
-decode stage           DecodeInOrder_P, DecodeNotSkipped_P             bounded, 8 cycles
-fusion                 FuseInOrder_P, FuseNoneLost_P                   proved unbounded
-sequencer, merge,      none                                            not proved
-tracker, trim, uop
-queue
-=====================  ==============================================  ==========================
+=================  =========================  ===================================  ============
+link               proof                      assumptions                          status
+=================  =========================  ===================================  ============
+predictor groups   Bp1OwnGroup_P,             none, tables cut                     proved
+                   Bp2OwnGroup_P                                                   unbounded
+FTQ to fetch, uop  order set of section 3.2   Bp1OwnGroup_M, Bp2OwnGroup_M,        bounded,
+cache and loop     with the uop cache on      ReadyAfterFlush_M,                   14 cycles
+buffer             (``ftq_uc order_bmc``)     TrimOutsideFlush_M,
+                                              UcFailOutsideFlush_M,
+                                              LoopLockIdle_M (P). The other
+                                              rules of sections 3.1 and 3.4 (I).
+FTQ restart        RestartOffUcPath_P,        same                                 proved
+handover           RedirectWithFlush_P                                             unbounded
+FTQ, fetch off     FetchOffUcPath_P           same                                 bounded,
+the uop-cache                                                                      14 cycles
+path
+I-cache            none for order                                                  not proved
+aligner            SlotInOrder_P              FinalKept_M (P, bounded 18),         bounded,
+                                              RespAllocated_M and the other        9 cycles
+                                              rules of section 5.1 (I)
+decoder            DecoderPlace_P             none                                 proved
+                                                                                   unbounded
+decode stage       DecodeInOrder_P,           DecoderPlace_M,                      bounded,
+                   DecodeNotSkipped_P         SlotsContiguous_M (P),               8 cycles
+                                              SlotsInFtqOrder_M, SlotsLive_M (I)
+fusion             FuseInOrder_P,             the decoder and decode-stage         proved
+                   FuseNoneLost_P             rules (P)                            unbounded
+sequencer          none                                                            not proved
+merge              MergeLegacyPass_P,         BeatInOrder_M (I)                    proved
+                   MergeBeatPass_P,                                                unbounded
+                   MergeLegacyHeld_P
+stack tracker      TrackInOrder_P,            InContiguous_M, InNoSync_M,          bounded,
+                   TrackNoneInvented_P,       SeqValidLegacy_M (I)                 6 cycles
+                   TrackNotSkipped_P,
+                   SyncAhead_P
+trim stage         none for order                                                  not proved
+uop queue          LockIdle_P (lock timing    none                                 proved
+                   only)                                                           unbounded
+=================  =========================  ===================================  ============
 
 The chain is not closed. The I-cache returns windows in request order by
 its design (section 2.2 of the fetch chapter), which no proof here checks,
 and the aligner's cut takes responses as an assumption (RespAllocated_M).
-The sequencer, the merge, the stack tracker and the loop buffer's replay,
-which carry ROM and crack uops and the tracker's sync uops, are in no
-proof, and the uop-cache path is proved only for the restart handover
-above. In simulation the FTQ order properties follow every path in every
-top-level test.
+The sequencer, which forms the ROM and crack uops of an instruction, the
+trim stage, which keeps a prefix of each group, and the uop queue's order,
+count and loop-buffer replay are in no proof, so ROM and crack uops are not
+counted by a proof. The merge passes legacy groups whole and a prefix of
+each uop-cache beat, and the stack tracker passes every uop once and in
+order with its sync uops counted apart, each to the depth of the table.
+In simulation the FTQ order properties follow every path in every
+top-level test, and the merge, tracker and lock properties are bound there
+too.
 
 9.2 No stale hit
 ----------------
@@ -869,22 +1064,30 @@ interface target of 5 cycles and is not proved.
 ``make formal-sim`` runs the concurrent forms of the properties in the
 simulator, two simulations at a time (``FORMAL_SIM_JOBS``). The predictor
 properties are bound into the predictor unit test on its eight seeds. The
-FTQ, predictor, I-cache, trim-stage, merge, decoder, decode-stage and
-fusion properties are bound into every top-level test
+FTQ, predictor, I-cache, trim-stage, merge, decoder, decode-stage,
+fusion, stack-tracker and loop-lock properties are bound into every
+top-level test
 (``dv/formal/top_sim.f``), with the uop cache and the loop buffer as each
 test configures them. There every assumption is checked as an assertion
 against the real neighbouring units and the back-end, walker and L2 models.
 The simulator follows the line of the latest accepted invalidation for
-NoStaleHit_P and a randomly chosen instruction for the decode properties.
+NoStaleHit_P, a randomly chosen instruction for the decode properties
+and a randomly chosen uop for the stack tracker.
 The stale-line properties that compare bytes need the proof's L2 model and
 run in the proof only. A run fails on any property or assumption report. A
 top-level test of the known failures may fail its own measurement, but not
 a property.
 
 In the last ``make formal`` run no property or assumption failed in the
-eight predictor runs or in the 95 top-level tests, which took 617 s of wall
-time. The known failures uc_carried_patch and uc_vtype_return failed their
-own checks only, and every other test passed.
+eight predictor runs or in the 111 top-level tests, which took 1,037 s of
+wall time on a machine shared with other jobs, and every run passed.
+
+In a run before the last change to LegacyLastFetched_M, that assumption
+failed in lb_exit. Its model then dropped on a partial flush the fetch mark
+of an entry that had retired, while the merge still held the last legacy
+uop of that entry, which it keeps until a flush that clears the legacy
+path. The model now keeps the marks of entries older than the flush
+pointer, and lb_exit passed.
 
 In an earlier run an assumption that the merge never reports the last
 legacy uop of the entry whose request fetch holds failed in 11 top-level
@@ -914,17 +1117,17 @@ The three properties of the specification are covered as follows.
 
 * Order of instruction PCs is proved as a chain of links (section 9.1),
   unbounded for the predictor groups, the restart handover with the uop
-  cache on, the decoder and fusion, and to a bound for the FTQ, the
-  aligner and the decode stage. The I-cache's order, the sequencer, the
-  merge, the stack tracker, the uop queue and the uop-cache path in steady
-  state are in no proof, so ROM, crack and sync uops are not counted by a
-  proof. In simulation the FTQ properties follow every delivery path.
+  cache on, the decoder, fusion, the merge and the loop-buffer lock timing,
+  and to a bound for the FTQ with the uop cache on, the aligner, the decode
+  stage and the stack tracker. The I-cache's order, the sequencer, the
+  trim stage and the uop queue's order, count and replay are in no proof,
+  so ROM and crack uops are not counted by a proof. In simulation the FTQ
+  properties follow every delivery path.
 * No stale hit is proved for the I-cache to 12 cycles, with translation
-  off, and not for the uop cache, whose tag store is being rebuilt.
+  off, and not for the uop cache.
 * The bound of a redirect to a uop or a fault is stated in section 9.3. Its
   I-cache hit and miss latencies and the stages from the sequencer to
   rename are not proved.
 
-FetchOffUcPath_P, the general form of the restart handover, fails at step
-13 under the present input rules (section 3.4). The FTQ's unbounded runs
-remain undecided (section 3.3).
+The FTQ's unbounded runs remain undecided (section 3.3), and so does the
+unbounded run of the stack tracker (section 8.6).
