@@ -4,6 +4,7 @@
 # ============================================================================
 
 # make pnr                        every unit of PNR_UNITS, one after another
+# make -j2 pnr PNR_CORES=1        two units at a time, one core each
 # make pnr-unit UNIT=flu_csr      one unit: synthesis, layout, checks
 # Results go to $(BUILD)/pnr/<top>/: the flow's folders, flow.log,
 # figures.txt, equiv/ and gate/.
@@ -20,7 +21,8 @@ PNR_READER     := syn/layout_report.py
 PNR_WATCH      := syn/gate_watch.py
 PNR_SHIM       := syn/gate_shim.py
 PNR_DIR        := $(abspath $(BUILD))/pnr
-PNR_UNITS      ?= flu_csr flu_ftq flu_icache flu_bpu
+# Longest first, so that with -j2 the other units share the second slot
+PNR_UNITS      ?= flu_ftq flu_csr flu_bpu flu_icache
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 EQUIV_WALL_S   ?= 3600
@@ -243,10 +245,25 @@ pnr-unit: pnr-check-tools
 	echo "pnr-unit $(UNIT) wall time (s)  $$(( $$(date +%s) - start ))"; \
 	[ $$failed -eq 0 ] && echo "PASS pnr-unit $(UNIT)" || { echo "FAIL pnr-unit $(UNIT)"; exit 1; }
 
-pnr:
-	@mkdir -p $(PNR_DIR); failed=""; \
+# Every unit runs to its end whatever the others give. Its output goes to
+# <unit>.out and its verdict with its wall time to <unit>.status.
+PNR_UNIT_TARGETS := $(addprefix pnr-all-,$(PNR_UNITS))
+.PHONY: $(PNR_UNIT_TARGETS)
+
+$(PNR_UNIT_TARGETS): pnr-all-%:
+	@mkdir -p $(PNR_DIR); rm -f $(PNR_DIR)/$*.status; \
+	echo "pnr-unit $* started $$(date -u +%H:%M:%S), output $(PNR_DIR)/$*.out"; \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory pnr-unit UNIT=$* > $(PNR_DIR)/$*.out 2>&1; status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
+	echo "$$verdict pnr-unit $* ($$seconds s)" | tee $(PNR_DIR)/$*.status
+
+pnr: $(PNR_UNIT_TARGETS)
+	@failed=""; \
 	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit 2>&1 | tee $(PNR_DIR)/$$unit.out || failed="$$failed $$unit"; \
+	  grep -E '^(PASS|FAIL) ' $(PNR_DIR)/$$unit.out; \
+	  grep -q '^PASS' $(PNR_DIR)/$$unit.status 2>/dev/null || failed="$$failed $$unit"; \
 	done; \
 	[ -z "$$failed" ] && echo "PASS pnr" || { echo "FAIL pnr:$$failed"; exit 1; }
 
