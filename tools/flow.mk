@@ -22,6 +22,9 @@ sim_compile = $(SIM_CMD) -Irtl -Idv --build-threads 2 -f $(1) --top $(2) --lint-
 # Random two-state start of every register of the named module
 sim_random_init = --two-state=random:$(1) --two-state-module $(2)
 
+# $(call sim_define,NAME) defines a macro for the compile
+sim_define = +define+$(1)
+
 # ----------------------------------------------------------------------------
 # Synthesis read of the whole design (elab)
 # ----------------------------------------------------------------------------

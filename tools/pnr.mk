@@ -36,7 +36,9 @@ PNR_START_SEEDS ?= 11 12
 # ----------------------------------------------------------------------------
 
 # The synthesized netlist and the constraints are placed where the flow's own
-# synthesis would leave them, and -o keeps make from redoing that step.
+# synthesis would leave them, and -o keeps make from redoing that step. The
+# flow runs its stages one at a time (-j1), since under make -j2 it asks for
+# a stage's constraints before the stage has written them.
 # $(call pnr_flow,TOP)
 define pnr_flow
 	@work=$(PNR_DIR)/$(1); results=$$work/results/asap7/$(1)/base; \
@@ -50,7 +52,7 @@ define pnr_flow
 	cp -p syn/flu.sdc $$results/1_2_yosys.sdc; \
 	echo "pnr $(1), log $$work/flow.log"; \
 	start=$$(date +%s); \
-	TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) FLU_NETLIST=$$netlist \
 	  WORK_HOME=$$work OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
 	  PNR_ALIGN_VIRTUAL_CLOCKS=$(PNR_ALIGN_VIRTUAL_CLOCKS) POST_SYNTH_TCL=$(PNR_PORTS_HOOK) \
@@ -171,9 +173,11 @@ pnr_space := $(pnr_empty) $(pnr_empty)
 
 # The routed netlist replaces the unit's RTL in its testbench file list,
 # inside a shim with the RTL's ports, and the packages stay for the
-# testbench. Every register starts unknown, and a watch bound to the netlist
-# counts the cycles after reset in which an output is unknown. A payload
-# may be unknown while its valid is low, but a valid or ready output may not.
+# testbench, which is compiled with FLU_GATE_LEVEL defined so that it leaves
+# out its reads of the RTL hierarchy. Every register starts unknown, and a
+# watch bound to the netlist counts the cycles after reset in which an
+# output is unknown. A payload may be unknown while its valid is low, but a
+# control output (a valid, a ready or any one-bit output) may not.
 # $(call pnr_gate,TOP)
 define pnr_gate
 	@unit=$(patsubst flu_%,%,$(1)); dir=$(PNR_DIR)/$(1)/gate; rm -rf $$dir; mkdir -p $$dir; \
@@ -189,11 +193,12 @@ define pnr_gate
 	seed=$$(cat dv/unit/$$unit/seeds 2>/dev/null | awk '{ print $$1; exit }'); seed=$${seed:-$(SEED)}; \
 	log=$$dir/seed$$seed.log; \
 	start=$$(date +%s); \
-	if $(call sim_run,$$dir/files.f,tb_$$unit,$$seed,$$log,-nospecify) && grep -q "TEST PASSED" $$log; then \
+	if $(call sim_run,$$dir/files.f,tb_$$unit,$$seed,$$log,-nospecify $(call sim_define,FLU_GATE_LEVEL)) \
+	   && grep -q "TEST PASSED" $$log; then \
 	  echo "PASS gate $(1) seed $$seed ($$(( $$(date +%s) - start )) s)"; \
 	  grep "^GATE WATCH" $$log || { echo "FAIL gate $(1): no watch report"; exit 1; }; \
-	  if grep -E "^GATE WATCH unknown [a-z_0-9]*(valid|ready)[a-z_0-9]* " $$log; then \
-	    echo "FAIL gate $(1): a handshake output is unknown after reset"; exit 1; \
+	  if grep -E "^GATE WATCH unknown ([a-z_0-9]*(valid|ready)[a-z_0-9]* |[a-z_0-9]+ width 1 )" $$log; then \
+	    echo "FAIL gate $(1): a control output is unknown after reset"; exit 1; \
 	  fi; \
 	else \
 	  tail -20 $$log; echo "FAIL gate $(1) seed $$seed (see $$log)"; exit 1; \
