@@ -56,9 +56,10 @@ def main():
     lines.append("")
     lines.append("  final begin")
     lines.append('    $display("GATE WATCH %0d cycles after reset", cycles);')
-    for index, (name, _) in enumerate(ports):
+    for index, (name, width) in enumerate(ports):
         lines.append(f"    if (unknown_cycles[{index}] != 0)")
-        lines.append(f'      $display("GATE WATCH unknown {name} in %0d cycles", unknown_cycles[{index}]);')
+        lines.append(f'      $display("GATE WATCH unknown {name} width {width} in %0d cycles", '
+                     f'unknown_cycles[{index}]);')
     lines.append("  end")
     lines.append("")
     lines.append("endmodule")
