@@ -432,6 +432,7 @@ module tb_icache;
   bit          install_seen;
   line_addr_t  install_line_seen;
 
+`ifndef FLU_GATE_LEVEL
   // A window in F2 whose line is being installed (tags read a cycle before
   // the install), or was installed a cycle ago (tags read in the install cycle)
   always @(posedge clk) begin
@@ -470,6 +471,7 @@ module tb_icache;
       if (dut.f3_kill) cover_rewind++;
     end
   end
+`endif
 
   // --------------------------------------------------------------------------
   // Drivers
@@ -638,6 +640,7 @@ module tb_icache;
     wait_idle();
   endtask
 
+`ifndef FLU_GATE_LEVEL
   // Test access to the tag arrays, used only to place injected errors
   function automatic logic [36:0] tag_word(int way, ic_set_t set);
     case (way)
@@ -677,6 +680,7 @@ module tb_icache;
     end
     return -1;
   endfunction
+`endif
 
   // --------------------------------------------------------------------------
   // Directed cases
@@ -1029,9 +1033,11 @@ module tb_icache;
 
   task automatic case_buffers_full();
     int unsigned count;
+    int unsigned reads_before;
     $display("case: eight busy miss buffers and a ninth miss");
     set_context(PRIV_M, SATP_BARE, '0, '0);
-    u_l2.hold = 1;
+    reads_before = ar_seen;
+    u_l2.hold    = 1;
     for (int k = 0; k < 8; k++) begin
       prefetch_queue.push_back(48'h0000_1400_0000 + 48'(k) * 64);
     end
@@ -1042,6 +1048,7 @@ module tb_icache;
     inval_queue.push_back(line_addr_t'(48'h0000_1500_0000 >> 6));
     inval_store.push_back(1'b1);
     count = 0;
+`ifndef FLU_GATE_LEVEL
     while ((dut.u_miss.busy_q != '1) && (count < 100)) begin
       tick();
       count++;
@@ -1050,6 +1057,18 @@ module tb_icache;
     if (dut.u_miss.busy_q != '1) begin
       fail("the miss buffers never filled up");
     end
+`else
+    // Every buffer holds one read, and the L2 returns none while it holds,
+    // so eight reads seen at the port mean eight busy buffers
+    while ((ar_seen - reads_before < 8) && (count < 100)) begin
+      tick();
+      count++;
+    end
+    tick(20);
+    if (ar_seen - reads_before != 8) begin
+      fail($sformatf("%0d reads issued while the L2 held, not 8", ar_seen - reads_before));
+    end
+`endif
     u_l2.hold = 0;
     wait_idle();
   endtask
@@ -1058,6 +1077,7 @@ module tb_icache;
     return reads_of_line.exists(line) ? reads_of_line[line] : 0;
   endfunction
 
+`ifndef FLU_GATE_LEVEL
   function automatic int ways_holding(logic [PaWidth-1:0] pa);
     ic_set_t set;
     int      count;
@@ -1072,6 +1092,7 @@ module tb_icache;
     end
     return count;
   endfunction
+`endif
 
   // A prefetch fills the line while a fetch of it misses in F2 in the
   // install cycle, or reads its tags in that cycle; every offset is swept
@@ -1097,19 +1118,23 @@ module tb_icache;
         if (reads_of(pc[PaWidth-1:6]) != 1) begin
           fail($sformatf("line %h read %0d times", pc[PaWidth-1:6], reads_of(pc[PaWidth-1:6])));
         end
+`ifndef FLU_GATE_LEVEL
         if (ways_holding(pc) != 1) begin
           fail($sformatf("line %h held in %0d ways", pc[PaWidth-1:6], ways_holding(pc)));
         end
+`endif
       end
     end
     u_l2.min_latency = 3;
     u_l2.max_latency = 20;
+`ifndef FLU_GATE_LEVEL
     if (cover_miss_at_install == miss_before) begin
       fail("no fetch missed in F2 in the install cycle of its line");
     end
     if (cover_read_at_install == read_before) begin
       fail("no fetch read its tags in the install cycle of its line");
     end
+`endif
   endtask
 
   // The demand fetch waits for its first beat when the line is invalidated
@@ -1147,9 +1172,11 @@ module tb_icache;
       inval_store.push_back(1'b1);
       wait_idle();
       fetch_one(pc);
+`ifndef FLU_GATE_LEVEL
       if (ways_holding(pc) != 1) begin
         fail($sformatf("line %h held in %0d ways", pc[PaWidth-1:6], ways_holding(pc)));
       end
+`endif
     end
     strict_after_inval = 0;
     u_l2.min_latency   = 3;
@@ -1223,19 +1250,23 @@ module tb_icache;
       end
       wait_idle();
       fetch_one(pc);
+`ifndef FLU_GATE_LEVEL
       if (ways_holding(pc) != 1) begin
         fail($sformatf("line %h held in %0d ways", pc[PaWidth-1:6], ways_holding(pc)));
       end
+`endif
     end
     u_l2.hold_last     = 0;
     u_l2.steady        = 0;
     strict_after_inval = 0;
     u_l2.min_latency   = 3;
     u_l2.max_latency   = 20;
+`ifndef FLU_GATE_LEVEL
     $display("kills in the install cycle in the sweep: %0d", cover_kill_at_install - earlier);
     if (cover_kill_at_install == earlier) begin
       fail("no invalidation met the last beat of its line in the sweep");
     end
+`endif
   endtask
 
   // fence.i while a prefetch of the stored line is between its read
@@ -1289,9 +1320,11 @@ module tb_icache;
       wait_idle();
       fetch_one(pc);
     end
+`ifndef FLU_GATE_LEVEL
     if (cover_inval_at_data_read == earlier) begin
       fail("no invalidation met the data read of its line");
     end
+`endif
   endtask
 
   // A straddling window held in F3 while the line of its next parcel is
@@ -1310,7 +1343,11 @@ module tb_icache;
     ready_rate = 0;
     redirect(pc);
     waited = 0;
+`ifndef FLU_GATE_LEVEL
     while (!(dut.u_f3.f3_valid_q && dut.u_f3.f3_resp_q.next_valid) && (waited < 100)) begin
+`else
+    while (!(fetch_resp_valid && fetch_resp.next_valid) && (waited < 100)) begin
+`endif
       tick();
       waited++;
     end
@@ -1320,7 +1357,11 @@ module tb_icache;
     inval_queue.push_back(line_addr_t'(next_window(pc) >> 6));
     inval_store.push_back(1'b0);
     tick(6);
+`ifndef FLU_GATE_LEVEL
     if (dut.u_f3.f3_resp_q.next_valid) begin
+`else
+    if (fetch_resp_valid && fetch_resp.next_valid) begin
+`endif
       fail("the next parcel stayed valid after its line was invalidated");
     end
     ready_rate = 100;
@@ -1346,6 +1387,9 @@ module tb_icache;
     int unsigned               tag_before;
     int unsigned               data_before;
     $display("case: tag and data parity");
+`ifdef FLU_GATE_LEVEL
+    $display("gate level: parity case left out, it flips bits inside the arrays");
+`else
     set_context(PRIV_M, SATP_BARE, '0, '0);
 
     pa  = 48'h0000_1800_0280;
@@ -1387,6 +1431,7 @@ module tb_icache;
         fail("data parity error not reported");
       end
     end
+`endif
   endtask
 
   task automatic case_reset_in_traffic();
@@ -1404,9 +1449,11 @@ module tb_icache;
     redirect(48'h0000_6100_0800);
     req_queue.push_back('{pc: 48'h0000_6100_1000, redirect: 1'b0, noncanonical: 1'b0});
     tick(15);
+`ifndef FLU_GATE_LEVEL
     if (!(dut.u_miss.busy_q != '0 && dut.u_itlb.busy_q)) begin
       fail("reset case did not reach a walk and a fill in flight");
     end
+`endif
 
     @(negedge clk);
     rst_n = 1'b0;
@@ -1542,6 +1589,9 @@ module tb_icache;
     if (min_redirect_latency != 2) begin
       fail("a redirect that hits did not return its window in cycle 3");
     end
+`ifdef FLU_GATE_LEVEL
+    $display("gate level: event counts, way counts and the in-flight check of the reset case left out");
+`else
     $display("prefetch buffers %0d, overlapped demand misses %0d, waits for a buffer %0d",
              cover_prefetch_alloc, cover_shadow_miss, cover_wait_buffer);
     $display("lost reads %0d, killed buffers %0d, windows read again from F3 %0d", cover_lost_read,
@@ -1556,6 +1606,7 @@ module tb_icache;
     if (cover_evict_at_tag_read == 0) begin
       fail("no eviction met the tag read of its way");
     end
+`endif
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
