@@ -4,6 +4,7 @@
 # ============================================================================
 
 # make pnr                        every unit of PNR_UNITS, one after another
+# make -j2 pnr PNR_CORES=1        two units at a time, one core each
 # make pnr-unit UNIT=flu_csr      one unit: synthesis, layout, checks
 # Results go to $(BUILD)/pnr/<top>/: the flow's folders, flow.log,
 # figures.txt, equiv/ and gate/.
@@ -20,7 +21,8 @@ PNR_READER     := syn/layout_report.py
 PNR_WATCH      := syn/gate_watch.py
 PNR_SHIM       := syn/gate_shim.py
 PNR_DIR        := $(abspath $(BUILD))/pnr
-PNR_UNITS      ?= flu_csr flu_ftq flu_icache flu_bpu
+# Longest first, so that with -j2 the other units share the second slot
+PNR_UNITS      ?= flu_ftq flu_csr flu_bpu flu_icache
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 EQUIV_WALL_S   ?= 3600
@@ -34,7 +36,9 @@ PNR_START_SEEDS ?= 11 12
 # ----------------------------------------------------------------------------
 
 # The synthesized netlist and the constraints are placed where the flow's own
-# synthesis would leave them, and -o keeps make from redoing that step.
+# synthesis would leave them, and -o keeps make from redoing that step. The
+# flow runs its stages one at a time (-j1), since under make -j2 it asks for
+# a stage's constraints before the stage has written them.
 # $(call pnr_flow,TOP)
 define pnr_flow
 	@work=$(PNR_DIR)/$(1); results=$$work/results/asap7/$(1)/base; \
@@ -48,7 +52,7 @@ define pnr_flow
 	cp -p syn/flu.sdc $$results/1_2_yosys.sdc; \
 	echo "pnr $(1), log $$work/flow.log"; \
 	start=$$(date +%s); \
-	TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) FLU_NETLIST=$$netlist \
 	  WORK_HOME=$$work OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
 	  PNR_ALIGN_VIRTUAL_CLOCKS=$(PNR_ALIGN_VIRTUAL_CLOCKS) POST_SYNTH_TCL=$(PNR_PORTS_HOOK) \
@@ -169,9 +173,11 @@ pnr_space := $(pnr_empty) $(pnr_empty)
 
 # The routed netlist replaces the unit's RTL in its testbench file list,
 # inside a shim with the RTL's ports, and the packages stay for the
-# testbench. Every register starts unknown, and a watch bound to the netlist
-# counts the cycles after reset in which an output is unknown. A payload
-# may be unknown while its valid is low, but a valid or ready output may not.
+# testbench, which is compiled with FLU_GATE_LEVEL defined so that it leaves
+# out its reads of the RTL hierarchy. Every register starts unknown, and a
+# watch bound to the netlist counts the cycles after reset in which an
+# output is unknown. A payload may be unknown while its valid is low, but a
+# control output (a valid, a ready or any one-bit output) may not.
 # $(call pnr_gate,TOP)
 define pnr_gate
 	@unit=$(patsubst flu_%,%,$(1)); dir=$(PNR_DIR)/$(1)/gate; rm -rf $$dir; mkdir -p $$dir; \
@@ -187,11 +193,12 @@ define pnr_gate
 	seed=$$(cat dv/unit/$$unit/seeds 2>/dev/null | awk '{ print $$1; exit }'); seed=$${seed:-$(SEED)}; \
 	log=$$dir/seed$$seed.log; \
 	start=$$(date +%s); \
-	if $(call sim_run,$$dir/files.f,tb_$$unit,$$seed,$$log,-nospecify) && grep -q "TEST PASSED" $$log; then \
+	if $(call sim_run,$$dir/files.f,tb_$$unit,$$seed,$$log,-nospecify $(call sim_define,FLU_GATE_LEVEL)) \
+	   && grep -q "TEST PASSED" $$log; then \
 	  echo "PASS gate $(1) seed $$seed ($$(( $$(date +%s) - start )) s)"; \
 	  grep "^GATE WATCH" $$log || { echo "FAIL gate $(1): no watch report"; exit 1; }; \
-	  if grep -E "^GATE WATCH unknown [a-z_0-9]*(valid|ready)[a-z_0-9]* " $$log; then \
-	    echo "FAIL gate $(1): a handshake output is unknown after reset"; exit 1; \
+	  if grep -E "^GATE WATCH unknown ([a-z_0-9]*(valid|ready)[a-z_0-9]* |[a-z_0-9]+ width 1 )" $$log; then \
+	    echo "FAIL gate $(1): a control output is unknown after reset"; exit 1; \
 	  fi; \
 	else \
 	  tail -20 $$log; echo "FAIL gate $(1) seed $$seed (see $$log)"; exit 1; \
@@ -243,10 +250,25 @@ pnr-unit: pnr-check-tools
 	echo "pnr-unit $(UNIT) wall time (s)  $$(( $$(date +%s) - start ))"; \
 	[ $$failed -eq 0 ] && echo "PASS pnr-unit $(UNIT)" || { echo "FAIL pnr-unit $(UNIT)"; exit 1; }
 
-pnr:
-	@mkdir -p $(PNR_DIR); failed=""; \
+# Every unit runs to its end whatever the others give. Its output goes to
+# <unit>.out and its verdict with its wall time to <unit>.status.
+PNR_UNIT_TARGETS := $(addprefix pnr-all-,$(PNR_UNITS))
+.PHONY: $(PNR_UNIT_TARGETS)
+
+$(PNR_UNIT_TARGETS): pnr-all-%:
+	@mkdir -p $(PNR_DIR); rm -f $(PNR_DIR)/$*.status; \
+	echo "pnr-unit $* started $$(date -u +%H:%M:%S), output $(PNR_DIR)/$*.out"; \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory pnr-unit UNIT=$* > $(PNR_DIR)/$*.out 2>&1; status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
+	echo "$$verdict pnr-unit $* ($$seconds s)" | tee $(PNR_DIR)/$*.status
+
+pnr: $(PNR_UNIT_TARGETS)
+	@failed=""; \
 	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit 2>&1 | tee $(PNR_DIR)/$$unit.out || failed="$$failed $$unit"; \
+	  grep -E '^(PASS|FAIL) ' $(PNR_DIR)/$$unit.out; \
+	  grep -q '^PASS' $(PNR_DIR)/$$unit.status 2>/dev/null || failed="$$failed $$unit"; \
 	done; \
 	[ -z "$$failed" ] && echo "PASS pnr" || { echo "FAIL pnr:$$failed"; exit 1; }
 
