@@ -26,20 +26,35 @@ module flu_uop_cache_pack
 
   `include "flu_assert.svh"
 
+  // The buffer is a ring of rows of eight columns, so that a way's slots and
+  // a beat's slots each take one place in every column
+  localparam int unsigned Columns = UcBeatSlots;
+  localparam int unsigned Rows = UcPackSlots / Columns;
+  localparam int unsigned ColumnWidth = $clog2(Columns);
+  localparam int unsigned RowWidth = $clog2(Rows);
   localparam int unsigned SlotIdxWidth = $clog2(UcPackSlots);
   localparam int unsigned EntryIdxWidth = $clog2(UcPackEntries);
   localparam int unsigned CumWidth = $clog2(UcWindowUops * UcBeatEntries + 1);
 
   typedef logic [SlotIdxWidth-1:0] slot_idx_t;
+  typedef logic [ColumnWidth-1:0] column_t;
+  typedef logic [RowWidth-1:0] row_t;
   typedef logic [EntryIdxWidth-1:0] entry_idx_t;
   typedef logic [UcPackWidth-1:0] uop_total_t;
   typedef logic [UcPackEntryWidth-1:0] entry_total_t;
   typedef logic [CumWidth-1:0] cum_t;
 
+  // Buffer place with the lap of the ring, so that a distance of a whole
+  // ring differs from none
+  typedef struct packed {
+    logic      lap;
+    slot_idx_t index;
+  } place_t;
+
   typedef struct packed {
     uc_record_t record;
     uc_total_t  count;
-    slot_idx_t  base;
+    place_t     base;
   } pack_entry_t;
 
   // One buffered uop with its stack delta from the data row
@@ -55,18 +70,34 @@ module flu_uop_cache_pack
         (fetch_flush_i.valid && (fetch_flush_i.all || !ftq_older(ftq, fetch_flush_i.from)));
   endfunction
 
-  // Ring index arithmetic over the uop slots
-  function automatic slot_idx_t slot_add(slot_idx_t index, int unsigned step);
+  // Ring arithmetic over the places, for steps up to a whole ring
+  function automatic place_t place_add(place_t place, int unsigned step);
     int unsigned sum;
-    sum = int'(index) + step;
+    place_t      result;
+    sum          = int'(place.index) + step;
+    result.lap   = place.lap;
     if (sum >= UcPackSlots) begin
-      sum = sum - UcPackSlots;
+      sum        = sum - UcPackSlots;
+      result.lap = !place.lap;
     end
-    return slot_idx_t'(sum);
+    result.index = slot_idx_t'(sum);
+    return result;
   endfunction
 
-  function automatic int unsigned slot_distance(slot_idx_t from, slot_idx_t to);
-    return (to >= from) ? int'(to) - int'(from) : int'(to) + UcPackSlots - int'(from);
+  function automatic int unsigned place_distance(place_t from, place_t to);
+    return (to.lap == from.lap) ? int'(to.index) - int'(from.index) :
+        int'(to.index) + UcPackSlots - int'(from.index);
+  endfunction
+
+  function automatic row_t row_next(row_t row);
+    return (int'(row) == Rows - 1) ? '0 : row + 1'b1;
+  endfunction
+
+  // Row of a column's place among the eight places from a first place on
+  function automatic row_t row_from(slot_idx_t first, column_t column);
+    row_t row;
+    row = row_t'(first[SlotIdxWidth-1:ColumnWidth]);
+    return (column < first[ColumnWidth-1:0]) ? row_next(row) : row;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -120,30 +151,23 @@ module flu_uop_cache_pack
   end
 
   // --------------------------------------------------------------------------
-  // Places
+  // Entries of the read stage
   // --------------------------------------------------------------------------
 
-  // Uops are placed by the record's counts, as if every entry passed and
-  // kept all its uops: the uops of an entry follow those of the older
-  // entries, and those of each part follow its earlier parts. An entry that
-  // keeps fewer uops is the last of its cycle, and its kept uops are a
-  // prefix, so every kept uop sits in its place. An entry counts when every
-  // older entry of its cycle passed the check above, and uops written for a
-  // failed or dropped entry lie beyond the count.
+  // An entry is written when every older entry of its cycle passed the check
+  // above. The record's counts bound the uops in flight for the room.
   logic         [ UcReqPorts-1:0] entry_written;
   uc_total_t    [ UcReqPorts-1:0] entry_full;
-  uc_total_t    [ UcReqPorts-1:0] entry_base;
   uc_count_t    [UcReadLanes-1:0] lane_full;
-  uc_total_t    [UcReadLanes-1:0] lane_base;
   uop_total_t                     inflight_uops;
   entry_total_t                   inflight_entries;
 
   always_comb begin
-    logic      older_ok;
-    uc_total_t offset;
+    logic       older_ok;
+    uop_total_t total;
 
     older_ok         = 1'b1;
-    offset           = '0;
+    total            = '0;
     inflight_entries = '0;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
       entry_written[entry] = entries_valid_q[entry] && older_ok;
@@ -156,26 +180,19 @@ module flu_uop_cache_pack
       if (entries_valid_q[entry]) begin
         inflight_entries = inflight_entries + entry_total_t'(1);
       end
-      entry_base[entry] = offset;
-      offset = offset + entry_full[entry];
+      total    = total + uop_total_t'(entry_full[entry]);
       older_ok = older_ok && (!entries_valid_q[entry] || entry_ok[entry]);
     end
-    inflight_uops = uop_total_t'(offset);
+    inflight_uops = total;
 
     for (int lane = 0; lane < UcReadLanes; lane++) begin
       lane_full[lane] = '0;
-      lane_base[lane] = '0;
       for (int entry = 0; entry < UcReqPorts; entry++) begin
-        if (lanes_q[lane].entry == uc_req_idx_t'(entry)) begin
-          lane_base[lane] = entry_base[entry];
-          for (int part = 0; part < UcMaxWays; part++) begin
-            if (uc_part_t'(part) < lanes_q[lane].part) begin
-              lane_base[lane] = lane_base[lane] + uc_total_t'(entries_q[entry].rec.counts[part]);
-            end
-            if ((uc_part_t'(part) == lanes_q[lane].part) && lanes_valid_q[lane] &&
-                entries_valid_q[entry]) begin
-              lane_full[lane] = entries_q[entry].rec.counts[part];
-            end
+        for (int part = 0; part < UcMaxWays; part++) begin
+          if ((lanes_q[lane].entry == uc_req_idx_t'(entry)) &&
+              (uc_part_t'(part) == lanes_q[lane].part) && lanes_valid_q[lane] &&
+              entries_valid_q[entry]) begin
+            lane_full[lane] = entries_q[entry].rec.counts[part];
           end
         end
       end
@@ -187,20 +204,20 @@ module flu_uop_cache_pack
   // --------------------------------------------------------------------------
 
   // Each slot of a row holds a uop and its instruction's last parcel, and
-  // the row ends with the window description.
+  // the row ends with the window description. A slot is kept when its uop
+  // ends at or before the entry's end, and the kept slots of an entry are a
+  // prefix of its uops because the ends rise through the entry.
   uop_t       [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_uops;
   pack_slot_t [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_slots;
-  parcel_t  [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_ends;
-  uc_desc_t [UcReadLanes-1:0]                   lane_desc;
-  parcel_t  [UcReadLanes-1:0]                   lane_end;
-  logic     [UcReadLanes-1:0][UcUopsPerWay-1:0] write_slot;
-  logic     [UcReadLanes-1:0][UcUopsPerWay-1:0] keep;
-  uc_count_t[UcReadLanes-1:0]                   lane_kept;
+  parcel_t    [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_ends;
+  uc_desc_t   [UcReadLanes-1:0]                   lane_desc;
+  parcel_t    [UcReadLanes-1:0]                   lane_end;
+  logic       [UcReadLanes-1:0][UcUopsPerWay-1:0] write_slot;
+  logic       [UcReadLanes-1:0][UcUopsPerWay-1:0] keep;
 
   always_comb begin
     for (int lane = 0; lane < UcReadLanes; lane++) begin
       lane_desc[lane] = uc_desc_t'(bank_rdata_i[lanes_q[lane].way][UcDescLsb+:$bits(uc_desc_t)]);
-      lane_kept[lane] = '0;
 
       // End of the lane's entry, by a select that cannot read past the array
       lane_end[lane] = entries_q[0].end_parcel;
@@ -224,20 +241,65 @@ module flu_uop_cache_pack
         write_slot[lane][slot] = (uc_count_t'(slot) < lane_full[lane]);
         keep[lane][slot] = write_slot[lane][slot] &&
             (lane_ends[lane][slot] <= lane_end[lane]);
-        if (keep[lane][slot]) begin
-          lane_kept[lane] = lane_kept[lane] + uc_count_t'(1);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Kept counts and places
+  // --------------------------------------------------------------------------
+
+  // Only the uops that each entry keeps are placed, in lane order behind the
+  // buffer's tail, so a shortened entry leaves no gap before a younger one.
+  // The uops of an entry that fails the registered check, and of the younger
+  // entries of its cycle, are neither placed nor counted.
+  logic      [UcReadLanes-1:0] lane_open;
+  uc_count_t [UcReadLanes-1:0] lane_count;
+  uc_total_t [UcReadLanes-1:0] lane_offset;
+  uc_total_t [ UcReqPorts-1:0] entry_total;
+  uc_total_t [ UcReqPorts-1:0] entry_base;
+
+  always_comb begin
+    uc_total_t offset;
+
+    offset = '0;
+    for (int lane = 0; lane < UcReadLanes; lane++) begin
+      lane_open[lane] = 1'b0;
+      for (int entry = 0; entry < UcReqPorts; entry++) begin
+        if (lanes_q[lane].entry == uc_req_idx_t'(entry)) begin
+          lane_open[lane] = entry_written[entry] && entry_ok[entry];
+        end
+      end
+      lane_count[lane] = '0;
+      for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+        if (lane_open[lane] && keep[lane][slot]) begin
+          lane_count[lane] = lane_count[lane] + uc_count_t'(1);
+        end
+      end
+      lane_offset[lane] = offset;
+      offset = offset + uc_total_t'(lane_count[lane]);
+    end
+
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      entry_total[entry] = '0;
+      entry_base[entry]  = '0;
+      for (int lane = 0; lane < UcReadLanes; lane++) begin
+        if (lanes_q[lane].entry == uc_req_idx_t'(entry)) begin
+          entry_total[entry] = entry_total[entry] + uc_total_t'(lane_count[lane]);
+        end
+        if (lanes_q[lane].entry < uc_req_idx_t'(entry)) begin
+          entry_base[entry] = entry_base[entry] + uc_total_t'(lane_count[lane]);
         end
       end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Mask checks and kept counts
+  // Mask checks
   // --------------------------------------------------------------------------
 
   logic     [UcReqPorts-1:0] entry_hit;
   logic     [UcReqPorts-1:0] entry_live;
-  uc_total_t[UcReqPorts-1:0] entry_total;
   uc_desc_t [UcReqPorts-1:0] entry_desc;
   vtype_t   [UcReqPorts-1:0] setter_vtype;
 
@@ -245,16 +307,11 @@ module flu_uop_cache_pack
     logic taken;
 
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      entry_desc[entry]  = '0;
-      entry_total[entry] = entries_q[entry].short_end ? '0 : entry_full[entry];
+      entry_desc[entry] = '0;
       for (int lane = 0; lane < UcReadLanes; lane++) begin
-        if (lanes_valid_q[lane] && (lanes_q[lane].entry == uc_req_idx_t'(entry))) begin
-          if (lanes_q[lane].part == '0) begin
-            entry_desc[entry] = lane_desc[lane];
-          end
-          if (entries_q[entry].short_end) begin
-            entry_total[entry] = entry_total[entry] + uc_total_t'(lane_kept[lane]);
-          end
+        if (lanes_valid_q[lane] && (lanes_q[lane].entry == uc_req_idx_t'(entry)) &&
+            (lanes_q[lane].part == '0)) begin
+          entry_desc[entry] = lane_desc[lane];
         end
       end
       taken = entries_q[entry].taken ||
@@ -357,10 +414,10 @@ module flu_uop_cache_pack
   // Buffers
   // --------------------------------------------------------------------------
 
-  pack_slot_t         uops_q         [  UcPackSlots];
+  pack_slot_t         uops_q         [Rows][Columns];
   pack_entry_t        ring_q         [UcPackEntries];
-  slot_idx_t          uop_head_q;
-  slot_idx_t          uop_head_d;
+  place_t             uop_head_q;
+  place_t             uop_head_d;
   uop_total_t         uop_count_q;
   uop_total_t         uop_count_d;
   entry_idx_t         entry_head_q;
@@ -373,10 +430,10 @@ module flu_uop_cache_pack
   logic               held_d;
   logic         [1:0] held_entries_q;
   logic         [1:0] held_entries_d;
-  slot_idx_t          uop_tail;
+  place_t             uop_tail;
   entry_idx_t         entry_tail;
 
-  assign uop_tail       = slot_add(uop_head_q, int'(uop_count_q));
+  assign uop_tail       = place_add(uop_head_q, int'(uop_count_q));
   assign entry_tail     = entry_head_q + entry_idx_t'(entry_count_q);
   assign room_uops_o    = uop_total_t'(UcPackSlots) - uop_count_q - inflight_uops;
   assign room_entries_o = entry_total_t'(UcPackEntries) - entry_count_q - inflight_entries;
@@ -397,20 +454,43 @@ module flu_uop_cache_pack
   int unsigned                     slots;
   int unsigned                     ended;
 
-  // The buffer places of the beat are decoded from the next heads a cycle
-  // early, so the beat reads the buffers through one-hot selects from flops.
-  logic        [  UcPackSlots-1:0] uop_select_q  [  UcBeatSlots];
-  logic        [UcPackEntries-1:0] entry_select_q[UcBeatEntries];
-  pack_slot_t                      beat_uops     [  UcBeatSlots];
+  // Each column holds one slot of the beat. Its row is decoded from the
+  // next head a cycle early, so the column reads are one-hot selects from
+  // flops, and the columns turn into beat order by the head's column.
+  logic        [         Rows-1:0] column_select_q[      Columns];
+  logic        [UcPackEntries-1:0] entry_select_q [UcBeatEntries];
+  pack_slot_t                      column_uops    [      Columns];
+  pack_slot_t                      beat_uops      [  UcBeatSlots];
 
   always_comb begin
-    for (int slot = 0; slot < UcBeatSlots; slot++) begin
-      beat_uops[slot] = '0;
-      for (int position = 0; position < UcPackSlots; position++) begin
-        beat_uops[slot] = beat_uops[slot] |
-            (uops_q[position] & {$bits(pack_slot_t) {uop_select_q[slot][position]}});
+    pack_slot_t turned[Columns];
+    pack_slot_t step  [Columns];
+
+    for (int column = 0; column < Columns; column++) begin
+      column_uops[column] = '0;
+      for (int row = 0; row < Rows; row++) begin
+        column_uops[column] = column_uops[column] |
+            (uops_q[row][column] & {$bits(pack_slot_t) {column_select_q[column][row]}});
       end
     end
+
+    // Left rotation by the head's column
+    for (int column = 0; column < Columns; column++) begin
+      turned[column] = column_uops[column];
+    end
+    for (int stage = 0; stage < ColumnWidth; stage++) begin
+      for (int column = 0; column < Columns; column++) begin
+        step[column] = uop_head_q.index[stage] ? turned[(column+(1<<stage))%Columns] :
+            turned[column];
+      end
+      for (int column = 0; column < Columns; column++) begin
+        turned[column] = step[column];
+      end
+    end
+    for (int slot = 0; slot < UcBeatSlots; slot++) begin
+      beat_uops[slot] = turned[slot];
+    end
+
     for (int entry = 0; entry < UcBeatEntries; entry++) begin
       beat_entries[entry] = '0;
       for (int index = 0; index < UcPackEntries; index++) begin
@@ -498,7 +578,7 @@ module flu_uop_cache_pack
     uops_after_pop = (int'(uop_count_q) > slots) ? int'(uop_count_q) - slots : 0;
     for (int entry = 0; entry < UcPackEntries; entry++) begin
       cut_uops[entry] = (entry_idx_t'(entry) == entry_head_q) ? 0 :
-          int'(slot_idx_t'(ring_q[entry].base - uop_head_q));
+          place_distance(uop_head_q, ring_q[entry].base);
       cut_after_pop[entry] = (cut_uops[entry] > slots) ? cut_uops[entry] - slots : 0;
     end
   end
@@ -535,8 +615,7 @@ module flu_uop_cache_pack
     stage_uops[0]  = 0;
     stage_count[0] = 0;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      stage_uops[entry+1] = stage_uops[entry] +
-          ((entry_written[entry] && entry_ok[entry]) ? int'(entry_total[entry]) : 0);
+      stage_uops[entry+1]  = stage_uops[entry] + int'(entry_total[entry]);
       stage_count[entry+1] = stage_count[entry] + 1;
     end
     for (int entry = 0; entry < UcPackEntries; entry++) begin
@@ -582,7 +661,7 @@ module flu_uop_cache_pack
     entry_head_d = entry_head_q;
     done_d       = done_q;
     if (pop) begin
-      uop_head_d   = slot_add(uop_head_q, slots);
+      uop_head_d   = place_add(uop_head_q, slots);
       entry_head_d = entry_head_q + entry_idx_t'(ended);
       done_d       = '0;
       for (int entry = 0; entry < UcBeatEntries; entry++) begin
@@ -615,8 +694,8 @@ module flu_uop_cache_pack
       done_q         <= '0;
       held_q         <= 1'b0;
       held_entries_q <= '0;
-      for (int slot = 0; slot < UcBeatSlots; slot++) begin
-        uop_select_q[slot] <= UcPackSlots'(1) << slot;
+      for (int column = 0; column < Columns; column++) begin
+        column_select_q[column] <= Rows'(1);
       end
       for (int entry = 0; entry < UcBeatEntries; entry++) begin
         entry_select_q[entry] <= UcPackEntries'(1) << entry;
@@ -629,8 +708,8 @@ module flu_uop_cache_pack
       done_q         <= done_d;
       held_q         <= held_d;
       held_entries_q <= held_entries_d;
-      for (int slot = 0; slot < UcBeatSlots; slot++) begin
-        uop_select_q[slot] <= UcPackSlots'(1) << slot_add(uop_head_d, slot);
+      for (int column = 0; column < Columns; column++) begin
+        column_select_q[column] <= Rows'(1) << row_from(uop_head_d.index, column_t'(column));
       end
       for (int entry = 0; entry < UcBeatEntries; entry++) begin
         entry_select_q[entry] <= UcPackEntries'(1) << (entry_head_d + entry_idx_t'(entry));
@@ -638,14 +717,64 @@ module flu_uop_cache_pack
     end
   end
 
-  // New entries and uops go behind the live ones. A flush that cuts the
-  // buffer also covers every entry of the read stage, so the tail stays,
-  // and data written for a flushed entry lies beyond the count.
-  slot_idx_t lane_place[UcReadLanes];
+  // --------------------------------------------------------------------------
+  // Buffer write
+  // --------------------------------------------------------------------------
+
+  // Each lane is turned by the column of its first place, so that its slot
+  // for every column is known, and each column then writes the row its slot
+  // falls in. Lanes cover disjoint places, so at most one writes a place. A
+  // flush that cuts the buffer also covers every entry of the read stage, so
+  // uops written for a flushed entry lie beyond the count.
+  place_t                                  lane_place   [UcReadLanes];
+  pack_slot_t [UcReadLanes-1:0][Columns-1:0] lane_turned;
+  logic       [UcReadLanes-1:0][Columns-1:0] column_write;
+  row_t       [UcReadLanes-1:0][Columns-1:0] column_row;
+  logic       [Rows-1:0][Columns-1:0][UcReadLanes-1:0] place_write;
+  pack_slot_t [Rows-1:0][Columns-1:0]                  place_data;
 
   always_comb begin
+    column_t    first;
+    column_t    slot;
+    pack_slot_t step [Columns];
+
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      lane_place[lane] = slot_add(uop_tail, int'(lane_base[lane]));
+      lane_place[lane] = place_add(uop_tail, int'(lane_offset[lane]));
+      first = lane_place[lane].index[ColumnWidth-1:0];
+
+      // Right rotation by the first column
+      for (int column = 0; column < Columns; column++) begin
+        lane_turned[lane][column] = lane_slots[lane][column];
+      end
+      for (int stage = 0; stage < ColumnWidth; stage++) begin
+        for (int column = 0; column < Columns; column++) begin
+          step[column] = first[stage] ?
+              lane_turned[lane][(column+Columns-(1<<stage))%Columns] : lane_turned[lane][column];
+        end
+        for (int column = 0; column < Columns; column++) begin
+          lane_turned[lane][column] = step[column];
+        end
+      end
+
+      for (int column = 0; column < Columns; column++) begin
+        slot = column_t'(column) - first;
+        column_write[lane][column] = (uc_count_t'(slot) < lane_count[lane]);
+        column_row[lane][column] = row_from(lane_place[lane].index, column_t'(column));
+      end
+    end
+
+    for (int row = 0; row < Rows; row++) begin
+      for (int column = 0; column < Columns; column++) begin
+        for (int lane = 0; lane < UcReadLanes; lane++) begin
+          place_write[row][column][lane] = column_write[lane][column] &&
+              (column_row[lane][column] == row_t'(row));
+        end
+        place_data[row][column] = '0;
+        for (int lane = 0; lane < UcReadLanes; lane++) begin
+          place_data[row][column] = place_data[row][column] | (lane_turned[lane][column] &
+              {$bits(pack_slot_t) {place_write[row][column][lane]}});
+        end
+      end
     end
   end
 
@@ -654,19 +783,15 @@ module flu_uop_cache_pack
       if (entries_valid_q[entry]) begin
         ring_q[entry_tail+entry_idx_t'(entry)] <= '{
             record: new_records[entry],
-            count: entry_ok[entry] ? entry_total[entry] : '0,
-            base: slot_add(uop_tail, int'(entry_base[entry]))
+            count: entry_total[entry],
+            base: place_add(uop_tail, int'(entry_base[entry]))
         };
       end
     end
-    for (int position = 0; position < UcPackSlots; position++) begin
-      for (int lane = 0; lane < UcReadLanes; lane++) begin
-        for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-          if (write_slot[lane][slot] && (slot_distance(
-                  lane_place[lane], slot_idx_t'(position)
-              ) == slot)) begin
-            uops_q[position] <= lane_slots[lane][slot];
-          end
+    for (int row = 0; row < Rows; row++) begin
+      for (int column = 0; column < Columns; column++) begin
+        if (place_write[row][column] != '0) begin
+          uops_q[row][column] <= place_data[row][column];
         end
       end
     end
@@ -676,6 +801,7 @@ module flu_uop_cache_pack
   // Assertions
   // --------------------------------------------------------------------------
 
+  `FLU_ASSERT_INIT(RowsWhole_A, (Rows * Columns == UcPackSlots) && (Columns == UcUopsPerWay))
   `FLU_ASSERT_KNOWN(DlvValidKnown_A, dlv_valid_o)
   `FLU_ASSERT_KNOWN(DlvBeatKnown_A, dlv_valid_o ? dlv_o : '0)
   // The uop count is the sum of the buffered entries' counts
@@ -690,19 +816,25 @@ module flu_uop_cache_pack
     end
   end
 
-  for (genvar slot = 0; slot < UcBeatSlots; slot++) begin : g_select_check
-    `FLU_ASSERT(UopSelectAtHead_A, uop_select_q[slot] == (UcPackSlots'(1) << slot_add(
-                uop_head_q, slot)))
+  for (genvar column = 0; column < Columns; column++) begin : g_select_check
+    `FLU_ASSERT(ColumnSelectAtHead_A,
+                column_select_q[column] == (Rows'(1) << row_from(uop_head_q.index, column)))
   end
   for (genvar entry = 0; entry < UcBeatEntries; entry++) begin : g_entry_select_check
     `FLU_ASSERT(
         EntrySelectAtHead_A,
         entry_select_q[entry] == (UcPackEntries'(1) << (entry_head_q + entry_idx_t'(entry))))
   end
+  for (genvar row = 0; row < Rows; row++) begin : g_write_check
+    for (genvar column = 0; column < Columns; column++) begin : g_column
+      `FLU_ASSERT(OneLanePerPlace_A, $onehot0(place_write[row][column]))
+    end
+  end
   `FLU_ASSERT(CountMatchesEntries_A,
               (entry_count_q != '0) |-> (int'(uop_count_q) + int'(done_q) == ring_uops))
   `FLU_ASSERT(UopsNoOverflow_A, int'(uop_count_q) + int'(inflight_uops) <= UcPackSlots)
   `FLU_ASSERT(EntriesNoOverflow_A, int'(entry_count_q) + int'(inflight_entries) <= UcPackEntries)
+  `FLU_ASSERT(KeptWithinRecord_A, int'(stage_uops[UcReqPorts]) <= int'(inflight_uops))
   `FLU_ASSERT(
       DlvStable_A,
       dlv_valid_o && !dlv_ready_i && !flush_all_i && !fetch_flush_i.valid |=> dlv_valid_o && $stable
