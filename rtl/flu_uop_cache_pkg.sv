@@ -28,7 +28,7 @@ package flu_uop_cache_pkg;
   localparam int unsigned UcBeatSlots = DeliverWidth;
   localparam int unsigned UcBeatEntries = 3;
   localparam int unsigned UcBeatEntryWidth = $clog2(UcBeatEntries);
-  localparam int unsigned UcPackSlots = 64;
+  localparam int unsigned UcPackSlots = 40;
   localparam int unsigned UcPackWidth = $clog2(UcPackSlots + 1);
   localparam int unsigned UcPackEntries = 16;
   localparam int unsigned UcPackEntryWidth = $clog2(UcPackEntries + 1);
