@@ -1618,6 +1618,77 @@ module tb_uop_cache;
     if (rate < 7.9) fail("hot loop filled apart: below 8 uops per cycle");
   endtask
 
+  // A window cached to parcel 15 with 7 uops and requested to parcel 7
+  // keeps 3, behind a full way and ahead of a younger entry. The younger
+  // entry's uops must follow the 3 kept ones in the same beat.
+  task automatic case_shortened_before_younger();
+    entry_t   full;
+    entry_t   cut;
+    entry_t   young;
+    uop_t     u;
+    uc_req_t  q;
+    ftq_ptr_t cut_ftq;
+    int       hits_before;
+    int       misses_before;
+    int       guard;
+    bit       together;
+    reset_dut();
+    full = plain_entry(window_addr_t'(2200), 0, 8, 0);
+    cut = empty_entry();
+    cut.window = window_addr_t'(2201);
+    cut.start = 0;
+    u = random_uop(0, 1);
+    cut.uops.push_back(u);
+    u = random_uop(2, 1);
+    cut.uops.push_back(u);
+    u = random_uop(4, 1);
+    u.fuse = FUSE_LUI_ADDI;
+    u.offset2 = offset_t'(6);
+    u.len32_2 = 1;
+    cut.uops.push_back(u);
+    for (int p = 8; p < 16; p += 2) begin
+      u = random_uop(p, 1);
+      cut.uops.push_back(u);
+    end
+    cut.end_parcel = 15;
+    young = plain_entry(window_addr_t'(2202), 0, 4, 0);
+    queue_fill(full, pool_ref[0], 0, '0, 0);
+    queue_fill(cut, pool_ref[1], 0, '0, 0);
+    queue_fill(young, pool_ref[2], 0, '0, 0);
+    drain();
+    hits_before = delivered_hits;
+    misses_before = delivered_misses;
+    req_q.push_back(request_of(full, full.end_parcel, 0, 1));
+    q = request_of(cut, 7, 0, 1);
+    cut_ftq = q.ftq;
+    req_q.push_back(q);
+    req_q.push_back(request_of(young, young.end_parcel, 0, 1));
+    guard = 0;
+    together = 0;
+    while ((req_q.size() > 0 || expect_q.size() > 0) && guard < 100) begin
+      drive_cycle();
+      guard++;
+      if (dlv_valid && dlv_ready) begin
+        for (int k = 0; k + 1 < UcBeatEntries; k++) begin
+          if (dlv.record_valid[k] && dlv.records[k].ftq == cut_ftq && dlv.entry_valid[k+1]) begin
+            for (int s = 0; s + 1 < UcBeatSlots; s++) begin
+              if (dlv.entry_end[s] && int'(dlv.entry[s]) == k && dlv.valid[s+1] &&
+                  int'(dlv.entry[s+1]) == k + 1) begin
+                together = 1;
+              end
+            end
+          end
+        end
+      end
+    end
+    drain();
+    if (delivered_hits - hits_before != 3 || delivered_misses != misses_before) begin
+      fail($sformatf("shortened before younger: %0d hits, %0d failed checks",
+                     delivered_hits - hits_before, delivered_misses - misses_before));
+    end
+    if (!together) fail("shortened before younger: younger uops not behind the kept ones in a beat");
+  endtask
+
   // Three requests in one cycle whose middle one is not cached: the first
   // delivers, the second gives a failed record, the third is not taken
   task automatic case_failed_later_entry();
@@ -1972,6 +2043,7 @@ module tb_uop_cache;
     case_fill_rules();
     case_reset_mid_traffic();
     case_hot_loop();
+    case_shortened_before_younger();
     $display("directed cases done: %0d checks, %0d errors", checks, errors);
     reset_dut();
     ready_percent = 70;
