@@ -37,6 +37,7 @@ module flu_uop_cache_pack
   localparam int unsigned CumWidth = $clog2(UcWindowUops * UcBeatEntries + 1);
 
   typedef logic [SlotIdxWidth-1:0] slot_idx_t;
+  typedef logic [SlotIdxWidth:0] step_t;
   typedef logic [ColumnWidth-1:0] column_t;
   typedef logic [RowWidth-1:0] row_t;
   typedef logic [EntryIdxWidth-1:0] entry_idx_t;
@@ -71,16 +72,16 @@ module flu_uop_cache_pack
   endfunction
 
   // Ring arithmetic over the places, for steps up to a whole ring
-  function automatic place_t place_add(place_t place, int unsigned step);
-    int unsigned sum;
-    place_t      result;
-    sum          = int'(place.index) + step;
+  function automatic place_t place_add(place_t place, step_t step);
+    logic   [SlotIdxWidth:0] sum;
+    place_t                  result;
+    sum          = {1'b0, place.index} + step;
     result.lap   = place.lap;
-    if (sum >= UcPackSlots) begin
-      sum        = sum - UcPackSlots;
+    if (sum >= (SlotIdxWidth + 1)'(UcPackSlots)) begin
+      sum        = sum - (SlotIdxWidth + 1)'(UcPackSlots);
       result.lap = !place.lap;
     end
-    result.index = slot_idx_t'(sum);
+    result.index = sum[SlotIdxWidth-1:0];
     return result;
   endfunction
 
@@ -108,6 +109,7 @@ module flu_uop_cache_pack
   logic           [ UcReqPorts-1:0] entries_valid_q;
   uc_lane_t                         lanes_q         [UcReadLanes];
   logic           [UcReadLanes-1:0] lanes_valid_q;
+  uc_way_mask_t                     way_select_q    [UcReadLanes];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,7 +131,8 @@ module flu_uop_cache_pack
       entries_q[entry] <= read_entries_i[entry];
     end
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      lanes_q[lane] <= read_lanes_i[lane];
+      lanes_q[lane]      <= read_lanes_i[lane];
+      way_select_q[lane] <= UcWays'(1) << read_lanes_i[lane].way;
     end
   end
 
@@ -207,6 +210,7 @@ module flu_uop_cache_pack
   // the row ends with the window description. A slot is kept when its uop
   // ends at or before the entry's end, and the kept slots of an entry are a
   // prefix of its uops because the ends rise through the entry.
+  uc_row_t    [UcReadLanes-1:0]                   lane_rows;
   uop_t       [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_uops;
   pack_slot_t [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_slots;
   parcel_t    [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_ends;
@@ -217,7 +221,12 @@ module flu_uop_cache_pack
 
   always_comb begin
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      lane_desc[lane] = uc_desc_t'(bank_rdata_i[lanes_q[lane].way][UcDescLsb+:$bits(uc_desc_t)]);
+      lane_rows[lane] = '0;
+      for (int way = 0; way < UcWays; way++) begin
+        lane_rows[lane] = lane_rows[lane] |
+            (bank_rdata_i[way] & {UcRowBits{way_select_q[lane][way]}});
+      end
+      lane_desc[lane] = uc_desc_t'(lane_rows[lane][UcDescLsb+:$bits(uc_desc_t)]);
 
       // End of the lane's entry, by a select that cannot read past the array
       lane_end[lane] = entries_q[0].end_parcel;
@@ -229,7 +238,7 @@ module flu_uop_cache_pack
 
       for (int slot = 0; slot < UcUopsPerWay; slot++) begin
         lane_uops[lane][slot] =
-            uop_t'(bank_rdata_i[lanes_q[lane].way][slot*UcSlotBits+:UcUopBits]);
+            uop_t'(lane_rows[lane][slot*UcSlotBits+:UcUopBits]);
         lane_slots[lane][slot] = '{
             uop: lane_uops[lane][slot],
             sp_rel: lane_desc[lane].sp_rel[slot],
@@ -237,7 +246,7 @@ module flu_uop_cache_pack
             sp_reset: lane_desc[lane].sp_reset[slot]
         };
         lane_ends[lane][slot] =
-            parcel_t'(bank_rdata_i[lanes_q[lane].way][slot*UcSlotBits+UcUopBits+:ParcelWidth]);
+            parcel_t'(lane_rows[lane][slot*UcSlotBits+UcUopBits+:ParcelWidth]);
         write_slot[lane][slot] = (uc_count_t'(slot) < lane_full[lane]);
         keep[lane][slot] = write_slot[lane][slot] &&
             (lane_ends[lane][slot] <= lane_end[lane]);
@@ -270,10 +279,12 @@ module flu_uop_cache_pack
           lane_open[lane] = entry_written[entry] && entry_ok[entry];
         end
       end
+      // The count is read at the last kept slot, because they form a prefix
       lane_count[lane] = '0;
       for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-        if (lane_open[lane] && keep[lane][slot]) begin
-          lane_count[lane] = lane_count[lane] + uc_count_t'(1);
+        if (lane_open[lane] && keep[lane][slot] &&
+            ((slot == UcUopsPerWay - 1) || !keep[lane][(slot+1)%UcUopsPerWay])) begin
+          lane_count[lane] = lane_count[lane] | uc_count_t'(slot + 1);
         end
       end
       lane_offset[lane] = offset;
@@ -433,7 +444,7 @@ module flu_uop_cache_pack
   place_t             uop_tail;
   entry_idx_t         entry_tail;
 
-  assign uop_tail       = place_add(uop_head_q, int'(uop_count_q));
+  assign uop_tail       = place_add(uop_head_q, step_t'(uop_count_q));
   assign entry_tail     = entry_head_q + entry_idx_t'(entry_count_q);
   assign room_uops_o    = uop_total_t'(UcPackSlots) - uop_count_q - inflight_uops;
   assign room_entries_o = entry_total_t'(UcPackEntries) - entry_count_q - inflight_entries;
@@ -661,7 +672,7 @@ module flu_uop_cache_pack
     entry_head_d = entry_head_q;
     done_d       = done_q;
     if (pop) begin
-      uop_head_d   = place_add(uop_head_q, slots);
+      uop_head_d   = place_add(uop_head_q, step_t'(slots));
       entry_head_d = entry_head_q + entry_idx_t'(ended);
       done_d       = '0;
       for (int entry = 0; entry < UcBeatEntries; entry++) begin
@@ -739,7 +750,7 @@ module flu_uop_cache_pack
     pack_slot_t step [Columns];
 
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      lane_place[lane] = place_add(uop_tail, int'(lane_offset[lane]));
+      lane_place[lane] = place_add(uop_tail, step_t'(lane_offset[lane]));
       first = lane_place[lane].index[ColumnWidth-1:0];
 
       // Right rotation by the first column
@@ -784,7 +795,7 @@ module flu_uop_cache_pack
         ring_q[entry_tail+entry_idx_t'(entry)] <= '{
             record: new_records[entry],
             count: entry_total[entry],
-            base: place_add(uop_tail, int'(entry_base[entry]))
+            base: place_add(uop_tail, step_t'(entry_base[entry]))
         };
       end
     end
