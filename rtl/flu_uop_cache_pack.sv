@@ -109,7 +109,6 @@ module flu_uop_cache_pack
   logic           [ UcReqPorts-1:0] entries_valid_q;
   uc_lane_t                         lanes_q         [UcReadLanes];
   logic           [UcReadLanes-1:0] lanes_valid_q;
-  uc_way_mask_t                     way_select_q    [UcReadLanes];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,8 +130,7 @@ module flu_uop_cache_pack
       entries_q[entry] <= read_entries_i[entry];
     end
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      lanes_q[lane]      <= read_lanes_i[lane];
-      way_select_q[lane] <= UcWays'(1) << read_lanes_i[lane].way;
+      lanes_q[lane] <= read_lanes_i[lane];
     end
   end
 
@@ -221,11 +219,7 @@ module flu_uop_cache_pack
 
   always_comb begin
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      lane_rows[lane] = '0;
-      for (int way = 0; way < UcWays; way++) begin
-        lane_rows[lane] = lane_rows[lane] |
-            (bank_rdata_i[way] & {UcRowBits{way_select_q[lane][way]}});
-      end
+      lane_rows[lane] = bank_rdata_i[lanes_q[lane].way];
       lane_desc[lane] = uc_desc_t'(lane_rows[lane][UcDescLsb+:$bits(uc_desc_t)]);
 
       // End of the lane's entry, by a select that cannot read past the array
@@ -619,6 +613,8 @@ module flu_uop_cache_pack
   // the live entries of the read stage are a prefix of its written ones.
   int unsigned stage_uops[UcReqPorts+1];
   int unsigned stage_count[UcReqPorts+1];
+  int unsigned grown_uops[UcReqPorts+1];
+  int unsigned popped_uops[UcReqPorts+1];
   int unsigned cut_entries[UcPackEntries];
   int unsigned cut_entries_after_pop[UcPackEntries];
 
@@ -628,6 +624,10 @@ module flu_uop_cache_pack
     for (int entry = 0; entry < UcReqPorts; entry++) begin
       stage_uops[entry+1]  = stage_uops[entry] + int'(entry_total[entry]);
       stage_count[entry+1] = stage_count[entry] + 1;
+    end
+    for (int live = 0; live <= UcReqPorts; live++) begin
+      grown_uops[live]  = int'(uop_count_q) + stage_uops[live];
+      popped_uops[live] = uops_after_pop + stage_uops[live];
     end
     for (int entry = 0; entry < UcPackEntries; entry++) begin
       cut_entries[entry] = int'(entry_idx_t'(entry_idx_t'(entry) - entry_head_q));
@@ -651,10 +651,10 @@ module flu_uop_cache_pack
     // The first covered entry is the one whose ring predecessor is not
     // covered, and the uops kept end where its uops begin.
     if (pop) begin
-      uop_count_d   = uop_total_t'(uops_after_pop + stage_uops[live]);
+      uop_count_d   = uop_total_t'(popped_uops[live]);
       entry_count_d = entry_total_t'(int'(entry_count_q) - ended + stage_count[live]);
     end else begin
-      uop_count_d   = uop_total_t'(int'(uop_count_q) + stage_uops[live]);
+      uop_count_d   = uop_total_t'(grown_uops[live]);
       entry_count_d = entry_total_t'(int'(entry_count_q) + stage_count[live]);
     end
     if (cut) begin
