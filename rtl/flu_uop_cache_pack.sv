@@ -255,8 +255,11 @@ module flu_uop_cache_pack
   // Only the uops that each entry keeps are placed, in lane order behind the
   // buffer's tail, so a shortened entry leaves no gap before a younger one.
   // The uops of an entry that fails the registered check, and of the younger
-  // entries of its cycle, are neither placed nor counted.
+  // entries of its cycle, are neither placed nor counted. Their lanes come
+  // after every open lane, so the places are formed from the kept slots
+  // alone and the check of cycle 2 only gates the writes and the counts.
   logic      [UcReadLanes-1:0] lane_open;
+  uc_count_t [UcReadLanes-1:0] lane_size;
   uc_count_t [UcReadLanes-1:0] lane_count;
   uc_total_t [UcReadLanes-1:0] lane_offset;
   uc_total_t [ UcReqPorts-1:0] entry_total;
@@ -273,16 +276,17 @@ module flu_uop_cache_pack
           lane_open[lane] = entry_written[entry] && entry_ok[entry];
         end
       end
-      // The count is read at the last kept slot, because they form a prefix
-      lane_count[lane] = '0;
+      // The size is read at the last kept slot, because they form a prefix
+      lane_size[lane] = '0;
       for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-        if (lane_open[lane] && keep[lane][slot] &&
+        if (keep[lane][slot] &&
             ((slot == UcUopsPerWay - 1) || !keep[lane][(slot+1)%UcUopsPerWay])) begin
-          lane_count[lane] = lane_count[lane] | uc_count_t'(slot + 1);
+          lane_size[lane] = lane_size[lane] | uc_count_t'(slot + 1);
         end
       end
+      lane_count[lane]  = lane_open[lane] ? lane_size[lane] : '0;
       lane_offset[lane] = offset;
-      offset = offset + uc_total_t'(lane_count[lane]);
+      offset = offset + uc_total_t'(lane_size[lane]);
     end
 
     for (int entry = 0; entry < UcReqPorts; entry++) begin
@@ -293,7 +297,7 @@ module flu_uop_cache_pack
           entry_total[entry] = entry_total[entry] + uc_total_t'(lane_count[lane]);
         end
         if (lanes_q[lane].entry < uc_req_idx_t'(entry)) begin
-          entry_base[entry] = entry_base[entry] + uc_total_t'(lane_count[lane]);
+          entry_base[entry] = entry_base[entry] + uc_total_t'(lane_size[lane]);
         end
       end
     end
@@ -370,20 +374,38 @@ module flu_uop_cache_pack
   sp_delta_t [UcReqPorts-1:0] cut_net;
   logic      [UcReqPorts-1:0] cut_net_abs;
 
+  // The first dropped slot of a lane follows its last kept one, and only
+  // the first lane of an entry with a dropped slot counts
+  logic      [UcReadLanes-1:0][UcUopsPerWay-1:0] first_drop;
+  sp_delta_t [UcReadLanes-1:0]                   drop_net;
+  logic      [UcReadLanes-1:0]                   drop_net_abs;
+
   always_comb begin
     logic found;
+
+    for (int lane = 0; lane < UcReadLanes; lane++) begin
+      drop_net[lane]     = '0;
+      drop_net_abs[lane] = 1'b0;
+      for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+        first_drop[lane][slot] = write_slot[lane][slot] && !keep[lane][slot] &&
+            ((slot == 0) || keep[lane][(slot+UcUopsPerWay-1)%UcUopsPerWay]);
+        if (first_drop[lane][slot]) begin
+          drop_net[lane]     = drop_net[lane] | lane_desc[lane].sp_rel[slot];
+          drop_net_abs[lane] = drop_net_abs[lane] | lane_desc[lane].sp_abs[slot];
+        end
+      end
+    end
+
     for (int entry = 0; entry < UcReqPorts; entry++) begin
       cut_net[entry]     = entry_desc[entry].sp_net;
       cut_net_abs[entry] = entry_desc[entry].sp_net_abs;
       found              = 1'b0;
       for (int lane = 0; lane < UcReadLanes; lane++) begin
-        for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-          if (!found && lanes_valid_q[lane] && (lanes_q[lane].entry == uc_req_idx_t'(entry)) &&
-              write_slot[lane][slot] && !keep[lane][slot]) begin
-            found              = 1'b1;
-            cut_net[entry]     = lane_desc[lane].sp_rel[slot];
-            cut_net_abs[entry] = lane_desc[lane].sp_abs[slot];
-          end
+        if (!found && lanes_valid_q[lane] && (lanes_q[lane].entry == uc_req_idx_t'(entry)) &&
+            (first_drop[lane] != '0)) begin
+          found              = 1'b1;
+          cut_net[entry]     = drop_net[lane];
+          cut_net_abs[entry] = drop_net_abs[lane];
         end
       end
     end
@@ -435,10 +457,10 @@ module flu_uop_cache_pack
   logic               held_d;
   logic         [1:0] held_entries_q;
   logic         [1:0] held_entries_d;
-  place_t             uop_tail;
+  place_t             uop_tail_q;
+  place_t             uop_tail_d;
   entry_idx_t         entry_tail;
 
-  assign uop_tail       = place_add(uop_head_q, step_t'(uop_count_q));
   assign entry_tail     = entry_head_q + entry_idx_t'(entry_count_q);
   assign room_uops_o    = uop_total_t'(UcPackSlots) - uop_count_q - inflight_uops;
   assign room_entries_o = entry_total_t'(UcPackEntries) - entry_count_q - inflight_entries;
@@ -615,6 +637,10 @@ module flu_uop_cache_pack
   int unsigned stage_count[UcReqPorts+1];
   int unsigned grown_uops[UcReqPorts+1];
   int unsigned popped_uops[UcReqPorts+1];
+  place_t      grown_tail[UcReqPorts+1];
+  place_t      stay_tail[UcPackEntries];
+  place_t      popped_tail[UcPackEntries];
+  place_t      head_after_pop;
   int unsigned cut_entries[UcPackEntries];
   int unsigned cut_entries_after_pop[UcPackEntries];
 
@@ -628,6 +654,15 @@ module flu_uop_cache_pack
     for (int live = 0; live <= UcReqPorts; live++) begin
       grown_uops[live]  = int'(uop_count_q) + stage_uops[live];
       popped_uops[live] = uops_after_pop + stage_uops[live];
+      grown_tail[live]  = place_add(uop_tail_q, step_t'(stage_uops[live]));
+    end
+
+    // After a cut the tail is the first flushed entry's base, or the head
+    // when no uop is left
+    head_after_pop = place_add(uop_head_q, step_t'(slots));
+    for (int entry = 0; entry < UcPackEntries; entry++) begin
+      stay_tail[entry]   = (cut_uops[entry] == 0) ? uop_head_q : ring_q[entry].base;
+      popped_tail[entry] = (cut_after_pop[entry] == 0) ? head_after_pop : ring_q[entry].base;
     end
     for (int entry = 0; entry < UcPackEntries; entry++) begin
       cut_entries[entry] = int'(entry_idx_t'(entry_idx_t'(entry) - entry_head_q));
@@ -650,6 +685,7 @@ module flu_uop_cache_pack
     // A flush covers a tail of the buffer, because entries are in FTQ order.
     // The first covered entry is the one whose ring predecessor is not
     // covered, and the uops kept end where its uops begin.
+    uop_tail_d = grown_tail[live];
     if (pop) begin
       uop_count_d   = uop_total_t'(popped_uops[live]);
       entry_count_d = entry_total_t'(int'(entry_count_q) - ended + stage_count[live]);
@@ -664,6 +700,7 @@ module flu_uop_cache_pack
         if (flush_first[entry]) begin
           uop_count_d   = uop_total_t'(pop ? cut_after_pop[entry] : cut_uops[entry]);
           entry_count_d = entry_total_t'(pop ? cut_entries_after_pop[entry] : cut_entries[entry]);
+          uop_tail_d    = pop ? popped_tail[entry] : stay_tail[entry];
         end
       end
     end
@@ -672,7 +709,7 @@ module flu_uop_cache_pack
     entry_head_d = entry_head_q;
     done_d       = done_q;
     if (pop) begin
-      uop_head_d   = place_add(uop_head_q, step_t'(slots));
+      uop_head_d   = head_after_pop;
       entry_head_d = entry_head_q + entry_idx_t'(ended);
       done_d       = '0;
       for (int entry = 0; entry < UcBeatEntries; entry++) begin
@@ -699,6 +736,7 @@ module flu_uop_cache_pack
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       uop_head_q     <= '0;
+      uop_tail_q     <= '0;
       uop_count_q    <= '0;
       entry_head_q   <= '0;
       entry_count_q  <= '0;
@@ -713,6 +751,7 @@ module flu_uop_cache_pack
       end
     end else begin
       uop_head_q     <= uop_head_d;
+      uop_tail_q     <= uop_tail_d;
       uop_count_q    <= uop_count_d;
       entry_head_q   <= entry_head_d;
       entry_count_q  <= entry_count_d;
@@ -750,7 +789,7 @@ module flu_uop_cache_pack
     pack_slot_t step [Columns];
 
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      lane_place[lane] = place_add(uop_tail, step_t'(lane_offset[lane]));
+      lane_place[lane] = place_add(uop_tail_q, step_t'(lane_offset[lane]));
       first = lane_place[lane].index[ColumnWidth-1:0];
 
       // Right rotation by the first column
@@ -769,7 +808,7 @@ module flu_uop_cache_pack
 
       for (int column = 0; column < Columns; column++) begin
         slot = column_t'(column) - first;
-        column_write[lane][column] = (uc_count_t'(slot) < lane_count[lane]);
+        column_write[lane][column] = lane_open[lane] && (uc_count_t'(slot) < lane_size[lane]);
         column_row[lane][column] = row_from(lane_place[lane].index, column_t'(column));
       end
     end
@@ -795,7 +834,7 @@ module flu_uop_cache_pack
         ring_q[entry_tail+entry_idx_t'(entry)] <= '{
             record: new_records[entry],
             count: entry_total[entry],
-            base: place_add(uop_tail, step_t'(entry_base[entry]))
+            base: place_add(uop_tail_q, step_t'(entry_base[entry]))
         };
       end
     end
@@ -843,6 +882,7 @@ module flu_uop_cache_pack
   end
   `FLU_ASSERT(CountMatchesEntries_A,
               (entry_count_q != '0) |-> (int'(uop_count_q) + int'(done_q) == ring_uops))
+  `FLU_ASSERT(TailAtCount_A, uop_tail_q == place_add(uop_head_q, step_t'(uop_count_q)))
   `FLU_ASSERT(UopsNoOverflow_A, int'(uop_count_q) + int'(inflight_uops) <= UcPackSlots)
   `FLU_ASSERT(EntriesNoOverflow_A, int'(entry_count_q) + int'(inflight_entries) <= UcPackEntries)
   `FLU_ASSERT(KeptWithinRecord_A, int'(stage_uops[UcReqPorts]) <= int'(inflight_uops))
