@@ -260,8 +260,8 @@ module flu_uop_cache_pack
   // alone and the check of cycle 2 only gates the writes and the counts.
   logic      [UcReadLanes-1:0] lane_open;
   uc_count_t [UcReadLanes-1:0] lane_size;
-  uc_count_t [UcReadLanes-1:0] lane_count;
   uc_total_t [UcReadLanes-1:0] lane_offset;
+  uc_total_t [ UcReqPorts-1:0] entry_size;
   uc_total_t [ UcReqPorts-1:0] entry_total;
   uc_total_t [ UcReqPorts-1:0] entry_base;
 
@@ -284,22 +284,22 @@ module flu_uop_cache_pack
           lane_size[lane] = lane_size[lane] | uc_count_t'(slot + 1);
         end
       end
-      lane_count[lane]  = lane_open[lane] ? lane_size[lane] : '0;
       lane_offset[lane] = offset;
       offset = offset + uc_total_t'(lane_size[lane]);
     end
 
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      entry_total[entry] = '0;
-      entry_base[entry]  = '0;
+      entry_size[entry] = '0;
+      entry_base[entry] = '0;
       for (int lane = 0; lane < UcReadLanes; lane++) begin
         if (lanes_q[lane].entry == uc_req_idx_t'(entry)) begin
-          entry_total[entry] = entry_total[entry] + uc_total_t'(lane_count[lane]);
+          entry_size[entry] = entry_size[entry] + uc_total_t'(lane_size[lane]);
         end
         if (lanes_q[lane].entry < uc_req_idx_t'(entry)) begin
           entry_base[entry] = entry_base[entry] + uc_total_t'(lane_size[lane]);
         end
       end
+      entry_total[entry] = entry_ok[entry] ? entry_size[entry] : '0;
     end
   end
 
@@ -648,7 +648,7 @@ module flu_uop_cache_pack
     stage_uops[0]  = 0;
     stage_count[0] = 0;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      stage_uops[entry+1]  = stage_uops[entry] + int'(entry_total[entry]);
+      stage_uops[entry+1]  = stage_uops[entry] + int'(entry_size[entry]);
       stage_count[entry+1] = stage_count[entry] + 1;
     end
     for (int live = 0; live <= UcReqPorts; live++) begin
@@ -670,14 +670,21 @@ module flu_uop_cache_pack
     end
   end
 
+  // The live entries that passed the check are a prefix of the live ones,
+  // because a failed entry is the last written of its cycle
   always_comb begin
     logic [$clog2(UcReqPorts+1)-1:0] live;
+    logic [$clog2(UcReqPorts+1)-1:0] passed;
     logic                            cut;
 
-    live = '0;
+    live   = '0;
+    passed = '0;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
       if (entry_live[entry]) begin
         live = ($clog2(UcReqPorts + 1))'(entry + 1);
+      end
+      if (entry_live[entry] && entry_ok[entry]) begin
+        passed = ($clog2(UcReqPorts + 1))'(entry + 1);
       end
     end
     cut = (flush_first != '0);
@@ -685,12 +692,12 @@ module flu_uop_cache_pack
     // A flush covers a tail of the buffer, because entries are in FTQ order.
     // The first covered entry is the one whose ring predecessor is not
     // covered, and the uops kept end where its uops begin.
-    uop_tail_d = grown_tail[live];
+    uop_tail_d = grown_tail[passed];
     if (pop) begin
-      uop_count_d   = uop_total_t'(popped_uops[live]);
+      uop_count_d   = uop_total_t'(popped_uops[passed]);
       entry_count_d = entry_total_t'(int'(entry_count_q) - ended + stage_count[live]);
     end else begin
-      uop_count_d   = uop_total_t'(grown_uops[live]);
+      uop_count_d   = uop_total_t'(grown_uops[passed]);
       entry_count_d = entry_total_t'(int'(entry_count_q) + stage_count[live]);
     end
     if (cut) begin
@@ -776,7 +783,6 @@ module flu_uop_cache_pack
   // falls in. Lanes cover disjoint places, so at most one writes a place. A
   // flush that cuts the buffer also covers every entry of the read stage, so
   // uops written for a flushed entry lie beyond the count.
-  place_t                                  lane_place   [UcReadLanes];
   pack_slot_t [UcReadLanes-1:0][Columns-1:0] lane_turned;
   logic       [UcReadLanes-1:0][Columns-1:0] column_write;
   row_t       [UcReadLanes-1:0][Columns-1:0] column_row;
@@ -784,13 +790,22 @@ module flu_uop_cache_pack
   pack_slot_t [Rows-1:0][Columns-1:0]                  place_data;
 
   always_comb begin
-    column_t    first;
-    column_t    slot;
-    pack_slot_t step [Columns];
+    logic       [ColumnWidth+1:0] reach;
+    column_t                      first;
+    row_t                         first_row;
+    column_t                      slot;
+    pack_slot_t                   step     [Columns];
 
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      lane_place[lane] = place_add(uop_tail_q, step_t'(lane_offset[lane]));
-      first = lane_place[lane].index[ColumnWidth-1:0];
+      reach = (ColumnWidth + 2)'(uop_tail_q.index[ColumnWidth-1:0]) +
+          (ColumnWidth + 2)'(lane_offset[lane]);
+      first = reach[ColumnWidth-1:0];
+      first_row = row_t'(uop_tail_q.index[SlotIdxWidth-1:ColumnWidth]);
+      for (int step_row = 0; step_row < 3; step_row++) begin
+        if (step_row < int'(reach[ColumnWidth+1:ColumnWidth])) begin
+          first_row = row_next(first_row);
+        end
+      end
 
       // Right rotation by the first column
       for (int column = 0; column < Columns; column++) begin
@@ -809,7 +824,7 @@ module flu_uop_cache_pack
       for (int column = 0; column < Columns; column++) begin
         slot = column_t'(column) - first;
         column_write[lane][column] = lane_open[lane] && (uc_count_t'(slot) < lane_size[lane]);
-        column_row[lane][column] = row_from(lane_place[lane].index, column_t'(column));
+        column_row[lane][column] = (column_t'(column) < first) ? row_next(first_row) : first_row;
       end
     end
 
@@ -828,14 +843,34 @@ module flu_uop_cache_pack
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Each ring entry takes the request of its distance from the tail
+  pack_entry_t [   UcReqPorts-1:0]                 ring_new;
+  logic        [UcPackEntries-1:0][UcReqPorts-1:0] ring_write;
+  pack_entry_t [UcPackEntries-1:0]                 ring_data;
+
+  always_comb begin
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      if (entries_valid_q[entry]) begin
-        ring_q[entry_tail+entry_idx_t'(entry)] <= '{
-            record: new_records[entry],
-            count: entry_total[entry],
-            base: place_add(uop_tail_q, step_t'(entry_base[entry]))
-        };
+      ring_new[entry] = '{
+          record: new_records[entry],
+          count: entry_total[entry],
+          base: place_add(uop_tail_q, step_t'(entry_base[entry]))
+      };
+    end
+    for (int index = 0; index < UcPackEntries; index++) begin
+      ring_data[index] = '0;
+      for (int entry = 0; entry < UcReqPorts; entry++) begin
+        ring_write[index][entry] = entries_valid_q[entry] &&
+            (entry_tail + entry_idx_t'(entry) == entry_idx_t'(index));
+        ring_data[index] = ring_data[index] |
+            (ring_new[entry] & {$bits(pack_entry_t) {ring_write[index][entry]}});
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int index = 0; index < UcPackEntries; index++) begin
+      if (ring_write[index] != '0) begin
+        ring_q[index] <= ring_data[index];
       end
     end
     for (int row = 0; row < Rows; row++) begin
