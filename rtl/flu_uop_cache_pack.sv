@@ -94,6 +94,27 @@ module flu_uop_cache_pack
     return (int'(row) == Rows - 1) ? '0 : row + 1'b1;
   endfunction
 
+  // Place a step of at most three rows on, by the column sum and the rows
+  // it carries into
+  function automatic place_t place_step(place_t place, uc_total_t step);
+    logic   [ColumnWidth+1:0] reach;
+    row_t                     row;
+    place_t                   result;
+    reach      = (ColumnWidth + 2)'(place.index[ColumnWidth-1:0]) + (ColumnWidth + 2)'(step);
+    row        = row_t'(place.index[SlotIdxWidth-1:ColumnWidth]);
+    result.lap = place.lap;
+    for (int carry = 0; carry < 3; carry++) begin
+      if (carry < int'(reach[ColumnWidth+1:ColumnWidth])) begin
+        if (int'(row) == Rows - 1) begin
+          result.lap = !result.lap;
+        end
+        row = row_next(row);
+      end
+    end
+    result.index = {row, reach[ColumnWidth-1:0]};
+    return result;
+  endfunction
+
   // Row of a column's place among the eight places from a first place on
   function automatic row_t row_from(slot_idx_t first, column_t column);
     row_t row;
@@ -654,7 +675,7 @@ module flu_uop_cache_pack
     for (int live = 0; live <= UcReqPorts; live++) begin
       grown_uops[live]  = int'(uop_count_q) + stage_uops[live];
       popped_uops[live] = uops_after_pop + stage_uops[live];
-      grown_tail[live]  = place_add(uop_tail_q, step_t'(stage_uops[live]));
+      grown_tail[live]  = place_step(uop_tail_q, uc_total_t'(stage_uops[live]));
     end
 
     // After a cut the tail is the first flushed entry's base, or the head
@@ -853,7 +874,7 @@ module flu_uop_cache_pack
       ring_new[entry] = '{
           record: new_records[entry],
           count: entry_total[entry],
-          base: place_add(uop_tail_q, step_t'(entry_base[entry]))
+          base: place_step(uop_tail_q, entry_base[entry])
       };
     end
     for (int index = 0; index < UcPackEntries; index++) begin
@@ -886,7 +907,8 @@ module flu_uop_cache_pack
   // Assertions
   // --------------------------------------------------------------------------
 
-  `FLU_ASSERT_INIT(RowsWhole_A, (Rows * Columns == UcPackSlots) && (Columns == UcUopsPerWay))
+  `FLU_ASSERT_INIT(RowsWhole_A, (Rows * Columns == UcPackSlots) && (Columns == UcUopsPerWay) &&
+                  (SlotIdxWidth == RowWidth + ColumnWidth))
   `FLU_ASSERT_KNOWN(DlvValidKnown_A, dlv_valid_o)
   `FLU_ASSERT_KNOWN(DlvBeatKnown_A, dlv_valid_o ? dlv_o : '0)
   // The uop count is the sum of the buffered entries' counts
