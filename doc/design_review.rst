@@ -21,7 +21,8 @@ case, all of which run in ``make test`` unless another target is named. A
 test listed in ``dv/top/known_failures`` fails today for the reason given
 there and in the README's known issues. DR-14 to DR-16 come from the review
 of the multi-entry uop-cache delivery, and DR-17 to DR-20 from the review of
-the split uop-cache tag store.
+the split uop-cache tag store. DR-22 and DR-23 come from the review of the
+rebuilt pack stage.
 
 The findings are listed in the following table.
 
@@ -132,6 +133,20 @@ DR-20  Inclusion reading three sets, three     medium,       Records copy the wa
        seven set reads in a broadcast cycle,   timing        The broadcast is registered and       make synth (cell count in the README, over
        and the pack needs each recorded way's                compared in place against each way's  the budget).
        uop count.                                            reference fields.
+DR-22  Window B is cached with 7 uops on a    high, target  Uops are placed by the counts each    Uop-cache unit test, case shortened before
+       first pass that ran to parcel 15, and   missed or     entry keeps, from the uop ends of     younger (3 of 7 uops kept, then the next
+       later entries of B end at parcel 7      holes at      the data row against the entry's      entry's uops in the same beat), and top
+       with 3 uops. Placing 6 + 7 uops for 9   rename        final end, and a shortened entry      tests uc_alt_end and hot_loop. A top test of
+       real ones leaves holes in the beat                    ends the take of its cycle.           a loop whose second window was cached with
+       and delivers about 5.5 uops per cycle.                                                      a longer end is not yet in the suite.
+DR-23  The cycle-1 lookup has no range rule    high, lost    The cycle-4 trim splits or fails an   Top test uc_trim_bp2 and the trim stage's
+       for an end that is not final. Window T  instructions  entry whose final end lies past its   unit test (split past the cached end). A top
+       is cached with end 7 while its branch                 record's end parcel, and the legacy   test of a mispredict to a cached target
+       is taken. A redirect to T hits in                     path delivers the parcels past the    whose branch flips to not taken is not yet
+       cycle 1, BP2 then predicts the branch                 cached end.                           in the suite.
+       not taken and the entry ends at 15.
+       If the check passes, parcels 8 to 15
+       never reach rename.
 R2-1   An interrupt or breakpoint at an        high, wrong   Traps and refetches echo the delta    Top tests sp_adjust_trap (refetch at stack
        unretired ``addi sp, sp, -32`` echoes   sp            and vtype after the last retired      adjustments) and trap_sp_adjust (trap at an
        the delta after it, and the addi runs                 uop. A sync uop retires separately,   unretired addi sp with a handler and xret),

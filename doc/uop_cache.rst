@@ -248,9 +248,8 @@ record's hit flag, a start equal to the request's, a final end at or below
 the cached end, and no registered event against the record (section 3.2,
 the context change only for a record from the table). In cycle 2 the check
 adds the event of cycle 1, reads the window description of the part-0 row
-and applies the mask checks of the following table, and the ways' uops pass
-through two selects into the pack buffer, which holds 64 uops and 16
-entries.
+and applies the mask checks of the following table, and the kept uops of
+the ways are written into the pack buffer (section 4.7).
 
 ===========================================  =============================================
 condition, on the window description         outcome
@@ -263,17 +262,17 @@ a direct jump ends at or before the end,     failed record, so that decode issue
 other than a taken end                       redirect
 ===========================================  =============================================
 
-The uops are placed by the record's counts as if every check passed. An
-entry whose end lies below the cached end keeps a prefix of its uops, found
-from the instruction ends of the row, and is the last entry of its cycle,
-so no younger entry depends on its count. A failure of the registered part
-of the check drops the entry's uops and those of the younger entries of the
-cycle, gives an empty failed record and blocks the take (section 4.4). A
-failed mask check keeps the entry's uops behind a failed record and blocks
-nothing, because the consumer drops the entry and every younger one. The
-head of the buffer drives ``dlv_o`` from cycle 3. Three windows of 3, 8 and 1
-uops deliver 8 uops per cycle when their ways sit in three banks (see
-section 10 for the measured rates).
+An entry keeps the uops whose instruction ends, stored in the row beside
+each uop, lie at or before its end. The kept uops are a prefix of the
+entry's uops, and an entry whose end lies below the cached end keeps fewer
+than its record counts. A failure of the registered part of the check drops
+the entry's uops and those of the younger entries of the cycle, gives an
+empty failed record and blocks the take (section 4.4). A failed mask check
+keeps the entry's uops behind a failed record and blocks nothing, because
+the consumer drops the entry and every younger one. The head of the buffer
+drives ``dlv_o`` from cycle 3. Three windows of 3, 8 and 1 uops deliver 8
+uops per cycle when their ways sit in three banks (see section 10 for the
+measured rates).
 
 4.3 Beats
 ---------
@@ -356,6 +355,51 @@ returns the stored carry-out and exit vtype. The vtype of a setter follows
 the vtype rules of doc/sequencer.rst (``vill`` for a reserved SEW, LMUL or
 zimm bit). When the end final after BP2 lies below the requested end, the
 trim stage in cycle 4 cuts again with the same rule.
+
+4.7 Pack buffer
+---------------
+
+The pack buffer holds the uops of the taken entries in a ring of 40 places
+and their records in a ring of 16 entries, with the sizes of the following
+table.
+
+==========================  ======  ==========================================
+item                        value   reason
+==========================  ======  ==========================================
+places                      40      5 rows of 8 columns, place p in column
+                                    p mod 8
+entries                     16      with 8 entries the fused loop of section
+                                    10 delivered 7.06 uops per cycle on seed 1
+room a way takes at take    8       an adder of the records' counts would lie
+                                    on the path choice's pointer loop
+==========================  ======  ==========================================
+
+Because a taken way reserves 8 places while the uops in flight count by
+their records, a take of three ways needs 24 free places beside the 8 of
+the previous take and the 8 of a full beat, so 40 places keep 8 uops per
+cycle flowing. With 32 places the loop of 3, 8 and 1 uops of section 10
+delivered 7.20 uops per cycle and the fused loop 5.39. Both figures come
+from ``make unit-uop_cache`` on seed 1.
+
+The uops are placed by the counts the entries keep, in lane order behind
+the tail, never by the record's counts, so the valid slots of a beat stay
+contiguous whatever an entry keeps. Each lane's kept count is read from the
+data row in cycle 2 and added into the lane's first place. The lane's eight
+slots are turned by the column of that place (a three-stage rotation), so
+that the lane gives one uop to each column, and each column writes the row
+its uop falls in. The three lanes cover places that do not overlap. The
+take still ends its cycle at an entry that keeps fewer uops than its record
+counts (section 4.2). An entry never keeps more uops than its record counts,
+so the room reserved at the take bounds every write.
+
+A beat reads the eight places from the head. Each column reads the row of
+its place through a one-hot select decoded from the next head a cycle early,
+and the eight columns are turned into beat order by the head's column. The
+records of the three beat entries are read the same way from the entry
+ring. A flush that covers part of the buffer cuts both rings at the first
+covered entry, whose first place is kept with its record.
+
+The synthesis figures of the pack stage alone are given in section 11.
 
 5 Fill
 ======
