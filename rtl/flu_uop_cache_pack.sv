@@ -97,21 +97,18 @@ module flu_uop_cache_pack
   // Place a step of at most three rows on, by the column sum and the rows
   // it carries into
   function automatic place_t place_step(place_t place, uc_total_t step);
-    logic   [ColumnWidth+1:0] reach;
-    row_t                     row;
-    place_t                   result;
+    logic [ColumnWidth+1:0] reach;
+    logic [   RowWidth:0] row;
+    place_t               result;
     reach      = (ColumnWidth + 2)'(place.index[ColumnWidth-1:0]) + (ColumnWidth + 2)'(step);
-    row        = row_t'(place.index[SlotIdxWidth-1:ColumnWidth]);
+    row        = (RowWidth + 1)'(place.index[SlotIdxWidth-1:ColumnWidth]) +
+        (RowWidth + 1)'(reach[ColumnWidth+1:ColumnWidth]);
     result.lap = place.lap;
-    for (int carry = 0; carry < 3; carry++) begin
-      if (carry < int'(reach[ColumnWidth+1:ColumnWidth])) begin
-        if (int'(row) == Rows - 1) begin
-          result.lap = !result.lap;
-        end
-        row = row_next(row);
-      end
+    if (row >= (RowWidth + 1)'(Rows)) begin
+      row        = row - (RowWidth + 1)'(Rows);
+      result.lap = !place.lap;
     end
-    result.index = {row, reach[ColumnWidth-1:0]};
+    result.index = {row[RowWidth-1:0], reach[ColumnWidth-1:0]};
     return result;
   endfunction
 
@@ -658,7 +655,7 @@ module flu_uop_cache_pack
   int unsigned stage_count[UcReqPorts+1];
   int unsigned grown_uops[UcReqPorts+1];
   int unsigned popped_uops[UcReqPorts+1];
-  place_t      grown_tail[UcReqPorts+1];
+  place_t      tail_after[2**UcTotalWidth];
   place_t      stay_tail[UcPackEntries];
   place_t      popped_tail[UcPackEntries];
   place_t      head_after_pop;
@@ -669,13 +666,22 @@ module flu_uop_cache_pack
     stage_uops[0]  = 0;
     stage_count[0] = 0;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      stage_uops[entry+1]  = stage_uops[entry] + int'(entry_size[entry]);
+      stage_uops[entry+1]  = 0;
+      for (int lane = 0; lane < UcReadLanes; lane++) begin
+        if (lanes_q[lane].entry <= uc_req_idx_t'(entry)) begin
+          stage_uops[entry+1] = stage_uops[entry+1] + int'(lane_size[lane]);
+        end
+      end
       stage_count[entry+1] = stage_count[entry] + 1;
+    end
+
+    // Every tail the writes of the cycle can reach, from registers
+    for (int step = 0; step < 2 ** UcTotalWidth; step++) begin
+      tail_after[step] = place_add(uop_tail_q, step_t'(step));
     end
     for (int live = 0; live <= UcReqPorts; live++) begin
       grown_uops[live]  = int'(uop_count_q) + stage_uops[live];
       popped_uops[live] = uops_after_pop + stage_uops[live];
-      grown_tail[live]  = place_step(uop_tail_q, uc_total_t'(stage_uops[live]));
     end
 
     // After a cut the tail is the first flushed entry's base, or the head
@@ -713,7 +719,7 @@ module flu_uop_cache_pack
     // A flush covers a tail of the buffer, because entries are in FTQ order.
     // The first covered entry is the one whose ring predecessor is not
     // covered, and the uops kept end where its uops begin.
-    uop_tail_d = grown_tail[passed];
+    uop_tail_d = tail_after[uc_total_t'(stage_uops[passed])];
     if (pop) begin
       uop_count_d   = uop_total_t'(popped_uops[passed]);
       entry_count_d = entry_total_t'(int'(entry_count_q) - ended + stage_count[live]);
