@@ -475,10 +475,10 @@ module flu_uop_cache_pack
   logic               held_d;
   logic         [1:0] held_entries_q;
   logic         [1:0] held_entries_d;
-  place_t             uop_tail_q;
-  place_t             uop_tail_d;
+  place_t             uop_tail;
   entry_idx_t         entry_tail;
 
+  assign uop_tail       = place_add(uop_head_q, step_t'(uop_count_q));
   assign entry_tail     = entry_head_q + entry_idx_t'(entry_count_q);
   assign room_uops_o    = uop_total_t'(UcPackSlots) - uop_count_q - inflight_uops;
   assign room_entries_o = entry_total_t'(UcPackEntries) - entry_count_q - inflight_entries;
@@ -655,9 +655,6 @@ module flu_uop_cache_pack
   int unsigned stage_count[UcReqPorts+1];
   int unsigned grown_uops[UcReqPorts+1];
   int unsigned popped_uops[UcReqPorts+1];
-  place_t      tail_after[2**UcTotalWidth];
-  place_t      stay_tail[UcPackEntries];
-  place_t      popped_tail[UcPackEntries];
   place_t      head_after_pop;
   int unsigned cut_entries[UcPackEntries];
   int unsigned cut_entries_after_pop[UcPackEntries];
@@ -674,23 +671,11 @@ module flu_uop_cache_pack
       end
       stage_count[entry+1] = stage_count[entry] + 1;
     end
-
-    // Every tail the writes of the cycle can reach, from registers
-    for (int step = 0; step < 2 ** UcTotalWidth; step++) begin
-      tail_after[step] = place_add(uop_tail_q, step_t'(step));
-    end
     for (int live = 0; live <= UcReqPorts; live++) begin
       grown_uops[live]  = int'(uop_count_q) + stage_uops[live];
       popped_uops[live] = uops_after_pop + stage_uops[live];
     end
-
-    // After a cut the tail is the first flushed entry's base, or the head
-    // when no uop is left
     head_after_pop = place_add(uop_head_q, step_t'(slots));
-    for (int entry = 0; entry < UcPackEntries; entry++) begin
-      stay_tail[entry]   = (cut_uops[entry] == 0) ? uop_head_q : ring_q[entry].base;
-      popped_tail[entry] = (cut_after_pop[entry] == 0) ? head_after_pop : ring_q[entry].base;
-    end
     for (int entry = 0; entry < UcPackEntries; entry++) begin
       cut_entries[entry] = int'(entry_idx_t'(entry_idx_t'(entry) - entry_head_q));
       cut_entries_after_pop[entry] = (cut_entries[entry] > ended) ? cut_entries[entry] - ended : 0;
@@ -719,7 +704,6 @@ module flu_uop_cache_pack
     // A flush covers a tail of the buffer, because entries are in FTQ order.
     // The first covered entry is the one whose ring predecessor is not
     // covered, and the uops kept end where its uops begin.
-    uop_tail_d = tail_after[uc_total_t'(stage_uops[passed])];
     if (pop) begin
       uop_count_d   = uop_total_t'(popped_uops[passed]);
       entry_count_d = entry_total_t'(int'(entry_count_q) - ended + stage_count[live]);
@@ -734,7 +718,6 @@ module flu_uop_cache_pack
         if (flush_first[entry]) begin
           uop_count_d   = uop_total_t'(pop ? cut_after_pop[entry] : cut_uops[entry]);
           entry_count_d = entry_total_t'(pop ? cut_entries_after_pop[entry] : cut_entries[entry]);
-          uop_tail_d    = pop ? popped_tail[entry] : stay_tail[entry];
         end
       end
     end
@@ -770,7 +753,6 @@ module flu_uop_cache_pack
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       uop_head_q     <= '0;
-      uop_tail_q     <= '0;
       uop_count_q    <= '0;
       entry_head_q   <= '0;
       entry_count_q  <= '0;
@@ -785,7 +767,6 @@ module flu_uop_cache_pack
       end
     end else begin
       uop_head_q     <= uop_head_d;
-      uop_tail_q     <= uop_tail_d;
       uop_count_q    <= uop_count_d;
       entry_head_q   <= entry_head_d;
       entry_count_q  <= entry_count_d;
@@ -824,10 +805,10 @@ module flu_uop_cache_pack
     pack_slot_t                   step     [Columns];
 
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      reach = (ColumnWidth + 2)'(uop_tail_q.index[ColumnWidth-1:0]) +
+      reach = (ColumnWidth + 2)'(uop_tail.index[ColumnWidth-1:0]) +
           (ColumnWidth + 2)'(lane_offset[lane]);
       first = reach[ColumnWidth-1:0];
-      first_row = row_t'(uop_tail_q.index[SlotIdxWidth-1:ColumnWidth]);
+      first_row = row_t'(uop_tail.index[SlotIdxWidth-1:ColumnWidth]);
       for (int step_row = 0; step_row < 3; step_row++) begin
         if (step_row < int'(reach[ColumnWidth+1:ColumnWidth])) begin
           first_row = row_next(first_row);
@@ -880,7 +861,7 @@ module flu_uop_cache_pack
       ring_new[entry] = '{
           record: new_records[entry],
           count: entry_total[entry],
-          base: place_step(uop_tail_q, entry_base[entry])
+          base: place_step(uop_tail, entry_base[entry])
       };
     end
     for (int index = 0; index < UcPackEntries; index++) begin
@@ -945,7 +926,6 @@ module flu_uop_cache_pack
   end
   `FLU_ASSERT(CountMatchesEntries_A,
               (entry_count_q != '0) |-> (int'(uop_count_q) + int'(done_q) == ring_uops))
-  `FLU_ASSERT(TailAtCount_A, uop_tail_q == place_add(uop_head_q, step_t'(uop_count_q)))
   `FLU_ASSERT(UopsNoOverflow_A, int'(uop_count_q) + int'(inflight_uops) <= UcPackSlots)
   `FLU_ASSERT(EntriesNoOverflow_A, int'(entry_count_q) + int'(inflight_entries) <= UcPackEntries)
   `FLU_ASSERT(KeptWithinRecord_A, int'(stage_uops[UcReqPorts]) <= int'(inflight_uops))
