@@ -127,6 +127,7 @@ module flu_uop_cache_pack
   logic           [ UcReqPorts-1:0] entries_valid_q;
   uc_lane_t                         lanes_q         [UcReadLanes];
   logic           [UcReadLanes-1:0] lanes_valid_q;
+  uc_way_mask_t                     end_way_q       [UcReadLanes];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,13 +143,16 @@ module flu_uop_cache_pack
     end
   end
 
-  // The data registers load every cycle, so their enables wait for no take
+  // The data registers load every cycle, so their enables wait for no take.
+  // The uop ends are read through a one-hot copy of each lane's way, so the
+  // kept counts do not wait for the buffer tree of the wide row select.
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < UcReqPorts; entry++) begin
       entries_q[entry] <= read_entries_i[entry];
     end
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      lanes_q[lane] <= read_lanes_i[lane];
+      lanes_q[lane]   <= read_lanes_i[lane];
+      end_way_q[lane] <= UcWays'(1) << read_lanes_i[lane].way;
     end
   end
 
@@ -257,8 +261,12 @@ module flu_uop_cache_pack
             sp_abs: lane_desc[lane].sp_abs[slot],
             sp_reset: lane_desc[lane].sp_reset[slot]
         };
-        lane_ends[lane][slot] =
-            parcel_t'(lane_rows[lane][slot*UcSlotBits+UcUopBits+:ParcelWidth]);
+        lane_ends[lane][slot] = '0;
+        for (int way = 0; way < UcWays; way++) begin
+          lane_ends[lane][slot] = lane_ends[lane][slot] |
+              (parcel_t'(bank_rdata_i[way][slot*UcSlotBits+UcUopBits+:ParcelWidth]) &
+               {ParcelWidth{end_way_q[lane][way]}});
+        end
         write_slot[lane][slot] = (uc_count_t'(slot) < lane_full[lane]);
         keep[lane][slot] = write_slot[lane][slot] &&
             (lane_ends[lane][slot] <= lane_end[lane]);
@@ -675,7 +683,7 @@ module flu_uop_cache_pack
       grown_uops[live]  = int'(uop_count_q) + stage_uops[live];
       popped_uops[live] = uops_after_pop + stage_uops[live];
     end
-    head_after_pop = place_add(uop_head_q, step_t'(slots));
+    head_after_pop = place_step(uop_head_q, uc_total_t'(slots));
     for (int entry = 0; entry < UcPackEntries; entry++) begin
       cut_entries[entry] = int'(entry_idx_t'(entry_idx_t'(entry) - entry_head_q));
       cut_entries_after_pop[entry] = (cut_entries[entry] > ended) ? cut_entries[entry] - ended : 0;
