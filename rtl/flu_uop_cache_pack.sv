@@ -35,6 +35,7 @@ module flu_uop_cache_pack
   localparam int unsigned SlotIdxWidth = $clog2(UcPackSlots);
   localparam int unsigned EntryIdxWidth = $clog2(UcPackEntries);
   localparam int unsigned CumWidth = $clog2(UcWindowUops * UcBeatEntries + 1);
+  localparam int unsigned MaxOffset = (UcReadLanes - 1) * UcUopsPerWay;
 
   typedef logic [SlotIdxWidth-1:0] slot_idx_t;
   typedef logic [SlotIdxWidth:0] step_t;
@@ -286,15 +287,13 @@ module flu_uop_cache_pack
   // alone and the check of cycle 2 only gates the writes and the counts.
   logic      [UcReadLanes-1:0] lane_open;
   uc_count_t [UcReadLanes-1:0] lane_size;
-  uc_total_t [UcReadLanes-1:0] lane_offset;
+  logic      [UcReadLanes-1:0][UcUopsPerWay:0] size_hot;
+  logic      [UcReadLanes-1:0][  MaxOffset:0] offset_hot;
   uc_total_t [ UcReqPorts-1:0] entry_size;
   uc_total_t [ UcReqPorts-1:0] entry_total;
   uc_total_t [ UcReqPorts-1:0] entry_base;
 
   always_comb begin
-    uc_total_t offset;
-
-    offset = '0;
     for (int lane = 0; lane < UcReadLanes; lane++) begin
       lane_open[lane] = 1'b0;
       for (int entry = 0; entry < UcReqPorts; entry++) begin
@@ -310,8 +309,24 @@ module flu_uop_cache_pack
           lane_size[lane] = lane_size[lane] | uc_count_t'(slot + 1);
         end
       end
-      lane_offset[lane] = offset;
-      offset = offset + uc_total_t'(lane_size[lane]);
+      for (int size = 0; size <= UcUopsPerWay; size++) begin
+        size_hot[lane][size] = ((size == 0) || keep[lane][(size+UcUopsPerWay-1)%UcUopsPerWay]) &&
+            ((size == UcUopsPerWay) || !keep[lane][size%UcUopsPerWay]);
+      end
+    end
+
+    // One-hot offsets of the lanes, summed without a carry chain
+    offset_hot = '0;
+    offset_hot[0][0] = 1'b1;
+    for (int lane = 1; lane < UcReadLanes; lane++) begin
+      for (int from = 0; from <= MaxOffset; from++) begin
+        for (int size = 0; size <= UcUopsPerWay; size++) begin
+          if (from + size <= MaxOffset) begin
+            offset_hot[lane][from+size] = offset_hot[lane][from+size] ||
+                (offset_hot[lane-1][from] && size_hot[lane-1][size]);
+          end
+        end
+      end
     end
 
     for (int entry = 0; entry < UcReqPorts; entry++) begin
@@ -805,23 +820,30 @@ module flu_uop_cache_pack
   logic       [Rows-1:0][Columns-1:0][UcReadLanes-1:0] place_write;
   pack_slot_t [Rows-1:0][Columns-1:0]                  place_data;
 
+  // First places of every offset are formed from registers, and each lane
+  // takes the one of its one-hot offset
+  place_t start_after[MaxOffset+1];
+
   always_comb begin
-    logic       [ColumnWidth+1:0] reach;
+    for (int offset = 0; offset <= MaxOffset; offset++) begin
+      start_after[offset] = place_step(uop_tail, uc_total_t'(offset));
+    end
+  end
+
+  always_comb begin
+    slot_idx_t                    start;
     column_t                      first;
     row_t                         first_row;
     column_t                      slot;
     pack_slot_t                   step     [Columns];
 
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      reach = (ColumnWidth + 2)'(uop_tail.index[ColumnWidth-1:0]) +
-          (ColumnWidth + 2)'(lane_offset[lane]);
-      first = reach[ColumnWidth-1:0];
-      first_row = row_t'(uop_tail.index[SlotIdxWidth-1:ColumnWidth]);
-      for (int step_row = 0; step_row < 3; step_row++) begin
-        if (step_row < int'(reach[ColumnWidth+1:ColumnWidth])) begin
-          first_row = row_next(first_row);
-        end
+      start = '0;
+      for (int offset = 0; offset <= MaxOffset; offset++) begin
+        start = start | (start_after[offset].index & {SlotIdxWidth{offset_hot[lane][offset]}});
       end
+      first = start[ColumnWidth-1:0];
+      first_row = row_t'(start[SlotIdxWidth-1:ColumnWidth]);
 
       // Right rotation by the first column
       for (int column = 0; column < Columns; column++) begin
@@ -926,6 +948,10 @@ module flu_uop_cache_pack
     `FLU_ASSERT(
         EntrySelectAtHead_A,
         entry_select_q[entry] == (UcPackEntries'(1) << (entry_head_q + entry_idx_t'(entry))))
+  end
+  for (genvar lane = 0; lane < UcReadLanes; lane++) begin : g_keep_check
+    `FLU_ASSERT(KeptPrefix_A,
+                lane_open[lane] |-> ((keep[lane] & (keep[lane] + 1'b1)) == '0))
   end
   for (genvar row = 0; row < Rows; row++) begin : g_write_check
     for (genvar column = 0; column < Columns; column++) begin : g_column
