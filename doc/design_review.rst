@@ -135,15 +135,15 @@ DR-20  Inclusion reading three sets, three     medium,       Records copy the wa
        uop count.                                            reference fields.
 DR-22  Window B is cached with 7 uops on a    high, target  Uops are placed by the counts each    Uop-cache unit test, case shortened before
        first pass that ran to parcel 15, and   missed or     entry keeps, from the uop ends of     younger (3 of 7 uops kept, then the next
-       later entries of B end at parcel 7      holes at      the data row against the entry's      entry's uops in the same beat), and top
-       with 3 uops. Placing 6 + 7 uops for 9   rename        final end, and a shortened entry      tests uc_alt_end and hot_loop. A top test of
-       real ones leaves holes in the beat                    ends the take of its cycle.           a loop whose second window was cached with
-       and delivers about 5.5 uops per cycle.                                                      a longer end is not yet in the suite.
-DR-23  The cycle-1 lookup has no range rule    high, lost    The cycle-4 trim splits or fails an   Top test uc_trim_bp2 and the trim stage's
-       for an end that is not final. Window T  instructions  entry whose final end lies past its   unit test (split past the cached end). A top
-       is cached with end 7 while its branch                 record's end parcel, and the legacy   test of a mispredict to a cached target
-       is taken. A redirect to T hits in                     path delivers the parcels past the    whose branch flips to not taken is not yet
-       cycle 1, BP2 then predicts the branch                 cached end.                           in the suite.
+       later entries of B end at parcel 7      holes at      the data row against the entry's      entry's uops in the same beat), and top test
+       with 3 uops. Placing 6 + 7 uops for 9   rename        final end, and a shortened entry      uc_alt_end. A top test of a loop whose
+       real ones leaves holes in the beat                    ends the take of its cycle.           second window was cached with a longer end
+       and delivers about 5.5 uops per cycle.                                                      is not yet in the suite.
+DR-23  The cycle-1 lookup has no range rule    high, lost    The cycle-4 trim splits or fails an   Trim stage unit test, cases end past cached
+       for an end that is not final. Window T  instructions  entry whose final end lies past its   and end past cached after jump (split at the
+       is cached with end 7 while its branch                 record's end parcel, and the legacy   parcel after the cached end). A top test of
+       is taken. A redirect to T hits in                     path delivers the parcels past the    a mispredict to a cached target whose branch
+       cycle 1, BP2 then predicts the branch                 cached end.                           flips to not taken is not yet in the suite.
        not taken and the entry ends at 15.
        If the check passes, parcels 8 to 15
        never reach rename.
