@@ -857,6 +857,10 @@ hot loops                 windows of 3, 8 and 1 uops (head at byte 20), and of 2
                           offered and the output always ready, and the first loop again
                           with six fills of other sets between its second and third
                           window
+shortened before younger  a full way, a window cached to parcel 15 with 7 uops and
+                          requested to parcel 7, which keeps 3, and a younger entry of 4
+                          uops: all three hit, and one beat holds the last kept uop and
+                          the younger entry's first uop in adjacent slots (DR-22)
 ========================  ==================================================================
 
 Random traffic of 30,000 cycles then mixes fills (a sixth of them with
@@ -877,9 +881,9 @@ committed or were cleared. Commits include the covered ones.
 ====  =======  ===========  =======  ======  ==============  =============  ======
 seed  checks   lookup hits  commits  uops    hits delivered  failed checks  result
 ====  =======  ===========  =======  ======  ==============  =============  ======
-1     44,008   4,685        2,790    25,026  3,359           3,538          pass
-2     41,267   2,474        1,961    14,546  1,983           3,795          pass
-3     41,715   2,927        2,317    14,801  2,257           3,791          pass
+1     42,797   3,833        2,179    19,657  2,682           3,763          pass
+2     43,517   4,625        2,464    26,632  3,145           3,544          pass
+3     42,946   3,923        2,281    19,101  2,868           3,654          pass
 ====  =======  ===========  =======  ======  ==============  =============  ======
 
 The hot loops of the same target delivered the rates of the following
@@ -896,11 +900,23 @@ windows of 2, 5 and 1      480           60          8.00
 
 The loop of 3, 8 and 1 uops takes one cycle over 90, because one beat near
 the start stops at its third entry with 7 uops and the last beat holds the
-one uop left. Every other beat holds 8. Mutant M33 of
-dv/mutants/README.rst is drawn in this unit.
+one uop left. Every other beat holds 8. Mutants M33, M65 and M79 to M86 of
+dv/mutants/README.rst are drawn in the pack stage.
 
 11 Known limitations
 ====================
+
+* The pack stage alone (``make synth-unit UNIT=flu_uop_cache_pack`` with
+  ``UNIT_FILES`` naming ``flu_pkg``, ``flu_uop_cache_pkg`` and the module)
+  gives 67,950 cells and meets 2.5 ns with 118.1 ps of slack, so it misses
+  its budget of 60,000 cells. The netlist holds 7,547 flops and 9,381
+  single inverters, most of them on the flops' inverted outputs. By the
+  rough count that synthesis logs, 27 % of the gates come from the reads of
+  three lanes from the eight banks, 17 % from the 5,360 bits of the 40
+  places and 8 % from the lane rotations. A take by the records' exact uop
+  counts would allow 32 places, which by the same proportions would save
+  some 5,000 cells, at the cost of an adder on the path choice's pointer
+  loop. That variant was not built.
 
 * The unit misses the 2.5 ns clock in ``make synth-unit UNIT=flu_uop_cache``
   by 760.2 ps (syn/README.rst, section 5.4). The failing paths run from the
