@@ -377,20 +377,22 @@ room a way takes at take    8       an adder of the records' counts would lie
 Because a taken way reserves 8 places while the uops in flight count by
 their records, a take of three ways needs 24 free places beside the 8 of
 the previous take and the 8 of a full beat, so 40 places keep 8 uops per
-cycle flowing. With 32 places the loop of 3, 8 and 1 uops of section 10
-delivered 7.20 uops per cycle and the fused loop 5.39. Both figures come
-from ``make unit-uop_cache`` on seed 1.
+cycle flowing. With the buffer set to 32 places the loop of 3, 8 and 1
+uops of section 10 delivered 7.20 uops per cycle and the fused loop 5.39.
+Both figures come from ``make unit-uop_cache`` on seed 1.
 
-The uops are placed by the counts the entries keep, in lane order behind
-the tail, never by the record's counts, so the valid slots of a beat stay
-contiguous whatever an entry keeps. Each lane's kept count is read from the
-data row in cycle 2 and added into the lane's first place. The lane's eight
-slots are turned by the column of that place (a three-stage rotation), so
-that the lane gives one uop to each column, and each column writes the row
-its uop falls in. The three lanes cover places that do not overlap. The
-take still ends its cycle at an entry that keeps fewer uops than its record
-counts (section 4.2). An entry never keeps more uops than its record counts,
-so the room reserved at the take bounds every write.
+The uops are placed by the counts the entries keep, in lane order behind the
+tail, never by the record's counts, so the valid slots of a beat stay
+contiguous whatever an entry keeps. The kept counts of the older lanes, read
+from the data row in cycle 2, give each lane's offset from the tail as a
+one-hot vector, which selects the lane's first place among places formed
+from registers. The lane's eight slots are turned by the column of that
+place (a three-stage rotation), so that the lane gives one uop to each
+column, and each column writes the row its uop falls in. The three lanes
+cover places that do not overlap. The take still ends its cycle at an entry
+that keeps fewer uops than its record counts (section 4.2). An entry never
+keeps more uops than its record counts, so the room reserved at the take
+bounds every write.
 
 A beat reads the eight places from the head. Each column reads the row of
 its place through a one-hot select decoded from the next head a cycle early,
