@@ -952,6 +952,7 @@ module flu_uop_cache_pack
   for (genvar lane = 0; lane < UcReadLanes; lane++) begin : g_keep_check
     `FLU_ASSERT(KeptPrefix_A,
                 lane_open[lane] |-> ((keep[lane] & (keep[lane] + 1'b1)) == '0))
+    `FLU_ASSERT(KeptWithinRecord_A, lane_open[lane] |-> (lane_size[lane] <= lane_full[lane]))
   end
   for (genvar row = 0; row < Rows; row++) begin : g_write_check
     for (genvar column = 0; column < Columns; column++) begin : g_column
@@ -962,7 +963,6 @@ module flu_uop_cache_pack
               (entry_count_q != '0) |-> (int'(uop_count_q) + int'(done_q) == ring_uops))
   `FLU_ASSERT(UopsNoOverflow_A, int'(uop_count_q) + int'(inflight_uops) <= UcPackSlots)
   `FLU_ASSERT(EntriesNoOverflow_A, int'(entry_count_q) + int'(inflight_entries) <= UcPackEntries)
-  `FLU_ASSERT(KeptWithinRecord_A, int'(stage_uops[UcReqPorts]) <= int'(inflight_uops))
   `FLU_ASSERT(
       DlvStable_A,
       dlv_valid_o && !dlv_ready_i && !flush_all_i && !fetch_flush_i.valid |=> dlv_valid_o && $stable
