@@ -21,8 +21,8 @@ case, all of which run in ``make test`` unless another target is named. A
 test listed in ``dv/top/known_failures`` fails today for the reason given
 there and in the README's known issues. DR-14 to DR-16 come from the review
 of the multi-entry uop-cache delivery, DR-17 to DR-20 from the review of
-the split uop-cache tag store, and DR-21 and DR-24 from the review of the
-banked tag store.
+the split uop-cache tag store, and DR-21 to DR-24 from the review of the
+banked tag store and the rebuilt pack stage.
 
 The findings are listed in the following table.
 
@@ -141,6 +141,20 @@ DR-21  Tag-store budget. Three lookups and     medium,       Flop tags in four b
        clock.                                                that loses its bank is held on its
                                                              port and reads later, and the
                                                              lookups of a redirect never wait.
+DR-22  Window B is cached with 7 uops on a     high, target  Uops are placed by the counts each    Uop-cache unit test, case shortened before
+       first pass that ran to parcel 15, and   missed or     entry keeps, from the uop ends of     younger (3 of 7 uops kept, then the next
+       later entries of B end at parcel 7      holes at      the data row against the entry's      entry's uops in the same beat), and top
+       with 3 uops. Placing 6 + 7 uops for 9   rename        final end, and a shortened entry      tests uc_alt_end and uc_long_end (second
+       real ones leaves holes in the beat and                ends the take of its cycle.           window cached with a longer end).
+       delivers about 5.5 uops per cycle.
+DR-23  The cycle-1 lookup has no range rule    high, lost    The cycle-4 trim splits or fails an   Trim stage unit test, cases end past cached
+       for an end that is not final. Window T  instructions  entry whose final end lies past its   and end past cached after jump (split at the
+       is cached with end 7 while its branch                 record's end parcel, and the legacy   parcel after the cached end), and top test
+       is taken. A redirect to T hits in                     path delivers the parcels past the    uc_flip_target (mispredict to a cached
+       cycle 1, BP2 then predicts the branch                 cached end.                           target whose branch flips to not taken,
+       not taken and the entry ends at 15. If                                                      every PC checked).
+       the check passes, parcels 8 to 15
+       never reach rename.
 DR-24  A commit waiting for its bank is        high, stale   A commit counts as part of the fill   Uop-cache unit test (held commit, with
        invisible. fence.i between a commit's   hit or        buffer until its tag write. fence.i,  fence.i and a broadcast in each cycle up to
        compare and its write makes the old     duplicate     sfence.vma and a broadcast of its     the write, and held cold loop) and top tests

@@ -288,9 +288,8 @@ record's hit flag, a start equal to the request's, a final end at or below
 the cached end, and no registered event against the record (section 3.2,
 the context change only for a record from the table). In cycle 2 the check
 adds the event of cycle 1, reads the window description of the part-0 row
-and applies the mask checks of the following table, and the ways' uops pass
-through two selects into the pack buffer, which holds 64 uops and 16
-entries.
+and applies the mask checks of the following table, and the kept uops of
+the ways are written into the pack buffer (section 4.7).
 
 ===========================================  =============================================
 condition, on the window description         outcome
@@ -303,17 +302,17 @@ a direct jump ends at or before the end,     failed record, so that decode issue
 other than a taken end                       redirect
 ===========================================  =============================================
 
-The uops are placed by the record's counts as if every check passed. An
-entry whose end lies below the cached end keeps a prefix of its uops, found
-from the instruction ends of the row, and is the last entry of its cycle,
-so no younger entry depends on its count. A failure of the registered part
-of the check drops the entry's uops and those of the younger entries of the
-cycle, gives an empty failed record and blocks the take (section 4.4). A
-failed mask check keeps the entry's uops behind a failed record and blocks
-nothing, because the consumer drops the entry and every younger one. The
-head of the buffer drives ``dlv_o`` from cycle 3. Three windows of 3, 8 and 1
-uops deliver 8 uops per cycle when their ways sit in three banks (see
-section 10 for the measured rates).
+An entry keeps the uops whose instruction ends, stored in the row beside
+each uop, lie at or before its end. The kept uops are a prefix of the
+entry's uops, and an entry whose end lies below the cached end keeps fewer
+than its record counts. A failure of the registered part of the check drops
+the entry's uops and those of the younger entries of the cycle, gives an
+empty failed record and blocks the take (section 4.4). A failed mask check
+keeps the entry's uops behind a failed record and blocks nothing, because
+the consumer drops the entry and every younger one. The head of the buffer
+drives ``dlv_o`` from cycle 3. Three windows of 3, 8 and 1 uops deliver 8
+uops per cycle when their ways sit in three banks (see section 10 for the
+measured rates).
 
 4.3 Beats
 ---------
@@ -396,6 +395,53 @@ returns the stored carry-out and exit vtype. The vtype of a setter follows
 the vtype rules of doc/sequencer.rst (``vill`` for a reserved SEW, LMUL or
 zimm bit). When the end final after BP2 lies below the requested end, the
 trim stage in cycle 4 cuts again with the same rule.
+
+4.7 Pack buffer
+---------------
+
+The pack buffer holds the uops of the taken entries in a ring of 40 places
+and their records in a ring of 16 entries, with the sizes of the following
+table.
+
+==========================  ======  ==========================================
+item                        value   reason
+==========================  ======  ==========================================
+places                      40      5 rows of 8 columns, place p in column
+                                    p mod 8
+entries                     16      with 8 entries the fused loop of section
+                                    10 delivered 7.06 uops per cycle on seed 1
+room a way takes at take    8       an adder of the records' counts would lie
+                                    on the path choice's pointer loop
+==========================  ======  ==========================================
+
+Because a taken way reserves 8 places while the uops in flight count by
+their records, a take of three ways needs 24 free places beside the 8 of
+the previous take and the 8 of a full beat, so 40 places keep 8 uops per
+cycle flowing. With the buffer set to 32 places the loop of 3, 8 and 1
+uops of section 10 delivered 7.20 uops per cycle and the fused loop 5.39.
+Both figures come from ``make unit-uop_cache`` on seed 1.
+
+The uops are placed by the counts the entries keep, in lane order behind the
+tail, never by the record's counts, so the valid slots of a beat stay
+contiguous whatever an entry keeps. The kept counts of the older lanes, read
+from the data row in cycle 2, give each lane's offset from the tail as a
+one-hot vector, which selects the lane's first place among places formed
+from registers. The lane's eight slots are turned by the column of that
+place (a three-stage rotation), so that the lane gives one uop to each
+column, and each column writes the row its uop falls in. The three lanes
+cover places that do not overlap. The take still ends its cycle at an entry
+that keeps fewer uops than its record counts (section 4.2). An entry never
+keeps more uops than its record counts, so the room reserved at the take
+bounds every write.
+
+A beat reads the eight places from the head. Each column reads the row of
+its place through a one-hot select decoded from the next head a cycle early,
+and the eight columns are turned into beat order by the head's column. The
+records of the three beat entries are read the same way from the entry
+ring. A flush that covers part of the buffer cuts both rings at the first
+covered entry, whose first place is kept with its record.
+
+The synthesis figures of the pack stage alone are given in section 11.
 
 5 Fill
 ======
@@ -894,6 +940,10 @@ held commit               look-ahead lookups keep three banks busy from the last
                           to the write cancel the commit (DR-24)
 held cold loop            six fills of one window in consecutive cycles while its first
                           commit waits for its bank leave one copy, which hits (DR-24)
+shortened before younger  a full way, a window cached to parcel 15 with 7 uops and
+                          requested to parcel 7, which keeps 3, and a younger entry of 4
+                          uops: all three hit, and one beat holds the last kept uop and
+                          the younger entry's first uop in adjacent slots (DR-22)
 ========================  ==================================================================
 
 The model serves the tag banks by the order of section 3.3 and checks
@@ -959,8 +1009,8 @@ windows of 2, 5 and 1      480           60          8.00
 
 The loop of 3, 8 and 1 uops takes one cycle over 90, because one beat near
 the start stops at its third entry with 7 uops and the last beat holds the
-one uop left. Every other beat holds 8. Mutant M33 of
-dv/mutants/README.rst is drawn in this unit.
+one uop left. Every other beat holds 8. Mutants M33, M65 and M79 to M86 of
+dv/mutants/README.rst are drawn in the pack stage.
 
 11 Known limitations
 ====================
@@ -977,7 +1027,7 @@ dv/mutants/README.rst is drawn in this unit.
   for each way row of the tags or fewer tag bits.
 * The unit misses the 2.5 ns clock and its budget of 225,000 cells in
   ``make synth-unit UNIT=flu_uop_cache``, with 453,468 cells and a miss of
-  1,070.4 ps. The failing paths run from the fill, flush, lookup and
+  1,070.4 ps, measured before the pack stage of section 4.7 was rebuilt. The failing paths run from the fill, flush, lookup and
   request ports through the bank choice of the tag store, the set select of
   a tag bank and the compare of a request with ``now`` into the take and
   ``req_take_o``. About 1.3 ns of the worst path lies after the compare, in
@@ -985,6 +1035,17 @@ dv/mutants/README.rst is drawn in this unit.
   by 738.4 ps, from the fill buffer's state through the request of the
   commit's compare into the same bank choice. The pack stage is the other
   part of the cell count.
+* The pack stage alone (``make synth-unit UNIT=flu_uop_cache_pack`` with
+  ``UNIT_FILES`` naming ``flu_pkg``, ``flu_uop_cache_pkg`` and the module)
+  gives 67,950 cells and meets 2.5 ns with 118.1 ps of slack, so it misses
+  its budget of 60,000 cells. The netlist holds 7,547 flops and 9,381
+  single inverters, most of them on the flops' inverted outputs. By the
+  rough count that synthesis logs, 27 % of the gates come from the reads of
+  three lanes from the eight banks, 17 % from the 5,360 bits of the 40
+  places and 8 % from the lane rotations. A take by the records' exact uop
+  counts would allow 32 places, which by the same proportions would save
+  some 5,000 cells, at the cost of an adder on the path choice's pointer
+  loop. That variant was not built.
 * A lookup checks only the cached end, so a record can hit for an entry
   whose end is not on an instruction end or whose prediction passes a
   direct jump. Such an entry fails its mask check in cycle 2 and goes to the

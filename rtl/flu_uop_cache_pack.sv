@@ -26,20 +26,37 @@ module flu_uop_cache_pack
 
   `include "flu_assert.svh"
 
+  // The buffer is a ring of rows of eight columns, so that a way's slots and
+  // a beat's slots each take one place in every column
+  localparam int unsigned Columns = UcBeatSlots;
+  localparam int unsigned Rows = UcPackSlots / Columns;
+  localparam int unsigned ColumnWidth = $clog2(Columns);
+  localparam int unsigned RowWidth = $clog2(Rows);
   localparam int unsigned SlotIdxWidth = $clog2(UcPackSlots);
   localparam int unsigned EntryIdxWidth = $clog2(UcPackEntries);
   localparam int unsigned CumWidth = $clog2(UcWindowUops * UcBeatEntries + 1);
+  localparam int unsigned MaxOffset = (UcReadLanes - 1) * UcUopsPerWay;
 
   typedef logic [SlotIdxWidth-1:0] slot_idx_t;
+  typedef logic [SlotIdxWidth:0] step_t;
+  typedef logic [ColumnWidth-1:0] column_t;
+  typedef logic [RowWidth-1:0] row_t;
   typedef logic [EntryIdxWidth-1:0] entry_idx_t;
   typedef logic [UcPackWidth-1:0] uop_total_t;
   typedef logic [UcPackEntryWidth-1:0] entry_total_t;
   typedef logic [CumWidth-1:0] cum_t;
 
+  // Buffer place with the lap of the ring, so that a distance of a whole
+  // ring differs from none
+  typedef struct packed {
+    logic      lap;
+    slot_idx_t index;
+  } place_t;
+
   typedef struct packed {
     uc_record_t record;
     uc_total_t  count;
-    slot_idx_t  base;
+    place_t     base;
   } pack_entry_t;
 
   // One buffered uop with its stack delta from the data row
@@ -55,18 +72,52 @@ module flu_uop_cache_pack
         (fetch_flush_i.valid && (fetch_flush_i.all || !ftq_older(ftq, fetch_flush_i.from)));
   endfunction
 
-  // Ring index arithmetic over the uop slots
-  function automatic slot_idx_t slot_add(slot_idx_t index, int unsigned step);
-    int unsigned sum;
-    sum = int'(index) + step;
-    if (sum >= UcPackSlots) begin
-      sum = sum - UcPackSlots;
+  // Ring arithmetic over the places, for steps up to a whole ring
+  function automatic place_t place_add(place_t place, step_t step);
+    logic   [SlotIdxWidth:0] sum;
+    place_t                  result;
+    sum          = {1'b0, place.index} + step;
+    result.lap   = place.lap;
+    if (sum >= (SlotIdxWidth + 1)'(UcPackSlots)) begin
+      sum        = sum - (SlotIdxWidth + 1)'(UcPackSlots);
+      result.lap = !place.lap;
     end
-    return slot_idx_t'(sum);
+    result.index = sum[SlotIdxWidth-1:0];
+    return result;
   endfunction
 
-  function automatic int unsigned slot_distance(slot_idx_t from, slot_idx_t to);
-    return (to >= from) ? int'(to) - int'(from) : int'(to) + UcPackSlots - int'(from);
+  function automatic int unsigned place_distance(place_t from, place_t to);
+    return (to.lap == from.lap) ? int'(to.index) - int'(from.index) :
+        int'(to.index) + UcPackSlots - int'(from.index);
+  endfunction
+
+  function automatic row_t row_next(row_t row);
+    return (int'(row) == Rows - 1) ? '0 : row + 1'b1;
+  endfunction
+
+  // Place a step of at most three rows on, by the column sum and the rows
+  // it carries into
+  function automatic place_t place_step(place_t place, uc_total_t step);
+    logic [ColumnWidth+1:0] reach;
+    logic [   RowWidth:0] row;
+    place_t               result;
+    reach      = (ColumnWidth + 2)'(place.index[ColumnWidth-1:0]) + (ColumnWidth + 2)'(step);
+    row        = (RowWidth + 1)'(place.index[SlotIdxWidth-1:ColumnWidth]) +
+        (RowWidth + 1)'(reach[ColumnWidth+1:ColumnWidth]);
+    result.lap = place.lap;
+    if (row >= (RowWidth + 1)'(Rows)) begin
+      row        = row - (RowWidth + 1)'(Rows);
+      result.lap = !place.lap;
+    end
+    result.index = {row[RowWidth-1:0], reach[ColumnWidth-1:0]};
+    return result;
+  endfunction
+
+  // Row of a column's place among the eight places from a first place on
+  function automatic row_t row_from(slot_idx_t first, column_t column);
+    row_t row;
+    row = row_t'(first[SlotIdxWidth-1:ColumnWidth]);
+    return (column < first[ColumnWidth-1:0]) ? row_next(row) : row;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -77,6 +128,7 @@ module flu_uop_cache_pack
   logic           [ UcReqPorts-1:0] entries_valid_q;
   uc_lane_t                         lanes_q         [UcReadLanes];
   logic           [UcReadLanes-1:0] lanes_valid_q;
+  uc_way_mask_t                     end_way_q       [UcReadLanes];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,13 +144,16 @@ module flu_uop_cache_pack
     end
   end
 
-  // The data registers load every cycle, so their enables wait for no take
+  // The data registers load every cycle, so their enables wait for no take.
+  // The uop ends are read through a one-hot copy of each lane's way, so the
+  // kept counts do not wait for the buffer tree of the wide row select.
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < UcReqPorts; entry++) begin
       entries_q[entry] <= read_entries_i[entry];
     end
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      lanes_q[lane] <= read_lanes_i[lane];
+      lanes_q[lane]   <= read_lanes_i[lane];
+      end_way_q[lane] <= UcWays'(1) << read_lanes_i[lane].way;
     end
   end
 
@@ -120,30 +175,23 @@ module flu_uop_cache_pack
   end
 
   // --------------------------------------------------------------------------
-  // Places
+  // Entries of the read stage
   // --------------------------------------------------------------------------
 
-  // Uops are placed by the record's counts, as if every entry passed and
-  // kept all its uops: the uops of an entry follow those of the older
-  // entries, and those of each part follow its earlier parts. An entry that
-  // keeps fewer uops is the last of its cycle, and its kept uops are a
-  // prefix, so every kept uop sits in its place. An entry counts when every
-  // older entry of its cycle passed the check above, and uops written for a
-  // failed or dropped entry lie beyond the count.
+  // An entry is written when every older entry of its cycle passed the check
+  // above. The record's counts bound the uops in flight for the room.
   logic         [ UcReqPorts-1:0] entry_written;
   uc_total_t    [ UcReqPorts-1:0] entry_full;
-  uc_total_t    [ UcReqPorts-1:0] entry_base;
   uc_count_t    [UcReadLanes-1:0] lane_full;
-  uc_total_t    [UcReadLanes-1:0] lane_base;
   uop_total_t                     inflight_uops;
   entry_total_t                   inflight_entries;
 
   always_comb begin
-    logic      older_ok;
-    uc_total_t offset;
+    logic       older_ok;
+    uop_total_t total;
 
     older_ok         = 1'b1;
-    offset           = '0;
+    total            = '0;
     inflight_entries = '0;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
       entry_written[entry] = entries_valid_q[entry] && older_ok;
@@ -156,26 +204,19 @@ module flu_uop_cache_pack
       if (entries_valid_q[entry]) begin
         inflight_entries = inflight_entries + entry_total_t'(1);
       end
-      entry_base[entry] = offset;
-      offset = offset + entry_full[entry];
+      total    = total + uop_total_t'(entry_full[entry]);
       older_ok = older_ok && (!entries_valid_q[entry] || entry_ok[entry]);
     end
-    inflight_uops = uop_total_t'(offset);
+    inflight_uops = total;
 
     for (int lane = 0; lane < UcReadLanes; lane++) begin
       lane_full[lane] = '0;
-      lane_base[lane] = '0;
       for (int entry = 0; entry < UcReqPorts; entry++) begin
-        if (lanes_q[lane].entry == uc_req_idx_t'(entry)) begin
-          lane_base[lane] = entry_base[entry];
-          for (int part = 0; part < UcMaxWays; part++) begin
-            if (uc_part_t'(part) < lanes_q[lane].part) begin
-              lane_base[lane] = lane_base[lane] + uc_total_t'(entries_q[entry].rec.counts[part]);
-            end
-            if ((uc_part_t'(part) == lanes_q[lane].part) && lanes_valid_q[lane] &&
-                entries_valid_q[entry]) begin
-              lane_full[lane] = entries_q[entry].rec.counts[part];
-            end
+        for (int part = 0; part < UcMaxWays; part++) begin
+          if ((lanes_q[lane].entry == uc_req_idx_t'(entry)) &&
+              (uc_part_t'(part) == lanes_q[lane].part) && lanes_valid_q[lane] &&
+              entries_valid_q[entry]) begin
+            lane_full[lane] = entries_q[entry].rec.counts[part];
           end
         end
       end
@@ -187,20 +228,22 @@ module flu_uop_cache_pack
   // --------------------------------------------------------------------------
 
   // Each slot of a row holds a uop and its instruction's last parcel, and
-  // the row ends with the window description.
+  // the row ends with the window description. A slot is kept when its uop
+  // ends at or before the entry's end, and the kept slots of an entry are a
+  // prefix of its uops because the ends rise through the entry.
+  uc_row_t    [UcReadLanes-1:0]                   lane_rows;
   uop_t       [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_uops;
   pack_slot_t [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_slots;
-  parcel_t  [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_ends;
-  uc_desc_t [UcReadLanes-1:0]                   lane_desc;
-  parcel_t  [UcReadLanes-1:0]                   lane_end;
-  logic     [UcReadLanes-1:0][UcUopsPerWay-1:0] write_slot;
-  logic     [UcReadLanes-1:0][UcUopsPerWay-1:0] keep;
-  uc_count_t[UcReadLanes-1:0]                   lane_kept;
+  parcel_t    [UcReadLanes-1:0][UcUopsPerWay-1:0] lane_ends;
+  uc_desc_t   [UcReadLanes-1:0]                   lane_desc;
+  parcel_t    [UcReadLanes-1:0]                   lane_end;
+  logic       [UcReadLanes-1:0][UcUopsPerWay-1:0] write_slot;
+  logic       [UcReadLanes-1:0][UcUopsPerWay-1:0] keep;
 
   always_comb begin
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      lane_desc[lane] = uc_desc_t'(bank_rdata_i[lanes_q[lane].way][UcDescLsb+:$bits(uc_desc_t)]);
-      lane_kept[lane] = '0;
+      lane_rows[lane] = bank_rdata_i[lanes_q[lane].way];
+      lane_desc[lane] = uc_desc_t'(lane_rows[lane][UcDescLsb+:$bits(uc_desc_t)]);
 
       // End of the lane's entry, by a select that cannot read past the array
       lane_end[lane] = entries_q[0].end_parcel;
@@ -212,32 +255,101 @@ module flu_uop_cache_pack
 
       for (int slot = 0; slot < UcUopsPerWay; slot++) begin
         lane_uops[lane][slot] =
-            uop_t'(bank_rdata_i[lanes_q[lane].way][slot*UcSlotBits+:UcUopBits]);
+            uop_t'(lane_rows[lane][slot*UcSlotBits+:UcUopBits]);
         lane_slots[lane][slot] = '{
             uop: lane_uops[lane][slot],
             sp_rel: lane_desc[lane].sp_rel[slot],
             sp_abs: lane_desc[lane].sp_abs[slot],
             sp_reset: lane_desc[lane].sp_reset[slot]
         };
-        lane_ends[lane][slot] =
-            parcel_t'(bank_rdata_i[lanes_q[lane].way][slot*UcSlotBits+UcUopBits+:ParcelWidth]);
+        lane_ends[lane][slot] = '0;
+        for (int way = 0; way < UcWays; way++) begin
+          lane_ends[lane][slot] = lane_ends[lane][slot] |
+              (parcel_t'(bank_rdata_i[way][slot*UcSlotBits+UcUopBits+:ParcelWidth]) &
+               {ParcelWidth{end_way_q[lane][way]}});
+        end
         write_slot[lane][slot] = (uc_count_t'(slot) < lane_full[lane]);
         keep[lane][slot] = write_slot[lane][slot] &&
             (lane_ends[lane][slot] <= lane_end[lane]);
-        if (keep[lane][slot]) begin
-          lane_kept[lane] = lane_kept[lane] + uc_count_t'(1);
-        end
       end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Mask checks and kept counts
+  // Kept counts and places
+  // --------------------------------------------------------------------------
+
+  // Only the uops that each entry keeps are placed, in lane order behind the
+  // buffer's tail, so a shortened entry leaves no gap before a younger one.
+  // The uops of an entry that fails the registered check, and of the younger
+  // entries of its cycle, are neither placed nor counted. Their lanes come
+  // after every open lane, so the places are formed from the kept slots
+  // alone and the check of cycle 2 only gates the writes and the counts.
+  logic      [UcReadLanes-1:0] lane_open;
+  uc_count_t [UcReadLanes-1:0] lane_size;
+  logic      [UcReadLanes-1:0][UcUopsPerWay:0] size_hot;
+  logic      [UcReadLanes-1:0][  MaxOffset:0] offset_hot;
+  uc_total_t [ UcReqPorts-1:0] entry_size;
+  uc_total_t [ UcReqPorts-1:0] entry_total;
+  uc_total_t [ UcReqPorts-1:0] entry_base;
+
+  always_comb begin
+    for (int lane = 0; lane < UcReadLanes; lane++) begin
+      lane_open[lane] = 1'b0;
+      for (int entry = 0; entry < UcReqPorts; entry++) begin
+        if (lanes_q[lane].entry == uc_req_idx_t'(entry)) begin
+          lane_open[lane] = entry_written[entry] && entry_ok[entry];
+        end
+      end
+      // The size is read at the last kept slot, because they form a prefix
+      lane_size[lane] = '0;
+      for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+        if (keep[lane][slot] &&
+            ((slot == UcUopsPerWay - 1) || !keep[lane][(slot+1)%UcUopsPerWay])) begin
+          lane_size[lane] = lane_size[lane] | uc_count_t'(slot + 1);
+        end
+      end
+      for (int size = 0; size <= UcUopsPerWay; size++) begin
+        size_hot[lane][size] = ((size == 0) || keep[lane][(size+UcUopsPerWay-1)%UcUopsPerWay]) &&
+            ((size == UcUopsPerWay) || !keep[lane][size%UcUopsPerWay]);
+      end
+    end
+
+    // One-hot offsets of the lanes, summed without a carry chain
+    offset_hot = '0;
+    offset_hot[0][0] = 1'b1;
+    for (int lane = 1; lane < UcReadLanes; lane++) begin
+      for (int from = 0; from <= MaxOffset; from++) begin
+        for (int size = 0; size <= UcUopsPerWay; size++) begin
+          if (from + size <= MaxOffset) begin
+            offset_hot[lane][from+size] = offset_hot[lane][from+size] ||
+                (offset_hot[lane-1][from] && size_hot[lane-1][size]);
+          end
+        end
+      end
+    end
+
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      entry_size[entry] = '0;
+      entry_base[entry] = '0;
+      for (int lane = 0; lane < UcReadLanes; lane++) begin
+        if (lanes_q[lane].entry == uc_req_idx_t'(entry)) begin
+          entry_size[entry] = entry_size[entry] + uc_total_t'(lane_size[lane]);
+        end
+        if (lanes_q[lane].entry < uc_req_idx_t'(entry)) begin
+          entry_base[entry] = entry_base[entry] + uc_total_t'(lane_size[lane]);
+        end
+      end
+      entry_total[entry] = entry_ok[entry] ? entry_size[entry] : '0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Mask checks
   // --------------------------------------------------------------------------
 
   logic     [UcReqPorts-1:0] entry_hit;
   logic     [UcReqPorts-1:0] entry_live;
-  uc_total_t[UcReqPorts-1:0] entry_total;
   uc_desc_t [UcReqPorts-1:0] entry_desc;
   vtype_t   [UcReqPorts-1:0] setter_vtype;
 
@@ -245,16 +357,11 @@ module flu_uop_cache_pack
     logic taken;
 
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      entry_desc[entry]  = '0;
-      entry_total[entry] = entries_q[entry].short_end ? '0 : entry_full[entry];
+      entry_desc[entry] = '0;
       for (int lane = 0; lane < UcReadLanes; lane++) begin
-        if (lanes_valid_q[lane] && (lanes_q[lane].entry == uc_req_idx_t'(entry))) begin
-          if (lanes_q[lane].part == '0) begin
-            entry_desc[entry] = lane_desc[lane];
-          end
-          if (entries_q[entry].short_end) begin
-            entry_total[entry] = entry_total[entry] + uc_total_t'(lane_kept[lane]);
-          end
+        if (lanes_valid_q[lane] && (lanes_q[lane].entry == uc_req_idx_t'(entry)) &&
+            (lanes_q[lane].part == '0)) begin
+          entry_desc[entry] = lane_desc[lane];
         end
       end
       taken = entries_q[entry].taken ||
@@ -308,20 +415,38 @@ module flu_uop_cache_pack
   sp_delta_t [UcReqPorts-1:0] cut_net;
   logic      [UcReqPorts-1:0] cut_net_abs;
 
+  // The first dropped slot of a lane follows its last kept one, and only
+  // the first lane of an entry with a dropped slot counts
+  logic      [UcReadLanes-1:0][UcUopsPerWay-1:0] first_drop;
+  sp_delta_t [UcReadLanes-1:0]                   drop_net;
+  logic      [UcReadLanes-1:0]                   drop_net_abs;
+
   always_comb begin
     logic found;
+
+    for (int lane = 0; lane < UcReadLanes; lane++) begin
+      drop_net[lane]     = '0;
+      drop_net_abs[lane] = 1'b0;
+      for (int slot = 0; slot < UcUopsPerWay; slot++) begin
+        first_drop[lane][slot] = write_slot[lane][slot] && !keep[lane][slot] &&
+            ((slot == 0) || keep[lane][(slot+UcUopsPerWay-1)%UcUopsPerWay]);
+        if (first_drop[lane][slot]) begin
+          drop_net[lane]     = drop_net[lane] | lane_desc[lane].sp_rel[slot];
+          drop_net_abs[lane] = drop_net_abs[lane] | lane_desc[lane].sp_abs[slot];
+        end
+      end
+    end
+
     for (int entry = 0; entry < UcReqPorts; entry++) begin
       cut_net[entry]     = entry_desc[entry].sp_net;
       cut_net_abs[entry] = entry_desc[entry].sp_net_abs;
       found              = 1'b0;
       for (int lane = 0; lane < UcReadLanes; lane++) begin
-        for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-          if (!found && lanes_valid_q[lane] && (lanes_q[lane].entry == uc_req_idx_t'(entry)) &&
-              write_slot[lane][slot] && !keep[lane][slot]) begin
-            found              = 1'b1;
-            cut_net[entry]     = lane_desc[lane].sp_rel[slot];
-            cut_net_abs[entry] = lane_desc[lane].sp_abs[slot];
-          end
+        if (!found && lanes_valid_q[lane] && (lanes_q[lane].entry == uc_req_idx_t'(entry)) &&
+            (first_drop[lane] != '0)) begin
+          found              = 1'b1;
+          cut_net[entry]     = drop_net[lane];
+          cut_net_abs[entry] = drop_net_abs[lane];
         end
       end
     end
@@ -357,10 +482,10 @@ module flu_uop_cache_pack
   // Buffers
   // --------------------------------------------------------------------------
 
-  pack_slot_t         uops_q         [  UcPackSlots];
+  pack_slot_t         uops_q         [Rows][Columns];
   pack_entry_t        ring_q         [UcPackEntries];
-  slot_idx_t          uop_head_q;
-  slot_idx_t          uop_head_d;
+  place_t             uop_head_q;
+  place_t             uop_head_d;
   uop_total_t         uop_count_q;
   uop_total_t         uop_count_d;
   entry_idx_t         entry_head_q;
@@ -373,10 +498,10 @@ module flu_uop_cache_pack
   logic               held_d;
   logic         [1:0] held_entries_q;
   logic         [1:0] held_entries_d;
-  slot_idx_t          uop_tail;
+  place_t             uop_tail;
   entry_idx_t         entry_tail;
 
-  assign uop_tail       = slot_add(uop_head_q, int'(uop_count_q));
+  assign uop_tail       = place_add(uop_head_q, step_t'(uop_count_q));
   assign entry_tail     = entry_head_q + entry_idx_t'(entry_count_q);
   assign room_uops_o    = uop_total_t'(UcPackSlots) - uop_count_q - inflight_uops;
   assign room_entries_o = entry_total_t'(UcPackEntries) - entry_count_q - inflight_entries;
@@ -397,20 +522,43 @@ module flu_uop_cache_pack
   int unsigned                     slots;
   int unsigned                     ended;
 
-  // The buffer places of the beat are decoded from the next heads a cycle
-  // early, so the beat reads the buffers through one-hot selects from flops.
-  logic        [  UcPackSlots-1:0] uop_select_q  [  UcBeatSlots];
-  logic        [UcPackEntries-1:0] entry_select_q[UcBeatEntries];
-  pack_slot_t                      beat_uops     [  UcBeatSlots];
+  // Each column holds one slot of the beat. Its row is decoded from the
+  // next head a cycle early, so the column reads are one-hot selects from
+  // flops, and the columns turn into beat order by the head's column.
+  logic        [         Rows-1:0] column_select_q[      Columns];
+  logic        [UcPackEntries-1:0] entry_select_q [UcBeatEntries];
+  pack_slot_t                      column_uops    [      Columns];
+  pack_slot_t                      beat_uops      [  UcBeatSlots];
 
   always_comb begin
-    for (int slot = 0; slot < UcBeatSlots; slot++) begin
-      beat_uops[slot] = '0;
-      for (int position = 0; position < UcPackSlots; position++) begin
-        beat_uops[slot] = beat_uops[slot] |
-            (uops_q[position] & {$bits(pack_slot_t) {uop_select_q[slot][position]}});
+    pack_slot_t turned[Columns];
+    pack_slot_t step  [Columns];
+
+    for (int column = 0; column < Columns; column++) begin
+      column_uops[column] = '0;
+      for (int row = 0; row < Rows; row++) begin
+        column_uops[column] = column_uops[column] |
+            (uops_q[row][column] & {$bits(pack_slot_t) {column_select_q[column][row]}});
       end
     end
+
+    // Left rotation by the head's column
+    for (int column = 0; column < Columns; column++) begin
+      turned[column] = column_uops[column];
+    end
+    for (int stage = 0; stage < ColumnWidth; stage++) begin
+      for (int column = 0; column < Columns; column++) begin
+        step[column] = uop_head_q.index[stage] ? turned[(column+(1<<stage))%Columns] :
+            turned[column];
+      end
+      for (int column = 0; column < Columns; column++) begin
+        turned[column] = step[column];
+      end
+    end
+    for (int slot = 0; slot < UcBeatSlots; slot++) begin
+      beat_uops[slot] = turned[slot];
+    end
+
     for (int entry = 0; entry < UcBeatEntries; entry++) begin
       beat_entries[entry] = '0;
       for (int index = 0; index < UcPackEntries; index++) begin
@@ -498,7 +646,7 @@ module flu_uop_cache_pack
     uops_after_pop = (int'(uop_count_q) > slots) ? int'(uop_count_q) - slots : 0;
     for (int entry = 0; entry < UcPackEntries; entry++) begin
       cut_uops[entry] = (entry_idx_t'(entry) == entry_head_q) ? 0 :
-          int'(slot_idx_t'(ring_q[entry].base - uop_head_q));
+          place_distance(uop_head_q, ring_q[entry].base);
       cut_after_pop[entry] = (cut_uops[entry] > slots) ? cut_uops[entry] - slots : 0;
     end
   end
@@ -528,6 +676,9 @@ module flu_uop_cache_pack
   // the live entries of the read stage are a prefix of its written ones.
   int unsigned stage_uops[UcReqPorts+1];
   int unsigned stage_count[UcReqPorts+1];
+  int unsigned grown_uops[UcReqPorts+1];
+  int unsigned popped_uops[UcReqPorts+1];
+  place_t      head_after_pop;
   int unsigned cut_entries[UcPackEntries];
   int unsigned cut_entries_after_pop[UcPackEntries];
 
@@ -535,24 +686,40 @@ module flu_uop_cache_pack
     stage_uops[0]  = 0;
     stage_count[0] = 0;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
-      stage_uops[entry+1] = stage_uops[entry] +
-          ((entry_written[entry] && entry_ok[entry]) ? int'(entry_total[entry]) : 0);
+      stage_uops[entry+1]  = 0;
+      for (int lane = 0; lane < UcReadLanes; lane++) begin
+        if (lanes_q[lane].entry <= uc_req_idx_t'(entry)) begin
+          stage_uops[entry+1] = stage_uops[entry+1] + int'(lane_size[lane]);
+        end
+      end
       stage_count[entry+1] = stage_count[entry] + 1;
     end
+    for (int live = 0; live <= UcReqPorts; live++) begin
+      grown_uops[live]  = int'(uop_count_q) + stage_uops[live];
+      popped_uops[live] = uops_after_pop + stage_uops[live];
+    end
+    head_after_pop = place_step(uop_head_q, uc_total_t'(slots));
     for (int entry = 0; entry < UcPackEntries; entry++) begin
       cut_entries[entry] = int'(entry_idx_t'(entry_idx_t'(entry) - entry_head_q));
       cut_entries_after_pop[entry] = (cut_entries[entry] > ended) ? cut_entries[entry] - ended : 0;
     end
   end
 
+  // The live entries that passed the check are a prefix of the live ones,
+  // because a failed entry is the last written of its cycle
   always_comb begin
     logic [$clog2(UcReqPorts+1)-1:0] live;
+    logic [$clog2(UcReqPorts+1)-1:0] passed;
     logic                            cut;
 
-    live = '0;
+    live   = '0;
+    passed = '0;
     for (int entry = 0; entry < UcReqPorts; entry++) begin
       if (entry_live[entry]) begin
         live = ($clog2(UcReqPorts + 1))'(entry + 1);
+      end
+      if (entry_live[entry] && entry_ok[entry]) begin
+        passed = ($clog2(UcReqPorts + 1))'(entry + 1);
       end
     end
     cut = (flush_first != '0);
@@ -561,10 +728,10 @@ module flu_uop_cache_pack
     // The first covered entry is the one whose ring predecessor is not
     // covered, and the uops kept end where its uops begin.
     if (pop) begin
-      uop_count_d   = uop_total_t'(uops_after_pop + stage_uops[live]);
+      uop_count_d   = uop_total_t'(popped_uops[passed]);
       entry_count_d = entry_total_t'(int'(entry_count_q) - ended + stage_count[live]);
     end else begin
-      uop_count_d   = uop_total_t'(int'(uop_count_q) + stage_uops[live]);
+      uop_count_d   = uop_total_t'(grown_uops[passed]);
       entry_count_d = entry_total_t'(int'(entry_count_q) + stage_count[live]);
     end
     if (cut) begin
@@ -582,7 +749,7 @@ module flu_uop_cache_pack
     entry_head_d = entry_head_q;
     done_d       = done_q;
     if (pop) begin
-      uop_head_d   = slot_add(uop_head_q, slots);
+      uop_head_d   = head_after_pop;
       entry_head_d = entry_head_q + entry_idx_t'(ended);
       done_d       = '0;
       for (int entry = 0; entry < UcBeatEntries; entry++) begin
@@ -615,8 +782,8 @@ module flu_uop_cache_pack
       done_q         <= '0;
       held_q         <= 1'b0;
       held_entries_q <= '0;
-      for (int slot = 0; slot < UcBeatSlots; slot++) begin
-        uop_select_q[slot] <= UcPackSlots'(1) << slot;
+      for (int column = 0; column < Columns; column++) begin
+        column_select_q[column] <= Rows'(1);
       end
       for (int entry = 0; entry < UcBeatEntries; entry++) begin
         entry_select_q[entry] <= UcPackEntries'(1) << entry;
@@ -629,8 +796,8 @@ module flu_uop_cache_pack
       done_q         <= done_d;
       held_q         <= held_d;
       held_entries_q <= held_entries_d;
-      for (int slot = 0; slot < UcBeatSlots; slot++) begin
-        uop_select_q[slot] <= UcPackSlots'(1) << slot_add(uop_head_d, slot);
+      for (int column = 0; column < Columns; column++) begin
+        column_select_q[column] <= Rows'(1) << row_from(uop_head_d.index, column_t'(column));
       end
       for (int entry = 0; entry < UcBeatEntries; entry++) begin
         entry_select_q[entry] <= UcPackEntries'(1) << (entry_head_d + entry_idx_t'(entry));
@@ -638,35 +805,116 @@ module flu_uop_cache_pack
     end
   end
 
-  // New entries and uops go behind the live ones. A flush that cuts the
-  // buffer also covers every entry of the read stage, so the tail stays,
-  // and data written for a flushed entry lies beyond the count.
-  slot_idx_t lane_place[UcReadLanes];
+  // --------------------------------------------------------------------------
+  // Buffer write
+  // --------------------------------------------------------------------------
+
+  // Each lane is turned by the column of its first place, so that its slot
+  // for every column is known, and each column then writes the row its slot
+  // falls in. Lanes cover disjoint places, so at most one writes a place. A
+  // flush that cuts the buffer also covers every entry of the read stage, so
+  // uops written for a flushed entry lie beyond the count.
+  pack_slot_t [UcReadLanes-1:0][Columns-1:0] lane_turned;
+  logic       [UcReadLanes-1:0][Columns-1:0] column_write;
+  row_t       [UcReadLanes-1:0][Columns-1:0] column_row;
+  logic       [Rows-1:0][Columns-1:0][UcReadLanes-1:0] place_write;
+  pack_slot_t [Rows-1:0][Columns-1:0]                  place_data;
+
+  // First places of every offset are formed from registers, and each lane
+  // takes the one of its one-hot offset
+  place_t start_after[MaxOffset+1];
 
   always_comb begin
+    for (int offset = 0; offset <= MaxOffset; offset++) begin
+      start_after[offset] = place_step(uop_tail, uc_total_t'(offset));
+    end
+  end
+
+  always_comb begin
+    slot_idx_t                    start;
+    column_t                      first;
+    row_t                         first_row;
+    column_t                      slot;
+    pack_slot_t                   step     [Columns];
+
     for (int lane = 0; lane < UcReadLanes; lane++) begin
-      lane_place[lane] = slot_add(uop_tail, int'(lane_base[lane]));
+      start = '0;
+      for (int offset = 0; offset <= MaxOffset; offset++) begin
+        start = start | (start_after[offset].index & {SlotIdxWidth{offset_hot[lane][offset]}});
+      end
+      first = start[ColumnWidth-1:0];
+      first_row = row_t'(start[SlotIdxWidth-1:ColumnWidth]);
+
+      // Right rotation by the first column
+      for (int column = 0; column < Columns; column++) begin
+        lane_turned[lane][column] = lane_slots[lane][column];
+      end
+      for (int stage = 0; stage < ColumnWidth; stage++) begin
+        for (int column = 0; column < Columns; column++) begin
+          step[column] = first[stage] ?
+              lane_turned[lane][(column+Columns-(1<<stage))%Columns] : lane_turned[lane][column];
+        end
+        for (int column = 0; column < Columns; column++) begin
+          lane_turned[lane][column] = step[column];
+        end
+      end
+
+      for (int column = 0; column < Columns; column++) begin
+        slot = column_t'(column) - first;
+        column_write[lane][column] = lane_open[lane] && (uc_count_t'(slot) < lane_size[lane]);
+        column_row[lane][column] = (column_t'(column) < first) ? row_next(first_row) : first_row;
+      end
+    end
+
+    for (int row = 0; row < Rows; row++) begin
+      for (int column = 0; column < Columns; column++) begin
+        for (int lane = 0; lane < UcReadLanes; lane++) begin
+          place_write[row][column][lane] = column_write[lane][column] &&
+              (column_row[lane][column] == row_t'(row));
+        end
+        place_data[row][column] = '0;
+        for (int lane = 0; lane < UcReadLanes; lane++) begin
+          place_data[row][column] = place_data[row][column] | (lane_turned[lane][column] &
+              {$bits(pack_slot_t) {place_write[row][column][lane]}});
+        end
+      end
+    end
+  end
+
+  // Each ring entry takes the request of its distance from the tail
+  pack_entry_t [   UcReqPorts-1:0]                 ring_new;
+  logic        [UcPackEntries-1:0][UcReqPorts-1:0] ring_write;
+  pack_entry_t [UcPackEntries-1:0]                 ring_data;
+
+  always_comb begin
+    for (int entry = 0; entry < UcReqPorts; entry++) begin
+      ring_new[entry] = '{
+          record: new_records[entry],
+          count: entry_total[entry],
+          base: place_step(uop_tail, entry_base[entry])
+      };
+    end
+    for (int index = 0; index < UcPackEntries; index++) begin
+      ring_data[index] = '0;
+      for (int entry = 0; entry < UcReqPorts; entry++) begin
+        ring_write[index][entry] = entries_valid_q[entry] &&
+            (entry_tail + entry_idx_t'(entry) == entry_idx_t'(index));
+        ring_data[index] = ring_data[index] |
+            (ring_new[entry] & {$bits(pack_entry_t) {ring_write[index][entry]}});
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int entry = 0; entry < UcReqPorts; entry++) begin
-      if (entries_valid_q[entry]) begin
-        ring_q[entry_tail+entry_idx_t'(entry)] <= '{
-            record: new_records[entry],
-            count: entry_ok[entry] ? entry_total[entry] : '0,
-            base: slot_add(uop_tail, int'(entry_base[entry]))
-        };
+    for (int index = 0; index < UcPackEntries; index++) begin
+      if (ring_write[index] != '0) begin
+        ring_q[index] <= ring_data[index];
       end
     end
-    for (int position = 0; position < UcPackSlots; position++) begin
-      for (int lane = 0; lane < UcReadLanes; lane++) begin
-        for (int slot = 0; slot < UcUopsPerWay; slot++) begin
-          if (write_slot[lane][slot] && (slot_distance(
-                  lane_place[lane], slot_idx_t'(position)
-              ) == slot)) begin
-            uops_q[position] <= lane_slots[lane][slot];
-          end
+    for (int row = 0; row < Rows; row++) begin
+      for (int column = 0; column < Columns; column++) begin
+        if (place_write[row][column] != '0) begin
+          uops_q[row][column] <= place_data[row][column];
         end
       end
     end
@@ -676,6 +924,8 @@ module flu_uop_cache_pack
   // Assertions
   // --------------------------------------------------------------------------
 
+  `FLU_ASSERT_INIT(RowsWhole_A, (Rows * Columns == UcPackSlots) && (Columns == UcUopsPerWay) &&
+                  (SlotIdxWidth == RowWidth + ColumnWidth))
   `FLU_ASSERT_KNOWN(DlvValidKnown_A, dlv_valid_o)
   `FLU_ASSERT_KNOWN(DlvBeatKnown_A, dlv_valid_o ? dlv_o : '0)
   // The uop count is the sum of the buffered entries' counts
@@ -690,14 +940,24 @@ module flu_uop_cache_pack
     end
   end
 
-  for (genvar slot = 0; slot < UcBeatSlots; slot++) begin : g_select_check
-    `FLU_ASSERT(UopSelectAtHead_A, uop_select_q[slot] == (UcPackSlots'(1) << slot_add(
-                uop_head_q, slot)))
+  for (genvar column = 0; column < Columns; column++) begin : g_select_check
+    `FLU_ASSERT(ColumnSelectAtHead_A,
+                column_select_q[column] == (Rows'(1) << row_from(uop_head_q.index, column)))
   end
   for (genvar entry = 0; entry < UcBeatEntries; entry++) begin : g_entry_select_check
     `FLU_ASSERT(
         EntrySelectAtHead_A,
         entry_select_q[entry] == (UcPackEntries'(1) << (entry_head_q + entry_idx_t'(entry))))
+  end
+  for (genvar lane = 0; lane < UcReadLanes; lane++) begin : g_keep_check
+    `FLU_ASSERT(KeptPrefix_A,
+                lane_open[lane] |-> ((keep[lane] & (keep[lane] + 1'b1)) == '0))
+    `FLU_ASSERT(KeptWithinRecord_A, lane_open[lane] |-> (lane_size[lane] <= lane_full[lane]))
+  end
+  for (genvar row = 0; row < Rows; row++) begin : g_write_check
+    for (genvar column = 0; column < Columns; column++) begin : g_column
+      `FLU_ASSERT(OneLanePerPlace_A, $onehot0(place_write[row][column]))
+    end
   end
   `FLU_ASSERT(CountMatchesEntries_A,
               (entry_count_q != '0) |-> (int'(uop_count_q) + int'(done_q) == ring_uops))
