@@ -17,15 +17,38 @@ cd "$(dirname "$0")/../.."
 id=$1
 module=$2
 root=$PWD
-tree=$root/build/mutants/$id-eqy
+tree=$root/${BUILD:-build}/mutants/$id-eqy
 rm -rf "$tree"
 mkdir -p "$tree"
 cp -r rtl "$tree"/
 python3 dv/mutants/mutate.py apply "$id" "$tree"
 
+# ----------------------------------------------------------------------------
+# RAM wrappers as black boxes
+# ----------------------------------------------------------------------------
+
+# Every instance of a RAM wrapper is cut out. Its outputs become inputs shared
+# by both designs and its inputs become compared outputs, so the proof holds
+# for any contents and the macro models never enter it. A wrapper file that
+# holds the mutant is not cut.
+mutated=$(awk -F'\t' -v id="$id" '$1 == id {print $3}' dv/mutants/mutants.tsv)
+boxes=""
+for wrapper in rtl/flu_ram_*.sv; do
+  [ "$wrapper" = "$mutated" ] && continue
+  boxes="$boxes $(basename "$wrapper" .sv)\$*"
+done
+macros=$(ls dv/macros/*.sv | sed "s|^|$root/|" | tr '\n' ' ')
+
 read_design() {
-  echo "read_slang -D SYNTHESIS -I $1/rtl --top $module $(sed "s|^|$1/|" rtl/flu.f | tr '\n' ' ')"
+  echo "read_slang -D SYNTHESIS -I $1/rtl --keep-hierarchy --top $module $(sed "s|^|$1/|" rtl/flu.f | tr '\n' ' ') $macros"
+  echo "blackbox$boxes"
+  echo "hierarchy -top $module"
+  echo "flatten"
+  echo "expose -evert$(sed 's/ / t:/g' <<< "$boxes")"
+  echo "hierarchy -top $module"
   echo "prep -top $module"
+  echo "memory_map"
+  echo "opt_clean"
   echo "async2sync"
 }
 

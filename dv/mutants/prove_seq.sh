@@ -17,7 +17,7 @@ id=$1
 module=$2
 shift 2
 root=$PWD
-tree=$root/build/mutants/$id-seq
+tree=$root/${BUILD:-build}/mutants/$id-seq
 rm -rf "$tree"
 mkdir -p "$tree"
 cp -r rtl "$tree"/

@@ -17,7 +17,7 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers
 equivalent=dv/mutants/equivalent
-work=build/mutants
+work=${BUILD:-build}/mutants
 
 # ----------------------------------------------------------------------------
 # One mutant in its own copy
