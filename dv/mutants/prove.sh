@@ -16,6 +16,7 @@ cd "$(dirname "$0")/../.."
 
 id=$1
 module=$2
+shift 2
 root=$PWD
 tree=$root/${BUILD:-build}/mutants/$id-eqy
 rm -rf "$tree"
@@ -40,7 +41,7 @@ done
 macros=$(ls dv/macros/*.sv | sed "s|^|$root/|" | tr '\n' ' ')
 
 read_design() {
-  echo "read_slang -D SYNTHESIS -I $1/rtl --keep-hierarchy --top $module $(sed "s|^|$1/|" rtl/flu.f | tr '\n' ' ') $macros"
+  echo "read_slang -D SYNTHESIS -Wno-error=index-oob -I $1/rtl --keep-hierarchy --top $module $(sed "s|^|$1/|" rtl/flu.f | tr '\n' ' ') $macros"
   echo "blackbox$boxes"
   echo "hierarchy -top $module"
   echo "flatten"
@@ -52,14 +53,93 @@ read_design() {
   echo "async2sync"
 }
 
+# ----------------------------------------------------------------------------
+# Outputs compared only while their valid is set
+# ----------------------------------------------------------------------------
+
+# Each design is read into RTLIL and wrapped by a module of the same ports that
+# drives a guarded output to zero while its valid is low. The raw output and the
+# registers named in EQY_NOMATCH are left unmatched, so that they are proved
+# inside the partition of the guarded output rather than as cut points.
+guard_script() {
+  echo "read_rtlil $1_core.il"
+  echo "read_verilog -sv $tree/guard.v"
+  echo "hierarchy -top $module"
+  echo "flatten"
+  echo "opt_clean"
+}
+
+if [ "$#" -gt 0 ]; then
+  for side in gold gate; do
+    base=$root
+    [ "$side" = gate ] && base=$tree
+    { read_design "$base"; echo "rename $module ${module}_core"; echo "write_rtlil $tree/${side}_core.il"; } \
+      > "$tree/${side}_core.ys"
+    yosys -q -l "$tree/${side}_core.log" -s "$tree/${side}_core.ys" > /dev/null
+  done
+  python3 - "$tree" "$module" "$@" << 'EOF'
+import re
+import sys
+from pathlib import Path
+
+tree = Path(sys.argv[1])
+module = sys.argv[2]
+guarded = dict(pair.split(":") for pair in sys.argv[3:])
+ports = []
+inside = False
+for line in (tree / "gold_core.il").read_text().splitlines():
+    if line.startswith("module ") and line.split()[1] == f"\\{module}_core":
+        inside = True
+    elif inside and line.strip() == "end" and not line.startswith(" "):
+        break
+    elif inside:
+        match = re.match(r"\s*wire (?:width (\d+) )?(input|output) \d+ \\(\S+)", line)
+        if match:
+            ports.append((match.group(3), int(match.group(1) or 1), match.group(2)))
+names = [port[0] for port in ports]
+for output, valid in guarded.items():
+    if output not in names or valid not in names:
+        sys.exit(f"no port {output} or {valid}")
+
+lines = [f"module {module} ("]
+lines.append(",\n".join(f"  {direction} [{width - 1}:0] {name}" for name, width, direction in ports))
+lines.append(");")
+connections = []
+for name, width, direction in ports:
+    if name in guarded:
+        lines.append(f"  wire [{width - 1}:0] raw_{name};")
+        lines.append(f"  assign {name} = {guarded[name]} ? raw_{name} : {width}'d0;")
+        connections.append(f".{name}(raw_{name})")
+    else:
+        connections.append(f".{name}({name})")
+lines.append(f"  {module}_core u_core ({', '.join(connections)});")
+lines.append("endmodule")
+(tree / "guard.v").write_text("\n".join(lines) + "\n")
+EOF
+fi
+
 {
   echo ""
   echo "[gold]"
-  read_design "$root"
+  if [ "$#" -gt 0 ]; then guard_script gold; else read_design "$root"; fi
   echo ""
   echo "[gate]"
-  read_design "$tree"
+  if [ "$#" -gt 0 ]; then guard_script gate; else read_design "$tree"; fi
   echo ""
+  if [ "$#" -gt 0 ]; then
+    echo "[match *]"
+    for pair in "$@"; do
+      echo "gold-nomatch raw_${pair%%:*}"
+      echo "gate-nomatch raw_${pair%%:*}"
+      echo "gold-nomatch u_core.${pair%%:*}"
+      echo "gate-nomatch u_core.${pair%%:*}"
+    done
+    for name in ${EQY_NOMATCH//,/ }; do
+      echo "gold-nomatch u_core.$name"
+      echo "gate-nomatch u_core.$name"
+    done
+    echo ""
+  fi
   if [ "${EQY_MERGE:-1}" = 1 ]; then
     echo "[partition *]"
     echo "merge *"
