@@ -4,13 +4,16 @@
 # Equivalence proof of one mutant against the design
 # ============================================================================
 #
-# usage: dv/mutants/prove.sh ID MODULE
-# Applies mutant ID to a copy and runs eqy on MODULE, the design as gold and
-# the copy as gate, in one partition with every output port compared. Exits 0 only when eqy
-# proves every partition equivalent. EQY_DEPTH (10) sets the sequential depth
-# of the local proofs, and the induction that follows them is unbounded.
-# EQY_MERGE=0 leaves eqy's own partitions, one per matched register, which
-# finishes where the single partition does not.
+# usage: dv/mutants/prove.sh ID MODULE [OUTPUT:VALID...]
+# Applies mutant ID to a copy and proves MODULE of the copy (gate) equivalent
+# to the design's (gold). Exits 0 only when every output is proved. eqy runs
+# the proof in one partition (EQY_MERGE=0 leaves one per register) with
+# EQY_DEPTH (10) steps of local proof before the unbounded induction, on
+# EQY_JOBS (2) jobs. PROVE_ENGINE=equiv runs the synthesis front end's
+# equivalence passes in one process instead, over EQY_DEPTH (2) steps. RAM
+# wrappers are cut out in both designs. An OUTPUT:VALID pair compares OUTPUT
+# only while VALID is set, and EQY_NOMATCH (comma-separated) names registers
+# of the module that are not paired.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -62,7 +65,7 @@ read_design() {
 # registers named in EQY_NOMATCH are left unmatched, so that they are proved
 # inside the partition of the guarded output rather than as cut points.
 guard_script() {
-  echo "read_rtlil $1_core.il"
+  echo "read_rtlil $tree/$1_core.il"
   echo "read_verilog -sv $tree/guard.v"
   echo "hierarchy -top $module"
   echo "flatten"
@@ -134,7 +137,7 @@ fi
       echo "gold-nomatch u_core.${pair%%:*}"
       echo "gate-nomatch u_core.${pair%%:*}"
     done
-    for name in ${EQY_NOMATCH//,/ }; do
+    for name in $(tr , " " <<< "${EQY_NOMATCH:-}"); do
       echo "gold-nomatch u_core.$name"
       echo "gate-nomatch u_core.$name"
     done
@@ -150,7 +153,43 @@ fi
   echo "depth ${EQY_DEPTH:-10}"
 } > "$tree/$id.eqy"
 
+# ----------------------------------------------------------------------------
+# Proof
+# ----------------------------------------------------------------------------
+
 cd "$tree"
-eqy -f -j "${EQY_JOBS:-2}" ${EQY_OPTIONS:-} "$id.eqy" > eqy.log 2>&1 || true
-tail -3 eqy.log
-grep -q "Successfully proved designs equivalent" eqy.log
+if [ "${PROVE_ENGINE:-eqy}" = equiv ]; then
+  # Equivalence passes of the synthesis front end in one process
+  {
+    for pair in "$@"; do
+      echo "raw_${pair%%:*}"
+      echo "u_core.${pair%%:*}"
+    done
+    for name in $(tr , " " <<< "${EQY_NOMATCH:-}"); do
+      echo "u_core.$name"
+    done
+  } > blacklist.txt
+  {
+    for side in gold gate; do
+      base=$root
+      [ "$side" = gate ] && base=$tree
+      if [ "$#" -gt 0 ]; then guard_script "$side"; else read_design "$base"; fi
+      echo "rename $module $side"
+      echo "design -stash $side"
+    done
+    echo "design -copy-from gold -as gold gold"
+    echo "design -copy-from gate -as gate gate"
+    echo "equiv_make -blacklist blacklist.txt gold gate equiv"
+    echo "hierarchy -top equiv"
+    echo "equiv_simple -seq ${EQY_DEPTH:-2}"
+    echo "equiv_induct -seq ${EQY_DEPTH:-2}"
+    echo "equiv_status -assert"
+  } > "$id.ys"
+  yosys -q -l equiv.log -s "$id.ys" > /dev/null 2>&1 || true
+  grep -A3 "Found .* \$equiv cells" equiv.log | tail -4
+  grep -q "Equivalence successfully proven" equiv.log
+else
+  eqy -f -j "${EQY_JOBS:-2}" ${EQY_OPTIONS:-} "$id.eqy" > eqy.log 2>&1 || true
+  tail -3 eqy.log
+  grep -q "Successfully proved designs equivalent" eqy.log
+fi
