@@ -181,6 +181,7 @@ if [ "${PROVE_ENGINE:-eqy}" = equiv ]; then
     echo "design -copy-from gate -as gate gate"
     echo "equiv_make -blacklist blacklist.txt gold gate equiv"
     echo "hierarchy -top equiv"
+    echo "equiv_struct"
     echo "equiv_simple -seq ${EQY_DEPTH:-2}"
     echo "equiv_induct -seq ${EQY_DEPTH:-2}"
     echo "equiv_status -assert"
