@@ -41,6 +41,15 @@ for wrapper in rtl/flu_ram_*.sv; do
   [ "$wrapper" = "$mutated" ] && continue
   boxes="$boxes $(basename "$wrapper" .sv)\$*"
 done
+
+# PROVE_CUT=all cuts out every submodule whose file does not hold the mutant
+if [ "${PROVE_CUT:-ram}" = all ]; then
+  for file in rtl/flu_*.sv; do
+    name=$(basename "$file" .sv)
+    case "$file" in "$mutated" | rtl/flu_ram_* | *_pkg.sv | "rtl/$module.sv") continue ;; esac
+    boxes="$boxes $name\$*"
+  done
+fi
 macros=$(ls dv/macros/*.sv | sed "s|^|$root/|" | tr '\n' ' ')
 
 read_design() {
