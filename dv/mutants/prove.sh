@@ -11,7 +11,8 @@
 # EQY_DEPTH (10) steps of local proof before the unbounded induction, on
 # EQY_JOBS (2) jobs. PROVE_ENGINE=equiv runs the synthesis front end's
 # equivalence passes in one process instead, over EQY_DEPTH (2) steps. RAM
-# wrappers are cut out in both designs. An OUTPUT:VALID pair compares OUTPUT
+# wrappers are cut out in both designs, and PROVE_CUT=all cuts out every
+# submodule but those of the mutated file. An OUTPUT:VALID pair compares OUTPUT
 # only while VALID is set, and EQY_NOMATCH (comma-separated) names registers
 # of the module that are not paired.
 set -euo pipefail
