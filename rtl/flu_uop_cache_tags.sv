@@ -470,14 +470,26 @@ module flu_uop_cache_tags
   uc_rec_t          resp_rec_q   [Ports];
   logic             resp_enable_q;
 
+  // A new lookup that finds its port's held lookup losing again cannot be
+  // held as well. It answers a miss instead, in the response slot that the
+  // held lookup leaves free, so that its entry takes the legacy path rather
+  // than wait for a mark.
+  logic [Ports-1:0] held_kept;
+  logic [Ports-1:0] new_refused;
+
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      resp_valid_d[port] = look_read[port] && !drop_i &&
-          !(held_valid_q[port] && (held_replaced[port] || flushed(held_q[port].ftq)));
+      held_kept[port] = held_valid_q[port] && !read_served[Ports+port] &&
+          !held_replaced[port] && !flushed(held_q[port].ftq);
+      new_refused[port] = new_valid[port] && held_kept[port] && !flushed(lookup_i[port].ftq);
+
+      resp_valid_d[port] = (look_read[port] && !drop_i &&
+          !(held_valid_q[port] && (held_replaced[port] || flushed(held_q[port].ftq)))) ||
+          new_refused[port];
       held_valid_d[port] = 1'b0;
       held_late_d[port]  = 1'b0;
       held_d[port]       = lookup_i[port];
-      if (held_valid_q[port] && !read_served[Ports+port] && !held_replaced[port]) begin
+      if (held_kept[port]) begin
         held_valid_d[port] = 1'b1;
         held_late_d[port]  = 1'b1;
         held_d[port]       = held_q[port];
@@ -505,7 +517,11 @@ module flu_uop_cache_tags
   always_ff @(posedge clk_i) begin
     resp_enable_q <= lookup_enable_i && !context_i.single_step;
     for (int port = 0; port < Ports; port++) begin
-      if (resp_valid_d[port]) begin
+      if (new_refused[port]) begin
+        resp_lookup_q[port]  <= lookup_i[port];
+        resp_rec_q[port]     <= look_rec[port];
+        resp_rec_q[port].hit <= 1'b0;
+      end else if (resp_valid_d[port]) begin
         resp_lookup_q[port] <= look[port];
         resp_rec_q[port]    <= look_rec[port];
       end
