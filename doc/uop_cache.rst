@@ -213,12 +213,15 @@ a later cycle, ahead of the port's new lookups. Every event of the cycle in
 which it reads applies to it as to a lookup of that cycle (section 3.2),
 and its response follows in the next cycle. Port order is FTQ order for
 the lookups of the entries allocated in a cycle. A new lookup that finds
-its port holding a lookup takes the hold when the held lookup reads, and
-is dropped without a response when the held lookup loses again. A flush
-drops the held lookups that it covers, and a new lookup of the FTQ slot of
-a held lookup replaces it, so that no two responses of a cycle write one
-record. An entry left without a response is looked up again by the path
-choice, as after a back-end flush.
+its port holding a lookup takes the hold when the held lookup reads,
+is flushed or is replaced. When the held lookup loses again, the new
+lookup is not held but answers a miss in the next cycle, in the response
+slot that the held lookup leaves free, so its entry takes the legacy path
+and never waits for a mark. A flush drops the held lookups that it
+covers, and a new lookup of the FTQ slot of a held lookup replaces it, so
+that no two responses of a cycle write one record. An entry whose lookup
+a flush dropped is looked up again by the path choice, as after a
+back-end flush.
 
 A redirect presents its target and the carried-in next window, which sit
 in consecutive sets and so in different banks (set 63 and set 0 included),

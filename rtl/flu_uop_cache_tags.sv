@@ -134,8 +134,8 @@ module flu_uop_cache_tags
   // lookup of each port (a held one before a new one) and the commit's
   // compare. A look-ahead lookup that loses its bank is held on its port
   // and reads in a later cycle. A new lookup that arrives while its port
-  // still holds one takes the hold when the held one reads, and is dropped
-  // otherwise, so the FTQ looks it up again as after a flush.
+  // still holds one takes the hold when the held one leaves it, and
+  // otherwise answers a miss.
   localparam int unsigned Ports = UcLookupPorts;
   localparam int unsigned Requests = 2 * Ports + 1;
   localparam int unsigned CommitReq = 2 * Ports;
