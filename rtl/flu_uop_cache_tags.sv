@@ -742,6 +742,22 @@ module flu_uop_cache_tags
   `FLU_ASSERT(CommitWaysDistinct_A, commit_valid_i |-> ($countones(chosen)
                                     == int'(commit_i.tag.last_part) + 1))
 
+  // Every new look-ahead lookup that no flush covers reads, is held or
+  // answers a miss
+  logic [Ports-1:0] new_lost;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      new_lost[port] = new_valid[port] && !flushed(lookup_i[port].ftq) &&
+          !(read_served[port] && !held_valid_q[port]) &&
+          !(held_valid_d[port] && (held_d[port].ftq == lookup_i[port].ftq)) &&
+          !new_refused[port];
+    end
+  end
+
+  `FLU_ASSERT(NoLookupLost_A, new_lost == '0)
+  `FLU_COVER(NewLookupRefused_C, new_refused != '0)
+
   // One valid way per window, entry parcel and part in the last set written
   uc_set_t last_set_q;
 

@@ -344,7 +344,7 @@ module tb_uop_cache;
   int         compare_wait = 0;
   int         compare_waits_max = 0;
   int         held_reads = 0;
-  int         dropped_lookups = 0;
+  int         refused_lookups = 0;
   int         fills_dropped = 0;
   int         replaced_lookups = 0;
   record_t    fb;
@@ -622,14 +622,14 @@ module tb_uop_cache;
     if (fb_waiting && compare_wait > compare_waits_max) compare_waits_max = compare_wait;
   endtask
 
-  // A held lookup that loses again stays, and a new lookup then is dropped.
-  // A new lookup that loses, or that meets a held one, takes the hold when
-  // it is free. A flush drops the held lookups it covers.
+  // A held lookup that loses again stays unless a flush covers it, and a
+  // new lookup then answers a miss. A new lookup that loses, or that meets
+  // a held one, takes the hold when it is free. A flush drops the held
+  // lookups it covers.
   task automatic update_held();
     for (int p = 0; p < UcLookupPorts; p++) begin
-      if (held_valid[p] && !look_served[p] && !held_replaced[p]) begin
+      if (held_valid[p] && !look_served[p] && !held_replaced[p] && !flush_covers(held[p].ftq)) begin
         held_late[p] = 1;
-        if (new_lookup[p]) dropped_lookups++;
       end else if (new_lookup[p] && (held_valid[p] || !look_served[p])) begin
         held_valid[p] = 1;
         held_late[p] = 0;
@@ -784,6 +784,17 @@ module tb_uop_cache;
         rec_uid[lk_p.ftq.idx] = (lk_expect[p].hit || !lk_expect[p].known) ? lk_expect[p].uid : 0;
         rec_either[lk_p.ftq.idx] = !lk_expect[p].known;
         rec_epoch[lk_p.ftq.idx] = ctx_epoch;
+      end else if (new_lookup[p] && held_valid[p] && !look_served[p] && !held_replaced[p] &&
+                   !flush_covers(held[p].ftq) && !flush_covers(lk[p].ftq)) begin
+        // A new lookup that meets its port's held lookup losing again
+        // answers a miss
+        refused_lookups++;
+        lk_expect_valid[p] = 1;
+        lk_saved[p] = lk[p];
+        lk_expect[p] = '{known: 1, hit: 0, carried: 0, uid: 0, parts: 0};
+        rec_uid[lk[p].ftq.idx] = 0;
+        rec_either[lk[p].ftq.idx] = 0;
+        rec_epoch[lk[p].ftq.idx] = ctx_epoch;
       end
     end
     update_held();
@@ -2466,8 +2477,8 @@ module tb_uop_cache;
     $display("hot loop rates: 3-8-1 %0.2f, fused %0.2f, filled apart %0.2f uops per cycle",
              loop_rate_plain, loop_rate_fused, loop_rate_apart);
     $display(
-        "tag banks: %0d held lookups read, %0d dropped, %0d replaced, compare waited at most %0d cycles",
-        held_reads, dropped_lookups, replaced_lookups, compare_waits_max);
+        "tag banks: %0d held lookups read, %0d refused with a miss, %0d replaced, compare waited at most %0d cycles",
+        held_reads, refused_lookups, replaced_lookups, compare_waits_max);
     if (expect_q.size() != 0) fail("expected deliveries left over");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
