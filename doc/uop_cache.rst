@@ -977,25 +977,27 @@ committed or were cleared. Commits include the covered ones.
 ====  =======  ===========  =======  ======  ==============  =============  ======
 seed  checks   lookup hits  commits  uops    hits delivered  failed checks  result
 ====  =======  ===========  =======  ======  ==============  =============  ======
-1     40,481   4,228        2,160    20,531  3,080           3,631          pass
-2     40,268   4,403        2,500    21,399  3,144           3,613          pass
-3     38,546   2,595        2,175    12,545  2,142           3,797          pass
+1     40,462   3,691        2,388    19,013  2,687           3,713          pass
+2     40,394   3,924        2,241    20,244  2,885           3,669          pass
+3     41,747   4,725        2,381    25,745  3,405           3,422          pass
 ====  =======  ===========  =======  ======  ==============  =============  ======
 
 The tag banks gave the figures of the following table on the same runs. A
-held lookup is one that lost its bank at least once, and a dropped lookup
-met a held lookup on its port that lost again. The compare's longest wait
+held lookup is one that lost its bank at least once, and a refused lookup
+met a held lookup on its port that lost again and answered a miss. The
+assertion ``NoLookupLost_A`` of the tag store checks that every new
+look-ahead lookup that no flush covers reads, is held or answers a miss. The compare's longest wait
 includes the cycles taken by lookups of requests with ``now`` and by
 flushes, which the random traffic presents far more often than a front end
 does. In the held commit case the tag write came 3 cycles after the last
 chunk on every seed.
 
 ====  =============  ===============  ========================
-seed  held lookups   dropped lookups  longest compare wait
+seed  held lookups   refused lookups  longest compare wait
 ====  =============  ===============  ========================
-1     4,607          604              6 cycles
-2     4,460          649              7 cycles
-3     4,266          601              7 cycles
+1     4,524          693              9 cycles
+2     4,608          778              9 cycles
+3     4,858          807              10 cycles
 ====  =============  ===============  ========================
 
 The hot loops of the same target delivered the rates of the following
