@@ -1077,8 +1077,9 @@ dv/mutants/README.rst are drawn in the pack stage.
 * An end that is not final and lies below the cached end must fall on an
   instruction end, or the check fails.
 * A look-ahead lookup that finds its port holding a lookup that loses its
-  bank again is dropped without a response, and the path choice looks the
-  entry up again only when it becomes the next entry of the active path.
+  bank again answers a miss, so its entry takes the legacy path even when
+  the window is cached. The path choice looks it up again only while it is
+  the entry after the fetch pointer on the legacy path.
 * A first chunk that arrives while a complete entry waits for its compare
   is not cached, so a fill of the next entry can be lost while look-ahead
   lookups keep the set's tag bank busy.
