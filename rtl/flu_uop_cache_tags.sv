@@ -134,8 +134,8 @@ module flu_uop_cache_tags
   // lookup of each port (a held one before a new one) and the commit's
   // compare. A look-ahead lookup that loses its bank is held on its port
   // and reads in a later cycle. A new lookup that arrives while its port
-  // still holds one takes the hold when the held one reads, and is dropped
-  // otherwise, so the FTQ looks it up again as after a flush.
+  // still holds one takes the hold when the held one leaves it, and
+  // otherwise answers a miss.
   localparam int unsigned Ports = UcLookupPorts;
   localparam int unsigned Requests = 2 * Ports + 1;
   localparam int unsigned CommitReq = 2 * Ports;
@@ -470,14 +470,26 @@ module flu_uop_cache_tags
   uc_rec_t          resp_rec_q   [Ports];
   logic             resp_enable_q;
 
+  // A new lookup that finds its port's held lookup losing again cannot be
+  // held as well. It answers a miss instead, in the response slot that the
+  // held lookup leaves free, so that its entry takes the legacy path rather
+  // than wait for a mark.
+  logic [Ports-1:0] held_kept;
+  logic [Ports-1:0] new_refused;
+
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      resp_valid_d[port] = look_read[port] && !drop_i &&
-          !(held_valid_q[port] && (held_replaced[port] || flushed(held_q[port].ftq)));
+      held_kept[port] = held_valid_q[port] && !read_served[Ports+port] &&
+          !held_replaced[port] && !flushed(held_q[port].ftq);
+      new_refused[port] = new_valid[port] && held_kept[port] && !flushed(lookup_i[port].ftq);
+
+      resp_valid_d[port] = (look_read[port] && !drop_i &&
+          !(held_valid_q[port] && (held_replaced[port] || flushed(held_q[port].ftq)))) ||
+          new_refused[port];
       held_valid_d[port] = 1'b0;
       held_late_d[port]  = 1'b0;
       held_d[port]       = lookup_i[port];
-      if (held_valid_q[port] && !read_served[Ports+port] && !held_replaced[port]) begin
+      if (held_kept[port]) begin
         held_valid_d[port] = 1'b1;
         held_late_d[port]  = 1'b1;
         held_d[port]       = held_q[port];
@@ -505,7 +517,11 @@ module flu_uop_cache_tags
   always_ff @(posedge clk_i) begin
     resp_enable_q <= lookup_enable_i && !context_i.single_step;
     for (int port = 0; port < Ports; port++) begin
-      if (resp_valid_d[port]) begin
+      if (new_refused[port]) begin
+        resp_lookup_q[port]  <= lookup_i[port];
+        resp_rec_q[port]     <= look_rec[port];
+        resp_rec_q[port].hit <= 1'b0;
+      end else if (resp_valid_d[port]) begin
         resp_lookup_q[port] <= look[port];
         resp_rec_q[port]    <= look_rec[port];
       end
@@ -725,6 +741,22 @@ module flu_uop_cache_tags
   `FLU_ASSERT(ResponseOnePerPort_A, (resp_valid_d & ~look_valid) == '0)
   `FLU_ASSERT(CommitWaysDistinct_A, commit_valid_i |-> ($countones(chosen)
                                     == int'(commit_i.tag.last_part) + 1))
+
+  // Every new look-ahead lookup that no flush covers reads, is held or
+  // answers a miss
+  logic [Ports-1:0] new_lost;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      new_lost[port] = new_valid[port] && !flushed(lookup_i[port].ftq) &&
+          !(read_served[port] && !held_valid_q[port]) &&
+          !(held_valid_d[port] && (held_d[port].ftq == lookup_i[port].ftq)) &&
+          !new_refused[port];
+    end
+  end
+
+  `FLU_ASSERT(NoLookupLost_A, new_lost == '0)
+  `FLU_COVER(NewLookupRefused_C, new_refused != '0)
 
   // One valid way per window, entry parcel and part in the last set written
   uc_set_t last_set_q;
