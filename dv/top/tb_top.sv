@@ -1950,6 +1950,25 @@ module tb_top;
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // A window entered both at parcel 0 and through the second half of a
+  // straddling instruction, so that the uop cache holds it with start 0 and
+  // with start -1, and the sequential entry meets the start-0 mark
+  task automatic test_uc_overlap_switch();
+    longint unsigned body;
+    int unsigned     body_from_cache;
+    body = symbols_h.get("overlap_body");
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.mark_pc.push_back(body);
+    start_and_finish();
+    body_from_cache = marks_from(SourceUopCache, body);
+    $display("result: overlap_body %0d of %0d times from the uop cache, %0d path switches",
+             body_from_cache, marks_of(body), event_counters.path_switch);
+    expect_true(marks_of(body) == 400, "the overlapped window ran 400 times");
+    expect_true(body_from_cache >= 100, "the window entered at parcel 0 came from the uop cache");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   // Main BTB alias of a taken branch on a window held in the uop cache
   task automatic test_uc_btb_alias();
     int unsigned plain_from_cache;
@@ -3279,6 +3298,7 @@ module tb_top;
       "uc_vtype_exit":      test_uc_vtype();
       "uc_cold_loop":       test_uc_cold_loop();
       "uc_straddle_switch": test_uc_straddle_switch();
+      "uc_overlap_switch":  test_uc_overlap_switch();
       "uc_carried_patch": begin
         uop_cache_variant = 1;
         backend.mark_pc.push_back(symbols_h.get("carry_window"));

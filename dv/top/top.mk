@@ -123,7 +123,8 @@ TOP_TESTS := straight_ipc:straight \
              uc_jump_lost_l0_off:ucjump \
              uc_bank_collide:ucbank \
              uc_long_end:uclong \
-             uc_flip_target:ucflip
+             uc_flip_target:ucflip \
+             uc_overlap_switch:ucoverlap
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
