@@ -390,6 +390,7 @@ module flu_ftq_path
   ftq_ptr_t switch_prev;
   logic     prev_open;
   logic     switch_carried_q;
+  logic     switch_open_q;
   logic     carry_in_q;
   logic     prev_last;
   parcel_t  expected_end;
@@ -406,7 +407,11 @@ module flu_ftq_path
   // completes on the last uop before that parcel and hands the carry to the
   // merge, and is refused when X - 1 delivers a uop ending in the last
   // parcel. Any other X expects no carry-out and is refused when one is
-  // reported. After a carried resume the fetch pointer sits one entry before
+  // reported. An X cached with start 0 after such an X - 1 is also refused
+  // when X - 1 delivers a uop ending in the parcel before the last, because
+  // the carry-out report would come only with the window of X, which is
+  // held. Code entered at X's first parcel on another path leaves such a
+  // record. After a carried resume the fetch pointer sits one entry before
   // the legacy base, and that entry is not a switch point. Nor is the entry
   // after one that starts in the last parcel, because that entry can hold
   // only an open first half and then has no last uop.
@@ -431,7 +436,9 @@ module flu_ftq_path
   assign switch_in_abort = switch_in_q && ((carry_out_valid_i && (carry_out_ftq_i == switch_prev)) ||
                                            (carry_seen_q && (carry_seen_ftq_q == switch_prev)) ||
                                            (switch_carried_q && prev_last &&
-                                            (legacy_last_end_i == switch_end_q)));
+                                            (legacy_last_end_i == switch_end_q)) ||
+                                           (!switch_carried_q && switch_open_q && prev_last &&
+                                            (legacy_last_end_i == (switch_end_q - 1'b1))));
 
   // Uop cache to legacy at the next entry when its lookup missed
   assign next_miss = (mode_q == PATH_UC) && ftq_in_range(uc_next_q, head_i, tail_i) &&
@@ -699,6 +706,7 @@ module flu_ftq_path
       switch_ptr_q     <= '0;
       switch_end_q     <= '0;
       switch_carried_q <= 1'b0;
+      switch_open_q    <= 1'b0;
       carry_in_q       <= 1'b0;
       switch_out_q     <= 1'b0;
       refused_q        <= 1'b0;
@@ -755,6 +763,7 @@ module flu_ftq_path
         switch_ptr_q <= fetch_ptr_i;
         switch_end_q     <= info_i[PrevPort].end_parcel;
         switch_carried_q <= hint_carried_q[fetch_ptr_i.idx];
+        switch_open_q    <= prev_open;
       end
       if (switch_in_abort) begin
         refused_ptr_q <= switch_ptr_q;

@@ -172,7 +172,9 @@ module tb_ftq_path;
   // Entries are final two cycles after allocation. Each window either hits
   // or misses in the modelled cache, fixed per entry. Half of the entries
   // that end in the last parcel end with an open first half, and the entry
-  // after such an entry is cached with a carried-in start.
+  // after such an entry is cached with a carried-in start. A quarter of
+  // those entries are cached with start 0 instead, as code that is also
+  // entered at its first parcel leaves them.
   parcel_t   end_parcel [FtqDepth];
   logic      hit_entry  [FtqDepth];
   logic      carried    [FtqDepth];
@@ -268,6 +270,7 @@ module tb_ftq_path;
   logic     s_carry_in;
   ftq_ptr_t s_switch_prev;
   int       carried_switches;
+  int       overlap_refusals;
   ftq_ptr_t carry_entry [FtqDepth];
   logic     carry_known [FtqDepth];
 
@@ -347,6 +350,7 @@ module tb_ftq_path;
     lb_exit_ftq  = '0;
     lb_exit_vstate = '0;
     carried_switches = 0;
+    overlap_refusals = 0;
     trim_wait    = 1'b0;
     head_taken   = 1'b0;
     last_delivery = 0;
@@ -378,11 +382,11 @@ module tb_ftq_path;
       fail("loop-buffer exit without its vtype restored to the legacy path");
     end
 
-    $display("legacy %0d, uop cache %0d, switches %0d, failed entries %0d, trims %0d, pairs %0d, splits %0d, carried requests %0d, carried switches %0d",
+    $display("legacy %0d, uop cache %0d, switches %0d, failed entries %0d, trims %0d, pairs %0d, splits %0d, carried requests %0d, carried switches %0d, start-0 refusals %0d",
              delivered_legacy, delivered_uc, switches, fails, trims, pairs, splits, carried_requests,
-             carried_switches);
+             carried_switches, overlap_refusals);
     if (delivered_uc < 1000 || switches < 50 || fails < 10 || trims < 10 || pairs < 5 || splits < 3 ||
-        carried_requests < 50 || carried_switches < 5) begin
+        carried_requests < 50 || carried_switches < 5 || overlap_refusals < 5) begin
       fail("too little traffic on one of the paths");
     end
     if (errors == 0) begin
@@ -449,7 +453,7 @@ module tb_ftq_path;
       hit_entry[slot.idx]        = ($urandom_range(0, 9) < 8);
       carry_out[slot.idx]        = (alloc[k].end_parcel == parcel_t'(Parcels - 1)) &&
                                    ($urandom_range(0, 1) == 0);
-      carried[slot.idx]          = carry_out[ftq_inc(slot, '1).idx];
+      carried[slot.idx]          = carry_out[ftq_inc(slot, '1).idx] && ($urandom_range(0, 3) != 0);
       start_of[slot.idx]         = '0;
 
       // The restart target is allocated with the restart PC
@@ -617,10 +621,15 @@ module tb_ftq_path;
     end
 
     // A switch into the uop cache is refused only after a carry-out of the
-    // entry before it in the current legacy period
+    // entry before it in the current legacy period, or at an entry cached
+    // with start 0 after an entry that ends with an open first half
     if (s_refuse && !(carry_known[s_refuse_prev.idx] && (carry_entry[s_refuse_prev.idx] == s_refuse_prev))) begin
-      fail($sformatf("switch refused at entry %0d without a carry-out of the entry before it",
-                     ftq_inc(s_refuse_prev, 1).idx));
+      if (carry_out[s_refuse_prev.idx] && !carried[ftq_inc(s_refuse_prev, 1).idx]) begin
+        overlap_refusals++;
+      end else begin
+        fail($sformatf("switch refused at entry %0d without a carry-out of the entry before it",
+                       ftq_inc(s_refuse_prev, 1).idx));
+      end
     end
     if (s_path_switch) begin
       switches++;
