@@ -414,8 +414,11 @@ module flu_ftq_path
   // record. After a carried resume the fetch pointer sits one entry before
   // the legacy base, and that entry is not a switch point. Nor is the entry
   // after one that starts in the last parcel, because that entry can hold
-  // only an open first half and then has no last uop.
-  assign start_switch_in = (mode_q == PATH_LEGACY) && !switch_in_q && !restart_i && !cut_i &&
+  // only an open first half and then has no last uop. A predictor override
+  // blocks the switch only when it cuts X or rewrites it, because without
+  // the L0 BTB the main BTB overrides a younger entry in most cycles.
+  assign start_switch_in = (mode_q == PATH_LEGACY) && !switch_in_q && !restart_i &&
+      !(cut_i && !ftq_below(ftq_inc(fetch_ptr_i, One), cut_tail_i, head_i)) &&
       !lb_hold_i && !lb_exit_i &&
       !resume_valid_o && !legacy_flush_o &&
       ftq_in_range(fetch_ptr_i, head_i, tail_i) && fetch_info_i.final_end &&
