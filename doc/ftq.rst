@@ -560,7 +560,9 @@ cache               predecessor is final and was fetched on the legacy path, fet
                     (``last`` set, ending on X - 1's end parcel). When the aligner reports a carry-out
                     for X - 1, the switch is refused for X and the legacy path fetches X. An X marked
                     ``carried`` is a switch point only after an X - 1 that runs untaken to parcel 15,
-                    and is then handled as in section 10.4.
+                    and is then handled as in section 10.4. A predictor override holds the switch
+                    back only when it cuts X or rewrites X's prediction, that is when its new tail
+                    is at or before X + 1.
 uop cache to        When the next entry is final and marked as a miss, requests stop. Once every
 legacy              requested entry has passed the merge check, the legacy path is flushed, the
                     sequencer is loaded with the tracked vtype, and fetch resumes at that entry.
@@ -600,7 +602,16 @@ newest legacy uop is the last uop of X - 1 ending in parcel 14, and the
 path choice sets the merge's carry state (``carry_in_o``) in the next
 cycle, so that X passes its start check. It is refused when X - 1 delivers
 a uop ending in parcel 15. Every other X expects no carry-out, and its
-switch is refused when the aligner reports one for X - 1. The open half
+switch is refused when the aligner reports one for X - 1. An X cached with
+start 0 after an X - 1 that runs untaken to parcel 15 is also refused when
+X - 1 delivers a uop ending in parcel 14, because the aligner would report
+the carry-out only with the window of X, which fetch holds. Such a record
+is left by code whose instructions overlap: a jump to parcel 0 of X fills
+X with start 0, while the sequential path runs a 32-bit instruction from
+parcel 15 of X - 1 into X. The legacy path then fetches X and the aligner
+forms the straddling instruction. The refusal can also follow a 16-bit
+instruction in parcel 15 that reaches the merge in a later group than the
+uop ending in parcel 14, which costs the switch and nothing else. The open half
 stays in the aligner until the next legacy flush. When the legacy
 path takes over after an entry that the uop cache delivered with a
 carry-out (the merge's carry state at the resume), fetch starts one entry
@@ -618,7 +629,9 @@ a queue model with random allocation, entries final two cycles later, 80 %
 of them cached and an eighth of the cached ones marked ``carried``, random
 request takes, passes two to four cycles after a take, failed checks,
 restarts (half of them to parcel 15) with a trim pass, split or failure or
-a failed carried-in window, and legacy last-uop and carry-out reports. It checks that from every restart each
+a failed carried-in window, predictor overrides that rewrite the oldest
+entry that is not final and cut the entries after it, and legacy last-uop
+and carry-out reports. It checks that from every restart each
 entry is delivered exactly once and in order by one path, that a failed
 entry is delivered again by the legacy path, that a restart target is
 requested once, that legacy fetch and uop-cache requests never run in one
@@ -627,29 +640,45 @@ is refused only after a carry-out of the entry before it, that an entry
 marked ``carried`` is requested with start -1, that a restart to parcel 15
 requests its carried-in window with start -1, that a split resumes the
 legacy path at the split entry and parcel, that the carry is handed to the
-merge only after an entry with a carry-out, and that delivery never stops
+merge only after an entry with a carry-out, that a pending switch ends only
+by its completion, a refusal, a restart or a cut of its entry, and that delivery never stops
 for 400 cycles. It ends with a loop-buffer exit and checks that the legacy
 path is restored with the loop's vtype in the next cycle. Half of the entries that end in parcel 15 end with an open
-first half, whose legacy delivery ends in parcel 14, and the entry after
-each of them is marked ``carried``. The run fails unless it reaches 1,000
+first half, whose legacy delivery ends in parcel 14. Three quarters of the
+entries after them are marked ``carried``, and the others are cached with
+start 0, as overlapping code leaves them. A switch may also be refused at
+such a start-0 entry. The run fails unless it reaches 1,000
 uop-cache deliveries, 50 switches, 10 failed entries, 10 trims, 5 restart
-pairs, 3 splits, 50 requests with start -1 and 5 switches that hand a carry
-over. The results are given in the following table.
+pairs, 3 splits, 50 requests with start -1, 5 switches that hand a carry
+over, 5 refusals at a start-0 entry and 5 overrides while a switch is
+pending. The results are given in the following table.
 
-=====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ======
-seed   uop cache  legacy   switches  failed  trims  pairs  splits  carried  carry     result
-                                                                            handed
-                                                                            over
-=====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ======
-1      5,767      1,533    2,281     196     36     22     9       178      32        pass
-2      5,477      1,584    2,344     191     49     22     9       146      24        pass
-3      5,585      1,537    2,329     198     53     23     9       176      42        pass
-=====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ======
+=====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ======
+seed   uop cache  legacy   switches  failed  trims  pairs  splits  carried  carry     start-0   overrides  result
+                                                                            handed    refusals  beside a
+                                                                            over                switch
+=====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ======
+1      5,662      1,540    2,285     179     50     35     5       132      22        10        44         pass
+2      5,548      1,575    2,319     181     42     19     7       109      14        8         33         pass
+3      5,640      1,573    2,325     212     43     20     6       132      21        8         46         pass
+=====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ======
 
-Predictor cuts are not driven by this test. The path choice is also run by
+Before the refusal at a start-0 entry was added, seed 1 of this test stopped
+at its 400-cycle delivery check, with fetch held at such an entry.
+
+The path choice is also run by
 every top-level test with the uop cache on (``make top-tests``), among them
 hot_loop, mispredict_latency_uop_cache and the invalidation, fence.i and
-sfence.vma tests. The assertions of the module check contiguous requests,
+sfence.vma tests. Two of them aim at the switch point. uc_overlap_switch
+(program ucoverlap) enters a window at parcel 0 on odd passes and through
+a 32-bit instruction from parcel 15 of the window before it on even passes,
+so that the uop cache holds the window with start 0 and with start -1, and
+every instruction is checked against the reference simulator's log.
+Without the refusal at a start-0 entry it stopped at the cycle watchdog
+after 265 of 4,416 instructions. uc_jump_lost_l0_off (program ucjump) runs
+with the L0 BTB off, where the main BTB overrides a younger entry in most
+cycles, and needs 20 of the 80 warm calls of its jump window from the uop
+cache. It had none while every override held the switch back. The assertions of the module check contiguous requests,
 no request on the legacy path, no legacy fetch off it, passes in order and
 a switch to the legacy path only after every request passed.
 
@@ -663,10 +692,12 @@ a switch to the legacy path only after every request passed.
 * An entry switched to the uop cache gives decode no branch slots, so its
   not-taken branches are not trained from decode.
 * The carry state at a switch point comes from the mark of the entry and
-  not from the aligner. Code whose instructions overlap, so that X - 1 is
-  decoded from another start than in the fill of X, can make X - 1 end with
-  a 16-bit instruction in parcel 15 while X is marked ``carried``. If that
-  instruction reaches the merge in a later group than the one ending in
-  parcel 14, the switch completes before it and the instruction is lost.
-  An entry X cached with start 0 after such an X - 1 holds fetch at X until
-  the next redirect, because no report of the carry-out arrives.
+  not from the aligner. An X marked ``carried`` was filled after a 32-bit
+  instruction that starts in parcel 15 of X - 1. The length of an
+  instruction is set by its first parcel, so every path that reaches parcel
+  15 of X - 1 as an instruction start decodes the same 32-bit instruction
+  there, and a path on which parcel 15 is the second half of an instruction
+  from parcel 14 ends X - 1 in parcel 15 and is refused. A 16-bit
+  instruction in parcel 15 ahead of an X marked ``carried`` therefore needs
+  a change of the code in X - 1, which fails the records of X through its
+  carried reference (doc/uop_cache.rst section 3.2).

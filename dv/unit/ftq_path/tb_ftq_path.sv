@@ -274,7 +274,18 @@ module tb_ftq_path;
   ftq_ptr_t carry_entry [FtqDepth];
   logic     carry_known [FtqDepth];
 
+  logic     s_switch_in;
+  logic     s_switch_in_next;
+  logic     s_switch_done;
+  ftq_ptr_t s_switch_ptr;
+  int       cuts;
+  int       cuts_beside_switch;
+
   task automatic sample();
+    s_switch_in      = u_dut.switch_in_q;
+    s_switch_in_next = u_dut.switch_in_d;
+    s_switch_done    = u_dut.switch_in_done;
+    s_switch_ptr     = u_dut.switch_ptr_q;
     s_refuse      = u_dut.switch_in_abort;
     s_refuse_prev = u_dut.switch_prev;
     s_carry_in    = carry_in;
@@ -351,6 +362,8 @@ module tb_ftq_path;
     lb_exit_vstate = '0;
     carried_switches = 0;
     overlap_refusals = 0;
+    cuts             = 0;
+    cuts_beside_switch = 0;
     trim_wait    = 1'b0;
     head_taken   = 1'b0;
     last_delivery = 0;
@@ -382,11 +395,11 @@ module tb_ftq_path;
       fail("loop-buffer exit without its vtype restored to the legacy path");
     end
 
-    $display("legacy %0d, uop cache %0d, switches %0d, failed entries %0d, trims %0d, pairs %0d, splits %0d, carried requests %0d, carried switches %0d, start-0 refusals %0d",
+    $display("legacy %0d, uop cache %0d, switches %0d, failed entries %0d, trims %0d, pairs %0d, splits %0d, carried requests %0d, carried switches %0d, start-0 refusals %0d, cuts %0d, cuts beside a pending switch %0d",
              delivered_legacy, delivered_uc, switches, fails, trims, pairs, splits, carried_requests,
-             carried_switches, overlap_refusals);
+             carried_switches, overlap_refusals, cuts, cuts_beside_switch);
     if (delivered_uc < 1000 || switches < 50 || fails < 10 || trims < 10 || pairs < 5 || splits < 3 ||
-        carried_requests < 50 || carried_switches < 5 || overlap_refusals < 5) begin
+        carried_requests < 50 || carried_switches < 5 || overlap_refusals < 5 || cuts_beside_switch < 5) begin
       fail("too little traffic on one of the paths");
     end
     if (errors == 0) begin
@@ -438,10 +451,23 @@ module tb_ftq_path;
       return;
     end
 
+    // Predictor override now and then. It rewrites the oldest entry that is
+    // not final and cuts the entries after it, and nothing is allocated in
+    // its cycle.
+    if (!trim_wait && !split_wait && $urandom_range(0, 19) == 0) begin
+      for (ftq_ptr_t ptr = head; ptr != tail; ptr = ftq_inc(ptr, 1)) begin
+        if (cycle < final_at[ptr.idx]) begin
+          cut      = 1'b1;
+          cut_tail = ftq_inc(ptr, 1);
+          break;
+        end
+      end
+    end
+
     // Allocation of up to three windows, half of them cached
     used = ftq_distance(head, tail);
     room = FtqDepth - 3 - int'(used);
-    count = (room > 0) ? $urandom_range(0, 3) : 0;
+    count = (room > 0 && !cut) ? $urandom_range(0, 3) : 0;
     for (int k = 0; k < count; k++) begin
       ftq_ptr_t slot;
       slot                       = ftq_inc(tail, (FtqIdxWidth + 1)'(k));
@@ -538,6 +564,30 @@ module tb_ftq_path;
       fetch_ptr   = ftq_inc(restart_tail, 1);
       tail        = ftq_inc(restart_tail, 0);
       return;
+    end
+
+    // A cut drops the legacy fetches past its new tail, which are all of
+    // entries that are not final, and moves delivery back to that tail
+    if (cut) begin
+      pending_t kept[$];
+      cuts++;
+      foreach (legacy_pending[k]) begin
+        if (ftq_before(legacy_pending[k].ftq, cut_tail, head)) kept.push_back(legacy_pending[k]);
+      end
+      legacy_pending = kept;
+      if (ftq_distance(head, expect_next) > ftq_distance(head, cut_tail)) expect_next = cut_tail;
+      if (ftq_distance(head, fetch_ptr) > ftq_distance(head, cut_tail)) fetch_ptr = cut_tail;
+      tail = cut_tail;
+    end
+
+    // A pending switch into the uop cache ends only by its completion, a
+    // refusal, a restart or a cut of its entry
+    if (s_switch_in && !s_switch_in_next && !s_switch_done && !s_refuse && !restart &&
+        !(cut && !ftq_before(s_switch_ptr, cut_tail, head))) begin
+      fail($sformatf("pending switch at entry %0d dropped", s_switch_ptr.idx));
+    end
+    if (s_switch_in && cut && ftq_before(s_switch_ptr, cut_tail, head)) begin
+      cuts_beside_switch++;
     end
 
     if (alloc_valid != '0) begin
