@@ -674,11 +674,14 @@ sfence.vma tests. Two of them aim at the switch point. uc_overlap_switch
 a 32-bit instruction from parcel 15 of the window before it on even passes,
 so that the uop cache holds the window with start 0 and with start -1, and
 every instruction is checked against the reference simulator's log.
-Without the refusal at a start-0 entry it stopped at the cycle watchdog
-after 265 of 4,416 instructions. uc_jump_lost_l0_off (program ucjump) runs
+It took the window from the uop cache 190 times of 400 (``make top-tests``
+and the Verilator build of ``make coverage``). Without the refusal at a
+start-0 entry it stopped at the cycle watchdog after 265 of 4,416
+instructions. uc_jump_lost_l0_off (program ucjump) runs
 with the L0 BTB off, where the main BTB overrides a younger entry in most
 cycles, and needs 20 of the 80 warm calls of its jump window from the uop
-cache. It had none while every override held the switch back. The assertions of the module check contiguous requests,
+cache. It took 28 of them from the uop cache in both builds, and had none
+while every override held the switch back. The assertions of the module check contiguous requests,
 no request on the legacy path, no legacy fetch off it, passes in order and
 a switch to the legacy path only after every request passed.
 
