@@ -172,7 +172,9 @@ module tb_ftq_path;
   // Entries are final two cycles after allocation. Each window either hits
   // or misses in the modelled cache, fixed per entry. Half of the entries
   // that end in the last parcel end with an open first half, and the entry
-  // after such an entry is cached with a carried-in start.
+  // after such an entry is cached with a carried-in start. A quarter of
+  // those entries are cached with start 0 instead, as code that is also
+  // entered at its first parcel leaves them.
   parcel_t   end_parcel [FtqDepth];
   logic      hit_entry  [FtqDepth];
   logic      carried    [FtqDepth];
@@ -268,10 +270,22 @@ module tb_ftq_path;
   logic     s_carry_in;
   ftq_ptr_t s_switch_prev;
   int       carried_switches;
+  int       overlap_refusals;
   ftq_ptr_t carry_entry [FtqDepth];
   logic     carry_known [FtqDepth];
 
+  logic     s_switch_in;
+  logic     s_switch_in_next;
+  logic     s_switch_done;
+  ftq_ptr_t s_switch_ptr;
+  int       cuts;
+  int       cuts_beside_switch;
+
   task automatic sample();
+    s_switch_in      = u_dut.switch_in_q;
+    s_switch_in_next = u_dut.switch_in_d;
+    s_switch_done    = u_dut.switch_in_done;
+    s_switch_ptr     = u_dut.switch_ptr_q;
     s_refuse      = u_dut.switch_in_abort;
     s_refuse_prev = u_dut.switch_prev;
     s_carry_in    = carry_in;
@@ -347,6 +361,9 @@ module tb_ftq_path;
     lb_exit_ftq  = '0;
     lb_exit_vstate = '0;
     carried_switches = 0;
+    overlap_refusals = 0;
+    cuts             = 0;
+    cuts_beside_switch = 0;
     trim_wait    = 1'b0;
     head_taken   = 1'b0;
     last_delivery = 0;
@@ -378,11 +395,11 @@ module tb_ftq_path;
       fail("loop-buffer exit without its vtype restored to the legacy path");
     end
 
-    $display("legacy %0d, uop cache %0d, switches %0d, failed entries %0d, trims %0d, pairs %0d, splits %0d, carried requests %0d, carried switches %0d",
+    $display("legacy %0d, uop cache %0d, switches %0d, failed entries %0d, trims %0d, pairs %0d, splits %0d, carried requests %0d, carried switches %0d, start-0 refusals %0d, cuts %0d, cuts beside a pending switch %0d",
              delivered_legacy, delivered_uc, switches, fails, trims, pairs, splits, carried_requests,
-             carried_switches);
+             carried_switches, overlap_refusals, cuts, cuts_beside_switch);
     if (delivered_uc < 1000 || switches < 50 || fails < 10 || trims < 10 || pairs < 5 || splits < 3 ||
-        carried_requests < 50 || carried_switches < 5) begin
+        carried_requests < 50 || carried_switches < 5 || overlap_refusals < 5 || cuts_beside_switch < 5) begin
       fail("too little traffic on one of the paths");
     end
     if (errors == 0) begin
@@ -434,10 +451,23 @@ module tb_ftq_path;
       return;
     end
 
+    // Predictor override now and then. It rewrites the oldest entry that is
+    // not final and cuts the entries after it, and nothing is allocated in
+    // its cycle.
+    if (!trim_wait && !split_wait && $urandom_range(0, 19) == 0) begin
+      for (ftq_ptr_t ptr = head; ptr != tail; ptr = ftq_inc(ptr, 1)) begin
+        if (cycle < final_at[ptr.idx]) begin
+          cut      = 1'b1;
+          cut_tail = ftq_inc(ptr, 1);
+          break;
+        end
+      end
+    end
+
     // Allocation of up to three windows, half of them cached
     used = ftq_distance(head, tail);
     room = FtqDepth - 3 - int'(used);
-    count = (room > 0) ? $urandom_range(0, 3) : 0;
+    count = (room > 0 && !cut) ? $urandom_range(0, 3) : 0;
     for (int k = 0; k < count; k++) begin
       ftq_ptr_t slot;
       slot                       = ftq_inc(tail, (FtqIdxWidth + 1)'(k));
@@ -449,7 +479,7 @@ module tb_ftq_path;
       hit_entry[slot.idx]        = ($urandom_range(0, 9) < 8);
       carry_out[slot.idx]        = (alloc[k].end_parcel == parcel_t'(Parcels - 1)) &&
                                    ($urandom_range(0, 1) == 0);
-      carried[slot.idx]          = carry_out[ftq_inc(slot, '1).idx];
+      carried[slot.idx]          = carry_out[ftq_inc(slot, '1).idx] && ($urandom_range(0, 3) != 0);
       start_of[slot.idx]         = '0;
 
       // The restart target is allocated with the restart PC
@@ -536,6 +566,30 @@ module tb_ftq_path;
       return;
     end
 
+    // A cut drops the legacy fetches past its new tail, which are all of
+    // entries that are not final, and moves delivery back to that tail
+    if (cut) begin
+      pending_t kept[$];
+      cuts++;
+      foreach (legacy_pending[k]) begin
+        if (ftq_before(legacy_pending[k].ftq, cut_tail, head)) kept.push_back(legacy_pending[k]);
+      end
+      legacy_pending = kept;
+      if (ftq_distance(head, expect_next) > ftq_distance(head, cut_tail)) expect_next = cut_tail;
+      if (ftq_distance(head, fetch_ptr) > ftq_distance(head, cut_tail)) fetch_ptr = cut_tail;
+      tail = cut_tail;
+    end
+
+    // A pending switch into the uop cache ends only by its completion, a
+    // refusal, a restart or a cut of its entry
+    if (s_switch_in && !s_switch_in_next && !s_switch_done && !s_refuse && !restart &&
+        !(cut && !ftq_before(s_switch_ptr, cut_tail, head))) begin
+      fail($sformatf("pending switch at entry %0d dropped", s_switch_ptr.idx));
+    end
+    if (s_switch_in && cut && ftq_before(s_switch_ptr, cut_tail, head)) begin
+      cuts_beside_switch++;
+    end
+
     if (alloc_valid != '0) begin
       tail = ftq_inc(tail, (FtqIdxWidth + 1)'($countones(alloc_valid)));
     end
@@ -617,10 +671,15 @@ module tb_ftq_path;
     end
 
     // A switch into the uop cache is refused only after a carry-out of the
-    // entry before it in the current legacy period
+    // entry before it in the current legacy period, or at an entry cached
+    // with start 0 after an entry that ends with an open first half
     if (s_refuse && !(carry_known[s_refuse_prev.idx] && (carry_entry[s_refuse_prev.idx] == s_refuse_prev))) begin
-      fail($sformatf("switch refused at entry %0d without a carry-out of the entry before it",
-                     ftq_inc(s_refuse_prev, 1).idx));
+      if (carry_out[s_refuse_prev.idx] && !carried[ftq_inc(s_refuse_prev, 1).idx]) begin
+        overlap_refusals++;
+      end else begin
+        fail($sformatf("switch refused at entry %0d without a carry-out of the entry before it",
+                       ftq_inc(s_refuse_prev, 1).idx));
+      end
     end
     if (s_path_switch) begin
       switches++;
