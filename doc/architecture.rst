@@ -95,8 +95,8 @@ uop cache          flu_uop_cache and its        64 sets x 8 ways x 8 uops. In fl
                                                 window for the fill.
 uop queue          flu_uop_queue,               128 uops in flops in eight banks, 8 writes and 6
                    flu_uop_queue_loop           reads per cycle. The loop buffer replays from the
-                                                queue storage and keeps a table of 16 locked
-                                                entries.
+                                                queue storage and keeps a table of 64 locked
+                                                entries in eight banks of eight rows.
 configuration      flu_csr                      control registers (doc/registers.rst)
 shared             flu_pkg, flu_top,            RAM wrappers place arrays over 4,096 bits in ASAP7
                    flu_ram_sp, flu_ram_flop,    fakeram macros and smaller ones in flops
@@ -394,7 +394,22 @@ end lies at or below the cached end. A predicted-taken end that is not a
 control transfer, an end inside an instruction, or an unpredicted direct
 jump before the end fails the entry's mask check at delivery, so that the
 decoder issues the early redirect. A window takes one to three ways of one
-set. At most four sets of the tags are read per cycle.
+set. The flop tags are split into four banks by set bits [1:0], sixteen
+sets each, and each bank reads one set per cycle and compares its eight
+ways at the bank. A bank serves first the lookups of a redirect target and
+its next window, which lie in different banks and never wait, then a commit
+compare that has waited two cycles, then the look-ahead lookups in FTQ
+order, then the commit compare. A look-ahead lookup that loses its bank is
+held and retried, and the events of the cycle in which it reads apply to
+it. A commit counts as part of the fill buffer until its tag write, so
+fence.i, sfence.vma and a matching broadcast cancel it and its compare sees
+the commits still in flight.
+
+The pack stage compacts the uops of the three lanes by prefix counts,
+rotates them into a buffer of 40 places and reads each beat from the head
+by a rotation. Uops are placed by the counts each entry keeps (the uop ends
+of the data row against the entry's final end), so a beat's valid slots
+stay contiguous, and a shortened entry ends the take of its cycle.
 
 A hit whose entry ends before the cached end delivers the uops up to the
 entry end only. Its carry-out is cleared, and its exit vtype is taken from
@@ -547,6 +562,12 @@ predictor                                  three windows and up to three FTQ wri
                                            training in cycles whose bank is not read
 taken branch                               0 bubbles on an L0 hit, 1 on a main-BTB hit
 uop-cache delivery                         three way reads and 8 uops per cycle
+uop-cache tags                             flops of at most 52 K bits in four banks by set, one
+                                           set read per bank per cycle, no check reads the tags
+cells                                      whole block under 750,000 (``make synth``), tag store
+                                           under 125,000, pack stage under 60,000, uop cache
+                                           under 225,000 and uop queue under 100,000
+                                           (``make synth-unit``)
 legacy delivery                            six instructions decoded per cycle, four ROM or
                                            crack uops per cycle, three fused pairs per cycle
 uop queue                                  8 uops in and 6 out per cycle
