@@ -60,10 +60,10 @@ formal build reduces them to a 4-entry FTQ, a 2-set by 2-way uop cache and
 unit               modules                      storage
 =================  ===========================  =====================================================
 FTQ and redirect   flu_ftq, flu_ftq_store,      64 entries in flops holding window address, start and end
-control            flu_ftq_fetch, flu_ftq_path, parcel, predicted next PC, taken flag, branch slots
-                   flu_ftq_loop, flu_ftq_flush, seen by decode, history and RAS checkpoint, vtype
-                   flu_ftq_cut, flu_ftq_tail,   and stack delta at entry start, resolve record,
-                   flu_ftq_train                uop-cache hit mark
+control            flu_ftq_fetch,               parcel, predicted next PC, taken flag, branch slots
+                   flu_ftq_path, flu_ftq_loop,  seen by decode, history and RAS checkpoint, vtype
+                   flu_ftq_flush, flu_ftq_cut,  and stack delta at entry start, resolve record,
+                   flu_ftq_tail, flu_ftq_train  uop-cache hit mark
 branch prediction  flu_bpu, flu_l0_btb,         L0 BTB of 32 entries, fully associative, in flops.
                    flu_btb, flu_tage,           Main BTB of 4,096 entries in four banks selected by
                    flu_ind_pred, flu_ras        window address bits [6:5], each 256 sets x 4 ways
