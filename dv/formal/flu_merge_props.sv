@@ -11,6 +11,8 @@ module flu_merge_props
     input logic                     clk_i,
     input logic                     rst_ni,
     input path_mode_e               mode_i,
+    input logic                     uc_source_i,
+    input logic                     carry_in_i,
     input ftq_ptr_t                 uc_base_i,
     input logic                     flush_all_i,
     input logic    [DeliverWidth-1:0] seq_valid_i,
@@ -25,6 +27,26 @@ module flu_merge_props
 );
 
   `include "flu_formal.svh"
+
+  // --------------------------------------------------------------------------
+  // Path choice
+  // --------------------------------------------------------------------------
+
+  // The path choice registers the source select beside its mode, and hands
+  // a carry over only in the first cycle on the uop-cache path after a switch
+  // in from the legacy path
+  logic mode_legacy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_legacy_q <= 1'b1;
+    end else begin
+      mode_legacy_q <= (mode_i == PATH_LEGACY);
+    end
+  end
+
+  `FLU_REQUIRE(UcSourceMatchesMode_M, uc_source_i == (mode_i != PATH_LEGACY))
+  `FLU_REQUIRE(CarryInAtSwitch_M, !carry_in_i || ((mode_i == PATH_UC) && mode_legacy_q))
 
   // A failure reported in the flush cycle of a restart would hand an entry
   // to the legacy path while fetch may still hold the restart request
