@@ -895,4 +895,19 @@ module flu_ftq_props
   `FLU_REACH(LoopExit_R, lb_exit_valid_i)
   `FLU_REACH(FetchAfterExit_R, fetch_take && !locked_now && (legacy_age_q != 2'd2))
 
+  // Uop-cache path, reachable with the uop cache on only
+  path_mode_e path_mode_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      path_mode_q <= PATH_LEGACY;
+    end else begin
+      path_mode_q <= path_mode_o;
+    end
+  end
+
+  `FLU_REACH(UcTake_R, uc_take)
+  `FLU_REACH(UcFailOnPath_R, uc_fail_valid_i && (path_mode_o == PATH_UC))
+  `FLU_REACH(UcSwitchOut_R, (path_mode_q == PATH_UC) && (path_mode_o == PATH_LEGACY))
+
 endmodule

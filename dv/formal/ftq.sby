@@ -36,6 +36,8 @@ read_slang -DFLU_FORMAL -Irtl -Idv/formal --top flu_ftq rtl/flu_pkg.sv rtl/flu_f
 prep -top flu_ftq
 prove: flatten
 bounded: flatten
+cover: flatten
+cover: chformal -cover -remove flu_ftq/u_ftq_props.Uc*_R
 order_lemma_set: chformal -assert -remove flu_ftq/t:$check flu_ftq/u_ftq_props.FetchInOrder_P flu_ftq/u_ftq_props.FetchStopsInReplay_P flu_ftq/u_ftq_props.FetchAllocated_P flu_ftq/u_ftq_props.LoopInOrder_P flu_ftq/u_ftq_props.Uc* flu_ftq/u_ftq_props.AllocAtTail_P flu_ftq/u_ftq_props.RetireBehindTail_P flu_ftq/u_ftq_props.TailMatchesModel_P flu_ftq/u_ftq_props.RetireMatchesModel_P flu_ftq/u_ftq_props.RedirectWithFlush_P flu_ftq/u_ftq_props.FetchRestartOnce_P %u %u %u %u %u %u %u %u %u %u %d
 order_set: chformal -assert -remove flu_ftq/t:$check flu_ftq/u_ftq_props.FetchInOrder_P flu_ftq/u_ftq_props.FetchStopsInReplay_P flu_ftq/u_ftq_props.FetchAllocated_P flu_ftq/u_ftq_props.LoopInOrder_P flu_ftq/u_ftq_props.Uc* flu_ftq/u_ftq_props.AllocAtTail_P flu_ftq/u_ftq_props.RetireBehindTail_P flu_ftq/u_ftq_props.TailMatchesModel_P flu_ftq/u_ftq_props.RetireMatchesModel_P %u %u %u %u %u %u %u %u %d
 restart_set: chformal -assert -remove flu_ftq/t:$check flu_ftq/u_ftq_props.FetchRestartOnce_P flu_ftq/u_ftq_props.RestartNextCycle_P %u %d
