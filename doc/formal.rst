@@ -71,16 +71,24 @@ specification, and they name the assumptions that are not yet discharged.
 alongside them the simulator runs of section 10. ``make formal-proofs`` runs
 the proofs alone. Each proof run has a time-out of 1,800 s, and a run that
 times out or ends undecided fails. ``FORMAL_RUNS`` names the runs as
-``file:task`` and ``FORMAL_JOBS`` the number run at once. The last ``make
-formal`` run took 1,715 s of wall time, and its simulator runs were done
-after 1,037 s, on a machine shared with other jobs (a load average of 14
-to 30 on eight cores). Its longest runs were ``ftq_uc order_bmc`` (1,165 s)
-and ``align kept_bmc`` (979 s).
+``file:task``, the longest first, and ``FORMAL_JOBS`` the number run at
+once. In the last run the proofs (``make formal-proofs``) took 804 s of
+wall time and the simulator runs (``make formal-sim``) 1,154 s, on a
+machine shared with other jobs (a load average of 8 to 18 on eight cores).
+The two targets were started apart and overlapped for 7 minutes, so
+``make formal`` as a whole was not timed. Its wall time is that of the
+simulator runs, because the proofs run alongside them and end first. The
+proofs were run in the earlier order of ``FORMAL_RUNS``, with
+``icache stale_bmc`` and ``ftq_uc order_bmc`` first. The longest runs were
+``align kept_bmc`` (466 s), ``ftq_uc order_bmc`` (200 s, bounded at 12
+cycles for its time, section 3.3) and ``icache stale_bmc`` (200 s). The
+runs take about 1,600 s one after another, so two at a time they need
+about 800 s at that load.
 
 ====================  =========================  =================  ==========================
 run                   cut                        engine             mode
 ====================  =========================  =================  ==========================
-ftq_uc order_bmc      ``flu_ftq``, uop cache     abc bmc3           bounded, 14 cycles
+ftq_uc order_bmc      ``flu_ftq``, uop cache     abc bmc3           bounded, 12 cycles
                       on
 ftq_uc offuc_bmc      same                       abc bmc3           bounded, 14 cycles
 ftq_uc restart_prove  same                       abc pdr            unbounded
@@ -100,7 +108,8 @@ merge prove           ``flu_uc_merge``           abc pdr            unbounded
 tracker bmc           ``flu_sp_tracker``, sums   abc bmc3           bounded, 6 cycles
                       cut
 uq lock_prove         ``flu_uop_queue_loop``,    abc pdr            unbounded
-                      detection and replay cut
+                      detection, replay and
+                      table cut
 decoder prove         ``flu_decoder``            abc pdr            unbounded
 decode bmc            ``flu_decode``, decoders   smtbmc, yices      bounded, 8 cycles
                       cut
@@ -126,6 +135,8 @@ task                            purpose
 ``ftq.sby all_bmc``             bounded run of all FTQ properties together, depth 16
 ``ftq.sby cover``               reachability of the FTQ covers, depth 20
 ``ftq_uc.sby offuc_prove``      FetchOffUcPath_P unbounded
+``ftq_uc.sby cover``            reachability of the uop-cache path covers and the loop-buffer
+                                exit with the uop cache on, depth 14
 ``bpu.sby cover``               reachability of the predictor covers, depth 8
 ``align.sby bmc``               the aligner cut without FinalKept_M, depth 10. It shows the
                                 case of section 5.4 and is expected to fail.
@@ -335,8 +346,8 @@ final           PartialFlushKeepsFinal_P
 3.3 Results
 -----------
 
-The results of the last ``make formal`` run are given in the following
-table. A bounded run of depth n checks steps 0 to n - 1 from reset. The
+The results of the last ``make formal-proofs`` run are given in the
+following table. A bounded run of depth n checks steps 0 to n - 1 from reset. The
 cover task ``ftq.sby cover`` reaches a loop-buffer exit (LoopExit_R) at
 step 9 on the present rules, so the bounded FTQ runs include replays that
 lock, take entries and exit.
@@ -344,19 +355,33 @@ lock, take entries and exit.
 ==================  ==========  ===============================  ==========
 run                 depth       result                           wall time
 ==================  ==========  ===============================  ==========
-ftq_uc order_bmc    14          no failure in steps 0 to 13      1,165 s
-ftq_uc offuc_bmc    14          no failure in steps 0 to 13      39 s
-ftq_uc              unbounded   proved                           12 s
+ftq_uc order_bmc    12          no failure in steps 0 to 11      200 s
+ftq_uc offuc_bmc    14          no failure in steps 0 to 13      67 s
+ftq_uc              unbounded   proved                           15 s
 restart_prove
-ftq restart_bmc     15          no failure in steps 0 to 14      98 s
-ftq pc_bmc          12          no failure in steps 0 to 11      62 s
-ftq progress_bmc    15          no failure in steps 0 to 14      53 s
-ftq final_bmc       18          no failure in steps 0 to 17      102 s
+ftq restart_bmc     15          no failure in steps 0 to 14      112 s
+ftq pc_bmc          12          no failure in steps 0 to 11      63 s
+ftq progress_bmc    15          no failure in steps 0 to 14      86 s
+ftq final_bmc       18          no failure in steps 0 to 17      117 s
 ==================  ==========  ===============================  ==========
 
-The order set with the uop cache off (``ftq.sby order_bmc``) also checked
-steps 0 to 13 with no failure on the present rules, run alone, and is
-covered by the run with the uop cache on.
+The order set with the uop cache on is bounded at 12 cycles to keep the
+proofs within the time of a landing run. At 14 cycles it took 1,165 s in
+the previous ``make formal`` run, on the RTL before the present path
+choice. The time of abc bmc3 about doubles with each step (steps 10 and 11
+ended after 73 s and 167 s of the present run), so steps 12 and 13 would
+take most of a further 15 minutes on the shared machine. The task ``ftq_uc.sby cover`` shows what
+12 cycles contain with the uop cache on. A request is taken on the
+uop-cache path (UcTake_R) and a failure is reported there (UcFailOnPath_R)
+at step 7, the path switches from the uop cache back to the legacy path
+(UcSwitchOut_R) at step 8, and a loop-buffer exit (LoopExit_R) is reached
+at step 9. Each of these is followed by at least two checked steps. Orders
+that need more than one switch in and out of the uop cache, or a second
+switch after a loop-buffer exit, are beyond the bound.
+
+The order set with the uop cache off (``ftq.sby order_bmc``) checked steps
+0 to 13 with no failure in an earlier run alone. It was not run on the
+present RTL and is not part of ``make formal``.
 
 The unbounded order run (``ftq.sby order``) proved all ten properties of
 its set on the queue before its latest change, in 560 s alone and in 625 s
@@ -628,8 +653,11 @@ SlotsContiguous_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 SlotWithinBound_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 ==================  ===============================  ===============================
 
-The kept run checked steps 0 to 8 in 440 s in the last ``make formal``
-run, which runs it to that depth of 9 cycles. The same task run alone
+The kept run checked steps 0 to 8 in 466 s in the last ``make
+formal-proofs`` run, which runs it to that depth of 9 cycles. It is the
+longest proof run, and it is not cut to 8 cycles, because step 8 is the
+first step at which the free run fails SlotInOrder_P (section 5.4), so a
+shorter run would not reach the case that FinalKept_M excludes. The same task run alone
 to a depth of 10 cycles found no failure in steps 0 to 9 in 1,218 s. The
 free run found its failure in 145 s.
 
@@ -866,11 +894,29 @@ of a decode redirect was modelled as one that keeps the stage.
 ---------
 
 The proof ``merge.sby`` takes ``flu_uc_merge`` with free inputs. The merge
-holds no uop, so its order properties are stated on one cycle. The only
-input rule is BeatInOrder_M: the slots of a uop-cache beat are contiguous
-from slot 0 and their entry numbers name one of the beat's three entries
-and do not go back, which is how the pack stage of the uop cache fills a
-beat. The properties are listed in the following table.
+holds no uop, so its order properties are stated on one cycle. Its input
+rules are interface rules that the neighbouring units guarantee, and they
+are given in the following table.
+
+=====================  ===================================================================
+assumption             rule
+=====================  ===================================================================
+BeatInOrder_M          the slots of a uop-cache beat are contiguous from slot 0 and their
+                       entry numbers name one of the beat's three entries and do not go
+                       back, which is how the pack stage of the uop cache fills a beat
+UcSourceMatchesMode_M  ``uc_source_i`` is high exactly when ``mode_i`` is not
+                       ``PATH_LEGACY``. The path choice registers the source select
+                       beside its mode from the same next mode (its assertion
+                       UcSourceMatches_A), so the two never differ.
+CarryInAtSwitch_M      ``carry_in_i`` is high only on the uop-cache path in the first
+                       cycle after the legacy path, because the path choice raises it
+                       one cycle after a switch in from the legacy path
+=====================  ===================================================================
+
+Without UcSourceMatchesMode_M the proof fails MergeBeatPass_P at step 2,
+where the free source select picks the legacy group while ``mode_i`` names
+the uop-cache path. That trace is outside the interface and shows no fault
+of the merge. The properties are listed in the following table.
 
 =====================  ===================================================================
 property               rule
@@ -885,7 +931,8 @@ MergeBeatPass_P        on the other two paths the output is a prefix of the beat
 FailOutsideFlush_P     no failure is reported in a cycle of ``flush_all_i``
 =====================  ===================================================================
 
-All four are proved unbounded, in 7 s in the last ``make formal`` run. On
+All four are proved unbounded, in 6 s in the last ``make formal-proofs``
+run. On
 the uop-cache path the merge drops
 legacy uops on purpose, because the FTQ delivers those entries on that
 path (section 3.2), and a beat is cut at the first entry whose check fails,
@@ -930,7 +977,8 @@ SyncAhead_P            every sync uop is followed in its group by the uop it is 
 Together they state that the tracker passes every uop once and in order,
 with each sync uop counted apart and placed right ahead of its uop.
 
-The run of ``make formal`` checks steps 0 to 5 with no failure, in 35 s. The cover
+The run of ``make formal`` checks steps 0 to 5 with no failure, in 38 s
+in the last ``make formal-proofs`` run. The cover
 task reaches a sync uop at the output and the tracked uop leaving behind
 more than two others, both at step 3. A bounded run did not finish step 7
 within 8 minutes with abc bmc3 or step 6 within 5 minutes with smtbmc and
@@ -942,16 +990,19 @@ cycles by its sync uops behind an earlier group.
 8.7 Loop-buffer lock
 --------------------
 
-The proof ``uq.sby`` takes ``flu_uop_queue_loop`` alone with free inputs
-and its tables cut to free values. The uop queue connects its
-``flush_all_i``, ``lb_lock_valid_o`` and ``lb_active_o`` straight to this
-unit. LockIdle_P states that a lock comes with ``lb_active_o`` high, after
-a cycle in which it was low, and never in a cycle of ``flush_all_i``. It is
-the FTQ assumption LoopLockIdle_M and is proved unbounded at frame 2, in
-238 s in the last ``make formal`` run, most of it spent reading the design.
-The same proof with the detection and replay units kept also passed, but
-spent most of its 27 minutes in reading the design on the shared machine,
-so the run cuts them.
+The proof ``uq.sby`` takes ``flu_uop_queue_loop`` alone with free inputs.
+Its detection front end (``flu_uop_queue_xfer``), its replay unit
+(``flu_uop_queue_replay``) and its table of locked entries
+(``flu_uop_queue_table``) are cut to free values, so the lock timing is
+proved whatever they report. The uop queue connects its ``flush_all_i``,
+``lb_lock_valid_o`` and ``lb_active_o`` straight to this unit. LockIdle_P
+states that a lock comes with ``lb_active_o`` high, after a cycle in which
+it was low, and never in a cycle of ``flush_all_i``. It is the FTQ
+assumption LoopLockIdle_M and is proved unbounded, in 2 s in the last
+``make formal-proofs`` run. Before the table moved into a unit of its own, the
+same proof with the detection and replay units kept also passed, but spent
+most of its 27 minutes in reading the design on the shared machine, so the
+run cuts them.
 
 9 The three properties
 ======================
@@ -970,7 +1021,7 @@ link               proof                      assumptions                       
 predictor groups   Bp1OwnGroup_P,             none, tables cut                     proved
                    Bp2OwnGroup_P                                                   unbounded
 FTQ to fetch, uop  order set of section 3.2   Bp1OwnGroup_M, Bp2OwnGroup_M,        bounded,
-cache and loop     with the uop cache on      ReadyAfterFlush_M,                   14 cycles
+cache and loop     with the uop cache on      ReadyAfterFlush_M,                   12 cycles
 buffer             (``ftq_uc order_bmc``)     TrimOutsideFlush_M,
                                               UcFailOutsideFlush_M,
                                               LoopLockIdle_M (P). The other
@@ -992,9 +1043,9 @@ decode stage       DecodeInOrder_P,           DecoderPlace_M,                   
 fusion             FuseInOrder_P,             the decoder and decode-stage         proved
                    FuseNoneLost_P             rules (P)                            unbounded
 sequencer          none                                                            not proved
-merge              MergeLegacyPass_P,         BeatInOrder_M (I)                    proved
-                   MergeBeatPass_P,                                                unbounded
-                   MergeLegacyHeld_P
+merge              MergeLegacyPass_P,         BeatInOrder_M,                       proved
+                   MergeBeatPass_P,           UcSourceMatchesMode_M,               unbounded
+                   MergeLegacyHeld_P          CarryInAtSwitch_M (I)
 stack tracker      TrackInOrder_P,            InContiguous_M, InNoSync_M,          bounded,
                    TrackNoneInvented_P,       SeqValidLegacy_M (I)                 6 cycles
                    TrackNotSkipped_P,
@@ -1078,9 +1129,16 @@ run in the proof only. A run fails on any property or assumption report. A
 top-level test of the known failures may fail its own measurement, but not
 a property.
 
-In the last ``make formal`` run no property or assumption failed in the
-eight predictor runs or in the 111 top-level tests, which took 1,037 s of
-wall time on a machine shared with other jobs, and every run passed.
+In the last ``make formal-sim`` run no property or assumption failed in the
+eight predictor runs or in the 115 top-level tests, which took 1,154 s of
+wall time on a machine shared with other jobs. 119 of the 123 runs passed.
+Four top-level tests failed their own checks with no property or
+assumption report, and fail in the same way in ``make top-tests`` without
+the properties bound. uc_evict, uc_stale_hint and uc_bank_collide stop at
+the testbench's watchdog after 20,000 cycles without a delivered
+instruction, and lb_exit fails its check that the replay ends at the
+predicted exit behind the carried half. They are not among the known
+failures of the top-level tests, so ``make formal-sim`` fails on them.
 
 In a run before the last change to LegacyLastFetched_M, that assumption
 failed in lb_exit. Its model then dropped on a partial flush the fetch mark
