@@ -149,6 +149,8 @@ task                            purpose
 ``fusion.sby cover``            reachability of the fusion cover, depth 4
 ``tracker.sby prove``           unbounded form of the stack tracker run
 ``tracker.sby cover``           reachability of the stack tracker covers, depth 6
+``uq.sby cover``                reachability of a loop-buffer lock with the table cut,
+                                depth 12
 ==============================  ===============================================================
 
 An unbounded FTQ run is started with, for example, ``make formal-proofs
@@ -999,7 +1001,9 @@ proved whatever they report. The uop queue connects its ``flush_all_i``,
 states that a lock comes with ``lb_active_o`` high, after a cycle in which
 it was low, and never in a cycle of ``flush_all_i``. It is the FTQ
 assumption LoopLockIdle_M and is proved unbounded, in 2 s in the last
-``make formal-proofs`` run. Before the table moved into a unit of its own, the
+``make formal-proofs`` run. With the table cut, the cover task
+(``uq.sby cover``) reaches a lock (Lock_R) at step 5, so the proof is not
+met by a unit that never locks. Before the table moved into a unit of its own, the
 same proof with the detection and replay units kept also passed, but spent
 most of its 27 minutes in reading the design on the shared machine, so the
 run cuts them.

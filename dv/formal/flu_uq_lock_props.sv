@@ -27,4 +27,6 @@ module flu_uq_lock_props (
   // and may show in the lock cycle.
   `FLU_PROVE(LockIdle_P, lb_lock_valid_o -> (lb_active_o && !active_q && !flush_all_i))
 
+  `FLU_REACH(Lock_R, lb_lock_valid_o)
+
 endmodule

@@ -1,12 +1,16 @@
 [tasks]
 lock_prove
+cover
 
 [options]
-mode prove
+lock_prove: mode prove
+cover: mode cover
+cover: depth 12
 multiclock off
 
 [engines]
-abc pdr
+lock_prove: abc pdr
+cover: smtbmc bitwuzla
 
 # The loop-buffer control is taken alone with every input free. Its detection
 # front end, its replay unit and its table of locked entries are cut, so
