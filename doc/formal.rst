@@ -72,18 +72,16 @@ alongside them the simulator runs of section 10. ``make formal-proofs`` runs
 the proofs alone. Each proof run has a time-out of 1,800 s, and a run that
 times out or ends undecided fails. ``FORMAL_RUNS`` names the runs as
 ``file:task``, the longest first, and ``FORMAL_JOBS`` the number run at
-once. In the last run the proofs (``make formal-proofs``) took 804 s of
-wall time and the simulator runs (``make formal-sim``) 1,154 s, on a
-machine shared with other jobs (a load average of 8 to 18 on eight cores).
-The two targets were started apart and overlapped for 7 minutes, so
-``make formal`` as a whole was not timed. Its wall time is that of the
-simulator runs, because the proofs run alongside them and end first. The
-proofs were run in the earlier order of ``FORMAL_RUNS``, with
-``icache stale_bmc`` and ``ftq_uc order_bmc`` first. The longest runs were
-``align kept_bmc`` (466 s), ``ftq_uc order_bmc`` (200 s, bounded at 12
-cycles for its time, section 3.3) and ``icache stale_bmc`` (200 s). The
-runs take about 1,600 s one after another, so two at a time they need
-about 800 s at that load.
+once. In the last run the proofs (``make formal-proofs``) took 599 s of
+wall time on a machine shared with other jobs (a load average of 4 to 7 on
+eight cores). Their longest runs were ``align kept_bmc`` (406 s),
+``icache stale_bmc`` (101 s) and ``ftq_uc order_bmc`` (65 s, bounded at
+12 cycles for its time, section 3.3). A run before it, with the
+longest runs not yet first and a load average of 8 to 18, took 804 s. The
+simulator runs (``make formal-sim``) took 1,154 s at the higher load. The
+two targets were started apart, so ``make formal`` as a whole was not
+timed. Its wall time is that of the simulator runs, because the proofs run
+alongside them and end first.
 
 ====================  =========================  =================  ==========================
 run                   cut                        engine             mode
@@ -357,22 +355,23 @@ lock, take entries and exit.
 ==================  ==========  ===============================  ==========
 run                 depth       result                           wall time
 ==================  ==========  ===============================  ==========
-ftq_uc order_bmc    12          no failure in steps 0 to 11      200 s
-ftq_uc offuc_bmc    14          no failure in steps 0 to 13      67 s
-ftq_uc              unbounded   proved                           15 s
+ftq_uc order_bmc    12          no failure in steps 0 to 11      65 s
+ftq_uc offuc_bmc    14          no failure in steps 0 to 13      40 s
+ftq_uc              unbounded   proved                           12 s
 restart_prove
-ftq restart_bmc     15          no failure in steps 0 to 14      112 s
-ftq pc_bmc          12          no failure in steps 0 to 11      63 s
-ftq progress_bmc    15          no failure in steps 0 to 14      86 s
-ftq final_bmc       18          no failure in steps 0 to 17      117 s
+ftq restart_bmc     15          no failure in steps 0 to 14      93 s
+ftq pc_bmc          12          no failure in steps 0 to 11      65 s
+ftq progress_bmc    15          no failure in steps 0 to 14      60 s
+ftq final_bmc       18          no failure in steps 0 to 17      99 s
 ==================  ==========  ===============================  ==========
 
 The order set with the uop cache on is bounded at 12 cycles to keep the
 proofs within the time of a landing run. At 14 cycles it took 1,165 s in
 the previous ``make formal`` run, on the RTL before the present path
-choice. The time of abc bmc3 about doubles with each step (steps 10 and 11
-ended after 73 s and 167 s of the present run), so steps 12 and 13 would
-take most of a further 15 minutes on the shared machine. The task ``ftq_uc.sby cover`` shows what
+choice. The time of abc bmc3 more than doubles with each step (steps 10 and 11
+ended after 21 s and 53 s of the present run, and after 73 s and 167 s of
+a run at a higher load), so steps 12 and 13 would add several times the
+run's present time. The task ``ftq_uc.sby cover`` shows what
 12 cycles contain with the uop cache on. A request is taken on the
 uop-cache path (UcTake_R) and a failure is reported there (UcFailOnPath_R)
 at step 7, the path switches from the uop cache back to the legacy path
@@ -655,7 +654,7 @@ SlotsContiguous_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 SlotWithinBound_P   no failure in steps 0 to 7       no failure in steps 0 to 8
 ==================  ===============================  ===============================
 
-The kept run checked steps 0 to 8 in 466 s in the last ``make
+The kept run checked steps 0 to 8 in 406 s in the last ``make
 formal-proofs`` run, which runs it to that depth of 9 cycles. It is the
 longest proof run, and it is not cut to 8 cycles, because step 8 is the
 first step at which the free run fails SlotInOrder_P (section 5.4), so a
@@ -933,7 +932,7 @@ MergeBeatPass_P        on the other two paths the output is a prefix of the beat
 FailOutsideFlush_P     no failure is reported in a cycle of ``flush_all_i``
 =====================  ===================================================================
 
-All four are proved unbounded, in 6 s in the last ``make formal-proofs``
+All four are proved unbounded, in 5 s in the last ``make formal-proofs``
 run. On
 the uop-cache path the merge drops
 legacy uops on purpose, because the FTQ delivers those entries on that
@@ -979,7 +978,7 @@ SyncAhead_P            every sync uop is followed in its group by the uop it is 
 Together they state that the tracker passes every uop once and in order,
 with each sync uop counted apart and placed right ahead of its uop.
 
-The run of ``make formal`` checks steps 0 to 5 with no failure, in 38 s
+The run of ``make formal`` checks steps 0 to 5 with no failure, in 34 s
 in the last ``make formal-proofs`` run. The cover
 task reaches a sync uop at the output and the tracked uop leaving behind
 more than two others, both at step 3. A bounded run did not finish step 7
