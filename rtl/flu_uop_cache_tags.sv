@@ -175,13 +175,31 @@ module flu_uop_cache_tags
         (fetch_flush_i.valid && (fetch_flush_i.all || !ftq_older(ftq, fetch_flush_i.from)));
   endfunction
 
+  // A new lookup equal to a held one is dropped, and the held one answers
+  // for both. The FTQ repeats the lookup of an entry without a mark every
+  // cycle, and a repeat that replaced the held lookup would keep it from
+  // ever answering.
+  logic [Ports-1:0] repeated;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      repeated[port] = 1'b0;
+      for (int other = 0; other < Ports; other++) begin
+        if (held_valid_q[other] && (held_q[other] == lookup_i[port])) begin
+          repeated[port] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Requests 0 to 2 are the lookups at the ports, a lookup with now or a new
   // look-ahead lookup of a port that holds none. Requests 3 to 5 are the
   // held lookups, whose fields come from registers.
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       now_valid[port] = lookup_valid_i[port] && lookup_quiet_i[port];
-      new_valid[port] = lookup_valid_i[port] && !lookup_quiet_i[port] && !drop_i;
+      new_valid[port] = lookup_valid_i[port] && !lookup_quiet_i[port] && !drop_i &&
+          !repeated[port];
     end
 
     for (int port = 0; port < Ports; port++) begin

@@ -548,7 +548,11 @@ module tb_uop_cache;
     // ports that hold none), requests 3 to 5 the held lookups
     for (int p = 0; p < UcLookupPorts; p++) begin
       bit is_now = lk_valid[p] && p < UcReqPorts && req_valid[p] && req[p].now;
-      new_lookup[p] = lk_valid[p] && !is_now && !flush_all;
+      bit repeated = 0;
+      for (int q = 0; q < UcLookupPorts; q++) begin
+        if (held_valid[q] && held[q] == lk[p]) repeated = 1;
+      end
+      new_lookup[p] = lk_valid[p] && !is_now && !flush_all && !repeated;
       valid[p] = is_now || (new_lookup[p] && !held_valid[p]);
       window[p] = lk[p].window;
       start[p] = int'(lk[p].start);
