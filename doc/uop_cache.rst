@@ -219,7 +219,11 @@ lookup is not held but answers a miss in the next cycle, in the response
 slot that the held lookup leaves free, so its entry takes the legacy path
 and never waits for a mark. A flush drops the held lookups that it
 covers, and a new lookup of the FTQ slot of a held lookup replaces it, so
-that no two responses of a cycle write one record. An entry whose lookup
+that no two responses of a cycle write one record. A new lookup equal in
+every field to a held one is dropped, and the held lookup answers for it.
+The path choice repeats the lookup of an entry without a mark in every
+cycle, and a repeat that replaced the held lookup would keep that entry
+from ever getting a response. An entry whose lookup
 a flush dropped is looked up again by the path choice, as after a
 back-end flush.
 
