@@ -406,9 +406,17 @@ module flu_uop_queue
     assign rebuilt[slot].pred_target = out_info_i[slot].target;
     assign shown = out_first_q ? rebuilt[slot] : rebuilt_q[slot];
 
+    // Compared with a registered copy, because a sampled past value of this
+    // combinational select differs between simulators
+    uq_rebuilt_t shown_q;
+
+    always_ff @(posedge clk_i) begin
+      shown_q <= shown;
+    end
+
     `FLU_ASSERT(RebuiltHeld_A,
                 (rename_valid_o[slot] && !rename_ready_i && !flush_all_i) |=>
-                    flush_all_i || (shown == $past(shown)))
+                    flush_all_i || (shown == shown_q))
 
     always_comb begin
       rename_uop_o[slot]             = '0;
