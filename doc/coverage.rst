@@ -37,7 +37,7 @@ goes into these compilations and the runs take seconds. At ``-O0`` the
 ``tb_top`` build takes about 30 % less compiler time, but the runs take
 seven times as long (hot_loop 52 s against 7 s). The ``tb_top`` build is
 on the critical path, since every top-level test waits for it, so it gets
-two compiler jobs and starts first. The unit testbenches follow in the
+two compiler jobs by default (six in ``.ci/run``) and starts first. The unit testbenches follow in the
 order of the size of their testbench files, largest first, so that the
 longest unit build (uop_cache) does not end the run alone.
 dv/coverage/coverage.vlt switches coverage off for the testbench, model

@@ -1116,7 +1116,7 @@ interface target of 5 cycles and is not proved.
 =============
 
 ``make formal-sim`` runs the concurrent forms of the properties in the
-simulator, two simulations at a time (``FORMAL_SIM_JOBS``). The predictor
+simulator, four simulations at a time (``FORMAL_SIM_JOBS``). The predictor
 properties are bound into the predictor unit test on its eight seeds. The
 FTQ, predictor, I-cache, trim-stage, merge, decoder, decode-stage,
 fusion, stack-tracker and loop-lock properties are bound into every

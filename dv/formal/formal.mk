@@ -70,7 +70,7 @@ $(FORMAL_TARGETS): formal-run-%:
 # failures may fail its own checks, but not a property. FORMAL_SIM_JOBS
 # simulations run at once.
 FORMAL_SIM_DIR  := $(BUILD)/formal-sim
-FORMAL_SIM_JOBS ?= 2
+FORMAL_SIM_JOBS ?= 4
 
 FORMAL_SIM_BPU := $(addprefix formal-sim-bpu-,$(shell cat dv/unit/bpu/seeds 2>/dev/null))
 FORMAL_SIM_TOP := $(addprefix formal-sim-top-,$(subst :,.,$(TOP_TESTS)))
