@@ -64,7 +64,7 @@ DR-8   After a uop-cache delivery of a         high, lost    Carry-out flag per 
        decodes the second half as an                         previous line in the tag, windows     straddle_fault and uc_straddle_switch (299
        instruction start. A window holding                   with no uops cached with carry-out    first windows and 298 straddling loop heads
        only a first half is never cached.                    set. A legacy takeover after a        from the uop cache). uc_carried_patch is a
-                                                             cached carry-out reads the previous   known failure (19 of 32 deliveries from the
+                                                             cached carry-out reads the previous   known failure (18 of 32 deliveries from the
                                                              entry again from parcel 15.           uop cache), with no stale delivery.
 DR-9   A false BTB hit or an unpredicted       high, lost    A per-way mask of control-transfer    Decode unit test (early redirect, false hit)
        direct jump in a window delivered from  instructions  ends and direct jumps. Such entries   and top tests uc_btb_alias and uc_jump_lost

@@ -788,8 +788,9 @@ latency_uc_straddle            pass     37 of 37 warm mispredicts from the uop c
                                         5 cycles, none from the legacy path
 uc_straddle_switch             pass     299 first windows and 298 straddling loop heads from
                                         the uop cache, 604 path switches
-uc_carried_patch               known    19 of 32 deliveries of the window ahead of the
-                               failure  patched half from the uop cache
+uc_carried_patch               known    18 of 32 deliveries of the window ahead of the
+                               failure  patched half from the uop cache, three in each
+                                        of the first six patches and none in the other 26
 hot_loop_0, hot_loop_4,        pass     6.000 of 6 slots each, every measured uop from the
 hot_loop_8, hot_loop_12,                uop cache
 hot_loop_16
