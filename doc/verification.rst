@@ -790,7 +790,7 @@ uc_straddle_switch             pass     299 first windows and 298 straddling loo
                                         the uop cache, 604 path switches
 uc_carried_patch               known    18 of 32 deliveries of the window ahead of the
                                failure  patched half from the uop cache, three in each
-                                        of the first six patches and none in the other 26
+                                        of six patches and none in the other 26
 hot_loop_0, hot_loop_4,        pass     6.000 of 6 slots each, every measured uop from the
 hot_loop_8, hot_loop_12,                uop cache
 hot_loop_16
