@@ -936,9 +936,10 @@ yet.
 * uc_jump_lost sends 18 of its 40 calls after the alias to the decoders at
   seed 1. The ports show neither why the other calls hit nor which rule of
   the delivery check made an entry miss. With the L0 BTB off
-  (uc_jump_lost_l0_off, a known failure), no call of the jump window came
-  from the uop cache, although the jump was predicted taken at every warm
-  call.
+  (uc_jump_lost_l0_off), 28 of the 80 warm calls of the jump window came
+  from the uop cache at seed 1 (``make top-tests``). A predictor override of
+  a younger entry no longer blocks the switch into the uop cache, which
+  before left every call of that window on the legacy path.
 * A miss in the exact cycle in which the fill of its line installs (C1, C2,
   A9). The patch tests refetch the line while its burst is held and
   released, but the cycle of the miss is not steered, and a second install
