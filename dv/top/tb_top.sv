@@ -3293,6 +3293,7 @@ module tb_top;
       "hot_loop_lb":        test_hot_loop_from(SourceLoop, 1, 1);
       "hot_loop_lb_legacy": test_hot_loop_from(SourceLoop, 0, 1);
       "latency_uc_straddle": test_latency_uop_cache("straddle_target");
+      "uc_long_target":     test_latency_uop_cache("long_target");
       "uc_trim_bp2":        test_uc_trim();
       "uc_stale_hint":      test_uc_stale_hint();
       "uc_vtype_exit":      test_uc_vtype();

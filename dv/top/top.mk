@@ -124,7 +124,8 @@ TOP_TESTS := straight_ipc:straight \
              uc_bank_collide:ucbank \
              uc_long_end:uclong \
              uc_flip_target:ucflip \
-             uc_overlap_switch:ucoverlap
+             uc_overlap_switch:ucoverlap \
+             uc_long_target:ucltgt
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
