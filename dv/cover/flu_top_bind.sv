@@ -41,5 +41,7 @@ bind flu_top flu_top_cover u_top_cover (
   .l0_hit_i          (u_bpu.l0_hit),
   .btb_hit_i         (|u_bpu.btb_hit[0]),
   .ras_restore_i     (u_bpu.u_ras.restore_i),
-  .ras_restore_ptr_i (u_bpu.u_ras.restore_ptr_i)
+  .ras_restore_ptr_i (u_bpu.u_ras.restore_ptr_i),
+  .trim_done_i       (trim_done),
+  .trim_split_i      (trim_split)
 );

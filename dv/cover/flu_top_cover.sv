@@ -59,7 +59,13 @@ module flu_top_cover
   input logic                    l0_hit_i,
   input logic                    btb_hit_i,
   input logic                    ras_restore_i,
-  input logic [RasPtrWidth-1:0]  ras_restore_ptr_i
+  input logic [RasPtrWidth-1:0]  ras_restore_ptr_i,
+
+  // --------------------------------------------------------------------------
+  // Trim stage nets
+  // --------------------------------------------------------------------------
+  input logic                    trim_done_i,
+  input logic                    trim_split_i
 );
 
   // --------------------------------------------------------------------------
@@ -78,6 +84,14 @@ module flu_top_cover
   localparam int unsigned   FuseKinds      = 8;
 
   localparam int unsigned   FillRecent     = 32;
+  localparam int unsigned   ColdPasses     = 20;
+  localparam int unsigned   BodyEntries    = 20;
+  localparam int unsigned   SweepBefore    = 3;
+  localparam int unsigned   SweepAfter     = 2;
+  localparam int unsigned   SplitWindow    = 8;
+  // The tag banks of the uop cache are selected by set bits [1:0], the two
+  // window address bits above the window offset
+  localparam int unsigned   TagBankBits    = 2;
   localparam int unsigned   SyncWindow     = 64;
   localparam logic [63:0]   Sv48Hole       = 64'hFFFF_8000_0000_0000;
 
@@ -172,6 +186,15 @@ module flu_top_cover
   logic                 fault_access_zero;
   logic                 fault_access_pc;
   logic                 fault_access_next;
+  logic                 bank_jump;
+  logic                 vector_uop_seen;
+  vtype_t               vector_vtype;
+  logic                 back_three_windows;
+  logic [63:0]          back_target;
+  logic [5:0]           body_taken_q;
+  logic [5:0]           body_run;
+  logic [5:0]           body_done;
+  logic                 back_taken;
 
   always_comb begin
     fused_kind         = '0;
@@ -213,6 +236,14 @@ module flu_top_cover
     fault_access_zero  = 1'b0;
     fault_access_pc    = 1'b0;
     fault_access_next  = 1'b0;
+    bank_jump          = 1'b0;
+    vector_uop_seen    = 1'b0;
+    vector_vtype       = '0;
+    back_three_windows = 1'b0;
+    back_target        = '0;
+    body_run           = body_taken_q;
+    body_done          = '0;
+    back_taken         = 1'b0;
 
     for (int slot = 0; slot < RenameWidth; slot++) begin
       if (rename_valid_i[slot]) begin
@@ -302,6 +333,28 @@ module flu_top_cover
           if (target[WindowLsb-1:0] == 5'd12) loop_head_low[3] = 1'b1;
           if (target[WindowLsb-1:0] == 5'd16) loop_head_low[4] = 1'b1;
           if ((pc >> WindowLsb) - (target >> WindowLsb) == 64'd2) loop_three_windows = 1'b1;
+          if (((pc >> WindowLsb) - (target >> WindowLsb) == 64'd2) && (target[WindowLsb-1:0] == '0)) begin
+            back_three_windows = 1'b1;
+            back_target        = target;
+          end
+        end
+
+        // Windows of one tag bank, predicted-taken uops and vector vtypes
+        if (rename_uop_i[slot].pred_taken) begin
+          if (body_run != '1) body_run++;
+          if (target < pc) begin
+            back_taken = 1'b1;
+            body_done  = body_run;
+            body_run   = '0;
+          end
+          if (((pc >> WindowLsb) != (target >> WindowLsb))
+              && (pc[WindowLsb+:TagBankBits] == target[WindowLsb+:TagBankBits])) begin
+            bank_jump = 1'b1;
+          end
+        end
+        if (vector) begin
+          vector_uop_seen = 1'b1;
+          vector_vtype    = rename_uop_i[slot].vstate.vtype;
         end
       end
     end
@@ -351,6 +404,38 @@ module flu_top_cover
   logic [2**VsetTagWidth-1:0] tag_returned_q;
   logic [5:0]              decode_redirect_recent_q;
 
+  // Uop-cache deliveries by PC and window, and loop bodies
+  bit              uc_pc          [logic [63:0]];
+  parcel_t         uc_taken_end   [logic [63:0]];
+  bit              uc_start_zero  [logic [63:0]];
+  bit              uc_window      [logic [63:0]];
+  int unsigned     head_passes    [logic [63:0]];
+
+  logic [63:0]             back_head_q;
+  logic                    back_head_valid_q;
+  logic [5:0]              body_count_q;
+  logic                    uc_vector_valid_q;
+  vtype_t                  uc_vector_vtype_q;
+  longint unsigned         inval_cycle_q;
+  logic                    inval_seen_q;
+  longint unsigned         csr_refetch_cycle_q;
+  logic                    csr_refetch_seen_q;
+  logic [SweepBefore+SweepAfter:0] sweep_offsets_q;
+  logic [RenameWidth-1:0]  last_valid_q;
+  rename_uop_t             last_uop_q [RenameWidth];
+  logic                    uc_before_transfer_q;
+
+  // A uop delivered by the uop cache, by PC, window, taken end and start
+  function automatic void record_uc(rename_uop_t delivered);
+    automatic logic [63:0] window = delivered.pc >> WindowLsb;
+    uc_pc[delivered.pc] = 1'b1;
+    uc_window[window]   = 1'b1;
+    if (delivered.pred_taken && (delivered.uop.offset != CarriedOffset)) begin
+      uc_taken_end[window] = delivered.pc[WindowLsb-1:1];
+    end
+    if (delivered.uop.offset == '0) uc_start_zero[window] = 1'b1;
+  endfunction
+
   logic                    repeat_pc;
   logic                    warm_target;
   logic                    inval_line_recent;
@@ -366,8 +451,126 @@ module flu_top_cover
   logic                    fence_fill_line_uc;
   logic                    fence_burst_line;
   logic                    inval_last_beat;
+  logic                    uc_shortened;
+  logic                    uc_past_short_end;
+  logic                    straddle_start_zero;
+  logic                    cold_head;
+  logic                    fence_target_cached;
+  logic                    csr_refetch_fire;
+  logic [SweepBefore+SweepAfter:0] sweep_offsets;
 
-  assign uc_now = events_i.uops_uop_cache != '0;
+  assign uc_now           = events_i.uops_uop_cache != '0;
+  assign csr_refetch_fire = redirect_fire && (redirect_i.kind == RDR_CSR_REFETCH);
+
+  // Uop-cache deliveries against earlier ones of the same window
+  always_comb begin
+    uc_shortened          = 1'b0;
+    uc_past_short_end     = 1'b0;
+    straddle_start_zero = 1'b0;
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      if (transfer && rename_valid_i[slot]) begin
+        automatic logic [63:0] pc     = rename_uop_i[slot].pc;
+        automatic logic [63:0] next   = pc + (rename_uop_i[slot].uop.len32 ? 64'd4 : 64'd2);
+        automatic logic [63:0] window = pc >> WindowLsb;
+        if (rename_uop_i[slot].pred_taken && ((next >> WindowLsb) == window) && uc_pc.exists(next)) begin
+          uc_shortened = 1'b1;
+        end
+        if ((rename_uop_i[slot].uop.offset != CarriedOffset) && uc_taken_end.exists(window)
+            && (pc[WindowLsb-1:1] > uc_taken_end[window])) begin
+          uc_past_short_end = 1'b1;
+        end
+        if ((rename_uop_i[slot].uop.offset == CarriedOffset) && uc_start_zero.exists((pc + 64'd2) >> WindowLsb)) begin
+          straddle_start_zero = 1'b1;
+        end
+      end
+    end
+    cold_head            = transfer && back_head_valid_q && (rename_uop_i[0].pc == back_head_q)
+                           && head_passes.exists(back_head_q) && (head_passes[back_head_q] < ColdPasses);
+    fence_target_cached  = redirect_fire && (redirect_i.kind == RDR_FENCE_I)
+                           && uc_window.exists(redirect_i.target >> WindowLsb);
+
+    // Invalidations from three cycles before to two cycles after a CSR
+    // refetch, bit 3 in the cycle of the refetch
+    sweep_offsets = '0;
+    if (inval_fire && csr_refetch_fire) sweep_offsets[SweepBefore] = 1'b1;
+    if (inval_fire && csr_refetch_seen_q && (cycle_q - csr_refetch_cycle_q >= 1)
+        && (cycle_q - csr_refetch_cycle_q <= SweepAfter)) begin
+      sweep_offsets[SweepBefore + (cycle_q - csr_refetch_cycle_q)] = 1'b1;
+    end
+    if (csr_refetch_fire && inval_seen_q && (cycle_q - inval_cycle_q >= 1)
+        && (cycle_q - inval_cycle_q <= SweepBefore)) begin
+      sweep_offsets[SweepBefore - (cycle_q - inval_cycle_q)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_head_q         <= '0;
+      back_head_valid_q   <= 1'b0;
+      body_taken_q        <= '0;
+      body_count_q        <= '0;
+      uc_vector_valid_q   <= 1'b0;
+      uc_vector_vtype_q   <= '0;
+      inval_cycle_q       <= '0;
+      inval_seen_q        <= 1'b0;
+      csr_refetch_cycle_q <= '0;
+      csr_refetch_seen_q  <= 1'b0;
+      sweep_offsets_q     <= '0;
+      last_valid_q        <= '0;
+      uc_before_transfer_q <= 1'b0;
+    end else begin
+      if (transfer) begin
+        for (int slot = 0; slot < RenameWidth; slot++) begin
+          if (rename_valid_i[slot]) begin
+            automatic logic [63:0] pc     = rename_uop_i[slot].pc;
+            automatic logic [63:0] window = pc >> WindowLsb;
+            if (head_passes.exists(pc)) head_passes[pc] = head_passes[pc] + 1;
+            else head_passes[pc] = 1;
+            if (uc_now) record_uc(rename_uop_i[slot]);
+          end
+        end
+        if (back_three_windows) begin
+          back_head_q       <= back_target;
+          back_head_valid_q <= 1'b1;
+        end
+        if (back_taken) body_count_q <= body_done;
+        body_taken_q <= body_run;
+        if (uc_now && vector_uop_seen) begin
+          uc_vector_valid_q <= 1'b1;
+          uc_vector_vtype_q <= vector_vtype;
+        end
+      end
+
+      // Loop heads restarted by a taken mispredict
+      if (mispredict_fire && resolve_i.taken && (resolve_i.target[WindowLsb-1:0] == '0)) begin
+        back_head_q       <= resolve_i.target;
+        back_head_valid_q <= 1'b1;
+      end
+
+      // The event line may lag the transfer by one cycle
+      if (uc_now && !uc_before_transfer_q) begin
+        for (int slot = 0; slot < RenameWidth; slot++) begin
+          if (last_valid_q[slot]) record_uc(last_uop_q[slot]);
+        end
+      end
+      last_valid_q        <= transfer ? rename_valid_i : '0;
+      last_uop_q          <= rename_uop_i;
+      uc_before_transfer_q <= transfer && uc_now;
+
+      // A fence.i or sfence.vma empties the uop cache
+      if (redirect_fire && (redirect_i.kind inside {RDR_FENCE_I, RDR_SFENCE_VMA})) uc_window.delete();
+
+      if (inval_fire) begin
+        inval_cycle_q <= cycle_q;
+        inval_seen_q  <= 1'b1;
+      end
+      if (csr_refetch_fire) begin
+        csr_refetch_cycle_q <= cycle_q;
+        csr_refetch_seen_q  <= 1'b1;
+      end
+      sweep_offsets_q <= sweep_offsets_q | sweep_offsets;
+    end
+  end
 
   always_comb begin
     repeat_pc          = transfer && pc_seen.exists(rename_uop_i[0].pc);
@@ -703,6 +906,23 @@ module flu_top_cover
   AccessFaultSecondHalf_C: cover property (transfer && fault_access_next);
   SpDisableSync_C: cover property (cfg_disable_write && cfg_wdata_i[DisableSp] && !disable_q[DisableSp]
                                    ##[1:SyncWindow] (transfer && sp_sync));
+
+  // Top-level tests added after the list above
+  UcAltEnd_C: cover property (transfer && uc_past_short_end && !disable_q[DisableUc] ##[0:1] uc_now);
+  UcColdLoopHead_C: cover property (cold_head && !disable_q[DisableUc] ##[0:1] uc_now);
+  UcVtypeChange_C: cover property (transfer && vector_uop_seen && uc_vector_valid_q
+                                   && (vector_vtype != uc_vector_vtype_q) ##[0:1] uc_now);
+  LoopManyEntries_C: cover property ((events_i.uops_loop != '0) && (body_count_q >= 6'(BodyEntries)));
+  UcBankLoop_C: cover property (transfer && bank_jump && !disable_q[DisableUc] ##[0:1] uc_now);
+  UcShortenedHit_C: cover property (transfer && uc_shortened && !disable_q[DisableUc] ##[0:1] uc_now);
+  UcTargetSplit_C: cover property (mispredict_fire ##[1:SplitWindow] (trim_done_i && trim_split_i));
+  StraddleIntoStartZero_C: cover property (transfer && straddle_start_zero && !disable_q[DisableUc]);
+  JumpCachedL0Off_C: cover property (transfer && jump_taken && !disable_q[DisableUc] && disable_q[DisableL0]
+                                     ##[0:1] uc_now);
+  UcUnknownVtype_C: cover property (transfer && rename_uop_i[0].vstate.unknown && !disable_q[DisableUc]
+                                    ##[0:1] uc_now);
+  FenceITargetCached_C: cover property (fence_target_cached);
+  InvalSweepOffsets_C: cover property (sweep_offsets_q == '1);
 
   // Corner cases of the specification, uop cache on and off
   StraddleFaultUc_C: cover property (transfer && fault_next_page && !disable_q[DisableUc]);
