@@ -89,8 +89,12 @@ dv/cover/flu_top_bind.sv binds into ``flu_top``. The RTL is not edited for
 them. Most are written on the ports of the block, so that they survive
 changes inside it. Four nets of the predictor are read through the bind:
 the L0 BTB hit, the main BTB hit of the first window, and the restore and
-restore pointer of the RAS. Each property is listed in the following table
-with the test of the plan that aims at it and the event it counts.
+restore pointer of the RAS. The outcome and split of the trim stage are read
+the same way. A uop counts as delivered by the uop cache when
+``uops_uop_cache`` is nonzero in the cycle of its transfer or in the next,
+because the event lines are registered. Each property is listed in the
+following table with the test of the plan that aims at it and the event it
+counts.
 
 ========================  ============================  ================================================
 property                  test                          counts
@@ -194,7 +198,54 @@ AccessFaultFirstHalf_C,   axi_error_straddle            an access-fault uop at p
 AccessFaultSecondHalf_C                                 pc, and one with tval at the next page
 SpDisableSync_C           sp_disable                    a sync uop within 64 cycles of the write that
                                                         disables the tracker
+UcAltEnd_C                uc_alt_end                    a uop from the uop cache past the parcel of a
+                                                        predicted-taken end that the uop cache delivered
+                                                        in the same window before
+UcColdLoopHead_C          uc_cold_refill                a loop head from the uop cache within its first
+                                                        20 deliveries, the head being the target at byte
+                                                        0 of a window of a taken mispredict or of a
+                                                        predicted-taken branch back across three windows
+UcVtypeChange_C           uc_vector_loop                a vector uop from the uop cache under another
+                                                        vtype than the last vector uop from the uop
+                                                        cache
+LoopManyEntries_C         lb_many_entries               a replay after a loop body of 20 or more
+                                                        predicted-taken uops, its backward branch
+                                                        included
+UcBankLoop_C              uc_bank_collide               a predicted-taken uop from the uop cache whose
+                                                        target lies in another window of the same tag
+                                                        bank (set bits [1:0])
+UcShortenedHit_C          uc_long_end                   a predicted-taken uop from the uop cache whose
+                                                        next instruction in the window came from the uop
+                                                        cache before
+UcTargetSplit_C           uc_flip_target                a split reported by the trim stage within 8
+                                                        cycles of a mispredict
+StraddleIntoStartZero_C   uc_overlap_switch             a straddling instruction (offset -1) into a
+                                                        window that the uop cache delivered from parcel
+                                                        0 before, uop cache on
+JumpCachedL0Off_C         uc_jump_lost_l0_off           a predicted-taken direct jump from the uop cache
+                                                        with the L0 BTB off
+UcUnknownVtype_C          uc_vtype_tag_life             a group from the uop cache whose first uop
+                                                        carries an unknown vtype
+FenceITargetCached_C      uc_fence_i_target             fence.i whose target window came from the uop
+                                                        cache since the last fence.i or sfence.vma
+InvalSweepOffsets_C       uc_inval_sweep                invalidations at every offset from 3 cycles
+                                                        before to 2 cycles after a CSR refetch
 ========================  ============================  ================================================
+
+uc_long_target aims at ``LegacyDropped_C`` of flu_uc_merge, a legacy group
+at the merge while the path choice is on the uop-cache path, which the
+merge drops. Every restart of that test goes to a cached window of 22 uops,
+three beats of the uop cache, and the trim stage passes it with its third
+beat, 4 cycles after the whole flush. The path takes the uop cache one
+cycle later, together with its legacy flush, which is the cycle in which
+the sequencer presents its first group of the target at the merge. A target
+of one beat passes 2 cycles after the flush, and the legacy flush then
+comes before any legacy group reaches the merge.
+
+priv_checks, priv_checks_uc and uc_sfence_target have no cover property of
+their own. A property for uc_sfence_target written like
+``FenceITargetCached_C`` was not hit in a run of the test in the simulator,
+and the cause was not analysed.
 
 The corner cases of the specification are coded twice, with the uop cache
 on and off (names ending in ``Uc_C`` and ``Legacy_C``), as given in the

@@ -683,6 +683,13 @@ uc_flip_target                ucflip        every PC against the commit log; aft
                                             4 with it not taken, 4 of which have the part
                                             past the branch from the decoders; 5 cycles
                                             or fewer on those from the uop cache
+uc_overlap_switch             ucoverlap     400 passes of the window, which is entered at   straddling instruction into a
+                                            parcel 0 and by a straddling instruction in     window cached with start 0
+                                            turn; the window from the uop cache at least
+                                            100 times; every record delivered
+uc_long_target                ucltgt        as mispredict_latency_uop_cache, with           legacy uops at the merge on the
+                                            mispredicts to long_target, a window of 22      uop-cache path (LegacyDropped_C
+                                            uops in three uop-cache beats                   of flu_uc_merge)
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
