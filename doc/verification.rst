@@ -855,6 +855,8 @@ uc_flip_target                 pass     95 of 114 warm mispredicts to the target
                                         branch taken and 137 of 137 with it not taken
                                         from the uop cache, worst 5 cycles; 16 of those
                                         with the part past the branch from the decoders
+uc_long_target                 pass     104 of 104 warm mispredicts to long_target from
+                                        the uop cache, worst 5 cycles
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
@@ -882,6 +884,7 @@ uc_long_end                     5.6 of 6 slots per cycle      6.000
 uc_bank_collide                 none                          6.000
 uc_flip_target                  5 cycles or fewer             5, 137 redirects with the
                                                               branch not taken
+uc_long_target                  5 cycles or fewer             5, 104 redirects
 ==============================  ============================  ==========================
 
 The hot-loop figures depend on the back-end model retiring every due FTQ
