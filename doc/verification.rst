@@ -683,6 +683,13 @@ uc_flip_target                ucflip        every PC against the commit log; aft
                                             4 with it not taken, 4 of which have the part
                                             past the branch from the decoders; 5 cycles
                                             or fewer on those from the uop cache
+uc_overlap_switch             ucoverlap     400 passes of the window, which is entered at   straddling instruction into a
+                                            parcel 0 and by a straddling instruction in     window cached with start 0
+                                            turn; the window from the uop cache at least
+                                            100 times; every record delivered
+uc_long_target                ucltgt        as mispredict_latency_uop_cache, with           legacy uops at the merge on the
+                                            mispredicts to long_target, a window of 22      uop-cache path (LegacyDropped_C
+                                            uops in three uop-cache beats                   of flu_uc_merge)
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -849,6 +856,8 @@ uc_flip_target                 pass     95 of 114 warm mispredicts to the target
                                         branch taken and 137 of 137 with it not taken
                                         from the uop cache, worst 5 cycles; 16 of those
                                         with the part past the branch from the decoders
+uc_long_target                 pass     104 of 104 warm mispredicts to long_target from
+                                        the uop cache, worst 5 cycles
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
@@ -876,6 +885,7 @@ uc_long_end                     5.6 of 6 slots per cycle      6.000
 uc_bank_collide                 none                          6.000
 uc_flip_target                  5 cycles or fewer             5, 137 redirects with the
                                                               branch not taken
+uc_long_target                  5 cycles or fewer             5, 104 redirects
 ==============================  ============================  ==========================
 
 The hot-loop figures depend on the back-end model retiring every due FTQ
