@@ -168,7 +168,7 @@ module flu_aligner
   end
 
   assign head_survives = !fetch_flush_i.valid || (!fetch_flush_i.all && survives[0]);
-  assign next_survives = !fetch_flush_i.valid || (!fetch_flush_i.all && survives[1]);
+  assign next_survives = head_survives && (!fetch_flush_i.valid || survives[1]);
 
   // --------------------------------------------------------------------------
   // Head window candidates
@@ -182,7 +182,10 @@ module flu_aligner
   logic               head_faulted;
   logic [Parcels-1:0] head_cand;
 
-  assign head_final   = head_valid && head_info.final_end && !halt_q && head_survives;
+  // Steering leaves the flush out. A window that a flush drops is taken off
+  // the picks, the retirement and the used mask at their ends, so that the
+  // flush compare stays off the slot select.
+  assign head_final   = head_valid && head_info.final_end && !halt_q;
   assign head_carry   = carry_q && (head_win.ftq == carry_ftq_q);
   assign head_faulted = (head_win.fault != FF_NONE);
 
@@ -236,7 +239,7 @@ module flu_aligner
   logic [Parcels-1:0] next_cand;
 
   assign next_faulted = (next_win.fault != FF_NONE);
-  assign next_enter   = head_final && !head_faulted && next_valid && next_survives &&
+  assign next_enter   = head_final && !head_faulted && next_valid &&
                         next_info.final_end &&
                         (!head_straddle || (carried_ready && next_follows &&
                                             carried_fault == FF_NONE));
@@ -417,14 +420,19 @@ module flu_aligner
   end
   assign prior[Carried] = head_total;
 
+  logic [DecodeWidth-1:0][Candidates-1:0] steer_pick;
   logic [DecodeWidth-1:0][Candidates-1:0] pick;
+  logic [ Candidates-1:0]                 kept_cand;
   logic [ Candidates-1:0]                 chosen;
+
+  assign kept_cand = {{Parcels{next_survives}}, {(Carried + 1) {head_survives}}};
 
   always_comb begin
     for (int k = 0; k < DecodeWidth; k++) begin
       for (int i = 0; i < Candidates; i++) begin
-        pick[k][i] = cand[i] && prior[i][k] && out_ready;
+        steer_pick[k][i] = cand[i] && prior[i][k] && out_ready;
       end
+      pick[k] = steer_pick[k] & kept_cand;
     end
     chosen = '0;
     for (int k = 0; k < DecodeWidth; k++) begin
@@ -432,9 +440,11 @@ module flu_aligner
     end
   end
 
-  inst_slot_t                   slot_d     [DecodeWidth];
+  inst_slot_t                   slot_d      [DecodeWidth];
   logic       [DecodeWidth-1:0] slot_fill;
   logic       [DecodeWidth-1:0] slot_fault;
+  logic       [DecodeWidth-1:0] steer_fill;
+  logic       [DecodeWidth-1:0] steer_fault;
 
   flu_aligner_slots u_slots (
       .clk_i              (clk_i),
@@ -452,11 +462,20 @@ module flu_aligner
       .carried_fault_i    (carried_fault),
       .carried_next_page_i(carried_next_page),
       .carried_end_i      (carried_end),
-      .pick_i             (pick),
+      .pick_i             (steer_pick),
       .slot_o             (slot_d),
-      .slot_fill_o        (slot_fill),
-      .slot_fault_o       (slot_fault)
+      .slot_fill_o        (steer_fill),
+      .slot_fault_o       (steer_fault)
   );
+
+  // A slot of a dropped window keeps its data and loses its valid bit
+  always_comb begin
+    for (int k = 0; k < DecodeWidth; k++) begin
+      slot_fill[k] = |pick[k];
+    end
+  end
+
+  assign slot_fault = steer_fault & slot_fill;
 
   // --------------------------------------------------------------------------
   // Window retirement
@@ -476,11 +495,12 @@ module flu_aligner
   logic carried_fault_chosen;
   logic next_fault_chosen;
 
-  assign head_fault_chosen = out_ready && head_faulted && (head_all != '0);
-  assign carried_fault_chosen = out_ready && carried_ready && count_below(
+  assign head_fault_chosen = head_survives && out_ready && head_faulted && (head_all != '0);
+  assign carried_fault_chosen = head_survives && out_ready && carried_ready && count_below(
       head_total
   ) && (carried_fault != FF_NONE);
-  assign next_fault_chosen = out_ready && next_faulted && (next_all != '0) && count_below(
+  assign next_fault_chosen = next_survives && out_ready && next_faulted && (next_all != '0) &&
+      count_below(
       next_offset
   );
   assign any_fault = head_fault_chosen || carried_fault_chosen || next_fault_chosen;
@@ -494,12 +514,12 @@ module flu_aligner
                                       base_incl[NextStartMask][next_info.end_parcel];
   assign next_total = count_add(next_offset, next_count);
 
-  assign head_done = head_final && out_ready && !head_faulted && count_fits(
+  assign head_done = head_survives && head_final && out_ready && !head_faulted && count_fits(
       head_total
   ) && (!head_straddle || (carried_ready && count_below(
       head_total
   )));
-  assign next_done = head_done && next_enter && !next_faulted && count_fits(
+  assign next_done = next_survives && head_done && next_enter && !next_faulted && count_fits(
       next_total
   ) && !(next_open && !next_info.taken);
 
@@ -507,6 +527,8 @@ module flu_aligner
   // Used mask
   // --------------------------------------------------------------------------
 
+  logic [Parcels-1:0] steer_head_used;
+  logic [Parcels-1:0] steer_next_used;
   logic [Parcels-1:0] head_used;
   logic [Parcels-1:0] next_used;
 
@@ -535,9 +557,12 @@ module flu_aligner
       .next_taken_i     (next_info.taken),
       .next_end_i       (next_info.end_parcel),
       .next_offset_i    (next_offset),
-      .head_used_o      (head_used),
-      .next_used_o      (next_used)
+      .head_used_o      (steer_head_used),
+      .next_used_o      (steer_next_used)
   );
+
+  assign head_used = head_survives ? steer_head_used : used_q;
+  assign next_used = next_survives ? steer_next_used : '0;
 
   // --------------------------------------------------------------------------
   // State update
@@ -773,7 +798,7 @@ module flu_aligner
   logic slot_stall;
 
   assign end_on_first_half = head_all[head_info.end_parcel] && head_win.is32[head_info.end_parcel];
-  assign inner_not_taken_end = head_final && !head_faulted && !head_info.taken &&
+  assign inner_not_taken_end = head_survives && head_final && !head_faulted && !head_info.taken &&
                                (head_info.end_parcel != parcel_t'(Parcels - 1));
   // A legacy resume after the uop cache can read an entry from a later
   // parcel than its start
@@ -795,11 +820,12 @@ module flu_aligner
   `FLU_ASSERT(HeadPointer_A, head_valid |-> (info_ptr_q[0] == head_win.ftq))
   `FLU_ASSERT(NextPointer_A,
               head_valid |-> (info_ptr_q[1] == (next_valid ? next_win.ftq : head_ftq_next)))
-  `FLU_ASSERT(HeadMatchesEntry_A, head_final |-> head_matches)
-  `FLU_ASSERT(NextMatchesEntry_A, next_enter |-> next_matches)
+  `FLU_ASSERT(HeadMatchesEntry_A, head_survives && head_final |-> head_matches)
+  `FLU_ASSERT(NextMatchesEntry_A, next_survives && next_enter |-> next_matches)
   `FLU_ASSERT(NextParcelMeansFollow_A,
-              head_straddle && head_win.next_valid && next_valid |-> next_follows)
-  `FLU_ASSERT(FollowingWindowIsSequential_A, carried_ready && next_follows |-> next_sequential)
+              head_survives && head_straddle && head_win.next_valid && next_valid |-> next_follows)
+  `FLU_ASSERT(FollowingWindowIsSequential_A,
+              head_survives && carried_ready && next_follows |-> next_sequential)
   logic [FetchBufWindows-1:0] slot_carry_ok;
 
   always_comb begin
@@ -820,13 +846,14 @@ module flu_aligner
   `FLU_ASSERT(PriorMatchesCount_A, &prior_matches)
   `FLU_ASSERT(
       HeadDoneMatches_A,
-      head_done == (head_final && out_ready && !head_faulted && ((head_cand & ~head_chosen) == '0) && (!head_straddle || chosen[Carried])))
+      head_done == (head_survives && head_final && out_ready && !head_faulted && ((head_cand & ~head_chosen) == '0) && (!head_straddle || chosen[Carried])))
   `FLU_ASSERT(
       NextDoneMatches_A,
-      next_done == (head_done && next_enter && !next_faulted && ((next_cand & ~next_chosen) == '0) && !(next_open && !next_info.taken)))
+      next_done == (next_survives && head_done && next_enter && !next_faulted && ((next_cand & ~next_chosen) == '0) && !(next_open && !next_info.taken)))
   `FLU_ASSERT(HeadMaskMatches_A, head_valid |-> (base_mask[{1'b0, head_q}] == head_base))
   `FLU_ASSERT(HaltMatchesSlots_A,
               (any_fault == (slot_fault != '0)) && (!any_fault || (halt_ftq_d == slot_halt_ftq)))
+  `FLU_ASSERT(KeptFillSteered_A, (slot_fill & ~steer_fill) == '0)
   `FLU_ASSERT(FaultEndsGroup_A,
               any_fault |-> ((slot_fill & ~((slot_fault - 1'b1) | slot_fault)) == '0))
   `FLU_COVER(CarriedInstruction_C, chosen[Carried])
