@@ -183,8 +183,10 @@ module flu_aligner
   logic [Parcels-1:0] head_cand;
 
   // Steering leaves the flush out. A window that a flush drops is taken off
-  // the picks, the retirement and the used mask at their ends, so that the
-  // flush compare stays off the slot select.
+  // the picks and the retirement at their ends, so that the flush compare
+  // stays off the slot select. The used mask needs no such cut, because the
+  // buffer is in FTQ order and a dropped head or next window leaves no
+  // window to which the mask would apply.
   assign head_final   = head_valid && head_info.final_end && !halt_q;
   assign head_carry   = carry_q && (head_win.ftq == carry_ftq_q);
   assign head_faulted = (head_win.fault != FF_NONE);
@@ -527,8 +529,6 @@ module flu_aligner
   // Used mask
   // --------------------------------------------------------------------------
 
-  logic [Parcels-1:0] steer_head_used;
-  logic [Parcels-1:0] steer_next_used;
   logic [Parcels-1:0] head_used;
   logic [Parcels-1:0] next_used;
 
@@ -557,12 +557,9 @@ module flu_aligner
       .next_taken_i     (next_info.taken),
       .next_end_i       (next_info.end_parcel),
       .next_offset_i    (next_offset),
-      .head_used_o      (steer_head_used),
-      .next_used_o      (steer_next_used)
+      .head_used_o      (head_used),
+      .next_used_o      (next_used)
   );
-
-  assign head_used = head_survives ? steer_head_used : used_q;
-  assign next_used = next_survives ? steer_next_used : '0;
 
   // --------------------------------------------------------------------------
   // State update
@@ -837,11 +834,27 @@ module flu_aligner
   end
 
   `FLU_ASSERT(SlotCarryMatches_A, &slot_carry_ok)
+
+  // A flush drops a suffix of the buffer
+  logic [FetchBufWindows-1:0] survivors_in_order;
+
+  always_comb begin
+    survivors_in_order[0] = 1'b1;
+    for (int i = 1; i < FetchBufWindows; i++) begin
+      survivors_in_order[i] = ((BufIdxWidth + 1)'(i) >= count_q) || !survives[i] || survives[i-1];
+    end
+  end
+
   `FLU_ASSERT(UsedFromBottom_A, ((used_q + 1'b1) & used_q) == '0)
-  `FLU_ASSERT(HeadUsedMatches_A, (!head_done && !next_done) |-> (head_used == used_up_to(
-                                 head_chosen, head_win.is32, used_q)))
-  `FLU_ASSERT(NextUsedMatches_A, (head_done && !next_done) |-> (next_used == used_up_to(
-                                 next_chosen, next_win.is32, '0)))
+  `FLU_ASSERT(HeadUsedMatches_A,
+              (!head_done && !next_done && head_survives) |-> (head_used == used_up_to(
+              head_chosen, head_win.is32, used_q)))
+  `FLU_ASSERT(NextUsedMatches_A,
+              (head_done && !next_done && next_survives) |-> (next_used == used_up_to(
+              next_chosen, next_win.is32, '0)))
+  `FLU_ASSERT(SurvivorsInOrder_A, fetch_flush_i.valid && !fetch_flush_i.all |-> &survivors_in_order)
+  `FLU_ASSERT(DroppedWindowUsesNothing_A,
+              (!head_survives || (head_done && !next_survives)) |-> (used_d == '0))
   `FLU_ASSERT(HeadSelMatches_A, head_sel_q == (FetchBufWindows'(1) << head_q))
   `FLU_ASSERT(PriorMatchesCount_A, &prior_matches)
   `FLU_ASSERT(
