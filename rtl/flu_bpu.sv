@@ -42,6 +42,7 @@ module flu_bpu
 
   localparam logic [WinIdxWidth-1:0] LastWindow = WinIdxWidth'(PredWindows - 1);
   localparam parcel_t LastParcel = parcel_t'(Parcels - 1);
+  localparam int unsigned ShiftWidth = $clog2(PredWindows + 1);
 
   // --------------------------------------------------------------------------
   // Declarations
@@ -52,8 +53,13 @@ module flu_bpu
   logic                           active_d;
   vaddr_t                         pc_q;
   vaddr_t                         pc_d;
-  ghist_t                         ghist_q;
-  ghist_t                         ghist_d;
+  ghist_t                         ghist;
+  ghist_t                         ghist_base_q;
+  ghist_t                         ghist_base_d;
+  logic         [ ShiftWidth-1:0] ghist_shift_q;
+  logic         [ ShiftWidth-1:0] ghist_shift_d;
+  logic                           ghist_taken_q;
+  logic                           ghist_taken_d;
   bp_group_t                      bp1_q;
   bp_group_t                      bp1_d;
   bp_group_t                      bp2_d;
@@ -250,7 +256,7 @@ module flu_bpu
 
   assign bp0_valid = active_q || restart;
   assign bp0_pc = restart ? bp_restart_i.pc : pc_q;
-  assign bp0_ghist = restart ? restart_ghist : ghist_q;
+  assign bp0_ghist = restart ? restart_ghist : ghist;
   assign bp0_bank = window_bank(bp0_window[0]);
   // The tables are read whether or not the queue takes the group, because
   // the queue's ready waits for this cycle's overrides and would hold back
@@ -654,19 +660,27 @@ module flu_bpu
   // Pipeline state
   // --------------------------------------------------------------------------
 
+  // The history of a fired group is shifted at its next read. Only the
+  // shift and the bit to insert are registered, because the L0 hit window
+  // that sets the shift arrives late and would reach all 64 history bits.
+  assign ghist = (ghist_base_q << ghist_shift_q) | GhistWidth'(ghist_taken_q);
+
   always_comb begin
-    active_d = active_q || restart;
-    pc_d     = bp0_pc;
-    ghist_d  = bp0_ghist;
+    active_d      = active_q || restart;
+    pc_d          = bp0_pc;
+    ghist_base_d  = bp0_ghist;
+    ghist_shift_d = '0;
+    ghist_taken_d = 1'b0;
     if (bp2_override) begin
-      pc_d    = bp2_target;
-      ghist_d = bp2_next_ghist;
+      pc_d         = bp2_target;
+      ghist_base_d = bp2_next_ghist;
     end else if (bp1_override) begin
-      pc_d    = bp1_end.target;
-      ghist_d = bp1_next_ghist;
+      pc_d         = bp1_end.target;
+      ghist_base_d = bp1_next_ghist;
     end else if (fire) begin
-      pc_d    = bp0_end.target;
-      ghist_d = (bp0_ghist << (bp0_last + 1'b1)) | GhistWidth'(bp0_end.taken);
+      pc_d          = bp0_end.target;
+      ghist_shift_d = ShiftWidth'(bp0_last) + 1'b1;
+      ghist_taken_d = bp0_end.taken;
     end
   end
 
@@ -674,12 +688,16 @@ module flu_bpu
     if (!rst_ni) begin
       active_q       <= 1'b0;
       pc_q           <= '0;
-      ghist_q        <= '0;
+      ghist_base_q   <= '0;
+      ghist_shift_q  <= '0;
+      ghist_taken_q  <= 1'b0;
       bp1_q          <= '0;
     end else begin
       active_q       <= active_d;
       pc_q           <= pc_d;
-      ghist_q        <= ghist_d;
+      ghist_base_q   <= ghist_base_d;
+      ghist_shift_q  <= ghist_shift_d;
+      ghist_taken_q  <= ghist_taken_d;
       bp1_q          <= bp1_d;
     end
   end
@@ -710,6 +728,7 @@ module flu_bpu
   `FLU_ASSERT(RestartPointer_A,
               (restart && |bp_alloc_valid_o) |-> (bp_alloc_ftq_i == bp_restart_i.next_ftq))
   `FLU_ASSERT(Bp1CompareMatches_A, bp1_q.valid |-> (bp1_differs == end_differs(bp1_end, bp1_q.pred)))
+  `FLU_ASSERT(GhistTakenShifts_A, ghist_taken_q |-> (ghist_shift_q != '0))
   `FLU_COVER(Bp1Override_C, bp1_override)
   `FLU_COVER(Bp2Override_C, bp2_override)
   `FLU_COVER(Steal_C, steal)
