@@ -546,9 +546,11 @@ module flu_decoder
   // Direct target
   // --------------------------------------------------------------------------
 
-  // The offset is taken from the raw parcels rather than the expanded
-  // encoding so that the target adder starts early in the cycle.
+  // The offset is taken from the raw encoding rather than the expanded one
+  // so that the target adder starts early in the cycle.
   logic   [12:2] parcel;
+  logic   [20:0] rvc_offset;
+  logic   [20:0] full_offset;
   logic   [20:0] offset_raw;
   vaddr_t        offset_ext;
   vaddr_t        pc;
@@ -557,12 +559,12 @@ module flu_decoder
   assign parcel = slot_i.inst[12:2];
 
   always_comb begin
-    if (slot_i.rvc && slot_i.inst[14]) begin
-      offset_raw = 21'(signed'({
+    if (slot_i.inst[14]) begin
+      rvc_offset = 21'(signed'({
         parcel[12], parcel[6:5], parcel[2], parcel[11:10], parcel[4:3], 1'b0
       }));
-    end else if (slot_i.rvc) begin
-      offset_raw = 21'(signed'({
+    end else begin
+      rvc_offset = 21'(signed'({
         parcel[12],
         parcel[8],
         parcel[10:9],
@@ -573,12 +575,19 @@ module flu_decoder
         parcel[5:3],
         1'b0
       }));
-    end else if (slot_i.inst[3]) begin
-      offset_raw = imm_j[20:0];
+    end
+    if (slot_i.inst[3]) begin
+      full_offset = {
+        slot_i.inst[31], slot_i.inst[19:12], slot_i.inst[20], slot_i.inst[30:21], 1'b0
+      };
     end else begin
-      offset_raw = 21'(signed'(imm_b[12:0]));
+      full_offset = 21'(signed'({
+        slot_i.inst[31], slot_i.inst[7], slot_i.inst[30:25], slot_i.inst[11:8], 1'b0
+      }));
     end
   end
+
+  assign offset_raw = slot_i.rvc ? rvc_offset : full_offset;
 
   assign offset_ext = VaWidth'(signed'(offset_raw));
   assign pc         = slot_i.pc;
@@ -598,14 +607,25 @@ module flu_decoder
   localparam int unsigned OffsetBits = 21;
   localparam int unsigned HighBits = VaWidth - OffsetBits;
 
-  logic [OffsetBits:0] target_low;
+  // Both offset forms are added, and the compressed flag picks a target
+  // last, because it fans out to every offset bit and would otherwise
+  // start the add late.
+  localparam int unsigned Forms = 2;
+  localparam int unsigned FullForm = 0;
+  localparam int unsigned RvcForm = 1;
+
+  logic [        20:0] form_offset[Forms];
+  logic [OffsetBits:0] form_low   [Forms];
+  logic [HighBits-1:0] form_high  [Forms];
   logic [HighBits-1:0] pc_high;
   logic [HighBits-1:0] low_ones;
   logic [HighBits-1:0] low_zeros;
+  logic [OffsetBits:0] target_low;
   logic [HighBits-1:0] target_high;
 
-  assign target_low = {1'b0, pc[OffsetBits-1:0]} + {1'b0, offset_raw};
-  assign pc_high    = pc[VaWidth-1:OffsetBits];
+  assign form_offset[FullForm] = full_offset;
+  assign form_offset[RvcForm]  = rvc_offset;
+  assign pc_high               = pc[VaWidth-1:OffsetBits];
 
   assign low_ones[0]  = 1'b1;
   assign low_zeros[0] = 1'b1;
@@ -615,14 +635,21 @@ module flu_decoder
     assign low_zeros[i] = ~|pc_high[i-1:0];
   end
 
-  always_comb begin
-    target_high = pc_high;
-    if (target_low[OffsetBits] && !offset_raw[OffsetBits-1]) begin
-      target_high = pc_high ^ low_ones;
-    end else if (!target_low[OffsetBits] && offset_raw[OffsetBits-1]) begin
-      target_high = pc_high ^ low_zeros;
+  for (genvar form = 0; form < Forms; form++) begin : g_form
+    assign form_low[form] = {1'b0, pc[OffsetBits-1:0]} + {1'b0, form_offset[form]};
+
+    always_comb begin
+      form_high[form] = pc_high;
+      if (form_low[form][OffsetBits] && !form_offset[form][OffsetBits-1]) begin
+        form_high[form] = pc_high ^ low_ones;
+      end else if (!form_low[form][OffsetBits] && form_offset[form][OffsetBits-1]) begin
+        form_high[form] = pc_high ^ low_zeros;
+      end
     end
   end
+
+  assign target_low  = slot_i.rvc ? form_low[RvcForm] : form_low[FullForm];
+  assign target_high = slot_i.rvc ? form_high[RvcForm] : form_high[FullForm];
 
   // Legal control transfers found from the encoding alone, so that the
   // early redirect does not wait for the legality of the whole decode. Each
