@@ -202,6 +202,14 @@ the group history and the corrected end. Every BP2 update carries the
 checkpoint of its entry: the history before the entry, the RAS pointer and
 the RAS top value.
 
+The shift of an allocated group is not applied when the group fires. The
+history register keeps the history before the group, with the number of
+bits to shift (its last window plus one) and the bit to shift in, and the
+history is shifted when it is read in the next cycle. The L0 hit window,
+which sets the shift, arrives late in BP0 and would otherwise select every
+one of the 64 history bits, while the shift at the read starts from
+registers and is done long before a restart's checkpoint arrives.
+
 A restart with ``apply`` = 0 restores the checkpoint. With ``apply`` = 1 it
 also shifts in ``taken`` and updates the RAS, pushing ``return_addr`` for a
 taken call and popping for a return. The RAS restore writes the top value

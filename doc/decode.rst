@@ -449,7 +449,10 @@ cycle only select among values formed from registers.
 * The direct target of each decoder is a carry select: the low 21 bits are
   added, and the bits above are the PC's, one more or one less, written as
   prefix masks so that synthesis does not share one adder behind the
-  select. Each slot forms its own early-redirect record, and the first
+  select. The target is formed for the compressed and the 32-bit offset
+  forms, each taken from the raw encoding, and the compressed flag picks
+  one last, because it fans out to every offset bit and to the RVC
+  expander. Each slot forms its own early-redirect record, and the first
   redirecting slot picks one by an AND-OR.
 * The early-redirect conditions read the control-transfer facts of the
   encoding and the fetch fault, never the legality of the whole decode
@@ -463,6 +466,12 @@ cycle only select among values formed from registers.
 * The aligner forms the used mask of the next cycle from the buffer for
   every entry end and every number of free decode slots, and the FTQ entry
   read only selects one.
+* The aligner steers without the flush. A window that a partial flush
+  drops is taken off the candidate picks, the retirement and the fault halt
+  at their ends, and a slot of such a window keeps its data and loses its
+  valid bit, so the compare of the buffered FTQ pointers with ``from``
+  stays off the slot select. The used mask needs no such cut, because the
+  buffer is in FTQ order and a dropped window leaves no later window kept.
 
 The unit figures, with the port budgets at which the neighbouring units
 deliver these signals in the whole block, are given in syn/README.rst,
