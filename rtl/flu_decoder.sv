@@ -614,14 +614,14 @@ module flu_decoder
   localparam int unsigned FullForm = 0;
   localparam int unsigned RvcForm = 1;
 
-  logic [        20:0] form_offset[Forms];
-  logic [OffsetBits:0] form_low   [Forms];
-  logic [HighBits-1:0] form_high  [Forms];
-  logic [HighBits-1:0] pc_high;
-  logic [HighBits-1:0] low_ones;
-  logic [HighBits-1:0] low_zeros;
-  logic [OffsetBits:0] target_low;
-  logic [HighBits-1:0] target_high;
+  logic [OffsetBits-1:0] form_offset[Forms];
+  logic [  OffsetBits:0] form_low   [Forms];
+  logic [  HighBits-1:0] form_high  [Forms];
+  logic [  HighBits-1:0] pc_high;
+  logic [  HighBits-1:0] low_ones;
+  logic [  HighBits-1:0] low_zeros;
+  logic [OffsetBits-1:0] target_low;
+  logic [  HighBits-1:0] target_high;
 
   assign form_offset[FullForm] = full_offset;
   assign form_offset[RvcForm]  = rvc_offset;
@@ -648,7 +648,8 @@ module flu_decoder
     end
   end
 
-  assign target_low  = slot_i.rvc ? form_low[RvcForm] : form_low[FullForm];
+  assign target_low  = slot_i.rvc ? form_low[RvcForm][OffsetBits-1:0] :
+                                    form_low[FullForm][OffsetBits-1:0];
   assign target_high = slot_i.rvc ? form_high[RvcForm] : form_high[FullForm];
 
   // Legal control transfers found from the encoding alone, so that the
@@ -683,7 +684,7 @@ module flu_decoder
   assign cf_info_o.direct       = is_jal || is_branch;
   assign cf_info_o.jump         = is_jal;
   assign cf_info_o.target_match = (sum_half == carry_need);
-  assign cf_info_o.target       = {target_high, target_low[OffsetBits-1:0]};
+  assign cf_info_o.target       = {target_high, target_low};
   assign cf_info_o.next_pc      = pc + (slot_i.rvc ? VaWidth'(2) : VaWidth'(4));
   assign cf_info_o.end_parcel   = parcel_t'(slot_i.offset) + parcel_t'(!slot_i.rvc);
 
