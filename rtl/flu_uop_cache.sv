@@ -67,6 +67,7 @@ module flu_uop_cache
   uc_kill_t                      kill_q;
   uc_ctx_t                       ctx_q;
   logic          [UcLookupPorts-1:0] now_valid;
+  uc_lookup_t                    now_lookup     [UcLookupPorts];
   uc_rec_t                       now_rec        [UcLookupPorts];
   uc_rec_t                       lookup_rec     [UcLookupPorts];
   uc_rec_t                       table_rec      [UcReqPorts];
@@ -93,11 +94,22 @@ module flu_uop_cache
       .commit_rows_o   (commit_rows)
   );
 
+  // A request with now is compared from its own fields, which equal those
+  // of its lookup, so the look-ahead lookups that share the port stay off
+  // the compare path
   for (genvar port = 0; port < UcLookupPorts; port++) begin : g_now
     if (port < UcReqPorts) begin : g_port
       assign now_valid[port] = req_i[port].now;
+      always_comb begin
+        now_lookup[port]            = '0;
+        now_lookup[port].ftq        = req_i[port].ftq;
+        now_lookup[port].window     = req_i[port].window;
+        now_lookup[port].start      = req_i[port].start;
+        now_lookup[port].end_parcel = req_i[port].end_parcel;
+      end
     end else begin : g_none
-      assign now_valid[port] = 1'b0;
+      assign now_valid[port]  = 1'b0;
+      assign now_lookup[port] = '0;
     end
   end
 
@@ -109,6 +121,7 @@ module flu_uop_cache
       .lookup_valid_i     (lookup_valid_i),
       .lookup_i           (lookup_i),
       .lookup_quiet_i     (now_valid),
+      .now_lookup_i       (now_lookup),
       .now_rec_o          (now_rec),
       .lookup_resp_valid_o(lookup_resp_valid_o),
       .lookup_resp_o      (lookup_resp_o),

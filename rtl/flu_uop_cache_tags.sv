@@ -14,6 +14,7 @@ module flu_uop_cache_tags
     input  logic            [UcLookupPorts-1:0] lookup_valid_i,
     input  uc_lookup_t                          lookup_i           [UcLookupPorts],
     input  logic            [UcLookupPorts-1:0] lookup_quiet_i,
+    input  uc_lookup_t                          now_lookup_i       [UcLookupPorts],
     output uc_rec_t                             now_rec_o          [UcLookupPorts],
     output logic            [UcLookupPorts-1:0] lookup_resp_valid_o,
     output uc_lookup_resp_t                     lookup_resp_o      [UcLookupPorts],
@@ -131,14 +132,18 @@ module flu_uop_cache_tags
   // --------------------------------------------------------------------------
 
   // Requests of a cycle: the lookups of requests with now, the look-ahead
-  // lookup of each port (a held one before a new one) and the commit's
-  // compare. A look-ahead lookup that loses its bank is held on its port
-  // and reads in a later cycle. A new lookup that arrives while its port
-  // still holds one takes the hold when the held one leaves it, and
-  // otherwise answers a miss.
+  // lookup of each port (a held one before a staged one) and the commit's
+  // compare. A new look-ahead lookup is registered on its port and reads in
+  // the next cycle at the earliest, so the allocation path that drives the
+  // ports never reaches the bank choice. A staged lookup that loses its bank
+  // is held on its port and reads in a later cycle. A staged lookup that
+  // finds its port still holding one takes the hold when the held one leaves
+  // it, and otherwise answers a miss.
   localparam int unsigned Ports = UcLookupPorts;
-  localparam int unsigned Requests = 2 * Ports + 1;
-  localparam int unsigned CommitReq = 2 * Ports;
+  localparam int unsigned HeldReq = Ports;
+  localparam int unsigned StagedReq = 2 * Ports;
+  localparam int unsigned CommitReq = 3 * Ports;
+  localparam int unsigned Requests = CommitReq + 1;
   localparam int unsigned Classes = 6;
 
   typedef logic [$clog2(Classes)-1:0] read_class_t;
@@ -149,9 +154,13 @@ module flu_uop_cache_tags
   logic         [Ports-1:0] held_late_d;
   uc_lookup_t               held_q        [Ports];
   uc_lookup_t               held_d        [Ports];
+  logic         [Ports-1:0] staged_valid_q;
+  logic         [Ports-1:0] staged_valid_d;
+  uc_lookup_t               staged_q      [Ports];
   logic         [      1:0] compare_wait_q;
 
   logic         [Ports-1:0] now_valid;
+  logic         [Ports-1:0] arrive;
   logic         [Ports-1:0] new_valid;
   logic         [Ports-1:0] look_valid;
   uc_lookup_t               look          [Ports];
@@ -175,42 +184,82 @@ module flu_uop_cache_tags
         (fetch_flush_i.valid && (fetch_flush_i.all || !ftq_older(ftq, fetch_flush_i.from)));
   endfunction
 
-  // A new lookup equal to a held one is dropped, and the held one answers
-  // for both. The FTQ repeats the lookup of an entry without a mark every
-  // cycle, and a repeat that replaced the held lookup would keep it from
-  // ever answering.
+  // A new lookup equal to a staged or held one is dropped, and the older
+  // one answers for both. The FTQ repeats the lookup of an entry without a
+  // mark every cycle, and a repeat that replaced the older lookup would keep
+  // it from ever answering.
   logic [Ports-1:0] repeated;
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       repeated[port] = 1'b0;
       for (int other = 0; other < Ports; other++) begin
-        if (held_valid_q[other] && (held_q[other] == lookup_i[port])) begin
+        if ((held_valid_q[other] && (held_q[other] == lookup_i[port])) ||
+            (staged_valid_q[other] && (staged_q[other] == lookup_i[port]))) begin
           repeated[port] = 1'b1;
         end
       end
     end
   end
 
-  // Requests 0 to 2 are the lookups at the ports, a lookup with now or a new
-  // look-ahead lookup of a port that holds none. Requests 3 to 5 are the
-  // held lookups, whose fields come from registers.
+  // A new lookup of the FTQ slot of a staged or held one replaces it: the
+  // older one gives no response and leaves its register, so that a
+  // response never follows the allocation of its slot and two responses of
+  // one cycle never write one record. A flush drops the staged lookups it
+  // covers, in the cycle they arrive and in the cycle they read.
+  logic [Ports-1:0] staged_replaced;
+  logic [Ports-1:0] held_replaced;
+
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      now_valid[port] = lookup_valid_i[port] && lookup_quiet_i[port];
-      new_valid[port] = lookup_valid_i[port] && !lookup_quiet_i[port] && !drop_i &&
-          !repeated[port];
+      arrive[port] = lookup_valid_i[port] && !lookup_quiet_i[port] && !repeated[port];
     end
 
     for (int port = 0; port < Ports; port++) begin
-      read_valid[port]         = now_valid[port] || (new_valid[port] && !held_valid_q[port]);
-      read_window[port]        = lookup_i[port].window;
-      read_start[port]         = lookup_i[port].start;
-      read_class[port]         = lookup_quiet_i[port] ? read_class_t'(0) : read_class_t'(4);
-      read_valid[Ports+port]   = held_valid_q[port];
-      read_window[Ports+port]  = held_q[port].window;
-      read_start[Ports+port]   = held_q[port].start;
-      read_class[Ports+port]   = held_late_q[port] ? read_class_t'(2) : read_class_t'(3);
+      staged_replaced[port] = 1'b0;
+      for (int other = 0; other < Ports; other++) begin
+        if (staged_valid_q[port] && arrive[other] &&
+            (lookup_i[other].ftq.idx == staged_q[port].ftq.idx)) begin
+          staged_replaced[port] = 1'b1;
+        end
+      end
+      new_valid[port] = staged_valid_q[port] && !staged_replaced[port] &&
+          !flushed(staged_q[port].ftq);
+    end
+
+    for (int port = 0; port < Ports; port++) begin
+      held_replaced[port] = 1'b0;
+      for (int other = 0; other < Ports; other++) begin
+        if (held_valid_q[port] &&
+            ((new_valid[other] && (staged_q[other].ftq.idx == held_q[port].ftq.idx)) ||
+             (arrive[other] && (lookup_i[other].ftq.idx == held_q[port].ftq.idx)))) begin
+          held_replaced[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Requests 0 to 2 are the lookups of requests with now, whose fields come
+  // from the requests. Requests 3 to 5 are the held lookups and requests 6
+  // to 8 the staged lookups of ports that hold none, all from registers.
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      now_valid[port] = lookup_quiet_i[port];
+    end
+
+    for (int port = 0; port < Ports; port++) begin
+      read_valid[port]            = now_valid[port];
+      read_window[port]           = now_lookup_i[port].window;
+      read_start[port]            = now_lookup_i[port].start;
+      read_class[port]            = read_class_t'(0);
+      read_valid[HeldReq+port]    = held_valid_q[port];
+      read_window[HeldReq+port]   = held_q[port].window;
+      read_start[HeldReq+port]    = held_q[port].start;
+      read_class[HeldReq+port]    = held_late_q[port] ? read_class_t'(2) : read_class_t'(3);
+      read_valid[StagedReq+port]  = staged_valid_q[port] && !held_valid_q[port];
+      read_window[StagedReq+port] = staged_q[port].window;
+      read_start[StagedReq+port]  = staged_q[port].start;
+      read_class[StagedReq+port]  = read_class_t'(4);
     end
     read_valid[CommitReq]  = compare_valid_i;
     read_window[CommitReq] = uc_window_of(window_i.addr, window_i.set);
@@ -219,32 +268,15 @@ module flu_uop_cache_tags
   end
 
   // The look-ahead lookup of a port that reads in a cycle: the held one, or
-  // else the new one
+  // else the staged one
   logic [Ports-1:0] look_read;
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       look_valid[port] = held_valid_q[port] || new_valid[port];
-      look[port]       = held_valid_q[port] ? held_q[port] : lookup_i[port];
-      look_read[port]  = held_valid_q[port] ? read_served[Ports+port] :
-          (new_valid[port] && read_served[port]);
-    end
-  end
-
-  // A new lookup of the FTQ slot of a held one replaces it: the held one
-  // gives no response and leaves the hold, so that two responses of one
-  // cycle never write one record
-  logic [Ports-1:0] held_replaced;
-
-  always_comb begin
-    for (int port = 0; port < Ports; port++) begin
-      held_replaced[port] = 1'b0;
-      for (int other = 0; other < Ports; other++) begin
-        if (held_valid_q[port] && new_valid[other] &&
-            (lookup_i[other].ftq.idx == held_q[port].ftq.idx)) begin
-          held_replaced[port] = 1'b1;
-        end
-      end
+      look[port]       = held_valid_q[port] ? held_q[port] : staged_q[port];
+      look_read[port]  = held_valid_q[port] ? read_served[HeldReq+port] :
+          (new_valid[port] && read_served[StagedReq+port]);
     end
   end
 
@@ -409,8 +441,10 @@ module flu_uop_cache_tags
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      now_rec_o[port] = rec_of(bank_rec[uc_tag_bank(lookup_i[port].window[UcSetWidth-1:0])],
-                               lookup_i[port].window);
+      now_rec_o[port] = rec_of(
+          bank_rec[uc_tag_bank(now_lookup_i[port].window[UcSetWidth-1:0])],
+          now_lookup_i[port].window
+      );
       // A lookup with now that loses its bank to an older one misses
       if (!read_served[port]) begin
         now_rec_o[port].hit = 1'b0;
@@ -488,7 +522,7 @@ module flu_uop_cache_tags
   uc_rec_t          resp_rec_q   [Ports];
   logic             resp_enable_q;
 
-  // A new lookup that finds its port's held lookup losing again cannot be
+  // A staged lookup that finds its port's held lookup losing again cannot be
   // held as well. It answers a miss instead, in the response slot that the
   // held lookup leaves free, so that its entry takes the legacy path rather
   // than wait for a mark.
@@ -497,38 +531,43 @@ module flu_uop_cache_tags
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      held_kept[port] = held_valid_q[port] && !read_served[Ports+port] &&
+      held_kept[port] = held_valid_q[port] && !read_served[HeldReq+port] &&
           !held_replaced[port] && !flushed(held_q[port].ftq);
-      new_refused[port] = new_valid[port] && held_kept[port] && !flushed(lookup_i[port].ftq);
+      new_refused[port] = new_valid[port] && held_kept[port];
 
-      resp_valid_d[port] = (look_read[port] && !drop_i &&
+      resp_valid_d[port] = (look_read[port] &&
           !(held_valid_q[port] && (held_replaced[port] || flushed(held_q[port].ftq)))) ||
           new_refused[port];
       held_valid_d[port] = 1'b0;
       held_late_d[port]  = 1'b0;
-      held_d[port]       = lookup_i[port];
+      held_d[port]       = staged_q[port];
       if (held_kept[port]) begin
         held_valid_d[port] = 1'b1;
         held_late_d[port]  = 1'b1;
         held_d[port]       = held_q[port];
-      end else if (new_valid[port] && (held_valid_q[port] || !read_served[port])) begin
+      end else if (new_valid[port] &&
+                   (held_valid_q[port] || !read_served[StagedReq+port])) begin
         held_valid_d[port] = 1'b1;
       end
       if (flushed(held_d[port].ftq)) begin
         held_valid_d[port] = 1'b0;
       end
+
+      staged_valid_d[port] = arrive[port] && !flushed(lookup_i[port].ftq);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      resp_valid_q <= '0;
-      held_valid_q <= '0;
-      held_late_q  <= '0;
+      resp_valid_q   <= '0;
+      held_valid_q   <= '0;
+      held_late_q    <= '0;
+      staged_valid_q <= '0;
     end else begin
-      resp_valid_q <= resp_valid_d;
-      held_valid_q <= held_valid_d;
-      held_late_q  <= held_late_d;
+      resp_valid_q   <= resp_valid_d;
+      held_valid_q   <= held_valid_d;
+      held_late_q    <= held_late_d;
+      staged_valid_q <= staged_valid_d;
     end
   end
 
@@ -536,7 +575,7 @@ module flu_uop_cache_tags
     resp_enable_q <= lookup_enable_i && !context_i.single_step;
     for (int port = 0; port < Ports; port++) begin
       if (new_refused[port]) begin
-        resp_lookup_q[port]  <= lookup_i[port];
+        resp_lookup_q[port]  <= staged_q[port];
         resp_rec_q[port]     <= look_rec[port];
         resp_rec_q[port].hit <= 1'b0;
       end else if (resp_valid_d[port]) begin
@@ -545,6 +584,9 @@ module flu_uop_cache_tags
       end
       if (held_valid_d[port]) begin
         held_q[port] <= held_d[port];
+      end
+      if (lookup_valid_i[port] && !lookup_quiet_i[port]) begin
+        staged_q[port] <= lookup_i[port];
       end
     end
   end
@@ -760,15 +802,15 @@ module flu_uop_cache_tags
   `FLU_ASSERT(CommitWaysDistinct_A, commit_valid_i |-> ($countones(chosen)
                                     == int'(commit_i.tag.last_part) + 1))
 
-  // Every new look-ahead lookup that no flush covers reads, is held or
-  // answers a miss
+  // Every staged lookup that no flush or new lookup cancels reads, is held
+  // or answers a miss
   logic [Ports-1:0] new_lost;
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      new_lost[port] = new_valid[port] && !flushed(lookup_i[port].ftq) &&
-          !(read_served[port] && !held_valid_q[port]) &&
-          !(held_valid_d[port] && (held_d[port].ftq == lookup_i[port].ftq)) &&
+      new_lost[port] = new_valid[port] &&
+          !(read_served[StagedReq+port] && !held_valid_q[port]) &&
+          !(held_valid_d[port] && (held_d[port].ftq == staged_q[port].ftq)) &&
           !new_refused[port];
     end
   end

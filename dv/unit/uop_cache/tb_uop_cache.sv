@@ -336,11 +336,13 @@ module tb_uop_cache;
   bit         fb_pending;
   bit         fb_waiting;
 
-  // Tag bank service model: a look-ahead lookup held on each port, and the
-  // cycles the commit's compare has waited
+  // Tag bank service model: a new look-ahead lookup staged and one held on
+  // each port, and the cycles the commit's compare has waited
   bit         held_valid           [UcLookupPorts];
   bit         held_late            [UcLookupPorts];
   uc_lookup_t held                 [UcLookupPorts];
+  bit         staged_valid         [UcLookupPorts];
+  uc_lookup_t staged               [UcLookupPorts];
   int         compare_wait = 0;
   int         compare_waits_max = 0;
   int         held_reads = 0;
@@ -519,11 +521,12 @@ module tb_uop_cache;
 
   // Service order of each tag bank: lookups of requests with now, a commit
   // compare that has waited two cycles, held lookups that already lost
-  // twice, other held lookups, new lookups (each in port order), then the
-  // commit compare. Lookups of the winner's window and start share its read.
+  // twice, other held lookups, staged lookups (each in port order), then
+  // the commit compare. Lookups of the winner's window and start share its
+  // read. A new look-ahead lookup is staged for one cycle before it reads.
   // Only the compare's request comes from the design, because it depends on
   // whether the fill buffer took the last chunk.
-  localparam int Reads = 2 * UcLookupPorts + 1;
+  localparam int Reads = 3 * UcLookupPorts + 1;
 
   bit           now_served  [UcLookupPorts];
   bit           look_served [UcLookupPorts];
@@ -531,6 +534,7 @@ module tb_uop_cache;
   uc_lookup_t   look        [UcLookupPorts];
   bit           new_lookup  [UcLookupPorts];
   bit           held_replaced[UcLookupPorts];
+  bit           arrive       [UcLookupPorts];
   bit           compare_granted;
 
   function automatic int bank_of(window_addr_t w);
@@ -544,32 +548,50 @@ module tb_uop_cache;
     int           rank   [Reads];
     bit           served [Reads];
     bit           compare_req;
-    // Requests 0 to 2 are the lookups at the ports (with now, or new ones of
-    // ports that hold none), requests 3 to 5 the held lookups
+    // Requests 0 to 2 are the lookups of requests with now, 3 to 5 the held
+    // lookups and 6 to 8 the staged lookups of ports that hold none
     for (int p = 0; p < UcLookupPorts; p++) begin
       bit is_now = lk_valid[p] && p < UcReqPorts && req_valid[p] && req[p].now;
       bit repeated = 0;
       for (int q = 0; q < UcLookupPorts; q++) begin
         if (held_valid[q] && held[q] == lk[p]) repeated = 1;
+        if (staged_valid[q] && staged[q] == lk[p]) repeated = 1;
       end
-      new_lookup[p] = lk_valid[p] && !is_now && !flush_all && !repeated;
-      valid[p] = is_now || (new_lookup[p] && !held_valid[p]);
+      arrive[p] = lk_valid[p] && !is_now && !repeated;
+      valid[p] = is_now;
       window[p] = lk[p].window;
       start[p] = int'(lk[p].start);
-      rank[p] = is_now ? 0 : 4;
+      rank[p] = 0;
+    end
+    // A new lookup of the FTQ slot of a staged or held lookup replaces it,
+    // and a flush drops the staged lookups it covers
+    for (int p = 0; p < UcLookupPorts; p++) begin
+      bit replaced = 0;
+      for (int q = 0; q < UcLookupPorts; q++) begin
+        if (staged_valid[p] && arrive[q] && lk[q].ftq.idx == staged[p].ftq.idx) replaced = 1;
+      end
+      if (replaced) replaced_lookups++;
+      new_lookup[p] = staged_valid[p] && !replaced && !flush_covers(staged[p].ftq);
+    end
+    for (int p = 0; p < UcLookupPorts; p++) begin
       valid[UcLookupPorts+p] = held_valid[p];
       window[UcLookupPorts+p] = held[p].window;
       start[UcLookupPorts+p] = int'(held[p].start);
       rank[UcLookupPorts+p] = held_late[p] ? 2 : 3;
+      valid[2*UcLookupPorts+p] = staged_valid[p] && !held_valid[p];
+      window[2*UcLookupPorts+p] = staged[p].window;
+      start[2*UcLookupPorts+p] = int'(staged[p].start);
+      rank[2*UcLookupPorts+p] = 4;
       look_valid[p] = held_valid[p] || new_lookup[p];
-      look[p] = held_valid[p] ? held[p] : lk[p];
+      look[p] = held_valid[p] ? held[p] : staged[p];
     end
-    // A new lookup of a held lookup's FTQ slot replaces it: the held one
-    // reads as before but gives no response and leaves the hold
+    // A held lookup reads as before but gives no response and leaves the
+    // hold when it is replaced
     for (int p = 0; p < UcLookupPorts; p++) begin
       held_replaced[p] = 0;
       for (int q = 0; q < UcLookupPorts; q++) begin
-        if (held_valid[p] && new_lookup[q] && lk[q].ftq.idx == held[p].ftq.idx) begin
+        if (held_valid[p] && ((new_lookup[q] && staged[q].ftq.idx == held[p].ftq.idx) ||
+                              (arrive[q] && lk[q].ftq.idx == held[p].ftq.idx))) begin
           held_replaced[p] = 1;
         end
       end
@@ -603,7 +625,8 @@ module tb_uop_cache;
     end
     for (int p = 0; p < UcLookupPorts; p++) begin
       now_served[p] = served[p];
-      look_served[p] = held_valid[p] ? served[UcLookupPorts+p] : (new_lookup[p] && served[p]);
+      look_served[p] = held_valid[p] ? served[UcLookupPorts+p] :
+          (new_lookup[p] && served[2*UcLookupPorts+p]);
       if (valid[p] && served[p] != u_dut.u_tags.read_served[p]) begin
         fail($sformatf("now lookup %0d served %0d, model %0d", p, u_dut.u_tags.read_served[p],
                        served[p]));
@@ -612,6 +635,11 @@ module tb_uop_cache;
           served[UcLookupPorts+p] != u_dut.u_tags.read_served[UcLookupPorts+p]) begin
         fail($sformatf("lookup %0d served %0d, model %0d", p,
                        u_dut.u_tags.read_served[UcLookupPorts+p], served[UcLookupPorts+p]));
+      end
+      if (valid[2*UcLookupPorts+p] &&
+          served[2*UcLookupPorts+p] != u_dut.u_tags.read_served[2*UcLookupPorts+p]) begin
+        fail($sformatf("staged lookup %0d served %0d, model %0d", p,
+                       u_dut.u_tags.read_served[2*UcLookupPorts+p], served[2*UcLookupPorts+p]));
       end
     end
     // No compare is granted in a flush cycle, so no commit writes in a
@@ -627,9 +655,9 @@ module tb_uop_cache;
   endtask
 
   // A held lookup that loses again stays unless a flush covers it, and a
-  // new lookup then answers a miss. A new lookup that loses, or that meets
-  // a held one, takes the hold when it is free. A flush drops the held
-  // lookups it covers.
+  // staged lookup then answers a miss. A staged lookup that loses, or that
+  // meets a held one, takes the hold when it is free. A flush drops the held
+  // lookups it covers. The new lookups of the cycle are staged.
   task automatic update_held();
     for (int p = 0; p < UcLookupPorts; p++) begin
       if (held_valid[p] && !look_served[p] && !held_replaced[p] && !flush_covers(held[p].ftq)) begin
@@ -637,11 +665,13 @@ module tb_uop_cache;
       end else if (new_lookup[p] && (held_valid[p] || !look_served[p])) begin
         held_valid[p] = 1;
         held_late[p] = 0;
-        held[p] = lk[p];
+        held[p] = staged[p];
       end else begin
         held_valid[p] = 0;
       end
       if (held_valid[p] && flush_covers(held[p].ftq)) held_valid[p] = 0;
+      staged_valid[p] = arrive[p] && !flush_covers(lk[p].ftq);
+      staged[p] = lk[p];
     end
   endtask
 
@@ -737,7 +767,7 @@ module tb_uop_cache;
     for (int p = 0; p < UcLookupPorts; p++) begin
       uc_lookup_t lk_p;
       lk_p = look[p];
-      if (look_valid[p] && look_served[p] && !flush_all &&
+      if (look_valid[p] && look_served[p] &&
           !(held_valid[p] && (held_replaced[p] || flush_covers(lk_p.ftq)))) begin
         int idx;
         if (held_valid[p]) held_reads++;
@@ -789,16 +819,16 @@ module tb_uop_cache;
         rec_either[lk_p.ftq.idx] = !lk_expect[p].known;
         rec_epoch[lk_p.ftq.idx] = ctx_epoch;
       end else if (new_lookup[p] && held_valid[p] && !look_served[p] && !held_replaced[p] &&
-                   !flush_covers(held[p].ftq) && !flush_covers(lk[p].ftq)) begin
-        // A new lookup that meets its port's held lookup losing again
+                   !flush_covers(held[p].ftq)) begin
+        // A staged lookup that meets its port's held lookup losing again
         // answers a miss
         refused_lookups++;
         lk_expect_valid[p] = 1;
-        lk_saved[p] = lk[p];
+        lk_saved[p] = staged[p];
         lk_expect[p] = '{known: 1, hit: 0, carried: 0, uid: 0, parts: 0};
-        rec_uid[lk[p].ftq.idx] = 0;
-        rec_either[lk[p].ftq.idx] = 0;
-        rec_epoch[lk[p].ftq.idx] = ctx_epoch;
+        rec_uid[staged[p].ftq.idx] = 0;
+        rec_either[staged[p].ftq.idx] = 0;
+        rec_epoch[staged[p].ftq.idx] = ctx_epoch;
       end
     end
     update_held();
@@ -1366,8 +1396,7 @@ module tb_uop_cache;
   task automatic lookup_and_deliver(entry_t e, int end_parcel, bit taken, output bit hit);
     ftq_ptr_t f = next_ftq();
     want_lk.push_back(lookup_of(e, f, end_parcel, taken));
-    drive_cycle();
-    drive_cycle();
+    idle(3);
     hit = lk_resp_valid[0] && lk_resp[0].hit;
     if (hit) begin
       uc_req_t q = request_of(e, end_parcel, taken, 1);
@@ -1413,6 +1442,7 @@ module tb_uop_cache;
     for (int p = 0; p < UcLookupPorts; p++) begin
       held_valid[p] = 0;
       held_late[p] = 0;
+      staged_valid[p] = 0;
     end
     poisoned = 0;
     miss_expected = 0;
@@ -1544,6 +1574,9 @@ module tb_uop_cache;
     drive_cycle();
     want_evict = 1;
     want_evict_ref = pool_ref[5];
+    drive_cycle();
+    want_evict = 1;
+    want_evict_ref = pool_ref[4];
     drive_cycle();
     if (!(lk_resp_valid[0] && lk_resp[0].hit)) fail("broadcast case: lookup missed");
     want_evict = 1;
@@ -1928,8 +1961,7 @@ module tb_uop_cache;
     drain();
     for (int i = 0; i < ws.size(); i++) begin
       want_lk.push_back(lookup_of(ws[i], next_ftq(), ws[i].end_parcel, 0));
-      drive_cycle();
-      drive_cycle();
+      idle(3);
       way_of.push_back(lk_resp[0].hit ? int'(lk_resp[0].ways[0]) : -1 - i);
     end
     first  = -1;
@@ -2014,7 +2046,7 @@ module tb_uop_cache;
       fs.push_back(next_ftq());
       want_lk.push_back(lookup_of(ws[i], fs[i], ws[i].end_parcel, 0));
     end
-    drive_cycle();
+    idle(2);
     for (int i = 0; i < 3; i++) begin
       drive_cycle();
       for (int p = 0; p < UcLookupPorts; p++) begin
@@ -2028,8 +2060,7 @@ module tb_uop_cache;
       end
     end
     for (int i = 0; i < 3; i++) want_lk.push_back(lookup_of(ws[1], next_ftq(), ws[1].end_parcel, 0));
-    drive_cycle();
-    drive_cycle();
+    idle(3);
     if (lk_resp_valid != '1) fail("one tag bank: lookups of one window did not share the read");
     drain();
 
@@ -2042,7 +2073,7 @@ module tb_uop_cache;
     drive_cycle();
     ent = plain_entry(window_addr_t'(3001), 0, 3, 0);
     want_lk.push_back(lookup_of(ent, fs[2], ent.end_parcel, 0));
-    drive_cycle();
+    idle(2);
     if (lk_resp_valid != 3'b001 || lk_resp[0].ftq != fs[0]) fail("one tag bank: first lookup");
     drive_cycle();
     if (lk_resp_valid != 3'b011 || lk_resp[0].ftq != fs[2] || lk_resp[1].ftq != fs[1]) begin
