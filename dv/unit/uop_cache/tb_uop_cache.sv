@@ -2133,8 +2133,15 @@ module tb_uop_cache;
   task automatic held_commit(entry_t e, int at, int kind, output int write_after);
     int last_cycle;
     int k;
+    // Look-ahead lookups read in the cycle after they arrive, so they start
+    // a cycle ahead of the chunks
+    busy_lookups(e.window);
+    drive_cycle();
     queue_fill_now(e, pool_ref[1]);
-    while (fill_q.size() > 1) drive_cycle();
+    while (fill_q.size() > 1) begin
+      busy_lookups(e.window);
+      drive_cycle();
+    end
     write_after = -1;
     k = 0;
     last_cycle = -1;
@@ -2202,6 +2209,8 @@ module tb_uop_cache;
   task automatic case_cold_loop_held();
     reset_dut();
     ent = plain_entry(window_addr_t'(64 * 91 + 52), 0, 5, 1);
+    busy_lookups(ent.window);
+    drive_cycle();
     for (int i = 0; i < 6; i++) queue_fill_now(ent, pool_ref[1]);
     while (fill_q.size() > 0) begin
       busy_lookups(ent.window);
