@@ -300,7 +300,13 @@ module flu_uop_cache_tags
 
   for (genvar bank = 0; bank < UcTagBanks; bank++) begin : g_bank
     logic         [Requests-1:0]  candidate;
+    logic         [Requests-1:0]  rest_grant;
     logic         [Requests-1:0]  grant;
+    logic                         now_any;
+    window_addr_t                 now_window;
+    offset_t                      now_start;
+    window_addr_t                 rest_window;
+    offset_t                      rest_start;
     window_addr_t                 window;
     offset_t                      start;
     logic                         is_commit;
@@ -316,31 +322,51 @@ module flu_uop_cache_tags
     logic                         key_global;
     logic                         carried_too;
 
-    // Winner by class, then by request index. Every pair is compared at
-    // once, so the lookups of requests with now reach the row select
-    // through a short path.
+    // Lookups of requests with now win by port. The other requests, all
+    // from registers, choose their winner by class and then by index on
+    // their own, and the bank takes it only when no lookup with now names
+    // the bank. The row select then waits for the requests with now through
+    // one select, and the registered requests stay off their path.
     always_comb begin
       for (int req = 0; req < Requests; req++) begin
         candidate[req] = read_valid[req] &&
             (uc_tag_bank(read_window[req][UcSetWidth-1:0]) == uc_tag_bank_t'(bank));
       end
-      for (int req = 0; req < Requests; req++) begin
-        grant[req] = candidate[req];
-        for (int other = 0; other < Requests; other++) begin
+
+      // With now
+      now_any    = 1'b0;
+      now_window = '0;
+      now_start  = '0;
+      rest_grant = '0;
+      for (int port = 0; port < Ports; port++) begin
+        grant[port] = candidate[port] && !now_any;
+        now_window  = now_window | (grant[port] ? read_window[port] : '0);
+        now_start   = now_start | (grant[port] ? read_start[port] : '0);
+        now_any     = now_any || candidate[port];
+      end
+
+      // Held, staged and the compare
+      for (int req = Ports; req < Requests; req++) begin
+        rest_grant[req] = candidate[req];
+        for (int other = Ports; other < Requests; other++) begin
           if ((other != req) && candidate[other] &&
               ((read_class[other] < read_class[req]) ||
                ((read_class[other] == read_class[req]) && (other < req)))) begin
-            grant[req] = 1'b0;
+            rest_grant[req] = 1'b0;
           end
         end
+        grant[req] = rest_grant[req] && !now_any;
       end
-      window    = '0;
-      start     = '0;
+      rest_window = '0;
+      rest_start  = '0;
+      for (int req = Ports; req < Requests; req++) begin
+        rest_window = rest_window | (rest_grant[req] ? read_window[req] : '0);
+        rest_start  = rest_start | (rest_grant[req] ? read_start[req] : '0);
+      end
+
+      window    = now_any ? now_window : rest_window;
+      start     = now_any ? now_start : rest_start;
       is_commit = grant[CommitReq];
-      for (int req = 0; req < Requests; req++) begin
-        window = window | (grant[req] ? read_window[req] : '0);
-        start  = start | (grant[req] ? read_start[req] : '0);
-      end
     end
 
     // The bank's own bits of the set are constant, so each bank selects from
@@ -411,9 +437,14 @@ module flu_uop_cache_tags
       bank_match[bank]           = match;
     end
 
-    // Lookups of the winner's window and start share its read
+    // Lookups of the winner's window and start share its read. A lookup
+    // with now that names the bank finds a winner with now.
     always_comb begin
-      for (int req = 0; req < Requests; req++) begin
+      for (int req = 0; req < Ports; req++) begin
+        read_served_bank[bank][req] = grant[req] ||
+            (candidate[req] && (read_window[req] == now_window) && (read_start[req] == now_start));
+      end
+      for (int req = Ports; req < Requests; req++) begin
         read_served_bank[bank][req] = grant[req] ||
             (candidate[req] && (req != CommitReq) && !is_commit &&
              (read_window[req] == window) && (read_start[req] == start));
