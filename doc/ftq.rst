@@ -524,10 +524,11 @@ register              contents
 ----------
 
 Every entry is looked up in the cycle it is allocated, on the lookup port
-of its window, with the entry parcel of its PC. The response, one cycle
-later, sets the entry's mark (valid and hit), and the uop cache keeps the
-lookup's record for the entry. Allocation clears the mark of its slot and
-wins over a response for the same slot. A hit mark whose record the uop
+of its window, with the entry parcel of its PC. The response, two cycles
+later at the earliest (doc/uop_cache.rst, section 3.3), sets the entry's
+mark (valid and hit), and the uop cache keeps the lookup's record for the
+entry. Allocation clears the mark of its slot and wins over a response for
+the same slot. A hit mark whose record the uop
 cache has failed (``record_live_o`` low, doc/uop_cache.rst section 3.2)
 loses its valid bit, so the entry is looked up again. When the next entry
 of the active path has no valid mark, lookup port 2 looks it up again in a

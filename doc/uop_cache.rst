@@ -147,7 +147,7 @@ write or clear.
 
 A lookup hits when the ways of parts 0 to ``last_part`` all match, its end
 is at or below the cached end, the cache is enabled and single-step is off.
-The response follows in the next cycle. The mask checks (instruction end,
+The response follows in the cycle after the read (section 3.3). The mask checks (instruction end,
 control transfer at a taken end, direct jump before the end) need the data
 row, so they are made at delivery (section 4.2). A request with ``now``
 set uses the compare of the lookup on the port of its index (section 4.1).
@@ -193,9 +193,14 @@ sets. Each bank reads one set a cycle and compares its 8 ways with one
 window, entry parcel and context, so the tag store makes four set reads
 of 16 sets a cycle. The reads of a cycle are requested by the lookups of
 requests with ``now``, the look-ahead lookup of each port and the commit's
-same-window compare (section 5.3). Each bank serves its requests in the
-order of the following table, and every lookup of the winner's window
-and entry parcel shares the winner's read.
+same-window compare (section 5.3). A lookup of a request with ``now`` is
+compared with the window and entry parcel of the request itself, which
+equal those of its lookup. A new look-ahead lookup is registered on its
+port (staged) and requests its bank in the next cycle at the earliest, so
+the allocation logic that drives the lookup ports reaches no bank choice.
+Each bank serves its requests in the order of the following table, and
+every lookup of the winner's window and entry parcel shares the winner's
+read.
 
 =====  ====================================================================
 order  request
@@ -204,26 +209,30 @@ order  request
 2      the commit's compare once it has lost its bank in two cycles
 3      held look-ahead lookups that lost their bank in two cycles or more
 4      other held look-ahead lookups, in port order
-5      new look-ahead lookups, in port order
+5      staged look-ahead lookups, in port order
 6      the commit's compare
 =====  ====================================================================
 
-A look-ahead lookup that loses its bank is held on its port and reads in
-a later cycle, ahead of the port's new lookups. Every event of the cycle in
-which it reads applies to it as to a lookup of that cycle (section 3.2),
-and its response follows in the next cycle. Port order is FTQ order for
-the lookups of the entries allocated in a cycle. A new lookup that finds
-its port holding a lookup takes the hold when the held lookup reads,
-is flushed or is replaced. When the held lookup loses again, the new
-lookup is not held but answers a miss in the next cycle, in the response
-slot that the held lookup leaves free, so its entry takes the legacy path
-and never waits for a mark. A flush drops the held lookups that it
-covers, and a new lookup of the FTQ slot of a held lookup replaces it, so
-that no two responses of a cycle write one record. A new lookup equal in
-every field to a held one is dropped, and the held lookup answers for it.
-The path choice repeats the lookup of an entry without a mark in every
-cycle, and a repeat that replaced the held lookup would keep that entry
-from ever getting a response. An entry whose lookup
+A staged lookup that loses its bank is held on its port and reads in a
+later cycle, ahead of the port's staged lookup. A staged or held lookup
+reads the tags as the events of the cycles before its read left them.
+Every event of the cycle in which it reads applies to it as to a lookup of
+that cycle (section 3.2), and its response follows in the next cycle, so
+a response comes two cycles after the lookup at the earliest. Port order
+is FTQ order for the lookups of the entries allocated in a cycle. A staged
+lookup that finds its port holding a lookup takes the hold when the held
+lookup reads, is flushed or is replaced. When the held lookup loses again,
+the staged lookup is not held but answers a miss in the next cycle, in the
+response slot that the held lookup leaves free, so its entry takes the
+legacy path and never waits for a mark. A flush drops the staged lookups
+that it covers, in the cycle they arrive and in the cycle they read, and
+the held lookups that it covers. A new lookup of the FTQ slot of a staged
+or held lookup replaces it. No response therefore follows the allocation
+of its FTQ slot, and no two responses of a cycle write one record. A new
+lookup equal in every field to a staged or held one is dropped, and the
+older lookup answers for it. The path choice repeats the lookup of an
+entry without a mark in every cycle, and a repeat that replaced the older
+lookup would keep that entry from ever getting a response. An entry whose lookup
 a flush dropped is looked up again by the path choice, as after a
 back-end flush.
 
@@ -936,7 +945,7 @@ hot loops                 windows of 3, 8 and 1 uops (head at byte 20), and of 2
                           window
 one tag bank              three lookups of three sets of one bank respond in three
                           consecutive cycles in port order, three lookups of one window
-                          share a read, and a new lookup of a held lookup's FTQ slot
+                          share a read, and a new lookup of a staged lookup's FTQ slot
                           replaces it (DR-21)
 set wrap                  a redirect to parcel 15 of the window in set 63 and its
                           carried-in next window in set 0, filled eight commits apart,
@@ -976,21 +985,24 @@ covering copy always holds the uops that a shorter fill would.
 The results of ``make unit-uop_cache`` with the simulator, on the seeds of
 ``dv/unit/uop_cache/seeds``, are given in the following table. Failed
 checks are mostly requests with ``now`` for windows that were never
-committed or were cleared. Commits include the covered ones.
+committed or were cleared. Commits include the covered ones. The checks
+are those of the directed cases and of the random traffic, and the other
+columns count the random traffic.
 
 ====  =======  ===========  =======  ======  ==============  =============  ======
 seed  checks   lookup hits  commits  uops    hits delivered  failed checks  result
 ====  =======  ===========  =======  ======  ==============  =============  ======
-1     40,462   3,691        2,388    19,013  2,687           3,713          pass
-2     40,394   3,924        2,241    20,244  2,885           3,669          pass
-3     41,747   4,725        2,381    25,745  3,405           3,422          pass
+1     34,287   3,263        2,267    15,763  2,297           3,646          pass
+2     34,789   3,775        2,620    18,228  2,687           3,547          pass
+3     34,204   3,155        2,090    16,718  2,263           3,668          pass
 ====  =======  ===========  =======  ======  ==============  =============  ======
 
 The tag banks gave the figures of the following table on the same runs. A
 held lookup is one that lost its bank at least once, and a refused lookup
 met a held lookup on its port that lost again and answered a miss. The
-assertion ``NoLookupLost_A`` of the tag store checks that every new
-look-ahead lookup that no flush covers reads, is held or answers a miss. The compare's longest wait
+assertion ``NoLookupLost_A`` of the tag store checks that every staged
+look-ahead lookup that no flush or new lookup cancels reads, is held or
+answers a miss. The compare's longest wait
 includes the cycles taken by lookups of requests with ``now`` and by
 flushes, which the random traffic presents far more often than a front end
 does. In the held commit case the tag write came 3 cycles after the last
@@ -999,9 +1011,9 @@ chunk on every seed.
 ====  =============  ===============  ========================
 seed  held lookups   refused lookups  longest compare wait
 ====  =============  ===============  ========================
-1     4,524          693              9 cycles
-2     4,608          778              9 cycles
-3     4,858          807              10 cycles
+1     3,770          502              14 cycles
+2     3,886          528              8 cycles
+3     3,630          513              6 cycles
 ====  =============  ===============  ========================
 
 The hot loops of the same target delivered the rates of the following

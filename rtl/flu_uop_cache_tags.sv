@@ -184,6 +184,31 @@ module flu_uop_cache_tags
         (fetch_flush_i.valid && (fetch_flush_i.all || !ftq_older(ftq, fetch_flush_i.from)));
   endfunction
 
+  // Requests 0 to 2 are the lookups of requests with now, whose fields come
+  // from the requests. Requests 3 to 5 are the held lookups and requests 6
+  // to 8 the staged lookups of ports that hold none, all from registers.
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      now_valid[port]             = lookup_quiet_i[port];
+      read_valid[port]            = now_valid[port];
+      read_window[port]           = now_lookup_i[port].window;
+      read_start[port]            = now_lookup_i[port].start;
+      read_class[port]            = read_class_t'(0);
+      read_valid[HeldReq+port]    = held_valid_q[port];
+      read_window[HeldReq+port]   = held_q[port].window;
+      read_start[HeldReq+port]    = held_q[port].start;
+      read_class[HeldReq+port]    = held_late_q[port] ? read_class_t'(2) : read_class_t'(3);
+      read_valid[StagedReq+port]  = staged_valid_q[port] && !held_valid_q[port];
+      read_window[StagedReq+port] = staged_q[port].window;
+      read_start[StagedReq+port]  = staged_q[port].start;
+      read_class[StagedReq+port]  = read_class_t'(4);
+    end
+    read_valid[CommitReq]  = compare_valid_i;
+    read_window[CommitReq] = uc_window_of(window_i.addr, window_i.set);
+    read_start[CommitReq]  = window_i.start;
+    read_class[CommitReq]  = (compare_wait_q >= 2'd2) ? read_class_t'(1) : read_class_t'(5);
+  end
+
   // A new lookup equal to a staged or held one is dropped, and the older
   // one answers for both. The FTQ repeats the lookup of an entry without a
   // mark every cycle, and a repeat that replaced the older lookup would keep
@@ -237,34 +262,6 @@ module flu_uop_cache_tags
         end
       end
     end
-  end
-
-  // Requests 0 to 2 are the lookups of requests with now, whose fields come
-  // from the requests. Requests 3 to 5 are the held lookups and requests 6
-  // to 8 the staged lookups of ports that hold none, all from registers.
-  always_comb begin
-    for (int port = 0; port < Ports; port++) begin
-      now_valid[port] = lookup_quiet_i[port];
-    end
-
-    for (int port = 0; port < Ports; port++) begin
-      read_valid[port]            = now_valid[port];
-      read_window[port]           = now_lookup_i[port].window;
-      read_start[port]            = now_lookup_i[port].start;
-      read_class[port]            = read_class_t'(0);
-      read_valid[HeldReq+port]    = held_valid_q[port];
-      read_window[HeldReq+port]   = held_q[port].window;
-      read_start[HeldReq+port]    = held_q[port].start;
-      read_class[HeldReq+port]    = held_late_q[port] ? read_class_t'(2) : read_class_t'(3);
-      read_valid[StagedReq+port]  = staged_valid_q[port] && !held_valid_q[port];
-      read_window[StagedReq+port] = staged_q[port].window;
-      read_start[StagedReq+port]  = staged_q[port].start;
-      read_class[StagedReq+port]  = read_class_t'(4);
-    end
-    read_valid[CommitReq]  = compare_valid_i;
-    read_window[CommitReq] = uc_window_of(window_i.addr, window_i.set);
-    read_start[CommitReq]  = window_i.start;
-    read_class[CommitReq]  = (compare_wait_q >= 2'd2) ? read_class_t'(1) : read_class_t'(5);
   end
 
   // The look-ahead lookup of a port that reads in a cycle: the held one, or

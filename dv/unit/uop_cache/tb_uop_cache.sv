@@ -2070,17 +2070,39 @@ module tb_uop_cache;
       fs.push_back(next_ftq());
       want_lk.push_back(lookup_of(ws[i], fs[i], ws[i].end_parcel, 0));
     end
-    drive_cycle();
+    idle(2);
     ent = plain_entry(window_addr_t'(3001), 0, 3, 0);
     want_lk.push_back(lookup_of(ent, fs[2], ent.end_parcel, 0));
-    idle(2);
+    drive_cycle();
     if (lk_resp_valid != 3'b001 || lk_resp[0].ftq != fs[0]) fail("one tag bank: first lookup");
     drive_cycle();
-    if (lk_resp_valid != 3'b011 || lk_resp[0].ftq != fs[2] || lk_resp[1].ftq != fs[1]) begin
+    if (lk_resp_valid != 3'b010 || lk_resp[1].ftq != fs[1]) begin
+      fail("one tag bank: the held lookup of port 1 did not read");
+    end
+    drive_cycle();
+    if (lk_resp_valid != 3'b001 || lk_resp[0].ftq != fs[2]) begin
       fail("one tag bank: the new lookup of a held lookup's slot did not replace it");
     end
     drive_cycle();
     if (lk_resp_valid != '0) fail("one tag bank: a replaced lookup responded");
+    drain();
+
+    // A new lookup of the FTQ slot of a staged lookup replaces it. The new
+    // lookup's window is not cached, so its response misses where the
+    // replaced one would hit.
+    fs.delete();
+    fs.push_back(next_ftq());
+    want_lk.push_back(lookup_of(ws[0], fs[0], ws[0].end_parcel, 0));
+    drive_cycle();
+    want_lk.push_back(lookup_of(ent, fs[0], ent.end_parcel, 0));
+    idle(2);
+    if (lk_resp_valid != '0) fail("one tag bank: a replaced staged lookup responded");
+    drive_cycle();
+    if (lk_resp_valid != 3'b001 || lk_resp[0].ftq != fs[0] || lk_resp[0].hit) begin
+      fail("one tag bank: the new lookup of a staged lookup's slot did not replace it");
+    end
+    drive_cycle();
+    if (lk_resp_valid != '0) fail("one tag bank: a replaced staged lookup responded late");
     drain();
   endtask
 
