@@ -992,9 +992,9 @@ columns count the random traffic.
 ====  =======  ===========  =======  ======  ==============  =============  ======
 seed  checks   lookup hits  commits  uops    hits delivered  failed checks  result
 ====  =======  ===========  =======  ======  ==============  =============  ======
-1     34,287   3,263        2,267    15,763  2,297           3,646          pass
-2     34,789   3,775        2,620    18,228  2,687           3,547          pass
-3     34,204   3,155        2,090    16,718  2,263           3,668          pass
+1     34,742   3,650        2,283    15,736  2,494           3,679          pass
+2     33,646   2,748        2,006    14,987  2,017           3,745          pass
+3     35,243   3,957        2,437    18,481  2,678           3,536          pass
 ====  =======  ===========  =======  ======  ==============  =============  ======
 
 The tag banks gave the figures of the following table on the same runs. A
@@ -1011,9 +1011,9 @@ chunk on every seed.
 ====  =============  ===============  ========================
 seed  held lookups   refused lookups  longest compare wait
 ====  =============  ===============  ========================
-1     3,770          502              14 cycles
-2     3,886          528              8 cycles
-3     3,630          513              6 cycles
+1     3,781          494              7 cycles
+2     3,565          482              15 cycles
+3     3,590          473              8 cycles
 ====  =============  ===============  ========================
 
 The hot loops of the same target delivered the rates of the following
@@ -1047,15 +1047,18 @@ dv/mutants/README.rst are drawn in the pack stage.
   of the library are not used in synthesis). The budget needs a clock gate
   for each way row of the tags or fewer tag bits.
 * The unit misses the 2.5 ns clock and its budget of 225,000 cells in
-  ``make synth-unit UNIT=flu_uop_cache``, with 453,468 cells and a miss of
-  1,070.4 ps, measured before the pack stage of section 4.7 was rebuilt. The failing paths run from the fill, flush, lookup and
-  request ports through the bank choice of the tag store, the set select of
-  a tag bank and the compare of a request with ``now`` into the take and
-  ``req_take_o``. About 1.3 ns of the worst path lies after the compare, in
-  the check and the take. The worst path that starts at a register misses
-  by 738.4 ps, from the fill buffer's state through the request of the
-  commit's compare into the same bank choice. The pack stage is the other
-  part of the cell count.
+  ``make synth-unit UNIT=flu_uop_cache``, with 335,499 cells and a miss of
+  1,298.3 ps (syn/README.rst, section 5.8). The worst path runs from the
+  request port of a request with ``now`` through the row select of a tag
+  bank and the compare into the take and ``req_take_o``. Each bank reads one
+  set a cycle for all its requests, so the held and staged look-ahead
+  lookups and the commit's compare still reach that row select. The worst
+  path that starts at a register misses by 997.1 ps, from a held lookup
+  through the same select and compare to ``req_take_o``. The lookup ports
+  reach only registers. A set read of its own in each bank for the lookups
+  with ``now`` would take the registered requests off the take path, at the
+  cost of four more reads of 16 sets. The pack stage is the other part of
+  the cell count.
 * The pack stage alone (``make synth-unit UNIT=flu_uop_cache_pack`` with
   ``UNIT_FILES`` naming ``flu_pkg``, ``flu_uop_cache_pkg`` and the module)
   gives 67,950 cells and meets 2.5 ns with 118.1 ps of slack, so it misses
