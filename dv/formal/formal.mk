@@ -13,7 +13,7 @@
 FORMAL_RUNS    ?= align:kept_bmc ftq_uc:order_bmc icache:stale_bmc ftq_uc:offuc_bmc \
                   ftq:restart_bmc ftq:pc_bmc decode:bmc tracker:bmc ftq:progress_bmc \
                   ftq_uc:restart_prove bpu:prove ftq:final_bmc icache:ready_prove uq:lock_prove \
-                  decoder:prove fusion:prove trim:prove merge:prove
+                  decoder:prove fusion:prove trim:prove trim:order merge:prove
 FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 1800
 FORMAL_DIR     := $(BUILD)/formal
