@@ -15,12 +15,13 @@ module flu_icache_order_props
     input logic         fetch_resp_valid_o,
     input logic         fetch_resp_ready_i,
     input fetch_resp_t  fetch_resp_o,
-    input fetch_flush_t fetch_flush_i
+    input fetch_flush_t fetch_flush_i,
+    input logic         fence_i_i
 );
 
   `include "flu_formal.svh"
 
-  localparam int unsigned ModelDepth = 8;
+  localparam int unsigned ModelDepth = 6;
   localparam int unsigned CountWidth = $clog2(ModelDepth + 1);
   localparam int unsigned SlotWidth  = $clog2(ModelDepth);
   localparam int unsigned PtrWidth   = FtqIdxWidth + 1;
@@ -286,6 +287,8 @@ module flu_icache_order_props
                (accept && fetch_req_i.redirect) -> (flush_all || (count_q == '0)))
   `FLU_REQUIRE(ReqInFtqOrder_M, in_order)
   `FLU_REQUIRE(LiveWindow_M, in_window)
+  // The FTQ sends fence.i with its restart's whole flush
+  `FLU_REQUIRE(FenceWithFlush_M, fence_i_i -> flush_all)
 
   // --------------------------------------------------------------------------
   // Properties

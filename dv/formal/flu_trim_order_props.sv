@@ -151,10 +151,12 @@ module flu_trim_order_props
 
   `FLU_REQUIRE(InContiguous_M, ((in_valid_i + DeliverWidth'(1)) & in_valid_i) == '0)
   // Both paths run, so the merge holds legacy uops and the uop cache
-  // delivers the target and at most the entry before it
-  `FLU_REQUIRE(TargetLast_M, target_last)
-  `FLU_REQUIRE(TargetInParcelOrder_M, target_ordered)
-  `FLU_REQUIRE(TargetInRecord_M, target_in_record)
+  // delivers the target and at most the entry before it. In the cycle of
+  // the restart's whole flush the tracker may still show a group of the
+  // path before it, which the flush drops.
+  `FLU_REQUIRE(TargetLast_M, flush_all_i || target_last)
+  `FLU_REQUIRE(TargetInParcelOrder_M, flush_all_i || target_ordered)
+  `FLU_REQUIRE(TargetInRecord_M, flush_all_i || target_in_record)
   // The path choice leaves the mode of both paths one cycle after a report
   `FLU_REQUIRE(ActiveEndsAfterDone_M, !done_q || !active_i)
   `FLU_REQUIRE(TargetInfoStable_M, !going || !info_q.final_end || (info_i == info_q))
@@ -202,10 +204,11 @@ module flu_trim_order_props
     end
   end
 
-  // The output is the input's first slots, unchanged
+  // The output is the input's first slots, unchanged. The queue takes
+  // nothing in a whole-flush cycle.
   `FLU_PROVE(TrimOutSame_P, out_same)
-  `FLU_PROVE(TrimOutPrefix_P, ((out_valid_o & ~in_valid_i) == '0) &&
-             (((out_valid_o + DeliverWidth'(1)) & out_valid_o) == '0))
+  `FLU_PROVE(TrimOutPrefix_P, flush_all_i || (((out_valid_o & ~in_valid_i) == '0) &&
+             (((out_valid_o + DeliverWidth'(1)) & out_valid_o) == '0)))
 
   // A group leaves exactly when it is taken, so no uop leaves twice
   `FLU_PROVE(TrimTransfer_P, flush_all_i ||

@@ -5,8 +5,12 @@ dv/formal/flu_bpu_props.sv
 dv/formal/flu_bpu_bind.sv
 dv/formal/flu_icache_props.sv
 dv/formal/flu_icache_bind.sv
+dv/formal/flu_icache_order_props.sv
+dv/formal/flu_icache_order_bind.sv
 dv/formal/flu_trim_props.sv
 dv/formal/flu_trim_bind.sv
+dv/formal/flu_trim_order_props.sv
+dv/formal/flu_trim_order_bind.sv
 dv/formal/flu_decoder_props.sv
 dv/formal/flu_decoder_bind.sv
 dv/formal/flu_decode_props.sv
