@@ -101,7 +101,12 @@ align kept_bmc        ``flu_predecode`` and      smtbmc, bitwuzla   bounded, 9 c
                       entries kept
 icache ready_prove    ``flu_icache``             abc pdr            unbounded
 icache stale_bmc      ``flu_icache``, one line   smtbmc, bitwuzla   bounded, 12 cycles
+icache order_bmc      ``flu_icache``, ITLB,      smtbmc, bitwuzla   bounded, 10 cycles
+                      miss buffers, arrays,
+                      invalidation and
+                      prefetch cut
 trim prove            ``flu_uc_trim``            abc pdr            unbounded
+trim order            same                       abc pdr            unbounded
 merge prove           ``flu_uc_merge``           abc pdr            unbounded
 tracker bmc           ``flu_sp_tracker``, sums   abc bmc3           bounded, 6 cycles
                       cut
@@ -142,6 +147,9 @@ task                            purpose
 ``kept_prove``
 ``icache.sby stale_prove``      unbounded form of the stale-line run
 ``icache.sby stale_cover``      reachability of the stale-line covers, depth 14
+``icache.sby order_prove``      unbounded form of the order run (section 7.5)
+``icache.sby order_cover``      reachability of the order covers, depth 10
+``trim.sby order_cover``        reachability of the trim-stage order covers, depth 6
 ``decode.sby prove``, ``kind``  unbounded forms of the decode run (abc pdr, k-induction)
 ``decode.sby cover``            reachability of the decode cover, depth 10
 ``fusion.sby cover``            reachability of the fusion cover, depth 4
@@ -817,6 +825,109 @@ was installed with the bytes of the other. Only the formal build can have
 more miss buffers than ways, and its buffers now wait for a free way
 (section 1). The cover task was not run on the final form.
 
+7.4 Window order
+----------------
+
+The order runs (``icache.sby order_bmc``, ``order_prove``) take
+``flu_icache`` with its ITLB, miss buffers, arrays, invalidation unit and
+prefetcher cut to free values (``flu_itlb``, ``flu_icache_miss``,
+``flu_icache_store``, ``flu_icache_inval``, ``flu_prefetch``). The replay
+queue, the F1 select, F2 and F3 are kept, so the order holds whatever hit,
+miss, fault, wake-up, kill or parity outcome the cut units report, in any
+cycle. A model in ``flu_icache_order_props`` holds the requests owed a
+window, oldest first, with the FTQ entry, start parcel and redirect flag of
+each, and follows the rules of sections 2.3 and 2.5:
+
+* a window that leaves removes the oldest request
+* a fault window at the output drops every younger request and stops the
+  stream, and while it is stopped a request other than a redirect is
+  dropped, until a whole flush, a redirect or a partial flush that drops
+  the faulting entry
+* a whole flush drops every request accepted before its cycle
+* a partial flush drops every request whose entry is not older than
+  ``from``, including one accepted in its cycle
+
+The proof also follows one request that it chooses freely, with its window
+address. The input rules are given in the following table.
+
+=========================  ==================================================================
+assumption                 rule
+=========================  ==================================================================
+OrderRedirectWithFlush_M   RedirectWithFlush_M of section 7.1
+RedirectToEmpty_M          a restart request is accepted only in a whole-flush cycle or when
+                           no request is owed
+ReqInFtqOrder_M            a request that is neither a restart nor accepted in a whole-flush
+                           cycle names an entry not older than the newest request owed
+LiveWindow_M               the entries of the requests owed, of a new request, of the pointer
+                           of a partial flush and of the faulting entry while the stream is
+                           stopped lie within FtqDepth - 1 entries of the oldest of them
+FenceWithFlush_M           ``fence_i_i`` comes only in a whole-flush cycle
+=========================  ==================================================================
+
+RedirectWithFlush_M is RedirectWithFlush_P of the FTQ (section 3.4, proved
+unbounded). RedirectToEmpty_M follows from it and FetchRestartOnce_P
+(section 3.2, bounded at 15 cycles), because the first request taken after
+a whole flush is its restart request. ReqInFtqOrder_M is FetchInOrder_P and
+FetchCarriedBefore_P (bounded at 12 cycles with the uop cache on), because
+the FTQ hands fetch the next entry owed, or the entry before it for a
+carried request. LiveWindow_M holds because all of these entries are
+allocated at once: a request is owed only until its entry is delivered, the
+FTQ sends a partial flush only when it drops an allocated entry, and a
+faulting entry is not retired before the restart that the fault causes.
+It is an FTQ rule that no proof covers. FenceWithFlush_M is the FTQ
+assertion FenceWithFlush_A, checked in simulation. The properties are
+listed in the following table.
+
+=====================  ===============================================================
+property               rule
+=====================  ===============================================================
+WindowInOrder_P        every window shown at ``fetch_resp_o`` is the oldest request
+                       owed, with its FTQ entry, start parcel and redirect flag
+WindowTracked_P        the window of the chosen request carries its window address
+OwedInRange_P          the model never holds more than six requests
+=====================  ===============================================================
+
+Together they state that windows leave in request order, each accepted
+request at most once, and none is skipped, across whole and partial
+flushes, misses, refills, walks, kills and fault windows. That every
+request owed is answered in the end is not part of them (section 9.3).
+
+7.5 Order results
+-----------------
+
+The order run of ``make formal`` (``order_bmc``) checks steps 0 to 9 of the
+three order properties with no failure, in 47 s alone. The cover task
+(``order_cover``) reaches the chosen request's window (TrackedWindow_R) and
+a fault window leaving (FaultWindow_R) at step 4, a window leaving with more
+than two requests owed (WindowBehindTwo_R) at step 5 and a partial flush
+that keeps some requests and drops others (PartialKeeps_R) at step ORDER_PARTIAL.
+With one fault planted in each of two copies of the replay queue (a failed
+request issued again one entry late, and a partial flush that keeps every
+held request), the bounded run fails WindowInOrder_P at step 6 and 7.
+
+The unbounded run (``order_prove``, abc pdr) was tried twice and ended
+undecided both times. With a model of eight requests and without
+FenceWithFlush_M it was stopped after 900 s at frame 11 with no property
+proved, and with the model of six requests and FenceWithFlush_M after
+1,200 s at frame 9, also with none proved, both on a machine shared with
+other jobs (a load average near 28 on eight cores). No invariant was
+written that relates the model's requests to the replay queue's entries,
+which differ for one cycle after a fault window completes in F2, so the
+engine has to find that relation itself.
+
+The first bounded runs failed three times, and each trace was analysed.
+In the first, the model lost the chosen request's address when a whole
+flush dropped it and a new request was chosen in the same cycle, a fault
+of the model. In the next two, a partial flush named an entry more than
+FtqDepth - 1 entries from a request owed, so the wrap-bit compare of the
+replay queue and that of the model ordered it differently. The FTQ sends
+no partial flush when an override drops nothing, so its pointer always
+names an allocated entry, which LiveWindow_M states. FenceWithFlush_M was
+added with the second unbounded attempt. Without it a fence.i could kill a
+fault window in F3 any number of times, and the requests accepted meanwhile,
+which the replay queue drops at once, would stay in the model until the
+window shows again, so the model would need more than six places.
+
 8 Decode and uop path
 =====================
 
@@ -1007,6 +1118,100 @@ same proof with the detection and replay units kept also passed, but spent
 most of its 27 minutes in reading the design on the shared machine, so the
 run cuts them.
 
+8.8 Trim stage order
+--------------------
+
+The proof ``trim.sby order`` takes ``flu_uc_trim`` with free inputs. The
+stage holds no uop, so its order properties are stated on the transfer
+cycle, with registers in ``flu_trim_order_props`` that follow one restart
+target from the rise of ``active_i`` to its fall or a whole flush. They keep
+whether a uop of the target has left or been dropped and the last parcel of
+the newest one that left. The input rules are given in the following table.
+
+======================  ==================================================================
+assumption              rule
+======================  ==================================================================
+InContiguous_M          ``in_valid_i`` is contiguous from slot 0
+TargetLast_M            outside a whole-flush cycle, while ``active_i`` is high, every
+                        valid slot after a uop of the target is also a uop of the target
+TargetInParcelOrder_M   outside a whole-flush cycle, the last parcels of the target's uops
+                        do not go back, within a group and from one group taken to the
+                        next
+TargetInRecord_M        outside a whole-flush cycle, with a valid record that hit, no uop
+                        of the target ends past the record's end parcel
+ActiveEndsAfterDone_M   ``active_i`` is low in the cycle after ``done_o``
+TargetInfoStable_M      once ``info_i.final_end`` is set, the entry's fields stay until
+                        ``active_i`` falls or a whole flush
+TargetRecordStable_M    once ``record_valid_i`` is set, it and ``record_i`` stay until
+                        ``active_i`` falls or a whole flush
+======================  ==================================================================
+
+TargetLast_M rests on UcHeadIsRestart_P of the FTQ (section 3.2, bounded
+at 12 cycles), by which the uop cache serves only the target and the entry
+before it while both paths run, on MergeLegacyHeld_P (section 8.5,
+unbounded), by which the merge holds legacy uops then, and on the pack
+stage, which packs entries in order. TargetInParcelOrder_M rests on the
+same pack order, on MergeBeatPass_P and on TrackInOrder_P and SyncAhead_P
+of the stack tracker (section 8.6, bounded at 6 cycles), because a sync
+uop carries the offset of the uop it precedes. The pack order itself,
+TargetInRecord_M, InContiguous_M, the two stability rules and
+ActiveEndsAfterDone_M are rules of the uop cache, the merge, the tracker,
+the FTQ entries and the path choice (doc/uop_cache.rst section 9.2,
+doc/ftq.rst section 10.3), which no proof covers. The path choice leaves
+the mode of both paths in the cycle after every report. Without it a
+target that failed on a missing record could pass a later group, which
+TrimKeptBeforeDrop_P reports. TargetInfoStable_M matches
+PartialFlushKeepsFinal_P (section 3.2, bounded at 18 cycles), because a
+final entry is not dropped by a partial flush. The properties are listed in
+the following table.
+
+======================  ==================================================================
+property                rule
+======================  ==================================================================
+TrimOutSame_P           every output slot is the input slot of the same number, unchanged
+TrimOutPrefix_P         outside a whole-flush cycle, ``out_valid_o`` is a contiguous subset
+                        of ``in_valid_i``
+TrimTransfer_P          outside a whole flush, a group leaves exactly when it is taken and
+                        keeps a uop
+TrimDropTarget_P        a uop dropped in a transfer is a uop-cache uop of the target, and
+                        ``cut_o`` and ``done_o`` are high in that cycle
+TrimFailWhole_P         a failed target (``done_o`` without ``pass_o``) has had no uop
+                        leave, so the legacy path delivers it once
+TrimKeptBeforeDrop_P    no uop of the target leaves after one of its uops was dropped
+TrimSplitOrder_P        at a split, every uop of the target that left ends before
+                        ``split_parcel_o`` and every uop dropped ends at or after it
+TrimShortenOrder_P      at a pass that is not a split, every uop of the target that left
+                        ends at or before the final end and every uop dropped ends after it
+======================  ==================================================================
+
+Together they state that the stage passes the uops it takes once, in order
+and unchanged, drops only the target's uops past its cut, and keeps the
+part of a split target that lies before the parcel from which the legacy
+path delivers the rest. The queue takes nothing in a whole-flush cycle, so
+TrimOutPrefix_P leaves that cycle out. All eight are proved unbounded, in
+5 s alone. The
+cover task (``trim.sby order_cover``) reaches a split and a shortened pass
+after a group of the target has left, both at step 3, and a failed target
+dropped whole at step 2. With one fault planted in each of three copies of
+the stage (a cut one parcel early, an invalidation that fails a started
+target, and a split parcel one too low), the run fails TrimShortenOrder_P,
+TrimFailWhole_P and TrimSplitOrder_P at step 2 or 3. Each of the seven
+assumptions is needed, because with any one of them removed a property
+fails.
+
+In the first simulator runs TargetLast_M failed in the top-level test
+uc_flip_target, in the cycle of a restart's whole flush, where the tracker
+still showed a group of two entries from the uop-cache path before it. The
+flush drops that group, so the three rules on the target's uops now leave
+that cycle out.
+
+The stage decides only while ``active_i`` is high. A uop of the target
+that reaches it after the report passes as an ordinary uop. That none
+does rests on the tracker, which drops the group it takes and its skid in
+the cycle of a cut, on the merge, which drops uop-cache beats on the legacy
+path, and on the uop cache sending nothing of the target after its last
+beat. No proof covers that hand-over.
+
 9 The three properties
 ======================
 
@@ -1034,7 +1239,10 @@ handover           RedirectWithFlush_P                                          
 FTQ, fetch off     FetchOffUcPath_P           same                                 bounded,
 the uop-cache                                                                      14 cycles
 path
-I-cache            none for order                                                  not proved
+I-cache            WindowInOrder_P,           RedirectWithFlush_M (P),             bounded,
+                   WindowTracked_P,           RedirectToEmpty_M (P, bounded 15),   10 cycles
+                   OwedInRange_P              ReqInFtqOrder_M (P, bounded 12),
+                   (section 7.4)              LiveWindow_M, FenceWithFlush_M (I)
 aligner            SlotInOrder_P              FinalKept_M (P, bounded 18),         bounded,
                                               RespAllocated_M and the other        9 cycles
                                               rules of section 5.1 (I)
@@ -1053,23 +1261,36 @@ stack tracker      TrackInOrder_P,            InContiguous_M, InNoSync_M,       
                    TrackNoneInvented_P,       SeqValidLegacy_M (I)                 6 cycles
                    TrackNotSkipped_P,
                    SyncAhead_P
-trim stage         none for order                                                  not proved
+trim stage         TrimOutSame_P,             TargetLast_M (P, bounded 12),        proved
+                   TrimOutPrefix_P,           TargetInParcelOrder_M (P, bounded    unbounded
+                   TrimTransfer_P,            6, and the pack order, I),
+                   TrimDropTarget_P,          InContiguous_M, TargetInRecord_M,
+                   TrimFailWhole_P,           ActiveEndsAfterDone_M,
+                   TrimKeptBeforeDrop_P,      TargetInfoStable_M,
+                   TrimSplitOrder_P,          TargetRecordStable_M (I)
+                   TrimShortenOrder_P
+                   (section 8.8)
 uop queue          LockIdle_P (lock timing    none                                 proved
                    only)                                                           unbounded
 =================  =========================  ===================================  ============
 
-The chain is not closed. The I-cache returns windows in request order by
-its design (section 2.2 of the fetch chapter), which no proof here checks,
-and the aligner's cut takes responses as an assumption (RespAllocated_M).
-The sequencer, which forms the ROM and crack uops of an instruction, the
-trim stage, which keeps a prefix of each group, and the uop queue's order,
-count and loop-buffer replay are in no proof, so ROM and crack uops are not
-counted by a proof. The merge passes legacy groups whole and a prefix of
+The chain is not closed. The I-cache returns windows in request order,
+each once and none skipped, across flushes, misses, refills and fault
+windows, to the bound of the table with its ITLB, miss buffers, arrays and
+invalidation unit cut, but the aligner's cut still takes the responses as
+an assumption (RespAllocated_M), which also asks that they name allocated
+entries. The trim stage passes the uops it takes once, in order and
+unchanged, and drops only the target's uops past its cut, with the kept
+part of a split ahead of the legacy rest, unbounded. Its hand-over after
+the report (section 8.8) is in no proof. The sequencer, which forms the
+ROM and crack uops of an instruction, and the uop queue's order, count and
+loop-buffer replay are in no proof, so ROM and crack uops are not counted
+by a proof. The merge passes legacy groups whole and a prefix of
 each uop-cache beat, and the stack tracker passes every uop once and in
 order with its sync uops counted apart, each to the depth of the table.
 In simulation the FTQ order properties follow every path in every
-top-level test, and the merge, tracker and lock properties are bound there
-too.
+top-level test, and the I-cache order, trim order, merge, tracker and lock
+properties are bound there too.
 
 9.2 No stale hit
 ----------------
@@ -1118,9 +1339,9 @@ interface target of 5 cycles and is not proved.
 ``make formal-sim`` runs the concurrent forms of the properties in the
 simulator, two simulations at a time (``FORMAL_SIM_JOBS``). The predictor
 properties are bound into the predictor unit test on its eight seeds. The
-FTQ, predictor, I-cache, trim-stage, merge, decoder, decode-stage,
-fusion, stack-tracker and loop-lock properties are bound into every
-top-level test
+FTQ, predictor, I-cache, I-cache order, trim-stage, trim-stage order,
+merge, decoder, decode-stage, fusion, stack-tracker and loop-lock
+properties are bound into every top-level test
 (``dv/formal/top_sim.f``), with the uop cache and the loop buffer as each
 test configures them. There every assumption is checked as an assertion
 against the real neighbouring units and the back-end, walker and L2 models.
@@ -1178,17 +1399,20 @@ The three properties of the specification are covered as follows.
 
 * Order of instruction PCs is proved as a chain of links (section 9.1),
   unbounded for the predictor groups, the restart handover with the uop
-  cache on, the decoder, fusion, the merge and the loop-buffer lock timing,
-  and to a bound for the FTQ with the uop cache on, the aligner, the decode
-  stage and the stack tracker. The I-cache's order, the sequencer, the
-  trim stage and the uop queue's order, count and replay are in no proof,
-  so ROM and crack uops are not counted by a proof. In simulation the FTQ
-  properties follow every delivery path.
+  cache on, the decoder, fusion, the merge, the trim stage and the
+  loop-buffer lock timing, and to a bound for the FTQ with the uop cache
+  on, the I-cache (with its ITLB, miss buffers, arrays and invalidation
+  unit cut), the aligner, the decode stage and the stack tracker. The
+  sequencer, the trim stage's hand-over after its report and the uop
+  queue's order, count and replay are in no proof, so ROM and crack uops
+  are not counted by a proof. In simulation the FTQ properties follow
+  every delivery path.
 * No stale hit is proved for the I-cache to 12 cycles, with translation
   off, and not for the uop cache.
 * The bound of a redirect to a uop or a fault is stated in section 9.3. Its
   I-cache hit and miss latencies and the stages from the sequencer to
   rename are not proved.
 
-The FTQ's unbounded runs remain undecided (section 3.3), and so does the
-unbounded run of the stack tracker (section 8.6).
+The FTQ's unbounded runs remain undecided (section 3.3), and so do the
+unbounded runs of the stack tracker (section 8.6) and of the I-cache order
+(section 7.5).

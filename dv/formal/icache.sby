@@ -6,6 +6,8 @@ stale_cover cover stale_read
 order_prove prove order_set
 order_bmc bounded order_set
 order_cover cover order_set
+miss_bmc bounded miss_set
+miss_cover cover miss_set
 
 [options]
 prove: mode prove
@@ -15,6 +17,8 @@ order_bmc: depth 10
 cover: mode cover
 stale_cover: depth 14
 order_cover: depth 10
+miss_bmc: depth 14
+miss_cover: depth 14
 multiclock off
 
 [engines]
@@ -25,6 +29,7 @@ cover: smtbmc bitwuzla
 [script]
 order_set: read_slang --blackboxed-module flu_itlb --blackboxed-module flu_icache_miss --blackboxed-module flu_prefetch --blackboxed-module flu_icache_store --blackboxed-module flu_icache_inval -DFLU_FORMAL -Irtl -Idv/formal --top flu_icache rtl/flu_pkg.sv rtl/flu_fetch_pkg.sv rtl/flu_ram_sp.sv rtl/flu_ram_flop.sv rtl/flu_itlb.sv rtl/flu_icache_miss.sv rtl/flu_prefetch.sv rtl/flu_icache_store.sv rtl/flu_icache_replay.sv rtl/flu_icache_f2.sv rtl/flu_icache_inval.sv rtl/flu_icache_f3.sv rtl/flu_icache.sv dv/formal/flu_icache_order_props.sv dv/formal/flu_icache_order_bind.sv dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset_bind_icache.sv
 ready_set: read_slang -DFLU_FORMAL -Irtl -Idv/formal --top flu_icache rtl/flu_pkg.sv rtl/flu_fetch_pkg.sv rtl/flu_ram_sp.sv rtl/flu_ram_flop.sv rtl/flu_itlb.sv rtl/flu_icache_miss.sv rtl/flu_prefetch.sv rtl/flu_icache_store.sv rtl/flu_icache_replay.sv rtl/flu_icache_f2.sv rtl/flu_icache_inval.sv rtl/flu_icache_f3.sv rtl/flu_icache.sv dv/formal/flu_icache_props.sv dv/formal/flu_icache_bind.sv dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset_bind_icache.sv
+miss_set: read_slang -DFLU_FORMAL -Irtl -Idv/formal --top flu_icache rtl/flu_pkg.sv rtl/flu_fetch_pkg.sv rtl/flu_ram_sp.sv rtl/flu_ram_flop.sv rtl/flu_itlb.sv rtl/flu_icache_miss.sv rtl/flu_prefetch.sv rtl/flu_icache_store.sv rtl/flu_icache_replay.sv rtl/flu_icache_f2.sv rtl/flu_icache_inval.sv rtl/flu_icache_f3.sv rtl/flu_icache.sv dv/formal/flu_icache_miss_props.sv dv/formal/flu_icache_miss_bind.sv dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset_bind_icache.sv
 stale_read: read_slang -DFLU_FORMAL -DFLU_FORMAL_STALE -Irtl -Idv/formal --top flu_icache rtl/flu_pkg.sv rtl/flu_fetch_pkg.sv rtl/flu_ram_sp.sv rtl/flu_ram_flop.sv rtl/flu_itlb.sv rtl/flu_icache_miss.sv rtl/flu_prefetch.sv rtl/flu_icache_store.sv rtl/flu_icache_replay.sv rtl/flu_icache_f2.sv rtl/flu_icache_inval.sv rtl/flu_icache_f3.sv rtl/flu_icache.sv dv/formal/flu_icache_props.sv dv/formal/flu_icache_bind.sv dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset_bind_icache.sv
 proc
 order_set: cutpoint -blackbox
@@ -56,5 +61,7 @@ dv/formal/flu_icache_props.sv dv/formal/flu_icache_props.sv
 dv/formal/flu_icache_bind.sv dv/formal/flu_icache_bind.sv
 dv/formal/flu_icache_order_props.sv dv/formal/flu_icache_order_props.sv
 dv/formal/flu_icache_order_bind.sv dv/formal/flu_icache_order_bind.sv
+dv/formal/flu_icache_miss_props.sv dv/formal/flu_icache_miss_props.sv
+dv/formal/flu_icache_miss_bind.sv dv/formal/flu_icache_miss_bind.sv
 dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset.sv
 dv/formal/flu_formal_reset_bind_icache.sv dv/formal/flu_formal_reset_bind_icache.sv
