@@ -105,6 +105,7 @@ icache order_bmc      ``flu_icache``, ITLB,      smtbmc, bitwuzla   bounded, 10 
                       miss buffers, arrays,
                       invalidation and
                       prefetch cut
+icache miss_bmc       ``flu_icache``             smtbmc, bitwuzla   bounded, 12 cycles
 trim prove            ``flu_uc_trim``            abc pdr            unbounded
 trim order            same                       abc pdr            unbounded
 merge prove           ``flu_uc_merge``           abc pdr            unbounded
@@ -149,6 +150,7 @@ task                            purpose
 ``icache.sby stale_cover``      reachability of the stale-line covers, depth 14
 ``icache.sby order_prove``      unbounded form of the order run (section 7.5)
 ``icache.sby order_cover``      reachability of the order covers, depth 10
+``icache.sby miss_cover``       reachability of a hit and a miss window after a restart, depth 14
 ``trim.sby order_cover``        reachability of the trim-stage order covers, depth 6
 ``decode.sby prove``, ``kind``  unbounded forms of the decode run (abc pdr, k-induction)
 ``decode.sby cover``            reachability of the decode cover, depth 10
@@ -928,6 +930,66 @@ fault window in F3 any number of times, and the requests accepted meanwhile,
 which the replay queue drops at once, would stay in the model until the
 window shows again, so the model would need more than six places.
 
+7.6 Restart latency on a miss
+-----------------------------
+
+The run ``icache.sby miss_bmc`` takes ``flu_icache`` whole, without cuts,
+and follows the first request after reset, which is a restart, from the
+cycle a in which it is taken until its window shows. The input rules are
+given in the following table.
+
+=========================  ==================================================================
+assumption                 rule
+=========================  ==================================================================
+MissFirstRestart_M         the first request taken after reset is a restart request taken in
+                           a whole-flush cycle
+MissNoEventAtRestart_M     no line invalidation, fence.i or sfence.vma in cycle a
+MissQuiet_M                from cycle a + 1 until the window shows, no flush, fence.i,
+                           sfence.vma or line invalidation
+MissReady_M                until the window shows, ``fetch_resp_ready_i`` and
+                           ``axi_ar_ready_i`` are high
+MissNoPrefetch_M           no prefetch request
+MissNoTranslation_M,       NoTranslation_M and NoWalk_M of section 7.1
+MissNoWalk_M
+MissBeatOpen_M,            BeatOpen_M and BeatLast_M of section 7.1
+MissBeatLast_M
+MissBeatOkay_M             every R beat has the response OKAY
+=========================  ==================================================================
+
+The properties are listed in the following table.
+
+=====================  ===============================================================
+property               rule
+=====================  ===============================================================
+MissArInBound_P        until the window shows, the AR of the restart's line has
+                       transferred by cycle a + 3
+MissWindowInBound_P    the window shows no later than 4 cycles after the second R beat
+                       of that burst
+=====================  ===============================================================
+
+A hit shows its window in cycle a + 2, and a miss no later than in cycle
+a + 7 + L, where L counts the cycles from the AR transfer to the second R
+beat. The run of ``make formal`` checks steps 0 to 11 with no failure, in
+MISS12 s on the shared machine. With a restart taken in step 1 at the
+earliest and L at least 2, that depth checks the window bound for L of 2
+and 3. Run to a depth of 14, which checks L up to 5, it found no failure
+in 364 s on the shared machine (104 s of processor time). The cover task
+(``miss_cover``, not part of ``make formal``) reaches a hit window at step 4
+and the window of a miss at step 10, with the restart taken in step 1, the
+AR in step 4 and the second beat in step 6, so the bound is met with no
+cycle to spare.
+
+The first runs failed three times, and each trace was analysed. A first
+split of the bound into 2 cycles to the AR and 5 after the beat failed,
+because F2 finds the miss in cycle a + 1, the buffer is allocated in a + 2
+and its AR register is valid in a + 3. Then an invalidation of another line
+accepted in cycle a, and in the next run a fence.i and an sfence.vma in
+cycle a, failed the restart's first read in F2 with no wait, so it was
+issued again and its AR came in a + 5. MissNoEventAtRestart_M now excludes
+these cases, which section 9.3 lists. The run does not cover a restart
+that finds other miss buffers busy or waiting to send, prefetches, walks,
+error responses or an AR channel that is not ready.
+
 8 Decode and uop path
 =====================
 
@@ -1316,7 +1378,9 @@ restart request at fetch                     1                       RestartNext
 request taken by the I-cache                 at most 1 more          ReadyAfterFlush_P, unbounded
 ITLB and I-cache hit to window               2                       fetch chapter, section 2.1
 ITLB miss                                    W + 4                   read from the RTL
-I-cache miss                                 L + 5                   read from the RTL
+I-cache miss                                 L + 5                   MissArInBound_P,
+                                                                     MissWindowInBound_P, bounded,
+                                                                     from an idle I-cache
 window to slot                               3                       SlotWithinBound_P, bounded
 slot to sequencer                            2                       DecodeLeavesInBound_P
 sequencer to rename                          3                       budget, architecture 4.1
@@ -1328,9 +1392,17 @@ beat. With these, a redirect yields a uop or a fault uop at rename no later
 than cycle 12 on an ITLB and I-cache hit, and no later than cycle 21 + W + L
 when it misses in both. The interface target of 9 cycles for a hit is
 tighter, because the per-link bounds are worst cases of each link alone.
-The rows for the misses are read from the RTL (the wait and wake timing
-of the replay queue and the miss buffers) and are neither proved nor
-measured. The bound for a target held in the uop cache is the
+The row for an ITLB miss is read from the RTL (the wait and wake timing
+of the replay queue) and is neither proved nor measured. The row for an
+I-cache miss is checked to a bound for a restart taken by an idle I-cache
+with the AR channel ready (section 7.6). The AR of the line transfers no
+later than 3 cycles after the request is taken and the window shows no
+later than 4 cycles after the second R beat, so a miss adds L + 5 cycles to
+the hit's 2. An invalidation of any line, a fence.i or an sfence.vma in the
+cycle in which the restart is taken adds 2 more cycles, because the first
+read of the restart then fails in F2 and is issued again. The conditions
+above exclude a fence.i and an invalidation of the target line, but not an
+invalidation of another line or an sfence.vma. The bound for a target held in the uop cache is the
 interface target of 5 cycles and is not proved.
 
 10 Simulation

@@ -17,7 +17,7 @@ order_bmc: depth 10
 cover: mode cover
 stale_cover: depth 14
 order_cover: depth 10
-miss_bmc: depth 14
+miss_bmc: depth 12
 miss_cover: depth 14
 multiclock off
 
