@@ -899,10 +899,10 @@ request owed is answered in the end is not part of them (section 9.3).
 
 The order run of ``make formal`` (``order_bmc``) checks steps 0 to 9 of the
 three order properties with no failure, in 47 s alone. The cover task
-(``order_cover``) reaches the chosen request's window (TrackedWindow_R) and
-a fault window leaving (FaultWindow_R) at step 4, a window leaving with more
-than two requests owed (WindowBehindTwo_R) at step 5 and a partial flush
-that keeps some requests and drops others (PartialKeeps_R) at step ORDER_PARTIAL.
+(``order_cover``) reaches the chosen request's window (TrackedWindow_R), a
+fault window leaving (FaultWindow_R) and a partial flush that keeps some
+requests and drops others (PartialKeeps_R) at step 4, and a window leaving
+with more than two requests owed (WindowBehindTwo_R) at step 5.
 With one fault planted in each of two copies of the replay queue (a failed
 request issued again one entry late, and a partial flush that keeps every
 held request), the bounded run fails WindowInOrder_P at step 6 and 7.
@@ -970,7 +970,7 @@ MissWindowInBound_P    the window shows no later than 4 cycles after the second 
 A hit shows its window in cycle a + 2, and a miss no later than in cycle
 a + 7 + L, where L counts the cycles from the AR transfer to the second R
 beat. The run of ``make formal`` checks steps 0 to 11 with no failure, in
-MISS12 s on the shared machine. With a restart taken in step 1 at the
+111 s on the shared machine. With a restart taken in step 1 at the
 earliest and L at least 2, that depth checks the window bound for L of 2
 and 3. Run to a depth of 14, which checks L up to 5, it found no failure
 in 364 s on the shared machine (104 s of processor time). The cover task
