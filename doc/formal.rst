@@ -81,7 +81,12 @@ longest runs not yet first and a load average of 8 to 18, took 804 s. The
 simulator runs (``make formal-sim``) took 1,154 s at the higher load. The
 two targets were started apart, so ``make formal`` as a whole was not
 timed. Its wall time is that of the simulator runs, because the proofs run
-alongside them and end first.
+alongside them and end first. The three runs added after that run were
+timed together with ``make formal-proofs FORMAL_RUNS="icache:miss_bmc
+icache:order_bmc trim:order"``, two at a time at a load average near 20,
+and took 166 s of wall time: ``icache miss_bmc`` 165 s, ``icache
+order_bmc`` 152 s and ``trim order`` 4 s. They were not timed within a
+whole ``make formal-proofs`` run.
 
 ====================  =========================  =================  ==========================
 run                   cut                        engine             mode
@@ -977,7 +982,8 @@ in 364 s on the shared machine (104 s of processor time). The cover task
 (``miss_cover``, not part of ``make formal``) reaches a hit window at step 4
 and the window of a miss at step 10, with the restart taken in step 1, the
 AR in step 4 and the second beat in step 6, so the bound is met with no
-cycle to spare.
+cycle to spare. That run was stopped after both covers were reached, while
+it wrote the second trace.
 
 The first runs failed three times, and each trace was analysed. A first
 split of the bound into 2 cycles to the AR and 5 after the beat failed,
