@@ -903,7 +903,11 @@ request owed is answered in the end is not part of them (section 9.3).
 -----------------
 
 The order run of ``make formal`` (``order_bmc``) checks steps 0 to 9 of the
-three order properties with no failure, in 47 s alone. The cover task
+three order properties with no failure, in 152 s in the run of section 2.
+Run alone to a depth of 12, it checked steps 0 to 10 with no failure in
+11 minutes and was stopped during step 11, so ``make formal`` keeps 10
+cycles. That depth holds a fault window and a partial flush that keeps
+some requests (the covers below). The cover task
 (``order_cover``) reaches the chosen request's window (TrackedWindow_R), a
 fault window leaving (FaultWindow_R) and a partial flush that keeps some
 requests and drops others (PartialKeeps_R) at step 4, and a window leaving
@@ -975,10 +979,10 @@ MissWindowInBound_P    the window shows no later than 4 cycles after the second 
 A hit shows its window in cycle a + 2, and a miss no later than in cycle
 a + 7 + L, where L counts the cycles from the AR transfer to the second R
 beat. The run of ``make formal`` checks steps 0 to 11 with no failure, in
-111 s on the shared machine. With a restart taken in step 1 at the
+165 s in the run of section 2. With a restart taken in step 1 at the
 earliest and L at least 2, that depth checks the window bound for L of 2
-and 3. Run to a depth of 14, which checks L up to 5, it found no failure
-in 364 s on the shared machine (104 s of processor time). The cover task
+and 3. Run alone to a depth of 14, which checks L up to 5, it found no
+failure in 364 s on the shared machine (104 s of processor time). The cover task
 (``miss_cover``, not part of ``make formal``) reaches a hit window at step 4
 and the window of a miss at step 10, with the restart taken in step 1, the
 AR in step 4 and the second beat in step 6, so the bound is met with no
