@@ -914,7 +914,7 @@ requests and drops others (PartialKeeps_R) at step 4, and a window leaving
 with more than two requests owed (WindowBehindTwo_R) at step 5.
 With one fault planted in each of two copies of the replay queue (a failed
 request issued again one entry late, and a partial flush that keeps every
-held request), the bounded run fails WindowInOrder_P at step 6 and 7.
+held request), the bounded run fails WindowInOrder_P at steps 6 and 7.
 
 The unbounded run (``order_prove``, abc pdr) was tried twice and ended
 undecided both times. With a model of eight requests and without
@@ -976,9 +976,10 @@ MissWindowInBound_P    the window shows no later than 4 cycles after the second 
                        of that burst
 =====================  ===============================================================
 
-A hit shows its window in cycle a + 2, and a miss no later than in cycle
-a + 7 + L, where L counts the cycles from the AR transfer to the second R
-beat. The run of ``make formal`` checks steps 0 to 11 with no failure, in
+By the stage plan of the fetch chapter (section 2.1) a hit shows its
+window in cycle a + 2, which these properties do not check. With them a
+miss shows it no later than in cycle a + 7 + L, where L counts the cycles
+from the AR transfer to the second R beat. The run of ``make formal`` checks steps 0 to 11 with no failure, in
 165 s in the run of section 2. With a restart taken in step 1 at the
 earliest and L at least 2, that depth checks the window bound for L of 2
 and 3. Run alone to a depth of 14, which checks L up to 5, it found no
