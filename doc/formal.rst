@@ -976,19 +976,19 @@ MissWindowInBound_P    the window shows no later than 4 cycles after the second 
                        of that burst
 =====================  ===============================================================
 
-By the stage plan of the fetch chapter (section 2.1) a hit shows its
-window in cycle a + 2, which these properties do not check. With them a
-miss shows it no later than in cycle a + 7 + L, where L counts the cycles
-from the AR transfer to the second R beat. The run of ``make formal`` checks steps 0 to 11 with no failure, in
-165 s in the run of section 2. With a restart taken in step 1 at the
-earliest and L at least 2, that depth checks the window bound for L of 2
-and 3. Run alone to a depth of 14, which checks L up to 5, it found no
-failure in 364 s on the shared machine (104 s of processor time). The cover task
-(``miss_cover``, not part of ``make formal``) reaches a hit window at step 4
-and the window of a miss at step 10, with the restart taken in step 1, the
-AR in step 4 and the second beat in step 6, so the bound is met with no
-cycle to spare. That run was stopped after both covers were reached, while
-it wrote the second trace.
+By the stage plan of the fetch chapter (section 2.1) a hit shows its window
+in cycle a + 2, which these properties do not check. With them a miss shows
+it no later than in cycle a + 7 + L, where L counts the cycles from the AR
+transfer to the second R beat. The run of ``make formal`` checks steps 0 to
+11 with no failure, in 165 s in the run of section 2. With a restart taken
+in step 1 at the earliest and L at least 2, that depth checks the window
+bound for L of 2 and 3. Run alone to a depth of 14, which checks L up to 5,
+it found no failure in 364 s on the shared machine (104 s of processor
+time). The cover task (``miss_cover``, not part of ``make formal``) reaches
+a hit window at step 4 and the window of a miss at step 10, with the
+restart taken in step 1, the AR in step 4 and the second beat in step 6, so
+the bound is met with no cycle to spare. That run was stopped after both
+covers were reached, while it wrote the second trace.
 
 The first runs failed three times, and each trace was analysed. A first
 split of the bound into 2 cycles to the AR and 5 after the beat failed,
