@@ -1474,8 +1474,9 @@ the 116 top-level tests were run one at a time through the targets of
 ``make formal-sim`` (``formal-sim-top-<test>.<program>``), which took
 1,814 s in all, and no property or assumption failed. 114 passed their own
 checks, and lb_exit and uc_carried_patch failed them as known failures of
-the top-level tests. The predictor runs were not repeated. In the first of
-these runs TargetLast_M failed in uc_flip_target (section 8.8).
+the top-level tests. The predictor runs were not repeated. In an earlier
+run of eight of these tests, before the rule was corrected, TargetLast_M
+failed in uc_flip_target (section 8.8).
 
 The FTQ unit test with the properties bound (``dv/formal/ftq_sim.f``) is
 not part of the target. Its models drive inputs outside the assumptions on
