@@ -1400,21 +1400,22 @@ sequencer to rename                          3                       budget, arc
 W is the number of cycles from the walk request transfer to the walk
 response, and L the number of cycles from the AR transfer to the second R
 beat. With these, a redirect yields a uop or a fault uop at rename no later
-than cycle 12 on an ITLB and I-cache hit, and no later than cycle 21 + W + L
-when it misses in both. The interface target of 9 cycles for a hit is
+than cycle 12 on an ITLB and I-cache hit, and no later than cycle 21 + W +
+L when it misses in both. The interface target of 9 cycles for a hit is
 tighter, because the per-link bounds are worst cases of each link alone.
-The row for an ITLB miss is read from the RTL (the wait and wake timing
-of the replay queue) and is neither proved nor measured. The row for an
+The row for an ITLB miss is read from the RTL (the wait and wake timing of
+the replay queue) and is neither proved nor measured. The row for an
 I-cache miss is checked to a bound for a restart taken by an idle I-cache
 with the AR channel ready (section 7.6). The AR of the line transfers no
 later than 3 cycles after the request is taken and the window shows no
 later than 4 cycles after the second R beat, so a miss adds L + 5 cycles to
 the hit's 2. An invalidation of any line, a fence.i or an sfence.vma in the
-cycle in which the restart is taken adds 2 more cycles, because the first
-read of the restart then fails in F2 and is issued again. The conditions
-above exclude a fence.i and an invalidation of the target line, but not an
-invalidation of another line or an sfence.vma. The bound for a target held in the uop cache is the
-interface target of 5 cycles and is not proved.
+cycle in which the restart is taken added 2 more cycles in the traces of
+section 7.6, because the first read of the restart then fails in F2 and is
+issued again. The conditions above exclude a fence.i and an invalidation of
+the target line, but not an invalidation of another line or an sfence.vma.
+The bound for a target held in the uop cache is the interface target of 5
+cycles and is not proved.
 
 10 Simulation
 =============
