@@ -81,7 +81,12 @@ longest runs not yet first and a load average of 8 to 18, took 804 s. The
 simulator runs (``make formal-sim``) took 1,154 s at the higher load. The
 two targets were started apart, so ``make formal`` as a whole was not
 timed. Its wall time is that of the simulator runs, because the proofs run
-alongside them and end first.
+alongside them and end first. The three runs added after that run were
+timed together with ``make formal-proofs FORMAL_RUNS="icache:miss_bmc
+icache:order_bmc trim:order"``, two at a time at a load average near 20,
+and took 166 s of wall time: ``icache miss_bmc`` 165 s, ``icache
+order_bmc`` 152 s and ``trim order`` 4 s. They were not timed within a
+whole ``make formal-proofs`` run.
 
 ====================  =========================  =================  ==========================
 run                   cut                        engine             mode
@@ -101,7 +106,13 @@ align kept_bmc        ``flu_predecode`` and      smtbmc, bitwuzla   bounded, 9 c
                       entries kept
 icache ready_prove    ``flu_icache``             abc pdr            unbounded
 icache stale_bmc      ``flu_icache``, one line   smtbmc, bitwuzla   bounded, 12 cycles
+icache order_bmc      ``flu_icache``, ITLB,      smtbmc, bitwuzla   bounded, 10 cycles
+                      miss buffers, arrays,
+                      invalidation and
+                      prefetch cut
+icache miss_bmc       ``flu_icache``             smtbmc, bitwuzla   bounded, 12 cycles
 trim prove            ``flu_uc_trim``            abc pdr            unbounded
+trim order            same                       abc pdr            unbounded
 merge prove           ``flu_uc_merge``           abc pdr            unbounded
 tracker bmc           ``flu_sp_tracker``, sums   abc bmc3           bounded, 6 cycles
                       cut
@@ -142,6 +153,10 @@ task                            purpose
 ``kept_prove``
 ``icache.sby stale_prove``      unbounded form of the stale-line run
 ``icache.sby stale_cover``      reachability of the stale-line covers, depth 14
+``icache.sby order_prove``      unbounded form of the order run (section 7.5)
+``icache.sby order_cover``      reachability of the order covers, depth 10
+``icache.sby miss_cover``       reachability of a hit and a miss window after a restart, depth 14
+``trim.sby order_cover``        reachability of the trim-stage order covers, depth 6
 ``decode.sby prove``, ``kind``  unbounded forms of the decode run (abc pdr, k-induction)
 ``decode.sby cover``            reachability of the decode cover, depth 10
 ``fusion.sby cover``            reachability of the fusion cover, depth 4
@@ -817,6 +832,175 @@ was installed with the bytes of the other. Only the formal build can have
 more miss buffers than ways, and its buffers now wait for a free way
 (section 1). The cover task was not run on the final form.
 
+7.4 Window order
+----------------
+
+The order runs (``icache.sby order_bmc``, ``order_prove``) take
+``flu_icache`` with its ITLB, miss buffers, arrays, invalidation unit and
+prefetcher cut to free values (``flu_itlb``, ``flu_icache_miss``,
+``flu_icache_store``, ``flu_icache_inval``, ``flu_prefetch``). The replay
+queue, the F1 select, F2 and F3 are kept, so the order holds whatever hit,
+miss, fault, wake-up, kill or parity outcome the cut units report, in any
+cycle. A model in ``flu_icache_order_props`` holds the requests owed a
+window, oldest first, with the FTQ entry, start parcel and redirect flag of
+each, and follows the rules of sections 2.3 and 2.5:
+
+* a window that leaves removes the oldest request
+* a fault window at the output drops every younger request and stops the
+  stream, and while it is stopped a request other than a redirect is
+  dropped, until a whole flush, a redirect or a partial flush that drops
+  the faulting entry
+* a whole flush drops every request accepted before its cycle
+* a partial flush drops every request whose entry is not older than
+  ``from``, including one accepted in its cycle
+
+The proof also follows one request that it chooses freely, with its window
+address. The input rules are given in the following table.
+
+=========================  ==================================================================
+assumption                 rule
+=========================  ==================================================================
+OrderRedirectWithFlush_M   RedirectWithFlush_M of section 7.1
+RedirectToEmpty_M          a restart request is accepted only in a whole-flush cycle or when
+                           no request is owed
+ReqInFtqOrder_M            a request that is neither a restart nor accepted in a whole-flush
+                           cycle names an entry not older than the newest request owed
+LiveWindow_M               the entries of the requests owed, of a new request, of the pointer
+                           of a partial flush and of the faulting entry while the stream is
+                           stopped lie within FtqDepth - 1 entries of the oldest of them
+FenceWithFlush_M           ``fence_i_i`` comes only in a whole-flush cycle
+=========================  ==================================================================
+
+RedirectWithFlush_M is RedirectWithFlush_P of the FTQ (section 3.4, proved
+unbounded). RedirectToEmpty_M follows from it and FetchRestartOnce_P
+(section 3.2, bounded at 15 cycles), because the first request taken after
+a whole flush is its restart request. ReqInFtqOrder_M is FetchInOrder_P and
+FetchCarriedBefore_P (bounded at 12 cycles with the uop cache on), because
+the FTQ hands fetch the next entry owed, or the entry before it for a
+carried request. LiveWindow_M holds because all of these entries are
+allocated at once: a request is owed only until its entry is delivered, the
+FTQ sends a partial flush only when it drops an allocated entry, and a
+faulting entry is not retired before the restart that the fault causes.
+It is an FTQ rule that no proof covers. FenceWithFlush_M is the FTQ
+assertion FenceWithFlush_A, checked in simulation. The properties are
+listed in the following table.
+
+=====================  ===============================================================
+property               rule
+=====================  ===============================================================
+WindowInOrder_P        every window shown at ``fetch_resp_o`` is the oldest request
+                       owed, with its FTQ entry, start parcel and redirect flag
+WindowTracked_P        the window of the chosen request carries its window address
+OwedInRange_P          the model never holds more than six requests
+=====================  ===============================================================
+
+Together they state that windows leave in request order, each accepted
+request at most once, and none is skipped, across whole and partial
+flushes, misses, refills, walks, kills and fault windows. That every
+request owed is answered in the end is not part of them (section 9.3).
+
+7.5 Order results
+-----------------
+
+The order run of ``make formal`` (``order_bmc``) checks steps 0 to 9 of the
+three order properties with no failure, in 152 s in the run of section 2.
+Run alone to a depth of 12, it checked steps 0 to 10 with no failure in
+11 minutes and was stopped during step 11, so ``make formal`` keeps 10
+cycles. That depth holds a fault window and a partial flush that keeps
+some requests (the covers below). The cover task
+(``order_cover``) reaches the chosen request's window (TrackedWindow_R), a
+fault window leaving (FaultWindow_R) and a partial flush that keeps some
+requests and drops others (PartialKeeps_R) at step 4, and a window leaving
+with more than two requests owed (WindowBehindTwo_R) at step 5.
+With one fault planted in each of two copies of the replay queue (a failed
+request issued again one entry late, and a partial flush that keeps every
+held request), the bounded run fails WindowInOrder_P at steps 6 and 7.
+
+The unbounded run (``order_prove``, abc pdr) was tried twice and ended
+undecided both times. With a model of eight requests and without
+FenceWithFlush_M it was stopped after 900 s at frame 11 with no property
+proved, and with the model of six requests and FenceWithFlush_M after
+1,200 s at frame 9, also with none proved, both on a machine shared with
+other jobs (a load average near 28 on eight cores). No invariant was
+written that relates the model's requests to the replay queue's entries,
+which differ for one cycle after a fault window completes in F2, so the
+engine has to find that relation itself.
+
+The first bounded runs failed three times, and each trace was analysed.
+In the first, the model lost the chosen request's address when a whole
+flush dropped it and a new request was chosen in the same cycle, a fault
+of the model. In the next two, a partial flush named an entry more than
+FtqDepth - 1 entries from a request owed, so the wrap-bit compare of the
+replay queue and that of the model ordered it differently. The FTQ sends
+no partial flush when an override drops nothing, so its pointer always
+names an allocated entry, which LiveWindow_M states. FenceWithFlush_M was
+added with the second unbounded attempt. Without it a fence.i could kill a
+fault window in F3 any number of times, and the requests accepted meanwhile,
+which the replay queue drops at once, would stay in the model until the
+window shows again, so the model would need more than six places.
+
+7.6 Restart latency on a miss
+-----------------------------
+
+The run ``icache.sby miss_bmc`` takes ``flu_icache`` whole, without cuts,
+and follows the first request after reset, which is a restart, from the
+cycle a in which it is taken until its window shows. The input rules are
+given in the following table.
+
+=========================  ==================================================================
+assumption                 rule
+=========================  ==================================================================
+MissFirstRestart_M         the first request taken after reset is a restart request taken in
+                           a whole-flush cycle
+MissNoEventAtRestart_M     no line invalidation, fence.i or sfence.vma in cycle a
+MissQuiet_M                from cycle a + 1 until the window shows, no flush, fence.i,
+                           sfence.vma or line invalidation
+MissReady_M                until the window shows, ``fetch_resp_ready_i`` and
+                           ``axi_ar_ready_i`` are high
+MissNoPrefetch_M           no prefetch request
+MissNoTranslation_M,       NoTranslation_M and NoWalk_M of section 7.1
+MissNoWalk_M
+MissBeatOpen_M,            BeatOpen_M and BeatLast_M of section 7.1
+MissBeatLast_M
+MissBeatOkay_M             every R beat has the response OKAY
+=========================  ==================================================================
+
+The properties are listed in the following table.
+
+=====================  ===============================================================
+property               rule
+=====================  ===============================================================
+MissArInBound_P        until the window shows, the AR of the restart's line has
+                       transferred by cycle a + 3
+MissWindowInBound_P    the window shows no later than 4 cycles after the second R beat
+                       of that burst
+=====================  ===============================================================
+
+By the stage plan of the fetch chapter (section 2.1) a hit shows its window
+in cycle a + 2, which these properties do not check. With them a miss shows
+it no later than in cycle a + 7 + L, where L counts the cycles from the AR
+transfer to the second R beat. The run of ``make formal`` checks steps 0 to
+11 with no failure, in 165 s in the run of section 2. With a restart taken
+in step 1 at the earliest and L at least 2, that depth checks the window
+bound for L of 2 and 3. Run alone to a depth of 14, which checks L up to 5,
+it found no failure in 364 s on the shared machine (104 s of processor
+time). The cover task (``miss_cover``, not part of ``make formal``) reaches
+a hit window at step 4 and the window of a miss at step 10, with the
+restart taken in step 1, the AR in step 4 and the second beat in step 6, so
+the bound is met with no cycle to spare. That run was stopped after both
+covers were reached, while it wrote the second trace.
+
+The first runs failed three times, and each trace was analysed. A first
+split of the bound into 2 cycles to the AR and 5 after the beat failed,
+because F2 finds the miss in cycle a + 1, the buffer is allocated in a + 2
+and its AR register is valid in a + 3. Then an invalidation of another line
+accepted in cycle a, and in the next run a fence.i and an sfence.vma in
+cycle a, failed the restart's first read in F2 with no wait, so it was
+issued again and its AR came in a + 5. MissNoEventAtRestart_M now excludes
+these cases, which section 9.3 lists. The run does not cover a restart
+that finds other miss buffers busy or waiting to send, prefetches, walks,
+error responses or an AR channel that is not ready.
+
 8 Decode and uop path
 =====================
 
@@ -1007,6 +1191,100 @@ same proof with the detection and replay units kept also passed, but spent
 most of its 27 minutes in reading the design on the shared machine, so the
 run cuts them.
 
+8.8 Trim stage order
+--------------------
+
+The proof ``trim.sby order`` takes ``flu_uc_trim`` with free inputs. The
+stage holds no uop, so its order properties are stated on the transfer
+cycle, with registers in ``flu_trim_order_props`` that follow one restart
+target from the rise of ``active_i`` to its fall or a whole flush. They keep
+whether a uop of the target has left or been dropped and the last parcel of
+the newest one that left. The input rules are given in the following table.
+
+======================  ==================================================================
+assumption              rule
+======================  ==================================================================
+InContiguous_M          ``in_valid_i`` is contiguous from slot 0
+TargetLast_M            outside a whole-flush cycle, while ``active_i`` is high, every
+                        valid slot after a uop of the target is also a uop of the target
+TargetInParcelOrder_M   outside a whole-flush cycle, the last parcels of the target's uops
+                        do not go back, within a group and from one group taken to the
+                        next
+TargetInRecord_M        outside a whole-flush cycle, with a valid record that hit, no uop
+                        of the target ends past the record's end parcel
+ActiveEndsAfterDone_M   ``active_i`` is low in the cycle after ``done_o``
+TargetInfoStable_M      once ``info_i.final_end`` is set, the entry's fields stay until
+                        ``active_i`` falls or a whole flush
+TargetRecordStable_M    once ``record_valid_i`` is set, it and ``record_i`` stay until
+                        ``active_i`` falls or a whole flush
+======================  ==================================================================
+
+TargetLast_M rests on UcHeadIsRestart_P of the FTQ (section 3.2, bounded
+at 12 cycles), by which the uop cache serves only the target and the entry
+before it while both paths run, on MergeLegacyHeld_P (section 8.5,
+unbounded), by which the merge holds legacy uops then, and on the pack
+stage, which packs entries in order. TargetInParcelOrder_M rests on the
+same pack order, on MergeBeatPass_P and on TrackInOrder_P and SyncAhead_P
+of the stack tracker (section 8.6, bounded at 6 cycles), because a sync
+uop carries the offset of the uop it precedes. The pack order itself,
+TargetInRecord_M, InContiguous_M, the two stability rules and
+ActiveEndsAfterDone_M are rules of the uop cache, the merge, the tracker,
+the FTQ entries and the path choice (doc/uop_cache.rst section 9.2,
+doc/ftq.rst section 10.3), which no proof covers. The path choice leaves
+the mode of both paths in the cycle after every report. Without it a
+target that failed on a missing record could pass a later group, which
+TrimKeptBeforeDrop_P reports. TargetInfoStable_M matches
+PartialFlushKeepsFinal_P (section 3.2, bounded at 18 cycles), because a
+final entry is not dropped by a partial flush. The properties are listed in
+the following table.
+
+======================  ==================================================================
+property                rule
+======================  ==================================================================
+TrimOutSame_P           every output slot is the input slot of the same number, unchanged
+TrimOutPrefix_P         outside a whole-flush cycle, ``out_valid_o`` is a contiguous subset
+                        of ``in_valid_i``
+TrimTransfer_P          outside a whole flush, a group leaves exactly when it is taken and
+                        keeps a uop
+TrimDropTarget_P        a uop dropped in a transfer is a uop-cache uop of the target, and
+                        ``cut_o`` and ``done_o`` are high in that cycle
+TrimFailWhole_P         a failed target (``done_o`` without ``pass_o``) has had no uop
+                        leave, so the legacy path delivers it once
+TrimKeptBeforeDrop_P    no uop of the target leaves after one of its uops was dropped
+TrimSplitOrder_P        at a split, every uop of the target that left ends before
+                        ``split_parcel_o`` and every uop dropped ends at or after it
+TrimShortenOrder_P      at a pass that is not a split, every uop of the target that left
+                        ends at or before the final end and every uop dropped ends after it
+======================  ==================================================================
+
+Together they state that the stage passes the uops it takes once, in order
+and unchanged, drops only the target's uops past its cut, and keeps the
+part of a split target that lies before the parcel from which the legacy
+path delivers the rest. The queue takes nothing in a whole-flush cycle, so
+TrimOutPrefix_P leaves that cycle out. All eight are proved unbounded, in
+5 s alone. The
+cover task (``trim.sby order_cover``) reaches a split and a shortened pass
+after a group of the target has left, both at step 3, and a failed target
+dropped whole at step 2. With one fault planted in each of three copies of
+the stage (a cut one parcel early, an invalidation that fails a started
+target, and a split parcel one too low), the run fails TrimShortenOrder_P,
+TrimFailWhole_P and TrimSplitOrder_P at step 2 or 3. Each of the seven
+assumptions is needed, because with any one of them removed a property
+fails.
+
+In the first simulator runs TargetLast_M failed in the top-level test
+uc_flip_target, in the cycle of a restart's whole flush, where the tracker
+still showed a group of two entries from the uop-cache path before it. The
+flush drops that group, so the three rules on the target's uops now leave
+that cycle out.
+
+The stage decides only while ``active_i`` is high. A uop of the target
+that reaches it after the report passes as an ordinary uop. That none
+does rests on the tracker, which drops the group it takes and its skid in
+the cycle of a cut, on the merge, which drops uop-cache beats on the legacy
+path, and on the uop cache sending nothing of the target after its last
+beat. No proof covers that hand-over.
+
 9 The three properties
 ======================
 
@@ -1034,7 +1312,10 @@ handover           RedirectWithFlush_P                                          
 FTQ, fetch off     FetchOffUcPath_P           same                                 bounded,
 the uop-cache                                                                      14 cycles
 path
-I-cache            none for order                                                  not proved
+I-cache            WindowInOrder_P,           RedirectWithFlush_M (P),             bounded,
+                   WindowTracked_P,           RedirectToEmpty_M (P, bounded 15),   10 cycles
+                   OwedInRange_P              ReqInFtqOrder_M (P, bounded 12),
+                   (section 7.4)              LiveWindow_M, FenceWithFlush_M (I)
 aligner            SlotInOrder_P              FinalKept_M (P, bounded 18),         bounded,
                                               RespAllocated_M and the other        9 cycles
                                               rules of section 5.1 (I)
@@ -1053,23 +1334,36 @@ stack tracker      TrackInOrder_P,            InContiguous_M, InNoSync_M,       
                    TrackNoneInvented_P,       SeqValidLegacy_M (I)                 6 cycles
                    TrackNotSkipped_P,
                    SyncAhead_P
-trim stage         none for order                                                  not proved
+trim stage         TrimOutSame_P,             TargetLast_M (P, bounded 12),        proved
+                   TrimOutPrefix_P,           TargetInParcelOrder_M (P, bounded    unbounded
+                   TrimTransfer_P,            6, and the pack order, I),
+                   TrimDropTarget_P,          InContiguous_M, TargetInRecord_M,
+                   TrimFailWhole_P,           ActiveEndsAfterDone_M,
+                   TrimKeptBeforeDrop_P,      TargetInfoStable_M,
+                   TrimSplitOrder_P,          TargetRecordStable_M (I)
+                   TrimShortenOrder_P
+                   (section 8.8)
 uop queue          LockIdle_P (lock timing    none                                 proved
                    only)                                                           unbounded
 =================  =========================  ===================================  ============
 
-The chain is not closed. The I-cache returns windows in request order by
-its design (section 2.2 of the fetch chapter), which no proof here checks,
-and the aligner's cut takes responses as an assumption (RespAllocated_M).
-The sequencer, which forms the ROM and crack uops of an instruction, the
-trim stage, which keeps a prefix of each group, and the uop queue's order,
-count and loop-buffer replay are in no proof, so ROM and crack uops are not
-counted by a proof. The merge passes legacy groups whole and a prefix of
+The chain is not closed. The I-cache returns windows in request order,
+each once and none skipped, across flushes, misses, refills and fault
+windows, to the bound of the table with its ITLB, miss buffers, arrays and
+invalidation unit cut, but the aligner's cut still takes the responses as
+an assumption (RespAllocated_M), which also asks that they name allocated
+entries. The trim stage passes the uops it takes once, in order and
+unchanged, and drops only the target's uops past its cut, with the kept
+part of a split ahead of the legacy rest, unbounded. Its hand-over after
+the report (section 8.8) is in no proof. The sequencer, which forms the
+ROM and crack uops of an instruction, and the uop queue's order, count and
+loop-buffer replay are in no proof, so ROM and crack uops are not counted
+by a proof. The merge passes legacy groups whole and a prefix of
 each uop-cache beat, and the stack tracker passes every uop once and in
 order with its sync uops counted apart, each to the depth of the table.
 In simulation the FTQ order properties follow every path in every
-top-level test, and the merge, tracker and lock properties are bound there
-too.
+top-level test, and the I-cache order, trim order, merge, tracker and lock
+properties are bound there too.
 
 9.2 No stale hit
 ----------------
@@ -1095,7 +1389,9 @@ restart request at fetch                     1                       RestartNext
 request taken by the I-cache                 at most 1 more          ReadyAfterFlush_P, unbounded
 ITLB and I-cache hit to window               2                       fetch chapter, section 2.1
 ITLB miss                                    W + 4                   read from the RTL
-I-cache miss                                 L + 5                   read from the RTL
+I-cache miss                                 L + 5                   MissArInBound_P,
+                                                                     MissWindowInBound_P, bounded,
+                                                                     from an idle I-cache
 window to slot                               3                       SlotWithinBound_P, bounded
 slot to sequencer                            2                       DecodeLeavesInBound_P
 sequencer to rename                          3                       budget, architecture 4.1
@@ -1104,13 +1400,22 @@ sequencer to rename                          3                       budget, arc
 W is the number of cycles from the walk request transfer to the walk
 response, and L the number of cycles from the AR transfer to the second R
 beat. With these, a redirect yields a uop or a fault uop at rename no later
-than cycle 12 on an ITLB and I-cache hit, and no later than cycle 21 + W + L
-when it misses in both. The interface target of 9 cycles for a hit is
+than cycle 12 on an ITLB and I-cache hit, and no later than cycle 21 + W +
+L when it misses in both. The interface target of 9 cycles for a hit is
 tighter, because the per-link bounds are worst cases of each link alone.
-The rows for the misses are read from the RTL (the wait and wake timing
-of the replay queue and the miss buffers) and are neither proved nor
-measured. The bound for a target held in the uop cache is the
-interface target of 5 cycles and is not proved.
+The row for an ITLB miss is read from the RTL (the wait and wake timing of
+the replay queue) and is neither proved nor measured. The row for an
+I-cache miss is checked to a bound for a restart taken by an idle I-cache
+with the AR channel ready (section 7.6). The AR of the line transfers no
+later than 3 cycles after the request is taken and the window shows no
+later than 4 cycles after the second R beat, so a miss adds L + 5 cycles to
+the hit's 2. An invalidation of any line, a fence.i or an sfence.vma in the
+cycle in which the restart is taken added 2 more cycles in the traces of
+section 7.6, because the first read of the restart then fails in F2 and is
+issued again. The conditions above exclude a fence.i and an invalidation of
+the target line, but not an invalidation of another line or an sfence.vma.
+The bound for a target held in the uop cache is the interface target of 5
+cycles and is not proved.
 
 10 Simulation
 =============
@@ -1118,9 +1423,9 @@ interface target of 5 cycles and is not proved.
 ``make formal-sim`` runs the concurrent forms of the properties in the
 simulator, four simulations at a time (``FORMAL_SIM_JOBS``). The predictor
 properties are bound into the predictor unit test on its eight seeds. The
-FTQ, predictor, I-cache, trim-stage, merge, decoder, decode-stage,
-fusion, stack-tracker and loop-lock properties are bound into every
-top-level test
+FTQ, predictor, I-cache, I-cache order, trim-stage, trim-stage order,
+merge, decoder, decode-stage, fusion, stack-tracker and loop-lock
+properties are bound into every top-level test
 (``dv/formal/top_sim.f``), with the uop cache and the loop buffer as each
 test configures them. There every assumption is checked as an assertion
 against the real neighbouring units and the back-end, walker and L2 models.
@@ -1165,6 +1470,15 @@ With LoopInOrder_P and UcInOrder_P inverted in a copy of the properties,
 hot_loop_lb and hot_loop report failures, so both properties are exercised
 by the tests that use the loop buffer and the uop cache.
 
+After the I-cache order and trim-stage order properties were bound in,
+the 116 top-level tests were run one at a time through the targets of
+``make formal-sim`` (``formal-sim-top-<test>.<program>``), which took
+1,814 s in all, and no property or assumption failed. 114 passed their own
+checks, and lb_exit and uc_carried_patch failed them as known failures of
+the top-level tests. The predictor runs were not repeated. In an earlier
+run of eight of these tests, before the rule was corrected, TargetLast_M
+failed in uc_flip_target (section 8.8).
+
 The FTQ unit test with the properties bound (``dv/formal/ftq_sim.f``) is
 not part of the target. Its models drive inputs outside the assumptions on
 purpose (resolutions and decode redirects for entries that are not live,
@@ -1178,17 +1492,20 @@ The three properties of the specification are covered as follows.
 
 * Order of instruction PCs is proved as a chain of links (section 9.1),
   unbounded for the predictor groups, the restart handover with the uop
-  cache on, the decoder, fusion, the merge and the loop-buffer lock timing,
-  and to a bound for the FTQ with the uop cache on, the aligner, the decode
-  stage and the stack tracker. The I-cache's order, the sequencer, the
-  trim stage and the uop queue's order, count and replay are in no proof,
-  so ROM and crack uops are not counted by a proof. In simulation the FTQ
-  properties follow every delivery path.
+  cache on, the decoder, fusion, the merge, the trim stage and the
+  loop-buffer lock timing, and to a bound for the FTQ with the uop cache
+  on, the I-cache (with its ITLB, miss buffers, arrays and invalidation
+  unit cut), the aligner, the decode stage and the stack tracker. The
+  sequencer, the trim stage's hand-over after its report and the uop
+  queue's order, count and replay are in no proof, so ROM and crack uops
+  are not counted by a proof. In simulation the FTQ properties follow
+  every delivery path.
 * No stale hit is proved for the I-cache to 12 cycles, with translation
   off, and not for the uop cache.
 * The bound of a redirect to a uop or a fault is stated in section 9.3. Its
   I-cache hit and miss latencies and the stages from the sequencer to
   rename are not proved.
 
-The FTQ's unbounded runs remain undecided (section 3.3), and so does the
-unbounded run of the stack tracker (section 8.6).
+The FTQ's unbounded runs remain undecided (section 3.3), and so do the
+unbounded runs of the stack tracker (section 8.6) and of the I-cache order
+(section 7.5).
