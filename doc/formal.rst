@@ -105,6 +105,8 @@ trim prove            ``flu_uc_trim``            abc pdr            unbounded
 merge prove           ``flu_uc_merge``           abc pdr            unbounded
 tracker bmc           ``flu_sp_tracker``, sums   abc bmc3           bounded, 6 cycles
                       cut
+seq bmc               ``flu_sequencer``, vtype   abc bmc3           bounded, 8 cycles
+                      tracker cut
 uq lock_prove         ``flu_uop_queue_loop``,    abc pdr            unbounded
                       detection, replay and
                       table cut
@@ -147,6 +149,8 @@ task                            purpose
 ``fusion.sby cover``            reachability of the fusion cover, depth 4
 ``tracker.sby prove``           unbounded form of the stack tracker run
 ``tracker.sby cover``           reachability of the stack tracker covers, depth 6
+``seq.sby prove``               unbounded form of the sequencer run (abc pdr)
+``seq.sby cover``               reachability of the sequencer covers, depth 10
 ``uq.sby cover``                reachability of a loop-buffer lock with the table cut,
                                 depth 12
 ==============================  ===============================================================
@@ -1007,6 +1011,80 @@ same proof with the detection and replay units kept also passed, but spent
 most of its 27 minutes in reading the design on the shared machine, so the
 run cuts them.
 
+8.8 Sequencer
+-------------
+
+The proof ``seq.sby`` takes ``flu_sequencer`` as the top level connects it,
+with ``OutputStage`` = 0, so ``uq_o`` comes from the first register stage.
+The ROM, the sequence engine and the six descriptor units are kept. The
+vtype tracker (``flu_seq_vtype``) is cut to free values, so the properties
+hold for every vtype, tag decision and return, and the other inputs are
+free. The input rules are given in the following table.
+
+=====================  ===================================================================
+assumption             rule
+=====================  ===================================================================
+SeqInContiguous_M      ``dec_valid_i`` is contiguous from slot 0 (FuseOutContiguous_P)
+SeqInHeld_M            a group that is offered and not taken is offered again unchanged
+                       in the next cycle unless ``flush_all_i`` is high, compared on the
+                       valid bits and on each slot's FTQ entry, entry end, ROM and vector
+                       kind, ROM length, vsetvl and vtype-setting flags and the place
+                       fields (offset, length, fuse kind, second offset and length)
+SeqInSingle_M          every valid slot is one uop with ``last`` = 1, ``crack_idx`` = 0
+                       and ``crack_cnt`` = 1
+SeqInClass_M           a ROM slot has class ``CLS_SYSTEM`` and the ROM crack shape, and a
+                       vector slot has another shape and a nonzero ``field_uops``
+=====================  ===================================================================
+
+SeqInHeld_M is the rule of the sequencer chapter (section 2.1) that a group
+stays unchanged until it is taken. Decode holds its output register until
+the sequencer is ready, and fusion samples its configuration only at an
+entry start with no group held. SeqInSingle_M and SeqInClass_M are what the
+decoders form (section 8.1 of this chapter reads the decoder for its place
+fields only), and fusion gives the same fields to a fused uop. None of the
+three is proved by another proof here. They are checked as assertions
+against the real decode stage and fusion in every top-level test.
+
+The proof counts the instructions of the groups taken and the
+instructions that end at the output, each at a uop with ``last`` set that
+leaves with ``uq_ready_i`` high outside a flush. It follows one instruction
+of a group, chosen freely in the first cycle that the group is offered,
+with the number of instructions that must end ahead of it. Its length is
+2 for the ROM ops of the table in section 4 of the sequencer chapter and 1
+for every other ROM op and every scalar uop or fused pair. A vector
+instruction takes the length of the descriptor that the engine loads for
+it: 1 for a fault, else the descriptor's ``total``. A flush drops
+everything and restarts the counts. The properties are listed in the
+following table.
+
+=====================  ===================================================================
+property               rule
+=====================  ===================================================================
+SeqInOrder_P           every uop of the tracked instruction in the output stage carries
+                       its FTQ entry, offset, length and fuse kind, and for a fused pair
+                       the second offset and length
+SeqCount_P             the k-th of those uops has ``crack_idx`` = k modulo 32,
+                       ``crack_cnt`` = the length (0 from 32 on) and ``last`` exactly
+                       when k is the length minus 1
+SeqNotSkipped_P        the tracked instruction never falls behind the instructions ended
+SeqNoneInvented_P      no more instructions end than were taken or are on offer
+SeqLoadOnce_P          the engine loads the tracked instruction at most once, and never a
+                       scalar one
+=====================  ===================================================================
+
+Together they state that every instruction of a taken group leaves once and
+in order with the number of uops that its ROM or crack rule gives and one
+``last``, across back-pressure and flushes. Fourteen further properties
+relate the counts to the decode position, the engine's position and length
+and the output stage (SeqOwedStage_P, SeqAheadOwed_P, SeqEnginePos_P and
+others in ``flu_seq_props.sv``). They are invariants written for the
+unbounded engines and are checked with the others. The proof does not check
+the descriptor's ``total`` against the crack tables of the sequencer
+chapter (section 5), nor the uop fields other than those above.
+
+The run of ``make formal`` (``seq bmc``) checks steps 0 to 7 with no
+failure, in SEQBMC s alone. RESULTS_PLACEHOLDER
+
 9 The three properties
 ======================
 
@@ -1045,7 +1123,10 @@ decode stage       DecodeInOrder_P,           DecoderPlace_M,                   
                                               SlotsInFtqOrder_M, SlotsLive_M (I)
 fusion             FuseInOrder_P,             the decoder and decode-stage         proved
                    FuseNoneLost_P             rules (P)                            unbounded
-sequencer          none                                                            not proved
+sequencer          SeqInOrder_P, SeqCount_P,  SeqInContiguous_M (P),               bounded,
+                   SeqNotSkipped_P,           SeqInHeld_M, SeqInSingle_M,          8 cycles
+                   SeqNoneInvented_P,         SeqInClass_M (I)
+                   SeqLoadOnce_P
 merge              MergeLegacyPass_P,         BeatInOrder_M,                       proved
                    MergeBeatPass_P,           UcSourceMatchesMode_M,               unbounded
                    MergeLegacyHeld_P          CarryInAtSwitch_M (I)
@@ -1061,15 +1142,18 @@ uop queue          LockIdle_P (lock timing    none                              
 The chain is not closed. The I-cache returns windows in request order by
 its design (section 2.2 of the fetch chapter), which no proof here checks,
 and the aligner's cut takes responses as an assumption (RespAllocated_M).
-The sequencer, which forms the ROM and crack uops of an instruction, the
-trim stage, which keeps a prefix of each group, and the uop queue's order,
-count and loop-buffer replay are in no proof, so ROM and crack uops are not
-counted by a proof. The merge passes legacy groups whole and a prefix of
-each uop-cache beat, and the stack tracker passes every uop once and in
-order with its sync uops counted apart, each to the depth of the table.
-In simulation the FTQ order properties follow every path in every
-top-level test, and the merge, tracker and lock properties are bound there
-too.
+The sequencer emits every instruction of a taken group once and in order,
+with the number of ROM or crack uops that its rule gives and one ``last``,
+to the depth of the table. Its length of a vector crack is the
+descriptor's, which no proof checks against the crack tables, and its
+input rules on the held group and the decoded fields are checked in
+simulation only. The trim stage, which keeps a prefix of each group, and
+the uop queue's order, count and loop-buffer replay are in no proof. The
+merge passes legacy groups whole and a prefix of each uop-cache beat, and
+the stack tracker passes every uop once and in order with its sync uops
+counted apart, each to the depth of the table. In simulation the FTQ order
+properties follow every path in every top-level test, and the sequencer,
+merge, tracker and lock properties are bound there too.
 
 9.2 No stale hit
 ----------------
@@ -1119,14 +1203,15 @@ interface target of 5 cycles and is not proved.
 simulator, two simulations at a time (``FORMAL_SIM_JOBS``). The predictor
 properties are bound into the predictor unit test on its eight seeds. The
 FTQ, predictor, I-cache, trim-stage, merge, decoder, decode-stage,
-fusion, stack-tracker and loop-lock properties are bound into every
-top-level test
+fusion, sequencer, stack-tracker and loop-lock properties are bound into
+every top-level test
 (``dv/formal/top_sim.f``), with the uop cache and the loop buffer as each
 test configures them. There every assumption is checked as an assertion
 against the real neighbouring units and the back-end, walker and L2 models.
 The simulator follows the line of the latest accepted invalidation for
-NoStaleHit_P, a randomly chosen instruction for the decode properties
-and a randomly chosen uop for the stack tracker.
+NoStaleHit_P, a randomly chosen instruction for the decode properties,
+a random slot of each group offered while none is followed for the
+sequencer and a randomly chosen uop for the stack tracker.
 The stale-line properties that compare bytes need the proof's L2 model and
 run in the proof only. A run fails on any property or assumption report. A
 top-level test of the known failures may fail its own measurement, but not
@@ -1180,15 +1265,16 @@ The three properties of the specification are covered as follows.
   unbounded for the predictor groups, the restart handover with the uop
   cache on, the decoder, fusion, the merge and the loop-buffer lock timing,
   and to a bound for the FTQ with the uop cache on, the aligner, the decode
-  stage and the stack tracker. The I-cache's order, the sequencer, the
-  trim stage and the uop queue's order, count and replay are in no proof,
-  so ROM and crack uops are not counted by a proof. In simulation the FTQ
-  properties follow every delivery path.
+  stage, the sequencer (which counts ROM and crack uops) and the stack
+  tracker. The I-cache's order, the trim stage and the uop queue's order,
+  count and replay are in no proof. In simulation the FTQ properties
+  follow every delivery path.
 * No stale hit is proved for the I-cache to 12 cycles, with translation
   off, and not for the uop cache.
 * The bound of a redirect to a uop or a fault is stated in section 9.3. Its
   I-cache hit and miss latencies and the stages from the sequencer to
   rename are not proved.
 
-The FTQ's unbounded runs remain undecided (section 3.3), and so does the
-unbounded run of the stack tracker (section 8.6).
+The FTQ's unbounded runs remain undecided (section 3.3), and so do the
+unbounded runs of the stack tracker (section 8.6) and the sequencer
+(section 8.8).

@@ -176,13 +176,16 @@ module flu_seq_props
   // set ends its instruction.
   logic   [DeliverWidth-1:0] leave;
   count_t                    done_before[DeliverWidth+1];
+  count_t                    stage_before[DeliverWidth+1];
   count_t                    in_count;
 
   always_comb begin
-    done_before[0] = '0;
+    done_before[0]  = '0;
+    stage_before[0] = '0;
     for (int out = 0; out < DeliverWidth; out++) begin
-      leave[out]         = uq_valid_o[out] && uq_ready_i && !flush_all_i;
-      done_before[out+1] = done_before[out] + count_t'(leave[out] && uq_o[out].uop.last);
+      leave[out]          = uq_valid_o[out] && uq_ready_i && !flush_all_i;
+      done_before[out+1]  = done_before[out] + count_t'(leave[out] && uq_o[out].uop.last);
+      stage_before[out+1] = stage_before[out] + count_t'(uq_valid_o[out] && uq_o[out].uop.last);
     end
     in_count = '0;
     for (int slot = 0; slot < DecodeWidth; slot++) begin
@@ -211,13 +214,14 @@ module flu_seq_props
 
   // The proof follows one instruction of a group in the first cycle that the
   // group is offered, chosen freely, and counts the instructions that must
-  // end ahead of it. The simulator chooses at random.
+  // end ahead of it. The simulator takes a random slot of every group that
+  // comes while no instruction is followed.
   logic                 pick;
   logic [SlotWidth-1:0] pick_slot;
 
 `ifndef SYNTHESIS
   always_ff @(posedge clk_i) begin
-    pick      <= ($urandom_range(3) == 0);
+    pick      <= 1'b1;
     pick_slot <= SlotWidth'($urandom_range(DecodeWidth - 1));
   end
 `endif
@@ -276,34 +280,37 @@ module flu_seq_props
       ((chosen && (next_slot == 3'(pick_slot))) ||
        (tracked_q && group_q && (next_slot == 3'(slot_q))));
 
-  // Uops of the tracked instruction that leave in this cycle, and their checks
+  // Uops of the tracked instruction in the output stage, whether they leave
+  // in this cycle or wait, and their checks
   logic    ended;
   logic    place_ok;
   logic    count_ok;
   length_t sent;
+  length_t position;
 
   always_comb begin
     ended    = 1'b0;
     place_ok = 1'b1;
     count_ok = 1'b1;
-    sent     = sent_q;
+    position = sent_q;
     for (int out = 0; out < DeliverWidth; out++) begin
-      if (tracked_q && leave[out] && (done_before[out] == ahead_q)) begin
+      if (tracked_q && uq_valid_o[out] && (stage_before[out] == ahead_q)) begin
         if (place_of(uq_o[out].uop, uq_o[out].ftq) != place_q) begin
           place_ok = 1'b0;
         end
-        if (!length_known_q || (uq_o[out].uop.crack_idx != sent[CrackWidth-1:0]) ||
+        if (!length_known_q || (uq_o[out].uop.crack_idx != position[CrackWidth-1:0]) ||
             (uq_o[out].uop.crack_cnt !=
              ((length_q < length_t'(32)) ? length_q[CrackWidth-1:0] : CrackWidth'(0))) ||
-            (uq_o[out].uop.last != (sent == length_q - length_t'(1)))) begin
+            (uq_o[out].uop.last != (position == length_q - length_t'(1)))) begin
           count_ok = 1'b0;
         end
-        if (uq_o[out].uop.last) begin
+        if (leave[out] && uq_o[out].uop.last) begin
           ended = 1'b1;
         end
-        sent = sent + length_t'(1);
+        position = position + length_t'(1);
       end
     end
+    sent = (uq_ready_i && !flush_all_i) ? position : sent_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -385,13 +392,24 @@ module flu_seq_props
   // left or wait in the output stage.
   count_t stage_ends;
   count_t stage_uops;
+  count_t stage_open;
+  logic   stage_scalar;
 
   always_comb begin
     stage_ends = '0;
     stage_uops = '0;
+    stage_open = '0;
+    stage_scalar = 1'b1;
     for (int out = 0; out < DeliverWidth; out++) begin
+      if (uq_valid_o[out] && (!uq_o[out].uop.last || (uq_o[out].uop.crack_idx != '0) ||
+                              (uq_o[out].uop.crack_cnt != CrackWidth'(1)))) begin
+        stage_scalar = 1'b0;
+      end
       stage_ends = stage_ends + count_t'(uq_valid_o[out] && uq_o[out].uop.last);
       stage_uops = stage_uops + count_t'(uq_valid_o[out]);
+      if (uq_valid_o[out]) begin
+        stage_open = uq_o[out].uop.last ? count_t'(0) : stage_open + count_t'(1);
+      end
     end
   end
 
@@ -399,8 +417,19 @@ module flu_seq_props
 
   assign in_engine = tracked_q && group_q && engine_busy && (engine_slot_q == 3'(slot_q));
 
+  `FLU_PROVE(SeqOutContiguous_P, ((uq_valid_o + DeliverWidth'(1)) & uq_valid_o) == '0)
+  `FLU_PROVE(SeqEngineInRange_P, !engine_busy || (engine_pos < engine_total))
+  `FLU_PROVE(SeqSlotInGroup_P,
+             !tracked_q || ((count_t'(slot_q) < size_q) && (size_q <= count_t'(DecodeWidth))))
+  `FLU_PROVE(SeqStageOpen_P,
+             (engine_busy && (engine_pos != '0)) ?
+             ((stage_ends == '0) && (length_t'(stage_uops) <= engine_pos)) : (stage_open == '0))
+  `FLU_PROVE(SeqStageOneSource_P,
+             stage_scalar || ((stage_uops <= count_t'(SeqWidth)) && (stage_ends <= count_t'(1))))
   `FLU_PROVE(SeqOwedStage_P, owed_q + count_t'(head_q) == stage_ends)
   `FLU_PROVE(SeqHeadHeld_P, (engine_busy || (head_q != '0)) -> held_q)
+  `FLU_PROVE(SeqHeadInGroup_P,
+             !(engine_busy || (head_q != '0)) || flush_all_i || (count_t'(head_q) < in_count))
   `FLU_PROVE(SeqEngineAtHead_P, engine_busy -> (head_q == engine_slot_q))
   `FLU_PROVE(SeqGroupHeld_P, (tracked_q && group_q) -> (held_q && (flush_all_i || (size_q == in_count))))
   `FLU_PROVE(SeqAheadOwed_P,

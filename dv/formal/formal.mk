@@ -11,7 +11,7 @@
 # first. Every run is kept, failing or not, and the target fails unless all
 # of them pass. A run that reaches FORMAL_TIMEOUT seconds fails.
 FORMAL_RUNS    ?= align:kept_bmc ftq_uc:order_bmc icache:stale_bmc ftq_uc:offuc_bmc \
-                  ftq:restart_bmc ftq:pc_bmc decode:bmc tracker:bmc ftq:progress_bmc \
+                  ftq:restart_bmc ftq:pc_bmc seq:bmc decode:bmc tracker:bmc ftq:progress_bmc \
                   ftq_uc:restart_prove bpu:prove ftq:final_bmc icache:ready_prove uq:lock_prove \
                   decoder:prove fusion:prove trim:prove merge:prove
 FORMAL_JOBS    ?= 2

@@ -13,6 +13,8 @@ dv/formal/flu_decode_props.sv
 dv/formal/flu_decode_bind.sv
 dv/formal/flu_fusion_props.sv
 dv/formal/flu_fusion_bind.sv
+dv/formal/flu_seq_props.sv
+dv/formal/flu_seq_bind.sv
 dv/formal/flu_merge_props.sv
 dv/formal/flu_merge_bind.sv
 dv/formal/flu_uq_lock_props.sv
