@@ -105,7 +105,7 @@ trim prove            ``flu_uc_trim``            abc pdr            unbounded
 merge prove           ``flu_uc_merge``           abc pdr            unbounded
 tracker bmc           ``flu_sp_tracker``, sums   abc bmc3           bounded, 6 cycles
                       cut
-seq bmc               ``flu_sequencer``, vtype   abc bmc3           bounded, 8 cycles
+seq bmc               ``flu_sequencer``, vtype   abc bmc3           bounded, 12 cycles
                       tracker cut
 uq lock_prove         ``flu_uop_queue_loop``,    abc pdr            unbounded
                       detection, replay and
@@ -831,7 +831,12 @@ The proof ``decoder.sby`` takes one ``flu_decoder`` with a free slot.
 DecoderPlace_P states that every slot, compressed or not and with or
 without a fetch fault or an illegal encoding, gives one unfused uop with
 the slot's FTQ entry, parcel offset, length (``len32`` clear exactly for a
-compressed slot) and entry end. It is proved unbounded. The proof does not
+compressed slot) and entry end. It is proved unbounded. DecoderSingle_P states that
+every uop has ``last`` = 1, ``crack_idx`` = 0 and ``crack_cnt`` = 1, and
+DecoderClass_P that a ROM uop is a system uop with the ROM crack shape and
+that a vector uop has another shape and a nonzero ``field_uops``, so that
+the sequencer forms at least one uop for it. Both are proved unbounded
+with DecoderPlace_P, in 10 s for the three. The proof does not
 check the expansion of a compressed encoding against an independent
 expander. The top-level tests check it against the instruction set
 simulator's commit log.
@@ -885,8 +890,8 @@ no instruction, so this covers fused pairs with none lost or duplicated.
 8.4 Results
 -----------
 
-DecoderPlace_P and the four fusion properties are proved unbounded, in a
-few seconds each. The decode run of ``make formal`` checks steps 0 to 7 of
+DecoderPlace_P, DecoderSingle_P, DecoderClass_P and the four fusion
+properties are proved unbounded, in a few seconds each. The decode run of ``make formal`` checks steps 0 to 7 of
 the three decode properties with no failure, and the cover task reaches a
 tracked instruction leaving at a number above 6 at step 4. The unbounded
 run (abc pdr) was stopped undecided after 12 minutes at frame 11, and a
@@ -1039,11 +1044,13 @@ SeqInClass_M           a ROM slot has class ``CLS_SYSTEM`` and the ROM crack sha
 SeqInHeld_M is the rule of the sequencer chapter (section 2.1) that a group
 stays unchanged until it is taken. Decode holds its output register until
 the sequencer is ready, and fusion samples its configuration only at an
-entry start with no group held. SeqInSingle_M and SeqInClass_M are what the
-decoders form (section 8.1 of this chapter reads the decoder for its place
-fields only), and fusion gives the same fields to a fused uop. None of the
-three is proved by another proof here. They are checked as assertions
-against the real decode stage and fusion in every top-level test.
+entry start with no group held. No proof checks that rule. SeqInSingle_M
+and SeqInClass_M are the decoder properties DecoderSingle_P and
+DecoderClass_P (section 8.1), carried by the decode stage register and by
+fusion, which gives a fused uop the same single-uop fields. That the decode
+stage and fusion carry them is not proved. All three rules are checked as
+assertions against the real decode stage and fusion in every top-level
+test.
 
 The proof counts the instructions of the groups taken and the
 instructions that end at the output, each at a uop with ``last`` set that
@@ -1082,8 +1089,29 @@ unbounded engines and are checked with the others. The proof does not check
 the descriptor's ``total`` against the crack tables of the sequencer
 chapter (section 5), nor the uop fields other than those above.
 
-The run of ``make formal`` (``seq bmc``) checks steps 0 to 7 with no
-failure, in SEQBMC s alone. RESULTS_PLACEHOLDER
+The run of ``make formal`` (``seq bmc``) checks steps 0 to 11 with no
+failure, in 71 s alone on a machine shared with other jobs. Run alone to a
+depth of 14 it checked steps 0 to 13 with no failure in 216 s. The cover
+task reaches an instruction that ends behind three others in one cycle
+(EndsBehind_R) at step 4, a two-uop ROM sequence that ends (RomEnds_R) at
+step 5 and a vector crack of more than four uops that ends (LongCrack_R)
+at step 6, so each is followed by at least five checked steps.
+
+The unbounded run (``seq.sby prove``, abc pdr) did not finish in two
+attempts. The first, with the five properties of the table alone, was
+stopped undecided after about 10 minutes. The second added the invariants and was
+stopped at its limit of 25 minutes, at frame 53 of abc pdr, with nine of
+its nineteen properties proved and the five of the table open. A run with
+all properties joined into one output (ABC's ``orpos`` ahead of pdr) reached
+frame 5 in 6 minutes. k-induction (smtbmc, yices) failed its induction step
+at depths 2, 4 and 8 on states that the invariants do not exclude, and
+those traces were not analysed to the end. The invariants that stay open
+relate the 8-bit engine position, the loaded length and the signed counts
+by arithmetic, which the bit-level engine learns slowly. The sequencer is
+therefore bounded at 12 cycles.
+
+With ``OutputStage`` = 1, as the sequencer's own default, the run was not
+made.
 
 9 The three properties
 ======================
@@ -1116,17 +1144,18 @@ I-cache            none for order                                               
 aligner            SlotInOrder_P              FinalKept_M (P, bounded 18),         bounded,
                                               RespAllocated_M and the other        9 cycles
                                               rules of section 5.1 (I)
-decoder            DecoderPlace_P             none                                 proved
-                                                                                   unbounded
+decoder            DecoderPlace_P,            none                                 proved
+                   DecoderSingle_P,                                                unbounded
+                   DecoderClass_P
 decode stage       DecodeInOrder_P,           DecoderPlace_M,                      bounded,
                    DecodeNotSkipped_P         SlotsContiguous_M (P),               8 cycles
                                               SlotsInFtqOrder_M, SlotsLive_M (I)
 fusion             FuseInOrder_P,             the decoder and decode-stage         proved
                    FuseNoneLost_P             rules (P)                            unbounded
 sequencer          SeqInOrder_P, SeqCount_P,  SeqInContiguous_M (P),               bounded,
-                   SeqNotSkipped_P,           SeqInHeld_M, SeqInSingle_M,          8 cycles
-                   SeqNoneInvented_P,         SeqInClass_M (I)
-                   SeqLoadOnce_P
+                   SeqNotSkipped_P,           SeqInSingle_M, SeqInClass_M (P at    12 cycles
+                   SeqNoneInvented_P,         the decoder, I through the decode
+                   SeqLoadOnce_P              stage and fusion), SeqInHeld_M (I)
 merge              MergeLegacyPass_P,         BeatInOrder_M,                       proved
                    MergeBeatPass_P,           UcSourceMatchesMode_M,               unbounded
                    MergeLegacyHeld_P          CarryInAtSwitch_M (I)

@@ -6,7 +6,7 @@ cover
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 8
+bmc: depth 12
 cover: mode cover
 cover: depth 10
 multiclock off
