@@ -81,7 +81,8 @@ longest runs not yet first and a load average of 8 to 18, took 804 s. The
 simulator runs (``make formal-sim``) took 1,154 s at the higher load. The
 two targets were started apart, so ``make formal`` as a whole was not
 timed. Its wall time is that of the simulator runs, because the proofs run
-alongside them and end first.
+alongside them and end first. ``seq bmc`` was added after those runs. It
+took 71 s alone, and ``make formal-proofs`` was not run again with it.
 
 ====================  =========================  =================  ==========================
 run                   cut                        engine             mode
@@ -1256,6 +1257,18 @@ the testbench's watchdog after 20,000 cycles without a delivered
 instruction, and lb_exit fails its check that the replay ends at the
 predicted exit behind the carried half. They are not among the known
 failures of the top-level tests, so ``make formal-sim`` fails on them.
+
+The sequencer properties and the decoder properties DecoderSingle_P and
+DecoderClass_P were bound in after that run. With them, eight top-level
+tests were run (``make formal-sim-top-<test>.<program>`` for system_rom,
+vector_crack, vector_fused, backpressure, vsetvl_tags, straight_fused,
+reset_traffic and uc_vector_loop), and all eight passed with no property
+or assumption report. The whole ``make formal-sim`` was not run again. In
+a copy of the sequencer properties in which a property fails whenever the
+followed instruction ends, vector_crack reported the end of a followed
+vector crack of more than one uop once and system_rom the end of a
+followed ROM sequence 11 times, so the order and count checks are reached
+in those tests.
 
 In a run before the last change to LegacyLastFetched_M, that assumption
 failed in lb_exit. Its model then dropped on a partial flush the fetch mark
