@@ -1082,7 +1082,7 @@ SeqLoadOnce_P          the engine loads the tracked instruction at most once, an
 
 Together they state that every instruction of a taken group leaves once and
 in order with the number of uops that its ROM or crack rule gives and one
-``last``, across back-pressure and flushes. Fourteen further properties
+``last``, across back-pressure and flushes. Fifteen further properties
 relate the counts to the decode position, the engine's position and length
 and the output stage (SeqOwedStage_P, SeqAheadOwed_P, SeqEnginePos_P and
 others in ``flu_seq_props.sv``). They are invariants written for the

@@ -39,7 +39,7 @@ module flu_seq_props
 
   localparam int unsigned SlotWidth = $clog2(DecodeWidth);
 
-  typedef logic signed [6:0] count_t;
+  typedef logic signed [4:0] count_t;
   typedef logic [CountWidth-1:0] length_t;
 
   // --------------------------------------------------------------------------
