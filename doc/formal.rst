@@ -82,7 +82,8 @@ simulator runs (``make formal-sim``) took 1,154 s at the higher load. The
 two targets were started apart, so ``make formal`` as a whole was not
 timed. Its wall time is that of the simulator runs, because the proofs run
 alongside them and end first. ``seq bmc`` was added after those runs. It
-took 71 s alone, and ``make formal-proofs`` was not run again with it.
+took 77 s in ``make formal-proofs FORMAL_RUNS="seq:bmc decoder:prove
+fusion:prove"``, and the whole ``make formal-proofs`` was not run again.
 
 ====================  =========================  =================  ==========================
 run                   cut                        engine             mode
@@ -1091,8 +1092,9 @@ the descriptor's ``total`` against the crack tables of the sequencer
 chapter (section 5), nor the uop fields other than those above.
 
 The run of ``make formal`` (``seq bmc``) checks steps 0 to 11 with no
-failure, in 71 s alone on a machine shared with other jobs. Run alone to a
-depth of 14 it checked steps 0 to 13 with no failure in 216 s. The cover
+failure, in 77 s of ``make formal-proofs`` run with it, the decoder and the
+fusion runs on a machine shared with other jobs. Run alone to a depth of 14
+it checked steps 0 to 13 with no failure in 216 s. The cover
 task reaches an instruction that ends behind three others in one cycle
 (EndsBehind_R) at step 4, a two-uop ROM sequence that ends (RomEnds_R) at
 step 5 and a vector crack of more than four uops that ends (LongCrack_R)
@@ -1100,9 +1102,10 @@ at step 6, so each is followed by at least five checked steps.
 
 The unbounded run (``seq.sby prove``, abc pdr) did not finish in two
 attempts. The first, with the five properties of the table alone, was
-stopped undecided after about 10 minutes. The second added the invariants and was
-stopped at its limit of 25 minutes, at frame 53 of abc pdr, with nine of
-its nineteen properties proved and the five of the table open. A run with
+stopped undecided after about 10 minutes. The second added fourteen of the
+invariants and was stopped at its limit of 25 minutes, at frame 53 of abc
+pdr, with nine of its nineteen properties proved and the five of the table
+open. PROVE3_PLACEHOLDER A run with
 all properties joined into one output (ABC's ``orpos`` ahead of pdr) reached
 frame 5 in 6 minutes. k-induction (smtbmc, yices) failed its induction step
 at depths 2, 4 and 8 on states that the invariants do not exclude, and
