@@ -1105,8 +1105,12 @@ attempts. The first, with the five properties of the table alone, was
 stopped undecided after about 10 minutes. The second added fourteen of the
 invariants and was stopped at its limit of 25 minutes, at frame 53 of abc
 pdr, with nine of its nineteen properties proved and the five of the table
-open. A third run, with the fifteen invariants of the present file and the
-counts narrowed to five bits, was stopped undecided as well (see below). A run with
+open. With the fifteen invariants of the present file it was stopped at
+the same limit with twelve of twenty proved, and with the counts narrowed
+to five bits it was stopped after 18 minutes at frame 30, again with
+twelve proved. SeqOwedStage_P, SeqAheadOwed_P, SeqEnginePos_P,
+SeqEngineLength_P and the five properties of the table stayed open in
+every run. A run with
 all properties joined into one output (ABC's ``orpos`` ahead of pdr) reached
 frame 5 in 6 minutes. k-induction (smtbmc, yices) failed its induction step
 at depths 2, 4 and 8 on states that the invariants do not exclude, and
