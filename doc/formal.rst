@@ -1108,9 +1108,10 @@ pdr, with nine of its nineteen properties proved and the five of the table
 open. With the fifteen invariants of the present file it was stopped at
 the same limit with twelve of twenty proved, and with the counts narrowed
 to five bits it was stopped after 18 minutes at frame 30, again with
-twelve proved. SeqOwedStage_P, SeqAheadOwed_P, SeqEnginePos_P,
-SeqEngineLength_P and the five properties of the table stayed open in
-every run. A run with
+twelve proved, SeqLoadOnce_P among them. SeqInOrder_P, SeqCount_P,
+SeqNotSkipped_P, SeqNoneInvented_P and the invariants SeqOwedStage_P,
+SeqAheadOwed_P, SeqEnginePos_P and SeqEngineLength_P stayed open in every
+run. A run with
 all properties joined into one output (ABC's ``orpos`` ahead of pdr) reached
 frame 5 in 6 minutes. k-induction (smtbmc, yices) failed its induction step
 at depths 2, 4 and 8 on states that the invariants do not exclude, and
