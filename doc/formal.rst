@@ -85,8 +85,9 @@ alongside them and end first. The three runs added after that run were
 timed together with ``make formal-proofs FORMAL_RUNS="icache:miss_bmc
 icache:order_bmc trim:order"``, two at a time at a load average near 20,
 and took 166 s of wall time: ``icache miss_bmc`` 165 s, ``icache
-order_bmc`` 152 s and ``trim order`` 4 s. They were not timed within a
-whole ``make formal-proofs`` run.
+order_bmc`` 152 s and ``trim order`` 4 s. ``seq bmc`` took 77 s in ``make
+formal-proofs FORMAL_RUNS="seq:bmc decoder:prove fusion:prove"``. These
+four runs were not timed within a whole ``make formal-proofs`` run.
 
 ====================  =========================  =================  ==========================
 run                   cut                        engine             mode
@@ -116,6 +117,8 @@ trim order            same                       abc pdr            unbounded
 merge prove           ``flu_uc_merge``           abc pdr            unbounded
 tracker bmc           ``flu_sp_tracker``, sums   abc bmc3           bounded, 6 cycles
                       cut
+seq bmc               ``flu_sequencer``, vtype   abc bmc3           bounded, 12 cycles
+                      tracker cut
 uq lock_prove         ``flu_uop_queue_loop``,    abc pdr            unbounded
                       detection, replay and
                       table cut
@@ -162,6 +165,8 @@ task                            purpose
 ``fusion.sby cover``            reachability of the fusion cover, depth 4
 ``tracker.sby prove``           unbounded form of the stack tracker run
 ``tracker.sby cover``           reachability of the stack tracker covers, depth 6
+``seq.sby prove``               unbounded form of the sequencer run (abc pdr)
+``seq.sby cover``               reachability of the sequencer covers, depth 10
 ``uq.sby cover``                reachability of a loop-buffer lock with the table cut,
                                 depth 12
 ==============================  ===============================================================
@@ -1011,7 +1016,12 @@ The proof ``decoder.sby`` takes one ``flu_decoder`` with a free slot.
 DecoderPlace_P states that every slot, compressed or not and with or
 without a fetch fault or an illegal encoding, gives one unfused uop with
 the slot's FTQ entry, parcel offset, length (``len32`` clear exactly for a
-compressed slot) and entry end. It is proved unbounded. The proof does not
+compressed slot) and entry end. It is proved unbounded. DecoderSingle_P states that
+every uop has ``last`` = 1, ``crack_idx`` = 0 and ``crack_cnt`` = 1, and
+DecoderClass_P that a ROM uop is a system uop with the ROM crack shape and
+that a vector uop has another shape and a nonzero ``field_uops``, so that
+the sequencer forms at least one uop for it. Both are proved unbounded
+with DecoderPlace_P, in 10 s for the three. The proof does not
 check the expansion of a compressed encoding against an independent
 expander. The top-level tests check it against the instruction set
 simulator's commit log.
@@ -1065,8 +1075,8 @@ no instruction, so this covers fused pairs with none lost or duplicated.
 8.4 Results
 -----------
 
-DecoderPlace_P and the four fusion properties are proved unbounded, in a
-few seconds each. The decode run of ``make formal`` checks steps 0 to 7 of
+DecoderPlace_P, DecoderSingle_P, DecoderClass_P and the four fusion
+properties are proved unbounded, in a few seconds each. The decode run of ``make formal`` checks steps 0 to 7 of
 the three decode properties with no failure, and the cover task reaches a
 tracked instruction leaving at a number above 6 at step 4. The unbounded
 run (abc pdr) was stopped undecided after 12 minutes at frame 11, and a
@@ -1285,6 +1295,111 @@ the cycle of a cut, on the merge, which drops uop-cache beats on the legacy
 path, and on the uop cache sending nothing of the target after its last
 beat. No proof covers that hand-over.
 
+8.9 Sequencer
+-------------
+
+The proof ``seq.sby`` takes ``flu_sequencer`` as the top level connects it,
+with ``OutputStage`` = 0, so ``uq_o`` comes from the first register stage.
+The ROM, the sequence engine and the six descriptor units are kept. The
+vtype tracker (``flu_seq_vtype``) is cut to free values, so the properties
+hold for every vtype, tag decision and return, and the other inputs are
+free. The input rules are given in the following table.
+
+=====================  ===================================================================
+assumption             rule
+=====================  ===================================================================
+SeqInContiguous_M      ``dec_valid_i`` is contiguous from slot 0 (FuseOutContiguous_P)
+SeqInHeld_M            a group that is offered and not taken is offered again unchanged
+                       in the next cycle unless ``flush_all_i`` is high, compared on the
+                       valid bits and on each slot's FTQ entry, entry end, ROM and vector
+                       kind, ROM length, vsetvl and vtype-setting flags and the place
+                       fields (offset, length, fuse kind, second offset and length)
+SeqInSingle_M          every valid slot is one uop with ``last`` = 1, ``crack_idx`` = 0
+                       and ``crack_cnt`` = 1
+SeqInClass_M           a ROM slot has class ``CLS_SYSTEM`` and the ROM crack shape, and a
+                       vector slot has another shape and a nonzero ``field_uops``
+=====================  ===================================================================
+
+SeqInHeld_M is the rule of the sequencer chapter (section 2.1) that a group
+stays unchanged until it is taken. Decode holds its output register until
+the sequencer is ready, and fusion samples its configuration only at an
+entry start with no group held. No proof checks that rule. SeqInSingle_M
+and SeqInClass_M are the decoder properties DecoderSingle_P and
+DecoderClass_P (section 8.1), carried by the decode stage register and by
+fusion, which gives a fused uop the same single-uop fields. That the decode
+stage and fusion carry them is not proved. All three rules are checked as
+assertions against the real decode stage and fusion in every top-level
+test.
+
+The proof counts the instructions of the groups taken and the
+instructions that end at the output, each at a uop with ``last`` set that
+leaves with ``uq_ready_i`` high outside a flush. It follows one instruction
+of a group, chosen freely in the first cycle that the group is offered,
+with the number of instructions that must end ahead of it. Its length is
+2 for the ROM ops of the table in section 4 of the sequencer chapter and 1
+for every other ROM op and every scalar uop or fused pair. A vector
+instruction takes the length of the descriptor that the engine loads for
+it: 1 for a fault, else the descriptor's ``total``. A flush drops
+everything and restarts the counts. The properties are listed in the
+following table.
+
+=====================  ===================================================================
+property               rule
+=====================  ===================================================================
+SeqInOrder_P           every uop of the tracked instruction in the output stage carries
+                       its FTQ entry, offset, length and fuse kind, and for a fused pair
+                       the second offset and length
+SeqCount_P             the k-th of those uops has ``crack_idx`` = k modulo 32,
+                       ``crack_cnt`` = the length (0 from 32 on) and ``last`` exactly
+                       when k is the length minus 1
+SeqNotSkipped_P        the tracked instruction never falls behind the instructions ended
+SeqNoneInvented_P      no more instructions end than were taken or are on offer
+SeqLoadOnce_P          the engine loads the tracked instruction at most once, and never a
+                       scalar one
+=====================  ===================================================================
+
+Together they state that every instruction of a taken group leaves once and
+in order with the number of uops that its ROM or crack rule gives and one
+``last``, across back-pressure and flushes. Fifteen further properties
+relate the counts to the decode position, the engine's position and length
+and the output stage (SeqOwedStage_P, SeqAheadOwed_P, SeqEnginePos_P and
+others in ``flu_seq_props.sv``). They are invariants written for the
+unbounded engines and are checked with the others. The proof does not check
+the descriptor's ``total`` against the crack tables of the sequencer
+chapter (section 5), nor the uop fields other than those above.
+
+The run of ``make formal`` (``seq bmc``) checks steps 0 to 11 with no
+failure, in 77 s of ``make formal-proofs`` run with it, the decoder and the
+fusion runs on a machine shared with other jobs. Run alone to a depth of 14
+it checked steps 0 to 13 with no failure in 216 s. The cover
+task reaches an instruction that ends behind three others in one cycle
+(EndsBehind_R) at step 4, a two-uop ROM sequence that ends (RomEnds_R) at
+step 5 and a vector crack of more than four uops that ends (LongCrack_R)
+at step 6, so each is followed by at least five checked steps.
+
+The unbounded run (``seq.sby prove``, abc pdr) did not finish in two
+attempts. The first, with the five properties of the table alone, was
+stopped undecided after about 10 minutes. The second added fourteen of the
+invariants and was stopped at its limit of 25 minutes, at frame 53 of abc
+pdr, with nine of its nineteen properties proved and the five of the table
+open. With the fifteen invariants of the present file it was stopped at
+the same limit with twelve of twenty proved, and with the counts narrowed
+to five bits it was stopped after 18 minutes at frame 30, again with
+twelve proved, SeqLoadOnce_P among them. SeqInOrder_P, SeqCount_P,
+SeqNotSkipped_P, SeqNoneInvented_P and the invariants SeqOwedStage_P,
+SeqAheadOwed_P, SeqEnginePos_P and SeqEngineLength_P stayed open in every
+run. A run with
+all properties joined into one output (ABC's ``orpos`` ahead of pdr) reached
+frame 5 in 6 minutes. k-induction (smtbmc, yices) failed its induction step
+at depths 2, 4 and 8 on states that the invariants do not exclude, and
+those traces were not analysed to the end. The invariants that stay open
+relate the 8-bit engine position, the loaded length and the signed counts
+by arithmetic, which the bit-level engine learns slowly. The sequencer is
+therefore bounded at 12 cycles.
+
+With ``OutputStage`` = 1, as the sequencer's own default, the run was not
+made.
+
 9 The three properties
 ======================
 
@@ -1319,14 +1434,18 @@ I-cache            WindowInOrder_P,           RedirectWithFlush_M (P),          
 aligner            SlotInOrder_P              FinalKept_M (P, bounded 18),         bounded,
                                               RespAllocated_M and the other        9 cycles
                                               rules of section 5.1 (I)
-decoder            DecoderPlace_P             none                                 proved
-                                                                                   unbounded
+decoder            DecoderPlace_P,            none                                 proved
+                   DecoderSingle_P,                                                unbounded
+                   DecoderClass_P
 decode stage       DecodeInOrder_P,           DecoderPlace_M,                      bounded,
                    DecodeNotSkipped_P         SlotsContiguous_M (P),               8 cycles
                                               SlotsInFtqOrder_M, SlotsLive_M (I)
 fusion             FuseInOrder_P,             the decoder and decode-stage         proved
                    FuseNoneLost_P             rules (P)                            unbounded
-sequencer          none                                                            not proved
+sequencer          SeqInOrder_P, SeqCount_P,  SeqInContiguous_M (P),               bounded,
+                   SeqNotSkipped_P,           SeqInSingle_M, SeqInClass_M (P at    12 cycles
+                   SeqNoneInvented_P,         the decoder, I through the decode
+                   SeqLoadOnce_P              stage and fusion), SeqInHeld_M (I)
 merge              MergeLegacyPass_P,         BeatInOrder_M,                       proved
                    MergeBeatPass_P,           UcSourceMatchesMode_M,               unbounded
                    MergeLegacyHeld_P          CarryInAtSwitch_M (I)
@@ -1352,18 +1471,21 @@ each once and none skipped, across flushes, misses, refills and fault
 windows, to the bound of the table with its ITLB, miss buffers, arrays and
 invalidation unit cut, but the aligner's cut still takes the responses as
 an assumption (RespAllocated_M), which also asks that they name allocated
-entries. The trim stage passes the uops it takes once, in order and
-unchanged, and drops only the target's uops past its cut, with the kept
-part of a split ahead of the legacy rest, unbounded. Its hand-over after
-the report (section 8.8) is in no proof. The sequencer, which forms the
-ROM and crack uops of an instruction, and the uop queue's order, count and
-loop-buffer replay are in no proof, so ROM and crack uops are not counted
-by a proof. The merge passes legacy groups whole and a prefix of
-each uop-cache beat, and the stack tracker passes every uop once and in
-order with its sync uops counted apart, each to the depth of the table.
-In simulation the FTQ order properties follow every path in every
-top-level test, and the I-cache order, trim order, merge, tracker and lock
-properties are bound there too.
+entries. The sequencer emits every instruction of a taken group once and
+in order, with the number of ROM or crack uops that its rule gives and one
+``last``, to the depth of the table. Its length of a vector crack is the
+descriptor's, which no proof checks against the crack tables, and its
+input rules on the held group and the decoded fields are checked in
+simulation only. The trim stage passes the uops it takes once, in order
+and unchanged, and drops only the target's uops past its cut, with the
+kept part of a split ahead of the legacy rest, unbounded. Its hand-over
+after the report (section 8.8) is in no proof, nor are the uop queue's
+order, count and loop-buffer replay. The merge passes legacy groups whole
+and a prefix of each uop-cache beat, and the stack tracker passes every uop
+once and in order with its sync uops counted apart, each to the depth of
+the table. In simulation the FTQ order properties follow every path in
+every top-level test, and the I-cache order, sequencer, trim order, merge,
+tracker and lock properties are bound there too.
 
 9.2 No stale hit
 ----------------
@@ -1424,14 +1546,15 @@ cycles and is not proved.
 simulator, four simulations at a time (``FORMAL_SIM_JOBS``). The predictor
 properties are bound into the predictor unit test on its eight seeds. The
 FTQ, predictor, I-cache, I-cache order, trim-stage, trim-stage order,
-merge, decoder, decode-stage, fusion, stack-tracker and loop-lock
-properties are bound into every top-level test
+merge, decoder, decode-stage, fusion, sequencer, stack-tracker and
+loop-lock properties are bound into every top-level test
 (``dv/formal/top_sim.f``), with the uop cache and the loop buffer as each
 test configures them. There every assumption is checked as an assertion
 against the real neighbouring units and the back-end, walker and L2 models.
 The simulator follows the line of the latest accepted invalidation for
-NoStaleHit_P, a randomly chosen instruction for the decode properties
-and a randomly chosen uop for the stack tracker.
+NoStaleHit_P, a randomly chosen instruction for the decode properties,
+a random slot of each group offered while none is followed for the
+sequencer and a randomly chosen uop for the stack tracker.
 The stale-line properties that compare bytes need the proof's L2 model and
 run in the proof only. A run fails on any property or assumption report. A
 top-level test of the known failures may fail its own measurement, but not
@@ -1447,6 +1570,18 @@ the testbench's watchdog after 20,000 cycles without a delivered
 instruction, and lb_exit fails its check that the replay ends at the
 predicted exit behind the carried half. They are not among the known
 failures of the top-level tests, so ``make formal-sim`` fails on them.
+
+The sequencer properties and the decoder properties DecoderSingle_P and
+DecoderClass_P were bound in after that run. With them, eight top-level
+tests were run (``make formal-sim-top-<test>.<program>`` for system_rom,
+vector_crack, vector_fused, backpressure, vsetvl_tags, straight_fused,
+reset_traffic and uc_vector_loop), and all eight passed with no property
+or assumption report. The whole ``make formal-sim`` was not run again. In
+a copy of the sequencer properties in which a property fails whenever the
+followed instruction ends, vector_crack reported the end of a followed
+vector crack of more than one uop once and system_rom the end of a
+followed ROM sequence 11 times, so the order and count checks are reached
+in those tests.
 
 In a run before the last change to LegacyLastFetched_M, that assumption
 failed in lb_exit. Its model then dropped on a partial flush the fetch mark
@@ -1495,11 +1630,10 @@ The three properties of the specification are covered as follows.
   cache on, the decoder, fusion, the merge, the trim stage and the
   loop-buffer lock timing, and to a bound for the FTQ with the uop cache
   on, the I-cache (with its ITLB, miss buffers, arrays and invalidation
-  unit cut), the aligner, the decode stage and the stack tracker. The
-  sequencer, the trim stage's hand-over after its report and the uop
-  queue's order, count and replay are in no proof, so ROM and crack uops
-  are not counted by a proof. In simulation the FTQ properties follow
-  every delivery path.
+  unit cut), the aligner, the decode stage, the sequencer (which counts ROM
+  and crack uops) and the stack tracker. The trim stage's hand-over after
+  its report and the uop queue's order, count and replay are in no proof.
+  In simulation the FTQ properties follow every delivery path.
 * No stale hit is proved for the I-cache to 12 cycles, with translation
   off, and not for the uop cache.
 * The bound of a redirect to a uop or a fault is stated in section 9.3. Its
@@ -1507,5 +1641,5 @@ The three properties of the specification are covered as follows.
   rename are not proved.
 
 The FTQ's unbounded runs remain undecided (section 3.3), and so do the
-unbounded runs of the stack tracker (section 8.6) and of the I-cache order
-(section 7.5).
+unbounded runs of the stack tracker (section 8.6), the I-cache order
+(section 7.5) and the sequencer (section 8.9).
