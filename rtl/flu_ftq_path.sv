@@ -386,6 +386,7 @@ module flu_ftq_path
   logic     start_switch_in;
   logic     switch_in_done;
   logic     switch_in_abort;
+  logic     lb_base_q;
   logic     next_miss;
   ftq_ptr_t switch_prev;
   logic     prev_open;
@@ -406,7 +407,10 @@ module flu_ftq_path
   // last parcel expects X - 1 to end with an open first half: the switch
   // completes on the last uop before that parcel and hands the carry to the
   // merge, and is refused when X - 1 delivers a uop ending in the last
-  // parcel. Any other X expects no carry-out and is refused when one is
+  // parcel, and is not a switch point right after the legacy base that a
+  // loop-buffer exit set. The resumed legacy path already fetches that X
+  // for the carried half, so a switch there only delays the exit's
+  // delivery. Any other X expects no carry-out and is refused when one is
   // reported. An X cached with start 0 after such an X - 1 is also refused
   // when X - 1 delivers a uop ending in the parcel before the last, because
   // the carry-out report would come only with the window of X, which is
@@ -423,7 +427,8 @@ module flu_ftq_path
       !resume_valid_o && !legacy_flush_o &&
       ftq_in_range(fetch_ptr_i, head_i, tail_i) && fetch_info_i.final_end &&
       eligible(fetch_ptr_i, usable_hits, suppress_q, suppress_ptr_q) &&
-      (!hint_carried_q[fetch_ptr_i.idx] || prev_open) &&
+      (!hint_carried_q[fetch_ptr_i.idx] ||
+       (prev_open && !(lb_base_q && (fetch_ptr_i == ftq_inc(legacy_base_q, One))))) &&
       ftq_in_range(info_ptr_o[PrevPort], head_i, tail_i) && info_i[PrevPort].final_end &&
       (info_i[PrevPort].start != offset_t'(Parcels - 1)) &&
       (fetch_ptr_i != legacy_base_q) && (fetch_ptr_i != ftq_inc(legacy_base_q, '1)) &&
@@ -819,6 +824,19 @@ module flu_ftq_path
       lb_restore_q <= 1'b0;
     end else begin
       lb_restore_q <= lb_exit_i && !restart_i;
+    end
+  end
+
+  // Legacy base set by a loop-buffer exit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lb_base_q <= 1'b0;
+    end else if (restart_i || lb_lock_i) begin
+      lb_base_q <= 1'b0;
+    end else if (lb_exit_i) begin
+      lb_base_q <= 1'b1;
+    end else if (legacy_base_d != legacy_base_q) begin
+      lb_base_q <= 1'b0;
     end
   end
 
