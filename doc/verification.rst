@@ -781,7 +781,7 @@ uc_vtype_exit                  pass     491 shortened hits and 1,374 shared wind
                                         the uop cache, no wrong crack
 hot_loop_lb,                   pass     6.000 of 6 slots each, every measured uop replayed
 hot_loop_lb_legacy                      by the loop buffer
-lb_exit, lb_call, lb_fence_i,  pass     lb_exit 64 exits after the straddle and 93 after
+lb_exit, lb_call, lb_fence_i,  pass     lb_exit 64 exits after the straddle and 90 after
 lb_inval                                the vsetvli, lb_call no return mispredict after
                                         the 20th pass, lb_inval 20 invalidations in replay
 latency_uc_straddle            pass     37 of 37 warm mispredicts from the uop cache, worst
