@@ -386,7 +386,7 @@ module flu_ftq_path
   logic     start_switch_in;
   logic     switch_in_done;
   logic     switch_in_abort;
-  logic     fresh_base_q;
+  logic     lb_base_q;
   logic     next_miss;
   ftq_ptr_t switch_prev;
   logic     prev_open;
@@ -408,8 +408,8 @@ module flu_ftq_path
   // completes on the last uop before that parcel and hands the carry to the
   // merge, and is refused when X - 1 delivers a uop ending in the last
   // parcel, and is not a switch point right after the legacy base that a
-  // restart or a loop-buffer exit set. The restarted legacy path already
-  // fetches that X for the carried half, so a switch there only delays
+  // loop-buffer exit set. The resumed legacy path already fetches that X
+  // for the carried half, so a switch there only delays the exit's
   // delivery. Any other X expects no carry-out and is refused when one is
   // reported. An X cached with start 0 after such an X - 1 is also refused
   // when X - 1 delivers a uop ending in the parcel before the last, because
@@ -428,7 +428,7 @@ module flu_ftq_path
       ftq_in_range(fetch_ptr_i, head_i, tail_i) && fetch_info_i.final_end &&
       eligible(fetch_ptr_i, usable_hits, suppress_q, suppress_ptr_q) &&
       (!hint_carried_q[fetch_ptr_i.idx] ||
-       (prev_open && !(fresh_base_q && (fetch_ptr_i == ftq_inc(legacy_base_q, One))))) &&
+       (prev_open && !(lb_base_q && (fetch_ptr_i == ftq_inc(legacy_base_q, One))))) &&
       ftq_in_range(info_ptr_o[PrevPort], head_i, tail_i) && info_i[PrevPort].final_end &&
       (info_i[PrevPort].start != offset_t'(Parcels - 1)) &&
       (fetch_ptr_i != legacy_base_q) && (fetch_ptr_i != ftq_inc(legacy_base_q, '1)) &&
@@ -827,18 +827,16 @@ module flu_ftq_path
     end
   end
 
-  // Legacy base set by a restart or a loop-buffer exit
+  // Legacy base set by a loop-buffer exit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fresh_base_q <= 1'b0;
-    end else if (restart_i) begin
-      fresh_base_q <= 1'b1;
-    end else if (lb_lock_i) begin
-      fresh_base_q <= 1'b0;
+      lb_base_q <= 1'b0;
+    end else if (restart_i || lb_lock_i) begin
+      lb_base_q <= 1'b0;
     end else if (lb_exit_i) begin
-      fresh_base_q <= 1'b1;
+      lb_base_q <= 1'b1;
     end else if (legacy_base_d != legacy_base_q) begin
-      fresh_base_q <= 1'b0;
+      lb_base_q <= 1'b0;
     end
   end
 
