@@ -562,9 +562,9 @@ cache               predecessor is final and was fetched on the legacy path, fet
                     ``carried`` is a switch point only after an X - 1 that runs untaken to parcel 15,
                     and is then handled as in section 10.4. It is no switch point when it follows
                     the legacy base set by a loop-buffer exit, because the resumed legacy path
-                    fetches its window for the carried half anyway. A predictor override holds the switch
-                    back only when it cuts X or rewrites X's prediction, that is when its new tail
-                    is at or before X + 1.
+                    fetches its window for the carried half anyway. A predictor override holds the
+                    switch back only when it cuts X or rewrites X's prediction, that is when its new
+                    tail is at or before X + 1.
 uop cache to        When the next entry is final and marked as a miss, requests stop. Once every
 legacy              requested entry has passed the merge check, the legacy path is flushed, the
                     sequencer is loaded with the tracked vtype, and fetch resumes at that entry.
