@@ -33,6 +33,13 @@ package flu_uop_cache_pkg;
   localparam int unsigned UcPackEntries = 16;
   localparam int unsigned UcPackEntryWidth = $clog2(UcPackEntries + 1);
 
+  // Page table of the flop tags: recent pages with their context
+  localparam int unsigned UcPages = 16;
+  localparam int unsigned UcPageWidth = $clog2(UcPages);
+  localparam int unsigned UcPageShift = 12 - WindowLsb;
+  localparam int unsigned UcPageNumWidth = WindowAddrWidth - UcPageShift;
+  localparam int unsigned UcMidWidth = UcPageShift - UcSetWidth;
+
   // Flop tag banks by the low set bits, one set read per bank and cycle
   localparam int unsigned UcTagBanks = (UcSets >= 8) ? 4 : 1;
   localparam int unsigned UcTagBankWidth = (UcTagBanks > 1) ? $clog2(UcTagBanks) : 1;
@@ -49,6 +56,10 @@ package flu_uop_cache_pkg;
   typedef logic [UcTagBankWidth-1:0] uc_tag_bank_t;
   typedef logic [IcSetWidth-1:0] uc_ic_set_t;
   typedef logic [IcWayWidth-1:0] uc_ic_way_t;
+  typedef logic [UcPageWidth-1:0] uc_page_idx_t;
+  typedef logic [UcPages-1:0] uc_page_mask_t;
+  typedef logic [UcPageNumWidth-1:0] uc_page_num_t;
+  typedef logic [UcMidWidth-1:0] uc_mid_t;
 
   // Entry start of a window that begins with a carried-in second half
   localparam offset_t UcCarriedStart = '1;
@@ -63,8 +74,7 @@ package flu_uop_cache_pkg;
     asid_t      asid;
   } uc_ctx_t;
 
-  // Flop tag of one way. The I-cache sets of the references are implied by
-  // the window address, so only their ways are kept.
+  // Full tag of a committed window
   typedef struct packed {
     uc_tag_addr_t addr;
     offset_t      start;
@@ -81,6 +91,35 @@ package flu_uop_cache_pkg;
     logic         carried;
     uc_ic_way_t   carried_way;
   } uc_tag_t;
+
+  // Page table entry: the window address bits above the 4 KiB page offset,
+  // with the context and the global bit of the page
+  typedef struct packed {
+    uc_page_num_t num;
+    uc_ctx_t      ctx;
+    logic         global_page;
+  } uc_page_t;
+
+  // Flop tag of one way. The page number and the context are held in the
+  // page table, and the way keeps the index of its entry and the address
+  // bits between the set index and the page number. The I-cache sets of the
+  // references are implied by the window address, so only their ways are
+  // kept.
+  typedef struct packed {
+    uc_page_idx_t page;
+    uc_mid_t      mid;
+    offset_t      start;
+    logic         vec;
+    vtype_t       entry_vtype;
+    parcel_t      end_parcel;
+    logic         carry_out;
+    uc_part_t     part;
+    uc_part_t     last_part;
+    uc_count_t    count;
+    uc_ic_way_t   ic_way;
+    logic         carried;
+    uc_ic_way_t   carried_way;
+  } uc_way_tag_t;
 
   // Window description written in the data row of every way of the window,
   // above the eight uop slots, with the stack deltas of the way's own uops.
@@ -372,6 +411,30 @@ package flu_uop_cache_pkg;
                                           uc_ctx_t ctx, logic global_page);
     return (way.addr == addr) && (way.start == start) && (way.ctx.priv == ctx.priv) &&
         (way.ctx.mode == ctx.mode) && (way.global_page || global_page || (way.ctx.asid == ctx.asid));
+  endfunction
+
+  // Page number of a window, and its bits between the set index and the
+  // page number
+  function automatic uc_page_num_t uc_page_num(window_addr_t window);
+    return window[WindowAddrWidth-1:UcPageShift];
+  endfunction
+
+  function automatic uc_mid_t uc_mid(window_addr_t window);
+    return window[UcPageShift-1:UcSetWidth];
+  endfunction
+
+  // Context of a page entry against a key, with the same ASID rule as a
+  // full tag
+  function automatic logic uc_page_ctx_ok(uc_page_t page, uc_ctx_t ctx, logic global_page);
+    return (page.ctx.priv == ctx.priv) && (page.ctx.mode == ctx.mode) &&
+        (page.global_page || global_page || (page.ctx.asid == ctx.asid));
+  endfunction
+
+  // Way of a window and entry parcel, given the page entries that match the
+  // key's page number and context
+  function automatic logic uc_way_same(uc_way_tag_t way, uc_page_mask_t pages, uc_mid_t mid,
+                                       offset_t start);
+    return pages[way.page] && (way.mid == mid) && (way.start == start);
   endfunction
 
   // I-cache set of the line that holds a window, and of the line before it

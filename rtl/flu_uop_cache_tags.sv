@@ -45,7 +45,13 @@ module flu_uop_cache_tags
   // Only the valid bits are reset; a tag is read only behind its valid bit.
   uc_way_mask_t                 valid_q  [UcSets];
   uc_way_mask_t                 valid_d  [UcSets];
-  uc_tag_t                      tag_q    [UcSets] [UcWays];
+  uc_way_tag_t                  tag_q    [UcSets] [UcWays];
+
+  // Page table. Only the valid bits are reset.
+  uc_page_mask_t                page_valid_q;
+  uc_page_t                     page_q   [UcPages];
+  uc_page_idx_t                 page_next_q;
+  uc_page_idx_t                 commit_page_q;
 
   uc_way_mask_t                 recent_q;
   uc_way_mask_t                 recent_d;
@@ -62,17 +68,18 @@ module flu_uop_cache_tags
   // --------------------------------------------------------------------------
 
   // The registered broadcast is compared with the small reference fields of
-  // every way. The I-cache set of a reference follows from the window, so
-  // only the sets of the line's own two windows and the first window of the
-  // next line can match.
-  uc_way_mask_t bcast_hit[UcSets];
-  uc_way_mask_t live     [UcSets];
+  // every way. The I-cache set of a reference follows from the window bits
+  // below the page number, so only the sets of the line's own two windows
+  // and the first window of the next line can match.
+  uc_way_mask_t bcast_hit [UcSets];
+  uc_way_mask_t page_clear[UcSets];
+  uc_way_mask_t live      [UcSets];
 
   always_comb begin
     window_addr_t window;
     for (int set = 0; set < UcSets; set++) begin
       for (int way = 0; way < UcWays; way++) begin
-        window = uc_window_of(tag_q[set][way].addr, uc_set_t'(set));
+        window = window_addr_t'({tag_q[set][way].mid, uc_set_t'(set)});
         bcast_hit[set][way] = kill_i.bcast &&
             (((uc_line_set(window) == kill_i.bcast_ref.set) &&
               (tag_q[set][way].ic_way == kill_i.bcast_ref.way)) ||
@@ -262,6 +269,31 @@ module flu_uop_cache_tags
 
   assign ctx = uc_ctx_of(context_i);
 
+  // Page entries that hold the page number of each request
+  uc_page_mask_t read_page_num_eq[Requests];
+
+  always_comb begin
+    for (int req = 0; req < Requests; req++) begin
+      for (int page = 0; page < UcPages; page++) begin
+        read_page_num_eq[req][page] = (page_q[page].num == uc_page_num(read_window[req]));
+      end
+    end
+  end
+
+  // A lookup matches the page entries of its page number whose context
+  // fits the current one, the commit's compare those that fit the fill's
+  // context and global bit.
+  uc_page_mask_t ctx_pages;
+  uc_page_mask_t fill_pages;
+
+  always_comb begin
+    for (int page = 0; page < UcPages; page++) begin
+      ctx_pages[page] = page_valid_q[page] && uc_page_ctx_ok(page_q[page], ctx, 1'b0);
+      fill_pages[page] = page_valid_q[page] &&
+          uc_page_ctx_ok(page_q[page], window_i.ctx, window_i.global_page);
+    end
+  end
+
   uc_rec_t                     bank_rec        [UcTagBanks];
   uc_way_mask_t                bank_match      [UcTagBanks];
   logic         [Requests-1:0] read_served_bank[UcTagBanks];
@@ -273,15 +305,14 @@ module flu_uop_cache_tags
     offset_t                      start;
     logic                         is_commit;
     uc_set_t                      set;
-    uc_tag_t                      row       [UcWays];
+    uc_page_mask_t                pages;
+    uc_way_tag_t                  row       [UcWays];
     uc_way_mask_t                 usable;
     uc_way_mask_t                 exact;
     uc_way_mask_t                 carried_match;
     uc_way_mask_t                 match;
     logic         [UcMaxWays-1:0] found;
-    uc_tag_t                      head;
-    uc_ctx_t                      key_ctx;
-    logic                         key_global;
+    uc_way_tag_t                  head;
     logic                         carried_too;
 
     // Winner by class, then by request index. Every pair is compared at
@@ -311,6 +342,17 @@ module flu_uop_cache_tags
       end
     end
 
+    // Page entries of the winner's page number and context
+    always_comb begin
+      pages = '0;
+      for (int req = 0; req < Requests; req++) begin
+        if (grant[req]) begin
+          pages = pages | (((req == CommitReq) ? fill_pages : ctx_pages) &
+                           read_page_num_eq[req]);
+        end
+      end
+    end
+
     // The bank's own bits of the set are constant, so each bank selects from
     // its sixteen sets only
     if (UcTagBanks > 1) begin : g_set
@@ -323,8 +365,6 @@ module flu_uop_cache_tags
       for (int way = 0; way < UcWays; way++) begin
         row[way] = tag_q[set][way];
       end
-      key_ctx     = is_commit ? window_i.ctx : ctx;
-      key_global  = is_commit && window_i.global_page;
       carried_too = !is_commit && (start == '0);
 
       usable = live[set];
@@ -335,12 +375,9 @@ module flu_uop_cache_tags
       // A window start takes the carried-in version only when the set holds
       // no version that starts at the window start
       for (int way = 0; way < UcWays; way++) begin
-        exact[way] = usable[way] && uc_same_window(
-            row[way], window[WindowAddrWidth-1:UcSetWidth], start, key_ctx, key_global
-        );
-        carried_match[way] = usable[way] && carried_too && uc_same_window(
-            row[way], window[WindowAddrWidth-1:UcSetWidth], UcCarriedStart, key_ctx, key_global
-        );
+        exact[way] = usable[way] && uc_way_same(row[way], pages, uc_mid(window), start);
+        carried_match[way] = usable[way] && carried_too &&
+            uc_way_same(row[way], pages, uc_mid(window), UcCarriedStart);
       end
       match = (exact != '0) ? exact : carried_match;
 
@@ -477,6 +514,63 @@ module flu_uop_cache_tags
       compare_wait_q <= compare_wait_q + 2'd1;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Page table
+  // --------------------------------------------------------------------------
+
+  // The commit takes the entry of its exact page number, context and global
+  // bit, or else replaces one. A free entry is taken first, then the entry
+  // after a pointer that turns at each replacement, never the entry of the
+  // commit that may write in this cycle. A replaced entry clears every way
+  // that uses it in the cycle of the compare's grant, which the lookups of
+  // that cycle still read with the old entry.
+  uc_page_t      fill_page;
+  uc_page_mask_t page_exact;
+  logic          page_found;
+  uc_page_idx_t  page_found_idx;
+  uc_page_idx_t  page_victim;
+  uc_page_idx_t  commit_page_d;
+  logic          page_replace;
+
+  always_comb begin
+    fill_page.num         = uc_page_num(uc_window_of(window_i.addr, window_i.set));
+    fill_page.ctx         = window_i.ctx;
+    fill_page.global_page = window_i.global_page;
+
+    page_found_idx = '0;
+    for (int page = 0; page < UcPages; page++) begin
+      page_exact[page] = page_valid_q[page] && (page_q[page].num == fill_page.num) &&
+          (page_q[page].ctx.priv == fill_page.ctx.priv) &&
+          (page_q[page].ctx.mode == fill_page.ctx.mode) &&
+          (page_q[page].global_page == fill_page.global_page) &&
+          (fill_page.global_page || (page_q[page].ctx.asid == fill_page.ctx.asid));
+      if (page_exact[page]) begin
+        page_found_idx = uc_page_idx_t'(page);
+      end
+    end
+    page_found = (page_exact != '0);
+
+    page_victim = (page_next_q == commit_page_q) ? page_next_q + uc_page_idx_t'(1) : page_next_q;
+    for (int page = UcPages - 1; page >= 0; page--) begin
+      if (!page_valid_q[page]) begin
+        page_victim = uc_page_idx_t'(page);
+      end
+    end
+
+    commit_page_d = page_found ? page_found_idx : page_victim;
+  end
+
+  assign page_replace = compare_grant && !page_found;
+
+  always_comb begin
+    for (int set = 0; set < UcSets; set++) begin
+      for (int way = 0; way < UcWays; way++) begin
+        page_clear[set][way] = page_replace && (tag_q[set][way].page == page_victim);
+      end
+    end
+  end
+
 
   // --------------------------------------------------------------------------
   // Lookup responses
@@ -687,13 +781,14 @@ module flu_uop_cache_tags
 
   always_comb begin
     for (int set = 0; set < UcSets; set++) begin
-      valid_d[set] = live[set];
+      valid_d[set] = live[set] & ~page_clear[set];
     end
     recent_d = recent_q;
     last_d   = last_q;
     rotate_d = rotate_q;
     if (commit_write) begin
-      valid_d[commit_i.set] = (live[commit_i.set] & ~clear_same) | chosen;
+      valid_d[commit_i.set] = (live[commit_i.set] & ~clear_same & ~page_clear[commit_i.set]) |
+          chosen;
       last_d = chosen;
       recent_d = chosen | last_q;
       rotate_d = rotate_q + uc_way_t'(1);
@@ -722,15 +817,38 @@ module flu_uop_cache_tags
     end
   end
 
+  // A clear of every way frees every page entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_valid_q <= '0;
+      page_next_q  <= '0;
+    end else if (clear_all_i) begin
+      page_valid_q <= '0;
+    end else if (page_replace) begin
+      page_valid_q[page_victim] <= 1'b1;
+      if (page_valid_q[page_victim]) begin
+        page_next_q <= page_victim + uc_page_idx_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (page_replace) begin
+      page_q[page_victim] <= fill_page;
+    end
+    if (compare_grant) begin
+      commit_page_q <= commit_page_d;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (commit_write) begin
       for (int part = 0; part < UcMaxWays; part++) begin
         if (uc_part_t'(part) <= commit_i.tag.last_part) begin
           tag_q[commit_i.set][victims_q[part]] <= '{
-              addr: commit_i.tag.addr,
+              page: commit_page_q,
+              mid: uc_mid(uc_window_of(commit_i.tag.addr, commit_i.set)),
               start: commit_i.tag.start,
-              ctx: commit_i.tag.ctx,
-              global_page: commit_i.tag.global_page,
               vec: commit_i.tag.vec,
               entry_vtype: commit_i.tag.entry_vtype,
               end_parcel: commit_i.tag.end_parcel,
@@ -759,6 +877,19 @@ module flu_uop_cache_tags
   `FLU_ASSERT(ResponseOnePerPort_A, (resp_valid_d & ~look_valid) == '0)
   `FLU_ASSERT(CommitWaysDistinct_A, commit_valid_i |-> ($countones(chosen)
                                     == int'(commit_i.tag.last_part) + 1))
+  `FLU_ASSERT(CommitAfterGrant_A, commit_valid_i |-> $past(compare_grant))
+  `FLU_ASSERT(CommitPageValid_A, commit_valid_i |-> page_valid_q[commit_page_q])
+  // The commit writes the page entry that its compare found or placed
+  uc_page_t commit_page;
+
+  assign commit_page = page_q[commit_page_q];
+
+  `FLU_ASSERT(CommitPageSame_A,
+              commit_valid_i |-> (commit_page.num == uc_page_num(
+                  uc_window_of(commit_i.tag.addr, commit_i.set)
+              )) && (commit_page.global_page == commit_i.tag.global_page) &&
+                  uc_page_ctx_ok(commit_page, commit_i.tag.ctx, 1'b0))
+  `FLU_ASSERT(PageExactUnique_A, $onehot0(page_exact))
 
   // Every new look-ahead lookup that no flush covers reads, is held or
   // answers a miss
@@ -791,9 +922,9 @@ module flu_uop_cache_tags
                   $past(
                       commit_write
                   ) |-> !(valid_q[last_set_q][way] && valid_q[last_set_q][other] &&
-                          (tag_q[last_set_q][way].addr == tag_q[last_set_q][other].addr) &&
+                          (tag_q[last_set_q][way].page == tag_q[last_set_q][other].page) &&
+                          (tag_q[last_set_q][way].mid == tag_q[last_set_q][other].mid) &&
                           (tag_q[last_set_q][way].start == tag_q[last_set_q][other].start) &&
-                          (tag_q[last_set_q][way].ctx == tag_q[last_set_q][other].ctx) &&
                           (tag_q[last_set_q][way].part == tag_q[last_set_q][other].part)))
     end
   end

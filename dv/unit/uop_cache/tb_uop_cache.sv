@@ -1991,7 +1991,8 @@ module tb_uop_cache;
     int set = set_of(e.window);
     for (int way = 0; way < UcWays; way++) begin
       if (u_dut.u_tags.valid_q[set][way] &&
-          u_dut.u_tags.tag_q[set][way].addr == e.window[WindowAddrWidth-1:UcSetWidth] &&
+          u_dut.u_tags.page_q[u_dut.u_tags.tag_q[set][way].page].num == uc_page_num(e.window) &&
+          u_dut.u_tags.tag_q[set][way].mid == uc_mid(e.window) &&
           int'($signed(u_dut.u_tags.tag_q[set][way].start)) == e.start) begin
         n++;
       end
