@@ -820,14 +820,20 @@ module flu_uop_cache_tags
   // A clear of every way frees every page entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      page_valid_q <= '0;
-      page_next_q  <= '0;
-    end else if (clear_all_i) begin
-      page_valid_q <= '0;
-    end else if (page_replace) begin
-      page_valid_q[page_victim] <= 1'b1;
-      if (page_valid_q[page_victim]) begin
-        page_next_q <= page_victim + uc_page_idx_t'(1);
+      page_valid_q  <= '0;
+      page_next_q   <= '0;
+      commit_page_q <= '0;
+    end else begin
+      if (compare_grant) begin
+        commit_page_q <= commit_page_d;
+      end
+      if (clear_all_i) begin
+        page_valid_q <= '0;
+      end else if (page_replace) begin
+        page_valid_q[page_victim] <= 1'b1;
+        if (page_valid_q[page_victim]) begin
+          page_next_q <= page_victim + uc_page_idx_t'(1);
+        end
       end
     end
   end
@@ -835,9 +841,6 @@ module flu_uop_cache_tags
   always_ff @(posedge clk_i) begin
     if (page_replace) begin
       page_q[page_victim] <= fill_page;
-    end
-    if (compare_grant) begin
-      commit_page_q <= commit_page_d;
     end
   end
 

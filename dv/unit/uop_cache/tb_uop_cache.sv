@@ -141,6 +141,7 @@ module tb_uop_cache;
     bit           carried;
     ic_ref_t      carried_ic;
     int           occupancy;
+    int           page;
     uop_t         uops[$];
   } record_t;
 
@@ -171,6 +172,7 @@ module tb_uop_cache;
     r.carried = 0;
     r.carried_ic = '0;
     r.occupancy = 0;
+    r.page = -1;
     r.uops = {};
     return r;
   endfunction
@@ -532,6 +534,7 @@ module tb_uop_cache;
   bit           new_lookup  [UcLookupPorts];
   bit           held_replaced[UcLookupPorts];
   bit           compare_granted;
+  bit           compare_asked;
 
   function automatic int bank_of(window_addr_t w);
     return int'(w[1:0]);
@@ -576,6 +579,7 @@ module tb_uop_cache;
       if (held_replaced[p]) replaced_lookups++;
     end
     compare_req = u_dut.u_fill.compare_valid_o;
+    compare_asked = compare_req;
     if (fb_waiting && !compare_req) fail("a complete entry does not ask for its compare");
     valid[Reads-1] = compare_req;
     window[Reads-1] = {u_dut.u_fill.window_o.addr, u_dut.u_fill.window_o.set};
@@ -643,6 +647,62 @@ module tb_uop_cache;
       end
       if (held_valid[p] && flush_covers(held[p].ftq)) held_valid[p] = 0;
     end
+  endtask
+
+  // Page table of the tags: the entry of each page number, context and
+  // global bit, the entry of the last granted compare and the pointer
+  typedef struct {
+    bit           valid;
+    uc_page_num_t num;
+    uc_ctx_t      c;
+    bit           global_page;
+  } page_entry_t;
+
+  page_entry_t pages         [UcPages];
+  int          page_next      = 0;
+  int          commit_page    = 0;
+  int          pages_replaced = 0;
+
+  function automatic void reset_pages();
+    foreach (pages[i]) pages[i].valid = 0;
+  endfunction
+
+  // A granted compare takes the entry of its page, else the first free one,
+  // else the one at the pointer unless the last granted compare took it.
+  // The windows of a replaced entry are no longer found by a lookup, but
+  // their records still deliver, so they become uncertain. A clear of the
+  // same cycle frees every entry instead.
+  task automatic model_page_grant(bit clear);
+    int           found = -1;
+    int           victim;
+    uc_page_num_t num = uc_page_num(fb.window);
+    for (int i = 0; i < UcPages; i++) begin
+      if (pages[i].valid && pages[i].num == num && pages[i].c.priv == fb.c.priv &&
+          pages[i].c.mode == fb.c.mode && pages[i].global_page == fb.global_page &&
+          (fb.global_page || pages[i].c.asid == fb.c.asid)) begin
+        found = i;
+      end
+    end
+    if (found >= 0) begin
+      commit_page = found;
+    end else begin
+      victim = (page_next == commit_page) ? (page_next + 1) % UcPages : page_next;
+      for (int i = UcPages - 1; i >= 0; i--) begin
+        if (!pages[i].valid) victim = i;
+      end
+      if (!clear) begin
+        if (pages[victim].valid) begin
+          pages_replaced++;
+          page_next = (victim + 1) % UcPages;
+          foreach (cache[i]) begin
+            if (cache[i].page == victim) cache[i].certain = 0;
+          end
+        end
+        pages[victim] = '{valid: 1, num: num, c: fb.c, global_page: fb.global_page};
+      end
+      commit_page = victim;
+    end
+    fb.page = commit_page;
   endtask
 
   task automatic model_cycle();
@@ -951,6 +1011,7 @@ module tb_uop_cache;
     // Broadcast and clears, which also cancel a commit that waits
     if (clear) begin
       cache.delete();
+      reset_pages();
       fb_active = 0;
       fb_waiting = 0;
     end else if (evict_valid) begin
@@ -1013,6 +1074,9 @@ module tb_uop_cache;
         end
       end
     end
+
+    // Page entry of a granted compare, after the chunk of a one-chunk entry
+    if (compare_asked && compare_granted) model_page_grant(clear);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1406,6 +1470,9 @@ module tb_uop_cache;
     want_lk.delete();
     expect_q.delete();
     cache.delete();
+    reset_pages();
+    page_next = 0;
+    commit_page = 0;
     fb_active = 0;
     fb_pending = 0;
     fb_waiting = 0;
@@ -2221,6 +2288,29 @@ module tb_uop_cache;
   endtask
 
   // The disable bit and single-step make requests fail
+  // Windows of one page more than the page table holds. The last page
+  // replaces the entry of the first, whose window then misses, and the
+  // windows of the other pages still hit.
+  task automatic case_page_table();
+    entry_t es[$];
+    int     replaced_before = pages_replaced;
+    reset_dut();
+    for (int k = 0; k <= UcPages; k++) begin
+      entry_t e = plain_entry(window_addr_t'(((k + 40) << UcPageShift) + k + 8), 0, 4, 0);
+      es.push_back(e);
+      queue_fill(e, pool_ref[k % RefPool], 0, '0, 0);
+      drain();
+    end
+    if (pages_replaced - replaced_before != 1) fail("page table: no entry replaced");
+    lookup_and_deliver(es[0], es[0].end_parcel, 0, hit);
+    if (hit) fail("page table: window of a replaced page hits");
+    for (int k = 1; k <= UcPages; k++) begin
+      lookup_and_deliver(es[k], es[k].end_parcel, 0, hit);
+      if (!hit) fail($sformatf("page table: window of page %0d misses", k));
+    end
+    drain();
+  endtask
+
   task automatic case_disable_step();
     ent = plain_entry(window_addr_t'(2400), 0, 5, 0);
     queue_fill(ent, pool_ref[0], 0, '0, 0);
@@ -2467,6 +2557,7 @@ module tb_uop_cache;
     case_held_commit();
     case_cold_loop_held();
     case_shortened_before_younger();
+    case_page_table();
     $display("directed cases done: %0d checks, %0d errors", checks, errors);
     reset_dut();
     ready_percent = 70;
@@ -2484,6 +2575,7 @@ module tb_uop_cache;
     $display(
         "tag banks: %0d held lookups read, %0d refused with a miss, %0d replaced, compare waited at most %0d cycles",
         held_reads, refused_lookups, replaced_lookups, compare_waits_max);
+    $display("page table: %0d entries replaced", pages_replaced);
     if (expect_q.size() != 0) fail("expected deliveries left over");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
