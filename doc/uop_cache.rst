@@ -77,9 +77,10 @@ valid bit. The fields of the tag of one way are listed below.
 ===================  ===================================================================
 field                content
 ===================  ===================================================================
-addr                 window address bits above the set index
+page                 index of the page table entry that holds the window's page number
+                     (window address bits [42:7]) and context (section 2.1)
+mid                  window address bit [6], between the set index and the page number
 start                entry parcel, -1 when the entry begins with a carried-in instruction
-ctx, global_page     privilege, satp mode, ASID and the global bit of the page
 vec, entry_vtype     vector flag and the vtype at the entry start
 end_parcel           last parcel of the cached entry
 carry_out            the entry ends with the first half of a straddling instruction
@@ -90,12 +91,48 @@ carried,             the entry starts with a carried half, and the I-cache way o
 carried_way          previous line
 ===================  ===================================================================
 
-A way takes 96 bits with its valid bit, 49,152 bits for the 512 ways. The
+A way takes 41 bits with its valid bit, 20,992 bits for the 512 ways. The
 I-cache sets of both references follow from the window address, because
 the I-cache is indexed by address bits [11:6]. The window's own line sits in
 I-cache set window bits [6:1], and the line of a carried half in set
-(window - 1) bits [6:1]. A fill whose references name other sets is not
-cached (section 5.2).
+(window - 1) bits [6:1]. Both lie below the page number, in the set index and
+``mid``. A fill whose references name other sets is not cached (section
+5.2).
+
+2.1 Page table
+--------------
+
+The page numbers and contexts of the cached windows are held once, in a
+page table of 16 entries in flops, and every way names its entry. An entry
+holds the fields of the following table, 60 bits with its valid bit.
+
+===================  ===================================================================
+field                content
+===================  ===================================================================
+num                  window address bits [42:7], the 4 KiB page of the window
+ctx                  privilege, satp mode and ASID of the fill
+global_page          global bit of the page
+===================  ===================================================================
+
+The commit's compare (section 5.3) looks for the entry whose page number,
+privilege, satp mode and global bit equal the fill's, with an equal ASID
+unless the page is global. In the cycle in which the compare is granted,
+a fill without such an entry takes the first free entry, or else the
+entry after a pointer that turns at each replacement, skipping the entry
+of the previous granted compare, whose commit may write in that cycle.
+The commit writes the entry's index into its ways. A replaced entry clears
+the valid bit of every way that names it in that cycle, so no way is left
+pointing at another page, and the lookups of that cycle still compare
+those ways under the old entry. fence.i, sfence.vma and ``ic_flush_all_i``
+free every entry along with every way. Only the valid bits and the
+pointer are reset.
+
+A replacement is an eviction, not an invalidation. The data rows of the
+cleared ways are unchanged until a commit writes them, and that commit
+fails the records that name them (section 3.2), so a record of a cleared
+way still delivers the uops of the window it was looked up for. The
+invalidations of section 6 fail records whether or not a replacement came
+first.
 
 Data sit in eight banks, one per way. A bank is a ``flu_ram_sp`` of 64 rows
 by 1,280 bits, which the wrapper builds from five 64 x 256 macros, and one
@@ -134,8 +171,11 @@ in cycle 2.
 -----------
 
 A lookup compares the 8 ways of its set in flops, in the tag bank of the
-set (section 3.3). A way matches when it is valid, its address, start, privilege and satp mode equal
-the lookup's, and its ASID is equal or its global bit set. The vtype takes no
+set (section 3.3). Each request first finds the page table entries that
+hold its page number, and of these the lookups keep the entries whose
+privilege and satp mode equal the current ones and whose ASID is equal or
+global bit set. A way matches when it is valid, its entry is one of these,
+and its ``mid`` bit and start equal the lookup's. The vtype takes no
 part, so a vector window is looked up under any vtype and the entry vtype is
 checked at delivery (section 4.5). A lookup with start 0 takes the ways of a
 window cached with start -1 only when no way of the set holds the window
@@ -531,7 +571,8 @@ first chunk         rank the ways of the set and register the best three
 last chunk and      ask for the tag bank of the set. In the cycle the bank is
 later               granted, compare its tags with the entry's window, and register
                     the ways that hold it (DR-7) and whether they form a copy
-                    that covers the entry
+                    that covers the entry. Find or place the entry's page table
+                    entry (section 2.1)
 commit (compare     unless a copy covers the entry, write tags, valid bits and
 + 1)                banks of the first ``last_part`` + 1 victims and clear the
                     other registered same-window ways
@@ -667,8 +708,13 @@ assertion                   property
 ReadWriteApart_A            no bank is read and written in one cycle
 CommitAvoidsReads_A         no bank of the commit is read in its cycle
 CommitWaysDistinct_A        a commit writes last_part + 1 distinct ways
-UniqueWindowPart_A          after a commit, one valid way per window, entry parcel, context
-                            and part in that set
+CommitAfterGrant_A,         a commit follows its granted compare by one cycle and writes a
+CommitPageValid_A,          valid page table entry of its own page number, context and global
+CommitPageSame_A            bit
+PageExactUnique_A           at most one page table entry holds a page number, context and
+                            global bit
+UniqueWindowPart_A          after a commit, one valid way per page table entry, ``mid`` bit,
+                            entry parcel and part in that set
 CommitNoClear_A,            no commit in a fence.i or sfence.vma cycle
 ClearNoCommit_A
 CommitOneCycle_A            a commit is not held past its cycle
@@ -951,6 +997,9 @@ shortened before younger  a full way, a window cached to parcel 15 with 7 uops a
                           requested to parcel 7, which keeps 3, and a younger entry of 4
                           uops: all three hit, and one beat holds the last kept uop and
                           the younger entry's first uop in adjacent slots (DR-22)
+page table                windows of 17 pages filled in turn: the last page replaces the
+                          page table entry of the first, whose window then misses, and the
+                          windows of the other 16 pages hit
 ========================  ==================================================================
 
 The model serves the tag banks by the order of section 3.3 and checks
@@ -962,6 +1011,12 @@ cycle, and a commit in the cycle after its compare. The held commit case
 reads the cycle of the tag write from the design to check it against the
 bound, and the held cold loop counts the valid copies of its window in the
 design's tags.
+
+The model keeps its own page table by the rules of section 2.1 and updates
+it at each granted compare. The windows of a replaced entry become
+uncertain, because their records still deliver while a lookup misses them.
+The random traffic uses pages of two ASIDs, which the 16 entries hold, so it
+replaces no entry, and the page table case is the test of a replacement.
 
 Random traffic of 30,000 cycles then mixes fills (a sixth of them with
 start -1), lookups on three ports, requests with the record of a lookup hit
@@ -1024,16 +1079,18 @@ dv/mutants/README.rst are drawn in the pack stage.
 11 Known limitations
 ====================
 
-* The tag store misses its budget of 125,000 cells. ``make synth-unit
-  UNIT=flu_uop_cache_tags``, with ``flu_pkg``, ``flu_uop_cache_pkg`` and the
-  module as ``UNIT_FILES``, gives 202,409 cells and misses the 2.5 ns clock
-  by 277.7 ps, on the path from ``lookup_quiet_i`` through the bank choice
-  and the compare to ``now_rec_o``. Every path that starts at a register
-  meets the clock. The 48,640 tag bits take 49,481 flops, 60,619 AO32
-  enable gates and 52,179 inverters, because each bit holds its value
-  through a non-inverting gate (the clock gates and the inverting AOI cells
-  of the library are not used in synthesis). The budget needs a clock gate
-  for each way row of the tags or fewer tag bits.
+* The tag store meets its budget of 125,000 cells with 106,563 cells
+  (``make synth-unit UNIT=flu_uop_cache_tags``, with ``flu_pkg``,
+  ``flu_uop_cache_pkg`` and the module as ``UNIT_FILES``), and misses the
+  2.5 ns clock by 144.8 ps on the path from ``compare_valid_i`` through the
+  bank choice and the compare to ``now_rec_o``. Every path that starts at a
+  register meets the clock. Each of the 20,480 tag bits still takes a flop,
+  a hold gate and an inverter, because the clock gates and the inverting AOI
+  cells of the library are not used in synthesis.
+* A program whose cached windows span more than 16 pages and contexts
+  replaces page table entries, and every replacement empties the ways of
+  the replaced entry, hot windows among them. The replacement takes no
+  account of how many ways use an entry.
 * The unit misses the 2.5 ns clock and its budget of 225,000 cells in
   ``make synth-unit UNIT=flu_uop_cache``, with 453,468 cells and a miss of
   1,070.4 ps, measured before the pack stage of section 4.7 was rebuilt. The failing paths run from the fill, flush, lookup and
