@@ -379,10 +379,12 @@ again when that instruction is delivered.
 6.6 Uop cache
 -------------
 
-The set index is window address bits [10:5]. The flop tag holds the
-remaining window address bits, the ASID with the global bit, the privilege,
-the translation mode, the vector flag and entry vtype, the entry parcel
-(with a carried-in start told apart), the end parcel and the carry-out
+The set index is window address bits [10:5]. The flop tag holds the index
+of an entry of a 16-entry page table, which holds the window's 4 KiB page
+number with the ASID, the global bit, the privilege and the translation
+mode. The tag also holds address bit [11], the vector flag and entry vtype,
+the entry parcel (with a carried-in start told apart), the end parcel and
+the carry-out
 flag, the way's part and uop count, and the I-cache ways of its line and
 of a carried half. Each way's data row holds, beside its uops, the masks
 of the parcels where an instruction, a control transfer and a direct jump

@@ -78,8 +78,9 @@ valid bit. The fields of the tag of one way are listed below.
 field                content
 ===================  ===================================================================
 page                 index of the page table entry that holds the window's page number
-                     (window address bits [42:7]) and context (section 2.1)
-mid                  window address bit [6], between the set index and the page number
+                     (address bits [47:12]) and context (section 2.1)
+mid                  address bit [11] (window bit [6]), between the set index and the
+                     page number
 start                entry parcel, -1 when the entry begins with a carried-in instruction
 vec, entry_vtype     vector flag and the vtype at the entry start
 end_parcel           last parcel of the cached entry
@@ -109,7 +110,8 @@ holds the fields of the following table, 60 bits with its valid bit.
 ===================  ===================================================================
 field                content
 ===================  ===================================================================
-num                  window address bits [42:7], the 4 KiB page of the window
+num                  address bits [47:12] (window bits [42:7]), the 4 KiB page of the
+                     window
 ctx                  privilege, satp mode and ASID of the fill
 global_page          global bit of the page
 ===================  ===================================================================
