@@ -384,12 +384,11 @@ of an entry of a 16-entry page table, which holds the window's 4 KiB page
 number with the ASID, the global bit, the privilege and the translation
 mode. The tag also holds address bit [11], the vector flag and entry vtype,
 the entry parcel (with a carried-in start told apart), the end parcel and
-the carry-out
-flag, the way's part and uop count, and the I-cache ways of its line and
-of a carried half. Each way's data row holds, beside its uops, the masks
-of the parcels where an instruction, a control transfer and a direct jump
-end, the exit vtype and the stack deltas. Sequencer ROM output is not
-cached.
+the carry-out flag, the way's part and uop count, and the I-cache ways of
+its line and of a carried half. Each way's data row holds, beside its uops,
+the masks of the parcels where an instruction, a control transfer and a
+direct jump end, the exit vtype and the stack deltas. Sequencer ROM output
+is not cached.
 
 A lookup hits when the tag and the entry parcel match and the FTQ entry's
 end lies at or below the cached end. A predicted-taken end that is not a
