@@ -1094,15 +1094,15 @@ dv/mutants/README.rst are drawn in the pack stage.
   the replaced entry, hot windows among them. The replacement takes no
   account of how many ways use an entry.
 * The unit misses the 2.5 ns clock and its budget of 225,000 cells in
-  ``make synth-unit UNIT=flu_uop_cache``, with 453,468 cells and a miss of
-  1,070.4 ps, measured before the pack stage of section 4.7 was rebuilt. The failing paths run from the fill, flush, lookup and
-  request ports through the bank choice of the tag store, the set select of
-  a tag bank and the compare of a request with ``now`` into the take and
-  ``req_take_o``. About 1.3 ns of the worst path lies after the compare, in
-  the check and the take. The worst path that starts at a register misses
-  by 738.4 ps, from the fill buffer's state through the request of the
-  commit's compare into the same bank choice. The pack stage is the other
-  part of the cell count.
+  ``make synth-unit UNIT=flu_uop_cache``, with 243,309 cells and a miss of
+  1,442.3 ps (335,518 cells and 1,340.0 ps on the RTL before the page
+  table, run on the same day). The failing paths run from the lookup ports
+  through the bank choice of the tag store, the set select of a tag bank
+  and the compare of a request with ``now`` into the take and
+  ``req_take_o``. The worst path that starts at a register misses by
+  1,083.6 ps, from a held look-ahead lookup through the same bank choice
+  and compare to ``req_take_o``. By the estimate of the layout both runs
+  miss by about 770 ps.
 * The pack stage alone (``make synth-unit UNIT=flu_uop_cache_pack`` with
   ``UNIT_FILES`` naming ``flu_pkg``, ``flu_uop_cache_pkg`` and the module)
   gives 67,950 cells and meets 2.5 ns with 118.1 ps of slack, so it misses
