@@ -492,3 +492,12 @@ uop count (+91.0 ps), where before it started at the write valid input
 (+35.0 ps), and the worst path of the unit runs from the stream entries to
 the registered expected fields (+39.9 ps). ``make synth`` of the whole block
 was not run to its end on this form of the queue.
+
+A later run of ``make synth-unit UNIT=flu_uop_queue`` on the same RTL gave
+143,369 cells and 32,500 registers, and missed the clock by 26.1 ps on the
+same path from ``lb_entry_i`` to the registered expected fields, which the
+estimate of the layout meets with 60 ps to spare. By the rough count that
+synthesis logs, 40 % of the gates come from the queue storage and 20 % from
+the locked entries and their reads. The unit therefore misses its budget
+of 100,000 cells by about 43,000, which is more than the locked entries
+take in all.
