@@ -47,7 +47,7 @@ module flu_uop_cache_tags
   uc_way_mask_t                 valid_d  [UcSets];
   uc_way_tag_t                  tag_q    [UcSets] [UcWays];
 
-  // Page table. Only the valid bits are reset.
+  // Page table. Its valid bits and pointers are reset.
   uc_page_mask_t                page_valid_q;
   uc_page_t                     page_q   [UcPages];
   uc_page_idx_t                 page_next_q;
@@ -570,7 +570,6 @@ module flu_uop_cache_tags
       end
     end
   end
-
 
   // --------------------------------------------------------------------------
   // Lookup responses
