@@ -791,13 +791,14 @@ hot_loop_lb_legacy                      by the loop buffer
 lb_exit, lb_call, lb_fence_i,  pass     lb_exit 64 exits after the straddle and 90 after
 lb_inval                                the vsetvli, lb_call no return mispredict after
                                         the 20th pass, lb_inval 20 invalidations in replay
-latency_uc_straddle            pass     37 of 37 warm mispredicts from the uop cache, worst
+latency_uc_straddle            pass     36 of 36 warm mispredicts from the uop cache, worst
                                         5 cycles, none from the legacy path
-uc_straddle_switch             pass     299 first windows and 298 straddling loop heads from
-                                        the uop cache, 604 path switches
-uc_carried_patch               known    18 of 32 deliveries of the window ahead of the
-                               failure  patched half from the uop cache, three in each
-                                        of six patches and none in the other 26
+uc_straddle_switch             pass     297 first windows and 286 straddling loop heads from
+                                        the uop cache, 614 path switches
+uc_carried_patch               known    16 of 32 deliveries of the window ahead of the
+                               failure  patched half from the uop cache (18 before the
+                                        staged look-ahead lookups and the page table:
+                                        three in each of six patches, none in the other 26)
 hot_loop_0, hot_loop_4,        pass     6.000 of 6 slots each, every measured uop from the
 hot_loop_8, hot_loop_12,                uop cache
 hot_loop_16
@@ -876,7 +877,7 @@ mispredict_latency_uop_cache    5 cycles or fewer             5, 39 redirects
 hot_loop_lb                     5.6 of 6 slots per cycle      6.000
 hot_loop_lb_legacy              5.6 of 6 slots per cycle      6.000
 hot_loop_0 to hot_loop_16       5.6 of 6 slots per cycle      6.000 each
-latency_uc_straddle             5 cycles or fewer             5, 37 redirects, all from
+latency_uc_straddle             5 cycles or fewer             5, 36 redirects, all from
                                                               the uop cache
 uc_cold_refill                  5.6 of 6 slots per cycle      6.000, loop head from the
                                                               uop cache from pass 2
@@ -947,9 +948,10 @@ yet.
   seed 1. The ports show neither why the other calls hit nor which rule of
   the delivery check made an entry miss. With the L0 BTB off
   (uc_jump_lost_l0_off), 28 of the 80 warm calls of the jump window came
-  from the uop cache at seed 1 (``make top-tests``). A predictor override of
-  a younger entry no longer blocks the switch into the uop cache, which
-  before left every call of that window on the legacy path.
+  from the uop cache at seed 1 (``make top-tests``) once a predictor
+  override of a younger entry no longer blocked the switch into the uop
+  cache. Since the look-ahead lookups are staged, none does, and the test
+  is a known failure whose cause was not analysed.
 * A miss in the exact cycle in which the fill of its line installs (C1, C2,
   A9). The patch tests refetch the line while its burst is held and
   released, but the cycle of the miss is not steered, and a second install
