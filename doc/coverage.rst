@@ -23,14 +23,15 @@ the cover properties to ``$(BUILD)/coverage/summary.txt``, and
 
 The build settings are given in the following table.
 
-==================  ========  ==================================================
-variable            default   use
-==================  ========  ==================================================
-``COV_JOBS``        3         builds and runs in parallel
-``COV_TOP_JOBS``    2         compiler jobs of the ``tb_top`` build
-``COV_BUILD_JOBS``  1         compiler jobs of each unit testbench build
-``COV_CXX_OPT``     ``-O1``   optimization of the generated C++
-==================  ========  ==================================================
+==============================  =========  ================================================
+variable                        default    use
+==============================  =========  ================================================
+``COV_JOBS``                    3          builds and runs in parallel
+``COV_TOP_JOBS``                2          compiler jobs of the ``tb_top`` build
+``COV_BUILD_JOBS``              1          compiler jobs of each unit testbench build
+``COV_BUILD_JOBS_uop_cache``    6          compiler jobs of the uop-cache testbench build
+``COV_CXX_OPT``                 ``-O1``    optimization of the generated C++
+==============================  =========  ================================================
 
 The generated C++ is compiled at ``-O1``, because nearly all of the time
 goes into these compilations and the runs take seconds. At ``-O0`` the

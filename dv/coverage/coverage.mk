@@ -21,6 +21,9 @@ COV_BY_SIZE     := $(if $(COV_TB_FILES),$(shell ls -S $(COV_TB_FILES) | xargs -n
 COV_UNITS       := $(COV_BY_SIZE) $(filter-out $(COV_BY_SIZE),$(sort $(notdir $(wildcard dv/unit/*))))
 COV_JOBS        ?= 3
 COV_BUILD_JOBS  ?= 1
+# The uop-cache testbench compiles to the largest C++ of the units and ends
+# the run alone, so it gets more compiler jobs
+COV_BUILD_JOBS_uop_cache ?= 6
 COV_TOP_JOBS    ?= 2
 COV_CXX_OPT     ?= -O1
 COV_COVER_FILES := $(wildcard dv/cover/*.sv)
@@ -74,7 +77,7 @@ $(COV_DIR)/unit/$(1)/Vtb: $(COV_SOURCES) $(wildcard dv/unit/$(1)/*.sv) dv/unit/$
 	@mkdir -p $$(@D)
 	@echo "BUILD unit $(1)"
 	@start=$$$$(date +%s); \
-	$(VERILATOR) $(COV_FLAGS) --build-jobs $(COV_BUILD_JOBS) -f dv/unit/$(1)/files.f --top-module tb_$(1) \
+	$(VERILATOR) $(COV_FLAGS) --build-jobs $(or $(COV_BUILD_JOBS_$(1)),$(COV_BUILD_JOBS)) -f dv/unit/$(1)/files.f --top-module tb_$(1) \
 	  -Mdir $$(@D)/obj -o ../Vtb > $$(@D)/build.log 2>&1 || \
 	  { echo "BUILD ERROR unit $(1) (see $$(@D)/build.log)"; grep -m 5 "%Error" $$(@D)/build.log; exit 1; }; \
 	echo "BUILT unit $(1) in $$$$(( $$$$(date +%s) - start )) s"
