@@ -31,6 +31,7 @@ variable                        default    use
 ``COV_BUILD_JOBS``              1          compiler jobs of each unit testbench build
 ``COV_BUILD_JOBS_uop_cache``    6          compiler jobs of the uop-cache testbench build
 ``COV_CXX_OPT``                 ``-O1``    optimization of the generated C++
+``COV_CXX_OPT_uop_cache``       ``-O0``    optimization of the uop-cache testbench's C++
 ==============================  =========  ================================================
 
 The generated C++ is compiled at ``-O1``, because nearly all of the time
@@ -38,7 +39,11 @@ goes into these compilations and the runs take seconds. At ``-O0`` the
 ``tb_top`` build takes about 30 % less compiler time, but the runs take
 seven times as long (hot_loop 52 s against 7 s). The ``tb_top`` build is
 on the critical path, since every top-level test waits for it, so it gets
-two compiler jobs by default (six in ``.ci/run``) and starts first. The unit testbenches follow in the
+two compiler jobs by default (six in ``.ci/run``) and starts first. The
+uop-cache testbench compiles to the largest C++ of the units: at ``-O1``
+with two jobs its build took 36 minutes and ended the run alone, and at
+``-O0`` with six jobs it took 495 s on a loaded machine, with its three
+seeds run in 40 s, so it is built that way. The unit testbenches follow in the
 order of the size of their testbench files, largest first, so that the
 longest unit build (uop_cache) does not end the run alone.
 dv/coverage/coverage.vlt switches coverage off for the testbench, model

@@ -21,9 +21,11 @@ COV_BY_SIZE     := $(if $(COV_TB_FILES),$(shell ls -S $(COV_TB_FILES) | xargs -n
 COV_UNITS       := $(COV_BY_SIZE) $(filter-out $(COV_BY_SIZE),$(sort $(notdir $(wildcard dv/unit/*))))
 COV_JOBS        ?= 3
 COV_BUILD_JOBS  ?= 1
-# The uop-cache testbench compiles to the largest C++ of the units and ends
-# the run alone, so it gets more compiler jobs
+# The uop-cache testbench compiles to the largest C++ of the units and ended
+# the run alone, after 36 minutes at -O1 with two jobs; at -O0 with six it
+# builds in about 8 minutes and its three seeds run in under a minute
 COV_BUILD_JOBS_uop_cache ?= 6
+COV_CXX_OPT_uop_cache    ?= -O0
 COV_TOP_JOBS    ?= 2
 COV_CXX_OPT     ?= -O1
 COV_COVER_FILES := $(wildcard dv/cover/*.sv)
@@ -36,8 +38,10 @@ VERILATOR_COV   ?= verilator_coverage
 # and runs the tests nearly as fast.
 COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user -O2 \
              -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-             -Irtl -Idv -MAKEFLAGS OPT_FAST=$(COV_CXX_OPT) -MAKEFLAGS OPT_GLOBAL=$(COV_CXX_OPT) \
-             dv/coverage/coverage.vlt
+             -Irtl -Idv dv/coverage/coverage.vlt
+
+# $(call cov_opt,OPT) compiles the generated C++ at OPT
+cov_opt = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_GLOBAL=$(1)
 
 # The first error does not end a run, so that the log shows the whole run.
 # Any error still fails it.
@@ -77,7 +81,8 @@ $(COV_DIR)/unit/$(1)/Vtb: $(COV_SOURCES) $(wildcard dv/unit/$(1)/*.sv) dv/unit/$
 	@mkdir -p $$(@D)
 	@echo "BUILD unit $(1)"
 	@start=$$$$(date +%s); \
-	$(VERILATOR) $(COV_FLAGS) --build-jobs $(or $(COV_BUILD_JOBS_$(1)),$(COV_BUILD_JOBS)) -f dv/unit/$(1)/files.f --top-module tb_$(1) \
+	$(VERILATOR) $(COV_FLAGS) $(call cov_opt,$(or $(COV_CXX_OPT_$(1)),$(COV_CXX_OPT))) \
+	  --build-jobs $(or $(COV_BUILD_JOBS_$(1)),$(COV_BUILD_JOBS)) -f dv/unit/$(1)/files.f --top-module tb_$(1) \
 	  -Mdir $$(@D)/obj -o ../Vtb > $$(@D)/build.log 2>&1 || \
 	  { echo "BUILD ERROR unit $(1) (see $$(@D)/build.log)"; grep -m 5 "%Error" $$(@D)/build.log; exit 1; }; \
 	echo "BUILT unit $(1) in $$$$(( $$$$(date +%s) - start )) s"
@@ -108,7 +113,7 @@ $(COV_DIR)/top/Vtb: $(COV_SOURCES) $(wildcard dv/top/*.sv) $(TOP_FILES) $(COV_CO
 	@mkdir -p $(@D)
 	@echo "BUILD top"
 	@start=$$(date +%s); \
-	$(VERILATOR) $(COV_FLAGS) --build-jobs $(COV_TOP_JOBS) -f $(TOP_FILES) $(COV_COVER_FILES) --top-module tb_top \
+	$(VERILATOR) $(COV_FLAGS) $(call cov_opt,$(COV_CXX_OPT)) --build-jobs $(COV_TOP_JOBS) -f $(TOP_FILES) $(COV_COVER_FILES) --top-module tb_top \
 	  -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || \
 	  { echo "BUILD ERROR top (see $(@D)/build.log)"; grep -m 5 "%Error" $(@D)/build.log; exit 1; }; \
 	echo "BUILT top in $$(( $$(date +%s) - start )) s"
