@@ -305,15 +305,15 @@ RTL (``ThreeRecords_C`` and ``BeatFailed_C`` of flu_uc_merge,
 3 Results
 =========
 
-``make coverage COV_JOBS=8`` on the current design measured 99.6 % of
-the lines (4,055 of 4,071) and 99.2 % of the branches (1,903 of 1,918)
-after the exclusions, so the 90 % target is met, and every cover property
-but the excluded ``ResolveDropped_C`` was hit. Every build and all 57 unit
-runs passed.
+``make coverage COV_JOBS=8 COV_TOP_JOBS=6 COV_BUILD_JOBS=2`` on the current
+design measured 99.6 % of the lines (4,341 of 4,357) and 99.1 % of the
+branches (2,006 of 2,024) after the exclusions, so the 90 % target is met,
+and every cover property but the excluded ``ResolveDropped_C`` was hit.
+Every build and all 57 unit runs passed.
 
-Of the 111 top-level tests, 109 passed, and uc_carried_patch of
-dv/top/known_failures and uc_vtype_exit of dv/coverage/known_failures
-(section 3.1) failed as known failures. Their data is left out.
+Of the 117 top-level tests, 115 passed, and uc_carried_patch and
+uc_jump_lost_l0_off of dv/top/known_failures failed as known failures.
+Their data is left out.
 
 The files below 95 % of their lines or branches are given in the following
 table. The last column gives the excluded line and branch points.
@@ -326,7 +326,7 @@ flu_ftq_flush.sv              60/62       96.8 %    24/26       92.3 %    0/0
 flu_ftq_train.sv              17/17       100.0 %   12/14       85.7 %    2/2
 flu_icache_inval.sv           32/32       100.0 %   9/10        90.0 %    0/0
 flu_top.sv                    27/27       100.0 %   11/12       91.7 %    0/0
-total                         4055/4071   99.6 %    1903/1918   99.2 %
+total                         4341/4357   99.6 %    2006/2024   99.1 %
 ============================  ==========  ========  ==========  ========  =========
 
 The missing branches of flu_ftq_cut.sv, flu_ftq_train.sv and
@@ -352,11 +352,13 @@ flu_icache_f3.sv are treated as follows.
   the head step, the clamp is never taken, and ``CutTailLive_A`` asserts
   it.
 
-Of the 148 cover properties (111 of dv/cover/ and 37 of the RTL), 147
-were hit and ``ResolveDropped_C`` is excluded (section 4).
+Of the 162 cover properties of dv/cover/ and the RTL, 161 were hit and
+``ResolveDropped_C`` is excluded (section 4).
 
-The run took 473 s of wall time on the shared machine, 386 s of it for the
-build of ``tb_top``.
+The run took 2,138 s of wall time, 712 s of it for the build of ``tb_top``
+with six jobs, and nearly all of the rest for the build of the uop-cache
+testbench at ``-O1`` with two jobs, which now builds at ``-O0`` with six
+(section 1).
 
 The uop_cache build is long because Verilator copies the testbench's
 functions into each of the many places that call them (1.3 million lines
