@@ -87,7 +87,10 @@ icache:order_bmc trim:order"``, two at a time at a load average near 20,
 and took 166 s of wall time: ``icache miss_bmc`` 165 s, ``icache
 order_bmc`` 152 s and ``trim order`` 4 s. ``seq bmc`` took 77 s in ``make
 formal-proofs FORMAL_RUNS="seq:bmc decoder:prove fusion:prove"``. These
-four runs were not timed within a whole ``make formal-proofs`` run.
+four runs were not timed within a whole ``make formal-proofs`` run. The
+last whole ``make formal`` passed every run in 954 s of wall time for the
+proofs, with ``align kept_bmc`` the longest at 675 s, and 332 s for the 125
+simulator runs, four at a time, on an otherwise idle machine.
 
 ====================  =========================  =================  ==========================
 run                   cut                        engine             mode
