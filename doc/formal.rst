@@ -90,7 +90,7 @@ formal-proofs FORMAL_RUNS="seq:bmc decoder:prove fusion:prove"``. These
 four runs were not timed within a whole ``make formal-proofs`` run. The
 last whole ``make formal`` passed every run in 954 s of wall time for the
 proofs, with ``align kept_bmc`` the longest at 675 s, and 332 s for the 125
-simulator runs, four at a time, on an otherwise idle machine.
+simulator runs, four at a time, on the shared machine.
 
 ====================  =========================  =================  ==========================
 run                   cut                        engine             mode
