@@ -3179,6 +3179,13 @@ module tb_top;
   endtask
 
   // --------------------------------------------------------------------------
+  // Cases of the fetch, loop-buffer and delivery repairs
+  // --------------------------------------------------------------------------
+
+  `include "top/tb_cases_loop.svh"
+  `include "top/tb_cases_delivery.svh"
+
+  // --------------------------------------------------------------------------
   // Main sequence
   // --------------------------------------------------------------------------
 
@@ -3361,9 +3368,12 @@ module tb_top;
       end
       "uc_flip_target":     test_uc_flip_target();
       default: begin
-        if (fused_variant || uop_cache_variant) begin
+        bit found;
+        run_loop_case(base_name, found);
+        if (!found) run_delivery_case(base_name, found);
+        if (!found && (fused_variant || uop_cache_variant)) begin
           test_program_only();
-        end else begin
+        end else if (!found) begin
           check_failures++;
           $error("unknown test %s", config_h.test_name);
         end
