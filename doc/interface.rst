@@ -599,10 +599,13 @@ the other response fields are then ignored.
 The front end checks a successful leaf as follows. X clear, U clear at
 privilege U, U set at privilege S, or A clear gives an instruction page
 fault. A PPN with any of bits [43:36] set lies beyond the 48-bit physical
-space and gives an instruction access fault. A faulting leaf is not kept in
-the ITLB. The fault uop goes to the first instruction that the fetch
-delivers from the page, or to a straddling instruction whose second half
-lies on the page. A 2 MiB or 1 GiB leaf is kept as one entry, and a 512 GiB
+space and gives an instruction access fault. A leaf that fails the walk, the
+X, the A or the PPN check is not kept in the ITLB. A leaf whose U bit does not
+allow the privilege is kept, and gives the fault at each lookup at that
+privilege until an sfence.vma removes it, so software that changes such a PTE
+runs sfence.vma, as the privileged architecture requires. The fault uop goes
+to the first instruction that the fetch delivers from the page, or to a
+straddling instruction whose second half lies on the page. A 2 MiB or 1 GiB leaf is kept as one entry, and a 512 GiB
 leaf is kept as the 1 GiB region that holds the requested page.
 
 A response that arrives after an ``RDR_SFENCE_VMA`` transfer that followed
