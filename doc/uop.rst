@@ -76,6 +76,66 @@ crack       crack class (``crack_class_t``, doc/sequencer.rst, section
             else 0
 ==========  ==================================================================
 
+The named operation codes of ``flu_pkg`` have the values below, and each is
+read together with ``cls``.
+
+===================  =====================  =====
+cls                  op                     value
+===================  =====================  =====
+CLS_ALU              OP_ADD                 0x000
+CLS_ALU              OP_SUB                 0x001
+CLS_ALU              OP_SLL                 0x002
+CLS_ALU              OP_SLT                 0x003
+CLS_ALU              OP_SLTU                0x004
+CLS_ALU              OP_XOR                 0x005
+CLS_ALU              OP_SRL                 0x006
+CLS_ALU              OP_SRA                 0x007
+CLS_ALU              OP_OR                  0x008
+CLS_ALU              OP_AND                 0x009
+CLS_ALU              OP_ADDW                0x00A
+CLS_ALU              OP_SUBW                0x00B
+CLS_ALU              OP_SLLW                0x00C
+CLS_ALU              OP_SRLW                0x00D
+CLS_ALU              OP_SRAW                0x00E
+CLS_ALU              OP_LUI                 0x00F
+CLS_ALU              OP_AUIPC               0x010
+CLS_ALU              OP_LI                  0x011
+CLS_ALU              OP_SHIFT_EXT           0x012
+CLS_ALU              OP_SHIFT_ADD           0x013
+CLS_ALU              OP_SP_SYNC             0x014
+CLS_ALU              OP_SP_ADJUST           0x015
+CLS_MUL, CLS_DIV     OP_MULDIV_WORD         0x008
+CLS_JUMP             OP_JAL                 0x000
+CLS_JUMP             OP_JALR                0x001
+CLS_JUMP             OP_AUIPC_JALR          0x002
+CLS_LOAD, CLS_STORE  OP_MEM_FP              0x008
+CLS_LOAD, CLS_STORE  OP_MEM_PCREL           0x010
+CLS_LOAD, CLS_STORE  OP_MEM_INDEXED         0x020
+CLS_FPU              OP_FMA                 0x080
+CLS_FPU              OP_FMV_X               0x100
+CLS_VSET             OP_VSETVLI             0x000
+CLS_VSET             OP_VSETIVLI            0x001
+CLS_VSET             OP_VSETVL              0x002
+CLS_SYSTEM           OP_CSRRW               0x001
+CLS_SYSTEM           OP_CSRRS               0x002
+CLS_SYSTEM           OP_CSRRC               0x003
+CLS_SYSTEM           OP_CSRRWI              0x005
+CLS_SYSTEM           OP_CSRRSI              0x006
+CLS_SYSTEM           OP_CSRRCI              0x007
+CLS_SYSTEM           OP_ECALL               0x008
+CLS_SYSTEM           OP_EBREAK              0x009
+CLS_SYSTEM           OP_MRET                0x00A
+CLS_SYSTEM           OP_SRET                0x00B
+CLS_SYSTEM           OP_WFI                 0x00C
+CLS_SYSTEM           OP_FENCE_I             0x00D
+CLS_SYSTEM           OP_SFENCE_VMA          0x00E
+CLS_SYSTEM           OP_FENCE               0x00F
+CLS_SYSTEM           OP_DRAIN               0x010
+CLS_FAULT            OP_FAULT_FETCH_ACCESS  0x001
+CLS_FAULT            OP_FAULT_ILLEGAL       0x002
+CLS_FAULT            OP_FAULT_FETCH_PAGE    0x00C
+===================  =====================  =====
+
 3 Operand rules
 ===============
 
