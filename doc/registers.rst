@@ -25,9 +25,10 @@ between two settings. A disabled uop cache still processes invalidations.
 
 The port takes one access per cycle. A transfer happens in a cycle in which
 ``cfg_valid_i`` and ``cfg_ready_o`` are both high. ``cfg_ready_o`` is low
-while the block is in reset and high from the first cycle after it. The
-read data of an accepted read is valid with ``cfg_rvalid_o`` for exactly one
-cycle, in the cycle after the transfer. Writes to read-only or unused
+while the block is in reset and in the first cycle after it, and high from
+the second. The read data of an accepted read is valid with
+``cfg_rvalid_o`` for exactly one cycle, in the cycle after the transfer.
+Writes to read-only or unused
 addresses are ignored, and reads of unused addresses return 0. The signals
 are listed in the following table.
 
