@@ -977,15 +977,21 @@ first instruction that straddles two windows
 Whatever the target hits or misses, the first uop of the new path, or the
 fault uop that replaces it, is valid at rename no later than cycle 12. An
 ITLB miss adds W + 4 cycles, where W is the number of cycles from the walk
-request transfer to the walk response, and an I-cache miss adds L + 5
-cycles, where L is the number of cycles from the AR transfer to the second
-R beat. The bound holds with ``rename_ready_i`` high, no further redirect,
-no invalidation or fence.i of the target line and no vtype return awaited
-by the first instruction. An invalidation of another line or an sfence.vma
-that the I-cache takes in cycle 0 makes it issue the target's read again,
-which adds 2 cycles. An sfence.vma always comes with its own restart, so
-its restart pays them. The formal chapter (section 9.3) gives which parts
-of the bound are proved.
+request transfer to the walk response. An I-cache miss adds L + 5 cycles,
+where L is the number of cycles from the first cycle in which
+``axi_ar_valid_o`` is high for the target's line to its second R beat, and a
+miss that finds all eight miss buffers busy also adds the cycles from cycle
+1 to the last R beat of the burst that frees one. Cycles in which
+``axi_ar_valid_o`` is high for another line before the target's read are
+added as well. The bound holds with ``rename_ready_i`` high, no further
+redirect, no invalidation or fence.i of the target line and no vtype return
+awaited by the first instruction. An invalidation of another line or an
+sfence.vma that the I-cache takes in cycle 0 makes it issue the target's
+read again, which adds 2 cycles. An sfence.vma always comes with its own
+restart, so its restart pays them. A restart that finds fewer than three FTQ
+entries free waits for the retire that frees them, and the bounds then count
+from the cycle after that retire. The formal chapter (section 9.3) gives
+which parts of the bound are proved.
 
 The throughput targets are measured at the rename port with
 ``rename_ready_i`` always high. They are listed below.
