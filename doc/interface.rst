@@ -431,7 +431,9 @@ final prediction. Each instruction is followed by the next sequential
 instruction, or by the instruction at ``pred_target`` when ``pred_taken`` is
 set on it. No instruction is lost or delivered twice. A straddling
 instruction is delivered once, and a fused pair stands for its two
-instructions. Early redirects from decode are not visible at the ports. They
+instructions. Two instructions are fused only within one decode group, so a
+legal pair (doc/fusion.rst, section 2) can reach rename fused or as two
+uops. Early redirects from decode are not visible at the ports. They
 make sure that ``pred_taken`` appears only on control transfers and that
 a jal (``cf`` of jump or call) or a predicted-taken branch always carries
 its correct target.
