@@ -115,8 +115,8 @@ aligner, decoders, fusion,
 sequencer, stack-pointer
 tracker, uop queue,
 configuration
-uop cache                    in the RTL      straddling windows are never cached, and a restart
-                                             target in parcel 15 is served by the legacy path
+uop cache                    in the RTL      a restart target in parcel 15 is served by the legacy
+                                             path
 loop buffer                  in the RTL      none (doc/uop_queue.rst)
 ===========================  ==============  ======================================================
 
@@ -270,9 +270,10 @@ the BTB records a branch by the window that holds its last parcel. Its
 parcel offset is then -1. A fault on the second window's translation is
 given to the straddling instruction, with epc at its start and tval at the
 second page. Each window records whether it ends with an open first half.
-Windows that start with a carried half or end with a first half are not
-cached, and a switch into the uop cache is refused after a carry-out, so a
-carried half never crosses a path switch. Details are in doc/fetch.rst.
+A window that starts with a carried half is cached with that start told
+apart, and a window that ends with a first half is cached with carry-out set
+(section 6.6). A switch into the uop cache is refused after a carry-out, so
+a carried half never crosses a path switch. Details are in doc/fetch.rst.
 
 6.2 Decoders
 ------------
