@@ -42,8 +42,8 @@ export MACRO_PLACE_HALO = 2 2
 # Corners
 # ----------------------------------------------------------------------------
 
-# Setup is signed off at WC and hold at BC. The macros have one Liberty view,
-# which serves both corners.
+# Setup and hold are signed off at both corners. The macros have one Liberty
+# view, which serves both.
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -22,9 +22,13 @@ STAGES = [
     "5_3_fillcell", "6_1_fill", "6_1_merge", "6_report",
 ]
 
-FIGURES = [
-    "setup_wns_wc", "setup_tns_wc", "hold_wns_bc", "hold_tns_bc",
-    "setup_wns_bc", "hold_wns_wc", "path_exceptions", "cells", "macros",
+CORNERS = ["wc", "bc"]
+
+TIMING = [f"{check}_{kind}_{corner}" for corner in CORNERS
+          for check in ["setup", "hold"] for kind in ["wns", "tns"]]
+
+FIGURES = TIMING + [
+    "path_exceptions", "cells", "macros",
     "cell_area_um2", "core_area_um2", "die_area_um2", "utilization_pct",
 ]
 
@@ -111,18 +115,19 @@ def main():
     figures = read_figures(reports)
     violations = count_violations(work, top, reports)
 
-    targets = [
-        ("setup WNS at WC (ps)", figures["setup_wns_wc"], figures["setup_wns_wc"] >= 0),
-        ("setup TNS at WC (ps)", figures["setup_tns_wc"], figures["setup_tns_wc"] >= 0),
-        ("hold WNS at BC (ps)", figures["hold_wns_bc"], figures["hold_wns_bc"] >= 0),
+    # No negative setup or hold slack at either corner
+    targets = []
+    for name in TIMING:
+        check, kind, corner = name.split("_")
+        label = f"{check} {kind.upper()} at {corner.upper()} (ps)"
+        targets.append((label, figures[name], figures[name] >= 0))
+    targets += [
         ("DRC violations", violations, violations == 0),
         ("timing exceptions left", figures["path_exceptions"], figures["path_exceptions"] == 0),
     ]
     print(f"{'top':<28} {top}")
     for name, value, met in targets:
         print(f"{name:<28} {value:<12g} {'met' if met else 'MISSED'}")
-    print(f"{'hold WNS at WC (ps)':<28} {figures['hold_wns_wc']:g}")
-    print(f"{'setup WNS at BC (ps)':<28} {figures['setup_wns_bc']:g}")
     print(f"{'cells':<28} {figures['cells']:g}")
     print(f"{'macros':<28} {figures['macros']:g}")
     print(f"{'cell area (um2)':<28} {figures['cell_area_um2']:g}")

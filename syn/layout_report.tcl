@@ -4,7 +4,7 @@
 # ============================================================================
 
 # Written after extraction of the routed design, one figure a line, for the
-# report reader. Setup is read at WC and hold at BC.
+# report reader. Setup and hold are read at both corners.
 
 set report_file $::env(REPORTS_DIR)/flu_signoff.rpt
 set channel [open $report_file w]
@@ -14,12 +14,13 @@ proc put_figure {channel name value} {
 }
 
 # Timing
-put_figure $channel setup_wns_wc [format "%.1f" [worst_slack -max -corner WC]]
-put_figure $channel setup_tns_wc [format "%.1f" [total_negative_slack -max -corner WC]]
-put_figure $channel hold_wns_bc  [format "%.1f" [worst_slack -min -corner BC]]
-put_figure $channel hold_tns_bc  [format "%.1f" [total_negative_slack -min -corner BC]]
-put_figure $channel setup_wns_bc [format "%.1f" [worst_slack -max -corner BC]]
-put_figure $channel hold_wns_wc  [format "%.1f" [worst_slack -min -corner WC]]
+foreach corner {WC BC} {
+  set suffix [string tolower $corner]
+  put_figure $channel setup_wns_$suffix [format "%.1f" [worst_slack -max -corner $corner]]
+  put_figure $channel setup_tns_$suffix [format "%.1f" [total_negative_slack -max -corner $corner]]
+  put_figure $channel hold_wns_$suffix [format "%.1f" [worst_slack -min -corner $corner]]
+  put_figure $channel hold_tns_$suffix [format "%.1f" [total_negative_slack -min -corner $corner]]
+}
 
 # Exceptions left in the constraints
 set exceptions 0
