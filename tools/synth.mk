@@ -18,7 +18,7 @@ SYNTH_DIR      := $(BUILD)/synth
 # Largest register array built from flops, the uop cache's tag array. The
 # value and its reason are given in syn/README.rst, and every array over
 # 4,096 bits is listed after the run.
-SYNTH_MEMORY_MAX_BITS ?= 48640
+SYNTH_MEMORY_MAX_BITS ?= 20480
 
 # ----------------------------------------------------------------------------
 # ASAP7 libraries, slow corner
