@@ -20,7 +20,7 @@ export SDC_FILE            = $(FLU_SYN_DIR)/flu.sdc
 export FLU_VIRTUAL_PORTS  ?= 1
 
 # Same memory limit as synthesis (syn/README.rst, section 3)
-export SYNTH_MEMORY_MAX_BITS = 48640
+export SYNTH_MEMORY_MAX_BITS = 20480
 
 # ----------------------------------------------------------------------------
 # Macros

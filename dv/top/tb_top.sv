@@ -435,6 +435,9 @@ module tb_top;
     inject_bit  = 0;
   end
 
+  // The netlist has no arrays to reach, so a gate-level run leaves the
+  // injection out and the parity test fails there
+`ifndef FLU_GATE_LEVEL
   for (genvar way = 0; way < 8; way++) begin : g_inject
     for (genvar half = 0; half < 2; half++) begin : g_half
       always @(negedge clk) begin
@@ -447,6 +450,7 @@ module tb_top;
       if (inject_tag) dut.u_icache.u_store.g_tag[way].u_tag.mem_q[inject_set][inject_bit] ^= 1'b1;
     end
   end
+`endif
 
   // --------------------------------------------------------------------------
   // Test helpers
