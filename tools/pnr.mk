@@ -3,9 +3,11 @@
 # Layout with laypnr, equivalence and gate-level runs
 # ============================================================================
 
-# make pnr                        every unit of PNR_UNITS, one after another
+# make pnr                        every unit of PNR_UNITS, one after another,
+#                                 then pnr-gate-top
 # make -j2 pnr PNR_CORES=1        two units at a time, one core each
 # make pnr-unit UNIT=flu_csr      one unit: synthesis, layout, checks
+# make pnr-gate-top               whole-block netlist in one top-level test
 # Results go to $(BUILD)/pnr/<top>/: the flow's folders, flow.log,
 # figures.txt, equiv/ and gate/.
 
@@ -30,6 +32,13 @@ EQUIV_THREADS  ?= 2
 
 # Random start values of the RTL runs
 PNR_START_SEEDS ?= 11 12
+
+# Top-level test of the whole block's synthesized netlist, and its program
+PNR_GATE_TOP_TEST    ?= straight_ipc
+PNR_GATE_TOP_PROGRAM ?= straight
+
+# A control output is a valid, a ready or any one-bit output
+PNR_CONTROL_UNKNOWN := ^GATE WATCH unknown ([a-z_0-9]*(valid|ready)[a-z_0-9]* |[a-z_0-9]+ width 1 )
 
 # ----------------------------------------------------------------------------
 # Flow
@@ -197,11 +206,45 @@ define pnr_gate
 	   && grep -q "TEST PASSED" $$log; then \
 	  echo "PASS gate $(1) seed $$seed ($$(( $$(date +%s) - start )) s)"; \
 	  grep "^GATE WATCH" $$log || { echo "FAIL gate $(1): no watch report"; exit 1; }; \
-	  if grep -E "^GATE WATCH unknown ([a-z_0-9]*(valid|ready)[a-z_0-9]* |[a-z_0-9]+ width 1 )" $$log; then \
+	  if grep -E "$(PNR_CONTROL_UNKNOWN)" $$log; then \
 	    echo "FAIL gate $(1): a control output is unknown after reset"; exit 1; \
 	  fi; \
 	else \
 	  tail -20 $$log; echo "FAIL gate $(1) seed $$seed (see $$log)"; exit 1; \
+	fi
+endef
+
+# The synthesized netlist of flu_top in the top-level testbench, in the same
+# shim and watch. The test is judged after the watch, so that a failed test
+# still reports the outputs that were unknown.
+define pnr_gate_top
+	@dir=$(PNR_DIR)/flu_top/gate; rm -rf $$dir; mkdir -p $$dir; \
+	netlist=$(abspath $(SYNTH_DIR))/flu_top/flu_top.v; \
+	[ -s $$netlist ] || { echo "FAIL gate flu_top: no netlist $$netlist"; exit 1; }; \
+	program=$(PROGRAM_DIR)/$(PNR_GATE_TOP_PROGRAM); \
+	[ -s $$program.img ] || { echo "FAIL gate flu_top: no program $$program.img"; exit 1; }; \
+	python3 $(PNR_SHIM) rtl/flu_top.sv $$netlist flu_top $$dir || { echo "FAIL gate flu_top: shim"; exit 1; }; \
+	python3 $(PNR_WATCH) $$dir/netlist.v flu_top_gates $$dir/watch.sv || { echo "FAIL gate flu_top: watch"; exit 1; }; \
+	{ printf '%s\n' $(PNR_CELL_MODELS); \
+	  grep '^rtl/.*_pkg\.sv$$' rtl/flu.f; \
+	  echo $$dir/netlist.v; \
+	  echo $$dir/shim.sv; \
+	  grep -v '^-f ' $(TOP_FILES); \
+	  echo $$dir/watch.sv; } > $$dir/files.f; \
+	log=$$dir/$(PNR_GATE_TOP_TEST).log; \
+	start=$$(date +%s); \
+	$(call sim_run,$$dir/files.f,tb_top,$(SEED),$$log,+test=$(PNR_GATE_TOP_TEST) +program=$$program \
+	  +seed=$(SEED) -nospecify $(call sim_define,FLU_GATE_LEVEL)); status=$$?; \
+	echo "gate flu_top $(PNR_GATE_TOP_TEST) seed $(SEED): exit status $$status ($$(( $$(date +%s) - start )) s)"; \
+	grep -E "^result:" $$log; \
+	grep "^GATE WATCH" $$log || { tail -20 $$log; echo "FAIL gate flu_top: no watch report (see $$log)"; exit 1; }; \
+	if grep -E "$(PNR_CONTROL_UNKNOWN)" $$log; then \
+	  echo "FAIL gate flu_top: a control output is unknown after reset"; exit 1; \
+	fi; \
+	if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $$log; then \
+	  echo "PASS gate flu_top $(PNR_GATE_TOP_TEST) seed $(SEED)"; \
+	else \
+	  grep -E "ERROR|FATAL|Error" $$log | head -5; echo "FAIL gate flu_top $(PNR_GATE_TOP_TEST) (see $$log)"; exit 1; \
 	fi
 endef
 
@@ -264,13 +307,27 @@ $(PNR_UNIT_TARGETS): pnr-all-%:
 	if [ $$status -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
 	echo "$$verdict pnr-unit $* ($$seconds s)" | tee $(PNR_DIR)/$*.status
 
+# The whole block's netlist runs its top-level test after the units
 pnr: $(PNR_UNIT_TARGETS)
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \
 	  grep -E '^(PASS|FAIL) ' $(PNR_DIR)/$$unit.out; \
 	  grep -q '^PASS' $(PNR_DIR)/$$unit.status 2>/dev/null || failed="$$failed $$unit"; \
 	done; \
+	$(MAKE) --no-print-directory pnr-gate-top || failed="$$failed flu_top"; \
 	[ -z "$$failed" ] && echo "PASS pnr" || { echo "FAIL pnr:$$failed"; exit 1; }
+
+# Synthesis of the whole block, the programs and the gate-level test
+.PHONY: pnr-gate-top pnr-step-gate-top
+pnr-gate-top: pnr-check-tools
+	@$(MAKE) --no-print-directory synth > $(BUILD)/synth_flu_top.out 2>&1 \
+	  || { tail -5 $(BUILD)/synth_flu_top.out; echo "FAIL pnr-gate-top: synthesis"; exit 1; }
+	@$(MAKE) --no-print-directory programs > $(BUILD)/programs.out 2>&1 \
+	  || { tail -5 $(BUILD)/programs.out; echo "FAIL pnr-gate-top: programs"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-step-gate-top
+
+pnr-step-gate-top:
+	$(call pnr_gate_top)
 
 .PHONY: pnr-step-flow pnr-step-figures pnr-step-equiv pnr-step-equiv-route pnr-step-gate pnr-step-start
 pnr-step-flow:
