@@ -1524,7 +1524,8 @@ sequencer to rename                          3                       budget, arc
 
 W is the number of cycles from the walk request transfer to the walk
 response, and L the number of cycles from the AR transfer to the second R
-beat. With these, a redirect yields a uop or a fault uop at rename no later
+beat, which is the L of the interface chapter (section 7) while the AR
+channel is ready. With these, a redirect yields a uop or a fault uop at rename no later
 than cycle 12 on an ITLB and I-cache hit, and no later than cycle 21 + W +
 L when it misses in both. The interface target of 9 cycles for a hit is
 tighter, because the per-link bounds are worst cases of each link alone.
