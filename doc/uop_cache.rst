@@ -897,7 +897,12 @@ that starts in parcel 15, which may hold no uop.
 ---------------
 
 The fill former keeps the I-cache (set, way) of every FTQ entry's window
-from its fetch response and clears it when a broadcast names it (P10). It
+from its fetch response and clears it when a broadcast names it (P10).
+Everything it keeps for an FTQ slot (the (set, way), the next-line read,
+the carry-out and the start in parcel 15) is dropped in the cycle after
+the FTQ allocates the slot, so an entry whose uops arrive before its own
+fetch response, such as a carried-in entry whose one instruction came with
+the next-line read of the entry before, is not filled on that pass. It
 forms a chunk for the entry in slot 0 of each legacy group and one for the
 entry that starts after it, and holds them in a four-chunk queue, whose
 chunks are also marked by broadcasts of their own or carried reference,

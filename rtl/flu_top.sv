@@ -867,6 +867,8 @@ module flu_top
     .rst_ni            (rst_sync_n),
     .context_i         (context_now),
     .flush_all_i       (flush_all),
+    .alloc_valid_i     (bp_alloc_valid & {PredWindows{bp_alloc_ready}}),
+    .alloc_ftq_i       (bp_alloc_ftq),
     .fetch_resp_fire_i (fetch_resp_valid && fetch_resp_ready),
     .fetch_resp_i      (fetch_resp),
     .carry_out_valid_i (carry_out_valid),

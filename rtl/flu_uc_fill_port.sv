@@ -17,6 +17,8 @@ module flu_uc_fill_port
   // --------------------------------------------------------------------------
   // Windows in flight
   // --------------------------------------------------------------------------
+  input  logic [PredWindows-1:0]       alloc_valid_i,
+  input  ftq_ptr_t                     alloc_ftq_i,
   input  logic                         fetch_resp_fire_i,
   input  fetch_resp_t                  fetch_resp_i,
   input  logic                         carry_out_valid_i,
@@ -63,6 +65,31 @@ module flu_uc_fill_port
   // and a fetch from the last parcel are kept for the carried entries.
   localparam parcel_t LastParcel = parcel_t'(Parcels - 1);
 
+  // Slots allocated in the previous cycle. Their kept state belongs to the
+  // slot's last occupant and is dropped, because the uops of a carried-in
+  // entry can arrive before its own fetch response. No fetch response of a
+  // new occupant comes before the cycle after its allocation, and one in
+  // that cycle wins over the drop.
+  ftq_mask_t alloc_mask_q;
+  ftq_mask_t alloc_mask;
+
+  always_comb begin
+    alloc_mask = '0;
+    for (int k = 0; k < PredWindows; k++) begin
+      if (alloc_valid_i[k]) begin
+        alloc_mask[ftq_inc(alloc_ftq_i, (FtqIdxWidth + 1)'(k)).idx] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_mask_q <= '0;
+    end else begin
+      alloc_mask_q <= alloc_mask;
+    end
+  end
+
   function automatic logic ref_hit(ic_ref_t ic);
     return (ic_evict_valid_i && (ic == ic_evict_i)) || ic_flush_all_i || fence_i_i || sfence_valid_i;
   endfunction
@@ -76,9 +103,9 @@ module flu_uc_fill_port
   ftq_mask_t last_start_d;
 
   always_comb begin
-    ic_ok_d      = ic_ok_q;
-    carry_d      = carry_q;
-    last_start_d = last_start_q;
+    ic_ok_d      = ic_ok_q & ~alloc_mask_q;
+    carry_d      = carry_q & ~alloc_mask_q;
+    last_start_d = last_start_q & ~alloc_mask_q;
     for (int entry = 0; entry < FtqDepth; entry++) begin
       if (ref_hit(ic_q[entry])) begin
         ic_ok_d[entry] = 1'b0;
@@ -123,8 +150,8 @@ module flu_uc_fill_port
   ftq_mask_t next_ok_d;
 
   always_comb begin
-    next_valid_d = next_valid_q;
-    next_ok_d    = next_ok_q;
+    next_valid_d = next_valid_q & ~alloc_mask_q;
+    next_ok_d    = next_ok_q & ~alloc_mask_q;
     for (int entry = 0; entry < FtqDepth; entry++) begin
       if (ref_hit(next_ic_q[entry])) begin
         next_ok_d[entry] = 1'b0;

@@ -32,6 +32,8 @@ module tb_uc_fill;
 
   context_t                       context_now;
   logic                           flush_all;
+  logic        [ PredWindows-1:0] alloc_valid;
+  ftq_ptr_t                       alloc_ftq;
   logic                           resp_fire;
   fetch_resp_t                    resp;
   logic                           carry_out_valid;
@@ -58,6 +60,8 @@ module tb_uc_fill;
       .rst_ni           (rst_ni),
       .context_i        (context_now),
       .flush_all_i      (flush_all),
+      .alloc_valid_i    (alloc_valid),
+      .alloc_ftq_i      (alloc_ftq),
       .fetch_resp_fire_i(resp_fire),
       .fetch_resp_i     (resp),
       .carry_out_valid_i(carry_out_valid),
@@ -471,6 +475,11 @@ module tb_uc_fill;
     ftq_table[ftq.idx] = e.info;
     ftq_owner[ftq.idx] = entries_made;
     entries_made++;
+
+    // The FTQ allocates the slot one cycle ahead of any fetch of it
+    alloc_valid[0] = 1'b1;
+    alloc_ftq      = ftq;
+    step();
   endtask
 
   function automatic vstate_t exit_vstate_of(entry_t e);
@@ -644,6 +653,26 @@ module tb_uc_fill;
         ic_flush_all || fence_i || sfence_valid;
   endfunction
 
+  // A first chunk that names an I-cache way names the one of its entry's
+  // own fetch response, never that of an earlier entry of its FTQ slot
+  task automatic check_reference();
+    for (
+        int entry = entries_made - 1;
+        entry >= 0 && entry >= entries_made - ProgramSlots / 2;
+        entry--
+    ) begin
+      entry_t e;
+      e = entry_table[slot_of(entry)];
+      if (e.ftq != fill.ftq) continue;
+      if (!e.fetched) begin
+        fail($sformatf("entry %0d names an I-cache way without a fetch of its own", entry));
+      end else if (fill.ic != e.ic) begin
+        fail($sformatf("entry %0d names another I-cache way than its fetch", entry));
+      end
+      return;
+    end
+  endtask
+
   task automatic collect_cycle();
     // Commit of the entry completed in the previous cycle
     if (commit_pending && !refs_hit(commit_first)) commit_entry();
@@ -655,6 +684,7 @@ module tb_uc_fill;
       if (fill.ftq == entry_table[slot_of(empty_waiting)].ftq) empty_waiting = -1;
     end
     if (!fill_valid) return;
+    if (fill.first && fill.ic_valid) check_reference();
     if (fill.first) begin
       collecting    = 1'b1;
       collect_bad   = 1'b0;
@@ -915,6 +945,8 @@ module tb_uc_fill;
 
   task automatic idle_inputs();
     flush_all       = 1'b0;
+    alloc_valid     = '0;
+    alloc_ftq       = '0;
     resp_fire       = 1'b0;
     resp            = '0;
     carry_out_valid = 1'b0;
@@ -1314,6 +1346,42 @@ module tb_uc_fill;
     drain();
     if (entry_table[slot_of(entry)].ftq != stale) fail("entry not at the pointer of the read");
     if (!entry_table[slot_of(entry+1)].committed) fail("carried entry not filled");
+
+    // After a restart the FTQ slots of two filled entries are allocated
+    // again, to an entry without uops and the carried entry after it. The
+    // carried entry's one instruction comes whole from the next-line read
+    // of the entry before, which names the line of the slot's last
+    // occupant, and its uops arrive before its own fetch response.
+    case_name = "carried entry before its own fetch";
+    entry     = entries_made;
+    make_entry(plain_shape(3));
+    make_entry(plain_shape(4));
+    fetch_entry(entry);
+    step();
+    fetch_entry(entry + 1);
+    step();
+    deliver_all(1);
+    drain();
+    flush_all = 1'b1;
+    step();
+    ftq_base        = ftq_base - 2;
+    shape           = plain_shape(0);
+    shape.empty     = 1'b1;
+    shape.next_line = 1'b1;
+    make_entry(shape);
+    make_entry(plain_shape(1));
+    entry_table[slot_of(entry+2)].next_ic = entry_table[slot_of(entry+1)].ic;
+    entry_table[slot_of(entry+3)].ic      = entry_table[slot_of(entry+1)].ic;
+    fetch_entry(entry + 2);
+    step();
+    send_group(8, 1, entries_made);
+    step();
+    drain();
+    if (entry_table[slot_of(entry+3)].ftq != entry_table[slot_of(entry+1)].ftq) begin
+      fail("carried entry not in the slot of the earlier entry");
+    end
+    if (!entry_table[slot_of(entry+2)].committed) fail("entry without uops not filled");
+    if (entry_table[slot_of(entry+3)].committed) fail("carried entry filled without its fetch");
     gap_percent   = 40;
     event_percent = 3;
   endtask
