@@ -77,7 +77,8 @@ bit    cfg_t field       effect when set
 4      uop_cache_off     no uop-cache lookups or fills
 5      loop_buffer_off   no new loop is locked, and a replay ends at the next
                          entry boundary
-6      fusion_off        macro-op fusion off for every pair
+6      fusion_off        macro-op fusion off for every pair, with the uop-cache
+                         rule of 4.2
 7      sp_tracker_off    stack-pointer tracker off
 8      prefetch_off      instruction prefetch off
 =====  ================  ===================================================
@@ -100,6 +101,12 @@ bit    pair
 5      slli + add
 6      add + ld
 =====  ==================
+
+A pair is also off while ``fusion_off`` is set. A write that turns fusion
+off for a pair, here or through ``fusion_off``, clears the uop cache as a
+fence.i does, and while a pair is off the uop cache caches no window that
+holds it fused. No FTQ entry allocated after the write receives a fused
+uop of such a pair from the uop cache.
 
 4.3 CFG_STATUS
 --------------

@@ -218,7 +218,8 @@ I-cache broadcast (``ic_evict_i``)          records whose own or carried referen
                                             the broadcast (set and way)
 commit that writes                          records of the commit's set that name a way
                                             the commit writes or clears
-fence.i, sfence.vma, ``ic_flush_all_i``     every record
+fence.i, sfence.vma, ``ic_flush_all_i``,    every record
+fusion turned off for a pair (section 7)
 change of privilege, satp mode or ASID      every record made before the change, so not
                                             those of lookups in cycle E itself
 ==========================================  ==============================================
@@ -554,6 +555,7 @@ more than 24 uops                                    three ways at most
 vector window with an unknown entry or exit vtype    the tag needs both (an entry with a
                                                      vsetvl is never cached)
 ``uop_cache_off`` on any chunk                       disabled
+a fused pair whose fusion is off (section 7)         fusion off
 broadcast of ``ic`` or ``carried_ic``                inclusion (P10, P11)
 fence.i or sfence.vma                                dropped fill buffer (P11, P16)
 ``ic.set`` other than window bits [6:1], or          the tags keep only the ways of the
@@ -703,6 +705,17 @@ P16   fence.i, ``ic_flush_all_i`` and sfence.vma clear every valid bit in their 
 ``cfg_i.uop_cache_off`` makes every lookup and every delivery check miss and
 drops fills, and broadcasts, fence.i and sfence.vma still clear ways.
 ``context_i.single_step`` makes lookups and delivery checks miss.
+
+Fusion is off for a pair when ``cfg_i.fusion_off`` or the pair's bit of
+``cfg_i.fuse_pair_off`` is set. In the first cycle in which fusion is off
+for a pair that it was on for in the cycle before, the unit clears every
+way as a fence.i does (section 6.2, P16): the lookups and requests with
+``now`` of that cycle miss, every record fails, and the fill buffer and a
+waiting commit are dropped. A fill whose uops hold a fused pair whose
+fusion is off is not cached (section 5.2). No entry allocated after the
+configuration write therefore receives a fused uop of a pair that is off,
+and cached windows that hold only pairs still on are lost with the rest.
+Turning fusion on again clears nothing.
 ``uop_cache_miss_o`` pulses in cycle 2 for a cycle whose first failed
 delivery check was in cycle 1, so at most once a request cycle. The ``uop_cache_miss`` event of doc/interface.rst counts every entry
 delivered by the legacy path and is formed where the path is chosen, and
@@ -988,6 +1001,11 @@ failed later entry        three requests whose middle one is absent: one deliver
 bank conflict             two windows of different sets in one bank, taken one a cycle
 partial flush             a flush from the second of three buffered entries
 disable and single-step   requests fail while either is set
+fusion off                a window with a fused pair, a record of it requested in the cycle
+                          fusion is turned off, and fills while it is off: the record fails,
+                          the window misses, and only a fill without the pair is cached.
+                          Fusion on again, then another pair off, clears the window, and
+                          the window's own pair off refuses its fill
 fill rules                ROM, fault, returned vtype, no I-cache way, 25 uops, disabled
 reset                     reset in mid-traffic, then a lookup, a request and a fill in the
                           first cycle after it
@@ -1038,8 +1056,8 @@ Random traffic of 30,000 cycles then mixes fills (a sixth of them with
 start -1), lookups on three ports, requests with the record of a lookup hit
 (with start -1 when the response sets ``carried``) and requests with
 ``now`` (a quarter of them with an end that is not final), broadcasts,
-fence.i, sfence.vma, full and partial flushes, ASID changes, disable and
-single-step toggles, with the output ready in 70 % of the cycles. Every
+fence.i, sfence.vma, full and partial flushes, ASID changes, disable,
+fusion-disable and single-step toggles, with the output ready in 70 % of the cycles. Every
 fill of a window and entry parcel carries the same instructions and the
 same I-cache way, as the I-cache guarantees while the line is held, so a
 covering copy always holds the uops that a shorter fill would.

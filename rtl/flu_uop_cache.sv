@@ -40,10 +40,28 @@ module flu_uop_cache
   // Flush helpers
   // --------------------------------------------------------------------------
 
+  // Fusion turned off for a pair clears every way as fence.i does, because
+  // the cached windows may hold that pair fused. A fill that holds a pair
+  // whose fusion is off is dropped.
+  uc_fuse_off_t fuse_off;
+  uc_fuse_off_t fuse_off_q;
+  logic         fuse_off_rise;
+
+  assign fuse_off      = cfg_i.fuse_pair_off | {UcFusePairs{cfg_i.fusion_off}};
+  assign fuse_off_rise = (fuse_off & ~fuse_off_q) != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fuse_off_q <= '0;
+    end else begin
+      fuse_off_q <= fuse_off;
+    end
+  end
+
   logic clear_all;
   logic any_flush;
 
-  assign clear_all = ic_flush_all_i || fence_i_i || sfence_valid_i;
+  assign clear_all = ic_flush_all_i || fence_i_i || sfence_valid_i || fuse_off_rise;
   assign any_flush = flush_all_i || fetch_flush_i.valid;
 
   // --------------------------------------------------------------------------
@@ -78,6 +96,7 @@ module flu_uop_cache
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .fill_enable_i   (!cfg_i.uop_cache_off),
+      .fuse_off_i      (fuse_off),
       .fill_valid_i    (fill_valid_i),
       .fill_i          (fill_i),
       .bcast_valid_i   (ic_evict_valid_i),
@@ -521,11 +540,10 @@ module flu_uop_cache
       .dlv_ready_i   (dlv_ready_i)
   );
 
-  // Only the disable bit of the configuration applies here
+  // Only the uop-cache and fusion disable bits apply here
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.l0_btb_off, cfg_i.tage_off, cfg_i.ind_off, cfg_i.ras_off,
-                        cfg_i.loop_buffer_off, cfg_i.fusion_off, cfg_i.sp_tracker_off,
-                        cfg_i.prefetch_off, cfg_i.fuse_pair_off};
+                        cfg_i.loop_buffer_off, cfg_i.sp_tracker_off, cfg_i.prefetch_off};
 
   // --------------------------------------------------------------------------
   // Assertions

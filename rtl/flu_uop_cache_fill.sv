@@ -10,6 +10,7 @@ module flu_uop_cache_fill
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          fill_enable_i,
+    input  uc_fuse_off_t                  fuse_off_i,
     input  logic                          fill_valid_i,
     input  uc_fill_t                      fill_i,
     input  logic                          bcast_valid_i,
@@ -116,7 +117,8 @@ module flu_uop_cache_fill
     for (int slot = 0; slot < UcUopsPerWay; slot++) begin
       if (uc_count_t'(slot) < fill_i.count) begin
         if (fill_i.rom[slot] || fill_i.vec_returned[slot] ||
-            (fill_i.uops[slot].cls == CLS_FAULT) || uc_is_vsetvl(fill_i.uops[slot])) begin
+            (fill_i.uops[slot].cls == CLS_FAULT) || uc_is_vsetvl(fill_i.uops[slot]) ||
+            uc_fuse_off(fill_i.uops[slot], fuse_off_i)) begin
           chunk_bad = 1'b1;
         end
         if (uc_is_vec(fill_i.uops[slot])) begin

@@ -326,6 +326,11 @@ package flu_uop_cache_pkg;
     uc_rec_t  rec;
   } uc_read_entry_t;
 
+  // Fusion disable bits, one per fuse_kind_e value after FUSE_NONE
+  localparam int unsigned UcFusePairs = 7;
+
+  typedef logic [UcFusePairs-1:0] uc_fuse_off_t;
+
   // --------------------------------------------------------------------------
   // Rules
   // --------------------------------------------------------------------------
@@ -339,6 +344,13 @@ package flu_uop_cache_pkg;
     result.mode = ctx.satp.mode;
     result.asid = ctx.satp.asid;
     return result;
+  endfunction
+
+  // A fused pair whose fusion is off
+  function automatic logic uc_fuse_off(uop_t u, uc_fuse_off_t off);
+    logic [UcFusePairs:0] by_kind;
+    by_kind = {off, 1'b0};
+    return by_kind[u.fuse];
   endfunction
 
   // Last parcel of the instruction, or of the second one of a fused pair

@@ -500,6 +500,21 @@ module tb_uop_cache;
   int      ctx_epoch = 0;
   uc_ctx_t last_ctx = '0;
 
+  // Fusion disable per pair, bit k for fuse_kind_e value k + 1. Turning a
+  // pair off clears the cache as fence.i does, and a fill holding a pair
+  // whose fusion is off is not cached.
+  logic [6:0] last_fuse_off = '0;
+
+  function automatic logic [6:0] fuse_off_of(cfg_t value);
+    return value.fuse_pair_off | {7{value.fusion_off}};
+  endfunction
+
+  function automatic bit fused_off(uop_t u, cfg_t value);
+    logic [6:0] off;
+    off = fuse_off_of(value);
+    return (u.fuse != FUSE_NONE) && off[int'(u.fuse)-1];
+  endfunction
+
   function automatic int find_uid(int uid);
     foreach (cache[i]) begin
       if (cache[i].uid == uid) return i;
@@ -751,7 +766,8 @@ module tb_uop_cache;
     // A first chunk is not taken while a complete entry waits
     fill_dropped = fb_waiting && fill_valid && fill.first;
     if (fill_dropped) fills_dropped++;
-    clear = ic_flush_all || fence_i || sfence_valid;
+    clear = ic_flush_all || fence_i || sfence_valid || ((fuse_off_of(cfg) & ~last_fuse_off) != '0);
+    last_fuse_off = fuse_off_of(cfg);
     if (c != last_ctx) ctx_epoch++;
     last_ctx = c;
 
@@ -1089,6 +1105,7 @@ module tb_uop_cache;
         if (evict_valid && refs_match(fb, evict)) fb_active = 0;
         for (int s = 0; s < int'(fill.count); s++) begin
           if (fill.rom[s] || fill.vec_returned[s] || fill.uops[s].cls == CLS_FAULT) fb_active = 0;
+          if (fused_off(fill.uops[s], cfg)) fb_active = 0;
           if (is_vector(fill.uops[s])) fb.vec = 1;
           fb.uops.push_back(fill.uops[s]);
         end
@@ -1518,6 +1535,7 @@ module tb_uop_cache;
     last_take = 0;
     last_failed = 0;
     for (int p = 0; p < UcLookupPorts; p++) lk_expect_valid[p] = 0;
+    last_fuse_off = '0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1;
   endtask
@@ -2395,6 +2413,72 @@ module tb_uop_cache;
     drain();
   endtask
 
+  // A window cached with a fused pair, its record and its copy, across
+  // fusion turned off for every pair, then for one other pair, then for
+  // the window's own pair
+  task automatic case_fusion_off();
+    bit     lookup_hit;
+    entry_t plain;
+    ent   = fused_entry(window_addr_t'(2450), 0, 2, 1, 0);
+    plain = plain_entry(window_addr_t'(2451), 0, 5, 0);
+    queue_fill(ent, pool_ref[2], 0, '0, 0);
+    queue_fill(plain, pool_ref[3], 0, '0, 0);
+    drain();
+
+    // A record made before the write fails, and the copy is gone
+    lookup_and_deliver(ent, ent.end_parcel, 0, lookup_hit);
+    if (!lookup_hit) fail("fusion off: fused window not cached");
+    cfg_next.fusion_off = 1;
+    drain();
+    deliver_now(ent, ent.end_parcel, 0, 1, hit);
+    if (hit) fail("fusion off: fused window hits after the write");
+    drain();
+
+    // Fills under fusion off: the fused window is refused, the plain one
+    // cached
+    queue_fill(ent, pool_ref[2], 0, '0, 0);
+    queue_fill(plain, pool_ref[3], 0, '0, 0);
+    drain();
+    deliver_now(ent, ent.end_parcel, 0, 1, hit);
+    if (hit) fail("fusion off: fused window filled while its pair is off");
+    drain();
+    deliver_now(plain, plain.end_parcel, 0, 1, hit);
+    if (!hit) fail("fusion off: plain window not filled");
+    drain();
+
+    // Fusion on again keeps the cache, and another pair turned off clears it
+    cfg_next.fusion_off = 0;
+    drain();
+    queue_fill(ent, pool_ref[2], 0, '0, 0);
+    drain();
+    deliver_now(ent, ent.end_parcel, 0, 1, hit);
+    if (!hit) fail("fusion on: fused window not filled");
+    drain();
+    cfg_next.fuse_pair_off = 7'b0010000;
+    drain();
+    deliver_now(ent, ent.end_parcel, 0, 1, hit);
+    if (hit) fail("pair off: window hits after another pair was turned off");
+    drain();
+    queue_fill(ent, pool_ref[2], 0, '0, 0);
+    drain();
+    deliver_now(ent, ent.end_parcel, 0, 1, hit);
+    if (!hit) fail("pair off: window of a pair still on not filled");
+    drain();
+
+    // The window's own pair off, in the cycle of a request of its record
+    lookup_and_deliver(ent, ent.end_parcel, 0, lookup_hit);
+    if (!lookup_hit) fail("pair off: lookup misses");
+    cfg_next.fuse_pair_off = 7'b0010001;
+    drain();
+    queue_fill(ent, pool_ref[2], 0, '0, 0);
+    drain();
+    deliver_now(ent, ent.end_parcel, 0, 1, hit);
+    if (hit) fail("pair off: window of its own pair off filled or kept");
+    drain();
+    cfg_next.fuse_pair_off = '0;
+    drain();
+  endtask
+
   task automatic case_reset_mid_traffic();
     for (int i = 0; i < 3; i++) begin
       ent = make_entry(pool_window[i], 0, 15, 0, 1);
@@ -2551,6 +2635,10 @@ module tb_uop_cache;
         ctx_next.satp.asid = asid_t'($urandom_range(1, 2));
       end else if (r < 42) begin
         ctx_next.single_step = !ctx_next.single_step;
+      end else if (r < 43) begin
+        cfg_next.fusion_off = !cfg_next.fusion_off;
+      end else if (r < 44) begin
+        cfg_next.fuse_pair_off[$urandom_range(0, 6)] ^= 1'b1;
       end
       drive_cycle();
 
@@ -2611,6 +2699,7 @@ module tb_uop_cache;
     case_bank_conflict();
     case_partial_flush();
     case_disable_step();
+    case_fusion_off();
     case_fill_rules();
     case_reset_mid_traffic();
     case_hot_loop();
@@ -2626,6 +2715,8 @@ module tb_uop_cache;
     random_traffic(RandomCycles);
     ready_percent = 100;
     cfg_next.uop_cache_off = 0;
+    cfg_next.fusion_off = 0;
+    cfg_next.fuse_pair_off = '0;
     ctx_next.single_step = 0;
     drain();
     $display(
