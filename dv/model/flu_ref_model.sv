@@ -864,15 +864,16 @@ package flu_ref_model_pkg;
       return v;
     endfunction
 
-    // Known vtype set by vsetvli or vsetivli, with the illegal cases
-    static function vtype_t vtype_from_zimm(logic [10:0] zimm, bit check_high);
+    // Known vtype set by vsetvli or vsetivli, with the illegal cases. Every
+    // bit above vma is reserved, so a set one gives vill for both.
+    static function vtype_t vtype_from_zimm(logic [10:0] zimm);
       vtype_t v;
       v.vill  = 1'b0;
       v.vma   = zimm[7];
       v.vta   = zimm[6];
       v.vsew  = zimm[5:3];
       v.vlmul = zimm[2:0];
-      if ((check_high && zimm[10:8] != 3'b000) || v.vsew > 3'd3 || v.vlmul == 3'b100 ||
+      if (zimm[10:8] != 3'b000 || v.vsew > 3'd3 || v.vlmul == 3'b100 ||
           sew_exp(v) - lmul_exp(v) > 3) begin
         v      = '0;
         v.vill = 1'b1;
@@ -886,10 +887,10 @@ package flu_ref_model_pkg;
       state = previous;
       if (u.op == OP_VSETVLI) begin
         state.unknown = 1'b0;
-        state.vtype   = vtype_from_zimm(u.imm[10:0], 1);
+        state.vtype   = vtype_from_zimm(u.imm[10:0]);
       end else if (u.op == OP_VSETIVLI) begin
         state.unknown = 1'b0;
-        state.vtype   = vtype_from_zimm({1'b0, u.imm[9:0]}, 0);
+        state.vtype   = vtype_from_zimm({1'b0, u.imm[9:0]});
       end else begin
         state.unknown = 1'b1;
       end

@@ -197,6 +197,34 @@ module tb_backend
   longint unsigned live_tag_pc[$];
   int unsigned     tag_life_checks;
 
+  // With fault_trap_delay set, the trap of a fault uop is sent that many
+  // cycles after the uop, and every uop that reaches rename before the next
+  // back-end redirect transfers is counted as delivered after the fault
+  int unsigned     fault_trap_delay;
+  longint unsigned redirect_not_before;
+  bit              fault_stop;
+  longint unsigned fault_stop_pc;
+  int unsigned     fault_stops;
+  int unsigned     uops_after_fault;
+  int unsigned     faults_followed;
+
+  // With hold_resolutions set, no resolution is offered
+  bit              hold_resolutions;
+
+  // With check_kept_return set, a restart that echoes an unknown tag whose
+  // return has transferred must deliver no uop that carries that tag unknown
+  bit              check_kept_return;
+  bit              kept_return [1 << VsetTagWidth];
+  bit              kept_restart;
+  vset_tag_t       kept_restart_tag;
+  int unsigned     kept_restarts;
+  int unsigned     kept_checks;
+  int unsigned     kept_unknown_uops;
+
+  // Kind of each measured restart, 1 for a trap-and-redirect
+  bit              restart_trap;
+  bit              latency_trap[$];
+
   // Rename ready held low by the test, whatever the random share
   bit              ready_hold;
 
@@ -286,6 +314,22 @@ module tb_backend
     slow_vtype_count    = 0;
     check_tag_life      = 0;
     tag_life_checks     = 0;
+    fault_trap_delay    = 0;
+    redirect_not_before = 0;
+    fault_stop          = 0;
+    fault_stop_pc       = 0;
+    fault_stops         = 0;
+    uops_after_fault    = 0;
+    faults_followed     = 0;
+    hold_resolutions    = 0;
+    check_kept_return   = 0;
+    kept_restart        = 0;
+    kept_restart_tag    = '0;
+    kept_restarts       = 0;
+    kept_checks         = 0;
+    kept_unknown_uops   = 0;
+    restart_trap        = 0;
+    foreach (kept_return[i]) kept_return[i] = 0;
     foreach (hold_kinds[i]) hold_kinds[i] = 0;
     foreach (fused_kinds[i]) fused_kinds[i] = 0;
     foreach (priv_faults[i, j]) priv_faults[i][j] = 0;
@@ -344,6 +388,7 @@ module tb_backend
     latency_target.delete();
     latency_instructions.delete();
     latency_cycle.delete();
+    latency_trap.delete();
   endfunction
 
   function automatic void fail(string message);
@@ -822,6 +867,7 @@ module tb_backend
     if (record.trap) begin
       retired_sp_delta = delta_before;
       send_redirect(RDR_TRAP, next_pc, last, 1, following.priv, record);
+      if (fault_trap_delay > 0 && last.uop.cls == CLS_FAULT) hold_fault_trap(last);
       return;
     end
     if ((record.flags & TraceSatp) != 0) begin
@@ -880,6 +926,8 @@ module tb_backend
   function automatic void take_uop(rename_uop_t r);
     tb_record record;
     uops_delivered++;
+    if (fault_stop) uop_after_fault(r);
+    if (r.uop.cls == CLS_VSET && r.vstate.unknown) kept_return[r.vstate.tag] = 0;
 
     if (discarding) begin
       uops_wrong_path++;
@@ -924,8 +972,40 @@ module tb_backend
       take_forced_fault(record, r);
       return;
     end
+    if (check_kept_return) check_kept(r);
     current_uops.push_back(r);
     if (r.uop.last) finish_instruction();
+  endfunction
+
+  // The trap of a fault uop waits, and delivery must stop until it goes
+  function automatic void hold_fault_trap(rename_uop_t fault);
+    redirect_not_before = cycle + fault_trap_delay;
+    fault_stop          = 1;
+    fault_stop_pc       = fault.pc;
+    fault_stops++;
+  endfunction
+
+  function automatic void uop_after_fault(rename_uop_t r);
+    if (uops_after_fault == 0 || faults_followed < fault_stops) begin
+      fail($sformatf("uop at pc %h delivered after the fault uop at pc %h before the next redirect", r.pc,
+                     fault_stop_pc));
+      faults_followed = fault_stops;
+    end
+    uops_after_fault++;
+  endfunction
+
+  // Uops of a path restarted with a kept return of the echoed tag
+  function automatic void check_kept(rename_uop_t r);
+    if (!kept_restart) return;
+    kept_checks++;
+    if (r.vstate.unknown && r.vstate.tag == kept_restart_tag) begin
+      if (kept_unknown_uops == 0) begin
+        fail($sformatf("pc %h: vstate unknown with tag %0d after a restart that echoed that tag, whose return was kept",
+                       r.pc, r.vstate.tag));
+      end
+      kept_unknown_uops++;
+    end
+    if (r.uop.cls == CLS_VSET) kept_restart = 0;
   endfunction
 
   // A trap and the one vtype return still queued, the return due now
@@ -979,6 +1059,9 @@ module tb_backend
         if (hold_kinds[redirect_queue[0].kind] && redirect_releases > 0) redirect_releases--;
         void'(redirect_queue.pop_front());
         redirects_sent++;
+        fault_stop   = 0;
+        kept_restart = 0;
+        restart_trap = 1;
         discard_end_cycle    = cycle + config_h.flush_shadow_cycles;
         redirect_first_valid = cycle;
       end
@@ -993,10 +1076,16 @@ module tb_backend
         if (item.slow) slow_vtype_sent.push_back(cycle);
         if (item.mispredict) begin
           resolutions_sent++;
+          fault_stop   = 0;
+          restart_trap = 0;
+          kept_restart = item.payload.vstate.unknown && kept_return[item.payload.vstate.tag];
+          kept_restart_tag = item.payload.vstate.tag;
+          if (kept_restart) kept_restarts++;
           discard_end_cycle    = cycle + config_h.flush_shadow_cycles;
           redirect_first_valid = cycle;
         end else begin
           vtype_returns_sent++;
+          kept_return[item.payload.vstate.tag] = 1;
         end
       end
       if (retire_valid_o && retire_ready_i) begin
@@ -1039,6 +1128,7 @@ module tb_backend
           latency_target.push_back(redirect_target);
           latency_instructions.push_back(instructions);
           latency_cycle.push_back(cycle);
+          latency_trap.push_back(restart_trap);
           waiting_first_uop = 0;
           if (rename_uop_i[0].pc != redirect_target) begin
             fail($sformatf("first uop after a redirect at pc %h, expected %h",
@@ -1063,7 +1153,7 @@ module tb_backend
       // Drive the ports
       // A redirect goes after the retires and vtype returns queued before
       // it, because it frees the entries that they name
-      if (redirect_queue.size() > 0 && retire_queue.size() == 0 && !redirect_held() &&
+      if (redirect_queue.size() > 0 && retire_queue.size() == 0 && !redirect_held() && cycle >= redirect_not_before &&
           (resolve_queue.size() == 0 || vtype_trap_due())) begin
         if ((!redirect_valid_o || redirect_ready_i) && reset_first_offer_cycle <= reset_release_cycle) begin
           reset_first_offer_cycle = cycle + 1;
@@ -1078,6 +1168,7 @@ module tb_backend
       if (!(resolve_valid_o && !resolve_ready_i)) begin
         resolve_driven = -1;
         foreach (resolve_queue[i]) begin
+          if (hold_resolutions) break;
           if (resolve_queue[i].not_before <= cycle) begin
             resolve_driven = i;
             break;

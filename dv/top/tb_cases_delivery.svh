@@ -3,9 +3,515 @@
 // Top-level cases of decode, sequencer and cache repairs
 // ============================================================================
 
+  // --------------------------------------------------------------------------
+  // Port monitor
+  // --------------------------------------------------------------------------
+
+  // Values seen at a falling edge transfer at the next rising edge, which is
+  // back-end cycle backend.cycle + 1
+  longint unsigned rom_uops_expected;
+  int unsigned     syncs_waiting;
+  bit              fused_watch;
+  longint unsigned fused_after_write;
+  longint unsigned vset_uops_seen;
+  longint unsigned pc_deliveries [longint unsigned];
+
+  // Bursts, fills and invalidations by line, in back-end cycles
+  longint unsigned burst_line     [MissBuffers];
+  longint unsigned burst_ar_cycle [MissBuffers];
+  longint unsigned line_inval_at  [longint unsigned];
+  longint unsigned line_event_cycle [longint unsigned][$];
+  bit              line_event_fill  [longint unsigned][$];
+  longint unsigned fill_cycles[$];
+  longint unsigned fill_lines[$];
+  longint unsigned fill_ar_cycles[$];
+  longint unsigned inval_cycles[$];
+
+  initial begin
+    rom_uops_expected = 0;
+    syncs_waiting     = 0;
+    fused_watch       = 0;
+    fused_after_write = 0;
+    vset_uops_seen    = 0;
+  end
+
+  always @(negedge clk) begin
+    longint unsigned at;
+    at = backend.cycle + 1;
+    if (rst_n && rename_ready && rename_valid != '0) begin
+      for (int slot = 0; slot < RenameWidth; slot++) begin
+        if (rename_valid[slot]) begin
+          rename_uop_t r;
+          r = rename_uop[slot];
+          if (pc_deliveries.exists(r.pc)) pc_deliveries[r.pc]++;
+          else pc_deliveries[r.pc] = 1;
+          if (r.uop.cls == CLS_VSET) vset_uops_seen++;
+          if (fused_watch && r.uop.fuse != FUSE_NONE) fused_after_write++;
+
+          // A sync uop counts with the source of the uop behind it
+          if (r.uop.cls == CLS_ALU && r.uop.op == OP_SP_SYNC) begin
+            syncs_waiting++;
+          end else begin
+            if (r.uop.cls == CLS_SYSTEM && r.uop.crack_cnt == 2) rom_uops_expected += 1 + syncs_waiting;
+            syncs_waiting = 0;
+          end
+        end
+      end
+    end
+    if (rst_n && axi_ar_valid && axi_ar_ready) begin
+      burst_line[axi_ar_id]     = 64'(axi_ar_addr) >> LineLsb;
+      burst_ar_cycle[axi_ar_id] = at;
+    end
+    if (rst_n && axi_r_valid && axi_r_ready && axi_r_last) begin
+      longint unsigned line;
+      line = burst_line[axi_r_id];
+      fill_cycles.push_back(at);
+      fill_lines.push_back(line);
+      fill_ar_cycles.push_back(burst_ar_cycle[axi_r_id]);
+      if (!(line_inval_at.exists(line) && line_inval_at[line] >= burst_ar_cycle[axi_r_id])) begin
+        line_event_cycle[line].push_back(at);
+        line_event_fill[line].push_back(1);
+      end
+    end
+    if (rst_n && inval_valid && inval_ready) begin
+      longint unsigned line;
+      line = 64'(inval_line);
+      line_inval_at[line] = at;
+      line_event_cycle[line].push_back(at);
+      line_event_fill[line].push_back(0);
+      inval_cycles.push_back(at);
+    end
+  end
+
+  // The line holds clean bytes from a fill that ended before the cycle
+  function automatic bit line_present(longint unsigned line, longint unsigned at);
+    bit present;
+    present = 0;
+    if (!line_event_cycle.exists(line)) return 0;
+    for (int i = 0; i < line_event_cycle[line].size(); i++) begin
+      if (line_event_cycle[line][i] < at) present = line_event_fill[line][i];
+    end
+    return present;
+  endfunction
+
+  function automatic bit fill_near(longint unsigned line, longint unsigned at, int early, int late);
+    foreach (fill_cycles[i]) begin
+      if (fill_lines[i] != line && longint'(fill_cycles[i]) >= longint'(at) - early &&
+          fill_cycles[i] <= at + late) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit inval_near(longint unsigned at, int early, int late);
+    foreach (inval_cycles[i]) begin
+      if (longint'(inval_cycles[i]) >= longint'(at) - early && inval_cycles[i] <= at + late) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Cycles from a restart to the last beat of the first fill of its line
+  // that ends after it, counted from the later of the restart and the AR
+  function automatic int fill_wait(longint unsigned line, longint unsigned at);
+    foreach (fill_cycles[i]) begin
+      if (fill_lines[i] == line && fill_cycles[i] > at) begin
+        return int'(fill_cycles[i] - ((fill_ar_cycles[i] > at) ? fill_ar_cycles[i] : at));
+      end
+    end
+    return -1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Restart latency
+  // --------------------------------------------------------------------------
+
+  // Restarts whose transfer lies in [first, final], by kind and by whether
+  // the target's line was present. A present target must reach rename by
+  // cycle 9 after a mispredict and by cycle 12 after a trap-and-redirect,
+  // unless an invalidation came within a cycle of the transfer. A missing
+  // one must reach rename by 12 + L + 5, with L the fill's own cycles.
+  function automatic void check_restarts(longint unsigned first, longint unsigned final_cycle,
+                                         int unsigned minimum);
+    int unsigned histogram [2][2][40];
+    int unsigned count     [2][2];
+    int unsigned worst     [2][2];
+    int unsigned over      [2][2];
+    int unsigned near_count;
+    int unsigned near_worst;
+    int unsigned near_over;
+    int unsigned inval_count;
+    int unsigned miss_count;
+    int unsigned miss_over;
+    string       kinds  [2] = '{"mispredict", "trap-and-redirect"};
+    string       fills  [2] = '{"no fill near", "another line's fill in cycles -1 to +2"};
+    foreach (histogram[i, j, k]) histogram[i][j][k] = 0;
+    foreach (count[i, j]) begin
+      count[i][j] = 0;
+      worst[i][j] = 0;
+      over[i][j]  = 0;
+    end
+    near_count  = 0;
+    near_worst  = 0;
+    near_over   = 0;
+    inval_count = 0;
+    miss_count  = 0;
+    miss_over   = 0;
+
+    foreach (backend.latency[i]) begin
+      longint unsigned at;
+      longint unsigned line;
+      int unsigned     trap;
+      int unsigned     near;
+      int unsigned     limit;
+      int unsigned     value;
+      value = backend.latency[i];
+      at    = backend.latency_cycle[i] - value;
+      line  = backend.latency_target[i] >> LineLsb;
+      trap  = backend.latency_trap[i];
+      if (at < first || at > final_cycle) continue;
+      if (inval_near(at, 1, 0)) begin
+        inval_count++;
+        continue;
+      end
+      if (!line_present(line, at)) begin
+        int wait_cycles;
+        miss_count++;
+        wait_cycles = fill_wait(line, at);
+        if (wait_cycles < 0 || value > 12 + 5 + wait_cycles) begin
+          miss_over++;
+          $display("result: restart in cycle %0d to %h, line missing: %0d cycles, fill %0d cycles (bound 12 + L + 5)",
+                   at, backend.latency_target[i], value, wait_cycles);
+        end
+        continue;
+      end
+      near  = fill_near(line, at, 1, 2);
+      limit = trap ? 12 : 9;
+      count[trap][near]++;
+      histogram[trap][near][(value < 39) ? value : 39]++;
+      if (value > worst[trap][near]) worst[trap][near] = value;
+      if (value > 9) over[trap][near]++;
+      if (value > limit) begin
+        $display("result: %s in cycle %0d to %h, line present, %s: %0d cycles (limit %0d)", kinds[trap], at,
+                 backend.latency_target[i], fills[near], value, limit);
+      end
+    end
+
+    for (int trap = 0; trap < 2; trap++) begin
+      for (int near = 0; near < 2; near++) begin
+        string text;
+        text = "";
+        for (int k = 0; k < 40; k++) begin
+          if (histogram[trap][near][k] != 0) text = {text, $sformatf(" %0d:%0d", k, histogram[trap][near][k])};
+        end
+        $display("result: %s to present lines, %s: %0d restarts, worst %0d, %0d over 9 cycles, cycles:count%s",
+                 kinds[trap], fills[near], count[trap][near], worst[trap][near], over[trap][near], text);
+      end
+    end
+    $display("result: %0d restarts to missing lines, %0d over 12 + L + 5; %0d left out for an invalidation in cycle -1 or 0",
+             miss_count, miss_over, inval_count);
+
+    expect_true(count[0][0] + count[0][1] + count[1][0] + count[1][1] >= minimum,
+                $sformatf("at least %0d restarts to present lines measured", minimum));
+    expect_true(worst[0][0] <= 9 && worst[0][1] <= 9,
+                "every mispredict to a present line reaches rename within 9 cycles");
+    expect_true(worst[1][0] <= 12 && worst[1][1] <= 12,
+                "every trap-and-redirect to a present line reaches rename within 12 cycles");
+    expect_true(miss_over == 0, "every restart to a missing line reaches rename within 12 + L + 5 cycles");
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Cases
+  // --------------------------------------------------------------------------
+
+  // An entry of eight vsetvl behind an entry that ends with one, with every
+  // resolution held until eight vsetvl have reached rename
+  task automatic test_vsetvl_eight();
+    int unsigned waited;
+    settings.uop_cache_off = 1'b1;
+    configure(settings);
+    backend.hold_resolutions = 1;
+    backend.enabled          = 1;
+    waited = 0;
+    while (vset_uops_seen < 8 && !backend.done && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_true(vset_uops_seen >= 8, "eight vsetvl reached rename while resolutions were held");
+    backend.hold_resolutions = 0;
+    waited = 0;
+    while (!backend.done && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("result: %0d vsetvl uops at rename, %0d of %0d instructions, next expected pc %h",
+             vset_uops_seen, backend.instructions, trace_h.records.size(),
+             backend.done ? 64'h0 : trace_h.records[backend.next_index].pc);
+    expect_true(backend.done, "every instruction delivered within 3,000 cycles of the release");
+  endtask
+
+  // The trap of each fault uop is sent 40 cycles after it, and no uop may
+  // reach rename in between
+  task automatic test_fault_stop(bit privilege);
+    backend.fault_trap_delay = 40;
+    if (privilege) test_priv_checks();
+    else test_program_only();
+    $display("result: %0d fault uops held their trap for 40 cycles, %0d uops delivered behind them",
+             backend.fault_stops, backend.uops_after_fault);
+    expect_true(backend.fault_stops >= 16, $sformatf("%0d fault uops taken", backend.fault_stops));
+    expect_true(backend.uops_after_fault == 0, "no uop delivered after a fault uop before the next redirect");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // vsetivli with zimm[8] set gives vill, and the vadd behind it a fault
+  task automatic test_vsetivli_reserved();
+    int unsigned vill_records;
+    int unsigned vadd_traps;
+    configure(settings);
+    start_and_finish();
+    vill_records = 0;
+    vadd_traps   = 0;
+    foreach (trace_h.records[i]) begin
+      if (trace_h.records[i].encoding == 32'hdc82_72d7 && trace_h.records[i].vtype[63]) vill_records++;
+      if (trace_h.records[i].trap && trace_h.records[i].pc == symbols_h.get("vadd_site")) vadd_traps++;
+    end
+    $display("result: %0d vsetivli records with vill in the log, %0d vadd traps", vill_records, vadd_traps);
+    expect_true(vill_records == 8 && vadd_traps == 8, "the reference simulator sets vill and traps the vadd");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Fusion turned off while fused windows are held in the uop cache. From
+  // the first back-end restart after the write, every entry is allocated
+  // after it and no uop may be fused.
+  task automatic test_uc_fuse_off(bit whole);
+    bit              ok;
+    longint unsigned restarts;
+    longint unsigned cached;
+    longint unsigned pass;
+    config_h.fusion_on       = 1;
+    backend.model.fusion_on  = 1;
+    settings.fusion_off      = 1'b0;
+    settings.uop_cache_off   = 1'b0;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    pass = symbols_h.get("pass");
+    backend.mark_pc.push_back(pass);
+    backend.enabled = 1;
+    while (marks_of(pass) < 60 && !backend.done) @(posedge clk);
+    $display("result: %0d fused pairs and %0d uops from the uop cache before the write", backend.fused_pairs,
+             event_counters.uops_uop_cache);
+    if (whole) begin
+      settings.fusion_off = 1'b1;
+      cfg.write(CFG_DISABLE, disable_word(settings), ok);
+    end else begin
+      cfg.write(CFG_FUSE_DISABLE, 32'h7f, ok);
+    end
+    expect_true(ok, "fusion disable write accepted");
+    restarts = backend.resolutions_sent + backend.redirects_sent;
+    while (backend.resolutions_sent + backend.redirects_sent == restarts && !backend.done) @(posedge clk);
+    backend.model.fusion_on = 0;
+    fused_watch = 1;
+    cached      = event_counters.uops_uop_cache;
+    wait_done();
+    fused_watch = 0;
+    $display("result: %0d fused uops at rename after the first restart behind the write, %0d uops from the uop cache after it",
+             fused_after_write, event_counters.uops_uop_cache - cached);
+    expect_true(fused_after_write == 0, "no fused uop from entries allocated after fusion was turned off");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // A scalar loop in the uop cache behind a vsetvl whose return is late. A
+  // mispredict that echoes the vsetvl's tag after its return must restart
+  // with the kept vtype.
+  task automatic test_uc_vtype_kept();
+    settings.loop_buffer_off  = 1'b1;
+    config_h.resolve_delay_min = 2;
+    config_h.resolve_delay_max = 16;
+    configure(settings);
+    backend.slow_vtype_pc.push_back(symbols_h.get("vset_site"));
+    backend.slow_vtype_base   = 0;
+    backend.slow_vtype_span   = 24;
+    backend.slow_vtype_step   = 5;
+    backend.check_kept_return = 1;
+    backend.mark_pc.push_back(symbols_h.get("loop_exit"));
+    start_and_finish();
+    $display("result: %0d restarts echoed a tag whose return was kept, %0d uops checked after them, %0d unknown",
+             backend.kept_restarts, backend.kept_checks, backend.kept_unknown_uops);
+    $display("result: loop_exit %0d times from the uop cache, %0d in all",
+             marks_from(SourceUopCache, symbols_h.get("loop_exit")), marks_of(symbols_h.get("loop_exit")));
+    expect_true(backend.kept_restarts >= 10, "at least 10 restarts echoed a tag whose return was kept");
+    expect_true(marks_from(SourceUopCache, symbols_h.get("loop_exit")) > 0, "the uop cache delivered the loop exit");
+    expect_true(backend.kept_unknown_uops == 0, "a restored unknown state with a kept return resolved at once");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // ROM uops and the sync uops before them, counted at the port, against
+  // the event count
+  task automatic test_sync_rom_count();
+    config_h.sp_tracker_on        = 1;
+    backend.model.sp_tracker_on   = 1;
+    settings.sp_tracker_off       = 1'b0;
+    settings.uop_cache_off        = 1'b1;
+    settings.loop_buffer_off      = 1'b1;
+    configure(settings);
+    start_and_finish();
+    repeat (10) @(posedge clk);
+    $display("result: uops_rom %0d, ROM uops and the syncs before them at the port %0d, %0d sync uops",
+             event_counters.uops_rom, rom_uops_expected, backend.sync_uops);
+    expect_true(backend.sync_uops >= 40, "a sync uop before every csrw of sp");
+    expect_true(event_counters.uops_rom <= rom_uops_expected &&
+                event_counters.uops_rom + RenameWidth >= rom_uops_expected,
+                "uops_rom counts the ROM uops and the sync uops before them");
+  endtask
+
+  // Each AR of a line is followed by two invalidations of the line, the
+  // second 1 to 6 cycles after the first, while the prefetcher runs ahead
+  task automatic test_inval_prefetch();
+    longint unsigned due_cycle[$];
+    longint unsigned due_line[$];
+    int unsigned     requests;
+    configure(settings);
+    backend.enabled = 1;
+    requests = 0;
+    while (!backend.done) begin
+      @(negedge clk);
+      while (due_cycle.size() > 0 && due_cycle[0] <= backend.cycle) begin
+        inval.push(due_line.pop_front());
+        void'(due_cycle.pop_front());
+      end
+      if (rst_n && axi_ar_valid && axi_ar_ready) begin
+        longint unsigned line;
+        line = 64'(axi_ar_addr) & ~64'((1 << LineLsb) - 1);
+        requests++;
+        inval.push(line);
+        due_cycle.push_back(backend.cycle + 1 + (requests % 6));
+        due_line.push_back(line);
+      end
+    end
+    $display("result: %0d bursts, %0d invalidations, %0d second bursts of a line without a kill", l2.requests,
+             inval.sent, l2.duplicate_requests);
+    expect_true(inval.sent >= 20, $sformatf("%0d invalidations sent", inval.sent));
+    expect_true(l2.duplicate_requests == 0, "no line was requested again while its burst was outstanding unkilled");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // A jal to a 32-bit instruction in the last parcel of a window, whose line
+  // is invalidated in the cycle after the jal reaches rename, over 256
+  // settings of the disable bits with the stack tracker left off
+  task automatic test_jal_end_inval();
+    longint unsigned jal_site;
+    longint unsigned line;
+    int unsigned     seen;
+    config_h.fusion_on      = 1;
+    backend.model.fusion_on = 1;
+    settings.fusion_off     = 1'b0;
+    configure(settings);
+    jal_site = symbols_h.get("jal_site");
+    line     = symbols_h.get("end_target") & ~64'((1 << LineLsb) - 1);
+    backend.enabled = 1;
+    fork
+      begin : disable_sweep
+        bit ok;
+        for (int unsigned value = 0; value < 512 && !backend.done; value++) begin
+          logic [CfgDataWidth-1:0] word;
+          while ((!pc_deliveries.exists(jal_site) || pc_deliveries[jal_site] <= value) && !backend.done) begin
+            @(posedge clk);
+          end
+          word    = CfgDataWidth'(value[6:0]) | (CfgDataWidth'(value[7]) << 8);
+          word[7] = 1'b1;
+          cfg.write(CFG_DISABLE, word, ok);
+        end
+      end
+    join_none
+    seen = 0;
+    while (!backend.done) begin
+      @(negedge clk);
+      if (rst_n && rename_ready) begin
+        for (int slot = 0; slot < RenameWidth; slot++) begin
+          if (rename_valid[slot] && rename_uop[slot].pc == jal_site) begin
+            inval.push(line);
+            seen++;
+            break;
+          end
+        end
+      end
+    end
+    disable disable_sweep;
+    $display("result: %0d jal deliveries, %0d invalidations of the target's line", seen, inval.sent);
+    expect_true(seen >= 512, "the jal reached rename in every pass");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // A first, cold jal to a 32-bit instruction at the end of a line
+  task automatic test_jal_end_cold();
+    configure(settings);
+    start_and_finish();
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Mispredicts and traps in a branchy loop while invalidations of its
+  // lines keep fills landing around the restarts
+  task automatic test_restart_fill_latency();
+    longint unsigned head;
+    longint unsigned next_inval;
+    int unsigned     lines;
+    settings.uop_cache_off     = 1'b1;
+    settings.loop_buffer_off   = 1'b1;
+    config_h.l2_latency_min    = 4;
+    config_h.l2_latency_max    = 40;
+    configure(settings);
+    head  = symbols_h.get("loop_head");
+    lines = int'((symbols_h.get("trap_site") - head) >> LineLsb) + 1;
+    backend.trap_at_pc.push_back(symbols_h.get("trap_site"));
+    backend.trap_at_limit   = 200;
+    backend.trap_handler_pc = symbols_h.get("irq_handler");
+    backend.enabled = 1;
+    next_inval = 2000;
+    while (!backend.done) begin
+      @(negedge clk);
+      if (backend.cycle >= next_inval) begin
+        inval.push(head + (longint'(config_h.next(StreamTest) % lines) << LineLsb));
+        next_inval = backend.cycle + 30 + config_h.next(StreamTest) % 90;
+      end
+    end
+    $display("result: %0d restarts, %0d fills, %0d invalidations, %0d injected traps", backend.latency.size(),
+             fill_cycles.size(), inval.sent, backend.traps_injected);
+    check_restarts(2000, '1, 100);
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Restarts by mispredicts and traps while the predictor sweeps its tables
+  // after reset, in the first 512 cycles
+  task automatic test_sweep_restart();
+    settings.uop_cache_off   = 1'b1;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.trap_at_pc.push_back(symbols_h.get("trap_site"));
+    backend.trap_at_limit   = 6;
+    backend.trap_handler_pc = symbols_h.get("irq_handler");
+    start_and_finish();
+    $display("result: reset left in back-end cycle %0d, first uop in cycle %0d", backend.reset_release_cycle,
+             backend.first_uop_cycle);
+    check_restarts(backend.reset_release_cycle, backend.reset_release_cycle + 512, 5);
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   task automatic run_delivery_case(string name, output bit found);
     found = 1'b1;
     case (name)
+      "vsetvl_eight":       test_vsetvl_eight();
+      "fault_stop":         test_fault_stop(0);
+      "priv_fault_stop":    test_fault_stop(1);
+      "vsetivli_reserved":  test_vsetivli_reserved();
+      "uc_fuse_disable":    test_uc_fuse_off(0);
+      "uc_fusion_off":      test_uc_fuse_off(1);
+      "uc_vtype_kept":      test_uc_vtype_kept();
+      "sync_rom_count":     test_sync_rom_count();
+      "inval_prefetch":     test_inval_prefetch();
+      "jal_end_inval":      test_jal_end_inval();
+      "jal_end_cold":       test_jal_end_cold();
+      "restart_fill_latency": test_restart_fill_latency();
+      "sweep_restart":      test_sweep_restart();
       default: found = 1'b0;
     endcase
   endtask

@@ -78,6 +78,7 @@ module tb_l2
     hold_last_valid = 0;
     hold_address    = 0;
     kill_waiting    = 0;
+    strict_line_kill = 1;
   end
 
   function automatic bit same_line(longint unsigned a, longint unsigned b);
@@ -99,6 +100,12 @@ module tb_l2
   // A request valid at the AR port when its line is killed is killed as
   // well. It is the next request accepted, since a valid request holds.
   bit              kill_waiting;
+
+  // With strict_line_kill set, an invalidation kills only bursts whose AR
+  // has transferred. A request still waiting at the port transfers after
+  // the invalidation and reads the new bytes, so a second burst of its
+  // line while it is outstanding is a duplicate.
+  bit              strict_line_kill;
 
   function automatic void kill_waiting_request();
     kill_waiting = 1;

@@ -320,7 +320,9 @@ module tb_top;
   always @(negedge clk) begin
     if (rst_n && kill_line_due) begin
       l2.kill_line(kill_address);
-      if (axi_ar_valid && (64'(axi_ar_addr) >> LineLsb) == (kill_address >> LineLsb)) l2.kill_waiting_request();
+      if (axi_ar_valid && (64'(axi_ar_addr) >> LineLsb) == (kill_address >> LineLsb) && !l2.strict_line_kill) begin
+        l2.kill_waiting_request();
+      end
     end
     if (rst_n && kill_all_due) begin
       if (l2.outstanding.size() > 0) fence_fills_killed++;

@@ -125,7 +125,20 @@ TOP_TESTS := straight_ipc:straight \
              uc_long_end:uclong \
              uc_flip_target:ucflip \
              uc_overlap_switch:ucoverlap \
-             uc_long_target:ucltgt
+             uc_long_target:ucltgt \
+             vsetvl_eight:vtag8 \
+             fault_stop:faultstop \
+             priv_fault_stop:priv \
+             vsetivli_reserved:vsetimm \
+             uc_fuse_disable:fuseoff \
+             uc_fusion_off:fuseoff \
+             uc_vtype_kept:ucvkeep \
+             sync_rom_count:syncrom \
+             inval_prefetch:linewalk \
+             jal_end_inval:jalend \
+             jal_end_cold:jalcold \
+             restart_fill_latency:branchy \
+             sweep_restart:sweep
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
