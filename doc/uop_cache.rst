@@ -550,7 +550,8 @@ condition                                            reason
 ===================================================  ======================================
 ``fault``, a ``CLS_FAULT`` uop, a ROM uop or a       not cached by rule
 ``vec_returned`` uop
-more than 24 uops                                    three ways at most
+more than 24 uops, or more than 8 per way of a set   a window takes at most three ways,
+of fewer than three ways                             each of a different way bank
 ``ic_valid`` = 0                                     bytes from a miss buffer have no way
 vector window with an unknown entry or exit vtype    the tag needs both (an entry with a
                                                      vsetvl is never cached)
@@ -1040,7 +1041,9 @@ The model serves the tag banks by the order of section 3.3 and checks
 which lookups and which compare read in each cycle. It takes from the design
 only the fill buffer's request for a compare and the window it shows,
 because both depend on whether the last chunk was taken, and it checks them
-against its own waiting entry. A lookup's hit is modelled at its read
+against its own waiting entry. A commit whose covering copy may have been
+evicted writes or not as the design's victim choice left that copy, so the
+model takes that outcome from the design's commit. A lookup's hit is modelled at its read
 cycle, and a commit in the cycle after its compare. The held commit case
 reads the cycle of the tag write from the design to check it against the
 bound, and the held cold loop counts the valid copies of its window in the
@@ -1057,10 +1060,22 @@ start -1), lookups on three ports, requests with the record of a lookup hit
 (with start -1 when the response sets ``carried``) and requests with
 ``now`` (a quarter of them with an end that is not final), broadcasts,
 fence.i, sfence.vma, full and partial flushes, ASID changes, disable,
-fusion-disable and single-step toggles, with the output ready in 70 % of the cycles. Every
-fill of a window and entry parcel carries the same instructions and the
-same I-cache way, as the I-cache guarantees while the line is held, so a
-covering copy always holds the uops that a shorter fill would.
+fusion-disable and single-step toggles, with the output ready in 70 % of the
+cycles. Every fill of a window and entry parcel carries the same
+instructions and the same I-cache way, as the I-cache guarantees while the
+line is held, so a covering copy always holds the uops that a shorter fill
+would.
+
+``make formal`` also builds the testbench at the reduced sizes of the
+proofs (4-parcel windows, 2 sets of 2 ways, one tag bank, 4 FTQ slots) and
+runs one directed case on the same seeds in place of the cases above. Six
+entries of a loop whose head lies in parcel 2 of its window, in one- and
+two-instruction windows, are each filled and then requested four times
+over, the head also as a restart target with an end that is not final, and
+every delivered uop is checked against the model. A window of 16 uops must
+then hit in two ways and one of 17 uops must not be cached. The random
+traffic is not run at these sizes, because it keeps more requests in flight
+than 4 FTQ slots allow.
 
 The results of ``make unit-uop_cache`` with the simulator, on the seeds of
 ``dv/unit/uop_cache/seeds``, are given in the following table. Failed

@@ -493,10 +493,12 @@ module flu_uop_cache
   for (genvar way = 0; way < UcWays; way++) begin : g_bank
     uc_row_t bank_wdata;
 
+    // Only the parts of the window name their victims. With fewer ways than
+    // parts, a victim past the last part repeats a way in use.
     always_comb begin
       bank_wdata = '0;
       for (int part = 0; part < UcMaxWays; part++) begin
-        if (victims[part] == uc_way_t'(way)) begin
+        if ((uc_part_t'(part) <= commit.tag.last_part) && (victims[part] == uc_way_t'(way))) begin
           bank_wdata = commit_rows[part];
         end
       end

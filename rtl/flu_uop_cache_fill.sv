@@ -108,7 +108,7 @@ module flu_uop_cache_fill
 
   always_comb begin
     chunk_bad = fill_i.fault || fill_i.sp_wide || !fill_enable_i ||
-        (total_sum > (UcTotalWidth + 1)'(UcWindowUops)) ||
+        (total_sum > (UcTotalWidth + 1)'(UcFillUops)) ||
         (fill_i.first && (!fill_i.ic_valid || !refs_implied));
     chunk_vec = 1'b0;
     cf_bits = '0;
@@ -326,7 +326,7 @@ module flu_uop_cache_fill
   `FLU_ASSERT_KNOWN(FillValidKnown_A, fill_valid_i)
   `FLU_ASSERT(RefsImplied_A, (take_first && fill_i.ic_valid) |-> refs_implied)
   `FLU_ASSERT(FillCountInRange_A, fill_valid_i |-> (fill_i.count <= uc_count_t'(UcUopsPerWay)))
-  `FLU_ASSERT(CommitWithinLimit_A, commit_valid_o |-> (total_q <= uc_total_t'(UcWindowUops)))
+  `FLU_ASSERT(CommitWithinLimit_A, commit_valid_o |-> (total_q <= uc_total_t'(UcFillUops)))
   `FLU_ASSERT(CommitOneCycle_A, (state_q == FILL_COMMIT) |=> (state_q != FILL_COMMIT) || $past
                                 (load && fill_i.last))
 

@@ -18,6 +18,10 @@ package flu_uop_cache_pkg;
   localparam int unsigned UcRowBits = UcUopsPerWay * UcSlotBits + UcDescBits;
   localparam int unsigned UcDescLsb = UcUopsPerWay * UcSlotBits;
   localparam int unsigned UcWindowUops = UcMaxWays * UcUopsPerWay;
+  // A window takes distinct ways of one set, so a set of fewer ways than
+  // UcMaxWays caps the uops that a fill may commit
+  localparam int unsigned UcWindowWays = (UcWays < UcMaxWays) ? UcWays : UcMaxWays;
+  localparam int unsigned UcFillUops = UcWindowWays * UcUopsPerWay;
   localparam int unsigned UcTagAddrWidth = WindowAddrWidth - UcSetWidth;
   localparam int unsigned UcPartWidth = $clog2(UcMaxWays);
   localparam int unsigned UcCountWidth = $clog2(UcUopsPerWay + 1);

@@ -64,9 +64,10 @@ $(FORMAL_TARGETS): formal-run-%:
 # Concurrent properties in the simulator
 # ----------------------------------------------------------------------------
 
-# The predictor unit test with the predictor properties bound in, and the
-# top-level tests with the FTQ and predictor properties bound in. A run
-# fails on any property or assumption report. A top-level test in the known
+# The predictor unit test with the predictor properties bound in, the
+# top-level tests with the FTQ and predictor properties bound in, and the
+# uop-cache unit test built at the reduced sizes of the proofs. A run fails
+# on any property or assumption report. A top-level test in the known
 # failures may fail its own checks, but not a property. FORMAL_SIM_JOBS
 # simulations run at once.
 FORMAL_SIM_DIR  := $(BUILD)/formal-sim
@@ -74,15 +75,16 @@ FORMAL_SIM_JOBS ?= 4
 
 FORMAL_SIM_BPU := $(addprefix formal-sim-bpu-,$(shell cat dv/unit/bpu/seeds 2>/dev/null))
 FORMAL_SIM_TOP := $(addprefix formal-sim-top-,$(subst :,.,$(TOP_TESTS)))
+FORMAL_SIM_UC  := $(addprefix formal-sim-uc-,$(shell cat dv/unit/uop_cache/seeds 2>/dev/null))
 
-.PHONY: formal-sim $(FORMAL_SIM_BPU) $(FORMAL_SIM_TOP)
+.PHONY: formal-sim $(FORMAL_SIM_BPU) $(FORMAL_SIM_TOP) $(FORMAL_SIM_UC)
 
 formal-sim: programs check-tools
 	@mkdir -p $(FORMAL_SIM_DIR)
 	@rm -f $(FORMAL_SIM_DIR)/*.result
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(FORMAL_SIM_JOBS) $(FORMAL_SIM_BPU) $(FORMAL_SIM_TOP); \
-	expected=$(words $(FORMAL_SIM_BPU) $(FORMAL_SIM_TOP)); \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_SIM_JOBS) $(FORMAL_SIM_BPU) $(FORMAL_SIM_TOP) $(FORMAL_SIM_UC); \
+	expected=$(words $(FORMAL_SIM_BPU) $(FORMAL_SIM_TOP) $(FORMAL_SIM_UC)); \
 	passed=$$(cat $(FORMAL_SIM_DIR)/*.result 2>/dev/null | grep -c '^PASS'); \
 	echo "formal-sim: $$passed of $$expected runs passed, $$(( $$(date +%s) - start )) s wall"; \
 	test "$$passed" -eq "$$expected"
@@ -94,6 +96,15 @@ $(FORMAL_SIM_BPU): formal-sim-bpu-%:
 	  echo "PASS formal-sim bpu seed $*" | tee $$result; \
 	else \
 	  echo "FAIL formal-sim bpu seed $* (see $$log)" | tee $$result; \
+	fi
+
+$(FORMAL_SIM_UC): formal-sim-uc-%:
+	@log=$(FORMAL_SIM_DIR)/uop_cache-seed$*.log; result=$(FORMAL_SIM_DIR)/uop_cache-seed$*.result; \
+	if $(call sim_run,dv/unit/uop_cache/files.f,tb_uop_cache,$*,$$log,$(call sim_define,FLU_FORMAL)) \
+	   && grep -q "TEST PASSED" $$log; then \
+	  echo "PASS formal-sim uop_cache reduced sizes seed $*" | tee $$result; \
+	else \
+	  echo "FAIL formal-sim uop_cache reduced sizes seed $* (see $$log)" | tee $$result; \
 	fi
 
 $(FORMAL_SIM_TOP): formal-sim-top-%:

@@ -556,7 +556,7 @@ module tb_uop_cache;
   bit           compare_asked;
 
   function automatic int bank_of(window_addr_t w);
-    return int'(w[1:0]);
+    return (UcTagBanks > 1) ? int'(w[1:0]) : 0;
   endfunction
 
   task automatic serve_banks(uc_ctx_t c);
@@ -626,7 +626,7 @@ module tb_uop_cache;
     end
     rank[Reads-1] = (compare_wait >= 2) ? 1 : 5;
     for (int r = 0; r < Reads; r++) served[r] = 0;
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < UcTagBanks; b++) begin
       int win = -1;
       for (int k = 0; k <= 5 && win < 0; k++) begin
         for (int r = 0; r < Reads && win < 0; r++) begin
@@ -790,6 +790,12 @@ module tb_uop_cache;
     cover_idx = commit_now ? find_cover(fb) : -1;
     commit_writes = commit_now && (cover_idx < 0);
     commit_unsure = commit_now && (cover_idx >= 0) && !cache[cover_idx].certain;
+    // A covering copy that may have been evicted covers only while it is
+    // there, and the victim choice that decides it belongs to the design
+    if (commit_unsure && u_dut.commit_write) begin
+      commit_writes = 1;
+      commit_unsure = 0;
+    end
     commit_evicts = (commit_writes || commit_unsure) && (fb.occupancy + parts_of(fb) > UcWays);
 
     // Lookup responses of the previous cycle
@@ -1109,7 +1115,7 @@ module tb_uop_cache;
           if (is_vector(fill.uops[s])) fb.vec = 1;
           fb.uops.push_back(fill.uops[s]);
         end
-        if (fb.uops.size() > UcWindowUops) fb_active = 0;
+        if (fb.uops.size() > UcFillUops) fb_active = 0;
         if (fb_active && fill.last) begin
           fb.end_parcel = int'(fill.end_parcel);
           fb.carry_out  = fill.carry_out;
@@ -1201,9 +1207,9 @@ module tb_uop_cache;
       bit len32 = 1'($urandom_range(0, 1));
       int n = 1;
       int kind = $urandom_range(0, 99);
-      if (p == 15 && len32) begin
+      if (p == Parcels - 1 && len32) begin
         e.carry_out  = 1;
-        e.end_parcel = 15;
+        e.end_parcel = Parcels - 1;
         break;
       end
       if (p + int'(len32) > max_end) len32 = 0;
@@ -1231,7 +1237,7 @@ module tb_uop_cache;
           u.cf  = CF_JUMP;
         end else if (kind >= 95 && kind < 97) begin
           u.fuse = FUSE_LUI_ADDI;
-          u.offset2 = offset_t'(p + int'(len32) + 1 <= 15 ? p + int'(len32) + 1 : p);
+          u.offset2 = offset_t'(p + int'(len32) + 1 <= Parcels - 1 ? p + int'(len32) + 1 : p);
           u.len32_2 = 0;
         end
         e.uops.push_back(u);
@@ -2479,6 +2485,72 @@ module tb_uop_cache;
     drain();
   endtask
 
+  // Entry of n 32-bit instructions from parcel start, ending with a taken
+  // branch when taken is set
+  function automatic entry_t wide_entry(window_addr_t w, int start, int n, bit taken);
+    entry_t e = empty_entry();
+    e.window = w;
+    e.start  = start;
+    for (int i = 0; i < n; i++) begin
+      uop_t u = random_uop(start + 2 * i, 1);
+      if (taken && i == n - 1) begin
+        u.cls = CLS_BRANCH;
+        u.cf  = CF_BRANCH;
+      end
+      e.uops.push_back(u);
+    end
+    e.end_parcel = start + 2 * n - 1;
+    e.taken = taken;
+    return e;
+  endfunction
+
+  // The reduced sizes of the proofs: 4-parcel windows in 2 sets of 2 ways.
+  // A loop whose head is parcel 2 of its window, each entry filled and then
+  // requested, the head also as a restart target, then windows of two
+  // ways and of more uops than two ways hold.
+  task automatic case_reduced_sizes();
+    entry_t       es[$];
+    entry_t       big;
+    window_addr_t base;
+    base = window_addr_t'(64'h8000_0000 >> WindowLsb);
+    es.push_back(wide_entry(base, 0, 2, 0));
+    es.push_back(wide_entry(base, 2, 1, 0));
+    es.push_back(wide_entry(base + 1, 0, 2, 0));
+    es.push_back(wide_entry(base + 2, 0, 1, 1));
+    es.push_back(wide_entry(base + 2, 0, 2, 0));
+    es.push_back(wide_entry(base + 3, 0, 1, 1));
+    for (int pass = 0; pass < 4; pass++) begin
+      foreach (es[i]) begin
+        queue_fill(es[i], pool_ref[i%RefPool], 0, '0, 0);
+        drain();
+        deliver_now(es[i], es[i].end_parcel, es[i].taken, 1, hit);
+        if (!hit) fail($sformatf("reduced sizes: entry %0d misses after its fill", i));
+        drain();
+        if (i == 1) begin
+          deliver_now(es[1], Parcels - 1, 0, 0, hit);
+          if (!hit) fail("reduced sizes: restart target at parcel 2 misses");
+          drain();
+        end
+      end
+    end
+
+    // Two ways, then more uops than the two ways of a set hold
+    big = plain_entry(base + 5, 0, 2, 0);
+    while (big.uops.size() < UcFillUops) big.uops.push_back(big.uops[big.uops.size()-1]);
+    queue_fill(big, pool_ref[0], 0, '0, 0);
+    drain();
+    deliver_now(big, big.end_parcel, 0, 1, hit);
+    if (!hit) fail("reduced sizes: window of two ways misses");
+    drain();
+    big = plain_entry(base + 7, 0, 2, 0);
+    while (big.uops.size() <= UcFillUops) big.uops.push_back(big.uops[big.uops.size()-1]);
+    queue_fill(big, pool_ref[1], 0, '0, 0);
+    drain();
+    deliver_now(big, big.end_parcel, 0, 1, hit);
+    if (hit) fail("reduced sizes: window of more uops than two ways cached");
+    drain();
+  endtask
+
   task automatic case_reset_mid_traffic();
     for (int i = 0; i < 3; i++) begin
       ent = make_entry(pool_window[i], 0, 15, 0, 1);
@@ -2551,7 +2623,7 @@ module tb_uop_cache;
         ) == 0 ? -1 : ($urandom_range(
             0, 3
         ) == 0 ? $urandom_range(
-            1, 14
+            1, Parcels - 2
         ) : 0);
         int w = $urandom_range(0, WindowPool - 1);
         int own = $urandom_range(0, RefPool - 1);
@@ -2566,8 +2638,8 @@ module tb_uop_cache;
               $urandom_range(
                   0, 3
               ) == 0 ? $urandom_range(
-                  4, 15
-              ) : 15,
+                  Parcels / 4, Parcels - 1
+              ) : Parcels - 1,
               $urandom_range(
                   0, 3
               ) == 0,
@@ -2597,7 +2669,7 @@ module tb_uop_cache;
               end_parcel = inst_last(u);
               taken = (u.cf != CF_NONE) && $urandom_range(0, 1);
             end else if ($urandom_range(0, 9) == 0) begin
-              end_parcel = $urandom_range(0, 15);
+              end_parcel = $urandom_range(0, Parcels - 1);
               taken = $urandom_range(0, 1);
             end
             want_lk.push_back(lookup_of(e, next_ftq(), end_parcel, taken));
@@ -2607,7 +2679,7 @@ module tb_uop_cache;
         if (req_q.size() < 6 && $urandom_range(0, 2) == 0) begin
           entry_t e = known[$urandom_range(0, known.size()-1)];
           bit end_final = ($urandom_range(0, 3) != 0);
-          int end_parcel = end_final ? e.end_parcel : $urandom_range(e.end_parcel, 15);
+          int end_parcel = end_final ? e.end_parcel : $urandom_range(e.end_parcel, Parcels - 1);
           if (end_final && $urandom_range(0, 3) == 0 && e.uops.size() > 0) begin
             end_parcel = inst_last(e.uops[$urandom_range(0, e.uops.size()-1)]);
           end
@@ -2688,6 +2760,9 @@ module tb_uop_cache;
     for (int i = 0; i < RefPool; i++) pool_ref[i] = ic_ref_t'(i * 7 + 3);
 
     reset_dut();
+`ifdef FLU_FORMAL
+    case_reduced_sizes();
+`else
     case_cold_loop();
     case_two_ends();
     case_broadcast_check_cycle();
@@ -2709,11 +2784,14 @@ module tb_uop_cache;
     case_cold_loop_held();
     case_shortened_before_younger();
     case_page_table();
+`endif
     $display("directed cases done: %0d checks, %0d errors", checks, errors);
+`ifndef FLU_FORMAL
     reset_dut();
     ready_percent = 70;
     random_traffic(RandomCycles);
     ready_percent = 100;
+`endif
     cfg_next.uop_cache_off = 0;
     cfg_next.fusion_off = 0;
     cfg_next.fuse_pair_off = '0;
