@@ -1087,9 +1087,9 @@ columns count the random traffic.
 ====  =======  ===========  =======  ======  ==============  =============  ======
 seed  checks   lookup hits  commits  uops    hits delivered  failed checks  result
 ====  =======  ===========  =======  ======  ==============  =============  ======
-1     34,742   3,650        2,283    15,736  2,494           3,679          pass
-2     33,646   2,748        2,006    14,987  2,017           3,745          pass
-3     35,243   3,957        2,437    18,481  2,678           3,536          pass
+1     33,741   3,418        2,042    17,520  2,403           3,667          pass
+2     33,485   3,463        1,933    20,045  2,468           3,671          pass
+3     32,298   2,489        1,906    11,472  1,941           3,751          pass
 ====  =======  ===========  =======  ======  ==============  =============  ======
 
 The tag banks gave the figures of the following table on the same runs. A
@@ -1106,9 +1106,9 @@ chunk on every seed.
 ====  =============  ===============  ========================
 seed  held lookups   refused lookups  longest compare wait
 ====  =============  ===============  ========================
-1     3,781          494              7 cycles
-2     3,565          482              15 cycles
-3     3,590          473              8 cycles
+1     3,690          505              7 cycles
+2     3,607          529              11 cycles
+3     3,653          481              10 cycles
 ====  =============  ===============  ========================
 
 The hot loops of the same target delivered the rates of the following
