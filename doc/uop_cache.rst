@@ -218,7 +218,8 @@ I-cache broadcast (``ic_evict_i``)          records whose own or carried referen
                                             the broadcast (set and way)
 commit that writes                          records of the commit's set that name a way
                                             the commit writes or clears
-fence.i, sfence.vma, ``ic_flush_all_i``     every record
+fence.i, sfence.vma, ``ic_flush_all_i``,    every record
+fusion turned off for a pair (section 7)
 change of privilege, satp mode or ASID      every record made before the change, so not
                                             those of lookups in cycle E itself
 ==========================================  ==============================================
@@ -549,11 +550,13 @@ condition                                            reason
 ===================================================  ======================================
 ``fault``, a ``CLS_FAULT`` uop, a ROM uop or a       not cached by rule
 ``vec_returned`` uop
-more than 24 uops                                    three ways at most
+more than 24 uops, or more than 8 per way of a set   a window takes at most three ways,
+of fewer than three ways                             each of a different way bank
 ``ic_valid`` = 0                                     bytes from a miss buffer have no way
 vector window with an unknown entry or exit vtype    the tag needs both (an entry with a
                                                      vsetvl is never cached)
 ``uop_cache_off`` on any chunk                       disabled
+a fused pair whose fusion is off (section 7)         fusion off
 broadcast of ``ic`` or ``carried_ic``                inclusion (P10, P11)
 fence.i or sfence.vma                                dropped fill buffer (P11, P16)
 ``ic.set`` other than window bits [6:1], or          the tags keep only the ways of the
@@ -703,6 +706,17 @@ P16   fence.i, ``ic_flush_all_i`` and sfence.vma clear every valid bit in their 
 ``cfg_i.uop_cache_off`` makes every lookup and every delivery check miss and
 drops fills, and broadcasts, fence.i and sfence.vma still clear ways.
 ``context_i.single_step`` makes lookups and delivery checks miss.
+
+Fusion is off for a pair when ``cfg_i.fusion_off`` or the pair's bit of
+``cfg_i.fuse_pair_off`` is set. In the first cycle in which fusion is off
+for a pair that it was on for in the cycle before, the unit clears every
+way as a fence.i does (section 6.2, P16): the lookups and requests with
+``now`` of that cycle miss, every record fails, and the fill buffer and a
+waiting commit are dropped. A fill whose uops hold a fused pair whose
+fusion is off is not cached (section 5.2). No entry allocated after the
+configuration write therefore receives a fused uop of a pair that is off,
+and cached windows that hold only pairs still on are lost with the rest.
+Turning fusion on again clears nothing.
 ``uop_cache_miss_o`` pulses in cycle 2 for a cycle whose first failed
 delivery check was in cycle 1, so at most once a request cycle. The ``uop_cache_miss`` event of doc/interface.rst counts every entry
 delivered by the legacy path and is formed where the path is chosen, and
@@ -897,7 +911,12 @@ that starts in parcel 15, which may hold no uop.
 ---------------
 
 The fill former keeps the I-cache (set, way) of every FTQ entry's window
-from its fetch response and clears it when a broadcast names it (P10). It
+from its fetch response and clears it when a broadcast names it (P10).
+Everything it keeps for an FTQ slot (the (set, way), the next-line read,
+the carry-out and the start in parcel 15) is dropped in the cycle after
+the FTQ allocates the slot, so an entry whose uops arrive before its own
+fetch response, such as a carried-in entry whose one instruction came with
+the next-line read of the entry before, is not filled on that pass. It
 forms a chunk for the entry in slot 0 of each legacy group and one for the
 entry that starts after it, and holds them in a four-chunk queue, whose
 chunks are also marked by broadcasts of their own or carried reference,
@@ -983,6 +1002,11 @@ failed later entry        three requests whose middle one is absent: one deliver
 bank conflict             two windows of different sets in one bank, taken one a cycle
 partial flush             a flush from the second of three buffered entries
 disable and single-step   requests fail while either is set
+fusion off                a window with a fused pair, a record of it requested in the cycle
+                          fusion is turned off, and fills while it is off: the record fails,
+                          the window misses, and only a fill without the pair is cached.
+                          Fusion on again, then another pair off, clears the window, and
+                          the window's own pair off refuses its fill
 fill rules                ROM, fault, returned vtype, no I-cache way, 25 uops, disabled
 reset                     reset in mid-traffic, then a lookup, a request and a fill in the
                           first cycle after it
@@ -1017,7 +1041,9 @@ The model serves the tag banks by the order of section 3.3 and checks
 which lookups and which compare read in each cycle. It takes from the design
 only the fill buffer's request for a compare and the window it shows,
 because both depend on whether the last chunk was taken, and it checks them
-against its own waiting entry. A lookup's hit is modelled at its read
+against its own waiting entry. A commit whose covering copy may have been
+evicted writes or not as the design's victim choice left that copy, so the
+model takes that outcome from the design's commit. A lookup's hit is modelled at its read
 cycle, and a commit in the cycle after its compare. The held commit case
 reads the cycle of the tag write from the design to check it against the
 bound, and the held cold loop counts the valid copies of its window in the
@@ -1033,11 +1059,23 @@ Random traffic of 30,000 cycles then mixes fills (a sixth of them with
 start -1), lookups on three ports, requests with the record of a lookup hit
 (with start -1 when the response sets ``carried``) and requests with
 ``now`` (a quarter of them with an end that is not final), broadcasts,
-fence.i, sfence.vma, full and partial flushes, ASID changes, disable and
-single-step toggles, with the output ready in 70 % of the cycles. Every
-fill of a window and entry parcel carries the same instructions and the
-same I-cache way, as the I-cache guarantees while the line is held, so a
-covering copy always holds the uops that a shorter fill would.
+fence.i, sfence.vma, full and partial flushes, ASID changes, disable,
+fusion-disable and single-step toggles, with the output ready in 70 % of the
+cycles. Every fill of a window and entry parcel carries the same
+instructions and the same I-cache way, as the I-cache guarantees while the
+line is held, so a covering copy always holds the uops that a shorter fill
+would.
+
+``make formal`` also builds the testbench at the reduced sizes of the
+proofs (4-parcel windows, 2 sets of 2 ways, one tag bank, 4 FTQ slots) and
+runs one directed case on the same seeds in place of the cases above. Six
+entries of a loop whose head lies in parcel 2 of its window, in one- and
+two-instruction windows, are each filled and then requested four times
+over, the head also as a restart target with an end that is not final, and
+every delivered uop is checked against the model. A window of 16 uops must
+then hit in two ways and one of 17 uops must not be cached. The random
+traffic is not run at these sizes, because it keeps more requests in flight
+than 4 FTQ slots allow.
 
 The results of ``make unit-uop_cache`` with the simulator, on the seeds of
 ``dv/unit/uop_cache/seeds``, are given in the following table. Failed
@@ -1049,9 +1087,9 @@ columns count the random traffic.
 ====  =======  ===========  =======  ======  ==============  =============  ======
 seed  checks   lookup hits  commits  uops    hits delivered  failed checks  result
 ====  =======  ===========  =======  ======  ==============  =============  ======
-1     34,742   3,650        2,283    15,736  2,494           3,679          pass
-2     33,646   2,748        2,006    14,987  2,017           3,745          pass
-3     35,243   3,957        2,437    18,481  2,678           3,536          pass
+1     33,741   3,418        2,042    17,520  2,403           3,667          pass
+2     33,485   3,463        1,933    20,045  2,468           3,671          pass
+3     32,298   2,489        1,906    11,472  1,941           3,751          pass
 ====  =======  ===========  =======  ======  ==============  =============  ======
 
 The tag banks gave the figures of the following table on the same runs. A
@@ -1068,9 +1106,9 @@ chunk on every seed.
 ====  =============  ===============  ========================
 seed  held lookups   refused lookups  longest compare wait
 ====  =============  ===============  ========================
-1     3,781          494              7 cycles
-2     3,565          482              15 cycles
-3     3,590          473              8 cycles
+1     3,690          505              7 cycles
+2     3,607          529              11 cycles
+3     3,653          481              10 cycles
 ====  =============  ===============  ========================
 
 The hot loops of the same target delivered the rates of the following

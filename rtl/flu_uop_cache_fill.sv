@@ -10,6 +10,7 @@ module flu_uop_cache_fill
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          fill_enable_i,
+    input  uc_fuse_off_t                  fuse_off_i,
     input  logic                          fill_valid_i,
     input  uc_fill_t                      fill_i,
     input  logic                          bcast_valid_i,
@@ -107,7 +108,7 @@ module flu_uop_cache_fill
 
   always_comb begin
     chunk_bad = fill_i.fault || fill_i.sp_wide || !fill_enable_i ||
-        (total_sum > (UcTotalWidth + 1)'(UcWindowUops)) ||
+        (total_sum > (UcTotalWidth + 1)'(UcFillUops)) ||
         (fill_i.first && (!fill_i.ic_valid || !refs_implied));
     chunk_vec = 1'b0;
     cf_bits = '0;
@@ -116,7 +117,8 @@ module flu_uop_cache_fill
     for (int slot = 0; slot < UcUopsPerWay; slot++) begin
       if (uc_count_t'(slot) < fill_i.count) begin
         if (fill_i.rom[slot] || fill_i.vec_returned[slot] ||
-            (fill_i.uops[slot].cls == CLS_FAULT) || uc_is_vsetvl(fill_i.uops[slot])) begin
+            (fill_i.uops[slot].cls == CLS_FAULT) || uc_is_vsetvl(fill_i.uops[slot]) ||
+            uc_fuse_off(fill_i.uops[slot], fuse_off_i)) begin
           chunk_bad = 1'b1;
         end
         if (uc_is_vec(fill_i.uops[slot])) begin
@@ -324,7 +326,7 @@ module flu_uop_cache_fill
   `FLU_ASSERT_KNOWN(FillValidKnown_A, fill_valid_i)
   `FLU_ASSERT(RefsImplied_A, (take_first && fill_i.ic_valid) |-> refs_implied)
   `FLU_ASSERT(FillCountInRange_A, fill_valid_i |-> (fill_i.count <= uc_count_t'(UcUopsPerWay)))
-  `FLU_ASSERT(CommitWithinLimit_A, commit_valid_o |-> (total_q <= uc_total_t'(UcWindowUops)))
+  `FLU_ASSERT(CommitWithinLimit_A, commit_valid_o |-> (total_q <= uc_total_t'(UcFillUops)))
   `FLU_ASSERT(CommitOneCycle_A, (state_q == FILL_COMMIT) |=> (state_q != FILL_COMMIT) || $past
                                 (load && fill_i.last))
 

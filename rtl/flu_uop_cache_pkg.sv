@@ -18,6 +18,10 @@ package flu_uop_cache_pkg;
   localparam int unsigned UcRowBits = UcUopsPerWay * UcSlotBits + UcDescBits;
   localparam int unsigned UcDescLsb = UcUopsPerWay * UcSlotBits;
   localparam int unsigned UcWindowUops = UcMaxWays * UcUopsPerWay;
+  // A window takes distinct ways of one set, so a set of fewer ways than
+  // UcMaxWays caps the uops that a fill may commit
+  localparam int unsigned UcWindowWays = (UcWays < UcMaxWays) ? UcWays : UcMaxWays;
+  localparam int unsigned UcFillUops = UcWindowWays * UcUopsPerWay;
   localparam int unsigned UcTagAddrWidth = WindowAddrWidth - UcSetWidth;
   localparam int unsigned UcPartWidth = $clog2(UcMaxWays);
   localparam int unsigned UcCountWidth = $clog2(UcUopsPerWay + 1);
@@ -326,6 +330,11 @@ package flu_uop_cache_pkg;
     uc_rec_t  rec;
   } uc_read_entry_t;
 
+  // Fusion disable bits, one per fuse_kind_e value after FUSE_NONE
+  localparam int unsigned UcFusePairs = 7;
+
+  typedef logic [UcFusePairs-1:0] uc_fuse_off_t;
+
   // --------------------------------------------------------------------------
   // Rules
   // --------------------------------------------------------------------------
@@ -339,6 +348,13 @@ package flu_uop_cache_pkg;
     result.mode = ctx.satp.mode;
     result.asid = ctx.satp.asid;
     return result;
+  endfunction
+
+  // A fused pair whose fusion is off
+  function automatic logic uc_fuse_off(uop_t u, uc_fuse_off_t off);
+    logic [UcFusePairs:0] by_kind;
+    by_kind = {off, 1'b0};
+    return by_kind[u.fuse];
   endfunction
 
   // Last parcel of the instruction, or of the second one of a fused pair

@@ -500,6 +500,21 @@ module tb_uop_cache;
   int      ctx_epoch = 0;
   uc_ctx_t last_ctx = '0;
 
+  // Fusion disable per pair, bit k for fuse_kind_e value k + 1. Turning a
+  // pair off clears the cache as fence.i does, and a fill holding a pair
+  // whose fusion is off is not cached.
+  logic [6:0] last_fuse_off = '0;
+
+  function automatic logic [6:0] fuse_off_of(cfg_t value);
+    return value.fuse_pair_off | {7{value.fusion_off}};
+  endfunction
+
+  function automatic bit fused_off(uop_t u, cfg_t value);
+    logic [6:0] off;
+    off = fuse_off_of(value);
+    return (u.fuse != FUSE_NONE) && off[int'(u.fuse)-1];
+  endfunction
+
   function automatic int find_uid(int uid);
     foreach (cache[i]) begin
       if (cache[i].uid == uid) return i;
@@ -541,7 +556,7 @@ module tb_uop_cache;
   bit           compare_asked;
 
   function automatic int bank_of(window_addr_t w);
-    return int'(w[1:0]);
+    return (UcTagBanks > 1) ? int'(w[1:0]) : 0;
   endfunction
 
   task automatic serve_banks(uc_ctx_t c);
@@ -611,7 +626,7 @@ module tb_uop_cache;
     end
     rank[Reads-1] = (compare_wait >= 2) ? 1 : 5;
     for (int r = 0; r < Reads; r++) served[r] = 0;
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < UcTagBanks; b++) begin
       int win = -1;
       for (int k = 0; k <= 5 && win < 0; k++) begin
         for (int r = 0; r < Reads && win < 0; r++) begin
@@ -751,7 +766,8 @@ module tb_uop_cache;
     // A first chunk is not taken while a complete entry waits
     fill_dropped = fb_waiting && fill_valid && fill.first;
     if (fill_dropped) fills_dropped++;
-    clear = ic_flush_all || fence_i || sfence_valid;
+    clear = ic_flush_all || fence_i || sfence_valid || ((fuse_off_of(cfg) & ~last_fuse_off) != '0);
+    last_fuse_off = fuse_off_of(cfg);
     if (c != last_ctx) ctx_epoch++;
     last_ctx = c;
 
@@ -774,6 +790,12 @@ module tb_uop_cache;
     cover_idx = commit_now ? find_cover(fb) : -1;
     commit_writes = commit_now && (cover_idx < 0);
     commit_unsure = commit_now && (cover_idx >= 0) && !cache[cover_idx].certain;
+    // A covering copy that may have been evicted covers only while it is
+    // there, and the victim choice that decides it belongs to the design
+    if (commit_unsure && u_dut.commit_write) begin
+      commit_writes = 1;
+      commit_unsure = 0;
+    end
     commit_evicts = (commit_writes || commit_unsure) && (fb.occupancy + parts_of(fb) > UcWays);
 
     // Lookup responses of the previous cycle
@@ -1089,10 +1111,11 @@ module tb_uop_cache;
         if (evict_valid && refs_match(fb, evict)) fb_active = 0;
         for (int s = 0; s < int'(fill.count); s++) begin
           if (fill.rom[s] || fill.vec_returned[s] || fill.uops[s].cls == CLS_FAULT) fb_active = 0;
+          if (fused_off(fill.uops[s], cfg)) fb_active = 0;
           if (is_vector(fill.uops[s])) fb.vec = 1;
           fb.uops.push_back(fill.uops[s]);
         end
-        if (fb.uops.size() > UcWindowUops) fb_active = 0;
+        if (fb.uops.size() > UcFillUops) fb_active = 0;
         if (fb_active && fill.last) begin
           fb.end_parcel = int'(fill.end_parcel);
           fb.carry_out  = fill.carry_out;
@@ -1184,9 +1207,9 @@ module tb_uop_cache;
       bit len32 = 1'($urandom_range(0, 1));
       int n = 1;
       int kind = $urandom_range(0, 99);
-      if (p == 15 && len32) begin
+      if (p == Parcels - 1 && len32) begin
         e.carry_out  = 1;
-        e.end_parcel = 15;
+        e.end_parcel = Parcels - 1;
         break;
       end
       if (p + int'(len32) > max_end) len32 = 0;
@@ -1214,7 +1237,7 @@ module tb_uop_cache;
           u.cf  = CF_JUMP;
         end else if (kind >= 95 && kind < 97) begin
           u.fuse = FUSE_LUI_ADDI;
-          u.offset2 = offset_t'(p + int'(len32) + 1 <= 15 ? p + int'(len32) + 1 : p);
+          u.offset2 = offset_t'(p + int'(len32) + 1 <= Parcels - 1 ? p + int'(len32) + 1 : p);
           u.len32_2 = 0;
         end
         e.uops.push_back(u);
@@ -1518,6 +1541,7 @@ module tb_uop_cache;
     last_take = 0;
     last_failed = 0;
     for (int p = 0; p < UcLookupPorts; p++) lk_expect_valid[p] = 0;
+    last_fuse_off = '0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1;
   endtask
@@ -2395,6 +2419,138 @@ module tb_uop_cache;
     drain();
   endtask
 
+  // A window cached with a fused pair, its record and its copy, across
+  // fusion turned off for every pair, then for one other pair, then for
+  // the window's own pair
+  task automatic case_fusion_off();
+    bit     lookup_hit;
+    entry_t plain;
+    ent   = fused_entry(window_addr_t'(2450), 0, 2, 1, 0);
+    plain = plain_entry(window_addr_t'(2451), 0, 5, 0);
+    queue_fill(ent, pool_ref[2], 0, '0, 0);
+    queue_fill(plain, pool_ref[3], 0, '0, 0);
+    drain();
+
+    // A record made before the write fails, and the copy is gone
+    lookup_and_deliver(ent, ent.end_parcel, 0, lookup_hit);
+    if (!lookup_hit) fail("fusion off: fused window not cached");
+    cfg_next.fusion_off = 1;
+    drain();
+    deliver_now(ent, ent.end_parcel, 0, 1, hit);
+    if (hit) fail("fusion off: fused window hits after the write");
+    drain();
+
+    // Fills under fusion off: the fused window is refused, the plain one
+    // cached
+    queue_fill(ent, pool_ref[2], 0, '0, 0);
+    queue_fill(plain, pool_ref[3], 0, '0, 0);
+    drain();
+    deliver_now(ent, ent.end_parcel, 0, 1, hit);
+    if (hit) fail("fusion off: fused window filled while its pair is off");
+    drain();
+    deliver_now(plain, plain.end_parcel, 0, 1, hit);
+    if (!hit) fail("fusion off: plain window not filled");
+    drain();
+
+    // Fusion on again keeps the cache, and another pair turned off clears it
+    cfg_next.fusion_off = 0;
+    drain();
+    queue_fill(ent, pool_ref[2], 0, '0, 0);
+    drain();
+    deliver_now(ent, ent.end_parcel, 0, 1, hit);
+    if (!hit) fail("fusion on: fused window not filled");
+    drain();
+    cfg_next.fuse_pair_off = 7'b0010000;
+    drain();
+    deliver_now(ent, ent.end_parcel, 0, 1, hit);
+    if (hit) fail("pair off: window hits after another pair was turned off");
+    drain();
+    queue_fill(ent, pool_ref[2], 0, '0, 0);
+    drain();
+    deliver_now(ent, ent.end_parcel, 0, 1, hit);
+    if (!hit) fail("pair off: window of a pair still on not filled");
+    drain();
+
+    // The window's own pair off, in the cycle of a request of its record
+    lookup_and_deliver(ent, ent.end_parcel, 0, lookup_hit);
+    if (!lookup_hit) fail("pair off: lookup misses");
+    cfg_next.fuse_pair_off = 7'b0010001;
+    drain();
+    queue_fill(ent, pool_ref[2], 0, '0, 0);
+    drain();
+    deliver_now(ent, ent.end_parcel, 0, 1, hit);
+    if (hit) fail("pair off: window of its own pair off filled or kept");
+    drain();
+    cfg_next.fuse_pair_off = '0;
+    drain();
+  endtask
+
+  // Entry of n 32-bit instructions from parcel start, ending with a taken
+  // branch when taken is set
+  function automatic entry_t wide_entry(window_addr_t w, int start, int n, bit taken);
+    entry_t e = empty_entry();
+    e.window = w;
+    e.start  = start;
+    for (int i = 0; i < n; i++) begin
+      uop_t u = random_uop(start + 2 * i, 1);
+      if (taken && i == n - 1) begin
+        u.cls = CLS_BRANCH;
+        u.cf  = CF_BRANCH;
+      end
+      e.uops.push_back(u);
+    end
+    e.end_parcel = start + 2 * n - 1;
+    e.taken = taken;
+    return e;
+  endfunction
+
+  // The reduced sizes of the proofs: 4-parcel windows in 2 sets of 2 ways.
+  // A loop whose head is parcel 2 of its window, each entry filled and then
+  // requested, the head also as a restart target, then windows of two
+  // ways and of more uops than two ways hold.
+  task automatic case_reduced_sizes();
+    entry_t       es[$];
+    entry_t       big;
+    window_addr_t base;
+    base = window_addr_t'(64'h8000_0000 >> WindowLsb);
+    es.push_back(wide_entry(base, 0, 2, 0));
+    es.push_back(wide_entry(base, 2, 1, 0));
+    es.push_back(wide_entry(base + 1, 0, 2, 0));
+    es.push_back(wide_entry(base + 2, 0, 1, 1));
+    es.push_back(wide_entry(base + 2, 0, 2, 0));
+    es.push_back(wide_entry(base + 3, 0, 1, 1));
+    for (int pass = 0; pass < 4; pass++) begin
+      foreach (es[i]) begin
+        queue_fill(es[i], pool_ref[i%RefPool], 0, '0, 0);
+        drain();
+        deliver_now(es[i], es[i].end_parcel, es[i].taken, 1, hit);
+        if (!hit) fail($sformatf("reduced sizes: entry %0d misses after its fill", i));
+        drain();
+        if (i == 1) begin
+          deliver_now(es[1], Parcels - 1, 0, 0, hit);
+          if (!hit) fail("reduced sizes: restart target at parcel 2 misses");
+          drain();
+        end
+      end
+    end
+
+    // Two ways, then more uops than the two ways of a set hold
+    big = plain_entry(base + 5, 0, 2, 0);
+    while (big.uops.size() < UcFillUops) big.uops.push_back(big.uops[big.uops.size()-1]);
+    queue_fill(big, pool_ref[0], 0, '0, 0);
+    drain();
+    deliver_now(big, big.end_parcel, 0, 1, hit);
+    if (!hit) fail("reduced sizes: window of two ways misses");
+    drain();
+    big = plain_entry(base + 7, 0, 2, 0);
+    while (big.uops.size() <= UcFillUops) big.uops.push_back(big.uops[big.uops.size()-1]);
+    queue_fill(big, pool_ref[1], 0, '0, 0);
+    drain();
+    deliver_now(big, big.end_parcel, 0, 1, hit);
+    if (hit) fail("reduced sizes: window of more uops than two ways cached");
+    drain();
+  endtask
+
   task automatic case_reset_mid_traffic();
     for (int i = 0; i < 3; i++) begin
       ent = make_entry(pool_window[i], 0, 15, 0, 1);
@@ -2467,7 +2623,7 @@ module tb_uop_cache;
         ) == 0 ? -1 : ($urandom_range(
             0, 3
         ) == 0 ? $urandom_range(
-            1, 14
+            1, Parcels - 2
         ) : 0);
         int w = $urandom_range(0, WindowPool - 1);
         int own = $urandom_range(0, RefPool - 1);
@@ -2482,8 +2638,8 @@ module tb_uop_cache;
               $urandom_range(
                   0, 3
               ) == 0 ? $urandom_range(
-                  4, 15
-              ) : 15,
+                  Parcels / 4, Parcels - 1
+              ) : Parcels - 1,
               $urandom_range(
                   0, 3
               ) == 0,
@@ -2513,7 +2669,7 @@ module tb_uop_cache;
               end_parcel = inst_last(u);
               taken = (u.cf != CF_NONE) && $urandom_range(0, 1);
             end else if ($urandom_range(0, 9) == 0) begin
-              end_parcel = $urandom_range(0, 15);
+              end_parcel = $urandom_range(0, Parcels - 1);
               taken = $urandom_range(0, 1);
             end
             want_lk.push_back(lookup_of(e, next_ftq(), end_parcel, taken));
@@ -2523,7 +2679,7 @@ module tb_uop_cache;
         if (req_q.size() < 6 && $urandom_range(0, 2) == 0) begin
           entry_t e = known[$urandom_range(0, known.size()-1)];
           bit end_final = ($urandom_range(0, 3) != 0);
-          int end_parcel = end_final ? e.end_parcel : $urandom_range(e.end_parcel, 15);
+          int end_parcel = end_final ? e.end_parcel : $urandom_range(e.end_parcel, Parcels - 1);
           if (end_final && $urandom_range(0, 3) == 0 && e.uops.size() > 0) begin
             end_parcel = inst_last(e.uops[$urandom_range(0, e.uops.size()-1)]);
           end
@@ -2551,6 +2707,10 @@ module tb_uop_cache;
         ctx_next.satp.asid = asid_t'($urandom_range(1, 2));
       end else if (r < 42) begin
         ctx_next.single_step = !ctx_next.single_step;
+      end else if (r < 43) begin
+        cfg_next.fusion_off = !cfg_next.fusion_off;
+      end else if (r < 44) begin
+        cfg_next.fuse_pair_off[$urandom_range(0, 6)] ^= 1'b1;
       end
       drive_cycle();
 
@@ -2600,6 +2760,9 @@ module tb_uop_cache;
     for (int i = 0; i < RefPool; i++) pool_ref[i] = ic_ref_t'(i * 7 + 3);
 
     reset_dut();
+`ifdef FLU_FORMAL
+    case_reduced_sizes();
+`else
     case_cold_loop();
     case_two_ends();
     case_broadcast_check_cycle();
@@ -2611,6 +2774,7 @@ module tb_uop_cache;
     case_bank_conflict();
     case_partial_flush();
     case_disable_step();
+    case_fusion_off();
     case_fill_rules();
     case_reset_mid_traffic();
     case_hot_loop();
@@ -2620,12 +2784,17 @@ module tb_uop_cache;
     case_cold_loop_held();
     case_shortened_before_younger();
     case_page_table();
+`endif
     $display("directed cases done: %0d checks, %0d errors", checks, errors);
+`ifndef FLU_FORMAL
     reset_dut();
     ready_percent = 70;
     random_traffic(RandomCycles);
     ready_percent = 100;
+`endif
     cfg_next.uop_cache_off = 0;
+    cfg_next.fusion_off = 0;
+    cfg_next.fuse_pair_off = '0;
     ctx_next.single_step = 0;
     drain();
     $display(
