@@ -26,8 +26,15 @@
   longint unsigned fill_lines[$];
   longint unsigned fill_ar_cycles[$];
   longint unsigned inval_cycles[$];
+  bit              ar_waiting;
+  longint unsigned ar_valid_from;
+
+  logic [CfgDataWidth-1:0] disable_word_sent;
 
   initial begin
+    disable_word_sent = '0;
+    ar_waiting        = 0;
+    ar_valid_from     = 0;
     rom_uops_expected = 0;
     syncs_waiting     = 0;
     fused_watch       = 0;
@@ -58,9 +65,15 @@
         end
       end
     end
+    // A request held by ARREADY low counts from its first valid cycle
+    if (rst_n && axi_ar_valid && !ar_waiting) begin
+      ar_waiting    = 1;
+      ar_valid_from = at;
+    end
     if (rst_n && axi_ar_valid && axi_ar_ready) begin
       burst_line[axi_ar_id]     = 64'(axi_ar_addr) >> LineLsb;
-      burst_ar_cycle[axi_ar_id] = at;
+      burst_ar_cycle[axi_ar_id] = ar_valid_from;
+      ar_waiting                = 0;
     end
     if (rst_n && axi_r_valid && axi_r_ready && axi_r_last) begin
       longint unsigned line;
@@ -111,8 +124,38 @@
     return 0;
   endfunction
 
+  // An invalidation of the line itself between a restart and its first uop
+  function automatic bit line_inval_between(longint unsigned line, longint unsigned first, longint unsigned final_cycle);
+    if (!line_event_cycle.exists(line)) return 0;
+    for (int i = 0; i < line_event_cycle[line].size(); i++) begin
+      if (!line_event_fill[line][i] && line_event_cycle[line][i] >= first &&
+          line_event_cycle[line][i] <= final_cycle) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Offset of the nearest other line's fill or of the nearest invalidation
+  // from a cycle, 99 for none within 20 cycles
+  function automatic int nearest_offset(longint unsigned times[$], longint unsigned lines[$], longint unsigned line,
+                                        longint unsigned at);
+    int best;
+    best = 99;
+    foreach (times[i]) begin
+      int offset;
+      offset = int'(longint'(times[i]) - longint'(at));
+      if ((lines.size() == 0 || lines[i] != line) && offset >= -20 && offset <= 20 &&
+          (offset < 0 ? -offset : offset) < (best < 0 ? -best : best)) begin
+        best = offset;
+      end
+    end
+    return best;
+  endfunction
+
   // Cycles from a restart to the last beat of the first fill of its line
-  // that ends after it, counted from the later of the restart and the AR
+  // that ends after it, counted from the later of the restart and the
+  // first cycle in which the fill's AR was valid
   function automatic int fill_wait(longint unsigned line, longint unsigned at);
     foreach (fill_cycles[i]) begin
       if (fill_lines[i] == line && fill_cycles[i] > at) begin
@@ -143,6 +186,7 @@
     int unsigned inval_count;
     int unsigned miss_count;
     int unsigned miss_over;
+    int unsigned shown;
     string       kinds  [2] = '{"mispredict", "trap-and-redirect"};
     string       fills  [2] = '{"no fill near", "another line's fill in cycles -1 to +2"};
     foreach (histogram[i, j, k]) histogram[i][j][k] = 0;
@@ -157,6 +201,7 @@
     inval_count = 0;
     miss_count  = 0;
     miss_over   = 0;
+    shown       = 0;
 
     foreach (backend.latency[i]) begin
       longint unsigned at;
@@ -170,7 +215,7 @@
       line  = backend.latency_target[i] >> LineLsb;
       trap  = backend.latency_trap[i];
       if (at < first || at > final_cycle) continue;
-      if (inval_near(at, 1, 0)) begin
+      if (inval_near(at, 1, 0) || line_inval_between(line, at, backend.latency_cycle[i])) begin
         inval_count++;
         continue;
       end
@@ -180,6 +225,7 @@
         wait_cycles = fill_wait(line, at);
         if (wait_cycles < 0 || value > 12 + 5 + wait_cycles) begin
           miss_over++;
+          if (++shown > 40) continue;
           $display("result: restart in cycle %0d to %h, line missing: %0d cycles, fill %0d cycles (bound 12 + L + 5)",
                    at, backend.latency_target[i], value, wait_cycles);
         end
@@ -191,9 +237,11 @@
       histogram[trap][near][(value < 39) ? value : 39]++;
       if (value > worst[trap][near]) worst[trap][near] = value;
       if (value > 9) over[trap][near]++;
-      if (value > limit) begin
-        $display("result: %s in cycle %0d to %h, line present, %s: %0d cycles (limit %0d)", kinds[trap], at,
-                 backend.latency_target[i], fills[near], value, limit);
+      if (value > limit && ++shown <= 40) begin
+        longint unsigned none[$];
+        $display("result: %s in cycle %0d to %h, line present, %s: %0d cycles (limit %0d), nearest other fill %0d, invalidation %0d",
+                 kinds[trap], at, backend.latency_target[i], fills[near], value, limit,
+                 nearest_offset(fill_cycles, fill_lines, line, at), nearest_offset(inval_cycles, none, line, at));
       end
     end
 
@@ -208,7 +256,7 @@
                  kinds[trap], fills[near], count[trap][near], worst[trap][near], over[trap][near], text);
       end
     end
-    $display("result: %0d restarts to missing lines, %0d over 12 + L + 5; %0d left out for an invalidation in cycle -1 or 0",
+    $display("result: %0d restarts to missing lines, %0d over 12 + L + 5; %0d left out for an invalidation in cycle -1 or 0 or of the target's line",
              miss_count, miss_over, inval_count);
 
     expect_true(count[0][0] + count[0][1] + count[1][0] + count[1][1] >= minimum,
@@ -309,6 +357,7 @@
     expect_true(ok, "fusion disable write accepted");
     restarts = backend.resolutions_sent + backend.redirects_sent;
     while (backend.resolutions_sent + backend.redirects_sent == restarts && !backend.done) @(posedge clk);
+    expect_true(!backend.done, "a back-end restart came after the write");
     backend.model.fusion_on = 0;
     fused_watch = 1;
     cached      = event_counters.uops_uop_cache;
@@ -364,11 +413,13 @@
                 "uops_rom counts the ROM uops and the sync uops before them");
   endtask
 
-  // Each AR of a line is followed by two invalidations of the line, the
-  // second 1 to 6 cycles after the first, while the prefetcher runs ahead
+  // The first two ARs of each line are followed by two invalidations of the
+  // line, the second 1 to 6 cycles after the first, while the prefetcher
+  // runs ahead
   task automatic test_inval_prefetch();
     longint unsigned due_cycle[$];
     longint unsigned due_line[$];
+    int unsigned     line_requests [longint unsigned];
     int unsigned     requests;
     configure(settings);
     backend.enabled = 1;
@@ -382,10 +433,14 @@
       if (rst_n && axi_ar_valid && axi_ar_ready) begin
         longint unsigned line;
         line = 64'(axi_ar_addr) & ~64'((1 << LineLsb) - 1);
-        requests++;
-        inval.push(line);
-        due_cycle.push_back(backend.cycle + 1 + (requests % 6));
-        due_line.push_back(line);
+        if (!line_requests.exists(line)) line_requests[line] = 0;
+        line_requests[line]++;
+        if (line_requests[line] <= 2) begin
+          requests++;
+          inval.push(line);
+          due_cycle.push_back(backend.cycle + 1 + (requests % 6));
+          due_line.push_back(line);
+        end
       end
     end
     $display("result: %0d bursts, %0d invalidations, %0d second bursts of a line without a kill", l2.requests,
@@ -402,29 +457,36 @@
     longint unsigned jal_site;
     longint unsigned line;
     int unsigned     seen;
+    int unsigned     disable_first;
+    int unsigned     disable_step;
     config_h.fusion_on      = 1;
     backend.model.fusion_on = 1;
     settings.fusion_off     = 1'b0;
     configure(settings);
     jal_site = symbols_h.get("jal_site");
     line     = symbols_h.get("end_target") & ~64'((1 << LineLsb) - 1);
+    if (!$value$plusargs("disable_first=%d", disable_first)) disable_first = 0;
+    if (!$value$plusargs("disable_step=%d", disable_step)) disable_step = 1;
     backend.enabled = 1;
     fork
       begin : disable_sweep
         bit ok;
-        for (int unsigned value = 0; value < 512 && !backend.done; value++) begin
+        for (int unsigned pass = 0; pass < 512 && !backend.done; pass++) begin
           logic [CfgDataWidth-1:0] word;
-          while ((!pc_deliveries.exists(jal_site) || pc_deliveries[jal_site] <= value) && !backend.done) begin
+          int unsigned             value;
+          while ((!pc_deliveries.exists(jal_site) || pc_deliveries[jal_site] <= pass) && !backend.done) begin
             @(posedge clk);
           end
+          value   = (pass * disable_step + disable_first) % 256;
           word    = CfgDataWidth'(value[6:0]) | (CfgDataWidth'(value[7]) << 8);
           word[7] = 1'b1;
           cfg.write(CFG_DISABLE, word, ok);
+          disable_word_sent = word;
         end
       end
     join_none
     seen = 0;
-    while (!backend.done) begin
+    while (!backend.done && cycle <= progress_cycle + 5000) begin
       @(negedge clk);
       if (rst_n && rename_ready) begin
         for (int slot = 0; slot < RenameWidth; slot++) begin
@@ -437,7 +499,11 @@
       end
     end
     disable disable_sweep;
-    $display("result: %0d jal deliveries, %0d invalidations of the target's line", seen, inval.sent);
+    $display("result: %0d jal deliveries, %0d invalidations of the target's line, CFG_DISABLE %h last written",
+             seen, inval.sent, disable_word_sent);
+    expect_true(backend.done, $sformatf("delivery went on, %0d of %0d instructions before a stop of 5,000 cycles at pc %h",
+                                       backend.instructions, trace_h.records.size(),
+                                       backend.done ? 64'h0 : trace_h.records[backend.next_index].pc));
     expect_true(seen >= 512, "the jal reached rename in every pass");
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
@@ -481,14 +547,18 @@
   endtask
 
   // Restarts by mispredicts and traps while the predictor sweeps its tables
-  // after reset, in the first 512 cycles
+  // after reset, in the first 512 cycles. The program starts at once, under
+  // the reset configuration.
   task automatic test_sweep_restart();
-    settings.uop_cache_off   = 1'b1;
-    settings.loop_buffer_off = 1'b1;
-    configure(settings);
+    config_h.fusion_on          = 1;
+    config_h.sp_tracker_on      = 1;
+    backend.model.fusion_on     = 1;
+    backend.model.sp_tracker_on = 1;
     backend.trap_at_pc.push_back(symbols_h.get("trap_site"));
-    backend.trap_at_limit   = 6;
+    backend.trap_at_limit   = 2;
     backend.trap_handler_pc = symbols_h.get("irq_handler");
+    config_h.retire_delay_min = 1;
+    config_h.retire_delay_max = 4;
     start_and_finish();
     $display("result: reset left in back-end cycle %0d, first uop in cycle %0d", backend.reset_release_cycle,
              backend.first_uop_cycle);

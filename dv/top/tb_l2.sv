@@ -78,7 +78,7 @@ module tb_l2
     hold_last_valid = 0;
     hold_address    = 0;
     kill_waiting    = 0;
-    strict_line_kill = 1;
+    strict_line_kill = !$test$plusargs("lenient_line_kill");
   end
 
   function automatic bit same_line(longint unsigned a, longint unsigned b);

@@ -9,11 +9,17 @@
 
   li    s0, 0
   li    s1, 160
+  li    s4, 0x2545f491
 
+  /* Trip count of 3 to 6 from a xorshift, so that the exits mispredict */
   .balign 64
   .globl pass
 pass:
-  andi  t1, s0, 3
+  slli  t3, s4, 13
+  xor   s4, s4, t3
+  srli  t3, s4, 7
+  xor   s4, s4, t3
+  andi  t1, s4, 3
   addi  t1, t1, 3
 
   .balign 32

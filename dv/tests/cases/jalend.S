@@ -12,9 +12,16 @@
   li    a5, 3
   li    t2, 5
 
+  /* Each pass runs 1 to 8 lines of straight code first, so that the FTQ
+     entries of the target have held windows of other sets */
   .balign 64
   .globl loop_head
 loop_head:
+  la    t0, sled
+  andi  t1, s0, 7
+  slli  t1, t1, 6
+  add   t0, t0, t1
+  jalr  x0, 0(t0)
   .globl jal_site
 jal_site:
   jal   x0, end_target
@@ -39,5 +46,15 @@ end_target:
   addi  a4, a4, 1
   addi  a6, a6, 1
   jal   x0, jal_back
+
+  .balign 64
+sled:
+  .option push
+  .option norvc
+  .rept 128
+  addi  a1, a1, 1
+  .endr
+  .option pop
+  jal   x0, jal_site
 
   program_data

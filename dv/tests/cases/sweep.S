@@ -23,6 +23,9 @@ loop_head:
   c.addi a0, 1
   addi  a1, a1, 3
 1:
+  .rept 64
+  addi  a2, a2, 1
+  .endr
   .globl trap_site
 trap_site:
   addi  s0, s0, 1
