@@ -1076,9 +1076,9 @@ module tb_backend
         if (item.slow) slow_vtype_sent.push_back(cycle);
         if (item.mispredict) begin
           resolutions_sent++;
-          fault_stop   = 0;
-          restart_trap = 0;
-          kept_restart = item.payload.vstate.unknown && kept_return[item.payload.vstate.tag];
+          fault_stop       = 0;
+          restart_trap     = 0;
+          kept_restart     = item.payload.vstate.unknown && kept_return[item.payload.vstate.tag];
           kept_restart_tag = item.payload.vstate.tag;
           if (kept_restart) kept_restarts++;
           discard_end_cycle    = cycle + config_h.flush_shadow_cycles;

@@ -65,6 +65,12 @@ module tb_l2
   bit              hold_last_valid;
   longint unsigned hold_address;
 
+  // With strict_line_kill set, an invalidation kills only bursts whose AR
+  // has transferred. A request still waiting at the port transfers after
+  // the invalidation and reads the new bytes, so a second burst of its
+  // line while it is outstanding is a duplicate. +lenient_line_kill clears it.
+  bit              strict_line_kill;
+
   initial begin
     active          = null;
     cycle           = 0;
@@ -100,12 +106,6 @@ module tb_l2
   // A request valid at the AR port when its line is killed is killed as
   // well. It is the next request accepted, since a valid request holds.
   bit              kill_waiting;
-
-  // With strict_line_kill set, an invalidation kills only bursts whose AR
-  // has transferred. A request still waiting at the port transfers after
-  // the invalidation and reads the new bytes, so a second burst of its
-  // line while it is outstanding is a duplicate.
-  bit              strict_line_kill;
 
   function automatic void kill_waiting_request();
     kill_waiting = 1;

@@ -294,9 +294,10 @@ module tb_top;
 
   // Bursts killed by invalidations and fence.i may be requested again. The
   // kill is applied at the falling edge after the transfer, once the L2
-  // model has taken a request of the same edge. It also covers the request
-  // valid at the AR port then: a miss buffer allocated in the transfer cycle
-  // is killed by it, and its address leaves the AR register one cycle later.
+  // model has taken a request of the same edge. A fence.i also kills the
+  // request valid at the AR port then. An invalidation kills it only with
+  // the L2 model's strict_line_kill clear, because that request transfers
+  // after the invalidation and reads the new bytes.
   bit              kill_line_due;
   bit              kill_all_due;
   longint unsigned kill_address;
