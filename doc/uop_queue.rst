@@ -108,6 +108,10 @@ following all hold for the iteration that has just been compared:
 * the body has at most 64 uops, in any number of entries
 * every entry without uops holds only the first half of an instruction
   that straddles into the next entry, whose first uop has offset -1
+* no three consecutive entries of the body end with the first half of a
+  straddling instruction, an entry without uops counted as one, because
+  the replay loads such a chain only together with the entry that ends it
+  and compares three entries at a time (section 5)
 * the vtype state and stack delta after the closing branch equal those
   after the closing branch of the iteration before, so the net stack delta
   is zero and the vtype is equal at both ends
@@ -407,6 +411,9 @@ many entries                   64-uop bodies of 21, 48, 64 and 128 entries (the 
                                one-uop entries each after an entry without uops) lock, a
                                65-uop body of 54 entries does not, and bodies of 25 and 29
                                entries are left at an entry after an entry without uops
+carry chains                   bodies whose entries all end with a carried-out first half but
+                               the closing one: chains of two entries lock, also left inside
+                               the last iteration, and chains of three to five never lock
 flushes                        a back-end flush 0 to 71 cycles after the lock, covering every
                                cursor position of the bodies used
 disable bit                    set 0 to 20 cycles into a replay of a body of one to three
@@ -418,8 +425,8 @@ reset in replay                a reset 0 to 12 cycles into a replay, a write in 
 
 The run fails unless at least 20 locks, 10 exits, 20 flushes and two resets
 during a replay, rename backpressure during a replay, an exit moved before a
-carry-out, a mid-body exit, an exit by the disable bit and a locked body of
-128 entries were seen. The
+carry-out, a mid-body exit, an exit by the disable bit, a locked body of
+128 entries and a refused chain of three were seen. The
 counts of one run of each seed are given in the following table
 (``make unit-uop_queue``).
 

@@ -365,6 +365,41 @@ module flu_uop_queue_loop
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Carry chains
+  // --------------------------------------------------------------------------
+
+  // The replay loads an entry with a carry-out only when the rest of its
+  // chain and the entry that ends the chain are among the LoopStream entries
+  // it compares, so a body with a longer chain is never locked. An entry
+  // without uops counts as an entry with a carry-out.
+  localparam int unsigned ChainWidth = $clog2(LoopStream);
+  typedef logic [ChainWidth-1:0] chain_t;
+  localparam chain_t ChainMax = chain_t'(LoopStream - 1);
+
+  chain_t chain_q;
+  chain_t chain_d;
+  logic   chain_long;
+
+  always_comb begin
+    chain_d    = chain_q;
+    chain_long = 1'b0;
+    for (int index = 0; index < Closes; index++) begin
+      if (close[index]) begin
+        if (close_entry[index].after_empty) begin
+          chain_long = chain_long || (chain_d == ChainMax);
+          chain_d    = (chain_d == ChainMax) ? ChainMax : chain_d + chain_t'(1);
+        end
+        if (close_entry[index].carry_out) begin
+          chain_long = chain_long || (chain_d == ChainMax);
+          chain_d    = (chain_d == ChainMax) ? ChainMax : chain_d + chain_t'(1);
+        end else begin
+          chain_d = '0;
+        end
+      end
+    end
+  end
+
   assign iter_uops    = uops_q + iter_count_t'(xfer_count);
   assign iter_entries = entries_q + close_count;
   assign state_equal  = (closing_vstate == start_vstate_q) && (closing_delta == start_delta_q);
@@ -407,7 +442,7 @@ module flu_uop_queue_loop
         end
       end
       LB_RECORD: begin
-        if (any_xfer && (group_bad || (iter_uops > iter_count_t'(LoopMaxUops)))) begin
+        if (any_xfer && (group_bad || chain_long || (iter_uops > iter_count_t'(LoopMaxUops)))) begin
           state_d = LB_IDLE;
         end else if (any_xfer && group_closing) begin
           state_d = state_equal ? LB_COMPARE : LB_IDLE;
@@ -450,6 +485,7 @@ module flu_uop_queue_loop
       state_q       <= LB_IDLE;
       uops_q        <= '0;
       entries_q     <= '0;
+      chain_q       <= '0;
       table_count_q <= '0;
       body_len_q    <= '0;
       head_pos_q    <= '0;
@@ -468,9 +504,11 @@ module flu_uop_queue_loop
       if (flush_all_i || (state_q == LB_IDLE) || (any_xfer && group_closing)) begin
         uops_q    <= '0;
         entries_q <= '0;
+        chain_q   <= '0;
       end else if (any_xfer) begin
         uops_q    <= iter_uops;
         entries_q <= iter_entries;
+        chain_q   <= chain_d;
       end
 
       if ((state_q == LB_RECORD) && (state_d == LB_COMPARE)) begin

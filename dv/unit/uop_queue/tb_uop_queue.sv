@@ -420,7 +420,8 @@ module tb_uop_queue;
     KIND_SYNC,
     KIND_FAULT,
     KIND_DELTA,
-    KIND_VTYPE
+    KIND_VTYPE,
+    KIND_CARRY
   } loop_kind_e;
 
   class prog_entry;
@@ -480,6 +481,7 @@ module tb_uop_queue;
   int        disable_exits;
   int        carry_moves;
   int        many_entries_locked;
+  int        long_chains_refused;
 
   function automatic int ptr_distance(ftq_ptr_t from, ftq_ptr_t to);
     return int'(7'({to.wrap, to.idx} - {from.wrap, from.idx}));
@@ -492,6 +494,21 @@ module tb_uop_queue;
       return allocated[offset];
     end
     return null;
+  endfunction
+
+  // The replay compares three stream entries, so a body whose entries with
+  // a carry-out, entries without uops included, run three or more in a row
+  // is never locked
+  function automatic logic short_chains(int id);
+    int run;
+    run = 0;
+    for (int entry = 0; entry < body_carry[id].size(); entry++) begin
+      run = body_carry[id][entry] ? run + 1 : 0;
+      if (run >= LoopStream) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   // One instruction of a body: parcel offset, length and uop count
@@ -554,6 +571,10 @@ module tb_uop_queue;
         inst.offset = parcel;
         inst.len32  = ((id + parcel + entry) % 3) != 0;
         inst.uops   = 1;
+        // Every entry but the last ends with a carried-out first half
+        if ((kind == KIND_CARRY) && (entry < entries - 1) && (parcel + 1 >= last)) begin
+          inst.len32 = (parcel == last);
+        end
         if (parcel == last) begin
           if ((entry < entries - 1) && inst.len32) begin
             // Straddles into the next entry's window
@@ -704,7 +725,8 @@ module tb_uop_queue;
           body_exit_uop[id][entry] = body[entry].uops[body[entry].uops.size()-1];
           body_carry[id][entry]    = body[entry].carry_out;
         end
-        body_eligible[id] = (kind == KIND_PLAIN) && (total <= LoopMaxUops);
+        body_eligible[id] = (kind inside {KIND_PLAIN, KIND_CARRY}) && (total <= LoopMaxUops) &&
+                            short_chains(id);
         if ((uops_total >= 60) && (total != uops_total)) begin
           fail($sformatf("loop %0d built with %0d uops, asked %0d", id, total, uops_total));
         end
@@ -830,7 +852,6 @@ module tb_uop_queue;
         total = 0;
         foreach (body[entry]) total += body[entry].uops.size();
         body_entries[id]  = body.size();
-        body_eligible[id] = total <= LoopMaxUops;
         // An entry without uops takes the state of the closing entry
         foreach (body[entry]) begin
           body_exit_uop[id][entry] = body[body.size()-1].uops[0];
@@ -839,6 +860,7 @@ module tb_uop_queue;
           end
           body_carry[id][entry] = body[entry].carry_out;
         end
+        body_eligible[id] = (total <= LoopMaxUops) && short_chains(id);
       end
       for (int entry = 0; entry < body.size(); entry++) begin
         pending.push_back(body[entry]);
@@ -1457,6 +1479,28 @@ module tb_uop_queue;
     end
   endtask
 
+  // Bodies whose entries all end with a carried-out first half but the
+  // last: chains of two lock and are left before the chain, longer ones
+  // never lock and are delivered by the paths
+  task automatic scenario_carry_chains();
+    $display("cycle %0d: %m", cycle);
+    for (int round = 0; round < 8; round++) begin
+      int chain;
+      int exit_at;
+      chain   = 2 + round % 4;
+      exit_at = ((chain == 2) && (round >= 4)) ? 2 : -1;
+      add_idle_code();
+      add_loop(0, chain + 1, KIND_CARRY, 12, exit_at);
+      add_straight(3);
+      run_program(8000);
+      $display("carry chain of %0d entries locked %0b", chain, locked_loops.exists(loop_serial));
+      expect_locked(loop_serial, chain < LoopStream, $sformatf("carry chain of %0d", chain));
+      if (chain >= LoopStream) begin
+        long_chains_refused++;
+      end
+    end
+  endtask
+
   task automatic scenario_mid_body_exit();
     $display("cycle %0d: %m", cycle);
     for (int round = 0; round < 12; round++) begin
@@ -1586,6 +1630,7 @@ module tb_uop_queue;
     scenario_never_locked();
     scenario_mid_body_exit();
     scenario_many_entries();
+    scenario_carry_chains();
 
     // Rename backpressure and faster paths
     must_lock       = 1'b0;
@@ -1643,6 +1688,7 @@ module tb_uop_queue;
     disable_exits       = 0;
     carry_moves         = 0;
     many_entries_locked = 0;
+    long_chains_refused = 0;
     model_locked        = 1'b0;
     model_exit_known    = 1'b0;
     group_pending       = 1'b0;
@@ -1681,7 +1727,7 @@ module tb_uop_queue;
     if ((locks < 20) || (exits < 10) || (flushes_in_replay < 20) || (resets_in_replay < 2) ||
         (many_entries_locked != 2 * LoopMaxUops) ||
         (backpressure_replay == 0) || (carry_moves == 0) || (mid_body_exits == 0) ||
-        (disable_exits == 0)) begin
+        (disable_exits == 0) || (long_chains_refused == 0)) begin
       fail("a loop-buffer case was not reached");
     end
     if (errors == 0) begin
