@@ -77,6 +77,10 @@ port                      dir  type                      use
 ``out_info_i``            in   ``ftq_info_t`` [6]        same cycle
 ``lb_lock_valid_o``       out  logic                     pulse, the body is locked
 ``lb_lock_ftq_o``         out  ``ftq_ptr_t``             first entry the loop buffer replays
+``lb_lock_vstate_o``      out  ``vstate_t``              vtype state after the closing branch, with
+                                                         the lock pulse
+``lb_lock_sp_delta_o``    out  ``sp_delta_t``            stack delta after the closing branch, with
+                                                         the lock pulse
 ``lb_entry_valid_i``      in   logic [3]                 new FTQ entries, contiguous from bit 0
 ``lb_entry_i``            in   ``lb_entry_t`` [3]        pointer, window, start, end parcel, taken,
                                                          target, final flag
@@ -289,17 +293,27 @@ event                              FTQ side
 =================================  ============================================================
 ``lb_lock_valid_o``                From cycle 0 no fetch step, uop-cache request, switch to the
                                    uop cache, decode redirect or decode transfer report is
-                                   taken. Once the fetch request register is empty, the
-                                   legacy path is flushed whole and the uop cache from the lock
-                                   entry, the path choice is set to the legacy path, and the
-                                   fetch pointer follows the stream base, so that replayed
-                                   entries count as delivered for retirement.
+                                   taken. In cycle 2 the legacy path is flushed whole and the
+                                   uop cache from the lock entry, and the path choice is set to
+                                   the legacy path. With that flush the sequencer takes
+                                   ``lb_lock_vstate_o`` as at a path switch that resumes the
+                                   lock entry, and the tracker and the merge take
+                                   ``lb_lock_vstate_o`` and ``lb_lock_sp_delta_o`` as at a
+                                   back-end restore, so that no dropped uop leaves state behind.
+                                   A request that leaves the fetch request register in the
+                                   cycle of the flush would still reach the paths, so when the
+                                   register was not empty in cycle 0, the paths are flushed and
+                                   restored once more, two cycles after the register is empty.
+                                   After the last of these flushes the fetch pointer follows the
+                                   stream base, so that replayed entries count as delivered for
+                                   retirement.
 every cycle while active           The stream shows the allocated entries from its base with
                                    ``final_end`` as for ``out_info``, from registers and the
                                    entry store. The base moves by ``lb_entry_take_o``.
-``path_idle_i``                    The top drives it high only when the flush above has been
-                                   applied and no uop is left in decode, fusion, the sequencer,
-                                   the merge, the tracker, the trim stage or the uop-cache beat.
+``path_idle_i``                    The top drives it high only when the last flush above has
+                                   been applied and no uop is left in decode, fusion, the
+                                   sequencer, the merge, the tracker, the trim stage or the
+                                   uop-cache beat.
 ``lb_exit_valid_o``                In cycle 1 fetch is still held. The path choice restarts the
                                    legacy path at the record's entry with a legacy flush and a
                                    resume of the fetch pointer, and the sequencer takes the

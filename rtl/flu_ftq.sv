@@ -153,15 +153,17 @@ module flu_ftq
 
   input  logic                         lb_lock_valid_i,
   input  ftq_ptr_t                     lb_lock_ftq_i,
+  input  vstate_t                      lb_lock_vstate_i,
+  input  sp_delta_t                    lb_lock_sp_delta_i,
   output logic [LoopStream-1:0]        lb_entry_valid_o,
   output lb_entry_t                    lb_entry_o          [LoopStream],
   input  logic [1:0]                   lb_entry_take_i,
   input  logic                         lb_exit_valid_i,
   input  lb_exit_t                     lb_exit_i,
   input  logic                         lb_active_i,
-  output logic                         lb_exit_o,
-  output sp_delta_t                    lb_exit_sp_delta_o,
-  output vstate_t                      lb_exit_vstate_o,
+  output logic                         lb_restore_o,
+  output sp_delta_t                    lb_restore_sp_delta_o,
+  output vstate_t                      lb_restore_vstate_o,
   output logic                         lb_flushed_o,
 
   input  ftq_ptr_t                     aux_info_ptr_i      [AuxInfoPorts],
@@ -244,6 +246,7 @@ module flu_ftq
   logic                    lb_hold;
   logic                    lb_lock;
   ftq_ptr_t                lb_lock_ftq;
+  logic                    lb_exit;
   ftq_ptr_t                lb_exit_ftq;
   logic                    lb_follow;
   ftq_ptr_t                lb_base;
@@ -529,6 +532,8 @@ module flu_ftq
     .restart_i        (restart_take),
     .lb_lock_valid_i  (lb_lock_valid_i),
     .lb_lock_ftq_i    (lb_lock_ftq_i),
+    .lb_lock_vstate_i (lb_lock_vstate_i),
+    .lb_lock_sp_delta_i(lb_lock_sp_delta_i),
     .lb_entry_valid_o (lb_entry_valid_o),
     .lb_entry_o       (lb_entry_o),
     .lb_entry_take_i  (lb_entry_take_i),
@@ -544,10 +549,11 @@ module flu_ftq
     .flushed_o        (lb_flushed_o),
     .lock_o           (lb_lock),
     .lock_ftq_o       (lb_lock_ftq),
-    .exit_o           (lb_exit_o),
+    .exit_o           (lb_exit),
     .exit_ftq_o       (lb_exit_ftq),
-    .exit_vstate_o    (lb_exit_vstate_o),
-    .exit_sp_delta_o  (lb_exit_sp_delta_o)
+    .restore_o        (lb_restore_o),
+    .restore_vstate_o (lb_restore_vstate_o),
+    .restore_sp_delta_o(lb_restore_sp_delta_o)
   );
 
   // --------------------------------------------------------------------------
@@ -686,9 +692,9 @@ module flu_ftq
     .lb_hold_i             (lb_hold),
     .lb_lock_i             (lb_lock),
     .lb_lock_ftq_i         (lb_lock_ftq),
-    .lb_exit_i             (lb_exit_o),
+    .lb_exit_i             (lb_exit),
     .lb_exit_ftq_i         (lb_exit_ftq),
-    .lb_exit_vstate_i      (lb_exit_vstate_o),
+    .lb_exit_vstate_i      (lb_restore_vstate_o),
     .mode_o                (path_mode_o),
     .uc_next_o             (path_next),
     .uc_base_o             (uc_base_o),

@@ -22,6 +22,8 @@ module flu_ftq_loop
     // --------------------------------------------------------------------------
     input  logic                       lb_lock_valid_i,
     input  ftq_ptr_t                   lb_lock_ftq_i,
+    input  vstate_t                    lb_lock_vstate_i,
+    input  sp_delta_t                  lb_lock_sp_delta_i,
     output logic      [LoopStream-1:0] lb_entry_valid_o,
     output lb_entry_t                  lb_entry_o      [LoopStream],
     input  logic      [           1:0] lb_entry_take_i,
@@ -47,8 +49,9 @@ module flu_ftq_loop
     output ftq_ptr_t  lock_ftq_o,
     output logic      exit_o,
     output ftq_ptr_t  exit_ftq_o,
-    output vstate_t   exit_vstate_o,
-    output sp_delta_t exit_sp_delta_o
+    output logic      restore_o,
+    output vstate_t   restore_vstate_o,
+    output sp_delta_t restore_sp_delta_o
 );
 
   `include "flu_assert.svh"
@@ -98,17 +101,24 @@ module flu_ftq_loop
   // State
   // --------------------------------------------------------------------------
 
-  // The paths are flushed once the fetch request register is empty, so
-  // that no request of a replayed entry is sent after the flush
-  logic     lock_q;
-  logic     lock_done_q;
-  logic     flushed_q;
-  ftq_ptr_t lock_ptr_q;
-  logic     exit_q;
-  lb_exit_t exit_record_q;
-  logic     flush_now;
+  // The lock flushes the paths at once and restores their state to the lock
+  // point, because a dropped vsetvl can leave the sequencer waiting for a
+  // return that never comes. A request taken from the fetch request register
+  // in the cycle of that flush still reaches the paths, so they are flushed
+  // again once the register is empty, and only then does fetch follow the
+  // stream.
+  logic      lock_q;
+  logic      lock_done_q;
+  logic      flushed_q;
+  ftq_ptr_t  lock_ptr_q;
+  vstate_t   lock_vstate_q;
+  sp_delta_t lock_sp_delta_q;
+  logic      exit_q;
+  lb_exit_t  exit_record_q;
+  logic      flush_now;
 
-  assign flush_now = active_q && !flushed_q && !fetch_busy_i && !lb_exit_valid_i;
+  assign flush_now = (lb_lock_valid_i || (active_q && !flushed_q)) && !fetch_busy_i &&
+                     !lb_exit_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,8 +128,8 @@ module flu_ftq_loop
       flushed_q   <= 1'b0;
       exit_q      <= 1'b0;
     end else begin
-      lock_q      <= flush_now && !restart_i;
-      lock_done_q <= lock_q;
+      lock_q      <= (lb_lock_valid_i || flush_now) && !restart_i;
+      lock_done_q <= lock_q && !restart_i;
       exit_q      <= lb_exit_valid_i && !restart_i;
       // The queue drops a lock that meets a back-end flush, and then shows
       // no replay
@@ -128,7 +138,7 @@ module flu_ftq_loop
         flushed_q <= 1'b0;
       end else if (lb_lock_valid_i) begin
         active_q  <= 1'b1;
-        flushed_q <= 1'b0;
+        flushed_q <= flush_now;
       end else if (flush_now) begin
         flushed_q <= 1'b1;
       end
@@ -138,8 +148,10 @@ module flu_ftq_loop
   // Payload is qualified by active_q, lock_q and exit_q
   always_ff @(posedge clk_i) begin
     if (lb_lock_valid_i) begin
-      lock_ptr_q <= lb_lock_ftq_i;
-      base_q     <= lb_lock_ftq_i;
+      lock_ptr_q      <= lb_lock_ftq_i;
+      lock_vstate_q   <= lb_lock_vstate_i;
+      lock_sp_delta_q <= lb_lock_sp_delta_i;
+      base_q          <= lb_lock_ftq_i;
     end else if (active_q) begin
       base_q <= ftq_inc(base_q, (FtqIdxWidth + 1)'(lb_entry_take_i));
     end
@@ -154,17 +166,22 @@ module flu_ftq_loop
 
   // The exit's resume reaches fetch a cycle after exit_o, and fetch must not
   // step on its own before it
-  assign hold_o          = lb_lock_valid_i || active_q || lb_active_i || exit_q;
-  assign follow_o        = active_q && flushed_q;
-  assign base_o          = base_q;
+  assign hold_o             = lb_lock_valid_i || active_q || lb_active_i || exit_q;
+  assign follow_o           = active_q && flushed_q;
+  assign base_o             = base_q;
   // The path's flush is registered once more after lock_o
-  assign flushed_o       = !active_q || (flushed_q && !lock_q && !lock_done_q);
-  assign lock_o          = lock_q;
-  assign lock_ftq_o      = lock_ptr_q;
-  assign exit_o          = exit_q;
-  assign exit_ftq_o      = exit_record_q.ftq;
-  assign exit_vstate_o   = exit_record_q.vstate;
-  assign exit_sp_delta_o = exit_record_q.sp_delta;
+  assign flushed_o          = !active_q || (flushed_q && !lock_q && !lock_done_q);
+  assign lock_o             = lock_q;
+  assign lock_ftq_o         = lock_ptr_q;
+  assign exit_o             = exit_q;
+  assign exit_ftq_o         = exit_record_q.ftq;
+
+  // The tracker and the merge take the lock point with the path flush that
+  // follows each lock_o, and the exit record with exit_o. The path choice
+  // reads the vtype state with lock_o and exit_o.
+  assign restore_o          = lock_done_q || exit_q;
+  assign restore_vstate_o   = exit_q ? exit_record_q.vstate : lock_vstate_q;
+  assign restore_sp_delta_o = exit_q ? exit_record_q.sp_delta : lock_sp_delta_q;
 
   // A replay never ends after a carry-out, so the paths restart at an entry
   // start
@@ -181,5 +198,6 @@ module flu_ftq_loop
   `FLU_ASSERT(ExitWhenActive_A, lb_exit_valid_i |-> active_q || restart_i)
   `FLU_ASSERT(ExitNotCarried_A, lb_exit_valid_i |-> !lb_exit_i.carry_out)
   `FLU_ASSERT(FollowIdle_A, follow_o |-> !fetch_busy_i)
+  `FLU_ASSERT(LockNotWithExit_A, !((lock_q || lock_done_q) && exit_q))
 
 endmodule

@@ -606,7 +606,7 @@ module flu_ftq_path
       uc_flush_d       = 1'b1;
       uc_flush_from_d  = lb_exit_i ? lb_exit_ftq_i : lb_lock_ftq_i;
       legacy_flush_d   = 1'b1;
-      legacy_restore_d = lb_exit_i;
+      legacy_restore_d = 1'b1;
       resume_d         = lb_exit_i;
       resume_ptr_d     = lb_exit_ftq_i;
       resume_uc_d      = 1'b0;
@@ -815,7 +815,7 @@ module flu_ftq_path
   end
 
   // The sequencer takes the vtype after the last entry that the uop cache
-  // delivered
+  // delivered, or the loop buffer's state at its lock or exit
   logic    lb_restore_q;
   vstate_t lb_vstate_q;
 
@@ -823,7 +823,7 @@ module flu_ftq_path
     if (!rst_ni) begin
       lb_restore_q <= 1'b0;
     end else begin
-      lb_restore_q <= lb_exit_i && !restart_i;
+      lb_restore_q <= (lb_lock_i || lb_exit_i) && !restart_i;
     end
   end
 
@@ -841,7 +841,7 @@ module flu_ftq_path
   end
 
   always_ff @(posedge clk_i) begin
-    if (lb_exit_i) begin
+    if (lb_lock_i || lb_exit_i) begin
       lb_vstate_q <= lb_exit_vstate_i;
     end
   end

@@ -111,6 +111,8 @@ module flu_top
   logic                    lb_flushed;
   logic                    lb_lock_valid;
   ftq_ptr_t                lb_lock_ftq;
+  vstate_t                 lb_lock_vstate;
+  sp_delta_t               lb_lock_sp_delta;
   logic [LoopStream-1:0]   lb_entry_valid;
   lb_entry_t               lb_entry [LoopStream];
   logic [1:0]              lb_entry_take;
@@ -445,15 +447,17 @@ module flu_top
     .legacy_vstate_o      (legacy_vstate),
     .lb_lock_valid_i      (lb_lock_valid),
     .lb_lock_ftq_i        (lb_lock_ftq),
+    .lb_lock_vstate_i     (lb_lock_vstate),
+    .lb_lock_sp_delta_i   (lb_lock_sp_delta),
     .lb_entry_valid_o     (lb_entry_valid),
     .lb_entry_o           (lb_entry),
     .lb_entry_take_i      (lb_entry_take),
     .lb_exit_valid_i      (lb_exit_valid),
     .lb_exit_i            (lb_exit),
     .lb_active_i          (lb_active),
-    .lb_exit_o            (lb_restart),
-    .lb_exit_sp_delta_o   (lb_restart_sp_delta),
-    .lb_exit_vstate_o     (lb_restart_vstate),
+    .lb_restore_o         (lb_restart),
+    .lb_restore_sp_delta_o(lb_restart_sp_delta),
+    .lb_restore_vstate_o  (lb_restart_vstate),
     .lb_flushed_o         (lb_flushed),
     .aux_info_ptr_i       (aux_info_ptr),
     .aux_info_o           (aux_info),
@@ -915,6 +919,8 @@ module flu_top
     .out_info_i           (out_info),
     .lb_lock_valid_o      (lb_lock_valid),
     .lb_lock_ftq_o        (lb_lock_ftq),
+    .lb_lock_vstate_o     (lb_lock_vstate),
+    .lb_lock_sp_delta_o   (lb_lock_sp_delta),
     .lb_entry_valid_i     (lb_entry_valid),
     .lb_entry_i           (lb_entry),
     .lb_entry_take_o      (lb_entry_take),

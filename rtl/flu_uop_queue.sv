@@ -41,6 +41,8 @@ module flu_uop_queue
     // --------------------------------------------------------------------------
     output logic                       lb_lock_valid_o,
     output ftq_ptr_t                   lb_lock_ftq_o,
+    output vstate_t                    lb_lock_vstate_o,
+    output sp_delta_t                  lb_lock_sp_delta_o,
     input  logic      [LoopStream-1:0] lb_entry_valid_i,
     input  lb_entry_t                  lb_entry_i      [LoopStream],
     output logic      [           1:0] lb_entry_take_o,
@@ -552,6 +554,8 @@ module flu_uop_queue
       .start_o          (lb_start),
       .lb_lock_valid_o  (lb_lock_valid_o),
       .lb_lock_ftq_o    (lb_lock_ftq_o),
+      .lb_lock_vstate_o (lb_lock_vstate_o),
+      .lb_lock_sp_delta_o(lb_lock_sp_delta_o),
       .lb_entry_valid_i (lb_entry_valid_i),
       .lb_entry_i       (lb_entry_i),
       .lb_entry_take_o  (lb_entry_take_o),

@@ -59,6 +59,8 @@ module flu_uop_queue_loop
     // --------------------------------------------------------------------------
     output logic                       lb_lock_valid_o,
     output ftq_ptr_t                   lb_lock_ftq_o,
+    output vstate_t                    lb_lock_vstate_o,
+    output sp_delta_t                  lb_lock_sp_delta_o,
     input  logic      [LoopStream-1:0] lb_entry_valid_i,
     input  lb_entry_t                  lb_entry_i      [LoopStream],
     output logic      [           1:0] lb_entry_take_o,
@@ -633,6 +635,9 @@ module flu_uop_queue_loop
   assign block_writes_o = (state_q == LB_REPLAY) || ((state_q == LB_EXIT) && !drained_q);
   assign lb_lock_valid_o = lock_pulse_q && !flush_all_i;
   assign lb_lock_ftq_o = lock_ftq_q;
+  // The state after the closing branch, equal to the state at the arming one
+  assign lb_lock_vstate_o = start_vstate_q;
+  assign lb_lock_sp_delta_o = start_delta_q;
   assign lb_exit_valid_o = (state_q == LB_EXIT) && drained_q && !flush_all_i;
   assign lb_active_o = state_q inside {LB_REPLAY, LB_EXIT};
 

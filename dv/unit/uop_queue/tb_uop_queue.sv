@@ -46,6 +46,8 @@ module tb_uop_queue;
   logic                           path_idle;
   logic                           lb_lock_valid;
   ftq_ptr_t                       lb_lock_ftq;
+  vstate_t                        lb_lock_vstate;
+  sp_delta_t                      lb_lock_sp_delta;
   logic        [  LoopStream-1:0] lb_entry_valid;
   lb_entry_t                      lb_entry       [  LoopStream];
   logic        [             1:0] lb_entry_take;
@@ -71,6 +73,8 @@ module tb_uop_queue;
       .out_info_i          (info),
       .lb_lock_valid_o     (lb_lock_valid),
       .lb_lock_ftq_o       (lb_lock_ftq),
+      .lb_lock_vstate_o    (lb_lock_vstate),
+      .lb_lock_sp_delta_o  (lb_lock_sp_delta),
       .lb_entry_valid_i    (lb_entry_valid),
       .lb_entry_i          (lb_entry),
       .lb_entry_take_o     (lb_entry_take),
@@ -1121,6 +1125,16 @@ module tb_uop_queue;
             fail($sformatf("lock at entry %0d: loop %0d index %0d iteration %0d eligible %0b",
                            lb_lock_ftq, item.loop_id, item.body_index, item.iteration,
                            (item.loop_id >= 0) ? body_eligible[item.loop_id] : 1'b0));
+          end
+          // The paths are restored to the state after the closing branch
+          begin
+            uq_uop_t closing_uop;
+            closing_uop = body_exit_uop[item.loop_id][body_entries[item.loop_id]-1];
+            if ((lb_lock_vstate !== closing_uop.vstate) ||
+                (lb_lock_sp_delta !== closing_uop.sp_delta)) begin
+              fail($sformatf("lock state vstate %h delta %0d, expected %h %0d", lb_lock_vstate,
+                             lb_lock_sp_delta, closing_uop.vstate, closing_uop.sp_delta));
+            end
           end
           model_locked     = 1'b1;
           model_lock_ptr   = lb_lock_ftq;
