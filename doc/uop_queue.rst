@@ -239,6 +239,15 @@ branch per cycle (one more cycle on a main BTB hit). A body of more than 16
 entries holds taken branches inside it, so it replays at most its uops per
 taken entry in each cycle, and six only when that ratio is six or more.
 
+An entry with a carry-out is loaded only when the rest of its chain and the
+entry that ends the chain are among the three compared entries (section 5).
+A group that meets a chain of two such entries in its second stream entry
+therefore stops before the chain, which is loaded in the next cycle. A body
+whose closing entry is followed by two entries with a carry-out loses part
+of a group in every iteration. A body of 27 uops in three entries, the
+first two with a carry-out, thus replays in five groups per iteration, 5.4
+uops per cycle.
+
 5 Exit and drop
 ===============
 
