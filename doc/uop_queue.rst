@@ -457,9 +457,9 @@ counts of one run of each seed are given in the following table
 seed  locks  exits  replayed uops   flushes, resets         exits moved, mid-
                                     in replay               body, by disable
 ====  =====  =====  ==============  ======================  ====================
-1     190    92     41,285          94, 4                   11, 31, 18
-2     190    93     41,104          93, 4                   12, 30, 18
-3     190    92     41,232          94, 4                   13, 26, 18
+1     192    95     41,760          93, 4                   15, 31, 18
+2     192    95     41,454          93, 4                   15, 28, 18
+3     192    96     41,518          92, 4                   15, 30, 18
 ====  =====  =====  ==============  ======================  ====================
 
 10 Results
