@@ -77,6 +77,10 @@ port                      dir  type                      use
 ``out_info_i``            in   ``ftq_info_t`` [6]        same cycle
 ``lb_lock_valid_o``       out  logic                     pulse, the body is locked
 ``lb_lock_ftq_o``         out  ``ftq_ptr_t``             first entry the loop buffer replays
+``lb_lock_vstate_o``      out  ``vstate_t``              vtype state after the closing branch, with
+                                                         the lock pulse
+``lb_lock_sp_delta_o``    out  ``sp_delta_t``            stack delta after the closing branch, with
+                                                         the lock pulse
 ``lb_entry_valid_i``      in   logic [3]                 new FTQ entries, contiguous from bit 0
 ``lb_entry_i``            in   ``lb_entry_t`` [3]        pointer, window, start, end parcel, taken,
                                                          target, final flag
@@ -108,6 +112,10 @@ following all hold for the iteration that has just been compared:
 * the body has at most 64 uops, in any number of entries
 * every entry without uops holds only the first half of an instruction
   that straddles into the next entry, whose first uop has offset -1
+* no three consecutive entries of the body end with the first half of a
+  straddling instruction, an entry without uops counted as one, because
+  the replay loads such a chain only together with the entry that ends it
+  and compares three entries at a time (section 5)
 * the vtype state and stack delta after the closing branch equal those
   after the closing branch of the iteration before, so the net stack delta
   is zero and the vtype is equal at both ends
@@ -231,6 +239,15 @@ branch per cycle (one more cycle on a main BTB hit). A body of more than 16
 entries holds taken branches inside it, so it replays at most its uops per
 taken entry in each cycle, and six only when that ratio is six or more.
 
+An entry with a carry-out is loaded only when the rest of its chain and the
+entry that ends the chain are among the three compared entries (section 5).
+A group that meets a chain of two such entries in its second stream entry
+therefore stops before the chain, which is loaded in the next cycle. A body
+whose closing entry is followed by two entries with a carry-out loses part
+of a group in every iteration. A body of 27 uops in three entries, the
+first two with a carry-out, thus replays in five groups per iteration, 5.4
+uops per cycle.
+
 5 Exit and drop
 ===============
 
@@ -285,17 +302,27 @@ event                              FTQ side
 =================================  ============================================================
 ``lb_lock_valid_o``                From cycle 0 no fetch step, uop-cache request, switch to the
                                    uop cache, decode redirect or decode transfer report is
-                                   taken. Once the fetch request register is empty, the
-                                   legacy path is flushed whole and the uop cache from the lock
-                                   entry, the path choice is set to the legacy path, and the
-                                   fetch pointer follows the stream base, so that replayed
-                                   entries count as delivered for retirement.
+                                   taken. In cycle 2 the legacy path is flushed whole and the
+                                   uop cache from the lock entry, and the path choice is set to
+                                   the legacy path. With that flush the sequencer takes
+                                   ``lb_lock_vstate_o`` as at a path switch that resumes the
+                                   lock entry, and the tracker and the merge take
+                                   ``lb_lock_vstate_o`` and ``lb_lock_sp_delta_o`` as at a
+                                   back-end restore, so that no dropped uop leaves state behind.
+                                   A request that leaves the fetch request register in the
+                                   cycle of the flush would still reach the paths, so when the
+                                   register was not empty in cycle 0, the paths are flushed and
+                                   restored once more, two cycles after the register is empty.
+                                   After the last of these flushes the fetch pointer follows the
+                                   stream base, so that replayed entries count as delivered for
+                                   retirement.
 every cycle while active           The stream shows the allocated entries from its base with
                                    ``final_end`` as for ``out_info``, from registers and the
                                    entry store. The base moves by ``lb_entry_take_o``.
-``path_idle_i``                    The top drives it high only when the flush above has been
-                                   applied and no uop is left in decode, fusion, the sequencer,
-                                   the merge, the tracker, the trim stage or the uop-cache beat.
+``path_idle_i``                    The top drives it high only when the last flush above has
+                                   been applied and no uop is left in decode, fusion, the
+                                   sequencer, the merge, the tracker, the trim stage or the
+                                   uop-cache beat.
 ``lb_exit_valid_o``                In cycle 1 fetch is still held. The path choice restarts the
                                    legacy path at the record's entry with a legacy flush and a
                                    resume of the fetch pointer, and the sequencer takes the
@@ -407,6 +434,9 @@ many entries                   64-uop bodies of 21, 48, 64 and 128 entries (the 
                                one-uop entries each after an entry without uops) lock, a
                                65-uop body of 54 entries does not, and bodies of 25 and 29
                                entries are left at an entry after an entry without uops
+carry chains                   bodies whose entries all end with a carried-out first half but
+                               the closing one: chains of two entries lock, also left inside
+                               the last iteration, and chains of three to five never lock
 flushes                        a back-end flush 0 to 71 cycles after the lock, covering every
                                cursor position of the bodies used
 disable bit                    set 0 to 20 cycles into a replay of a body of one to three
@@ -418,8 +448,8 @@ reset in replay                a reset 0 to 12 cycles into a replay, a write in 
 
 The run fails unless at least 20 locks, 10 exits, 20 flushes and two resets
 during a replay, rename backpressure during a replay, an exit moved before a
-carry-out, a mid-body exit, an exit by the disable bit and a locked body of
-128 entries were seen. The
+carry-out, a mid-body exit, an exit by the disable bit, a locked body of
+128 entries and a refused chain of three were seen. The
 counts of one run of each seed are given in the following table
 (``make unit-uop_queue``).
 
@@ -427,9 +457,9 @@ counts of one run of each seed are given in the following table
 seed  locks  exits  replayed uops   flushes, resets         exits moved, mid-
                                     in replay               body, by disable
 ====  =====  =====  ==============  ======================  ====================
-1     190    92     41,285          94, 4                   11, 31, 18
-2     190    93     41,104          93, 4                   12, 30, 18
-3     190    92     41,232          94, 4                   13, 26, 18
+1     192    95     41,760          93, 4                   15, 31, 18
+2     192    95     41,454          93, 4                   15, 28, 18
+3     192    96     41,518          92, 4                   15, 30, 18
 ====  =====  =====  ==============  ======================  ====================
 
 10 Results
