@@ -578,7 +578,8 @@
       "uc_vtype_kept":      test_uc_vtype_kept();
       "sync_rom_count":     test_sync_rom_count();
       "inval_prefetch":     test_inval_prefetch();
-      "jal_end_inval":      test_jal_end_inval();
+      "jal_end_inval",
+      "jal_end_sweep":      test_jal_end_inval();
       "jal_end_cold":       test_jal_end_cold();
       "restart_fill_latency": test_restart_fill_latency();
       "sweep_restart":      test_sweep_restart();

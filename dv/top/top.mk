@@ -138,7 +138,8 @@ TOP_TESTS := straight_ipc:straight \
              jal_end_inval:jalend \
              jal_end_cold:jalcold \
              restart_fill_latency:branchy \
-             sweep_restart:sweep
+             sweep_restart:sweep \
+             jal_end_sweep:jalsweep
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
