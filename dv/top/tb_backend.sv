@@ -197,6 +197,32 @@ module tb_backend
   longint unsigned live_tag_pc[$];
   int unsigned     tag_life_checks;
 
+  // With check_ftq_order set, the FTQ entry of each instruction between two
+  // back-end redirects is the entry of the one before it, or the next entry,
+  // or the one after that when the instruction straddles out of an entry
+  // that holds only its first half. No instruction keeps the entry of one
+  // that carried entry_end.
+  bit              check_ftq_order = 0;
+  bit              ftq_order_valid = 0;
+  ftq_ptr_t        ftq_order_last;
+  bit              ftq_order_end;
+  longint unsigned ftq_order_checks = 0;
+
+  function automatic void check_entry_order(rename_uop_t first, rename_uop_t last);
+    logic [FtqIdxWidth:0] step;
+    step = {first.ftq.wrap, first.ftq.idx} - {ftq_order_last.wrap, ftq_order_last.idx};
+    if (ftq_order_valid) begin
+      ftq_order_checks++;
+      if (step > 2 || (step == 0 && ftq_order_end) || (step == 2 && first.uop.offset != offset_t'(-1))) begin
+        fail($sformatf("pc %h: FTQ entry %0d:%0d after entry %0d:%0d%s", first.pc, first.ftq.wrap, first.ftq.idx,
+                       ftq_order_last.wrap, ftq_order_last.idx, ftq_order_end ? " whose entry end was delivered" : ""));
+      end
+    end
+    ftq_order_valid = 1;
+    ftq_order_last  = last.ftq;
+    ftq_order_end   = last.entry_end;
+  endfunction
+
   // Rename ready held low by the test, whatever the random share
   bit              ready_hold;
 
@@ -390,6 +416,7 @@ module tb_backend
 
   function automatic void start_discard();
     discarding = 1;
+    ftq_order_valid = 0;
     discard_end_cycle = '1;
   endfunction
 
@@ -775,6 +802,7 @@ module tb_backend
     retired_sp_delta = last.sp_delta;
 
     entry_seen(last.ftq, current_uops[0].uop.offset);
+    if (check_ftq_order) check_entry_order(current_uops[0], last);
     instructions += consumed;
     for (int i = 0; i < int'(consumed); i++) begin
       following = trace_h.records[next_index+i];

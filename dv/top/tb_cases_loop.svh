@@ -3,9 +3,140 @@
 // Top-level cases of fetch order and the loop buffer
 // ============================================================================
 
+  // --------------------------------------------------------------------------
+  // Straddling hot loops
+  // --------------------------------------------------------------------------
+
+  // Hot loop whose 32-bit instructions straddle every window end, from the
+  // uop cache with the loop buffer off, checked over at least 2,000 cycles
+  task automatic test_straddle_hot_check();
+    longint unsigned cycles;
+    settings.uop_cache_off   = 1'b0;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.check_ftq_order = 1;
+    start_and_finish();
+    cycles = (backend.last_uop_cycle > backend.first_uop_cycle) ? backend.last_uop_cycle - backend.first_uop_cycle : 0;
+    $display("result: %0d instructions over %0d cycles, %0d from the uop cache, %0d FTQ order checks",
+             backend.instructions, cycles, event_counters.uops_uop_cache, backend.ftq_order_checks);
+    expect_true(cycles >= 2000, "the loop ran for at least 2,000 cycles");
+    expect_true(event_counters.uops_uop_cache > 0, "the uop cache delivered uops to rename");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Rename slots filled by a hot loop of straddling instructions, with the
+  // FTQ entry of every instruction checked as well
+  task automatic test_straddle_fill(int source, bit loop_buffer_on);
+    backend.check_ftq_order = 1;
+    test_hot_loop_from(source, 1, loop_buffer_on);
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Loop buffer
+  // --------------------------------------------------------------------------
+
+  // A body whose windows end with carried first halves, locked and replayed
+  // or left to the paths, with resolutions 1 to 4 cycles after delivery
+  task automatic test_lb_carry_run();
+    config_h.resolve_delay_min = 1;
+    config_h.resolve_delay_max = 4;
+    settings.uop_cache_off     = 1'b0;
+    settings.loop_buffer_off   = 1'b0;
+    configure(settings);
+    backend.check_ftq_order = 1;
+    backend.mark_pc.push_back(symbols_h.get("loop_head"));
+    start_and_finish();
+    $display("result: %0d loop heads, %0d replayed uops, %0d from the uop cache, %0d from the decoders",
+             marks_of(symbols_h.get("loop_head")), event_counters.uops_loop, event_counters.uops_uop_cache,
+             event_counters.uops_decoder);
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // FTQ order
+  // --------------------------------------------------------------------------
+
+  // Restarts of a loop whose branch ends its entry at parcel 14 ahead of a
+  // mul in parcel 15. The back end resolves one cycle after delivery and
+  // retires at once, or with slow set after 4 to 12 cycles and retires
+  // late. With legacy set the uop cache and loop buffer are off.
+  task automatic test_ftq_tail(bit slow, bit legacy);
+    longint unsigned branch;
+    branch = symbols_h.get("loop_branch");
+    if (slow) begin
+      config_h.resolve_delay_min = 4;
+      config_h.resolve_delay_max = 12;
+    end else begin
+      config_h.resolve_delay_min = 1;
+      config_h.resolve_delay_max = 1;
+      config_h.retire_delay_min  = 0;
+      config_h.retire_delay_max  = 0;
+    end
+    settings.uop_cache_off   = legacy;
+    settings.loop_buffer_off = legacy;
+    configure(settings);
+    backend.check_ftq_order = 1;
+    backend.mark_pc.push_back(symbols_h.get("straddle_mul"));
+    start_and_finish();
+    $display("result: %0d passes, %0d loop-branch mispredicts, %0d uops from the uop cache, %0d replayed, %0d FTQ order checks",
+             marks_of(symbols_h.get("straddle_mul")), backend.mispredicts_of(branch), event_counters.uops_uop_cache,
+             event_counters.uops_loop, backend.ftq_order_checks);
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // The line of a straddling jump target's first half invalidated 0 to 12
+  // cycles after each delivery of the jump, three passes at each spacing
+  task automatic test_straddle_inval_retire();
+    longint unsigned jump;
+    longint unsigned target_line;
+    int unsigned     handled;
+    int unsigned     spacing;
+    jump        = symbols_h.get("jump_site");
+    target_line = symbols_h.get("target") & ~64'(LineBytes - 1);
+    settings.uop_cache_off = 1'b1;
+    configure(settings);
+    backend.check_ftq_order = 1;
+    backend.mark_pc.push_back(jump);
+    backend.enabled = 1;
+    handled = 0;
+    while (!backend.done) begin
+      if (marks_of(jump) > handled) begin
+        spacing = (handled / 3) % 13;
+        handled++;
+        repeat (spacing) @(posedge clk);
+        inval.push(target_line);
+      end
+      @(posedge clk);
+    end
+    $display("result: %0d invalidations of line %h, %0d accepted", handled, target_line, inval_accepted.size());
+    expect_true(handled >= 39, "three passes at each spacing from 0 to 12 cycles");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Dispatch
+  // --------------------------------------------------------------------------
+
   task automatic run_loop_case(string name, output bit found);
     found = 1'b1;
     case (name)
-      default: found = 1'b0;
+      "uc_straddle_head":  test_straddle_hot_check();
+      "hot_straddle_50",
+      "hot_random_14",
+      "hot_random_20",
+      "hot_random_27",
+      "hot_random_32",
+      "hot_random_40":     test_straddle_fill(SourceUopCache, 0);
+      "hot_random_lb_27",
+      "hot_random_lb_32":  test_straddle_fill(SourceLoop, 1);
+      "lb_carry_run":      test_lb_carry_run();
+      "straddle_inval_retire": test_straddle_inval_retire();
+      default: begin
+        if (name.len() == 11 && name.substr(0, 9) == "ftq_tail_h") test_ftq_tail(0, 0);
+        else if (name.len() == 16 && name.substr(0, 14) == "ftq_tail_slow_h") test_ftq_tail(1, 0);
+        else if (name.len() == 18 && name.substr(0, 16) == "ftq_tail_legacy_h") test_ftq_tail(0, 1);
+        else found = 1'b0;
+      end
     endcase
   endtask

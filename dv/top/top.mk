@@ -125,7 +125,39 @@ TOP_TESTS := straight_ipc:straight \
              uc_long_end:uclong \
              uc_flip_target:ucflip \
              uc_overlap_switch:ucoverlap \
-             uc_long_target:ucltgt
+             uc_long_target:ucltgt \
+             uc_straddle_head:hoth2 \
+             hot_straddle_50:hots50 \
+             hot_random_14:hotr1 \
+             hot_random_27:hotr2 \
+             hot_random_32:hotr3 \
+             hot_random_40:hotr4 \
+             hot_random_20:hotr5 \
+             hot_random_lb_27:hotr2 \
+             hot_random_lb_32:hotr3 \
+             lb_carry_run:lbcarry \
+             straddle_inval_retire:strinv \
+             ftq_tail_h1:ftqt1 \
+             ftq_tail_h2:ftqt2 \
+             ftq_tail_h3:ftqt3 \
+             ftq_tail_h4:ftqt4 \
+             ftq_tail_h5:ftqt5 \
+             ftq_tail_h6:ftqt6 \
+             ftq_tail_h7:ftqt7 \
+             ftq_tail_slow_h1:ftqt1 \
+             ftq_tail_slow_h2:ftqt2 \
+             ftq_tail_slow_h3:ftqt3 \
+             ftq_tail_slow_h4:ftqt4 \
+             ftq_tail_slow_h5:ftqt5 \
+             ftq_tail_slow_h6:ftqt6 \
+             ftq_tail_slow_h7:ftqt7 \
+             ftq_tail_legacy_h1:ftqt1 \
+             ftq_tail_legacy_h2:ftqt2 \
+             ftq_tail_legacy_h3:ftqt3 \
+             ftq_tail_legacy_h4:ftqt4 \
+             ftq_tail_legacy_h5:ftqt5 \
+             ftq_tail_legacy_h6:ftqt6 \
+             ftq_tail_legacy_h7:ftqt7
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
