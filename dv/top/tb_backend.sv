@@ -37,6 +37,8 @@ module tb_backend
     longint unsigned not_before;
     bit              mispredict;
     bit              slow;
+    bit              wrong_path;
+    bit              behind;
   endclass
 
   class tb_retire_item;
@@ -221,6 +223,42 @@ module tb_backend
     ftq_order_valid = 1;
     ftq_order_last  = last.ftq;
     ftq_order_end   = last.entry_end;
+  endfunction
+
+  // With wrong_path_percent set, a mispredict still queued can be passed by
+  // a resolution of a conditional branch on its wrong path, to the branch's
+  // fall-through, as an out-of-order back end resolves it. The late
+  // mispredict then restarts fetch again from its own uop.
+  int unsigned     wrong_path_percent = 0;
+  int unsigned     wrong_path_sent    = 0;
+
+  function automatic void wrong_path_resolve(rename_uop_t r);
+    tb_resolve_item item;
+    int             pending;
+    pending = -1;
+    foreach (resolve_queue[i]) if (resolve_queue[i].mispredict && !resolve_queue[i].wrong_path) pending = i;
+    if (pending < 0 || resolve_queue[pending].behind || redirect_queue.size() > 0) return;
+    if (resolve_valid_o && resolve_driven >= pending) return;
+    if (r.uop.cf != CF_BRANCH || !r.uop.last || r.uop.fuse != FUSE_NONE) return;
+    if (!config_h.chance(StreamTest, wrong_path_percent)) return;
+    item                  = new();
+    item.payload          = '0;
+    item.payload.kind     = RES_MISPREDICT;
+    item.payload.ftq      = r.ftq;
+    item.payload.offset   = r.uop.offset;
+    item.payload.len32    = r.uop.len32;
+    item.payload.cf       = r.uop.cf;
+    item.payload.taken    = 1'b0;
+    item.payload.target   = r.pc + (r.uop.len32 ? 4 : 2);
+    item.payload.vstate   = r.vstate;
+    item.payload.sp_delta = r.sp_delta;
+    item.mispredict       = 1;
+    item.wrong_path       = 1;
+    item.not_before       = cycle + config_h.pick(StreamResolve, config_h.resolve_delay_min,
+                                                  config_h.resolve_delay_max);
+    resolve_queue[pending].behind = 1;
+    resolve_queue.insert(pending, item);
+    wrong_path_sent++;
   endfunction
 
   // Rename ready held low by the test, whatever the random share
@@ -911,6 +949,7 @@ module tb_backend
 
     if (discarding) begin
       uops_wrong_path++;
+      if (wrong_path_percent != 0) wrong_path_resolve(r);
       return;
     end
     if (done) return;
@@ -1019,11 +1058,11 @@ module tb_backend
         item = resolve_queue[resolve_driven];
         resolve_queue.delete(resolve_driven);
         if (item.slow) slow_vtype_sent.push_back(cycle);
-        if (item.mispredict) begin
+        if (item.mispredict && !item.wrong_path) begin
           resolutions_sent++;
           discard_end_cycle    = cycle + config_h.flush_shadow_cycles;
           redirect_first_valid = cycle;
-        end else begin
+        end else if (!item.mispredict) begin
           vtype_returns_sent++;
         end
       end

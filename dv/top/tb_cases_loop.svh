@@ -4,6 +4,31 @@
 // ============================================================================
 
   // --------------------------------------------------------------------------
+  // Stall report
+  // --------------------------------------------------------------------------
+
+  // A case with stall_watch set reports once when no instruction has been
+  // delivered for 4,000 cycles, ahead of the watchdog
+  bit              stall_watch = 0;
+  longint unsigned stall_seen  = 0;
+  int unsigned     stall_quiet = 0;
+
+  always @(posedge clk) begin
+    if (stall_watch && backend.started && !backend.done) begin
+      if (backend.instructions != stall_seen) begin
+        stall_seen  = backend.instructions;
+        stall_quiet = 0;
+      end else if (++stall_quiet == 4000) begin
+        $display("result: no instruction for 4,000 cycles after %0d of %0d in cycle %0d, next pc %h, uops so far: %0d replayed, %0d from the uop cache, %0d from the decoders",
+                 backend.instructions, trace_h.records.size(), cycle, trace_h.records[backend.next_index].pc,
+                 event_counters.uops_loop, event_counters.uops_uop_cache, event_counters.uops_decoder);
+        $display("result: %0d mispredicts, %0d wrong-path resolutions, %0d traps sent so far", backend.resolutions_sent,
+                 backend.wrong_path_sent, backend.traps_injected);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Straddling hot loops
   // --------------------------------------------------------------------------
 
@@ -45,11 +70,43 @@
     settings.loop_buffer_off   = 1'b0;
     configure(settings);
     backend.check_ftq_order = 1;
+    stall_watch             = 1;
     backend.mark_pc.push_back(symbols_h.get("loop_head"));
     start_and_finish();
     $display("result: %0d loop heads, %0d replayed uops, %0d from the uop cache, %0d from the decoders",
              marks_of(symbols_h.get("loop_head")), event_counters.uops_loop, event_counters.uops_uop_cache,
              event_counters.uops_decoder);
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Replayed loops left at a not-taken branch with a vsetvl and vector
+  // loads on the predicted path after each. Uop cache off, rename ready 60
+  // percent of cycles, mispredicts passed by resolutions of wrong-path
+  // branches, and interrupts at the first loop's head, branch and load.
+  task automatic test_lb_exit_vset();
+    longint unsigned branch;
+    branch = symbols_h.get("loop_branch");
+    config_h.rename_ready_percent = 60;
+    config_h.resolve_delay_min    = 2;
+    config_h.resolve_delay_max    = 10;
+    backend.wrong_path_percent    = 50;
+    backend.trap_at_pc.push_back(symbols_h.get("loop_head"));
+    backend.trap_at_pc.push_back(branch);
+    backend.trap_at_pc.push_back(symbols_h.get("vector_load"));
+    backend.trap_at_limit         = 24;
+    backend.trap_handler_pc       = symbols_h.get("irq_vector");
+    settings.uop_cache_off        = 1'b1;
+    settings.loop_buffer_off      = 1'b0;
+    configure(settings);
+    backend.check_ftq_order = 1;
+    stall_watch             = 1;
+    start_and_finish();
+    $display("result: %0d replayed uops, %0d loop-branch mispredicts, %0d wrong-path resolutions, %0d traps",
+             event_counters.uops_loop, backend.mispredicts_of(branch), backend.wrong_path_sent,
+             backend.traps_injected);
+    expect_true(event_counters.uops_loop > 0, "the loop buffer replayed the loop");
+    expect_true(backend.wrong_path_sent > 0, "resolutions of wrong-path branches sent");
+    expect_true(backend.traps_injected > 0, "interrupts taken");
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
@@ -77,6 +134,7 @@
     settings.loop_buffer_off = legacy;
     configure(settings);
     backend.check_ftq_order = 1;
+    stall_watch             = 1;
     backend.mark_pc.push_back(symbols_h.get("straddle_mul"));
     start_and_finish();
     $display("result: %0d passes, %0d loop-branch mispredicts, %0d uops from the uop cache, %0d replayed, %0d FTQ order checks",
@@ -131,6 +189,7 @@
       "hot_random_lb_27",
       "hot_random_lb_32":  test_straddle_fill(SourceLoop, 1);
       "lb_carry_run":      test_lb_carry_run();
+      "lb_exit_vset":      test_lb_exit_vset();
       "straddle_inval_retire": test_straddle_inval_retire();
       default: begin
         if (name.len() == 11 && name.substr(0, 9) == "ftq_tail_h") test_ftq_tail(0, 0);
