@@ -181,10 +181,13 @@
     case (name)
       "uc_straddle_head":  test_straddle_hot_check();
       "hot_straddle_50",
+      "hot_random_12",
       "hot_random_14",
       "hot_random_20",
+      "hot_random_24",
       "hot_random_27",
       "hot_random_32",
+      "hot_random_36",
       "hot_random_40":     test_straddle_fill(SourceUopCache, 0);
       "hot_random_lb_27",
       "hot_random_lb_32":  test_straddle_fill(SourceLoop, 1);

@@ -158,7 +158,10 @@ TOP_TESTS := straight_ipc:straight \
              ftq_tail_legacy_h5:ftqt5 \
              ftq_tail_legacy_h6:ftqt6 \
              ftq_tail_legacy_h7:ftqt7 \
-             lb_exit_vset:lbvset
+             lb_exit_vset:lbvset \
+             hot_random_12:hotr6 \
+             hot_random_24:hotr7 \
+             hot_random_36:hotr8
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
