@@ -194,6 +194,8 @@
       "lb_carry_run":      test_lb_carry_run();
       "lb_exit_vset":      test_lb_exit_vset();
       "straddle_inval_retire": test_straddle_inval_retire();
+      "ftq_tail_alias":    test_ftq_tail(0, 1);
+      "ftq_tail_alias_slow": test_ftq_tail(1, 1);
       default: begin
         if (name.len() == 11 && name.substr(0, 9) == "ftq_tail_h") test_ftq_tail(0, 0);
         else if (name.len() == 16 && name.substr(0, 14) == "ftq_tail_slow_h") test_ftq_tail(1, 0);

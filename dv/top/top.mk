@@ -161,7 +161,9 @@ TOP_TESTS := straight_ipc:straight \
              lb_exit_vset:lbvset \
              hot_random_12:hotr6 \
              hot_random_24:hotr7 \
-             hot_random_36:hotr8
+             hot_random_36:hotr8 \
+             ftq_tail_alias:ftqalias \
+             ftq_tail_alias_slow:ftqalias
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
