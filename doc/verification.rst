@@ -140,6 +140,17 @@ section 3.3). When the first instruction after a trap-and-redirect straddles int
 entry, the next redirect also retires the entry before it, which holds
 the first half.
 
+A test can also let a queued mispredict be passed by a resolution of a
+conditional branch on its wrong path, as an out-of-order back end resolves
+a younger branch first. That resolution names the branch's fall-through
+and does not end the discard of the old path, and the late mispredict then
+restarts fetch from its own uop. With the entry-order check on, the FTQ
+entry of each instruction between two back-end redirects must be the entry
+of the instruction before it, unless that instruction carried
+``entry_end``, or the next entry, or the one after that when the
+instruction straddles (offset -1) out of an entry that holds only its first
+half.
+
 2.2 Memory and page tables
 --------------------------
 
@@ -334,6 +345,33 @@ ucflip        32 phases of 32 passes of a branch on a xorshift bit into a
               window whose branch at parcel 7 is taken in the first 16
               passes of a phase and not taken in the last 16, and a fence.i
               after each phase
+hoth2         3,000 iterations of 32 addi and the loop branch from byte 2 of a
+              line, so that every window ends with the first half of an addi
+hots50        11,000 iterations of 16 addi and the loop branch from byte 50 of
+              a line, so that every window ends with the first half of an
+              instruction
+hotr1 to      random ALU loops of 14, 27, 32, 40, 20, 12, 24 and 36
+hotr8         instructions, each with a 16-bit share of 0 or 0.3 and its head
+              at a random 2-byte offset of a line (odd parcels for the share
+              of 0), run for about 150,000 instructions
+lbcarry       2,000 iterations of a 44-instruction loop from 0x80000406 whose
+              windows 0x80000400 to 0x80000460 each end with a 32-bit
+              instruction in parcel 15, with the loop branch at 0x80000490
+lbvset        eight passes over sixteen copies of a loop whose head is at
+              parcel 7 of a window, with a 32-bit instruction in parcels 14
+              and 15 and the loop branch alone at parcel 0 of the next window,
+              taken six times and then not, each followed by a vsetvl and
+              vector loads
+ftqt1 to      1,000 passes of a jump to a loop head at parcel 1 to 7 of window
+ftqt7         0x80000060, whose branch at parcels 13 and 14 is taken 1 to 4
+              times on a xorshift draw, followed by a mul across the line end
+              in parcel 15
+ftqalias      Sv39 in S mode, one virtual page mapped to two code pages under
+              ASID 1 and 2: loop branches at parcels 13 and 14 of two windows
+              under one ASID, an addi and a branch that is not taken at the
+              same places under the other, each followed by a mul in parcel 15
+strinv        60 passes of a jump from 0x80000000 to a mul at 0x8000053e
+              across the line end, four addi and a jump back
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -690,6 +728,37 @@ uc_overlap_switch             ucoverlap     400 passes of the window, which is e
 uc_long_target                ucltgt        as mispredict_latency_uop_cache, with           legacy uops at the merge on the
                                             mispredicts to long_target, a window of 22      uop-cache path (LegacyDropped_C
                                             uops in three uop-cache beats                   of flu_uc_merge)
+uc_straddle_head              hoth2         uop cache on, loop buffer off; every record     32-bit instructions across
+                                            delivered over 2,000 cycles or more; FTQ entry  every window end
+                                            order
+hot_straddle_50               hots50        as hot_loop; FTQ entry order; every record      hot loop that straddles every
+                                            delivered                                       window end
+hot_random_12 to              hotr1 to      as hot_straddle_50, named by the body length    random mixed-length hot loops
+hot_random_40                 hotr8
+hot_random_lb_27,             hotr2, hotr3  as hot_loop_lb; FTQ entry order; every record   random bodies replayed
+hot_random_lb_32                            delivered
+lb_carry_run                  lbcarry       uop cache and loop buffer on, resolutions 1 to  body whose entries end with
+                                            4 cycles after delivery; every record           carried first halves
+                                            delivered; FTQ entry order
+lb_exit_vset                  lbvset        uop cache off, rename ready in 60 % of cycles,  replay exit with a vsetvl on
+                                            resolutions of wrong-path branches, 24          the path after the loop
+                                            interrupts; uops replayed; every record
+                                            delivered
+ftq_tail_h1 to ftq_tail_h7    ftqt1 to      uop cache and loop buffer on, resolutions 1     entry that ends at parcel 14
+                              ftqt7         cycle after delivery, retires at once; every    ahead of a straddling mul
+                                            record delivered; FTQ entry order; also run as
+                                            ftq_tail_slow_h1 to ftq_tail_slow_h7, with
+                                            resolutions 4 to 12 cycles late and the usual
+                                            retires, and as ftq_tail_legacy_h1 to
+                                            ftq_tail_legacy_h7, with the uop cache and
+                                            loop buffer off
+ftq_tail_alias                ftqalias      as ftq_tail_legacy_h1; also run slow as         entry ended at parcel 14 by a
+                                            ftq_tail_alias_slow                             branch of another address space
+straddle_inval_retire         strinv        uop cache off; the line of the target's first   retire after invalidations of a
+                                            half invalidated 0 to 12 cycles after each      straddling target's line
+                                            delivery of the jump, three passes at each
+                                            spacing; every record delivered; FTQ entry
+                                            order
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
