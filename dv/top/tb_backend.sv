@@ -37,6 +37,8 @@ module tb_backend
     longint unsigned not_before;
     bit              mispredict;
     bit              slow;
+    bit              wrong_path;
+    bit              behind;
   endclass
 
   class tb_retire_item;
@@ -224,6 +226,68 @@ module tb_backend
   // Kind of each measured restart, 1 for a trap-and-redirect
   bit              restart_trap;
   bit              latency_trap[$];
+
+  // With check_ftq_order set, the FTQ entry of each instruction between two
+  // back-end redirects is the entry of the one before it, or the next entry,
+  // or the one after that when the instruction straddles out of an entry
+  // that holds only its first half. No instruction keeps the entry of one
+  // that carried entry_end.
+  bit              check_ftq_order = 0;
+  bit              ftq_order_valid = 0;
+  ftq_ptr_t        ftq_order_last;
+  bit              ftq_order_end;
+  longint unsigned ftq_order_checks = 0;
+
+  function automatic void check_entry_order(rename_uop_t first, rename_uop_t last);
+    logic [FtqIdxWidth:0] step;
+    step = {first.ftq.wrap, first.ftq.idx} - {ftq_order_last.wrap, ftq_order_last.idx};
+    if (ftq_order_valid) begin
+      ftq_order_checks++;
+      if (step > 2 || (step == 0 && ftq_order_end) || (step == 2 && first.uop.offset != offset_t'(-1))) begin
+        fail($sformatf("pc %h: FTQ entry %0d:%0d after entry %0d:%0d%s", first.pc, first.ftq.wrap, first.ftq.idx,
+                       ftq_order_last.wrap, ftq_order_last.idx, ftq_order_end ? " whose entry end was delivered" : ""));
+      end
+    end
+    ftq_order_valid = 1;
+    ftq_order_last  = last.ftq;
+    ftq_order_end   = last.entry_end;
+  endfunction
+
+  // With wrong_path_percent set, a mispredict still queued can be passed by
+  // a resolution of a conditional branch on its wrong path, to the branch's
+  // fall-through, as an out-of-order back end resolves it. The late
+  // mispredict then restarts fetch again from its own uop.
+  int unsigned     wrong_path_percent = 0;
+  int unsigned     wrong_path_sent    = 0;
+
+  function automatic void wrong_path_resolve(rename_uop_t r);
+    tb_resolve_item item;
+    int             pending;
+    pending = -1;
+    foreach (resolve_queue[i]) if (resolve_queue[i].mispredict && !resolve_queue[i].wrong_path) pending = i;
+    if (pending < 0 || resolve_queue[pending].behind || redirect_queue.size() > 0) return;
+    if (resolve_valid_o && resolve_driven >= pending) return;
+    if (r.uop.cf != CF_BRANCH || !r.uop.last || r.uop.fuse != FUSE_NONE) return;
+    if (!config_h.chance(StreamTest, wrong_path_percent)) return;
+    item                  = new();
+    item.payload          = '0;
+    item.payload.kind     = RES_MISPREDICT;
+    item.payload.ftq      = r.ftq;
+    item.payload.offset   = r.uop.offset;
+    item.payload.len32    = r.uop.len32;
+    item.payload.cf       = r.uop.cf;
+    item.payload.taken    = 1'b0;
+    item.payload.target   = r.pc + (r.uop.len32 ? 4 : 2);
+    item.payload.vstate   = r.vstate;
+    item.payload.sp_delta = r.sp_delta;
+    item.mispredict       = 1;
+    item.wrong_path       = 1;
+    item.not_before       = cycle + config_h.pick(StreamResolve, config_h.resolve_delay_min,
+                                                  config_h.resolve_delay_max);
+    resolve_queue[pending].behind = 1;
+    resolve_queue.insert(pending, item);
+    wrong_path_sent++;
+  endfunction
 
   // Rename ready held low by the test, whatever the random share
   bit              ready_hold;
@@ -435,6 +499,7 @@ module tb_backend
 
   function automatic void start_discard();
     discarding = 1;
+    ftq_order_valid = 0;
     discard_end_cycle = '1;
   endfunction
 
@@ -820,6 +885,7 @@ module tb_backend
     retired_sp_delta = last.sp_delta;
 
     entry_seen(last.ftq, current_uops[0].uop.offset);
+    if (check_ftq_order) check_entry_order(current_uops[0], last);
     instructions += consumed;
     for (int i = 0; i < int'(consumed); i++) begin
       following = trace_h.records[next_index+i];
@@ -931,6 +997,7 @@ module tb_backend
 
     if (discarding) begin
       uops_wrong_path++;
+      if (wrong_path_percent != 0) wrong_path_resolve(r);
       return;
     end
     if (done) return;
@@ -1074,7 +1141,7 @@ module tb_backend
         item = resolve_queue[resolve_driven];
         resolve_queue.delete(resolve_driven);
         if (item.slow) slow_vtype_sent.push_back(cycle);
-        if (item.mispredict) begin
+        if (item.mispredict && !item.wrong_path) begin
           resolutions_sent++;
           fault_stop       = 0;
           restart_trap     = 0;
@@ -1083,7 +1150,7 @@ module tb_backend
           if (kept_restart) kept_restarts++;
           discard_end_cycle    = cycle + config_h.flush_shadow_cycles;
           redirect_first_valid = cycle;
-        end else begin
+        end else if (!item.mispredict) begin
           vtype_returns_sent++;
           kept_return[item.payload.vstate.tag] = 1;
         end
