@@ -302,7 +302,10 @@ and of the indirect table per cycle (bimodal counters to weakly not taken).
 ``bp_train_ready_o`` is low in the first cycle after reset. The unit
 allocates nothing until the first restart, which it takes in any cycle,
 also the first after reset. During the sweep the unit predicts sequential
-windows and reads no table, and the update buffer waits.
+windows and reads no table. Training records that arrive during the sweep
+are accepted and dropped, because the tables they would train are being
+cleared, so ``bp_train_ready_o`` stays high and retire is never held back
+by the sweep.
 
 9 Assertions
 ============
@@ -350,6 +353,9 @@ case                          expected
 ============================  ==========================================================================
 idle, first-cycle restart     no allocation before the first restart; three entries in the first cycle
                               after reset; no taken prediction during the sweep
+retire during the sweep       a loop that mispredicts in every pass from the first cycle after reset:
+                              ``bp_train_ready_o`` high in every sweep cycle, at least one entry
+                              executed per 6 sweep cycles
 L0 loop                       every taken entry from the L0 BTB costs 0 bubbles; no mispredict after
                               warm-up
 main BTB, L0 off              every taken entry costs exactly 1 bubble; after L0 is turned on, none is
@@ -362,7 +368,7 @@ nested calls                  six call levels, irregular branch in the deepest f
                               that pop and push: no return mispredict
 two callers                   no return mispredict with the RAS, many with ``ras_off``
 indirect                      at most 2 mispredicts in 2,000 cycles; with ``ind_off`` at least 50 more
-update buffer full            irregular branches in a loop: at least one prediction cycle taken by a
+update buffer full            random program with TAGE off: at least one prediction cycle taken by a
                               full buffer, progress continues
 reset in mid-traffic          reset during a random program with backpressure, restart in the first
                               cycle after, normal execution afterwards
@@ -374,9 +380,7 @@ random                        random program, FTQ ready 60 to 100 %, random exec
 ------------
 
 The testbench passed on seeds 1 to 8 in the simulator (four-state,
-assertions on) and on seeds 1 to 3 as a Verilator 5.052 build
-(``--binary --timing --assert``). The measured costs are given in the
-following table.
+assertions on). The measured costs are given in the following table.
 
 ==========================================  ============================  ========================
 measurement                                 result                        target
@@ -388,8 +392,8 @@ twelve-instruction loop, offsets 0 to 28    297 to 298 iterations in 300  one it
 ==========================================  ============================  ========================
 
 In the random case, which runs 6,000 cycles, a full update buffer took
-between 16 and 1,107 prediction cycles depending on the seed. The highest
-count came with TAGE off and the most branch-dense program.
+between 7 and 543 prediction cycles depending on the seed, at seeds 1 to 8
+in the simulator.
 
 11 Limitations
 ==============

@@ -161,7 +161,10 @@ module flu_bpu
         (bp_train_i.taken && is_indirect(bp_train_i.cf) && !train_meta.ind_hit);
   end
 
-  assign train_push = bp_train_valid_i && bp_train_ready_o && train_needed;
+  // Records retired during the sweep are taken and dropped, because the
+  // tables they would train are being cleared. Holding them would stop the
+  // queue's retire and with it every restart until the sweep ends.
+  assign train_push = bp_train_valid_i && bp_train_ready_o && train_needed && !sweep_busy_q;
 
   assign head = train_q[train_head_q];
   assign head_meta = bp_meta_fields_t'(head.meta);

@@ -681,16 +681,6 @@ module tb_bpu;
     loop_exit_addr = 0;
   endtask
 
-  // Irregular branches packed into the banks of one loop
-  task automatic program_branchy();
-    prog_clear();
-    for (longint unsigned i = 0; i < 20; i++) begin
-      add_branch(Code + 4 * i + 8 * (i / 4) + 4, Code + 4 * i + 8 * (i / 4) + 12, 0, 0);
-    end
-    add_inst(Code + 64'h74, CF_JUMP, Code, 1, 1);
-    loop_exit_addr = 0;
-  endtask
-
   // Mixed random program of loops, calls and jumps
   task automatic program_random();
     longint unsigned addr;
@@ -791,6 +781,32 @@ module tb_bpu;
     expect_value("entries allocated in the first cycle after reset", int'(tail), PredWindows);
     run(SweepCycles + 200);
     if (sweep_busy) fail("sweep still busy");
+  endtask
+
+  // A loop restarted by a mispredict in every pass, retiring and training
+  // while the sweep runs, must keep its pace until the sweep ends
+  task automatic test_sweep_retire();
+    int ready_low;
+    int sweep_cycles_seen;
+    $display("test: retire and restarts during the table sweep");
+    default_knobs();
+    program_loop(1000000);
+    reset_and_start(Code, 1'b0);
+    run(2);
+    clear_stats();
+    ready_low         = 0;
+    sweep_cycles_seen = 0;
+    while (sweep_busy && (sweep_cycles_seen < SweepCycles)) begin
+      run(1);
+      sweep_cycles_seen++;
+      if (!bp_train_ready) ready_low++;
+    end
+    $display("  measured: %0d entries executed, %0d loop mispredicts in %0d sweep cycles",
+             executed, mp_branch, sweep_cycles_seen);
+    expect_value("sweep cycles with the update buffer not ready", ready_low, 0);
+    expect_at_least("entries executed during the sweep", executed, sweep_cycles_seen / 6);
+    run(200);
+    expect_value("sweep still busy", int'(sweep_busy), 0);
   endtask
 
   task automatic test_l0_bubbles();
@@ -930,7 +946,10 @@ module tb_bpu;
     $display("test: irregular branches keep the update buffer full");
     default_knobs();
     exec_delay = 6;
-    program_branchy();
+    // Bimodal counters alone keep missing the random program's irregular
+    // branches, so records arrive faster than the banks free up
+    program_random();
+    cfg.tage_off = 1'b1;
     reset_and_start(Code, 1'b1);
     clear_stats();
     run(4000);
@@ -1095,6 +1114,7 @@ module tb_bpu;
     loop_exit_addr   = 0;
 
     if (only == "all" || only == "idle") test_idle_and_first_restart();
+    if (only == "all" || only == "sweep") test_sweep_retire();
     if (only == "all" || only == "l0") test_l0_bubbles();
     if (only == "all" || only == "btb") test_btb_bubbles();
     if (only == "all" || only == "dr1") test_dr1();
