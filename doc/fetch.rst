@@ -265,10 +265,14 @@ A buffer sends its read address when the AR register is free, lowest index
 first. In that cycle its victim way is chosen, invalidated and broadcast if
 valid, and recorded in the buffer. The next buffer to send and its set are
 registered from the next state of the buffers, so the victim read starts
-at a register. A buffer killed before it sends frees at once and sends
-nothing, even when the kill comes in the cycle it would have sent. A
-buffer's flags are cleared when it frees, so that an allocation only sets
-its address. The read address fields are listed in the following table.
+at a register. A buffer killed before it loads its read address frees at
+once and sends nothing, even when the kill comes in the cycle it would have
+loaded. A buffer whose read address is in the AR register, up to and
+including the cycle in which it transfers, ignores a kill and stays live,
+because AXI4 cannot take the address back and the L2 returns new data for a
+read issued after the invalidation. A line therefore has a second burst
+outstanding only beside a killed one. A buffer's flags are
+cleared when it frees, so that an allocation only sets its address. The read address fields are listed in the following table.
 
 ==========  ==========================================================
 field       value
@@ -391,7 +395,8 @@ case                                           outcome
 invalidation and fetch of the line             Read in the transfer cycle or earlier: old bytes may be
                                                delivered. Read later: miss and refetch.
 invalidation and busy buffer of the line       Buffer killed, beats drained and discarded, waiting fetch
-                                               makes a new request.
+                                               makes a new request. A buffer whose read address waits
+                                               in the AR register is not killed and installs the line.
 invalidation and install in one cycle          Install suppressed, buffer killed.
 invalidation and fence.i in one cycle          Same as fence.i alone.
 fence.i and fill of the same line              Buffer killed; the restart fetch makes a new request, so its
@@ -430,6 +435,7 @@ assertion                    property
 ``FillWayFree_A``            a victim way is never promised to two fills
 ``CandidateLowest_A``        the registered next buffer to send is the lowest waiting one
 ``FreeIsClear_A``            a free miss buffer holds no flags
+``KilledSent_A``             a killed miss buffer has sent its read address
 ``StraddlePage_A``           the second ITLB port holds the next page of a straddling request
 ``NoDuplicateLine_A``        an install never creates a second valid way of the same line
 ``InstallIntoEmpty_A``       fills and installs only touch invalid ways
@@ -454,7 +460,11 @@ from the memory image, never from the design. A window may hold any version
 of its line from the one current when its request was accepted to the
 current one. The checker also keeps the line last delivered from each
 (set, way) and flags a way that changes its line without a broadcast, and a
-window delivered in the cycle its way is broadcast. It measures the
+window delivered in the cycle its way is broadcast. It fails a read
+address of a line while another burst of the line is outstanding that no
+invalidation or fence.i killed. An invalidation kills the bursts whose
+read address transferred in its own cycle or earlier, and fence.i those
+that transferred before its cycle. It measures the
 shortest time from the acceptance of a redirect to its window, which must
 be two cycles (accepted in cycle 1, valid in cycle 3), and the hit pass of
 the first case, which must stream one window per cycle. It fails when a
@@ -494,6 +504,9 @@ kill before the first beat          invalidation of a line a demand fetch waits 
                                     invalidation swept over the last beat, one valid way afterwards
 fence.i during a prefetch           store and fence.i while a prefetch of the line is in flight; a
                                     second read address, new bytes after fence.i
+kill in the AR register             AR channel held while a demand or prefetch read of a line waits in
+                                    the AR register, then an invalidation or fence.i of the line and a
+                                    demand fetch; one read address, new bytes
 invalidation in a data read         invalidation of a cached line swept around the data read of a
                                     fetch of it
 invalidation at the last beat       last beat held in the L2 and released 6 cycles before to 6 cycles

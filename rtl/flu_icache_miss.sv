@@ -155,9 +155,21 @@ module flu_icache_miss
     `FLU_ASSERT(LineOnce_A, $onehot0(match))
   end
 
+  // A buffer whose read is in the AR register ignores a kill. The read
+  // transfers after the invalidation, so the L2 returns new data for it,
+  // and killing it would send a second burst of the line beside it.
+  logic                       ar_valid_q;
+  miss_id_t                   ar_id_q;
+  logic     [MissBuffers-1:0] ar_held;
+
   always_comb begin
+    ar_held = '0;
+    if (ar_valid_q) begin
+      ar_held[ar_id_q] = 1'b1;
+    end
     for (int b = 0; b < MissBuffers; b++) begin
-      kill_now[b] = live[b] && (kill_all_i || (kill_valid_i && (line_q[b] == kill_line_i)));
+      kill_now[b] = live[b] && !ar_held[b] &&
+          (kill_all_i || (kill_valid_i && (line_q[b] == kill_line_i)));
     end
   end
 
@@ -165,9 +177,7 @@ module flu_icache_miss
   // Read address and victim way
   // --------------------------------------------------------------------------
 
-  logic                       ar_valid_q;
   logic     [    PaWidth-1:0] ar_addr_q;
-  miss_id_t                   ar_id_q;
   logic                       candidate_valid;
   miss_id_t                   candidate;
   logic                       load;
@@ -436,6 +446,8 @@ module flu_icache_miss
   `FLU_ASSERT(ArStable_A, axi_ar_valid_o && !axi_ar_ready_i |=> axi_ar_valid_o && $stable
                           (axi_ar_addr_o) && $stable(axi_ar_id_o))
   `FLU_ASSERT(FillWayFree_A, load |-> !reserved[victim_way_o])
+  `FLU_ASSERT(KilledSent_A, (killed_q & ~sent_q) == '0)
+  `FLU_ASSERT(KillAfterSend_A, (kill_now & loaded_q & ~sent_q) == '0)
   `FLU_ASSERT(FreeIsClear_A, ((loaded_q | sent_q | beat_q | error_q | killed_q) & ~busy_q) == '0)
   `FLU_ASSERT(CandidateValid_A, candidate_valid == |(live & ~loaded_q))
   `FLU_ASSERT(

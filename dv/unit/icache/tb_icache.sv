@@ -417,6 +417,58 @@ module tb_icache;
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Burst rule
+  // --------------------------------------------------------------------------
+
+  // A second burst of a line may be outstanding only when an invalidation
+  // or a fence.i killed the first. An invalidation kills the bursts whose
+  // read address transferred in its own cycle or earlier, and fence.i those
+  // that transferred before its cycle.
+  bit         burst_busy  [MissBuffers];
+  line_addr_t burst_line  [MissBuffers];
+  bit         burst_killed[MissBuffers];
+  bit         kill_pending;
+  line_addr_t kill_line;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (burst_busy[id]) begin
+        burst_busy[id]   = 0;
+        burst_killed[id] = 0;
+      end
+      kill_pending = 0;
+    end else begin
+      if (kill_pending || fence_i) begin
+        foreach (burst_busy[id]) begin
+          if (burst_busy[id] && (fence_i || (burst_line[id] == kill_line))) begin
+            burst_killed[id] = 1;
+          end
+        end
+      end
+
+      if (ar_valid && ar_ready) begin
+        foreach (burst_busy[id]) begin
+          if (burst_busy[id] && !burst_killed[id] && (burst_line[id] == ar_addr[PaWidth-1:6])) begin
+            fail($sformatf("second burst of line %h (ID %0d) beside live ID %0d", ar_addr[PaWidth-1:6],
+                           ar_id, id));
+          end
+        end
+        burst_busy[ar_id]   = 1;
+        burst_line[ar_id]   = ar_addr[PaWidth-1:6];
+        burst_killed[ar_id] = 0;
+      end
+
+      if (r_valid && r_ready && r_last) begin
+        burst_busy[r_id]   = 0;
+        burst_killed[r_id] = 0;
+      end
+
+      kill_pending = inval_valid && inval_ready;
+      kill_line    = inval_line;
+    end
+  end
+
   // Design events counted to show that the cases reach them
   int unsigned cover_prefetch_alloc;
   int unsigned cover_shadow_miss;
@@ -1295,6 +1347,63 @@ module tb_icache;
     u_l2.max_latency = 20;
   endtask
 
+  // The L2 holds the read address channel while the read of a line waits in
+  // the AR register, and the line is invalidated or fence.i comes, before a
+  // demand fetch of the line. The waiting read leaves after the kill and
+  // brings the new bytes, so it must be the only burst of the line.
+  task automatic case_kill_in_ar_register();
+    $display("case: kill while the read waits in the AR register");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    u_l2.min_latency   = 30;
+    u_l2.max_latency   = 30;
+    strict_after_inval = 1;
+    for (int k = 0; k < 24; k++) begin
+      vaddr_t      pc;
+      bit          from_prefetch;
+      bit          by_fence;
+      int unsigned count;
+      pc            = 48'h0000_1a02_0000 + 48'(k) * 64 + 48'(k % 2) * 32;
+      from_prefetch = (k % 3) != 0;
+      by_fence      = (k % 4) == 3;
+      u_l2.hold_address = 1;
+      tick(2);
+      if (from_prefetch) begin
+        prefetch_queue.push_back(pc);
+      end else begin
+        redirect(pc);
+      end
+      count = 0;
+      while (!(ar_valid && (ar_addr[PaWidth-1:6] == pc[PaWidth-1:6])) && (count < 200)) begin
+        tick();
+        count++;
+      end
+      if (count >= 200) begin
+        fail($sformatf("no read address of line %h", pc[PaWidth-1:6]));
+      end
+      tick(k % 3);
+      store_line(pc[PaWidth-1:6]);
+      if (by_fence) begin
+        fence_pending = 1;
+        redirect(pc);
+      end else begin
+        inval_queue.push_back(pc[PaWidth-1:6]);
+        inval_store.push_back(1'b0);
+        tick(3);
+        redirect(pc);
+      end
+      tick(2 + k % 5);
+      u_l2.hold_address = 0;
+      wait_idle();
+      if (reads_of(pc[PaWidth-1:6]) != 1) begin
+        fail($sformatf("line %h read %0d times, expected 1", pc[PaWidth-1:6],
+                       reads_of(pc[PaWidth-1:6])));
+      end
+    end
+    strict_after_inval = 0;
+    u_l2.min_latency   = 3;
+    u_l2.max_latency   = 20;
+  endtask
+
   // Invalidation of a cached line around the data read of a fetch of it
   task automatic case_inval_at_data_read();
     int unsigned earlier;
@@ -1570,6 +1679,7 @@ module tb_icache;
     case_install_races();
     case_kill_before_beat();
     case_fence_i_during_prefetch();
+    case_kill_in_ar_register();
     case_inval_at_data_read();
     case_next_line_inval();
     case_eviction_in_flight();

@@ -35,6 +35,7 @@ module tb_icache_l2
   int unsigned     min_latency = 3;
   int unsigned     max_latency = 20;
   bit              hold = 0;
+  bit              hold_address = 0;
   bit              hold_last = 0;
   bit              steady = 0;
   int unsigned     bursts = 0;
@@ -74,7 +75,7 @@ module tb_icache_l2
         pending.push_back(burst);
         bursts <= bursts + 1;
       end
-      axi_ar_ready_o <= ($urandom % 4) != 0;
+      axi_ar_ready_o <= !hold_address && (($urandom % 4) != 0);
 
       // One beat per cycle from any burst that is due
       if (!axi_r_valid_o || axi_r_ready_i) begin
