@@ -64,7 +64,9 @@ while ``fetch_resp_ready_i`` is high.
 Every accepted request enters a four-entry replay queue and leaves it when
 its window transfers. The queue keeps three pointers: head (oldest entry
 not yet delivered), issue (next entry to send through F1) and tail.
-``fetch_req_ready_o`` is high while fewer than four entries are held. A new
+``fetch_req_ready_o`` is high while fewer than four entries are held, and
+in a cycle with a flush with ``all`` set, which empties the queue, so a
+restart never waits for the queue to drain. A new
 request goes straight into F1 when no older entry waits to be issued. It is
 always written at the slot named by the tail register, and a flush moves
 only the pointers. The arrays are addressed before the flush compares are
@@ -288,7 +290,13 @@ ARPROT      3'b100
 
 ``axi_r_ready_o`` is high outside reset. Beats of different IDs may come in
 any order and may interleave. The first beat of a burst is written to the
-missing half, the second to the other half. The second beat installs the
+missing half, the second to the other half. A beat that arrives while a
+redirect request is in F1 is held in a beat register and handled in the
+next cycle, so the redirect's data read is never lost to a fill write. A
+beat that arrives while the register is full takes its place, so beats keep
+their order and each is delayed by at most one cycle. A held beat counts
+as arriving in the cycle it is handled, for its write, install, wake-up and
+kill. The second beat installs the
 tag and sets the valid bit, and the waiting fetches are released. An error
 response on either beat stops the writes of the burst, installs nothing,
 and gives the waiting fetches an access fault.
@@ -402,7 +410,8 @@ invalidation and fence.i in one cycle          Same as fence.i alone.
 fence.i and fill of the same line              Buffer killed; the restart fetch makes a new request, so its
                                                bytes come from a burst sent after fence.i.
 victim eviction and hit on the victim way      Window in F2 or F3 is read again, then misses.
-fill beat and fetch read of the same macro     Beat written, read lost, fetch retries.
+fill beat and fetch read of the same macro     Beat written, read lost, fetch retries. A redirect read
+                                               holds the beat for a cycle instead.
 two fills of one set                           Different victim ways, because a way promised to a fill is
                                                never chosen again.
 install and F2 miss of the same line           F2 joins the installing buffer, which wakes it, so it retries
@@ -435,6 +444,7 @@ assertion                    property
 ``FillWayFree_A``            a victim way is never promised to two fills
 ``CandidateLowest_A``        the registered next buffer to send is the lowest waiting one
 ``FreeIsClear_A``            a free miss buffer holds no flags
+``HoldOneCycle_A``           a held R beat is handled in the next cycle
 ``KilledSent_A``             a killed miss buffer has sent its read address
 ``StraddlePage_A``           the second ITLB port holds the next page of a straddling request
 ``NoDuplicateLine_A``        an install never creates a second valid way of the same line
@@ -497,8 +507,9 @@ tag and data parity                 bit flipped in the tag array and in a data m
 reset in traffic                    reset with a walk and a fill outstanding, access in the first
                                     cycle after reset
 fetch meeting an install            prefetch of a line, fetch of it swept so that it misses in F2 in
-                                    the install cycle and reads its tags in it; one read address and
-                                    one valid way per line
+                                    the install cycle and reads its tags in it, as a redirect and as
+                                    the request after a redirect; one read address and one valid way
+                                    per line
 kill before the first beat          invalidation of a line a demand fetch waits for; a second read
                                     address, the retried window returns the stored bytes; the
                                     invalidation swept over the last beat, one valid way afterwards
@@ -507,6 +518,11 @@ fence.i during a prefetch           store and fence.i while a prefetch of the li
 kill in the AR register             AR channel held while a demand or prefetch read of a line waits in
                                     the AR register, then an invalidation or fence.i of the line and a
                                     demand fetch; one read address, new bytes
+redirect at a fill                  redirect to a cached line from 4 cycles before to 4 after the last
+                                    beat of another line's fill, into the same way of another set and
+                                    into the same set; a redirect to a cached line while the replay
+                                    queue is full of requests waiting for a miss; each accepted when
+                                    presented and valid 2 cycles after acceptance
 invalidation in a data read         invalidation of a cached line swept around the data read of a
                                     fetch of it
 invalidation at the last beat       last beat held in the L2 and released 6 cycles before to 6 cycles

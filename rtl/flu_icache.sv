@@ -194,6 +194,7 @@ module flu_icache
   logic                             miss_lookup_hit      [         2];
   miss_id_t                         miss_lookup_id       [         2];
   logic                             miss_kill;
+  logic                             restart_read;
   ic_set_t                          victim_set;
   logic                             evict_ready;
   logic                             victim_evict;
@@ -362,6 +363,7 @@ module flu_icache
   assign straddle_next_pc = new_redirect ? new_next_page_pc : issue_next_pc;
 
   assign f1_proceed = f1_go && !rewind && !stop_now;
+  assign restart_read = f1_valid && f1_req.redirect;
 
   // Straddle and prefetch ports, neither used in the lookup cycle of a line
   // invalidation. Each has its own ITLB and tag port, because an address
@@ -653,6 +655,7 @@ module flu_icache
       .kill_valid_i   (miss_kill),
       .kill_line_i    (inval_line_q),
       .kill_all_i     (fence_i_i),
+      .restart_read_i (restart_read),
       .victim_set_o   (victim_set),
       .victim_valid_i (victim_valid),
       .victim_plru_i  (victim_plru),

@@ -37,6 +37,9 @@ module flu_icache_miss
     output logic                 victim_take_o,
     output ic_way_t              victim_way_o,
 
+    // Restart read in F1, which a beat does not take its macro from
+    input logic restart_read_i,
+
     // Fill writes and install
     output logic                     fill_valid_o,
     output ic_set_t                  fill_set_o,
@@ -297,16 +300,53 @@ module flu_icache_miss
   // Read data
   // --------------------------------------------------------------------------
 
-  logic     beat_take;
-  miss_id_t beat_id;
-  logic     beat_error;
-  logic     beat_last;
-  logic     beat_drop;
+  logic                    r_take;
+  logic                    park;
+  logic                    hold_valid_q;
+  miss_id_t                hold_id_q;
+  logic                    hold_error_q;
+  logic [AxiDataWidth-1:0] hold_data_q;
+  logic                    beat_take;
+  miss_id_t                beat_id;
+  logic                    beat_error;
+  logic [AxiDataWidth-1:0] beat_data;
+  logic                    beat_last;
+  logic                    beat_drop;
 
   assign axi_r_ready_o = rst_ni;
-  assign beat_take     = axi_r_valid_i && axi_r_ready_o;
-  assign beat_id       = axi_r_id_i;
-  assign beat_error    = axi_r_resp_i[1];
+  assign r_take        = axi_r_valid_i && axi_r_ready_o;
+
+  // A beat that arrives with a restart read in F1 is held for one cycle, so
+  // that the restart does not lose its data read to the fill and retry. The
+  // held beat is written in the next cycle whatever F1 reads, and a beat
+  // arriving behind it is held in its place, so beats stay in order and the
+  // delay is one cycle.
+  assign park          = r_take && (hold_valid_q || restart_read_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      hold_id_q    <= '0;
+      hold_error_q <= 1'b0;
+    end else begin
+      hold_valid_q <= park;
+      if (park) begin
+        hold_id_q    <= axi_r_id_i;
+        hold_error_q <= axi_r_resp_i[1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (park) begin
+      hold_data_q <= axi_r_data_i;
+    end
+  end
+
+  assign beat_take     = hold_valid_q || (r_take && !park);
+  assign beat_id       = hold_valid_q ? hold_id_q : axi_r_id_i;
+  assign beat_error    = hold_valid_q ? hold_error_q : axi_r_resp_i[1];
+  assign beat_data     = hold_valid_q ? hold_data_q : axi_r_data_i;
   assign beat_last     = beat_q[beat_id];
   assign beat_drop     = killed_q[beat_id] || kill_now[beat_id] || error_q[beat_id] || beat_error;
 
@@ -319,14 +359,14 @@ module flu_icache_miss
   localparam int unsigned AxiLanes = AxiDataWidth / WindowBits;
 
   if (AxiLanes == 1) begin : g_beat_whole
-    assign fill_data_o = axi_r_data_i;
+    assign fill_data_o = beat_data;
   end else begin : g_beat_lane
     localparam int unsigned LaneWidth = $clog2(AxiLanes);
 
     logic [LaneWidth-1:0] fill_lane;
 
     assign fill_lane   = LaneWidth'({line_q[beat_id], fill_half_o});
-    assign fill_data_o = axi_r_data_i[fill_lane*WindowBits+:WindowBits];
+    assign fill_data_o = beat_data[fill_lane*WindowBits+:WindowBits];
   end
 
   assign install_valid_o = fill_valid_o && beat_last;
@@ -442,7 +482,9 @@ module flu_icache_miss
   `FLU_ASSERT_INIT(WindowIsBeat_A, WindowBits == AxiDataWidth)
   `FLU_ASSERT(AllocFree_A, alloc_valid_i |-> free_valid_o)
   `FLU_ASSERT(BeatHasRequest_A, axi_r_valid_i |-> busy_q[axi_r_id_i] && sent_q[axi_r_id_i])
-  `FLU_ASSERT(BeatLast_A, axi_r_valid_i |-> (axi_r_last_i == beat_q[axi_r_id_i]))
+  `FLU_ASSERT(BeatLast_A, axi_r_valid_i |-> (axi_r_last_i == (beat_q[axi_r_id_i] ||
+                                                               (hold_valid_q && (hold_id_q == axi_r_id_i)))))
+  `FLU_ASSERT(HoldOneCycle_A, hold_valid_q |-> beat_take && (beat_id == hold_id_q))
   `FLU_ASSERT(ArStable_A, axi_ar_valid_o && !axi_ar_ready_i |=> axi_ar_valid_o && $stable
                           (axi_ar_addr_o) && $stable(axi_ar_id_o))
   `FLU_ASSERT(FillWayFree_A, load |-> !reserved[victim_way_o])

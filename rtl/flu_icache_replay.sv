@@ -88,7 +88,9 @@ module flu_icache_replay
   assign flush_all = fetch_flush_i.valid && fetch_flush_i.all;
   assign flush_part = fetch_flush_i.valid && !fetch_flush_i.all;
 
-  assign fetch_req_ready_o = rst_ni && (count < replay_ptr_t'(ReplayDepth));
+  // A whole flush empties the queue in its own cycle, so a full queue still
+  // takes the redirect that comes with it
+  assign fetch_req_ready_o = rst_ni && ((count < replay_ptr_t'(ReplayDepth)) || flush_all);
   assign accept = fetch_req_valid_i && fetch_req_ready_o;
 
   // After a fault window only a redirect restarts fetch. A fault found in

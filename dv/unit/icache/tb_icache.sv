@@ -206,6 +206,8 @@ module tb_icache;
   int unsigned     itlb_misses_seen;
   int unsigned     ar_seen;
   int unsigned     min_redirect_latency = 1000;
+  int unsigned     last_redirect_latency;
+  int unsigned     redirect_stalls;
   int unsigned     reads_of_line               [line_addr_t];
   int unsigned     evict_count                 [IcSets] [IcWays];
 
@@ -262,6 +264,9 @@ module tb_icache;
     responses++;
     if (entry.redirect && (cycle - entry.accepted < 64'(min_redirect_latency))) begin
       min_redirect_latency = int'(cycle - entry.accepted);
+    end
+    if (entry.redirect) begin
+      last_redirect_latency = int'(cycle - entry.accepted);
     end
 
     if ((resp.ftq != entry.ftq) || (resp.window != entry.pc[VaWidth-1:WindowLsb]) ||
@@ -374,6 +379,9 @@ module tb_icache;
         end
       end
 
+      if (fetch_req_valid && fetch_req.redirect && !fetch_req_ready) begin
+        redirect_stalls++;
+      end
       if (fetch_req_valid && fetch_req_ready) begin
         if (fetch_req.redirect) begin
           stopped = 0;
@@ -1147,7 +1155,8 @@ module tb_icache;
 `endif
 
   // A prefetch fills the line while a fetch of it misses in F2 in the
-  // install cycle, or reads its tags in that cycle; every offset is swept
+  // install cycle, or reads its tags in that cycle; every offset is swept,
+  // with the fetch as a redirect and as the request after one
   task automatic case_install_races();
     int unsigned miss_before;
     int unsigned read_before;
@@ -1165,7 +1174,14 @@ module tb_icache;
         prefetch_queue.push_back(pc);
         wait_read(pc[PaWidth-1:6]);
         tick(delay);
-        redirect(pc + 48'(half % 2 * 32));
+        // A redirect read defers a beat that arrives with it, so the tag
+        // read in the install cycle comes from the request after a redirect
+        if (half < 4) begin
+          redirect(pc + 48'(half % 2 * 32));
+        end else begin
+          redirect(pc - 48'd32);
+          req_queue.push_back('{pc: pc + 48'(half % 2 * 32), redirect: 1'b0, noncanonical: 1'b0});
+        end
         wait_idle();
         if (reads_of(pc[PaWidth-1:6]) != 1) begin
           fail($sformatf("line %h read %0d times", pc[PaWidth-1:6], reads_of(pc[PaWidth-1:6])));
@@ -1402,6 +1418,85 @@ module tb_icache;
     strict_after_inval = 0;
     u_l2.min_latency   = 3;
     u_l2.max_latency   = 20;
+  endtask
+
+  // A redirect to a cached line meets the last beat of a fill of another
+  // line, from several cycles before to several after, in the same set and
+  // in another set. The hit must come back as fast as without the fill.
+  task automatic case_redirect_at_fill();
+    $display("case: redirect hit around the last beat of another fill");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    u_l2.min_latency = 6;
+    u_l2.max_latency = 6;
+    u_l2.steady      = 1;
+    for (int same_set = 0; same_set < 2; same_set++) begin
+      for (int lead = -4; lead <= 4; lead++) begin
+        vaddr_t                 target;
+        vaddr_t                 other;
+        logic [MissIdWidth-1:0] id;
+        bit                     found;
+        target = 48'h0000_1c00_0000 + 48'(same_set * 16 + lead + 4) * 64 + 48'd32;
+        other  = 48'h0000_1c10_0000 + 48'(same_set * 16 + lead + 4) * 64 +
+                 48'(same_set ? 0 : 2048);
+        fetch_one(target);
+        u_l2.hold_last = 1;
+        redirect(other);
+        wait_burst_id(other[PaWidth-1:6], id, found);
+        if (found) wait_first_beat(id, found);
+        if (!found) begin
+          fail($sformatf("no first beat of line %h", other[PaWidth-1:6]));
+          u_l2.hold_last = 0;
+          wait_idle();
+          continue;
+        end
+        for (int step = 0; step <= 12; step++) begin
+          @(negedge clk);
+          if (step == 4) u_l2.hold_last = 0;
+          if (step == 4 + lead) begin
+            redirect_req.pc           = target;
+            redirect_req.redirect     = 1'b1;
+            redirect_req.noncanonical = 1'b0;
+            redirect_partial          = 0;
+            redirect_pending          = 1;
+          end
+        end
+        wait_idle();
+        $display("  same set %0d, redirect %0d cycles from the last beat release: %0d cycles",
+                 same_set, lead, last_redirect_latency);
+        if (last_redirect_latency != 2) begin
+          fail($sformatf("redirect hit %0d cycles from a fill took %0d cycles", lead,
+                         last_redirect_latency));
+        end
+      end
+    end
+    u_l2.steady = 0;
+
+    // A redirect to a cached line while the replay queue is full of
+    // requests that wait for a miss
+    u_l2.min_latency = 40;
+    u_l2.max_latency = 40;
+    for (int k = 0; k < 4; k++) begin
+      vaddr_t      target;
+      vaddr_t      other;
+      int unsigned stalls;
+      target = 48'h0000_1c20_0000 + 48'(k) * 64;
+      other  = 48'h0000_1c30_0000 + 48'(k) * 256;
+      fetch_one(target);
+      redirect(other);
+      fetch_run(other, 6);
+      tick(12 + k);
+      stalls = redirect_stalls;
+      redirect(target);
+      wait_idle();
+      $display("  redirect behind a full replay queue: %0d cycles, held %0d cycles",
+               last_redirect_latency, redirect_stalls - stalls);
+      if ((last_redirect_latency != 2) || (redirect_stalls != stalls)) begin
+        fail($sformatf("redirect hit behind a full replay queue held %0d cycles, took %0d",
+                       redirect_stalls - stalls, last_redirect_latency));
+      end
+    end
+    u_l2.min_latency = 3;
+    u_l2.max_latency = 20;
   endtask
 
   // Invalidation of a cached line around the data read of a fetch of it
@@ -1657,6 +1752,7 @@ module tb_icache;
     strict_after_inval = 0;
     cycle              = 0;
     last_progress      = 0;
+    redirect_stalls    = 0;
     foreach (owner_valid[s, w]) begin
       owner_valid[s][w] = 0;
       evict_count[s][w] = 0;
@@ -1680,6 +1776,7 @@ module tb_icache;
     case_kill_before_beat();
     case_fence_i_during_prefetch();
     case_kill_in_ar_register();
+    case_redirect_at_fill();
     case_inval_at_data_read();
     case_next_line_inval();
     case_eviction_in_flight();
