@@ -979,11 +979,16 @@ request transfer to the walk response, and an I-cache miss adds L + 5
 cycles, where L is the number of cycles from the AR transfer to the second
 R beat. The bound holds with ``rename_ready_i`` high, no further redirect,
 no invalidation or fence.i of the target line and no vtype return awaited
-by the first instruction. An invalidation of another line or an sfence.vma
-that the I-cache takes in cycle 0 makes it issue the target's read again,
-which adds 2 cycles. An sfence.vma always comes with its own restart, so
-its restart pays them. The formal chapter (section 9.3) gives which parts
-of the bound are proved.
+by the first instruction. Both bounds apply to resolutions and to
+trap-and-redirects, and fills and misses of other lines in progress do not
+add to them. An invalidation of another line or an sfence.vma that the
+I-cache takes in cycle 0 makes it issue the target's read again, which adds
+2 cycles. An sfence.vma always comes with its own restart, so its restart
+pays them. A first instruction that the sequencer takes from its ROM (a
+CSR access, ecall, ebreak, wfi or another serializing system instruction)
+can reach rename 1 cycle later than the table and the bound of 12 give.
+The formal chapter (section 9.3) gives which parts of the bound are
+proved.
 
 The throughput targets are measured at the rename port with
 ``rename_ready_i`` always high. They are listed below.
