@@ -194,7 +194,6 @@ module flu_icache
   logic                             miss_lookup_hit      [         2];
   miss_id_t                         miss_lookup_id       [         2];
   logic                             miss_kill;
-  logic                             restart_read;
   ic_set_t                          victim_set;
   logic                             evict_ready;
   logic                             victim_evict;
@@ -363,7 +362,6 @@ module flu_icache
   assign straddle_next_pc = new_redirect ? new_next_page_pc : issue_next_pc;
 
   assign f1_proceed = f1_go && !rewind && !stop_now;
-  assign restart_read = f1_valid && f1_req.redirect;
 
   // Straddle and prefetch ports, neither used in the lookup cycle of a line
   // invalidation. Each has its own ITLB and tag port, because an address
@@ -639,6 +637,10 @@ module flu_icache
   assign miss_alloc          = f2_alloc || prefetch_alloc;
   assign miss_alloc_line     = f2_alloc ? f2_line : prefetch_alloc_line;
   assign miss_alloc_half     = f2_alloc ? f2_half : prefetch_alloc_half;
+
+  logic restart_read;
+
+  assign restart_read        = f1_valid && f1_req.redirect;
 
   flu_icache_miss u_miss (
       .clk_i          (clk_i),
