@@ -59,8 +59,8 @@ signal                  dir  type              meaning
                                                earlier, contiguous from bit 0
 ``bp_restart_*``        in   ``bp_restart_t``  restart, used in the cycle it is valid
 ``bp_train_*``          in   ``bp_train_t``    one retired entry per cycle
-``bp_train_ready_o``    out  logic             low while the update buffer is full or in reset
-                                               (registered)
+``bp_train_ready_o``    out  logic             low in reset and while the update buffer is full
+                                               after the sweep (registered)
 ``bp1_override_o``      out  logic             BP1 override in this cycle
 ``bp2_override_o``      out  logic             BP2 override in this cycle
 ``sweep_busy_o``        out  logic             table sweep after reset (registered)
@@ -302,10 +302,9 @@ and of the indirect table per cycle (bimodal counters to weakly not taken).
 ``bp_train_ready_o`` is low in the first cycle after reset. The unit
 allocates nothing until the first restart, which it takes in any cycle,
 also the first after reset. During the sweep the unit predicts sequential
-windows and reads no table. Training records that arrive during the sweep
-are accepted and dropped, because the tables they would train are being
-cleared, so ``bp_train_ready_o`` stays high and retire is never held back
-by the sweep.
+windows and reads no table, and the update buffer waits. A training record
+that finds the buffer full during the sweep is accepted and dropped, so
+``bp_train_ready_o`` stays high and retire is never held back by the sweep.
 
 9 Assertions
 ============
@@ -392,7 +391,7 @@ twelve-instruction loop, offsets 0 to 28    297 to 298 iterations in 300  one it
 ==========================================  ============================  ========================
 
 In the random case, which runs 6,000 cycles, a full update buffer took
-between 7 and 543 prediction cycles depending on the seed, at seeds 1 to 8
+between 9 and 830 prediction cycles depending on the seed, at seeds 1 to 8
 in the simulator.
 
 11 Limitations

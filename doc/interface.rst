@@ -934,8 +934,9 @@ A reset of the block has the following effects.
 * All FTQ entries are free.
 * The predictor tables are cleared by a sweep that starts when reset ends.
   The predictor predicts sequential fetch until the sweep ends (doc/bpu.rst
-  gives its length). Entries that retire during the sweep train nothing,
-  and the sweep delays no retire, allocation or restart.
+  gives its length). The sweep delays no retire, allocation or restart.
+  Of the entries that retire during it, only those that find room in the
+  predictor's update buffer (doc/bpu.rst) train the tables.
 * The ITLB, the I-cache and the uop cache hold no valid entry, the miss
   buffers are free, and the fill buffer, the fetch buffer, the uop queue
   and the loop buffer are empty.

@@ -143,7 +143,7 @@ module flu_bpu
   logic                                upd_write;
 
   assign train_full = (train_count_q == (TrainPtrWidth + 1)'(TrainDepth));
-  assign bp_train_ready_o = alive_q && !train_full;
+  assign bp_train_ready_o = alive_q && (!train_full || sweep_busy_q);
   assign train_meta = bp_meta_fields_t'(bp_train_i.meta);
 
   // Entries predicted right by saturated counters change no table. The
@@ -161,10 +161,10 @@ module flu_bpu
         (bp_train_i.taken && is_indirect(bp_train_i.cf) && !train_meta.ind_hit);
   end
 
-  // Records retired during the sweep are taken and dropped, because the
-  // tables they would train are being cleared. Holding them would stop the
-  // queue's retire and with it every restart until the sweep ends.
-  assign train_push = bp_train_valid_i && bp_train_ready_o && train_needed && !sweep_busy_q;
+  // The buffer waits during the sweep, and a record that finds it full then
+  // is taken and dropped. Holding it back would stop the queue's retire and
+  // with it every restart until the sweep ends.
+  assign train_push = bp_train_valid_i && bp_train_ready_o && train_needed && !train_full;
 
   assign head = train_q[train_head_q];
   assign head_meta = bp_meta_fields_t'(head.meta);

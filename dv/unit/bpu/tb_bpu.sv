@@ -799,7 +799,7 @@ module tb_bpu;
     while (sweep_busy && (sweep_cycles_seen < SweepCycles)) begin
       run(1);
       sweep_cycles_seen++;
-      if (!bp_train_ready) ready_low++;
+      if (sweep_busy && !bp_train_ready) ready_low++;
     end
     $display("  measured: %0d entries executed, %0d loop mispredicts in %0d sweep cycles",
              executed, mp_branch, sweep_cycles_seen);
