@@ -65,6 +65,12 @@ module tb_l2
   bit              hold_last_valid;
   longint unsigned hold_address;
 
+  // With strict_line_kill set, an invalidation kills only bursts whose AR
+  // has transferred. A request still waiting at the port transfers after
+  // the invalidation and reads the new bytes, so a second burst of its
+  // line while it is outstanding is a duplicate. +lenient_line_kill clears it.
+  bit              strict_line_kill;
+
   initial begin
     active          = null;
     cycle           = 0;
@@ -78,6 +84,7 @@ module tb_l2
     hold_last_valid = 0;
     hold_address    = 0;
     kill_waiting    = 0;
+    strict_line_kill = !$test$plusargs("lenient_line_kill");
   end
 
   function automatic bit same_line(longint unsigned a, longint unsigned b);
