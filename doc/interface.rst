@@ -978,7 +978,8 @@ fault uop that replaces it, is valid at rename no later than cycle 12. An
 ITLB miss adds W + 4 cycles, where W is the number of cycles from the walk
 request transfer to the walk response, and an I-cache miss adds L + 5
 cycles, where L is the number of cycles from the AR transfer to the second
-R beat. The bound holds with ``rename_ready_i`` high, no further redirect,
+R beat of the burst that installs the line. A burst of the line that an
+invalidation or fence.i killed installs nothing. The bound holds with ``rename_ready_i`` high, no further redirect,
 no invalidation or fence.i of the target line and no vtype return awaited
 by the first instruction. Both bounds apply to resolutions and to
 trap-and-redirects, and fills and misses of other lines in progress do not
