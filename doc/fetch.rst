@@ -354,7 +354,8 @@ that cycle straddles do not use the second data and tag ports, and the
 prefetcher does not probe. A
 matching way is cleared
 and broadcast. A live miss buffer of the line is killed in the same cycle,
-and an install by that buffer in the same cycle is suppressed. The killed
+unless its read address is in the AR register (section 5), and an install
+by that buffer in the same cycle is suppressed. The killed
 buffer takes its remaining beats, writes none of them and frees itself.
 Fetches that waited on it are released and make a new request. A fetch
 whose tags were read in the transfer cycle or earlier can still deliver the
