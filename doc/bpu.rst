@@ -59,8 +59,8 @@ signal                  dir  type              meaning
                                                earlier, contiguous from bit 0
 ``bp_restart_*``        in   ``bp_restart_t``  restart, used in the cycle it is valid
 ``bp_train_*``          in   ``bp_train_t``    one retired entry per cycle
-``bp_train_ready_o``    out  logic             low while the update buffer is full or in reset
-                                               (registered)
+``bp_train_ready_o``    out  logic             low in reset and while the update buffer is full
+                                               after the sweep (registered)
 ``bp1_override_o``      out  logic             BP1 override in this cycle
 ``bp2_override_o``      out  logic             BP2 override in this cycle
 ``sweep_busy_o``        out  logic             table sweep after reset (registered)
@@ -302,7 +302,9 @@ and of the indirect table per cycle (bimodal counters to weakly not taken).
 ``bp_train_ready_o`` is low in the first cycle after reset. The unit
 allocates nothing until the first restart, which it takes in any cycle,
 also the first after reset. During the sweep the unit predicts sequential
-windows and reads no table, and the update buffer waits.
+windows and reads no table, and the update buffer waits. A training record
+that finds the buffer full during the sweep is accepted and dropped, so
+``bp_train_ready_o`` stays high and retire is never held back by the sweep.
 
 9 Assertions
 ============
@@ -350,6 +352,9 @@ case                          expected
 ============================  ==========================================================================
 idle, first-cycle restart     no allocation before the first restart; three entries in the first cycle
                               after reset; no taken prediction during the sweep
+retire during the sweep       a loop that mispredicts in every pass from the first cycle after reset:
+                              ``bp_train_ready_o`` high in every sweep cycle, at least one entry
+                              executed per 6 sweep cycles
 L0 loop                       every taken entry from the L0 BTB costs 0 bubbles; no mispredict after
                               warm-up
 main BTB, L0 off              every taken entry costs exactly 1 bubble; after L0 is turned on, none is
@@ -362,7 +367,7 @@ nested calls                  six call levels, irregular branch in the deepest f
                               that pop and push: no return mispredict
 two callers                   no return mispredict with the RAS, many with ``ras_off``
 indirect                      at most 2 mispredicts in 2,000 cycles; with ``ind_off`` at least 50 more
-update buffer full            irregular branches in a loop: at least one prediction cycle taken by a
+update buffer full            random program with TAGE off: at least one prediction cycle taken by a
                               full buffer, progress continues
 reset in mid-traffic          reset during a random program with backpressure, restart in the first
                               cycle after, normal execution afterwards
@@ -374,9 +379,7 @@ random                        random program, FTQ ready 60 to 100 %, random exec
 ------------
 
 The testbench passed on seeds 1 to 8 in the simulator (four-state,
-assertions on) and on seeds 1 to 3 as a Verilator 5.052 build
-(``--binary --timing --assert``). The measured costs are given in the
-following table.
+assertions on). The measured costs are given in the following table.
 
 ==========================================  ============================  ========================
 measurement                                 result                        target
@@ -388,8 +391,8 @@ twelve-instruction loop, offsets 0 to 28    297 to 298 iterations in 300  one it
 ==========================================  ============================  ========================
 
 In the random case, which runs 6,000 cycles, a full update buffer took
-between 16 and 1,107 prediction cycles depending on the seed. The highest
-count came with TAGE off and the most branch-dense program.
+between 9 and 830 prediction cycles depending on the seed, at seeds 1 to 8
+in the simulator.
 
 11 Limitations
 ==============

@@ -627,14 +627,15 @@ Up to eight bursts are outstanding. The L2 can complete bursts of different IDs 
 and beats of different IDs can interleave. The two beats of one burst
 arrive in order, with ``axi_r_last_i`` on the second. A beat whose ID has no
 outstanding burst, a third beat, or RLAST on a first beat is a protocol
-violation and is asserted. The L2 must return, for a request issued after
-an invalidation of its line was accepted, data no older than the write that
-caused the invalidation.
+violation and is asserted. The L2 must return, for a request issued in or
+after the cycle in which an invalidation of its line was accepted, data no
+older than the write that caused the invalidation.
 
 A line is requested once while its miss buffer is busy. A second burst of
 the same line is outstanding only when an invalidation or a fence.i killed
-the first. A killed buffer still takes both beats of its burst, discards
-them and then becomes free.
+the first. Only a buffer whose read has transferred on the AR channel
+before the cycle of the invalidation or fence.i is killed. It still takes
+both beats of its burst, discards them and then becomes free.
 
 RRESP values 0 (OKAY) and 1 (EXOKAY) return data. Value 2 (SLVERR) or 3
 (DECERR) on either beat keeps the line out of the I-cache, and a fetch
@@ -658,8 +659,9 @@ Both invalidations clear the uop-cache ways that refer to the line.
 
 An invalidation names a physical line, which need not be present. From the
 cycle after the transfer, no fetch returns the line's old bytes. A busy
-miss buffer for the line is killed, and a fetch waiting on it makes a new
-request.
+miss buffer for the line whose read has transferred is killed, and a fetch
+waiting on it makes a new request. A buffer whose read has not transferred
+keeps it, because that read returns the new bytes (section 4.8).
 
 The uop cache reads a window in cycle 1 of its path, which for a back-end
 redirect in cycle R is cycle R + 1. After a line-invalidate transfer in
@@ -939,7 +941,9 @@ A reset of the block has the following effects.
 * All FTQ entries are free.
 * The predictor tables are cleared by a sweep that starts when reset ends.
   The predictor predicts sequential fetch until the sweep ends (doc/bpu.rst
-  gives its length).
+  gives its length). The sweep delays no retire, allocation or restart.
+  Of the entries that retire during it, only those that find room in the
+  predictor's update buffer (doc/bpu.rst) train the tables.
 * The ITLB, the I-cache and the uop cache hold no valid entry, the miss
   buffers are free, and the fill buffer, the fetch buffer, the uop queue
   and the loop buffer are empty.
@@ -981,16 +985,22 @@ fault uop that replaces it, is valid at rename no later than cycle 12. An
 ITLB miss adds W + 4 cycles, where W is the number of cycles from the walk
 request transfer to the walk response. An I-cache miss adds L + 5 cycles,
 where L is the number of cycles from the first cycle in which
-``axi_ar_valid_o`` is high for the target's line to its second R beat, and a
-miss that finds all eight miss buffers busy also adds the cycles from cycle
-1 to the last R beat of the burst that frees one. Cycles in which
-``axi_ar_valid_o`` is high for another line before the target's read are
-added as well. The bound holds with ``rename_ready_i`` high, no further
-redirect, no invalidation or fence.i of the target line and no vtype return
-awaited by the first instruction. An invalidation of another line or an
-sfence.vma that the I-cache takes in cycle 0 makes it issue the target's
-read again, which adds 2 cycles. An sfence.vma always comes with its own
-restart, so its restart pays them. A restart that finds fewer than three FTQ
+``axi_ar_valid_o`` is high for the target's line to the second R beat of
+the burst that installs it. A burst of the line that an invalidation or
+fence.i killed installs nothing. A miss that finds all eight miss buffers
+busy also adds the cycles from cycle 1 to the last R beat of the burst that
+frees one, and cycles in which ``axi_ar_valid_o`` is high for another line
+before the target's read are added as well. The bound holds with
+``rename_ready_i`` high, no further redirect, no invalidation or fence.i of
+the target line and no vtype return awaited by the first instruction. Both
+bounds apply to resolutions and to trap-and-redirects, and fills and misses
+of other lines in progress do not add to them. An invalidation of another
+line or an sfence.vma that the I-cache takes in cycle 0 makes it issue the
+target's read again, which adds 2 cycles. An sfence.vma always comes with
+its own restart, so its restart pays them. A first instruction that the
+sequencer takes from its ROM (a CSR access, ecall, ebreak, wfi or another
+serializing system instruction) can reach rename 1 cycle later than the
+table and the bound of 12 give. A restart that finds fewer than three FTQ
 entries free waits for the retire that frees them, and the bounds then count
 from the cycle after that retire. The formal chapter (section 9.3) gives
 which parts of the bound are proved.

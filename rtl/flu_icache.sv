@@ -638,6 +638,10 @@ module flu_icache
   assign miss_alloc_line     = f2_alloc ? f2_line : prefetch_alloc_line;
   assign miss_alloc_half     = f2_alloc ? f2_half : prefetch_alloc_half;
 
+  logic restart_read;
+
+  assign restart_read        = f1_valid && f1_req.redirect;
+
   flu_icache_miss u_miss (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -653,6 +657,7 @@ module flu_icache
       .kill_valid_i   (miss_kill),
       .kill_line_i    (inval_line_q),
       .kill_all_i     (fence_i_i),
+      .restart_read_i (restart_read),
       .victim_set_o   (victim_set),
       .victim_valid_i (victim_valid),
       .victim_plru_i  (victim_plru),
