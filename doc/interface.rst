@@ -660,8 +660,8 @@ Both invalidations clear the uop-cache ways that refer to the line.
 An invalidation names a physical line, which need not be present. From the
 cycle after the transfer, no fetch returns the line's old bytes. A busy
 miss buffer for the line whose read has transferred is killed, and a fetch
-waiting on it makes a new request. A buffer whose read has not transferred
-keeps it, because that read returns the new bytes (section 4.8).
+waiting on it makes a new request. A read of the line that has not
+transferred returns the new bytes (section 4.8), so it is never sent twice.
 
 The uop cache reads a window in cycle 1 of its path, which for a back-end
 redirect in cycle R is cycle R + 1. After a line-invalidate transfer in
