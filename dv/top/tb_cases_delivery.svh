@@ -19,12 +19,14 @@
   // Bursts, fills and invalidations by line, in back-end cycles
   longint unsigned burst_line     [MissBuffers];
   longint unsigned burst_ar_cycle [MissBuffers];
+  longint unsigned burst_sent     [MissBuffers];
   longint unsigned line_inval_at  [longint unsigned];
   longint unsigned line_event_cycle [longint unsigned][$];
   bit              line_event_fill  [longint unsigned][$];
   longint unsigned fill_cycles[$];
   longint unsigned fill_lines[$];
   longint unsigned fill_ar_cycles[$];
+  bit              fill_killed[$];
   longint unsigned inval_cycles[$];
   bit              ar_waiting;
   longint unsigned ar_valid_from;
@@ -73,6 +75,7 @@
     if (rst_n && axi_ar_valid && axi_ar_ready) begin
       burst_line[axi_ar_id]     = 64'(axi_ar_addr) >> LineLsb;
       burst_ar_cycle[axi_ar_id] = ar_valid_from;
+      burst_sent[axi_ar_id]     = at;
       ar_waiting                = 0;
     end
     if (rst_n && axi_r_valid && axi_r_ready && axi_r_last) begin
@@ -81,6 +84,7 @@
       fill_cycles.push_back(at);
       fill_lines.push_back(line);
       fill_ar_cycles.push_back(burst_ar_cycle[axi_r_id]);
+      fill_killed.push_back(line_inval_at.exists(line) && line_inval_at[line] > burst_sent[axi_r_id]);
       if (!(line_inval_at.exists(line) && line_inval_at[line] >= burst_ar_cycle[axi_r_id])) begin
         line_event_cycle[line].push_back(at);
         line_event_fill[line].push_back(1);
@@ -155,10 +159,11 @@
 
   // Cycles from a restart to the last beat of the first fill of its line
   // that ends after it, counted from the later of the restart and the
-  // first cycle in which the fill's AR was valid
+  // first cycle in which the fill's AR was valid. A burst that an
+  // invalidation killed after its AR transfer installs nothing.
   function automatic int fill_wait(longint unsigned line, longint unsigned at);
     foreach (fill_cycles[i]) begin
-      if (fill_lines[i] == line && fill_cycles[i] > at) begin
+      if (fill_lines[i] == line && fill_cycles[i] > at && !fill_killed[i]) begin
         return int'(fill_cycles[i] - ((fill_ar_cycles[i] > at) ? fill_ar_cycles[i] : at));
       end
     end
@@ -171,8 +176,8 @@
 
   // Restarts whose transfer lies in [first, final], by kind and by whether
   // the target's line was present. A present target must reach rename by
-  // cycle 9 after a mispredict and by cycle 12 after a trap-and-redirect,
-  // unless an invalidation came within a cycle of the transfer. A missing
+  // cycle 9 after a mispredict or a trap-and-redirect, unless an
+  // invalidation came within a cycle of the transfer. A missing
   // one must reach rename by 12 + L + 5, with L the fill's own cycles.
   function automatic void check_restarts(longint unsigned first, longint unsigned final_cycle,
                                          int unsigned minimum);
@@ -232,7 +237,7 @@
         continue;
       end
       near  = fill_near(line, at, 1, 2);
-      limit = trap ? 12 : 9;
+      limit = 9;
       count[trap][near]++;
       histogram[trap][near][(value < 39) ? value : 39]++;
       if (value > worst[trap][near]) worst[trap][near] = value;
@@ -263,8 +268,8 @@
                 $sformatf("at least %0d restarts to present lines measured", minimum));
     expect_true(worst[0][0] <= 9 && worst[0][1] <= 9,
                 "every mispredict to a present line reaches rename within 9 cycles");
-    expect_true(worst[1][0] <= 12 && worst[1][1] <= 12,
-                "every trap-and-redirect to a present line reaches rename within 12 cycles");
+    expect_true(worst[1][0] <= 9 && worst[1][1] <= 9,
+                "every trap-and-redirect to a present line reaches rename within 9 cycles");
     expect_true(miss_over == 0, "every restart to a missing line reaches rename within 12 + L + 5 cycles");
   endfunction
 
