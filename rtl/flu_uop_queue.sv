@@ -513,6 +513,7 @@ module flu_uop_queue
 
   logic   [RenameWidth-1:0] out_xfer;
   count_t                   queue_used;
+  lb_fuse_off_t             fuse_off;
 
   // The writes of a lock cycle are left out of the body check. A write is
   // accepted during detection only with at most 56 uops held, so with them
@@ -520,6 +521,7 @@ module flu_uop_queue
   assign queue_used = count_q;
 
   assign out_xfer   = rename_ready_i ? rename_valid_o : '0;
+  assign fuse_off   = cfg_i.fuse_pair_off | {LoopFusePairs{cfg_i.fusion_off}};
 
   flu_uop_queue_loop u_loop (
       .clk_i            (clk_i),
@@ -528,6 +530,7 @@ module flu_uop_queue
       .decode_redirect_i(decode_redirect_i),
       .path_idle_i      (path_idle_i),
       .disable_i        (cfg_i.loop_buffer_off),
+      .fuse_off_i       (fuse_off),
       .single_step_i    (context_i.single_step),
       .out_valid_i      (out_valid_q),
       .out_xfer_i       (out_xfer),
@@ -627,9 +630,8 @@ module flu_uop_queue
   // the loop buffer
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i.l0_btb_off, cfg_i.tage_off, cfg_i.ind_off, cfg_i.ras_off,
-                           cfg_i.uop_cache_off, cfg_i.fusion_off, cfg_i.sp_tracker_off,
-                           cfg_i.prefetch_off, cfg_i.fuse_pair_off, context_i.satp.asid,
-                           context_i.satp.ppn};
+                           cfg_i.uop_cache_off, cfg_i.sp_tracker_off, cfg_i.prefetch_off,
+                           context_i.satp.asid, context_i.satp.ppn};
 
   // --------------------------------------------------------------------------
   // Assertions

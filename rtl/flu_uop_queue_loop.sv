@@ -17,11 +17,12 @@ module flu_uop_queue_loop
     // --------------------------------------------------------------------------
     // Control
     // --------------------------------------------------------------------------
-    input logic flush_all_i,
-    input logic decode_redirect_i,
-    input logic path_idle_i,
-    input logic disable_i,
-    input logic single_step_i,
+    input logic         flush_all_i,
+    input logic         decode_redirect_i,
+    input logic         path_idle_i,
+    input logic         disable_i,
+    input lb_fuse_off_t fuse_off_i,
+    input logic         single_step_i,
 
     // --------------------------------------------------------------------------
     // Output register, seen at the rename transfer
@@ -149,6 +150,7 @@ module flu_uop_queue_loop
   flu_uop_queue_xfer u_xfer (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .fuse_off_i       (fuse_off_i),
       .out_valid_i      (out_valid_i),
       .out_xfer_i       (out_xfer_i),
       .out_uop_i        (out_uop_i),
@@ -345,7 +347,16 @@ module flu_uop_queue_loop
   logic         state_equal;
   logic         room;
 
-  assign enabled = !disable_i && !single_step_i;
+  // A fusion disable bit that turns on stops the loop buffer as the disable
+  // bit does, until detection is idle again, because the body can hold that
+  // pair fused. The stop is registered, since an entry allocated in the
+  // cycle of the change reaches the stream a cycle later.
+  lb_fuse_off_t fuse_off_q;
+  logic         fuse_stop_q;
+  logic         stop;
+
+  assign stop    = disable_i || fuse_stop_q;
+  assign enabled = !stop && !single_step_i;
 
   always_comb begin
     group_bad      = 1'b0;
@@ -497,8 +508,13 @@ module flu_uop_queue_loop
       end_mask_q    <= '0;
       lead_mask_q   <= '0;
       replay_q      <= 1'b0;
+      fuse_off_q    <= '0;
+      fuse_stop_q   <= 1'b0;
     end else begin
       state_q      <= state_d;
+      fuse_off_q   <= fuse_off_i;
+      fuse_stop_q  <= ((fuse_off_i & ~fuse_off_q) != '0) ||
+                      (fuse_stop_q && (state_q != LB_IDLE));
       replay_q     <= state_d == LB_REPLAY;
       lock_pulse_q <= lock_now;
 
@@ -604,7 +620,7 @@ module flu_uop_queue_loop
       .head_pos_i       (head_pos_q),
       .head_pos_next_i  (head_pos_d),
       .load_i           (load_i),
-      .disable_i        (disable_i),
+      .disable_i        (stop),
       .replay_valid_o   (replay_valid_o),
       .replay_bank_o    (replay_bank_o),
       .replay_port_b_o  (replay_port_b_o),

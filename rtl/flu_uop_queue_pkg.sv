@@ -24,6 +24,17 @@ package flu_uop_queue_pkg;
   localparam int unsigned LoopUopWidth = $clog2(LoopMaxUops);
   localparam int unsigned LoopLenWidth = LoopUopWidth + 1;
 
+  // Fusion disable bits, one per fuse_kind_e value after FUSE_NONE
+  localparam int unsigned LoopFusePairs = 7;
+  typedef logic [LoopFusePairs-1:0] lb_fuse_off_t;
+
+  // A fused pair whose fusion is off
+  function automatic logic lb_fuse_off(fuse_kind_e kind, lb_fuse_off_t off);
+    logic [LoopFusePairs:0] by_kind;
+    by_kind = {off, 1'b0};
+    return by_kind[kind];
+  endfunction
+
   // Storage of eight banks, position p in bank p mod 8
   localparam int unsigned UqPtrWidth = $clog2(UqDepth);
   localparam int unsigned UqBankLog = $clog2(DeliverWidth);

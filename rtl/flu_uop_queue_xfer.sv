@@ -9,8 +9,9 @@ module flu_uop_queue_xfer
 #(
     localparam int unsigned PtrWidth = $clog2(UqDepth)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic         clk_i,
+    input logic         rst_ni,
+    input lb_fuse_off_t fuse_off_i,
 
     // --------------------------------------------------------------------------
     // Output register, seen at the rename transfer
@@ -87,7 +88,7 @@ module flu_uop_queue_xfer
     assign xfer_forbidden[slot] = out_xfer_i[slot] && (out_rom_i[slot] || is_sync(
         out_uop_i[slot].uop.cls, out_uop_i[slot].uop.op
     ) || (out_uop_i[slot].uop.cls == CLS_FAULT) || out_uop_i[slot].vstate.unknown ||
-        !out_final_i[slot]);
+        lb_fuse_off(out_uop_i[slot].uop.fuse, fuse_off_i) || !out_final_i[slot]);
     assign xfer_change[slot] = out_uop_i[slot].ftq != prev_ftq;
     assign xfer_carried[slot] = out_uop_i[slot].uop.offset == offset_t'(-1);
     assign xfer_skip[slot] = xfer_carried[slot] && (out_uop_i[slot].ftq == ftq_inc(prev_ftq, 2));
