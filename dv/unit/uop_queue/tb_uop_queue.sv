@@ -425,12 +425,15 @@ module tb_uop_queue;
     KIND_FAULT,
     KIND_DELTA,
     KIND_VTYPE,
-    KIND_CARRY
+    KIND_CARRY,
+    KIND_FUSED
   } loop_kind_e;
 
   class prog_entry;
     ftq_info_t info;
     uq_uop_t   uops     [$];
+    uq_uop_t   unfused  [$];
+    int        fuse_kind;
     int        loop_id;
     int        body_index;
     int        iteration;
@@ -486,6 +489,10 @@ module tb_uop_queue;
   int        carry_moves;
   int        many_entries_locked;
   int        long_chains_refused;
+  int        rename_loop;
+  int        fuse_write_cycle;
+  int        fuse_writes_replay;
+  int        fuse_writes_before;
 
   function automatic int ptr_distance(ftq_ptr_t from, ftq_ptr_t to);
     return int'(7'({to.wrap, to.idx} - {from.wrap, from.idx}));
@@ -700,6 +707,45 @@ module tb_uop_queue;
         uop_index++;
       end
     end
+
+    // Pairs of one-uop instructions fused, the entry's last uop left alone.
+    // The unfused uops are kept for entries allocated while the pair is off.
+    if (kind == KIND_FUSED) begin
+      int pairs;
+      pairs = 0;
+      for (int entry = body.size() - entries; entry < body.size(); entry++) begin
+        uq_uop_t fused[$];
+        uq_uop_t plain[$];
+        int      index;
+        plain = body[entry].uops;
+        index = 0;
+        while (index < plain.size()) begin
+          if ((index + 2 < plain.size()) && (plain[index].uop.crack_cnt == CrackWidth'(1)) &&
+              (plain[index+1].uop.crack_cnt == CrackWidth'(1)) &&
+              (plain[index].uop.offset != offset_t'(-1)) &&
+              (plain[index].vstate == plain[index+1].vstate) &&
+              (plain[index].sp_delta == plain[index+1].sp_delta)) begin
+            uq_uop_t pair;
+            pair             = plain[index];
+            pair.uop.fuse    = fuse_kind_e'(1 + id % 7);
+            pair.uop.offset2 = plain[index+1].uop.offset;
+            pair.uop.len32_2 = plain[index+1].uop.len32;
+            fused.push_back(pair);
+            pairs++;
+            index += 2;
+          end else begin
+            fused.push_back(plain[index]);
+            index++;
+          end
+        end
+        body[entry].unfused   = plain;
+        body[entry].uops      = fused;
+        body[entry].fuse_kind = 1 + id % 7;
+      end
+      if (pairs == 0) begin
+        fail($sformatf("loop %0d built without a fused pair", id));
+      end
+    end
   endfunction
 
   // Queues a loop of the given iterations. A nonnegative exit_at ends the
@@ -729,7 +775,8 @@ module tb_uop_queue;
           body_exit_uop[id][entry] = body[entry].uops[body[entry].uops.size()-1];
           body_carry[id][entry]    = body[entry].carry_out;
         end
-        body_eligible[id] = (kind inside {KIND_PLAIN, KIND_CARRY}) && (total <= LoopMaxUops) &&
+        body_eligible[id] = (kind inside {KIND_PLAIN, KIND_CARRY, KIND_FUSED}) &&
+                            (total <= LoopMaxUops) &&
                             short_chains(id);
         if ((uops_total >= 60) && (total != uops_total)) begin
           fail($sformatf("loop %0d built with %0d uops, asked %0d", id, total, uops_total));
@@ -936,6 +983,9 @@ module tb_uop_queue;
         return;
       end
       item             = pending.pop_front();
+      if ((item.fuse_kind != 0) && (cfg.fusion_off || cfg.fuse_pair_off[item.fuse_kind-1])) begin
+        item.uops = item.unfused;
+      end
       item.ptr         = tail_ptr;
       item.final_cycle = cycle + $urandom_range(0, 2);
       item.next_uop    = 0;
@@ -1099,6 +1149,7 @@ module tb_uop_queue;
                 event_decoder_b++;
               end
               item.next_uop++;
+              rename_loop = item.loop_id;
               delivered++;
             end
           end
@@ -1153,6 +1204,13 @@ module tb_uop_queue;
       end
 
       if (model_locked && cfg.loop_buffer_off) begin
+        disable_seen = 1'b1;
+      end
+
+      // A fusion disable bit that turns on ends the replay as the disable
+      // bit does. A write up to three cycles before the lock pulse can still
+      // meet the lock.
+      if (model_locked && (cycle - fuse_write_cycle <= 3)) begin
         disable_seen = 1'b1;
       end
 
@@ -1582,6 +1640,55 @@ module tb_uop_queue;
     cfg.loop_buffer_off = 1'b0;
   endtask
 
+  // Fusion turned off for the body's pair, or whole, during a replay and
+  // while the loop is detected with fused iterations still in the FTQ.
+  // Entries allocated after the write hold the pair unfused.
+  task automatic scenario_fuse_disable();
+    $display("cycle %0d: %m", cycle);
+    for (int round = 0; round < 16; round++) begin
+      int id;
+      int entries;
+      entries = 1 + round % 3;
+      add_straight(1);
+      add_loop((entries == 1) ? 6 : 0, entries, KIND_FUSED, 120, -1);
+      id = loop_serial;
+      add_straight(2);
+      fork
+        begin
+          if (round % 2 == 0) begin
+            wait_active(4000);
+            repeat ($urandom_range(0, 20)) @(negedge clk);
+          end else begin
+            for (int count = 0; (count < 4000) && (rename_loop != id); count++) begin
+              @(negedge clk);
+            end
+            repeat ($urandom_range(0, 8)) @(negedge clk);
+          end
+          if (lb_active) begin
+            fuse_writes_replay++;
+          end else begin
+            fuse_writes_before++;
+          end
+          // The write lands after a rising edge, so the entries allocated at
+          // the next falling edge are the first ones after it
+          @(posedge clk);
+          #1;
+          fuse_write_cycle = cycle;
+          if (round % 4 < 2) begin
+            cfg.fusion_off = 1'b1;
+          end else begin
+            cfg.fuse_pair_off[id%7] = 1'b1;
+          end
+        end
+        run_program(12000);
+      join
+      run_program(12000);
+      cfg.fusion_off    = 1'b0;
+      cfg.fuse_pair_off = '0;
+      expect_locked(id, 1'b1, "loop before a fusion disable");
+    end
+  endtask
+
   task automatic scenario_decode_redirects();
     $display("cycle %0d: %m", cycle);
     for (int round = 0; round < 4; round++) begin
@@ -1657,6 +1764,7 @@ module tb_uop_queue;
     path_rate       = RenameWidth;
     scenario_flushes(72);
     scenario_disable();
+    scenario_fuse_disable();
     scenario_decode_redirects();
     scenario_reset_in_replay();
 
@@ -1703,6 +1811,10 @@ module tb_uop_queue;
     carry_moves         = 0;
     many_entries_locked = 0;
     long_chains_refused = 0;
+    rename_loop         = -1;
+    fuse_write_cycle    = -100;
+    fuse_writes_replay  = 0;
+    fuse_writes_before  = 0;
     model_locked        = 1'b0;
     model_exit_known    = 1'b0;
     group_pending       = 1'b0;
@@ -1738,10 +1850,13 @@ module tb_uop_queue;
              locks, exits, replayed_uops, flushes_in_replay, resets_in_replay,
              backpressure_replay, carry_moves, mid_body_exits, disable_exits);
     $display("largest locked body: %0d entries", many_entries_locked);
+    $display("fusion disabled: %0d writes in a replay, %0d before the lock", fuse_writes_replay,
+             fuse_writes_before);
     if ((locks < 20) || (exits < 10) || (flushes_in_replay < 20) || (resets_in_replay < 2) ||
         (many_entries_locked != 2 * LoopMaxUops) ||
         (backpressure_replay == 0) || (carry_moves == 0) || (mid_body_exits == 0) ||
-        (disable_exits == 0) || (long_chains_refused == 0)) begin
+        (disable_exits == 0) || (long_chains_refused == 0) || (fuse_writes_replay == 0) ||
+        (fuse_writes_before == 0)) begin
       fail("a loop-buffer case was not reached");
     end
     if (errors == 0) begin
