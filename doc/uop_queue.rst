@@ -68,7 +68,8 @@ port                      dir  type                      use
 ``path_idle_i``           in   logic                     no uop in decode, fusion, sequencer and tracker
 ``context_i``             in   ``context_t``             translation mode of the PC rebuild,
                                                          ``single_step`` stops detection
-``cfg_i``                 in   ``cfg_t``                 ``loop_buffer_off``
+``cfg_i``                 in   ``cfg_t``                 ``loop_buffer_off``, ``fusion_off``,
+                                                         ``fuse_pair_off``
 ``rename_valid_o``        out  logic [6]                 contiguous from slot 0
 ``rename_uop_o``          out  ``rename_uop_t`` [6]      rename form
 ``rename_ready_i``        in   logic                     the whole group transfers
@@ -119,8 +120,9 @@ following all hold for the iteration that has just been compared:
 * the vtype state and stack delta after the closing branch equal those
   after the closing branch of the iteration before, so the net stack delta
   is zero and the vtype is equal at both ends
-* no uop is a ROM uop, a stack-pointer sync uop or a fault uop, none has an
-  unknown vtype, and every entry was final when its uops were transferred
+* no uop is a ROM uop, a stack-pointer sync uop, a fault uop or a fused
+  pair whose fusion is off, none has an unknown vtype, and every entry was
+  final when its uops were transferred
 * the loop-buffer disable bit and single-step are off
 * the body is still in the storage, that is, the uops held behind it plus
   its own uops are at most 128 (the writes of the lock cycle are left out,
@@ -134,7 +136,8 @@ reduces them to a few flags per slot (taken end, backward branch, branch to
 the head, forbidden uop, FTQ pointer change) and the fields of their
 entries, and detection works on these in the next cycle. It goes through
 the states of the following table and returns to idle on any failed rule, a
-back-end flush, a decode redirect, the disable bit or single-step.
+back-end flush, a decode redirect, the disable bit, a fusion stop (section 5)
+or single-step.
 
 =======  ======================================================================
 state    action
@@ -261,12 +264,23 @@ a final new entry differs from the locked       exit before that entry
 entry it is compared with
 disable bit set                                 exit at the next entry boundary, the current
                                                 entry is finished first
+fusion turned off for any pair                  fusion stop, as for the disable bit
 back-end redirect (mispredict, trap, xret,      drop, with the queue
 fence.i, sfence.vma, refetch), which also
 carries any ASID, privilege or single-step
 change
 reset                                           drop
 ==============================================  ================================================
+
+A configuration write that turns fusion off for a pair, through
+``fusion_off`` or ``fuse_pair_off``, starts a fusion stop in the cycle
+after the new value reaches ``cfg_i``. The stop acts as the disable bit
+does and lasts until detection is idle again. Because detection also
+refuses a fused pair whose fusion is off, no FTQ entry allocated after the
+write receives a fused uop of that pair from the loop buffer
+(doc/interface.rst, section 5). An entry allocated in the cycle of the new
+value reaches the stream one cycle later, so the registered stop still
+comes before it.
 
 The paths cannot restart inside a straddling instruction, so the replay never
 ends after an entry with a carry-out. Such an entry is loaded only when the
@@ -441,6 +455,12 @@ flushes                        a back-end flush 0 to 71 cycles after the lock, c
                                cursor position of the bodies used
 disable bit                    set 0 to 20 cycles into a replay of a body of one to three
                                entries and cleared later, and set before a loop is seen
+fusion disable                 bodies of one to three entries with fused pairs, 120
+                               iterations, fusion turned off whole or for the body's pair 0
+                               to 20 cycles into a replay, or 0 to 8 cycles after the loop's
+                               first uop reaches rename while fused iterations still fill the
+                               FTQ. Entries allocated after the write hold the pair unfused,
+                               and the loop must still lock
 decode redirects               pulses during detection, the loop still locks
 reset in replay                a reset 0 to 12 cycles into a replay, a write in the first
                                cycle after it
@@ -449,18 +469,20 @@ reset in replay                a reset 0 to 12 cycles into a replay, a write in 
 The run fails unless at least 20 locks, 10 exits, 20 flushes and two resets
 during a replay, rename backpressure during a replay, an exit moved before a
 carry-out, a mid-body exit, an exit by the disable bit, a locked body of
-128 entries and a refused chain of three were seen. The
+128 entries, a refused chain of three and fusion turned off both in a
+replay and before a lock were seen. The
 counts of one run of each seed are given in the following table
 (``make unit-uop_queue``).
 
-====  =====  =====  ==============  ======================  ====================
-seed  locks  exits  replayed uops   flushes, resets         exits moved, mid-
-                                    in replay               body, by disable
-====  =====  =====  ==============  ======================  ====================
-1     192    95     41,760          93, 4                   15, 31, 18
-2     192    95     41,454          93, 4                   15, 28, 18
-3     192    96     41,518          92, 4                   15, 30, 18
-====  =====  =====  ==============  ======================  ====================
+====  =====  =====  ==============  ======================  ====================  ================
+seed  locks  exits  replayed uops   flushes, resets         exits moved, mid-     fusion off in a
+                                    in replay               body, by disable      replay, before
+                                                            or fusion stop        a lock
+====  =====  =====  ==============  ======================  ====================  ================
+1     216    120    61,209          93, 4                   18, 33, 27            9, 7
+2     220    123    61,096          93, 4                   16, 29, 30            12, 4
+3     218    123    60,712          92, 4                   16, 31, 29            9, 7
+====  =====  =====  ==============  ======================  ====================  ================
 
 10 Results
 ==========
