@@ -195,6 +195,9 @@ package flu_seq_pkg;
     if ((u.op == OP_VSETVLI) && (u.imm[10:8] != 3'b000)) begin
       illegal = 1'b1;
     end
+    if ((u.op == OP_VSETIVLI) && (u.imm[9:8] != 2'b00)) begin
+      illegal = 1'b1;
+    end
     if (!illegal && (lmul < 0) && (int'(vsew) > 3 + lmul)) begin
       illegal = 1'b1;
     end

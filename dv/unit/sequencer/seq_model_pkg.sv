@@ -143,6 +143,7 @@ package seq_model_pkg;
     sew = int'(u.imm[5:3]);
     bad = (sew > 3) || (u.imm[2:0] == 3'b100);
     if ((u.op == OP_VSETVLI) && (u.imm[10:8] != 0)) bad = 1;
+    if ((u.op == OP_VSETIVLI) && (u.imm[9:8] != 0)) bad = 1;
     if (!bad) begin
       v.vlmul = u.imm[2:0];
       lmul    = lmul_of(v);
