@@ -17,6 +17,7 @@ module flu_seq_crack
 
     output logic                busy_o,
     output logic                first_o,
+    output logic                fault_o,
     output logic [SeqWidth-1:0] out_valid_o,
     output uop_t                out_uop_o  [SeqWidth],
     input  logic                advance_i,
@@ -121,6 +122,7 @@ module flu_seq_crack
 
   assign busy_o = busy_q;
   assign first_o = busy_q && (state_q.pos == '0);
+  assign fault_o = busy_q && desc_q.fault;
   assign done_o = busy_q && advance_i && ((state_q.pos + CountWidth'(SeqWidth)) >= total);
 
   always_comb begin

@@ -82,6 +82,7 @@ module flu_sequencer
   logic                         engine_start_q;
   sp_delta_t                    sp_delta_q;
   logic                         active_q;
+  logic                         halt_q;
 
   vstate_t                      vstate;
   logic                         tag_free;
@@ -101,7 +102,7 @@ module flu_sequencer
   logic                         advance;
 
   assign stage1_ready = !(|stage1_valid_q) || stage2_ready;
-  assign advance      = active_q && stage1_ready && !flush_all_i;
+  assign advance      = active_q && stage1_ready && !flush_all_i && !halt_q;
 
   // --------------------------------------------------------------------------
   // Slot properties
@@ -263,6 +264,7 @@ module flu_sequencer
 
   logic                    engine_busy;
   logic                    engine_first;
+  logic                    engine_fault;
   logic                    engine_done;
   logic     [SeqWidth-1:0] engine_valid;
   uop_t                    engine_uop        [SeqWidth];
@@ -398,6 +400,7 @@ module flu_sequencer
       .load_desc_i (next_desc),
       .busy_o      (engine_busy),
       .first_o     (engine_first),
+      .fault_o     (engine_fault),
       .out_valid_o (engine_valid),
       .out_uop_o   (engine_uop),
       .advance_i   (advance),
@@ -414,6 +417,8 @@ module flu_sequencer
   ftq_ptr_t                    new_ckpt_ftq;
   vstate_t                     new_ckpt_vstate;
   logic     [    VsetTags-1:0] new_use;
+  logic     [    VsetTags-1:0] new_use_young;
+  logic     [    VsetTags-1:0] new_ckpt_use;
   ftq_ptr_t                    new_use_ftq;
 
   always_comb begin
@@ -455,20 +460,29 @@ module flu_sequencer
     end
   end
 
-  // Youngest FTQ entry given a uop this cycle; older ones are covered by it
+  // Youngest FTQ entry given a uop this cycle. The uops of a cycle lie in at
+  // most two entries, that one and the entry of the first uop, and each tag
+  // is told which of the two its youngest uop lies in.
   always_comb begin
-    new_use     = '0;
-    new_use_ftq = new_uop[0].ftq;
+    new_use       = '0;
+    new_use_young = '0;
+    new_ckpt_use  = '0;
+    new_use_ftq   = new_uop[0].ftq;
     for (int out = 0; out < DeliverWidth; out++) begin
       if (new_valid[out]) begin
         new_use_ftq = new_uop[out].ftq;
-        if (new_uop[out].vstate.unknown) begin
-          new_use[new_uop[out].vstate.tag] = 1'b1;
+      end
+    end
+    for (int out = 0; out < DeliverWidth; out++) begin
+      if (new_valid[out] && new_uop[out].vstate.unknown) begin
+        new_use[new_uop[out].vstate.tag] = 1'b1;
+        if (new_uop[out].ftq == new_use_ftq) begin
+          new_use_young[new_uop[out].vstate.tag] = 1'b1;
         end
       end
     end
     if (new_ckpt && new_ckpt_vstate.unknown) begin
-      new_use[new_ckpt_vstate.tag] = 1'b1;
+      new_ckpt_use[new_ckpt_vstate.tag] = 1'b1;
     end
   end
 
@@ -531,7 +545,10 @@ module flu_sequencer
       .alloc_valid_i   (advance && !engine_busy && run_alloc),
       .alloc_ftq_i     (run_alloc_ftq),
       .use_i           (advance ? new_use : '0),
+      .use_young_i     (advance ? new_use_young : '0),
       .use_ftq_i       (new_use_ftq),
+      .use_older_ftq_i (new_uop[0].ftq),
+      .ckpt_use_i      (advance ? new_ckpt_use : '0),
       .delivered_i     (delivered_vsetvl),
       .drop_valid_i    (tag_drop),
       .uc_vstate_i     (uc_vstate_i),
@@ -607,6 +624,17 @@ module flu_sequencer
       active_q <= 1'b0;
     end else begin
       active_q <= 1'b1;
+    end
+  end
+
+  // Halt after an illegal crack
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_q <= 1'b0;
+    end else if (flush_all_i) begin
+      halt_q <= 1'b0;
+    end else if (advance && engine_fault) begin
+      halt_q <= 1'b1;
     end
   end
 

@@ -220,6 +220,12 @@ module tb_sequencer;
     return v;
   endfunction
 
+  // SEW 8 at LMUL 1, under which the unmasked vadd.vv of the directed cases
+  // is legal, so that those cases meet no fault uop
+  function automatic vtype_t legal_vtype();
+    return '0;
+  endfunction
+
   function automatic void add_scalar();
     dec_uop_t d;
     d            = base_inst();
@@ -595,6 +601,7 @@ module tb_sequencer;
     foreach (stream[index]) begin
       stream[index].d.ftq       = ftq_ptr_t'(5);
       stream[index].d.entry_end = (index == stream.size() - 1);
+      stream[index].ret         = legal_vtype();
       if ((index != 0) && (stream[index].d.uop.offset < 0)) stream[index].d.uop.offset = '0;
     end
     compute_expected();
@@ -616,6 +623,7 @@ module tb_sequencer;
     foreach (stream[index]) begin
       stream[index].d.ftq       = (index < SwitchAt) ? ftq_ptr_t'(9) : ftq_ptr_t'(11);
       stream[index].d.entry_end = (index == SwitchAt - 1) || (index == stream.size() - 1);
+      stream[index].ret         = legal_vtype();
       if ((index != 0) && (index != SwitchAt) && (stream[index].d.uop.offset < 0)) begin
         stream[index].d.uop.offset = '0;
       end
@@ -688,6 +696,11 @@ module tb_sequencer;
   int        unknown_at_trap;
   int        round_end;
   int        fma_want                  [$       ];
+  bit        fault_stop;
+  int        fixed_group;
+  int        fault_cycle;
+  int        fault_delay;
+  int        fault_flushes;
 
   function automatic void fail(string what);
     errors++;
@@ -769,7 +782,13 @@ module tb_sequencer;
             string problem;
             last_progress = cycle;
             delivered_uops++;
-            if (uq[slot].uop.cls == CLS_FAULT) fault_uops++;
+            if (fault_stop) fail("uop delivered after a fault uop");
+            if (uq[slot].uop.cls == CLS_FAULT) begin
+              fault_uops++;
+              fault_stop  = 1'b1;
+              fault_cycle = cycle;
+              fault_delay = $urandom_range(1, 15);
+            end
             if (uq[slot].uop.op == 10'h200 && uq[slot].uop.cls == CLS_VALU) merge_uops++;
             if (uq[slot].from_rom) rom_count++;
             if (expect_inst >= stream.size()) begin
@@ -865,7 +884,8 @@ module tb_sequencer;
     for (int slot = 0; slot < DecodeWidth; slot++) dec_stim[slot] = '0;
     if (!group_active && (fetch_inst < stream.size()) && (!trap_mode || (fetch_inst < round_end)) &&
         (perf_mode || ($urandom_range(0, 9) != 0))) begin
-      group_size = perf_mode ? DecodeWidth : $urandom_range(1, DecodeWidth);
+      group_size = perf_mode ? DecodeWidth :
+                   (fixed_group != 0) ? fixed_group : $urandom_range(1, DecodeWidth);
       if (group_size > stream.size() - fetch_inst) group_size = stream.size() - fetch_inst;
       if (trap_mode && (group_size > round_end - fetch_inst)) group_size = round_end - fetch_inst;
       group_active = 1'b1;
@@ -899,7 +919,7 @@ module tb_sequencer;
   task automatic drive_retire();
     int limit;
     retire_valid = 1'b0;
-    if ($urandom_range(0, 3) != 0) return;
+    if (fault_stop || ($urandom_range(0, 3) != 0)) return;
     limit = expect_inst - 1 - $urandom_range(2, 8);
     if (cycle - last_progress > StallCycles / 2) limit = expect_inst - 1;
     foreach (returns[index]) begin
@@ -914,6 +934,23 @@ module tb_sequencer;
     retired_any  = 1'b1;
   endtask
 
+  // The back end redirects some cycles after a fault uop, here to the
+  // instruction after it
+  task automatic drive_fault_flush();
+    int restore;
+    flush_all     = 1'b0;
+    restore_valid = 1'b0;
+    restore       = expect_inst - 1;
+    if (!fault_stop || (cycle - fault_cycle < fault_delay)) return;
+    flush_all        = 1'b1;
+    restore_valid    = 1'b1;
+    restore_vstate   = delivered_vstate[restore];
+    restore_sp_delta = sp_delta_t'($urandom());
+    restore_ftq      = stream[restore].d.ftq;
+    restores++;
+    fault_flushes++;
+  endtask
+
   // Mispredict after the last delivered instruction when it is a scalar
   task automatic drive_flush();
     int restore;
@@ -923,6 +960,11 @@ module tb_sequencer;
     restore_valid = 1'b0;
     if (perf_mode) return;
     restore = expect_inst - 1;
+
+    if (fault_stop) begin
+      drive_fault_flush();
+      return;
+    end
     if ((expect_pos != 0) || (restore < 0)) return;
     if (stream[restore].d.uop.cls != CLS_ALU) return;
     if (retired_any && !ftq_older(retired, stream[restore].d.ftq)) return;
@@ -945,6 +987,7 @@ module tb_sequencer;
     return_t kept[$];
     fetch_inst   = expect_inst;
     group_active = 1'b0;
+    fault_stop   = 1'b0;
     ckpt_inst    = expect_inst;
     ckpt_force   = expect_inst;
     sp_delta     = restore_sp_delta;
@@ -1052,6 +1095,7 @@ module tb_sequencer;
     ckpt_inst    = 0;
     ckpt_force   = 0;
     group_active = 1'b0;
+    fault_stop   = 1'b0;
     sp_delta     = '0;
     retired_any  = 1'b0;
     returns.delete();
@@ -1087,9 +1131,12 @@ module tb_sequencer;
     while ((expect_inst < stream.size()) && (cycle - last_progress < StallCycles * 50)) begin
       drive_group();
       drive_retire();
+      drive_flush();
       uq_ready = ($urandom_range(0, 9) < 8);
       @(negedge clk);
     end
+    flush_all     = 1'b0;
+    restore_valid = 1'b0;
     cracks = 0;
     foreach (fma_want[index]) begin
       if ((fma_want[index] >= 0) && (index < expect_inst)) cracks++;
@@ -1377,6 +1424,225 @@ module tb_sequencer;
     trap_mode = 1'b0;
   endtask
 
+
+  // --------------------------------------------------------------------------
+  // Directed cases
+  // --------------------------------------------------------------------------
+
+  // Entries by explicit pointers, with offsets that never mark a carried
+  // instruction
+  function automatic void place_entries(int ends[$], int first_ftq);
+    int entry;
+    int position;
+    entry    = 0;
+    position = 0;
+    foreach (stream[index]) begin
+      stream[index].d.ftq        = ftq_ptr_t'(first_ftq + entry);
+      stream[index].d.uop.offset = offset_t'((2 * position) % Parcels);
+      stream[index].d.entry_end  = (index == ends[entry]);
+      stream[index].ret          = legal_vtype();
+      position++;
+      if (index == ends[entry]) begin
+        entry++;
+        position = 0;
+      end
+    end
+    compute_expected();
+  endfunction
+
+  // Reset of the block and of the back end for the program in the stream
+  task automatic start_case(int group);
+    trap_mode        = 1'b1;
+    fixed_group      = group;
+    rst_n            = 1'b0;
+    dec_valid        = '0;
+    flush_all        = 1'b0;
+    restore_valid    = 1'b0;
+    restore_switch   = 1'b0;
+    return_valid     = 1'b0;
+    retire_valid     = 1'b0;
+    tag_of           = new[stream.size()];
+    delivered_vstate = new[stream.size()];
+    returned         = new[stream.size()];
+    done_cycle       = new[stream.size()];
+    foreach (tag_of[index]) tag_of[index] = -1;
+    repeat (3) @(negedge clk);
+    restart();
+    rst_n         = 1'b1;
+    uq_ready      = 1'b1;
+    last_progress = cycle;
+    round_end     = stream.size();
+  endtask
+
+  task automatic end_case();
+    flush_all     = 1'b0;
+    restore_valid = 1'b0;
+    return_valid  = 1'b0;
+    retire_valid  = 1'b0;
+    fixed_group   = 0;
+    trap_mode     = 1'b0;
+  endtask
+
+  // An entry of eight vsetvls follows an entry that ends under the unknown
+  // vtype of a vsetvl, so the checkpoint of the second entry names that
+  // vsetvl's tag. The back end holds every return until eight vsetvls are
+  // delivered, then returns them all and retires the first entry, and the
+  // eighth vsetvl of the second entry must then find a tag. With
+  // scalar_behind a scalar of the first entry under that tag shares a decode
+  // group with the first vsetvl of the second entry.
+  task automatic run_vset_entry_case(bit scalar_behind);
+    int  ends[$];
+    int  delivered_vsetvls;
+    bit  retired_first;
+    stream.delete();
+    next_ftq     = '0;
+    entry_length = 0;
+    if (scalar_behind) begin
+      repeat (2) add_scalar();
+      add_vset(2);
+      add_scalar();
+    end else begin
+      repeat (7) add_scalar();
+      add_vset(2);
+    end
+    ends.push_back(stream.size() - 1);
+    repeat (8) add_vset(2);
+    ends.push_back(stream.size() - 1);
+    add_vset(2);
+    add_scalar();
+    ends.push_back(stream.size() - 1);
+    place_entries(ends, 20);
+    start_case(3);
+
+    retired_first = 1'b0;
+    while ((expect_inst < stream.size()) && (cycle - last_progress < TrapCycles)) begin
+      drive_group();
+      delivered_vsetvls = 0;
+      foreach (tag_of[index]) if (tag_of[index] >= 0) delivered_vsetvls++;
+      foreach (returns[index]) begin
+        returns[index].due = (delivered_vsetvls < 8) ? cycle + TrapCycles : cycle;
+      end
+      drive_return();
+
+      // Then every entry whose uops are all delivered retires
+      retire_valid = 1'b0;
+      if ((delivered_vsetvls >= 8) && (returns.size() == 0) && !return_valid) begin
+        int limit;
+        limit = expect_inst - 1;
+        while ((limit >= 0) && !stream[limit].d.entry_end) limit--;
+        if ((limit >= 0) && (!retired_any || ftq_older(retired, stream[limit].d.ftq))) begin
+          retire_valid  = 1'b1;
+          retire_ftq    = stream[limit].d.ftq;
+          retired       = retire_ftq;
+          retired_any   = 1'b1;
+          retired_first = retired_first || (limit == ends[0]);
+        end
+      end
+      @(negedge clk);
+    end
+    if ((expect_inst < stream.size()) || !retired_first) begin
+      fail($sformatf("eight vsetvls in one entry%s: %0d of %0d instructions delivered",
+                     scalar_behind ? ", scalar behind" : "", expect_inst, stream.size()));
+    end else begin
+      $display("eight vsetvls in one entry%s: all %0d instructions delivered, last vsetvls tags %0d and %0d",
+               scalar_behind ? ", scalar behind" : "", stream.size(), tag_of[ends[1]],
+               tag_of[ends[1]+1]);
+    end
+    end_case();
+  endtask
+
+  // A group of a vsetvli that sets vill, a vadd.vv that it makes illegal
+  // and four scalars. The fault uop must be the last uop delivered until the
+  // back end redirects, 30 cycles later, to the first scalar.
+  task automatic run_fault_stop_case();
+    dec_uop_t d;
+    int       ends[$];
+    int       fault_at;
+    int       errors_before;
+    errors_before = errors;
+    stream.delete();
+    next_ftq     = '0;
+    entry_length = 0;
+    d            = base_inst();
+    d.uop.cls    = CLS_VSET;
+    d.vset       = 1'b1;
+    d.uop.op     = OP_VSETVLI;
+    d.uop.dst    = int_reg();
+    d.uop.src[0] = int_reg();
+    d.uop.imm    = 32'h0000_0020;
+    add(d, '0);
+    add_valu(0, 'o00, 1, 1);
+    repeat (4) add_scalar();
+    ends.push_back(stream.size() - 1);
+    place_entries(ends, 30);
+    start_case(DecodeWidth);
+
+    while (!fault_stop && (cycle - last_progress < TrapCycles)) begin
+      drive_group();
+      @(negedge clk);
+    end
+    fault_at = expect_inst;
+    repeat (30) begin
+      drive_group();
+      @(negedge clk);
+    end
+    fault_delay = 0;
+    drive_group();
+    drive_fault_flush();
+    @(negedge clk);
+    flush_all     = 1'b0;
+    restore_valid = 1'b0;
+    while ((expect_inst < stream.size()) && (cycle - last_progress < TrapCycles)) begin
+      drive_group();
+      @(negedge clk);
+    end
+    if ((fault_at != 2) || (expect_inst < stream.size()) || (errors != errors_before)) begin
+      fail($sformatf("fault stop: fault uop after %0d instructions, %0d of %0d delivered",
+                     fault_at, expect_inst, stream.size()));
+    end else begin
+      $display("fault stop: nothing delivered for 30 cycles after the fault uop, %0d instructions after the redirect",
+               stream.size() - fault_at);
+    end
+    end_case();
+  endtask
+
+  // vsetivli with zimm = 0x1c8 (SEW 16, LMUL 1, zimm[8] set) sets vill, so
+  // the vadd.vv behind it is a fault uop
+  task automatic run_vsetivli_reserved_case();
+    dec_uop_t d;
+    int       ends[$];
+    int       errors_before;
+    errors_before = errors;
+    stream.delete();
+    next_ftq     = '0;
+    entry_length = 0;
+    d            = base_inst();
+    d.uop.cls    = CLS_VSET;
+    d.vset       = 1'b1;
+    d.uop.op     = OP_VSETIVLI;
+    d.uop.dst    = int_reg();
+    d.uop.imm    = {17'b0, 5'd4, 10'h1c8};
+    add(d, '0);
+    add_valu(0, 'o00, 1, 1);
+    add_scalar();
+    ends.push_back(stream.size() - 1);
+    place_entries(ends, 40);
+    start_case(DecodeWidth);
+    while ((expect_inst < stream.size()) && (cycle - last_progress < TrapCycles)) begin
+      drive_group();
+      drive_fault_flush();
+      @(negedge clk);
+    end
+    if ((expect_inst < stream.size()) || (errors != errors_before)) begin
+      fail($sformatf("vsetivli reserved bits: %0d of %0d delivered", expect_inst, stream.size()));
+    end else if (!after[0].vill || (count_of[1] != 1) || (flat[first_of[1]].cls != CLS_FAULT)) begin
+      fail("vsetivli reserved bits: the model expects no vill");
+    end else begin
+      $display("vsetivli reserved bits: vill delivered, vadd.vv delivered as a fault uop");
+    end
+    end_case();
+  endtask
+
   initial begin
     int seed;
     uc_vstate    = '0;
@@ -1418,6 +1684,8 @@ module tb_sequencer;
     ckpts                     = 0;
     reset_done                = 1'b0;
     fault_uops                = 0;
+    fault_flushes             = 0;
+    fixed_group               = 0;
     merge_uops                = 0;
     for (int tag = 0; tag < VsetTags; tag++) tag_pending[tag] = 1'b0;
     dec_valid      = '0;
@@ -1498,6 +1766,10 @@ module tb_sequencer;
     run_trap_rounds(1'b1);
     run_switch_case();
     run_uc_tag_case();
+    run_vset_entry_case(1'b0);
+    run_vset_entry_case(1'b1);
+    run_fault_stop_case();
+    run_vsetivli_reserved_case();
     run_fma_forms();
 
     // Throughput with full groups, no flush and the queue always ready
