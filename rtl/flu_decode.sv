@@ -121,6 +121,31 @@ module flu_decode
     redirect_first = redirect & ~older_redirect;
   end
 
+  // --------------------------------------------------------------------------
+  // Fault stop
+  // --------------------------------------------------------------------------
+
+  // Nothing is delivered behind a fault uop until the back end redirects.
+  // The slots behind it are dropped and the aligner is held. The stop reads
+  // the legality of the whole decode and reaches only the valid bits, never
+  // the redirect select.
+  logic     [DecodeWidth-1:0] fault;
+  logic     [DecodeWidth-1:0] older_fault;
+  logic                       stop_q;
+  logic                       stop_d;
+  ftq_ptr_t                   stop_ftq_q;
+  ftq_ptr_t                   stop_ftq_d;
+
+  always_comb begin
+    for (int i = 0; i < DecodeWidth; i++) begin
+      fault[i] = keep[i] && !older_redirect[i] && !open_half[i] &&
+                 (decoded[i].uop.cls == CLS_FAULT);
+    end
+    for (int i = 0; i < DecodeWidth; i++) begin
+      older_fault[i] = |(fault & DecodeWidth'((1 << i) - 1));
+    end
+  end
+
   // Every slot forms its own record, and the first redirecting slot picks
   // one by an AND-OR, which keeps the select from chaining through the slots
   dec_redirect_t slot_redirect [DecodeWidth];
@@ -179,10 +204,10 @@ module flu_decode
   logic     [DecodeWidth-1:0] accepted;
 
   assign skid_full    = |skid_valid_q;
-  assign slot_ready_o = !skid_full;
+  assign slot_ready_o = !skid_full && !stop_q;
   assign stage_free   = !dec_valid_q[0] || dec_ready_i;
   assign capture      = slot_ready_o && slot_valid_i[0];
-  assign accepted     = keep & ~older_redirect & ~open_half;
+  assign accepted     = keep & ~older_redirect & ~open_half & ~older_fault;
 
   // Entry ends added by the redirect
   always_comb begin
@@ -271,12 +296,16 @@ module flu_decode
       redirect_valid_q <= 1'b0;
       cf_valid_q       <= '0;
       squash_q         <= 1'b0;
+      stop_q           <= 1'b0;
+      stop_ftq_q       <= '0;
     end else begin
       redirect_valid_q <= capture && (|redirect_first);
       for (int i = 0; i < DecodeWidth; i++) begin
         cf_valid_q[i] <= capture && accepted[i] && (decoded[i].uop.cf != CF_NONE);
       end
-      squash_q <= squash_d;
+      squash_q   <= squash_d;
+      stop_q     <= stop_d;
+      stop_ftq_q <= stop_ftq_d;
     end
   end
 
@@ -299,6 +328,24 @@ module flu_decode
     if (flush_all_i || (fetch_flush_i.valid && fetch_flush_i.all)) squash_d = 1'b0;
   end
 
+  // A partial flush that removes the faulting entry ends the stop. The fetch
+  // flush of a decode redirect keeps it, because that flush leaves the stage
+  // register and the fault uop in it.
+  always_comb begin
+    stop_d     = stop_q;
+    stop_ftq_d = stop_ftq_q;
+    if (capture && (|fault)) begin
+      stop_d = 1'b1;
+      for (int i = DecodeWidth - 1; i >= 0; i--) begin
+        if (fault[i]) stop_ftq_d = slot_i[i].ftq;
+      end
+    end
+    if (fetch_flush_i.valid && !fetch_flush_i.all && !ftq_older(stop_ftq_q, fetch_flush_i.from)) begin
+      stop_d = 1'b0;
+    end
+    if (flush_all_i) stop_d = 1'b0;
+  end
+
   assign dec_redirect_valid_o = redirect_valid_q;
   assign dec_redirect_o       = redirect_q;
   assign dec_cf_valid_o       = cf_valid_q;
@@ -308,7 +355,12 @@ module flu_decode
   // Assertions
   // --------------------------------------------------------------------------
 
-  logic dec_stall;
+  logic                   dec_stall;
+  logic [DecodeWidth-1:0] dec_fault;
+
+  for (genvar i = 0; i < DecodeWidth; i++) begin : g_dec_fault
+    assign dec_fault[i] = dec_valid_q[i] && (dec_q[i].uop.cls == CLS_FAULT);
+  end
 
   assign dec_stall = (dec_valid_o != '0) && !dec_ready_i && !flush_all_i && !fetch_flush_i.valid;
 
@@ -320,6 +372,7 @@ module flu_decode
   `FLU_ASSERT(RedirectOneHot_A, $onehot0(redirect_first))
   `FLU_ASSERT(SkidValidContiguous_A, ((skid_valid_q + 1'b1) & skid_valid_q) == '0)
   `FLU_ASSERT(SkidBehindStage_A, skid_full |-> dec_valid_q[0])
+  `FLU_ASSERT(FaultLastInGroup_A, ((dec_fault << 1) & dec_valid_q) == '0)
   `FLU_ASSERT_KNOWN(DecValidKnown_A, dec_valid_o)
 
 endmodule

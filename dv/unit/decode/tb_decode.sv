@@ -178,10 +178,22 @@ module tb_decode;
     for (int i = 0; i < DecodeWidth; i++) slot[i] = '0;
   endtask
 
+  // The back end redirects after a fault uop, which ends the decode stop
+  bit fault_out;
+
+  task automatic trap_flush();
+    @(negedge clk);
+    flush_all = 1'b1;
+    @(negedge clk);
+    flush_all = 1'b0;
+    fault_out = 1'b0;
+  endtask
+
   // Sends one group and returns the registered output
   task automatic send_group(input inst_slot_t group [DecodeWidth], input int count,
                             output dec_uop_t result [DecodeWidth],
                             output logic [DecodeWidth-1:0] result_valid);
+    if (fault_out) trap_flush();
     @(negedge clk);
     for (int i = 0; i < DecodeWidth; i++) begin
       slot[i]       = group[i];
@@ -192,6 +204,9 @@ module tb_decode;
     idle_inputs();
     result       = dec;
     result_valid = dec_valid;
+    for (int i = 0; i < DecodeWidth; i++) begin
+      if (result_valid[i] && (result[i].uop.cls == CLS_FAULT)) fault_out = 1'b1;
+    end
   endtask
 
   // Ends the squash that follows a redirect, as the FTQ's flush would
@@ -605,30 +620,30 @@ module tb_decode;
     priv_case("csrr 0xd00", i_type('hd00, 0, 2, 4, SYSTEM), 1'b0,
               csr_uop(OP_CSRRS, 'hd00, 0, 4), AtM | AtS);
 
-    // A privilege fault inside a group leaves its neighbours and the ROM
-    // flag of a legal system uop alone
+    // A privilege fault inside a group leaves the older slots and the ROM
+    // flag of a legal system uop alone, and the slots behind it are dropped
     begin
       inst_slot_t             group [DecodeWidth];
       dec_uop_t               result [DecodeWidth];
       logic [DecodeWidth-1:0] result_valid;
       for (int i = 0; i < DecodeWidth; i++) group[i] = make_slot(32'h0000_0013, 1'b0, 2 * i);
-      group[1] = make_slot(32'h3020_0073, 1'b0, 2);
-      group[2] = make_slot(i_type('hc00, 0, 2, 7, SYSTEM), 1'b0, 4);
+      group[1] = make_slot(i_type('hc00, 0, 2, 7, SYSTEM), 1'b0, 2);
+      group[2] = make_slot(32'h3020_0073, 1'b0, 4);
       group[4] = make_slot(i_type('h100, 3, 1, 5, SYSTEM), 1'b0, 8);
       context_value.priv = PRIV_U;
       send_group(group, 6, result, result_valid);
-      context_value.priv = PRIV_M;
       checks++;
-      if (result_valid !== 6'b111111 ||
-          result[1].uop.op !== OP_FAULT_ILLEGAL || result[1].rom !== 1'b0 ||
-          result[1].uop.imm !== 32'h3020_0073 || result[1].crack !== '0 ||
-          result[2].uop.op !== OP_CSRRS || result[2].rom !== 1'b1 ||
-          result[4].uop.op !== OP_FAULT_ILLEGAL || result[4].uop.tval_sel !== TVAL_ENCODING ||
-          result[0].uop.cls !== CLS_ALU || result[3].uop.cls !== CLS_ALU ||
-          result[5].uop.cls !== CLS_ALU) begin
+      if (result_valid !== 6'b000111 ||
+          result[2].uop.op !== OP_FAULT_ILLEGAL || result[2].rom !== 1'b0 ||
+          result[2].uop.imm !== 32'h3020_0073 || result[2].crack !== '0 ||
+          result[2].uop.tval_sel !== TVAL_ENCODING ||
+          result[1].uop.op !== OP_CSRRS || result[1].rom !== 1'b1 ||
+          result[0].uop.cls !== CLS_ALU) begin
         errors++;
         $error("privilege group at U: valid %b uops %p", result_valid, result);
       end
+      trap_flush();
+      context_value.priv = PRIV_M;
     end
     $display("privilege faults checked: %0d", priv_illegal_seen);
   endtask
@@ -983,40 +998,132 @@ module tb_decode;
     check_illegal("custom-0", r_type(0, 1, 2, 0, 3, 7'h0b), 1'b0);
     check_illegal("all ones", 32'hffff_ffff, 1'b0);
 
+    // One fault slot a group, as the aligner steers them
     for (int i = 0; i < DecodeWidth; i++) group[i] = '0;
     group[0]       = make_slot(32'h0000_0013, 1'b0, 0);
     group[0].fault = FF_PAGE_FAULT;
-    group[1]       = make_slot(32'h0000_0001, 1'b1, 2);
-    group[1].fault = FF_ACCESS_FAULT;
-    group[2]       = make_slot(32'hffff_ffff, 1'b0, 15);
-    group[2].fault = FF_PAGE_FAULT;
-    group[2].fault_next_page = 1'b1;
-    send_group(group, 3, result, result_valid);
-
+    send_group(group, 1, result, result_valid);
     checks++;
     u          = base_uop(CLS_FAULT, OP_FAULT_FETCH_PAGE, NONE, NONE, NONE, NONE, 0);
     u.tval_sel = TVAL_PC;
     u.len32    = 1'b1;
-    if (result_valid !== 6'b000111 || result[0].uop !== u || result[0].rom ||
+    if (result_valid !== 6'b000001 || result[0].uop !== u || result[0].rom ||
         result[0].vec_crack || result[0].vset) begin
       errors++;
       $error("fetch page fault: %p", result[0]);
     end
+
+    group[0]       = make_slot(32'h0000_0001, 1'b1, 2);
+    group[0].fault = FF_ACCESS_FAULT;
+    send_group(group, 1, result, result_valid);
+    checks++;
     u          = base_uop(CLS_FAULT, OP_FAULT_FETCH_ACCESS, NONE, NONE, NONE, NONE, 0);
     u.tval_sel = TVAL_PC;
     u.offset   = offset_t'(2);
-    if (result[1].uop !== u) begin
+    if (result_valid !== 6'b000001 || result[0].uop !== u) begin
       errors++;
-      $error("fetch access fault: %p", result[1]);
+      $error("fetch access fault: %p", result[0]);
     end
+
+    group[0]       = make_slot(32'hffff_ffff, 1'b0, 15);
+    group[0].fault = FF_PAGE_FAULT;
+    group[0].fault_next_page = 1'b1;
+    send_group(group, 1, result, result_valid);
+    checks++;
     u          = base_uop(CLS_FAULT, OP_FAULT_FETCH_PAGE, NONE, NONE, NONE, NONE, 0);
     u.tval_sel = TVAL_NEXT_PAGE;
     u.offset   = offset_t'(15);
     u.len32    = 1'b1;
-    if (result[2].uop !== u) begin
+    if (result_valid !== 6'b000001 || result[0].uop !== u) begin
       errors++;
-      $error("fetch next-page fault: %p", result[2]);
+      $error("fetch next-page fault: %p", result[0]);
     end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Stop after a fault uop
+  // --------------------------------------------------------------------------
+
+  // Presents a group and checks for cycles that none of it is taken and
+  // nothing leaves decode
+  task automatic expect_stopped(input string name, input int cycles);
+    for (int i = 0; i < DecodeWidth; i++) begin
+      slot[i]       = make_slot(32'h0000_0013, 1'b0, 2 * i);
+      slot[i].ftq   = '{wrap: 1'b0, idx: 6'd6};
+      slot_valid[i] = (i < 2);
+    end
+    @(negedge clk);
+    repeat (cycles) begin
+      checks++;
+      if (slot_ready || (dec_valid !== '0)) begin
+        errors++;
+        $error("%s: ready %b, valid %b while stopped", name, slot_ready, dec_valid);
+      end
+      @(negedge clk);
+    end
+    idle_inputs();
+  endtask
+
+  // No slot is delivered behind a fault uop until the back end redirects:
+  // the younger slots of its group are dropped and later groups wait, also
+  // across the fetch flush of a decode redirect. A partial flush that
+  // removes the faulting entry ends the wait as well.
+  task automatic test_fault_stop();
+    inst_slot_t group [DecodeWidth];
+    dec_uop_t   result [DecodeWidth];
+    logic [DecodeWidth-1:0] result_valid;
+
+    // Illegal encoding
+    for (int i = 0; i < DecodeWidth; i++) group[i] = make_slot(32'h0000_0013, 1'b0, 2 * i);
+    group[1] = make_slot(32'hffff_ffff, 1'b0, 2);
+    send_group(group, 4, result, result_valid);
+    checks++;
+    if ((result_valid !== 6'b000011) || (result[1].uop.cls != CLS_FAULT)) begin
+      errors++;
+      $error("illegal encoding: valid %b, slot 1 %p", result_valid, result[1].uop);
+    end
+    expect_stopped("illegal encoding", 20);
+    flush_fetch();
+    expect_stopped("illegal encoding, after a fetch flush", 5);
+    trap_flush();
+    send_group(group, 1, result, result_valid);
+    checks++;
+    if (result_valid !== 6'b000001) begin
+      errors++;
+      $error("illegal encoding: valid %b after the redirect", result_valid);
+    end
+
+    // Privilege check: csrr of an M-mode CSR at U
+    context_value.priv = PRIV_U;
+    trap_flush();
+    group[0] = make_slot(i_type(12'h300, 0, 3'b010, 5, 7'h73), 1'b0, 0);
+    group[1] = make_slot(32'h0000_0013, 1'b0, 2);
+    send_group(group, 2, result, result_valid);
+    checks++;
+    if ((result_valid !== 6'b000001) || (result[0].uop.op != OP_FAULT_ILLEGAL)) begin
+      errors++;
+      $error("privilege fault: valid %b, slot 0 %p", result_valid, result[0].uop);
+    end
+    expect_stopped("privilege fault", 20);
+    context_value.priv = PRIV_M;
+    trap_flush();
+
+    // A partial flush of the faulting entry
+    group[0] = make_slot(32'hffff_ffff, 1'b0, 0);
+    send_group(group, 1, result, result_valid);
+    expect_stopped("before a partial flush", 5);
+    fetch_flush.valid = 1'b1;
+    fetch_flush.all   = 1'b0;
+    fetch_flush.from  = '{wrap: 1'b0, idx: 6'd5};
+    @(negedge clk);
+    fetch_flush = '0;
+    @(negedge clk);
+    checks++;
+    if (!slot_ready) begin
+      errors++;
+      $error("partial flush of the faulting entry: still stopped");
+    end
+    fault_out = 1'b0;
   endtask
 
   // --------------------------------------------------------------------------
@@ -1427,6 +1534,7 @@ module tb_decode;
     inst_slot_t group [DecodeWidth];
     dec_uop_t   result [DecodeWidth];
     logic [DecodeWidth-1:0] result_valid;
+    logic [DecodeWidth-1:0] want_valid;
     for (int n = 0; n < count; n++) begin
       for (int i = 0; i < DecodeWidth; i++) begin
         logic [31:0] bits;
@@ -1439,13 +1547,20 @@ module tb_decode;
         end
       end
       send_group(group, 6, result, result_valid);
+
+      // Every slot up to the first fault uop, and none behind it
+      want_valid = 6'b111111;
+      for (int i = DecodeWidth - 1; i >= 0; i--) begin
+        if (result[i].uop.cls == CLS_FAULT) want_valid = DecodeWidth'((2 << i) - 1);
+      end
       checks++;
-      if (result_valid !== 6'b111111) begin
+      if (result_valid !== want_valid) begin
         errors++;
-        $error("random group %0d: valid %b", n, result_valid);
+        $error("random group %0d: valid %b, expected %b", n, result_valid, want_valid);
       end
       for (int i = 0; i < DecodeWidth; i++) begin
         uop_t u;
+        if (!result_valid[i]) continue;
         u = result[i].uop;
         if ($isunknown(result[i])) begin
           errors++;
@@ -1494,6 +1609,7 @@ module tb_decode;
     seen_redirect = 1'b0;
     seen_cf_valid = '0;
     redirect_count = 0;
+    fault_out     = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -1507,6 +1623,7 @@ module tb_decode;
     test_vector();
     test_compressed();
     test_faults();
+    test_fault_stop();
     test_redirect();
     test_handshake();
     test_random(3000);

@@ -84,6 +84,8 @@ module tb_decode_ref;
   int unsigned     rvc_checked;
   int unsigned     long_checked;
   int unsigned     priv_faults;
+  int unsigned     fault_stops;
+  int              fault_at;
   priv_e           group_priv;
   int unsigned     ready_percent;
   logic [63:0]     next_pc;
@@ -303,6 +305,7 @@ module tb_decode_ref;
     rvc_checked   = 0;
     long_checked  = 0;
     priv_faults   = 0;
+    fault_stops   = 0;
     group_priv    = PRIV_M;
     ready_percent = 70;
     rst_n         = 1'b0;
@@ -331,7 +334,24 @@ module tb_decode_ref;
         slot[i]       = group[i].slot_value;
       end
       do @(posedge clk); while (!slot_ready);
-      foreach (group[i]) expected_queue.push_back(group[i]);
+
+      // Nothing follows a fault uop, and the back end redirects once the
+      // fault uop has left decode
+      fault_at = -1;
+      foreach (group[i]) begin
+        if (fault_at < 0) expected_queue.push_back(group[i]);
+        if ((fault_at < 0) && (group[i].expected.cls == CLS_FAULT)) fault_at = i;
+      end
+      if (fault_at >= 0) begin
+        @(negedge clk);
+        slot_valid = '0;
+        while (expected_queue.size() != 0) @(negedge clk);
+        repeat ($urandom % 4) @(negedge clk);
+        flush_all = 1'b1;
+        @(negedge clk);
+        flush_all = 1'b0;
+        fault_stops++;
+      end
     end
     @(negedge clk);
     slot_valid = '0;
@@ -341,8 +361,9 @@ module tb_decode_ref;
       if (expected_queue.size() == 0) break;
     end
 
-    $display("decode_ref: %0d uops checked, %0d faults, %0d of them by privilege, %0d compressed, %0d errors, %0d left",
-             checked, faults_checked, priv_faults, rvc_checked, errors, expected_queue.size());
+    $display("decode_ref: %0d uops checked, %0d faults, %0d of them by privilege, %0d stops, %0d compressed, %0d errors, %0d left",
+             checked, faults_checked, priv_faults, fault_stops, rvc_checked, errors,
+             expected_queue.size());
     if (errors == 0 && expected_queue.size() == 0 && checked > 0) begin
       $display("TEST PASSED");
       $finish;
