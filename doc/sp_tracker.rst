@@ -91,9 +91,11 @@ vstate          ``vstate`` of the uop it precedes, or for a ``CLS_VSET`` uop the
                 vstate before it (that of the previous uop, or the restored
                 value after a flush)
 sp_delta        0
-from_rom        0
+from_rom        ``from_rom`` of the uop it precedes, so that the sync uop is
+                counted with that uop's source
 from_uop_cache  ``from_uop_cache`` of the uop it precedes, so that the trim stage
-                keeps or drops both together
+                keeps or drops both together and the sync uop is counted with
+                that uop's source
 ==============  ================================================================
 
 Because the sync uop has ``last`` set and the offset and length of the

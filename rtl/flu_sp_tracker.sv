@@ -500,6 +500,7 @@ module flu_sp_tracker
       sync_uop[slot].uop.last = 1'b1;
       sync_uop[slot].ftq = in_uop[slot].ftq;
       sync_uop[slot].from_uop_cache = in_uop[slot].from_uop_cache;
+      sync_uop[slot].from_rom = in_uop[slot].from_rom;
       sync_uop[slot].vstate        = (in_uop[slot].uop.cls == CLS_VSET) ? previous_vstate :
                                                                          in_uop[slot].vstate;
       sync_uop[slot].sp_delta = '0;

@@ -296,6 +296,7 @@ module tb_sp_tracker;
     s.ftq            = u.ftq;
     s.vstate         = (u.uop.cls == CLS_VSET) ? previous : u.vstate;
     s.from_uop_cache = u.from_uop_cache;
+    s.from_rom       = u.from_rom;
     s.sp_delta       = '0;
     return s;
   endfunction
@@ -1000,6 +1001,12 @@ module tb_sp_tracker;
     imms   = '{-16, 0, 32'h340, 0};
     deltas = '{0, 0, 0, 0};
     directed(g, ops, imms, deltas);
+
+    // That sync is counted as a ROM uop, as the uop it precedes
+    if ((seen.size() == ops.size()) && (!seen[0].from_rom || seen[0].from_uop_cache)) begin
+      fail($sformatf("sync ahead of a ROM sequence: from_rom %0d, from_uop_cache %0d",
+                     seen[0].from_rom, seen[0].from_uop_cache));
+    end
 
     // A group that needs more than DeliverWidth slots is split
     g = in_entry(
