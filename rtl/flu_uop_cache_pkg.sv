@@ -382,6 +382,9 @@ package flu_uop_cache_pkg;
     if ((u.op == OP_VSETVLI) && (u.imm[10:8] != 3'b000)) begin
       illegal = 1'b1;
     end
+    if ((u.op == OP_VSETIVLI) && (u.imm[9:8] != 2'b00)) begin
+      illegal = 1'b1;
+    end
 
     // Fractional LMUL needs SEW <= ELEN * LMUL
     if ((vlmul == 3'b101) && (vsew > 3'd0)) begin
