@@ -94,7 +94,8 @@ module flu_uc_merge
 
 `include "flu_assert.svh"
 
-  localparam offset_t CarriedStart = '1;
+  localparam offset_t     CarriedStart = '1;
+  localparam int unsigned VsetTags     = 1 << VsetTagWidth;
 
   // The sequencer leaves reset with a known vtype and vill set
   localparam vstate_t ResetVstate = '{unknown: 1'b0, tag: '0, vtype: '{vill: 1'b1, default: '0}};
@@ -268,6 +269,45 @@ module flu_uc_merge
   assign seq_fire  = !uc_source && seq_any && out_ready_i && !flush_all_i;
 
   // --------------------------------------------------------------------------
+  // Kept returns
+  // --------------------------------------------------------------------------
+
+  // The returns are kept here as in the sequencer, so that a restored unknown
+  // state resolves at once. A legacy vsetvl clears the return of its tag as
+  // it leaves the sequencer, which is before any uop that carries its tag
+  // reaches the back end, so no restore can name the tag in between.
+  logic   [VsetTags-1:0] kept_valid_q;
+  logic   [VsetTags-1:0] kept_valid_d;
+  vtype_t                kept_q      [VsetTags];
+
+  always_comb begin
+    kept_valid_d = kept_valid_q;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      if (seq_valid_i[slot] && seq_ready_o && !flush_all_i && uc_is_vsetvl(seq_i[slot].uop)) begin
+        kept_valid_d[seq_i[slot].vstate.tag] = 1'b0;
+      end
+    end
+    if (return_valid_i) begin
+      kept_valid_d[return_tag_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_valid_q <= '0;
+    end else begin
+      kept_valid_q <= kept_valid_d;
+    end
+  end
+
+  // Read only under a set valid bit
+  always_ff @(posedge clk_i) begin
+    if (return_valid_i) begin
+      kept_q[return_tag_i] <= return_vtype_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Tracked vtype and carry
   // --------------------------------------------------------------------------
 
@@ -280,6 +320,18 @@ module flu_uc_merge
     if (return_valid && state.unknown && (state.tag == return_tag)) begin
       resolved.unknown = 1'b0;
       resolved.vtype   = return_vtype;
+    end
+    return resolved;
+  endfunction
+
+  // A restored or cut state whose return is kept
+  function automatic vstate_t resolve_kept(vstate_t state, logic [VsetTags-1:0] kept_valid,
+                                           vtype_t kept[VsetTags]);
+    vstate_t resolved;
+    resolved = state;
+    if (state.unknown && kept_valid[state.tag]) begin
+      resolved.unknown = 1'b0;
+      resolved.vtype   = kept[state.tag];
     end
     return resolved;
   endfunction
@@ -342,14 +394,15 @@ module flu_uc_merge
     // to each source ahead of the select, and the trim cut selects last,
     // because its vtype comes from the end check of the trim stage.
     if (restore_valid_i) begin
-      vstate_d = restore_vstate_i;
+      vstate_d = resolve_kept(restore_vstate_i, kept_valid_q, kept_q);
     end
     vstate_d = resolve(vstate_d, return_valid_i, return_tag_i, return_vtype_i);
     if (trim_cut_i) begin
       carry_d = 1'b0;
       cont_d  = 1'b0;
       if (!restore_valid_i) begin
-        vstate_d = resolve(trim_vstate_i, return_valid_i, return_tag_i, return_vtype_i);
+        vstate_d = resolve(resolve_kept(trim_vstate_i, kept_valid_q, kept_q), return_valid_i,
+                           return_tag_i, return_vtype_i);
       end
     end
     if (flush_all_i) begin

@@ -181,7 +181,7 @@ module tb_uc_merge;
     vtype_t        result;
     logic          illegal;
     zimm = (u.op == OP_VSETVLI) ? u.imm[10:0] : {1'b0, u.imm[9:0]};
-    illegal = ((u.op == OP_VSETVLI) && (zimm[10:8] != 3'b000)) || (zimm[5:3] > 3'd3) ||
+    illegal = (zimm[10:8] != 3'b000) || (zimm[5:3] > 3'd3) ||
         (zimm[2:0] == 3'b100);
     case (zimm[2:0])
       3'b101:  illegal = illegal || (zimm[5:3] > 3'd0);
@@ -359,6 +359,22 @@ module tb_uc_merge;
   // entry 0 continues an entry checked in an earlier beat
   vstate_t   m_vstate;
   logic      m_vstate_known;
+
+  // Returns kept for a restored unknown state (doc/interface.rst, section
+  // 4.6). A tag's return is dropped when a new vsetvl with that tag leaves
+  // the sequencer.
+  logic      m_kept_valid [8];
+  vtype_t    m_kept       [8];
+
+  function automatic vstate_t kept_resolve(vstate_t state);
+    vstate_t resolved;
+    resolved = state;
+    if (state.unknown && m_kept_valid[state.tag]) begin
+      resolved.unknown = 1'b0;
+      resolved.vtype   = m_kept[state.tag];
+    end
+    return resolved;
+  endfunction
   logic      m_carry;
   logic      m_cont;
   logic      m_last_valid;
@@ -657,18 +673,30 @@ module tb_uc_merge;
       m_cont  = 1'b0;
     end
     if (trim_cut) begin
-      m_vstate       = trim_vstate;
+      m_vstate       = kept_resolve(trim_vstate);
       m_vstate_known = 1'b1;
       m_carry        = 1'b0;
       m_cont         = 1'b0;
     end
     if (restore_valid) begin
-      m_vstate       = restore_vstate;
+      m_vstate       = kept_resolve(restore_vstate);
       m_vstate_known = 1'b1;
     end
     if (return_valid && m_vstate.unknown && (m_vstate.tag == return_tag)) begin
       m_vstate.unknown = 1'b0;
       m_vstate.vtype   = return_vtype;
+    end
+    if ((seq_valid != '0) && seq_ready && !flush_all) begin
+      for (int slot = 0; slot < DeliverWidth; slot++) begin
+        if (seq_valid[slot] && (seq_uop[slot].uop.cls == CLS_VSET) &&
+            (seq_uop[slot].uop.op == OP_VSETVL)) begin
+          m_kept_valid[seq_uop[slot].vstate.tag] = 1'b0;
+        end
+      end
+    end
+    if (return_valid) begin
+      m_kept_valid[return_tag] = 1'b1;
+      m_kept[return_tag]       = return_vtype;
     end
     if (flush_all) begin
       m_carry = 1'b0;
@@ -988,7 +1016,7 @@ module tb_uc_merge;
     mode                = PATH_LEGACY;
     step();
     entries_made   = entry;
-    program_vstate = restored;
+    program_vstate = kept_resolve(restored);
     program_carry  = 1'b0;
     expect_from(entry);
     target_entry = entry;
@@ -1135,7 +1163,8 @@ module tb_uc_merge;
   endtask
 
   task automatic directed_cases();
-    logic failed;
+    logic   failed;
+    vtype_t kept;
     ready_percent = 100;
 
     // Three entries in one beat, the middle one with a setter, in order
@@ -1273,6 +1302,7 @@ module tb_uc_merge;
     m_record_ended = 1'b0;
     m_vstate       = '{unknown: 1'b0, tag: '0, vtype: '{vill: 1'b1, default: '0}};
     m_vstate_known = 1'b1;
+    m_kept_valid   = '{default: 1'b0};
     mode           = PATH_UC;
     fixed_entry(3, 1'b0, 1'b0, CarriedStart, 1'b0);
     expect_from(2);
@@ -1307,6 +1337,39 @@ module tb_uc_merge;
     send_beat(pack_beat(8, 2), failed);
     #1;
     if (tag_use_valid) fail("tag use after the return");
+
+    // A mispredict restores the unknown state of a vsetvl whose return was
+    // kept some cycles earlier. The state resolves at once, so the first
+    // uop of the new path, from the uop cache, carries the kept vtype.
+    directed_start("kept return");
+    return_valid = 1'b1;
+    return_tag   = 3'd0;
+    return_vtype = '{vill: 1'b0, vma: 1'b0, vta: 1'b1, vsew: 3'd1, vlmul: 3'd0};
+    kept         = return_vtype;
+    step();
+    repeat (4) step();
+    flush_all      = 1'b1;
+    restore_valid  = 1'b1;
+    restore_vstate = '{unknown: 1'b1, tag: 3'd0, vtype: '0};
+    step();
+    if (merge_vstate.unknown || (merge_vstate.vtype != kept)) begin
+      fail($sformatf("restored state %h with its return kept, expected vtype %h", merge_vstate,
+                     kept));
+    end
+    program_vstate = '{unknown: 1'b0, tag: 3'd0, vtype: kept};
+    fixed_entry(3, 1'b0, 1'b0, 0, 1'b0);
+    fixed_entry(2, 1'b0, 1'b0, 0, 1'b0);
+    uc_limit  = 2;
+    dlv_valid = 1'b1;
+    dlv       = pack_beat(8, 2);
+    uc_base   = dlv.records[0].ftq;
+    #1;
+    if (!out_valid[0] || out_uop[0].vstate.unknown || (out_uop[0].vstate.vtype != kept)) begin
+      fail($sformatf("first uop of the new path: valid %0d vstate %h, expected vtype %h",
+                     out_valid[0], out_uop[0].vstate, kept));
+    end
+    do step(); while (!beat_fired);
+    dlv_valid = 1'b0;
     ready_percent = 70;
   endtask
 
@@ -1326,6 +1389,7 @@ module tb_uc_merge;
     beat_withdrawn   = 1'b0;
     m_vstate         = '0;
     m_vstate_known   = 1'b0;
+    m_kept_valid     = '{default: 1'b0};
     m_carry          = 1'b0;
     m_cont           = 1'b0;
     m_last_valid     = 1'b0;
