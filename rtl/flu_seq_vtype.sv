@@ -27,10 +27,11 @@ module flu_seq_vtype
     input logic                    alloc_valid_i,
     input ftq_ptr_t                alloc_ftq_i,
     input logic     [VsetTags-1:0] use_i,
-    input logic     [VsetTags-1:0] use_young_i,
+    input logic     [VsetTags-1:0] ckpt_use_i,
+    input logic     [VsetTags-1:0] control_i,
+    input logic     [VsetTags-1:0] control_young_i,
     input ftq_ptr_t                use_ftq_i,
     input ftq_ptr_t                use_older_ftq_i,
-    input logic     [VsetTags-1:0] ckpt_use_i,
     input logic     [VsetTags-1:0] delivered_i,
     input logic                    drop_valid_i,
 
@@ -61,10 +62,10 @@ module flu_seq_vtype
   logic     [VsetTags-1:0] held_d;
   ftq_ptr_t                last_ftq_q [VsetTags];
   ftq_ptr_t                last_ftq_d [VsetTags];
-  ftq_ptr_t                uop_ftq_q  [VsetTags];
-  ftq_ptr_t                uop_ftq_d  [VsetTags];
-  logic     [VsetTags-1:0] uop_done_q;
-  logic     [VsetTags-1:0] uop_done_d;
+  ftq_ptr_t                control_ftq_q[VsetTags];
+  ftq_ptr_t                control_ftq_d[VsetTags];
+  logic     [VsetTags-1:0] control_done_q;
+  logic     [VsetTags-1:0] control_done_d;
   ftq_ptr_t                first_ftq_q[VsetTags];
   ftq_ptr_t                first_ftq_d[VsetTags];
   vtype_t                  kept_q     [VsetTags];
@@ -79,15 +80,18 @@ module flu_seq_vtype
   // their tag busy until the report has reached the tag table
   logic     [VsetTags-1:0] tracked;
 
-  // A tag that only entry checkpoints name is free once its return is kept
-  // and every uop that carries it has retired, because no restore reads a
-  // checkpoint's vtype. Otherwise the checkpoint of an entry that holds
-  // eight vsetvls would keep a ninth tag busy until that entry retires.
+  // Only a control-transfer uop can be named by a mispredict and have its
+  // unknown state restored, so once the return of a tag is kept the tag
+  // waits only for the retire of the youngest such uop that carries it. A
+  // checkpoint or any other uop no longer holds it. Otherwise an entry of
+  // vsetvls, which retires only after a uop of the next entry, would hold
+  // the tag that the next entry's first vsetvl waits for.
   for (genvar tag = 0; tag < VsetTags; tag++) begin : g_free
     assign tracked[tag] = (current_q.unknown && (current_q.tag == vset_tag_t'(tag))) ||
                           (uc_vstate_i.unknown && (uc_vstate_i.tag == vset_tag_t'(tag))) ||
                           (uc_use_valid_i && (uc_use_tag_i == vset_tag_t'(tag)));
-    assign free[tag] = (!pending_q[tag] || (uop_done_q[tag] && returned_q[tag])) && !tracked[tag];
+    assign free[tag] = (!pending_q[tag] || (control_done_q[tag] && returned_q[tag])) &&
+                       !tracked[tag];
   end
 
   always_comb begin
@@ -141,8 +145,8 @@ module flu_seq_vtype
     held_d      = held_q & ~delivered_i;
     returned_d  = returned_q;
     last_ftq_d  = last_ftq_q;
-    uop_ftq_d   = uop_ftq_q;
-    uop_done_d  = uop_done_q;
+    control_ftq_d  = control_ftq_q;
+    control_done_d = control_done_q;
     first_ftq_d = first_ftq_q;
     kept_d      = kept_q;
 
@@ -150,21 +154,22 @@ module flu_seq_vtype
       if (retire_valid_i && pending_q[tag] && !ftq_older(retire_ftq_i, last_ftq_q[tag])) begin
         pending_d[tag] = 1'b0;
       end
-      if (retire_valid_i && !ftq_older(retire_ftq_i, uop_ftq_q[tag])) begin
-        uop_done_d[tag] = 1'b1;
+      if (retire_valid_i && !ftq_older(retire_ftq_i, control_ftq_q[tag])) begin
+        control_done_d[tag] = 1'b1;
       end
 
       // A uop-cache entry extends the life of the tag it carries. The report
       // goes ahead of the flush rules below, which then cut it like any use.
+      // It does not tell control transfers apart, so it counts as one.
       if (uc_use_valid_i && (uc_use_tag_i == vset_tag_t'(tag))) begin
         if (!pending_d[tag] || ftq_older(last_ftq_d[tag], uc_use_ftq_i)) begin
           last_ftq_d[tag] = uc_use_ftq_i;
         end
-        if (!pending_d[tag] || ftq_older(uop_ftq_d[tag], uc_use_ftq_i)) begin
-          uop_ftq_d[tag] = uc_use_ftq_i;
+        if (control_done_d[tag] || ftq_older(control_ftq_d[tag], uc_use_ftq_i)) begin
+          control_ftq_d[tag] = uc_use_ftq_i;
         end
-        pending_d[tag]  = 1'b1;
-        uop_done_d[tag] = 1'b0;
+        pending_d[tag]      = 1'b1;
+        control_done_d[tag] = 1'b0;
       end
 
       // Entries younger than the redirect are gone. A tag used only by them
@@ -176,8 +181,8 @@ module flu_seq_vtype
         end else if (ftq_older(restore_ftq_i, last_ftq_q[tag])) begin
           last_ftq_d[tag] = restore_ftq_i;
         end
-        if (ftq_older(restore_ftq_i, uop_ftq_q[tag])) begin
-          uop_ftq_d[tag] = restore_ftq_i;
+        if (ftq_older(restore_ftq_i, control_ftq_q[tag])) begin
+          control_ftq_d[tag] = restore_ftq_i;
         end
       end
 
@@ -199,9 +204,9 @@ module flu_seq_vtype
         pending_d[tag]  = 1'b1;
         last_ftq_d[tag] = use_ftq_i;
       end
-      if (use_i[tag]) begin
-        uop_ftq_d[tag]  = use_young_i[tag] ? use_ftq_i : use_older_ftq_i;
-        uop_done_d[tag] = 1'b0;
+      if (control_i[tag]) begin
+        control_ftq_d[tag]  = control_young_i[tag] ? use_ftq_i : use_older_ftq_i;
+        control_done_d[tag] = 1'b0;
       end
     end
 
@@ -216,6 +221,9 @@ module flu_seq_vtype
       last_ftq_d[free_tag_o]  = use_ftq_i;
       first_ftq_d[free_tag_o] = alloc_ftq_i;
       held_d[free_tag_o]      = 1'b1;
+      if (!control_i[free_tag_o]) begin
+        control_done_d[free_tag_o] = 1'b1;
+      end
     end
   end
 
@@ -227,8 +235,8 @@ module flu_seq_vtype
       held_q               <= '0;
       returned_q           <= '0;
       last_ftq_q           <= '{default: '0};
-      uop_ftq_q            <= '{default: '0};
-      uop_done_q           <= '0;
+      control_ftq_q        <= '{default: '0};
+      control_done_q       <= '1;
       first_ftq_q          <= '{default: '0};
       kept_q               <= '{default: '0};
     end else begin
@@ -237,8 +245,8 @@ module flu_seq_vtype
       held_q      <= held_d;
       returned_q  <= returned_d;
       last_ftq_q  <= last_ftq_d;
-      uop_ftq_q   <= uop_ftq_d;
-      uop_done_q  <= uop_done_d;
+      control_ftq_q  <= control_ftq_d;
+      control_done_q <= control_done_d;
       first_ftq_q <= first_ftq_d;
       kept_q      <= kept_d;
     end
@@ -252,7 +260,8 @@ module flu_seq_vtype
   `FLU_ASSERT(SetNotWithRestore_A, restore_valid_i |-> !set_valid_i)
   `FLU_ASSERT(DropNotWithFlush_A, drop_valid_i |-> !flush_i)
   `FLU_ASSERT(ReturnForLiveTag_A, return_valid_i |-> pending_q[return_tag_i])
-  `FLU_ASSERT(YoungWithUse_A, (use_young_i & ~use_i) == '0)
+  `FLU_ASSERT(ControlIsUse_A, (control_i & ~use_i) == '0)
+  `FLU_ASSERT(YoungIsControl_A, (control_young_i & ~control_i) == '0)
   `FLU_ASSERT(StateKnown_A, !$isunknown(current_q))
 
 endmodule

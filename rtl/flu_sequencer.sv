@@ -417,8 +417,9 @@ module flu_sequencer
   ftq_ptr_t                    new_ckpt_ftq;
   vstate_t                     new_ckpt_vstate;
   logic     [    VsetTags-1:0] new_use;
-  logic     [    VsetTags-1:0] new_use_young;
   logic     [    VsetTags-1:0] new_ckpt_use;
+  logic     [    VsetTags-1:0] new_control;
+  logic     [    VsetTags-1:0] new_control_young;
   ftq_ptr_t                    new_use_ftq;
 
   always_comb begin
@@ -462,12 +463,13 @@ module flu_sequencer
 
   // Youngest FTQ entry given a uop this cycle. The uops of a cycle lie in at
   // most two entries, that one and the entry of the first uop, and each tag
-  // is told which of the two its youngest uop lies in.
+  // is told which of the two its youngest control transfer lies in.
   always_comb begin
-    new_use       = '0;
-    new_use_young = '0;
-    new_ckpt_use  = '0;
-    new_use_ftq   = new_uop[0].ftq;
+    new_use           = '0;
+    new_ckpt_use      = '0;
+    new_control       = '0;
+    new_control_young = '0;
+    new_use_ftq       = new_uop[0].ftq;
     for (int out = 0; out < DeliverWidth; out++) begin
       if (new_valid[out]) begin
         new_use_ftq = new_uop[out].ftq;
@@ -476,8 +478,11 @@ module flu_sequencer
     for (int out = 0; out < DeliverWidth; out++) begin
       if (new_valid[out] && new_uop[out].vstate.unknown) begin
         new_use[new_uop[out].vstate.tag] = 1'b1;
-        if (new_uop[out].ftq == new_use_ftq) begin
-          new_use_young[new_uop[out].vstate.tag] = 1'b1;
+        if (new_uop[out].uop.cf != CF_NONE) begin
+          new_control[new_uop[out].vstate.tag] = 1'b1;
+          if (new_uop[out].ftq == new_use_ftq) begin
+            new_control_young[new_uop[out].vstate.tag] = 1'b1;
+          end
         end
       end
     end
@@ -545,10 +550,11 @@ module flu_sequencer
       .alloc_valid_i   (advance && !engine_busy && run_alloc),
       .alloc_ftq_i     (run_alloc_ftq),
       .use_i           (advance ? new_use : '0),
-      .use_young_i     (advance ? new_use_young : '0),
+      .ckpt_use_i      (advance ? new_ckpt_use : '0),
+      .control_i       (advance ? new_control : '0),
+      .control_young_i (advance ? new_control_young : '0),
       .use_ftq_i       (new_use_ftq),
       .use_older_ftq_i (new_uop[0].ftq),
-      .ckpt_use_i      (advance ? new_ckpt_use : '0),
       .delivered_i     (delivered_vsetvl),
       .drop_valid_i    (tag_drop),
       .uc_vstate_i     (uc_vstate_i),

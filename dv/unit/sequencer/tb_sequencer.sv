@@ -226,6 +226,7 @@ module tb_sequencer;
     return '0;
   endfunction
 
+  // One in four is a conditional branch, the uop that a mispredict names
   function automatic void add_scalar();
     dec_uop_t d;
     d            = base_inst();
@@ -235,6 +236,12 @@ module tb_sequencer;
     d.uop.src[0] = int_reg();
     d.uop.src[1] = ($urandom_range(0, 1) == 0) ? int_reg() : '0;
     d.uop.imm    = $urandom();
+    if ($urandom_range(0, 3) == 0) begin
+      d.uop.cls = CLS_BRANCH;
+      d.uop.op  = OpWidth'($urandom_range(0, 5));
+      d.uop.dst = '0;
+      d.uop.cf  = CF_BRANCH;
+    end
     add(d, '0);
   endfunction
 
@@ -681,6 +688,8 @@ module tb_sequencer;
   bit        retired_any;
   bit        tag_pending               [VsetTags];
   ftq_ptr_t  tag_last                  [VsetTags];
+  bit        tag_control               [VsetTags];
+  ftq_ptr_t  tag_control_last          [VsetTags];
   ftq_ptr_t  tag_first                 [VsetTags];
   int        last_progress;
   int        delivered_uops;
@@ -809,7 +818,11 @@ module tb_sequencer;
               if (uq[slot].sp_delta != sp_delta) fail("uop stack delta");
               if (is_vsetvl(expect_inst)) begin
                 if (!uq[slot].vstate.unknown) fail("vsetvl with a known vtype");
-                if (tag_pending[uq[slot].vstate.tag]) begin
+                // A tag is busy while a live uop carries it and its return
+                // has not arrived, and while a live control transfer
+                // carries it
+                if ((tag_pending[uq[slot].vstate.tag] && !tag_returned[uq[slot].vstate.tag]) ||
+                    tag_control[uq[slot].vstate.tag]) begin
                   fail($sformatf("tag %0d reused while live", uq[slot].vstate.tag));
                 end
                 tag_of[expect_inst] = int'(uq[slot].vstate.tag);
@@ -824,6 +837,10 @@ module tb_sequencer;
               if (uq[slot].vstate.unknown) begin
                 tag_pending[uq[slot].vstate.tag] = 1'b1;
                 tag_last[uq[slot].vstate.tag]    = uq[slot].ftq;
+                if (uq[slot].uop.cf != CF_NONE) begin
+                  tag_control[uq[slot].vstate.tag]      = 1'b1;
+                  tag_control_last[uq[slot].vstate.tag] = uq[slot].ftq;
+                end
               end
               delivered_vstate[expect_inst] = uq[slot].vstate;
               expect_pos++;
@@ -867,6 +884,9 @@ module tb_sequencer;
       if (retire_valid) begin
         for (int tag = 0; tag < VsetTags; tag++) begin
           if (tag_pending[tag] && !ftq_older(retire_ftq, tag_last[tag])) tag_pending[tag] = 1'b0;
+          if (tag_control[tag] && !ftq_older(retire_ftq, tag_control_last[tag])) begin
+            tag_control[tag] = 1'b0;
+          end
         end
       end
 
@@ -951,7 +971,7 @@ module tb_sequencer;
     fault_flushes++;
   endtask
 
-  // Mispredict after the last delivered instruction when it is a scalar
+  // Mispredict after the last delivered instruction when it is a branch
   task automatic drive_flush();
     int restore;
     bit unknown_returned;
@@ -966,7 +986,7 @@ module tb_sequencer;
       return;
     end
     if ((expect_pos != 0) || (restore < 0)) return;
-    if (stream[restore].d.uop.cls != CLS_ALU) return;
+    if (stream[restore].d.uop.cf == CF_NONE) return;
     if (retired_any && !ftq_older(retired, stream[restore].d.ftq)) return;
     unknown_returned = delivered_vstate[restore].unknown && (setter[restore] >= 0) &&
                        returned[setter[restore]];
@@ -998,8 +1018,12 @@ module tb_sequencer;
     for (int tag = 0; tag < VsetTags; tag++) begin
       if (tag_pending[tag] && ftq_older(restore_ftq, tag_first[tag])) begin
         tag_pending[tag] = 1'b0;
+        tag_control[tag] = 1'b0;
       end else if (tag_pending[tag] && ftq_older(restore_ftq, tag_last[tag])) begin
         tag_last[tag] = restore_ftq;
+      end
+      if (tag_control[tag] && ftq_older(restore_ftq, tag_control_last[tag])) begin
+        tag_control_last[tag] = restore_ftq;
       end
     end
     if (fetch_inst >= stream.size()) return;
@@ -1012,6 +1036,7 @@ module tb_sequencer;
         if (!(restore_vstate.unknown && (restore_vstate.tag == vset_tag_t'(tag)) &&
               !tag_returned[tag])) begin
           tag_pending[tag] = 1'b0;
+          tag_control[tag] = 1'b0;
         end
       end
     end
@@ -1105,6 +1130,7 @@ module tb_sequencer;
     end
     for (int tag = 0; tag < VsetTags; tag++) begin
       tag_pending[tag]  = 1'b0;
+      tag_control[tag]  = 1'b0;
       tag_returned[tag] = 1'b0;
     end
   endtask
@@ -1358,8 +1384,10 @@ module tb_sequencer;
       uc_use_valid          = 1'b1;
       uc_use_tag            = first_tag;
       uc_use_ftq            = ftq_ptr_t'(entry);
-      tag_pending[first_tag] = 1'b1;
-      tag_last[first_tag]    = uc_use_ftq;
+      tag_pending[first_tag]      = 1'b1;
+      tag_last[first_tag]         = uc_use_ftq;
+      tag_control[first_tag]      = 1'b1;
+      tag_control_last[first_tag] = uc_use_ftq;
       @(negedge clk);
     end
     uc_use_valid = 1'b0;
@@ -1485,15 +1513,17 @@ module tb_sequencer;
 
   // An entry of eight vsetvls follows an entry that ends under the unknown
   // vtype of a vsetvl, so the checkpoint of the second entry names that
-  // vsetvl's tag. The back end holds every return until eight vsetvls are
-  // delivered, then returns them all and retires the first entry, and the
-  // eighth vsetvl of the second entry must then find a tag. With
-  // scalar_behind a scalar of the first entry under that tag shares a decode
-  // group with the first vsetvl of the second entry.
+  // vsetvl's tag, and a vsetvl opens the third entry. The back end holds
+  // every return until eight vsetvls are delivered, then returns them all
+  // and retires each entry once a uop of a younger one has been delivered.
+  // The eighth vsetvl of the second entry and the vsetvl of the third must
+  // find tags, although the second entry retires only after the third has
+  // delivered a uop. With scalar_behind a scalar of the first entry under
+  // the first tag shares a decode group with the second entry's first
+  // vsetvl.
   task automatic run_vset_entry_case(bit scalar_behind);
     int  ends[$];
     int  delivered_vsetvls;
-    bit  retired_first;
     stream.delete();
     next_ftq     = '0;
     entry_length = 0;
@@ -1514,7 +1544,6 @@ module tb_sequencer;
     place_entries(ends, 20);
     start_case(3);
 
-    retired_first = 1'b0;
     while ((expect_inst < stream.size()) && (cycle - last_progress < TrapCycles)) begin
       drive_group();
       delivered_vsetvls = 0;
@@ -1524,23 +1553,26 @@ module tb_sequencer;
       end
       drive_return();
 
-      // Then every entry whose uops are all delivered retires
+      // Then every entry retires once a uop of a younger entry has been
+      // delivered, because no uop marks the end of its entry
       retire_valid = 1'b0;
-      if ((delivered_vsetvls >= 8) && (returns.size() == 0) && !return_valid) begin
+      if ((delivered_vsetvls >= 8) && (returns.size() == 0) && !return_valid && (expect_inst > 0)) begin
         int limit;
         limit = expect_inst - 1;
-        while ((limit >= 0) && !stream[limit].d.entry_end) limit--;
+        while ((limit >= 0) && (!stream[limit].d.entry_end ||
+                                !ftq_older(stream[limit].d.ftq, stream[expect_inst-1].d.ftq))) begin
+          limit--;
+        end
         if ((limit >= 0) && (!retired_any || ftq_older(retired, stream[limit].d.ftq))) begin
-          retire_valid  = 1'b1;
-          retire_ftq    = stream[limit].d.ftq;
-          retired       = retire_ftq;
-          retired_any   = 1'b1;
-          retired_first = retired_first || (limit == ends[0]);
+          retire_valid = 1'b1;
+          retire_ftq   = stream[limit].d.ftq;
+          retired      = retire_ftq;
+          retired_any  = 1'b1;
         end
       end
       @(negedge clk);
     end
-    if ((expect_inst < stream.size()) || !retired_first) begin
+    if (expect_inst < stream.size()) begin
       fail($sformatf("eight vsetvls in one entry%s: %0d of %0d instructions delivered",
                      scalar_behind ? ", scalar behind" : "", expect_inst, stream.size()));
     end else begin
@@ -1687,7 +1719,10 @@ module tb_sequencer;
     fault_flushes             = 0;
     fixed_group               = 0;
     merge_uops                = 0;
-    for (int tag = 0; tag < VsetTags; tag++) tag_pending[tag] = 1'b0;
+    for (int tag = 0; tag < VsetTags; tag++) begin
+      tag_pending[tag] = 1'b0;
+      tag_control[tag] = 1'b0;
+    end
     dec_valid      = '0;
     uq_ready       = 1'b0;
     flush_all      = 1'b0;
