@@ -87,7 +87,8 @@ port                   dir  type                             use
 =====================  ===  ===============================  ==============================
 slot_valid_i           in   logic [DecodeWidth]              from the aligner
 slot_i                 in   inst_slot_t [DecodeWidth]
-slot_ready_o           out  logic                            skid register empty (registered)
+slot_ready_o           out  logic                            skid register empty and no fault
+                                                             stop (registered)
 dec_valid_o            out  logic [DecodeWidth]              contiguous from slot 0
 dec_o                  out  dec_uop_t [DecodeWidth]
 dec_ready_i            in   logic                            whole group
@@ -249,6 +250,15 @@ for a flush with ``all`` = 0, when its pointer is not older than ``from``.
 The same partial flush clears matching uops already in the stage and skid
 registers.
 
+A fault uop (``CLS_FAULT``) of any kind is the last uop that decode
+delivers until the back end redirects. The slots behind it in its group are
+dropped, and ``slot_ready_o`` stays low from the next cycle until
+``flush_all_i`` or a fetch flush with ``all`` = 0 whose ``from`` is not
+younger than the fault uop's entry. The fetch flush of a decode redirect
+does not end the stop, because it leaves the stage register and the fault
+uop in it. The stop reads the legality of the decode only through the
+valid bits, so the early-redirect select does not wait for it.
+
 Each decoder also produces the crack class of its uop (``dec_uop_t.crack``,
 doc/sequencer.rst, section Design) with ``flu_seq_class``. The class is
 found from the vector decoder's uop in parallel with the result select and
@@ -366,6 +376,7 @@ HeadMatchesEntry_A, NextMatchesEntry_A   window and start agree with the FTQ ent
 NotTakenEndIsBoundary_A                  not-taken ends fall on instruction ends
 FollowingWindowIsSequential_A            a carry continues into the next window
 FaultEndsGroup_A                         no slot follows a fault slot in a group
+FaultLastInGroup_A                       no decoded uop follows a fault uop in a group
 PickOneHot_A, PickOnce_A                 each decode slot takes at most one candidate, and
                                          each candidate goes to at most one slot
 RedirectPulse_A, RedirectOneHot_A        one redirect per group, one cycle long
@@ -390,13 +401,16 @@ privilege rule of doc/interface.rst, section 4.12, at M, S and U (42
 privilege faults among the cases). It also runs fetch faults, each
 early-redirect condition (illegal instructions and fetch faults at
 predicted ends among them), split ends, the squash after a redirect,
-backpressure and both flush kinds. A final part sends 3,000 groups of
-random encodings and checks only the rules that hold for every encoding
-(operand encoding, fault contents, flags of each class).
+the stop after an illegal or privilege fault uop, backpressure and both
+flush kinds. A final part sends 3,000 groups of random encodings and
+checks only the rules that hold for every encoding (operand encoding,
+fault contents, flags of each class, no slot behind a fault uop).
 
 ``dv/unit/decode_ref`` sends directed and random groups at M, S and U, the
 privilege chosen at random for each random group, and compares every uop
-with the transaction-level reference model. Its expected uop for a system
+with the transaction-level reference model. It expects no uop behind the
+first fault uop of a group and redirects once that uop has left decode, so
+the slots behind a fault uop are not compared. Its expected uop for a system
 instruction that a static privilege rule forbids is the model's
 illegal-instruction fault uop, from a rule table written in the testbench.
 

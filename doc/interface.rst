@@ -565,20 +565,24 @@ next vtype setter or the arrival of its return, carry ``vstate.unknown`` = 1
 with the tag that the sequencer gave that vsetvl. The next vector
 instruction waits in decode until the return arrives. A return is applied to
 the speculative vtype only if its vsetvl is still the youngest vtype setter
-decoded. A uop is live while its FTQ entry is live. A return, applied or
-not, is kept while a live uop or FTQ entry carries its tag. A restored
-unknown state whose return is kept resolves at once to the kept vtype, and
-otherwise waits for the return. The sequencer has eight tags and stalls
-decode at a vsetvl while all eight are live.
+decoded. A uop is live while its FTQ entry is live. Until its return
+arrives, a tag is live while a live uop or FTQ entry carries it unknown.
+After the return, it is live only while a live control-transfer uop carries
+it unknown, because only such a uop can be named by a mispredict. A return,
+applied or not, is kept while its tag is live. A restored unknown state
+whose return is kept resolves at once to the kept vtype, and otherwise
+waits for the return. The sequencer has eight tags and stalls decode at a
+vsetvl while all eight are live. Because the returns of delivered vsetvls
+free every tag that only non-control uops and entry checkpoints carry, a
+vsetvl never waits for a tag that only the retire of its own entry, or of
+the entry before it, can free.
 
 These rules hold for uops from both paths. The uop cache delivers scalar
 windows while the vtype is unknown, and their uops carry the tag of the
 vsetvl until its return arrives. Such an entry keeps the tag live until it
-retires, so a tag is never given to a new vsetvl while an unretired uop or
-FTQ entry of either path carries it unknown. A mispredict or a
-trap-and-redirect that echoes an unknown ``vstate`` therefore always names
-the vsetvl that produced it, and the front end resolves it with that
-vsetvl's return, kept or still to come.
+retires, as a control transfer does. A mispredict that echoes an unknown
+``vstate`` therefore always names the vsetvl that produced it, and the
+front end resolves it with that vsetvl's return, kept or still to come.
 
 4.7 Walker
 ----------

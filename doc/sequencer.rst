@@ -138,9 +138,9 @@ vsetvli and vsetivli set a known vtype from their immediate (``zimm`` in
 ``imm[10:0]`` for vsetvli and ``imm[9:0]`` for vsetivli). The fields are
 ``vlmul`` = zimm[2:0], ``vsew`` = zimm[5:3], ``vta`` = zimm[6] and ``vma`` =
 zimm[7]. The vtype is illegal, and becomes ``vill`` = 1 with every other
-field 0, when any of the following holds: zimm[10:8] is not zero
-(vsetvli), ``vsew`` is above 3, ``vlmul`` is 100, or SEW exceeds 64 times
-LMUL. vsetvl makes the vtype unknown and names itself with a new tag in
+field 0, when any of the following holds: a reserved bit of the
+immediate is set (zimm[10:8] for vsetvli, zimm[9:8] for vsetivli), ``vsew``
+is above 3, ``vlmul`` is 100, or SEW exceeds 64 times LMUL. vsetvl makes the vtype unknown and names itself with a new tag in
 ``vstate.tag``. Every CLS_VSET uop carries the state that it sets. The
 ``tag`` field of a known state and the ``vtype`` field of an unknown state
 carry no meaning. After reset the state is known with ``vill`` = 1.
@@ -167,7 +167,17 @@ all of the following hold:
   that tag,
 * a retire (``retire_valid_i`` with ``retire_ftq_i``) has reached the
   youngest FTQ entry that was given a uop or a checkpoint carrying the tag
-  unknown, by the legacy path or by the uop cache.
+  unknown, by the legacy path or by the uop cache, or the return of the tag
+  has arrived and a retire has reached the youngest FTQ entry that was given
+  a control-transfer uop (``cf`` other than ``CF_NONE``) or a uop-cache
+  delivery carrying the tag unknown.
+
+The second form of the last rule holds because a restore reads only the
+vstate of a mispredicted control transfer, the merge's tracked state and
+the loop buffer's exit, never a checkpoint or another uop, so once the
+return is kept no other user needs the tag. Without it an entry of eight
+vsetvls, which retires only after a uop of the next entry, would hold the
+tag that a vsetvl at the start of the next entry waits for.
 
 A vsetvl takes the lowest-numbered free tag and waits while none is free.
 Taking a tag clears its kept value.
@@ -227,9 +237,14 @@ than the trap after the redirect, because such a vsetvl has completed.
 
 A restored state that is unknown with tag t whose return has already
 arrived becomes known with the kept value of tag t. Any other restored
-state is taken as it is. Because a tag stays busy until every uop and FTQ
-entry that carries it has retired, a mispredict after a vsetvl always finds
-the return it needs, either as a kept value or as a later return.
+state is taken as it is. Because a tag stays busy until every control
+transfer that carries it has retired, a mispredict after a vsetvl always
+finds the return it needs, either as a kept value or as a later return.
+
+The merge keeps the returns in the same way, so that a restored or cut
+state of the uop-cache path resolves at once as well. It drops the return
+of a tag when a new vsetvl with that tag leaves the sequencer, which is
+before any uop carrying the new owner's tag can reach the back end.
 
 4 ROM sequences
 ===============
@@ -364,7 +379,10 @@ mask           mop 00, umop 01011                  0                       1
 The crack of an instruction is one fault uop (``cls`` = ``CLS_FAULT``,
 ``op`` = ``OP_FAULT_ILLEGAL``, every register ``RC_NONE`` with index 0,
 ``imm`` = 0, ``tval_sel`` = ``TVAL_ZERO``, ``crack_idx`` = 0, ``crack_cnt``
-= 1, ``last`` = 1) in each of these cases:
+= 1, ``last`` = 1) in each of the cases below. The sequencer delivers
+nothing after that uop until ``flush_all_i`` and holds the rest of the
+decode group, so no uop follows the fault uop before the back end
+redirects.
 
 * ``vill`` is set, except for the whole groups.
 * An EMUL exponent of the group lies outside -3 to 3 (widening and
