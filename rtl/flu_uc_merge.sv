@@ -292,14 +292,6 @@ module flu_uc_merge
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      kept_valid_q <= '0;
-    end else begin
-      kept_valid_q <= kept_valid_d;
-    end
-  end
-
   // Read only under a set valid bit
   always_ff @(posedge clk_i) begin
     if (return_valid_i) begin
@@ -471,6 +463,7 @@ module flu_uc_merge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vstate_q       <= ResetVstate;
+      kept_valid_q   <= '0;
       carry_q        <= 1'b0;
       cont_q         <= 1'b0;
       cont_vstate_q  <= '0;
@@ -481,6 +474,7 @@ module flu_uc_merge
       record_q       <= '0;
     end else begin
       vstate_q      <= vstate_d;
+      kept_valid_q  <= kept_valid_d;
       carry_q       <= carry_d;
       cont_q        <= cont_d;
       cont_vstate_q <= cont_vstate_d;
