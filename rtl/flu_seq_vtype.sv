@@ -60,16 +60,16 @@ module flu_seq_vtype
   logic     [VsetTags-1:0] returned_d;
   logic     [VsetTags-1:0] held_q;
   logic     [VsetTags-1:0] held_d;
-  ftq_ptr_t                last_ftq_q [VsetTags];
-  ftq_ptr_t                last_ftq_d [VsetTags];
+  ftq_ptr_t                last_ftq_q   [VsetTags];
+  ftq_ptr_t                last_ftq_d   [VsetTags];
   ftq_ptr_t                control_ftq_q[VsetTags];
   ftq_ptr_t                control_ftq_d[VsetTags];
   logic     [VsetTags-1:0] control_done_q;
   logic     [VsetTags-1:0] control_done_d;
-  ftq_ptr_t                first_ftq_q[VsetTags];
-  ftq_ptr_t                first_ftq_d[VsetTags];
-  vtype_t                  kept_q     [VsetTags];
-  vtype_t                  kept_d     [VsetTags];
+  ftq_ptr_t                first_ftq_q  [VsetTags];
+  ftq_ptr_t                first_ftq_d  [VsetTags];
+  vtype_t                  kept_q       [VsetTags];
+  vtype_t                  kept_d       [VsetTags];
   logic     [VsetTags-1:0] free;
 
   // --------------------------------------------------------------------------
@@ -141,14 +141,14 @@ module flu_seq_vtype
   // --------------------------------------------------------------------------
 
   always_comb begin
-    pending_d   = pending_q;
-    held_d      = held_q & ~delivered_i;
-    returned_d  = returned_q;
-    last_ftq_d  = last_ftq_q;
+    pending_d      = pending_q;
+    held_d         = held_q & ~delivered_i;
+    returned_d     = returned_q;
+    last_ftq_d     = last_ftq_q;
     control_ftq_d  = control_ftq_q;
     control_done_d = control_done_q;
-    first_ftq_d = first_ftq_q;
-    kept_d      = kept_q;
+    first_ftq_d    = first_ftq_q;
+    kept_d         = kept_q;
 
     for (int tag = 0; tag < VsetTags; tag++) begin
       if (retire_valid_i && pending_q[tag] && !ftq_older(retire_ftq_i, last_ftq_q[tag])) begin
@@ -240,15 +240,15 @@ module flu_seq_vtype
       first_ftq_q          <= '{default: '0};
       kept_q               <= '{default: '0};
     end else begin
-      current_q   <= current_d;
-      pending_q   <= pending_d;
-      held_q      <= held_d;
-      returned_q  <= returned_d;
-      last_ftq_q  <= last_ftq_d;
+      current_q      <= current_d;
+      pending_q      <= pending_d;
+      held_q         <= held_d;
+      returned_q     <= returned_d;
+      last_ftq_q     <= last_ftq_d;
       control_ftq_q  <= control_ftq_d;
       control_done_q <= control_done_d;
-      first_ftq_q <= first_ftq_d;
-      kept_q      <= kept_d;
+      first_ftq_q    <= first_ftq_d;
+      kept_q         <= kept_d;
     end
   end
 
