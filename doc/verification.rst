@@ -695,8 +695,10 @@ uc_alt_end                    ucalt         as hot_loop                         
 uc_vtype_tag_life             ucvtag        every crack and vstate against the model; the   uop-cache delivery before the
                                             held returns and returns passed by younger      return of a held vsetvl
                                             ones; no vsetvl takes a tag that an unretired
-                                            uop carries unknown; 10 window heads from the
-                                            uop cache with an unknown vtype
+                                            uop carries unknown before the tag's return,
+                                            or an unretired control transfer after it; 10
+                                            window heads from the uop cache with an
+                                            unknown vtype
 uc_fence_i_target             ucfitgt       new code at the target of every fence.i; the    fence.i redirect to a cached,
                                             window from the uop cache on the call before    patched window (DR-19)
                                             the fence.i in 20 passes

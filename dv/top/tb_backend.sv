@@ -197,6 +197,7 @@ module tb_backend
   vset_tag_t       live_tag[$];
   ftq_ptr_t        live_tag_ftq[$];
   longint unsigned live_tag_pc[$];
+  bit              live_tag_cf[$];
   int unsigned     tag_life_checks;
 
   // With fault_trap_delay set, the trap of a fault uop is sent that many
@@ -305,6 +306,7 @@ module tb_backend
     live_tag.delete();
     live_tag_ftq.delete();
     live_tag_pc.delete();
+    live_tag_cf.delete();
     redirect_queue.delete();
     current_uops.delete();
     sync_pending      = 0;
@@ -532,6 +534,7 @@ module tb_backend
     live_tag.delete();
     live_tag_ftq.delete();
     live_tag_pc.delete();
+    live_tag_cf.delete();
     redirect_queue.push_back(redirect);
     redirect_target = target;
     entry_valid = 0;
@@ -588,7 +591,8 @@ module tb_backend
 
   // Tags carried unknown by uops taken at rename, by entry. A trap-and-
   // redirect comes after every older entry has retired, and a retire
-  // transfer retires its entry and every older one.
+  // transfer retires its entry and every older one. Once the tag's return
+  // has transferred, only control transfers hold it.
   function automatic void track_tags(tb_record record, rename_uop_t uops[$]);
     foreach (uops[i]) begin
       if (uops[i].uop.cls == CLS_VSET && uops[i].vstate.unknown) begin
@@ -605,23 +609,40 @@ module tb_backend
       if (uops[i].vstate.unknown) begin
         bit known;
         known = 0;
-        foreach (live_tag[k]) if (live_tag[k] == uops[i].vstate.tag && live_tag_ftq[k] == uops[i].ftq) known = 1;
+        foreach (live_tag[k]) begin
+          if (live_tag[k] == uops[i].vstate.tag && live_tag_ftq[k] == uops[i].ftq &&
+              (live_tag_cf[k] || uops[i].uop.cf == CF_NONE)) begin
+            known = 1;
+          end
+        end
+        // A uop that is no control transfer holds no tag whose return has come
+        if (uops[i].uop.cf == CF_NONE && kept_return[uops[i].vstate.tag]) known = 1;
         if (!known) begin
           live_tag.push_back(uops[i].vstate.tag);
           live_tag_ftq.push_back(uops[i].ftq);
           live_tag_pc.push_back(uops[i].pc);
+          live_tag_cf.push_back(uops[i].uop.cf != CF_NONE);
         end
       end
     end
   endfunction
 
+  function automatic void drop_live_tag(int k);
+    live_tag.delete(k);
+    live_tag_ftq.delete(k);
+    live_tag_pc.delete(k);
+    live_tag_cf.delete(k);
+  endfunction
+
   function automatic void retire_tags(ftq_ptr_t ftq);
     for (int k = live_tag.size() - 1; k >= 0; k--) begin
-      if (live_tag_ftq[k] == ftq || ftq_older(live_tag_ftq[k], ftq)) begin
-        live_tag.delete(k);
-        live_tag_ftq.delete(k);
-        live_tag_pc.delete(k);
-      end
+      if (live_tag_ftq[k] == ftq || ftq_older(live_tag_ftq[k], ftq)) drop_live_tag(k);
+    end
+  endfunction
+
+  function automatic void return_tag(vset_tag_t tag);
+    for (int k = live_tag.size() - 1; k >= 0; k--) begin
+      if (live_tag[k] == tag && !live_tag_cf[k]) drop_live_tag(k);
     end
   endfunction
 
@@ -1065,6 +1086,11 @@ module tb_backend
   function automatic void check_kept(rename_uop_t r);
     if (!kept_restart) return;
     kept_checks++;
+    // A new vsetvl may take the freed tag again, and ends the window
+    if (r.uop.cls == CLS_VSET) begin
+      kept_restart = 0;
+      return;
+    end
     if (r.vstate.unknown && r.vstate.tag == kept_restart_tag) begin
       if (kept_unknown_uops == 0) begin
         fail($sformatf("pc %h: vstate unknown with tag %0d after a restart that echoed that tag, whose return was kept",
@@ -1072,7 +1098,6 @@ module tb_backend
       end
       kept_unknown_uops++;
     end
-    if (r.uop.cls == CLS_VSET) kept_restart = 0;
   endfunction
 
   // A trap and the one vtype return still queued, the return due now
@@ -1153,6 +1178,7 @@ module tb_backend
         end else if (!item.mispredict) begin
           vtype_returns_sent++;
           kept_return[item.payload.vstate.tag] = 1;
+          return_tag(item.payload.vstate.tag);
         end
       end
       if (retire_valid_o && retire_ready_i) begin
