@@ -396,8 +396,12 @@ module flu_ftq_path
   logic     prev_last;
   parcel_t  expected_end;
 
+  logic     prev_missed;
+
   assign prev_open = (info_i[PrevPort].end_parcel == parcel_t'(Parcels - 1)) &&
                      !info_i[PrevPort].taken;
+
+  assign prev_missed = hint_valid_q[info_ptr_o[PrevPort].idx] && !hint_hit_q[info_ptr_o[PrevPort].idx];
 
   // Legacy to uop cache at entry X = the legacy fetch pointer, before X is
   // sent. It completes once the legacy path has delivered the last uop of
@@ -418,7 +422,9 @@ module flu_ftq_path
   // record. After a carried resume the fetch pointer sits one entry before
   // the legacy base, and that entry is not a switch point. Nor is the entry
   // after one that starts in the last parcel, because that entry can hold
-  // only an open first half and then has no last uop. A predictor override
+  // only an open first half and then has no last uop. Nor is a carried X
+  // after an X - 1 whose lookup missed, because the fill of X - 1 ends only
+  // with the carry-out report that comes with the window of X. A predictor override
   // blocks the switch only when it cuts X or rewrites it, because without
   // the L0 BTB the main BTB overrides a younger entry in most cycles.
   assign start_switch_in = (mode_q == PATH_LEGACY) && !switch_in_q && !restart_i &&
@@ -428,7 +434,7 @@ module flu_ftq_path
       ftq_in_range(fetch_ptr_i, head_i, tail_i) && fetch_info_i.final_end &&
       eligible(fetch_ptr_i, usable_hits, suppress_q, suppress_ptr_q) &&
       (!hint_carried_q[fetch_ptr_i.idx] ||
-       (prev_open && !(lb_base_q && (fetch_ptr_i == ftq_inc(legacy_base_q, One))))) &&
+       (prev_open && !prev_missed && !(lb_base_q && (fetch_ptr_i == ftq_inc(legacy_base_q, One))))) &&
       ftq_in_range(info_ptr_o[PrevPort], head_i, tail_i) && info_i[PrevPort].final_end &&
       (info_i[PrevPort].start != offset_t'(Parcels - 1)) &&
       (fetch_ptr_i != legacy_base_q) && (fetch_ptr_i != ftq_inc(legacy_base_q, '1)) &&
