@@ -604,8 +604,12 @@ X - 1 to end with an open first half. The switch then completes when the
 newest legacy uop is the last uop of X - 1 ending in parcel 14, and the
 path choice sets the merge's carry state (``carry_in_o``) in the next
 cycle, so that X passes its start check. It is refused when X - 1 delivers
-a uop ending in parcel 15. Every other X expects no carry-out, and its
-switch is refused when the aligner reports one for X - 1. An X cached with
+a uop ending in parcel 15. Such an X is no switch point when the lookup of
+X - 1 missed, because the fill of X - 1 ends only with the aligner's
+carry-out report, which comes with the window of X. Legacy fetch then reads
+X, and the next pass over the code finds X - 1 in the uop cache. Every
+other X expects no carry-out, and its switch is refused when the aligner
+reports one for X - 1. An X cached with
 start 0 after an X - 1 that runs untaken to parcel 15 is also refused when
 X - 1 delivers a uop ending in parcel 14, because the aligner would report
 the carry-out only with the window of X, which fetch holds. Such a record
@@ -641,7 +645,9 @@ requested once, that legacy fetch and uop-cache requests never run in one
 cycle, that no legacy flush meets legacy entries in flight, that a switch
 is refused only after a carry-out of the entry before it, that an entry
 marked ``carried`` is requested with start -1, that a restart to parcel 15
-requests its carried-in window with start -1, that a split resumes the
+requests its carried-in window with start -1, that no switch starts at
+an entry marked ``carried`` after an entry whose lookup missed, that a
+split resumes the
 legacy path at the split entry and parcel, that the carry is handed to the
 merge only after an entry with a carry-out, that a pending switch ends only
 by its completion, a refusal, a restart or a cut of its entry, and that delivery never stops
@@ -653,18 +659,19 @@ start 0, as overlapping code leaves them. A switch may also be refused at
 such a start-0 entry. The run fails unless it reaches 1,000
 uop-cache deliveries, 50 switches, 10 failed entries, 10 trims, 5 restart
 pairs, 3 splits, 50 requests with start -1, 5 switches that hand a carry
-over, 5 refusals at a start-0 entry and 5 overrides while a switch is
-pending. The results are given in the following table.
+over, 5 refusals at a start-0 entry, 5 overrides while a switch is pending
+and 5 cycles in which fetch waits at an entry marked ``carried`` after a
+missed entry (held). The results are given in the following table.
 
-=====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ======
-seed   uop cache  legacy   switches  failed  trims  pairs  splits  carried  carry     start-0   overrides  result
+=====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ====  ======
+seed   uop cache  legacy   switches  failed  trims  pairs  splits  carried  carry     start-0   overrides  held  result
                                                                             handed    refusals  beside a
                                                                             over                switch
-=====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ======
-1      5,662      1,540    2,285     179     50     35     5       132      22        10        44         pass
-2      5,548      1,575    2,319     181     42     19     7       109      14        8         33         pass
-3      5,640      1,573    2,325     212     43     20     6       132      21        8         46         pass
-=====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ======
+=====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ====  ======
+1      5,573      1,580    2,274     188     61     39     11      134      8         11        44         25    pass
+2      5,718      1,586    2,321     213     45     27     9       106      5         5         39         29    pass
+3      5,613      1,559    2,288     200     41     24     9       93       5         6         38         17    pass
+=====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ====  ======
 
 Before the refusal at a start-0 entry was added, seed 1 of this test stopped
 at its 400-cycle delivery check, with fetch held at such an entry.

@@ -271,6 +271,10 @@ module tb_ftq_path;
   ftq_ptr_t s_switch_prev;
   int       carried_switches;
   int       overlap_refusals;
+  int       carried_holds;
+  logic     s_switch_start;
+  ftq_ptr_t s_fetch_ptr;
+  logic     s_prev_marked;
   ftq_ptr_t carry_entry [FtqDepth];
   logic     carry_known [FtqDepth];
 
@@ -285,6 +289,9 @@ module tb_ftq_path;
     s_switch_in      = u_dut.switch_in_q;
     s_switch_in_next = u_dut.switch_in_d;
     s_switch_done    = u_dut.switch_in_done;
+    s_switch_start   = u_dut.start_switch_in;
+    s_fetch_ptr      = u_dut.fetch_ptr_i;
+    s_prev_marked    = u_dut.hint_valid_q[ftq_inc(u_dut.fetch_ptr_i, '1).idx];
     s_switch_ptr     = u_dut.switch_ptr_q;
     s_refuse      = u_dut.switch_in_abort;
     s_refuse_prev = u_dut.switch_prev;
@@ -362,6 +369,7 @@ module tb_ftq_path;
     lb_exit_vstate = '0;
     carried_switches = 0;
     overlap_refusals = 0;
+    carried_holds    = 0;
     cuts             = 0;
     cuts_beside_switch = 0;
     trim_wait    = 1'b0;
@@ -395,11 +403,12 @@ module tb_ftq_path;
       fail("loop-buffer exit without its vtype restored to the legacy path");
     end
 
-    $display("legacy %0d, uop cache %0d, switches %0d, failed entries %0d, trims %0d, pairs %0d, splits %0d, carried requests %0d, carried switches %0d, start-0 refusals %0d, cuts %0d, cuts beside a pending switch %0d",
+    $display("legacy %0d, uop cache %0d, switches %0d, failed entries %0d, trims %0d, pairs %0d, splits %0d, carried requests %0d, carried switches %0d, start-0 refusals %0d, cuts %0d, cuts beside a pending switch %0d, cycles at a carried entry after a missed entry %0d",
              delivered_legacy, delivered_uc, switches, fails, trims, pairs, splits, carried_requests,
-             carried_switches, overlap_refusals, cuts, cuts_beside_switch);
+             carried_switches, overlap_refusals, cuts, cuts_beside_switch, carried_holds);
     if (delivered_uc < 1000 || switches < 50 || fails < 10 || trims < 10 || pairs < 5 || splits < 3 ||
-        carried_requests < 50 || carried_switches < 5 || overlap_refusals < 5 || cuts_beside_switch < 5) begin
+        carried_requests < 50 || carried_switches < 5 || overlap_refusals < 5 || cuts_beside_switch < 5 ||
+        carried_holds < 5) begin
       fail("too little traffic on one of the paths");
     end
     if (errors == 0) begin
@@ -683,6 +692,17 @@ module tb_ftq_path;
     end
     if (s_path_switch) begin
       switches++;
+    end
+
+    // No switch starts at a carried entry after an entry whose lookup
+    // missed, because the fill of that entry needs the carried entry's window
+    if (s_mode == PATH_LEGACY && s_prev_marked && carried[s_fetch_ptr.idx] &&
+        !hit_entry[ftq_inc(s_fetch_ptr, '1).idx]) begin
+      if (s_switch_start) begin
+        fail($sformatf("switch started at carried entry %0d after a missed entry", s_fetch_ptr.idx));
+      end else if (hit_entry[s_fetch_ptr.idx] && carry_out[ftq_inc(s_fetch_ptr, '1).idx]) begin
+        carried_holds++;
+      end
     end
 
     // A switch hands a carry to the merge only after an entry that ends
