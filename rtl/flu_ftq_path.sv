@@ -401,6 +401,9 @@ module flu_ftq_path
   assign prev_open = (info_i[PrevPort].end_parcel == parcel_t'(Parcels - 1)) &&
                      !info_i[PrevPort].taken;
 
+  // A carried X after an X - 1 whose lookup missed is no switch point,
+  // because the fill of X - 1 ends only with the carry-out report that the
+  // aligner gives with the window of X
   assign prev_missed = hint_valid_q[info_ptr_o[PrevPort].idx] && !hint_hit_q[info_ptr_o[PrevPort].idx];
 
   // Legacy to uop cache at entry X = the legacy fetch pointer, before X is
@@ -422,9 +425,7 @@ module flu_ftq_path
   // record. After a carried resume the fetch pointer sits one entry before
   // the legacy base, and that entry is not a switch point. Nor is the entry
   // after one that starts in the last parcel, because that entry can hold
-  // only an open first half and then has no last uop. Nor is a carried X
-  // after an X - 1 whose lookup missed, because the fill of X - 1 ends only
-  // with the carry-out report that comes with the window of X. A predictor override
+  // only an open first half and then has no last uop. A predictor override
   // blocks the switch only when it cuts X or rewrites it, because without
   // the L0 BTB the main BTB overrides a younger entry in most cycles.
   assign start_switch_in = (mode_q == PATH_LEGACY) && !switch_in_q && !restart_i &&
