@@ -569,6 +569,8 @@ cache               predecessor is final and was fetched on the legacy path, fet
 uop cache to        When the next entry is final and marked as a miss, requests stop. Once every
 legacy              requested entry has passed the merge check, the legacy path is flushed, the
                     sequencer is loaded with the tracked vtype, and fetch resumes at that entry.
+                    While the uop cache is disabled, a final next entry without a mark is taken as
+                    a miss, because its relookup is held off and no mark would come.
 failed check        A failed record at the merge switches at once. The uop cache is flushed from the
                     failed entry, the legacy path is flushed and restored, and fetch resumes at the
                     failed entry.

@@ -455,10 +455,13 @@ module flu_ftq_path
                                            (!switch_carried_q && switch_open_q && prev_last &&
                                             (legacy_last_end_i == (switch_end_q - 1'b1))));
 
-  // Uop cache to legacy at the next entry when its lookup missed
+  // Uop cache to legacy at the next entry when its lookup missed. While the
+  // uop cache is off, an unmarked next entry counts as a miss too, because
+  // its relookup is held off and no mark would come.
   assign next_miss = (mode_q == PATH_UC) && ftq_in_range(uc_next_q, head_i, tail_i) &&
       info_i[0].final_end &&
-      hint_valid_q[uc_next_q.idx] && !eligible(uc_next_q, usable_hits, suppress_q, suppress_ptr_q);
+      (hint_valid_q[uc_next_q.idx] || cfg_i.uop_cache_off) &&
+      !eligible(uc_next_q, usable_hits, suppress_q, suppress_ptr_q);
 
   always_comb begin
     mode_d           = mode_q;
