@@ -678,6 +678,16 @@ seed   uop cache  legacy   switches  failed  trims  pairs  splits  carried  carr
 Before the refusal at a start-0 entry was added, seed 1 of this test stopped
 at its 400-cycle delivery check, with fetch held at such an entry.
 
+After the random run and a reset, a directed case runs with every window
+cached and no restarts, overrides, failures or carry-outs. Once the path is
+on the uop cache, the record of the entry after the next one is failed so
+that its mark drops, the next entry is taken alone, and the uop cache is
+disabled as the unmarked entry becomes next. The legacy path must resume at
+that entry within 20 cycles, and every entry must then be delivered in order
+within 400 cycles. The case passes on seeds 1, 2 and 3, and it stops at the
+20-cycle bound on all three when a disabled uop cache does not turn an
+unmarked next entry into a miss.
+
 The path choice is also run by
 every top-level test with the uop cache on (``make top-tests``), among them
 hot_loop, mispredict_latency_uop_cache and the invalidation, fence.i and

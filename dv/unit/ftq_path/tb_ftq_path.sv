@@ -15,6 +15,7 @@ module tb_ftq_path;
 
   localparam int Cycles   = 20000;
   localparam int Watchdog = 400;
+  localparam int OffBound = 20;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -26,6 +27,7 @@ module tb_ftq_path;
   always #5 clk = !clk;
 
   cfg_t                       cfg;
+  ftq_mask_t                  record_live;
   context_t                   context_now;
   ftq_ptr_t                   head;
   ftq_ptr_t                   tail;
@@ -113,7 +115,7 @@ module tb_ftq_path;
     .lookup_o              (lookup),
     .lookup_resp_valid_i   (resp_valid),
     .lookup_resp_i         (resp),
-    .record_live_i         ('1),
+    .record_live_i         (record_live),
     .req_valid_o           (req_valid),
     .req_o                 (req),
     .req_take_i            (req_take),
@@ -313,6 +315,11 @@ module tb_ftq_path;
     s_resume_parcel  = resume_parcel;
   endtask
 
+  // Steady traffic for the directed case: no restarts, overrides, failures
+  // or carry-outs, and every window cached
+  logic steady;
+  logic alloc_held;
+
   pending_t uc_pending[$];
   pending_t legacy_pending[$];
   ftq_ptr_t head_target;
@@ -328,6 +335,9 @@ module tb_ftq_path;
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     cfg          = '0;
+    record_live  = '1;
+    steady       = 1'b0;
+    alloc_held   = 1'b0;
     context_now  = '0;
     head         = '0;
     tail         = '0;
@@ -411,6 +421,8 @@ module tb_ftq_path;
         carried_holds < 5) begin
       fail("too little traffic on one of the paths");
     end
+
+    off_case();
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -418,6 +430,123 @@ module tb_ftq_path;
     end
     $finish;
   end
+
+  // One cycle of the queue model. A count of 0 or more replaces the random
+  // take, and the requests it takes must be offered.
+  task automatic step(int count);
+    @(negedge clk);
+    drive();
+    #1;
+    take();
+    if (count >= 0) begin
+      if (count > 0 && !req_valid[count-1]) begin
+        fail($sformatf("take of %0d requests with %b offered", count, req_valid));
+      end
+      req_take = UcReqCountWidth'(count);
+    end
+    #1;
+    sample();
+    @(posedge clk);
+    #1;
+    observe();
+    cycle++;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Uop cache turned off at an unmarked entry
+  // --------------------------------------------------------------------------
+
+  // The path choice makes no relookup while the uop cache is disabled. The
+  // path is put on the uop cache, the record of the entry after the
+  // next one is failed so that its mark drops, the next entry is taken alone
+  // and the uop cache is turned off as the unmarked entry becomes next. The
+  // path must resume the legacy path at that entry within OffBound cycles,
+  // and every entry must then be delivered in order.
+  task automatic off_case();
+    ftq_ptr_t unmarked;
+    int       waited;
+    int       switch_cycles;
+
+    // Reset of the path choice and the queue model
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    head        = '0;
+    tail        = '0;
+    fetch_ptr   = '0;
+    expect_next = '0;
+    uc_pending.delete();
+    legacy_pending.delete();
+    carry_known = '{default: 1'b0};
+    carry_out   = '{default: 1'b0};
+    carried     = '{default: 1'b0};
+    start_of    = '{default: '0};
+    resp_valid  = '0;
+    last_valid  = 1'b0;
+    trim_wait   = 1'b0;
+    head_taken  = 1'b0;
+    head_pair   = 1'b0;
+    split_wait  = 1'b0;
+    steady      = 1'b1;
+    last_delivery = cycle;
+    rst_n = 1'b1;
+
+    // Uop-cache path with two final entries ahead
+    waited = 0;
+    while (!((mode == PATH_UC) && req_valid[0] && live(ftq_inc(uc_next, 1)) &&
+             info_of(ftq_inc(uc_next, 1)).final_end)) begin
+      step((mode == PATH_UC) ? 0 : -1);
+      waited++;
+      if (waited > 1000) begin
+        $fatal(1, "off case: path never reached the uop cache with two entries ahead");
+      end
+    end
+
+    // Failed record of the entry after the next one
+    unmarked                  = ftq_inc(uc_next, 1);
+    record_live[unmarked.idx] = 1'b0;
+    step(0);
+    record_live = '1;
+    if (u_dut.hint_valid_q[unmarked.idx]) begin
+      fail($sformatf("off case: mark of entry %0d kept after its record failed", unmarked.idx));
+    end
+
+    // Next entry taken alone, then the uop cache off
+    step(1);
+    if (uc_next != unmarked) begin
+      fail($sformatf("off case: next entry %0d after the take, expected %0d", uc_next.idx, unmarked.idx));
+    end
+    cfg.uop_cache_off = 1'b1;
+    alloc_held        = 1'b1;
+
+    // Legacy path resumed at the unmarked entry
+    waited = 0;
+    while (mode != PATH_LEGACY) begin
+      step(-1);
+      waited++;
+      if (waited > OffBound) begin
+        $fatal(1, "off case: path still on the uop cache %0d cycles after it was turned off, next entry %0d",
+               OffBound, uc_next.idx);
+      end
+    end
+    if (!resume_valid || (resume_ptr != unmarked)) begin
+      fail($sformatf("off case: legacy path resumed at %0d (valid %0d), expected %0d", resume_ptr.idx,
+                     resume_valid, unmarked.idx));
+    end
+    switch_cycles = waited;
+
+    // Every entry delivered
+    waited = 0;
+    while (live(expect_next)) begin
+      step(-1);
+      waited++;
+      if (waited > Watchdog) begin
+        $fatal(1, "off case: entry %0d not delivered", expect_next.idx);
+      end
+    end
+    $display("off case: legacy path resumed at entry %0d after %0d cycles, every entry delivered",
+             unmarked.idx, switch_cycles);
+  endtask
 
   // Inputs of one cycle, set at the falling edge
   task automatic drive();
@@ -447,7 +576,7 @@ module tb_ftq_path;
     end
 
     // Back-end restart now and then
-    if ($urandom_range(0, 399) == 0) begin
+    if (!steady && $urandom_range(0, 399) == 0) begin
       restart      = 1'b1;
       restart_back = 1'b1;
       restart_tail = ftq_inc(expect_next, 0);
@@ -463,7 +592,7 @@ module tb_ftq_path;
     // Predictor override now and then. It rewrites the oldest entry that is
     // not final and cuts the entries after it, and nothing is allocated in
     // its cycle.
-    if (!trim_wait && !split_wait && $urandom_range(0, 19) == 0) begin
+    if (!steady && !trim_wait && !split_wait && $urandom_range(0, 19) == 0) begin
       for (ftq_ptr_t ptr = head; ptr != tail; ptr = ftq_inc(ptr, 1)) begin
         if (cycle < final_at[ptr.idx]) begin
           cut      = 1'b1;
@@ -476,7 +605,7 @@ module tb_ftq_path;
     // Allocation of up to three windows, half of them cached
     used = ftq_distance(head, tail);
     room = FtqDepth - 3 - int'(used);
-    count = (room > 0 && !cut) ? $urandom_range(0, 3) : 0;
+    count = (room > 0 && !cut && !alloc_held) ? $urandom_range(0, 3) : 0;
     for (int k = 0; k < count; k++) begin
       ftq_ptr_t slot;
       slot                       = ftq_inc(tail, (FtqIdxWidth + 1)'(k));
@@ -485,8 +614,8 @@ module tb_ftq_path;
       alloc[k].pc                = {window_addr_t'(slot.idx), parcel_t'(0), 1'b0};
       alloc[k].end_parcel        = parcel_t'($urandom_range(0, Parcels - 1));
       end_parcel[slot.idx]       = alloc[k].end_parcel;
-      hit_entry[slot.idx]        = ($urandom_range(0, 9) < 8);
-      carry_out[slot.idx]        = (alloc[k].end_parcel == parcel_t'(Parcels - 1)) &&
+      hit_entry[slot.idx]        = steady || ($urandom_range(0, 9) < 8);
+      carry_out[slot.idx]        = !steady && (alloc[k].end_parcel == parcel_t'(Parcels - 1)) &&
                                    ($urandom_range(0, 1) == 0);
       carried[slot.idx]          = carry_out[ftq_inc(slot, '1).idx] && ($urandom_range(0, 3) != 0);
       start_of[slot.idx]         = '0;
@@ -501,7 +630,7 @@ module tb_ftq_path;
 
     // Uop-cache passes in order and an occasional failure
     if (uc_pending.size() > 0 && uc_pending[0].due <= cycle) begin
-      if (!trim_wait && $urandom_range(0, 24) == 0) begin
+      if (!steady && !trim_wait && $urandom_range(0, 24) == 0) begin
         fail_valid = 1'b1;
         fail_ftq   = uc_pending[0].ftq;
       end else begin
@@ -528,7 +657,7 @@ module tb_ftq_path;
     // carry-out now and then instead. The merge keeps the newest legacy uop
     // until the legacy path is flushed.
     if (legacy_pending.size() > 0 && legacy_pending[0].due <= cycle) begin
-      if ($urandom_range(0, 19) == 0) begin
+      if (!steady && $urandom_range(0, 19) == 0) begin
         carry_valid = 1'b1;
         carry_ftq   = legacy_pending[0].ftq;
       end else begin
