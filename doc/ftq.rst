@@ -558,10 +558,11 @@ switch              rule
 legacy to uop       When the legacy fetch pointer reaches an eligible, final entry X whose
 cache               predecessor is final and was fetched on the legacy path, fetch holds at X. The
                     switch completes when the newest legacy uop at the merge is the last uop of X - 1
-                    (``last`` set, ending on X - 1's end parcel). When the aligner reports a carry-out
-                    for X - 1, the switch is refused for X and the legacy path fetches X. An X marked
-                    ``carried`` is a switch point only after an X - 1 that runs untaken to parcel 15,
-                    and is then handled as in section 10.4. It is no switch point when it follows
+                    (``last`` set, ending on X - 1's end parcel), and the legacy path is then
+                    flushed, which drops an open first half of X - 1 left in the aligner. When the
+                    aligner reports a carry-out for X - 1, the switch is refused for X and the legacy
+                    path fetches X. An X marked ``carried`` is a switch point only after an X - 1
+                    that runs untaken to parcel 15, and is then handled as in section 10.4. It is no switch point when it follows
                     the legacy base set by a loop-buffer exit, because the resumed legacy path
                     fetches its window for the carried half anyway. A predictor override holds the
                     switch back only when it cuts X or rewrites X's prediction, that is when its new
@@ -643,8 +644,10 @@ is refused only after a carry-out of the entry before it, that an entry
 marked ``carried`` is requested with start -1, that a restart to parcel 15
 requests its carried-in window with start -1, that a split resumes the
 legacy path at the split entry and parcel, that the carry is handed to the
-merge only after an entry with a carry-out, that a pending switch ends only
-by its completion, a refusal, a restart or a cut of its entry, and that delivery never stops
+merge only after an entry with a carry-out, that a completed switch into
+the uop cache flushes the legacy path in the next cycle, that a pending
+switch ends only by its completion, a refusal, a restart or a cut of its
+entry, and that delivery never stops
 for 400 cycles. It ends with a loop-buffer exit and checks that the legacy
 path is restored with the loop's vtype in the next cycle. Half of the entries that end in parcel 15 end with an open
 first half, whose legacy delivery ends in parcel 14. Three quarters of the

@@ -497,10 +497,13 @@ module flu_ftq_path
           switch_in_d = 1'b0;
           refused_d   = 1'b1;
         end else if (switch_in_done) begin
+          // The flush drops an open first half that the aligner may still
+          // hold, because the uop cache delivers its instruction
           switch_in_d    = 1'b0;
           mode_d         = PATH_UC;
           next_load      = 1'b1;
           uc_done_d      = switch_ptr_q;
+          legacy_flush_d = 1'b1;
           switch_event_d = 1'b1;
         end
       end

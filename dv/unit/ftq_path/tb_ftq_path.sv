@@ -277,6 +277,7 @@ module tb_ftq_path;
   logic     s_switch_in;
   logic     s_switch_in_next;
   logic     s_switch_done;
+  logic     switch_flush_due;
   ftq_ptr_t s_switch_ptr;
   int       cuts;
   int       cuts_beside_switch;
@@ -361,6 +362,7 @@ module tb_ftq_path;
     lb_exit_ftq  = '0;
     lb_exit_vstate = '0;
     carried_switches = 0;
+    switch_flush_due = 1'b0;
     overlap_refusals = 0;
     cuts             = 0;
     cuts_beside_switch = 0;
@@ -549,6 +551,14 @@ module tb_ftq_path;
     if (restart) begin
       resp_valid = '0;
     end
+
+    // A completed switch into the uop cache flushes the legacy path in the
+    // next cycle, because the aligner may still hold the open first half of
+    // the entry before the switch
+    if (switch_flush_due && !s_legacy_flush) begin
+      fail("switch into the uop cache without a legacy flush");
+    end
+    switch_flush_due = s_switch_done && !s_refuse && !restart;
 
     if (restart) begin
       // The restart target goes to the legacy fetch at once
