@@ -183,7 +183,11 @@ The prefetch register presents the start PC of entries at or after the
 fetch pointer, one per transfer, and passes over entries with the hole flag
 set. A truncation withdraws a fetch or prefetch request for a dropped entry
 without a transfer. A back-end or decode flush replaces the fetch request
-with the restart request and withdraws the prefetch request.
+with the restart request and withdraws the prefetch request. A loop-buffer
+lock withdraws a fetch request held for the lock entry or a later one, and
+the fetch pointer returns to that request's entry, because the replay
+delivers and frees those entries while the legacy path waits for the
+lock's flush.
 
 The path choice's fetch allow and the overrides arrive late. The fetch
 pointer after a truncation is therefore formed for each update port and for
@@ -196,7 +200,8 @@ and the late signals select among them.
 
 ``retire_ftq_i`` moves the retire pointer to one past the named entry. The
 named entry must lie between the retire pointer and the tail and must have
-been sent to fetch. Retired entries are freed from the head in order.
+been sent to fetch or the uop cache or taken by a loop-buffer replay.
+Retired entries are freed from the head in order.
 
 An entry has something to train when any prediction written to it had a
 control transfer or a taken end, decode found a transfer in it or it was
@@ -394,15 +399,16 @@ ResolveInQueue_A            a mispredict resolution without a trap-and-redirect 
 ResolveNotRetired_A         a mispredict resolution that cuts names an entry not retired,
                             counting a retire in the same cycle
 RetireAllocated_A           a retire names an entry between the retire pointer and the tail
-                            that has been sent to fetch
+                            that has been sent to fetch or the uop cache or taken by a
+                            loop-buffer replay
 RedirectAfterRetire_A       a trap-and-redirect that names an entry comes after the retire
                             of every older entry, counting a retire in the same cycle
 StartedBeforeBackEnd_A      no resolution or retire before the first trap-and-redirect
 RetireInQueue_A             head <= retire <= tail
 UsedInDepth_A, AllocRoom_A  occupancy within the depth, room for three on allocation ready
 TrainStable_A               a training record holds until it is taken
-FetchReqStable_A,           a request holds until taken, unless a flush withdraws it
-PrefetchStable_A
+FetchReqStable_A,           a request holds until taken, unless a flush or a loop-buffer
+PrefetchStable_A            lock withdraws it
 RestartWithFetch_A          the restart and its fetch request appear in the same cycle
 CutWithoutAlloc_A,          an override cut never meets an allocation, and at most one
 CutOneHot_A                 override cut is picked
@@ -477,6 +483,16 @@ The testbench runs the queue with the uop cache disabled and checks that
 the path choice never leaves the legacy path, sends no uop-cache request
 and no legacy flush. The path choice itself is covered by the top-level
 tests (section 10.5).
+
+After the random run a directed case resets the queue, starts it with a
+trap-and-redirect and allocates eight sequential windows, of which the
+first four are fetched, so that the I-cache holds the request of entry 3.
+The loop buffer then locks at that entry, takes entries 3 to 5 in the next
+cycle, and entry 5 is retired in the cycle after. The case checks that the
+lock withdraws the held request, that no request is sent during the
+replay, and that after the exit fetch resumes at entry 6. The queue's
+assertions, among them RetireAllocated_A and FetchNotPastTail_A, run
+throughout.
 
 10 Delivery path
 ================

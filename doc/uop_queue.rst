@@ -285,11 +285,13 @@ event                              FTQ side
 =================================  ============================================================
 ``lb_lock_valid_o``                From cycle 0 no fetch step, uop-cache request, switch to the
                                    uop cache, decode redirect or decode transfer report is
-                                   taken. Once the fetch request register is empty, the
-                                   legacy path is flushed whole and the uop cache from the lock
-                                   entry, the path choice is set to the legacy path, and the
-                                   fetch pointer follows the stream base, so that replayed
-                                   entries count as delivered for retirement.
+                                   taken, and a fetch request held for the lock entry or a
+                                   later one is withdrawn. Once the fetch request register
+                                   is empty, the legacy path is flushed whole and the uop
+                                   cache from the lock entry, the path choice is set to the
+                                   legacy path, and the fetch pointer follows the stream
+                                   base, so that replayed entries count as delivered for
+                                   retirement.
 every cycle while active           The stream shows the allocated entries from its base with
                                    ``final_end`` as for ``out_info``, from registers and the
                                    entry store. The base moves by ``lb_entry_take_o``.

@@ -585,6 +585,8 @@ module flu_ftq
     .resume_parcel_i        (fetch_resume_parcel),
     .follow_i               ((path_mode_o == PATH_UC) || lb_follow),
     .follow_ptr_i           (lb_follow ? lb_base : path_next),
+    .lock_i                 (lb_lock_valid_i),
+    .lock_ptr_i             (lb_lock_ftq_i),
     .head_i                 (head_q),
     .tail_i                 (tail_q),
     .restart_i              (restart_take),
@@ -714,11 +716,18 @@ module flu_ftq
   assign restart_now_o    = restart_take;
   assign flush_back_now_o = flush_back;
 
-  // Entries are delivered up to the later of the legacy fetch pointer and
-  // the next uop-cache request
+  // Entries are delivered up to the latest of the legacy fetch pointer, the
+  // next uop-cache request and, while the loop buffer holds the paths, its
+  // next replayed entry. A replay base outside the queue is left over from an
+  // earlier lock.
+  ftq_ptr_t path_limit;
   ftq_ptr_t deliver_limit;
+  logic     replay_counts;
 
-  assign deliver_limit = ftq_before(fetch_unsent, path_next, head_q) ? path_next : fetch_unsent;
+  assign path_limit    = ftq_before(fetch_unsent, path_next, head_q) ? path_next : fetch_unsent;
+  assign replay_counts = lb_hold && !ftq_before(tail_q, lb_base, head_q);
+  assign deliver_limit = (replay_counts && ftq_before(path_limit, lb_base, head_q)) ? lb_base :
+                                                                                      path_limit;
 
   // --------------------------------------------------------------------------
   // Registers

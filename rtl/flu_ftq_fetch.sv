@@ -23,6 +23,8 @@ module flu_ftq_fetch
   input  parcel_t                      resume_parcel_i,
   input  logic                         follow_i,
   input  ftq_ptr_t                     follow_ptr_i,
+  input  logic                         lock_i,
+  input  ftq_ptr_t                     lock_ptr_i,
 
   // --------------------------------------------------------------------------
   // Queue state
@@ -190,6 +192,7 @@ module flu_ftq_fetch
   ftq_ptr_t    cut_fetch;
   logic        cut_prefetch;
   ftq_ptr_t    cut_tail;
+  logic        lock_withdraw;
 
   // Next entry in order without the allocation bypass, which a cut never
   // meets because the queue refuses allocation in its cycle
@@ -285,6 +288,9 @@ module flu_ftq_fetch
     cut_resume   = |(cut_i & cut_below_resume);
   end
 
+  assign lock_withdraw = lock_i && fetch_valid_q && !fetch_req_ready_i &&
+                         !ftq_before(fetch_req_q.ftq, lock_ptr_i, head_i);
+
   always_comb begin
     fetch_valid_d = step_valid;
     fetch_req_d   = fetch_req_q;
@@ -336,6 +342,14 @@ module flu_ftq_fetch
       end else if (resume_carried_i) begin
         fetch_d = ftq_inc(resume_ptr_i, '1);
       end
+
+    // A loop-buffer lock withdraws a held request for an entry that the loop
+    // buffer replays. The lock flushes the paths only once the register is
+    // empty, and the replay would otherwise free that entry under the request.
+    end else if (lock_withdraw) begin
+      fetch_valid_d = 1'b0;
+      fetch_d       = (cut_any && ftq_before(cut_tail, fetch_req_q.ftq, head_i)) ? cut_tail :
+                                                                                  fetch_req_q.ftq;
 
     // Truncation withdraws requests for dropped entries
     end else if (cut_any) begin
@@ -423,7 +437,7 @@ module flu_ftq_fetch
   // --------------------------------------------------------------------------
 
   `FLU_ASSERT(FetchReqStable_A,
-              (fetch_req_valid_o && !fetch_req_ready_i && !restart_i && !cut_any)
+              (fetch_req_valid_o && !fetch_req_ready_i && !restart_i && !cut_any && !lock_withdraw)
               |=> (fetch_req_valid_o && $stable(fetch_req_o)))
   `FLU_ASSERT(PrefetchStable_A,
               (prefetch_valid_o && !prefetch_ready_i && !restart_i && !cut_any)

@@ -84,8 +84,19 @@ module tb_ftq;
     aux_info_ptr           = '{default: '0};
   end
 
+  // Loop-buffer side, driven only by the directed lock case at the end
+  bit                                          directed;
+  logic                                        lb_lock_valid;
+  ftq_ptr_t                                    lb_lock_ftq;
+  logic [flu_uop_queue_pkg::LoopStream-1:0]    lb_entry_valid;
+  logic [1:0]                                  lb_take;
+  logic                                        lb_exit_valid;
+  flu_uop_queue_pkg::lb_exit_t                 lb_exit;
+  logic                                        lb_active;
+
   always @(posedge clk) begin
-    if (rst_n && ((path_mode != flu_ftq_pkg::PATH_LEGACY) || (uc_req_valid != '0) || legacy_flush)) begin
+    if (rst_n && !directed &&
+        ((path_mode != flu_ftq_pkg::PATH_LEGACY) || (uc_req_valid != '0) || legacy_flush)) begin
       fail("uop-cache path left the legacy path while the cache is off");
     end
   end
@@ -218,14 +229,14 @@ module tb_ftq;
     .legacy_flush_o       (legacy_flush),
     .legacy_restore_o     (),
     .legacy_vstate_o      (),
-    .lb_lock_valid_i      (1'b0),
-    .lb_lock_ftq_i        ('0),
-    .lb_entry_valid_o     (),
+    .lb_lock_valid_i      (lb_lock_valid),
+    .lb_lock_ftq_i        (lb_lock_ftq),
+    .lb_entry_valid_o     (lb_entry_valid),
     .lb_entry_o           (),
-    .lb_entry_take_i      ('0),
-    .lb_exit_valid_i      (1'b0),
-    .lb_exit_i            ('0),
-    .lb_active_i          (1'b0),
+    .lb_entry_take_i      (lb_take),
+    .lb_exit_valid_i      (lb_exit_valid),
+    .lb_exit_i            (lb_exit),
+    .lb_active_i          (lb_active),
     .lb_exit_o            (),
     .lb_exit_sp_delta_o   (),
     .lb_exit_vstate_o     (),
@@ -822,6 +833,10 @@ module tb_ftq;
   endtask
 
   always @(negedge clk) begin
+    if (!directed) drive_cycle();
+  end
+
+  task automatic drive_cycle();
     // Held transfers keep their values until taken
     automatic bit hold_redirect = redirect_valid && !redirect_ready;
     automatic bit hold_resolve  = resolve_valid && !resolve_ready;
@@ -871,7 +886,7 @@ module tb_ftq;
       train_ready = 1'b1;
     end
     drive_reads();
-  end
+  endtask
 
   // --------------------------------------------------------------------------
   // Checks of the cycle, before the edge applies it
@@ -1422,7 +1437,7 @@ module tb_ftq;
       bpu_stage1.delete();
       bpu_stage2.delete();
       bpu_alloc.delete();
-    end else begin
+    end else if (!directed) begin
       int  base;
       bit  taken;
       base  = m_tail;
@@ -1432,6 +1447,114 @@ module tb_ftq;
     end
     cycle++;
   end
+
+
+  // --------------------------------------------------------------------------
+  // Directed loop-buffer lock
+  // --------------------------------------------------------------------------
+
+  // The loop buffer locks at the entry of a fetch request that the I-cache
+  // holds. The lock must withdraw the request, and the replayed entries are
+  // then taken, retired and freed while the legacy path waits. The retire of
+  // a replayed entry must pass the queue's assertions, and fetch must resume
+  // at the exit entry.
+  task automatic directed_loop_lock();
+    logic [47:0] pc;
+    ftq_ptr_t    first;
+    ftq_ptr_t    lock_at;
+    int          waited;
+
+    @(negedge clk);
+    directed = 1'b1;
+    drive_idle();
+    fetch_ready    = 1'b0;
+    prefetch_ready = 1'b0;
+    train_ready    = 1'b1;
+    rst_n          = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Start with a trap-and-redirect that names no entry
+    redirect_valid   = 1'b1;
+    redirect         = '0;
+    redirect.kind    = RDR_TRAP;
+    redirect.target  = 64'h0000_0000_8000_0000;
+    redirect.priv    = PRIV_M;
+    @(negedge clk);
+    redirect_valid = 1'b0;
+    if (!restart_valid) fail("directed lock: no restart after the first redirect");
+    first = restart.next_ftq;
+
+    // Eight sequential windows, the first four of them fetched
+    pc = 48'h8000_0000;
+    for (int k = 0; k < 8; k++) begin
+      alloc_valid          = '0;
+      alloc_valid[0]       = 1'b1;
+      alloc[0]             = '0;
+      alloc[0].pc          = pc;
+      alloc[0].end_parcel  = parcel_t'(Parcels - 1);
+      alloc[0].target      = {pc[47:5] + 43'd1, 5'd0};
+      fetch_ready          = (k < 4);
+      pc                   = {pc[47:5] + 43'd1, 5'd0};
+      @(negedge clk);
+      if (!alloc_ready) fail("directed lock: allocation refused");
+    end
+    alloc_valid = '0;
+    fetch_ready = 1'b0;
+    repeat (2) @(negedge clk);
+    if (!fetch_valid) fail("directed lock: no fetch request held");
+    lock_at = fetch.ftq;
+    if (flu_ftq_pkg::ftq_distance(first, lock_at) < flu_ftq_pkg::ftq_count_t'(3)) begin
+      fail($sformatf("directed lock: request held at entry %0d", lock_at.idx));
+    end
+
+    // Lock at the held request's entry
+    lb_lock_valid = 1'b1;
+    lb_lock_ftq   = lock_at;
+    lb_active     = 1'b1;
+    @(negedge clk);
+    lb_lock_valid = 1'b0;
+    if (fetch_valid) fail("directed lock: the lock left the held fetch request in place");
+
+    // Take and retire the three replayed entries, then let them train and free
+    waited = 0;
+    while ((lb_entry_valid != '1) && (waited < 20)) begin
+      @(negedge clk);
+      waited++;
+    end
+    lb_take = 2'd3;
+    @(negedge clk);
+    lb_take      = '0;
+    retire_valid = 1'b1;
+    retire_ftq   = ftq_inc(lock_at, 2);
+    @(negedge clk);
+    retire_valid = 1'b0;
+    repeat (20) @(negedge clk);
+    if (fetch_valid) fail("directed lock: fetch request sent during the replay");
+
+    // The exit resumes the legacy path at the first entry not replayed
+    lb_exit_valid = 1'b1;
+    lb_exit       = '0;
+    lb_exit.ftq   = ftq_inc(lock_at, 3);
+    @(negedge clk);
+    lb_exit_valid = 1'b0;
+    lb_active     = 1'b0;
+    fetch_ready   = 1'b1;
+    waited        = 0;
+    while (!fetch_valid && (waited < 10)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!fetch_valid || (fetch.ftq != ftq_inc(lock_at, 3))) begin
+      fail($sformatf("directed lock: fetch resumed at %0d, expected %0d", fetch.ftq.idx,
+                     ftq_inc(lock_at, 3).idx));
+    end
+    $display("directed lock: locked at entry %0d with its fetch request held, retired entry %0d from the replay, resumed at entry %0d",
+             lock_at.idx, ftq_inc(lock_at, 2).idx, fetch.ftq.idx);
+    @(negedge clk);
+    drive_idle();
+  endtask
 
   // --------------------------------------------------------------------------
   // Sequence
@@ -1444,6 +1567,13 @@ module tb_ftq;
     end
 
     trace = $test$plusargs("trace");
+    directed      = 1'b0;
+    lb_lock_valid = 1'b0;
+    lb_lock_ftq   = '0;
+    lb_take       = '0;
+    lb_exit_valid = 1'b0;
+    lb_exit       = '0;
+    lb_active     = 1'b0;
     #1 rst_n = 1'b0;
     drive_idle();
     fetch_ready       = 1'b0;
@@ -1534,6 +1664,8 @@ module tb_ftq;
         || (cov_hole_override == 0) || (cov_vtype_redirect == 0)) begin
       fail("a required case was not reached");
     end
+
+    directed_loop_lock();
 
     if (errors == 0) begin
       $display("TEST PASSED");
