@@ -578,11 +578,14 @@ cache               predecessor is final and was fetched on the legacy path, fet
                     flushed, which drops an open first half of X - 1 left in the aligner. When the
                     aligner reports a carry-out for X - 1, the switch is refused for X and the legacy
                     path fetches X. An X marked ``carried`` is a switch point only after an X - 1
-                    that runs untaken to parcel 15, and is then handled as in section 10.4. It is no switch point when it follows
-                    the legacy base set by a loop-buffer exit, because the resumed legacy path
-                    fetches its window for the carried half anyway. A predictor override holds the
-                    switch back only when it cuts X or rewrites X's prediction, that is when its new
-                    tail is at or before X + 1.
+                    that runs untaken to parcel 15, and is then handled as in section 10.4. It is no
+                    switch point when it follows the legacy base set by a loop-buffer exit, because
+                    the resumed legacy path fetches its window for the carried half anyway. No X is a
+                    switch point when X - 1 starts in parcel 15 or a split resumed the legacy path
+                    at parcel 15 of X - 1, because the legacy part of X - 1 can then be an open
+                    first half alone, which gives neither a last uop nor, while X is held, a
+                    carry-out report. A predictor override holds the switch back only when it cuts X
+                    or rewrites X's prediction, that is when its new tail is at or before X + 1.
 uop cache to        When the next entry is final and marked as a miss, requests stop. Once every
 legacy              requested entry has passed the merge check, the legacy path is flushed, the
                     sequencer is loaded with the tracked vtype, and fetch resumes at that entry.
@@ -632,7 +635,7 @@ parcel 15 of X - 1 into X. The legacy path then fetches X and the aligner
 forms the straddling instruction. The refusal can also follow a 16-bit
 instruction in parcel 15 that reaches the merge in a later group than the
 uop ending in parcel 14, which costs the switch and nothing else. The open half
-stays in the aligner until the next legacy flush. When the legacy
+stays in the aligner until the legacy flush at the switch's completion. When the legacy
 path takes over after an entry that the uop cache delivered with a
 carry-out (the merge's carry state at the resume), fetch starts one entry
 earlier, at parcel 15 of that entry, with ``carried`` set in the request,
@@ -664,7 +667,13 @@ merge only after an entry with a carry-out, that a completed switch into
 the uop cache flushes the legacy path in the next cycle, that a pending
 switch ends only by its completion, a refusal, a restart or a cut of its
 entry, and that delivery never stops
-for 400 cycles. It ends with a loop-buffer exit and checks that the legacy
+for 400 cycles. After the random run a directed case restarts to parcel 0
+of an entry that ends with an open first half in parcel 15, splits it at
+parcel 15 in the trim stage and caches the next entry with a carried-in
+start. The legacy model reports no uop and no carry-out for an entry split
+at parcel 15 with an open first half, as the legacy path delivers none, and
+the case fails unless the next entry is delivered within 300 cycles. The
+test ends with a loop-buffer exit and checks that the legacy
 path is restored with the loop's vtype in the next cycle. Half of the entries that end in parcel 15 end with an open
 first half, whose legacy delivery ends in parcel 14. Three quarters of the
 entries after them are marked ``carried``, and the others are cached with

@@ -387,6 +387,7 @@ module flu_ftq_path
   logic     switch_in_done;
   logic     switch_in_abort;
   logic     lb_base_q;
+  logic     split_last_q;
   logic     next_miss;
   ftq_ptr_t switch_prev;
   logic     prev_open;
@@ -417,8 +418,9 @@ module flu_ftq_path
   // held. Code entered at X's first parcel on another path leaves such a
   // record. After a carried resume the fetch pointer sits one entry before
   // the legacy base, and that entry is not a switch point. Nor is the entry
-  // after one that starts in the last parcel, because that entry can hold
-  // only an open first half and then has no last uop. A predictor override
+  // after one that starts in the last parcel or that a split resumed there,
+  // because the legacy part of that entry can hold only an open first half
+  // and then has no last uop. A predictor override
   // blocks the switch only when it cuts X or rewrites it, because without
   // the L0 BTB the main BTB overrides a younger entry in most cycles.
   assign start_switch_in = (mode_q == PATH_LEGACY) && !switch_in_q && !restart_i &&
@@ -432,6 +434,7 @@ module flu_ftq_path
       ftq_in_range(info_ptr_o[PrevPort], head_i, tail_i) && info_i[PrevPort].final_end &&
       (info_i[PrevPort].start != offset_t'(Parcels - 1)) &&
       (fetch_ptr_i != legacy_base_q) && (fetch_ptr_i != ftq_inc(legacy_base_q, '1)) &&
+      !(split_last_q && (fetch_ptr_i == ftq_inc(legacy_base_q, One))) &&
       !(refused_q && (refused_ptr_q == fetch_ptr_i));
 
   assign restart_both = restart_back_i && !cfg_i.uop_cache_off && !context_i.single_step &&
@@ -840,6 +843,15 @@ module flu_ftq_path
       lb_base_q <= 1'b1;
     end else if (legacy_base_d != legacy_base_q) begin
       lb_base_q <= 1'b0;
+    end
+  end
+
+  // Legacy base set by a split at the last parcel
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_last_q <= 1'b0;
+    end else if (restart_i || resume_d || (legacy_base_d != legacy_base_q)) begin
+      split_last_q <= resume_split_d && (resume_parcel_d == parcel_t'(Parcels - 1));
     end
   end
 

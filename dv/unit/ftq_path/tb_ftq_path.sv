@@ -221,6 +221,17 @@ module tb_ftq_path;
   int       carried_requests;
   int       last_delivery;
 
+  // Directed split at the last parcel, and the entry whose legacy part then
+  // holds only an open first half, so that the legacy path reports neither
+  // its last uop nor, before the next window is fetched, its carry-out
+  logic     directed_split;
+  logic     force_restart;
+  ftq_ptr_t directed_target;
+  logic     directed_resumed;
+  logic     directed_next_done;
+  logic     silent_valid;
+  ftq_ptr_t silent_ftq;
+
   task automatic deliver(ftq_ptr_t ptr, string path);
     if ($test$plusargs("trace")) $display("cycle %0d: %s delivers %0d", cycle, path, ptr.idx);
     if (ptr != expect_next) begin
@@ -228,6 +239,7 @@ module tb_ftq_path;
     end
     expect_next   = ftq_inc(ptr, 1);
     last_delivery = cycle;
+    if (directed_split && (ptr == ftq_inc(directed_target, 1))) directed_next_done = 1'b1;
   endtask
 
   // --------------------------------------------------------------------------
@@ -363,6 +375,13 @@ module tb_ftq_path;
     lb_exit_vstate = '0;
     carried_switches = 0;
     switch_flush_due = 1'b0;
+    directed_split   = 1'b0;
+    force_restart    = 1'b0;
+    directed_target  = '0;
+    directed_resumed = 1'b0;
+    directed_next_done = 1'b0;
+    silent_valid     = 1'b0;
+    silent_ftq       = '0;
     overlap_refusals = 0;
     cuts             = 0;
     cuts_beside_switch = 0;
@@ -383,6 +402,35 @@ module tb_ftq_path;
       #1;
       observe();
     end
+
+    // A restart whose target ends with an open first half in parcel 15, is
+    // cached up to parcel 14 and splits at parcel 15, ahead of an entry
+    // cached with a carried-in start. The entry after the target must be
+    // delivered.
+    directed_split = 1'b1;
+    force_restart  = 1'b1;
+    for (int k = 0; k < 300; k++) begin
+      @(negedge clk);
+      drive();
+      #1;
+      take();
+      #1;
+      sample();
+      @(posedge clk);
+      #1;
+      observe();
+      cycle++;
+    end
+    req_take = '0;
+    if (!directed_resumed) begin
+      fail("directed split: no split resume at parcel 15");
+    end else if (!directed_next_done) begin
+      fail($sformatf("directed split: entry %0d after the split target %0d not delivered",
+                     ftq_inc(directed_target, 1).idx, directed_target.idx));
+    end
+    $display("directed split: target %0d resumed at parcel 15, next entry delivered %0d", directed_target.idx,
+             directed_next_done);
+    directed_split = 1'b0;
 
     // A loop-buffer exit restores the legacy path at its entry with the
     // vtype of the replayed loop, shown to the sequencer in the next cycle
@@ -440,14 +488,16 @@ module tb_ftq_path;
     end
 
     // Back-end restart now and then
-    if ($urandom_range(0, 399) == 0) begin
+    if (force_restart || (!directed_split && ($urandom_range(0, 399) == 0))) begin
       restart      = 1'b1;
       restart_back = 1'b1;
       restart_tail = ftq_inc(expect_next, 0);
       restart_pc   = {window_addr_t'(restart_tail.idx), parcel_t'(0), 1'b0};
-      if ($urandom_range(0, 1) == 0) begin
+      if (!force_restart && ($urandom_range(0, 1) == 0)) begin
         restart_pc[WindowLsb-1:1] = '1;
       end
+      if (force_restart) directed_target = restart_tail;
+      force_restart = 1'b0;
       start_of[restart_tail.idx] = restart_pc[WindowLsb-1:1];
       last_valid   = 1'b0;
       return;
@@ -456,7 +506,7 @@ module tb_ftq_path;
     // Predictor override now and then. It rewrites the oldest entry that is
     // not final and cuts the entries after it, and nothing is allocated in
     // its cycle.
-    if (!trim_wait && !split_wait && $urandom_range(0, 19) == 0) begin
+    if (!directed_split && !trim_wait && !split_wait && $urandom_range(0, 19) == 0) begin
       for (ftq_ptr_t ptr = head; ptr != tail; ptr = ftq_inc(ptr, 1)) begin
         if (cycle < final_at[ptr.idx]) begin
           cut      = 1'b1;
@@ -489,12 +539,21 @@ module tb_ftq_path;
         alloc[k].pc        = restart_pc;
         start_of[slot.idx] = restart_pc[WindowLsb-1:1];
       end
+      if (directed_split && (slot == directed_target)) begin
+        alloc[k].end_parcel  = parcel_t'(Parcels - 1);
+        end_parcel[slot.idx] = parcel_t'(Parcels - 1);
+        hit_entry[slot.idx]  = 1'b1;
+        carry_out[slot.idx]  = 1'b1;
+      end else if (directed_split && (slot == ftq_inc(directed_target, 1))) begin
+        hit_entry[slot.idx] = 1'b1;
+        carried[slot.idx]   = 1'b1;
+      end
       final_at[slot.idx]         = cycle + 2;
     end
 
     // Uop-cache passes in order and an occasional failure
     if (uc_pending.size() > 0 && uc_pending[0].due <= cycle) begin
-      if (!trim_wait && $urandom_range(0, 24) == 0) begin
+      if (!directed_split && !trim_wait && $urandom_range(0, 24) == 0) begin
         fail_valid = 1'b1;
         fail_ftq   = uc_pending[0].ftq;
       end else begin
@@ -514,13 +573,19 @@ module tb_ftq_path;
         trim_pass   = ($urandom_range(0, 3) != 0);
         trim_split  = trim_pass && ($urandom_range(0, 3) == 0);
         trim_parcel = parcel_t'($urandom_range(1, Parcels - 1));
+        if (directed_split) begin
+          trim_pass   = 1'b1;
+          trim_split  = 1'b1;
+          trim_parcel = parcel_t'(Parcels - 1);
+        end
       end
     end
 
     // Legacy path: last uop of each fetched entry some cycles later, and a
     // carry-out now and then instead. The merge keeps the newest legacy uop
     // until the legacy path is flushed.
-    if (legacy_pending.size() > 0 && legacy_pending[0].due <= cycle) begin
+    if (legacy_pending.size() > 0 && legacy_pending[0].due <= cycle &&
+        !(silent_valid && (legacy_pending[0].ftq == silent_ftq))) begin
       if ($urandom_range(0, 19) == 0) begin
         carry_valid = 1'b1;
         carry_ftq   = legacy_pending[0].ftq;
@@ -565,6 +630,7 @@ module tb_ftq_path;
       uc_pending.delete();
       legacy_pending.delete();
       carry_known = '{default: 1'b0};
+      silent_valid = 1'b0;
       expect_next = restart_tail;
       trim_wait   = 1'b1;
       head_taken  = 1'b0;
@@ -719,6 +785,11 @@ module tb_ftq_path;
     end
     if (s_resume_split && s_resume_carried) begin
       fail("split resume also carried");
+    end
+    if (s_resume_split && (s_resume_parcel == parcel_t'(Parcels - 1)) && carry_out[s_resume_ptr.idx]) begin
+      silent_valid = 1'b1;
+      silent_ftq   = s_resume_ptr;
+      if (directed_split && (s_resume_ptr == directed_target)) directed_resumed = 1'b1;
     end
     if (s_resume_valid) begin
       split_wait = 1'b0;
