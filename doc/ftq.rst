@@ -183,7 +183,11 @@ The prefetch register presents the start PC of entries at or after the
 fetch pointer, one per transfer, and passes over entries with the hole flag
 set. A truncation withdraws a fetch or prefetch request for a dropped entry
 without a transfer. A back-end or decode flush replaces the fetch request
-with the restart request and withdraws the prefetch request.
+with the restart request and withdraws the prefetch request. A loop-buffer
+lock withdraws a fetch request held for the lock entry or a later one, and
+the fetch pointer returns to that request's entry, because the replay
+delivers and frees those entries while the legacy path waits for the
+lock's flush.
 
 The path choice's fetch allow and the overrides arrive late. The fetch
 pointer after a truncation is therefore formed for each update port and for
@@ -196,7 +200,8 @@ and the late signals select among them.
 
 ``retire_ftq_i`` moves the retire pointer to one past the named entry. The
 named entry must lie between the retire pointer and the tail and must have
-been sent to fetch. Retired entries are freed from the head in order.
+been sent to fetch or the uop cache or taken by a loop-buffer replay.
+Retired entries are freed from the head in order.
 
 An entry has something to train when any prediction written to it had a
 control transfer or a taken end, decode found a transfer in it or it was
@@ -394,15 +399,16 @@ ResolveInQueue_A            a mispredict resolution without a trap-and-redirect 
 ResolveNotRetired_A         a mispredict resolution that cuts names an entry not retired,
                             counting a retire in the same cycle
 RetireAllocated_A           a retire names an entry between the retire pointer and the tail
-                            that has been sent to fetch
+                            that has been sent to fetch or the uop cache or taken by a
+                            loop-buffer replay
 RedirectAfterRetire_A       a trap-and-redirect that names an entry comes after the retire
                             of every older entry, counting a retire in the same cycle
 StartedBeforeBackEnd_A      no resolution or retire before the first trap-and-redirect
 RetireInQueue_A             head <= retire <= tail
 UsedInDepth_A, AllocRoom_A  occupancy within the depth, room for three on allocation ready
 TrainStable_A               a training record holds until it is taken
-FetchReqStable_A,           a request holds until taken, unless a flush withdraws it
-PrefetchStable_A
+FetchReqStable_A,           a request holds until taken, unless a flush or a loop-buffer
+PrefetchStable_A            lock withdraws it
 RestartWithFetch_A          the restart and its fetch request appear in the same cycle
 CutWithoutAlloc_A,          an override cut never meets an allocation, and at most one
 CutOneHot_A                 override cut is picked
@@ -477,6 +483,16 @@ The testbench runs the queue with the uop cache disabled and checks that
 the path choice never leaves the legacy path, sends no uop-cache request
 and no legacy flush. The path choice itself is covered by the top-level
 tests (section 10.5).
+
+After the random run a directed case resets the queue, starts it with a
+trap-and-redirect and allocates eight sequential windows, of which the
+first four are fetched, so that the I-cache holds the request of entry 3.
+The loop buffer then locks at that entry, takes entries 3 to 5 in the next
+cycle, and entry 5 is retired in the cycle after. The case checks that the
+lock withdraws the held request, that no request is sent during the
+replay, and that after the exit fetch resumes at entry 6. The queue's
+assertions, among them RetireAllocated_A and FetchNotPastTail_A, run
+throughout.
 
 10 Delivery path
 ================
@@ -558,14 +574,18 @@ switch              rule
 legacy to uop       When the legacy fetch pointer reaches an eligible, final entry X whose
 cache               predecessor is final and was fetched on the legacy path, fetch holds at X. The
                     switch completes when the newest legacy uop at the merge is the last uop of X - 1
-                    (``last`` set, ending on X - 1's end parcel). When the aligner reports a carry-out
-                    for X - 1, the switch is refused for X and the legacy path fetches X. An X marked
-                    ``carried`` is a switch point only after an X - 1 that runs untaken to parcel 15,
-                    and is then handled as in section 10.4. It is no switch point when it follows
-                    the legacy base set by a loop-buffer exit, because the resumed legacy path
-                    fetches its window for the carried half anyway. A predictor override holds the
-                    switch back only when it cuts X or rewrites X's prediction, that is when its new
-                    tail is at or before X + 1.
+                    (``last`` set, ending on X - 1's end parcel), and the legacy path is then
+                    flushed, which drops an open first half of X - 1 left in the aligner. When the
+                    aligner reports a carry-out for X - 1, the switch is refused for X and the legacy
+                    path fetches X. An X marked ``carried`` is a switch point only after an X - 1
+                    that runs untaken to parcel 15, and is then handled as in section 10.4. It is no
+                    switch point when it follows the legacy base set by a loop-buffer exit, because
+                    the resumed legacy path fetches its window for the carried half anyway. No X is a
+                    switch point when X - 1 starts in parcel 15 or a split resumed the legacy path
+                    at parcel 15 of X - 1, because the legacy part of X - 1 can then be an open
+                    first half alone, which gives neither a last uop nor, while X is held, a
+                    carry-out report. A predictor override holds the switch back only when it cuts X
+                    or rewrites X's prediction, that is when its new tail is at or before X + 1.
 uop cache to        When the next entry is final and marked as a miss, requests stop. Once every
 legacy              requested entry has passed the merge check, the legacy path is flushed, the
                     sequencer is loaded with the tracked vtype, and fetch resumes at that entry.
@@ -621,7 +641,7 @@ parcel 15 of X - 1 into X. The legacy path then fetches X and the aligner
 forms the straddling instruction. The refusal can also follow a 16-bit
 instruction in parcel 15 that reaches the merge in a later group than the
 uop ending in parcel 14, which costs the switch and nothing else. The open half
-stays in the aligner until the next legacy flush. When the legacy
+stays in the aligner until the legacy flush at the switch's completion. When the legacy
 path takes over after an entry that the uop cache delivered with a
 carry-out (the merge's carry state at the resume), fetch starts one entry
 earlier, at parcel 15 of that entry, with ``carried`` set in the request,
@@ -651,9 +671,17 @@ requests its carried-in window with start -1, that no switch starts at
 an entry marked ``carried`` after an entry whose lookup missed, that a
 split resumes the
 legacy path at the split entry and parcel, that the carry is handed to the
-merge only after an entry with a carry-out, that a pending switch ends only
-by its completion, a refusal, a restart or a cut of its entry, and that delivery never stops
-for 400 cycles. It ends with a loop-buffer exit and checks that the legacy
+merge only after an entry with a carry-out, that a completed switch into
+the uop cache flushes the legacy path in the next cycle, that a pending
+switch ends only by its completion, a refusal, a restart or a cut of its
+entry, and that delivery never stops
+for 400 cycles. After the random run a directed case restarts to parcel 0
+of an entry that ends with an open first half in parcel 15, splits it at
+parcel 15 in the trim stage and caches the next entry with a carried-in
+start. The legacy model reports no uop and no carry-out for an entry split
+at parcel 15 with an open first half, as the legacy path delivers none, and
+the case fails unless the next entry is delivered within 300 cycles. The
+test ends with a loop-buffer exit and checks that the legacy
 path is restored with the loop's vtype in the next cycle. Half of the entries that end in parcel 15 end with an open
 first half, whose legacy delivery ends in parcel 14. Three quarters of the
 entries after them are marked ``carried``, and the others are cached with

@@ -316,12 +316,13 @@ event                              FTQ side
 =================================  ============================================================
 ``lb_lock_valid_o``                From cycle 0 no fetch step, uop-cache request, switch to the
                                    uop cache, decode redirect or decode transfer report is
-                                   taken. In cycle 2 the legacy path is flushed whole and the
-                                   uop cache from the lock entry, and the path choice is set to
-                                   the legacy path. With that flush the sequencer takes
-                                   ``lb_lock_vstate_o`` as at a path switch that resumes the
-                                   lock entry, and the tracker and the merge take
-                                   ``lb_lock_vstate_o`` and ``lb_lock_sp_delta_o`` as at a
+                                   taken, and a fetch request held for the lock entry or a
+                                   later one is withdrawn. In cycle 2 the legacy path is
+                                   flushed whole and the uop cache from the lock entry, and the
+                                   path choice is set to the legacy path. With that flush the
+                                   sequencer takes ``lb_lock_vstate_o`` as at a path switch
+                                   that resumes the lock entry, and the tracker and the merge
+                                   take ``lb_lock_vstate_o`` and ``lb_lock_sp_delta_o`` as at a
                                    back-end restore, so that no dropped uop leaves state behind.
                                    A request that leaves the fetch request register in the
                                    cycle of the flush would still reach the paths, so when the
