@@ -174,35 +174,61 @@
   // Restart latency
   // --------------------------------------------------------------------------
 
-  // Restarts whose transfer lies in [first, final], by kind and by whether
-  // the target's line was present. A present target must reach rename by
-  // cycle 9 after a mispredict or a trap-and-redirect, unless an
-  // invalidation came within a cycle of the transfer. A missing
-  // one must reach rename by 12 + L + 5, with L the fill's own cycles.
+  // The sequencer takes every SYSTEM encoding but the hypervisor loads and
+  // stores, fence.i and c.ebreak from its ROM
+  function automatic bit rom_instruction(longint unsigned pc);
+    logic [31:0] encoding;
+    encoding = {backend.parcel(pc + 2), backend.parcel(pc)};
+    if (encoding[1:0] != 2'b11) return encoding[15:0] == 16'h9002;
+    if (encoding[6:0] == 7'h73) return encoding[14:12] != 3'b100;
+    return encoding[6:0] == 7'h0F && encoding[14:12] == 3'b001;
+  endfunction
+
+  // Every uop of the first group after a restart came from the uop cache.
+  // The event counts of a transfer come in the cycle after it.
+  function automatic bit first_group_cached(longint unsigned at);
+    return uops_from(SourceUopCache, at + 1, at + 1) > 0 && uops_from(SourceDecoder, at + 1, at + 1) == 0 &&
+           uops_from(SourceRom, at + 1, at + 1) == 0 && uops_from(SourceLoop, at + 1, at + 1) == 0;
+  endfunction
+
+  // Restarts whose transfer lies in [first, final], by kind, by whether the
+  // target's first instruction comes from the ROM and by whether the
+  // target's line was present. A present target must reach rename by cycle
+  // 9 after a mispredict or a trap-and-redirect, unless an invalidation
+  // came within a cycle of the transfer. With uop_cache_limit set, a target
+  // whose first group came from the uop cache must reach it by cycle 5. A
+  // missing one must reach rename by 12 + L + 5, with L the fill's own
+  // cycles. At least rom_minimum restarts of each kind to present lines
+  // must start with a ROM instruction.
   function automatic void check_restarts(longint unsigned first, longint unsigned final_cycle,
-                                         int unsigned minimum);
-    int unsigned histogram [2][2][40];
-    int unsigned count     [2][2];
-    int unsigned worst     [2][2];
-    int unsigned over      [2][2];
-    int unsigned near_count;
-    int unsigned near_worst;
-    int unsigned near_over;
+                                         int unsigned minimum, bit uop_cache_limit = 0,
+                                         int unsigned rom_minimum = 0);
+    int unsigned histogram [2][2][2][40];
+    int unsigned count     [2][2][2];
+    int unsigned worst     [2][2][2];
+    int unsigned over      [2][2][2];
+    int unsigned cached_histogram [2][40];
+    int unsigned cached_count     [2];
+    int unsigned cached_worst     [2];
     int unsigned inval_count;
     int unsigned miss_count;
     int unsigned miss_over;
     int unsigned shown;
+    int unsigned total;
     string       kinds  [2] = '{"mispredict", "trap-and-redirect"};
+    string       starts [2] = '{"ordinary first instruction", "ROM first instruction"};
     string       fills  [2] = '{"no fill near", "another line's fill in cycles -1 to +2"};
-    foreach (histogram[i, j, k]) histogram[i][j][k] = 0;
-    foreach (count[i, j]) begin
-      count[i][j] = 0;
-      worst[i][j] = 0;
-      over[i][j]  = 0;
+    foreach (histogram[i, j, k, m]) histogram[i][j][k][m] = 0;
+    foreach (count[i, j, k]) begin
+      count[i][j][k] = 0;
+      worst[i][j][k] = 0;
+      over[i][j][k]  = 0;
     end
-    near_count  = 0;
-    near_worst  = 0;
-    near_over   = 0;
+    foreach (cached_histogram[i, m]) cached_histogram[i][m] = 0;
+    foreach (cached_count[i]) begin
+      cached_count[i] = 0;
+      cached_worst[i] = 0;
+    end
     inval_count = 0;
     miss_count  = 0;
     miss_over   = 0;
@@ -212,9 +238,11 @@
       longint unsigned at;
       longint unsigned line;
       int unsigned     trap;
+      int unsigned     rom;
       int unsigned     near;
       int unsigned     limit;
       int unsigned     value;
+      bit              cached;
       value = backend.latency[i];
       at    = backend.latency_cycle[i] - value;
       line  = backend.latency_target[i] >> LineLsb;
@@ -236,40 +264,72 @@
         end
         continue;
       end
-      near  = fill_near(line, at, 1, 2);
-      limit = 9;
-      count[trap][near]++;
-      histogram[trap][near][(value < 39) ? value : 39]++;
-      if (value > worst[trap][near]) worst[trap][near] = value;
-      if (value > 9) over[trap][near]++;
+      rom    = rom_instruction(backend.latency_target[i]);
+      near   = fill_near(line, at, 1, 2);
+      cached = uop_cache_limit && first_group_cached(backend.latency_cycle[i]);
+      limit  = cached ? 5 : 9;
+      count[trap][rom][near]++;
+      histogram[trap][rom][near][(value < 39) ? value : 39]++;
+      if (value > worst[trap][rom][near]) worst[trap][rom][near] = value;
+      if (value > 9) over[trap][rom][near]++;
+      if (cached) begin
+        cached_count[trap]++;
+        cached_histogram[trap][(value < 39) ? value : 39]++;
+        if (value > cached_worst[trap]) cached_worst[trap] = value;
+      end
       if (value > limit && ++shown <= 40) begin
         longint unsigned none[$];
-        $display("result: %s in cycle %0d to %h, line present, %s: %0d cycles (limit %0d), nearest other fill %0d, invalidation %0d",
-                 kinds[trap], at, backend.latency_target[i], fills[near], value, limit,
+        $display("result: %s in cycle %0d to %h, line present, %s, %s%s: %0d cycles (limit %0d), nearest other fill %0d, invalidation %0d",
+                 kinds[trap], at, backend.latency_target[i], starts[rom], fills[near],
+                 cached ? ", from the uop cache" : "", value, limit,
                  nearest_offset(fill_cycles, fill_lines, line, at), nearest_offset(inval_cycles, none, line, at));
       end
     end
 
+    total = 0;
     for (int trap = 0; trap < 2; trap++) begin
-      for (int near = 0; near < 2; near++) begin
+      for (int rom = 0; rom < 2; rom++) begin
+        for (int near = 0; near < 2; near++) begin
+          string text;
+          text = "";
+          total += count[trap][rom][near];
+          for (int k = 0; k < 40; k++) begin
+            if (histogram[trap][rom][near][k] != 0) text = {text, $sformatf(" %0d:%0d", k, histogram[trap][rom][near][k])};
+          end
+          $display("result: %s to present lines, %s, %s: %0d restarts, worst %0d, %0d over 9 cycles, cycles:count%s",
+                   kinds[trap], starts[rom], fills[near], count[trap][rom][near], worst[trap][rom][near],
+                   over[trap][rom][near], text);
+        end
+      end
+      if (uop_cache_limit) begin
         string text;
         text = "";
         for (int k = 0; k < 40; k++) begin
-          if (histogram[trap][near][k] != 0) text = {text, $sformatf(" %0d:%0d", k, histogram[trap][near][k])};
+          if (cached_histogram[trap][k] != 0) text = {text, $sformatf(" %0d:%0d", k, cached_histogram[trap][k])};
         end
-        $display("result: %s to present lines, %s: %0d restarts, worst %0d, %0d over 9 cycles, cycles:count%s",
-                 kinds[trap], fills[near], count[trap][near], worst[trap][near], over[trap][near], text);
+        $display("result: %s to present lines, first group from the uop cache: %0d restarts, worst %0d (limit 5), cycles:count%s",
+                 kinds[trap], cached_count[trap], cached_worst[trap], text);
       end
     end
     $display("result: %0d restarts to missing lines, %0d over 12 + L + 5; %0d left out for an invalidation in cycle -1 or 0 or of the target's line",
              miss_count, miss_over, inval_count);
 
-    expect_true(count[0][0] + count[0][1] + count[1][0] + count[1][1] >= minimum,
-                $sformatf("at least %0d restarts to present lines measured", minimum));
-    expect_true(worst[0][0] <= 9 && worst[0][1] <= 9,
-                "every mispredict to a present line reaches rename within 9 cycles");
-    expect_true(worst[1][0] <= 9 && worst[1][1] <= 9,
-                "every trap-and-redirect to a present line reaches rename within 9 cycles");
+    expect_true(total >= minimum, $sformatf("at least %0d restarts to present lines measured", minimum));
+    for (int trap = 0; trap < 2; trap++) begin
+      for (int rom = 0; rom < 2; rom++) begin
+        expect_true(worst[trap][rom][0] <= 9 && worst[trap][rom][1] <= 9,
+                    $sformatf("every %s to a present line, %s, reaches rename within 9 cycles", kinds[trap],
+                              starts[rom]));
+      end
+      expect_true(count[trap][1][0] + count[trap][1][1] >= rom_minimum,
+                  $sformatf("at least %0d %s restarts to present lines start with a ROM instruction", rom_minimum,
+                            kinds[trap]));
+    end
+    if (uop_cache_limit) begin
+      expect_true(cached_count[0] > 0, "the uop cache served mispredict targets");
+      expect_true(cached_worst[0] <= 5 && cached_worst[1] <= 5,
+                  "every restart that the uop cache serves reaches rename within 5 cycles");
+    end
     expect_true(miss_over == 0, "every restart to a missing line reaches rename within 12 + L + 5 cycles");
   endfunction
 
@@ -571,6 +631,24 @@
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // Mispredicts and trap-and-redirects to targets that start with a CSR
+  // access, beside ordinary targets, with rename always ready. The _uc
+  // variant holds the targets that the uop cache serves to 5 cycles.
+  task automatic test_rom_target_latency();
+    settings.uop_cache_off   = 1'b1;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.trap_at_pc.push_back(symbols_h.get("trap_site"));
+    backend.trap_at_limit   = 200;
+    backend.trap_handler_pc = symbols_h.get("irq_handler");
+    start_and_finish();
+    $display("result: %0d restarts, %0d mispredicts, %0d trap-and-redirects, %0d injected traps, %0d fills",
+             backend.latency.size(), backend.resolutions_sent, backend.redirects_sent, backend.traps_injected,
+             fill_cycles.size());
+    check_restarts(backend.reset_release_cycle, '1, 2000, uop_cache_variant, 200);
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   task automatic run_delivery_case(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -588,6 +666,7 @@
       "jal_end_cold":       test_jal_end_cold();
       "restart_fill_latency": test_restart_fill_latency();
       "sweep_restart":      test_sweep_restart();
+      "rom_target_latency": test_rom_target_latency();
       default: found = 1'b0;
     endcase
   endtask

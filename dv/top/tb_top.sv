@@ -1646,6 +1646,7 @@ module tb_top;
   localparam int SourceUopCache = 0;
   localparam int SourceLoop     = 1;
   localparam int SourceDecoder  = 2;
+  localparam int SourceRom      = 3;
 
   // The event counts are kept under the back end's number of the cycle whose
   // port values they sit beside. The lines may lag the port by a cycle, so
@@ -1653,12 +1654,14 @@ module tb_top;
   int unsigned uop_cache_at [longint unsigned];
   int unsigned loop_at      [longint unsigned];
   int unsigned decoder_at   [longint unsigned];
+  int unsigned rom_at       [longint unsigned];
 
   always @(negedge clk) begin
     if (rst_n && !$isunknown(events)) begin
       if (events.uops_uop_cache != '0) uop_cache_at[backend.cycle + 1] = events.uops_uop_cache;
       if (events.uops_loop != '0) loop_at[backend.cycle + 1] = events.uops_loop;
       if (events.uops_decoder != '0) decoder_at[backend.cycle + 1] = events.uops_decoder;
+      if (events.uops_rom != '0) rom_at[backend.cycle + 1] = events.uops_rom;
     end
   end
 
@@ -1669,6 +1672,7 @@ module tb_top;
       case (source)
         SourceUopCache: if (uop_cache_at.exists(at)) total += uop_cache_at[at];
         SourceLoop:     if (loop_at.exists(at)) total += loop_at[at];
+        SourceRom:      if (rom_at.exists(at)) total += rom_at[at];
         default:        if (decoder_at.exists(at)) total += decoder_at[at];
       endcase
     end

@@ -177,7 +177,9 @@ TOP_TESTS := straight_ipc:straight \
              hot_random_24:hotr7 \
              hot_random_36:hotr8 \
              ftq_tail_alias:ftqalias \
-             ftq_tail_alias_slow:ftqalias
+             ftq_tail_alias_slow:ftqalias \
+             rom_target_latency:romtgt \
+             rom_target_latency_uc:romtgt
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
