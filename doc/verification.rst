@@ -226,6 +226,11 @@ trapsp        a vsetvli to LMUL 2, then eight passes over a 32-byte frame
               whose second adjustment of -2000 overflows the delta, and a
               straight handler at ``trap_vector`` that moves sp, runs a
               vector move and returns with mret
+romtgt        300 iterations of 21 branches on a xorshift sequence, eight
+              with ordinary targets in windows without a CSR access and 13
+              whose taken target, fall-through or both start with a CSR
+              access (one straddling two windows), an ecall into
+              ``trap_vector`` and a CSR access at ``trap_site``
 hotf20        17,000 iterations of a 12-instruction loop with four fusion
               pairs in its middle window, head at byte 20
 hotf24        as hotf20 with the head at byte 24
@@ -761,6 +766,14 @@ straddle_inval_retire         strinv        uop cache off; the line of the targe
                                             delivery of the jump, three passes at each
                                             spacing; every record delivered; FTQ entry
                                             order
+rom_target_latency            romtgt        uop cache and loop buffer off, rename always    mispredicts, traps and xrets to
+                                            ready, 200 traps at ``trap_site``; every        targets that start with a CSR
+                                            restart to a present line within 9 cycles,      access
+                                            counted apart by whether the target starts
+                                            with a ROM instruction; also run as
+                                            rom_target_latency_uc, in which a first
+                                            group from the uop cache must come within 5
+                                            cycles
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -791,7 +804,9 @@ under test delivered. A uop transferred to rename is counted as delivered
 by the uop cache when ``uops_uop_cache`` is not zero within one cycle of
 the transfer, and as replayed by the loop buffer likewise with
 ``uops_loop``. Shares over a measurement window are sums of these counts
-over its cycles. A test fails when its path did not deliver, so a run that
+over its cycles. A restart is counted as served by the uop cache only when
+``uops_uop_cache`` is the one uop count that is not zero in the cycle after
+the transfer of its first group. A test fails when its path did not deliver, so a run that
 bypassed the path is never a pass. The commit log and the reference model
 check every uop whatever its path.
 
@@ -930,6 +945,15 @@ uc_flip_target                 pass     95 of 114 warm mispredicts to the target
                                         with the part past the branch from the decoders
 uc_long_target                 pass     104 of 104 warm mispredicts to long_target from
                                         the uop cache, worst 5 cycles
+rom_target_latency             known    1,479 mispredicts and 500 trap-and-redirects to
+                               failure  present lines that start with a ROM instruction,
+                                        each 10 cycles; 1,653 mispredicts and 500
+                                        trap-and-redirects to ordinary targets within 9
+                                        but one, 11 cycles beside another line's fill
+rom_target_latency_uc          known    1,321 mispredicts and 500 trap-and-redirects to
+                               failure  ROM targets at 10 cycles, 84 to the straddling
+                                        one at 16; 1,350 first groups from the uop cache,
+                                        each 5 cycles
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
