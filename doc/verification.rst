@@ -998,7 +998,9 @@ at seeds 1 to 7 on the same stimulus, with the same figures in both runs
 of a seed (doc/coverage.rst, section 3.1). uc_bank_collide, uc_long_end,
 uc_flip_target, uc_jump_lost, uc_jump_lost_l0_off and hot_loop were run
 there at seed 1 with the same figures as in the simulator, and
-uc_jump_lost_l0_off fails there too. The three new tests pass in the
+uc_jump_lost_l0_off fails there too. rom_target_latency was run there at
+seed 1 with the C++ compiled at -O0 and gave the same figures and failures
+as in the simulator. The three new tests pass in the
 simulator at seeds 1 to 7. The tests from hot_loop_0
 to the end of the table of section 5.1 were also run there by hand at
 seed 1, with the flags of dv/coverage/coverage.mk and the C++ compiled at
