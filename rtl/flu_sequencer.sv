@@ -355,10 +355,76 @@ module flu_sequencer
     end
   end
 
+  // A ROM instruction at the head of the idle engine leaves in the cycle it
+  // is found, from the ROM rows of its own slot, because a load into the
+  // engine would hold a restart one cycle longer. The rows are read for
+  // every slot in parallel with the head select, and the engine's output
+  // stays the last choice in front of the first register stage.
+  logic    [DecodeWidth-1:0] at_head;
+  logic    [DecodeWidth-1:0] rom_slot;
+  logic    [            2:0] slot_rom_count[DecodeWidth];
+  rom_uop_t                  slot_rom_uop  [DecodeWidth] [RomMaxUops];
+  logic    [            2:0] rom_read      [RomMaxUops];
+  logic                      rom_head;
+  logic                      rom_head_start;
+  logic                      rom_head_next_valid;
+  logic    [            2:0] rom_head_count;
+  uop_t                      rom_head_uop;
+  ftq_ptr_t                  rom_head_ftq;
+  logic                      rom_head_entry_end;
+  rom_uop_t                  rom_head_row  [RomMaxUops];
+
+  for (genvar index = 0; index < RomMaxUops; index++) begin : g_rom_read
+    assign rom_read[index] = 3'(index);
+  end
+
+  for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_rom_slot
+    assign at_head[slot]  = (head_q == slot_t'(slot));
+    assign rom_slot[slot] = at_head[slot] && live[slot] && dec_i[slot].rom;
+
+    flu_seq_rom #(
+        .ReadPorts(RomMaxUops)
+    ) u_rom (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .op_i   (dec_i[slot].uop.op),
+        .index_i(rom_read),
+        .count_o(slot_rom_count[slot]),
+        .uop_o  (slot_rom_uop[slot])
+    );
+  end
+
+  assign rom_head = !engine_busy && (|rom_slot);
+
+  always_comb begin
+    rom_head_start      = 1'b0;
+    rom_head_next_valid = 1'b0;
+    rom_head_count      = '0;
+    rom_head_uop        = '0;
+    rom_head_ftq        = '0;
+    rom_head_entry_end  = 1'b0;
+    for (int index = 0; index < RomMaxUops; index++) begin
+      rom_head_row[index] = '0;
+    end
+    for (int slot = 0; slot < DecodeWidth; slot++) begin
+      if (at_head[slot]) begin
+        rom_head_start     = start[slot];
+        rom_head_count     = slot_rom_count[slot];
+        rom_head_uop       = dec_i[slot].uop;
+        rom_head_ftq       = dec_i[slot].ftq;
+        rom_head_entry_end = dec_i[slot].entry_end;
+        rom_head_row       = slot_rom_uop[slot];
+      end
+      if (slot_t'(slot) == head_q + 1'b1) begin
+        rom_head_next_valid = dec_valid_i[slot];
+      end
+    end
+  end
+
   // A vector instruction is loaded only under a known vtype that is already
-  // current; a ROM one at any time
+  // current; a ROM one at any time, unless it leaves from the head
   assign next_special = next_live && (next_rom || is_vector(next_uop));
-  assign load = advance && (!engine_busy || engine_done) && next_special &&
+  assign load = advance && (!engine_busy || engine_done) && next_special && !rom_head &&
                 (next_rom || (!next_unknown && (engine_busy || !run_set)));
 
   assign engine_next = engine_slot_q + 1'b1;
@@ -385,6 +451,8 @@ module flu_sequencer
     group_done = 1'b0;
     if (engine_busy) begin
       group_done = engine_done && !engine_next_valid;
+    end else if (rom_head) begin
+      group_done = !rom_head_next_valid;
     end else begin
       group_done = !next_live;
     end
@@ -442,6 +510,29 @@ module flu_sequencer
       end
       new_ckpt        = engine_first && engine_start_q;
       new_ckpt_ftq    = engine_ftq;
+      new_ckpt_vstate = vstate;
+    end else if (rom_head) begin
+      // The same uops as the engine's ROM steps
+      for (int out = 0; out < RomMaxUops; out++) begin
+        new_valid[out]             = (3'(out) < rom_head_count);
+        new_uop[out].uop           = rom_head_uop;
+        new_uop[out].uop.cls       = CLS_SYSTEM;
+        new_uop[out].uop.op        = rom_head_row[out].op;
+        new_uop[out].uop.crack_idx = CrackWidth'(out);
+        new_uop[out].uop.crack_cnt = CrackWidth'(rom_head_count);
+        new_uop[out].uop.last      = (3'(out) == rom_head_count - 3'd1);
+        if (!rom_head_row[out].keep) begin
+          new_uop[out].uop.dst = '0;
+          new_uop[out].uop.src = '0;
+          new_uop[out].uop.imm = {20'b0, rom_head_row[out].imm};
+        end
+        new_uop[out].ftq      = rom_head_ftq;
+        new_uop[out].vstate   = vstate;
+        new_uop[out].sp_delta = sp_delta_q;
+        new_uop[out].from_rom = 1'b1;
+      end
+      new_ckpt        = rom_head_start;
+      new_ckpt_ftq    = rom_head_ftq;
       new_ckpt_vstate = vstate;
     end else begin
       // Taken slots are contiguous from the head
@@ -593,6 +684,9 @@ module flu_sequencer
           head_d        = group_done ? '0 : engine_next;
           entry_start_d = engine_entry_end;
         end
+      end else if (rom_head) begin
+        head_d        = group_done ? '0 : head_q + 1'b1;
+        entry_start_d = rom_head_entry_end;
       end else begin
         head_d        = group_done ? '0 : run_end;
         entry_start_d = last_entry_end;
@@ -740,6 +834,8 @@ module flu_sequencer
   `FLU_ASSERT(EngineSlotValid_A, engine_busy |-> dec_valid_i[engine_slot_q[2:0]] || flush_all_i)
   `FLU_ASSERT(RestoreWithFlush_A, restore_valid_i |-> flush_all_i)
   `FLU_ASSERT(DescSlotLoaded_A, load |-> (desc_pick == (DecodeWidth'(1) << next_slot)))
+  `FLU_ASSERT(RomHeadNoLoad_A, rom_head |-> !load)
+  `FLU_ASSERT(RomHeadHasUop_A, rom_head |-> (rom_head_count != '0))
   `FLU_ASSERT(SwitchIsRestore_A, restore_switch_i |-> restore_valid_i)
   `FLU_ASSERT_KNOWN(UqValidKnown_A, uq_valid_o)
   `FLU_ASSERT_KNOWN(DecReadyKnown_A, dec_ready_o)
