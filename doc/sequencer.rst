@@ -80,8 +80,12 @@ sequencer does exactly one of the following.
 A ROM or vector instruction is loaded into the sequence engine in the cycle
 before its first uops leave. That is the cycle of the scalar run ahead of
 it, or the last cycle of the sequence ahead of it in the same group, so
-only a ROM or vector instruction at the head of a group costs one cycle
-without output. A vector instruction is loaded only while the vtype is
+only a vector instruction at the head of a group costs one cycle without
+output. A ROM instruction at the head while the engine is idle is not
+loaded. Its sequence leaves in the same cycle, formed from the ROM rows
+that every slot reads from its own ``op``, so a restart to a ROM
+instruction reaches the queue as early as one to a scalar instruction. A
+vector instruction is loaded only while the vtype is
 known and current. A vector instruction behind a vsetvli or vsetivli that
 the scalar run takes in the same cycle is therefore loaded in the next
 cycle, which costs one cycle without output. ``dec_ready_o`` is high in the cycle that consumes the
