@@ -38,6 +38,7 @@ flu_seq_class       crack class of one uop, instantiated in each decoder
 flu_seq_desc        descriptor and length of one decode slot, six instances
 flu_seq_crack       sequence engine: descriptor register, position, ROM
 flu_seq_step        one uop of a sequence, four instances in a chain
+flu_seq_head        ROM sequence of the instruction at the head
 flu_seq_rom         ROM sequences
 flu_seq_vtype       vtype state, vsetvl tags and kept returns
 ==================  ==========================================================

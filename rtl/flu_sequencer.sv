@@ -360,66 +360,32 @@ module flu_sequencer
   // engine would hold a restart one cycle longer. The rows are read for
   // every slot in parallel with the head select, and the engine's output
   // stays the last choice in front of the first register stage.
-  logic    [DecodeWidth-1:0] at_head;
-  logic    [DecodeWidth-1:0] rom_slot;
-  logic    [            2:0] slot_rom_count[DecodeWidth];
-  rom_uop_t                  slot_rom_uop  [DecodeWidth] [RomMaxUops];
-  logic    [            2:0] rom_read      [RomMaxUops];
   logic                      rom_head;
   logic                      rom_head_start;
   logic                      rom_head_next_valid;
-  logic    [            2:0] rom_head_count;
-  uop_t                      rom_head_uop;
   ftq_ptr_t                  rom_head_ftq;
   logic                      rom_head_entry_end;
-  rom_uop_t                  rom_head_row  [RomMaxUops];
+  logic     [RomMaxUops-1:0] rom_head_out_valid;
+  uop_t                      rom_head_out      [RomMaxUops];
 
-  for (genvar index = 0; index < RomMaxUops; index++) begin : g_rom_read
-    assign rom_read[index] = 3'(index);
-  end
-
-  for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_rom_slot
-    assign at_head[slot]  = (head_q == slot_t'(slot));
-    assign rom_slot[slot] = at_head[slot] && live[slot] && dec_i[slot].rom;
-
-    flu_seq_rom #(
-        .ReadPorts(RomMaxUops)
-    ) u_rom (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .op_i   (dec_i[slot].uop.op),
-        .index_i(rom_read),
-        .count_o(slot_rom_count[slot]),
-        .uop_o  (slot_rom_uop[slot])
-    );
-  end
-
-  assign rom_head = !engine_busy && (|rom_slot);
-
-  always_comb begin
-    rom_head_start      = 1'b0;
-    rom_head_next_valid = 1'b0;
-    rom_head_count      = '0;
-    rom_head_uop        = '0;
-    rom_head_ftq        = '0;
-    rom_head_entry_end  = 1'b0;
-    for (int index = 0; index < RomMaxUops; index++) begin
-      rom_head_row[index] = '0;
-    end
-    for (int slot = 0; slot < DecodeWidth; slot++) begin
-      if (at_head[slot]) begin
-        rom_head_start     = start[slot];
-        rom_head_count     = slot_rom_count[slot];
-        rom_head_uop       = dec_i[slot].uop;
-        rom_head_ftq       = dec_i[slot].ftq;
-        rom_head_entry_end = dec_i[slot].entry_end;
-        rom_head_row       = slot_rom_uop[slot];
-      end
-      if (slot_t'(slot) == head_q + 1'b1) begin
-        rom_head_next_valid = dec_valid_i[slot];
-      end
-    end
-  end
+  flu_seq_head #(
+      .SlotWidth(SlotWidth)
+  ) u_head (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .idle_i      (!engine_busy),
+      .head_i      (head_q),
+      .dec_valid_i (dec_valid_i),
+      .dec_i       (dec_i),
+      .start_i     (start),
+      .valid_o     (rom_head),
+      .start_o     (rom_head_start),
+      .next_valid_o(rom_head_next_valid),
+      .ftq_o       (rom_head_ftq),
+      .entry_end_o (rom_head_entry_end),
+      .out_valid_o (rom_head_out_valid),
+      .out_uop_o   (rom_head_out)
+  );
 
   // A vector instruction is loaded only under a known vtype that is already
   // current; a ROM one at any time, unless it leaves from the head
@@ -512,20 +478,9 @@ module flu_sequencer
       new_ckpt_ftq    = engine_ftq;
       new_ckpt_vstate = vstate;
     end else if (rom_head) begin
-      // The same uops as the engine's ROM steps
       for (int out = 0; out < RomMaxUops; out++) begin
-        new_valid[out]             = (3'(out) < rom_head_count);
-        new_uop[out].uop           = rom_head_uop;
-        new_uop[out].uop.cls       = CLS_SYSTEM;
-        new_uop[out].uop.op        = rom_head_row[out].op;
-        new_uop[out].uop.crack_idx = CrackWidth'(out);
-        new_uop[out].uop.crack_cnt = CrackWidth'(rom_head_count);
-        new_uop[out].uop.last      = (3'(out) == rom_head_count - 3'd1);
-        if (!rom_head_row[out].keep) begin
-          new_uop[out].uop.dst = '0;
-          new_uop[out].uop.src = '0;
-          new_uop[out].uop.imm = {20'b0, rom_head_row[out].imm};
-        end
+        new_valid[out]        = rom_head_out_valid[out];
+        new_uop[out].uop      = rom_head_out[out];
         new_uop[out].ftq      = rom_head_ftq;
         new_uop[out].vstate   = vstate;
         new_uop[out].sp_delta = sp_delta_q;
@@ -835,7 +790,6 @@ module flu_sequencer
   `FLU_ASSERT(RestoreWithFlush_A, restore_valid_i |-> flush_all_i)
   `FLU_ASSERT(DescSlotLoaded_A, load |-> (desc_pick == (DecodeWidth'(1) << next_slot)))
   `FLU_ASSERT(RomHeadNoLoad_A, rom_head |-> !load)
-  `FLU_ASSERT(RomHeadHasUop_A, rom_head |-> (rom_head_count != '0))
   `FLU_ASSERT(SwitchIsRestore_A, restore_switch_i |-> restore_valid_i)
   `FLU_ASSERT_KNOWN(UqValidKnown_A, uq_valid_o)
   `FLU_ASSERT_KNOWN(DecReadyKnown_A, dec_ready_o)
