@@ -86,11 +86,11 @@ output. A ROM instruction at the head while the engine is idle is not
 loaded. Its sequence leaves in the same cycle, formed from the ROM rows
 that every slot reads from its own ``op``, so a restart to a ROM
 instruction reaches the queue as early as one to a scalar instruction. A
-vector instruction is loaded only while the vtype is
-known and current. A vector instruction behind a vsetvli or vsetivli that
-the scalar run takes in the same cycle is therefore loaded in the next
-cycle, which costs one cycle without output. ``dec_ready_o`` is high in the cycle that consumes the
-last uop of the group. Because the group may be consumed over several
+vector instruction is loaded only while the vtype is known and current. A
+vector instruction behind a vsetvli or vsetivli that the scalar run takes
+in the same cycle is therefore loaded in the next cycle, which costs one
+cycle without output. ``dec_ready_o`` is high in the cycle that consumes
+the last uop of the group. Because the group may be consumed over several
 cycles, ``dec_ready_o`` depends on ``dec_valid_i`` of the same cycle (it
 tells where the group ends) and the decode group must stay unchanged until
 it is taken.
