@@ -150,6 +150,7 @@
     longint unsigned target_line;
     int unsigned     handled;
     int unsigned     spacing;
+    longint unsigned due[$];
     jump        = symbols_h.get("jump_site");
     target_line = symbols_h.get("target") & ~64'(LineBytes - 1);
     settings.uop_cache_off = 1'b1;
@@ -158,12 +159,19 @@
     backend.mark_pc.push_back(jump);
     backend.enabled = 1;
     handled = 0;
+    // Each delivery gets its own invalidation, counted from its own cycle,
+    // so that deliveries closer than the spacing are not skipped
     while (!backend.done) begin
-      if (marks_of(jump) > handled) begin
+      while (marks_of(jump) > handled) begin
         spacing = (handled / 3) % 13;
         handled++;
-        repeat (spacing) @(posedge clk);
-        inval.push(target_line);
+        due.push_back(cycle + spacing);
+      end
+      for (int k = due.size() - 1; k >= 0; k--) begin
+        if (due[k] <= cycle) begin
+          inval.push(target_line);
+          due.delete(k);
+        end
       end
       @(posedge clk);
     end
