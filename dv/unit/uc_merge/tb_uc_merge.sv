@@ -1338,6 +1338,14 @@ module tb_uc_merge;
     #1;
     if (tag_use_valid) fail("tag use after the return");
 
+    // A return of an older vsetvl leaves a known state as it is
+    kept         = merge_vstate.vtype;
+    return_valid = 1'b1;
+    return_tag   = 3'd2;
+    return_vtype = '{vill: 1'b0, vma: 1'b0, vta: 1'b0, vsew: 3'd3, vlmul: 3'd0};
+    step();
+    if (merge_vstate.unknown || (merge_vstate.vtype != kept)) fail("a return changed a known state");
+
     // A mispredict restores the unknown state of a vsetvl whose return was
     // kept some cycles earlier. The state resolves at once, so the first
     // uop of the new path, from the uop cache, carries the kept vtype.
