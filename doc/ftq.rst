@@ -187,7 +187,11 @@ with the restart request and withdraws the prefetch request. A loop-buffer
 lock withdraws a fetch request held for the lock entry or a later one, and
 the fetch pointer returns to that request's entry, because the replay
 delivers and frees those entries while the legacy path waits for the
-lock's flush.
+lock's flush. A restart request is never withdrawn. A lock can come in the
+cycle that shows the restart request of a decode restart, and the first
+request that fetch takes after a whole flush must be its restart request.
+Fetch is ready in the cycle after a whole flush, so the request is taken
+then and the lock's second path flush drops what it fetched.
 
 The path choice's fetch allow and the overrides arrive late. The fetch
 pointer after a truncation is therefore formed for each update port and for
@@ -490,9 +494,13 @@ first four are fetched, so that the I-cache holds the request of entry 3.
 The loop buffer then locks at that entry, takes entries 3 to 5 in the next
 cycle, and entry 5 is retired in the cycle after. The case checks that the
 lock withdraws the held request, that no request is sent during the
-replay, and that after the exit fetch resumes at entry 6. The queue's
-assertions, among them RetireAllocated_A and FetchNotPastTail_A, run
-throughout.
+replay, and that after the exit fetch resumes at entry 6. A second
+directed case locks at the entry of a decode restart in the cycle that
+shows its restart request, while the I-cache refuses the request. It
+checks that the request stays, that it is the only request taken during
+the replay, and that the request after the exit is an ordinary request for
+the lock entry. The queue's assertions, among them RetireAllocated_A and
+FetchNotPastTail_A, run throughout.
 
 10 Delivery path
 ================

@@ -317,7 +317,8 @@ event                              FTQ side
 ``lb_lock_valid_o``                From cycle 0 no fetch step, uop-cache request, switch to the
                                    uop cache, decode redirect or decode transfer report is
                                    taken, and a fetch request held for the lock entry or a
-                                   later one is withdrawn. In cycle 2 the legacy path is
+                                   later one is withdrawn, unless it is a restart request,
+                                   which is taken by cycle 1. In cycle 2 the legacy path is
                                    flushed whole and the uop cache from the lock entry, and the
                                    path choice is set to the legacy path. With that flush the
                                    sequencer takes ``lb_lock_vstate_o`` as at a path switch

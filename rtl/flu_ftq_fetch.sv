@@ -288,7 +288,9 @@ module flu_ftq_fetch
     cut_resume   = |(cut_i & cut_below_resume);
   end
 
-  assign lock_withdraw = lock_i && fetch_valid_q && !fetch_req_ready_i &&
+  // A restart request stays, because it is taken in the cycle after its whole
+  // flush at the latest, and the first request after that flush must be it
+  assign lock_withdraw = lock_i && fetch_valid_q && !fetch_req_ready_i && !fetch_req_q.redirect &&
                          !ftq_before(fetch_req_q.ftq, lock_ptr_i, head_i);
 
   always_comb begin
@@ -344,7 +346,7 @@ module flu_ftq_fetch
       end
 
     // A loop-buffer lock withdraws a held request for an entry that the loop
-    // buffer replays. The lock flushes the paths only once the register is
+    // buffer replays. Fetch follows the replay only once the register is
     // empty, and the replay would otherwise free that entry under the request.
     end else if (lock_withdraw) begin
       fetch_valid_d = 1'b0;

@@ -1558,6 +1558,120 @@ module tb_ftq;
     drive_idle();
   endtask
 
+  // The loop buffer locks at the entry of a decode restart in the cycle that
+  // shows the restart request, and the I-cache refuses the request in that
+  // cycle. The request must stay and be taken once, with redirect set, and
+  // the request after the exit must be an ordinary one.
+  task automatic directed_lock_at_restart();
+    logic [47:0] pc;
+    ftq_ptr_t    first;
+    ftq_ptr_t    lock_at;
+    int          restarts;
+    int          waited;
+
+    @(negedge clk);
+    drive_idle();
+    fetch_ready    = 1'b0;
+    prefetch_ready = 1'b0;
+    rst_n          = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    redirect_valid  = 1'b1;
+    redirect        = '0;
+    redirect.kind   = RDR_TRAP;
+    redirect.target = 64'h0000_0000_8000_0000;
+    redirect.priv   = PRIV_M;
+    @(negedge clk);
+    redirect_valid = 1'b0;
+    if (!restart_valid) fail("lock at restart: no restart after the first redirect");
+    first = restart.next_ftq;
+
+    // Three sequential windows, all fetched
+    pc          = 48'h8000_0000;
+    fetch_ready = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      alloc_valid         = '0;
+      alloc_valid[0]      = 1'b1;
+      alloc[0]            = '0;
+      alloc[0].pc         = pc;
+      alloc[0].end_parcel = parcel_t'(Parcels - 1);
+      alloc[0].target     = {pc[47:5] + 43'd1, 5'd0};
+      pc                  = {pc[47:5] + 43'd1, 5'd0};
+      @(negedge clk);
+      if (!alloc_ready) fail("lock at restart: allocation refused");
+    end
+    alloc_valid = '0;
+    repeat (3) @(negedge clk);
+    if (fetch_valid) fail("lock at restart: a fetch request is still held");
+
+    // Decode restart after the second entry
+    dec_redirect_valid      = 1'b1;
+    dec_redirect            = '0;
+    dec_redirect.kind       = DRD_MISSED_JUMP;
+    dec_redirect.ftq        = ftq_inc(first, 1);
+    dec_redirect.end_parcel = parcel_t'(Parcels - 1);
+    dec_redirect.taken      = 1'b1;
+    dec_redirect.cf         = CF_JUMP;
+    dec_redirect.target     = 64'h0000_0000_8000_1000;
+    @(negedge clk);
+    dec_redirect_valid = 1'b0;
+    if (!fetch_valid || !fetch.redirect || !fetch_flush.valid || !fetch_flush.all) begin
+      fail("lock at restart: no restart request with the decode flush");
+    end
+
+    // Lock at the restart entry while the I-cache refuses the request
+    lock_at       = fetch.ftq;
+    fetch_ready   = 1'b0;
+    lb_lock_valid = 1'b1;
+    lb_lock_ftq   = lock_at;
+    lb_active     = 1'b1;
+    @(negedge clk);
+    lb_lock_valid = 1'b0;
+    if (!fetch_valid || !fetch.redirect) fail("lock at restart: the lock withdrew the restart request");
+
+    // Take it, then nothing more during the replay
+    fetch_ready = 1'b1;
+    restarts    = 0;
+    for (int k = 0; k < 12; k++) begin
+      if (fetch_valid && fetch.redirect) restarts++;
+      if (fetch_valid && !fetch.redirect) fail("lock at restart: fetch request sent during the replay");
+      @(negedge clk);
+    end
+    if (restarts != 1) fail($sformatf("lock at restart: %0d restart requests taken", restarts));
+
+    // The exit resumes at the lock entry with an ordinary request
+    alloc_valid         = '0;
+    alloc_valid[0]      = 1'b1;
+    alloc[0]            = '0;
+    alloc[0].pc         = 48'h8000_1000;
+    alloc[0].end_parcel = parcel_t'(Parcels - 1);
+    alloc[0].target     = 48'h8000_1020;
+    @(negedge clk);
+    if (!alloc_ready) fail("lock at restart: allocation refused after the restart");
+    alloc_valid   = '0;
+    lb_exit_valid = 1'b1;
+    lb_exit       = '0;
+    lb_exit.ftq   = lock_at;
+    @(negedge clk);
+    lb_exit_valid = 1'b0;
+    lb_active     = 1'b0;
+    waited        = 0;
+    while (!fetch_valid && (waited < 10)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!fetch_valid || fetch.redirect || (fetch.ftq != lock_at)) begin
+      fail($sformatf("lock at restart: after the exit valid %0b redirect %0b entry %0d, expected an ordinary request for entry %0d",
+                     fetch_valid, fetch.redirect, fetch.ftq.idx, lock_at.idx));
+    end
+    $display("lock at restart: locked at restart entry %0d with its request refused, one restart taken, resumed at entry %0d",
+             lock_at.idx, fetch.ftq.idx);
+    @(negedge clk);
+    drive_idle();
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -1668,6 +1782,7 @@ module tb_ftq;
     end
 
     directed_loop_lock();
+    directed_lock_at_restart();
 
     if (errors == 0) begin
       $display("TEST PASSED");
