@@ -440,6 +440,22 @@ entries that the fetch pointer then skips. The loop-buffer assumptions of
 section 3.1 and the delivery pointer of section 3.2 were added for that
 case.
 
+When the loop-buffer lock began to withdraw a held fetch request,
+``restart_bmc`` failed FetchRestartOnce_P at step 14 and ``progress_bmc``
+failed FetchWithinBound_P at step 8, both in one case. A decode restart was
+taken in cycle 3. In cycle 4, which showed its whole flush and its restart
+request, fetch was not ready and the loop buffer locked at the restart
+entry. The lock withdrew the restart request, so the restart stayed owed
+while fetch was ready, and the first request taken after the exit was an
+ordinary one. That was a design fault, because the first request taken
+after a whole flush must be its restart request, which the I-cache order
+runs take as RedirectToEmpty_M (section 7.4). The lock now leaves a restart
+request in place, and fetch takes it in the next cycle (FTQ chapter,
+section 4.2). No property or assumption was changed. Run alone on the
+mended queue, ``restart_bmc`` and ``progress_bmc`` checked steps 0 to 14
+with no failure in 34 s and 27 s, and ``pc_bmc`` and the ``order_bmc`` run
+of ``ftq_uc.sby`` passed at their depths in 27 s and 53 s.
+
 3.4 Restart with the uop cache on
 ---------------------------------
 
