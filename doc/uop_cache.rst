@@ -268,8 +268,11 @@ lookup reads, is flushed or is replaced. When the held lookup loses again,
 the staged lookup is not held but answers a miss in the next cycle, in the
 response slot that the held lookup leaves free, so its entry takes the
 legacy path and never waits for a mark. A flush drops the staged lookups
-that it covers, in the cycle they arrive and in the cycle they read, and
-the held lookups that it covers. A new lookup of the FTQ slot of a staged
+that it covers in the cycle they read, and the held lookups that it covers.
+In the cycle they arrive, lookups are dropped only by a whole flush. A
+partial flush reaches the unit a cycle after the FTQ has cut its entries,
+or drops no entry, so a lookup that arrives with it belongs to a live entry
+and is kept. A new lookup of the FTQ slot of a staged
 or held lookup replaces it. No response therefore follows the allocation
 of its FTQ slot, and no two responses of a cycle write one record. A new
 lookup equal in every field to a staged or held one is dropped, and the
@@ -1087,9 +1090,9 @@ columns count the random traffic.
 ====  =======  ===========  =======  ======  ==============  =============  ======
 seed  checks   lookup hits  commits  uops    hits delivered  failed checks  result
 ====  =======  ===========  =======  ======  ==============  =============  ======
-1     33,741   3,418        2,042    17,520  2,403           3,667          pass
-2     33,485   3,463        1,933    20,045  2,468           3,671          pass
-3     32,298   2,489        1,906    11,472  1,941           3,751          pass
+1     35,645   2,276        1,976    10,584  1,782           3,849          pass
+2     35,696   2,408        2,048    13,775  1,812           3,736          pass
+3     36,036   2,797        2,050    12,013  2,003           3,818          pass
 ====  =======  ===========  =======  ======  ==============  =============  ======
 
 The tag banks gave the figures of the following table on the same runs. A
@@ -1106,9 +1109,9 @@ chunk on every seed.
 ====  =============  ===============  ========================
 seed  held lookups   refused lookups  longest compare wait
 ====  =============  ===============  ========================
-1     3,690          505              7 cycles
-2     3,607          529              11 cycles
-3     3,653          481              10 cycles
+1     4,530          505              10 cycles
+2     4,511          617              8 cycles
+3     4,618          567              9 cycles
 ====  =============  ===============  ========================
 
 The hot loops of the same target delivered the rates of the following

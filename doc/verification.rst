@@ -923,7 +923,7 @@ uc_cold_refill                 pass     loop head from the uop cache from pass 2
                                         6 slots
 uc_alt_end                     pass     6.000 of 6 slots, every measured uop from the uop
                                         cache
-uc_vtype_tag_life              pass     30 window heads from the uop cache with the vtype
+uc_vtype_tag_life              pass     19 window heads from the uop cache with the vtype
                                         unknown, 864 vsetvl tags checked, no tag taken
                                         while such a uop is unretired
 uc_fence_i_target,             pass     40 fence.i and 40 sfence.vma to the changed

@@ -238,7 +238,7 @@ module flu_uop_cache_tags
   // older one gives no response and leaves its register, so that a
   // response never follows the allocation of its slot and two responses of
   // one cycle never write one record. A flush drops the staged lookups it
-  // covers, in the cycle they arrive and in the cycle they read.
+  // covers in the cycle they read.
   logic [Ports-1:0] staged_replaced;
   logic [Ports-1:0] held_replaced;
 
@@ -674,7 +674,10 @@ module flu_uop_cache_tags
         held_valid_d[port] = 1'b0;
       end
 
-      staged_valid_d[port] = arrive[port] && !flushed(lookup_i[port].ftq);
+      // A partial flush comes a cycle after the FTQ cut its entries, or
+      // drops none, so a lookup that arrives with it is of a live entry
+      staged_valid_d[port] = arrive[port] && !drop_i &&
+          !(fetch_flush_i.valid && fetch_flush_i.all);
     end
   end
 

@@ -689,7 +689,7 @@ module tb_uop_cache;
         held_valid[p] = 0;
       end
       if (held_valid[p] && flush_covers(held[p].ftq)) held_valid[p] = 0;
-      staged_valid[p] = arrive[p] && !flush_covers(lk[p].ftq);
+      staged_valid[p] = arrive[p] && !(flush_all || (fetch_flush.valid && fetch_flush.all));
       staged[p] = lk[p];
     end
   endtask
