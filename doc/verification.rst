@@ -151,6 +151,18 @@ of the instruction before it, unless that instruction carried
 instruction straddles (offset -1) out of an entry that holds only its first
 half.
 
+A test can hold every item of the resolve port, resolutions and vtype
+returns alike, until it releases them (``hold_resolutions``). It can also
+send the trap of each fault uop a fixed number of cycles after the uop
+(``fault_trap_delay``). A fault uop ends its path, so no uop may reach
+rename between it and the transfer of the trap. With the kept-return check
+on (``check_kept_return``), a mispredict that echoes an unknown vtype under
+a tag whose return has already transferred must restart with that vtype
+known, and no uop up to the next vsetvl may carry the tag unknown. Every
+measured restart is recorded with its kind (``latency_trap``), so that the
+latencies of mispredicts and trap-and-redirects are bounded and reported
+apart.
+
 2.2 Memory and page tables
 --------------------------
 
@@ -377,6 +389,37 @@ ftqalias      Sv39 in S mode, one virtual page mapped to two code pages under
               same places under the other, each followed by a mul in parcel 15
 strinv        60 passes of a jump from 0x80000000 to a mul at 0x8000053e
               across the line end, four addi and a jump back
+vtag8         four passes over a window of seven addi and a vsetvl, a window
+              of eight vsetvl and a ninth vsetvl with a vector add, all of one
+              vtype
+faultstop     eight passes over an illegal 32-bit word and a vwadd.vv at LMUL
+              8, which has no legal crack, each followed by straight code
+vsetimm       eight passes of a vsetivli with the reserved bit 8 of zimm set,
+              a vector add at ``vadd_site`` under the vill that it sets, a
+              vsetvli and a second vector add
+fuseoff       160 passes of a loop of two lui and addi pairs and two slli and
+              srli pairs, run 3 to 6 times on a xorshift draw
+ucvkeep       240 passes of a vsetvl at ``vset_site`` and a four-instruction
+              scalar loop run 2 to 9 times on a xorshift draw, then
+              ``loop_exit``
+syncrom       40 passes of an sp adjustment of -32, a CSR read and a write of
+              sp to mscratch
+linewalk      four passes over 512 pairs of a 32-bit and a 16-bit addi, which
+              fill 48 lines
+jalend        512 passes over 1 to 8 lines of straight code and a jal at
+              ``jal_site`` to a mul at parcel 15 of the first window of
+              another line
+jalcold       eight blocks of straight code up to a mul at parcel 15 of the
+              first window of their line or, across the line end, of the
+              second, each called three times from its start and then once at
+              the mul
+branchy       400 iterations of a loop of mixed-length code with 24 branches
+              on xorshift bits, ``trap_site`` at its end and a straight
+              handler at ``irq_handler``
+sweep         300 iterations of a branch on a xorshift bit, 64 addi and the
+              loop branch, and a straight handler at ``irq_handler``
+jalsweep      as jalend without the straight code, so that the jal at
+              ``jal_site`` runs in back-to-back passes
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -735,6 +778,70 @@ uc_overlap_switch             ucoverlap     400 passes of the window, which is e
 uc_long_target                ucltgt        as mispredict_latency_uop_cache, with           legacy uops at the merge on the
                                             mispredicts to long_target, a window of 22      uop-cache path (LegacyDropped_C
                                             uops in three uop-cache beats                   of flu_uc_merge)
+vsetvl_eight                  vtag8         uop cache off; every resolution and vtype       a window of eight vsetvl behind
+                                            return held until eight vsetvl have reached     a window that ends with one
+                                            rename, then the whole program within 3,000
+                                            cycles of the release
+fault_stop                    faultstop     the trap of every fault uop sent 40 cycles      delivery stopped behind an
+                                            after it, and no uop at rename in between; at   illegal word and an illegal
+                                            least 16 fault uops; every record delivered     crack
+priv_fault_stop               priv          as priv_checks, with the trap of every fault    delivery stopped behind
+                                            uop sent 40 cycles after it and no uop at       privilege faults
+                                            rename in between
+vsetivli_reserved             vsetimm       vill in the log at all 8 vsetivli and a trap    vsetivli with a reserved zimm
+                                            of the vector add behind each; every crack and  bit
+                                            vstate against the model; every record
+                                            delivered
+uc_fuse_disable               fuseoff       fusion and uop cache on, loop buffer off;       fused windows held in the uop
+                                            every pair disabled in CFG_FUSE_DISABLE after   cache when fusion is turned off
+                                            60 passes; no fused uop from the first
+                                            back-end restart after the write; every record
+                                            delivered
+uc_fusion_off                 fuseoff       as uc_fuse_disable, with fusion_off of          fusion turned off as a whole
+                                            CFG_DISABLE written instead
+uc_vtype_kept                 ucvkeep       loop buffer off, resolutions 2 to 16 cycles     restart to an unknown vtype
+                                            late, the return of the vsetvl at               whose return has been sent
+                                            ``vset_site`` held a further 0 to 24 cycles in
+                                            steps of 5; after a mispredict that echoes a
+                                            tag whose return was sent, no uop with that
+                                            tag unknown before the next vsetvl; at least
+                                            10 such restarts; ``loop_exit`` from the uop
+                                            cache
+sync_rom_count                syncrom       tracker on, uop cache and loop buffer off; a    sync uop ahead of a ROM
+                                            sync uop before each of the 40 writes of sp;    sequence
+                                            the ``uops_rom`` event total equal to the ROM
+                                            uops and the sync uops before them at the
+                                            port, within 6 uops
+inval_prefetch                linewalk      the line of each of the first two bursts of     invalidation of a line while it
+                                            every line invalidated at the AR transfer and   is prefetched
+                                            again 1 to 6 cycles later; at least 20
+                                            invalidations; no second request of a line
+                                            whose burst is live; every record delivered
+jal_end_inval                 jalend        fusion on, tracker off; the target's line       straddling jump target whose
+                                            invalidated in the cycle after each delivery    line is invalidated, under
+                                            of the jal; bits 0 to 6 and 8 of CFG_DISABLE    every setting of the disable
+                                            written after each delivery, through all 256    bits
+                                            settings twice; no stop of 5,000 cycles; every
+                                            record delivered
+jal_end_sweep                 jalsweep      as jal_end_inval                                the same with the jal in
+                                                                                            back-to-back passes
+jal_end_cold                  jalcold       every record delivered                          first jump into a warm line, to
+                                                                                            a straddling instruction
+restart_fill_latency          branchy       uop cache and loop buffer off, L2 latency 4 to  restarts beside fills of other
+                                            40 cycles, 200 traps at ``trap_site``; a        lines
+                                            random line of the loop invalidated every 30
+                                            to 119 cycles from cycle 2,000; every restart
+                                            to a present line within 9 cycles and to a
+                                            missing line within 12 + L + 5 cycles (L the
+                                            cycles of its fill), those within a cycle of
+                                            an invalidation left out; at least 100
+                                            restarts to present lines
+sweep_restart                 sweep         reset configuration, under which fusion and     restarts while the predictor
+                                            tracker are on, retires 1 to 4 cycles after     sweeps its tables after reset
+                                            delivery, two traps at ``trap_site``; the
+                                            bounds of restart_fill_latency over the first
+                                            512 cycles after reset; at least 5 restarts to
+                                            present lines
 uc_straddle_head              hoth2         uop cache on, loop buffer off; every record     32-bit instructions across
                                             delivered over 2,000 cycles or more; FTQ entry  every window end
                                             order
@@ -761,11 +868,11 @@ ftq_tail_h1 to ftq_tail_h7    ftqt1 to      uop cache and loop buffer on, resolu
                                             loop buffer off
 ftq_tail_alias                ftqalias      as ftq_tail_legacy_h1; also run slow as         entry ended at parcel 14 by a
                                             ftq_tail_alias_slow                             branch of another address space
-straddle_inval_retire         strinv        uop cache off; the line of the target's first   retire after invalidations of a
-                                            half invalidated 0 to 12 cycles after each      straddling target's line
-                                            delivery of the jump, three passes at each
-                                            spacing; every record delivered; FTQ entry
-                                            order
+straddle_inval_retire         strinv        uop cache off; for each delivery of the jump,   retire after invalidations of a
+                                            an invalidation of its own of the line of the   straddling target's line
+                                            target's first half, 0 to 12 cycles after that
+                                            delivery, three passes at each spacing; every
+                                            record delivered; FTQ entry order
 rom_target_latency            romtgt        uop cache and loop buffer off, rename always    mispredicts, traps and xrets to
                                             ready, 200 traps at ``trap_site``; every        targets that start with a CSR
                                             restart to a present line within 9 cycles,      access
@@ -820,27 +927,34 @@ at a time, the configuration registers read back and the identification
 register, and event totals (the four uop counts add up to the uops
 transferred, and the empty-slot count matches the port). An invalidation or
 fence.i kills the L2 model's bursts of its lines at the falling edge after
-its transfer, and also the request of such a line valid at the AR port
-then, because a miss buffer allocated in the transfer cycle is killed and
-sends its address one cycle later. The event lines may
-lag the port by one cycle, so the totals may differ by one cycle's worth of
+its transfer. A fence.i also kills the request valid at the AR port then,
+because a miss buffer allocated in the transfer cycle is killed and sends
+its address one cycle later. An invalidation does not kill a request of its
+line that is still waiting at the port, because that request transfers
+after the invalidation and reads the new bytes, so a second request of the
+line while that burst is outstanding is an error. This rule
+(``strict_line_kill`` of the L2 model) is relaxed with
+``+lenient_line_kill``, under which an invalidation also kills such a
+request. The event lines may lag the port by one cycle, so the totals may differ by one cycle's worth of
 slots at the end of a run and by the counts of the cycle in which a reset is
 asserted, which the reset clears.
 
 5.2 Status
 ----------
 
-The following results were measured at seed 1 with ``make top-tests``.
+The results in the following table come from one run of ``make top-tests``
+at seed 1. Every failing test but uc_vtype_tag_life and uc_overlap_switch
+is listed in dv/top/known_failures, which gives the reason in full.
 
 =============================  =======  ==================================================
 test                           result   note
 =============================  =======  ==================================================
 straight_ipc to asid_switch    pass     13 tests
-mispredict_latency_uop_cache   pass     39 warm redirects, all from the uop cache
+mispredict_latency_uop_cache   pass     33 warm redirects, all from the uop cache
 fusion_sp, sp_adjust_trap      pass     a wrong-path read outside memory is answered
                                         with DECERR (doc/interface.rst, section 4.8)
 inval_fetch, inval_fill,       pass     32 patches each, every fill of the old line held
-inval_retry, fence_i_line
+inval_retry, fence_i_line               in all but inval_fetch
 axi_error                      pass     16 error beats, six fetch faults
 parity                         pass     one data and one tag parity event
 sfence_walk                    pass     six sfence.vma, each during a walk
@@ -859,8 +973,8 @@ hot_fuse_24, hot_wide_24,               cache
 uc_two_ways
 uc_trim_bp2, uc_stale_hint,    pass     uc_stale_hint 66 of 72 first hops from the uop
 uc_cold_loop, uc_btb_alias,             cache, uc_cold_loop 40 of 40 restarts hit again,
-uc_asid_alias, uc_evict,                uc_asid_alias 148 and 90 loop heads from the uop
-uc_check_inval                          cache under ASID 1 and 2, uc_evict 52 evictions
+uc_asid_alias, uc_evict,                uc_asid_alias 118 and 114 loop heads from the uop
+uc_check_inval                          cache under ASID 1 and 2, uc_evict 40 evictions
 uc_fence_i_fill,               pass
 uc_inval_race,
 uc_reset_delivery
@@ -870,36 +984,38 @@ twelve ``_uc`` variants        pass     fence_i_line_uc and asid_switch_uc witho
                                         an ecall
 hot_fuse_28                    pass     6.000 of 6 slots, every measured uop from the uop
                                         cache
-uc_vtype_exit                  pass     491 shortened hits and 1,374 shared windows from
-                                        the uop cache, no wrong crack
+uc_vtype_exit                  pass     489 of 491 predicted-taken branches and 494 shared
+                                        windows from the uop cache, no wrong crack
 hot_loop_lb,                   pass     6.000 of 6 slots each, every measured uop replayed
 hot_loop_lb_legacy                      by the loop buffer
-lb_exit, lb_call, lb_fence_i,  pass     lb_exit 64 exits after the straddle and 90 after
+lb_exit, lb_call, lb_fence_i,  pass     lb_exit 61 exits after the straddle and 90 after
 lb_inval                                the vsetvli, lb_call no return mispredict after
                                         the 20th pass, lb_inval 20 invalidations in replay
-latency_uc_straddle            pass     36 of 36 warm mispredicts from the uop cache, worst
-                                        5 cycles, none from the legacy path
+latency_uc_straddle            pass     34 of 34 warm mispredicts from the uop cache,
+                                        worst 5 cycles, none from the legacy path
 uc_straddle_switch             pass     297 first windows and 286 straddling loop heads from
                                         the uop cache, 614 path switches
-uc_carried_patch               known    16 of 32 deliveries of the window ahead of the
-                               failure  patched half from the uop cache (18 before the
-                                        staged look-ahead lookups and the page table:
-                                        three in each of six patches, none in the other 26)
+uc_carried_patch               fails    17 of 128 deliveries of the window ahead of the
+                                        patched half from the uop cache, against 32.
+                                        Legacy fetch sends all four passes of a patch
+                                        while the patched line is refetched.
 hot_loop_0, hot_loop_4,        pass     6.000 of 6 slots each, every measured uop from the
 hot_loop_8, hot_loop_12,                uop cache
 hot_loop_16
 uc_parity                      pass     12 data and 12 tag parity errors, each counted
                                         before the refetch; the window from the uop cache
-                                        before the error in 22 of 24 passes
-uc_jump_lost                   pass     38 of 80 calls after a refetch from the uop cache,
-                                        18 of 40 calls after the alias from the decoders,
-                                        146 decode redirects
-uc_jump_lost_l0_off            known    0 of 80 calls after a refetch from the uop cache,
-                               failure  although the jump was predicted taken in all 80;
-                                        40 of 40 calls after the alias from the decoders
+                                        before the error in 21 of 24 passes
+uc_jump_lost                   pass     29 of 80 calls after a refetch from the uop cache,
+                                        16 of 40 calls after the alias from the decoders,
+                                        161 decode redirects
+uc_jump_lost_l0_off            fails    0 of 80 calls after a refetch from the uop cache,
+                                        although the jump was predicted taken in all 80;
+                                        40 of 40 calls after the alias from the decoders.
+                                        Why no switch into the uop cache follows was not
+                                        analysed.
 vtype_trap_return              pass     16 traps, each transferred in the cycle of the
                                         vsetvl's return; no stall of vector decode
-vsetvl_loop, vtype_restore,    pass     vtype_restore 30 mispredicts that carry an unknown
+vsetvl_loop, vtype_restore,    pass     vtype_restore 24 mispredicts that carry an unknown
 walk_faults, inval_last_beat            vtype; walk_faults two page and two access faults;
                                         inval_last_beat 32 of 32 invalidations in the cycle
                                         of the last beat
@@ -912,7 +1028,7 @@ uc_vtype_return, vsetvl_after  pass     every vsetvl from the sequencer with an 
 priv_checks, priv_checks_uc    pass     96 read-only writes at M, 12 mret, 180 CSR-level
                                         and 36 read-only faults at S, 12 each of mret,
                                         sret, wfi and sfence.vma, 240 CSR-level and 36
-                                        read-only at U; 570 uops from the uop cache in the
+                                        read-only at U; 739 uops from the uop cache in the
                                         _uc form, because every sfence.vma at M and S
                                         clears it
 lb_many_entries                pass     every uop of passes 200 to 1,400 replayed, 2.950
@@ -923,37 +1039,100 @@ uc_cold_refill                 pass     loop head from the uop cache from pass 2
                                         6 slots
 uc_alt_end                     pass     6.000 of 6 slots, every measured uop from the uop
                                         cache
-uc_vtype_tag_life              pass     30 window heads from the uop cache with the vtype
-                                        unknown, 864 vsetvl tags checked, no tag taken
-                                        while such a uop is unretired
-uc_fence_i_target,             pass     40 fence.i and 40 sfence.vma to the changed
-uc_sfence_target                        window, cached on the call before in 30 and 36
+uc_vtype_tag_life              fails    9 window heads from the uop cache with the vtype
+                                        unknown, against 10; 864 vsetvl tags checked, no
+                                        tag taken while such a uop is unretired
+uc_fence_i_target,             pass     40 fence.i and 46 sfence.vma to the changed
+uc_sfence_target                        window, cached on the call before in 30 and 35
                                         passes, no old uop
 uc_inval_sweep                 pass     5 or 6 invalidations at each offset from -3 to 2
                                         cycles, no old uop
 straddle_loop,                 pass     96 window straddles and 16 page-straddle faults
-straddle_loop_no_uc                     each, 88 straddling windows from the uop cache
+straddle_loop_no_uc                     each, 86 straddling windows from the uop cache
 four <test>_no_uc variants     pass     no uop from the uop cache
 uc_bank_collide                pass     6.000 of 6 slots, every measured uop from the uop
                                         cache (no target)
 uc_long_end                    pass     6.000 of 6 slots, every measured uop from the uop
                                         cache; the second window past parcel 7 from the
                                         uop cache 61 times in the early passes
-uc_flip_target                 pass     95 of 114 warm mispredicts to the target with the
-                                        branch taken and 137 of 137 with it not taken
-                                        from the uop cache, worst 5 cycles; 16 of those
-                                        with the part past the branch from the decoders
-uc_long_target                 pass     104 of 104 warm mispredicts to long_target from
+uc_flip_target                 pass     108 of 128 warm mispredicts to the target with the
+                                        branch taken and 140 of 140 with it not taken from
+                                        the uop cache, worst 5 cycles; 20 of those with
+                                        the part past the branch from the decoders
+uc_overlap_switch              fails    the window entered at parcel 0 from the uop cache
+                                        in none of 400 passes, 22 path switches
+uc_long_target                 pass     100 of 100 warm mispredicts to long_target from
                                         the uop cache, worst 5 cycles
-rom_target_latency             known    1,479 mispredicts and 500 trap-and-redirects to
-                               failure  present lines that start with a ROM instruction,
-                                        each 10 cycles; 1,653 mispredicts and 500
-                                        trap-and-redirects to ordinary targets within 9
-                                        but one, 11 cycles beside another line's fill
-rom_target_latency_uc          known    1,321 mispredicts and 500 trap-and-redirects to
-                               failure  ROM targets at 10 cycles, 84 to the straddling
-                                        one at 16; 1,350 first groups from the uop cache,
-                                        each 5 cycles
+vsetvl_eight                   pass     40 vsetvl at rename, 118 of 118 records delivered
+fault_stop                     pass     16 fault uops, each holding its trap for 40
+                                        cycles, no uop behind them
+priv_fault_stop                pass     648 fault uops, each holding its trap for 40
+                                        cycles, no uop behind them; the privilege faults
+                                        of priv_checks
+vsetivli_reserved              pass     8 vsetivli with vill in the log, 8 traps of the
+                                        vector add
+uc_fuse_disable,               pass     1,029 fused pairs and 2,200 uops from the uop
+uc_fusion_off                           cache before the write each; after the first
+                                        restart behind it no fused uop and 5,779 uops from
+                                        the uop cache
+uc_vtype_kept                  pass     220 restarts that echo a tag whose return was
+                                        sent, 2,456 uops checked after them, none with
+                                        that tag unknown; ``loop_exit`` from the uop cache
+                                        239 of 240 times
+sync_rom_count                 pass     ``uops_rom`` 204, equal to the count at the port;
+                                        40 sync uops
+inval_prefetch                 pass     161 bursts, 232 invalidations, no second request
+                                        of a live line
+jal_end_inval, jal_end_sweep   pass     513 jal deliveries and 513 invalidations of the
+                                        target's line each
+jal_end_cold                   pass     every record delivered
+restart_fill_latency           pass     4,339 mispredicts and 354 trap-and-redirects to
+                                        present lines, each 9 cycles; 98 restarts to
+                                        missing lines within 12 + L + 5 cycles, 226 left
+                                        out for an invalidation
+sweep_restart                  pass     19 mispredicts and 4 trap-and-redirects to present
+                                        lines in the first 512 cycles, 18 of the
+                                        mispredicts at 5 cycles and the others at 9; one
+                                        restart to a missing line
+uc_straddle_head               pass     99,017 instructions over 17,081 cycles, 98,565
+                                        from the uop cache, 99,000 FTQ order checks
+hot_straddle_50,               pass     6.000 of 6 slots each, every measured uop from the
+hot_random_12 to                        uop cache
+hot_random_40
+hot_random_lb_27               pass     6.000 of 6 slots, every measured uop replayed by
+                                        the loop buffer
+hot_random_lb_32               fails    5.333 of 6 slots against 5.6. The body sits in
+                                        three FTQ entries, the first two of which carry
+                                        out a first half, and such an entry is loaded into
+                                        the loop buffer only with the entry that ends its
+                                        chain, so each replay group at the loop wrap stops
+                                        after 3 uops.
+lb_carry_run                   pass     2,000 loop heads, 87,568 uops from the uop cache
+                                        and 503 from the decoders, none replayed
+lb_exit_vset                   pass     2,702 replayed uops, 13 loop-branch mispredicts,
+                                        19 wrong-path resolutions, 24 traps
+ftq_tail_h1 to ftq_tail_h7     pass     1,258 to 1,267 loop-branch mispredicts, 34,984 to
+                                        47,372 uops from the uop cache, 32,859 to 43,435
+                                        FTQ order checks
+ftq_tail_slow_h1 to _h7        pass     1,258 to 1,272 loop-branch mispredicts, 54,288 to
+                                        67,628 uops from the uop cache, 48 replayed from
+                                        h3 on, 32,848 to 43,445 FTQ order checks
+ftq_tail_legacy_h1 to _h7      pass     878 to 883 loop-branch mispredicts, no uop from
+                                        the uop cache, 33,238 to 43,817 FTQ order checks
+ftq_tail_alias,                pass     420 passes each, 108 and 93 loop-branch
+ftq_tail_alias_slow                     mispredicts, 21,288 and 21,316 FTQ order checks
+straddle_inval_retire          pass     60 invalidations of the target's line, all
+                                        accepted
+rom_target_latency             pass     1,669 mispredicts and 500 trap-and-redirects to
+                                        ordinary targets and 1,460 and 500 to targets that
+                                        start with a ROM instruction, each 9 cycles
+rom_target_latency_uc          fails    89 mispredicts to 0x8000021e, a CSR access in
+                                        parcel 15 that straddles two windows, take 15
+                                        cycles against 9. The uop cache serves the entry
+                                        of its first half, which holds no uop, and the
+                                        next entry holds a ROM uop and is never cached, so
+                                        the path switches out after the first beat. 1,344
+                                        first groups from the uop cache, each 5 cycles.
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
@@ -968,20 +1147,25 @@ hot_fuse_24                     5.6 of 6 slots per cycle      6.000
 hot_fuse_28                     5.6 of 6 slots per cycle      6.000
 hot_wide_24                     5.6 of 6 slots per cycle      6.000
 uc_two_ways                     5.6 of 6 slots per cycle      6.000
-mispredict_latency_uop_cache    5 cycles or fewer             5, 39 redirects
+mispredict_latency_uop_cache    5 cycles or fewer             5, 33 redirects
 hot_loop_lb                     5.6 of 6 slots per cycle      6.000
 hot_loop_lb_legacy              5.6 of 6 slots per cycle      6.000
 hot_loop_0 to hot_loop_16       5.6 of 6 slots per cycle      6.000 each
-latency_uc_straddle             5 cycles or fewer             5, 36 redirects, all from
+latency_uc_straddle             5 cycles or fewer             5, 34 redirects, all from
                                                               the uop cache
 uc_cold_refill                  5.6 of 6 slots per cycle      6.000, loop head from the
                                                               uop cache from pass 2
 uc_alt_end                      5.6 of 6 slots per cycle      6.000
 uc_long_end                     5.6 of 6 slots per cycle      6.000
 uc_bank_collide                 none                          6.000
-uc_flip_target                  5 cycles or fewer             5, 137 redirects with the
+uc_flip_target                  5 cycles or fewer             5, 140 redirects with the
                                                               branch not taken
-uc_long_target                  5 cycles or fewer             5, 104 redirects
+uc_long_target                  5 cycles or fewer             5, 100 redirects
+hot_straddle_50                 5.6 of 6 slots per cycle      6.000
+hot_random_12 to hot_random_40  5.6 of 6 slots per cycle      6.000 each
+hot_random_lb_27                5.6 of 6 slots per cycle      6.000
+hot_random_lb_32                5.6 of 6 slots per cycle      5.333
+rom_target_latency_uc           5 cycles or fewer             5, 1,344 redirects
 ==============================  ============================  ==========================
 
 The hot-loop figures depend on the back-end model retiring every due FTQ
@@ -993,9 +1177,10 @@ The testbench also builds under Verilator 5.052 (``--binary --timing
 --assert``). Run there by hand at seed 1 with the uop cache connected,
 uc_check_inval, uc_evict, uc_stale_hint, uc_inval_race, uc_cold_loop,
 uc_fence_i_fill and uc_trim_bp2 reach their steered cases and pass.
-uc_vtype_exit and latency_uc_straddle were run there and in the simulator
-at seeds 1 to 7 on the same stimulus, with the same figures in both runs
-of a seed (doc/coverage.rst, section 3.1). uc_bank_collide, uc_long_end,
+uc_vtype_exit was run there and in the simulator at seeds 1 to 7 on the
+same stimulus, with the same figures in both runs of a seed, and
+latency_uc_straddle passes in the simulator at seeds 1 to 7
+(doc/coverage.rst, section 3.1). uc_bank_collide, uc_long_end,
 uc_flip_target, uc_jump_lost, uc_jump_lost_l0_off and hot_loop were run
 there at seed 1 with the same figures as in the simulator, and
 uc_jump_lost_l0_off fails there too. rom_target_latency was run there at
@@ -1041,7 +1226,7 @@ yet.
   relative to the refetch transfer, from which the delivery check of the
   target follows in cycle 1, and so reaches the check cycle only if the
   design checks there.
-* uc_jump_lost sends 18 of its 40 calls after the alias to the decoders at
+* uc_jump_lost sends 16 of its 40 calls after the alias to the decoders at
   seed 1. The ports show neither why the other calls hit nor which rule of
   the delivery check made an entry miss. With the L0 BTB off
   (uc_jump_lost_l0_off), 28 of the 80 warm calls of the jump window came
