@@ -377,12 +377,13 @@ known failures in ``make coverage`` only.
 No test is listed at present. The testbench draws its random stimulus
 from streams of its own seeded from ``+seed`` (doc/verification.rst,
 section 1), so both simulators see the same stimulus at one seed.
-uc_vtype_exit and latency_uc_straddle were run at seeds 1 to 7 with
-``make top-tests`` and with the top build of ``make coverage`` run by hand,
-and every printed figure was the same in the two runs of a seed.
-uc_vtype_exit passed at every seed, and latency_uc_straddle passed at
-every seed but 3, where the assertion ``RefsImplied_A`` of
-``flu_uop_cache_fill`` fails in both.
+uc_vtype_exit was run at seeds 1 to 7 with ``make top-tests`` and with the
+top build of ``make coverage`` run by hand. It passed at every seed, and
+every printed figure was the same in the two runs of a seed.
+latency_uc_straddle passes in the simulator at seeds 1 to 7 (its run of
+``make top-tests`` at each seed), and at every seed the uop cache serves
+each warm mispredict to the straddling target (32 to 41 a seed) within 5
+cycles. It has not been run under Verilator on the current RTL.
 
 3.2 Cover properties never hit
 ------------------------------
