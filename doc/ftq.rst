@@ -514,7 +514,8 @@ cache     allocated, final and marked as a hit. Legacy fetch is held, and its po
 both      Set by a back-end restart to a canonical target. The restart request is sent to the
           legacy path as before and, in the same cycle 1, to the uop cache with end parcel 15
           and ``end_final`` 0. Nothing else is requested until the trim stage passes or fails
-          the target. A non-canonical restart stays on the legacy path.
+          the target, except that legacy fetch also sends the carried-in window of a target
+          in parcel 15. A non-canonical restart stays on the legacy path.
 ========  =====================================================================================
 
 The signals that fan out into the uop cache, the trim stage and the merge
@@ -597,9 +598,13 @@ failed check        A failed record at the merge switches at once. The uop cache
 restart target      A pass of the trim stage continues on the uop cache from the next entry and
                     flushes the legacy path. A failure leaves the legacy fetch of the target running
                     and continues on the legacy path. A split flushes the legacy path and resumes it
-                    inside the target entry, at the parcel after its cached end. When the target
-                    passed and the carried-in window of a target in parcel 15 failed its check, the
-                    legacy path is flushed and resumes at that window.
+                    inside the target entry, at the parcel after its cached end. When a target in
+                    parcel 15 passed with its uop and the carried-in window failed its check, the
+                    legacy path is flushed and resumes at that window. When the target entry holds
+                    only the open first half of its instruction, which the merge reports with the
+                    failure (``fail_carried_o``), the legacy path is not flushed. It goes on with the
+                    target and the carried-in window that it has already fetched, so that the
+                    restart meets the latency of an I-cache hit.
 ==================  =====================================================================================
 
 A decode redirect leaves older uops in the legacy path, so it restarts on
@@ -608,8 +613,9 @@ flush of decode, fusion and the sequencer. It does not reach the
 predictor, the FTQ entries, the tracker or the queue, and decode output in
 its cycle is ignored like that of a full fetch flush. The ``path_switch``
 event counts every completed switch, and ``uop_cache_miss`` counts legacy
-fetch requests other than restarts while the uop cache is enabled, and
-restart targets that the uop cache failed.
+fetch requests other than restarts and those sent while both paths run,
+while the uop cache is enabled, and restart targets that the uop cache
+failed.
 
 10.4 Carry across paths
 -----------------------
@@ -664,7 +670,8 @@ and carry-out reports. It checks that from every restart each
 entry is delivered exactly once and in order by one path, that a failed
 entry is delivered again by the legacy path, that a restart target is
 requested once, that legacy fetch and uop-cache requests never run in one
-cycle, that no legacy flush meets legacy entries in flight, that a switch
+cycle outside a restart, that legacy fetch sends only the carried-in window
+of a restart to parcel 15 while both paths run, that no legacy flush meets legacy entries in flight, that a switch
 is refused only after a carry-out of the entry before it, that an entry
 marked ``carried`` is requested with start -1, that a restart to parcel 15
 requests its carried-in window with start -1, that no switch starts at
@@ -680,7 +687,13 @@ of an entry that ends with an open first half in parcel 15, splits it at
 parcel 15 in the trim stage and caches the next entry with a carried-in
 start. The legacy model reports no uop and no carry-out for an entry split
 at parcel 15 with an open first half, as the legacy path delivers none, and
-the case fails unless the next entry is delivered within 300 cycles. The
+the case fails unless the next entry is delivered within 300 cycles. A
+second directed case restarts to parcel 15 of an entry cached with an open
+first half alone, ahead of a window that misses. Both head requests are
+taken at once, the target passes and the carried-in window fails in the
+same cycle two cycles later, and the legacy model reports each fetched
+entry 4 cycles after its request. The case fails unless the first legacy
+report comes within 8 cycles of the restart. The
 test ends with a loop-buffer exit and checks that the legacy
 path is restored with the loop's vtype in the next cycle. Half of the entries that end in parcel 15 end with an open
 first half, whose legacy delivery ends in parcel 14. Three quarters of the
@@ -698,13 +711,16 @@ seed   uop cache  legacy   switches  failed  trims  pairs  splits  carried  carr
                                                                             handed    refusals  beside a
                                                                             over                switch
 =====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ====  ======
-1      5,573      1,580    2,274     188     61     39     11      134      8         11        44         25    pass
-2      5,718      1,586    2,321     213     45     27     9       106      5         5         39         29    pass
-3      5,613      1,559    2,288     200     41     24     9       93       5         6         38         17    pass
+1      7,980      2,230    3,230     261     74     48     14      180      14        13        71         26    pass
+2      8,127      2,236    3,272     291     64     34     16      159      6         10        61         35    pass
+3      8,165      2,219    3,252     265     65     34     11      154      12        7         69         31    pass
 =====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ====  ======
 
 Before the refusal at a start-0 entry was added, seed 1 of this test stopped
-at its 400-cycle delivery check, with fetch held at such an entry.
+at its 400-cycle delivery check, with fetch held at such an entry. The
+directed restart to parcel 15 gives its first legacy report 5 cycles after
+the restart on every seed, and 9 cycles when the path choice flushes the
+legacy path and resumes it at the carried-in window.
 
 After the random run and a reset, a directed case runs with every window
 cached and no restarts, overrides, failures or carry-outs. Once the path is

@@ -840,6 +840,7 @@ output                   meaning
 ``pass_next_o``          FTQ pointer after the last passed record of that beat
 ``fail_valid_o``,        a beat transfers with a failed record, and the pointer of that
 ``fail_ftq_o``           entry
+``fail_carried_o``       the entry before the failed one ended with a carry-out
 ``legacy_last_valid_o``  the newest legacy uop is the last uop of its instruction, cleared
                          by ``flush_all_i`` and ``legacy_flush_i``
 ``legacy_last_ftq_o``,   FTQ pointer and last parcel of that uop, which the path choice

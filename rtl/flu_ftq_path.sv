@@ -72,6 +72,7 @@ module flu_ftq_path
   input  ftq_ptr_t                     uc_pass_next_i,
   input  logic                         uc_fail_valid_i,
   input  ftq_ptr_t                     uc_fail_ftq_i,
+  input  logic                         uc_fail_carried_i,
   input  logic                         trim_done_i,
   input  logic                         trim_pass_i,
   input  logic                         trim_split_i,
@@ -550,9 +551,19 @@ module flu_ftq_path
       end
 
       PATH_BOTH: begin
-        // The target passed and the carried-in window failed its check, so
-        // the legacy path takes over after the target
-        if (uc_fail_valid_i && (uc_fail_ftq_i != head_ftq_q)) begin
+        // The carried-in window failed after a target that holds only an
+        // open first half. The legacy path already fetches the target and
+        // that window, so it goes on without a flush.
+        if (uc_fail_valid_i && (uc_fail_ftq_i != head_ftq_q) && uc_fail_carried_i) begin
+          mode_d          = PATH_LEGACY;
+          head_req_d      = 1'b0;
+          head_second_d   = 1'b0;
+          uc_flush_d      = 1'b1;
+          uc_flush_from_d = head_ftq_q;
+
+        // The target passed with its uops and the carried-in window failed
+        // its check, so the legacy path takes over after the target
+        end else if (uc_fail_valid_i && (uc_fail_ftq_i != head_ftq_q)) begin
           mode_d           = PATH_LEGACY;
           head_req_d       = 1'b0;
           head_second_d    = 1'b0;
@@ -774,7 +785,7 @@ module flu_ftq_path
       carry_in_q       <= (mode_q == PATH_LEGACY) && !switch_in_abort && switch_in_done &&
                           switch_carried_q && (mode_d == PATH_UC);
       uop_cache_miss_q <= !cfg_i.uop_cache_off && !context_i.single_step &&
-          ((fetch_sent_i && !fetch_sent_redirect_i) ||
+          ((fetch_sent_i && !fetch_sent_redirect_i && (mode_q != PATH_BOTH)) ||
            ((mode_q == PATH_BOTH) && (uc_fail_valid_i || (trim_done_i && !trim_pass_i))));
       if (restart_i) begin
         head_ftq_q      <= restart_tail_i;
@@ -873,9 +884,15 @@ module flu_ftq_path
 
   assign legacy_vstate_o  = lb_restore_q ? lb_vstate_q : merge_vstate_i;
 
-  // Legacy fetch runs only on the legacy path and holds at a pending switch
-  assign fetch_allow_o    = (mode_q == PATH_LEGACY) && !switch_in_q && !start_switch_in &&
-                            !lb_hold_i;
+  // Legacy fetch runs on the legacy path and holds at a pending switch.
+  // While both paths run, it also fetches the carried-in window of a target
+  // in the last parcel, so that the legacy path has the whole instruction
+  // when the uop cache holds only its first half.
+  logic pair_fetch;
+
+  assign pair_fetch    = (mode_q == PATH_BOTH) && head_straddle_q && (fetch_ptr_i == trim_ptr);
+  assign fetch_allow_o = (((mode_q == PATH_LEGACY) && !switch_in_q && !start_switch_in) ||
+                          pair_fetch) && !lb_hold_i;
 
   assign mode_o           = mode_q;
   assign uc_next_o        = uc_next_q;
@@ -908,7 +925,8 @@ module flu_ftq_path
   `FLU_ASSERT(ReqContiguous_A, ((req_valid_o + UcReqPorts'(1)) & req_valid_o) == '0)
   `FLU_ASSERT(TakeWithinValid_A, int'(req_take_i) <= $countones(req_valid_o))
   `FLU_ASSERT(NoRequestOnLegacy_A, (mode_q == PATH_LEGACY) |-> (req_valid_o == '0))
-  `FLU_ASSERT(NoFetchOffLegacy_A, fetch_allow_o |-> (mode_q == PATH_LEGACY))
+  `FLU_ASSERT(NoFetchOffLegacy_A,
+              fetch_allow_o |-> ((mode_q == PATH_LEGACY) || ((mode_q == PATH_BOTH) && head_straddle_q)))
   `FLU_ASSERT(DonePrecedesNext_A,
               (mode_q == PATH_UC) |-> (ftq_distance(uc_done_q, uc_next_q) <= ftq_count_t'(FtqDepth)))
   `FLU_ASSERT(PassInOrder_A,

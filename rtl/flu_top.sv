@@ -284,6 +284,7 @@ module flu_top
   ftq_ptr_t                   merge_pass_next;
   logic                       merge_fail_valid;
   ftq_ptr_t                   merge_fail_ftq;
+  logic                       merge_fail_carried;
   logic                       legacy_last_valid;
   ftq_ptr_t                   legacy_last_ftq;
   parcel_t                    legacy_last_end;
@@ -420,6 +421,7 @@ module flu_top
     .uc_pass_next_i       (merge_pass_next),
     .uc_fail_valid_i      (merge_fail_valid),
     .uc_fail_ftq_i        (merge_fail_ftq),
+    .uc_fail_carried_i    (merge_fail_carried),
     .trim_done_i          (trim_done),
     .trim_pass_i          (trim_pass),
     .trim_split_i         (trim_split),
@@ -782,6 +784,7 @@ module flu_top
     .pass_next_o         (merge_pass_next),
     .fail_valid_o        (merge_fail_valid),
     .fail_ftq_o          (merge_fail_ftq),
+    .fail_carried_o      (merge_fail_carried),
     .legacy_last_valid_o (legacy_last_valid),
     .legacy_last_ftq_o   (legacy_last_ftq),
     .legacy_last_end_o   (legacy_last_end),

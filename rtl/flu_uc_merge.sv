@@ -74,6 +74,7 @@ module flu_uc_merge
   output ftq_ptr_t                     pass_next_o,
   output logic                         fail_valid_o,
   output ftq_ptr_t                     fail_ftq_o,
+  output logic                         fail_carried_o,
   output logic                         legacy_last_valid_o,
   output ftq_ptr_t                     legacy_last_ftq_o,
   output parcel_t                      legacy_last_end_o,
@@ -132,6 +133,7 @@ module flu_uc_merge
   logic    [DeliverWidth-1:0] beat_keep;
   logic                       beat_failed;
   uc_beat_entry_t             fail_entry;
+  logic                       fail_carried;
   logic    [UcBeatEntryWidth:0] pass_count;
 
   // vtype after each slot, from the setters in the beat
@@ -171,6 +173,7 @@ module flu_uc_merge
     carry_in     = carry_q;
     earlier_fail = 1'b0;
     fail_entry   = '0;
+    fail_carried = 1'b0;
     pass_count   = '0;
     for (int entry = 0; entry < UcBeatEntries; entry++) begin
       logic vtype_bad;
@@ -185,7 +188,8 @@ module flu_uc_merge
            (((entry != 0) || !cont_q) && (vtype_bad || start_bad)));
       record_pass[entry] = dlv_i.record_valid[entry] && !earlier_fail && !record_fail[entry];
       if (record_fail[entry]) begin
-        fail_entry = uc_beat_entry_t'(entry);
+        fail_entry   = uc_beat_entry_t'(entry);
+        fail_carried = carry_in;
       end
       if (record_pass[entry]) begin
         pass_count = pass_count + 1'b1;
@@ -508,6 +512,7 @@ module flu_uc_merge
   assign pass_next_o         = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(pass_count));
   assign fail_valid_o        = beat_fire && beat_failed;
   assign fail_ftq_o          = ftq_inc(uc_base_i, (FtqIdxWidth + 1)'(fail_entry));
+  assign fail_carried_o      = fail_carried;
   assign legacy_last_valid_o = legacy_last_q;
   assign legacy_last_ftq_o   = legacy_ftq_q;
   assign legacy_last_end_o   = legacy_end_q;

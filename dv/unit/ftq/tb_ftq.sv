@@ -206,6 +206,7 @@ module tb_ftq;
     .uc_pass_next_i       ('0),
     .uc_fail_valid_i      (1'b0),
     .uc_fail_ftq_i        ('0),
+    .uc_fail_carried_i    (1'b0),
     .trim_done_i          (1'b0),
     .trim_pass_i          (1'b0),
     .trim_split_i         (1'b0),

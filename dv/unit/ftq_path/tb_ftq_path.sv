@@ -13,9 +13,16 @@ module tb_ftq_path;
   // Settings
   // --------------------------------------------------------------------------
 
-  localparam int Cycles   = 20000;
+  localparam int Cycles   = 28000;
   localparam int Watchdog = 400;
   localparam int OffBound = 20;
+
+  // Cycles from a restart to parcel 15 to the first legacy report when the
+  // target holds only an open first half and the window after it misses. A
+  // legacy fetch takes PairLatency cycles to its report, and the uop cache
+  // shows the miss three cycles after the restart.
+  localparam int PairLatency = 4;
+  localparam int PairBound   = 8;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -59,6 +66,7 @@ module tb_ftq_path;
   ftq_ptr_t                   pass_next;
   logic                       fail_valid;
   ftq_ptr_t                   fail_ftq;
+  logic                       fail_carried;
   logic                       trim_done;
   logic                       trim_pass;
   logic                       trim_split;
@@ -127,6 +135,7 @@ module tb_ftq_path;
     .uc_pass_next_i        (pass_next),
     .uc_fail_valid_i       (fail_valid),
     .uc_fail_ftq_i         (fail_ftq),
+    .uc_fail_carried_i     (fail_carried),
     .trim_done_i           (trim_done),
     .trim_pass_i           (trim_pass),
     .trim_split_i          (trim_split),
@@ -234,6 +243,15 @@ module tb_ftq_path;
   logic     silent_valid;
   ftq_ptr_t silent_ftq;
 
+  // Directed restart to parcel 15 of a target cached with an open first half
+  // alone, ahead of a window that misses, and the legacy fetch of that
+  // window while both paths run
+  logic     directed_pair;
+  int       pair_restart_cycle;
+  int       pair_report_cycle;
+  logic     pair_sent;
+  int       pair_sent_cycle;
+
   task automatic deliver(ftq_ptr_t ptr, string path);
     if ($test$plusargs("trace")) $display("cycle %0d: %s delivers %0d", cycle, path, ptr.idx);
     if (ptr != expect_next) begin
@@ -274,7 +292,7 @@ module tb_ftq_path;
     int count;
     count = 0;
     for (int k = 0; k < UcReqPorts; k++) begin
-      if (req_valid[k] && (count == k) && $urandom_range(0, 3) != 0) count++;
+      if (req_valid[k] && (count == k) && (directed_pair || $urandom_range(0, 3) != 0)) count++;
     end
     req_take = UcReqCountWidth'(count);
   endtask
@@ -399,6 +417,12 @@ module tb_ftq_path;
     directed_next_done = 1'b0;
     silent_valid     = 1'b0;
     silent_ftq       = '0;
+    directed_pair    = 1'b0;
+    pair_restart_cycle = 0;
+    pair_report_cycle  = -1;
+    pair_sent        = 1'b0;
+    pair_sent_cycle  = 0;
+    fail_carried     = 1'b0;
     overlap_refusals = 0;
     carried_holds    = 0;
     cuts             = 0;
@@ -449,6 +473,25 @@ module tb_ftq_path;
     $display("directed split: target %0d resumed at parcel 15, next entry delivered %0d", directed_target.idx,
              directed_next_done);
     directed_split = 1'b0;
+
+    // A restart to parcel 15 of a target whose cached entry holds only an
+    // open first half, ahead of a window that misses in the uop cache. The
+    // legacy path must report the instruction within PairBound cycles.
+    directed_pair = 1'b1;
+    force_restart = 1'b1;
+    for (int k = 0; k < 60; k++) begin
+      step(-1);
+    end
+    req_take = '0;
+    if (pair_report_cycle < 0) begin
+      fail("directed pair: no legacy report after the restart");
+    end else if (pair_report_cycle - pair_restart_cycle > PairBound) begin
+      fail($sformatf("directed pair: first legacy report %0d cycles after the restart, bound %0d",
+                     pair_report_cycle - pair_restart_cycle, PairBound));
+    end
+    $display("directed pair: first legacy report %0d cycles after the restart to parcel 15",
+             pair_report_cycle - pair_restart_cycle);
+    directed_pair = 1'b0;
 
     // A loop-buffer exit restores the legacy path at its entry with the
     // vtype of the replayed loop, shown to the sequencer in the next cycle
@@ -626,14 +669,16 @@ module tb_ftq_path;
     end
 
     // Back-end restart now and then
-    if (!steady && (force_restart || (!directed_split && ($urandom_range(0, 399) == 0)))) begin
+    if (!steady && (force_restart || (!directed_split && !directed_pair &&
+                                      ($urandom_range(0, 399) == 0)))) begin
       restart      = 1'b1;
       restart_back = 1'b1;
       restart_tail = ftq_inc(expect_next, 0);
       restart_pc   = {window_addr_t'(restart_tail.idx), parcel_t'(0), 1'b0};
-      if (!force_restart && ($urandom_range(0, 1) == 0)) begin
+      if (directed_pair || (!force_restart && ($urandom_range(0, 1) == 0))) begin
         restart_pc[WindowLsb-1:1] = '1;
       end
+      if (directed_pair) pair_restart_cycle = cycle;
       if (force_restart) directed_target = restart_tail;
       force_restart = 1'b0;
       start_of[restart_tail.idx] = restart_pc[WindowLsb-1:1];
@@ -644,7 +689,8 @@ module tb_ftq_path;
     // Predictor override now and then. It rewrites the oldest entry that is
     // not final and cuts the entries after it, and nothing is allocated in
     // its cycle.
-    if (!steady && !directed_split && !trim_wait && !split_wait && $urandom_range(0, 19) == 0) begin
+    if (!steady && !directed_split && !directed_pair && !trim_wait && !split_wait &&
+        $urandom_range(0, 19) == 0) begin
       for (ftq_ptr_t ptr = head; ptr != tail; ptr = ftq_inc(ptr, 1)) begin
         if (cycle < final_at[ptr.idx]) begin
           cut      = 1'b1;
@@ -658,6 +704,7 @@ module tb_ftq_path;
     used = ftq_distance(head, tail);
     room = FtqDepth - 3 - int'(used);
     count = (room > 0 && !cut && !alloc_held) ? $urandom_range(0, 3) : 0;
+    if (directed_pair && (room >= 3) && !cut) count = 3;
     for (int k = 0; k < count; k++) begin
       ftq_ptr_t slot;
       slot                       = ftq_inc(tail, (FtqIdxWidth + 1)'(k));
@@ -686,12 +733,22 @@ module tb_ftq_path;
         hit_entry[slot.idx] = 1'b1;
         carried[slot.idx]   = 1'b1;
       end
+      if (directed_pair && (slot == restart_tail)) begin
+        alloc[k].end_parcel  = parcel_t'(Parcels - 1);
+        end_parcel[slot.idx] = parcel_t'(Parcels - 1);
+        hit_entry[slot.idx]  = 1'b1;
+        carry_out[slot.idx]  = 1'b1;
+      end else if (directed_pair && (slot == ftq_inc(restart_tail, 1))) begin
+        hit_entry[slot.idx] = 1'b0;
+        carried[slot.idx]   = 1'b0;
+      end
       final_at[slot.idx]         = cycle + 2;
     end
 
     // Uop-cache passes in order and an occasional failure
     if (uc_pending.size() > 0 && uc_pending[0].due <= cycle) begin
-      if (!steady && !directed_split && !trim_wait && $urandom_range(0, 24) == 0) begin
+      if (!steady && !directed_split && !directed_pair && !trim_wait &&
+          $urandom_range(0, 24) == 0) begin
         fail_valid = 1'b1;
         fail_ftq   = uc_pending[0].ftq;
       end else begin
@@ -703,7 +760,7 @@ module tb_ftq_path;
     // Trim of a restart target, three cycles after its take. The carried-in
     // window of a pair may instead fail its check, and a pass may split.
     if (trim_wait && head_taken && (cycle >= trim_due)) begin
-      if (head_pair && $urandom_range(0, 7) == 0) begin
+      if (head_pair && (directed_pair || $urandom_range(0, 7) == 0)) begin
         fail_valid = 1'b1;
         fail_ftq   = head_target;
       end else begin
@@ -719,12 +776,16 @@ module tb_ftq_path;
       end
     end
 
+    // The merge reports whether the entry before a failed one ends with an
+    // open first half
+    fail_carried = fail_valid && carry_out[ftq_inc(fail_ftq, '1).idx];
+
     // Legacy path: last uop of each fetched entry some cycles later, and a
     // carry-out now and then instead. The merge keeps the newest legacy uop
     // until the legacy path is flushed.
     if (legacy_pending.size() > 0 && legacy_pending[0].due <= cycle &&
         !(silent_valid && (legacy_pending[0].ftq == silent_ftq))) begin
-      if (!steady && $urandom_range(0, 19) == 0) begin
+      if (!steady && !directed_pair && $urandom_range(0, 19) == 0) begin
         carry_valid = 1'b1;
         carry_ftq   = legacy_pending[0].ftq;
       end else begin
@@ -733,12 +794,18 @@ module tb_ftq_path;
         last_end   = end_parcel[legacy_pending[0].ftq.idx] -
                      parcel_t'(carry_out[legacy_pending[0].ftq.idx]);
       end
+      if (directed_pair && (pair_report_cycle < 0)) pair_report_cycle = cycle;
     end
   endtask
 
   // Outputs of the cycle, seen after the rising edge
   task automatic observe();
     pending_t item;
+    logic     pair_open;
+    logic     pair_to_legacy;
+
+    pair_open      = trim_wait && head_pair;
+    pair_to_legacy = 1'b0;
 
     // Lookup responses for the next cycle
     resp_valid = '0;
@@ -769,6 +836,7 @@ module tb_ftq_path;
       legacy_pending.delete();
       carry_known = '{default: 1'b0};
       silent_valid = 1'b0;
+      pair_sent    = 1'b0;
       expect_next = restart_tail;
       trim_wait   = 1'b1;
       head_taken  = 1'b0;
@@ -827,7 +895,7 @@ module tb_ftq_path;
           fail($sformatf("restart target %0d requested again", head_target.idx));
         end
         head_taken = 1'b1;
-        trim_due   = cycle + 3;
+        trim_due   = directed_pair ? cycle + 2 : cycle + 3;
         if (head_pair) pairs++;
       end else begin
         deliver(s_req[k].ftq, "uop cache");
@@ -847,6 +915,19 @@ module tb_ftq_path;
     if (fail_valid) begin
       uc_pending.delete();
       expect_next = fail_ftq;
+
+      // After a target that holds only an open first half, the legacy fetch
+      // of the failed window made while both paths ran delivers it
+      pair_to_legacy = trim_wait && head_pair && (fail_ftq == head_target) && fail_carried;
+      if (pair_to_legacy && pair_sent) begin
+        deliver(head_target, "legacy path");
+        delivered_legacy++;
+        item.ftq = head_target;
+        item.due = directed_pair ? ((pair_sent_cycle + PairLatency > cycle) ?
+                                    pair_sent_cycle + PairLatency : cycle + 1) :
+                                   cycle + $urandom_range(1, 4);
+        legacy_pending.push_back(item);
+      end
       trim_wait   = 1'b0;
       fails++;
     end
@@ -863,7 +944,16 @@ module tb_ftq_path;
       end else if (trim_pass) begin
         deliver(head_target, "uop cache");
         delivered_uc++;
-      end else if (!head_pair) begin
+      end else if (head_pair) begin
+        pair_to_legacy = 1'b1;
+        if (pair_sent) begin
+          deliver(head_target, "legacy path");
+          delivered_legacy++;
+          item.ftq = head_target;
+          item.due = cycle + 1;
+          legacy_pending.push_back(item);
+        end
+      end else begin
         deliver(head_target, "legacy path");
         delivered_legacy++;
         item.ftq = head_target;
@@ -882,6 +972,7 @@ module tb_ftq_path;
     if (s_legacy_flush) begin
       last_valid  = 1'b0;
       carry_known = '{default: 1'b0};
+      pair_sent   = 1'b0;
     end
 
     // A switch into the uop cache is refused only after a carry-out of the
@@ -949,11 +1040,23 @@ module tb_ftq_path;
       fetch_ptr = s_resume_ptr;
     end else if (s_mode == PATH_UC) begin
       fetch_ptr = s_uc_next;
+    end else if (s_fetch_allow && (s_mode == PATH_BOTH) && !(pair_to_legacy && !pair_sent)) begin
+      // Only the carried-in window of a restart pair is fetched while both
+      // paths run, and it is delivered only when the uop cache fails it. A
+      // fetch in the cycle of such a failure is the delivery.
+      if (!(pair_open && (fetch_ptr == head_target))) begin
+        fail($sformatf("legacy fetch of entry %0d while both paths run", fetch_ptr.idx));
+      end
+      if (live(fetch_ptr)) begin
+        pair_sent       = 1'b1;
+        pair_sent_cycle = cycle;
+        fetch_ptr       = ftq_inc(fetch_ptr, 1);
+      end
     end else if (s_fetch_allow && live(fetch_ptr)) begin
       deliver(fetch_ptr, "legacy path");
       delivered_legacy++;
       item.ftq = fetch_ptr;
-      item.due = cycle + $urandom_range(3, 8);
+      item.due = directed_pair ? cycle + PairLatency : cycle + $urandom_range(3, 8);
       legacy_pending.push_back(item);
       fetch_ptr = ftq_inc(fetch_ptr, 1);
     end
@@ -963,7 +1066,7 @@ module tb_ftq_path;
     end
 
     // Legacy fetch and uop-cache requests never both deliver
-    if (s_fetch_allow && (s_req_valid != '0)) begin
+    if (s_fetch_allow && (s_req_valid != '0) && (s_mode != PATH_BOTH)) begin
       fail("legacy fetch and uop-cache requests in one cycle");
     end
     if (s_legacy_flush && (legacy_pending.size() != 0)) begin

@@ -118,6 +118,7 @@ module tb_uc_merge;
       .pass_next_o        (pass_next),
       .fail_valid_o       (fail_valid),
       .fail_ftq_o         (fail_ftq),
+      .fail_carried_o     (),
       .legacy_last_valid_o(legacy_last_valid),
       .legacy_last_ftq_o  (legacy_last_ftq),
       .legacy_last_end_o  (legacy_last_end),
