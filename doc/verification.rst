@@ -945,15 +945,14 @@ uc_flip_target                 pass     95 of 114 warm mispredicts to the target
                                         with the part past the branch from the decoders
 uc_long_target                 pass     104 of 104 warm mispredicts to long_target from
                                         the uop cache, worst 5 cycles
-rom_target_latency             known    1,479 mispredicts and 500 trap-and-redirects to
-                               failure  present lines that start with a ROM instruction,
-                                        each 10 cycles; 1,653 mispredicts and 500
-                                        trap-and-redirects to ordinary targets within 9
-                                        but one, 11 cycles beside another line's fill
-rom_target_latency_uc          known    1,321 mispredicts and 500 trap-and-redirects to
-                               failure  ROM targets at 10 cycles, 84 to the straddling
-                                        one at 16; 1,350 first groups from the uop cache,
-                                        each 5 cycles
+rom_target_latency             pass     1,460 mispredicts and 500 trap-and-redirects to
+                                        present lines that start with a ROM instruction
+                                        and 1,669 mispredicts and 500 trap-and-redirects
+                                        to ordinary targets, each within 9 cycles
+rom_target_latency_uc          pass     1,452 mispredicts and 500 trap-and-redirects to
+                                        ROM targets within 9 cycles, the 89 to the
+                                        straddling CSR access among them, and 1,344
+                                        first groups from the uop cache, each 5 cycles
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
