@@ -70,6 +70,7 @@ module tb_uc_merge;
   ftq_ptr_t                           pass_next;
   logic                               fail_valid;
   ftq_ptr_t                           fail_ftq;
+  logic                               fail_carried;
   logic                               legacy_last_valid;
   ftq_ptr_t                           legacy_last_ftq;
   parcel_t                            legacy_last_end;
@@ -118,7 +119,7 @@ module tb_uc_merge;
       .pass_next_o        (pass_next),
       .fail_valid_o       (fail_valid),
       .fail_ftq_o         (fail_ftq),
-      .fail_carried_o     (),
+      .fail_carried_o     (fail_carried),
       .legacy_last_valid_o(legacy_last_valid),
       .legacy_last_ftq_o  (legacy_last_ftq),
       .legacy_last_end_o  (legacy_last_end),
@@ -394,6 +395,7 @@ module tb_uc_merge;
     vstate_t                 after[DeliverWidth];
     logic                    failed;
     int                      fail_entry;
+    logic                    fail_carried;
     int                      passed_ended;
     int                      passed_shown;
     logic                    carry_out_valid;
@@ -424,8 +426,9 @@ module tb_uc_merge;
         if ((r.start == CarriedStart) != carry_in) bad = 1'b1;
       end
       if (bad) begin
-        result.failed     = 1'b1;
-        result.fail_entry = entry;
+        result.failed       = 1'b1;
+        result.fail_entry   = entry;
+        result.fail_carried = carry_in;
         break;
       end
       result.passed_shown = entry;
@@ -585,6 +588,9 @@ module tb_uc_merge;
         fail($sformatf("fail_valid %0d, expected %0d", fail_valid, beat_fired && result.failed));
       end else if (fail_valid && (fail_ftq != dlv.records[result.fail_entry].ftq)) begin
         fail("failed FTQ pointer differs");
+      end else if (fail_valid && (fail_carried != result.fail_carried)) begin
+        fail($sformatf("carry before the failed entry %0d, expected %0d", fail_carried,
+                       result.fail_carried));
       end
 
       // A pass covers the entries that ended in the beat and at most those
