@@ -604,7 +604,10 @@ restart target      A pass of the trim stage continues on the uop cache from the
                     only the open first half of its instruction, which the merge reports with the
                     failure (``fail_carried_o``), the legacy path is not flushed. It goes on with the
                     target and the carried-in window that it has already fetched, so that the
-                    restart meets the latency of an I-cache hit.
+                    restart meets the latency of an I-cache hit. When the legacy path goes on after
+                    the carried-in window was sent, fetch holds for one cycle, because the mark of
+                    the entry after that window arrives a cycle later and a switch into the uop
+                    cache at that entry needs it.
 ==================  =====================================================================================
 
 A decode redirect leaves older uops in the legacy path, so it restarts on
@@ -711,9 +714,9 @@ seed   uop cache  legacy   switches  failed  trims  pairs  splits  carried  carr
                                                                             handed    refusals  beside a
                                                                             over                switch
 =====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ====  ======
-1      7,980      2,230    3,230     261     74     48     14      180      14        13        71         26    pass
+1      8,112      2,208    3,241     261     77     40     10      191      9         19        65         25    pass
 2      8,127      2,236    3,272     291     64     34     16      159      6         10        61         35    pass
-3      8,165      2,219    3,252     265     65     34     11      154      12        7         69         31    pass
+3      7,919      2,251    3,294     283     64     35     14      152      9         8         59         37    pass
 =====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ====  ======
 
 Before the refusal at a start-0 entry was added, seed 1 of this test stopped

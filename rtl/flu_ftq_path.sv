@@ -889,10 +889,24 @@ module flu_ftq_path
   // in the last parcel, so that the legacy path has the whole instruction
   // when the uop cache holds only its first half.
   logic pair_fetch;
+  logic pair_hold_q;
 
   assign pair_fetch    = (mode_q == PATH_BOTH) && head_straddle_q && (fetch_ptr_i == trim_ptr);
-  assign fetch_allow_o = (((mode_q == PATH_LEGACY) && !switch_in_q && !start_switch_in) ||
-                          pair_fetch) && !lb_hold_i;
+  assign fetch_allow_o = (((mode_q == PATH_LEGACY) && !switch_in_q && !start_switch_in &&
+                           !pair_hold_q) || pair_fetch) && !lb_hold_i;
+
+  // Fetch holds for one cycle when the legacy path goes on after both paths
+  // ran and the carried-in window was already sent. The entry after that
+  // window was allocated a cycle after the restart, and its mark must arrive
+  // before fetch reaches it, or no switch into the uop cache can start there.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_hold_q <= 1'b0;
+    end else begin
+      pair_hold_q <= (mode_q == PATH_BOTH) && (mode_d == PATH_LEGACY) && head_straddle_q &&
+                     (fetch_ptr_i != trim_ptr) && !restart_i && !lb_lock_i && !lb_exit_i;
+    end
+  end
 
   assign mode_o           = mode_q;
   assign uc_next_o        = uc_next_q;
