@@ -1123,16 +1123,14 @@ ftq_tail_alias,                pass     420 passes each, 108 and 93 loop-branch
 ftq_tail_alias_slow                     mispredicts, 21,288 and 21,316 FTQ order checks
 straddle_inval_retire          pass     60 invalidations of the target's line, all
                                         accepted
-rom_target_latency             pass     1,669 mispredicts and 500 trap-and-redirects to
-                                        ordinary targets and 1,460 and 500 to targets that
-                                        start with a ROM instruction, each 9 cycles
-rom_target_latency_uc          fails    89 mispredicts to 0x8000021e, a CSR access in
-                                        parcel 15 that straddles two windows, take 15
-                                        cycles against 9. The uop cache serves the entry
-                                        of its first half, which holds no uop, and the
-                                        next entry holds a ROM uop and is never cached, so
-                                        the path switches out after the first beat. 1,344
-                                        first groups from the uop cache, each 5 cycles.
+rom_target_latency             pass     1,460 mispredicts and 500 trap-and-redirects to
+                                        present lines that start with a ROM instruction
+                                        and 1,669 mispredicts and 500 trap-and-redirects
+                                        to ordinary targets, each within 9 cycles
+rom_target_latency_uc          pass     1,452 mispredicts and 500 trap-and-redirects to
+                                        ROM targets within 9 cycles, the 89 to the
+                                        straddling CSR access among them, and 1,344
+                                        first groups from the uop cache, each 5 cycles
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
