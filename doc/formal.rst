@@ -778,17 +778,21 @@ RedirectWithFlush_M        a restart request comes only in a cycle of a whole fl
                            cycle after one (RedirectWithFlush_P of the FTQ)
 BeatOpen_M                 an R beat names an ID with an open burst
 BeatLast_M                 a burst has two beats, with ``axi_r_last_i`` on the second
-BeatBytes_M                a beat of the line whose burst was requested after the event
-                           carries the new bytes of its window in its byte lanes, and a beat
-                           of a burst requested earlier carries other bytes
+BeatBytes_M                a beat of the line whose burst was requested in the cycle of the
+                           event or later carries the new bytes of its window in its byte
+                           lanes, and a beat of a burst requested earlier carries other bytes
 NoTranslation_M            M mode or Bare mode, so the window address is the physical address
 NoWalk_M                   no walk response, because no walk is requested without translation
 =========================  ==================================================================
 
 BeatBytes_M is the L2 rule of the interface chapter (section 4.8) for a
-request issued after an invalidation was accepted. It makes every old copy
-of the line differ from the new bytes, so a stale window shows at the
-output.
+request issued in or after the cycle in which an invalidation was
+accepted. For a fence.i it is the rule of section 5 of that chapter that
+fetch after a fence.i takes its bytes from bursts requested after the
+fence.i transfer. ``fence_i_i`` reaches the I-cache in the cycle after
+that transfer, so a request in the cycle of ``fence_i_i`` already follows
+it. The assumption makes every old copy of the line differ from the new
+bytes, so a stale window shows at the output.
 
 7.2 Properties
 --------------
@@ -801,8 +805,8 @@ property               rule
 ReadyAfterFlush_P      ``fetch_req_ready_o`` is high in the cycle after a whole flush
 NoStaleHit_P           after the event and a later whole flush, a window (or the next
                        parcel of a straddling window) of the line is returned without a
-                       fault only once a beat of a burst requested after the event has
-                       written that half line
+                       fault only once a beat of a burst requested in the cycle of the
+                       event or later has written that half line
 NoStaleWindow_P        after the event and a later whole flush, every window of the line
                        returned without a fault holds the new bytes
 NoStaleNextParcel_P    the same for the next parcel of a straddling window

@@ -129,8 +129,8 @@ module flu_icache_props
   // Bursts
   // --------------------------------------------------------------------------
 
-  // By ID: open, second beat due, requested after the event, of the tracked
-  // line, first half
+  // By ID: open, second beat due, requested in the event's cycle or later,
+  // of the tracked line, first half
   logic [MissBuffers-1:0] open_q;
   logic [MissBuffers-1:0] second_q;
   logic [MissBuffers-1:0] fresh_q;
@@ -155,7 +155,7 @@ module flu_icache_props
       if (axi_ar_valid_o && axi_ar_ready_i) begin
         open_q[axi_ar_id_o]   <= 1'b1;
         second_q[axi_ar_id_o] <= 1'b0;
-        fresh_q[axi_ar_id_o]  <= after_q && !event_now;
+        fresh_q[axi_ar_id_o]  <= after_q || event_now;
       end
     end
   end
@@ -167,7 +167,7 @@ module flu_icache_props
     end
   end
 
-  // Halves of the line written by a beat requested after the event
+  // Halves of the line written by a fresh beat
   logic       beat_half;
   logic [1:0] refilled_q;
   logic [1:0] refilled;
@@ -221,9 +221,10 @@ module flu_icache_props
   // L2 data for the tracked line
   // --------------------------------------------------------------------------
 
-  // A burst of the line requested after the event returns the new bytes, and
-  // one requested earlier returns other bytes. The new bytes are chosen in
-  // reset.
+  // A burst of the line requested in the event's cycle or later returns the
+  // new bytes, and one requested earlier returns other bytes. The new bytes
+  // are chosen in reset. A fence.i reaches the I-cache a cycle after its
+  // redirect transfers, so a read in the fence.i cycle already follows it.
   logic [WindowBits-1:0] choose_bytes[2];
   logic [WindowBits-1:0] new_bytes   [2];
 
