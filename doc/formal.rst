@@ -828,12 +828,14 @@ rebuilt uop-cache tag store.
 
 ReadyAfterFlush_P is proved unbounded. The stale-line run of ``make
 formal`` checks steps 0 to 11 of the three stale-line properties with no
-failure. Run alone to a depth of 13 it checked steps 0 to 12 with no
-failure in 881 s. The checked case is reachable within that depth: before
-the two changes below, the run failed at step 11 with a window of the line
-returned after the event and the flush.
+failure, in 33 s when run alone. Run alone to a depth of 13 it checked
+steps 0 to 12 with no failure in 116 s. The cover task (``stale_cover``)
+reaches StaleChecked_R at step 5 and TrackedBeat_R at step 6. The checked
+case is reachable within that depth: before the first two changes below,
+the run failed at step 11, and before the third at step 9, with a window
+of the line returned after the event and the flush.
 
-The earlier runs failed in two cases. In the first, the fetch unit read the
+The earlier runs failed in three cases. In the first, the fetch unit read the
 next page for a straddling window from a new restart request that it had
 not accepted, while an older request was issued from the replay queue. The
 FTQ never shows a restart request to a queue that holds requests without a
@@ -842,7 +844,12 @@ now takes that rule. In the second, three fills of one set were in flight
 with two ways, so two fills were given the same way, and the line of one
 was installed with the bytes of the other. Only the formal build can have
 more miss buffers than ways, and its buffers now wait for a free way
-(section 1). The cover task was not run on the final form.
+(section 1). In the third, a miss buffer whose read transferred in the
+cycle of a fence.i kept its read through the kill, as the design intends,
+and installed the old bytes that BeatBytes_M gave that read. The read
+follows the fence.i transfer, so the interface requires the new bytes for
+it, and BeatBytes_M now gives them to a read in the event's cycle (section
+7.1).
 
 7.4 Window order
 ----------------
