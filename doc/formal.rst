@@ -828,12 +828,13 @@ rebuilt uop-cache tag store.
 
 ReadyAfterFlush_P is proved unbounded. The stale-line run of ``make
 formal`` checks steps 0 to 11 of the three stale-line properties with no
-failure, in 33 s when run alone. Run alone to a depth of 13 it checked
-steps 0 to 12 with no failure in 116 s. The cover task (``stale_cover``)
-reaches StaleChecked_R at step 5 and TrackedBeat_R at step 6. The checked
-case is reachable within that depth: before the first two changes below,
-the run failed at step 11, and before the third at step 9, with a window
-of the line returned after the event and the flush.
+failure, in 33 s when run alone. Run alone to depths of 13 and 14 it
+checked steps 0 to 12 and 0 to 13 with no failure, in 116 s and 590 s.
+The cover task (``stale_cover``) reaches StaleChecked_R at step 5 and
+TrackedBeat_R at step 6. The checked case is reachable within 12 steps:
+before the first two changes below, the run failed at step 11, and before
+the third at step 9, with a window of the line returned after the event
+and the flush.
 
 The earlier runs failed in three cases. In the first, the fetch unit read the
 next page for a straddling window from a new restart request that it had
