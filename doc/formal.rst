@@ -794,17 +794,21 @@ RedirectWithFlush_M        a restart request comes only in a cycle of a whole fl
                            cycle after one (RedirectWithFlush_P of the FTQ)
 BeatOpen_M                 an R beat names an ID with an open burst
 BeatLast_M                 a burst has two beats, with ``axi_r_last_i`` on the second
-BeatBytes_M                a beat of the line whose burst was requested after the event
-                           carries the new bytes of its window in its byte lanes, and a beat
-                           of a burst requested earlier carries other bytes
+BeatBytes_M                a beat of the line whose burst was requested in the cycle of the
+                           event or later carries the new bytes of its window in its byte
+                           lanes, and a beat of a burst requested earlier carries other bytes
 NoTranslation_M            M mode or Bare mode, so the window address is the physical address
 NoWalk_M                   no walk response, because no walk is requested without translation
 =========================  ==================================================================
 
 BeatBytes_M is the L2 rule of the interface chapter (section 4.8) for a
-request issued after an invalidation was accepted. It makes every old copy
-of the line differ from the new bytes, so a stale window shows at the
-output.
+request issued in or after the cycle in which an invalidation was
+accepted. For a fence.i it is the rule of section 5 of that chapter that
+fetch after a fence.i takes its bytes from bursts requested after the
+fence.i transfer. ``fence_i_i`` reaches the I-cache in the cycle after
+that transfer, so a request in the cycle of ``fence_i_i`` already follows
+it. The assumption makes every old copy of the line differ from the new
+bytes, so a stale window shows at the output.
 
 7.2 Properties
 --------------
@@ -817,8 +821,8 @@ property               rule
 ReadyAfterFlush_P      ``fetch_req_ready_o`` is high in the cycle after a whole flush
 NoStaleHit_P           after the event and a later whole flush, a window (or the next
                        parcel of a straddling window) of the line is returned without a
-                       fault only once a beat of a burst requested after the event has
-                       written that half line
+                       fault only once a beat of a burst requested in the cycle of the
+                       event or later has written that half line
 NoStaleWindow_P        after the event and a later whole flush, every window of the line
                        returned without a fault holds the new bytes
 NoStaleNextParcel_P    the same for the next parcel of a straddling window
@@ -840,12 +844,15 @@ rebuilt uop-cache tag store.
 
 ReadyAfterFlush_P is proved unbounded. The stale-line run of ``make
 formal`` checks steps 0 to 11 of the three stale-line properties with no
-failure. Run alone to a depth of 13 it checked steps 0 to 12 with no
-failure in 881 s. The checked case is reachable within that depth: before
-the two changes below, the run failed at step 11 with a window of the line
-returned after the event and the flush.
+failure, in 33 s when run alone. Run alone to depths of 13 and 14 it
+checked steps 0 to 12 and 0 to 13 with no failure, in 116 s and 590 s.
+The cover task (``stale_cover``) reaches StaleChecked_R at step 5 and
+TrackedBeat_R at step 6. The checked case is reachable within 12 steps:
+before the first two changes below, the run failed at step 11, and before
+the third at step 9, with a window of the line returned after the event
+and the flush.
 
-The earlier runs failed in two cases. In the first, the fetch unit read the
+The earlier runs failed in three cases. In the first, the fetch unit read the
 next page for a straddling window from a new restart request that it had
 not accepted, while an older request was issued from the replay queue. The
 FTQ never shows a restart request to a queue that holds requests without a
@@ -854,7 +861,12 @@ now takes that rule. In the second, three fills of one set were in flight
 with two ways, so two fills were given the same way, and the line of one
 was installed with the bytes of the other. Only the formal build can have
 more miss buffers than ways, and its buffers now wait for a free way
-(section 1). The cover task was not run on the final form.
+(section 1). In the third, a miss buffer whose read transferred in the
+cycle of a fence.i kept its read through the kill, as the design intends,
+and installed the old bytes that BeatBytes_M gave that read. The read
+follows the fence.i transfer, so the interface requires the new bytes for
+it, and BeatBytes_M now gives them to a read in the event's cycle (section
+7.1).
 
 7.4 Window order
 ----------------
