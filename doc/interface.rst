@@ -1001,9 +1001,12 @@ bounds apply to resolutions and to trap-and-redirects, and fills and misses
 of other lines in progress do not add to them. An invalidation of another
 line or an sfence.vma that the I-cache takes in cycle 0 makes it issue the
 target's read again, which adds 2 cycles. An sfence.vma always comes with
-its own restart, so its restart pays them. A restart that finds fewer than
-three FTQ entries free waits for the retire that frees them, and the bounds
-then count from the cycle after that retire. The formal chapter (section 9.3) gives
+its own restart, so its restart pays them. A first instruction that the
+sequencer takes from its ROM (a CSR access, ecall, ebreak, wfi or another
+serializing system instruction) can reach rename 1 cycle later than the
+table and the bound of 12 give. A restart that finds fewer than three FTQ
+entries free waits for the retire that frees them, and the bounds then count
+from the cycle after that retire. The formal chapter (section 9.3) gives
 which parts of the bound are proved.
 
 The throughput targets are measured at the rename port with

@@ -38,7 +38,6 @@ flu_seq_class       crack class of one uop, instantiated in each decoder
 flu_seq_desc        descriptor and length of one decode slot, six instances
 flu_seq_crack       sequence engine: descriptor register, position, ROM
 flu_seq_step        one uop of a sequence, four instances in a chain
-flu_seq_head        ROM sequence of the instruction at the head
 flu_seq_rom         ROM sequences
 flu_seq_vtype       vtype state, vsetvl tags and kept returns
 ==================  ==========================================================
@@ -81,16 +80,12 @@ sequencer does exactly one of the following.
 A ROM or vector instruction is loaded into the sequence engine in the cycle
 before its first uops leave. That is the cycle of the scalar run ahead of
 it, or the last cycle of the sequence ahead of it in the same group, so
-only a vector instruction at the head of a group costs one cycle without
-output. A ROM instruction at the head while the engine is idle is not
-loaded. Its sequence leaves in the same cycle, formed from the ROM rows
-that every slot reads from its own ``op``, so a restart to a ROM
-instruction reaches the queue as early as one to a scalar instruction. A
-vector instruction is loaded only while the vtype is known and current. A
-vector instruction behind a vsetvli or vsetivli that the scalar run takes
-in the same cycle is therefore loaded in the next cycle, which costs one
-cycle without output. ``dec_ready_o`` is high in the cycle that consumes
-the last uop of the group. Because the group may be consumed over several
+only a ROM or vector instruction at the head of a group costs one cycle
+without output. A vector instruction is loaded only while the vtype is
+known and current. A vector instruction behind a vsetvli or vsetivli that
+the scalar run takes in the same cycle is therefore loaded in the next
+cycle, which costs one cycle without output. ``dec_ready_o`` is high in the cycle that consumes the
+last uop of the group. Because the group may be consumed over several
 cycles, ``dec_ready_o`` depends on ``dec_valid_i`` of the same cycle (it
 tells where the group ends) and the decode group must stay unchanged until
 it is taken.

@@ -47,7 +47,6 @@ rtl/flu_decoder.sv
 rtl/flu_decode.sv
 rtl/flu_fusion.sv
 rtl/flu_seq_rom.sv
-rtl/flu_seq_head.sv
 rtl/flu_seq_desc.sv
 rtl/flu_seq_step.sv
 rtl/flu_seq_crack.sv

@@ -355,42 +355,10 @@ module flu_sequencer
     end
   end
 
-  // A ROM instruction at the head of the idle engine leaves in the cycle it
-  // is found, from the ROM rows of its own slot, because a load into the
-  // engine would hold a restart one cycle longer. The rows are read for
-  // every slot in parallel with the head select, and the engine's output
-  // stays the last choice in front of the first register stage.
-  logic                      rom_head;
-  logic                      rom_head_start;
-  logic                      rom_head_next_valid;
-  ftq_ptr_t                  rom_head_ftq;
-  logic                      rom_head_entry_end;
-  logic     [RomMaxUops-1:0] rom_head_out_valid;
-  uop_t                      rom_head_out      [RomMaxUops];
-
-  flu_seq_head #(
-      .SlotWidth(SlotWidth)
-  ) u_head (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .idle_i      (!engine_busy),
-      .head_i      (head_q),
-      .dec_valid_i (dec_valid_i),
-      .dec_i       (dec_i),
-      .start_i     (start),
-      .valid_o     (rom_head),
-      .start_o     (rom_head_start),
-      .next_valid_o(rom_head_next_valid),
-      .ftq_o       (rom_head_ftq),
-      .entry_end_o (rom_head_entry_end),
-      .out_valid_o (rom_head_out_valid),
-      .out_uop_o   (rom_head_out)
-  );
-
   // A vector instruction is loaded only under a known vtype that is already
-  // current; a ROM one at any time, unless it leaves from the head
+  // current; a ROM one at any time
   assign next_special = next_live && (next_rom || is_vector(next_uop));
-  assign load = advance && (!engine_busy || engine_done) && next_special && !rom_head &&
+  assign load = advance && (!engine_busy || engine_done) && next_special &&
                 (next_rom || (!next_unknown && (engine_busy || !run_set)));
 
   assign engine_next = engine_slot_q + 1'b1;
@@ -417,8 +385,6 @@ module flu_sequencer
     group_done = 1'b0;
     if (engine_busy) begin
       group_done = engine_done && !engine_next_valid;
-    end else if (rom_head) begin
-      group_done = !rom_head_next_valid;
     end else begin
       group_done = !next_live;
     end
@@ -476,18 +442,6 @@ module flu_sequencer
       end
       new_ckpt        = engine_first && engine_start_q;
       new_ckpt_ftq    = engine_ftq;
-      new_ckpt_vstate = vstate;
-    end else if (rom_head) begin
-      for (int out = 0; out < RomMaxUops; out++) begin
-        new_valid[out]        = rom_head_out_valid[out];
-        new_uop[out].uop      = rom_head_out[out];
-        new_uop[out].ftq      = rom_head_ftq;
-        new_uop[out].vstate   = vstate;
-        new_uop[out].sp_delta = sp_delta_q;
-        new_uop[out].from_rom = 1'b1;
-      end
-      new_ckpt        = rom_head_start;
-      new_ckpt_ftq    = rom_head_ftq;
       new_ckpt_vstate = vstate;
     end else begin
       // Taken slots are contiguous from the head
@@ -639,9 +593,6 @@ module flu_sequencer
           head_d        = group_done ? '0 : engine_next;
           entry_start_d = engine_entry_end;
         end
-      end else if (rom_head) begin
-        head_d        = group_done ? '0 : head_q + 1'b1;
-        entry_start_d = rom_head_entry_end;
       end else begin
         head_d        = group_done ? '0 : run_end;
         entry_start_d = last_entry_end;
@@ -789,7 +740,6 @@ module flu_sequencer
   `FLU_ASSERT(EngineSlotValid_A, engine_busy |-> dec_valid_i[engine_slot_q[2:0]] || flush_all_i)
   `FLU_ASSERT(RestoreWithFlush_A, restore_valid_i |-> flush_all_i)
   `FLU_ASSERT(DescSlotLoaded_A, load |-> (desc_pick == (DecodeWidth'(1) << next_slot)))
-  `FLU_ASSERT(RomHeadNoLoad_A, rom_head |-> !load)
   `FLU_ASSERT(SwitchIsRestore_A, restore_switch_i |-> restore_valid_i)
   `FLU_ASSERT_KNOWN(UqValidKnown_A, uq_valid_o)
   `FLU_ASSERT_KNOWN(DecReadyKnown_A, dec_ready_o)

@@ -20,7 +20,7 @@ cover: smtbmc bitwuzla
 # stage. The vtype tracker is cut to free values, so the properties hold for
 # any vtype, tag and return.
 [script]
-read_slang --blackboxed-module flu_seq_vtype -G OutputStage=0 -DFLU_FORMAL -Irtl -Idv/formal --top flu_sequencer rtl/flu_pkg.sv rtl/flu_seq_pkg.sv rtl/flu_seq_rom.sv rtl/flu_seq_head.sv rtl/flu_seq_step.sv rtl/flu_seq_desc.sv rtl/flu_seq_crack.sv rtl/flu_seq_vtype.sv rtl/flu_sequencer.sv dv/formal/flu_seq_props.sv dv/formal/flu_seq_bind.sv dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset_bind_seq.sv
+read_slang --blackboxed-module flu_seq_vtype -G OutputStage=0 -DFLU_FORMAL -Irtl -Idv/formal --top flu_sequencer rtl/flu_pkg.sv rtl/flu_seq_pkg.sv rtl/flu_seq_rom.sv rtl/flu_seq_step.sv rtl/flu_seq_desc.sv rtl/flu_seq_crack.sv rtl/flu_seq_vtype.sv rtl/flu_sequencer.sv dv/formal/flu_seq_props.sv dv/formal/flu_seq_bind.sv dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset_bind_seq.sv
 hierarchy -top flu_sequencer
 proc
 cutpoint -blackbox
@@ -33,7 +33,6 @@ rtl/flu_assert.svh rtl/flu_assert.svh
 rtl/flu_pkg.sv rtl/flu_pkg.sv
 rtl/flu_seq_pkg.sv rtl/flu_seq_pkg.sv
 rtl/flu_seq_rom.sv rtl/flu_seq_rom.sv
-rtl/flu_seq_head.sv rtl/flu_seq_head.sv
 rtl/flu_seq_step.sv rtl/flu_seq_step.sv
 rtl/flu_seq_desc.sv rtl/flu_seq_desc.sv
 rtl/flu_seq_crack.sv rtl/flu_seq_crack.sv

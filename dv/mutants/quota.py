@@ -30,7 +30,7 @@ UNITS = {
     "decode": ["flu_decode", "flu_decoder", "flu_decode_priv", "flu_decoder_vec", "flu_rvc_expand"],
     "aligner": ["flu_aligner", "flu_aligner_slots", "flu_aligner_used", "flu_predecode"],
     "sequencer": ["flu_sequencer", "flu_seq_class", "flu_seq_crack", "flu_seq_desc", "flu_seq_rom",
-                  "flu_seq_head", "flu_seq_step", "flu_seq_vtype"],
+                  "flu_seq_step", "flu_seq_vtype"],
     "fusion": ["flu_fusion"],
     "sp_tracker": ["flu_sp_tracker", "flu_sp_tracker_sums"],
     "uop_queue": ["flu_uop_queue", "flu_uop_queue_loop", "flu_uop_queue_replay", "flu_uop_queue_stream",

@@ -1,7 +1,6 @@
 rtl/flu_pkg.sv
 rtl/flu_seq_pkg.sv
 rtl/flu_seq_rom.sv
-rtl/flu_seq_head.sv
 rtl/flu_seq_class.sv
 rtl/flu_seq_desc.sv
 rtl/flu_seq_step.sv

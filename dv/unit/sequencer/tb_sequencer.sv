@@ -1675,86 +1675,6 @@ module tb_sequencer;
     end_case();
   endtask
 
-  // A restart whose first instruction is a scalar, a CSR access, ecall,
-  // fence.i or wfi. The sequencer's output sees the first uop of each the
-  // same number of cycles after the flush, because the restart bound of a
-  // ROM target is the bound of any other target.
-  task automatic measure_restart(logic rom, logic [OpWidth-1:0] op, output int latency);
-    int ends[$];
-    stream.delete();
-    next_ftq     = '0;
-    entry_length = 0;
-    add_scalar();
-    ends.push_back(0);
-    if (rom) begin
-      add_rom(op);
-    end else begin
-      add_scalar();
-    end
-    repeat (3) add_scalar();
-    ends.push_back(stream.size() - 1);
-    place_entries(ends, 50);
-    start_case(DecodeWidth);
-    perf_mode = 1'b1;
-
-    // The instruction ahead of the restart
-    round_end = 1;
-    while ((expect_inst < 1) && (cycle - last_progress < TrapCycles)) begin
-      drive_group();
-      @(negedge clk);
-    end
-    repeat (4) begin
-      drive_group();
-      @(negedge clk);
-    end
-
-    // Flush in one cycle, the restart group from the next
-    round_end        = stream.size();
-    dec_valid        = '0;
-    flush_all        = 1'b1;
-    restore_valid    = 1'b1;
-    restore_vstate   = delivered_vstate[0];
-    restore_sp_delta = sp_delta;
-    restore_ftq      = stream[0].d.ftq;
-    @(negedge clk);
-    flush_all     = 1'b0;
-    restore_valid = 1'b0;
-    latency       = 1;
-    while (!uq_valid[0] && (latency < StallCycles)) begin
-      drive_group();
-      @(negedge clk);
-      latency++;
-    end
-    if (!uq_valid[0] || (uq[0].ftq != stream[1].d.ftq) || (uq[0].from_rom != rom)) begin
-      fail($sformatf("restart to %s: first uop not delivered", rom ? "a ROM target" : "a scalar"));
-    end
-    while ((expect_inst < stream.size()) && (cycle - last_progress < TrapCycles)) begin
-      drive_group();
-      @(negedge clk);
-    end
-    if (expect_inst < stream.size()) begin
-      fail($sformatf("restart: %0d of %0d instructions delivered", expect_inst, stream.size()));
-    end
-    perf_mode = 1'b0;
-    end_case();
-  endtask
-
-  task automatic run_rom_restart_case();
-    logic [OpWidth-1:0] rom_ops[4] = '{OP_CSRRW, OP_ECALL, OP_FENCE_I, OP_WFI};
-    int                 scalar_latency;
-    int                 rom_latency;
-    measure_restart(1'b0, '0, scalar_latency);
-    foreach (rom_ops[index]) begin
-      measure_restart(1'b1, rom_ops[index], rom_latency);
-      if (rom_latency != scalar_latency) begin
-        fail($sformatf("restart to ROM op %0h: first uop %0d cycles after the flush, scalar %0d",
-                       rom_ops[index], rom_latency, scalar_latency));
-      end
-    end
-    $display("restart latency: first uop %0d cycles after the flush, ROM targets %0d",
-             scalar_latency, rom_latency);
-  endtask
-
   initial begin
     int seed;
     uc_vstate    = '0;
@@ -1885,7 +1805,6 @@ module tb_sequencer;
     run_vset_entry_case(1'b1);
     run_fault_stop_case();
     run_vsetivli_reserved_case();
-    run_rom_restart_case();
     run_fma_forms();
 
     // Throughput with full groups, no flush and the queue always ready
