@@ -637,9 +637,10 @@ older than the write that caused the invalidation.
 
 A line is requested once while its miss buffer is busy. A second burst of
 the same line is outstanding only when an invalidation or a fence.i killed
-the first. Only a buffer whose read has transferred on the AR channel
-before the cycle of the invalidation or fence.i is killed. It still takes
-both beats of its burst, discards them and then becomes free.
+the first. Only a buffer whose read transferred on the AR channel no later
+than the cycle in which the invalidation or the fence.i transferred is
+killed. It still takes both beats of its burst, discards them and then
+becomes free.
 
 RRESP values 0 (OKAY) and 1 (EXOKAY) return data. Value 2 (SLVERR) or 3
 (DECERR) on either beat keeps the line out of the I-cache, and a fetch
@@ -989,22 +990,19 @@ fault uop that replaces it, is valid at rename no later than cycle 12. An
 ITLB miss adds W + 4 cycles, where W is the number of cycles from the walk
 request transfer to the walk response. An I-cache miss adds L + 5 cycles,
 where L is the number of cycles from the first cycle in which
-``axi_ar_valid_o`` is high for the target's line to the second R beat of
-the burst that installs it. A burst of the line that an invalidation or
-fence.i killed installs nothing. A miss that finds all eight miss buffers
-busy also adds the cycles from cycle 1 to the last R beat of the burst that
-frees one, and cycles in which ``axi_ar_valid_o`` is high for another line
-before the target's read are added as well. The bound holds with
-``rename_ready_i`` high, no further redirect, no invalidation or fence.i of
-the target line and no vtype return awaited by the first instruction. Both
-bounds apply to resolutions and to trap-and-redirects, and fills and misses
-of other lines in progress do not add to them. An invalidation of another
-line or an sfence.vma that the I-cache takes in cycle 0 makes it issue the
-target's read again, which adds 2 cycles. An sfence.vma always comes with
-its own restart, so its restart pays them. A first instruction that the
-sequencer takes from its ROM (a CSR access, ecall, ebreak, wfi or another
-serializing system instruction) can reach rename 1 cycle later than the
-table and the bound of 12 give. A restart that finds fewer than three FTQ
+``axi_ar_valid_o`` is high for the target's line to the second R beat of the
+burst that installs it. A burst of the line that an invalidation or fence.i
+killed installs nothing. A miss that finds all eight miss buffers busy also
+adds the cycles from cycle 1 to the last R beat of the burst that frees one,
+and cycles in which ``axi_ar_valid_o`` is high for another line before the
+target's read are added as well. The bound holds with ``rename_ready_i``
+high, no further redirect, no invalidation or fence.i of the target line and
+no vtype return awaited by the first instruction. Both bounds apply to
+resolutions and to trap-and-redirects, and fills and misses of other lines
+in progress do not add to them. An invalidation of another line or an
+sfence.vma that the I-cache takes in cycle 0 makes it issue the target's
+read again, which adds 2 cycles. An sfence.vma always comes with its own
+restart, so its restart pays them. A restart that finds fewer than three FTQ
 entries free waits for the retire that frees them, and the bounds then count
 from the cycle after that retire. The formal chapter (section 9.3) gives
 which parts of the bound are proved.
