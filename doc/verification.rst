@@ -943,8 +943,8 @@ asserted, which the reset clears.
 ----------
 
 The results in the following table come from one run of ``make top-tests``
-at seed 1. Every failing test but uc_vtype_tag_life and uc_overlap_switch
-is listed in dv/top/known_failures, which gives the reason in full.
+at seed 1. Every failing test is listed in dv/top/known_failures, which
+gives the reason in full.
 
 =============================  =======  ==================================================
 test                           result   note
@@ -1059,8 +1059,8 @@ uc_flip_target                 pass     108 of 128 warm mispredicts to the targe
                                         branch taken and 140 of 140 with it not taken from
                                         the uop cache, worst 5 cycles; 20 of those with
                                         the part past the branch from the decoders
-uc_overlap_switch              fails    the window entered at parcel 0 from the uop cache
-                                        in none of 400 passes, 22 path switches
+uc_overlap_switch              pass     the window entered at parcel 0 from the uop cache
+                                        in 187 of 400 passes, 394 path switches
 uc_long_target                 pass     100 of 100 warm mispredicts to long_target from
                                         the uop cache, worst 5 cycles
 vsetvl_eight                   pass     40 vsetvl at rename, 118 of 118 records delivered
@@ -1123,14 +1123,14 @@ ftq_tail_alias,                pass     420 passes each, 108 and 93 loop-branch
 ftq_tail_alias_slow                     mispredicts, 21,288 and 21,316 FTQ order checks
 straddle_inval_retire          pass     60 invalidations of the target's line, all
                                         accepted
-rom_target_latency             pass     1,460 mispredicts and 500 trap-and-redirects to
+rom_target_latency             fails    1,479 mispredicts and 499 trap-and-redirects to
                                         present lines that start with a ROM instruction
-                                        and 1,669 mispredicts and 500 trap-and-redirects
-                                        to ordinary targets, each within 9 cycles
-rom_target_latency_uc          pass     1,452 mispredicts and 500 trap-and-redirects to
-                                        ROM targets within 9 cycles, the 89 to the
-                                        straddling CSR access among them, and 1,344
-                                        first groups from the uop cache, each 5 cycles
+                                        take 10 cycles against 9; 1,651 mispredicts and
+                                        500 trap-and-redirects to ordinary targets take 9
+rom_target_latency_uc          fails    1,444 mispredicts and 498 trap-and-redirects to
+                                        ROM targets take 10 cycles against 9, the
+                                        straddling CSR access among them; 1,349 first
+                                        groups from the uop cache, each 5 cycles
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
@@ -1163,7 +1163,7 @@ hot_straddle_50                 5.6 of 6 slots per cycle      6.000
 hot_random_12 to hot_random_40  5.6 of 6 slots per cycle      6.000 each
 hot_random_lb_27                5.6 of 6 slots per cycle      6.000
 hot_random_lb_32                5.6 of 6 slots per cycle      5.333
-rom_target_latency_uc           5 cycles or fewer             5, 1,344 redirects
+rom_target_latency_uc           5 cycles or fewer             5, 1,349 redirects
 ==============================  ============================  ==========================
 
 The hot-loop figures depend on the back-end model retiring every due FTQ
