@@ -573,6 +573,7 @@ module flu_ftq
   assign prefetch_pc = {info[PrefetchPort].window, parcel_t'(info[PrefetchPort].start), 1'b0};
 
   logic      fetch_allow;
+  logic      fetch_withdraw;
   logic      fetch_resume;
   ftq_ptr_t  fetch_resume_ptr;
   logic      fetch_resume_carried;
@@ -585,6 +586,7 @@ module flu_ftq
     .rst_ni                 (rst_ni),
     .translate_i            (translate),
     .allow_i                (fetch_allow),
+    .withdraw_i             (fetch_withdraw),
     .resume_i               (fetch_resume),
     .resume_ptr_i           (fetch_resume_ptr),
     .resume_carried_i       (fetch_resume_carried),
@@ -660,6 +662,7 @@ module flu_ftq
     .fetch_ptr_i           (fetch_ptr),
     .fetch_info_i          (info[FetchPort]),
     .fetch_allow_o         (fetch_allow),
+    .fetch_withdraw_o      (fetch_withdraw),
     .resume_valid_o        (fetch_resume),
     .resume_ptr_o          (fetch_resume_ptr),
     .resume_carried_o      (fetch_resume_carried),

@@ -16,6 +16,7 @@ module flu_ftq_fetch
   // Delivery path
   // --------------------------------------------------------------------------
   input  logic                         allow_i,
+  input  logic                         withdraw_i,
   input  logic                         resume_i,
   input  ftq_ptr_t                     resume_ptr_i,
   input  logic                         resume_carried_i,
@@ -428,7 +429,9 @@ module flu_ftq_fetch
     end
   end
 
-  assign fetch_req_valid_o = fetch_valid_q;
+  // A withdrawn request is dropped in this cycle, and the resume or the
+  // follow that comes with it empties the register
+  assign fetch_req_valid_o = fetch_valid_q && !(withdraw_i && !fetch_req_q.redirect);
   assign fetch_req_o       = fetch_req_q;
   assign prefetch_valid_o  = prefetch_valid_q;
   assign prefetch_pc_o     = prefetch_pc_q;

@@ -41,6 +41,7 @@ module flu_ftq_path
   // Legacy fetch control
   // --------------------------------------------------------------------------
   output logic                         fetch_allow_o,
+  output logic                         fetch_withdraw_o,
   output logic                         resume_valid_o,
   output ftq_ptr_t                     resume_ptr_o,
   output logic                         resume_carried_o,
@@ -908,6 +909,23 @@ module flu_ftq_path
     end
   end
 
+  // A carried-in window request not yet taken when both paths end with a
+  // legacy flush is withdrawn in the flush cycle. The I-cache keeps a
+  // request taken with the flush, so the entry would be fetched again after
+  // the resume, or on the uop-cache path.
+  logic pair_withdraw_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_withdraw_q <= 1'b0;
+    end else begin
+      pair_withdraw_q <= (mode_q == PATH_BOTH) && head_straddle_q && legacy_flush_d &&
+                         !lb_lock_i && !lb_exit_i;
+    end
+  end
+
+  assign fetch_withdraw_o = pair_withdraw_q;
+
   assign mode_o           = mode_q;
   assign uc_next_o        = uc_next_q;
   assign uc_base_o        = uc_done_q;
@@ -952,6 +970,7 @@ module flu_ftq_path
               |-> (uc_done_q == uc_next_q))
   `FLU_ASSERT_KNOWN(ModeKnown_A, mode_q)
   `FLU_ASSERT(HeadRequestOnBoth_A, head_req_q |-> (mode_q == PATH_BOTH))
+  `FLU_ASSERT(WithdrawWithFlush_A, fetch_withdraw_o |-> (legacy_flush_o && (mode_q != PATH_BOTH)))
   `FLU_ASSERT(UcSourceMatches_A, uc_source_q == (mode_q != PATH_LEGACY))
   `FLU_ASSERT(StreamOpenMatches_A,
               stream_open_q == ((mode_q == PATH_UC) && !switch_out_q && !uc_flush_valid_o))

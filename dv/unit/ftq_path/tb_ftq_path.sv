@@ -112,6 +112,7 @@ module tb_ftq_path;
     .fetch_ptr_i           (fetch_ptr),
     .fetch_info_i          (fetch_info),
     .fetch_allow_o         (fetch_allow),
+    .fetch_withdraw_o      (),
     .resume_valid_o        (resume_valid),
     .resume_ptr_o          (resume_ptr),
     .resume_carried_o      (resume_carried),
