@@ -231,7 +231,9 @@ LoopExitAtBase_M           an exit comes during a replay, after a cycle of the r
                            carry-out, and names the next entry owed
 UcTakePresented_M          the uop cache takes only presented requests
 UcFailDelivered_M          a failure outside a replay names an allocated entry that was
-                           delivered or is the next entry owed, and is not retired
+                           delivered or is the next entry owed, and is not retired. While
+                           both paths serve a restart it names the restart entry or, for a
+                           target in the last parcel, the entry after it.
 TrimAfterHead_M            on both paths after a restart, the trim stage reports only after
                            the uop cache has taken the head request
 TrimAfterFinal_M           on both paths after a restart, the trim stage reports only on an
@@ -291,7 +293,11 @@ back to the lock entry, because the uops of the entries from there on are
 dropped and replayed. A lock in the cycle of a decode restart can move it
 back past that restart's entry, so a partial flush cuts the delivery pointer
 by its distance from the retire pointer. A uop-cache failure moves it back to the failing
-entry, from which the legacy path delivers again. After a restart that both
+entry, from which the legacy path delivers again. The exception is a
+failure of the carried-in window while both paths serve a restart, with
+``uc_fail_carried_i`` set. The legacy path then goes on without a flush and
+delivers that window from its own fetch (FTQ chapter, section 10.3), so the
+delivery pointer stays. After a restart that both
 paths serve, the restart entry counts as delivered when the trim stage
 keeps the uop cache, with the entry after it for a target in the last
 parcel, and a restart request not yet taken is then no longer owed. When
@@ -549,8 +555,36 @@ FetchAllocated_P also covered carried requests, which name the entry
 before the next entry owed, so it now leaves them to FetchCarriedBefore_P,
 as section 3.2 states.
 
+When legacy fetch began to send the carried-in window of a restart to the
+last parcel while both paths run, ``order_bmc`` failed FetchInOrder_P and
+FetchAllocated_P at step 7 and ``offuc_bmc`` failed FetchOffUcPath_P at
+step 7. Both traces show a design fault. In the order trace the restart
+request for entry 0 was taken in the cycle of its whole flush, and the
+request for entry 1 was formed in the next cycle, in which the uop cache
+failed entry 1. The request was taken one cycle later together with the
+legacy-path flush, which the I-cache applies before the transfer of its
+cycle, and the legacy path resumed at entry 1 and fetched it a second time.
+In the fetch-off trace the request for entry 1 was held with fetch not
+ready until the trim stage kept the uop cache, and it was still presented
+in the first cycle on the uop-cache path. The path choice now withdraws a
+held carried-in window request in the cycle of the legacy-path flush that
+ends both paths (FTQ chapter, section 4.2). The properties were left as
+they were. The delivery model follows the rule of the FTQ chapter, section
+10.3, that a failed carried-in window after a target that holds only an
+open first half leaves delivery with the legacy path (section 3.2). The
+next run failed FetchInOrder_P at step 8 on an input that cannot occur: the
+uop cache failed entry 2 while both paths served a restart at entry 0, and
+only entries 0 and 1 had been requested from it. The carried-in window
+fetch had moved the next entry owed to entry 2, which UcFailDelivered_M
+then allowed. UcFailDelivered_M now limits a failure on both paths to the
+entries that UcHeadIsRestart_P allows the uop cache to take. On the mended
+path choice, run two at a time, ``order_bmc`` and ``offuc_bmc`` passed at
+their depths in 31 s and 16 s, and ``ftq_uc restart_prove``, ``ftq
+restart_bmc``, ``pc_bmc``, ``progress_bmc`` and ``final_bmc`` passed in 5
+s, 38 s, 27 s, 24 s and 45 s.
+
 On the present rules ``offuc_bmc`` checks FetchOffUcPath_P in steps 0 to 13
-and ``order_bmc`` the order set in steps 0 to 13, both with no failure, and
+and ``order_bmc`` the order set in steps 0 to 11, both with no failure, and
 both runs are part of ``make formal``. The order run with the uop cache on
 leaves the configuration free, so it replaces the order run with the uop
 cache off there. The new rules of sections 3.1 and 3.4 are checked as

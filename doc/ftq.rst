@@ -186,12 +186,16 @@ without a transfer. A back-end or decode flush replaces the fetch request
 with the restart request and withdraws the prefetch request. A loop-buffer
 lock withdraws a fetch request held for the lock entry or a later one, and
 the fetch pointer returns to that request's entry, because the replay
-delivers and frees those entries while the legacy path waits for the
-lock's flush. A restart request is never withdrawn. A lock can come in the
-cycle that shows the restart request of a decode restart, and the first
-request that fetch takes after a whole flush must be its restart request.
-Fetch is ready in the cycle after a whole flush, so the request is taken
-then and the lock's second path flush drops what it fetched.
+delivers and frees those entries while the legacy path waits for the lock's
+flush. When both paths of a restart end with a legacy-path flush, a
+carried-in window request that fetch still holds is withdrawn in the flush
+cycle, because the I-cache keeps a request taken in the cycle of a flush
+and the entry would then be fetched twice. A restart request is never
+withdrawn. A lock can come in the cycle that shows the restart request of a
+decode restart, and the first request that fetch takes after a whole flush
+must be its restart request. Fetch is ready in the cycle after a whole
+flush, so the request is taken then and the lock's second path flush drops
+what it fetched.
 
 The path choice's fetch allow and the overrides arrive late. The fetch
 pointer after a truncation is therefore formed for each update port and for

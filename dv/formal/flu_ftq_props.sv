@@ -55,6 +55,7 @@ module flu_ftq_props
     input logic       [UcReqCountWidth-1:0] uc_req_take_i,
     input logic                             uc_fail_valid_i,
     input ftq_ptr_t                         uc_fail_ftq_i,
+    input logic                             uc_fail_carried_i,
     input logic                             trim_done_i,
     input logic                             trim_pass_i,
     input logic                             trim_split_i,
@@ -117,6 +118,7 @@ module flu_ftq_props
   logic   both_paths;
   logic   trim_splits;
   logic   both_fail;
+  logic   both_carried;
   logic   loop_take;
 
   assign fetch_take = fetch_req_valid_o && fetch_req_ready_i;
@@ -187,6 +189,10 @@ module flu_ftq_props
   // the restart entry, hands delivery back to the legacy path
   assign both_fail = uc_fail_valid_i && both_paths && (uc_fail_ftq_i != restart_entry_q);
   assign uc_fail   = (uc_fail_valid_i && (path_mode_o == PATH_UC)) || both_fail;
+
+  // A failed carried-in window after a target that holds only an open first
+  // half leaves delivery with the legacy path, which fetches that window
+  assign both_carried = both_fail && uc_fail_carried_i;
 
   always_comb begin
     restart_pending = restart_pending_q;
@@ -260,7 +266,7 @@ module flu_ftq_props
     if (loop_take) begin
       deliver_next = advance(uc_expect, loop_count);
     end
-    if (uc_fail && !locked_now) begin
+    if (uc_fail && !locked_now && !both_carried) begin
       deliver_next = uc_fail_ftq_i;
     end
     if (trim_keeps) begin
@@ -471,9 +477,13 @@ module flu_ftq_props
   assign exit_at_base = locked_now && loop_flushed_q && !loop_take && !lb_exit_i.carry_out
                         && (lb_exit_i.ftq == deliver_now);
   // A failure names an entry that the uop cache was asked for, so an
-  // allocated one, at or before the next entry owed
+  // allocated one, at or before the next entry owed. On both paths that is
+  // a head request, because the carried-in window fetch moves the next entry
+  // owed past them.
   assign fail_delivered = (distance(unretired, uc_fail_ftq_i) <= distance(unretired, uc_expect))
-                          && in_span(uc_fail_ftq_i, unretired, tail_now);
+                          && in_span(uc_fail_ftq_i, unretired, tail_now)
+                          && (!both_paths || (uc_fail_ftq_i == restart_entry) ||
+                              (uc_fail_ftq_i == trim_entry));
 
   // The loop buffer locks one cycle after it leaves detection, so with no
   // replay active in the cycle before, and never in a cycle of flush_all_o.
