@@ -320,6 +320,7 @@ pnr: $(PNR_UNIT_TARGETS)
 # Synthesis of the whole block, the programs and the gate-level test
 .PHONY: pnr-gate-top pnr-step-gate-top
 pnr-gate-top: pnr-check-tools
+	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory synth > $(BUILD)/synth_flu_top.out 2>&1 \
 	  || { tail -5 $(BUILD)/synth_flu_top.out; echo "FAIL pnr-gate-top: synthesis"; exit 1; }
 	@$(MAKE) --no-print-directory programs > $(BUILD)/programs.out 2>&1 \
