@@ -674,8 +674,8 @@ then cuts the second entry.
 10.5 Tests
 ----------
 
-``make unit-ftq_path`` (``dv/unit/ftq_path``) drives ``flu_ftq_path`` from
-a queue model with random allocation, entries final two cycles later, 80 %
+``make unit-ftq_path`` (``dv/unit/ftq_path``) drives ``flu_ftq_path`` for
+48,000 cycles from a queue model with random allocation, entries final two cycles later, 80 %
 of them cached and an eighth of the cached ones marked ``carried``, random
 request takes, passes two to four cycles after a take, failed checks,
 restarts (half of them to parcel 15) with a trim pass, split or failure or
@@ -726,9 +726,9 @@ seed   uop cache  legacy   switches  failed  trims  pairs  splits  carried  carr
                                                                             handed    refusals  beside a
                                                                             over                switch
 =====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ====  ======
-1      8,112      2,208    3,241     261     77     40     10      191      9         19        65         25    pass
-2      8,127      2,236    3,272     291     64     34     16      159      6         10        61         35    pass
-3      7,919      2,251    3,294     283     64     35     14      152      9         8         59         37    pass
+1      13,746     3,773    5,558     451     119    68     15      312      17        26        100        50    pass
+2      13,625     3,805    5,614     481     108    59     26      256      8         22        111        64    pass
+3      13,495     3,819    5,628     467     111    62     22      280      18        11        112        60    pass
 =====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ====  ======
 
 Before the refusal at a start-0 entry was added, seed 1 of this test stopped

@@ -13,7 +13,7 @@ module tb_ftq_path;
   // Settings
   // --------------------------------------------------------------------------
 
-  localparam int Cycles   = 28000;
+  localparam int Cycles   = 48000;
   localparam int Watchdog = 400;
   localparam int OffBound = 20;
 

@@ -531,9 +531,9 @@ module tb_uop_queue;
 
   // Builds one iteration of a loop body as entries. Iterations differ only
   // by the state fields the kind changes.
-  function automatic void build_iteration(int id, int head_window, int head_start, int uops_total,
-                                          int entries, loop_kind_e kind, int iteration,
-                                          int exit_at, ref prog_entry body[$]);
+  task automatic build_iteration(int id, int head_window, int head_start, int uops_total,
+                                 int entries, loop_kind_e kind, int iteration,
+                                 int exit_at, ref prog_entry body[$]);
     inst_t     insts      [$];
     int        entry_of   [$];
     int        entry_start[$];
@@ -746,7 +746,7 @@ module tb_uop_queue;
         fail($sformatf("loop %0d built without a fused pair", id));
       end
     end
-  endfunction
+  endtask
 
   // Queues a loop of the given iterations. A nonnegative exit_at ends the
   // last iteration at that body entry with a different prediction.
