@@ -306,14 +306,15 @@ RTL (``ThreeRecords_C`` and ``BeatFailed_C`` of flu_uc_merge,
 =========
 
 ``make coverage COV_JOBS=8 COV_TOP_JOBS=6 COV_BUILD_JOBS=2`` on the current
-design measured 99.6 % of the lines (4,341 of 4,357) and 99.1 % of the
-branches (2,006 of 2,024) after the exclusions, so the 90 % target is met,
+design measured 99.6 % of the lines (4,400 of 4,416) and 99.1 % of the
+branches (2,083 of 2,102) after the exclusions, so the 90 % target is met,
 and every cover property but the excluded ``ResolveDropped_C`` was hit.
 Every build and all 57 unit runs passed.
 
-Of the 117 top-level tests, 115 passed, and uc_carried_patch and
-uc_jump_lost_l0_off of dv/top/known_failures failed as known failures.
-Their data is left out.
+Of the 171 top-level tests, 166 passed, and the five tests of
+dv/top/known_failures (uc_carried_patch, uc_jump_lost_l0_off,
+hot_random_lb_32, rom_target_latency and rom_target_latency_uc) failed as
+known failures. Their data is left out.
 
 The files below 95 % of their lines or branches are given in the following
 table. The last column gives the excluded line and branch points.
@@ -326,7 +327,7 @@ flu_ftq_flush.sv              60/62       96.8 %    24/26       92.3 %    0/0
 flu_ftq_train.sv              17/17       100.0 %   12/14       85.7 %    2/2
 flu_icache_inval.sv           32/32       100.0 %   9/10        90.0 %    0/0
 flu_top.sv                    27/27       100.0 %   11/12       91.7 %    0/0
-total                         4341/4357   99.6 %    2006/2024   99.1 %
+total                         4400/4416   99.6 %    2083/2102   99.1 %
 ============================  ==========  ========  ==========  ========  =========
 
 The missing branches of flu_ftq_cut.sv, flu_ftq_train.sv and
