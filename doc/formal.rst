@@ -1614,7 +1614,9 @@ cycles and is not proved.
 
 ``make formal-sim`` runs the concurrent forms of the properties in the
 simulator, four simulations at a time (``FORMAL_SIM_JOBS``). The predictor
-properties are bound into the predictor unit test on its eight seeds. The
+properties are bound into the predictor unit test on its eight seeds, and
+the uop-cache unit testbench runs at the reduced sizes of the proofs
+(doc/uop_cache.rst, section 10). The
 FTQ, predictor, I-cache, I-cache order, trim-stage, trim-stage order,
 merge, decoder, decode-stage, fusion, sequencer, stack-tracker and
 loop-lock properties are bound into every top-level test
