@@ -569,8 +569,9 @@ instruction waits in decode until the return arrives. A return is applied to
 the speculative vtype only if its vsetvl is still the youngest vtype setter
 decoded. A uop is live while its FTQ entry is live. Until its return
 arrives, a tag is live while a live uop or FTQ entry carries it unknown.
-After the return, it is live only while a live control-transfer uop carries
-it unknown, because only such a uop can be named by a mispredict. A return,
+After the return, it is live only while a live control-transfer uop, or a
+live FTQ entry that the uop cache delivered under that state, carries it
+unknown, because only these can be named by a mispredict. A return,
 applied or not, is kept while its tag is live. A restored unknown state
 whose return is kept resolves at once to the kept vtype, and otherwise
 waits for the return. The sequencer has eight tags and stalls decode at a
@@ -581,8 +582,7 @@ the entry before it, can free.
 
 These rules hold for uops from both paths. The uop cache delivers scalar
 windows while the vtype is unknown, and their uops carry the tag of the
-vsetvl until its return arrives. Such an entry keeps the tag live until it
-retires, as a control transfer does. A mispredict that echoes an unknown
+vsetvl until its return arrives. A mispredict that echoes an unknown
 ``vstate`` therefore always names the vsetvl that produced it, and the
 front end resolves it with that vsetvl's return, kept or still to come.
 
