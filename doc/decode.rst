@@ -256,7 +256,9 @@ dropped, and ``slot_ready_o`` stays low from the next cycle until
 ``flush_all_i`` or a fetch flush with ``all`` = 0 whose ``from`` is not
 younger than the fault uop's entry. The fetch flush of a decode redirect
 does not end the stop, because it leaves the stage register and the fault
-uop in it. The stop reads the legality of the decode only through the
+uop in it. A fault uop taken in the cycle of a partial flush is older than
+that flush, because the flush drops every younger slot, so it starts the
+stop whatever the flush. The stop reads the legality of the decode only through the
 valid bits, so the early-redirect select does not wait for it.
 
 Each decoder also produces the crack class of its uop (``dec_uop_t.crack``,
@@ -377,6 +379,8 @@ NotTakenEndIsBoundary_A                  not-taken ends fall on instruction ends
 FollowingWindowIsSequential_A            a carry continues into the next window
 FaultEndsGroup_A                         no slot follows a fault slot in a group
 FaultLastInGroup_A                       no decoded uop follows a fault uop in a group
+FaultCaptureStops_A                      a fault uop taken without ``flush_all_i`` starts the
+                                         stop
 PickOneHot_A, PickOnce_A                 each decode slot takes at most one candidate, and
                                          each candidate goes to at most one slot
 RedirectPulse_A, RedirectOneHot_A        one redirect per group, one cycle long
@@ -401,7 +405,9 @@ privilege rule of doc/interface.rst, section 4.12, at M, S and U (42
 privilege faults among the cases). It also runs fetch faults, each
 early-redirect condition (illegal instructions and fetch faults at
 predicted ends among them), split ends, the squash after a redirect,
-the stop after an illegal or privilege fault uop, backpressure and both
+the stop after an illegal or privilege fault uop, the stop after a fault
+uop taken in the cycle of a partial flush of a younger entry while the
+entry of the stop before it lies past that flush, backpressure and both
 flush kinds. A final part sends 3,000 groups of random encodings and
 checks only the rules that hold for every encoding (operand encoding,
 fault contents, flags of each class, no slot behind a fault uop).

@@ -330,18 +330,20 @@ module flu_decode
 
   // A partial flush that removes the faulting entry ends the stop. The fetch
   // flush of a decode redirect keeps it, because that flush leaves the stage
-  // register and the fault uop in it.
+  // register and the fault uop in it. A fault captured in the cycle of a
+  // partial flush is older than the flush, because the input filter drops
+  // every younger slot, so the capture sets the stop whatever the flush.
   always_comb begin
     stop_d     = stop_q;
     stop_ftq_d = stop_ftq_q;
+    if (fetch_flush_i.valid && !fetch_flush_i.all && !ftq_older(stop_ftq_q, fetch_flush_i.from)) begin
+      stop_d = 1'b0;
+    end
     if (capture && (|fault)) begin
       stop_d = 1'b1;
       for (int i = DecodeWidth - 1; i >= 0; i--) begin
         if (fault[i]) stop_ftq_d = slot_i[i].ftq;
       end
-    end
-    if (fetch_flush_i.valid && !fetch_flush_i.all && !ftq_older(stop_ftq_q, fetch_flush_i.from)) begin
-      stop_d = 1'b0;
     end
     if (flush_all_i) stop_d = 1'b0;
   end
@@ -373,6 +375,7 @@ module flu_decode
   `FLU_ASSERT(SkidValidContiguous_A, ((skid_valid_q + 1'b1) & skid_valid_q) == '0)
   `FLU_ASSERT(SkidBehindStage_A, skid_full |-> dec_valid_q[0])
   `FLU_ASSERT(FaultLastInGroup_A, ((dec_fault << 1) & dec_valid_q) == '0)
+  `FLU_ASSERT(FaultCaptureStops_A, (capture && (|fault) && !flush_all_i) |=> stop_q)
   `FLU_ASSERT_KNOWN(DecValidKnown_A, dec_valid_o)
 
 endmodule

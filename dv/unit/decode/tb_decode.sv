@@ -1126,6 +1126,57 @@ module tb_decode;
     fault_out = 1'b0;
   endtask
 
+  // A fault captured in the cycle of a partial flush of a younger entry
+  // stops decode, whatever the entry of the stop before it. The stop before
+  // it lies at entry 40, past the flush from entry 39.
+  task automatic test_fault_stop_flush();
+    inst_slot_t group [DecodeWidth];
+    dec_uop_t   result [DecodeWidth];
+    logic [DecodeWidth-1:0] result_valid;
+
+    for (int i = 0; i < DecodeWidth; i++) begin
+      group[i]     = make_slot(32'h0000_0013, 1'b0, 2 * i);
+      group[i].ftq = '{wrap: 1'b0, idx: 6'd40};
+    end
+    group[0] = make_slot(32'hffff_ffff, 1'b0, 0);
+    group[0].ftq = '{wrap: 1'b0, idx: 6'd40};
+    send_group(group, 1, result, result_valid);
+    expect_stopped("fault at entry 40", 5);
+    trap_flush();
+
+    // Entry 30 holds a nop and the fault, entry 31 two more nops
+    for (int i = 0; i < DecodeWidth; i++) begin
+      group[i]     = make_slot(32'h0000_0013, 1'b0, 2 * i);
+      group[i].ftq = '{wrap: 1'b0, idx: (i < 2) ? 6'd30 : 6'd31};
+    end
+    group[1] = make_slot(32'hffff_ffff, 1'b0, 2);
+    group[1].ftq = '{wrap: 1'b0, idx: 6'd30};
+    @(negedge clk);
+    for (int i = 0; i < DecodeWidth; i++) begin
+      slot[i]       = group[i];
+      slot_valid[i] = (i < 4);
+    end
+    fetch_flush.valid = 1'b1;
+    fetch_flush.all   = 1'b0;
+    fetch_flush.from  = '{wrap: 1'b0, idx: 6'd39};
+    checks++;
+    if (!slot_ready) begin
+      errors++;
+      $error("fault beside a partial flush: not ready after the redirect");
+    end
+    @(negedge clk);
+    fetch_flush = '0;
+    idle_inputs();
+    checks++;
+    if ((dec_valid !== 6'b000011) || (dec[1].uop.cls != CLS_FAULT)) begin
+      errors++;
+      $error("fault beside a partial flush: valid %b, slot 1 %p", dec_valid, dec[1].uop);
+    end
+    @(negedge clk);
+    expect_stopped("fault beside a partial flush", 20);
+    trap_flush();
+  endtask
+
   // --------------------------------------------------------------------------
   // Early redirect
   // --------------------------------------------------------------------------
@@ -1624,6 +1675,7 @@ module tb_decode;
     test_compressed();
     test_faults();
     test_fault_stop();
+    test_fault_stop_flush();
     test_redirect();
     test_handshake();
     test_random(3000);
