@@ -599,6 +599,9 @@ cache               predecessor is final and was fetched on the legacy path, fet
                     first half alone, which gives neither a last uop nor, while X is held, a
                     carry-out report. A predictor override holds the switch back only when it cuts X
                     or rewrites X's prediction, that is when its new tail is at or before X + 1.
+                    A fault uop never completes the switch, because no uop may follow it before the
+                    back end redirects, so a switch pending behind a fault uop waits for that
+                    restart.
 uop cache to        When the next entry is final and marked as a miss, requests stop. Once every
 legacy              requested entry has passed the merge check, the legacy path is flushed, the
                     sequencer is loaded with the tracked vtype, and fetch resumes at that entry.

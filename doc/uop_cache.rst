@@ -844,8 +844,8 @@ output                   meaning
 ``fail_valid_o``,        a beat transfers with a failed record, and the pointer of that
 ``fail_ftq_o``           entry
 ``fail_carried_o``       the entry before the failed one ended with a carry-out
-``legacy_last_valid_o``  the newest legacy uop is the last uop of its instruction, cleared
-                         by ``flush_all_i`` and ``legacy_flush_i``
+``legacy_last_valid_o``  the newest legacy uop is the last uop of its instruction and no
+                         fault uop, cleared by ``flush_all_i`` and ``legacy_flush_i``
 ``legacy_last_ftq_o``,   FTQ pointer and last parcel of that uop, which the path choice
 ``legacy_last_end_o``    compares with the end of the entry before a switch to the uop cache
 ``record_valid_o``,      record of the restart target, valid from the cycle after the beat

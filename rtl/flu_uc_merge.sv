@@ -453,6 +453,9 @@ module flu_uc_merge
   // Newest legacy uop, for the switch to the uop cache
   // --------------------------------------------------------------------------
 
+  // A fault uop never completes a switch, because no uop may follow it
+  // before the back end redirects. The switch then waits for the restart.
+
   logic     legacy_last_q;
   ftq_ptr_t legacy_ftq_q;
   parcel_t  legacy_end_q;
@@ -487,7 +490,7 @@ module flu_uc_merge
       end else if (seq_fire) begin
         for (int slot = 0; slot < DeliverWidth; slot++) begin
           if (seq_valid_i[slot]) begin
-            legacy_last_q <= seq_i[slot].uop.last;
+            legacy_last_q <= seq_i[slot].uop.last && (seq_i[slot].uop.cls != CLS_FAULT);
             legacy_ftq_q  <= seq_i[slot].ftq;
             legacy_end_q  <= uc_inst_end(seq_i[slot].uop);
           end

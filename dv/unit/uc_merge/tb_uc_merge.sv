@@ -671,7 +671,7 @@ module tb_uc_merge;
         if (seq_valid[slot]) begin
           m_vstate       = seq_uop[slot].vstate;
           m_vstate_known = 1'b1;
-          m_last_valid   = seq_uop[slot].uop.last;
+          m_last_valid   = seq_uop[slot].uop.last && (seq_uop[slot].uop.cls != CLS_FAULT);
           m_last_ftq     = seq_uop[slot].ftq;
           m_last_end     = end_of(seq_uop[slot].uop);
         end
@@ -1286,6 +1286,15 @@ module tb_uc_merge;
     legacy_flush = 1'b1;
     step();
     if (legacy_last_valid) fail("legacy last uop kept after a legacy flush");
+
+    // A fault uop at the end of an entry is never the legacy last uop
+    directed_start("legacy fault uop");
+    fixed_entry(3, 1'b0, 1'b0, 0, 1'b0);
+    entry_uops[slot_of(0)][2].cls = CLS_FAULT;
+    entry_uops[slot_of(0)][2].op  = OP_FAULT_ILLEGAL;
+    run_legacy(0, 1);
+    step();
+    if (legacy_last_valid) fail("fault uop shown as the legacy last uop");
 
     // Reset after a carry-out, in the middle of an entry and with a target
     // record shown. The tracked vtype after reset is the sequencer's, known
