@@ -155,7 +155,12 @@ A test can hold every item of the resolve port, resolutions and vtype
 returns alike, until it releases them (``hold_resolutions``). It can also
 send the trap of each fault uop a fixed number of cycles after the uop
 (``fault_trap_delay``). A fault uop ends its path, so no uop may reach
-rename between it and the transfer of the trap. With the kept-return check
+rename between it and the transfer of the trap. With
+``check_wrong_path_faults`` set, the same holds for a fault uop on the
+wrong path up to the transfer of the mispredict or redirect, and a uop
+taken in the cycle of that transfer counts as flushed. flu_top asserts
+this rule for every fault uop at its rename port (``NoUopAfterFault_A``
+and ``FaultLastAtRename_A``), so every top-level test checks it. With the kept-return check
 on (``check_kept_return``), a mispredict that echoes an unknown vtype under
 a tag whose return has already transferred must restart with that vtype
 known, and no uop up to the next vsetvl may carry the tag unknown. Every
@@ -394,6 +399,14 @@ vtag8         four passes over a window of seven addi and a vsetvl, a window
               vtype
 faultstop     eight passes over an illegal 32-bit word and a vwadd.vv at LMUL
               8, which has no legal crack, each followed by straight code
+faultend      24 passes over a window of seven addi and an illegal 32-bit
+              word in parcels 14 and 15, and a window of seven addi and the
+              loop branch after it (``next_window``), all 32-bit
+faultflush    12 passes over 16 sites, each with two calls whose returns
+              skip the code behind them: ten windows of nops and four zero
+              halfwords behind the first, four zero halfwords and a chain of
+              four jumps behind the second, with the site's start and the
+              code between the two calls varied
 vsetimm       eight passes of a vsetivli with the reserved bit 8 of zimm set,
               a vector add at ``vadd_site`` under the vill that it sets, a
               vsetvli and a second vector add
@@ -788,6 +801,16 @@ fault_stop                    faultstop     the trap of every fault uop sent 40 
 priv_fault_stop               priv          as priv_checks, with the trap of every fault    delivery stopped behind
                                             uop sent 40 cycles after it and no uop at       privilege faults
                                             rename in between
+fault_stop_end                faultend      uop cache on, loop buffer off; as fault_stop,   no switch into the uop cache
+                                            with 24 fault uops; ``next_window`` from the    after a fault uop at the end of
+                                            uop cache at least 12 times                     an entry
+fault_stop_flush              faultflush    uop cache, loop buffer and L0 BTB off,          a wrong-path fault uop taken by
+                                            resolutions 20 to 40 cycles late; no uop at     decode in the cycle of a
+                                            rename behind a wrong-path fault uop before     partial flush of a younger
+                                            the mispredict; at least 100 such fault uops;   entry, behind a stop at a
+                                            every record delivered; also run as             younger entry
+                                            fault_stop_flush_uc with the uop cache and
+                                            loop buffer on
 vsetivli_reserved             vsetimm       vill in the log at all 8 vsetivli and a trap    vsetivli with a reserved zimm
                                             of the vector add behind each; every crack and  bit
                                             vstate against the model; every record
@@ -1069,6 +1092,11 @@ fault_stop                     pass     16 fault uops, each holding its trap for
 priv_fault_stop                pass     648 fault uops, each holding its trap for 40
                                         cycles, no uop behind them; the privilege faults
                                         of priv_checks
+fault_stop_end                 pass     24 fault uops, each holding its trap for 40
+                                        cycles, no uop behind them; ``next_window`` from
+                                        the uop cache 23 of 24 times
+fault_stop_flush,              pass     419 and 344 wrong-path fault uops, no uop behind
+fault_stop_flush_uc                     them, 7,344 and 7,984 predictor overrides
 vsetivli_reserved              pass     8 vsetivli with vill in the log, 8 traps of the
                                         vector add
 uc_fuse_disable,               pass     1,029 fused pairs and 2,200 uops from the uop

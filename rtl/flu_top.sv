@@ -976,4 +976,33 @@ module flu_top
   `FLU_ASSERT(RenameValidContiguous_A,
               ((rename_valid_o + RenameWidth'(1)) & rename_valid_o) == '0)
 
+`ifndef SYNTHESIS
+  // Delivery stop after a fault uop at rename. A transfer in the cycle of
+  // the back end's redirect belongs to the flushed path.
+  logic                   back_restart;
+  logic [RenameWidth-1:0] rename_fault;
+  logic                   fault_sent_q;
+
+  assign back_restart = (redirect_valid_i && redirect_ready_o) ||
+                        (resolve_valid_i && resolve_ready_o && (resolve_i.kind == RES_MISPREDICT));
+
+  for (genvar k = 0; k < RenameWidth; k++) begin : g_rename_fault
+    assign rename_fault[k] = rename_valid_o[k] && (rename_uop_o[k].uop.cls == CLS_FAULT);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      fault_sent_q <= 1'b0;
+    end else if (back_restart) begin
+      fault_sent_q <= 1'b0;
+    end else if (rename_ready_i && (|rename_fault)) begin
+      fault_sent_q <= 1'b1;
+    end
+  end
+
+  `FLU_ASSERT(FaultLastAtRename_A, ((rename_fault << 1) & rename_valid_o) == '0)
+  `FLU_ASSERT(NoUopAfterFault_A,
+              (fault_sent_q && !back_restart) |-> !((|rename_valid_o) && rename_ready_i))
+`endif
+
 endmodule

@@ -211,6 +211,12 @@ module tb_backend
   int unsigned     uops_after_fault;
   int unsigned     faults_followed;
 
+  // With check_wrong_path_faults set, a fault uop on the wrong path stops
+  // delivery in the same way until the next redirect or mispredict transfers.
+  // A uop taken in the cycle of that transfer is of the flushed path.
+  bit              check_wrong_path_faults;
+  int unsigned     wrong_path_fault_stops;
+
   // With hold_resolutions set, no resolution is offered
   bit              hold_resolutions;
 
@@ -387,6 +393,8 @@ module tb_backend
     fault_stops         = 0;
     uops_after_fault    = 0;
     faults_followed     = 0;
+    check_wrong_path_faults = 0;
+    wrong_path_fault_stops  = 0;
     hold_resolutions    = 0;
     check_kept_return   = 0;
     kept_restart        = 0;
@@ -1018,6 +1026,12 @@ module tb_backend
 
     if (discarding) begin
       uops_wrong_path++;
+      if (check_wrong_path_faults && !fault_stop && r.uop.cls == CLS_FAULT && discard_end_cycle == '1) begin
+        fault_stop    = 1;
+        fault_stop_pc = r.pc;
+        fault_stops++;
+        wrong_path_fault_stops++;
+      end
       if (wrong_path_percent != 0) wrong_path_resolve(r);
       return;
     end
@@ -1175,7 +1189,9 @@ module tb_backend
           if (kept_restart) kept_restarts++;
           discard_end_cycle    = cycle + config_h.flush_shadow_cycles;
           redirect_first_valid = cycle;
-        end else if (!item.mispredict) begin
+        end else if (item.mispredict) begin
+          fault_stop = 0;
+        end else begin
           vtype_returns_sent++;
           kept_return[item.payload.vstate.tag] = 1;
           return_tag(item.payload.vstate.tag);

@@ -649,6 +649,50 @@
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // An illegal word in the last parcels of its window, ahead of a window
+  // that the uop cache holds, with each trap sent 40 cycles after the fault
+  // uop. The trap handler resumes at that window, so it also comes from the
+  // uop cache after the redirect.
+  task automatic test_fault_end();
+    longint unsigned next_window;
+    next_window = symbols_h.get("next_window");
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    backend.fault_trap_delay = 40;
+    backend.mark_pc.push_back(next_window);
+    start_and_finish();
+    $display("result: %0d fault uops held their trap for 40 cycles, %0d uops delivered behind them, next_window %0d of %0d times from the uop cache",
+             backend.fault_stops, backend.uops_after_fault, marks_from(SourceUopCache, next_window),
+             marks_of(next_window));
+    expect_true(backend.fault_stops == 24, $sformatf("%0d fault uops taken", backend.fault_stops));
+    expect_true(backend.uops_after_fault == 0, "no uop delivered after a fault uop before the next redirect");
+    expect_true(marks_from(SourceUopCache, next_window) >= 12, "the window after the fault came from the uop cache");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Returns that the return stack predicts into zero halfwords, ahead of
+  // learned jumps. With the L0 BTB off the main BTB overrides at each of
+  // them, so partial flushes meet the fault uops of the zero halfwords on
+  // the wrong path. Any uop behind such a fault uop before the mispredict
+  // transfers is a failure.
+  task automatic test_fault_flush(bit uop_cache);
+    settings.uop_cache_off   = !uop_cache;
+    settings.loop_buffer_off = !uop_cache;
+    settings.l0_btb_off      = 1'b1;
+    configure(settings);
+    backend.check_wrong_path_faults = 1;
+    config_h.resolve_delay_min      = 20;
+    config_h.resolve_delay_max      = 40;
+    start_and_finish();
+    $display("result: %0d wrong-path fault uops, %0d uops delivered behind them, %0d predictor overrides",
+             backend.wrong_path_fault_stops, backend.uops_after_fault,
+             event_counters.bp1_override + event_counters.bp2_override);
+    expect_true(backend.wrong_path_fault_stops >= 100,
+                $sformatf("%0d wrong-path fault uops taken", backend.wrong_path_fault_stops));
+    expect_true(backend.uops_after_fault == 0, "no uop delivered after a fault uop before the next redirect");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   task automatic run_delivery_case(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -667,6 +711,9 @@
       "restart_fill_latency": test_restart_fill_latency();
       "sweep_restart":      test_sweep_restart();
       "rom_target_latency": test_rom_target_latency();
+      "fault_stop_end":     test_fault_end();
+      "fault_stop_flush":   test_fault_flush(0);
+      "fault_stop_flush_uc": test_fault_flush(1);
       default: found = 1'b0;
     endcase
   endtask

@@ -179,7 +179,10 @@ TOP_TESTS := straight_ipc:straight \
              ftq_tail_alias:ftqalias \
              ftq_tail_alias_slow:ftqalias \
              rom_target_latency:romtgt \
-             rom_target_latency_uc:romtgt
+             rom_target_latency_uc:romtgt \
+             fault_stop_end:faultend \
+             fault_stop_flush:faultflush \
+             fault_stop_flush_uc:faultflush
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
