@@ -1433,18 +1433,22 @@ in order with the number of uops that its ROM or crack rule gives and one
 relate the counts to the decode position, the engine's position and length
 and the output stage (SeqOwedStage_P, SeqAheadOwed_P, SeqEnginePos_P and
 others in ``flu_seq_props.sv``). They are invariants written for the
-unbounded engines and are checked with the others. The proof does not check
+unbounded engines and are checked with the others. A one-uop instruction
+whose uop left from the head step keeps the engine busy for one cycle with
+its position equal to its length, and SeqEngineInRange_P, SeqStageOpen_P
+and SeqOwedStage_P allow that cycle. The proof does not check
 the descriptor's ``total`` against the crack tables of the sequencer
 chapter (section 5), nor the uop fields other than those above.
 
 The run of ``make formal`` (``seq bmc``) checks steps 0 to 11 with no
 failure, in 77 s of ``make formal-proofs`` run with it, the decoder and the
-fusion runs on a machine shared with other jobs. Run alone to a depth of 14
+fusion runs on a machine shared with other jobs, and in 43 s and 66 s in two
+runs alone on the sequencer with the head step. Run alone to a depth of 14
 it checked steps 0 to 13 with no failure in 216 s. The cover
 task reaches an instruction that ends behind three others in one cycle
 (EndsBehind_R) at step 4, a two-uop ROM sequence that ends (RomEnds_R) at
 step 5 and a vector crack of more than four uops that ends (LongCrack_R)
-at step 6, so each is followed by at least five checked steps.
+at step 5, so each is followed by at least six checked steps.
 
 The unbounded run (``seq.sby prove``, abc pdr) did not finish in two
 attempts. The first, with the five properties of the table alone, was

@@ -37,8 +37,9 @@ flu_sequencer       selection, decode position, checkpoints, register stages
 flu_seq_class       crack class of one uop, instantiated in each decoder
 flu_seq_desc        descriptor and length of one decode slot, six instances
 flu_seq_crack       sequence engine: descriptor register, position, ROM
-flu_seq_step        one uop of a sequence, four instances in a chain
-flu_seq_rom         ROM sequences
+flu_seq_step        one uop of a sequence, four instances in a chain and one
+                    for the first uop at the head
+flu_seq_rom         ROM sequences, for the engine and for the head
 flu_seq_vtype       vtype state, vsetvl tags and kept returns
 ==================  ==========================================================
 
@@ -79,16 +80,29 @@ sequencer does exactly one of the following.
 
 A ROM or vector instruction is loaded into the sequence engine in the cycle
 before its first uops leave. That is the cycle of the scalar run ahead of
-it, or the last cycle of the sequence ahead of it in the same group, so
-only a ROM or vector instruction at the head of a group costs one cycle
-without output. A vector instruction is loaded only while the vtype is
-known and current. A vector instruction behind a vsetvli or vsetivli that
-the scalar run takes in the same cycle is therefore loaded in the next
-cycle, which costs one cycle without output. ``dec_ready_o`` is high in the cycle that consumes the
-last uop of the group. Because the group may be consumed over several
-cycles, ``dec_ready_o`` depends on ``dec_valid_i`` of the same cycle (it
-tells where the group ends) and the decode group must stay unchanged until
-it is taken.
+it, or the last cycle of the sequence ahead of it in the same group. A
+vector instruction is loaded only while the vtype is known and current. A
+vector instruction behind a vsetvli or vsetivli that the scalar run takes
+in the same cycle is therefore loaded in the next cycle.
+
+A ROM or vector instruction at the head position while the engine is idle
+(the first slot of a group, or a vector instruction that waited for its
+vtype) sends its first uop in the cycle it is loaded. That uop is formed by
+a step of its own, from the descriptor of the head slot and the ROM row of
+its ``op``, and the engine starts at the second uop. A restart to such an
+instruction therefore reaches the first register stage in the same cycle
+as a restart to a scalar instruction. The head cycle carries that one uop
+and nothing else, and the engine ends the instruction as before. When the
+instruction has one uop only (a 1-uop crack, a fault uop or a ROM
+instruction outside the table of section 4), the engine holds it for one
+more cycle without output and then moves on, so the group advances in the
+same cycle as without the head step.
+
+``dec_ready_o`` is high in the cycle that consumes the last uop of the
+group. Because the group may be consumed over several cycles,
+``dec_ready_o`` depends on ``dec_valid_i`` of the same cycle (it tells
+where the group ends) and the decode group must stay unchanged until it is
+taken. The length of the head instruction never reaches ``dec_ready_o``.
 
 2.2 Uop fields
 --------------
@@ -633,19 +647,26 @@ r(e) uops, doubled where section 5.5 splits them.
 ========
 
 ``make synth-unit UNIT=flu_sequencer`` (ASAP7 slow corner, 2.5 ns, every
-input at 0.5 ns) gives 14,481 cells and a worst setup slack of +16.8 ps.
-The worst paths are given in the following table. The worst start of every
-bit of ``u_crack.desc_q`` in this run is the vtype register, so the path
-from ``dec_i`` to it has more than the slack given for that register.
+input at 0.5 ns) gives 15,790 cells and a worst setup slack of +50.4 ps.
+The worst paths are given in the following table.
 
-========================================================  ============
-path                                                      slack (ps)
-========================================================  ============
-``u_crack.state_q`` to ``stage1_q``                       +16.8
-``u_vtype.current_q`` to ``u_crack.desc_q``               +68.0
-``u_crack.desc_q`` to ``u_crack.state_q``                 +71.7
-``dec_i`` to ``dec_ready_o``                              +304.0
-========================================================  ============
+============================================================  ============
+path                                                          slack (ps)
+============================================================  ============
+``u_vtype.current_q`` through the head step to ``stage1_q``   +50.4
+``u_crack.desc_q`` to ``stage1_q``                            +54.1
+``u_crack.desc_q`` to ``u_crack.state_q``                     +60.6
+``u_vtype.current_q`` to ``u_crack.desc_q``                   +62.1
+``dec_i`` to ``dec_ready_o``                                  +383.9
+============================================================  ============
+
+The head step adds a path from ``dec_i`` through the descriptor of the
+head slot to ``stage1_q`` beside the one to ``u_crack.desc_q``, and the
+engine's output stays the last choice in front of ``stage1_q``. With
+``dec_i`` and ``dec_valid_i`` at 1.5 ns, the path through the head step
+gave -156.5 ps, at the ``last`` flag of the first uop, and the one to
+``u_crack.desc_q`` -91.3 ps. The RTL without the head step gave -146.0 ps
+to ``u_crack.desc_q`` in the same setting.
 
 In ``make synth`` of the whole block, ``dec_i`` comes through fusion late
 in the cycle. The path from the decode stage register to

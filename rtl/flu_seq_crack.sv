@@ -12,8 +12,9 @@ module flu_seq_crack
 
     input logic flush_i,
 
-    input logic        load_i,
-    input crack_desc_t load_desc_i,
+    input logic         load_i,
+    input crack_desc_t  load_desc_i,
+    input crack_state_t load_state_i,
 
     output logic                busy_o,
     output logic                first_o,
@@ -132,7 +133,7 @@ module flu_seq_crack
       busy_d = 1'b0;
     end else if (load_i) begin
       busy_d  = 1'b1;
-      state_d = '0;
+      state_d = load_state_i;
     end else if (busy_q && advance_i) begin
       state_d = step_state[SeqWidth];
       if (done_o) begin

@@ -109,6 +109,7 @@ module flu_sequencer
   // --------------------------------------------------------------------------
 
   logic    [DecodeWidth-1:0] live;
+  logic    [DecodeWidth-1:0] dec_rom;
   logic    [DecodeWidth-1:0] special;
   logic    [DecodeWidth-1:0] vsetvl;
   logic    [DecodeWidth-1:0] carried;
@@ -119,7 +120,8 @@ module flu_sequencer
 
   for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_slot
     assign live[slot] = dec_valid_i[slot] && (slot_t'(slot) >= head_q);
-    assign special[slot] = dec_i[slot].rom || is_vector(dec_i[slot].uop);
+    assign dec_rom[slot] = dec_i[slot].rom;
+    assign special[slot] = dec_rom[slot] || is_vector(dec_i[slot].uop);
     assign slot_class[slot] = crack_class_t'(dec_i[slot].crack);
     assign vsetvl[slot] = slot_class[slot].vsetvl;
 
@@ -361,6 +363,77 @@ module flu_sequencer
   assign load = advance && (!engine_busy || engine_done) && next_special &&
                 (next_rom || (!next_unknown && (engine_busy || !run_set)));
 
+  // --------------------------------------------------------------------------
+  // First uop of a head sequence
+  // --------------------------------------------------------------------------
+
+  // A ROM or vector instruction at the head of an idle engine sends its
+  // first uop in the cycle it is loaded, from a step of its own slot's
+  // descriptor, and the engine starts at the second uop. Otherwise a restart
+  // to such an instruction would reach the queue one cycle after one to a
+  // scalar. The slot is picked by the head register, not by the run's
+  // stops, and the engine's output stays the last choice in front of the
+  // first register stage. A one-uop instruction is loaded all the same and
+  // the engine ends it in a cycle without output, which keeps the length
+  // off dec_ready_o and the decode position.
+  logic         [DecodeWidth-1:0] head_pick;
+  logic                           head_path;
+  crack_desc_t                    head_desc;
+  logic         [            2:0] head_rom_count;
+  rom_uop_t                       head_rom_row   [RomMaxUops];
+  logic         [            2:0] head_rom_index [RomMaxUops];
+  logic         [ CountWidth-1:0] head_total;
+  uop_t                           head_uop;
+  crack_state_t                   head_next;
+  ftq_ptr_t                       head_ftq;
+  logic                           head_rom;
+
+  for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_head_pick
+    assign head_pick[slot] = (head_q == slot_t'(slot));
+  end
+
+  always_comb begin
+    head_desc = '0;
+    head_ftq  = '0;
+    for (int slot = 0; slot < DecodeWidth; slot++) begin
+      head_desc = head_desc | (slot_desc[slot] & {$bits(crack_desc_t){head_pick[slot]}});
+      head_ftq  = head_ftq | (dec_i[slot].ftq & {$bits(ftq_ptr_t){head_pick[slot]}});
+    end
+  end
+
+  assign head_rom = |(head_pick & dec_rom);
+  assign head_path = !engine_busy && (|(head_pick & live & special)) && (head_rom || !vstate.unknown);
+
+  for (genvar index = 0; index < RomMaxUops; index++) begin : g_head_rom_index
+    assign head_rom_index[index] = 3'(index);
+  end
+
+  flu_seq_rom #(
+      .ReadPorts(RomMaxUops)
+  ) u_head_rom (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .op_i   (head_desc.base.op),
+      .index_i(head_rom_index),
+      .count_o(head_rom_count),
+      .uop_o  (head_rom_row)
+  );
+
+  // The fault replaces the count and the last flag in the step, so the
+  // checks stay off the length here as well
+  assign head_total = (head_desc.shape == SH_ROM) ? CountWidth'(head_rom_count) : head_desc.total;
+
+  flu_seq_step u_head_step (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .desc_i (head_desc),
+      .total_i(head_total),
+      .state_i('0),
+      .rom_i  (head_rom_row[0]),
+      .uop_o  (head_uop),
+      .next_o (head_next)
+  );
+
   assign engine_next = engine_slot_q + 1'b1;
 
   // Instruction held by the engine and the slot after it
@@ -398,6 +471,7 @@ module flu_sequencer
       .flush_i     (flush_all_i),
       .load_i      (load),
       .load_desc_i (next_desc),
+      .load_state_i(head_path ? head_next : '0),
       .busy_o      (engine_busy),
       .first_o     (engine_first),
       .fault_o     (engine_fault),
@@ -443,6 +517,16 @@ module flu_sequencer
       new_ckpt        = engine_first && engine_start_q;
       new_ckpt_ftq    = engine_ftq;
       new_ckpt_vstate = vstate;
+    end else if (head_path) begin
+      new_valid[0]        = 1'b1;
+      new_uop[0].uop      = head_uop;
+      new_uop[0].ftq      = head_ftq;
+      new_uop[0].vstate   = vstate;
+      new_uop[0].sp_delta = sp_delta_q;
+      new_uop[0].from_rom = head_rom;
+      new_ckpt            = |(head_pick & start);
+      new_ckpt_ftq        = head_ftq;
+      new_ckpt_vstate     = vstate;
     end else begin
       // Taken slots are contiguous from the head
       for (int out = 0; out < DecodeWidth; out++) begin
@@ -741,6 +825,7 @@ module flu_sequencer
   `FLU_ASSERT(RestoreWithFlush_A, restore_valid_i |-> flush_all_i)
   `FLU_ASSERT(DescSlotLoaded_A, load |-> (desc_pick == (DecodeWidth'(1) << next_slot)))
   `FLU_ASSERT(SwitchIsRestore_A, restore_switch_i |-> restore_valid_i)
+  `FLU_ASSERT(HeadPathLoads_A, (advance && head_path) |-> load && (next_slot == head_q))
   `FLU_ASSERT_KNOWN(UqValidKnown_A, uq_valid_o)
   `FLU_ASSERT_KNOWN(DecReadyKnown_A, dec_ready_o)
 

@@ -413,20 +413,27 @@ module flu_seq_props
     end
   end
 
+  // A one-uop instruction at the head of an idle engine leaves from the
+  // head step and is still loaded, so the engine holds it for one cycle with
+  // nothing left to send while its uop waits in the output stage
   logic in_engine;
+  logic drained;
 
   assign in_engine = tracked_q && group_q && engine_busy && (engine_slot_q == 3'(slot_q));
+  assign drained   = engine_busy && (engine_pos == engine_total);
 
   `FLU_PROVE(SeqOutContiguous_P, ((uq_valid_o + DeliverWidth'(1)) & uq_valid_o) == '0)
-  `FLU_PROVE(SeqEngineInRange_P, !engine_busy || (engine_pos < engine_total))
+  `FLU_PROVE(SeqEngineInRange_P,
+             !engine_busy || (engine_pos < engine_total) || (drained && (engine_pos == length_t'(1))))
   `FLU_PROVE(SeqSlotInGroup_P,
              !tracked_q || ((count_t'(slot_q) < size_q) && (size_q <= count_t'(DecodeWidth))))
   `FLU_PROVE(SeqStageOpen_P,
-             (engine_busy && (engine_pos != '0)) ?
-             ((stage_ends == '0) && (length_t'(stage_uops) <= engine_pos)) : (stage_open == '0))
+             (engine_busy && (engine_pos != '0) && !drained) ?
+             ((stage_ends == '0) && (length_t'(stage_uops) <= engine_pos)) :
+             ((stage_open == '0) && (!drained || (stage_uops == stage_ends) && (stage_ends <= count_t'(1)))))
   `FLU_PROVE(SeqStageOneSource_P,
              stage_scalar || ((stage_uops <= count_t'(SeqWidth)) && (stage_ends <= count_t'(1))))
-  `FLU_PROVE(SeqOwedStage_P, owed_q + count_t'(head_q) == stage_ends)
+  `FLU_PROVE(SeqOwedStage_P, owed_q + count_t'(head_q) + count_t'(drained) == stage_ends)
   `FLU_PROVE(SeqHeadHeld_P, (engine_busy || (head_q != '0)) -> held_q)
   `FLU_PROVE(SeqHeadInGroup_P,
              !(engine_busy || (head_q != '0)) || flush_all_i || (count_t'(head_q) < in_count))

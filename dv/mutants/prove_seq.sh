@@ -8,8 +8,12 @@
 # Builds a miter of MODULE, the design against a copy with mutant ID, with
 # shared inputs and reset held low in the first cycle, and proves with PDR
 # that every output port is equal in every later cycle. An OUTPUT:VALID pair
-# compares OUTPUT only in cycles in which VALID is set. Registers without a
-# reset start at zero in both copies. Exits 0 only when the proof passes.
+# compares OUTPUT only in cycles in which VALID is set. A VALID of N bits
+# guards an OUTPUT array of N elements one by one, element i (the highest
+# bits of the flattened port first) under bit i. PROVE_ASSUME, when set, is
+# an expression over the input ports that is assumed in every cycle, for a
+# module whose only user drives an input within a range. Registers without
+# a reset start at zero in both copies. Exits 0 only when the proof passes.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -39,7 +43,8 @@ done
 # Miter
 # ----------------------------------------------------------------------------
 
-python3 - "$tree" "$@" << 'EOF'
+PROVE_ASSUME=${PROVE_ASSUME:-} python3 - "$tree" "$@" << 'EOF'
+import os
 import re
 import sys
 from pathlib import Path
@@ -75,8 +80,22 @@ for side in ("gold", "gate"):
 lines.append("  reg first = 1'b1;")
 lines.append("  always @(posedge clk_i) first <= 1'b0;")
 lines.append("  always @* if (first) assume (!rst_ni);")
+if os.environ.get("PROVE_ASSUME"):
+    lines.append(f"  always @* assume ({os.environ['PROVE_ASSUME']});")
+widths = {name: width for name, width, _ in ports}
 for name, width, direction in ports:
     if direction != "output":
+        continue
+    valid_width = widths[guarded[name]] if name in guarded else 1
+    if valid_width > 1:
+        if width % valid_width != 0:
+            sys.exit(f"{name} is no array of {valid_width} elements")
+        size = width // valid_width
+        for element in range(valid_width):
+            low = (valid_width - 1 - element) * size
+            part = f"[{low + size - 1}:{low}]"
+            lines.append(f"  always @* if (!first && gold_{guarded[name]}[{element}]) "
+                         f"assert (gold_{name}{part} == gate_{name}{part});")
         continue
     condition = "!first"
     if name in guarded:

@@ -1675,6 +1675,120 @@ module tb_sequencer;
     end_case();
   endtask
 
+  // --------------------------------------------------------------------------
+  // Restart to a sequenced instruction
+  // --------------------------------------------------------------------------
+
+  typedef enum int {
+    TARGET_SCALAR,
+    TARGET_ROM,
+    TARGET_VECTOR,
+    TARGET_VECTOR_MASKED,
+    TARGET_VECTOR_FAULT
+  } target_e;
+
+  // A mispredict whose first instruction is a scalar, a ROM instruction, a
+  // vector instruction under a known vtype or one that the vtype makes
+  // illegal. The first uop of each must leave the same number of cycles
+  // after the flush.
+  task automatic measure_restart(target_e kind, logic [OpWidth-1:0] op, output int latency);
+    int ends[$];
+    stream.delete();
+    next_ftq     = '0;
+    entry_length = 0;
+
+    // vsetivli to SEW 8 and LMUL 1, or to a reserved SEW for the fault
+    add_vset(1);
+    stream[0].d.uop.imm = {17'b0, 5'd8, 10'b0};
+    if (kind == TARGET_VECTOR_FAULT) stream[0].d.uop.imm[5:3] = 3'b100;
+    add_scalar();
+    ends.push_back(1);
+
+    unique case (kind)
+      TARGET_ROM:           add_rom(op);
+      TARGET_VECTOR:        add_valu(0, 0, 0, 1);
+      TARGET_VECTOR_MASKED: add_valu(0, 0, 0, 0);
+      TARGET_VECTOR_FAULT:  add_valu(0, 0, 0, 1);
+      default:              add_scalar();
+    endcase
+    repeat (3) add_scalar();
+    ends.push_back(stream.size() - 1);
+    place_entries(ends, 50);
+    start_case(DecodeWidth);
+    perf_mode = 1'b1;
+
+    // The entry ahead of the restart
+    round_end = 2;
+    while ((expect_inst < 2) && (cycle - last_progress < TrapCycles)) begin
+      drive_group();
+      @(negedge clk);
+    end
+    repeat (4) begin
+      drive_group();
+      @(negedge clk);
+    end
+
+    // Flush in one cycle, the restart group from the next
+    round_end        = stream.size();
+    dec_valid        = '0;
+    flush_all        = 1'b1;
+    restore_valid    = 1'b1;
+    restore_vstate   = delivered_vstate[1];
+    restore_sp_delta = sp_delta;
+    restore_ftq      = stream[1].d.ftq;
+    @(negedge clk);
+    flush_all     = 1'b0;
+    restore_valid = 1'b0;
+    latency       = 1;
+    while (!uq_valid[0] && (latency < StallCycles)) begin
+      drive_group();
+      @(negedge clk);
+      latency++;
+    end
+    if (!uq_valid[0] || (uq[0].ftq != stream[2].d.ftq) || (uq[0].from_rom != (kind == TARGET_ROM))) begin
+      fail($sformatf("restart to %s: first uop not delivered", kind.name()));
+    end
+    if ((kind == TARGET_VECTOR_FAULT) != (uq[0].uop.cls == CLS_FAULT)) begin
+      fail($sformatf("restart to %s: first uop of class %s", kind.name(), uq[0].uop.cls.name()));
+    end
+
+    // A fault uop ends delivery until the back end redirects
+    if (kind == TARGET_VECTOR_FAULT) round_end = 3;
+    while ((expect_inst < round_end) && (cycle - last_progress < TrapCycles)) begin
+      drive_group();
+      @(negedge clk);
+    end
+    if (expect_inst < round_end) begin
+      fail($sformatf("restart: %0d of %0d instructions delivered", expect_inst, round_end));
+    end
+    perf_mode = 1'b0;
+    end_case();
+  endtask
+
+  task automatic run_restart_case();
+    logic    [OpWidth-1:0] rom_ops[4] = '{OP_CSRRW, OP_ECALL, OP_FENCE_I, OP_WFI};
+    target_e               vector_kinds[3] = '{TARGET_VECTOR, TARGET_VECTOR_MASKED, TARGET_VECTOR_FAULT};
+    int                    scalar_latency;
+    int                    latency;
+    measure_restart(TARGET_SCALAR, '0, scalar_latency);
+    foreach (rom_ops[index]) begin
+      measure_restart(TARGET_ROM, rom_ops[index], latency);
+      if (latency != scalar_latency) begin
+        fail($sformatf("restart to ROM op %0h: first uop %0d cycles after the flush, scalar %0d",
+                       rom_ops[index], latency, scalar_latency));
+      end
+    end
+    foreach (vector_kinds[index]) begin
+      measure_restart(vector_kinds[index], '0, latency);
+      if (latency != scalar_latency) begin
+        fail($sformatf("restart to %s: first uop %0d cycles after the flush, scalar %0d",
+                       vector_kinds[index].name(), latency, scalar_latency));
+      end
+    end
+    $display("restart latency: first uop %0d cycles after the flush, ROM and vector targets %0d",
+             scalar_latency, latency);
+  endtask
+
   initial begin
     int seed;
     uc_vstate    = '0;
@@ -1806,6 +1920,7 @@ module tb_sequencer;
     run_fault_stop_case();
     run_vsetivli_reserved_case();
     run_fma_forms();
+    run_restart_case();
 
     // Throughput with full groups, no flush and the queue always ready
     perf_mode     = 1'b1;
