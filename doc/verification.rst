@@ -420,6 +420,12 @@ sweep         300 iterations of a branch on a xorshift bit, 64 addi and the
               loop branch, and a straight handler at ``irq_handler``
 jalsweep      as jalend without the straight code, so that the jal at
               ``jal_site`` runs in back-to-back passes
+seqtgt        300 iterations of six branches on a xorshift sequence whose
+              taken target and fall-through both start with a vector
+              arithmetic instruction, at LMUL 1 and 2, then 40 passes over
+              illegal vector cracks and system instructions that the
+              privilege rules make illegal, in M mode and in U mode, each
+              skipped by ``trap_vector``
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -881,6 +887,15 @@ rom_target_latency            romtgt        uop cache and loop buffer off, renam
                                             rom_target_latency_uc, in which a first
                                             group from the uop cache must come within 5
                                             cycles
+seq_target_latency            seqtgt        uop cache and loop buffer off, privilege        mispredicts to vector
+                                            checks on; every mispredict to a vector         instructions, trap-and-redirects
+                                            instruction and every trap-and-redirect to an   to illegal vector cracks and
+                                            illegal vector crack or to a privilege-illegal  privilege-illegal system
+                                            system instruction in the sweep, at a present   instructions
+                                            line, within 9 cycles, at least 100 of each
+                                            kind; also run as seq_target_latency_uc, in
+                                            which a first group from the uop cache must
+                                            come within 5 cycles
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -943,7 +958,10 @@ asserted, which the reset clears.
 ----------
 
 The results in the following table come from one run of ``make top-tests``
-at seed 1. Every failing test is listed in dv/top/known_failures, which
+at seed 1, except those of rom_target_latency, rom_target_latency_uc,
+seq_target_latency and seq_target_latency_uc, which come from runs of those
+tests alone at seed 1 on the sequencer with the head step (doc/sequencer.rst,
+section 2.1). Every failing test is listed in dv/top/known_failures, which
 gives the reason in full.
 
 =============================  =======  ==================================================
@@ -1123,14 +1141,23 @@ ftq_tail_alias,                pass     420 passes each, 108 and 93 loop-branch
 ftq_tail_alias_slow                     mispredicts, 21,288 and 21,316 FTQ order checks
 straddle_inval_retire          pass     60 invalidations of the target's line, all
                                         accepted
-rom_target_latency             fails    1,479 mispredicts and 499 trap-and-redirects to
+rom_target_latency             fails    1,479 mispredicts and 500 trap-and-redirects to
                                         present lines that start with a ROM instruction
-                                        take 10 cycles against 9; 1,651 mispredicts and
-                                        500 trap-and-redirects to ordinary targets take 9
-rom_target_latency_uc          fails    1,444 mispredicts and 498 trap-and-redirects to
-                                        ROM targets take 10 cycles against 9, the
-                                        straddling CSR access among them; 1,349 first
-                                        groups from the uop cache, each 5 cycles
+                                        take 9 cycles; one mispredict to an ordinary
+                                        target with another line's fill in the cycle
+                                        before takes 11 cycles against 9
+rom_target_latency_uc          pass     1,444 mispredicts and 500 trap-and-redirects to
+                                        ROM targets take 9 cycles, the straddling CSR
+                                        access among them; 1,349 first groups from the
+                                        uop cache, each 5 cycles
+seq_target_latency             pass     879 mispredicts to vector instructions, 200
+                                        trap-and-redirects to illegal vector cracks and
+                                        400 to privilege-illegal system instructions,
+                                        each 9 cycles
+seq_target_latency_uc          pass     888 mispredicts to vector instructions, 876 of
+                                        them 5 cycles from the uop cache and 12 in 9
+                                        cycles; 200 and 400 trap-and-redirects as in
+                                        seq_target_latency, each 9 cycles
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given

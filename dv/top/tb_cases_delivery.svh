@@ -649,6 +649,89 @@
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // Mispredicts to vector instructions under a known vtype, and
+  // trap-and-redirects to illegal cracks and to system instructions that
+  // the privilege rules make illegal, each the first instruction of its
+  // restart. Every such restart to a present line must reach rename within
+  // 9 cycles, or 5 when its first group comes from the uop cache.
+  task automatic test_seq_target_latency();
+    longint unsigned vector_first;
+    longint unsigned vector_final;
+    longint unsigned sweep_first;
+    longint unsigned sweep_final;
+    int unsigned     count     [3];
+    int unsigned     worst     [3];
+    int unsigned     over      [3];
+    int unsigned     histogram [3][40];
+    int unsigned     shown;
+    string           kinds [3] = '{"mispredict to a vector instruction",
+                                   "trap-and-redirect to an illegal vector crack",
+                                   "trap-and-redirect to a privilege-illegal system instruction"};
+    settings.uop_cache_off       = 1'b1;
+    settings.loop_buffer_off     = 1'b1;
+    backend.model.priv_checks_on = 1'b1;
+    configure(settings);
+    vector_first = symbols_h.get("vector_blocks");
+    vector_final = symbols_h.get("vector_blocks_end");
+    sweep_first  = symbols_h.get("fault_sweep");
+    sweep_final  = symbols_h.get("fault_sweep_end");
+    start_and_finish();
+
+    foreach (count[k]) begin
+      count[k] = 0;
+      worst[k] = 0;
+      over[k]  = 0;
+      foreach (histogram[k][m]) histogram[k][m] = 0;
+    end
+    shown = 0;
+    foreach (backend.latency[i]) begin
+      longint unsigned target;
+      longint unsigned at;
+      logic [31:0]     encoding;
+      int              kind;
+      int unsigned     value;
+      bit              cached;
+      int unsigned     limit;
+      target   = backend.latency_target[i];
+      value    = backend.latency[i];
+      at       = backend.latency_cycle[i] - value;
+      encoding = {backend.parcel(target + 2), backend.parcel(target)};
+      kind     = -1;
+      if (!backend.latency_trap[i] && target >= vector_first && target < vector_final &&
+          encoding[6:0] == 7'h57 && encoding[14:12] != 3'b111) begin
+        kind = 0;
+      end else if (backend.latency_trap[i] && target >= sweep_first && target < sweep_final) begin
+        if (encoding[6:0] == 7'h57 && encoding[14:12] != 3'b111) kind = 1;
+        else if (encoding[6:0] == 7'h73 && encoding != 32'h0000_0073) kind = 2;
+      end
+      if (kind < 0) continue;
+      if (inval_near(at, 1, 0) || !line_present(target >> LineLsb, at)) continue;
+      cached = uop_cache_variant && first_group_cached(backend.latency_cycle[i]);
+      limit  = cached ? 5 : 9;
+      count[kind]++;
+      histogram[kind][(value < 39) ? value : 39]++;
+      if (value > worst[kind]) worst[kind] = value;
+      if (value > limit) begin
+        over[kind]++;
+        if (++shown <= 20) begin
+          $display("result: %s in cycle %0d to %h: %0d cycles (limit %0d)", kinds[kind], at, target, value, limit);
+        end
+      end
+    end
+    for (int k = 0; k < 3; k++) begin
+      string text;
+      text = "";
+      for (int m = 0; m < 40; m++) begin
+        if (histogram[k][m] != 0) text = {text, $sformatf(" %0d:%0d", m, histogram[k][m])};
+      end
+      $display("result: %s, present line: %0d restarts, worst %0d, %0d over the limit, cycles:count%s", kinds[k],
+               count[k], worst[k], over[k], text);
+      expect_true(count[k] >= 100, $sformatf("at least 100 restarts of kind: %s", kinds[k]));
+      expect_true(over[k] == 0, $sformatf("every %s reaches rename within its limit", kinds[k]));
+    end
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   task automatic run_delivery_case(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -667,6 +750,7 @@
       "restart_fill_latency": test_restart_fill_latency();
       "sweep_restart":      test_sweep_restart();
       "rom_target_latency": test_rom_target_latency();
+      "seq_target_latency": test_seq_target_latency();
       default: found = 1'b0;
     endcase
   endtask
