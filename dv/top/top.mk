@@ -182,7 +182,9 @@ TOP_TESTS := straight_ipc:straight \
              rom_target_latency_uc:romtgt \
              fault_stop_end:faultend \
              fault_stop_flush:faultflush \
-             fault_stop_flush_uc:faultflush
+             fault_stop_flush_uc:faultflush \
+             seq_target_latency:seqtgt \
+             seq_target_latency_uc:seqtgt
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
