@@ -443,7 +443,7 @@ module flu_ftq_fetch
 
   `FLU_ASSERT(FetchReqStable_A,
               (fetch_req_valid_o && !fetch_req_ready_i && !restart_i && !cut_any && !lock_withdraw)
-              |=> (fetch_req_valid_o && $stable(fetch_req_o)))
+              |=> ((fetch_req_valid_o && $stable(fetch_req_o)) || withdraw_i))
   `FLU_ASSERT(PrefetchStable_A,
               (prefetch_valid_o && !prefetch_ready_i && !restart_i && !cut_any)
               |=> (prefetch_valid_o && $stable(prefetch_pc_o)))
@@ -455,7 +455,8 @@ module flu_ftq_fetch
                                                                                    step_fetch)))
   `FLU_ASSERT(CutPrefetch_A,
               cut_prefetch == (cut_any && ftq_before(cut_tail, prefetch_step, head_i)))
-  `FLU_ASSERT(ResumeIdle_A, (resume_i || follow_i) |-> !fetch_valid_q)
+  `FLU_ASSERT(ResumeIdle_A,
+              (resume_i || follow_i) |-> (!fetch_valid_q || (withdraw_i && !fetch_req_q.redirect)))
   `FLU_ASSERT(CutOneHot_A, $onehot0(cut_i))
   `FLU_ASSERT(CarriedBeforeRequest_A, (carried_q || split_q) |-> !fetch_req_valid_o)
   `FLU_ASSERT(CarriedOrSplit_A, !(resume_i && resume_carried_i && resume_split_i))

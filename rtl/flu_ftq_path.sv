@@ -971,6 +971,8 @@ module flu_ftq_path
   `FLU_ASSERT_KNOWN(ModeKnown_A, mode_q)
   `FLU_ASSERT(HeadRequestOnBoth_A, head_req_q |-> (mode_q == PATH_BOTH))
   `FLU_ASSERT(WithdrawWithFlush_A, fetch_withdraw_o |-> (legacy_flush_o && (mode_q != PATH_BOTH)))
+  `FLU_ASSERT(WithdrawPairOnly_A,
+              fetch_withdraw_o |-> ((fetch_ptr_i == trim_ptr) || (fetch_ptr_i == ftq_inc(trim_ptr, One))))
   `FLU_ASSERT(UcSourceMatches_A, uc_source_q == (mode_q != PATH_LEGACY))
   `FLU_ASSERT(StreamOpenMatches_A,
               stream_open_q == ((mode_q == PATH_UC) && !switch_out_q && !uc_flush_valid_o))

@@ -62,7 +62,8 @@ module tb_ftq;
   context_t                context_out;
 
   // Uop-cache side: the cache is off, so every entry takes the legacy path,
-  // and the path state is checked to stay there
+  // and the path state is checked to stay there. The directed cases at the
+  // end turn it on and drive the take and the failed check themselves.
   cfg_t                                       path_cfg;
   logic [flu_uop_cache_pkg::UcLookupPorts-1:0] uc_lookup_valid;
   flu_uop_cache_pkg::uc_lookup_t              uc_lookup [flu_uop_cache_pkg::UcLookupPorts];
@@ -73,14 +74,17 @@ module tb_ftq;
   logic [flu_uop_cache_pkg::UcReqCountWidth-1:0] uc_req_take;
   flu_ftq_pkg::path_mode_e                    path_mode;
   logic                                       legacy_flush;
+  ftq_ptr_t                                   trim_ftq;
   ftq_ptr_t                                   aux_info_ptr [flu_ftq_pkg::AuxInfoPorts];
+  logic                                       uc_on;
+  logic                                       uc_fail_valid;
+  ftq_ptr_t                                   uc_fail_ftq;
 
   always_comb begin
     path_cfg               = '0;
-    path_cfg.uop_cache_off = 1'b1;
+    path_cfg.uop_cache_off = !uc_on;
     uc_lookup_resp_valid   = '0;
     uc_lookup_resp         = '{default: '0};
-    uc_req_take            = '0;
     aux_info_ptr           = '{default: '0};
   end
 
@@ -204,8 +208,8 @@ module tb_ftq;
     .merge_carry_i        (1'b0),
     .uc_pass_valid_i      (1'b0),
     .uc_pass_next_i       ('0),
-    .uc_fail_valid_i      (1'b0),
-    .uc_fail_ftq_i        ('0),
+    .uc_fail_valid_i      (uc_fail_valid),
+    .uc_fail_ftq_i        (uc_fail_ftq),
     .uc_fail_carried_i    (1'b0),
     .trim_done_i          (1'b0),
     .trim_pass_i          (1'b0),
@@ -223,7 +227,7 @@ module tb_ftq;
     .uc_base_o            (),
     .legacy_base_o        (),
     .trim_active_o        (),
-    .trim_ftq_o           (),
+    .trim_ftq_o           (trim_ftq),
     .hint_hit_o           (),
     .suppress_valid_o     (),
     .suppress_ftq_o       (),
@@ -1674,6 +1678,108 @@ module tb_ftq;
   endtask
 
   // --------------------------------------------------------------------------
+  // Directed restarts with the uop cache on
+  // --------------------------------------------------------------------------
+
+  // Allocation of one window on predictor port k
+  task automatic put_window(int k, logic [47:0] pc, logic [47:0] target);
+    alloc_valid[k]       = 1'b1;
+    alloc[k]             = '0;
+    alloc[k].pc          = pc;
+    alloc[k].end_parcel  = parcel_t'(Parcels - 1);
+    alloc[k].target      = target;
+  endtask
+
+  // A back-end restart to the last parcel of a window runs both paths, and
+  // legacy fetch holds the request of the carried-in window. The target
+  // passes and that window fails its check, so the legacy path is flushed and
+  // resumes at the window. The held request must be withdrawn in the cycle
+  // of the resume, and fetch must then request the window once, from its
+  // start.
+  task automatic directed_withdraw_at_resume();
+    logic [47:0] target_pc;
+    logic [47:0] window_pc;
+    ftq_ptr_t    target_at;
+    ftq_ptr_t    window_at;
+    int          requests;
+
+    @(negedge clk);
+    drive_idle();
+    fetch_ready    = 1'b0;
+    prefetch_ready = 1'b0;
+    train_ready    = 1'b1;
+    uc_on          = 1'b1;
+    rst_n          = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    target_pc        = 48'h8000_0000 + 48'(WindowBytes - 2);
+    window_pc        = 48'h8000_0000 + 48'(WindowBytes);
+    redirect_valid   = 1'b1;
+    redirect         = '0;
+    redirect.kind    = RDR_TRAP;
+    redirect.target  = {16'h0, target_pc};
+    redirect.priv    = PRIV_M;
+    @(negedge clk);
+    redirect_valid = 1'b0;
+    #1;
+    if (!restart_valid || !fetch_valid || !fetch.redirect) begin
+      fail("withdraw at resume: no restart request after the redirect");
+    end
+    if (path_mode != flu_ftq_pkg::PATH_BOTH) fail("withdraw at resume: the restart runs one path");
+    target_at = restart.next_ftq;
+    window_at = ftq_inc(target_at, 1);
+
+    // Target and window allocated, the restart request and both uop-cache
+    // requests taken
+    put_window(0, target_pc, window_pc);
+    put_window(1, window_pc, window_pc + 48'(WindowBytes));
+    fetch_ready = 1'b1;
+    uc_req_take = (uc_req_valid == 2'b11) ? 2 : 0;
+    if (uc_req_valid != 2'b11) fail("withdraw at resume: no head requests for the target and window");
+    if (!alloc_ready) fail("withdraw at resume: allocation refused");
+    @(negedge clk);
+    alloc_valid = '0;
+    uc_req_take = '0;
+    fetch_ready = 1'b0;
+
+    // The I-cache holds the request of the carried-in window
+    repeat (2) @(negedge clk);
+    if (!fetch_valid || fetch.redirect || (fetch.ftq != window_at) || (trim_ftq != window_at)) begin
+      fail("withdraw at resume: no request held for the carried-in window");
+    end
+
+    // The target passed, the window fails its check
+    uc_fail_valid = 1'b1;
+    uc_fail_ftq   = window_at;
+    @(negedge clk);
+    uc_fail_valid = 1'b0;
+    if (!legacy_flush) fail("withdraw at resume: no legacy flush after the failed window");
+    if (fetch_valid) fail("withdraw at resume: the held request is offered in the flush cycle");
+
+    // One request for the window from its start
+    fetch_ready = 1'b1;
+    requests    = 0;
+    for (int k = 0; k < 12; k++) begin
+      @(negedge clk);
+      if (fetch_valid) begin
+        requests++;
+        if (fetch.redirect || (fetch.ftq != window_at) || (fetch.pc[47:0] != window_pc)) begin
+          fail($sformatf("withdraw at resume: request for entry %0d pc %h, expected entry %0d pc %h",
+                         fetch.ftq.idx, fetch.pc[47:0], window_at.idx, window_pc));
+        end
+      end
+    end
+    if (requests != 1) fail($sformatf("withdraw at resume: %0d requests for the window", requests));
+    $display("withdraw at resume: window request of entry %0d withdrawn at the resume and sent again once",
+             window_at.idx);
+    @(negedge clk);
+    drive_idle();
+    uc_on = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
 
@@ -1691,6 +1797,10 @@ module tb_ftq;
     lb_exit_valid = 1'b0;
     lb_exit       = '0;
     lb_active     = 1'b0;
+    uc_on         = 1'b0;
+    uc_req_take   = '0;
+    uc_fail_valid = 1'b0;
+    uc_fail_ftq   = '0;
     #1 rst_n = 1'b0;
     drive_idle();
     fetch_ready       = 1'b0;
@@ -1724,6 +1834,7 @@ module tb_ftq;
     model_reset();
 
     repeat (4) @(posedge clk);
+
     @(posedge clk);
     #1 rst_n = 1'b1;
     first_after_reset = 1'b1;
@@ -1784,6 +1895,7 @@ module tb_ftq;
 
     directed_loop_lock();
     directed_lock_at_restart();
+    directed_withdraw_at_resume();
 
     if (errors == 0) begin
       $display("TEST PASSED");
