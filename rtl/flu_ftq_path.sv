@@ -21,6 +21,7 @@ module flu_ftq_path
   input  ftq_ptr_t                     tail_i,
   input  logic [PredWindows-1:0]       alloc_valid_i,
   input  bp_window_t                   alloc_i             [PredWindows],
+  input  logic                         alloc_space_i,
   input  logic                         restart_i,
   input  ftq_ptr_t                     restart_tail_i,
   input  vaddr_t                       restart_pc_i,
@@ -303,6 +304,16 @@ module flu_ftq_path
   assign trim_ptr         = trim_ftq_q;
   assign restart_straddle = (restart_pc_i[WindowLsb-1:1] == '1);
 
+  // The output stage rebuilds the PC of every uop from its entry, so the
+  // head requests wait until the predictor writes the target entry. It does
+  // so in the cycle after the restart when three entries are free, and
+  // otherwise once a retire has freed them.
+  logic head_first_q;
+  logic head_live_q;
+  logic head_room;
+
+  assign head_room = head_live_q || (head_first_q && alloc_space_i);
+
   // --------------------------------------------------------------------------
   // Uop-cache requests
   // --------------------------------------------------------------------------
@@ -350,12 +361,12 @@ module flu_ftq_path
     // set read of its lookup port, so it is marked only while it is offered.
     if (head_req_q) begin
       req_valid_o    = '0;
-      req_valid_o[0] = head_now_q[0];
-      req_valid_o[1] = head_now_q[1];
+      req_valid_o[0] = head_now_q[0] && head_room;
+      req_valid_o[1] = head_now_q[1] && head_room;
       req_o[0]       = head_second_q ? head_carried_q : head_target_q;
       req_o[1]       = head_carried_q;
-      req_o[0].now   = head_now_q[0];
-      req_o[1].now   = head_now_q[1];
+      req_o[0].now   = head_now_q[0] && head_room;
+      req_o[1].now   = head_now_q[1] && head_room;
     end
   end
 
@@ -852,6 +863,21 @@ module flu_ftq_path
       lb_restore_q <= 1'b0;
     end else begin
       lb_restore_q <= (lb_lock_i || lb_exit_i) && !restart_i;
+    end
+  end
+
+  // Target entry allocated
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_first_q <= 1'b0;
+      head_live_q  <= 1'b0;
+    end else begin
+      head_first_q <= restart_i;
+      if (restart_i) begin
+        head_live_q <= 1'b0;
+      end else if (alloc_valid_i[0] && (tail_i == head_ftq_q)) begin
+        head_live_q <= 1'b1;
+      end
     end
   end
 

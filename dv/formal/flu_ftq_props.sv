@@ -695,6 +695,9 @@ module flu_ftq_props
     bp2_count_q <= bp1_count_q;
   end
 
+  // The predictor allocates at a restart whenever the queue has room
+  `FLU_REQUIRE(RestartAllocates_M, (bp_restart_valid_o && bp_alloc_ready_o) -> bp_alloc_valid_i[0])
+
   `FLU_REQUIRE(Bp1OwnGroup_M, bp1_update_valid_i -> (bp1_in_group && !bp_restart_valid_o))
   `FLU_REQUIRE(Bp2OwnGroup_M, (bp2_update_valid_i != '0) -> (bp2_in_group && !bp_restart_valid_o))
 
@@ -756,6 +759,13 @@ module flu_ftq_props
 
   `FLU_PROVE(UcInOrder_P, uc_take -> ((uc_req_o[0].ftq == uc_expect) && (uc_count <= uc_owed)))
   `FLU_PROVE(UcHeadIsRestart_P, uc_head_take -> head_names)
+
+  // The output stage rebuilds each uop PC from its entry, so a head request
+  // is taken only once the predictor allocates the restart entry, unless a
+  // whole flush taken in the same cycle drops it
+  `FLU_PROVE(UcHeadAllocated_P,
+             uc_head_take -> ((tail_now != restart_entry) || (bp_alloc_valid_i[0] && bp_alloc_ready_o) ||
+                              redirect_take || resolve_cut || (dec_redirect_valid_i && !decode_quiet)))
   `FLU_PROVE(
       LoopInOrder_P,
       loop_take -> (locked_now && (lb_entry_o[0].ftq == deliver_now) && (loop_count <= owed)))

@@ -66,8 +66,9 @@ $(FORMAL_TARGETS): formal-run-%:
 
 # The predictor unit test with the predictor properties bound in, the
 # top-level tests with the FTQ and predictor properties bound in, and the
-# uop-cache unit test built at the reduced sizes of the proofs. A run fails
-# on any property or assumption report. A top-level test in the known
+# uop-cache unit test and the FTQ unit test's restart cases built at the
+# reduced sizes of the proofs. A run fails on any property or assumption
+# report. A top-level test in the known
 # failures may fail its own checks, but not a property. FORMAL_SIM_JOBS
 # simulations run at once.
 FORMAL_SIM_DIR  := $(BUILD)/formal-sim
@@ -76,15 +77,17 @@ FORMAL_SIM_JOBS ?= 4
 FORMAL_SIM_BPU := $(addprefix formal-sim-bpu-,$(shell cat dv/unit/bpu/seeds 2>/dev/null))
 FORMAL_SIM_TOP := $(addprefix formal-sim-top-,$(subst :,.,$(TOP_TESTS)))
 FORMAL_SIM_UC  := $(addprefix formal-sim-uc-,$(shell cat dv/unit/uop_cache/seeds 2>/dev/null))
+FORMAL_SIM_FTQ := formal-sim-ftq-restarts
 
-.PHONY: formal-sim $(FORMAL_SIM_BPU) $(FORMAL_SIM_TOP) $(FORMAL_SIM_UC)
+.PHONY: formal-sim $(FORMAL_SIM_BPU) $(FORMAL_SIM_TOP) $(FORMAL_SIM_UC) $(FORMAL_SIM_FTQ)
 
 formal-sim: programs check-tools
 	@mkdir -p $(FORMAL_SIM_DIR)
 	@rm -f $(FORMAL_SIM_DIR)/*.result
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(FORMAL_SIM_JOBS) $(FORMAL_SIM_BPU) $(FORMAL_SIM_TOP) $(FORMAL_SIM_UC); \
-	expected=$(words $(FORMAL_SIM_BPU) $(FORMAL_SIM_TOP) $(FORMAL_SIM_UC)); \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_SIM_JOBS) $(FORMAL_SIM_BPU) $(FORMAL_SIM_TOP) $(FORMAL_SIM_UC) \
+	  $(FORMAL_SIM_FTQ); \
+	expected=$(words $(FORMAL_SIM_BPU) $(FORMAL_SIM_TOP) $(FORMAL_SIM_UC) $(FORMAL_SIM_FTQ)); \
 	passed=$$(cat $(FORMAL_SIM_DIR)/*.result 2>/dev/null | grep -c '^PASS'); \
 	echo "formal-sim: $$passed of $$expected runs passed, $$(( $$(date +%s) - start )) s wall"; \
 	test "$$passed" -eq "$$expected"
@@ -105,6 +108,17 @@ $(FORMAL_SIM_UC): formal-sim-uc-%:
 	  echo "PASS formal-sim uop_cache reduced sizes seed $*" | tee $$result; \
 	else \
 	  echo "FAIL formal-sim uop_cache reduced sizes seed $* (see $$log)" | tee $$result; \
+	fi
+
+# The directed restart cases alone, because the random model of the FTQ
+# unit test assumes the shipped sizes
+$(FORMAL_SIM_FTQ):
+	@log=$(FORMAL_SIM_DIR)/ftq-restarts.log; result=$(FORMAL_SIM_DIR)/ftq-restarts.result; \
+	if $(call sim_run,dv/unit/ftq/files.f,tb_ftq,$(SEED),$$log,$(call sim_define,FLU_FORMAL) +restart_cases) \
+	   && grep -q "TEST PASSED" $$log; then \
+	  echo "PASS formal-sim ftq restart cases reduced sizes" | tee $$result; \
+	else \
+	  echo "FAIL formal-sim ftq restart cases reduced sizes (see $$log)" | tee $$result; \
 	fi
 
 $(FORMAL_SIM_TOP): formal-sim-top-%:

@@ -1779,6 +1779,114 @@ module tb_ftq;
     uc_on = 1'b0;
   endtask
 
+  // A mispredict in a nearly full queue restarts with fewer than three
+  // entries free, so allocation waits for a retire. The uop cache must not
+  // be asked for the target before the predictor has written its entry,
+  // because the output stage rebuilds every uop PC from that entry.
+  task automatic directed_restart_without_room();
+    logic [47:0] pc;
+    logic [47:0] target_pc;
+    ftq_ptr_t    first;
+    ftq_ptr_t    target_at;
+    int          live;
+    int          waited;
+    int          alloc_at;
+    int          request_at;
+
+    @(negedge clk);
+    drive_idle();
+    fetch_ready    = 1'b1;
+    prefetch_ready = 1'b0;
+    train_ready    = 1'b1;
+    uc_on          = 1'b0;
+    rst_n          = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    redirect_valid  = 1'b1;
+    redirect        = '0;
+    redirect.kind   = RDR_TRAP;
+    redirect.target = 64'h0000_0000_8000_0000;
+    redirect.priv   = PRIV_M;
+    @(negedge clk);
+    redirect_valid = 1'b0;
+    first = restart.next_ftq;
+
+    // One window per cycle until allocation stops, every one fetched
+    pc   = 48'h8000_0000;
+    live = 0;
+    #1;
+    while (alloc_ready && (live < FtqDepth)) begin
+      put_window(0, pc, pc + 48'(WindowBytes));
+      pc = pc + 48'(WindowBytes);
+      live++;
+      @(negedge clk);
+      alloc_valid = '0;
+      #1;
+    end
+    repeat (4) @(negedge clk);
+    if (FtqDepth - live >= PredWindows) fail($sformatf("no room: %0d entries live", live));
+
+    // Mispredict of the youngest entry, whose restart leaves the same room
+    uc_on                = 1'b1;
+    target_pc            = 48'h8000_4000 + 48'(WindowBytes - 2);
+    resolve_valid        = 1'b1;
+    resolve              = '0;
+    resolve.kind         = RES_MISPREDICT;
+    resolve.ftq          = ftq_inc(first, live - 1);
+    resolve.offset       = '0;
+    resolve.cf           = CF_BRANCH;
+    resolve.taken        = 1'b1;
+    resolve.target       = {16'h0, target_pc};
+    @(negedge clk);
+    resolve_valid = 1'b0;
+    #1;
+    if (!restart_valid || (path_mode != flu_ftq_pkg::PATH_BOTH)) begin
+      fail("no room: the mispredict did not restart both paths");
+    end
+    target_at = restart.next_ftq;
+
+    // Retire the older entries a few cycles later. The target entry is
+    // allocated once room is free, and its uop-cache requests may go only
+    // from the allocation cycle on.
+    alloc_at   = -1;
+    request_at = -1;
+    waited     = 0;
+    while ((request_at < 0) && (waited < 40)) begin
+      alloc_valid  = '0;
+      retire_valid = (waited == 6);
+      retire_ftq   = ftq_inc(first, live - 2);
+      #1;
+      if ((alloc_at < 0) && alloc_ready) begin
+        put_window(0, target_pc, target_pc + 48'd2);
+        put_window(1, target_pc + 48'd2, target_pc + 48'd2 + 48'(WindowBytes));
+        alloc_at = waited;
+      end
+      if (uc_req_valid != '0) begin
+        request_at = waited;
+        if ((alloc_at < 0) || (uc_req[0].ftq != target_at) ||
+            (uc_req[0].window != target_pc[47:WindowLsb])) begin
+          fail($sformatf("no room: uop-cache request for entry %0d window %h in cycle %0d, target entry %0d allocated in cycle %0d",
+                         uc_req[0].ftq.idx, uc_req[0].window, waited, target_at.idx, alloc_at));
+        end
+        uc_req_take = 2;
+      end
+      @(negedge clk);
+      uc_req_take  = '0;
+      retire_valid = 1'b0;
+      waited++;
+    end
+    alloc_valid = '0;
+    if (alloc_at < 0) fail("no room: the target entry was never allocated");
+    if (request_at < 0) fail("no room: no uop-cache request for the target");
+    $display("no room: restart with %0d entries free, target allocated %0d and requested %0d cycles after the restart",
+             FtqDepth - live, alloc_at, request_at);
+    @(negedge clk);
+    drive_idle();
+    uc_on = 1'b0;
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -1834,6 +1942,20 @@ module tb_ftq;
     model_reset();
 
     repeat (4) @(posedge clk);
+
+    // The restart cases alone, which also run at the reduced sizes of the
+    // proofs, where the random model does not fit
+    if ($test$plusargs("restart_cases")) begin
+      directed = 1'b1;
+      directed_withdraw_at_resume();
+      directed_restart_without_room();
+      if (errors == 0) begin
+        $display("TEST PASSED");
+      end else begin
+        $fatal(1, "TEST FAILED with %0d errors", errors);
+      end
+      $finish;
+    end
 
     @(posedge clk);
     #1 rst_n = 1'b1;
@@ -1896,6 +2018,7 @@ module tb_ftq;
     directed_loop_lock();
     directed_lock_at_restart();
     directed_withdraw_at_resume();
+    directed_restart_without_room();
 
     if (errors == 0) begin
       $display("TEST PASSED");
