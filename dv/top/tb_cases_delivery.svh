@@ -649,6 +649,73 @@
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // A loop back to the last parcel of a window, taken a random number of
+  // times, with the uop cache on and a back end that retires 200 to 240
+  // cycles after delivery. The FTQ fills, so mispredicts near its tail
+  // restart into the uop cache with fewer than three entries free, and the
+  // target's entry is allocated only after a retire. Every PC is checked
+  // against the reference log.
+  int unsigned     room_restarts;
+  int unsigned     room_straddles;
+  bit              room_wait;
+  ftq_ptr_t        room_ftq;
+  longint          room_alloc;
+  int unsigned     room_first [$];
+
+  initial begin
+    room_restarts  = 0;
+    room_straddles = 0;
+    room_wait      = 0;
+  end
+
+  // Cycles from the allocation of the target's entry to its first uop at
+  // rename
+  always @(negedge clk) begin
+    if (!rst_n || dut.u_ftq.bp_restart_valid_o) room_wait = 0;
+    if (rst_n && dut.u_ftq.bp_restart_valid_o && !dut.u_ftq.alloc_space &&
+        (dut.u_ftq.path_mode_o == flu_ftq_pkg::PATH_BOTH)) begin
+      room_restarts++;
+      if (&dut.u_ftq.bp_restart_o.pc[WindowLsb-1:1]) room_straddles++;
+      room_wait  = 1;
+      room_ftq   = dut.u_ftq.bp_restart_o.next_ftq;
+      room_alloc = -1;
+    end
+    if (room_wait && (room_alloc < 0) && dut.u_ftq.alloc_fire[0] && (dut.u_ftq.tail_q == room_ftq)) begin
+      room_alloc = longint'(backend.cycle);
+    end
+    if (room_wait && (room_alloc >= 0) && rename_ready && rename_valid[0] &&
+        (rename_uop[0].ftq == room_ftq)) begin
+      room_first.push_back(int unsigned'(longint'(backend.cycle) - room_alloc));
+      room_wait = 0;
+    end
+  end
+
+  task automatic test_ftq_room_restart();
+    longint unsigned branch;
+    branch = symbols_h.get("loop_branch");
+    config_h.retire_delay_min = 200;
+    config_h.retire_delay_max = 240;
+    settings.uop_cache_off    = 1'b0;
+    settings.loop_buffer_off  = 1'b1;
+    configure(settings);
+    backend.check_ftq_order = 1;
+    start_and_finish();
+    $display("result: %0d loop-branch mispredicts, %0d restarts into the uop cache with fewer than three FTQ entries free, %0d of them to the last parcel, %0d uops from the uop cache",
+             backend.mispredicts_of(branch), room_restarts, room_straddles, event_counters.uops_uop_cache);
+    if (room_first.size() > 0) begin
+      int unsigned sorted [$];
+      int unsigned at_five;
+      sorted  = room_first;
+      sorted.sort();
+      at_five = 0;
+      foreach (sorted[i]) if (sorted[i] <= 5) at_five++;
+      $display("result: first uop %0d to %0d cycles after the target's allocation, within 5 cycles for %0d of %0d",
+               sorted[0], sorted[$], at_five, sorted.size());
+    end
+    expect_true(room_straddles >= 20, "20 restarts to the last parcel with fewer than three entries free");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   task automatic run_delivery_case(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -667,6 +734,7 @@
       "restart_fill_latency": test_restart_fill_latency();
       "sweep_restart":      test_sweep_restart();
       "rom_target_latency": test_rom_target_latency();
+      "ftq_room_restart":   test_ftq_room_restart();
       default: found = 1'b0;
     endcase
   endtask
