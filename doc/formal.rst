@@ -211,6 +211,8 @@ DecodeRedirectSent_M       the same for a decode redirect, and the entry is not 
 OverrideOwnEntry_M         a BP1 or BP2 override names an entry allocated since the last whole
                            flush, not retired, counting a retire in its cycle
 AllocContiguous_M          allocation valid bits are contiguous from bit 0
+RestartAllocates_M         in a cycle of ``bp_restart_valid_o`` the predictor allocates
+                           whenever ``bp_alloc_ready_o`` is high
 Bp1OwnGroup_M              a BP1 update overrides an entry of the group allocated in the cycle
                            before and never comes in a restart cycle
 Bp2OwnGroup_M              BP2 port k names entry k of the group allocated two cycles before,
@@ -328,6 +330,9 @@ UcInOrder_P                uop-cache requests taken on the uop-cache path name t
 UcHeadIsRestart_P          on both paths after a restart, the uop cache takes requests only for
                            the restart entry and, for a target in the last parcel, the entry
                            after it
+UcHeadAllocated_P          on both paths after a restart, the uop cache takes a request only
+                           once the restart entry is allocated or in the cycle of its
+                           allocation, unless a whole flush is taken in that cycle
 LoopInOrder_P              the loop buffer takes entries only during a replay, from the next
                            entry owed, all allocated
 AllocAtTail_P              ``bp_alloc_ftq_o`` is the model's tail while allocation is ready
@@ -353,8 +358,8 @@ FetchWithinBound_P leaves out the cycles in which the loop buffer or a
 switch to the uop cache holds legacy fetch, because the queue holds it for
 as long as they need. PartialFlushKeepsFinal_P reads only ports. The read
 pointers are free, so it covers every entry that the aligner could read.
-UcInOrder_P and UcHeadIsRestart_P hold vacuously in the runs with the uop
-cache off. The order run with the uop cache on (section 3.4) checks them to
+UcInOrder_P, UcHeadIsRestart_P and UcHeadAllocated_P hold vacuously in the
+runs with the uop cache off. The order run with the uop cache on (section 3.4) checks them to
 its depth.
 
 The runs check the properties in the following sets.
@@ -363,8 +368,8 @@ The runs check the properties in the following sets.
 run             properties
 ==============  ==============================================================================
 order           FetchInOrder_P, FetchCarriedBefore_P, FetchStopsInReplay_P,
-                FetchAllocated_P, UcInOrder_P,
-                UcHeadIsRestart_P, LoopInOrder_P, AllocAtTail_P, RetireBehindTail_P,
+                FetchAllocated_P, UcInOrder_P, UcHeadIsRestart_P,
+                UcHeadAllocated_P, LoopInOrder_P, AllocAtTail_P, RetireBehindTail_P,
                 TailMatchesModel_P, RetireMatchesModel_P
 restart         FetchRestartOnce_P, RestartNextCycle_P
 pc              FetchRestartPc_P, FetchPc_P
@@ -375,8 +380,9 @@ final           PartialFlushKeepsFinal_P
 3.3 Results
 -----------
 
-The results of the last ``make formal-proofs`` run are given in the
-following table. A bounded run of depth n checks steps 0 to n - 1 from reset. The
+The results of the last run of the FTQ proofs, two at a time through
+their ``make formal-proofs`` targets, are given in the following table. A
+bounded run of depth n checks steps 0 to n - 1 from reset. The
 cover task ``ftq.sby cover`` reaches a loop-buffer exit (LoopExit_R) at
 step 9 on the present rules, so the bounded FTQ runs include replays that
 lock, take entries and exit.
@@ -384,14 +390,14 @@ lock, take entries and exit.
 ==================  ==========  ===============================  ==========
 run                 depth       result                           wall time
 ==================  ==========  ===============================  ==========
-ftq_uc order_bmc    12          no failure in steps 0 to 11      65 s
-ftq_uc offuc_bmc    14          no failure in steps 0 to 13      40 s
-ftq_uc              unbounded   proved                           12 s
+ftq_uc order_bmc    12          no failure in steps 0 to 11      32 s
+ftq_uc offuc_bmc    14          no failure in steps 0 to 13      16 s
+ftq_uc              unbounded   proved                           6 s
 restart_prove
-ftq restart_bmc     15          no failure in steps 0 to 14      93 s
-ftq pc_bmc          12          no failure in steps 0 to 11      65 s
-ftq progress_bmc    15          no failure in steps 0 to 14      60 s
-ftq final_bmc       18          no failure in steps 0 to 17      99 s
+ftq restart_bmc     15          no failure in steps 0 to 14      45 s
+ftq pc_bmc          12          no failure in steps 0 to 11      32 s
+ftq progress_bmc    15          no failure in steps 0 to 14      57 s
+ftq final_bmc       18          no failure in steps 0 to 17      88 s
 ==================  ==========  ===============================  ==========
 
 The order set with the uop cache on is bounded at 12 cycles to keep the
@@ -799,7 +805,9 @@ except for its retire part, which rests on the interface rule that an entry
 retires only after its instructions have reached rename and retired
 (doc/interface.rst, section 4.4), many cycles after BP2. AllocContiguous_M
 is the predictor's assertion AllocContiguous_A, which is checked in
-simulation only.
+simulation only. RestartAllocates_M follows from the predictor's
+allocation, which in a restart cycle waits only for ``bp_alloc_ready_i``,
+and is checked in simulation only.
 
 The chain does not need the I-cache latency. With the latencies of the
 RTL the dropped windows are in any case not yet answered: a request for
@@ -1616,7 +1624,8 @@ cycles and is not proved.
 simulator, four simulations at a time (``FORMAL_SIM_JOBS``). The predictor
 properties are bound into the predictor unit test on its eight seeds, and
 the uop-cache unit testbench runs at the reduced sizes of the proofs
-(doc/uop_cache.rst, section 10). The
+(doc/uop_cache.rst, section 10), as do the directed restart cases of the
+FTQ unit testbench (doc/ftq.rst, section 9). The
 FTQ, predictor, I-cache, I-cache order, trim-stage, trim-stage order,
 merge, decoder, decode-stage, fusion, sequencer, stack-tracker and
 loop-lock properties are bound into every top-level test
@@ -1654,6 +1663,12 @@ followed instruction ends, vector_crack reported the end of a followed
 vector crack of more than one uop once and system_rom the end of a
 followed ROM sequence 11 times, so the order and count checks are reached
 in those tests.
+
+UcHeadAllocated_P and RestartAllocates_M were added after those runs. With
+them, eight top-level tests (ftq_room_restart, mispredict_latency_uop_cache,
+latency_uc_straddle, backpressure_uc, hot_straddle_50, uc_straddle_head,
+lb_carry_run and ftq_tail_slow_h5) and the FTQ restart cases at the reduced
+sizes passed with no property or assumption report.
 
 In a run before the last change to LegacyLastFetched_M, that assumption
 failed in lb_exit. Its model then dropped on a partial flush the fetch mark

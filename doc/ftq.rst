@@ -151,7 +151,8 @@ the predictor's first allocation of that cycle will take. This is the same
 cycle in which ``bp_restart_valid_o`` is high, so the restart adds no stage
 to the redirect path. The restart request is made even when the queue is
 full. Its entry is written once room is free, and ``final_end`` stays 0
-until then.
+until then. The uop-cache requests of the restart wait for that write
+(section 10.1).
 
 ``noncanonical`` is set on a restart request whose 64-bit target does not
 extend bits [47:0] in the translation mode of the new context. That is the
@@ -190,7 +191,9 @@ delivers and frees those entries while the legacy path waits for the lock's
 flush. When both paths of a restart end with a legacy-path flush, a
 carried-in window request that fetch still holds is withdrawn in the flush
 cycle, because the I-cache keeps a request taken in the cycle of a flush
-and the entry would then be fetched twice. A restart request is never
+and the entry would then be fetched twice. The resume or the switch to the
+uop cache that comes with that flush empties the request register in the
+same cycle. A restart request is never
 withdrawn. A lock can come in the cycle that shows the restart request of a
 decode restart, and the first request that fetch takes after a whole flush
 must be its restart request. Fetch is ready in the cycle after a whole
@@ -487,9 +490,9 @@ with four-state values and assertions on, and builds and runs under
 Verilator with ``--binary --timing --assert``. The seed reaches the
 testbench through the simulator's seed option or the ``+seed=N`` argument.
 
-The testbench runs the queue with the uop cache disabled and checks that
-the path choice never leaves the legacy path, sends no uop-cache request
-and no legacy flush. The path choice itself is covered by the top-level
+During the random run the uop cache is disabled, and the testbench checks
+that the path choice never leaves the legacy path, sends no uop-cache
+request and no legacy flush. The path choice itself is covered by the top-level
 tests (section 10.5).
 
 After the random run a directed case resets the queue, starts it with a
@@ -505,6 +508,25 @@ checks that the request stays, that it is the only request taken during
 the replay, and that the request after the exit is an ordinary request for
 the lock entry. The queue's assertions, among them RetireAllocated_A and
 FetchNotPastTail_A, run throughout.
+
+Two further directed cases turn the uop cache on. In the first, a
+trap-and-redirect to parcel 15 runs both paths, the uop cache takes both
+head requests and the I-cache holds the fetch request of the carried-in
+window, whose check then fails. The case checks that no request is offered
+in the flush cycle, in which the request is withdrawn, and that fetch then
+requests the window once, from its start. In the second, the queue is
+filled one window per cycle until allocation stops at 62 live entries, and
+a mispredict of the youngest entry restarts both paths with two entries
+free. The older entries are retired six cycles later. The case checks that
+no uop-cache request is offered before the cycle in which the target's
+entry is allocated, and that the request names that entry and the
+target's window. On seeds 1, 2 and 3 the target is allocated 8 cycles
+after the restart and requested in the 9th.
+
+With ``+restart_cases`` the testbench runs only these two cases, which are
+written for any size. ``make formal-sim`` runs them at the reduced sizes
+of the proofs, where the queue stops at two live entries, with the same
+result.
 
 10 Delivery path
 ================
@@ -530,6 +552,15 @@ both      Set by a back-end restart to a canonical target. The restart request i
           in parcel 15. A non-canonical restart stays on the legacy path.
 ========  =====================================================================================
 
+The uop-cache requests of a restart target go out in cycle 1 only when the
+queue has room for an allocation in that cycle, that is when at least three
+entries are free. Otherwise they wait until the predictor has allocated the
+target's entry and go out in the cycle after that allocation. The output
+stage rebuilds the PC of every uop from its entry, and the trim stage holds
+only the uops of the entry it checks, so a target in parcel 15 would
+otherwise reach rename with the window of the slot's previous entry. The
+predictor allocates in a restart cycle whenever allocation is ready.
+
 The signals that fan out into the uop cache, the trim stage and the merge
 start at registers of the path choice, which are loaded from the
 next-state values. The registers are listed in the following table.
@@ -544,7 +575,9 @@ register              contents
 ``uc_source_q``       a mode other than legacy, the merge's source select
 ``head_target_q``,    both requests of a restart target, formed from the restart PC in
 ``head_carried_q``    the restart cycle
-``head_now_q``        the ``now`` marks and valid bits of those two requests
+``head_now_q``        the ``now`` marks and valid bits of those two requests, offered while
+                      ``head_first_q`` (cycle 1) finds room or ``head_live_q`` is set
+``head_live_q``       the target's entry has been allocated since the restart
 ``trim_ftq_q``        the entry that the trim stage checks (the target, or the window
                       after it for a target in parcel 15)
 ====================  ====================================================================
@@ -679,7 +712,8 @@ then cuts the second entry.
 of them cached and an eighth of the cached ones marked ``carried``, random
 request takes, passes two to four cycles after a take, failed checks,
 restarts (half of them to parcel 15) with a trim pass, split or failure or
-a failed carried-in window, predictor overrides that rewrite the oldest
+a failed carried-in window, room for an allocation taken from the model's
+pointers, predictor overrides that rewrite the oldest
 entry that is not final and cut the entries after it, and legacy last-uop
 and carry-out reports. It checks that from every restart each
 entry is delivered exactly once and in order by one path, that a failed
@@ -726,9 +760,9 @@ seed   uop cache  legacy   switches  failed  trims  pairs  splits  carried  carr
                                                                             handed    refusals  beside a
                                                                             over                switch
 =====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ====  ======
-1      13,746     3,773    5,558     451     119    68     15      312      17        26        100        50    pass
-2      13,625     3,805    5,614     481     108    59     26      256      8         22        111        64    pass
-3      13,495     3,819    5,628     467     111    62     22      280      18        11        112        60    pass
+1      13,797     3,750    5,578     482     123    68     21      278      14        21        91         51    pass
+2      13,537     3,830    5,629     496     114    51     20      258      19        23        102        52    pass
+3      13,619     3,829    5,602     494     120    64     23      292      14        17        133        50    pass
 =====  =========  =======  ========  ======  =====  =====  ======  =======  ========  ========  =========  ====  ======
 
 Before the refusal at a start-0 entry was added, seed 1 of this test stopped

@@ -881,6 +881,11 @@ rom_target_latency            romtgt        uop cache and loop buffer off, renam
                                             rom_target_latency_uc, in which a first
                                             group from the uop cache must come within 5
                                             cycles
+ftq_room_restart              ftqroom       uop cache on, loop buffer off, retires 200 to   restarts into the uop cache
+                                            240 cycles after delivery; at least 20          with fewer than three FTQ
+                                            restarts into the uop cache to the last parcel  entries free
+                                            with fewer than three FTQ entries free; every
+                                            record delivered; FTQ entry order
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -1131,6 +1136,10 @@ rom_target_latency_uc          fails    1,444 mispredicts and 498 trap-and-redir
                                         ROM targets take 10 cycles against 9, the
                                         straddling CSR access among them; 1,349 first
                                         groups from the uop cache, each 5 cycles
+ftq_room_restart               pass     841 loop-branch mispredicts, 87 restarts into the
+                                        uop cache with fewer than three entries free, 29
+                                        of them to the last parcel, each first uop 5
+                                        cycles after the target's allocation
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
