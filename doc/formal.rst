@@ -390,14 +390,14 @@ lock, take entries and exit.
 ==================  ==========  ===============================  ==========
 run                 depth       result                           wall time
 ==================  ==========  ===============================  ==========
-ftq_uc order_bmc    12          no failure in steps 0 to 11      32 s
-ftq_uc offuc_bmc    14          no failure in steps 0 to 13      16 s
-ftq_uc              unbounded   proved                           6 s
+ftq_uc order_bmc    12          no failure in steps 0 to 11      97 s
+ftq_uc offuc_bmc    14          no failure in steps 0 to 13      23 s
+ftq_uc              unbounded   proved                           13 s
 restart_prove
-ftq restart_bmc     15          no failure in steps 0 to 14      45 s
-ftq pc_bmc          12          no failure in steps 0 to 11      32 s
-ftq progress_bmc    15          no failure in steps 0 to 14      57 s
-ftq final_bmc       18          no failure in steps 0 to 17      88 s
+ftq restart_bmc     15          no failure in steps 0 to 14      207 s
+ftq pc_bmc          12          no failure in steps 0 to 11      101 s
+ftq progress_bmc    15          no failure in steps 0 to 14      127 s
+ftq final_bmc       18          no failure in steps 0 to 17      106 s
 ==================  ==========  ===============================  ==========
 
 The order set with the uop cache on is bounded at 12 cycles to keep the

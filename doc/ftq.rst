@@ -552,10 +552,11 @@ both      Set by a back-end restart to a canonical target. The restart request i
           in parcel 15. A non-canonical restart stays on the legacy path.
 ========  =====================================================================================
 
-The uop-cache requests of a restart target go out in cycle 1 only when the
-queue has room for an allocation in that cycle, that is when at least three
-entries are free. Otherwise they wait until the predictor has allocated the
-target's entry and go out in the cycle after that allocation. The output
+The uop-cache requests of a restart target go out in cycle 1 only when at
+least three entries are free in cycle 0, counted from the head before the
+restart, so that the predictor allocates the target's entry in cycle 1.
+Otherwise they wait until the predictor has allocated that entry and go out
+in the cycle after the allocation. The output
 stage rebuilds the PC of every uop from its entry, and the trim stage holds
 only the uops of the entry it checks, so a target in parcel 15 would
 otherwise reach rename with the window of the slot's previous entry. The
@@ -575,8 +576,9 @@ register              contents
 ``uc_source_q``       a mode other than legacy, the merge's source select
 ``head_target_q``,    both requests of a restart target, formed from the restart PC in
 ``head_carried_q``    the restart cycle
-``head_now_q``        the ``now`` marks and valid bits of those two requests, offered while
-                      ``head_first_q`` (cycle 1) finds room or ``head_live_q`` is set
+``head_now_q``        the ``now`` marks and valid bits of those two requests, set in cycle 1
+                      when the restart found room and otherwise from the cycle after the
+                      target's allocation
 ``head_live_q``       the target's entry has been allocated since the restart
 ``trim_ftq_q``        the entry that the trim stage checks (the target, or the window
                       after it for a target in parcel 15)

@@ -1003,7 +1003,7 @@ in progress do not add to them. An invalidation of another line or an
 sfence.vma that the I-cache takes in cycle 0 makes it issue the target's
 read again, which adds 2 cycles. An sfence.vma always comes with its own
 restart, so its restart pays them. A restart that finds fewer than three FTQ
-entries free waits until retirement frees them, and the predictor allocates
+entries free in cycle 0 waits until retirement frees them, and the predictor allocates
 the target's entry in the first cycle with room. The bounds then count from
 the cycle before that allocation, except that a target held in the uop
 cache reaches rename by cycle 6, because its uop-cache requests wait for

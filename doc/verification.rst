@@ -1136,8 +1136,8 @@ rom_target_latency_uc          fails    1,444 mispredicts and 498 trap-and-redir
                                         ROM targets take 10 cycles against 9, the
                                         straddling CSR access among them; 1,349 first
                                         groups from the uop cache, each 5 cycles
-ftq_room_restart               pass     841 loop-branch mispredicts, 87 restarts into the
-                                        uop cache with fewer than three entries free, 29
+ftq_room_restart               pass     850 loop-branch mispredicts, 85 restarts into the
+                                        uop cache with fewer than three entries free, 34
                                         of them to the last parcel, each first uop 5
                                         cycles after the target's allocation
 =============================  =======  ==================================================

@@ -650,7 +650,6 @@ module flu_ftq
     .tail_i                (tail_q),
     .alloc_valid_i         (alloc_fire),
     .alloc_i               (bp_alloc_i),
-    .alloc_space_i         (alloc_space),
     .restart_i             (restart_take),
     .restart_tail_i        (restart_tail),
     .restart_pc_i          (restart_pc),

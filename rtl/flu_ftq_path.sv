@@ -21,7 +21,6 @@ module flu_ftq_path
   input  ftq_ptr_t                     tail_i,
   input  logic [PredWindows-1:0]       alloc_valid_i,
   input  bp_window_t                   alloc_i             [PredWindows],
-  input  logic                         alloc_space_i,
   input  logic                         restart_i,
   input  ftq_ptr_t                     restart_tail_i,
   input  vaddr_t                       restart_pc_i,
@@ -307,12 +306,14 @@ module flu_ftq_path
   // The output stage rebuilds the PC of every uop from its entry, so the
   // head requests wait until the predictor writes the target entry. It does
   // so in the cycle after the restart when three entries are free, and
-  // otherwise once a retire has freed them.
-  logic head_first_q;
+  // otherwise once a retire has freed them. The room is counted from the
+  // head before the restart, so it is never overstated.
   logic head_live_q;
-  logic head_room;
+  logic head_room_d;
 
-  assign head_room = head_live_q || (head_first_q && alloc_space_i);
+  assign head_room_d = restart_i ?
+      (ftq_distance(head_i, restart_tail_i) <= ftq_count_t'(FtqDepth - PredWindows)) :
+      (head_live_q || (alloc_valid_i[0] && (tail_i == head_ftq_q)));
 
   // --------------------------------------------------------------------------
   // Uop-cache requests
@@ -361,12 +362,12 @@ module flu_ftq_path
     // set read of its lookup port, so it is marked only while it is offered.
     if (head_req_q) begin
       req_valid_o    = '0;
-      req_valid_o[0] = head_now_q[0] && head_room;
-      req_valid_o[1] = head_now_q[1] && head_room;
+      req_valid_o[0] = head_now_q[0];
+      req_valid_o[1] = head_now_q[1];
       req_o[0]       = head_second_q ? head_carried_q : head_target_q;
       req_o[1]       = head_carried_q;
-      req_o[0].now   = head_now_q[0] && head_room;
-      req_o[1].now   = head_now_q[1] && head_room;
+      req_o[0].now   = head_now_q[0];
+      req_o[1].now   = head_now_q[1];
     end
   end
 
@@ -823,7 +824,7 @@ module flu_ftq_path
     logic straddle_d;
     straddle_d       = restart_i ? restart_straddle : head_straddle_q;
     stream_open_d    = (mode_d == PATH_UC) && !switch_out_d && !uc_flush_d;
-    head_now_d[0]    = (mode_d == PATH_BOTH) && head_req_d && !uc_flush_d;
+    head_now_d[0]    = (mode_d == PATH_BOTH) && head_req_d && !uc_flush_d && head_room_d;
     head_now_d[1]    = head_now_d[0] && straddle_d && !head_second_d;
   end
 
@@ -869,15 +870,11 @@ module flu_ftq_path
   // Target entry allocated
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_first_q <= 1'b0;
-      head_live_q  <= 1'b0;
-    end else begin
-      head_first_q <= restart_i;
-      if (restart_i) begin
-        head_live_q <= 1'b0;
-      end else if (alloc_valid_i[0] && (tail_i == head_ftq_q)) begin
-        head_live_q <= 1'b1;
-      end
+      head_live_q <= 1'b0;
+    end else if (restart_i) begin
+      head_live_q <= 1'b0;
+    end else if (alloc_valid_i[0] && (tail_i == head_ftq_q)) begin
+      head_live_q <= 1'b1;
     end
   end
 

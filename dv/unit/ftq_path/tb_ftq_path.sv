@@ -100,7 +100,6 @@ module tb_ftq_path;
     .tail_i                (tail),
     .alloc_valid_i         (alloc_valid),
     .alloc_i               (alloc),
-    .alloc_space_i         (ftq_distance(head, tail) <= ftq_count_t'(FtqDepth - PredWindows)),
     .restart_i             (restart),
     .restart_tail_i        (restart_tail),
     .restart_pc_i          (restart_pc),
