@@ -919,6 +919,11 @@ seq_target_latency            seqtgt        uop cache and loop buffer off, privi
                                             kind; also run as seq_target_latency_uc, in
                                             which a first group from the uop cache must
                                             come within 5 cycles
+ftq_room_restart              ftqroom       uop cache on, loop buffer off, retires 200 to   restarts into the uop cache
+                                            240 cycles after delivery; at least 20          with fewer than three FTQ
+                                            restarts into the uop cache to the last parcel  entries free
+                                            with fewer than three FTQ entries free; every
+                                            record delivered; FTQ entry order
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -1186,6 +1191,10 @@ seq_target_latency_uc          pass     888 mispredicts to vector instructions, 
                                         them 5 cycles from the uop cache and 12 in 9
                                         cycles; 200 and 400 trap-and-redirects as in
                                         seq_target_latency, each 9 cycles
+ftq_room_restart               pass     850 loop-branch mispredicts, 85 restarts into the
+                                        uop cache with fewer than three entries free, 34
+                                        of them to the last parcel, each first uop 5
+                                        cycles after the target's allocation
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given

@@ -303,6 +303,18 @@ module flu_ftq_path
   assign trim_ptr         = trim_ftq_q;
   assign restart_straddle = (restart_pc_i[WindowLsb-1:1] == '1);
 
+  // The output stage rebuilds the PC of every uop from its entry, so the
+  // head requests wait until the predictor writes the target entry. It does
+  // so in the cycle after the restart when three entries are free, and
+  // otherwise once a retire has freed them. The room is counted from the
+  // head before the restart, so it is never overstated.
+  logic head_live_q;
+  logic head_room_d;
+
+  assign head_room_d = restart_i ?
+      (ftq_distance(head_i, restart_tail_i) <= ftq_count_t'(FtqDepth - PredWindows)) :
+      (head_live_q || (alloc_valid_i[0] && (tail_i == head_ftq_q)));
+
   // --------------------------------------------------------------------------
   // Uop-cache requests
   // --------------------------------------------------------------------------
@@ -812,7 +824,7 @@ module flu_ftq_path
     logic straddle_d;
     straddle_d       = restart_i ? restart_straddle : head_straddle_q;
     stream_open_d    = (mode_d == PATH_UC) && !switch_out_d && !uc_flush_d;
-    head_now_d[0]    = (mode_d == PATH_BOTH) && head_req_d && !uc_flush_d;
+    head_now_d[0]    = (mode_d == PATH_BOTH) && head_req_d && !uc_flush_d && head_room_d;
     head_now_d[1]    = head_now_d[0] && straddle_d && !head_second_d;
   end
 
@@ -852,6 +864,17 @@ module flu_ftq_path
       lb_restore_q <= 1'b0;
     end else begin
       lb_restore_q <= (lb_lock_i || lb_exit_i) && !restart_i;
+    end
+  end
+
+  // Target entry allocated
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_live_q <= 1'b0;
+    end else if (restart_i) begin
+      head_live_q <= 1'b0;
+    end else if (alloc_valid_i[0] && (tail_i == head_ftq_q)) begin
+      head_live_q <= 1'b1;
     end
   end
 
@@ -971,6 +994,8 @@ module flu_ftq_path
   `FLU_ASSERT_KNOWN(ModeKnown_A, mode_q)
   `FLU_ASSERT(HeadRequestOnBoth_A, head_req_q |-> (mode_q == PATH_BOTH))
   `FLU_ASSERT(WithdrawWithFlush_A, fetch_withdraw_o |-> (legacy_flush_o && (mode_q != PATH_BOTH)))
+  `FLU_ASSERT(WithdrawPairOnly_A,
+              fetch_withdraw_o |-> ((fetch_ptr_i == trim_ptr) || (fetch_ptr_i == ftq_inc(trim_ptr, One))))
   `FLU_ASSERT(UcSourceMatches_A, uc_source_q == (mode_q != PATH_LEGACY))
   `FLU_ASSERT(StreamOpenMatches_A,
               stream_open_q == ((mode_q == PATH_UC) && !switch_out_q && !uc_flush_valid_o))

@@ -184,7 +184,8 @@ TOP_TESTS := straight_ipc:straight \
              fault_stop_flush:faultflush \
              fault_stop_flush_uc:faultflush \
              seq_target_latency:seqtgt \
-             seq_target_latency_uc:seqtgt
+             seq_target_latency_uc:seqtgt \
+             ftq_room_restart:ftqroom
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
