@@ -127,13 +127,18 @@ so a return whose target differs from the last one seen costs one bubble.
 
 Each stage finds the end of the group in the same way. A BTB way is a
 candidate when its tag matches, its window belongs to the group and, for
-the first window, its parcel is at or after the start parcel. A candidate
-ends the group when it is not a conditional branch or when its direction
-is taken. The first such candidate in window order and then in parcel order
-is the end. When there is none, the last window of the group ends not taken
-at parcel 15. BP1 compares its end with the BP0 end and BP2 compares with
-the BP1 end. A difference in end window, taken flag or, for a taken end, in
-parcel, type or target is an override of the entry at the new end.
+the first window, its parcel is at or after the start parcel. After a
+restart with ``stale_start`` = 1 the parcel must lie after the start parcel,
+in the L0 BTB and in the main BTB, until the group is allocated. Decode sets
+the flag when it refetches a straddling instruction whose first parcel was
+predicted as an end, and the record there would otherwise end the new entry
+at the same parcel again. A candidate ends the group when it is not a
+conditional branch or when its direction is taken. The first such candidate
+in window order and then in parcel order is the end. When there is none,
+the last window of the group ends not taken at parcel 15. BP1 compares its
+end with the BP0 end and BP2 compares with the BP1 end. A difference in end
+window, taken flag or, for a taken end, in parcel, type or target is an
+override of the entry at the new end.
 BP1 compares every candidate way with the BP0 end, and BP2 every candidate
 way with the BP1 end and with the L0 end, in parallel with the search. Each
 selects the result of the chosen way, so that the override does not wait
@@ -233,6 +238,14 @@ BP2 prediction kept in the meta, its taken end hit the BTB, an indirect end
 hit the indirect table, and every conditional branch in it was predicted by
 a saturated counter. Other records enter the update buffer.
 
+A restart with ``stale_start`` = 1 also makes a record of its own. It starts
+and ends at the restart's start parcel, not taken and without transfers, so
+the merge clears the BTB ways at that parcel and changes no counter. It
+enters the buffer in the first cycle in which the buffer has room and
+retire pushes nothing, and a later such restart replaces it while it waits.
+Until it is written, a group that starts earlier in the window can still
+end at the stale record, and decode then corrects that entry again.
+
 Rows are read, merged and written whole, because the macros have no write
 mask. The engine reads every table row of the record's bank in one cycle,
 merges the record in the next cycle and writes the rows back in a later
@@ -316,8 +329,9 @@ allocation of a restart takes ``next_ftq``, that the update buffer count
 stays in range and a steal happens only when it is full, that an update
 never uses a bank read by BP0 in the same cycle, that the sweep runs alone,
 that the indirect table is never read and written together, that the L0
-BTB holds no duplicate and selects one entry, and that outputs are known
-when valid.
+BTB holds no duplicate and selects one entry, that a group with a stale
+start parcel ends neither in BP0 nor in BP1 at that parcel, and that
+outputs are known when valid.
 
 10 Unit test
 ============
@@ -373,6 +387,9 @@ reset in mid-traffic          reset during a random program with backpressure, r
                               cycle after, normal execution afterwards
 random                        random program, FTQ ready 60 to 100 %, random execution delay and
                               disable bits
+stale start                   a jump with its record at parcel 15 of the loop window, then a restart
+                              with ``stale_start`` at parcel 15: not taken in BP0 and BP2; a later
+                              restart at the window start is not taken in BP2 (record cleared)
 ============================  ==========================================================================
 
 10.3 Results

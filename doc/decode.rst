@@ -343,6 +343,7 @@ taken                 1                                  0                    0
 cf                    the uop's cf                       CF_NONE              CF_NONE
 target                pc + offset                        pc + length          pc
 return_addr           pc + length                        pc + length          pc + 4
+stale_start           0                                  0                    1
 ====================  =================================  ===================  ====================
 
 A split first half cuts the entry ahead of it and refetches from its own
@@ -350,6 +351,14 @@ address, so the instruction is fetched again as a redirect to parcel 15. When
 the entry started at parcel 15 the cut leaves it with no instruction. The
 split half is not delivered, and the uop before it in the same group, if it
 belongs to the same entry, gets ``entry_end`` = 1.
+
+The refetch starts at the parcel that holds the false record, so without
+care the predictor would end the new entry there again and decode would
+repeat the redirect for ever. ``stale_start`` = 1 is passed to the predictor
+with the restart. The new entry then ignores BTB records at its start
+parcel, and the record is cleared (doc/bpu.rst, sections 3.3 and 6.1). Every
+other false hit restarts after the instruction that holds the false end, so
+the record lies inside the cut entry and is cleared when that entry trains.
 
 6.3 Wrong-path slots
 --------------------

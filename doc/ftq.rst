@@ -276,8 +276,9 @@ BP2 override       entry + 1              none          ``fetch_flush_o`` with `
 BP1 override       entry + 1              none          ``fetch_flush_o`` with ``from`` = entry + 1
 =================  =====================  ============  =====================================================
 
-A flush source whose entry is not live is ignored and does not count in
-the priority. An override of the youngest entry drops nothing and raises no
+A decode redirect passes its ``stale_start`` on with the restart, and the
+other sources send it as 0. A flush source whose entry is not live is
+ignored and does not count in the priority. An override of the youngest entry drops nothing and raises no
 ``fetch_flush_o``. In a full queue its ``from`` pointer would lie a whole
 depth from the head, where ``ftq_older`` cannot order it. In a cycle with a trap-and-redirect, no BP1 or BP2 update is
 applied. With a resolution or decode cut, only updates to entries older

@@ -436,7 +436,10 @@ legal pair (doc/fusion.rst, section 2) can reach rename fused or as two
 uops. Early redirects from decode are not visible at the ports. They
 make sure that ``pred_taken`` appears only on control transfers and that
 a jal (``cf`` of jump or call) or a predicted-taken branch always carries
-its correct target.
+its correct target. A false hit is corrected at most once for each fetch
+of an instruction, so a stale prediction, such as one left by code that
+was rewritten or by another address space at the same virtual address,
+never keeps an instruction from rename.
 
 The uops of an instruction are consecutive, and the last of them has
 ``uop.last`` set. The uops of one instruction can be split over two groups.

@@ -53,6 +53,8 @@ module flu_bpu
   logic                           active_d;
   vaddr_t                         pc_q;
   vaddr_t                         pc_d;
+  logic                           stale_start_q;
+  logic                           stale_start_d;
   ghist_t                         ghist;
   ghist_t                         ghist_base_q;
   ghist_t                         ghist_base_d;
@@ -130,6 +132,11 @@ module flu_bpu
   logic                                train_full;
   logic                                train_needed;
   logic                                train_push;
+  logic                                retire_push;
+  logic                                clear_push;
+  logic                                clear_valid_q;
+  vaddr_t                              clear_pc_q;
+  bp_train_t                           clear_record;
   logic                                train_pop;
   logic                                head_valid;
   logic            [    BankWidth-1:0] head_bank;
@@ -164,7 +171,35 @@ module flu_bpu
   // The buffer waits during the sweep, and a record that finds it full then
   // is taken and dropped. Holding it back would stop the queue's retire and
   // with it every restart until the sweep ends.
-  assign train_push = bp_train_valid_i && bp_train_ready_o && train_needed && !train_full;
+  assign retire_push = bp_train_valid_i && bp_train_ready_o && train_needed && !train_full;
+  assign clear_push  = clear_valid_q && !retire_push && !train_full;
+  assign train_push  = retire_push || clear_push;
+
+  // A restart at a stale start parcel leaves a record without transfers that
+  // ends at that parcel, so the merge clears the BTB ways there. It waits for
+  // a cycle in which retire pushes nothing, and a later one replaces it.
+  always_comb begin
+    clear_record            = '0;
+    clear_record.pc         = clear_pc_q;
+    clear_record.end_parcel = clear_pc_q[WindowLsb-1:1];
+    clear_record.cf         = CF_NONE;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_valid_q <= 1'b0;
+    end else if (restart && bp_restart_i.stale_start) begin
+      clear_valid_q <= 1'b1;
+    end else if (clear_push) begin
+      clear_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (restart && bp_restart_i.stale_start) begin
+      clear_pc_q <= bp_restart_i.pc;
+    end
+  end
 
   assign head = train_q[train_head_q];
   assign head_meta = bp_meta_fields_t'(head.meta);
@@ -195,7 +230,7 @@ module flu_bpu
 
   always_ff @(posedge clk_i) begin
     if (train_push) begin
-      train_q[train_tail_q] <= bp_train_i;
+      train_q[train_tail_q] <= retire_push ? bp_train_i : clear_record;
     end
   end
 
@@ -237,6 +272,7 @@ module flu_bpu
 
   logic                           bp0_valid;
   vaddr_t                         bp0_pc;
+  logic                           bp0_stale;
   ghist_t                         bp0_ghist;
   ghist_t                         restart_ghist;
   window_addr_t                   bp0_window    [PredWindows];
@@ -259,6 +295,18 @@ module flu_bpu
 
   assign bp0_valid = active_q || restart;
   assign bp0_pc = restart ? bp_restart_i.pc : pc_q;
+  assign bp0_stale = restart ? bp_restart_i.stale_start : stale_start_q;
+
+  // First parcel of window 0 for BP1, added up on both sides of the late
+  // restart select
+  logic [ParcelWidth:0] run_first_parcel;
+  logic [ParcelWidth:0] restart_first_parcel;
+  logic [ParcelWidth:0] bp0_first_parcel;
+
+  assign run_first_parcel     = {1'b0, pc_q[WindowLsb-1:1]} + (ParcelWidth + 1)'(stale_start_q);
+  assign restart_first_parcel = {1'b0, bp_restart_i.pc[WindowLsb-1:1]}
+                                + (ParcelWidth + 1)'(bp_restart_i.stale_start);
+  assign bp0_first_parcel     = restart ? restart_first_parcel : run_first_parcel;
   assign bp0_ghist = restart ? restart_ghist : ghist;
   assign bp0_bank = window_bank(bp0_window[0]);
   // The tables are read whether or not the queue takes the group, because
@@ -287,9 +335,11 @@ module flu_bpu
       .lookup_enable_i (l0_on),
       .lookup_window_i (pc_q[VaWidth-1:WindowLsb]),
       .lookup_start_i  (pc_q[WindowLsb-1:1]),
+      .lookup_stale_i  (stale_start_q),
       .restart_i       (restart),
       .restart_window_i(bp_restart_i.pc[VaWidth-1:WindowLsb]),
       .restart_start_i (bp_restart_i.pc[WindowLsb-1:1]),
+      .restart_stale_i (bp_restart_i.stale_start),
       .hit_o           (l0_hit),
       .hit_window_o    (l0_window),
       .hit_parcel_o    (l0_parcel),
@@ -350,6 +400,7 @@ module flu_bpu
     bp1_d.valid        = fire;
     bp1_d.tables_valid = table_read;
     bp1_d.pc           = bp0_pc;
+    bp1_d.first_parcel = bp0_first_parcel;
     bp1_d.ftq          = bp_alloc_ftq_i;
     bp1_d.last         = bp0_last;
     bp1_d.pred         = bp0_end;
@@ -463,7 +514,7 @@ module flu_bpu
     for (genvar way = 0; way < BtbWays; way++) begin : g_way
       assign bp1_way_valid[window][way] = bp1_q.tables_valid && btb_hit[window][way]
           && bp1_group[window]
-          && ((window != 0) || (btb_set[window][way].parcel >= bp1_q.pc[WindowLsb-1:1]));
+          && ((window != 0) || ({1'b0, btb_set[window][way].parcel} >= bp1_q.first_parcel));
     end
 
     assign bp1_pick[window] = first_taken(
@@ -671,15 +722,18 @@ module flu_bpu
   always_comb begin
     active_d      = active_q || restart;
     pc_d          = bp0_pc;
+    stale_start_d = bp0_stale && !fire;
     ghist_base_d  = bp0_ghist;
     ghist_shift_d = '0;
     ghist_taken_d = 1'b0;
     if (bp2_override) begin
-      pc_d         = bp2_target;
-      ghist_base_d = bp2_next_ghist;
+      pc_d          = bp2_target;
+      stale_start_d = 1'b0;
+      ghist_base_d  = bp2_next_ghist;
     end else if (bp1_override) begin
-      pc_d         = bp1_end.target;
-      ghist_base_d = bp1_next_ghist;
+      pc_d          = bp1_end.target;
+      stale_start_d = 1'b0;
+      ghist_base_d  = bp1_next_ghist;
     end else if (fire) begin
       pc_d          = bp0_end.target;
       ghist_shift_d = ShiftWidth'(bp0_last) + 1'b1;
@@ -691,6 +745,7 @@ module flu_bpu
     if (!rst_ni) begin
       active_q       <= 1'b0;
       pc_q           <= '0;
+      stale_start_q  <= 1'b0;
       ghist_base_q   <= '0;
       ghist_shift_q  <= '0;
       ghist_taken_q  <= 1'b0;
@@ -698,6 +753,7 @@ module flu_bpu
     end else begin
       active_q       <= active_d;
       pc_q           <= pc_d;
+      stale_start_q  <= stale_start_d;
       ghist_base_q   <= ghist_base_d;
       ghist_shift_q  <= ghist_shift_d;
       ghist_taken_q  <= ghist_taken_d;
@@ -732,6 +788,13 @@ module flu_bpu
               (restart && |bp_alloc_valid_o) |-> (bp_alloc_ftq_i == bp_restart_i.next_ftq))
   `FLU_ASSERT(Bp1CompareMatches_A, bp1_q.valid |-> (bp1_differs == end_differs(bp1_end, bp1_q.pred)))
   `FLU_ASSERT(GhistTakenShifts_A, ghist_taken_q |-> (ghist_shift_q != '0))
+  `FLU_ASSERT(StaleStartBp0_A,
+              (fire && bp0_stale)
+              |-> !(bp0_end.taken && (bp0_end.window == '0)
+                    && (bp0_end.parcel == bp0_pc[WindowLsb-1:1])))
+  `FLU_ASSERT(FirstParcelBp1_A,
+              (bp1_q.valid && bp1_end.taken && (bp1_end.window == '0))
+              |-> ({1'b0, bp1_end.parcel} >= bp1_q.first_parcel))
   `FLU_COVER(Bp1Override_C, bp1_override)
   `FLU_COVER(Bp2Override_C, bp2_override)
   `FLU_COVER(Steal_C, steal)

@@ -347,6 +347,10 @@ module flu_bpu_bp2
   assign target_o     = bp2_end.target;
   assign next_ghist_o = bp2_next_ghist;
 
+  // The first parcel was applied in BP1
+  logic unused_first;
+  assign unused_first = ^bp2_q.first_parcel;
+
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------

@@ -120,6 +120,8 @@ package flu_bpu_pkg;
     logic                   valid;
     logic                   tables_valid;
     vaddr_t                 pc;
+    // First parcel of window 0 that can end the group, past a stale start
+    logic [ParcelWidth:0]   first_parcel;
     ftq_ptr_t               ftq;
     logic [WinIdxWidth-1:0] last;
     bp_end_t                pred;
@@ -303,6 +305,12 @@ package flu_bpu_pkg;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // A record in the first window of a group counts from the start parcel on,
+  // or after it when the start parcel is stale
+  function automatic logic in_group(parcel_t parcel, parcel_t start, logic stale);
+    return (parcel >= start) && !(stale && (parcel == start));
+  endfunction
 
   // Parcel mask of the instructions from start to end inclusive
   function automatic logic [Parcels-1:0] parcel_range(parcel_t start, parcel_t last);

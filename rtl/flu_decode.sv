@@ -159,11 +159,12 @@ module flu_decode
       slot_redirect[i].end_parcel  = cf_info[i].end_parcel;
       slot_redirect[i].return_addr = cf_info[i].next_pc;
       if (open_half[i]) begin
-        slot_redirect[i].kind       = DRD_FALSE_HIT;
-        slot_redirect[i].end_parcel = parcel_t'(Parcels - 2);
-        slot_redirect[i].taken      = 1'b0;
-        slot_redirect[i].cf         = CF_NONE;
-        slot_redirect[i].target     = slot_i[i].pc;
+        slot_redirect[i].kind        = DRD_FALSE_HIT;
+        slot_redirect[i].end_parcel  = parcel_t'(Parcels - 2);
+        slot_redirect[i].taken       = 1'b0;
+        slot_redirect[i].cf          = CF_NONE;
+        slot_redirect[i].target      = slot_i[i].pc;
+        slot_redirect[i].stale_start = 1'b1;
       end else if (false_hit[i]) begin
         slot_redirect[i].kind   = DRD_FALSE_HIT;
         slot_redirect[i].taken  = 1'b0;

@@ -202,7 +202,8 @@ module flu_ftq_cut
                           redirect_i.sfence_asid_valid, redirect_i.sfence_asid,
                           redirect_i.vstate, redirect_i.sp_delta, resolve_i.kind,
                           resolve_i.vstate, resolve_i.sp_delta, dec_redirect_i.kind,
-                          dec_redirect_i.offset, dec_redirect_i.return_addr};
+                          dec_redirect_i.offset, dec_redirect_i.return_addr,
+                          dec_redirect_i.stale_start};
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -216,6 +216,7 @@ module flu_ftq_flush
     restart_d.cf          = CF_NONE;
     restart_d.taken       = 1'b0;
     restart_d.return_addr = '0;
+    restart_d.stale_start = 1'b0;
     if (src_resolve) begin
       restart_d.cf          = resolve_i.cf;
       restart_d.taken       = resolve_i.taken;
@@ -224,6 +225,7 @@ module flu_ftq_flush
       restart_d.cf          = dec_redirect_i.cf;
       restart_d.taken       = dec_redirect_i.taken;
       restart_d.return_addr = dec_redirect_i.return_addr;
+      restart_d.stale_start = dec_redirect_i.stale_start;
     end
   end
 

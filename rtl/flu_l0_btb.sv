@@ -14,9 +14,11 @@ module flu_l0_btb
     input  logic                           lookup_enable_i,
     input  window_addr_t                   lookup_window_i,
     input  parcel_t                        lookup_start_i,
+    input  logic                           lookup_stale_i,
     input  logic                           restart_i,
     input  window_addr_t                   restart_window_i,
     input  parcel_t                        restart_start_i,
+    input  logic                           restart_stale_i,
     output logic                           hit_o,
     output logic         [WinIdxWidth-1:0] hit_window_o,
     output parcel_t                        hit_parcel_o,
@@ -87,16 +89,17 @@ module flu_l0_btb
   end
 
   // Both PCs are compared and the restart picks the result, so that the
-  // restart valid, a late input, skips the tag compare.
+  // restart valid, a late input, skips the tag compare. A stale start parcel
+  // takes no entry at that parcel.
   for (genvar window = 0; window < PredWindows; window++) begin : g_lookup
     for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
       logic run_match;
       logic restart_match;
 
       assign run_match = (entry_tag[window][entry] == lookup_window_i[L0TagWidth-1:0])
-          && ((window != 0) || (entry_q[entry].parcel >= lookup_start_i));
+          && ((window != 0) || in_group(entry_q[entry].parcel, lookup_start_i, lookup_stale_i));
       assign restart_match = (entry_tag[window][entry] == restart_window_i[L0TagWidth-1:0])
-          && ((window != 0) || (entry_q[entry].parcel >= restart_start_i));
+          && ((window != 0) || in_group(entry_q[entry].parcel, restart_start_i, restart_stale_i));
       assign match[window][entry] = valid_q[entry] && lookup_enable_i
           && (restart_i ? restart_match : run_match);
       assign first[window][entry] = match[window][entry]

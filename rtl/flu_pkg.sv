@@ -514,6 +514,9 @@ package flu_pkg;
     cf_type_e   cf;
     logic       taken;
     vaddr_t     return_addr;
+    // BTB records at the parcel of pc are stale. The restart's first group
+    // ignores them and the predictor clears them.
+    logic       stale_start;
   } bp_restart_t;
 
   // Training record of a retired entry
@@ -626,6 +629,9 @@ package flu_pkg;
     cf_type_e           cf;
     vaddr_t             target;
     vaddr_t             return_addr;
+    // The target is a straddling instruction whose first parcel was the
+    // false end, so the predictor's record at that parcel is stale
+    logic               stale_start;
   } dec_redirect_t;
 
   typedef struct packed {

@@ -1086,6 +1086,57 @@ module tb_bpu;
     expect_value("B2 mispredicts (strongly not taken, TAGE off)", mp_loop_exit, 0);
   endtask
 
+  // A jump whose record sits at parcel 15 of the loop window, then a restart
+  // at parcel 15 marked stale, as decode sends after a false hit on the first
+  // half of a straddling instruction. The restarted entry must not take the
+  // record, and a later restart at the window start must find it cleared.
+  task automatic test_stale_start();
+    localparam longint unsigned Jump = Code + 64'h1c;
+    bp_ckpt_t ckpt;
+    int       slot;
+    int       waited;
+    bit       provisional_taken;
+
+    $display("test: restart at a stale start parcel");
+    default_knobs();
+    prog_clear();
+    add_inst(Jump, CF_JUMP, Code, 1, 1);
+    reset_and_start(Code, 1'b1);
+    run(300);
+
+    for (int pass = 0; pass < 2; pass++) begin
+      // Drain the queue model
+      ready_percent = 0;
+      run(40);
+      if ((exec_ptr != tail) || (restart_pending != 0)) fail("queue model not drained");
+
+      ckpt       = '0;
+      ckpt.ghist = arch_ghist;
+      arch_pc    = (pass == 0) ? Jump + 2 : Code;
+      slot       = tail;
+      request_restart(arch_pc, ckpt, 1'b0, CF_NONE, 1'b0, 0);
+      restart_next.stale_start = (pass == 0);
+      ready_percent = 100;
+      drive_cycle();
+      run(1);
+      provisional_taken = ftq[slot].window.taken;
+      waited = 1;
+      while (!ftq[slot].final_done && (waited < 20)) begin
+        run(1);
+        waited++;
+      end
+      if (!ftq[slot].final_done) fail("restarted entry never final");
+      if (pass == 0) begin
+        expect_value("stale restart predicted taken in BP0", int'(provisional_taken), 0);
+        expect_value("stale restart predicted taken in BP2", int'(ftq[slot].window.taken), 0);
+      end else begin
+        expect_value("window start predicted taken from the cleared record",
+                     int'(ftq[slot].window.taken), 0);
+      end
+      run(300);
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -1125,6 +1176,7 @@ module tb_bpu;
     if (only == "all" || only == "reset") test_reset_mid_traffic();
     if (only == "all" || only == "bimodal") test_bimodal_rule();
     if (only == "all" || only == "random") test_random(6000);
+    if (only == "all" || only == "stale") test_stale_start();
 
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d errors", errors);

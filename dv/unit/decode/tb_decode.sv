@@ -1357,7 +1357,8 @@ module tb_decode;
     flush_fetch();
 
     // First half alone at parcel 15: dropped, entry cut at parcel 14 and
-    // refetched from the half's address. Its garbage decodes as a jal.
+    // refetched from the half's address with the record there marked stale.
+    // Its garbage decodes as a jal.
     clear_seen();
     for (int i = 0; i < DecodeWidth; i++) group[i] = '0;
     group[0]             = make_slot(32'h0000_0001, 1'b1, 14);
@@ -1378,6 +1379,7 @@ module tb_decode;
     want.cf          = CF_NONE;
     want.target      = BasePc + 48'd30;
     want.return_addr = BasePc + 48'd34;
+    want.stale_start = 1'b1;
     expect_redirect("open half", want, 6'b000001, result_valid, result, 0);
     checks++;
     if (seen_cf_valid !== '0) begin

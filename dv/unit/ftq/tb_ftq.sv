@@ -349,6 +349,7 @@ module tb_ftq;
     logic [2:0]    restart_cf;
     bit            restart_taken;
     logic [47:0]   restart_return;
+    bit            restart_stale;
     bit            restart_noncanonical;
     bit            restore_valid;
     vstate_t       restore_vstate;
@@ -747,6 +748,7 @@ module tb_ftq;
         dec_redirect.cf             = cf_type_e'($urandom_range(6, 0));
         dec_redirect.target         = random_pc();
         dec_redirect.return_addr    = random_pc();
+        dec_redirect.stale_start    = chance(20);
         // A fall-through to the first address past the hole
         if (chance(10)) begin
           dec_redirect.taken  = 1'b0;
@@ -939,6 +941,7 @@ module tb_ftq;
       if (restart.next_ftq !== ptr_of(m_expect.restart_next)) fail("bp_restart.next_ftq");
       if (m_expect.restart_ckpt_known && (restart.ckpt !== m_expect.restart_ckpt)) fail("bp_restart.ckpt");
       if (restart.apply !== m_expect.restart_apply) fail("bp_restart.apply");
+      if (restart.stale_start !== m_expect.restart_stale) fail("bp_restart.stale_start");
       if (m_expect.restart_apply) begin
         if (restart.cf !== m_expect.restart_cf) fail("bp_restart.cf");
         if (restart.taken !== m_expect.restart_taken) fail("bp_restart.taken");
@@ -1324,6 +1327,7 @@ module tb_ftq;
       if (next.restart_noncanonical) cov_hole_decode++;
       next.restart_cf           = dec_redirect.cf;
       next.restart_taken        = dec_redirect.taken;
+      next.restart_stale        = dec_redirect.stale_start;
       next.restart_ckpt_known   = snapshot[cut_seq & SeqMask].ckpt_written;
       next.restart_ckpt         = snapshot[cut_seq & SeqMask].ckpt;
     end
