@@ -420,6 +420,15 @@ sweep         300 iterations of a branch on a xorshift bit, 64 addi and the
               loop branch, and a straight handler at ``irq_handler``
 jalsweep      as jalend without the straight code, so that the jal at
               ``jal_site`` runs in back-to-back passes
+falsehit      29 passes over seven addi, a c.nop and a taken c.j at parcel 15
+              of a window, followed by the second half of an addi, then a
+              store of the addi's first half over the c.j, a CSR write and 31
+              passes over the new code
+falseasid     Sv39 in S mode, one virtual page mapped to two code pages under
+              ASID 1 and 2, eight runs of 40 passes over seven addi, a c.nop
+              and a taken c.j at parcel 15 under one ASID, and the same with
+              a 32-bit addi across the window end in place of the c.j under
+              the other
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -881,6 +890,15 @@ rom_target_latency            romtgt        uop cache and loop buffer off, renam
                                             rom_target_latency_uc, in which a first
                                             group from the uop cache must come within 5
                                             cycles
+false_hit_straddle            falsehit      uop cache and loop buffer off; the store over   false BTB hit on the first half
+                                            the c.j held until the line is invalidated,     of a straddling instruction
+                                            then the refetch released; every record         after a code rewrite
+                                            delivered; FTQ entry order; a false hit at
+                                            the site, none in the last 20 passes; also
+                                            run as false_hit_straddle_uc
+false_hit_asid                falseasid     uop cache and loop buffer off; the checks of    false BTB hit on a straddling
+                                            asid_switch; also run as false_hit_asid_uc      instruction from a c.j of
+                                                                                            another address space
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -891,9 +909,12 @@ every patch at once. The back end discards everything delivered between
 the store and the refetch, so only fetches after the invalidation reach the
 check, as section 4.9 of doc/interface.rst requires. The parity tests flip
 the bits through hierarchical references into the data macro models and
-the tag flop arrays, which is the only place where the testbench reaches
-into the design. In uc_parity only the parity error removes the old bytes
-of the patched line, so a cached window that survives it delivers the old
+the tag flop arrays. The false-hit tests count the early redirects of
+decode through a hierarchical reference to the redirect record between
+decode and the FTQ, because early redirects are not seen at the ports.
+These are the only places where the testbench reaches into the design.
+In uc_parity only the parity error removes the old bytes of the patched
+line, so a cached window that survives it delivers the old
 instruction, which the log does not hold. The probe is a CSR read in the
 patched window and is never cached, so its fetch reads the line from the
 I-cache. In sp_adjust_trap a trap-and-redirect at an adjustment
@@ -1131,7 +1152,16 @@ rom_target_latency_uc          fails    1,444 mispredicts and 498 trap-and-redir
                                         ROM targets take 10 cycles against 9, the
                                         straddling CSR access among them; 1,349 first
                                         groups from the uop cache, each 5 cycles
+false_hit_straddle,            pass     3 false-hit redirects to the patch site, the last
+false_hit_straddle_uc                   after 32 of its 60 deliveries; 336 uops from the
+                                        uop cache in false_hit_straddle_uc
+false_hit_asid                 pass     14 false-hit redirects to 0x4000005e in 8 runs
+false_hit_asid_uc              pass     10 false-hit redirects to 0x4000005e; 2,952 uops
+                                        from the uop cache
 =============================  =======  ==================================================
+
+The four false-hit results are not from that run. Those tests were run
+alone at seed 1 with the same simulator command.
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
 in the following table.

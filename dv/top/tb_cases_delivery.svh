@@ -649,6 +649,78 @@
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // --------------------------------------------------------------------------
+  // False hits on straddling instructions
+  // --------------------------------------------------------------------------
+
+  // Decode false-hit redirects whose restart target is the patch site, and
+  // the deliveries of the site before the last of them
+  int unsigned     false_hits_at_site;
+  longint unsigned false_hit_site;
+  longint unsigned false_hit_last_pass;
+
+  initial begin
+    false_hits_at_site  = 0;
+    false_hit_site      = '1;
+    false_hit_last_pass = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.dec_redirect_valid && dut.dec_redirect.kind == DRD_FALSE_HIT
+        && 64'(dut.dec_redirect.target) == false_hit_site) begin
+      false_hits_at_site++;
+      false_hit_last_pass = pc_deliveries.exists(false_hit_site) ? pc_deliveries[false_hit_site] : 0;
+    end
+  end
+
+  // The taken c.j at parcel 15 of the loop window is replaced by the first
+  // half of a 32-bit addi after 29 passes, and the line is invalidated before
+  // the refetch. The predictor still holds the c.j when the new code arrives.
+  task automatic test_false_hit_straddle();
+    longint unsigned site;
+    int unsigned     handled;
+    site = symbols_h.get("patch_site");
+    false_hit_site = site;
+    backend.defer_low  = site;
+    backend.defer_high = site + 2;
+    backend.hold_kinds[RDR_CSR_REFETCH] = 1;
+    backend.refetch_after_pc.push_back(symbols_h.get("refetch_site"));
+    settings.uop_cache_off   = 1'b1;
+    settings.loop_buffer_off = 1'b1;
+    configure(settings);
+    stall_watch = 1;
+    backend.check_ftq_order = 1;
+    backend.enabled = 1;
+    handled = 0;
+    while (!backend.done) begin
+      if (backend.deferred_taken > handled) begin
+        handled++;
+        backend.apply_deferred_stores();
+        invalidate(site);
+        backend.redirect_releases++;
+      end
+      @(posedge clk);
+    end
+    $display("result: %0d patches, %0d false-hit redirects to the patch site, the last after %0d of %0d deliveries of the site",
+             handled, false_hits_at_site, false_hit_last_pass, pc_deliveries.exists(site) ? pc_deliveries[site] : 0);
+    expect_true(handled == 1, "the c.j was patched once");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+    expect_true(false_hits_at_site > 0, "the stale c.j record met the new code");
+    expect_true(pc_deliveries.exists(site) && pc_deliveries[site] >= false_hit_last_pass + 20,
+                "the stale record was cleared, no false hit in the last 20 passes");
+  endtask
+
+  // A c.j at parcel 15 in one address space and a straddling addi at the
+  // same virtual address in the other, the two run in turns
+  task automatic test_false_hit_asid();
+    false_hit_site = 64'h4000_005e;
+    settings.uop_cache_off   = 1'b1;
+    settings.loop_buffer_off = 1'b1;
+    stall_watch = 1;
+    test_asid_switch();
+    $display("result: %0d false-hit redirects to %h", false_hits_at_site, false_hit_site);
+  endtask
+
   task automatic run_delivery_case(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -667,6 +739,8 @@
       "restart_fill_latency": test_restart_fill_latency();
       "sweep_restart":      test_sweep_restart();
       "rom_target_latency": test_rom_target_latency();
+      "false_hit_straddle": test_false_hit_straddle();
+      "false_hit_asid":     test_false_hit_asid();
       default: found = 1'b0;
     endcase
   endtask
