@@ -185,7 +185,11 @@ TOP_TESTS := straight_ipc:straight \
              fault_stop_flush_uc:faultflush \
              seq_target_latency:seqtgt \
              seq_target_latency_uc:seqtgt \
-             ftq_room_restart:ftqroom
+             ftq_room_restart:ftqroom \
+             false_hit_straddle:falsehit \
+             false_hit_straddle_uc:falsehit \
+             false_hit_asid:falseasid \
+             false_hit_asid_uc:falseasid
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
