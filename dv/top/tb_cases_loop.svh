@@ -198,7 +198,11 @@
       "hot_random_36",
       "hot_random_40":     test_straddle_fill(SourceUopCache, 0);
       "hot_random_lb_27",
-      "hot_random_lb_32":  test_straddle_fill(SourceLoop, 1);
+      "hot_random_lb_32",
+      "hot_lb_wrap_carry": test_straddle_fill(SourceLoop, 1);
+      "hot_lb_half_25",
+      "hot_lb_half_33",
+      "hot_lb_half_40":    test_straddle_fill(SourceUopCache, 1);
       "lb_carry_run":      test_lb_carry_run();
       "lb_exit_vset":      test_lb_exit_vset();
       "straddle_inval_retire": test_straddle_inval_retire();

@@ -179,7 +179,11 @@ TOP_TESTS := straight_ipc:straight \
              ftq_tail_alias:ftqalias \
              ftq_tail_alias_slow:ftqalias \
              rom_target_latency:romtgt \
-             rom_target_latency_uc:romtgt
+             rom_target_latency_uc:romtgt \
+             hot_lb_wrap_carry:lbwrap \
+             hot_lb_half_25:lbh25 \
+             hot_lb_half_33:lbh33 \
+             hot_lb_half_40:lbh40
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
