@@ -299,9 +299,10 @@ module flu_uop_queue
 
   // While the loop buffer is on and not replaying, a group ends at its
   // first control transfer, so that every backward taken end, and every
-  // iteration of a loop being detected, ends a group. The cut is judged from
-  // the uop alone, so that no FTQ read lies between the write port's bypass
-  // and the pointer update.
+  // iteration of a loop being detected, ends a group. Detection turns the
+  // cut off while it holds a refused loop head. The cut is judged from the
+  // uop alone, so that no FTQ read lies between the write port's bypass and
+  // the pointer update.
   logic [RenameWidth-1:0] path_cut;
 
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_cut

@@ -112,6 +112,7 @@ module flu_uop_queue_loop
   logic         [RenameWidth-1:0] held_taken;
 
   logic         [           63:0] head_pc_q;
+  logic                           refused_q;
   vstate_t                        start_vstate_q;
   sp_delta_t                      start_delta_q;
   iter_count_t                    uops_q;
@@ -127,6 +128,7 @@ module flu_uop_queue_loop
   logic         [RenameWidth-1:0] closing;
   logic                           group_closing;
   logic                           arm_last;
+  logic                           arm_other;
   vstate_t                        arm_vstate;
   sp_delta_t                      arm_delta;
   vstate_t                        closing_vstate;
@@ -164,6 +166,7 @@ module flu_uop_queue_loop
       .seen_taken_o     (seen_taken),
       .arm_o            (arm),
       .arm_last_o       (arm_last),
+      .arm_other_o      (arm_other),
       .arm_vstate_o     (arm_vstate),
       .arm_delta_o      (arm_delta),
       .closing_o        (closing),
@@ -341,7 +344,7 @@ module flu_uop_queue_loop
   assign group_closing = |closing;
 
   assign arm_target = seen_arm_target;
-  assign arm_now    = (state_q == LB_IDLE) && arm && enabled;
+  assign arm_now    = (state_q == LB_IDLE) && arm && enabled && !refused_q;
   iter_count_t  iter_uops;
   entry_count_t iter_entries;
   logic         state_equal;
@@ -419,6 +422,22 @@ module flu_uop_queue_loop
   assign room         = (queue_used_i + CountWidth'(iter_uops)) <= CountWidth'(UqDepth);
 
   // --------------------------------------------------------------------------
+  // Refused head
+  // --------------------------------------------------------------------------
+
+  // A body refused for a carry chain would be refused again in every pass,
+  // and its groups would end at every control transfer. Its head is kept in
+  // head_pc_q, and arming and the rename cut stay off while branches to it
+  // repeat. Another arming branch, 64 uops without a branch to the head, a
+  // redirect or a mode change ends the refusal.
+  body_len_t refused_run_q;
+  logic      refuse;
+  logic      refused_end;
+
+  assign refuse      = (state_q == LB_RECORD) && any_xfer && chain_long && !group_bad;
+  assign refused_end = any_xfer && (arm_other || (refused_run_q >= body_len_t'(LoopMaxUops)));
+
+  // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
 
@@ -450,7 +469,7 @@ module flu_uop_queue_loop
     state_d = state_q;
     unique case (state_q)
       LB_IDLE: begin
-        if (any_xfer && arm && arm_last && enabled) begin
+        if (any_xfer && arm && arm_last && enabled && !refused_q) begin
           state_d = LB_RECORD;
         end
       end
@@ -510,7 +529,22 @@ module flu_uop_queue_loop
       replay_q      <= 1'b0;
       fuse_off_q    <= '0;
       fuse_stop_q   <= 1'b0;
+      refused_q     <= 1'b0;
+      refused_run_q <= '0;
     end else begin
+      if (flush_all_i || decode_redirect_i || !enabled || (refused_q && refused_end)) begin
+        refused_q <= 1'b0;
+      end else if (refuse) begin
+        refused_q <= 1'b1;
+      end
+
+      // Uops since the last branch to the refused head
+      if (!refused_q || group_closing) begin
+        refused_run_q <= '0;
+      end else if (any_xfer) begin
+        refused_run_q <= refused_run_q + body_len_t'(xfer_count);
+      end
+
       state_q      <= state_d;
       fuse_off_q   <= fuse_off_i;
       fuse_stop_q  <= ((fuse_off_i & ~fuse_off_q) != '0) ||
@@ -578,7 +612,7 @@ module flu_uop_queue_loop
       end
     end
 
-    if ((state_q == LB_IDLE) && any_xfer && arm) begin
+    if ((state_q == LB_IDLE) && any_xfer && arm && !refused_q) begin
       head_pc_q <= arm_target;
     end
 
@@ -641,7 +675,7 @@ module flu_uop_queue_loop
   // --------------------------------------------------------------------------
 
   assign detect_cut_o = state_q inside {LB_RECORD, LB_COMPARE};
-  assign backward_cut_o = (state_q == LB_IDLE) && enabled;
+  assign backward_cut_o = (state_q == LB_IDLE) && enabled && !refused_q;
   // A short compared iteration can close before the state has left record,
   // so nothing is loaded while a taken end is held or in the transfer stage
   assign hold_o = (state_q inside {LB_RECORD, LB_COMPARE}) && ((|held_taken) || (|taken_end));
@@ -669,6 +703,7 @@ module flu_uop_queue_loop
   `FLU_ASSERT(ExitNotCarried_A, lb_exit_valid_o |-> !lb_exit_o.carry_out)
   `FLU_ASSERT(LockPulse_A, lb_lock_valid_o |-> lb_active_o)
   `FLU_ASSERT(ReplayFlagMatches_A, replay_q == (state_q == LB_REPLAY))
+  `FLU_ASSERT(RefusedIdle_A, refused_q |-> (state_q == LB_IDLE))
   `FLU_ASSERT_KNOWN(StateKnown_A, state_q)
 
 endmodule

@@ -33,6 +33,7 @@ module flu_uop_queue_xfer
     output logic       [RenameWidth-1:0] seen_taken_o,
     output logic                         arm_o,
     output logic                         arm_last_o,
+    output logic                         arm_other_o,
     output vstate_t                      arm_vstate_o,
     output sp_delta_t                    arm_delta_o,
     output logic       [RenameWidth-1:0] closing_o,
@@ -178,8 +179,9 @@ module flu_uop_queue_xfer
     end
   end
 
-  assign arm_o     = |(seen_xfer_q & seen_arm_q);
-  assign closing_o = seen_xfer_q & seen_closing_q;
+  assign arm_o       = |(seen_xfer_q & seen_arm_q);
+  assign arm_other_o = |(seen_xfer_q & seen_arm_q & ~seen_closing_q);
+  assign closing_o   = seen_xfer_q & seen_closing_q;
 
   always_comb begin
     closing_vstate_o = seen_vstate_q[0];
