@@ -75,6 +75,24 @@ module flu_uop_queue_replay
   // Stream entries before a position, at most two for each position
   typedef logic [4:0] position_entry_t;
 
+  // Stream entries that the loaded slots of a group start, one-hot by count
+  function automatic logic [LoopStream:0] started_by_load(
+      logic [RenameWidth:0] loaded, logic [RenameWidth:0] in_cursor,
+      position_entry_t stream_of[RenameWidth+1]);
+    logic [LoopStream:0] started;
+    started    = '0;
+    started[0] = loaded[0];
+    for (int last = 0; last < RenameWidth; last++) begin
+      for (int entries = 0; entries <= LoopStream; entries++) begin
+        if (loaded[last+1] && (in_cursor[last] ? (entries == 0) :
+            (stream_of[last] + position_entry_t'(1) == position_entry_t'(entries)))) begin
+          started[entries] = 1'b1;
+        end
+      end
+    end
+    return started;
+  endfunction
+
   function automatic body_idx_t next_offset(body_idx_t value, body_len_t length);
     return (body_len_t'(value) + body_len_t'(1) == length) ? '0 : value + body_idx_t'(1);
   endfunction
@@ -175,7 +193,6 @@ module flu_uop_queue_replay
       .run_i            (run),
       .load_i           (load_i),
       .disable_i        (disable_i),
-      .at_start_i       (at_start_q),
       .taken_i          (taken),
       .exit_i           (exit_now),
       .setup_ftq_valid_i(setup_ftq_valid_i),
@@ -200,13 +217,57 @@ module flu_uop_queue_replay
   // Replay group
   // --------------------------------------------------------------------------
 
-  // A slot belongs to stream entry entry_of_q. An entry without uops is
-  // counted at the first uop after it and taken with that uop. The stream
-  // compare is late, so every pick below is a one-hot select of values
-  // formed from registers.
-  logic [LoopStream-1:0] ok_upto;
-  logic [     Slots-1:0] valid_ext;
-  logic [     Slots-1:0] loaded;
+  // A slot belongs to entry entry_of_q, counted from the cursor's entry. An
+  // entry without uops is counted at the first uop after it. The FTQ entry
+  // is taken with the first uop of its entry loaded, and an entry without
+  // uops with the first uop after it, so inside an entry the stream starts
+  // at the entry after the cursor's and the cursor's own slots need no
+  // compare. The stream compare is late, so every pick below is a one-hot
+  // select of values formed from registers.
+  logic            [LoopStream-1:0] ok_upto;
+  logic            [     Slots-1:0] valid_ext;
+  logic            [     Slots-1:0] loaded;
+  logic                             mid_entry;
+  logic            [     Slots-1:0] in_cursor;
+  position_entry_t                  stream_of   [     Slots];
+  logic            [  LoopStream:0] reach;
+  ftq_ptr_t                         cursor_ptr;
+
+  assign mid_entry = !at_start_q;
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_stream_of
+    assign in_cursor[slot] = mid_entry && (entry_of_q[slot] == '0);
+    assign stream_of[slot] = entry_of_q[slot] - position_entry_t'(mid_entry);
+  end
+
+  // The group reaches stream entry k when the position after it lies there
+  for (genvar index = 0; index <= LoopStream; index++) begin : g_reach
+    assign reach[index] = entry_of_q[RenameWidth] >= position_entry_t'(index) +
+                                                     position_entry_t'(mid_entry);
+  end
+
+  assign cursor_ptr = mid_entry ? ftq_inc(stream_ptr, '1) : stream_ptr;
+
+  // Stream entries started by the group. The last loaded slot lies in the
+  // last stream entry that holds a slot and compares equal, and an entry
+  // without uops before it is started with it. The count is taken from the
+  // compare and the slots' registered entries alone, so that the take and
+  // the stream's next state do not wait for the loaded count.
+  logic [LoopStream-1:0] has_slot;
+  logic [LoopStream-1:0] hit;
+
+  always_comb begin
+    has_slot = '0;
+    for (int slot = 0; slot < RenameWidth; slot++) begin
+      for (int index = 0; index < LoopStream; index++) begin
+        if (!in_cursor[slot] && (stream_of[slot] == position_entry_t'(index))) begin
+          has_slot[index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign hit = {LoopStream{run}} & has_slot & ok_upto;
 
   always_comb begin
     begin
@@ -220,8 +281,9 @@ module flu_uop_queue_replay
 
     valid_ext = '0;
     for (int slot = 0; slot < RenameWidth; slot++) begin
+      valid_ext[slot] = run && in_cursor[slot];
       for (int index = 0; index < LoopStream; index++) begin
-        if (entry_of_q[slot] == position_entry_t'(index)) begin
+        if (!in_cursor[slot] && (stream_of[slot] == position_entry_t'(index))) begin
           valid_ext[slot] = run && ok_upto[index];
         end
       end
@@ -233,11 +295,14 @@ module flu_uop_queue_replay
       loaded[count] = valid_ext[count-1] && !valid_ext[count];
     end
 
-    exit_now = run && load_i && stream_exit[first_bad[1:0]] &&
-               (entry_of_q[RenameWidth] >= position_entry_t'(first_bad));
+    exit_now = run && load_i && stream_exit[first_bad[1:0]] && reach[first_bad[1:0]];
   end
 
   assign replay_valid_o = valid_ext[RenameWidth-1:0];
+
+  // The first differing stream entry is at most LoopStream
+  logic unused_first_bad;
+  assign unused_first_bad = first_bad[2];
 
   // --------------------------------------------------------------------------
   // Next group
@@ -247,7 +312,7 @@ module flu_uop_queue_replay
   logic            [Positions-1:0] end_ahead;
   logic            [Positions-1:0] lead_ahead;
   position_entry_t                 ones_ahead  [  Positions];
-  position_entry_t                 taken_at    [      Slots];
+  position_entry_t                 finished_at [      Slots];
   ftq_ptr_t                        ftq_after;
   ftq_ptr_t                        ftq_ahead   [Positions-1];
   body_idx_t                       wrap_dist_at[      Slots];
@@ -301,17 +366,18 @@ module flu_uop_queue_replay
       ones_ahead[slot] = count_ones(bits);
     end
 
-    ftq_after = ftq_inc(stream_ptr, (FtqIdxWidth + 1)'(entry_of_q[RenameWidth]));
+    ftq_after = ftq_inc(cursor_ptr, (FtqIdxWidth + 1)'(entry_of_q[RenameWidth]));
     for (int slot = 0; slot < Positions - 1; slot++) begin
       if (slot < Slots) begin
-        ftq_ahead[slot] = ftq_inc(stream_ptr, (FtqIdxWidth + 1)'(entry_of_q[slot]));
+        ftq_ahead[slot] = ftq_inc(cursor_ptr, (FtqIdxWidth + 1)'(entry_of_q[slot]));
       end else begin
         ftq_ahead[slot] = ftq_inc(ftq_after, (FtqIdxWidth + 1)'(ones_ahead[slot]));
       end
     end
 
+    // Entries finished before each position, which rebase the next group
     for (int count = 0; count < Slots; count++) begin
-      taken_at[count] = entry_of_q[count] - position_entry_t'(lead_q[count]);
+      finished_at[count] = entry_of_q[count] - position_entry_t'(lead_q[count]);
     end
 
     // Uops after the position after the group up to the body end
@@ -356,12 +422,11 @@ module flu_uop_queue_replay
   row_t                        next_row       [DeliverWidth];
 
   always_comb begin
-    taken = '0;
-    for (int count = 0; count < Slots; count++) begin
-      for (int entries = 0; entries <= LoopStream; entries++) begin
-        if (taken_at[count] == position_entry_t'(entries)) begin
-          taken[entries] = taken[entries] || loaded[count];
-        end
+    taken[0] = !(|hit);
+    for (int entries = 1; entries <= LoopStream; entries++) begin
+      taken[entries] = hit[entries-1];
+      for (int later = entries; later < LoopStream; later++) begin
+        taken[entries] = taken[entries] && !hit[later];
       end
     end
     take = '0;
@@ -388,10 +453,10 @@ module flu_uop_queue_replay
         next_lead[slot] |= loaded[count] && lead_ahead[slot+count];
         if (slot + count < Slots) begin
           next_entry[slot] |= {$bits(position_entry_t) {loaded[count]}} &
-              (entry_of_q[slot+count] - taken_at[count]);
+              (entry_of_q[slot+count] - finished_at[count]);
         end else begin
           next_entry[slot] |= {$bits(position_entry_t) {loaded[count]}} &
-              ((entry_of_q[RenameWidth] - taken_at[count]) + ones_ahead[slot+count]);
+              ((entry_of_q[RenameWidth] - finished_at[count]) + ones_ahead[slot+count]);
         end
       end
       for (int slot = 0; slot < RenameWidth; slot++) begin
@@ -495,7 +560,7 @@ module flu_uop_queue_replay
     if (slot < RenameWidth) begin : g_ftq
       `FLU_ASSERT(
           ReplayFtqMatches_A,
-          run |-> (ftq_q[slot] == ftq_inc(stream_ptr, (FtqIdxWidth + 1)'(entry_of_q[slot]))))
+          run |-> (ftq_q[slot] == ftq_inc(cursor_ptr, (FtqIdxWidth + 1)'(entry_of_q[slot]))))
     end
   end
 
@@ -505,7 +570,7 @@ module flu_uop_queue_replay
   `FLU_ASSERT(
       WrapDistMatches_A,
       (run && long_body_q) |-> (body_len_t'(wrap_dist_q) == body_len_i - body_len_t'(1) - body_len_t'(offset_q[RenameWidth])))
-  `FLU_ASSERT(MidEntryStreamKept_A, (run && !at_start_q) |-> !stream_exit[0] || disable_i)
+  `FLU_ASSERT(TakeMatchesLoad_A, taken == started_by_load(loaded, in_cursor, stream_of))
   `FLU_ASSERT(BodyEndsAtEntry_A, replay_i |-> end_mask_i[body_idx_t'(body_len_i-body_len_t'(1))])
   `FLU_ASSERT(LoadedOneHot_A, $onehot(loaded))
   `FLU_ASSERT(

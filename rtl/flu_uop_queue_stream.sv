@@ -16,7 +16,6 @@ module flu_uop_queue_stream
     input logic                    run_i,
     input logic                    load_i,
     input logic                    disable_i,
-    input logic                    at_start_i,
     input logic     [LoopStream:0] taken_i,
     input logic                    exit_i,
     input logic                    setup_ftq_valid_i,
@@ -204,7 +203,9 @@ module flu_uop_queue_stream
 
   // The paths cannot restart inside a straddling instruction, so the replay
   // never ends after an entry with a carry-out. Such an entry is replayed
-  // only once the entry after it is known to be replayed too.
+  // only once the entry after it is known to be replayed too. The stream
+  // starts after every entry with a loaded uop, so none of its entries is
+  // partly replayed.
   logic [LoopStream-1:0] carry;
   logic [LoopStream-1:0] carry_before;
   logic [LoopStream-1:0] raw_ok;
@@ -221,7 +222,7 @@ module flu_uop_queue_stream
       assign carry_before[index] = carry[index-1];
     end
 
-    assign stop = disable_i && ((index != 0) || at_start_i) && !carry_before[index];
+    assign stop = disable_i && !carry_before[index];
     assign same = (lb_entry_i[index].window == expect_q[index].window.window) &&
                   (lb_entry_i[index].start == expect_q[index].window.start) &&
                   (lb_entry_i[index].end_parcel == expect_q[index].window.end_parcel) &&
@@ -362,5 +363,6 @@ module flu_uop_queue_stream
   `FLU_ASSERT(StreamContiguous_A, ((lb_entry_valid_i + LoopStream'(1)) & lb_entry_valid_i) == '0)
   `FLU_ASSERT(StreamInBody_A, run_i |-> (entry_count_t'(item_q[0].idx) < locked_count_i))
   `FLU_ASSERT(TakeInStream_A, (run_i && load_i) |-> $onehot(taken_i))
+  `FLU_ASSERT(CarriedStreamKept_A, (run_i && prev_carry_q) |-> !stream_exit_o[0])
 
 endmodule
