@@ -305,16 +305,17 @@ RTL (``ThreeRecords_C`` and ``BeatFailed_C`` of flu_uc_merge,
 3 Results
 =========
 
-``make coverage COV_JOBS=8 COV_TOP_JOBS=6 COV_BUILD_JOBS=2`` on the current
-design measured 99.6 % of the lines (4,400 of 4,416) and 99.1 % of the
+``make coverage COV_JOBS=8 COV_TOP_JOBS=6 COV_BUILD_JOBS=2`` on the RTL of
+this release measured 99.6 % of the lines (4,400 of 4,416) and 99.1 % of the
 branches (2,083 of 2,102) after the exclusions, so the 90 % target is met,
 and every cover property but the excluded ``ResolveDropped_C`` was hit.
 Every build and all 57 unit runs passed.
 
-Of the 171 top-level tests, 166 passed, and the five tests of
-dv/top/known_failures (uc_carried_patch, uc_jump_lost_l0_off,
-hot_random_lb_32, rom_target_latency and rom_target_latency_uc) failed as
-known failures. Their data is left out.
+Of the 171 top-level tests, 166 passed, and five (uc_carried_patch,
+uc_jump_lost_l0_off, hot_random_lb_32, rom_target_latency and
+rom_target_latency_uc) failed as known failures. Their data is left out.
+The run predates the change of the uop queue's replay and loop detection,
+after which hot_random_lb_32 passes, and was not repeated after it.
 
 The files below 95 % of their lines or branches are given in the following
 table. The last column gives the excluded line and branch points.

@@ -168,9 +168,9 @@ decode redirects an entry predicted taken at any other instruction before
 its uops reach the queue, so every iteration ends on a group boundary. The
 cut is judged from the uop alone and not from the FTQ, so that no FTQ read
 lies between the write port's bypass and the queue pointers. A group
-therefore also ends at a transfer that is not taken, which costs rename
-slots only while the queue runs nearly empty. The first iteration ends with the
-arming branch, the second is recorded and the third compared, so the lock
+therefore also ends at a transfer that is not taken, and every cut leaves
+the rest of its group empty. The first iteration ends with the arming
+branch, the second is recorded and the third compared, so the lock
 point is the start of the fourth iteration when detection is idle as the
 loop is entered, and never earlier. In record and compare, the queue loads
 nothing while a taken end is in the output register or in the transfer
@@ -179,6 +179,14 @@ empty for two cycles. The lock is taken in the cycle after that group
 transfers to rename. The uops written behind the body are then dropped,
 because they belong to the entries the loop buffer will replay, and the
 queue accepts and drops every further write until the exit record is sent.
+
+An iteration refused for a carry chain (section 3.1) would be refused again
+in every pass, while the cut kept ending groups at each control transfer.
+Detection therefore keeps the head of such a loop, and as long as it holds
+it, groups are not cut and no branch arms detection. The head is dropped at
+a backward taken branch to another target, after 64 uops without a branch
+to the head, and on a back-end flush, a decode redirect, the disable bit, a
+fusion stop or single-step.
 
 4 Replay
 ========
@@ -216,26 +224,30 @@ offset, the stream entry of the slot and its FTQ pointer. The locked
 entries of the next three stream entries, with the fields they must show,
 are registered too. The stream compare therefore starts at flops, and its
 result picks the next group's values by one-hot selects of the loaded uop
-count and the taken entry count. A replayed uop enters the output register
+count and the taken entry count. The taken entry count is formed from the
+compare and the registered stream entries of the slots, without waiting
+for the loaded count. A replayed uop enters the output register
 with the registered FTQ pointer of its slot, from which the PC rebuild reads
 the FTQ in the next cycle. In the cycle of
 the lock pulse the replay loads nothing and forms its first group from the
 finished body, and the stream is compared from the next cycle.
 
-The uops of a group belong to up to three consecutive stream entries. The
-k-th of them is compared with the k-th new FTQ entry of the stream (section
-7), and the slots of entry k are loaded only when that FTQ entry is valid,
-final and equal to the locked entry. A replayed uop takes the pointer of
-its matched FTQ entry, and its vtype state and stack delta are the stored
-ones. The FTQ entry is taken, and the cursor moves past it, in the cycle in
-which the last uop of its entry is loaded into the output register. When a
-new entry is not yet valid or not yet final, the group stops before it and
-continues later. An entry without uops is compared with its implied
-fields and taken in the cycle in which the first uop of the next entry is
-loaded.
+The uops of a group belong to the rest of the entry that the cursor is in
+and to up to three consecutive stream entries. The k-th stream entry is
+compared with the k-th new FTQ entry of the stream (section 7), and its
+slots are loaded only when that FTQ entry is valid, final and equal to the
+locked entry. A replayed uop takes the pointer of its matched FTQ entry, and
+its vtype state and stack delta are the stored ones. The FTQ entry is taken
+in the cycle in which the first uop of its entry is loaded into the output
+register, and the cursor moves past it with the last one. The stream
+therefore starts after the entry that the cursor is in, which is not
+compared again. When a new entry is not yet valid or not yet final, the
+group stops before it and continues later. An entry without uops is
+compared with its implied fields and taken in the cycle in which the first
+uop of the next entry is loaded.
 
-A group never holds more than three entries, entries without uops
-included, so a body of entries of one or two uops replays at less than six
+A group starts at most three entries, entries without uops included, so a
+body of entries of one or two uops replays at less than six
 uops per cycle. The replay also takes no entry before the FTQ has allocated
 it, and the predictor allocates at most one entry that ends in a taken
 branch per cycle (one more cycle on a main BTB hit). A body of more than 16
@@ -245,11 +257,10 @@ taken entry in each cycle, and six only when that ratio is six or more.
 An entry with a carry-out is loaded only when the rest of its chain and the
 entry that ends the chain are among the three compared entries (section 5).
 A group that meets a chain of two such entries in its second stream entry
-therefore stops before the chain, which is loaded in the next cycle. A body
-whose closing entry is followed by two entries with a carry-out loses part
-of a group in every iteration. A body of 27 uops in three entries, the
-first two with a carry-out, thus replays in five groups per iteration, 5.4
-uops per cycle.
+therefore stops before the chain, which is loaded in the next cycle. A
+group that starts inside the closing entry compares the three entries after
+it, so a body of three entries whose first one or two carry out still
+replays six uops per cycle at the loop wrap (section 10).
 
 5 Exit and drop
 ===============
@@ -368,8 +379,8 @@ GroupBitsMatch_A                the registered entry end and entry without uops 
                                 slot are those of its body offset
 GroupEntryMatches_A             the registered stream entry of a slot counts the ends and
                                 entries without uops before it
-ReplayFtqMatches_A              the registered FTQ pointer of a slot is the stream base
-                                plus its stream entry
+ReplayFtqMatches_A              the registered FTQ pointer of a slot is that of the
+                                cursor's entry plus the slot's entry count
 StreamExpectMatches_A           the registered expected fields of the last stream
                                 entry are those of its locked entry, or implied for an
                                 entry without uops
@@ -386,7 +397,12 @@ RebuiltHeld_A                   the rebuilt fields of a waiting uop do not chang
 LockedBodyInLimits_A            a locked body has 1 to 64 uops and 1 to 64 entries with uops
 CursorInBody_A, StreamInBody_A  the cursor and its entry lie inside the body
 BodyEndsAtEntry_A               the last body uop ends an entry
-MidEntryStreamKept_A            an entry partly replayed is never found different later
+CarriedStreamKept_A             the stream entry after an entry with a carry-out is
+                                never found different
+TakeMatchesLoad_A               the taken entry count is that of the stream entries
+                                whose first uop is loaded
+RefusedIdle_A                   a refused loop head is kept only while detection is
+                                idle
 ExitAtBoundary_A                the replay exits after the last uop of an entry
 LockFromCompare_A               a lock comes from compare with the output register held
 ExitOnce_A, LockPulse_A         pulses last one cycle, a lock pulse comes with active
@@ -481,9 +497,9 @@ seed  locks  exits  replayed uops   flushes, resets         exits moved, mid-   
                                     in replay               body, by disable      replay, before
                                                             or fusion stop        a lock
 ====  =====  =====  ==============  ======================  ====================  ================
-1     216    120    61,209          93, 4                   18, 33, 27            9, 7
-2     220    123    61,096          93, 4                   16, 29, 30            12, 4
-3     218    123    60,712          92, 4                   16, 31, 29            9, 7
+1     216    120    61,011          93, 4                   17, 32, 27            8, 8
+2     218    121    60,925          93, 4                   16, 29, 28            9, 7
+3     217    122    60,928          92, 4                   15, 31, 28            10, 6
 ====  =====  =====  ==============  ======================  ====================  ================
 
 10 Results
@@ -502,6 +518,13 @@ hot loop, loop buffer on, uop       5.6 of 6     6.000 slots, every measured    
 cache off                                        uop replayed                    hot_loop_lb_legacy
 loop body of 59 uops in 20 FTQ      every uop    every uop, 2.950 slots          ``top-tests``,
 entries                             replayed                                     lb_many_entries
+hot loop of 15 uops in three        5.6 of 6     6.000 slots, every measured     ``top-tests``,
+entries, the one with a carry-out                uop replayed                    hot_lb_wrap_carry
+third at the loop wrap
+hot loops of 25, 33 and 40 uops     5.6 of 6     6.000 slots each, never         ``top-tests``,
+whose entries all carry out but                  locked, every measured uop      hot_lb_half_25,
+the closing one                                  from the uop cache              hot_lb_half_33,
+                                                                                 hot_lb_half_40
 ==================================  ===========  ==============================  ==========================
 
 The cell counts and worst setup slack at 2.5 ns of the unit and of its
@@ -516,20 +539,21 @@ ahead of the output register, the last ones this RTL.
 ==========================  ============  ==========  ============  ==========
 module                      cells before  slack       cells after   slack
 ==========================  ============  ==========  ============  ==========
-``flu_uop_queue``           216,358       +35.0 ps    142,939       +39.9 ps
-``flu_uop_queue_loop``      111,277       +136.0 ps   51,610        +118.2 ps
+``flu_uop_queue``           216,358       +35.0 ps    140,265       +30.8 ps
+``flu_uop_queue_loop``      111,277       +136.0 ps   52,542        +142.1 ps
 ``flu_uop_queue_table``     in the loop               37,588        +178.4 ps
-``flu_uop_queue_replay``    23,191        +79.5 ps    9,629         -43.1 ps
-``flu_uop_queue_stream``    21,150        +3.0 ps     5,842         -43.0 ps
-``flu_uop_queue_xfer``      4,016         +464.3 ps   4,016         +464.3 ps
+``flu_uop_queue_replay``    23,191        +79.5 ps    9,697         -74.5 ps
+``flu_uop_queue_stream``    21,150        +3.0 ps     5,825         -69.1 ps
+``flu_uop_queue_xfer``      4,016         +464.3 ps   4,087         +463.8 ps
 ==========================  ============  ==========  ============  ==========
 
 The replay figures include the stream, and the loop's include every module
 but the queue. The table was built with ``FLU_TIME_RESET=1``, because it has
 no register with an asynchronous reset, and its figure includes every bit
-of its one-place read, of which the stream uses 26. The unit holds 32,500
-registers and 20,955 um2 after, against 31,371 and 30,794 um2 before.
-Before, the stream read the 64 locked entries at nine places, and the loop
+of its one-place read, of which the stream uses 26. The worst paths of the
+replay and the stream alone start at the locked entry count, a register of
+the loop. The unit holds 32,518 registers and 20,850 um2 after, against
+31,371 and 30,794 um2 before. Before, the stream read the 64 locked entries at nine places, and the loop
 wrote them from seven places and compared them at seven. Most of the remaining cells are in the queue storage, 128 uops of
 154 bits in flops with their write selects and port A's reads, and in the
 64 locked entries of 128 bits. A RAM macro of the library has one port,
@@ -542,16 +566,15 @@ and the rename cut is judged from the uops, so the write port's bypass
 reaches the queue pointers and port A's rows through the cut and the count
 only. The lock's room check uses the held count without the writes of the
 cycle. In the unit run the worst path to port A's rows starts at the loop's
-uop count (+91.0 ps), where before it started at the write valid input
-(+35.0 ps), and the worst path of the unit runs from the stream entries to
-the registered expected fields (+39.9 ps). ``make synth`` of the whole block
-was not run to its end on this form of the queue.
+uop count (+106.5 ps), where before it started at the write valid input
+(+35.0 ps). The worst path of the unit runs inside the stream, from its
+registered entries to the expected fields (+30.8 ps), and the worst path
+from ``lb_entry_i`` ends at port A's rows (+272.1 ps). The estimate of the
+layout meets the clock with 44 ps to spare. Small changes of the RTL move
+these figures by more than 100 ps either way. ``make synth`` of the whole
+block was not run on this RTL.
 
-A later run of ``make synth-unit UNIT=flu_uop_queue`` on the same RTL gave
-143,369 cells and 32,500 registers, and missed the clock by 26.1 ps on the
-same path from ``lb_entry_i`` to the registered expected fields, which the
-estimate of the layout meets with 60 ps to spare. By the rough count that
-synthesis logs, 40 % of the gates come from the queue storage and 20 % from
-the locked entries and their reads. The unit therefore misses its budget
-of 100,000 cells by about 43,000, which is more than the locked entries
-take in all.
+By the rough count that synthesis logs, 40 % of the gates come from the
+queue storage and 20 % from the locked entries and their reads. The unit
+therefore misses its budget of 100,000 cells by about 40,000, which is more
+than the locked entries take in all.

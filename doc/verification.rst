@@ -420,6 +420,13 @@ sweep         300 iterations of a branch on a xorshift bit, 64 addi and the
               loop branch, and a straight handler at ``irq_handler``
 jalsweep      as jalend without the straight code, so that the jal at
               ``jal_site`` runs in back-to-back passes
+lbwrap        9,000 iterations of a 15-instruction loop from 0x80000438 over
+              three windows, the middle one ending with the first half of
+              the addi at 0x8000045e, with the loop branch at 0x8000046e
+lbh25, lbh33  loops of 25, 33 and 40 32-bit instructions (additions, the
+and lbh40     counter and the loop branch) from 0x80000402, so that every
+              window ends with the first half of an instruction, run 5,600,
+              4,400 and 3,800 times, from ``lbhalf.h``
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -884,6 +891,11 @@ rom_target_latency            romtgt        uop cache and loop buffer off, renam
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
+hot_lb_wrap_carry             lbwrap        as hot_loop_lb; FTQ entry order; every record   replay with the one entry with
+                                            delivered                                       a carry-out third at the wrap
+hot_lb_half_25,               lbh25,        as hot_loop_lb, but 90 % of the measured uops   bodies that are never locked,
+hot_lb_half_33,               lbh33, lbh40  from the uop cache; FTQ entry order; every      every window ending with a
+hot_lb_half_40                              record delivered                                first half
 ============================  ============  ==============================================  ===============================
 
 The patch tests take expected code from the trace, in which Spike runs
@@ -943,7 +955,9 @@ asserted, which the reset clears.
 ----------
 
 The results in the following table come from one run of ``make top-tests``
-at seed 1. Every failing test is listed in dv/top/known_failures, which
+at seed 1. The rows of hot_random_lb_27, hot_random_lb_32, lb_carry_run and
+the hot_lb tests come from runs of those tests alone at seed 1 on the
+current RTL. Every failing test is listed in dv/top/known_failures, which
 gives the reason in full.
 
 =============================  =======  ==================================================
@@ -1099,16 +1113,10 @@ uc_straddle_head               pass     99,017 instructions over 17,081 cycles, 
 hot_straddle_50,               pass     6.000 of 6 slots each, every measured uop from the
 hot_random_12 to                        uop cache
 hot_random_40
-hot_random_lb_27               pass     6.000 of 6 slots, every measured uop replayed by
-                                        the loop buffer
-hot_random_lb_32               fails    5.333 of 6 slots against 5.6. The body sits in
-                                        three FTQ entries, the first two of which carry
-                                        out a first half, and such an entry is loaded into
-                                        the loop buffer only with the entry that ends its
-                                        chain, so each replay group at the loop wrap stops
-                                        after 3 uops.
-lb_carry_run                   pass     2,000 loop heads, 87,568 uops from the uop cache
-                                        and 503 from the decoders, none replayed
+hot_random_lb_27,              pass     6.000 of 6 slots each, every measured uop replayed
+hot_random_lb_32                        by the loop buffer
+lb_carry_run                   pass     2,000 loop heads, 87,532 uops from the uop cache
+                                        and 543 from the decoders, none replayed
 lb_exit_vset                   pass     2,702 replayed uops, 13 loop-branch mispredicts,
                                         19 wrong-path resolutions, 24 traps
 ftq_tail_h1 to ftq_tail_h7     pass     1,258 to 1,267 loop-branch mispredicts, 34,984 to
@@ -1131,10 +1139,16 @@ rom_target_latency_uc          fails    1,444 mispredicts and 498 trap-and-redir
                                         ROM targets take 10 cycles against 9, the
                                         straddling CSR access among them; 1,349 first
                                         groups from the uop cache, each 5 cycles
+hot_lb_wrap_carry              pass     6.000 of 6 slots, every measured uop replayed by
+                                        the loop buffer
+hot_lb_half_25,                pass     6.000 of 6 slots each, every measured uop from
+hot_lb_half_33,                         the uop cache
+hot_lb_half_40
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
-in the following table.
+in the following table, those of hot_random_lb_32 and the hot_lb tests from
+runs of those tests alone.
 
 ==============================  ============================  ==========================
 test                            target                        measured
@@ -1162,7 +1176,10 @@ uc_long_target                  5 cycles or fewer             5, 100 redirects
 hot_straddle_50                 5.6 of 6 slots per cycle      6.000
 hot_random_12 to hot_random_40  5.6 of 6 slots per cycle      6.000 each
 hot_random_lb_27                5.6 of 6 slots per cycle      6.000
-hot_random_lb_32                5.6 of 6 slots per cycle      5.333
+hot_random_lb_32                5.6 of 6 slots per cycle      6.000
+hot_lb_wrap_carry               5.6 of 6 slots per cycle      6.000
+hot_lb_half_25 to               5.6 of 6 slots per cycle      6.000 each
+hot_lb_half_40
 rom_target_latency_uc           5 cycles or fewer             5, 1,349 redirects
 ==============================  ============================  ==========================
 
