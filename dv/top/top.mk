@@ -189,7 +189,11 @@ TOP_TESTS := straight_ipc:straight \
              false_hit_straddle:falsehit \
              false_hit_straddle_uc:falsehit \
              false_hit_asid:falseasid \
-             false_hit_asid_uc:falseasid
+             false_hit_asid_uc:falseasid \
+             hot_lb_wrap_carry:lbwrap \
+             hot_lb_half_25:lbh25 \
+             hot_lb_half_33:lbh33 \
+             hot_lb_half_40:lbh40
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
