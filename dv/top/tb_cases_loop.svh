@@ -180,6 +180,59 @@
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // Restarts at the head of a loop whose branch ends its entry at parcel 14
+  // ahead of a mul in parcel 15, uop cache on and loop buffer off. The uop
+  // cache can hold the loop's window run to parcel 15 with a carry-out,
+  // while a restart target's end becomes final at the branch only after its
+  // request. A loop pass that follows a taken loop branch from the uop cache
+  // must come from the uop cache as well, because the entry of that branch
+  // leaves no carry-out.
+  task automatic test_uc_tail_carry();
+    longint unsigned head;
+    longint unsigned branch;
+    longint unsigned entry_branch;
+    int unsigned     followers;
+    int unsigned     legacy_followers;
+    head                       = symbols_h.get("loop_head");
+    branch                     = symbols_h.get("loop_branch");
+    entry_branch               = symbols_h.get("entry_branch");
+    config_h.resolve_delay_min = 1;
+    config_h.resolve_delay_max = 1;
+    config_h.retire_delay_min  = 0;
+    config_h.retire_delay_max  = 0;
+    settings.uop_cache_off     = 1'b0;
+    settings.loop_buffer_off   = 1'b1;
+    configure(settings);
+    backend.check_ftq_order = 1;
+    stall_watch             = 1;
+    backend.mark_pc.push_back(head);
+    backend.mark_pc.push_back(branch);
+    start_and_finish();
+
+    // Loop heads right after a correctly predicted taken loop branch that
+    // came from the uop cache
+    followers        = 0;
+    legacy_followers = 0;
+    for (int m = 1; m < backend.mark_hit_pc.size(); m++) begin
+      if ((backend.mark_hit_pc[m-1] == branch) && backend.mark_pred_taken[m-1] &&
+          (backend.mark_hit_pc[m] == head) && (backend.mark_count[m] == backend.mark_count[m-1] + 1) &&
+          source_near(SourceUopCache, backend.mark_cycle[m-1]) &&
+          !source_near(SourceDecoder, backend.mark_cycle[m-1])) begin
+        followers++;
+        if (source_near(SourceDecoder, backend.mark_cycle[m])) legacy_followers++;
+      end
+    end
+    $display("result: %0d loop heads, %0d entry-branch and %0d loop-branch mispredicts, %0d uops from the uop cache, %0d FTQ order checks",
+             marks_of(head), backend.mispredicts_of(entry_branch), backend.mispredicts_of(branch),
+             event_counters.uops_uop_cache, backend.ftq_order_checks);
+    $display("result: %0d loop heads after a taken loop branch from the uop cache, %0d of them from the decoders",
+             followers, legacy_followers);
+    expect_true(backend.mispredicts_of(entry_branch) > 0, "restarts at the loop head");
+    expect_true(followers > 0, "loop heads after a taken loop branch from the uop cache");
+    expect_true(legacy_followers == 0, "every such loop head came from the uop cache");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
@@ -204,6 +257,7 @@
       "straddle_inval_retire": test_straddle_inval_retire();
       "ftq_tail_alias":    test_ftq_tail(0, 1);
       "ftq_tail_alias_slow": test_ftq_tail(1, 1);
+      "uc_tail_carry":     test_uc_tail_carry();
       default: begin
         if (name.len() == 11 && name.substr(0, 9) == "ftq_tail_h") test_ftq_tail(0, 0);
         else if (name.len() == 16 && name.substr(0, 14) == "ftq_tail_slow_h") test_ftq_tail(1, 0);
