@@ -299,6 +299,7 @@ module flu_top
   sp_delta_t                  tracked_start_delta;
   vstate_t                    tracked_start_vstate;
   logic                       trim_cut;
+  logic                       trim_carry_clear;
   sp_delta_t                  trim_delta;
   vstate_t                    trim_vstate;
   logic                       trim_done;
@@ -773,6 +774,7 @@ module flu_top
     .out_net_o           (merge_net),
     .out_net_abs_o       (merge_net_abs),
     .trim_cut_i          (trim_cut),
+    .trim_carry_clear_i  (trim_carry_clear),
     .trim_vstate_i       (trim_vstate),
     .carry_in_i          (switch_carry_in),
     .trim_ftq_i          (trim_ftq),
@@ -857,6 +859,7 @@ module flu_top
     .record_i       (head_record),
     .inval_i        ((inval_valid_i && inval_ready_o) || ic_evict_valid || ic_flush_all),
     .cut_o          (trim_cut),
+    .carry_clear_o  (trim_carry_clear),
     .cut_delta_o    (trim_delta),
     .cut_vstate_o   (trim_vstate),
     .done_o         (trim_done),

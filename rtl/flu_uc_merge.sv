@@ -60,6 +60,7 @@ module flu_uc_merge
   // Trim stage
   // --------------------------------------------------------------------------
   input  logic                         trim_cut_i,
+  input  logic                         trim_carry_clear_i,
   input  vstate_t                      trim_vstate_i,
   input  ftq_ptr_t                     trim_ftq_i,
   output logic                         record_valid_o,
@@ -393,6 +394,9 @@ module flu_uc_merge
       vstate_d = resolve_kept(restore_vstate_i, kept_valid_q, kept_q);
     end
     vstate_d = resolve(vstate_d, return_valid_i, return_tag_i, return_vtype_i);
+    if (trim_carry_clear_i) begin
+      carry_d = 1'b0;
+    end
     if (trim_cut_i) begin
       carry_d = 1'b0;
       cont_d  = 1'b0;

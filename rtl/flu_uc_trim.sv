@@ -41,6 +41,7 @@ module flu_uc_trim
   // Outcome
   // --------------------------------------------------------------------------
   output logic                         cut_o,
+  output logic                         carry_clear_o,
   output sp_delta_t                    cut_delta_o,
   output vstate_t                      cut_vstate_o,
   output logic                         done_o,
@@ -186,6 +187,11 @@ module flu_uc_trim
 
   assign cut_o  = fire && any_belongs && over;
   assign done_o = fire && any_belongs && complete;
+
+  // A final end below a cached carry-out lies on an instruction end, so the
+  // target leaves no open first half even when no uop is dropped. The merge
+  // took the carry-out from the record and clears it here.
+  assign carry_clear_o  = done_o && record_i.carry_out && !open_end;
   assign pass_o         = !end_bad || split;
   assign split_o        = end_bad && split;
   assign split_parcel_o = jump_split ? jump_cut + 1'b1 : record_i.end_parcel + 1'b1;

@@ -46,11 +46,13 @@ module tb_uc_merge;
   uq_uop_t                            out_uop           [ DeliverWidth];
   logic                               out_ready;
   logic                               trim_cut;
+  logic                               trim_carry_clear;
   vstate_t                            trim_vstate;
   ftq_ptr_t                           trim_ftq;
   logic                               record_valid;
   uc_record_t                         record;
   vstate_t                            merge_vstate;
+  logic                               merge_carry;
   logic                               return_valid;
   logic                               carry_in;
   vset_tag_t                          return_tag;
@@ -110,11 +112,13 @@ module tb_uc_merge;
       .out_net_o          (out_net),
       .out_net_abs_o      (out_net_abs),
       .trim_cut_i         (trim_cut),
+      .trim_carry_clear_i (trim_carry_clear),
       .trim_vstate_i      (trim_vstate),
       .trim_ftq_i         (trim_ftq),
       .record_valid_o     (record_valid),
       .record_o           (record),
       .vstate_o           (merge_vstate),
+      .carry_o            (merge_carry),
       .pass_valid_o       (pass_valid),
       .pass_next_o        (pass_next),
       .fail_valid_o       (fail_valid),
@@ -515,6 +519,7 @@ module tb_uc_merge;
     beat_failed = 1'b0;
 
     // Registered outputs
+    if (merge_carry != m_carry) fail($sformatf("carry %0d, expected %0d", merge_carry, m_carry));
     if (tag_use_valid != m_use_valid) begin
       fail($sformatf("tag use %0d, expected %0d", tag_use_valid, m_use_valid));
     end else if (m_use_valid && ((tag_use_tag != m_use_tag) || (tag_use_ftq != m_use_ftq))) begin
@@ -679,6 +684,7 @@ module tb_uc_merge;
       m_carry = 1'b0;
       m_cont  = 1'b0;
     end
+    if (trim_carry_clear) m_carry = 1'b0;
     if (trim_cut) begin
       m_vstate       = kept_resolve(trim_vstate);
       m_vstate_known = 1'b1;
@@ -849,6 +855,7 @@ module tb_uc_merge;
     dlv_valid      = 1'b0;
     dlv            = '0;
     trim_cut       = 1'b0;
+    trim_carry_clear = 1'b0;
     trim_vstate    = '0;
     return_valid   = 1'b0;
     carry_in       = 1'b0;
@@ -873,6 +880,7 @@ module tb_uc_merge;
     legacy_flush   = 1'b0;
     restore_valid  = 1'b0;
     trim_cut       = 1'b0;
+    trim_carry_clear = 1'b0;
     return_valid   = 1'b0;
     carry_in       = 1'b0;
   endtask
@@ -1385,6 +1393,30 @@ module tb_uc_merge;
     end
     do step(); while (!beat_fired);
     dlv_valid = 1'b0;
+
+    // Restart target cached with a carry-out whose final end lies before
+    // the open first half: the trim stage clears the carry-out with no cut
+    directed_start("target end before carry-out");
+    mode         = PATH_BOTH;
+    trim_ftq     = ftq_of(0);
+    target_entry = 0;
+    fixed_entry(4, 1'b0, 1'b1, 0, 1'b0);
+    uc_limit = 1;
+    send_beat(pack_beat(8, 1), failed);
+    step();
+    if (!record_valid) fail("target record not shown");
+    if (!merge_carry) fail("carry-out of the target record not taken");
+    trim_carry_clear = 1'b1;
+    mode             = PATH_UC;
+    step();
+    if (merge_carry) fail("carry-out kept after the trim stage cleared it");
+    program_carry = 1'b0;
+    fixed_entry(2, 1'b0, 1'b0, 0, 1'b0);
+    uc_entry = 1;
+    uc_uop   = 0;
+    uc_limit = 2;
+    send_beat(pack_beat(8, 1), failed);
+    if (failed) fail("entry after a target that ended before its carry-out failed its start check");
     ready_percent = 70;
   endtask
 

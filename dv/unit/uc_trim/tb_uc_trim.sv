@@ -41,6 +41,7 @@ module tb_uc_trim;
   uc_record_t                    record;
   logic                          inval;
   logic                          cut;
+  logic                          carry_clear;
   sp_delta_t                     cut_delta;
   vstate_t                       cut_vstate;
   logic                          done;
@@ -67,6 +68,7 @@ module tb_uc_trim;
       .record_i      (record),
       .inval_i       (inval),
       .cut_o         (cut),
+      .carry_clear_o (carry_clear),
       .cut_delta_o   (cut_delta),
       .cut_vstate_o  (cut_vstate),
       .done_o        (done),
@@ -193,6 +195,7 @@ module tb_uc_trim;
   logic    [Parcels-1:0] window_cf;
   logic    [Parcels-1:0] window_jump;
   int                    window_end;
+  logic                  window_carry;
 
   function automatic vstate_t random_vstate();
     vstate_t state;
@@ -212,6 +215,7 @@ module tb_uc_trim;
     window_iends = '0;
     window_cf    = '0;
     window_jump  = '0;
+    window_carry = 1'b0;
     parcel       = 0;
     delta        = start_delta;
     state        = start_vstate;
@@ -266,6 +270,7 @@ module tb_uc_trim;
     r.ftq        = ftq;
     r.hit        = 1'b1;
     r.end_parcel = parcel_t'(window_end);
+    r.carry_out  = window_carry;
     r.cf_mask    = window_cf;
     r.jump_mask  = window_jump;
     r.iend_mask  = window_iends;
@@ -278,13 +283,14 @@ module tb_uc_trim;
 
   // The final end must lie on an instruction end at or below the cached end,
   // a taken end needs a control transfer there, and no direct jump may end
-  // before it (doc/uop_cache.rst, section 3)
+  // before it (doc/uop_cache.rst, section 3). The open first half at the
+  // cached end of a carry-out counts as an instruction end.
   function automatic logic end_passes(uc_record_t r, logic r_valid, ftq_info_t i);
     int final_end;
     final_end = int'(i.end_parcel);
     if (!r_valid || !r.hit) return 1'b0;
     if (final_end > int'(r.end_parcel)) return 1'b0;
-    if (!r.iend_mask[final_end]) return 1'b0;
+    if (!r.iend_mask[final_end] && !(r.carry_out && (final_end == int'(r.end_parcel)))) return 1'b0;
     if (i.taken && !r.cf_mask[final_end]) return 1'b0;
     for (int parcel = 0; parcel <= final_end; parcel++) begin
       if (r.jump_mask[parcel] && !(i.taken && (parcel == final_end))) return 1'b0;
@@ -375,9 +381,11 @@ module tb_uc_trim;
       end else if (mine) begin
         e.dropped = 1'b1;
       end
-      if (mine && in_uop[slot].uop.last && (end_of(
+      if (mine && in_uop[slot].uop.last && ((end_of(
               in_uop[slot].uop
-          ) == int'(record.end_parcel))) begin
+          ) == int'(record.end_parcel)) || (record.carry_out && (end_of(
+              in_uop[slot].uop
+          ) == int'(record.end_parcel) - 1)))) begin
         e.decided = 1'b1;
       end
     end
@@ -405,10 +413,12 @@ module tb_uc_trim;
   int        decisions;
   int        passes_seen;
   int        cuts_seen;
+  int        carry_clears_seen;
   int        last_progress;
   logic      want_done;
   logic      want_pass;
   logic      want_cut;
+  logic      want_carry_clear;
   logic      target_closed;
   logic      model_pass;
   logic      model_split_jump = 1'b0;
@@ -478,6 +488,15 @@ module tb_uc_trim;
       fail($sformatf("split parcel %0d after cached end %0d", split_parcel, record.end_parcel));
     end
     if (cut != want_cut) fail($sformatf("cut %0d, expected %0d", cut, want_cut));
+
+    // A decided target whose final end is not the open first half of its
+    // cached carry-out leaves no carry-out
+    want_carry_clear = want_done && record.carry_out &&
+        (int'(info.end_parcel) != int'(record.end_parcel));
+    if (carry_clear != want_carry_clear) begin
+      fail($sformatf("carry clear %0d, expected %0d", carry_clear, want_carry_clear));
+    end
+    if (carry_clear) carry_clears_seen++;
     if (cut && want_cut && ((cut_delta != e.delta) || (cut_vstate != e.vstate))) begin
       fail($sformatf(
            "cut delta %0d vstate %h, expected %0d %h", cut_delta, cut_vstate, e.delta, e.vstate));
@@ -671,6 +690,7 @@ module tb_uc_trim;
     window_iends = '0;
     window_cf    = '0;
     window_jump  = '0;
+    window_carry = 1'b0;
     delta        = start_delta;
     state        = start_vstate;
     for (int inst = 0; inst < 8; inst++) begin
@@ -697,6 +717,27 @@ module tb_uc_trim;
     window_cf[7]   = 1'b1;
     window_jump[9] = 1'b1;
     window_end     = 15;
+  endtask
+
+  // Window of a loop head at parcel 1: seven 32-bit instructions from
+  // parcel 1 to a branch ending at parcel 14, and the open first half of a
+  // straddling instruction at parcel 15, cached with its carry-out
+  task automatic carry_window(ftq_ptr_t ftq);
+    window_uops.delete();
+    window_iends = '0;
+    window_cf    = '0;
+    window_jump  = '0;
+    for (int inst = 0; inst < 7; inst++) begin
+      uq_uop_t u;
+      u          = plain_uop(ftq, 1 + 2 * inst, 1'b1, 1'b1);
+      u.sp_delta = start_delta;
+      u.vstate   = start_vstate;
+      window_uops.push_back(u);
+      window_iends[2+2*inst] = 1'b1;
+    end
+    window_cf[14] = 1'b1;
+    window_end    = 15;
+    window_carry  = 1'b1;
   endtask
 
   // --------------------------------------------------------------------------
@@ -808,6 +849,18 @@ module tb_uc_trim;
 
     // Two groups, cut in the second
     two_group_case();
+
+    // A cached carry-out whose final end is the branch before it, the open
+    // first half itself, or an earlier instruction
+    carry_window(ftq);
+    directed("carry-out, end at branch", 7, 14, 1'b1, 2, -1, 1'b1, 1'b1, 1'b1);
+    if (carry_clears_seen != 1) fail("carry-out kept after an end at the branch");
+    carry_window(ftq);
+    directed("carry-out, open end", 7, 15, 1'b0, 0, -1, 1'b1, 1'b1, 1'b1);
+    if (carry_clears_seen != 1) fail("carry-out cleared at the open end");
+    carry_window(ftq);
+    directed("carry-out, cut", 7, 8, 1'b0, 0, -1, 1'b1, 1'b1, 1'b1);
+    if (carry_clears_seen != 2) fail("carry-out kept after a cut");
   endtask
 
   task automatic other_entries_case();
@@ -987,7 +1040,8 @@ module tb_uc_trim;
     random_targets();
     report_known_failures();
 
-    $display("decisions %0d, passes %0d, cuts %0d", decisions, passes_seen, cuts_seen);
+    $display("decisions %0d, passes %0d, cuts %0d, carry clears %0d", decisions, passes_seen,
+             cuts_seen, carry_clears_seen);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
