@@ -824,7 +824,10 @@ only after it has retired a uop of a younger one.
 A legacy group clears the carry state. A switch into the uop cache after a
 legacy entry that ends with an open first half sets it (``carry_in_i``, one
 cycle after the switch), so that the next entry, cached with start -1,
-passes its start check.
+passes its start check. A restart target takes the carry-out of its record
+before its end is final, so the trim stage clears the carry state when the
+final end lies below the open first half (``trim_carry_clear_i``), also when
+no uop is cut.
 
 The merge tracks the vtype at the end of the delivered uops. After reset
 it holds the sequencer's reset state, a known vtype with ``vill`` set
@@ -882,18 +885,21 @@ The target is decided with its first uops. Its outcome is reported once,
 in the cycle where the stage passes the group that holds the target's last
 cached uop or drops a uop of the target, as given in the following table.
 
-===========  ========================================================================
-output       meaning
-===========  ========================================================================
-``done_o``   the target is decided, valid in the transfer cycle of that group
-``pass_o``   with ``done_o``, the target passed (also set for a split)
-``split_o``  with ``done_o``, the target passed up to its cached end or up to the
-             instruction before a direct jump, and the legacy path continues from
-             ``split_parcel_o``
-``cut_o``    a uop of the target was dropped in this transfer, so the tracker
-             continues from ``cut_delta_o`` and ``cut_vstate_o`` (the delta and vtype
-             after the last kept uop, or those before the group when none is kept)
-===========  ========================================================================
+=================  ========================================================================
+output             meaning
+=================  ========================================================================
+``done_o``         the target is decided, valid in the transfer cycle of that group
+``pass_o``         with ``done_o``, the target passed (also set for a split)
+``split_o``        with ``done_o``, the target passed up to its cached end or up to the
+                   instruction before a direct jump, and the legacy path continues from
+                   ``split_parcel_o``
+``cut_o``          a uop of the target was dropped in this transfer, so the tracker
+                   continues from ``cut_delta_o`` and ``cut_vstate_o`` (the delta and vtype
+                   after the last kept uop, or those before the group when none is kept)
+``carry_clear_o``  with ``done_o``, the record holds a carry-out and the final end lies
+                   below its open first half, so the target ends on an instruction end and
+                   the merge clears its carry state
+=================  ========================================================================
 
 A line invalidation or an I-cache broadcast (``inval_i``) while the target
 is active and before its first group leaves fails the target, and the

@@ -420,6 +420,10 @@ sweep         300 iterations of a branch on a xorshift bit, 64 addi and the
               loop branch, and a straight handler at ``irq_handler``
 jalsweep      as jalend without the straight code, so that the jal at
               ``jal_site`` runs in back-to-back passes
+uctail        400 passes of a branch on a xorshift bit to a loop head at
+              parcel 1 of window 0x80000060, whose branch at parcels 13 and 14
+              is taken three times, followed by a mul across the line end in
+              parcel 15
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -881,6 +885,12 @@ rom_target_latency            romtgt        uop cache and loop buffer off, renam
                                             rom_target_latency_uc, in which a first
                                             group from the uop cache must come within 5
                                             cycles
+uc_tail_carry                 uctail        uop cache on, loop buffer off, resolutions 1    restarts at the head of a loop
+                                            cycle after delivery, retires at once; every    whose branch ends its entry at
+                                            loop head right after a correctly predicted     parcel 14 ahead of a mul in
+                                            taken loop branch from the uop cache comes      parcel 15
+                                            from the uop cache; every record delivered;
+                                            FTQ entry order
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -1131,6 +1141,10 @@ rom_target_latency_uc          fails    1,444 mispredicts and 498 trap-and-redir
                                         ROM targets take 10 cycles against 9, the
                                         straddling CSR access among them; 1,349 first
                                         groups from the uop cache, each 5 cycles
+uc_tail_carry                  pass     1,167 loop heads after a taken loop branch from the
+                                        uop cache, none from the decoders; 199 entry-branch
+                                        and 26 loop-branch mispredicts, 16,364 FTQ order
+                                        checks
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
