@@ -371,6 +371,12 @@ module flu_uc_merge
       end
     end
 
+    // A restart target whose final end came to lie before the open first
+    // half of its record leaves no carry-out
+    if (trim_carry_clear_i) begin
+      carry_d = 1'b0;
+    end
+
     // A switch into the uop cache after a legacy entry with an open first
     // half hands its carry over, so the next entry passes its start check
     if (carry_in_i) begin
@@ -394,9 +400,6 @@ module flu_uc_merge
       vstate_d = resolve_kept(restore_vstate_i, kept_valid_q, kept_q);
     end
     vstate_d = resolve(vstate_d, return_valid_i, return_tag_i, return_vtype_i);
-    if (trim_carry_clear_i) begin
-      carry_d = 1'b0;
-    end
     if (trim_cut_i) begin
       carry_d = 1'b0;
       cont_d  = 1'b0;

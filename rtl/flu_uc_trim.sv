@@ -189,9 +189,21 @@ module flu_uc_trim
   assign done_o = fire && any_belongs && complete;
 
   // A final end below a cached carry-out lies on an instruction end, so the
-  // target leaves no open first half even when no uop is dropped. The merge
-  // took the carry-out from the record and clears it here.
-  assign carry_clear_o  = done_o && record_i.carry_out && !open_end;
+  // target leaves no open first half even when no uop is dropped. The clear
+  // is registered to keep it off the outcome paths. It still comes in time,
+  // because the next entry is requested only after the outcome and reaches
+  // the merge three cycles after it at the earliest.
+  logic carry_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_clear_q <= 1'b0;
+    end else begin
+      carry_clear_q <= done_o && record_i.carry_out && !open_end;
+    end
+  end
+
+  assign carry_clear_o  = carry_clear_q;
   assign pass_o         = !end_bad || split;
   assign split_o        = end_bad && split;
   assign split_parcel_o = jump_split ? jump_cut + 1'b1 : record_i.end_parcel + 1'b1;

@@ -670,6 +670,7 @@ module tb_uc_merge;
         end
       end
     end
+    if (trim_carry_clear) m_carry = 1'b0;
     if (carry_in) m_carry = 1'b1;
     if (group_fired) begin
       for (int slot = 0; slot < DeliverWidth; slot++) begin
@@ -684,7 +685,6 @@ module tb_uc_merge;
       m_carry = 1'b0;
       m_cont  = 1'b0;
     end
-    if (trim_carry_clear) m_carry = 1'b0;
     if (trim_cut) begin
       m_vstate       = kept_resolve(trim_vstate);
       m_vstate_known = 1'b1;
@@ -846,21 +846,21 @@ module tb_uc_merge;
   int target_entry;
 
   task automatic idle_inputs();
-    flush_all      = 1'b0;
-    legacy_flush   = 1'b0;
-    restore_valid  = 1'b0;
-    restore_vstate = '0;
-    seq_valid      = '0;
-    seq_uop        = '{default: '0};
-    dlv_valid      = 1'b0;
-    dlv            = '0;
-    trim_cut       = 1'b0;
+    flush_all        = 1'b0;
+    legacy_flush     = 1'b0;
+    restore_valid    = 1'b0;
+    restore_vstate   = '0;
+    seq_valid        = '0;
+    seq_uop          = '{default: '0};
+    dlv_valid        = 1'b0;
+    dlv              = '0;
+    trim_cut         = 1'b0;
     trim_carry_clear = 1'b0;
-    trim_vstate    = '0;
-    return_valid   = 1'b0;
-    carry_in       = 1'b0;
-    return_tag     = '0;
-    return_vtype   = '0;
+    trim_vstate      = '0;
+    return_valid     = 1'b0;
+    carry_in         = 1'b0;
+    return_tag       = '0;
+    return_vtype     = '0;
   endtask
 
   // One clock: inputs are set by the caller, outputs are checked before
@@ -875,14 +875,14 @@ module tb_uc_merge;
       $fatal(1, "watchdog: no uop delivered for %0d cycles in case %s", Watchdog, case_name);
     end
     @(negedge clk_i);
-    beat_withdrawn = 1'b0;
-    flush_all      = 1'b0;
-    legacy_flush   = 1'b0;
-    restore_valid  = 1'b0;
-    trim_cut       = 1'b0;
+    beat_withdrawn   = 1'b0;
+    flush_all        = 1'b0;
+    legacy_flush     = 1'b0;
+    restore_valid    = 1'b0;
+    trim_cut         = 1'b0;
     trim_carry_clear = 1'b0;
-    return_valid   = 1'b0;
-    carry_in       = 1'b0;
+    return_valid     = 1'b0;
+    carry_in         = 1'b0;
   endtask
 
   // Legacy path from entry first up to entry last (exclusive). Returns when

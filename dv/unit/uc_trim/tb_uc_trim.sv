@@ -419,6 +419,7 @@ module tb_uc_trim;
   logic      want_pass;
   logic      want_cut;
   logic      want_carry_clear;
+  logic      carry_clear_due;
   logic      target_closed;
   logic      model_pass;
   logic      model_split_jump = 1'b0;
@@ -490,13 +491,14 @@ module tb_uc_trim;
     if (cut != want_cut) fail($sformatf("cut %0d, expected %0d", cut, want_cut));
 
     // A decided target whose final end is not the open first half of its
-    // cached carry-out leaves no carry-out
-    want_carry_clear = want_done && record.carry_out &&
-        (int'(info.end_parcel) != int'(record.end_parcel));
-    if (carry_clear != want_carry_clear) begin
-      fail($sformatf("carry clear %0d, expected %0d", carry_clear, want_carry_clear));
+    // cached carry-out leaves no carry-out, reported in the next cycle
+    if (carry_clear != carry_clear_due) begin
+      fail($sformatf("carry clear %0d, expected %0d", carry_clear, carry_clear_due));
     end
     if (carry_clear) carry_clears_seen++;
+    want_carry_clear = want_done && record.carry_out &&
+        (int'(info.end_parcel) != int'(record.end_parcel));
+    carry_clear_due = want_carry_clear;
     if (cut && want_cut && ((cut_delta != e.delta) || (cut_vstate != e.vstate))) begin
       fail($sformatf(
            "cut delta %0d vstate %h, expected %0d %h", cut_delta, cut_vstate, e.delta, e.vstate));
@@ -1003,8 +1005,9 @@ module tb_uc_trim;
     #1;
     rst_ni = 1'b0;
     @(negedge clk_i);
-    in_valid = '0;
-    inval    = 1'b0;
+    in_valid        = '0;
+    inval           = 1'b0;
+    carry_clear_due = 1'b0;
     @(negedge clk_i);
     rst_ni = 1'b1;
     cycle += 2;
@@ -1020,16 +1023,17 @@ module tb_uc_trim;
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     idle_inputs();
-    active        = 1'b0;
-    target_ftq    = '0;
-    info          = '0;
-    record_valid  = 1'b0;
-    record        = '0;
-    start_delta   = '0;
-    start_vstate  = '0;
-    stale         = 1'b0;
-    target_closed = 1'b1;
-    last_progress = 0;
+    active          = 1'b0;
+    target_ftq      = '0;
+    info            = '0;
+    record_valid    = 1'b0;
+    record          = '0;
+    start_delta     = '0;
+    start_vstate    = '0;
+    stale           = 1'b0;
+    target_closed   = 1'b1;
+    last_progress   = 0;
+    carry_clear_due = 1'b0;
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
     @(negedge clk_i);
