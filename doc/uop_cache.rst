@@ -896,9 +896,9 @@ output             meaning
 ``cut_o``          a uop of the target was dropped in this transfer, so the tracker
                    continues from ``cut_delta_o`` and ``cut_vstate_o`` (the delta and vtype
                    after the last kept uop, or those before the group when none is kept)
-``carry_clear_o``  with ``done_o``, the record holds a carry-out and the final end lies
-                   below its open first half, so the target ends on an instruction end and
-                   the merge clears its carry state
+``carry_clear_o``  in the cycle after ``done_o``, the record holds a carry-out and the
+                   final end lies below its open first half, so the target ends on an
+                   instruction end and the merge clears its carry state
 =================  ========================================================================
 
 A line invalidation or an I-cache broadcast (``inval_i``) while the target
