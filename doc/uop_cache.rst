@@ -826,8 +826,8 @@ legacy entry that ends with an open first half sets it (``carry_in_i``, one
 cycle after the switch), so that the next entry, cached with start -1,
 passes its start check. A restart target takes the carry-out of its record
 before its end is final, so the trim stage clears the carry state when the
-final end lies below the open first half (``trim_carry_clear_i``), also when
-no uop is cut.
+final end lies below the open first half (``trim_carry_clear_i``, one cycle
+after the target's outcome), also when no uop is cut.
 
 The merge tracks the vtype at the end of the delivered uops. After reset
 it holds the sequencer's reset state, a known vtype with ``vill`` set
