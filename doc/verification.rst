@@ -455,6 +455,10 @@ lbh25, lbh33  loops of 25, 33 and 40 32-bit instructions (additions, the
 and lbh40     counter and the loop branch) from 0x80000402, so that every
               window ends with the first half of an instruction, run 5,600,
               4,400 and 3,800 times, from ``lbhalf.h``
+uctail        400 passes of a branch on a xorshift bit to a loop head at
+              parcel 1 of window 0x80000060, whose branch at parcels 13 and 14
+              is taken three times, followed by a mul across the line end in
+              parcel 15
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -949,6 +953,12 @@ false_hit_straddle            falsehit      uop cache and loop buffer off; the s
 false_hit_asid                falseasid     uop cache and loop buffer off; the checks of    false BTB hit on a straddling
                                             asid_switch; also run as false_hit_asid_uc      instruction from a c.j of
                                                                                             another address space
+uc_tail_carry                 uctail        uop cache on, loop buffer off, resolutions 1    restarts at the head of a loop
+                                            cycle after delivery, retires at once; every    whose branch ends its entry at
+                                            loop head right after a correctly predicted     parcel 14 ahead of a mul in
+                                            taken loop branch from the uop cache comes      parcel 15
+                                            from the uop cache; every record delivered;
+                                            FTQ entry order
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -1233,6 +1243,10 @@ hot_lb_wrap_carry              pass     6.000 of 6 slots, every measured uop rep
 hot_lb_half_25,                pass     6.000 of 6 slots each, every measured uop from
 hot_lb_half_33,                         the uop cache
 hot_lb_half_40
+uc_tail_carry                  pass     1,167 loop heads after a taken loop branch from the
+                                        uop cache, none from the decoders; 199 entry-branch
+                                        and 26 loop-branch mispredicts, 16,364 FTQ order
+                                        checks
 =============================  =======  ==================================================
 
 The four false-hit results are not from that run. Those tests were run

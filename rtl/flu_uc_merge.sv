@@ -60,6 +60,7 @@ module flu_uc_merge
   // Trim stage
   // --------------------------------------------------------------------------
   input  logic                         trim_cut_i,
+  input  logic                         trim_carry_clear_i,
   input  vstate_t                      trim_vstate_i,
   input  ftq_ptr_t                     trim_ftq_i,
   output logic                         record_valid_o,
@@ -368,6 +369,12 @@ module flu_uc_merge
           end
         end
       end
+    end
+
+    // A restart target whose final end came to lie before the open first
+    // half of its record leaves no carry-out
+    if (trim_carry_clear_i) begin
+      carry_d = 1'b0;
     end
 
     // A switch into the uop cache after a legacy entry with an open first

@@ -193,7 +193,8 @@ TOP_TESTS := straight_ipc:straight \
              hot_lb_wrap_carry:lbwrap \
              hot_lb_half_25:lbh25 \
              hot_lb_half_33:lbh33 \
-             hot_lb_half_40:lbh40
+             hot_lb_half_40:lbh40 \
+             uc_tail_carry:uctail
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
