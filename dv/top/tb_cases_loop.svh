@@ -181,6 +181,42 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // Random-shape stress
+  // --------------------------------------------------------------------------
+
+  // Resolve delays of a run, drawn from the seed
+  function automatic void shape_resolve_delays(int unsigned longest);
+    config_h.resolve_delay_min = config_h.pick(StreamTest, 0, 2);
+    config_h.resolve_delay_max = config_h.resolve_delay_min + config_h.pick(StreamTest, 1, longest);
+  endfunction
+
+  // Loops of the random-shape programs whose branches end at parcels 13
+  // and 14 ahead of 32-bit and 16-bit instructions at parcel 15, with
+  // heads and runs of 32-bit instructions that straddle window ends
+  task automatic test_shape_stress(bit uop_cache_on, bit loop_buffer_on, int unsigned ready_percent,
+                                   int unsigned wrong_path_percent);
+    shape_resolve_delays(16);
+    config_h.rename_ready_percent = ready_percent;
+    backend.wrong_path_percent    = wrong_path_percent;
+    settings.uop_cache_off        = !uop_cache_on;
+    settings.loop_buffer_off      = !loop_buffer_on;
+    configure(settings);
+    backend.check_ftq_order = 1;
+    stall_watch             = 1;
+    backend.mark_pc.push_back(symbols_h.get("pass_head"));
+    start_and_finish();
+    $display("result: resolve delays %0d to %0d cycles, rename ready %0d percent, %0d passes, %0d mispredicts, %0d wrong-path resolutions",
+             config_h.resolve_delay_min, config_h.resolve_delay_max, ready_percent,
+             marks_of(symbols_h.get("pass_head")), backend.resolutions_sent, backend.wrong_path_sent);
+    $display("result: uops %0d from the uop cache, %0d replayed, %0d from the decoders, %0d FTQ order checks",
+             event_counters.uops_uop_cache, event_counters.uops_loop, event_counters.uops_decoder,
+             backend.ftq_order_checks);
+    if (uop_cache_on) expect_true(event_counters.uops_uop_cache > 0, "the uop cache delivered uops to rename");
+    expect_true(backend.resolutions_sent >= 100, "at least 100 mispredicts");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
 
@@ -204,6 +240,13 @@
       "straddle_inval_retire": test_straddle_inval_retire();
       "ftq_tail_alias":    test_ftq_tail(0, 1);
       "ftq_tail_alias_slow": test_ftq_tail(1, 1);
+      "shape_uop_cache":   test_shape_stress(1, 0, 100, 0);
+      "shape_loop_buffer": test_shape_stress(1, 1, 100, 0);
+      "shape_legacy":      test_shape_stress(0, 0, 100, 0);
+      "shape_legacy_lb":   test_shape_stress(0, 1, 100, 0);
+      "shape_backpressure": test_shape_stress(1, 0, 60, 30);
+      "shape_backpressure_lb": test_shape_stress(1, 1, 70, 30);
+      "shape_wrong_path":  test_shape_stress(1, 0, 100, 50);
       default: begin
         if (name.len() == 11 && name.substr(0, 9) == "ftq_tail_h") test_ftq_tail(0, 0);
         else if (name.len() == 16 && name.substr(0, 14) == "ftq_tail_slow_h") test_ftq_tail(1, 0);

@@ -179,7 +179,14 @@ TOP_TESTS := straight_ipc:straight \
              ftq_tail_alias:ftqalias \
              ftq_tail_alias_slow:ftqalias \
              rom_target_latency:romtgt \
-             rom_target_latency_uc:romtgt
+             rom_target_latency_uc:romtgt \
+             shape_uop_cache:shape1 \
+             shape_loop_buffer:shape2 \
+             shape_legacy:shape3 \
+             shape_legacy_lb:shape4 \
+             shape_backpressure:shape4 \
+             shape_backpressure_lb:shape1 \
+             shape_wrong_path:shape2
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the

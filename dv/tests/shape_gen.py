@@ -1,0 +1,304 @@
+#!/usr/bin/env python3
+# ============================================================================
+# shape_gen.py
+# Writes the random-shape loop programs of dv/tests/cases
+# ============================================================================
+
+"""Writes shapeN.S (loops only) and shapefN.S (loops with illegal words).
+
+Every block is a counted loop whose head, skip branch and closing branch
+sit at drawn parcels of their 32-byte windows, most often with the branch
+ending at parcel 13 or 14 and an instruction at parcel 15 behind it. Some
+blocks hold a run of 32-bit ops that straddles every window end. The
+directions come from a multiplicative generator in the program, so the
+predictors keep missing. The output depends only on the seed of each file.
+
+Usage: shape_gen.py [output folder]
+"""
+
+import random
+import sys
+from pathlib import Path
+
+WINDOW = 32
+
+# Registers the random body may write. s0 counts the block's loop, s1 the
+# passes, a0 holds the drawn bit, s2 and s3 the generator.
+WIDE = ["a1", "a2", "a3", "a4", "a5", "a6", "a7", "t0", "t1", "t2", "t3", "t4", "s4", "s5", "s6", "s7"]
+NARROW = ["a1", "a2", "a3", "a4", "a5"]
+
+# Illegal words of doc/uop.rst, section 11, by length
+ILLEGAL_16 = [0x0000, 0x0004, 0x8000, 0x2001, 0x9C41]
+ILLEGAL_32 = [0x0000000B, 0x0000702B, 0x04000033, 0x0000A063, 0xFFFFFFFF, 0x0000001F, 0x0000007F]
+
+# Files written, as name, seed, blocks, passes and whether illegal words go in
+PROGRAMS = [
+    ("shape1", 11, 12, 120, False),
+    ("shape2", 23, 14, 110, False),
+    ("shape3", 37, 10, 140, False),
+    ("shape4", 41, 16, 90, False),
+    ("shapef1", 53, 10, 40, True),
+    ("shapef2", 67, 12, 36, True),
+    ("shapef3", 71, 9, 44, True),
+]
+
+
+class Writer:
+    def __init__(self, rng):
+        self.rng = rng
+        self.lines = []
+        self.offset = 0
+        self.rvc = False
+        self.labels = 0
+
+    def parcel(self):
+        return (self.offset % WINDOW) // 2
+
+    def mode(self, rvc):
+        if rvc != self.rvc:
+            self.lines.append("  .option rvc" if rvc else "  .option norvc")
+            self.rvc = rvc
+
+    def put(self, text, size):
+        self.mode(size == 2)
+        self.lines.append("  " + text)
+        self.offset += size
+
+    def label(self, name, exported=False):
+        if exported:
+            self.lines.append(f"  .globl {name}")
+        self.lines.append(f"{name}:")
+
+    def local(self):
+        self.labels += 1
+        return f".Lshape{self.labels}"
+
+    def comment(self, text):
+        self.lines.append(f"  /* {text} */")
+
+    # ALU ops of the body
+    def wide_op(self):
+        r = self.rng
+        rd = r.choice(WIDE)
+        rs1 = r.choice(WIDE + ["s2"])
+        rs2 = r.choice(WIDE + ["s2"])
+        kind = r.randrange(11)
+        if kind == 0:
+            text = f"add   {rd}, {rs1}, {rs2}"
+        elif kind == 1:
+            text = f"xor   {rd}, {rs1}, {rs2}"
+        elif kind == 2:
+            text = f"or    {rd}, {rs1}, {rs2}"
+        elif kind == 3:
+            text = f"addi  {rd}, {rs1}, {r.randint(-64, 63)}"
+        elif kind == 4:
+            text = f"xori  {rd}, {rs1}, {r.randint(-64, 63)}"
+        elif kind == 5:
+            text = f"slli  {rd}, {rs1}, {r.randint(0, 63)}"
+        elif kind == 6:
+            text = f"srli  {rd}, {rs1}, {r.randint(0, 63)}"
+        elif kind == 7:
+            text = f"addiw {rd}, {rs1}, {r.randint(-64, 63)}"
+        elif kind == 8:
+            text = f"mul   {rd}, {rs1}, {rs2}"
+        elif kind == 9:
+            text = f"sltu  {rd}, {rs1}, {rs2}"
+        else:
+            text = f"sub   {rd}, {rs1}, {rs2}"
+        self.put(text, 4)
+
+    def narrow_op(self):
+        r = self.rng
+        kind = r.randrange(8)
+        rd = r.choice(WIDE)
+        if kind == 0:
+            imm = r.choice([i for i in range(-32, 32) if i != 0])
+            text = f"c.addi {rd}, {imm}"
+        elif kind == 1:
+            text = f"c.li  {rd}, {r.randint(-32, 31)}"
+        elif kind == 2:
+            text = f"c.mv  {rd}, {r.choice(WIDE)}"
+        elif kind == 3:
+            text = f"c.add {rd}, {r.choice(WIDE)}"
+        elif kind == 4:
+            text = f"c.slli {rd}, {r.randint(1, 63)}"
+        elif kind == 5:
+            text = f"c.xor {r.choice(NARROW)}, {r.choice(NARROW)}"
+        elif kind == 6:
+            text = f"c.and {r.choice(NARROW)}, {r.choice(NARROW)}"
+        else:
+            text = "c.nop"
+        self.put(text, 2)
+
+    def body(self, count, wide_share=0.7):
+        for _ in range(count):
+            if self.rng.random() < wide_share:
+                self.wide_op()
+            else:
+                self.narrow_op()
+
+    # Random ops up to a parcel of the current or next window
+    def pad_to(self, parcel):
+        while self.parcel() != parcel:
+            distance = (2 * parcel - self.offset % WINDOW) % WINDOW
+            if distance >= 4 and self.rng.random() < 0.7:
+                self.wide_op()
+            else:
+                self.narrow_op()
+
+    # Instruction at parcel 15 behind a branch ending at 13 or 14
+    def tail_op(self):
+        if self.rng.random() < 0.7:
+            self.wide_op()
+        else:
+            self.narrow_op()
+
+
+def branch_end(rng):
+    """Parcel at which a shaped branch ends, and its width."""
+    end = rng.choices([13, 14, 15, rng.randrange(16)], weights=[4, 5, 2, 3])[0]
+    wide = rng.random() < 0.65
+    return end, wide
+
+
+def place_branch(w, end, wide):
+    """Pads so that the branch that follows ends at parcel end. A wide
+    branch that would start at parcel 15 of the previous window straddles."""
+    start = (end - 1) % 16 if wide else end
+    w.pad_to(start)
+
+
+def block(w, index, illegal):
+    r = w.rng
+    head = f"block{index}_head"
+    skip = w.local()
+    w.comment(f"block {index}")
+
+    # Loop count of 1 to 4 and the head at a drawn parcel
+    shift = 20 + (index * 7) % 36
+    w.put(f"srli  s0, s2, {shift}", 4)
+    w.put("andi  s0, s0, 3", 4)
+    w.put("addi  s0, s0, 1", 4)
+    head_parcel = r.choices([0, 1, 7, 13, 14, 15, r.randrange(16)], weights=[2, 1, 1, 2, 2, 4, 3])[0]
+    w.pad_to(head_parcel)
+    w.label(head, exported=True)
+    if index % 3 == 0:
+        w.label(f"trap_site_{index // 3}", exported=True)
+    w.tail_op()
+    w.put("mul   s2, s2, s3", 4)
+    w.put("addi  s2, s2, 1", 4)
+    w.put("c.addi s0, -1", 2)
+    w.body(r.randint(0, 4))
+
+    # Run of 32-bit ops from an odd parcel, which straddles every window end
+    if r.random() < 0.4:
+        w.pad_to(r.choice([1, 3, 9, 13, 15]))
+        for _ in range(r.randint(8, 16)):
+            w.wide_op()
+
+    # Illegal word at a drawn parcel, taken on every iteration
+    if illegal and r.random() < 0.6:
+        parcel = r.choices([0, 1, 13, 14, 15, r.randrange(16)], weights=[2, 1, 1, 2, 4, 3])[0]
+        w.pad_to(parcel)
+        if r.random() < 0.6:
+            w.put(f".4byte 0x{r.choice(ILLEGAL_32):08x}", 4)
+        else:
+            w.put(f".2byte 0x{r.choice(ILLEGAL_16):04x}", 2)
+        w.tail_op()
+
+    # Skip branch taken on a drawn bit, to a later point of the loop body
+    # or out of the loop to the next block
+    w.put(f"srli  a0, s2, {33 + r.randrange(28)}", 4)
+    w.put("andi  a0, a0, 1", 4)
+    end, wide = branch_end(r)
+    place_branch(w, end, wide)
+    out = r.random() < 0.3
+    target = f"block{index}_out" if out else skip
+    if wide:
+        w.put(f"beqz  a0, {target}", 4)
+    else:
+        w.put(f"c.beqz a0, {target}", 2)
+    w.tail_op()
+    w.body(r.randint(1, 6))
+    if not out:
+        w.pad_to(r.choice([0, 14, 15, r.randrange(16)]))
+    w.label(skip)
+    w.tail_op()
+
+    # Closing branch
+    end, wide = branch_end(r)
+    place_branch(w, end, wide)
+    if wide:
+        w.put(f"bnez  s0, {head}", 4)
+    else:
+        w.put(f"c.bnez s0, {head}", 2)
+    w.label(f"block{index}_out")
+    w.tail_op()
+
+
+def program(name, seed, blocks, passes, illegal):
+    rng = random.Random(seed)
+    w = Writer(rng)
+    kind = "with illegal words" if illegal else "of loops"
+    out = [
+        "/* " + "=" * 76,
+        f" * {name}.S",
+        f" * Random-shape stress {kind}, written by shape_gen.py",
+        " * " + "=" * 76 + " */",
+        "",
+        '#include "common.h"',
+        "",
+        "  program_start",
+        "",
+        f"  li    s1, {passes}",
+        f"  li    s2, {rng.randrange(1, 1 << 31)}",
+        "  li    s3, 0x5851f42d4c957f2d",
+        "  j     pass_head",
+        "",
+        "  .balign 64",
+        "  .option push",
+        "  .option norvc",
+    ]
+    w.label("stress_begin", exported=True)
+    w.label("pass_head", exported=True)
+    for index in range(blocks):
+        block(w, index, illegal)
+    w.comment("pass loop")
+    w.put("addi  s1, s1, -1", 4)
+    end, wide = branch_end(rng)
+    place_branch(w, end, wide)
+    w.put("beqz  s1, pass_done", 4)
+    w.put("j     pass_head", 4)
+    w.label("stress_end", exported=True)
+    w.mode(False)
+    out += w.lines
+    out += [
+        "  .option pop",
+        "",
+        "pass_done:",
+        "  program_exit",
+        "  skip_handler",
+        "",
+        "  /* Handler of the traps that the back end injects */",
+        "  .balign 64",
+        "  .globl irq_handler",
+        "irq_handler:",
+        "  nop",
+        "  c.nop",
+        "  nop",
+        "  mret",
+        "",
+        "  program_data",
+        "",
+    ]
+    return "\n".join(out)
+
+
+def main():
+    folder = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(__file__).parent / "cases"
+    for name, seed, blocks, passes, illegal in PROGRAMS:
+        (folder / f"{name}.S").write_text(program(name, seed, blocks, passes, illegal))
+
+
+if __name__ == "__main__":
+    main()
