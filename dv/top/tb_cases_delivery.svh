@@ -210,6 +210,7 @@
     int unsigned cached_histogram [2][40];
     int unsigned cached_count     [2];
     int unsigned cached_worst     [2];
+    int unsigned cached_over      [2];
     int unsigned inval_count;
     int unsigned miss_count;
     int unsigned miss_over;
@@ -228,6 +229,7 @@
     foreach (cached_count[i]) begin
       cached_count[i] = 0;
       cached_worst[i] = 0;
+      cached_over[i]  = 0;
     end
     inval_count = 0;
     miss_count  = 0;
@@ -237,6 +239,7 @@
     foreach (backend.latency[i]) begin
       longint unsigned at;
       longint unsigned line;
+      longint unsigned second;
       int unsigned     trap;
       int unsigned     rom;
       int unsigned     near;
@@ -247,15 +250,25 @@
       at    = backend.latency_cycle[i] - value;
       line  = backend.latency_target[i] >> LineLsb;
       trap  = backend.latency_trap[i];
+      // A 32-bit target in the last parcel of a line needs the next line too
+      second = line;
+      if ((backend.latency_target[i] & (LineBytes - 2)) == LineBytes - 2 &&
+          backend.parcel(backend.latency_target[i])[1:0] == 2'b11) begin
+        second = line + 1;
+      end
       if (at < first || at > final_cycle) continue;
-      if (inval_near(at, 1, 0) || line_inval_between(line, at, backend.latency_cycle[i])) begin
+      if (inval_near(at, 1, 0) || line_inval_between(line, at, backend.latency_cycle[i]) ||
+          line_inval_between(second, at, backend.latency_cycle[i])) begin
         inval_count++;
         continue;
       end
-      if (!line_present(line, at)) begin
+      if (!line_present(line, at) || !line_present(second, at)) begin
         int wait_cycles;
+        int second_wait;
         miss_count++;
-        wait_cycles = fill_wait(line, at);
+        wait_cycles = line_present(line, at) ? 0 : fill_wait(line, at);
+        second_wait = line_present(second, at) ? 0 : fill_wait(second, at);
+        if (wait_cycles >= 0 && (second_wait < 0 || second_wait > wait_cycles)) wait_cycles = second_wait;
         if (wait_cycles < 0 || value > 12 + 5 + wait_cycles) begin
           miss_over++;
           if (++shown > 40) continue;
@@ -276,6 +289,7 @@
         cached_count[trap]++;
         cached_histogram[trap][(value < 39) ? value : 39]++;
         if (value > cached_worst[trap]) cached_worst[trap] = value;
+        if (value > 5) cached_over[trap]++;
       end
       if (value > limit && ++shown <= 40) begin
         longint unsigned none[$];
@@ -307,8 +321,8 @@
         for (int k = 0; k < 40; k++) begin
           if (cached_histogram[trap][k] != 0) text = {text, $sformatf(" %0d:%0d", k, cached_histogram[trap][k])};
         end
-        $display("result: %s to present lines, first group from the uop cache: %0d restarts, worst %0d (limit 5), cycles:count%s",
-                 kinds[trap], cached_count[trap], cached_worst[trap], text);
+        $display("result: %s to present lines, first group from the uop cache: %0d restarts, worst %0d, %0d over 5 cycles, cycles:count%s",
+                 kinds[trap], cached_count[trap], cached_worst[trap], cached_over[trap], text);
       end
     end
     $display("result: %0d restarts to missing lines, %0d over 12 + L + 5; %0d left out for an invalidation in cycle -1 or 0 or of the target's line",
