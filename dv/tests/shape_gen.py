@@ -31,15 +31,18 @@ NARROW = ["a1", "a2", "a3", "a4", "a5"]
 ILLEGAL_16 = [0x0000, 0x0004, 0x8000, 0x2001, 0x9C41]
 ILLEGAL_32 = [0x0000000B, 0x0000702B, 0x04000033, 0x0000A063, 0xFFFFFFFF, 0x0000001F, 0x0000007F]
 
-# Files written, as name, seed, blocks, passes and whether illegal words go in
+# Files written, as name, seed, blocks, passes and illegal words: none,
+# drawn, or in every block at parcel (block mod 16), 32 bits in the first
+# sixteen blocks and 16 bits in the next sixteen
 PROGRAMS = [
-    ("shape1", 11, 12, 120, False),
-    ("shape2", 23, 14, 110, False),
-    ("shape3", 37, 10, 140, False),
-    ("shape4", 41, 16, 90, False),
-    ("shapef1", 53, 10, 40, True),
-    ("shapef2", 67, 12, 36, True),
-    ("shapef3", 71, 9, 44, True),
+    ("shape1", 11, 12, 120, None),
+    ("shape2", 23, 14, 110, None),
+    ("shape3", 37, 10, 140, None),
+    ("shape4", 41, 16, 90, None),
+    ("shapef1", 53, 10, 40, "drawn"),
+    ("shapef2", 67, 12, 36, "drawn"),
+    ("shapef3", 71, 9, 44, "drawn"),
+    ("shapef4", 83, 32, 12, "sweep"),
 ]
 
 
@@ -196,11 +199,15 @@ def block(w, index, illegal):
         for _ in range(r.randint(8, 16)):
             w.wide_op()
 
-    # Illegal word at a drawn parcel, taken on every iteration
-    if illegal and r.random() < 0.6:
-        parcel = r.choices([0, 1, 13, 14, 15, r.randrange(16)], weights=[2, 1, 1, 2, 4, 3])[0]
-        w.pad_to(parcel)
-        if r.random() < 0.6:
+    # Illegal word, taken on every iteration
+    if illegal == "sweep" or (illegal == "drawn" and r.random() < 0.6):
+        if illegal == "sweep":
+            w.pad_to(index % 16)
+            wide = (index // 16) % 2 == 0
+        else:
+            w.pad_to(r.choices([0, 1, 13, 14, 15, r.randrange(16)], weights=[2, 1, 1, 2, 4, 3])[0])
+            wide = r.random() < 0.6
+        if wide:
             w.put(f".4byte 0x{r.choice(ILLEGAL_32):08x}", 4)
         else:
             w.put(f".2byte 0x{r.choice(ILLEGAL_16):04x}", 2)

@@ -210,6 +210,17 @@ module tb_backend
   int unsigned     fault_stops;
   int unsigned     uops_after_fault;
   int unsigned     faults_followed;
+  // Fault uops by PC, and the first uop behind each fault that was followed
+  ftq_ptr_t        fault_stop_ftq;
+  longint unsigned fault_stop_cycle;
+  int unsigned     fault_pc_stops    [longint unsigned];
+  int unsigned     fault_pc_followed [longint unsigned];
+  longint unsigned followed_cycle[$];
+  longint unsigned followed_fault_cycle[$];
+  longint unsigned followed_fault_pc[$];
+  ftq_ptr_t        followed_fault_ftq[$];
+  longint unsigned followed_pc[$];
+  ftq_ptr_t        followed_ftq[$];
 
   // With hold_resolutions set, no resolution is offered
   bit              hold_resolutions;
@@ -1070,7 +1081,11 @@ module tb_backend
     redirect_not_before = cycle + fault_trap_delay;
     fault_stop          = 1;
     fault_stop_pc       = fault.pc;
+    fault_stop_ftq      = fault.ftq;
+    fault_stop_cycle    = cycle;
     fault_stops++;
+    if (fault_pc_stops.exists(fault.pc)) fault_pc_stops[fault.pc]++;
+    else fault_pc_stops[fault.pc] = 1;
   endfunction
 
   function automatic void uop_after_fault(rename_uop_t r);
@@ -1078,6 +1093,14 @@ module tb_backend
       fail($sformatf("uop at pc %h delivered after the fault uop at pc %h before the next redirect", r.pc,
                      fault_stop_pc));
       faults_followed = fault_stops;
+      if (fault_pc_followed.exists(fault_stop_pc)) fault_pc_followed[fault_stop_pc]++;
+      else fault_pc_followed[fault_stop_pc] = 1;
+      followed_cycle.push_back(cycle);
+      followed_fault_cycle.push_back(fault_stop_cycle);
+      followed_fault_pc.push_back(fault_stop_pc);
+      followed_fault_ftq.push_back(fault_stop_ftq);
+      followed_pc.push_back(r.pc);
+      followed_ftq.push_back(r.ftq);
     end
     uops_after_fault++;
   endfunction

@@ -663,6 +663,121 @@
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // Restarts whose first group came from the uop cache, by the parcel and
+  // width of the target instruction, against the bound of 5 cycles
+  function automatic void shape_cached_targets(longint unsigned first);
+    int unsigned count [16][2];
+    int unsigned over  [16][2];
+    int unsigned worst [16][2];
+    foreach (count[p, w]) begin
+      count[p][w] = 0;
+      over[p][w]  = 0;
+      worst[p][w] = 0;
+    end
+    foreach (backend.latency[i]) begin
+      longint unsigned target;
+      int unsigned     parcel;
+      int unsigned     wide;
+      if (backend.latency_cycle[i] - backend.latency[i] < first) continue;
+      if (!first_group_cached(backend.latency_cycle[i])) continue;
+      target = backend.latency_target[i];
+      parcel = int'((target >> 1) & 15);
+      wide   = (backend.parcel(target) & 3) == 3;
+      count[parcel][wide]++;
+      if (backend.latency[i] > 5) over[parcel][wide]++;
+      if (backend.latency[i] > worst[parcel][wide]) worst[parcel][wide] = backend.latency[i];
+    end
+    foreach (count[p, w]) begin
+      if (count[p][w] == 0) continue;
+      $display("result: restarts from the uop cache to a %0d-bit instruction at parcel %0d: %0d, worst %0d, %0d over 5 cycles",
+               w ? 32 : 16, p, count[p][w], worst[p][w], over[p][w]);
+    end
+  endfunction
+
+  // Mispredicts and trap-and-redirects in the random-shape loops while
+  // invalidations of their lines keep fills landing, each restart to a
+  // present line held to its bound. Rename is always ready.
+  task automatic test_shape_restart_latency(bit uop_cache_on, bit invalidations);
+    longint unsigned first_line;
+    longint unsigned next_inval;
+    int unsigned     lines;
+    settings.uop_cache_off   = !uop_cache_on;
+    settings.loop_buffer_off = 1'b1;
+    config_h.l2_latency_min  = 4;
+    config_h.l2_latency_max  = 40;
+    config_h.resolve_delay_min = config_h.pick(StreamTest, 0, 2);
+    config_h.resolve_delay_max = config_h.resolve_delay_min + config_h.pick(StreamTest, 1, 12);
+    configure(settings);
+    for (int k = 0; symbols_h.has($sformatf("trap_site_%0d", k)); k++) begin
+      backend.trap_at_pc.push_back(symbols_h.get($sformatf("trap_site_%0d", k)));
+    end
+    backend.trap_at_limit   = 400;
+    backend.trap_handler_pc = symbols_h.get("irq_handler");
+    first_line = symbols_h.get("stress_begin") >> LineLsb;
+    lines      = int'((symbols_h.get("stress_end") >> LineLsb) - first_line) + 1;
+    backend.enabled = 1;
+    next_inval = 2000;
+    while (!backend.done) begin
+      @(negedge clk);
+      if (invalidations && backend.cycle >= next_inval) begin
+        inval.push((first_line + config_h.next(StreamTest) % lines) << LineLsb);
+        next_inval = backend.cycle + 30 + config_h.next(StreamTest) % 90;
+      end
+    end
+    $display("result: %0d restarts, %0d mispredicts, %0d trap-and-redirects, %0d injected traps, %0d fills, %0d invalidations",
+             backend.latency.size(), backend.resolutions_sent, backend.redirects_sent, backend.traps_injected,
+             fill_cycles.size(), inval.sent);
+    check_restarts(2000, '1, 1000, uop_cache_on);
+    if (uop_cache_on) shape_cached_targets(2000);
+    expect_true(backend.traps_injected >= 100, "at least 100 injected traps");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Loops with illegal words at drawn parcels. The trap of each fault uop
+  // is sent 10 to 60 cycles after it, drawn for each cycle, while
+  // resolutions of older and wrong-path branches come late.
+  task automatic test_shape_fault_stop(bit uop_cache_on, bit loop_buffer_on, int unsigned ready_percent);
+    settings.uop_cache_off        = !uop_cache_on;
+    settings.loop_buffer_off      = !loop_buffer_on;
+    config_h.rename_ready_percent = ready_percent;
+    config_h.resolve_delay_min    = config_h.pick(StreamTest, 0, 2);
+    config_h.resolve_delay_max    = config_h.resolve_delay_min + config_h.pick(StreamTest, 4, 20);
+    backend.wrong_path_percent    = 30;
+    configure(settings);
+    backend.check_ftq_order  = 1;
+    stall_watch              = 1;
+    backend.fault_trap_delay = 40;
+    backend.enabled          = 1;
+    while (!backend.done) begin
+      @(posedge clk);
+      backend.fault_trap_delay = config_h.pick(StreamTest, 10, 60);
+    end
+    $display("result: resolve delays %0d to %0d cycles, %0d fault uops held their trap, %0d uops delivered behind them",
+             config_h.resolve_delay_min, config_h.resolve_delay_max, backend.fault_stops, backend.uops_after_fault);
+    $display("result: uops %0d from the uop cache, %0d replayed, %0d from the decoders, %0d mispredicts, %0d wrong-path resolutions",
+             event_counters.uops_uop_cache, event_counters.uops_loop, event_counters.uops_decoder,
+             backend.resolutions_sent, backend.wrong_path_sent);
+    foreach (backend.fault_pc_stops[pc]) begin
+      $display("result: fault uop at %h, parcel %0d, %0d bits: %0d taken, %0d followed by a uop", pc, (pc >> 1) & 15,
+               (backend.parcel(pc) & 3) == 3 ? 32 : 16, backend.fault_pc_stops[pc],
+               backend.fault_pc_followed.exists(pc) ? backend.fault_pc_followed[pc] : 0);
+    end
+    foreach (backend.followed_cycle[i]) begin
+      longint unsigned at;
+      if (i >= 20) break;
+      at = backend.followed_cycle[i];
+      $display("result: cycle %0d, fault uop at %h entry %0d:%0d in cycle %0d, then pc %h entry %0d:%0d, %0d uops from the uop cache and %0d from the decoders in that cycle",
+               at, backend.followed_fault_pc[i], backend.followed_fault_ftq[i].wrap, backend.followed_fault_ftq[i].idx,
+               backend.followed_fault_cycle[i],
+               backend.followed_pc[i], backend.followed_ftq[i].wrap, backend.followed_ftq[i].idx,
+               uops_from(SourceUopCache, at + 1, at + 1), uops_from(SourceDecoder, at + 1, at + 1));
+    end
+    expect_true(backend.fault_stops >= 200, $sformatf("%0d fault uops taken", backend.fault_stops));
+    if (uop_cache_on) expect_true(event_counters.uops_uop_cache > 0, "the uop cache delivered uops to rename");
+    expect_true(backend.uops_after_fault == 0, "no uop delivered after a fault uop before the next redirect");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   task automatic run_delivery_case(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -681,6 +796,15 @@
       "restart_fill_latency": test_restart_fill_latency();
       "sweep_restart":      test_sweep_restart();
       "rom_target_latency": test_rom_target_latency();
+      "shape_restart_uop_cache": test_shape_restart_latency(1, 1);
+      "shape_restart_legacy": test_shape_restart_latency(0, 1);
+      "shape_restart_quiet": test_shape_restart_latency(1, 0);
+      "shape_fault_stop":   test_shape_fault_stop(1, 0, 100);
+      "shape_fault_stop_lb": test_shape_fault_stop(1, 1, 100);
+      "shape_fault_stop_backpressure": test_shape_fault_stop(1, 0, 70);
+      "shape_fault_stop_legacy": test_shape_fault_stop(0, 0, 100);
+      "shape_fault_sweep":  test_shape_fault_stop(1, 0, 100);
+      "shape_fault_sweep_legacy": test_shape_fault_stop(0, 0, 100);
       default: found = 1'b0;
     endcase
   endtask

@@ -186,7 +186,16 @@ TOP_TESTS := straight_ipc:straight \
              shape_legacy_lb:shape4 \
              shape_backpressure:shape4 \
              shape_backpressure_lb:shape1 \
-             shape_wrong_path:shape2
+             shape_wrong_path:shape2 \
+             shape_restart_uop_cache:shape2 \
+             shape_restart_legacy:shape3 \
+             shape_restart_quiet:shape1 \
+             shape_fault_stop:shapef1 \
+             shape_fault_stop_lb:shapef2 \
+             shape_fault_stop_backpressure:shapef3 \
+             shape_fault_stop_legacy:shapef1 \
+             shape_fault_sweep:shapef4 \
+             shape_fault_sweep_legacy:shapef4
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
