@@ -4,14 +4,18 @@
 # Writes the random-shape loop programs of dv/tests/cases
 # ============================================================================
 
-"""Writes shapeN.S (loops only) and shapefN.S (loops with illegal words).
+"""Writes shapeN.S (loops only), shapefN.S (loops with illegal words) and
+shapewN.S (loops whose code the program rewrites between passes).
 
 Every block is a counted loop whose head, skip branch and closing branch
 sit at drawn parcels of their 32-byte windows, most often with the branch
 ending at parcel 13 or 14 and an instruction at parcel 15 behind it. Some
 blocks hold a run of 32-bit ops that straddles every window end. The
 directions come from a multiplicative generator in the program, so the
-predictors keep missing. The output depends only on the seed of each file.
+predictors keep missing. In shapewN each block holds a site of 4 to 8 bytes
+near a window end with two layouts, which move a branch or turn it into
+other instructions, and each pass ends by writing one of them into every
+site and running fence.i. The output depends only on the seed of each file.
 
 Usage: shape_gen.py [output folder]
 """
@@ -31,9 +35,10 @@ NARROW = ["a1", "a2", "a3", "a4", "a5"]
 ILLEGAL_16 = [0x0000, 0x0004, 0x8000, 0x2001, 0x9C41]
 ILLEGAL_32 = [0x0000000B, 0x0000702B, 0x04000033, 0x0000A063, 0xFFFFFFFF, 0x0000001F, 0x0000007F]
 
-# Files written, as name, seed, blocks, passes and illegal words: none,
-# drawn, or in every block at parcel (block mod 16), 32 bits in the first
-# sixteen blocks and 16 bits in the next sixteen
+# Files written, as name, seed, blocks, passes and kind: plain, illegal
+# words drawn, illegal words in every block at parcel (block mod 16), 32
+# bits in the first sixteen blocks and 16 bits in the next sixteen,
+# rewritten sites, or rewritten sites whose layouts stay inside their window
 PROGRAMS = [
     ("shape1", 11, 12, 120, None),
     ("shape2", 23, 14, 110, None),
@@ -43,7 +48,53 @@ PROGRAMS = [
     ("shapef2", 67, 12, 36, "drawn"),
     ("shapef3", 71, 9, 44, "drawn"),
     ("shapef4", 83, 32, 12, "sweep"),
+    ("shapew1", 97, 12, 100, "rewrite"),
+    ("shapew2", 101, 14, 90, "rewrite"),
+    ("shapew3", 103, 12, 100, "inside"),
 ]
+
+# Register numbers of the ABI names used in the sites
+REGISTERS = {"zero": 0, "t0": 5, "t1": 6, "t2": 7, "s0": 8, "s1": 9, "a0": 10, "a1": 11, "a2": 12, "a3": 13,
+             "a4": 14, "a5": 15, "a6": 16, "a7": 17, "s4": 20, "s5": 21, "s6": 22, "s7": 23, "t3": 28, "t4": 29}
+
+
+def encode_branch(nonzero, register, offset):
+    """bnez or beqz, B format."""
+    o = offset & 0x1FFF
+    return (((o >> 12) & 1) << 31 | ((o >> 5) & 0x3F) << 25 | REGISTERS[register] << 15 | int(nonzero) << 12 |
+            ((o >> 1) & 0xF) << 8 | ((o >> 11) & 1) << 7 | 0x63)
+
+
+def encode_compressed_branch(nonzero, register, offset):
+    """c.bnez or c.beqz, CB format."""
+    if not -256 <= offset < 256:
+        raise ValueError(f"c.b offset {offset} out of range")
+    o = offset & 0x1FF
+    return ((6 + int(nonzero)) << 13 | ((o >> 8) & 1) << 12 | ((o >> 3) & 3) << 10 | (REGISTERS[register] - 8) << 7 |
+            ((o >> 6) & 3) << 5 | ((o >> 1) & 3) << 3 | ((o >> 5) & 1) << 2 | 1)
+
+
+def encode_addi(rd, rs1, imm):
+    return (imm & 0xFFF) << 20 | REGISTERS[rs1] << 15 | REGISTERS[rd] << 7 | 0x13
+
+
+def encode_compressed_addi(rd, imm):
+    return ((imm >> 5) & 1) << 12 | REGISTERS[rd] << 7 | (imm & 0x1F) << 2 | 1
+
+
+# Site layouts, as the parcel of the first byte and two lists of pieces
+# (kind, bytes) with kinds branch, alu and nop. The pieces of each layout
+# add up to the same length.
+SITES = [
+    (15, [("cbranch", 2), ("nop", 2)], [("alu", 4)]),
+    (14, [("branch", 4)], [("calu", 2), ("calu", 2)]),
+    (13, [("branch", 4), ("calu", 2)], [("calu", 2), ("alu", 4)]),
+    (14, [("branch", 4), ("nop", 2)], [("calu", 2), ("alu", 4)]),
+    (13, [("calu", 2), ("branch", 4)], [("alu", 4), ("cbranch", 2)]),
+    (15, [("branch", 4)], [("cbranch", 2), ("calu", 2)]),
+    (13, [("branch", 4), ("alu", 4)], [("calu", 2), ("calu", 2), ("branch", 4)]),
+]
+INSIDE = [SITES[1], SITES[2], SITES[4]]
 
 
 class Writer:
@@ -53,6 +104,8 @@ class Writer:
         self.offset = 0
         self.rvc = False
         self.labels = 0
+        self.where = {}
+        self.sites = []
 
     def parcel(self):
         return (self.offset % WINDOW) // 2
@@ -71,6 +124,7 @@ class Writer:
         if exported:
             self.lines.append(f"  .globl {name}")
         self.lines.append(f"{name}:")
+        self.where[name] = self.offset
 
     def local(self):
         self.labels += 1
@@ -226,6 +280,10 @@ def block(w, index, illegal):
     else:
         w.put(f"c.beqz a0, {target}", 2)
     w.tail_op()
+    if illegal in ("rewrite", "inside"):
+        w.put(f"srli  a0, s2, {20 + r.randrange(28)}", 4)
+        w.put("andi  a0, a0, 1", 4)
+        site(w, index, target, INSIDE if illegal == "inside" else SITES)
     w.body(r.randint(1, 6))
     if not out:
         w.pad_to(r.choice([0, 14, 15, r.randrange(16)]))
@@ -243,10 +301,92 @@ def block(w, index, illegal):
     w.tail_op()
 
 
+def site_piece(w, kind, size, offset, target):
+    """Halfwords of one piece of a site at byte offset, the branch resolved
+    later against its target label."""
+    r = w.rng
+    rd = r.choice(WIDE)
+    if kind == "nop":
+        return [0x0001]
+    if kind == "calu":
+        return [encode_compressed_addi(rd, r.choice([i for i in range(-32, 32) if i != 0]))]
+    if kind == "alu":
+        word = encode_addi(rd, r.choice(WIDE), r.randint(-2048, 2047))
+        return [word & 0xFFFF, word >> 16]
+    return [(kind, offset, target)] + ([None] if size == 4 else [])
+
+
+def site(w, index, target, shapes):
+    """A site of two layouts at a window end, the first one in place."""
+    r = w.rng
+    start, first, second = r.choice(shapes)
+    w.pad_to(start)
+    name = f".Lsite{index}"
+    w.label(name)
+    layouts = []
+    for pieces in (first, second):
+        halfwords = []
+        offset = w.offset
+        for kind, size in pieces:
+            halfwords += site_piece(w, kind, size, offset, target)
+            offset += size
+        layouts.append(halfwords)
+    w.lines.append(("site", len(w.sites)))
+    w.offset += 2 * len(layouts[0])
+    w.sites.append((name, layouts))
+
+
+def resolve_site(w, halfwords):
+    """Branch pieces encoded once their targets are placed."""
+    out = []
+    for k, value in enumerate(halfwords):
+        if isinstance(value, tuple):
+            kind, offset, target = value
+            distance = w.where[target] - offset
+            if kind == "cbranch":
+                out.append(encode_compressed_branch(True, "a0", distance))
+            else:
+                word = encode_branch(True, "a0", distance)
+                out += [word & 0xFFFF, word >> 16]
+        elif value is not None:
+            out.append(value)
+    return out
+
+
+def rewrite_pass(w):
+    """Writes a drawn layout into every site, then fence.i."""
+    lines = ["  /* site layouts of the next pass */"]
+    for number, (name, layouts) in enumerate(w.sites):
+        lines += [
+            f"  la    t0, {name}",
+            f"  la    t1, .Llayout{number}",
+            f"  srli  a0, s2, {24 + number % 30}",
+            "  andi  a0, a0, 1",
+            "  slli  a0, a0, 3",
+            "  add   t1, t1, a0",
+        ]
+        for k in range(len(layouts[0])):
+            lines += [f"  lhu   t2, {2 * k}(t1)", f"  sh    t2, {2 * k}(t0)"]
+    lines.append("  fence.i")
+    return lines
+
+
+def layout_table(w):
+    lines = ["", "  .section .data", "  .balign 8"]
+    for number, (name, layouts) in enumerate(w.sites):
+        lines.append(f".Llayout{number}:")
+        for halfwords in layouts:
+            words = resolve_site(w, halfwords)
+            words += [0x0001] * (4 - len(words))
+            lines.append("  .2byte " + ", ".join(f"0x{h:04x}" for h in words))
+    return lines
+
+
 def program(name, seed, blocks, passes, illegal):
     rng = random.Random(seed)
     w = Writer(rng)
-    kind = "with illegal words" if illegal else "of loops"
+    kind = {"drawn": "with illegal words", "sweep": "with illegal words", "rewrite": "of rewritten loops",
+            "inside": "of rewritten loops"}.get(illegal, "of loops")
     out = [
         "/* " + "=" * 76,
         f" * {name}.S",
@@ -275,10 +415,18 @@ def program(name, seed, blocks, passes, illegal):
     end, wide = branch_end(rng)
     place_branch(w, end, wide)
     w.put("beqz  s1, pass_done", 4)
+    w.mode(False)
+    if w.sites:
+        w.lines += rewrite_pass(w)
     w.put("j     pass_head", 4)
     w.label("stress_end", exported=True)
     w.mode(False)
-    out += w.lines
+    for line in w.lines:
+        if isinstance(line, tuple):
+            halfwords = resolve_site(w, w.sites[line[1]][1][0])
+            out.append("  .2byte " + ", ".join(f"0x{h:04x}" for h in halfwords))
+        else:
+            out.append(line)
     out += [
         "  .option pop",
         "",
@@ -294,6 +442,10 @@ def program(name, seed, blocks, passes, illegal):
         "  c.nop",
         "  nop",
         "  mret",
+    ]
+    if w.sites:
+        out += layout_table(w)
+    out += [
         "",
         "  program_data",
         "",

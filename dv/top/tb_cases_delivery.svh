@@ -215,6 +215,7 @@
     int unsigned miss_count;
     int unsigned miss_over;
     int unsigned shown;
+    int unsigned shown_cached;
     int unsigned total;
     string       kinds  [2] = '{"mispredict", "trap-and-redirect"};
     string       starts [2] = '{"ordinary first instruction", "ROM first instruction"};
@@ -235,6 +236,7 @@
     miss_count  = 0;
     miss_over   = 0;
     shown       = 0;
+    shown_cached = 0;
 
     foreach (backend.latency[i]) begin
       longint unsigned at;
@@ -291,7 +293,9 @@
         if (value > cached_worst[trap]) cached_worst[trap] = value;
         if (value > 5) cached_over[trap]++;
       end
-      if (value > limit && ++shown <= 40) begin
+      // Restarts over 5 cycles from the uop cache are listed apart, so
+      // that they cannot hide those over the bound of an I-cache hit
+      if (value > limit && (cached ? ++shown_cached : ++shown) <= 40) begin
         longint unsigned none[$];
         $display("result: %s in cycle %0d to %h, line present, %s, %s%s: %0d cycles (limit %0d), nearest other fill %0d, invalidation %0d",
                  kinds[trap], at, backend.latency_target[i], starts[rom], fills[near],
@@ -708,6 +712,8 @@
     config_h.resolve_delay_min = config_h.pick(StreamTest, 0, 2);
     config_h.resolve_delay_max = config_h.resolve_delay_min + config_h.pick(StreamTest, 1, 12);
     configure(settings);
+    backend.check_ftq_order = 1;
+    stall_watch             = 1;
     for (int k = 0; symbols_h.has($sformatf("trap_site_%0d", k)); k++) begin
       backend.trap_at_pc.push_back(symbols_h.get($sformatf("trap_site_%0d", k)));
     end

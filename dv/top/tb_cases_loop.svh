@@ -247,6 +247,12 @@
       "shape_backpressure": test_shape_stress(1, 0, 60, 30);
       "shape_backpressure_lb": test_shape_stress(1, 1, 70, 30);
       "shape_wrong_path":  test_shape_stress(1, 0, 100, 50);
+      "shape_rewrite":     test_shape_stress(1, 0, 100, 0);
+      "shape_rewrite_lb":  test_shape_stress(1, 1, 100, 0);
+      "shape_rewrite_legacy": test_shape_stress(0, 0, 100, 0);
+      "shape_rewrite_backpressure": test_shape_stress(1, 0, 60, 30);
+      "shape_rewrite_inside": test_shape_stress(1, 0, 100, 0);
+      "shape_rewrite_inside_legacy": test_shape_stress(0, 0, 100, 0);
       default: begin
         if (name.len() == 11 && name.substr(0, 9) == "ftq_tail_h") test_ftq_tail(0, 0);
         else if (name.len() == 16 && name.substr(0, 14) == "ftq_tail_slow_h") test_ftq_tail(1, 0);

@@ -195,7 +195,13 @@ TOP_TESTS := straight_ipc:straight \
              shape_fault_stop_backpressure:shapef3 \
              shape_fault_stop_legacy:shapef1 \
              shape_fault_sweep:shapef4 \
-             shape_fault_sweep_legacy:shapef4
+             shape_fault_sweep_legacy:shapef4 \
+             shape_rewrite:shapew1 \
+             shape_rewrite_lb:shapew2 \
+             shape_rewrite_legacy:shapew1 \
+             shape_rewrite_backpressure:shapew2 \
+             shape_rewrite_inside:shapew3 \
+             shape_rewrite_inside_legacy:shapew3
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
