@@ -4,8 +4,9 @@
 # Writes the random-shape loop programs of dv/tests/cases
 # ============================================================================
 
-"""Writes shapeN.S (loops only), shapefN.S (loops with illegal words) and
-shapewN.S (loops whose code the program rewrites between passes).
+"""Writes shapeN.S (loops only), shapefN.S (loops with illegal words),
+shapewN.S (loops whose code the program rewrites between passes) and
+shapeaN.S (loops of two address spaces at one virtual address).
 
 Every block is a counted loop whose head, skip branch and closing branch
 sit at drawn parcels of their 32-byte windows, most often with the branch
@@ -53,6 +54,11 @@ PROGRAMS = [
     ("shapew3", 103, 12, 100, "inside"),
 ]
 
+# Programs of two address spaces, as name, seed, blocks and passes per entry
+ASID_PROGRAMS = [
+    ("shapea1", 107, 10, 6),
+]
+
 # Register numbers of the ABI names used in the sites
 REGISTERS = {"zero": 0, "t0": 5, "t1": 6, "t2": 7, "s0": 8, "s1": 9, "a0": 10, "a1": 11, "a2": 12, "a3": 13,
              "a4": 14, "a5": 15, "a6": 16, "a7": 17, "s4": 20, "s5": 21, "s6": 22, "s7": 23, "t3": 28, "t4": 29}
@@ -98,8 +104,9 @@ INSIDE = [SITES[1], SITES[2], SITES[4]]
 
 
 class Writer:
-    def __init__(self, rng):
+    def __init__(self, rng, prefix=""):
         self.rng = rng
+        self.prefix = prefix
         self.lines = []
         self.offset = 0
         self.rvc = False
@@ -128,7 +135,7 @@ class Writer:
 
     def local(self):
         self.labels += 1
-        return f".Lshape{self.labels}"
+        return f".L{self.prefix}shape{self.labels}"
 
     def comment(self, text):
         self.lines.append(f"  /* {text} */")
@@ -227,7 +234,7 @@ def place_branch(w, end, wide):
 
 def block(w, index, illegal):
     r = w.rng
-    head = f"block{index}_head"
+    head = f"{w.prefix}block{index}_head"
     skip = w.local()
     w.comment(f"block {index}")
 
@@ -240,7 +247,7 @@ def block(w, index, illegal):
     w.pad_to(head_parcel)
     w.label(head, exported=True)
     if index % 3 == 0:
-        w.label(f"trap_site_{index // 3}", exported=True)
+        w.label(f"{w.prefix}trap_site_{index // 3}", exported=True)
     w.tail_op()
     w.put("mul   s2, s2, s3", 4)
     w.put("addi  s2, s2, 1", 4)
@@ -274,7 +281,7 @@ def block(w, index, illegal):
     end, wide = branch_end(r)
     place_branch(w, end, wide)
     out = r.random() < 0.3
-    target = f"block{index}_out" if out else skip
+    target = f"{w.prefix}block{index}_out" if out else skip
     if wide:
         w.put(f"beqz  a0, {target}", 4)
     else:
@@ -297,7 +304,7 @@ def block(w, index, illegal):
         w.put(f"bnez  s0, {head}", 4)
     else:
         w.put(f"c.bnez s0, {head}", 2)
-    w.label(f"block{index}_out")
+    w.label(f"{w.prefix}block{index}_out")
     w.tail_op()
 
 
@@ -453,10 +460,123 @@ def program(name, seed, blocks, passes, illegal):
     return "\n".join(out)
 
 
+def space_body(rng, prefix, blocks, passes):
+    """One address space's loops, entered at the start of its page and left
+    by ecall once its passes are done."""
+    w = Writer(rng, prefix)
+    lines = [
+        "  .option push",
+        "  .option norvc",
+        f"  li    s1, {passes}",
+        "  li    s3, 0x5851f42d4c957f2d",
+        f"  j     {prefix}pass_head",
+        "  .balign 64",
+    ]
+    w.label(f"{prefix}pass_head", exported=True)
+    for index in range(blocks):
+        block(w, index, None)
+    w.comment("pass loop")
+    w.put("addi  s1, s1, -1", 4)
+    end, wide = branch_end(rng)
+    place_branch(w, end, wide)
+    w.put(f"bnez  s1, {prefix}pass_head", 4)
+    w.put("ecall", 4)
+    w.mode(False)
+    return lines + w.lines + ["  .option pop"]
+
+
+def program_asid(name, seed, blocks, passes):
+    """Loops of two address spaces at one virtual address, entered in turn
+    from machine mode, the way asid.S does with straight code."""
+    rng = random.Random(seed)
+    out = [
+        "/* " + "=" * 76,
+        f" * {name}.S",
+        " * Random-shape loops of two address spaces, written by shape_gen.py",
+        " * " + "=" * 76 + " */",
+        "",
+        '#include "common.h"',
+        "",
+        "#define CODE_VA   0x40000000",
+        "#define CODE_A    0x80010000",
+        "#define CODE_B    0x80011000",
+        "#define ROOT_A    0x80020000",
+        "#define LEVEL1_A  0x80021000",
+        "#define LEVEL0_A  0x80022000",
+        "#define ROOT_B    0x80023000",
+        "#define LEVEL1_B  0x80024000",
+        "#define LEVEL0_B  0x80025000",
+        "#define SATP_A    (SATP_SV39 | (1 << 44) | (ROOT_A >> 12))",
+        "#define SATP_B    (SATP_SV39 | (2 << 44) | (ROOT_B >> 12))",
+        "",
+        "  program_start",
+        "",
+        "  li    s10, 16",
+        f"  li    s2, {rng.randrange(1, 1 << 31)}",
+        "  li    s8, SATP_A",
+        "  li    s9, SATP_B",
+        "  li    t0, MSTATUS_MPP",
+        "  csrc  mstatus, t0",
+        "",
+        "enter:",
+        "  csrw  satp, s8",
+        "  li    t0, MSTATUS_MPP_S",
+        "  csrs  mstatus, t0",
+        "  li    t0, CODE_VA",
+        "  csrw  mepc, t0",
+        "  mret",
+        "",
+        "  /* ecall from S: swap the address spaces and enter again */",
+        "  .balign 4",
+        "trap_vector:",
+        "  csrr  t0, mcause",
+        "  li    t1, 9",
+        "  bne   t0, t1, failed",
+        "  mv    t0, s8",
+        "  mv    s8, s9",
+        "  mv    s9, t0",
+        "  addi  s10, s10, -1",
+        "  bnez  s10, enter",
+        "  program_exit",
+        "failed:",
+        "  j     failed",
+        "",
+        "  .section .text.page0, \"ax\", @progbits",
+    ]
+    out += space_body(rng, "a_", blocks, passes)
+    out += ["", "  .section .text.page1, \"ax\", @progbits"]
+    out += space_body(rng, "b_", blocks, passes)
+    out += [
+        "",
+        "  .section .pagetable, \"aw\", @progbits",
+        "  .balign 4096",
+        "  .dword 0",
+        "  .dword PTE_TABLE(LEVEL1_A)",
+        "  .space 4096 - 16",
+        "  .dword PTE_TABLE(LEVEL0_A)",
+        "  .space 4096 - 8",
+        "  .dword PTE_CODE(CODE_A)",
+        "  .space 4096 - 8",
+        "  .dword 0",
+        "  .dword PTE_TABLE(LEVEL1_B)",
+        "  .space 4096 - 16",
+        "  .dword PTE_TABLE(LEVEL0_B)",
+        "  .space 4096 - 8",
+        "  .dword PTE_CODE(CODE_B)",
+        "  .space 4096 - 8",
+        "",
+        "  program_data",
+        "",
+    ]
+    return "\n".join(out)
+
+
 def main():
     folder = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(__file__).parent / "cases"
     for name, seed, blocks, passes, illegal in PROGRAMS:
         (folder / f"{name}.S").write_text(program(name, seed, blocks, passes, illegal))
+    for name, seed, blocks, passes in ASID_PROGRAMS:
+        (folder / f"{name}.S").write_text(program_asid(name, seed, blocks, passes))
 
 
 if __name__ == "__main__":

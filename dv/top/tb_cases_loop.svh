@@ -203,11 +203,14 @@
     configure(settings);
     backend.check_ftq_order = 1;
     stall_watch             = 1;
-    backend.mark_pc.push_back(symbols_h.get("pass_head"));
+    // The programs of two address spaces run their passes at a virtual
+    // address that their symbols do not give
+    if (symbols_h.has("pass_head")) backend.mark_pc.push_back(symbols_h.get("pass_head"));
     start_and_finish();
     $display("result: resolve delays %0d to %0d cycles, rename ready %0d percent, %0d passes, %0d mispredicts, %0d wrong-path resolutions",
              config_h.resolve_delay_min, config_h.resolve_delay_max, ready_percent,
-             marks_of(symbols_h.get("pass_head")), backend.resolutions_sent, backend.wrong_path_sent);
+             symbols_h.has("pass_head") ? marks_of(symbols_h.get("pass_head")) : 0, backend.resolutions_sent,
+             backend.wrong_path_sent);
     $display("result: uops %0d from the uop cache, %0d replayed, %0d from the decoders, %0d FTQ order checks",
              event_counters.uops_uop_cache, event_counters.uops_loop, event_counters.uops_decoder,
              backend.ftq_order_checks);
@@ -253,6 +256,8 @@
       "shape_rewrite_backpressure": test_shape_stress(1, 0, 60, 30);
       "shape_rewrite_inside": test_shape_stress(1, 0, 100, 0);
       "shape_rewrite_inside_legacy": test_shape_stress(0, 0, 100, 0);
+      "shape_asid":        test_shape_stress(1, 0, 100, 0);
+      "shape_asid_legacy": test_shape_stress(0, 0, 100, 0);
       default: begin
         if (name.len() == 11 && name.substr(0, 9) == "ftq_tail_h") test_ftq_tail(0, 0);
         else if (name.len() == 16 && name.substr(0, 14) == "ftq_tail_slow_h") test_ftq_tail(1, 0);

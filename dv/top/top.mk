@@ -201,7 +201,9 @@ TOP_TESTS := straight_ipc:straight \
              shape_rewrite_legacy:shapew1 \
              shape_rewrite_backpressure:shapew2 \
              shape_rewrite_inside:shapew3 \
-             shape_rewrite_inside_legacy:shapew3
+             shape_rewrite_inside_legacy:shapew3 \
+             shape_asid:shapea1 \
+             shape_asid_legacy:shapea1
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
