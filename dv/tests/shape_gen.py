@@ -39,7 +39,9 @@ ILLEGAL_32 = [0x0000000B, 0x0000702B, 0x04000033, 0x0000A063, 0xFFFFFFFF, 0x0000
 # Files written, as name, seed, blocks, passes and kind: plain, illegal
 # words drawn, illegal words in every block at parcel (block mod 16), 32
 # bits in the first sixteen blocks and 16 bits in the next sixteen,
-# rewritten sites, or rewritten sites whose layouts stay inside their window
+# rewritten sites, rewritten sites whose layouts stay inside their window,
+# or every branch ending at parcel 14 ahead of a 32-bit instruction and
+# every loop head and skip target a 32-bit instruction at parcel 15
 PROGRAMS = [
     ("shape1", 11, 12, 120, None),
     ("shape2", 23, 14, 110, None),
@@ -52,6 +54,8 @@ PROGRAMS = [
     ("shapew1", 97, 12, 100, "rewrite"),
     ("shapew2", 101, 14, 90, "rewrite"),
     ("shapew3", 103, 12, 100, "inside"),
+    ("shapet1", 109, 12, 110, "tail"),
+    ("shapet2", 113, 16, 90, "tail"),
 ]
 
 # Programs of two address spaces, as name, seed, blocks and passes per entry
@@ -113,6 +117,7 @@ class Writer:
         self.labels = 0
         self.where = {}
         self.sites = []
+        self.tail = False
 
     def parcel(self):
         return (self.offset % WINDOW) // 2
@@ -212,7 +217,7 @@ class Writer:
 
     # Instruction at parcel 15 behind a branch ending at 13 or 14
     def tail_op(self):
-        if self.rng.random() < 0.7:
+        if self.rng.random() < 0.7 or self.tail:
             self.wide_op()
         else:
             self.narrow_op()
@@ -244,7 +249,7 @@ def block(w, index, illegal):
     w.put("andi  s0, s0, 3", 4)
     w.put("addi  s0, s0, 1", 4)
     head_parcel = r.choices([0, 1, 7, 13, 14, 15, r.randrange(16)], weights=[2, 1, 1, 2, 2, 4, 3])[0]
-    w.pad_to(head_parcel)
+    w.pad_to(15 if w.tail else head_parcel)
     w.label(head, exported=True)
     if index % 3 == 0:
         w.label(f"{w.prefix}trap_site_{index // 3}", exported=True)
@@ -279,7 +284,7 @@ def block(w, index, illegal):
     w.put(f"srli  a0, s2, {33 + r.randrange(28)}", 4)
     w.put("andi  a0, a0, 1", 4)
     end, wide = branch_end(r)
-    place_branch(w, end, wide)
+    place_branch(w, 14 if w.tail else end, wide)
     out = r.random() < 0.3
     target = f"{w.prefix}block{index}_out" if out else skip
     if wide:
@@ -293,13 +298,14 @@ def block(w, index, illegal):
         site(w, index, target, INSIDE if illegal == "inside" else SITES)
     w.body(r.randint(1, 6))
     if not out:
-        w.pad_to(r.choice([0, 14, 15, r.randrange(16)]))
+        parcel = r.choice([0, 14, 15, r.randrange(16)])
+        w.pad_to(15 if w.tail else parcel)
     w.label(skip)
     w.tail_op()
 
     # Closing branch
     end, wide = branch_end(r)
-    place_branch(w, end, wide)
+    place_branch(w, 14 if w.tail else end, wide)
     if wide:
         w.put(f"bnez  s0, {head}", 4)
     else:
@@ -392,6 +398,7 @@ def layout_table(w):
 def program(name, seed, blocks, passes, illegal):
     rng = random.Random(seed)
     w = Writer(rng)
+    w.tail = illegal == "tail"
     kind = {"drawn": "with illegal words", "sweep": "with illegal words", "rewrite": "of rewritten loops",
             "inside": "of rewritten loops"}.get(illegal, "of loops")
     out = [

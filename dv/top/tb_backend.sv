@@ -304,6 +304,11 @@ module tb_backend
   // Rename ready held low by the test, whatever the random share
   bit              ready_hold;
 
+  // With flush_percent set, that share of correctly predicted branches is
+  // resolved as a mispredict to its own next PC, which costs only a flush
+  int unsigned     flush_percent = 0;
+  int unsigned     flushes_sent  = 0;
+
   // With pair_vtype_trap set, an RDR_TRAP waits for a due vtype return and
   // both are offered in one cycle
   bit              pair_vtype_trap;
@@ -1003,7 +1008,12 @@ module tb_backend
       fail($sformatf("pc %h: jal delivered without its target %h", record.pc, next_pc));
     end
     predicted = last.pred_taken ? last.pred_target : fall_through;
-    if (predicted != next_pc) send_mispredict(last, fall_through, next_pc);
+    if (predicted != next_pc) begin
+      send_mispredict(last, fall_through, next_pc);
+    end else if (flush_percent != 0 && last.uop.cf == CF_BRANCH && config_h.chance(StreamTest, flush_percent)) begin
+      flushes_sent++;
+      send_mispredict(last, fall_through, next_pc);
+    end
   endfunction
 
   function automatic longint unsigned record_pc();

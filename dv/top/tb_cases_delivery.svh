@@ -700,13 +700,15 @@
 
   // Mispredicts and trap-and-redirects in the random-shape loops while
   // invalidations of their lines keep fills landing, each restart to a
-  // present line held to its bound. Rename is always ready.
-  task automatic test_shape_restart_latency(bit uop_cache_on, bit invalidations);
+  // present line held to its bound unless bounds is clear. Rename is
+  // always ready.
+  task automatic test_shape_restart_latency(bit uop_cache_on, bit invalidations, bit bounds = 1,
+                                            bit loop_buffer_on = 0);
     longint unsigned first_line;
     longint unsigned next_inval;
     int unsigned     lines;
     settings.uop_cache_off   = !uop_cache_on;
-    settings.loop_buffer_off = 1'b1;
+    settings.loop_buffer_off = !loop_buffer_on;
     config_h.l2_latency_min  = 4;
     config_h.l2_latency_max  = 40;
     config_h.resolve_delay_min = config_h.pick(StreamTest, 0, 2);
@@ -733,7 +735,7 @@
     $display("result: %0d restarts, %0d mispredicts, %0d trap-and-redirects, %0d injected traps, %0d fills, %0d invalidations",
              backend.latency.size(), backend.resolutions_sent, backend.redirects_sent, backend.traps_injected,
              fill_cycles.size(), inval.sent);
-    check_restarts(2000, '1, 1000, uop_cache_on);
+    if (bounds) check_restarts(2000, '1, 1000, uop_cache_on);
     if (uop_cache_on) shape_cached_targets(2000);
     expect_true(backend.traps_injected >= 100, "at least 100 injected traps");
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
@@ -742,7 +744,9 @@
   // Loops with illegal words at drawn parcels. The trap of each fault uop
   // is sent 10 to 60 cycles after it, drawn for each cycle, while
   // resolutions of older and wrong-path branches come late.
-  task automatic test_shape_fault_stop(bit uop_cache_on, bit loop_buffer_on, int unsigned ready_percent);
+  task automatic test_shape_fault_stop(bit uop_cache_on, bit loop_buffer_on, int unsigned ready_percent,
+                                       int unsigned flush_percent = 0);
+    backend.flush_percent         = flush_percent;
     settings.uop_cache_off        = !uop_cache_on;
     settings.loop_buffer_off      = !loop_buffer_on;
     config_h.rename_ready_percent = ready_percent;
@@ -760,9 +764,9 @@
     end
     $display("result: resolve delays %0d to %0d cycles, %0d fault uops held their trap, %0d uops delivered behind them",
              config_h.resolve_delay_min, config_h.resolve_delay_max, backend.fault_stops, backend.uops_after_fault);
-    $display("result: uops %0d from the uop cache, %0d replayed, %0d from the decoders, %0d mispredicts, %0d wrong-path resolutions",
+    $display("result: uops %0d from the uop cache, %0d replayed, %0d from the decoders, %0d mispredicts, %0d of them flushes at correctly predicted branches, %0d wrong-path resolutions",
              event_counters.uops_uop_cache, event_counters.uops_loop, event_counters.uops_decoder,
-             backend.resolutions_sent, backend.wrong_path_sent);
+             backend.resolutions_sent, backend.flushes_sent, backend.wrong_path_sent);
     foreach (backend.fault_pc_stops[pc]) begin
       $display("result: fault uop at %h, parcel %0d, %0d bits: %0d taken, %0d followed by a uop", pc, (pc >> 1) & 15,
                (backend.parcel(pc) & 3) == 3 ? 32 : 16, backend.fault_pc_stops[pc],
@@ -811,6 +815,11 @@
       "shape_fault_stop_legacy": test_shape_fault_stop(0, 0, 100);
       "shape_fault_sweep":  test_shape_fault_stop(1, 0, 100);
       "shape_fault_sweep_legacy": test_shape_fault_stop(0, 0, 100);
+      "shape_fault_flush":  test_shape_fault_stop(1, 0, 100, 25);
+      "shape_fault_flush_legacy": test_shape_fault_stop(0, 0, 100, 25);
+      "shape_tail_restart": test_shape_restart_latency(1, 1, 0);
+      "shape_tail_restart_lb": test_shape_restart_latency(1, 1, 0, 1);
+      "shape_tail_restart_quiet": test_shape_restart_latency(1, 0, 0);
       default: found = 1'b0;
     endcase
   endtask

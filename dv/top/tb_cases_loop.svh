@@ -258,6 +258,10 @@
       "shape_rewrite_inside_legacy": test_shape_stress(0, 0, 100, 0);
       "shape_asid":        test_shape_stress(1, 0, 100, 0);
       "shape_asid_legacy": test_shape_stress(0, 0, 100, 0);
+      "shape_tail":        test_shape_stress(1, 0, 100, 0);
+      "shape_tail_lb":     test_shape_stress(1, 1, 100, 0);
+      "shape_tail_legacy": test_shape_stress(0, 0, 100, 0);
+      "shape_tail_backpressure": test_shape_stress(1, 0, 60, 30);
       default: begin
         if (name.len() == 11 && name.substr(0, 9) == "ftq_tail_h") test_ftq_tail(0, 0);
         else if (name.len() == 16 && name.substr(0, 14) == "ftq_tail_slow_h") test_ftq_tail(1, 0);

@@ -203,7 +203,16 @@ TOP_TESTS := straight_ipc:straight \
              shape_rewrite_inside:shapew3 \
              shape_rewrite_inside_legacy:shapew3 \
              shape_asid:shapea1 \
-             shape_asid_legacy:shapea1
+             shape_asid_legacy:shapea1 \
+             shape_fault_flush:shapef4 \
+             shape_fault_flush_legacy:shapef4 \
+             shape_tail:shapet1 \
+             shape_tail_lb:shapet2 \
+             shape_tail_legacy:shapet1 \
+             shape_tail_backpressure:shapet2 \
+             shape_tail_restart:shapet1 \
+             shape_tail_restart_lb:shapet2 \
+             shape_tail_restart_quiet:shapet1
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
