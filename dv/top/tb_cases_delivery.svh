@@ -295,7 +295,9 @@
       end
       // Restarts over 5 cycles from the uop cache are listed apart, so
       // that they cannot hide those over the bound of an I-cache hit
-      if (value > limit && (cached ? ++shown_cached : ++shown) <= 40) begin
+      if (value > limit && cached) shown_cached++;
+      else if (value > limit) shown++;
+      if (value > limit && (cached ? shown_cached : shown) <= 40) begin
         longint unsigned none[$];
         $display("result: %s in cycle %0d to %h, line present, %s, %s%s: %0d cycles (limit %0d), nearest other fill %0d, invalidation %0d",
                  kinds[trap], at, backend.latency_target[i], starts[rom], fills[near],
