@@ -201,9 +201,11 @@ module tb_backend
   int unsigned     tag_life_checks;
 
   // With fault_trap_delay set, the trap of a fault uop is sent that many
-  // cycles after the uop, and every uop that reaches rename before the next
+  // cycles after the uop, or a number drawn up to fault_trap_delay_max when
+  // that is larger, and every uop that reaches rename before the next
   // back-end redirect transfers is counted as delivered after the fault
   int unsigned     fault_trap_delay;
+  int unsigned     fault_trap_delay_max = 0;
   longint unsigned redirect_not_before;
   bit              fault_stop;
   longint unsigned fault_stop_pc;
@@ -1010,7 +1012,7 @@ module tb_backend
     predicted = last.pred_taken ? last.pred_target : fall_through;
     if (predicted != next_pc) begin
       send_mispredict(last, fall_through, next_pc);
-    end else if (flush_percent != 0 && last.uop.cf == CF_BRANCH && config_h.chance(StreamTest, flush_percent)) begin
+    end else if (flush_percent != 0 && last.uop.cf == CF_BRANCH && config_h.chance(StreamFlush, flush_percent)) begin
       flushes_sent++;
       send_mispredict(last, fall_through, next_pc);
     end
@@ -1088,7 +1090,7 @@ module tb_backend
 
   // The trap of a fault uop waits, and delivery must stop until it goes
   function automatic void hold_fault_trap(rename_uop_t fault);
-    redirect_not_before = cycle + fault_trap_delay;
+    redirect_not_before = cycle + config_h.pick(StreamFault, fault_trap_delay, fault_trap_delay_max);
     fault_stop          = 1;
     fault_stop_pc       = fault.pc;
     fault_stop_ftq      = fault.ftq;

@@ -744,8 +744,8 @@
   endtask
 
   // Loops with illegal words at drawn parcels. The trap of each fault uop
-  // is sent 10 to 60 cycles after it, drawn for each cycle, while
-  // resolutions of older and wrong-path branches come late.
+  // is sent 10 to 60 cycles after it, while resolutions of older and
+  // wrong-path branches come late.
   task automatic test_shape_fault_stop(bit uop_cache_on, bit loop_buffer_on, int unsigned ready_percent,
                                        int unsigned flush_percent = 0);
     backend.flush_percent         = flush_percent;
@@ -758,12 +758,9 @@
     configure(settings);
     backend.check_ftq_order  = 1;
     stall_watch              = 1;
-    backend.fault_trap_delay = 40;
-    backend.enabled          = 1;
-    while (!backend.done) begin
-      @(posedge clk);
-      backend.fault_trap_delay = config_h.pick(StreamTest, 10, 60);
-    end
+    backend.fault_trap_delay     = 10;
+    backend.fault_trap_delay_max = 60;
+    start_and_finish();
     $display("result: resolve delays %0d to %0d cycles, %0d fault uops held their trap, %0d uops delivered behind them",
              config_h.resolve_delay_min, config_h.resolve_delay_max, backend.fault_stops, backend.uops_after_fault);
     $display("result: uops %0d from the uop cache, %0d replayed, %0d from the decoders, %0d mispredicts, %0d of them flushes at correctly predicted branches, %0d wrong-path resolutions",

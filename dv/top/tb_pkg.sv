@@ -25,6 +25,8 @@ package tb_pkg;
     StreamWalkLatency,
     StreamWalkReady,
     StreamTest,
+    StreamFault,
+    StreamFlush,
     StreamCount
   } tb_stream_e;
 
