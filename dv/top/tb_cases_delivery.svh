@@ -787,6 +787,20 @@
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // Illegal words at every parcel under the reset configuration, each trap
+  // sent at once, so that the handler's mret restarts at the instruction
+  // behind every word
+  task automatic test_shape_fault_return();
+    configure(settings);
+    backend.check_ftq_order = 1;
+    stall_watch             = 1;
+    start_and_finish();
+    $display("result: %0d redirects, %0d mispredicts, uops %0d from the uop cache, %0d replayed, %0d from the decoders",
+             backend.redirects_sent, backend.resolutions_sent, event_counters.uops_uop_cache,
+             event_counters.uops_loop, event_counters.uops_decoder);
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   task automatic run_delivery_case(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -819,6 +833,7 @@
       "shape_tail_restart": test_shape_restart_latency(1, 1, 0);
       "shape_tail_restart_lb": test_shape_restart_latency(1, 1, 0, 1);
       "shape_tail_restart_quiet": test_shape_restart_latency(1, 0, 0);
+      "shape_fault_return": test_shape_fault_return();
       default: found = 1'b0;
     endcase
   endtask

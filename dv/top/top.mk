@@ -212,7 +212,10 @@ TOP_TESTS := straight_ipc:straight \
              shape_tail_backpressure:shapet2 \
              shape_tail_restart:shapet1 \
              shape_tail_restart_lb:shapet2 \
-             shape_tail_restart_quiet:shapet1
+             shape_tail_restart_quiet:shapet1 \
+             shape_fault_return:shapef4 \
+             shape_fault_return_no_uc:shapef4 \
+             shape_fault_return_uc:shapef4
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
