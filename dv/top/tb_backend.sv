@@ -201,15 +201,28 @@ module tb_backend
   int unsigned     tag_life_checks;
 
   // With fault_trap_delay set, the trap of a fault uop is sent that many
-  // cycles after the uop, and every uop that reaches rename before the next
+  // cycles after the uop, or a number drawn up to fault_trap_delay_max when
+  // that is larger, and every uop that reaches rename before the next
   // back-end redirect transfers is counted as delivered after the fault
   int unsigned     fault_trap_delay;
+  int unsigned     fault_trap_delay_max = 0;
   longint unsigned redirect_not_before;
   bit              fault_stop;
   longint unsigned fault_stop_pc;
   int unsigned     fault_stops;
   int unsigned     uops_after_fault;
   int unsigned     faults_followed;
+  // Fault uops by PC, and the first uop behind each fault that was followed
+  ftq_ptr_t        fault_stop_ftq;
+  longint unsigned fault_stop_cycle;
+  int unsigned     fault_pc_stops    [longint unsigned];
+  int unsigned     fault_pc_followed [longint unsigned];
+  longint unsigned followed_cycle[$];
+  longint unsigned followed_fault_cycle[$];
+  longint unsigned followed_fault_pc[$];
+  ftq_ptr_t        followed_fault_ftq[$];
+  longint unsigned followed_pc[$];
+  ftq_ptr_t        followed_ftq[$];
 
   // With check_wrong_path_faults set, a fault uop on the wrong path stops
   // delivery in the same way until the next redirect or mispredict transfers.
@@ -298,6 +311,11 @@ module tb_backend
 
   // Rename ready held low by the test, whatever the random share
   bit              ready_hold;
+
+  // With flush_percent set, that share of correctly predicted branches is
+  // resolved as a mispredict to its own next PC, which costs only a flush
+  int unsigned     flush_percent = 0;
+  int unsigned     flushes_sent  = 0;
 
   // With pair_vtype_trap set, an RDR_TRAP waits for a due vtype return and
   // both are offered in one cycle
@@ -1000,7 +1018,12 @@ module tb_backend
       fail($sformatf("pc %h: jal delivered without its target %h", record.pc, next_pc));
     end
     predicted = last.pred_taken ? last.pred_target : fall_through;
-    if (predicted != next_pc) send_mispredict(last, fall_through, next_pc);
+    if (predicted != next_pc) begin
+      send_mispredict(last, fall_through, next_pc);
+    end else if (flush_percent != 0 && last.uop.cf == CF_BRANCH && config_h.chance(StreamFlush, flush_percent)) begin
+      flushes_sent++;
+      send_mispredict(last, fall_through, next_pc);
+    end
   endfunction
 
   function automatic longint unsigned record_pc();
@@ -1081,10 +1104,14 @@ module tb_backend
 
   // The trap of a fault uop waits, and delivery must stop until it goes
   function automatic void hold_fault_trap(rename_uop_t fault);
-    redirect_not_before = cycle + fault_trap_delay;
+    redirect_not_before = cycle + config_h.pick(StreamFault, fault_trap_delay, fault_trap_delay_max);
     fault_stop          = 1;
     fault_stop_pc       = fault.pc;
+    fault_stop_ftq      = fault.ftq;
+    fault_stop_cycle    = cycle;
     fault_stops++;
+    if (fault_pc_stops.exists(fault.pc)) fault_pc_stops[fault.pc]++;
+    else fault_pc_stops[fault.pc] = 1;
   endfunction
 
   function automatic void uop_after_fault(rename_uop_t r);
@@ -1092,6 +1119,14 @@ module tb_backend
       fail($sformatf("uop at pc %h delivered after the fault uop at pc %h before the next redirect", r.pc,
                      fault_stop_pc));
       faults_followed = fault_stops;
+      if (fault_pc_followed.exists(fault_stop_pc)) fault_pc_followed[fault_stop_pc]++;
+      else fault_pc_followed[fault_stop_pc] = 1;
+      followed_cycle.push_back(cycle);
+      followed_fault_cycle.push_back(fault_stop_cycle);
+      followed_fault_pc.push_back(fault_stop_pc);
+      followed_fault_ftq.push_back(fault_stop_ftq);
+      followed_pc.push_back(r.pc);
+      followed_ftq.push_back(r.ftq);
     end
     uops_after_fault++;
   endfunction

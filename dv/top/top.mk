@@ -194,7 +194,43 @@ TOP_TESTS := straight_ipc:straight \
              hot_lb_half_25:lbh25 \
              hot_lb_half_33:lbh33 \
              hot_lb_half_40:lbh40 \
-             uc_tail_carry:uctail
+             uc_tail_carry:uctail \
+             shape_uop_cache:shape1 \
+             shape_loop_buffer:shape2 \
+             shape_legacy:shape3 \
+             shape_legacy_lb:shape4 \
+             shape_backpressure:shape4 \
+             shape_backpressure_lb:shape1 \
+             shape_wrong_path:shape2 \
+             shape_restart_uop_cache:shape2 \
+             shape_restart_legacy:shape3 \
+             shape_restart_quiet:shape1 \
+             shape_fault_stop:shapef1 \
+             shape_fault_stop_lb:shapef2 \
+             shape_fault_stop_backpressure:shapef3 \
+             shape_fault_stop_legacy:shapef1 \
+             shape_fault_sweep:shapef4 \
+             shape_fault_sweep_legacy:shapef4 \
+             shape_rewrite:shapew1 \
+             shape_rewrite_lb:shapew2 \
+             shape_rewrite_legacy:shapew1 \
+             shape_rewrite_backpressure:shapew2 \
+             shape_rewrite_inside:shapew3 \
+             shape_rewrite_inside_legacy:shapew3 \
+             shape_asid:shapea1 \
+             shape_asid_legacy:shapea1 \
+             shape_fault_flush:shapef4 \
+             shape_fault_flush_legacy:shapef4 \
+             shape_tail:shapet1 \
+             shape_tail_lb:shapet2 \
+             shape_tail_legacy:shapet1 \
+             shape_tail_backpressure:shapet2 \
+             shape_tail_restart:shapet1 \
+             shape_tail_restart_lb:shapet2 \
+             shape_tail_restart_quiet:shapet1 \
+             shape_fault_return:shapef4 \
+             shape_fault_return_no_uc:shapef4 \
+             shape_fault_return_uc:shapef4
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
