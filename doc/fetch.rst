@@ -291,12 +291,14 @@ ARPROT      3'b100
 ``axi_r_ready_o`` is high outside reset. Beats of different IDs may come in
 any order and may interleave. The first beat of a burst is written to the
 missing half, the second to the other half. A beat that arrives while a
-redirect request is in F1 is held in a beat register and handled in the
-next cycle, so the redirect's data read is never lost to a fill write. A
-beat that arrives while the register is full takes its place, so beats keep
-their order and each is delayed by at most one cycle. A held beat counts
-as arriving in the cycle it is handled, for its write, install, wake-up and
-kill. The second beat installs the
+redirect request is in F1, or while an older beat is held, is held in a
+two-entry beat register. The oldest held beat is written in the next cycle
+without a redirect request in F1, so the data read of a redirect that
+follows another one in the next cycle is not lost to a fill write either.
+A beat that arrives while both entries are full and a redirect request is
+in F1 makes the oldest one be written in that cycle. Beats keep their
+order. A held beat counts as arriving in the cycle it is handled, for its
+write, install, wake-up and kill. The second beat installs the
 tag and sets the valid bit, and the waiting fetches are released. An error
 response on either beat stops the writes of the burst, installs nothing,
 and gives the waiting fetches an access fault.
@@ -412,7 +414,8 @@ fence.i and fill of the same line              Buffer killed; the restart fetch 
                                                bytes come from a burst sent after fence.i.
 victim eviction and hit on the victim way      Window in F2 or F3 is read again, then misses.
 fill beat and fetch read of the same macro     Beat written, read lost, fetch retries. A redirect read
-                                               holds the beat for a cycle instead.
+                                               holds the beat instead, unless two beats are held and a
+                                               third arrives.
 two fills of one set                           Different victim ways, because a way promised to a fill is
                                                never chosen again.
 install and F2 miss of the same line           F2 joins the installing buffer, which wakes it, so it retries
@@ -445,7 +448,8 @@ assertion                    property
 ``FillWayFree_A``            a victim way is never promised to two fills
 ``CandidateLowest_A``        the registered next buffer to send is the lowest waiting one
 ``FreeIsClear_A``            a free miss buffer holds no flags
-``HoldOneCycle_A``           a held R beat is handled in the next cycle
+``HoldWritten_A``            the oldest held R beat is written in a cycle without a redirect read
+``HoldRoom_A``               a beat is held only while an entry of the beat register is free
 ``KilledSent_A``             a killed miss buffer has sent its read address
 ``StraddlePage_A``           the second ITLB port holds the next page of a straddling request
 ``NoDuplicateLine_A``        an install never creates a second valid way of the same line
@@ -524,6 +528,9 @@ redirect at a fill                  redirect to a cached line from 4 cycles befo
                                     into the same set; a redirect to a cached line while the replay
                                     queue is full of requests waiting for a miss; each accepted when
                                     presented and valid 2 cycles after acceptance
+redirect behind a held beat         two redirects to a cached line in consecutive cycles, the first
+                                    swept from 2 cycles before to 2 after both beats of another line's
+                                    fill into the same way; the second valid 2 cycles after acceptance
 invalidation in a data read         invalidation of a cached line swept around the data read of a
                                     fetch of it
 invalidation at the last beat       last beat held in the L2 and released 6 cycles before to 6 cycles

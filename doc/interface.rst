@@ -999,10 +999,13 @@ target's read are added as well. The bound holds with ``rename_ready_i``
 high, no further redirect, no invalidation or fence.i of the target line and
 no vtype return awaited by the first instruction. Both bounds apply to
 resolutions and to trap-and-redirects, and fills and misses of other lines
-in progress do not add to them. An invalidation of another line or an
-sfence.vma that the I-cache takes in cycle 0 makes it issue the target's
-read again, which adds 2 cycles. An sfence.vma always comes with its own
-restart, so its restart pays them. A restart that finds fewer than three FTQ
+in progress do not add to them. The one exception is a restart whose cycle
+1 falls in a run of R beats with a beat in every cycle, in which two earlier
+restarts or decode redirects already had their cycle 1. Its first I-cache
+read can then be lost to a fill write, which adds 2 cycles. An
+invalidation of another line or an sfence.vma that the I-cache takes in
+cycle 0 makes it issue the target's read again, which adds 2 cycles. An
+sfence.vma always comes with its own restart, so its restart pays them. A restart that finds fewer than three FTQ
 entries free waits for the retire that frees them, and the bounds then count
 from the cycle after that retire. The formal chapter (section 9.3) gives
 which parts of the bound are proved.

@@ -881,6 +881,14 @@ rom_target_latency            romtgt        uop cache and loop buffer off, renam
                                             rom_target_latency_uc, in which a first
                                             group from the uop cache must come within 5
                                             cycles
+restart_beat_latency          branchy       as restart_fill_latency with L2 latency 2 to    restarts that meet R beats of
+                                            24 cycles, a random line of the loop            other lines and restarts in
+                                            invalidated every 4 to 15 cycles from cycle     quick succession
+                                            1,000 and wrong-path resolutions ahead of half
+                                            of the mispredicts, checked from reset; at
+                                            least 20 measured restarts with a beat of
+                                            another line in each of cycles -1 to 3, at
+                                            least 5 with beats in cycles 0 and 2
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -1131,6 +1139,11 @@ rom_target_latency_uc          fails    1,444 mispredicts and 498 trap-and-redir
                                         ROM targets take 10 cycles against 9, the
                                         straddling CSR access among them; 1,349 first
                                         groups from the uop cache, each 5 cycles
+restart_beat_latency           pass     run alone: 2,760 mispredicts and 252
+                                        trap-and-redirects to present lines, each 9
+                                        cycles, 289 to 320 of them with a beat of another
+                                        line in each of cycles -1 to 3; 379 restarts to
+                                        missing lines within 12 + L + 5 cycles
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given

@@ -300,60 +300,85 @@ module flu_icache_miss
   // Read data
   // --------------------------------------------------------------------------
 
-  logic                    r_take;
-  logic                    park;
-  logic                    hold_valid_q;
-  miss_id_t                hold_id_q;
-  logic                    hold_error_q;
-  logic [AxiDataWidth-1:0] hold_data_q;
-  logic                    beat_take;
-  miss_id_t                beat_id;
-  logic                    beat_error;
-  logic [AxiDataWidth-1:0] beat_data;
-  logic                    beat_last;
-  logic                    beat_drop;
+  localparam int unsigned HoldDepth = 2;
+
+  logic                        r_take;
+  logic                        held;
+  logic                        drain;
+  logic                        park;
+  logic                        keep_valid;
+  logic                        keep_second;
+  logic     [   HoldDepth-1:0] hold_valid_q;
+  miss_id_t                    hold_id_q    [HoldDepth];
+  logic     [   HoldDepth-1:0] hold_error_q;
+  logic     [AxiDataWidth-1:0] hold_data_q  [HoldDepth];
+  logic                        beat_take;
+  miss_id_t                    beat_id;
+  logic                        beat_error;
+  logic     [AxiDataWidth-1:0] beat_data;
+  logic                        beat_last;
+  logic                        beat_drop;
 
   assign axi_r_ready_o = rst_ni;
   assign r_take        = axi_r_valid_i && axi_r_ready_o;
 
-  // A beat that arrives with a restart read in F1 is held for one cycle, so
-  // that the restart does not lose its data read to the fill and retry. The
-  // held beat is written in the next cycle whatever F1 reads, and a beat
-  // arriving behind it is held in its place, so beats stay in order and the
-  // delay is one cycle.
-  assign park          = r_take && (hold_valid_q || restart_read_i);
+  // Beats that arrive with a restart read in F1 are held, so that the
+  // restart does not lose its data read to a fill write and retry. A held
+  // beat is not written in a restart read cycle either, because a restart
+  // in the cycle after another one would lose its read to it. The oldest
+  // held beat is written in the next cycle without a restart read, and a
+  // full register writes it anyway to make room.
+  assign held          = hold_valid_q[0];
+  assign drain         = held && (!restart_read_i || (hold_valid_q[HoldDepth-1] && r_take));
+  assign park          = r_take && (held || restart_read_i);
+
+  // Entries left after the write, oldest first
+  assign keep_valid    = drain ? hold_valid_q[1] : hold_valid_q[0];
+  assign keep_second   = !drain && hold_valid_q[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_valid_q <= 1'b0;
-      hold_id_q    <= '0;
-      hold_error_q <= 1'b0;
+      hold_valid_q <= '0;
+      hold_error_q <= '0;
+      for (int i = 0; i < HoldDepth; i++) begin
+        hold_id_q[i] <= '0;
+      end
     end else begin
-      hold_valid_q <= park;
-      if (park) begin
-        hold_id_q    <= axi_r_id_i;
-        hold_error_q <= axi_r_resp_i[1];
+      hold_valid_q[0] <= keep_valid || park;
+      hold_valid_q[1] <= keep_second || (keep_valid && park);
+      if (drain || !held) begin
+        hold_id_q[0]    <= (drain && hold_valid_q[1]) ? hold_id_q[1] : axi_r_id_i;
+        hold_error_q[0] <= (drain && hold_valid_q[1]) ? hold_error_q[1] : axi_r_resp_i[1];
+      end
+      if (keep_valid && !keep_second) begin
+        hold_id_q[1]    <= axi_r_id_i;
+        hold_error_q[1] <= axi_r_resp_i[1];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (park) begin
-      hold_data_q <= axi_r_data_i;
+    if (park && (drain || !held)) begin
+      hold_data_q[0] <= (drain && hold_valid_q[1]) ? hold_data_q[1] : axi_r_data_i;
+    end else if (drain && hold_valid_q[1]) begin
+      hold_data_q[0] <= hold_data_q[1];
+    end
+    if (park && keep_valid && !keep_second) begin
+      hold_data_q[1] <= axi_r_data_i;
     end
   end
 
-  assign beat_take     = hold_valid_q || (r_take && !park);
-  assign beat_id       = hold_valid_q ? hold_id_q : axi_r_id_i;
-  assign beat_error    = hold_valid_q ? hold_error_q : axi_r_resp_i[1];
-  assign beat_data     = hold_valid_q ? hold_data_q : axi_r_data_i;
-  assign beat_last     = beat_q[beat_id];
-  assign beat_drop     = killed_q[beat_id] || kill_now[beat_id] || error_q[beat_id] || beat_error;
+  assign beat_take    = drain || (r_take && !park);
+  assign beat_id      = held ? hold_id_q[0] : axi_r_id_i;
+  assign beat_error   = held ? hold_error_q[0] : axi_r_resp_i[1];
+  assign beat_data    = held ? hold_data_q[0] : axi_r_data_i;
+  assign beat_last    = beat_q[beat_id];
+  assign beat_drop    = killed_q[beat_id] || kill_now[beat_id] || error_q[beat_id] || beat_error;
 
-  assign fill_valid_o  = beat_take && !beat_drop;
-  assign fill_set_o    = buffer_set[beat_id];
-  assign fill_way_o    = way_q[beat_id];
-  assign fill_half_o   = half_q[beat_id] ^ beat_q[beat_id];
+  assign fill_valid_o = beat_take && !beat_drop;
+  assign fill_set_o   = buffer_set[beat_id];
+  assign fill_way_o   = way_q[beat_id];
+  assign fill_half_o  = half_q[beat_id] ^ beat_q[beat_id];
 
   // A window narrower than the bus arrives in the byte lanes of its address
   localparam int unsigned AxiLanes = AxiDataWidth / WindowBits;
@@ -482,9 +507,12 @@ module flu_icache_miss
   `FLU_ASSERT_INIT(WindowIsBeat_A, WindowBits == AxiDataWidth)
   `FLU_ASSERT(AllocFree_A, alloc_valid_i |-> free_valid_o)
   `FLU_ASSERT(BeatHasRequest_A, axi_r_valid_i |-> busy_q[axi_r_id_i] && sent_q[axi_r_id_i])
-  `FLU_ASSERT(BeatLast_A, axi_r_valid_i |-> (axi_r_last_i == (beat_q[axi_r_id_i] ||
-                                                               (hold_valid_q && (hold_id_q == axi_r_id_i)))))
-  `FLU_ASSERT(HoldOneCycle_A, hold_valid_q |-> beat_take && (beat_id == hold_id_q))
+  `FLU_ASSERT(
+      BeatLast_A,
+      axi_r_valid_i |-> (axi_r_last_i == (beat_q[axi_r_id_i] || (hold_valid_q[0] && (hold_id_q[0] == axi_r_id_i)) || (hold_valid_q[1] && (hold_id_q[1] == axi_r_id_i)))))
+  `FLU_ASSERT(HoldInOrder_A, hold_valid_q[1] |-> hold_valid_q[0])
+  `FLU_ASSERT(HoldRoom_A, park |-> !keep_second)
+  `FLU_ASSERT(HoldWritten_A, held && !restart_read_i |-> beat_take && (beat_id == hold_id_q[0]))
   `FLU_ASSERT(ArStable_A, axi_ar_valid_o && !axi_ar_ready_i |=> axi_ar_valid_o && $stable
                           (axi_ar_addr_o) && $stable(axi_ar_id_o))
   `FLU_ASSERT(FillWayFree_A, load |-> !reserved[victim_way_o])

@@ -27,6 +27,8 @@
   longint unsigned fill_lines[$];
   longint unsigned fill_ar_cycles[$];
   bit              fill_killed[$];
+  longint unsigned beat_cycles[$];
+  longint unsigned beat_lines[$];
   longint unsigned inval_cycles[$];
   bit              ar_waiting;
   longint unsigned ar_valid_from;
@@ -77,6 +79,10 @@
       burst_ar_cycle[axi_ar_id] = ar_valid_from;
       burst_sent[axi_ar_id]     = at;
       ar_waiting                = 0;
+    end
+    if (rst_n && axi_r_valid && axi_r_ready) begin
+      beat_cycles.push_back(at);
+      beat_lines.push_back(burst_line[axi_r_id]);
     end
     if (rst_n && axi_r_valid && axi_r_ready && axi_r_last) begin
       longint unsigned line;
@@ -649,6 +655,84 @@
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // Restarts to present lines of a branchy loop while invalidations of its
+  // lines keep R beats arriving. Resolutions on the wrong path pass half of
+  // the mispredicts, so that restarts also follow one another within a run
+  // of beats. Every cycle from -1 to +3 of a restart must have met a beat of
+  // another line often enough.
+  task automatic test_restart_beat_latency();
+    longint unsigned head;
+    longint unsigned next_inval;
+    int unsigned     lines;
+    int unsigned     phase_count[5];
+    int unsigned     pair_count;
+    int unsigned     phase_worst[5];
+    settings.uop_cache_off     = 1'b1;
+    settings.loop_buffer_off   = 1'b1;
+    config_h.l2_latency_min    = 2;
+    config_h.l2_latency_max    = 24;
+    configure(settings);
+    head  = symbols_h.get("loop_head");
+    lines = int'((symbols_h.get("trap_site") - head) >> LineLsb) + 1;
+    backend.trap_at_pc.push_back(symbols_h.get("trap_site"));
+    backend.trap_at_limit      = 200;
+    backend.trap_handler_pc    = symbols_h.get("irq_handler");
+    backend.wrong_path_percent = 50;
+    backend.enabled            = 1;
+    next_inval = 1000;
+    while (!backend.done) begin
+      @(negedge clk);
+      if (backend.cycle >= next_inval) begin
+        inval.push(head + (longint'(config_h.next(StreamTest) % lines) << LineLsb));
+        next_inval = backend.cycle + 4 + config_h.next(StreamTest) % 12;
+      end
+    end
+
+    // Beats of other lines by their cycle relative to each measured restart
+    foreach (phase_count[k]) begin
+      phase_count[k] = 0;
+      phase_worst[k] = 0;
+    end
+    pair_count = 0;
+    foreach (backend.latency[i]) begin
+      longint unsigned at;
+      longint unsigned line;
+      bit              met[5];
+      at   = backend.latency_cycle[i] - backend.latency[i];
+      line = backend.latency_target[i] >> LineLsb;
+      if (at < backend.reset_release_cycle || inval_near(at, 1, 0) ||
+          line_inval_between(line, at, backend.latency_cycle[i]) || !line_present(line, at)) begin
+        continue;
+      end
+      foreach (met[k]) met[k] = 0;
+      foreach (beat_cycles[j]) begin
+        if (beat_lines[j] != line && beat_cycles[j] + 1 >= at && beat_cycles[j] <= at + 3) begin
+          met[int'(beat_cycles[j] + 1 - at)] = 1;
+        end
+      end
+      foreach (met[k]) begin
+        if (met[k]) begin
+          phase_count[k]++;
+          if (backend.latency[i] > phase_worst[k]) phase_worst[k] = backend.latency[i];
+        end
+      end
+      if (met[1] && met[3]) pair_count++;
+    end
+    for (int k = 0; k < 5; k++) begin
+      $display("result: restarts to present lines with another line's beat in cycle %0d: %0d, worst %0d cycles",
+               k - 1, phase_count[k], phase_worst[k]);
+    end
+    $display("result: %0d with beats in cycles 0 and 2; %0d restarts, %0d beats, %0d invalidations, %0d injected traps",
+             pair_count, backend.latency.size(), beat_cycles.size(), inval.sent, backend.traps_injected);
+    for (int k = 0; k < 5; k++) begin
+      expect_true(phase_count[k] >= 20,
+                  $sformatf("at least 20 measured restarts met another line's beat in cycle %0d", k - 1));
+    end
+    expect_true(pair_count >= 5, "at least 5 measured restarts met beats in cycles 0 and 2");
+    check_restarts(backend.reset_release_cycle, '1, 200, uop_cache_variant);
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   task automatic run_delivery_case(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -667,6 +751,7 @@
       "restart_fill_latency": test_restart_fill_latency();
       "sweep_restart":      test_sweep_restart();
       "rom_target_latency": test_rom_target_latency();
+      "restart_beat_latency": test_restart_beat_latency();
       default: found = 1'b0;
     endcase
   endtask

@@ -1499,6 +1499,60 @@ module tb_icache;
     u_l2.max_latency = 20;
   endtask
 
+  // Two redirects in consecutive cycles while both beats of another line's
+  // fill arrive, the first beat with the first redirect. After a fence.i
+  // the target and the filled line both take way 0, so a write of either
+  // beat in the second redirect's read cycle would take its data read.
+  task automatic case_redirect_behind_held_beat();
+    $display("case: redirect in the cycle after a redirect that held a beat");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    u_l2.min_latency = 2;
+    u_l2.max_latency = 2;
+    u_l2.steady      = 1;
+    for (int lead = -2; lead <= 2; lead++) begin
+      vaddr_t                 target;
+      vaddr_t                 other;
+      logic [MissIdWidth-1:0] id;
+      bit                     found;
+      target = 48'h0000_1c40_0000 + 48'(lead + 2) * 128 + 48'd8;
+      other  = 48'h0000_1c50_0000 + 48'(lead + 2) * 128 + 48'd64;
+      fence_pending = 1;
+      redirect(target);
+      wait_idle();
+      u_l2.hold = 1;
+      redirect(other);
+      wait_burst_id(other[PaWidth-1:6], id, found);
+      if (!found) begin
+        fail($sformatf("no read of line %h", other[PaWidth-1:6]));
+        u_l2.hold = 0;
+        wait_idle();
+        continue;
+      end
+      tick(8);
+      for (int step = -3; step <= 4; step++) begin
+        @(negedge clk);
+        if (step == 0) u_l2.hold = 0;
+        if ((step == lead) || (step == lead + 1)) begin
+          redirect_req.pc           = (step == lead) ? target - 48'd4 : target;
+          redirect_req.redirect     = 1'b1;
+          redirect_req.noncanonical = 1'b0;
+          redirect_partial          = 0;
+          redirect_pending          = 1;
+        end
+      end
+      wait_idle();
+      $display("  first redirect %0d cycles from the beat release: %0d cycles", lead,
+               last_redirect_latency);
+      if (last_redirect_latency != 2) begin
+        fail($sformatf("redirect behind a redirect %0d cycles from a fill's beats took %0d cycles",
+                       lead, last_redirect_latency));
+      end
+    end
+    u_l2.steady      = 0;
+    u_l2.min_latency = 3;
+    u_l2.max_latency = 20;
+  endtask
+
   // Invalidation of a cached line around the data read of a fetch of it
   task automatic case_inval_at_data_read();
     int unsigned earlier;
@@ -1786,6 +1840,7 @@ module tb_icache;
     case_inval_at_last_beat();
     case_reset_in_traffic();
     case_hole();
+    case_redirect_behind_held_beat();
 
     $display("responses %0d, faults %0d, next parcels %0d, next faults %0d, evictions %0d",
              responses, fault_seen, next_valid_seen, next_fault_seen, evicts_seen);
