@@ -343,7 +343,13 @@ cycle:
 * the pack buffer has room for 8 uops a way and one entry a request,
 * no older request of the cycle keeps fewer uops than its record counts.
 
-The banks that the records of the offered requests name are read in cycle
+A request whose record counts no uops, such as the entry of a restart
+target in parcel 15 that holds only the first half of its instruction,
+reads no bank and takes no lane. Its record gets the entry vtype as exit
+vtype and no control transfer, instruction end or stack delta, which is
+what the fill writes into the row of such an entry, so the carried-in
+window behind it is taken in the same cycle even when both sit in one way
+bank. The banks that the records of the offered requests name are read in cycle
 1, taken or not, at the set of the oldest request that names them, so the
 bank enables do not wait for the take. The part of the check that needs no data is registered with the request: the
 record's hit flag, a start equal to the request's, a final end at or below

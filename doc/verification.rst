@@ -889,6 +889,10 @@ restart_beat_latency          branchy       as restart_fill_latency with L2 late
                                             least 20 measured restarts with a beat of
                                             another line in each of cycles -1 to 3, at
                                             least 5 with beats in cycles 0 and 2
+restart_uc_straddle           branchy       as restart_fill_latency with the uop cache on;  uop-cache restarts to
+                                            every restart whose first group comes from the  straddling targets in parcel
+                                            uop cache within 5 cycles, at least 20 of them  15 whose window and carried-in
+                                            to targets in parcel 15                         window share a way bank
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -1144,6 +1148,10 @@ restart_beat_latency           pass     run alone: 2,760 mispredicts and 252
                                         cycles, 289 to 320 of them with a beat of another
                                         line in each of cycles -1 to 3; 379 restarts to
                                         missing lines within 12 + L + 5 cycles
+restart_uc_straddle            pass     run alone: 1,545 mispredicts and 126
+                                        trap-and-redirects with the first group from the
+                                        uop cache, each 5 cycles, 120 of them to parcel
+                                        15
 =============================  =======  ==================================================
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given

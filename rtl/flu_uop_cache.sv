@@ -220,14 +220,17 @@ module flu_uop_cache
 
   // A request reads the ways of its record. The parts of the check that
   // need no data are formed here and registered: the record's flag, a
-  // registered event against it, the start and the cached end.
+  // registered event against it, the start and the cached end. An entry
+  // without uops reads no bank, so that the empty entry of a restart target
+  // in parcel 15 does not hold back the carried-in window behind it in the
+  // same way bank. The pack stage gives such an entry its plain description.
   always_comb begin
     uc_rec_t rec;
     for (int port = 0; port < UcReqPorts; port++) begin
       rec = req_i[port].now ? now_rec[port] : table_rec[port];
       check[port] = '0;
       check[port].rec = rec;
-      if (rec.hit) begin
+      if (rec.hit && !uc_rec_empty(rec)) begin
         check[port].match = uc_rec_ways(rec);
         for (int part = 0; part < UcMaxWays; part++) begin
           check[port].found[part] = (uc_part_t'(part) <= rec.last_part);

@@ -327,6 +327,9 @@ module flu_uop_cache_fill
   `FLU_ASSERT(RefsImplied_A, (take_first && fill_i.ic_valid) |-> refs_implied)
   `FLU_ASSERT(FillCountInRange_A, fill_valid_i |-> (fill_i.count <= uc_count_t'(UcUopsPerWay)))
   `FLU_ASSERT(CommitWithinLimit_A, commit_valid_o |-> (total_q <= uc_total_t'(UcFillUops)))
+  `FLU_ASSERT(
+      EmptyEntryPlain_A,
+      commit_valid_o && (total_q == '0) |-> (entry_q.cf_mask == '0) && (entry_q.jump_mask == '0) && (entry_q.iend_mask == '0) && (entry_q.sp_net == '0) && !entry_q.sp_net_abs && (entry_q.exit_vtype == entry_q.tag.entry_vtype))
   `FLU_ASSERT(CommitOneCycle_A, (state_q == FILL_COMMIT) |=> (state_q != FILL_COMMIT) || $past
                                 (load && fill_i.last))
 

@@ -358,6 +358,7 @@ module flu_uop_cache_pack
 
     for (int entry = 0; entry < UcReqPorts; entry++) begin
       entry_desc[entry] = '0;
+      entry_desc[entry].exit_vtype = entries_q[entry].rec.entry_vtype;
       for (int lane = 0; lane < UcReadLanes; lane++) begin
         if (lanes_valid_q[lane] && (lanes_q[lane].entry == uc_req_idx_t'(entry)) &&
             (lanes_q[lane].part == '0)) begin

@@ -500,6 +500,12 @@ package flu_uop_cache_pkg;
     return pass;
   endfunction
 
+  // A record of an entry without uops, whose row only repeats what the
+  // record gives
+  function automatic logic uc_rec_empty(uc_rec_t rec);
+    return (rec.last_part == '0) && (rec.counts[0] == '0);
+  endfunction
+
   // Ways of a record, parts 0 to last_part
   function automatic uc_way_mask_t uc_rec_ways(uc_rec_t rec);
     uc_way_mask_t ways;

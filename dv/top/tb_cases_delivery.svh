@@ -733,6 +733,49 @@
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // Mispredicts and traps in a branchy loop with the uop cache on, while
+  // invalidations of its lines make the uop cache refill its windows. A
+  // restart whose first group comes from the uop cache, the straddling
+  // targets in parcel 15 among them, must reach rename by cycle 5.
+  task automatic test_restart_uc_straddle();
+    longint unsigned head;
+    longint unsigned next_inval;
+    int unsigned     lines;
+    int unsigned     straddles;
+    int unsigned     straddle_worst;
+    settings.loop_buffer_off = 1'b1;
+    config_h.l2_latency_min  = 4;
+    config_h.l2_latency_max  = 40;
+    configure(settings);
+    head  = symbols_h.get("loop_head");
+    lines = int'((symbols_h.get("trap_site") - head) >> LineLsb) + 1;
+    backend.trap_at_pc.push_back(symbols_h.get("trap_site"));
+    backend.trap_at_limit   = 200;
+    backend.trap_handler_pc = symbols_h.get("irq_handler");
+    backend.enabled         = 1;
+    next_inval = 2000;
+    while (!backend.done) begin
+      @(negedge clk);
+      if (backend.cycle >= next_inval) begin
+        inval.push(head + (longint'(config_h.next(StreamTest) % lines) << LineLsb));
+        next_inval = backend.cycle + 30 + config_h.next(StreamTest) % 90;
+      end
+    end
+    straddles      = 0;
+    straddle_worst = 0;
+    foreach (backend.latency[i]) begin
+      if (backend.latency_target[i][WindowLsb-1:1] == '1 && first_group_cached(backend.latency_cycle[i])) begin
+        straddles++;
+        if (backend.latency[i] > straddle_worst) straddle_worst = backend.latency[i];
+      end
+    end
+    $display("result: %0d restarts to parcel 15 with the first group from the uop cache, worst %0d cycles",
+             straddles, straddle_worst);
+    expect_true(straddles >= 20, "at least 20 restarts to parcel 15 served by the uop cache");
+    check_restarts(backend.reset_release_cycle, '1, 100, 1);
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   task automatic run_delivery_case(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -752,6 +795,7 @@
       "sweep_restart":      test_sweep_restart();
       "rom_target_latency": test_rom_target_latency();
       "restart_beat_latency": test_restart_beat_latency();
+      "restart_uc_straddle": test_restart_uc_straddle();
       default: found = 1'b0;
     endcase
   endtask

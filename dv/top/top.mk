@@ -180,7 +180,8 @@ TOP_TESTS := straight_ipc:straight \
              ftq_tail_alias_slow:ftqalias \
              rom_target_latency:romtgt \
              rom_target_latency_uc:romtgt \
-             restart_beat_latency:branchy
+             restart_beat_latency:branchy \
+             restart_uc_straddle:branchy
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
