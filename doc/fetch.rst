@@ -243,11 +243,15 @@ the 36 tag bits.
 The tree pseudo-LRU is touched on every hit in F2 and on every victim
 choice. The victim of a fill is the lowest invalid way not promised to
 another fill of the same set, else the tree choice among ways not
-promised.
+promised. The ways of the window in F3 and of its next parcel count as
+promised. No victim is chosen in the set of a redirect request that is
+taken in F1 or is in F2, so a fill never evicts the line of a restart
+between its tag read and the transfer of its window.
 
 A fill beat writes its macro in the cycle it arrives, because ``RREADY`` is
-never low. A fetch read of that macro in the same cycle is lost and the
-fetch retries if it needed that way. The filled way is invalid from victim
+never low, unless it is held for a redirect read (section 5). A fetch read
+of that macro in the same cycle is lost and the fetch retries if it needed
+that way. The filled way is invalid from victim
 choice to install, so no hit can see a half-written line. A tag read in
 the install cycle sees the installed line, because F2 compares the
 registered install with its own set and tag. The second tag port has no
@@ -264,8 +268,9 @@ takes a buffer only while more than two are free, which leaves two for
 demand misses. At most one buffer is allocated per cycle, demand first.
 
 A buffer sends its read address when the AR register is free, lowest index
-first. In that cycle its victim way is chosen, invalidated and broadcast if
-valid, and recorded in the buffer. The next buffer to send and its set are
+first, once a way of its set is open and no redirect request in F1 or F2
+reads its set (section 4). In that cycle its victim way is chosen,
+invalidated and broadcast if valid, and recorded in the buffer. The next buffer to send and its set are
 registered from the next state of the buffers, so the victim read starts
 at a register. A buffer killed before it loads its read address frees at
 once and sends nothing, even when the kill comes in the cycle it would have
@@ -378,9 +383,9 @@ way. A broadcast in the F2 cycle is caught in F3 one cycle later, and the
 window is read again and misses, which has the outcome of a miss in F2. F3
 matches an invalidation by the line it holds instead of through the tag
 read, which is the same test, because the way of a window in F3 still
-holds its line. F3 is also read again when a fill victim is chosen in its
-set or a parity repair of its way may be made in the same cycle, so the
-victim choice stays off the output path at the cost of some extra reads.
+holds its line. F3 is also read again when a parity repair of its way may
+be made in the same cycle. A fill victim is never one of the ways that the
+window in F3 holds (section 4).
 
 7.4 Parity
 ----------
@@ -412,7 +417,9 @@ invalidation and install in one cycle          Install suppressed, buffer killed
 invalidation and fence.i in one cycle          Same as fence.i alone.
 fence.i and fill of the same line              Buffer killed; the restart fetch makes a new request, so its
                                                bytes come from a burst sent after fence.i.
-victim eviction and hit on the victim way      Window in F2 or F3 is read again, then misses.
+victim eviction and hit on the victim way      Window in F2 is read again from F3, then misses. No
+                                               victim is taken from the window in F3 or from the set
+                                               of a redirect request in F1 or F2.
 fill beat and fetch read of the same macro     Beat written, read lost, fetch retries. A redirect read
                                                holds the beat instead, unless two beats are held and a
                                                third arrives.

@@ -50,13 +50,13 @@ UcSets, UcWays         2, 2    64, 8
 Reset is low in the first cycle of every proof and free after it. Registers
 start from any value.
 
-Two details of ``flu_icache_miss`` exist only because the formal build has
-more miss buffers than I-cache ways and windows narrower than an AXI beat.
-A read burst there uses an ``ARSIZE`` of the window size and each beat is
-taken from the byte lanes of its window, and a buffer waits to send its read
-address while every way of its set is promised to other fills. In the
-shipped build the window is the whole beat and a set has a way for every
-other buffer, so both details reduce to the shipped logic.
+One detail of ``flu_icache_miss`` exists only because the formal build has
+windows narrower than an AXI beat. A read burst there uses an ``ARSIZE`` of
+the window size and each beat is taken from the byte lanes of its window. In
+the shipped build the window is the whole beat, so the detail reduces to the
+shipped logic. A buffer waits to send its read address while other fills
+and the window in F3 hold every way of its set. With two ways and eight
+buffers the formal build waits there far more often than the shipped one.
 
 An assumption of one proof should be an interface rule or a property that
 another proof proves. Section 6 gives that chain for the partial flushes
@@ -115,6 +115,7 @@ icache order_bmc      ``flu_icache``, ITLB,      smtbmc, bitwuzla   bounded, 10 
                       invalidation and
                       prefetch cut
 icache miss_bmc       ``flu_icache``             smtbmc, bitwuzla   bounded, 12 cycles
+icache hit_bmc        ``flu_icache``             smtbmc, bitwuzla   bounded, 14 cycles
 trim prove            ``flu_uc_trim``            abc pdr            unbounded
 trim order            same                       abc pdr            unbounded
 merge prove           ``flu_uc_merge``           abc pdr            unbounded
@@ -1031,6 +1032,8 @@ MissQuiet_M                from cycle a + 1 until the window shows, no flush, fe
                            sfence.vma or line invalidation
 MissReady_M                until the window shows, ``fetch_resp_ready_i`` and
                            ``axi_ar_ready_i`` are high
+MissNoRedirect_M           no redirect request until the window shows, because a redirect
+                           comes with a whole flush or to an empty queue
 MissNoPrefetch_M           no prefetch request
 MissNoTranslation_M,       NoTranslation_M and NoWalk_M of section 7.1
 MissNoWalk_M
@@ -1051,7 +1054,7 @@ MissWindowInBound_P    the window shows no later than 4 cycles after the second 
 =====================  ===============================================================
 
 By the stage plan of the fetch chapter (section 2.1) a hit shows its window
-in cycle a + 2, which these properties do not check. With them a miss shows
+in cycle a + 2, which section 7.7 checks. With these properties a miss shows
 it no later than in cycle a + 7 + L, where L counts the cycles from the AR
 transfer to the second R beat. The run of ``make formal`` checks steps 0 to
 11 with no failure, in 165 s in the run of section 2. With a restart taken
@@ -1074,6 +1077,58 @@ issued again and its AR came in a + 5. MissNoEventAtRestart_M now excludes
 these cases, which section 9.3 lists. The run does not cover a restart
 that finds other miss buffers busy or waiting to send, prefetches, walks,
 error responses or an AR channel that is not ready.
+
+7.7 Restart latency on a hit
+----------------------------
+
+The run ``icache.sby hit_bmc`` takes ``flu_icache`` whole, without cuts,
+and follows one restart that the proof picks through a free signal, among
+free traffic before it: earlier requests, misses, prefetches, and R beats
+of open bursts in any cycle. The restart is taken in cycle a and enters F1
+in that cycle. The input rules are given in the following table.
+
+=========================  ==================================================================
+assumption                 rule
+=========================  ==================================================================
+HitNoEventNear_M           no line invalidation, fence.i or sfence.vma in cycles a - 1 and a
+HitQuiet_M                 in cycles a + 1 and a + 2, no flush, line invalidation, fence.i or
+                           sfence.vma
+HitNoRedirect_M            no other redirect request in cycles a + 1 and a + 2
+HitNoThirdBeat_M           no R beat while a redirect request is in F1 and both entries of
+                           the beat register are full, with the register modelled from the
+                           R channel and the F1 request (the exception of the interface
+                           chapter, section 7)
+HitNoTranslation_M,        as MissNoTranslation_M and MissNoWalk_M
+HitNoWalk_M
+HitBeatOpen_M,             as MissBeatOpen_M, MissBeatLast_M and MissBeatOkay_M
+HitBeatLast_M,
+HitBeatOkay_M
+=========================  ==================================================================
+
+The property is given in the following table.
+
+=====================  ===============================================================
+property               rule
+=====================  ===============================================================
+HitWindowInBound_P     a restart whose tags hit in F2 in cycle a + 1 shows its window
+                       in cycle a + 2
+=====================  ===============================================================
+
+The run of ``make formal`` checks steps 0 to 13 with no failure, in 43 s on
+the shared machine. The cover task (``hit_cover``, not part of ``make
+formal``) reaches the window of a hit with a beat held in the beat register
+at step 10. The property is not bound into the simulator runs, because its
+input rules hold only around the followed restart.
+
+A restart that hits can show its window late in three ways, which the
+property covers: a fill write into the macro of its hit way in its F1
+cycle makes F2 issue the read again (9 + 2 cycles at the ports), a victim
+choice in the set of the window in F3 would send the window back to be
+read again, and a victim choice in its F2 cycle could take the way that F2
+hits. The two-entry beat register and the victim choice keep all three
+from a restart (fetch chapter, sections 4 and 5), except for the third
+beat that HitNoThirdBeat_M leaves out. The formal build, with two ways and
+two sets, meets these cases far more often than the shipped one.
 
 8 Decode and uop path
 =====================
@@ -1578,7 +1633,8 @@ part                                         cycles                  basis
 ===========================================  ======================  ==============================
 restart request at fetch                     1                       RestartNextCycle_P, bounded
 request taken by the I-cache                 at most 1 more          ReadyAfterFlush_P, unbounded
-ITLB and I-cache hit to window               2                       fetch chapter, section 2.1
+ITLB and I-cache hit to window               2                       HitWindowInBound_P, bounded,
+                                                                     translation off
 ITLB miss                                    W + 4                   read from the RTL
 I-cache miss                                 L + 5                   MissArInBound_P,
                                                                      MissWindowInBound_P, bounded,

@@ -1143,14 +1143,14 @@ rom_target_latency_uc          fails    1,444 mispredicts and 498 trap-and-redir
                                         ROM targets take 10 cycles against 9, the
                                         straddling CSR access among them; 1,349 first
                                         groups from the uop cache, each 5 cycles
-restart_beat_latency           pass     run alone: 2,760 mispredicts and 252
+restart_beat_latency           pass     run alone: 2,925 mispredicts and 250
                                         trap-and-redirects to present lines, each 9
-                                        cycles, 289 to 320 of them with a beat of another
-                                        line in each of cycles -1 to 3; 379 restarts to
+                                        cycles, 319 to 335 of them with a beat of another
+                                        line in each of cycles -1 to 3; 347 restarts to
                                         missing lines within 12 + L + 5 cycles
-restart_uc_straddle            pass     run alone: 1,545 mispredicts and 126
+restart_uc_straddle            pass     run alone: 1,552 mispredicts and 126
                                         trap-and-redirects with the first group from the
-                                        uop cache, each 5 cycles, 120 of them to parcel
+                                        uop cache, each 5 cycles, 136 of them to parcel
                                         15
 =============================  =======  ==================================================
 

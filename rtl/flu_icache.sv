@@ -147,6 +147,8 @@ module flu_icache
   logic                             f3_kill;
   logic                             f3_transfer;
   logic                             f3_free;
+  logic          [             1:0] f3_held_valid;
+  ic_ref_t                          f3_held              [         2];
 
   // Rewind
   logic                             rewind;
@@ -638,9 +640,20 @@ module flu_icache
   assign miss_alloc_line     = f2_alloc ? f2_line : prefetch_alloc_line;
   assign miss_alloc_half     = f2_alloc ? f2_half : prefetch_alloc_half;
 
-  logic restart_read;
+  logic          restart_read;
+  logic    [1:0] guard_valid;
+  ic_set_t       guard_set    [2];
 
-  assign restart_read        = f1_valid && f1_req.redirect;
+  assign restart_read = f1_valid && f1_req.redirect;
+
+  // Sets of the redirect requests in F1 and F2, kept from victim choices.
+  // Only a request that is taken counts in F1, so that a redirect held at
+  // the port does not hold back the fills of its set.
+  assign guard_valid[0]      = issue_ok ? issue_req.redirect :
+                                          (fetch_req_valid_i && fetch_req_ready_o && fetch_req_i.redirect);
+  assign guard_set[0] = f1_set;
+  assign guard_valid[1] = f2_valid_q && !f2_shadow_q && f2_req_q.redirect;
+  assign guard_set[1] = f2_set;
 
   flu_icache_miss u_miss (
       .clk_i          (clk_i),
@@ -662,6 +675,10 @@ module flu_icache
       .victim_valid_i (victim_valid),
       .victim_plru_i  (victim_plru),
       .evict_ready_i  (evict_ready),
+      .held_valid_i   (f3_held_valid),
+      .held_i         (f3_held),
+      .guard_valid_i  (guard_valid),
+      .guard_set_i    (guard_set),
       .evict_valid_o  (victim_evict),
       .victim_take_o  (victim_take),
       .victim_way_o   (victim_way),
@@ -761,10 +778,10 @@ module flu_icache
       .evict_i           (evict_q),
       .inval_lookup_i    (inval_lookup),
       .inval_line_i      (inval_line_q),
-      .victim_take_i     (victim_take),
-      .victim_set_i      (victim_set),
       .repair_valid_i    (repair_valid_q),
       .repair_ref_i      (repair_ref_q),
+      .held_valid_o      (f3_held_valid),
+      .held_o            (f3_held),
       .f3_valid_o        (f3_valid_q),
       .f3_ptr_o          (f3_ptr_q),
       .f3_kill_o         (f3_kill),

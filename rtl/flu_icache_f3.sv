@@ -32,10 +32,12 @@ module flu_icache_f3
     input ic_ref_t      evict_i,
     input logic         inval_lookup_i,
     input line_addr_t   inval_line_i,
-    input logic         victim_take_i,
-    input ic_set_t      victim_set_i,
     input logic         repair_valid_i,
     input ic_ref_t      repair_ref_i,
+
+    // Ways that the window holds, left out of the victim choice
+    output logic    [1:0] held_valid_o,
+    output ic_ref_t       held_o      [2],
 
     // State seen by F2 and the replay queue
     output logic        f3_valid_o,
@@ -68,17 +70,15 @@ module flu_icache_f3
   // A window leaves only if its way was not invalidated since the read,
   // counting the event of this cycle. The way still holds the window's
   // line, so an invalidation is matched by line, not through the tag read.
-  // A fill victim is matched by set alone and a repair whenever it may be
-  // made, which reads some windows again but keeps the victim choice and
-  // the tag read off this path.
+  // A repair is matched whenever it may be made, which reads some windows
+  // again but keeps the tag read off this path. The victim choice leaves
+  // out the ways held here, so a fill never takes them.
   logic f3_event_now;
   logic f3_next_event_now;
 
   assign f3_event_now = (inval_lookup_i && (inval_line_i == f3_pline_q)) ||
-                        (victim_take_i && (victim_set_i == f3_resp_q.ic.set)) ||
                         (repair_valid_i && !inval_lookup_i && (repair_ref_i == f3_resp_q.ic));
   assign f3_next_event_now = (inval_lookup_i && (inval_line_i == f3_next_line_q)) ||
-                             (victim_take_i && (victim_set_i == f3_resp_q.next_ic.set)) ||
                              (repair_valid_i && !inval_lookup_i &&
                               (repair_ref_i == f3_resp_q.next_ic));
 
@@ -142,9 +142,15 @@ module flu_icache_f3
     end
   end
 
-  assign f3_valid_o    = f3_valid_q;
-  assign f3_ptr_o      = f3_ptr_q;
-  assign f3_kill_o     = f3_kill;
+  assign held_valid_o[0] = f3_valid_q && f3_line_q;
+  assign held_o[0] = f3_resp_q.ic;
+  assign held_valid_o[1] = f3_valid_q && f3_line_q && f3_resp_q.next_valid &&
+                           (f3_resp_q.next_fault == FF_NONE);
+  assign held_o[1] = f3_resp_q.next_ic;
+
+  assign f3_valid_o = f3_valid_q;
+  assign f3_ptr_o = f3_ptr_q;
+  assign f3_kill_o = f3_kill;
   assign f3_transfer_o = f3_transfer;
 
   // --------------------------------------------------------------------------

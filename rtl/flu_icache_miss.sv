@@ -33,6 +33,10 @@ module flu_icache_miss
     input  logic    [IcWays-1:0] victim_valid_i,
     input  plru_t                victim_plru_i,
     input  logic                 evict_ready_i,
+    input  logic    [       1:0] held_valid_i,
+    input  ic_ref_t              held_i        [2],
+    input  logic    [       1:0] guard_valid_i,
+    input  ic_set_t              guard_set_i   [2],
     output logic                 evict_valid_o,
     output logic                 victim_take_o,
     output ic_way_t              victim_way_o,
@@ -233,12 +237,19 @@ module flu_icache_miss
 
   assign victim_set_o = victim_set_q;
 
-  // Ways already promised to other fills of the same set
+  // Ways already promised to other fills of the same set, and the ways of
+  // the window waiting in F3, which a victim broadcast would send back to
+  // be read again
   always_comb begin
     reserved = '0;
     for (int b = 0; b < MissBuffers; b++) begin
       if (busy_q[b] && loaded_q[b] && (buffer_set[b] == victim_set_o)) begin
         reserved[way_q[b]] = 1'b1;
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (held_valid_i[k] && (held_i[k].set == victim_set_o)) begin
+        reserved[held_i[k].way] = 1'b1;
       end
     end
   end
@@ -255,21 +266,23 @@ module flu_icache_miss
     end
   end
 
-  // With more miss buffers than ways, other fills can hold every way of the
-  // set, and the buffer then waits for one. The full-size build cannot get
-  // there, because a set has a way for each other buffer.
+  // A buffer waits while other fills and the window in F3 hold every way of
+  // its set
   logic way_open;
 
-  if (MissBuffers > IcWays) begin : g_way_wait
-    assign way_open = |open_ways;
-  end else begin : g_way_free
-    assign way_open = 1'b1;
-  end
+  assign way_open = |open_ways;
+
+  // No victim is chosen in the set of a redirect request in F1 or F2, whose
+  // hit way a victim broadcast would take from it before its window leaves
+  logic guarded;
+
+  assign guarded = (guard_valid_i[0] && (guard_set_i[0] == victim_set_o)) ||
+                   (guard_valid_i[1] && (guard_set_i[1] == victim_set_o));
 
   // A buffer killed in this cycle is freed rather than sent. Its read would
   // leave after the kill, where the L2 takes it as a live burst of the line.
-  assign load = candidate_valid && !kill_now[candidate] && way_open && (!ar_valid_q || axi_ar_ready_i) &&
-      evict_ready_i;
+  assign load = candidate_valid && !kill_now[candidate] && way_open && !guarded &&
+      (!ar_valid_q || axi_ar_ready_i) && evict_ready_i;
   assign victim_take_o = load;
   assign evict_valid_o = load && victim_valid_i[victim_way_o];
 

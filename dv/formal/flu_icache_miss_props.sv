@@ -124,6 +124,10 @@ module flu_icache_miss_props
   // cycle fails the restart's first read in F2, which is issued again
   `FLU_REQUIRE(MissNoEventAtRestart_M, !(restart && !begun_q) ||
                (!inval_valid_i && !fence_i_i && !sfence_valid_i))
+  // A redirect request comes with a whole flush or to an empty queue, so
+  // none comes while the restart waits
+  `FLU_REQUIRE(MissNoRedirect_M, !(begun_q && waiting_q) ||
+               !(fetch_req_valid_i && fetch_req_i.redirect))
   `FLU_REQUIRE(MissNoPrefetch_M, !prefetch_valid_i)
   `FLU_REQUIRE(MissReady_M, !waiting_q || (fetch_resp_ready_i && axi_ar_ready_i))
 

@@ -10,8 +10,8 @@
 # Each entry is <sby file>:<task>. FORMAL_JOBS runs go at once, the longest
 # first. Every run is kept, failing or not, and the target fails unless all
 # of them pass. A run that reaches FORMAL_TIMEOUT seconds fails.
-FORMAL_RUNS    ?= align:kept_bmc icache:miss_bmc icache:stale_bmc ftq_uc:order_bmc icache:order_bmc ftq_uc:offuc_bmc \
-                  ftq:restart_bmc ftq:pc_bmc seq:bmc decode:bmc tracker:bmc ftq:progress_bmc \
+FORMAL_RUNS    ?= align:kept_bmc icache:miss_bmc icache:stale_bmc icache:hit_bmc ftq_uc:order_bmc icache:order_bmc \
+                  ftq_uc:offuc_bmc ftq:restart_bmc ftq:pc_bmc seq:bmc decode:bmc tracker:bmc ftq:progress_bmc \
                   ftq_uc:restart_prove bpu:prove ftq:final_bmc icache:ready_prove uq:lock_prove \
                   decoder:prove fusion:prove trim:prove trim:order merge:prove
 FORMAL_JOBS    ?= 2

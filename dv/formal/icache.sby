@@ -8,6 +8,8 @@ order_bmc bounded order_set
 order_cover cover order_set
 miss_bmc bounded miss_set
 miss_cover cover miss_set
+hit_bmc bounded hit_set
+hit_cover cover hit_set
 
 [options]
 prove: mode prove
@@ -19,6 +21,8 @@ stale_cover: depth 14
 order_cover: depth 10
 miss_bmc: depth 12
 miss_cover: depth 14
+hit_bmc: depth 14
+hit_cover: depth 16
 multiclock off
 
 [engines]
@@ -30,6 +34,7 @@ cover: smtbmc bitwuzla
 order_set: read_slang --blackboxed-module flu_itlb --blackboxed-module flu_icache_miss --blackboxed-module flu_prefetch --blackboxed-module flu_icache_store --blackboxed-module flu_icache_inval -DFLU_FORMAL -Irtl -Idv/formal --top flu_icache rtl/flu_pkg.sv rtl/flu_fetch_pkg.sv rtl/flu_ram_sp.sv rtl/flu_ram_flop.sv rtl/flu_itlb.sv rtl/flu_icache_miss.sv rtl/flu_prefetch.sv rtl/flu_icache_store.sv rtl/flu_icache_replay.sv rtl/flu_icache_f2.sv rtl/flu_icache_inval.sv rtl/flu_icache_f3.sv rtl/flu_icache.sv dv/formal/flu_icache_order_props.sv dv/formal/flu_icache_order_bind.sv dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset_bind_icache.sv
 ready_set: read_slang -DFLU_FORMAL -Irtl -Idv/formal --top flu_icache rtl/flu_pkg.sv rtl/flu_fetch_pkg.sv rtl/flu_ram_sp.sv rtl/flu_ram_flop.sv rtl/flu_itlb.sv rtl/flu_icache_miss.sv rtl/flu_prefetch.sv rtl/flu_icache_store.sv rtl/flu_icache_replay.sv rtl/flu_icache_f2.sv rtl/flu_icache_inval.sv rtl/flu_icache_f3.sv rtl/flu_icache.sv dv/formal/flu_icache_props.sv dv/formal/flu_icache_bind.sv dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset_bind_icache.sv
 miss_set: read_slang -DFLU_FORMAL -Irtl -Idv/formal --top flu_icache rtl/flu_pkg.sv rtl/flu_fetch_pkg.sv rtl/flu_ram_sp.sv rtl/flu_ram_flop.sv rtl/flu_itlb.sv rtl/flu_icache_miss.sv rtl/flu_prefetch.sv rtl/flu_icache_store.sv rtl/flu_icache_replay.sv rtl/flu_icache_f2.sv rtl/flu_icache_inval.sv rtl/flu_icache_f3.sv rtl/flu_icache.sv dv/formal/flu_icache_miss_props.sv dv/formal/flu_icache_miss_bind.sv dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset_bind_icache.sv
+hit_set: read_slang -DFLU_FORMAL -Irtl -Idv/formal --top flu_icache rtl/flu_pkg.sv rtl/flu_fetch_pkg.sv rtl/flu_ram_sp.sv rtl/flu_ram_flop.sv rtl/flu_itlb.sv rtl/flu_icache_miss.sv rtl/flu_prefetch.sv rtl/flu_icache_store.sv rtl/flu_icache_replay.sv rtl/flu_icache_f2.sv rtl/flu_icache_inval.sv rtl/flu_icache_f3.sv rtl/flu_icache.sv dv/formal/flu_icache_hit_props.sv dv/formal/flu_icache_hit_bind.sv dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset_bind_icache.sv
 stale_read: read_slang -DFLU_FORMAL -DFLU_FORMAL_STALE -Irtl -Idv/formal --top flu_icache rtl/flu_pkg.sv rtl/flu_fetch_pkg.sv rtl/flu_ram_sp.sv rtl/flu_ram_flop.sv rtl/flu_itlb.sv rtl/flu_icache_miss.sv rtl/flu_prefetch.sv rtl/flu_icache_store.sv rtl/flu_icache_replay.sv rtl/flu_icache_f2.sv rtl/flu_icache_inval.sv rtl/flu_icache_f3.sv rtl/flu_icache.sv dv/formal/flu_icache_props.sv dv/formal/flu_icache_bind.sv dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset_bind_icache.sv
 proc
 order_set: cutpoint -blackbox
@@ -63,5 +68,7 @@ dv/formal/flu_icache_order_props.sv dv/formal/flu_icache_order_props.sv
 dv/formal/flu_icache_order_bind.sv dv/formal/flu_icache_order_bind.sv
 dv/formal/flu_icache_miss_props.sv dv/formal/flu_icache_miss_props.sv
 dv/formal/flu_icache_miss_bind.sv dv/formal/flu_icache_miss_bind.sv
+dv/formal/flu_icache_hit_props.sv dv/formal/flu_icache_hit_props.sv
+dv/formal/flu_icache_hit_bind.sv dv/formal/flu_icache_hit_bind.sv
 dv/formal/flu_formal_reset.sv dv/formal/flu_formal_reset.sv
 dv/formal/flu_formal_reset_bind_icache.sv dv/formal/flu_formal_reset_bind_icache.sv

@@ -90,8 +90,8 @@
       fill_cycles.push_back(at);
       fill_lines.push_back(line);
       fill_ar_cycles.push_back(burst_ar_cycle[axi_r_id]);
-      fill_killed.push_back(line_inval_at.exists(line) && line_inval_at[line] > burst_sent[axi_r_id]);
-      if (!(line_inval_at.exists(line) && line_inval_at[line] >= burst_ar_cycle[axi_r_id])) begin
+      fill_killed.push_back(line_inval_at.exists(line) && line_inval_at[line] >= burst_sent[axi_r_id]);
+      if (!(line_inval_at.exists(line) && line_inval_at[line] >= burst_sent[axi_r_id])) begin
         line_event_cycle[line].push_back(at);
         line_event_fill[line].push_back(1);
       end
@@ -165,8 +165,9 @@
 
   // Cycles from a restart to the last beat of the first fill of its line
   // that ends after it, counted from the later of the restart and the
-  // first cycle in which the fill's AR was valid. A burst that an
-  // invalidation killed after its AR transfer installs nothing.
+  // first cycle in which the fill's AR was valid. A burst whose AR
+  // transferred in or before the cycle of an invalidation of its line is
+  // killed and installs nothing.
   function automatic int fill_wait(longint unsigned line, longint unsigned at);
     foreach (fill_cycles[i]) begin
       if (fill_lines[i] == line && fill_cycles[i] > at && !fill_killed[i]) begin
