@@ -244,9 +244,10 @@ The tree pseudo-LRU is touched on every hit in F2 and on every victim
 choice. The victim of a fill is the lowest invalid way not promised to
 another fill of the same set, else the tree choice among ways not
 promised. The ways of the window in F3 and of its next parcel count as
-promised. No victim is chosen in the set of a redirect request that is
-taken in F1 or is in F2, so a fill never evicts the line of a restart
-between its tag read and the transfer of its window.
+promised. A fill whose victim would be a valid way of the set of a
+redirect request that is taken in F1 or is in F2 waits, so a fill never
+evicts the line of a restart between its tag read and the transfer of its
+window.
 
 A fill beat writes its macro in the cycle it arrives, because ``RREADY`` is
 never low, unless it is held for a redirect read (section 5). A fetch read
@@ -268,8 +269,8 @@ takes a buffer only while more than two are free, which leaves two for
 demand misses. At most one buffer is allocated per cycle, demand first.
 
 A buffer sends its read address when the AR register is free, lowest index
-first, once a way of its set is open and no redirect request in F1 or F2
-reads its set (section 4). In that cycle its victim way is chosen,
+first, once a way of its set is open and its victim does not evict a way
+that a redirect request in F1 or F2 may hit (section 4). In that cycle its victim way is chosen,
 invalidated and broadcast if valid, and recorded in the buffer. The next buffer to send and its set are
 registered from the next state of the buffers, so the victim read starts
 at a register. A buffer killed before it loads its read address frees at
@@ -418,8 +419,8 @@ invalidation and fence.i in one cycle          Same as fence.i alone.
 fence.i and fill of the same line              Buffer killed; the restart fetch makes a new request, so its
                                                bytes come from a burst sent after fence.i.
 victim eviction and hit on the victim way      Window in F2 is read again from F3, then misses. No
-                                               victim is taken from the window in F3 or from the set
-                                               of a redirect request in F1 or F2.
+                                               victim is taken from the window in F3, and no valid
+                                               way from the set of a redirect request in F1 or F2.
 fill beat and fetch read of the same macro     Beat written, read lost, fetch retries. A redirect read
                                                holds the beat instead, unless two beats are held and a
                                                third arrives.

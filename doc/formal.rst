@@ -1114,7 +1114,7 @@ HitWindowInBound_P     a restart whose tags hit in F2 in cycle a + 1 shows its w
                        in cycle a + 2
 =====================  ===============================================================
 
-The run of ``make formal`` checks steps 0 to 13 with no failure, in 43 s on
+The run of ``make formal`` checks steps 0 to 13 with no failure, in 66 s on
 the shared machine. The cover task (``hit_cover``, not part of ``make
 formal``) reaches the window of a hit with a beat held in the beat register
 at step 10. The property is not bound into the simulator runs, because its

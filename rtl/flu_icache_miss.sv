@@ -272,12 +272,13 @@ module flu_icache_miss
 
   assign way_open = |open_ways;
 
-  // No victim is chosen in the set of a redirect request in F1 or F2, whose
-  // hit way a victim broadcast would take from it before its window leaves
+  // No valid way is evicted in the set of a redirect request in F1 or F2,
+  // whose hit way the broadcast could take from it before its window
+  // leaves. A victim that is an empty way goes ahead.
   logic guarded;
 
-  assign guarded = (guard_valid_i[0] && (guard_set_i[0] == victim_set_o)) ||
-                   (guard_valid_i[1] && (guard_set_i[1] == victim_set_o));
+  assign guarded = ((guard_valid_i[0] && (guard_set_i[0] == victim_set_o)) ||
+                    (guard_valid_i[1] && (guard_set_i[1] == victim_set_o))) && (empty_ways == '0);
 
   // A buffer killed in this cycle is freed rather than sent. Its read would
   // leave after the kill, where the L2 takes it as a live burst of the line.
