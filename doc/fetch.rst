@@ -243,11 +243,16 @@ the 36 tag bits.
 The tree pseudo-LRU is touched on every hit in F2 and on every victim
 choice. The victim of a fill is the lowest invalid way not promised to
 another fill of the same set, else the tree choice among ways not
-promised.
+promised. The ways of the window in F3 and of its next parcel count as
+promised. A fill whose victim would be a valid way of the set of a
+redirect request that is taken in F1 or is in F2 waits, so a fill never
+evicts the line of a restart between its tag read and the transfer of its
+window.
 
 A fill beat writes its macro in the cycle it arrives, because ``RREADY`` is
-never low. A fetch read of that macro in the same cycle is lost and the
-fetch retries if it needed that way. The filled way is invalid from victim
+never low, unless it is held for a redirect read (section 5). A fetch read
+of that macro in the same cycle is lost and the fetch retries if it needed
+that way. The filled way is invalid from victim
 choice to install, so no hit can see a half-written line. A tag read in
 the install cycle sees the installed line, because F2 compares the
 registered install with its own set and tag. The second tag port has no
@@ -264,8 +269,9 @@ takes a buffer only while more than two are free, which leaves two for
 demand misses. At most one buffer is allocated per cycle, demand first.
 
 A buffer sends its read address when the AR register is free, lowest index
-first. In that cycle its victim way is chosen, invalidated and broadcast if
-valid, and recorded in the buffer. The next buffer to send and its set are
+first, once a way of its set is open and its victim does not evict a way
+that a redirect request in F1 or F2 may hit (section 4). In that cycle its victim way is chosen,
+invalidated and broadcast if valid, and recorded in the buffer. The next buffer to send and its set are
 registered from the next state of the buffers, so the victim read starts
 at a register. A buffer killed before it loads its read address frees at
 once and sends nothing, even when the kill comes in the cycle it would have
@@ -291,12 +297,14 @@ ARPROT      3'b100
 ``axi_r_ready_o`` is high outside reset. Beats of different IDs may come in
 any order and may interleave. The first beat of a burst is written to the
 missing half, the second to the other half. A beat that arrives while a
-redirect request is in F1 is held in a beat register and handled in the
-next cycle, so the redirect's data read is never lost to a fill write. A
-beat that arrives while the register is full takes its place, so beats keep
-their order and each is delayed by at most one cycle. A held beat counts
-as arriving in the cycle it is handled, for its write, install, wake-up and
-kill. The second beat installs the
+redirect request is in F1, or while an older beat is held, is held in a
+two-entry beat register. The oldest held beat is written in the next cycle
+without a redirect request in F1, so the data read of a redirect that
+follows another one in the next cycle is not lost to a fill write either.
+A beat that arrives while both entries are full and a redirect request is
+in F1 makes the oldest one be written in that cycle. Beats keep their
+order. A held beat counts as arriving in the cycle it is handled, for its
+write, install, wake-up and kill. The second beat installs the
 tag and sets the valid bit, and the waiting fetches are released. An error
 response on either beat stops the writes of the burst, installs nothing,
 and gives the waiting fetches an access fault.
@@ -376,9 +384,9 @@ way. A broadcast in the F2 cycle is caught in F3 one cycle later, and the
 window is read again and misses, which has the outcome of a miss in F2. F3
 matches an invalidation by the line it holds instead of through the tag
 read, which is the same test, because the way of a window in F3 still
-holds its line. F3 is also read again when a fill victim is chosen in its
-set or a parity repair of its way may be made in the same cycle, so the
-victim choice stays off the output path at the cost of some extra reads.
+holds its line. F3 is also read again when a parity repair of its way may
+be made in the same cycle. A fill victim is never one of the ways that the
+window in F3 holds (section 4).
 
 7.4 Parity
 ----------
@@ -410,9 +418,12 @@ invalidation and install in one cycle          Install suppressed, buffer killed
 invalidation and fence.i in one cycle          Same as fence.i alone.
 fence.i and fill of the same line              Buffer killed; the restart fetch makes a new request, so its
                                                bytes come from a burst sent after fence.i.
-victim eviction and hit on the victim way      Window in F2 or F3 is read again, then misses.
+victim eviction and hit on the victim way      Window in F2 is read again from F3, then misses. No
+                                               victim is taken from the window in F3, and no valid
+                                               way from the set of a redirect request in F1 or F2.
 fill beat and fetch read of the same macro     Beat written, read lost, fetch retries. A redirect read
-                                               holds the beat for a cycle instead.
+                                               holds the beat instead, unless two beats are held and a
+                                               third arrives.
 two fills of one set                           Different victim ways, because a way promised to a fill is
                                                never chosen again.
 install and F2 miss of the same line           F2 joins the installing buffer, which wakes it, so it retries
@@ -445,7 +456,8 @@ assertion                    property
 ``FillWayFree_A``            a victim way is never promised to two fills
 ``CandidateLowest_A``        the registered next buffer to send is the lowest waiting one
 ``FreeIsClear_A``            a free miss buffer holds no flags
-``HoldOneCycle_A``           a held R beat is handled in the next cycle
+``HoldWritten_A``            the oldest held R beat is written in a cycle without a redirect read
+``HoldRoom_A``               a beat is held only while an entry of the beat register is free
 ``KilledSent_A``             a killed miss buffer has sent its read address
 ``StraddlePage_A``           the second ITLB port holds the next page of a straddling request
 ``NoDuplicateLine_A``        an install never creates a second valid way of the same line
@@ -524,6 +536,9 @@ redirect at a fill                  redirect to a cached line from 4 cycles befo
                                     into the same set; a redirect to a cached line while the replay
                                     queue is full of requests waiting for a miss; each accepted when
                                     presented and valid 2 cycles after acceptance
+redirect behind a held beat         two redirects to a cached line in consecutive cycles, the first
+                                    swept from 2 cycles before to 2 after both beats of another line's
+                                    fill into the same way; the second valid 2 cycles after acceptance
 invalidation in a data read         invalidation of a cached line swept around the data read of a
                                     fetch of it
 invalidation at the last beat       last beat held in the L2 and released 6 cycles before to 6 cycles

@@ -959,6 +959,18 @@ uc_tail_carry                 uctail        uop cache on, loop buffer off, resol
                                             taken loop branch from the uop cache comes      parcel 15
                                             from the uop cache; every record delivered;
                                             FTQ entry order
+restart_beat_latency          branchy       as restart_fill_latency with L2 latency 2 to    restarts that meet R beats of
+                                            24 cycles, a random line of the loop            other lines and restarts in
+                                            invalidated every 4 to 15 cycles from cycle     quick succession
+                                            1,000 and wrong-path resolutions ahead of half
+                                            of the mispredicts, checked from reset; at
+                                            least 20 measured restarts with a beat of
+                                            another line in each of cycles -1 to 3, at
+                                            least 5 with beats in cycles 0 and 2
+restart_uc_straddle           branchy       as restart_fill_latency with the uop cache on;  uop-cache restarts to
+                                            every restart whose first group comes from the  straddling targets in parcel
+                                            uop cache within 5 cycles, at least 20 of them  15 whose window and carried-in
+                                            to targets in parcel 15                         window share a way bank
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -1247,6 +1259,15 @@ uc_tail_carry                  pass     1,167 loop heads after a taken loop bran
                                         uop cache, none from the decoders; 199 entry-branch
                                         and 26 loop-branch mispredicts, 16,364 FTQ order
                                         checks
+restart_beat_latency           pass     run alone: 2,925 mispredicts and 250
+                                        trap-and-redirects to present lines, each 9
+                                        cycles, 319 to 335 of them with a beat of another
+                                        line in each of cycles -1 to 3; 347 restarts to
+                                        missing lines within 12 + L + 5 cycles
+restart_uc_straddle            pass     run alone: 1,552 mispredicts and 126
+                                        trap-and-redirects with the first group from the
+                                        uop cache, each 5 cycles, 136 of them to parcel
+                                        15
 =============================  =======  ==================================================
 
 The four false-hit results are not from that run. Those tests were run

@@ -27,6 +27,8 @@
   longint unsigned fill_lines[$];
   longint unsigned fill_ar_cycles[$];
   bit              fill_killed[$];
+  longint unsigned beat_cycles[$];
+  longint unsigned beat_lines[$];
   longint unsigned inval_cycles[$];
   bit              ar_waiting;
   longint unsigned ar_valid_from;
@@ -78,14 +80,18 @@
       burst_sent[axi_ar_id]     = at;
       ar_waiting                = 0;
     end
+    if (rst_n && axi_r_valid && axi_r_ready) begin
+      beat_cycles.push_back(at);
+      beat_lines.push_back(burst_line[axi_r_id]);
+    end
     if (rst_n && axi_r_valid && axi_r_ready && axi_r_last) begin
       longint unsigned line;
       line = burst_line[axi_r_id];
       fill_cycles.push_back(at);
       fill_lines.push_back(line);
       fill_ar_cycles.push_back(burst_ar_cycle[axi_r_id]);
-      fill_killed.push_back(line_inval_at.exists(line) && line_inval_at[line] > burst_sent[axi_r_id]);
-      if (!(line_inval_at.exists(line) && line_inval_at[line] >= burst_ar_cycle[axi_r_id])) begin
+      fill_killed.push_back(line_inval_at.exists(line) && line_inval_at[line] >= burst_sent[axi_r_id]);
+      if (!(line_inval_at.exists(line) && line_inval_at[line] >= burst_sent[axi_r_id])) begin
         line_event_cycle[line].push_back(at);
         line_event_fill[line].push_back(1);
       end
@@ -159,8 +165,9 @@
 
   // Cycles from a restart to the last beat of the first fill of its line
   // that ends after it, counted from the later of the restart and the
-  // first cycle in which the fill's AR was valid. A burst that an
-  // invalidation killed after its AR transfer installs nothing.
+  // first cycle in which the fill's AR was valid. A burst whose AR
+  // transferred in or before the cycle of an invalidation of its line is
+  // killed and installs nothing.
   function automatic int fill_wait(longint unsigned line, longint unsigned at);
     foreach (fill_cycles[i]) begin
       if (fill_lines[i] == line && fill_cycles[i] > at && !fill_killed[i]) begin
@@ -1067,6 +1074,127 @@
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // Restarts to present lines of a branchy loop while invalidations of its
+  // lines keep R beats arriving. Resolutions on the wrong path pass half of
+  // the mispredicts, so that restarts also follow one another within a run
+  // of beats. Every cycle from -1 to +3 of a restart must have met a beat of
+  // another line often enough.
+  task automatic test_restart_beat_latency();
+    longint unsigned head;
+    longint unsigned next_inval;
+    int unsigned     lines;
+    int unsigned     phase_count[5];
+    int unsigned     pair_count;
+    int unsigned     phase_worst[5];
+    settings.uop_cache_off     = 1'b1;
+    settings.loop_buffer_off   = 1'b1;
+    config_h.l2_latency_min    = 2;
+    config_h.l2_latency_max    = 24;
+    configure(settings);
+    head  = symbols_h.get("loop_head");
+    lines = int'((symbols_h.get("trap_site") - head) >> LineLsb) + 1;
+    backend.trap_at_pc.push_back(symbols_h.get("trap_site"));
+    backend.trap_at_limit      = 200;
+    backend.trap_handler_pc    = symbols_h.get("irq_handler");
+    backend.wrong_path_percent = 50;
+    backend.enabled            = 1;
+    next_inval = 1000;
+    while (!backend.done) begin
+      @(negedge clk);
+      if (backend.cycle >= next_inval) begin
+        inval.push(head + (longint'(config_h.next(StreamTest) % lines) << LineLsb));
+        next_inval = backend.cycle + 4 + config_h.next(StreamTest) % 12;
+      end
+    end
+
+    // Beats of other lines by their cycle relative to each measured restart
+    foreach (phase_count[k]) begin
+      phase_count[k] = 0;
+      phase_worst[k] = 0;
+    end
+    pair_count = 0;
+    foreach (backend.latency[i]) begin
+      longint unsigned at;
+      longint unsigned line;
+      bit              met[5];
+      at   = backend.latency_cycle[i] - backend.latency[i];
+      line = backend.latency_target[i] >> LineLsb;
+      if (at < backend.reset_release_cycle || inval_near(at, 1, 0) ||
+          line_inval_between(line, at, backend.latency_cycle[i]) || !line_present(line, at)) begin
+        continue;
+      end
+      foreach (met[k]) met[k] = 0;
+      foreach (beat_cycles[j]) begin
+        if (beat_lines[j] != line && beat_cycles[j] + 1 >= at && beat_cycles[j] <= at + 3) begin
+          met[int'(beat_cycles[j] + 1 - at)] = 1;
+        end
+      end
+      foreach (met[k]) begin
+        if (met[k]) begin
+          phase_count[k]++;
+          if (backend.latency[i] > phase_worst[k]) phase_worst[k] = backend.latency[i];
+        end
+      end
+      if (met[1] && met[3]) pair_count++;
+    end
+    for (int k = 0; k < 5; k++) begin
+      $display("result: restarts to present lines with another line's beat in cycle %0d: %0d, worst %0d cycles",
+               k - 1, phase_count[k], phase_worst[k]);
+    end
+    $display("result: %0d with beats in cycles 0 and 2; %0d restarts, %0d beats, %0d invalidations, %0d injected traps",
+             pair_count, backend.latency.size(), beat_cycles.size(), inval.sent, backend.traps_injected);
+    for (int k = 0; k < 5; k++) begin
+      expect_true(phase_count[k] >= 20,
+                  $sformatf("at least 20 measured restarts met another line's beat in cycle %0d", k - 1));
+    end
+    expect_true(pair_count >= 5, "at least 5 measured restarts met beats in cycles 0 and 2");
+    check_restarts(backend.reset_release_cycle, '1, 200, uop_cache_variant);
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
+  // Mispredicts and traps in a branchy loop with the uop cache on, while
+  // invalidations of its lines make the uop cache refill its windows. A
+  // restart whose first group comes from the uop cache, the straddling
+  // targets in parcel 15 among them, must reach rename by cycle 5.
+  task automatic test_restart_uc_straddle();
+    longint unsigned head;
+    longint unsigned next_inval;
+    int unsigned     lines;
+    int unsigned     straddles;
+    int unsigned     straddle_worst;
+    settings.loop_buffer_off = 1'b1;
+    config_h.l2_latency_min  = 4;
+    config_h.l2_latency_max  = 40;
+    configure(settings);
+    head  = symbols_h.get("loop_head");
+    lines = int'((symbols_h.get("trap_site") - head) >> LineLsb) + 1;
+    backend.trap_at_pc.push_back(symbols_h.get("trap_site"));
+    backend.trap_at_limit   = 200;
+    backend.trap_handler_pc = symbols_h.get("irq_handler");
+    backend.enabled         = 1;
+    next_inval = 2000;
+    while (!backend.done) begin
+      @(negedge clk);
+      if (backend.cycle >= next_inval) begin
+        inval.push(head + (longint'(config_h.next(StreamTest) % lines) << LineLsb));
+        next_inval = backend.cycle + 30 + config_h.next(StreamTest) % 90;
+      end
+    end
+    straddles      = 0;
+    straddle_worst = 0;
+    foreach (backend.latency[i]) begin
+      if (backend.latency_target[i][WindowLsb-1:1] == '1 && first_group_cached(backend.latency_cycle[i])) begin
+        straddles++;
+        if (backend.latency[i] > straddle_worst) straddle_worst = backend.latency[i];
+      end
+    end
+    $display("result: %0d restarts to parcel 15 with the first group from the uop cache, worst %0d cycles",
+             straddles, straddle_worst);
+    expect_true(straddles >= 20, "at least 20 restarts to parcel 15 served by the uop cache");
+    check_restarts(backend.reset_release_cycle, '1, 100, 1);
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   task automatic run_delivery_case(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1107,6 +1235,8 @@
       "shape_tail_restart_lb": test_shape_restart_latency(1, 1, 0, 1);
       "shape_tail_restart_quiet": test_shape_restart_latency(1, 0, 0);
       "shape_fault_return": test_shape_fault_return();
+      "restart_beat_latency": test_restart_beat_latency();
+      "restart_uc_straddle": test_restart_uc_straddle();
       default: found = 1'b0;
     endcase
   endtask

@@ -230,7 +230,9 @@ TOP_TESTS := straight_ipc:straight \
              shape_tail_restart_quiet:shapet1 \
              shape_fault_return:shapef4 \
              shape_fault_return_no_uc:shapef4 \
-             shape_fault_return_uc:shapef4
+             shape_fault_return_uc:shapef4 \
+             restart_beat_latency:branchy \
+             restart_uc_straddle:branchy
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
