@@ -29,6 +29,35 @@
   end
 
   // --------------------------------------------------------------------------
+  // Carried fetch check
+  // --------------------------------------------------------------------------
+
+  // A carried fetch reads the last parcel of its entry again to form the
+  // straddling instruction, so the entry must end at that parcel. With
+  // carried_watch set, every accepted carried fetch is counted and checked.
+  bit          carried_watch    = 0;
+  int unsigned carried_fetches  = 0;
+  int unsigned carried_past_end = 0;
+
+  always @(posedge clk) begin
+    if (carried_watch && rst_n && dut.u_ftq.u_fetch.fetch_req_valid_o && dut.u_ftq.u_fetch.fetch_req_ready_i &&
+        dut.u_ftq.u_fetch.fetch_req_o.carried) begin
+      fetch_req_t request;
+      parcel_t    entry_end;
+      request   = dut.u_ftq.u_fetch.fetch_req_o;
+      entry_end = dut.u_ftq.u_store.pred_q[request.ftq.idx].end_parcel;
+      carried_fetches++;
+      if (entry_end != parcel_t'(Parcels - 1)) begin
+        carried_past_end++;
+        if (carried_past_end <= 4) begin
+          $display("result: carried fetch of entry %0d at %h in cycle %0d, past its end at parcel %0d", request.ftq,
+                   request.pc, cycle, entry_end);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Straddling hot loops
   // --------------------------------------------------------------------------
 
@@ -233,6 +262,36 @@
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // Passes entered by a jump to the head of a loop whose branch ends its
+  // entry at parcel 14 ahead of a mul in parcel 15, uop cache and loop buffer
+  // on. The back end resolves one cycle after delivery and retires at once.
+  // A restart at the head after a loop-branch mispredict can hit a cached way
+  // that ran to parcel 15 with a carry-out, while the entry's final end
+  // comes to lie at the branch only after the request.
+  task automatic test_uc_tail_restart();
+    longint unsigned branch;
+    branch                     = symbols_h.get("loop_branch");
+    config_h.resolve_delay_min = 1;
+    config_h.resolve_delay_max = 1;
+    config_h.retire_delay_min  = 0;
+    config_h.retire_delay_max  = 0;
+    settings.uop_cache_off     = 1'b0;
+    settings.loop_buffer_off   = 1'b0;
+    configure(settings);
+    backend.check_ftq_order = 1;
+    stall_watch             = 1;
+    carried_watch           = 1;
+    backend.mark_pc.push_back(symbols_h.get("straddle_mul"));
+    start_and_finish();
+    $display("result: %0d passes, %0d loop-branch mispredicts, %0d uops from the uop cache, %0d replayed, %0d from the decoders, %0d FTQ order checks",
+             marks_of(symbols_h.get("straddle_mul")), backend.mispredicts_of(branch), event_counters.uops_uop_cache,
+             event_counters.uops_loop, event_counters.uops_decoder, backend.ftq_order_checks);
+    $display("result: %0d carried fetches, %0d of them past their entry's end", carried_fetches, carried_past_end);
+    expect_true(backend.mispredicts_of(branch) > 0, "loop-branch mispredicts");
+    expect_true(carried_past_end == 0, "every carried fetch reads the last parcel of its entry");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
@@ -262,6 +321,7 @@
       "ftq_tail_alias":    test_ftq_tail(0, 1);
       "ftq_tail_alias_slow": test_ftq_tail(1, 1);
       "uc_tail_carry":     test_uc_tail_carry();
+      "uc_tail_restart":   test_uc_tail_restart();
       default: begin
         if (name.len() == 11 && name.substr(0, 9) == "ftq_tail_h") test_ftq_tail(0, 0);
         else if (name.len() == 16 && name.substr(0, 14) == "ftq_tail_slow_h") test_ftq_tail(1, 0);

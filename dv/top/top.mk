@@ -194,7 +194,8 @@ TOP_TESTS := straight_ipc:straight \
              hot_lb_half_25:lbh25 \
              hot_lb_half_33:lbh33 \
              hot_lb_half_40:lbh40 \
-             uc_tail_carry:uctail
+             uc_tail_carry:uctail \
+             uc_tail_restart:uctailx
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
