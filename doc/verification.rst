@@ -459,6 +459,9 @@ uctail        400 passes of a branch on a xorshift bit to a loop head at
               parcel 1 of window 0x80000060, whose branch at parcels 13 and 14
               is taken three times, followed by a mul across the line end in
               parcel 15
+uctailx       400 passes of a jump to a loop head at parcel 1 of window
+              0x80000060, whose branch at parcels 13 and 14 is taken twice,
+              followed by a mul across the line end in parcel 15
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -967,6 +970,10 @@ hot_lb_wrap_carry             lbwrap        as hot_loop_lb; FTQ entry order; eve
 hot_lb_half_25,               lbh25,        as hot_loop_lb, but 90 % of the measured uops   bodies that are never locked,
 hot_lb_half_33,               lbh33, lbh40  from the uop cache; FTQ entry order; every      every window ending with a
 hot_lb_half_40                              record delivered                                first half
+uc_tail_restart               uctailx       uop cache and loop buffer on, resolutions 1     loop-branch mispredicts to the
+                                            cycle after delivery, retires at once; every    head of a loop whose branch
+                                            carried fetch reads the last parcel of its      ends its entry at parcel 14
+                                            entry; every record delivered; FTQ entry order  ahead of a mul in parcel 15
 ============================  ============  ==============================================  ===============================
 
 The patch tests take expected code from the trace, in which Spike runs
@@ -1247,10 +1254,13 @@ uc_tail_carry                  pass     1,167 loop heads after a taken loop bran
                                         uop cache, none from the decoders; 199 entry-branch
                                         and 26 loop-branch mispredicts, 16,364 FTQ order
                                         checks
+uc_tail_restart                pass     400 passes, 29 loop-branch mispredicts, 9 carried
+                                        fetches, none past the end of their entries; 11,574
+                                        FTQ order checks
 =============================  =======  ==================================================
 
-The four false-hit results are not from that run. Those tests were run
-alone at seed 1 with the same simulator command.
+The four false-hit results and that of uc_tail_restart are not from that
+run. Those tests were run alone at seed 1 with the same simulator command.
 
 The uop-cache figures measured with ``make top-tests`` at seed 1 are given
 in the following table, those of hot_random_lb_32 and the hot_lb tests from
