@@ -971,6 +971,14 @@ restart_uc_straddle           branchy       as restart_fill_latency with the uop
                                             every restart whose first group comes from the  straddling targets in parcel
                                             uop cache within 5 cycles, at least 20 of them  15 whose window and carried-in
                                             to targets in parcel 15                         window share a way bank
+restart_beat_hang             branchy       as restart_beat_latency with the uop cache and  restarts to 32-bit targets in
+                                            loop buffer on, L2 latency 4 to 40 cycles and   parcel 15 from the uop cache
+                                            a random line of the loop invalidated every 4   while lines are refilled
+                                            to 103 cycles from cycle 1,000; every record
+                                            delivered; FTQ entry order; at least 20
+                                            restarts to a 32-bit instruction in parcel 15
+                                            with the first group from the uop cache;
+                                            restart bounds not checked
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -1268,6 +1276,10 @@ restart_uc_straddle            pass     run alone: 1,552 mispredicts and 126
                                         trap-and-redirects with the first group from the
                                         uop cache, each 5 cycles, 136 of them to parcel
                                         15
+restart_beat_hang              pass     run alone: 4,845 mispredicts and 200 injected
+                                        traps, 192 restarts to a 32-bit instruction in
+                                        parcel 15, 63 of them with the first group from
+                                        the uop cache; 41,848 FTQ order checks
 =============================  =======  ==================================================
 
 The four false-hit results are not from that run. Those tests were run

@@ -1195,6 +1195,59 @@
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // The restarts of test_restart_beat_latency with the uop cache and loop
+  // buffer on, L2 latency 4 to 40 cycles and a line of the loop invalidated
+  // every 4 to 103 cycles. Delivery order and progress are checked, the
+  // restart bounds are not.
+  task automatic test_restart_beat_hang();
+    longint unsigned head;
+    longint unsigned next_inval;
+    int unsigned     lines;
+    int unsigned     straddles;
+    int unsigned     cached;
+    config_h.l2_latency_min    = 4;
+    config_h.l2_latency_max    = 40;
+    configure(settings);
+    backend.check_ftq_order    = 1;
+    stall_watch                = 1;
+    head  = symbols_h.get("loop_head");
+    lines = int'((symbols_h.get("trap_site") - head) >> LineLsb) + 1;
+    backend.trap_at_pc.push_back(symbols_h.get("trap_site"));
+    backend.trap_at_limit      = 200;
+    backend.trap_handler_pc    = symbols_h.get("irq_handler");
+    backend.wrong_path_percent = 50;
+    backend.enabled            = 1;
+    next_inval = 1000;
+    while (!backend.done) begin
+      @(negedge clk);
+      if (backend.cycle >= next_inval) begin
+        inval.push(head + (longint'(config_h.next(StreamTest) % lines) << LineLsb));
+        next_inval = backend.cycle + 4 + config_h.next(StreamTest) % 100;
+      end
+    end
+
+    // Restarts to a 32-bit instruction in parcel 15
+    straddles = 0;
+    cached    = 0;
+    foreach (backend.latency[i]) begin
+      if (backend.latency_target[i][WindowLsb-1:1] != '1 || backend.parcel(backend.latency_target[i])[1:0] != 2'b11) begin
+        continue;
+      end
+      straddles++;
+      if (first_group_cached(backend.latency_cycle[i])) cached++;
+    end
+    $display("result: %0d restarts, %0d mispredicts, %0d wrong-path resolutions, %0d injected traps, %0d beats, %0d invalidations",
+             backend.latency.size(), backend.resolutions_sent, backend.wrong_path_sent, backend.traps_injected,
+             beat_cycles.size(), inval.sent);
+    $display("result: uops %0d from the uop cache, %0d replayed, %0d from the decoders, %0d FTQ order checks",
+             event_counters.uops_uop_cache, event_counters.uops_loop, event_counters.uops_decoder,
+             backend.ftq_order_checks);
+    $display("result: %0d restarts to a 32-bit instruction at parcel 15, %0d of them with the first group from the uop cache",
+             straddles, cached);
+    expect_true(cached >= 20, "at least 20 restarts to a 32-bit instruction at parcel 15 served by the uop cache");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   task automatic run_delivery_case(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1237,6 +1290,7 @@
       "shape_fault_return": test_shape_fault_return();
       "restart_beat_latency": test_restart_beat_latency();
       "restart_uc_straddle": test_restart_uc_straddle();
+      "restart_beat_hang":  test_restart_beat_hang();
       default: found = 1'b0;
     endcase
   endtask

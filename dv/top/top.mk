@@ -232,7 +232,8 @@ TOP_TESTS := straight_ipc:straight \
              shape_fault_return_no_uc:shapef4 \
              shape_fault_return_uc:shapef4 \
              restart_beat_latency:branchy \
-             restart_uc_straddle:branchy
+             restart_uc_straddle:branchy \
+             restart_beat_hang:branchy
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
