@@ -665,7 +665,8 @@ A decode redirect leaves older uops in the legacy path, so it restarts on
 the legacy path alone. The legacy flush is a full fetch-side flush and a
 flush of decode, fusion and the sequencer. It does not reach the
 predictor, the FTQ entries, the tracker or the queue, and decode output in
-its cycle is ignored like that of a full fetch flush. The ``path_switch``
+its cycle is ignored like that of a full fetch flush. The merge takes no
+legacy group in that cycle either. The ``path_switch``
 event counts every completed switch, and ``uop_cache_miss`` counts legacy
 fetch requests other than restarts and those sent while both paths run,
 while the uop cache is enabled, and restart targets that the uop cache

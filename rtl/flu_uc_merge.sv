@@ -242,7 +242,7 @@ module flu_uc_merge
     if (uc_source) begin
       out_valid_o = dlv_valid_i ? beat_keep : '0;
     end else begin
-      out_valid_o = seq_valid_i;
+      out_valid_o = legacy_flush_i ? '0 : seq_valid_i;
     end
   end
 
@@ -271,7 +271,10 @@ module flu_uc_merge
   assign seq_ready_o = uc_source ? (mode_i == PATH_UC) : out_ready_i;
 
   assign beat_fire = uc_source && dlv_valid_i && dlv_ready_o && !flush_all_i;
-  assign seq_fire  = !uc_source && seq_any && out_ready_i && !flush_all_i;
+  // A legacy flush drops the group at the sequencer output in its own
+  // cycle, because both paths can end after the target's legacy uops reached
+  // it
+  assign seq_fire  = !uc_source && seq_any && out_ready_i && !flush_all_i && !legacy_flush_i;
 
   // --------------------------------------------------------------------------
   // Kept returns
