@@ -1193,8 +1193,11 @@ of the merge. The properties are listed in the following table.
 =====================  ===================================================================
 property               rule
 =====================  ===================================================================
-MergeLegacyPass_P      on the legacy path the sequencer group leaves whole and unchanged,
-                       and the sequencer is ready exactly when the tracker is
+MergeLegacyPass_P      on the legacy path outside a legacy-flush or hold cycle, the
+                       sequencer group leaves whole and unchanged, and the sequencer is
+                       ready exactly when the tracker is
+MergeLegacyStopped_P   on the legacy path in a legacy-flush or hold cycle, no uop leaves
+MergeLegacyWaits_P     on the legacy path in a hold cycle, the sequencer is not ready
 MergeLegacyHeld_P      while both paths run, the sequencer is never ready, so legacy uops
                        are held
 MergeBeatPass_P        on the other two paths the output is a prefix of the beat's slots,
@@ -1304,6 +1307,7 @@ TargetInfoStable_M      once ``info_i.final_end`` is set, the entry's fields sta
                         ``active_i`` falls or a whole flush
 TargetRecordStable_M    once ``record_valid_i`` is set, it and ``record_i`` stay until
                         ``active_i`` falls or a whole flush
+DropOffTarget_M         ``drop_i`` and ``drop_all_i`` are low while ``active_i`` is high
 ======================  ==================================================================
 
 TargetLast_M rests on UcHeadIsRestart_P of the FTQ (section 3.2, bounded
@@ -1333,8 +1337,11 @@ TrimOutPrefix_P         outside a whole-flush cycle, ``out_valid_o`` is a contig
                         of ``in_valid_i``
 TrimTransfer_P          outside a whole flush, a group leaves exactly when it is taken and
                         keeps a uop
-TrimDropTarget_P        a uop dropped in a transfer is a uop-cache uop of the target, and
-                        ``cut_o`` and ``done_o`` are high in that cycle
+TrimDropTarget_P        a uop dropped in a transfer is a uop-cache uop of the target, with
+                        ``cut_o`` and ``done_o`` high in that cycle, or a uop-cache uop
+                        that ``drop_i`` or ``drop_all_i`` names, with ``cut_o`` high
+TrimDropNamed_P         every uop that ``drop_i`` or ``drop_all_i`` names in a transfer is
+                        dropped
 TrimFailWhole_P         a failed target (``done_o`` without ``pass_o``) has had no uop
                         leave, so the legacy path delivers it once
 TrimKeptBeforeDrop_P    no uop of the target leaves after one of its uops was dropped
@@ -1529,7 +1536,9 @@ sequencer          SeqInOrder_P, SeqCount_P,  SeqInContiguous_M (P),            
                    SeqLoadOnce_P              stage and fusion), SeqInHeld_M (I)
 merge              MergeLegacyPass_P,         BeatInOrder_M,                       proved
                    MergeBeatPass_P,           UcSourceMatchesMode_M,               unbounded
-                   MergeLegacyHeld_P          CarryInAtSwitch_M (I)
+                   MergeLegacyHeld_P,         CarryInAtSwitch_M (I)
+                   MergeLegacyStopped_P,
+                   MergeLegacyWaits_P
 stack tracker      TrackInOrder_P,            InContiguous_M, InNoSync_M,          bounded,
                    TrackNoneInvented_P,       SeqValidLegacy_M (I)                 6 cycles
                    TrackNotSkipped_P,
@@ -1538,9 +1547,10 @@ trim stage         TrimOutSame_P,             TargetLast_M (P, bounded 12),     
                    TrimOutPrefix_P,           TargetInParcelOrder_M (P, bounded    unbounded
                    TrimTransfer_P,            6, and the pack order, I),
                    TrimDropTarget_P,          InContiguous_M, TargetInRecord_M,
-                   TrimFailWhole_P,           ActiveEndsAfterDone_M,
-                   TrimKeptBeforeDrop_P,      TargetInfoStable_M,
-                   TrimSplitOrder_P,          TargetRecordStable_M (I)
+                   TrimDropNamed_P,           ActiveEndsAfterDone_M,
+                   TrimFailWhole_P,           TargetInfoStable_M,
+                   TrimKeptBeforeDrop_P,      TargetRecordStable_M,
+                   TrimSplitOrder_P,          DropOffTarget_M (I)
                    TrimShortenOrder_P
                    (section 8.8)
 uop queue          LockIdle_P (lock timing    none                                 proved

@@ -583,6 +583,8 @@ register              contents
 ``head_live_q``       the target's entry has been allocated since the restart
 ``trim_ftq_q``        the entry that the trim stage checks (the target, or the window
                       after it for a target in parcel 15)
+``uc_drop_o``,        both paths ended without an outcome of the trim stage, so the trim
+``uc_drop_all_o``     stage drops the uop-cache uops of its entry or all of them
 ====================  ====================================================================
 
 10.2 Marks
@@ -658,11 +660,17 @@ restart target      A pass of the trim stage continues on the uop cache from the
                     restart meets the latency of an I-cache hit. When the legacy path goes on after
                     the carried-in window was sent, fetch holds for one cycle, because the mark of
                     the entry after that window arrives a cycle later and a switch into the uop
-                    cache at that entry needs it.
+                    cache at that entry needs it. A predictor override of a target in parcel 15
+                    that cuts the carried-in window ends both paths in the next cycle. The legacy
+                    path then goes on with the target, or, when the target passed with a whole
+                    instruction and no carry-out, is flushed and resumes at the new window.
 ==================  =====================================================================================
 
 A decode redirect leaves older uops in the legacy path, so it restarts on
-the legacy path alone. The legacy flush is a full fetch-side flush and a
+the legacy path alone. When it ends both paths, the target's legacy uops
+wait at the merge, and the uop-cache uops behind the merge are dropped at
+the trim stage in the next cycle (``uc_drop_all_o``, doc/uop_cache.rst,
+section 9.2). The legacy flush is a full fetch-side flush and a
 flush of decode, fusion and the sequencer. It does not reach the
 predictor, the FTQ entries, the tracker or the queue, and decode output in
 its cycle is ignored like that of a full fetch flush. The merge takes no

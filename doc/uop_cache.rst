@@ -829,6 +829,14 @@ before its end is final, so the trim stage clears the carry state when the
 final end lies below the open first half (``trim_carry_clear_i``, one cycle
 after the target's outcome), also when no uop is cut.
 
+While both paths run, the legacy group waits at the merge. The merge takes
+no legacy group in a cycle with ``legacy_flush_i``, because a restart
+target can pass or split after its legacy uops have reached the sequencer
+output, and in a cycle with ``seq_hold_i``, in which the trim stage drops
+the uop-cache uops of a target that both paths gave up (section 9.2). The
+group then waits for a cycle, because the trim stage's cut also clears
+everything that the tracker took in that cycle.
+
 The merge tracks the vtype at the end of the delivered uops. After reset
 it holds the sequencer's reset state, a known vtype with ``vill`` set
 (doc/sequencer.rst). A legacy group loads the vstate of its last uop, a
@@ -909,7 +917,30 @@ legacy path, which restarts at the entry start, would deliver them a second
 time. The final end is final before the first group leaves, so a target
 never fails after one of its uops has reached the queue
 (``NoFailAfterStart_A``). A group held by a full queue stays at the output
-unless an invalidation fails its target in the meantime (``OutputHeld_A``).
+unless an invalidation fails its target or its uops are dropped in the
+meantime (``OutputHeld_A``).
+
+Both paths can also end without an outcome of the trim stage. A decode
+redirect restarts the legacy path alone, whose uops of the target wait at
+the merge, and a predictor override of a target in parcel 15 cuts the
+carried-in window that the trim stage holds until its end is final. The
+path choice then raises ``drop_all_i`` (or ``drop_i`` for the window alone
+when the target passed with a whole instruction) for one cycle, from a
+register, and the trim stage drops the uop-cache uops at its input, every
+one of them or those of the trim entry, with a cut, so that the tracker
+restores its state and clears what it took after them. The inputs are
+given in the following table.
+
+================  ==========================================================================
+input             meaning
+================  ==========================================================================
+``drop_all_i``    drop every uop-cache uop at the input, the cycle after a decode redirect or
+                  after a cut of the carried-in window when the legacy path goes on with the
+                  target. The merge holds its legacy group in the same cycle.
+``drop_i``        drop the uop-cache uops of the trim entry, the cycle after a cut of the
+                  carried-in window behind a target that passed with a whole instruction,
+                  which comes with a legacy flush
+================  ==========================================================================
 
 A switch from the legacy path to the uop cache at an entry whose lookup set
 ``carried`` takes the carry-out of the entry before it from that mark,

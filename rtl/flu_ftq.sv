@@ -151,6 +151,8 @@ module flu_ftq
   output logic                         legacy_flush_o,
   output logic                         legacy_restore_o,
   output vstate_t                      legacy_vstate_o,
+  output logic                         uc_drop_o,
+  output logic                         uc_drop_all_o,
 
   input  logic                         lb_lock_valid_i,
   input  ftq_ptr_t                     lb_lock_ftq_i,
@@ -716,6 +718,8 @@ module flu_ftq
     .legacy_flush_o        (legacy_flush_o),
     .legacy_restore_o      (legacy_restore_o),
     .legacy_vstate_o       (legacy_vstate_o),
+    .uc_drop_o             (uc_drop_o),
+    .uc_drop_all_o         (uc_drop_all_o),
     .path_switch_o         (path_switch_o),
     .uop_cache_miss_o      (uop_cache_miss_o)
   );

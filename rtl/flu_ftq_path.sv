@@ -112,6 +112,8 @@ module flu_ftq_path
   output logic                         legacy_flush_o,
   output logic                         legacy_restore_o,
   output vstate_t                      legacy_vstate_o,
+  output logic                         uc_drop_o,
+  output logic                         uc_drop_all_o,
 
   // --------------------------------------------------------------------------
   // Events
@@ -272,6 +274,9 @@ module flu_ftq_path
   parcel_t    resume_parcel_d;
   logic       switch_event_d;
   logic       next_load;
+  logic       pair_cut_q;
+  logic       drop_d;
+  logic       drop_all_d;
 
   // An entry may go to the uop cache when its lookup hit and neither the
   // configuration, single-step nor a fusion-suppress refetch forbids it
@@ -499,6 +504,8 @@ module flu_ftq_path
     resume_split_d   = 1'b0;
     resume_parcel_d  = resume_parcel_o;
     switch_event_d   = 1'b0;
+    drop_d           = 1'b0;
+    drop_all_d       = 1'b0;
 
     // Requests taken and entries passed. The pointer either follows the
     // take or is loaded from next_value, and its copies are formed below.
@@ -589,12 +596,33 @@ module flu_ftq_path
           resume_ptr_d     = uc_fail_ftq_i;
           resume_uc_d      = 1'b1;
           switch_event_d   = 1'b1;
-        end else if (uc_fail_valid_i || (trim_done_i && !trim_pass_i)) begin
+        // A predictor override of the target cut the carried-in window. A
+        // target that passed with a whole instruction keeps its uops, and the
+        // legacy path resumes at the new window.
+        end else if (pair_cut_q && (uc_done_q == trim_ptr) && !merge_carry_i) begin
+          mode_d           = PATH_LEGACY;
+          head_req_d       = 1'b0;
+          head_second_d    = 1'b0;
+          legacy_base_d    = trim_ptr;
+          uc_flush_d       = 1'b1;
+          uc_flush_from_d  = trim_ptr;
+          legacy_flush_d   = 1'b1;
+          legacy_restore_d = 1'b1;
+          resume_d         = 1'b1;
+          resume_ptr_d     = trim_ptr;
+          resume_uc_d      = 1'b1;
+          switch_event_d   = 1'b1;
+          drop_d           = 1'b1;
+
+        // Otherwise the legacy path goes on with the target, and the uops
+        // that the uop cache has delivered for it are dropped
+        end else if (uc_fail_valid_i || (trim_done_i && !trim_pass_i) || pair_cut_q) begin
           mode_d          = PATH_LEGACY;
           head_req_d      = 1'b0;
           head_second_d   = 1'b0;
           uc_flush_d      = 1'b1;
           uc_flush_from_d = head_ftq_q;
+          drop_all_d      = pair_cut_q;
         end else if (trim_done_i && trim_split_i) begin
           mode_d           = PATH_LEGACY;
           head_req_d       = 1'b0;
@@ -651,6 +679,8 @@ module flu_ftq_path
       resume_ptr_d     = lb_exit_ftq_i;
       resume_uc_d      = 1'b0;
       resume_split_d   = 1'b0;
+      drop_d           = 1'b0;
+      drop_all_d       = 1'b0;
     end
 
     // A back-end restart starts both paths on the target when the uop cache
@@ -671,6 +701,11 @@ module flu_ftq_path
       resume_d      = 1'b0;
       resume_uc_d   = 1'b0;
       resume_split_d = 1'b0;
+      drop_d        = 1'b0;
+
+      // A decode redirect ends both paths with the target's legacy uops held
+      // at the merge, so the uop-cache uops behind the merge are dropped
+      drop_all_d    = (mode_q == PATH_BOTH) && !restart_back_i;
     end
   end
 
@@ -772,6 +807,9 @@ module flu_ftq_path
       resume_parcel_o  <= '0;
       path_switch_q    <= 1'b0;
       uop_cache_miss_q <= 1'b0;
+      pair_cut_q       <= 1'b0;
+      uc_drop_o        <= 1'b0;
+      uc_drop_all_o    <= 1'b0;
     end else begin
       mode_q           <= mode_d;
       uc_ptr_q         <= uc_ptr_d;
@@ -795,6 +833,10 @@ module flu_ftq_path
       resume_split_o   <= resume_split_d;
       resume_parcel_o  <= resume_parcel_d;
       path_switch_q    <= switch_event_d;
+      pair_cut_q       <= (mode_q == PATH_BOTH) && head_straddle_q && cut_i &&
+                          (cut_tail_i == trim_ptr) && !restart_i && !lb_lock_i && !lb_exit_i;
+      uc_drop_o        <= drop_d;
+      uc_drop_all_o    <= drop_all_d;
       carry_in_q       <= (mode_q == PATH_LEGACY) && !switch_in_abort && switch_in_done &&
                           switch_carried_q && (mode_d == PATH_UC);
       uop_cache_miss_q <= !cfg_i.uop_cache_off && !context_i.single_step &&
@@ -997,6 +1039,7 @@ module flu_ftq_path
   `FLU_ASSERT(WithdrawPairOnly_A,
               fetch_withdraw_o |-> ((fetch_ptr_i == trim_ptr) || (fetch_ptr_i == ftq_inc(trim_ptr, One))))
   `FLU_ASSERT(UcSourceMatches_A, uc_source_q == (mode_q != PATH_LEGACY))
+  `FLU_ASSERT(DropOffBoth_A, (uc_drop_o || uc_drop_all_o) |-> (mode_q != PATH_BOTH))
   `FLU_ASSERT(StreamOpenMatches_A,
               stream_open_q == ((mode_q == PATH_UC) && !switch_out_q && !uc_flush_valid_o))
   `FLU_COVER(SwitchIn_C, switch_in_done && !restart_i)

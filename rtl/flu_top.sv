@@ -252,6 +252,8 @@ module flu_top
   logic                       suppress_valid;
   ftq_ptr_t                   suppress_ftq;
   logic                       legacy_flush;
+  logic                       uc_drop;
+  logic                       uc_drop_all;
   logic                       legacy_restore;
   vstate_t                    legacy_vstate;
   fetch_flush_t               legacy_fetch_flush;
@@ -448,6 +450,8 @@ module flu_top
     .legacy_flush_o       (legacy_flush),
     .legacy_restore_o     (legacy_restore),
     .legacy_vstate_o      (legacy_vstate),
+    .uc_drop_o            (uc_drop),
+    .uc_drop_all_o        (uc_drop_all),
     .lb_lock_valid_i      (lb_lock_valid),
     .lb_lock_ftq_i        (lb_lock_ftq),
     .lb_lock_vstate_i     (lb_lock_vstate),
@@ -751,6 +755,7 @@ module flu_top
     .legacy_base_i       (legacy_base),
     .flush_all_i         (flush_all),
     .legacy_flush_i      (legacy_flush),
+    .seq_hold_i          (uc_drop_all),
     .restore_valid_i     (restore_valid || lb_restart),
     .restore_vstate_i    (lb_restart ? lb_restart_vstate : restore_vstate),
     .return_valid_i      (vtype_return_valid),
@@ -858,6 +863,8 @@ module flu_top
     .record_valid_i (head_record_valid),
     .record_i       (head_record),
     .inval_i        ((inval_valid_i && inval_ready_o) || ic_evict_valid || ic_flush_all),
+    .drop_i         (uc_drop),
+    .drop_all_i     (uc_drop_all),
     .cut_o          (trim_cut),
     .carry_clear_o  (trim_carry_clear),
     .cut_delta_o    (trim_delta),

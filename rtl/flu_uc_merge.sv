@@ -20,6 +20,7 @@ module flu_uc_merge
   input  ftq_ptr_t                     legacy_base_i,
   input  logic                         flush_all_i,
   input  logic                         legacy_flush_i,
+  input  logic                         seq_hold_i,
   input  logic                         restore_valid_i,
   input  vstate_t                      restore_vstate_i,
   input  logic                         carry_in_i,
@@ -242,7 +243,7 @@ module flu_uc_merge
     if (uc_source) begin
       out_valid_o = dlv_valid_i ? beat_keep : '0;
     end else begin
-      out_valid_o = legacy_flush_i ? '0 : seq_valid_i;
+      out_valid_o = (legacy_flush_i || seq_hold_i) ? '0 : seq_valid_i;
     end
   end
 
@@ -268,13 +269,15 @@ module flu_uc_merge
   // are dropped on the legacy path, and legacy uops are dropped on the uop
   // cache path and held while both paths run.
   assign dlv_ready_o = !uc_source || out_ready_i || (beat_keep == '0);
-  assign seq_ready_o = uc_source ? (mode_i == PATH_UC) : out_ready_i;
+  assign seq_ready_o = uc_source ? (mode_i == PATH_UC) : (out_ready_i && !seq_hold_i);
 
   assign beat_fire = uc_source && dlv_valid_i && dlv_ready_o && !flush_all_i;
   // A legacy flush drops the group at the sequencer output in its own
   // cycle, because both paths can end after the target's legacy uops reached
-  // it
-  assign seq_fire  = !uc_source && seq_any && out_ready_i && !flush_all_i && !legacy_flush_i;
+  // it. The group waits for a cycle while the trim stage drops uop-cache
+  // uops, whose cut also clears the tracker.
+  assign seq_fire  = !uc_source && seq_any && out_ready_i && !flush_all_i && !legacy_flush_i &&
+                     !seq_hold_i;
 
   // --------------------------------------------------------------------------
   // Kept returns

@@ -36,6 +36,8 @@ module flu_uc_trim
   input  logic                         record_valid_i,
   input  uc_record_t                   record_i,
   input  logic                         inval_i,
+  input  logic                         drop_i,
+  input  logic                         drop_all_i,
 
   // --------------------------------------------------------------------------
   // Outcome
@@ -136,6 +138,7 @@ module flu_uc_trim
   // --------------------------------------------------------------------------
 
   logic [DeliverWidth-1:0] belongs;
+  logic [DeliverWidth-1:0] dropped;
   logic [DeliverWidth-1:0] beyond;
   logic [DeliverWidth-1:0] ends_window;
   logic [DeliverWidth-1:0] keep;
@@ -149,7 +152,10 @@ module flu_uc_trim
       last_parcel       = uc_inst_end(in_i[slot].uop);
       belongs[slot]     = active_i && in_valid_i[slot] && in_i[slot].from_uop_cache &&
           (in_i[slot].ftq == ftq_i);
-      beyond[slot]      = belongs[slot] && ((end_bad && !split) || (last_parcel > cut_end));
+      dropped[slot]     = in_valid_i[slot] && in_i[slot].from_uop_cache &&
+          (drop_all_i || (drop_i && (in_i[slot].ftq == ftq_i)));
+      beyond[slot]      = dropped[slot] ||
+          (belongs[slot] && ((end_bad && !split) || (last_parcel > cut_end)));
       ends_window[slot] = belongs[slot] && in_i[slot].uop.last &&
           ((last_parcel == record_i.end_parcel) ||
            (record_i.carry_out && (last_parcel == (record_i.end_parcel - 1'b1))));
@@ -185,7 +191,10 @@ module flu_uc_trim
     end
   end
 
-  assign cut_o  = fire && any_belongs && over;
+  // Both paths can end without an outcome, after a decode redirect or a cut
+  // of the entry, and the uops that the uop cache delivered are then dropped
+  // like those past a cut
+  assign cut_o  = fire && ((any_belongs && over) || (|dropped));
   assign done_o = fire && any_belongs && complete;
 
   // A final end below a cached carry-out lies on an instruction end, so the
@@ -213,16 +222,18 @@ module flu_uc_trim
   // --------------------------------------------------------------------------
 
   `FLU_ASSERT(KeepContiguous_A, ((out_valid_o + DeliverWidth'(1)) & out_valid_o) == '0)
-  // A held group may only vanish when an invalidation fails its target
+  // A held group may only vanish when an invalidation fails its target or
+  // its uops are dropped
   `FLU_ASSERT(OutputHeld_A,
               ((out_valid_o != '0) && !out_ready_i && !flush_all_i) |=>
-              ((out_valid_o != '0) || invalidated))
+              ((out_valid_o != '0) || invalidated || drop_i || drop_all_i))
   `FLU_ASSERT(NoFailAfterStart_A, (done_o && !pass_o) |-> !started_q)
-  `FLU_ASSERT(CutOnlyTarget_A, cut_o |-> active_i)
+  `FLU_ASSERT(CutOnlyTarget_A, cut_o |-> (active_i || drop_i || drop_all_i))
   `FLU_COVER(Shortened_C, cut_o && !end_bad)
   `FLU_COVER(TargetFailed_C, done_o && end_bad && !split)
   `FLU_COVER(TargetSplit_C, done_o && split_o)
   `FLU_COVER(WaitFinal_C, wait_final)
+  `FLU_COVER(Dropped_C, fire && (|dropped))
 
   // Fields the trim does not read
   logic unused_inputs;

@@ -15,6 +15,8 @@ module flu_merge_props
     input logic                     carry_in_i,
     input ftq_ptr_t                 uc_base_i,
     input logic                     flush_all_i,
+    input logic                     legacy_flush_i,
+    input logic                     seq_hold_i,
     input logic    [DeliverWidth-1:0] seq_valid_i,
     input uq_uop_t                  seq_i       [DeliverWidth],
     input logic                     seq_ready_o,
@@ -100,7 +102,13 @@ module flu_merge_props
     end
   end
 
-  `FLU_PROVE(MergeLegacyPass_P, (mode_i == PATH_LEGACY) -> legacy_pass)
+  `FLU_PROVE(MergeLegacyPass_P,
+             ((mode_i == PATH_LEGACY) && !legacy_flush_i && !seq_hold_i) -> legacy_pass)
+  // The group at the sequencer output leaves in no legacy-flush or hold
+  // cycle, and waits in a hold cycle
+  `FLU_PROVE(MergeLegacyStopped_P,
+             ((mode_i == PATH_LEGACY) && (legacy_flush_i || seq_hold_i)) -> (out_valid_o == '0))
+  `FLU_PROVE(MergeLegacyWaits_P, ((mode_i == PATH_LEGACY) && seq_hold_i) -> !seq_ready_o)
   `FLU_PROVE(MergeLegacyHeld_P, (mode_i == PATH_BOTH) -> !seq_ready_o)
   `FLU_PROVE(MergeBeatPass_P, (mode_i != PATH_LEGACY) -> beat_pass)
 

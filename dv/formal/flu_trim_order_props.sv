@@ -22,6 +22,8 @@ module flu_trim_order_props
     input ftq_info_t                     info_i,
     input logic                          record_valid_i,
     input uc_record_t                    record_i,
+    input logic                          drop_i,
+    input logic                          drop_all_i,
     input logic                          cut_o,
     input logic                          done_o,
     input logic                          pass_o,
@@ -40,12 +42,15 @@ module flu_trim_order_props
   logic                       in_fire;
   logic    [DeliverWidth-1:0] kept;
   logic    [DeliverWidth-1:0] dropped;
+  logic    [DeliverWidth-1:0] named;
 
   always_comb begin
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       inst_end[slot] = uc_inst_end(in_i[slot].uop);
       target[slot]   = active_i && in_valid_i[slot] && in_i[slot].from_uop_cache &&
           (in_i[slot].ftq == ftq_i);
+      named[slot]    = in_valid_i[slot] && in_i[slot].from_uop_cache &&
+          (drop_all_i || (drop_i && (in_i[slot].ftq == ftq_i)));
     end
   end
 
@@ -150,6 +155,8 @@ module flu_trim_order_props
   end
 
   `FLU_REQUIRE(InContiguous_M, ((in_valid_i + DeliverWidth'(1)) & in_valid_i) == '0)
+  // The path choice drops uop-cache uops only after both paths ended
+  `FLU_REQUIRE(DropOffTarget_M, !(drop_i || drop_all_i) || !active_i)
   // Both paths run, so the merge holds legacy uops and the uop cache
   // delivers the target and at most the entry before it. In the cycle of
   // the restart's whole flush the tracker may still show a group of the
@@ -214,9 +221,12 @@ module flu_trim_order_props
   `FLU_PROVE(TrimTransfer_P, flush_all_i ||
              (((out_valid_o != '0) && out_ready_i) == (in_fire && (out_valid_o != '0))))
 
-  // Only uops of the target are dropped, and only with a reported cut
-  `FLU_PROVE(TrimDropTarget_P, ((dropped & ~target) == '0) &&
-             ((dropped == '0) || (cut_o && done_o)))
+  // Only uops of the target are dropped, with a reported cut and outcome,
+  // and after both paths ended exactly the uop-cache uops that a drop names,
+  // with a cut
+  `FLU_PROVE(TrimDropTarget_P, ((dropped & ~target & ~named) == '0) &&
+             ((dropped == '0) || (cut_o && (done_o || (named != '0)))))
+  `FLU_PROVE(TrimDropNamed_P, !in_fire || ((named & ~dropped) == '0))
 
   // A failed target was dropped whole, so the legacy path delivers it once
   `FLU_PROVE(TrimFailWhole_P, !(done_o && !pass_o) || fail_none_kept)

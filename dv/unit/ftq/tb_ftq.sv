@@ -234,6 +234,8 @@ module tb_ftq;
     .legacy_flush_o       (legacy_flush),
     .legacy_restore_o     (),
     .legacy_vstate_o      (),
+    .uc_drop_o            (),
+    .uc_drop_all_o        (),
     .lb_lock_valid_i      (lb_lock_valid),
     .lb_lock_ftq_i        (lb_lock_ftq),
     .lb_lock_vstate_i     ('0),

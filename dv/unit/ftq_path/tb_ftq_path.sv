@@ -165,6 +165,8 @@ module tb_ftq_path;
     .legacy_flush_o        (legacy_flush),
     .legacy_restore_o      (legacy_restore),
     .legacy_vstate_o       (legacy_vstate),
+    .uc_drop_o             (),
+    .uc_drop_all_o         (),
     .path_switch_o         (path_switch),
     .uop_cache_miss_o      ()
   );

@@ -87,6 +87,7 @@ module tb_uc_merge;
       .legacy_base_i      (legacy_base),
       .flush_all_i        (flush_all),
       .legacy_flush_i     (legacy_flush),
+      .seq_hold_i         (1'b0),
       .restore_valid_i    (restore_valid),
       .restore_vstate_i   (restore_vstate),
       .carry_in_i         (carry_in),

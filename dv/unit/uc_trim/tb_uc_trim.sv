@@ -40,6 +40,8 @@ module tb_uc_trim;
   logic                          record_valid;
   uc_record_t                    record;
   logic                          inval;
+  logic                          drop;
+  logic                          drop_all;
   logic                          cut;
   logic                          carry_clear;
   sp_delta_t                     cut_delta;
@@ -67,6 +69,8 @@ module tb_uc_trim;
       .record_valid_i(record_valid),
       .record_i      (record),
       .inval_i       (inval),
+      .drop_i        (drop),
+      .drop_all_i    (drop_all),
       .cut_o         (cut),
       .carry_clear_o (carry_clear),
       .cut_delta_o   (cut_delta),
@@ -141,9 +145,10 @@ module tb_uc_trim;
   assert property (@(posedge clk_i) disable iff (!rst_ni) (out_valid & ~in_valid) == '0)
   else $error("output slot without an input slot");
 
+  // A drop after both paths ended cuts without deciding a target
   CutIsDone_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cut |-> (done && active))
-  else $error("cut without a decided target");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut |-> ((done && active) || drop || drop_all))
+  else $error("cut without a decided target or a drop");
 
   DoneTakesGroup_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done |-> (in_ready && (in_valid != '0)))
@@ -346,6 +351,7 @@ module tb_uc_trim;
     logic                    wait_final;
     logic                    decided;
     logic                    dropped;
+    logic                    gone;
     logic                    passes;
     logic                    splits;
     sp_delta_t               delta;
@@ -369,10 +375,14 @@ module tb_uc_trim;
     e.vstate = start_vstate;
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       logic mine;
+      logic gone;
       mine = active && in_valid[slot] && in_uop[slot].from_uop_cache &&
           (in_uop[slot].ftq == target_ftq);
+      gone = in_valid[slot] && in_uop[slot].from_uop_cache &&
+          (drop_all || (drop && (in_uop[slot].ftq == target_ftq)));
+      if (gone) e.gone = 1'b1;
       if (mine && !info.final_end) e.wait_final = 1'b1;
-      if (in_valid[slot] && !(mine && (!target_ok || end_of(
+      if (in_valid[slot] && !gone && !(mine && (!target_ok || end_of(
               in_uop[slot].uop
           ) > kept_end))) begin
         e.out_valid[slot] = 1'b1;
@@ -460,7 +470,7 @@ module tb_uc_trim;
       end
     end
     want_done = fire && e.decided && !target_closed;
-    want_cut  = fire && e.dropped && !target_closed;
+    want_cut  = fire && ((e.dropped && !target_closed) || e.gone);
     want_pass = e.passes;
     if (done != want_done) fail($sformatf("done %0d, expected %0d", done, want_done));
     if (want_done) begin
@@ -539,6 +549,8 @@ module tb_uc_trim;
     in_uop    = '{default: '0};
     flush_all = 1'b0;
     inval     = 1'b0;
+    drop      = 1'b0;
+    drop_all  = 1'b0;
     out_ready = 1'b1;
   endtask
 
@@ -558,6 +570,8 @@ module tb_uc_trim;
     @(negedge clk_i);
     flush_all = 1'b0;
     inval     = 1'b0;
+    drop      = 1'b0;
+    drop_all  = 1'b0;
   endtask
 
   // Send the groups of one target, with the final end arriving after
@@ -1016,6 +1030,58 @@ module tb_uc_trim;
   endtask
 
   // --------------------------------------------------------------------------
+  // Drops after both paths ended
+  // --------------------------------------------------------------------------
+
+  // A group that reaches the stage after both paths ended without an outcome
+  // loses its uop-cache uops with a cut and decides nothing. With drop_i
+  // only the uops of the trim entry go, and the target's uops ahead of them
+  // stay.
+  task automatic drop_case(string name, logic all);
+    ftq_ptr_t target;
+    ftq_ptr_t window;
+    int       cuts_before;
+    int       decisions_before;
+    case_name        = name;
+    target           = '{wrap: 1'b0, idx: FtqIdxWidth'(5)};
+    window           = '{wrap: 1'b0, idx: FtqIdxWidth'(6)};
+    cuts_before      = cuts_seen;
+    decisions_before = decisions;
+    start_delta      = 12'sd16;
+    start_vstate     = '0;
+    fixed_window(window);
+    window_uops[0].ftq = target;
+    window_uops[1].ftq = target;
+    active        = 1'b0;
+    target_ftq    = window;
+    record_valid  = 1'b0;
+    info          = '0;
+    target_closed = 1'b1;
+    ready_percent = 100;
+    in_valid      = '0;
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      in_valid[slot] = 1'b1;
+      in_uop[slot]   = window_uops[slot];
+    end
+    drop     = !all;
+    drop_all = all;
+    if (!all) begin
+      expected_out.push_back(window_uops[0]);
+      expected_out.push_back(window_uops[1]);
+    end
+    last_progress = cycle;
+    step();
+    in_valid = '0;
+    step();
+    if (cuts_seen != cuts_before + 1) fail("no cut for the dropped uops");
+    if (!all && (cut_delta_seen != window_uops[1].sp_delta)) begin
+      fail("cut delta is not the one after the kept uops");
+    end
+    if (decisions != decisions_before) fail("a drop decided a target");
+    compare_queue();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
 
@@ -1041,6 +1107,8 @@ module tb_uc_trim;
     load_known_failures();
     directed_cases();
     reset_case();
+    drop_case("drop all", 1'b1);
+    drop_case("drop trim entry", 1'b0);
     random_targets();
     report_known_failures();
 
