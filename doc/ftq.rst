@@ -414,7 +414,8 @@ RetireAllocated_A           a retire names an entry between the retire pointer a
                             that has been sent to fetch or the uop cache or taken by a
                             loop-buffer replay
 RedirectAfterRetire_A       a trap-and-redirect that names an entry comes after the retire
-                            of every older entry, counting a retire in the same cycle
+                            of every older entry, counting a retire in the same cycle, except
+                            the entry just before one named with offset -1
 StartedBeforeBackEnd_A      no resolution or retire before the first trap-and-redirect
 RetireInQueue_A             head <= retire <= tail
 UsedInDepth_A, AllocRoom_A  occupancy within the depth, room for three on allocation ready

@@ -509,7 +509,10 @@ A trap-and-redirect is taken at the retirement point. For
 instruction is the oldest that has not retired. For the other kinds it is
 the youngest retired instruction. The FTQ entries older than the
 redirecting instruction's entry must have retired, in an earlier cycle or
-through the retire port in the same cycle (asserted). When the redirecting
+through the retire port in the same cycle (asserted). The one exception is
+the entry just before a redirecting instruction with offset -1, which can
+hold only that instruction's first half and then has no uop to retire. It
+is freed with the unretired entries. When the redirecting
 instruction has itself retired, its entry can be retired as well. The
 entries that have not retired are freed without training, and all stages,
 the uop queue and the loop buffer are cleared. A redirecting entry retired

@@ -790,9 +790,13 @@ module flu_ftq
               retire_fire
               |-> (ftq_in_range(retire_ftq_i, retire_q, tail_q)
                    && ftq_before(retire_ftq_i, deliver_limit, head_q)))
+  // An entry that holds only the first half of the redirecting instruction
+  // has no uop, so the back end cannot name it before that instruction
   `FLU_ASSERT(RedirectAfterRetire_A,
               (redirect_fire && redirect_i.ftq_valid && started_q)
               |-> ((ftq_distance(head_q, redirect_i.ftq) <= ftq_distance(head_q, retire_step))
+                   || ((redirect_i.offset == '1) &&
+                       (redirect_i.ftq == ftq_inc(retire_step, (FtqIdxWidth + 1)'(1))))
                    || (ftq_distance(head_q, redirect_i.ftq) > ftq_count_t'(FtqDepth))))
 
   // Handshakes
