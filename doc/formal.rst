@@ -1308,7 +1308,13 @@ TargetInfoStable_M      once ``info_i.final_end`` is set, the entry's fields sta
 TargetRecordStable_M    once ``record_valid_i`` is set, it and ``record_i`` stay until
                         ``active_i`` falls or a whole flush
 DropOffTarget_M         ``drop_i`` and ``drop_all_i`` are low while ``active_i`` is high
+DropLast_M              outside a whole-flush cycle, every valid slot after a uop that a
+                        drop names is also named
 ======================  ==================================================================
+
+DropOffTarget_M rests on DropOffBoth_A of the path choice, which the
+simulation checks, and DropLast_M on the one source of a group and the
+entry order of a beat. No proof covers either.
 
 TargetLast_M rests on UcHeadIsRestart_P of the FTQ (section 3.2, bounded
 at 12 cycles), by which the uop cache serves only the target and the entry
@@ -1550,8 +1556,8 @@ trim stage         TrimOutSame_P,             TargetLast_M (P, bounded 12),     
                    TrimDropNamed_P,           ActiveEndsAfterDone_M,
                    TrimFailWhole_P,           TargetInfoStable_M,
                    TrimKeptBeforeDrop_P,      TargetRecordStable_M,
-                   TrimSplitOrder_P,          DropOffTarget_M (I)
-                   TrimShortenOrder_P
+                   TrimSplitOrder_P,          DropOffTarget_M,
+                   TrimShortenOrder_P         DropLast_M (I)
                    (section 8.8)
 uop queue          LockIdle_P (lock timing    none                                 proved
                    only)                                                           unbounded

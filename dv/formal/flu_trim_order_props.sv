@@ -128,15 +128,20 @@ module flu_trim_order_props
   // --------------------------------------------------------------------------
 
   logic target_last;
+  logic named_last;
   logic target_ordered;
   logic target_in_record;
 
   always_comb begin
     target_last      = 1'b1;
+    named_last       = 1'b1;
     target_ordered   = 1'b1;
     target_in_record = 1'b1;
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       for (int later = slot + 1; later < DeliverWidth; later++) begin
+        if (named[slot] && in_valid_i[later] && !named[later]) begin
+          named_last = 1'b0;
+        end
         if (target[slot] && in_valid_i[later] && !target[later]) begin
           target_last = 1'b0;
         end
@@ -155,8 +160,11 @@ module flu_trim_order_props
   end
 
   `FLU_REQUIRE(InContiguous_M, ((in_valid_i + DeliverWidth'(1)) & in_valid_i) == '0)
-  // The path choice drops uop-cache uops only after both paths ended
+  // The path choice drops uop-cache uops only after both paths ended. A
+  // group holds one source, and the uop cache delivers the trim entry after
+  // the target, so the named uops end the group.
   `FLU_REQUIRE(DropOffTarget_M, !(drop_i || drop_all_i) || !active_i)
+  `FLU_REQUIRE(DropLast_M, flush_all_i || named_last)
   // Both paths run, so the merge holds legacy uops and the uop cache
   // delivers the target and at most the entry before it. In the cycle of
   // the restart's whole flush the tracker may still show a group of the
