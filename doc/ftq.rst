@@ -414,7 +414,8 @@ RetireAllocated_A           a retire names an entry between the retire pointer a
                             that has been sent to fetch or the uop cache or taken by a
                             loop-buffer replay
 RedirectAfterRetire_A       a trap-and-redirect that names an entry comes after the retire
-                            of every older entry, counting a retire in the same cycle
+                            of every older entry, counting a retire in the same cycle, except
+                            the entry just before one named with offset -1
 StartedBeforeBackEnd_A      no resolution or retire before the first trap-and-redirect
 RetireInQueue_A             head <= retire <= tail
 UsedInDepth_A, AllocRoom_A  occupancy within the depth, room for three on allocation ready
@@ -583,6 +584,8 @@ register              contents
 ``head_live_q``       the target's entry has been allocated since the restart
 ``trim_ftq_q``        the entry that the trim stage checks (the target, or the window
                       after it for a target in parcel 15)
+``uc_drop_o``,        both paths ended without an outcome of the trim stage, so the trim
+``uc_drop_all_o``     stage drops the uop-cache uops of its entry or all of them
 ====================  ====================================================================
 
 10.2 Marks
@@ -658,14 +661,21 @@ restart target      A pass of the trim stage continues on the uop cache from the
                     restart meets the latency of an I-cache hit. When the legacy path goes on after
                     the carried-in window was sent, fetch holds for one cycle, because the mark of
                     the entry after that window arrives a cycle later and a switch into the uop
-                    cache at that entry needs it.
+                    cache at that entry needs it. A predictor override of a target in parcel 15
+                    that cuts the carried-in window ends both paths in the next cycle. The legacy
+                    path then goes on with the target, or, when the target passed with a whole
+                    instruction and no carry-out, is flushed and resumes at the new window.
 ==================  =====================================================================================
 
 A decode redirect leaves older uops in the legacy path, so it restarts on
-the legacy path alone. The legacy flush is a full fetch-side flush and a
+the legacy path alone. When it ends both paths, the target's legacy uops
+wait at the merge, and the uop-cache uops behind the merge are dropped at
+the trim stage in the next cycle (``uc_drop_all_o``, doc/uop_cache.rst,
+section 9.2). The legacy flush is a full fetch-side flush and a
 flush of decode, fusion and the sequencer. It does not reach the
 predictor, the FTQ entries, the tracker or the queue, and decode output in
-its cycle is ignored like that of a full fetch flush. The ``path_switch``
+its cycle is ignored like that of a full fetch flush. The merge takes no
+legacy group in that cycle either. The ``path_switch``
 event counts every completed switch, and ``uop_cache_miss`` counts legacy
 fetch requests other than restarts and those sent while both paths run,
 while the uop cache is enabled, and restart targets that the uop cache

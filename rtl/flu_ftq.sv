@@ -151,6 +151,8 @@ module flu_ftq
   output logic                         legacy_flush_o,
   output logic                         legacy_restore_o,
   output vstate_t                      legacy_vstate_o,
+  output logic                         uc_drop_o,
+  output logic                         uc_drop_all_o,
 
   input  logic                         lb_lock_valid_i,
   input  ftq_ptr_t                     lb_lock_ftq_i,
@@ -716,6 +718,8 @@ module flu_ftq
     .legacy_flush_o        (legacy_flush_o),
     .legacy_restore_o      (legacy_restore_o),
     .legacy_vstate_o       (legacy_vstate_o),
+    .uc_drop_o             (uc_drop_o),
+    .uc_drop_all_o         (uc_drop_all_o),
     .path_switch_o         (path_switch_o),
     .uop_cache_miss_o      (uop_cache_miss_o)
   );
@@ -786,9 +790,13 @@ module flu_ftq
               retire_fire
               |-> (ftq_in_range(retire_ftq_i, retire_q, tail_q)
                    && ftq_before(retire_ftq_i, deliver_limit, head_q)))
+  // An entry that holds only the first half of the redirecting instruction
+  // has no uop, so the back end cannot name it before that instruction
   `FLU_ASSERT(RedirectAfterRetire_A,
               (redirect_fire && redirect_i.ftq_valid && started_q)
               |-> ((ftq_distance(head_q, redirect_i.ftq) <= ftq_distance(head_q, retire_step))
+                   || ((redirect_i.offset == '1) &&
+                       (redirect_i.ftq == ftq_inc(retire_step, (FtqIdxWidth + 1)'(1))))
                    || (ftq_distance(head_q, redirect_i.ftq) > ftq_count_t'(FtqDepth))))
 
   // Handshakes
