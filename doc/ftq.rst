@@ -584,6 +584,8 @@ register              contents
 ``head_live_q``       the target's entry has been allocated since the restart
 ``trim_ftq_q``        the entry that the trim stage checks (the target, or the window
                       after it for a target in parcel 15)
+``pair_taken_q``      a target in parcel 15 that the predictor ended taken at its
+                      allocation, so the trim stage fails the carried-in window
 ``uc_drop_o``,        both paths ended without an outcome of the trim stage, so the trim
 ``uc_drop_all_o``     stage drops the uop-cache uops of its entry or all of them
 ====================  ====================================================================
@@ -664,7 +666,10 @@ restart target      A pass of the trim stage continues on the uop cache from the
                     cache at that entry needs it. A predictor override of a target in parcel 15
                     that cuts the carried-in window ends both paths in the next cycle. The legacy
                     path then goes on with the target, or, when the target passed with a whole
-                    instruction and no carry-out, is flushed and resumes at the new window.
+                    instruction and no carry-out, is flushed and resumes at the new window. A
+                    target in parcel 15 that the predictor ended taken at its allocation is
+                    followed by the branch target, so the trim stage fails the carried-in window
+                    (``pair_taken_q``) and the legacy path goes on with the target.
 ==================  =====================================================================================
 
 A decode redirect leaves older uops in the legacy path, so it restarts on
@@ -727,7 +732,8 @@ then cuts the second entry.
 48,000 cycles from a queue model with random allocation, entries final two cycles later, 80 %
 of them cached and an eighth of the cached ones marked ``carried``, random
 request takes, passes two to four cycles after a take, failed checks,
-restarts (half of them to parcel 15) with a trim pass, split or failure or
+restarts (half of them to parcel 15, a quarter of the targets allocated
+taken) with a trim pass, split or failure or
 a failed carried-in window, room for an allocation taken from the model's
 pointers, predictor overrides that rewrite the oldest
 entry that is not final and cut the entries after it, and legacy last-uop
@@ -746,7 +752,8 @@ legacy path at the split entry and parcel, that the carry is handed to the
 merge only after an entry with a carry-out, that a completed switch into
 the uop cache flushes the legacy path in the next cycle, that a pending
 switch ends only by its completion, a refusal, a restart or a cut of its
-entry, and that delivery never stops
+entry, that ``pair_taken_o`` follows the allocated end of a restart target
+in parcel 15 from the cycle after the allocation, and that delivery never stops
 for 400 cycles. After the random run a directed case restarts to parcel 0
 of an entry that ends with an open first half in parcel 15, splits it at
 parcel 15 in the trim stage and caches the next entry with a carried-in

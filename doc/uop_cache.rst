@@ -883,6 +883,13 @@ The trim stage (``flu_uc_trim``) sits between the tracker and the queue and
 cuts the restart target to its final end with the rules of section 4.3.
 For a target in parcel 15 it cuts the carried-in next window instead, and
 an end on the open first half of a carry-out counts as an instruction end.
+The record of that window describes the entry after the target only when
+the target runs untaken to parcel 15. When the predictor ends the target
+taken at its allocation, the entry after it is the branch target, and the
+path choice raises ``pair_taken_i`` from a register, so the carried-in
+window fails whatever its parcels, and the legacy path delivers the target.
+A later override of the target's end cuts the carried-in window and ends
+both paths, as described below.
 When the final end passes a direct jump that is not its taken end, and an
 instruction of the entry ends before that jump, the trim stage keeps the
 cached uops up to the last such instruction and reports a split at the

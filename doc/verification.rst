@@ -982,6 +982,11 @@ restart_beat_hang             branchy       as restart_beat_latency with the uop
                                             restarts to a 32-bit instruction in parcel 15
                                             with the first group from the uop cache;
                                             restart bounds not checked
+restart_pair_taken            pairtaken     uop cache on, loop buffer off; the checks of    restart to a straddling
+                                            asid_switch; at least 20 restarts to the        instruction in parcel 15 whose
+                                            straddling addi, at least 5 trim outcomes of a  entry a stale c.j of another
+                                            pair whose target entry was allocated taken     address space ends taken, with
+                                                                                            an aligned branch target
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -1290,6 +1295,10 @@ restart_beat_hang              pass     run alone: 4,845 mispredicts and 200 inj
                                         traps, 192 restarts to a 32-bit instruction in
                                         parcel 15, 63 of them with the first group from
                                         the uop cache; 41,848 FTQ order checks
+restart_pair_taken             pass     run alone at seeds 1 to 3: 48 restarts to the
+                                        straddling addi, 41, 7 and 37 trim outcomes of a
+                                        pair whose target was allocated taken, none
+                                        served by the uop cache
 =============================  =======  ==================================================
 
 The four false-hit results and that of uc_tail_restart are not from that

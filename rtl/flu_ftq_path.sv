@@ -102,6 +102,7 @@ module flu_ftq_path
   output logic                         carry_in_o,
   output logic                         uc_source_o,
   output ftq_ptr_t                     trim_ftq_o,
+  output logic                         pair_taken_o,
   output ftq_mask_t                    hint_hit_o,
   output logic                         suppress_valid_o,
   output ftq_ptr_t                     suppress_ftq_o,
@@ -920,6 +921,22 @@ module flu_ftq_path
     end
   end
 
+  // A target in the last parcel that the predictor ends taken at its
+  // allocation is followed by the branch target, not by the carried-in
+  // window, so the trim stage must not pass the record of that window for
+  // the next entry. An override that changes the end later cuts the pair.
+  logic pair_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_taken_q <= 1'b0;
+    end else if (restart_i) begin
+      pair_taken_q <= 1'b0;
+    end else if (alloc_valid_i[0] && (tail_i == head_ftq_q) && !head_live_q) begin
+      pair_taken_q <= head_straddle_q && alloc_i[0].taken;
+    end
+  end
+
   // Legacy base set by a loop-buffer exit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -999,6 +1016,7 @@ module flu_ftq_path
   assign carry_in_o       = carry_in_q;
   assign uc_source_o      = uc_source_q;
   assign trim_ftq_o       = trim_ptr;
+  assign pair_taken_o     = pair_taken_q;
   assign hint_hit_o       = hint_valid_q & hint_hit_q;
   assign suppress_valid_o = suppress_q;
   assign suppress_ftq_o   = suppress_ptr_q;

@@ -248,6 +248,7 @@ module flu_top
   logic                       switch_carry_in;
   logic                       merge_uc_source;
   ftq_ptr_t                   trim_ftq;
+  logic                       pair_taken;
   ftq_mask_t                  hint_hit;
   logic                       suppress_valid;
   ftq_ptr_t                   suppress_ftq;
@@ -444,6 +445,7 @@ module flu_top
     .carry_in_o           (switch_carry_in),
     .uc_source_o          (merge_uc_source),
     .trim_ftq_o           (trim_ftq),
+    .pair_taken_o         (pair_taken),
     .hint_hit_o           (hint_hit),
     .suppress_valid_o     (suppress_valid),
     .suppress_ftq_o       (suppress_ftq),
@@ -859,6 +861,7 @@ module flu_top
     .out_ready_i    (uq_ready),
     .active_i       (trim_active),
     .ftq_i          (trim_ftq),
+    .pair_taken_i   (pair_taken),
     .info_i         (aux_info[0]),
     .record_valid_i (head_record_valid),
     .record_i       (head_record),

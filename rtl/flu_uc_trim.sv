@@ -32,6 +32,7 @@ module flu_uc_trim
   // --------------------------------------------------------------------------
   input  logic                         active_i,
   input  ftq_ptr_t                     ftq_i,
+  input  logic                         pair_taken_i,
   input  ftq_info_t                    info_i,
   input  logic                         record_valid_i,
   input  uc_record_t                   record_i,
@@ -118,7 +119,9 @@ module flu_uc_trim
       end
     end
 
-    record_bad = invalidated || !record_valid_i || !record_i.hit;
+    // The entry after a target in the last parcel that ends taken is the
+    // branch target, and the record describes the carried-in window
+    record_bad = invalidated || !record_valid_i || !record_i.hit || pair_taken_i;
     end_bad = record_bad || (final_end > record_i.end_parcel) ||
         (((record_i.iend_mask & at_end) == '0) && !open_end) ||
         (info_i.taken && ((record_i.cf_mask & at_end) == '0)) || (jumps != '0);

@@ -1248,6 +1248,47 @@
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // Restarts to a straddling addi at parcel 15 of one address space while
+  // the BTB holds a c.j at the same address from the other, which ends the
+  // target entry taken at its allocation. The uop cache holds the window
+  // after the addi, and the branch target is 32-byte aligned.
+  task automatic test_restart_pair_taken();
+    longint unsigned site;
+    int unsigned     restarts;
+    int unsigned     cached;
+    int unsigned     taken_checks;
+    site = 64'h4000_021e;
+    taken_checks             = 0;
+    false_hit_site           = site;
+    settings.loop_buffer_off = 1'b1;
+    stall_watch              = 1;
+    fork
+      forever begin
+        @(negedge clk);
+        if (rst_n && dut.trim_done && dut.trim_active && dut.u_ftq.u_path.head_straddle_q &&
+            dut.u_ftq.u_store.pred_q[dut.u_ftq.u_path.head_ftq_q.idx].taken) begin
+          taken_checks++;
+        end
+      end
+    join_none
+    test_asid_switch();
+    restarts = 0;
+    cached   = 0;
+    foreach (backend.latency[i]) begin
+      if (backend.latency_target[i] != site) continue;
+      restarts++;
+      if (first_group_cached(backend.latency_cycle[i])) cached++;
+    end
+    $display("result: %0d restarts to %h, %0d with the first group from the uop cache, %0d false-hit redirects there",
+             restarts, site, cached, false_hits_at_site);
+    $display("result: %0d trim outcomes of a pair whose target entry ends taken", taken_checks);
+    $display("result: uops %0d from the uop cache, %0d from the decoders",
+             event_counters.uops_uop_cache, event_counters.uops_decoder);
+    expect_true(restarts >= 20, "at least 20 restarts to the straddling addi");
+    expect_true(taken_checks >= 5, "at least 5 pairs checked after a target ended taken");
+    expect_true(event_counters.uops_uop_cache > 0, "the uop cache delivered");
+  endtask
+
   task automatic run_delivery_case(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1291,6 +1332,7 @@
       "restart_beat_latency": test_restart_beat_latency();
       "restart_uc_straddle": test_restart_uc_straddle();
       "restart_beat_hang":  test_restart_beat_hang();
+      "restart_pair_taken": test_restart_pair_taken();
       default: found = 1'b0;
     endcase
   endtask

@@ -228,6 +228,7 @@ module tb_ftq;
     .legacy_base_o        (),
     .trim_active_o        (),
     .trim_ftq_o           (trim_ftq),
+    .pair_taken_o         (),
     .hint_hit_o           (),
     .suppress_valid_o     (),
     .suppress_ftq_o       (),

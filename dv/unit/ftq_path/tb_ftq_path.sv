@@ -44,6 +44,7 @@ module tb_ftq_path;
   ftq_ptr_t                   restart_tail;
   vaddr_t                     restart_pc;
   logic                       restart_back;
+  logic                       pair_taken;
   logic                       cut;
   ftq_ptr_t                   cut_tail;
   ftq_ptr_t                   info_ptr [PathInfoPorts];
@@ -159,6 +160,7 @@ module tb_ftq_path;
     .trim_active_o         (),
     .carry_in_o            (carry_in),
     .trim_ftq_o            (),
+    .pair_taken_o          (pair_taken),
     .hint_hit_o            (),
     .suppress_valid_o      (),
     .suppress_ftq_o        (),
@@ -178,6 +180,34 @@ module tb_ftq_path;
     errors++;
     $error("cycle %0d: %s", cycle, what);
   endtask
+
+  // The pair flag follows the end of the restart target in the last parcel
+  // from the cycle after the target's allocation until the next restart
+  logic expect_pair_taken;
+  logic pair_flag_known;
+  int   pair_flags_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_pair_taken <= 1'b0;
+      pair_flag_known   <= 1'b0;
+    end else if (restart) begin
+      expect_pair_taken <= 1'b0;
+      pair_flag_known   <= 1'b0;
+    end else if (alloc_valid[0] && (tail == restart_tail) && !pair_flag_known) begin
+      expect_pair_taken <= (restart_pc[WindowLsb-1:1] == '1) && alloc[0].taken;
+      pair_flag_known   <= 1'b1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && pair_flag_known) begin
+      if (pair_taken != expect_pair_taken) begin
+        fail($sformatf("pair taken flag %0d, expected %0d", pair_taken, expect_pair_taken));
+      end
+      if (pair_taken && expect_pair_taken) pair_flags_taken++;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Queue model
@@ -517,6 +547,8 @@ module tb_ftq_path;
         carried_holds < 5) begin
       fail("too little traffic on one of the paths");
     end
+    $display("cycles with the pair taken flag set %0d", pair_flags_taken);
+    if (pair_flags_taken == 0) fail("no restart pair with its target ended taken");
 
     off_case();
     if (errors == 0) begin
@@ -725,6 +757,7 @@ module tb_ftq_path;
       // The restart target is allocated with the restart PC
       if (slot == restart_tail) begin
         alloc[k].pc        = restart_pc;
+        alloc[k].taken     = !directed_pair && ($urandom_range(0, 3) == 0);
         start_of[slot.idx] = restart_pc[WindowLsb-1:1];
       end
       if (directed_split && (slot == directed_target)) begin

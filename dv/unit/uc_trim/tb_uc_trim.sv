@@ -35,6 +35,7 @@ module tb_uc_trim;
   logic                          out_ready;
   logic                          flush_all;
   logic                          active;
+  logic                          pair_taken;
   ftq_ptr_t                      target_ftq;
   ftq_info_t                     info;
   logic                          record_valid;
@@ -65,6 +66,7 @@ module tb_uc_trim;
       .out_ready_i   (out_ready),
       .active_i      (active),
       .ftq_i         (target_ftq),
+      .pair_taken_i  (pair_taken),
       .info_i        (info),
       .record_valid_i(record_valid),
       .record_i      (record),
@@ -364,7 +366,7 @@ module tb_uc_trim;
     logic    kept_any;
     int      kept_end;
     e         = '{default: '0};
-    target_ok = !stale && !inval &&
+    target_ok = !stale && !inval && !pair_taken &&
         (end_passes(record, record_valid, info) || end_splits(record, record_valid, info));
     if (decided_early) target_ok = early_ok;
     e.passes = target_ok;
@@ -877,6 +879,17 @@ module tb_uc_trim;
     carry_window(ftq);
     directed("carry-out, cut", 7, 8, 1'b0, 0, -1, 1'b1, 1'b1, 1'b1);
     if (carry_clears_seen != 2) fail("carry-out kept after a cut");
+
+    // The entry after a target in the last parcel that ends taken fails
+    // against a record that would pass it, and none of its uops leave
+    fixed_window(ftq);
+    window_jump = '0;
+    pair_taken  = 1'b1;
+    directed("entry after a taken pair target", 8, 15, 1'b0, 0, -1, 1'b1, 1'b1, 1'b0);
+    pair_taken  = 1'b0;
+    fixed_window(ftq);
+    window_jump = '0;
+    directed("entry after an untaken pair target", 8, 15, 1'b0, 0, -1, 1'b1, 1'b1, 1'b1);
   endtask
 
   task automatic other_entries_case();
@@ -1090,6 +1103,7 @@ module tb_uc_trim;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     idle_inputs();
     active          = 1'b0;
+    pair_taken      = 1'b0;
     target_ftq      = '0;
     info            = '0;
     record_valid    = 1'b0;
