@@ -987,6 +987,9 @@ restart_pair_taken            pairtaken     uop cache on, loop buffer off; the c
                                             straddling addi, at least 5 trim outcomes of a  entry a stale c.j of another
                                             pair whose target entry was allocated taken     address space ends taken, with
                                                                                             an aligned branch target
+restart_pair_jump             pairjump      as restart_pair_taken with space A entered at   restart to a c.j in parcel 15
+                                            its loop head and space B at its c.j; at least  whose BTB record a false hit
+                                            20 restarts to the c.j                          removed
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -1299,6 +1302,9 @@ restart_pair_taken             pass     run alone at seeds 1 to 3: 48 restarts t
                                         straddling addi, 41, 7 and 37 trim outcomes of a
                                         pair whose target was allocated taken, none
                                         served by the uop cache
+restart_pair_jump              fails    run alone at seed 1: 48 restarts to the c.j, 47
+                                        with the first group from the uop cache, and 47
+                                        reports of the jump delivered without its target
 =============================  =======  ==================================================
 
 The four false-hit results and that of uc_tail_restart are not from that

@@ -1289,6 +1289,29 @@
     expect_true(event_counters.uops_uop_cache > 0, "the uop cache delivered");
   endtask
 
+  // Restarts to a c.j at parcel 15 whose BTB record the other address
+  // space removed, so the target entry runs untaken into the next window
+  // while the uop cache holds the c.j from an earlier restart
+  task automatic test_restart_pair_jump();
+    longint unsigned site;
+    int unsigned     restarts;
+    int unsigned     cached;
+    site = 64'h4000_021e;
+    settings.loop_buffer_off = 1'b1;
+    stall_watch              = 1;
+    test_asid_switch();
+    restarts = 0;
+    cached   = 0;
+    foreach (backend.latency[i]) begin
+      if (backend.latency_target[i] != site) continue;
+      restarts++;
+      if (first_group_cached(backend.latency_cycle[i])) cached++;
+    end
+    $display("result: %0d restarts to %h, %0d with the first group from the uop cache",
+             restarts, site, cached);
+    expect_true(restarts >= 20, "at least 20 restarts to the c.j");
+  endtask
+
   task automatic run_delivery_case(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1333,6 +1356,7 @@
       "restart_uc_straddle": test_restart_uc_straddle();
       "restart_beat_hang":  test_restart_beat_hang();
       "restart_pair_taken": test_restart_pair_taken();
+      "restart_pair_jump":  test_restart_pair_jump();
       default: found = 1'b0;
     endcase
   endtask
