@@ -817,15 +817,19 @@ The merge checks the record of each entry in the beat where the entry
 starts, which every beat of the entry carries. A record fails on ``hit`` =
 0, on a vector window whose entry vtype differs from the tracked vtype at
 the entry start or is unknown, and on a start that disagrees with the carry
-state (-1 exactly when the entry before it ended with a carry-out). The
-uops of the failed entry and of every younger entry in the beat are
-dropped, and the legacy path refetches from the failed entry. When the
-entry before the failed one, or before the first entry of a switch to the
-legacy path, ended with a carry-out, the legacy fetch reads that earlier
-entry again from parcel 15 (fetch request ``carried``), so that the
-aligner forms the straddling instruction for the failed entry. That
-earlier entry cannot have retired, because the back end names an entry
-only after it has retired a uop of a younger one.
+state (-1 exactly when the entry before it ended with a carry-out). While
+both paths run, the record of a restart target in parcel 15 (an entry
+other than the trim entry) also fails when a direct jump ends in parcel
+15. That target is requested without a final end and the trim stage checks
+only the window after it, so the legacy path must deliver the jump for
+decode to redirect. The uops of the failed entry and of every younger
+entry in the beat are dropped, and the legacy path refetches from the
+failed entry. When the entry before the failed one, or before the first
+entry of a switch to the legacy path, ended with a carry-out, the legacy
+fetch reads that earlier entry again from parcel 15 (fetch request
+``carried``), so that the aligner forms the straddling instruction for the
+failed entry. That earlier entry cannot have retired, because the back end
+names an entry only after it has retired a uop of a younger one.
 
 A legacy group clears the carry state. A switch into the uop cache after a
 legacy entry that ends with an open first half sets it (``carry_in_i``, one
@@ -883,6 +887,8 @@ The trim stage (``flu_uc_trim``) sits between the tracker and the queue and
 cuts the restart target to its final end with the rules of section 4.3.
 For a target in parcel 15 it cuts the carried-in next window instead, and
 an end on the open first half of a carry-out counts as an instruction end.
+A direct jump in the target itself fails its record at the merge (section
+9.1).
 The record of that window describes the entry after the target only when
 the target runs untaken to parcel 15. When the predictor ends the target
 taken at its allocation, the entry after it is the branch target, and the

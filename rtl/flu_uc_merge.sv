@@ -165,6 +165,20 @@ module flu_uc_merge
     end
   end
 
+  // A restart target in parcel 15 is requested without a final end, and the
+  // trim stage checks only the window after it. The target fails here when
+  // its record ends with a direct jump, so that the legacy path delivers the
+  // jump and decode redirects. A target ended taken goes there anyway.
+  logic [UcBeatEntries-1:0] pair_jump;
+
+  always_comb begin
+    for (int entry = 0; entry < UcBeatEntries; entry++) begin
+      pair_jump[entry] = (mode_i == PATH_BOTH) &&
+          (dlv_i.records[entry].ftq != trim_ftq_i) &&
+          dlv_i.records[entry].jump_mask[Parcels-1];
+    end
+  end
+
   // Delivery check of each entry in the beat: the tag check, and in the beat
   // where the entry starts, the tracked vtype of a vector window and the
   // carry state left by the entry before it. Every beat of an entry carries
@@ -186,7 +200,7 @@ module flu_uc_merge
       start_bad = carry_in ? (dlv_i.records[entry].start != CarriedStart) :
                              (dlv_i.records[entry].start == CarriedStart);
       record_fail[entry] = dlv_i.entry_valid[entry] && !earlier_fail &&
-          (!dlv_i.records[entry].hit ||
+          (!dlv_i.records[entry].hit || pair_jump[entry] ||
            (((entry != 0) || !cont_q) && (vtype_bad || start_bad)));
       record_pass[entry] = dlv_i.record_valid[entry] && !earlier_fail && !record_fail[entry];
       if (record_fail[entry]) begin

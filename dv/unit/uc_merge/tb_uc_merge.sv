@@ -426,6 +426,7 @@ module tb_uc_merge;
       if (!beat.entry_valid[entry]) break;
       r   = beat.records[entry];
       bad = !r.hit;
+      if ((mode == PATH_BOTH) && (r.ftq != trim_ftq) && r.jump_mask[Parcels-1]) bad = 1'b1;
       if (!((entry == 0) && m_cont)) begin
         if (r.vec && (running.unknown || (running.vtype != r.entry_vtype))) bad = 1'b1;
         if ((r.start == CarriedStart) != carry_in) bad = 1'b1;
@@ -1427,6 +1428,32 @@ module tb_uc_merge;
     uc_limit = 2;
     send_beat(pack_beat(8, 1), failed);
     if (failed) fail("entry after a target that ended before its carry-out failed its start check");
+
+    // Restart target in parcel 15 with the carried-in window behind it: a
+    // target whose record ends with a direct jump fails with its window
+    directed_start("pair target ending with a jump");
+    mode         = PATH_BOTH;
+    trim_ftq     = ftq_of(1);
+    target_entry = 1;
+    fixed_entry(1, 1'b0, 1'b0, 0, 1'b0);
+    fixed_entry(2, 1'b0, 1'b0, 0, 1'b0);
+    entry_record[0].jump_mask = parcel_mask_t'(1) << (Parcels - 1);
+    uc_limit = 2;
+    send_beat(pack_beat(8, 2), failed);
+    if (!failed || (beat_fail_entry != 0) || (next_uop != 0)) begin
+      fail("pair target ending with a jump delivered");
+    end
+
+    directed_start("pair target without a jump");
+    mode         = PATH_BOTH;
+    trim_ftq     = ftq_of(1);
+    target_entry = 1;
+    fixed_entry(1, 1'b0, 1'b0, 0, 1'b0);
+    fixed_entry(2, 1'b0, 1'b0, 0, 1'b0);
+    entry_record[0].jump_mask = parcel_mask_t'(1) << (Parcels - 2);
+    uc_limit = 2;
+    send_beat(pack_beat(8, 2), failed);
+    if (failed) fail("pair target without a jump at its end failed");
     ready_percent = 70;
   endtask
 
