@@ -1365,11 +1365,16 @@ TargetRecordStable_M    once ``record_valid_i`` is set, it and ``record_i`` stay
 DropOffTarget_M         ``drop_i`` and ``drop_all_i`` are low while ``active_i`` is high
 DropLast_M              outside a whole-flush cycle, every valid slot after a uop that a
                         drop names is also named
+PairTakenStable_M       once a uop of the target has been taken, ``pair_taken_i`` stays
+                        until ``active_i`` falls or a whole flush
 ======================  ==================================================================
 
 DropOffTarget_M rests on DropOffBoth_A of the path choice, which the
 simulation checks, and DropLast_M on the one source of a group and the
-entry order of a beat. No proof covers either.
+entry order of a beat. No proof covers either. PairTakenStable_M rests on
+the path choice setting the flag at the target's allocation, before the uop
+cache takes any request of the target (UcHeadAllocated_P, section 3.2), and
+is checked in the simulator runs of section 10.
 
 TargetLast_M rests on UcHeadIsRestart_P of the FTQ (section 3.2, bounded
 at 12 cycles), by which the uop cache serves only the target and the entry
@@ -1612,7 +1617,8 @@ trim stage         TrimOutSame_P,             TargetLast_M (P, bounded 12),     
                    TrimFailWhole_P,           TargetInfoStable_M,
                    TrimKeptBeforeDrop_P,      TargetRecordStable_M,
                    TrimSplitOrder_P,          DropOffTarget_M,
-                   TrimShortenOrder_P         DropLast_M (I)
+                   TrimShortenOrder_P         DropLast_M (I),
+                                              PairTakenStable_M
                    (section 8.8)
 uop queue          LockIdle_P (lock timing    none                                 proved
                    only)                                                           unbounded

@@ -22,6 +22,7 @@ module flu_trim_order_props
     input ftq_info_t                     info_i,
     input logic                          record_valid_i,
     input uc_record_t                    record_i,
+    input logic                          pair_taken_i,
     input logic                          drop_i,
     input logic                          drop_all_i,
     input logic                          cut_o,
@@ -73,6 +74,7 @@ module flu_trim_order_props
   logic       kept_q;
   parcel_t    kept_end_q;
   logic       dropped_q;
+  logic       pair_taken_q;
   logic       done_q;
   logic       going;
 
@@ -118,9 +120,10 @@ module flu_trim_order_props
       dropped_q      <= dropped_q || ((dropped & target) != '0);
       record_valid_q <= record_valid_i;
     end
-    done_q   <= rst_ni && done_o && !flush_all_i;
-    info_q   <= info_i;
-    record_q <= record_i;
+    done_q       <= rst_ni && done_o && !flush_all_i;
+    info_q       <= info_i;
+    record_q     <= record_i;
+    pair_taken_q <= pair_taken_i;
   end
 
   // --------------------------------------------------------------------------
@@ -177,6 +180,9 @@ module flu_trim_order_props
   `FLU_REQUIRE(TargetInfoStable_M, !going || !info_q.final_end || (info_i == info_q))
   `FLU_REQUIRE(TargetRecordStable_M,
                !going || !record_valid_q || (record_valid_i && (record_i == record_q)))
+  // The path choice sets the flag at the target's allocation, before the
+  // uop cache delivers any uop of the target
+  `FLU_REQUIRE(PairTakenStable_M, !going || !taken_q || (pair_taken_i == pair_taken_q))
 
   // --------------------------------------------------------------------------
   // Properties
