@@ -367,6 +367,11 @@ ucflip        32 phases of 32 passes of a branch on a xorshift bit into a
               window whose branch at parcel 7 is taken in the first 16
               passes of a phase and not taken in the last 16, and a fence.i
               after each phase
+ucoverlap     400 passes over a window entered in turn at parcel 0, where the
+              upper half of a straddling addi decodes as c.addi, and by that
+              addi from the window before, which starts with a CSR read
+ucltgt        400 iterations of a branch on a xorshift bit to ``long_target``,
+              a window of six addi and two vector adds at LMUL 8 (22 uops)
 hoth2         3,000 iterations of 32 addi and the loop branch from byte 2 of a
               line, so that every window ends with the first half of an addi
 hots50        11,000 iterations of 16 addi and the loop branch from byte 50 of
@@ -439,6 +444,9 @@ seqtgt        300 iterations of six branches on a xorshift sequence whose
               illegal vector cracks and system instructions that the
               privilege rules make illegal, in M mode and in U mode, each
               skipped by ``trap_vector``
+ftqroom       1,000 iterations of a loop whose branch, at parcel 0 of a
+              window, returns 0 to 2 times on a xorshift draw to a c.addi in
+              the last parcel of the window before
 falsehit      29 passes over seven addi, a c.nop and a taken c.j at parcel 15
               of a window, followed by the second half of an addi, then a
               store of the addi's first half over the c.j, a CSR write and 31
@@ -459,9 +467,45 @@ uctail        400 passes of a branch on a xorshift bit to a loop head at
               parcel 1 of window 0x80000060, whose branch at parcels 13 and 14
               is taken three times, followed by a mul across the line end in
               parcel 15
+shape1 to     random-shape loops written by dv/tests/shape_gen.py: 12, 14, 10
+shape4        and 16 blocks, run for 120, 110, 140 and 90 passes. Each block
+              is a loop run 1 to 4 times whose head, skip branch and closing
+              branch sit at drawn parcels, most branches ending at parcel 13
+              or 14 ahead of an instruction in parcel 15, and some blocks hold
+              a run of 32-bit instructions that straddles every window end.
+              The directions come from a multiplicative generator, every third
+              block head is a ``trap_site_N`` and ``irq_handler`` is a
+              straight handler
+shapef1 to    as shape1, 10, 12 and 9 blocks for 40, 36 and 44 passes, with an
+shapef3       illegal 16-bit or 32-bit word at a drawn parcel in about 60 % of
+              the blocks
+shapef4       as shape1, 32 blocks for 12 passes, each with an illegal word at
+              parcel (block mod 16), 32 bits in the first 16 blocks and 16
+              bits in the others
+shapew1,      as shape1, 12 and 14 blocks for 100 and 90 passes, each block
+shapew2       with a site of 4 to 8 bytes at a window end that has two
+              layouts, which move a branch or replace it by other
+              instructions; every pass writes a drawn layout into each site
+              and runs fence.i
+shapew3       as shapew1, 12 blocks for 100 passes, with layouts that stay
+              inside their window
+shapea1       Sv39 in S mode, one virtual page mapped to two code pages under
+              ASID 1 and 2, each holding 10 random-shape blocks run for 6
+              passes, the two entered in turn, 16 times in all
+shapet1,      as shape1, 12 and 16 blocks for 110 and 90 passes, with every
+shapet2       branch ending at parcel 14 and every loop head and skip target a
+              32-bit instruction in parcel 15
 uctailx       400 passes of a jump to a loop head at parcel 1 of window
               0x80000060, whose branch at parcels 13 and 14 is taken twice,
               followed by a mul across the line end in parcel 15
+pairtaken     Sv39 in S mode, one virtual page mapped to two code pages under
+              ASID 1 and 2, entered in turn 96 times for six passes of a loop:
+              under ASID 1 a loop with a 32-bit addi across the window end at
+              0x4000021e, entered at that addi, and under ASID 2 a loop with a
+              taken c.j at 0x4000021e to the 32-byte aligned 0x40000300,
+              entered at its head
+pairjump      as pairtaken, with the loop of ASID 1 entered at its head and
+              that of ASID 2 at its c.j
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -962,14 +1006,78 @@ uc_tail_carry                 uctail        uop cache on, loop buffer off, resol
                                             taken loop branch from the uop cache comes      parcel 15
                                             from the uop cache; every record delivered;
                                             FTQ entry order
+shape_uop_cache,              shape1,       resolve delays drawn from the seed (0 to 2      branches that end at parcels 13
+shape_loop_buffer,            shape2,       cycles plus 1 to 16); uop cache on and loop     and 14 ahead of parcel 15,
+shape_legacy,                 shape3,       buffer off, both on, both off, and the loop     straddling heads and runs, on
+shape_legacy_lb               shape4        buffer alone; at least 100 mispredicts; every   every path
+                                            record delivered; FTQ entry order; the uop
+                                            cache delivered where it is on
+shape_backpressure,           shape4,       the checks of shape_uop_cache; uop cache on     the same under back-pressure
+shape_backpressure_lb,        shape1,       with rename ready in 60 % of cycles, uop cache  and wrong-path resolutions
+shape_wrong_path              shape2        and loop buffer on with rename ready in 70 %,
+                                            and uop cache on with rename always ready;
+                                            wrong_path_percent 30, 30 and 50 (a wrong-path
+                                            conditional branch that reaches rename while a
+                                            mispredict waits to be sent is resolved ahead
+                                            of it at that chance)
+shape_rewrite,                shapew1,      the checks of shape_uop_cache; uop cache on,    sites rewritten between passes
+shape_rewrite_lb,             shapew2,      uop cache and loop buffer on, both off, uop     and flushed by fence.i, within
+shape_rewrite_legacy,         shapew1,      cache on with the settings of                   and across window ends
+shape_rewrite_backpressure,   shapew2,      shape_backpressure, uop cache on, both off
+shape_rewrite_inside,         shapew3,
+shape_rewrite_inside_legacy   shapew3
+shape_asid,                   shapea1       the checks of shape_uop_cache; uop cache on,    random-shape loops of two
+shape_asid_legacy                           loop buffer off, and both off                   address spaces at one virtual
+                                                                                            address
+shape_tail, shape_tail_lb,    shapet1,      the checks of shape_uop_cache; uop cache on,    every entry ended at parcel 14
+shape_tail_legacy,            shapet2,      uop cache and loop buffer on, both off, uop     ahead of a 32-bit instruction
+shape_tail_backpressure       shapet1,      cache on with the settings of                   across the window end
+                              shapet2       shape_backpressure
+shape_restart_uop_cache,      shape2,       loop buffer off, uop cache on, off and on;      restarts to targets at every
+shape_restart_legacy,         shape3,       rename always ready, L2 latency 4 to 40         parcel of random-shape loops,
+shape_restart_quiet           shape1        cycles, resolve delays drawn from the seed (0   beside fills
+                                            to 2 cycles plus 1 to 12), ``RDR_TRAP`` to
+                                            ``irq_handler`` at the ``trap_site_N`` labels,
+                                            at most 400; a random line of the loop code
+                                            invalidated every 30 to 119 cycles from cycle
+                                            2,000, except in shape_restart_quiet; from
+                                            cycle 2,000 the bounds of restart_fill_latency
+                                            and a first group from the uop cache within 5
+                                            cycles, at least 1,000 restarts to present
+                                            lines; at least 100 traps; every record
+                                            delivered; FTQ entry order
+shape_tail_restart,           shapet1,      as shape_restart_uop_cache,                     restarts to 32-bit instructions
+shape_tail_restart_lb,        shapet2,      shape_restart_uop_cache with the loop buffer    in parcel 15
+shape_tail_restart_quiet      shapet1       on, and shape_restart_quiet, without the
+                                            restart bounds; the restarts served by the uop
+                                            cache are reported by target parcel
+shape_fault_stop and its      shapef1,      resolve delays drawn from the seed (0 to 2      delivery stopped behind illegal
+_lb, _backpressure and        shapef2,      cycles plus 4 to 20), wrong_path_percent 30,    words at drawn parcels
+_legacy forms                 shapef3,      the trap of every fault uop sent 10 to 60
+                              shapef1       cycles after it; no uop at rename behind a
+                                            fault uop before the next redirect; at least
+                                            200 fault uops; every record delivered; FTQ
+                                            entry order; uop cache on, uop cache and loop
+                                            buffer on, uop cache on with rename ready in
+                                            70 % of cycles, both off
+shape_fault_sweep,            shapef4       as shape_fault_stop, with the uop cache on and  illegal words at every parcel,
+shape_fault_sweep_legacy,                   off; in the shape_fault_flush tests 25 % of     16 and 32 bits; flushes behind
+shape_fault_flush,                          correctly predicted branches are also resolved  a fault uop
+shape_fault_flush_legacy                    as mispredicts to their own next PC
+shape_fault_return,           shapef4       uop cache and loop buffer on, every trap sent   restarts behind an illegal word
+shape_fault_return_no_uc,                   at once, so that the program's handler returns  at every parcel
+shape_fault_return_uc                       behind every illegal word; every record
+                                            delivered; FTQ entry order; also run with the
+                                            uop cache off and as a ``_uc`` variant
 restart_beat_latency          branchy       as restart_fill_latency with L2 latency 2 to    restarts that meet R beats of
                                             24 cycles, a random line of the loop            other lines and restarts in
                                             invalidated every 4 to 15 cycles from cycle     quick succession
-                                            1,000 and wrong-path resolutions ahead of half
-                                            of the mispredicts, checked from reset; at
-                                            least 20 measured restarts with a beat of
-                                            another line in each of cycles -1 to 3, at
-                                            least 5 with beats in cycles 0 and 2
+                                            1,000 and wrong_path_percent 50, with no added
+                                            resolve delay, checked from reset; the log
+                                            does not count the wrong-path resolutions that
+                                            were sent; at least 20 measured restarts with
+                                            a beat of another line in each of cycles -1 to
+                                            3, at least 5 with beats in cycles 0 and 2
 restart_uc_straddle           branchy       as restart_fill_latency with the uop cache on;  uop-cache restarts to
                                             every restart whose first group comes from the  straddling targets in parcel
                                             uop cache within 5 cycles, at least 20 of them  15 whose window and carried-in
@@ -981,15 +1089,16 @@ restart_beat_hang             branchy       as restart_beat_latency with the uop
                                             delivered; FTQ entry order; at least 20
                                             restarts to a 32-bit instruction in parcel 15
                                             with the first group from the uop cache;
-                                            restart bounds not checked
+                                            neither the beat counts nor the restart bounds
+                                            checked
 restart_pair_taken            pairtaken     uop cache on, loop buffer off; the checks of    restart to a straddling
                                             asid_switch; at least 20 restarts to the        instruction in parcel 15 whose
                                             straddling addi, at least 5 trim outcomes of a  entry a stale c.j of another
                                             pair whose target entry was allocated taken     address space ends taken, with
                                                                                             an aligned branch target
-restart_pair_jump             pairjump      as restart_pair_taken with space A entered at   restart to a c.j in parcel 15
-                                            its loop head and space B at its c.j; at least  whose BTB record a false hit
-                                            20 restarts to the c.j                          removed
+restart_pair_jump             pairjump      uop cache on, loop buffer off; the checks of    restart to a c.j in parcel 15
+                                            asid_switch; at least 20 restarts to the c.j    whose BTB record a false hit
+                                                                                            removed
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -1012,7 +1121,12 @@ the bits through hierarchical references into the data macro models and
 the tag flop arrays. The false-hit tests count the early redirects of
 decode through a hierarchical reference to the redirect record between
 decode and the FTQ, because early redirects are not seen at the ports.
-These are the only places where the testbench reaches into the design.
+ftq_room_restart reads the restart, allocation and free-space signals of
+the FTQ to time a restart from the allocation of its target entry,
+uc_tail_restart reads each carried fetch request and the end parcel of its
+entry, and restart_pair_taken counts trim outcomes together with the
+taken flag of the head entry. These are the only places where the
+testbench reaches into the design.
 In uc_parity only the parity error removes the old bytes of the patched
 line, so a cached window that survives it delivers the old
 instruction, which the log does not hold. The probe is a CSR read in the
@@ -1064,28 +1178,37 @@ asserted, which the reset clears.
 ----------
 
 The results in the following table come from one run of ``make top-tests``
-at seed 1, except those of rom_target_latency, rom_target_latency_uc,
-seq_target_latency and seq_target_latency_uc, which come from runs of those
-tests alone at seed 1 on the sequencer with the head step (doc/sequencer.rst,
-section 2.1). Every failing test is listed in dv/top/known_failures, which
-gives the reason in full.
+at seed 1 on a clean clone, in which 226 tests passed and the two known
+failures failed. Every failing test is listed in dv/top/known_failures,
+which gives the reason in full. The figures are those that the tests print.
 
 =============================  =======  ==================================================
 test                           result   note
 =============================  =======  ==================================================
-straight_ipc to asid_switch    pass     13 tests
-mispredict_latency_uop_cache   pass     33 warm redirects, all from the uop cache
-fusion_sp, sp_adjust_trap      pass     a wrong-path read outside memory is answered
-                                        with DECERR (doc/interface.rst, section 4.8)
+straight_ipc                   pass     6.038 instructions per cycle
+mispredict_latency             pass     79 warm mispredicts, worst 9 cycles
+mispredict_latency_uop_cache   pass     38 warm redirects, all from the uop cache, worst
+                                        5 cycles
+taken_l0, taken_main_btb       pass     1.000 and 2.000 cycles per taken jump
+straddle_fault to              pass     9 tests; ras_repair no return mispredict after
+asid_switch                             the repaired branch; fence_i_fill 3 fence.i, 1
+                                        with the patched line's burst held
+fusion_sp, sp_adjust_trap      pass     121 fused pairs of 7 kinds and 36 sync uops each,
+                                        6 refetches at adjustments in sp_adjust_trap; a
+                                        wrong-path read outside memory is answered with
+                                        DECERR (2 error beats, doc/interface.rst, section
+                                        4.8)
 inval_fetch, inval_fill,       pass     32 patches each, every fill of the old line held
-inval_retry, fence_i_line               in all but inval_fetch
-axi_error                      pass     16 error beats, six fetch faults
+inval_retry, fence_i_line               in all but inval_fetch, 32 retried requests in
+                                        inval_retry, 32 fence.i with the burst
+                                        outstanding in fence_i_line
+axi_error                      pass     16 error beats, every record delivered with the
+                                        fetch faults
 parity                         pass     one data and one tag parity event
 sfence_walk                    pass     six sfence.vma, each during a walk
 reset_walk                     pass     reset after 31 of 67 records with one walk and one
                                         burst outstanding, redirect taken at the third edge
-trap_sp_adjust                 pass     six traps, 42 handler instructions, one trap after
-                                        a sync uop
+trap_sp_adjust                 pass     six traps, 42 handler instructions, one sync uop
 sfence_remap                   pass     eight sfence.vma, old code fetched ahead behind six
                                         of them
 eleven ``_fused`` variants     pass
@@ -1093,33 +1216,40 @@ vsetvl_tags                    pass     eight restarts into one entry, a vsetvl 
                                         each, 68 of 68 records delivered
 masked_fma                     pass     64 masked multiply-adds cracked into five-uop parts
 hot_loop, hot_fuse_20,         pass     6.000 of 6 slots, every measured uop from the uop
-hot_fuse_24, hot_wide_24,               cache
-uc_two_ways
-uc_trim_bp2, uc_stale_hint,    pass     uc_stale_hint 66 of 72 first hops from the uop
-uc_cold_loop, uc_btb_alias,             cache, uc_cold_loop 40 of 40 restarts hit again,
-uc_asid_alias, uc_evict,                uc_asid_alias 118 and 114 loop heads from the uop
-uc_check_inval                          cache under ASID 1 and 2, uc_evict 40 evictions
-uc_fence_i_fill,               pass
-uc_inval_race,
-uc_reset_delivery
-twelve ``_uc`` variants        pass     fence_i_line_uc and asid_switch_uc without the
-                                        delivery check: smcfence clears the uop cache
-                                        before every pass and every window of asid holds
-                                        an ecall
-hot_fuse_28                    pass     6.000 of 6 slots, every measured uop from the uop
-                                        cache
-uc_vtype_exit                  pass     489 of 491 predicted-taken branches and 494 shared
-                                        windows from the uop cache, no wrong crack
+hot_fuse_24, hot_fuse_28,               cache
+hot_wide_24, uc_two_ways
+uc_trim_bp2                    pass     3,343 BP2 overrides, 1,493 predicted-taken
+                                        branches, all from the uop cache
+uc_stale_hint, uc_cold_loop,   pass     uc_stale_hint 66 of 72 first hops from the uop
+uc_btb_alias, uc_asid_alias,            cache, uc_cold_loop 40 of 40 restarts hit again,
+uc_evict, uc_check_inval                uc_btb_alias 145 aliased windows from the uop
+                                        cache, uc_asid_alias 116 and 112 loop heads from
+                                        the uop cache under ASID 1 and 2, uc_evict 53 of
+                                        85 requests of the patched line after an
+                                        eviction, uc_check_inval 103 of 192 passes from
+                                        the uop cache
+uc_fence_i_fill,               pass     uc_fence_i_fill 24 fence.i, the patched window
+uc_inval_race,                          behind 21 of them; uc_inval_race 3 invalidations
+uc_reset_delivery                       at each offset from 2 to 13 cycles
+twelve ``_uc`` variants        pass     2 (sfence_remap_uc) to 3,102 (backpressure_uc)
+                                        uops from the uop cache in the ten that print
+                                        it; fence_i_line_uc and asid_switch_uc without
+                                        the delivery check, because smcfence clears the
+                                        uop cache before every pass and every window of
+                                        asid holds an ecall
+uc_vtype_exit                  pass     489 of 491 predicted-taken branches and 1,482
+                                        shared windows from the uop cache
 hot_loop_lb,                   pass     6.000 of 6 slots each, every measured uop replayed
 hot_loop_lb_legacy                      by the loop buffer
 lb_exit, lb_call, lb_fence_i,  pass     lb_exit 61 exits after the straddle and 90 after
 lb_inval                                the vsetvli, lb_call no return mispredict after
-                                        the 20th pass, lb_inval 20 invalidations in replay
-latency_uc_straddle            pass     34 of 34 warm mispredicts from the uop cache,
+                                        the 20th exit, lb_fence_i 31 redirects, lb_inval
+                                        20 invalidations in replay
+latency_uc_straddle            pass     40 of 40 warm mispredicts from the uop cache,
                                         worst 5 cycles, none from the legacy path
-uc_straddle_switch             pass     297 first windows and 286 straddling loop heads from
-                                        the uop cache, 614 path switches
-uc_carried_patch               fails    17 of 128 deliveries of the window ahead of the
+uc_straddle_switch             pass     299 first windows and 297 straddling loop heads
+                                        from the uop cache, 601 path switches
+uc_carried_patch               fails    23 of 128 deliveries of the window ahead of the
                                         patched half from the uop cache, against 32.
                                         Legacy fetch sends all four passes of a patch
                                         while the patched line is refetched.
@@ -1129,17 +1259,17 @@ hot_loop_16
 uc_parity                      pass     12 data and 12 tag parity errors, each counted
                                         before the refetch; the window from the uop cache
                                         before the error in 21 of 24 passes
-uc_jump_lost                   pass     29 of 80 calls after a refetch from the uop cache,
-                                        16 of 40 calls after the alias from the decoders,
-                                        161 decode redirects
-uc_jump_lost_l0_off            fails    0 of 80 calls after a refetch from the uop cache,
-                                        although the jump was predicted taken in all 80;
-                                        40 of 40 calls after the alias from the decoders.
-                                        Why no switch into the uop cache follows was not
+uc_jump_lost                   pass     36 of 80 warm calls from the uop cache, 17 of 40
+                                        calls after the alias from the decoders, 158
+                                        decode redirects
+uc_jump_lost_l0_off            fails    0 of 80 warm calls from the uop cache, although
+                                        the jump was predicted taken in all 80; 40 of 40
+                                        calls after the alias from the decoders. Why no
+                                        switch into the uop cache follows was not
                                         analysed.
 vtype_trap_return              pass     16 traps, each transferred in the cycle of the
-                                        vsetvl's return; no stall of vector decode
-vsetvl_loop, vtype_restore,    pass     vtype_restore 24 mispredicts that carry an unknown
+                                        vsetvl's return
+vsetvl_loop, vtype_restore,    pass     vtype_restore 23 mispredicts that carry an unknown
 walk_faults, inval_last_beat            vtype; walk_faults two page and two access faults;
                                         inval_last_beat 32 of 32 invalidations in the cycle
                                         of the last beat
@@ -1147,12 +1277,12 @@ axi_error_straddle,            pass     axi_error_straddle 14 error beats; sp_di
 sp_disable                              sync uop at the disable
 noncanonical_sv48,             pass     four fault uops each, no walk above 2^47
 noncanonical_bare
-uc_vtype_return, vsetvl_after  pass     every vsetvl from the sequencer with an unknown
-                                        vstate; every return names a busy tag
+uc_vtype_return, vsetvl_after  pass     120 and 44 vtype returns, in vsetvl_after one
+                                        for each of its 44 vsetvl
 priv_checks, priv_checks_uc    pass     96 read-only writes at M, 12 mret, 180 CSR-level
                                         and 36 read-only faults at S, 12 each of mret,
                                         sret, wfi and sfence.vma, 240 CSR-level and 36
-                                        read-only at U; 739 uops from the uop cache in the
+                                        read-only at U; 727 uops from the uop cache in the
                                         _uc form, because every sfence.vma at M and S
                                         clears it
 lb_many_entries                pass     every uop of passes 200 to 1,400 replayed, 2.950
@@ -1164,29 +1294,28 @@ uc_cold_refill                 pass     loop head from the uop cache from pass 2
 uc_alt_end                     pass     6.000 of 6 slots, every measured uop from the uop
                                         cache
 uc_vtype_tag_life              pass     19 window heads from the uop cache with the vtype
-                                        unknown, 864 vsetvl tags checked, no tag taken
-                                        while such a uop is unretired
+                                        unknown, 864 vsetvl tags checked
 uc_fence_i_target,             pass     40 fence.i and 46 sfence.vma to the changed
-uc_sfence_target                        window, cached on the call before in 30 and 35
-                                        passes, no old uop
+uc_sfence_target                        window, cached on the call before in 31 and 35
+                                        passes
 uc_inval_sweep                 pass     5 or 6 invalidations at each offset from -3 to 2
-                                        cycles, no old uop
+                                        cycles
 straddle_loop,                 pass     96 window straddles and 16 page-straddle faults
-straddle_loop_no_uc                     each, 86 straddling windows from the uop cache
+straddle_loop_no_uc                     each, 88 straddling windows from the uop cache
 four <test>_no_uc variants     pass     no uop from the uop cache
 uc_bank_collide                pass     6.000 of 6 slots, every measured uop from the uop
                                         cache (no target)
 uc_long_end                    pass     6.000 of 6 slots, every measured uop from the uop
                                         cache; the second window past parcel 7 from the
                                         uop cache 61 times in the early passes
-uc_flip_target                 pass     108 of 128 warm mispredicts to the target with the
-                                        branch taken and 140 of 140 with it not taken from
-                                        the uop cache, worst 5 cycles; 20 of those with
+uc_flip_target                 pass     109 of 128 warm mispredicts to the target with the
+                                        branch taken and 139 of 139 with it not taken from
+                                        the uop cache, worst 5 cycles; 19 of those with
                                         the part past the branch from the decoders
 uc_overlap_switch              pass     the window entered at parcel 0 from the uop cache
                                         in 187 of 400 passes, 394 path switches
-uc_long_target                 pass     100 of 100 warm mispredicts to long_target from
-                                        the uop cache, worst 5 cycles
+uc_long_target                 pass     95 of 95 warm mispredicts to long_target from the
+                                        uop cache, worst 5 cycles
 vsetvl_eight                   pass     40 vsetvl at rename, 118 of 118 records delivered
 fault_stop                     pass     16 fault uops, each holding its trap for 40
                                         cycles, no uop behind them
@@ -1200,12 +1329,12 @@ fault_stop_flush,              pass     419 and 344 wrong-path fault uops, no uo
 fault_stop_flush_uc                     them, 7,344 and 7,984 predictor overrides
 vsetivli_reserved              pass     8 vsetivli with vill in the log, 8 traps of the
                                         vector add
-uc_fuse_disable,               pass     1,029 fused pairs and 2,200 uops from the uop
+uc_fuse_disable,               pass     1,034 fused pairs and 2,306 uops from the uop
 uc_fusion_off                           cache before the write each; after the first
-                                        restart behind it no fused uop and 5,779 uops from
+                                        restart behind it no fused uop and 5,729 uops from
                                         the uop cache
-uc_vtype_kept                  pass     220 restarts that echo a tag whose return was
-                                        sent, 2,456 uops checked after them, none with
+uc_vtype_kept                  pass     218 restarts that echo a tag whose return was
+                                        sent, 2,495 uops checked after them, none with
                                         that tag unknown; ``loop_exit`` from the uop cache
                                         239 of 240 times
 sync_rom_count                 pass     ``uops_rom`` 204, equal to the count at the port;
@@ -1223,7 +1352,7 @@ sweep_restart                  pass     19 mispredicts and 4 trap-and-redirects 
                                         lines in the first 512 cycles, 18 of the
                                         mispredicts at 5 cycles and the others at 9; one
                                         restart to a missing line
-uc_straddle_head               pass     99,017 instructions over 17,081 cycles, 98,565
+uc_straddle_head               pass     99,017 instructions over 17,079 cycles, 98,558
                                         from the uop cache, 99,000 FTQ order checks
 hot_straddle_50,               pass     6.000 of 6 slots each, every measured uop from the
 hot_random_12 to                        uop cache
@@ -1234,27 +1363,25 @@ lb_carry_run                   pass     2,000 loop heads, 87,532 uops from the u
                                         and 543 from the decoders, none replayed
 lb_exit_vset                   pass     2,702 replayed uops, 13 loop-branch mispredicts,
                                         19 wrong-path resolutions, 24 traps
-ftq_tail_h1 to ftq_tail_h7     pass     1,258 to 1,267 loop-branch mispredicts, 34,984 to
-                                        47,372 uops from the uop cache, 32,859 to 43,435
+ftq_tail_h1 to ftq_tail_h7     pass     1,214 to 1,272 loop-branch mispredicts, 38,753 to
+                                        50,982 uops from the uop cache, 32,903 to 43,430
                                         FTQ order checks
-ftq_tail_slow_h1 to _h7        pass     1,258 to 1,272 loop-branch mispredicts, 54,288 to
-                                        67,628 uops from the uop cache, 48 replayed from
-                                        h3 on, 32,848 to 43,445 FTQ order checks
+ftq_tail_slow_h1 to _h7        pass     1,267 to 1,292 loop-branch mispredicts, 68,607 to
+                                        82,605 uops from the uop cache, 48 replayed from
+                                        h3 on, 32,842 to 43,411 FTQ order checks
 ftq_tail_legacy_h1 to _h7      pass     878 to 883 loop-branch mispredicts, no uop from
                                         the uop cache, 33,238 to 43,817 FTQ order checks
-ftq_tail_alias,                pass     420 passes each, 108 and 93 loop-branch
-ftq_tail_alias_slow                     mispredicts, 21,288 and 21,316 FTQ order checks
+ftq_tail_alias,                pass     420 passes each, 108 and 94 loop-branch
+ftq_tail_alias_slow                     mispredicts, 21,289 and 21,316 FTQ order checks
 straddle_inval_retire          pass     60 invalidations of the target's line, all
                                         accepted
-rom_target_latency             fails    1,479 mispredicts and 500 trap-and-redirects to
+rom_target_latency             pass     1,479 mispredicts and 500 trap-and-redirects to
                                         present lines that start with a ROM instruction
-                                        take 9 cycles; one mispredict to an ordinary
-                                        target with another line's fill in the cycle
-                                        before takes 11 cycles against 9
+                                        and 1,653 mispredicts and 500 trap-and-redirects
+                                        to ordinary targets, each 9 cycles
 rom_target_latency_uc          pass     1,444 mispredicts and 500 trap-and-redirects to
-                                        ROM targets take 9 cycles, the straddling CSR
-                                        access among them; 1,349 first groups from the
-                                        uop cache, each 5 cycles
+                                        ROM targets take 9 cycles; 1,349 first groups
+                                        from the uop cache, each 5 cycles
 seq_target_latency             pass     879 mispredicts to vector instructions, 200
                                         trap-and-redirects to illegal vector cracks and
                                         400 to privilege-illegal system instructions,
@@ -1282,37 +1409,72 @@ uc_tail_carry                  pass     1,167 loop heads after a taken loop bran
                                         uop cache, none from the decoders; 199 entry-branch
                                         and 26 loop-branch mispredicts, 16,364 FTQ order
                                         checks
-restart_beat_latency           pass     run alone: 2,925 mispredicts and 250
-                                        trap-and-redirects to present lines, each 9
-                                        cycles, 319 to 335 of them with a beat of another
-                                        line in each of cycles -1 to 3; 347 restarts to
-                                        missing lines within 12 + L + 5 cycles
-restart_uc_straddle            pass     run alone: 1,552 mispredicts and 126
-                                        trap-and-redirects with the first group from the
-                                        uop cache, each 5 cycles, 136 of them to parcel
-                                        15
+shape_uop_cache,               pass     2,682 to 3,548 mispredicts; 266,349 and 272,853
+shape_loop_buffer,                      uops from the uop cache in the first two, 1,087
+shape_legacy, shape_legacy_lb           and 945 replayed with the loop buffer on; 109,070
+                                        to 131,664 FTQ order checks
+shape_backpressure,            pass     3,683, 3,305 and 3,553 mispredicts, 1,133, 967 and
+shape_backpressure_lb,                  2,086 wrong-path resolutions; 109,138 to 131,659
+shape_wrong_path                        FTQ order checks
+shape_rewrite,                 pass     2,506 to 3,231 mispredicts, 678 wrong-path
+shape_rewrite_lb,                       resolutions in shape_rewrite_backpressure;
+shape_rewrite_legacy,                   37,564 to 70,151 uops from the uop cache where it
+shape_rewrite_backpressure,             is on; 88,962 to 124,418 FTQ order checks
+shape_rewrite_inside,
+shape_rewrite_inside_legacy
+shape_asid, shape_asid_legacy  pass     1,938 and 1,799 mispredicts, 143,467 uops from the
+                                        uop cache in shape_asid; 69,673 and 69,812 FTQ
+                                        order checks
+shape_tail, shape_tail_lb,     pass     2,664 to 3,243 mispredicts, 829 wrong-path
+shape_tail_legacy,                      resolutions in shape_tail_backpressure; 107,468 to
+shape_tail_backpressure                 126,858 FTQ order checks
+shape_restart_uop_cache,       pass     3,599, 2,721 and 3,229 mispredicts and 801
+shape_restart_legacy,                   trap-and-redirects each; to present lines, each 9
+shape_restart_quiet                     cycles, and 2,481 and 3,290 first groups from the
+                                        uop cache, each 5 cycles; 40 and 44 restarts to
+                                        missing lines within 12 + L + 5 cycles, 123 and
+                                        96 left out for an invalidation
+shape_tail_restart,            pass     2,988, 3,125 and 3,080 mispredicts and 801
+shape_tail_restart_lb,                  trap-and-redirects each; 1,890, 2,069 and 3,393
+shape_tail_restart_quiet                restarts from the uop cache to a 32-bit
+                                        instruction in parcel 15, worst 5 cycles, which
+                                        these tests print but do not check
+shape_fault_stop with its      pass     404 to 828 fault uops, each holding its trap, no
+_lb, _backpressure and                  uop behind them; 818 to 1,280 mispredicts, 357 of
+_legacy forms,                          them flushes at correctly predicted branches in
+shape_fault_sweep,                      each shape_fault_flush test; 97 to 251 wrong-path
+shape_fault_sweep_legacy,               resolutions
+shape_fault_flush,
+shape_fault_flush_legacy
+shape_fault_return,            pass     1,657 redirects each; 28,141 and 29,060 uops from
+shape_fault_return_no_uc,               the uop cache in shape_fault_return and
+shape_fault_return_uc                   shape_fault_return_uc
+restart_beat_latency           pass     2,770 mispredicts and 253 trap-and-redirects to
+                                        present lines, each 9 cycles, 293 to 320 of them
+                                        with a beat of another line in each of cycles -1
+                                        to 3 and 47 with beats in cycles 0 and 2; 368
+                                        restarts to missing lines within 12 + L + 5
+                                        cycles, 1,819 left out for an invalidation
+restart_uc_straddle            pass     1,545 mispredicts and 126 trap-and-redirects with
+                                        the first group from the uop cache, each 5
+                                        cycles, 120 of them to parcel 15
 uc_tail_restart                pass     400 passes, 29 loop-branch mispredicts, 9 carried
-                                        fetches, none past the end of their entries; 11,574
-                                        FTQ order checks
-restart_beat_hang              pass     run alone: 4,845 mispredicts and 200 injected
-                                        traps, 192 restarts to a 32-bit instruction in
-                                        parcel 15, 63 of them with the first group from
-                                        the uop cache; 41,848 FTQ order checks
-restart_pair_taken             pass     run alone at seeds 1 to 3: 48 restarts to the
-                                        straddling addi, 41, 7 and 37 trim outcomes of a
-                                        pair whose target was allocated taken, none
-                                        served by the uop cache
-restart_pair_jump              fails    run alone at seed 1: 48 restarts to the c.j, 47
-                                        with the first group from the uop cache, and 47
-                                        reports of the jump delivered without its target
+                                        fetches, none past the end of their entries;
+                                        11,574 FTQ order checks
+restart_beat_hang              pass     4,845 mispredicts, 0 wrong-path resolutions, 200
+                                        injected traps, 192 restarts to a 32-bit
+                                        instruction in parcel 15, 63 of them with the
+                                        first group from the uop cache; 41,848 FTQ order
+                                        checks
+restart_pair_taken             pass     48 restarts to the straddling addi, none with the
+                                        first group from the uop cache, 185 false-hit
+                                        redirects there, 41 trim outcomes of a pair whose
+                                        target was allocated taken
+restart_pair_jump              pass     48 restarts to the c.j, none with the first group
+                                        from the uop cache
 =============================  =======  ==================================================
 
-The four false-hit results and that of uc_tail_restart are not from that
-run. Those tests were run alone at seed 1 with the same simulator command.
-
-The uop-cache figures measured with ``make top-tests`` at seed 1 are given
-in the following table, those of hot_random_lb_32 and the hot_lb tests from
-runs of those tests alone.
+The uop-cache figures of the same run are given in the following table.
 
 ==============================  ============================  ==========================
 test                            target                        measured
@@ -1323,20 +1485,20 @@ hot_fuse_24                     5.6 of 6 slots per cycle      6.000
 hot_fuse_28                     5.6 of 6 slots per cycle      6.000
 hot_wide_24                     5.6 of 6 slots per cycle      6.000
 uc_two_ways                     5.6 of 6 slots per cycle      6.000
-mispredict_latency_uop_cache    5 cycles or fewer             5, 33 redirects
+mispredict_latency_uop_cache    5 cycles or fewer             5, 38 redirects
 hot_loop_lb                     5.6 of 6 slots per cycle      6.000
 hot_loop_lb_legacy              5.6 of 6 slots per cycle      6.000
 hot_loop_0 to hot_loop_16       5.6 of 6 slots per cycle      6.000 each
-latency_uc_straddle             5 cycles or fewer             5, 34 redirects, all from
+latency_uc_straddle             5 cycles or fewer             5, 40 redirects, all from
                                                               the uop cache
 uc_cold_refill                  5.6 of 6 slots per cycle      6.000, loop head from the
                                                               uop cache from pass 2
 uc_alt_end                      5.6 of 6 slots per cycle      6.000
 uc_long_end                     5.6 of 6 slots per cycle      6.000
 uc_bank_collide                 none                          6.000
-uc_flip_target                  5 cycles or fewer             5, 140 redirects with the
+uc_flip_target                  5 cycles or fewer             5, 139 redirects with the
                                                               branch not taken
-uc_long_target                  5 cycles or fewer             5, 100 redirects
+uc_long_target                  5 cycles or fewer             5, 95 redirects
 hot_straddle_50                 5.6 of 6 slots per cycle      6.000
 hot_random_12 to hot_random_40  5.6 of 6 slots per cycle      6.000 each
 hot_random_lb_27                5.6 of 6 slots per cycle      6.000
@@ -1345,6 +1507,10 @@ hot_lb_wrap_carry               5.6 of 6 slots per cycle      6.000
 hot_lb_half_25 to               5.6 of 6 slots per cycle      6.000 each
 hot_lb_half_40
 rom_target_latency_uc           5 cycles or fewer             5, 1,349 redirects
+seq_target_latency_uc           5 cycles or fewer             5, 876 redirects
+shape_restart_uop_cache         5 cycles or fewer             5, 2,481 redirects
+shape_restart_quiet             5 cycles or fewer             5, 3,290 redirects
+restart_uc_straddle             5 cycles or fewer             5, 1,671 redirects
 ==============================  ============================  ==========================
 
 The hot-loop figures depend on the back-end model retiring every due FTQ
@@ -1353,21 +1519,23 @@ FTQ held a three-window loop to one window per cycle (4.000 slots for
 hot_loop).
 
 The testbench also builds under Verilator 5.052 (``--binary --timing
---assert``). Run there by hand at seed 1 with the uop cache connected,
+--assert``). The runs there that follow were made by hand on earlier RTL
+and were not repeated on the RTL measured above. Run there at seed 1 with
+the uop cache connected,
 uc_check_inval, uc_evict, uc_stale_hint, uc_inval_race, uc_cold_loop,
 uc_fence_i_fill and uc_trim_bp2 reach their steered cases and pass.
 uc_vtype_exit was run there and in the simulator at seeds 1 to 7 on the
 same stimulus, with the same figures in both runs of a seed, and
-latency_uc_straddle passes in the simulator at seeds 1 to 7
+latency_uc_straddle passed in the simulator at seeds 1 to 7
 (doc/coverage.rst, section 3.1). uc_bank_collide, uc_long_end,
 uc_flip_target, uc_jump_lost, uc_jump_lost_l0_off and hot_loop were run
 there at seed 1 with the same figures as in the simulator, and
 uc_jump_lost_l0_off fails there too. rom_target_latency was run there at
 seed 1 with the C++ compiled at -O0 and gave the same figures and failures
-as in the simulator. The three new tests pass in the
-simulator at seeds 1 to 7. The tests from hot_loop_0
-to the end of the table of section 5.1 were also run there by hand at
-seed 1, with the flags of dv/coverage/coverage.mk and the C++ compiled at
+as the simulator on the same RTL. uc_bank_collide, uc_long_end and
+uc_flip_target passed in the simulator at seeds 1 to 7. The tests from
+hot_loop_0 to inval_last_beat in the table of section 5.1 were also run
+there at seed 1, with the flags of dv/coverage/coverage.mk and the C++ compiled at
 -O0. All of them passed except uc_vtype_return and vsetvl_after, which
 failed with the same errors as in the simulator on the RTL before the fill
 rule for vsetvl and the tag rule for path switches. They were not run
@@ -1405,7 +1573,7 @@ yet.
   relative to the refetch transfer, from which the delivery check of the
   target follows in cycle 1, and so reaches the check cycle only if the
   design checks there.
-* uc_jump_lost sends 16 of its 40 calls after the alias to the decoders at
+* uc_jump_lost sends 17 of its 40 calls after the alias to the decoders at
   seed 1. The ports show neither why the other calls hit nor which rule of
   the delivery check made an entry miss. With the L0 BTB off
   (uc_jump_lost_l0_off), 28 of the 80 warm calls of the jump window came
