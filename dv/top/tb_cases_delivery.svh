@@ -824,6 +824,7 @@
 
   // Cycles from the allocation of the target's entry to its first uop at
   // rename
+`ifndef FLU_GATE_LEVEL
   always @(negedge clk) begin
     if (!rst_n || dut.u_ftq.bp_restart_valid_o) room_wait = 0;
     if (rst_n && dut.u_ftq.bp_restart_valid_o && !dut.u_ftq.alloc_space &&
@@ -843,6 +844,7 @@
       room_wait = 0;
     end
   end
+`endif
 
   task automatic test_ftq_room_restart();
     longint unsigned branch;
@@ -886,6 +888,7 @@
     false_hit_last_pass = 0;
   end
 
+`ifndef FLU_GATE_LEVEL
   always @(posedge clk) begin
     if (rst_n && dut.dec_redirect_valid && dut.dec_redirect.kind == DRD_FALSE_HIT
         && 64'(dut.dec_redirect.target) == false_hit_site) begin
@@ -893,6 +896,7 @@
       false_hit_last_pass = pc_deliveries.exists(false_hit_site) ? pc_deliveries[false_hit_site] : 0;
     end
   end
+`endif
 
   // The taken c.j at parcel 15 of the loop window is replaced by the first
   // half of a 32-bit addi after 29 passes, and the line is invalidated before
@@ -1262,6 +1266,7 @@
     false_hit_site           = site;
     settings.loop_buffer_off = 1'b1;
     stall_watch              = 1;
+`ifndef FLU_GATE_LEVEL
     fork
       forever begin
         @(negedge clk);
@@ -1271,6 +1276,7 @@
         end
       end
     join_none
+`endif
     test_asid_switch();
     restarts = 0;
     cached   = 0;

@@ -39,6 +39,7 @@
   int unsigned carried_fetches  = 0;
   int unsigned carried_past_end = 0;
 
+`ifndef FLU_GATE_LEVEL
   always @(posedge clk) begin
     if (carried_watch && rst_n && dut.u_ftq.u_fetch.fetch_req_valid_o && dut.u_ftq.u_fetch.fetch_req_ready_i &&
         dut.u_ftq.u_fetch.fetch_req_o.carried) begin
@@ -56,6 +57,7 @@
       end
     end
   end
+`endif
 
   // --------------------------------------------------------------------------
   // Straddling hot loops
