@@ -591,8 +591,8 @@ restart_bmc``, ``pc_bmc``, ``progress_bmc`` and ``final_bmc`` passed in 5
 s, 38 s, 27 s, 24 s and 45 s. The narrower UcFailDelivered_M and the other
 FTQ properties held in the simulator forms of nine top-level tests with the
 uop cache on at seed 1, among them latency_uc_straddle, uc_straddle_switch,
-uc_overlap_switch and rom_target_latency_uc, which fails only its own check
-of ROM-first targets.
+uc_overlap_switch and rom_target_latency_uc, which then failed only its own
+check of ROM-first targets.
 
 On the present rules ``offuc_bmc`` checks FetchOffUcPath_P in steps 0 to 13
 and ``order_bmc`` the order set in steps 0 to 11, both with no failure, and
