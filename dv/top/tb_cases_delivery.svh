@@ -840,7 +840,7 @@
     end
     if (room_wait && (room_alloc >= 0) && rename_ready && rename_valid[0] &&
         (rename_uop[0].ftq == room_ftq)) begin
-      room_first.push_back(int unsigned'(longint'(backend.cycle) - room_alloc));
+      room_first.push_back(32'(longint'(backend.cycle) - room_alloc));
       room_wait = 0;
     end
   end
