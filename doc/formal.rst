@@ -1357,16 +1357,18 @@ TargetInParcelOrder_M   outside a whole-flush cycle, the last parcels of the tar
                         next
 TargetInRecord_M        outside a whole-flush cycle, with a valid record that hit, no uop
                         of the target ends past the record's end parcel
-ActiveEndsAfterDone_M   ``active_i`` is low in the cycle after ``done_o``
+ActiveEndsAfterDone_M   ``active_i`` is low in the cycle after ``done_o``, unless that
+                        cycle is a whole-flush cycle
 TargetInfoStable_M      once ``info_i.final_end`` is set, the entry's fields stay until
-                        ``active_i`` falls or a whole flush
+                        ``active_i`` falls or a whole-flush cycle, in which they may
+                        change
 TargetRecordStable_M    once ``record_valid_i`` is set, it and ``record_i`` stay until
-                        ``active_i`` falls or a whole flush
+                        ``active_i`` falls or a whole-flush cycle
 DropOffTarget_M         ``drop_i`` and ``drop_all_i`` are low while ``active_i`` is high
 DropLast_M              outside a whole-flush cycle, every valid slot after a uop that a
                         drop names is also named
 PairTakenStable_M       once a uop of the target has been taken, ``pair_taken_i`` stays
-                        until ``active_i`` falls or a whole flush
+                        until ``active_i`` falls or a whole-flush cycle
 ======================  ==================================================================
 
 DropOffTarget_M rests on DropOffBoth_A of the path choice, which the
@@ -1388,8 +1390,11 @@ TargetInRecord_M, InContiguous_M, the two stability rules and
 ActiveEndsAfterDone_M are rules of the uop cache, the merge, the tracker,
 the FTQ entries and the path choice (doc/uop_cache.rst section 9.2,
 doc/ftq.rst section 10.3), which no proof covers. The path choice leaves
-the mode of both paths in the cycle after every report. Without it a
-target that failed on a missing record could pass a later group, which
+the mode of both paths in the cycle after every report. A back-end restart
+in the cycle of a report or while both paths run starts both paths on a new
+target, so ``active_i`` stays high and the restart's whole flush follows in
+the next cycle. A new target therefore begins in that flush cycle. Without
+the rule a target that failed on a missing record could pass a later group, which
 TrimKeptBeforeDrop_P reports. TargetInfoStable_M matches
 PartialFlushKeepsFinal_P (section 3.2, bounded at 18 cycles), because a
 final entry is not dropped by a partial flush. The properties are listed in

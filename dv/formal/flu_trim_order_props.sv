@@ -64,7 +64,9 @@ module flu_trim_order_props
   // --------------------------------------------------------------------------
 
   // An episode runs while active_i stays high with no whole flush. The
-  // registers keep the target's inputs and the ends of its uops so far.
+  // registers keep the target's inputs and the ends of its uops so far. A
+  // back-end restart that starts both paths again keeps active_i high, so
+  // the next episode begins in the cycle of its whole flush.
   logic       going_q;
   ftq_info_t  info_q;
   logic       record_valid_q;
@@ -78,7 +80,7 @@ module flu_trim_order_props
   logic       done_q;
   logic       going;
 
-  assign going = active_i && going_q;
+  assign going = active_i && going_q && !flush_all_i;
 
   logic    taken_now;
   parcel_t last_end_now;
@@ -175,8 +177,9 @@ module flu_trim_order_props
   `FLU_REQUIRE(TargetLast_M, flush_all_i || target_last)
   `FLU_REQUIRE(TargetInParcelOrder_M, flush_all_i || target_ordered)
   `FLU_REQUIRE(TargetInRecord_M, flush_all_i || target_in_record)
-  // The path choice leaves the mode of both paths one cycle after a report
-  `FLU_REQUIRE(ActiveEndsAfterDone_M, !done_q || !active_i)
+  // The path choice leaves the mode of both paths one cycle after a report,
+  // unless a restart in the cycle of the report starts both paths again
+  `FLU_REQUIRE(ActiveEndsAfterDone_M, !done_q || !active_i || flush_all_i)
   `FLU_REQUIRE(TargetInfoStable_M, !going || !info_q.final_end || (info_i == info_q))
   `FLU_REQUIRE(TargetRecordStable_M,
                !going || !record_valid_q || (record_valid_i && (record_i == record_q)))
