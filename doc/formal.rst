@@ -1728,34 +1728,18 @@ run in the proof only. A run fails on any property or assumption report. A
 top-level test of the known failures may fail its own measurement, but not
 a property.
 
-In the last ``make formal-sim`` run no property or assumption failed in the
-eight predictor runs or in the 115 top-level tests, which took 1,154 s of
-wall time on a machine shared with other jobs. 119 of the 123 runs passed.
-Four top-level tests failed their own checks with no property or
-assumption report, and fail in the same way in ``make top-tests`` without
-the properties bound. uc_evict, uc_stale_hint and uc_bank_collide stop at
-the testbench's watchdog after 20,000 cycles without a delivered
-instruction, and lb_exit fails its check that the replay ends at the
-predicted exit behind the carried half. They are not among the known
-failures of the top-level tests, so ``make formal-sim`` fails on them.
+In the ``make formal`` run of this release (``.ci/run``), all 240 runs of
+``make formal-sim`` passed with no property or assumption report: the eight
+predictor seeds, the 228 top-level tests, the three uop-cache seeds at the
+reduced sizes and the FTQ restart cases at the reduced sizes. The two
+top-level tests of the known failures failed only their own measurements.
+The run took 513 s of wall time on a machine shared with other jobs.
 
-The sequencer properties and the decoder properties DecoderSingle_P and
-DecoderClass_P were bound in after that run. With them, eight top-level
-tests were run (``make formal-sim-top-<test>.<program>`` for system_rom,
-vector_crack, vector_fused, backpressure, vsetvl_tags, straight_fused,
-reset_traffic and uc_vector_loop), and all eight passed with no property
-or assumption report. The whole ``make formal-sim`` was not run again. In
-a copy of the sequencer properties in which a property fails whenever the
-followed instruction ends, vector_crack reported the end of a followed
+In a copy of the sequencer properties in which a property fails whenever
+the followed instruction ends, vector_crack reported the end of a followed
 vector crack of more than one uop once and system_rom the end of a
 followed ROM sequence 11 times, so the order and count checks are reached
-in those tests.
-
-UcHeadAllocated_P and RestartAllocates_M were added after those runs. With
-them, eight top-level tests (ftq_room_restart, mispredict_latency_uop_cache,
-latency_uc_straddle, backpressure_uc, hot_straddle_50, uc_straddle_head,
-lb_carry_run and ftq_tail_slow_h5) and the FTQ restart cases at the reduced
-sizes passed with no property or assumption report.
+in those tests. That check was made on an earlier RTL.
 
 In a run before the last change to LegacyLastFetched_M, that assumption
 failed in lb_exit. Its model then dropped on a partial flush the fetch mark
