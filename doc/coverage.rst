@@ -32,12 +32,15 @@ variable                        default    use
 ``COV_BUILD_JOBS_uop_cache``    6          compiler jobs of the uop-cache testbench build
 ``COV_CXX_OPT``                 ``-O1``    optimization of the generated C++
 ``COV_CXX_OPT_uop_cache``       ``-O0``    optimization of the uop-cache testbench's C++
+``COV_CXX_OPT_top``             ``-O0``    optimization of the ``tb_top`` C++
 ==============================  =========  ================================================
 
-The generated C++ is compiled at ``-O1``, because nearly all of the time
-goes into these compilations and the runs take seconds. At ``-O0`` the
-``tb_top`` build takes about 30 % less compiler time, but the runs take
-seven times as long (hot_loop 52 s against 7 s). The ``tb_top`` build is
+The generated C++ of the unit testbenches is compiled at ``-O1``, because
+nearly all of the time goes into these compilations and the runs take
+seconds. ``tb_top`` compiles into one C++ file of about 12 MB, whose
+build at ``-O1`` took about 45 minutes on a loaded machine, so it is built
+at ``-O0``, in about 2 minutes with six jobs, and its tests run several
+times slower (hot_loop 30 s). The ``tb_top`` build is
 on the critical path, since every top-level test waits for it, so it gets
 two compiler jobs by default (six in ``.ci/run``) and starts first. The
 uop-cache testbench compiles to the largest C++ of the units: at ``-O1``
@@ -306,16 +309,13 @@ RTL (``ThreeRecords_C`` and ``BeatFailed_C`` of flu_uc_merge,
 =========
 
 ``make coverage COV_JOBS=8 COV_TOP_JOBS=6 COV_BUILD_JOBS=2`` on the RTL of
-this release measured 99.6 % of the lines (4,400 of 4,416) and 99.1 % of the
-branches (2,083 of 2,102) after the exclusions, so the 90 % target is met,
-and every cover property but the excluded ``ResolveDropped_C`` was hit.
-Every build and all 57 unit runs passed.
+this release, in its ``.ci/run``, measured 99.3 % of the lines (4,487 of
+4,517) and 99.1 % of the branches (2,131 of 2,150) after the exclusions, so
+the 90 % target is met, and every cover property but the excluded
+``ResolveDropped_C`` was hit. Every build and all 57 unit runs passed.
 
-Of the 171 top-level tests, 166 passed, and five (uc_carried_patch,
-uc_jump_lost_l0_off, hot_random_lb_32, rom_target_latency and
-rom_target_latency_uc) failed as known failures. Their data is left out.
-The run predates the change of the uop queue's replay and loop detection,
-after which hot_random_lb_32 passes, and was not repeated after it.
+Of the 228 top-level tests, 226 passed, and two (uc_carried_patch and
+uc_jump_lost_l0_off) failed as known failures. Their data is left out.
 
 The files below 95 % of their lines or branches are given in the following
 table. The last column gives the excluded line and branch points.
@@ -324,12 +324,19 @@ table. The last column gives the excluded line and branch points.
 file                          lines       line      branches    branch    excluded
 ============================  ==========  ========  ==========  ========  =========
 flu_ftq_cut.sv                21/21       100.0 %   5/6         83.3 %    3/2
-flu_ftq_flush.sv              60/62       96.8 %    24/26       92.3 %    0/0
+flu_ftq_flush.sv              61/63       96.8 %    24/26       92.3 %    0/0
+flu_ftq_path.sv               181/197     91.9 %    98/100      98.0 %    0/0
 flu_ftq_train.sv              17/17       100.0 %   12/14       85.7 %    2/2
 flu_icache_inval.sv           32/32       100.0 %   9/10        90.0 %    0/0
-flu_top.sv                    27/27       100.0 %   11/12       91.7 %    0/0
-total                         4400/4416   99.6 %    2083/2102   99.1 %
+flu_top.sv                    32/32       100.0 %   13/14       92.9 %    0/0
+total                         4487/4517   99.3 %    2131/2150   99.1 %
 ============================  ==========  ========  ==========  ========  =========
+
+In flu_ftq_path.sv the arm that ends both paths one cycle after a predictor
+cut of the carried-in window of a restart pair, once the uop cache has
+delivered the target (14 lines), and the default arm of the mode case were
+not reached under Verilator. Whether a top-level test reaches the cut arm
+in the simulator was not measured.
 
 The missing branches of flu_ftq_cut.sv, flu_ftq_train.sv and
 flu_icache_f3.sv are treated as follows.
@@ -354,7 +361,7 @@ flu_icache_f3.sv are treated as follows.
   the head step, the clamp is never taken, and ``CutTailLive_A`` asserts
   it.
 
-Of the 162 cover properties of dv/cover/ and the RTL, 161 were hit and
+Of the 163 cover properties of dv/cover/ and the RTL, 162 were hit and
 ``ResolveDropped_C`` is excluded (section 4).
 
 The run took 2,138 s of wall time, 712 s of it for the build of ``tb_top``
