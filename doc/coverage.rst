@@ -32,15 +32,18 @@ variable                        default    use
 ``COV_BUILD_JOBS_uop_cache``    6          compiler jobs of the uop-cache testbench build
 ``COV_CXX_OPT``                 ``-O1``    optimization of the generated C++
 ``COV_CXX_OPT_uop_cache``       ``-O0``    optimization of the uop-cache testbench's C++
-``COV_CXX_OPT_top``             ``-O0``    optimization of the ``tb_top`` C++
+``COV_CXX_OPT_top``             ``-O1``    optimization of the ``tb_top`` C++
 ==============================  =========  ================================================
 
-The generated C++ of the unit testbenches is compiled at ``-O1``, because
-nearly all of the time goes into these compilations and the runs take
-seconds. ``tb_top`` compiles into one C++ file of about 12 MB, whose
-build at ``-O1`` took about 45 minutes on a loaded machine, so it is built
-at ``-O0``, in about 2 minutes with six jobs, and its tests run several
-times slower (hot_loop 30 s). The ``tb_top`` build is
+The generated C++ is compiled at ``-O1``, because nearly all of the time
+goes into these compilations and the runs take seconds. The testbench's
+main coroutine, which holds every top-level test case, fills one C++ file
+of about 12 MB, whose build at ``-O1`` took about 45 minutes on a loaded
+machine. ``dv/coverage/top_opt.mk`` compiles that file alone at ``-O0``
+and without the precompiled header, which must match the optimization
+level. The ``tb_top`` build then took 202 s with six jobs on a loaded
+machine, and hot_loop ran in 6 s and shape_wrong_path in 27 s, against 30 s
+and 177 s with all of ``tb_top`` at ``-O0``. The ``tb_top`` build is
 on the critical path, since every top-level test waits for it, so it gets
 two compiler jobs by default (six in ``.ci/run``) and starts first. The
 uop-cache testbench compiles to the largest C++ of the units: at ``-O1``

@@ -27,10 +27,8 @@ COV_BUILD_JOBS  ?= 1
 COV_BUILD_JOBS_uop_cache ?= 6
 COV_CXX_OPT_uop_cache    ?= -O0
 COV_TOP_JOBS    ?= 2
-# The top-level testbench compiles into one C++ file of about 12 MB, which
-# took about 45 minutes at -O1 on a loaded machine. At -O0 the build takes
-# about 2 minutes and the tests run several times slower, which costs less
-COV_CXX_OPT_top ?= -O0
+# dv/coverage/top_opt.mk compiles the testbench's largest file at -O0
+COV_CXX_OPT_top ?= -O1
 COV_CXX_OPT     ?= -O1
 COV_COVER_FILES := $(wildcard dv/cover/*.sv)
 VERILATOR       ?= verilator
@@ -117,7 +115,8 @@ $(COV_DIR)/top/Vtb: $(COV_SOURCES) $(wildcard dv/top/*.sv) $(TOP_FILES) $(COV_CO
 	@mkdir -p $(@D)
 	@echo "BUILD top"
 	@start=$$(date +%s); \
-	$(VERILATOR) $(COV_FLAGS) $(call cov_opt,$(COV_CXX_OPT_top)) --build-jobs $(COV_TOP_JOBS) -f $(TOP_FILES) $(COV_COVER_FILES) --top-module tb_top \
+	$(VERILATOR) $(COV_FLAGS) $(call cov_opt,$(COV_CXX_OPT_top)) -MAKEFLAGS -f -MAKEFLAGS $(abspath dv/coverage/top_opt.mk) \
+	  --build-jobs $(COV_TOP_JOBS) -f $(TOP_FILES) $(COV_COVER_FILES) --top-module tb_top \
 	  -Mdir $(@D)/obj -o ../Vtb > $(@D)/build.log 2>&1 || \
 	  { echo "BUILD ERROR top (see $(@D)/build.log)"; grep -m 5 "%Error" $(@D)/build.log; exit 1; }; \
 	echo "BUILT top in $$(( $$(date +%s) - start )) s"
