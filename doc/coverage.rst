@@ -367,17 +367,16 @@ flu_icache_f3.sv are treated as follows.
 Of the 163 cover properties of dv/cover/ and the RTL, 162 were hit and
 ``ResolveDropped_C`` is excluded (section 4).
 
-The run took 2,138 s of wall time, 712 s of it for the build of ``tb_top``
-with six jobs, and nearly all of the rest for the build of the uop-cache
-testbench at ``-O1`` with two jobs, which now builds at ``-O0`` with six
-(section 1).
+The run took 965 s of wall time beside ``make formal``, 682 s of it for the
+build of ``tb_top`` with six jobs on the loaded machine. The whole
+``.ci/run`` took 31 minutes.
 
 The uop_cache build is long because Verilator copies the testbench's
 functions into each of the many places that call them (1.3 million lines
 of C++, against 0.9 million for ``tb_top``), so CI should give the unit
 builds two jobs and enough memory. Nearly all of the processor time goes
-into the builds, and the 95 top-level tests and 57 unit runs take a few
-seconds each.
+into the builds, and most of the 228 top-level tests and the 57 unit runs
+take a few seconds each.
 
 3.1 Tests that fail under Verilator alone
 -----------------------------------------
