@@ -980,7 +980,9 @@ holds from the front end and sends the first redirect with ``ftq_valid`` =
 Latency is counted from cycle 0, the cycle in which a mispredict resolution
 or trap-and-redirect transfers. With ``rename_ready_i`` high and no further
 redirect, the first uop of the new path is valid in slot 0 no later than in
-the cycle given in the following table.
+the cycle given in the following table. The last two rows apply when fewer
+than three FTQ entries are free in cycle 0, and A is the cycle in which the
+target's entry is allocated, given at the end of this section.
 
 ========================================================  =====
 target                                                    cycle
@@ -989,6 +991,8 @@ window hits in the uop cache under the current ASID,      5
 privilege, translation mode and vtype, single-step off
 window hits in the ITLB and the I-cache, including a      9
 first instruction that straddles two windows
+as the first row, fewer than three FTQ entries free       A + 5
+as the second row, fewer than three FTQ entries free      A + 8
 ========================================================  =====
 
 Whatever the target hits or misses, the first uop of the new path, or the
@@ -1001,8 +1005,18 @@ burst that installs it. A burst of the line that an invalidation or fence.i
 killed installs nothing. A miss that finds all eight miss buffers busy also
 adds the cycles from cycle 1 to the last R beat of the burst that frees one,
 and cycles in which ``axi_ar_valid_o`` is high for another line before the
-target's read are added as well. The bound holds with ``rename_ready_i``
-high, no further redirect, no invalidation or fence.i of the target line and
+target's read are added as well. A miss waits to send its read address
+while fills of other lines hold every way of its set, or of the set of a
+miss buffer with a lower ID that waits as well (formal chapter, section 1).
+It adds the cycles by which the first cycle with ``axi_ar_valid_o`` high
+for the target's line comes after cycle 4. The wait ends no earlier than
+the second cycle after an R beat with ``axi_r_last_i`` high of a burst that
+holds one of those ways, and another waiting miss buffer can take the freed
+way first, so the L2 sets its length and it has no bound at the ports. The wait arises at the reduced sizes of
+the formal build, with two ways a set. In the shipped build, fills that
+hold all eight ways of a set occupy all eight miss buffers, the case above.
+The bound holds with ``rename_ready_i`` high, no further redirect, no
+invalidation or fence.i of the target line and
 no vtype return awaited by the first instruction. Both bounds apply to
 resolutions and to trap-and-redirects, and fills and misses of other lines
 in progress do not add to them. The one exception is a restart whose cycle
@@ -1011,13 +1025,39 @@ restarts or decode redirects already had their cycle 1. Its first I-cache
 read can then be lost to a fill write, which adds 2 cycles. An
 invalidation of another line or an sfence.vma that the I-cache takes in
 cycle 0 makes it issue the target's read again, which adds 2 cycles. An
-sfence.vma always comes with its own restart, so its restart pays them. A
-restart that finds fewer than three FTQ entries free in cycle 0 waits until
-retirement frees them, and the predictor allocates the target's entry in
-the first cycle with room. The bounds then count from the cycle before
-that allocation, except that a target held in the uop cache reaches rename
-by cycle 6, because its uop-cache requests wait for the allocation. The
-formal chapter (section 9.3) gives which parts of the bound are proved.
+sfence.vma always comes with its own restart, so its restart pays them.
+When the target of an sfence.vma restart straddles two windows, an
+invalidation that transfers in cycle 2 takes the second tag and data ports
+from the read that is issued again, and the second half is read with the
+next window, which adds 1 cycle more. Together, the sfence.vma and
+invalidations of other lines add at most 3 cycles to its restart. A write
+of CFG_DISABLE that changes ``sp_tracker_off`` costs one cycle at the first
+FTQ entry that the stack tracker starts after it (doc/sp_tracker.rst,
+section 7). Of the restarts, only the first whose first uop reaches rename
+three or more cycles after the write transfer can pay that cycle, and it
+then takes 1 cycle more. The formal chapter (section 9.3) gives which parts
+of the bound are proved.
+
+A restart needs three free FTQ entries, one for the target's entry and two
+for the entries that the predictor can allocate with it. After a
+mispredict resolution the entries in use are the unretired entries up to
+the resolved one and the retired entries not yet freed. After a
+trap-and-redirect only the retired entries not yet freed are in use.
+Retired entries are freed in order. Those of a retire transfer in cycle r
+are free from cycle r + 2 when none of them and no older retired entry
+still waits to train the predictor. An entry trains the predictor when it
+holds a predicted control transfer or a branch that the decoders found, or
+when a resolution or an early redirect from decode cut it. Such an entry
+takes one cycle of its own before it and the entries after it are freed,
+and more while the predictor's update buffer is full. A restart that finds
+fewer than three entries free in cycle 0 waits. The predictor allocates the
+target's entry in cycle A, which is the first cycle from cycle 1 on with
+three entries free, or the cycle after it when the full update buffer takes
+that cycle for training. The I-cache bound then counts from the cycle
+before the allocation, and a target held in the uop cache starts its
+uop-cache requests in the cycle after it. At the ports, A is cycle r + 2 or
+r + 3 for the retire transfer in cycle r that leaves three entries free
+when no retired entry waits to train the predictor, and later otherwise.
 
 The throughput targets are measured at the rename port with
 ``rename_ready_i`` always high. They are listed below.
