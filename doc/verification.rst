@@ -168,6 +168,18 @@ measured restart is recorded with its kind (``latency_trap``), so that the
 latencies of mispredicts and trap-and-redirects are bounded and reported
 apart.
 
+In every test the back end also checks the order of all uops transferred
+to rename, on the wrong path as well. The uops of an instruction come back
+to back with the same ``pc``, ``ftq`` and ``crack_cnt``, with ``crack_idx``
+counting from 0 modulo 32, and with ``last`` on the final uop only. A sync
+uop has ``crack_idx`` 0, ``crack_cnt`` 1, ``last`` set, ``sp_delta`` 0 and
+neither ``entry_end`` nor ``pred_taken``, comes only between two
+instructions, and is followed at once by the first uop of the instruction
+at its ``pc``, ``ftq`` and ``offset`` (doc/interface.rst, sections 4.2 and
+4.6). A back-end redirect or mispredict transfer starts the order afresh.
+The uop match above takes a sync uop wherever it falls inside the
+instruction that follows it, so only this check places it.
+
 2.2 Memory and page tables
 --------------------------
 
@@ -1099,6 +1111,33 @@ restart_pair_taken            pairtaken     uop cache on, loop buffer off; the c
 restart_pair_jump             pairjump      uop cache on, loop buffer off; the checks of    restart to a c.j in parcel 15
                                             asid_switch; at least 20 restarts to the c.j    whose BTB record a false hit
                                                                                             removed
+sync_csr_jump                 syncjmp       fusion and tracker on, uop cache and loop       ``csrw mscratch, sp`` heading
+                                            buffer off; a sync uop ahead of each of the 24  the group of a jump target
+                                            csrw; uop order at rename; every record         behind ``addi sp, sp, -32``
+                                            delivered
+sync_sp_sites                 syncsp        fusion and tracker on, uop cache and loop       every CSR access of sp, every
+                                            buffer off; uop order at rename; the sync       vector access of sp and
+                                            uops against the model, at least 165 CSR        sfence.vma of sp, in a scalar
+                                            accesses of sp with a sync and 165 without, 75  run and at jump and taken-
+                                            vector accesses with and 75 without; at least   branch targets at and inside a
+                                            30 trap-and-redirects to the swap of sp at the  window, with a delta of -32 and
+                                            trap vector; every record delivered; also run   without; ``csrrw sp, mscratch,
+                                            as sync_sp_sites_uc with the uop cache on and   sp`` at the trap vector of each
+                                            as sync_sp_sites_lb with both on, where the     ecall
+                                            loop buffer must replay
+sync_sp_restart               syncsp        as sync_sp_sites, resolutions 0 to 6 cycles     mispredict restarts to the
+                                            late and every correctly predicted branch       same instructions
+                                            flushed; at least 192 mispredict restarts to
+                                            such instructions
+sync_sp_trap                  syncsp        as sync_sp_sites, with 3 traps taken by the     trap-and-redirect into a
+                                            back end at a load behind ``addi sp, sp,        handler that starts with
+                                            -32``; the handler run in full each time        ``csrrw sp, mscratch, sp``
+sync_sp_random                syncrnd       every unit on, rename ready in 70 % of cycles,  160 random sites a pass of a
+                                            resolutions 0 to 8 cycles late, a fifth of the  random kind, way, frame,
+                                            correctly predicted branches flushed; uop       LMUL and delta, branch
+                                            order at rename; CSR and vector accesses of sp  directions drawn at run time
+                                            with and without a sync, restarts and
+                                            trap-and-redirects to them
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache

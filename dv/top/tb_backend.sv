@@ -322,6 +322,111 @@ module tb_backend
   bit              pair_vtype_trap;
   int unsigned     vtype_trap_pairs;
 
+  // Order of the uops at rename, on either path. The uops of an
+  // instruction come back to back with crack_idx 0, 1 and so on, modulo 32,
+  // the same pc, ftq and crack_cnt, and last on the final one only. A sync
+  // uop stands between two instructions and is followed at once by the
+  // first uop of the instruction at its pc. A back-end redirect starts the
+  // order afresh, because it withdraws the rest of the old path.
+  bit              order_open;
+  rename_uop_t     order_first;
+  int unsigned     order_count;
+  bit              order_sync;
+  rename_uop_t     order_sync_uop;
+  longint unsigned order_checks = 0;
+  bit              flushed;
+  int unsigned     order_errors = 0;
+  int unsigned     order_messages = 20;
+
+  // Instructions of more than one uop that name sp, with and without the
+  // sync uop ahead of them, split into ROM sequences and vector cracks
+  longint unsigned sp_rom_synced  = 0;
+  longint unsigned sp_rom_plain   = 0;
+  longint unsigned sp_vec_synced  = 0;
+  longint unsigned sp_vec_plain   = 0;
+
+  function automatic bit is_sync(rename_uop_t r);
+    return r.uop.cls == CLS_ALU && r.uop.op == OP_SP_SYNC;
+  endfunction
+
+  function automatic void order_fail(string message);
+    order_errors++;
+    if (order_errors <= order_messages) fail(message);
+    else error_count++;
+  endfunction
+
+  function automatic void order_restart();
+    order_open  = 0;
+    order_count = 0;
+    order_sync  = 0;
+  endfunction
+
+  function automatic void check_order(rename_uop_t r);
+    int unsigned index;
+    order_checks++;
+
+    // Sync uop, between instructions only
+    if (is_sync(r)) begin
+      if (r.uop.crack_idx != 0 || r.uop.crack_cnt != 1 || !r.uop.last || r.sp_delta != '0 || r.entry_end ||
+          r.pred_taken) begin
+        order_fail($sformatf("sync uop at pc %h: crack %0d/%0d last %0d sp_delta %0d entry_end %0d pred_taken %0d, expected 0/1, 1, 0, 0, 0",
+                             r.pc, r.uop.crack_idx, r.uop.crack_cnt, r.uop.last, $signed(r.sp_delta), r.entry_end,
+                             r.pred_taken));
+      end
+      if (order_open) begin
+        order_fail($sformatf("sync uop (imm %0d) at pc %h between uop %0d and uop %0d of the instruction at pc %h (crack_cnt %0d)",
+                             $signed(r.uop.imm), r.pc, order_count - 1, order_count, order_first.pc,
+                             order_first.uop.crack_cnt));
+        return;
+      end
+      if (order_sync) begin
+        order_fail($sformatf("sync uop at pc %h follows the sync uop at pc %h", r.pc, order_sync_uop.pc));
+      end
+      order_sync     = 1;
+      order_sync_uop = r;
+      return;
+    end
+
+    // First uop behind a sync
+    if (order_sync) begin
+      if (r.pc != order_sync_uop.pc || r.ftq != order_sync_uop.ftq || r.uop.offset != order_sync_uop.uop.offset ||
+          r.uop.crack_idx != 0) begin
+        order_fail($sformatf("sync uop at pc %h ftq %0d offset %0d is followed by uop %0d at pc %h ftq %0d offset %0d",
+                             order_sync_uop.pc, order_sync_uop.ftq, $signed(order_sync_uop.uop.offset),
+                             r.uop.crack_idx, r.pc, r.ftq, $signed(r.uop.offset)));
+      end
+      order_sync = 0;
+    end
+
+    // Uops of one instruction
+    index = order_count % 32;
+    if (order_open) begin
+      if (r.pc != order_first.pc || r.ftq != order_first.ftq || r.uop.crack_cnt != order_first.uop.crack_cnt ||
+          r.uop.crack_idx != index) begin
+        order_fail($sformatf("uop at pc %h crack %0d/%0d inside the instruction at pc %h, expected its uop %0d of %0d",
+                             r.pc, r.uop.crack_idx, r.uop.crack_cnt, order_first.pc, index,
+                             order_first.uop.crack_cnt));
+        order_first = r;
+        order_count = r.uop.crack_idx;
+      end
+    end else begin
+      if (r.uop.crack_idx != 0) begin
+        order_fail($sformatf("uop at pc %h crack %0d/%0d starts an instruction", r.pc, r.uop.crack_idx,
+                             r.uop.crack_cnt));
+      end
+      order_first = r;
+      order_count = r.uop.crack_idx;
+    end
+    order_count++;
+    // crack_cnt 0 stands for 32 uops or more
+    if (r.uop.crack_cnt != 0 ? r.uop.last != (order_count == r.uop.crack_cnt) : (r.uop.last && order_count < 32)) begin
+      order_fail($sformatf("uop at pc %h crack %0d/%0d has last %0d", r.pc, r.uop.crack_idx, r.uop.crack_cnt,
+                           r.uop.last));
+    end
+    order_open = !r.uop.last;
+    if (r.uop.last) order_count = 0;
+  endfunction
+
   function automatic void reset_state();
     resolve_queue.delete();
     retire_queue.delete();
@@ -333,6 +438,7 @@ module tb_backend
     live_tag_cf.delete();
     redirect_queue.delete();
     current_uops.delete();
+    order_restart();
     sync_pending      = 0;
     hold_expected     = 0;
     model_sp_delta    = 0;
@@ -422,6 +528,7 @@ module tb_backend
     kept_unknown_uops   = 0;
     restart_trap        = 0;
     foreach (kept_return[i]) kept_return[i] = 0;
+    if ($value$plusargs("order_messages=%d", order_messages)) $display("backend: up to %0d order messages", order_messages);
     foreach (hold_kinds[i]) hold_kinds[i] = 0;
     foreach (fused_kinds[i]) fused_kinds[i] = 0;
     foreach (priv_faults[i, j]) priv_faults[i][j] = 0;
@@ -845,6 +952,24 @@ module tb_backend
     end
   endfunction
 
+  function automatic void count_sp_instruction();
+    bit names_sp;
+    names_sp = 0;
+    if (current_uops.size() < 2) return;
+    foreach (current_uops[i]) begin
+      if (flu_ref_model::is_sp(current_uops[i].uop.dst)) names_sp = 1;
+      foreach (current_uops[i].uop.src[k]) if (flu_ref_model::is_sp(current_uops[i].uop.src[k])) names_sp = 1;
+    end
+    if (!names_sp) return;
+    if (current_uops[0].uop.cls == CLS_SYSTEM) begin
+      if (sync_pending) sp_rom_synced++;
+      else sp_rom_plain++;
+    end else begin
+      if (sync_pending) sp_vec_synced++;
+      else sp_vec_plain++;
+    end
+  endfunction
+
   // Called with the uops of one instruction, or one fused uop
   function automatic void finish_instruction();
     tb_record        record;
@@ -925,6 +1050,7 @@ module tb_backend
       fused_kinds[last.uop.fuse]++;
       consumed = 2;
     end else begin
+      count_sp_instruction();
       if (config_h.check_uops) compare_instruction(record, current_uops);
     end
     check_state(record, current_uops);
@@ -1196,6 +1322,8 @@ module tb_backend
       end
 
       // Accepted transfers
+      flushed = (redirect_valid_o && redirect_ready_i) ||
+                (resolve_valid_o && resolve_ready_i && resolve_o.kind == RES_MISPREDICT);
       if (redirect_valid_o && redirect_ready_i) begin
         if (hold_kinds[redirect_queue[0].kind] && redirect_releases > 0) redirect_releases--;
         void'(redirect_queue.pop_front());
@@ -1285,6 +1413,7 @@ module tb_backend
           for (int slot = 0; slot < RenameWidth; slot++) begin
             if (rename_valid_i[slot]) begin
               rename_slots_filled++;
+              check_order(rename_uop_i[slot]);
               take_uop(rename_uop_i[slot]);
             end
           end
@@ -1293,6 +1422,9 @@ module tb_backend
         discarding = 0;
         waiting_first_uop = 1;
       end
+
+      // A group taken in the cycle of a redirect is of the old path
+      if (flushed) order_restart();
 
       // Drive the ports
       // A redirect goes after the retires and vtype returns queued before
@@ -1398,6 +1530,7 @@ module tb_backend
     $display("backend: fused pairs by kind %0d %0d %0d %0d %0d %0d %0d, %0d sp_delta checks, %0d injected refetches",
              fused_kinds[1], fused_kinds[2], fused_kinds[3], fused_kinds[4], fused_kinds[5], fused_kinds[6],
              fused_kinds[7], sp_delta_checks, refetches_injected);
+    $display("backend: %0d uops checked for order at rename, %0d order errors", order_checks, order_errors);
     $display("backend: %0d injected traps, %0d handler records", traps_injected, handler_records);
   endfunction
 

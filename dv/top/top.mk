@@ -236,7 +236,14 @@ TOP_TESTS := straight_ipc:straight \
              uc_tail_restart:uctailx \
              restart_beat_hang:branchy \
              restart_pair_taken:pairtaken \
-             restart_pair_jump:pairjump
+             restart_pair_jump:pairjump \
+             sync_csr_jump:syncjmp \
+             sync_sp_sites:syncsp \
+             sync_sp_sites_uc:syncsp \
+             sync_sp_sites_lb:syncsp \
+             sync_sp_restart:syncsp \
+             sync_sp_trap:syncsp \
+             sync_sp_random:syncrnd
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
