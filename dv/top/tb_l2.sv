@@ -165,17 +165,40 @@ module tb_l2
     end
   endfunction
 
+  // Run of bursts being sent and the count that opens the next one
+  bit              run_open;
+  int unsigned     run_bursts;
+
+  initial begin
+    run_open   = 0;
+    run_bursts = 0;
+  end
+
   // Oldest ready read of a free response slot. Reads of one ID stay in
   // order because an ID has one read at a time.
   function automatic int pick_ready();
     int candidates[$];
+    longint unsigned oldest;
+    oldest = cycle;
     foreach (pending[i]) begin
       if (pending[i].ready_cycle <= cycle && !(hold_valid && same_line(pending[i].address, hold_address)) &&
           !(hold_last_valid && pending[i].beats_sent == 1 && same_line(pending[i].address, hold_address))) begin
         candidates.push_back(i);
+        if (pending[i].ready_cycle < oldest) oldest = pending[i].ready_cycle;
       end
     end
-    if (candidates.size() == 0) return -1;
+    if (candidates.size() == 0) begin
+      run_open = 0;
+      return -1;
+    end
+
+    // Held bursts open a run
+    if (config_h.l2_run_max != 0 && !run_open) begin
+      if (run_bursts == 0) run_bursts = config_h.pick(StreamL2Order, config_h.l2_run_min, config_h.l2_run_max);
+      if (candidates.size() < run_bursts && cycle - oldest < config_h.l2_run_wait) return -1;
+      run_open   = 1;
+      run_bursts = 0;
+    end
     return candidates[config_h.next(StreamL2Order) % candidates.size()];
   endfunction
 

@@ -57,6 +57,12 @@ package tb_pkg;
     int unsigned l2_latency_max       = 40;
     int unsigned l2_ar_ready_percent  = 80;
     bit          l2_interleave        = 1;
+    // With l2_run_max set, ready bursts are held until l2_run_min to
+    // l2_run_max of them are ready, or the oldest has waited l2_run_wait
+    // cycles, and are then sent back to back
+    int unsigned l2_run_min           = 0;
+    int unsigned l2_run_max           = 0;
+    int unsigned l2_run_wait          = 0;
     int unsigned walk_latency_min     = 4;
     int unsigned walk_latency_max     = 30;
     int unsigned walk_req_ready_percent = 100;
