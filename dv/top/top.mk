@@ -236,7 +236,11 @@ TOP_TESTS := straight_ipc:straight \
              uc_tail_restart:uctailx \
              restart_beat_hang:branchy \
              restart_pair_taken:pairtaken \
-             restart_pair_jump:pairjump
+             restart_pair_jump:pairjump \
+             restart_run_legacy:rrun1 \
+             restart_run_uop_cache:rrun2 \
+             restart_run_l0_off:rrun3 \
+             restart_run_report:beatrun
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
