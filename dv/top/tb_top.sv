@@ -3196,6 +3196,7 @@ module tb_top;
   `include "top/tb_cases_loop.svh"
   `include "top/tb_cases_delivery.svh"
   `include "top/tb_cases_sync.svh"
+  `include "top/tb_cases_restart.svh"
 
   // --------------------------------------------------------------------------
   // Main sequence
@@ -3384,6 +3385,7 @@ module tb_top;
         run_loop_case(base_name, found);
         if (!found) run_delivery_case(base_name, found);
         if (!found) run_sync_case(base_name, found);
+        if (!found) run_restart_case(base_name, found);
         if (!found && (fused_variant || uop_cache_variant)) begin
           test_program_only();
         end else if (!found) begin

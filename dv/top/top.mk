@@ -243,7 +243,11 @@ TOP_TESTS := straight_ipc:straight \
              sync_sp_sites_lb:syncsp \
              sync_sp_restart:syncsp \
              sync_sp_trap:syncsp \
-             sync_sp_random:syncrnd
+             sync_sp_random:syncrnd \
+             restart_run_legacy:rrun1 \
+             restart_run_uop_cache:rrun2 \
+             restart_run_l0_off:rrun3 \
+             restart_run_report:beatrun
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
