@@ -236,7 +236,15 @@ TOP_TESTS := straight_ipc:straight \
              uc_tail_restart:uctailx \
              restart_beat_hang:branchy \
              restart_pair_taken:pairtaken \
-             restart_pair_jump:pairjump
+             restart_pair_jump:pairjump \
+             hot_lb_long_73:hotl1 \
+             hot_lb_long_200:hotl2 \
+             hot_lb_rom:hotl3 \
+             hot_lb_stack:hotl4 \
+             hot_lb_vsetvl:hotl5 \
+             hot_lb_nested:hotl6 \
+             hot_long_200:hotl2 \
+             hot_rom:hotl3
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
