@@ -506,6 +506,15 @@ pairtaken     Sv39 in S mode, one virtual page mapped to two code pages under
               entered at its head
 pairjump      as pairtaken, with the loop of ASID 1 entered at its head and
               that of ASID 2 at its c.j
+hotl1 to      hot loops written by dv/tests/long_gen.py from blocks of 12 to
+hotl6         20 instructions with 16-bit ones, each block but the last
+              ending with a taken jump or forward branch to the next, which
+              starts at a drawn parcel of a later line: 73 and 200 uops
+              (hotl1, hotl2), 59 uops with a CSR read (hotl3), 61 uops with
+              ``addi sp, sp, -16`` (hotl4), 57 uops with a vsetvl and a
+              vector add (hotl5), and 206 uops around an inner loop of 16
+              instructions run 8 times (hotl6), each run for about 29,000
+              cycles at six uops per cycle
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -1111,6 +1120,21 @@ uc_tail_restart               uctailx       uop cache and loop buffer on, resolu
                                             cycle after delivery, retires at once; every    head of a loop whose branch
                                             carried fetch reads the last parcel of its      ends its entry at parcel 14
                                             entry; every record delivered; FTQ entry order  ahead of a mul in parcel 15
+hot_lb_long_73,               hotl1, hotl2  every disable bit 0; rename always ready,       bodies of more than 64 uops in
+hot_lb_long_200                             resolutions, retires and vtype returns at       blocks that each end with a
+                                            once; 5.6 or more of 6 slots filled over        taken transfer
+                                            20,000 cycles from the first delivery of
+                                            loop_head 8,000 cycles or more after its
+                                            first; 90 % of the measured uops from the uop
+                                            cache or the loop buffer; FTQ entry order;
+                                            every record delivered
+hot_lb_stack, hot_lb_nested   hotl4, hotl6  as hot_lb_long_73                               a net stack delta a pass; an
+                                                                                            inner loop that locks inside a
+                                                                                            long outer body
+hot_lb_rom, hot_lb_vsetvl     hotl3, hotl5  as hot_lb_long_73, without the uop-cache        a CSR read or a vsetvl in the
+                                            share                                           body
+hot_long_200, hot_rom         hotl2, hotl3  as hot_lb_long_200 and hot_lb_rom, loop         references with the loop
+                                            buffer off                                      buffer off
 ============================  ============  ==============================================  ===============================
 
 The patch tests take expected code from the trace, in which Spike runs
@@ -1472,7 +1496,28 @@ restart_pair_taken             pass     48 restarts to the straddling addi, none
                                         target was allocated taken
 restart_pair_jump              pass     48 restarts to the c.j, none with the first group
                                         from the uop cache
+hot_lb_long_73,                fails    3.174 and 4.444 of 6 slots, every measured uop
+hot_lb_long_200                         from the uop cache; every rename group ends at a
+                                        control transfer, and each taken end leaves two
+                                        empty cycles
+hot_lb_stack                   fails    3.811 of 6 slots, passes of 12 and 20 cycles in
+                                        turn, the longer ones with two empty cycles after
+                                        each taken end
+hot_lb_nested                  fails    3.075 of 6 slots, 0.243 of them replayed; the
+                                        inner loop locks at its fifth of eight iterations
+                                        and each exit leaves 11 empty cycles
+hot_lb_rom, hot_rom            fails    2.565 of 6 slots with the loop buffer on and off,
+                                        0.153 of them from the decoders
+hot_lb_vsetvl                  fails    2.714 of 6 slots, 0.140 of them from the
+                                        decoders
+hot_long_200                   pass     6.000 of 6 slots, every measured uop from the
+                                        uop cache
 =============================  =======  ==================================================
+
+The rows from hot_lb_long_73 to hot_long_200, here and in the uop-cache
+figures below, come from a run of those eight tests alone at seed 1
+(``make top-tests`` with ``TOP_TESTS`` naming them), not from the run of
+the whole suite.
 
 The uop-cache figures of the same run are given in the following table.
 
@@ -1511,6 +1556,13 @@ seq_target_latency_uc           5 cycles or fewer             5, 876 redirects
 shape_restart_uop_cache         5 cycles or fewer             5, 2,481 redirects
 shape_restart_quiet             5 cycles or fewer             5, 3,290 redirects
 restart_uc_straddle             5 cycles or fewer             5, 1,671 redirects
+hot_lb_long_73                  5.6 of 6 slots per cycle      3.174, missed
+hot_lb_long_200                 5.6 of 6 slots per cycle      4.444, missed
+hot_long_200                    5.6 of 6 slots per cycle      6.000
+hot_lb_stack                    5.6 of 6 slots per cycle      3.811, missed
+hot_lb_nested                   5.6 of 6 slots per cycle      3.075, missed
+hot_lb_rom, hot_rom             5.6 of 6 slots per cycle      2.565 each, missed
+hot_lb_vsetvl                   5.6 of 6 slots per cycle      2.714, missed
 ==============================  ============================  ==========================
 
 The hot-loop figures depend on the back-end model retiring every due FTQ
