@@ -3197,6 +3197,7 @@ module tb_top;
   `include "top/tb_cases_delivery.svh"
   `include "top/tb_cases_sync.svh"
   `include "top/tb_cases_restart.svh"
+  `include "top/tb_cases_long.svh"
 
   // --------------------------------------------------------------------------
   // Main sequence
@@ -3386,6 +3387,7 @@ module tb_top;
         if (!found) run_delivery_case(base_name, found);
         if (!found) run_sync_case(base_name, found);
         if (!found) run_restart_case(base_name, found);
+        if (!found) run_long_case(base_name, found);
         if (!found && (fused_variant || uop_cache_variant)) begin
           test_program_only();
         end else if (!found) begin

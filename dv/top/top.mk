@@ -247,7 +247,15 @@ TOP_TESTS := straight_ipc:straight \
              restart_run_legacy:rrun1 \
              restart_run_uop_cache:rrun2 \
              restart_run_l0_off:rrun3 \
-             restart_run_report:beatrun
+             restart_run_report:beatrun \
+             hot_lb_long_73:hotl1 \
+             hot_lb_long_200:hotl2 \
+             hot_lb_rom:hotl3 \
+             hot_lb_stack:hotl4 \
+             hot_lb_vsetvl:hotl5 \
+             hot_lb_nested:hotl6 \
+             hot_long_200:hotl2 \
+             hot_rom:hotl3
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
