@@ -333,17 +333,17 @@ module flu_icache_miss
   logic                        beat_last;
   logic                        beat_drop;
 
-  assign axi_r_ready_o = rst_ni;
+  // RREADY comes from the register alone, so it does not wait for the F1
+  // select. It is low while both entries are full.
+  assign axi_r_ready_o = rst_ni && !hold_valid_q[HoldDepth-1];
   assign r_take        = axi_r_valid_i && axi_r_ready_o;
 
-  // Beats that arrive with a restart read in F1 are held, so that the
-  // restart does not lose its data read to a fill write and retry. A held
-  // beat is not written in a restart read cycle either, because a restart
-  // in the cycle after another one would lose its read to it. The oldest
-  // held beat is written in the next cycle without a restart read, and a
-  // full register writes it anyway to make room.
+  // No beat is written in a cycle with a restart read in F1, because the
+  // read of the same macro would be lost and the restart read again. Beats
+  // that arrive in such a cycle or behind a held one are held, and the
+  // oldest is written in the next cycle without a restart read.
   assign held          = hold_valid_q[0];
-  assign drain         = held && (!restart_read_i || (hold_valid_q[HoldDepth-1] && r_take));
+  assign drain         = held && !restart_read_i;
   assign park          = r_take && (held || restart_read_i);
 
   // Entries left after the write, oldest first
@@ -527,6 +527,8 @@ module flu_icache_miss
   `FLU_ASSERT(HoldInOrder_A, hold_valid_q[1] |-> hold_valid_q[0])
   `FLU_ASSERT(HoldRoom_A, park |-> !keep_second)
   `FLU_ASSERT(HoldWritten_A, held && !restart_read_i |-> beat_take && (beat_id == hold_id_q[0]))
+  `FLU_ASSERT(NoFillAtRestart_A, restart_read_i |-> !beat_take)
+  `FLU_ASSERT(HoldFullStalls_A, hold_valid_q[HoldDepth-1] |-> !axi_r_ready_o)
   `FLU_ASSERT(ArStable_A, axi_ar_valid_o && !axi_ar_ready_i |=> axi_ar_valid_o && $stable
                           (axi_ar_addr_o) && $stable(axi_ar_id_o))
   `FLU_ASSERT(FillWayFree_A, load |-> !reserved[victim_way_o])

@@ -57,6 +57,7 @@ module tb_l2
   int unsigned     requests;
   int unsigned     error_count;
   int unsigned     error_responses;
+  int unsigned     r_stall_cycles;
   int unsigned     outside_reads;
   int unsigned     max_outstanding;
 
@@ -77,6 +78,7 @@ module tb_l2
     requests        = 0;
     error_count     = 0;
     error_responses = 0;
+    r_stall_cycles  = 0;
     outside_reads   = 0;
     max_outstanding = 0;
     duplicate_requests = 0;
@@ -223,8 +225,12 @@ module tb_l2
         if (pending.size() > max_outstanding) max_outstanding = pending.size();
       end
 
-      // Beat taken
+      // Beat taken. A beat that RREADY holds back is driven again unchanged.
+      if (r_valid_o && !r_ready_i) begin
+        r_stall_cycles++;
+      end
       if (r_valid_o && r_ready_i) begin
+        if (r_resp_o == RespSlave) error_responses++;
         active.beats_sent++;
         if (active.beats_sent == 2) begin
           busy_id[active.id] = 0;
@@ -255,12 +261,7 @@ module tb_l2
         r_data_o  <= active.data[active.beats_sent];
         r_id_o    <= MissIdWidth'(active.id);
         r_last_o  <= (active.beats_sent == 1);
-        if (active.error[active.beats_sent]) begin
-          r_resp_o <= RespSlave;
-          error_responses++;
-        end else begin
-          r_resp_o <= RespOkay;
-        end
+        r_resp_o  <= active.error[active.beats_sent] ? RespSlave : RespOkay;
       end else begin
         r_valid_o <= 1'b0;
         r_last_o  <= 1'b0;
@@ -274,13 +275,10 @@ module tb_l2
   // Port rules
   // --------------------------------------------------------------------------
 
-  property r_ready_outside_reset;
-    @(posedge clk_i) disable iff (!rst_ni) r_valid_o |-> r_ready_i;
-  endproperty
-  r_ready_high: assert property (r_ready_outside_reset)
+  r_ready_known: assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(r_ready_i))
     else begin
       error_count++;
-      $error("l2: RREADY low while RVALID high outside reset");
+      $error("l2: RREADY unknown");
     end
 
   property ar_stable_until_ready;

@@ -236,7 +236,8 @@ TOP_TESTS := straight_ipc:straight \
              uc_tail_restart:uctailx \
              restart_beat_hang:branchy \
              restart_pair_taken:pairtaken \
-             restart_pair_jump:pairjump
+             restart_pair_jump:pairjump \
+             restart_beat_run:beatrun
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the

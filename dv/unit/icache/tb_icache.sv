@@ -207,6 +207,8 @@ module tb_icache;
   int unsigned     ar_seen;
   int unsigned     min_redirect_latency = 1000;
   int unsigned     last_redirect_latency;
+  int unsigned     worst_redirect_latency;
+  int unsigned     redirect_windows;
   int unsigned     redirect_stalls;
   int unsigned     reads_of_line               [line_addr_t];
   int unsigned     evict_count                 [IcSets] [IcWays];
@@ -267,6 +269,10 @@ module tb_icache;
     end
     if (entry.redirect) begin
       last_redirect_latency = int'(cycle - entry.accepted);
+      redirect_windows++;
+      if (last_redirect_latency > worst_redirect_latency) begin
+        worst_redirect_latency = last_redirect_latency;
+      end
     end
 
     if ((resp.ftq != entry.ftq) || (resp.window != entry.pc[VaWidth-1:WindowLsb]) ||
@@ -1553,6 +1559,87 @@ module tb_icache;
     u_l2.max_latency = 20;
   endtask
 
+  // Four redirects to cached lines, one to three cycles apart, inside a run
+  // of back-to-back beats of six prefetched lines. After a fence.i the
+  // targets and the prefetched lines all take way 0 of their sets, so a
+  // beat written in a redirect's read cycle would take its data read. Every
+  // redirect window that shows must come 2 cycles after its request.
+  task automatic case_redirect_in_beat_run();
+    int unsigned stalled;
+    $display("case: redirects inside a run of back-to-back beats");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    u_l2.min_latency = 2;
+    u_l2.max_latency = 2;
+    u_l2.steady      = 1;
+    stalled          = 0;
+    for (int gap = 1; gap <= 3; gap++) begin
+      for (int lead = 0; lead <= 3; lead++) begin
+        vaddr_t      base;
+        vaddr_t      target  [4];
+        int unsigned ar_before;
+        int unsigned windows_before;
+        int unsigned waited;
+        base = 48'h0000_1c60_0000 + 48'((gap * 4 + lead) * 4096);
+        foreach (target[k]) begin
+          target[k] = base + 48'(k * 64 + ((k + lead) % 2) * 32 + 4);
+        end
+
+        fence_pending = 1;
+        foreach (target[k]) begin
+          fetch_one(target[k]);
+        end
+
+        // Six prefetched lines wait in the L2 until the run starts
+        u_l2.hold = 1;
+        ar_before = ar_seen;
+        for (int k = 0; k < 6; k++) begin
+          prefetch_queue.push_back(base + 48'h800 + 48'(k * 64));
+        end
+        waited = 0;
+        while ((ar_seen < ar_before + 6) && (waited < 200)) begin
+          tick();
+          waited++;
+        end
+        if (ar_seen < ar_before + 6) begin
+          fail($sformatf("%0d of 6 prefetch reads sent", ar_seen - ar_before));
+          u_l2.hold = 0;
+          wait_idle();
+          continue;
+        end
+        tick(4);
+
+        worst_redirect_latency = 0;
+        windows_before         = redirect_windows;
+        for (int step = 0; step <= 20; step++) begin
+          @(negedge clk);
+          if (step == 0) u_l2.hold = 0;
+          if (r_valid && !r_ready) stalled++;
+          for (int j = 0; j < 4; j++) begin
+            if (step == 2 + lead + j * gap) begin
+              redirect_req.pc           = target[j];
+              redirect_req.redirect     = 1'b1;
+              redirect_req.noncanonical = 1'b0;
+              redirect_partial          = 0;
+              redirect_pending          = 1;
+            end
+          end
+        end
+        wait_idle();
+        $display("  redirects %0d cycles apart from beat %0d: %0d windows, worst %0d cycles, last %0d cycles",
+                 gap, lead + 1, redirect_windows - windows_before, worst_redirect_latency,
+                 last_redirect_latency);
+        if ((worst_redirect_latency != 2) || (last_redirect_latency != 2)) begin
+          fail($sformatf("redirect %0d cycles apart in a run of beats took %0d cycles", gap,
+                         worst_redirect_latency));
+        end
+      end
+    end
+    $display("  cycles with a beat held on the R channel: %0d", stalled);
+    u_l2.steady      = 0;
+    u_l2.min_latency = 3;
+    u_l2.max_latency = 20;
+  endtask
+
   // Invalidation of a cached line around the data read of a fetch of it
   task automatic case_inval_at_data_read();
     int unsigned earlier;
@@ -1807,6 +1894,7 @@ module tb_icache;
     cycle              = 0;
     last_progress      = 0;
     redirect_stalls    = 0;
+    redirect_windows   = 0;
     foreach (owner_valid[s, w]) begin
       owner_valid[s][w] = 0;
       evict_count[s][w] = 0;
@@ -1841,6 +1929,7 @@ module tb_icache;
     case_reset_in_traffic();
     case_hole();
     case_redirect_behind_held_beat();
+    case_redirect_in_beat_run();
 
     $display("responses %0d, faults %0d, next parcels %0d, next faults %0d, evictions %0d",
              responses, fault_seen, next_valid_seen, next_fault_seen, evicts_seen);
