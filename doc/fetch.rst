@@ -249,10 +249,10 @@ redirect request that is taken in F1 or is in F2 waits, so a fill never
 evicts the line of a restart between its tag read and the transfer of its
 window.
 
-A fill beat writes its macro in the cycle it arrives, because ``RREADY`` is
-never low, unless it is held for a redirect read (section 5). A fetch read
-of that macro in the same cycle is lost and the fetch retries if it needed
-that way. The filled way is invalid from victim
+A fill beat writes its macro in the cycle it arrives unless it is held in
+the beat register (section 5). A fetch read of that macro in the same cycle
+is lost and the fetch retries if it needed that way. No beat is written in
+a cycle with a redirect read in F1, so a restart never loses its read. The filled way is invalid from victim
 choice to install, so no hit can see a half-written line. A tag read in
 the install cycle sees the installed line, because F2 compares the
 registered install with its own set and tag. The second tag port has no
@@ -294,17 +294,18 @@ ARCACHE     4'b0010
 ARPROT      3'b100
 ==========  ==========================================================
 
-``axi_r_ready_o`` is high outside reset. Beats of different IDs may come in
-any order and may interleave. The first beat of a burst is written to the
-missing half, the second to the other half. A beat that arrives while a
-redirect request is in F1, or while an older beat is held, is held in a
-two-entry beat register. The oldest held beat is written in the next cycle
-without a redirect request in F1, so the data read of a redirect that
-follows another one in the next cycle is not lost to a fill write either.
-A beat that arrives while both entries are full and a redirect request is
-in F1 makes the oldest one be written in that cycle. Beats keep their
-order. A held beat counts as arriving in the cycle it is handled, for its
-write, install, wake-up and kill. The second beat installs the
+Beats of different IDs may come in any order and may interleave. The first
+beat of a burst is written to the missing half, the second to the other
+half. A beat that arrives while a redirect request is in F1, or while an
+older beat is held, is held in a two-entry beat register. The oldest held
+beat is written in the next cycle without a redirect request in F1, and no
+beat is written in a cycle with one, whatever the run of beats.
+``axi_r_ready_o`` is low outside reset only while both entries are full, so
+the L2 keeps the next beat on the channel until a cycle without a redirect
+request has written the oldest one. The ready is taken from the register
+alone and does not wait for the F1 select. Beats keep their order. A held
+beat counts as arriving in the cycle it is handled, for its write, install,
+wake-up and kill. The second beat installs the
 tag and sets the valid bit, and the waiting fetches are released. An error
 response on either beat stops the writes of the burst, installs nothing,
 and gives the waiting fetches an access fault.
@@ -458,6 +459,8 @@ assertion                    property
 ``FreeIsClear_A``            a free miss buffer holds no flags
 ``HoldWritten_A``            the oldest held R beat is written in a cycle without a redirect read
 ``HoldRoom_A``               a beat is held only while an entry of the beat register is free
+``NoFillAtRestart_A``        no R beat is written in a cycle with a redirect read in F1
+``HoldFullStalls_A``         ``axi_r_ready_o`` is low while both entries of the beat register are full
 ``KilledSent_A``             a killed miss buffer has sent its read address
 ``StraddlePage_A``           the second ITLB port holds the next page of a straddling request
 ``NoDuplicateLine_A``        an install never creates a second valid way of the same line
@@ -539,6 +542,10 @@ redirect at a fill                  redirect to a cached line from 4 cycles befo
 redirect behind a held beat         two redirects to a cached line in consecutive cycles, the first
                                     swept from 2 cycles before to 2 after both beats of another line's
                                     fill into the same way; the second valid 2 cycles after acceptance
+redirects in a run of beats         four redirects to cached lines, 1, 2 or 3 cycles apart, inside a
+                                    run of back-to-back beats of six prefetched lines that fill the
+                                    same way; every redirect window shown is valid 2 cycles after
+                                    acceptance
 invalidation in a data read         invalidation of a cached line swept around the data read of a
                                     fetch of it
 invalidation at the last beat       last beat held in the L2 and released 6 cycles before to 6 cycles

@@ -1102,10 +1102,6 @@ HitNoEventNear_M           no line invalidation, fence.i or sfence.vma in cycles
 HitQuiet_M                 in cycles a + 1 and a + 2, no flush, line invalidation, fence.i or
                            sfence.vma
 HitNoRedirect_M            no other redirect request in cycles a + 1 and a + 2
-HitNoThirdBeat_M           no R beat while a redirect request is in F1 and both entries of
-                           the beat register are full, with the register modelled from the
-                           R channel and the F1 request (the exception of the interface
-                           chapter, section 7)
 HitNoTranslation_M,        as MissNoTranslation_M and MissNoWalk_M
 HitNoWalk_M
 HitBeatOpen_M,             as MissBeatOpen_M, MissBeatLast_M and MissBeatOkay_M
@@ -1122,10 +1118,15 @@ HitWindowInBound_P     a restart whose tags hit in F2 in cycle a + 1 shows its w
                        in cycle a + 2
 =====================  ===============================================================
 
-The run of ``make formal`` checks steps 0 to 13 with no failure, in 66 s on
-the shared machine. The cover task (``hit_cover``, not part of ``make
-formal``) reaches the window of a hit with a beat held in the beat register
-at step 10. The property is not bound into the simulator runs, because its
+The run of ``make formal`` checks steps 0 to 13 with no failure, in 62 s on
+the shared machine when run with the other four I-cache runs of ``make
+formal``, two at a time. In a copy whose beat register writes its oldest
+beat when a beat arrives with both entries full and RREADY high, the run
+fails HitWindowInBound_P at step 11. The cover task (``hit_cover``, not part of ``make
+formal``) reaches the window of a hit whose restart read met a beat that was
+taken into the beat register at step 10 (HitUnderBeats_R), and one whose
+restart read met a beat held on the R channel by ``axi_r_ready_o`` low at
+step 12 (HitUnderStall_R). The property is not bound into the simulator runs, because its
 input rules hold only around the followed restart.
 
 A restart that hits can show its window late in three ways, which the
@@ -1133,10 +1134,12 @@ property covers: a fill write into the macro of its hit way in its F1
 cycle makes F2 issue the read again (9 + 2 cycles at the ports), a victim
 choice in the set of the window in F3 would send the window back to be
 read again, and a victim choice in its F2 cycle could take the way that F2
-hits. The two-entry beat register and the victim choice keep all three
-from a restart (fetch chapter, sections 4 and 5), except for the third
-beat that HitNoThirdBeat_M leaves out. The formal build, with two ways and
-two sets, meets these cases far more often than the shipped one.
+hits. The beat register with ``axi_r_ready_o`` and the victim choice keep
+all three from a restart (fetch chapter, sections 4 and 5). The R channel
+of the proof offers a beat of an open burst in any cycle, and a beat that
+is not taken need not be offered again, which covers every L2 that holds
+it. The formal build, with two ways and two sets, meets these cases far
+more often than the shipped one.
 
 8 Decode and uop path
 =====================

@@ -134,7 +134,8 @@ axi_ar_prot_o    out  3      ARPROT, fixed 3'b100 (instruction, secure,
                              unprivileged), because a line is shared by all
                              privilege levels
 axi_r_valid_i    in   1      RVALID
-axi_r_ready_o    out  1      RREADY
+axi_r_ready_o    out  1      RREADY, low while beats wait to be written
+                             (section 4.8)
 axi_r_data_i     in   256    RDATA, byte 0 of the beat in bits [7:0]
 axi_r_id_i       in   3      RID
 axi_r_resp_i     in   2      RRESP
@@ -405,10 +406,11 @@ unchanged until the transfer. The only exception is the rename group, which
 a back-end redirect withdraws (section 4.2). No ready depends combinationally
 on the valid of its channel.
 
-``resolve_ready_o``, ``retire_ready_o``, ``redirect_ready_o``,
-``walk_resp_ready_o`` and ``axi_r_ready_o`` are high in all cycles outside
-reset. ``inval_ready_o`` and ``cfg_ready_o`` can be low in any cycle. All
-ready outputs are low while the block is in reset (section 6).
+``resolve_ready_o``, ``retire_ready_o``, ``redirect_ready_o`` and
+``walk_resp_ready_o`` are high in all cycles outside reset.
+``axi_r_ready_o``, ``inval_ready_o`` and ``cfg_ready_o`` can be low in any
+cycle, and section 4.8 gives when ``axi_r_ready_o`` is low. All ready
+outputs are low while the block is in reset (section 6).
 
 4.2 Delivery to rename
 ----------------------
@@ -631,6 +633,11 @@ A miss buffer reads one 64-byte line as a WRAP burst of two 32-byte beats.
 ``axi_ar_addr_o`` bits [47:6] are the line and bit 5 selects the half that
 holds the missing window, so the beat carrying that half comes first. Bits
 [4:0] are zero. The prefetcher issues requests of the same form.
+
+``axi_r_ready_o`` is low outside reset only after a beat has transferred in
+a cycle in which the I-cache read its arrays for a redirect, and it is high
+again in the cycle after the first cycle without such a read. The L2 holds
+a beat that is not taken, as section 4.1 requires.
 
 An ID is used again only after the beat with RLAST of its previous burst.
 Up to eight bursts are outstanding. The L2 can complete bursts of different IDs in any order,
@@ -1005,10 +1012,7 @@ target's read are added as well. The bound holds with ``rename_ready_i``
 high, no further redirect, no invalidation or fence.i of the target line and
 no vtype return awaited by the first instruction. Both bounds apply to
 resolutions and to trap-and-redirects, and fills and misses of other lines
-in progress do not add to them. The one exception is a restart whose cycle
-1 falls in a run of R beats with a beat in every cycle, in which two earlier
-restarts or decode redirects already had their cycle 1. Its first I-cache
-read can then be lost to a fill write, which adds 2 cycles. An
+in progress do not add to them. An
 invalidation of another line or an sfence.vma that the I-cache takes in
 cycle 0 makes it issue the target's read again, which adds 2 cycles. An
 sfence.vma always comes with its own restart, so its restart pays them. A

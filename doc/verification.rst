@@ -1099,6 +1099,20 @@ restart_pair_taken            pairtaken     uop cache on, loop buffer off; the c
 restart_pair_jump             pairjump      uop cache on, loop buffer off; the checks of    restart to a c.j in parcel 15
                                             asid_switch; at least 20 restarts to the c.j    whose BTB record a false hit
                                                                                             removed
+restart_beat_run              beatrun       uop cache and loop buffer off; 24 rounds from   restarts to present lines
+                                            reset, 23 of 400 cycles and the last to the     inside runs of back-to-back
+                                            end of the program, each at an L2 latency of 3  beats while the loop branch is
+                                            to 14 cycles with the two beats of a burst in   learned from cold
+                                            consecutive cycles and ARREADY high;
+                                            resolutions 2 to 5 cycles after their uop,
+                                            wrong_path_percent 50; every restart to a
+                                            present line within 9 cycles, and within 12
+                                            counting those with an invalidation near;
+                                            every restart to a missing line within
+                                            12 + L + 5; at least 100 restarts to present
+                                            lines, 10 of them with a beat offered in each
+                                            of cycles 0 to 2; every record of the last
+                                            round delivered
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -1472,6 +1486,11 @@ restart_pair_taken             pass     48 restarts to the straddling addi, none
                                         target was allocated taken
 restart_pair_jump              pass     48 restarts to the c.j, none with the first group
                                         from the uop cache
+restart_beat_run               pass     615 restarts to present lines, worst 9 cycles, 12
+                                        of them with a beat offered in each of cycles 0 to
+                                        2; 24 restarts to missing lines within 12 + L + 5
+                                        cycles; 580 beats, 27 cycles with a beat held on
+                                        the R channel
 =============================  =======  ==================================================
 
 The uop-cache figures of the same run are given in the following table.

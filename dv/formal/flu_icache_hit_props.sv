@@ -32,7 +32,6 @@ module flu_icache_hit_props
     input logic walk_resp_valid_i,
 
     // Stage registers
-    input logic        restart_read,
     input logic        f2_valid_q,
     input logic        f2_shadow_q,
     input replay_ptr_t f2_ptr_q,
@@ -101,25 +100,20 @@ module flu_icache_hit_props
   `FLU_REQUIRE(HitNoRedirect_M, !(followed_q && (step_q != 2'd3)) ||
                !(fetch_req_valid_i && fetch_req_i.redirect))
 
-  // A restart read in a run of R beats in which both entries of the beat
-  // register are already full writes the oldest one (the documented
-  // exception). The register is modelled from the port and the read.
-  logic [1:0] held_q;
-  logic       drain;
-  logic       park;
-
-  assign drain = (held_q != '0) && (!restart_read || ((held_q == 2'd2) && axi_r_valid_i));
-  assign park  = axi_r_valid_i && ((held_q != '0) || restart_read);
+  // Beats offered and taken in the restart's F1 cycle, and the R channel
+  // held there, for the covers
+  logic beat_at_read_q;
+  logic stall_at_read_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      held_q <= '0;
-    end else begin
-      held_q <= held_q - 2'(drain) + 2'(park);
+      beat_at_read_q  <= 1'b0;
+      stall_at_read_q <= 1'b0;
+    end else if (restart && pick && !followed_q) begin
+      beat_at_read_q  <= axi_r_valid_i && axi_r_ready_o;
+      stall_at_read_q <= axi_r_valid_i && !axi_r_ready_o;
     end
   end
-
-  `FLU_REQUIRE(HitNoThirdBeat_M, !(restart_read && axi_r_valid_i && (held_q == 2'd2)))
 
   // Translation off and no walk, as in the miss runs
   `FLU_REQUIRE(HitNoTranslation_M,
@@ -162,6 +156,8 @@ module flu_icache_hit_props
              fetch_resp_valid_o)
 
   `FLU_REACH(HitUnderBeats_R, followed_q && (step_q == 2'd2) && hit_seen_q && fetch_resp_valid_o &&
-                              (held_q != '0))
+                              beat_at_read_q)
+  `FLU_REACH(HitUnderStall_R, followed_q && (step_q == 2'd2) && hit_seen_q && fetch_resp_valid_o &&
+                              stall_at_read_q)
 
 endmodule
