@@ -1193,6 +1193,8 @@ asserted, which the reset clears.
 
 The results in the following table come from one run of ``make top-tests``
 at seed 1 on a clean clone, in which 226 tests passed and the two known
+failures failed. The restart_beat_run row comes from a later run of the
+whole target at seed 1, in which 227 tests passed and the same two known
 failures failed. Every failing test is listed in dv/top/known_failures,
 which gives the reason in full. The figures are those that the tests print.
 
