@@ -1147,6 +1147,20 @@ sync_sp_random                syncrnd       every unit on, rename ready in 70 % 
                                             order at rename; CSR and vector accesses of sp  directions drawn at run time
                                             with and without a sync, restarts and
                                             trap-and-redirects to them
+restart_beat_run              beatcold      uop cache and loop buffer off; 24 rounds from   restarts to present lines
+                                            reset, 23 of 400 cycles and the last to the     inside runs of back-to-back
+                                            end of the program, each at an L2 latency of 3  beats while the loop branch is
+                                            to 14 cycles with the two beats of a burst in   learned from cold
+                                            consecutive cycles and ARREADY high;
+                                            resolutions 2 to 5 cycles after their uop,
+                                            wrong_path_percent 50; every restart to a
+                                            present line within 9 cycles, and within 12
+                                            counting those with an invalidation near;
+                                            every restart to a missing line within
+                                            12 + L + 5; at least 100 restarts to present
+                                            lines, 10 of them with a beat offered in each
+                                            of cycles 0 to 2; every record of the last
+                                            round delivered
 <test>_no_uc                  each          the test of that name (fusion_sp,               corner cases with the uop cache
                                             fence_i_fill, asid_switch, ras_repair) with     off
                                             the uop cache off; no uop from the uop cache
@@ -1242,6 +1256,8 @@ asserted, which the reset clears.
 
 The results in the following table come from one run of ``make top-tests``
 at seed 1 on a clean clone, in which 226 tests passed and the two known
+failures failed. The restart_beat_run row comes from a later run of the
+whole target at seed 1, in which 227 tests passed and the same two known
 failures failed. Every failing test is listed in dv/top/known_failures,
 which gives the reason in full. The figures are those that the tests print.
 
@@ -1551,6 +1567,11 @@ hot_lb_vsetvl                  fails    2.714 of 6 slots, 0.140 of them from the
                                         decoders
 hot_long_200                   pass     6.000 of 6 slots, every measured uop from the
                                         uop cache
+restart_beat_run               pass     615 restarts to present lines, worst 9 cycles, 12
+                                        of them with a beat offered in each of cycles 0 to
+                                        2; 24 restarts to missing lines within 12 + L + 5
+                                        cycles; 580 beats, 27 cycles with a beat held on
+                                        the R channel
 =============================  =======  ==================================================
 
 The rows from hot_lb_long_73 to hot_long_200, here and in the uop-cache

@@ -3198,6 +3198,7 @@ module tb_top;
   `include "top/tb_cases_sync.svh"
   `include "top/tb_cases_restart.svh"
   `include "top/tb_cases_long.svh"
+  `include "top/tb_cases_beats.svh"
 
   // --------------------------------------------------------------------------
   // Main sequence
@@ -3388,6 +3389,7 @@ module tb_top;
         if (!found) run_sync_case(base_name, found);
         if (!found) run_restart_case(base_name, found);
         if (!found) run_long_case(base_name, found);
+        if (!found) run_beats_case(base_name, found);
         if (!found && (fused_variant || uop_cache_variant)) begin
           test_program_only();
         end else if (!found) begin

@@ -255,7 +255,8 @@ TOP_TESTS := straight_ipc:straight \
              hot_lb_vsetvl:hotl5 \
              hot_lb_nested:hotl6 \
              hot_long_200:hotl2 \
-             hot_rom:hotl3
+             hot_rom:hotl3 \
+             restart_beat_run:beatcold
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
