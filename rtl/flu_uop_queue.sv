@@ -539,6 +539,7 @@ module flu_uop_queue
       .out_window_i     (out_window),
       .out_final_i      (out_final),
       .out_rom_i        (out_rom),
+      .out_replayed_i   (out_loop_q[0]),
       .out_pos_i        (out_pos_q),
       .queue_used_i     (queue_used),
       .load_i           (load),

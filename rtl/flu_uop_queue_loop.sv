@@ -29,11 +29,12 @@ module flu_uop_queue_loop
     // --------------------------------------------------------------------------
     input logic        [RenameWidth-1:0] out_valid_i,
     input logic        [RenameWidth-1:0] out_xfer_i,
-    input rename_uop_t                   out_uop_i   [RenameWidth],
-    input lb_window_t                    out_window_i[RenameWidth],
+    input rename_uop_t                   out_uop_i     [RenameWidth],
+    input lb_window_t                    out_window_i  [RenameWidth],
     input logic        [RenameWidth-1:0] out_final_i,
     input logic        [RenameWidth-1:0] out_rom_i,
-    input logic        [   PtrWidth-1:0] out_pos_i   [RenameWidth],
+    input logic                          out_replayed_i,
+    input logic        [   PtrWidth-1:0] out_pos_i     [RenameWidth],
     input logic        [ CountWidth-1:0] queue_used_i,
 
     // --------------------------------------------------------------------------
@@ -135,6 +136,7 @@ module flu_uop_queue_loop
   sp_delta_t                      closing_delta;
   ftq_ptr_t                       closing_ftq;
   logic         [RenameWidth-1:0] seen_forbidden;
+  logic         [RenameWidth-1:0] seen_fixed;
   logic         [RenameWidth-1:0] seen_change;
   logic         [RenameWidth-1:0] seen_gap;
   logic         [RenameWidth-1:0] seen_skip;
@@ -159,6 +161,7 @@ module flu_uop_queue_loop
       .out_window_i     (out_window_i),
       .out_final_i      (out_final_i),
       .out_rom_i        (out_rom_i),
+      .out_replayed_i   (out_replayed_i),
       .out_pos_i        (out_pos_i),
       .head_i           (head_now),
       .held_taken_o     (held_taken),
@@ -174,6 +177,7 @@ module flu_uop_queue_loop
       .closing_delta_o  (closing_delta),
       .closing_ftq_o    (closing_ftq),
       .seen_forbidden_o (seen_forbidden),
+      .seen_fixed_o     (seen_fixed),
       .seen_change_o    (seen_change),
       .seen_gap_o       (seen_gap),
       .seen_skip_o      (seen_skip),
@@ -425,17 +429,25 @@ module flu_uop_queue_loop
   // Refused head
   // --------------------------------------------------------------------------
 
-  // A body refused for a carry chain would be refused again in every pass,
-  // and its groups would end at every control transfer. Its head is kept in
-  // head_pc_q, and arming and the rename cut stay off while branches to it
-  // repeat. Another arming branch, 64 uops without a branch to the head, a
-  // redirect or a mode change ends the refusal.
-  body_len_t refused_run_q;
-  logic      refuse;
-  logic      refused_end;
+  // A body that every pass would refuse again keeps its head in head_pc_q,
+  // and arming and the rename cut stay off while branches to it repeat.
+  // Another arming branch, a redirect or a mode change drops it. No uop
+  // count does, because a body of more than 64 uops shows no branch to its
+  // head within 64 uops. A state change is refused only from a known vtype,
+  // because a vtype that resolves changes the state once. An iteration with a
+  // backward branch to another target holds an inner loop, and is not
+  // refused, so that the inner loop's next branch arms at once.
+  logic refuse;
+  logic refuse_record;
+  logic refused_end;
+  logic inner_q;
 
-  assign refuse      = (state_q == LB_RECORD) && any_xfer && chain_long && !group_bad;
-  assign refused_end = any_xfer && (arm_other || (refused_run_q >= body_len_t'(LoopMaxUops)));
+  assign refuse_record = !group_bad && (chain_long || (iter_uops > iter_count_t'(LoopMaxUops)) ||
+                                        (group_closing && !state_equal && !start_vstate_q.unknown));
+  assign refuse        = any_xfer && !inner_q && !arm_other &&
+                         (((state_q == LB_RECORD) && refuse_record) ||
+                          ((state_q inside {LB_RECORD, LB_COMPARE}) && (|(seen_xfer & seen_fixed))));
+  assign refused_end = any_xfer && arm_other;
 
   // --------------------------------------------------------------------------
   // State
@@ -530,7 +542,7 @@ module flu_uop_queue_loop
       fuse_off_q    <= '0;
       fuse_stop_q   <= 1'b0;
       refused_q     <= 1'b0;
-      refused_run_q <= '0;
+      inner_q       <= 1'b0;
     end else begin
       if (flush_all_i || decode_redirect_i || !enabled || (refused_q && refused_end)) begin
         refused_q <= 1'b0;
@@ -538,11 +550,10 @@ module flu_uop_queue_loop
         refused_q <= 1'b1;
       end
 
-      // Uops since the last branch to the refused head
-      if (!refused_q || group_closing) begin
-        refused_run_q <= '0;
-      end else if (any_xfer) begin
-        refused_run_q <= refused_run_q + body_len_t'(xfer_count);
+      if (state_q == LB_IDLE) begin
+        inner_q <= 1'b0;
+      end else if (any_xfer && arm_other) begin
+        inner_q <= 1'b1;
       end
 
       state_q      <= state_d;

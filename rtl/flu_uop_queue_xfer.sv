@@ -18,11 +18,12 @@ module flu_uop_queue_xfer
     // --------------------------------------------------------------------------
     input logic        [RenameWidth-1:0] out_valid_i,
     input logic        [RenameWidth-1:0] out_xfer_i,
-    input rename_uop_t                   out_uop_i   [RenameWidth],
-    input lb_window_t                    out_window_i[RenameWidth],
+    input rename_uop_t                   out_uop_i     [RenameWidth],
+    input lb_window_t                    out_window_i  [RenameWidth],
     input logic        [RenameWidth-1:0] out_final_i,
     input logic        [RenameWidth-1:0] out_rom_i,
-    input logic        [   PtrWidth-1:0] out_pos_i   [RenameWidth],
+    input logic                          out_replayed_i,
+    input logic        [   PtrWidth-1:0] out_pos_i     [RenameWidth],
     input logic        [           63:0] head_i,
 
     // --------------------------------------------------------------------------
@@ -41,6 +42,7 @@ module flu_uop_queue_xfer
     output sp_delta_t                    closing_delta_o,
     output ftq_ptr_t                     closing_ftq_o,
     output logic       [RenameWidth-1:0] seen_forbidden_o,
+    output logic       [RenameWidth-1:0] seen_fixed_o,
     output logic       [RenameWidth-1:0] seen_change_o,
     output logic       [RenameWidth-1:0] seen_gap_o,
     output logic       [RenameWidth-1:0] seen_skip_o,
@@ -62,6 +64,7 @@ module flu_uop_queue_xfer
   logic     [RenameWidth-1:0] xfer_arm;
   logic     [RenameWidth-1:0] xfer_closing;
   logic     [RenameWidth-1:0] xfer_forbidden;
+  logic     [RenameWidth-1:0] xfer_fixed;
   logic     [RenameWidth-1:0] xfer_change;
   logic     [RenameWidth-1:0] xfer_gap;
   logic     [RenameWidth-1:0] xfer_skip;
@@ -71,6 +74,10 @@ module flu_uop_queue_xfer
 
   function automatic logic is_sync(uop_class_e cls, logic [OpWidth-1:0] op);
     return (cls == CLS_ALU) && (op == OP_SP_SYNC);
+  endfunction
+
+  function automatic logic is_vsetvl(uop_class_e cls, logic [OpWidth-1:0] op);
+    return (cls == CLS_VSET) && (op == OP_VSETVL);
   endfunction
 
   for (genvar slot = 0; slot < RenameWidth; slot++) begin : g_view
@@ -84,12 +91,21 @@ module flu_uop_queue_xfer
 
     assign held_taken_o[slot] = out_valid_i[slot] && out_uop_i[slot].pred_taken;
     assign xfer_taken[slot] = out_xfer_i[slot] && out_uop_i[slot].pred_taken;
-    assign xfer_arm[slot] = xfer_taken[slot] && (out_uop_i[slot].pred_target <= out_uop_i[slot].pc);
+    // A replayed branch arms nothing, because the entries after the replay
+    // are those that the locked body does not predict
+    assign xfer_arm[slot] = xfer_taken[slot] && !out_replayed_i &&
+                            (out_uop_i[slot].pred_target <= out_uop_i[slot].pc);
     assign xfer_closing[slot] = xfer_arm[slot] && (out_uop_i[slot].pred_target == head_i);
-    assign xfer_forbidden[slot] = out_xfer_i[slot] && (out_rom_i[slot] || is_sync(
+    // Uops that every pass of their loop holds again
+    assign xfer_fixed[slot] = out_xfer_i[slot] && (out_rom_i[slot] ||
+        (out_uop_i[slot].uop.cls == CLS_FAULT) || is_vsetvl(
         out_uop_i[slot].uop.cls, out_uop_i[slot].uop.op
-    ) || (out_uop_i[slot].uop.cls == CLS_FAULT) || out_uop_i[slot].vstate.unknown ||
-        lb_fuse_off(out_uop_i[slot].uop.fuse, fuse_off_i) || !out_final_i[slot]);
+    ));
+    assign xfer_forbidden[slot] = xfer_fixed[slot] || (out_xfer_i[slot] && (is_sync(
+        out_uop_i[slot].uop.cls, out_uop_i[slot].uop.op
+    ) || out_uop_i[slot].vstate.unknown || lb_fuse_off(
+        out_uop_i[slot].uop.fuse, fuse_off_i
+    ) || !out_final_i[slot]));
     assign xfer_change[slot] = out_uop_i[slot].ftq != prev_ftq;
     assign xfer_carried[slot] = out_uop_i[slot].uop.offset == offset_t'(-1);
     assign xfer_skip[slot] = xfer_carried[slot] && (out_uop_i[slot].ftq == ftq_inc(prev_ftq, 2));
@@ -110,6 +126,7 @@ module flu_uop_queue_xfer
   logic       [RenameWidth-1:0] seen_arm_q;
   logic       [RenameWidth-1:0] seen_closing_q;
   logic       [RenameWidth-1:0] seen_forbidden_q;
+  logic       [RenameWidth-1:0] seen_fixed_q;
   logic       [RenameWidth-1:0] seen_change_q;
   logic       [RenameWidth-1:0] seen_gap_q;
   logic       [RenameWidth-1:0] seen_skip_q;
@@ -136,6 +153,7 @@ module flu_uop_queue_xfer
     seen_arm_q        <= xfer_arm;
     seen_closing_q    <= xfer_closing;
     seen_forbidden_q  <= xfer_forbidden;
+    seen_fixed_q      <= xfer_fixed;
     seen_change_q     <= xfer_change;
     seen_gap_q        <= xfer_gap;
     seen_skip_q       <= xfer_skip;
@@ -200,6 +218,7 @@ module flu_uop_queue_xfer
   assign seen_xfer_o       = seen_xfer_q;
   assign seen_taken_o      = seen_taken_q;
   assign seen_forbidden_o  = seen_forbidden_q;
+  assign seen_fixed_o      = seen_fixed_q;
   assign seen_change_o     = seen_change_q;
   assign seen_gap_o        = seen_gap_q;
   assign seen_skip_o       = seen_skip_q;

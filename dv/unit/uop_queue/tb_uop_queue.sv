@@ -426,7 +426,8 @@ module tb_uop_queue;
     KIND_DELTA,
     KIND_VTYPE,
     KIND_CARRY,
-    KIND_FUSED
+    KIND_FUSED,
+    KIND_VSETVL
   } loop_kind_e;
 
   class prog_entry;
@@ -455,6 +456,14 @@ module tb_uop_queue;
   logic      body_carry    [int][int];
   logic      body_eligible [int];
   logic      body_strict   [int];
+  logic      body_refused  [int];
+  logic      body_late     [int];
+
+  // A loop that the rules refuse in every pass leaves its head refused until
+  // the next loop's first backward branch, which therefore arms nothing, and
+  // that loop locks one or more iterations later
+  logic      strict_next;
+  logic      last_refused;
 
   // Path and FTQ-side state
   logic      path_enabled;
@@ -493,6 +502,14 @@ module tb_uop_queue;
   int        fuse_write_cycle;
   int        fuse_writes_replay;
   int        fuse_writes_before;
+  logic      path_full;
+  int        fill_loop;
+  int        fill_from;
+  int        fill_to;
+  int        fill_first_cycle;
+  int        fill_last_cycle;
+  int        fill_slots;
+  int        refused_fills;
 
   function automatic int ptr_distance(ftq_ptr_t from, ftq_ptr_t to);
     return int'(7'({to.wrap, to.idx} - {from.wrap, from.idx}));
@@ -671,6 +688,7 @@ module tb_uop_queue;
       for (int part = 0; part < insts[inst].uops; part++) begin
         uq_uop_t uop;
         logic    inner;
+        logic    unknown;
         uop               = '0;
         uop.uop.cls       = uop_class_e'(1 + (uop_index + id) % 9);
         uop.uop.op        = OpWidth'(100 + ((uop_index * 37 + id) % 200));
@@ -691,9 +709,19 @@ module tb_uop_queue;
                 (id % 2 == 0);
         uop.vstate   = inner ? inner_vstate : loop_vstate;
         uop.sp_delta = inner ? inner_delta : loop_delta;
+        // A vsetvl leaves the vtype of every later uop unknown
+        unknown      = (kind == KIND_VSETVL) && (uop_index > special);
+        if (unknown) begin
+          uop.vstate.unknown = 1'b1;
+          uop.vstate.tag     = vset_tag_t'(id);
+        end
         if (uop_index == special) begin
           unique case (kind)
             KIND_ROM:   uop.from_rom = 1'b1;
+            KIND_VSETVL: begin
+              uop.uop.cls = CLS_VSET;
+              uop.uop.op  = OP_VSETVL;
+            end
             KIND_SYNC: begin
               uop.uop.cls = CLS_ALU;
               uop.uop.op  = OP_SP_SYNC;
@@ -761,6 +789,7 @@ module tb_uop_queue;
     start  = (entries == 1) ? $urandom_range(0, 3) : $urandom_range(0, Parcels - 2);
     body_entries[id]  = entries;
     body_strict[id]   = strict_next;
+    body_late[id]     = last_refused;
     strict_next       = 1'b0;
     for (int iteration = 0; iteration < iterations; iteration++) begin
       prog_entry body[$];
@@ -778,6 +807,9 @@ module tb_uop_queue;
         body_eligible[id] = (kind inside {KIND_PLAIN, KIND_CARRY, KIND_FUSED}) &&
                             (total <= LoopMaxUops) &&
                             short_chains(id);
+        body_refused[id]  = (kind inside {KIND_ROM, KIND_FAULT, KIND_DELTA, KIND_VTYPE, KIND_VSETVL}) ||
+                            (total > LoopMaxUops) || !short_chains(id);
+        last_refused      = body_refused[id];
         if ((uops_total >= 60) && (total != uops_total)) begin
           fail($sformatf("loop %0d built with %0d uops, asked %0d", id, total, uops_total));
         end
@@ -892,6 +924,7 @@ module tb_uop_queue;
     id     = loop_serial;
     window = 4096 + ($urandom_range(0, 1 << 16) << 8);
     body_strict[id] = strict_next;
+    body_late[id]   = last_refused;
     strict_next     = 1'b0;
     for (int iteration = 0; iteration < iterations; iteration++) begin
       prog_entry body[$];
@@ -912,6 +945,8 @@ module tb_uop_queue;
           body_carry[id][entry] = body[entry].carry_out;
         end
         body_eligible[id] = (total <= LoopMaxUops) && short_chains(id);
+        body_refused[id]  = !body_eligible[id];
+        last_refused      = body_refused[id];
       end
       for (int entry = 0; entry < body.size(); entry++) begin
         pending.push_back(body[entry]);
@@ -925,7 +960,6 @@ module tb_uop_queue;
   // Straight code of more than a body's worth of uops lets detection give up
   // any older loop, so the next loop's lock point is the start of its fourth
   // iteration.
-  logic strict_next;
 
   task automatic add_idle_code();
     int total;
@@ -1025,7 +1059,7 @@ module tb_uop_queue;
   function automatic void drive_path_group();
     int slots;
     clear_inputs();
-    slots = $urandom_range(0, path_rate);
+    slots = path_full ? path_rate : $urandom_range(0, path_rate);
     for (int slot = 0; slot < slots; slot++) begin
       prog_entry item;
       item = entry_at(path_ptr);
@@ -1148,6 +1182,12 @@ module tb_uop_queue;
               end else begin
                 event_decoder_b++;
               end
+              if ((item.loop_id == fill_loop) && (item.iteration >= fill_from) &&
+                  (item.iteration <= fill_to)) begin
+                if (fill_slots == 0) fill_first_cycle = cycle;
+                fill_last_cycle = cycle;
+                fill_slots++;
+              end
               item.next_uop++;
               rename_loop = item.loop_id;
               delivered++;
@@ -1172,7 +1212,9 @@ module tb_uop_queue;
         end else begin
           if ((item.loop_id < 0) || !body_eligible[item.loop_id] || (item.body_index != 0) ||
               (item.iteration < 3) ||
-              (body_strict[item.loop_id] && must_lock && (item.iteration != 3))) begin
+              (body_strict[item.loop_id] && must_lock && !body_late[item.loop_id] &&
+               (item.iteration != 3)) ||
+              (body_late[item.loop_id] && (item.iteration < 4))) begin
             fail($sformatf("lock at entry %0d: loop %0d index %0d iteration %0d eligible %0b",
                            lb_lock_ftq, item.loop_id, item.body_index, item.iteration,
                            (item.loop_id >= 0) ? body_eligible[item.loop_id] : 1'b0));
@@ -1388,6 +1430,7 @@ module tb_uop_queue;
     stale_left    = 0;
     group_pending = 1'b0;
     model_locked  = 1'b0;
+    last_refused  = 1'b0;
   endtask
 
   task automatic flush_now();
@@ -1538,7 +1581,7 @@ module tb_uop_queue;
   endtask
 
   task automatic scenario_never_locked();
-    loop_kind_e kinds[$] = '{KIND_ROM, KIND_SYNC, KIND_FAULT, KIND_DELTA, KIND_VTYPE};
+    loop_kind_e kinds[$] = '{KIND_ROM, KIND_SYNC, KIND_FAULT, KIND_DELTA, KIND_VTYPE, KIND_VSETVL};
     $display("cycle %0d: %m", cycle);
     foreach (kinds[index]) begin
       add_straight(1);
@@ -1549,6 +1592,62 @@ module tb_uop_queue;
         fail($sformatf("%s loop locked", kinds[index].name()));
       end
     end
+  endtask
+
+  // Loops that the rules refuse in every pass, from paths of eight uops per
+  // cycle with rename always ready. Detection must keep their heads and
+  // leave their groups uncut, so that from the seventh iteration to the
+  // third last rename is filled at least 5.6 of 6 slots per cycle.
+  task automatic scenario_refused_fill();
+    loop_kind_e kinds  [$] = '{KIND_PLAIN, KIND_PLAIN, KIND_ROM, KIND_FAULT, KIND_DELTA, KIND_VTYPE,
+                               KIND_VSETVL, KIND_CARRY};
+    int         uops   [$] = '{65, 130, 25, 19, 31, 40, 27, 0};
+    int         entries[$] = '{4, 7, 2, 1, 3, 2, 2, 4};
+    int         iterations;
+    string      name;
+    $display("cycle %0d: %m", cycle);
+    iterations = 24;
+    path_full  = 1'b1;
+
+    // Blocks of 12 to 15 uops, each ending with a taken jump to the next
+    for (int shape = 0; shape < 2; shape++) begin
+      int   blocks[$];
+      logic empty [$];
+      blocks = (shape == 0) ? '{12, 13, 14, 15, 12, 13, 14, 12} : '{12, 13, 14, 15, 12, 12, 12};
+      foreach (blocks[index]) empty.push_back(1'b0);
+      add_straight(1);
+      add_chain_loop(blocks, empty, iterations, -1);
+      measure_refused_fill(iterations, $sformatf("%0d blocks", blocks.size()));
+    end
+
+    foreach (kinds[index]) begin
+      add_straight(1);
+      add_loop(uops[index], entries[index], kinds[index], iterations, -1);
+      measure_refused_fill(iterations, kinds[index].name());
+    end
+    fill_loop = -1;
+    path_full = 1'b0;
+  endtask
+
+  // Runs the last queued loop and checks its fill from the seventh
+  // iteration to the third last
+  task automatic measure_refused_fill(int iterations, string name);
+    real fill;
+    fill_loop  = loop_serial;
+    fill_from  = 6;
+    fill_to    = iterations - 3;
+    fill_slots = 0;
+    add_straight(2);
+    run_program(8000);
+    expect_locked(loop_serial, 1'b0, $sformatf("refused loop, %s", name));
+    fill = (fill_slots == 0) ? 0.0 : real'(fill_slots) / real'(fill_last_cycle - fill_first_cycle + 1);
+    $display("refused loop, %s, %0d uops: %0.3f of 6 rename slots per cycle", name,
+             fill_slots / (fill_to - fill_from + 1), fill);
+    if (fill < 5.6) begin
+      fail($sformatf("refused loop, %s: %0.3f of 6 rename slots per cycle, at least 5.6 expected", name,
+                     fill));
+    end
+    refused_fills++;
   endtask
 
   // Bodies whose entries all end with a carried-out first half but the
@@ -1749,6 +1848,8 @@ module tb_uop_queue;
     scenario_lock_sizes();
     path_rate = RenameWidth;
     scenario_never_locked();
+    scenario_refused_fill();
+    path_rate = RenameWidth;
     scenario_mid_body_exit();
     scenario_many_entries();
     scenario_carry_chains();
@@ -1815,6 +1916,10 @@ module tb_uop_queue;
     fuse_write_cycle    = -100;
     fuse_writes_replay  = 0;
     fuse_writes_before  = 0;
+    path_full           = 1'b0;
+    fill_loop           = -1;
+    fill_slots          = 0;
+    refused_fills       = 0;
     model_locked        = 1'b0;
     model_exit_known    = 1'b0;
     group_pending       = 1'b0;
@@ -1856,6 +1961,7 @@ module tb_uop_queue;
         (many_entries_locked != 2 * LoopMaxUops) ||
         (backpressure_replay == 0) || (carry_moves == 0) || (mid_body_exits == 0) ||
         (disable_exits == 0) || (long_chains_refused == 0) || (fuse_writes_replay == 0) ||
+        (refused_fills == 0) ||
         (fuse_writes_before == 0)) begin
       fail("a loop-buffer case was not reached");
     end
