@@ -141,6 +141,66 @@
     expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
   endtask
 
+  // Rename slots filled over 20,000 cycles from the 500th pass by a hot loop
+  // that the loop buffer refuses (more than 64 uops, a ROM uop or a net
+  // stack delta), loop buffer and uop cache on, back end resolving and
+  // retiring at once. No measured uop may come from the loop buffer.
+  task automatic test_refused_loop_fill(bit sp_tracker_on);
+    longint unsigned head;
+    longint unsigned from_cycle;
+    longint unsigned to_cycle;
+    longint unsigned slots;
+    int              first;
+    int              final_index;
+    int              heads;
+    real             fill;
+    config_h.resolve_delay_min = 0;
+    config_h.resolve_delay_max = 0;
+    config_h.retire_delay_min  = 0;
+    config_h.retire_delay_max  = 0;
+    if (sp_tracker_on) begin
+      config_h.sp_tracker_on      = 1;
+      backend.model.sp_tracker_on = 1;
+      settings.sp_tracker_off     = 1'b0;
+    end
+    settings.uop_cache_off   = 1'b0;
+    settings.loop_buffer_off = 1'b0;
+    configure(settings);
+    stall_watch = 1;
+    head        = symbols_h.get("loop_head");
+    backend.mark_pc.push_back(head);
+    start_and_finish();
+
+    first       = -1;
+    final_index = -1;
+    heads       = 0;
+    foreach (backend.mark_hit_pc[i]) begin
+      if (backend.mark_hit_pc[i] != head) continue;
+      heads++;
+      if (first < 0 && heads >= 500) first = i;
+      if (first >= 0 && final_index < 0 && backend.mark_cycle[i] >= backend.mark_cycle[first] + 20000) begin
+        final_index = i;
+      end
+    end
+    fill  = 0.0;
+    slots = 0;
+    if (first >= 0 && final_index > first) begin
+      from_cycle = backend.mark_cycle[first];
+      to_cycle   = backend.mark_cycle[final_index];
+      slots      = backend.mark_slots[final_index] - backend.mark_slots[first];
+      fill       = real'(slots) / real'(to_cycle - from_cycle);
+      $display("result: %s fills %0.3f of 6 rename slots per cycle (target 5.6) over %0d cycles",
+               config_h.test_name, fill, to_cycle - from_cycle);
+      $display("result: measured uops %0d from the uop cache, %0d from the decoders, %0d from the ROM, %0d replayed",
+               uops_from(SourceUopCache, from_cycle + 1, to_cycle), uops_from(SourceDecoder, from_cycle + 1, to_cycle),
+               uops_from(SourceRom, from_cycle + 1, to_cycle), uops_from(SourceLoop, from_cycle + 1, to_cycle));
+      expect_true(uops_from(SourceLoop, from_cycle + 1, to_cycle) == 0, "no measured uop replayed");
+    end
+    expect_true(final_index > first && first >= 0, "measurement window of 20,000 cycles reached");
+    expect_true(fill >= 5.6, "hot loop fills at least 5.6 of 6 rename slots per cycle");
+    expect_true(backend.instructions == trace_h.records.size(), "every record delivered");
+  endtask
+
   // --------------------------------------------------------------------------
   // FTQ order
   // --------------------------------------------------------------------------
@@ -357,6 +417,10 @@
       "hot_lb_half_33",
       "hot_lb_half_40":    test_straddle_fill(SourceUopCache, 1);
       "lb_carry_run":      test_lb_carry_run();
+      "hot_lb_long_105",
+      "hot_lb_long_90",
+      "hot_lb_rom":        test_refused_loop_fill(0);
+      "hot_lb_sp_delta":   test_refused_loop_fill(1);
       "lb_exit_vset":      test_lb_exit_vset();
       "straddle_inval_retire": test_straddle_inval_retire();
       "ftq_tail_alias":    test_ftq_tail(0, 1);

@@ -194,6 +194,10 @@ TOP_TESTS := straight_ipc:straight \
              hot_lb_half_25:lbh25 \
              hot_lb_half_33:lbh33 \
              hot_lb_half_40:lbh40 \
+             hot_lb_long_105:lbl105 \
+             hot_lb_long_90:lbl90 \
+             hot_lb_rom:lbrom \
+             hot_lb_sp_delta:lbsp \
              uc_tail_carry:uctail \
              shape_uop_cache:shape1 \
              shape_loop_buffer:shape2 \
