@@ -120,9 +120,9 @@ following all hold for the iteration that has just been compared:
 * the vtype state and stack delta after the closing branch equal those
   after the closing branch of the iteration before, so the net stack delta
   is zero and the vtype is equal at both ends
-* no uop is a ROM uop, a stack-pointer sync uop, a fault uop or a fused
-  pair whose fusion is off, none has an unknown vtype, and every entry was
-  final when its uops were transferred
+* no uop is a ROM uop, a vsetvl, a stack-pointer sync uop, a fault uop or
+  a fused pair whose fusion is off, none has an unknown vtype, and every
+  entry was final when its uops were transferred
 * the loop-buffer disable bit and single-step are off
 * the body is still in the storage, that is, the uops held behind it plus
   its own uops are at most 128 (the writes of the lock cycle are left out,
@@ -142,8 +142,8 @@ or single-step.
 =======  ======================================================================
 state    action
 =======  ======================================================================
-idle     a backward taken branch that ends its rename group arms detection
-         and gives the head
+idle     a backward taken branch from the paths that ends its rename group
+         arms detection and gives the head, unless that head is refused
 record   writes one locked entry per entry with uops of the iteration
 compare  compares every entry with the recorded one, and marks the storage
          position of the head and the body offset of every entry end
@@ -171,22 +171,50 @@ lies between the write port's bypass and the queue pointers. A group
 therefore also ends at a transfer that is not taken, and every cut leaves
 the rest of its group empty. The first iteration ends with the arming
 branch, the second is recorded and the third compared, so the lock
-point is the start of the fourth iteration when detection is idle as the
-loop is entered, and never earlier. In record and compare, the queue loads
-nothing while a taken end is in the output register or in the transfer
-stage, so the group with the closing branch leaves the output register
+point is the start of the fourth iteration when detection is idle and holds
+no refused head as the loop is entered, and never earlier. In record and
+compare, the queue loads nothing while a taken end is in the output register
+or in the transfer stage, so the group with the closing branch leaves the output register
 empty for two cycles. The lock is taken in the cycle after that group
 transfers to rename. The uops written behind the body are then dropped,
 because they belong to the entries the loop buffer will replay, and the
 queue accepts and drops every further write until the exit record is sent.
 
-An iteration refused for a carry chain (section 3.1) would be refused again
-in every pass, while the cut kept ending groups at each control transfer.
-Detection therefore keeps the head of such a loop, and as long as it holds
-it, groups are not cut and no branch arms detection. The head is dropped at
-a backward taken branch to another target, after 64 uops without a branch
-to the head, and on a back-end flush, a decode redirect, the disable bit, a
-fusion stop or single-step.
+Some refusals would repeat in every pass, while the cut kept ending groups
+at each control transfer and arming again put every pass through record.
+Detection therefore keeps the head of a loop refused for one of the
+following reasons:
+
+* the recorded iteration passes 64 uops
+* it holds a chain of three entries with a carry-out (section 3.1)
+* the vtype state or stack delta after its closing branch differs from
+  that after the arming branch, whose vtype is known (a net stack delta, or
+  a vtype that changes between iterations)
+* the recorded or the compared iteration holds a ROM uop, a fault uop or
+  a vsetvl
+
+An iteration that has shown a backward taken branch to another target holds
+an inner loop and is never refused, so that the inner loop's next branch
+arms detection at once.
+
+As long as detection holds a refused head, groups are not cut and no branch
+to that head arms detection. The head is dropped at a backward taken branch
+to another target, which arms nothing itself, because its group was not cut,
+and on a back-end flush, a decode redirect, the disable bit, a fusion stop
+or single-step. A loop entered while a head is held therefore locks at the
+start of its fifth iteration at the earliest. No count of uops drops the
+head, because a body of more than 64 uops shows no branch to its head
+within 64 uops.
+
+The other failed rules can pass in a later iteration of the same loop, and
+the loop then locks, so they return detection to idle without keeping the
+head: a sync uop, an unknown vtype, a fused pair whose fusion is off, an
+entry that is not final, an FTQ pointer that skips an entry, a compared
+iteration that differs from the recorded one and a body that no longer fits
+in the storage. A loop that fails one of them in every pass is armed again
+in every pass, and its groups keep ending at control transfers. A branch
+replayed by the loop buffer arms nothing, because the entries after the
+replay are those that the locked body does not predict.
 
 4 Replay
 ========
@@ -440,9 +468,10 @@ expected rename stream is every allocated entry's uops in FTQ order, so a
 uop lost or duplicated by a lock, a replay or an exit fails the run. A loop
 model written from this chapter checks every lock point (the start of an
 iteration, at least the fourth, of a loop that the rules of section 3.1
-allow, and exactly the fourth for loops entered after more than 64 uops of
-straight code), every stream entry taken (the next body entry, final), every
-exit pointer (the first new entry that the body does not predict, moved
+allow, exactly the fourth for loops entered after more than 64 uops of
+straight code that follow no refused loop, and at least the fifth for loops
+that follow one), every stream entry taken (the next body entry, final),
+every exit pointer (the first new entry that the body does not predict, moved
 before a chain of entries with a carry-out) and every exit record against the
 program. While the disable bit is set, it checks that no entry is taken at an
 entry boundary after an entry without a carry-out, the replay being inside an
@@ -456,8 +485,16 @@ scenario                       content
 lock sizes                     loops of 3, 5, 6, 7, 12, 17, 24, 40, 63 and 64 uops lock, loops
                                of 65 and 70 uops do not, with the paths at up to six and up
                                to eight uops per cycle
-never locked                   a ROM uop, a sync uop, a fault uop, a nonzero net stack delta
-                               and a vtype that changes between iterations
+never locked                   a ROM uop, a sync uop, a fault uop, a nonzero net stack delta,
+                               a vtype that changes between iterations and a vsetvl
+refused fill                   loops refused in every pass, 24 iterations each, from paths of
+                               eight uops per cycle: blocks of 12 to 15 uops that each end
+                               with a taken jump to the next (eight blocks of 105 uops and
+                               seven of 90), bodies of 65 and 130 uops, a ROM uop, a fault
+                               uop, a net stack delta, a vtype that changes, a vsetvl and a
+                               chain of three carry-outs. Rename must be filled at least 5.6
+                               of 6 slots per cycle from the seventh iteration to the third
+                               last
 mid-body exit                  bodies of two to four entries with carried instructions and
                                vtype and stack changes inside the body, left by a different
                                prediction inside the last iteration, with and without rename
@@ -487,8 +524,8 @@ reset in replay                a reset 0 to 12 cycles into a replay, a write in 
 The run fails unless at least 20 locks, 10 exits, 20 flushes and two resets
 during a replay, rename backpressure during a replay, an exit moved before a
 carry-out, a mid-body exit, an exit by the disable bit, a locked body of
-128 entries, a refused chain of three and fusion turned off both in a
-replay and before a lock were seen. The
+128 entries, a refused chain of three, the refused fill loops and fusion
+turned off both in a replay and before a lock were seen. The
 counts of one run of each seed are given in the following table
 (``make unit-uop_queue``).
 
@@ -497,9 +534,9 @@ seed  locks  exits  replayed uops   flushes, resets         exits moved, mid-   
                                     in replay               body, by disable      replay, before
                                                             or fusion stop        a lock
 ====  =====  =====  ==============  ======================  ====================  ================
-1     216    120    61,011          93, 4                   17, 32, 27            8, 8
-2     218    121    60,925          93, 4                   16, 29, 28            9, 7
-3     217    122    60,928          92, 4                   15, 31, 28            10, 6
+1     218    121    60,436          93, 4                   9, 33, 28             9, 7
+2     218    122    61,517          92, 4                   10, 37, 28            10, 6
+3     219    123    60,761          92, 4                   7, 35, 29             10, 6
 ====  =====  =====  ==============  ======================  ====================  ================
 
 10 Results
@@ -525,6 +562,15 @@ hot loops of 25, 33 and 40 uops     5.6 of 6     6.000 slots each, never        
 whose entries all carry out but                  locked, every measured uop      hot_lb_half_25,
 the closing one                                  from the uop cache              hot_lb_half_33,
                                                                                  hot_lb_half_40
+hot loops of 105 and 90 uops in     5.6 of 6     6.000 slots each, never         ``top-tests``,
+eight and seven blocks of 12 to 15               locked, every measured uop      hot_lb_long_105,
+that each end with a taken jump                  from the uop cache              hot_lb_long_90
+hot loop of 52 uops in four blocks  5.6 of 6     6.000 slots, never locked,      ``top-tests``,
+whose stack delta falls by 8 a                   every measured uop from the     hot_lb_sp_delta
+pass                                             uop cache
+hot loop of 52 uops in four blocks  5.6 of 6     2.409 slots, never locked,      ``top-tests``,
+with a CSR read                                  missed, the same with the loop  hot_lb_rom
+                                                 buffer off
 ==================================  ===========  ==============================  ==========================
 
 The cell counts and worst setup slack at 2.5 ns of the unit and of its
