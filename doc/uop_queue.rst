@@ -585,12 +585,12 @@ ahead of the output register, the last ones this RTL.
 ==========================  ============  ==========  ============  ==========
 module                      cells before  slack       cells after   slack
 ==========================  ============  ==========  ============  ==========
-``flu_uop_queue``           216,358       +35.0 ps    140,265       +30.8 ps
-``flu_uop_queue_loop``      111,277       +136.0 ps   52,542        +142.1 ps
+``flu_uop_queue``           216,358       +35.0 ps    143,639       +132.6 ps
+``flu_uop_queue_loop``      111,277       +136.0 ps   51,886        +52.4 ps
 ``flu_uop_queue_table``     in the loop               37,588        +178.4 ps
 ``flu_uop_queue_replay``    23,191        +79.5 ps    9,697         -74.5 ps
 ``flu_uop_queue_stream``    21,150        +3.0 ps     5,825         -69.1 ps
-``flu_uop_queue_xfer``      4,016         +464.3 ps   4,087         +463.8 ps
+``flu_uop_queue_xfer``      4,016         +464.3 ps   4,118         +389.7 ps
 ==========================  ============  ==========  ============  ==========
 
 The replay figures include the stream, and the loop's include every module
@@ -598,7 +598,7 @@ but the queue. The table was built with ``FLU_TIME_RESET=1``, because it has
 no register with an asynchronous reset, and its figure includes every bit
 of its one-place read, of which the stream uses 26. The worst paths of the
 replay and the stream alone start at the locked entry count, a register of
-the loop. The unit holds 32,518 registers and 20,850 um2 after, against
+the loop. The unit holds 32,518 registers and 20,903 um2 after, against
 31,371 and 30,794 um2 before. Before, the stream read the 64 locked entries at nine places, and the loop
 wrote them from seven places and compared them at seven. Most of the remaining cells are in the queue storage, 128 uops of
 154 bits in flops with their write selects and port A's reads, and in the
@@ -611,16 +611,16 @@ read for the held group, so the PC rebuild starts at the output register,
 and the rename cut is judged from the uops, so the write port's bypass
 reaches the queue pointers and port A's rows through the cut and the count
 only. The lock's room check uses the held count without the writes of the
-cycle. In the unit run the worst path to port A's rows starts at the loop's
-uop count (+106.5 ps), where before it started at the write valid input
-(+35.0 ps). The worst path of the unit runs inside the stream, from its
-registered entries to the expected fields (+30.8 ps), and the worst path
-from ``lb_entry_i`` ends at port A's rows (+272.1 ps). The estimate of the
-layout meets the clock with 44 ps to spare. Small changes of the RTL move
+cycle. In the unit run the worst path, to port A's rows, starts at the
+loop's uop count (+132.6 ps), where before it started at the write valid
+input (+35.0 ps). The worst path inside the stream runs from its registered
+entries to the expected fields (+172.8 ps), and the worst path from
+``lb_entry_i`` ends at the stream's exit record (+297.0 ps). The estimate of
+the layout meets the clock with 86 ps to spare. Small changes of the RTL move
 these figures by more than 100 ps either way. ``make synth`` of the whole
 block was not run on this RTL.
 
 By the rough count that synthesis logs, 40 % of the gates come from the
 queue storage and 20 % from the locked entries and their reads. The unit
-therefore misses its budget of 100,000 cells by about 40,000, which is more
+therefore misses its budget of 100,000 cells by about 44,000, which is more
 than the locked entries take in all.
