@@ -18,6 +18,7 @@ module flu_seq_crack
 
     output logic                busy_o,
     output logic                first_o,
+    output logic                sp_o,
     output logic                fault_o,
     output logic [SeqWidth-1:0] out_valid_o,
     output uop_t                out_uop_o  [SeqWidth],
@@ -123,6 +124,7 @@ module flu_seq_crack
 
   assign busy_o = busy_q;
   assign first_o = busy_q && (state_q.pos == '0);
+  assign sp_o = names_sp(desc_q.base);
   assign fault_o = busy_q && desc_q.fault;
   assign done_o = busy_q && advance_i && ((state_q.pos + CountWidth'(SeqWidth)) >= total);
 

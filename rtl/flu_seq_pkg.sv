@@ -171,6 +171,13 @@ package flu_seq_pkg;
     return (u.cls == CLS_VALU) || (u.cls == CLS_VMEM);
   endfunction
 
+  // Reads or writes sp (x2)
+  function automatic logic names_sp(uop_t u);
+    reg_t stack;
+    stack = '{rclass: RC_INT, idx: RegIdxWidth'(2)};
+    return (u.dst == stack) || (u.src[0] == stack) || (u.src[1] == stack) || (u.src[2] == stack);
+  endfunction
+
   // Signed LMUL exponent of a legal vlmul
   function automatic int lmul_exp(logic [2:0] vlmul);
     return vlmul[2] ? (int'(vlmul) - 8) : int'(vlmul);

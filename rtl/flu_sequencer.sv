@@ -26,6 +26,7 @@ module flu_sequencer
     // --------------------------------------------------------------------------
     output logic    [DeliverWidth-1:0] uq_valid_o,
     output uq_uop_t                    uq_o      [DeliverWidth],
+    output logic    [DeliverWidth-1:0] uq_sp_o,
     input  logic                       uq_ready_i,
 
     // --------------------------------------------------------------------------
@@ -94,8 +95,10 @@ module flu_sequencer
 
   logic      [DeliverWidth-1:0] stage1_valid_q;
   uq_uop_t                      stage1_q       [DeliverWidth];
+  logic      [DeliverWidth-1:0] stage1_sp_q;
   logic      [DeliverWidth-1:0] out_valid;
   uq_uop_t                      out_uop        [DeliverWidth];
+  logic      [DeliverWidth-1:0] out_sp;
 
   logic                         stage2_ready;
   logic                         stage1_ready;
@@ -114,6 +117,7 @@ module flu_sequencer
   logic    [DecodeWidth-1:0] vsetvl;
   logic    [DecodeWidth-1:0] carried;
   logic    [DecodeWidth-1:0] start;
+  logic    [DecodeWidth-1:0] slot_sp;
 
   // Crack class and configuration facts of every slot, from the decoders
   crack_class_t              slot_class[DecodeWidth];
@@ -124,6 +128,7 @@ module flu_sequencer
     assign special[slot] = dec_rom[slot] || is_vector(dec_i[slot].uop);
     assign slot_class[slot] = crack_class_t'(dec_i[slot].crack);
     assign vsetvl[slot] = slot_class[slot].vsetvl;
+    assign slot_sp[slot] = names_sp(dec_i[slot].uop);
 
     // A carried instruction opens its entry, and the instruction ahead of it
     // ends short of the entry's end without entry_end
@@ -266,6 +271,7 @@ module flu_sequencer
 
   logic                    engine_busy;
   logic                    engine_first;
+  logic                    engine_sp;
   logic                    engine_fault;
   logic                    engine_done;
   logic     [SeqWidth-1:0] engine_valid;
@@ -387,6 +393,7 @@ module flu_sequencer
   crack_state_t                   head_next;
   ftq_ptr_t                       head_ftq;
   logic                           head_rom;
+  logic                           head_sp;
 
   for (genvar slot = 0; slot < DecodeWidth; slot++) begin : g_head_pick
     assign head_pick[slot] = (head_q == slot_t'(slot));
@@ -402,6 +409,7 @@ module flu_sequencer
   end
 
   assign head_rom = |(head_pick & dec_rom);
+  assign head_sp  = |(head_pick & slot_sp);
   assign head_path = !engine_busy && (|(head_pick & live & special)) && (head_rom || !vstate.unknown);
 
   for (genvar index = 0; index < RomMaxUops; index++) begin : g_head_rom_index
@@ -474,6 +482,7 @@ module flu_sequencer
       .load_state_i(head_path ? head_next : '0),
       .busy_o      (engine_busy),
       .first_o     (engine_first),
+      .sp_o        (engine_sp),
       .fault_o     (engine_fault),
       .out_valid_o (engine_valid),
       .out_uop_o   (engine_uop),
@@ -487,6 +496,7 @@ module flu_sequencer
 
   logic     [DeliverWidth-1:0] new_valid;
   uq_uop_t                     new_uop         [DeliverWidth];
+  logic     [DeliverWidth-1:0] new_sp;
   logic                        new_ckpt;
   ftq_ptr_t                    new_ckpt_ftq;
   vstate_t                     new_ckpt_vstate;
@@ -498,6 +508,7 @@ module flu_sequencer
 
   always_comb begin
     new_valid       = '0;
+    new_sp          = '0;
     new_ckpt        = 1'b0;
     new_ckpt_ftq    = run_ckpt_ftq;
     new_ckpt_vstate = run_ckpt_vstate;
@@ -514,6 +525,7 @@ module flu_sequencer
         new_uop[out].sp_delta = sp_delta_q;
         new_uop[out].from_rom = engine_rom;
       end
+      new_sp[0]       = engine_first && engine_sp;
       new_ckpt        = engine_first && engine_start_q;
       new_ckpt_ftq    = engine_ftq;
       new_ckpt_vstate = vstate;
@@ -524,6 +536,7 @@ module flu_sequencer
       new_uop[0].vstate   = vstate;
       new_uop[0].sp_delta = sp_delta_q;
       new_uop[0].from_rom = head_rom;
+      new_sp[0]           = head_sp;
       new_ckpt            = |(head_pick & start);
       new_ckpt_ftq        = head_ftq;
       new_ckpt_vstate     = vstate;
@@ -736,13 +749,16 @@ module flu_sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage1_valid_q <= '0;
+      stage1_sp_q    <= '0;
       ckpt_valid_q   <= 1'b0;
     end else begin
       ckpt_valid_q <= advance && new_ckpt;
       if (flush_all_i) begin
         stage1_valid_q <= '0;
+        stage1_sp_q    <= '0;
       end else if (stage1_ready) begin
         stage1_valid_q <= advance ? new_valid : '0;
+        stage1_sp_q    <= advance ? new_sp : '0;
       end
     end
   end
@@ -762,16 +778,20 @@ module flu_sequencer
   if (OutputStage) begin : g_output_stage
     logic    [DeliverWidth-1:0] stage2_valid_q;
     uq_uop_t                    stage2_q       [DeliverWidth];
+    logic    [DeliverWidth-1:0] stage2_sp_q;
 
     assign stage2_ready = !(|stage2_valid_q) || uq_ready_i;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         stage2_valid_q <= '0;
+        stage2_sp_q    <= '0;
       end else if (flush_all_i) begin
         stage2_valid_q <= '0;
+        stage2_sp_q    <= '0;
       end else if (stage2_ready) begin
         stage2_valid_q <= stage1_valid_q;
+        stage2_sp_q    <= stage1_sp_q;
       end
     end
 
@@ -783,14 +803,17 @@ module flu_sequencer
 
     assign out_valid = stage2_valid_q;
     assign out_uop   = stage2_q;
+    assign out_sp    = stage2_sp_q;
   end else begin : g_no_output_stage
     assign stage2_ready = uq_ready_i;
     assign out_valid    = stage1_valid_q;
     assign out_uop      = stage1_q;
+    assign out_sp       = stage1_sp_q;
   end
 
   assign uq_valid_o          = out_valid;
   assign uq_o                = out_uop;
+  assign uq_sp_o             = out_sp;
   assign seq_ckpt_valid_o    = ckpt_valid_q;
   assign seq_ckpt_ftq_o      = ckpt_ftq_q;
   assign seq_ckpt_vstate_o   = ckpt_vstate_q;
@@ -826,6 +849,10 @@ module flu_sequencer
   `FLU_ASSERT(DescSlotLoaded_A, load |-> (desc_pick == (DecodeWidth'(1) << next_slot)))
   `FLU_ASSERT(SwitchIsRestore_A, restore_switch_i |-> restore_valid_i)
   `FLU_ASSERT(HeadPathLoads_A, (advance && head_path) |-> load && (next_slot == head_q))
+  `FLU_ASSERT(HeadSpMarked_A, (head_path && names_sp(head_uop)) |-> head_sp)
+  for (genvar out = 0; out < SeqWidth; out++) begin : g_sp_check
+    `FLU_ASSERT(EngineSpMarked_A, (engine_valid[out] && names_sp(engine_uop[out])) |-> engine_sp)
+  end
   `FLU_ASSERT_KNOWN(UqValidKnown_A, uq_valid_o)
   `FLU_ASSERT_KNOWN(DecReadyKnown_A, dec_ready_o)
 

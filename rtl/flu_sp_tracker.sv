@@ -17,6 +17,7 @@ module flu_sp_tracker
     input  uq_uop_t                    uq_i       [DeliverWidth],
     output logic                       uq_ready_o,
     input  logic    [DeliverWidth-1:0] seq_valid_i,
+    input  logic    [DeliverWidth-1:0] seq_sp_i,
 
     // --------------------------------------------------------------------------
     // Relative stack deltas of a uop-cache beat
@@ -128,6 +129,13 @@ module flu_sp_tracker
 
   assign scan_valid = skid_full ? skid_scan_q : seq_valid_i;
 
+  // The sequencer marks the first uop of a ROM or vector instruction that
+  // names sp, because the rest of it can arrive in later groups
+  logic [DeliverWidth-1:0] skid_sp_q;
+  logic [DeliverWidth-1:0] inst_sp;
+
+  assign inst_sp = skid_full ? skid_sp_q : seq_sp_i;
+
   // Each slot picks its uop with copies of its own skid valid bit, one copy
   // for every quarter of the uop, because a shared select would drive every
   // input bit through one buffer tree. A slot that is empty in a full skid
@@ -232,10 +240,11 @@ module flu_sp_tracker
   end
 
   // A multi-uop instruction syncs ahead of its first uop when any of its uops
-  // in this group touches sp, so that the sync retires before the whole
-  // instruction and not between two of its uops.
-  // Each slot looks at every later slot of its instruction at once rather
-  // than through a chain over the group.
+  // touches sp, so that the sync retires before the whole instruction and
+  // not between two of its uops. The mark covers uops in later groups, and
+  // a one-uop fault of a marked instruction names no register. Each slot
+  // also looks at every later slot of its instruction at once rather than
+  // through a chain over the group.
   logic [DeliverWidth-1:0] uop_last;
 
   always_comb begin
@@ -243,7 +252,7 @@ module flu_sp_tracker
       uop_last[slot] = in_uop[slot].uop.last;
     end
     for (int slot = 0; slot < DeliverWidth; slot++) begin
-      inst_touch[slot] = touch[slot];
+      inst_touch[slot] = touch[slot] || (inst_sp[slot] && !uop_last[slot]);
       for (int later = slot + 1; later < DeliverWidth; later++) begin
         logic [DeliverWidth-1:0] between;
         between = DeliverWidth'((1 << later) - (1 << slot));
@@ -752,6 +761,7 @@ module flu_sp_tracker
     if (!skid_full) begin
       skid_q         <= uq_i;
       skid_scan_q    <= seq_valid_i;
+      skid_sp_q      <= seq_sp_i;
       skid_rel_q     <= uc_rel_i;
       skid_abs_q     <= uc_abs_i;
       skid_reset_q   <= uc_reset_i;

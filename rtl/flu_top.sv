@@ -190,6 +190,7 @@ module flu_top
   logic                    fuse_suppress_q;
 
   logic [DeliverWidth-1:0] seq_valid;
+  logic [DeliverWidth-1:0] seq_sp;
   uq_uop_t                 seq [DeliverWidth];
   logic                    seq_ready;
 
@@ -655,6 +656,7 @@ module flu_top
     .dec_ready_o          (fused_ready),
     .uq_valid_o           (seq_valid),
     .uq_o                 (seq),
+    .uq_sp_o              (seq_sp),
     .uq_ready_i           (seq_ready),
     .flush_all_i          (legacy_flush_all),
     .restore_valid_i      (restore_valid || legacy_restore),
@@ -815,6 +817,7 @@ module flu_top
     .uq_i               (merge),
     .uq_ready_o         (merge_ready),
     .seq_valid_i        (merge_seq_valid),
+    .seq_sp_i           (seq_sp),
     .uc_rel_i           (merge_rel),
     .uc_abs_i           (merge_abs),
     .uc_reset_i         (merge_reset),
@@ -904,6 +907,7 @@ module flu_top
     .take_i            (fill_take),
     .valid_i           (seq_valid),
     .uops_i            (seq),
+    .sp_i              (seq_sp),
     .vstate_i          (fill_vstate),
     .info_ptr_o        (aux_info_ptr[1:2]),
     .info_i            (aux_info[1:2]),

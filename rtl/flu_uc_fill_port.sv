@@ -42,6 +42,7 @@ module flu_uc_fill_port
   input  logic                         take_i,
   input  logic [DeliverWidth-1:0]      valid_i,
   input  uq_uop_t                      uops_i              [DeliverWidth],
+  input  logic [DeliverWidth-1:0]      sp_i,
   input  vstate_t                      vstate_i,
 
   // --------------------------------------------------------------------------
@@ -209,6 +210,7 @@ module flu_uc_fill_port
       .rst_ni       (rst_ni),
       .valid_i      (valid_i),
       .uops_i       (uops_i),
+      .sp_i         (sp_i),
       .reset_o      (stack_reset),
       .abs_in_o     (stack_abs_in),
       .abs_out_o    (stack_abs_out),

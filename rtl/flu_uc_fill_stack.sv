@@ -11,6 +11,7 @@ module flu_uc_fill_stack
 
     input logic    [DeliverWidth-1:0] valid_i,
     input uq_uop_t                    uops_i [DeliverWidth],
+    input logic    [DeliverWidth-1:0] sp_i,
 
     output logic        [DeliverWidth-1:0] reset_o,
     output logic        [DeliverWidth-1:0] abs_in_o,
@@ -23,10 +24,10 @@ module flu_uc_fill_stack
 
   `include "flu_assert.svh"
 
-  // Each uop is classified as the stack tracker classifies it in this group,
-  // and its delta before and after it is summed, as a carry-save pair, from
-  // the first uop of its entry in the group or from the last reset point
-  // before it. The sums are formed modulo 2^14 (see flu_uc_fill_port).
+  // Each uop is classified as the stack tracker classifies it, and its delta
+  // before and after it is summed, as a carry-save pair, from the first uop
+  // of its entry in the group or from the last reset point before it. The
+  // sums are formed modulo 2^14 (see flu_uc_fill_port).
   localparam int unsigned RelWidth = SpDeltaWidth + 2;
   localparam reg_t StackReg = '{rclass: RC_INT, idx: RegIdxWidth'(2)};
 
@@ -93,17 +94,11 @@ module flu_uc_fill_stack
           rel_t'($signed(uops_i[slot].uop.imm[SpDeltaWidth-1:0])) : '0;
     end
 
-    // The first uop of an instruction resets when a later uop of it in the
-    // group touches sp
+    // The first uop of a multi-uop instruction resets when the sequencer
+    // marks it, because a later uop that touches sp can arrive in a later
+    // group. A fault uop of a marked instruction has last set.
     for (int slot = 0; slot < DeliverWidth; slot++) begin
-      inst_touch[slot] = touch[slot];
-      for (int later = slot + 1; later < DeliverWidth; later++) begin
-        logic [DeliverWidth-1:0] between;
-        between = DeliverWidth'((1 << later) - (1 << slot));
-        if (valid_i[later] && touch[later] && ((uop_last & between) == '0)) begin
-          inst_touch[slot] = 1'b1;
-        end
-      end
+      inst_touch[slot] = touch[slot] || (sp_i[slot] && !uop_last[slot]);
       reset_o[slot] = valid_i[slot] && inst_touch[slot] && !adjust_form[slot] && !rebase_form[slot];
     end
 

@@ -38,6 +38,7 @@ module tb_sequencer;
   logic                         dec_ready;
   logic      [DeliverWidth-1:0] uq_valid;
   uq_uop_t                      uq               [DeliverWidth];
+  logic      [DeliverWidth-1:0] uq_sp;
   logic                         uq_ready;
   logic                         flush_all;
   logic                         restore_valid;
@@ -95,6 +96,7 @@ module tb_sequencer;
       .dec_ready_o         (dec_ready),
       .uq_valid_o          (uq_valid),
       .uq_o                (uq),
+      .uq_sp_o             (uq_sp),
       .uq_ready_i          (uq_ready),
       .flush_all_i         (flush_all),
       .restore_valid_i     (restore_valid),
@@ -710,11 +712,37 @@ module tb_sequencer;
   int        fault_cycle;
   int        fault_delay;
   int        fault_flushes;
+  int        sp_marks;
+  int        sp_late_marks;
 
   function automatic void fail(string what);
     errors++;
     $error("cycle %0d: %s", cycle, what);
     if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic bit names_sp(uop_t u);
+    reg_t stack;
+    stack = '{rclass: RC_INT, idx: RegIdxWidth'(2)};
+    return (u.dst == stack) || (u.src[0] == stack) || (u.src[1] == stack) || (u.src[2] == stack);
+  endfunction
+
+  // The first uop of a ROM or vector instruction carries the mark when the
+  // instruction names sp. For an instruction of more than one uop that is
+  // exactly when one of its expected uops names sp.
+  function automatic string sp_mark_error(int inst, logic mark);
+    logic want;
+    logic any_uop;
+    want    = (stream[inst].d.rom || stream[inst].d.vec_crack) && names_sp(stream[inst].d.uop);
+    any_uop = 1'b0;
+    for (int pos = 0; pos < count_of[inst]; pos++) begin
+      any_uop = any_uop || names_sp(flat[first_of[inst]+pos]);
+    end
+    if (mark != want) return $sformatf("stack mark %0d, expected %0d", mark, want);
+    if ((count_of[inst] > 1) && (mark != any_uop)) begin
+      return $sformatf("stack mark %0d where a uop names sp is %0d", mark, any_uop);
+    end
+    return "";
   endfunction
 
   function automatic bit is_vsetvl(int inst);
@@ -816,6 +844,18 @@ module tb_sequencer;
               if (uq[slot].ftq != stream[expect_inst].d.ftq) fail("uop ftq");
               if (uq[slot].from_rom != stream[expect_inst].d.rom) fail("from_rom flag");
               if (uq[slot].sp_delta != sp_delta) fail("uop stack delta");
+              if (expect_pos == 0) begin
+                problem = sp_mark_error(expect_inst, uq_sp[slot]);
+                if (problem != "") fail($sformatf("inst %0d: %s", expect_inst, problem));
+                if (uq_sp[slot]) sp_marks++;
+                if (uq_sp[slot] && (count_of[expect_inst] > 1) &&
+                    !names_sp(flat[first_of[expect_inst]])) begin
+                  sp_late_marks++;
+                end
+              end else if (uq_sp[slot]) begin
+                fail($sformatf("inst %0d uop %0d: stack mark past the first uop", expect_inst,
+                               expect_pos));
+              end
               if (is_vsetvl(expect_inst)) begin
                 if (!uq[slot].vstate.unknown) fail("vsetvl with a known vtype");
                 // A tag is busy while a live uop carries it and its return
@@ -1898,6 +1938,9 @@ module tb_sequencer;
     end
     $display("cases: %0d segment accesses, %0d cracks over 31 uops, %0d masked multiply-adds",
              segment_cracks, long_cracks, masked_macc_cracks);
+    $display("stack marks: %0d, %0d of them on a first uop that does not name sp", sp_marks,
+             sp_late_marks);
+    if (sp_late_marks == 0) fail("no instruction marked for sp whose first uop does not name it");
     begin
       model_group_e group;
       group = group.first();

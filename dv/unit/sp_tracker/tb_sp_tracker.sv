@@ -31,6 +31,7 @@ module tb_sp_tracker;
   uq_uop_t                            in_uop         [ DeliverWidth];
   logic                               in_ready;
   logic           [ DeliverWidth-1:0] seq_valid;
+  logic           [ DeliverWidth-1:0] seq_sp;
   logic           [ DeliverWidth-1:0] out_valid;
   uq_uop_t                            out_uop        [ DeliverWidth];
   logic                               out_ready;
@@ -63,6 +64,7 @@ module tb_sp_tracker;
       .uq_i              (in_uop),
       .uq_ready_o        (in_ready),
       .seq_valid_i       (seq_valid),
+      .seq_sp_i          (seq_sp),
       .uc_rel_i          (uc_rel),
       .uc_abs_i          (uc_abs),
       .uc_reset_i        (uc_reset),
@@ -207,6 +209,25 @@ module tb_sp_tracker;
     return l;
   endfunction
 
+  // Vector crack of count uops whose uops from index first on read the scalar
+  function automatic list_t vector_late(int count, int rs1, int first);
+    list_t l;
+    l = vector(count, rs1, 0);
+    for (int i = 0; i < first && i < count; i++) begin
+      l[i].uop.src[0] = '{rclass: RC_VEC, idx: RegIdxWidth'(33)};
+    end
+    return l;
+  endfunction
+
+  // One uop that stands for an instruction that cannot execute
+  function automatic uq_uop_t fault_uop();
+    uq_uop_t u;
+    u         = blank();
+    u.uop.cls = CLS_FAULT;
+    u.uop.op  = OP_FAULT_ILLEGAL;
+    return u;
+  endfunction
+
   function automatic uq_uop_t vset(int rs1);
     uq_uop_t u;
     u            = blank();
@@ -270,6 +291,7 @@ module tb_sp_tracker;
   // them, and the beat entry of each slot
   typedef struct {
     logic cached;
+    logic mark[DeliverWidth];
     int   rel[DeliverWidth];
     logic absolute[DeliverWidth];
     logic reset[DeliverWidth];
@@ -335,13 +357,15 @@ module tb_sp_tracker;
           (u.uop.cls == CLS_LOAD || u.uop.cls == CLS_STORE ||
            (u.uop.cls == CLS_ALU && u.uop.op == OP_ADD && u.uop.src[1].rclass == RC_NONE));
 
-      // Any uop of the rest of the instruction within this group, or for
+      // Any uop of the rest of the instruction within this group, any uop
+      // of the whole instruction at the first uop of a multi-uop one, or for
       // the uop cache the reset point stored by the fill
       whole = 1'b0;
       for (int j = i; j < g.size(); j++) begin
         if (touches(g[j])) whole = 1'b1;
         if (g[j].uop.last) break;
       end
+      if ((u.uop.crack_idx == 0) && !u.uop.last && model_side.mark[i]) whole = 1'b1;
       if (model_side.cached) whole = model_side.reset[i];
 
       if (model_off) begin
@@ -383,6 +407,13 @@ module tb_sp_tracker;
   // The sequencer's valid slots follow a legacy group. Under a uop-cache
   // beat they hold whatever the sequencer shows, here the complement.
   assign seq_valid = shown_side.cached ? ~in_valid : in_valid;
+  logic [DeliverWidth-1:0] noise_sp;
+
+  always_comb begin
+    for (int slot = 0; slot < DeliverWidth; slot++) begin
+      seq_sp[slot] = shown_side.cached ? noise_sp[slot] : (showing && shown_side.mark[slot]);
+    end
+  end
   logic     showing;
   logic     took;
   ftq_ptr_t got_ckpt_ftq     [$];
@@ -567,6 +598,7 @@ module tb_sp_tracker;
       end
     end
     drive_side(showing ? shown_side : legacy_side());
+    noise_sp  = DeliverWidth'($urandom());
     out_ready = ($urandom_range(0, 99) < ready_percent);
   endtask
 
@@ -598,8 +630,12 @@ module tb_sp_tracker;
   task automatic directed(list_t g, logic [OpWidth-1:0] ops[$], int imms[$], int deltas[$]);
     run_until_empty();
     seen.delete();
-    push_group(g);
+    push_group(g, group_marks(g));
     run_until_empty();
+    check_seen(ops, imms, deltas);
+  endtask
+
+  task automatic check_seen(logic [OpWidth-1:0] ops[$], int imms[$], int deltas[$]);
     if (seen.size() != ops.size()) begin
       fail($sformatf("directed group: %0d uops out, expected %0d", seen.size(), ops.size()));
     end else begin
@@ -659,6 +695,9 @@ module tb_sp_tracker;
       l.push_back(fused_add_ld(rd, ($urandom_range(0, 1) == 0) ? Sp : rd, $urandom_range(0, 31), 16
                   ));
       17: l.push_back(addi(Sp, Sp, 0));
+      18:
+      l = vector_late($urandom_range(2, 12), ($urandom_range(0, 1) == 0) ? Sp : rd,
+                      $urandom_range(1, 11));
       default: l.push_back(add(rd, $urandom_range(0, 31), $urandom_range(0, 31)));
     endcase
     return l;
@@ -667,6 +706,7 @@ module tb_sp_tracker;
   // Builds one group of at most DeliverWidth uops with at most one FTQ-entry
   // start, keeping a ROM sequence whole
   int parcel_now;
+  logic [DeliverWidth-1:0] random_marks;
 
   function automatic list_t random_group();
     list_t g;
@@ -674,6 +714,7 @@ module tb_sp_tracker;
     logic  started;
     size    = $urandom_range(1, DeliverWidth);
     started = 1'b0;
+    random_marks = '0;
     while (g.size() < size) begin
       list_t l;
       if (crack_rest.size() > 0) begin
@@ -694,6 +735,7 @@ module tb_sp_tracker;
         l[i].uop.offset = offset_t'(parcel_now % Parcels);
       end
       parcel_now += 2;
+      random_marks[g.size()] = inst_mark(l);
       foreach (l[i]) begin
         if (g.size() < size) g.push_back(l[i]);
         else crack_rest.push_back(l[i]);
@@ -735,15 +777,42 @@ module tb_sp_tracker;
   int          cache_multi_entry_beats;
   int          cache_split_entries;
 
-  function automatic side_t legacy_side();
+  function automatic side_t legacy_side(logic [DeliverWidth-1:0] marks = '0);
     side_t side;
     side = '{default: '0};
+    for (int slot = 0; slot < DeliverWidth; slot++) side.mark[slot] = marks[slot];
     return side;
   endfunction
 
-  task automatic push_group(list_t g);
+  // The sequencer marks the first uop of a ROM or vector instruction that
+  // names sp anywhere
+  function automatic logic inst_mark(list_t l);
+    logic names;
+    names = 1'b0;
+    foreach (l[i]) names = names || touches(l[i]);
+    return (l[0].from_rom || (l[0].uop.cls == CLS_VALU)) && names;
+  endfunction
+
+  // Marks of a group of whole instructions
+  function automatic logic [DeliverWidth-1:0] group_marks(list_t g);
+    logic [DeliverWidth-1:0] marks;
+    marks = '0;
+    for (int i = 0; i < g.size(); i++) begin
+      if (g[i].uop.crack_idx == 0) begin
+        list_t l;
+        for (int j = i; j < g.size(); j++) begin
+          l.push_back(g[j]);
+          if (g[j].uop.last) break;
+        end
+        marks[i] = inst_mark(l);
+      end
+    end
+    return marks;
+  endfunction
+
+  task automatic push_group(list_t g, logic [DeliverWidth-1:0] marks);
     groups.push_back(g);
-    sides.push_back(legacy_side());
+    sides.push_back(legacy_side(marks));
   endtask
 
   task automatic drive_side(side_t side);
@@ -807,10 +876,14 @@ module tb_sp_tracker;
           !is_sp(u.uop.src[2]) &&
           (u.uop.cls == CLS_LOAD || u.uop.cls == CLS_STORE ||
            (u.uop.cls == CLS_ALU && u.uop.op == OP_ADD && u.uop.src[1].rclass == RC_NONE));
-      whole = 1'b0;
-      for (int j = i; j < l.size(); j++) begin
-        if (touches(l[j])) whole = 1'b1;
-        if (l[j].uop.last) break;
+      // The fill former resets at a uop that touches sp and at the first
+      // uop of a multi-uop instruction that touches it anywhere
+      whole = touches(u);
+      if ((u.uop.crack_idx == 0) && !u.uop.last) begin
+        for (int j = i; j < l.size(); j++) begin
+          if (touches(l[j])) whole = 1'b1;
+          if (l[j].uop.last) break;
+        end
       end
       item          = '{default: '0};
       item.has_uop  = 1'b1;
@@ -1008,6 +1081,50 @@ module tb_sp_tracker;
                      seen[0].from_rom, seen[0].from_uop_cache));
     end
 
+    // A ROM sequence whose first uop heads a group of its own, as the
+    // sequencer sends it at the head of an idle engine, syncs ahead of that
+    // first uop by the sequencer's mark
+    push_group(in_entry('{addi(Sp, Sp, -32)}), '0);
+    run_until_empty();
+    rom = in_entry(csr_write(Sp));
+    seen.delete();
+    push_group('{rom[0]}, DeliverWidth'(1));
+    push_group('{rom[1]}, '0);
+    run_until_empty();
+    ops    = '{OP_SP_SYNC, OP_DRAIN, OP_CSRRW};
+    imms   = '{-32, 0, 32'h340};
+    deltas = '{0, 0, 0};
+    check_seen(ops, imms, deltas);
+
+    // The same for a vector crack whose last uop alone reads sp, spread
+    // over three groups
+    push_group(in_entry('{addi(Sp, Sp, -16)}), '0);
+    run_until_empty();
+    g = in_entry(vector_late(4, Sp, 3));
+    seen.delete();
+    push_group('{g[0]}, DeliverWidth'(1));
+    push_group('{g[1], g[2]}, '0);
+    push_group('{g[3]}, '0);
+    run_until_empty();
+    ops    = '{OP_SP_SYNC, 10'h044, 10'h044, 10'h044, 10'h044};
+    imms   = '{-16, 0, 0, 0, 0};
+    deltas = '{0, 0, 0, 0, 0};
+    check_seen(ops, imms, deltas);
+
+    // A marked instruction that became one fault uop names no register and
+    // gets no sync
+    push_group(in_entry('{addi(Sp, Sp, -16)}), '0);
+    run_until_empty();
+    seen.delete();
+    push_group(in_entry('{fault_uop()}), DeliverWidth'(1));
+    run_until_empty();
+    ops    = '{OP_FAULT_ILLEGAL};
+    imms   = '{0};
+    deltas = '{-16};
+    check_seen(ops, imms, deltas);
+    push_group(in_entry('{add(8, Sp, 9)}), '0);
+    run_until_empty();
+
     // A group that needs more than DeliverWidth slots is split
     g = in_entry(
         '{
@@ -1047,7 +1164,7 @@ module tb_sp_tracker;
 
     // Two syncs and one adjustment need ten outputs, so the group is placed
     // over two cycles by its sync count alone
-    push_group(in_entry('{addi(Sp, Sp, -16)}));
+    push_group(in_entry('{addi(Sp, Sp, -16)}), '0);
     run_until_empty();
     g = in_entry(
         '{
@@ -1090,7 +1207,7 @@ module tb_sp_tracker;
             add(8, 9, 10)
         }
     );
-    push_group(g);
+    push_group(g, '0);
     run_until_empty();
     if (last_show_cycles != 1)
       fail($sformatf("full group shown %0d cycles, expected 1", last_show_cycles));
@@ -1099,7 +1216,7 @@ module tb_sp_tracker;
 
     // Disabled with a nonzero delta: one sync, then the delta stays zero
     g = in_entry('{addi(Sp, Sp, -64)});
-    push_group(g);
+    push_group(g, '0);
     run_until_empty();
     cfg.sp_tracker_off = 1'b1;
     repeat (2) drive_step();
@@ -1139,7 +1256,7 @@ module tb_sp_tracker;
     // after it is dropped, and the next group starts from the forwarded delta
     run_until_empty();
     start_expected = model_delta;
-    push_group(in_entry('{addi(Sp, Sp, -16), mem(CLS_LOAD, 10, Sp, 0, 1'b0)}));
+    push_group(in_entry('{addi(Sp, Sp, -16), mem(CLS_LOAD, 10, Sp, 0, 1'b0)}), '0);
     do begin
       drive_step();
     end while (out_valid == '0);
@@ -1178,7 +1295,10 @@ module tb_sp_tracker;
         if (cache_phase) begin
           push_beat();
         end else begin
-          push_group(random_group());
+          begin
+          g = random_group();
+          push_group(g, random_marks);
+        end
         end
       end
       drive_step();
@@ -1188,8 +1308,11 @@ module tb_sp_tracker;
         restore_delta  = ($urandom_range(0, 2) == 0) ? '0 : sp_delta_t'($urandom());
         restore_vstate = vstate_t'($urandom());
       end
+      // The tracker reads the bit as it places an entry start, and the model
+      // as it takes it, so the bit changes only while the tracker is empty
       if ($urandom_range(0, 99) == 0) begin
         run_until_empty();
+        while (!in_ready || (out_valid != '0)) drive_step();
         cfg.sp_tracker_off = ($urandom_range(0, 3) == 0);
       end
       if (n == RandomGroups / 2) begin
@@ -1207,7 +1330,7 @@ module tb_sp_tracker;
         repeat (2) @(negedge clk);
         g = random_group();
         shown = g;
-        shown_side = legacy_side();
+        shown_side = legacy_side(random_marks);
         showing = 1'b1;
         show_cycles = 0;
         in_valid = '0;

@@ -49,6 +49,7 @@ module tb_uc_fill;
   logic                           take;
   logic        [DeliverWidth-1:0] group_valid;
   uq_uop_t                        group_uops      [DeliverWidth];
+  logic        [DeliverWidth-1:0] group_sp;
   vstate_t                        group_vstate;
   ftq_ptr_t                       info_ptr        [           2];
   ftq_info_t                      info            [           2];
@@ -77,6 +78,7 @@ module tb_uc_fill;
       .take_i           (take),
       .valid_i          (group_valid),
       .uops_i           (group_uops),
+      .sp_i             (group_sp),
       .vstate_i         (group_vstate),
       .info_ptr_o       (info_ptr),
       .info_i           (info),
@@ -191,6 +193,7 @@ module tb_uc_fill;
     ftq_ptr_t  ftq;
     ftq_info_t info;
     uq_uop_t   uops[MaxEntryUops];
+    logic      sp_mark[MaxEntryUops];
     int        count;
     vstate_t   entry_vstate;
     ic_ref_t   ic;
@@ -254,6 +257,7 @@ module tb_uc_fill;
     logic setters;
     logic stack;
     logic wide;
+    logic late_stack;
   } shape_t;
 
   function automatic shape_t plain_shape(int count);
@@ -379,15 +383,22 @@ module tb_uc_fill;
       if (carried && shape.carry_out && (index + cracks == e.count) && (parcel >= 0)) begin
         parcel = last_usable - int'(len32);
       end
-      // Stack forms: 1 adjusts sp, 2 loads from sp, 3 reads sp otherwise.
-      // Every uop of a cracked instruction reads sp or none does, so the
-      // reset points do not depend on the decode groups.
+      // Stack forms: 1 adjusts sp, 2 loads from sp, 3 reads sp otherwise, 4
+      // reads sp in the last uop of a cracked instruction only. The first
+      // uop of a cracked instruction that names sp carries the sequencer's
+      // mark, so the reset points do not depend on the decode groups.
       stack_form = 0;
       if (shape.stack) begin
         stack_form = $urandom_range(0, 5);
-        if ((cracks > 1) && (stack_form != 0)) stack_form = 3;
+        if ((cracks > 1) && (stack_form != 0)) stack_form = ($urandom_range(0, 1) == 0) ? 3 : 4;
         if (shape.wide && (cracks == 1) && (index < 4)) stack_form = 1;
-        if (stack_form > 3) stack_form = 0;
+        if (stack_form > 4) stack_form = 0;
+      end
+      if (shape.late_stack && (index == 0) && (e.count > 2)) cracks = 1;
+      if (shape.late_stack && (index == 0)) stack_form = 1;
+      if (shape.late_stack && (index == 1)) begin
+        cracks     = 2;
+        stack_form = 4;
       end
       for (int part = 0; part < cracks; part++) begin
         u         = '0;
@@ -404,7 +415,7 @@ module tb_uc_fill;
           u.uop.dst    = '{rclass: RC_INT, idx: RegIdxWidth'(5)};
           u.uop.src[0] = StackReg;
           u.uop.imm    = 32'($signed(12'($urandom)));
-        end else if (stack_form == 3) begin
+        end else if ((stack_form == 3) || ((stack_form == 4) && (part == cracks - 1))) begin
           u.uop.dst    = '{rclass: RC_INT, idx: RegIdxWidth'(8)};
           u.uop.src[0] = '{rclass: RC_INT, idx: RegIdxWidth'(9)};
           u.uop.src[1] = StackReg;
@@ -448,6 +459,7 @@ module tb_uc_fill;
         u.vstate           = state;
         u.from_rom         = shape.rom && (index + part == 0);
         e.uops[index+part] = u;
+        e.sp_mark[index+part] = (part == 0) && (cracks > 1) && (stack_form >= 3);
       end
       index = index + cracks - 1;
       e.info.end_parcel = parcel_t'(parcel + int'(len32));
@@ -525,6 +537,17 @@ module tb_uc_fill;
                 ((u.cls == CLS_ALU) && (u.op == OP_ADD) && (u.src[1].rclass == RC_NONE)));
       m.delta_before[index] = running;
       m.absolute[index] = absolute;
+      // The first uop of a cracked instruction resets when any of its uops
+      // names sp
+      if ((u.crack_idx == 0) && !u.last) begin
+        for (int later = index + 1; later < e.count; later++) begin
+          uop_t v;
+          v = e.uops[later].uop;
+          touch = touch || (v.dst == StackReg) || (v.src[0] == StackReg) ||
+                  (v.src[1] == StackReg) || (v.src[2] == StackReg);
+          if (v.last) break;
+        end
+      end
       m.reset[index] = touch && !adjust && !rebase;
       if ((running > 2047) || (running < -2048)) m.wide = 1'b1;
       if (m.reset[index]) begin
@@ -961,6 +984,7 @@ module tb_uc_fill;
     take            = 1'b0;
     group_valid     = '0;
     group_uops      = '{default: '0};
+    group_sp        = '0;
     group_vstate    = '0;
   endtask
 
@@ -976,6 +1000,8 @@ module tb_uc_fill;
   uq_uop_t                    sent_uops   [DeliverWidth];
   logic    [DeliverWidth-1:0] held_valid;
   uq_uop_t                    held_uops   [DeliverWidth];
+  logic    [DeliverWidth-1:0] sent_sp;
+  logic    [DeliverWidth-1:0] held_sp;
   int                         sent_entries[           $];
 
   // The path choice names the fusion-suppress refetch while it is in flight
@@ -1035,9 +1061,11 @@ module tb_uc_fill;
     if (take_fired) begin
       held_valid = sent_valid;
       held_uops  = sent_uops;
+      held_sp    = sent_sp;
     end
     group_valid = held_valid;
     group_uops  = held_uops;
+    group_sp    = held_sp;
   endtask
 
   // Fetch responses and carry reports of an entry, ahead of its uops
@@ -1065,12 +1093,14 @@ module tb_uc_fill;
   int sent_uop;
   int gap_percent = 40;
   int event_percent = 3;
+  int slot_cap = DeliverWidth;
 
   task automatic send_group(int slot_limit, int max_starts, int limit);
     int starts;
     int slot;
     group_valid = '0;
     group_uops  = '{default: '0};
+    group_sp    = '0;
     sent_entries.delete();
     starts = 0;
     slot   = 0;
@@ -1099,6 +1129,7 @@ module tb_uc_fill;
       end
       group_valid[slot] = 1'b1;
       group_uops[slot]  = entry_table[e].uops[sent_uop];
+      group_sp[slot]    = entry_table[e].sp_mark[sent_uop];
       entry_table[e].ctx = context_tag(context_now);
       entry_table[e].taken++;
       entry_table[e].last_formed = cycle + 1;
@@ -1113,6 +1144,7 @@ module tb_uc_fill;
     take       = (group_valid != '0);
     sent_valid = group_valid;
     sent_uops  = group_uops;
+    sent_sp    = group_sp;
   endtask
 
   // Random inclusion events of the cycle
@@ -1149,7 +1181,7 @@ module tb_uc_fill;
         fetched++;
       end
       if ((limit > sent_entry) && ($urandom_range(0, 99) >= gap_percent)) begin
-        send_group($urandom_range(1, DeliverWidth), max_starts, limit);
+        send_group($urandom_range(1, slot_cap), max_starts, limit);
       end
       random_events();
       step();
@@ -1218,6 +1250,16 @@ module tb_uc_fill;
     shape = plain_shape(4);
     shape.setvl = 1'b1;
     directed("returned vtype", shape, 1'b0);
+
+    // An adjustment, then a cracked instruction that reads sp in its second
+    // uop only, every uop in a group of its own as the sequencer sends the
+    // first uop of an instruction at the head of an idle engine. The first
+    // uop of the crack is the reset point.
+    shape = plain_shape(3);
+    shape.late_stack = 1'b1;
+    slot_cap = 1;
+    directed("stack read after the first uop", shape, 1'b1);
+    slot_cap = DeliverWidth;
 
     carried_cases();
 
@@ -1719,6 +1761,7 @@ module tb_uc_fill;
     formed_valid   = 1'b0;
     held_valid     = '0;
     held_uops      = '{default: '0};
+    held_sp        = '0;
     last_progress  = 0;
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
