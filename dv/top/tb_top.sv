@@ -3195,6 +3195,7 @@ module tb_top;
 
   `include "top/tb_cases_loop.svh"
   `include "top/tb_cases_delivery.svh"
+  `include "top/tb_cases_stack.svh"
 
   // --------------------------------------------------------------------------
   // Main sequence
@@ -3382,6 +3383,7 @@ module tb_top;
         bit found;
         run_loop_case(base_name, found);
         if (!found) run_delivery_case(base_name, found);
+        if (!found) run_stack_case(base_name, found);
         if (!found && (fused_variant || uop_cache_variant)) begin
           test_program_only();
         end else if (!found) begin

@@ -134,6 +134,8 @@ TOP_TESTS := straight_ipc:straight \
              uc_fusion_off:fuseoff \
              uc_vtype_kept:ucvkeep \
              sync_rom_count:syncrom \
+             sp_csr_head:spcsr \
+             sp_csr_head_uc:spcsr \
              inval_prefetch:linewalk \
              jal_end_inval:jalend \
              jal_end_cold:jalcold \
