@@ -113,6 +113,18 @@ delta, which is the last restored value until the stack-pointer tracker is
 added) and ``from_rom`` (set on ROM uops). Scalar uops keep every field of
 ``uop_t`` as decoded.
 
+Beside each slot, ``uq_sp_o`` marks the first uop of a ROM or vector
+instruction whose decoded uop names sp (x2 as ``dst`` or in ``src[0..2]``).
+The mark is taken from the head slot at the head step and from the engine's
+descriptor register otherwise, so it leaves with the first uop whatever
+the cycle and group of the later uops. A ROM or crack uop names only the
+registers of the decoded uop besides the vector temporaries, so for an
+instruction of more than one uop the mark is set exactly when one of its
+uops names sp. An instruction that becomes one fault uop keeps the mark,
+which the stack tracker and the fill former read only on a uop without
+``last`` (doc/sp_tracker.rst, section 2). The mark bypasses the uop's
+fields, so it reaches neither the uop-cache data nor the uop queue.
+
 2.3 FTQ-entry checkpoints
 -------------------------
 
@@ -694,6 +706,8 @@ dec_i                      in    decoded uops
 dec_ready_o                out   whole group consumed
 uq_valid_o                 out   delivered slots, contiguous from slot 0
 uq_o                       out   delivered uops
+uq_sp_o                    out   the slot holds the first uop of a ROM or
+                                 vector instruction that names sp
 uq_ready_i                 in    the queue can take eight uops
 flush_all_i                in    back-end redirect or legacy-path flush
 restore_valid_i            in    restore with the flush

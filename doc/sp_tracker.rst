@@ -59,10 +59,14 @@ Every output uop carries in ``sp_delta`` the delta in force after it. A
 sync uop carries 0. The incoming ``sp_delta`` field is replaced.
 
 The first uop of a multi-uop instruction (a ROM sequence or a vector crack)
-is treated as "other" when any uop of that instruction within the same
-input group names sp. Its sync uop then precedes the whole instruction.
-For example, ``csrrw x0, mscratch, sp`` is ``OP_DRAIN`` followed by
-``OP_CSRRW``, and the sync goes ahead of ``OP_DRAIN``.
+is treated as "other" when any uop of that instruction names sp, in
+whichever input groups its uops arrive. Its sync uop then precedes the
+whole instruction. For example, ``csrrw x0, mscratch, sp`` is ``OP_DRAIN``
+followed by ``OP_CSRRW``, and the sync goes ahead of ``OP_DRAIN``, also
+when ``OP_DRAIN`` arrives alone at the head of a group. The sequencer marks
+such a first uop on ``seq_sp_i``, and the unit reads the mark on a legacy
+uop without ``last``, so a crack that became one fault uop gets no sync. A
+uop-cache beat brings the first uop as a stored reset point (section 6.1).
 
 3 Sync uop
 ==========
@@ -115,6 +119,8 @@ uq_i                in   uq_uop_t [8]            sequencer uops
 uq_ready_o          out  logic                   the input skid is empty (registered)
 seq_valid_i         in   logic [8]               the sequencer's valid slots, which equal
                                                  ``uq_valid_i`` for a legacy group
+seq_sp_i            in   logic [8]               the sequencer's slot holds the first uop of
+                                                 a ROM or vector instruction that names sp
 uq_valid_o          out  logic [8]               registered slots, contiguous from slot 0
 uq_o                out  uq_uop_t [8]            uops with ``sp_delta``, selected from registers
 uq_ready_i          in   logic                   the queue takes all valid slots
@@ -146,7 +152,9 @@ unchanged and uop-cache beats with one slot per cached uop. Its output
 goes through the trim stage ``flu_uc_trim`` to the queue.
 
 The ``uc_*`` inputs come from the beat unchanged and are read only for a
-group whose uops have ``from_uop_cache`` set.
+group whose uops have ``from_uop_cache`` set. ``seq_valid_i`` and
+``seq_sp_i`` come from the sequencer's output register, bypass the merge
+and are read only for a legacy group.
 
 The output register advances when it is empty or ``uq_ready_i`` is high.
 A uop and its sync are placed in consecutive output slots and never split.
@@ -252,10 +260,11 @@ sync immediate         delta before slot i
 6.1 Relative deltas of the uop cache
 ------------------------------------
 
-The fill former classifies every uop of a legacy group as the tracker does
-and stores with it the fields of the following table, which the uop cache
-keeps in the way's data row and returns in the beat. An entry is filled
-from its first uop, so a relative delta is counted from the entry start.
+The fill former classifies every uop of a legacy group as the tracker does,
+with the sequencer's mark, and stores with it the fields of the following
+table, which the uop cache keeps in the way's data row and returns in the
+beat. An entry is filled from its first uop, so a relative delta is counted
+from the entry start.
 
 ==============  ====  ===========================================================
 field           bits  content
@@ -323,8 +332,9 @@ case                                            outcome
 ``ld sp, 8(sp)``                                writes sp, so "other", no rebase
 fused add and ld with rs1 sp                    rebased, the address is rs1 + rs2 + imm
 lui and addi fused into sp                      "other"
-vector crack whose later uops read sp in a      the sync goes before the first uop of that
-later group                                     crack that reads sp, inside the instruction
+ROM sequence or vector crack whose first uop    the sync goes before the first uop of the
+heads a group alone, or whose later uops read   instruction, by the sequencer's mark
+sp in a later group
 delta of zero at an "other" uop                 no sync uop
 eight uops that need a sync                     placed over two cycles
 ==============================================  ============================================
@@ -344,6 +354,11 @@ checks are listed below.
   ``addi rd, sp, imm`` under an absorbed delta.
 * Sync uops before an other read of sp, a write of sp, a store of sp and a
   load into sp, and before a ROM sequence whose second uop reads sp.
+* A ROM sequence whose ``OP_DRAIN`` comes alone in a group with the mark and
+  whose ``OP_CSRRW`` reads sp in the next group, and a vector crack of four
+  uops whose last uop alone reads sp, spread over three groups, each with
+  the sync ahead of the first uop, and a marked instruction that became one
+  fault uop, with no sync.
 * Delta overflow at -2048 - 16.
 * A group that needs ten outputs is taken in one cycle and placed over two
   by its sync count, with ``uq_ready_o`` low for exactly one cycle, a group
@@ -355,10 +370,12 @@ checks are listed below.
   disabled and while enabled.
 * A trim as a group leaves: the start delta of the group is checked, the
   delta after the cut is forwarded, and the next group is rebased from it.
-* Random groups of sp uses, vector cracks across groups, ROM sequences,
-  vsetvli with rs1 sp and fused uops, with flushes and restores in
-  mid-traffic, disable changes between groups, and a reset in mid-traffic
-  with a group shown in the first cycle after it.
+* Random groups of sp uses, vector cracks across groups (some whose first
+  uops do not read sp), ROM sequences, vsetvli with rs1 sp and fused uops,
+  with the mark formed from each whole instruction and random marks under
+  uop-cache beats, with flushes and restores in mid-traffic, disable
+  changes between groups while the unit is empty, and a reset in
+  mid-traffic with a group shown in the first cycle after it.
 * Phases of uop-cache beats of up to three entries, with entries across
   beats and entries without uops, whose stored deltas, reset points and net
   deltas the testbench forms from whole entries as the fill former does.
