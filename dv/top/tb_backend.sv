@@ -80,10 +80,8 @@ module tb_backend
   int              model_sp_delta;
   bit              entry_valid;
   ftq_ptr_t        entry_ftq;
-  bit              base_valid;
-  ftq_ptr_t        base_ftq;
-  bit              retired_valid;
-  ftq_ptr_t        retired_ftq;
+  bit              oldest_valid;
+  ftq_ptr_t        oldest_ftq;
   satp_t           current_satp;
   int unsigned     port_priv;
   vstate_t         model_vstate;
@@ -139,6 +137,10 @@ module tb_backend
   int unsigned     trap_at_limit;
   longint unsigned trap_handler_pc;
   int unsigned     traps_injected;
+  // Restarts of an unretired instruction taken with older entries to retire,
+  // and those of them at a straddling instruction (offset -1)
+  int unsigned     restarts_retiring;
+  int unsigned     restarts_straddling;
   longint unsigned handler_records;
   bit              trapped_index [int unsigned];
   longint unsigned fused_kinds [8];
@@ -446,8 +448,7 @@ module tb_backend
     discard_end_cycle = '1;
     waiting_first_uop = 0;
     entry_valid       = 0;
-    base_valid        = 0;
-    retired_valid     = 0;
+    oldest_valid      = 0;
     started           = 0;
     next_index        = 0;
     model_vstate      = '0;
@@ -492,6 +493,8 @@ module tb_backend
     trap_at_limit       = 0;
     trap_handler_pc     = 0;
     traps_injected      = 0;
+    restarts_retiring   = 0;
+    restarts_straddling = 0;
     handler_records     = 0;
     sp_delta_checks     = 0;
     ready_hold          = 0;
@@ -663,15 +666,15 @@ module tb_backend
       redirect.sfence_asid_valid = record.encoding[24:20] != 5'd0;
       redirect.sfence_asid       = record.rs2_value[AsidWidth-1:0];
     end
-    if (at_valid) retire_before(at.ftq);
+    if (at_valid) retire_before(at.ftq, at.uop.offset, !(kind inside {RDR_TRAP, RDR_FUSE_SUPPRESS, RDR_REFETCH}));
     live_tag.delete();
     live_tag_ftq.delete();
     live_tag_pc.delete();
     live_tag_cf.delete();
     redirect_queue.push_back(redirect);
     redirect_target = target;
-    entry_valid = 0;
-    base_valid  = 0;
+    entry_valid  = 0;
+    oldest_valid = 0;
     start_discard();
   endfunction
 
@@ -779,14 +782,15 @@ module tb_backend
     end
   endfunction
 
+  // oldest_ftq is the oldest live entry not yet queued to retire
   function automatic void push_retire(ftq_ptr_t ftq, int unsigned delay);
     tb_retire_item item;
     item            = new();
     item.ftq        = ftq;
     item.not_before = cycle + delay;
     retire_queue.push_back(item);
-    retired_valid = 1;
-    retired_ftq   = ftq;
+    oldest_valid = 1;
+    oldest_ftq   = ftq_inc(ftq, (FtqIdxWidth + 1)'(1));
   endfunction
 
   // The first entry seen after a trap-and-redirect is the oldest live one,
@@ -794,9 +798,9 @@ module tb_backend
   // straddles into it (offset -1), the entry before it holds the first half
   // and is the oldest.
   function automatic void entry_seen(ftq_ptr_t ftq, offset_t offset);
-    if (!base_valid) begin
-      base_valid = 1;
-      base_ftq   = (offset == offset_t'(-1)) ? ftq_ptr_t'({ftq.wrap, ftq.idx} - 1'b1) : ftq;
+    if (!oldest_valid) begin
+      oldest_valid = 1;
+      oldest_ftq   = (offset == offset_t'(-1)) ? ftq_ptr_t'({ftq.wrap, ftq.idx} - 1'b1) : ftq;
     end
     if (entry_valid && ftq != entry_ftq) begin
       push_retire(entry_ftq, config_h.pick(StreamRetire, config_h.retire_delay_min, config_h.retire_delay_max));
@@ -807,11 +811,17 @@ module tb_backend
 
   // Entries older than a redirecting instruction must retire first. Naming
   // the entry just older than it also retires entries that hold only the
-  // first half of a straddling instruction and so carry no uop.
-  function automatic void retire_before(ftq_ptr_t ftq);
-    ftq_ptr_t older;
-    older = ftq_ptr_t'({ftq.wrap, ftq.idx} - 1'b1);
-    if (base_valid && ftq != base_ftq && !(retired_valid && retired_ftq == older)) push_retire(older, 0);
+  // first half of a straddling instruction and so carry no uop. The entry
+  // with the first half of an unretired redirecting instruction (offset -1)
+  // is left to the redirect, which frees it.
+  function automatic void retire_before(ftq_ptr_t ftq, offset_t offset, bit at_retired);
+    ftq_ptr_t last;
+    last = ftq_ptr_t'({ftq.wrap, ftq.idx} - ((offset == offset_t'(-1) && !at_retired) ? 2'd2 : 2'd1));
+    if (oldest_valid && !ftq_older(last, oldest_ftq)) begin
+      push_retire(last, 0);
+      if (!at_retired) restarts_retiring++;
+      if (!at_retired && offset == offset_t'(-1)) restarts_straddling++;
+    end
   endfunction
 
   // --------------------------------------------------------------------------
@@ -1532,6 +1542,8 @@ module tb_backend
              fused_kinds[7], sp_delta_checks, refetches_injected);
     $display("backend: %0d uops checked for order at rename, %0d order errors", order_checks, order_errors);
     $display("backend: %0d injected traps, %0d handler records", traps_injected, handler_records);
+    $display("backend: %0d restarts of unretired instructions behind entries retired for them, %0d of them straddling",
+             restarts_retiring, restarts_straddling);
   endfunction
 
   // --------------------------------------------------------------------------
