@@ -116,10 +116,9 @@ def path(w, name, next_head, trap, lead=""):
     """Alternate or fall-through path of a block, ending at the next head."""
     r = w.rng
     if trap:
-        # The trap site follows one op, so that the back end never takes
-        # a trap at the first instruction of a restart
+        # The trap site is the first instruction of the path, so a restart
+        # to it is trapped before anything on the path retires
         w.label(lead)
-        w.wide_op()
         w.label(name, True)
         w.wide_op()
     elif r.random() < 0.45:

@@ -175,29 +175,28 @@ head_2:
   andi  a0, a0, 1
   beqz  a0, alt_2
 fall_2:
-  slli  a5, t3, 35
   .globl trap_site_0
 trap_site_0:
-  xor   t1, a1, a1
+  slli  a5, t3, 35
   j     head_3
   .balign 64
-  .space 62
+  .space 30
   /* block 9, head */
 head_9:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 38
+  srli  a0, s2, 34
   andi  a0, a0, 1
-  bnez  a0, alt_9
+  beqz  a0, alt_9
 fall_9:
   j     head_10
   .balign 64
-  .space 30
+  .space 28
   /* block 18, head */
 head_18:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 36
+  srli  a0, s2, 56
   andi  a0, a0, 1
   bnez  a0, alt_18
 fall_18:
@@ -208,49 +207,43 @@ fall_18:
 head_11:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 39
+  srli  a0, s2, 38
   andi  a0, a0, 1
   bnez  a0, alt_11
 fall_11:
-  slli  t1, t3, 58
   .globl trap_site_1
 trap_site_1:
-  sub   a5, t1, a7
+  add   a2, a4, t1
   j     head_12
   .balign 64
-  .space 60
+  .space 62
   /* block 10, alt */
 alt_10:
-  .option rvc
-  c.nop
-  .option norvc
   j     head_11
   .balign 64
-  .space 28
+  .space 30
   /* block 3, alt */
 alt_3:
-  .option rvc
-  c.mv  a2, t3
-  c.xor a5, a1
-  c.xor a3, a3
-  .option norvc
+  slli  a4, t4, 54
   j     head_4
   .balign 64
-  .space 2
+  .space 62
   /* block 12, head */
 head_12:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 54
+  srli  a0, s2, 49
   andi  a0, a0, 1
-  beqz  a0, alt_12
+  bnez  a0, alt_12
 fall_12:
+  srli  t1, a2, 46
+  add   a6, a5, t3
+  xor   a2, a5, t3
   j     head_13
   .balign 64
-  .space 30
+  .space 2
   /* block 22, alt */
 alt_22:
-  slli  t3, a1, 7
   .option rvc
   c.nop
   c.addi a1, -14
@@ -341,13 +334,12 @@ head_27:
   andi  a0, a0, 1
   beqz  a0, alt_27
 fall_27:
-  sub   a4, t4, t3
   .globl trap_site_2
 trap_site_2:
-  xor   a6, t0, t1
+  sub   a4, t4, t3
   j     pass_end
   .balign 64
-  .space 30
+  .space 62
   /* block 0, alt */
 alt_0:
   j     head_1
@@ -357,85 +349,75 @@ alt_0:
 head_23:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 43
+  srli  a0, s2, 37
   andi  a0, a0, 1
-  bnez  a0, alt_23
+  beqz  a0, alt_23
 fall_23:
-  sub   a3, t0, a4
-  sub   a6, t2, a3
   j     head_24
   .balign 64
-  .space 62
+  .space 60
   /* block 8, alt */
 alt_8:
-  sub   t2, a7, a3
-  slli  t0, a5, 32
   .option rvc
   c.nop
-  c.xor a3, a1
   .option norvc
   j     head_9
   .balign 64
-  .space 28
+  .space 62
   /* block 19, alt */
 alt_19:
-  .option rvc
-  c.nop
-  c.xor a5, a4
-  c.addi a1, -7
-  .option norvc
+  sub   a6, t2, a3
+  slli  a1, t2, 23
+  addi  a1, t0, 39
+  sub   t4, a7, t3
   j     head_20
   .balign 64
-  .space 60
+  .space 62
   /* block 14, head */
 head_14:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 51
+  srli  a0, s2, 50
   andi  a0, a0, 1
   beqz  a0, alt_14
 fall_14:
   j     head_15
   .balign 64
-  .space 48
+  .space 28
   /* block 17, head */
 head_17:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 50
+  srli  a0, s2, 52
   andi  a0, a0, 1
   bnez  a0, alt_17
 fall_17:
   j     head_18
   .balign 64
-  .space 62
+  .space 60
   /* block 11, alt */
 alt_11:
-  srli  a3, a1, 55
-  slli  t2, a3, 26
+  sub   t4, t0, a3
   .option rvc
-  c.addi a6, -32
-  c.addi t2, -1
+  c.addi a7, 29
   .option norvc
   j     head_12
   .balign 64
-  .space 62
+  .space 60
   /* block 16, head */
 head_16:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 41
+  srli  a0, s2, 51
   andi  a0, a0, 1
   beqz  a0, alt_16
 fall_16:
   j     head_17
   .balign 64
-  .space 28
+  .space 48
   /* block 12, alt */
 alt_12:
-  .option rvc
-  c.nop
-  .option norvc
+  xor   t2, t2, t0
   j     head_13
   .balign 64
   .space 30
@@ -443,43 +425,45 @@ alt_12:
 head_20:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 38
+  srli  a0, s2, 52
   andi  a0, a0, 1
   beqz  a0, alt_20
 fall_20:
+  addi  a4, a2, -64
   j     head_21
   .balign 64
-  .space 60
+  .space 28
   /* block 13, alt */
 alt_13:
   j     head_14
   .balign 64
-  .space 62
+  .space 60
   /* block 27, alt */
 alt_27:
-  add   a1, a6, t1
-  addi  a4, t3, 63
+  add   t1, t0, a2
   .option rvc
-  c.nop
+  c.xor a4, a3
+  c.mv  a1, a3
   .option norvc
-  addi  a5, a2, 16
   j     pass_end
   .balign 64
   .space 62
   /* block 21, alt */
 alt_21:
-  sub   a5, t3, a7
+  xor   t3, a5, a1
+  add   a1, a6, t1
+  .option rvc
+  c.nop
+  .option norvc
   j     head_22
   .balign 64
   .space 62
   /* block 18, alt */
 alt_18:
-  sub   a3, t1, a2
-  xor   t0, t1, t1
-  sub   a2, a2, a7
+  srli  t0, t4, 38
   j     head_19
   .balign 64
-  .space 30
+  .space 32
   /* block 1, head */
 head_1:
   mul   s2, s2, s3
@@ -488,23 +472,20 @@ head_1:
   andi  a0, a0, 1
   beqz  a0, alt_1
 fall_1:
-  slli  a2, a6, 46
   .globl trap_site_3
 trap_site_3:
-  slli  a3, t0, 37
+  addi  a6, t3, 36
   j     head_2
   .balign 64
-  .space 30
+  .space 28
   /* block 24, alt */
 alt_24:
-  xor   t0, t3, a5
-  xor   a4, t0, t3
-  .option rvc
-  c.mv  a6, a3
-  .option norvc
+  sub   a3, t1, a2
+  srli  a4, t0, 29
+  add   a1, a2, t3
   j     head_25
   .balign 64
-  .space 30
+  .space 48
   /* block 6, alt */
 alt_6:
   j     head_7
@@ -514,10 +495,11 @@ alt_6:
 head_19:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 58
+  srli  a0, s2, 35
   andi  a0, a0, 1
   beqz  a0, alt_19
 fall_19:
+  xor   a5, t0, t4
   j     head_20
   .balign 64
   .space 60
@@ -525,15 +507,19 @@ fall_19:
 head_8:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 45
+  srli  a0, s2, 39
   andi  a0, a0, 1
   beqz  a0, alt_8
 fall_8:
   j     head_9
   .balign 64
-  .space 62
+  .space 30
   /* block 9, alt */
 alt_9:
+  xor   t3, a6, a6
+  .option rvc
+  c.mv  a5, t1
+  .option norvc
   j     head_10
   .balign 64
   .space 62
@@ -541,27 +527,20 @@ alt_9:
 head_21:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 44
+  srli  a0, s2, 58
   andi  a0, a0, 1
   beqz  a0, alt_21
 fall_21:
-  add   a7, a3, a2
   j     head_22
   .balign 64
-  .space 30
+  .space 60
   /* block 25, alt */
 alt_25:
   j     head_26
   .balign 64
-  .space 30
+  .space 28
   /* block 23, alt */
 alt_23:
-  slli  a4, t2, 36
-  .option rvc
-  c.mv  a6, a6
-  .option norvc
-  xor   t0, a2, a4
-  addi  a3, a7, 0
   j     head_24
   .balign 64
   .space 62
@@ -569,9 +548,9 @@ alt_23:
 head_5:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 39
+  srli  a0, s2, 45
   andi  a0, a0, 1
-  bnez  a0, alt_5
+  beqz  a0, alt_5
 fall_5:
   j     head_6
   .balign 64

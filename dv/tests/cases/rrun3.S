@@ -101,124 +101,133 @@ head_4:
   andi  a0, a0, 1
   bnez  a0, alt_4
 fall_4:
-  sub   a1, t3, a6
   .globl trap_site_0
 trap_site_0:
-  sub   t0, a6, a6
+  sub   a1, t3, a6
   j     head_5
   .balign 64
-  .space 60
+  .space 62
   /* block 10, alt */
 alt_10:
+  sub   a6, t2, a5
+  add   a1, t3, a6
+  srli  t0, a5, 40
+  addi  a3, a6, 3
   j     head_11
   .balign 64
-  .space 62
+  .space 38
   /* block 5, head */
 head_5:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 41
+  srli  a0, s2, 45
   andi  a0, a0, 1
-  beqz  a0, alt_5
+  bnez  a0, alt_5
 fall_5:
   j     head_6
   .balign 64
-  .space 30
+  .space 62
   /* block 5, alt */
 alt_5:
+  xor   t3, a5, a6
+  .option rvc
+  c.addi a2, 7
+  .option norvc
   j     head_6
   .balign 64
-  .space 40
+  .space 62
   /* block 9, alt */
 alt_9:
+  xor   a4, t0, a2
+  .option rvc
+  c.mv  t2, t0
+  .option norvc
+  srli  a2, a1, 24
   j     head_10
   .balign 64
-  .space 62
+  .space 40
   /* block 9, head */
 head_9:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 58
+  srli  a0, s2, 59
   andi  a0, a0, 1
-  beqz  a0, alt_9
+  bnez  a0, alt_9
 fall_9:
+  .option rvc
+  c.addi t2, -10
+  .option norvc
+  srli  a7, a5, 34
   j     head_10
   .balign 64
-  .space 28
+  .space 62
   /* block 4, alt */
 alt_4:
-  addi  a4, t3, -3
+  srli  a5, a7, 52
   j     head_5
   .balign 64
   .space 30
   /* block 13, alt */
 alt_13:
-  add   t3, t4, a2
-  .option rvc
-  c.mv  t0, a3
-  .option norvc
-  xor   t4, t3, t2
   j     head_14
   .balign 64
-  .space 62
+  .space 60
   /* block 12, alt */
 alt_12:
+  add   t4, a4, t4
+  srli  t3, t4, 36
+  srli  a4, a2, 36
   j     head_13
   .balign 64
-  .space 30
+  .space 14
   /* block 1, head */
 head_1:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 49
+  srli  a0, s2, 40
   andi  a0, a0, 1
   bnez  a0, alt_1
 fall_1:
   j     head_2
   .balign 64
-  .space 22
+  .space 62
   /* block 17, alt */
 alt_17:
+  sub   a1, t0, a2
+  add   a4, t3, t1
   j     head_18
   .balign 64
-  .space 10
+  .space 30
   /* block 12, head */
 head_12:
   mul   s2, s2, s3
   addi  s2, s2, 1
   srli  a0, s2, 52
   andi  a0, a0, 1
-  beqz  a0, alt_12
+  bnez  a0, alt_12
 fall_12:
-  srli  a7, a5, 34
-  slli  a7, a5, 52
-  xor   a7, a3, a1
-  slli  t2, t1, 28
   j     head_13
   .balign 64
-  .space 60
+  .space 32
   /* block 16, alt */
 alt_16:
-  srli  a4, a2, 36
-  add   a4, a1, t4
   j     head_17
   .balign 64
-  .space 62
+  .space 30
   /* block 17, head */
 head_17:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 51
+  srli  a0, s2, 39
   andi  a0, a0, 1
   bnez  a0, alt_17
 fall_17:
-  sub   a1, t0, a2
   .globl trap_site_1
 trap_site_1:
-  addi  a3, t1, -3
+  xor   t1, a2, a4
   j     head_18
   .balign 64
-  .space 28
+  .space 34
   /* block 11, alt */
 alt_11:
   j     head_12
@@ -226,59 +235,64 @@ alt_11:
   .space 62
   /* block 3, alt */
 alt_3:
+  addi  a7, a1, -1
+  .option rvc
+  c.nop
+  .option norvc
+  xor   a1, a1, a1
   j     head_4
   .balign 64
-  .space 60
+  .space 30
   /* block 18, head */
 head_18:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 58
+  srli  a0, s2, 35
   andi  a0, a0, 1
-  bnez  a0, alt_18
+  beqz  a0, alt_18
 fall_18:
-  xor   a6, a4, a2
   .globl trap_site_2
 trap_site_2:
-  xor   t1, a2, a4
+  add   a1, t4, t1
   j     head_19
   .balign 64
-  .space 34
+  .space 62
   /* block 10, head */
 head_10:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 37
+  srli  a0, s2, 38
   andi  a0, a0, 1
-  bnez  a0, alt_10
+  beqz  a0, alt_10
 fall_10:
-  addi  a5, a4, 44
-  add   a6, a1, a3
-  slli  a1, a2, 4
   j     head_11
   .balign 64
-  .space 28
+  .space 60
   /* block 15, alt */
 alt_15:
-  slli  a2, a6, 49
-  xor   a6, a5, a6
   j     head_16
   .balign 64
-  .space 30
+  .space 62
   /* block 14, alt */
 alt_14:
   j     head_15
   .balign 64
-  .space 60
+  .space 62
   /* block 14, head */
 head_14:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 56
+  srli  a0, s2, 36
   andi  a0, a0, 1
-  beqz  a0, alt_14
+  bnez  a0, alt_14
 fall_14:
-  sub   t0, t2, t1
+  .option rvc
+  c.mv  a1, a6
+  .option norvc
+  slli  t3, t1, 5
+  .option rvc
+  c.nop
+  .option norvc
   j     head_15
   .balign 64
   .space 60
@@ -286,126 +300,127 @@ fall_14:
 head_13:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 58
+  srli  a0, s2, 48
   andi  a0, a0, 1
-  bnez  a0, alt_13
+  beqz  a0, alt_13
 fall_13:
-  sub   t3, t0, a6
-  slli  t4, a7, 2
-  sub   t1, a5, t2
   j     head_14
   .balign 64
-  .space 8
+  .space 62
   /* block 8, alt */
 alt_8:
   j     head_9
   .balign 64
-  .space 30
+  .space 28
   /* block 7, alt */
 alt_7:
-  srli  a6, a6, 33
   j     head_8
   .balign 64
-  .space 60
+  .space 8
   /* block 11, head */
 head_11:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 36
+  srli  a0, s2, 46
   andi  a0, a0, 1
-  beqz  a0, alt_11
+  bnez  a0, alt_11
 fall_11:
-  sub   a2, t2, a1
-  add   a4, a7, t1
   j     head_12
   .balign 64
-  .space 28
+  .space 62
   /* block 6, head */
 head_6:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 36
+  srli  a0, s2, 44
   andi  a0, a0, 1
   beqz  a0, alt_6
 fall_6:
   j     head_7
   .balign 64
-  .space 62
+  .space 14
   /* block 7, head */
 head_7:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 59
+  srli  a0, s2, 56
   andi  a0, a0, 1
-  bnez  a0, alt_7
+  beqz  a0, alt_7
 fall_7:
-  sub   a1, a2, t0
   .globl trap_site_3
 trap_site_3:
-  srli  t4, a5, 38
+  sub   t3, a2, a6
   j     head_8
   .balign 64
-  .space 30
+  .space 12
   /* block 8, head */
 head_8:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 57
+  srli  a0, s2, 51
   andi  a0, a0, 1
   bnez  a0, alt_8
 fall_8:
+  .option rvc
+  c.addi t1, -27
+  .option norvc
   j     head_9
   .balign 64
-  .space 28
+  .space 60
   /* block 19, alt */
 alt_19:
+  .option rvc
+  c.xor a1, a1
+  .option norvc
   j     pass_end
   .balign 64
-  .space 40
+  .space 60
   /* block 2, head */
 head_2:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 51
+  srli  a0, s2, 55
   andi  a0, a0, 1
-  bnez  a0, alt_2
+  beqz  a0, alt_2
 fall_2:
-  .option rvc
-  c.mv  t0, t2
-  .option norvc
   j     head_3
   .balign 64
-  .space 62
+  .space 4
   /* block 18, alt */
 alt_18:
+  srli  t4, a2, 7
   j     head_19
   .balign 64
-  .space 62
+  .space 40
   /* block 15, head */
 head_15:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 50
+  srli  a0, s2, 51
   andi  a0, a0, 1
-  beqz  a0, alt_15
+  bnez  a0, alt_15
 fall_15:
-  xor   a7, t4, a7
   .option rvc
-  c.nop
-  c.mv  a3, a2
+  c.mv  t0, t2
   .option norvc
   j     head_16
   .balign 64
-  .space 60
+  .space 62
   /* block 19, head */
 head_19:
   mul   s2, s2, s3
   addi  s2, s2, 1
-  srli  a0, s2, 48
+  srli  a0, s2, 44
   andi  a0, a0, 1
   beqz  a0, alt_19
 fall_19:
-  srli  a4, a3, 40
+  .option rvc
+  c.nop
+  .option norvc
+  xor   a7, t4, a7
+  .option rvc
+  c.nop
+  .option norvc
   j     pass_end
   .balign 64
   .globl pass_end
