@@ -1286,7 +1286,6 @@ InContiguous_M         ``uq_valid_i`` is contiguous from slot 0
 InNoSync_M             no uop taken is a sync uop (``CLS_ALU``, ``OP_SP_SYNC``), because
                        the sequencer never forms one and the uop cache is filled from the
                        sequencer
-SeqValidLegacy_M       a legacy group comes with ``seq_valid_i`` equal to ``uq_valid_i``
 =====================  ===================================================================
 
 The proof counts the uops taken and not yet left, leaving out sync uops,
@@ -1613,8 +1612,8 @@ merge              MergeLegacyPass_P,         BeatInOrder_M,                    
                    MergeLegacyHeld_P,         CarryInAtSwitch_M (I)
                    MergeLegacyStopped_P,
                    MergeLegacyWaits_P
-stack tracker      TrackInOrder_P,            InContiguous_M, InNoSync_M,          bounded,
-                   TrackNoneInvented_P,       SeqValidLegacy_M (I)                 6 cycles
+stack tracker      TrackInOrder_P,            InContiguous_M, InNoSync_M (I)       bounded,
+                   TrackNoneInvented_P,                                            6 cycles
                    TrackNotSkipped_P,
                    SyncAhead_P
 trim stage         TrimOutSame_P,             TargetLast_M (P, bounded 12),        proved

@@ -65,8 +65,11 @@ whole instruction. For example, ``csrrw x0, mscratch, sp`` is ``OP_DRAIN``
 followed by ``OP_CSRRW``, and the sync goes ahead of ``OP_DRAIN``, also
 when ``OP_DRAIN`` arrives alone at the head of a group. The sequencer marks
 such a first uop on ``seq_sp_i``, and the unit reads the mark on a legacy
-uop without ``last``, so a crack that became one fault uop gets no sync. A
-uop-cache beat brings the first uop as a stored reset point (section 6.1).
+uop without ``last``, so a crack that became one fault uop gets no sync.
+The later uops of a marked instruction find a delta of zero, so the unit
+classifies each slot from its own uop and mark and never looks ahead in the
+group. A uop-cache beat brings the first uop as a stored reset point
+(section 6.1).
 
 3 Sync uop
 ==========
@@ -117,8 +120,6 @@ port                dir  type                    meaning
 uq_valid_i          in   logic [8]               sequencer slots, contiguous from slot 0
 uq_i                in   uq_uop_t [8]            sequencer uops
 uq_ready_o          out  logic                   the input skid is empty (registered)
-seq_valid_i         in   logic [8]               the sequencer's valid slots, which equal
-                                                 ``uq_valid_i`` for a legacy group
 seq_sp_i            in   logic [8]               the sequencer's slot holds the first uop of
                                                  a ROM or vector instruction that names sp
 uq_valid_o          out  logic [8]               registered slots, contiguous from slot 0
@@ -152,9 +153,9 @@ unchanged and uop-cache beats with one slot per cached uop. Its output
 goes through the trim stage ``flu_uc_trim`` to the queue.
 
 The ``uc_*`` inputs come from the beat unchanged and are read only for a
-group whose uops have ``from_uop_cache`` set. ``seq_valid_i`` and
-``seq_sp_i`` come from the sequencer's output register, bypass the merge
-and are read only for a legacy group.
+group whose uops have ``from_uop_cache`` set. ``seq_sp_i`` comes from the
+sequencer's output register, bypasses the merge and is read only for a
+legacy group.
 
 The output register advances when it is empty or ``uq_ready_i`` is high.
 A uop and its sync are placed in consecutive output slots and never split.
@@ -203,11 +204,10 @@ The deltas of every slot are formed in ``flu_sp_tracker_sums``. The
 classes and sums do not read the valid bits, which come late from the
 merge's checks of a beat, because a slot past the last valid one feeds
 only later slots that are not valid either. The valid bits enter at the
-placement, and the scan of an instruction's later uops in a legacy group
-reads ``seq_valid_i``. A
-uop-cache slot tests its sum against the base of each of the three beat
-entries, held in carry-save form, and its entry select picks the results,
-because the select comes late from the pack stage through the merge. Sums
+placement. A uop-cache slot tests its sum against the base of each of the
+three beat entries, held in carry-save form, and its entry select picks the
+results, because the select comes late from the pack stage through the
+merge. Sums
 are formed modulo 2^13. A placed slot sums a delta of 12 bits and at most
 one immediate, because nothing after an overflow is placed in the same
 cycle, so its sum and its overflow test are exact.

@@ -16,7 +16,6 @@ module flu_sp_tracker
     input  logic    [DeliverWidth-1:0] uq_valid_i,
     input  uq_uop_t                    uq_i       [DeliverWidth],
     output logic                       uq_ready_o,
-    input  logic    [DeliverWidth-1:0] seq_valid_i,
     input  logic    [DeliverWidth-1:0] seq_sp_i,
 
     // --------------------------------------------------------------------------
@@ -120,15 +119,6 @@ module flu_sp_tracker
   assign uq_ready_o = !skid_full;
   assign in_valid   = skid_full ? skid_valid_q : uq_valid_i;
 
-  // The valid slots of the sequencer's group, which bound the scan of an
-  // instruction's uops. They equal the valid slots of a legacy group and
-  // arrive early, where those of a uop-cache beat wait for the merge's
-  // checks, and a beat takes its reset points from the fill.
-  logic [DeliverWidth-1:0] skid_scan_q;
-  logic [DeliverWidth-1:0] scan_valid;
-
-  assign scan_valid = skid_full ? skid_scan_q : seq_valid_i;
-
   // The sequencer marks the first uop of a ROM or vector instruction that
   // names sp, because the rest of it can arrive in later groups
   logic [DeliverWidth-1:0] skid_sp_q;
@@ -194,6 +184,7 @@ module flu_sp_tracker
   logic [DeliverWidth-1:0] eligible;
   logic [DeliverWidth-1:0] active;
   logic [DeliverWidth-1:0] touch;
+  logic [DeliverWidth-1:0] single;
   logic [DeliverWidth-1:0] inst_touch;
   logic [DeliverWidth-1:0] adjust_form;
   logic [DeliverWidth-1:0] rebase_form;
@@ -211,7 +202,6 @@ module flu_sp_tracker
       ftq_ptr_t                 previous_ftq;
       uop_class_e               cls;
       logic       [OpWidth-1:0] op;
-      logic                     single;
       logic                     immediate_add;
       logic                     memory;
       logic                     base_sp;
@@ -219,7 +209,7 @@ module flu_sp_tracker
 
       cls = in_uop[slot].uop.cls;
       op = in_uop[slot].uop.op;
-      single = (in_uop[slot].uop.crack_idx == '0) && in_uop[slot].uop.last;
+      single[slot] = (in_uop[slot].uop.crack_idx == '0) && in_uop[slot].uop.last;
 
       immediate_add = (cls == CLS_ALU) && (op == OP_ADD) && (in_uop[slot].uop.src[1].rclass == RC_NONE);
       memory = (cls == CLS_LOAD) || (cls == CLS_STORE);
@@ -229,8 +219,8 @@ module flu_sp_tracker
       eligible[slot] = (slot_t'(slot) >= head_q);
       active[slot] = in_valid[slot] && eligible[slot];
       touch[slot] = is_sp(in_uop[slot].uop.dst) || base_sp || other_sp;
-      adjust_form[slot] = single && immediate_add && is_sp(in_uop[slot].uop.dst) && base_sp;
-      rebase_form[slot] = single && (memory || immediate_add) && base_sp && !other_sp &&
+      adjust_form[slot] = single[slot] && immediate_add && is_sp(in_uop[slot].uop.dst) && base_sp;
+      rebase_form[slot] = single[slot] && (memory || immediate_add) && base_sp && !other_sp &&
           !is_sp(in_uop[slot].uop.dst);
 
       previous_ftq = (slot == 0) ? last_ftq_now : in_uop[(slot==0)?0 : slot-1].ftq;
@@ -241,25 +231,12 @@ module flu_sp_tracker
 
   // A multi-uop instruction syncs ahead of its first uop when any of its uops
   // touches sp, so that the sync retires before the whole instruction and
-  // not between two of its uops. The mark covers uops in later groups, and
-  // a one-uop fault of a marked instruction names no register. Each slot
-  // also looks at every later slot of its instruction at once rather than
-  // through a chain over the group.
-  logic [DeliverWidth-1:0] uop_last;
-
+  // not between two of its uops. The sequencer's mark gives this for uops in
+  // the same group and in later ones alike. The later uops then find a zero
+  // delta, and a one-uop fault of a marked instruction names no register.
   always_comb begin
     for (int slot = 0; slot < DeliverWidth; slot++) begin
-      uop_last[slot] = in_uop[slot].uop.last;
-    end
-    for (int slot = 0; slot < DeliverWidth; slot++) begin
-      inst_touch[slot] = touch[slot] || (inst_sp[slot] && !uop_last[slot]);
-      for (int later = slot + 1; later < DeliverWidth; later++) begin
-        logic [DeliverWidth-1:0] between;
-        between = DeliverWidth'((1 << later) - (1 << slot));
-        if (scan_valid[later] && touch[later] && ((uop_last & between) == '0)) begin
-          inst_touch[slot] = 1'b1;
-        end
-      end
+      inst_touch[slot] = touch[slot] || (inst_sp[slot] && !in_uop[slot].uop.last);
     end
   end
 
@@ -760,7 +737,6 @@ module flu_sp_tracker
     end
     if (!skid_full) begin
       skid_q         <= uq_i;
-      skid_scan_q    <= seq_valid_i;
       skid_sp_q      <= seq_sp_i;
       skid_rel_q     <= uc_rel_i;
       skid_abs_q     <= uc_abs_i;
@@ -804,8 +780,6 @@ module flu_sp_tracker
     `FLU_ASSERT(PickCopiesAgree_A, pick_q[slot] == {PickCopies{skid_valid_q[slot]}})
   end
   `FLU_ASSERT(HeadInGroup_A, (head_q != '0) |-> in_valid[head_q] || flush_all_i)
-  `FLU_ASSERT(ScanIsLegacyValid_A,
-              ((uq_valid_i != '0) && !uq_i[0].from_uop_cache) |-> (seq_valid_i == uq_valid_i))
   `FLU_ASSERT(RestoreWithFlush_A, restore_valid_i |-> flush_all_i)
   for (genvar out = 0; out < DeliverWidth; out++) begin : g_choose_check
     `FLU_ASSERT(OneChoice_A, $onehot({choose_uop_q[out], choose_sync_q[out]}))
@@ -821,6 +795,15 @@ module flu_sp_tracker
   `FLU_ASSERT(OneEntryStart_A, (take && !in_uop[head_q].from_uop_cache) |-> ($countones
                                (emit & entry_start) <= 1))
   `FLU_ASSERT(OffHoldsZero_A, (take && off_q) |=> (delta_now == '0))
+
+  // A legacy uop of a multi-uop instruction that touches sp is the marked
+  // first uop or finds a zero delta, so no uop of the instruction needs a
+  // sync from a later one
+  for (genvar slot = 0; slot < DeliverWidth; slot++) begin : g_mark_check
+    `FLU_ASSERT(MarkCoversInstruction_A,
+                (take && emit[slot] && !cached_group && touch[slot] && !single[slot]) |->
+                    (inst_sp[slot] || (incoming[slot] == '0)))
+  end
   `FLU_ASSERT(OffSwitchAtEntry_A, (off_d != off_q) |-> (toggle && (|(active & stop))))
 
   // Adjusted and rebased immediates are 12-bit I or S immediates

@@ -273,7 +273,6 @@ module flu_top
   logic                       merge_ready;
   vstate_t                    merge_vstate;
   logic                       merge_tag_use_valid;
-  logic [DeliverWidth-1:0]    merge_seq_valid;
   sp_delta_t                  merge_rel     [DeliverWidth];
   logic [DeliverWidth-1:0]    merge_abs;
   logic [DeliverWidth-1:0]    merge_reset;
@@ -774,7 +773,6 @@ module flu_top
     .out_valid_o         (merge_valid),
     .out_o               (merge),
     .out_ready_i         (merge_ready),
-    .out_seq_valid_o     (merge_seq_valid),
     .out_rel_o           (merge_rel),
     .out_abs_o           (merge_abs),
     .out_reset_o         (merge_reset),
@@ -816,7 +814,6 @@ module flu_top
     .uq_valid_i         (merge_valid),
     .uq_i               (merge),
     .uq_ready_o         (merge_ready),
-    .seq_valid_i        (merge_seq_valid),
     .seq_sp_i           (seq_sp),
     .uc_rel_i           (merge_rel),
     .uc_abs_i           (merge_abs),

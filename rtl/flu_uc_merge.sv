@@ -48,7 +48,6 @@ module flu_uc_merge
   output logic [DeliverWidth-1:0]      out_valid_o,
   output uq_uop_t                      out_o               [DeliverWidth],
   input  logic                         out_ready_i,
-  output logic [DeliverWidth-1:0]      out_seq_valid_o,
   output sp_delta_t                    out_rel_o           [DeliverWidth],
   output logic [DeliverWidth-1:0]      out_abs_o,
   output logic [DeliverWidth-1:0]      out_reset_o,
@@ -274,7 +273,6 @@ module flu_uc_merge
     end
   end
 
-  assign out_seq_valid_o = seq_valid_i;
   assign out_abs_o   = dlv_i.sp_abs;
   assign out_reset_o = dlv_i.sp_reset;
   assign out_end_o   = dlv_i.entry_end;

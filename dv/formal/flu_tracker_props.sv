@@ -12,7 +12,6 @@ module flu_tracker_props
     input logic    [DeliverWidth-1:0] uq_valid_i,
     input uq_uop_t                    uq_i       [DeliverWidth],
     input logic                       uq_ready_o,
-    input logic    [DeliverWidth-1:0] seq_valid_i,
     input logic    [DeliverWidth-1:0] uq_valid_o,
     input uq_uop_t                    uq_o       [DeliverWidth],
     input logic                       uq_ready_i,
@@ -106,8 +105,7 @@ module flu_tracker_props
   // --------------------------------------------------------------------------
 
   // The merge sends contiguous groups of sequencer or uop-cache uops, and
-  // neither source forms a sync uop, which only the tracker inserts. A
-  // legacy group comes with the sequencer's own valid bits.
+  // neither source forms a sync uop, which only the tracker inserts
   logic in_no_sync;
 
   always_comb begin
@@ -121,8 +119,6 @@ module flu_tracker_props
 
   `FLU_REQUIRE(InContiguous_M, ((uq_valid_i + DeliverWidth'(1)) & uq_valid_i) == '0)
   `FLU_REQUIRE(InNoSync_M, in_no_sync)
-  `FLU_REQUIRE(SeqValidLegacy_M,
-               (uq_valid_i[0] && !uq_i[0].from_uop_cache) -> (seq_valid_i == uq_valid_i))
 
   // --------------------------------------------------------------------------
   // Tracked uop

@@ -30,7 +30,6 @@ module tb_sp_tracker;
   logic           [ DeliverWidth-1:0] in_valid;
   uq_uop_t                            in_uop         [ DeliverWidth];
   logic                               in_ready;
-  logic           [ DeliverWidth-1:0] seq_valid;
   logic           [ DeliverWidth-1:0] seq_sp;
   logic           [ DeliverWidth-1:0] out_valid;
   uq_uop_t                            out_uop        [ DeliverWidth];
@@ -63,7 +62,6 @@ module tb_sp_tracker;
       .uq_valid_i        (in_valid),
       .uq_i              (in_uop),
       .uq_ready_o        (in_ready),
-      .seq_valid_i       (seq_valid),
       .seq_sp_i          (seq_sp),
       .uc_rel_i          (uc_rel),
       .uc_abs_i          (uc_abs),
@@ -404,9 +402,8 @@ module tb_sp_tracker;
   list_t shown;
   side_t shown_side;
 
-  // The sequencer's valid slots follow a legacy group. Under a uop-cache
-  // beat they hold whatever the sequencer shows, here the complement.
-  assign seq_valid = shown_side.cached ? ~in_valid : in_valid;
+  // Under a uop-cache beat the sequencer's marks hold whatever it shows,
+  // here random bits
   logic [DeliverWidth-1:0] noise_sp;
 
   always_comb begin

@@ -58,7 +58,6 @@ module tb_uc_merge;
   vset_tag_t                          return_tag;
   vtype_t                             return_vtype;
   logic                               tag_use_valid;
-  logic           [ DeliverWidth-1:0] out_seq_valid;
   sp_delta_t                          out_rel           [ DeliverWidth];
   logic           [ DeliverWidth-1:0] out_abs;
   logic           [ DeliverWidth-1:0] out_reset;
@@ -104,7 +103,6 @@ module tb_uc_merge;
       .out_valid_o        (out_valid),
       .out_o              (out_uop),
       .out_ready_i        (out_ready),
-      .out_seq_valid_o    (out_seq_valid),
       .out_rel_o          (out_rel),
       .out_abs_o          (out_abs),
       .out_reset_o        (out_reset),
@@ -545,9 +543,7 @@ module tb_uc_merge;
     if (record_valid && !m_record_shown) fail("target record before the target was shown");
     if (!record_valid && m_record_ended && (mode == PATH_BOTH)) fail("target record missing");
 
-    // The sequencer's valid slots and the stack fields of the beat pass to
-    // the tracker unchanged
-    if (out_seq_valid != seq_valid) fail("sequencer valid slots not passed");
+    // The stack fields of the beat pass to the tracker unchanged
     for (int slot = 0; slot < DeliverWidth; slot++) begin
       if ((out_rel[slot] != dlv.sp_rel[slot]) || (out_entry[slot] != dlv.entry[slot])) begin
         fail($sformatf("slot %0d stack delta or entry not passed", slot));
