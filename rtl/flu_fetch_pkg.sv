@@ -73,13 +73,15 @@ package flu_fetch_pkg;
     WAIT_BUFFER = 2'd3
   } replay_wait_e;
 
-  // The next window of a straddle is worked out when the entry is written
+  // The next window of a straddle is worked out when the entry is written.
+  // restart_half marks the request after a redirect to the last parcel.
   typedef struct packed {
     fetch_req_t   req;
     vpn_t         next_vpn;
     replay_wait_e wait_kind;
     miss_id_t     wait_id;
     fetch_fault_e fault;
+    logic         restart_half;
   } replay_entry_t;
 
   // Replay queue pointer with its wrap bit

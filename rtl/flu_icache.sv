@@ -167,7 +167,6 @@ module flu_icache
   logic          [WordsPerHalf-1:0] parity_rd            [    IcWays] [IcHalves];
 
   // Straddle and prefetch ports
-  logic                             port2_straddle;
   line_addr_t                       inval_line_q;
   logic                             inval_lookup;
   logic                             prefetch_itlb_grant;
@@ -365,11 +364,12 @@ module flu_icache
 
   assign f1_proceed = f1_go && !rewind && !stop_now;
 
-  // Straddle and prefetch ports, neither used in the lookup cycle of a line
-  // invalidation. Each has its own ITLB and tag port, because an address
-  // picked by the straddle check put that check in front of the prefetch's
-  // ITLB and tag reads.
-  assign port2_straddle = straddle_any && !inval_lookup;
+  // Straddle and prefetch ports. Each has its own ITLB and tag port, because
+  // an address picked by the straddle check put that check in front of the
+  // prefetch's ITLB and tag reads. The prefetcher does not probe in the
+  // lookup cycle of a line invalidation, because the probe would still find
+  // the line that the lookup clears. The straddle does read in that cycle,
+  // since F2 drops the cleared way from the second port's valid bits.
   assign prefetch_itlb_grant = 1'b1;
   assign prefetch_tag_grant = !inval_lookup;
 
@@ -433,7 +433,7 @@ module flu_icache
       .read_valid_i    (f1_valid),
       .read_half_i     (f1_half),
       .read_set_i      (f1_set),
-      .read_other_i    (port2_straddle),
+      .read_other_i    (straddle_any),
       .read_other_set_i(f1_next_set),
       .data_o          (data_rd),
       .lost_o          (f1_lost),
@@ -498,7 +498,7 @@ module flu_icache
         f2_req_q <= f1_req;
         f2_fault_q <= f1_fault;
         f2_ptr_q <= f1_ptr;
-        f2_straddle_q <= f1_straddle && !inval_lookup;
+        f2_straddle_q <= f1_straddle;
         f2_noncanon_q <= f1_req.noncanonical ? (translate ? FF_PAGE_FAULT : FF_ACCESS_FAULT) :
                                                FF_NONE;
         f2_tlb_q <= itlb_result[0];
@@ -640,11 +640,17 @@ module flu_icache
   assign miss_alloc_line     = f2_alloc ? f2_line : prefetch_alloc_line;
   assign miss_alloc_half     = f2_alloc ? f2_half : prefetch_alloc_half;
 
+  logic          restart_half;
   logic          restart_read;
   logic    [1:0] guard_valid;
   ic_set_t       guard_set    [2];
 
-  assign restart_read = f1_valid && f1_req.redirect;
+  // Reads that a restart's first instruction needs: the redirect, issued
+  // first or again, and the next window of a straddling target issued from
+  // the queue. The straddle port reads that window with the redirect, so it
+  // is needed only after a miss, and then it comes from the queue.
+  assign restart_half = issue_ok && issue_entry.restart_half;
+  assign restart_read = f1_valid && (f1_req.redirect || restart_half);
 
   // Sets of the redirect requests in F1 and F2, kept from victim choices.
   // Only a request that is taken counts in F1, so that a redirect held at

@@ -79,6 +79,9 @@ module flu_icache_replay
   replay_entry_t issue_entry;
   logic          issue_ok;
   logic          bypass;
+  logic          half_next_q;
+  logic          half_next_d;
+  logic          new_half;
 
   // --------------------------------------------------------------------------
   // Request acceptance
@@ -115,6 +118,9 @@ module flu_icache_replay
       issue_entry.req.ftq, fetch_flush_i.from
   ));
 
+  // Second half of a straddling restart
+  assign new_half = half_next_q && !fetch_req_i.redirect;
+
   assign rq_pending_o = rq_pending;
   assign issue_entry_o = issue_entry;
   assign issue_ok_o = issue_ok;
@@ -148,12 +154,13 @@ module flu_icache_replay
   assign flush_tail = head_q + kept;
 
   always_comb begin
-    rq_d       = rq_q;
-    head_d     = head_q;
-    issue_d    = issue_q;
-    tail_d     = tail_q;
-    stopped_d  = stopped_q;
-    stop_ftq_d = stop_ftq_q;
+    rq_d        = rq_q;
+    head_d      = head_q;
+    issue_d     = issue_q;
+    tail_d      = tail_q;
+    stopped_d   = stopped_q;
+    stop_ftq_d  = stop_ftq_q;
+    half_next_d = half_next_q;
 
     // Completion wake-ups
     for (int i = 0; i < ReplayDepth; i++) begin
@@ -193,11 +200,12 @@ module flu_icache_replay
 
     // New request, written at the free slot at the tail
     if (accept) begin
-      rq_d[tail_q[ReplayIdxWidth-1:0]].req       = fetch_req_i;
-      rq_d[tail_q[ReplayIdxWidth-1:0]].next_vpn  = new_next_vpn_i;
-      rq_d[tail_q[ReplayIdxWidth-1:0]].wait_kind = WAIT_NONE;
-      rq_d[tail_q[ReplayIdxWidth-1:0]].wait_id   = '0;
-      rq_d[tail_q[ReplayIdxWidth-1:0]].fault     = FF_NONE;
+      rq_d[tail_q[ReplayIdxWidth-1:0]].req          = fetch_req_i;
+      rq_d[tail_q[ReplayIdxWidth-1:0]].next_vpn     = new_next_vpn_i;
+      rq_d[tail_q[ReplayIdxWidth-1:0]].wait_kind    = WAIT_NONE;
+      rq_d[tail_q[ReplayIdxWidth-1:0]].wait_id      = '0;
+      rq_d[tail_q[ReplayIdxWidth-1:0]].fault        = FF_NONE;
+      rq_d[tail_q[ReplayIdxWidth-1:0]].restart_half = new_half;
     end
 
     if (rewind_i) begin
@@ -230,10 +238,11 @@ module flu_icache_replay
     end
 
     if (flush_all) begin
-      head_d    = tail_q;
-      issue_d   = tail_q;
-      tail_d    = tail_q;
-      stopped_d = 1'b0;
+      head_d      = tail_q;
+      issue_d     = tail_q;
+      tail_d      = tail_q;
+      stopped_d   = 1'b0;
+      half_next_d = 1'b0;
     end
 
     // A kept request always finds the tail at tail_q: a partial flush that
@@ -247,26 +256,29 @@ module flu_icache_replay
       if (fetch_req_i.redirect) begin
         stopped_d = 1'b0;
       end
+      half_next_d = fetch_req_i.redirect && (fetch_req_i.pc[WindowLsb-1:1] == parcel_t'(Parcels - 1));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q     <= '0;
-      issue_q    <= '0;
-      tail_q     <= '0;
-      stopped_q  <= 1'b0;
-      stop_ftq_q <= '0;
+      head_q      <= '0;
+      issue_q     <= '0;
+      tail_q      <= '0;
+      stopped_q   <= 1'b0;
+      stop_ftq_q  <= '0;
+      half_next_q <= 1'b0;
       for (int i = 0; i < ReplayDepth; i++) begin
         rq_q[i] <= '0;
       end
     end else begin
-      head_q     <= head_d;
-      issue_q    <= issue_d;
-      tail_q     <= tail_d;
-      stopped_q  <= stopped_d;
-      stop_ftq_q <= stop_ftq_d;
-      rq_q       <= rq_d;
+      head_q      <= head_d;
+      issue_q     <= issue_d;
+      tail_q      <= tail_d;
+      stopped_q   <= stopped_d;
+      stop_ftq_q  <= stop_ftq_d;
+      half_next_q <= half_next_d;
+      rq_q        <= rq_d;
     end
   end
 

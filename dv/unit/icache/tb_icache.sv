@@ -1640,6 +1640,136 @@ module tb_icache;
     u_l2.max_latency = 20;
   endtask
 
+  // Six prefetched lines of the region at base wait in the L2 until a case
+  // releases them as one run of beats
+  task automatic hold_prefetch_run(vaddr_t base, output bit sent);
+    int unsigned ar_before;
+    int unsigned waited;
+    u_l2.hold = 1;
+    ar_before = ar_seen;
+    for (int k = 0; k < 6; k++) begin
+      prefetch_queue.push_back(base + 48'h800 + 48'(k * 64));
+    end
+    waited = 0;
+    while ((ar_seen < ar_before + 6) && (waited < 200)) begin
+      tick();
+      waited++;
+    end
+    sent = ar_seen >= ar_before + 6;
+    if (!sent) begin
+      fail($sformatf("%0d of 6 prefetch reads sent", ar_seen - ar_before));
+      u_l2.hold = 0;
+      wait_idle();
+    end
+  endtask
+
+  // Straddling redirects to cached lines in a run of back-to-back beats.
+  // First, an invalidation of another line has its lookup near the
+  // redirect's read, and the window must still bring its next parcel and
+  // show 2 cycles after its request. Then the next line is missing, and
+  // the next window, read again after its fill while the beats of other
+  // lines go on, must show within 4 cycles of the fill's last beat. After a
+  // fence.i every line takes way 0, so a beat written in either read cycle
+  // would take the read.
+  task automatic case_straddle_in_beat_run();
+    $display("case: straddling redirects inside a run of back-to-back beats");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    u_l2.min_latency = 2;
+    u_l2.max_latency = 2;
+    u_l2.steady      = 1;
+    for (int lead = -3; lead <= 1; lead++) begin
+      for (int crossing = 0; crossing < 2; crossing++) begin
+        vaddr_t      base;
+        vaddr_t      target;
+        bit          sent;
+        int unsigned windows_before;
+        int unsigned next_before;
+        base   = 48'h0000_1d40_0000 + 48'(((lead + 3) * 2 + crossing) * 4096);
+        target = base + (crossing ? 48'h3e : 48'h1e);
+        fence_pending = 1;
+        fetch_one(target);
+        fetch_one(next_window(target));
+        hold_prefetch_run(base, sent);
+        if (!sent) continue;
+        tick(4);
+        worst_redirect_latency = 0;
+        windows_before         = redirect_windows;
+        next_before            = next_valid_seen;
+        for (int step = 0; step <= 16; step++) begin
+          @(negedge clk);
+          if (step == 0) u_l2.hold = 0;
+          if (step == 3) begin
+            redirect_req.pc           = target;
+            redirect_req.redirect     = 1'b1;
+            redirect_req.noncanonical = 1'b0;
+            redirect_partial          = 0;
+            redirect_pending          = 1;
+          end
+          if (step == 3 + lead) begin
+            inval_queue.push_back(line_addr_t'((base + 48'h1_0000) >> 6));
+            inval_store.push_back(1'b0);
+          end
+        end
+        wait_idle();
+        $display("  invalidation %0d cycles from the redirect, next line %0d: %0d cycles, next parcel %0d",
+                 lead, crossing, worst_redirect_latency, next_valid_seen - next_before);
+        if ((redirect_windows != windows_before + 1) || (worst_redirect_latency != 2) ||
+            (next_valid_seen != next_before + 1)) begin
+          fail($sformatf("straddling redirect with an invalidation %0d cycles away took %0d cycles, next parcel %0d",
+                         lead, worst_redirect_latency, next_valid_seen - next_before));
+        end
+      end
+    end
+
+    for (int round = 0; round < 8; round++) begin
+      vaddr_t                 base;
+      vaddr_t                 target;
+      line_addr_t             next_line;
+      bit                     sent;
+      bit                     id_known;
+      logic [MissIdWidth-1:0] id;
+      longint unsigned        last_beat;
+      longint unsigned        shown;
+      base      = 48'h0000_1d50_0000 + 48'(round * 4096);
+      target    = base + 48'h3e;
+      next_line = line_addr_t'(next_window(target) >> 6);
+      fence_pending = 1;
+      fetch_one(target);
+      hold_prefetch_run(base, sent);
+      if (!sent) continue;
+      redirect(target);
+      fetch_run(target, 1);
+      id_known  = 0;
+      last_beat = 0;
+      shown     = 0;
+      for (int step = 0; step <= 60 && shown == 0; step++) begin
+        @(negedge clk);
+        if (step == 6) u_l2.hold = 0;
+        if (ar_valid && ar_ready && (ar_addr[PaWidth-1:6] == next_line)) begin
+          id       = ar_id;
+          id_known = 1;
+        end
+        if (id_known && r_valid && r_ready && r_last && (r_id == id)) begin
+          last_beat = cycle;
+        end
+        if ((last_beat != 0) && fetch_resp_valid && fetch_resp_ready &&
+            (fetch_resp.window == next_window(target) >> WindowLsb)) begin
+          shown = cycle;
+        end
+      end
+      wait_idle();
+      $display("  next line missing, round %0d: next window %0d cycles after its last beat", round,
+               (shown != 0 && last_beat != 0) ? int'(shown - last_beat) : -1);
+      if ((last_beat == 0) || (shown == 0) || (shown - last_beat > 4)) begin
+        fail($sformatf("next window of a straddling redirect showed %0d cycles after its fill",
+                       (shown != 0 && last_beat != 0) ? int'(shown - last_beat) : -1));
+      end
+    end
+    u_l2.steady      = 0;
+    u_l2.min_latency = 3;
+    u_l2.max_latency = 20;
+  endtask
+
   // Invalidation of a cached line around the data read of a fetch of it
   task automatic case_inval_at_data_read();
     int unsigned earlier;
@@ -1930,6 +2060,7 @@ module tb_icache;
     case_hole();
     case_redirect_behind_held_beat();
     case_redirect_in_beat_run();
+    case_straddle_in_beat_run();
 
     $display("responses %0d, faults %0d, next parcels %0d, next faults %0d, evictions %0d",
              responses, fault_seen, next_valid_seen, next_fault_seen, evicts_seen);
