@@ -148,12 +148,14 @@ hit, parity clean                                       1               ``FF_NON
 next page faults in the ITLB (U mismatch, Sv39          1               fault of the page
 non-canonical, first page past the non-canonical
 range)
-miss, ITLB miss, parity error, lost read, second port   0               ``FF_NONE``
-taken by an invalidation
+miss, ITLB miss, parity error, lost read               0               ``FF_NONE``
 ======================================================  ==============  =================
 
 A zero ``next_valid`` costs nothing but the saved cycle, because the next
-request of the FTQ reads the next window in the usual way. The second ITLB
+request of the FTQ reads the next window in the usual way. The replay queue
+marks the request that follows a redirect to the last parcel, and its reads
+from the queue are restart reads (section 4). A next window that missed is
+therefore read after its fill as the target itself would be. The second ITLB
 port never starts a walk, so a fault that only the walker reports is
 delivered with the next window. The port is addressed without the flush
 compare of the F1 select. A new redirect request takes it whenever it is
@@ -252,7 +254,10 @@ window.
 A fill beat writes its macro in the cycle it arrives unless it is held in
 the beat register (section 5). A fetch read of that macro in the same cycle
 is lost and the fetch retries if it needed that way. No beat is written in
-a cycle with a redirect read in F1, so a restart never loses its read. The filled way is invalid from victim
+a cycle with a restart read in F1, so a restart never loses its read. A
+restart read is a redirect request, issued first or again, or a marked
+request after a redirect to the last parcel that is issued from the replay
+queue (section 2.4). The filled way is invalid from victim
 choice to install, so no hit can see a half-written line. A tag read in
 the install cycle sees the installed line, because F2 compares the
 registered install with its own set and tag. The second tag port has no
@@ -296,13 +301,13 @@ ARPROT      3'b100
 
 Beats of different IDs may come in any order and may interleave. The first
 beat of a burst is written to the missing half, the second to the other
-half. A beat that arrives while a redirect request is in F1, or while an
-older beat is held, is held in a two-entry beat register. The oldest held
-beat is written in the next cycle without a redirect request in F1, and no
-beat is written in a cycle with one, whatever the run of beats.
+half. A beat that arrives with a restart read in F1 (section 4), or while
+an older beat is held, is held in a two-entry beat register. The oldest
+held beat is written in the next cycle without a restart read, and no beat
+is written in a cycle with one, whatever the run of beats.
 ``axi_r_ready_o`` is low outside reset only while both entries are full, so
-the L2 keeps the next beat on the channel until a cycle without a redirect
-request has written the oldest one. The ready is taken from the register
+the L2 keeps the next beat on the channel until a cycle without a restart
+read has written the oldest one. The ready is taken from the register
 alone and does not wait for the F1 select. Beats keep their order. A held
 beat counts as arriving in the cycle it is handled, for its write, install,
 wake-up and kill. The second beat installs the
@@ -359,8 +364,9 @@ transfer is equivalent to applying it at once behind one input register,
 and the interface states the order from that cycle on. The ways of the
 arriving line are compared in the transfer cycle against its set as the
 next cycle reads it, and the match is registered for the lookup cycle. In
-that cycle straddles do not use the second data and tag ports, and the
-prefetcher does not probe. A
+that cycle the prefetcher does not probe, because its probe would still
+find the line. A straddle reads in that cycle, and F2 drops the cleared way
+from the valid bits of both tag reads. A
 matching way is cleared
 and broadcast. A live miss buffer of the line is killed in the same cycle,
 unless its read address is in the AR register (section 5), and an install
@@ -422,9 +428,9 @@ fence.i and fill of the same line              Buffer killed; the restart fetch 
 victim eviction and hit on the victim way      Window in F2 is read again from F3, then misses. No
                                                victim is taken from the window in F3, and no valid
                                                way from the set of a redirect request in F1 or F2.
-fill beat and fetch read of the same macro     Beat written, read lost, fetch retries. A redirect read
-                                               holds the beat instead, unless two beats are held and a
-                                               third arrives.
+fill beat and fetch read of the same macro     Beat written, read lost, fetch retries. A restart read
+                                               holds the beat instead, and ``axi_r_ready_o`` is low
+                                               while two beats are held.
 two fills of one set                           Different victim ways, because a way promised to a fill is
                                                never chosen again.
 install and F2 miss of the same line           F2 joins the installing buffer, which wakes it, so it retries
@@ -457,9 +463,9 @@ assertion                    property
 ``FillWayFree_A``            a victim way is never promised to two fills
 ``CandidateLowest_A``        the registered next buffer to send is the lowest waiting one
 ``FreeIsClear_A``            a free miss buffer holds no flags
-``HoldWritten_A``            the oldest held R beat is written in a cycle without a redirect read
+``HoldWritten_A``            the oldest held R beat is written in a cycle without a restart read
 ``HoldRoom_A``               a beat is held only while an entry of the beat register is free
-``NoFillAtRestart_A``        no R beat is written in a cycle with a redirect read in F1
+``NoFillAtRestart_A``        no R beat is written in a cycle with a restart read in F1
 ``HoldFullStalls_A``         ``axi_r_ready_o`` is low while both entries of the beat register are full
 ``KilledSent_A``             a killed miss buffer has sent its read address
 ``StraddlePage_A``           the second ITLB port holds the next page of a straddling request

@@ -1030,11 +1030,9 @@ in progress do not add to them. An
 invalidation of another line or an sfence.vma that the I-cache takes in
 cycle 0 makes it issue the target's read again, which adds 2 cycles. An
 sfence.vma always comes with its own restart, so its restart pays them.
-When the target of an sfence.vma restart straddles two windows, an
-invalidation that transfers in cycle 2 takes the second tag and data ports
-from the read that is issued again, and the second half is read with the
-next window, which adds 1 cycle more. Together, the sfence.vma and
-invalidations of other lines add at most 3 cycles to its restart. A write
+Together, the sfence.vma and invalidations of other lines add at most 2
+cycles to its restart. The second half of a straddling target is read with
+the target, also when that read is issued again. A write
 of CFG_DISABLE that changes ``sp_tracker_off`` costs one cycle at the first
 FTQ entry that the stack tracker starts after it (doc/sp_tracker.rst,
 section 7). Of the restarts, only the first whose first uop reaches rename
