@@ -1007,33 +1007,34 @@ fault uop that replaces it, is valid at rename no later than cycle 12. An
 ITLB miss adds W + 4 cycles, where W is the number of cycles from the walk
 request transfer to the walk response. An I-cache miss adds L + 5 cycles,
 where L is the number of cycles from the first cycle in which
-``axi_ar_valid_o`` is high for the target's line to the second R beat of the
-burst that installs it. A burst of the line that an invalidation or fence.i
-killed installs nothing. A miss that finds all eight miss buffers busy also
-adds the cycles from cycle 1 to the last R beat of the burst that frees one,
-and cycles in which ``axi_ar_valid_o`` is high for another line before the
-target's read are added as well. A miss waits to send its read address
-while fills of other lines hold every way of its set, or of the set of a
-miss buffer with a lower ID that waits as well (formal chapter, section 1).
-It adds the cycles by which the first cycle with ``axi_ar_valid_o`` high
-for the target's line comes after cycle 4. The wait ends no earlier than
-the second cycle after an R beat with ``axi_r_last_i`` high of a burst that
-holds one of those ways, and another waiting miss buffer can take the freed
-way first, so the L2 sets its length and it has no bound at the ports. The wait arises at the reduced sizes of
-the formal build, with two ways a set. In the shipped build, fills that
-hold all eight ways of a set occupy all eight miss buffers, the case above.
+``axi_ar_valid_o`` is high for the target's line to the second R beat of
+the burst that installs it. A burst of the line that an invalidation or
+fence.i killed installs nothing. A miss that finds all eight miss buffers
+busy also adds the cycles from cycle 1 to the last R beat of the burst that
+frees one, and cycles in which ``axi_ar_valid_o`` is high for another line
+before the target's read are added as well. A miss waits to send its read
+address while fills of other lines hold every way of its set, or of the set
+of a miss buffer with a lower ID that waits as well (formal chapter,
+section 1). It adds the cycles by which the first cycle with
+``axi_ar_valid_o`` high for the target's line comes after cycle 4. The wait
+ends no earlier than the second cycle after an R beat with ``axi_r_last_i``
+high of a burst that holds one of those ways, and another waiting miss
+buffer can take the freed way first, so the L2 sets its length and it has
+no bound at the ports. The wait arises at the reduced sizes of the formal
+build, with two ways a set. In the shipped build, fills that hold all eight
+ways of a set occupy all eight miss buffers, the case above.
+
 The bound holds with ``rename_ready_i`` high, no further redirect, no
-invalidation or fence.i of the target line and
-no vtype return awaited by the first instruction. Both bounds apply to
-resolutions and to trap-and-redirects, and fills and misses of other lines
-in progress do not add to them. An
-invalidation of another line or an sfence.vma that the I-cache takes in
-cycle 0 makes it issue the target's read again, which adds 2 cycles. An
-sfence.vma always comes with its own restart, so its restart pays them.
-Together, the sfence.vma and invalidations of other lines add at most 2
-cycles to its restart. The second half of a straddling target is read with
-the target, also when that read is issued again. A write
-of CFG_DISABLE that changes ``sp_tracker_off`` costs one cycle at the first
+invalidation or fence.i of the target line and no vtype return awaited by
+the first instruction. Both bounds apply to resolutions and to
+trap-and-redirects, and fills and misses of other lines in progress do not
+add to them. An invalidation of another line or an sfence.vma that the
+I-cache takes in cycle 0 makes it issue the target's read again, which adds
+2 cycles. An sfence.vma always comes with its own restart, so its restart
+pays them. Together, the sfence.vma and invalidations of other lines add at
+most 2 cycles to its restart. The second half of a straddling target is
+read with the target, also when that read is issued again. A write of
+CFG_DISABLE that changes ``sp_tracker_off`` costs one cycle at the first
 FTQ entry that the stack tracker starts after it (doc/sp_tracker.rst,
 section 7). Of the restarts, only the first whose first uop reaches rename
 three or more cycles after the write transfer can pay that cycle, and it
