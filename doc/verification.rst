@@ -50,8 +50,9 @@ tb_backend            rename and back-end model: readiness, program-order match,
                       uop check, mispredict resolutions, vtype returns, retires,
                       trap-and-redirect transfers, delivery counts and latency
 tb_l2                 AXI4 L2: random AR readiness and latency, completion out of
-                      order across IDs, interleaved beats, error responses on
-                      chosen lines, request checks
+                      order across IDs, interleaved beats, runs of back-to-back
+                      bursts, beats held by RREADY, error responses on chosen
+                      lines, request checks
 tb_walker             page-table walker: Sv39 and Sv48 walks over the testbench
                       memory, random latency, forced page and access faults
 tb_inval              line-invalidate driver
@@ -128,7 +129,11 @@ handler that fixed the page would. When a test disables the stack tracker
 in mid-run, the next sync uop must carry the model's delta, and the model
 follows the tracker off from there. The L2
 model can hold back the bursts of one line, or only their last beats,
-until the test releases them.
+until the test releases them. It can also wait until a chosen number of
+bursts is ready, or the oldest has waited a chosen number of cycles, and
+then return them back to back with both beats of each in consecutive
+cycles. A beat that RREADY holds back is driven again unchanged in the
+next cycle.
 
 A test can let due resolutions pass vtype returns that are not yet due, as
 an out-of-order back end does, and hold the returns of the vsetvl at chosen
@@ -527,6 +532,44 @@ hotl6         20 instructions with 16-bit ones, each block but the last
               vector add (hotl5), and 206 uops around an inner loop of 16
               instructions run 8 times (hotl6), each run for about 29,000
               cycles at six uops per cycle
+spcsr         100 passes of ``addi sp, sp, -32``, a jump to ``csrw mscratch,
+              sp`` at the start of the next line (``csr_site``) and ``addi sp,
+              sp, 32``, all 32-bit
+syncjmp       24 passes of ``addi sp, sp, -32`` and a jump to ``csrw mscratch,
+              sp`` at the start of the next line, followed by ``addi sp, sp,
+              32`` and a read of sp
+syncsp        three passes over a site for every CSR access of sp, every
+              vector access from sp and an ecall whose handler starts with
+              ``csrrw sp, mscratch, sp``, each reached in a straight run or by
+              a jump or taken branch to a line start or to a later parcel,
+              with a delta of -32 and without, then a load behind an
+              adjustment at ``trap_site`` and a vector loop from sp;
+              sfence.vma of sp at the same kinds of site once at the end
+syncrnd       four passes over 160 random sites, each an adjustment by a drawn
+              frame and one of 18 instructions that name sp (CSR and vector
+              accesses, an ecall, single uops that read sp) at a drawn parcel,
+              reached in a drawn way, with branch directions drawn at run time
+lbl105,       hot loops of 105 and 90 32-bit instructions in eight and seven
+lbl90         blocks of 12 to 15 from ``lblong.h``, each block at a drawn
+              offset of a line of its own and ending with a jump to the next,
+              run 1,900 and 2,200 times
+lbrom, lbsp   hot loops of four blocks of 13 instructions from ``lblong.h``
+              whose second block starts with ``csrr t0, mscratch`` or ``addi
+              sp, sp, -8``, run 4,000 times
+rrun1 to      loops of 24, 28 and 20 blocks written by
+rrun3         dv/tests/restart_gen.py, run 150, 130 and 180 times. Each block
+              branches on a drawn bit to a path in a line of its own or falls
+              through, both paths end with a jump to the next block, whose
+              head also sits in a line of its own, and heads and paths start
+              at drawn parcels, some with a 32-bit instruction in parcel 15.
+              Some heads are ``trap_site_N`` labels and ``irq_handler`` is a
+              straight handler
+beatcold      63 passes of a loop of 32-bit instructions at 0x80000126, left
+              when five bits of a xorshift state are zero, whose exit
+              straddles a window end and jumps back to the start, with 1 KiB
+              of lines behind it that fetch reads ahead
+beatrun       31 passes of a 13-instruction loop at 0x80000126 run 32 times
+              each, whose exit jumps back to the start
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -929,6 +972,13 @@ sync_rom_count                syncrom       tracker on, uop cache and loop buffe
                                             the ``uops_rom`` event total equal to the ROM
                                             uops and the sync uops before them at the
                                             port, within 6 uops
+sp_csr_head,                  spcsr         fusion and tracker on, uop cache off, and on    ``csrw mscratch, sp`` heading
+sp_csr_head_uc                              with the loop buffer off in sp_csr_head_uc;     the group of a jump target at a
+                                            one sync uop with imm -32 right before the      delta of -32
+                                            OP_DRAIN of the csrw on its first pass and
+                                            none later, the uops of the csrw back to back;
+                                            at least 100 deliveries of the csrw; every
+                                            record delivered
 inval_prefetch                linewalk      the line of each of the first two bursts of     invalidation of a line while it
                                             every line invalidated at the AR transfer and   is prefetched
                                             again 1 to 6 cycles later; at least 20
@@ -1147,6 +1197,40 @@ sync_sp_random                syncrnd       every unit on, rename ready in 70 % 
                                             order at rename; CSR and vector accesses of sp  directions drawn at run time
                                             with and without a sync, restarts and
                                             trap-and-redirects to them
+restart_run_legacy,           rrun1,        loop buffer off; uop cache off, on, and off     restarts that meet runs of
+restart_run_uop_cache,        rrun2, rrun3  with the L0 BTB off; L2 latency 2 to 20 cycles  back-to-back R beats, to jumps
+restart_run_l0_off                          with ready bursts returned back to back in      and behind earlier restarts in
+                                            runs of 2 to 8, a burst waiting at most 16      the same run
+                                            cycles for its run; resolutions 0 to 8 cycles
+                                            late, wrong_path_percent 80, a quarter of the
+                                            correctly predicted branches flushed, up to
+                                            300 ``RDR_TRAP`` at the ``trap_site_N``
+                                            labels; 3 to 8 random lines of the loop
+                                            invalidated every 30 to 90 cycles from cycle
+                                            500; every restart to a present line within 9
+                                            cycles, within 5 when its first group comes
+                                            from the uop cache in restart_run_uop_cache,
+                                            and to a missing line within 12 + W + 5 (W the
+                                            cycles to the last beat of its fill), 2 more
+                                            with an invalidation in cycle -1 or 0; at
+                                            least 300 restarts to present lines, 5 with
+                                            cycle 0 at each offset from -2 to 7 of a run
+                                            of 4 or more beats, 5 behind two earlier
+                                            restarts or fetch redirects in one run and 20
+                                            to a jump; at least 10 runs of 8 or more beats
+                                            and 100 traps; every record delivered; FTQ
+                                            entry order
+restart_run_report            beatrun       uop cache and loop buffer off; L2 latency 6 to  restarts behind a loop exit
+                                            12 cycles, runs of 2 to 4 bursts; resolutions   while the lines past it are
+                                            2 to 4 cycles late, 30 % of the correctly       refilled in runs
+                                            predicted branches flushed; the lines from
+                                            0x180 to 0x400 bytes past the start
+                                            invalidated as each pass starts; the restart
+                                            bounds of restart_run_legacy, at least 30
+                                            restarts to present lines and one that meets a
+                                            run of 4 or more beats; the first 20 runs and
+                                            their restarts reported; every record
+                                            delivered
 restart_beat_run              beatcold      uop cache and loop buffer off; 24 rounds from   restarts to present lines
                                             reset, 23 of 400 cycles and the last to the     inside runs of back-to-back
                                             end of the program, each at an L2 latency of 3  beats while the loop branch is
@@ -1169,6 +1253,12 @@ hot_lb_wrap_carry             lbwrap        as hot_loop_lb; FTQ entry order; eve
 hot_lb_half_25,               lbh25,        as hot_loop_lb, but 90 % of the measured uops   bodies that are never locked,
 hot_lb_half_33,               lbh33, lbh40  from the uop cache; FTQ entry order; every      every window ending with a
 hot_lb_half_40                              record delivered                                first half
+hot_lb_long_105,              lbl105,       uop cache and loop buffer on, tracker on in     hot loops that the loop buffer
+hot_lb_long_90,               lbl90,        hot_lb_sp_delta; rename always ready,           refuses: more than 64 uops, a
+hot_lb_csr,                   lbrom, lbsp   resolutions and retires at once; 5.6 or more    ROM uop, a net stack delta
+hot_lb_sp_delta                             of 6 slots filled over 20,000 cycles from the
+                                            500th delivery of loop_head; no measured uop
+                                            replayed; every record delivered
 uc_tail_restart               uctailx       uop cache and loop buffer on, resolutions 1     loop-branch mispredicts to the
                                             cycle after delivery, retires at once; every    head of a loop whose branch
                                             carried fetch reads the last parcel of its      ends its entry at parcel 14
@@ -1178,7 +1268,8 @@ hot_lb_long_200                             resolutions, retires and vtype retur
                                             once; 5.6 or more of 6 slots filled over        taken transfer
                                             20,000 cycles from the first delivery of
                                             loop_head 8,000 cycles or more after its
-                                            first; 90 % of the measured uops from the uop
+                                            first and no earlier than its 50th; 90 % of
+                                            the measured uops from the uop
                                             cache or the loop buffer; FTQ entry order;
                                             every record delivered
 hot_lb_stack, hot_lb_nested   hotl4, hotl6  as hot_lb_long_73                               a net stack delta a pass; an
@@ -1254,11 +1345,10 @@ asserted, which the reset clears.
 5.2 Status
 ----------
 
-The results in the following table come from one run of ``make top-tests``
-at seed 1 on a clean clone, in which 226 tests passed and the two known
-failures failed. The restart_beat_run row comes from a later run of the
-whole target at seed 1, in which 227 tests passed and the same two known
-failures failed. Every failing test is listed in dv/top/known_failures,
+The results in the following table come from one run of ``make test`` at
+seed 1 on the RTL of this release. In that run the 58 unit runs passed,
+and ``make top-tests`` gave 247 passes and 7 known failures, with no other
+failure. Every failing test is listed in dv/top/known_failures,
 which gives the reason in full. The figures are those that the tests print.
 
 =============================  =======  ==================================================
@@ -1320,7 +1410,7 @@ uc_vtype_exit                  pass     489 of 491 predicted-taken branches and 
                                         shared windows from the uop cache
 hot_loop_lb,                   pass     6.000 of 6 slots each, every measured uop replayed
 hot_loop_lb_legacy                      by the loop buffer
-lb_exit, lb_call, lb_fence_i,  pass     lb_exit 61 exits after the straddle and 90 after
+lb_exit, lb_call, lb_fence_i,  pass     lb_exit 91 exits after the straddle and 90 after
 lb_inval                                the vsetvli, lb_call no return mispredict after
                                         the 20th exit, lb_fence_i 31 redirects, lb_inval
                                         20 invalidations in replay
@@ -1442,12 +1532,12 @@ lb_carry_run                   pass     2,000 loop heads, 87,532 uops from the u
                                         and 543 from the decoders, none replayed
 lb_exit_vset                   pass     2,702 replayed uops, 13 loop-branch mispredicts,
                                         19 wrong-path resolutions, 24 traps
-ftq_tail_h1 to ftq_tail_h7     pass     1,214 to 1,272 loop-branch mispredicts, 38,753 to
-                                        50,982 uops from the uop cache, 32,903 to 43,430
+ftq_tail_h1 to ftq_tail_h7     pass     1,229 to 1,261 loop-branch mispredicts, 37,557 to
+                                        50,159 uops from the uop cache, 32,885 to 43,441
                                         FTQ order checks
-ftq_tail_slow_h1 to _h7        pass     1,267 to 1,292 loop-branch mispredicts, 68,607 to
-                                        82,605 uops from the uop cache, 48 replayed from
-                                        h3 on, 32,842 to 43,411 FTQ order checks
+ftq_tail_slow_h1 to _h7        pass     1,258 to 1,265 loop-branch mispredicts, 64,697 to
+                                        78,790 uops from the uop cache, 48 replayed from
+                                        h3 on, 32,858 to 43,445 FTQ order checks
 ftq_tail_legacy_h1 to _h7      pass     878 to 883 loop-branch mispredicts, no uop from
                                         the uop cache, 33,238 to 43,817 FTQ order checks
 ftq_tail_alias,                pass     420 passes each, 108 and 94 loop-branch
@@ -1488,33 +1578,33 @@ uc_tail_carry                  pass     1,167 loop heads after a taken loop bran
                                         uop cache, none from the decoders; 199 entry-branch
                                         and 26 loop-branch mispredicts, 16,364 FTQ order
                                         checks
-shape_uop_cache,               pass     2,682 to 3,548 mispredicts; 266,349 and 272,853
+shape_uop_cache,               pass     2,682 to 3,548 mispredicts; 266,349 and 273,165
 shape_loop_buffer,                      uops from the uop cache in the first two, 1,087
 shape_legacy, shape_legacy_lb           and 945 replayed with the loop buffer on; 109,070
                                         to 131,664 FTQ order checks
-shape_backpressure,            pass     3,683, 3,305 and 3,553 mispredicts, 1,133, 967 and
-shape_backpressure_lb,                  2,086 wrong-path resolutions; 109,138 to 131,659
+shape_backpressure,            pass     3,683, 3,269 and 3,553 mispredicts, 1,133, 959 and
+shape_backpressure_lb,                  2,086 wrong-path resolutions; 109,174 to 131,659
 shape_wrong_path                        FTQ order checks
-shape_rewrite,                 pass     2,506 to 3,231 mispredicts, 678 wrong-path
+shape_rewrite,                 pass     2,481 to 3,247 mispredicts, 699 wrong-path
 shape_rewrite_lb,                       resolutions in shape_rewrite_backpressure;
-shape_rewrite_legacy,                   37,564 to 70,151 uops from the uop cache where it
-shape_rewrite_backpressure,             is on; 88,962 to 124,418 FTQ order checks
+shape_rewrite_legacy,                   35,435 to 70,730 uops from the uop cache where it
+shape_rewrite_backpressure,             is on; 88,996 to 124,421 FTQ order checks
 shape_rewrite_inside,
 shape_rewrite_inside_legacy
 shape_asid, shape_asid_legacy  pass     1,938 and 1,799 mispredicts, 143,467 uops from the
                                         uop cache in shape_asid; 69,673 and 69,812 FTQ
                                         order checks
 shape_tail, shape_tail_lb,     pass     2,664 to 3,243 mispredicts, 829 wrong-path
-shape_tail_legacy,                      resolutions in shape_tail_backpressure; 107,468 to
+shape_tail_legacy,                      resolutions in shape_tail_backpressure; 107,484 to
 shape_tail_backpressure                 126,858 FTQ order checks
-shape_restart_uop_cache,       pass     3,599, 2,721 and 3,229 mispredicts and 801
+shape_restart_uop_cache,       pass     3,460, 2,721 and 3,229 mispredicts and 801
 shape_restart_legacy,                   trap-and-redirects each; to present lines, each 9
-shape_restart_quiet                     cycles, and 2,481 and 3,290 first groups from the
-                                        uop cache, each 5 cycles; 40 and 44 restarts to
-                                        missing lines within 12 + L + 5 cycles, 123 and
-                                        96 left out for an invalidation
-shape_tail_restart,            pass     2,988, 3,125 and 3,080 mispredicts and 801
-shape_tail_restart_lb,                  trap-and-redirects each; 1,890, 2,069 and 3,393
+shape_restart_quiet                     cycles, and 2,358 and 3,290 first groups from the
+                                        uop cache, each 5 cycles; 44 restarts to missing
+                                        lines in each of the first two within 12 + L + 5
+                                        cycles, 125 and 96 left out for an invalidation
+shape_tail_restart,            pass     2,935, 3,168 and 3,080 mispredicts and 801
+shape_tail_restart_lb,                  trap-and-redirects each; 1,861, 2,059 and 3,393
 shape_tail_restart_quiet                restarts from the uop cache to a 32-bit
                                         instruction in parcel 15, worst 5 cycles, which
                                         these tests print but do not check
@@ -1528,15 +1618,15 @@ shape_fault_flush_legacy
 shape_fault_return,            pass     1,657 redirects each; 28,141 and 29,060 uops from
 shape_fault_return_no_uc,               the uop cache in shape_fault_return and
 shape_fault_return_uc                   shape_fault_return_uc
-restart_beat_latency           pass     2,770 mispredicts and 253 trap-and-redirects to
-                                        present lines, each 9 cycles, 293 to 320 of them
+restart_beat_latency           pass     2,841 mispredicts and 245 trap-and-redirects to
+                                        present lines, each 9 cycles, 321 to 347 of them
                                         with a beat of another line in each of cycles -1
-                                        to 3 and 47 with beats in cycles 0 and 2; 368
+                                        to 3 and 43 with beats in cycles 0 and 2; 372
                                         restarts to missing lines within 12 + L + 5
-                                        cycles, 1,819 left out for an invalidation
-restart_uc_straddle            pass     1,545 mispredicts and 126 trap-and-redirects with
+                                        cycles, 1,769 left out for an invalidation
+restart_uc_straddle            pass     1,523 mispredicts and 126 trap-and-redirects with
                                         the first group from the uop cache, each 5
-                                        cycles, 120 of them to parcel 15
+                                        cycles, 111 of them to parcel 15
 uc_tail_restart                pass     400 passes, 29 loop-branch mispredicts, 9 carried
                                         fetches, none past the end of their entries;
                                         11,574 FTQ order checks
@@ -1551,13 +1641,9 @@ restart_pair_taken             pass     48 restarts to the straddling addi, none
                                         target was allocated taken
 restart_pair_jump              pass     48 restarts to the c.j, none with the first group
                                         from the uop cache
-hot_lb_long_73,                fails    3.174 and 4.444 of 6 slots, every measured uop
-hot_lb_long_200                         from the uop cache; every rename group ends at a
-                                        control transfer, and each taken end leaves two
-                                        empty cycles
-hot_lb_stack                   fails    3.811 of 6 slots, passes of 12 and 20 cycles in
-                                        turn, the longer ones with two empty cycles after
-                                        each taken end
+hot_lb_long_73,                pass     6.000 of 6 slots each, every measured uop from the
+hot_lb_long_200,                        uop cache
+hot_lb_stack
 hot_lb_nested                  fails    3.075 of 6 slots, 0.243 of them replayed; the
                                         inner loop locks at its fifth of eight iterations
                                         and each exit leaves 11 empty cycles
@@ -1565,6 +1651,45 @@ hot_lb_rom, hot_rom            fails    2.565 of 6 slots with the loop buffer on
                                         0.153 of them from the decoders
 hot_lb_vsetvl                  fails    2.714 of 6 slots, 0.140 of them from the
                                         decoders
+hot_lb_long_105,               pass     6.000 of 6 slots each, every measured uop from the
+hot_lb_long_90,                         uop cache, none replayed
+hot_lb_sp_delta
+hot_lb_csr                     fails    2.409 of 6 slots, of the measured uops 40,950 from
+                                        the uop cache, 5,460 from the decoders and 1,820
+                                        from the ROM, none replayed. The CSR read of every
+                                        pass comes from the sequencer ROM through the
+                                        legacy path, because sequencer output is never
+                                        cached.
+sp_csr_head,                   pass     100 deliveries of the csrw each, one sync uop with
+sp_csr_head_uc                          imm -32 ahead of the first; 90 uops from the uop
+                                        cache in sp_csr_head_uc
+sync_csr_jump                  pass     48 sync uops, one ahead of each of the 24 csrw;
+                                        308 uops checked for order
+sync_sp_sites,                 pass     1,040 sync uops each; ROM sequences naming sp 185
+sync_sp_sites_uc,                       with a sync and 216 without, vector cracks 75 with
+sync_sp_sites_lb                        and 363 without; 91, 106 and 106 mispredicts and
+                                        30 trap-and-redirects to such instructions; 1,532
+                                        uops from the uop cache in sync_sp_sites_uc, 881
+                                        from the uop cache and 624 replayed in
+                                        sync_sp_sites_lb
+sync_sp_restart                pass     337 mispredicts to such instructions, 259 of them
+                                        flushes of correct predictions
+sync_sp_trap                   pass     1,046 sync uops, 33 trap-and-redirects to such
+                                        instructions
+sync_sp_random                 pass     920 sync uops; ROM sequences naming sp 268 with a
+                                        sync and 161 without, vector cracks 96 with and 48
+                                        without; 42 mispredicts and 36 trap-and-redirects
+                                        to them; 596 uops from the uop cache
+restart_run_legacy,            pass     2,454, 2,351 and 2,442 restarts to present lines,
+restart_run_uop_cache,                  worst 9 cycles, 590 of them from the uop cache in
+restart_run_l0_off                      restart_run_uop_cache, worst 5 cycles; 349, 413
+                                        and 357 restarts to missing lines within 12 + W +
+                                        5 cycles; 526, 595 and 506 runs of 8 or more
+                                        beats; 286, 266 and 300 injected traps
+restart_run_report             pass     642 restarts to present lines, worst 9 cycles, one
+                                        of them meeting a run of 4 or more beats; 2
+                                        restarts to missing lines; 7 runs of beats, the
+                                        longest 12
 hot_long_200                   pass     6.000 of 6 slots, every measured uop from the
                                         uop cache
 restart_beat_run               pass     615 restarts to present lines, worst 9 cycles, 12
@@ -1573,11 +1698,6 @@ restart_beat_run               pass     615 restarts to present lines, worst 9 c
                                         cycles; 580 beats, 27 cycles with a beat held on
                                         the R channel
 =============================  =======  ==================================================
-
-The rows from hot_lb_long_73 to hot_long_200, here and in the uop-cache
-figures below, come from a run of those eight tests alone at seed 1
-(``make top-tests`` with ``TOP_TESTS`` naming them), not from the run of
-the whole suite.
 
 The uop-cache figures of the same run are given in the following table.
 
@@ -1613,13 +1733,18 @@ hot_lb_half_25 to               5.6 of 6 slots per cycle      6.000 each
 hot_lb_half_40
 rom_target_latency_uc           5 cycles or fewer             5, 1,349 redirects
 seq_target_latency_uc           5 cycles or fewer             5, 876 redirects
-shape_restart_uop_cache         5 cycles or fewer             5, 2,481 redirects
+shape_restart_uop_cache         5 cycles or fewer             5, 2,358 redirects
 shape_restart_quiet             5 cycles or fewer             5, 3,290 redirects
-restart_uc_straddle             5 cycles or fewer             5, 1,671 redirects
-hot_lb_long_73                  5.6 of 6 slots per cycle      3.174, missed
-hot_lb_long_200                 5.6 of 6 slots per cycle      4.444, missed
+restart_uc_straddle             5 cycles or fewer             5, 1,649 redirects
+restart_run_uop_cache           5 cycles or fewer             5, 590 redirects
+hot_lb_long_73                  5.6 of 6 slots per cycle      6.000
+hot_lb_long_200                 5.6 of 6 slots per cycle      6.000
 hot_long_200                    5.6 of 6 slots per cycle      6.000
-hot_lb_stack                    5.6 of 6 slots per cycle      3.811, missed
+hot_lb_stack                    5.6 of 6 slots per cycle      6.000
+hot_lb_long_105                 5.6 of 6 slots per cycle      6.000
+hot_lb_long_90                  5.6 of 6 slots per cycle      6.000
+hot_lb_sp_delta                 5.6 of 6 slots per cycle      6.000
+hot_lb_csr                      5.6 of 6 slots per cycle      2.409, missed
 hot_lb_nested                   5.6 of 6 slots per cycle      3.075, missed
 hot_lb_rom, hot_rom             5.6 of 6 slots per cycle      2.565 each, missed
 hot_lb_vsetvl                   5.6 of 6 slots per cycle      2.714, missed
