@@ -557,9 +557,12 @@ module flu_sp_tracker
     end
   end
 
+  // Load only with the entry start at the head. A group cut short ahead of
+  // it (output full, overflow, second adjustment) still places its older
+  // uops under the old bit.
   always_comb begin
     off_d = off_q;
-    if (toggle && (|(active & stop))) begin
+    if (toggle && (|active) && !(|(active & ~stop))) begin
       off_d = cfg_i.sp_tracker_off;
     end
   end
@@ -804,7 +807,7 @@ module flu_sp_tracker
                 (take && emit[slot] && !cached_group && touch[slot] && !single[slot]) |->
                     (inst_sp[slot] || (incoming[slot] == '0)))
   end
-  `FLU_ASSERT(OffSwitchAtEntry_A, (off_d != off_q) |-> (toggle && (|(active & stop))))
+  `FLU_ASSERT(OffSwitchAtEntry_A, (off_d != off_q) |-> (toggle && (|(active & stop)) && !take))
 
   // Adjusted and rebased immediates are 12-bit I or S immediates
   for (genvar slot = 0; slot < DeliverWidth; slot++) begin : g_check
