@@ -366,8 +366,9 @@ checks are listed below.
   eight uops without sync leaves in one cycle with ``uq_ready_o`` kept
   high.
 * The tracker disabled with a nonzero delta (one sync uop, then no
-  adjustment or rebase and a zero delta), restore of a nonzero delta while
-  disabled and while enabled.
+  adjustment or rebase and a zero delta), a disable change whose entry
+  start follows a second adjustment of the same entry in one group, and
+  restore of a nonzero delta while disabled and while enabled.
 * A trim as a group leaves: the start delta of the group is checked, the
   delta after the cut is forwarded, and the next group is rebased from it.
 * Random groups of sp uses, vector cracks across groups (some whose first

@@ -602,7 +602,9 @@ module tb_sp_tracker;
   task automatic run_until_empty();
     int guard;
     guard = 0;
-    while (groups.size() > 0 || showing) begin
+    // A group of several adjustments is placed over as many cycles after it
+    // was taken, so wait for the skid and the output register to drain
+    while (groups.size() > 0 || showing || !in_ready || (out_valid != '0)) begin
       drive_step();
       guard++;
       if (guard > 10000) $fatal(1, "source stuck");
@@ -1249,6 +1251,26 @@ module tb_sp_tracker;
     deltas = '{-48, 0, 0};
     directed(g, ops, imms, deltas);
 
+    // A disable change waits for the uops ahead of the entry start, here a
+    // second adjustment that the group places a cycle later
+    g = in_entry('{addi(Sp, Sp, -32)});
+    push_group(g, '0);
+    run_until_empty();
+    cfg.sp_tracker_off = 1'b1;
+    g = '{addi(Sp, Sp, -16), addi(Sp, Sp, 8), mem(CLS_LOAD, 10, Sp, 8, 1'b0)};
+    foreach (g[i]) begin
+      g[i].ftq        = ftq_now;
+      g[i].uop.offset = offset_t'(2 * (i + 1));
+    end
+    ftq_now = ftq_inc(ftq_now, 1);
+    g.push_back(mem(CLS_LOAD, 11, Sp, 0, 1'b0));
+    g[3].ftq = ftq_now;
+    ops    = '{OP_SP_ADJUST, OP_SP_ADJUST, 10'd3, OP_SP_SYNC, 10'd3};
+    imms   = '{-16, 8, -32, -40, 0};
+    deltas = '{-48, -40, -40, 0, 0};
+    directed(g, ops, imms, deltas);
+    cfg.sp_tracker_off = 1'b0;
+
     // Trim in the cycle after the tracker: the group leaves, everything taken
     // after it is dropped, and the next group starts from the forwarded delta
     run_until_empty();
@@ -1309,7 +1331,6 @@ module tb_sp_tracker;
       // as it takes it, so the bit changes only while the tracker is empty
       if ($urandom_range(0, 99) == 0) begin
         run_until_empty();
-        while (!in_ready || (out_valid != '0)) drive_step();
         cfg.sp_tracker_off = ($urandom_range(0, 3) == 0);
       end
       if (n == RandomGroups / 2) begin
