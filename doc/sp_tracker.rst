@@ -375,7 +375,7 @@ checks are listed below.
   uops do not read sp), ROM sequences, vsetvli with rs1 sp and fused uops,
   with the mark formed from each whole instruction and random marks under
   uop-cache beats, with flushes and restores in mid-traffic, disable
-  changes between groups while the unit is empty, and a reset in
+  changes while the input skid is empty, and a reset in
   mid-traffic with a group shown in the first cycle after it.
 * Phases of uop-cache beats of up to three entries, with entries across
   beats and entries without uops, whose stored deltas, reset points and net

@@ -1328,9 +1328,10 @@ module tb_sp_tracker;
         restore_vstate = vstate_t'($urandom());
       end
       // The tracker reads the bit as it places an entry start, and the model
-      // as it takes it, so the bit changes only while the tracker is empty
-      if ($urandom_range(0, 99) == 0) begin
-        run_until_empty();
+      // as it takes the group, so the bit changes only while the skid is
+      // empty. The output register may still hold the last group.
+      if ($urandom_range(0, 9) == 0) begin
+        while (!in_ready) drive_step();
         cfg.sp_tracker_off = ($urandom_range(0, 3) == 0);
       end
       if (n == RandomGroups / 2) begin
