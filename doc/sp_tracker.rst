@@ -296,9 +296,10 @@ the stored ones, found when the entry was filled.
 =============
 
 ``cfg.sp_tracker_off`` is taken at every FTQ-entry start and holds for the
-whole entry. A change stops the group at the first entry start, and the bit
-is loaded in that cycle without taking a uop. While the tracker is disabled, every uop is treated as
-"other". The first uop then gets a sync uop when the current or restored
+whole entry. A change stops the group at the first entry start. The bit is
+loaded once that entry start is at the head of the group, in a cycle that
+places no uop, so every uop of the old entry is placed under the old value.
+While the tracker is disabled, every uop is treated as "other". The first uop then gets a sync uop when the current or restored
 delta is not zero, and the delta stays zero after it. No uop is adjusted or
 rebased. With the tracker enabled again, the delta starts from zero.
 
