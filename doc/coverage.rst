@@ -312,13 +312,14 @@ RTL (``ThreeRecords_C`` and ``BeatFailed_C`` of flu_uc_merge,
 =========
 
 ``make coverage COV_JOBS=8 COV_TOP_JOBS=6 COV_BUILD_JOBS=2`` on the RTL of
-this release, in its ``.ci/run``, measured 99.3 % of the lines (4,487 of
-4,517) and 99.1 % of the branches (2,131 of 2,150) after the exclusions, so
+this release, in its ``.ci/run``, measured 99.3 % of the lines (4,488 of
+4,518) and 99.1 % of the branches (2,128 of 2,148) after the exclusions, so
 the 90 % target is met, and every cover property but the excluded
-``ResolveDropped_C`` was hit. Every build and all 57 unit runs passed.
+``ResolveDropped_C`` was hit. Every build and all 58 unit runs passed.
 
-Of the 228 top-level tests, 226 passed, and two (uc_carried_patch and
-uc_jump_lost_l0_off) failed as known failures. Their data is left out.
+Of the 254 top-level tests, 247 passed, and the seven known failures
+(uc_carried_patch, uc_jump_lost_l0_off, hot_lb_nested, hot_lb_rom,
+hot_rom, hot_lb_vsetvl and hot_lb_csr) failed. Their data is left out.
 
 The files below 95 % of their lines or branches are given in the following
 table. The last column gives the excluded line and branch points.
@@ -332,7 +333,7 @@ flu_ftq_path.sv               181/197     91.9 %    98/100      98.0 %    0/0
 flu_ftq_train.sv              17/17       100.0 %   12/14       85.7 %    2/2
 flu_icache_inval.sv           32/32       100.0 %   9/10        90.0 %    0/0
 flu_top.sv                    32/32       100.0 %   13/14       92.9 %    0/0
-total                         4487/4517   99.3 %    2131/2150   99.1 %
+total                         4488/4518   99.3 %    2128/2148   99.1 %
 ============================  ==========  ========  ==========  ========  =========
 
 In flu_ftq_path.sv the arm that ends both paths one cycle after a predictor
@@ -367,9 +368,9 @@ flu_icache_f3.sv are treated as follows.
 Of the 163 cover properties of dv/cover/ and the RTL, 162 were hit and
 ``ResolveDropped_C`` is excluded (section 4).
 
-The run took 965 s of wall time beside ``make formal``, 682 s of it for the
-build of ``tb_top`` with six jobs on the loaded machine. The whole
-``.ci/run`` took 31 minutes.
+The run took 1,029 s of wall time beside ``make formal``, most of it for
+the build of ``tb_top`` with six jobs on the loaded machine. The whole
+``.ci/run`` took 33 minutes.
 
 The uop_cache build is long because Verilator copies the testbench's
 functions into each of the many places that call them (1.3 million lines
