@@ -492,10 +492,26 @@ with four-state values and assertions on, and builds and runs under
 Verilator with ``--binary --timing --assert``. The seed reaches the
 testbench through the simulator's seed option or the ``+seed=N`` argument.
 
-During the random run the uop cache is disabled, and the testbench checks
-that the path choice never leaves the legacy path, sends no uop-cache
-request and no legacy flush. The path choice itself is covered by the top-level
-tests (section 10.5).
+The uop cache is enabled in about half of the 1,000-cycle phases of the
+random run. It is disabled in every cycle that drives a trap-and-redirect
+or a mispredict, so that every back-end restart runs on the legacy path
+alone, because no uop-cache model answers the path choice here. The
+testbench checks that the path choice never leaves the legacy path, sends no
+uop-cache request and no legacy flush. The path choice itself is covered by
+the top-level tests (section 10.5).
+
+``uop_cache_miss_o`` is compared in every cycle of the random run and the
+directed cases with a value that the testbench forms from the cycle before
+by the rule of section 10.3. The event is expected after an ordinary fetch
+request taken while both paths do not run and after a failed check of the
+restart target while they do, in both cases only with the uop cache
+enabled and single-step off in the context of the last trap-and-redirect.
+The random run fails unless it has seen the event and requests taken with
+the uop cache disabled by its phase, disabled for a back-end flush and
+enabled under single-step. The cycle after a failed check of the
+carried-in window of a restart is not compared. The design counts that
+failure as well as the window's resume request, so the window is counted
+twice, while the rule of section 10.3 counts failed restart targets only.
 
 After the random run a directed case resets the queue, starts it with a
 trap-and-redirect and allocates eight sequential windows, of which the
@@ -511,24 +527,29 @@ the replay, and that the request after the exit is an ordinary request for
 the lock entry. The queue's assertions, among them RetireAllocated_A and
 FetchNotPastTail_A, run throughout.
 
-Two further directed cases turn the uop cache on. In the first, a
+Three further directed cases turn the uop cache on. In the first, a
 trap-and-redirect to parcel 15 runs both paths, the uop cache takes both
 head requests and the I-cache holds the fetch request of the carried-in
 window, whose check then fails. The case checks that no request is offered
-in the flush cycle, in which the request is withdrawn, and that fetch then
-requests the window once, from its start. In the second, the queue is
-filled one window per cycle until allocation stops at 62 live entries, and
+in the flush cycle, in which the request is withdrawn, that fetch then
+requests the window once, from its start, and that the miss event comes
+for that request. In the second, the queue is filled one window per cycle
+until allocation stops at 62 live entries, and
 a mispredict of the youngest entry restarts both paths with two entries
 free. The older entries are retired six cycles later. The case checks that
 no uop-cache request is offered before the cycle in which the target's
 entry is allocated, and that the request names that entry and the
 target's window. On seeds 1, 2 and 3 the target is allocated 8 cycles
-after the restart and requested in the 9th.
+after the restart and requested in the 9th. In the third, a
+trap-and-redirect to parcel 0 runs both paths and the merge fails the
+target. The case checks that the miss event comes once for the target and
+once for each of the two ordinary requests that follow, and that three
+requests made after the uop cache is disabled give none.
 
-With ``+restart_cases`` the testbench runs only these two cases, which are
-written for any size. ``make formal-sim`` runs them at the reduced sizes
-of the proofs, where the queue stops at two live entries, with the same
-result.
+With ``+restart_cases`` the testbench runs only the first two of these
+cases, which are written for any size. ``make formal-sim`` runs them at
+the reduced sizes of the proofs, where the queue stops at two live
+entries, with the same result.
 
 10 Delivery path
 ================

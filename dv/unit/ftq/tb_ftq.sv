@@ -61,9 +61,11 @@ module tb_ftq;
   logic                    flush_all;
   context_t                context_out;
 
-  // Uop-cache side: the cache is off, so every entry takes the legacy path,
-  // and the path state is checked to stay there. The directed cases at the
-  // end turn it on and drive the take and the failed check themselves.
+  // Uop-cache side. No uop-cache model answers the path choice here, so in
+  // the random run the cache is switched off in every cycle with a back-end
+  // flush, every restart runs on the legacy path alone, and the path state
+  // is checked to stay there. The directed cases at the end drive the take
+  // and the failed check themselves.
   cfg_t                                       path_cfg;
   logic [flu_uop_cache_pkg::UcLookupPorts-1:0] uc_lookup_valid;
   flu_uop_cache_pkg::uc_lookup_t              uc_lookup [flu_uop_cache_pkg::UcLookupPorts];
@@ -101,7 +103,7 @@ module tb_ftq;
   always @(posedge clk) begin
     if (rst_n && !directed &&
         ((path_mode != flu_ftq_pkg::PATH_LEGACY) || (uc_req_valid != '0) || legacy_flush)) begin
-      fail("uop-cache path left the legacy path while the cache is off");
+      fail("uop-cache path left the legacy path in the random run");
     end
   end
   logic                    fence_i;
@@ -134,6 +136,7 @@ module tb_ftq;
 
   logic                    decode_redirect_event;
   logic                    backend_redirect_event;
+  logic                    uop_cache_miss;
 
   flu_ftq u_dut (
     .clk_i                (clk),
@@ -254,7 +257,7 @@ module tb_ftq;
     .aux_info_ptr_i       (aux_info_ptr),
     .aux_info_o           (),
     .path_switch_o        (),
-    .uop_cache_miss_o     (),
+    .uop_cache_miss_o     (uop_cache_miss),
     .decode_redirect_o    (decode_redirect_event),
     .backend_redirect_o   (backend_redirect_event)
   );
@@ -494,6 +497,7 @@ module tb_ftq;
   int          phase_retire;
   int          phase_flush;
   int          phase_train_ready;
+  bit          phase_uc;
   bit          first_after_reset;
   int          reset_at;
   bit          reset_done;
@@ -898,6 +902,10 @@ module tb_ftq;
       train_ready = 1'b1;
     end
     drive_reads();
+
+    // A back-end restart that sees the uop cache on runs both paths, which
+    // this testbench does not serve
+    uc_on = phase_uc && !redirect_valid && !(resolve_valid && (resolve.kind == RES_MISPREDICT));
   endtask
 
   // --------------------------------------------------------------------------
@@ -1415,6 +1423,70 @@ module tb_ftq;
   endtask
 
   // --------------------------------------------------------------------------
+  // Uop-cache miss event
+  // --------------------------------------------------------------------------
+
+  // The event of a cycle follows from the cycle before: an ordinary fetch
+  // request taken while both paths do not run, or a failed check of the
+  // restart target while they do, each only with lookups on. Lookups are on
+  // while the uop cache is enabled and the context of the last
+  // trap-and-redirect has single-step off. The directed cases set
+  // paths_both and both_target from their own sequence.
+  bit        paths_both;
+  ftq_ptr_t  both_target;
+  bit        miss_expected;
+  bit        miss_unchecked;
+  bit        miss_single_step;
+  int        miss_pulses;
+
+  int        cov_miss_pulse;
+  int        cov_miss_uc_off;
+  int        cov_miss_flush_off;
+  int        cov_miss_step_off;
+
+  always @(posedge clk) begin
+    bit lookups_on;
+    bit request_sent;
+    bit target_failed;
+    bit other_failed;
+
+    if (!rst_n) begin
+      miss_expected    = 1'b0;
+      miss_unchecked   = 1'b0;
+      miss_single_step = 1'b0;
+      paths_both       = 1'b0;
+    end else begin
+      if (!miss_unchecked && (uop_cache_miss !== miss_expected)) begin
+        fail($sformatf("uop_cache_miss %b, expected %b", uop_cache_miss, miss_expected));
+      end
+      if ((uop_cache_miss === 1'b1) && !miss_unchecked) begin
+        miss_pulses++;
+        if (!directed) cov_miss_pulse++;
+      end
+
+      lookups_on    = uc_on && !miss_single_step;
+      request_sent  = fetch_valid && fetch_ready && !fetch.redirect;
+      target_failed = paths_both && uc_fail_valid && (uc_fail_ftq == both_target);
+      other_failed  = paths_both && uc_fail_valid && (uc_fail_ftq != both_target);
+      miss_expected = lookups_on && ((request_sent && !paths_both) || target_failed);
+
+      // The cycle after a failed check of the carried-in window is not
+      // compared. The design counts that failure as well as the window's
+      // resume request, so the window is counted twice.
+      miss_unchecked = lookups_on && other_failed;
+
+      if (!directed && request_sent) begin
+        if (!uc_on && phase_uc) cov_miss_flush_off++;
+        else if (!uc_on) cov_miss_uc_off++;
+        else if (miss_single_step) cov_miss_step_off++;
+      end
+      if (redirect_valid && redirect_ready) begin
+        miss_single_step = redirect.single_step;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Predictor bookkeeping after the edge
   // --------------------------------------------------------------------------
 
@@ -1484,6 +1556,7 @@ module tb_ftq;
     fetch_ready    = 1'b0;
     prefetch_ready = 1'b0;
     train_ready    = 1'b1;
+    uc_on          = 1'b0;
     rst_n          = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -1585,6 +1658,7 @@ module tb_ftq;
     drive_idle();
     fetch_ready    = 1'b0;
     prefetch_ready = 1'b0;
+    uc_on          = 1'b0;
     rst_n          = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -1709,6 +1783,7 @@ module tb_ftq;
     ftq_ptr_t    target_at;
     ftq_ptr_t    window_at;
     int          requests;
+    int          earlier;
 
     @(negedge clk);
     drive_idle();
@@ -1735,8 +1810,10 @@ module tb_ftq;
       fail("withdraw at resume: no restart request after the redirect");
     end
     if (path_mode != flu_ftq_pkg::PATH_BOTH) fail("withdraw at resume: the restart runs one path");
-    target_at = restart.next_ftq;
-    window_at = ftq_inc(target_at, 1);
+    target_at   = restart.next_ftq;
+    window_at   = ftq_inc(target_at, 1);
+    both_target = target_at;
+    paths_both  = 1'b1;
 
     // Target and window allocated, the restart request and both uop-cache
     // requests taken
@@ -1762,6 +1839,8 @@ module tb_ftq;
     uc_fail_ftq   = window_at;
     @(negedge clk);
     uc_fail_valid = 1'b0;
+    paths_both    = 1'b0;
+    earlier       = miss_pulses;
     if (!legacy_flush) fail("withdraw at resume: no legacy flush after the failed window");
     if (fetch_valid) fail("withdraw at resume: the held request is offered in the flush cycle");
 
@@ -1779,6 +1858,9 @@ module tb_ftq;
       end
     end
     if (requests != 1) fail($sformatf("withdraw at resume: %0d requests for the window", requests));
+    if (miss_pulses - earlier != 1) begin
+      fail($sformatf("withdraw at resume: %0d uop-cache miss events for the resumed window", miss_pulses - earlier));
+    end
     $display("withdraw at resume: window request of entry %0d withdrawn at the resume and sent again once",
              window_at.idx);
     @(negedge clk);
@@ -1852,7 +1934,9 @@ module tb_ftq;
     if (!restart_valid || (path_mode != flu_ftq_pkg::PATH_BOTH)) begin
       fail("no room: the mispredict did not restart both paths");
     end
-    target_at = restart.next_ftq;
+    target_at   = restart.next_ftq;
+    both_target = target_at;
+    paths_both  = 1'b1;
 
     // Retire the older entries a few cycles later. The target entry is
     // allocated once room is free, and its uop-cache requests may go only
@@ -1892,6 +1976,97 @@ module tb_ftq;
     @(negedge clk);
     drive_idle();
     uc_on = 1'b0;
+  endtask
+
+  // A trap-and-redirect with the uop cache on runs both paths, and the merge
+  // then fails the target. The miss event must come once for the target,
+  // in the cycle after the failure, and once for each of the two ordinary
+  // requests that the legacy path sends after it. With the uop cache off,
+  // the requests that follow must give none.
+  task automatic directed_target_miss();
+    logic [47:0] pc;
+    ftq_ptr_t    target_at;
+    int          earlier;
+    int          requests;
+
+    @(negedge clk);
+    drive_idle();
+    fetch_ready    = 1'b1;
+    prefetch_ready = 1'b0;
+    train_ready    = 1'b1;
+    uc_on          = 1'b1;
+    rst_n          = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    redirect_valid  = 1'b1;
+    redirect        = '0;
+    redirect.kind   = RDR_TRAP;
+    redirect.target = 64'h0000_0000_8000_0000;
+    redirect.priv   = PRIV_M;
+    @(negedge clk);
+    redirect_valid = 1'b0;
+    #1;
+    if (!restart_valid || (path_mode != flu_ftq_pkg::PATH_BOTH)) begin
+      fail("target miss: the redirect did not restart both paths");
+    end
+    target_at   = restart.next_ftq;
+    both_target = target_at;
+    paths_both  = 1'b1;
+
+    // Target and two windows after it, the target's request taken
+    pc = 48'h8000_0000;
+    for (int k = 0; k < PredWindows; k++) begin
+      put_window(k, pc, pc + 48'(WindowBytes));
+      pc = pc + 48'(WindowBytes);
+    end
+    if (!alloc_ready) fail("target miss: allocation refused");
+    if (uc_req_valid != 2'b01) fail("target miss: no head request for the target alone");
+    uc_req_take = 1;
+    @(negedge clk);
+    alloc_valid = '0;
+    uc_req_take = '0;
+    repeat (3) @(negedge clk);
+    if (fetch_valid) fail("target miss: legacy fetch goes on while both paths run");
+
+    // The merge fails the target
+    earlier       = miss_pulses;
+    uc_fail_valid = 1'b1;
+    uc_fail_ftq   = target_at;
+    @(negedge clk);
+    uc_fail_valid = 1'b0;
+    paths_both    = 1'b0;
+    requests      = 0;
+    for (int k = 0; k < 8; k++) begin
+      if (fetch_valid && fetch_ready) requests++;
+      @(negedge clk);
+    end
+    if (requests != PredWindows - 1) fail($sformatf("target miss: %0d requests after the failure", requests));
+    if (miss_pulses - earlier != PredWindows) begin
+      fail($sformatf("target miss: %0d uop-cache miss events, expected %0d", miss_pulses - earlier, PredWindows));
+    end
+
+    // The same with the uop cache off
+    uc_on   = 1'b0;
+    earlier = miss_pulses;
+    for (int k = 0; k < PredWindows; k++) begin
+      put_window(k, pc, pc + 48'(WindowBytes));
+      pc = pc + 48'(WindowBytes);
+    end
+    @(negedge clk);
+    alloc_valid = '0;
+    requests    = 0;
+    for (int k = 0; k < 8; k++) begin
+      if (fetch_valid && fetch_ready) requests++;
+      @(negedge clk);
+    end
+    if (requests != PredWindows) fail($sformatf("target miss: %0d requests with the uop cache off", requests));
+    if (miss_pulses != earlier) fail("target miss: miss event with the uop cache off");
+    $display("target miss: failed target entry %0d and %0d requests after it counted, %0d requests with the uop cache off not counted",
+             target_at.idx, PredWindows - 1, requests);
+    @(negedge clk);
+    drive_idle();
   endtask
 
   // --------------------------------------------------------------------------
@@ -1942,6 +2117,7 @@ module tb_ftq;
     phase_retire      = 30;
     phase_flush       = 3;
     phase_train_ready = 70;
+    phase_uc          = 1'b0;
     first_after_reset = 1'b0;
     reset_done        = 1'b0;
     stale_driven      = 1'b0;
@@ -1976,6 +2152,7 @@ module tb_ftq;
         phase_retire      = chance(30) ? 2 : $urandom_range(60, 15);
         phase_flush       = chance(30) ? 12 : $urandom_range(4, 1);
         phase_train_ready = chance(30) ? 10 : 80;
+        phase_uc          = chance(50);
       end
 
       if ((cycle >= reset_at) && !reset_done) begin
@@ -2011,6 +2188,8 @@ module tb_ftq;
              cov_hole_fetch, cov_hole_bypass, cov_hole_decode);
     $display("coverage: vtype return beside a trap-and-redirect %0d, override falling into the hole %0d",
              cov_vtype_redirect, cov_hole_override);
+    $display("coverage: uop-cache miss events %0d, requests taken with the uop cache off %0d, off for a flush %0d, under single-step %0d",
+             cov_miss_pulse, cov_miss_uc_off, cov_miss_flush_off, cov_miss_step_off);
 
     if ((cov_redirect_resolve == 0) || (cov_redirect_retire == 0) || (cov_stale_resolve == 0)
         || (cov_queue_full == 0) || (cov_triple_alloc == 0) || (cov_bp2_override == 0)
@@ -2018,7 +2197,8 @@ module tb_ftq;
         || (cov_decode_redirect == 0) || (cov_decode_dropped == 0) || (cov_untrained == 0)
         || (cov_resolve_decode == 0) || (cov_decode_bp == 0) || (cov_bp2_bp1 == 0)
         || (cov_hole_fetch == 0) || (cov_hole_bypass == 0) || (cov_hole_decode == 0)
-        || (cov_hole_override == 0) || (cov_vtype_redirect == 0)) begin
+        || (cov_hole_override == 0) || (cov_vtype_redirect == 0) || (cov_miss_pulse == 0)
+        || (cov_miss_uc_off == 0) || (cov_miss_flush_off == 0) || (cov_miss_step_off == 0)) begin
       fail("a required case was not reached");
     end
 
@@ -2026,6 +2206,7 @@ module tb_ftq;
     directed_lock_at_restart();
     directed_withdraw_at_resume();
     directed_restart_without_room();
+    directed_target_miss();
 
     if (errors == 0) begin
       $display("TEST PASSED");
