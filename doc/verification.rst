@@ -57,7 +57,8 @@ tb_walker             page-table walker: Sv39 and Sv48 walks over the testbench
                       memory, random latency, forced page and access faults
 tb_inval              line-invalidate driver
 tb_cfg                configuration register reads and writes
-tb_events             totals of every event field
+tb_events             totals of every event field, and of the uop-cache and
+                      loop-buffer fields over the stretches that tb_top marks
 tb_pkg                sparse memory, commit-log records, symbols, page-table
                       builder, settings, random streams
 flu_ref_model         decode, RVC expansion, sequencer ROM, vector cracking,
@@ -1341,6 +1342,24 @@ line while that burst is outstanding is an error. This rule
 request. The event lines may lag the port by one cycle, so the totals may differ by one cycle's worth of
 slots at the end of a run and by the counts of the cycle in which a reset is
 asserted, which the reset clears.
+
+Every test also checks the ``uop_cache_miss`` event against the stretches
+in which uop-cache lookups are off. A stretch starts at a redirect
+transfer. Lookups are off in it when the redirect sets ``single_step`` or
+``uop_cache_off`` was written at or before the redirect's edge. It ends at
+the next redirect, at a reset, or at a write that changes ``uop_cache_off``
+unless ``single_step`` holds lookups off. After such a write the next
+mispredict transfer starts a stretch, because every entry of its new path
+is allocated after the write. Events are counted from the fourth edge
+after the transfer up to the edge that ends the stretch, so
+that the events of requests made on the old path or under the old
+register value are left out. No ``uop_cache_miss`` event and no uop from
+the uop cache may be counted in a stretch with lookups off, and no uop
+from the loop buffer under single-step. A ``_no_uc`` test must count
+cycles in such a stretch. When the first redirect after a reset finds
+lookups on and a uop of its path reaches rename, at least one
+``uop_cache_miss`` must be counted before the next reset, because the uop
+cache is empty and the entry came from the legacy path.
 
 5.2 Status
 ----------

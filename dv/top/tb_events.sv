@@ -9,6 +9,9 @@ module tb_events
   input  logic   clk_i,
   input  logic   rst_ni,
   input  logic   enable_i,
+  input  logic   lookups_off_i,
+  input  logic   stepped_i,
+  input  logic   lookups_on_i,
   input  event_t events_i
 );
 
@@ -29,6 +32,19 @@ module tb_events
   longint unsigned decode_redirect;
   longint unsigned backend_redirect;
 
+  // Counts of the cycles that the testbench marks as a stretch with
+  // uop-cache lookups off, with single-step in force, or with lookups on
+  longint unsigned off_cycles;
+  longint unsigned off_uop_cache_miss;
+  longint unsigned off_uops_uop_cache;
+  longint unsigned step_cycles;
+  longint unsigned step_uop_cache_miss;
+  longint unsigned step_uops_uop_cache;
+  longint unsigned step_uops_loop;
+  longint unsigned on_cycles;
+  longint unsigned on_uop_cache_miss;
+  longint unsigned on_uops_uop_cache;
+
   function automatic void clear();
     cycles             = 0;
     uops_uop_cache     = 0;
@@ -46,6 +62,16 @@ module tb_events
     bp2_override       = 0;
     decode_redirect    = 0;
     backend_redirect   = 0;
+    off_cycles          = 0;
+    off_uop_cache_miss  = 0;
+    off_uops_uop_cache  = 0;
+    step_cycles         = 0;
+    step_uop_cache_miss = 0;
+    step_uops_uop_cache = 0;
+    step_uops_loop      = 0;
+    on_cycles           = 0;
+    on_uop_cache_miss   = 0;
+    on_uops_uop_cache   = 0;
   endfunction
 
   initial clear();
@@ -68,6 +94,24 @@ module tb_events
       bp2_override       += events_i.bp2_override;
       decode_redirect    += events_i.decode_redirect;
       backend_redirect   += events_i.backend_redirect;
+
+      // Stretches
+      if (lookups_off_i) begin
+        off_cycles++;
+        off_uop_cache_miss += events_i.uop_cache_miss;
+        off_uops_uop_cache += events_i.uops_uop_cache;
+      end
+      if (stepped_i) begin
+        step_cycles++;
+        step_uop_cache_miss += events_i.uop_cache_miss;
+        step_uops_uop_cache += events_i.uops_uop_cache;
+        step_uops_loop      += events_i.uops_loop;
+      end
+      if (lookups_on_i) begin
+        on_cycles++;
+        on_uop_cache_miss += events_i.uop_cache_miss;
+        on_uops_uop_cache += events_i.uops_uop_cache;
+      end
     end
   end
 
@@ -82,6 +126,12 @@ module tb_events
     $display("events: bp1 %0d bp2 %0d decode_redirect %0d backend_redirect %0d parity %0d/%0d",
              bp1_override, bp2_override, decode_redirect, backend_redirect,
              tag_parity_error, data_parity_error);
+    $display("events: lookups off %0d cycles, uop_cache_miss %0d uop_cache %0d",
+             off_cycles, off_uop_cache_miss, off_uops_uop_cache);
+    $display("events: single-step %0d cycles, uop_cache_miss %0d uop_cache %0d loop %0d",
+             step_cycles, step_uop_cache_miss, step_uops_uop_cache, step_uops_loop);
+    $display("events: lookups on %0d cycles, uop_cache_miss %0d uop_cache %0d",
+             on_cycles, on_uop_cache_miss, on_uops_uop_cache);
   endfunction
 
 endmodule

@@ -69,6 +69,9 @@ module tb_top;
 
   event_t                  events;
   logic                    count_events;
+  logic                    count_lookups_off;
+  logic                    count_stepped;
+  logic                    count_lookups_on;
 
   // --------------------------------------------------------------------------
   // Design
@@ -196,10 +199,13 @@ module tb_top;
   );
 
   tb_events event_counters (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .enable_i (count_events),
-    .events_i (events)
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .enable_i      (count_events),
+    .lookups_off_i (count_lookups_off),
+    .stepped_i     (count_stepped),
+    .lookups_on_i  (count_lookups_on),
+    .events_i      (events)
   );
 
   // --------------------------------------------------------------------------
@@ -382,6 +388,120 @@ module tb_top;
         if (!redirect_since_reset) early_requests++;
         burst_since_reset[axi_ar_id] = 1;
       end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stretches of uop-cache lookups off and on
+  // --------------------------------------------------------------------------
+
+  // A stretch runs from a redirect transfer to the next redirect, a reset,
+  // or a write that changes uop_cache_off while single_step is clear.
+  // Lookups are off in it when the redirect sets single_step or
+  // uop_cache_off was written at or before the redirect's edge. After such
+  // a write a mispredict transfer starts the next stretch, because every
+  // entry of its new path is allocated after the write.
+  // Counting starts at the fourth edge after the transfer. The events of
+  // old-path requests of the transfer cycle show at the first, and the two
+  // more allow for a flush that is registered inside the block and for the
+  // flushed entries allocated before a write, which may use either value.
+  // Counting ends at the edge that ends the stretch, whose events come from
+  // earlier requests.
+  localparam int unsigned StretchMargin = 4;
+
+  typedef enum int unsigned {
+    StretchNone,
+    StretchOn,
+    StretchOff,
+    StretchStep
+  } stretch_e;
+
+  stretch_e        stretch;
+  int unsigned     stretch_edges;
+  bit              uop_cache_off_written;
+
+  // The first redirect after a reset with lookups on finds the uop cache
+  // empty, so the entries of its path come from the legacy path and count
+  // as misses. cold_armed holds until a uop of that path reaches rename,
+  // and the check is made for each reset at the next reset or at the end.
+  bit              cold_due;
+  bit              cold_armed;
+  bit              cold_delivered;
+  longint unsigned cold_base;
+  int unsigned     cold_starts;
+  int unsigned     cold_counted;
+
+  initial begin
+    stretch               = StretchNone;
+    stretch_edges         = 0;
+    uop_cache_off_written = 0;
+    cold_due              = 1;
+    cold_armed            = 0;
+    cold_delivered        = 0;
+    cold_base             = 0;
+    cold_starts           = 0;
+    cold_counted          = 0;
+    count_lookups_off     = 1'b0;
+    count_stepped         = 1'b0;
+    count_lookups_on      = 1'b0;
+  end
+
+  function automatic void close_cold_start();
+    if (!cold_delivered) return;
+    cold_starts++;
+    if (event_counters.uop_cache_miss > cold_base) cold_counted++;
+    cold_delivered = 0;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_cold_start();
+      stretch               = StretchNone;
+      stretch_edges         = 0;
+      uop_cache_off_written = 0;
+      cold_due              = 1;
+      cold_armed            = 0;
+      count_lookups_off    <= 1'b0;
+      count_stepped        <= 1'b0;
+      count_lookups_on     <= 1'b0;
+    end else begin
+      // Cold start
+      if (cold_armed && rename_valid[0] && rename_ready) begin
+        cold_delivered = 1;
+        cold_armed     = 0;
+      end
+      if (resolve_valid && resolve_ready && resolve.kind == RES_MISPREDICT) cold_armed = 0;
+
+      // Disable bit
+      if (cfg_valid && cfg_ready && cfg_write && cfg_addr == CFG_DISABLE) begin
+        uop_cache_off_written = cfg_wdata[4];
+        if ((stretch == StretchOff && !cfg_wdata[4]) || (stretch == StretchOn && cfg_wdata[4])) begin
+          stretch = StretchNone;
+        end
+        if (cfg_wdata[4]) cold_armed = 0;
+      end
+
+      // Mispredict after a write that ended the stretch
+      if (resolve_valid && resolve_ready && resolve.kind == RES_MISPREDICT && stretch == StretchNone) begin
+        stretch       = uop_cache_off_written ? StretchOff : StretchOn;
+        stretch_edges = 0;
+      end
+
+      // Redirect
+      if (redirect_valid && redirect_ready) begin
+        if (redirect.single_step) stretch = StretchStep;
+        else if (uop_cache_off_written) stretch = StretchOff;
+        else stretch = StretchOn;
+        stretch_edges = 0;
+        cold_armed    = cold_due && stretch == StretchOn;
+        if (cold_armed) cold_base = event_counters.uop_cache_miss;
+        cold_due      = 0;
+      end
+
+      if (stretch_edges < StretchMargin) stretch_edges++;
+      count_lookups_off <= stretch_edges >= StretchMargin && stretch inside {StretchOff, StretchStep};
+      count_stepped     <= stretch_edges >= StretchMargin && stretch == StretchStep;
+      count_lookups_on  <= stretch_edges >= StretchMargin && stretch == StretchOn;
     end
   end
 
@@ -3425,6 +3545,24 @@ module tb_top;
     if (uop_cache_variant && !(base_name inside {"fence_i_line", "asid_switch"})) expect_uop_cache_delivered();
     if (no_uop_cache_variant) begin
       expect_true(event_counters.uops_uop_cache == 0, "no uop from the uop cache while it is off");
+    end
+
+    // Uop-cache misses against the lookup stretches
+    close_cold_start();
+    $display("uop_cache_miss: %0d in %0d cycles with lookups off, %0d of them in %0d cycles of single-step; %0d in %0d cycles with lookups on; %0d in all",
+             event_counters.off_uop_cache_miss, event_counters.off_cycles, event_counters.step_uop_cache_miss,
+             event_counters.step_cycles, event_counters.on_uop_cache_miss, event_counters.on_cycles,
+             event_counters.uop_cache_miss);
+    expect_true(event_counters.off_uop_cache_miss == 0, "no uop_cache_miss event while uop-cache lookups are off");
+    expect_true(event_counters.off_uops_uop_cache == 0, "no uop from the uop cache while its lookups are off");
+    expect_true(event_counters.step_uops_loop == 0, "no uop from the loop buffer while single_step is in force");
+    if (no_uop_cache_variant) begin
+      expect_true(event_counters.off_cycles > 0, "the run was counted with the uop cache off");
+    end
+    if (cold_starts > 0) begin
+      $display("uop_cache_miss: %0d of %0d starts from reset with lookups on counted a miss", cold_counted,
+               cold_starts);
+      expect_true(cold_counted == cold_starts, "a start from reset with lookups on counts a uop_cache_miss");
     end
     $display("l2: %0d reads, %0d error beats, at most %0d outstanding; walker: %0d walks",
              l2.requests, l2.error_responses, l2.max_outstanding, walker.walks);
