@@ -157,6 +157,11 @@ of the instruction before it, unless that instruction carried
 instruction straddles (offset -1) out of an entry that holds only its first
 half.
 
+A test can set ``single_step`` in the trap-and-redirects that the back end
+sends, on every redirect or drawn for each from a random stream of its
+own, and can keep the first redirect after a reset clear. While the last
+redirect that transferred set it, a fused uop at rename is an error.
+
 A test can hold every item of the resolve port, resolutions and vtype
 returns alike, until it releases them (``hold_resolutions``). It can also
 send the trap of each fault uop a fixed number of cycles after the uop

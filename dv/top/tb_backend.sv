@@ -319,6 +319,25 @@ module tb_backend
   int unsigned     flush_percent = 0;
   int unsigned     flushes_sent  = 0;
 
+  // Single-step of the trap-and-redirects sent. With single_step_percent 0
+  // it stays clear, with 100 every redirect sets it, and between them each
+  // redirect draws it from its own stream. With step_cold_clear set, the
+  // first redirect after a reset keeps it clear, so that the run starts on
+  // an empty uop cache with lookups on. step_in_force follows the last
+  // redirect that transferred, as the block takes it.
+  int unsigned     single_step_percent = 0;
+  bit              step_cold_clear     = 0;
+  bit              step_first_due;
+  bit              step_in_force;
+  int unsigned     stepped_redirects   = 0;
+  int unsigned     stepped_fused       = 0;
+
+  function automatic bit draw_single_step();
+    if (single_step_percent == 0 || (step_cold_clear && step_first_due)) return 0;
+    if (single_step_percent >= 100) return 1;
+    return config_h.chance(StreamStep, single_step_percent);
+  endfunction
+
   // With pair_vtype_trap set, an RDR_TRAP waits for a due vtype return and
   // both are offered in one cycle
   bit              pair_vtype_trap;
@@ -456,6 +475,8 @@ module tb_backend
     retired_sp_delta  = '0;
     current_satp      = '0;
     port_priv         = 3;
+    step_first_due    = 1;
+    step_in_force     = 0;
   endfunction
 
   initial begin
@@ -654,6 +675,8 @@ module tb_backend
     redirect.priv              = priv_e'(priv[1:0]);
     port_priv                  = priv;
     redirect.satp              = current_satp;
+    redirect.single_step       = draw_single_step();
+    step_first_due             = 0;
     redirect.vstate            = '0;
     redirect.vstate.vtype      = model_vstate.vtype;
     redirect.sp_delta          = retired_sp_delta;
@@ -1034,6 +1057,10 @@ module tb_backend
     // Fused pair
     if (last.uop.fuse != FUSE_NONE) begin
       fused_pairs++;
+      if (step_in_force) begin
+        stepped_fused++;
+        fail($sformatf("pc %h: fused uop while single_step is in force", record.pc));
+      end
       if (current_uops.size() != 1) begin
         fail($sformatf("pc %h: fused uop is not alone in its instruction", record.pc));
       end
@@ -1338,6 +1365,8 @@ module tb_backend
         if (hold_kinds[redirect_queue[0].kind] && redirect_releases > 0) redirect_releases--;
         void'(redirect_queue.pop_front());
         redirects_sent++;
+        step_in_force = redirect_o.single_step;
+        if (step_in_force) stepped_redirects++;
         fault_stop   = 0;
         kept_restart = 0;
         restart_trap = 1;
@@ -1542,6 +1571,7 @@ module tb_backend
              fused_kinds[7], sp_delta_checks, refetches_injected);
     $display("backend: %0d uops checked for order at rename, %0d order errors", order_checks, order_errors);
     $display("backend: %0d injected traps, %0d handler records", traps_injected, handler_records);
+    $display("backend: %0d redirects with single_step, %0d fused uops under it", stepped_redirects, stepped_fused);
     $display("backend: %0d restarts of unretired instructions behind entries retired for them, %0d of them straddling",
              restarts_retiring, restarts_straddling);
   endfunction

@@ -27,6 +27,7 @@ package tb_pkg;
     StreamTest,
     StreamFault,
     StreamFlush,
+    StreamStep,
     StreamCount
   } tb_stream_e;
 
