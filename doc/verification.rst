@@ -576,6 +576,9 @@ beatcold      63 passes of a loop of 32-bit instructions at 0x80000126, left
               of lines behind it that fetch reads ahead
 beatrun       31 passes of a 13-instruction loop at 0x80000126 run 32 times
               each, whose exit jumps back to the start
+stepmix       96 passes of a 12-instruction loop with two fusion pairs run
+              24 times, four branches on a xorshift state and an ecall on
+              every second pass, which the handler skips
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -1285,6 +1288,20 @@ hot_lb_rom, hot_lb_vsetvl     hotl3, hotl5  as hot_lb_long_73, without the uop-c
                                             share                                           body
 hot_long_200, hot_rom         hotl2, hotl3  as hot_lb_long_200 and hot_lb_rom, loop         references with the loop
                                             buffer off                                      buffer off
+single_step_hot               hotf20        every disable bit 0, single_step on every       a hot loop with four fusion
+                                            redirect from the first after reset; no uop     pairs run under single-step
+                                            from the uop cache or the loop buffer, no
+                                            fused uop and no uop_cache_miss event in the
+                                            run; every record delivered
+single_step_mixed             stepmix       every disable bit 0, single_step drawn for      ecalls and mispredicts that
+                                            each redirect but the first after reset,        enter and leave single-step
+                                            resolutions 0 to 6 cycles late; no              around a hot loop
+                                            uop_cache_miss event, no uop from the uop
+                                            cache or the loop buffer and no fused uop
+                                            under single-step; uop_cache_miss events and
+                                            uops from the uop cache outside it; at least
+                                            ten redirects with single_step and ten
+                                            without; every record delivered
 ============================  ============  ==============================================  ===============================
 
 The patch tests take expected code from the trace, in which Spike runs

@@ -3320,6 +3320,7 @@ module tb_top;
   `include "top/tb_cases_long.svh"
   `include "top/tb_cases_beats.svh"
   `include "top/tb_cases_stack.svh"
+  `include "top/tb_cases_step.svh"
 
   // --------------------------------------------------------------------------
   // Main sequence
@@ -3512,6 +3513,7 @@ module tb_top;
         if (!found) run_long_case(base_name, found);
         if (!found) run_beats_case(base_name, found);
         if (!found) run_stack_case(base_name, found);
+        if (!found) run_step_case(base_name, found);
         if (!found && (fused_variant || uop_cache_variant)) begin
           test_program_only();
         end else if (!found) begin

@@ -262,7 +262,9 @@ TOP_TESTS := straight_ipc:straight \
              hot_lb_nested:hotl6 \
              hot_long_200:hotl2 \
              hot_rom:hotl3 \
-             restart_beat_run:beatcold
+             restart_beat_run:beatcold \
+             single_step_hot:hotf20 \
+             single_step_mixed:stepmix
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
