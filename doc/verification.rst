@@ -57,7 +57,8 @@ tb_walker             page-table walker: Sv39 and Sv48 walks over the testbench
                       memory, random latency, forced page and access faults
 tb_inval              line-invalidate driver
 tb_cfg                configuration register reads and writes
-tb_events             totals of every event field
+tb_events             totals of every event field, and of the uop-cache and
+                      loop-buffer fields over the stretches that tb_top marks
 tb_pkg                sparse memory, commit-log records, symbols, page-table
                       builder, settings, random streams
 flu_ref_model         decode, RVC expansion, sequencer ROM, vector cracking,
@@ -155,6 +156,11 @@ of the instruction before it, unless that instruction carried
 ``entry_end``, or the next entry, or the one after that when the
 instruction straddles (offset -1) out of an entry that holds only its first
 half.
+
+A test can set ``single_step`` in the trap-and-redirects that the back end
+sends, on every redirect or drawn for each from a random stream of its
+own, and can keep the first redirect after a reset clear. While the last
+redirect that transferred set it, a fused uop at rename is an error.
 
 A test can hold every item of the resolve port, resolutions and vtype
 returns alike, until it releases them (``hold_resolutions``). It can also
@@ -570,6 +576,9 @@ beatcold      63 passes of a loop of 32-bit instructions at 0x80000126, left
               of lines behind it that fetch reads ahead
 beatrun       31 passes of a 13-instruction loop at 0x80000126 run 32 times
               each, whose exit jumps back to the start
+stepmix       96 passes of a 12-instruction loop with two fusion pairs run
+              24 times, four branches on a xorshift state and an ecall on
+              every second pass, which the handler skips
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -1279,6 +1288,20 @@ hot_lb_rom, hot_lb_vsetvl     hotl3, hotl5  as hot_lb_long_73, without the uop-c
                                             share                                           body
 hot_long_200, hot_rom         hotl2, hotl3  as hot_lb_long_200 and hot_lb_rom, loop         references with the loop
                                             buffer off                                      buffer off
+single_step_hot               hotf20        every disable bit 0, single_step on every       a hot loop with four fusion
+                                            redirect from the first after reset; no uop     pairs run under single-step
+                                            from the uop cache or the loop buffer, no
+                                            fused uop and no uop_cache_miss event in the
+                                            run; every record delivered
+single_step_mixed             stepmix       every disable bit 0, single_step drawn for      ecalls and mispredicts that
+                                            each redirect but the first after reset,        enter and leave single-step
+                                            resolutions 0 to 6 cycles late; no              around a hot loop
+                                            uop_cache_miss event, no uop from the uop
+                                            cache or the loop buffer and no fused uop
+                                            under single-step; uop_cache_miss events and
+                                            uops from the uop cache outside it; at least
+                                            ten redirects with single_step and ten
+                                            without; every record delivered
 ============================  ============  ==============================================  ===============================
 
 The patch tests take expected code from the trace, in which Spike runs
@@ -1341,6 +1364,24 @@ line while that burst is outstanding is an error. This rule
 request. The event lines may lag the port by one cycle, so the totals may differ by one cycle's worth of
 slots at the end of a run and by the counts of the cycle in which a reset is
 asserted, which the reset clears.
+
+Every test also checks the ``uop_cache_miss`` event against the stretches
+in which uop-cache lookups are off. A stretch starts at a redirect
+transfer. Lookups are off in it when the redirect sets ``single_step`` or
+``uop_cache_off`` was written at or before the redirect's edge. It ends at
+the next redirect, at a reset, or at a write that changes ``uop_cache_off``
+unless ``single_step`` holds lookups off. After such a write the next
+mispredict transfer starts a stretch, because every entry of its new path
+is allocated after the write. Events are counted from the fourth edge
+after the transfer up to the edge that ends the stretch, so
+that the events of requests made on the old path or under the old
+register value are left out. No ``uop_cache_miss`` event and no uop from
+the uop cache may be counted in a stretch with lookups off, and no uop
+from the loop buffer under single-step. A ``_no_uc`` test must count
+cycles in such a stretch. When the first redirect after a reset finds
+lookups on and a uop of its path reaches rename, at least one
+``uop_cache_miss`` must be counted before the next reset, because the uop
+cache is empty and the entry came from the legacy path.
 
 5.2 Status
 ----------
