@@ -594,7 +594,9 @@ module tb_ftq;
     redirect.satp.mode           = chance(40) ? SATP_SV39 : (chance(50) ? SATP_SV48 : SATP_BARE);
     redirect.satp.asid           = asid_t'($urandom());
     redirect.satp.ppn            = PpnWidth'({$urandom(), $urandom()});
-    redirect.single_step         = chance(10);
+    // More single-step in phases with the uop cache on, where it gates the
+    // miss event
+    redirect.single_step         = chance(phase_uc ? 30 : 10);
     redirect.sfence_addr_valid   = chance(50);
     redirect.sfence_addr         = {$urandom(), $urandom()};
     redirect.sfence_asid_valid   = chance(50);
