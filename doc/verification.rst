@@ -1388,7 +1388,7 @@ cache is empty and the entry came from the legacy path.
 
 The results in the following table come from one run of ``make test`` at
 seed 1 on the RTL of this release. In that run the 58 unit runs passed,
-and ``make top-tests`` gave 247 passes and 7 known failures, with no other
+and ``make top-tests`` gave 249 passes and 7 known failures, with no other
 failure. Every failing test is listed in dv/top/known_failures,
 which gives the reason in full. The figures are those that the tests print.
 
@@ -1738,6 +1738,14 @@ restart_beat_run               pass     615 restarts to present lines, worst 9 c
                                         2; 24 restarts to missing lines within 12 + L + 5
                                         cycles; 580 beats, 27 cycles with a beat held on
                                         the R channel
+single_step_hot                pass     51,417 cycles under single-step, no uop_cache_miss
+                                        event, no uop from the uop cache or the loop
+                                        buffer, no fused pair
+single_step_mixed              pass     46 of 97 redirects with single_step; under it
+                                        5,766 cycles with no uop_cache_miss event, no uop
+                                        from the uop cache or the loop buffer and no fused
+                                        uop; with lookups on 7,799 cycles, 663 events and
+                                        8,346 uops from the uop cache
 =============================  =======  ==================================================
 
 The uop-cache figures of the same run are given in the following table.
