@@ -317,7 +317,7 @@ this release, in its ``.ci/run``, measured 99.3 % of the lines (4,488 of
 the 90 % target is met, and every cover property but the excluded
 ``ResolveDropped_C`` was hit. Every build and all 58 unit runs passed.
 
-Of the 254 top-level tests, 247 passed, and the seven known failures
+Of the 256 top-level tests, 249 passed, and the seven known failures
 (uc_carried_patch, uc_jump_lost_l0_off, hot_lb_nested, hot_lb_rom,
 hot_rom, hot_lb_vsetvl and hot_lb_csr) failed. Their data is left out.
 
@@ -368,9 +368,9 @@ flu_icache_f3.sv are treated as follows.
 Of the 163 cover properties of dv/cover/ and the RTL, 162 were hit and
 ``ResolveDropped_C`` is excluded (section 4).
 
-The run took 1,029 s of wall time beside ``make formal``, most of it for
+The run took 1,311 s of wall time beside ``make formal``, most of it for
 the build of ``tb_top`` with six jobs on the loaded machine. The whole
-``.ci/run`` took 33 minutes.
+``.ci/run`` took 40 minutes.
 
 The uop_cache build is long because Verilator copies the testbench's
 functions into each of the many places that call them (1.3 million lines
