@@ -217,7 +217,9 @@ leaf is not installed. ``walk_resp_ready_o`` is high outside reset.
 (when ``asid_valid`` is set). Global entries match an ASID-specific flush
 only when ``asid_valid`` is clear. A walk in flight in the sfence.vma cycle
 is discarded when its response arrives, and its waiting fetch walks again.
-A request whose lookup was made in the sfence.vma cycle is retried, so the
+So is a walk whose ``satp`` differs from the current one when its response
+arrives, because a restart changed the context, so its fault reaches no
+fetch of the new context. A request whose lookup was made in the sfence.vma cycle is retried, so the
 restart request always sees the flushed ITLB.
 
 4 Cache organization
@@ -439,6 +441,8 @@ install and tag read of the same line          The read hits the installed line.
 demand miss and prefetch of the same line      Demand allocates; the prefetch finds the buffer and is
                                                dropped.
 sfence.vma and walk in flight                  Response accepted and discarded, fetch walks again.
+satp change at a restart and walk in flight    Response accepted and discarded, fetch walks again under
+                                               the new satp.
 walk response and F2 miss of the same page     F2 retries instead of walking again; an install of a page
                                                already held replaces that entry.
 ASID change without sfence.vma                 Entries of other ASIDs do not hit, global entries do.

@@ -601,7 +601,10 @@ The front end makes one walk at a time. After a request transfers,
 ``walk_req_valid_o`` stays low until the response transfers, and the next
 request can be valid in the cycle after that. Walks come only from demand
 fetches that miss in the ITLB, and the prefetcher does not walk.
-``walk_req_o.satp`` is the satp of the context that made the fetch.
+``walk_req_o.satp`` is the satp of the context that made the fetch. When
+a restart has changed satp by the time the response arrives, the response
+installs nothing and faults no fetch, and a fetch of the new context that
+waits on the same page walks again.
 
 The walker returns exactly one response per request, in any later cycle. A
 response without an outstanding request is a protocol violation and is

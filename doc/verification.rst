@@ -246,6 +246,9 @@ vector        vsetvli, vsetivli, vsetvl, masked and unmasked arithmetic,
 ras           ten nested calls whose deepest branch flips in the last pass
 fencei        an instruction patched by a store and fetched after fence.i
 asid          one virtual page mapped to different code under ASID 1 and 2
+ctxwalk       an ecall at the end of the only page that ASID 1 maps, so that
+              fetch walks the next page under ASID 1, and an mret into that
+              page under ASID 2, which maps it
 fusesp        the seven fusion pairs, ``lui 0x80000`` with ``addi -1``, a branch
               into the second instruction of a pair, a pair across a window
               end, faulting loads in pairs, frames with sp loads, stores,
@@ -700,6 +703,9 @@ fence_i_fill                  fencei        patched instruction executed after f
                                             held in the L2, is outstanding
 asid_switch                   asid          the code of the current ASID at an aliased      five ASID switches without
                                             address after each switch                       sfence.vma
+walk_other_asid               ctxwalk       walk latency 300 cycles; no fault uop at the    restart under a new ASID while
+                                            page that ASID 2 maps; every record delivered   a walk of its page under the
+                                                                                            old ASID is in flight
 fusion_sp                     fusesp        fused uops and syncs against the model, every   each of the seven pairs fused,
                                             uop's ``sp_delta``, fusion and tracker on,      the 33-bit lui pair, split and
                                             no request outside memory                       straddling pairs, overflow
@@ -1416,6 +1422,8 @@ axi_error                      pass     16 error beats, every record delivered w
                                         fetch faults
 parity                         pass     one data and one tag parity event
 sfence_walk                    pass     six sfence.vma, each during a walk
+walk_other_asid                pass     one mret into the page under ASID 2 with the ASID
+                                        1 walk of the page in flight, no fault uop there
 reset_walk                     pass     reset after 31 of 67 records with one walk and one
                                         burst outstanding, redirect taken at the third edge
 trap_sp_adjust                 pass     six traps, 42 handler instructions, one sync uop

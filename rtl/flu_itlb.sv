@@ -235,7 +235,10 @@ module flu_itlb
     end
   end
 
-  assign dropped           = discard_q || sfence_valid_i;
+  // A restart can change satp while a walk is in flight. The walk answers
+  // only for the translation that started it, so its fault goes to no
+  // fetch of the new context, which then walks again.
+  assign dropped           = discard_q || sfence_valid_i || (req_q.satp != context_i.satp);
   assign walk_done_o       = resp_take;
   assign walk_done_vpn_o   = req_q.vpn;
   assign walk_done_fault_o = dropped ? FF_NONE : resp_fault;
@@ -342,7 +345,7 @@ module flu_itlb
   // --------------------------------------------------------------------------
 
   logic unused_inputs;
-  assign unused_inputs = ^{context_i.single_step, context_i.satp.ppn, sfence_i.addr[PageLsb-1:0]};
+  assign unused_inputs = ^{context_i.single_step, sfence_i.addr[PageLsb-1:0]};
 
   `FLU_ASSERT(RespHasRequest_A, walk_resp_valid_i |-> busy_q)
   `FLU_ASSERT(RespAfterRequest_A, walk_resp_valid_i |-> !req_valid_q)
