@@ -116,7 +116,9 @@ the test releases them. Stores into a chosen range wait until the test
 writes them to memory. A refetch (``RDR_CSR_REFETCH``) can follow the
 instruction at a chosen PC, and the first few instructions at chosen PCs
 can be restarted once with ``RDR_REFETCH``, echoing the delta and vtype
-retired before them, as a trap taken at them would. The first few
+retired before them, as a trap taken at them would. Such a restart can
+also be sent as ``RDR_TRAP`` to the instruction itself, as an interrupt
+whose handler the log does not hold. The first few
 instructions at other chosen PCs can instead take ``RDR_TRAP`` to a handler
 label of the program, as an interrupt would. The handler is straight code
 up to its xret, so its records are read from the memory image and placed in
@@ -579,6 +581,10 @@ beatrun       31 passes of a 13-instruction loop at 0x80000126 run 32 times
 stepmix       96 passes of a 12-instruction loop with two fusion pairs run
               24 times, four branches on a xorshift state and an ecall on
               every second pass, which the handler skips
+stepclr       7,000 passes of a loop of 24 32-bit instructions at
+              0x80000400 in three windows, with four fusion pairs (lui and
+              addi twice, slli and srli, slli and add), closed by a bnez
+              taken on every pass but the last
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -1302,6 +1308,25 @@ single_step_mixed             stepmix       every disable bit 0, single_step dra
                                             uops from the uop cache outside it; at least
                                             ten redirects with single_step and ten
                                             without; every record delivered
+step_clear_latency            stepclr       loop buffer off, every other disable bit 0,     restarts that clear
+                                            rename always ready; after 2,000 cycles of      single_step, keep it clear,
+                                            warm-up, in which the 500 cycles ahead of the   set it or keep it set, at a
+                                            first restart take no uop from the decoders     window held in the uop cache
+                                            or the ROM, an RDR_TRAP to loop_head with
+                                            ``ftq_valid`` 1 every 200 to 400 cycles,
+                                            single_step drawn for each but the first
+                                            redirect after reset; each restart with
+                                            single_step clear whose head window the uop
+                                            cache delivered before and after it reaches
+                                            rename within 5 cycles with its first group
+                                            from the uop cache, at least ten that clear
+                                            single_step and ten that keep it clear; each
+                                            restart that sets it within 9 cycles and not
+                                            from the uop cache; the checks of
+                                            single_step_mixed under single-step; every
+                                            record delivered
+step_clear_latency_lb         stepclr       as step_clear_latency with the loop buffer on   the same with the loop buffer
+                                                                                            locked between restarts
 ============================  ============  ==============================================  ===============================
 
 The patch tests take expected code from the trace, in which Spike runs
@@ -1746,6 +1771,12 @@ single_step_mixed              pass     46 of 97 redirects with single_step; und
                                         from the uop cache or the loop buffer and no fused
                                         uop; with lookups on 7,799 cycles, 663 events and
                                         8,346 uops from the uop cache
+step_clear_latency,            fails    27 of 27 restarts that clear single_step reach
+step_clear_latency_lb                   rename in 9 cycles from the decoders in each test,
+                                        against 5 from the uop cache; 19 restarts that
+                                        keep it clear take 5 cycles from the uop cache in
+                                        each, 42 and 44 that set it 9 cycles from the
+                                        decoders
 =============================  =======  ==================================================
 
 The uop-cache figures of the same run are given in the following table.

@@ -117,7 +117,7 @@ module tb_backend
   // release, stores into the deferred range wait for apply_deferred_stores,
   // refetch_after_pc sends a refetch after the instruction at each PC, and
   // refetch_at_pc restarts the first refetch_at_limit instructions at each
-  // PC once with RDR_REFETCH.
+  // PC once with RDR_REFETCH, or with refetch_kind when a test sets it.
   bit              hold_kinds [8];
   int unsigned     redirect_releases;
   longint unsigned defer_low;
@@ -127,6 +127,7 @@ module tb_backend
   longint unsigned refetch_after_pc[$];
   longint unsigned refetch_at_pc[$];
   int unsigned     refetch_at_limit;
+  redirect_kind_e  refetch_kind = RDR_REFETCH;
   int unsigned     refetches_injected;
   bit              injected_index [int unsigned];
   // trap_at_pc takes RDR_TRAP to trap_handler_pc at the first trap_at_limit
@@ -1029,7 +1030,7 @@ module tb_backend
           injected_index[next_index] = 1;
           refetches_injected++;
           sync_pending = 0;
-          send_redirect(RDR_REFETCH, record.pc, current_uops[0], 1, record.priv, record);
+          send_redirect(refetch_kind, record.pc, current_uops[0], 1, record.priv, record);
           current_uops.delete();
           return;
         end
