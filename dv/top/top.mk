@@ -265,7 +265,9 @@ TOP_TESTS := straight_ipc:straight \
              restart_beat_run:beatcold \
              single_step_hot:hotf20 \
              single_step_mixed:stepmix \
-             walk_other_asid:ctxwalk
+             walk_other_asid:ctxwalk \
+             step_clear_latency:stepclr \
+             step_clear_latency_lb:stepclr
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
