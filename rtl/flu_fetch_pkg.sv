@@ -31,6 +31,8 @@ package flu_fetch_pkg;
   localparam int unsigned ReplayDepth = 4;
   localparam int unsigned ReplayIdxWidth = $clog2(ReplayDepth);
   localparam int unsigned DemandReserve = 2;
+  // Each replay entry can hold its own line and its next line
+  localparam int unsigned RestartHolds = 2 * ReplayDepth;
 
   // --------------------------------------------------------------------------
   // Types

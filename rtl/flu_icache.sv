@@ -101,6 +101,7 @@ module flu_icache
   logic                             issue_ok;
   logic                             issue_go;
   logic                             bypass;
+  logic                             new_half;
 
   // F1
   logic                             f1_valid;
@@ -123,6 +124,7 @@ module flu_icache
   fetch_fault_e                     f2_fault_q;
   replay_ptr_t                      f2_ptr_q;
   logic                             f2_straddle_q;
+  logic                             f2_restart_q;
   fetch_fault_e                     f2_noncanon_q;
   logic                             translate;
   itlb_result_t                     f2_tlb_q;
@@ -206,6 +208,7 @@ module flu_icache
   logic                             fill_half;
   logic          [  WindowBits-1:0] fill_data;
   logic                             install_valid;
+  miss_id_t                         install_id;
   ic_set_t                          install_set;
   ic_way_t                          install_way;
   ic_tag_t                          install_tag;
@@ -240,8 +243,14 @@ module flu_icache
   // Replay queue
   // --------------------------------------------------------------------------
 
-  vaddr_t issue_next_pc;
-  vaddr_t new_next_pc;
+  vaddr_t                     issue_next_pc;
+  vaddr_t                     new_next_pc;
+
+  // Lines held for restarts
+  logic                       f2_next_hold;
+  ic_ref_t                    install_ref;
+  logic    [RestartHolds-1:0] restart_hold_valid;
+  ic_ref_t                    restart_hold       [RestartHolds];
 
   assign rewind     = f3_kill || f2_fail;
   assign rewind_ptr = f3_kill ? f3_ptr_q : f2_ptr_q;
@@ -262,6 +271,7 @@ module flu_icache
       .head_o           (head_q),
       .issue_o          (issue_q),
       .tail_o           (tail_q),
+      .new_half_o       (new_half),
       .f1_proceed_i     (f1_proceed),
       .rewind_i         (rewind),
       .rewind_ptr_i     (rewind_ptr),
@@ -271,13 +281,21 @@ module flu_icache
       .f2_wait_id_i     (f2_wait_id),
       .stop_now_i       (stop_now),
       .stop_ftq_i       (f2_req_q.ftq),
+      .f2_complete_i    (f2_complete),
+      .f2_next_hit_i    (f2_next_hold),
+      .f2_next_ref_i    (f2_resp.next_ic),
       .f3_transfer_i    (f3_transfer),
       .walk_done_i      (walk_done),
       .walk_done_vpn_i  (walk_done_vpn),
       .walk_done_fault_i(walk_done_fault),
       .wake_i           (wake),
       .wake_error_i     (wake_error),
-      .miss_release_i   (miss_release)
+      .miss_release_i   (miss_release),
+      .install_valid_i  (install_valid),
+      .install_id_i     (install_id),
+      .install_ref_i    (install_ref),
+      .hold_valid_o     (restart_hold_valid),
+      .hold_o           (restart_hold)
   );
 
   // --------------------------------------------------------------------------
@@ -473,6 +491,7 @@ module flu_icache
       f2_fault_q    <= FF_NONE;
       f2_ptr_q      <= '0;
       f2_straddle_q <= 1'b0;
+      f2_restart_q  <= 1'b0;
       f2_noncanon_q <= FF_NONE;
       f2_tlb_q      <= '0;
       f2_tlb2_q     <= '0;
@@ -499,6 +518,7 @@ module flu_icache
         f2_fault_q <= f1_fault;
         f2_ptr_q <= f1_ptr;
         f2_straddle_q <= f1_straddle;
+        f2_restart_q <= f1_req.redirect || (issue_ok ? issue_entry.restart_half : new_half);
         f2_noncanon_q <= f1_req.noncanonical ? (translate ? FF_PAGE_FAULT : FF_ACCESS_FAULT) :
                                                FF_NONE;
         f2_tlb_q <= itlb_result[0];
@@ -643,6 +663,7 @@ module flu_icache
   logic          restart_half;
   logic          restart_read;
   logic    [1:0] guard_valid;
+  logic    [1:0] guard_next;
   ic_set_t       guard_set    [2];
 
   // Reads that a restart's first instruction needs: the redirect, issued
@@ -652,14 +673,24 @@ module flu_icache
   assign restart_half = issue_ok && issue_entry.restart_half;
   assign restart_read = f1_valid && (f1_req.redirect || restart_half);
 
-  // Sets of the redirect requests in F1 and F2, kept from victim choices.
-  // Only a request that is taken counts in F1, so that a redirect held at
-  // the port does not hold back the fills of its set.
-  assign guard_valid[0]      = issue_ok ? issue_req.redirect :
-                                          (fetch_req_valid_i && fetch_req_ready_o && fetch_req_i.redirect);
+  // Sets of the restart requests in F1 and F2, and the next sets of a
+  // straddling redirect whose next window is the next line, kept from
+  // victim choices. Only a request that is taken counts in F1, so that a
+  // redirect held at the port does not hold back the fills of its set.
+  assign guard_valid[0] = issue_ok ? (issue_req.redirect || issue_entry.restart_half) :
+                          (fetch_req_valid_i && fetch_req_ready_o &&
+                           (fetch_req_i.redirect || new_half));
+  assign guard_next[0] = guard_valid[0] && f1_straddle && f1_half;
   assign guard_set[0] = f1_set;
-  assign guard_valid[1] = f2_valid_q && !f2_shadow_q && f2_req_q.redirect;
+  assign guard_valid[1] = f2_valid_q && !f2_shadow_q && f2_restart_q;
+  assign guard_next[1] = guard_valid[1] && f2_straddle_q && f2_half;
   assign guard_set[1] = f2_set;
+
+  // The next line of a straddling redirect that fails in F2 is held while
+  // the redirect waits for its own line
+  assign f2_next_hold = f2_straddle_q && f2_resp.next_valid && (f2_resp.next_fault == FF_NONE);
+  assign install_ref.set = install_set;
+  assign install_ref.way = install_way;
 
   flu_icache_miss u_miss (
       .clk_i          (clk_i),
@@ -684,7 +715,10 @@ module flu_icache
       .held_valid_i   (f3_held_valid),
       .held_i         (f3_held),
       .guard_valid_i  (guard_valid),
+      .guard_next_i   (guard_next),
       .guard_set_i    (guard_set),
+      .kept_valid_i   (restart_hold_valid),
+      .kept_i         (restart_hold),
       .evict_valid_o  (victim_evict),
       .victim_take_o  (victim_take),
       .victim_way_o   (victim_way),
@@ -694,6 +728,7 @@ module flu_icache
       .fill_half_o    (fill_half),
       .fill_data_o    (fill_data),
       .install_valid_o(install_valid),
+      .install_id_o   (install_id),
       .install_set_o  (install_set),
       .install_way_o  (install_way),
       .install_tag_o  (install_tag),

@@ -29,31 +29,35 @@ module flu_icache_miss
     input logic       kill_all_i,
 
     // Victim choice for the next read address
-    output ic_set_t              victim_set_o,
-    input  logic    [IcWays-1:0] victim_valid_i,
-    input  plru_t                victim_plru_i,
-    input  logic                 evict_ready_i,
-    input  logic    [       1:0] held_valid_i,
-    input  ic_ref_t              held_i        [2],
-    input  logic    [       1:0] guard_valid_i,
-    input  ic_set_t              guard_set_i   [2],
-    output logic                 evict_valid_o,
-    output logic                 victim_take_o,
-    output ic_way_t              victim_way_o,
+    output ic_set_t                    victim_set_o,
+    input  logic    [      IcWays-1:0] victim_valid_i,
+    input  plru_t                      victim_plru_i,
+    input  logic                       evict_ready_i,
+    input  logic    [             1:0] held_valid_i,
+    input  ic_ref_t                    held_i        [           2],
+    input  logic    [             1:0] guard_valid_i,
+    input  logic    [             1:0] guard_next_i,
+    input  ic_set_t                    guard_set_i   [           2],
+    input  logic    [RestartHolds-1:0] kept_valid_i,
+    input  ic_ref_t                    kept_i        [RestartHolds],
+    output logic                       evict_valid_o,
+    output logic                       victim_take_o,
+    output ic_way_t                    victim_way_o,
 
     // Restart read in F1, which a beat does not take its macro from
     input logic restart_read_i,
 
     // Fill writes and install
-    output logic                     fill_valid_o,
-    output ic_set_t                  fill_set_o,
-    output ic_way_t                  fill_way_o,
-    output logic                     fill_half_o,
-    output logic    [WindowBits-1:0] fill_data_o,
-    output logic                     install_valid_o,
-    output ic_set_t                  install_set_o,
-    output ic_way_t                  install_way_o,
-    output ic_tag_t                  install_tag_o,
+    output logic                      fill_valid_o,
+    output ic_set_t                   fill_set_o,
+    output ic_way_t                   fill_way_o,
+    output logic                      fill_half_o,
+    output logic     [WindowBits-1:0] fill_data_o,
+    output logic                      install_valid_o,
+    output miss_id_t                  install_id_o,
+    output ic_set_t                   install_set_o,
+    output ic_way_t                   install_way_o,
+    output ic_tag_t                   install_tag_o,
 
     // Completion
     output logic [MissBuffers-1:0] wake_o,
@@ -202,6 +206,7 @@ module flu_icache_miss
   miss_id_t                   candidate_d;
   ic_set_t                    victim_set_d;
   ic_set_t                    victim_set_q;
+  ic_set_t                    victim_before_q;
 
   always_comb begin
     base_valid = 1'b0;
@@ -228,31 +233,60 @@ module flu_icache_miss
       candidate_valid <= 1'b0;
       candidate       <= '0;
       victim_set_q    <= '0;
+      victim_before_q <= '1;
     end else begin
       candidate_valid <= candidate_valid_d;
       candidate       <= candidate_d;
       victim_set_q    <= victim_set_d;
+      victim_before_q <= victim_set_d - 1'b1;
     end
   end
 
   assign victim_set_o = victim_set_q;
 
-  // Ways already promised to other fills of the same set, and the ways of
-  // the window waiting in F3, which a victim broadcast would send back to
-  // be read again
+  // Ways already promised to other fills of the same set, the ways of the
+  // window waiting in F3, which a victim broadcast would send back to be
+  // read again, and the lines held for a restart until it reads them
+  logic [IcWays-1:0] fill_ways;
+  logic [IcWays-1:0] window_ways;
+  logic [IcWays-1:0] restart_ways;
+  logic              restart_yield;
+
   always_comb begin
-    reserved = '0;
+    fill_ways    = '0;
+    window_ways  = '0;
+    restart_ways = '0;
     for (int b = 0; b < MissBuffers; b++) begin
       if (busy_q[b] && loaded_q[b] && (buffer_set[b] == victim_set_o)) begin
-        reserved[way_q[b]] = 1'b1;
+        fill_ways[way_q[b]] = 1'b1;
       end
     end
     for (int k = 0; k < 2; k++) begin
       if (held_valid_i[k] && (held_i[k].set == victim_set_o)) begin
-        reserved[held_i[k].way] = 1'b1;
+        window_ways[held_i[k].way] = 1'b1;
+      end
+    end
+    for (int k = 0; k < RestartHolds; k++) begin
+      if (kept_valid_i[k] && (kept_i[k].set == victim_set_o)) begin
+        restart_ways[kept_i[k].way] = 1'b1;
       end
     end
   end
+
+  // The held lines give way when they and the window in F3 would leave no
+  // way of the set to the fills, so that a fill never waits on a restart
+  // that waits on it. They take at most two ways of a set with the window,
+  // so only a set of two ways needs the check, and a larger set keeps it
+  // off the victim path.
+  if (IcWays > 2) begin : g_hold_fits
+    assign restart_yield = 1'b0;
+
+    `FLU_ASSERT(HoldsLeaveWay_A, !(&(window_ways | restart_ways)))
+  end else begin : g_hold_yields
+    assign restart_yield = &(window_ways | restart_ways);
+  end
+
+  assign reserved   = fill_ways | window_ways | (restart_yield ? '0 : restart_ways);
 
   assign open_ways  = ~reserved;
   assign empty_ways = open_ways & ~victim_valid_i;
@@ -272,13 +306,19 @@ module flu_icache_miss
 
   assign way_open = |open_ways;
 
-  // No valid way is evicted in the set of a redirect request in F1 or F2,
-  // whose hit way the broadcast could take from it before its window
-  // leaves. A victim that is an empty way goes ahead.
+  // No valid way is evicted in the set of a restart read in F1 or F2, or
+  // in the set of the next line of a straddling redirect there, whose hit
+  // way the broadcast could take from it before its window leaves. The
+  // next set is matched as the victim set less one, from a register. A
+  // victim that is an empty way goes ahead.
+  logic guard_hit;
   logic guarded;
 
-  assign guarded = ((guard_valid_i[0] && (guard_set_i[0] == victim_set_o)) ||
-                    (guard_valid_i[1] && (guard_set_i[1] == victim_set_o))) && (empty_ways == '0);
+  assign guard_hit = (guard_valid_i[0] && (guard_set_i[0] == victim_set_o)) ||
+                     (guard_valid_i[1] && (guard_set_i[1] == victim_set_o)) ||
+                     (guard_next_i[0] && (guard_set_i[0] == victim_before_q)) ||
+                     (guard_next_i[1] && (guard_set_i[1] == victim_before_q));
+  assign guarded = guard_hit && (empty_ways == '0);
 
   // A buffer killed in this cycle is freed rather than sent. Its read would
   // leave after the kill, where the L2 takes it as a live burst of the line.
@@ -409,6 +449,7 @@ module flu_icache_miss
   end
 
   assign install_valid_o = fill_valid_o && beat_last;
+  assign install_id_o    = beat_id;
   assign install_set_o   = fill_set_o;
   assign install_way_o   = fill_way_o;
   assign install_tag_o   = line_q[beat_id][LineAddrWidth-1:IcSetWidth];
@@ -532,6 +573,9 @@ module flu_icache_miss
   `FLU_ASSERT(ArStable_A, axi_ar_valid_o && !axi_ar_ready_i |=> axi_ar_valid_o && $stable
                           (axi_ar_addr_o) && $stable(axi_ar_id_o))
   `FLU_ASSERT(FillWayFree_A, load |-> !reserved[victim_way_o])
+  `FLU_ASSERT(GuardNoEvict_A, evict_valid_o |-> !guard_hit)
+  `FLU_ASSERT(RestartHeld_A, load && !restart_yield |-> !restart_ways[victim_way_o])
+  `FLU_ASSERT(VictimBefore_A, victim_before_q == victim_set_q - 1'b1)
   `FLU_ASSERT(KilledSent_A, (killed_q & ~sent_q) == '0)
   `FLU_ASSERT(KillAfterSend_A, (kill_now & loaded_q & ~sent_q) == '0)
   `FLU_ASSERT(FreeIsClear_A, ((loaded_q | sent_q | beat_q | error_q | killed_q) & ~busy_q) == '0)

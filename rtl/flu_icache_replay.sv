@@ -26,6 +26,7 @@ module flu_icache_replay
     output replay_ptr_t   head_o,
     output replay_ptr_t   issue_o,
     output replay_ptr_t   tail_o,
+    output logic          new_half_o,
     input  logic          f1_proceed_i,
 
     // Outcome in F2 and F3
@@ -37,6 +38,9 @@ module flu_icache_replay
     input miss_id_t     f2_wait_id_i,
     input logic         stop_now_i,
     input ftq_ptr_t     stop_ftq_i,
+    input logic         f2_complete_i,
+    input logic         f2_next_hit_i,
+    input ic_ref_t      f2_next_ref_i,
     input logic         f3_transfer_i,
 
     // Wake-ups
@@ -45,7 +49,14 @@ module flu_icache_replay
     input fetch_fault_e                   walk_done_fault_i,
     input logic         [MissBuffers-1:0] wake_i,
     input logic         [MissBuffers-1:0] wake_error_i,
-    input logic                           miss_release_i
+    input logic                           miss_release_i,
+    input logic                           install_valid_i,
+    input miss_id_t                       install_id_i,
+    input ic_ref_t                        install_ref_i,
+
+    // Lines held for the restart requests
+    output logic    [RestartHolds-1:0] hold_valid_o,
+    output ic_ref_t                    hold_o      [RestartHolds]
 );
 
   `include "flu_assert.svh"
@@ -121,6 +132,7 @@ module flu_icache_replay
   // Second half of a straddling restart
   assign new_half = half_next_q && !fetch_req_i.redirect;
 
+  assign new_half_o = new_half;
   assign rq_pending_o = rq_pending;
   assign issue_entry_o = issue_entry;
   assign issue_ok_o = issue_ok;
@@ -260,6 +272,81 @@ module flu_icache_replay
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Lines held for restarts
+  // --------------------------------------------------------------------------
+
+  // A restart request (a redirect or the request after a straddling one)
+  // holds the way installed for it while it waits, and a straddling
+  // redirect that missed holds the way of its next line, until the request
+  // completes in F2. A failed F2 pass with a new wait replaces the holds,
+  // and a hold counts only while its entry is in the queue.
+  logic    [ReplayDepth-1:0] restart_entry;
+  logic    [ReplayDepth-1:0] own_q;
+  logic    [ReplayDepth-1:0] own_d;
+  ic_ref_t                   own_ref_q     [ReplayDepth];
+  ic_ref_t                   own_ref_d     [ReplayDepth];
+  logic    [ReplayDepth-1:0] next_q;
+  logic    [ReplayDepth-1:0] next_d;
+  ic_ref_t                   next_ref_q    [ReplayDepth];
+  ic_ref_t                   next_ref_d    [ReplayDepth];
+
+  always_comb begin
+    own_d      = own_q;
+    own_ref_d  = own_ref_q;
+    next_d     = next_q;
+    next_ref_d = next_ref_q;
+
+    // Install for a waiting restart
+    for (int i = 0; i < ReplayDepth; i++) begin
+      restart_entry[i] = rq_q[i].req.redirect || rq_q[i].restart_half;
+      if (restart_entry[i] && (rq_q[i].wait_kind == WAIT_MISS) && install_valid_i &&
+          (install_id_i == rq_q[i].wait_id)) begin
+        own_d[i]     = 1'b1;
+        own_ref_d[i] = install_ref_i;
+      end
+    end
+
+    // A new wait replaces the holds, and a completed read ends them
+    if (f2_set_wait_i && (f2_wait_i != WAIT_NONE)) begin
+      own_d[f2_ptr_i[ReplayIdxWidth-1:0]]      = 1'b0;
+      next_d[f2_ptr_i[ReplayIdxWidth-1:0]]     = f2_next_hit_i && (f2_wait_i != WAIT_WALK);
+      next_ref_d[f2_ptr_i[ReplayIdxWidth-1:0]] = f2_next_ref_i;
+    end
+    if (f2_complete_i) begin
+      own_d[f2_ptr_i[ReplayIdxWidth-1:0]]  = 1'b0;
+      next_d[f2_ptr_i[ReplayIdxWidth-1:0]] = 1'b0;
+    end
+
+    if (accept) begin
+      own_d[tail_q[ReplayIdxWidth-1:0]]  = 1'b0;
+      next_d[tail_q[ReplayIdxWidth-1:0]] = 1'b0;
+    end
+  end
+
+  for (genvar i = 0; i < ReplayDepth; i++) begin : g_hold
+    assign hold_valid_o[2*i]   = held[i] && own_q[i];
+    assign hold_o[2*i]         = own_ref_q[i];
+    assign hold_valid_o[2*i+1] = held[i] && next_q[i];
+    assign hold_o[2*i+1]       = next_ref_q[i];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_q  <= '0;
+      next_q <= '0;
+      for (int i = 0; i < ReplayDepth; i++) begin
+        own_ref_q[i]  <= '0;
+        next_ref_q[i] <= '0;
+      end
+    end else begin
+      own_q      <= own_d;
+      own_ref_q  <= own_ref_d;
+      next_q     <= next_d;
+      next_ref_q <= next_ref_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q      <= '0;
@@ -289,6 +376,7 @@ module flu_icache_replay
   `FLU_ASSERT(CountInRange_A, count <= replay_ptr_t'(ReplayDepth))
   `FLU_ASSUME(RedirectRestarts_A, accept && fetch_req_i.redirect |-> flush_all || (count == '0))
   `FLU_ASSERT(IssueInRange_A, replay_ptr_t'(issue_q - head_q) <= count)
+  `FLU_ASSERT(HoldIsRestart_A, ((own_q | next_q) & held & ~restart_entry) == '0)
   `FLU_ASSERT_KNOWN(ReqReadyKnown_A, fetch_req_ready_o)
 
 endmodule

@@ -211,6 +211,10 @@ module tb_icache;
   int unsigned     redirect_windows;
   int unsigned     redirect_stalls;
   int unsigned     reads_of_line               [line_addr_t];
+  longint unsigned ar_valid_at                 [line_addr_t];
+  longint unsigned last_beat_at                [line_addr_t];
+  longint unsigned last_redirect_accepted;
+  longint unsigned last_redirect_shown;
   int unsigned     evict_count                 [IcSets] [IcWays];
 
   // Line last delivered from each (set, way), cleared by a broadcast
@@ -269,6 +273,7 @@ module tb_icache;
     end
     if (entry.redirect) begin
       last_redirect_latency = int'(cycle - entry.accepted);
+      last_redirect_shown   = cycle;
       redirect_windows++;
       if (last_redirect_latency > worst_redirect_latency) begin
         worst_redirect_latency = last_redirect_latency;
@@ -391,6 +396,7 @@ module tb_icache;
       if (fetch_req_valid && fetch_req_ready) begin
         if (fetch_req.redirect) begin
           stopped = 0;
+          last_redirect_accepted = cycle;
         end
         if (!stopped && !(fetch_flush.valid && !fetch_flush.all && !ftq_older(
                 fetch_req.ftq, fetch_flush.from
@@ -413,6 +419,9 @@ module tb_icache;
       if (data_parity_error) data_errors_seen++;
       if (icache_miss) misses_seen++;
       if (itlb_miss) itlb_misses_seen++;
+      if (ar_valid && !ar_valid_at.exists(ar_addr[PaWidth-1:6])) begin
+        ar_valid_at[ar_addr[PaWidth-1:6]] = cycle;
+      end
       if (ar_valid && ar_ready) begin
         ar_seen++;
         if (reads_of_line.exists(ar_addr[PaWidth-1:6])) begin
@@ -474,6 +483,7 @@ module tb_icache;
       end
 
       if (r_valid && r_ready && r_last) begin
+        last_beat_at[burst_line[r_id]] = cycle;
         burst_busy[r_id]   = 0;
         burst_killed[r_id] = 0;
       end
@@ -495,6 +505,7 @@ module tb_icache;
   int unsigned cover_kill_at_install;
   int unsigned cover_inval_at_data_read;
   int unsigned cover_evict_at_tag_read;
+  int unsigned cover_victim_at_straddle;
   bit          install_seen;
   line_addr_t  install_line_seen;
 
@@ -521,6 +532,16 @@ module tb_icache;
       if (dut.f2_valid_q && dut.evict_valid_q && (dut.evict_q.set == dut.f2_set) &&
           dut.f2_vld_q[dut.evict_q.way]) begin
         cover_evict_at_tag_read++;
+      end
+      // A victim choice in a full set is due while a straddling redirect
+      // that reads the next line of that set is in F1 or F2
+      if (dut.u_miss.candidate_valid && (dut.u_miss.empty_ways == '0) &&
+          (!dut.u_miss.ar_valid_q || ar_ready) &&
+          ((dut.f1_straddle && dut.guard_valid[0] && dut.f1_half &&
+            (dut.u_miss.victim_set_q == dut.f1_next_set)) ||
+           (dut.f2_valid_q && !dut.f2_shadow_q && dut.f2_straddle_q && dut.f2_half &&
+            (dut.u_miss.victim_set_q == dut.f2_next_set)))) begin
+        cover_victim_at_straddle++;
       end
       install_seen      <= dut.install_valid;
       install_line_seen <= {dut.install_tag, dut.install_set};
@@ -1770,6 +1791,228 @@ module tb_icache;
     u_l2.max_latency = 20;
   endtask
 
+  // Waits until no read address waits at the port and no burst is open, so
+  // that no fill of a case lands after the next case's fence.i
+  task automatic wait_reads_done();
+    int unsigned count;
+    count = 0;
+    while ((ar_valid || (burst_busy.sum() with (int'(item)) != 0)) && (count < 2000)) begin
+      tick();
+      count++;
+    end
+    if (count >= 2000) begin
+      fail("reads still open after 2000 cycles");
+    end
+  endtask
+
+  // A prefetch of a ninth line of the next line's set of a straddling
+  // redirect waits behind a read held in the AR register, and the hold is
+  // released from 2 cycles before to 3 after the redirect is presented, so
+  // that the victim choice falls around the redirect's F1 and F2 cycles.
+  // The next line is the pseudo-LRU victim of its set. When the victim is
+  // chosen in or after the cycle in which the redirect is taken, the
+  // redirect must bring the next parcel 2 cycles after it is taken, and
+  // neither it nor the request after it may read the next line again.
+  task automatic case_straddle_next_victim();
+    int unsigned earlier;
+    int unsigned checked;
+    $display("case: victim choice in the next line's set of a straddling redirect");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    earlier = cover_victim_at_straddle;
+    checked = 0;
+    for (int round = 0; round < 18; round++) begin
+      int          lead;
+      vaddr_t      base;
+      vaddr_t      target;
+      vaddr_t      next_pc;
+      vaddr_t      ninth;
+      line_addr_t  ninth_line;
+      int unsigned reads_before;
+      int unsigned next_before;
+      int unsigned waited;
+      lead       = int'(round % 6) - 2;
+      base       = 48'h0000_1e00_0000 + 48'(round) * 48'h1_0000;
+      target     = base + 48'h7fe;
+      next_pc    = base + 48'h800;
+      ninth      = next_pc + 48'h8000;
+      ninth_line = line_addr_t'(ninth >> 6);
+
+      // The next line is filled first and seven more lines of its set after
+      // it, so the tree points at the next line
+      wait_reads_done();
+      fence_pending = 1;
+      fetch_one(next_pc);
+      for (int k = 1; k < IcWays; k++) begin
+        fetch_one(next_pc + 48'(k) * 48'h1000);
+      end
+      fetch_one(base + 48'h7c0);
+
+      // The ninth line's buffer waits behind another line's read in the AR
+      // register
+      u_l2.hold_address = 1;
+      prefetch_queue.push_back(base + 48'h40);
+      tick(8);
+      ar_valid_at.delete(ninth_line);
+      prefetch_queue.push_back(ninth);
+      tick(8);
+
+      reads_before = reads_of(next_pc[PaWidth-1:6]);
+      next_before  = next_valid_seen;
+      for (int step = 0; step <= 8; step++) begin
+        @(negedge clk);
+        if (step == 4) begin
+          redirect_req.pc           = target;
+          redirect_req.redirect     = 1'b1;
+          redirect_req.noncanonical = 1'b0;
+          redirect_partial          = 0;
+          redirect_pending          = 1;
+        end
+        if (step == 5) begin
+          req_queue.push_back('{pc: next_window(target), redirect: 1'b0, noncanonical: 1'b0});
+        end
+        if (step == 5 + lead) u_l2.hold_address = 0;
+      end
+      u_l2.hold_address = 0;
+      wait_idle();
+      waited = 0;
+      while (!ar_valid_at.exists(ninth_line) && (waited < 200)) begin
+        tick();
+        waited++;
+      end
+      wait_reads_done();
+
+      // The ninth line's victim was chosen the cycle before its read address
+      // showed
+      if (!ar_valid_at.exists(ninth_line)) begin
+        fail($sformatf("no read address of line %h", ninth_line));
+        continue;
+      end
+      $display("  victim chosen %0d cycles from the redirect taken: next line read %0d times, next parcel %0d, %0d cycles",
+               longint'(ar_valid_at[ninth_line] - 1) - longint'(last_redirect_accepted),
+               reads_of(next_pc[PaWidth-1:6]) - reads_before, next_valid_seen - next_before,
+               last_redirect_latency);
+      if (ar_valid_at[ninth_line] - 1 < last_redirect_accepted) continue;
+      checked++;
+      if ((reads_of(next_pc[PaWidth-1:6]) != reads_before) ||
+          (next_valid_seen != next_before + 1) || (last_redirect_latency != 2)) begin
+        fail($sformatf("victim chosen %0d cycles after a straddling redirect was taken: next line read %0d times more, next parcel %0d, %0d cycles",
+                       ar_valid_at[ninth_line] - 1 - last_redirect_accepted,
+                       reads_of(next_pc[PaWidth-1:6]) - reads_before,
+                       next_valid_seen - next_before, last_redirect_latency));
+      end
+    end
+    if (checked == 0) begin
+      fail("no victim choice came after a straddling redirect was taken");
+    end
+`ifndef FLU_GATE_LEVEL
+    $display("  victim choices due in a straddle's F1 or F2: %0d", cover_victim_at_straddle - earlier);
+    if (cover_victim_at_straddle == earlier) begin
+      fail("no victim choice was due in the next line's set in a straddle's F1 or F2");
+    end
+`endif
+  endtask
+
+  // A straddling redirect whose line comes slowly from the L2. Its next line
+  // is either missing as well, and then installed long before the line, or
+  // present. While the redirect waits, prefetches of eight more lines of
+  // the next line's set take their victims one after another, so that the
+  // tree reaches the next line's way. After the redirect is taken the next
+  // line must be read only when it was missing, and once, and the straddling
+  // window must bring its next parcel within 4 cycles of its line's last
+  // beat.
+  task automatic case_restart_line_held();
+    $display("case: lines of a waiting straddling redirect under prefetches into the next set");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    for (int round = 0; round < 4; round++) begin
+      bit          present;
+      vaddr_t      base;
+      vaddr_t      target;
+      vaddr_t      next_pc;
+      line_addr_t  line;
+      line_addr_t  next_line;
+      int unsigned next_reads;
+      int unsigned next_before;
+      int unsigned line_reads;
+      int unsigned waited;
+      int unsigned raced;
+      present   = (round % 2) == 1;
+      base      = 48'h0000_1f00_0000 + 48'(round) * 48'h10_0000;
+      target    = base + 48'h7fe;
+      next_pc   = base + 48'h800;
+      line      = line_addr_t'(target >> 6);
+      next_line = line_addr_t'(next_pc >> 6);
+
+      // A full set of the next line's set, the next line in way 0 when it
+      // is present
+      wait_reads_done();
+      fence_pending = 1;
+      if (present) begin
+        fetch_one(next_pc);
+      end else begin
+        fetch_one(next_pc + 48'h8000);
+      end
+      for (int k = 1; k < IcWays; k++) begin
+        fetch_one(next_pc + 48'(k) * 48'h1000);
+      end
+
+      line_latency[line] = 200;
+      next_reads  = reads_of(next_pc[PaWidth-1:6]);
+      line_reads  = reads_of(target[PaWidth-1:6]);
+      next_before = next_valid_seen;
+      last_beat_at.delete(line);
+      last_beat_at.delete(next_line);
+      redirect(target);
+      fetch_run(target, 1);
+
+      // A missing next line is installed first
+      waited = 0;
+      while (!present && !last_beat_at.exists(next_line) && (waited < 100)) begin
+        tick();
+        waited++;
+      end
+      tick(4);
+
+      // Eight prefetches into the next line's set, one victim at a time
+      raced = 0;
+      for (int k = 0; k < IcWays; k++) begin
+        vaddr_t pc;
+        pc = next_pc + 48'(k + 9) * 48'h1000;
+        ar_valid_at.delete(line_addr_t'(pc >> 6));
+        prefetch_queue.push_back(pc);
+        waited = 0;
+        while (!ar_valid_at.exists(line_addr_t'(pc >> 6)) && (waited < 60)) begin
+          tick();
+          waited++;
+        end
+        if (!last_beat_at.exists(line)) raced++;
+        tick(2);
+      end
+      wait_idle();
+      wait_reads_done();
+      line_latency.delete(line);
+
+      $display("  next line %0s: read %0d times after the redirect, next parcel %0d, window %0d cycles after the last beat, %0d prefetches while waiting",
+               present ? "present" : "missing", reads_of(next_pc[PaWidth-1:6]) - next_reads,
+               next_valid_seen - next_before,
+               last_beat_at.exists(line) ? longint'(last_redirect_shown - last_beat_at[line]) : -1,
+               raced);
+      if (raced != IcWays) begin
+        fail($sformatf("%0d of %0d prefetches came while the redirect waited", raced, IcWays));
+      end
+      if (reads_of(target[PaWidth-1:6]) != line_reads + 1) begin
+        fail($sformatf("line %h read %0d times", line, reads_of(target[PaWidth-1:6]) - line_reads));
+      end
+      if ((reads_of(next_pc[PaWidth-1:6]) != next_reads + (present ? 0 : 1)) ||
+          (next_valid_seen != next_before + 1) || !last_beat_at.exists(line) ||
+          (last_redirect_shown - last_beat_at[line] > 4)) begin
+        fail($sformatf("waiting straddling redirect, next line %0s: next line read %0d times, next parcel %0d, window %0d cycles after the last beat",
+                       present ? "present" : "missing",
+                       reads_of(next_pc[PaWidth-1:6]) - next_reads, next_valid_seen - next_before,
+                       last_beat_at.exists(line) ? longint'(last_redirect_shown - last_beat_at[line]) : -1));
+      end
+    end
+  endtask
+
   // Invalidation of a cached line around the data read of a fetch of it
   task automatic case_inval_at_data_read();
     int unsigned earlier;
@@ -2061,6 +2304,8 @@ module tb_icache;
     case_redirect_behind_held_beat();
     case_redirect_in_beat_run();
     case_straddle_in_beat_run();
+    case_straddle_next_victim();
+    case_restart_line_held();
 
     $display("responses %0d, faults %0d, next parcels %0d, next faults %0d, evictions %0d",
              responses, fault_seen, next_valid_seen, next_fault_seen, evicts_seen);

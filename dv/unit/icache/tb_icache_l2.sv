@@ -72,6 +72,9 @@ module tb_icache_l2
         wait_cycles      = min_latency + ($urandom % (max_latency - min_latency + 1));
         burst.due        = now + 64'(wait_cycles);
         burst.error_beat = error_line.exists(axi_ar_addr_i[PaWidth-1:6]) ? ($urandom % 2) : 2;
+        if (line_latency.exists(axi_ar_addr_i[PaWidth-1:6])) begin
+          burst.due = now + 64'(line_latency[axi_ar_addr_i[PaWidth-1:6]]);
+        end
         pending.push_back(burst);
         bursts <= bursts + 1;
       end

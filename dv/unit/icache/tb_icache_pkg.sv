@@ -18,6 +18,9 @@ package tb_icache_pkg;
   int unsigned line_version[line_addr_t];
   bit error_line[line_addr_t];
 
+  // Fixed read latency of chosen lines, in place of the random one
+  int unsigned line_latency[line_addr_t];
+
   function automatic logic [31:0] mix32(logic [63:0] value);
     logic [63:0] x;
     x = value ^ 64'h9e37_79b9_7f4a_7c15;
