@@ -246,10 +246,38 @@ The tree pseudo-LRU is touched on every hit in F2 and on every victim
 choice. The victim of a fill is the lowest invalid way not promised to
 another fill of the same set, else the tree choice among ways not
 promised. The ways of the window in F3 and of its next parcel count as
-promised. A fill whose victim would be a valid way of the set of a
-redirect request that is taken in F1 or is in F2 waits, so a fill never
-evicts the line of a restart between its tag read and the transfer of its
-window.
+promised, and so do the lines held for a restart, given below.
+
+A restart request is a redirect request or the request after a redirect
+to the last parcel (section 2.4). A fill whose victim would be a valid
+way waits while a restart request that is taken in F1 or is in F2 reads
+the victim's set. A straddling redirect whose next window is in the next
+line reads the next set as well. A fill whose victim is an invalid way
+goes ahead.
+
+A restart request that waits in the replay queue holds the lines it is
+going to read, which are listed in the following table. A hold ends when
+the request completes in F2 or is dropped, and a failed F2 pass with a
+new wait replaces the request's holds.
+
+=========================================  =====================================================
+line held                                  from
+=========================================  =====================================================
+the line installed for the request         the install by the miss buffer that the request
+                                           waits for
+the next line of a straddling redirect     the redirect's failed F2 pass, when the second tag
+                                           port hit the next line and the redirect waits for a
+                                           miss buffer or for any buffer
+=========================================  =====================================================
+
+A fill therefore never evicts a line that a restart needs between the
+restart's tag read and the transfer of its window, nor while the restart
+waits for the fill of its other line. Neither rule holds a fill for ever.
+The set guard lasts only while a restart request is in F1 or F2. The held
+lines and the window in F3 take at most two ways of a set, so with more
+than two ways a fill waits only for fills in flight, which end. In a set
+of two ways (the formal build) the held lines give way when they and the
+window in F3 would leave no way to the fills.
 
 A fill beat writes its macro in the cycle it arrives unless it is held in
 the beat register (section 5). A fetch read of that macro in the same cycle
@@ -275,7 +303,7 @@ demand misses. At most one buffer is allocated per cycle, demand first.
 
 A buffer sends its read address when the AR register is free, lowest index
 first, once a way of its set is open and its victim does not evict a way
-that a redirect request in F1 or F2 may hit (section 4). In that cycle its victim way is chosen,
+that a restart request in F1 or F2 may hit (section 4). In that cycle its victim way is chosen,
 invalidated and broadcast if valid, and recorded in the buffer. The next buffer to send and its set are
 registered from the next state of the buffers, so the victim read starts
 at a register. A buffer killed before it loads its read address frees at
@@ -426,8 +454,9 @@ invalidation and fence.i in one cycle          Same as fence.i alone.
 fence.i and fill of the same line              Buffer killed; the restart fetch makes a new request, so its
                                                bytes come from a burst sent after fence.i.
 victim eviction and hit on the victim way      Window in F2 is read again from F3, then misses. No
-                                               victim is taken from the window in F3, and no valid
-                                               way from the set of a redirect request in F1 or F2.
+                                               victim is taken from the window in F3 or from a line
+                                               held for a restart, and no valid way from a set that
+                                               a restart request in F1 or F2 reads (section 4).
 fill beat and fetch read of the same macro     Beat written, read lost, fetch retries. A restart read
                                                holds the beat instead, and ``axi_r_ready_o`` is low
                                                while two beats are held.
@@ -461,6 +490,8 @@ assertion                    property
 ``OneHit_A``                 at most one ITLB entry hits per port
 ``LineOnce_A``               at most one live buffer per line
 ``FillWayFree_A``            a victim way is never promised to two fills
+``GuardNoEvict_A``           no valid way is evicted from a set that a restart request in F1 or F2 reads
+``RestartHeld_A``            a line held for a restart is never a victim unless the held lines give way
 ``CandidateLowest_A``        the registered next buffer to send is the lowest waiting one
 ``FreeIsClear_A``            a free miss buffer holds no flags
 ``HoldWritten_A``            the oldest held R beat is written in a cycle without a restart read
@@ -557,6 +588,17 @@ invalidation in a data read         invalidation of a cached line swept around t
 invalidation at the last beat       last beat held in the L2 and released 6 cycles before to 6 cycles
                                     after the invalidation is offered, both counted from the first
                                     beat; a kill in the install cycle, one valid way afterwards
+victim at a straddling redirect     a ninth line of the next line's set, whose victim is the next
+                                    line, chosen from 2 cycles before to 3 after a straddling
+                                    redirect is taken. When it is chosen in the cycle the redirect
+                                    is taken or later, the window is valid 2 cycles after
+                                    acceptance with its next parcel, and the next line is not read
+                                    again
+waiting straddling redirect         a straddling redirect whose line is read slowly, its next line
+                                    missing or present, and eight prefetches into the next line's
+                                    set while it waits. The next line is read once when it was
+                                    missing and not at all when present, and the window brings its
+                                    next parcel within 4 cycles of the line's last beat
 non-canonical range                 Sv48, a sequential request marked ``noncanonical`` after the
                                     window below 2^47 gives a fault window; straddles from the last
                                     parcel below 2^47 (Sv48) and below 2^48 (M mode) give a page and an

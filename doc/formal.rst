@@ -54,8 +54,10 @@ One detail of ``flu_icache_miss`` exists only because the formal build has
 windows narrower than an AXI beat. A read burst there uses an ``ARSIZE`` of
 the window size and each beat is taken from the byte lanes of its window. In
 the shipped build the window is the whole beat, so the detail reduces to the
-shipped logic. A buffer waits to send its read address while other fills
-and the window in F3 hold every way of its set. With two ways and eight
+shipped logic. A buffer waits to send its read address while other fills,
+the window in F3 and the lines held for a restart hold every way of its
+set, and the held lines give way when they and the window alone would
+hold them all (fetch chapter, section 4). With two ways and eight
 buffers the formal build waits there far more often than the shipped one.
 
 An assumption of one proof should be an interface rule or a property that

@@ -1013,8 +1013,9 @@ fence.i killed installs nothing. A miss that finds all eight miss buffers
 busy also adds the cycles from cycle 1 to the last R beat of the burst that
 frees one, and cycles in which ``axi_ar_valid_o`` is high for another line
 before the target's read are added as well. A miss waits to send its read
-address while fills of other lines hold every way of its set, or of the set
-of a miss buffer with a lower ID that waits as well (formal chapter,
+address while fills of other lines, alone or beside a line held for the
+restart (doc/fetch.rst, section 4), hold every way of its set, or of the
+set of a miss buffer with a lower ID that waits as well (formal chapter,
 section 1). It adds the cycles by which the first cycle with
 ``axi_ar_valid_o`` high for the target's line comes after cycle 4. The wait
 ends no earlier than the second cycle after an R beat with ``axi_r_last_i``
@@ -1022,7 +1023,9 @@ high of a burst that holds one of those ways, and another waiting miss
 buffer can take the freed way first, so the L2 sets its length and it has
 no bound at the ports. The wait arises at the reduced sizes of the formal
 build, with two ways a set. In the shipped build, fills that hold all eight
-ways of a set occupy all eight miss buffers, the case above.
+ways of a set occupy all eight miss buffers, the case above. A held line
+never lies in the target's set, and seven fills of another set occupy all
+the buffers but the target's, so a held line adds no wait there.
 
 The bound holds with ``rename_ready_i`` high, no further redirect, no
 invalidation or fence.i of the target line and no vtype return awaited by
