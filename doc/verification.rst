@@ -122,7 +122,11 @@ label of the program, as an interrupt would. The handler is straight code
 up to its xret, so its records are read from the memory image and placed in
 the expected stream ahead of the trapped instruction, and the xret returns
 to that instruction. Such a trap can also wait for the one queued vtype
-return to fall due, and both are then offered in the same cycle. When a
+return to fall due, and both are then offered in the same cycle. A trap
+of the log at a chosen PC can also go straight to the address that its
+handler returns to, with the handler's records up to its xret dropped from
+the expected stream, so that a trap-and-redirect can reach a target that
+no trap vector can hold, such as one in the last parcel of a line. When a
 test forces page or access faults in the walker, the back end takes a
 fetch-fault uop where the log holds an instruction, checks it against the
 model's fault uop and restarts the instruction with ``RDR_REFETCH``, as a
@@ -579,6 +583,14 @@ beatrun       31 passes of a 13-instruction loop at 0x80000126 run 32 times
 stepmix       96 passes of a 12-instruction loop with two fusion pairs run
               24 times, four branches on a xorshift state and an ecall on
               every second pass, which the handler skips
+strevict      200 passes through seven lines of I-cache set 0 from 0x80003000
+              to 0x80009000 that take in turn a fence.i at 0x80001ffa and an
+              ecall at 0x80001f08 whose handler returns to the jal at
+              0x80001ffe, which straddles into line 0x80002000 of set 0.
+              Behind the ecall, on the wrong path only, nine addi and a jump
+              lead into 0x8000b000, a ninth line of set 0
+strfence      strevict with the ecall replaced by a branch to 0x80001ffe on a
+              xorshift bit, whose fall-through runs through the ninth line
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -1302,6 +1314,27 @@ single_step_mixed             stepmix       every disable bit 0, single_step dra
                                             uops from the uop cache outside it; at least
                                             ten redirects with single_step and ten
                                             without; every record delivered
+restart_straddle_evict        strevict      uop cache and loop buffer off; resolutions and  trap-and-redirects to a
+                                            retires 1 to 2 cycles late; the ecall goes      straddling target while a
+                                            straight to 0x80001ffe. A restart whose lines   wrong-path fill of a ninth line
+                                            were installed since the last fence.i, while    of its second line's set
+                                            at most eight lines of their set had a victim   chooses its victim
+                                            chosen, reaches rename within 9 cycles and
+                                            reads none of its lines. One with a missing
+                                            line does within 12 cycles plus L + 5 for each
+                                            missing line and the cycles with the read
+                                            address valid for another line before its own,
+                                            and one whose line may have been evicted
+                                            within the larger bound. At least 20
+                                            trap-and-redirects to 0x80001ffe with both
+                                            lines present and 20 fence.i restarts to it;
+                                            every record delivered
+restart_straddle_fence        strfence      as restart_straddle_evict with the uop cache    fence.i restarts to a
+                                            and loop buffer on and an L2 latency of 4 to    straddling target while
+                                            80 cycles; a restart whose first group comes    prefetches of the pass fill its
+                                            from the uop cache within 5 cycles; at least    second line's set
+                                            20 fence.i restarts to 0x80001ffe and 20
+                                            mispredicts
 ============================  ============  ==============================================  ===============================
 
 The patch tests take expected code from the trace, in which Spike runs
@@ -1746,7 +1779,18 @@ single_step_mixed              pass     46 of 97 redirects with single_step; und
                                         from the uop cache or the loop buffer and no fused
                                         uop; with lookups on 7,799 cycles, 663 events and
                                         8,346 uops from the uop cache
+restart_straddle_evict         fails    48 of 100 trap-and-redirects to 0x80001ffe had
+                                        both lines present and took 27 to 57 cycles, each
+                                        reading line 0x80002000 again; 101 fence.i
+                                        restarts within their miss terms, worst 61 cycles
+restart_straddle_fence         fails    2 of 72 fence.i restarts to 0x80001ffe over their
+                                        miss terms (136 cycles against 97 and 131 against
+                                        124), 3 of them reading line 0x80002000 twice; 22
+                                        restarts from the uop cache, worst 5 cycles
 =============================  =======  ==================================================
+
+The rows of restart_straddle_evict and restart_straddle_fence come from
+their own runs of ``make top-tests`` at seed 1 on the same RTL.
 
 The uop-cache figures of the same run are given in the following table.
 

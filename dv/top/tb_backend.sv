@@ -142,6 +142,11 @@ module tb_backend
   int unsigned     restarts_retiring;
   int unsigned     restarts_straddling;
   longint unsigned handler_records;
+  // A trap at a PC of trap_return_pc goes straight to the address that its
+  // handler returns to, as though the vector were there, and the handler's
+  // records up to its xret leave the trace
+  longint unsigned trap_return_pc[$];
+  int unsigned     traps_returned;
   bit              trapped_index [int unsigned];
   longint unsigned fused_kinds [8];
   longint unsigned sp_delta_checks;
@@ -514,6 +519,7 @@ module tb_backend
     trap_at_limit       = 0;
     trap_handler_pc     = 0;
     traps_injected      = 0;
+    traps_returned      = 0;
     restarts_retiring   = 0;
     restarts_straddling = 0;
     handler_records     = 0;
@@ -601,6 +607,22 @@ module tb_backend
     if (!is_xret(record.encoding)) fail($sformatf("no xret in 64 instructions of the handler at %h", trap_handler_pc));
     handler_records += count;
     return count;
+  endfunction
+
+  // Drops the handler's records at next_index up to and including its xret
+  function automatic bit drop_handler();
+    int unsigned count;
+    count = 0;
+    while (next_index + 1 < trace_h.records.size() && count < 64) begin
+      tb_record record;
+      record = trace_h.records[next_index];
+      if (record.trap || record.flags != 0) break;
+      trace_h.records.delete(next_index);
+      count++;
+      if (is_xret(record.encoding)) return 1;
+    end
+    fail($sformatf("no xret in the %0d plain records of the handler at %h", count, record_pc()));
+    return 0;
   endfunction
 
   // Runs the program again from its start, after a reset of the block
@@ -1142,6 +1164,13 @@ module tb_backend
     // retire, so the echoed delta is the one before it.
     if (record.trap) begin
       retired_sp_delta = delta_before;
+      foreach (trap_return_pc[i]) begin
+        if (trap_return_pc[i] == record.pc && drop_handler()) begin
+          following = trace_h.records[next_index];
+          next_pc   = following.pc;
+          traps_returned++;
+        end
+      end
       send_redirect(RDR_TRAP, next_pc, last, 1, following.priv, record);
       if (fault_trap_delay > 0 && last.uop.cls == CLS_FAULT) hold_fault_trap(last);
       return;

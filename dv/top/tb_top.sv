@@ -3321,6 +3321,7 @@ module tb_top;
   `include "top/tb_cases_beats.svh"
   `include "top/tb_cases_stack.svh"
   `include "top/tb_cases_step.svh"
+  `include "top/tb_cases_evict.svh"
 
   // --------------------------------------------------------------------------
   // Main sequence
@@ -3514,6 +3515,7 @@ module tb_top;
         if (!found) run_beats_case(base_name, found);
         if (!found) run_stack_case(base_name, found);
         if (!found) run_step_case(base_name, found);
+        if (!found) run_evict_case(base_name, found);
         if (!found && (fused_variant || uop_cache_variant)) begin
           test_program_only();
         end else if (!found) begin
