@@ -3323,6 +3323,7 @@ module tb_top;
   `include "top/tb_cases_step.svh"
   `include "top/tb_cases_context.svh"
   `include "top/tb_cases_stepclear.svh"
+  `include "top/tb_cases_evict.svh"
 
   // --------------------------------------------------------------------------
   // Main sequence
@@ -3518,6 +3519,7 @@ module tb_top;
         if (!found) run_step_case(base_name, found);
         if (!found) run_context_case(base_name, found);
         if (!found) run_stepclear_case(base_name, found);
+        if (!found) run_evict_case(base_name, found);
         if (!found && (fused_variant || uop_cache_variant)) begin
           test_program_only();
         end else if (!found) begin

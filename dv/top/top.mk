@@ -267,7 +267,9 @@ TOP_TESTS := straight_ipc:straight \
              single_step_mixed:stepmix \
              walk_other_asid:ctxwalk \
              step_clear_latency:stepclr \
-             step_clear_latency_lb:stepclr
+             step_clear_latency_lb:stepclr \
+             restart_straddle_evict:strevict \
+             restart_straddle_fence:strfence
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
