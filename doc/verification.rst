@@ -579,6 +579,9 @@ beatrun       31 passes of a 13-instruction loop at 0x80000126 run 32 times
 stepmix       96 passes of a 12-instruction loop with two fusion pairs run
               24 times, four branches on a xorshift state and an ecall on
               every second pass, which the handler skips
+ucmiss        2,400 passes of a loop of four windows at 0x80000400: six
+              addi with a lui and addi pair, seven addi with two c.addi up to
+              the last parcel, eight addi, and seven addi with the loop branch
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -1302,6 +1305,14 @@ single_step_mixed             stepmix       every disable bit 0, single_step dra
                                             uops from the uop cache outside it; at least
                                             ten redirects with single_step and ten
                                             without; every record delivered
+uc_miss_restarts              ucmiss        loop buffer off; after 80 cycles of uop-cache   restarts to the last parcel, the
+                                            delivery, trap-and-redirects to last_parcel,    head and the middle of cached
+                                            loop_head and mid_window and fusion-suppress    windows, and refetches of a
+                                            refetches of fuse_site in turn; in every        fused pair
+                                            compared stretch one uop_cache_miss event per
+                                            legacy entry; at least five compared restarts
+                                            to last_parcel and five refetches with legacy
+                                            entries; every record delivered
 ============================  ============  ==============================================  ===============================
 
 The patch tests take expected code from the trace, in which Spike runs
@@ -1382,6 +1393,28 @@ cycles in such a stretch. When the first redirect after a reset finds
 lookups on and a uop of its path reaches rename, at least one
 ``uop_cache_miss`` must be counted before the next reset, because the uop
 cache is empty and the entry came from the legacy path.
+
+Every test also compares the ``uop_cache_miss`` events with the FTQ entries
+that the legacy path delivered, in each stretch between two back-end
+restarts (trap-and-redirects and mispredicts) where both are known at the
+ports. A rename group is taken from the legacy path when the decoder and
+ROM counts of the next cycle hold all its uops, and from the uop cache when
+the uop-cache count does. A stretch is compared when lookups are on in it
+and both of its ends are quiet. An end is quiet when, in the 80 cycles
+before the restart, rename was ready, every uop came from the uop cache,
+at least 192 of them came, and no ``uop_cache_miss``, predictor override or
+decode redirect event was counted. Legacy fetch takes an entry only after
+every older entry has passed the merge (doc/ftq.rst, section 10.3), and 192
+uops are more than the uop queue and the stages ahead of it hold, so no
+legacy request made on the stretch's path is left undelivered at its end.
+A stretch is left out when it holds a predictor override or decode
+redirect event, an invalidation, a configuration write, a loop-buffer uop,
+a rename group from both paths, an entry from both paths, an FTQ entry
+without uops, or a first uop at offset -1. In a compared stretch the events
+must equal the entries whose uops came from the legacy path. Each test
+prints how many stretches were compared. In ``make top-tests`` at seed 1,
+272 stretches were compared in 10 tests, and only the 78 of
+uc_miss_restarts held legacy entries.
 
 5.2 Status
 ----------
@@ -1746,6 +1779,11 @@ single_step_mixed              pass     46 of 97 redirects with single_step; und
                                         from the uop cache or the loop buffer and no fused
                                         uop; with lookups on 7,799 cycles, 663 events and
                                         8,346 uops from the uop cache
+uc_miss_restarts               fails    155 stretches compared, 77 miscounted: 38
+                                        restarts to last_parcel with 2 events for 1
+                                        legacy entry, 1 with 1 event for 2, and 38
+                                        fusion-suppress refetches with 4 events for 5;
+                                        the 78 restarts to loop_head and mid_window exact
 =============================  =======  ==================================================
 
 The uop-cache figures of the same run are given in the following table.

@@ -146,6 +146,16 @@ module tb_backend
   longint unsigned fused_kinds [8];
   longint unsigned sp_delta_checks;
 
+  // With restart_armed set, the next delivery of restart_pc is restarted
+  // once at that instruction: by RDR_TRAP to its own PC, as an interrupt
+  // whose handler returns at once, or with restart_fused by
+  // RDR_FUSE_SUPPRESS when it comes as the first of a fused pair, as after a
+  // fault on the fused uop
+  bit              restart_armed;
+  bit              restart_fused;
+  longint unsigned restart_pc;
+  int unsigned     restarts_taken;
+
   // Mispredicts sent, by instruction, and whether the uop's vtype was unknown
   longint unsigned resolution_pc[$];
   cf_type_e        resolution_cf[$];
@@ -551,6 +561,10 @@ module tb_backend
     kept_checks         = 0;
     kept_unknown_uops   = 0;
     restart_trap        = 0;
+    restart_armed       = 0;
+    restart_fused       = 0;
+    restart_pc          = 0;
+    restarts_taken      = 0;
     foreach (kept_return[i]) kept_return[i] = 0;
     if ($value$plusargs("order_messages=%d", order_messages)) $display("backend: up to %0d order messages", order_messages);
     foreach (hold_kinds[i]) hold_kinds[i] = 0;
@@ -1034,6 +1048,18 @@ module tb_backend
           return;
         end
       end
+    end
+
+    // Armed restart at its own PC
+    if (restart_armed && record.pc == restart_pc && !record.trap &&
+        (last.uop.fuse != FUSE_NONE) == restart_fused) begin
+      restart_armed = 0;
+      restarts_taken++;
+      sync_pending = 0;
+      send_redirect(restart_fused ? RDR_FUSE_SUPPRESS : RDR_TRAP, record.pc, restart_fused ? last : current_uops[0],
+                    1, record.priv, record);
+      current_uops.delete();
+      return;
     end
 
     // Trap taken at a chosen instruction before it retires. The handler

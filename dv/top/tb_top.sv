@@ -3321,6 +3321,7 @@ module tb_top;
   `include "top/tb_cases_beats.svh"
   `include "top/tb_cases_stack.svh"
   `include "top/tb_cases_step.svh"
+  `include "top/tb_cases_miss.svh"
 
   // --------------------------------------------------------------------------
   // Main sequence
@@ -3514,6 +3515,7 @@ module tb_top;
         if (!found) run_beats_case(base_name, found);
         if (!found) run_stack_case(base_name, found);
         if (!found) run_step_case(base_name, found);
+        if (!found) run_miss_case(base_name, found);
         if (!found && (fused_variant || uop_cache_variant)) begin
           test_program_only();
         end else if (!found) begin
@@ -3550,6 +3552,7 @@ module tb_top;
     end
 
     // Uop-cache misses against the lookup stretches
+    miss_check();
     close_cold_start();
     $display("uop_cache_miss: %0d in %0d cycles with lookups off, %0d of them in %0d cycles of single-step; %0d in %0d cycles with lookups on; %0d in all",
              event_counters.off_uop_cache_miss, event_counters.off_cycles, event_counters.step_uop_cache_miss,

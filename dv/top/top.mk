@@ -264,7 +264,8 @@ TOP_TESTS := straight_ipc:straight \
              hot_rom:hotl3 \
              restart_beat_run:beatcold \
              single_step_hot:hotf20 \
-             single_step_mixed:stepmix
+             single_step_mixed:stepmix \
+             uc_miss_restarts:ucmiss
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
