@@ -600,6 +600,9 @@ strevict      200 passes through seven lines of I-cache set 0 from 0x80003000
               lead into 0x8000b000, a ninth line of set 0
 strfence      strevict with the ecall replaced by a branch to 0x80001ffe on a
               xorshift bit, whose fall-through runs through the ninth line
+ucmiss        2,400 passes of a loop of four windows at 0x80000400: six
+              addi with a lui and addi pair, seven addi with two c.addi up to
+              the last parcel, eight addi, and seven addi with the loop branch
 ============  ================================================================
 
 dv/tests/iss_trace.py also takes load and store access and misalignment
@@ -1366,6 +1369,14 @@ restart_straddle_fence        strfence      as restart_straddle_evict with the u
                                             from the uop cache within 5 cycles; at least    second line's set
                                             20 fence.i restarts to 0x80001ffe and 20
                                             mispredicts
+uc_miss_restarts              ucmiss        loop buffer off; after 80 cycles of uop-cache   restarts to the last parcel, the
+                                            delivery, trap-and-redirects to last_parcel,    head and the middle of cached
+                                            loop_head and mid_window and fusion-suppress    windows, and refetches of a
+                                            refetches of fuse_site in turn; in every        fused pair
+                                            compared stretch one uop_cache_miss event per
+                                            legacy entry; at least five compared restarts
+                                            to last_parcel and five refetches with legacy
+                                            entries; every record delivered
 ============================  ============  ==============================================  ===============================
 
 The patch tests take expected code from the trace, in which Spike runs
@@ -1446,6 +1457,28 @@ cycles in such a stretch. When the first redirect after a reset finds
 lookups on and a uop of its path reaches rename, at least one
 ``uop_cache_miss`` must be counted before the next reset, because the uop
 cache is empty and the entry came from the legacy path.
+
+Every test also compares the ``uop_cache_miss`` events with the FTQ entries
+that the legacy path delivered, in each stretch between two back-end
+restarts (trap-and-redirects and mispredicts) where both are known at the
+ports. A rename group is taken from the legacy path when the decoder and
+ROM counts of the next cycle hold all its uops, and from the uop cache when
+the uop-cache count does. A stretch is compared when lookups are on in it
+and both of its ends are quiet. An end is quiet when, in the 80 cycles
+before the restart, rename was ready, every uop came from the uop cache,
+at least 192 of them came, and no ``uop_cache_miss``, predictor override or
+decode redirect event was counted. Legacy fetch takes an entry only after
+every older entry has passed the merge (doc/ftq.rst, section 10.3), and 192
+uops are more than the uop queue and the stages ahead of it hold, so no
+legacy request made on the stretch's path is left undelivered at its end.
+A stretch is left out when it holds a predictor override or decode
+redirect event, an invalidation, a configuration write, a loop-buffer uop,
+a rename group from both paths, an entry from both paths, an FTQ entry
+without uops, or a first uop at offset -1. In a compared stretch the events
+must equal the entries whose uops came from the legacy path. Each test
+prints how many stretches were compared. In ``make top-tests`` at seed 1,
+272 stretches were compared in 10 tests, and only the 78 of
+uc_miss_restarts held legacy entries.
 
 5.2 Status
 ----------
@@ -1826,6 +1859,11 @@ restart_straddle_fence         fails    2 of 72 fence.i restarts to 0x80001ffe o
                                         miss terms (136 cycles against 97 and 131 against
                                         124), 3 of them reading line 0x80002000 twice; 22
                                         restarts from the uop cache, worst 5 cycles
+uc_miss_restarts               fails    155 stretches compared, 77 miscounted: 38
+                                        restarts to last_parcel with 2 events for 1
+                                        legacy entry, 1 with 1 event for 2, and 38
+                                        fusion-suppress refetches with 4 events for 5;
+                                        the 78 restarts to loop_head and mid_window exact
 =============================  =======  ==================================================
 
 The rows of restart_straddle_evict and restart_straddle_fence come from

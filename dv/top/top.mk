@@ -269,7 +269,8 @@ TOP_TESTS := straight_ipc:straight \
              step_clear_latency:stepclr \
              step_clear_latency_lb:stepclr \
              restart_straddle_evict:strevict \
-             restart_straddle_fence:strfence
+             restart_straddle_fence:strfence \
+             uc_miss_restarts:ucmiss
 
 # Tests listed in dv/top/known_failures fail for a reason given in the
 # README's known issues. Such a failure is reported and does not fail the
