@@ -497,21 +497,21 @@ random run. It is disabled in every cycle that drives a trap-and-redirect
 or a mispredict, so that every back-end restart runs on the legacy path
 alone, because no uop-cache model answers the path choice here. The
 testbench checks that the path choice never leaves the legacy path, sends no
-uop-cache request and no legacy flush. The path choice itself is covered by
-the top-level tests (section 10.5).
+uop-cache request and no legacy flush. Restarts with a uop-cache model are
+run by the path testbench and the top-level tests (section 10.5).
 
 ``uop_cache_miss_o`` is compared in every cycle of the random run and the
-directed cases with a value that the testbench forms from the cycle before
-by the rule of section 10.3. The event is expected after an ordinary fetch
-request taken while both paths do not run and after a failed check of the
-restart target while they do, in both cases only with the uop cache
-enabled and single-step off in the context of the last trap-and-redirect.
-The random run fails unless it has seen the event and requests taken with
-the uop cache disabled by its phase, disabled for a back-end flush and
-enabled under single-step. The cycle after a failed check of the
-carried-in window of a restart is not compared. The design counts that
-failure as well as the window's resume request, so the window is counted
-twice, while the rule of section 10.3 counts failed restart targets only.
+directed cases with a value that the testbench forms by the rules of
+section 10.3. A count falls due for every fetch request taken while both
+paths do not run, other than a carried resume, and, when a directed case
+fails a restart target while both paths run, for every request taken since
+that restart. Each needs the uop cache enabled and single-step off in the
+context of the last trap-and-redirect before the request's cycle. The
+value is high when a count falls due or one waits, and a second count
+waits for the next cycle. The random run fails unless it has seen the
+event, requests taken with the uop cache disabled by its phase, disabled
+for a back-end flush and enabled under single-step, and a counted restart
+request.
 
 After the random run a directed case resets the queue, starts it with a
 trap-and-redirect and allocates eight sequential windows, of which the
@@ -533,7 +533,7 @@ head requests and the I-cache holds the fetch request of the carried-in
 window, whose check then fails. The case checks that no request is offered
 in the flush cycle, in which the request is withdrawn, that fetch then
 requests the window once, from its start, and that the miss event comes
-for that request. In the second, the queue is filled one window per cycle
+once, for that request. In the second, the queue is filled one window per cycle
 until allocation stops at 62 live entries, and
 a mispredict of the youngest entry restarts both paths with two entries
 free. The older entries are retired six cycles later. The case checks that
@@ -546,8 +546,16 @@ target. The case checks that the miss event comes once for the target and
 once for each of the two ordinary requests that follow, and that three
 requests made after the uop cache is disabled give none.
 
-With ``+restart_cases`` the testbench runs only the first two of these
-cases, which are written for any size. ``make formal-sim`` runs them at
+A last directed case sends five trap-and-redirects with the uop cache on,
+which set and clear single-step in turn, starting from reset with it
+clear. In the cycle after each transfer a restart that sets single-step
+must run the legacy path alone and offer no uop-cache request for six
+cycles, and one that clears it must run both paths and request the target.
+A fusion-suppress refetch with single-step off then runs the legacy path
+alone, and its request and the two after it must give three miss events.
+
+With ``+restart_cases`` the testbench runs only the first two of the cases
+with the uop cache on, which are written for any size. ``make formal-sim`` runs them at
 the reduced sizes of the proofs, where the queue stops at two live
 entries, with the same result.
 
@@ -574,6 +582,14 @@ both      Set by a back-end restart to a canonical target. The restart request i
           the target, except that legacy fetch also sends the carried-in window of a target
           in parcel 15. A non-canonical restart stays on the legacy path.
 ========  =====================================================================================
+
+A back-end restart runs both paths only while the uop cache is enabled,
+single-step is off and the restart is no fusion-suppress refetch. A
+trap-and-redirect is judged by its own ``single_step``, taken from the
+redirect port in its transfer cycle, because ``context_o`` changes only at
+the end of that cycle. A resolution keeps the context, so it is judged by
+``context_o``. Every later use of single-step in the path choice reads
+``context_o``, which holds the restart's context from cycle 1 on.
 
 The uop-cache requests of a restart target go out in cycle 1 only when at
 least three entries are free in cycle 0, counted from the head before the
@@ -702,10 +718,39 @@ flush of decode, fusion and the sequencer. It does not reach the
 predictor, the FTQ entries, the tracker or the queue, and decode output in
 its cycle is ignored like that of a full fetch flush. The merge takes no
 legacy group in that cycle either. The ``path_switch``
-event counts every completed switch, and ``uop_cache_miss`` counts legacy
-fetch requests other than restarts and those sent while both paths run,
-while the uop cache is enabled, and restart targets that the uop cache
-failed.
+event counts every completed switch.
+
+``uop_cache_miss`` counts every entry that the legacy path delivers once,
+while the uop cache is enabled and ``context_o`` has single-step off. The
+rules are given in the following table.
+
+====================  ====================================================================
+legacy request        count
+====================  ====================================================================
+outside both paths    One in the cycle after it transfers, restart requests included. A
+                      request for an entry that is later cut or flushed still counts.
+carried resume        None. It reads the last parcel of an entry that the uop cache
+                      delivered again, and the next entry counts at its own request.
+while both paths run  The requests of the target and of its carried-in window wait for
+                      the outcome. They count in the cycle after both paths end with the
+                      legacy path going on with their entries, that is after a failed
+                      target, a failed carried-in window behind a target that holds only an
+                      open first half, a predictor cut of the carried-in window that
+                      leaves the target to the legacy path, or a decode redirect. A
+                      request whose entry the cut or the decode redirect drops does not
+                      count. When both paths end with a legacy flush (a pass, a split, a
+                      resume at the carried-in window or at the window after a cut, a
+                      back-end restart, a loop-buffer lock or exit), none of them counts,
+                      and the resumed requests count instead.
+====================  ====================================================================
+
+The event register carries one count a cycle. When two counts fall due
+together, the second is kept in ``miss_owed_q`` and given in the next cycle
+that has no count of its own. Two counts fall due together only at the end
+of both paths, for a target in parcel 15 and its carried-in window, and no
+earlier than cycle 2 after the restart. Nothing falls due in the cycles in
+which both paths run before that end, so no more than one count waits
+(MissOwedOnce_A).
 
 10.4 Carry across paths
 -----------------------
@@ -825,6 +870,40 @@ within 400 cycles. The case passes on seeds 1, 2 and 3, and it stops at the
 20-cycle bound on all three when a disabled uop cache does not turn an
 unmarked next entry into a miss.
 
+Eight directed cases follow, each from reset, in which the testbench drives
+the queue, legacy fetch and the uop cache by hand. Legacy fetch sends the
+restart request in the cycle after the restart and then one request a
+cycle while the path choice allows it, and a carried resume first reads
+the entry before the resume again. The context input takes the
+single-step of each restart at the end of its cycle, as ``context_o``
+does. In the first case, four back-end restarts set and clear single-step
+in turn, the first from a context with it clear. A restart that sets it
+must run the legacy path alone with no uop-cache request for six cycles,
+and one that clears it must run both paths and request the target in the
+next cycle. The other seven count ``uop_cache_miss_o`` over the case and
+compare the total with the entries that the legacy path delivers, as the
+following table gives. The first four restart to parcel 15 with both
+paths running, and the restart request and the carried-in window's
+request are sent before the outcome.
+
+==============================  ===========================================================  =======
+case                            stimulus                                                     entries
+==============================  ===========================================================  =======
+window failed                   the carried-in window fails its check                        1
+target failed                   the trim stage fails the target                              2
+pair cut                        a predictor cut of the carried-in window, then one new       2
+                                window
+decode redirect in the window   a decode redirect of the carried-in window, whose request    3
+                                follows at once, so that a count waits
+fusion-suppress refetch         a refetch to parcel 0 of three windows                       3
+decode redirect                 a decode restart on the legacy path with three windows       3
+carried resume                  the uop cache delivers the target and the entry after it,    1
+                                which ends with an open first half, and the next entry
+                                misses
+==============================  ===========================================================  =======
+
+All eight pass on seeds 1, 2 and 3 (``make unit-ftq_path``).
+
 The path choice is also run by
 every top-level test with the uop cache on (``make top-tests``), among them
 hot_loop, mispredict_latency_uop_cache and the invalidation, fence.i and
@@ -841,8 +920,9 @@ with the L0 BTB off, where the main BTB overrides a younger entry in most
 cycles, and needs 20 of the 80 warm calls of its jump window from the uop
 cache. It took 28 of them from the uop cache in both builds, and had none
 while every override held the switch back. The assertions of the module check contiguous requests,
-no request on the legacy path, no legacy fetch off it, passes in order and
-a switch to the legacy path only after every request passed.
+no request on the legacy path, no legacy fetch off it, passes in order, a
+switch to the legacy path only after every request passed and no more than
+one waiting miss count.
 
 10.6 Limitations
 ----------------

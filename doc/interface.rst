@@ -383,9 +383,20 @@ backend_redirect    [0]      1      mispredict resolution or trap-and-redirect t
 A sync uop is counted with the source of the uop that follows it. The four
 uop counts of a cycle add up to the number of uops transferred to rename in
 that cycle, and they are given in the cycle after the transfer.
-``path_switch`` is given in the cycle after the switch, and
-``uop_cache_miss`` in the cycle after the legacy fetch request transfers or
-the uop cache fails a restart target.
+``path_switch`` is given in the cycle after the switch.
+
+``uop_cache_miss`` counts each FTQ entry once, at its legacy fetch request,
+which includes the request of a restart target, and it is given in the cycle
+after that request transfers. A request for an entry that is later flushed
+counts as well. A request that reads the last parcel of an entry that the
+uop cache delivered again, for an instruction that straddles into the next
+entry, is not counted. The legacy fetch that a restart sends while the uop cache
+checks the target waits for that check. It is counted in the cycle after the
+uop cache fails the target, or after another outcome leaves the target to the
+legacy path (doc/ftq.rst, section 10.3), and not at all when the uop cache
+serves the target. When two entries fall due in one cycle, as a target in
+parcel 15 and its carried-in window do, the second is given in the next cycle
+that carries no count of its own.
 
 3.7 Configuration registers
 ---------------------------

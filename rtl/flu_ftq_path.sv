@@ -26,6 +26,8 @@ module flu_ftq_path
   input  vaddr_t                       restart_pc_i,
   input  logic                         restart_suppress_i,
   input  logic                         restart_back_i,
+  input  logic                         restart_decode_i,
+  input  logic                         restart_step_i,
   input  logic                         cut_i,
   input  ftq_ptr_t                     cut_tail_i,
 
@@ -49,6 +51,7 @@ module flu_ftq_path
   output parcel_t                      resume_parcel_o,
   input  logic                         fetch_sent_i,
   input  logic                         fetch_sent_redirect_i,
+  input  logic                         fetch_sent_carried_i,
 
   // --------------------------------------------------------------------------
   // Uop cache
@@ -464,7 +467,9 @@ module flu_ftq_path
       !(split_last_q && (fetch_ptr_i == ftq_inc(legacy_base_q, One))) &&
       !(refused_q && (refused_ptr_q == fetch_ptr_i));
 
-  assign restart_both = restart_back_i && !cfg_i.uop_cache_off && !context_i.single_step &&
+  // The context register takes the redirect's fields only at the end of the
+  // restart cycle, so the choice reads the single-step of the restart itself
+  assign restart_both = restart_back_i && !cfg_i.uop_cache_off && !restart_step_i &&
       !restart_suppress_i;
 
   assign switch_prev     = ftq_inc(switch_ptr_q, '1);
@@ -769,7 +774,6 @@ module flu_ftq_path
   // Registers
   // --------------------------------------------------------------------------
 
-  logic uop_cache_miss_q;
   logic path_switch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -807,7 +811,6 @@ module flu_ftq_path
       resume_split_o   <= 1'b0;
       resume_parcel_o  <= '0;
       path_switch_q    <= 1'b0;
-      uop_cache_miss_q <= 1'b0;
       pair_cut_q       <= 1'b0;
       uc_drop_o        <= 1'b0;
       uc_drop_all_o    <= 1'b0;
@@ -840,9 +843,6 @@ module flu_ftq_path
       uc_drop_all_o    <= drop_all_d;
       carry_in_q       <= (mode_q == PATH_LEGACY) && !switch_in_abort && switch_in_done &&
                           switch_carried_q && (mode_d == PATH_UC);
-      uop_cache_miss_q <= !cfg_i.uop_cache_off && !context_i.single_step &&
-          ((fetch_sent_i && !fetch_sent_redirect_i && (mode_q != PATH_BOTH)) ||
-           ((mode_q == PATH_BOTH) && (uc_fail_valid_i || (trim_done_i && !trim_pass_i))));
       if (restart_i) begin
         head_ftq_q      <= restart_tail_i;
         head_straddle_q <= restart_straddle;
@@ -1026,6 +1026,72 @@ module flu_ftq_path
   // with a carry-out. Fetch then reads the window of that entry again from
   // its last parcel, so that the aligner forms the straddling instruction.
   assign resume_carried_o = resume_valid_o && resume_uc_q && merge_carry_i;
+
+  // --------------------------------------------------------------------------
+  // Uop-cache miss event
+  // --------------------------------------------------------------------------
+
+  // Every entry that the legacy path delivers counts once, at its fetch
+  // request. A carried resume reads again the last parcel of an entry that
+  // the uop cache delivered, so it is not counted. While both paths run, the
+  // requests of the target and of the carried-in window wait for the outcome
+  // and count only when both paths end with the legacy path going on with
+  // their entries. A predictor cut or a decode restart at the carried-in
+  // window drops it.
+  logic       both_target_q;
+  logic       both_pair_q;
+  logic       both_target;
+  logic       both_pair;
+  logic       pair_dropped;
+  logic       pair_resume;
+  logic       both_keep;
+  logic       legacy_count;
+  logic [1:0] miss_due;
+  logic [1:0] miss_total;
+  logic       miss_owed_q;
+  logic       uop_cache_miss_q;
+
+  assign pair_dropped = (cut_i && !ftq_before(trim_ptr, cut_tail_i, head_i)) ||
+                        (restart_decode_i && !ftq_before(trim_ptr, restart_tail_i, head_i));
+  assign both_target  = both_target_q || (fetch_sent_i && fetch_sent_redirect_i);
+  assign both_pair    = (both_pair_q || (fetch_sent_i && !fetch_sent_redirect_i && head_straddle_q)) &&
+                        !pair_dropped;
+
+  // Same outcomes as the switch decisions of both paths
+  assign pair_resume = pair_cut_q && (uc_done_q == trim_ptr) && !merge_carry_i;
+  assign both_keep   = (mode_q == PATH_BOTH) && !lb_lock_i && !lb_exit_i &&
+      (restart_decode_i ||
+       (!restart_i && (uc_fail_valid_i ? ((uc_fail_ftq_i == head_ftq_q) || uc_fail_carried_i) :
+                                         (!pair_resume && ((trim_done_i && !trim_pass_i) ||
+                                                           pair_cut_q)))));
+
+  assign legacy_count = (mode_q != PATH_BOTH) && fetch_sent_i && !fetch_sent_carried_i;
+
+  always_comb begin
+    miss_due = '0;
+    if (!cfg_i.uop_cache_off && !context_i.single_step) begin
+      miss_due = 2'(legacy_count) + 2'(both_keep && both_target) + 2'(both_keep && both_pair);
+    end
+  end
+
+  // The event line carries one count a cycle. The second of two counts
+  // that fall due together waits for the next cycle without a count.
+  assign miss_total = miss_due + 2'(miss_owed_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      both_target_q    <= 1'b0;
+      both_pair_q      <= 1'b0;
+      miss_owed_q      <= 1'b0;
+      uop_cache_miss_q <= 1'b0;
+    end else begin
+      both_target_q    <= (mode_q == PATH_BOTH) && !restart_i && both_target;
+      both_pair_q      <= (mode_q == PATH_BOTH) && !restart_i && both_pair;
+      miss_owed_q      <= (miss_total > 2'd1);
+      uop_cache_miss_q <= (miss_total != '0);
+    end
+  end
+
   assign uop_cache_miss_o = uop_cache_miss_q;
 
   // Fields the path choice does not read
@@ -1060,6 +1126,7 @@ module flu_ftq_path
   `FLU_ASSERT(DropOffBoth_A, (uc_drop_o || uc_drop_all_o) |-> (mode_q != PATH_BOTH))
   `FLU_ASSERT(StreamOpenMatches_A,
               stream_open_q == ((mode_q == PATH_UC) && !switch_out_q && !uc_flush_valid_o))
+  `FLU_ASSERT(MissOwedOnce_A, !(miss_owed_q && (miss_due == 2'd2)))
   `FLU_COVER(SwitchIn_C, switch_in_done && !restart_i)
   `FLU_COVER(SwitchInRefused_C, switch_in_abort)
   `FLU_COVER(SwitchInCarried_C, switch_in_done && switch_carried_q && !switch_in_abort && !restart_i)

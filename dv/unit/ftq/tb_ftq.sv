@@ -1428,16 +1428,20 @@ module tb_ftq;
   // Uop-cache miss event
   // --------------------------------------------------------------------------
 
-  // The event of a cycle follows from the cycle before: an ordinary fetch
-  // request taken while both paths do not run, or a failed check of the
-  // restart target while they do, each only with lookups on. Lookups are on
-  // while the uop cache is enabled and the context of the last
-  // trap-and-redirect has single-step off. The directed cases set
-  // paths_both and both_target from their own sequence.
+  // Each legacy fetch request counts its entry once, with lookups on, which
+  // means the uop cache enabled and single-step off in the context of the
+  // last trap-and-redirect before the request's cycle. A request that reads
+  // the last parcel of an entry again for a carried resume is not counted.
+  // The requests taken while both paths run count only when both paths end
+  // with the legacy path going on, which here is a failed target, and not
+  // when the legacy path is flushed. The line gives one count a cycle, and a
+  // count that finds the line taken waits for the next free cycle. The
+  // directed cases set paths_both and both_target from their own sequence.
   bit        paths_both;
   ftq_ptr_t  both_target;
+  int        both_sent;
+  int        miss_owed;
   bit        miss_expected;
-  bit        miss_unchecked;
   bit        miss_single_step;
   int        miss_pulses;
 
@@ -1445,45 +1449,50 @@ module tb_ftq;
   int        cov_miss_uc_off;
   int        cov_miss_flush_off;
   int        cov_miss_step_off;
+  int        cov_miss_restart;
 
   always @(posedge clk) begin
     bit lookups_on;
-    bit request_sent;
+    bit request_taken;
     bit target_failed;
-    bit other_failed;
+    int due;
 
     if (!rst_n) begin
       miss_expected    = 1'b0;
-      miss_unchecked   = 1'b0;
       miss_single_step = 1'b0;
+      miss_owed        = 0;
+      both_sent        = 0;
       paths_both       = 1'b0;
     end else begin
-      if (!miss_unchecked && (uop_cache_miss !== miss_expected)) begin
+      if (uop_cache_miss !== miss_expected) begin
         fail($sformatf("uop_cache_miss %b, expected %b", uop_cache_miss, miss_expected));
       end
-      if ((uop_cache_miss === 1'b1) && !miss_unchecked) begin
+      if (uop_cache_miss === 1'b1) begin
         miss_pulses++;
         if (!directed) cov_miss_pulse++;
       end
 
       lookups_on    = uc_on && !miss_single_step;
-      request_sent  = fetch_valid && fetch_ready && !fetch.redirect;
+      request_taken = fetch_valid && fetch_ready;
+      if (paths_both && request_taken) both_sent++;
       target_failed = paths_both && uc_fail_valid && (uc_fail_ftq == both_target);
-      other_failed  = paths_both && uc_fail_valid && (uc_fail_ftq != both_target);
-      miss_expected = lookups_on && ((request_sent && !paths_both) || target_failed);
 
-      // The cycle after a failed check of the carried-in window is not
-      // compared. The design counts that failure as well as the window's
-      // resume request, so the window is counted twice.
-      miss_unchecked = lookups_on && other_failed;
+      due = 0;
+      if (lookups_on && request_taken && !paths_both && !fetch.carried) due++;
+      if (lookups_on && target_failed) due += both_sent;
+      if (paths_both && uc_fail_valid) both_sent = 0;
+      miss_expected = (due + miss_owed) > 0;
+      miss_owed     = miss_expected ? due + miss_owed - 1 : 0;
 
-      if (!directed && request_sent) begin
+      if (!directed && request_taken) begin
         if (!uc_on && phase_uc) cov_miss_flush_off++;
         else if (!uc_on) cov_miss_uc_off++;
         else if (miss_single_step) cov_miss_step_off++;
+        else if (fetch.redirect) cov_miss_restart++;
       end
       if (redirect_valid && redirect_ready) begin
         miss_single_step = redirect.single_step;
+        both_sent        = 0;
       end
     end
   end
@@ -2071,6 +2080,119 @@ module tb_ftq;
     drive_idle();
   endtask
 
+  // Trap-and-redirects with the uop cache on that set and clear single-step
+  // in turn. Each restart's path choice must follow the redirect's own
+  // single-step, not the context of the redirect before it: with it set the
+  // legacy path runs alone and no uop-cache request is offered, and with it
+  // clear both paths run and the target is requested in the cycle after the
+  // transfer. A fusion-suppress refetch at the end runs the legacy path
+  // alone with single-step off, so its own request counts a miss, and so do
+  // the two ordinary requests after it.
+  task automatic directed_step_restarts();
+    logic [47:0] pc;
+    bit          steps [5];
+    ftq_ptr_t    target_at;
+    int          earlier;
+    int          requests;
+
+    steps = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b1};
+
+    @(negedge clk);
+    drive_idle();
+    fetch_ready    = 1'b1;
+    prefetch_ready = 1'b0;
+    train_ready    = 1'b1;
+    uc_on          = 1'b1;
+    rst_n          = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    pc = 48'h8000_0000;
+    foreach (steps[k]) begin
+      earlier                  = miss_pulses;
+      redirect_valid           = 1'b1;
+      redirect                 = '0;
+      redirect.kind            = RDR_TRAP;
+      redirect.target          = {16'h0, pc};
+      redirect.priv            = PRIV_M;
+      redirect.single_step     = steps[k];
+      @(negedge clk);
+      redirect_valid = 1'b0;
+      paths_both     = 1'b0;
+      #1;
+      if (!restart_valid || !fetch_valid || !fetch.redirect) begin
+        fail($sformatf("step restarts: no restart request after redirect %0d", k));
+      end
+      target_at = restart.next_ftq;
+      if (steps[k]) begin
+        if (path_mode != flu_ftq_pkg::PATH_LEGACY) begin
+          fail($sformatf("step restarts: redirect %0d sets single-step and runs path mode %0d", k, path_mode));
+        end
+        if (uc_req_valid != '0) fail($sformatf("step restarts: uop-cache request after redirect %0d with single-step", k));
+      end else begin
+        if (path_mode != flu_ftq_pkg::PATH_BOTH) begin
+          fail($sformatf("step restarts: redirect %0d clears single-step and runs path mode %0d", k, path_mode));
+        end
+        if (!uc_req_valid[0] || !uc_req[0].now || (uc_req[0].ftq != target_at) ||
+            (uc_req[0].window != pc[47:WindowLsb])) begin
+          fail($sformatf("step restarts: no head request for target entry %0d after redirect %0d", target_at.idx, k));
+        end
+        paths_both  = 1'b1;
+        both_target = target_at;
+      end
+
+      // Target and the window after it, then a few quiet cycles
+      put_window(0, pc, pc + 48'(WindowBytes));
+      put_window(1, pc + 48'(WindowBytes), pc + 48'(2 * WindowBytes));
+      @(negedge clk);
+      alloc_valid = '0;
+      for (int cycle_count = 0; cycle_count < 6; cycle_count++) begin
+        if (steps[k] && (uc_req_valid != '0)) begin
+          fail($sformatf("step restarts: uop-cache request under single-step after redirect %0d", k));
+        end
+        @(negedge clk);
+      end
+      if (miss_pulses != earlier) begin
+        fail($sformatf("step restarts: %0d miss events after redirect %0d", miss_pulses - earlier, k));
+      end
+      pc = pc + 48'h100;
+    end
+
+    // Fusion-suppress refetch with single-step off
+    earlier              = miss_pulses;
+    redirect_valid       = 1'b1;
+    redirect             = '0;
+    redirect.kind        = RDR_FUSE_SUPPRESS;
+    redirect.target      = {16'h0, pc};
+    redirect.priv        = PRIV_M;
+    @(negedge clk);
+    redirect_valid = 1'b0;
+    paths_both     = 1'b0;
+    #1;
+    if (path_mode != flu_ftq_pkg::PATH_LEGACY) fail("step restarts: fusion-suppress refetch leaves the legacy path");
+    requests = 0;
+    for (int k = 0; k < PredWindows; k++) begin
+      put_window(k, pc, pc + 48'(WindowBytes));
+      pc = pc + 48'(WindowBytes);
+    end
+    for (int k = 0; k < 8; k++) begin
+      if (fetch_valid && fetch_ready) requests++;
+      @(negedge clk);
+      alloc_valid = '0;
+    end
+    if (requests != PredWindows) fail($sformatf("step restarts: %0d requests after the refetch", requests));
+    if (miss_pulses - earlier != PredWindows) begin
+      fail($sformatf("step restarts: %0d miss events for the refetch and its %0d entries", miss_pulses - earlier,
+                     PredWindows));
+    end
+    $display("step restarts: path choice followed the single-step of five redirects, refetch counted %0d misses for %0d requests",
+             miss_pulses - earlier, requests);
+    @(negedge clk);
+    drive_idle();
+    uc_on = 1'b0;
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -2190,8 +2312,8 @@ module tb_ftq;
              cov_hole_fetch, cov_hole_bypass, cov_hole_decode);
     $display("coverage: vtype return beside a trap-and-redirect %0d, override falling into the hole %0d",
              cov_vtype_redirect, cov_hole_override);
-    $display("coverage: uop-cache miss events %0d, requests taken with the uop cache off %0d, off for a flush %0d, under single-step %0d",
-             cov_miss_pulse, cov_miss_uc_off, cov_miss_flush_off, cov_miss_step_off);
+    $display("coverage: uop-cache miss events %0d, requests taken with the uop cache off %0d, off for a flush %0d, under single-step %0d, restart requests counted %0d",
+             cov_miss_pulse, cov_miss_uc_off, cov_miss_flush_off, cov_miss_step_off, cov_miss_restart);
 
     if ((cov_redirect_resolve == 0) || (cov_redirect_retire == 0) || (cov_stale_resolve == 0)
         || (cov_queue_full == 0) || (cov_triple_alloc == 0) || (cov_bp2_override == 0)
@@ -2200,7 +2322,8 @@ module tb_ftq;
         || (cov_resolve_decode == 0) || (cov_decode_bp == 0) || (cov_bp2_bp1 == 0)
         || (cov_hole_fetch == 0) || (cov_hole_bypass == 0) || (cov_hole_decode == 0)
         || (cov_hole_override == 0) || (cov_vtype_redirect == 0) || (cov_miss_pulse == 0)
-        || (cov_miss_uc_off == 0) || (cov_miss_flush_off == 0) || (cov_miss_step_off == 0)) begin
+        || (cov_miss_uc_off == 0) || (cov_miss_flush_off == 0) || (cov_miss_step_off == 0)
+        || (cov_miss_restart == 0)) begin
       fail("a required case was not reached");
     end
 
@@ -2209,6 +2332,7 @@ module tb_ftq;
     directed_withdraw_at_resume();
     directed_restart_without_room();
     directed_target_miss();
+    directed_step_restarts();
 
     if (errors == 0) begin
       $display("TEST PASSED");

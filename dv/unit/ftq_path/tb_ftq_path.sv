@@ -44,6 +44,13 @@ module tb_ftq_path;
   ftq_ptr_t                   restart_tail;
   vaddr_t                     restart_pc;
   logic                       restart_back;
+  logic                       restart_suppress;
+  logic                       restart_decode;
+  logic                       restart_step;
+  logic                       fetch_sent;
+  logic                       fetch_sent_redirect;
+  logic                       fetch_sent_carried;
+  logic                       uop_cache_miss;
   logic                       pair_taken;
   logic                       cut;
   ftq_ptr_t                   cut_tail;
@@ -104,8 +111,10 @@ module tb_ftq_path;
     .restart_i             (restart),
     .restart_tail_i        (restart_tail),
     .restart_pc_i          (restart_pc),
-    .restart_suppress_i    (1'b0),
+    .restart_suppress_i    (restart_suppress),
     .restart_back_i        (restart_back),
+    .restart_decode_i      (restart_decode),
+    .restart_step_i        (restart_step),
     .cut_i                 (cut),
     .cut_tail_i            (cut_tail),
     .info_ptr_o            (info_ptr),
@@ -119,8 +128,9 @@ module tb_ftq_path;
     .resume_carried_o      (resume_carried),
     .resume_split_o        (resume_split),
     .resume_parcel_o       (resume_parcel),
-    .fetch_sent_i          (1'b0),
-    .fetch_sent_redirect_i (1'b0),
+    .fetch_sent_i          (fetch_sent),
+    .fetch_sent_redirect_i (fetch_sent_redirect),
+    .fetch_sent_carried_i  (fetch_sent_carried),
     .lookup_valid_o        (lookup_valid),
     .lookup_o              (lookup),
     .lookup_resp_valid_i   (resp_valid),
@@ -170,7 +180,7 @@ module tb_ftq_path;
     .uc_drop_o             (),
     .uc_drop_all_o         (),
     .path_switch_o         (path_switch),
-    .uop_cache_miss_o      ()
+    .uop_cache_miss_o      (uop_cache_miss)
   );
 
   int cycle;
@@ -403,6 +413,12 @@ module tb_ftq_path;
     steady       = 1'b0;
     alloc_held   = 1'b0;
     context_now  = '0;
+    restart_suppress    = 1'b0;
+    restart_decode      = 1'b0;
+    restart_step        = 1'b0;
+    fetch_sent          = 1'b0;
+    fetch_sent_redirect = 1'b0;
+    fetch_sent_carried  = 1'b0;
     head         = '0;
     tail         = '0;
     alloc_valid  = '0;
@@ -551,6 +567,8 @@ module tb_ftq_path;
     if (pair_flags_taken == 0) fail("no restart pair with its target ended taken");
 
     off_case();
+    step_case();
+    miss_cases();
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -674,6 +692,338 @@ module tb_ftq_path;
     end
     $display("off case: legacy path resumed at entry %0d after %0d cycles, every entry delivered",
              unmarked.idx, switch_cycles);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed restarts: path choice under single-step and the miss event
+  // --------------------------------------------------------------------------
+
+  // Each case starts from reset and drives the queue, legacy fetch and the
+  // uop cache by hand. Legacy fetch sends the restart request in the cycle
+  // after the restart and then one request a cycle while the path choice
+  // allows it, and a carried resume first reads the entry before the resume
+  // again. The context takes the single-step of a restart at its end, as
+  // the queue's context register does. The miss event is counted over the
+  // case and compared with one count for each entry that the legacy path
+  // delivers (doc/interface.rst, section 3.6).
+  int       d_events;
+  logic     d_redirect_due;
+  logic     d_carried_due;
+  logic     d_take;
+  ftq_ptr_t d_taken [$];
+
+  task automatic d_clear();
+    restart          = 1'b0;
+    restart_back     = 1'b0;
+    restart_suppress = 1'b0;
+    restart_decode   = 1'b0;
+    restart_step     = 1'b0;
+    cut              = 1'b0;
+    alloc_valid      = '0;
+    fail_valid       = 1'b0;
+    fail_carried     = 1'b0;
+    pass_valid       = 1'b0;
+    trim_done        = 1'b0;
+    trim_pass        = 1'b0;
+    trim_split       = 1'b0;
+    carry_valid      = 1'b0;
+    last_valid       = 1'b0;
+  endtask
+
+  task automatic d_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    d_clear();
+    repeat (3) @(negedge clk);
+    cfg            = '0;
+    record_live    = '1;
+    context_now    = '0;
+    head           = '0;
+    tail           = '0;
+    fetch_ptr      = '0;
+    resp_valid     = '0;
+    merge_carry    = 1'b0;
+    req_take       = '0;
+    fetch_sent     = 1'b0;
+    d_events       = 0;
+    d_redirect_due = 1'b0;
+    d_carried_due  = 1'b0;
+    d_take         = 1'b1;
+    d_taken.delete();
+    hit_entry      = '{default: 1'b0};
+    carried        = '{default: 1'b0};
+    carry_out      = '{default: 1'b0};
+    start_of       = '{default: '0};
+    rst_n = 1'b1;
+  endtask
+
+  // Window at allocation slot k with its cache outcome
+  task automatic d_alloc(int k, parcel_t start, parcel_t end_at, logic hit);
+    ftq_ptr_t slot;
+    slot                 = ftq_inc(tail, (FtqIdxWidth + 1)'(k));
+    alloc_valid[k]       = 1'b1;
+    alloc[k]             = '0;
+    alloc[k].pc          = {window_addr_t'(slot.idx), start, 1'b0};
+    alloc[k].end_parcel  = end_at;
+    end_parcel[slot.idx] = end_at;
+    start_of[slot.idx]   = start;
+    hit_entry[slot.idx]  = hit;
+    final_at[slot.idx]   = cycle + 2;
+  endtask
+
+  task automatic d_restart(ftq_ptr_t target, parcel_t start, logic back, logic step);
+    restart      = 1'b1;
+    restart_back = back;
+    restart_tail = target;
+    restart_pc   = {window_addr_t'(target.idx), start, 1'b0};
+    restart_step = step;
+  endtask
+
+  // One cycle with the inputs set by the case
+  task automatic d_step();
+    logic       sent;
+    logic       s_restart;
+    ftq_ptr_t   s_restart_tail;
+    logic       s_step;
+    logic       s_cut;
+    ftq_ptr_t   s_cut_tail;
+    int         allocated;
+    int         count;
+
+    #1;
+    sent                = 1'b0;
+    fetch_sent          = 1'b0;
+    fetch_sent_redirect = 1'b0;
+    fetch_sent_carried  = 1'b0;
+    if (d_redirect_due) begin
+      fetch_sent          = 1'b1;
+      fetch_sent_redirect = 1'b1;
+    end else if (fetch_allow && live(fetch_ptr) && !resume_valid && (mode != PATH_UC)) begin
+      fetch_sent         = 1'b1;
+      fetch_sent_carried = d_carried_due;
+      sent               = 1'b1;
+    end
+    count = 0;
+    for (int k = 0; k < UcReqPorts; k++) begin
+      if (d_take && req_valid[k] && (count == k)) count++;
+    end
+    req_take = UcReqCountWidth'(count);
+    for (int k = 0; k < count; k++) d_taken.push_back(req[k].ftq);
+    #1;
+    sample();
+    s_restart      = restart;
+    s_restart_tail = restart_tail;
+    s_step         = restart_step;
+    s_cut          = cut;
+    s_cut_tail     = cut_tail;
+    allocated      = $countones(alloc_valid);
+    @(posedge clk);
+    #1;
+    if (uop_cache_miss === 1'b1) d_events++;
+    if (uop_cache_miss === 1'bx) fail("directed: unknown miss event");
+
+    resp_valid = '0;
+    for (int port = 0; port < UcLookupPorts; port++) begin
+      if (s_lookup_valid[port]) begin
+        resp_valid[port]   = 1'b1;
+        resp[port]         = '0;
+        resp[port].ftq     = s_lookup[port].ftq;
+        resp[port].hit     = hit_entry[s_lookup[port].ftq.idx];
+        resp[port].carried = resp[port].hit && carried[s_lookup[port].ftq.idx];
+      end
+    end
+
+    d_redirect_due = 1'b0;
+    if (s_restart) begin
+      resp_valid                   = '0;
+      tail                         = s_restart_tail;
+      fetch_ptr                    = ftq_inc(s_restart_tail, 1);
+      context_now.single_step      = s_step;
+      d_redirect_due               = 1'b1;
+      d_carried_due                = 1'b0;
+    end else begin
+      if (s_cut) begin
+        tail = s_cut_tail;
+        if (ftq_before(s_cut_tail, fetch_ptr, head)) fetch_ptr = s_cut_tail;
+      end
+      tail = ftq_inc(tail, (FtqIdxWidth + 1)'(allocated));
+      if (s_resume_valid) begin
+        fetch_ptr     = s_resume_carried ? ftq_inc(s_resume_ptr, '1) : s_resume_ptr;
+        d_carried_due = s_resume_carried;
+      end else if (s_mode == PATH_UC) begin
+        fetch_ptr = s_uc_next;
+      end else if (sent) begin
+        fetch_ptr     = ftq_inc(fetch_ptr, 1);
+        d_carried_due = 1'b0;
+      end
+    end
+    cycle++;
+    @(negedge clk);
+    d_clear();
+  endtask
+
+  // Quiet cycles, then the event count against the entries the legacy path
+  // delivered
+  task automatic d_expect(string name, int entries);
+    repeat (8) d_step();
+    if (d_events != entries) begin
+      fail($sformatf("%s: %0d uop-cache miss events, expected %0d", name, d_events, entries));
+    end
+    $display("%s: %0d uop-cache miss events for %0d entries from the legacy path", name, d_events, entries);
+  endtask
+
+  // A trap-and-redirect that sets single-step after one that cleared it, and
+  // the reverse. The path choice must follow the single-step of the restart
+  // itself: with it set the legacy path runs alone and no uop-cache request
+  // is made, and with it clear both paths run and the target is requested in
+  // the cycle after the restart.
+  task automatic step_case();
+    ftq_ptr_t target;
+    logic     steps [4];
+    int       earlier;
+
+    steps   = '{1'b1, 1'b0, 1'b1, 1'b0};
+    earlier = errors;
+    d_reset();
+    foreach (steps[k]) begin
+      target = tail;
+      d_restart(target, '0, 1'b1, steps[k]);
+      d_step();
+      if (steps[k]) begin
+        if (mode != PATH_LEGACY) begin
+          fail($sformatf("step case: restart %0d with single-step runs path mode %0d", k, mode));
+        end
+      end else begin
+        if ((mode != PATH_BOTH) || !req_valid[0] || !req[0].now || (req[0].ftq != target)) begin
+          fail($sformatf("step case: restart %0d without single-step gives mode %0d and head request %b",
+                         k, mode, req_valid));
+        end
+      end
+      d_alloc(0, '0, parcel_t'(Parcels - 1), 1'b1);
+      d_alloc(1, '0, parcel_t'(Parcels - 1), 1'b1);
+      for (int wait_cycles = 0; wait_cycles < 6; wait_cycles++) begin
+        if (steps[k] && (req_valid != '0)) begin
+          fail($sformatf("step case: uop-cache request after restart %0d with single-step", k));
+        end
+        d_step();
+      end
+    end
+    if (errors == earlier) $display("step case: the path choice followed the single-step of four restarts");
+  endtask
+
+  // A restart to parcel 15 with both paths running. The restart request and
+  // the carried-in window's request are sent, and the outcome of the uop
+  // cache comes 4 cycles after the restart.
+  task automatic pair_start(output ftq_ptr_t target);
+    d_reset();
+    target = tail;
+    d_restart(target, parcel_t'(Parcels - 1), 1'b1, 1'b0);
+    d_step();
+    d_alloc(0, parcel_t'(Parcels - 1), parcel_t'(Parcels - 1), 1'b1);
+    d_alloc(1, '0, parcel_t'(Parcels - 1), 1'b1);
+    d_step();
+    d_step();
+    if (mode != PATH_BOTH) fail("pair start: both paths do not run");
+  endtask
+
+  task automatic miss_cases();
+    ftq_ptr_t target;
+
+    // The target passes and the carried-in window fails its check. The
+    // legacy path is flushed and resumes at the window, its one entry.
+    pair_start(target);
+    fail_valid = 1'b1;
+    fail_ftq   = ftq_inc(target, 1);
+    d_step();
+    d_expect("window failed", 1);
+
+    // The target fails with its carried-in window, and the legacy path goes
+    // on with both
+    pair_start(target);
+    trim_done = 1'b1;
+    trim_pass = 1'b0;
+    d_step();
+    d_expect("target failed", 2);
+
+    // A predictor cut of the carried-in window ends both paths, and the
+    // legacy path goes on with the target and fetches the new window after it
+    pair_start(target);
+    cut      = 1'b1;
+    cut_tail = ftq_inc(target, 1);
+    d_step();
+    d_alloc(0, '0, parcel_t'(Parcels - 1), 1'b0);
+    d_step();
+    d_expect("pair cut", 2);
+
+    // A decode redirect in the carried-in window ends both paths, and the
+    // legacy path goes on with the target and the window. The redirect's own
+    // request follows at once, so two of the three counts fall due together.
+    pair_start(target);
+    restart        = 1'b1;
+    restart_decode = 1'b1;
+    restart_tail   = ftq_inc(target, 2);
+    restart_pc     = {window_addr_t'(restart_tail.idx), parcel_t'(3), 1'b0};
+    d_step();
+    d_alloc(0, parcel_t'(3), parcel_t'(Parcels - 1), 1'b0);
+    d_step();
+    d_expect("decode redirect in the window", 3);
+
+    // A fusion-suppress refetch and a decode redirect run the legacy path
+    // alone, and their own requests count
+    d_reset();
+    target = tail;
+    d_restart(target, '0, 1'b1, 1'b0);
+    restart_suppress = 1'b1;
+    d_step();
+    if (mode != PATH_LEGACY) fail("suppress: both paths run");
+    d_alloc(0, '0, parcel_t'(Parcels - 1), 1'b1);
+    d_alloc(1, '0, parcel_t'(Parcels - 1), 1'b0);
+    d_alloc(2, '0, parcel_t'(Parcels - 1), 1'b0);
+    d_step();
+    d_expect("fusion-suppress refetch", 3);
+
+    d_reset();
+    target = tail;
+    d_restart(target, '0, 1'b0, 1'b0);
+    restart_decode = 1'b1;
+    d_step();
+    d_alloc(0, '0, parcel_t'(Parcels - 1), 1'b1);
+    d_alloc(1, '0, parcel_t'(Parcels - 1), 1'b0);
+    d_alloc(2, '0, parcel_t'(Parcels - 1), 1'b0);
+    d_step();
+    d_expect("decode redirect", 3);
+
+    // The uop cache delivers the target and the entry after it, which ends
+    // with an open first half, and the next entry misses. The legacy path
+    // resumes there and first reads the last parcel of the delivered entry
+    // again, which is no entry of its own.
+    d_reset();
+    target = tail;
+    d_restart(target, '0, 1'b1, 1'b0);
+    d_step();
+    d_alloc(0, '0, parcel_t'(Parcels - 1), 1'b1);
+    d_alloc(1, '0, parcel_t'(Parcels - 1), 1'b1);
+    d_alloc(2, '0, parcel_t'(Parcels - 1), 1'b0);
+    carry_out[ftq_inc(target, 1).idx] = 1'b1;
+    d_step();
+    d_step();
+    trim_done = 1'b1;
+    trim_pass = 1'b1;
+    d_step();
+    for (int wait_cycles = 0; (wait_cycles < 20) && !resume_valid; wait_cycles++) begin
+      // Passes two cycles after each take, and the merge's carry state
+      // from the open first half
+      if (d_taken.size() > 1) begin
+        pass_valid = 1'b1;
+        pass_next  = ftq_inc(d_taken[1], 1);
+        d_taken.delete(1);
+      end
+      merge_carry = 1'b1;
+      d_step();
+    end
+    if (!resume_valid || !resume_carried) fail("carried resume: no carried resume after the uop-cache entries");
+    d_expect("carried resume", 1);
+    merge_carry = 1'b0;
   endtask
 
   // Inputs of one cycle, set at the falling edge
