@@ -257,6 +257,17 @@ the victim's set. A straddling redirect whose next window is in the next
 line reads the next set as well. A fill whose victim is an invalid way
 goes ahead.
 
+A fill whose victim would be a valid way also waits, in every set, in the
+cycle in which a mispredict resolution or a trap-and-redirect (a back-end
+restart) transfers at the FTQ, which ``back_restart_i`` gives. The
+restart's request reaches F1 in the next cycle, with its whole flush, so
+its sets are not yet known in the transfer cycle. Decode redirects and
+predictor restarts do not assert ``back_restart_i``, because no latency
+bound is given for them. A fill that chose its victim before the transfer
+cycle, whose read address is therefore valid at ``axi_ar_valid_o`` in the
+transfer cycle or earlier, has already invalidated that way. A line of the
+restart that it took misses, and the restart pays the miss.
+
 A restart request that waits in the replay queue holds the lines it is
 going to read, which are listed in the following table. A hold ends when
 the request completes in F2 or is dropped, and a failed F2 pass with a
@@ -273,13 +284,16 @@ the next line of a straddling redirect     the redirect's failed F2 pass, when t
 =========================================  =====================================================
 
 A fill therefore never evicts a line that a restart needs between the
-restart's tag read and the transfer of its window, nor while the restart
-waits for the fill of its other line. Neither rule holds a fill for ever.
-The set guard lasts only while a restart request is in F1 or F2. The held
-lines and the window in F3 take at most two ways of a set, so with more
-than two ways a fill waits only for fills in flight, which end. In a set
-of two ways (the formal build) the held lines give way when they and the
-window in F3 would leave no way to the fills.
+transfer of a back-end restart, or the tag read of another restart, and the
+transfer of its window, nor while the restart waits for the fill of its
+other line. A restart that waits for a walk holds no line, so a fill can
+evict its lines during the walk. Neither rule holds a fill for ever. The
+set guard lasts only for the transfer cycle of a back-end restart and while
+a restart request is in F1 or F2. The held lines and the window in F3 take
+at most two ways of a set, so with more than two ways a fill waits only for
+fills in flight, which end. In a set of two ways (the formal build) the
+held lines give way when they and the window in F3 would leave no way to
+the fills.
 
 A fill beat writes its macro in the cycle it arrives unless it is held in
 the beat register (section 5). A fetch read of that macro in the same cycle
@@ -305,7 +319,8 @@ demand misses. At most one buffer is allocated per cycle, demand first.
 
 A buffer sends its read address when the AR register is free, lowest index
 first, once a way of its set is open and its victim does not evict a way
-that a restart request in F1 or F2 may hit (section 4). In that cycle its victim way is chosen,
+that a restart request in F1 or F2 may hit, nor any valid way in the
+transfer cycle of a back-end restart (section 4). In that cycle its victim way is chosen,
 invalidated and broadcast if valid, and recorded in the buffer. The next buffer to send and its set are
 registered from the next state of the buffers, so the victim read starts
 at a register. A buffer killed before it loads its read address frees at
@@ -458,7 +473,9 @@ fence.i and fill of the same line              Buffer killed; the restart fetch 
 victim eviction and hit on the victim way      Window in F2 is read again from F3, then misses. No
                                                victim is taken from the window in F3 or from a line
                                                held for a restart, and no valid way from a set that
-                                               a restart request in F1 or F2 reads (section 4).
+                                               a restart request in F1 or F2 reads, nor from any
+                                               set in the transfer cycle of a back-end restart
+                                               (section 4).
 fill beat and fetch read of the same macro     Beat written, read lost, fetch retries. A restart read
                                                holds the beat instead, and ``axi_r_ready_o`` is low
                                                while two beats are held.
@@ -495,6 +512,7 @@ assertion                    property
 ``LineOnce_A``               at most one live buffer per line
 ``FillWayFree_A``            a victim way is never promised to two fills
 ``GuardNoEvict_A``           no valid way is evicted from a set that a restart request in F1 or F2 reads
+``BackRestartNoEvict_A``     no valid way is evicted in the transfer cycle of a back-end restart
 ``RestartHeld_A``            a line held for a restart is never a victim unless the held lines give way
 ``CandidateLowest_A``        the registered next buffer to send is the lowest waiting one
 ``FreeIsClear_A``            a free miss buffer holds no flags
@@ -603,6 +621,14 @@ waiting straddling redirect         a straddling redirect whose line is read slo
                                     set while it waits. The next line is read once when it was
                                     missing and not at all when present, and the window brings its
                                     next parcel within 4 cycles of the line's last beat
+victim at a restart's transfer      a back-end restart to a straddling target with both lines present,
+                                    ``back_restart_i`` high a cycle before its flush and request; a
+                                    ninth line of the target line's set or of the next line's set,
+                                    whose victim is the line the restart needs, becomes due from 3
+                                    cycles before to 2 after the transfer cycle. Unless its read
+                                    address was valid by the transfer cycle, the window is valid 2
+                                    cycles after acceptance with its next parcel and neither line is
+                                    read again. Fails if no victim choice was due in a transfer cycle
 non-canonical range                 Sv48, a sequential request marked ``noncanonical`` after the
                                     window below 2^47 gives a fault window; straddles from the last
                                     parcel below 2^47 (Sv48) and below 2^48 (M mode) give a page and an

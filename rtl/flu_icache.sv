@@ -20,6 +20,7 @@ module flu_icache
     output fetch_resp_t fetch_resp_o,
 
     input fetch_flush_t fetch_flush_i,
+    input logic         back_restart_i,
     input context_t     context_i,
     input logic         fence_i_i,
     input logic         sfence_valid_i,
@@ -717,6 +718,7 @@ module flu_icache
       .guard_valid_i  (guard_valid),
       .guard_next_i   (guard_next),
       .guard_set_i    (guard_set),
+      .back_restart_i (back_restart_i),
       .kept_valid_i   (restart_hold_valid),
       .kept_i         (restart_hold),
       .evict_valid_o  (victim_evict),

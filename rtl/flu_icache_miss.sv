@@ -38,6 +38,7 @@ module flu_icache_miss
     input  logic    [             1:0] guard_valid_i,
     input  logic    [             1:0] guard_next_i,
     input  ic_set_t                    guard_set_i   [           2],
+    input  logic                       back_restart_i,
     input  logic    [RestartHolds-1:0] kept_valid_i,
     input  ic_ref_t                    kept_i        [RestartHolds],
     output logic                       evict_valid_o,
@@ -309,8 +310,10 @@ module flu_icache_miss
   // No valid way is evicted in the set of a restart read in F1 or F2, or
   // in the set of the next line of a straddling redirect there, whose hit
   // way the broadcast could take from it before its window leaves. The
-  // next set is matched as the victim set less one, from a register. A
-  // victim that is an empty way goes ahead.
+  // next set is matched as the victim set less one, from a register. Nor
+  // is one evicted in the cycle in which a back-end restart transfers,
+  // because its request reaches F1 only in the next cycle and no set of it
+  // is known yet. A victim that is an empty way goes ahead.
   logic guard_hit;
   logic guarded;
 
@@ -318,7 +321,7 @@ module flu_icache_miss
                      (guard_valid_i[1] && (guard_set_i[1] == victim_set_o)) ||
                      (guard_next_i[0] && (guard_set_i[0] == victim_before_q)) ||
                      (guard_next_i[1] && (guard_set_i[1] == victim_before_q));
-  assign guarded = guard_hit && (empty_ways == '0);
+  assign guarded = (guard_hit || back_restart_i) && (empty_ways == '0);
 
   // A buffer killed in this cycle is freed rather than sent. Its read would
   // leave after the kill, where the L2 takes it as a live burst of the line.
@@ -574,6 +577,7 @@ module flu_icache_miss
                           (axi_ar_addr_o) && $stable(axi_ar_id_o))
   `FLU_ASSERT(FillWayFree_A, load |-> !reserved[victim_way_o])
   `FLU_ASSERT(GuardNoEvict_A, evict_valid_o |-> !guard_hit)
+  `FLU_ASSERT(BackRestartNoEvict_A, evict_valid_o |-> !back_restart_i)
   `FLU_ASSERT(RestartHeld_A, load && !restart_yield |-> !restart_ways[victim_way_o])
   `FLU_ASSERT(VictimBefore_A, victim_before_q == victim_set_q - 1'b1)
   `FLU_ASSERT(KilledSent_A, (killed_q & ~sent_q) == '0)

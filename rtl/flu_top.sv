@@ -516,6 +516,7 @@ module flu_top
     .fetch_resp_ready_i  (fetch_resp_ready),
     .fetch_resp_o        (fetch_resp),
     .fetch_flush_i       (legacy_fetch_flush),
+    .back_restart_i      (flush_back_now),
     .context_i           (context_now),
     .fence_i_i           (fence_i),
     .sfence_valid_i      (sfence_valid),

@@ -31,6 +31,7 @@ module tb_icache;
   logic                            fetch_resp_ready;
   fetch_resp_t                     fetch_resp;
   fetch_flush_t                    fetch_flush;
+  logic                            back_restart;
   context_t                        ctx;
   logic                            fence_i;
   logic                            sfence_valid;
@@ -81,6 +82,7 @@ module tb_icache;
       .fetch_resp_ready_i (fetch_resp_ready),
       .fetch_resp_o       (fetch_resp),
       .fetch_flush_i      (fetch_flush),
+      .back_restart_i     (back_restart),
       .context_i          (ctx),
       .fence_i_i          (fence_i),
       .sfence_valid_i     (sfence_valid),
@@ -181,6 +183,7 @@ module tb_icache;
   bit              redirect_pending;
   tb_req_t         redirect_req;
   bit              redirect_partial;
+  bit              redirect_back;
   ftq_ptr_t        redirect_from;
   bit              fence_pending;
   bit              sfence_pending;
@@ -213,8 +216,10 @@ module tb_icache;
   int unsigned     reads_of_line               [line_addr_t];
   longint unsigned ar_valid_at                 [line_addr_t];
   longint unsigned last_beat_at                [line_addr_t];
+  longint unsigned ar_sent_at                  [line_addr_t];
   longint unsigned last_redirect_accepted;
   longint unsigned last_redirect_shown;
+  longint unsigned last_back_restart;
   int unsigned     evict_count                 [IcSets] [IcWays];
 
   // Line last delivered from each (set, way), cleared by a broadcast
@@ -422,8 +427,12 @@ module tb_icache;
       if (ar_valid && !ar_valid_at.exists(ar_addr[PaWidth-1:6])) begin
         ar_valid_at[ar_addr[PaWidth-1:6]] = cycle;
       end
+      if (back_restart) begin
+        last_back_restart = cycle;
+      end
       if (ar_valid && ar_ready) begin
         ar_seen++;
+        ar_sent_at[ar_addr[PaWidth-1:6]] = cycle;
         if (reads_of_line.exists(ar_addr[PaWidth-1:6])) begin
           reads_of_line[ar_addr[PaWidth-1:6]]++;
         end else begin
@@ -569,17 +578,26 @@ module tb_icache;
       fetch_req_valid  <= 1'b0;
       fetch_req        <= '0;
       fetch_flush      <= '0;
+      back_restart     <= 1'b0;
       fence_i          <= 1'b0;
       sfence_valid     <= 1'b0;
       sfence           <= '0;
       fetch_resp_ready <= 1'b0;
     end else begin
       fetch_flush      <= '0;
+      back_restart     <= 1'b0;
       fence_i          <= 1'b0;
       sfence_valid     <= 1'b0;
       fetch_resp_ready <= ($urandom % 100) < ready_rate;
 
-      if (redirect_pending) begin
+      // A back-end restart transfers at the FTQ a cycle before its flush and
+      // request reach the unit
+      if (redirect_pending && redirect_back && !back_restart && !redirect_partial) begin
+        back_restart <= 1'b1;
+        if (fetch_req_ready) begin
+          fetch_req_valid <= 1'b0;
+        end
+      end else if (redirect_pending) begin
         redirect_pending = 0;
         req_queue.delete();
         fetch_flush.valid <= 1'b1;
@@ -2013,6 +2031,135 @@ module tb_icache;
     end
   endtask
 
+  // A back-end restart to a straddling target whose two lines are present.
+  // A prefetch of a ninth line of the target line's set, or of the next
+  // line's set, waits behind a read held in the AR register, and the hold
+  // is released from 3 cycles before to 2 after the restart's transfer
+  // cycle, a cycle ahead of its flush and request. The line that the
+  // restart needs is the pseudo-LRU victim of its set. Unless the ninth
+  // line's read address was valid by the transfer cycle, the restart must
+  // bring its window with the next parcel 2 cycles after its request is
+  // taken, and neither line may be read again.
+  task automatic case_victim_at_restart_transfer();
+    int unsigned due;
+    int unsigned checked;
+    $display("case: victim choice in the transfer cycle of a back-end restart");
+    set_context(PRIV_M, SATP_BARE, '0, '0);
+    due     = 0;
+    checked = 0;
+    for (int round = 0; round < 24; round++) begin
+      bit          next_set;
+      int          lead;
+      vaddr_t      base;
+      vaddr_t      target;
+      vaddr_t      line_pc;
+      vaddr_t      next_pc;
+      vaddr_t      needed;
+      vaddr_t      other;
+      vaddr_t      ninth;
+      vaddr_t      blocker;
+      line_addr_t  ninth_line;
+      line_addr_t  blocker_line;
+      int unsigned line_reads;
+      int unsigned next_reads;
+      int unsigned next_before;
+      int unsigned waited;
+      longint      chosen;
+      next_set     = (round % 2) == 1;
+      lead         = int'((round / 2) % 6) - 3;
+      base         = 48'h0000_2e00_0000 + 48'(round) * 48'h1_0000;
+      target       = base + 48'h7fe;
+      line_pc      = base + 48'h7c0;
+      next_pc      = base + 48'h800;
+      needed       = next_set ? next_pc : line_pc;
+      other        = next_set ? line_pc : next_pc;
+      ninth        = needed + 48'h8000;
+      ninth_line   = line_addr_t'(ninth >> 6);
+      blocker      = base + 48'h40;
+      blocker_line = line_addr_t'(blocker >> 6);
+
+      // The needed line is filled first and seven more lines of its set
+      // after it, so the tree points at it
+      wait_reads_done();
+      fence_pending = 1;
+      fetch_one(needed);
+      for (int k = 1; k < IcWays; k++) begin
+        fetch_one(needed + 48'(k) * 48'h1000);
+      end
+      fetch_one(other);
+
+      // The ninth line's buffer waits behind another line's read in the AR
+      // register
+      u_l2.hold_address = 1;
+      ar_sent_at.delete(blocker_line);
+      prefetch_queue.push_back(blocker);
+      tick(8);
+      ar_valid_at.delete(ninth_line);
+      prefetch_queue.push_back(ninth);
+      tick(8);
+
+      line_reads  = reads_of(line_pc[PaWidth-1:6]);
+      next_reads  = reads_of(next_pc[PaWidth-1:6]);
+      next_before = next_valid_seen;
+      redirect_back = 1;
+      for (int step = 0; step <= 8; step++) begin
+        @(negedge clk);
+        if (step == 4) begin
+          redirect_req.pc           = target;
+          redirect_req.redirect     = 1'b1;
+          redirect_req.noncanonical = 1'b0;
+          redirect_partial          = 0;
+          redirect_pending          = 1;
+        end
+        if (step == 6) begin
+          req_queue.push_back('{pc: next_window(target), redirect: 1'b0, noncanonical: 1'b0});
+        end
+        if (step == 6 + lead) u_l2.hold_address = 0;
+      end
+      u_l2.hold_address = 0;
+      wait_idle();
+      redirect_back = 0;
+      waited = 0;
+      while (!ar_valid_at.exists(ninth_line) && (waited < 200)) begin
+        tick();
+        waited++;
+      end
+      wait_reads_done();
+
+      if (!ar_valid_at.exists(ninth_line) || !ar_sent_at.exists(blocker_line)) begin
+        fail($sformatf("no read address of line %h or %h", ninth_line, blocker_line));
+        continue;
+      end
+
+      // The ninth line could take its victim from the cycle in which the
+      // held read transferred, and took it the cycle before its own read
+      // address showed
+      chosen = longint'(ar_valid_at[ninth_line] - 1) - longint'(last_back_restart);
+      if (ar_sent_at[blocker_line] == last_back_restart) due++;
+      $display("  %0s set: victim due %0d, chosen %0d cycles from the transfer: lines read %0d and %0d times, next parcel %0d, %0d cycles",
+               next_set ? "next line's" : "target's",
+               longint'(ar_sent_at[blocker_line]) - longint'(last_back_restart), chosen,
+               reads_of(line_pc[PaWidth-1:6]) - line_reads, reads_of(next_pc[PaWidth-1:6]) - next_reads,
+               next_valid_seen - next_before, last_redirect_latency);
+      if (ar_valid_at[ninth_line] <= last_back_restart) continue;
+      checked++;
+      if ((reads_of(line_pc[PaWidth-1:6]) != line_reads) ||
+          (reads_of(next_pc[PaWidth-1:6]) != next_reads) ||
+          (next_valid_seen != next_before + 1) || (last_redirect_latency != 2) ||
+          (last_redirect_accepted != last_back_restart + 1)) begin
+        fail($sformatf("victim in the %0s set chosen %0d cycles from a restart's transfer: lines read %0d and %0d times more, next parcel %0d, %0d cycles",
+                       next_set ? "next line's" : "target's", chosen,
+                       reads_of(line_pc[PaWidth-1:6]) - line_reads,
+                       reads_of(next_pc[PaWidth-1:6]) - next_reads,
+                       next_valid_seen - next_before, last_redirect_latency));
+      end
+    end
+    $display("  victim choices due in a transfer cycle: %0d, rounds checked: %0d", due, checked);
+    if (due == 0) begin
+      fail("no victim choice was due in a restart's transfer cycle");
+    end
+  endtask
+
   // Invalidation of a cached line around the data read of a fetch of it
   task automatic case_inval_at_data_read();
     int unsigned earlier;
@@ -2306,6 +2453,7 @@ module tb_icache;
     case_straddle_in_beat_run();
     case_straddle_next_victim();
     case_restart_line_held();
+    case_victim_at_restart_transfer();
 
     $display("responses %0d, faults %0d, next parcels %0d, next faults %0d, evictions %0d",
              responses, fault_seen, next_valid_seen, next_fault_seen, evicts_seen);
