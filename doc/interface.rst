@@ -1034,10 +1034,15 @@ The bound holds with ``rename_ready_i`` high, no further redirect, no
 invalidation or fence.i of the target line and no vtype return awaited by
 the first instruction. Both bounds apply to resolutions and to
 trap-and-redirects, and fills and misses of other lines in progress do not
-add to them. An invalidation of another line or an sfence.vma that the
-I-cache takes in cycle 0 makes it issue the target's read again, which adds
-2 cycles. An sfence.vma always comes with its own restart, so its restart
-pays them. Together, the sfence.vma and invalidations of other lines add at
+add to them. A fill of another line whose read address is first valid at
+``axi_ar_valid_o`` in cycle 1 or later never evicts the target's line, or
+the second line of a straddling target, before a restart that hits in the
+ITLB has read it. A fill whose read address was valid in cycle 0 or earlier
+chose its victim before the transfer and can have evicted one of those
+lines, which then misses, and the miss terms above apply. An invalidation
+of another line or an sfence.vma that the I-cache takes in cycle 0 makes it
+issue the target's read again, which adds 2 cycles. An sfence.vma always
+comes with its own restart, so its restart pays them. Together, the sfence.vma and invalidations of other lines add at
 most 2 cycles to its restart. The second half of a straddling target is
 read with the target, also when that read is issued again. A write of
 CFG_DISABLE that changes ``sp_tracker_off`` costs one cycle at the first

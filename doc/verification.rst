@@ -1349,8 +1349,9 @@ restart_straddle_evict        strevict      uop cache and loop buffer off; resol
                                             retires 1 to 2 cycles late; the ecall goes      straddling target while a
                                             straight to 0x80001ffe. A restart whose lines   wrong-path fill of a ninth line
                                             were installed since the last fence.i, while    of its second line's set
-                                            at most eight lines of their set had a victim   chooses its victim
-                                            chosen, reaches rename within 9 cycles and
+                                            at most eight lines of their set had a read     chooses its victim
+                                            address valid by the restart's transfer
+                                            cycle, reaches rename within 9 cycles and
                                             reads none of its lines. One with a missing
                                             line does within 12 cycles plus L + 5 for each
                                             missing line and the cycles with the read
@@ -1818,14 +1819,15 @@ step_clear_latency_lb                   rename in 9 cycles from the decoders in 
                                         keep it clear take 5 cycles from the uop cache in
                                         each, 42 and 44 that set it 9 cycles from the
                                         decoders
-restart_straddle_evict         fails    48 of 100 trap-and-redirects to 0x80001ffe had
-                                        both lines present and took 27 to 57 cycles, each
-                                        reading line 0x80002000 again; 101 fence.i
+restart_straddle_evict         pass     97 of 100 trap-and-redirects to 0x80001ffe had
+                                        both lines present, worst 9 cycles, none reading
+                                        them; 3 whose lines may have been evicted, worst
+                                        50 cycles, within the larger bound; 101 fence.i
                                         restarts within their miss terms, worst 61 cycles
-restart_straddle_fence         fails    2 of 72 fence.i restarts to 0x80001ffe over their
-                                        miss terms (136 cycles against 97 and 131 against
-                                        124), 3 of them reading line 0x80002000 twice; 22
-                                        restarts from the uop cache, worst 5 cycles
+restart_straddle_fence         pass     72 fence.i restarts to 0x80001ffe within their
+                                        miss terms, worst 98 cycles, each reading line
+                                        0x80002000 once; 17 restarts to it from the uop
+                                        cache, worst 5 cycles
 =============================  =======  ==================================================
 
 The rows of restart_straddle_evict and restart_straddle_fence come from

@@ -80,13 +80,14 @@
   endfunction
 
   // Lines of a set whose victim could have been chosen since the fence.i
-  // and up to cycle 0. The victim is chosen the cycle before the read
-  // address is valid.
+  // and before cycle 0. The victim is chosen the cycle before the read
+  // address is valid, and a fill whose read address is first valid in
+  // cycle 1 or later never takes a line of the target.
   function automatic int unsigned evict_set_lines(longint unsigned set, longint unsigned fence, longint unsigned at);
     bit counted [longint unsigned];
     foreach (evict_burst_line[b]) begin
       if ((evict_burst_line[b] & (IcSets - 1)) == set && evict_burst_sent[b] >= fence &&
-          evict_burst_valid[b] <= at + 1) begin
+          evict_burst_valid[b] <= at) begin
         counted[evict_burst_line[b]] = 1;
       end
     end
