@@ -388,10 +388,10 @@ that cycle, and they are given in the cycle after the transfer.
 ``uop_cache_miss`` counts each FTQ entry once, at its legacy fetch request,
 which includes the request of a restart target, and it is given in the cycle
 after that request transfers. A request for an entry that is later flushed
-counts as well. A request that reads the last parcel of an entry that the
-uop cache delivered again, for an instruction that straddles into the next
-entry, is not counted. The legacy fetch that a restart sends while the uop cache
-checks the target waits for that check. It is counted in the cycle after the
+counts as well. A request that reads again the last parcel of an entry that
+the uop cache delivered, for an instruction that straddles into the next
+entry, is not counted. The legacy fetch that a restart sends while the uop
+cache checks the target waits for that check. It is counted in the cycle after the
 uop cache fails the target, or after another outcome leaves the target to the
 legacy path (doc/ftq.rst, section 10.3), and not at all when the uop cache
 serves the target. When two entries fall due in one cycle, as a target in
