@@ -1478,7 +1478,7 @@ a rename group from both paths, an entry from both paths, an FTQ entry
 without uops, or a first uop at offset -1. In a compared stretch the events
 must equal the entries whose uops came from the legacy path. Each test
 prints how many stretches were compared. In ``make top-tests`` at seed 1,
-272 stretches were compared in 10 tests, and only the 78 of
+291 stretches were compared in 11 tests, and only the 78 of
 uc_miss_restarts held legacy entries.
 
 5.2 Status
@@ -1486,7 +1486,7 @@ uc_miss_restarts held legacy entries.
 
 The results in the following table come from one run of ``make test`` at
 seed 1 on the RTL of this release. In that run the 58 unit runs passed,
-and ``make top-tests`` gave 249 passes and 7 known failures, with no other
+and ``make top-tests`` gave 255 passes and 7 known failures, with no other
 failure. Every failing test is listed in dv/top/known_failures,
 which gives the reason in full. The figures are those that the tests print.
 
@@ -1842,16 +1842,15 @@ single_step_hot                pass     51,417 cycles under single-step, no uop_
                                         event, no uop from the uop cache or the loop
                                         buffer, no fused pair
 single_step_mixed              pass     46 of 97 redirects with single_step; under it
-                                        5,766 cycles with no uop_cache_miss event, no uop
+                                        5,708 cycles with no uop_cache_miss event, no uop
                                         from the uop cache or the loop buffer and no fused
-                                        uop; with lookups on 7,799 cycles, 663 events and
-                                        8,346 uops from the uop cache
-step_clear_latency,            fails    27 of 27 restarts that clear single_step reach
-step_clear_latency_lb                   rename in 9 cycles from the decoders in each test,
-                                        against 5 from the uop cache; 19 restarts that
-                                        keep it clear take 5 cycles from the uop cache in
-                                        each, 42 and 44 that set it 9 cycles from the
-                                        decoders
+                                        uop; with lookups on 7,797 cycles, 585 events and
+                                        8,755 uops from the uop cache
+step_clear_latency,            pass     27 restarts that clear single_step and 19 that
+step_clear_latency_lb                   keep it clear reach rename in 5 cycles from the
+                                        uop cache in each test; 28 that set it take 9
+                                        cycles from the decoders; no uop_cache_miss event
+                                        under single-step
 restart_straddle_evict         pass     97 of 100 trap-and-redirects to 0x80001ffe had
                                         both lines present, worst 9 cycles, none reading
                                         them; 3 whose lines may have been evicted, worst
@@ -1861,15 +1860,12 @@ restart_straddle_fence         pass     72 fence.i restarts to 0x80001ffe within
                                         miss terms, worst 98 cycles, each reading line
                                         0x80002000 once; 17 restarts to it from the uop
                                         cache, worst 5 cycles
-uc_miss_restarts               fails    155 stretches compared, 77 miscounted: 38
-                                        restarts to last_parcel with 2 events for 1
-                                        legacy entry, 1 with 1 event for 2, and 38
-                                        fusion-suppress refetches with 4 events for 5;
-                                        the 78 restarts to loop_head and mid_window exact
+uc_miss_restarts               pass     155 stretches compared, none miscounted: 38
+                                        restarts to last_parcel with 1 event for 1 legacy
+                                        entry and 1 with 2 for 2, 38 fusion-suppress
+                                        refetches with 5 for 5, and the 78 restarts to
+                                        loop_head and mid_window exact
 =============================  =======  ==================================================
-
-The rows of restart_straddle_evict and restart_straddle_fence come from
-their own runs of ``make top-tests`` at seed 1 on the same RTL.
 
 The uop-cache figures of the same run are given in the following table.
 
