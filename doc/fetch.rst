@@ -645,10 +645,10 @@ The fetch pipeline is timed at 2.5 ns with the constraints of
 ======================================  ===========  ==================================================
 run                                     worst slack  path
 ======================================  ===========  ==================================================
-``make synth``, paths ending in         -102.6 ps    read-data ID through the look-ahead install to
+``make synth``, paths ending in         -82.9 ps     read-data ID through the look-ahead install to
 ``u_icache``                                         the invalidation's way match
-``make synth-unit UNIT=flu_icache``     +41.9 ps     partial flush through the F1 select and ITLB
-                                                     port 0 into ``f2_tlb_q``
+``make synth-unit UNIT=flu_icache``     -37.6 ps     fetch request through the ITLB port 1 match
+                                                     into ``f2_tlb2_q``
 ======================================  ===========  ==================================================
 
 The unit alone sees its inputs at the 500 ps budget. The first path starts
@@ -658,4 +658,5 @@ prefetcher had ports of its own, the unit run gave -173.7 ps from the new
 request's straddle check through the shared tag port and the prefetch's
 miss-buffer allocation, and -212.2 ps in an earlier run into the prefetch
 register. Whole-block and unit figures move by tens of picoseconds from run
-to run.
+to run. The unit laid out alone meets the clock at both corners (``make
+pnr``, ``syn/README.rst``, section 6.1).
