@@ -217,10 +217,11 @@ leaf is not installed. ``walk_resp_ready_o`` is high outside reset.
 (when ``asid_valid`` is set). Global entries match an ASID-specific flush
 only when ``asid_valid`` is clear. A walk in flight in the sfence.vma cycle
 is discarded when its response arrives, and its waiting fetch walks again.
-So is a walk whose ``satp`` differs from the current one when its response
-arrives, because a restart changed the context, so its fault reaches no
-fetch of the new context. A request whose lookup was made in the sfence.vma cycle is retried, so the
-restart request always sees the flushed ITLB.
+A walk whose ``satp`` differs from the current one when its response
+arrives, because a restart changed the context, is discarded in the same
+way, and its fault reaches no fetch of the new context. A request whose
+lookup was made in the sfence.vma cycle is retried, so the restart request
+always sees the flushed ITLB.
 
 4 Cache organization
 ====================
@@ -320,10 +321,10 @@ demand misses. At most one buffer is allocated per cycle, demand first.
 A buffer sends its read address when the AR register is free, lowest index
 first, once a way of its set is open and its victim does not evict a way
 that a restart request in F1 or F2 may hit, nor any valid way in the
-transfer cycle of a back-end restart (section 4). In that cycle its victim way is chosen,
-invalidated and broadcast if valid, and recorded in the buffer. The next buffer to send and its set are
-registered from the next state of the buffers, so the victim read starts
-at a register. A buffer killed before it loads its read address frees at
+transfer cycle of a back-end restart (section 4). In that cycle its victim
+way is chosen, invalidated and broadcast if valid, and recorded in the
+buffer. The next buffer to send and its set are registered from the next
+state of the buffers, so the victim read starts at a register. A buffer killed before it loads its read address frees at
 once and sends nothing, even when the kill comes in the cycle it would have
 loaded. A buffer whose read address is in the AR register, up to and
 including the cycle in which it transfers, ignores a kill and stays live,
