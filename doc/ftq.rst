@@ -729,8 +729,8 @@ legacy request        count
 ====================  ====================================================================
 outside both paths    One in the cycle after it transfers, restart requests included. A
                       request for an entry that is later cut or flushed still counts.
-carried resume        None. It reads the last parcel of an entry that the uop cache
-                      delivered again, and the next entry counts at its own request.
+carried resume        None. It reads again the last parcel of an entry that the uop cache
+                      delivered, and the next entry counts at its own request.
 while both paths run  The requests of the target and of its carried-in window wait for
                       the outcome. They count in the cycle after both paths end with the
                       legacy path going on with their entries, that is after a failed
