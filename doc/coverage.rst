@@ -312,12 +312,12 @@ RTL (``ThreeRecords_C`` and ``BeatFailed_C`` of flu_uc_merge,
 =========
 
 ``make coverage COV_JOBS=8 COV_TOP_JOBS=6 COV_BUILD_JOBS=2`` on the RTL of
-this release, in its ``.ci/run``, measured 99.3 % of the lines (4,488 of
-4,518) and 99.1 % of the branches (2,128 of 2,148) after the exclusions, so
+this release, in its ``.ci/run``, measured 99.3 % of the lines (4,505 of
+4,535) and 99.1 % of the branches (2,144 of 2,164) after the exclusions, so
 the 90 % target is met, and every cover property but the excluded
 ``ResolveDropped_C`` was hit. Every build and all 58 unit runs passed.
 
-Of the 256 top-level tests, 249 passed, and the seven known failures
+Of the 262 top-level tests, 255 passed, and the seven known failures
 (uc_carried_patch, uc_jump_lost_l0_off, hot_lb_nested, hot_lb_rom,
 hot_rom, hot_lb_vsetvl and hot_lb_csr) failed. Their data is left out.
 
@@ -329,11 +329,11 @@ file                          lines       line      branches    branch    exclud
 ============================  ==========  ========  ==========  ========  =========
 flu_ftq_cut.sv                21/21       100.0 %   5/6         83.3 %    3/2
 flu_ftq_flush.sv              61/63       96.8 %    24/26       92.3 %    0/0
-flu_ftq_path.sv               181/197     91.9 %    98/100      98.0 %    0/0
+flu_ftq_path.sv               184/200     92.0 %    102/104     98.1 %    0/0
 flu_ftq_train.sv              17/17       100.0 %   12/14       85.7 %    2/2
 flu_icache_inval.sv           32/32       100.0 %   9/10        90.0 %    0/0
 flu_top.sv                    32/32       100.0 %   13/14       92.9 %    0/0
-total                         4488/4518   99.3 %    2128/2148   99.1 %
+total                         4505/4535   99.3 %    2144/2164   99.1 %
 ============================  ==========  ========  ==========  ========  =========
 
 In flu_ftq_path.sv the arm that ends both paths one cycle after a predictor
@@ -368,9 +368,10 @@ flu_icache_f3.sv are treated as follows.
 Of the 163 cover properties of dv/cover/ and the RTL, 162 were hit and
 ``ResolveDropped_C`` is excluded (section 4).
 
-The run took 1,311 s of wall time beside ``make formal``, most of it for
+The run took 1,774 s of wall time beside ``make formal``, most of it for
 the build of ``tb_top`` with six jobs on the loaded machine. The whole
-``.ci/run`` took 40 minutes.
+``.ci/run`` took 56 minutes, with the layout of ``make pnr`` running beside
+its first minutes.
 
 The uop_cache build is long because Verilator copies the testbench's
 functions into each of the many places that call them (1.3 million lines

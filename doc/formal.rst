@@ -90,9 +90,11 @@ and took 166 s of wall time: ``icache miss_bmc`` 165 s, ``icache
 order_bmc`` 152 s and ``trim order`` 4 s. ``seq bmc`` took 77 s in ``make
 formal-proofs FORMAL_RUNS="seq:bmc decoder:prove fusion:prove"``. These
 four runs were not timed within a whole ``make formal-proofs`` run. The
-last whole ``make formal`` passed every run in 954 s of wall time for the
-proofs, with ``align kept_bmc`` the longest at 675 s, and 332 s for the 125
-simulator runs, four at a time, on the shared machine.
+last whole ``make formal``, in ``.ci/run`` beside ``make coverage``, passed
+every run in 1,585 s of wall time for the proofs, with ``align kept_bmc``
+the longest at 1,155 s of its time-out of 1,800 s and ``icache hit_bmc``
+next at 389 s, and 1,146 s for the 274 simulator runs on the shared
+machine.
 
 ====================  =========================  =================  ==========================
 run                   cut                        engine             mode
