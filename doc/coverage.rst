@@ -368,10 +368,10 @@ flu_icache_f3.sv are treated as follows.
 Of the 163 cover properties of dv/cover/ and the RTL, 162 were hit and
 ``ResolveDropped_C`` is excluded (section 4).
 
-The run took 1,774 s of wall time beside ``make formal``, most of it for
+The run took 1,797 s of wall time beside ``make formal``, most of it for
 the build of ``tb_top`` with six jobs on the loaded machine. The whole
-``.ci/run`` took 56 minutes, with the layout of ``make pnr`` running beside
-its first minutes.
+``.ci/run`` took 52 minutes, of which coverage and formal side by side
+took 30.
 
 The uop_cache build is long because Verilator copies the testbench's
 functions into each of the many places that call them (1.3 million lines
